@@ -1,0 +1,812 @@
+// Map entry cache
+//
+// A 4-way, 256-set write-back cache of 64-byte map lines that executes each op atomically on its entry. Ops pass
+// through one in-order pipeline (lookup, decide, data read, execute, write), so a hit takes a fixed handful of cycles
+// and a later op on the same line sees the earlier result through the line bypass. A miss parks its op on an MSHR
+// waiter list, the returned line is installed by its own pass through the pipeline, and the waiters are replayed in
+// order behind it. Modified lines go to a one-line write buffer per way bank, which drains into the single-port RAM
+// whenever the bank is not read.
+module hsw_map_cache
+  import hsw_pkg::*;
+  import hsw_map_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input dram_addr_t map_base_i,
+
+    // Ops from the map update engine
+    input  logic          req_valid_i,
+    output logic          req_ready_o,
+    input  map_cache_op_t req_i,
+
+    // Slot heads, taken in the write stage
+    input ppa_t [NumStreams-1:0] slot_ppa_i,
+
+    // Write stage result, one per op
+    output logic          done_valid_o,
+    output map_cache_op_t done_op_o,
+    output logic          done_landed_o,
+    output ppa_t          done_old_o,
+    output ppa_t          done_new_o,
+
+    output logic stat_hit_o,
+    output logic stat_miss_o,
+
+    // DRAM client port
+    output logic      dram_req_valid_o,
+    input  logic      dram_req_ready_i,
+    output dram_req_t dram_req_o,
+    output logic      dram_w_valid_o,
+    input  logic      dram_w_ready_i,
+    output axi_w_t    dram_w_o,
+    input  logic      dram_r_valid_i,
+    input  axi_r_t    dram_r_i,
+    input  logic      dram_b_valid_i,
+    input  axi_b_t    dram_b_i
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned Ways = MapCacheWays;
+  localparam int unsigned Sets = MapCacheSets;
+  localparam int unsigned MshrCountWidth = MapMshrIdWidth + 1;
+  localparam int unsigned FillCountWidth = MapFillIdWidth + 1;
+
+  typedef logic [Ways-1:0][MapTagWidth-1:0] tag_row_t;
+  typedef logic [Ways-1:0][MapAgeWidth-1:0] age_row_t;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+
+  map_stamp_t cycle_q;
+  logic stall_q;
+  logic front_go;
+
+  // Pipeline stages
+  logic p1_valid_q;
+  map_slot_e p1_slot_q;
+  map_cache_op_t p1_op_q;
+  map_mshr_id_t p1_mshr_q;
+  map_fill_id_t p1_fid_q;
+  map_stamp_t p1_stamp_q;
+
+  logic s2_valid_q;
+  map_slot_e s2_slot_q;
+  map_cache_op_t s2_op_q;
+  map_mshr_id_t s2_mshr_q;
+  map_fill_id_t s2_fid_q;
+  map_stamp_t s2_stamp_q;
+
+  logic s3_valid_q;
+  map_slot_e s3_slot_q;
+  map_cache_op_t s3_op_q;
+  map_mshr_id_t s3_mshr_q;
+  map_fill_id_t s3_fid_q;
+  map_stamp_t s3_stamp_q;
+  logic [Ways-1:0] s3_hit_q;
+  tag_row_t s3_tags_q;
+  logic [MapMshrs-1:0] s3_match_q;
+  logic s3_same_set_q;
+  logic s3_same_line_q;
+
+  logic s4_valid_q;
+  map_slot_e s4_slot_q;
+  map_cache_op_t s4_op_q;
+  map_way_t s4_way_q;
+  logic s4_hit_q;
+  map_stamp_t s4_stamp_q;
+  logic s4_evict_q;
+  map_wb_id_t s4_wb_q;
+  map_fill_id_t s4_fid_q;
+
+  logic s5_valid_q;
+  map_slot_e s5_slot_q;
+  map_cache_op_t s5_op_q;
+  map_way_t s5_way_q;
+  logic s5_hit_q;
+  map_stamp_t s5_stamp_q;
+  map_line_t s5_line_q;
+
+  logic s6_valid_q;
+  map_slot_e s6_slot_q;
+  map_cache_op_t s6_op_q;
+  map_way_t s6_way_q;
+  logic s6_hit_q;
+  map_stamp_t s6_stamp_q;
+  map_line_t s6_line_q;
+  ppa_t s6_old_q;
+  logic s6_landed_q;
+  logic s6_write_q;
+
+  // Line state
+  logic [Ways-1:0] valid_q[Sets];
+  logic [Ways-1:0] dirty_q[Sets];
+  logic [Ways-1:0] lock_q[Sets];
+  age_row_t age_q[Sets];
+
+  // Recent allocations, for the stages that read state before they were made
+  logic tag_alloc_q;
+  map_set_t tag_alloc_set_q;
+  map_way_t tag_alloc_way_q;
+  map_tag_t tag_alloc_tag_q;
+  logic mshr_alloc_q;
+  map_mshr_id_t mshr_alloc_id_q;
+
+  // MSHR table
+  logic [MapMshrs-1:0] mshr_alive_q;
+  logic [MapMshrs-1:0] mshr_replaying_q;
+  map_line_addr_t mshr_line_q[MapMshrs];
+  map_way_t mshr_way_q[MapMshrs];
+  logic [MshrCountWidth-1:0] mshr_used_q;
+  logic [FillCountWidth-1:0] fills_outstanding_q;
+
+  // ---------------------------------------------------------------------------
+  // Neighbours
+
+  logic append_valid;
+  map_mshr_id_t append_mshr;
+  logic [MapWaiterIdWidth:0] waiter_free_count;
+  logic replay_valid;
+  logic replay_take;
+  map_cache_op_t replay_op;
+  map_mshr_id_t replay_mshr;
+  logic pass_valid;
+  logic pass_last;
+
+  hsw_map_waiters u_waiters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .append_valid_i(append_valid),
+      .append_mshr_i (append_mshr),
+      .append_op_i   (s3_op_q),
+      .free_count_o  (waiter_free_count),
+      .replaying_i   (mshr_replaying_q),
+      .replay_valid_o(replay_valid),
+      .replay_ready_i(replay_take),
+      .replay_op_o   (replay_op),
+      .replay_mshr_o (replay_mshr),
+      .pass_valid_i  (pass_valid),
+      .pass_mshr_i   (s3_mshr_q),
+      .pass_last_o   (pass_last)
+  );
+
+  logic fill_push;
+  map_mshr_id_t mshr_pick;
+  logic fill_issue;
+  logic fill_return;
+  logic install_valid;
+  map_fill_id_t install_fid;
+  map_mshr_id_t install_mshr;
+  logic install_take;
+  logic install_retry;
+  logic fill_read;
+  map_line_t fill_rdata;
+  logic [MapWbIdWidth:0] wb_free_count;
+  map_wb_id_t wb_pick;
+  logic wb_alloc;
+  map_line_addr_t wb_alloc_line;
+  map_line_t s4_raw_line;
+
+  hsw_map_dram u_dram (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .map_base_i         (map_base_i),
+      .fill_push_i        (fill_push),
+      .fill_mshr_i        (mshr_pick),
+      .fill_line_i        (lba_line(s3_op_q.lba)),
+      .fill_issue_o       (fill_issue),
+      .fill_return_o      (fill_return),
+      .install_valid_o    (install_valid),
+      .install_fid_o      (install_fid),
+      .install_mshr_o     (install_mshr),
+      .install_take_i     (install_take),
+      .install_retry_i    (install_retry),
+      .install_retry_fid_i(s3_fid_q),
+      .fill_read_i        (fill_read),
+      .fill_read_fid_i    (s3_fid_q),
+      .fill_rdata_o       (fill_rdata),
+      .fill_release_i     (s4_valid_q && s4_slot_q == SlotInstall),
+      .fill_release_fid_i (s4_fid_q),
+      .wb_free_count_o    (wb_free_count),
+      .wb_pick_o          (wb_pick),
+      .wb_alloc_i         (wb_alloc),
+      .wb_alloc_line_i    (wb_alloc_line),
+      .wb_data_valid_i    (s4_valid_q && s4_evict_q),
+      .wb_data_id_i       (s4_wb_q),
+      .wb_data_i          (s4_raw_line),
+      .dram_req_valid_o   (dram_req_valid_o),
+      .dram_req_ready_i   (dram_req_ready_i),
+      .dram_req_o         (dram_req_o),
+      .dram_w_valid_o     (dram_w_valid_o),
+      .dram_w_ready_i     (dram_w_ready_i),
+      .dram_w_o           (dram_w_o),
+      .dram_r_valid_i     (dram_r_valid_i),
+      .dram_r_i           (dram_r_i),
+      .dram_b_valid_i     (dram_b_valid_i),
+      .dram_b_i           (dram_b_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Entry to the pipeline
+
+  // Room for every op already between the input and the lookup stage, so that stage never waits for a resource
+  logic issue_room;
+  logic install_room;
+  logic internal_want;
+  logic last_internal_q;
+  logic accept;
+  logic inject;
+  logic inject_replay;
+
+  assign front_go = !stall_q;
+  assign issue_room = (32'(mshr_used_q) + MapFrontDepth <= MapMshrs) &&
+                      (32'(waiter_free_count) >= MapFrontDepth);
+  assign install_room = 32'(wb_free_count) >= MapFrontDepth;
+  assign internal_want = replay_valid || (install_valid && install_room);
+
+  assign req_ready_o = front_go && issue_room && !(internal_want && !last_internal_q);
+  assign accept = req_valid_i && req_ready_o;
+  assign inject = front_go && internal_want && !accept;
+  assign inject_replay = inject && replay_valid;
+  assign replay_take = inject_replay;
+  assign install_take = inject && !replay_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q         <= '0;
+      last_internal_q <= 1'b0;
+      p1_valid_q      <= 1'b0;
+      p1_slot_q       <= SlotIssue;
+      p1_op_q         <= '0;
+      p1_mshr_q       <= '0;
+      p1_fid_q        <= '0;
+      p1_stamp_q      <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (front_go) begin
+        last_internal_q <= inject;
+        p1_valid_q <= accept || inject;
+        p1_stamp_q <= cycle_q;
+        if (accept) begin
+          p1_slot_q <= SlotIssue;
+          p1_op_q   <= req_i;
+        end else if (inject_replay) begin
+          p1_slot_q <= SlotReplay;
+          p1_op_q   <= replay_op;
+          p1_mshr_q <= replay_mshr;
+        end else if (install_take) begin
+          p1_slot_q   <= SlotInstall;
+          p1_op_q     <= '0;
+          p1_op_q.lba <= {mshr_line_q[install_mshr], {MapEntryIdxWidth{1'b0}}};
+          p1_mshr_q   <= install_mshr;
+          p1_fid_q    <= install_fid;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag read and compare
+
+  tag_row_t tag_rdata;
+  logic tag_write;
+  tag_row_t tag_wdata;
+  map_set_t p1_set;
+  map_set_t s2_set;
+  map_set_t s3_set;
+
+  assign p1_set = lba_set(p1_op_q.lba);
+  assign s2_set = lba_set(s2_op_q.lba);
+  assign s3_set = lba_set(s3_op_q.lba);
+
+  // A held stage 2 reads its own row again, so the row is always one cycle old at most
+  hsw_ram_1r1w #(
+      .Depth(Sets),
+      .Width($bits(tag_row_t))
+  ) u_tags (
+      .clk_i    (clk_i),
+      .rd_req_i (p1_valid_q || s2_valid_q),
+      .rd_addr_i(stall_q ? s2_set : p1_set),
+      .rd_data_o(tag_rdata),
+      .wr_req_i (tag_write),
+      .wr_addr_i(s3_set),
+      .wr_data_i(tag_wdata)
+  );
+
+  tag_row_t s2_tags;
+  logic [Ways-1:0] s2_hit;
+  logic [MapMshrs-1:0] s2_match;
+
+  always_comb begin
+    s2_tags = tag_rdata;
+    if (tag_alloc_q && tag_alloc_set_q == s2_set) s2_tags[tag_alloc_way_q] = tag_alloc_tag_q;
+    for (int w = 0; w < Ways; w++) begin
+      s2_hit[w] = s2_tags[w] == lba_tag(s2_op_q.lba);
+    end
+    for (int i = 0; i < MapMshrs; i++) begin
+      s2_match[i] = mshr_alive_q[i] && mshr_line_q[i] == lba_line(s2_op_q.lba);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage
+
+  tag_row_t s3_tags;
+  logic [Ways-1:0] s3_hit;
+  logic [MapMshrs-1:0] s3_match;
+  logic [Ways-1:0] s3_valid_ways;
+  logic [Ways-1:0] s3_dirty_ways;
+  logic [Ways-1:0] s3_lock_ways;
+  age_row_t s3_ages;
+  logic [Ways-1:0] s3_hit_ways;
+  logic s3_fire;
+  logic s3_chain;
+  logic s3_tag_hit;
+  map_way_t s3_hit_way;
+  map_mshr_id_t s3_match_id;
+
+  // Fold in the allocation made by the op just ahead
+  always_comb begin
+    s3_tags = s3_tags_q;
+    s3_hit  = s3_hit_q;
+    if (tag_alloc_q && s3_same_set_q) begin
+      s3_tags[tag_alloc_way_q] = tag_alloc_tag_q;
+      s3_hit[tag_alloc_way_q]  = s3_same_line_q;
+    end
+    s3_match = s3_match_q & mshr_alive_q;
+    if (mshr_alloc_q && s3_same_line_q) s3_match[mshr_alloc_id_q] = 1'b1;
+  end
+
+  assign s3_valid_ways = valid_q[s3_set];
+  assign s3_dirty_ways = dirty_q[s3_set];
+  assign s3_lock_ways  = lock_q[s3_set];
+  assign s3_ages       = age_q[s3_set];
+  assign s3_hit_ways   = s3_hit & s3_valid_ways;
+  assign s3_fire       = s3_valid_q && front_go;
+  assign s3_chain      = |s3_match;
+  assign s3_tag_hit    = |s3_hit_ways;
+
+  always_comb begin
+    s3_hit_way  = '0;
+    s3_match_id = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (s3_hit_ways[w]) s3_hit_way = map_way_t'(w);
+    end
+    for (int i = 0; i < MapMshrs; i++) begin
+      if (s3_match[i]) s3_match_id = map_mshr_id_t'(i);
+    end
+  end
+
+  // Victim for an install: never a line with waiters still replaying, nor one an op ahead is working on
+  logic [Ways-1:0] busy_ways;
+  logic [Ways-1:0] candidates;
+  logic [Ways-1:0] free_candidates;
+  logic victim_found;
+  map_way_t victim_way;
+  logic [MapWayWidth-1:0] rotate;
+
+  always_comb begin
+    busy_ways = '0;
+    if (s4_valid_q && lba_set(s4_op_q.lba) == s3_set) busy_ways[s4_way_q] = 1'b1;
+    if (s5_valid_q && lba_set(s5_op_q.lba) == s3_set) busy_ways[s5_way_q] = 1'b1;
+    if (s6_valid_q && lba_set(s6_op_q.lba) == s3_set) busy_ways[s6_way_q] = 1'b1;
+  end
+
+  assign candidates = ~s3_lock_ways & ~busy_ways;
+  assign free_candidates = candidates & ~s3_valid_ways;
+  assign rotate = s3_set[1:0] ^ s3_set[3:2] ^ s3_set[5:4] ^ s3_set[7:6];
+
+  // Empty ways first, starting from a set hash so that sparse sets spread over the banks; else the oldest
+  always_comb begin
+    map_way_t rotated;
+    victim_found = |candidates;
+    victim_way   = '0;
+    rotated      = '0;
+    if (|free_candidates) begin
+      for (int k = Ways - 1; k >= 0; k--) begin
+        rotated = rotate + map_way_t'(k);
+        if (free_candidates[rotated]) victim_way = rotated;
+      end
+    end else begin
+      for (int a = 0; a < Ways; a++) begin
+        for (int w = 0; w < Ways; w++) begin
+          if (candidates[w] && s3_ages[w] == MapAgeWidth'(a)) victim_way = map_way_t'(w);
+        end
+      end
+    end
+  end
+
+  // Decisions
+  logic s3_is_issue;
+  logic s3_is_replay;
+  logic s3_is_install;
+  logic s3_hit_go;
+  logic s3_miss_alloc;
+  logic s3_install_go;
+  logic s3_evict;
+  logic s3_proceed;
+  logic s3_read;
+  map_way_t s3_way;
+  logic s3_touch;
+
+  assign s3_is_issue   = s3_slot_q == SlotIssue;
+  assign s3_is_replay  = s3_slot_q == SlotReplay;
+  assign s3_is_install = s3_slot_q == SlotInstall;
+
+  assign s3_hit_go     = s3_fire && s3_is_issue && !s3_chain && s3_tag_hit;
+  assign s3_miss_alloc = s3_fire && s3_is_issue && !s3_chain && !s3_tag_hit;
+  assign append_valid  = s3_fire && s3_is_issue && (s3_chain || !s3_tag_hit);
+  assign append_mshr   = s3_chain ? s3_match_id : mshr_pick;
+  assign fill_push     = s3_miss_alloc;
+
+  assign s3_install_go = s3_fire && s3_is_install && victim_found;
+  assign install_retry = s3_fire && s3_is_install && !victim_found;
+  assign s3_evict      = s3_install_go && s3_valid_ways[victim_way] && s3_dirty_ways[victim_way];
+  assign fill_read     = s3_install_go;
+  assign wb_alloc      = s3_evict;
+  assign wb_alloc_line = {s3_tags[victim_way], s3_set};
+  assign tag_write     = s3_install_go;
+
+  always_comb begin
+    tag_wdata = s3_tags;
+    tag_wdata[victim_way] = lba_tag(s3_op_q.lba);
+  end
+
+  assign pass_valid = s3_fire && s3_is_replay;
+  assign s3_proceed = s3_hit_go || pass_valid || s3_install_go;
+  assign s3_way = s3_is_install ? victim_way : (s3_is_replay ? mshr_way_q[s3_mshr_q] : s3_hit_way);
+  assign s3_read = s3_hit_go || pass_valid || s3_evict;
+  assign s3_touch = s3_proceed;
+
+  assign stat_hit_o = s3_hit_go;
+  assign stat_miss_o = append_valid;
+
+  always_comb begin
+    mshr_pick = '0;
+    for (int i = MapMshrs - 1; i >= 0; i--) begin
+      if (!mshr_alive_q[i]) mshr_pick = map_mshr_id_t'(i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Front pipeline registers
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q     <= 1'b0;
+      s2_slot_q      <= SlotIssue;
+      s2_op_q        <= '0;
+      s2_mshr_q      <= '0;
+      s2_fid_q       <= '0;
+      s2_stamp_q     <= '0;
+      s3_valid_q     <= 1'b0;
+      s3_slot_q      <= SlotIssue;
+      s3_op_q        <= '0;
+      s3_mshr_q      <= '0;
+      s3_fid_q       <= '0;
+      s3_stamp_q     <= '0;
+      s3_hit_q       <= '0;
+      s3_tags_q      <= '0;
+      s3_match_q     <= '0;
+      s3_same_set_q  <= 1'b0;
+      s3_same_line_q <= 1'b0;
+    end else if (front_go) begin
+      s2_valid_q     <= p1_valid_q;
+      s2_slot_q      <= p1_slot_q;
+      s2_op_q        <= p1_op_q;
+      s2_mshr_q      <= p1_mshr_q;
+      s2_fid_q       <= p1_fid_q;
+      s2_stamp_q     <= p1_stamp_q;
+      s3_valid_q     <= s2_valid_q;
+      s3_slot_q      <= s2_slot_q;
+      s3_op_q        <= s2_op_q;
+      s3_mshr_q      <= s2_mshr_q;
+      s3_fid_q       <= s2_fid_q;
+      s3_stamp_q     <= s2_stamp_q;
+      s3_hit_q       <= s2_hit;
+      s3_tags_q      <= s2_tags;
+      s3_match_q     <= s2_match;
+      s3_same_set_q  <= s3_valid_q && s3_set == s2_set;
+      s3_same_line_q <= s3_valid_q && lba_line(s3_op_q.lba) == lba_line(s2_op_q.lba);
+    end else begin
+      // Keep what the last allocation changed, since it is not repeated while the front is held
+      s3_hit_q   <= s3_hit;
+      s3_tags_q  <= s3_tags;
+      s3_match_q <= s3_match;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_alloc_q     <= 1'b0;
+      tag_alloc_set_q <= '0;
+      tag_alloc_way_q <= '0;
+      tag_alloc_tag_q <= '0;
+      mshr_alloc_q    <= 1'b0;
+      mshr_alloc_id_q <= '0;
+    end else begin
+      tag_alloc_q  <= s3_install_go;
+      mshr_alloc_q <= s3_miss_alloc;
+      if (s3_install_go) begin
+        tag_alloc_set_q <= s3_set;
+        tag_alloc_way_q <= victim_way;
+        tag_alloc_tag_q <= lba_tag(s3_op_q.lba);
+      end
+      if (s3_miss_alloc) mshr_alloc_id_q <= mshr_pick;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MSHR table
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_alive_q        <= '0;
+      mshr_replaying_q    <= '0;
+      mshr_used_q         <= '0;
+      fills_outstanding_q <= '0;
+      for (int i = 0; i < MapMshrs; i++) begin
+        mshr_line_q[i] <= '0;
+        mshr_way_q[i]  <= '0;
+      end
+    end else begin
+      if (s3_miss_alloc) begin
+        mshr_alive_q[mshr_pick] <= 1'b1;
+        mshr_line_q[mshr_pick]  <= lba_line(s3_op_q.lba);
+      end
+      if (s3_install_go) begin
+        mshr_replaying_q[s3_mshr_q] <= 1'b1;
+        mshr_way_q[s3_mshr_q]       <= victim_way;
+      end
+      if (pass_last) begin
+        mshr_alive_q[s3_mshr_q]     <= 1'b0;
+        mshr_replaying_q[s3_mshr_q] <= 1'b0;
+      end
+      mshr_used_q <= mshr_used_q + MshrCountWidth'(s3_miss_alloc) - MshrCountWidth'(pass_last);
+      fills_outstanding_q <= fills_outstanding_q + FillCountWidth'(fill_issue)
+                             - FillCountWidth'(fill_return);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line state: valid, dirty, lock and age
+
+  map_set_t s6_set;
+  logic s6_dirty;
+  assign s6_set   = lba_set(s6_op_q.lba);
+  assign s6_dirty = s6_valid_q && s6_write_q && s6_slot_q != SlotInstall;
+
+  age_row_t s3_ages_next;
+  always_comb begin
+    s3_ages_next = s3_ages;
+    for (int w = 0; w < Ways; w++) begin
+      if (s3_ages[w] < s3_ages[s3_way]) s3_ages_next[w] = s3_ages[w] + 1'b1;
+    end
+    s3_ages_next[s3_way] = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < Sets; s++) begin
+        valid_q[s] <= '0;
+        dirty_q[s] <= '0;
+        lock_q[s]  <= '0;
+        for (int w = 0; w < Ways; w++) begin
+          age_q[s][w] <= MapAgeWidth'(w);
+        end
+      end
+    end else begin
+      if (s3_touch) age_q[s3_set] <= s3_ages_next;
+      if (s3_install_go) begin
+        valid_q[s3_set][victim_way] <= 1'b1;
+        dirty_q[s3_set][victim_way] <= 1'b0;
+        lock_q[s3_set][victim_way]  <= 1'b1;
+      end
+      if (pass_last) lock_q[s3_set][mshr_way_q[s3_mshr_q]] <= 1'b0;
+      if (s6_dirty) dirty_q[s6_set][s6_way_q] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Data banks and write buffers
+
+  map_line_t s6_merged;
+  map_set_t s4_set;
+  map_set_t s5_set;
+  logic s5_may_write;
+  logic stall_next;
+
+  assign s4_set = lba_set(s4_op_q.lba);
+  assign s5_set = lba_set(s5_op_q.lba);
+
+  hsw_map_banks u_banks (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (s3_read),
+      .read_way_i   (s3_way),
+      .read_set_i   (s3_set),
+      .lookup_way_i (s4_way_q),
+      .lookup_set_i (s4_set),
+      .lookup_line_o(s4_raw_line),
+      .write_i      (s6_valid_q && s6_write_q),
+      .write_way_i  (s6_way_q),
+      .write_set_i  (s6_set),
+      .write_line_i (s6_merged),
+      .probe_i      (s5_valid_q && s5_may_write),
+      .probe_way_i  (s5_way_q),
+      .probe_set_i  (s5_set),
+      .conflict_o   (stall_next)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Data read stage
+
+  logic s6_patches_s4;
+  logic s6_patches_s5;
+  map_line_t s4_line;
+
+  assign s6_patches_s4 = s6_valid_q && s6_write_q && s6_way_q == s4_way_q && s6_set == s4_set;
+  assign s6_patches_s5 = s6_valid_q && s6_write_q && s6_way_q == s5_way_q && s6_set == s5_set;
+
+  always_comb begin
+    if (s4_slot_q == SlotInstall) begin
+      s4_line = fill_rdata;
+    end else if (s6_patches_s4) begin
+      s4_line = s6_merged;
+    end else begin
+      s4_line = s4_raw_line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s4_slot_q  <= SlotIssue;
+      s4_op_q    <= '0;
+      s4_way_q   <= '0;
+      s4_hit_q   <= 1'b0;
+      s4_stamp_q <= '0;
+      s4_evict_q <= 1'b0;
+      s4_wb_q    <= '0;
+      s4_fid_q   <= '0;
+    end else begin
+      s4_valid_q <= s3_proceed;
+      if (s3_proceed) begin
+        s4_slot_q  <= s3_slot_q;
+        s4_op_q    <= s3_op_q;
+        s4_way_q   <= s3_way;
+        s4_hit_q   <= s3_hit_go;
+        s4_stamp_q <= s3_stamp_q;
+        s4_evict_q <= s3_evict;
+        s4_wb_q    <= wb_pick;
+        s4_fid_q   <= s3_fid_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Execute stage
+
+  map_line_t s5_line;
+  ppa_t s5_old;
+  logic s5_landed;
+  logic s5_write;
+  logic s5_conditional;
+
+  assign s5_line = (s5_slot_q != SlotInstall && s6_patches_s5) ? s6_merged : s5_line_q;
+  assign s5_old = s5_line[s5_op_q.lba[MapEntryIdxWidth-1:0]];
+  assign s5_conditional = s5_op_q.op inside {MapCas, MapCasUncorrectable};
+
+  always_comb begin
+    s5_landed = 1'b1;
+    if (s5_conditional) s5_landed = (s5_old == s5_op_q.expect_ppa) && !s5_op_q.trim_hit;
+    if (s5_slot_q == SlotInstall) begin
+      s5_write = 1'b1;
+    end else begin
+      unique case (s5_op_q.op)
+        MapExchange:                 s5_write = 1'b1;
+        MapCas, MapCasUncorrectable: s5_write = s5_landed;
+        MapUnmap:                    s5_write = s5_old != PpaUnmapped;
+        default:                     s5_write = 1'b0;
+      endcase
+    end
+  end
+
+  // A write by the op now in stage 5 may find its bank's buffer holding another line; the front is then held next
+  // cycle so the buffer can drain into the RAM without meeting a read
+  assign s5_may_write = s5_slot_q == SlotInstall ||
+                        s5_op_q.op inside {MapExchange, MapCas, MapCasUncorrectable, MapUnmap};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q    <= 1'b0;
+      s5_valid_q <= 1'b0;
+      s5_slot_q  <= SlotIssue;
+      s5_op_q    <= '0;
+      s5_way_q   <= '0;
+      s5_hit_q   <= 1'b0;
+      s5_stamp_q <= '0;
+      s6_valid_q <= 1'b0;
+      s6_slot_q  <= SlotIssue;
+      s6_op_q    <= '0;
+      s6_way_q   <= '0;
+      s6_hit_q   <= 1'b0;
+      s6_stamp_q <= '0;
+      s6_old_q   <= '0;
+      s6_landed_q <= 1'b0;
+      s6_write_q <= 1'b0;
+    end else begin
+      stall_q    <= stall_next;
+      s5_valid_q <= s4_valid_q;
+      s6_valid_q <= s5_valid_q;
+      if (s4_valid_q) begin
+        s5_slot_q  <= s4_slot_q;
+        s5_op_q    <= s4_op_q;
+        s5_way_q   <= s4_way_q;
+        s5_hit_q   <= s4_hit_q;
+        s5_stamp_q <= s4_stamp_q;
+      end
+      if (s5_valid_q) begin
+        s6_slot_q   <= s5_slot_q;
+        s6_op_q     <= s5_op_q;
+        s6_way_q    <= s5_way_q;
+        s6_hit_q    <= s5_hit_q;
+        s6_stamp_q  <= s5_stamp_q;
+        s6_old_q    <= s5_old;
+        s6_landed_q <= s5_landed;
+        s6_write_q  <= s5_write;
+      end else begin
+        s6_write_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s4_valid_q) s5_line_q <= s4_line;
+    if (s5_valid_q) s6_line_q <= s5_line;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write stage
+
+  ppa_t s6_new;
+  always_comb begin
+    unique case (s6_op_q.op)
+      MapExchange, MapCas: s6_new = slot_ppa_i[s6_op_q.stream];
+      MapCasUncorrectable: s6_new = PpaUncorrectable;
+      MapUnmap:            s6_new = PpaUnmapped;
+      default:             s6_new = s6_old_q;
+    endcase
+    s6_merged = s6_line_q;
+    if (s6_slot_q != SlotInstall && s6_write_q) begin
+      s6_merged[s6_op_q.lba[MapEntryIdxWidth-1:0]] = s6_new;
+    end
+  end
+
+  assign done_valid_o  = s6_valid_q && s6_slot_q != SlotInstall;
+  assign done_op_o     = s6_op_q;
+  assign done_landed_o = s6_landed_q;
+  assign done_old_o    = s6_old_q;
+  assign done_new_o    = s6_write_q ? s6_new : s6_old_q;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+
+  `HSW_ASSERT(
+      HitLatency,
+      s6_valid_q && s6_hit_q |-> 32'(map_stamp_t'(cycle_q - s6_stamp_q)) <= MapHitLatencyMax)
+  `HSW_ASSERT(OneHitWay, s3_valid_q |-> $onehot0(s3_hit_ways))
+  `HSW_ASSERT(OneMshrPerLine, s3_valid_q |-> $onehot0(s3_match))
+  `HSW_ASSERT(MshrAvailable, s3_miss_alloc |-> !mshr_alive_q[mshr_pick])
+  `HSW_ASSERT(WritebackAvailable, wb_alloc |-> wb_free_count != 0)
+  `HSW_ASSERT(
+      ReplayFindsLockedLine,
+      pass_valid |-> mshr_replaying_q[s3_mshr_q] && s3_lock_ways[s3_way] && s3_valid_ways[s3_way])
+  `HSW_ASSERT(InstallIntoFillingMshr,
+              s3_fire && s3_is_install |-> mshr_alive_q[s3_mshr_q] && !mshr_replaying_q[s3_mshr_q])
+  `HSW_ASSERT(MshrCountMatches, mshr_used_q == MshrCountWidth'($countones(mshr_alive_q)))
+  `HSW_ASSERT(FillsWithinIds, 32'(fills_outstanding_q) <= MapFills)
+  `HSW_ASSERT_KNOWN(ReqReadyKnown, req_ready_o)
+  `HSW_ASSERT_KNOWN(DoneValidKnown, done_valid_o)
+
+endmodule

@@ -1,0 +1,396 @@
+// Map cache DRAM side
+//
+// Line fills and dirty-line write-backs share one DRAM client port. A fill takes one of 32 read ids and lands its two
+// beats in a fill buffer until the pipeline installs it. A write-back keeps its line until the B response, and a fill
+// of the same line waits for that response so that DRAM never returns the stale copy. DRAM holds every entry
+// inverted, which this block undoes in both directions.
+module hsw_map_dram
+  import hsw_pkg::*;
+  import hsw_map_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input dram_addr_t map_base_i,
+
+    // New misses
+    input  logic           fill_push_i,
+    input  map_mshr_id_t   fill_mshr_i,
+    input  map_line_addr_t fill_line_i,
+    output logic           fill_issue_o,
+    output logic           fill_return_o,
+
+    // Installs of returned fills
+    output logic         install_valid_o,
+    output map_fill_id_t install_fid_o,
+    output map_mshr_id_t install_mshr_o,
+    input  logic         install_take_i,
+    input  logic         install_retry_i,
+    input  map_fill_id_t install_retry_fid_i,
+    input  logic         fill_read_i,
+    input  map_fill_id_t fill_read_fid_i,
+    output map_line_t    fill_rdata_o,
+    input  logic         fill_release_i,
+    input  map_fill_id_t fill_release_fid_i,
+
+    // Write-backs of evicted lines
+    output logic           [MapWbIdWidth:0] wb_free_count_o,
+    output map_wb_id_t                      wb_pick_o,
+    input  logic                            wb_alloc_i,
+    input  map_line_addr_t                  wb_alloc_line_i,
+    input  logic                            wb_data_valid_i,
+    input  map_wb_id_t                      wb_data_id_i,
+    input  map_line_t                       wb_data_i,
+
+    // DRAM client port
+    output logic      dram_req_valid_o,
+    input  logic      dram_req_ready_i,
+    output dram_req_t dram_req_o,
+    output logic      dram_w_valid_o,
+    input  logic      dram_w_ready_i,
+    output axi_w_t    dram_w_o,
+    input  logic      dram_r_valid_i,
+    input  axi_r_t    dram_r_i,
+    input  logic      dram_b_valid_i,
+    input  axi_b_t    dram_b_i
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned FillEntryWidth = MapMshrIdWidth + MapLineAddrWidth;
+  localparam int unsigned LineOffsetWidth = $clog2(MapLineBits / 8);
+  localparam logic [7:0] LineBurstLen = 8'(MapLineBits / MapBeatBits - 1);
+
+  // ---------------------------------------------------------------------------
+  // Fill queue and read ids
+  logic fill_head_valid;
+  logic fill_pop;
+  logic [FillEntryWidth-1:0] fill_head;
+  map_mshr_id_t fill_head_mshr;
+  map_line_addr_t fill_head_line;
+
+  hsw_fifo #(
+      .Width(FillEntryWidth),
+      .Depth(64)
+  ) u_fill_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(fill_push_i),
+      .push_ready_o(),
+      .push_data_i ({fill_mshr_i, fill_line_i}),
+      .pop_valid_o (fill_head_valid),
+      .pop_ready_i (fill_pop),
+      .pop_data_o  (fill_head),
+      .count_o     ()
+  );
+
+  assign fill_head_mshr = fill_head[FillEntryWidth-1-:MapMshrIdWidth];
+  assign fill_head_line = fill_head[MapLineAddrWidth-1:0];
+
+  logic [MapFills-1:0] fid_free_q;
+  logic [MapFills-1:0] fid_beat_q;
+  logic [MapFills-1:0] fill_ready_q;
+  map_mshr_id_t fid_mshr_q[MapFills];
+  map_fill_id_t install_pointer_q;
+
+  logic fid_available;
+  map_fill_id_t fid_pick;
+  always_comb begin
+    fid_available = 1'b0;
+    fid_pick = '0;
+    for (int i = MapFills - 1; i >= 0; i--) begin
+      if (fid_free_q[i]) begin
+        fid_available = 1'b1;
+        fid_pick = map_fill_id_t'(i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write-back table
+  logic [MapWritebacks-1:0] wb_valid_q;
+  map_line_addr_t wb_line_q[MapWritebacks];
+  map_line_t wb_data_q[MapWritebacks];
+  logic [MapWbIdWidth:0] wb_free_count_q;
+
+  always_comb begin
+    wb_pick_o = '0;
+    for (int i = MapWritebacks - 1; i >= 0; i--) begin
+      if (!wb_valid_q[i]) wb_pick_o = map_wb_id_t'(i);
+    end
+  end
+
+  assign wb_free_count_o = wb_free_count_q;
+
+  // A fill of a line still being written back waits for its B response. One such fill is parked beside the queue
+  // so that the fills behind it can go ahead.
+  logic park_valid_q;
+  map_mshr_id_t park_mshr_q;
+  map_line_addr_t park_line_q;
+  logic head_blocked;
+  logic park_blocked;
+  logic park_take;
+
+  always_comb begin
+    head_blocked = 1'b0;
+    park_blocked = 1'b0;
+    for (int i = 0; i < MapWritebacks; i++) begin
+      if (wb_valid_q[i] && wb_line_q[i] == fill_head_line) head_blocked = 1'b1;
+      if (wb_valid_q[i] && wb_line_q[i] == park_line_q) park_blocked = 1'b1;
+    end
+  end
+
+  assign park_take = fill_head_valid && head_blocked && !park_valid_q;
+
+  logic wb_req_valid;
+  logic wb_req_pop;
+  map_wb_id_t wb_req_id;
+
+  hsw_fifo #(
+      .Width(MapWbIdWidth),
+      .Depth(MapWritebacks)
+  ) u_wb_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(wb_data_valid_i),
+      .push_ready_o(),
+      .push_data_i (wb_data_id_i),
+      .pop_valid_o (wb_req_valid),
+      .pop_ready_i (wb_req_pop),
+      .pop_data_o  (wb_req_id),
+      .count_o     ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Request register, fills and write-backs alternate when both wait
+  logic req_valid_q;
+  dram_req_t req_q;
+  logic prefer_wb_q;
+  logic load;
+  logic fill_candidate;
+  logic take_fill;
+  logic take_wb;
+
+  assign load = !req_valid_q || dram_req_ready_i;
+  logic fill_from_park;
+  map_mshr_id_t fill_mshr;
+  map_line_addr_t fill_line;
+
+  assign fill_from_park = park_valid_q && !park_blocked;
+  assign fill_candidate = fid_available && (fill_from_park || (fill_head_valid && !head_blocked));
+  assign fill_mshr = fill_from_park ? park_mshr_q : fill_head_mshr;
+  assign fill_line = fill_from_park ? park_line_q : fill_head_line;
+  assign take_wb = load && wb_req_valid && (prefer_wb_q || !fill_candidate);
+  assign take_fill = load && fill_candidate && !take_wb;
+  assign fill_pop = (take_fill && !fill_from_park) || park_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= 1'b0;
+      park_mshr_q  <= '0;
+      park_line_q  <= '0;
+    end else if (park_take) begin
+      park_valid_q <= 1'b1;
+      park_mshr_q  <= fill_head_mshr;
+      park_line_q  <= fill_head_line;
+    end else if (take_fill && fill_from_park) begin
+      park_valid_q <= 1'b0;
+    end
+  end
+  assign wb_req_pop   = take_wb;
+  assign fill_issue_o = take_fill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+      prefer_wb_q <= 1'b0;
+    end else if (load) begin
+      req_valid_q <= take_fill || take_wb;
+      if (take_fill) begin
+        req_q.write <= 1'b0;
+        req_q.addr  <= map_base_i + dram_addr_t'({fill_line, {LineOffsetWidth{1'b0}}});
+        req_q.len   <= LineBurstLen;
+        req_q.id    <= DramLocalIdWidth'(fid_pick);
+        prefer_wb_q <= 1'b1;
+      end else if (take_wb) begin
+        req_q.write <= 1'b1;
+        req_q.addr  <= map_base_i + dram_addr_t'({wb_line_q[wb_req_id], {LineOffsetWidth{1'b0}}});
+        req_q.len   <= LineBurstLen;
+        req_q.id    <= DramLocalIdWidth'(wb_req_id);
+        prefer_wb_q <= 1'b0;
+      end
+    end
+  end
+
+  assign dram_req_valid_o = req_valid_q;
+  assign dram_req_o = req_q;
+
+  // ---------------------------------------------------------------------------
+  // Write data, sent once the request has been taken
+  logic w_head_valid;
+  logic w_pop;
+  map_wb_id_t w_head_id;
+  logic w_beat_q;
+  logic write_accepted;
+
+  assign write_accepted = req_valid_q && dram_req_ready_i && req_q.write;
+
+  hsw_fifo #(
+      .Width(MapWbIdWidth),
+      .Depth(MapWritebacks)
+  ) u_w_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(write_accepted),
+      .push_ready_o(),
+      .push_data_i (req_q.id[MapWbIdWidth-1:0]),
+      .pop_valid_o (w_head_valid),
+      .pop_ready_i (w_pop),
+      .pop_data_o  (w_head_id),
+      .count_o     ()
+  );
+
+  logic [MapLineBits-1:0] w_line;
+  assign w_line = ~wb_data_q[w_head_id];
+  assign dram_w_valid_o = w_head_valid;
+  assign dram_w_o.data = w_beat_q ? w_line[MapBeatBits+:MapBeatBits] : w_line[MapBeatBits-1:0];
+  assign dram_w_o.strb = '1;
+  assign dram_w_o.last = w_beat_q;
+  assign w_pop = w_head_valid && dram_w_ready_i && w_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q <= 1'b0;
+    end else if (w_head_valid && dram_w_ready_i) begin
+      w_beat_q <= !w_beat_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write-back table state
+  map_wb_id_t b_id;
+  assign b_id = dram_b_i.id[MapWbIdWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q      <= '0;
+      wb_free_count_q <= (MapWbIdWidth + 1)'(MapWritebacks);
+      for (int i = 0; i < MapWritebacks; i++) begin
+        wb_line_q[i] <= '0;
+      end
+    end else begin
+      if (wb_alloc_i) begin
+        wb_valid_q[wb_pick_o] <= 1'b1;
+        wb_line_q[wb_pick_o]  <= wb_alloc_line_i;
+      end
+      if (dram_b_valid_i) wb_valid_q[b_id] <= 1'b0;
+      wb_free_count_q <= wb_free_count_q - (MapWbIdWidth + 1)'(wb_alloc_i)
+                         + (MapWbIdWidth + 1)'(dram_b_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wb_data_valid_i) wb_data_q[wb_data_id_i] <= wb_data_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data into the fill buffer
+  map_fill_id_t r_fid;
+  logic r_beat;
+  assign r_fid  = dram_r_i.id[MapFillIdWidth-1:0];
+  assign r_beat = fid_beat_q[r_fid];
+
+  logic [MapBeatBits-1:0] fill_low;
+  logic [MapBeatBits-1:0] fill_high;
+
+  hsw_ram_1r1w #(
+      .Depth(MapFills),
+      .Width(MapBeatBits)
+  ) u_fill_low (
+      .clk_i    (clk_i),
+      .rd_req_i (fill_read_i),
+      .rd_addr_i(fill_read_fid_i),
+      .rd_data_o(fill_low),
+      .wr_req_i (dram_r_valid_i && !r_beat),
+      .wr_addr_i(r_fid),
+      .wr_data_i(dram_r_i.data)
+  );
+
+  hsw_ram_1r1w #(
+      .Depth(MapFills),
+      .Width(MapBeatBits)
+  ) u_fill_high (
+      .clk_i    (clk_i),
+      .rd_req_i (fill_read_i),
+      .rd_addr_i(fill_read_fid_i),
+      .rd_data_o(fill_high),
+      .wr_req_i (dram_r_valid_i && r_beat),
+      .wr_addr_i(r_fid),
+      .wr_data_i(dram_r_i.data)
+  );
+
+  assign fill_rdata_o  = map_line_t'(~{fill_high, fill_low});
+  assign fill_return_o = dram_r_valid_i && r_beat;
+
+  // Install pick, round-robin from the pointer
+  always_comb begin
+    install_valid_o = 1'b0;
+    install_fid_o   = '0;
+    for (int i = MapFills - 1; i >= 0; i--) begin
+      if (fill_ready_q[i]) begin
+        install_valid_o = 1'b1;
+        install_fid_o   = map_fill_id_t'(i);
+      end
+    end
+    for (int i = MapFills - 1; i >= 0; i--) begin
+      if (fill_ready_q[i] && map_fill_id_t'(i) >= install_pointer_q) begin
+        install_fid_o = map_fill_id_t'(i);
+      end
+    end
+  end
+
+  assign install_mshr_o = fid_mshr_q[install_fid_o];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fid_free_q        <= '1;
+      fid_beat_q        <= '0;
+      fill_ready_q      <= '0;
+      install_pointer_q <= '0;
+      for (int i = 0; i < MapFills; i++) begin
+        fid_mshr_q[i] <= '0;
+      end
+    end else begin
+      if (take_fill) begin
+        fid_free_q[fid_pick] <= 1'b0;
+        fid_mshr_q[fid_pick] <= fill_mshr;
+      end
+      if (fill_release_i) fid_free_q[fill_release_fid_i] <= 1'b1;
+      if (dram_r_valid_i) begin
+        fid_beat_q[r_fid] <= !r_beat;
+        if (r_beat) fill_ready_q[r_fid] <= 1'b1;
+      end
+      if (install_take_i) begin
+        fill_ready_q[install_fid_o] <= 1'b0;
+        install_pointer_q <= install_fid_o + 1'b1;
+      end
+      if (install_retry_i) fill_ready_q[install_retry_fid_i] <= 1'b1;
+    end
+  end
+
+  `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
+  `HSW_ASSERT_HANDSHAKE(DramWHandshake, dram_w_valid_o, dram_w_ready_i, dram_w_o)
+  `HSW_ASSERT(ReadForOpenFill, dram_r_valid_i |-> !fid_free_q[r_fid] && !fill_ready_q[r_fid])
+  `HSW_ASSERT(ReadResponseOkay, dram_r_valid_i |-> dram_r_i.resp == 2'b00)
+  `HSW_ASSERT(WriteResponseOkay, dram_b_valid_i |-> dram_b_i.resp == 2'b00)
+  `HSW_ASSERT(ReadLastOnSecondBeat, dram_r_valid_i |-> dram_r_i.last == r_beat)
+  `HSW_ASSERT(WriteResponseForOpenEntry, dram_b_valid_i |-> wb_valid_q[b_id])
+  `HSW_ASSERT(WbAllocHasRoom, wb_alloc_i |-> wb_free_count_q != 0)
+  `HSW_ASSERT(ReleaseOfUsedFid, fill_release_i |-> !fid_free_q[fill_release_fid_i])
+  `HSW_ASSERT_KNOWN(DramReqValidKnown, dram_req_valid_o)
+  `HSW_ASSERT_KNOWN(DramWValidKnown, dram_w_valid_o)
+
+endmodule
