@@ -1,0 +1,1048 @@
+// Unit testbench of the write-point allocator
+//
+// The bench plays map update (slot reservations, commits, non-slot records), the superblock manager, the flash
+// scheduler (program accept, unit beat reads, completion after a per-die busy time) and intake (lookups, unpins,
+// buffer releases). Its own placement model computes every superblock's data die-pages and checks each popped slot,
+// each programmed beat, each lookup answer, each released handle and the durability watermarks.
+module tb_hsw_write_alloc #(
+    parameter bit HotColdEn = 1'b1
+);
+  import hsw_pkg::*;
+
+  localparam int Streams = HotColdEn ? 3 : 2;
+  localparam int MaxCycles = 2_000_000;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // DUT
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic ready;
+  logic [NumStreams-1:0][SlotCountWidth-1:0] slot_count;
+  ppa_t [NumStreams-1:0] slot_ppa;
+  logic [NumStreams-1:0] slot_pop;
+  logic [NumStreams-1:0] slot_hold;
+  logic [NumStreams-1:0] slot_busy;
+  logic commit_valid;
+  commit_rec_t commit;
+  seq_t seq_cur;
+  logic sb_req_valid;
+  logic sb_req_ready;
+  stream_e sb_req_stream;
+  logic sb_req_failure;
+  logic sb_grant_valid;
+  sb_grant_t sb_grant;
+  logic sb_first_valid;
+  sb_seq_evt_t sb_first;
+  logic sb_close_valid;
+  sb_close_evt_t sb_close;
+  logic prog_valid;
+  logic prog_ready;
+  prog_req_t prog;
+  logic prog_cpl_valid;
+  prog_cpl_t prog_cpl;
+  logic [NumChannels-1:0] stg_rd_valid;
+  logic [NumChannels-1:0][StageIdWidth-1:0] stg_rd_id;
+  logic [NumChannels-1:0][3:0] stg_rd_unit;
+  fop_unit_t [NumChannels-1:0] stg_rd_data;
+  logic lookup_valid;
+  ppa_t lookup_ppa;
+  logic lookup_rsp_valid;
+  buf_lookup_rsp_t lookup_rsp;
+  logic unpin_valid;
+  logic [StageIdWidth-1:0] unpin_stage_id;
+  logic rel_valid;
+  logic rel_ready;
+  handle_t rel_handle;
+  logic gcbuf_free_valid;
+  handle_t gcbuf_free_handle;
+  logic pad_req;
+  logic barrier_pad;
+  seq_t host_durable;
+  seq_t all_durable;
+  stat_inc_t stat;
+  logic exc_valid;
+  exc_t exc;
+
+  hsw_write_alloc #(
+      .HotColdEn(HotColdEn)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .ready_i            (ready),
+      .slot_count_o       (slot_count),
+      .slot_ppa_o         (slot_ppa),
+      .slot_pop_i         (slot_pop),
+      .slot_hold_o        (slot_hold),
+      .slot_busy_i        (slot_busy),
+      .commit_valid_i     (commit_valid),
+      .commit_i           (commit),
+      .seq_cur_i          (seq_cur),
+      .sb_req_valid_o     (sb_req_valid),
+      .sb_req_ready_i     (sb_req_ready),
+      .sb_req_stream_o    (sb_req_stream),
+      .sb_req_failure_o   (sb_req_failure),
+      .sb_grant_valid_i   (sb_grant_valid),
+      .sb_grant_i         (sb_grant),
+      .sb_first_valid_o   (sb_first_valid),
+      .sb_first_o         (sb_first),
+      .sb_close_valid_o   (sb_close_valid),
+      .sb_close_o         (sb_close),
+      .prog_valid_o       (prog_valid),
+      .prog_ready_i       (prog_ready),
+      .prog_o             (prog),
+      .prog_cpl_valid_i   (prog_cpl_valid),
+      .prog_cpl_i         (prog_cpl),
+      .stg_rd_valid_i     (stg_rd_valid),
+      .stg_rd_id_i        (stg_rd_id),
+      .stg_rd_unit_i      (stg_rd_unit),
+      .stg_rd_data_o      (stg_rd_data),
+      .lookup_valid_i     (lookup_valid),
+      .lookup_ppa_i       (lookup_ppa),
+      .lookup_rsp_valid_o (lookup_rsp_valid),
+      .lookup_rsp_o       (lookup_rsp),
+      .unpin_valid_i      (unpin_valid),
+      .unpin_stage_id_i   (unpin_stage_id),
+      .rel_valid_o        (rel_valid),
+      .rel_ready_i        (rel_ready),
+      .rel_handle_o       (rel_handle),
+      .gcbuf_free_valid_o (gcbuf_free_valid),
+      .gcbuf_free_handle_o(gcbuf_free_handle),
+      .pad_req_i          (pad_req),
+      .barrier_pad_i      (barrier_pad),
+      .host_durable_o     (host_durable),
+      .all_durable_o      (all_durable),
+      .stat_o             (stat),
+      .exc_valid_o        (exc_valid),
+      .exc_o              (exc)
+  );
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+  end
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Settings
+  int channels = 2;
+  int dies = 2;
+  int pages = 8;
+  int bad_pct = 10;
+  int lag = 0;
+  int fail_pct = 0;
+  int run_cycles = 40000;
+  int reset_at = 0;
+  int op_pct = 60;
+  int lookup_pct = 30;
+  int flush_pct = 2;
+  int prog_ready_pct = 70;
+  int rel_ready_pct = 70;
+  int max_busy = 40;
+  int seed = 0;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Model state
+  typedef struct {
+    int     stream;
+    longint seq;
+    int     handle;
+    int     lba;
+    longint rec_cycle;
+  } slot_t;
+
+  typedef struct {
+    int       sb;
+    int       page;
+    int       die;
+    bit [3:0] planes;
+    int       stream;
+    int       bound;
+    int       recs;
+    bit       final_;
+    bit       issued;
+    bit       programmed;
+    bit       released_seen;
+    longint   released_cycle;
+    int       pins;
+    int       released_units;
+  } dp_t;
+
+  typedef struct {
+    int     stream;
+    longint due;
+  } op_t;
+
+  typedef struct {
+    longint      due;
+    commit_rec_t rec;
+  } rec_t;
+
+  typedef struct {
+    int     key;
+    longint due;
+    bit     fail;
+  } cpl_t;
+
+  typedef struct {
+    int     kind;
+    longint due;
+    int     handle;
+    int     stage_id;
+    int     key;
+    int     ppa;
+  } lookup_t;
+
+  typedef struct {
+    longint due;
+    int     key;
+  } unpin_t;
+
+  slot_t   slots             [int];
+  dp_t     dps               [int];
+  int      handle_ppa        [int];
+  bit      handle_released   [int];
+  int      expq              [          3] [$];
+  int      exp_rank          [          3];
+  int      req_q             [          $];
+  int      sb_stream         [int];
+  int      sb_dps_left       [int];
+  int      sb_dp_count       [int];
+  longint  sb_max_seq        [int];
+  longint  sb_first_seq      [int];
+  bit      sb_first_seen     [int];
+  bit      sb_closed         [int];
+  int      pending           [          3];
+  op_t     op_q              [          $];
+  rec_t    rec_q             [          $];
+  int      chan_q            [NumChannels] [$];
+  int      chan_unit         [NumChannels];
+  int      beat_key          [NumChannels];
+  int      beat_unit         [NumChannels];
+  bit      beat_pending      [NumChannels];
+  longint  die_free          [int];
+  cpl_t    cpl_list          [          $];
+  lookup_t lookup_q          [          $];
+  unpin_t  unpin_q           [          $];
+  bit      unprog_host       [longint];
+  bit      unprog_all        [longint];
+  int      last_page         [int];
+  int      exc_expect        [          $];
+  int      recent            [          $];
+
+  longint  cycle;
+  longint  seq_counter;
+  int      next_sb;
+  int      next_handle;
+  int      grant_wait;
+  int      errors;
+  bit      traffic;
+  bit      flush_active;
+  longint  flush_seq;
+  longint  flush_start;
+  bit      barrier_active;
+  longint  barrier_seq;
+  longint  barrier_start;
+  seq_t    last_host_durable;
+  seq_t    last_all_durable;
+  longint  model_host_units;
+  longint  model_gc_units;
+  longint  model_pad_units;
+  longint  dut_host_units;
+  longint  dut_gc_units;
+  longint  dut_pad_units;
+  longint  lookups_hit;
+  longint  lookups_must_hit;
+  longint  pads_seen;
+  longint  closes_seen;
+  longint  releases_seen;
+
+  function automatic int make_ppa(int sb, int page, int die, int plane, int unit);
+    return (sb << 20) | (page << 10) | (die << 4) | (plane << 2) | unit;
+  endfunction
+
+  function automatic int popcount4(bit [3:0] v);
+    return int'(v[0]) + int'(v[1]) + int'(v[2]) + int'(v[3]);
+  endfunction
+
+  // Raw unit index of the rank-th good unit
+  function automatic int raw_of_rank(bit [3:0] planes, int rank);
+    int k = 0;
+    for (int p = 0; p < 4; p++) begin
+      if (planes[p]) begin
+        if (k == rank / 4) return p * 4 + rank % 4;
+        k++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int rank_of_raw(bit [3:0] planes, int raw);
+    int k = 0;
+    for (int p = 0; p < raw / 4; p++) if (planes[p]) k++;
+    return k * 4 + raw % 4;
+  endfunction
+
+  function automatic int stage_of(int die, int page, int stream);
+    return ((die % 8) << 6) | (stream << 4) | ((die / 8) << 1) | (page % 2);
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  // Data die-pages of a superblock in placement order, computed from its bad mask
+  task automatic plan_sb(int sb, bad_mask_t bad, int stream);
+    int total = 0;
+    int footer;
+    int capacity;
+    int placed = 0;
+    int count = 0;
+    for (int d = 0; d < dies; d++) begin
+      for (int c = 0; c < channels; c++) begin
+        total += 4 * popcount4(~bad[(d*8+c)*4+:4]);
+      end
+    end
+    total = total * pages;
+    footer = (total + 255) / 256;
+    capacity = total - footer;
+    for (int pg = 0; pg < pages; pg++) begin
+      for (int d = 0; d < dies; d++) begin
+        for (int c = 0; c < channels; c++) begin
+          int die = d * 8 + c;
+          bit [3:0] good = ~bad[die*4+:4];
+          int n = 4 * popcount4(good);
+          int key;
+          if (n == 0) continue;
+          if (placed + n > capacity) begin
+            pg = pages;
+            d  = dies;
+            break;
+          end
+          key = make_ppa(sb, pg, die, 0, 0) >>> 4;
+          dps[key] = '{
+              sb: sb,
+              page: pg,
+              die: die,
+              planes: good,
+              stream: stream,
+              bound: 0,
+              recs: 0,
+              final_: 0,
+              issued: 0,
+              programmed: 0,
+              released_seen: 0,
+              released_cycle: 0,
+              pins: 0,
+              released_units: 0
+          };
+          expq[stream].push_back(key);
+          placed += n;
+          count++;
+        end
+      end
+    end
+    sb_stream[sb]   = stream;
+    sb_dps_left[sb] = count;
+    sb_dp_count[sb] = count;
+  endtask
+
+  task automatic clear_model();
+    slots.delete();
+    dps.delete();
+    for (int s = 0; s < 3; s++) begin
+      expq[s].delete();
+      exp_rank[s] = 0;
+      pending[s]  = 0;
+    end
+    req_q.delete();
+    sb_stream.delete();
+    sb_dps_left.delete();
+    sb_dp_count.delete();
+    sb_max_seq.delete();
+    sb_first_seq.delete();
+    sb_first_seen.delete();
+    sb_closed.delete();
+    op_q.delete();
+    rec_q.delete();
+    for (int c = 0; c < NumChannels; c++) begin
+      chan_q[c].delete();
+      chan_unit[c] = 0;
+      beat_pending[c] = 0;
+    end
+    die_free.delete();
+    cpl_list.delete();
+    lookup_q.delete();
+    unpin_q.delete();
+    unprog_host.delete();
+    unprog_all.delete();
+    last_page.delete();
+    exc_expect.delete();
+    recent.delete();
+    handle_ppa.delete();
+    handle_released.delete();
+    seq_counter = 0;
+    grant_wait = -1;
+    flush_active = 0;
+    barrier_active = 0;
+    last_host_durable = '0;
+    last_all_durable = '0;
+    model_host_units = 0;
+    model_gc_units = 0;
+    model_pad_units = 0;
+    dut_host_units = 0;
+    dut_gc_units = 0;
+    dut_pad_units = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // One bench step per falling edge: check what the DUT shows, then drive the next inputs
+  task automatic step();
+    bit popped;
+    // Defaults
+    slot_pop = '0;
+    slot_busy = '0;
+    commit_valid = 1'b0;
+    commit = '0;
+    sb_grant_valid = 1'b0;
+    prog_cpl_valid = 1'b0;
+    stg_rd_valid = '0;
+    lookup_valid = 1'b0;
+    unpin_valid = 1'b0;
+
+    // Statistics lanes
+    dut_host_units += stat[StatHostUnitsProg];
+    dut_gc_units += stat[StatGcUnitsProg];
+    dut_pad_units += stat[StatPadUnitsProg];
+
+    // Durability against the model bound
+    begin
+      longint host_bound = unprog_host.num() ? 0 : seq_counter;
+      longint all_bound = unprog_all.num() ? 0 : seq_counter;
+      longint first;
+      if (unprog_host.first(first)) host_bound = first - 1;
+      if (unprog_all.first(first)) all_bound = first - 1;
+      if (longint'(host_durable) > host_bound)
+        fail($sformatf("host_durable %0d above model bound %0d", host_durable, host_bound));
+      if (longint'(all_durable) > all_bound)
+        fail($sformatf("all_durable %0d above model bound %0d", all_durable, all_bound));
+      if (host_durable < last_host_durable) fail("host_durable went back");
+      if (all_durable < last_all_durable) fail("all_durable went back");
+      last_host_durable = host_durable;
+      last_all_durable  = all_durable;
+    end
+    if (!HotColdEn && (slot_count[StreamCold] != '0))
+      fail("cold slots published without the cold stream");
+    if (slot_count[StreamSys] != '0) fail("system slots published");
+    if (sb_req_failure) fail("failure request raised");
+
+    // Exceptions
+    if (exc_valid) begin
+      if (exc_expect.size() == 0) fail("unexpected exception");
+      else begin
+        int info = exc_expect.pop_front();
+        if ((exc.code != ExcProgramFail) || (int'(exc.info) != info))
+          fail($sformatf("exception %0d/%h, expected program fail %h", exc.code, exc.info, info));
+      end
+    end
+
+    // Lookup answers
+    if (lookup_q.size() && (lookup_q[0].due == cycle)) begin
+      lookup_t l = lookup_q.pop_front();
+      if (!lookup_rsp_valid) fail("lookup answer missing");
+      else if (l.kind == 0 && lookup_rsp.hit)
+        fail($sformatf("lookup of %h hit, expected miss", l.ppa));
+      else if (l.kind == 1 && !lookup_rsp.hit)
+        fail($sformatf("lookup of %h missed, expected hit", l.ppa));
+      else if (lookup_rsp.hit && ((int'(lookup_rsp.buf_handle) != l.handle) ||
+                                  (int'(lookup_rsp.stage_id) != l.stage_id)))
+        fail($sformatf(
+             "lookup of %h: handle %h id %h, expected %h id %h",
+             l.ppa,
+             lookup_rsp.buf_handle,
+             lookup_rsp.stage_id,
+             l.handle,
+             l.stage_id
+             ));
+      if (lookup_rsp_valid && lookup_rsp.hit) begin
+        unpin_t u;
+        lookups_hit++;
+        dps[l.key].pins++;
+        u.due = cycle + 1 + $urandom_range(0, 80);
+        u.key = l.key;
+        unpin_q.push_back(u);
+      end
+    end else if (lookup_rsp_valid) fail("unexpected lookup answer");
+
+    // Superblock events
+    if (sb_first_valid) begin
+      int sb = int'(sb_first.sb);
+      if (!sb_first_seq.exists(sb))
+        fail($sformatf("first event for superblock %0d without commits", sb));
+      else if (sb_first_seen.exists(sb))
+        fail($sformatf("second first event for superblock %0d", sb));
+      else if (longint'(sb_first.seq) != sb_first_seq[sb])
+        fail($sformatf(
+             "superblock %0d first seq %0d, expected %0d", sb, sb_first.seq, sb_first_seq[sb]));
+      sb_first_seen[sb] = 1;
+    end
+    if (sb_close_valid) begin
+      int sb = int'(sb_close.sb);
+      closes_seen++;
+      if (!sb_dps_left.exists(sb)) fail($sformatf("close of unknown superblock %0d", sb));
+      else if (sb_dps_left[sb] != 0)
+        fail($sformatf(
+             "close of superblock %0d with %0d die-pages unprogrammed", sb, sb_dps_left[sb]));
+      else if (sb_closed.exists(sb)) fail($sformatf("second close of superblock %0d", sb));
+      else if ((longint'(sb_close.seq) != sb_max_seq[sb]) || (int'(sb_close.stream) != sb_stream[sb]))
+        fail($sformatf(
+             "close of %0d: seq %0d stream %0d, expected %0d %0d",
+             sb,
+             sb_close.seq,
+             sb_close.stream,
+             sb_max_seq[sb],
+             sb_stream[sb]
+             ));
+      sb_closed[sb] = 1;
+    end
+
+    // Beats read in the last cycle
+    for (int c = 0; c < NumChannels; c++) begin
+      if (beat_pending[c]) begin
+        dp_t d = dps[beat_key[c]];
+        int rank = rank_of_raw(d.planes, beat_unit[c]);
+        fop_unit_t got = stg_rd_data[c];
+        fop_unit_t exp = '0;
+        exp.spare.stream = stream_e'(d.stream);
+        if (rank < d.bound) begin
+          slot_t sl = slots[(beat_key[c]<<4)|beat_unit[c]];
+          exp.data_ref.kind = (d.stream == 0) ? DataRefHost : DataRefGc;
+          exp.data_ref.addr = dram_addr_t'(sl.handle);
+          exp.spare.stype = SpareData;
+          exp.spare.lba = lba_t'(sl.lba);
+          exp.spare.seq = seq_t'(sl.seq);
+        end else begin
+          exp.data_ref.kind = DataRefPad;
+          exp.spare.stype   = SparePad;
+          pads_seen++;
+        end
+        if (got !== exp)
+          fail($sformatf(
+               "beat ch%0d unit %0d of die-page %h: got %h expected %h",
+               c,
+               beat_unit[c],
+               beat_key[c],
+               got,
+               exp
+               ));
+        beat_pending[c] = 0;
+      end
+    end
+
+    // Program requests
+    prog_ready = ($urandom_range(0, 99) < prog_ready_pct);
+    if (prog_valid && prog_ready) begin
+      int key = make_ppa(int'(prog.block), int'(prog.page), int'(prog.die), 0, 0) >>> 4;
+      if (!dps.exists(key)) fail($sformatf("program of unplanned die-page %h", key));
+      else begin
+        dp_t d = dps[key];
+        int n = 4 * popcount4(d.planes);
+        bit [15:0] umask = '0;
+        for (int p = 0; p < 4; p++) if (d.planes[p]) umask[p*4+:4] = 4'hF;
+        if (d.issued) fail($sformatf("die-page %h programmed twice", key));
+        // A partly bound head die-page may only be programmed after a pad
+        if (!d.final_ && (d.bound != n)) begin
+          if ((d.bound != 0) && expq[d.stream].size() && (expq[d.stream][0] == key) &&
+              (exp_rank[d.stream] == d.bound)) begin
+            dps[key].final_ = 1;
+            void'(expq[d.stream].pop_front());
+            exp_rank[d.stream] = 0;
+          end else begin
+            fail($sformatf("die-page %h programmed while still filling", key));
+          end
+        end
+        if (d.recs != d.bound)
+          fail($sformatf("die-page %h programmed before its records arrived", key));
+        if ((prog.plane_mask != d.planes) || (prog.unit_mask != umask) || (int'(prog.stream) != d.stream) ||
+            (int'(prog.stage_id) != stage_of(
+                d.die, d.page, d.stream
+            )))
+          fail($sformatf("program fields of %h wrong", key));
+        begin
+          int pk = (d.die << 12) | d.sb;
+          if (last_page.exists(pk) && (last_page[pk] >= d.page))
+            fail($sformatf(
+                 "die %0d block %0d page %0d after page %0d", d.die, d.sb, d.page, last_page[pk]));
+          last_page[pk] = d.page;
+        end
+        dps[key].issued = 1;
+        chan_q[d.die%8].push_back(key);
+      end
+    end
+
+    // Unit beat reads, one per channel per cycle
+    for (int c = 0; c < NumChannels; c++) begin
+      if (chan_q[c].size() && ($urandom_range(0, 3) != 0)) begin
+        int  key = chan_q[c][0];
+        dp_t d = dps[key];
+        int  raw = raw_of_rank(d.planes, chan_unit[c]);
+        stg_rd_valid[c] = 1'b1;
+        stg_rd_id[c] = StageIdWidth'(stage_of(d.die, d.page, d.stream));
+        stg_rd_unit[c] = 4'(raw);
+        beat_pending[c] = 1;
+        beat_key[c] = key;
+        beat_unit[c] = raw;
+        chan_unit[c]++;
+        if (chan_unit[c] == 4 * popcount4(d.planes)) begin
+          cpl_t   cp;
+          longint start = die_free.exists(d.die) ? die_free[d.die] : cycle;
+          if (start < cycle) start = cycle;
+          cp.key = key;
+          cp.due = start + 2 + $urandom_range(0, max_busy);
+          cp.fail = ($urandom_range(0, 99) < fail_pct);
+          die_free[d.die] = cp.due;
+          cpl_list.push_back(cp);
+          chan_q[c].pop_front();
+          chan_unit[c] = 0;
+        end
+      end
+    end
+
+    // Program completion, earliest due first
+    begin
+      int pick = -1;
+      for (int i = 0; i < cpl_list.size(); i++) begin
+        if (cpl_list[i].due <= cycle && (pick < 0 || cpl_list[i].due < cpl_list[pick].due))
+          pick = i;
+      end
+      if (pick >= 0) begin
+        cpl_t cp = cpl_list[pick];
+        dp_t  d = dps[cp.key];
+        int   n = 4 * popcount4(d.planes);
+        cpl_list.delete(pick);
+        prog_cpl_valid = 1'b1;
+        prog_cpl.stage_id = StageIdWidth'(stage_of(d.die, d.page, d.stream));
+        prog_cpl.result = cp.fail ? FopProgramFail : FopOk;
+        prog_cpl.plane_result = '0;
+        dps[cp.key].programmed = 1;
+        sb_dps_left[d.sb]--;
+        for (int r = 0; r < d.bound; r++) begin
+          slot_t sl = slots[(cp.key<<4)|raw_of_rank(d.planes, r)];
+          unprog_all.delete(sl.seq);
+          if (sl.stream == 0) unprog_host.delete(sl.seq);
+        end
+        if (cp.fail) exc_expect.push_back((d.die << 22) | (d.sb << 10) | d.page);
+        else begin
+          if (d.stream == 0) model_host_units += d.bound;
+          else model_gc_units += d.bound;
+          model_pad_units += n - d.bound;
+        end
+      end
+    end
+
+    // Buffer releases
+    rel_ready = ($urandom_range(0, 99) < rel_ready_pct);
+    for (int k = 0; k < 2; k++) begin
+      bit valid = (k == 0) ? (rel_valid && rel_ready) : gcbuf_free_valid;
+      int h = (k == 0) ? int'(rel_handle) : int'(gcbuf_free_handle);
+      if (valid) begin
+        releases_seen++;
+        if (!handle_ppa.exists(h)) fail($sformatf("release of unknown handle %h", h));
+        else if (handle_released.exists(h)) fail($sformatf("handle %h released twice", h));
+        else begin
+          int  key = handle_ppa[h] >>> 4;
+          dp_t d = dps[key];
+          if (!d.programmed) fail($sformatf("handle %h released before its program", h));
+          if (d.pins != 0) fail($sformatf("handle %h released while pinned", h));
+          if ((k == 0) != (d.stream == 0))
+            fail($sformatf("handle %h released on the wrong port", h));
+          handle_released[h] = 1;
+          if (!d.released_seen) begin
+            dps[key].released_seen  = 1;
+            dps[key].released_cycle = cycle;
+          end
+          dps[key].released_units++;
+        end
+      end
+    end
+
+    // Unpins
+    if (unpin_q.size() && (unpin_q[0].due <= cycle)) begin
+      unpin_t u = unpin_q.pop_front();
+      dp_t d = dps[u.key];
+      unpin_valid = 1'b1;
+      unpin_stage_id = StageIdWidth'(stage_of(d.die, d.page, d.stream));
+      dps[u.key].pins--;
+    end
+
+    // Superblock manager
+    sb_req_ready = ($urandom_range(0, 3) != 0);
+    if (sb_req_valid && sb_req_ready) begin
+      if (int'(sb_req_stream) >= Streams) fail("superblock request for a stream not built");
+      req_q.push_back(int'(sb_req_stream));
+    end
+    if (grant_wait > 0) grant_wait--;
+    else if (grant_wait == 0) begin
+      bad_mask_t bad;
+      int sb = next_sb;
+      int stream = req_q.pop_front();
+      bit any_good = 0;
+      next_sb = (next_sb + 1) % 4095;
+      for (int i = 0; i < BadMaskWidth; i++) bad[i] = ($urandom_range(0, 99) < bad_pct);
+      for (int d = 0; d < dies; d++)
+      for (int c = 0; c < channels; c++) if (~bad[(d*8+c)*4+:4] != 4'h0) any_good = 1;
+      if (!any_good) bad[0] = 1'b0;
+      sb_grant_valid = 1'b1;
+      sb_grant.sb = sb_id_t'(sb);
+      sb_grant.bad_mask = bad;
+      plan_sb(sb, bad, stream);
+      grant_wait = -1;
+    end
+    if ((grant_wait < 0) && req_q.size()) grant_wait = $urandom_range(0, 12);
+
+    // Flush and barrier episodes
+    if (flush_active && (longint'(host_durable) >= flush_seq)) flush_active = 0;
+    if (flush_active && (cycle - flush_start > 20000))
+      fail($sformatf("flush to %0d stuck", flush_seq));
+    if (barrier_active && (longint'(all_durable) >= barrier_seq)) barrier_active = 0;
+    if (barrier_active && (cycle - barrier_start > 20000))
+      fail($sformatf("barrier to %0d stuck", barrier_seq));
+    if (traffic && !flush_active && ($urandom_range(0, 999) < flush_pct)) begin
+      flush_active = 1;
+      flush_seq = seq_counter;
+      flush_start = cycle;
+    end
+    if (traffic && !barrier_active && ($urandom_range(0, 1999) < flush_pct)) begin
+      barrier_active = 1;
+      barrier_seq = seq_counter;
+      barrier_start = cycle;
+    end
+    pad_req = flush_active || !traffic;
+    barrier_pad = barrier_active || !traffic;
+
+    // Commits: the oldest reserved op once its time has come
+    popped = 0;
+    if (op_q.size() && (op_q[0].due <= cycle)) begin
+      op_t o = op_q.pop_front();
+      int s = o.stream;
+      int ppa = int'(slot_ppa[s]);
+      int key = ppa >>> 4;
+      rec_t r;
+      slot_t sl;
+      popped = 1;
+      // Check the slot against the placement model, allowing a padded tail
+      if (expq[s].size() == 0) fail($sformatf("stream %0d popped %h with no planned slot", s, ppa));
+      else begin
+        dp_t d = dps[expq[s][0]];
+        int  exp_ppa = (expq[s][0] << 4) | raw_of_rank(d.planes, exp_rank[s]);
+        if ((ppa != exp_ppa) && (exp_rank[s] != 0)) begin
+          dps[expq[s][0]].final_ = 1;
+          void'(expq[s].pop_front());
+          exp_rank[s] = 0;
+          if (expq[s].size()) begin
+            d = dps[expq[s][0]];
+            exp_ppa = (expq[s][0] << 4) | raw_of_rank(d.planes, 0);
+          end
+        end
+        if (ppa != exp_ppa) fail($sformatf("stream %0d popped %h, expected %h", s, ppa, exp_ppa));
+        else begin
+          exp_rank[s]++;
+          dps[key].bound++;
+          if (exp_rank[s] == 4 * popcount4(d.planes)) begin
+            dps[key].final_ = 1;
+            void'(expq[s].pop_front());
+            exp_rank[s] = 0;
+          end
+        end
+      end
+      slot_pop[s] = 1'b1;
+      pending[s]--;
+      seq_counter++;
+      sl.stream = s;
+      sl.seq = seq_counter;
+      sl.handle = ((s + 1) << 28) | (next_handle & 32'h0fff_ffff);
+      sl.lba = $urandom();
+      sl.rec_cycle = cycle + lag;
+      next_handle++;
+      slots[ppa] = sl;
+      handle_ppa[sl.handle] = ppa;
+      unprog_all[sl.seq] = 1;
+      if (s == 0) unprog_host[sl.seq] = 1;
+      begin
+        int sb = ppa >>> 20;
+        if (!sb_first_seq.exists(sb)) sb_first_seq[sb] = sl.seq;
+        sb_max_seq[sb] = sl.seq;
+      end
+      r.due = cycle + lag;
+      r.rec.kind = (s == 0) ? CommitWrite : CommitReloc;
+      r.rec.lba = lba_t'(sl.lba);
+      r.rec.old_ppa = PpaUnmapped;
+      r.rec.new_ppa = ppa_t'(ppa);
+      r.rec.seq = seq_t'(sl.seq);
+      r.rec.stream = stream_e'(s);
+      r.rec.handle = handle_t'(sl.handle);
+      r.rec.fua = 1'b0;
+      rec_q.push_back(r);
+      recent.push_back(ppa);
+      if (recent.size() > 512) void'(recent.pop_front());
+    end else if (traffic && ($urandom_range(0, 99) < 3)) begin
+      // Records that take a sequence but no slot
+      rec_t r;
+      seq_counter++;
+      r.due = cycle + lag;
+      r.rec = '0;
+      r.rec.kind = ($urandom_range(0, 1) != 0) ? CommitUnmap : CommitReloc;
+      r.rec.new_ppa = (r.rec.kind == CommitUnmap) ? PpaUnmapped : PpaUncorrectable;
+      r.rec.old_ppa = ppa_t'($urandom());
+      r.rec.seq = seq_t'(seq_counter);
+      r.rec.stream = (r.rec.kind == CommitUnmap) ? StreamHost : StreamGc;
+      rec_q.push_back(r);
+    end
+    seq_cur = seq_t'(seq_counter);
+
+    if (rec_q.size() && (rec_q[0].due <= cycle)) begin
+      rec_t r = rec_q.pop_front();
+      commit_valid = 1'b1;
+      commit = r.rec;
+      if ((r.rec.kind == CommitWrite) || (r.rec.new_ppa < PpaUncorrectable)) begin
+        dps[int'(r.rec.new_ppa)>>>4].recs++;
+      end
+    end
+
+    // New reservations, never past the published count or while held
+    if (traffic && ($urandom_range(0, 99) < op_pct)) begin
+      int s = $urandom_range(0, Streams - 1);
+      int room = int'(slot_count[s]) - ((popped && slot_pop[s]) ? 1 : 0);
+      if (!slot_hold[s] && (pending[s] < room)) begin
+        op_t o;
+        o.stream = s;
+        o.due = cycle + 1 + $urandom_range(0, 6);
+        if (op_q.size() && (op_q[$].due > o.due)) o.due = op_q[$].due;
+        pending[s]++;
+        op_q.push_back(o);
+      end
+    end
+    for (int s = 0; s < 3; s++) slot_busy[s] = pending[s] != 0;
+
+    // Lookups: just committed, recent, or never written
+    if ((cycle > 20) && ($urandom_range(0, 99) < lookup_pct) && (recent.size() > 0)) begin
+      lookup_t l;
+      int pick = $urandom_range(0, 9);
+      int ppa;
+      if (pick < 3) ppa = recent[$];
+      else if (pick < 7) ppa = recent[$urandom_range(0, recent.size()-1)];
+      else if (pick < 8) ppa = int'(slot_ppa[$urandom_range(0, Streams-1)]);
+      else
+        ppa = make_ppa(
+            4095,
+            $urandom_range(
+                0, pages - 1
+            ),
+            $urandom_range(
+                0, 63
+            ),
+            $urandom_range(
+                0, 3
+            ),
+            $urandom_range(
+                0, 3)
+        );
+      l.ppa = ppa;
+      l.due = cycle + 2;
+      l.key = ppa >>> 4;
+      l.kind = 0;
+      l.handle = 0;
+      l.stage_id = 0;
+      if (slots.exists(ppa) && (slots[ppa].rec_cycle <= cycle)) begin
+        dp_t d = dps[l.key];
+        l.handle   = slots[ppa].handle;
+        l.stage_id = stage_of(d.die, d.page, d.stream);
+        if (!d.programmed) begin
+          l.kind = 1;
+          lookups_must_hit++;
+        end else if (d.released_seen) l.kind = 0;
+        else l.kind = 2;
+      end else if (slots.exists(ppa)) begin
+        l.kind = 2;
+        l.handle = slots[ppa].handle;
+        l.stage_id = stage_of(dps[l.key].die, dps[l.key].page, dps[l.key].stream);
+      end
+      lookup_valid = 1'b1;
+      lookup_ppa   = ppa_t'(ppa);
+      lookup_q.push_back(l);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Run
+  task automatic apply_reset();
+    slot_pop = '0;
+    slot_busy = '0;
+    commit_valid = 1'b0;
+    sb_grant_valid = 1'b0;
+    prog_cpl_valid = 1'b0;
+    stg_rd_valid = '0;
+    lookup_valid = 1'b0;
+    unpin_valid = 1'b0;
+    pad_req = 1'b0;
+    barrier_pad = 1'b0;
+    seq_cur = '0;
+    rst_n = 1'b0;
+    ready = 1'b0;
+    clear_model();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    ready = 1'b1;
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("channels=%d", channels));
+    void'($value$plusargs("dies=%d", dies));
+    void'($value$plusargs("pages=%d", pages));
+    void'($value$plusargs("bad_pct=%d", bad_pct));
+    void'($value$plusargs("lag=%d", lag));
+    void'($value$plusargs("fail_pct=%d", fail_pct));
+    void'($value$plusargs("cycles=%d", run_cycles));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("lookup_pct=%d", lookup_pct));
+    void'($value$plusargs("max_busy=%d", max_busy));
+    cfg = '0;
+    cfg.channels = 4'(channels);
+    cfg.dies_per_channel = 4'(dies);
+    cfg.pages_per_block = 11'(pages);
+    cfg.blocks_per_plane = 13'(4096);
+    errors = 0;
+    next_sb = 1;
+    next_handle = 1;
+    cycle = 0;
+    lookups_hit = 0;
+    lookups_must_hit = 0;
+    pads_seen = 0;
+    closes_seen = 0;
+    releases_seen = 0;
+    slot_pop = '0;
+    slot_busy = '0;
+    commit_valid = 1'b0;
+    commit = '0;
+    seq_cur = '0;
+    sb_req_ready = 1'b0;
+    sb_grant_valid = 1'b0;
+    sb_grant = '0;
+    prog_ready = 1'b0;
+    prog_cpl_valid = 1'b0;
+    prog_cpl = '0;
+    stg_rd_valid = '0;
+    stg_rd_id = '0;
+    stg_rd_unit = '0;
+    lookup_valid = 1'b0;
+    lookup_ppa = '0;
+    unpin_valid = 1'b0;
+    unpin_stage_id = '0;
+    rel_ready = 1'b0;
+    pad_req = 1'b0;
+    barrier_pad = 1'b0;
+    traffic = 1'b1;
+    $display(
+        "tb_hsw_write_alloc: seed %0d channels %0d dies %0d pages %0d bad %0d%% lag %0d fail %0d%% cycles %0d reset %0d",
+        seed, channels, dies, pages, bad_pct, lag, fail_pct, run_cycles, reset_at);
+    @(negedge clk);
+    apply_reset();
+
+    // Traffic
+    for (int i = 0; i < run_cycles; i++) begin
+      @(negedge clk);
+      cycle++;
+      if ((reset_at != 0) && (i == reset_at)) begin
+        $display("[%0d] reset in mid-traffic", cycle);
+        apply_reset();
+        continue;
+      end
+      step();
+    end
+
+    // Drain: no new ops, pad everything, let pins go
+    traffic = 1'b0;
+    lookup_pct = 0;
+    begin
+      longint start;
+      start = cycle;
+      while (1) begin
+        @(negedge clk);
+        cycle++;
+        step();
+        if (op_q.size() == 0 && rec_q.size() == 0 && unpin_q.size() == 0 && cpl_list.size() == 0 &&
+            (longint'(host_durable) == seq_counter) && (longint'(all_durable) == seq_counter) &&
+            (releases_seen_all()))
+          break;
+        if (cycle - start > 50000) begin
+          fail($sformatf(
+               "drain stuck: host_durable %0d all_durable %0d seq %0d unprog %0d",
+               host_durable,
+               all_durable,
+               seq_counter,
+               unprog_all.num()
+               ));
+          break;
+        end
+      end
+      repeat (8) begin
+        @(negedge clk);
+        cycle++;
+        step();
+      end
+    end
+    final_checks();
+    if (errors == 0)
+      $display(
+          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d)",
+          lookups_hit,
+          lookups_must_hit,
+          pads_seen,
+          closes_seen
+      );
+    else $fatal(1, "FAIL tb_hsw_write_alloc with %0d errors", errors);
+    $finish;
+  end
+
+  function automatic bit releases_seen_all();
+    foreach (handle_ppa[h]) begin
+      int key = handle_ppa[h] >>> 4;
+      if (!handle_released.exists(h)) return 0;
+      if (!dps[key].programmed) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic final_checks();
+    if (dut_host_units != model_host_units)
+      fail($sformatf("host units programmed %0d, expected %0d", dut_host_units, model_host_units));
+    if (dut_gc_units != model_gc_units)
+      fail($sformatf("GC units programmed %0d, expected %0d", dut_gc_units, model_gc_units));
+    if (dut_pad_units != model_pad_units)
+      fail($sformatf("pad units programmed %0d, expected %0d", dut_pad_units, model_pad_units));
+    if (exc_expect.size() != 0) fail("program-fail exceptions missing");
+    foreach (sb_first_seq[sb]) begin
+      if (!sb_first_seen.exists(sb)) fail($sformatf("no first event for superblock %0d", sb));
+    end
+    foreach (sb_dps_left[sb]) begin
+      if ((sb_dps_left[sb] == 0) && !sb_closed.exists(sb)) begin
+        // Only a superblock whose every data die-page was allocated can close
+        fail($sformatf("superblock %0d fully programmed but not closed", sb));
+      end
+    end
+    foreach (dps[key]) begin
+      if (dps[key].pins != 0) fail($sformatf("die-page %h still pinned in the model", key));
+    end
+  endtask
+
+  initial begin
+    #(longint'(MaxCycles) * 10);
+    $fatal(1, "cycle watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,99 @@
+// Types and helpers of the write-point allocator
+package hsw_alloc_pkg;
+
+  import hsw_pkg::*;
+
+  // Streams with a write point of their own
+  localparam int unsigned DataStreams = 3;
+
+  // Entry index inside one stream's part of the staging pool: {channel, die_in_channel, page[0]}
+  localparam int unsigned LocalWidth = ChannelWidth + DieInChannelWidth + 1;
+  localparam int unsigned LocalEntries = 1 << LocalWidth;
+  localparam int unsigned RingPtrWidth = LocalWidth + 1;
+
+  localparam int unsigned RankWidth = $clog2(DiePageUnits) + 1;
+  localparam int unsigned UnitIdxWidth = $clog2(DiePageUnits);
+  localparam int unsigned SbUnitsWidth = PageWidth + DieWidth + PlaneWidth + UnitWidth + 1;
+  localparam int unsigned PayloadAddrWidth = StageIdWidth - ChannelWidth + UnitIdxWidth;
+  localparam int unsigned HandleAddrWidth = StageIdWidth + UnitIdxWidth;
+
+  typedef logic [LocalWidth-1:0] local_t;
+  typedef logic [RingPtrWidth-1:0] ring_ptr_t;
+  typedef logic [RankWidth-1:0] rank_t;
+  typedef logic [StageIdWidth-1:0] stage_id_t;
+  typedef logic [SbUnitsWidth-1:0] sb_units_t;
+
+  // One published die-page of a write point
+  typedef struct packed {
+    sb_id_t               sb;
+    logic [PageWidth-1:0] page;
+    die_t                 die;
+    logic [NumPlanes-1:0] planes;
+  } slot_desc_t;
+
+  // Staged unit payload as written at commit
+  typedef struct packed {
+    handle_t handle;
+    lba_t    lba;
+    seq_t    seq;
+  } stage_unit_t;
+
+  function automatic logic [2:0] plane_count(logic [NumPlanes-1:0] planes);
+    return 3'(planes[0]) + 3'(planes[1]) + 3'(planes[2]) + 3'(planes[3]);
+  endfunction
+
+  function automatic rank_t unit_total(logic [NumPlanes-1:0] planes);
+    return {plane_count(planes), 2'b00};
+  endfunction
+
+  // Position of a unit among the good units of its die-page
+  function automatic rank_t unit_rank(logic [NumPlanes-1:0] planes, logic [PlaneWidth-1:0] plane,
+                                      logic [UnitWidth-1:0] unit);
+    logic [NumPlanes-1:0] below;
+    below = planes & ((NumPlanes'(1) << plane) - NumPlanes'(1));
+    return {plane_count(below), unit};
+  endfunction
+
+  // Plane holding the k-th good plane of a die-page
+  function automatic logic [PlaneWidth-1:0] nth_plane(logic [NumPlanes-1:0] planes,
+                                                      logic [PlaneWidth-1:0] k);
+    logic [PlaneWidth-1:0] result;
+    logic [2:0] seen;
+    result = '0;
+    seen   = '0;
+    for (int p = 0; p < NumPlanes; p++) begin
+      if (planes[p]) begin
+        if (seen == {1'b0, k}) result = PlaneWidth'(p);
+        seen = seen + 3'd1;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [DiePageUnits-1:0] unit_mask_of(logic [NumPlanes-1:0] planes);
+    logic [DiePageUnits-1:0] mask;
+    for (int p = 0; p < NumPlanes; p++)
+    mask[p*UnitsPerPage+:UnitsPerPage] = {UnitsPerPage{planes[p]}};
+    return mask;
+  endfunction
+
+  // The helpers below take whole ids and addresses and read only some of their fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] stream_of(stage_id_t id);
+    return id[StageIdWidth-ChannelWidth-1-:2];
+  endfunction
+
+  function automatic stage_id_t stage_id_of(local_t index, logic [1:0] stream);
+    return {index[LocalWidth-1-:ChannelWidth], stream, index[DieInChannelWidth:0]};
+  endfunction
+
+  function automatic local_t local_of(stage_id_t id);
+    return {id[StageIdWidth-1-:ChannelWidth], id[DieInChannelWidth:0]};
+  endfunction
+
+  function automatic local_t local_of_ppa(ppa_fields_t f);
+    return {f.die[ChannelWidth-1:0], f.die[DieWidth-1-:DieInChannelWidth], f.page[0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,161 @@
+// Superblock requests and data capacity
+//
+// One request is outstanding at a time, for the lowest-numbered stream that holds fewer than two superblocks. The
+// grant's bad-plane mask gives the good units per page row, and a shift-and-add over the page count gives the
+// superblock's units. The footer takes ceil(units / 256) of them, and the rest is data capacity.
+module hsw_alloc_sb_open
+  import hsw_pkg::*;
+  import hsw_alloc_pkg::*;
+(
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   ready_i,
+    input logic [            3:0] channels_i,
+    input logic [            3:0] dies_i,
+    input logic [    PageWidth:0] pages_i,
+    input logic [DataStreams-1:0] want_i,
+
+    output logic      sb_req_valid_o,
+    input  logic      sb_req_ready_i,
+    output stream_e   sb_req_stream_o,
+    input  logic      sb_grant_valid_i,
+    input  sb_grant_t sb_grant_i,
+
+    output logic            install_valid_o,
+    output logic      [1:0] install_stream_o,
+    output sb_id_t          install_sb_o,
+    output bad_mask_t       install_bad_o,
+    output sb_units_t       install_capacity_o
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned PlanesPerChannel = DiesPerChannel * NumPlanes;
+  localparam int unsigned ChannelSumWidth = $clog2(PlanesPerChannel + 1);
+  localparam int unsigned RowPlaneWidth = $clog2(NumDies * NumPlanes + 1);
+  localparam int unsigned StepWidth = $clog2(PageWidth + 1);
+  localparam int unsigned FooterShift = 8;
+
+  typedef enum logic [3:0] {
+    OpenIdle,
+    OpenRequest,
+    OpenGrant,
+    OpenCount,
+    OpenSum,
+    OpenMultiply,
+    OpenFooter,
+    OpenCapacity,
+    OpenInstall
+  } open_state_e;
+
+  open_state_e                                          state_q;
+  logic        [              1:0]                      stream_q;
+  sb_id_t                                               sb_q;
+  bad_mask_t                                            bad_q;
+  logic        [  NumChannels-1:0][ChannelSumWidth-1:0] channel_sum_q;
+  logic        [RowPlaneWidth-1:0]                      row_planes_q;
+  logic        [    StepWidth-1:0]                      step_q;
+  sb_units_t                                            total_q;
+  sb_units_t                                            footer_q;
+  sb_units_t                                            capacity_q;
+  logic        [              1:0]                      pick;
+
+  // Lowest wanting stream
+  always_comb begin
+    pick = '0;
+    for (int s = DataStreams - 1; s >= 0; s--) begin
+      if (want_i[s]) pick = 2'(s);
+    end
+  end
+
+  // Good planes in use, summed per channel
+  logic [NumChannels-1:0][ChannelSumWidth-1:0] channel_sum;
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      channel_sum[c] = '0;
+      for (int d = 0; d < DiesPerChannel; d++) begin
+        for (int p = 0; p < NumPlanes; p++) begin
+          if ((4'(c) < channels_i) && (4'(d) < dies_i) && !bad_q[(d*NumChannels+c)*NumPlanes+p]) begin
+            channel_sum[c] = channel_sum[c] + ChannelSumWidth'(1);
+          end
+        end
+      end
+    end
+  end
+
+  logic [RowPlaneWidth-1:0] row_planes;
+
+  always_comb begin
+    row_planes = '0;
+    for (int c = 0; c < NumChannels; c++)
+    row_planes = row_planes + RowPlaneWidth'(channel_sum_q[c]);
+  end
+
+  // Units of one page row, then rows times pages one bit per cycle
+  sb_units_t row_units;
+  assign row_units = sb_units_t'({row_planes_q, 2'b00});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= OpenIdle;
+      stream_q <= '0;
+      step_q   <= '0;
+    end else begin
+      unique case (state_q)
+        OpenIdle: begin
+          if (ready_i && (want_i != '0)) begin
+            state_q  <= OpenRequest;
+            stream_q <= pick;
+          end
+        end
+        OpenRequest: if (sb_req_ready_i) state_q <= OpenGrant;
+        OpenGrant: if (sb_grant_valid_i) state_q <= OpenCount;
+        OpenCount: state_q <= OpenSum;
+        OpenSum: begin
+          state_q <= OpenMultiply;
+          step_q  <= '0;
+        end
+        OpenMultiply: begin
+          step_q <= step_q + 1'b1;
+          if (step_q == StepWidth'(PageWidth)) state_q <= OpenFooter;
+        end
+        OpenFooter: state_q <= OpenCapacity;
+        OpenCapacity: state_q <= OpenInstall;
+        OpenInstall: state_q <= OpenIdle;
+        default: state_q <= OpenIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == OpenGrant) && sb_grant_valid_i) begin
+      sb_q  <= sb_grant_i.sb;
+      bad_q <= sb_grant_i.bad_mask;
+    end
+    if (state_q == OpenCount) channel_sum_q <= channel_sum;
+    if (state_q == OpenSum) begin
+      row_planes_q <= row_planes;
+      total_q      <= '0;
+    end
+    if ((state_q == OpenMultiply) && pages_i[step_q]) total_q <= total_q + (row_units << step_q);
+    if (state_q == OpenFooter)
+      footer_q <= (total_q + sb_units_t'((1 << FooterShift) - 1)) >> FooterShift;
+    if (state_q == OpenCapacity) capacity_q <= total_q - footer_q;
+  end
+
+  assign sb_req_valid_o     = state_q == OpenRequest;
+  assign sb_req_stream_o    = stream_e'(stream_q);
+  assign install_valid_o    = state_q == OpenInstall;
+  assign install_stream_o   = stream_q;
+  assign install_sb_o       = sb_q;
+  assign install_bad_o      = bad_q;
+  assign install_capacity_o = capacity_q;
+
+  // Checks
+  `HSW_ASSERT(GrantExpected, sb_grant_valid_i |-> state_q == OpenGrant)
+  `HSW_ASSERT(CapacityNonZero, install_valid_o |-> capacity_q != '0)
+  `HSW_ASSERT_HANDSHAKE(SbReqHandshake, sb_req_valid_o, sb_req_ready_i, sb_req_stream_o)
+  `HSW_ASSERT_KNOWN(GrantValidKnown, sb_grant_valid_i)
+
+endmodule

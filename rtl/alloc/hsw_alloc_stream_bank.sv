@@ -1,0 +1,463 @@
+// Staging entries and placement-order ring of one write stream
+//
+// Each stream owns 128 die-page entries, indexed directly by {channel, die_in_channel, page[0]}, and a ring that
+// holds its entries in placement order. Three pointers walk the ring: issue (next die-page to program, in order, once
+// every unit is bound or padded), durable (oldest die-page not yet programmed) and alloc. An entry is reused only
+// after it has been released and the durable pointer has passed it, so the ring never holds more than 128 entries.
+module hsw_alloc_stream_bank
+  import hsw_pkg::*;
+  import hsw_alloc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation
+    input  local_t                 query_local_i,
+    output logic                   query_free_o,
+    output logic                   ring_full_o,
+    input  logic                   alloc_valid_i,
+    input  sb_id_t                 alloc_block_i,
+    input  logic   [PageWidth-1:0] alloc_page_i,
+    input  logic   [NumPlanes-1:0] alloc_planes_i,
+
+    // End of a superblock's data die-pages
+    input logic   mark_valid_i,
+    input sb_id_t mark_sb_i,
+
+    // Pad
+    input logic   pad_valid_i,
+    input local_t pad_local_i,
+    input rank_t  pad_rank_i,
+
+    // Commit
+    input logic        commit_valid_i,
+    input ppa_fields_t commit_ppa_i,
+    input seq_t        commit_seq_i,
+
+    // Program issue
+    output logic                   issue_valid_o,
+    output local_t                 issue_local_o,
+    output sb_id_t                 issue_block_o,
+    output logic   [PageWidth-1:0] issue_page_o,
+    output logic   [NumPlanes-1:0] issue_planes_o,
+    input  logic                   issue_take_i,
+
+    // Program completion
+    input  logic                   cpl_valid_i,
+    input  local_t                 cpl_local_i,
+    output sb_id_t                 cpl_block_o,
+    output logic   [PageWidth-1:0] cpl_page_o,
+    output logic   [NumPlanes-1:0] cpl_planes_o,
+    output rank_t                  cpl_pad_rank_o,
+
+    // Pins
+    input  logic   pin_valid_i,
+    input  local_t pin_local_i,
+    input  logic   unpin_valid_i,
+    input  local_t unpin_local_i,
+    output logic   unpin_release_o,
+
+    // Release engine
+    input  local_t                 rel_local_i,
+    output logic                   rel_programmed_o,
+    output logic                   rel_released_o,
+    output logic                   rel_pinned_o,
+    output logic   [NumPlanes-1:0] rel_planes_o,
+    output rank_t                  rel_pad_rank_o,
+    input  logic                   dequeue_valid_i,
+    input  local_t                 dequeue_local_i,
+    input  logic                   rel_done_valid_i,
+    input  local_t                 rel_done_local_i,
+
+    // Lookup
+    input  local_t                 lookup_local_i,
+    output logic                   lookup_live_o,
+    output sb_id_t                 lookup_block_o,
+    output logic   [PageWidth-1:0] lookup_page_o,
+    output logic   [NumPlanes-1:0] lookup_planes_o,
+    output rank_t                  lookup_bound_o,
+
+    // Beat reads, one port per channel
+    input  local_t [NumChannels-1:0]                stg_local_i,
+    output logic   [NumChannels-1:0][NumPlanes-1:0] stg_planes_o,
+    output rank_t  [NumChannels-1:0]                stg_pad_rank_o,
+
+    // Durability
+    input  seq_t seq_next_i,
+    output seq_t first_open_o,
+
+    // Superblock events
+    output logic        first_valid_o,
+    output sb_seq_evt_t first_o,
+    output logic        close_valid_o,
+    output sb_id_t      close_sb_o,
+    output seq_t        close_seq_o,
+    input  logic        close_ready_i
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned MarkDepth = 4;
+  localparam int unsigned PageHiWidth = PageWidth - 1;
+
+  typedef struct packed {
+    sb_id_t    sb;
+    ring_ptr_t stop;
+  } mark_t;
+
+  typedef struct packed {
+    sb_id_t sb;
+    seq_t   seq;
+  } last_seq_t;
+
+  // Entry state
+  logic      [LocalEntries-1:0]                  alloc_q;
+  logic      [LocalEntries-1:0]                  issued_q;
+  logic      [LocalEntries-1:0]                  programmed_q;
+  logic      [LocalEntries-1:0]                  released_q;
+  logic      [LocalEntries-1:0]                  passed_q;
+  logic      [LocalEntries-1:0]                  queued_q;
+  rank_t     [LocalEntries-1:0]                  bound_q;
+  rank_t     [LocalEntries-1:0]                  pad_rank_q;
+  logic      [LocalEntries-1:0][   PinWidth-1:0] pins_q;
+  sb_id_t    [LocalEntries-1:0]                  block_q;
+  logic      [LocalEntries-1:0][PageHiWidth-1:0] page_hi_q;
+  logic      [LocalEntries-1:0][  NumPlanes-1:0] planes_q;
+
+  // Placement-order ring
+  local_t    [LocalEntries-1:0]                  ring_q;
+  ring_ptr_t                                     alloc_ptr_q;
+  ring_ptr_t                                     issue_ptr_q;
+  ring_ptr_t                                     durable_ptr_q;
+
+  local_t                                        commit_local;
+  local_t                                        issue_local;
+  local_t                                        durable_local;
+  logic                                          issue_pending;
+  logic                                          durable_pending;
+  logic                                          durable_pass;
+  logic                                          pin_up;
+  logic                                          pin_down;
+
+  assign commit_local = local_of_ppa(commit_ppa_i);
+
+  // Allocation query
+  assign query_free_o = !alloc_q[query_local_i] || (released_q[query_local_i] && passed_q[query_local_i]);
+  assign ring_full_o = (alloc_ptr_q - durable_ptr_q) == ring_ptr_t'(LocalEntries);
+
+  // Issue head
+  assign issue_local = ring_q[issue_ptr_q[LocalWidth-1:0]];
+  assign issue_pending = issue_ptr_q != alloc_ptr_q;
+  assign issue_valid_o = issue_pending && (bound_q[issue_local] == pad_rank_q[issue_local]);
+  assign issue_local_o = issue_local;
+  assign issue_block_o = block_q[issue_local];
+  assign issue_page_o = {page_hi_q[issue_local], issue_local[0]};
+  assign issue_planes_o = planes_q[issue_local];
+
+  // Completion fields
+  assign cpl_block_o = block_q[cpl_local_i];
+  assign cpl_page_o = {page_hi_q[cpl_local_i], cpl_local_i[0]};
+  assign cpl_planes_o = planes_q[cpl_local_i];
+  assign cpl_pad_rank_o = pad_rank_q[cpl_local_i];
+
+  // Release fields
+  assign rel_programmed_o = programmed_q[rel_local_i];
+  assign rel_released_o = released_q[rel_local_i];
+  assign rel_pinned_o = pins_q[rel_local_i] != '0;
+  assign rel_planes_o = planes_q[rel_local_i];
+  assign rel_pad_rank_o = pad_rank_q[rel_local_i];
+
+  // Lookup fields
+  assign lookup_live_o = alloc_q[lookup_local_i] && !released_q[lookup_local_i];
+  assign lookup_block_o = block_q[lookup_local_i];
+  assign lookup_page_o = {page_hi_q[lookup_local_i], lookup_local_i[0]};
+  assign lookup_planes_o = planes_q[lookup_local_i];
+  assign lookup_bound_o = bound_q[lookup_local_i];
+
+  // Beat-read fields
+  for (genvar c = 0; c < NumChannels; c++) begin : g_stg
+    assign stg_planes_o[c]   = planes_q[stg_local_i[c]];
+    assign stg_pad_rank_o[c] = pad_rank_q[stg_local_i[c]];
+  end
+
+  // Durable pointer passes programmed die-pages in placement order
+  assign durable_local = ring_q[durable_ptr_q[LocalWidth-1:0]];
+  assign durable_pending = durable_ptr_q != alloc_ptr_q;
+  assign durable_pass = durable_pending && programmed_q[durable_local];
+
+  // Pin counting; a pin and an unpin of one entry in one cycle cancel
+  assign pin_up = pin_valid_i && !(unpin_valid_i && (unpin_local_i == pin_local_i));
+  assign pin_down = unpin_valid_i && !(pin_valid_i && (unpin_local_i == pin_local_i));
+  assign unpin_release_o = pin_down && (pins_q[unpin_local_i] == PinWidth'(1)) &&
+                           programmed_q[unpin_local_i] && !queued_q[unpin_local_i] &&
+                           !released_q[unpin_local_i];
+
+  // Control state of the entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q      <= '0;
+      issued_q     <= '0;
+      programmed_q <= '0;
+      released_q   <= '0;
+      passed_q     <= '0;
+      queued_q     <= '0;
+      bound_q      <= '0;
+      pad_rank_q   <= '0;
+      pins_q       <= '0;
+    end else begin
+      if (alloc_valid_i) begin
+        alloc_q[query_local_i]      <= 1'b1;
+        issued_q[query_local_i]     <= 1'b0;
+        programmed_q[query_local_i] <= 1'b0;
+        released_q[query_local_i]   <= 1'b0;
+        passed_q[query_local_i]     <= 1'b0;
+        queued_q[query_local_i]     <= 1'b0;
+        bound_q[query_local_i]      <= '0;
+        pad_rank_q[query_local_i]   <= unit_total(alloc_planes_i);
+      end
+      if (commit_valid_i) bound_q[commit_local] <= bound_q[commit_local] + rank_t'(1);
+      if (pad_valid_i) pad_rank_q[pad_local_i] <= pad_rank_i;
+      if (issue_take_i) issued_q[issue_local] <= 1'b1;
+      if (durable_pass) passed_q[durable_local] <= 1'b1;
+      if (rel_done_valid_i) released_q[rel_done_local_i] <= 1'b1;
+      if (dequeue_valid_i) queued_q[dequeue_local_i] <= 1'b0;
+      if (cpl_valid_i) begin
+        programmed_q[cpl_local_i] <= 1'b1;
+        queued_q[cpl_local_i]     <= 1'b1;
+      end
+      if (unpin_release_o) queued_q[unpin_local_i] <= 1'b1;
+      if (pin_up) pins_q[pin_local_i] <= pins_q[pin_local_i] + PinWidth'(1);
+      if (pin_down) pins_q[unpin_local_i] <= pins_q[unpin_local_i] - PinWidth'(1);
+    end
+  end
+
+  // Address tags
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      block_q[query_local_i] <= alloc_block_i;
+      page_hi_q[query_local_i] <= alloc_page_i[PageWidth-1:1];
+      planes_q[query_local_i] <= alloc_planes_i;
+      ring_q[alloc_ptr_q[LocalWidth-1:0]] <= query_local_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_ptr_q   <= '0;
+      issue_ptr_q   <= '0;
+      durable_ptr_q <= '0;
+    end else begin
+      if (alloc_valid_i) alloc_ptr_q <= alloc_ptr_q + ring_ptr_t'(1);
+      if (issue_take_i) issue_ptr_q <= issue_ptr_q + ring_ptr_t'(1);
+      if (durable_pass) durable_ptr_q <= durable_ptr_q + ring_ptr_t'(1);
+    end
+  end
+
+  // First sequence of every die-page, written by its first commit
+  seq_t first_seq_rdata;
+
+  hsw_ram_1r1w #(
+      .Depth(LocalEntries),
+      .Width(SeqWidth)
+  ) u_first_seq (
+      .clk_i    (clk_i),
+      .rd_req_i (durable_pending),
+      .rd_addr_i(durable_local),
+      .rd_data_o(first_seq_rdata),
+      .wr_req_i (commit_valid_i && (bound_q[commit_local] == '0)),
+      .wr_addr_i(commit_local),
+      .wr_data_i(commit_seq_i)
+  );
+
+  // Lowest sequence of this stream that may still be unprogrammed. The head die-page's state is sampled in the
+  // cycle its first sequence is read, and the answer is held while the head is about to be passed.
+  logic state_idle_q;
+  logic state_open_q;
+  seq_t seq_next_q;
+  seq_t first_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_idle_q <= 1'b0;
+      state_open_q <= 1'b0;
+      seq_next_q   <= '0;
+      first_open_q <= SeqWidth'(1);
+    end else begin
+      state_idle_q <= !durable_pending || (bound_q[durable_local] == '0);
+      state_open_q <= durable_pending && (bound_q[durable_local] != '0) && !programmed_q[durable_local];
+      seq_next_q <= seq_next_i;
+      if (state_idle_q) begin
+        first_open_q <= seq_next_q;
+      end else if (state_open_q) begin
+        first_open_q <= first_seq_rdata;
+      end
+    end
+  end
+
+  assign first_open_o = first_open_q;
+
+  // Superblock of the latest commit, for first-commit and last-sequence events
+  logic        commit_q;
+  sb_id_t      commit_sb_q;
+  seq_t        commit_seq_q;
+  logic        current_valid_q;
+  sb_id_t      current_sb_q;
+  seq_t        current_seq_q;
+  logic        new_sb;
+  logic        first_valid_q;
+  sb_seq_evt_t first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q        <= 1'b0;
+      current_valid_q <= 1'b0;
+      first_valid_q   <= 1'b0;
+    end else begin
+      commit_q      <= commit_valid_i;
+      first_valid_q <= commit_q && new_sb;
+      if (commit_q) current_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_valid_i) begin
+      commit_sb_q  <= commit_ppa_i.block;
+      commit_seq_q <= commit_seq_i;
+    end
+    if (commit_q) begin
+      current_sb_q  <= commit_sb_q;
+      current_seq_q <= commit_seq_q;
+      first_q.sb    <= commit_sb_q;
+      first_q.seq   <= commit_seq_q;
+    end
+  end
+
+  assign new_sb = !current_valid_q || (commit_sb_q != current_sb_q);
+  assign first_valid_o = first_valid_q;
+  assign first_o = first_q;
+
+  // Last sequence of every superblock the stream has moved past
+  logic      last_push;
+  logic      last_pop;
+  logic      last_valid;
+  last_seq_t last_head;
+
+  logic      use_current;
+  logic      current_closed_q;
+
+  // A superblock closed from the current registers before the stream moved on must not be queued again
+  assign last_push = commit_q && new_sb && current_valid_q && !current_closed_q && !use_current;
+
+  hsw_fifo #(
+      .Width($bits(last_seq_t)),
+      .Depth(MarkDepth)
+  ) u_last_seq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(last_push),
+      .push_ready_o(),
+      .push_data_i ({current_sb_q, current_seq_q}),
+      .pop_valid_o (last_valid),
+      .pop_ready_i (last_pop),
+      .pop_data_o  (last_head),
+      .count_o     ()
+  );
+
+  // Superblock ends in placement order; a superblock closes once the durable pointer reaches its end
+  logic mark_valid;
+  logic mark_pop;
+  mark_t mark_head;
+  logic close_pending_q;
+  sb_id_t close_sb_q;
+  seq_t close_seq_q;
+  ring_ptr_t mark_distance;
+
+  hsw_fifo #(
+      .Width($bits(mark_t)),
+      .Depth(MarkDepth)
+  ) u_marks (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(mark_valid_i),
+      .push_ready_o(),
+      .push_data_i ({mark_sb_i, alloc_ptr_q}),
+      .pop_valid_o (mark_valid),
+      .pop_ready_i (mark_pop),
+      .pop_data_o  (mark_head),
+      .count_o     ()
+  );
+
+  assign mark_distance = durable_ptr_q - mark_head.stop;
+  assign mark_pop = mark_valid && !mark_distance[RingPtrWidth-1] && !close_pending_q;
+  assign last_pop = mark_pop && last_valid && (last_head.sb == mark_head.sb);
+  assign use_current = mark_pop && !last_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_closed_q <= 1'b0;
+    end else if (commit_q && new_sb) begin
+      current_closed_q <= 1'b0;
+    end else if (use_current) begin
+      current_closed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_pending_q <= 1'b0;
+    end else if (mark_pop) begin
+      close_pending_q <= 1'b1;
+    end else if (close_ready_i) begin
+      close_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mark_pop) begin
+      close_sb_q  <= mark_head.sb;
+      close_seq_q <= last_pop ? last_head.seq : current_seq_q;
+    end
+  end
+
+  assign close_valid_o = close_pending_q;
+  assign close_sb_o    = close_sb_q;
+  assign close_seq_o   = close_seq_q;
+
+  // Checks
+  `HSW_ASSERT(AllocFree, alloc_valid_i |-> query_free_o && !ring_full_o)
+  `HSW_ASSERT(AllocPlanes, alloc_valid_i |-> alloc_planes_i != '0)
+  `HSW_ASSERT(AllocUnpinned, alloc_valid_i |-> pins_q[query_local_i] == '0)
+  `HSW_ASSERT(AllocPage, alloc_valid_i |-> alloc_page_i[0] == query_local_i[0])
+  `HSW_ASSERT(
+      CommitTarget,
+      commit_valid_i |-> alloc_q[commit_local] && !issued_q[commit_local] && !released_q[commit_local] && (block_q[commit_local] == commit_ppa_i.block) && (page_hi_q[commit_local] == commit_ppa_i.page[PageWidth-1:1]))
+  `HSW_ASSERT(CommitInOrder,
+              commit_valid_i |-> planes_q[commit_local][commit_ppa_i.plane] && (unit_rank(
+              planes_q[commit_local], commit_ppa_i.plane, commit_ppa_i.unit
+              ) == bound_q[commit_local]))
+  `HSW_ASSERT(CommitNotPadded, commit_valid_i |-> bound_q[commit_local] < pad_rank_q[commit_local])
+  `HSW_ASSERT(
+      PadTarget,
+      pad_valid_i |-> alloc_q[pad_local_i] && !issued_q[pad_local_i] && (pad_rank_i != '0) && (pad_rank_i < pad_rank_q[pad_local_i]))
+  `HSW_ASSERT(IssueOnce, issue_take_i |-> issue_valid_o && !issued_q[issue_local])
+  `HSW_ASSERT(
+      CompleteIssued,
+      cpl_valid_i |-> alloc_q[cpl_local_i] && issued_q[cpl_local_i] && !programmed_q[cpl_local_i])
+  `HSW_ASSERT(CompleteNotQueued, cpl_valid_i |-> !queued_q[cpl_local_i])
+  `HSW_ASSERT(PinLive, pin_valid_i |-> alloc_q[pin_local_i] && !released_q[pin_local_i])
+  `HSW_ASSERT(PinNoOverflow, pin_up |-> pins_q[pin_local_i] != '1)
+  `HSW_ASSERT(UnpinHeld, pin_down |-> pins_q[unpin_local_i] != '0)
+  `HSW_ASSERT(
+      ReleaseProgrammed,
+      rel_done_valid_i |-> programmed_q[rel_done_local_i] && !released_q[rel_done_local_i] && (pins_q[rel_done_local_i] == '0))
+  `HSW_ASSERT(RingOrder, (alloc_ptr_q - issue_ptr_q) <= (alloc_ptr_q - durable_ptr_q))
+  `HSW_ASSERT(MarkRoom, mark_valid_i |-> u_marks.push_ready_o)
+  `HSW_ASSERT(LastRoom, last_push |-> u_last_seq.push_ready_o)
+  `HSW_ASSERT(CloseSeqKnown,
+              mark_pop |-> last_pop || (current_valid_q && (current_sb_q == mark_head.sb)))
+  `HSW_ASSERT(CloseHandshake, close_valid_o && !close_ready_i |=> close_valid_o && $stable
+                              (close_sb_o))
+
+endmodule

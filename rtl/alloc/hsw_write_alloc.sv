@@ -1,0 +1,740 @@
+// Write-point allocator and stripe builder
+//
+// Every data stream (host, GC and, when built, cold) owns an open superblock and a pre-opened next one, and publishes
+// the next slots of its walk once their die-page has a staging entry. Commit records write their handle, LBA and
+// sequence into the staging entry in the commit cycle, and a die-page goes to the scheduler as one program once all
+// its units are bound or padded. After the program, buffers go back to intake or the GC engine once no read holds
+// them, and the durability watermarks follow the oldest unprogrammed die-page of each stream.
+module hsw_write_alloc
+  import hsw_pkg::*;
+  import hsw_alloc_pkg::*;
+#(
+    parameter bit HotColdEn = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input logic ready_i,
+
+    // Slots to map update
+    output logic [NumStreams-1:0][SlotCountWidth-1:0] slot_count_o,
+    output ppa_t [NumStreams-1:0]                     slot_ppa_o,
+    input  logic [NumStreams-1:0]                     slot_pop_i,
+    output logic [NumStreams-1:0]                     slot_hold_o,
+    input  logic [NumStreams-1:0]                     slot_busy_i,
+
+    // Commit records
+    input logic        commit_valid_i,
+    input commit_rec_t commit_i,
+    input seq_t        seq_cur_i,
+
+    // Superblock manager
+    output logic          sb_req_valid_o,
+    input  logic          sb_req_ready_i,
+    output stream_e       sb_req_stream_o,
+    output logic          sb_req_failure_o,
+    input  logic          sb_grant_valid_i,
+    input  sb_grant_t     sb_grant_i,
+    output logic          sb_first_valid_o,
+    output sb_seq_evt_t   sb_first_o,
+    output logic          sb_close_valid_o,
+    output sb_close_evt_t sb_close_o,
+
+    // Programs to the scheduler
+    output logic                                          prog_valid_o,
+    input  logic                                          prog_ready_i,
+    output prog_req_t                                     prog_o,
+    input  logic                                          prog_cpl_valid_i,
+    input  prog_cpl_t                                     prog_cpl_i,
+    input  logic      [NumChannels-1:0]                   stg_rd_valid_i,
+    input  logic      [NumChannels-1:0][StageIdWidth-1:0] stg_rd_id_i,
+    input  logic      [NumChannels-1:0][UnitIdxWidth-1:0] stg_rd_unit_i,
+    output fop_unit_t [NumChannels-1:0]                   stg_rd_data_o,
+
+    // Staged-buffer lookup for reads
+    input  logic                               lookup_valid_i,
+    input  ppa_t                               lookup_ppa_i,
+    output logic                               lookup_rsp_valid_o,
+    output buf_lookup_rsp_t                    lookup_rsp_o,
+    input  logic                               unpin_valid_i,
+    input  logic            [StageIdWidth-1:0] unpin_stage_id_i,
+
+    // Buffer release
+    output logic    rel_valid_o,
+    input  logic    rel_ready_i,
+    output handle_t rel_handle_o,
+    output logic    gcbuf_free_valid_o,
+    output handle_t gcbuf_free_handle_o,
+
+    // Pads and durability
+    input  logic pad_req_i,
+    input  logic barrier_pad_i,
+    output seq_t host_durable_o,
+    output seq_t all_durable_o,
+
+    output stat_inc_t stat_o,
+    output logic      exc_valid_o,
+    output exc_t      exc_o
+);
+
+  `include "hsw_assert.svh"
+
+  localparam logic [DataStreams-1:0] StreamEnabled = {HotColdEn, 2'b11};
+  localparam int unsigned PayloadDepth = 1 << PayloadAddrWidth;
+  localparam int unsigned HandleDepth = 1 << HandleAddrWidth;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Per-stream wires
+  logic        [DataStreams-1:0]                                 want_sb;
+  local_t      [DataStreams-1:0]                                 query_local;
+  logic        [DataStreams-1:0]                                 query_free;
+  logic        [DataStreams-1:0]                                 ring_full;
+  logic        [DataStreams-1:0]                                 alloc_valid;
+  sb_id_t      [DataStreams-1:0]                                 alloc_block;
+  logic        [DataStreams-1:0][  PageWidth-1:0]                alloc_page;
+  logic        [DataStreams-1:0][  NumPlanes-1:0]                alloc_planes;
+  logic        [DataStreams-1:0]                                 mark_valid;
+  sb_id_t      [DataStreams-1:0]                                 mark_sb;
+  logic        [DataStreams-1:0]                                 pad_valid;
+  local_t      [DataStreams-1:0]                                 pad_local;
+  rank_t       [DataStreams-1:0]                                 pad_rank;
+  logic        [DataStreams-1:0]                                 stream_commit;
+  logic        [DataStreams-1:0]                                 issue_valid;
+  local_t      [DataStreams-1:0]                                 issue_local;
+  sb_id_t      [DataStreams-1:0]                                 issue_block;
+  logic        [DataStreams-1:0][  PageWidth-1:0]                issue_page;
+  logic        [DataStreams-1:0][  NumPlanes-1:0]                issue_planes;
+  logic        [DataStreams-1:0]                                 issue_take;
+  logic        [DataStreams-1:0]                                 stream_cpl;
+  sb_id_t      [DataStreams-1:0]                                 cpl_block;
+  logic        [DataStreams-1:0][  PageWidth-1:0]                cpl_page;
+  logic        [DataStreams-1:0][  NumPlanes-1:0]                cpl_planes;
+  rank_t       [DataStreams-1:0]                                 cpl_pad_rank;
+  logic        [DataStreams-1:0]                                 stream_pin;
+  logic        [DataStreams-1:0]                                 stream_unpin;
+  logic        [DataStreams-1:0]                                 unpin_release;
+  logic        [DataStreams-1:0]                                 rel_programmed;
+  logic        [DataStreams-1:0]                                 rel_released;
+  logic        [DataStreams-1:0]                                 rel_pinned;
+  logic        [DataStreams-1:0][  NumPlanes-1:0]                rel_planes;
+  rank_t       [DataStreams-1:0]                                 rel_pad_rank;
+  logic        [DataStreams-1:0]                                 stream_dequeue;
+  logic        [DataStreams-1:0]                                 stream_done;
+  logic        [DataStreams-1:0]                                 lookup_live;
+  sb_id_t      [DataStreams-1:0]                                 lookup_block;
+  logic        [DataStreams-1:0][  PageWidth-1:0]                lookup_page;
+  logic        [DataStreams-1:0][  NumPlanes-1:0]                lookup_planes;
+  rank_t       [DataStreams-1:0]                                 lookup_bound;
+  logic        [DataStreams-1:0][NumChannels-1:0][NumPlanes-1:0] stg_planes;
+  rank_t       [DataStreams-1:0][NumChannels-1:0]                stg_pad_rank;
+  seq_t        [DataStreams-1:0]                                 first_open;
+  logic        [DataStreams-1:0]                                 first_valid;
+  sb_seq_evt_t [DataStreams-1:0]                                 first_evt;
+  logic        [DataStreams-1:0]                                 close_valid;
+  sb_id_t      [DataStreams-1:0]                                 close_sb;
+  seq_t        [DataStreams-1:0]                                 close_seq;
+  logic        [DataStreams-1:0]                                 close_ready;
+
+  // Superblock opener
+  logic                                                          install_valid;
+  logic        [            1:0]                                 install_stream;
+  sb_id_t                                                        install_sb;
+  bad_mask_t                                                     install_bad;
+  sb_units_t                                                     install_capacity;
+
+  hsw_alloc_sb_open u_open (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ready_i           (ready_i),
+      .channels_i        (cfg_i.channels),
+      .dies_i            (cfg_i.dies_per_channel),
+      .pages_i           (cfg_i.pages_per_block),
+      .want_i            (want_sb),
+      .sb_req_valid_o    (sb_req_valid_o),
+      .sb_req_ready_i    (sb_req_ready_i),
+      .sb_req_stream_o   (sb_req_stream_o),
+      .sb_grant_valid_i  (sb_grant_valid_i),
+      .sb_grant_i        (sb_grant_i),
+      .install_valid_o   (install_valid),
+      .install_stream_o  (install_stream),
+      .install_sb_o      (install_sb),
+      .install_bad_o     (install_bad),
+      .install_capacity_o(install_capacity)
+  );
+
+  assign sb_req_failure_o = 1'b0;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Commit decode
+  ppa_fields_t commit_ppa;
+  logic        commit_real;
+  stage_id_t   commit_id;
+
+  assign commit_ppa = ppa_fields_t'(commit_i.new_ppa);
+  assign commit_real = commit_valid_i && ((commit_i.kind == CommitWrite) || (commit_i.kind == CommitReloc)) &&
+                       (commit_i.new_ppa != PpaUnmapped) && (commit_i.new_ppa != PpaUncorrectable) &&
+                       (commit_i.stream != StreamSys);
+  assign commit_id = stage_id_of(local_of_ppa(commit_ppa), commit_i.stream);
+
+  // Lookup stage 1 and release engine signals used by the banks
+  logic                          lookup_q;
+  ppa_t                          lookup_ppa_q;
+  ppa_fields_t                   lookup_fields;
+  local_t                        lookup_local;
+  stage_id_t                     rel_query_id;
+  logic                          rel_dequeue;
+  stage_id_t                     rel_dequeue_id;
+  logic                          rel_done;
+  stage_id_t                     rel_done_id;
+  logic                          releasing;
+  stage_id_t                     releasing_id;
+  seq_t                          seq_next_q;
+  local_t      [NumChannels-1:0] stg_local;
+
+  assign lookup_fields = ppa_fields_t'(lookup_ppa_q);
+  assign lookup_local  = local_of_ppa(lookup_fields);
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_stg_local
+    assign stg_local[c] = local_of(stg_rd_id_i[c]);
+  end
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Write streams
+  for (genvar s = 0; s < DataStreams; s++) begin : g_stream
+    logic install_here;
+    logic pad_request;
+
+    assign install_here = install_valid && (install_stream == 2'(s));
+    assign pad_request  = barrier_pad_i || ((s == StreamHost) && pad_req_i);
+
+    hsw_alloc_slot_gen u_gen (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .enable_i          (StreamEnabled[s]),
+        .channels_i        (cfg_i.channels),
+        .dies_i            (cfg_i.dies_per_channel),
+        .pages_i           (cfg_i.pages_per_block),
+        .want_sb_o         (want_sb[s]),
+        .install_valid_i   (install_here),
+        .install_sb_i      (install_sb),
+        .install_bad_i     (install_bad),
+        .install_capacity_i(install_capacity),
+        .query_local_o     (query_local[s]),
+        .query_free_i      (query_free[s]),
+        .ring_full_i       (ring_full[s]),
+        .alloc_valid_o     (alloc_valid[s]),
+        .alloc_block_o     (alloc_block[s]),
+        .alloc_page_o      (alloc_page[s]),
+        .alloc_planes_o    (alloc_planes[s]),
+        .mark_valid_o      (mark_valid[s]),
+        .mark_sb_o         (mark_sb[s]),
+        .slot_count_o      (slot_count_o[s]),
+        .slot_ppa_o        (slot_ppa_o[s]),
+        .slot_pop_i        (slot_pop_i[s]),
+        .pad_req_i         (pad_request),
+        .slot_hold_o       (slot_hold_o[s]),
+        .slot_busy_i       (slot_busy_i[s]),
+        .pad_valid_o       (pad_valid[s]),
+        .pad_local_o       (pad_local[s]),
+        .pad_rank_o        (pad_rank[s])
+    );
+
+    assign stream_commit[s]  = commit_real && (commit_i.stream == stream_e'(s));
+    assign stream_cpl[s]     = prog_cpl_valid_i && (stream_of(prog_cpl_i.stage_id) == 2'(s));
+    assign stream_unpin[s]   = unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(s));
+    assign stream_dequeue[s] = rel_dequeue && (stream_of(rel_dequeue_id) == 2'(s));
+    assign stream_done[s]    = rel_done && (stream_of(rel_done_id) == 2'(s));
+
+    hsw_alloc_stream_bank u_bank (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .query_local_i   (query_local[s]),
+        .query_free_o    (query_free[s]),
+        .ring_full_o     (ring_full[s]),
+        .alloc_valid_i   (alloc_valid[s]),
+        .alloc_block_i   (alloc_block[s]),
+        .alloc_page_i    (alloc_page[s]),
+        .alloc_planes_i  (alloc_planes[s]),
+        .mark_valid_i    (mark_valid[s]),
+        .mark_sb_i       (mark_sb[s]),
+        .pad_valid_i     (pad_valid[s]),
+        .pad_local_i     (pad_local[s]),
+        .pad_rank_i      (pad_rank[s]),
+        .commit_valid_i  (stream_commit[s]),
+        .commit_ppa_i    (commit_ppa),
+        .commit_seq_i    (commit_i.seq),
+        .issue_valid_o   (issue_valid[s]),
+        .issue_local_o   (issue_local[s]),
+        .issue_block_o   (issue_block[s]),
+        .issue_page_o    (issue_page[s]),
+        .issue_planes_o  (issue_planes[s]),
+        .issue_take_i    (issue_take[s]),
+        .cpl_valid_i     (stream_cpl[s]),
+        .cpl_local_i     (local_of(prog_cpl_i.stage_id)),
+        .cpl_block_o     (cpl_block[s]),
+        .cpl_page_o      (cpl_page[s]),
+        .cpl_planes_o    (cpl_planes[s]),
+        .cpl_pad_rank_o  (cpl_pad_rank[s]),
+        .pin_valid_i     (stream_pin[s]),
+        .pin_local_i     (lookup_local),
+        .unpin_valid_i   (stream_unpin[s]),
+        .unpin_local_i   (local_of(unpin_stage_id_i)),
+        .unpin_release_o (unpin_release[s]),
+        .rel_local_i     (local_of(rel_query_id)),
+        .rel_programmed_o(rel_programmed[s]),
+        .rel_released_o  (rel_released[s]),
+        .rel_pinned_o    (rel_pinned[s]),
+        .rel_planes_o    (rel_planes[s]),
+        .rel_pad_rank_o  (rel_pad_rank[s]),
+        .dequeue_valid_i (stream_dequeue[s]),
+        .dequeue_local_i (local_of(rel_dequeue_id)),
+        .rel_done_valid_i(stream_done[s]),
+        .rel_done_local_i(local_of(rel_done_id)),
+        .lookup_local_i  (lookup_local),
+        .lookup_live_o   (lookup_live[s]),
+        .lookup_block_o  (lookup_block[s]),
+        .lookup_page_o   (lookup_page[s]),
+        .lookup_planes_o (lookup_planes[s]),
+        .lookup_bound_o  (lookup_bound[s]),
+        .stg_local_i     (stg_local),
+        .stg_planes_o    (stg_planes[s]),
+        .stg_pad_rank_o  (stg_pad_rank[s]),
+        .seq_next_i      (seq_next_q),
+        .first_open_o    (first_open[s]),
+        .first_valid_o   (first_valid[s]),
+        .first_o         (first_evt[s]),
+        .close_valid_o   (close_valid[s]),
+        .close_sb_o      (close_sb[s]),
+        .close_seq_o     (close_seq[s]),
+        .close_ready_i   (close_ready[s])
+    );
+  end
+
+  // The journal stream has no write point yet
+  assign slot_count_o[StreamSys] = '0;
+  assign slot_ppa_o[StreamSys]   = '0;
+  assign slot_hold_o[StreamSys]  = 1'b0;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Staged payload, one RAM per channel, written in the commit cycle
+  for (genvar c = 0; c < NumChannels; c++) begin : g_payload
+    stage_unit_t       payload;
+    logic              stg_pad_q;
+    logic        [1:0] stg_stream_q;
+    logic        [1:0] stg_stream;
+    rank_t             stg_rank;
+
+    hsw_ram_1r1w #(
+        .Depth(PayloadDepth),
+        .Width($bits(stage_unit_t))
+    ) u_payload (
+        .clk_i    (clk_i),
+        .rd_req_i (stg_rd_valid_i[c]),
+        .rd_addr_i({stg_rd_id_i[c][StageIdWidth-ChannelWidth-1:0], stg_rd_unit_i[c]}),
+        .rd_data_o(payload),
+        .wr_req_i (commit_real && (commit_ppa.die[ChannelWidth-1:0] == ChannelWidth'(c))),
+        .wr_addr_i({commit_id[StageIdWidth-ChannelWidth-1:0], commit_ppa.plane, commit_ppa.unit}),
+        .wr_data_i({commit_i.handle, commit_i.lba, commit_i.seq})
+    );
+
+    // Units at or past the pad rank are pads
+    assign stg_stream = stream_of(stg_rd_id_i[c]);
+    assign stg_rank = unit_rank(
+        stg_planes[stg_stream][c],
+        stg_rd_unit_i[c][UnitIdxWidth-1-:PlaneWidth],
+        stg_rd_unit_i[c][UnitWidth-1:0]
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stg_pad_q    <= 1'b0;
+        stg_stream_q <= '0;
+      end else if (stg_rd_valid_i[c]) begin
+        stg_pad_q    <= stg_rank >= stg_pad_rank[stg_stream][c];
+        stg_stream_q <= stg_stream;
+      end
+    end
+
+    always_comb begin
+      stg_rd_data_o[c] = '0;
+      stg_rd_data_o[c].spare.stream = stream_e'(stg_stream_q);
+      if (stg_pad_q) begin
+        stg_rd_data_o[c].data_ref.kind = DataRefPad;
+        stg_rd_data_o[c].spare.stype   = SparePad;
+      end else begin
+        stg_rd_data_o[c].data_ref.kind = (stg_stream_q == 2'(StreamHost)) ? DataRefHost : DataRefGc;
+        stg_rd_data_o[c].data_ref.addr = dram_addr_t'(payload.handle);
+        stg_rd_data_o[c].spare.stype = SpareData;
+        stg_rd_data_o[c].spare.lba = payload.lba;
+        stg_rd_data_o[c].spare.seq = payload.seq;
+      end
+    end
+
+    `HSW_ASSERT(
+        StgReadChannel,
+        stg_rd_valid_i[c] |-> stg_rd_id_i[c][StageIdWidth-1-:ChannelWidth] == ChannelWidth'(c))
+    `HSW_ASSERT(StgReadStream, stg_rd_valid_i[c] |-> stg_stream < 2'(DataStreams))
+    `HSW_ASSERT_KNOWN(StgReadValidKnown, stg_rd_valid_i[c])
+  end
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Handles for lookups and release, written in the commit cycle
+  logic                          handle_rd_req;
+  logic    [HandleAddrWidth-1:0] handle_rd_addr;
+  handle_t                       handle_rdata;
+  logic                          rel_rd_req;
+  logic    [HandleAddrWidth-1:0] rel_rd_addr;
+  logic    [HandleAddrWidth-1:0] lookup_rd_addr;
+
+  hsw_ram_1r1w #(
+      .Depth(HandleDepth),
+      .Width(HandleWidth)
+  ) u_handles (
+      .clk_i    (clk_i),
+      .rd_req_i (handle_rd_req),
+      .rd_addr_i(handle_rd_addr),
+      .rd_data_o(handle_rdata),
+      .wr_req_i (commit_real),
+      .wr_addr_i({commit_id, commit_ppa.plane, commit_ppa.unit}),
+      .wr_data_i(commit_i.handle)
+  );
+
+  assign handle_rd_req  = lookup_q || rel_rd_req;
+  assign handle_rd_addr = lookup_q ? lookup_rd_addr : rel_rd_addr;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Lookup: register the address, compare against the three candidate entries and read the handle, answer
+  logic      [DataStreams-1:0] lookup_hit;
+  logic                        hit_any;
+  logic      [            1:0] hit_stream;
+  logic                        rsp_valid_q;
+  logic                        rsp_hit_q;
+  stage_id_t                   rsp_id_q;
+
+  always_comb begin
+    for (int s = 0; s < DataStreams; s++) begin
+      lookup_hit[s] = lookup_live[s] && (lookup_block[s] == lookup_fields.block) &&
+                      (lookup_page[s] == lookup_fields.page) && lookup_planes[s][lookup_fields.plane] &&
+                      (unit_rank(lookup_planes[s], lookup_fields.plane, lookup_fields.unit) <
+          lookup_bound[s]) && !(releasing && (releasing_id == stage_id_of(lookup_local, 2'(s))));
+    end
+    hit_stream = '0;
+    for (int s = DataStreams - 1; s >= 0; s--) begin
+      if (lookup_hit[s]) hit_stream = 2'(s);
+    end
+  end
+
+  assign hit_any = lookup_hit != '0;
+  assign lookup_rd_addr = {
+    stage_id_of(lookup_local, hit_stream), lookup_fields.plane, lookup_fields.unit
+  };
+
+  for (genvar s = 0; s < DataStreams; s++) begin : g_pin
+    assign stream_pin[s] = lookup_q && hit_any && (hit_stream == 2'(s));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_q    <= 1'b0;
+      rsp_valid_q <= 1'b0;
+      rsp_hit_q   <= 1'b0;
+    end else begin
+      lookup_q    <= lookup_valid_i;
+      rsp_valid_q <= lookup_q;
+      rsp_hit_q   <= lookup_q && hit_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_valid_i) lookup_ppa_q <= lookup_ppa_i;
+    if (lookup_q) rsp_id_q <= stage_id_of(lookup_local, hit_stream);
+  end
+
+  assign lookup_rsp_valid_o = rsp_valid_q;
+  always_comb begin
+    lookup_rsp_o = '0;
+    lookup_rsp_o.hit = rsp_hit_q;
+    if (rsp_hit_q) begin
+      lookup_rsp_o.buf_handle = handle_rdata;
+      lookup_rsp_o.stage_id   = rsp_id_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Release
+  logic [1:0] rel_stream;
+  logic       unpin_push;
+
+  assign rel_stream = stream_of(rel_query_id);
+  assign unpin_push = unpin_release != '0;
+
+  hsw_alloc_release u_release (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cpl_push_i         (prog_cpl_valid_i),
+      .cpl_id_i           (prog_cpl_i.stage_id),
+      .unpin_push_i       (unpin_push),
+      .unpin_id_i         (unpin_stage_id_i),
+      .query_id_o         (rel_query_id),
+      .query_programmed_i (rel_programmed[rel_stream]),
+      .query_released_i   (rel_released[rel_stream]),
+      .query_pinned_i     (rel_pinned[rel_stream]),
+      .query_planes_i     (rel_planes[rel_stream]),
+      .query_pad_rank_i   (rel_pad_rank[rel_stream]),
+      .dequeue_valid_o    (rel_dequeue),
+      .dequeue_id_o       (rel_dequeue_id),
+      .done_valid_o       (rel_done),
+      .done_id_o          (rel_done_id),
+      .releasing_o        (releasing),
+      .releasing_id_o     (releasing_id),
+      .lookup_busy_i      (lookup_q),
+      .lookup_local_i     (lookup_local),
+      .rd_req_o           (rel_rd_req),
+      .rd_addr_o          (rel_rd_addr),
+      .rd_data_i          (handle_rdata),
+      .rel_valid_o        (rel_valid_o),
+      .rel_ready_i        (rel_ready_i),
+      .rel_handle_o       (rel_handle_o),
+      .gcbuf_free_valid_o (gcbuf_free_valid_o),
+      .gcbuf_free_handle_o(gcbuf_free_handle_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Program issue, round robin over the streams
+  logic            prog_valid_q;
+  prog_req_t       prog_q;
+  logic            prog_load;
+  logic      [1:0] rr_q;
+  logic      [1:0] grant;
+  logic            grant_any;
+
+  always_comb begin
+    grant = '0;
+    grant_any = 1'b0;
+    for (int k = 0; k < DataStreams; k++) begin
+      logic [2:0] s;
+      s = 3'(rr_q) + 3'(k);
+      if (s >= 3'(DataStreams)) s = s - 3'(DataStreams);
+      if (!grant_any && issue_valid[s[1:0]]) begin
+        grant = s[1:0];
+        grant_any = 1'b1;
+      end
+    end
+  end
+
+  assign prog_load = grant_any && (!prog_valid_q || prog_ready_i);
+
+  for (genvar s = 0; s < DataStreams; s++) begin : g_take
+    assign issue_take[s] = prog_load && (grant == 2'(s));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_valid_q <= 1'b0;
+      rr_q         <= '0;
+    end else begin
+      if (prog_load) begin
+        prog_valid_q <= 1'b1;
+        rr_q         <= (grant == 2'(DataStreams - 1)) ? '0 : grant + 1'b1;
+      end else if (prog_ready_i) begin
+        prog_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prog_load) begin
+      prog_q.stream <= stream_e'(grant);
+      prog_q.die <= {
+        issue_local[grant][DieInChannelWidth:1], issue_local[grant][LocalWidth-1-:ChannelWidth]
+      };
+      prog_q.plane_mask <= issue_planes[grant];
+      prog_q.block <= issue_block[grant];
+      prog_q.page <= issue_page[grant];
+      prog_q.unit_mask <= unit_mask_of(issue_planes[grant]);
+      prog_q.stage_id <= stage_id_of(issue_local[grant], grant);
+    end
+  end
+
+  assign prog_valid_o = prog_valid_q;
+  assign prog_o = prog_q;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Program completion: statistics and program-fail exception
+  logic                        cpl_q;
+  fop_result_e                 cpl_result_q;
+  logic        [          1:0] cpl_stream_q;
+  die_t                        cpl_die_q;
+  sb_id_t                      cpl_block_q;
+  logic        [PageWidth-1:0] cpl_page_q;
+  logic        [NumPlanes-1:0] cpl_planes_q;
+  rank_t                       cpl_pad_rank_q;
+  logic        [          1:0] cpl_stream;
+  stat_inc_t                   stat_q;
+  logic                        exc_valid_q;
+  exc_t                        exc_q;
+
+  assign cpl_stream = stream_of(prog_cpl_i.stage_id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_q       <= 1'b0;
+      stat_q      <= '0;
+      exc_valid_q <= 1'b0;
+    end else begin
+      cpl_q       <= prog_cpl_valid_i;
+      stat_q      <= '0;
+      exc_valid_q <= cpl_q && (cpl_result_q != FopOk);
+      if (cpl_q && (cpl_result_q == FopOk)) begin
+        if (cpl_stream_q == 2'(StreamHost))
+          stat_q[StatHostUnitsProg] <= StatIncWidth'(cpl_pad_rank_q);
+        else stat_q[StatGcUnitsProg] <= StatIncWidth'(cpl_pad_rank_q);
+        stat_q[StatPadUnitsProg] <= StatIncWidth'(unit_total(cpl_planes_q) - cpl_pad_rank_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prog_cpl_valid_i) begin
+      cpl_result_q <= prog_cpl_i.result;
+      cpl_stream_q <= cpl_stream;
+      cpl_die_q <= {
+        prog_cpl_i.stage_id[DieInChannelWidth:1], prog_cpl_i.stage_id[StageIdWidth-1-:ChannelWidth]
+      };
+      cpl_block_q <= cpl_block[cpl_stream];
+      cpl_page_q <= cpl_page[cpl_stream];
+      cpl_planes_q <= cpl_planes[cpl_stream];
+      cpl_pad_rank_q <= cpl_pad_rank[cpl_stream];
+    end
+    if (cpl_q) begin
+      exc_q.code <= ExcProgramFail;
+      exc_q.info <= {cpl_die_q, cpl_block_q, cpl_page_q};
+    end
+  end
+
+  assign stat_o = stat_q;
+  assign exc_valid_o = exc_valid_q;
+  assign exc_o = exc_q;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Superblock events
+  logic                first_valid_q;
+  sb_seq_evt_t         first_q;
+  logic                close_valid_q;
+  sb_close_evt_t       close_q;
+  logic          [1:0] close_pick;
+
+  always_comb begin
+    close_pick = '0;
+    for (int s = DataStreams - 1; s >= 0; s--) begin
+      if (close_valid[s]) close_pick = 2'(s);
+    end
+  end
+
+  for (genvar s = 0; s < DataStreams; s++) begin : g_close
+    assign close_ready[s] = close_valid[s] && (close_pick == 2'(s));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid_q <= 1'b0;
+      close_valid_q <= 1'b0;
+    end else begin
+      first_valid_q <= first_valid != '0;
+      close_valid_q <= close_valid != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < DataStreams; s++) begin
+      if (first_valid[s]) first_q <= first_evt[s];
+    end
+    if (close_valid != '0) begin
+      close_q.sb     <= close_sb[close_pick];
+      close_q.seq    <= close_seq[close_pick];
+      close_q.stream <= stream_e'(close_pick);
+    end
+  end
+
+  assign sb_first_valid_o = first_valid_q;
+  assign sb_first_o = first_q;
+  assign sb_close_valid_o = close_valid_q;
+  assign sb_close_o = close_q;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Durability watermarks. seq_cur is delayed so that every sequence it shows has its commit record already counted
+  // in the banks; the per-stream lowest open sequences then go through one 64-bit compare or subtract per stage.
+  seq_t seq_cur_q1;
+  seq_t seq_cur_q2;
+  seq_t open_host_q;
+  seq_t open_host_gc_q;
+  seq_t open_cold_q;
+  seq_t host_candidate_q;
+  seq_t open_all_q;
+  seq_t all_candidate_q;
+  seq_t host_durable_q;
+  seq_t all_durable_q;
+  seq_t open_cold;
+
+  assign open_cold = StreamEnabled[StreamCold] ? first_open[StreamCold] : '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_cur_q1       <= '0;
+      seq_cur_q2       <= '0;
+      seq_next_q       <= SeqWidth'(1);
+      open_host_q      <= SeqWidth'(1);
+      open_host_gc_q   <= SeqWidth'(1);
+      open_cold_q      <= SeqWidth'(1);
+      host_candidate_q <= '0;
+      open_all_q       <= SeqWidth'(1);
+      all_candidate_q  <= '0;
+      host_durable_q   <= '0;
+      all_durable_q    <= '0;
+    end else begin
+      seq_cur_q1 <= seq_cur_i;
+      seq_cur_q2 <= seq_cur_q1;
+      seq_next_q <= seq_cur_q2 + SeqWidth'(1);
+      open_host_q <= first_open[StreamHost];
+      open_host_gc_q   <= (first_open[StreamGc] < first_open[StreamHost]) ? first_open[StreamGc] :
+                                                                            first_open[StreamHost];
+      open_cold_q <= open_cold;
+      host_candidate_q <= open_host_q - SeqWidth'(1);
+      open_all_q <= (open_cold_q < open_host_gc_q) ? open_cold_q : open_host_gc_q;
+      all_candidate_q <= open_all_q - SeqWidth'(1);
+      if (host_candidate_q > host_durable_q) host_durable_q <= host_candidate_q;
+      if (all_candidate_q > all_durable_q) all_durable_q <= all_candidate_q;
+    end
+  end
+
+  assign host_durable_o = host_durable_q;
+  assign all_durable_o  = all_durable_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i.enable, cfg_i.blocks_per_plane, cfg_i.lba_count, cfg_i.map_base, cfg_i.bitmap_base,
+                           cfg_i.bbt_base, cfg_i.gc_buf_base, cfg_i.gc_buf_count, cfg_i.wm_start_on,
+                           cfg_i.wm_start_off, cfg_i.wm_urgent_on, cfg_i.wm_urgent_off, cfg_i.wm_reserve,
+                           cfg_i.victim_cost_benefit, slot_busy_i[StreamSys], commit_i.old_ppa, commit_i.fua,
+                           prog_cpl_i.plane_result};
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Checks
+  `HSW_ASSERT(OnePopPerCycle, $onehot0(slot_pop_i))
+  `HSW_ASSERT(NoSysPop, !slot_pop_i[StreamSys])
+  if (!HotColdEn) begin : g_no_cold
+    `HSW_ASSERT(ColdNotBuilt, !slot_pop_i[StreamCold] && (slot_count_o[StreamCold] == '0))
+  end
+  `HSW_ASSERT(CommitStreamBuilt, commit_real |-> StreamEnabled[commit_i.stream])
+  `HSW_ASSERT(LookupOneHit, lookup_q |-> $onehot0(lookup_hit))
+  `HSW_ASSERT(UnpinStream, unpin_valid_i |-> stream_of(unpin_stage_id_i) < 2'(DataStreams))
+  `HSW_ASSERT(CompletionStream, prog_cpl_valid_i |-> cpl_stream < 2'(DataStreams))
+  `HSW_ASSERT(OpenSequenceNonZero, (open_host_q != '0) && (open_all_q != '0))
+  `HSW_ASSERT(HostDurableMonotonic, host_candidate_q >= host_durable_q)
+  `HSW_ASSERT(AllDurableMonotonic, all_candidate_q >= all_durable_q)
+  `HSW_ASSERT(AllBelowHost, all_durable_q <= host_durable_q)
+  `HSW_ASSERT_HANDSHAKE(ProgHandshake, prog_valid_o, prog_ready_i, prog_o)
+  `HSW_ASSERT_KNOWN(CommitValidKnown, commit_valid_i)
+  `HSW_ASSERT_KNOWN(LookupValidKnown, lookup_valid_i)
+  `HSW_ASSERT_KNOWN(CplValidKnown, prog_cpl_valid_i)
+
+endmodule
