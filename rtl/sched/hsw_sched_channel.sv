@@ -1,0 +1,694 @@
+// Flash scheduler bank and port driver for one channel
+//
+// The channel owns 32 op-table entries in a RAM, with one linked list per die and class, and drives its flash-op
+// port. Each cycle it picks one ready die round robin: a host read when the die is free or busy with an erase,
+// otherwise the highest class, and after 64 reads in a row with an op waiting, the oldest waiting op. Beats go out
+// through a small FIFO, and statuses are matched to their die by op_id and handed to the completion lanes.
+module hsw_sched_channel
+  import hsw_pkg::*;
+  import hsw_sched_pkg::*;
+#(
+    parameter int unsigned Channel = 0
+) (
+    input logic    clk_i,
+    input logic    rst_ni,
+    input handle_t gc_buf_base_i,
+
+    // New ops for this channel
+    input  logic      acc_valid_i,
+    input  sched_op_t acc_op_i,
+    output logic      full_o,
+
+    // Host-read pool
+    input  logic             [DiesPerChannel-1:0] hr_pending_i,
+    output logic                                  hr_pop_o,
+    output logic             [     SlotWidth-1:0] hr_pop_slot_o,
+    input  host_read_entry_t                      hr_entry_i,
+
+    // Staged program data
+    output logic                         stg_rd_valid_o,
+    output logic      [StageIdWidth-1:0] stg_rd_id_o,
+    output logic      [UnitIdxWidth-1:0] stg_rd_unit_o,
+    input  fop_unit_t                    stg_rd_data_i,
+
+    // Flash-op port
+    output logic          fop_req_valid_o,
+    input  logic          fop_req_ready_i,
+    output fop_req_beat_t fop_req_o,
+    input  logic          fop_sts_valid_i,
+    output logic          fop_sts_ready_o,
+    input  fop_sts_beat_t fop_sts_i,
+
+    // Completion lanes
+    output logic           [NumLanes-1:0] cpl_req_o,
+    input  logic           [NumLanes-1:0] cpl_gnt_i,
+    output host_read_cpl_t                hrd_cpl_o,
+    output gc_read_beat_t                 gcr_beat_o,
+    output prog_cpl_t                     prog_cpl_o,
+    output erase_cpl_t                    erase_cpl_o
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth) + 1;
+  localparam int unsigned DataRefAddrWidth = $bits(dram_addr_t);
+
+  function automatic logic [UnitIdxWidth-1:0] lowest_unit(logic [DiePageUnits-1:0] mask);
+    logic [UnitIdxWidth-1:0] index;
+    index = '0;
+    for (int i = DiePageUnits - 1; i >= 0; i--) begin
+      if (mask[i]) index = UnitIdxWidth'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [NumPlanes-1:0] planes_of(logic [DiePageUnits-1:0] mask);
+    logic [NumPlanes-1:0] planes;
+    for (int p = 0; p < NumPlanes; p++) begin
+      planes[p] = |mask[p*UnitsPerPage+:UnitsPerPage];
+    end
+    return planes;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Op bank: free map, RAM and per-die lists
+
+  logic [BankOps-1:0] free_q;
+  logic [BankIdWidth-1:0] alloc;
+  logic [BankOps-1:0] release_mask;
+
+  bank_link_t [BankOps-1:0] link_q;
+  logic [DiesPerChannel-1:0][NumClasses-1:0][BankIdWidth-1:0] head_q;
+  logic [DiesPerChannel-1:0][NumClasses-1:0][BankIdWidth-1:0] tail_q;
+  logic [DiesPerChannel-1:0][NumClasses-1:0][StampWidth-1:0] head_stamp_q;
+  logic [DiesPerChannel-1:0][NumClasses-1:0] nonempty_q;
+  logic [DiesPerChannel-1:0][StampWidth-1:0] stamp_q;
+
+  assign full_o = free_q == '0;
+
+  always_comb begin
+    alloc = '0;
+    for (int i = BankOps - 1; i >= 0; i--) begin
+      if (free_q[i]) alloc = BankIdWidth'(i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else begin
+      free_q <= (free_q | release_mask) & ~(acc_valid_i ? (BankOps'(1) << alloc) : '0);
+    end
+  end
+
+  // Pick results used by the list update
+  logic pick_table;
+  logic pick_read;
+  logic [SlotWidth-1:0] pick_slot;
+  op_class_e pick_class;
+  bank_link_t pick_next;
+
+  sched_op_t ram_rdata;
+
+  hsw_ram_1r1w #(
+      .Depth(BankOps),
+      .Width($bits(sched_op_t))
+  ) u_op_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (pick_table),
+      .rd_addr_i(head_q[pick_slot][pick_class]),
+      .rd_data_o(ram_rdata),
+      .wr_req_i (acc_valid_i),
+      .wr_addr_i(alloc),
+      .wr_data_i(acc_op_i)
+  );
+
+  assign pick_next = link_q[head_q[pick_slot][pick_class]];
+
+  always_ff @(posedge clk_i) begin
+    if (acc_valid_i && nonempty_q[acc_op_i.slot][acc_op_i.op_class]) begin
+      link_q[tail_q[acc_op_i.slot][acc_op_i.op_class]] <= '{
+          index: alloc,
+          stamp: stamp_q[acc_op_i.slot]
+      };
+    end
+  end
+
+  for (genvar j = 0; j < DiesPerChannel; j++) begin : g_die_lists
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stamp_q[j] <= '0;
+      end else if (acc_valid_i && (acc_op_i.slot == SlotWidth'(j))) begin
+        stamp_q[j] <= stamp_q[j] + 1'b1;
+      end
+    end
+
+    for (genvar k = 0; k < NumClasses; k++) begin : g_class
+      logic push_here;
+      logic pop_here;
+      logic single;
+
+      assign push_here = acc_valid_i && (acc_op_i.slot == SlotWidth'(j)) &&
+                         (acc_op_i.op_class == op_class_e'(k));
+      assign pop_here = pick_table && (pick_slot == SlotWidth'(j)) && (pick_class == op_class_e'(k));
+      assign single = head_q[j][k] == tail_q[j][k];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          head_q[j][k]       <= '0;
+          tail_q[j][k]       <= '0;
+          head_stamp_q[j][k] <= '0;
+          nonempty_q[j][k]   <= 1'b0;
+        end else if (pop_here) begin
+          if (single) begin
+            if (push_here) begin
+              head_q[j][k]       <= alloc;
+              head_stamp_q[j][k] <= stamp_q[j];
+              tail_q[j][k]       <= alloc;
+            end else begin
+              nonempty_q[j][k] <= 1'b0;
+            end
+          end else begin
+            head_q[j][k]       <= pick_next.index;
+            head_stamp_q[j][k] <= pick_next.stamp;
+            if (push_here) tail_q[j][k] <= alloc;
+          end
+        end else if (push_here) begin
+          tail_q[j][k] <= alloc;
+          if (!nonempty_q[j][k]) begin
+            head_q[j][k]       <= alloc;
+            head_stamp_q[j][k] <= stamp_q[j];
+            nonempty_q[j][k]   <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Die state
+
+  logic [DiesPerChannel-1:0] table_busy_q;
+  op_class_e [DiesPerChannel-1:0] table_class_q;
+  logic [DiesPerChannel-1:0][BankIdWidth-1:0] table_index_q;
+  logic [DiesPerChannel-1:0][DiePageUnits-1:0] table_mask_q;
+  logic [DiesPerChannel-1:0][StageIdWidth-1:0] table_tag_q;
+  logic [DiesPerChannel-1:0][BlockWidth-1:0] table_block_q;
+  logic [DiesPerChannel-1:0] read_busy_q;
+  logic [DiesPerChannel-1:0][CmdIdWidth-1:0] read_cmd_q;
+  logic [DiesPerChannel-1:0][StreakWidth-1:0] streak_q;
+
+  // Per-die readiness
+  logic [DiesPerChannel-1:0] op_waiting;
+  logic [DiesPerChannel-1:0] die_idle;
+  logic [DiesPerChannel-1:0] starved;
+  logic [DiesPerChannel-1:0] read_ok;
+  logic [DiesPerChannel-1:0] op_ok;
+  logic [DiesPerChannel-1:0] want;
+
+  for (genvar j = 0; j < DiesPerChannel; j++) begin : g_ready
+    assign op_waiting[j] = |nonempty_q[j];
+    assign die_idle[j] = !table_busy_q[j] && !read_busy_q[j];
+    assign starved[j] = (streak_q[j] >= StreakWidth'(StreakLimit)) && op_waiting[j];
+    assign read_ok[j] = hr_pending_i[j] && !read_busy_q[j] &&
+                        (die_idle[j] ? !starved[j] : (table_class_q[j] == ClassErase));
+    assign op_ok[j] = op_waiting[j] && die_idle[j];
+    assign want[j] = read_ok[j] || op_ok[j];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pick
+
+  logic [SlotWidth-1:0] rr_q;
+  logic can_pick;
+  logic pick_any;
+  logic [OutCountWidth-1:0] out_count;
+  logic load_q;
+  logic gen_busy_q;
+  logic landing_q;
+
+  assign can_pick = !load_q && !gen_busy_q && ((out_count + OutCountWidth'(landing_q)) < OutCountWidth'(OutDepth - 1));
+
+  // Round robin from the die after the last one served
+  always_comb begin
+    logic [SlotWidth-1:0] candidate;
+    pick_any  = 1'b0;
+    pick_slot = '0;
+    for (int step = DiesPerChannel; step >= 1; step--) begin
+      candidate = rr_q + SlotWidth'(step);
+      if (want[candidate]) begin
+        pick_any  = 1'b1;
+        pick_slot = candidate;
+      end
+    end
+  end
+
+  // Class of a table op: priority order, or the oldest op once the die is starved
+  logic [NumClasses-1:0] slot_nonempty;
+  logic [NumClasses-1:0][StampWidth-1:0] slot_age;
+  op_class_e first_class;
+  op_class_e oldest_class;
+
+  assign slot_nonempty = nonempty_q[pick_slot];
+
+  always_comb begin
+    for (int k = 0; k < NumClasses; k++) begin
+      slot_age[k] = stamp_q[pick_slot] - head_stamp_q[pick_slot][k];
+    end
+    first_class = ClassErase;
+    for (int k = NumClasses - 1; k >= 0; k--) begin
+      if (slot_nonempty[k]) first_class = op_class_e'(k);
+    end
+    oldest_class = first_class;
+    for (int k = 0; k < NumClasses; k++) begin
+      if (slot_nonempty[k] && (slot_age[k] > slot_age[oldest_class])) oldest_class = op_class_e'(k);
+    end
+  end
+
+  assign pick_read     = can_pick && pick_any && read_ok[pick_slot];
+  assign pick_table    = can_pick && pick_any && !read_ok[pick_slot];
+  assign pick_class    = starved[pick_slot] ? oldest_class : first_class;
+
+  assign hr_pop_o      = pick_read;
+  assign hr_pop_slot_o = pick_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+    end else if (pick_read || pick_table) begin
+      rr_q <= pick_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat generation
+
+  logic load_read_q;
+  logic load_suspend_q;
+  logic [SlotWidth-1:0] load_slot_q;
+  logic [BankIdWidth-1:0] load_index_q;
+  op_class_e load_class_q;
+
+  logic [DiePageUnits-1:0] gen_mask_q;
+  logic gen_read_q;
+  logic gen_host_q;
+  handle_t gen_handle_q;
+  logic [DiePageUnits-1:0][GcBufIdxWidth-1:0] gen_buf_idx_q;
+  logic [StageIdWidth-1:0] gen_stage_q;
+  logic landing_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q         <= 1'b0;
+      load_read_q    <= 1'b0;
+      load_suspend_q <= 1'b0;
+      load_slot_q    <= '0;
+      load_index_q   <= '0;
+      load_class_q   <= ClassHostProg;
+    end else begin
+      load_q <= pick_read || pick_table;
+      if (pick_read || pick_table) begin
+        load_read_q    <= pick_read;
+        load_suspend_q <= pick_read && table_busy_q[pick_slot];
+        load_slot_q    <= pick_slot;
+        load_index_q   <= head_q[pick_slot][pick_class];
+        load_class_q   <= pick_class;
+      end
+    end
+  end
+
+  // Header of the op being loaded
+  fop_hdr_t load_hdr;
+
+  always_comb begin
+    load_hdr = '0;
+    load_hdr.die = {load_slot_q, ChannelWidth'(Channel)};
+    if (load_read_q) begin
+      load_hdr.op_id = FlashOpIdWidth'(HostReadOpBase) + FlashOpIdWidth'(load_hdr.die);
+      load_hdr.opcode = FopRead;
+      load_hdr.block = hr_entry_i.block;
+      load_hdr.page = hr_entry_i.page;
+      load_hdr.plane_mask[hr_entry_i.plane] = 1'b1;
+      load_hdr.unit_mask[{hr_entry_i.plane, hr_entry_i.unit}] = 1'b1;
+      load_hdr.suspend_ok = load_suspend_q;
+    end else begin
+      load_hdr.op_id = FlashOpIdWidth'({ChannelWidth'(Channel), load_index_q});
+      load_hdr.block = ram_rdata.block;
+      load_hdr.page  = ram_rdata.page;
+      unique case (load_class_q)
+        ClassGcRead: begin
+          load_hdr.opcode     = FopRead;
+          load_hdr.unit_mask  = ram_rdata.unit_mask;
+          load_hdr.plane_mask = planes_of(ram_rdata.unit_mask);
+        end
+        ClassErase: begin
+          load_hdr.opcode     = FopErase;
+          load_hdr.plane_mask = ram_rdata.plane_mask;
+        end
+        default: begin
+          load_hdr.opcode     = FopProgram;
+          load_hdr.unit_mask  = ram_rdata.unit_mask;
+          load_hdr.plane_mask = ram_rdata.plane_mask;
+        end
+      endcase
+    end
+  end
+
+  // Unit beats
+  logic [UnitIdxWidth-1:0] gen_unit;
+  logic gen_last;
+  logic gen_room;
+  logic gen_step;
+  logic gen_direct;
+  fop_unit_t gen_beat;
+  handle_t gc_handle;
+
+  assign gen_unit   = lowest_unit(gen_mask_q);
+  assign gen_last   = (gen_mask_q & (gen_mask_q - 1'b1)) == '0;
+  assign gen_room   = (out_count + OutCountWidth'(landing_q)) < OutCountWidth'(OutDepth - 1);
+  assign gen_step   = gen_busy_q && gen_room;
+  assign gen_direct = gen_step && gen_read_q;
+  assign gc_handle  = gc_buf_base_i + handle_t'(gen_buf_idx_q[gen_unit]);
+
+  always_comb begin
+    gen_beat = '0;
+    if (gen_host_q) begin
+      gen_beat.data_ref.kind = DataRefHost;
+      gen_beat.data_ref.addr = DataRefAddrWidth'(gen_handle_q);
+    end else begin
+      gen_beat.data_ref.kind = DataRefGc;
+      gen_beat.data_ref.addr = DataRefAddrWidth'(gc_handle);
+    end
+  end
+
+  assign stg_rd_valid_o = gen_step && !gen_read_q;
+  assign stg_rd_id_o    = gen_stage_q;
+  assign stg_rd_unit_o  = gen_unit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_busy_q     <= 1'b0;
+      gen_mask_q     <= '0;
+      gen_read_q     <= 1'b0;
+      gen_host_q     <= 1'b0;
+      gen_handle_q   <= '0;
+      gen_buf_idx_q  <= '0;
+      gen_stage_q    <= '0;
+      landing_q      <= 1'b0;
+      landing_last_q <= 1'b0;
+    end else begin
+      landing_q      <= stg_rd_valid_o;
+      landing_last_q <= gen_last;
+      if (load_q) begin
+        gen_busy_q    <= load_hdr.unit_mask != '0;
+        gen_mask_q    <= load_hdr.unit_mask;
+        gen_read_q    <= load_read_q || (load_class_q == ClassGcRead);
+        gen_host_q    <= load_read_q;
+        gen_handle_q  <= hr_entry_i.buf_handle;
+        gen_buf_idx_q <= ram_rdata.buf_idx;
+        gen_stage_q   <= ram_rdata.stage_id;
+      end else if (gen_step) begin
+        gen_mask_q[gen_unit] <= 1'b0;
+        if (gen_last) gen_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Output FIFO
+  logic out_push;
+  fop_req_beat_t out_beat;
+
+  always_comb begin
+    out_push = 1'b0;
+    out_beat = '0;
+    if (load_q) begin
+      out_push      = 1'b1;
+      out_beat.last = load_hdr.unit_mask == '0;
+      out_beat.data = FopUnitWidth'(load_hdr);
+    end else if (landing_q) begin
+      out_push      = 1'b1;
+      out_beat.last = landing_last_q;
+      out_beat.data = stg_rd_data_i;
+    end else if (gen_direct) begin
+      out_push      = 1'b1;
+      out_beat.last = gen_last;
+      out_beat.data = gen_beat;
+    end
+  end
+
+  logic out_ready;
+
+  hsw_fifo #(
+      .Width($bits(fop_req_beat_t)),
+      .Depth(OutDepth)
+  ) u_req_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(out_push),
+      .push_ready_o(out_ready),
+      .push_data_i (out_beat),
+      .pop_valid_o (fop_req_valid_o),
+      .pop_ready_i (fop_req_ready_i),
+      .pop_data_o  (fop_req_o),
+      .count_o     (out_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status parsing
+
+  logic sts_valid;
+  logic sts_pop;
+  fop_sts_beat_t sts_beat;
+  fop_sts_hdr_t sts_hdr;
+  fop_sts_unit_t sts_unit;
+
+  hsw_fifo #(
+      .Width($bits(fop_sts_beat_t)),
+      .Depth(2)
+  ) u_sts_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(fop_sts_valid_i),
+      .push_ready_o(fop_sts_ready_o),
+      .push_data_i (fop_sts_i),
+      .pop_valid_o (sts_valid),
+      .pop_ready_i (sts_pop),
+      .pop_data_o  (sts_beat),
+      .count_o     ()
+  );
+
+  assign sts_hdr  = fop_sts_hdr_t'(sts_beat.data[FopStsHdrWidth-1:0]);
+  assign sts_unit = fop_sts_unit_t'(sts_beat.data);
+
+  logic sts_body_q;
+  logic sts_host_q;
+  logic [SlotWidth-1:0] sts_slot_q;
+  logic [DiePageUnits-1:0] sts_mask_q;
+
+  // Die of a table-op status
+  logic [DiesPerChannel-1:0] match;
+  logic [SlotWidth-1:0] match_slot;
+  logic hdr_host;
+  logic [SlotWidth-1:0] hdr_slot;
+
+  always_comb begin
+    match_slot = '0;
+    for (int j = 0; j < DiesPerChannel; j++) begin
+      match[j] = table_busy_q[j] && (table_index_q[j] == sts_hdr.op_id[BankIdWidth-1:0]);
+      if (match[j]) match_slot = SlotWidth'(j);
+    end
+  end
+
+  assign hdr_host = sts_hdr.op_id >= FlashOpIdWidth'(HostReadOpBase);
+  assign hdr_slot = hdr_host ? sts_hdr.op_id[ChannelWidth+:SlotWidth] : match_slot;
+
+  logic [UnitIdxWidth-1:0] sts_unit_index;
+  logic sts_unit_last;
+
+  assign sts_unit_index = lowest_unit(sts_mask_q);
+  assign sts_unit_last  = (sts_mask_q & (sts_mask_q - 1'b1)) == '0;
+
+  // Lane requests
+  logic read_done;
+  logic table_done;
+  logic [SlotWidth-1:0] done_slot;
+
+  always_comb begin
+    cpl_req_o = '0;
+    sts_pop   = 1'b0;
+    if (sts_valid) begin
+      if (sts_body_q) begin
+        if (sts_host_q) begin
+          cpl_req_o[LaneHostRead] = 1'b1;
+          sts_pop = cpl_gnt_i[LaneHostRead];
+        end else begin
+          cpl_req_o[LaneGcBeat] = 1'b1;
+          sts_pop = cpl_gnt_i[LaneGcBeat];
+        end
+      end else if (hdr_host) begin
+        // A read header with no unit beats completes from the header alone
+        cpl_req_o[LaneHostRead] = sts_beat.last;
+        sts_pop = !sts_beat.last || cpl_gnt_i[LaneHostRead];
+      end else begin
+        unique case (table_class_q[hdr_slot])
+          ClassErase: begin
+            cpl_req_o[LaneErase] = 1'b1;
+            sts_pop = cpl_gnt_i[LaneErase];
+          end
+          ClassGcRead: begin
+            sts_pop = 1'b1;
+          end
+          default: begin
+            cpl_req_o[LaneProg] = 1'b1;
+            sts_pop = cpl_gnt_i[LaneProg];
+          end
+        endcase
+      end
+    end
+  end
+
+  assign done_slot = sts_body_q ? sts_slot_q : hdr_slot;
+  assign read_done = sts_pop && (sts_body_q ? sts_host_q : (hdr_host && sts_beat.last));
+  assign table_done = sts_pop && (sts_body_q ? (!sts_host_q && (sts_unit_last || sts_beat.last)) :
+                                               (!hdr_host && (table_class_q[hdr_slot] != ClassGcRead)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sts_body_q <= 1'b0;
+      sts_host_q <= 1'b0;
+      sts_slot_q <= '0;
+      sts_mask_q <= '0;
+    end else if (sts_pop) begin
+      if (!sts_body_q) begin
+        sts_body_q <= !sts_beat.last;
+        sts_host_q <= hdr_host;
+        sts_slot_q <= hdr_slot;
+        sts_mask_q <= table_mask_q[hdr_slot];
+      end else begin
+        sts_mask_q[sts_unit_index] <= 1'b0;
+        if (sts_beat.last || (!sts_host_q && sts_unit_last)) sts_body_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    release_mask = '0;
+    if (table_done) release_mask[table_index_q[done_slot]] = 1'b1;
+  end
+
+  // Lane payloads
+  always_comb begin
+    hrd_cpl_o.cmd_id = read_cmd_q[done_slot];
+    if (sts_body_q) begin
+      hrd_cpl_o.result = sts_unit.result;
+      hrd_cpl_o.spare  = sts_unit.spare;
+    end else begin
+      hrd_cpl_o.result = sts_hdr.result;
+      hrd_cpl_o.spare  = '0;
+    end
+  end
+
+  assign gcr_beat_o.gc_id         = table_tag_q[sts_slot_q][GcReadIdWidth-1:0];
+  assign gcr_beat_o.unit          = sts_unit_index;
+  assign gcr_beat_o.last          = sts_unit_last;
+  assign gcr_beat_o.result        = sts_unit.result;
+  assign gcr_beat_o.spare         = sts_unit.spare;
+
+  assign prog_cpl_o.stage_id      = table_tag_q[hdr_slot];
+  assign prog_cpl_o.result        = sts_hdr.result;
+  assign prog_cpl_o.plane_result  = sts_hdr.plane_result;
+
+  assign erase_cpl_o.die          = {hdr_slot, ChannelWidth'(Channel)};
+  assign erase_cpl_o.block        = table_block_q[hdr_slot];
+  assign erase_cpl_o.result       = sts_hdr.result;
+  assign erase_cpl_o.plane_result = sts_hdr.plane_result;
+
+  // ---------------------------------------------------------------------------
+  // Die state updates
+
+  for (genvar j = 0; j < DiesPerChannel; j++) begin : g_die_state
+    logic pick_here;
+    logic load_here;
+
+    assign pick_here = (pick_read || pick_table) && (pick_slot == SlotWidth'(j));
+    assign load_here = load_q && (load_slot_q == SlotWidth'(j));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        table_busy_q[j]  <= 1'b0;
+        table_class_q[j] <= ClassHostProg;
+        table_index_q[j] <= '0;
+        read_busy_q[j]   <= 1'b0;
+        streak_q[j]      <= '0;
+      end else begin
+        if (pick_here && pick_table) begin
+          table_busy_q[j]  <= 1'b1;
+          table_class_q[j] <= pick_class;
+          table_index_q[j] <= head_q[j][pick_class];
+        end else if (table_done && (done_slot == SlotWidth'(j))) begin
+          table_busy_q[j] <= 1'b0;
+        end
+
+        if (pick_here && pick_read) begin
+          read_busy_q[j] <= 1'b1;
+        end else if (read_done && (done_slot == SlotWidth'(j))) begin
+          read_busy_q[j] <= 1'b0;
+        end
+
+        // Reads served while an op waits; any op served or none waiting clears the count
+        if ((pick_here && pick_table) || !op_waiting[j]) begin
+          streak_q[j] <= '0;
+        end else if (pick_here && pick_read && !starved[j] && (streak_q[j] < StreakWidth'(StreakLimit))) begin
+          streak_q[j] <= streak_q[j] + 1'b1;
+        end
+      end
+    end
+
+    // Completion details, loaded with the op
+    always_ff @(posedge clk_i) begin
+      if (load_here) begin
+        if (load_read_q) begin
+          read_cmd_q[j] <= hr_entry_i.cmd_id;
+        end else begin
+          table_mask_q[j] <= ram_rdata.unit_mask;
+          table_block_q[j] <= ram_rdata.block;
+          table_tag_q[j]   <= (load_class_q == ClassGcRead) ? StageIdWidth'(ram_rdata.gc_id) :
+                                                             ram_rdata.stage_id;
+        end
+      end
+    end
+
+    `HSW_ASSERT(SetClearExclusive,
+                !(pick_here && pick_table && table_done && (done_slot == SlotWidth'(j))))
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+
+  `HSW_ASSERT(TableOpOnIdleDie, pick_table |-> die_idle[pick_slot])
+  `HSW_ASSERT(
+      ReadOnlyBesideErase,
+      pick_read |-> !read_busy_q[pick_slot] && (!table_busy_q[pick_slot] || table_class_q[pick_slot] == ClassErase))
+  `HSW_ASSERT(PickedListNonEmpty, pick_table |-> nonempty_q[pick_slot][pick_class])
+  `HSW_ASSERT(AcceptOnlyWhenRoom, acc_valid_i |-> !full_o)
+  `HSW_ASSERT(OutFifoNeverFull, out_push |-> out_ready)
+  `HSW_ASSERT(OneOutPushSource, $onehot0({load_q, landing_q, gen_direct}))
+  `HSW_ASSERT(TableStatusMatchesOneDie, sts_valid && !sts_body_q && !hdr_host |-> $onehot(match))
+  `HSW_ASSERT(
+      HostStatusOnBusyDie,
+      sts_valid && !sts_body_q && hdr_host |-> read_busy_q[hdr_slot] && sts_hdr.op_id[ChannelWidth-1:0] == ChannelWidth'(Channel))
+  `HSW_ASSERT(OneLaneAtATime, $onehot0(cpl_req_o))
+  `HSW_ASSERT(GrantOnlyRequested, (cpl_gnt_i & ~cpl_req_o) == '0)
+  `HSW_ASSERT(ReleaseWasTaken, (release_mask & free_q) == '0)
+  `HSW_ASSERT_HANDSHAKE(ReqHandshake, fop_req_valid_o, fop_req_ready_i, fop_req_o)
+  `HSW_ASSERT_HANDSHAKE(StsHandshake, fop_sts_valid_i, fop_sts_ready_o, fop_sts_i)
+  `HSW_ASSERT_KNOWN(ReqValidKnown, fop_req_valid_o)
+  `HSW_ASSERT_KNOWN(StsReadyKnown, fop_sts_ready_o)
+
+  logic unused_ram;
+  assign unused_ram = ^{ram_rdata.slot, ram_rdata.op_class};
+
+endmodule
