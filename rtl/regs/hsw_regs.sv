@@ -1,0 +1,396 @@
+// APB4 register file, exception queue and statistics
+//
+// Every transfer completes in its access phase with no wait states. Unaligned and unmapped addresses answer PSLVERR
+// and read 0. A CTRL write with FORMAT set starts format when the geometry is legal and raises ExcConfig when it is
+// not. The exception queue takes every lane that fires in a cycle, in lane order, and counts what does not fit.
+module hsw_regs
+  import hsw_pkg::*;
+#(
+    parameter bit HotColdEn   = 1'b1,
+    parameter bit WearLevelEn = 1'b1,
+    parameter bit RefreshEn   = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                      psel_i,
+    input  logic                      penable_i,
+    input  logic                      pwrite_i,
+    input  logic [  ApbAddrWidth-1:0] paddr_i,
+    input  logic [  ApbDataWidth-1:0] pwdata_i,
+    input  logic [ApbDataWidth/8-1:0] pstrb_i,
+    input  logic [               2:0] pprot_i,
+    output logic                      pready_o,
+    output logic [  ApbDataWidth-1:0] prdata_o,
+    output logic                      pslverr_o,
+
+    output cfg_t                           cfg_o,
+    output logic                           format_start_o,
+    input  logic                           format_busy_i,
+    output logic                           ready_o,
+    input  logic                           gc_active_i,
+    input  logic                           gc_urgent_i,
+    input  logic                           throttle_i,
+    input  logic      [FreeCountWidth-1:0] free_count_i,
+    input  logic      [FreeCountWidth-1:0] free_min_i,
+    input  seq_t                           seq_cur_i,
+    input  seq_t                           host_durable_i,
+    input  stat_inc_t                      stat_i,
+    input  logic      [    ExcSources-2:0] exc_valid_i,
+    input  exc_t      [    ExcSources-2:0] exc_i,
+    output logic                           irq_o
+);
+
+  `include "hsw_assert.svh"
+
+  // Register offsets
+  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrBuild = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] AddrCtrl = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h00C;
+  localparam logic [ApbAddrWidth-1:0] AddrGeoChDie = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrGeoBlocks = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] AddrGeoPages = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] AddrLbaCount = 12'h01C;
+  localparam logic [ApbAddrWidth-1:0] AddrMapBaseLo = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] AddrMapBaseHi = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] AddrBitmapBaseLo = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] AddrBitmapBaseHi = 12'h02C;
+  localparam logic [ApbAddrWidth-1:0] AddrBbtBaseLo = 12'h030;
+  localparam logic [ApbAddrWidth-1:0] AddrBbtBaseHi = 12'h034;
+  localparam logic [ApbAddrWidth-1:0] AddrGcBufBase = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] AddrGcBufCount = 12'h03C;
+  localparam logic [ApbAddrWidth-1:0] AddrWmStart = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] AddrWmUrgent = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] AddrWmReserve = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] AddrFreeCount = 12'h04C;
+  localparam logic [ApbAddrWidth-1:0] AddrSeqLo = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] AddrSeqHi = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] AddrHostDurableLo = 12'h058;
+  localparam logic [ApbAddrWidth-1:0] AddrHostDurableHi = 12'h05C;
+  localparam logic [ApbAddrWidth-1:0] AddrExcStatus = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] AddrExcData = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] AddrExcPop = 12'h068;
+  localparam logic [ApbAddrWidth-1:0] AddrStatBase = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] AddrStatLast = 12'h17C;
+
+  localparam logic [31:0] IdValue = 32'h4853_5701;
+
+  // Writable bits and reset values
+  localparam logic [31:0] CtrlMask = 32'h0000_0011;
+  localparam logic [31:0] GeoChDieMask = 32'h0000_00FF;
+  localparam logic [31:0] GeoChDieReset = 32'h0000_0088;
+  localparam logic [31:0] GeoBlocksMask = 32'h0000_1FFF;
+  localparam logic [31:0] GeoBlocksReset = 32'h0000_1000;
+  localparam logic [31:0] GeoPagesMask = 32'h0000_07FF;
+  localparam logic [31:0] GeoPagesReset = 32'h0000_0400;
+  localparam logic [31:0] BaseHiMask = 32'h0000_00FF;
+  localparam logic [31:0] GcBufCountMask = 32'h0000_01FF;
+  localparam logic [31:0] GcBufCountReset = 32'h0000_0080;
+  localparam logic [31:0] WmPairMask = 32'h1FFF_1FFF;
+  localparam logic [31:0] WmStartReset = 32'h000C_0008;
+  localparam logic [31:0] WmUrgentReset = 32'h0006_0004;
+  localparam logic [31:0] WmReserveMask = 32'h0000_1FFF;
+  localparam logic [31:0] WmReserveReset = 32'h0000_0002;
+
+  localparam int unsigned ExcDepth = 16;
+  localparam int unsigned ExcPtrWidth = $clog2(ExcDepth);
+  localparam int unsigned ExcLanes = ExcSources;
+  localparam int unsigned StatIndexWidth = $clog2(NumStats);
+
+  // Byte-enabled write of a masked register
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] wdata,
+                                        logic [3:0] strb, logic [31:0] mask);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) begin
+      merged[b*8+:8] = strb[b] ? wdata[b*8+:8] : old_value[b*8+:8];
+    end
+    return merged & mask;
+  endfunction
+
+  // APB phases
+  logic access;
+  logic wr;
+  logic rd;
+  logic aligned;
+  logic in_stat;
+  logic mapped;
+  logic [StatIndexWidth-1:0] stat_index;
+  logic pready_q;
+
+  assign access = psel_i && penable_i;
+  assign wr = access && pwrite_i;
+  assign rd = access && !pwrite_i;
+  assign aligned = paddr_i[1:0] == 2'b00;
+  assign in_stat = (paddr_i >= AddrStatBase) && (paddr_i <= AddrStatLast);
+  assign mapped = aligned && (in_stat || (paddr_i <= AddrExcPop));
+  assign stat_index = paddr_i[3+:StatIndexWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q <= 1'b0;
+    end else begin
+      pready_q <= 1'b1;
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = access && !mapped;
+
+  // Writable registers
+  logic [31:0] ctrl_q;
+  logic [31:0] geo_ch_die_q;
+  logic [31:0] geo_blocks_q;
+  logic [31:0] geo_pages_q;
+  logic [31:0] lba_count_q;
+  logic [31:0] map_base_lo_q;
+  logic [31:0] map_base_hi_q;
+  logic [31:0] bitmap_base_lo_q;
+  logic [31:0] bitmap_base_hi_q;
+  logic [31:0] bbt_base_lo_q;
+  logic [31:0] bbt_base_hi_q;
+  logic [31:0] gc_buf_base_q;
+  logic [31:0] gc_buf_count_q;
+  logic [31:0] wm_start_q;
+  logic [31:0] wm_urgent_q;
+  logic [31:0] wm_reserve_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q           <= '0;
+      geo_ch_die_q     <= GeoChDieReset;
+      geo_blocks_q     <= GeoBlocksReset;
+      geo_pages_q      <= GeoPagesReset;
+      lba_count_q      <= '0;
+      map_base_lo_q    <= '0;
+      map_base_hi_q    <= '0;
+      bitmap_base_lo_q <= '0;
+      bitmap_base_hi_q <= '0;
+      bbt_base_lo_q    <= '0;
+      bbt_base_hi_q    <= '0;
+      gc_buf_base_q    <= '0;
+      gc_buf_count_q   <= GcBufCountReset;
+      wm_start_q       <= WmStartReset;
+      wm_urgent_q      <= WmUrgentReset;
+      wm_reserve_q     <= WmReserveReset;
+    end else if (wr) begin
+      unique case (paddr_i)
+        AddrCtrl: ctrl_q <= merge(ctrl_q, pwdata_i, pstrb_i, CtrlMask);
+        AddrGeoChDie: geo_ch_die_q <= merge(geo_ch_die_q, pwdata_i, pstrb_i, GeoChDieMask);
+        AddrGeoBlocks: geo_blocks_q <= merge(geo_blocks_q, pwdata_i, pstrb_i, GeoBlocksMask);
+        AddrGeoPages: geo_pages_q <= merge(geo_pages_q, pwdata_i, pstrb_i, GeoPagesMask);
+        AddrLbaCount: lba_count_q <= merge(lba_count_q, pwdata_i, pstrb_i, '1);
+        AddrMapBaseLo: map_base_lo_q <= merge(map_base_lo_q, pwdata_i, pstrb_i, '1);
+        AddrMapBaseHi: map_base_hi_q <= merge(map_base_hi_q, pwdata_i, pstrb_i, BaseHiMask);
+        AddrBitmapBaseLo: bitmap_base_lo_q <= merge(bitmap_base_lo_q, pwdata_i, pstrb_i, '1);
+        AddrBitmapBaseHi:
+        bitmap_base_hi_q <= merge(bitmap_base_hi_q, pwdata_i, pstrb_i, BaseHiMask);
+        AddrBbtBaseLo: bbt_base_lo_q <= merge(bbt_base_lo_q, pwdata_i, pstrb_i, '1);
+        AddrBbtBaseHi: bbt_base_hi_q <= merge(bbt_base_hi_q, pwdata_i, pstrb_i, BaseHiMask);
+        AddrGcBufBase: gc_buf_base_q <= merge(gc_buf_base_q, pwdata_i, pstrb_i, '1);
+        AddrGcBufCount: gc_buf_count_q <= merge(gc_buf_count_q, pwdata_i, pstrb_i, GcBufCountMask);
+        AddrWmStart: wm_start_q <= merge(wm_start_q, pwdata_i, pstrb_i, WmPairMask);
+        AddrWmUrgent: wm_urgent_q <= merge(wm_urgent_q, pwdata_i, pstrb_i, WmPairMask);
+        AddrWmReserve: wm_reserve_q <= merge(wm_reserve_q, pwdata_i, pstrb_i, WmReserveMask);
+        default: ;
+      endcase
+    end
+  end
+
+  // Configuration out
+  assign cfg_o.enable              = ctrl_q[0];
+  assign cfg_o.channels            = geo_ch_die_q[3:0];
+  assign cfg_o.dies_per_channel    = geo_ch_die_q[7:4];
+  assign cfg_o.blocks_per_plane    = geo_blocks_q[BlockWidth:0];
+  assign cfg_o.pages_per_block     = geo_pages_q[PageWidth:0];
+  assign cfg_o.lba_count           = lba_count_q;
+  assign cfg_o.map_base            = {map_base_hi_q[7:0], map_base_lo_q};
+  assign cfg_o.bitmap_base         = {bitmap_base_hi_q[7:0], bitmap_base_lo_q};
+  assign cfg_o.bbt_base            = {bbt_base_hi_q[7:0], bbt_base_lo_q};
+  assign cfg_o.gc_buf_base         = gc_buf_base_q;
+  assign cfg_o.gc_buf_count        = gc_buf_count_q[8:0];
+  assign cfg_o.wm_start_on         = wm_start_q[FreeCountWidth-1:0];
+  assign cfg_o.wm_start_off        = wm_start_q[16+:FreeCountWidth];
+  assign cfg_o.wm_urgent_on        = wm_urgent_q[FreeCountWidth-1:0];
+  assign cfg_o.wm_urgent_off       = wm_urgent_q[16+:FreeCountWidth];
+  assign cfg_o.wm_reserve          = wm_reserve_q[FreeCountWidth-1:0];
+  assign cfg_o.victim_cost_benefit = ctrl_q[4];
+
+  // Format control
+  logic format_write;
+  logic geometry_legal;
+  logic format_start_q;
+  logic format_busy_q;
+  logic format_seen_q;
+  logic ready_q;
+  logic config_error;
+
+  assign format_write = wr && (paddr_i == AddrCtrl) && pstrb_i[0] && pwdata_i[1];
+
+  assign geometry_legal = (geo_ch_die_q[3:0] >= 4'd1) && (geo_ch_die_q[3:0] <= 4'd8) &&
+                          (geo_ch_die_q[7:4] >= 4'd1) && (geo_ch_die_q[7:4] <= 4'd8) &&
+                          (geo_blocks_q[12:0] >= 13'd2) && (geo_blocks_q[12:0] <= 13'd4096) &&
+                          (geo_pages_q[10:0] >= 11'd4) && (geo_pages_q[10:0] <= 11'd1024) &&
+                          (gc_buf_count_q[8:0] >= 9'd16);
+
+  // A FORMAT write while a format runs is ignored
+  assign config_error = format_write && !format_busy_q && !geometry_legal;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      format_start_q <= 1'b0;
+      format_busy_q  <= 1'b0;
+      format_seen_q  <= 1'b0;
+      ready_q        <= 1'b0;
+    end else begin
+      format_start_q <= 1'b0;
+      if (format_write && !format_busy_q && geometry_legal) begin
+        format_start_q <= 1'b1;
+        format_busy_q  <= 1'b1;
+        format_seen_q  <= 1'b0;
+        ready_q        <= 1'b0;
+      end else if (format_busy_q) begin
+        if (format_busy_i) begin
+          format_seen_q <= 1'b1;
+        end else if (format_seen_q) begin
+          format_busy_q <= 1'b0;
+          format_seen_q <= 1'b0;
+          ready_q       <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign format_start_o = format_start_q;
+  assign ready_o = ready_q && ctrl_q[0];
+
+  // Exception queue
+  exc_t [ExcLanes-1:0] lane_exc;
+  logic [ExcLanes-1:0] lane_valid;
+  exc_t [ExcDepth-1:0] exc_q;
+  logic [ExcPtrWidth-1:0] exc_head_q;
+  logic [ExcPtrWidth:0] exc_count_q;
+  logic exc_overflow_q;
+  logic exc_pop;
+  logic [ExcPtrWidth:0] exc_room;
+  logic [ExcLanes-1:0] lane_take;
+  logic [ExcLanes-1:0][ExcPtrWidth-1:0] lane_slot;
+  logic [ExcPtrWidth:0] taken;
+  logic dropped;
+
+  assign lane_exc   = {exc_t'{code: ExcConfig, info: '0}, exc_i};
+  assign lane_valid = {config_error, exc_valid_i};
+  assign exc_pop    = wr && (paddr_i == AddrExcPop) && (exc_count_q != '0);
+  assign exc_room   = (ExcPtrWidth + 1)'(ExcDepth) - exc_count_q + (ExcPtrWidth + 1)'(exc_pop);
+
+  // Lanes take consecutive free slots in lane order
+  always_comb begin
+    taken   = '0;
+    dropped = 1'b0;
+    for (int k = 0; k < ExcLanes; k++) begin
+      lane_slot[k] = exc_head_q + ExcPtrWidth'(exc_count_q) + ExcPtrWidth'(taken);
+      lane_take[k] = lane_valid[k] && (taken < exc_room);
+      if (lane_take[k]) taken = taken + 1'b1;
+      if (lane_valid[k] && !lane_take[k]) dropped = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exc_head_q     <= '0;
+      exc_count_q    <= '0;
+      exc_overflow_q <= 1'b0;
+    end else begin
+      if (exc_pop) exc_head_q <= exc_head_q + 1'b1;
+      exc_count_q <= exc_count_q + taken - (ExcPtrWidth + 1)'(exc_pop);
+      if (dropped) begin
+        exc_overflow_q <= 1'b1;
+      end else if (wr && (paddr_i == AddrExcPop)) begin
+        exc_overflow_q <= 1'b0;
+      end
+    end
+  end
+
+  // Entries are data only
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < ExcLanes; k++) begin
+      if (lane_take[k]) exc_q[lane_slot[k]] <= lane_exc[k];
+    end
+  end
+
+  assign irq_o = exc_count_q != '0;
+
+  // Statistics
+  logic [NumStats-1:0][31:0] stat_lo;
+  logic [NumStats-1:0][31:0] stat_hi;
+  logic stat_latch;
+
+  assign stat_latch = rd && in_stat && aligned && !paddr_i[2];
+
+  hsw_stats u_stats (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .stat_i       (stat_i),
+      .latch_valid_i(stat_latch),
+      .latch_index_i(stat_index),
+      .count_lo_o   (stat_lo),
+      .count_hi_o   (stat_hi)
+  );
+
+  // Read data
+  logic [31:0] read_value;
+
+  always_comb begin
+    read_value = '0;
+    if (in_stat) begin
+      read_value = paddr_i[2] ? stat_hi[stat_index] : stat_lo[stat_index];
+    end else begin
+      unique case (paddr_i)
+        AddrId: read_value = IdValue;
+        AddrBuild: read_value = {29'b0, RefreshEn, WearLevelEn, HotColdEn};
+        AddrCtrl: read_value = ctrl_q;
+        AddrStatus:
+        read_value = {27'b0, throttle_i, gc_urgent_i, gc_active_i, format_busy_q, ready_q};
+        AddrGeoChDie: read_value = geo_ch_die_q;
+        AddrGeoBlocks: read_value = geo_blocks_q;
+        AddrGeoPages: read_value = geo_pages_q;
+        AddrLbaCount: read_value = lba_count_q;
+        AddrMapBaseLo: read_value = map_base_lo_q;
+        AddrMapBaseHi: read_value = map_base_hi_q;
+        AddrBitmapBaseLo: read_value = bitmap_base_lo_q;
+        AddrBitmapBaseHi: read_value = bitmap_base_hi_q;
+        AddrBbtBaseLo: read_value = bbt_base_lo_q;
+        AddrBbtBaseHi: read_value = bbt_base_hi_q;
+        AddrGcBufBase: read_value = gc_buf_base_q;
+        AddrGcBufCount: read_value = gc_buf_count_q;
+        AddrWmStart: read_value = wm_start_q;
+        AddrWmUrgent: read_value = wm_urgent_q;
+        AddrWmReserve: read_value = wm_reserve_q;
+        AddrFreeCount: read_value = {3'b0, free_min_i, 3'b0, free_count_i};
+        AddrSeqLo: read_value = seq_cur_i[31:0];
+        AddrSeqHi: read_value = seq_cur_i[63:32];
+        AddrHostDurableLo: read_value = host_durable_i[31:0];
+        AddrHostDurableHi: read_value = host_durable_i[63:32];
+        AddrExcStatus: read_value = {exc_overflow_q, 23'b0, 3'b0, exc_count_q};
+        AddrExcData: read_value = (exc_count_q != '0) ? exc_q[exc_head_q] : '0;
+        default: read_value = '0;
+      endcase
+    end
+  end
+
+  assign prdata_o = (rd && mapped) ? read_value : '0;
+
+  logic unused_apb;
+  assign unused_apb = ^pprot_i;
+
+  // Checks
+  `HSW_ASSERT(ExcCountInRange, exc_count_q <= (ExcPtrWidth + 1)'(ExcDepth))
+  `HSW_ASSERT(IrqMatchesQueue, irq_o == (exc_count_q != '0))
+  `HSW_ASSERT(FormatStartOnePulse, format_start_q |=> !format_start_q)
+  `HSW_ASSERT(FormatStartBusy, format_start_q |-> format_busy_q)
+  `HSW_ASSERT(ReadyNotDuringFormat, format_busy_q |-> !ready_q)
+  `HSW_ASSERT_KNOWN(ExcValidKnown, exc_valid_i)
+  `HSW_ASSERT_KNOWN(ApbControlKnown, {psel_i, psel_i && penable_i})
+  `HSW_ASSERT(ApbStableAddress, psel_i && !penable_i |=> $stable(paddr_i) && $stable(pwrite_i))
+
+endmodule
