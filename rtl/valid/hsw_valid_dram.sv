@@ -1,0 +1,207 @@
+// Bitmap cache DRAM port: line fills, write-back buffer and the client request channel
+//
+// Fills are single-beat reads tagged with their MSHR index as the local ID. Evicted dirty lines wait in an
+// eight-entry write-back buffer until their B returns, and the cache forwards a line from this buffer instead of
+// reading DRAM, so a fill never overtakes the write-back of the same line. Writes all use local ID 0, so their B
+// responses come back in issue order and retire the oldest entry.
+module hsw_valid_dram
+  import hsw_pkg::*;
+  import hsw_valid_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input dram_addr_t bitmap_base_i,
+
+    // Fill requests from the cache
+    input logic                      fill_req_valid_i,
+    input bm_key_t                   fill_req_key_i,
+    input logic    [BmMshrWidth-1:0] fill_req_id_i,
+
+    // Write-back buffer
+    input  logic                     wb_push_valid_i,
+    input  bm_key_t                  wb_push_key_i,
+    input  bm_line_t                 wb_push_data_i,
+    input  logic     [BmWbDepth-1:0] wb_supersede_i,
+    output logic     [BmWbDepth-1:0] wb_match_o,
+    output bm_key_t  [BmWbDepth-1:0] wb_key_o,
+    output bm_line_t [BmWbDepth-1:0] wb_data_o,
+    output logic     [  BmWbWidth:0] wb_free_o,
+
+    // Fill data to the cache
+    output logic                       fill_valid_o,
+    output logic     [BmMshrWidth-1:0] fill_id_o,
+    output bm_line_t                   fill_data_o,
+
+    // DRAM client port
+    output logic      dram_req_valid_o,
+    input  logic      dram_req_ready_i,
+    output dram_req_t dram_req_o,
+    output logic      dram_w_valid_o,
+    input  logic      dram_w_ready_i,
+    output axi_w_t    dram_w_o,
+    input  logic      dram_r_valid_i,
+    input  axi_r_t    dram_r_i,
+    input  logic      dram_b_valid_i,
+    input  axi_b_t    dram_b_i
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned FillReqWidth = BmKeyWidth + BmMshrWidth;
+
+  // Fill request queue, sized for every MSHR
+  logic fill_q_valid;
+  logic fill_q_pop;
+  logic fill_q_push_ready;
+  logic [FillReqWidth-1:0] fill_q_data;
+
+  hsw_fifo #(
+      .Width(FillReqWidth),
+      .Depth(BmMshrs)
+  ) u_fill_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(fill_req_valid_i),
+      .push_ready_o(fill_q_push_ready),
+      .push_data_i ({fill_req_key_i, fill_req_id_i}),
+      .pop_valid_o (fill_q_valid),
+      .pop_ready_i (fill_q_pop),
+      .pop_data_o  (fill_q_data),
+      .count_o     ()
+  );
+
+  // Write-back entries
+  logic     [BmWbDepth-1:0] wb_valid_q;
+  logic     [BmWbDepth-1:0] wb_match_q;
+  bm_key_t  [BmWbDepth-1:0] wb_key_q;
+  bm_line_t [BmWbDepth-1:0] wb_data_q;
+  logic     [BmWbWidth-1:0] wb_tail_q;
+  logic     [BmWbWidth-1:0] wb_head_q;
+  logic     [BmWbWidth-1:0] wb_req_ptr_q;
+  logic     [BmWbWidth-1:0] wb_w_ptr_q;
+  logic     [  BmWbWidth:0] wb_count_q;
+  logic     [  BmWbWidth:0] wb_unsent_q;
+  logic     [  BmWbWidth:0] w_owed_q;
+  logic     [  BmWbWidth:0] b_owed_q;
+
+  logic                     req_take;
+  logic                     load_fill;
+  logic                     load_write;
+  logic                     prefer_write_q;
+  logic                     w_take;
+
+  assign wb_match_o = wb_match_q & wb_valid_q;
+  assign wb_key_o   = wb_key_q;
+  assign wb_data_o  = wb_data_q;
+  assign wb_free_o  = (BmWbWidth + 1)'(BmWbDepth) - wb_count_q;
+
+  // Request register loads when empty or accepted
+  logic req_valid_q;
+  dram_req_t req_q;
+  logic req_is_write_q;
+
+  assign req_take   = !req_valid_q || dram_req_ready_i;
+  assign load_write = req_take && (wb_unsent_q != '0) && (prefer_write_q || !fill_q_valid);
+  assign load_fill  = req_take && fill_q_valid && !load_write;
+  assign fill_q_pop = load_fill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q    <= 1'b0;
+      req_q          <= '0;
+      req_is_write_q <= 1'b0;
+      prefer_write_q <= 1'b0;
+    end else if (req_take) begin
+      req_valid_q    <= load_write || load_fill;
+      req_is_write_q <= load_write;
+      if (load_write) begin
+        req_q.write    <= 1'b1;
+        req_q.addr     <= bitmap_base_i + AxiAddrWidth'({wb_key_q[wb_req_ptr_q], 5'b0});
+        req_q.len      <= 8'd0;
+        req_q.id       <= '0;
+        prefer_write_q <= 1'b0;
+      end else if (load_fill) begin
+        req_q.write <= 1'b0;
+        req_q.addr     <= bitmap_base_i + AxiAddrWidth'({fill_q_data[FillReqWidth-1:BmMshrWidth], 5'b0});
+        req_q.len <= 8'd0;
+        req_q.id <= DramLocalIdWidth'(fill_q_data[BmMshrWidth-1:0]);
+        prefer_write_q <= 1'b1;
+      end
+    end
+  end
+
+  assign dram_req_valid_o = req_valid_q;
+  assign dram_req_o = req_q;
+
+  // Write data follows its accepted request
+  assign w_take = dram_w_valid_o && dram_w_ready_i;
+  assign dram_w_valid_o = (w_owed_q != '0);
+  assign dram_w_o.data = wb_data_q[wb_w_ptr_q];
+  assign dram_w_o.strb = '1;
+  assign dram_w_o.last = 1'b1;
+
+  logic write_accepted;
+  assign write_accepted = req_valid_q && dram_req_ready_i && req_is_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q   <= '0;
+      wb_match_q   <= '0;
+      wb_tail_q    <= '0;
+      wb_head_q    <= '0;
+      wb_req_ptr_q <= '0;
+      wb_w_ptr_q   <= '0;
+      wb_count_q   <= '0;
+      wb_unsent_q  <= '0;
+      w_owed_q     <= '0;
+      b_owed_q     <= '0;
+    end else begin
+      wb_match_q <= wb_match_q & ~wb_supersede_i;
+      if (wb_push_valid_i) begin
+        wb_valid_q[wb_tail_q] <= 1'b1;
+        wb_match_q[wb_tail_q] <= 1'b1;
+        wb_tail_q <= wb_tail_q + 1'b1;
+      end
+      if (dram_b_valid_i) begin
+        wb_valid_q[wb_head_q] <= 1'b0;
+        wb_match_q[wb_head_q] <= 1'b0;
+        wb_head_q <= wb_head_q + 1'b1;
+      end
+      wb_count_q <= wb_count_q + (BmWbWidth + 1)'(wb_push_valid_i) - (BmWbWidth + 1)'(dram_b_valid_i);
+      if (load_write) wb_req_ptr_q <= wb_req_ptr_q + 1'b1;
+      wb_unsent_q <= wb_unsent_q + (BmWbWidth + 1)'(wb_push_valid_i) - (BmWbWidth + 1)'(load_write);
+      if (w_take) wb_w_ptr_q <= wb_w_ptr_q + 1'b1;
+      w_owed_q <= w_owed_q + (BmWbWidth + 1)'(write_accepted) - (BmWbWidth + 1)'(w_take);
+      b_owed_q <= b_owed_q + (BmWbWidth + 1)'(w_take) - (BmWbWidth + 1)'(dram_b_valid_i);
+    end
+  end
+
+  // Entry payload is not reset
+  always_ff @(posedge clk_i) begin
+    if (wb_push_valid_i) begin
+      wb_key_q[wb_tail_q]  <= wb_push_key_i;
+      wb_data_q[wb_tail_q] <= wb_push_data_i;
+    end
+  end
+
+  // Read data goes straight to the fill merge
+  assign fill_valid_o = dram_r_valid_i;
+  assign fill_id_o = dram_r_i.id[BmMshrWidth-1:0];
+  assign fill_data_o = dram_r_i.data;
+
+  logic unused_resp;
+  assign unused_resp = ^{dram_r_i.id[AxiIdWidth-1:BmMshrWidth], dram_r_i.resp, dram_r_i.last, dram_b_i};
+
+  `HSW_ASSERT(FillQueueNeverFull, fill_req_valid_i |-> fill_q_push_ready)
+  `HSW_ASSERT(WbNoOverflow, wb_push_valid_i |-> wb_count_q < (BmWbWidth + 1)'(BmWbDepth))
+  `HSW_ASSERT(WbPushIntoFreeEntry, wb_push_valid_i |-> !wb_valid_q[wb_tail_q])
+  `HSW_ASSERT(BOnlyWhenOwed, dram_b_valid_i |-> b_owed_q != '0)
+  `HSW_ASSERT(ROnlyLastBeat, dram_r_valid_i |-> dram_r_i.last)
+  `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
+  `HSW_ASSERT_HANDSHAKE(DramWHandshake, dram_w_valid_o, dram_w_ready_i, dram_w_o)
+  `HSW_ASSERT_KNOWN(RValidKnown, dram_r_valid_i)
+  `HSW_ASSERT_KNOWN(BValidKnown, dram_b_valid_i)
+
+endmodule
