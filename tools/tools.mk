@@ -1,0 +1,18 @@
+# Team tools: names, versions in README.rst, and the command lines the Makefile uses
+
+SIM := poppy
+SYN := gatesyn
+PNR := laypnr
+EQUIV := eqcheck
+
+# Test runner call. The runner fills in {flist}, {cfiles}, {top}, {seed}, {dut} and {plusargs} per test and seed.
+# $(INCDIRS) comes from the Makefile. The unit named by dut starts from a random two-state value drawn from the
+# seed, so nothing can lean on initial values.
+SIM_CMD = $(SIM) sim
+SIM_ARGS = $(addprefix +incdir+,$(INCDIRS)) -f {flist} {cfiles} --top {top} --seed {seed} \
+  --two-state=random:{seed} --two-state-module {dut} {plusargs}
+
+# Elaboration check of one build, which fails on a latch, a combinational loop, an undriven or a multiply driven
+# net. $(1) is the top, $(2) the file list, $(3) more options (parameters, defines, extra sources) and $(4) the
+# modules read as black boxes.
+SYN_ELAB = $(SYN) lint --top $(1) --rules chip --no-latches $(foreach box,$(4),--blackbox $(box)) $(3) -f $(2)
