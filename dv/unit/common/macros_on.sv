@@ -1,0 +1,2 @@
+// Selects the macro build of the RAM wrappers for the files that follow
+`define HSW_ASAP7_MACROS
