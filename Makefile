@@ -1,0 +1,66 @@
+# Hacksaw-FTL: lint, elaboration check and tests
+
+include tools/tools.mk
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+
+TOP := hsw_ftl_top
+FILELIST := rtl/hsw_ftl.f
+INCDIRS := rtl/common
+BUILD := build
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+
+# Shipped builds: the default, each option left out alone, and all three left out
+BUILDS := default no_hot_cold no_wear_level no_refresh minimal
+PARAMS_default :=
+PARAMS_no_hot_cold := -GHotColdEn=0
+PARAMS_no_wear_level := -GWearLevelEn=0
+PARAMS_no_refresh := -GRefreshEn=0
+PARAMS_minimal := -GHotColdEn=0 -GWearLevelEn=0 -GRefreshEn=0
+
+# Macro build of the RAM wrappers, with the platform macros as black boxes
+MACRO_MODELS := $(sort $(wildcard rtl/common/macros/*.sv))
+MACROS := $(notdir $(basename $(wildcard rtl/common/macros/fake*.sv)))
+
+.PHONY: lint elab test model $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) elab-macros
+
+# Lint: Verilator -Wall with the waivers in lint/verilator.vlt, and slang with its default warnings as errors
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@mkdir -p $(BUILD)/lint/$*
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PARAMS_$*) lint/verilator.vlt -f $(FILELIST) \
+	  2>&1 | tee $(BUILD)/lint/$*/verilator.log
+	$(SLANG) --top $(TOP) $(PARAMS_$*) -Werror -f $(FILELIST) 2>&1 | tee $(BUILD)/lint/$*/slang.log
+
+# Elaboration check of the whole design by the synthesis tool
+elab: $(addprefix elab-,$(BUILDS)) elab-macros
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(BUILD)/elab/$*
+	$(call SYN_ELAB,$(TOP),$(FILELIST),$(PARAMS_$*)) 2>&1 | tee $(BUILD)/elab/$*/elab.log
+
+elab-macros:
+	@mkdir -p $(BUILD)/elab/macros
+	$(call SYN_ELAB,$(TOP),$(FILELIST),-DHSW_ASAP7_MACROS $(MACRO_MODELS),$(MACROS)) 2>&1 \
+	  | tee $(BUILD)/elab/macros/elab.log
+
+# Tests: every list in dv/, run by the simulator; the runner prints "N passed, N failed" last
+export SIM_CMD
+export SIM_ARGS
+
+test:
+	@mkdir -p $(BUILD)/test
+	$(PYTHON) dv/run_tests.py --out $(BUILD)/test
+
+# Protocol models, run outside CI
+-include dv/model/model.mk
+
+ifeq ($(wildcard dv/model/model.mk),)
+model:
+	@echo "model: dv/model/model.mk is missing, so the protocol models cannot run"
+	@exit 1
+endif

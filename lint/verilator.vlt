@@ -1,0 +1,11 @@
+// Lint waivers, each with its reason
+`verilator_config
+
+// The package holds the constants of every unit and build, and no single build uses all of them
+lint_off -rule UNUSEDPARAM -file "*hsw_pkg.sv"
+
+// The assertion macros name rst_ni in disable iff, which Verilator counts as a synchronous use of the reset
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
+
+// An output left open by name is how an unused output is marked, so empty pin connections are deliberate
+lint_off -rule PINCONNECTEMPTY
