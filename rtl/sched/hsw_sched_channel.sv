@@ -464,13 +464,24 @@ module hsw_sched_channel
   fop_sts_hdr_t sts_hdr;
   fop_sts_unit_t sts_unit;
 
+  // Keep the status port closed while in reset; an empty FIFO would otherwise show ready
+  logic sts_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sts_live_q <= 1'b0;
+    end else begin
+      sts_live_q <= 1'b1;
+    end
+  end
+
   hsw_fifo #(
       .Width($bits(fop_sts_beat_t)),
       .Depth(2)
   ) u_sts_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (!sts_live_q),
       .push_valid_i(fop_sts_valid_i),
       .push_ready_o(fop_sts_ready_o),
       .push_data_i (fop_sts_i),
