@@ -1,0 +1,901 @@
+// Superblock manager
+//
+// The manager owns the superblock table, the free pool and the bad-block table in DRAM. Format reads every
+// superblock's bad-block row, erases its good blocks and fills the pool. A grant pops the pool and returns the row
+// read from DRAM as the bad mask. A finished victim waits for all_durable to reach its barrier seq and for intake
+// to hold no read in it, is erased and goes back to the pool. Erase failures set their bit in the DRAM row.
+module hsw_sb_manager
+  import hsw_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  cfg_t                               cfg_i,
+    input  logic                               format_i,
+    output logic                               format_busy_o,
+    // Grants
+    input  logic                               sb_req_valid_i,
+    output logic                               sb_req_ready_o,
+    input  stream_e                            sb_req_stream_i,
+    input  logic                               sb_req_failure_i,
+    output logic                               sb_grant_valid_o,
+    output sb_grant_t                          sb_grant_o,
+    output logic                               sb_open_valid_o,
+    output sb_id_t                             sb_open_o,
+    input  logic                               sb_first_valid_i,
+    input  sb_seq_evt_t                        sb_first_i,
+    input  logic                               sb_close_valid_i,
+    input  sb_close_evt_t                      sb_close_i,
+    input  logic                               pick_valid_i,
+    input  victim_t                            pick_i,
+    // Victims to erase
+    input  logic                               victim_done_valid_i,
+    input  sb_seq_evt_t                        victim_done_i,
+    input  seq_t                               all_durable_i,
+    output logic                               barrier_pad_o,
+    output logic                               rdq_valid_o,
+    output sb_id_t                             rdq_sb_o,
+    input  logic                               rdq_rsp_valid_i,
+    input  logic                               rdq_busy_i,
+    // Scheduler
+    output logic                               erase_valid_o,
+    input  logic                               erase_ready_i,
+    output erase_req_t                         erase_o,
+    input  logic                               erase_cpl_valid_i,
+    input  erase_cpl_t                         erase_cpl_i,
+    // Pool state
+    output logic          [FreeCountWidth-1:0] free_count_o,
+    output logic          [FreeCountWidth-1:0] free_min_o,
+    output logic                               sb_freed_o,
+    // DRAM client
+    output logic                               dram_req_valid_o,
+    input  logic                               dram_req_ready_i,
+    output dram_req_t                          dram_req_o,
+    output logic                               dram_w_valid_o,
+    input  logic                               dram_w_ready_i,
+    output axi_w_t                             dram_w_o,
+    input  logic                               dram_r_valid_i,
+    input  axi_r_t                             dram_r_i,
+    input  logic                               dram_b_valid_i,
+    input  axi_b_t                             dram_b_i,
+    output stat_inc_t                          stat_o,
+    output logic                               exc_valid_o,
+    output exc_t                               exc_o
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned EraseCountWidth = 16;
+  localparam int unsigned Jobs = 16;
+  localparam int unsigned JobWidth = $clog2(Jobs);
+  localparam int unsigned RowDepth = 4;
+  localparam int unsigned TagDepth = 8;
+  localparam int unsigned VictimDepth = 16;
+  localparam int unsigned FailDepth = 16;
+  localparam int unsigned RetryWait = 8;
+  localparam int unsigned RowBytesLog2 = 5;
+
+  typedef logic [EraseCountWidth-1:0] erase_count_t;
+
+  typedef enum logic [1:0] {
+    ReadGrant,
+    ReadFormat,
+    ReadVictim,
+    ReadFix
+  } read_kind_e;
+
+  typedef struct packed {
+    read_kind_e kind;
+    sb_id_t     sb;
+  } read_tag_t;
+
+  typedef struct packed {
+    sb_id_t    sb;
+    logic      victim;
+    bad_mask_t bad;
+  } row_t;
+
+  typedef struct packed {
+    logic [JobWidth-1:0]  job;
+    sb_id_t               sb;
+    die_t                 die;
+    logic [NumPlanes-1:0] planes;
+  } fail_t;
+
+  typedef struct packed {
+    stream_e stream;
+    seq_t    seq;
+  } close_entry_t;
+
+  typedef enum logic [1:0] {
+    GrantIdle,
+    GrantRead,
+    GrantWait
+  } grant_state_e;
+
+  typedef enum logic [2:0] {
+    VictimIdle,
+    VictimBarrier,
+    VictimQuery,
+    VictimAnswer,
+    VictimBackoff,
+    VictimRead
+  } victim_state_e;
+
+  typedef enum logic [2:0] {
+    FixIdle,
+    FixRead,
+    FixReadWait,
+    FixWrite,
+    FixData,
+    FixResp
+  } fix_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Format sequence
+  logic   format_q;
+  sb_id_t format_sb_q;
+  logic   format_reads_done_q;
+  logic   format_read_fire;
+  logic   format_all_idle;
+
+  assign format_busy_o = format_q;
+
+  // ---------------------------------------------------------------------------
+  // DRAM requests: one register, reads in order under one ID, so a tag queue routes every returned beat
+  logic req_valid_q;
+  dram_req_t req_q;
+  logic req_free;
+  logic tag_push;
+  read_tag_t tag_in;
+  logic tag_push_ready;
+  logic tag_valid;
+  read_tag_t tag_head;
+  logic [$clog2(TagDepth):0] tag_count;
+
+  assign req_free = !req_valid_q || dram_req_ready_i;
+  assign dram_req_valid_o = req_valid_q;
+  assign dram_req_o = req_q;
+
+  hsw_fifo #(
+      .Width($bits(read_tag_t)),
+      .Depth(TagDepth)
+  ) u_tag_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(tag_push),
+      .push_ready_o(tag_push_ready),
+      .push_data_i (tag_in),
+      .pop_valid_o (tag_valid),
+      .pop_ready_i (dram_r_valid_i),
+      .pop_data_o  (tag_head),
+      .count_o     (tag_count)
+  );
+
+  // Rows for erase jobs, with room reserved before their reads go out
+  logic row_push;
+  row_t row_in;
+  logic row_push_ready;
+  logic row_valid;
+  logic row_pop;
+  row_t row_head;
+  logic [$clog2(RowDepth):0] row_count;
+  logic [$clog2(RowDepth):0] row_reads_q;
+  logic row_credit;
+  logic row_read_fire;
+
+  assign row_credit = (row_reads_q + row_count) < ($clog2(RowDepth) + 1)'(RowDepth);
+
+  hsw_fifo #(
+      .Width($bits(row_t)),
+      .Depth(RowDepth)
+  ) u_row_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(row_push),
+      .push_ready_o(row_push_ready),
+      .push_data_i (row_in),
+      .pop_valid_o (row_valid),
+      .pop_ready_i (row_pop),
+      .pop_data_o  (row_head),
+      .count_o     (row_count)
+  );
+
+  assign row_push = dram_r_valid_i && (tag_head.kind == ReadFormat || tag_head.kind == ReadVictim);
+  assign row_in   = '{sb: tag_head.sb, victim: tag_head.kind == ReadVictim, bad: dram_r_i.data};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_reads_q <= '0;
+    end else begin
+      row_reads_q <= row_reads_q + ($clog2(RowDepth) + 1)'(row_read_fire) -
+          ($clog2(RowDepth) + 1)'(row_push);
+    end
+  end
+
+  // Request sources
+  fix_state_e fix_state_q;
+  fail_t fix_q;
+  bad_mask_t fix_row_q;
+  grant_state_e grant_state_q;
+  sb_id_t grant_sb_q;
+  logic pool_pop;
+  sb_id_t pool_pop_sb;
+  victim_state_e victim_state_q;
+  logic victim_valid;
+  sb_seq_evt_t victim_head;
+
+  logic erasing_pend_q;
+  logic fix_write_fire;
+  logic fix_read_fire;
+  logic grant_read_fire;
+  logic victim_read_fire;
+  logic reads_blocked;
+
+  // Reads wait while a bad-block row write is on its way, so a later read of that row sees the update
+  assign reads_blocked = (fix_state_q == FixData) || (fix_state_q == FixResp) || !tag_push_ready;
+  assign fix_write_fire = req_free && (fix_state_q == FixWrite);
+  assign fix_read_fire = req_free && !fix_write_fire && !reads_blocked && (fix_state_q == FixRead);
+  assign grant_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire &&
+      (grant_state_q == GrantRead);
+  assign victim_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire && !grant_read_fire &&
+      (victim_state_q == VictimRead) && row_credit && !erasing_pend_q;
+  assign format_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire &&
+      !grant_read_fire && !victim_read_fire && format_q && !format_reads_done_q && row_credit;
+  assign row_read_fire = victim_read_fire || format_read_fire;
+
+  sb_id_t request_sb;
+
+  assign request_sb = fix_write_fire ? fix_q.sb : tag_in.sb;
+  assign tag_push   = fix_read_fire || grant_read_fire || victim_read_fire || format_read_fire;
+
+  always_comb begin
+    tag_in = '{kind: ReadFormat, sb: format_sb_q};
+    if (fix_read_fire) begin
+      tag_in = '{kind: ReadFix, sb: fix_q.sb};
+    end else if (grant_read_fire) begin
+      tag_in = '{kind: ReadGrant, sb: grant_sb_q};
+    end else if (victim_read_fire) begin
+      tag_in = '{kind: ReadVictim, sb: victim_head.sb};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else if (fix_write_fire || tag_push) begin
+      req_valid_q <= 1'b1;
+      req_q.write <= fix_write_fire;
+      req_q.addr  <= cfg_i.bbt_base + dram_addr_t'({request_sb, {RowBytesLog2{1'b0}}});
+      req_q.len   <= '0;
+      req_q.id    <= '0;
+    end else if (dram_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Superblock table
+  logic state_wr;
+  sb_id_t state_wr_sb;
+  sb_state_e state_wr_value;
+  logic [$bits(sb_state_e)-1:0] state_old_bits;
+  sb_state_e state_old;
+  logic state_check_q;
+  sb_state_e state_new_q;
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width($bits(sb_state_e))
+  ) u_state_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (state_wr),
+      .rd_addr_i(state_wr_sb),
+      .rd_data_o(state_old_bits),
+      .wr_req_i (state_wr),
+      .wr_addr_i(state_wr_sb),
+      .wr_data_i(state_wr_value)
+  );
+
+  assign state_old = sb_state_e'(state_old_bits);
+
+  // Open and close seqs are kept for the checkpoint, which reads them through its own port later
+  logic unused_seq_rdata;
+  seq_t open_seq_rdata;
+  close_entry_t close_rdata;
+
+  hsw_ram_sp #(
+      .Depth(NumSuperblocks),
+      .Width(SeqWidth)
+  ) u_open_seq_ram (
+      .clk_i  (clk_i),
+      .req_i  (sb_first_valid_i),
+      .we_i   (1'b1),
+      .addr_i (sb_first_i.sb),
+      .wdata_i(sb_first_i.seq),
+      .rdata_o(open_seq_rdata)
+  );
+
+  hsw_ram_sp #(
+      .Depth(NumSuperblocks),
+      .Width($bits(close_entry_t))
+  ) u_close_ram (
+      .clk_i  (clk_i),
+      .req_i  (sb_close_valid_i),
+      .we_i   (1'b1),
+      .addr_i (sb_close_i.sb),
+      .wdata_i(close_entry_t'{stream: sb_close_i.stream, seq: sb_close_i.seq}),
+      .rdata_o(close_rdata)
+  );
+
+  assign unused_seq_rdata = ^{open_seq_rdata, close_rdata};
+
+  // Erase counts
+  logic count_rd;
+  sb_id_t count_rd_sb;
+  erase_count_t count_rdata;
+  logic count_wr;
+  sb_id_t count_wr_sb;
+  erase_count_t count_wdata;
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width(EraseCountWidth)
+  ) u_count_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (count_rd),
+      .rd_addr_i(count_rd_sb),
+      .rd_data_o(count_rdata),
+      .wr_req_i (count_wr),
+      .wr_addr_i(count_wr_sb),
+      .wr_data_i(count_wdata)
+  );
+
+  // State updates: close and pick events queue, grant and erase start hold one each, and the free-pool return
+  // takes what is left
+  logic close_q_valid;
+  sb_id_t close_q_sb;
+  logic close_q_ready;
+  logic close_q_pop;
+  logic pick_q_valid;
+  sb_id_t pick_q_sb;
+  logic pick_q_ready;
+  logic pick_q_pop;
+  logic [2:0] close_q_count;
+  logic [2:0] pick_q_count;
+  logic open_pend_q;
+  sb_id_t open_pend_sb_q;
+  sb_id_t erasing_pend_sb_q;
+  logic free_state_req;
+  sb_id_t free_state_sb;
+  logic free_state_ack;
+  logic open_set;
+  logic erasing_set;
+
+  hsw_fifo #(
+      .Width(SbIdWidth),
+      .Depth(4)
+  ) u_close_events (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(sb_close_valid_i),
+      .push_ready_o(close_q_ready),
+      .push_data_i (sb_close_i.sb),
+      .pop_valid_o (close_q_valid),
+      .pop_ready_i (close_q_pop),
+      .pop_data_o  (close_q_sb),
+      .count_o     (close_q_count)
+  );
+
+  hsw_fifo #(
+      .Width(SbIdWidth),
+      .Depth(4)
+  ) u_pick_events (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(pick_valid_i),
+      .push_ready_o(pick_q_ready),
+      .push_data_i (pick_i.sb),
+      .pop_valid_o (pick_q_valid),
+      .pop_ready_i (pick_q_pop),
+      .pop_data_o  (pick_q_sb),
+      .count_o     (pick_q_count)
+  );
+
+  always_comb begin
+    state_wr       = 1'b1;
+    state_wr_sb    = free_state_sb;
+    state_wr_value = SbFree;
+    close_q_pop    = 1'b0;
+    pick_q_pop     = 1'b0;
+    free_state_ack = 1'b0;
+    if (close_q_valid) begin
+      state_wr_sb    = close_q_sb;
+      state_wr_value = SbClosed;
+      close_q_pop    = 1'b1;
+    end else if (pick_q_valid) begin
+      state_wr_sb    = pick_q_sb;
+      state_wr_value = SbVictim;
+      pick_q_pop     = 1'b1;
+    end else if (open_pend_q) begin
+      state_wr_sb    = open_pend_sb_q;
+      state_wr_value = SbOpen;
+    end else if (erasing_pend_q) begin
+      state_wr_sb    = erasing_pend_sb_q;
+      state_wr_value = SbErasing;
+    end else if (free_state_req) begin
+      free_state_ack = 1'b1;
+    end else begin
+      state_wr = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_pend_q    <= 1'b0;
+      erasing_pend_q <= 1'b0;
+      state_check_q  <= 1'b0;
+      state_new_q    <= SbFree;
+    end else begin
+      if (open_set) begin
+        open_pend_q <= 1'b1;
+      end else if (!close_q_valid && !pick_q_valid) begin
+        open_pend_q <= 1'b0;
+      end
+      if (erasing_set) begin
+        erasing_pend_q <= 1'b1;
+      end else if (!close_q_valid && !pick_q_valid && !open_pend_q) begin
+        erasing_pend_q <= 1'b0;
+      end
+      state_check_q <= state_wr && !format_q;
+      state_new_q   <= state_wr_value;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_set) open_pend_sb_q <= pool_pop_sb;
+    if (erasing_set) erasing_pend_sb_q <= victim_head.sb;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free pool
+  logic pool_push_valid;
+  logic pool_push_ready;
+  sb_id_t pool_push_sb;
+  erase_count_t pool_push_count;
+  logic pool_pop_ready;
+  logic [FreeCountWidth-1:0] free_count;
+
+  hsw_sb_free_pool #(
+      .EraseCountWidth(EraseCountWidth)
+  ) u_pool (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (format_i),
+      .push_valid_i(pool_push_valid),
+      .push_ready_o(pool_push_ready),
+      .push_sb_i   (pool_push_sb),
+      .push_count_i(pool_push_count),
+      .pop_ready_o (pool_pop_ready),
+      .pop_i       (pool_pop),
+      .pop_sb_o    (pool_pop_sb),
+      .count_o     (free_count)
+  );
+
+  assign free_count_o = free_count;
+
+  // ---------------------------------------------------------------------------
+  // Grants
+  logic grant_take;
+  logic grant_allowed;
+  logic grant_rsp;
+
+  assign grant_allowed = sb_req_failure_i ? (free_count != '0) : (free_count > cfg_i.wm_reserve);
+  assign sb_req_ready_o = (grant_state_q == GrantIdle) && !format_q && pool_pop_ready && grant_allowed &&
+      !open_pend_q;
+  assign grant_take = sb_req_valid_i && sb_req_ready_o;
+  assign pool_pop = grant_take;
+  assign open_set = grant_take;
+  assign grant_rsp = dram_r_valid_i && tag_head.kind == ReadGrant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_state_q    <= GrantIdle;
+      grant_sb_q       <= '0;
+      sb_grant_valid_o <= 1'b0;
+      sb_grant_o       <= '0;
+    end else begin
+      sb_grant_valid_o <= 1'b0;
+      unique case (grant_state_q)
+        GrantIdle: begin
+          if (grant_take) begin
+            grant_sb_q    <= pool_pop_sb;
+            grant_state_q <= GrantRead;
+          end
+        end
+        GrantRead: if (grant_read_fire) grant_state_q <= GrantWait;
+        GrantWait: begin
+          if (grant_rsp) begin
+            sb_grant_valid_o <= 1'b1;
+            sb_grant_o       <= '{sb: grant_sb_q, bad_mask: dram_r_i.data};
+            grant_state_q    <= GrantIdle;
+          end
+        end
+        default:   grant_state_q <= GrantIdle;
+      endcase
+    end
+  end
+
+  assign sb_open_valid_o = sb_grant_valid_o;
+  assign sb_open_o = sb_grant_o.sb;
+
+  // ---------------------------------------------------------------------------
+  // Finished victims: barrier, read query, then erase
+  logic victim_push_ready;
+  logic victim_pop;
+  logic [$clog2(VictimDepth):0] victim_count;
+  logic durable_hi_gt_q;
+  logic durable_hi_eq_q;
+  logic durable_lo_ge_q;
+  logic durable_q;
+  logic [1:0] barrier_wait_q;
+  logic [$clog2(RetryWait)-1:0] backoff_q;
+  logic [1:0] answer_wait_q;
+
+  hsw_fifo #(
+      .Width($bits(sb_seq_evt_t)),
+      .Depth(VictimDepth)
+  ) u_victim_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(victim_done_valid_i),
+      .push_ready_o(victim_push_ready),
+      .push_data_i (victim_done_i),
+      .pop_valid_o (victim_valid),
+      .pop_ready_i (victim_pop),
+      .pop_data_o  (victim_head),
+      .count_o     (victim_count)
+  );
+
+  // 64-bit compare in two stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      durable_hi_gt_q <= 1'b0;
+      durable_hi_eq_q <= 1'b0;
+      durable_lo_ge_q <= 1'b0;
+      durable_q       <= 1'b0;
+    end else begin
+      durable_hi_gt_q <= all_durable_i[SeqWidth-1:32] > victim_head.seq[SeqWidth-1:32];
+      durable_hi_eq_q <= all_durable_i[SeqWidth-1:32] == victim_head.seq[SeqWidth-1:32];
+      durable_lo_ge_q <= all_durable_i[31:0] >= victim_head.seq[31:0];
+      durable_q       <= durable_hi_gt_q || (durable_hi_eq_q && durable_lo_ge_q);
+    end
+  end
+
+  assign victim_pop = victim_read_fire;
+  assign erasing_set = victim_read_fire;
+  assign rdq_valid_o = victim_state_q == VictimQuery;
+  assign rdq_sb_o = victim_head.sb;
+  assign barrier_pad_o = (victim_state_q == VictimBarrier) && !durable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_state_q <= VictimIdle;
+      barrier_wait_q <= '0;
+      backoff_q      <= '0;
+      answer_wait_q  <= '0;
+    end else begin
+      unique case (victim_state_q)
+        VictimIdle: begin
+          if (victim_valid) begin
+            victim_state_q <= VictimBarrier;
+            barrier_wait_q <= '0;
+          end
+        end
+        VictimBarrier: begin
+          // The compare result trails the head by two cycles
+          if (barrier_wait_q != 2'd2) begin
+            barrier_wait_q <= barrier_wait_q + 1'b1;
+          end else if (durable_q) begin
+            victim_state_q <= VictimQuery;
+          end
+        end
+        VictimQuery: begin
+          victim_state_q <= VictimAnswer;
+          answer_wait_q  <= '0;
+        end
+        VictimAnswer: begin
+          answer_wait_q <= answer_wait_q + 1'b1;
+          if (rdq_rsp_valid_i) begin
+            if (rdq_busy_i) begin
+              victim_state_q <= VictimBackoff;
+              backoff_q      <= '0;
+            end else begin
+              victim_state_q <= VictimRead;
+            end
+          end
+        end
+        VictimBackoff: begin
+          backoff_q <= backoff_q + 1'b1;
+          if (backoff_q == $clog2(RetryWait)'(RetryWait - 1)) victim_state_q <= VictimQuery;
+        end
+        VictimRead: if (victim_read_fire) victim_state_q <= VictimIdle;
+        default: victim_state_q <= VictimIdle;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Format reads walk every superblock in use
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      format_q            <= 1'b0;
+      format_sb_q         <= '0;
+      format_reads_done_q <= 1'b0;
+    end else if (format_i) begin
+      format_q            <= 1'b1;
+      format_sb_q         <= '0;
+      format_reads_done_q <= 1'b0;
+    end else if (format_q) begin
+      if (format_read_fire) begin
+        format_sb_q <= format_sb_q + 1'b1;
+        if ((BlockWidth + 1)'(format_sb_q) + 1'b1 >= cfg_i.blocks_per_plane)
+          format_reads_done_q <= 1'b1;
+      end
+      if (format_reads_done_q && format_all_idle) format_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Erase jobs
+  logic fail_valid;
+  logic [JobWidth-1:0] fail_job;
+  sb_id_t fail_sb;
+  die_t fail_die;
+  logic [NumPlanes-1:0] fail_planes;
+  logic fix_done;
+  logic done_valid;
+  logic done_ready;
+  sb_id_t done_sb;
+  logic done_victim;
+  logic erase_idle;
+
+  hsw_sb_erase #(
+      .Jobs(Jobs)
+  ) u_erase (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .job_valid_i      (row_valid),
+      .job_ready_o      (row_pop),
+      .job_sb_i         (row_head.sb),
+      .job_victim_i     (row_head.victim),
+      .job_bad_i        (row_head.bad),
+      .erase_valid_o    (erase_valid_o),
+      .erase_ready_i    (erase_ready_i),
+      .erase_o          (erase_o),
+      .erase_cpl_valid_i(erase_cpl_valid_i),
+      .erase_cpl_i      (erase_cpl_i),
+      .fail_valid_o     (fail_valid),
+      .fail_job_o       (fail_job),
+      .fail_sb_o        (fail_sb),
+      .fail_die_o       (fail_die),
+      .fail_planes_o    (fail_planes),
+      .fix_done_valid_i (fix_done),
+      .fix_done_job_i   (fix_q.job),
+      .done_valid_o     (done_valid),
+      .done_ready_i     (done_ready),
+      .done_sb_o        (done_sb),
+      .done_victim_o    (done_victim),
+      .idle_o           (erase_idle)
+  );
+
+  // Bad-block row updates, one read-modify-write at a time
+  logic fail_q_valid;
+  fail_t fail_head;
+  logic fail_q_pop;
+  logic fail_push_ready;
+  logic [$clog2(FailDepth):0] fail_count;
+
+  hsw_fifo #(
+      .Width($bits(fail_t)),
+      .Depth(FailDepth)
+  ) u_fail_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(fail_valid),
+      .push_ready_o(fail_push_ready),
+      .push_data_i (fail_t'{job: fail_job, sb: fail_sb, die: fail_die, planes: fail_planes}),
+      .pop_valid_o (fail_q_valid),
+      .pop_ready_i (fail_q_pop),
+      .pop_data_o  (fail_head),
+      .count_o     (fail_count)
+  );
+
+  assign fail_q_pop = (fix_state_q == FixIdle) && fail_q_valid;
+  assign fix_done = (fix_state_q == FixResp) && dram_b_valid_i;
+  // Write data follows its request out of the request register
+  assign dram_w_valid_o = (fix_state_q == FixData) && !(req_valid_q && req_q.write);
+  assign dram_w_o = '{data: fix_row_q, strb: '1, last: 1'b1};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_state_q <= FixIdle;
+      fix_q       <= '0;
+      fix_row_q   <= '0;
+    end else begin
+      unique case (fix_state_q)
+        FixIdle: begin
+          if (fail_q_valid) begin
+            fix_q       <= fail_head;
+            fix_state_q <= FixRead;
+          end
+        end
+        FixRead:  if (fix_read_fire) fix_state_q <= FixReadWait;
+        FixReadWait: begin
+          if (dram_r_valid_i && tag_head.kind == ReadFix) begin
+            fix_row_q   <= dram_r_i.data | (bad_mask_t'(fix_q.planes) << (fix_q.die * NumPlanes));
+            fix_state_q <= FixWrite;
+          end
+        end
+        FixWrite: if (fix_write_fire) fix_state_q <= FixData;
+        FixData:  if (dram_w_valid_o && dram_w_ready_i) fix_state_q <= FixResp;
+        FixResp:  if (dram_b_valid_i) fix_state_q <= FixIdle;
+        default:  fix_state_q <= FixIdle;
+      endcase
+    end
+  end
+
+  // Finished jobs: read the erase count, then return to the pool
+  logic return_read_q;
+  sb_id_t return_read_sb_q;
+  logic return_read_victim_q;
+  logic return_valid_q;
+  sb_id_t return_sb_q;
+  logic return_victim_q;
+  erase_count_t return_count_q;
+  logic return_fire;
+
+  assign done_ready = !return_read_q && !return_valid_q;
+  assign count_rd = done_valid && done_ready;
+  assign count_rd_sb = done_sb;
+  assign free_state_req = return_valid_q && pool_push_ready;
+  assign free_state_sb = return_sb_q;
+  assign return_fire = free_state_ack;
+  assign pool_push_valid = return_valid_q && free_state_ack;
+  assign pool_push_sb = return_sb_q;
+  assign pool_push_count = return_count_q;
+  assign count_wr = return_fire;
+  assign count_wr_sb = return_sb_q;
+  assign count_wdata = return_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_read_q   <= 1'b0;
+      return_valid_q  <= 1'b0;
+      return_victim_q <= 1'b0;
+    end else begin
+      return_read_q <= count_rd;
+      if (return_read_q) begin
+        return_valid_q  <= 1'b1;
+        return_victim_q <= return_read_victim_q;
+      end else if (return_fire) begin
+        return_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (count_rd) begin
+      return_read_sb_q     <= done_sb;
+      return_read_victim_q <= done_victim;
+    end
+    if (return_read_q) begin
+      return_sb_q <= return_read_sb_q;
+      if (!return_read_victim_q) begin
+        return_count_q <= '0;
+      end else begin
+        return_count_q <= (count_rdata == '1) ? count_rdata : count_rdata + 1'b1;
+      end
+    end
+  end
+
+  assign format_all_idle = erase_idle && (row_count == '0) && (row_reads_q == '0) && !return_read_q &&
+      !return_valid_q && !done_valid;
+
+  // ---------------------------------------------------------------------------
+  // Pool minimum, statistics and exceptions
+  logic [FreeCountWidth-1:0] free_min_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_min_q <= '0;
+    end else if (format_q) begin
+      free_min_q <= free_count;
+    end else if (free_count < free_min_q) begin
+      free_min_q <= free_count;
+    end
+  end
+
+  assign free_min_o = free_min_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_o      <= '0;
+      sb_freed_o  <= 1'b0;
+      exc_valid_o <= 1'b0;
+      exc_o       <= '0;
+    end else begin
+      stat_o             <= '0;
+      stat_o[StatErases] <= StatIncWidth'(return_fire);
+      sb_freed_o         <= return_fire && return_victim_q;
+      exc_valid_o        <= fail_valid;
+      if (fail_valid)
+        exc_o <= '{code: ExcEraseFail, info: {fail_die, fail_sb, {PageWidth{1'b0}}}};
+    end
+  end
+
+  logic unused_signals;
+  assign unused_signals = ^{
+    cfg_i.enable,
+    cfg_i.pages_per_block,
+    cfg_i.lba_count,
+    cfg_i.map_base,
+    cfg_i.bitmap_base,
+    cfg_i.gc_buf_base,
+    cfg_i.gc_buf_count,
+    cfg_i.wm_start_on,
+    cfg_i.wm_start_off,
+    cfg_i.wm_urgent_on,
+    cfg_i.wm_urgent_off,
+    cfg_i.victim_cost_benefit,
+    sb_req_stream_i,
+    pick_i.count,
+    pick_i.stream,
+    pick_i.seq,
+    dram_r_i.id,
+    dram_r_i.resp,
+    dram_r_i.last,
+    dram_b_i,
+    tag_count,
+    close_q_count,
+    pick_q_count,
+    victim_count,
+    fail_count,
+    answer_wait_q,
+    row_push_ready
+  };
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  `HSW_ASSERT(ResponseHasTag, dram_r_valid_i |-> tag_valid)
+  `HSW_ASSERT(RowBufferNoOverflow, row_push |-> row_push_ready)
+  `HSW_ASSERT(TagQueueNoOverflow, tag_push |-> tag_push_ready)
+  `HSW_ASSERT(CloseQueueNoOverflow, sb_close_valid_i |-> close_q_ready)
+  `HSW_ASSERT(PickQueueNoOverflow, pick_valid_i |-> pick_q_ready)
+  `HSW_ASSERT(VictimQueueNoOverflow, victim_done_valid_i |-> victim_push_ready)
+  `HSW_ASSERT(FailQueueNoOverflow, fail_valid |-> fail_push_ready)
+  `HSW_ASSERT(OpenNotDropped, open_set |-> !open_pend_q)
+  `HSW_ASSERT(ErasingNotDropped, erasing_set |-> !erasing_pend_q)
+  `HSW_ASSERT(WriteResponseExpected, dram_b_valid_i |-> fix_state_q == FixResp)
+  `HSW_ASSERT(QueryAnsweredInTwo,
+              victim_state_q == VictimAnswer |-> answer_wait_q < 2'd2 || rdq_rsp_valid_i)
+  `HSW_ASSERT(QueryAnswerExpected, rdq_rsp_valid_i |-> victim_state_q == VictimAnswer)
+  `HSW_ASSERT(ReserveKept, grant_take && !sb_req_failure_i |-> free_count > cfg_i.wm_reserve)
+  // Legal state changes outside format
+  `HSW_ASSERT(
+      StateChangeLegal,
+      state_check_q |-> (state_new_q == SbOpen && state_old == SbFree) || (state_new_q == SbClosed && state_old == SbOpen) || (state_new_q == SbVictim && state_old == SbClosed) || (state_new_q == SbErasing && state_old == SbVictim) || (state_new_q == SbFree && state_old == SbErasing))
+  `HSW_ASSERT_HANDSHAKE(DramRequestHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
+  `HSW_ASSERT_HANDSHAKE(DramWriteHandshake, dram_w_valid_o, dram_w_ready_i, dram_w_o)
+  `HSW_ASSERT_KNOWN(ReqValidKnown, sb_req_valid_i)
+  `HSW_ASSERT_KNOWN(VictimDoneValidKnown, victim_done_valid_i)
+  `HSW_ASSERT_KNOWN(DramReadValidKnown, dram_r_valid_i)
+
+endmodule
