@@ -1,0 +1,41 @@
++incdir+rtl/common
+rtl/common/hsw_pkg.sv
+rtl/common/hsw_fifo.sv
+rtl/common/hsw_ram_sp.sv
+rtl/common/hsw_ram_1r1w.sv
+rtl/common/hsw_axi_mux.sv
+rtl/common/hsw_format.sv
+rtl/regs/hsw_stats.sv
+rtl/regs/hsw_regs.sv
+rtl/intake/hsw_intake_credit.sv
+rtl/intake/hsw_intake_pick.sv
+rtl/intake/hsw_cmd_intake.sv
+rtl/map/hsw_map_pkg.sv
+rtl/map/hsw_map_waiters.sv
+rtl/map/hsw_map_dram.sv
+rtl/map/hsw_map_banks.sv
+rtl/map/hsw_map_cache.sv
+rtl/map/hsw_map_update.sv
+rtl/valid/hsw_valid_pkg.sv
+rtl/valid/hsw_valid_dram.sv
+rtl/valid/hsw_valid_bitmap.sv
+rtl/valid/hsw_valid_tracker.sv
+rtl/sb/hsw_sb_free_pool.sv
+rtl/sb/hsw_sb_erase.sv
+rtl/sb/hsw_sb_manager.sv
+rtl/sb/hsw_victim_mul.sv
+rtl/sb/hsw_victim_select.sv
+rtl/gc/hsw_gc_scan.sv
+rtl/gc/hsw_gc_engine.sv
+rtl/alloc/hsw_alloc_pkg.sv
+rtl/alloc/hsw_alloc_sb_open.sv
+rtl/alloc/hsw_alloc_slot_gen.sv
+rtl/alloc/hsw_alloc_stream_bank.sv
+rtl/alloc/hsw_alloc_release.sv
+rtl/alloc/hsw_write_alloc.sv
+rtl/sched/hsw_sched_pkg.sv
+rtl/sched/hsw_sched_read_pool.sv
+rtl/sched/hsw_sched_channel.sv
+rtl/sched/hsw_flash_sched.sv
+rtl/wm/hsw_wm_ctrl.sv
+rtl/hsw_ftl_top.sv

@@ -1,0 +1,697 @@
+// Hacksaw-FTL top level
+//
+// Every map change enters hsw_map_update, which gives it one place in a single commit order and hands the commit
+// record to the validity tracker and the stripe builder. GC, the superblock manager and the watermark controller close
+// the loop from valid counts back to host credits.
+module hsw_ftl_top
+  import hsw_pkg::*;
+#(
+  parameter bit HotColdEn   = 1'b1,
+  parameter bit WearLevelEn = 1'b1,
+  parameter bit RefreshEn   = 1'b1
+) (
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+
+  // Host command
+  input  logic                                  hcmd_valid_i,
+  output logic                                  hcmd_ready_o,
+  input  host_cmd_t                             hcmd_i,
+  output logic                                  hcmd_wr_credit_o,
+
+  // Host completion
+  output logic                                  hcpl_valid_o,
+  input  logic                                  hcpl_ready_i,
+  output host_cpl_t                             hcpl_o,
+
+  // Copy done for BUFFER_HIT reads
+  input  logic                                  hcopy_valid_i,
+  output logic                                  hcopy_ready_o,
+  input  tag_t                                  hcopy_tag_i,
+
+  // AXI4 master
+  output logic                                  axi_awvalid_o,
+  input  logic                                  axi_awready_i,
+  output axi_ax_t                               axi_aw_o,
+  output logic                                  axi_wvalid_o,
+  input  logic                                  axi_wready_i,
+  output axi_w_t                                axi_w_o,
+  input  logic                                  axi_bvalid_i,
+  output logic                                  axi_bready_o,
+  input  axi_b_t                                axi_b_i,
+  output logic                                  axi_arvalid_o,
+  input  logic                                  axi_arready_i,
+  output axi_ax_t                               axi_ar_o,
+  input  logic                                  axi_rvalid_i,
+  output logic                                  axi_rready_o,
+  input  axi_r_t                                axi_r_i,
+
+  // Flash-op ports, one per channel
+  output logic          [NumChannels-1:0]       fop_req_valid_o,
+  input  logic          [NumChannels-1:0]       fop_req_ready_i,
+  output fop_req_beat_t [NumChannels-1:0]       fop_req_o,
+  input  logic          [NumChannels-1:0]       fop_sts_valid_i,
+  output logic          [NumChannels-1:0]       fop_sts_ready_o,
+  input  fop_sts_beat_t [NumChannels-1:0]       fop_sts_i,
+
+  // APB4 slave
+  input  logic                                  psel_i,
+  input  logic                                  penable_i,
+  input  logic                                  pwrite_i,
+  input  logic          [ApbAddrWidth-1:0]      paddr_i,
+  input  logic          [ApbDataWidth-1:0]      pwdata_i,
+  input  logic          [ApbDataWidth/8-1:0]    pstrb_i,
+  input  logic          [2:0]                   pprot_i,
+  output logic                                  pready_o,
+  output logic          [ApbDataWidth-1:0]      prdata_o,
+  output logic                                  pslverr_o,
+
+  output logic                                  irq_o
+);
+
+  // Configuration and control
+  cfg_t        cfg;
+  logic        format_start;
+  logic        format_fill_busy;
+  logic        format_valid_busy;
+  logic        format_sb_busy;
+  logic        block_ready;
+
+  // DRAM clients
+  logic        [DramClients-1:0] dram_req_valid;
+  logic        [DramClients-1:0] dram_req_ready;
+  dram_req_t   [DramClients-1:0] dram_req;
+  logic        [DramClients-1:0] dram_w_valid;
+  logic        [DramClients-1:0] dram_w_ready;
+  axi_w_t      [DramClients-1:0] dram_w;
+  logic        [DramClients-1:0] dram_r_valid;
+  axi_r_t      [DramClients-1:0] dram_r;
+  logic        [DramClients-1:0] dram_b_valid;
+  axi_b_t      [DramClients-1:0] dram_b;
+
+  // Intake to map update
+  logic        host_map_req_valid;
+  logic        host_map_req_ready;
+  map_req_t    host_map_req;
+  logic        host_map_rsp_valid;
+  map_rsp_t    host_map_rsp;
+  logic        trim_req_valid;
+  logic        trim_req_ready;
+  trim_req_t   trim_req;
+  logic        trim_done_valid;
+  logic        [CmdIdWidth-1:0] trim_done_cmd;
+  trim_window_t [TrimWindows-1:0] trim_win;
+  seq_t        seq_cur;
+
+  // GC to map update
+  logic        gc_map_req_valid;
+  logic        gc_map_req_ready;
+  map_req_t    gc_map_req;
+  logic        gc_map_rsp_valid;
+  map_rsp_t    gc_map_rsp;
+
+  // Slots and commit records
+  logic        [NumStreams-1:0][SlotCountWidth-1:0] slot_count;
+  ppa_t        [NumStreams-1:0] slot_ppa;
+  logic        [NumStreams-1:0] slot_pop;
+  logic        [NumStreams-1:0] slot_hold;
+  logic        [NumStreams-1:0] slot_busy;
+  logic        commit_valid;
+  commit_rec_t commit;
+  logic        rec_credit;
+
+  // Staged-buffer lookup and release
+  logic        lookup_valid;
+  ppa_t        lookup_ppa;
+  logic        lookup_rsp_valid;
+  buf_lookup_rsp_t lookup_rsp;
+  logic        unpin_valid;
+  logic        [StageIdWidth-1:0] unpin_stage_id;
+  logic        rel_valid;
+  logic        rel_ready;
+  handle_t     rel_handle;
+  logic        pad_req;
+  logic        barrier_pad;
+  seq_t        host_durable;
+  seq_t        all_durable;
+
+  // Host reads
+  logic        hrd_valid;
+  logic        hrd_ready;
+  host_read_req_t hrd;
+  logic        hrd_cpl_valid;
+  host_read_cpl_t hrd_cpl;
+
+  // Throttle
+  logic        wr_allow;
+  logic        wr_credit;
+  logic        gc_run;
+  logic        gc_urgent;
+
+  // In-flight read query for the erase barrier
+  logic        rdq_valid;
+  sb_id_t      rdq_sb;
+  logic        rdq_rsp_valid;
+  logic        rdq_busy;
+
+  // Superblocks
+  logic        sb_req_valid;
+  logic        sb_req_ready;
+  stream_e     sb_req_stream;
+  logic        sb_req_failure;
+  logic        sb_grant_valid;
+  sb_grant_t   sb_grant;
+  logic        sb_open_valid;
+  sb_id_t      sb_open;
+  logic        sb_first_valid;
+  sb_seq_evt_t sb_first;
+  logic        sb_close_valid;
+  sb_close_evt_t sb_close;
+  logic        [FreeCountWidth-1:0] free_count;
+  logic        [FreeCountWidth-1:0] free_min;
+  logic        sb_freed;
+
+  // Valid counts and victims
+  logic        cnt_evt_valid;
+  sb_count_evt_t cnt_evt;
+  logic        bm_req_valid;
+  logic        bm_req_ready;
+  sb_id_t      bm_req_sb;
+  logic        [BitmapChunkWidth-1:0] bm_req_chunk;
+  logic        bm_rsp_valid;
+  logic        [AxiDataWidth-1:0] bm_rsp_data;
+  logic        victim_valid;
+  logic        victim_ready;
+  victim_t     victim;
+  logic        pick_valid;
+  victim_t     pick;
+  logic        force_valid;
+  logic        force_ready;
+  sb_id_t      force_sb;
+  logic        victim_done_valid;
+  sb_seq_evt_t victim_done;
+  logic        reloc_landed;
+  logic        gc_busy;
+
+  // GC reads and buffers
+  logic        gcr_valid;
+  logic        gcr_ready;
+  gc_read_req_t gcr;
+  logic        gcr_beat_valid;
+  gc_read_beat_t gcr_beat;
+  logic        gcbuf_free_valid;
+  handle_t     gcbuf_free_handle;
+
+  // Programs and erases
+  logic        prog_valid;
+  logic        prog_ready;
+  prog_req_t   prog;
+  logic        prog_cpl_valid;
+  prog_cpl_t   prog_cpl;
+  logic        erase_valid;
+  logic        erase_ready;
+  erase_req_t  erase;
+  logic        erase_cpl_valid;
+  erase_cpl_t  erase_cpl;
+  logic        [NumChannels-1:0] stg_rd_valid;
+  logic        [NumChannels-1:0][StageIdWidth-1:0] stg_rd_id;
+  logic        [NumChannels-1:0][$clog2(DiePageUnits)-1:0] stg_rd_unit;
+  fop_unit_t   [NumChannels-1:0] stg_rd_data;
+
+  // Statistics and exceptions
+  stat_inc_t   stat_intake;
+  stat_inc_t   stat_map;
+  stat_inc_t   stat_alloc;
+  stat_inc_t   stat_gc;
+  stat_inc_t   stat_sbm;
+  stat_inc_t   stat_victim;
+  stat_inc_t   stat_all;
+  logic        [ExcSources-2:0] exc_valid;
+  exc_t        [ExcSources-2:0] exc;
+
+  // Register file
+  hsw_regs #(
+    .HotColdEn  (HotColdEn),
+    .WearLevelEn(WearLevelEn),
+    .RefreshEn  (RefreshEn)
+  ) u_regs (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .psel_i           (psel_i),
+    .penable_i        (penable_i),
+    .pwrite_i         (pwrite_i),
+    .paddr_i          (paddr_i),
+    .pwdata_i         (pwdata_i),
+    .pstrb_i          (pstrb_i),
+    .pprot_i          (pprot_i),
+    .pready_o         (pready_o),
+    .prdata_o         (prdata_o),
+    .pslverr_o        (pslverr_o),
+    .cfg_o            (cfg),
+    .format_start_o   (format_start),
+    .format_busy_i    (format_fill_busy | format_valid_busy | format_sb_busy),
+    .ready_o          (block_ready),
+    .gc_active_i      (gc_run | gc_busy),
+    .gc_urgent_i      (gc_urgent),
+    .throttle_i       (!wr_allow),
+    .free_count_i     (free_count),
+    .free_min_i       (free_min),
+    .seq_cur_i        (seq_cur),
+    .host_durable_i   (host_durable),
+    .stat_i           (stat_all),
+    .exc_valid_i      (exc_valid),
+    .exc_i            (exc),
+    .irq_o            (irq_o)
+  );
+
+  // Format fill of the DRAM tables
+  hsw_format u_format (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cfg_i         (cfg),
+    .start_i       (format_start),
+    .done_o        (),
+    .busy_o        (format_fill_busy),
+    .dram_req_valid_o(dram_req_valid[DramClientFill]),
+    .dram_req_ready_i(dram_req_ready[DramClientFill]),
+    .dram_req_o    (dram_req[DramClientFill]),
+    .dram_w_valid_o(dram_w_valid[DramClientFill]),
+    .dram_w_ready_i(dram_w_ready[DramClientFill]),
+    .dram_w_o      (dram_w[DramClientFill]),
+    .dram_r_valid_i(dram_r_valid[DramClientFill]),
+    .dram_r_i      (dram_r[DramClientFill]),
+    .dram_b_valid_i(dram_b_valid[DramClientFill]),
+    .dram_b_i      (dram_b[DramClientFill])
+  );
+
+  // Command intake and hazard tracker
+  hsw_cmd_intake u_intake (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg),
+    .ready_i          (block_ready),
+    .hcmd_valid_i     (hcmd_valid_i),
+    .hcmd_ready_o     (hcmd_ready_o),
+    .hcmd_i           (hcmd_i),
+    .hcmd_wr_credit_o (hcmd_wr_credit_o),
+    .hcpl_valid_o     (hcpl_valid_o),
+    .hcpl_ready_i     (hcpl_ready_i),
+    .hcpl_o           (hcpl_o),
+    .hcopy_valid_i    (hcopy_valid_i),
+    .hcopy_ready_o    (hcopy_ready_o),
+    .hcopy_tag_i      (hcopy_tag_i),
+    .map_req_valid_o  (host_map_req_valid),
+    .map_req_ready_i  (host_map_req_ready),
+    .map_req_o        (host_map_req),
+    .map_rsp_valid_i  (host_map_rsp_valid),
+    .map_rsp_i        (host_map_rsp),
+    .trim_req_valid_o (trim_req_valid),
+    .trim_req_ready_i (trim_req_ready),
+    .trim_req_o       (trim_req),
+    .trim_done_valid_i(trim_done_valid),
+    .trim_done_cmd_i  (trim_done_cmd),
+    .trim_win_i       (trim_win),
+    .seq_cur_i        (seq_cur),
+    .lookup_valid_o   (lookup_valid),
+    .lookup_ppa_o     (lookup_ppa),
+    .lookup_rsp_valid_i(lookup_rsp_valid),
+    .lookup_rsp_i     (lookup_rsp),
+    .unpin_valid_o    (unpin_valid),
+    .unpin_stage_id_o (unpin_stage_id),
+    .rel_valid_i      (rel_valid),
+    .rel_ready_o      (rel_ready),
+    .rel_handle_i     (rel_handle),
+    .hrd_valid_o      (hrd_valid),
+    .hrd_ready_i      (hrd_ready),
+    .hrd_o            (hrd),
+    .hrd_cpl_valid_i  (hrd_cpl_valid),
+    .hrd_cpl_i        (hrd_cpl),
+    .host_durable_i   (host_durable),
+    .pad_req_o        (pad_req),
+    .wr_allow_i       (wr_allow),
+    .wr_credit_i      (wr_credit),
+    .rdq_valid_i      (rdq_valid),
+    .rdq_sb_i         (rdq_sb),
+    .rdq_rsp_valid_o  (rdq_rsp_valid),
+    .rdq_busy_o       (rdq_busy),
+    .stat_o           (stat_intake),
+    .exc_valid_o      (exc_valid[0]),
+    .exc_o            (exc[0])
+  );
+
+  // Map update engine with the mapping cache
+  hsw_map_update u_map (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg),
+    .host_req_valid_i (host_map_req_valid),
+    .host_req_ready_o (host_map_req_ready),
+    .host_req_i       (host_map_req),
+    .host_rsp_valid_o (host_map_rsp_valid),
+    .host_rsp_o       (host_map_rsp),
+    .gc_req_valid_i   (gc_map_req_valid),
+    .gc_req_ready_o   (gc_map_req_ready),
+    .gc_req_i         (gc_map_req),
+    .gc_rsp_valid_o   (gc_map_rsp_valid),
+    .gc_rsp_o         (gc_map_rsp),
+    .trim_req_valid_i (trim_req_valid),
+    .trim_req_ready_o (trim_req_ready),
+    .trim_req_i       (trim_req),
+    .trim_done_valid_o(trim_done_valid),
+    .trim_done_cmd_o  (trim_done_cmd),
+    .trim_win_o       (trim_win),
+    .slot_count_i     (slot_count),
+    .slot_ppa_i       (slot_ppa),
+    .slot_pop_o       (slot_pop),
+    .slot_hold_i      (slot_hold),
+    .slot_busy_o      (slot_busy),
+    .commit_valid_o   (commit_valid),
+    .commit_o         (commit),
+    .rec_credit_i     (rec_credit),
+    .seq_cur_o        (seq_cur),
+    .dram_req_valid_o (dram_req_valid[DramClientMapCache]),
+    .dram_req_ready_i (dram_req_ready[DramClientMapCache]),
+    .dram_req_o       (dram_req[DramClientMapCache]),
+    .dram_w_valid_o   (dram_w_valid[DramClientMapCache]),
+    .dram_w_ready_i   (dram_w_ready[DramClientMapCache]),
+    .dram_w_o         (dram_w[DramClientMapCache]),
+    .dram_r_valid_i   (dram_r_valid[DramClientMapCache]),
+    .dram_r_i         (dram_r[DramClientMapCache]),
+    .dram_b_valid_i   (dram_b_valid[DramClientMapCache]),
+    .dram_b_i         (dram_b[DramClientMapCache]),
+    .stat_o           (stat_map)
+  );
+
+  // Validity tracker
+  hsw_valid_tracker u_valid (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg),
+    .format_i         (format_start),
+    .format_busy_o    (format_valid_busy),
+    .commit_valid_i   (commit_valid),
+    .commit_i         (commit),
+    .rec_credit_o     (rec_credit),
+    .sb_open_valid_i  (sb_open_valid),
+    .sb_open_i        (sb_open),
+    .sb_close_valid_i (sb_close_valid),
+    .sb_close_i       (sb_close),
+    .cnt_evt_valid_o  (cnt_evt_valid),
+    .cnt_evt_o        (cnt_evt),
+    .bm_req_valid_i   (bm_req_valid),
+    .bm_req_ready_o   (bm_req_ready),
+    .bm_req_sb_i      (bm_req_sb),
+    .bm_req_chunk_i   (bm_req_chunk),
+    .bm_rsp_valid_o   (bm_rsp_valid),
+    .bm_rsp_data_o    (bm_rsp_data),
+    .dram_req_valid_o (dram_req_valid[DramClientValid]),
+    .dram_req_ready_i (dram_req_ready[DramClientValid]),
+    .dram_req_o       (dram_req[DramClientValid]),
+    .dram_w_valid_o   (dram_w_valid[DramClientValid]),
+    .dram_w_ready_i   (dram_w_ready[DramClientValid]),
+    .dram_w_o         (dram_w[DramClientValid]),
+    .dram_r_valid_i   (dram_r_valid[DramClientValid]),
+    .dram_r_i         (dram_r[DramClientValid]),
+    .dram_b_valid_i   (dram_b_valid[DramClientValid]),
+    .dram_b_i         (dram_b[DramClientValid])
+  );
+
+  // Superblock manager
+  hsw_sb_manager u_sbm (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cfg_i              (cfg),
+    .format_i           (format_start),
+    .format_busy_o      (format_sb_busy),
+    .sb_req_valid_i     (sb_req_valid),
+    .sb_req_ready_o     (sb_req_ready),
+    .sb_req_stream_i    (sb_req_stream),
+    .sb_req_failure_i   (sb_req_failure),
+    .sb_grant_valid_o   (sb_grant_valid),
+    .sb_grant_o         (sb_grant),
+    .sb_open_valid_o    (sb_open_valid),
+    .sb_open_o          (sb_open),
+    .sb_first_valid_i   (sb_first_valid),
+    .sb_first_i         (sb_first),
+    .sb_close_valid_i   (sb_close_valid),
+    .sb_close_i         (sb_close),
+    .pick_valid_i       (pick_valid),
+    .pick_i             (pick),
+    .victim_done_valid_i(victim_done_valid),
+    .victim_done_i      (victim_done),
+    .all_durable_i      (all_durable),
+    .barrier_pad_o      (barrier_pad),
+    .rdq_valid_o        (rdq_valid),
+    .rdq_sb_o           (rdq_sb),
+    .rdq_rsp_valid_i    (rdq_rsp_valid),
+    .rdq_busy_i         (rdq_busy),
+    .erase_valid_o      (erase_valid),
+    .erase_ready_i      (erase_ready),
+    .erase_o            (erase),
+    .erase_cpl_valid_i  (erase_cpl_valid),
+    .erase_cpl_i        (erase_cpl),
+    .free_count_o       (free_count),
+    .free_min_o         (free_min),
+    .sb_freed_o         (sb_freed),
+    .dram_req_valid_o   (dram_req_valid[DramClientSbMgr]),
+    .dram_req_ready_i   (dram_req_ready[DramClientSbMgr]),
+    .dram_req_o         (dram_req[DramClientSbMgr]),
+    .dram_w_valid_o     (dram_w_valid[DramClientSbMgr]),
+    .dram_w_ready_i     (dram_w_ready[DramClientSbMgr]),
+    .dram_w_o           (dram_w[DramClientSbMgr]),
+    .dram_r_valid_i     (dram_r_valid[DramClientSbMgr]),
+    .dram_r_i           (dram_r[DramClientSbMgr]),
+    .dram_b_valid_i     (dram_b_valid[DramClientSbMgr]),
+    .dram_b_i           (dram_b[DramClientSbMgr]),
+    .stat_o             (stat_sbm),
+    .exc_valid_o        (exc_valid[1]),
+    .exc_o              (exc[1])
+  );
+
+  // Victim selector; wear leveling and refresh are not built, so nothing forces a victim yet
+  assign force_valid = 1'b0;
+  assign force_sb    = '0;
+
+  hsw_victim_select u_victim (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cfg_i          (cfg),
+    .seq_cur_i      (seq_cur),
+    .cnt_evt_valid_i(cnt_evt_valid),
+    .cnt_evt_i      (cnt_evt),
+    .gc_run_i       (gc_run),
+    .gc_urgent_i    (gc_urgent),
+    .force_valid_i  (force_valid),
+    .force_ready_o  (force_ready),
+    .force_sb_i     (force_sb),
+    .victim_valid_o (victim_valid),
+    .victim_ready_i (victim_ready),
+    .victim_o       (victim),
+    .pick_valid_o   (pick_valid),
+    .pick_o         (pick),
+    .stat_o         (stat_victim)
+  );
+
+  // GC relocation engine
+  hsw_gc_engine #(
+    .HotColdEn(HotColdEn)
+  ) u_gc (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cfg_i              (cfg),
+    .victim_valid_i     (victim_valid),
+    .victim_ready_o     (victim_ready),
+    .victim_i           (victim),
+    .bm_req_valid_o     (bm_req_valid),
+    .bm_req_ready_i     (bm_req_ready),
+    .bm_req_sb_o        (bm_req_sb),
+    .bm_req_chunk_o     (bm_req_chunk),
+    .bm_rsp_valid_i     (bm_rsp_valid),
+    .bm_rsp_data_i      (bm_rsp_data),
+    .gcr_valid_o        (gcr_valid),
+    .gcr_ready_i        (gcr_ready),
+    .gcr_o              (gcr),
+    .gcr_beat_valid_i   (gcr_beat_valid),
+    .gcr_beat_i         (gcr_beat),
+    .map_req_valid_o    (gc_map_req_valid),
+    .map_req_ready_i    (gc_map_req_ready),
+    .map_req_o          (gc_map_req),
+    .map_rsp_valid_i    (gc_map_rsp_valid),
+    .map_rsp_i          (gc_map_rsp),
+    .gcbuf_free_valid_i (gcbuf_free_valid),
+    .gcbuf_free_handle_i(gcbuf_free_handle),
+    .cnt_evt_valid_i    (cnt_evt_valid),
+    .cnt_evt_i          (cnt_evt),
+    .victim_done_valid_o(victim_done_valid),
+    .victim_done_o      (victim_done),
+    .reloc_landed_o     (reloc_landed),
+    .busy_o             (gc_busy),
+    .stat_o             (stat_gc),
+    .exc_valid_o        (exc_valid[2]),
+    .exc_o              (exc[2])
+  );
+
+  // Write-point allocator and stripe builder
+  hsw_write_alloc #(
+    .HotColdEn(HotColdEn)
+  ) u_alloc (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cfg_i              (cfg),
+    .ready_i            (block_ready),
+    .slot_count_o       (slot_count),
+    .slot_ppa_o         (slot_ppa),
+    .slot_pop_i         (slot_pop),
+    .slot_hold_o        (slot_hold),
+    .slot_busy_i        (slot_busy),
+    .commit_valid_i     (commit_valid),
+    .commit_i           (commit),
+    .seq_cur_i          (seq_cur),
+    .sb_req_valid_o     (sb_req_valid),
+    .sb_req_ready_i     (sb_req_ready),
+    .sb_req_stream_o    (sb_req_stream),
+    .sb_req_failure_o   (sb_req_failure),
+    .sb_grant_valid_i   (sb_grant_valid),
+    .sb_grant_i         (sb_grant),
+    .sb_first_valid_o   (sb_first_valid),
+    .sb_first_o         (sb_first),
+    .sb_close_valid_o   (sb_close_valid),
+    .sb_close_o         (sb_close),
+    .prog_valid_o       (prog_valid),
+    .prog_ready_i       (prog_ready),
+    .prog_o             (prog),
+    .prog_cpl_valid_i   (prog_cpl_valid),
+    .prog_cpl_i         (prog_cpl),
+    .stg_rd_valid_i     (stg_rd_valid),
+    .stg_rd_id_i        (stg_rd_id),
+    .stg_rd_unit_i      (stg_rd_unit),
+    .stg_rd_data_o      (stg_rd_data),
+    .lookup_valid_i     (lookup_valid),
+    .lookup_ppa_i       (lookup_ppa),
+    .lookup_rsp_valid_o (lookup_rsp_valid),
+    .lookup_rsp_o       (lookup_rsp),
+    .unpin_valid_i      (unpin_valid),
+    .unpin_stage_id_i   (unpin_stage_id),
+    .rel_valid_o        (rel_valid),
+    .rel_ready_i        (rel_ready),
+    .rel_handle_o       (rel_handle),
+    .gcbuf_free_valid_o (gcbuf_free_valid),
+    .gcbuf_free_handle_o(gcbuf_free_handle),
+    .pad_req_i          (pad_req),
+    .barrier_pad_i      (barrier_pad),
+    .host_durable_o     (host_durable),
+    .all_durable_o      (all_durable),
+    .stat_o             (stat_alloc),
+    .exc_valid_o        (exc_valid[3]),
+    .exc_o              (exc[3])
+  );
+
+  // Flash scheduler and channel port drivers
+  hsw_flash_sched u_sched (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg),
+    .hrd_valid_i      (hrd_valid),
+    .hrd_ready_o      (hrd_ready),
+    .hrd_i            (hrd),
+    .hrd_cpl_valid_o  (hrd_cpl_valid),
+    .hrd_cpl_o        (hrd_cpl),
+    .gcr_valid_i      (gcr_valid),
+    .gcr_ready_o      (gcr_ready),
+    .gcr_i            (gcr),
+    .gcr_beat_valid_o (gcr_beat_valid),
+    .gcr_beat_o       (gcr_beat),
+    .prog_valid_i     (prog_valid),
+    .prog_ready_o     (prog_ready),
+    .prog_i           (prog),
+    .prog_cpl_valid_o (prog_cpl_valid),
+    .prog_cpl_o       (prog_cpl),
+    .erase_valid_i    (erase_valid),
+    .erase_ready_o    (erase_ready),
+    .erase_i          (erase),
+    .erase_cpl_valid_o(erase_cpl_valid),
+    .erase_cpl_o      (erase_cpl),
+    .stg_rd_valid_o   (stg_rd_valid),
+    .stg_rd_id_o      (stg_rd_id),
+    .stg_rd_unit_o    (stg_rd_unit),
+    .stg_rd_data_i    (stg_rd_data),
+    .fop_req_valid_o  (fop_req_valid_o),
+    .fop_req_ready_i  (fop_req_ready_i),
+    .fop_req_o        (fop_req_o),
+    .fop_sts_valid_i  (fop_sts_valid_i),
+    .fop_sts_ready_o  (fop_sts_ready_o),
+    .fop_sts_i        (fop_sts_i)
+  );
+
+  // Watermark controller and host throttle
+  hsw_wm_ctrl u_wm (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cfg_i         (cfg),
+    .ready_i       (block_ready),
+    .free_count_i  (free_count),
+    .pick_valid_i  (pick_valid),
+    .pick_i        (pick),
+    .reloc_landed_i(reloc_landed),
+    .sb_freed_i    (sb_freed),
+    .gc_run_o      (gc_run),
+    .gc_urgent_o   (gc_urgent),
+    .wr_allow_o    (wr_allow),
+    .wr_credit_o   (wr_credit),
+    .exc_valid_o   (exc_valid[4]),
+    .exc_o         (exc[4])
+  );
+
+  // DRAM port
+  hsw_axi_mux u_axi_mux (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .dram_req_valid_i(dram_req_valid),
+    .dram_req_ready_o(dram_req_ready),
+    .dram_req_i      (dram_req),
+    .dram_w_valid_i  (dram_w_valid),
+    .dram_w_ready_o  (dram_w_ready),
+    .dram_w_i        (dram_w),
+    .dram_r_valid_o  (dram_r_valid),
+    .dram_r_o        (dram_r),
+    .dram_b_valid_o  (dram_b_valid),
+    .dram_b_o        (dram_b),
+    .axi_awvalid_o   (axi_awvalid_o),
+    .axi_awready_i   (axi_awready_i),
+    .axi_aw_o        (axi_aw_o),
+    .axi_wvalid_o    (axi_wvalid_o),
+    .axi_wready_i    (axi_wready_i),
+    .axi_w_o         (axi_w_o),
+    .axi_bvalid_i    (axi_bvalid_i),
+    .axi_bready_o    (axi_bready_o),
+    .axi_b_i         (axi_b_i),
+    .axi_arvalid_o   (axi_arvalid_o),
+    .axi_arready_i   (axi_arready_i),
+    .axi_ar_o        (axi_ar_o),
+    .axi_rvalid_i    (axi_rvalid_i),
+    .axi_rready_o    (axi_rready_o),
+    .axi_r_i         (axi_r_i)
+  );
+
+  // Unused DRAM client ports: journal, checkpoint, rebuild and one spare are not built yet
+  for (genvar client = int'(DramClientJournal); client < DramClients; client++) begin : g_idle_client
+    assign dram_req_valid[client] = 1'b0;
+    assign dram_req[client]       = '0;
+    assign dram_w_valid[client]   = 1'b0;
+    assign dram_w[client]         = '0;
+  end
+
+  // Statistics lanes are owned by one unit each, so a bitwise OR merges them
+  assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;
+
+  // Idle clients ignore their handshakes and responses
+  logic unused_top;
+  assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn
+                    ^ (|dram_req_ready[DramClients-1:DramClientJournal])
+                    ^ (|dram_w_ready[DramClients-1:DramClientJournal])
+                    ^ (|dram_r_valid[DramClients-1:DramClientJournal])
+                    ^ (|dram_r[DramClients-1:DramClientJournal])
+                    ^ (|dram_b_valid[DramClients-1:DramClientJournal])
+                    ^ (|dram_b[DramClients-1:DramClientJournal]);
+
+endmodule
