@@ -1,8 +1,9 @@
 // Map cache DRAM side
 //
 // Line fills and dirty-line write-backs share one DRAM client port. A fill takes one of 32 read ids and lands its two
-// beats in a fill buffer until the pipeline installs it. A write-back keeps its line until the B response, and a fill
-// of the same line waits for that response so that DRAM never returns the stale copy. DRAM holds every entry
+// beats in a fill buffer until the pipeline installs it. A write-back holds one of 8 line buffers until its last W
+// beat has left, and one of 32 write ids, which keeps its line address, until the B response. A fill of a line with
+// a write-back still open waits for that response so that DRAM never returns the stale copy. DRAM holds every entry
 // inverted, which this block undoes in both directions.
 module hsw_map_dram
   import hsw_pkg::*;
@@ -107,20 +108,34 @@ module hsw_map_dram
   end
 
   // ---------------------------------------------------------------------------
-  // Write-back table
+  // Write-back line buffers and write ids
+  //
+  // A line buffer is free again once its data has left, so the B latency ties up only a write id. Installs need
+  // room in both, so the count given to the pipeline is the smaller of the two.
   logic [MapWritebacks-1:0] wb_valid_q;
+  map_wb_track_t wb_track_q[MapWritebacks];
   map_line_addr_t wb_line_q[MapWritebacks];
   map_line_t wb_data_q[MapWritebacks];
   logic [MapWbIdWidth:0] wb_free_count_q;
+
+  logic [MapWbTrackers-1:0] track_valid_q;
+  map_line_addr_t track_line_q[MapWbTrackers];
+  logic [MapWbTrackIdWidth:0] track_free_count_q;
+  map_wb_track_t track_pick;
 
   always_comb begin
     wb_pick_o = '0;
     for (int i = MapWritebacks - 1; i >= 0; i--) begin
       if (!wb_valid_q[i]) wb_pick_o = map_wb_id_t'(i);
     end
+    track_pick = '0;
+    for (int i = MapWbTrackers - 1; i >= 0; i--) begin
+      if (!track_valid_q[i]) track_pick = map_wb_track_t'(i);
+    end
   end
 
-  assign wb_free_count_o = wb_free_count_q;
+  assign wb_free_count_o = (32'(track_free_count_q) < 32'(wb_free_count_q)) ?
+      (MapWbIdWidth + 1)'(track_free_count_q) : wb_free_count_q;
 
   // A fill of a line still being written back waits for its B response. One such fill is parked beside the queue
   // so that the fills behind it can go ahead.
@@ -134,9 +149,9 @@ module hsw_map_dram
   always_comb begin
     head_blocked = 1'b0;
     park_blocked = 1'b0;
-    for (int i = 0; i < MapWritebacks; i++) begin
-      if (wb_valid_q[i] && wb_line_q[i] == fill_head_line) head_blocked = 1'b1;
-      if (wb_valid_q[i] && wb_line_q[i] == park_line_q) park_blocked = 1'b1;
+    for (int i = 0; i < MapWbTrackers; i++) begin
+      if (track_valid_q[i] && track_line_q[i] == fill_head_line) head_blocked = 1'b1;
+      if (track_valid_q[i] && track_line_q[i] == park_line_q) park_blocked = 1'b1;
     end
   end
 
@@ -166,6 +181,7 @@ module hsw_map_dram
   // Request register, fills and write-backs alternate when both wait
   logic req_valid_q;
   dram_req_t req_q;
+  map_wb_id_t req_wb_q;
   logic prefer_wb_q;
   logic load;
   logic fill_candidate;
@@ -205,6 +221,7 @@ module hsw_map_dram
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
       req_q       <= '0;
+      req_wb_q    <= '0;
       prefer_wb_q <= 1'b0;
     end else if (load) begin
       req_valid_q <= take_fill || take_wb;
@@ -218,7 +235,8 @@ module hsw_map_dram
         req_q.write <= 1'b1;
         req_q.addr  <= map_base_i + dram_addr_t'({wb_line_q[wb_req_id], {LineOffsetWidth{1'b0}}});
         req_q.len   <= LineBurstLen;
-        req_q.id    <= DramLocalIdWidth'(wb_req_id);
+        req_q.id    <= DramLocalIdWidth'(wb_track_q[wb_req_id]);
+        req_wb_q    <= wb_req_id;
         prefer_wb_q <= 1'b0;
       end
     end
@@ -246,7 +264,7 @@ module hsw_map_dram
       .clear_i     (1'b0),
       .push_valid_i(write_accepted),
       .push_ready_o(),
-      .push_data_i (req_q.id[MapWbIdWidth-1:0]),
+      .push_data_i (req_wb_q),
       .pop_valid_o (w_head_valid),
       .pop_ready_i (w_pop),
       .pop_data_o  (w_head_id),
@@ -270,25 +288,37 @@ module hsw_map_dram
   end
 
   // ---------------------------------------------------------------------------
-  // Write-back table state
-  map_wb_id_t b_id;
-  assign b_id = dram_b_i.id[MapWbIdWidth-1:0];
+  // Write-back state
+  map_wb_track_t b_id;
+  assign b_id = dram_b_i.id[MapWbTrackIdWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_valid_q      <= '0;
-      wb_free_count_q <= (MapWbIdWidth + 1)'(MapWritebacks);
+      wb_valid_q         <= '0;
+      wb_free_count_q    <= (MapWbIdWidth + 1)'(MapWritebacks);
+      track_valid_q      <= '0;
+      track_free_count_q <= (MapWbTrackIdWidth + 1)'(MapWbTrackers);
       for (int i = 0; i < MapWritebacks; i++) begin
-        wb_line_q[i] <= '0;
+        wb_track_q[i] <= '0;
+        wb_line_q[i]  <= '0;
+      end
+      for (int i = 0; i < MapWbTrackers; i++) begin
+        track_line_q[i] <= '0;
       end
     end else begin
       if (wb_alloc_i) begin
-        wb_valid_q[wb_pick_o] <= 1'b1;
-        wb_line_q[wb_pick_o]  <= wb_alloc_line_i;
+        wb_valid_q[wb_pick_o]     <= 1'b1;
+        wb_track_q[wb_pick_o]     <= track_pick;
+        wb_line_q[wb_pick_o]      <= wb_alloc_line_i;
+        track_valid_q[track_pick] <= 1'b1;
+        track_line_q[track_pick]  <= wb_alloc_line_i;
       end
-      if (dram_b_valid_i) wb_valid_q[b_id] <= 1'b0;
+      if (w_pop) wb_valid_q[w_head_id] <= 1'b0;
+      if (dram_b_valid_i) track_valid_q[b_id] <= 1'b0;
       wb_free_count_q <= wb_free_count_q - (MapWbIdWidth + 1)'(wb_alloc_i)
-                         + (MapWbIdWidth + 1)'(dram_b_valid_i);
+                         + (MapWbIdWidth + 1)'(w_pop);
+      track_free_count_q <= track_free_count_q - (MapWbTrackIdWidth + 1)'(wb_alloc_i)
+                            + (MapWbTrackIdWidth + 1)'(dram_b_valid_i);
     end
   end
 
@@ -387,8 +417,14 @@ module hsw_map_dram
   `HSW_ASSERT(ReadResponseOkay, dram_r_valid_i |-> dram_r_i.resp == 2'b00)
   `HSW_ASSERT(WriteResponseOkay, dram_b_valid_i |-> dram_b_i.resp == 2'b00)
   `HSW_ASSERT(ReadLastOnSecondBeat, dram_r_valid_i |-> dram_r_i.last == r_beat)
-  `HSW_ASSERT(WriteResponseForOpenEntry, dram_b_valid_i |-> wb_valid_q[b_id])
-  `HSW_ASSERT(WbAllocHasRoom, wb_alloc_i |-> wb_free_count_q != 0)
+  `HSW_ASSERT(WriteResponseForOpenEntry, dram_b_valid_i |-> track_valid_q[b_id])
+  `HSW_ASSERT(WbAllocHasRoom, wb_alloc_i |-> wb_free_count_q != 0 && track_free_count_q != 0)
+  `HSW_ASSERT(WbDataLeavesOpenBuffer, w_pop |-> wb_valid_q[w_head_id])
+  `HSW_ASSERT(WbCountMatches, wb_free_count_q == (MapWbIdWidth + 1)'(MapWritebacks - $countones
+              (wb_valid_q)))
+  `HSW_ASSERT(TrackCountMatches,
+              track_free_count_q == (MapWbTrackIdWidth + 1)'(MapWbTrackers - $countones
+              (track_valid_q)))
   `HSW_ASSERT(ReleaseOfUsedFid, fill_release_i |-> !fid_free_q[fill_release_fid_i])
   `HSW_ASSERT_KNOWN(DramReqValidKnown, dram_req_valid_o)
   `HSW_ASSERT_KNOWN(DramWValidKnown, dram_w_valid_o)

@@ -20,6 +20,8 @@ package hsw_map_pkg;
   localparam int unsigned MapFillIdWidth = $clog2(MapFills);
   localparam int unsigned MapWritebacks = 8;
   localparam int unsigned MapWbIdWidth = $clog2(MapWritebacks);
+  localparam int unsigned MapWbTrackers = 32;
+  localparam int unsigned MapWbTrackIdWidth = $clog2(MapWbTrackers);
   localparam int unsigned MapBeatBits = AxiDataWidth;
 
   // Ops in flight between acceptance and the lookup stage, plus the one being accepted
@@ -39,6 +41,7 @@ package hsw_map_pkg;
   typedef logic [MapWaiterIdWidth-1:0] map_waiter_id_t;
   typedef logic [MapFillIdWidth-1:0] map_fill_id_t;
   typedef logic [MapWbIdWidth-1:0] map_wb_id_t;
+  typedef logic [MapWbTrackIdWidth-1:0] map_wb_track_t;
   typedef logic [MapStampWidth-1:0] map_stamp_t;
 
   typedef enum logic [1:0] {
