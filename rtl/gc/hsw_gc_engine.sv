@@ -155,12 +155,18 @@ module hsw_gc_engine
     end
   end
 
-  // Valid counts follow the count events; the seq of the event that reaches zero is the erase barrier
+  // Valid counts follow the count events. The erase barrier is the highest seq of any event of the victim, not
+  // the seq of the event that reaches zero: a trim's UNMAP carries the seq taken at walk start, which can be older
+  // than relocations of the same victim that are not yet programmed.
+  logic evt_seq_above_pick;
+
+  assign evt_seq_above_pick = cnt_evt_i.seq > victim_i.seq;
+
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < VictimSlots; s++) begin
       if (vs_valid_q[s] && cnt_evt_valid_i && cnt_evt_i.sb == vs_sb_q[s]) begin
         vs_count_q[s] <= cnt_evt_i.count;
-        if (cnt_evt_i.count == '0) vs_seq_q[s] <= cnt_evt_i.seq;
+        if (cnt_evt_i.seq > vs_seq_q[s]) vs_seq_q[s] <= cnt_evt_i.seq;
       end
     end
     if (victim_fire) begin
@@ -168,7 +174,7 @@ module hsw_gc_engine
       vs_stream_q[new_slot] <= victim_i.stream;
       if (cnt_evt_valid_i && cnt_evt_i.sb == victim_i.sb) begin
         vs_count_q[new_slot] <= cnt_evt_i.count;
-        vs_seq_q[new_slot]   <= (cnt_evt_i.count == '0) ? cnt_evt_i.seq : victim_i.seq;
+        vs_seq_q[new_slot]   <= evt_seq_above_pick ? cnt_evt_i.seq : victim_i.seq;
       end else begin
         vs_count_q[new_slot] <= victim_i.count;
         vs_seq_q[new_slot]   <= victim_i.seq;
@@ -724,14 +730,27 @@ module hsw_gc_engine
   // ---------------------------------------------------------------------------
   // Checks
 `ifndef SYNTHESIS
+  // A CAS discarded while the map still points into the victim lost to an unwalked trim window. That unit is
+  // invalidated only when the trim walk reaches it, which has no bound here, so such a victim is not timed.
   logic [VictimSlots-1:0][$clog2(CountWaitBound):0] count_wait_q;
+  logic [VictimSlots-1:0] trim_wait_q;
+  logic rsp_slot;
+
+  assign rsp_slot = reloc_slot_q[reloc_id_t'(map_rsp_i.id)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_wait_q <= '0;
+      trim_wait_q  <= '0;
     end else begin
       for (int s = 0; s < VictimSlots; s++) begin
-        count_wait_q[s] <= (drained[s] && vs_count_q[s] != '0) ? count_wait_q[s] + 1'b1 : '0;
+        count_wait_q[s] <= (drained[s] && vs_count_q[s] != '0 && !trim_wait_q[s]) ? count_wait_q[s] + 1'b1 : '0;
+        if (finish[s]) trim_wait_q[s] <= 1'b0;
+      end
+      if (map_rsp_valid_i && !map_rsp_i.landed && map_rsp_i.old_ppa != PpaUnmapped &&
+          map_rsp_i.old_ppa != PpaUncorrectable &&
+          map_rsp_i.old_ppa[PpaWidth-1-:SbIdWidth] == vs_sb_q[rsp_slot]) begin
+        trim_wait_q[rsp_slot] <= 1'b1;
       end
     end
   end
