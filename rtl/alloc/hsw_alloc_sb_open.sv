@@ -1,7 +1,16 @@
 // Superblock requests and data capacity
 //
-// One request is outstanding at a time, for the lowest-numbered stream that holds fewer than two superblocks. The
-// grant's bad-plane mask gives the good units per page row, and a shift-and-add over the page count gives the
+// One request is outstanding at a time, for a stream that holds fewer than two superblocks. The GC and cold streams
+// ask ahead of the host stream, because GC must always be able to move on: the manager keeps superblocks above the
+// reserve for them that it does not grant to the host stream.
+//
+// Request rule (sb_req port): a request not taken in the cycle it is raised is withdrawn (sb_req_valid_o drops for
+// at least one cycle), and the manager takes a request only in a cycle with valid and ready, so nothing is held
+// across a refusal. The next request skips every stream refused since the last grant, so a refused stream never
+// blocks another one; once every wanting stream has been refused the round starts again from the GC stream. While
+// valid is high the stream does not change. Between the grant and its install the opener asks for nothing.
+//
+// The grant's bad-plane mask gives the good units per page row, and a shift-and-add over the page count gives the
 // superblock's units. The footer takes ceil(units / 256) of them, and the rest is data capacity.
 module hsw_alloc_sb_open
   import hsw_pkg::*;
@@ -59,13 +68,20 @@ module hsw_alloc_sb_open
   sb_units_t                                            footer_q;
   sb_units_t                                            capacity_q;
   logic        [              1:0]                      pick;
+  logic        [  DataStreams-1:0]                      refused_q;
+  logic        [  DataStreams-1:0]                      untried;
+  logic        [  DataStreams-1:0]                      candidates;
 
-  // Lowest wanting stream
+  // Wanting streams not refused since the last grant, or all wanting streams once each has been refused; GC first,
+  // then cold, then host
+  assign untried = want_i & ~refused_q;
+  assign candidates = (untried != '0) ? untried : want_i;
+
   always_comb begin
-    pick = '0;
-    for (int s = DataStreams - 1; s >= 0; s--) begin
-      if (want_i[s]) pick = 2'(s);
-    end
+    if (candidates[StreamGc]) pick = 2'(StreamGc);
+    else if (candidates[StreamCold]) pick = 2'(StreamCold);
+    else if (candidates[StreamHost]) pick = 2'(StreamHost);
+    else pick = 2'(StreamGc);
   end
 
   // Good planes in use, summed per channel
@@ -98,18 +114,29 @@ module hsw_alloc_sb_open
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= OpenIdle;
-      stream_q <= '0;
-      step_q   <= '0;
+      state_q   <= OpenIdle;
+      stream_q  <= '0;
+      step_q    <= '0;
+      refused_q <= '0;
     end else begin
       unique case (state_q)
         OpenIdle: begin
           if (ready_i && (want_i != '0)) begin
             state_q  <= OpenRequest;
             stream_q <= pick;
+            if (untried == '0) refused_q <= '0;
           end
         end
-        OpenRequest: if (sb_req_ready_i) state_q <= OpenGrant;
+        OpenRequest: begin
+          if (sb_req_ready_i) begin
+            state_q   <= OpenGrant;
+            refused_q <= '0;
+          end else begin
+            // Withdraw and let another stream ask
+            state_q             <= OpenIdle;
+            refused_q[stream_q] <= 1'b1;
+          end
+        end
         OpenGrant: if (sb_grant_valid_i) state_q <= OpenCount;
         OpenCount: state_q <= OpenSum;
         OpenSum: begin
@@ -155,7 +182,10 @@ module hsw_alloc_sb_open
   // Checks
   `HSW_ASSERT(GrantExpected, sb_grant_valid_i |-> state_q == OpenGrant)
   `HSW_ASSERT(CapacityNonZero, install_valid_o |-> capacity_q != '0)
-  `HSW_ASSERT_HANDSHAKE(SbReqHandshake, sb_req_valid_o, sb_req_ready_i, sb_req_stream_o)
+  // The request rule above: a refused request is withdrawn, and only a wanting stream asks
+  `HSW_ASSERT(SbReqWithdrawn, sb_req_valid_o && !sb_req_ready_i |=> !sb_req_valid_o)
+  `HSW_ASSERT(SbReqWanted, sb_req_valid_o |-> want_i[stream_q])
+  `HSW_ASSERT(SbReqStream, sb_req_valid_o |-> stream_q < 2'(DataStreams))
   `HSW_ASSERT_KNOWN(GrantValidKnown, sb_grant_valid_i)
 
 endmodule

@@ -3,8 +3,9 @@
 // Every data stream (host, GC and, when built, cold) owns an open superblock and a pre-opened next one, and publishes
 // the next slots of its walk once their die-page has a staging entry. Commit records write their handle, LBA and
 // sequence into the staging entry in the commit cycle, and a die-page goes to the scheduler as one program once all
-// its units are bound or padded. After the program, buffers go back to intake or the GC engine once no read holds
-// them, and the durability watermarks follow the oldest unprogrammed die-page of each stream.
+// its units are bound or padded (flush and FUA pad the host stream at once, the erase barrier pads each stream once
+// it has been quiet for BarrierIdle cycles). After the program, buffers go back to intake or the GC engine once no
+// read holds them, and the durability watermarks follow the oldest unprogrammed die-page of each stream.
 module hsw_write_alloc
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -82,6 +83,9 @@ module hsw_write_alloc
   localparam logic [DataStreams-1:0] StreamEnabled = {HotColdEn, 2'b11};
   localparam int unsigned PayloadDepth = 1 << PayloadAddrWidth;
   localparam int unsigned HandleDepth = 1 << HandleAddrWidth;
+  // Cycles without a slot pop or commit after which the erase barrier pads a stream's partly filled die-page
+  localparam int unsigned BarrierIdle = 512;
+  localparam int unsigned QuietWidth = $clog2(BarrierIdle) + 1;
 
   // ---------------------------------------------------------------------------------------------------------------
   // Per-stream wires
@@ -199,13 +203,34 @@ module hsw_write_alloc
   end
 
   // ---------------------------------------------------------------------------------------------------------------
+  // Quiet streams: cycles since the last slot pop or commit of each stream, saturating at BarrierIdle
+  logic [DataStreams-1:0]                 stream_quiet;
+  logic [DataStreams-1:0][QuietWidth-1:0] quiet_q;
+
+  for (genvar s = 0; s < DataStreams; s++) begin : g_quiet
+    assign stream_quiet[s] = quiet_q[s][QuietWidth-1];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        quiet_q[s] <= '0;
+      end else if (slot_pop_i[s] || stream_commit[s]) begin
+        quiet_q[s] <= '0;
+      end else if (!stream_quiet[s]) begin
+        quiet_q[s] <= quiet_q[s] + QuietWidth'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------------------------
   // Write streams
   for (genvar s = 0; s < DataStreams; s++) begin : g_stream
     logic install_here;
     logic pad_request;
 
     assign install_here = install_valid && (install_stream == 2'(s));
-    assign pad_request  = barrier_pad_i || ((s == StreamHost) && pad_req_i);
+    // Flush and FUA pad the host stream at once. The erase barrier pads a stream only once it has been quiet for
+    // BarrierIdle cycles, so streams that are still being written fill their die-pages with data instead.
+    assign pad_request  = (barrier_pad_i && stream_quiet[s]) || ((s == StreamHost) && pad_req_i);
 
     hsw_alloc_slot_gen u_gen (
         .clk_i             (clk_i),

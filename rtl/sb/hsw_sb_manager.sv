@@ -2,8 +2,10 @@
 //
 // The manager owns the superblock table, the free pool and the bad-block table in DRAM. Format reads every
 // superblock's bad-block row, erases its good blocks and fills the pool. A grant pops the pool and returns the row
-// read from DRAM as the bad mask. A finished victim waits for all_durable to reach its barrier seq and for intake
-// to hold no read in it, is erased and goes back to the pool. Erase failures set their bit in the DRAM row.
+// read from DRAM as the bad mask. The reserve goes only to failure requests, and host-stream grants also leave
+// GcHeadroom superblocks above it for the GC and cold write points. A finished victim waits for all_durable to reach
+// its barrier seq and for intake to hold no read in it, is erased and goes back to the pool. Erase failures set their
+// bit in the DRAM row.
 module hsw_sb_manager
   import hsw_pkg::*;
 (
@@ -73,6 +75,8 @@ module hsw_sb_manager
   localparam int unsigned FailDepth = 16;
   localparam int unsigned RetryWait = 8;
   localparam int unsigned RowBytesLog2 = 5;
+  // Free superblocks above the reserve that host grants leave for the GC and cold write points
+  localparam int unsigned GcHeadroom = 2;
 
   typedef logic [EraseCountWidth-1:0] erase_count_t;
 
@@ -490,11 +494,24 @@ module hsw_sb_manager
 
   // ---------------------------------------------------------------------------
   // Grants
-  logic grant_take;
-  logic grant_allowed;
-  logic grant_rsp;
+  logic                    grant_take;
+  logic                    grant_allowed;
+  logic                    grant_rsp;
 
-  assign grant_allowed = sb_req_failure_i ? (free_count != '0) : (free_count > cfg_i.wm_reserve);
+  // Headroom: the last WM_RESERVE free superblocks go only to failure handling (retirement and re-placement). The
+  // host stream is granted only while the pool also keeps GcHeadroom superblocks above the reserve, one for each
+  // write point that GC relocates into (GC and cold), so GC can always open the superblock it needs to finish its
+  // victims and give superblocks back. GC and cold requests are granted while the pool is above the reserve.
+  // Requests are taken only in a cycle with valid and ready; a requester may withdraw a request that was not taken.
+  logic [FreeCountWidth:0] host_floor;
+  logic                    above_reserve;
+  logic                    above_host_floor;
+
+  assign host_floor = {1'b0, cfg_i.wm_reserve} + (FreeCountWidth + 1)'(GcHeadroom);
+  assign above_reserve = free_count > cfg_i.wm_reserve;
+  assign above_host_floor = {1'b0, free_count} > host_floor;
+  assign grant_allowed = sb_req_failure_i ? (free_count != '0) :
+      (sb_req_stream_i == StreamHost) ? above_host_floor : above_reserve;
   assign sb_req_ready_o = (grant_state_q == GrantIdle) && !format_q && pool_pop_ready && grant_allowed &&
       !open_pend_q;
   assign grant_take = sb_req_valid_i && sb_req_ready_o;
@@ -855,7 +872,6 @@ module hsw_sb_manager
     cfg_i.wm_urgent_on,
     cfg_i.wm_urgent_off,
     cfg_i.victim_cost_benefit,
-    sb_req_stream_i,
     pick_i.count,
     pick_i.stream,
     pick_i.seq,
@@ -888,6 +904,9 @@ module hsw_sb_manager
               victim_state_q == VictimAnswer |-> answer_wait_q < 2'd2 || rdq_rsp_valid_i)
   `HSW_ASSERT(QueryAnswerExpected, rdq_rsp_valid_i |-> victim_state_q == VictimAnswer)
   `HSW_ASSERT(ReserveKept, grant_take && !sb_req_failure_i |-> free_count > cfg_i.wm_reserve)
+  `HSW_ASSERT(
+      HostHeadroomKept,
+      grant_take && !sb_req_failure_i && (sb_req_stream_i == StreamHost) |-> above_host_floor)
   // Legal state changes outside format
   `HSW_ASSERT(
       StateChangeLegal,

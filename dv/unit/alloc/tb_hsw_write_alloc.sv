@@ -948,7 +948,7 @@ module tb_hsw_write_alloc #(
     barrier_pad = 1'b0;
     traffic = 1'b1;
     $display(
-        "tb_hsw_write_alloc: seed %0d channels %0d dies %0d pages %0d bad %0d%% lag %0d fail %0d%% cycles %0d reset %0d",
+        "tb_hsw_write_alloc: seed %0d channels %0d dies %0d pages %0d bad %0d%% lag %0d fail_pct %0d%% cycles %0d reset %0d",
         seed, channels, dies, pages, bad_pct, lag, fail_pct, run_cycles, reset_at);
     @(negedge clk);
     apply_reset();

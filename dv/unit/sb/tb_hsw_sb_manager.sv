@@ -141,6 +141,7 @@ module tb_hsw_sb_manager;
   int grants;
   int rdq_busy_answers;
   int reserve_grants;
+  int headroom_grants;
   int hold_cycles;
   int pad_cycles;
   int min_seen;
@@ -388,8 +389,16 @@ module tb_hsw_sb_manager;
       $error("normal request taken with %0d free and reserve %0d", free_count, cfg.wm_reserve);
       errors++;
     end
+    // Host grants leave two superblocks above the reserve for the GC and cold write points
+    if (rst_n && sb_req_valid && !sb_req_failure && sb_req_stream == StreamHost &&
+        int'(free_count) <= int'(cfg.wm_reserve) + 2 && sb_req_ready) begin
+      $error("host request taken with %0d free and reserve %0d", free_count, cfg.wm_reserve);
+      errors++;
+    end
     if (rst_n && sb_req_valid && sb_req_ready) begin
       if (int'(free_count) <= int'(cfg.wm_reserve)) reserve_grants++;
+      if (!sb_req_failure && sb_req_stream != StreamHost && int'(free_count) <= int'(cfg.wm_reserve) + 2)
+        headroom_grants++;
       bucket_at_take = 99;
       for (int sb = 0; sb < Blocks; sb++) begin
         if (state[sb] == StFree && cycle - free_time[sb] > 200 && bucket_of(
@@ -670,6 +679,7 @@ module tb_hsw_sb_manager;
     grants = 0;
     rdq_busy_answers = 0;
     reserve_grants = 0;
+    headroom_grants = 0;
     pad_cycles = 0;
     format_erases = 0;
     lifecycles_running = 0;
@@ -738,15 +748,16 @@ module tb_hsw_sb_manager;
     drain();
 
     repeat (10) @(posedge clk);
-    if (fails == 0 || rdq_busy_answers == 0 || pad_cycles == 0 || reserve_grants == 0) begin
+    if (fails == 0 || rdq_busy_answers == 0 || pad_cycles == 0 || reserve_grants == 0 ||
+        headroom_grants == 0) begin
       $error(
-          "a case was never reached: fails %0d busy answers %0d pad cycles %0d reserve grants %0d",
-          fails, rdq_busy_answers, pad_cycles, reserve_grants);
+          "a case was never reached: fails %0d busy answers %0d pad cycles %0d reserve grants %0d headroom grants %0d",
+          fails, rdq_busy_answers, pad_cycles, reserve_grants, headroom_grants);
       errors++;
     end
     $display(
-        "grants %0d, returns %0d, format erases %0d, fails %0d, busy answers %0d, reserve grants %0d",
-        grants, returns, format_erases, fails, rdq_busy_answers, reserve_grants);
+        "grants %0d, returns %0d, format erases %0d, fails %0d, busy answers %0d, reserve grants %0d, headroom grants %0d",
+        grants, returns, format_erases, fails, rdq_busy_answers, reserve_grants, headroom_grants);
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d errors", errors);
     $finish;
