@@ -260,6 +260,9 @@ module hsw_sched_channel
     for (int k = NumClasses - 1; k >= 0; k--) begin
       if (slot_nonempty[k]) first_class = op_class_e'(k);
     end
+    // An erase goes ahead of GC reads and programs. Last in line, it starved under steady GC, and a finished victim
+    // that is not erased frees nothing, so GC then only finds full victims.
+    if (slot_nonempty[ClassErase] && !slot_nonempty[ClassHostProg]) first_class = ClassErase;
     oldest_class = first_class;
     for (int k = 0; k < NumClasses; k++) begin
       if (slot_nonempty[k] && (slot_age[k] > slot_age[oldest_class])) oldest_class = op_class_e'(k);

@@ -382,7 +382,7 @@ module tb_hsw_flash_sched;
   // Staging reads answer one cycle later
   always @(posedge clk) begin
     for (int c = 0; c < NumChannels; c++) begin
-      if (stg_rd_valid[c]) begin
+      if (rst_n && stg_rd_valid[c]) begin
         stg_rd_data[c] <= stage_data(int'(stg_rd_id[c]), int'(stg_rd_unit[c]));
         if (!stage_used[stg_rd_id[c]])
           fail($sformatf("staging read of idle stage %0d", stg_rd_id[c]));
