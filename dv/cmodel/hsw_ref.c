@@ -1,0 +1,700 @@
+/* Hacksaw-FTL transaction-level reference model */
+#include "hsw_ref.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* ------------------------------------------------------------------------- */
+/* Hash map from a 64-bit key to a 64-bit value, linear probing */
+
+typedef struct {
+  uint64_t *keys;
+  uint64_t *vals;
+  uint8_t *used;
+  size_t cap;
+  size_t count;
+} hmap_t;
+
+static uint64_t hmix(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdULL;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ULL;
+  x ^= x >> 33;
+  return x;
+}
+
+static void hmap_clear(hmap_t *m) {
+  free(m->keys);
+  free(m->vals);
+  free(m->used);
+  memset(m, 0, sizeof(*m));
+}
+
+static void hmap_put(hmap_t *m, uint64_t key, uint64_t val);
+
+static void hmap_grow(hmap_t *m) {
+  hmap_t old = *m;
+  size_t cap = old.cap ? old.cap * 2 : 1024;
+  m->keys = (uint64_t *)calloc(cap, sizeof(uint64_t));
+  m->vals = (uint64_t *)calloc(cap, sizeof(uint64_t));
+  m->used = (uint8_t *)calloc(cap, 1);
+  m->cap = cap;
+  m->count = 0;
+  for (size_t i = 0; i < old.cap; i++) {
+    if (old.used[i]) hmap_put(m, old.keys[i], old.vals[i]);
+  }
+  free(old.keys);
+  free(old.vals);
+  free(old.used);
+}
+
+static size_t hmap_slot(const hmap_t *m, uint64_t key) {
+  size_t i = hmix(key) & (m->cap - 1);
+  while (m->used[i] && m->keys[i] != key) i = (i + 1) & (m->cap - 1);
+  return i;
+}
+
+static void hmap_put(hmap_t *m, uint64_t key, uint64_t val) {
+  if (2 * (m->count + 1) > m->cap) hmap_grow(m);
+  size_t i = hmap_slot(m, key);
+  if (!m->used[i]) {
+    m->used[i] = 1;
+    m->keys[i] = key;
+    m->count++;
+  }
+  m->vals[i] = val;
+}
+
+static int hmap_get(const hmap_t *m, uint64_t key, uint64_t *val) {
+  if (!m->cap) return 0;
+  size_t i = hmap_slot(m, key);
+  if (!m->used[i]) return 0;
+  if (val) *val = m->vals[i];
+  return 1;
+}
+
+/* Backward-shift delete keeps probe chains intact without tombstones */
+static void hmap_del(hmap_t *m, uint64_t key) {
+  if (!m->cap) return;
+  size_t i = hmap_slot(m, key);
+  if (!m->used[i]) return;
+  m->used[i] = 0;
+  m->count--;
+  size_t j = i;
+  for (;;) {
+    j = (j + 1) & (m->cap - 1);
+    if (!m->used[j]) break;
+    size_t home = hmix(m->keys[j]) & (m->cap - 1);
+    int move = (i <= j) ? (home <= i || home > j) : (home <= i && home > j);
+    if (move) {
+      m->keys[i] = m->keys[j];
+      m->vals[i] = m->vals[j];
+      m->used[i] = 1;
+      m->used[j] = 0;
+      i = j;
+    }
+  }
+}
+
+/* ------------------------------------------------------------------------- */
+/* Map model */
+
+typedef struct {
+  uint64_t tag;
+  uint64_t order;
+  uint8_t mapped;
+} value_t;
+
+typedef struct {
+  uint32_t id;
+  uint8_t live;
+  uint8_t op;
+  uint8_t fua;
+  uint32_t lba;
+  uint32_t count;
+  uint64_t tag;
+  uint64_t order;
+  value_t expect;
+  uint64_t *snapshot;
+  size_t snapshot_count;
+} cmd_t;
+
+#define CMD_RING 65536u
+
+static uint32_t g_lba_count;
+static value_t *g_sent;
+static value_t *g_acked;
+static uint32_t *g_pending;
+static uint8_t *g_uncorrectable;
+static uint64_t g_order;
+static cmd_t g_cmd[CMD_RING];
+static char g_msg[512];
+
+#define MAX_TRIMS 256
+static uint32_t g_trim_id[MAX_TRIMS];
+static uint32_t g_trims;
+
+/* tag -> live programmed copies, plus bit 32 once ever programmed */
+static hmap_t g_copies;
+/* acknowledged writes whose unit is not yet programmed: tag -> lba */
+static hmap_t g_unprogrammed;
+/* readback ppa -> lba + 1 */
+static hmap_t g_readback;
+
+static int fail(const char *fmt, ...) {
+  va_list ap;
+  va_start(ap, fmt);
+  vsnprintf(g_msg, sizeof(g_msg), fmt, ap);
+  va_end(ap);
+  return 1;
+}
+
+const char *ref_message(void) { return g_msg; }
+
+void ref_reset(uint32_t lba_count) {
+  free(g_sent);
+  free(g_acked);
+  free(g_pending);
+  free(g_uncorrectable);
+  for (uint32_t i = 0; i < CMD_RING; i++) {
+    free(g_cmd[i].snapshot);
+  }
+  memset(g_cmd, 0, sizeof(g_cmd));
+  g_lba_count = lba_count;
+  g_sent = (value_t *)calloc(lba_count ? lba_count : 1, sizeof(value_t));
+  g_acked = (value_t *)calloc(lba_count ? lba_count : 1, sizeof(value_t));
+  g_pending = (uint32_t *)calloc(lba_count ? lba_count : 1, sizeof(uint32_t));
+  g_uncorrectable = (uint8_t *)calloc(lba_count ? lba_count : 1, 1);
+  g_order = 0;
+  g_trims = 0;
+  hmap_clear(&g_copies);
+  hmap_clear(&g_unprogrammed);
+  hmap_clear(&g_readback);
+  g_msg[0] = 0;
+}
+
+uint32_t ref_lba_count(void) { return g_lba_count; }
+
+static cmd_t *cmd_of(uint32_t id) {
+  cmd_t *c = &g_cmd[id % CMD_RING];
+  if (!c->live || c->id != id) return NULL;
+  return c;
+}
+
+static int trim_in_range(uint32_t lba, uint32_t count) {
+  return count != 0 && lba < g_lba_count && (uint64_t)lba + count <= g_lba_count;
+}
+
+/* Pending trims cover their LBAs for the erase check */
+static int trim_pending_over(uint32_t lba) {
+  for (uint32_t i = 0; i < g_trims; i++) {
+    const cmd_t *c = cmd_of(g_trim_id[i]);
+    if (c && lba >= c->lba && (uint64_t)lba < (uint64_t)c->lba + c->count) return 1;
+  }
+  return 0;
+}
+
+static void trim_forget(uint32_t id) {
+  for (uint32_t i = 0; i < g_trims; i++) {
+    if (g_trim_id[i] == id) {
+      g_trim_id[i] = g_trim_id[--g_trims];
+      return;
+    }
+  }
+}
+
+void ref_cmd_send(uint32_t id, int op, int fua, uint32_t lba, uint32_t count, uint64_t tag) {
+  cmd_t *c = &g_cmd[id % CMD_RING];
+  free(c->snapshot);
+  memset(c, 0, sizeof(*c));
+  c->id = id;
+  c->live = 1;
+  c->op = (uint8_t)op;
+  c->fua = (uint8_t)fua;
+  c->lba = lba;
+  c->count = count;
+  c->tag = tag;
+  c->order = ++g_order;
+
+  switch (op) {
+    case REF_OP_READ:
+      if (lba < g_lba_count) c->expect = g_sent[lba];
+      break;
+    case REF_OP_WRITE:
+      if (lba < g_lba_count) {
+        g_sent[lba].tag = tag;
+        g_sent[lba].mapped = 1;
+        g_sent[lba].order = c->order;
+        g_pending[lba]++;
+      }
+      break;
+    case REF_OP_TRIM:
+      if (g_trims < MAX_TRIMS) g_trim_id[g_trims++] = id;
+      if (trim_in_range(lba, count)) {
+        for (uint64_t l = lba; l < (uint64_t)lba + count; l++) {
+          g_sent[l].mapped = 0;
+          g_sent[l].tag = 0;
+          g_sent[l].order = c->order;
+        }
+      }
+      break;
+    default:
+      break;
+  }
+
+  /* Flush and FUA: every write acknowledged so far must be programmed at completion */
+  if (op == REF_OP_FLUSH || (op == REF_OP_WRITE && fua)) {
+    c->snapshot_count = g_unprogrammed.count;
+    c->snapshot = (uint64_t *)calloc(c->snapshot_count ? c->snapshot_count : 1, sizeof(uint64_t));
+    size_t n = 0;
+    for (size_t i = 0; i < g_unprogrammed.cap; i++) {
+      if (g_unprogrammed.used[i]) c->snapshot[n++] = g_unprogrammed.keys[i];
+    }
+  }
+}
+
+static int tag_ever_programmed(uint64_t tag) {
+  uint64_t v;
+  return hmap_get(&g_copies, tag, &v) && (v >> 32);
+}
+
+int ref_tag_programmed(uint64_t tag) { return tag_ever_programmed(tag); }
+
+static int check_durable(const cmd_t *c, const char *what) {
+  for (size_t i = 0; i < c->snapshot_count; i++) {
+    uint64_t tag = c->snapshot[i];
+    uint32_t lba = (uint32_t)(tag >> 32);
+    if (tag_ever_programmed(tag)) continue;
+    if (lba < g_lba_count && g_acked[lba].mapped && g_acked[lba].tag == tag)
+      return fail("%s tag %u completed while LBA 0x%x (write tag 0x%016llx, acknowledged before it) is not programmed",
+                  what, c->id, lba, (unsigned long long)tag);
+  }
+  return 0;
+}
+
+int ref_cmd_done(uint32_t id, int status) {
+  cmd_t *c = cmd_of(id);
+  if (!c) return fail("completion for command %u that is not outstanding", id);
+  int err = 0;
+  int out_of_range = c->lba >= g_lba_count;
+
+  switch (c->op) {
+    case REF_OP_READ:
+      if (out_of_range && status != REF_ST_INVALID)
+        err = fail("read of LBA 0x%x beyond LBA_COUNT completed with status %d, expected INVALID", c->lba, status);
+      else if (!out_of_range && status == REF_ST_INVALID)
+        err = fail("read of LBA 0x%x completed INVALID", c->lba);
+      else if (status == REF_ST_UNCORRECTABLE && !(c->lba < g_lba_count && g_uncorrectable[c->lba]))
+        err = fail("read of LBA 0x%x completed UNCORRECTABLE with no failure injected", c->lba);
+      else if (status > REF_ST_INVALID)
+        err = fail("read of LBA 0x%x completed with unknown status %d", c->lba, status);
+      else if (status == REF_ST_UNMAPPED && c->expect.mapped)
+        err = fail("read of LBA 0x%x returned UNMAPPED, expected tag 0x%016llx", c->lba,
+                   (unsigned long long)c->expect.tag);
+      break;
+
+    case REF_OP_WRITE:
+      if (out_of_range) {
+        if (status != REF_ST_INVALID)
+          err = fail("write of LBA 0x%x beyond LBA_COUNT completed with status %d, expected INVALID", c->lba, status);
+        break;
+      }
+      if (status != REF_ST_OK) {
+        err = fail("write of LBA 0x%x completed with status %d", c->lba, status);
+        break;
+      }
+      g_pending[c->lba]--;
+      if (c->order > g_acked[c->lba].order) {
+        g_acked[c->lba].tag = c->tag;
+        g_acked[c->lba].mapped = 1;
+        g_acked[c->lba].order = c->order;
+      }
+      if (!tag_ever_programmed(c->tag)) hmap_put(&g_unprogrammed, c->tag, c->lba);
+      if (c->fua) {
+        if (!tag_ever_programmed(c->tag))
+          err = fail("FUA write of LBA 0x%x (tag 0x%016llx) completed before its unit was programmed", c->lba,
+                     (unsigned long long)c->tag);
+        else
+          err = check_durable(c, "FUA write");
+      }
+      break;
+
+    case REF_OP_TRIM:
+      trim_forget(id);
+      if (!trim_in_range(c->lba, c->count)) {
+        if (status != REF_ST_INVALID)
+          err = fail("trim 0x%x+%u outside the LBA range completed with status %d", c->lba, c->count, status);
+        break;
+      }
+      if (status != REF_ST_OK) {
+        err = fail("trim 0x%x+%u completed with status %d", c->lba, c->count, status);
+        break;
+      }
+      for (uint64_t l = c->lba; l < (uint64_t)c->lba + c->count; l++) {
+        if (c->order > g_acked[l].order) {
+          g_acked[l].mapped = 0;
+          g_acked[l].tag = 0;
+          g_acked[l].order = c->order;
+        }
+      }
+      break;
+
+    case REF_OP_FLUSH:
+      if (status != REF_ST_OK)
+        err = fail("flush completed with status %d", status);
+      else
+        err = check_durable(c, "flush");
+      break;
+  }
+
+  /* A read answered with data stays open until its data is checked */
+  if (err || c->op != REF_OP_READ || (status != REF_ST_BUFFER_HIT && status != REF_ST_OK)) {
+    free(c->snapshot);
+    c->snapshot = NULL;
+    c->live = 0;
+  }
+  return err;
+}
+
+uint64_t ref_read_expect(uint32_t id) {
+  cmd_t *c = cmd_of(id);
+  return c ? c->expect.tag : 0;
+}
+
+int ref_read_expect_mapped(uint32_t id) {
+  cmd_t *c = cmd_of(id);
+  return c ? c->expect.mapped : 0;
+}
+
+/* Reads are ordered after every command on their LBA sent before them, so one value is allowed */
+int ref_read_data(uint32_t id, uint64_t tag) {
+  cmd_t *c = cmd_of(id);
+  if (!c || c->op != REF_OP_READ) return fail("read data for command %u that is not an open read", id);
+  c->live = 0;
+  if (!c->expect.mapped)
+    return fail("read of LBA 0x%x returned tag 0x%016llx, expected UNMAPPED", c->lba, (unsigned long long)tag);
+  if (c->expect.tag != tag)
+    return fail("read of LBA 0x%x returned tag 0x%016llx, expected 0x%016llx", c->lba, (unsigned long long)tag,
+                (unsigned long long)c->expect.tag);
+  return 0;
+}
+
+int ref_buf_release(uint64_t tag) {
+  if (!tag_ever_programmed(tag))
+    return fail("buffer of write tag 0x%016llx released before its unit was programmed", (unsigned long long)tag);
+  return 0;
+}
+
+void ref_uncorrectable(uint32_t lba) {
+  if (lba < g_lba_count) g_uncorrectable[lba] = 1;
+}
+
+void ref_unit_programmed(uint64_t tag, uint32_t lba, uint32_t ppa) {
+  (void)lba;
+  (void)ppa;
+  uint64_t v = 0;
+  hmap_get(&g_copies, tag, &v);
+  v = ((v & 0xffffffffULL) + 1) | (1ULL << 32);
+  hmap_put(&g_copies, tag, v);
+  hmap_del(&g_unprogrammed, tag);
+}
+
+/* An erase may destroy a copy of current data only when another programmed copy exists */
+int ref_unit_erased(uint64_t tag, uint32_t lba, uint32_t ppa) {
+  uint64_t v = 0;
+  int err = 0;
+  hmap_get(&g_copies, tag, &v);
+  uint32_t live = (uint32_t)(v & 0xffffffffULL);
+  if (lba < g_lba_count && live <= 1 && g_acked[lba].mapped && g_acked[lba].tag == tag && g_pending[lba] == 0 &&
+      g_sent[lba].order == g_acked[lba].order && !trim_pending_over(lba))
+    err = fail("erase of PPA 0x%08x destroys the only copy of LBA 0x%x (tag 0x%016llx), which is mapped", ppa, lba,
+               (unsigned long long)tag);
+  if (live) hmap_put(&g_copies, tag, (v & ~0xffffffffULL) | (live - 1));
+  return err;
+}
+
+uint64_t ref_current_tag(uint32_t lba, int *mapped) {
+  if (lba >= g_lba_count) {
+    *mapped = 0;
+    return 0;
+  }
+  *mapped = g_sent[lba].mapped;
+  return g_sent[lba].tag;
+}
+
+int ref_current_mapped(uint32_t lba) { return lba < g_lba_count ? g_sent[lba].mapped : 0; }
+
+uint64_t ref_current_value(uint32_t lba) { return lba < g_lba_count ? g_sent[lba].tag : 0; }
+
+uint32_t ref_pending(uint32_t lba) { return lba < g_lba_count ? g_pending[lba] : 0; }
+
+void ref_readback_reset(void) { hmap_clear(&g_readback); }
+
+int ref_readback_ppa(uint32_t lba, uint32_t ppa) {
+  uint64_t other;
+  if (hmap_get(&g_readback, ppa, &other) && other != (uint64_t)lba + 1)
+    return fail("LBAs 0x%x and 0x%x both read from PPA 0x%08x", (uint32_t)(other - 1), lba, ppa);
+  hmap_put(&g_readback, ppa, (uint64_t)lba + 1);
+  return 0;
+}
+
+/* ------------------------------------------------------------------------- */
+/* Greedy GC and placement model */
+
+enum { SB_FREE = 0, SB_OPEN = 1, SB_CLOSED = 2 };
+enum { WA_HOST = 0, WA_GC = 1, WA_COLD = 2, WA_STREAMS = 3 };
+
+typedef struct {
+  uint8_t state;
+  uint8_t stream;
+  uint32_t capacity;
+  uint32_t fill;
+  uint32_t valid;
+  uint32_t erase_count;
+  uint64_t close_order;
+  int32_t *lbas;
+  uint64_t bad_mask;
+} wa_sb_t;
+
+typedef struct {
+  int32_t open;
+  int32_t next;
+} wa_wp_t;
+
+static struct {
+  uint32_t channels, dies_per_channel, blocks, pages, lba_count;
+  uint32_t start_on, start_off;
+  int cold_en;
+  int ready;
+  wa_sb_t *sb;
+  int64_t *loc;
+  wa_wp_t wp[WA_STREAMS];
+  uint32_t free_count;
+  uint32_t free_min;
+  int gc_active;
+  uint64_t close_seq;
+  uint64_t host_units, gc_units;
+  uint64_t host_mark, gc_mark;
+  int32_t victim;
+  uint32_t victim_pos;
+  double pace;
+  double credit;
+} wa;
+
+static void wa_free_all(void) {
+  if (wa.sb) {
+    for (uint32_t i = 0; i < wa.blocks; i++) free(wa.sb[i].lbas);
+  }
+  free(wa.sb);
+  free(wa.loc);
+  wa.sb = NULL;
+  wa.loc = NULL;
+}
+
+void wa_init(uint32_t channels, uint32_t dies_per_channel, uint32_t blocks, uint32_t pages, uint32_t lba_count,
+             uint32_t start_on, uint32_t start_off, int cold_en) {
+  wa_free_all();
+  memset(&wa, 0, sizeof(wa));
+  wa.channels = channels;
+  wa.dies_per_channel = dies_per_channel;
+  wa.blocks = blocks;
+  wa.pages = pages;
+  wa.lba_count = lba_count;
+  wa.start_on = start_on;
+  wa.start_off = start_off;
+  wa.cold_en = cold_en;
+  wa.sb = (wa_sb_t *)calloc(blocks, sizeof(wa_sb_t));
+  wa.loc = (int64_t *)malloc(sizeof(int64_t) * (lba_count ? lba_count : 1));
+  for (uint32_t l = 0; l < lba_count; l++) wa.loc[l] = -1;
+  for (int s = 0; s < WA_STREAMS; s++) wa.wp[s].open = wa.wp[s].next = -1;
+  wa.victim = -1;
+}
+
+void wa_set_bad(uint32_t sb, uint32_t die, uint32_t plane) {
+  if (sb < wa.blocks) wa.sb[sb].bad_mask |= 1ULL << (die * 4 + plane);
+}
+
+static uint32_t good_planes(uint64_t bad_mask, uint32_t die) {
+  uint32_t n = 0;
+  for (uint32_t p = 0; p < 4; p++)
+    if (!((bad_mask >> (die * 4 + p)) & 1)) n++;
+  return n;
+}
+
+/* Data units of a superblock: good units less the footer, rounded up to whole die-pages from the end */
+uint32_t wa_sb_capacity(uint32_t sb) {
+  uint64_t bad = wa.sb[sb].bad_mask;
+  uint32_t row = 0;
+  for (uint32_t dic = 0; dic < wa.dies_per_channel; dic++)
+    for (uint32_t ch = 0; ch < wa.channels; ch++) row += good_planes(bad, dic * 8 + ch) * 4;
+  uint32_t total = row * wa.pages;
+  uint32_t footer = (total + 255) / 256;
+  uint32_t taken = 0;
+  for (int32_t page = (int32_t)wa.pages - 1; page >= 0 && taken < footer; page--) {
+    for (int32_t dic = (int32_t)wa.dies_per_channel - 1; dic >= 0 && taken < footer; dic--) {
+      for (int32_t ch = (int32_t)wa.channels - 1; ch >= 0 && taken < footer; ch--) {
+        taken += good_planes(bad, (uint32_t)dic * 8 + (uint32_t)ch) * 4;
+      }
+    }
+  }
+  return total - taken;
+}
+
+uint64_t wa_raw_units(void) {
+  uint64_t n = 0;
+  for (uint32_t b = 0; b < wa.blocks; b++) n += wa_sb_capacity(b);
+  return n;
+}
+
+static void wa_prepare(void) {
+  if (wa.ready) return;
+  wa.ready = 1;
+  for (uint32_t b = 0; b < wa.blocks; b++) {
+    wa.sb[b].capacity = wa_sb_capacity(b);
+    wa.sb[b].lbas = (int32_t *)malloc(sizeof(int32_t) * (wa.sb[b].capacity ? wa.sb[b].capacity : 1));
+    wa.sb[b].state = SB_FREE;
+    if (wa.sb[b].capacity) wa.free_count++;
+  }
+  wa.free_min = wa.free_count;
+}
+
+static int32_t wa_take_free(void) {
+  int32_t best = -1;
+  for (uint32_t b = 0; b < wa.blocks; b++) {
+    if (wa.sb[b].state != SB_FREE || !wa.sb[b].capacity) continue;
+    if (best < 0 || wa.sb[b].erase_count < wa.sb[best].erase_count) best = (int32_t)b;
+  }
+  if (best >= 0) {
+    wa.sb[best].state = SB_OPEN;
+    wa.sb[best].fill = 0;
+    wa.sb[best].valid = 0;
+    wa.free_count--;
+    if (wa.free_count < wa.free_min) wa.free_min = wa.free_count;
+  }
+  return best;
+}
+
+static void wa_invalidate(uint32_t lba) {
+  int64_t l = wa.loc[lba];
+  if (l < 0) return;
+  uint32_t sb = (uint32_t)(l >> 20);
+  uint32_t idx = (uint32_t)(l & 0xfffff);
+  wa.sb[sb].lbas[idx] = -1;
+  wa.sb[sb].valid--;
+  wa.loc[lba] = -1;
+}
+
+/* Returns 0 when no free superblock is left for the stream */
+static int wa_place(int stream, uint32_t lba) {
+  wa_wp_t *wp = &wa.wp[stream];
+  if (wp->open < 0) {
+    wp->open = wa_take_free();
+    if (wp->open < 0) return 0;
+    wa.sb[wp->open].stream = (uint8_t)stream;
+    wp->next = wa_take_free();
+  }
+  wa_sb_t *s = &wa.sb[wp->open];
+  s->lbas[s->fill] = (int32_t)lba;
+  wa.loc[lba] = ((int64_t)wp->open << 20) | s->fill;
+  s->fill++;
+  s->valid++;
+  if (s->fill == s->capacity) {
+    s->state = SB_CLOSED;
+    s->close_order = ++wa.close_seq;
+    wp->open = wp->next;
+    if (wp->open >= 0) wa.sb[wp->open].stream = (uint8_t)stream;
+    wp->next = wa_take_free();
+  }
+  return 1;
+}
+
+static int32_t wa_pick_victim(void) {
+  int32_t best = -1;
+  for (uint32_t b = 0; b < wa.blocks; b++) {
+    wa_sb_t *s = &wa.sb[b];
+    if (s->state != SB_CLOSED) continue;
+    if (best < 0 || s->valid < wa.sb[best].valid ||
+        (s->valid == wa.sb[best].valid && s->close_order < wa.sb[best].close_order))
+      best = (int32_t)b;
+  }
+  return best;
+}
+
+/* Relocate one valid unit of the current victim; returns 0 when the victim has none left */
+static int wa_relocate_next(void) {
+  wa_sb_t *s = &wa.sb[wa.victim];
+  int target = (s->stream == WA_HOST || !wa.cold_en) ? WA_GC : WA_COLD;
+  while (wa.victim_pos < s->fill) {
+    int32_t lba = s->lbas[wa.victim_pos++];
+    if (lba < 0) continue;
+    wa_invalidate((uint32_t)lba);
+    if (!wa_place(target, (uint32_t)lba)) return 0;
+    wa.gc_units++;
+    return 1;
+  }
+  return 0;
+}
+
+static void wa_finish_victim(void) {
+  wa_sb_t *s = &wa.sb[wa.victim];
+  s->state = SB_FREE;
+  s->erase_count++;
+  wa.free_count++;
+  wa.victim = -1;
+}
+
+/* Greedy victims, relocated at the pace of the host writes: a victim with valid fraction u grants the host
+   (1-u) of a superblock while its u is relocated, so host overwrites that land during the relocation save
+   work, as they do in the block. Below one free superblock the victim is finished at once. */
+static void wa_collect(void) {
+  if (wa.free_count < wa.start_on) wa.gc_active = 1;
+  if (wa.free_count >= wa.start_off && wa.victim < 0) wa.gc_active = 0;
+  if (!wa.gc_active && wa.victim < 0) return;
+  if (wa.victim < 0) {
+    int32_t v = wa_pick_victim();
+    if (v < 0) return;
+    wa.victim = v;
+    wa.victim_pos = 0;
+    wa.sb[v].state = SB_OPEN;
+    uint32_t valid = wa.sb[v].valid;
+    uint32_t freed = wa.sb[v].capacity - valid;
+    wa.pace = freed ? (double)valid / (double)freed : 1e9;
+    wa.credit = 0.0;
+  }
+  wa.credit += wa.pace;
+  int urgent = wa.free_count <= 1;
+  while (wa.credit >= 1.0 || urgent) {
+    if (!wa_relocate_next()) {
+      wa_finish_victim();
+      wa.credit = 0.0;
+      break;
+    }
+    wa.credit -= 1.0;
+  }
+}
+
+void wa_host_write(uint32_t lba) {
+  wa_prepare();
+  if (lba >= wa.lba_count) return;
+  wa_invalidate(lba);
+  if (!wa_place(WA_HOST, lba)) return;
+  wa.host_units++;
+  wa_collect();
+}
+
+void wa_trim(uint32_t lba, uint32_t count) {
+  wa_prepare();
+  for (uint64_t l = lba; l < (uint64_t)lba + count && l < wa.lba_count; l++) wa_invalidate((uint32_t)l);
+}
+
+void wa_mark(void) {
+  wa.host_mark = wa.host_units;
+  wa.gc_mark = wa.gc_units;
+}
+
+uint64_t wa_host_units(void) { return wa.host_units - wa.host_mark; }
+uint64_t wa_gc_units(void) { return wa.gc_units - wa.gc_mark; }
+uint32_t wa_free_min(void) { return wa.free_min; }

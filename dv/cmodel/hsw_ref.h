@@ -1,0 +1,64 @@
+/* Hacksaw-FTL transaction-level reference model, called from the testbench over DPI-C */
+#ifndef HSW_REF_H
+#define HSW_REF_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Host opcodes and completion status, as in hsw_pkg */
+enum { REF_OP_READ = 0, REF_OP_WRITE = 1, REF_OP_TRIM = 2, REF_OP_FLUSH = 3 };
+enum {
+  REF_ST_OK = 0,
+  REF_ST_UNMAPPED = 1,
+  REF_ST_BUFFER_HIT = 2,
+  REF_ST_UNCORRECTABLE = 3,
+  REF_ST_INVALID = 4
+};
+
+/* Map and command checks. Each call returns 0 when the observation is allowed; otherwise
+   it returns 1 and ref_message() describes the mismatch. */
+void ref_reset(uint32_t lba_count);
+void ref_cmd_send(uint32_t id, int op, int fua, uint32_t lba, uint32_t count, uint64_t tag);
+int ref_cmd_done(uint32_t id, int status);
+int ref_read_data(uint32_t id, uint64_t tag);
+uint64_t ref_read_expect(uint32_t id);
+int ref_read_expect_mapped(uint32_t id);
+int ref_buf_release(uint64_t tag);
+const char *ref_message(void);
+
+/* Flash contents as seen at the flash-op ports */
+void ref_unit_programmed(uint64_t tag, uint32_t lba, uint32_t ppa);
+int ref_unit_erased(uint64_t tag, uint32_t lba, uint32_t ppa);
+int ref_tag_programmed(uint64_t tag);
+void ref_uncorrectable(uint32_t lba);
+
+/* End-of-test physical uniqueness */
+void ref_readback_reset(void);
+int ref_readback_ppa(uint32_t lba, uint32_t ppa);
+uint32_t ref_lba_count(void);
+uint64_t ref_current_tag(uint32_t lba, int *mapped);
+int ref_current_mapped(uint32_t lba);
+uint64_t ref_current_value(uint32_t lba);
+uint32_t ref_pending(uint32_t lba);
+
+/* Greedy GC and placement model for write amplification */
+void wa_init(uint32_t channels, uint32_t dies_per_channel, uint32_t blocks, uint32_t pages,
+             uint32_t lba_count, uint32_t start_on, uint32_t start_off, int cold_en);
+void wa_set_bad(uint32_t sb, uint32_t die, uint32_t plane);
+uint32_t wa_sb_capacity(uint32_t sb);
+uint64_t wa_raw_units(void);
+void wa_host_write(uint32_t lba);
+void wa_trim(uint32_t lba, uint32_t count);
+void wa_mark(void);
+uint64_t wa_host_units(void);
+uint64_t wa_gc_units(void);
+uint32_t wa_free_min(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

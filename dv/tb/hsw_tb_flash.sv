@@ -1,0 +1,537 @@
+// Channel controllers and NAND dies behind the flash-op ports
+module hsw_tb_flash
+  import hsw_pkg::*;
+  import hsw_tb_pkg::*;
+(
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  logic          [NumChannels-1:0]       fop_req_valid_i,
+  output logic          [NumChannels-1:0]       fop_req_ready_o,
+  input  fop_req_beat_t [NumChannels-1:0]       fop_req_i,
+  output logic          [NumChannels-1:0]       fop_sts_valid_o,
+  input  logic          [NumChannels-1:0]       fop_sts_ready_i,
+  output fop_sts_beat_t [NumChannels-1:0]       fop_sts_o
+);
+
+  localparam int unsigned MaxBeats = DiePageUnits + 1;
+
+  // Busy times in cycles, fast set by default
+  int unsigned t_read = 40;
+  int unsigned t_prog = 200;
+  int unsigned t_erase = 400;
+  int unsigned req_stall_pct = 20;
+  int unsigned sts_gap_pct = 20;
+  int unsigned prog_fail_rate = 0;
+  int unsigned erase_fail_rate = 0;
+  int unsigned uncorr_rate = 0;
+  int unsigned fail_seed = 1;
+
+  typedef struct {
+    bit                                  active;
+    fop_hdr_t                            hdr;
+    fop_unit_t [DiePageUnits-1:0]        units;
+    logic      [DiePageUnits-1:0][63:0]  tags;
+    int unsigned                         nunits;
+    longint unsigned                     end_cycle;
+    int unsigned                         channel;
+  } die_op_t;
+
+  typedef struct {
+    int unsigned                          die;
+    bit                                   is_erase;
+    int unsigned                          nbeats;
+    fop_sts_beat_t [MaxBeats-1:0]         beats;
+  } sts_pkt_t;
+
+  typedef struct {
+    fop_unit_t spare_unit;
+    logic [63:0] tag;
+  } cell_t;
+
+  // Die state
+  die_op_t main_op[NumDies];
+  die_op_t suspend_op[NumDies];
+  die_op_t wait_q[NumDies][$];
+  int unsigned outstanding[NumDies];
+  bit outstanding_erase[NumDies];
+
+  // NAND contents: key is the PPA
+  fop_unit_t cell_spare[int unsigned];
+  logic [63:0] cell_tag[int unsigned];
+  bit cell_uncorrectable[int unsigned];
+  int last_page[int unsigned];
+  bit retired[int unsigned];
+
+  // Read-latency monitor: cycles at which GC programs started, per die
+  longint unsigned gc_start[NumDies][$];
+
+  // Request parsing per channel
+  bit in_packet[NumChannels];
+  fop_hdr_t pkt_hdr[NumChannels];
+  fop_unit_t pkt_units[NumChannels][DiePageUnits];
+  int unsigned pkt_count[NumChannels];
+  logic prev_req_valid[NumChannels];
+  logic prev_req_ready[NumChannels];
+  fop_req_beat_t prev_req[NumChannels];
+
+  // Status return per channel
+  sts_pkt_t sts_q[NumChannels][$];
+  bit sending[NumChannels];
+  sts_pkt_t cur_sts[NumChannels];
+  int unsigned beat_idx[NumChannels];
+
+  initial begin
+    string speed;
+    if ($value$plusargs("die_speed=%s", speed)) begin
+      if (speed == "slow") begin
+        t_read = 300;
+        t_prog = 2400;
+        t_erase = 6000;
+      end
+    end
+    void'($value$plusargs("t_read=%d", t_read));
+    void'($value$plusargs("t_prog=%d", t_prog));
+    void'($value$plusargs("t_erase=%d", t_erase));
+    void'($value$plusargs("fop_stall=%d", req_stall_pct));
+    void'($value$plusargs("fop_gap=%d", sts_gap_pct));
+    void'($value$plusargs("prog_fail_rate=%d", prog_fail_rate));
+    void'($value$plusargs("erase_fail_rate=%d", erase_fail_rate));
+    void'($value$plusargs("uncorr_rate=%d", uncorr_rate));
+    void'($value$plusargs("fail_seed=%d", fail_seed));
+  end
+
+  function automatic int unsigned popcount16(logic [DiePageUnits-1:0] mask);
+    int unsigned n = 0;
+    for (int i = 0; i < DiePageUnits; i++) n += mask[i];
+    return n;
+  endfunction
+
+  function automatic int unsigned unit_index(logic [DiePageUnits-1:0] mask, int unsigned k);
+    int unsigned n = 0;
+    for (int i = 0; i < DiePageUnits; i++) begin
+      if (mask[i]) begin
+        if (n == k) return i;
+        n++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic string hdr_str(fop_hdr_t h);
+    return $sformatf("op_id %0d opcode %0d die %0d planes %b block %0d page %0d units %h", h.op_id, h.opcode,
+                     h.die, h.plane_mask, h.block, h.page, h.unit_mask);
+  endfunction
+
+  // Header rules of the flash-op port
+  function automatic void check_header(int unsigned ch, fop_hdr_t h);
+    logic [NumPlanes-1:0] planes_of_units;
+    int unsigned die_in_ch = h.die[5:3];
+    for (int p = 0; p < NumPlanes; p++) planes_of_units[p] = |h.unit_mask[p*4+:4];
+    if (h.die[2:0] != ch[2:0]) tb_error($sformatf("flash ch %0d: die %0d belongs to another channel", ch, h.die));
+    if (ch >= geo_channels || die_in_ch >= geo_dies_per_channel)
+      tb_error($sformatf("flash ch %0d: die %0d is not in use (%s)", ch, h.die, hdr_str(h)));
+    if (h.block >= geo_blocks) tb_error($sformatf("flash ch %0d: block out of range (%s)", ch, hdr_str(h)));
+    if (h.opcode == FopErase) begin
+      if (h.unit_mask != '0 || h.plane_mask == '0)
+        tb_error($sformatf("flash ch %0d: malformed erase (%s)", ch, hdr_str(h)));
+    end else if (h.opcode == FopRead || h.opcode == FopProgram) begin
+      if (h.unit_mask == '0 || planes_of_units != h.plane_mask)
+        tb_error($sformatf("flash ch %0d: plane_mask does not match unit_mask (%s)", ch, hdr_str(h)));
+      if (h.page >= geo_pages) tb_error($sformatf("flash ch %0d: page out of range (%s)", ch, hdr_str(h)));
+    end else begin
+      tb_error($sformatf("flash ch %0d: unknown opcode (%s)", ch, hdr_str(h)));
+    end
+    if (h.opcode == FopProgram) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (h.plane_mask[p] && h.unit_mask[p*4+:4] != 4'hF)
+          tb_error($sformatf("flash ch %0d: program of a partial NAND page (%s)", ch, hdr_str(h)));
+      end
+    end
+    if (h.suspend_ok && h.opcode != FopRead)
+      tb_error($sformatf("flash ch %0d: suspend_ok on a non-read (%s)", ch, hdr_str(h)));
+    if (h.op_id >= HostReadOpBase) begin
+      if (h.op_id != HostReadOpBase + h.die || h.opcode != FopRead)
+        tb_error($sformatf("flash ch %0d: host-read op_id does not match its die (%s)", ch, hdr_str(h)));
+    end
+    for (int p = 0; p < NumPlanes; p++) begin
+      if (h.plane_mask[p] && bad_block.exists(block_key(h.block, h.die, p)))
+        tb_error($sformatf("flash ch %0d: op on a bad block, plane %0d (%s)", ch, p, hdr_str(h)));
+      if (h.plane_mask[p] && h.opcode != FopRead && retired.exists(block_key(h.block, h.die, p)))
+        tb_error($sformatf("flash ch %0d: program or erase of a failed block, plane %0d (%s)", ch, p, hdr_str(h)));
+    end
+  endfunction
+
+  // Work done when the die accepts the op
+  function automatic void start_op(inout die_op_t op);
+    fop_hdr_t h = op.hdr;
+    longint unsigned busy;
+    case (h.opcode)
+      FopRead: busy = t_read;
+      FopProgram: busy = t_prog;
+      default: busy = t_erase;
+    endcase
+    op.end_cycle = cycle + busy;
+    op.active = 1;
+
+    if (h.opcode == FopProgram) begin
+      bit gc_prog = 0;
+      st_programs++;
+      for (int p = 0; p < NumPlanes; p++) begin
+        int unsigned key = block_key(h.block, h.die, p);
+        if (!h.plane_mask[p]) continue;
+        if (last_page.exists(key) && int'(h.page) <= last_page[key])
+          tb_error($sformatf("flash: page %0d programmed after page %0d in die %0d plane %0d block %0d",
+                             h.page, last_page[key], h.die, p, h.block));
+        last_page[key] = h.page;
+      end
+      for (int k = 0; k < op.nunits; k++) begin
+        int unsigned u = unit_index(h.unit_mask, k);
+        fop_unit_t b = op.units[k];
+        spare_t sp = b.spare;
+        logic [63:0] tag;
+        int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
+        case (b.data_ref.kind)
+          DataRefHost: begin
+            int unsigned hd = 32'(b.data_ref.addr);
+            if (!is_write_handle(hd) || !host_buf.exists(hd)) begin
+              tb_error($sformatf("flash: program names host buffer 0x%h, which holds no write data", hd));
+              tag = '0;
+            end else begin
+              tag = host_buf[hd];
+            end
+            if (host_released.exists(hd))
+              tb_error($sformatf("flash: program from host buffer 0x%h after its release", hd));
+          end
+          DataRefGc: begin
+            int unsigned hd = 32'(b.data_ref.addr);
+            if (!is_gc_handle(hd) || !gc_buf.exists(hd)) begin
+              tb_error($sformatf("flash: program names GC buffer 0x%h, which holds no data", hd));
+              tag = '0;
+            end else begin
+              tag = gc_buf[hd];
+            end
+          end
+          DataRefPad: tag = PadTag;
+          default: tag = 64'(b.data_ref.addr);
+        endcase
+        if (sp.stype == SpareData && tag[63:32] != sp.lba)
+          tb_error($sformatf("flash: unit for LBA 0x%h carries data of LBA 0x%h (PPA 0x%h)", sp.lba, tag[63:32],
+                             ppa));
+        if (sp.stype == SparePad && b.data_ref.kind != DataRefPad)
+          tb_error($sformatf("flash: pad unit at PPA 0x%h sourced from a buffer", ppa));
+        if (cell_spare.exists(ppa))
+          tb_error($sformatf("flash: PPA 0x%h programmed twice without an erase", ppa));
+        op.tags[k] = tag;
+        if (sp.stype == SpareData && (sp.stream == StreamGc || sp.stream == StreamCold)) gc_prog = 1;
+      end
+      if (gc_prog) begin
+        gc_start[h.die].push_back(cycle);
+        if (gc_start[h.die].size() > 64) void'(gc_start[h.die].pop_front());
+      end
+    end
+
+    if (h.opcode == FopErase) begin
+      st_erases++;
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (!h.plane_mask[p]) continue;
+        for (int pg = 0; pg < int'(geo_pages); pg++) begin
+          for (int un = 0; un < UnitsPerPage; un++) begin
+            int unsigned ppa = make_ppa(h.block, pg, h.die, p, un);
+            if (cell_spare.exists(ppa)) begin
+              spare_t sp = cell_spare[ppa].spare;
+              if (sp.stype == SpareData) begin
+                if (ref_unit_erased(cell_tag[ppa], sp.lba, ppa) != 0) begin
+                  string where = "no GC buffer holds it";
+                  foreach (gc_buf[g]) if (gc_buf[g] == cell_tag[ppa]) where = $sformatf("GC buffer 0x%h holds it", g);
+                  tb_error($sformatf("%s; %s", ref_message(), where));
+                end
+              end
+              cell_spare.delete(ppa);
+              cell_tag.delete(ppa);
+              cell_uncorrectable.delete(ppa);
+            end
+          end
+        end
+        last_page.delete(block_key(h.block, h.die, p));
+      end
+    end
+
+    if (h.opcode == FopRead) begin
+      st_reads++;
+      if (h.op_id >= HostReadOpBase) monitor_host_read(op);
+    end
+  endfunction
+
+  // Count GC programs that started on the die since the host read was accepted
+  function automatic void monitor_host_read(input die_op_t op);
+    for (int k = 0; k < op.nunits; k++) begin
+      int unsigned hd = 32'(op.units[k].data_ref.addr);
+      if (op.units[k].data_ref.kind != DataRefHost || !read_accept_cycle.exists(hd)) begin
+        tb_error($sformatf("flash: host read to 0x%h names no read buffer of the front end", hd));
+        continue;
+      end
+      begin
+        int unsigned behind = 0;
+        for (int i = 0; i < gc_start[op.hdr.die].size(); i++)
+          if (gc_start[op.hdr.die][i] > read_accept_cycle[hd]) behind++;
+        rdlat_reads++;
+        if (behind == 1) rdlat_behind_one++;
+        if (behind > rdlat_max) rdlat_max = behind;
+        if (rdlat_check && behind > 1)
+          tb_error($sformatf("read latency: host read of buffer 0x%h on die %0d waited behind %0d GC programs (accepted at %0d, sent to the die at %0d, last GC program start %0d)",
+                             hd, op.hdr.die, behind, read_accept_cycle[hd], cycle, gc_start[op.hdr.die][$]));
+      end
+    end
+  endfunction
+
+  // Work done when the die finishes: store, move data, build the status
+  function automatic sts_pkt_t finish_op(inout die_op_t op);
+    sts_pkt_t pkt;
+    fop_sts_hdr_t sh;
+    fop_hdr_t h = op.hdr;
+    logic [NumPlanes-1:0][2:0] plane_res;
+    fop_result_e overall = FopOk;
+    pkt.die = h.die;
+    pkt.is_erase = (h.opcode == FopErase);
+    pkt.nbeats = 1;
+    pkt.beats = '0;
+    plane_res = '0;
+
+    if (h.opcode == FopProgram) begin
+      logic [NumPlanes-1:0] failed = '0;
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (h.plane_mask[p] && prog_fail_rate != 0 &&
+            fail_hash(fail_seed, {h.die, 2'(p), h.block}, h.page) % prog_fail_rate == 0) begin
+          failed[p] = 1;
+          plane_res[p] = FopProgramFail;
+          overall = FopProgramFail;
+          retired[block_key(h.block, h.die, p)] = 1;
+        end
+      end
+      for (int k = 0; k < op.nunits; k++) begin
+        int unsigned u = unit_index(h.unit_mask, k);
+        int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
+        spare_t sp = op.units[k].spare;
+        if (failed[u/4]) continue;
+        cell_spare[ppa] = op.units[k];
+        cell_tag[ppa] = op.tags[k];
+        if (uncorr_rate != 0 && fail_hash(fail_seed + 7, ppa, 0) % uncorr_rate == 0) begin
+          cell_uncorrectable[ppa] = 1;
+          if (sp.stype == SpareData) ref_uncorrectable(sp.lba);
+        end
+        case (sp.stype)
+          SpareData: begin
+            ref_unit_programmed(op.tags[k], sp.lba, ppa);
+            if (sp.stream == StreamHost) st_host_units++;
+            else st_gc_units++;
+          end
+          SparePad: st_pad_units++;
+          default: st_other_units++;
+        endcase
+      end
+    end
+
+    if (h.opcode == FopErase) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (h.plane_mask[p] && erase_fail_rate != 0 &&
+            fail_hash(fail_seed + 3, {h.die, 2'(p), h.block}, 0) % erase_fail_rate == 0) begin
+          plane_res[p] = FopEraseFail;
+          overall = FopEraseFail;
+          retired[block_key(h.block, h.die, p)] = 1;
+        end
+      end
+    end
+
+    if (h.opcode == FopRead) begin
+      bit any_ok = 0;
+      bit any_uncorr = 0;
+      for (int k = 0; k < op.nunits; k++) begin
+        int unsigned u = unit_index(h.unit_mask, k);
+        int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
+        fop_sts_unit_t su;
+        data_ref_t dref = op.units[k].data_ref;
+        int unsigned hd = 32'(dref.addr);
+        su.spare = '1;
+        if (!cell_spare.exists(ppa)) begin
+          su.result = FopErased;
+          if (plane_res[u/4] == FopOk) plane_res[u/4] = FopErased;
+        end else if (cell_uncorrectable.exists(ppa)) begin
+          su.result = FopUncorrectable;
+          su.spare = cell_spare[ppa].spare;
+          plane_res[u/4] = FopUncorrectable;
+          any_uncorr = 1;
+        end else begin
+          su.result = FopOk;
+          su.spare = cell_spare[ppa].spare;
+          any_ok = 1;
+          case (dref.kind)
+            DataRefHost: begin
+              if (!is_read_handle(hd)) tb_error($sformatf("flash: read into host buffer 0x%h, not a read buffer", hd));
+              host_buf[hd] = cell_tag[ppa];
+            end
+            DataRefGc: begin
+              if (!is_gc_handle(hd)) tb_error($sformatf("flash: read into GC buffer 0x%h outside the pool", hd));
+              gc_buf[hd] = cell_tag[ppa];
+            end
+            default: tb_error($sformatf("flash: read with destination kind %0d", dref.kind));
+          endcase
+        end
+        if (dref.kind == DataRefHost) host_read_ppa[hd] = ppa;
+        pkt.beats[pkt.nbeats] = '{last: 1'b0, data: su};
+        pkt.nbeats++;
+      end
+      if (any_uncorr) overall = FopUncorrectable;
+      else if (!any_ok) overall = FopErased;
+    end
+
+    sh.op_id = h.op_id;
+    sh.result = overall;
+    sh.plane_result = plane_res;
+    pkt.beats[0] = '{last: 1'b0, data: FopStsUnitWidth'(sh)};
+    pkt.beats[pkt.nbeats-1].last = 1'b1;
+    op.active = 0;
+    return pkt;
+  endfunction
+
+  // A packet has arrived on a channel: apply the one-op-per-die rule
+  function automatic void accept_packet(int unsigned ch);
+    die_op_t op;
+    fop_hdr_t h = pkt_hdr[ch];
+    int unsigned d = h.die;
+    op.active = 0;
+    op.hdr = h;
+    op.units = '0;
+    op.tags = '0;
+    op.nunits = pkt_count[ch];
+    op.channel = ch;
+    for (int k = 0; k < pkt_count[ch]; k++) op.units[k] = pkt_units[ch][k];
+    progress();
+
+    if (outstanding[d] == 0) begin
+      outstanding[d] = 1;
+      outstanding_erase[d] = (h.opcode == FopErase);
+      start_op(op);
+      main_op[d] = op;
+    end else if (h.opcode == FopRead && h.suspend_ok && outstanding_erase[d] && outstanding[d] == 1) begin
+      outstanding[d]++;
+      st_suspend_reads++;
+      start_op(op);
+      suspend_op[d] = op;
+      if (main_op[d].active) main_op[d].end_cycle += t_read;
+    end else begin
+      tb_error($sformatf("flash: second op sent to die %0d while one is outstanding (%s)", d, hdr_str(h)));
+      outstanding[d]++;
+      wait_q[d].push_back(op);
+    end
+  endfunction
+
+  // Per-cycle behaviour
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fop_req_ready_o <= '0;
+      fop_sts_valid_o <= '0;
+      fop_sts_o <= '0;
+      for (int c = 0; c < NumChannels; c++) begin
+        in_packet[c] = 0;
+        pkt_count[c] = 0;
+        sts_q[c].delete();
+        sending[c] = 0;
+        prev_req_valid[c] = 0;
+      end
+      for (int d = 0; d < NumDies; d++) begin
+        main_op[d].active = 0;
+        suspend_op[d].active = 0;
+        wait_q[d].delete();
+        outstanding[d] = 0;
+        outstanding_erase[d] = 0;
+      end
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        // request handshake rules
+        if (prev_req_valid[c] && !prev_req_ready[c]) begin
+          if (!fop_req_valid_i[c]) tb_error($sformatf("flash ch %0d: request valid dropped before ready", c));
+          else if (fop_req_i[c] != prev_req[c]) tb_error($sformatf("flash ch %0d: request changed before ready", c));
+        end
+        prev_req_valid[c] = fop_req_valid_i[c];
+        prev_req_ready[c] = fop_req_ready_o[c];
+        prev_req[c] = fop_req_i[c];
+
+        // request beats
+        if (fop_req_valid_i[c] && fop_req_ready_o[c]) begin
+          if (!in_packet[c]) begin
+            pkt_hdr[c] = fop_hdr_t'(fop_req_i[c].data[FopHdrWidth-1:0]);
+            pkt_count[c] = 0;
+            check_header(c, pkt_hdr[c]);
+            if (fop_req_i[c].last) begin
+              if (pkt_hdr[c].opcode != FopErase)
+                tb_error($sformatf("flash ch %0d: read or program without unit beats", c));
+              accept_packet(c);
+            end else begin
+              in_packet[c] = 1;
+            end
+          end else begin
+            if (pkt_count[c] < DiePageUnits) pkt_units[c][pkt_count[c]] = fop_unit_t'(fop_req_i[c].data);
+            pkt_count[c]++;
+            if (fop_req_i[c].last) begin
+              in_packet[c] = 0;
+              if (pkt_count[c] != popcount16(pkt_hdr[c].unit_mask)) begin
+                tb_error($sformatf("flash ch %0d: %0d unit beats for unit_mask %h", c, pkt_count[c],
+                                   pkt_hdr[c].unit_mask));
+                if (pkt_count[c] > DiePageUnits) pkt_count[c] = DiePageUnits;
+              end
+              accept_packet(c);
+            end
+          end
+        end
+        fop_req_ready_o[c] <= ($urandom_range(99) >= req_stall_pct);
+
+        // status beats
+        if (fop_sts_valid_o[c] && fop_sts_ready_i[c]) begin
+          if (beat_idx[c] == cur_sts[c].nbeats - 1) begin
+            int unsigned d;
+            d = cur_sts[c].die;
+            sending[c] = 0;
+            if (outstanding[d] > 0) outstanding[d]--;
+            if (cur_sts[c].is_erase || outstanding[d] == 0) outstanding_erase[d] = 0;
+            progress();
+          end else begin
+            beat_idx[c]++;
+          end
+        end
+        if (!sending[c] && sts_q[c].size() > 0) begin
+          cur_sts[c] = sts_q[c].pop_front();
+          sending[c] = 1;
+          beat_idx[c] = 0;
+        end
+        if (sending[c] && (fop_sts_valid_o[c] && !fop_sts_ready_i[c] || $urandom_range(99) >= sts_gap_pct)) begin
+          fop_sts_valid_o[c] <= 1'b1;
+          fop_sts_o[c] <= cur_sts[c].beats[beat_idx[c]];
+        end else begin
+          fop_sts_valid_o[c] <= 1'b0;
+          fop_sts_o[c] <= '0;
+        end
+      end
+
+      // die completions, dies in use only
+      for (int d = 0; d < NumDies; d++) begin
+        if (d[2:0] >= geo_channels || d[5:3] >= geo_dies_per_channel) continue;
+        if (suspend_op[d].active && cycle >= suspend_op[d].end_cycle) begin
+          sts_pkt_t pkt;
+          pkt = finish_op(suspend_op[d]);
+          sts_q[suspend_op[d].channel].push_back(pkt);
+        end
+        if (main_op[d].active && cycle >= main_op[d].end_cycle && !suspend_op[d].active) begin
+          sts_pkt_t pkt;
+          pkt = finish_op(main_op[d]);
+          sts_q[main_op[d].channel].push_back(pkt);
+          if (wait_q[d].size() > 0) begin
+            main_op[d] = wait_q[d].pop_front();
+            start_op(main_op[d]);
+            outstanding_erase[d] = (main_op[d].hdr.opcode == FopErase);
+          end
+        end
+      end
+    end
+  end
+
+endmodule

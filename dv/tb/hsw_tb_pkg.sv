@@ -1,0 +1,153 @@
+// Shared state of the testbench models and the reference model imports
+package hsw_tb_pkg;
+  import hsw_pkg::*;
+
+  // Reference model
+  import "DPI-C" function void ref_reset(input int unsigned lba_count);
+  import "DPI-C" function void ref_cmd_send(input int unsigned id, input int op, input int fua,
+                                            input int unsigned lba, input int unsigned count,
+                                            input longint unsigned tag);
+  import "DPI-C" function int ref_cmd_done(input int unsigned id, input int status);
+  import "DPI-C" function int ref_read_data(input int unsigned id, input longint unsigned tag);
+  import "DPI-C" function longint unsigned ref_read_expect(input int unsigned id);
+  import "DPI-C" function int ref_read_expect_mapped(input int unsigned id);
+  import "DPI-C" function int ref_buf_release(input longint unsigned tag);
+  import "DPI-C" function string ref_message();
+  import "DPI-C" function void ref_unit_programmed(input longint unsigned tag, input int unsigned lba,
+                                                   input int unsigned ppa);
+  import "DPI-C" function int ref_unit_erased(input longint unsigned tag, input int unsigned lba,
+                                              input int unsigned ppa);
+  import "DPI-C" function int ref_tag_programmed(input longint unsigned tag);
+  import "DPI-C" function void ref_uncorrectable(input int unsigned lba);
+  import "DPI-C" function void ref_readback_reset();
+  import "DPI-C" function int ref_readback_ppa(input int unsigned lba, input int unsigned ppa);
+  import "DPI-C" function int ref_current_mapped(input int unsigned lba);
+  import "DPI-C" function longint unsigned ref_current_value(input int unsigned lba);
+  import "DPI-C" function int unsigned ref_pending(input int unsigned lba);
+
+  // Write amplification model
+  import "DPI-C" function void wa_init(input int unsigned channels, input int unsigned dies_per_channel,
+                                       input int unsigned blocks, input int unsigned pages,
+                                       input int unsigned lba_count, input int unsigned start_on,
+                                       input int unsigned start_off, input int cold_en);
+  import "DPI-C" function void wa_set_bad(input int unsigned sb, input int unsigned die,
+                                          input int unsigned plane);
+  import "DPI-C" function int unsigned wa_sb_capacity(input int unsigned sb);
+  import "DPI-C" function longint unsigned wa_raw_units();
+  import "DPI-C" function void wa_host_write(input int unsigned lba);
+  import "DPI-C" function void wa_trim(input int unsigned lba, input int unsigned count);
+  import "DPI-C" function void wa_mark();
+  import "DPI-C" function longint unsigned wa_host_units();
+  import "DPI-C" function longint unsigned wa_gc_units();
+  import "DPI-C" function int unsigned wa_free_min();
+
+  // Handle ranges owned by the front end
+  localparam logic [31:0] WriteHandleBase = 32'h0100_0000;
+  localparam logic [31:0] ReadHandleBase = 32'h4000_0000;
+  localparam logic [63:0] PadTag = 64'h5A5A_A5A5_0F0F_F0F0;
+
+  function automatic bit is_write_handle(logic [31:0] handle);
+    return handle >= WriteHandleBase && handle < ReadHandleBase;
+  endfunction
+
+  function automatic bit is_read_handle(logic [31:0] handle);
+    return handle >= ReadHandleBase;
+  endfunction
+
+  // Geometry in use, set by the firmware model
+  int unsigned geo_channels = 2;
+  int unsigned geo_dies_per_channel = 2;
+  int unsigned geo_blocks = 32;
+  int unsigned geo_pages = 16;
+  int unsigned geo_lba_count = 0;
+  int unsigned gc_buf_base = 32'h0001_0000;
+  int unsigned gc_buf_count = 128;
+
+  // Preloaded bad blocks: key {sb, die, plane}
+  bit bad_block[int unsigned];
+
+  function automatic int unsigned block_key(int unsigned block, int unsigned die, int unsigned plane);
+    return (block << 8) | (die << 2) | plane;
+  endfunction
+
+  function automatic bit is_gc_handle(logic [31:0] handle);
+    return handle >= gc_buf_base && handle < gc_buf_base + gc_buf_count;
+  endfunction
+
+  // Buffer contents: one 64-bit tag per 4 KiB buffer
+  logic [63:0] host_buf[int unsigned];
+  logic [63:0] gc_buf[int unsigned];
+  bit host_released[int unsigned];
+  logic [31:0] host_read_ppa[int unsigned];
+  longint unsigned read_accept_cycle[int unsigned];
+
+  // Run state
+  longint unsigned cycle = 0;
+  longint unsigned last_progress = 0;
+  int unsigned error_count = 0;
+  int unsigned error_limit = 20;
+
+  // Read-latency monitor
+  bit rdlat_check = 0;
+  int unsigned rdlat_max = 0;
+  longint unsigned rdlat_reads = 0;
+  longint unsigned rdlat_behind_one = 0;
+
+  // Flash statistics
+  longint unsigned st_host_units = 0;
+  longint unsigned st_gc_units = 0;
+  longint unsigned st_pad_units = 0;
+  longint unsigned st_other_units = 0;
+  longint unsigned st_programs = 0;
+  longint unsigned st_erases = 0;
+  longint unsigned st_reads = 0;
+  longint unsigned st_host_hits = 0;
+  longint unsigned st_gc_hits = 0;
+  longint unsigned st_suspend_reads = 0;
+
+  // Self-tests provoke checks on purpose and count them here instead
+  bit errors_expected = 0;
+  int unsigned expected_hits = 0;
+
+  function automatic void tb_error(string msg);
+    if (errors_expected) begin
+      expected_hits++;
+      $display("[%0d] check fired as intended: %s", cycle, msg);
+      return;
+    end
+    error_count++;
+    $error("[%0d] %s", cycle, msg);
+    if (error_count >= error_limit) begin
+      $display("FAIL: stopping after %0d errors", error_count);
+      $finish;
+    end
+  endfunction
+
+  function automatic void progress();
+    last_progress = cycle;
+  endfunction
+
+  // Deterministic draw for failure injection, independent of the simulator seed
+  function automatic int unsigned fail_hash(int unsigned seed, int unsigned a, int unsigned b);
+    logic [63:0] x;
+    x = {32'(seed), 32'(a)} ^ (64'(b) << 17) ^ 64'h9E37_79B9_7F4A_7C15;
+    x = x ^ (x >> 33);
+    x = x * 64'hFF51_AFD7_ED55_8CCD;
+    x = x ^ (x >> 33);
+    x = x * 64'hC4CE_B9FE_1A85_EC53;
+    x = x ^ (x >> 33);
+    return x[31:0];
+  endfunction
+
+  function automatic logic [31:0] make_ppa(int unsigned block, int unsigned page, int unsigned die,
+                                           int unsigned plane, int unsigned unit);
+    ppa_fields_t f;
+    f.block = BlockWidth'(block);
+    f.page = PageWidth'(page);
+    f.die = DieWidth'(die);
+    f.plane = PlaneWidth'(plane);
+    f.unit = UnitWidth'(unit);
+    return f;
+  endfunction
+
+endpackage

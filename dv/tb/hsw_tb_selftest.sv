@@ -1,0 +1,265 @@
+// Self-test of the DRAM and flash models without the block
+
+module hsw_tb_selftest;
+  import hsw_pkg::*;
+  import hsw_tb_pkg::*;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk_i = ~clk_i;
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  logic awvalid = 0, awready, wvalid = 0, wready, bvalid, bready = 1, arvalid = 0, arready, rvalid, rready = 1;
+  axi_ax_t aw = '0, ar = '0;
+  axi_w_t w = '0;
+  axi_b_t b;
+  axi_r_t r;
+
+  logic [NumChannels-1:0] req_valid = '0, req_ready, sts_valid, sts_ready;
+  fop_req_beat_t [NumChannels-1:0] req = '0;
+  fop_sts_beat_t [NumChannels-1:0] sts;
+
+  hsw_tb_dram #(.Latency(20)) u_dram (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .axi_awvalid_i(awvalid),
+    .axi_awready_o(awready),
+    .axi_aw_i     (aw),
+    .axi_wvalid_i (wvalid),
+    .axi_wready_o (wready),
+    .axi_w_i      (w),
+    .axi_bvalid_o (bvalid),
+    .axi_bready_i (bready),
+    .axi_b_o      (b),
+    .axi_arvalid_i(arvalid),
+    .axi_arready_o(arready),
+    .axi_ar_i     (ar),
+    .axi_rvalid_o (rvalid),
+    .axi_rready_i (rready),
+    .axi_r_o      (r)
+  );
+
+  hsw_tb_flash u_flash (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .fop_req_valid_i(req_valid),
+    .fop_req_ready_o(req_ready),
+    .fop_req_i      (req),
+    .fop_sts_valid_o(sts_valid),
+    .fop_sts_ready_i(sts_ready),
+    .fop_sts_o      (sts)
+  );
+
+  // AXI master
+  logic [255:0] shadow[longint unsigned];
+  int unsigned b_count = 0;
+  int unsigned r_bursts = 0;
+  int unsigned r_beats[int unsigned];
+  longint unsigned r_addr[int unsigned][$];
+  int unsigned r_len[int unsigned][$];
+
+  task automatic axi_write(input logic [7:0] id, input longint unsigned addr, input int unsigned beats);
+    @(negedge clk_i);
+    aw = '{id: id, addr: 40'(addr), len: 8'(beats - 1), size: AxiSize32B, burst: AxiBurstIncr};
+    awvalid = 1'b1;
+    while (!awready) @(negedge clk_i);
+    @(negedge clk_i);
+    awvalid = 1'b0;
+    for (int i = 0; i < int'(beats); i++) begin
+      logic [255:0] d;
+      d = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      shadow[(addr>>5)+i] = d;
+      w = '{data: d, strb: '1, last: (i == int'(beats) - 1)};
+      wvalid = 1'b1;
+      while (!wready) @(negedge clk_i);
+      @(negedge clk_i);
+      wvalid = 1'b0;
+    end
+  endtask
+
+  task automatic axi_read(input logic [7:0] id, input longint unsigned addr, input int unsigned beats);
+    @(negedge clk_i);
+    ar = '{id: id, addr: 40'(addr), len: 8'(beats - 1), size: AxiSize32B, burst: AxiBurstIncr};
+    arvalid = 1'b1;
+    r_addr[id].push_back(addr);
+    r_len[id].push_back(beats);
+    while (!arready) @(negedge clk_i);
+    @(negedge clk_i);
+    arvalid = 1'b0;
+  endtask
+
+  int unsigned out_of_order = 0;
+  int last_r_id = -1;
+  always @(posedge clk_i) begin
+    if (rst_ni && bvalid && bready) b_count++;
+    if (rst_ni && rvalid && rready) begin
+      int unsigned id;
+      longint unsigned a;
+      id = r.id;
+      if (r_addr[id].size() == 0) tb_error("selftest: R beat with no read open on its ID");
+      else begin
+        a = r_addr[id][0] + 64'(r_beats.exists(id) ? r_beats[id] : 0) * 32;
+        if (r.data != (shadow.exists(a >> 5) ? shadow[a>>5] : '0))
+          tb_error($sformatf("selftest: DRAM read of 0x%h returned wrong data", a));
+        if (!r_beats.exists(id)) r_beats[id] = 0;
+        r_beats[id]++;
+        if (r.last != (r_beats[id] == r_len[id][0])) tb_error("selftest: rlast misplaced");
+        if (r.last) begin
+          void'(r_addr[id].pop_front());
+          void'(r_len[id].pop_front());
+          r_beats[id] = 0;
+          r_bursts++;
+          if (last_r_id >= 0 && id < last_r_id) out_of_order++;
+          last_r_id = id;
+        end
+      end
+    end
+  end
+
+  // Flash driver
+  fop_sts_beat_t got[$];
+  always @(posedge clk_i) if (rst_ni && |(sts_valid & sts_ready)) begin
+    for (int c = 0; c < NumChannels; c++) if (sts_valid[c] && sts_ready[c]) got.push_back(sts[c]);
+  end
+  assign sts_ready = '1;
+
+  task automatic send_beat(input int ch, input logic [FopUnitWidth-1:0] data, input bit last);
+    @(negedge clk_i);
+    req[ch] = '{last: last, data: data};
+    req_valid[ch] = 1'b1;
+    while (!req_ready[ch]) @(negedge clk_i);
+    @(negedge clk_i);
+    req_valid[ch] = 1'b0;
+  endtask
+
+  function automatic fop_hdr_t hdr(input fop_opcode_e opc, input int die, input int block, input int page,
+                                   input logic [15:0] units, input logic [3:0] planes, input int op_id,
+                                   input bit susp = 0);
+    fop_hdr_t h;
+    h.op_id = 9'(op_id);
+    h.opcode = opc;
+    h.die = 6'(die);
+    h.plane_mask = planes;
+    h.block = 12'(block);
+    h.page = 10'(page);
+    h.unit_mask = units;
+    h.suspend_ok = susp;
+    return h;
+  endfunction
+
+  task automatic program_page(input int die, input int block, input int page, input int base_lba);
+    send_beat(die % 8, FopUnitWidth'(hdr(FopProgram, die, block, page, 16'hFFFF, 4'hF, 3)), 0);
+    for (int u = 0; u < 16; u++) begin
+      fop_unit_t fu;
+      int unsigned hd = WriteHandleBase + base_lba + u;
+      host_buf[hd] = {32'(base_lba + u), 32'd7};
+      fu.data_ref = '{kind: DataRefHost, addr: 40'(hd)};
+      fu.spare = '0;
+      fu.spare.stype = SpareData;
+      fu.spare.lba = base_lba + u;
+      send_beat(die % 8, fu, u == 15);
+    end
+  endtask
+
+  task automatic read_page(input int die, input int block, input int page, input int first_handle,
+                           input bit host = 1, input bit susp = 0);
+    send_beat(die % 8, FopUnitWidth'(hdr(FopRead, die, block, page, 16'h000F, 4'h1,
+                                       host ? 256 + die : 5, susp)), 0);
+    for (int u = 0; u < 4; u++) begin
+      fop_unit_t fu = '0;
+      fu.data_ref = '{kind: DataRefHost, addr: 40'(ReadHandleBase + first_handle + u)};
+      read_accept_cycle[ReadHandleBase + first_handle + u] = cycle;
+      send_beat(die % 8, fu, u == 3);
+    end
+  endtask
+
+  task automatic erase_block(input int die, input int block);
+    send_beat(die % 8, FopUnitWidth'(hdr(FopErase, die, block, 0, 16'h0, 4'hF, 4)), 1);
+  endtask
+
+  task automatic wait_sts(input int n);
+    int unsigned waited = 0;
+    while (got.size() < n && waited < 50000) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (got.size() < n) tb_error($sformatf("selftest: %0d status beats of %0d arrived", got.size(), n));
+  endtask
+
+  fop_sts_hdr_t sh;
+
+  initial begin
+    geo_channels = 2;
+    geo_dies_per_channel = 2;
+    geo_blocks = 8;
+    geo_pages = 8;
+    ref_reset(1024);
+    repeat (5) @(posedge clk_i);
+    rst_ni = 1'b1;
+
+    // DRAM: writes with random IDs, then reads that may return out of order
+    for (int i = 0; i < 40; i++) axi_write(8'($urandom_range(7)), 64'(i) * 128, 1 + (i % 4));
+    while (b_count < 40) @(posedge clk_i);
+    fork
+      for (int i = 0; i < 40; i++) axi_read(8'(i % 8), 64'(39 - i) * 128, 1 + ((39 - i) % 4));
+    join
+    while (r_bursts < 40) @(posedge clk_i);
+    $display("selftest: dram 40 writes and 40 reads, %0d returned behind a higher ID", out_of_order);
+    if (out_of_order == 0) tb_error("selftest: DRAM never reordered reads between IDs");
+
+    // Flash: erase, program, read back, erased read
+    erase_block(0, 1);
+    wait_sts(1);
+    got.delete();
+    program_page(0, 1, 0, 100);
+    wait_sts(1);
+    sh = fop_sts_hdr_t'(got[0].data[FopStsHdrWidth-1:0]);
+    if (sh.result != FopOk) tb_error("selftest: program failed");
+    got.delete();
+    read_page(0, 1, 0, 0);
+    wait_sts(5);
+    for (int u = 0; u < 4; u++) begin
+      fop_sts_unit_t su;
+      su = fop_sts_unit_t'(got[1+u].data);
+      if (su.result != FopOk || su.spare.lba != 100 + u) tb_error("selftest: read spare mismatch");
+      if (host_buf[ReadHandleBase + u] != {32'(100 + u), 32'd7}) tb_error("selftest: read data mismatch");
+    end
+    got.delete();
+    read_page(0, 1, 1, 8);
+    wait_sts(5);
+    sh = fop_sts_hdr_t'(got[0].data[FopStsHdrWidth-1:0]);
+    if (sh.result != FopErased) tb_error("selftest: erased page not reported");
+    got.delete();
+
+    // suspend read while an erase runs on the same die
+    erase_block(1, 2);
+    repeat (20) @(posedge clk_i);
+    read_page(1, 1, 0, 16, 1, 1);
+    wait_sts(6);
+    if (st_suspend_reads != 1) tb_error("selftest: suspend read not taken");
+    got.delete();
+
+    // each of these must trip a check
+    errors_expected = 1;
+    program_page(0, 1, 0, 200);
+    wait_sts(1);
+    got.delete();
+    erase_block(2, 1);
+    read_page(2, 1, 0, 24);
+    wait_sts(6);
+    got.delete();
+    ref_cmd_send(1, 1, 0, 200, 1, {32'd200, 32'd7});
+    if (ref_cmd_done(1, 0) != 0) $display("%s", ref_message());
+    erase_block(0, 1);
+    wait_sts(1);
+    got.delete();
+    errors_expected = 0;
+    $display("selftest: %0d deliberate violations caught", expected_hits);
+    if (expected_hits < 4) tb_error("selftest: the flash checks missed a deliberate violation");
+
+    if (error_count == 0) $display("PASS: selftest");
+    else $display("FAIL: selftest");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,858 @@
+// Top-level testbench of hsw_ftl_top
+
+module hsw_tb_top;
+  import hsw_pkg::*;
+  import hsw_tb_pkg::*;
+
+  // Register offsets
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegBuild = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegGeoChDie = 12'h010;
+  localparam logic [11:0] RegGeoBlocks = 12'h014;
+  localparam logic [11:0] RegGeoPages = 12'h018;
+  localparam logic [11:0] RegLbaCount = 12'h01C;
+  localparam logic [11:0] RegMapBaseLo = 12'h020;
+  localparam logic [11:0] RegMapBaseHi = 12'h024;
+  localparam logic [11:0] RegBitmapBaseLo = 12'h028;
+  localparam logic [11:0] RegBitmapBaseHi = 12'h02C;
+  localparam logic [11:0] RegBbtBaseLo = 12'h030;
+  localparam logic [11:0] RegBbtBaseHi = 12'h034;
+  localparam logic [11:0] RegGcBufBase = 12'h038;
+  localparam logic [11:0] RegGcBufCount = 12'h03C;
+  localparam logic [11:0] RegWmStart = 12'h040;
+  localparam logic [11:0] RegWmUrgent = 12'h044;
+  localparam logic [11:0] RegWmReserve = 12'h048;
+  localparam logic [11:0] RegFreeCount = 12'h04C;
+  localparam logic [11:0] RegExcStatus = 12'h060;
+  localparam logic [11:0] RegExcData = 12'h064;
+  localparam logic [11:0] RegStatBase = 12'h100;
+
+  localparam logic [31:0] IdValue = 32'h4853_5701;
+  localparam longint unsigned MapBase = 64'h00_0000_0000;
+  localparam longint unsigned BitmapBase = 64'h00_0100_0000;
+  localparam longint unsigned BbtBase = 64'h00_0300_0000;
+
+  // Clock and reset
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk_i = ~clk_i;
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // Block ports
+  logic                                  hcmd_valid;
+  logic                                  hcmd_ready;
+  host_cmd_t                             hcmd;
+  logic                                  hcmd_wr_credit;
+  logic                                  hcpl_valid;
+  logic                                  hcpl_ready;
+  host_cpl_t                             hcpl;
+  logic                                  hcopy_valid;
+  logic                                  hcopy_ready;
+  tag_t                                  hcopy_tag;
+  logic                                  axi_awvalid;
+  logic                                  axi_awready;
+  axi_ax_t                               axi_aw;
+  logic                                  axi_wvalid;
+  logic                                  axi_wready;
+  axi_w_t                                axi_w;
+  logic                                  axi_bvalid;
+  logic                                  axi_bready;
+  axi_b_t                                axi_b;
+  logic                                  axi_arvalid;
+  logic                                  axi_arready;
+  axi_ax_t                               axi_ar;
+  logic                                  axi_rvalid;
+  logic                                  axi_rready;
+  axi_r_t                                axi_r;
+  logic          [NumChannels-1:0]       fop_req_valid;
+  logic          [NumChannels-1:0]       fop_req_ready;
+  fop_req_beat_t [NumChannels-1:0]       fop_req;
+  logic          [NumChannels-1:0]       fop_sts_valid;
+  logic          [NumChannels-1:0]       fop_sts_ready;
+  fop_sts_beat_t [NumChannels-1:0]       fop_sts;
+  logic                                  psel = 1'b0;
+  logic                                  penable = 1'b0;
+  logic                                  pwrite = 1'b0;
+  logic          [ApbAddrWidth-1:0]      paddr = '0;
+  logic          [ApbDataWidth-1:0]      pwdata = '0;
+  logic          [ApbDataWidth/8-1:0]    pstrb = '0;
+  logic          [2:0]                   pprot = '0;
+  logic                                  pready;
+  logic          [ApbDataWidth-1:0]      prdata;
+  logic                                  pslverr;
+  logic                                  irq;
+
+  hsw_ftl_top u_dut (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .hcmd_valid_i    (hcmd_valid),
+    .hcmd_ready_o    (hcmd_ready),
+    .hcmd_i          (hcmd),
+    .hcmd_wr_credit_o(hcmd_wr_credit),
+    .hcpl_valid_o    (hcpl_valid),
+    .hcpl_ready_i    (hcpl_ready),
+    .hcpl_o          (hcpl),
+    .hcopy_valid_i   (hcopy_valid),
+    .hcopy_ready_o   (hcopy_ready),
+    .hcopy_tag_i     (hcopy_tag),
+    .axi_awvalid_o   (axi_awvalid),
+    .axi_awready_i   (axi_awready),
+    .axi_aw_o        (axi_aw),
+    .axi_wvalid_o    (axi_wvalid),
+    .axi_wready_i    (axi_wready),
+    .axi_w_o         (axi_w),
+    .axi_bvalid_i    (axi_bvalid),
+    .axi_bready_o    (axi_bready),
+    .axi_b_i         (axi_b),
+    .axi_arvalid_o   (axi_arvalid),
+    .axi_arready_i   (axi_arready),
+    .axi_ar_o        (axi_ar),
+    .axi_rvalid_i    (axi_rvalid),
+    .axi_rready_o    (axi_rready),
+    .axi_r_i         (axi_r),
+    .fop_req_valid_o (fop_req_valid),
+    .fop_req_ready_i (fop_req_ready),
+    .fop_req_o       (fop_req),
+    .fop_sts_valid_i (fop_sts_valid),
+    .fop_sts_ready_o (fop_sts_ready),
+    .fop_sts_i       (fop_sts),
+    .psel_i          (psel),
+    .penable_i       (penable),
+    .pwrite_i        (pwrite),
+    .paddr_i         (paddr),
+    .pwdata_i        (pwdata),
+    .pstrb_i         (pstrb),
+    .pprot_i         (pprot),
+    .pready_o        (pready),
+    .prdata_o        (prdata),
+    .pslverr_o       (pslverr),
+    .irq_o           (irq)
+  );
+
+  hsw_tb_host u_host (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .hcmd_valid_o    (hcmd_valid),
+    .hcmd_ready_i    (hcmd_ready),
+    .hcmd_o          (hcmd),
+    .hcmd_wr_credit_i(hcmd_wr_credit),
+    .hcpl_valid_i    (hcpl_valid),
+    .hcpl_ready_o    (hcpl_ready),
+    .hcpl_i          (hcpl),
+    .hcopy_valid_o   (hcopy_valid),
+    .hcopy_ready_i   (hcopy_ready),
+    .hcopy_tag_o     (hcopy_tag)
+  );
+
+  hsw_tb_dram u_dram (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .axi_awvalid_i(axi_awvalid),
+    .axi_awready_o(axi_awready),
+    .axi_aw_i     (axi_aw),
+    .axi_wvalid_i (axi_wvalid),
+    .axi_wready_o (axi_wready),
+    .axi_w_i      (axi_w),
+    .axi_bvalid_o (axi_bvalid),
+    .axi_bready_i (axi_bready),
+    .axi_b_o      (axi_b),
+    .axi_arvalid_i(axi_arvalid),
+    .axi_arready_o(axi_arready),
+    .axi_ar_i     (axi_ar),
+    .axi_rvalid_o (axi_rvalid),
+    .axi_rready_i (axi_rready),
+    .axi_r_o      (axi_r)
+  );
+
+  hsw_tb_flash u_flash (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .fop_req_valid_i(fop_req_valid),
+    .fop_req_ready_o(fop_req_ready),
+    .fop_req_i      (fop_req),
+    .fop_sts_valid_o(fop_sts_valid),
+    .fop_sts_ready_i(fop_sts_ready),
+    .fop_sts_o      (fop_sts)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test settings
+  string test_name = "smoke";
+  int unsigned op_pct = 28;
+  int unsigned num_cmds = 2000;
+  int unsigned watchdog_cycles = 100000;
+  int unsigned bad_blocks = 0;
+  int unsigned bb_seed = 5;
+  int unsigned cost_benefit = 0;
+  int unsigned wm_start = 32'h000C_0008;
+  int unsigned wm_urgent = 32'h0006_0004;
+  int unsigned wm_reserve = 2;
+  longint unsigned max_cycles = 64'd20_000_000;
+  bit in_reset_check = 0;
+  bit skip_final = 0;
+  string target_missed = "";
+
+  // ---------------------------------------------------------------------------
+  // Reset rules: no port may accept or offer a transfer in reset
+  bit reset_flagged = 0;
+  always @(posedge clk_i) begin
+    if (rst_ni) reset_flagged = 0;
+    if (!rst_ni && in_reset_check && cycle > 2 && !reset_flagged) begin
+      if (hcmd_ready || hcpl_valid || hcopy_ready || hcmd_wr_credit || axi_awvalid || axi_wvalid ||
+          axi_arvalid || axi_bready || axi_rready || (|fop_req_valid) || (|fop_sts_ready) || pready)
+        tb_error($sformatf("reset: a valid or ready output is high in reset (cmd_ready %b cpl_valid %b copy_ready %b credit %b aw %b w %b ar %b bready %b rready %b fop_req %b fop_sts_ready %b pready %b)",
+                           hcmd_ready, hcpl_valid, hcopy_ready, hcmd_wr_credit, axi_awvalid, axi_wvalid,
+                           axi_arvalid, axi_bready, axi_rready, fop_req_valid, fop_sts_ready, pready));
+      reset_flagged = 1;
+    end
+  end
+
+  // Progress line every heartbeat cycles
+  int unsigned heartbeat = 200000;
+  always @(posedge clk_i) begin
+    if (heartbeat != 0 && cycle % heartbeat == 0 && cycle != 0)
+      $display("[%0d] accepted %0d, completed %0d, host units %0d, GC units %0d, erases %0d", cycle,
+               u_host.accepted, u_host.done_count.sum(), st_host_units, st_gc_units, st_erases);
+  end
+
+  // Watchdogs: no traffic at all, and host commands that stop completing
+  longint unsigned host_wait_since = 0;
+  longint unsigned host_seen_done = 0;
+  bit watchdog_on = 1;
+  bit hung = 0;
+
+  // On a hang, read the block's own view over APB before ending the test
+  initial begin
+    logic [31:0] st, fc, ex, sl, hd;
+    longint unsigned victims, erases;
+    wait (hung);
+    reg_read(RegStatus, st);
+    reg_read(RegFreeCount, fc);
+    reg_read(RegExcStatus, ex);
+    reg_read(12'h050, sl);
+    reg_read(12'h058, hd);
+    read_stat(StatVictims, victims);
+    read_stat(StatErases, erases);
+    $display("hang: STATUS 0x%h, free superblocks %0d (minimum %0d), exceptions %0d, SEQ_LO %0d, HOST_DURABLE_LO %0d, victims %0d, erases %0d",
+             st, fc[12:0], fc[28:16], ex[7:0], sl, hd, victims, erases);
+    finish_test();
+  end
+  always @(posedge clk_i) begin
+    if (rst_ni && watchdog_on) begin
+      if (cycle - last_progress > watchdog_cycles && !hung) begin
+        tb_error($sformatf("watchdog: no transfer on any port for %0d cycles (%0d host commands open, %0d queued, %0d write credits held)",
+                           watchdog_cycles, u_host.outstanding.num(), u_host.stim_q.size(), u_host.credits));
+        hung = 1;
+      end
+      if (u_host.outstanding.num() == 0 || u_host.done_count.sum() != host_seen_done) begin
+        host_seen_done = u_host.done_count.sum();
+        host_wait_since = cycle;
+      end else if (cycle - host_wait_since > 4 * watchdog_cycles && !hung) begin
+        tb_error($sformatf("watchdog: %0d host commands open and none completed for %0d cycles",
+                           u_host.outstanding.num(), 4 * watchdog_cycles));
+        hung = 1;
+      end
+    end
+    if (cycle > max_cycles) begin
+      tb_error($sformatf("watchdog: test still running after %0d cycles", max_cycles));
+      finish_test();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB master. Tasks drive at the falling edge and an always block takes the transfer at the
+  // rising edge, because a task resumed by the rising edge may see either side of it in Verilator.
+  int unsigned apb_done = 0;
+  logic [ApbDataWidth-1:0] apb_rdata;
+  logic apb_err;
+  always @(posedge clk_i) begin
+    if (rst_ni && psel && penable && pready) begin
+      apb_rdata <= prdata;
+      apb_err <= pslverr;
+      apb_done <= apb_done + 1;
+      progress();
+    end
+  end
+
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                            input bit now = 0);
+    int unsigned waits = 0;
+    int unsigned done_before = apb_done;
+    if (!now) @(negedge clk_i);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = write ? strb : 4'h0;
+    @(negedge clk_i);
+    penable = 1'b1;
+    @(negedge clk_i);
+    while (apb_done == done_before) begin
+      waits++;
+      if (waits > 1000) begin
+        tb_error($sformatf("apb: no pready for address 0x%h", addr));
+        break;
+      end
+      @(negedge clk_i);
+    end
+    rdata = apb_rdata;
+    err = apb_err;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] rd;
+    bit err;
+    apb_access(1, addr, data, 4'hF, rd, err);
+    if (err) tb_error($sformatf("apb: write of 0x%h to 0x%h answered PSLVERR", data, addr));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb_access(0, addr, '0, 4'h0, data, err);
+    if (err) tb_error($sformatf("apb: read of 0x%h answered PSLVERR", addr));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] mask, input logic [31:0] value);
+    logic [31:0] rd;
+    reg_read(addr, rd);
+    if ((rd & mask) != (value & mask))
+      tb_error($sformatf("apb: register 0x%h reads 0x%h, expected 0x%h under mask 0x%h", addr, rd, value, mask));
+  endtask
+
+  task automatic read_stat(input int unsigned index, output longint unsigned value);
+    logic [31:0] lo, hi;
+    reg_read(RegStatBase + 12'(8 * index), lo);
+    reg_read(RegStatBase + 12'(8 * index + 4), hi);
+    value = {hi, lo};
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Firmware: geometry, bases, bad blocks, format, enable
+  function automatic void choose_bad_blocks();
+    int unsigned dies = geo_channels * geo_dies_per_channel;
+    bad_block.delete();
+    for (int i = 0; i < int'(bad_blocks); i++) begin
+      int unsigned h = fail_hash(bb_seed, i, 11);
+      int unsigned blk = 1 + h % (geo_blocks - 1);
+      int unsigned di = (h >> 8) % dies;
+      int unsigned die = (di / geo_channels) * 8 + (di % geo_channels);
+      int unsigned plane = (h >> 16) % NumPlanes;
+      bad_block[block_key(blk, die, plane)] = 1;
+    end
+  endfunction
+
+  function automatic void setup_models();
+    longint unsigned raw;
+    wa_init(geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, 0, wm_start & 16'h1FFF,
+            (wm_start >> 16) & 16'h1FFF, 1);
+    foreach (bad_block[k]) wa_set_bad(k >> 8, (k >> 2) & 8'h3F, k & 3);
+    raw = wa_raw_units();
+    if (geo_lba_count == 0) geo_lba_count = 32'(raw * (100 - op_pct) / 100);
+    wa_init(geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, geo_lba_count, wm_start & 16'h1FFF,
+            (wm_start >> 16) & 16'h1FFF, 1);
+    foreach (bad_block[k]) wa_set_bad(k >> 8, (k >> 2) & 8'h3F, k & 3);
+    ref_reset(geo_lba_count);
+    st_host_units = 0;
+    st_gc_units = 0;
+    st_pad_units = 0;
+    st_other_units = 0;
+    $display("geometry: %0d channels x %0d dies, %0d blocks, %0d pages, %0d data units, %0d LBAs (%0d%% OP), %0d bad blocks",
+             geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, raw, geo_lba_count, op_pct, bad_block.num());
+  endfunction
+
+  task automatic preload_bbt();
+    for (int sb = 0; sb < int'(geo_blocks); sb++) begin
+      logic [255:0] row = '0;
+      foreach (bad_block[k]) if ((k >> 8) == sb) row[k & 8'hFF] = 1'b1;
+      u_dram.poke(BbtBase + 64'(sb) * 32, row);
+    end
+  endtask
+
+  task automatic configure();
+    logic [31:0] rd;
+    reg_expect(RegId, '1, IdValue);
+    reg_expect(RegBuild, 32'h7, 32'h7);
+    reg_write(RegGeoChDie, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
+    reg_write(RegGeoBlocks, geo_blocks);
+    reg_write(RegGeoPages, geo_pages);
+    reg_write(RegLbaCount, geo_lba_count);
+    reg_write(RegMapBaseLo, MapBase[31:0]);
+    reg_write(RegMapBaseHi, 32'(MapBase[39:32]));
+    reg_write(RegBitmapBaseLo, BitmapBase[31:0]);
+    reg_write(RegBitmapBaseHi, 32'(BitmapBase[39:32]));
+    reg_write(RegBbtBaseLo, BbtBase[31:0]);
+    reg_write(RegBbtBaseHi, 32'(BbtBase[39:32]));
+    reg_write(RegGcBufBase, gc_buf_base);
+    reg_write(RegGcBufCount, gc_buf_count);
+    reg_write(RegWmStart, wm_start);
+    reg_write(RegWmUrgent, wm_urgent);
+    reg_write(RegWmReserve, wm_reserve);
+    reg_expect(RegGeoChDie, 32'hFF, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
+    reg_expect(RegGeoBlocks, 32'h1FFF, geo_blocks);
+    reg_expect(RegGeoPages, 32'h7FF, geo_pages);
+    reg_expect(RegLbaCount, '1, geo_lba_count);
+    reg_expect(RegGcBufCount, 32'h1FF, gc_buf_count);
+    reg_read(RegStatus, rd);
+    if (rd[0]) tb_error("firmware: STATUS.READY set before format");
+    if (hcmd_ready) tb_error("firmware: hcmd_ready high before format");
+    preload_bbt();
+  endtask
+
+  task automatic format_and_enable();
+    logic [31:0] st;
+    longint unsigned start = cycle;
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b0});
+    do begin
+      repeat (64) @(posedge clk_i);
+      reg_read(RegStatus, st);
+      if (cycle - start > 4 * watchdog_cycles + 64'(geo_blocks) * 20000) begin
+        tb_error($sformatf("firmware: format did not finish, STATUS 0x%h", st));
+        finish_test();
+      end
+    end while (!st[0]);
+    $display("firmware: format finished in %0d cycles", cycle - start);
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
+    reg_expect(RegCtrl, 32'h1F, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
+  endtask
+
+  task automatic bring_up();
+    setup_models();
+    configure();
+    format_and_enable();
+  endtask
+
+  task automatic wait_idle(input string what);
+    longint unsigned start = cycle;
+    while (u_host.busy_count() != 0) @(posedge clk_i);
+    $display("%s: idle after %0d cycles", what, cycle - start);
+  endtask
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge clk_i);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End checks: flush, buffer releases, full read-back with physical uniqueness
+  task automatic final_checks();
+    longint unsigned start;
+    longint unsigned stat;
+    int unsigned chunk = 512;
+    u_host.push_flush();
+    wait_idle("final flush");
+    start = cycle;
+    while (u_host.unreleased() != 0 && cycle - start < 200000) @(posedge clk_i);
+    if (u_host.unreleased() != 0)
+      tb_error($sformatf("host: %0d write buffers never released after the final flush", u_host.unreleased()));
+
+    u_host.readback_mode = 1;
+    ref_readback_reset();
+    for (int unsigned l = 0; l < geo_lba_count; l += chunk) begin
+      for (int unsigned k = l; k < l + chunk && k < geo_lba_count; k++) u_host.push_read(k);
+      while (u_host.stim_q.size() > chunk / 2) @(posedge clk_i);
+    end
+    wait_idle("read-back");
+    u_host.readback_mode = 0;
+    $display("read-back: %0d LBAs, %0d from flash checked for unique PPAs, %0d buffer hits (PPA not visible)",
+             geo_lba_count, u_host.readback_flash, u_host.readback_hits);
+
+    // statistics against the flash model's own counts
+    read_stat(StatHostUnitsProg, stat);
+    if (stat != st_host_units)
+      tb_error($sformatf("stats: host units programmed %0d, flash model saw %0d", stat, st_host_units));
+    read_stat(StatGcUnitsProg, stat);
+    if (stat != st_gc_units)
+      tb_error($sformatf("stats: GC units programmed %0d, flash model saw %0d", stat, st_gc_units));
+    read_stat(StatPadUnitsProg, stat);
+    if (stat != st_pad_units)
+      tb_error($sformatf("stats: pad units programmed %0d, flash model saw %0d", stat, st_pad_units));
+  endtask
+
+  function automatic void report();
+    $display("host: accepted %0d (writes %0d), done R/W/T/F %0d/%0d/%0d/%0d, OK %0d UNMAPPED %0d HIT %0d UNCORR %0d INVALID %0d, releases %0d, credit peak %0d",
+             u_host.accepted, u_host.accepted_writes, u_host.done_count[0], u_host.done_count[1],
+             u_host.done_count[2], u_host.done_count[3], u_host.status_count[0], u_host.status_count[1],
+             u_host.status_count[2], u_host.status_count[3], u_host.status_count[4], u_host.releases,
+             u_host.credit_max);
+    $display("flash: programs %0d, units host %0d gc %0d pad %0d other %0d, erases %0d, reads %0d, suspend reads %0d",
+             st_programs, st_host_units, st_gc_units, st_pad_units, st_other_units, st_erases, st_reads,
+             st_suspend_reads);
+    $display("buffer hits: host %0d, GC %0d; read latency: %0d host reads, max GC programs behind %0d",
+             st_host_hits, st_gc_hits, rdlat_reads, rdlat_max);
+    $display("dram: reads %0d, writes %0d, read bursts waiting peak %0d", u_dram.reads_done, u_dram.writes_done,
+             u_dram.reads_in_flight_max);
+  endfunction
+
+  function automatic void finish_test();
+    report();
+    if (error_count == 0) $display("PASS: %s", test_name);
+    else $display("FAIL: %s with %0d errors", test_name, error_count);
+    $finish;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  function automatic logic [31:0] rand_lba(int unsigned span);
+    return $urandom_range(span - 1);
+  endfunction
+
+  task automatic feed(input int unsigned depth);
+    while (u_host.stim_q.size() > depth) @(posedge clk_i);
+  endtask
+
+  task automatic random_traffic(input int unsigned n, input int unsigned span, input int unsigned w_pct,
+                                input int unsigned r_pct, input int unsigned t_pct, input int unsigned f_pct,
+                                input int unsigned fua_pct, input int unsigned trim_max);
+    for (int i = 0; i < int'(n); i++) begin
+      int unsigned x = $urandom_range(99);
+      if (x < w_pct) u_host.push_write(rand_lba(span), $urandom_range(99) < fua_pct);
+      else if (x < w_pct + r_pct) u_host.push_read(rand_lba(span));
+      else if (x < w_pct + r_pct + t_pct) begin
+        int unsigned cnt = 1 + $urandom_range(trim_max - 1);
+        int unsigned l = rand_lba(span);
+        if (l + cnt > geo_lba_count) cnt = geo_lba_count - l;
+        u_host.push_trim(l, cnt);
+      end else if (x < w_pct + r_pct + t_pct + f_pct) u_host.push_flush();
+      else u_host.push_read(rand_lba(span));
+      feed(32);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  task automatic test_smoke();
+    bring_up();
+    for (int i = 0; i < 96; i++) u_host.push_write(i);
+    for (int i = 0; i < 96; i++) u_host.push_read(i);
+    u_host.push_flush();
+    for (int i = 0; i < 96; i++) u_host.push_read(i);
+    u_host.push_read(200);
+    u_host.push_write(geo_lba_count);
+    u_host.push_read(geo_lba_count + 3);
+    wait_idle("smoke");
+  endtask
+
+  task automatic test_write_read_overwrite();
+    int unsigned span = 1024;
+    bring_up();
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < int'(span); i++) u_host.push_write((i * 37 + round * 11) % span);
+      feed(64);
+      for (int i = 0; i < int'(span); i++) begin
+        u_host.push_read($urandom_range(span - 1));
+        feed(64);
+      end
+      for (int i = 0; i < int'(span) / 2; i++) begin
+        int unsigned l = $urandom_range(span - 1);
+        u_host.push_write(l);
+        u_host.push_read(l);
+        feed(64);
+      end
+    end
+    wait_idle("overwrite rounds");
+  endtask
+
+  task automatic test_buffered_read();
+    int unsigned units_per_row = geo_channels * geo_dies_per_channel * DiePageUnits;
+    int unsigned hits_before;
+    bring_up();
+    // host stream: every die, several die-pages, read right behind each write
+    for (int i = 0; i < int'(units_per_row * 4); i++) begin
+      u_host.push_write(i);
+      u_host.push_read(i);
+      if (i % 5 == 0) u_host.push_read($urandom_range(i));
+      feed(16);
+    end
+    wait_idle("host-stream reads");
+    if (st_host_hits == 0) tb_error("buffered_read: no read was answered from a host write buffer");
+    // GC stream: overwrite until GC runs, reading recent and old LBAs
+    hits_before = st_gc_hits;
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      int unsigned l = $urandom_range(geo_lba_count - 1);
+      u_host.push_write(l);
+      u_host.push_read(l);
+      u_host.push_read($urandom_range(geo_lba_count - 1));
+      u_host.push_read($urandom_range(geo_lba_count - 1));
+      feed(32);
+    end
+    wait_idle("GC-stream reads");
+    if (st_gc_units == 0) tb_error("buffered_read: GC never ran, so no GC buffer could be hit");
+    $display("buffered_read: host buffer hits %0d, GC buffer hits %0d", st_host_hits, st_gc_hits - hits_before);
+  endtask
+
+  task automatic test_random_mix();
+    bring_up();
+    random_traffic(num_cmds, 512, 40, 35, 6, 4, 10, 64);
+    random_traffic(num_cmds, geo_lba_count, 45, 40, 5, 3, 5, 256);
+    wait_idle("random mix");
+  endtask
+
+  task automatic test_trim_large();
+    bring_up();
+    for (int i = 0; i < 2048; i++) begin
+      u_host.push_write(i);
+      feed(64);
+    end
+    u_host.push_flush();
+    // reads and writes land inside the range while it is walked
+    u_host.push_trim(0, geo_lba_count);
+    for (int i = 0; i < 64; i++) u_host.push_read($urandom_range(4095));
+    for (int i = 0; i < 32; i++) u_host.push_write($urandom_range(4095));
+    for (int i = 0; i < 64; i++) u_host.push_read($urandom_range(4095));
+    wait_idle("first large trim");
+    for (int i = 0; i < 1024; i++) begin
+      u_host.push_write(1000 + i);
+      feed(64);
+    end
+    u_host.push_trim(1200, 600);
+    u_host.push_write(1500);
+    u_host.push_trim(100, 2000);
+    u_host.push_read(1500);
+    u_host.push_trim(5, 7);
+    random_traffic(num_cmds, 4096, 40, 40, 10, 5, 5, 1024);
+    wait_idle("trim mix");
+  endtask
+
+  task automatic test_flush_fua();
+    bring_up();
+    for (int round = 0; round < 20; round++) begin
+      int unsigned n = 1 + $urandom_range(40);
+      for (int i = 0; i < int'(n); i++) u_host.push_write($urandom_range(2047), $urandom_range(9) == 0);
+      if ($urandom_range(1)) u_host.push_flush();
+      else u_host.push_write($urandom_range(2047), 1);
+      if ($urandom_range(3) == 0) wait_idle("flush round");
+      feed(32);
+    end
+    u_host.push_flush();
+    u_host.push_flush();
+    wait_idle("flush_fua");
+  endtask
+
+  // Precondition, then uniform random overwrite; write amplification against the model
+  task automatic test_gc_steady();
+    longint unsigned host0, gc0, pad0, acc0, model_host, model_gc;
+    real wa_rtl, wa_model, diff;
+    bring_up();
+    for (int unsigned l = 0; l < geo_lba_count; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    for (int i = 0; i < int'(geo_lba_count); i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      feed(64);
+    end
+    wait_idle("precondition");
+    host0 = st_host_units;
+    gc0 = st_gc_units;
+    pad0 = st_pad_units;
+    acc0 = u_host.accepted_writes;
+    wa_mark();
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      feed(64);
+    end
+    u_host.push_flush();
+    wait_idle("steady overwrite");
+    model_host = wa_host_units();
+    model_gc = wa_gc_units();
+    wa_rtl = real'(st_host_units - host0 + st_gc_units - gc0 + st_pad_units - pad0) /
+             real'(u_host.accepted_writes - acc0);
+    wa_model = real'(model_host + model_gc) / real'(model_host);
+    diff = (wa_rtl - wa_model) / wa_model;
+    $display("write amplification: block %0.3f, model %0.3f, difference %0.1f%% (target within 5%%), model free minimum %0d",
+             wa_rtl, wa_model, diff * 100.0, wa_free_min());
+    if (st_gc_units == gc0) tb_error("gc_steady: GC relocated nothing in the measured window");
+    if (diff > 0.05 || diff < -0.05) target_missed = "gc_steady: write amplification is not within 5% of the model";
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    logic [31:0] rd;
+    bit err;
+    bring_up();
+    random_traffic(num_cmds / 2, geo_lba_count, 50, 40, 4, 3, 3, 32);
+    wait_cycles($urandom_range(300));
+    $display("reset: asserted with %0d host commands open", u_host.outstanding.num());
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    repeat (5 + $urandom_range(20)) @(posedge clk_i);
+    // APB setup phase in the first cycle after reset ends
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    apb_access(0, RegId, '0, 4'h0, rd, err, 1);
+    if (err || rd != IdValue) tb_error($sformatf("reset: first APB read after reset gave 0x%h err %0b", rd, err));
+    reg_expect(RegStatus, 32'h1, 32'h0);
+    reg_expect(RegCtrl, 32'h1F, 32'h0);
+    bring_up();
+    random_traffic(num_cmds / 2, geo_lba_count, 50, 40, 4, 3, 3, 32);
+    wait_idle("after reset");
+  endtask
+
+  task automatic test_read_latency_gc();
+    rdlat_check = 1;
+    bring_up();
+    for (int unsigned l = 0; l < geo_lba_count; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      u_host.push_read($urandom_range(geo_lba_count - 1));
+      feed(64);
+    end
+    wait_idle("reads under GC");
+    if (st_gc_units == 0) tb_error("read_latency_gc: GC never ran");
+    $display("read latency: %0d host reads sent to dies, %0d behind one GC program, at most %0d (limit 1)",
+             rdlat_reads, rdlat_behind_one, rdlat_max);
+  endtask
+
+  // Map path throughput with back-to-back commands
+  task automatic test_map_throughput();
+    longint unsigned acc0, cyc0, acc1, cyc1, hits0, miss0, hits1, miss1;
+    int unsigned hot = 2048;
+    real per_cycle, hit_rate;
+    bring_up();
+    for (int unsigned l = 0; l < hot; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    wait_idle("hot set");
+    // half the commands fall in a hot set that stays cached, half spread over the whole range
+    for (int i = 0; i < 2000; i++) begin
+      int unsigned l = ($urandom_range(1) == 0) ? $urandom_range(hot - 1) : $urandom_range(geo_lba_count - 1);
+      if ($urandom_range(1)) u_host.push_write(l);
+      else u_host.push_read(l);
+      feed(256);
+    end
+    read_stat(StatMapHits, hits0);
+    read_stat(StatMapMisses, miss0);
+    acc0 = u_host.accepted;
+    cyc0 = cycle;
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      int unsigned l = ($urandom_range(1) == 0) ? $urandom_range(hot - 1) : $urandom_range(geo_lba_count - 1);
+      if ($urandom_range(1)) u_host.push_write(l);
+      else u_host.push_read(l);
+      feed(256);
+    end
+    while (u_host.stim_q.size() != 0) @(posedge clk_i);
+    acc1 = u_host.accepted;
+    cyc1 = cycle;
+    read_stat(StatMapHits, hits1);
+    read_stat(StatMapMisses, miss1);
+    wait_idle("throughput window");
+    per_cycle = real'(acc1 - acc0) / real'(cyc1 - cyc0);
+    hit_rate = (hits1 + miss1 - hits0 - miss0) == 0 ? 0.0 :
+               real'(hits1 - hits0) / real'(hits1 + miss1 - hits0 - miss0);
+    $display("map throughput: %0d commands in %0d cycles = %0.4f per cycle (%0.2f cycles per command, target 8 or fewer), map cache hit rate %0.2f",
+             acc1 - acc0, cyc1 - cyc0, per_cycle, 1.0 / per_cycle, hit_rate);
+    if (per_cycle < 0.125) target_missed = "map_throughput: fewer than one command per 8 cycles accepted";
+  endtask
+
+  // Steady host reads to one die must not starve a program there
+  task automatic test_read_no_starve();
+    int unsigned die0_lbas[$];
+    longint unsigned flush_done_before;
+    longint unsigned flush_seen_at = 0;
+    longint unsigned reads_left_at_flush = 0;
+    bring_up();
+    for (int i = 0; i < 256; i++) u_host.push_write(i);
+    u_host.push_flush();
+    wait_idle("preload");
+    // find LBAs on die 0 through a read of each
+    u_host.readback_mode = 1;
+    ref_readback_reset();
+    for (int i = 0; i < 256; i++) u_host.push_read(i);
+    wait_idle("locate");
+    u_host.readback_mode = 0;
+    foreach (u_host.lba_ppa[l]) begin
+      ppa_fields_t f = u_host.lba_ppa[l];
+      if (f.die == 0) die0_lbas.push_back(l);
+    end
+    if (die0_lbas.size() == 0) begin
+      tb_error("read_no_starve: no LBA was found on die 0");
+      return;
+    end
+    for (int i = 0; i < 100; i++) u_host.push_read(die0_lbas[$urandom_range(die0_lbas.size() - 1)]);
+    for (int i = 0; i < 64; i++) u_host.push_write(300 + i);
+    u_host.push_flush();
+    flush_done_before = u_host.done_count[HostFlush];
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_read(die0_lbas[$urandom_range(die0_lbas.size() - 1)]);
+      feed(48);
+      if (flush_seen_at == 0 && u_host.done_count[HostFlush] != flush_done_before) begin
+        flush_seen_at = cycle;
+        reads_left_at_flush = num_cmds - i;
+      end
+    end
+    while (flush_seen_at == 0 && u_host.busy_count() != 0) begin
+      @(posedge clk_i);
+      if (u_host.done_count[HostFlush] != flush_done_before) begin
+        flush_seen_at = cycle;
+        reads_left_at_flush = u_host.stim_q.size();
+      end
+    end
+    wait_idle("reads to die 0");
+    $display("read_no_starve: %0d LBAs on die 0, flush completed at cycle %0d with %0d reads still queued",
+             die0_lbas.size(), flush_seen_at, reads_left_at_flush);
+    if (flush_seen_at == 0 || reads_left_at_flush == 0)
+      tb_error("read_no_starve: the flush completed only after the stream of reads to die 0 ended");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("channels=%d", geo_channels));
+    void'($value$plusargs("dies=%d", geo_dies_per_channel));
+    void'($value$plusargs("blocks=%d", geo_blocks));
+    void'($value$plusargs("pages=%d", geo_pages));
+    void'($value$plusargs("lba_count=%d", geo_lba_count));
+    void'($value$plusargs("op=%d", op_pct));
+    void'($value$plusargs("cmds=%d", num_cmds));
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    void'($value$plusargs("bad_blocks=%d", bad_blocks));
+    void'($value$plusargs("bb_seed=%d", bb_seed));
+    void'($value$plusargs("cost_benefit=%d", cost_benefit));
+    void'($value$plusargs("wm_start=%h", wm_start));
+    void'($value$plusargs("wm_urgent=%h", wm_urgent));
+    void'($value$plusargs("wm_reserve=%d", wm_reserve));
+    void'($value$plusargs("gc_bufs=%d", gc_buf_count));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("error_limit=%d", error_limit));
+    void'($value$plusargs("heartbeat=%d", heartbeat));
+    if ($test$plusargs("skip_final")) skip_final = 1;
+    if ($test$plusargs("reset_check")) in_reset_check = 1;
+    choose_bad_blocks();
+    $display("test %s", test_name);
+
+    rst_ni = 1'b0;
+    repeat (10) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    last_progress = cycle;
+
+    case (test_name)
+      "smoke": test_smoke();
+      "write_read_overwrite": test_write_read_overwrite();
+      "buffered_read": test_buffered_read();
+      "random_mix": test_random_mix();
+      "trim_large": test_trim_large();
+      "flush_fua": test_flush_fua();
+      "gc_steady": test_gc_steady();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "read_latency_gc": test_read_latency_gc();
+      "map_throughput": test_map_throughput();
+      "read_no_starve": test_read_no_starve();
+      default: tb_error($sformatf("unknown test %s", test_name));
+    endcase
+    if (!skip_final && error_count == 0) final_checks();
+    // a missed target fails the test once the data checks have run
+    if (target_missed != "") tb_error(target_missed);
+    finish_test();
+  end
+
+endmodule
