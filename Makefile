@@ -54,7 +54,16 @@ export SIM_ARGS
 
 test:
 	@mkdir -p $(BUILD)/test
-	$(PYTHON) dv/run_tests.py --out $(BUILD)/test
+	$(PYTHON) dv/run_tests.py --out $(BUILD)/test $(TESTS)
+
+# Mutants: the planted faults of dv/mutants/mutants.tsv, each run in a copy of the RTL against its test.
+# MUTANT_UNITS takes unit names (intake map valid sb gc alloc sched wm regs common) or all.
+MUTANT_UNITS ?= all
+
+.PHONY: mutants
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	SLANG=$(SLANG) $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants
 
 # Protocol models, run outside CI
 -include dv/model/model.mk
