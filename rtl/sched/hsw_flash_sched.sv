@@ -198,6 +198,7 @@ module hsw_flash_sched
   // Host-read pool
 
   logic [NumDies-1:0] read_pending;
+  logic [NumDies-1:0] read_pushed;
   logic [NumChannels-1:0] read_pop;
   logic [NumChannels-1:0][SlotWidth-1:0] read_pop_slot;
   host_read_entry_t [NumChannels-1:0] read_entry;
@@ -209,6 +210,7 @@ module hsw_flash_sched
       .push_ready_o(hrd_ready_o),
       .push_i      (hrd_i),
       .pending_o   (read_pending),
+      .pushed_o    (read_pushed),
       .pop_valid_i (read_pop),
       .pop_slot_i  (read_pop_slot),
       .entry_o     (read_entry)
@@ -226,9 +228,11 @@ module hsw_flash_sched
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_channel
     logic [DiesPerChannel-1:0] pending;
+    logic [DiesPerChannel-1:0] pushed;
 
     for (genvar j = 0; j < DiesPerChannel; j++) begin : g_pending
       assign pending[j] = read_pending[j*NumChannels+c];
+      assign pushed[j]  = read_pushed[j*NumChannels+c];
     end
 
     hsw_sched_channel #(
@@ -241,6 +245,7 @@ module hsw_flash_sched
         .acc_op_i       (source_op[accept_source]),
         .full_o         (bank_full[c]),
         .hr_pending_i   (pending),
+        .hr_push_i      (pushed),
         .hr_pop_o       (read_pop[c]),
         .hr_pop_slot_o  (read_pop_slot[c]),
         .hr_entry_i     (read_entry[c]),

@@ -2,7 +2,9 @@
 //
 // The channel owns 32 op-table entries in a RAM, with one linked list per die and class, and drives its flash-op
 // port. Each cycle it picks one ready die round robin: a host read when the die is free or busy with an erase,
-// otherwise the highest class, and after 64 reads in a row with an op waiting, the oldest waiting op. Beats go out
+// otherwise the highest class, and after 64 reads in a row with an op waiting, the oldest waiting op. A read that has
+// waited behind a GC program on its die is tainted (queued while one runs there, or waiting when one starts); while a
+// die has a tainted read waiting, that escape releases no GC program, so no read waits behind two. Beats go out
 // through a small FIFO, and statuses are matched to their die by op_id and handed to the completion lanes.
 module hsw_sched_channel
   import hsw_pkg::*;
@@ -21,6 +23,7 @@ module hsw_sched_channel
 
     // Host-read pool
     input  logic             [DiesPerChannel-1:0] hr_pending_i,
+    input  logic             [DiesPerChannel-1:0] hr_push_i,
     output logic                                  hr_pop_o,
     output logic             [     SlotWidth-1:0] hr_pop_slot_o,
     input  host_read_entry_t                      hr_entry_i,
@@ -198,10 +201,14 @@ module hsw_sched_channel
   logic [DiesPerChannel-1:0] read_busy_q;
   logic [DiesPerChannel-1:0][CmdIdWidth-1:0] read_cmd_q;
   logic [DiesPerChannel-1:0][StreakWidth-1:0] streak_q;
+  logic [DiesPerChannel-1:0][HostReadIdWidth:0] wait_count_q;
+  logic [DiesPerChannel-1:0][HostReadIdWidth:0] taint_count_q;
+  logic [DiesPerChannel-1:0] tainted_q;
 
   // Per-die readiness
   logic [DiesPerChannel-1:0] op_waiting;
   logic [DiesPerChannel-1:0] die_idle;
+  logic [DiesPerChannel-1:0][NumClasses-1:0] escape_ok;
   logic [DiesPerChannel-1:0] starved;
   logic [DiesPerChannel-1:0] read_ok;
   logic [DiesPerChannel-1:0] op_ok;
@@ -210,7 +217,9 @@ module hsw_sched_channel
   for (genvar j = 0; j < DiesPerChannel; j++) begin : g_ready
     assign op_waiting[j] = |nonempty_q[j];
     assign die_idle[j] = !table_busy_q[j] && !read_busy_q[j];
-    assign starved[j] = (streak_q[j] >= StreakWidth'(StreakLimit)) && op_waiting[j];
+    // The escape takes no GC program past a read that already waited behind one
+    assign escape_ok[j] = nonempty_q[j] & ~(NumClasses'(tainted_q[j]) << ClassGcProg);
+    assign starved[j] = (streak_q[j] >= StreakWidth'(StreakLimit)) && (|escape_ok[j]);
     assign read_ok[j] = hr_pending_i[j] && !read_busy_q[j] &&
                         (die_idle[j] ? !starved[j] : (table_class_q[j] == ClassErase));
     assign op_ok[j] = op_waiting[j] && die_idle[j];
@@ -246,11 +255,14 @@ module hsw_sched_channel
 
   // Class of a table op: priority order, or the oldest op once the die is starved
   logic [NumClasses-1:0] slot_nonempty;
+  logic [NumClasses-1:0] slot_escape;
   logic [NumClasses-1:0][StampWidth-1:0] slot_age;
   op_class_e first_class;
+  op_class_e escape_first;
   op_class_e oldest_class;
 
   assign slot_nonempty = nonempty_q[pick_slot];
+  assign slot_escape   = escape_ok[pick_slot];
 
   always_comb begin
     for (int k = 0; k < NumClasses; k++) begin
@@ -263,9 +275,14 @@ module hsw_sched_channel
     // An erase goes ahead of GC reads and programs. Last in line, it starved under steady GC, and a finished victim
     // that is not erased frees nothing, so GC then only finds full victims.
     if (slot_nonempty[ClassErase] && !slot_nonempty[ClassHostProg]) first_class = ClassErase;
-    oldest_class = first_class;
+    // Oldest op the escape may release
+    escape_first = ClassErase;
+    for (int k = NumClasses - 1; k >= 0; k--) begin
+      if (slot_escape[k]) escape_first = op_class_e'(k);
+    end
+    oldest_class = escape_first;
     for (int k = 0; k < NumClasses; k++) begin
-      if (slot_nonempty[k] && (slot_age[k] > slot_age[oldest_class])) oldest_class = op_class_e'(k);
+      if (slot_escape[k] && (slot_age[k] > slot_age[oldest_class])) oldest_class = op_class_e'(k);
     end
   end
 
@@ -660,6 +677,47 @@ module hsw_sched_channel
         end
       end
     end
+
+    // Waiting reads of the die, and how many of them (the oldest) are tainted
+    logic gc_running;
+    logic gc_start;
+    logic read_pop;
+    logic taint_push;
+    logic taint_pop;
+    logic taint_many;
+
+    assign gc_running = table_busy_q[j] && (table_class_q[j] == ClassGcProg);
+    assign gc_start   = pick_here && pick_table && (pick_class == ClassGcProg);
+    assign read_pop   = pick_here && pick_read;
+    assign taint_push = hr_push_i[j] && gc_running;
+    assign taint_pop  = read_pop && tainted_q[j];
+    assign taint_many = taint_count_q[j] > (HostReadIdWidth + 1)'(1);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_count_q[j]  <= '0;
+        taint_count_q[j] <= '0;
+        tainted_q[j]     <= 1'b0;
+      end else begin
+        wait_count_q[j] <= wait_count_q[j] + (HostReadIdWidth + 1)'(hr_push_i[j]) -
+                           (HostReadIdWidth + 1)'(read_pop);
+        if (gc_start) begin
+          // Every read waiting now, or taken in this cycle, waits behind this program
+          taint_count_q[j] <= wait_count_q[j] + (HostReadIdWidth + 1)'(hr_push_i[j]);
+          tainted_q[j]     <= (wait_count_q[j] != '0) || hr_push_i[j];
+        end else begin
+          taint_count_q[j] <= taint_count_q[j] + (HostReadIdWidth + 1)'(taint_push) -
+                              (HostReadIdWidth + 1)'(taint_pop);
+          tainted_q[j] <= taint_push || taint_many || (tainted_q[j] && !read_pop);
+        end
+      end
+    end
+
+    `HSW_ASSERT(WaitCountMatchesPool, (wait_count_q[j] != '0) == hr_pending_i[j])
+    `HSW_ASSERT(WaitCountInPool, wait_count_q[j] <= (HostReadIdWidth + 1)'(HostReadSlots))
+    `HSW_ASSERT(TaintedAreWaiting, taint_count_q[j] <= wait_count_q[j])
+    `HSW_ASSERT(TaintFlagMatchesCount, tainted_q[j] == (taint_count_q[j] != '0))
+    `HSW_ASSERT(NoSecondGcProgram, gc_start |-> !tainted_q[j])
 
     // Completion details, loaded with the op
     always_ff @(posedge clk_i) begin

@@ -15,6 +15,7 @@ module hsw_sched_read_pool
     input  host_read_req_t push_i,
 
     output logic [NumDies-1:0] pending_o,
+    output logic [NumDies-1:0] pushed_o,   // read taken into this die's list in this cycle
 
     input  logic             [NumChannels-1:0]                pop_valid_i,
     input  logic             [NumChannels-1:0][SlotWidth-1:0] pop_slot_i,
@@ -82,6 +83,9 @@ module hsw_sched_read_pool
     assign push_here = push && (push_die == DieWidth'(d));
     assign pop_here = pop_valid_i[Channel] && (pop_slot_i[Channel] == SlotWidth'(Slot));
     assign single = head_q[d] == tail_q[d];
+
+    // Die of the read taken in this cycle, one-hot
+    assign pushed_o[d] = push_here;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -20,6 +20,8 @@ module tb_hsw_flash_sched;
     logic [31:0] handle;
     int accepted_at;
     int overtakes;
+    int gc_starts;  // GC programs started on the die since the read was accepted
+    int gc_behind;  // the same, plus a GC program running on the die at acceptance
   } op_t;
 
   typedef struct {
@@ -165,6 +167,11 @@ module tb_hsw_flash_sched;
   int completed;
   int suspends;
   int starved_releases;
+  int starved_gc_releases;
+  int max_gc_behind;
+  int reads_behind_gc;
+  int max_read_queue;
+  bit gc_prog_only;
   int stat_reads;
   int stat_gcr;
   int stat_prog;
@@ -285,7 +292,7 @@ module tb_hsw_flash_sched;
       for (int i = 0; i < 512; i++) if (!stage_used[i] && id < 0) id = i;
       if (id < 0) return;
       stage_used[id] = 1;
-      stream = $urandom_range(0, 3);
+      stream = gc_prog_only ? $urandom_range(1, 2) : $urandom_range(0, 3);
       op.kind = (stream == 1 || stream == 2) ? 3 : 2;
       op.tag = id;
       op.block = 100 + stream;
@@ -311,9 +318,18 @@ module tb_hsw_flash_sched;
   task automatic note_accept(op_t op);
     op.accepted_at = cycle;
     op.overtakes   = 0;
+    op.gc_starts   = 0;
+    op.gc_behind   = 0;
     submitted++;
     if (op.kind == 0) begin
+      int c;
+      int slot;
+      c = op.die % NumChannels;
+      slot = op.die / NumChannels;
+      // A read taken while a GC program runs on its die already waits behind that program
+      if (main_state[c][slot] != 0 && main_kind[c][slot] == 3) op.gc_behind = 1;
       read_wait[op.die].push_back(op);
+      if (read_wait[op.die].size() > max_read_queue) max_read_queue = read_wait[op.die].size();
     end else begin
       table_wait[op.die][kind_class(op.kind)].push_back(op);
       nonread_pending[op.die]++;
@@ -510,6 +526,7 @@ module tb_hsw_flash_sched;
       end else if (main_state[c][slot] != 0 || sus_state[c][slot] != 0) begin
         fail($sformatf("host read on busy die %0d", d));
       end
+      if (op.gc_behind > 0) reads_behind_gc++;
       reads_since_nonread[d]++;
       if (nonread_pending[d] > 0 && !hdr.suspend_ok) begin
         read_streak[d]++;
@@ -601,7 +618,34 @@ module tb_hsw_flash_sched;
           fail($sformatf("read on die %0d waited behind %0d ops", d, read_wait[d][i].overtakes));
       end
     end
-    if (read_streak[d] >= StreakLimit) starved_releases++;
+    // Read latency: no host read waits behind more than one GC program on its die
+    if (kind == 3) begin
+      for (int i = 0; i < read_wait[d].size(); i++) begin
+        read_wait[d][i].gc_starts++;
+        read_wait[d][i].gc_behind++;
+        if (read_wait[d][i].gc_behind > max_gc_behind) max_gc_behind = read_wait[d][i].gc_behind;
+        if (read_wait[d][i].gc_starts > 1)
+          fail($sformatf(
+               "host read %0d on die %0d (accepted at %0d) saw %0d GC program starts",
+               read_wait[d][i].tag,
+               d,
+               read_wait[d][i].accepted_at,
+               read_wait[d][i].gc_starts
+               ));
+        else if (read_wait[d][i].gc_behind > 1)
+          fail($sformatf(
+               "host read %0d on die %0d (accepted at %0d) waited behind %0d GC programs",
+               read_wait[d][i].tag,
+               d,
+               read_wait[d][i].accepted_at,
+               read_wait[d][i].gc_behind
+               ));
+      end
+    end
+    if (read_streak[d] >= StreakLimit) begin
+      starved_releases++;
+      if (kind == 3) starved_gc_releases++;
+    end
     reads_since_nonread[d] = 0;
     read_streak[d] = 0;
     nonread_pending[d]--;
@@ -824,6 +868,34 @@ module tb_hsw_flash_sched;
     if (starved_releases == 0) fail("no program was released by the read streak bound");
   endtask
 
+  // Deep read queue: all 64 read slots on one die, GC programs (long) always waiting; reads queued while a GC program
+  // runs and reads served before them use up the escape count, and the escape must still release GC programs
+  task automatic deep_queue_phase();
+    int releases_before;
+    int gc_releases_before;
+    releases_before = starved_releases;
+    gc_releases_before = starved_gc_releases;
+    max_read_queue = 0;
+    gc_prog_only = 1;
+    die_lo = 9;
+    die_hi = 9;
+    set_mix(92, 0, 8, 0);
+    read_busy_max = 12;
+    prog_busy_max = 900;
+    req_ready_pct = 100;
+    sts_valid_pct = 100;
+    run_phase(40000);
+    drain("deep read queue");
+    gc_prog_only = 0;
+    $display(
+        "deep read queue: %0d reads queued on one die at most, %0d GC programs released by the streak bound",
+        max_read_queue, starved_gc_releases - gc_releases_before);
+    if (max_read_queue < 60)
+      fail($sformatf("deep read queue only reached %0d reads", max_read_queue));
+    if (starved_gc_releases == gc_releases_before)
+      fail("no GC program was released by the read streak bound");
+  endtask
+
   // Read priority: reads wait behind at most the running op
   task automatic priority_phase();
     die_lo = 0;
@@ -845,6 +917,11 @@ module tb_hsw_flash_sched;
     max_streak = 0;
     suspends = 0;
     starved_releases = 0;
+    starved_gc_releases = 0;
+    max_gc_behind = 0;
+    reads_behind_gc = 0;
+    max_read_queue = 0;
+    gc_prog_only = 0;
     erase_block_serial = 0;
     stimulus_on = 0;
     enforce_bank_limit = 1;
@@ -860,6 +937,7 @@ module tb_hsw_flash_sched;
 
     priority_phase();
     starve_phase();
+    deep_queue_phase();
 
     // Full mix over all dies with backpressure, then a reset in mid-traffic
     die_lo = 0;
@@ -892,6 +970,8 @@ module tb_hsw_flash_sched;
     run_phase(8000);
     drain("full banks");
 
+    $display("read latency: %0d host reads waited behind a GC program, at most %0d (limit 1)",
+             reads_behind_gc, max_gc_behind);
     if (errors == 0) begin
       $display("PASS");
     end else begin
