@@ -3,7 +3,9 @@ Map protocol models
 
 Every map change in Hacksaw-FTL goes through one ordered path: the map
 update engine and the map cache pipeline behind it. We checked that path in
-two Murphi models before writing its RTL. The message model
+two Murphi models. They were written at the same time as the RTL of the map
+path, not before it, so their findings were fed back into the design and the
+specification afterwards. The message model
 (``dv/model/map_msg.m``) follows map ops, commit records, buffers and the
 erase barrier between units, one message at a time. The pipeline model
 (``dv/model/map_pipe.m``) follows the map cache clock by clock. Both are run

@@ -1,0 +1,242 @@
+Hacksaw-FTL architecture
+========================
+
+Hacksaw-FTL keeps the logical-to-physical map of a write-intensive caching SSD in hardware. Every map change, whether
+a host write, a trim or a garbage-collection relocation, passes through one map pipeline that gives it a place in a
+single total order. That order decides hazards at run time, sets the order of units within each write stream, and is
+what a rebuild after power loss replays. Firmware configures the block and handles the exceptions it raises.
+
+The ports and registers are specified in ``interface.rst``. This document explains how the block works inside.
+
+.. code-block:: text
+
+    host cmd --> intake + hazards --> map update <--> map cache <--+
+    host cpl <--'     ^                  |  commit records       AXI mux --> AXI4 256-bit
+                      |                  +--> validity tracker --+
+     APB --> regs     |                  +--> write alloc + staging --> flash sched --> 8 flash-op ports
+              |       |                  '--> GC engine <-- victim select       ^
+              v       |                          ^    superblock mgr -----------'
+        watermarks ---' (host credits)           '--- valid counts
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - job
+   * - command intake and hazard tracker
+     - ``hsw_cmd_intake``
+     - 64-entry command table, same-LBA and trim-range hazards, write credits, read resolution (unmapped, staged
+       buffer or flash), flush and FUA completion, completion and release arbitration, in-flight read query for the
+       erase barrier
+   * - map update engine
+     - ``hsw_map_update``
+     - arbitrates map ops, runs them atomically in the map cache, binds sequence number and slot at commit, walks
+       trims, emits commit records
+   * - mapping cache
+     - ``hsw_map_cache``
+     - 16K entries in 1,024 lines of 64 bytes, 4-way, write-back, 48 MSHRs with waiter chains
+   * - validity tracker
+     - ``hsw_valid_tracker``
+     - valid counters per superblock and the DRAM bitmap behind a non-blocking bitmap cache
+   * - superblock manager
+     - ``hsw_sb_manager``
+     - superblock table, free pool by erase count, bad-block rows, format, erase barrier and erase
+   * - victim selector
+     - ``hsw_victim_select``
+     - closed superblocks in 32 valid-count buckets, greedy or cost-benefit pick
+   * - GC relocation engine
+     - ``hsw_gc_engine``
+     - bitmap scan, die-page reads into GC buffers, conditional relocation
+   * - write-point allocator and stripe builder
+     - ``hsw_write_alloc``
+     - write points per stream, slot generation, die-page staging, program issue and completion, pads, durability
+       watermarks
+   * - flash scheduler
+     - ``hsw_flash_sched``
+     - operation table, per-die queues by class, host-read pool, the eight channel drivers
+   * - watermark controller
+     - ``hsw_wm_ctrl``
+     - GC start, stop and urgent thresholds with hysteresis, host credit metering, reserve
+   * - registers and statistics
+     - ``hsw_regs``, ``hsw_stats``
+     - APB register file, 64-bit counters, exception queue
+   * - shared
+     - ``hsw_axi_mux``, ``hsw_format``, ``hsw_ram_sp``, ``hsw_ram_1r1w``, ``hsw_fifo``, ``hsw_pkg``
+     - DRAM arbitration, format fill, RAM wrappers, FIFOs, types
+
+The map protocol
+----------------
+
+Map ops reach the map update engine from the intake (READ for host reads, EXCHANGE for host writes), from the GC
+engine (CAS for relocations) and from the trim walker inside the engine (UNMAP). Each op is executed atomically on its
+entry inside the cache pipeline. Ops on different lines may complete in any order, so a hit passes a miss. Ops on one
+line complete in arrival order, through the MSHR waiter chain and a same-entry bypass in the read-modify-write
+stages.
+
+An op that changes the map commits in the cache pipeline's write stage. At that point an EXCHANGE or a successful CAS
+takes the next 64-bit sequence number and the next slot of its stream's write point. Before the op issues, the engine
+reserves that slot and a place in the validity tracker's record queue, so a commit never stalls. The write allocator
+publishes up to 63 precomputed slots per stream and the engine pops one at each commit, so within a stream both
+placement order and sequence order are commit order.
+
+A CAS lands only if the map still points at the expected PPA and its LBA is outside the unwalked part of every active
+trim. A discarded CAS returns its reservations and leaves no record, and every op answers its issuer. A trim takes one
+sequence number when its walk starts, because replay treats the whole trim as one record.
+
+Each commit emits a record ``{kind, lba, old_ppa, new_ppa, seq, stream, handle}``. The validity tracker clears the old
+unit's bit and sets the new one. The write allocator writes the handle into the slot's staging entry in the commit
+cycle, so a read that finds the new PPA one cycle later already resolves to the buffer. The intake acknowledges the
+write from the engine's response.
+
+Hazards
+-------
+
+The intake holds a younger command whose LBA matches an older command that has not yet executed at the map, and a
+command whose LBA lies in a pending trim or in the unwalked part ``[cursor, last]`` of an active one. A read issues
+after the older write to its LBA has committed and then finds the PPA through the map. A write waits for an older read
+of its LBA to pass the map, so the read returns the older data.
+
+Buffered data
+-------------
+
+A host write is acknowledged at commit. Its data stays in the front end's buffer until the die-page holding it is
+programmed. Staging holds two die-page entries per stream and die, indexed directly by ``(stream, die, page bit 0)``,
+and each entry carries its full die-page address. A read whose PPA is staged or being programmed is answered
+BUFFER_HIT with the staged handle, found by that index and an address compare. A hit pins the entry until the front
+end's copy-done for that read arrives. Neither a host buffer's release nor a GC buffer's return to the pool happens
+while it is pinned.
+
+Garbage collection
+------------------
+
+The victim selector keeps each closed superblock in one of 32 valid-count buckets. Greedy picks the head of the lowest
+non-empty bucket. Cost-benefit scores the heads of the four lowest non-empty buckets by ``(1 - u) * age / u``, compared
+by cross-multiplication in a pipeline.
+
+The GC engine reads the victim's bitmap 256 bits at a time through the validity tracker's cache, groups valid units
+by die-page and issues one multi-unit read per die-page into GC buffers from the firmware's pool. Each read returns
+the LBA of every unit in its spare. The engine then issues a CAS that moves the LBA to a GC-stream slot only if the map
+still points at the old unit. A landed relocation keeps its buffer until its program completes, and a discarded one
+frees it at once. An uncorrectable unit is set to the uncorrectable map value by a CAS that takes no slot.
+
+A victim is finished when its valid count is zero and nothing of it is in flight. The superblock manager then waits
+until the all-streams durability watermark reaches the sequence number at which the count fell to zero, so that a
+power cut can never replay a map entry into an erased block. It pads partly filled die-pages meanwhile. It also waits
+until no host read holding one of its addresses is in flight, erases the superblock and returns it to the free pool.
+With ``HotColdEn``, data relocated out of a GC-stream superblock goes to the cold write point.
+
+Placement, scheduling and failures
+----------------------------------
+
+Each write point owns one open superblock and pre-opens the next, so a superblock boundary never stalls the map.
+Superblock requests from the GC and cold write points go ahead of the host's, and a refused request is withdrawn so
+it never blocks another stream. The superblock manager grants a host superblock only while the free pool is above the
+reserve plus two (one for each of the GC and cold write points), and a GC or cold superblock while it is above the
+reserve. Firmware must therefore keep the GC start threshold above the reserve plus two. A
+die-page is issued as a multi-plane program once its 16 units are bound, and its staging entry stays until the program
+completes. Flush and FUA pad the host stream's partly filled die-page at once. The erase barrier pads a stream only after 512
+cycles without a commit on it, because steady traffic fills die-pages by itself and padding every stream for every
+victim wasted as many units as the host wrote. Padding consumes slots, so the write allocator
+first holds new reservations on that stream and waits until the map engine has none outstanding.
+
+The flash scheduler keeps an operation table for GC reads, programs and erases, and per die a queue for each class.
+Host reads do not use the table. They sit in a 64-entry pool, one list per die in arrival order, so a full table never
+hides a read. One operation per die is outstanding at the channel, except that a host read may be sent with
+``suspend_ok`` to a die that is erasing. A host read goes ahead of every queued operation and host work goes ahead of
+GC work, so a read waits behind at most the one operation already running on its die. After 64 host reads in a row on
+a die with other work waiting, the oldest waiting operation goes next, so steady reads cannot starve programs, GC or
+flushes. Among table operations a host program goes first, then an erase, then GC reads and GC programs. Erases go
+ahead of GC work because a finished victim that waits for its erase frees nothing, and under steady GC an erase at the
+back of the line waited about 15,000 cycles.
+
+A program failure is reported as an exception in this release. Retirement of the block and re-placement of its units
+are not built, so the units of a failed die-page are lost. An erase failure marks the block bad in the bad-block table
+and the superblock is used without it.
+
+Durability
+----------
+
+The host durability watermark is the highest sequence number at or below which every host-stream slot is programmed.
+The all-streams watermark adds the GC and cold streams. Die-pages complete out of order across dies, so the write
+allocator tracks the oldest unprogrammed die-page of each stream in placement order. A FLUSH completes when the host
+watermark reaches the sequence number current at its arrival. A FUA write completes when the watermark reaches its own
+sequence number.
+
+Watermarks and throttle
+-----------------------
+
+The watermark controller compares the free pool with register thresholds, each with separate on and off values. Below
+start GC runs. Below urgent, host write credits are metered: each victim releases ``S - c`` credits in proportion to
+its relocations, with an accumulator instead of a divide (see ``interface.rst``). Outside urgent mode credits are only
+limited by the command table. A reserve of free superblocks is kept for failure handling.
+
+The adaptive part of the plan, which recomputes the watermarks from effective over-provisioning and an exponentially
+weighted victim valid ratio and adds a proportional term on the free count, is not built yet.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - storage
+     - shape
+   * - map cache data
+     - four banks (one per way) of 256 x 512 bits, single port
+   * - valid counters, superblock table, victim lists
+     - 4,096-deep RAMs
+   * - staging
+     - per channel 64 die-page entries of 16 units
+   * - DRAM
+     - map table (4 bytes per LBA), bitmaps (1 bit per PPA value), bad-block table (32 bytes per superblock)
+
+Every RAM sits behind a wrapper (``hsw_ram_sp``, ``hsw_ram_1r1w``). Arrays over 4,096 bits map to ASAP7 fakeram
+macros for synthesis and to behavioural models in simulation.
+
+Budgets
+-------
+
+At 450 MHz one host command per 8 cycles is 56 M commands/s. With about 165 cycles per miss, host misses alone keep
+about 10 fills in flight. At 28% over-provisioning there is about one relocation per host write, and its CAS nearly
+always misses, which brings the need to about 30 fills, so the cache has 48 MSHRs and up to 32 fills outstanding (one
+per AXI ID). Random bitmap updates miss the bitmap cache and need about 21 misses outstanding, within its 32. A 32-bit
+add takes about half of the 2.222 ns cycle at the slow corner, so the 64-entry hazard compare, the bucket choice, the
+64-bit sequence compares and the cost-benefit multiply are pipelined over two or more stages.
+
+Rules for parts not built yet
+-----------------------------
+
+The journal, checkpoint, rebuild, retirement, wear leveling and refresh are not built in this release. The design
+review settled these rules for them, and they bind the implementation that follows.
+
+* A GC CAS that marks an LBA uncorrectable writes a journal record ``{lba, seq, uncorrectable}``. The record counts in
+  the all-streams watermark, so the victim's erase waits for it, and rebuild replays it as a SET to the uncorrectable
+  value.
+* A checkpoint notes ``C_end`` only after the last map-table page has been programmed, retries included, and programs
+  its record and anchor only once the all-streams watermark has reached ``C_end``.
+* After a re-placement CAS is discarded, the failed slot counts as programmed only once the write or trim that
+  superseded it is programmed or journaled.
+* A checkpoint's start sequence ``C`` is one below the oldest trim still walking if that is lower than the current
+  sequence. The superblock table carries open and close sequence numbers, and rebuild replays a superblock whose
+  header open sequence is above ``C`` or whose table entry is open or closed above ``C``.
+* The footer is programmed only after every data die-page of its superblock has completed, and rebuild scans each die
+  and plane up to its own first erased page.
+* A re-placement CAS whose LBA lies in an unwalked trim window is discarded like a GC CAS, and the map keeps the
+  failed address until the walk unmaps it.
+* A re-placement entry is retired only after a commit record names its failed address as ``old_ppa`` and no read
+  holds that address, and its superblock does not close before then.
+* A trim is one journal record at its sequence number, and the host watermark does not pass that number before the
+  record is journaled.
+* An op joins the per-LBA order only when the map update engine accepts it with its reservation, so a port stalled on
+  a reservation never blocks another port.
+* A failed staging entry keeps its pins until their copy-dones arrive, and a buffer is released only when neither the
+  failed entry nor the re-placement entry holds it.
+
+The map protocol models (``protocol_models.rst``) found these rules. The two rules of the cache pipeline they found
+are built: a way is not replaced while its MSHR still replays waiters or while an op in the read or write stage uses
+its line, and a fill waits for the write response of the same line's outstanding write-back.
+

@@ -1,0 +1,142 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the
+plan. They worked concrete cases through it and reported faults they could show. A second reading of the plan added
+the cases R17 to R22. The plan was fixed as the table says. The last column names the test or run that covers each
+row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` and ``dv/unit/*/tests.txt``, run by
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 6 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A read right after a write finds the new PPA, but the staging copy of the commit record lags or the staging
+       index aliases an older die-page, so the read returns erased NAND or another LBA's buffer
+     - high
+     - staging and record places reserved before issue, handle written into the staging entry in the commit cycle,
+       full die-page address in every entry
+     - ``buffered_read``, ``random_mix``
+   * - R2
+     - A checkpoint copies a map entry that GC moved after the checkpoint began, to a die-page not yet programmed. A
+       power cut after the anchor leaves the entry pointing at erased flash
+     - high
+     - ``C_end`` noted after cleaning, record and anchor programmed once all streams are durable to ``C_end``
+     - not built (checkpoint), no test yet
+   * - R3
+     - A trim spanning a checkpoint is skipped at replay because its sequence is below ``C`` while half its range was
+       copied still mapped
+     - high
+     - one sequence per trim taken at walk start, ``C`` lowered below the oldest walking trim
+     - one sequence per trim is built (``trim_large``); checkpoint not built, no test yet
+   * - R4
+     - A superblock that opens before ``C`` and closes after it is judged closed from a table copied later, and rebuild
+       skips it
+     - high
+     - open and close sequence per superblock, replay when either is above ``C``
+     - table fields built, rebuild not built, no test yet
+   * - R5
+     - A footer or a padded die-page completes before an earlier die-page on a busy die, and rebuild trusts the footer
+       or stops at the first erased die-page
+     - high
+     - footer programmed after every data die-page completed, rebuild scans each die and plane to its own first
+       erased page
+     - not built (footer, rebuild), no test yet
+   * - R6
+     - A GC buffer named by a BUFFER_HIT returns to the pool and is refilled before the front end has copied it
+     - high
+     - pins on GC buffers too, held until the front end's copy-done (see R20)
+     - ``gc_buffer_hit``
+   * - R7
+     - A superblock is erased while a host read that got one of its PPAs still waits on its die
+     - high
+     - erase waits until no in-flight host read holds an address in the superblock
+     - ``erase_waits_read``
+   * - R8
+     - A failed CAS gives the GC engine no answer and its relocation slot never frees
+     - medium
+     - every op answers its issuer, a CAS answers landed or discarded
+     - ``gc_overwrite_race``, ``map_unit_cas``
+   * - R9
+     - The credit meter lags and the pool drifts into urgent mode during the change from 28% to 7% OP
+     - high
+     - credits from each victim's own valid count, proportional term on the free count, pads and system stream
+       charged to the host
+     - per-victim metering built, proportional term not built; flat-throughput runs not built yet
+   * - R10
+     - A 32-bit sequence wraps and an old footer looks newer than ``C``
+     - high
+     - 64-bit sequence everywhere with plain compares
+     - 64-bit sequence built; the wrap test needs rebuild, not built yet
+   * - R11
+     - A plane fails partway through a stripe with later die-pages of that die already bound, and those units are
+       never re-placed, so flushes hang
+     - high
+     - re-place every bound unprogrammed unit of the failed block, void their footer entries, journal the drop page
+     - not built (retirement), no test yet
+   * - R12
+     - The journal and checkpoints take superblocks from the pool, and at the reserve no erase can pass its barrier
+     - high
+     - system stream counted in the watermarks, urgent leaves room for the GC write point and one checkpoint
+     - not built (system stream), no test yet
+   * - R13
+     - Random bitmap clears miss a blocking bitmap cache, the record queue fills and commit stalls past the hit
+       latency
+     - high
+     - record places reserved before issue, non-blocking bitmap cache with 32 misses, increments in flops
+     - hit-latency assertion in every test, ``map_throughput``
+   * - R14
+     - The map budget left out relocation CAS misses, so 64 commands in flight cannot reach one per 8 cycles
+     - high
+     - 48 MSHRs, 32 fills outstanding, data RAM banked by way, throughput run at 28% OP with fast dies
+     - ``map_throughput`` (reports MSHR peak)
+   * - R15
+     - A host read waits for an op-table entry and then enters behind a second GC program
+     - high
+     - a host-read pool outside the op table
+     - ``read_latency_gc``
+   * - R16
+     - One staging entry per stream and die deadlocks a program failure, and aliases on one die
+     - high
+     - two entries per stream and die, failed units to a re-placement buffer
+     - two entries built (``buffered_read`` with one die in use); re-placement not built
+   * - R17
+     - GC sets an LBA uncorrectable by CAS, nothing durable records it, the unit is reused, and rebuild replays the old
+       map entry onto another LBA's data
+     - high
+     - journal record ``{lba, seq, uncorrectable}`` counted in the all-streams watermark and replayed as a SET
+     - rule in ``architecture.rst``; journal and rebuild not built, no test yet
+   * - R18
+     - ``C_end`` is noted before the map pages are programmed, a later eviction writes a newer unprogrammed PPA into
+       the checkpoint
+     - high
+     - note ``C_end`` after the last map page is programmed
+     - rule in ``architecture.rst``; checkpoint not built, no test yet
+   * - R19
+     - A re-placement CAS is discarded by a newer write, and the failed slot either never counts as durable (flush
+       hangs) or counts too early (flushed data lost)
+     - high
+     - the failed slot counts once the superseding write or trim is programmed or journaled
+     - rule in ``architecture.rst``; re-placement not built, no test yet
+   * - R20
+     - A GC buffer answered BUFFER_HIT is refilled while the front end still copies it, because the pin ended when the
+       completion left
+     - high
+     - copy-done port from the front end, pin held until it arrives
+     - ``gc_buffer_hit``
+   * - R21
+     - Steady host reads to one die keep its program from ever issuing, so flush and GC hang
+     - high
+     - after 64 consecutive host reads on a die with other work waiting, the oldest waiting op goes next
+     - ``read_starvation``, ``sched`` unit bench
+   * - R22
+     - Writes waiting for credit fill the command table and the port, and reads and trims behind them wait for GC
+     - high
+     - write credits exported to the front end, at most 56 outstanding, eight entries kept for other commands
+     - ``urgent_reads``

@@ -1,0 +1,502 @@
+Hacksaw-FTL interface specification
+===================================
+
+Hacksaw-FTL maps 4 KiB logical units (LBAs) to physical units on NAND. It sits between an NVMe front end, a DRAM
+controller, eight flash channel controllers and the firmware. The front end sends commands that name buffers rather
+than carry data, and the channel controllers move the data between those buffers and the dies. The block decides
+where every unit goes, keeps the map in DRAM behind an on-chip cache, and reclaims space by garbage collection.
+
+This document describes what is seen at the ports and registers of ``hsw_ftl_top``. The types named here are the
+packed structs and enums of ``hsw_pkg`` (``rtl/common/hsw_pkg.sv``), which is part of this specification.
+
+Clock, reset and parameters
+---------------------------
+
+The block has one clock, ``clk_i`` (450 MHz target), and one asynchronous active-low reset, ``rst_ni``, released
+synchronously by the integrator. There is a single reset domain.
+
+While ``rst_ni`` is low every ready and valid output is low, so no port accepts or offers a transfer. A reset in
+mid-traffic aborts every command, drops the contents of the map cache and the on-chip tables, and is handled like a
+power cut. Work accepted before the reset is lost unless it was durable (see `Durability and power loss`_). After a
+reset the APB port accepts an access in the first cycle, and the block waits for firmware to format it. Rebuild from
+flash after a power cut is not built yet, so firmware must format after every reset in this release.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - effect
+   * - ``HotColdEn``
+     - 1
+     - relocated data from GC-stream superblocks goes to a separate cold write point
+   * - ``WearLevelEn``
+     - 1
+     - static wear leveling (not built yet, the parameter has no effect)
+   * - ``RefreshEn``
+     - 1
+     - read-disturb refresh (not built yet, the parameter has no effect)
+
+Geometry and addresses
+----------------------
+
+The block is built for 8 channels of 8 dies with 4 planes each. A NAND page holds four units, and the four planes of
+a die are programmed and read together as one die-page of 16 units. The channels and dies in use, the blocks per plane
+and the pages per block are registers, so tests and small drives can run a reduced geometry.
+
+A physical address (PPA) is 32 bits, ``{block[11:0], page[9:0], die[5:0], plane[1:0], unit[1:0]}``, where die is
+``{die_in_channel[2:0], channel[2:0]}``. A superblock is block *b* of every plane in use, so its number is the block
+field. The low 20 bits are the offset inside a superblock. Units are placed in increasing offset order, skipping
+channels and dies not in use and bad planes, so consecutive die-pages of a stream change channel first.
+
+Two map values are reserved: ``0xFFFF_FFFF`` is unmapped and ``0xFFFF_FFFE`` is uncorrectable. Both fall in
+superblock 4,095, which never holds data.
+
+The last die-pages of each superblock in placement order are set aside for its footer (physical-to-logical entries).
+The footer holds ``ceil(data_units/256)`` units rounded up to whole die-pages. The journal that writes footers is not
+built yet, so the footer area stays erased in this release and is not counted as data capacity.
+
+Host command port
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - description
+   * - ``hcmd_valid_i``, ``hcmd_ready_o``
+     - in, out
+     - valid/ready handshake. Ready is low in reset and while the block is not ready (STATUS.READY and CTRL.ENABLE)
+   * - ``hcmd_i``
+     - in
+     - ``host_cmd_t``: opcode (READ, WRITE, TRIM, FLUSH), fua, tag, lba, count (TRIM only), buf_handle
+   * - ``hcmd_wr_credit_o``
+     - out
+     - one-cycle pulse granting one write credit
+
+Reads and writes cover one 4 KiB unit. A TRIM covers ``count`` units from ``lba``. A WRITE with ``fua`` set is a
+forced-unit-access write. The tag is the front end's name for the command and is returned in its completion. Tags of
+commands in flight must differ.
+
+Write credits keep writes that wait for garbage collection from filling the command table. The front end starts with
+no credits after reset. It may send a WRITE only while it holds a credit, and sending it consumes the credit. READ,
+TRIM and FLUSH need none. The block never has more than 56 write credits outstanding (granted and not yet completed),
+so eight of the 64 command-table entries are always left for other commands. Outside urgent mode credits are granted
+as fast as writes complete. In urgent mode the watermark controller meters them (see `Garbage collection and
+throttle`_). A WRITE sent without a credit completes INVALID.
+
+A command whose LBA is at or beyond LBA_COUNT, and a TRIM with count 0 or with ``lba + count`` beyond LBA_COUNT,
+completes INVALID without touching the map.
+
+Host completion port
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - description
+   * - ``hcpl_valid_o``, ``hcpl_ready_i``
+     - out, in
+     - valid/ready handshake, any backpressure allowed
+   * - ``hcpl_o``
+     - out
+     - ``host_cpl_t``: kind (CMD_DONE, BUF_RELEASE), tag, status, buf_handle
+
+Every command gets exactly one CMD_DONE. Completions of different commands may leave in any order. When both a
+CMD_DONE and a BUF_RELEASE are waiting, they alternate.
+
+.. list-table:: Completion status
+   :header-rows: 1
+
+   * - status
+     - meaning
+   * - OK
+     - the command completed. For a READ the data is in the command's buffer
+   * - UNMAPPED
+     - a READ of an LBA that was never written or was trimmed. No data is moved
+   * - BUFFER_HIT
+     - a READ whose data is still in a buffer inside the drive. ``buf_handle`` names that buffer (a host write buffer
+       or a GC buffer) and the front end copies the unit from it
+   * - UNCORRECTABLE
+     - a READ whose data could not be corrected, or an LBA marked uncorrectable by GC
+   * - INVALID
+     - LBA out of range, or a WRITE without a credit
+
+A BUF_RELEASE hands a write buffer back to the front end after the die-page holding its data has been programmed.
+Its tag is 0 and its status OK. There is exactly one BUF_RELEASE for every handle of a completed WRITE. The front end
+must not reuse a write buffer before its release.
+
+Copy-done port
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - description
+   * - ``hcopy_valid_i``, ``hcopy_ready_o``
+     - in, out
+     - valid/ready handshake
+   * - ``hcopy_tag_i``
+     - in
+     - tag of a READ that completed BUFFER_HIT
+
+For every CMD_DONE with status BUFFER_HIT the front end sends exactly one copy-done with the read's tag once it has
+finished copying the named buffer. The buffer stays pinned until then. No BUF_RELEASE of that host handle leaves, and
+no GC buffer is refilled, before the copy-done arrives. A tag answered BUFFER_HIT is not reused until its copy-done
+has been sent. GC buffers are recycled inside the block, so without this handshake a slow copy could read another
+LBA's data.
+
+AXI4 master
+-----------
+
+The DRAM port is an AXI4 master with 256-bit data, 40-bit addresses and 8-bit IDs. Every burst is INCR with 32-byte
+beats. The signals are ``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_ar*`` and ``axi_r*`` with the payload structs
+``axi_ax_t``, ``axi_w_t``, ``axi_b_t`` and ``axi_r_t``. All five channels may be back-pressured by the slave, except
+that ``axi_bready_o`` and ``axi_rready_o`` are always high outside reset. Responses with different IDs may return in
+any order. The ID's top three bits name the internal client.
+
+DRAM holds three tables at bases given by registers.
+
+.. list-table:: DRAM tables
+   :header-rows: 1
+
+   * - table
+     - address of an element
+     - contents
+   * - map table
+     - ``MAP_BASE + lba * 4``
+     - one 32-bit entry per LBA, stored inverted, so all-zero DRAM reads as unmapped
+   * - validity bitmap
+     - ``BITMAP_BASE + sb * 128 KiB + offset / 8``
+     - one bit per PPA offset, 1 when the unit holds valid data. Bit *n* of the beat at byte address *A* is offset
+       ``(A - sb_base) * 8 + n``
+   * - bad-block table
+     - ``BBT_BASE + sb * 32``
+     - 256 bits per superblock, bit ``die * 4 + plane`` set when that block is bad
+
+Firmware writes the bad-block table before format. The block writes it when an erase fails.
+
+Flash-operation ports
+---------------------
+
+There is one port per channel, each a request channel and a status channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - description
+   * - ``fop_req_valid_o[c]``, ``fop_req_ready_i[c]``
+     - out, in
+     - request beats of channel *c*
+   * - ``fop_req_o[c]``
+     - out
+     - ``fop_req_beat_t``: last, data
+   * - ``fop_sts_valid_i[c]``, ``fop_sts_ready_o[c]``
+     - in, out
+     - status beats of channel *c*
+   * - ``fop_sts_i[c]``
+     - in
+     - ``fop_sts_beat_t``: last, data
+
+A request is a header beat (``fop_hdr_t`` in the low bits of ``data``) followed, for READ and PROGRAM, by one beat
+(``fop_unit_t``) per set bit of ``unit_mask``, lowest unit index first. Unit index *i* is plane ``i / 4``, unit
+``i % 4``. ERASE has only the header, which then carries ``last``. ``plane_mask`` is the set of planes that have a
+unit in ``unit_mask`` (for ERASE, the planes to erase). ``die`` is the full six-bit die number and its channel bits
+equal the port index.
+
+For READ a unit beat gives the destination in ``data_ref``. For PROGRAM it gives the source and the spare to store.
+``data_ref`` is a host buffer handle, a GC buffer handle, a DRAM address or the pad pattern. The channel controller
+moves the data. The spare of a programmed unit carries ``{type, stream, flags, aux, lba, seq}`` (``spare_t``).
+
+A status is a header beat (``fop_sts_hdr_t``: op_id, result, one result per plane) followed, for READ only, by one
+beat per requested unit in the same order, with the unit's result (OK, UNCORRECTABLE or ERASED) and its stored spare.
+The spare area has its own code, so a unit whose data is UNCORRECTABLE still returns its spare. The block may hold
+``fop_sts_ready_o`` low.
+
+The block keeps at most one operation outstanding per die, from the request's acceptance to its status. The only
+exception is a READ with ``suspend_ok`` set, which may be sent to a die whose outstanding operation is an ERASE. The
+channel controller then suspends the erase. Statuses of different dies on one channel may return in any order, tied
+to their requests by ``op_id``. Op ids 0 to 255 name entries of the block's operation table and 256 + die names the
+host read of that die. Pages of a block are programmed in increasing order on every plane.
+
+APB4 slave and interrupt
+------------------------
+
+The APB4 slave has a 12-bit address and 32-bit data (``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``,
+``pwdata_i``, ``pstrb_i``, ``pprot_i``, ``pready_o``, ``prdata_o``, ``pslverr_o``). It has no wait states. An access to
+an unmapped or unaligned address answers PSLVERR and reads 0. ``pprot_i`` is ignored. Writes to read-only registers
+are ignored. ``irq_o`` is high while the exception queue is not empty.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4853_5701
+     - block identity and version 1
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - bit 0 HotColdEn, bit 1 WearLevelEn, bit 2 RefreshEn
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - bit 0 ENABLE, bit 1 FORMAT (write 1 to start, reads 0), bit 2 REBUILD and bit 3 CHECKPOINT (reserved, read 0),
+       bit 4 COST_BENEFIT (victim choice, 0 greedy)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - bit 0 READY, bit 1 FORMAT_BUSY, bit 2 GC_ACTIVE, bit 3 GC_URGENT, bit 4 THROTTLE
+   * - 0x010
+     - GEO_CH_DIE
+     - RW
+     - 0x88
+     - [3:0] channels in use (1 to 8), [7:4] dies per channel (1 to 8)
+   * - 0x014
+     - GEO_BLOCKS
+     - RW
+     - 0x1000
+     - [12:0] blocks per plane (2 to 4,096)
+   * - 0x018
+     - GEO_PAGES
+     - RW
+     - 0x400
+     - [10:0] pages per block (4 to 1,024)
+   * - 0x01C
+     - LBA_COUNT
+     - RW
+     - 0
+     - number of LBAs exported
+   * - 0x020, 0x024
+     - MAP_BASE_LO, _HI
+     - RW
+     - 0
+     - map table base, 40 bits, 64-byte aligned
+   * - 0x028, 0x02C
+     - BITMAP_BASE_LO, _HI
+     - RW
+     - 0
+     - bitmap base, 40 bits
+   * - 0x030, 0x034
+     - BBT_BASE_LO, _HI
+     - RW
+     - 0
+     - bad-block table base, 40 bits
+   * - 0x038
+     - GC_BUF_BASE
+     - RW
+     - 0
+     - first GC buffer handle
+   * - 0x03C
+     - GC_BUF_COUNT
+     - RW
+     - 128
+     - [8:0] GC buffer handles in the pool (16 to 511)
+   * - 0x040
+     - WM_START
+     - RW
+     - 0x000C_0008
+     - [12:0] start_on, [28:16] start_off, in free superblocks
+   * - 0x044
+     - WM_URGENT
+     - RW
+     - 0x0006_0004
+     - [12:0] urgent_on, [28:16] urgent_off
+   * - 0x048
+     - WM_RESERVE
+     - RW
+     - 2
+     - [12:0] free superblocks kept for failure handling
+   * - 0x04C
+     - FREE_COUNT
+     - RO
+     - 0
+     - [12:0] free superblocks, [28:16] lowest value since format
+   * - 0x050, 0x054
+     - SEQ_LO, _HI
+     - RO
+     - 0
+     - last assigned sequence number
+   * - 0x058, 0x05C
+     - HOST_DURABLE_LO, _HI
+     - RO
+     - 0
+     - host durability watermark
+   * - 0x060
+     - EXC_STATUS
+     - RO
+     - 0
+     - [7:0] entries in the exception queue, bit 31 overflow (sticky until EXC_POP)
+   * - 0x064
+     - EXC_DATA
+     - RO
+     - 0
+     - head entry, [31:28] code, [27:0] info, 0 when empty
+   * - 0x068
+     - EXC_POP
+     - WO
+     - none
+     - any write pops the head entry and clears overflow
+   * - 0x100 + 8i
+     - STAT_i_LO
+     - RO
+     - 0
+     - statistics counter *i*, bits [31:0]. Reading it latches the high half
+   * - 0x104 + 8i
+     - STAT_i_HI
+     - RO
+     - 0
+     - bits [63:32] latched by the last read of STAT_i_LO
+
+.. list-table:: Statistics counters
+   :header-rows: 1
+
+   * - i
+     - counts
+   * - 0, 1, 2, 3
+     - host writes, host reads, trims, flushes completed
+   * - 4
+     - reads answered BUFFER_HIT
+   * - 5, 6
+     - map cache hits and misses
+   * - 7, 8
+     - relocations landed and discarded
+   * - 9, 10, 11
+     - host, GC and pad units programmed
+   * - 12, 13
+     - superblock erases, victims picked
+   * - 14
+     - uncorrectable reads
+   * - 15
+     - cycles in which a write credit was withheld by the throttle
+
+Host writes, reads, trims and flushes are counted when the command is accepted. Units programmed are counted when
+their program completes OK, and the cold stream counts as GC. The throttle counter counts cycles in which the block is
+ready, the front end holds no write credit and none is granted.
+
+The exception queue holds 16 entries. When it is full a new exception is dropped and the overflow bit is set, unless
+a pop in the same cycle makes room. A write to EXC_POP with the queue empty only clears the overflow bit. A read of
+EXC_POP returns 0.
+
+.. list-table:: Exceptions
+   :header-rows: 1
+
+   * - code
+     - name
+     - info
+   * - 1
+     - configuration error
+     - 0. FORMAT was written with an illegal geometry or GC pool, and the format did not start
+   * - 2
+     - program failure
+     - ``{die, block, page}``
+   * - 3
+     - erase failure
+     - ``{die, block, 10'b0}``
+   * - 4
+     - uncorrectable host read
+     - the read's tag. A READ of an LBA that GC already marked uncorrectable completes UNCORRECTABLE without a new
+       exception
+   * - 5
+     - reserve used
+     - the free count when it fell below WM_RESERVE
+   * - 7
+     - uncorrectable unit met by GC
+     - low 28 bits of its LBA
+
+Power-on sequence
+-----------------
+
+1. Release reset. The block is idle, STATUS is 0, and the host command port is not ready.
+2. Program the geometry, LBA_COUNT, the DRAM bases, the GC buffer pool and the watermarks.
+3. Write the bad-block table rows into DRAM.
+4. Write CTRL.FORMAT. The block zero-fills the map table and the used rows of every bitmap, clears the valid counters,
+   erases every good block of superblocks 0 to GEO_BLOCKS - 1, and fills the free pool. STATUS.FORMAT_BUSY is high
+   meanwhile. An illegal configuration raises a configuration error instead.
+5. When STATUS.READY is 1, set CTRL.ENABLE. The host command port becomes ready and write credits start.
+
+The register values must not change while the block is enabled. A FORMAT write while a format runs is ignored. A new
+format clears READY until it finishes.
+
+Map semantics
+-------------
+
+Commands to one LBA take effect in the order they were accepted at the command port. A READ returns the data of the
+latest WRITE to its LBA accepted before it, or UNMAPPED if a TRIM covering it came later than that write. A write is
+acknowledged (CMD_DONE OK) once its map update has committed. A FUA write is acknowledged once its data and every
+earlier host write are programmed.
+
+Every map change takes a 64-bit sequence number when it commits. A TRIM takes one sequence number when it starts, for
+its whole range. The sequence number never wraps.
+
+.. list-table:: Requests that meet on one resource
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - READ after WRITE of one LBA
+     - the read waits until the write has committed and returns its data, from the buffer (BUFFER_HIT) while the
+       die-page is not yet programmed, or from flash
+   * - WRITE after READ of one LBA
+     - the write waits until the read has looked up the map, so the read returns the older data
+   * - two WRITEs of one LBA
+     - committed in arrival order. The older write's buffer is still released after its die-page is programmed
+   * - TRIM and a READ or WRITE in its range
+     - in arrival order. A command that arrives after a TRIM covering its LBA waits until that trim has completed,
+       and a TRIM waits until every older command in its range has executed at the map
+   * - FLUSH and later writes
+     - a FLUSH completes once every write acknowledged before its arrival is programmed. Writes accepted after it may
+       or may not be durable when it completes
+   * - host WRITE or TRIM during a relocation of that LBA
+     - the host wins. The relocation is discarded by its conditional update (the map no longer points at the old
+       place, or the LBA is inside the trim's unwalked range) and its GC buffer is reused
+   * - BUFFER_HIT and BUF_RELEASE of one handle
+     - the BUFFER_HIT leaves first and the release waits for its copy-done
+   * - erase of a superblock and a host read that holds one of its addresses
+     - the erase waits until that read has completed (for BUFFER_HIT, until its copy-done)
+   * - GC read of a unit and a host read of the same unit
+     - order free, both read the same programmed data
+
+Durability and power loss
+-------------------------
+
+The host durability watermark is the highest sequence number at or below which every host-stream unit is programmed.
+A FLUSH records the last assigned sequence number on arrival and completes when the watermark reaches it. The block
+pads a partly filled die-page when a flush or FUA write waits.
+
+After a power cut followed by rebuild, each LBA reads as its value at the last completed flush, or a value it had
+later. Rebuild is not built in this release, so after a reset firmware formats the drive and every LBA reads
+UNMAPPED.
+
+Garbage collection and throttle
+-------------------------------
+
+GC starts when the free pool falls below start_on and stops when it reaches start_off. Urgent mode starts below
+urgent_on and ends at urgent_off. Outside urgent mode host write credits are not limited beyond the table's 56. In
+urgent mode a picked victim with valid count *c* out of a superblock's data capacity *S* releases ``S - c`` host
+credits in proportion to its relocations: each landed relocation adds ``S - c`` to an accumulator, and a credit is
+granted each time the accumulator reaches *c*, which then drops by *c*. A victim with no valid units releases *S*
+credits at its pick. Reads, trims and flushes are never throttled.
+
+A superblock freed by GC is erased only after every map change that emptied it is durable (its relocations are
+programmed and the host writes and trims that overwrote its data are programmed), and after every host read that holds
+one of its addresses has completed. The block pads partly filled die-pages while a victim waits on this barrier.
+
+The free pool never hands its last WM_RESERVE superblocks to host or GC writes. Falling below the reserve raises an
+exception.
