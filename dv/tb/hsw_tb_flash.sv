@@ -25,6 +25,9 @@ module hsw_tb_flash
   int unsigned erase_fail_rate = 0;
   int unsigned uncorr_rate = 0;
   int unsigned fail_seed = 1;
+  int unsigned t_host_read = 0;
+  int unsigned req_burst = 0;
+  longint unsigned req_hold_until[NumChannels];
 
   typedef struct {
     bit                                  active;
@@ -38,6 +41,8 @@ module hsw_tb_flash
 
   typedef struct {
     int unsigned                          die;
+    int unsigned                          block;
+    bit                                   host_read;
     bit                                   is_erase;
     int unsigned                          nbeats;
     fop_sts_beat_t [MaxBeats-1:0]         beats;
@@ -61,6 +66,7 @@ module hsw_tb_flash
   bit cell_uncorrectable[int unsigned];
   int last_page[int unsigned];
   bit retired[int unsigned];
+  int unsigned erase_number[int unsigned];
 
   // Read-latency monitor: cycles at which GC programs started, per die
   longint unsigned gc_start[NumDies][$];
@@ -98,6 +104,8 @@ module hsw_tb_flash
     void'($value$plusargs("erase_fail_rate=%d", erase_fail_rate));
     void'($value$plusargs("uncorr_rate=%d", uncorr_rate));
     void'($value$plusargs("fail_seed=%d", fail_seed));
+    void'($value$plusargs("t_host_read=%d", t_host_read));
+    void'($value$plusargs("req_burst=%d", req_burst));
   end
 
   function automatic int unsigned popcount16(logic [DiePageUnits-1:0] mask);
@@ -161,12 +169,78 @@ module hsw_tb_flash
     end
   endfunction
 
+  // LBAs whose latest data sits in a block, for reads aimed at a victim
+  function automatic void current_lbas(input int unsigned block, ref logic [31:0] lbas[$]);
+    for (int pg = 0; pg < int'(geo_pages); pg++)
+      for (int d = 0; d < NumDies; d++) begin
+        if (d[2:0] >= geo_channels || d[5:3] >= geo_dies_per_channel) continue;
+        for (int u = 0; u < DiePageUnits; u++) begin
+          int unsigned ppa = make_ppa(block, pg, d, u / 4, u % 4);
+          if (!cell_spare.exists(ppa) || cell_spare[ppa].spare.stype != SpareData) continue;
+          if (ref_current_mapped(cell_spare[ppa].spare.lba) &&
+              ref_current_value(cell_spare[ppa].spare.lba) == cell_tag[ppa])
+            lbas.push_back(cell_spare[ppa].spare.lba);
+        end
+      end
+  endfunction
+
+  // Requests checked at acceptance: GC buffer pins, and erases against host reads of the same block
+  function automatic void check_order(input die_op_t op);
+    fop_hdr_t h = op.hdr;
+    if (h.opcode != FopRead || h.op_id < HostReadOpBase) last_gc_op = cycle;
+    if (h.opcode == FopRead && h.op_id < HostReadOpBase) begin
+      if (!victim_block.exists(h.block) && gc_read_watch) victim_new.push_back(h.block);
+      victim_block[h.block] = 1;
+      gc_last_read_at[h.block] = cycle;
+      if (pin_trace) $display("[%0d] GC read die %0d block %0d page %0d, %0d GC buffers pinned", cycle, h.die, h.block,
+                              h.page, gc_pin.num());
+      if (gc_pin.num() != 0) gc_reads_while_pinned++;
+      for (int k = 0; k < op.nunits; k++) begin
+        int unsigned hd = 32'(op.units[k].data_ref.addr);
+        if (op.units[k].data_ref.kind != DataRefGc) continue;
+        gc_units_read++;
+        gc_handle_used[hd] = 1;
+        if (gc_pin.exists(hd))
+          tb_error($sformatf("flash: GC read into buffer 0x%h, which a BUFFER_HIT of LBA 0x%h pins until its copy-done (%s)",
+                             hd, gc_pin_lba[hd], hdr_str(h)));
+      end
+    end
+    if (h.opcode == FopRead && h.op_id >= HostReadOpBase) begin
+      if (!host_reads_at_die.exists(h.block)) host_reads_at_die[h.block] = 0;
+      host_reads_at_die[h.block]++;
+      if (victim_block.exists(h.block)) victim_block_reads++;
+      for (int k = 0; k < op.nunits; k++) begin
+        int unsigned hd = 32'(op.units[k].data_ref.addr);
+        int unsigned u = unit_index(h.unit_mask, k);
+        int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
+        if (read_accept_cycle.exists(hd) && erase_cycle.exists(h.block) &&
+            erase_cycle[h.block] > read_accept_cycle[hd] && !cell_spare.exists(ppa))
+          tb_error($sformatf("flash: host read of PPA 0x%h (accepted at %0d) reaches the die after block %0d was erased at %0d",
+                             ppa, read_accept_cycle[hd], h.block, erase_cycle[h.block]));
+      end
+    end
+    if (h.opcode == FopErase) begin
+      erase_cycle[h.block] = cycle;
+      // a host read of the victim that returned after GC had read its last unit there
+      if (victim_block.exists(h.block) && host_read_done_at.exists(h.block) && gc_last_read_at.exists(h.block) &&
+          host_read_done_at[h.block] > gc_last_read_at[h.block]) begin
+        erase_after_late_read++;
+        if (erase_read_gap_min == 0 || cycle - host_read_done_at[h.block] < erase_read_gap_min)
+          erase_read_gap_min = cycle - host_read_done_at[h.block];
+      end
+      victim_block.delete(h.block);
+      if (host_reads_at_die.exists(h.block) && host_reads_at_die[h.block] != 0)
+        tb_error($sformatf("flash: erase of block %0d while %0d host reads of that block have not returned status (%s)",
+                           h.block, host_reads_at_die[h.block], hdr_str(h)));
+    end
+  endfunction
+
   // Work done when the die accepts the op
   function automatic void start_op(inout die_op_t op);
     fop_hdr_t h = op.hdr;
     longint unsigned busy;
     case (h.opcode)
-      FopRead: busy = t_read;
+      FopRead: busy = (h.op_id >= HostReadOpBase && t_host_read != 0) ? t_host_read : t_read;
       FopProgram: busy = t_prog;
       default: busy = t_erase;
     endcase
@@ -210,6 +284,9 @@ module hsw_tb_flash
             end else begin
               tag = gc_buf[hd];
             end
+            if (gc_pin.exists(hd) && sp.lba != gc_pin_lba[hd])
+              tb_error($sformatf("flash: program of LBA 0x%h from GC buffer 0x%h, which a BUFFER_HIT of LBA 0x%h still pins",
+                                 sp.lba, hd, gc_pin_lba[hd]));
           end
           DataRefPad: tag = PadTag;
           default: tag = 64'(b.data_ref.addr);
@@ -239,8 +316,9 @@ module hsw_tb_flash
             int unsigned ppa = make_ppa(h.block, pg, h.die, p, un);
             if (cell_spare.exists(ppa)) begin
               spare_t sp = cell_spare[ppa].spare;
+              // an uncorrectable unit holds no data that an erase could lose
               if (sp.stype == SpareData) begin
-                if (ref_unit_erased(cell_tag[ppa], sp.lba, ppa) != 0) begin
+                if (ref_unit_erased(cell_tag[ppa], sp.lba, ppa) != 0 && !cell_uncorrectable.exists(ppa)) begin
                   string where = "no GC buffer holds it";
                   foreach (gc_buf[g]) if (gc_buf[g] == cell_tag[ppa]) where = $sformatf("GC buffer 0x%h holds it", g);
                   tb_error($sformatf("%s; %s", ref_message(), where));
@@ -292,6 +370,8 @@ module hsw_tb_flash
     logic [NumPlanes-1:0][2:0] plane_res;
     fop_result_e overall = FopOk;
     pkt.die = h.die;
+    pkt.block = h.block;
+    pkt.host_read = (h.opcode == FopRead && h.op_id >= HostReadOpBase);
     pkt.is_erase = (h.opcode == FopErase);
     pkt.nbeats = 1;
     pkt.beats = '0;
@@ -303,6 +383,7 @@ module hsw_tb_flash
         if (h.plane_mask[p] && prog_fail_rate != 0 &&
             fail_hash(fail_seed, {h.die, 2'(p), h.block}, h.page) % prog_fail_rate == 0) begin
           failed[p] = 1;
+          prog_fail_log.push_back({2'(p), 6'(h.die), 12'(h.block), 10'(h.page)});
           plane_res[p] = FopProgramFail;
           overall = FopProgramFail;
           retired[block_key(h.block, h.die, p)] = 1;
@@ -324,6 +405,7 @@ module hsw_tb_flash
             ref_unit_programmed(op.tags[k], sp.lba, ppa);
             if (sp.stream == StreamHost) st_host_units++;
             else st_gc_units++;
+            if (sp.stream == StreamCold) st_cold_units++;
           end
           SparePad: st_pad_units++;
           default: st_other_units++;
@@ -333,9 +415,14 @@ module hsw_tb_flash
 
     if (h.opcode == FopErase) begin
       for (int p = 0; p < NumPlanes; p++) begin
+        // the draw includes the block's erase number, so failures also come after format
+        int unsigned key = block_key(h.block, h.die, p);
+        if (!erase_number.exists(key)) erase_number[key] = 0;
+        if (h.plane_mask[p]) erase_number[key]++;
         if (h.plane_mask[p] && erase_fail_rate != 0 &&
-            fail_hash(fail_seed + 3, {h.die, 2'(p), h.block}, 0) % erase_fail_rate == 0) begin
+            fail_hash(fail_seed + 3, {h.die, 2'(p), h.block}, erase_number[key]) % erase_fail_rate == 0) begin
           plane_res[p] = FopEraseFail;
+          erase_fail_log.push_back({2'(p), 6'(h.die), 12'(h.block), 10'(0)});
           overall = FopEraseFail;
           retired[block_key(h.block, h.die, p)] = 1;
         end
@@ -357,6 +444,8 @@ module hsw_tb_flash
           if (plane_res[u/4] == FopOk) plane_res[u/4] = FopErased;
         end else if (cell_uncorrectable.exists(ppa)) begin
           su.result = FopUncorrectable;
+          if (dref.kind == DataRefGc && cell_spare[ppa].spare.stype == SpareData)
+            gc_uncorr_tag[cell_spare[ppa].spare.lba] = cell_tag[ppa];
           su.spare = cell_spare[ppa].spare;
           plane_res[u/4] = FopUncorrectable;
           any_uncorr = 1;
@@ -372,6 +461,11 @@ module hsw_tb_flash
             DataRefGc: begin
               if (!is_gc_handle(hd)) tb_error($sformatf("flash: read into GC buffer 0x%h outside the pool", hd));
               gc_buf[hd] = cell_tag[ppa];
+              if (gc_read_watch && su.spare.stype == SpareData) begin
+                gc_read_lbas.push_back(su.spare.lba);
+                gc_read_blocks.push_back(h.block);
+                gc_read_at.push_back(cycle);
+              end
             end
             default: tb_error($sformatf("flash: read with destination kind %0d", dref.kind));
           endcase
@@ -406,6 +500,7 @@ module hsw_tb_flash
     op.channel = ch;
     for (int k = 0; k < pkt_count[ch]; k++) op.units[k] = pkt_units[ch][k];
     progress();
+    check_order(op);
 
     if (outstanding[d] == 0) begin
       outstanding[d] = 1;
@@ -437,6 +532,7 @@ module hsw_tb_flash
         sts_q[c].delete();
         sending[c] = 0;
         prev_req_valid[c] = 0;
+        req_hold_until[c] = 0;
       end
       for (int d = 0; d < NumDies; d++) begin
         main_op[d].active = 0;
@@ -445,6 +541,7 @@ module hsw_tb_flash
         outstanding[d] = 0;
         outstanding_erase[d] = 0;
       end
+      host_reads_at_die.delete();
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
         // request handshake rules
@@ -483,7 +580,9 @@ module hsw_tb_flash
             end
           end
         end
-        fop_req_ready_o[c] <= ($urandom_range(99) >= req_stall_pct);
+        if (req_burst != 0 && req_hold_until[c] < cycle && $urandom_range(1999) == 0)
+          req_hold_until[c] = cycle + $urandom_range(req_burst);
+        fop_req_ready_o[c] <= ($urandom_range(99) >= req_stall_pct) && cycle >= req_hold_until[c];
 
         // status beats
         if (fop_sts_valid_o[c] && fop_sts_ready_i[c]) begin
@@ -491,6 +590,10 @@ module hsw_tb_flash
             int unsigned d;
             d = cur_sts[c].die;
             sending[c] = 0;
+            if (cur_sts[c].host_read && host_reads_at_die.exists(cur_sts[c].block) &&
+                host_reads_at_die[cur_sts[c].block] > 0)
+              host_reads_at_die[cur_sts[c].block]--;
+            if (cur_sts[c].host_read) host_read_done_at[cur_sts[c].block] = cycle;
             if (outstanding[d] > 0) outstanding[d]--;
             if (cur_sts[c].is_erase || outstanding[d] == 0) outstanding_erase[d] = 0;
             progress();

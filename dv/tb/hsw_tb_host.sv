@@ -33,6 +33,7 @@ module hsw_tb_host
     logic [31:0]     handle;
     logic [63:0]     data;
     longint unsigned sent_cycle;
+    bit              behind_update;
   } cmd_t;
 
   typedef struct {
@@ -47,6 +48,9 @@ module hsw_tb_host
   int unsigned issue_gap_pct = 10;
   int unsigned cpl_stall_pct = 20;
   int unsigned copy_delay_max = 40;
+  int unsigned copy_delay_gc = 0;
+  int unsigned cpl_burst = 0;
+  bit write_bypass = 0;
 
   stim_t stim_q[$];
   cmd_t outstanding[int unsigned];
@@ -63,6 +67,22 @@ module hsw_tb_host
   cmd_t cur;
   bit readback_mode;
   logic [31:0] lba_ppa[int unsigned];
+  longint unsigned cpl_hold_until;
+
+  // Copies of GC buffers in progress, by tag
+  logic [31:0] hit_handle[int unsigned];
+  longint unsigned hit_cycle[int unsigned];
+
+  // Read results for the test sequences
+  bit lat_log;
+  longint unsigned read_lat_accept[$];
+  longint unsigned read_lat_done[$];
+  bit read_lat_behind[$];
+  logic [31:0] uncorr_tags[int unsigned];
+  cpl_status_e last_read_status[int unsigned];
+  longint unsigned credit_wait_start;
+  longint unsigned credit_wait_max;
+  longint unsigned bypassed;
 
   // Counters
   longint unsigned accepted;
@@ -83,6 +103,10 @@ module hsw_tb_host
     void'($value$plusargs("issue_gap=%d", issue_gap_pct));
     void'($value$plusargs("cpl_stall=%d", cpl_stall_pct));
     void'($value$plusargs("copy_delay=%d", copy_delay_max));
+    void'($value$plusargs("copy_delay_gc=%d", copy_delay_gc));
+    void'($value$plusargs("cpl_burst=%d", cpl_burst));
+    if ($test$plusargs("write_bypass")) write_bypass = 1;
+    if ($test$plusargs("pin_trace")) pin_trace = 1;
     write_handle_next = 0;
     read_handle_next = 0;
     write_seq = 0;
@@ -126,6 +150,12 @@ module hsw_tb_host
     for (int t = 0; t < int'(max_tags); t++) free_tags.push_back(tag_t'(t));
     credits = 0;
     writes_in_flight = 0;
+    hit_handle.delete();
+    hit_cycle.delete();
+    gc_pin.delete();
+    gc_pin_lba.delete();
+    cpl_hold_until = 0;
+    credit_wait_start = 0;
     foreach (host_buf[h]) if (is_write_handle(h)) host_released[h] = 1;
     host_buf.delete();
     host_read_ppa.delete();
@@ -157,6 +187,13 @@ module hsw_tb_host
 
     case (cmd.op)
       HostRead: begin
+        last_read_status[cmd.lba] = c.status;
+        if (c.status == StatusUncorrectable) uncorr_tags[t] = cmd.lba;
+        if (lat_log) begin
+          read_lat_accept.push_back(cmd.sent_cycle);
+          read_lat_done.push_back(cycle);
+          read_lat_behind.push_back(cmd.behind_update);
+        end
         if (c.status == StatusOk) begin
           if (!host_buf.exists(cmd.handle)) begin
             tb_error($sformatf("host: read of LBA 0x%h completed OK but no data reached buffer 0x%h", cmd.lba,
@@ -176,8 +213,18 @@ module hsw_tb_host
           end
         end
         if (c.status == StatusBufferHit) begin
-          copy_q.push_back('{tag: c.tag, id: cmd.id, lba: cmd.lba, handle: c.buf_handle,
-                             due: cycle + $urandom_range(copy_delay_max)});
+          longint unsigned due = cycle + $urandom_range(copy_delay_max);
+          if (is_gc_handle(c.buf_handle)) begin
+            if (copy_delay_gc != 0) due = cycle + copy_delay_gc / 2 + $urandom_range(copy_delay_gc / 2);
+            if (!gc_pin.exists(c.buf_handle)) gc_pin[c.buf_handle] = 0;
+            gc_pin[c.buf_handle]++;
+            gc_pin_lba[c.buf_handle] = cmd.lba;
+            hit_handle[t] = c.buf_handle;
+            hit_cycle[t] = cycle;
+            if (pin_trace) $display("[%0d] GC buffer 0x%h pinned by LBA 0x%h, copy due at %0d", cycle, c.buf_handle,
+                                    cmd.lba, due);
+          end
+          copy_q.push_back('{tag: c.tag, id: cmd.id, lba: cmd.lba, handle: c.buf_handle, due: due});
           if (readback_mode) readback_hits++;
         end
         host_buf.delete(cmd.handle);
@@ -232,6 +279,27 @@ module hsw_tb_host
     copydone_q.push_back(cp.tag);
   endfunction
 
+  // A GC buffer stays pinned until the copy-done of its hit has been taken
+  function automatic void unpin_gc(tag_t t);
+    int unsigned h;
+    if (!hit_handle.exists(t)) return;
+    h = hit_handle[t];
+    if (cycle - hit_cycle[t] > gc_pin_max_cycles) gc_pin_max_cycles = cycle - hit_cycle[t];
+    if (gc_pin.exists(h) && gc_pin[h] > 0) gc_pin[h]--;
+    if (gc_pin.exists(h) && gc_pin[h] == 0) gc_pin.delete(h);
+    hit_handle.delete(t);
+    hit_cycle.delete(t);
+  endfunction
+
+  // Next command to send: the head, or with write_bypass the first non-write while the head waits for a credit
+  function automatic int next_stim();
+    if (stim_q.size() == 0) return -1;
+    if (stim_q[0].op != HostWrite || credits > 0) return 0;
+    if (!write_bypass) return -1;
+    for (int i = 1; i < stim_q.size(); i++) if (stim_q[i].op != HostWrite) return i;
+    return -1;
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hcmd_valid_o <= 1'b0;
@@ -253,6 +321,14 @@ module hsw_tb_host
                              WriteCreditLimit));
       end
 
+      // time the head write waits for a credit
+      if (stim_q.size() > 0 && stim_q[0].op == HostWrite && credits == 0) begin
+        if (credit_wait_start == 0) credit_wait_start = cycle;
+        if (cycle - credit_wait_start > credit_wait_max) credit_wait_max = cycle - credit_wait_start;
+      end else begin
+        credit_wait_start = 0;
+      end
+
       // command accepted
       if (hcmd_valid_o && hcmd_ready_i) begin
         accepted++;
@@ -265,22 +341,30 @@ module hsw_tb_host
         if (cur.op == HostTrim) wa_trim(cur.lba, cur.count);
         if (cur.op == HostRead) read_accept_cycle[cur.handle] = cycle;
         cur.sent_cycle = cycle;
+        // a read ordered behind an open write or trim of its LBA waits for that update by rule
+        cur.behind_update = 0;
+        if (cur.op == HostRead)
+          foreach (outstanding[k])
+            if ((outstanding[k].op == HostWrite && outstanding[k].lba == cur.lba) ||
+                (outstanding[k].op == HostTrim && cur.lba >= outstanding[k].lba &&
+                 cur.lba < outstanding[k].lba + outstanding[k].count))
+              cur.behind_update = 1;
         outstanding[int'(hcmd_o.tag)] = cur;
         progress();
       end
 
       // next command
       if (!hcmd_valid_o || hcmd_ready_i) begin
-        bit go;
-        go = 0;
-        if (stim_q.size() > 0 && free_tags.size() > 0 && $urandom_range(99) >= issue_gap_pct) begin
-          go = (stim_q[0].op != HostWrite) || credits > 0;
-        end
-        if (go) begin
+        int pick;
+        pick = -1;
+        if (free_tags.size() > 0 && $urandom_range(99) >= issue_gap_pct) pick = next_stim();
+        if (pick >= 0) begin
           stim_t s;
           host_cmd_t hc;
           tag_t tg;
-          s = stim_q.pop_front();
+          s = stim_q[pick];
+          stim_q.delete(pick);
+          if (pick > 0) bypassed++;
           tg = free_tags.pop_front();
           cur.id = ++cmd_id;
           cur.op = s.op;
@@ -319,7 +403,9 @@ module hsw_tb_host
         if (hcpl_i.kind == CplCmdDone) on_cmd_done(hcpl_i);
         else on_release(hcpl_i);
       end
-      hcpl_ready_o <= ($urandom_range(99) >= cpl_stall_pct);
+      if (cpl_burst != 0 && cpl_hold_until < cycle && $urandom_range(999) == 0)
+        cpl_hold_until = cycle + $urandom_range(cpl_burst);
+      hcpl_ready_o <= ($urandom_range(99) >= cpl_stall_pct) && cycle >= cpl_hold_until;
 
       // buffer-hit copies
       for (int i = 0; i < copy_q.size(); i++) begin
@@ -332,7 +418,10 @@ module hsw_tb_host
 
       // copy-done
       if (hcopy_valid_o && hcopy_ready_i) begin
-        free_tags.push_back(copydone_q.pop_front());
+        tag_t done_tag;
+        done_tag = copydone_q.pop_front();
+        unpin_gc(done_tag);
+        free_tags.push_back(done_tag);
         progress();
       end
       if (copydone_q.size() > 0) begin

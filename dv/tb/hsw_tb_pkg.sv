@@ -105,9 +105,51 @@ package hsw_tb_pkg;
   longint unsigned st_gc_hits = 0;
   longint unsigned st_suspend_reads = 0;
 
+  longint unsigned st_cold_units = 0;
+
+  // GC buffers named by a BUFFER_HIT and not yet released by copy-done
+  int unsigned gc_pin[int unsigned];
+  logic [31:0] gc_pin_lba[int unsigned];
+  longint unsigned gc_reads_while_pinned = 0;
+  longint unsigned gc_pin_max_cycles = 0;
+
+  // GC reads seen at the flash ports, offered to the test sequences
+  bit gc_read_watch = 0;
+  logic [31:0] gc_read_lbas[$];
+  int unsigned gc_read_blocks[$];
+  longint unsigned gc_read_at[$];
+  bit gc_handle_used[int unsigned];
+  longint unsigned gc_units_read = 0;
+
+  // Erase ordering against host reads
+  longint unsigned erase_cycle[int unsigned];
+  int unsigned host_reads_at_die[int unsigned];
+  longint unsigned victim_block_reads = 0;
+  longint unsigned host_read_done_at[int unsigned];
+  longint unsigned gc_last_read_at[int unsigned];
+  longint unsigned erase_after_late_read = 0;
+  longint unsigned erase_read_gap_min = 0;
+  bit victim_block[int unsigned];
+  int unsigned victim_new[$];
+  longint unsigned last_gc_op = 0;
+  bit pin_trace = 0;
+
+  // Injected failures seen by the dies: {plane, die, block, page}, and data lost under GC reads by LBA
+  int unsigned erase_fail_log[$];
+  int unsigned prog_fail_log[$];
+  logic [63:0] gc_uncorr_tag[int unsigned];
+
   // Self-tests provoke checks on purpose and count them here instead
   bit errors_expected = 0;
   int unsigned expected_hits = 0;
+
+  // A run with errors must end with a failing exit code in every simulator
+  function automatic void end_run();
+`ifdef VERILATOR
+    if (error_count != 0) $fatal(1, "%0d testbench errors", error_count);
+`endif
+    $finish;
+  endfunction
 
   function automatic void tb_error(string msg);
     if (errors_expected) begin
@@ -116,10 +158,15 @@ package hsw_tb_pkg;
       return;
     end
     error_count++;
+`ifdef VERILATOR
+    // The open simulator ends the run at its first $error, so report as a message and count
+    $display("%%Error: [%0d] %s", cycle, msg);
+`else
     $error("[%0d] %s", cycle, msg);
+`endif
     if (error_count >= error_limit) begin
       $display("FAIL: stopping after %0d errors", error_count);
-      $finish;
+      end_run();
     end
   endfunction
 

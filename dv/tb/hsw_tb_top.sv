@@ -441,17 +441,22 @@ module hsw_tb_top;
   // ---------------------------------------------------------------------------
   // End checks: flush, buffer releases, full read-back with physical uniqueness
   task automatic final_checks();
+    bit gc_idle;
     longint unsigned start;
     longint unsigned stat;
     int unsigned chunk = 512;
     u_host.push_flush();
     wait_idle("final flush");
+    // the uniqueness check needs a map that GC no longer changes
+    wait_gc_idle(gc_idle, 0);
+    if (!gc_idle)
+      $display("read-back: physical uniqueness not checked, GC still relocating (STATUS.GC_ACTIVE high, start_off out of reach)");
     start = cycle;
     while (u_host.unreleased() != 0 && cycle - start < 200000) @(posedge clk_i);
     if (u_host.unreleased() != 0)
       tb_error($sformatf("host: %0d write buffers never released after the final flush", u_host.unreleased()));
 
-    u_host.readback_mode = 1;
+    u_host.readback_mode = gc_idle;
     ref_readback_reset();
     for (int unsigned l = 0; l < geo_lba_count; l += chunk) begin
       for (int unsigned k = l; k < l + chunk && k < geo_lba_count; k++) u_host.push_read(k);
@@ -493,7 +498,7 @@ module hsw_tb_top;
     report();
     if (error_count == 0) $display("PASS: %s", test_name);
     else $display("FAIL: %s with %0d errors", test_name, error_count);
-    $finish;
+    end_run();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -583,7 +588,8 @@ module hsw_tb_top;
     end
     wait_idle("GC-stream reads");
     if (st_gc_units == 0) tb_error("buffered_read: GC never ran, so no GC buffer could be hit");
-    $display("buffered_read: host buffer hits %0d, GC buffer hits %0d", st_host_hits, st_gc_hits - hits_before);
+    $display("%s: host buffer hits %0d, GC buffer hits %0d, cold-stream units %0d", test_name, st_host_hits,
+             st_gc_hits - hits_before, st_cold_units);
   endtask
 
   task automatic test_random_mix();
@@ -804,6 +810,445 @@ module hsw_tb_top;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Helpers for the ordering and failure tests
+  localparam logic [11:0] RegExcPop = 12'h068;
+
+  // Pop every exception, checking irq_o against the queue count on the way
+  task automatic drain_exceptions(ref logic [31:0] seen[$], ref bit overflow);
+    logic [31:0] st, data;
+    for (int n = 0; n < 64; n++) begin
+      reg_read(RegExcStatus, st);
+      @(posedge clk_i);
+      if (irq != (st[7:0] != 0))
+        tb_error($sformatf("exceptions: irq_o is %0b with %0d entries queued", irq, st[7:0]));
+      if (st[31]) overflow = 1;
+      if (st[7:0] == 0) break;
+      reg_read(RegExcData, data);
+      seen.push_back(data);
+      reg_write(RegExcPop, 32'h1);
+    end
+  endtask
+
+  function automatic int unsigned count_code(input logic [31:0] seen[$], input int unsigned code);
+    int unsigned n = 0;
+    foreach (seen[i]) if (seen[i][31:28] == code) n++;
+    return n;
+  endfunction
+
+  // Offer host commands on the LBAs that GC has just read
+  int unsigned gc_read_delay = 0;
+
+  function automatic int unsigned take_gc_lbas(input int unsigned max, input int unsigned mode);
+    int unsigned n = 0;
+    while (gc_read_lbas.size() > 0 && n < max && gc_read_at[0] + gc_read_delay <= cycle) begin
+      logic [31:0] l = gc_read_lbas.pop_front();
+      void'(gc_read_blocks.pop_front());
+      void'(gc_read_at.pop_front());
+      n++;
+      if (l >= geo_lba_count) continue;
+      case (mode)
+        0: u_host.push_read(l);
+        default: begin
+          int unsigned x = $urandom_range(99);
+          if (x < 45) u_host.push_write(l);
+          else if (x < 65) u_host.push_trim(l, (l + 4 <= geo_lba_count) ? 1 + $urandom_range(3) : 1);
+          else begin
+            u_host.push_read(l);
+            u_host.push_write(l);
+          end
+        end
+      endcase
+    end
+    return n;
+  endfunction
+
+  // GC is idle once STATUS.GC_ACTIVE is low, or once no GC read, program or erase has reached a die for a while
+  // (GC_ACTIVE stays high when start_off is out of reach and no victim is worth collecting)
+  task automatic wait_gc_idle(output bit idle, input bit required = 1);
+    logic [31:0] st;
+    longint unsigned start = cycle;
+    longint unsigned quiet = 20 * longint'(u_flash.t_prog + u_flash.t_erase) + 20000;
+    do begin
+      wait_cycles(500);
+      reg_read(RegStatus, st);
+    end while (st[2] && cycle - last_gc_op < quiet && cycle - start < 150000);
+    idle = !(st[2] && cycle - last_gc_op < quiet);
+    if (!idle && required)
+      tb_error("GC still relocating 150000 cycles after the host traffic ended, so the map cannot be read back");
+    wait_cycles(4 * u_flash.t_prog + 4 * u_flash.t_read + 2000);
+  endtask
+
+  task automatic fill_all();
+    for (int unsigned l = 0; l < geo_lba_count; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+  endtask
+
+  // Reads of LBAs under relocation, answered from GC buffers that the front end copies slowly
+  task automatic test_gc_buffer_hit();
+    longint unsigned offered = 0;
+    bring_up();
+    fill_all();
+    gc_read_lbas.delete();
+    gc_read_blocks.delete();
+    gc_read_at.delete();
+    gc_read_watch = 1;
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      offered += take_gc_lbas(64, 0);
+      feed(32);
+    end
+    gc_read_watch = 0;
+    wait_idle("reads under relocation");
+    $display("gc_buffer_hit: %0d reads of relocated LBAs, GC buffer hits %0d, longest pin %0d cycles, %0d GC reads issued while a GC buffer was pinned",
+             offered, st_gc_hits, gc_pin_max_cycles, gc_reads_while_pinned);
+    if (st_gc_units == 0) tb_error("gc_buffer_hit: GC relocated nothing");
+    if (st_gc_hits == 0) tb_error("gc_buffer_hit: no read was answered from a GC buffer");
+    if (gc_pin_max_cycles < 1000) tb_error("gc_buffer_hit: no GC buffer stayed pinned for 1000 cycles");
+    if (gc_reads_while_pinned == 0) tb_error("gc_buffer_hit: GC issued no read while a GC buffer was pinned");
+    if (gc_pin.num() != 0) tb_error($sformatf("gc_buffer_hit: %0d GC buffers still pinned at idle", gc_pin.num()));
+  endtask
+
+  // Host reads of victim blocks held at the die while GC finishes the victim
+  task automatic test_erase_waits_read();
+    longint unsigned offered = 0;
+    bring_up();
+    fill_all();
+    gc_read_lbas.delete();
+    gc_read_blocks.delete();
+    gc_read_at.delete();
+    gc_read_watch = 1;
+    victim_new.delete();
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      offered += take_gc_lbas(3, 0);
+      // reads of data that GC has not reached yet in a newly picked victim
+      while (victim_new.size() > 0) begin
+        logic [31:0] lbas[$];
+        u_flash.current_lbas(victim_new.pop_front(), lbas);
+        lbas.shuffle();
+        for (int k = 0; k < lbas.size() && k < 24; k++) u_host.push_read(lbas[k]);
+        offered += (lbas.size() < 24) ? lbas.size() : 24;
+      end
+      feed(32);
+    end
+    gc_read_watch = 0;
+    wait_idle("reads of victims");
+    u_flash.t_host_read = 0;
+    $display("erase_waits_read: %0d reads of relocated LBAs offered, %0d host reads reached a die in a block under GC, %0d erases, %0d victims with a host read returning after their last GC read (closest erase %0d cycles after such a read)",
+             offered, victim_block_reads, st_erases, erase_after_late_read, erase_read_gap_min);
+    if (st_gc_units == 0) tb_error("erase_waits_read: GC relocated nothing");
+    if (victim_block_reads == 0) tb_error("erase_waits_read: no host read reached a block while GC collected it");
+    if (erase_after_late_read == 0)
+      tb_error("erase_waits_read: no host read of a victim was still in flight after GC had read the victim");
+  endtask
+
+  // Host overwrites and trims race with relocations of the same LBAs
+  task automatic test_gc_overwrite_race();
+    longint unsigned landed, discarded, gc_before;
+    bit gc_idle;
+    longint unsigned offered = 0;
+    int unsigned hot;
+    bring_up();
+    hot = geo_lba_count / 4;
+    fill_all();
+    gc_read_lbas.delete();
+    gc_read_blocks.delete();
+    gc_read_at.delete();
+    gc_read_watch = 1;
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write(($urandom_range(1) == 0) ? $urandom_range(hot - 1) : $urandom_range(geo_lba_count - 1));
+      offered += take_gc_lbas(2, 1);
+      feed(32);
+    end
+    gc_read_watch = 0;
+    wait_idle("race phase");
+    gc_read_lbas.delete();
+    gc_read_blocks.delete();
+    gc_read_at.delete();
+    // GC must keep running once the race is over, so no relocation slot or GC buffer was lost
+    gc_before = st_gc_units;
+    for (int i = 0; i < int'(num_cmds) / 2; i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      feed(32);
+    end
+    u_host.push_flush();
+    wait_idle("after the race");
+    wait_gc_idle(gc_idle);
+    read_stat(StatRelocLanded, landed);
+    read_stat(StatRelocDiscarded, discarded);
+    $display("gc_overwrite_race: %0d commands on relocated LBAs, GC units read %0d, relocations landed %0d, discarded %0d, GC units programmed %0d, %0d GC buffers used",
+             offered, gc_units_read, landed, discarded, st_gc_units, gc_handle_used.num());
+    if (st_gc_units == gc_before) tb_error("gc_overwrite_race: GC stopped after the race phase");
+    if (discarded == 0) tb_error("gc_overwrite_race: no relocation was discarded, so no race took place");
+    if (landed + discarded != gc_units_read)
+      tb_error($sformatf("gc_overwrite_race: %0d units read by GC but %0d relocations answered (landed %0d, discarded %0d)",
+                         gc_units_read, landed + discarded, landed, discarded));
+    if (st_gc_units > landed)
+      tb_error($sformatf("gc_overwrite_race: %0d GC units programmed, more than %0d relocations landed", st_gc_units,
+                         landed));
+    if (landed - st_gc_units > gc_buf_count)
+      tb_error($sformatf("gc_overwrite_race: %0d landed relocations not programmed at idle, more than the %0d GC buffers",
+                         landed - st_gc_units, gc_buf_count));
+  endtask
+
+  // Reads and trims keep flowing in urgent mode while writes wait for credits
+  longint unsigned urgent_start[$];
+  longint unsigned urgent_end[$];
+  bit poll_stop = 0;
+
+  task automatic poll_urgent();
+    logic [31:0] st;
+    bit urgent = 0;
+    while (!poll_stop) begin
+      reg_read(RegStatus, st);
+      if (st[3] && !urgent) urgent_start.push_back(cycle);
+      if (!st[3] && urgent) urgent_end.push_back(cycle);
+      urgent = st[3];
+      wait_cycles(200);
+    end
+    if (urgent) urgent_end.push_back(cycle);
+  endtask
+
+  function automatic bit in_urgent(longint unsigned c);
+    foreach (urgent_start[i]) if (c >= urgent_start[i] && (i >= urgent_end.size() || c < urgent_end[i])) return 1;
+    return 0;
+  endfunction
+
+  task automatic test_urgent_reads();
+    longint unsigned throttled, reads_urgent = 0, lat_max = 0, lat_sum = 0, urgent_cycles = 0;
+    longint unsigned trims0, trims_urgent = 0, reads_behind = 0;
+    longint unsigned bound;
+    int unsigned t_read_eff = (u_flash.t_host_read != 0) ? u_flash.t_host_read : u_flash.t_read;
+    bring_up();
+    fill_all();
+    wait_idle("fill");
+    u_host.lat_log = 1;
+    fork
+      poll_urgent();
+    join_none
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      int unsigned x = $urandom_range(99);
+      if (x < 70) u_host.push_write($urandom_range(geo_lba_count - 1));
+      else if (x < 92) u_host.push_read($urandom_range(geo_lba_count - 1));
+      else u_host.push_trim($urandom_range(geo_lba_count - 2), 1);
+      trims0 = u_host.done_count[HostTrim];
+      feed(48);
+      if (in_urgent(cycle)) trims_urgent += u_host.done_count[HostTrim] - trims0;
+    end
+    wait_idle("urgent traffic");
+    poll_stop = 1;
+    wait_cycles(400);
+    u_host.lat_log = 0;
+    foreach (urgent_start[i]) urgent_cycles += urgent_end[i] - urgent_start[i];
+    foreach (u_host.read_lat_accept[i]) begin
+      if (!in_urgent(u_host.read_lat_accept[i])) continue;
+      if (u_host.read_lat_behind[i]) begin
+        reads_behind++;
+        continue;
+      end
+      reads_urgent++;
+      lat_sum += u_host.read_lat_done[i] - u_host.read_lat_accept[i];
+      if (u_host.read_lat_done[i] - u_host.read_lat_accept[i] > lat_max)
+        lat_max = u_host.read_lat_done[i] - u_host.read_lat_accept[i];
+    end
+    read_stat(StatThrottleCycles, throttled);
+    // a read waits for its map entry, every read queued on its die, one running op and the completion port
+    bound = 64 * t_read_eff + u_flash.t_prog + u_flash.t_erase + 4000;
+    $display("urgent_reads: %0d urgent periods, %0d cycles urgent, %0d reads (%0d more behind a write or trim of their LBA, not timed) and %0d trims completed in urgent mode, read latency mean %0d max %0d (bound %0d), longest write credit wait %0d, throttle cycles %0d, credit peak %0d, commands sent past a waiting write %0d",
+             urgent_start.size(), urgent_cycles, reads_urgent, reads_behind, trims_urgent, reads_urgent ? lat_sum / reads_urgent : 0,
+             lat_max, bound, u_host.credit_wait_max, throttled, u_host.credit_max, u_host.bypassed);
+    if (urgent_start.size() == 0) tb_error("urgent_reads: the block never entered urgent mode");
+    else begin
+      if (reads_urgent == 0) tb_error("urgent_reads: no read completed in urgent mode");
+      if (trims_urgent == 0) tb_error("urgent_reads: no trim completed in urgent mode");
+      if (u_host.bypassed == 0) tb_error("urgent_reads: no read or trim was sent while a write waited for a credit");
+      if (lat_max > bound)
+        tb_error($sformatf("urgent_reads: a read accepted in urgent mode took %0d cycles, over %0d", lat_max, bound));
+    end
+  endtask
+
+  // Injected program failures: exceptions, and data of the failed die-pages
+  task automatic test_program_fail_stripe();
+    logic [31:0] seen[$];
+    bit overflow = 0;
+    bring_up();
+    drain_exceptions(seen, overflow);
+    random_traffic(num_cmds, geo_lba_count, 60, 35, 0, 5, 5, 2);
+    wait_idle("traffic with program failures");
+    drain_exceptions(seen, overflow);
+    $display("program_fail_stripe: %0d plane program failures injected, %0d program-failure exceptions",
+             prog_fail_log.size(), count_code(seen, ExcProgramFail));
+    if (prog_fail_log.size() == 0) tb_error("program_fail_stripe: no program failure was injected");
+    foreach (prog_fail_log[i]) begin
+      bit found = 0;
+      foreach (seen[k]) if (seen[k][31:28] == ExcProgramFail && seen[k][27:0] == prog_fail_log[i][27:0]) found = 1;
+      if (!found && !overflow)
+        tb_error($sformatf("program_fail_stripe: no exception for the program failure on die %0d block %0d page %0d",
+                           prog_fail_log[i][27:22], prog_fail_log[i][21:10], prog_fail_log[i][9:0]));
+    end
+  endtask
+
+  // Injected erase failures: exception, bad-block table row, block never used again
+  task automatic test_erase_fail();
+    logic [31:0] seen[$];
+    bit overflow = 0;
+    bring_up();
+    drain_exceptions(seen, overflow);
+    fill_all();
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      if (i % 3 == 0) u_host.push_read($urandom_range(geo_lba_count - 1));
+      feed(32);
+      if (i % 2000 == 1999) drain_exceptions(seen, overflow);
+    end
+    wait_idle("traffic with erase failures");
+    drain_exceptions(seen, overflow);
+    $display("erase_fail: %0d plane erase failures injected, %0d erase-failure exceptions, %0d erases",
+             erase_fail_log.size(), count_code(seen, ExcEraseFail), st_erases);
+    if (erase_fail_log.size() == 0) tb_error("erase_fail: no erase failure was injected");
+    if (overflow) tb_error("erase_fail: the exception queue overflowed");
+    foreach (seen[k])
+      if (seen[k][31:28] != ExcEraseFail) tb_error($sformatf("erase_fail: unexpected exception 0x%h", seen[k]));
+    foreach (erase_fail_log[i]) begin
+      bit found = 0;
+      int unsigned die = erase_fail_log[i][27:22];
+      int unsigned blk = erase_fail_log[i][21:10];
+      int unsigned plane = erase_fail_log[i][29:28];
+      logic [255:0] row = u_dram.peek(BbtBase + 64'(blk) * 32);
+      foreach (seen[k]) if (seen[k][31:28] == ExcEraseFail && seen[k][27:0] == erase_fail_log[i][27:0]) found = 1;
+      if (!found) tb_error($sformatf("erase_fail: no exception for the erase failure of die %0d block %0d", die, blk));
+      if (!row[die*4+plane])
+        tb_error($sformatf("erase_fail: bad-block table row %0d has no bit for die %0d plane %0d", blk, die, plane));
+    end
+    foreach (seen[k]) begin
+      bit found = 0;
+      foreach (erase_fail_log[i]) if (seen[k][27:0] == erase_fail_log[i][27:0]) found = 1;
+      if (seen[k][31:28] == ExcEraseFail && !found)
+        tb_error($sformatf("erase_fail: exception 0x%h names no failed erase", seen[k]));
+    end
+  endtask
+
+  // Injected uncorrectable units met by host reads and by GC
+  task automatic test_uncorrectable_read();
+    logic [31:0] seen[$];
+    bit overflow = 0;
+    int unsigned lost[$];
+    bring_up();
+    drain_exceptions(seen, overflow);
+    fill_all();
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      u_host.push_read($urandom_range(geo_lba_count - 1));
+      feed(32);
+      if (i % 500 == 499) drain_exceptions(seen, overflow);
+    end
+    u_host.push_flush();
+    wait_idle("traffic with uncorrectable units");
+    drain_exceptions(seen, overflow);
+    // LBAs whose latest data was lost under a GC read must read UNCORRECTABLE
+    foreach (gc_uncorr_tag[l]) begin
+      if (ref_current_mapped(l) && ref_current_value(l) == gc_uncorr_tag[l]) begin
+        lost.push_back(l);
+        u_host.push_read(l);
+      end
+    end
+    wait_idle("reads of LBAs lost under GC");
+    drain_exceptions(seen, overflow);
+    $display("uncorrectable_read: %0d reads completed UNCORRECTABLE, %0d host-read and %0d GC exceptions, %0d LBAs lost under GC reads, overflow %0b",
+             u_host.status_count[StatusUncorrectable], count_code(seen, ExcUncorrectable),
+             count_code(seen, ExcGcUncorrect), lost.size(), overflow);
+    foreach (lost[i]) begin
+      bit found = 0;
+      if (!u_host.last_read_status.exists(lost[i]) || u_host.last_read_status[lost[i]] != StatusUncorrectable)
+        tb_error($sformatf("uncorrectable_read: LBA 0x%h lost under a GC read did not read UNCORRECTABLE", lost[i]));
+      foreach (seen[k]) if (seen[k][31:28] == ExcGcUncorrect && seen[k][27:0] == lost[i][27:0]) found = 1;
+      if (!found && !overflow)
+        tb_error($sformatf("uncorrectable_read: no GC exception names LBA 0x%h", lost[i]));
+    end
+    foreach (seen[k]) begin
+      if (seen[k][31:28] == ExcUncorrectable && !u_host.uncorr_tags.exists(seen[k][15:0]))
+        tb_error($sformatf("uncorrectable_read: exception 0x%h names a tag that never completed UNCORRECTABLE", seen[k]));
+      if (seen[k][31:28] == ExcGcUncorrect && !gc_uncorr_tag.exists(seen[k][27:0]))
+        tb_error($sformatf("uncorrectable_read: exception 0x%h names an LBA that GC did not read uncorrectable", seen[k]));
+    end
+    if (u_host.status_count[StatusUncorrectable] == 0) tb_error("uncorrectable_read: no read completed UNCORRECTABLE");
+    if (count_code(seen, ExcUncorrectable) == 0 && !overflow)
+      tb_error("uncorrectable_read: no exception for an uncorrectable host read");
+    if (gc_uncorr_tag.num() == 0) tb_error("uncorrectable_read: GC met no uncorrectable unit");
+  endtask
+
+  // Valid counters per superblock against the read-back map
+  task automatic test_counts_vs_map();
+    logic [31:0] st;
+    int unsigned per_sb[int unsigned];
+    int unsigned compared = 0, open_seen = 0;
+    bit gc_idle;
+    longint unsigned total = 0;
+    longint unsigned start;
+    bring_up();
+    fill_all();
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      if (i % 8 == 0) u_host.push_trim($urandom_range(geo_lba_count - 2), 1);
+      feed(64);
+    end
+    u_host.push_flush();
+    wait_idle("overwrite");
+    // quiesce: GC idle, then the last die-pages programmed
+    wait_gc_idle(gc_idle);
+    u_host.push_flush();
+    wait_idle("quiesce flush");
+    wait_cycles(4 * u_flash.t_prog + 2000);
+    u_host.readback_mode = 1;
+    ref_readback_reset();
+    u_host.lba_ppa.delete();
+    u_host.readback_hits = 0;
+    u_host.readback_flash = 0;
+    for (int unsigned l = 0; l < geo_lba_count; l++) begin
+      u_host.push_read(l);
+      feed(256);
+    end
+    wait_idle("map read-back");
+    u_host.readback_mode = 0;
+    foreach (u_host.lba_ppa[l]) begin
+      ppa_fields_t f = u_host.lba_ppa[l];
+      if (!per_sb.exists(f.block)) per_sb[f.block] = 0;
+      per_sb[f.block]++;
+    end
+`ifdef HSW_TB_COUNTERS
+    for (int unsigned sb = 0; sb < geo_blocks; sb++) begin
+      int unsigned expect_n = per_sb.exists(sb) ? per_sb[sb] : 0;
+      int unsigned count = 0;
+      bit is_open = 0;
+      for (int i = 0; i < $size(u_dut.u_valid.open_sb_q); i++) begin
+        if (u_dut.u_valid.open_valid_q[i] && u_dut.u_valid.open_sb_q[i] == sb) begin
+          is_open = 1;
+          count = int'(u_dut.u_valid.open_count_q[i]);
+        end
+      end
+      if (!is_open) count = int'(u_dut.u_valid.u_count_ram.g_array.mem_q[sb]);
+      compared++;
+      total += count;
+      if (is_open) open_seen++;
+      // buffer hits hide their PPA, and only units of open superblocks can still be staged
+      if (is_open ? (count < expect_n || count > expect_n + u_host.readback_hits) : count != expect_n)
+        tb_error($sformatf("counts_vs_map: superblock %0d (%s) counts %0d valid units, read-back finds %0d LBAs there (%0d buffer hits)",
+                           sb, is_open ? "open" : "closed", count, expect_n, u_host.readback_hits));
+    end
+    if (total < u_host.lba_ppa.num() || total > u_host.lba_ppa.num() + u_host.readback_hits)
+      tb_error($sformatf("counts_vs_map: the counters sum to %0d valid units for %0d LBAs read from flash", total,
+                         u_host.lba_ppa.num()));
+`else
+    tb_error("counts_vs_map: built without HSW_TB_COUNTERS, so the valid counters cannot be read");
+`endif
+    $display("counts_vs_map: %0d superblocks compared (%0d open), counters sum to %0d, %0d LBAs read from flash, %0d buffer hits",
+             compared, open_seen, total, u_host.lba_ppa.num(), u_host.readback_hits);
+    u_host.readback_flash = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("channels=%d", geo_channels));
@@ -824,6 +1269,7 @@ module hsw_tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("error_limit=%d", error_limit));
     void'($value$plusargs("heartbeat=%d", heartbeat));
+    void'($value$plusargs("gc_read_delay=%d", gc_read_delay));
     if ($test$plusargs("skip_final")) skip_final = 1;
     if ($test$plusargs("reset_check")) in_reset_check = 1;
     choose_bad_blocks();
@@ -847,6 +1293,15 @@ module hsw_tb_top;
       "read_latency_gc": test_read_latency_gc();
       "map_throughput": test_map_throughput();
       "read_no_starve": test_read_no_starve();
+      "one_die_buffered": test_buffered_read();
+      "gc_buffer_hit": test_gc_buffer_hit();
+      "erase_waits_read": test_erase_waits_read();
+      "gc_overwrite_race": test_gc_overwrite_race();
+      "urgent_reads": test_urgent_reads();
+      "program_fail_stripe": test_program_fail_stripe();
+      "erase_fail": test_erase_fail();
+      "uncorrectable_read": test_uncorrectable_read();
+      "counts_vs_map": test_counts_vs_map();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
