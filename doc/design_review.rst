@@ -79,7 +79,7 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
        never re-placed, so flushes hang
      - high
      - re-place every bound unprogrammed unit of the failed block, void their footer entries, journal the drop page
-     - not built (retirement), no test yet
+     - not built (retirement); ``program_fail_stripe`` is kept as a known failure
    * - R12
      - The journal and checkpoints take superblocks from the pool, and at the reserve no erase can pass its barrier
      - high
@@ -100,12 +100,12 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
      - A host read waits for an op-table entry and then enters behind a second GC program
      - high
      - a host-read pool outside the op table
-     - ``read_latency_gc``
+     - ``read_latency_gc`` (a known failure, reads held upstream of the scheduler); ``sched_random`` unit bench
    * - R16
      - One staging entry per stream and die deadlocks a program failure, and aliases on one die
      - high
      - two entries per stream and die, failed units to a re-placement buffer
-     - two entries built (``buffered_read`` with one die in use); re-placement not built
+     - ``one_die_buffered``; re-placement after a program failure not built
    * - R17
      - GC sets an LBA uncorrectable by CAS, nothing durable records it, the unit is reused, and rebuild replays the old
        map entry onto another LBA's data
@@ -134,9 +134,9 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
      - Steady host reads to one die keep its program from ever issuing, so flush and GC hang
      - high
      - after 64 consecutive host reads on a die with other work waiting, the oldest waiting op goes next
-     - ``read_starvation``, ``sched`` unit bench
+     - ``read_no_starve``, ``sched_random`` unit bench
    * - R22
      - Writes waiting for credit fill the command table and the port, and reads and trims behind them wait for GC
      - high
      - write credits exported to the front end, at most 56 outstanding, eight entries kept for other commands
-     - ``urgent_reads``
+     - ``urgent_reads``; ``urgent_reads_deep`` is a known failure (a read waits 11,072 cycles at 20% spare)
