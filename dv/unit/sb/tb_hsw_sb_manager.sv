@@ -476,6 +476,24 @@ module tb_hsw_sb_manager;
     end
   end
 
+  // Retry wait: after a busy answer the next read query waits RetryWait cycles
+  localparam int RetryWait = 8;
+  int since_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_busy = -1;
+    end else begin
+      if (rdq_valid && since_busy >= 0 && since_busy < RetryWait) begin
+        $error("read query %0d cycles after a busy answer, expected at least %0d", since_busy, RetryWait);
+        errors++;
+      end
+      if (rdq_valid) since_busy = -1;
+      else if (since_busy >= 0) since_busy++;
+      if (rdq_rsp_valid && rdq_busy) since_busy = 0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       all_durable <= '0;
