@@ -302,71 +302,126 @@ module hsw_cmd_intake
     end
   end
 
-  logic     map_pick_valid;
-  slot_t    map_pick_idx;
-  logic     map_pick;
-  logic     map_sel_valid_q;
-  slot_t    map_sel_idx_q;
-  logic     map_out_valid_q;
-  map_req_t map_out_q;
-  logic     map_out_free;
-  logic     map_sel_move;
-  logic     map_in_window;
+  // Map issue in two lanes, reads and writes, each with a select and an output register. A write that waits
+  // for a slot would otherwise hold the single map port, and every read behind it would wait for GC with it.
+  localparam int unsigned LaneRead = 0;
+  localparam int unsigned LaneWrite = 1;
+  localparam int unsigned Lanes = 2;
+  localparam int unsigned WriteStallLimit = 4;
 
-  assign map_out_free = !map_out_valid_q || (map_req_valid_o && map_req_ready_i);
-  assign map_sel_move = map_sel_valid_q && map_out_free;
-  assign map_pick = map_pick_valid && (!map_sel_valid_q || map_sel_move);
+  slot_vec_t [Lanes-1:0] lane_elig;
+  logic      [Lanes-1:0] lane_pick_valid;
+  slot_t     [Lanes-1:0] lane_pick_idx;
+  logic      [Lanes-1:0] lane_pick;
+  logic      [Lanes-1:0] lane_sel_valid_q;
+  slot_t     [Lanes-1:0] lane_sel_idx_q;
+  logic      [Lanes-1:0] lane_out_valid_q;
+  map_req_t  [Lanes-1:0] lane_out_q;
+  logic      [Lanes-1:0] lane_out_free;
+  logic      [Lanes-1:0] lane_sel_move;
+  logic      [Lanes-1:0] lane_in_window;
+  logic      [Lanes-1:0] lane_ready;
+  logic      [Lanes-1:0] lane_sent;
+  logic                  port_lane;
+  logic                  read_held_q;
+  logic      [      2:0] write_stall_q;
 
-  hsw_intake_pick #(
-      .Count(Slots)
-  ) u_map_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (map_elig),
-      .take_i (map_pick),
-      .valid_o(map_pick_valid),
-      .idx_o  (map_pick_idx)
-  );
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      lane_elig[LaneRead][i]  = map_elig[i] && (op_q[i] == HostRead);
+      lane_elig[LaneWrite][i] = map_elig[i] && (op_q[i] == HostWrite);
+    end
+  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      map_sel_valid_q <= 1'b0;
-      map_sel_idx_q   <= '0;
-      map_out_valid_q <= 1'b0;
-      map_out_q       <= '0;
-    end else begin
-      if (map_pick) begin
-        map_sel_valid_q <= 1'b1;
-        map_sel_idx_q   <= map_pick_idx;
-      end else if (map_sel_move) begin
-        map_sel_valid_q <= 1'b0;
-      end
-      if (map_out_free) begin
-        map_out_valid_q <= map_sel_valid_q;
-        if (map_sel_valid_q) begin
-          map_out_q.op         <= (op_q[map_sel_idx_q] == HostWrite) ? MapExchange : MapRead;
-          map_out_q.lba        <= lba_q[map_sel_idx_q];
-          map_out_q.expect_ppa <= '0;
-          map_out_q.stream     <= StreamHost;
-          map_out_q.handle     <= handle_q[map_sel_idx_q];
-          map_out_q.fua        <= fua_q[map_sel_idx_q] && (op_q[map_sel_idx_q] == HostWrite);
-          map_out_q.id         <= MapReqIdWidth'(map_sel_idx_q);
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    assign lane_out_free[l] = !lane_out_valid_q[l] || lane_sent[l];
+    assign lane_sel_move[l] = lane_sel_valid_q[l] && lane_out_free[l];
+    assign lane_pick[l] = lane_pick_valid[l] && (!lane_sel_valid_q[l] || lane_sel_move[l]);
+
+    hsw_intake_pick #(
+        .Count(Slots)
+    ) u_map_pick (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (lane_elig[l]),
+        .take_i (lane_pick[l]),
+        .valid_o(lane_pick_valid[l]),
+        .idx_o  (lane_pick_idx[l])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_sel_valid_q[l] <= 1'b0;
+        lane_sel_idx_q[l]   <= '0;
+        lane_out_valid_q[l] <= 1'b0;
+        lane_out_q[l]       <= '0;
+      end else begin
+        if (lane_pick[l]) begin
+          lane_sel_valid_q[l] <= 1'b1;
+          lane_sel_idx_q[l]   <= lane_pick_idx[l];
+        end else if (lane_sel_move[l]) begin
+          lane_sel_valid_q[l] <= 1'b0;
+        end
+        if (lane_out_free[l]) begin
+          lane_out_valid_q[l] <= lane_sel_valid_q[l];
+          if (lane_sel_valid_q[l]) begin
+            lane_out_q[l].op         <= (l == LaneWrite) ? MapExchange : MapRead;
+            lane_out_q[l].lba        <= lba_q[lane_sel_idx_q[l]];
+            lane_out_q[l].expect_ppa <= '0;
+            lane_out_q[l].stream     <= StreamHost;
+            lane_out_q[l].handle     <= handle_q[lane_sel_idx_q[l]];
+            lane_out_q[l].fua        <= (l == LaneWrite) && fua_q[lane_sel_idx_q[l]];
+            lane_out_q[l].id         <= MapReqIdWidth'(lane_sel_idx_q[l]);
+          end
         end
       end
     end
+
+    // An op whose LBA lies in the unwalked part of an active trim window is held in its lane
+    always_comb begin
+      lane_in_window[l] = 1'b0;
+      for (int w = 0; w < TrimWindows; w++) begin
+        lane_in_window[l] |= trim_win_i[w].active && (lane_out_q[l].lba >= trim_win_i[w].cursor) &&
+                             (lane_out_q[l].lba <= trim_win_i[w].last);
+      end
+    end
+
+    assign lane_ready[l] = lane_out_valid_q[l] && !lane_in_window[l];
+    assign lane_sent[l]  = lane_ready[l] && (port_lane == 1'(l)) && map_req_ready_i;
   end
 
-  // An op whose LBA lies in the unwalked part of an active trim window is held at the port
+  // Port choice. A read on the port stays until taken. A write goes first, but once it has waited
+  // WriteStallLimit cycles (no slot or no record credit behind the port) a waiting read may take the port;
+  // an EXCHANGE may be withdrawn this way, a READ never.
   always_comb begin
-    map_in_window = 1'b0;
-    for (int w = 0; w < TrimWindows; w++) begin
-      map_in_window |= trim_win_i[w].active && (map_out_q.lba >= trim_win_i[w].cursor) &&
-                       (map_out_q.lba <= trim_win_i[w].last);
+    if (read_held_q) begin
+      port_lane = 1'(LaneRead);
+    end else if (lane_ready[LaneWrite] &&
+                 (!lane_ready[LaneRead] || (write_stall_q < 3'(WriteStallLimit)))) begin
+      port_lane = 1'(LaneWrite);
+    end else begin
+      port_lane = 1'(LaneRead);
     end
   end
 
-  assign map_req_valid_o = map_out_valid_q && !map_in_window;
-  assign map_req_o = map_out_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_held_q   <= 1'b0;
+      write_stall_q <= '0;
+    end else begin
+      read_held_q <= lane_ready[LaneRead] && (port_lane == 1'(LaneRead)) && !map_req_ready_i;
+      if (lane_sent[LaneWrite] || !lane_ready[LaneWrite]) begin
+        write_stall_q <= '0;
+      end else if (lane_sent[LaneRead]) begin
+        write_stall_q <= 3'(WriteStallLimit - 1);
+      end else if ((port_lane == 1'(LaneWrite)) && (write_stall_q < 3'(WriteStallLimit))) begin
+        write_stall_q <= write_stall_q + 3'd1;
+      end
+    end
+  end
+
+  assign map_req_valid_o = lane_ready[port_lane];
+  assign map_req_o = lane_out_q[port_lane];
 
   // Issue: trims
   logic      trim_pick_valid;
@@ -724,18 +779,22 @@ module hsw_cmd_intake
   slot_vec_t left_oh;
   slot_vec_t pending_d;
 
-  assign accept_oh    = slot_onehot(accept, free_idx_q);
-  assign i3_oh        = slot_onehot(i3_valid_q, i3_slot_q);
-  assign map_pick_oh  = slot_onehot(map_pick, map_pick_idx);
+  assign accept_oh = slot_onehot(accept, free_idx_q);
+  assign i3_oh = slot_onehot(i3_valid_q, i3_slot_q);
+  assign map_pick_oh = slot_onehot(
+      lane_pick[LaneRead], lane_pick_idx[LaneRead]
+  ) | slot_onehot(
+      lane_pick[LaneWrite], lane_pick_idx[LaneWrite]
+  );
   assign trim_pick_oh = slot_onehot(trim_pick, trim_pick_idx);
-  assign hrd_pick_oh  = slot_onehot(hrd_pick, hrd_pick_idx);
-  assign cpl_pick_oh  = slot_onehot(cpl_pick, cpl_pick_idx);
-  assign rsp_oh       = slot_onehot(map_rsp_valid_i, rsp_idx);
-  assign lk_oh        = slot_onehot(lookup_rsp_valid_i, lk_idx);
-  assign hrd_cpl_oh   = slot_onehot(hrd_cpl_valid_i, hrd_idx);
+  assign hrd_pick_oh = slot_onehot(hrd_pick, hrd_pick_idx);
+  assign cpl_pick_oh = slot_onehot(cpl_pick, cpl_pick_idx);
+  assign rsp_oh = slot_onehot(map_rsp_valid_i, rsp_idx);
+  assign lk_oh = slot_onehot(lookup_rsp_valid_i, lk_idx);
+  assign hrd_cpl_oh = slot_onehot(hrd_cpl_valid_i, hrd_idx);
   assign trim_done_oh = slot_onehot(trim_done_valid_i, trim_done_cmd_i);
-  assign dur_oh       = slot_onehot(dur_done, scan_idx_q);
-  assign left_oh      = slot_onehot(cmd_left, out_idx_q);
+  assign dur_oh = slot_onehot(dur_done, scan_idx_q);
+  assign left_oh = slot_onehot(cmd_left, out_idx_q);
 
   always_comb begin
     pending_d = pending_q;
@@ -870,7 +929,11 @@ module hsw_cmd_intake
   `HSW_ASSERT(CopyDoneMatchesOne, copy_match_valid_q |-> $onehot(copy_match_q))
   `HSW_ASSERT(ExchangeLanded, rsp_write |-> map_rsp_i.landed)
   `HSW_ASSERT_HANDSHAKE(HcplHandshake, hcpl_valid_o, hcpl_ready_i, hcpl_o)
-  `HSW_ASSERT_HANDSHAKE(MapReqHandshake, map_req_valid_o, map_req_ready_i, map_req_o)
+  // A READ stays on the map port until taken; a waiting EXCHANGE may give the port to a READ
+  `HSW_ASSERT(
+      MapReadHeld,
+      map_req_valid_o && !map_req_ready_i && (map_req_o.op == MapRead) |=> map_req_valid_o && $stable
+      (map_req_o))
   `HSW_ASSERT_HANDSHAKE(TrimReqHandshake, trim_req_valid_o, trim_req_ready_i, trim_req_o)
   `HSW_ASSERT_HANDSHAKE(HrdHandshake, hrd_valid_o, hrd_ready_i, hrd_o)
   `HSW_ASSERT_HANDSHAKE(RelHandshake, rel_valid_i, rel_ready_o, rel_handle_i)

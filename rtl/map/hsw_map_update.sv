@@ -495,7 +495,11 @@ module hsw_map_update
   `HSW_ASSERT_KNOWN(HostReadyKnown, host_req_ready_o)
   `HSW_ASSERT_KNOWN(GcReadyKnown, gc_req_ready_o)
   `HSW_ASSERT_KNOWN(CommitValidKnown, commit_valid_o)
-  `HSW_ASSERT_HANDSHAKE(HostReqHandshake, host_req_valid_i, host_req_ready_o, host_req_i)
+  // The intake may withdraw a waiting EXCHANGE in favour of a READ, so only a READ must be held
+  `HSW_ASSERT(
+      HostReadHeld,
+      host_req_valid_i && !host_req_ready_o && (host_req_i.op == MapRead) |=> host_req_valid_i && $stable
+      (host_req_i))
   `HSW_ASSERT_HANDSHAKE(GcReqHandshake, gc_req_valid_i, gc_req_ready_o, gc_req_i)
   `HSW_ASSERT_HANDSHAKE(TrimReqHandshake, trim_req_valid_i, trim_req_ready_o, trim_req_i)
 
