@@ -100,6 +100,12 @@ command whose LBA lies in a pending trim or in the unwalked part ``[cursor, last
 after the older write to its LBA has committed and then finds the PPA through the map. A write waits for an older read
 of its LBA to pass the map, so the read returns the older data.
 
+Reads and writes leave the intake for the map in two lanes, each with its own select and output register. A write
+goes to the map port first, but once it has waited four cycles there, which happens when its stream has no slot or
+the record queue no room, a waiting read may take the port. The write is withdrawn until then. A read on the port is
+never withdrawn. Without the lanes a write stuck on slots in urgent mode held every read behind it, and those reads
+waited behind many GC programs. Ops of different LBAs may pass each other this way, which the hazard rules allow.
+
 Buffered data
 -------------
 

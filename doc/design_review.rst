@@ -100,7 +100,7 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
      - A host read waits for an op-table entry and then enters behind a second GC program
      - high
      - a host-read pool outside the op table
-     - ``read_latency_gc`` (a known failure, reads held upstream of the scheduler); ``sched_random`` unit bench
+     - ``read_latency_gc``, ``sched_random`` unit bench
    * - R16
      - One staging entry per stream and die deadlocks a program failure, and aliases on one die
      - high
@@ -138,5 +138,6 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
    * - R22
      - Writes waiting for credit fill the command table and the port, and reads and trims behind them wait for GC
      - high
-     - write credits exported to the front end, at most 56 outstanding, eight entries kept for other commands
-     - ``urgent_reads``; ``urgent_reads_deep`` is a known failure (a read waits 11,072 cycles at 20% spare)
+     - write credits exported to the front end, at most 56 outstanding, eight entries kept for other commands, and
+       separate read and write lanes from the intake to the map, so a write waiting for a slot does not hold reads
+     - ``urgent_reads``, ``urgent_reads_deep``

@@ -106,6 +106,9 @@ module tb_hsw_gc_engine;
   int reads_count;
   int unc_beats;
   int cycle;
+  int pages;
+  bit front_only;
+  bit scan_expected[int];
   int ret_q[$];
   int ret_due_q[$];
 
@@ -504,12 +507,26 @@ module tb_hsw_gc_engine;
               errors++;
             end
           end
+          if (scan_expected[sb] && !bitmap_walked(sb)) begin
+            $error("victim %0d done before its last bitmap chunk was requested", sb);
+            errors++;
+          end
           active[sb] = 1'b0;
           victims_done++;
         end
       end
     end
   end
+
+  // Every chunk of a 16-die group with a die in use
+  function automatic bit bitmap_walked(int sb);
+    for (int page = 0; page < int'(cfg.pages_per_block); page++) begin
+      for (int g = 0; g < 4; g++) begin
+        if (2 * g < int'(cfg.dies_per_channel) && !chunk_seen.exists(key_of(sb, page * 4 + g))) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   function automatic int active_count();
     int n;
@@ -544,6 +561,8 @@ module tb_hsw_gc_engine;
               3: set = 1'b1;
               default: set = ($urandom_range(0, 3) == 0);
             endcase
+            // Valid units on the first page only, so the relocations end long before the scan
+            if (front_only && page != 0) set = 1'b0;
             if (valid_bit.exists(k)) valid_bit.delete(k);
             if (unit_buf.exists(k)) unit_buf.delete(k);
             if (set) begin
@@ -562,6 +581,7 @@ module tb_hsw_gc_engine;
     end
     seq_ctr++;
     vcount[sb] = n;
+    scan_expected[sb] = (n != 0);
     zero_seq[sb] = seq_ctr;
     vstream[sb] = stream_e'($urandom_range(0, 2));
     v.sb = sb_id_t'(sb);
@@ -669,11 +689,13 @@ module tb_hsw_gc_engine;
     buf_count_held = 0;
     next_sb = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("pages=%d", pages)) pages = 8;
+    front_only = $test$plusargs("front_only");
     void'($urandom(seed));
     cfg = '0;
     cfg.channels = 4'd2;
     cfg.dies_per_channel = 4'd3;
-    cfg.pages_per_block = 11'd8;
+    cfg.pages_per_block = 11'(pages);
     cfg.blocks_per_plane = 13'd64;
     cfg.gc_buf_base = BufBase;
     cfg.gc_buf_count = 9'(BufCount);

@@ -5,6 +5,9 @@ module tb_map_update;
   localparam int unsigned HostIds = 256;
   localparam int unsigned GcIds = 256;
   localparam int unsigned HitLimit = 12;
+  // A lone miss at 150-cycle DRAM latency is answered in about 165 cycles; this leaves room for AXI stalls
+  localparam int unsigned MissLimit = 2000;
+  localparam int unsigned MissTag = 6;
 
   typedef enum int {
     OpRead,
@@ -302,6 +305,8 @@ module tb_map_update;
   longint                          measure_accepts;
   longint                          measure_misses;
   longint                          measure_max_latency;
+  longint                          timed_misses;
+  longint                          timed_miss_max_latency;
   longint                          ready_in_reset;
   longint                          cas_in_window;
   longint                          w_with_request;
@@ -755,6 +760,12 @@ module tb_map_update;
     if (measure_on && lat > measure_max_latency) measure_max_latency = lat;
     if (check_hit_latency && measure_on && lat > HitLimit)
       fail($sformatf("response to op %0d on a resident line took %0d cycles", n, lat));
+    if (ops[n].tag == MissTag) begin
+      timed_misses++;
+      if (lat > timed_miss_max_latency) timed_miss_max_latency = lat;
+      if (lat > MissLimit)
+        fail($sformatf("miss op %0d under a read-hit stream answered after %0d cycles", n, lat));
+    end
     ops[n].rsp_seen = 1;
     ops[n].rsp = r;
     trace(ops[n].lba, $sformatf(
@@ -1630,6 +1641,8 @@ module tb_map_update;
     measure_accepts = 0;
     measure_misses = 0;
     measure_max_latency = 0;
+    timed_misses = 0;
+    timed_miss_max_latency = 0;
     ready_in_reset = 0;
     reset_trace = 0;
     cas_in_window = 0;
@@ -1714,7 +1727,7 @@ module tb_map_update;
         preload_pct = 30;
         traffic_cycles = 100000;
       end
-      "read_hit": begin
+      "read_hit", "miss_under_hits": begin
         lba_base = 4096;
         lba_range = 32 * 16;
         req_stall_pct = 0;
@@ -1933,6 +1946,26 @@ module tb_map_update;
         $display(
             "write-hit stream: %0d ops accepted in %0d cycles with valid high, max latency %0d",
             measure_accepts, measure_cycles, measure_max_latency);
+      end
+      "miss_under_hits": begin
+        // Single misses to cold lines under a full-rate read-hit stream. The stream runs on for longer than the
+        // bound after each miss, so a fill install that never wins the pipeline entry shows as a late answer.
+        warm_lines(lba_base, 32);
+        all_reads = 1;
+        gen_on = 1;
+        host_pct = 100;
+        read_pct = 100;
+        gc_pct = 0;
+        for (int i = 0; i < 8; i++) begin
+          wait_cycles(50 + rnd(100));
+          dir_host.push_back(dir_op(OpRead, 65536 + i * 16 * 37, '0, StreamHost, 0, MissTag));
+          while (dir_host.size() != 0) @(negedge clk);
+          wait_cycles(MissLimit + 200);
+        end
+        drain();
+        if (timed_misses != 8) fail($sformatf("%0d of 8 timed misses answered", timed_misses));
+        $display("miss under a read-hit stream: %0d misses, max latency %0d cycles", timed_misses,
+                 timed_miss_max_latency);
       end
       "cas": begin
         cas_race(40);

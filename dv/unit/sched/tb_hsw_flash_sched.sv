@@ -5,6 +5,8 @@ module tb_hsw_flash_sched;
   localparam int MaxCycles = 400000;
   localparam int StreakLimit = 64;
   localparam int StreakSlack = 4;
+  // Ops of one die reach its table within a few cycles of their port handshake when only that die is driven
+  localparam int EscapeSkew = 8;
   localparam int BankLimit = 28;
   localparam logic [31:0] GcBufBase = 32'h0001_2000;
 
@@ -131,6 +133,7 @@ module tb_hsw_flash_sched;
   int erase_busy_max;
   bit stimulus_on;
   bit enforce_bank_limit;
+  bit check_escape_age;
 
   // ---------------------------------------------------------------------------
   // Bench state
@@ -168,10 +171,13 @@ module tb_hsw_flash_sched;
   int suspends;
   int starved_releases;
   int starved_gc_releases;
+  int escape_age_compares;
   int max_gc_behind;
   int reads_behind_gc;
   int max_read_queue;
   bit gc_prog_only;
+  bit host_prog_only;
+  int escape_gcr_first;
   int stat_reads;
   int stat_gcr;
   int stat_prog;
@@ -292,7 +298,7 @@ module tb_hsw_flash_sched;
       for (int i = 0; i < 512; i++) if (!stage_used[i] && id < 0) id = i;
       if (id < 0) return;
       stage_used[id] = 1;
-      stream = gc_prog_only ? $urandom_range(1, 2) : $urandom_range(0, 3);
+      stream = gc_prog_only ? $urandom_range(1, 2) : host_prog_only ? 0 : $urandom_range(0, 3);
       op.kind = (stream == 1 || stream == 2) ? 3 : 2;
       op.tag = id;
       op.block = 100 + stream;
@@ -642,6 +648,23 @@ module tb_hsw_flash_sched;
                ));
       end
     end
+    // The streak bound releases the oldest waiting op. A GC program can be held back by a read that already
+    // waited behind one, so a waiting GC program counts only when the released op is one.
+    if (check_escape_age && read_streak[d] >= StreakLimit) begin
+      for (int k = 0; k < 4; k++) begin
+        if (k == kind_class(kind) || table_wait[d][k].size() == 0) continue;
+        if (k == 2 && kind != 3) continue;
+        escape_age_compares++;
+        if (kind == 1 && k == 1) escape_gcr_first++;
+        if (table_wait[d][k][0].accepted_at + EscapeSkew < op.accepted_at)
+          fail($sformatf(
+               "streak bound on die %0d released an op accepted at %0d ahead of one accepted at %0d",
+               d,
+               op.accepted_at,
+               table_wait[d][k][0].accepted_at
+               ));
+      end
+    end
     if (read_streak[d] >= StreakLimit) begin
       starved_releases++;
       if (kind == 3) starved_gc_releases++;
@@ -856,6 +879,9 @@ module tb_hsw_flash_sched;
 
   // Starvation: one die gets a steady read stream while programs wait
   task automatic starve_phase();
+    int compares_before;
+    compares_before = escape_age_compares;
+    check_escape_age = 1;
     die_lo = 5;
     die_hi = 5;
     set_mix(97, 0, 3, 0);
@@ -865,6 +891,9 @@ module tb_hsw_flash_sched;
     sts_valid_pct = 100;
     run_phase(6000);
     drain("starvation");
+    check_escape_age = 0;
+    $display("starvation: %0d waiting ops compared in age with an op released by the streak bound",
+             escape_age_compares - compares_before);
     if (starved_releases == 0) fail("no program was released by the read streak bound");
   endtask
 
@@ -896,6 +925,32 @@ module tb_hsw_flash_sched;
       fail("no GC program was released by the read streak bound");
   endtask
 
+  // Escape order: host programs and GC reads wait on one die under a read stream. With no GC program there is no
+  // taint, so every op the streak bound releases must be the oldest, and a GC read must at times go first.
+  task automatic escape_order_phase();
+    int compares_before;
+    int releases_before;
+    compares_before = escape_age_compares;
+    releases_before = escape_gcr_first;
+    check_escape_age = 1;
+    host_prog_only = 1;
+    die_lo = 13;
+    die_hi = 13;
+    set_mix(96, 2, 2, 0);
+    read_busy_max = 8;
+    prog_busy_max = 30;
+    req_ready_pct = 100;
+    sts_valid_pct = 100;
+    run_phase(8000);
+    drain("escape order");
+    check_escape_age = 0;
+    host_prog_only = 0;
+    $display("escape order: %0d waiting ops compared in age, %0d GC reads released ahead of a host program",
+             escape_age_compares - compares_before, escape_gcr_first - releases_before);
+    if (escape_gcr_first == releases_before)
+      fail("the streak bound never released a GC read ahead of a waiting host program");
+  endtask
+
   // Read priority: reads wait behind at most the running op
   task automatic priority_phase();
     die_lo = 0;
@@ -918,10 +973,14 @@ module tb_hsw_flash_sched;
     suspends = 0;
     starved_releases = 0;
     starved_gc_releases = 0;
+    escape_age_compares = 0;
+    check_escape_age = 0;
     max_gc_behind = 0;
     reads_behind_gc = 0;
     max_read_queue = 0;
     gc_prog_only = 0;
+    host_prog_only = 0;
+    escape_gcr_first = 0;
     erase_block_serial = 0;
     stimulus_on = 0;
     enforce_bank_limit = 1;
@@ -938,6 +997,7 @@ module tb_hsw_flash_sched;
     priority_phase();
     starve_phase();
     deep_queue_phase();
+    escape_order_phase();
 
     // Full mix over all dies with backpressure, then a reset in mid-traffic
     die_lo = 0;
