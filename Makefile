@@ -60,7 +60,7 @@ test:
 # MUTANT_UNITS takes unit names (intake map valid sb gc alloc sched wm regs common) or all.
 MUTANT_UNITS ?= all
 
-.PHONY: mutants
+.PHONY: mutants synth
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	SLANG=$(SLANG) $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants
@@ -73,3 +73,13 @@ model:
 	@echo "model: dv/model/model.mk is missing, so the protocol models cannot run"
 	@exit 1
 endif
+
+# Synthesis of the full-size design at the slow corner with the RAM macros; outside CI
+FLOW_HOME ?= /opt/orfs/flow
+include syn/asap7.mk
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call SYN_SYNTH,$(TOP),$(FILELIST),$(SDC_FILE),$(BUILD)/synth/hsw_ftl_top.v,\
+	  $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),$(DONT_USE_CELLS),-DHSW_ASAP7_MACROS) 2>&1 | tee $(BUILD)/synth/synth.log
+
