@@ -739,6 +739,7 @@ module hsw_tb_top;
     read_stat(StatMapMisses, miss0);
     acc0 = u_host.accepted;
     cyc0 = cycle;
+    probe_on = 1;
     for (int i = 0; i < int'(num_cmds); i++) begin
       int unsigned l = ($urandom_range(1) == 0) ? $urandom_range(hot - 1) : $urandom_range(geo_lba_count - 1);
       if ($urandom_range(1)) u_host.push_write(l);
@@ -748,6 +749,7 @@ module hsw_tb_top;
     while (u_host.stim_q.size() != 0) @(posedge clk_i);
     acc1 = u_host.accepted;
     cyc1 = cycle;
+    probe_on = 0;
     read_stat(StatMapHits, hits1);
     read_stat(StatMapMisses, miss1);
     wait_idle("throughput window");
@@ -756,8 +758,37 @@ module hsw_tb_top;
                real'(hits1 - hits0) / real'(hits1 + miss1 - hits0 - miss0);
     $display("map throughput: %0d commands in %0d cycles = %0.4f per cycle (%0.2f cycles per command, target 8 or fewer), map cache hit rate %0.2f",
              acc1 - acc0, cyc1 - cyc0, per_cycle, 1.0 / per_cycle, hit_rate);
+    $display("map throughput: AXI read beats %0.3f and write beats %0.3f per cycle, MSHR peak %0d, fills outstanding peak %0d%s",
+             real'(probe_r_beats) / real'(cyc1 - cyc0), real'(probe_w_beats) / real'(cyc1 - cyc0),
+             probe_mshr_peak, probe_fills_peak,
+`ifdef HSW_TB_MAP_PROBE
+             "");
+`else
+             " (occupancy not sampled: built without HSW_TB_MAP_PROBE)");
+`endif
     if (per_cycle < 0.125) target_missed = "map_throughput: fewer than one command per 8 cycles accepted";
   endtask
+
+  // AXI beats in the throughput window, and the map cache's occupancy through the observability points that the
+  // specification names (only with HSW_TB_MAP_PROBE, so other tests do not depend on internal names)
+  bit probe_on = 0;
+  longint unsigned probe_r_beats = 0;
+  longint unsigned probe_w_beats = 0;
+  int unsigned probe_mshr_peak = 0;
+  int unsigned probe_fills_peak = 0;
+
+  always @(posedge clk_i) begin
+    if (probe_on) begin
+      if (axi_rvalid && axi_rready) probe_r_beats++;
+      if (axi_wvalid && axi_wready) probe_w_beats++;
+`ifdef HSW_TB_MAP_PROBE
+      if (int'(u_dut.u_map.u_cache.mshr_used_q) > probe_mshr_peak)
+        probe_mshr_peak = int'(u_dut.u_map.u_cache.mshr_used_q);
+      if (int'(u_dut.u_map.u_cache.fills_outstanding_q) > probe_fills_peak)
+        probe_fills_peak = int'(u_dut.u_map.u_cache.fills_outstanding_q);
+`endif
+    end
+  end
 
   // Steady host reads to one die must not starve a program there
   task automatic test_read_no_starve();
