@@ -59,11 +59,14 @@ test:
 # Mutants: the planted faults of dv/mutants/mutants.tsv, each run in a copy of the RTL against its test.
 # MUTANT_UNITS takes unit names (intake map valid sb gc alloc sched wm regs common) or all.
 MUTANT_UNITS ?= all
+# Rows waived as equivalent, each with its proof script in dv/mutants/equiv/
+MUTANT_PROOFS := m17 m21
 
 .PHONY: mutants synth
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	SLANG=$(SLANG) $(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --out $(BUILD)/mutants
+	$(PYTHON) dv/mutants/equiv/prove.py --out $(BUILD)/mutants/equiv $(MUTANT_PROOFS)
 
 # Protocol models, run outside CI
 -include dv/model/model.mk

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""Prove a mutant row equivalent with eqy: plant its fault in a copy, then run dv/mutants/equiv/<id>.eqy."""
+"""Prove a mutant row equivalent: plant its fault in a copy, then run dv/mutants/equiv/<id>.eqy with eqy,
+<id>.sby with sby or <id>.ys with yosys. Files named <id>_*.sv beside the script are copied along with it."""
 
 import argparse
+import glob
 import os
 import shutil
 import subprocess
@@ -23,11 +25,14 @@ def main():
     by_id = {row["id"]: row for row in rows}
     failed = []
     for ident in options.ids:
-        script = os.path.join(HERE, f"{ident}.eqy")
-        if ident not in by_id or not os.path.exists(script):
-            print(f"{ident}: no such row or no script {os.path.relpath(script, ROOT)}")
+        scripts = [os.path.join(HERE, f"{ident}.{kind}") for kind in ("eqy", "sby", "ys")]
+        scripts = [path for path in scripts if os.path.exists(path)]
+        if ident not in by_id or len(scripts) != 1:
+            print(f"{ident}: no such row, or not exactly one of {ident}.eqy, .sby and .ys")
             failed.append(ident)
             continue
+        script = scripts[0]
+        kind = script.rsplit(".", 1)[1]
 
         # Gate is the whole rtl/ tree with the fault planted; gold reads rtl/ as shipped
         dest = os.path.abspath(os.path.join(options.out, ident))
@@ -40,13 +45,27 @@ def main():
             failed.append(ident)
             continue
         os.symlink(os.path.join(ROOT, "rtl"), os.path.join(dest, "rtl"))
-        shutil.copy(script, os.path.join(dest, f"{ident}.eqy"))
-        result = subprocess.run(["eqy", "-f", "-d", "work", f"{ident}.eqy"], cwd=dest, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True, errors="replace")
-        with open(os.path.join(dest, "eqy.log"), "w") as log:
+        shutil.copy(script, dest)
+        for extra in glob.glob(os.path.join(HERE, f"{ident}_*.sv")):
+            shutil.copy(extra, dest)
+        if kind == "ys":
+            command = ["yosys", "-s", os.path.basename(script)]
+        else:
+            command = [kind, "-f", "-d", "work", os.path.basename(script)]
+        result = subprocess.run(command, cwd=dest, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                errors="replace")
+        with open(os.path.join(dest, f"{kind}.log"), "w") as log:
             log.write(result.stdout)
-        proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
-        print(f"{ident}: {'equivalent' if proved else 'NOT proved'} (log {os.path.relpath(dest, ROOT)}/eqy.log)")
+        if kind == "ys":
+            proved = result.returncode == 0 and "Equivalence successfully proven!" in result.stdout
+        elif kind == "eqy":
+            proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+        else:
+            # Only an unbounded proof counts: a bounded check that passes ends in PASS as well
+            with open(script) as handle:
+                unbounded = any(line.split() == ["mode", "prove"] for line in handle)
+            proved = unbounded and result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
+        print(f"{ident}: {'equivalent' if proved else 'NOT proved'} (log {os.path.relpath(dest, ROOT)}/{kind}.log)")
         if not proved:
             failed.append(ident)
     return 1 if failed else 0
