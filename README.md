@@ -1,0 +1,125 @@
+# Hacksaw-FTL
+
+Hacksaw-FTL is a hardware flash translation layer for a write-intensive caching NVMe SSD, written in SystemVerilog
+for ASAP7 at 450 MHz. It keeps a page-level map of 4 KiB units over 8 channels of 8 dies with 4 planes each, tracks
+validity per superblock, runs garbage collection with conditional relocation, throttles host writes against GC and
+schedules the flash operations. Firmware configures it over APB and handles the exceptions it raises.
+
+```
+ host cmd --> intake + hazards --> map update <--> map cache <--+
+ host cpl <--'     ^                  |  commit records       AXI mux --> AXI4 256-bit (DRAM)
+ copy-done -->     |                  +--> validity tracker --+
+                   |                  +--> write alloc + staging --> flash scheduler --> 8 flash-op ports
+ APB --> regs      |                  '--> GC engine <-- victim select          ^
+          |        |                          ^       superblock manager -------'
+          v        |                          '------ valid counts
+    watermarks ----' (host write credits)
+```
+
+## Features
+
+- Command intake with a 64-entry table, same-LBA and trim-range hazards, write credits to the front end, separate
+  read and write lanes to the map, and completion and buffer-release arbitration.
+- Mapping cache of 16K entries (1,024 lines, 4-way, write-back) with 48 MSHRs, waiter chains and 32 line fills
+  outstanding, and a map update engine that commits READ, EXCHANGE, CAS and trim UNMAP in one total order with 64-bit
+  sequence numbers.
+- Validity tracker with on-chip counters and DRAM bitmaps behind a non-blocking bitmap cache.
+- Write points for host, GC and cold streams (cold behind `HotColdEn`), die-page staging with buffer-hit lookup and
+  pins held until the front end's copy-done, pads for flush, FUA and the erase barrier, and durability watermarks.
+- Greedy and cost-benefit victim choice, GC relocation with 128 relocations in flight, superblock manager with a free
+  pool by erase count, erase barrier and reserve.
+- Flash scheduler with per-die queues, a host-read pool outside the op table, read priority with a starvation bound,
+  and erase suspend.
+- Watermark controller with start, stop and urgent thresholds and per-victim host credit metering.
+- APB register file, 64-bit statistics, exception queue and interrupt, and a C register header
+  (`include/hsw_regs.h`).
+
+What is not built yet is listed under [Known issues](#known-issues).
+
+## Repository
+
+| folder | contents |
+|---|---|
+| `rtl/` | the design, one module per file; `rtl/hsw_ftl.f` is the file list, `rtl/hsw_ftl_top.sv` the top |
+| `include/` | the C register header |
+| `doc/` | `interface.rst` (ports, registers, behaviour at the ports), `architecture.rst`, `design_review.rst`, `protocol_models.rst`, `verification.rst` |
+| `dv/` | top-level testbench (`tb/`), C reference model (`cmodel/`), unit benches (`unit/`), protocol models (`model/`), mutants (`mutants/`), test runner |
+| `lint/` | Verilator waivers, each with its reason |
+| `syn/` | timing constraints and the ASAP7 library settings for synthesis |
+| `tools/` | the team tool settings and their notes (see `tools/README.rst`) |
+
+## Running
+
+The test command is `make test`. CI runs `make lint elab test mutants` through `.ci/run`.
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default build and the four reduced builds |
+| `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make test` | every unit and top-level test in the simulator on fixed seeds; ends with `N passed, N failed` |
+| `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test |
+| `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
+
+`make test TESTS="smoke gc_steady"` runs only the named tests.
+
+## Measured results
+
+The simulation figures were measured by `make test` on a scaled geometry (2 channels of 2 dies). The synthesis
+figure is the synthesis tool's own estimate at the slow corner. Nothing has been placed, routed or timed after
+layout, so it does not show that the design closes at 450 MHz.
+
+| target (requirements) | measured | test |
+|---|---|---|
+| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands and 128 relocations in flight) | 4.18 cycles per command at a 0.53 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.24 read and 0.12 write beats per cycle; GC does not run in the window, so the 128 relocations are not exercised | `map_throughput` |
+| write amplification within 5% of the C model | block 2.814, model 2.548, 10.5% apart: missed | `gc_steady` |
+| flat throughput over every window of 1,024 commands at 7%, 28% and through 28% to 7% | not measured, the runs are not built | none |
+| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,949 reads, 12 behind one) | `read_latency_gc` |
+| map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
+| at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
+| one clock near 450 MHz (2,222 ps) in ASAP7 | full size with RAM macros: 640,241 cells (134,603 registers), estimated to meet 2,222 ps with 55 ps to spare | `make synth` |
+
+## Known issues
+
+Each line is a missing feature, a missed target, a failing test (kept in the suite and listed in
+`dv/known_failures.txt`, so it does not fail `make test`) or a weakness found on the way, with its reason.
+
+### Features not built yet
+
+- The journal, footers, checkpoints, anchor records and power-on rebuild. After any reset firmware must format, so a
+  power cut loses the drive's contents, and there are no power-cut tests.
+- Block retirement and re-placement after a program failure. A failed program loses its units: their buffers are
+  released, flushes complete without them and the block is programmed again (`program_fail_stripe` fails).
+- The system stream for journal and checkpoints, and its share of the watermarks.
+- Static wear leveling and read-disturb refresh. `WearLevelEn` and `RefreshEn` exist but change nothing yet.
+- The adaptive watermarks (effective over-provisioning and the weighted victim valid ratio) and the proportional term
+  of the credit meter. The thresholds come from registers, and the meter follows one victim at a time.
+- The map cache's range clean and the SET op, which checkpoints and rebuild need.
+- The `coverage`, `formal` and `pnr` targets, equivalence checking and gate-level simulation. Synthesis runs
+  (`make synth`), but only its estimate of timing exists. Its latest path runs from the victim selector's
+  close-sequence RAM to its age subtraction.
+
+### Targets missed or not measured
+
+- Write amplification is 10.5% above the C model's against a 5% limit (`gc_steady` fails). The model paces GC by
+  each victim's valid ratio and does not follow the watermark thresholds, while the block keeps its free pool between
+  the start and stop thresholds and relocates two victims at a time with a greedy choice that is exact only to its
+  bucket width. Which of these makes the gap has not been measured.
+- The map-throughput figure was taken without GC running, so the 128 relocations in flight are not exercised.
+- The flat-throughput runs at 7%, 28% and through 28% to 7% over-provisioning are not built.
+
+### Weaknesses
+
+- GC keeps relocating full victims when the stop threshold cannot be reached with the data held, and the host stalls
+  when the start threshold is not above the reserve plus two. Firmware must choose thresholds the capacity can reach.
+- `buffered_read` runs with thresholds GC cannot reach, so its end-of-test uniqueness check is skipped, and reads
+  answered BUFFER_HIT are never in that check. `erase_waits_read` only loosely exercises its race.
+- The synthesis check warns (120 times) that an index can pass the end of an array whose size is not a power of two
+  (three data streams, 48 MSHRs). The out-of-range values are not reached in simulation, but no assertion shows it
+  for every such read.
+- A second FORMAT without a reset does not clear the victim lists, and DRAM error responses are not handled.
+- `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache` and `hsw_write_alloc` are past the 600-line guide.
+- The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
+  written alongside the RTL rather than before it.
+- Two of the 30 mutant rows are waived as equivalent, with proofs (`dv/mutants/equiv/`); the other 28 are killed
+  by their tests (`make mutants`).
