@@ -500,3 +500,23 @@ one of its addresses has completed. The block pads partly filled die-pages while
 
 The free pool never hands its last WM_RESERVE superblocks to host or GC writes. Falling below the reserve raises an
 exception.
+
+Observability for testbenches
+-----------------------------
+
+A few internal registers are named here so that a testbench can sample them by hierarchical reference. They are not
+ports, and a netlist need not keep them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path below ``hsw_ftl_top``
+     - contents
+   * - ``u_map.u_cache.mshr_used_q``
+     - MSHRs in use
+   * - ``u_map.u_cache.fills_outstanding_q``
+     - map line fills in flight
+   * - ``u_valid.u_count_ram.g_array.mem_q[sb]``
+     - valid count of a closed superblock (behavioural RAM build)
+   * - ``u_valid.open_valid_q``, ``u_valid.open_sb_q``, ``u_valid.open_count_q``
+     - valid counts of open superblocks, one entry each where ``open_valid_q`` is set
