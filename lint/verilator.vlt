@@ -9,3 +9,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
 
 // An output left open by name is how an unused output is marked, so empty pin connections are deliberate
 lint_off -rule PINCONNECTEMPTY
+
+// The configuration struct carries the settings of every unit, and each unit reads only its own fields
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'cfg_i'*"

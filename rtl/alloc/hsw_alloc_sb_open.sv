@@ -188,4 +188,7 @@ module hsw_alloc_sb_open
   `HSW_ASSERT(SbReqStream, sb_req_valid_o |-> stream_q < 2'(DataStreams))
   `HSW_ASSERT_KNOWN(GrantValidKnown, sb_grant_valid_i)
 
+  logic unused_grant;
+  assign unused_grant = ^sb_grant_i.erase_count;
+
 endmodule

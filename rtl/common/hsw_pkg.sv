@@ -173,7 +173,8 @@ package hsw_pkg;
     SpareFooter     = 3'd2,
     SpareJournal    = 3'd3,
     SpareCheckpoint = 3'd4,
-    SpareAnchor     = 3'd5
+    SpareAnchor     = 3'd5,
+    SpareTorn       = 3'd7
   } spare_type_e;
 
   localparam int unsigned SpareAuxWidth = 24;
@@ -284,7 +285,7 @@ package hsw_pkg;
     DramClientJournal  = 3'd4,
     DramClientCkpt     = 3'd5,
     DramClientRebuild  = 3'd6,
-    DramClientSpare    = 3'd7
+    DramClientFooter   = 3'd7
   } dram_client_e;
 
   // ---------------------------------------------------------------------------
@@ -431,9 +432,13 @@ package hsw_pkg;
     SbReserved = 3'd6
   } sb_state_e;
 
+  localparam int unsigned EraseCountWidth = 16;
+  typedef logic [EraseCountWidth-1:0] erase_count_t;
+
   typedef struct packed {
-    sb_id_t    sb;
-    bad_mask_t bad_mask;
+    sb_id_t       sb;
+    bad_mask_t    bad_mask;
+    erase_count_t erase_count;
   } sb_grant_t;
 
   // Valid-count change of a closed superblock; the closing event carries the count at close
@@ -531,6 +536,142 @@ package hsw_pkg;
     logic [FreeCountWidth-1:0] wm_urgent_off;
     logic [FreeCountWidth-1:0] wm_reserve;
     logic                      victim_cost_benefit;
+
+    // Durability
+    dram_addr_t                footer_base;
+    dram_addr_t                journal_base;
+    dram_addr_t                ckpt_base;
+    dram_addr_t                rebuild_base;
+    logic [CountWidth-1:0]     journal_units;
+    logic [CountWidth-1:0]     ckpt_interval;
+    logic                      ckpt_periodic;
+    seq_t                      seq_init;
   } cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Durability: headers, system stream, journal, checkpoints and rebuild
+
+  // Header in the aux fields of page 0 of every block; unit u of a plane holds bits [24u+23:24u]
+  localparam sb_id_t SbNone = '1;
+  localparam int unsigned HeaderWidth = 96;
+
+  typedef struct packed {
+    logic [3:0]   zero;
+    erase_count_t erase_count;
+    sb_id_t       prev_sb;
+    seq_t         open_seq;
+  } sb_header_t;
+
+  // Checkpoint parts, in the flags of a checkpoint unit's spare
+  typedef enum logic [2:0] {
+    CkptPartMap    = 3'd0,
+    CkptPartSbt    = 3'd1,
+    CkptPartBbt    = 3'd2,
+    CkptPartRecord = 3'd3
+  } ckpt_part_e;
+
+  // One 4 KiB unit handed to the system stream
+  typedef enum logic {
+    SysClientJournal = 1'b0,
+    SysClientCkpt    = 1'b1
+  } sys_client_e;
+
+  localparam int unsigned SysTagWidth = 8;
+
+  typedef struct packed {
+    sys_client_e            client;
+    logic [SysTagWidth-1:0] tag;
+    dram_addr_t             src;
+    spare_t                 spare;
+    logic                   flush;
+  } sys_unit_req_t;
+
+  typedef struct packed {
+    sys_client_e            client;
+    logic [SysTagWidth-1:0] tag;
+    ppa_t                   ppa;
+    logic                   ok;
+  } sys_unit_cpl_t;
+
+  // Journal record, one AXI word
+  typedef enum logic [7:0] {
+    JrnlEmpty  = 8'd0,
+    JrnlTrim   = 8'd1,
+    JrnlUncorr = 8'd2,
+    JrnlRetire = 8'd3
+  } jrnl_type_e;
+
+  typedef struct packed {
+    logic [63:0] zero_high;
+    seq_t        seq;
+    logic [31:0] c;
+    logic [31:0] b;
+    logic [31:0] a;
+    logic [23:0] zero_low;
+    jrnl_type_e  rtype;
+  } jrnl_rec_t;
+
+  // Trim record event, in the cycle the trim takes its sequence number
+  typedef struct packed {
+    lba_t                  lba;
+    logic [CountWidth-1:0] count;
+    seq_t                  seq;
+  } trim_rec_t;
+
+  // Uncorrectable mark committed by GC
+  typedef struct packed {
+    lba_t lba;
+    seq_t seq;
+  } unc_rec_t;
+
+  // Unconditional map write from rebuild: no sequence, no slot, no commit record
+  typedef struct packed {
+    lba_t lba;
+    ppa_t ppa;
+  } map_set_req_t;
+
+  // Write-back of every dirty map line whose LBAs meet [first, last]
+  typedef struct packed {
+    lba_t first;
+    lba_t last;
+  } map_clean_req_t;
+
+  // Superblock table entry as dumped for a checkpoint and loaded by rebuild
+  typedef struct packed {
+    sb_id_t       sb;
+    sb_state_e    state;
+    stream_e      stream;
+    erase_count_t erase_count;
+    seq_t         open_seq;
+    seq_t         close_seq;
+  } sb_entry_t;
+
+  // System op to the flash scheduler: reads, programs and erases at explicit addresses for rebuild and the anchor.
+  // Unit k moves between flash and DRAM at dram_base + 4096 * k; spare_only reads return spares and drop the data.
+  localparam int unsigned SysOpTagWidth = 6;
+
+  typedef struct packed {
+    fop_opcode_e              opcode;
+    die_t                     die;
+    logic [NumPlanes-1:0]     plane_mask;
+    logic [BlockWidth-1:0]    block;
+    logic [PageWidth-1:0]     page;
+    logic [DiePageUnits-1:0]  unit_mask;
+    dram_addr_t               dram_base;
+    logic                     spare_only;
+    spare_t                   spare;
+    logic [SysOpTagWidth-1:0] tag;
+  } sysop_req_t;
+
+  // Completion: one header beat (unit ignored), then for reads one beat per unit of unit_mask; last on the final beat
+  typedef struct packed {
+    logic [SysOpTagWidth-1:0]        tag;
+    logic                            header;
+    logic [$clog2(DiePageUnits)-1:0] unit;
+    logic                            last;
+    fop_result_e                     result;
+    logic [NumPlanes-1:0][2:0]       plane_result;
+    spare_t                          spare;
+  } sysop_beat_t;
 
 endpackage

@@ -71,6 +71,19 @@ module hsw_regs
   localparam logic [ApbAddrWidth-1:0] AddrExcStatus = 12'h060;
   localparam logic [ApbAddrWidth-1:0] AddrExcData = 12'h064;
   localparam logic [ApbAddrWidth-1:0] AddrExcPop = 12'h068;
+  localparam logic [ApbAddrWidth-1:0] AddrRebuildBaseLo = 12'h070;
+  localparam logic [ApbAddrWidth-1:0] AddrRebuildBaseHi = 12'h074;
+  localparam logic [ApbAddrWidth-1:0] AddrSeqInitLo = 12'h078;
+  localparam logic [ApbAddrWidth-1:0] AddrSeqInitHi = 12'h07C;
+  localparam logic [ApbAddrWidth-1:0] AddrCkptCtrl = 12'h080;
+  localparam logic [ApbAddrWidth-1:0] AddrCkptInterval = 12'h084;
+  localparam logic [ApbAddrWidth-1:0] AddrFooterBaseLo = 12'h098;
+  localparam logic [ApbAddrWidth-1:0] AddrFooterBaseHi = 12'h09C;
+  localparam logic [ApbAddrWidth-1:0] AddrJournalBaseLo = 12'h0A0;
+  localparam logic [ApbAddrWidth-1:0] AddrJournalBaseHi = 12'h0A4;
+  localparam logic [ApbAddrWidth-1:0] AddrCkptBaseLo = 12'h0A8;
+  localparam logic [ApbAddrWidth-1:0] AddrCkptBaseHi = 12'h0AC;
+  localparam logic [ApbAddrWidth-1:0] AddrJournalUnits = 12'h0B0;
   localparam logic [ApbAddrWidth-1:0] AddrStatBase = 12'h100;
   localparam logic [ApbAddrWidth-1:0] AddrStatLast = 12'h17C;
 
@@ -117,13 +130,19 @@ module hsw_regs
   logic mapped;
   logic [StatIndexWidth-1:0] stat_index;
   logic pready_q;
+  logic in_durability;
+
+  assign in_durability = (paddr_i inside {AddrRebuildBaseLo, AddrRebuildBaseHi, AddrSeqInitLo, AddrSeqInitHi,
+                                          AddrCkptCtrl, AddrCkptInterval, AddrFooterBaseLo, AddrFooterBaseHi,
+                                          AddrJournalBaseLo, AddrJournalBaseHi, AddrCkptBaseLo, AddrCkptBaseHi,
+                                          AddrJournalUnits});
 
   assign access = psel_i && penable_i;
   assign wr = access && pwrite_i;
   assign rd = access && !pwrite_i;
   assign aligned = paddr_i[1:0] == 2'b00;
   assign in_stat = (paddr_i >= AddrStatBase) && (paddr_i <= AddrStatLast);
-  assign mapped = aligned && (in_stat || (paddr_i <= AddrExcPop));
+  assign mapped = aligned && (in_stat || (paddr_i <= AddrExcPop) || in_durability);
   assign stat_index = paddr_i[3+:StatIndexWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -154,6 +173,65 @@ module hsw_regs
   logic [31:0] wm_start_q;
   logic [31:0] wm_urgent_q;
   logic [31:0] wm_reserve_q;
+
+  // Durability settings
+  logic [31:0] rebuild_base_lo_q;
+  logic [31:0] rebuild_base_hi_q;
+  logic [31:0] seq_init_lo_q;
+  logic [31:0] seq_init_hi_q;
+  logic [31:0] ckpt_ctrl_q;
+  logic [31:0] ckpt_interval_q;
+  logic [31:0] footer_base_lo_q;
+  logic [31:0] footer_base_hi_q;
+  logic [31:0] journal_base_lo_q;
+  logic [31:0] journal_base_hi_q;
+  logic [31:0] ckpt_base_lo_q;
+  logic [31:0] ckpt_base_hi_q;
+  logic [31:0] journal_units_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_base_lo_q <= '0;
+      rebuild_base_hi_q <= '0;
+      seq_init_lo_q     <= '0;
+      seq_init_hi_q     <= '0;
+      ckpt_ctrl_q       <= '0;
+      ckpt_interval_q   <= '0;
+      footer_base_lo_q  <= '0;
+      footer_base_hi_q  <= '0;
+      journal_base_lo_q <= '0;
+      journal_base_hi_q <= '0;
+      ckpt_base_lo_q    <= '0;
+      ckpt_base_hi_q    <= '0;
+      journal_units_q   <= '0;
+    end else if (wr) begin
+      unique case (paddr_i)
+        AddrRebuildBaseLo: rebuild_base_lo_q <= merge(rebuild_base_lo_q, pwdata_i, pstrb_i, '1);
+        AddrRebuildBaseHi: rebuild_base_hi_q <= merge(rebuild_base_hi_q, pwdata_i, pstrb_i, BaseHiMask);
+        AddrSeqInitLo: seq_init_lo_q <= merge(seq_init_lo_q, pwdata_i, pstrb_i, '1);
+        AddrSeqInitHi: seq_init_hi_q <= merge(seq_init_hi_q, pwdata_i, pstrb_i, '1);
+        AddrCkptCtrl: ckpt_ctrl_q <= merge(ckpt_ctrl_q, pwdata_i, pstrb_i, 32'h0000_0002);
+        AddrCkptInterval: ckpt_interval_q <= merge(ckpt_interval_q, pwdata_i, pstrb_i, '1);
+        AddrFooterBaseLo: footer_base_lo_q <= merge(footer_base_lo_q, pwdata_i, pstrb_i, '1);
+        AddrFooterBaseHi: footer_base_hi_q <= merge(footer_base_hi_q, pwdata_i, pstrb_i, BaseHiMask);
+        AddrJournalBaseLo: journal_base_lo_q <= merge(journal_base_lo_q, pwdata_i, pstrb_i, '1);
+        AddrJournalBaseHi: journal_base_hi_q <= merge(journal_base_hi_q, pwdata_i, pstrb_i, BaseHiMask);
+        AddrCkptBaseLo: ckpt_base_lo_q <= merge(ckpt_base_lo_q, pwdata_i, pstrb_i, '1);
+        AddrCkptBaseHi: ckpt_base_hi_q <= merge(ckpt_base_hi_q, pwdata_i, pstrb_i, BaseHiMask);
+        AddrJournalUnits: journal_units_q <= merge(journal_units_q, pwdata_i, pstrb_i, '1);
+        default: ;
+      endcase
+    end
+  end
+
+  assign cfg_o.footer_base   = {footer_base_hi_q[7:0], footer_base_lo_q};
+  assign cfg_o.journal_base  = {journal_base_hi_q[7:0], journal_base_lo_q};
+  assign cfg_o.ckpt_base     = {ckpt_base_hi_q[7:0], ckpt_base_lo_q};
+  assign cfg_o.rebuild_base  = {rebuild_base_hi_q[7:0], rebuild_base_lo_q};
+  assign cfg_o.journal_units = journal_units_q;
+  assign cfg_o.ckpt_interval = ckpt_interval_q;
+  assign cfg_o.ckpt_periodic = ckpt_ctrl_q[1];
+  assign cfg_o.seq_init      = {seq_init_hi_q, seq_init_lo_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -373,6 +451,19 @@ module hsw_regs
         AddrHostDurableHi: read_value = host_durable_i[63:32];
         AddrExcStatus: read_value = {exc_overflow_q, 23'b0, 3'b0, exc_count_q};
         AddrExcData: read_value = (exc_count_q != '0) ? exc_q[exc_head_q] : '0;
+        AddrRebuildBaseLo: read_value = rebuild_base_lo_q;
+        AddrRebuildBaseHi: read_value = rebuild_base_hi_q;
+        AddrSeqInitLo: read_value = seq_init_lo_q;
+        AddrSeqInitHi: read_value = seq_init_hi_q;
+        AddrCkptCtrl: read_value = ckpt_ctrl_q;
+        AddrCkptInterval: read_value = ckpt_interval_q;
+        AddrFooterBaseLo: read_value = footer_base_lo_q;
+        AddrFooterBaseHi: read_value = footer_base_hi_q;
+        AddrJournalBaseLo: read_value = journal_base_lo_q;
+        AddrJournalBaseHi: read_value = journal_base_hi_q;
+        AddrCkptBaseLo: read_value = ckpt_base_lo_q;
+        AddrCkptBaseHi: read_value = ckpt_base_hi_q;
+        AddrJournalUnits: read_value = journal_units_q;
         default: read_value = '0;
       endcase
     end

@@ -7,7 +7,7 @@
 module hsw_sb_free_pool
   import hsw_pkg::*;
 #(
-    parameter int unsigned EraseCountWidth = 16
+    parameter int unsigned PoolCountWidth = 16
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -15,7 +15,7 @@ module hsw_sb_free_pool
     input  logic                         push_valid_i,
     output logic                         push_ready_o,
     input  sb_id_t                       push_sb_i,
-    input  logic   [EraseCountWidth-1:0] push_count_i,
+    input  logic   [PoolCountWidth-1:0] push_count_i,
     output logic                         pop_ready_o,
     input  logic                         pop_i,
     output sb_id_t                       pop_sb_o,
@@ -29,10 +29,10 @@ module hsw_sb_free_pool
 
   typedef logic [BucketWidth-1:0] bucket_t;
 
-  function automatic bucket_t bucket_of(logic [EraseCountWidth-1:0] count);
+  function automatic bucket_t bucket_of(logic [PoolCountWidth-1:0] count);
     bucket_t bucket;
     bucket = '0;
-    for (int i = 0; i < EraseCountWidth; i++) begin
+    for (int i = 0; i < PoolCountWidth; i++) begin
       if (count[i]) bucket = (i + 1 >= NumBuckets) ? bucket_t'(NumBuckets - 1) : bucket_t'(i + 1);
     end
     return bucket;

@@ -66,7 +66,6 @@ module hsw_sb_manager
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned EraseCountWidth = 16;
   localparam int unsigned Jobs = 16;
   localparam int unsigned JobWidth = $clog2(Jobs);
   localparam int unsigned RowDepth = 4;
@@ -78,7 +77,6 @@ module hsw_sb_manager
   // Free superblocks above the reserve that host grants leave for the GC and cold write points
   localparam int unsigned GcHeadroom = 2;
 
-  typedef logic [EraseCountWidth-1:0] erase_count_t;
 
   typedef enum logic [1:0] {
     ReadGrant,
@@ -475,7 +473,7 @@ module hsw_sb_manager
   logic [FreeCountWidth-1:0] free_count;
 
   hsw_sb_free_pool #(
-      .EraseCountWidth(EraseCountWidth)
+      .PoolCountWidth(EraseCountWidth)
   ) u_pool (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -538,7 +536,7 @@ module hsw_sb_manager
         GrantWait: begin
           if (grant_rsp) begin
             sb_grant_valid_o <= 1'b1;
-            sb_grant_o       <= '{sb: grant_sb_q, bad_mask: dram_r_i.data};
+            sb_grant_o       <= '{sb: grant_sb_q, bad_mask: dram_r_i.data, erase_count: '0};
             grant_state_q    <= GrantIdle;
           end
         end

@@ -1,0 +1,307 @@
+Durability, checkpoints and rebuild
+===================================
+
+Every map change is durable once the unit that records it is programmed, because a data unit's spare holds its LBA
+and sequence number. A trim and an uncorrectable mark have no unit of their own, so they go into the journal. Each
+superblock ends with a footer that lists the LBA and sequence of every slot, so rebuild can read a closed superblock
+in a few units instead of scanning it. Checkpoints copy the map table, the superblock table and the bad-block table
+into flash now and then, and an anchor record in one of two reserved superblocks points at the newest checkpoint.
+After a power cut firmware starts rebuild, which loads the newest checkpoint and replays every record newer than it in
+sequence order.
+
+This chapter fixes the formats on flash and in DRAM, the order of events, and what rebuild does. Byte offsets are
+little-endian. A "word" is one 256-bit AXI beat (32 bytes).
+
+Streams and units
+-----------------
+
+There are four write streams: host, GC, cold (built with ``HotColdEn``) and system. The system stream carries journal
+units, checkpoint units and their pads. Like the others it owns an open superblock and pre-opens the next, its die-pages
+are programmed in placement order, and its superblocks come from the free pool above the reserve.
+
+The journal and the checkpoint engine hand the write allocator one 4 KiB unit at a time on its system-unit port
+(``sys_unit_req_t``): the unit's DRAM address and the spare to store. The allocator binds the unit to the next system
+slot, stages it, and programs the die-page once its 16 units are bound or once a request with ``flush`` set is bound
+(the rest of the die-page is padded). When the program completes, every unit of it is reported back with its PPA
+(``sys_unit_cpl_t``), in any order. A failed program reports ``ok`` low and the issuer hands the unit again.
+
+Superblock header
+-----------------
+
+Page 0 of every block carries the superblock header in the ``aux`` field of its spares, whatever the unit type. The
+header is 96 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 63:0
+     - open sequence, the last sequence number assigned when the write point took the superblock
+   * - 75:64
+     - previous superblock of the same stream (``0xFFF`` for none)
+   * - 91:76
+     - erase count
+   * - 95:92
+     - zero
+
+Unit *u* (0 to 3) of each plane carries header bits ``[24u+23:24u]``, so one good plane of page 0 on any die gives the
+whole header. The stream is the spare's own ``stream`` field. The previous-superblock link lets rebuild order the
+superblocks of a stream without a search. It is ``0xFFF`` for the first superblock a stream opens after format or
+rebuild.
+
+Spares
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - stype
+     - flags
+     - lba
+     - seq
+   * - data
+     - DATA
+     - 0
+     - its LBA
+     - its commit sequence
+   * - pad
+     - PAD
+     - 0
+     - 0
+     - 0
+   * - footer unit *k*
+     - FOOTER
+     - 0
+     - *k*
+     - close sequence of the superblock
+   * - journal unit
+     - JOURNAL
+     - 0
+     - journal serial number (counts from 0 after format)
+     - sequence of its last record, 0 if it holds none
+   * - checkpoint unit *i* of part *p*
+     - CHECKPOINT
+     - *p* (0 map table, 1 superblock table, 2 bad-block table, 3 checkpoint record)
+     - *i*
+     - the checkpoint's ``C``
+   * - anchor
+     - ANCHOR
+     - 0
+     - generation
+     - the checkpoint's ``C``
+
+Outside page 0, ``aux`` is zero. A spare that reads back with stype 7 (``SpareTorn``) belongs to a die-page whose
+program or erase was cut by power loss.
+
+Footers
+-------
+
+When a superblock is opened, ``ceil(T/256)`` of its *T* good units are set aside for the footer. The data die-pages
+are the leading die-pages in placement order that fit whole into the remaining ``T - ceil(T/256)`` units, and every
+later die-page belongs to the footer. Slot *j* is the *j*-th good unit of the data die-pages.
+
+Footer entry *j* is 16 bytes: LBA (bytes 0 to 3), flags (bytes 4 to 7: bit 0 data, bit 1 void, bit 2 pad) and sequence
+(bytes 8 to 15). Footer unit *k* holds entries ``256k`` to ``256k + 255``. Entries past the last slot are zero, and
+footer die-page units past the last footer unit are pads.
+
+The allocator writes a die-page's 16 entries to footer staging in DRAM when that die-page's program completes. The
+footer die-pages are programmed only after every data die-page of the superblock has completed and every staging write
+has been acknowledged. The superblock closes when the footer program completes, and its close sequence is the last
+sequence number assigned when the footer program was issued.
+
+Journal
+-------
+
+A journal record is one word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - type: 0 empty, 1 trim, 2 uncorrectable, 3 retirement
+   * - 63:32
+     - a: trim start LBA, uncorrectable LBA, or retired superblock
+   * - 95:64
+     - b: trim count, or ``{die, plane}`` of a retirement
+   * - 127:96
+     - c: page at which a retired plane was dropped
+   * - 191:128
+     - sequence number
+   * - others
+     - zero
+
+A unit holds 128 records in sequence order. A trim's record is made when the trim takes its sequence number at the
+start of its walk, and an uncorrectable record when GC's uncorrectable CAS commits (it takes a sequence number). The
+journal stages records in a DRAM ring and hands a unit to the system stream when it is full, or, with ``flush`` set,
+when it holds records and a flush, a FUA write, the erase barrier or a checkpoint waits. A unit handed over is final.
+The next record starts the next unit with the next serial number.
+
+The durability watermarks never pass a record that is not programmed. While the oldest unprogrammed record has
+sequence *s*, ``host_durable`` and ``all_durable`` stay below *s*, from the cycle the record's sequence is assigned.
+
+Checkpoints
+-----------
+
+A checkpoint starts every CKPT_INTERVAL host write units (0 disables it), on CKPT_CTRL.REQUEST, at the end of a format
+and at the end of a rebuild. One runs at a time.
+
+1. ``C`` is the last sequence number assigned, or one below the sequence of the oldest trim still walking if that is
+   lower.
+2. The map cache cleans the whole LBA range (every line dirty at the start is written back and acknowledged). Host
+   traffic continues.
+3. The superblock table is written to its image in DRAM (``CKPT_BASE``).
+4. The map table (``ceil(LBA_COUNT * 4 / 4096)`` units from ``MAP_BASE``), the superblock table image (32 units) and
+   the bad-block table (32 units from ``BBT_BASE``) are handed to the system stream. A unit that fails is handed again.
+5. When the last of them has been programmed, ``C_end`` is the last sequence number assigned.
+6. The checkpoint waits until ``all_durable`` reaches ``C_end``, asking for pads meanwhile.
+7. The checkpoint record (part 3, one unit) is handed to the system stream with ``flush`` and programmed.
+8. The anchor record is programmed in the next page of the current anchor superblock. The checkpoint is complete when
+   that program completes. LAST_C and ANCHOR_GEN are updated.
+9. System superblocks closed at or before ``C`` are released: they are erased and go back to the free pool.
+
+The copy is fuzzy. Each map-table entry is at least as new as ``C`` and at most as new as ``C_end``, and every record
+that can appear in it is durable before the anchor points at it.
+
+Superblock table image entry (one word per superblock, 4,096 words):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 2:0
+     - state (``sb_state_e``)
+   * - 9:8
+     - stream
+   * - 31:16
+     - erase count
+   * - 127:64
+     - open sequence
+   * - 191:128
+     - close sequence, 0 while not closed
+
+Checkpoint record, word 0: magic ``0x4853_5743`` (bits 31:0), map units (63:32), superblock-table units (95:64),
+bad-block units (127:96), ``C`` (191:128), ``C_end`` (255:192). Word 1: number *n* of system superblocks listed (31:0,
+at most 48), generation (63:32), LBA_COUNT (95:64). Words 2 to 4: the *n* system superblocks that hold this
+checkpoint's units, 16 bits each, in the order they were used.
+
+Anchor
+------
+
+Superblocks 0 and 1 are the anchor superblocks. Format erases them and keeps them out of the free pool. An anchor
+record is one unit programmed on the first die in placement order whose block has a good plane, in its first good
+plane, unit 0, in the next page of the current anchor superblock. When its pages run out, the other anchor superblock
+is erased and used from page 0. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
+checkpoint record (95:64), ``C`` (191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint
+and counts up.
+
+Power loss
+----------
+
+A power cut is a reset with the DRAM contents lost. A die-page program in flight reads back with every unit
+UNCORRECTABLE and spare stype 7 (torn). A block whose erase was in flight reads the same on every page until it is
+erased again. A read in flight has no effect on flash. Commands not yet completed at the host port are lost.
+
+After a rebuild every LBA reads the version it had when the last completed FLUSH arrived (or UNMAPPED if trimmed by
+then), or the version of a write or trim to it accepted after that. A completed FUA write, or a later version, reads
+back. An LBA with no write or trim accepted after the last completed flush reads exactly its flushed version.
+
+Rebuild
+-------
+
+Firmware programs the registers as for format and writes REBUILD_CTRL.START instead of CTRL.FORMAT. The command port
+stays closed until rebuild ends. Rebuild runs these steps, with its flash reads spread over every die through the
+scheduler's system-op port:
+
+1. Read page 0 upward of both anchor superblocks and keep the valid anchor with the highest generation. None found is
+   a rebuild failure (info 1).
+2. Read the checkpoint record and load its parts into DRAM (map table to MAP_BASE, superblock table image, bad-block
+   table to BBT_BASE). A wrong magic, a missing or unreadable part is a rebuild failure (info 2).
+3. Read the header from page 0 of every block of every superblock.
+4. A superblock is replayed when its header's open sequence is above ``C``, or when the checkpoint's table shows it
+   open, or closed with a close sequence above ``C``. The superblocks of each stream are ordered by walking the
+   previous-superblock links back from the one with the highest open sequence. A link ends at ``0xFFF``, at a
+   superblock that is not replayed, or at one whose header names another stream or a higher open sequence.
+5. A replayed superblock with a readable footer is read from its footer. Any other is read die by die and plane by
+   plane, each up to its own first erased or torn page, and its spares are written into a footer image in DRAM.
+6. A merge over the four streams, the system stream contributing the journal's records, applies every record with
+   sequence above ``C`` in sequence order: a data entry sets the LBA to its PPA, a trim sets every LBA of its range to
+   unmapped, an uncorrectable record sets its LBA to the uncorrectable value.
+7. The map cache is cleaned, the bitmaps and valid counters are recomputed from the map table, and each superblock is
+   put where it belongs: erased and never opened since (free pool), holding data or needing an erase (closed, with its
+   valid count, to the victim selector), system (released at the next checkpoint).
+8. The sequence counter continues above the highest sequence seen, and a checkpoint is written.
+
+A rebuild failure raises the rebuild-failure exception with its info, sets REBUILD_STATUS.FAILED, and leaves the block
+not ready. Firmware must then format.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - contents
+   * - 0x080
+     - CKPT_CTRL
+     - RW
+     - bit 0 REQUEST (write 1, reads back 0), bit 1 PERIODIC enable
+   * - 0x084
+     - CKPT_INTERVAL
+     - RW
+     - host write units between checkpoints, 0 for none
+   * - 0x088
+     - CKPT_STATUS
+     - RO
+     - bit 0 BUSY, bits 31:16 checkpoints completed (wraps)
+   * - 0x08C
+     - REBUILD_CTRL
+     - RW
+     - bit 0 START (write 1, reads back 0)
+   * - 0x090
+     - REBUILD_STATUS
+     - RO
+     - bit 0 BUSY, bit 1 DONE, bit 2 FAILED, bits 11:8 failure info
+   * - 0x094
+     - REBUILD_CYCLES
+     - RO
+     - clock cycles of the last rebuild, from START to the end of its checkpoint
+   * - 0x098, 0x09C
+     - FOOTER_BASE
+     - RW
+     - DRAM base of footer staging (low, high)
+   * - 0x0A0, 0x0A4
+     - JOURNAL_BASE
+     - RW
+     - DRAM base of the journal ring
+   * - 0x0A8, 0x0AC
+     - CKPT_BASE
+     - RW
+     - DRAM base of checkpoint staging (superblock table image, record, anchor)
+   * - 0x0B0
+     - JOURNAL_UNITS
+     - RW
+     - units in the journal ring
+   * - 0x0B4, 0x0B8
+     - LAST_C
+     - RO
+     - ``C`` of the last completed checkpoint
+   * - 0x0BC
+     - ANCHOR_GEN
+     - RO
+     - generation of the last anchor written or loaded
+   * - 0x070, 0x074
+     - REBUILD_BASE
+     - RW
+     - DRAM base of rebuild scratch (footer images)
+   * - 0x078, 0x07C
+     - SEQ_INIT
+     - RW
+     - first sequence number after format
