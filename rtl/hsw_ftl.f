@@ -32,6 +32,10 @@ rtl/alloc/hsw_alloc_sb_open.sv
 rtl/alloc/hsw_alloc_slot_gen.sv
 rtl/alloc/hsw_alloc_stream_bank.sv
 rtl/alloc/hsw_alloc_release.sv
+rtl/alloc/hsw_alloc_sb_track.sv
+rtl/alloc/hsw_alloc_sys.sv
+rtl/alloc/hsw_alloc_beat.sv
+rtl/alloc/hsw_alloc_footer.sv
 rtl/alloc/hsw_write_alloc.sv
 rtl/sched/hsw_sched_pkg.sv
 rtl/sched/hsw_sched_read_pool.sv

@@ -229,6 +229,27 @@ module hsw_ftl_top
   logic        [ExcSources-2:0] exc_valid;
   exc_t        [ExcSources-2:0] exc;
 
+  // System stream, footer staging and durability caps. The journal and the checkpoint engine are not built yet, so
+  // no system unit arrives, nothing caps the watermarks and no checkpoint asks for pads.
+  logic          sys_req_valid;
+  logic          sys_req_ready;
+  sys_unit_req_t sys_req;
+  logic          sys_cpl_valid;
+  sys_unit_cpl_t sys_cpl;
+  logic          jrnl_cap_valid;
+  seq_t          jrnl_cap_seq;
+  logic          ckpt_pad;
+  logic          victim_evt_valid;
+
+  assign sys_req_valid  = 1'b0;
+  assign sys_req        = '0;
+  assign jrnl_cap_valid = 1'b0;
+  assign jrnl_cap_seq   = '0;
+  assign ckpt_pad       = 1'b0;
+
+  // System superblocks hold no mapped data, so their closes stay out of the victim buckets
+  assign victim_evt_valid = cnt_evt_valid && !(cnt_evt.closing && (cnt_evt.stream == StreamSys));
+
   // Register file
   hsw_regs #(
     .HotColdEn  (HotColdEn),
@@ -477,7 +498,7 @@ module hsw_ftl_top
     .rst_ni         (rst_ni),
     .cfg_i          (cfg),
     .seq_cur_i      (seq_cur),
-    .cnt_evt_valid_i(cnt_evt_valid),
+    .cnt_evt_valid_i(victim_evt_valid),
     .cnt_evt_i      (cnt_evt),
     .gc_run_i       (gc_run),
     .gc_urgent_i    (gc_urgent),
@@ -577,8 +598,26 @@ module hsw_ftl_top
     .rel_handle_o       (rel_handle),
     .gcbuf_free_valid_o (gcbuf_free_valid),
     .gcbuf_free_handle_o(gcbuf_free_handle),
+    .sys_req_valid_i    (sys_req_valid),
+    .sys_req_ready_o    (sys_req_ready),
+    .sys_req_i          (sys_req),
+    .sys_cpl_valid_o    (sys_cpl_valid),
+    .sys_cpl_o          (sys_cpl),
+    .dram_req_valid_o   (dram_req_valid[DramClientFooter]),
+    .dram_req_ready_i   (dram_req_ready[DramClientFooter]),
+    .dram_req_o         (dram_req[DramClientFooter]),
+    .dram_w_valid_o     (dram_w_valid[DramClientFooter]),
+    .dram_w_ready_i     (dram_w_ready[DramClientFooter]),
+    .dram_w_o           (dram_w[DramClientFooter]),
+    .dram_r_valid_i     (dram_r_valid[DramClientFooter]),
+    .dram_r_i           (dram_r[DramClientFooter]),
+    .dram_b_valid_i     (dram_b_valid[DramClientFooter]),
+    .dram_b_i           (dram_b[DramClientFooter]),
     .pad_req_i          (pad_req),
     .barrier_pad_i      (barrier_pad),
+    .ckpt_pad_i         (ckpt_pad),
+    .cap_valid_i        (jrnl_cap_valid),
+    .cap_seq_i          (jrnl_cap_seq),
     .host_durable_o     (host_durable),
     .all_durable_o      (all_durable),
     .stat_o             (stat_alloc),
@@ -673,8 +712,8 @@ module hsw_ftl_top
     .axi_r_i         (axi_r_i)
   );
 
-  // Unused DRAM client ports: journal, checkpoint, rebuild and one spare are not built yet
-  for (genvar client = int'(DramClientJournal); client < DramClients; client++) begin : g_idle_client
+  // Unused DRAM client ports: journal, checkpoint and rebuild are not built yet
+  for (genvar client = int'(DramClientJournal); client < int'(DramClientFooter); client++) begin : g_idle_client
     assign dram_req_valid[client] = 1'b0;
     assign dram_req[client]       = '0;
     assign dram_w_valid[client]   = 1'b0;
@@ -687,11 +726,12 @@ module hsw_ftl_top
   // Idle clients ignore their handshakes and responses
   logic unused_top;
   assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn
-                    ^ (|dram_req_ready[DramClients-1:DramClientJournal])
-                    ^ (|dram_w_ready[DramClients-1:DramClientJournal])
-                    ^ (|dram_r_valid[DramClients-1:DramClientJournal])
-                    ^ (|dram_r[DramClients-1:DramClientJournal])
-                    ^ (|dram_b_valid[DramClients-1:DramClientJournal])
-                    ^ (|dram_b[DramClients-1:DramClientJournal]);
+                    ^ (|dram_req_ready[DramClientRebuild:DramClientJournal])
+                    ^ (|dram_w_ready[DramClientRebuild:DramClientJournal])
+                    ^ (|dram_r_valid[DramClientRebuild:DramClientJournal])
+                    ^ (|dram_r[DramClientRebuild:DramClientJournal])
+                    ^ (|dram_b_valid[DramClientRebuild:DramClientJournal])
+                    ^ (|dram_b[DramClientRebuild:DramClientJournal])
+                    ^ sys_req_ready ^ sys_cpl_valid ^ (|sys_cpl);
 
 endmodule

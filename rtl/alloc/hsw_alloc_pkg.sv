@@ -3,8 +3,19 @@ package hsw_alloc_pkg;
 
   import hsw_pkg::*;
 
-  // Streams with a write point of their own
+  // Streams with a write point of their own; the last one is the system stream
   localparam int unsigned DataStreams = 3;
+  localparam int unsigned WriteStreams = NumStreams;
+
+  // Superblocks a write point holds from grant to close: open, pre-opened and two waiting for their footers
+  localparam int unsigned SbContexts = 4;
+  localparam int unsigned CtxWidth = $clog2(SbContexts);
+
+  // Footer staging: one area per stream and context, each sized for the largest superblock
+  localparam int unsigned FooterEntryShift = 4;
+  localparam int unsigned FooterUnitShift = 12;
+  localparam int unsigned FooterAreaShift = PageWidth + DieWidth + PlaneWidth + UnitWidth + FooterEntryShift;
+  localparam int unsigned FooterUnitsWidth = SbOffsetWidth - 8 + 1;
 
   // Entry index inside one stream's part of the staging pool: {channel, die_in_channel, page[0]}
   localparam int unsigned LocalWidth = ChannelWidth + DieInChannelWidth + 1;
@@ -22,6 +33,8 @@ package hsw_alloc_pkg;
   typedef logic [RankWidth-1:0] rank_t;
   typedef logic [StageIdWidth-1:0] stage_id_t;
   typedef logic [SbUnitsWidth-1:0] sb_units_t;
+  typedef logic [CtxWidth-1:0] ctx_t;
+  typedef logic [FooterUnitsWidth-1:0] footer_units_t;
 
   // One published die-page of a write point
   typedef struct packed {
@@ -31,12 +44,28 @@ package hsw_alloc_pkg;
     logic [NumPlanes-1:0] planes;
   } slot_desc_t;
 
-  // Staged unit payload as written at commit
+  // Staged unit payload, written at commit or at a system-unit bind. A data unit keeps its buffer handle in src, a
+  // system unit its DRAM address, spare type and flags, and the issuer's client and tag.
   typedef struct packed {
-    handle_t handle;
-    lba_t    lba;
-    seq_t    seq;
+    sys_client_e            client;
+    logic [SysTagWidth-1:0] tag;
+    dram_addr_t             src;
+    spare_type_e            stype;
+    logic [2:0]             flags;
+    lba_t                   lba;
+    seq_t                   seq;
   } stage_unit_t;
+
+  // Footer entry flags
+  localparam int unsigned FooterFlagData = 0;
+  localparam int unsigned FooterFlagVoid = 1;
+  localparam int unsigned FooterFlagPad = 2;
+
+  function automatic logic [SpareAuxWidth-1:0] header_slice(sb_header_t header, logic [UnitWidth-1:0] unit);
+    logic [HeaderWidth-1:0] bits;
+    bits = header;
+    return bits[unit*SpareAuxWidth+:SpareAuxWidth];
+  endfunction
 
   function automatic logic [2:0] plane_count(logic [NumPlanes-1:0] planes);
     return 3'(planes[0]) + 3'(planes[1]) + 3'(planes[2]) + 3'(planes[3]);

@@ -1,8 +1,8 @@
 // Superblock requests and data capacity
 //
-// One request is outstanding at a time, for a stream that holds fewer than two superblocks. The GC and cold streams
-// ask ahead of the host stream, because GC must always be able to move on: the manager keeps superblocks above the
-// reserve for them that it does not grant to the host stream.
+// One request is outstanding at a time, for a stream that holds fewer than two superblocks. The GC, cold and system
+// streams ask ahead of the host stream, because GC must always be able to move on: the manager keeps superblocks
+// above the reserve for them that it does not grant to the host stream.
 //
 // Request rule (sb_req port): a request not taken in the cycle it is raised is withdrawn (sb_req_valid_o drops for
 // at least one cycle), and the manager takes a request only in a cycle with valid and ready, so nothing is held
@@ -11,7 +11,8 @@
 // valid is high the stream does not change. Between the grant and its install the opener asks for nothing.
 //
 // The grant's bad-plane mask gives the good units per page row, and a shift-and-add over the page count gives the
-// superblock's units. The footer takes ceil(units / 256) of them, and the rest is data capacity.
+// superblock's units. The footer takes ceil(units / 256) of them, and the rest is data capacity. The grant's erase
+// count goes with the install into the superblock header.
 module hsw_alloc_sb_open
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -22,7 +23,7 @@ module hsw_alloc_sb_open
     input logic [            3:0] channels_i,
     input logic [            3:0] dies_i,
     input logic [    PageWidth:0] pages_i,
-    input logic [DataStreams-1:0] want_i,
+    input logic [WriteStreams-1:0] want_i,
 
     output logic      sb_req_valid_o,
     input  logic      sb_req_ready_i,
@@ -34,7 +35,9 @@ module hsw_alloc_sb_open
     output logic      [1:0] install_stream_o,
     output sb_id_t          install_sb_o,
     output bad_mask_t       install_bad_o,
-    output sb_units_t       install_capacity_o
+    output sb_units_t       install_capacity_o,
+    output footer_units_t   install_footer_o,
+    output erase_count_t    install_erase_o
 );
 
   `include "hsw_assert.svh"
@@ -68,18 +71,20 @@ module hsw_alloc_sb_open
   sb_units_t                                            footer_q;
   sb_units_t                                            capacity_q;
   logic        [              1:0]                      pick;
-  logic        [  DataStreams-1:0]                      refused_q;
-  logic        [  DataStreams-1:0]                      untried;
-  logic        [  DataStreams-1:0]                      candidates;
+  logic        [ WriteStreams-1:0]                      refused_q;
+  logic        [ WriteStreams-1:0]                      untried;
+  logic        [ WriteStreams-1:0]                      candidates;
+  erase_count_t                                         erase_q;
 
   // Wanting streams not refused since the last grant, or all wanting streams once each has been refused; GC first,
-  // then cold, then host
+  // then cold, system and host
   assign untried = want_i & ~refused_q;
   assign candidates = (untried != '0) ? untried : want_i;
 
   always_comb begin
     if (candidates[StreamGc]) pick = 2'(StreamGc);
     else if (candidates[StreamCold]) pick = 2'(StreamCold);
+    else if (candidates[StreamSys]) pick = 2'(StreamSys);
     else if (candidates[StreamHost]) pick = 2'(StreamHost);
     else pick = 2'(StreamGc);
   end
@@ -157,8 +162,9 @@ module hsw_alloc_sb_open
 
   always_ff @(posedge clk_i) begin
     if ((state_q == OpenGrant) && sb_grant_valid_i) begin
-      sb_q  <= sb_grant_i.sb;
-      bad_q <= sb_grant_i.bad_mask;
+      sb_q    <= sb_grant_i.sb;
+      bad_q   <= sb_grant_i.bad_mask;
+      erase_q <= sb_grant_i.erase_count;
     end
     if (state_q == OpenCount) channel_sum_q <= channel_sum;
     if (state_q == OpenSum) begin
@@ -178,6 +184,8 @@ module hsw_alloc_sb_open
   assign install_sb_o       = sb_q;
   assign install_bad_o      = bad_q;
   assign install_capacity_o = capacity_q;
+  assign install_footer_o   = footer_units_t'(footer_q);
+  assign install_erase_o    = erase_q;
 
   // Checks
   `HSW_ASSERT(GrantExpected, sb_grant_valid_i |-> state_q == OpenGrant)
@@ -185,10 +193,6 @@ module hsw_alloc_sb_open
   // The request rule above: a refused request is withdrawn, and only a wanting stream asks
   `HSW_ASSERT(SbReqWithdrawn, sb_req_valid_o && !sb_req_ready_i |=> !sb_req_valid_o)
   `HSW_ASSERT(SbReqWanted, sb_req_valid_o |-> want_i[stream_q])
-  `HSW_ASSERT(SbReqStream, sb_req_valid_o |-> stream_q < 2'(DataStreams))
   `HSW_ASSERT_KNOWN(GrantValidKnown, sb_grant_valid_i)
-
-  logic unused_grant;
-  assign unused_grant = ^sb_grant_i.erase_count;
 
 endmodule

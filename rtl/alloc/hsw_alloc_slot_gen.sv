@@ -1,10 +1,12 @@
 // Slot generator and pad engine of one write stream
 //
 // The generator walks its open superblock in placement order, one die-page per cycle, skipping channels and dies not
-// in use and bad planes, and stops at the footer area. A die-page is published only once its staging entry has been
-// allocated, and its slots are handed out from a queue of die-page descriptors. When the next superblock is
-// pre-opened, the walk moves on to it without a gap. A pad request holds new reservations, waits until no slot of
-// the stream is reserved, then fills the rest of the partly bound head die-page with pad units.
+// in use and bad planes. A data die-page is published only once its staging entry has been allocated, and its slots
+// are handed out from a queue of die-page descriptors. At the first die-page that no longer fits the data capacity the
+// walk turns into the footer area and allocates the remaining die-pages as footer entries, which are never published.
+// When the next superblock is pre-opened, the walk moves on to it without a gap. A pad request holds new
+// reservations, waits until no slot of the stream is reserved, then fills the rest of the partly bound head die-page
+// with pad units.
 module hsw_alloc_slot_gen
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -17,11 +19,14 @@ module hsw_alloc_slot_gen
     input logic [PageWidth:0] pages_i,
 
     // Superblocks from the opener
-    output logic      want_sb_o,
-    input  logic      install_valid_i,
-    input  sb_id_t    install_sb_i,
-    input  bad_mask_t install_bad_i,
-    input  sb_units_t install_capacity_i,
+    output logic          want_sb_o,
+    input  logic          ctx_free_i,
+    input  logic          install_valid_i,
+    input  sb_id_t        install_sb_i,
+    input  bad_mask_t     install_bad_i,
+    input  sb_units_t     install_capacity_i,
+    input  footer_units_t install_footer_i,
+    input  ctx_t          install_ctx_i,
 
     // Staging entry allocation
     output local_t                 query_local_o,
@@ -31,8 +36,14 @@ module hsw_alloc_slot_gen
     output sb_id_t                 alloc_block_o,
     output logic   [PageWidth-1:0] alloc_page_o,
     output logic   [NumPlanes-1:0] alloc_planes_o,
-    output logic                   mark_valid_o,
-    output sb_id_t                 mark_sb_o,
+    output logic                   alloc_footer_o,
+    output sb_units_t              alloc_base_o,
+    output rank_t                  alloc_pad_rank_o,
+
+    // Walk events of the current superblock
+    output ctx_t walk_ctx_o,
+    output logic data_end_o,
+    output logic footer_end_o,
 
     // Published slots
     output logic [SlotCountWidth-1:0] slot_count_o,
@@ -59,10 +70,14 @@ module hsw_alloc_slot_gen
   sb_id_t                            current_sb_q;
   bad_mask_t                         current_bad_q;
   sb_units_t                         current_capacity_q;
+  footer_units_t                     current_footer_q;
+  ctx_t                              current_ctx_q;
   logic                              next_valid_q;
   sb_id_t                            next_sb_q;
   bad_mask_t                         next_bad_q;
   sb_units_t                         next_capacity_q;
+  footer_units_t                     next_footer_q;
+  ctx_t                              next_ctx_q;
 
   // Walk position
   logic      [          PageWidth:0] page_q;
@@ -70,12 +85,15 @@ module hsw_alloc_slot_gen
   logic      [     ChannelWidth-1:0] channel_q;
   sb_units_t                         placed_q;
   logic                              placed_any_q;
+  logic                              footer_mode_q;
+  sb_units_t                         footer_placed_q;
 
   die_t                              die;
   logic      [        NumPlanes-1:0] good;
   rank_t                             page_units;
   logic                              past_end;
   logic                              in_footer;
+  logic                              data_end;
   logic                              exhausted;
   logic                              skip;
   logic                              candidate;
@@ -88,9 +106,10 @@ module hsw_alloc_slot_gen
   assign page_units = unit_total(good);
   assign past_end = page_q >= pages_i;
   assign in_footer = (good != '0) && ((placed_q + sb_units_t'(page_units)) > current_capacity_q);
-  assign exhausted = current_valid_q && (past_end || in_footer);
-  assign skip = current_valid_q && !exhausted && (good == '0);
-  assign candidate = current_valid_q && !exhausted && (good != '0);
+  assign data_end = current_valid_q && !footer_mode_q && (past_end || in_footer);
+  assign exhausted = current_valid_q && footer_mode_q && past_end;
+  assign skip = current_valid_q && !past_end && !data_end && (good == '0);
+  assign candidate = current_valid_q && !past_end && !data_end && (good != '0);
   assign last_channel = ({1'b0, channel_q} + 4'd1) >= channels_i;
   assign last_die = ({1'b0, die_q} + 4'd1) >= dies_i;
 
@@ -107,15 +126,33 @@ module hsw_alloc_slot_gen
   logic                            pad_fire;
 
   assign query_local_o = {channel_q, die_q, page_q[0]};
-  assign alloc_valid_o = enable_i && candidate && query_free_i && !ring_full_i && desc_push_ready &&
-                         (count_q <= SlotCountWidth'(PublishLimit));
+  logic data_alloc;
+  sb_units_t footer_left;
+
+  assign alloc_valid_o = enable_i && candidate && query_free_i && !ring_full_i &&
+                         (footer_mode_q || (desc_push_ready && (count_q <= SlotCountWidth'(PublishLimit))));
+  assign data_alloc = alloc_valid_o && !footer_mode_q;
   assign advance = skip || alloc_valid_o;
   assign alloc_block_o = current_sb_q;
   assign alloc_page_o = page_q[PageWidth-1:0];
   assign alloc_planes_o = good;
-  assign mark_valid_o = exhausted;
-  assign mark_sb_o = current_sb_q;
-  assign want_sb_o = enable_i && !(current_valid_q && next_valid_q);
+  assign alloc_footer_o = footer_mode_q;
+  assign alloc_base_o = footer_mode_q ? footer_placed_q : placed_q;
+
+  // Footer units of a footer die-page, the rest of it is padded
+  assign footer_left = sb_units_t'(current_footer_q) - footer_placed_q;
+  always_comb begin
+    alloc_pad_rank_o = page_units;
+    if (footer_mode_q) begin
+      if (footer_placed_q >= sb_units_t'(current_footer_q)) alloc_pad_rank_o = '0;
+      else if (footer_left < sb_units_t'(page_units)) alloc_pad_rank_o = rank_t'(footer_left);
+    end
+  end
+
+  assign walk_ctx_o = current_ctx_q;
+  assign data_end_o = data_end;
+  assign footer_end_o = exhausted;
+  assign want_sb_o = enable_i && !(current_valid_q && next_valid_q) && ctx_free_i;
 
   assign desc_new = '{sb: current_sb_q, page: page_q[PageWidth-1:0], die: die, planes: good};
 
@@ -126,7 +163,7 @@ module hsw_alloc_slot_gen
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(alloc_valid_o),
+      .push_valid_i(data_alloc),
       .push_ready_o(desc_push_ready),
       .push_data_i (desc_new),
       .pop_valid_o (desc_valid),
@@ -153,25 +190,35 @@ module hsw_alloc_slot_gen
   sb_id_t    current_sb_d;
   bad_mask_t current_bad_d;
   sb_units_t current_capacity_d;
+  footer_units_t current_footer_d;
+  ctx_t      current_ctx_d;
   logic      next_valid_d;
   sb_id_t    next_sb_d;
   bad_mask_t next_bad_d;
   sb_units_t next_capacity_d;
+  footer_units_t next_footer_d;
+  ctx_t      next_ctx_d;
 
   always_comb begin
     current_valid_d    = current_valid_q;
     current_sb_d       = current_sb_q;
     current_bad_d      = current_bad_q;
     current_capacity_d = current_capacity_q;
+    current_footer_d   = current_footer_q;
+    current_ctx_d      = current_ctx_q;
     next_valid_d       = next_valid_q;
     next_sb_d          = next_sb_q;
     next_bad_d         = next_bad_q;
     next_capacity_d    = next_capacity_q;
+    next_footer_d      = next_footer_q;
+    next_ctx_d         = next_ctx_q;
     if (exhausted) begin
       current_valid_d    = next_valid_q;
       current_sb_d       = next_sb_q;
       current_bad_d      = next_bad_q;
       current_capacity_d = next_capacity_q;
+      current_footer_d   = next_footer_q;
+      current_ctx_d      = next_ctx_q;
       next_valid_d       = 1'b0;
     end
     if (install_valid_i && !current_valid_d) begin
@@ -179,11 +226,15 @@ module hsw_alloc_slot_gen
       current_sb_d       = install_sb_i;
       current_bad_d      = install_bad_i;
       current_capacity_d = install_capacity_i;
+      current_footer_d   = install_footer_i;
+      current_ctx_d      = install_ctx_i;
     end else if (install_valid_i) begin
       next_valid_d    = 1'b1;
       next_sb_d       = install_sb_i;
       next_bad_d      = install_bad_i;
       next_capacity_d = install_capacity_i;
+      next_footer_d   = install_footer_i;
+      next_ctx_d      = install_ctx_i;
     end
   end
 
@@ -196,20 +247,27 @@ module hsw_alloc_slot_gen
       channel_q       <= '0;
       placed_q        <= '0;
       placed_any_q    <= 1'b0;
+      footer_mode_q   <= 1'b0;
+      footer_placed_q <= '0;
     end else begin
       current_valid_q <= current_valid_d;
       next_valid_q    <= next_valid_d;
       if (exhausted) begin
-        page_q       <= '0;
-        die_q        <= '0;
-        channel_q    <= '0;
-        placed_q     <= '0;
-        placed_any_q <= 1'b0;
+        page_q          <= '0;
+        die_q           <= '0;
+        channel_q       <= '0;
+        placed_q        <= '0;
+        placed_any_q    <= 1'b0;
+        footer_mode_q   <= 1'b0;
+        footer_placed_q <= '0;
+      end else if (data_end) begin
+        footer_mode_q <= 1'b1;
       end else if (advance) begin
-        if (alloc_valid_o) begin
+        if (data_alloc) begin
           placed_q     <= placed_q + sb_units_t'(page_units);
           placed_any_q <= 1'b1;
         end
+        if (alloc_valid_o && footer_mode_q) footer_placed_q <= footer_placed_q + sb_units_t'(page_units);
         if (last_channel) begin
           channel_q <= '0;
           if (last_die) begin
@@ -229,9 +287,13 @@ module hsw_alloc_slot_gen
     current_sb_q       <= current_sb_d;
     current_bad_q      <= current_bad_d;
     current_capacity_q <= current_capacity_d;
+    current_footer_q   <= current_footer_d;
+    current_ctx_q      <= current_ctx_d;
     next_sb_q          <= next_sb_d;
     next_bad_q         <= next_bad_d;
     next_capacity_q    <= next_capacity_d;
+    next_footer_q      <= next_footer_d;
+    next_ctx_q         <= next_ctx_d;
   end
 
   // Pad engine
@@ -295,7 +357,7 @@ module hsw_alloc_slot_gen
       end else if (slot_pop_i) begin
         head_rank_q <= head_rank_q + rank_t'(1);
       end
-      count_q <= count_q + (alloc_valid_o ? SlotCountWidth'(page_units) : '0) -
+      count_q <= count_q + (data_alloc ? SlotCountWidth'(page_units) : '0) -
                  (slot_pop_i ? SlotCountWidth'(1) : '0) - (pad_fire ? SlotCountWidth'(pad_units) : '0);
     end
   end
@@ -305,6 +367,7 @@ module hsw_alloc_slot_gen
   `HSW_ASSERT(PopNotWhilePadding, slot_pop_i |-> !pad_fire)
   `HSW_ASSERT(NoInstallWhenFull, install_valid_i |-> !(current_valid_q && next_valid_q))
   `HSW_ASSERT(ExhaustedAfterData, exhausted |-> placed_any_q)
+  `HSW_ASSERT(DataEndAfterData, data_end |-> placed_any_q)
   `HSW_ASSERT(HoldQuiet, (pad_state_q == PadDone) |-> !slot_pop_i)
   `HSW_ASSERT_KNOWN(PopKnown, slot_pop_i)
 

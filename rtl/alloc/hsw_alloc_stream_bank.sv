@@ -2,8 +2,9 @@
 //
 // Each stream owns 128 die-page entries, indexed directly by {channel, die_in_channel, page[0]}, and a ring that
 // holds its entries in placement order. Three pointers walk the ring: issue (next die-page to program, in order, once
-// every unit is bound or padded), durable (oldest die-page not yet programmed) and alloc. An entry is reused only
-// after it has been released and the durable pointer has passed it, so the ring never holds more than 128 entries.
+// every unit is bound or padded, or for a footer die-page once its superblock's footer is released), durable (oldest
+// die-page not yet programmed) and alloc. An entry is reused only after it has been released, its footer entries have
+// been read and the durable pointer has passed it, so the ring never holds more than 128 entries.
 module hsw_alloc_stream_bank
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -19,10 +20,11 @@ module hsw_alloc_stream_bank
     input  sb_id_t                 alloc_block_i,
     input  logic   [PageWidth-1:0] alloc_page_i,
     input  logic   [NumPlanes-1:0] alloc_planes_i,
-
-    // End of a superblock's data die-pages
-    input logic   mark_valid_i,
-    input sb_id_t mark_sb_i,
+    input  logic                   alloc_footer_i,
+    input  ctx_t                   alloc_ctx_i,
+    input  sb_units_t              alloc_base_i,
+    input  rank_t                  alloc_pad_rank_i,
+    input  logic   [SbContexts-1:0] footer_ready_i,
 
     // Pad
     input logic   pad_valid_i,
@@ -49,6 +51,7 @@ module hsw_alloc_stream_bank
     output logic   [PageWidth-1:0] cpl_page_o,
     output logic   [NumPlanes-1:0] cpl_planes_o,
     output rank_t                  cpl_pad_rank_o,
+    output logic                   cpl_footer_o,
 
     // Pins
     input  logic   pin_valid_i,
@@ -78,37 +81,39 @@ module hsw_alloc_stream_bank
     output rank_t                  lookup_bound_o,
 
     // Beat reads, one port per channel
-    input  local_t [NumChannels-1:0]                stg_local_i,
-    output logic   [NumChannels-1:0][NumPlanes-1:0] stg_planes_o,
-    output rank_t  [NumChannels-1:0]                stg_pad_rank_o,
+    input  local_t    [NumChannels-1:0]                stg_local_i,
+    output logic      [NumChannels-1:0][NumPlanes-1:0] stg_planes_o,
+    output rank_t     [NumChannels-1:0]                stg_pad_rank_o,
+    output logic      [NumChannels-1:0]                stg_footer_o,
+    output ctx_t      [NumChannels-1:0]                stg_ctx_o,
+    output sb_units_t [NumChannels-1:0]                stg_base_o,
+    output logic      [NumChannels-1:0]                stg_page_zero_o,
+
+    // Footer writer
+    input  local_t                 ftr_local_i,
+    output logic                   ftr_footer_o,
+    output ctx_t                   ftr_ctx_o,
+    output sb_units_t              ftr_base_o,
+    output sb_id_t                 ftr_block_o,
+    output logic   [PageWidth-1:0] ftr_page_o,
+    output logic   [NumPlanes-1:0] ftr_planes_o,
+    output rank_t                  ftr_pad_rank_o,
+    input  logic                   footed_valid_i,
+    input  local_t                 footed_local_i,
+    input  logic                   footed_release_i,
 
     // Durability
     input  seq_t seq_next_i,
     output seq_t first_open_o,
 
-    // Superblock events
+    // First commit into a superblock
     output logic        first_valid_o,
-    output sb_seq_evt_t first_o,
-    output logic        close_valid_o,
-    output sb_id_t      close_sb_o,
-    output seq_t        close_seq_o,
-    input  logic        close_ready_i
+    output sb_seq_evt_t first_o
 );
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned MarkDepth = 4;
   localparam int unsigned PageHiWidth = PageWidth - 1;
-
-  typedef struct packed {
-    sb_id_t    sb;
-    ring_ptr_t stop;
-  } mark_t;
-
-  typedef struct packed {
-    sb_id_t sb;
-    seq_t   seq;
-  } last_seq_t;
 
   // Entry state
   logic      [LocalEntries-1:0]                  alloc_q;
@@ -117,6 +122,10 @@ module hsw_alloc_stream_bank
   logic      [LocalEntries-1:0]                  released_q;
   logic      [LocalEntries-1:0]                  passed_q;
   logic      [LocalEntries-1:0]                  queued_q;
+  logic      [LocalEntries-1:0]                  footed_q;
+  logic      [LocalEntries-1:0]                  footer_q;
+  ctx_t      [LocalEntries-1:0]                  ctx_q;
+  sb_units_t [LocalEntries-1:0]                  base_q;
   rank_t     [LocalEntries-1:0]                  bound_q;
   rank_t     [LocalEntries-1:0]                  pad_rank_q;
   logic      [LocalEntries-1:0][   PinWidth-1:0] pins_q;
@@ -142,13 +151,15 @@ module hsw_alloc_stream_bank
   assign commit_local = local_of_ppa(commit_ppa_i);
 
   // Allocation query
-  assign query_free_o = !alloc_q[query_local_i] || (released_q[query_local_i] && passed_q[query_local_i]);
+  assign query_free_o = !alloc_q[query_local_i] ||
+                        (released_q[query_local_i] && passed_q[query_local_i] && footed_q[query_local_i]);
   assign ring_full_o = (alloc_ptr_q - durable_ptr_q) == ring_ptr_t'(LocalEntries);
 
   // Issue head
   assign issue_local = ring_q[issue_ptr_q[LocalWidth-1:0]];
   assign issue_pending = issue_ptr_q != alloc_ptr_q;
-  assign issue_valid_o = issue_pending && (bound_q[issue_local] == pad_rank_q[issue_local]);
+  assign issue_valid_o = issue_pending && (footer_q[issue_local] ? footer_ready_i[ctx_q[issue_local]] :
+                                           (bound_q[issue_local] == pad_rank_q[issue_local]));
   assign issue_local_o = issue_local;
   assign issue_block_o = block_q[issue_local];
   assign issue_page_o = {page_hi_q[issue_local], issue_local[0]};
@@ -159,6 +170,7 @@ module hsw_alloc_stream_bank
   assign cpl_page_o = {page_hi_q[cpl_local_i], cpl_local_i[0]};
   assign cpl_planes_o = planes_q[cpl_local_i];
   assign cpl_pad_rank_o = pad_rank_q[cpl_local_i];
+  assign cpl_footer_o = footer_q[cpl_local_i];
 
   // Release fields
   assign rel_programmed_o = programmed_q[rel_local_i];
@@ -178,7 +190,20 @@ module hsw_alloc_stream_bank
   for (genvar c = 0; c < NumChannels; c++) begin : g_stg
     assign stg_planes_o[c]   = planes_q[stg_local_i[c]];
     assign stg_pad_rank_o[c] = pad_rank_q[stg_local_i[c]];
+    assign stg_footer_o[c] = footer_q[stg_local_i[c]];
+    assign stg_ctx_o[c] = ctx_q[stg_local_i[c]];
+    assign stg_base_o[c] = base_q[stg_local_i[c]];
+    assign stg_page_zero_o[c] = (page_hi_q[stg_local_i[c]] == '0) && !stg_local_i[c][0];
   end
+
+  // Footer writer fields
+  assign ftr_footer_o = footer_q[ftr_local_i];
+  assign ftr_ctx_o = ctx_q[ftr_local_i];
+  assign ftr_base_o = base_q[ftr_local_i];
+  assign ftr_block_o = block_q[ftr_local_i];
+  assign ftr_page_o = {page_hi_q[ftr_local_i], ftr_local_i[0]};
+  assign ftr_planes_o = planes_q[ftr_local_i];
+  assign ftr_pad_rank_o = pad_rank_q[ftr_local_i];
 
   // Durable pointer passes programmed die-pages in placement order
   assign durable_local = ring_q[durable_ptr_q[LocalWidth-1:0]];
@@ -201,6 +226,8 @@ module hsw_alloc_stream_bank
       released_q   <= '0;
       passed_q     <= '0;
       queued_q     <= '0;
+      footed_q     <= '0;
+      footer_q     <= '0;
       bound_q      <= '0;
       pad_rank_q   <= '0;
       pins_q       <= '0;
@@ -212,8 +239,14 @@ module hsw_alloc_stream_bank
         released_q[query_local_i]   <= 1'b0;
         passed_q[query_local_i]     <= 1'b0;
         queued_q[query_local_i]     <= 1'b0;
+        footed_q[query_local_i]     <= 1'b0;
+        footer_q[query_local_i]     <= alloc_footer_i;
         bound_q[query_local_i]      <= '0;
-        pad_rank_q[query_local_i]   <= unit_total(alloc_planes_i);
+        pad_rank_q[query_local_i]   <= alloc_pad_rank_i;
+      end
+      if (footed_valid_i) begin
+        footed_q[footed_local_i] <= 1'b1;
+        if (footed_release_i) released_q[footed_local_i] <= 1'b1;
       end
       if (commit_valid_i) bound_q[commit_local] <= bound_q[commit_local] + rank_t'(1);
       if (pad_valid_i) pad_rank_q[pad_local_i] <= pad_rank_i;
@@ -237,6 +270,8 @@ module hsw_alloc_stream_bank
       block_q[query_local_i] <= alloc_block_i;
       page_hi_q[query_local_i] <= alloc_page_i[PageWidth-1:1];
       planes_q[query_local_i] <= alloc_planes_i;
+      ctx_q[query_local_i] <= alloc_ctx_i;
+      base_q[query_local_i] <= alloc_base_i;
       ring_q[alloc_ptr_q[LocalWidth-1:0]] <= query_local_i;
     end
   end
@@ -270,7 +305,8 @@ module hsw_alloc_stream_bank
   );
 
   // Lowest sequence of this stream that may still be unprogrammed. The head die-page's state is sampled in the
-  // cycle its first sequence is read, and the answer is held while the head is about to be passed.
+  // cycle its first sequence is read, and the answer is held while the head is about to be passed. A footer
+  // die-page at the head holds the answer too, because data die-pages of the next superblock may sit behind it.
   logic state_idle_q;
   logic state_open_q;
   seq_t seq_next_q;
@@ -283,7 +319,7 @@ module hsw_alloc_stream_bank
       seq_next_q   <= '0;
       first_open_q <= SeqWidth'(1);
     end else begin
-      state_idle_q <= !durable_pending || (bound_q[durable_local] == '0);
+      state_idle_q <= !durable_pending || ((bound_q[durable_local] == '0) && !footer_q[durable_local]);
       state_open_q <= durable_pending && (bound_q[durable_local] != '0) && !programmed_q[durable_local];
       seq_next_q <= seq_next_i;
       if (state_idle_q) begin
@@ -296,13 +332,12 @@ module hsw_alloc_stream_bank
 
   assign first_open_o = first_open_q;
 
-  // Superblock of the latest commit, for first-commit and last-sequence events
+  // Superblock of the latest commit, for first-commit events
   logic        commit_q;
   sb_id_t      commit_sb_q;
   seq_t        commit_seq_q;
   logic        current_valid_q;
   sb_id_t      current_sb_q;
-  seq_t        current_seq_q;
   logic        new_sb;
   logic        first_valid_q;
   sb_seq_evt_t first_q;
@@ -326,7 +361,6 @@ module hsw_alloc_stream_bank
     end
     if (commit_q) begin
       current_sb_q  <= commit_sb_q;
-      current_seq_q <= commit_seq_q;
       first_q.sb    <= commit_sb_q;
       first_q.seq   <= commit_seq_q;
     end
@@ -335,95 +369,6 @@ module hsw_alloc_stream_bank
   assign new_sb = !current_valid_q || (commit_sb_q != current_sb_q);
   assign first_valid_o = first_valid_q;
   assign first_o = first_q;
-
-  // Last sequence of every superblock the stream has moved past
-  logic      last_push;
-  logic      last_pop;
-  logic      last_valid;
-  last_seq_t last_head;
-
-  logic      use_current;
-  logic      current_closed_q;
-
-  // A superblock closed from the current registers before the stream moved on must not be queued again
-  assign last_push = commit_q && new_sb && current_valid_q && !current_closed_q && !use_current;
-
-  hsw_fifo #(
-      .Width($bits(last_seq_t)),
-      .Depth(MarkDepth)
-  ) u_last_seq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(last_push),
-      .push_ready_o(),
-      .push_data_i ({current_sb_q, current_seq_q}),
-      .pop_valid_o (last_valid),
-      .pop_ready_i (last_pop),
-      .pop_data_o  (last_head),
-      .count_o     ()
-  );
-
-  // Superblock ends in placement order; a superblock closes once the durable pointer reaches its end
-  logic mark_valid;
-  logic mark_pop;
-  mark_t mark_head;
-  logic close_pending_q;
-  sb_id_t close_sb_q;
-  seq_t close_seq_q;
-  ring_ptr_t mark_distance;
-
-  hsw_fifo #(
-      .Width($bits(mark_t)),
-      .Depth(MarkDepth)
-  ) u_marks (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(mark_valid_i),
-      .push_ready_o(),
-      .push_data_i ({mark_sb_i, alloc_ptr_q}),
-      .pop_valid_o (mark_valid),
-      .pop_ready_i (mark_pop),
-      .pop_data_o  (mark_head),
-      .count_o     ()
-  );
-
-  assign mark_distance = durable_ptr_q - mark_head.stop;
-  assign mark_pop = mark_valid && !mark_distance[RingPtrWidth-1] && !close_pending_q;
-  assign last_pop = mark_pop && last_valid && (last_head.sb == mark_head.sb);
-  assign use_current = mark_pop && !last_pop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      current_closed_q <= 1'b0;
-    end else if (commit_q && new_sb) begin
-      current_closed_q <= 1'b0;
-    end else if (use_current) begin
-      current_closed_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_pending_q <= 1'b0;
-    end else if (mark_pop) begin
-      close_pending_q <= 1'b1;
-    end else if (close_ready_i) begin
-      close_pending_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mark_pop) begin
-      close_sb_q  <= mark_head.sb;
-      close_seq_q <= last_pop ? last_head.seq : current_seq_q;
-    end
-  end
-
-  assign close_valid_o = close_pending_q;
-  assign close_sb_o    = close_sb_q;
-  assign close_seq_o   = close_seq_q;
 
   // Checks
   `HSW_ASSERT(AllocFree, alloc_valid_i |-> query_free_o && !ring_full_o)
@@ -453,11 +398,9 @@ module hsw_alloc_stream_bank
       ReleaseProgrammed,
       rel_done_valid_i |-> programmed_q[rel_done_local_i] && !released_q[rel_done_local_i] && (pins_q[rel_done_local_i] == '0))
   `HSW_ASSERT(RingOrder, (alloc_ptr_q - issue_ptr_q) <= (alloc_ptr_q - durable_ptr_q))
-  `HSW_ASSERT(MarkRoom, mark_valid_i |-> u_marks.push_ready_o)
-  `HSW_ASSERT(LastRoom, last_push |-> u_last_seq.push_ready_o)
-  `HSW_ASSERT(CloseSeqKnown,
-              mark_pop |-> last_pop || (current_valid_q && (current_sb_q == mark_head.sb)))
-  `HSW_ASSERT(CloseHandshake, close_valid_o && !close_ready_i |=> close_valid_o && $stable
-                              (close_sb_o))
+  `HSW_ASSERT(FootedOnce, footed_valid_i |-> alloc_q[footed_local_i] && programmed_q[footed_local_i] &&
+                          !footed_q[footed_local_i])
+  `HSW_ASSERT(FooterNotCommitted, commit_valid_i |-> !footer_q[commit_local])
+  `HSW_ASSERT(FooterNotPadded, pad_valid_i |-> !footer_q[pad_local_i])
 
 endmodule

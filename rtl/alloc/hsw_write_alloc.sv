@@ -1,11 +1,14 @@
 // Write-point allocator and stripe builder
 //
-// Every data stream (host, GC and, when built, cold) owns an open superblock and a pre-opened next one, and publishes
-// the next slots of its walk once their die-page has a staging entry. Commit records write their handle, LBA and
-// sequence into the staging entry in the commit cycle, and a die-page goes to the scheduler as one program once all
-// its units are bound or padded (flush and FUA pad the host stream at once, the erase barrier pads each stream once
-// it has been quiet for BarrierIdle cycles). After the program, buffers go back to intake or the GC engine once no
-// read holds them, and the durability watermarks follow the oldest unprogrammed die-page of each stream.
+// Every write stream (host, GC, cold when built, and system) owns an open superblock and a pre-opened next one. The
+// data streams publish the next slots of their walk to map update, and commit records write their handle, LBA and
+// sequence into the staging entry in the commit cycle; the system stream binds units from its own port instead. A
+// die-page goes to the scheduler as one program once all its units are bound or padded (flush and FUA pad the host
+// stream at once, a system unit with flush its own stream, and the erase barrier and the checkpoint pad each stream
+// once it has been quiet for BarrierIdle cycles). After the program, buffers go back to intake or the GC engine once
+// no read holds them, the die-page's footer entries go to DRAM staging, and the durability watermarks follow the
+// oldest unprogrammed die-page of each data stream, capped by the journal. A superblock closes when its footer
+// die-pages, programmed from staging, have completed.
 module hsw_write_alloc
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -67,9 +70,31 @@ module hsw_write_alloc
     output logic    gcbuf_free_valid_o,
     output handle_t gcbuf_free_handle_o,
 
+    // System-unit port
+    input  logic          sys_req_valid_i,
+    output logic          sys_req_ready_o,
+    input  sys_unit_req_t sys_req_i,
+    output logic          sys_cpl_valid_o,
+    output sys_unit_cpl_t sys_cpl_o,
+
+    // Footer staging in DRAM
+    output logic      dram_req_valid_o,
+    input  logic      dram_req_ready_i,
+    output dram_req_t dram_req_o,
+    output logic      dram_w_valid_o,
+    input  logic      dram_w_ready_i,
+    output axi_w_t    dram_w_o,
+    input  logic      dram_r_valid_i,
+    input  axi_r_t    dram_r_i,
+    input  logic      dram_b_valid_i,
+    input  axi_b_t    dram_b_i,
+
     // Pads and durability
     input  logic pad_req_i,
     input  logic barrier_pad_i,
+    input  logic ckpt_pad_i,
+    input  logic cap_valid_i,
+    input  seq_t cap_seq_i,
     output seq_t host_durable_o,
     output seq_t all_durable_o,
 
@@ -80,8 +105,7 @@ module hsw_write_alloc
 
   `include "hsw_assert.svh"
 
-  localparam logic [DataStreams-1:0] StreamEnabled = {HotColdEn, 2'b11};
-  localparam int unsigned PayloadDepth = 1 << PayloadAddrWidth;
+  localparam logic [WriteStreams-1:0] StreamBuilt = {1'b1, HotColdEn, 2'b11};
   localparam int unsigned HandleDepth = 1 << HandleAddrWidth;
   // Cycles without a slot pop or commit after which the erase barrier pads a stream's partly filled die-page
   localparam int unsigned BarrierIdle = 512;
@@ -89,55 +113,90 @@ module hsw_write_alloc
 
   // ---------------------------------------------------------------------------------------------------------------
   // Per-stream wires
-  logic        [DataStreams-1:0]                                 want_sb;
-  local_t      [DataStreams-1:0]                                 query_local;
-  logic        [DataStreams-1:0]                                 query_free;
-  logic        [DataStreams-1:0]                                 ring_full;
-  logic        [DataStreams-1:0]                                 alloc_valid;
-  sb_id_t      [DataStreams-1:0]                                 alloc_block;
-  logic        [DataStreams-1:0][  PageWidth-1:0]                alloc_page;
-  logic        [DataStreams-1:0][  NumPlanes-1:0]                alloc_planes;
-  logic        [DataStreams-1:0]                                 mark_valid;
-  sb_id_t      [DataStreams-1:0]                                 mark_sb;
-  logic        [DataStreams-1:0]                                 pad_valid;
-  local_t      [DataStreams-1:0]                                 pad_local;
-  rank_t       [DataStreams-1:0]                                 pad_rank;
-  logic        [DataStreams-1:0]                                 stream_commit;
-  logic        [DataStreams-1:0]                                 issue_valid;
-  local_t      [DataStreams-1:0]                                 issue_local;
-  sb_id_t      [DataStreams-1:0]                                 issue_block;
-  logic        [DataStreams-1:0][  PageWidth-1:0]                issue_page;
-  logic        [DataStreams-1:0][  NumPlanes-1:0]                issue_planes;
-  logic        [DataStreams-1:0]                                 issue_take;
-  logic        [DataStreams-1:0]                                 stream_cpl;
-  sb_id_t      [DataStreams-1:0]                                 cpl_block;
-  logic        [DataStreams-1:0][  PageWidth-1:0]                cpl_page;
-  logic        [DataStreams-1:0][  NumPlanes-1:0]                cpl_planes;
-  rank_t       [DataStreams-1:0]                                 cpl_pad_rank;
-  logic        [DataStreams-1:0]                                 stream_pin;
-  logic        [DataStreams-1:0]                                 stream_unpin;
-  logic        [DataStreams-1:0]                                 unpin_release;
-  logic        [DataStreams-1:0]                                 rel_programmed;
-  logic        [DataStreams-1:0]                                 rel_released;
-  logic        [DataStreams-1:0]                                 rel_pinned;
-  logic        [DataStreams-1:0][  NumPlanes-1:0]                rel_planes;
-  rank_t       [DataStreams-1:0]                                 rel_pad_rank;
-  logic        [DataStreams-1:0]                                 stream_dequeue;
-  logic        [DataStreams-1:0]                                 stream_done;
-  logic        [DataStreams-1:0]                                 lookup_live;
-  sb_id_t      [DataStreams-1:0]                                 lookup_block;
-  logic        [DataStreams-1:0][  PageWidth-1:0]                lookup_page;
-  logic        [DataStreams-1:0][  NumPlanes-1:0]                lookup_planes;
-  rank_t       [DataStreams-1:0]                                 lookup_bound;
-  logic        [DataStreams-1:0][NumChannels-1:0][NumPlanes-1:0] stg_planes;
-  rank_t       [DataStreams-1:0][NumChannels-1:0]                stg_pad_rank;
-  seq_t        [DataStreams-1:0]                                 first_open;
-  logic        [DataStreams-1:0]                                 first_valid;
-  sb_seq_evt_t [DataStreams-1:0]                                 first_evt;
-  logic        [DataStreams-1:0]                                 close_valid;
-  sb_id_t      [DataStreams-1:0]                                 close_sb;
-  seq_t        [DataStreams-1:0]                                 close_seq;
-  logic        [DataStreams-1:0]                                 close_ready;
+  logic          [WriteStreams-1:0]                                  stream_enable;
+  logic          [WriteStreams-1:0]                                  want_sb;
+  local_t        [WriteStreams-1:0]                                  query_local;
+  logic          [WriteStreams-1:0]                                  query_free;
+  logic          [WriteStreams-1:0]                                  ring_full;
+  logic          [WriteStreams-1:0]                                  alloc_valid;
+  sb_id_t        [WriteStreams-1:0]                                  alloc_block;
+  logic          [WriteStreams-1:0][   PageWidth-1:0]                alloc_page;
+  logic          [WriteStreams-1:0][   NumPlanes-1:0]                alloc_planes;
+  logic          [WriteStreams-1:0]                                  alloc_footer;
+  sb_units_t     [WriteStreams-1:0]                                  alloc_base;
+  rank_t         [WriteStreams-1:0]                                  alloc_pad_rank;
+  ctx_t          [WriteStreams-1:0]                                  walk_ctx;
+  logic          [WriteStreams-1:0]                                  data_end;
+  logic          [WriteStreams-1:0]                                  footer_end;
+  logic          [WriteStreams-1:0][SlotCountWidth-1:0]              slot_count;
+  ppa_t          [WriteStreams-1:0]                                  slot_ppa;
+  logic          [WriteStreams-1:0]                                  slot_pop;
+  logic          [WriteStreams-1:0]                                  slot_hold;
+  logic          [WriteStreams-1:0]                                  slot_busy;
+  logic          [WriteStreams-1:0]                                  pad_valid;
+  local_t        [WriteStreams-1:0]                                  pad_local;
+  rank_t         [WriteStreams-1:0]                                  pad_rank;
+  logic          [WriteStreams-1:0]                                  stream_commit;
+  logic          [WriteStreams-1:0]                                  issue_valid;
+  local_t        [WriteStreams-1:0]                                  issue_local;
+  sb_id_t        [WriteStreams-1:0]                                  issue_block;
+  logic          [WriteStreams-1:0][   PageWidth-1:0]                issue_page;
+  logic          [WriteStreams-1:0][   NumPlanes-1:0]                issue_planes;
+  logic          [WriteStreams-1:0]                                  issue_take;
+  logic          [WriteStreams-1:0]                                  stream_cpl;
+  sb_id_t        [WriteStreams-1:0]                                  cpl_block;
+  logic          [WriteStreams-1:0][   PageWidth-1:0]                cpl_page;
+  logic          [WriteStreams-1:0][   NumPlanes-1:0]                cpl_planes;
+  rank_t         [WriteStreams-1:0]                                  cpl_pad_rank;
+  logic          [WriteStreams-1:0]                                  cpl_footer;
+  logic          [WriteStreams-1:0]                                  stream_pin;
+  logic          [WriteStreams-1:0]                                  stream_unpin;
+  logic          [WriteStreams-1:0]                                  unpin_release;
+  logic          [WriteStreams-1:0]                                  rel_programmed;
+  logic          [WriteStreams-1:0]                                  rel_released;
+  logic          [WriteStreams-1:0]                                  rel_pinned;
+  logic          [WriteStreams-1:0][   NumPlanes-1:0]                rel_planes;
+  rank_t         [WriteStreams-1:0]                                  rel_pad_rank;
+  logic          [WriteStreams-1:0]                                  stream_dequeue;
+  logic          [WriteStreams-1:0]                                  stream_done;
+  logic          [WriteStreams-1:0]                                  lookup_live;
+  sb_id_t        [WriteStreams-1:0]                                  lookup_block;
+  logic          [WriteStreams-1:0][   PageWidth-1:0]                lookup_page;
+  logic          [WriteStreams-1:0][   NumPlanes-1:0]                lookup_planes;
+  rank_t         [WriteStreams-1:0]                                  lookup_bound;
+  logic          [WriteStreams-1:0][ NumChannels-1:0][NumPlanes-1:0] stg_planes;
+  rank_t         [WriteStreams-1:0][ NumChannels-1:0]                stg_pad_rank;
+  logic          [WriteStreams-1:0][ NumChannels-1:0]                stg_footer;
+  ctx_t          [WriteStreams-1:0][ NumChannels-1:0]                stg_ctx;
+  sb_units_t     [WriteStreams-1:0][ NumChannels-1:0]                stg_base;
+  logic          [WriteStreams-1:0][ NumChannels-1:0]                stg_page_zero;
+  logic          [WriteStreams-1:0]                                  ftr_footer;
+  ctx_t          [WriteStreams-1:0]                                  ftr_ctx;
+  sb_units_t     [WriteStreams-1:0]                                  ftr_base;
+  sb_id_t        [WriteStreams-1:0]                                  ftr_block;
+  logic          [WriteStreams-1:0][   PageWidth-1:0]                ftr_page;
+  logic          [WriteStreams-1:0][   NumPlanes-1:0]                ftr_planes;
+  rank_t         [WriteStreams-1:0]                                  ftr_pad_rank;
+  logic          [WriteStreams-1:0]                                  stream_footed;
+  stage_id_t                                                         ftr_query_id;
+  seq_t          [WriteStreams-1:0]                                  first_open;
+  logic          [WriteStreams-1:0]                                  first_valid;
+  sb_seq_evt_t   [WriteStreams-1:0]                                  first_evt;
+  logic          [WriteStreams-1:0]                                  ctx_free;
+  ctx_t          [WriteStreams-1:0]                                  install_ctx;
+  logic          [WriteStreams-1:0][  SbContexts-1:0]                footer_ready;
+  seq_t          [WriteStreams-1:0][  SbContexts-1:0]                ctx_close_seq;
+  sb_header_t    [WriteStreams-1:0][  SbContexts-1:0]                header;
+  footer_units_t [WriteStreams-1:0][  SbContexts-1:0]                footer_units;
+  logic          [WriteStreams-1:0][  SbContexts-1:0]                zero_pending;
+  sb_units_t     [WriteStreams-1:0][  SbContexts-1:0]                zero_from;
+  logic          [WriteStreams-1:0][  SbContexts-1:0]                writes_idle;
+  logic          [WriteStreams-1:0]                                  stream_ftr_done;
+  logic          [WriteStreams-1:0]                                  stream_zero_take;
+  logic          [WriteStreams-1:0]                                  close_valid;
+  sb_id_t        [WriteStreams-1:0]                                  close_sb;
+  seq_t          [WriteStreams-1:0]                                  close_seq;
+  logic          [WriteStreams-1:0]                                  close_ready;
 
   // Superblock opener
   logic                                                          install_valid;
@@ -145,6 +204,8 @@ module hsw_write_alloc
   sb_id_t                                                        install_sb;
   bad_mask_t                                                     install_bad;
   sb_units_t                                                     install_capacity;
+  footer_units_t                                                 install_footer;
+  erase_count_t                                                  install_erase;
 
   hsw_alloc_sb_open u_open (
       .clk_i             (clk_i),
@@ -163,7 +224,9 @@ module hsw_write_alloc
       .install_stream_o  (install_stream),
       .install_sb_o      (install_sb),
       .install_bad_o     (install_bad),
-      .install_capacity_o(install_capacity)
+      .install_capacity_o(install_capacity),
+      .install_footer_o  (install_footer),
+      .install_erase_o   (install_erase)
   );
 
   assign sb_req_failure_o = 1'b0;
@@ -204,16 +267,16 @@ module hsw_write_alloc
 
   // ---------------------------------------------------------------------------------------------------------------
   // Quiet streams: cycles since the last slot pop or commit of each stream, saturating at BarrierIdle
-  logic [DataStreams-1:0]                 stream_quiet;
-  logic [DataStreams-1:0][QuietWidth-1:0] quiet_q;
+  logic [WriteStreams-1:0]                 stream_quiet;
+  logic [WriteStreams-1:0][QuietWidth-1:0] quiet_q;
 
-  for (genvar s = 0; s < DataStreams; s++) begin : g_quiet
+  for (genvar s = 0; s < WriteStreams; s++) begin : g_quiet
     assign stream_quiet[s] = quiet_q[s][QuietWidth-1];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         quiet_q[s] <= '0;
-      end else if (slot_pop_i[s] || stream_commit[s]) begin
+      end else if (slot_pop[s] || stream_commit[s]) begin
         quiet_q[s] <= '0;
       end else if (!stream_quiet[s]) begin
         quiet_q[s] <= quiet_q[s] + QuietWidth'(1);
@@ -222,28 +285,91 @@ module hsw_write_alloc
   end
 
   // ---------------------------------------------------------------------------------------------------------------
-  // Write streams
-  for (genvar s = 0; s < DataStreams; s++) begin : g_stream
-    logic install_here;
-    logic pad_request;
+  // System-unit binds
+  logic        sys_bind;
+  ppa_t        sys_bind_ppa;
+  stage_unit_t sys_bind_unit;
+  logic        sys_flush;
+  logic        sys_active;
 
+  hsw_alloc_sys u_sys (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (sys_req_valid_i),
+      .req_ready_o     (sys_req_ready_o),
+      .req_i           (sys_req_i),
+      .slot_count_i    (slot_count[StreamSys]),
+      .slot_ppa_i      (slot_ppa[StreamSys]),
+      .slot_hold_i     (slot_hold[StreamSys]),
+      .slot_pop_o      (slot_pop[StreamSys]),
+      .commit_write_i  (commit_real),
+      .commit_channel_i(commit_ppa.die[ChannelWidth-1:0]),
+      .bind_valid_o    (sys_bind),
+      .bind_ppa_o      (sys_bind_ppa),
+      .bind_unit_o     (sys_bind_unit),
+      .pad_req_o       (sys_flush),
+      .active_o        (sys_active)
+  );
+
+  // Map update sees the data streams only
+  for (genvar s = 0; s < DataStreams; s++) begin : g_map_slots
+    assign slot_count_o[s] = slot_count[s];
+    assign slot_ppa_o[s]   = slot_ppa[s];
+    assign slot_hold_o[s]  = slot_hold[s];
+    assign slot_pop[s]     = slot_pop_i[s];
+    assign slot_busy[s]    = slot_busy_i[s];
+  end
+
+  assign slot_count_o[StreamSys] = '0;
+  assign slot_ppa_o[StreamSys]   = '0;
+  assign slot_hold_o[StreamSys]  = 1'b0;
+  assign slot_busy[StreamSys]    = 1'b0;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Write streams
+  ppa_fields_t sys_bind_fields;
+  logic        ftr_done;
+  logic [1:0]  ftr_done_stream;
+  logic        ftr_done_footer;
+  ctx_t        ftr_done_ctx;
+  logic        zero_take;
+  logic [1:0]  zero_stream;
+  ctx_t        zero_ctx;
+  logic        footed;
+  stage_id_t   footed_id;
+  logic        footed_release;
+
+  assign sys_bind_fields = ppa_fields_t'(sys_bind_ppa);
+
+  for (genvar s = 0; s < WriteStreams; s++) begin : g_stream
+    logic        install_here;
+    logic        pad_request;
+    ppa_fields_t bank_commit_ppa;
+    seq_t        bank_commit_seq;
+
+    assign stream_enable[s] = (s == StreamSys) ? sys_active : StreamBuilt[s];
     assign install_here = install_valid && (install_stream == 2'(s));
-    // Flush and FUA pad the host stream at once. The erase barrier pads a stream only once it has been quiet for
-    // BarrierIdle cycles, so streams that are still being written fill their die-pages with data instead.
-    assign pad_request  = (barrier_pad_i && stream_quiet[s]) || ((s == StreamHost) && pad_req_i);
+    // Flush and FUA pad the host stream at once and a system unit with flush its own stream. The erase barrier and
+    // the checkpoint pad a stream only once it has been quiet for BarrierIdle cycles, so streams that are still being
+    // written fill their die-pages with data instead.
+    assign pad_request = ((barrier_pad_i || ckpt_pad_i) && stream_quiet[s]) ||
+                         ((s == StreamHost) && pad_req_i) || ((s == StreamSys) && sys_flush);
 
     hsw_alloc_slot_gen u_gen (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
-        .enable_i          (StreamEnabled[s]),
+        .enable_i          (stream_enable[s]),
         .channels_i        (cfg_i.channels),
         .dies_i            (cfg_i.dies_per_channel),
         .pages_i           (cfg_i.pages_per_block),
         .want_sb_o         (want_sb[s]),
+        .ctx_free_i        (ctx_free[s]),
         .install_valid_i   (install_here),
         .install_sb_i      (install_sb),
         .install_bad_i     (install_bad),
         .install_capacity_i(install_capacity),
+        .install_footer_i  (install_footer),
+        .install_ctx_i     (install_ctx[s]),
         .query_local_o     (query_local[s]),
         .query_free_i      (query_free[s]),
         .ring_full_i       (ring_full[s]),
@@ -251,24 +377,76 @@ module hsw_write_alloc
         .alloc_block_o     (alloc_block[s]),
         .alloc_page_o      (alloc_page[s]),
         .alloc_planes_o    (alloc_planes[s]),
-        .mark_valid_o      (mark_valid[s]),
-        .mark_sb_o         (mark_sb[s]),
-        .slot_count_o      (slot_count_o[s]),
-        .slot_ppa_o        (slot_ppa_o[s]),
-        .slot_pop_i        (slot_pop_i[s]),
+        .alloc_footer_o    (alloc_footer[s]),
+        .alloc_base_o      (alloc_base[s]),
+        .alloc_pad_rank_o  (alloc_pad_rank[s]),
+        .walk_ctx_o        (walk_ctx[s]),
+        .data_end_o        (data_end[s]),
+        .footer_end_o      (footer_end[s]),
+        .slot_count_o      (slot_count[s]),
+        .slot_ppa_o        (slot_ppa[s]),
+        .slot_pop_i        (slot_pop[s]),
         .pad_req_i         (pad_request),
-        .slot_hold_o       (slot_hold_o[s]),
-        .slot_busy_i       (slot_busy_i[s]),
+        .slot_hold_o       (slot_hold[s]),
+        .slot_busy_i       (slot_busy[s]),
         .pad_valid_o       (pad_valid[s]),
         .pad_local_o       (pad_local[s]),
         .pad_rank_o        (pad_rank[s])
     );
 
-    assign stream_commit[s]  = commit_real && (commit_i.stream == stream_e'(s));
+    assign stream_ftr_done[s]  = ftr_done && (ftr_done_stream == 2'(s));
+    assign stream_zero_take[s] = zero_take && (zero_stream == 2'(s));
+
+    hsw_alloc_sb_track u_track (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .ready_i         (ready_i),
+        .seq_cur_i       (seq_cur_i),
+        .ctx_free_o      (ctx_free[s]),
+        .install_valid_i (install_here),
+        .install_sb_i    (install_sb),
+        .install_erase_i (install_erase),
+        .install_footer_i(install_footer),
+        .install_ctx_o   (install_ctx[s]),
+        .walk_ctx_i      (walk_ctx[s]),
+        .alloc_valid_i   (alloc_valid[s]),
+        .alloc_footer_i  (alloc_footer[s]),
+        .data_end_i      (data_end[s]),
+        .data_units_i    (alloc_base[s]),
+        .footer_end_i    (footer_end[s]),
+        .zero_pending_o  (zero_pending[s]),
+        .zero_from_o     (zero_from[s]),
+        .zero_take_i     (stream_zero_take[s]),
+        .zero_ctx_i      (zero_ctx),
+        .done_valid_i    (stream_ftr_done[s]),
+        .done_footer_i   (ftr_done_footer),
+        .done_ctx_i      (ftr_done_ctx),
+        .writes_idle_i   (writes_idle[s]),
+        .footer_ready_o  (footer_ready[s]),
+        .close_seq_o     (ctx_close_seq[s]),
+        .header_o        (header[s]),
+        .footer_units_o  (footer_units[s]),
+        .close_valid_o   (close_valid[s]),
+        .close_sb_o      (close_sb[s]),
+        .close_seq_out_o (close_seq[s]),
+        .close_ready_i   (close_ready[s])
+    );
+
+    if (s == StreamSys) begin : g_sys_bind
+      assign stream_commit[s] = sys_bind;
+      assign bank_commit_ppa  = sys_bind_fields;
+      assign bank_commit_seq  = sys_bind_unit.seq;
+    end else begin : g_commit
+      assign stream_commit[s] = commit_real && (commit_i.stream == stream_e'(s));
+      assign bank_commit_ppa  = commit_ppa;
+      assign bank_commit_seq  = commit_i.seq;
+    end
+
     assign stream_cpl[s]     = prog_cpl_valid_i && (stream_of(prog_cpl_i.stage_id) == 2'(s));
     assign stream_unpin[s]   = unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(s));
     assign stream_dequeue[s] = rel_dequeue && (stream_of(rel_dequeue_id) == 2'(s));
     assign stream_done[s]    = rel_done && (stream_of(rel_done_id) == 2'(s));
+    assign stream_footed[s]  = footed && (stream_of(footed_id) == 2'(s));
 
     hsw_alloc_stream_bank u_bank (
         .clk_i           (clk_i),
@@ -280,14 +458,17 @@ module hsw_write_alloc
         .alloc_block_i   (alloc_block[s]),
         .alloc_page_i    (alloc_page[s]),
         .alloc_planes_i  (alloc_planes[s]),
-        .mark_valid_i    (mark_valid[s]),
-        .mark_sb_i       (mark_sb[s]),
+        .alloc_footer_i  (alloc_footer[s]),
+        .alloc_ctx_i     (walk_ctx[s]),
+        .alloc_base_i    (alloc_base[s]),
+        .alloc_pad_rank_i(alloc_pad_rank[s]),
+        .footer_ready_i  (footer_ready[s]),
         .pad_valid_i     (pad_valid[s]),
         .pad_local_i     (pad_local[s]),
         .pad_rank_i      (pad_rank[s]),
         .commit_valid_i  (stream_commit[s]),
-        .commit_ppa_i    (commit_ppa),
-        .commit_seq_i    (commit_i.seq),
+        .commit_ppa_i    (bank_commit_ppa),
+        .commit_seq_i    (bank_commit_seq),
         .issue_valid_o   (issue_valid[s]),
         .issue_local_o   (issue_local[s]),
         .issue_block_o   (issue_block[s]),
@@ -300,6 +481,7 @@ module hsw_write_alloc
         .cpl_page_o      (cpl_page[s]),
         .cpl_planes_o    (cpl_planes[s]),
         .cpl_pad_rank_o  (cpl_pad_rank[s]),
+        .cpl_footer_o    (cpl_footer[s]),
         .pin_valid_i     (stream_pin[s]),
         .pin_local_i     (lookup_local),
         .unpin_valid_i   (stream_unpin[s]),
@@ -324,83 +506,164 @@ module hsw_write_alloc
         .stg_local_i     (stg_local),
         .stg_planes_o    (stg_planes[s]),
         .stg_pad_rank_o  (stg_pad_rank[s]),
+        .stg_footer_o    (stg_footer[s]),
+        .stg_ctx_o       (stg_ctx[s]),
+        .stg_base_o      (stg_base[s]),
+        .stg_page_zero_o (stg_page_zero[s]),
+        .ftr_local_i     (local_of(ftr_query_id)),
+        .ftr_footer_o    (ftr_footer[s]),
+        .ftr_ctx_o       (ftr_ctx[s]),
+        .ftr_base_o      (ftr_base[s]),
+        .ftr_block_o     (ftr_block[s]),
+        .ftr_page_o      (ftr_page[s]),
+        .ftr_planes_o    (ftr_planes[s]),
+        .ftr_pad_rank_o  (ftr_pad_rank[s]),
+        .footed_valid_i  (stream_footed[s]),
+        .footed_local_i  (local_of(footed_id)),
+        .footed_release_i(footed_release),
         .seq_next_i      (seq_next_q),
         .first_open_o    (first_open[s]),
         .first_valid_o   (first_valid[s]),
-        .first_o         (first_evt[s]),
-        .close_valid_o   (close_valid[s]),
-        .close_sb_o      (close_sb[s]),
-        .close_seq_o     (close_seq[s]),
-        .close_ready_i   (close_ready[s])
+        .first_o         (first_evt[s])
     );
   end
 
-  // The journal stream has no write point yet
-  assign slot_count_o[StreamSys] = '0;
-  assign slot_ppa_o[StreamSys]   = '0;
-  assign slot_hold_o[StreamSys]  = 1'b0;
-
   // ---------------------------------------------------------------------------------------------------------------
-  // Staged payload, one RAM per channel, written in the commit cycle
-  for (genvar c = 0; c < NumChannels; c++) begin : g_payload
-    stage_unit_t       payload;
-    logic              stg_pad_q;
-    logic        [1:0] stg_stream_q;
-    logic        [1:0] stg_stream;
-    rank_t             stg_rank;
+  // Staged payload and program beats, one RAM per channel
+  logic        [PayloadAddrWidth-1:0] commit_payload_addr;
+  logic        [PayloadAddrWidth-1:0] bind_payload_addr;
+  stage_unit_t                        commit_unit;
+  stage_unit_t [     NumChannels-1:0] payload;
+  logic                               ftr_rd_req;
+  logic        [    ChannelWidth-1:0] ftr_rd_channel;
+  logic        [    ChannelWidth-1:0] ftr_rd_channel_q;
+  logic        [PayloadAddrWidth-1:0] ftr_rd_addr;
 
-    hsw_ram_1r1w #(
-        .Depth(PayloadDepth),
-        .Width($bits(stage_unit_t))
-    ) u_payload (
-        .clk_i    (clk_i),
-        .rd_req_i (stg_rd_valid_i[c]),
-        .rd_addr_i({stg_rd_id_i[c][StageIdWidth-ChannelWidth-1:0], stg_rd_unit_i[c]}),
-        .rd_data_o(payload),
-        .wr_req_i (commit_real && (commit_ppa.die[ChannelWidth-1:0] == ChannelWidth'(c))),
-        .wr_addr_i({commit_id[StageIdWidth-ChannelWidth-1:0], commit_ppa.plane, commit_ppa.unit}),
-        .wr_data_i({commit_i.handle, commit_i.lba, commit_i.seq})
-    );
+  assign commit_payload_addr = {commit_id[StageIdWidth-ChannelWidth-1:0], commit_ppa.plane, commit_ppa.unit};
+  assign bind_payload_addr = {
+    stage_id_of(local_of_ppa(sys_bind_fields), 2'(StreamSys))[StageIdWidth-ChannelWidth-1:0],
+    sys_bind_fields.plane,
+    sys_bind_fields.unit
+  };
 
-    // Units at or past the pad rank are pads
-    assign stg_stream = stream_of(stg_rd_id_i[c]);
-    assign stg_rank = unit_rank(
-        stg_planes[stg_stream][c],
-        stg_rd_unit_i[c][UnitIdxWidth-1-:PlaneWidth],
-        stg_rd_unit_i[c][UnitWidth-1:0]
-    );
+  always_comb begin
+    commit_unit       = '0;
+    commit_unit.src   = dram_addr_t'(commit_i.handle);
+    commit_unit.stype = SpareData;
+    commit_unit.lba   = commit_i.lba;
+    commit_unit.seq   = commit_i.seq;
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        stg_pad_q    <= 1'b0;
-        stg_stream_q <= '0;
-      end else if (stg_rd_valid_i[c]) begin
-        stg_pad_q    <= stg_rank >= stg_pad_rank[stg_stream][c];
-        stg_stream_q <= stg_stream;
-      end
+  for (genvar c = 0; c < NumChannels; c++) begin : g_beat
+    logic          [WriteStreams-1:0][NumPlanes-1:0] planes_here;
+    rank_t         [WriteStreams-1:0]                pad_rank_here;
+    logic          [WriteStreams-1:0]                footer_here;
+    ctx_t          [WriteStreams-1:0]                ctx_here;
+    sb_units_t     [WriteStreams-1:0]                base_here;
+    logic          [WriteStreams-1:0]                page_zero_here;
+
+    for (genvar s = 0; s < WriteStreams; s++) begin : g_fields
+      assign planes_here[s]    = stg_planes[s][c];
+      assign pad_rank_here[s]  = stg_pad_rank[s][c];
+      assign footer_here[s]    = stg_footer[s][c];
+      assign ctx_here[s]       = stg_ctx[s][c];
+      assign base_here[s]      = stg_base[s][c];
+      assign page_zero_here[s] = stg_page_zero[s][c];
     end
 
-    always_comb begin
-      stg_rd_data_o[c] = '0;
-      stg_rd_data_o[c].spare.stream = stream_e'(stg_stream_q);
-      if (stg_pad_q) begin
-        stg_rd_data_o[c].data_ref.kind = DataRefPad;
-        stg_rd_data_o[c].spare.stype   = SparePad;
-      end else begin
-        stg_rd_data_o[c].data_ref.kind = (stg_stream_q == 2'(StreamHost)) ? DataRefHost : DataRefGc;
-        stg_rd_data_o[c].data_ref.addr = dram_addr_t'(payload.handle);
-        stg_rd_data_o[c].spare.stype = SpareData;
-        stg_rd_data_o[c].spare.lba = payload.lba;
-        stg_rd_data_o[c].spare.seq = payload.seq;
-      end
-    end
+    hsw_alloc_beat u_beat (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .footer_base_i  (cfg_i.footer_base),
+        .commit_write_i (commit_real && (commit_ppa.die[ChannelWidth-1:0] == ChannelWidth'(c))),
+        .commit_addr_i  (commit_payload_addr),
+        .commit_unit_i  (commit_unit),
+        .bind_write_i   (sys_bind && (sys_bind_fields.die[ChannelWidth-1:0] == ChannelWidth'(c))),
+        .bind_addr_i    (bind_payload_addr),
+        .bind_unit_i    (sys_bind_unit),
+        .stg_rd_valid_i (stg_rd_valid_i[c]),
+        .stg_rd_id_i    (stg_rd_id_i[c]),
+        .stg_rd_unit_i  (stg_rd_unit_i[c]),
+        .stg_rd_data_o  (stg_rd_data_o[c]),
+        .ftr_rd_req_i   (ftr_rd_req && (ftr_rd_channel == ChannelWidth'(c))),
+        .ftr_rd_addr_i  (ftr_rd_addr),
+        .payload_o      (payload[c]),
+        .stg_planes_i   (planes_here),
+        .stg_pad_rank_i (pad_rank_here),
+        .stg_footer_i   (footer_here),
+        .stg_ctx_i      (ctx_here),
+        .stg_base_i     (base_here),
+        .stg_page_zero_i(page_zero_here),
+        .header_i       (header),
+        .close_seq_i    (ctx_close_seq)
+    );
 
     `HSW_ASSERT(
         StgReadChannel,
         stg_rd_valid_i[c] |-> stg_rd_id_i[c][StageIdWidth-1-:ChannelWidth] == ChannelWidth'(c))
-    `HSW_ASSERT(StgReadStream, stg_rd_valid_i[c] |-> stg_stream < 2'(DataStreams))
-    `HSW_ASSERT_KNOWN(StgReadValidKnown, stg_rd_valid_i[c])
   end
+
+  always_ff @(posedge clk_i) begin
+    if (ftr_rd_req) ftr_rd_channel_q <= ftr_rd_channel;
+  end
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Footer staging writer
+  logic [1:0] ftr_stream;
+  logic [NumPlanes-1:0] cpl_ok;
+
+  assign ftr_stream = stream_of(ftr_query_id);
+  for (genvar p = 0; p < NumPlanes; p++) begin : g_cpl_ok
+    assign cpl_ok[p] = (prog_cpl_i.result == FopOk) || (prog_cpl_i.plane_result[p] == FopOk);
+  end
+
+  hsw_alloc_footer u_footer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .footer_base_i   (cfg_i.footer_base),
+      .cpl_valid_i     (prog_cpl_valid_i),
+      .cpl_id_i        (prog_cpl_i.stage_id),
+      .cpl_ok_i        (cpl_ok),
+      .query_id_o      (ftr_query_id),
+      .query_footer_i  (ftr_footer[ftr_stream]),
+      .query_ctx_i     (ftr_ctx[ftr_stream]),
+      .query_base_i    (ftr_base[ftr_stream]),
+      .query_block_i   (ftr_block[ftr_stream]),
+      .query_page_i    (ftr_page[ftr_stream]),
+      .query_planes_i  (ftr_planes[ftr_stream]),
+      .query_pad_rank_i(ftr_pad_rank[ftr_stream]),
+      .zero_pending_i  (zero_pending),
+      .zero_from_i     (zero_from),
+      .zero_units_i    (footer_units),
+      .zero_take_o     (zero_take),
+      .zero_stream_o   (zero_stream),
+      .zero_ctx_o      (zero_ctx),
+      .stg_busy_i      (stg_rd_valid_i),
+      .rd_req_o        (ftr_rd_req),
+      .rd_channel_o    (ftr_rd_channel),
+      .rd_addr_o       (ftr_rd_addr),
+      .rd_data_i       (payload[ftr_rd_channel_q]),
+      .footed_valid_o  (footed),
+      .footed_id_o     (footed_id),
+      .footed_release_o(footed_release),
+      .done_valid_o    (ftr_done),
+      .done_stream_o   (ftr_done_stream),
+      .done_footer_o   (ftr_done_footer),
+      .done_ctx_o      (ftr_done_ctx),
+      .writes_idle_o   (writes_idle),
+      .sys_cpl_valid_o (sys_cpl_valid_o),
+      .sys_cpl_o       (sys_cpl_o),
+      .dram_req_valid_o(dram_req_valid_o),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (dram_req_o),
+      .dram_w_valid_o  (dram_w_valid_o),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (dram_w_o),
+      .dram_r_valid_i  (dram_r_valid_i),
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i),
+      .dram_b_i        (dram_b_i)
+  );
 
   // ---------------------------------------------------------------------------------------------------------------
   // Handles for lookups and release, written in the commit cycle
@@ -458,6 +721,8 @@ module hsw_write_alloc
     assign stream_pin[s] = lookup_q && hit_any && (hit_stream == 2'(s));
   end
 
+  assign stream_pin[StreamSys] = 1'b0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_q    <= 1'b0;
@@ -489,14 +754,19 @@ module hsw_write_alloc
   // Release
   logic [1:0] rel_stream;
   logic       unpin_push;
+  logic [1:0] cpl_stream;
+  logic       cpl_data;
 
+  // Footer and system die-pages hold no buffers, so the footer writer releases them
   assign rel_stream = stream_of(rel_query_id);
   assign unpin_push = unpin_release != '0;
+  assign cpl_stream = stream_of(prog_cpl_i.stage_id);
+  assign cpl_data   = (cpl_stream != 2'(StreamSys)) && !cpl_footer[cpl_stream];
 
   hsw_alloc_release u_release (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .cpl_push_i         (prog_cpl_valid_i),
+      .cpl_push_i         (prog_cpl_valid_i && cpl_data),
       .cpl_id_i           (prog_cpl_i.stage_id),
       .unpin_push_i       (unpin_push),
       .unpin_id_i         (unpin_stage_id_i),
@@ -536,12 +806,11 @@ module hsw_write_alloc
   always_comb begin
     grant = '0;
     grant_any = 1'b0;
-    for (int k = 0; k < DataStreams; k++) begin
-      logic [2:0] s;
-      s = 3'(rr_q) + 3'(k);
-      if (s >= 3'(DataStreams)) s = s - 3'(DataStreams);
-      if (!grant_any && issue_valid[s[1:0]]) begin
-        grant = s[1:0];
+    for (int k = 0; k < WriteStreams; k++) begin
+      logic [1:0] s;
+      s = rr_q + 2'(k);
+      if (!grant_any && issue_valid[s]) begin
+        grant = s;
         grant_any = 1'b1;
       end
     end
@@ -549,7 +818,7 @@ module hsw_write_alloc
 
   assign prog_load = grant_any && (!prog_valid_q || prog_ready_i);
 
-  for (genvar s = 0; s < DataStreams; s++) begin : g_take
+  for (genvar s = 0; s < WriteStreams; s++) begin : g_take
     assign issue_take[s] = prog_load && (grant == 2'(s));
   end
 
@@ -560,7 +829,7 @@ module hsw_write_alloc
     end else begin
       if (prog_load) begin
         prog_valid_q <= 1'b1;
-        rr_q         <= (grant == 2'(DataStreams - 1)) ? '0 : grant + 1'b1;
+        rr_q         <= grant + 1'b1;
       end else if (prog_ready_i) begin
         prog_valid_q <= 1'b0;
       end
@@ -594,12 +863,10 @@ module hsw_write_alloc
   logic        [PageWidth-1:0] cpl_page_q;
   logic        [NumPlanes-1:0] cpl_planes_q;
   rank_t                       cpl_pad_rank_q;
-  logic        [          1:0] cpl_stream;
+  logic                        cpl_data_q;
   stat_inc_t                   stat_q;
   logic                        exc_valid_q;
   exc_t                        exc_q;
-
-  assign cpl_stream = stream_of(prog_cpl_i.stage_id);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -611,9 +878,9 @@ module hsw_write_alloc
       stat_q      <= '0;
       exc_valid_q <= cpl_q && (cpl_result_q != FopOk);
       if (cpl_q && (cpl_result_q == FopOk)) begin
-        if (cpl_stream_q == 2'(StreamHost))
+        if (cpl_data_q && (cpl_stream_q == 2'(StreamHost)))
           stat_q[StatHostUnitsProg] <= StatIncWidth'(cpl_pad_rank_q);
-        else stat_q[StatGcUnitsProg] <= StatIncWidth'(cpl_pad_rank_q);
+        else if (cpl_data_q) stat_q[StatGcUnitsProg] <= StatIncWidth'(cpl_pad_rank_q);
         stat_q[StatPadUnitsProg] <= StatIncWidth'(unit_total(cpl_planes_q) - cpl_pad_rank_q);
       end
     end
@@ -630,6 +897,7 @@ module hsw_write_alloc
       cpl_page_q <= cpl_page[cpl_stream];
       cpl_planes_q <= cpl_planes[cpl_stream];
       cpl_pad_rank_q <= cpl_pad_rank[cpl_stream];
+      cpl_data_q <= cpl_data;
     end
     if (cpl_q) begin
       exc_q.code <= ExcProgramFail;
@@ -651,12 +919,13 @@ module hsw_write_alloc
 
   always_comb begin
     close_pick = '0;
-    for (int s = DataStreams - 1; s >= 0; s--) begin
+    for (int s = WriteStreams - 1; s >= 0; s--) begin
       if (close_valid[s]) close_pick = 2'(s);
     end
   end
 
-  for (genvar s = 0; s < DataStreams; s++) begin : g_close
+  // A system superblock's close carries StreamSys, which keeps it out of the victim buckets
+  for (genvar s = 0; s < WriteStreams; s++) begin : g_close
     assign close_ready[s] = close_valid[s] && (close_pick == 2'(s));
   end
 
@@ -665,7 +934,7 @@ module hsw_write_alloc
       first_valid_q <= 1'b0;
       close_valid_q <= 1'b0;
     end else begin
-      first_valid_q <= first_valid != '0;
+      first_valid_q <= first_valid[DataStreams-1:0] != '0;
       close_valid_q <= close_valid != '0;
     end
   end
@@ -697,11 +966,15 @@ module hsw_write_alloc
   seq_t host_candidate_q;
   seq_t open_all_q;
   seq_t all_candidate_q;
+  seq_t host_capped_q;
+  seq_t all_capped_q;
   seq_t host_durable_q;
   seq_t all_durable_q;
   seq_t open_cold;
+  logic cap_valid_q;
+  seq_t cap_limit_q;
 
-  assign open_cold = StreamEnabled[StreamCold] ? first_open[StreamCold] : '1;
+  assign open_cold = StreamBuilt[StreamCold] ? first_open[StreamCold] : '1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -714,8 +987,12 @@ module hsw_write_alloc
       host_candidate_q <= '0;
       open_all_q       <= SeqWidth'(1);
       all_candidate_q  <= '0;
+      host_capped_q    <= '0;
+      all_capped_q     <= '0;
       host_durable_q   <= '0;
       all_durable_q    <= '0;
+      cap_valid_q      <= 1'b0;
+      cap_limit_q      <= '0;
     end else begin
       seq_cur_q1 <= seq_cur_i;
       seq_cur_q2 <= seq_cur_q1;
@@ -727,8 +1004,13 @@ module hsw_write_alloc
       host_candidate_q <= open_host_q - SeqWidth'(1);
       open_all_q <= (open_cold_q < open_host_gc_q) ? open_cold_q : open_host_gc_q;
       all_candidate_q <= open_all_q - SeqWidth'(1);
-      if (host_candidate_q > host_durable_q) host_durable_q <= host_candidate_q;
-      if (all_candidate_q > all_durable_q) all_durable_q <= all_candidate_q;
+      // The journal's oldest unprogrammed record caps both watermarks
+      cap_valid_q <= cap_valid_i;
+      cap_limit_q <= cap_seq_i - SeqWidth'(1);
+      host_capped_q <= (cap_valid_q && (host_candidate_q > cap_limit_q)) ? cap_limit_q : host_candidate_q;
+      all_capped_q <= (cap_valid_q && (all_candidate_q > cap_limit_q)) ? cap_limit_q : all_candidate_q;
+      if (host_capped_q > host_durable_q) host_durable_q <= host_capped_q;
+      if (all_capped_q > all_durable_q) all_durable_q <= all_capped_q;
     end
   end
 
@@ -739,8 +1021,10 @@ module hsw_write_alloc
   assign unused_inputs = ^{cfg_i.enable, cfg_i.blocks_per_plane, cfg_i.lba_count, cfg_i.map_base, cfg_i.bitmap_base,
                            cfg_i.bbt_base, cfg_i.gc_buf_base, cfg_i.gc_buf_count, cfg_i.wm_start_on,
                            cfg_i.wm_start_off, cfg_i.wm_urgent_on, cfg_i.wm_urgent_off, cfg_i.wm_reserve,
-                           cfg_i.victim_cost_benefit, slot_busy_i[StreamSys], commit_i.old_ppa, commit_i.fua,
-                           prog_cpl_i.plane_result};
+                           cfg_i.victim_cost_benefit, cfg_i.journal_base, cfg_i.ckpt_base, cfg_i.rebuild_base,
+                           cfg_i.journal_units, cfg_i.ckpt_interval, cfg_i.ckpt_periodic, cfg_i.seq_init,
+                           slot_busy_i[StreamSys], slot_pop_i[StreamSys], commit_i.old_ppa, commit_i.fua,
+                           first_open[StreamSys], first_valid[StreamSys], first_evt[StreamSys]};
 
   // ---------------------------------------------------------------------------------------------------------------
   // Checks
@@ -749,14 +1033,15 @@ module hsw_write_alloc
   if (!HotColdEn) begin : g_no_cold
     `HSW_ASSERT(ColdNotBuilt, !slot_pop_i[StreamCold] && (slot_count_o[StreamCold] == '0))
   end
-  `HSW_ASSERT(CommitStreamBuilt, commit_real |-> StreamEnabled[commit_i.stream])
+  `HSW_ASSERT(CommitStreamBuilt, commit_real |-> StreamBuilt[commit_i.stream])
   `HSW_ASSERT(LookupOneHit, lookup_q |-> $onehot0(lookup_hit))
   `HSW_ASSERT(UnpinStream, unpin_valid_i |-> stream_of(unpin_stage_id_i) < 2'(DataStreams))
-  `HSW_ASSERT(CompletionStream, prog_cpl_valid_i |-> cpl_stream < 2'(DataStreams))
+  `HSW_ASSERT(CompletionStream, prog_cpl_valid_i |-> StreamBuilt[cpl_stream])
   `HSW_ASSERT(OpenSequenceNonZero, (open_host_q != '0) && (open_all_q != '0))
   `HSW_ASSERT(HostDurableMonotonic, host_candidate_q >= host_durable_q)
   `HSW_ASSERT(AllDurableMonotonic, all_candidate_q >= all_durable_q)
   `HSW_ASSERT(AllBelowHost, all_durable_q <= host_durable_q)
+  `HSW_ASSERT(DurableBelowCap, cap_valid_i |-> host_durable_q < cap_seq_i)
   `HSW_ASSERT_HANDSHAKE(ProgHandshake, prog_valid_o, prog_ready_i, prog_o)
   `HSW_ASSERT_KNOWN(CommitValidKnown, commit_valid_i)
   `HSW_ASSERT_KNOWN(LookupValidKnown, lookup_valid_i)

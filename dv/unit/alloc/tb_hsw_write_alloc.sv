@@ -1,9 +1,11 @@
 // Unit testbench of the write-point allocator
 //
 // The bench plays map update (slot reservations, commits, non-slot records), the superblock manager, the flash
-// scheduler (program accept, unit beat reads, completion after a per-die busy time) and intake (lookups, unpins,
-// buffer releases). Its own placement model computes every superblock's data die-pages and checks each popped slot,
-// each programmed beat, each lookup answer, each released handle and the durability watermarks.
+// scheduler (program accept, unit beat reads, completion after a per-die busy time), intake (lookups, unpins,
+// buffer releases), the journal (system units, durability cap) and DRAM (footer staging). Its own placement model
+// computes every superblock's data and footer die-pages and checks each popped slot, each programmed beat with its
+// header slice, each staging write, each footer unit against the staged entries, each lookup answer, each released
+// handle, each system-unit completion, the close order and the durability watermarks.
 module tb_hsw_write_alloc #(
     parameter bit HotColdEn = 1'b1
 );
@@ -58,6 +60,22 @@ module tb_hsw_write_alloc #(
   handle_t gcbuf_free_handle;
   logic pad_req;
   logic barrier_pad;
+  logic ckpt_pad;
+  logic cap_valid;
+  seq_t cap_seq;
+  logic sys_req_valid;
+  logic sys_req_ready;
+  sys_unit_req_t sys_req;
+  logic sys_cpl_valid;
+  sys_unit_cpl_t sys_cpl;
+  logic dram_req_valid;
+  logic dram_req_ready;
+  dram_req_t dram_req;
+  logic dram_w_valid;
+  logic dram_w_ready;
+  axi_w_t dram_w;
+  logic dram_b_valid;
+  axi_b_t dram_b;
   seq_t host_durable;
   seq_t all_durable;
   stat_inc_t stat;
@@ -109,8 +127,26 @@ module tb_hsw_write_alloc #(
       .rel_handle_o       (rel_handle),
       .gcbuf_free_valid_o (gcbuf_free_valid),
       .gcbuf_free_handle_o(gcbuf_free_handle),
+      .sys_req_valid_i    (sys_req_valid),
+      .sys_req_ready_o    (sys_req_ready),
+      .sys_req_i          (sys_req),
+      .sys_cpl_valid_o    (sys_cpl_valid),
+      .sys_cpl_o          (sys_cpl),
+      .dram_req_valid_o   (dram_req_valid),
+      .dram_req_ready_i   (dram_req_ready),
+      .dram_req_o         (dram_req),
+      .dram_w_valid_o     (dram_w_valid),
+      .dram_w_ready_i     (dram_w_ready),
+      .dram_w_o           (dram_w),
+      .dram_r_valid_i     (1'b0),
+      .dram_r_i           ('0),
+      .dram_b_valid_i     (dram_b_valid),
+      .dram_b_i           (dram_b),
       .pad_req_i          (pad_req),
       .barrier_pad_i      (barrier_pad),
+      .ckpt_pad_i         (ckpt_pad),
+      .cap_valid_i        (cap_valid),
+      .cap_seq_i          (cap_seq),
       .host_durable_o     (host_durable),
       .all_durable_o      (all_durable),
       .stat_o             (stat),
@@ -140,16 +176,25 @@ module tb_hsw_write_alloc #(
   int prog_ready_pct = 70;
   int rel_ready_pct = 70;
   int max_busy = 40;
+  int sys_pct = 0;
+  int jrnl_pct = 0;
   int seed = 0;
+  longint footer_base = 64'h0040_0000_00;
 
   // ---------------------------------------------------------------------------------------------------------------
   // Model state
   typedef struct {
-    int     stream;
-    longint seq;
-    int     handle;
-    int     lba;
-    longint rec_cycle;
+    int          stream;
+    longint      seq;
+    int          handle;
+    int          lba;
+    longint      rec_cycle;
+    spare_type_e stype;
+    int          sflags;
+    dram_addr_t  src;
+    sys_client_e client;
+    int          tag;
+    bit          cpl_seen;
   } slot_t;
 
   typedef struct {
@@ -167,6 +212,10 @@ module tb_hsw_write_alloc #(
     longint   released_cycle;
     int       pins;
     int       released_units;
+    bit       footer;
+    int       base;
+    int       nfooter;
+    bit [3:0] failed;
   } dp_t;
 
   typedef struct {
@@ -186,6 +235,23 @@ module tb_hsw_write_alloc #(
   } cpl_t;
 
   typedef struct {
+    longint addr;
+    int     id;
+    int     beats;
+  } burst_t;
+
+  typedef struct {
+    longint due;
+    int     id;
+    longint addr;
+  } bresp_t;
+
+  typedef struct {
+    int key;
+    int burst;
+  } stage_job_t;
+
+  typedef struct {
     int     kind;
     longint due;
     int     handle;
@@ -203,8 +269,8 @@ module tb_hsw_write_alloc #(
   dp_t     dps               [int];
   int      handle_ppa        [int];
   bit      handle_released   [int];
-  int      expq              [          3] [$];
-  int      exp_rank          [          3];
+  int      expq              [          4] [$];
+  int      exp_rank          [          4];
   int      req_q             [          $];
   int      sb_stream         [int];
   int      sb_dps_left       [int];
@@ -213,7 +279,7 @@ module tb_hsw_write_alloc #(
   longint  sb_first_seq      [int];
   bit      sb_first_seen     [int];
   bit      sb_closed         [int];
-  int      pending           [          3];
+  int      pending           [          4];
   op_t     op_q              [          $];
   rec_t    rec_q             [          $];
   int      chan_q            [NumChannels] [$];
@@ -230,6 +296,35 @@ module tb_hsw_write_alloc #(
   int      last_page         [int];
   int      exc_expect        [          $];
   int      recent            [          $];
+  int      sb_slots          [int];
+  int      sb_footer         [int];
+  int      sb_ftr_left       [int];
+  int      sb_area           [int];
+  int      sb_data_keys      [int] [$];
+  int      sb_prev           [int];
+  int      sb_erase          [int];
+  longint  sb_grant_seq      [int];
+  longint  sb_open_seen      [int];
+  longint  sb_close_seen     [int];
+  int      last_sb           [4];
+  logic [AxiDataWidth-1:0] mem [longint];
+  bit      mem_acked         [longint];
+  burst_t  aw_q              [$];
+  int      w_beat;
+  bresp_t  b_list            [$];
+  int      b_out             [int];
+  stage_job_t stage_jobs     [$];
+  longint  jrnl_due          [longint];
+  bit      sys_pending;
+  int      sys_binds;
+  int      sys_cpls;
+  bit      ckpt_active;
+  longint  ckpt_seq;
+  longint  ckpt_start;
+  longint  footers_seen;
+  longint  staging_bursts;
+  longint  zero_bursts;
+  longint  headers_seen;
 
   longint  cycle;
   longint  seq_counter;
@@ -294,13 +389,57 @@ module tb_hsw_write_alloc #(
     if (errors > 10) $fatal(1, "too many errors");
   endtask
 
-  // Data die-pages of a superblock in placement order, computed from its bad mask
+  function automatic logic [SpareAuxWidth-1:0] header_slice_of(int sb, int unit);
+    logic [95:0] h;
+    h = {4'h0, 16'(sb_erase[sb]), 12'(sb_prev[sb]), 64'(sb_open_seen[sb])};
+    return h[unit*24+:24];
+  endfunction
+
+  // Footer entry j of a superblock from the model: slot j's LBA, flags and sequence, zero past the last slot
+  function automatic logic [127:0] exp_entry(int sb, int j);
+    logic [127:0] e = '0;
+    logic [31:0] flags = '0;
+    if (j >= sb_slots[sb]) return e;
+    for (int i = 0; i < sb_data_keys[sb].size(); i++) begin
+      int key = sb_data_keys[sb][i];
+      dp_t d = dps[key];
+      int n = 4 * popcount4(d.planes);
+      if ((j >= d.base) && (j < d.base + n)) begin
+        int r = j - d.base;
+        int raw = raw_of_rank(d.planes, r);
+        if (d.failed[raw/4]) flags[1] = 1'b1;
+        if (r >= d.bound) begin
+          flags[2] = 1'b1;
+          flags[10:8] = SparePad;
+        end else begin
+          slot_t sl = slots[(key<<4)|raw];
+          flags[0] = 1'b1;
+          flags[10:8] = sl.stype;
+          flags[14:12] = 3'(sl.sflags);
+          e[31:0] = 32'(sl.lba);
+          e[127:64] = 64'(sl.seq);
+        end
+        e[63:32] = flags;
+        return e;
+      end
+    end
+    return e;
+  endfunction
+
+  function automatic longint area_addr(int area);
+    return footer_base + (longint'(area) << 24);
+  endfunction
+
+  // Data and footer die-pages of a superblock in placement order, computed from its bad mask
   task automatic plan_sb(int sb, bad_mask_t bad, int stream);
     int total = 0;
     int footer;
     int capacity;
     int placed = 0;
     int count = 0;
+    int fcount = 0;
+    int fplaced = 0;
+    bit in_footer = 0;
     for (int d = 0; d < dies; d++) begin
       for (int c = 0; c < channels; c++) begin
         total += 4 * popcount4(~bad[(d*8+c)*4+:4]);
@@ -317,11 +456,7 @@ module tb_hsw_write_alloc #(
           int n = 4 * popcount4(good);
           int key;
           if (n == 0) continue;
-          if (placed + n > capacity) begin
-            pg = pages;
-            d  = dies;
-            break;
-          end
+          if (placed + n > capacity) in_footer = 1;
           key = make_ppa(sb, pg, die, 0, 0) >>> 4;
           dps[key] = '{
               sb: sb,
@@ -337,27 +472,65 @@ module tb_hsw_write_alloc #(
               released_seen: 0,
               released_cycle: 0,
               pins: 0,
-              released_units: 0
+              released_units: 0,
+              footer: in_footer,
+              base: in_footer ? fplaced : placed,
+              nfooter: 0,
+              failed: '0
           };
-          expq[stream].push_back(key);
-          placed += n;
-          count++;
+          if (in_footer) begin
+            dps[key].nfooter = (fplaced >= footer) ? 0 : ((footer - fplaced < n) ? footer - fplaced : n);
+            fplaced += n;
+            fcount++;
+          end else begin
+            expq[stream].push_back(key);
+            sb_data_keys[sb].push_back(key);
+            placed += n;
+            count++;
+          end
         end
       end
     end
     sb_stream[sb]   = stream;
     sb_dps_left[sb] = count;
     sb_dp_count[sb] = count;
+    sb_ftr_left[sb] = fcount;
+    sb_slots[sb]    = placed;
+    sb_footer[sb]   = footer;
+    sb_area[sb]     = -1;
   endtask
 
   task automatic clear_model();
     slots.delete();
     dps.delete();
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < 4; s++) begin
       expq[s].delete();
       exp_rank[s] = 0;
       pending[s]  = 0;
+      last_sb[s]  = 4095;
     end
+    sb_slots.delete();
+    sb_footer.delete();
+    sb_ftr_left.delete();
+    sb_area.delete();
+    sb_data_keys.delete();
+    sb_prev.delete();
+    sb_erase.delete();
+    sb_grant_seq.delete();
+    sb_open_seen.delete();
+    sb_close_seen.delete();
+    mem.delete();
+    mem_acked.delete();
+    aw_q.delete();
+    w_beat = 0;
+    b_list.delete();
+    b_out.delete();
+    stage_jobs.delete();
+    jrnl_due.delete();
+    sys_pending = 0;
+    sys_binds = 0;
+    sys_cpls = 0;
+    ckpt_active = 0;
     req_q.delete();
     sb_stream.delete();
     sb_dps_left.delete();
@@ -412,6 +585,7 @@ module tb_hsw_write_alloc #(
     stg_rd_valid = '0;
     lookup_valid = 1'b0;
     unpin_valid = 1'b0;
+    dram_b_valid = 1'b0;
 
     // Statistics lanes
     dut_host_units += stat[StatHostUnitsProg];
@@ -493,17 +667,19 @@ module tb_hsw_write_alloc #(
       int sb = int'(sb_close.sb);
       closes_seen++;
       if (!sb_dps_left.exists(sb)) fail($sformatf("close of unknown superblock %0d", sb));
-      else if (sb_dps_left[sb] != 0)
+      else if ((sb_dps_left[sb] != 0) || (sb_ftr_left[sb] != 0))
         fail($sformatf(
-             "close of superblock %0d with %0d die-pages unprogrammed", sb, sb_dps_left[sb]));
+             "close of superblock %0d with %0d data and %0d footer die-pages unprogrammed", sb,
+             sb_dps_left[sb], sb_ftr_left[sb]));
       else if (sb_closed.exists(sb)) fail($sformatf("second close of superblock %0d", sb));
-      else if ((longint'(sb_close.seq) != sb_max_seq[sb]) || (int'(sb_close.stream) != sb_stream[sb]))
+      else if (!sb_close_seen.exists(sb) || (longint'(sb_close.seq) != sb_close_seen[sb]) ||
+               (int'(sb_close.stream) != sb_stream[sb]))
         fail($sformatf(
-             "close of %0d: seq %0d stream %0d, expected %0d %0d",
+             "close of %0d: seq %0d stream %0d, expected the footer's seq %0d and stream %0d",
              sb,
              sb_close.seq,
              sb_close.stream,
-             sb_max_seq[sb],
+             sb_close_seen.exists(sb) ? sb_close_seen[sb] : -1,
              sb_stream[sb]
              ));
       sb_closed[sb] = 1;
@@ -517,7 +693,31 @@ module tb_hsw_write_alloc #(
         fop_unit_t got = stg_rd_data[c];
         fop_unit_t exp = '0;
         exp.spare.stream = stream_e'(d.stream);
-        if (rank < d.bound) begin
+        if (d.footer && (rank < d.nfooter)) begin
+          int k = d.base + rank;
+          if (!sb_close_seen.exists(d.sb)) begin
+            sb_close_seen[d.sb] = longint'(got.spare.seq);
+            if ((d.stream != StreamSys) && (sb_close_seen[d.sb] < sb_max_seq[d.sb]))
+              fail($sformatf("superblock %0d close seq %0d below its last data seq %0d", d.sb,
+                             sb_close_seen[d.sb], sb_max_seq[d.sb]));
+            if (sb_close_seen[d.sb] > seq_counter)
+              fail($sformatf("superblock %0d close seq %0d not yet assigned", d.sb, sb_close_seen[d.sb]));
+          end
+          exp.data_ref.kind = DataRefDram;
+          exp.data_ref.addr = dram_addr_t'(area_addr(sb_area[d.sb]) + (longint'(k) << 12));
+          exp.spare.stype = SpareFooter;
+          exp.spare.lba = lba_t'(k);
+          exp.spare.seq = seq_t'(sb_close_seen[d.sb]);
+          footers_seen++;
+        end else if (!d.footer && (rank < d.bound) && (d.stream == StreamSys)) begin
+          slot_t sl = slots[(beat_key[c]<<4)|beat_unit[c]];
+          exp.data_ref.kind = DataRefDram;
+          exp.data_ref.addr = sl.src;
+          exp.spare.stype = sl.stype;
+          exp.spare.flags = 3'(sl.sflags);
+          exp.spare.lba = lba_t'(sl.lba);
+          exp.spare.seq = seq_t'(sl.seq);
+        end else if (!d.footer && (rank < d.bound)) begin
           slot_t sl = slots[(beat_key[c]<<4)|beat_unit[c]];
           exp.data_ref.kind = (d.stream == 0) ? DataRefHost : DataRefGc;
           exp.data_ref.addr = dram_addr_t'(sl.handle);
@@ -528,6 +728,12 @@ module tb_hsw_write_alloc #(
           exp.data_ref.kind = DataRefPad;
           exp.spare.stype   = SparePad;
           pads_seen++;
+        end
+        // Page 0 carries the header: open sequence taken at install, previous superblock, erase count
+        if (d.page == 0) begin
+          if (!sb_open_seen.exists(d.sb)) fail($sformatf("superblock %0d programmed before its install", d.sb));
+          else exp.spare.aux = header_slice_of(d.sb, beat_unit[c] % 4);
+          headers_seen++;
         end
         if (got !== exp)
           fail($sformatf(
@@ -553,8 +759,9 @@ module tb_hsw_write_alloc #(
         bit [15:0] umask = '0;
         for (int p = 0; p < 4; p++) if (d.planes[p]) umask[p*4+:4] = 4'hF;
         if (d.issued) fail($sformatf("die-page %h programmed twice", key));
+        if (d.footer) check_footer_ready(d.sb, key);
         // A partly bound head die-page may only be programmed after a pad
-        if (!d.final_ && (d.bound != n)) begin
+        if (!d.footer && !d.final_ && (d.bound != n)) begin
           if ((d.bound != 0) && expq[d.stream].size() && (expq[d.stream][0] == key) &&
               (exp_rank[d.stream] == d.bound)) begin
             dps[key].final_ = 1;
@@ -622,22 +829,36 @@ module tb_hsw_write_alloc #(
         cpl_t cp = cpl_list[pick];
         dp_t  d = dps[cp.key];
         int   n = 4 * popcount4(d.planes);
+        bit [3:0] failed = '0;
         cpl_list.delete(pick);
         prog_cpl_valid = 1'b1;
         prog_cpl.stage_id = StageIdWidth'(stage_of(d.die, d.page, d.stream));
         prog_cpl.result = cp.fail ? FopProgramFail : FopOk;
         prog_cpl.plane_result = '0;
+        // A failed program names its failed planes, at least one
+        if (cp.fail) begin
+          while (failed == '0) failed = 4'($urandom()) & d.planes;
+          for (int p = 0; p < 4; p++) if (failed[p]) prog_cpl.plane_result[p] = FopProgramFail;
+        end
+        dps[cp.key].failed = failed;
         dps[cp.key].programmed = 1;
-        sb_dps_left[d.sb]--;
-        for (int r = 0; r < d.bound; r++) begin
-          slot_t sl = slots[(cp.key<<4)|raw_of_rank(d.planes, r)];
-          unprog_all.delete(sl.seq);
-          if (sl.stream == 0) unprog_host.delete(sl.seq);
+        if (d.footer) sb_ftr_left[d.sb]--;
+        else begin
+          sb_dps_left[d.sb]--;
+          stage_jobs.push_back('{key: cp.key, burst: 0});
+        end
+        if (!d.footer && (d.stream != StreamSys)) begin
+          for (int r = 0; r < d.bound; r++) begin
+            slot_t sl = slots[(cp.key<<4)|raw_of_rank(d.planes, r)];
+            unprog_all.delete(sl.seq);
+            if (sl.stream == 0) unprog_host.delete(sl.seq);
+          end
         end
         if (cp.fail) exc_expect.push_back((d.die << 22) | (d.sb << 10) | d.page);
+        else if (d.footer) model_pad_units += n - d.nfooter;
         else begin
           if (d.stream == 0) model_host_units += d.bound;
-          else model_gc_units += d.bound;
+          else if (d.stream != StreamSys) model_gc_units += d.bound;
           model_pad_units += n - d.bound;
         end
       end
@@ -681,7 +902,8 @@ module tb_hsw_write_alloc #(
     // Superblock manager
     sb_req_ready = ($urandom_range(0, 3) != 0);
     if (sb_req_valid && sb_req_ready) begin
-      if (int'(sb_req_stream) >= Streams) fail("superblock request for a stream not built");
+      if ((int'(sb_req_stream) >= Streams) && !((sb_req_stream == StreamSys) && (sys_binds != 0 || sys_pending)))
+        fail($sformatf("superblock request for stream %0d, which is not built or not used", sb_req_stream));
       req_q.push_back(int'(sb_req_stream));
     end
     if (grant_wait > 0) grant_wait--;
@@ -698,7 +920,12 @@ module tb_hsw_write_alloc #(
       sb_grant_valid = 1'b1;
       sb_grant.sb = sb_id_t'(sb);
       sb_grant.bad_mask = bad;
+      sb_grant.erase_count = erase_count_t'($urandom());
       plan_sb(sb, bad, stream);
+      sb_erase[sb] = int'(sb_grant.erase_count);
+      sb_prev[sb] = last_sb[stream];
+      last_sb[stream] = sb;
+      sb_grant_seq[sb] = seq_counter;
       grant_wait = -1;
     end
     if ((grant_wait < 0) && req_q.size()) grant_wait = $urandom_range(0, 12);
@@ -720,8 +947,77 @@ module tb_hsw_write_alloc #(
       barrier_seq = seq_counter;
       barrier_start = cycle;
     end
+    if (ckpt_active && (longint'(all_durable) >= ckpt_seq)) ckpt_active = 0;
+    if (ckpt_active && (cycle - ckpt_start > 20000))
+      fail($sformatf("checkpoint pad to %0d stuck", ckpt_seq));
+    if (traffic && !ckpt_active && ($urandom_range(0, 2999) < flush_pct)) begin
+      ckpt_active = 1;
+      ckpt_seq = seq_counter;
+      ckpt_start = cycle;
+    end
     pad_req = flush_active || !traffic;
     barrier_pad = barrier_active || !traffic;
+    ckpt_pad = ckpt_active || !traffic;
+
+    // System-unit completions, one per bound unit after its program
+    if (sys_cpl_valid) begin
+      int ppa = int'(sys_cpl.ppa);
+      if (!slots.exists(ppa) || (slots[ppa].stream != StreamSys))
+        fail($sformatf("system completion for PPA %h, which holds no system unit", ppa));
+      else begin
+        slot_t sl = slots[ppa];
+        dp_t d = dps[ppa>>>4];
+        if (!d.programmed) fail($sformatf("system completion for PPA %h before its program completed", ppa));
+        if (sl.cpl_seen) fail($sformatf("second system completion for PPA %h", ppa));
+        if ((sys_cpl.client != sl.client) || (int'(sys_cpl.tag) != sl.tag))
+          fail($sformatf("system completion for PPA %h: client %0d tag %0d, expected %0d %0d", ppa,
+                         sys_cpl.client, sys_cpl.tag, sl.client, sl.tag));
+        if (sys_cpl.ok != !d.failed[(ppa>>2)&3])
+          fail($sformatf("system completion for PPA %h: ok %0d, plane failed %0d", ppa, sys_cpl.ok,
+                         d.failed[(ppa>>2)&3]));
+        slots[ppa].cpl_seen = 1;
+        sys_cpls++;
+      end
+    end
+
+    // Footer staging DRAM: requests, write beats and responses
+    begin
+      bit w_room = aw_q.size() != 0;
+      dram_req_ready = ($urandom_range(0, 99) < 70);
+      dram_w_ready = w_room && ($urandom_range(0, 99) < 70);
+      if (dram_req_valid && dram_req_ready) begin
+        longint rel = longint'(dram_req.addr) - footer_base;
+        int area = int'(rel >>> 24);
+        if (!dram_req.write || (dram_req.len != 8'd1) || (dram_req.addr[5:0] != '0) || (rel < 0) ||
+            (area >= 16) || (int'(dram_req.id) != area))
+          fail($sformatf("footer staging request addr %h len %0d id %0d write %0d", dram_req.addr, dram_req.len,
+                         dram_req.id, dram_req.write));
+        aw_q.push_back('{addr: longint'(dram_req.addr), id: int'(dram_req.id), beats: 0});
+      end
+      if (dram_w_valid && dram_w_ready) begin
+        longint a = aw_q[0].addr + 32 * aw_q[0].beats;
+        if ((dram_w.strb != '1) || (dram_w.last != (aw_q[0].beats == 1)))
+          fail($sformatf("footer staging beat %0d: strb %h last %0d", aw_q[0].beats, dram_w.strb, dram_w.last));
+        mem[a] = dram_w.data;
+        mem_acked[a] = 0;
+        aw_q[0].beats++;
+        if (aw_q[0].beats == 2) begin
+          burst_t b = aw_q.pop_front();
+          b_list.push_back('{due: cycle + 1 + $urandom_range(0, 60), id: b.id, addr: b.addr});
+          b_out[b.id]++;
+          check_burst(b);
+        end
+      end
+      if (b_list.size() && (b_list[0].due <= cycle)) begin
+        bresp_t r = b_list.pop_front();
+        dram_b_valid = 1'b1;
+        dram_b = '0;
+        dram_b.id = AxiIdWidth'(r.id);
+        b_out[r.id]--;
+        mem_acked[r.addr] = 1;
+        mem_acked[r.addr+32] = 1;
+      end
+    end
 
     // Commits: the oldest reserved op once its time has come
     popped = 0;
@@ -800,8 +1096,28 @@ module tb_hsw_write_alloc #(
       r.rec.seq = seq_t'(seq_counter);
       r.rec.stream = (r.rec.kind == CommitUnmap) ? StreamHost : StreamGc;
       rec_q.push_back(r);
+      // Some of them are journal records, unprogrammed until their unit is
+      if ($urandom_range(0, 99) < jrnl_pct) begin
+        jrnl_due[seq_counter] = cycle + 1 + $urandom_range(0, 1500);
+        unprog_all[seq_counter] = 1;
+        unprog_host[seq_counter] = 1;
+      end
     end
     seq_cur = seq_t'(seq_counter);
+
+    // Journal cap: the oldest unprogrammed record, from the cycle its sequence is assigned
+    foreach (jrnl_due[q]) begin
+      if (jrnl_due[q] <= cycle) begin
+        jrnl_due.delete(q);
+        unprog_all.delete(q);
+        unprog_host.delete(q);
+      end
+    end
+    begin
+      longint first;
+      cap_valid = jrnl_due.first(first);
+      cap_seq = cap_valid ? seq_t'(first) : seq_t'($urandom());
+    end
 
     if (rec_q.size() && (rec_q[0].due <= cycle)) begin
       rec_t r = rec_q.pop_front();
@@ -874,6 +1190,128 @@ module tb_hsw_write_alloc #(
       lookup_ppa   = ppa_t'(ppa);
       lookup_q.push_back(l);
     end
+
+    // System units, each held until taken
+    if (!sys_pending && traffic && ($urandom_range(0, 99) < sys_pct)) begin
+      sys_pending = 1;
+      sys_req = '0;
+      sys_req.client = sys_client_e'($urandom_range(0, 1));
+      sys_req.tag = SysTagWidth'($urandom());
+      sys_req.src = {dram_addr_t'($urandom()) << 12};
+      sys_req.spare.stype = ($urandom_range(0, 1) != 0) ? SpareJournal : SpareCheckpoint;
+      sys_req.spare.stream = stream_e'($urandom());
+      sys_req.spare.flags = 3'($urandom());
+      sys_req.spare.aux = SpareAuxWidth'($urandom());
+      sys_req.spare.lba = lba_t'($urandom());
+      sys_req.spare.seq = {32'($urandom()), 32'($urandom())};
+      sys_req.flush = ($urandom_range(0, 9) == 0);
+    end
+    sys_req_valid = sys_pending;
+
+    // Handshakes whose ready depends on this cycle's inputs, and the install's sequence
+    #1;
+    if (dut.install_valid) sb_open_seen[int'(dut.install_sb)] = seq_counter;
+    if (sys_req_valid && sys_req_ready) begin
+      sys_bind_unit(int'(dut.slot_ppa[StreamSys]));
+      sys_pending = 0;
+    end
+  endtask
+
+  // A system unit takes the next system slot, or the first of the next die-page after a pad
+  task automatic sys_bind_unit(int ppa);
+    int s = StreamSys;
+    int key = ppa >>> 4;
+    slot_t sl;
+    if (expq[s].size() == 0) fail($sformatf("system unit bound to %h with no planned slot", ppa));
+    else begin
+      dp_t d = dps[expq[s][0]];
+      int exp_ppa = (expq[s][0] << 4) | raw_of_rank(d.planes, exp_rank[s]);
+      if ((ppa != exp_ppa) && (exp_rank[s] != 0)) begin
+        dps[expq[s][0]].final_ = 1;
+        void'(expq[s].pop_front());
+        exp_rank[s] = 0;
+        if (expq[s].size()) begin
+          d = dps[expq[s][0]];
+          exp_ppa = (expq[s][0] << 4) | raw_of_rank(d.planes, 0);
+        end
+      end
+      if (ppa != exp_ppa) fail($sformatf("system unit bound to %h, expected %h", ppa, exp_ppa));
+      else begin
+        exp_rank[s]++;
+        dps[key].bound++;
+        dps[key].recs++;
+        if (exp_rank[s] == 4 * popcount4(d.planes)) begin
+          dps[key].final_ = 1;
+          void'(expq[s].pop_front());
+          exp_rank[s] = 0;
+        end
+      end
+    end
+    sl = '{stream: s, seq: longint'(sys_req.spare.seq), handle: 0, lba: int'(sys_req.spare.lba), rec_cycle: cycle,
+           stype: sys_req.spare.stype, sflags: int'(sys_req.spare.flags), src: sys_req.src,
+           client: sys_req.client, tag: int'(sys_req.tag), cpl_seen: 0};
+    slots[ppa] = sl;
+    sys_binds++;
+  endtask
+
+  // A staging burst: four zero entries of a fill, or the next four entries of the oldest completed die-page
+  task automatic check_burst(burst_t b);
+    logic [127:0] e[4];
+    bit zero = 1;
+    int area = int'((b.addr - footer_base) >>> 24);
+    int j = int'((b.addr - area_addr(area)) >>> 4);
+    for (int i = 0; i < 4; i++) begin
+      e[i] = mem[b.addr+32*(i/2)][128*(i%2)+:128];
+      if (e[i] != '0) zero = 0;
+    end
+    staging_bursts++;
+    if (zero) zero_bursts++;
+    else if (stage_jobs.size() == 0) fail($sformatf("staging burst at %h with no completed die-page", b.addr));
+    else begin
+      int key = stage_jobs[0].key;
+      dp_t d = dps[key];
+      int exp_j = d.base + 4 * stage_jobs[0].burst;
+      if (sb_area[d.sb] < 0) sb_area[d.sb] = area;
+      if ((area != sb_area[d.sb]) || ((area >> 2) != d.stream))
+        fail($sformatf("staging of superblock %0d (stream %0d) in area %0d, expected %0d", d.sb, d.stream, area,
+                       sb_area[d.sb]));
+      if (j != exp_j) fail($sformatf("staging of die-page %h at entry %0d, expected %0d", key, j, exp_j));
+      else begin
+        for (int i = 0; i < 4; i++) begin
+          if (e[i] != exp_entry(d.sb, j + i))
+            fail($sformatf("footer entry %0d of superblock %0d: %h, expected %h", j + i, d.sb, e[i],
+                           exp_entry(d.sb, j + i)));
+        end
+      end
+      stage_jobs[0].burst++;
+      if (stage_jobs[0].burst == popcount4(d.planes)) void'(stage_jobs.pop_front());
+    end
+  endtask
+
+  // A footer program needs every data die-page completed and every entry of its footer units staged and acknowledged
+  task automatic check_footer_ready(int sb, int key);
+    if (sb_dps_left[sb] != 0) begin
+      fail($sformatf("footer die-page %h of superblock %0d programmed with %0d data die-pages open", key, sb,
+                     sb_dps_left[sb]));
+      return;
+    end
+    if (sb_area[sb] < 0) begin
+      fail($sformatf("footer die-page %h of superblock %0d programmed with nothing staged", key, sb));
+      return;
+    end
+    if (sb_close_seen.exists(sb)) return;
+    for (int j = 0; j < 256 * sb_footer[sb]; j += 2) begin
+      longint a = area_addr(sb_area[sb]) + 16 * j;
+      if (!mem.exists(a) || !mem_acked[a]) begin
+        fail($sformatf("footer die-page %h: entry %0d of superblock %0d not staged or not acknowledged", key, j, sb));
+        return;
+      end
+      if (mem[a] != {exp_entry(sb, j + 1), exp_entry(sb, j)}) begin
+        fail($sformatf("footer die-page %h: entries %0d and %0d of superblock %0d staged as %h, expected %h", key, j,
+                       j + 1, sb, mem[a], {exp_entry(sb, j + 1), exp_entry(sb, j)}));
+        return;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------------------------
@@ -889,6 +1327,12 @@ module tb_hsw_write_alloc #(
     unpin_valid = 1'b0;
     pad_req = 1'b0;
     barrier_pad = 1'b0;
+    ckpt_pad = 1'b0;
+    cap_valid = 1'b0;
+    sys_req_valid = 1'b0;
+    dram_req_ready = 1'b0;
+    dram_w_ready = 1'b0;
+    dram_b_valid = 1'b0;
     seq_cur = '0;
     rst_n = 1'b0;
     ready = 1'b0;
@@ -911,11 +1355,14 @@ module tb_hsw_write_alloc #(
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("lookup_pct=%d", lookup_pct));
     void'($value$plusargs("max_busy=%d", max_busy));
+    void'($value$plusargs("sys_pct=%d", sys_pct));
+    void'($value$plusargs("jrnl_pct=%d", jrnl_pct));
     cfg = '0;
     cfg.channels = 4'(channels);
     cfg.dies_per_channel = 4'(dies);
     cfg.pages_per_block = 11'(pages);
     cfg.blocks_per_plane = 13'(4096);
+    cfg.footer_base = dram_addr_t'(footer_base);
     errors = 0;
     next_sb = 1;
     next_handle = 1;
@@ -946,10 +1393,23 @@ module tb_hsw_write_alloc #(
     rel_ready = 1'b0;
     pad_req = 1'b0;
     barrier_pad = 1'b0;
+    ckpt_pad = 1'b0;
+    cap_valid = 1'b0;
+    cap_seq = '0;
+    sys_req_valid = 1'b0;
+    sys_req = '0;
+    dram_req_ready = 1'b0;
+    dram_w_ready = 1'b0;
+    dram_b_valid = 1'b0;
+    dram_b = '0;
+    footers_seen = 0;
+    staging_bursts = 0;
+    zero_bursts = 0;
+    headers_seen = 0;
     traffic = 1'b1;
     $display(
-        "tb_hsw_write_alloc: seed %0d channels %0d dies %0d pages %0d bad %0d%% lag %0d fail_pct %0d%% cycles %0d reset %0d",
-        seed, channels, dies, pages, bad_pct, lag, fail_pct, run_cycles, reset_at);
+        "tb_hsw_write_alloc: seed %0d channels %0d dies %0d pages %0d bad %0d%% lag %0d fail_pct %0d%% cycles %0d reset %0d sys %0d%% journal %0d%%",
+        seed, channels, dies, pages, bad_pct, lag, fail_pct, run_cycles, reset_at, sys_pct, jrnl_pct);
     @(negedge clk);
     apply_reset();
 
@@ -977,7 +1437,8 @@ module tb_hsw_write_alloc #(
         step();
         if (op_q.size() == 0 && rec_q.size() == 0 && unpin_q.size() == 0 && cpl_list.size() == 0 &&
             (longint'(host_durable) == seq_counter) && (longint'(all_durable) == seq_counter) &&
-            (releases_seen_all()))
+            (releases_seen_all()) && !sys_pending && (sys_cpls == sys_binds) && (stage_jobs.size() == 0) &&
+            (aw_q.size() == 0) && (b_list.size() == 0) && closes_done())
           break;
         if (cycle - start > 50000) begin
           fail($sformatf(
@@ -999,15 +1460,28 @@ module tb_hsw_write_alloc #(
     final_checks();
     if (errors == 0)
       $display(
-          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d)",
+          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d, footer beats %0d, staging bursts %0d with %0d zero fills, header beats %0d, system units %0d)",
           lookups_hit,
           lookups_must_hit,
           pads_seen,
-          closes_seen
+          closes_seen,
+          footers_seen,
+          staging_bursts,
+          zero_bursts,
+          headers_seen,
+          sys_cpls
       );
     else $fatal(1, "FAIL tb_hsw_write_alloc with %0d errors", errors);
     $finish;
   end
+
+  // Every superblock whose data die-pages have all completed must have its footer programmed and be closed
+  function automatic bit closes_done();
+    foreach (sb_dps_left[sb]) begin
+      if ((sb_dps_left[sb] == 0) && !sb_closed.exists(sb)) return 0;
+    end
+    return 1;
+  endfunction
 
   function automatic bit releases_seen_all();
     foreach (handle_ppa[h]) begin
@@ -1026,13 +1500,13 @@ module tb_hsw_write_alloc #(
     if (dut_pad_units != model_pad_units)
       fail($sformatf("pad units programmed %0d, expected %0d", dut_pad_units, model_pad_units));
     if (exc_expect.size() != 0) fail("program-fail exceptions missing");
+    if (sys_cpls != sys_binds) fail($sformatf("%0d system units bound, %0d completed", sys_binds, sys_cpls));
     foreach (sb_first_seq[sb]) begin
       if (!sb_first_seen.exists(sb)) fail($sformatf("no first event for superblock %0d", sb));
     end
     foreach (sb_dps_left[sb]) begin
       if ((sb_dps_left[sb] == 0) && !sb_closed.exists(sb)) begin
-        // Only a superblock whose every data die-page was allocated can close
-        fail($sformatf("superblock %0d fully programmed but not closed", sb));
+        fail($sformatf("superblock %0d: data die-pages programmed but not closed", sb));
       end
     end
     foreach (dps[key]) begin
