@@ -12,3 +12,6 @@ lint_off -rule PINCONNECTEMPTY
 
 // The configuration struct carries the settings of every unit, and each unit reads only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'cfg_i'*"
+
+// The grant's open sequence goes into the superblock header, which the allocator of this build does not write yet
+lint_off -rule UNUSEDSIGNAL -file "*hsw_alloc_sb_open.sv" -match "*'sb_grant_i'\[63:0\]*"

@@ -22,6 +22,7 @@ rtl/valid/hsw_valid_bitmap.sv
 rtl/valid/hsw_valid_tracker.sv
 rtl/sb/hsw_sb_free_pool.sv
 rtl/sb/hsw_sb_erase.sv
+rtl/sb/hsw_sb_table.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
 rtl/sb/hsw_victim_select.sv

@@ -218,6 +218,19 @@ module hsw_ftl_top
   logic        [NumChannels-1:0][$clog2(DiePageUnits)-1:0] stg_rd_unit;
   fop_unit_t   [NumChannels-1:0] stg_rd_data;
 
+  // Durability: superblock table dump, load and release
+  logic        sbt_dump_valid;
+  sb_id_t      sbt_dump_sb;
+  logic        sbt_dump_rsp_valid;
+  sb_entry_t   sbt_dump_rsp;
+  logic        sbt_load_valid;
+  logic        sbt_load_ready;
+  sb_entry_t   sbt_load;
+  sb_load_e    sbt_load_place;
+  logic        sb_release_valid;
+  logic        sb_release_ready;
+  sb_id_t      sb_release_sb;
+
   // Statistics and exceptions
   stat_inc_t   stat_intake;
   stat_inc_t   stat_map;
@@ -463,6 +476,18 @@ module hsw_ftl_top
     .dram_r_i           (dram_r[DramClientSbMgr]),
     .dram_b_valid_i     (dram_b_valid[DramClientSbMgr]),
     .dram_b_i           (dram_b[DramClientSbMgr]),
+    .seq_cur_i          (seq_cur),
+    .dump_valid_i       (sbt_dump_valid),
+    .dump_sb_i          (sbt_dump_sb),
+    .dump_rsp_valid_o   (sbt_dump_rsp_valid),
+    .dump_rsp_o         (sbt_dump_rsp),
+    .load_valid_i       (sbt_load_valid),
+    .load_ready_o       (sbt_load_ready),
+    .load_i             (sbt_load),
+    .load_place_i       (sbt_load_place),
+    .release_valid_i    (sb_release_valid),
+    .release_ready_o    (sb_release_ready),
+    .release_sb_i       (sb_release_sb),
     .stat_o             (stat_sbm),
     .exc_valid_o        (exc_valid[1]),
     .exc_o              (exc[1])
@@ -672,6 +697,20 @@ module hsw_ftl_top
     .axi_rready_o    (axi_rready_o),
     .axi_r_i         (axi_r_i)
   );
+
+  // ---------------------------------------------------------------------------
+  // Durability: checkpoints and the superblock table. The checkpoint engine is not wired yet, so the table's dump,
+  // load and release ports are idle.
+  assign sbt_dump_valid   = 1'b0;
+  assign sbt_dump_sb      = '0;
+  assign sbt_load_valid   = 1'b0;
+  assign sbt_load         = '0;
+  assign sbt_load_place   = SbLoadKeep;
+  assign sb_release_valid = 1'b0;
+  assign sb_release_sb    = '0;
+
+  logic unused_durability;
+  assign unused_durability = ^{sbt_dump_rsp_valid, sbt_dump_rsp, sbt_load_ready, sb_release_ready};
 
   // Unused DRAM client ports: journal, checkpoint, rebuild and one spare are not built yet
   for (genvar client = int'(DramClientJournal); client < DramClients; client++) begin : g_idle_client

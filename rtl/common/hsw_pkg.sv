@@ -435,10 +435,12 @@ package hsw_pkg;
   localparam int unsigned EraseCountWidth = 16;
   typedef logic [EraseCountWidth-1:0] erase_count_t;
 
+  // open_seq: the last sequence number assigned when the grant was issued, written into the header
   typedef struct packed {
     sb_id_t       sb;
     bad_mask_t    bad_mask;
     erase_count_t erase_count;
+    seq_t         open_seq;
   } sb_grant_t;
 
   // Valid-count change of a closed superblock; the closing event carries the count at close
@@ -645,6 +647,21 @@ package hsw_pkg;
     seq_t         open_seq;
     seq_t         close_seq;
   } sb_entry_t;
+
+  // Where a superblock loaded by rebuild goes: table only, the free pool, or the erase path
+  typedef enum logic [1:0] {
+    SbLoadKeep  = 2'd0,
+    SbLoadFree  = 2'd1,
+    SbLoadErase = 2'd2
+  } sb_load_e;
+
+  // Anchor position handed from rebuild to the checkpoint engine
+  typedef struct packed {
+    logic                  sb;
+    logic [PageWidth:0]    next_page;
+    logic [31:0]           generation;
+    seq_t                  c;
+  } anchor_pos_t;
 
   // System op to the flash scheduler: reads, programs and erases at explicit addresses for rebuild and the anchor.
   // Unit k moves between flash and DRAM at dram_base + 4096 * k; spare_only reads return spares and drop the data.

@@ -5,7 +5,8 @@
 // read from DRAM as the bad mask. The reserve goes only to failure requests, and host-stream grants also leave
 // GcHeadroom superblocks above it for the GC and cold write points. A finished victim waits for all_durable to reach
 // its barrier seq and for intake to hold no read in it, is erased and goes back to the pool. Erase failures set their
-// bit in the DRAM row.
+// bit in the DRAM row. Format keeps the anchor superblocks 0 and 1 out of the pool. The durability ports dump the
+// table for a checkpoint, load it for rebuild, and take system superblocks back through the erase path.
 module hsw_sb_manager
   import hsw_pkg::*;
 (
@@ -59,6 +60,19 @@ module hsw_sb_manager
     input  axi_r_t                             dram_r_i,
     input  logic                               dram_b_valid_i,
     input  axi_b_t                             dram_b_i,
+    // Durability: grant sequence, table dump and load, release
+    input  seq_t                               seq_cur_i,
+    input  logic                               dump_valid_i,
+    input  sb_id_t                             dump_sb_i,
+    output logic                               dump_rsp_valid_o,
+    output sb_entry_t                          dump_rsp_o,
+    input  logic                               load_valid_i,
+    output logic                               load_ready_o,
+    input  sb_entry_t                          load_i,
+    input  sb_load_e                           load_place_i,
+    input  logic                               release_valid_i,
+    output logic                               release_ready_o,
+    input  sb_id_t                             release_sb_i,
     output stat_inc_t                          stat_o,
     output logic                               exc_valid_o,
     output exc_t                               exc_o
@@ -76,6 +90,8 @@ module hsw_sb_manager
   localparam int unsigned RowBytesLog2 = 5;
   // Free superblocks above the reserve that host grants leave for the GC and cold write points
   localparam int unsigned GcHeadroom = 2;
+  localparam int unsigned AnchorSbs = 2;
+  localparam int unsigned ReleaseDepth = 4;
 
 
   typedef enum logic [1:0] {
@@ -141,6 +157,28 @@ module hsw_sb_manager
   logic   format_all_idle;
 
   assign format_busy_o = format_q;
+
+  // Durability signals
+  logic load_take;
+  sb_state_e load_state;
+  logic load_free;
+  logic load_erase;
+  logic release_q_valid;
+  logic release_q_ready;
+  logic release_q_push;
+  sb_id_t release_q_in;
+  sb_id_t release_head;
+  logic release_pop;
+  logic [$clog2(ReleaseDepth):0] release_count;
+  logic releasing_q;
+  sb_id_t erase_head_sb;
+  logic return_anchor;
+  logic grant_open;
+  stream_e grant_stream_q;
+  logic grant_count_pend_q;
+  logic grant_count_rd_q;
+  erase_count_t grant_count_q;
+  logic done_take;
 
   // ---------------------------------------------------------------------------
   // DRAM requests: one register, reads in order under one ID, so a tag queue routes every returned beat
@@ -259,7 +297,7 @@ module hsw_sb_manager
     end else if (grant_read_fire) begin
       tag_in = '{kind: ReadGrant, sb: grant_sb_q};
     end else if (victim_read_fire) begin
-      tag_in = '{kind: ReadVictim, sb: victim_head.sb};
+      tag_in = '{kind: ReadVictim, sb: erase_head_sb};
     end
   end
 
@@ -302,37 +340,6 @@ module hsw_sb_manager
   );
 
   assign state_old = sb_state_e'(state_old_bits);
-
-  // Open and close seqs are kept for the checkpoint, which reads them through its own port later
-  logic unused_seq_rdata;
-  seq_t open_seq_rdata;
-  close_entry_t close_rdata;
-
-  hsw_ram_sp #(
-      .Depth(NumSuperblocks),
-      .Width(SeqWidth)
-  ) u_open_seq_ram (
-      .clk_i  (clk_i),
-      .req_i  (sb_first_valid_i),
-      .we_i   (1'b1),
-      .addr_i (sb_first_i.sb),
-      .wdata_i(sb_first_i.seq),
-      .rdata_o(open_seq_rdata)
-  );
-
-  hsw_ram_sp #(
-      .Depth(NumSuperblocks),
-      .Width($bits(close_entry_t))
-  ) u_close_ram (
-      .clk_i  (clk_i),
-      .req_i  (sb_close_valid_i),
-      .we_i   (1'b1),
-      .addr_i (sb_close_i.sb),
-      .wdata_i(close_entry_t'{stream: sb_close_i.stream, seq: sb_close_i.seq}),
-      .rdata_o(close_rdata)
-  );
-
-  assign unused_seq_rdata = ^{open_seq_rdata, close_rdata};
 
   // Erase counts
   logic count_rd;
@@ -411,11 +418,14 @@ module hsw_sb_manager
   always_comb begin
     state_wr       = 1'b1;
     state_wr_sb    = free_state_sb;
-    state_wr_value = SbFree;
+    state_wr_value = return_anchor ? SbReserved : SbFree;
     close_q_pop    = 1'b0;
     pick_q_pop     = 1'b0;
     free_state_ack = 1'b0;
-    if (close_q_valid) begin
+    if (load_take) begin
+      state_wr_sb    = load_i.sb;
+      state_wr_value = load_state;
+    end else if (close_q_valid) begin
       state_wr_sb    = close_q_sb;
       state_wr_value = SbClosed;
       close_q_pop    = 1'b1;
@@ -445,22 +455,22 @@ module hsw_sb_manager
     end else begin
       if (open_set) begin
         open_pend_q <= 1'b1;
-      end else if (!close_q_valid && !pick_q_valid) begin
+      end else if (!load_take && !close_q_valid && !pick_q_valid) begin
         open_pend_q <= 1'b0;
       end
       if (erasing_set) begin
         erasing_pend_q <= 1'b1;
-      end else if (!close_q_valid && !pick_q_valid && !open_pend_q) begin
+      end else if (!load_take && !close_q_valid && !pick_q_valid && !open_pend_q) begin
         erasing_pend_q <= 1'b0;
       end
-      state_check_q <= state_wr && !format_q;
+      state_check_q <= state_wr && !format_q && !load_take;
       state_new_q   <= state_wr_value;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (open_set) open_pend_sb_q <= pool_pop_sb;
-    if (erasing_set) erasing_pend_sb_q <= victim_head.sb;
+    if (erasing_set) erasing_pend_sb_q <= erase_head_sb;
   end
 
   // ---------------------------------------------------------------------------
@@ -521,6 +531,7 @@ module hsw_sb_manager
     if (!rst_ni) begin
       grant_state_q    <= GrantIdle;
       grant_sb_q       <= '0;
+      grant_stream_q   <= StreamHost;
       sb_grant_valid_o <= 1'b0;
       sb_grant_o       <= '0;
     end else begin
@@ -528,15 +539,21 @@ module hsw_sb_manager
       unique case (grant_state_q)
         GrantIdle: begin
           if (grant_take) begin
-            grant_sb_q    <= pool_pop_sb;
-            grant_state_q <= GrantRead;
+            grant_sb_q     <= pool_pop_sb;
+            grant_stream_q <= sb_req_stream_i;
+            grant_state_q  <= GrantRead;
           end
         end
         GrantRead: if (grant_read_fire) grant_state_q <= GrantWait;
         GrantWait: begin
           if (grant_rsp) begin
             sb_grant_valid_o <= 1'b1;
-            sb_grant_o       <= '{sb: grant_sb_q, bad_mask: dram_r_i.data, erase_count: '0};
+            sb_grant_o       <= '{
+                sb: grant_sb_q,
+                bad_mask: dram_r_i.data,
+                erase_count: grant_count_q,
+                open_seq: seq_cur_i
+            };
             grant_state_q    <= GrantIdle;
           end
         end
@@ -547,6 +564,68 @@ module hsw_sb_manager
 
   assign sb_open_valid_o = sb_grant_valid_o;
   assign sb_open_o = sb_grant_o.sb;
+
+  // ---------------------------------------------------------------------------
+  // Durability: rebuild load, release queue and the table copies
+  assign load_free    = load_place_i == SbLoadFree;
+  assign load_erase   = load_place_i == SbLoadErase;
+  assign load_ready_o = !format_q && (!load_free || pool_push_ready) && (!load_erase || release_q_ready);
+  assign load_take    = load_valid_i && load_ready_o;
+
+  // The erase path starts from a closed superblock, so one loaded for erase is recorded as closed
+  always_comb begin
+    load_state = load_i.state;
+    if (load_free) load_state = SbFree;
+    if (load_erase) load_state = SbClosed;
+  end
+
+  // Rebuild erases and checkpoint releases share one queue; rebuild's entry wins a shared cycle
+  assign release_ready_o = release_q_ready && !(load_valid_i && load_erase) && !format_q;
+  assign release_q_push  = (load_take && load_erase) || (release_valid_i && release_ready_o);
+  assign release_q_in    = (load_take && load_erase) ? load_i.sb : release_sb_i;
+
+  hsw_fifo #(
+      .Width(SbIdWidth),
+      .Depth(ReleaseDepth)
+  ) u_release_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(release_q_push),
+      .push_ready_o(release_q_ready),
+      .push_data_i (release_q_in),
+      .pop_valid_o (release_q_valid),
+      .pop_ready_i (release_pop),
+      .pop_data_o  (release_head),
+      .count_o     (release_count)
+  );
+
+  // The grant writes the open sequence it hands out, so the table and the header agree
+  assign grant_open = grant_rsp;
+
+  hsw_sb_table u_table (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .open_valid_i    (grant_open),
+      .open_sb_i       (grant_sb_q),
+      .open_stream_i   (grant_stream_q),
+      .open_seq_i      (seq_cur_i),
+      .close_valid_i   (sb_close_valid_i),
+      .close_i         (sb_close_i),
+      .state_wr_i      (state_wr),
+      .state_sb_i      (state_wr_sb),
+      .state_i         (state_wr_value),
+      .count_wr_i      (count_wr),
+      .count_sb_i      (count_wr_sb),
+      .count_i         (count_wdata),
+      .load_valid_i    (load_take),
+      .load_i          (load_i),
+      .dump_valid_i    (dump_valid_i),
+      .dump_sb_i       (dump_sb_i),
+      .dump_rsp_valid_o(dump_rsp_valid_o),
+      .dump_rsp_o      (dump_rsp_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Finished victims: barrier, read query, then erase
@@ -592,7 +671,10 @@ module hsw_sb_manager
     end
   end
 
-  assign victim_pop = victim_read_fire;
+  // A released superblock holds no host data and needs no barrier, so it goes straight to its row read
+  assign erase_head_sb = releasing_q ? release_head : victim_head.sb;
+  assign victim_pop = victim_read_fire && !releasing_q;
+  assign release_pop = victim_read_fire && releasing_q;
   assign erasing_set = victim_read_fire;
   assign rdq_valid_o = victim_state_q == VictimQuery;
   assign rdq_sb_o = victim_head.sb;
@@ -604,12 +686,17 @@ module hsw_sb_manager
       barrier_wait_q <= '0;
       backoff_q      <= '0;
       answer_wait_q  <= '0;
+      releasing_q    <= 1'b0;
     end else begin
       unique case (victim_state_q)
         VictimIdle: begin
           if (victim_valid) begin
             victim_state_q <= VictimBarrier;
             barrier_wait_q <= '0;
+            releasing_q    <= 1'b0;
+          end else if (release_q_valid) begin
+            victim_state_q <= VictimRead;
+            releasing_q    <= 1'b1;
           end
         end
         VictimBarrier: begin
@@ -777,18 +864,35 @@ module hsw_sb_manager
   erase_count_t return_count_q;
   logic return_fire;
 
-  assign done_ready = !return_read_q && !return_valid_q;
-  assign count_rd = done_valid && done_ready;
-  assign count_rd_sb = done_sb;
+  // The grant reads its erase count first; the DRAM row read it waits for takes longer
+  assign done_ready = !return_read_q && !return_valid_q && !grant_count_pend_q;
+  assign done_take = done_valid && done_ready;
+  assign count_rd = grant_count_pend_q || done_take;
+  assign count_rd_sb = grant_count_pend_q ? grant_sb_q : done_sb;
   assign free_state_req = return_valid_q && pool_push_ready;
   assign free_state_sb = return_sb_q;
   assign return_fire = free_state_ack;
-  assign pool_push_valid = return_valid_q && free_state_ack;
-  assign pool_push_sb = return_sb_q;
-  assign pool_push_count = return_count_q;
-  assign count_wr = return_fire;
-  assign count_wr_sb = return_sb_q;
-  assign count_wdata = return_count_q;
+  assign return_anchor = return_sb_q < sb_id_t'(AnchorSbs);
+  assign pool_push_valid = (return_valid_q && free_state_ack && !return_anchor) || (load_take && load_free);
+  assign pool_push_sb = load_take ? load_i.sb : return_sb_q;
+  assign pool_push_count = load_take ? load_i.erase_count : return_count_q;
+  assign count_wr = return_fire || load_take;
+  assign count_wr_sb = load_take ? load_i.sb : return_sb_q;
+  assign count_wdata = load_take ? load_i.erase_count : return_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_count_pend_q <= 1'b0;
+      grant_count_rd_q   <= 1'b0;
+    end else begin
+      grant_count_pend_q <= grant_take;
+      grant_count_rd_q   <= grant_count_pend_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_count_rd_q) grant_count_q <= count_rdata;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -796,7 +900,7 @@ module hsw_sb_manager
       return_valid_q  <= 1'b0;
       return_victim_q <= 1'b0;
     end else begin
-      return_read_q <= count_rd;
+      return_read_q <= done_take;
       if (return_read_q) begin
         return_valid_q  <= 1'b1;
         return_victim_q <= return_read_victim_q;
@@ -807,7 +911,7 @@ module hsw_sb_manager
   end
 
   always_ff @(posedge clk_i) begin
-    if (count_rd) begin
+    if (done_take) begin
       return_read_sb_q     <= done_sb;
       return_read_victim_q <= done_victim;
     end
@@ -849,7 +953,7 @@ module hsw_sb_manager
     end else begin
       stat_o             <= '0;
       stat_o[StatErases] <= StatIncWidth'(return_fire);
-      sb_freed_o         <= return_fire && return_victim_q;
+      sb_freed_o         <= return_fire && return_victim_q && !return_anchor;
       exc_valid_o        <= fail_valid;
       if (fail_valid)
         exc_o <= '{code: ExcEraseFail, info: {fail_die, fail_sb, {PageWidth{1'b0}}}};
@@ -883,7 +987,11 @@ module hsw_sb_manager
     victim_count,
     fail_count,
     answer_wait_q,
-    row_push_ready
+    row_push_ready,
+    sb_first_valid_i,
+    sb_first_i,
+    release_count,
+    load_i.state
   };
 
   // ---------------------------------------------------------------------------
@@ -908,7 +1016,11 @@ module hsw_sb_manager
   // Legal state changes outside format
   `HSW_ASSERT(
       StateChangeLegal,
-      state_check_q |-> (state_new_q == SbOpen && state_old == SbFree) || (state_new_q == SbClosed && state_old == SbOpen) || (state_new_q == SbVictim && state_old == SbClosed) || (state_new_q == SbErasing && state_old == SbVictim) || (state_new_q == SbFree && state_old == SbErasing))
+      state_check_q |-> (state_new_q == SbOpen && state_old == SbFree) || (state_new_q == SbClosed && state_old == SbOpen) || (state_new_q == SbVictim && state_old == SbClosed) || (state_new_q == SbErasing && state_old inside {SbVictim, SbClosed}) || (state_new_q == SbFree && state_old == SbErasing))
+  `HSW_ASSERT(GrantCountReady, grant_rsp |-> !grant_count_pend_q && !grant_count_rd_q)
+  `HSW_ASSERT(LoadNotWithReturn, load_take |-> !return_fire)
+  `HSW_ASSERT(ReleaseQueueNoOverflow, release_q_push |-> release_q_ready)
+  `HSW_ASSERT(AnchorOnlyAtFormat, return_fire && return_anchor |-> format_q)
   `HSW_ASSERT_HANDSHAKE(DramRequestHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_HANDSHAKE(DramWriteHandshake, dram_w_valid_o, dram_w_ready_i, dram_w_o)
   `HSW_ASSERT_KNOWN(ReqValidKnown, sb_req_valid_i)

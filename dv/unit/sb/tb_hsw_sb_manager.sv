@@ -54,6 +54,19 @@ module tb_hsw_sb_manager;
   stat_inc_t stat;
   logic exc_valid;
   exc_t exc;
+  seq_t seq_cur;
+  seq_t seq_cur_d;
+  logic dump_valid;
+  sb_id_t dump_sb;
+  logic dump_rsp_valid;
+  sb_entry_t dump_rsp;
+  logic load_valid;
+  logic load_ready;
+  sb_entry_t load;
+  sb_load_e load_place;
+  logic release_valid;
+  logic release_ready;
+  sb_id_t release_sb;
 
   hsw_sb_manager dut (
       .clk_i              (clk),
@@ -101,6 +114,18 @@ module tb_hsw_sb_manager;
       .dram_r_i           (dram_r),
       .dram_b_valid_i     (dram_b_valid),
       .dram_b_i           (dram_b),
+      .seq_cur_i          (seq_cur),
+      .dump_valid_i       (dump_valid),
+      .dump_sb_i          (dump_sb),
+      .dump_rsp_valid_o   (dump_rsp_valid),
+      .dump_rsp_o         (dump_rsp),
+      .load_valid_i       (load_valid),
+      .load_ready_o       (load_ready),
+      .load_i             (load),
+      .load_place_i       (load_place),
+      .release_valid_i    (release_valid),
+      .release_ready_o    (release_ready),
+      .release_sb_i       (release_sb),
       .stat_o             (stat),
       .exc_valid_o        (exc_valid),
       .exc_o              (exc)
@@ -115,8 +140,12 @@ module tb_hsw_sb_manager;
     StFree,
     StGranted,
     StVictimDone,
-    StErasing
+    StErasing,
+    StReserved,
+    StClosed
   } st_e;
+
+  localparam int unsigned Anchors = 2;
 
   int errors;
   int cycle;
@@ -149,6 +178,12 @@ module tb_hsw_sb_manager;
   bit erase_started[Blocks];
   int free_time[Blocks];
   logic [DieWidth+BlockWidth-1:0] fail_q[$];
+  stream_e model_stream[Blocks];
+  seq_t model_open[Blocks];
+  seq_t model_close[Blocks];
+  stream_e stream_at_take;
+  int dumps_checked;
+  int releases;
 
   always @(posedge clk) cycle++;
 
@@ -270,10 +305,14 @@ module tb_hsw_sb_manager;
   erase_pending_t erase_q[$];
 
   task automatic finish_sb(int sb);
+    returns++;
+    if (formatting && sb < Anchors) begin
+      state[sb] = StReserved;
+      return;
+    end
     state[sb] = StFree;
     free_time[sb] = cycle;
     model_free++;
-    returns++;
     if (!formatting) begin
       erase_count[sb]++;
       victims_freed++;
@@ -399,6 +438,7 @@ module tb_hsw_sb_manager;
       if (int'(free_count) <= int'(cfg.wm_reserve)) reserve_grants++;
       if (!sb_req_failure && sb_req_stream != StreamHost && int'(free_count) <= int'(cfg.wm_reserve) + 2)
         headroom_grants++;
+      stream_at_take = sb_req_stream;
       bucket_at_take = 99;
       for (int sb = 0; sb < Blocks; sb++) begin
         if (state[sb] == StFree && cycle - free_time[sb] > 200 && bucket_of(
@@ -424,6 +464,16 @@ module tb_hsw_sb_manager;
           $error("grant of %0d carries a bad mask that differs from its row", sb);
           errors++;
         end
+        if (int'(sb_grant.erase_count) != erase_count[sb]) begin
+          $error("grant of %0d carries erase count %0d, expected %0d", sb, sb_grant.erase_count, erase_count[sb]);
+          errors++;
+        end
+        if (sb_grant.open_seq != seq_cur_d) begin
+          $error("grant of %0d carries open seq %0d, expected %0d", sb, sb_grant.open_seq, seq_cur_d);
+          errors++;
+        end
+        model_stream[sb] = stream_at_take;
+        model_open[sb] = sb_grant.open_seq;
         if (bucket_of(erase_count[sb]) > bucket_at_take) begin
           $error("granted %0d with erase count %0d while a lower bucket held a free superblock",
                  sb, erase_count[sb]);
@@ -495,6 +545,11 @@ module tb_hsw_sb_manager;
   end
 
   always @(posedge clk) begin
+    seq_cur   <= seq_ctr;
+    seq_cur_d <= seq_cur;
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       all_durable <= '0;
     end else if (all_durable < seq_ctr && $urandom_range(0, 3) == 0) begin
@@ -540,7 +595,13 @@ module tb_hsw_sb_manager;
     first_q.push_back('{sb: sb_id_t'(sb), seq: seq_ctr});
     repeat ($urandom_range(2, 40)) @(posedge clk);
     seq_ctr += 5;
-    close_q.push_back('{sb: sb_id_t'(sb), seq: seq_ctr, stream: StreamHost});
+    model_close[sb] = seq_ctr;
+    close_q.push_back('{sb: sb_id_t'(sb), seq: seq_ctr, stream: model_stream[sb]});
+    if (stop_at_close) begin
+      repeat (8) @(posedge clk);
+      state[sb] = StClosed;
+      return;
+    end
     repeat ($urandom_range(2, 40)) @(posedge clk);
     repeat ($urandom_range(hold_cycles / 2, hold_cycles)) @(posedge clk);
     pick_q.push_back('{sb: sb_id_t'(sb), count: '0, stream: StreamHost, seq: seq_ctr});
@@ -554,6 +615,7 @@ module tb_hsw_sb_manager;
   endtask
 
   int lifecycles_running;
+  bit stop_at_close;
 
   task automatic traffic(int requests);
     for (int i = 0; i < requests; i++) begin
@@ -612,8 +674,8 @@ module tb_hsw_sb_manager;
     while (format_busy) @(posedge clk);
     formatting = 1'b0;
     min_seen   = int'(free_count);
-    if (int'(free_count) != Blocks || model_free != Blocks) begin
-      $error("after format %0d free, model %0d, expected %0d", free_count, model_free, Blocks);
+    if (int'(free_count) != Blocks - Anchors || model_free != Blocks - Anchors) begin
+      $error("after format %0d free, model %0d, expected %0d", free_count, model_free, Blocks - Anchors);
       errors++;
     end
     if (free_min != free_count) begin
@@ -625,7 +687,8 @@ module tb_hsw_sb_manager;
   task automatic drain();
     int n;
     n = 0;
-    while ((lifecycles_running != 0 || model_free != Blocks || int'(free_count) != Blocks) && n < 50000) begin
+    while ((lifecycles_running != 0 || model_free != Blocks - Anchors || int'(free_count) != Blocks - Anchors) &&
+           n < 50000) begin
       @(posedge clk);
       n++;
     end
@@ -659,6 +722,149 @@ module tb_hsw_sb_manager;
     if (exceptions != fails) begin
       $error("%0d exceptions for %0d failed erases", exceptions, fails);
       errors++;
+    end
+  endtask
+
+  // Dump every superblock and compare with the model
+  task automatic dump_check();
+    int expect_rsp;
+    expect_rsp = 0;
+    fork
+      begin
+        for (int sb = 0; sb < NumSuperblocks; sb++) begin
+          dump_valid <= 1'b1;
+          dump_sb <= sb_id_t'(sb);
+          @(posedge clk);
+        end
+        dump_valid <= 1'b0;
+      end
+      begin
+        while (expect_rsp < NumSuperblocks) begin
+          @(posedge clk);
+          if (dump_rsp_valid) begin
+            check_entry(expect_rsp, dump_rsp);
+            expect_rsp++;
+          end
+        end
+      end
+    join
+    dumps_checked++;
+  endtask
+
+  task automatic check_entry(int sb, sb_entry_t e);
+    sb_state_e want_state;
+    seq_t want_open;
+    seq_t want_close;
+    stream_e want_stream;
+    int want_count;
+    want_open = '0;
+    want_close = '0;
+    want_stream = StreamHost;
+    want_count = (sb < Blocks) ? erase_count[sb] : 0;
+    if (sb >= Blocks) begin
+      want_state = SbRetired;
+    end else begin
+      unique case (state[sb])
+        StFree: want_state = SbFree;
+        StReserved: want_state = SbReserved;
+        StGranted: want_state = SbOpen;
+        StClosed: want_state = SbClosed;
+        default: want_state = SbErasing;
+      endcase
+      if (want_state inside {SbOpen, SbClosed}) begin
+        want_open = model_open[sb];
+        want_stream = model_stream[sb];
+      end
+      if (want_state == SbClosed) want_close = model_close[sb];
+    end
+    if (e.sb != sb_id_t'(sb) || e.state != want_state || e.open_seq != want_open || e.close_seq != want_close ||
+        e.stream != want_stream || int'(e.erase_count) != want_count) begin
+      $error("dump of %0d: sb %0d state %0d stream %0d count %0d open %0d close %0d, expected state %0d stream %0d count %0d open %0d close %0d",
+             sb, e.sb, e.state, e.stream, e.erase_count, e.open_seq, e.close_seq, want_state, want_stream,
+             want_count, want_open, want_close);
+      errors++;
+    end
+  endtask
+
+  // Grant superblocks that stop once closed, dump, then release them all
+  task automatic close_and_release(int requests);
+    stop_at_close = 1'b1;
+    traffic(requests);
+    while (lifecycles_running != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    stop_at_close = 1'b0;
+    dump_check();
+    for (int sb = 0; sb < Blocks; sb++) begin
+      if (state[sb] == StClosed) begin
+        erase_ok[sb] = 1'b1;
+        erases_left[sb] = good_dies(sb);
+        state[sb] = StErasing;
+        releases++;
+        release_valid <= 1'b1;
+        release_sb <= sb_id_t'(sb);
+        @(negedge clk);
+        while (!release_ready) @(negedge clk);
+        @(posedge clk);
+        release_valid <= 1'b0;
+      end
+    end
+    drain();
+  endtask
+
+  // After a reset with no format, load the whole table as rebuild would
+  task automatic load_table();
+    for (int sb = 0; sb < Blocks; sb++) begin
+      sb_entry_t e;
+      int pick_place;
+      e = '0;
+      e.sb = sb_id_t'(sb);
+      e.stream = stream_e'($urandom_range(0, 3));
+      e.erase_count = erase_count_t'($urandom_range(0, 40));
+      e.open_seq = seq_t'($urandom_range(1, 1000));
+      e.close_seq = e.open_seq + 10;
+      erase_count[sb] = int'(e.erase_count);
+      model_stream[sb] = e.stream;
+      model_open[sb] = e.open_seq;
+      model_close[sb] = e.close_seq;
+      pick_place = (sb < Anchors) ? 3 : $urandom_range(0, 2);
+      e.state = SbClosed;
+      load_place <= SbLoadKeep;
+      if (pick_place == 3) begin
+        e.state = SbReserved;
+        state[sb] = StReserved;
+      end else if (pick_place == 0) begin
+        state[sb] = StClosed;
+      end else if (pick_place == 1) begin
+        load_place <= SbLoadFree;
+        state[sb] = StFree;
+        free_time[sb] = cycle;
+        model_free++;
+      end else begin
+        load_place <= SbLoadErase;
+        erase_ok[sb] = 1'b1;
+        erases_left[sb] = good_dies(sb);
+        state[sb] = StErasing;
+        releases++;
+      end
+      load_valid <= 1'b1;
+      load <= e;
+      @(negedge clk);
+      while (!load_ready) @(negedge clk);
+      @(posedge clk);
+      load_valid <= 1'b0;
+    end
+    // Wait for the loaded erases to finish so the dump sees settled states
+    begin
+      int n;
+      bit busy;
+      n = 0;
+      do begin
+        @(posedge clk);
+        n++;
+        busy = 1'b0;
+        for (int sb = 0; sb < Blocks; sb++) if (state[sb] == StErasing) busy = 1'b1;
+      end while (busy && n < 50000);
+      repeat (20) @(posedge clk);
     end
   endtask
 
@@ -728,6 +934,16 @@ module tb_hsw_sb_manager;
     dram_row[3][8*4+:4] = 4'hF;
     expected_row[3] = dram_row[3];
     format_start = 1'b0;
+    dump_valid = 1'b0;
+    dump_sb = '0;
+    load_valid = 1'b0;
+    load = '0;
+    load_place = SbLoadKeep;
+    release_valid = 1'b0;
+    release_sb = '0;
+    stop_at_close = 1'b0;
+    dumps_checked = 0;
+    releases = 0;
     sb_req_valid = 1'b0;
     sb_req_stream = StreamHost;
     sb_req_failure = 1'b0;
@@ -753,7 +969,7 @@ module tb_hsw_sb_manager;
 
     // Superblocks held long enough that the pool reaches the reserve
     hold_cycles = 3000;
-    traffic(40);
+    traffic(48);
     drain();
     hold_cycles = 0;
 
@@ -764,10 +980,23 @@ module tb_hsw_sb_manager;
     busy_mode = 1'b0;
     traffic(40);
     drain();
+    dump_check();
+
+    // System superblocks closed and released, with a dump of them closed
+    close_and_release(10);
+    dump_check();
+
+    // Rebuild load after a reset, then release what stayed closed
+    do_reset();
+    model_free = 0;
+    load_table();
+    close_and_release(0);
+    traffic(20);
+    drain();
 
     repeat (10) @(posedge clk);
     if (fails == 0 || rdq_busy_answers == 0 || pad_cycles == 0 || reserve_grants == 0 ||
-        headroom_grants == 0) begin
+        headroom_grants == 0 || dumps_checked < 3 || releases == 0) begin
       $error(
           "a case was never reached: fails %0d busy answers %0d pad cycles %0d reserve grants %0d headroom grants %0d",
           fails, rdq_busy_answers, pad_cycles, reserve_grants, headroom_grants);

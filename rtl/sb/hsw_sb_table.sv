@@ -1,0 +1,175 @@
+// Superblock table copies for checkpoint dumps
+//
+// We keep the open sequence with the stream, the close sequence, and mirrors of the manager's state and erase-count
+// RAMs, so a dump gets its own read port on every field and reads one entry per cycle without stalling the manager.
+// The open entry is written at the grant and the close entry at the close event. A dump answers two cycles after its
+// request, with sequences that do not apply to the entry's state read as zero.
+module hsw_sb_table
+  import hsw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Grants and closes
+    input logic          open_valid_i,
+    input sb_id_t        open_sb_i,
+    input stream_e       open_stream_i,
+    input seq_t          open_seq_i,
+    input logic          close_valid_i,
+    input sb_close_evt_t close_i,
+
+    // Writes of the manager's own tables
+    input logic         state_wr_i,
+    input sb_id_t       state_sb_i,
+    input sb_state_e    state_i,
+    input logic         count_wr_i,
+    input sb_id_t       count_sb_i,
+    input erase_count_t count_i,
+
+    // Rebuild load
+    input logic      load_valid_i,
+    input sb_entry_t load_i,
+
+    // Dump
+    input  logic      dump_valid_i,
+    input  sb_id_t    dump_sb_i,
+    output logic      dump_rsp_valid_o,
+    output sb_entry_t dump_rsp_o
+);
+
+  `include "hsw_assert.svh"
+
+  typedef struct packed {
+    stream_e stream;
+    seq_t    seq;
+  } open_entry_t;
+
+  // Open sequence and stream
+  logic        open_wr;
+  sb_id_t      open_wr_sb;
+  open_entry_t open_wdata;
+  open_entry_t open_rdata;
+
+  assign open_wr    = open_valid_i || load_valid_i;
+  assign open_wr_sb = load_valid_i ? load_i.sb : open_sb_i;
+  assign open_wdata = load_valid_i ? open_entry_t'{stream: load_i.stream, seq: load_i.open_seq} :
+                                     open_entry_t'{stream: open_stream_i, seq: open_seq_i};
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width($bits(open_entry_t))
+  ) u_open_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (dump_valid_i),
+      .rd_addr_i(dump_sb_i),
+      .rd_data_o(open_rdata),
+      .wr_req_i (open_wr),
+      .wr_addr_i(open_wr_sb),
+      .wr_data_i(open_wdata)
+  );
+
+  // Close sequence
+  logic   close_wr;
+  sb_id_t close_wr_sb;
+  seq_t   close_wdata;
+  seq_t   close_rdata;
+
+  assign close_wr    = close_valid_i || load_valid_i;
+  assign close_wr_sb = load_valid_i ? load_i.sb : close_i.sb;
+  assign close_wdata = load_valid_i ? load_i.close_seq : close_i.seq;
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width(SeqWidth)
+  ) u_close_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (dump_valid_i),
+      .rd_addr_i(dump_sb_i),
+      .rd_data_o(close_rdata),
+      .wr_req_i (close_wr),
+      .wr_addr_i(close_wr_sb),
+      .wr_data_i(close_wdata)
+  );
+
+  // State and erase-count mirrors
+  logic [$bits(sb_state_e)-1:0] state_rdata;
+  erase_count_t count_rdata;
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width($bits(sb_state_e))
+  ) u_state_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (dump_valid_i),
+      .rd_addr_i(dump_sb_i),
+      .rd_data_o(state_rdata),
+      .wr_req_i (state_wr_i),
+      .wr_addr_i(state_sb_i),
+      .wr_data_i(state_i)
+  );
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width(EraseCountWidth)
+  ) u_count_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (dump_valid_i),
+      .rd_addr_i(dump_sb_i),
+      .rd_data_o(count_rdata),
+      .wr_req_i (count_wr_i),
+      .wr_addr_i(count_sb_i),
+      .wr_data_i(count_i)
+  );
+
+  // Dump answer
+  logic      read_q;
+  sb_id_t    read_sb_q;
+  logic      in_geometry_q;
+  sb_state_e read_state;
+  logic      has_open;
+  logic      has_close;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q           <= 1'b0;
+      dump_rsp_valid_o <= 1'b0;
+    end else begin
+      read_q           <= dump_valid_i;
+      dump_rsp_valid_o <= read_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dump_valid_i) begin
+      read_sb_q     <= dump_sb_i;
+      in_geometry_q <= (BlockWidth + 1)'(dump_sb_i) < cfg_i.blocks_per_plane;
+    end
+  end
+
+  // Superblocks outside the geometry have never been written, so they read as retired
+  assign read_state = in_geometry_q ? sb_state_e'(state_rdata) : SbRetired;
+  assign has_open   = read_state inside {SbOpen, SbClosed, SbVictim, SbErasing};
+  assign has_close  = read_state inside {SbClosed, SbVictim, SbErasing};
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) begin
+      dump_rsp_o.sb          <= read_sb_q;
+      dump_rsp_o.state       <= read_state;
+      dump_rsp_o.stream      <= has_open ? open_rdata.stream : StreamHost;
+      dump_rsp_o.erase_count <= in_geometry_q ? count_rdata : '0;
+      dump_rsp_o.open_seq    <= has_open ? open_rdata.seq : '0;
+      dump_rsp_o.close_seq   <= has_close ? close_rdata : '0;
+    end
+  end
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i, close_i.stream, load_i.state, load_i.erase_count};
+
+  // Checks
+  `HSW_ASSERT(LoadNotWithOpen, load_valid_i |-> !open_valid_i)
+  `HSW_ASSERT(LoadNotWithClose, load_valid_i |-> !close_valid_i)
+  `HSW_ASSERT_KNOWN(DumpValidKnown, dump_valid_i)
+  `HSW_ASSERT_KNOWN(LoadValidKnown, load_valid_i)
+
+endmodule
