@@ -210,6 +210,45 @@ After a rebuild every LBA reads the version it had when the last completed FLUSH
 then), or the version of a write or trim to it accepted after that. A completed FUA write, or a later version, reads
 back. An LBA with no write or trim accepted after the last completed flush reads exactly its flushed version.
 
+System operations
+-----------------
+
+Rebuild and the checkpoint engine reach the flash through the scheduler's system-op port, which takes a read, a
+program or an erase at an explicit address (``sysop_req_t``, valid/ready) and returns ``sysop_beat_t`` beats. These
+ops have a class of their own. On its die a system op waits only for host reads, and it goes ahead of every op of the
+op table. The scheduler holds one system op per die, so ``sysop_ready`` is low while the die named by the request
+already has one queued or running. An issuer that wants every die busy therefore sends each op to a die it knows to
+be free, and rebuild keeps one op in flight on each die.
+
+Unit *k* of an op is its *k*-th set bit of ``unit_mask``, counting from 0 at the lowest. Its data moves between
+flash and DRAM at ``dram_base + 4096 * k``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - units sent to the die
+     - beats returned
+   * - READ
+     - ``data_ref`` DRAM at ``dram_base + 4096 * k``, or the pad pattern for every unit when ``spare_only`` is set
+     - a header beat, then one beat per unit with its result and spare, ``last`` on the final one
+   * - PROGRAM
+     - ``data_ref`` DRAM at ``dram_base + 4096 * k``, spare as given with ``lba`` increased by *k*
+     - a header beat with ``last``
+   * - ERASE
+     - none, planes from ``plane_mask``
+     - a header beat with ``last``
+
+For READ and PROGRAM the planes sent are the planes of ``unit_mask``, and the request's ``plane_mask`` is ignored.
+A one-unit program stores its spare unchanged, which is what the anchor needs (``lba`` holds the generation).
+
+The header beat carries the op's result and per-plane results. Beats of one op arrive in order, while beats of
+different ops, on other dies, may interleave, so the issuer sorts them by ``tag``. The beat output has no ready and
+must be taken in every cycle. On the flash-op port a system op uses op id 320 + die.
+
+Rebuild and the checkpoint engine share the port and never issue at the same time. Tags 0 to 31 belong to rebuild
+and tags 32 to 63 to the checkpoint, so each takes only the beats of its own tags.
+
 Rebuild
 -------
 

@@ -213,7 +213,8 @@ equal the port index.
 
 For READ a unit beat gives the destination in ``data_ref``. For PROGRAM it gives the source and the spare to store.
 ``data_ref`` is a host buffer handle, a GC buffer handle, a DRAM address or the pad pattern. The channel controller
-moves the data. The spare of a programmed unit carries ``{type, stream, flags, aux, lba, seq}`` (``spare_t``).
+moves the data. A READ unit whose ``data_ref`` is the pad pattern returns only its spare in the status, and its data
+goes nowhere. A READ unit with a DRAM ``data_ref`` must be written to DRAM before its status beat is sent. The spare of a programmed unit carries ``{type, stream, flags, aux, lba, seq}`` (``spare_t``).
 
 A status is a header beat (``fop_sts_hdr_t``: op_id, result, one result per plane) followed, for READ only, by one
 beat per requested unit in the same order, with the unit's result (OK, UNCORRECTABLE or ERASED) and its stored spare.
@@ -223,8 +224,8 @@ The spare area has its own code, so a unit whose data is UNCORRECTABLE still ret
 The block keeps at most one operation outstanding per die, from the request's acceptance to its status. The only
 exception is a READ with ``suspend_ok`` set, which may be sent to a die whose outstanding operation is an ERASE. The
 channel controller then suspends the erase. Statuses of different dies on one channel may return in any order, tied
-to their requests by ``op_id``. Op ids 0 to 255 name entries of the block's operation table and 256 + die names the
-host read of that die. Pages of a block are programmed in increasing order on every plane.
+to their requests by ``op_id``. Op ids 0 to 255 name entries of the block's operation table, 256 + die names the
+host read of that die and 320 + die names the system operation (rebuild or anchor) of that die. Pages of a block are programmed in increasing order on every plane.
 
 APB4 slave and interrupt
 ------------------------

@@ -229,6 +229,13 @@ module hsw_ftl_top
   logic        [ExcSources-2:0] exc_valid;
   exc_t        [ExcSources-2:0] exc;
 
+  // System ops to the flash scheduler
+  logic        sysop_valid;
+  logic        sysop_ready;
+  sysop_req_t  sysop;
+  logic        sysop_beat_valid;
+  sysop_beat_t sysop_beat;
+
   // Register file
   hsw_regs #(
     .HotColdEn  (HotColdEn),
@@ -611,6 +618,11 @@ module hsw_ftl_top
     .erase_i          (erase),
     .erase_cpl_valid_o(erase_cpl_valid),
     .erase_cpl_o      (erase_cpl),
+    .sysop_valid_i    (sysop_valid),
+    .sysop_ready_o    (sysop_ready),
+    .sysop_i          (sysop),
+    .sysop_beat_valid_o(sysop_beat_valid),
+    .sysop_beat_o     (sysop_beat),
     .stg_rd_valid_o   (stg_rd_valid),
     .stg_rd_id_o      (stg_rd_id),
     .stg_rd_unit_o    (stg_rd_unit),
@@ -680,6 +692,14 @@ module hsw_ftl_top
     assign dram_w_valid[client]   = 1'b0;
     assign dram_w[client]         = '0;
   end
+
+  // ---------------------------------------------------------------------------
+  // Rebuild and the scheduler's system-op port
+  assign sysop_valid = 1'b0;
+  assign sysop       = '0;
+
+  logic unused_rebuild;
+  assign unused_rebuild = sysop_ready ^ sysop_beat_valid ^ (|sysop_beat);
 
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them
   assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;

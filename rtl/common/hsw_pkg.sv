@@ -649,6 +649,7 @@ package hsw_pkg;
   // System op to the flash scheduler: reads, programs and erases at explicit addresses for rebuild and the anchor.
   // Unit k moves between flash and DRAM at dram_base + 4096 * k; spare_only reads return spares and drop the data.
   localparam int unsigned SysOpTagWidth = 6;
+  localparam int unsigned SysOpBase = HostReadOpBase + NumDies;
 
   typedef struct packed {
     fop_opcode_e              opcode;

@@ -1,9 +1,10 @@
 // Flash scheduler
 //
 // GC reads, programs and erases enter the op table, split into one 32-entry bank per channel, and wait on per-die
-// lists by class. Host reads wait in a separate 64-entry pool, so a full table never holds a read back. Each channel
-// picks its next die and op on its own and drives its flash-op port; statuses come back as completions on four
-// shared lanes, one channel per lane and cycle, round robin.
+// lists by class. Host reads wait in a separate 64-entry pool, so a full table never holds a read back. System ops
+// from rebuild and the checkpoint take a slot of their own per die and rank just below host reads. Each channel picks
+// its next die and op on its own and drives its flash-op port; statuses come back as completions on five shared
+// lanes, one channel per lane and cycle, round robin.
 module hsw_flash_sched
   import hsw_pkg::*;
   import hsw_sched_pkg::*;
@@ -35,6 +36,12 @@ module hsw_flash_sched
     input  erase_req_t erase_i,
     output logic       erase_cpl_valid_o,
     output erase_cpl_t erase_cpl_o,
+
+    input  logic        sysop_valid_i,
+    output logic        sysop_ready_o,
+    input  sysop_req_t  sysop_i,
+    output logic        sysop_beat_valid_o,
+    output sysop_beat_t sysop_beat_o,
 
     output logic      [NumChannels-1:0]                   stg_rd_valid_o,
     output logic      [NumChannels-1:0][StageIdWidth-1:0] stg_rd_id_o,
@@ -217,6 +224,29 @@ module hsw_flash_sched
   );
 
   // ---------------------------------------------------------------------------
+  // System ops go straight to their die's slot, which holds one op until its status has left
+
+  logic [NumDies-1:0] sys_used;
+  logic [NumChannels-1:0][DiesPerChannel-1:0] chan_sys_used;
+  logic sys_live_q;
+  logic sys_accept;
+
+  for (genvar d = 0; d < NumDies; d++) begin : g_sys_used
+    assign sys_used[d] = chan_sys_used[d%NumChannels][d/NumChannels];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sys_live_q <= 1'b0;
+    end else begin
+      sys_live_q <= 1'b1;
+    end
+  end
+
+  assign sysop_ready_o = sys_live_q && !sys_used[sysop_i.die];
+  assign sys_accept    = sysop_valid_i && sysop_ready_o;
+
+  // ---------------------------------------------------------------------------
   // Channels
 
   logic [NumChannels-1:0][NumLanes-1:0] lane_req;
@@ -225,6 +255,7 @@ module hsw_flash_sched
   gc_read_beat_t [NumChannels-1:0] chan_gcr_beat;
   prog_cpl_t [NumChannels-1:0] chan_prog_cpl;
   erase_cpl_t [NumChannels-1:0] chan_erase_cpl;
+  sysop_beat_t [NumChannels-1:0] chan_sys_beat;
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_channel
     logic [DiesPerChannel-1:0] pending;
@@ -244,6 +275,9 @@ module hsw_flash_sched
         .acc_valid_i    (accept && (source_channel[accept_source] == ChannelWidth'(c))),
         .acc_op_i       (source_op[accept_source]),
         .full_o         (bank_full[c]),
+        .sys_acc_valid_i(sys_accept && (sysop_i.die[ChannelWidth-1:0] == ChannelWidth'(c))),
+        .sys_acc_i      (sysop_i),
+        .sys_used_o     (chan_sys_used[c]),
         .hr_pending_i   (pending),
         .hr_push_i      (pushed),
         .hr_pop_o       (read_pop[c]),
@@ -264,7 +298,8 @@ module hsw_flash_sched
         .hrd_cpl_o      (chan_hrd_cpl[c]),
         .gcr_beat_o     (chan_gcr_beat[c]),
         .prog_cpl_o     (chan_prog_cpl[c]),
-        .erase_cpl_o    (chan_erase_cpl[c])
+        .erase_cpl_o    (chan_erase_cpl[c]),
+        .sys_beat_o     (chan_sys_beat[c])
     );
   end
 
@@ -299,6 +334,8 @@ module hsw_flash_sched
       gcr_beat_valid_o  <= 1'b0;
       prog_cpl_valid_o  <= 1'b0;
       erase_cpl_valid_o <= 1'b0;
+      sysop_beat_valid_o <= 1'b0;
+      sysop_beat_o      <= '0;
       hrd_cpl_o         <= '0;
       gcr_beat_o        <= '0;
       prog_cpl_o        <= '0;
@@ -311,6 +348,8 @@ module hsw_flash_sched
       gcr_beat_valid_o  <= lane_any[LaneGcBeat];
       prog_cpl_valid_o  <= lane_any[LaneProg];
       erase_cpl_valid_o <= lane_any[LaneErase];
+      sysop_beat_valid_o <= lane_any[LaneSys];
+      if (lane_any[LaneSys]) sysop_beat_o <= chan_sys_beat[lane_winner[LaneSys]];
       if (lane_any[LaneHostRead]) hrd_cpl_o <= chan_hrd_cpl[lane_winner[LaneHostRead]];
       if (lane_any[LaneGcBeat]) gcr_beat_o <= chan_gcr_beat[lane_winner[LaneGcBeat]];
       if (lane_any[LaneProg]) prog_cpl_o <= chan_prog_cpl[lane_winner[LaneProg]];
@@ -329,7 +368,10 @@ module hsw_flash_sched
   `HSW_ASSERT_HANDSHAKE(EraseHandshake, erase_valid_i, erase_ready_o, erase_i)
   `HSW_ASSERT(GcReadHasUnits, gcr_valid_i |-> gcr_i.unit_mask != '0)
   `HSW_ASSERT(ProgHasUnits, prog_valid_i |-> prog_i.unit_mask != '0)
+  `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_i, sysop_ready_o, sysop_i)
+  `HSW_ASSERT(SysopReadHasUnits, sysop_valid_i && (sysop_i.opcode == FopRead) |-> sysop_i.unit_mask != '0)
+  `HSW_ASSERT(SysopProgramHasUnits, sysop_valid_i && (sysop_i.opcode == FopProgram) |-> sysop_i.unit_mask != '0)
   `HSW_ASSERT_KNOWN(CplValidKnown, {hrd_cpl_valid_o, gcr_beat_valid_o, prog_cpl_valid_o,
-                                    erase_cpl_valid_o})
+                                    erase_cpl_valid_o, sysop_beat_valid_o})
 
 endmodule

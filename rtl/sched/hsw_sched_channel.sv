@@ -4,8 +4,9 @@
 // port. Each cycle it picks one ready die round robin: a host read when the die is free or busy with an erase,
 // otherwise the highest class, and after 64 reads in a row with an op waiting, the oldest waiting op. A read that has
 // waited behind a GC program on its die is tainted (queued while one runs there, or waiting when one starts); while a
-// die has a tainted read waiting, that escape releases no GC program, so no read waits behind two. Beats go out
-// through a small FIFO, and statuses are matched to their die by op_id and handed to the completion lanes.
+// die has a tainted read waiting, that escape releases no GC program, so no read waits behind two. A system op waits
+// in its die's own slot and goes ahead of every table op. Beats go out through a small FIFO, and statuses are matched
+// to their die by op_id and handed to the completion lanes.
 module hsw_sched_channel
   import hsw_pkg::*;
   import hsw_sched_pkg::*;
@@ -20,6 +21,11 @@ module hsw_sched_channel
     input  logic      acc_valid_i,
     input  sched_op_t acc_op_i,
     output logic      full_o,
+
+    // System ops, one per die
+    input  logic                      sys_acc_valid_i,
+    input  sysop_req_t                sys_acc_i,
+    output logic [DiesPerChannel-1:0] sys_used_o,
 
     // Host-read pool
     input  logic             [DiesPerChannel-1:0] hr_pending_i,
@@ -48,7 +54,8 @@ module hsw_sched_channel
     output host_read_cpl_t                hrd_cpl_o,
     output gc_read_beat_t                 gcr_beat_o,
     output prog_cpl_t                     prog_cpl_o,
-    output erase_cpl_t                    erase_cpl_o
+    output erase_cpl_t                    erase_cpl_o,
+    output sysop_beat_t                   sys_beat_o
 );
 
   `include "hsw_assert.svh"
@@ -108,6 +115,7 @@ module hsw_sched_channel
   // Pick results used by the list update
   logic pick_table;
   logic pick_read;
+  logic pick_sys;
   logic [SlotWidth-1:0] pick_slot;
   op_class_e pick_class;
   bank_link_t pick_next;
@@ -204,6 +212,9 @@ module hsw_sched_channel
   logic [DiesPerChannel-1:0][HostReadIdWidth:0] wait_count_q;
   logic [DiesPerChannel-1:0][HostReadIdWidth:0] taint_count_q;
   logic [DiesPerChannel-1:0] tainted_q;
+  logic [DiesPerChannel-1:0] sys_pending_q;
+  logic [DiesPerChannel-1:0] sys_busy_q;
+  logic [DiesPerChannel-1:0][SysOpTagWidth-1:0] sys_tag_q;
 
   // Per-die readiness
   logic [DiesPerChannel-1:0] op_waiting;
@@ -215,13 +226,13 @@ module hsw_sched_channel
   logic [DiesPerChannel-1:0] want;
 
   for (genvar j = 0; j < DiesPerChannel; j++) begin : g_ready
-    assign op_waiting[j] = |nonempty_q[j];
-    assign die_idle[j] = !table_busy_q[j] && !read_busy_q[j];
+    assign op_waiting[j] = (|nonempty_q[j]) || sys_pending_q[j];
+    assign die_idle[j] = !table_busy_q[j] && !read_busy_q[j] && !sys_busy_q[j];
     // The escape takes no GC program past a read that already waited behind one
     assign escape_ok[j] = nonempty_q[j] & ~(NumClasses'(tainted_q[j]) << ClassGcProg);
-    assign starved[j] = (streak_q[j] >= StreakWidth'(StreakLimit)) && (|escape_ok[j]);
+    assign starved[j] = (streak_q[j] >= StreakWidth'(StreakLimit)) && ((|escape_ok[j]) || sys_pending_q[j]);
     assign read_ok[j] = hr_pending_i[j] && !read_busy_q[j] &&
-                        (die_idle[j] ? !starved[j] : (table_class_q[j] == ClassErase));
+                        (die_idle[j] ? !starved[j] : (table_busy_q[j] && (table_class_q[j] == ClassErase)));
     assign op_ok[j] = op_waiting[j] && die_idle[j];
     assign want[j] = read_ok[j] || op_ok[j];
   end
@@ -287,7 +298,8 @@ module hsw_sched_channel
   end
 
   assign pick_read     = can_pick && pick_any && read_ok[pick_slot];
-  assign pick_table    = can_pick && pick_any && !read_ok[pick_slot];
+  assign pick_sys      = can_pick && pick_any && !read_ok[pick_slot] && sys_pending_q[pick_slot];
+  assign pick_table    = can_pick && pick_any && !read_ok[pick_slot] && !sys_pending_q[pick_slot];
   assign pick_class    = starved[pick_slot] ? oldest_class : first_class;
 
   assign hr_pop_o      = pick_read;
@@ -296,7 +308,7 @@ module hsw_sched_channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_q <= '0;
-    end else if (pick_read || pick_table) begin
+    end else if (pick_read || pick_table || pick_sys) begin
       rr_q <= pick_slot;
     end
   end
@@ -305,6 +317,7 @@ module hsw_sched_channel
   // Beat generation
 
   logic load_read_q;
+  logic load_sys_q;
   logic load_suspend_q;
   logic [SlotWidth-1:0] load_slot_q;
   logic [BankIdWidth-1:0] load_index_q;
@@ -317,19 +330,26 @@ module hsw_sched_channel
   logic [DiePageUnits-1:0][GcBufIdxWidth-1:0] gen_buf_idx_q;
   logic [StageIdWidth-1:0] gen_stage_q;
   logic landing_last_q;
+  logic gen_sys_q;
+  logic gen_pad_q;
+  logic gen_prog_q;
+  dram_addr_t gen_addr_q;
+  spare_t gen_spare_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_q         <= 1'b0;
       load_read_q    <= 1'b0;
+      load_sys_q     <= 1'b0;
       load_suspend_q <= 1'b0;
       load_slot_q    <= '0;
       load_index_q   <= '0;
       load_class_q   <= ClassHostProg;
     end else begin
-      load_q <= pick_read || pick_table;
-      if (pick_read || pick_table) begin
+      load_q <= pick_read || pick_table || pick_sys;
+      if (pick_read || pick_table || pick_sys) begin
         load_read_q    <= pick_read;
+        load_sys_q     <= pick_sys;
         load_suspend_q <= pick_read && table_busy_q[pick_slot];
         load_slot_q    <= pick_slot;
         load_index_q   <= head_q[pick_slot][pick_class];
@@ -337,6 +357,34 @@ module hsw_sched_channel
       end
     end
   end
+
+  // System op payloads, one per die
+  sys_entry_t sys_wdata;
+  sys_entry_t sys_rdata;
+
+  always_comb begin
+    sys_wdata.opcode     = sys_acc_i.opcode;
+    sys_wdata.plane_mask = sys_acc_i.plane_mask;
+    sys_wdata.block      = sys_acc_i.block;
+    sys_wdata.page       = sys_acc_i.page;
+    sys_wdata.unit_mask  = sys_acc_i.unit_mask;
+    sys_wdata.dram_base  = sys_acc_i.dram_base;
+    sys_wdata.spare_only = sys_acc_i.spare_only;
+    sys_wdata.spare      = sys_acc_i.spare;
+  end
+
+  hsw_ram_1r1w #(
+      .Depth(DiesPerChannel),
+      .Width($bits(sys_entry_t))
+  ) u_sys_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (pick_sys),
+      .rd_addr_i(pick_slot),
+      .rd_data_o(sys_rdata),
+      .wr_req_i (sys_acc_valid_i),
+      .wr_addr_i(sys_acc_i.die[ChannelWidth+:SlotWidth]),
+      .wr_data_i(sys_wdata)
+  );
 
   // Header of the op being loaded
   fop_hdr_t load_hdr;
@@ -352,6 +400,17 @@ module hsw_sched_channel
       load_hdr.plane_mask[hr_entry_i.plane] = 1'b1;
       load_hdr.unit_mask[{hr_entry_i.plane, hr_entry_i.unit}] = 1'b1;
       load_hdr.suspend_ok = load_suspend_q;
+    end else if (load_sys_q) begin
+      load_hdr.op_id  = FlashOpIdWidth'(SysOpBase) + FlashOpIdWidth'(load_hdr.die);
+      load_hdr.opcode = sys_rdata.opcode;
+      load_hdr.block  = sys_rdata.block;
+      load_hdr.page   = sys_rdata.page;
+      if (sys_rdata.opcode == FopErase) begin
+        load_hdr.plane_mask = sys_rdata.plane_mask;
+      end else begin
+        load_hdr.unit_mask  = sys_rdata.unit_mask;
+        load_hdr.plane_mask = planes_of(sys_rdata.unit_mask);
+      end
     end else begin
       load_hdr.op_id = FlashOpIdWidth'({ChannelWidth'(Channel), load_index_q});
       load_hdr.block = ram_rdata.block;
@@ -393,7 +452,11 @@ module hsw_sched_channel
 
   always_comb begin
     gen_beat = '0;
-    if (gen_host_q) begin
+    if (gen_sys_q) begin
+      gen_beat.data_ref.kind = gen_pad_q ? DataRefPad : DataRefDram;
+      gen_beat.data_ref.addr = gen_pad_q ? '0 : gen_addr_q;
+      gen_beat.spare         = gen_prog_q ? gen_spare_q : '0;
+    end else if (gen_host_q) begin
       gen_beat.data_ref.kind = DataRefHost;
       gen_beat.data_ref.addr = DataRefAddrWidth'(gen_handle_q);
     end else begin
@@ -417,20 +480,33 @@ module hsw_sched_channel
       gen_stage_q    <= '0;
       landing_q      <= 1'b0;
       landing_last_q <= 1'b0;
+      gen_sys_q      <= 1'b0;
+      gen_pad_q      <= 1'b0;
+      gen_prog_q     <= 1'b0;
+      gen_addr_q     <= '0;
+      gen_spare_q    <= '0;
     end else begin
       landing_q      <= stg_rd_valid_o;
       landing_last_q <= gen_last;
       if (load_q) begin
         gen_busy_q    <= load_hdr.unit_mask != '0;
         gen_mask_q    <= load_hdr.unit_mask;
-        gen_read_q    <= load_read_q || (load_class_q == ClassGcRead);
+        // System programs take their beats from the payload, not from staging
+        gen_read_q    <= load_read_q || load_sys_q || (load_class_q == ClassGcRead);
         gen_host_q    <= load_read_q;
+        gen_sys_q     <= load_sys_q;
+        gen_pad_q     <= sys_rdata.spare_only && (sys_rdata.opcode == FopRead);
+        gen_prog_q    <= sys_rdata.opcode == FopProgram;
+        gen_addr_q    <= sys_rdata.dram_base;
+        gen_spare_q   <= sys_rdata.spare;
         gen_handle_q  <= hr_entry_i.buf_handle;
         gen_buf_idx_q <= ram_rdata.buf_idx;
         gen_stage_q   <= ram_rdata.stage_id;
       end else if (gen_step) begin
         gen_mask_q[gen_unit] <= 1'b0;
         if (gen_last) gen_busy_q <= 1'b0;
+        gen_addr_q      <= gen_addr_q + dram_addr_t'(SysUnitBytes);
+        gen_spare_q.lba <= gen_spare_q.lba + 1'b1;
       end
     end
   end
@@ -516,6 +592,7 @@ module hsw_sched_channel
 
   logic sts_body_q;
   logic sts_host_q;
+  logic sts_sys_q;
   logic [SlotWidth-1:0] sts_slot_q;
   logic [DiePageUnits-1:0] sts_mask_q;
 
@@ -523,6 +600,7 @@ module hsw_sched_channel
   logic [DiesPerChannel-1:0] match;
   logic [SlotWidth-1:0] match_slot;
   logic hdr_host;
+  logic hdr_sys;
   logic [SlotWidth-1:0] hdr_slot;
 
   always_comb begin
@@ -533,8 +611,9 @@ module hsw_sched_channel
     end
   end
 
-  assign hdr_host = sts_hdr.op_id >= FlashOpIdWidth'(HostReadOpBase);
-  assign hdr_slot = hdr_host ? sts_hdr.op_id[ChannelWidth+:SlotWidth] : match_slot;
+  assign hdr_sys  = sts_hdr.op_id >= FlashOpIdWidth'(SysOpBase);
+  assign hdr_host = (sts_hdr.op_id >= FlashOpIdWidth'(HostReadOpBase)) && !hdr_sys;
+  assign hdr_slot = (hdr_host || hdr_sys) ? sts_hdr.op_id[ChannelWidth+:SlotWidth] : match_slot;
 
   logic [UnitIdxWidth-1:0] sts_unit_index;
   logic sts_unit_last;
@@ -545,6 +624,7 @@ module hsw_sched_channel
   // Lane requests
   logic read_done;
   logic table_done;
+  logic sys_done;
   logic [SlotWidth-1:0] done_slot;
 
   always_comb begin
@@ -555,6 +635,9 @@ module hsw_sched_channel
         if (sts_host_q) begin
           cpl_req_o[LaneHostRead] = 1'b1;
           sts_pop = cpl_gnt_i[LaneHostRead];
+        end else if (sts_sys_q) begin
+          cpl_req_o[LaneSys] = 1'b1;
+          sts_pop = cpl_gnt_i[LaneSys];
         end else begin
           cpl_req_o[LaneGcBeat] = 1'b1;
           sts_pop = cpl_gnt_i[LaneGcBeat];
@@ -563,6 +646,9 @@ module hsw_sched_channel
         // A read header with no unit beats completes from the header alone
         cpl_req_o[LaneHostRead] = sts_beat.last;
         sts_pop = !sts_beat.last || cpl_gnt_i[LaneHostRead];
+      end else if (hdr_sys) begin
+        cpl_req_o[LaneSys] = 1'b1;
+        sts_pop = cpl_gnt_i[LaneSys];
       end else begin
         unique case (table_class_q[hdr_slot])
           ClassErase: begin
@@ -583,19 +669,23 @@ module hsw_sched_channel
 
   assign done_slot = sts_body_q ? sts_slot_q : hdr_slot;
   assign read_done = sts_pop && (sts_body_q ? sts_host_q : (hdr_host && sts_beat.last));
-  assign table_done = sts_pop && (sts_body_q ? (!sts_host_q && (sts_unit_last || sts_beat.last)) :
-                                               (!hdr_host && (table_class_q[hdr_slot] != ClassGcRead)));
+  assign table_done = sts_pop && (sts_body_q ? (!sts_host_q && !sts_sys_q && (sts_unit_last || sts_beat.last)) :
+                                               (!hdr_host && !hdr_sys && (table_class_q[hdr_slot] != ClassGcRead)));
+  assign sys_done = sts_pop && (sts_body_q ? (sts_sys_q && (sts_unit_last || sts_beat.last)) :
+                                             (hdr_sys && sts_beat.last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sts_body_q <= 1'b0;
       sts_host_q <= 1'b0;
+      sts_sys_q  <= 1'b0;
       sts_slot_q <= '0;
       sts_mask_q <= '0;
     end else if (sts_pop) begin
       if (!sts_body_q) begin
         sts_body_q <= !sts_beat.last;
         sts_host_q <= hdr_host;
+        sts_sys_q  <= hdr_sys;
         sts_slot_q <= hdr_slot;
         sts_mask_q <= table_mask_q[hdr_slot];
       end else begin
@@ -637,6 +727,24 @@ module hsw_sched_channel
   assign erase_cpl_o.result       = sts_hdr.result;
   assign erase_cpl_o.plane_result = sts_hdr.plane_result;
 
+  always_comb begin
+    sys_beat_o.tag    = sys_tag_q[done_slot];
+    sys_beat_o.header = !sts_body_q;
+    if (sts_body_q) begin
+      sys_beat_o.unit         = sts_unit_index;
+      sys_beat_o.last         = sts_unit_last || sts_beat.last;
+      sys_beat_o.result       = sts_unit.result;
+      sys_beat_o.plane_result = '0;
+      sys_beat_o.spare        = sts_unit.spare;
+    end else begin
+      sys_beat_o.unit         = '0;
+      sys_beat_o.last         = sts_beat.last;
+      sys_beat_o.result       = sts_hdr.result;
+      sys_beat_o.plane_result = sts_hdr.plane_result;
+      sys_beat_o.spare        = '0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Die state updates
 
@@ -644,7 +752,7 @@ module hsw_sched_channel
     logic pick_here;
     logic load_here;
 
-    assign pick_here = (pick_read || pick_table) && (pick_slot == SlotWidth'(j));
+    assign pick_here = (pick_read || pick_table || pick_sys) && (pick_slot == SlotWidth'(j));
     assign load_here = load_q && (load_slot_q == SlotWidth'(j));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -670,7 +778,7 @@ module hsw_sched_channel
         end
 
         // Reads served while an op waits; any op served or none waiting clears the count
-        if ((pick_here && pick_table) || !op_waiting[j]) begin
+        if ((pick_here && (pick_table || pick_sys)) || !op_waiting[j]) begin
           streak_q[j] <= '0;
         end else if (pick_here && pick_read && !starved[j] && (streak_q[j] < StreakWidth'(StreakLimit))) begin
           streak_q[j] <= streak_q[j] + 1'b1;
@@ -719,11 +827,42 @@ module hsw_sched_channel
     `HSW_ASSERT(TaintFlagMatchesCount, tainted_q[j] == (taint_count_q[j] != '0))
     `HSW_ASSERT(NoSecondGcProgram, gc_start |-> !tainted_q[j])
 
+    // System op slot
+    logic sys_acc_here;
+
+    assign sys_acc_here = sys_acc_valid_i && (sys_acc_i.die[ChannelWidth+:SlotWidth] == SlotWidth'(j));
+    assign sys_used_o[j] = sys_pending_q[j] || sys_busy_q[j];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sys_pending_q[j] <= 1'b0;
+        sys_busy_q[j]    <= 1'b0;
+        sys_tag_q[j]     <= '0;
+      end else begin
+        if (sys_acc_here) begin
+          sys_pending_q[j] <= 1'b1;
+          sys_tag_q[j]     <= sys_acc_i.tag;
+        end else if (pick_here && pick_sys) begin
+          sys_pending_q[j] <= 1'b0;
+        end
+        if (pick_here && pick_sys) begin
+          sys_busy_q[j] <= 1'b1;
+        end else if (sys_done && (done_slot == SlotWidth'(j))) begin
+          sys_busy_q[j] <= 1'b0;
+        end
+      end
+    end
+
+    `HSW_ASSERT(SysAcceptIntoFreeSlot, sys_acc_here |-> !sys_used_o[j])
+    `HSW_ASSERT(SysStatusOnBusyDie, sys_done && (done_slot == SlotWidth'(j)) |-> sys_busy_q[j])
+
     // Completion details, loaded with the op
     always_ff @(posedge clk_i) begin
       if (load_here) begin
         if (load_read_q) begin
           read_cmd_q[j] <= hr_entry_i.cmd_id;
+        end else if (load_sys_q) begin
+          table_mask_q[j] <= (sys_rdata.opcode == FopRead) ? sys_rdata.unit_mask : '0;
         end else begin
           table_mask_q[j] <= ram_rdata.unit_mask;
           table_block_q[j] <= ram_rdata.block;
@@ -743,12 +882,17 @@ module hsw_sched_channel
   `HSW_ASSERT(TableOpOnIdleDie, pick_table |-> die_idle[pick_slot])
   `HSW_ASSERT(
       ReadOnlyBesideErase,
-      pick_read |-> !read_busy_q[pick_slot] && (!table_busy_q[pick_slot] || table_class_q[pick_slot] == ClassErase))
+      pick_read |-> !read_busy_q[pick_slot] && !sys_busy_q[pick_slot] &&
+                    (!table_busy_q[pick_slot] || table_class_q[pick_slot] == ClassErase))
   `HSW_ASSERT(PickedListNonEmpty, pick_table |-> nonempty_q[pick_slot][pick_class])
   `HSW_ASSERT(AcceptOnlyWhenRoom, acc_valid_i |-> !full_o)
   `HSW_ASSERT(OutFifoNeverFull, out_push |-> out_ready)
   `HSW_ASSERT(OneOutPushSource, $onehot0({load_q, landing_q, gen_direct}))
-  `HSW_ASSERT(TableStatusMatchesOneDie, sts_valid && !sts_body_q && !hdr_host |-> $onehot(match))
+  `HSW_ASSERT(TableStatusMatchesOneDie, sts_valid && !sts_body_q && !hdr_host && !hdr_sys |-> $onehot(match))
+  `HSW_ASSERT(SysOpOnIdleDie, pick_sys |-> die_idle[pick_slot])
+  `HSW_ASSERT(
+      SysStatusOnChannel,
+      sts_valid && !sts_body_q && hdr_sys |-> sts_hdr.op_id[ChannelWidth-1:0] == ChannelWidth'(Channel))
   `HSW_ASSERT(
       HostStatusOnBusyDie,
       sts_valid && !sts_body_q && hdr_host |-> read_busy_q[hdr_slot] && sts_hdr.op_id[ChannelWidth-1:0] == ChannelWidth'(Channel))

@@ -34,7 +34,22 @@ package hsw_sched_pkg;
   localparam int unsigned LaneGcBeat = 1;
   localparam int unsigned LaneProg = 2;
   localparam int unsigned LaneErase = 3;
-  localparam int unsigned NumLanes = 4;
+  localparam int unsigned LaneSys = 4;
+  localparam int unsigned NumLanes = 5;
+
+  // System op payload, kept per die until the op goes out
+  localparam int unsigned SysUnitBytes = 4096;
+
+  typedef struct packed {
+    fop_opcode_e             opcode;
+    logic [NumPlanes-1:0]    plane_mask;
+    logic [BlockWidth-1:0]   block;
+    logic [PageWidth-1:0]    page;
+    logic [DiePageUnits-1:0] unit_mask;
+    dram_addr_t              dram_base;
+    logic                    spare_only;
+    spare_t                  spare;
+  } sys_entry_t;
 
   typedef struct packed {
     op_class_e                                  op_class;

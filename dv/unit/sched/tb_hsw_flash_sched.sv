@@ -11,7 +11,7 @@ module tb_hsw_flash_sched;
   localparam logic [31:0] GcBufBase = 32'h0001_2000;
 
   typedef struct {
-    int kind;  // 0 host read, 1 gc read, 2 host program, 3 gc program, 4 erase
+    int kind;  // 0 host read, 1 gc read, 2 host program, 3 gc program, 4 erase, 5 to 7 system read, program, erase
     int die;
     int block;
     int page;
@@ -20,6 +20,9 @@ module tb_hsw_flash_sched;
     int tag;  // cmd_id, gc_id or stage_id
     logic [15:0][8:0] buf_idx;
     logic [31:0] handle;
+    logic [39:0] dram_base;
+    bit spare_only;
+    spare_t spare;
     int accepted_at;
     int overtakes;
     int gc_starts;  // GC programs started on the die since the read was accepted
@@ -71,6 +74,11 @@ module tb_hsw_flash_sched;
   logic [NumChannels-1:0] fop_sts_valid;
   logic [NumChannels-1:0] fop_sts_ready;
   fop_sts_beat_t [NumChannels-1:0] fop_sts;
+  logic sysop_valid;
+  logic sysop_ready;
+  sysop_req_t sysop;
+  logic sysop_beat_valid;
+  sysop_beat_t sysop_beat;
 
   hsw_flash_sched dut (
       .clk_i            (clk),
@@ -96,6 +104,11 @@ module tb_hsw_flash_sched;
       .erase_i          (erase),
       .erase_cpl_valid_o(erase_cpl_valid),
       .erase_cpl_o      (erase_cpl),
+      .sysop_valid_i    (sysop_valid),
+      .sysop_ready_o    (sysop_ready),
+      .sysop_i          (sysop),
+      .sysop_beat_valid_o(sysop_beat_valid),
+      .sysop_beat_o     (sysop_beat),
       .stg_rd_valid_o   (stg_rd_valid),
       .stg_rd_id_o      (stg_rd_id),
       .stg_rd_unit_o    (stg_rd_unit),
@@ -124,6 +137,7 @@ module tb_hsw_flash_sched;
   int gcr_pct;
   int prog_pct;
   int erase_pct;
+  int sys_pct;
   int die_lo;
   int die_hi;
   int req_ready_pct;
@@ -141,6 +155,19 @@ module tb_hsw_flash_sched;
   op_t gcr_q[$];
   op_t prog_q[$];
   op_t erase_q[$];
+  op_t sys_q[$];
+  op_t sys_wait[NumDies][$];  // system op accepted, not yet sent
+  int sys_overtakes[NumDies];
+  bit sys_tag_used[64];
+  sysop_beat_t exp_sys[64][$];
+  int sys_running;
+  int max_sys_running;
+  int stat_sys;
+  int stat_sys_pad;
+  bit sys_spread;  // give each new system op a die with none outstanding, as rebuild does
+  bit sys_die_out[NumDies];
+  int sys_tag_die[64];
+  int sys_next_die;
 
   op_t read_wait[NumDies][$];  // host reads accepted, not yet sent
   op_t table_wait[NumDies][4][$];  // by class: gc read, host prog, gc prog, erase
@@ -254,12 +281,53 @@ module tb_hsw_flash_sched;
     return $urandom_range(die_lo, die_hi);
   endfunction
 
+  // System op: a read (spare only or into DRAM), a program or an erase at an explicit address
+  task automatic make_sys_op(int d);
+    op_t op;
+    int id;
+    int roll;
+    id = -1;
+    for (int i = 0; i < 64; i++) if (!sys_tag_used[i] && id < 0) id = i;
+    if (id < 0) return;
+    if (sys_spread) begin
+      int found;
+      found = -1;
+      for (int i = 0; i < NumDies && found < 0; i++) begin
+        if (!sys_die_out[(sys_next_die+i)%NumDies]) found = (sys_next_die + i) % NumDies;
+      end
+      if (found < 0) return;
+      d = found;
+      sys_next_die = (found + 1) % NumDies;
+    end
+    sys_tag_used[id] = 1;
+    sys_die_out[d] = 1;
+    sys_tag_die[id] = d;
+    op = '{default: 0};
+    op.die = d;
+    op.tag = id;
+    roll = $urandom_range(0, 99);
+    op.kind = (roll < 65) ? 5 : (roll < 85) ? 6 : 7;
+    op.block = $urandom_range(0, 4095);
+    op.page = $urandom_range(0, 1023);
+    op.unit_mask = (op.kind == 7) ? 16'h0 : ($urandom_range(0, 3) == 0) ? 16'(1 << $urandom_range(0, 15)) :
+                                                                          16'($urandom_range(1, 65535));
+    op.plane_mask = (op.kind == 7) ? 4'($urandom_range(1, 15)) : 4'($urandom);
+    op.dram_base = {$urandom, 8'h00} & ~40'hFFF;
+    op.spare_only = (op.kind == 5) && ($urandom_range(0, 1) == 1);
+    op.spare = random_spare();
+    sys_q.push_back(op);
+  endtask
+
   task automatic make_op();
     int  roll;
     int  d;
     op_t op;
     roll = $urandom_range(0, 99);
     d = pick_die();
+    if (sys_pct > 0 && $urandom_range(0, 99) < sys_pct) begin
+      make_sys_op(d);
+      return;
+    end
     op = '{default: 0};
     op.die = d;
     if (roll < read_pct) begin
@@ -336,6 +404,11 @@ module tb_hsw_flash_sched;
       if (main_state[c][slot] != 0 && main_kind[c][slot] == 3) op.gc_behind = 1;
       read_wait[op.die].push_back(op);
       if (read_wait[op.die].size() > max_read_queue) max_read_queue = read_wait[op.die].size();
+    end else if (op.kind >= 5) begin
+      if (sys_wait[op.die].size() != 0) fail($sformatf("second system op taken for die %0d", op.die));
+      sys_wait[op.die].push_back(op);
+      sys_overtakes[op.die] = 0;
+      nonread_pending[op.die]++;
     end else begin
       table_wait[op.die][kind_class(op.kind)].push_back(op);
       nonread_pending[op.die]++;
@@ -348,6 +421,7 @@ module tb_hsw_flash_sched;
       gcr_valid   <= 1'b0;
       prog_valid  <= 1'b0;
       erase_valid <= 1'b0;
+      sysop_valid <= 1'b0;
     end else begin
       if (hrd_valid && hrd_ready) begin
         note_accept(hrd_q.pop_front());
@@ -360,6 +434,9 @@ module tb_hsw_flash_sched;
       end
       if (erase_valid && erase_ready) begin
         note_accept(erase_q.pop_front());
+      end
+      if (sysop_valid && sysop_ready) begin
+        note_accept(sys_q.pop_front());
       end
       if (stimulus_on) begin
         repeat (2) make_op();
@@ -391,6 +468,19 @@ module tb_hsw_flash_sched;
         prog.page <= 10'(prog_q[0].page);
         prog.unit_mask <= prog_q[0].unit_mask;
         prog.stage_id <= 9'(prog_q[0].tag);
+      end
+      sysop_valid <= sys_q.size() > 0;
+      if (sys_q.size() > 0) begin
+        sysop.opcode <= (sys_q[0].kind == 5) ? FopRead : (sys_q[0].kind == 6) ? FopProgram : FopErase;
+        sysop.die <= 6'(sys_q[0].die);
+        sysop.plane_mask <= sys_q[0].plane_mask;
+        sysop.block <= 12'(sys_q[0].block);
+        sysop.page <= 10'(sys_q[0].page);
+        sysop.unit_mask <= sys_q[0].unit_mask;
+        sysop.dram_base <= sys_q[0].dram_base;
+        sysop.spare_only <= sys_q[0].spare_only;
+        sysop.spare <= sys_q[0].spare;
+        sysop.tag <= 6'(sys_q[0].tag);
       end
       erase_valid <= erase_q.size() > 0;
       if (erase_q.size() > 0) begin
@@ -450,10 +540,30 @@ module tb_hsw_flash_sched;
       sh.result = FopOk;
       busy = $urandom_range(5, read_busy_max);
     end
-    beat.last = (kind == 2 || kind == 3 || kind == 4);
+    if (kind >= 5) begin
+      sysop_beat_t sb;
+      if (kind == 6) begin
+        sh.result = ($urandom_range(0, 4) == 0) ? FopProgramFail : FopOk;
+      end else if (kind == 7) begin
+        sh.result = ($urandom_range(0, 4) == 0) ? FopEraseFail : FopOk;
+      end else begin
+        sh.result = FopOk;
+      end
+      sh.plane_result[$urandom_range(0, 3)] = 3'($urandom_range(0, 4));
+      sb = '0;
+      sb.tag = 6'(op.tag);
+      sb.header = 1'b1;
+      sb.last = kind != 5;
+      sb.result = sh.result;
+      sb.plane_result = sh.plane_result;
+      exp_sys[op.tag].push_back(sb);
+      busy = (kind == 5) ? $urandom_range(5, read_busy_max) : (kind == 6) ?
+          $urandom_range(prog_busy_max / 3, prog_busy_max) : $urandom_range(erase_busy_max / 3, erase_busy_max);
+    end
+    beat.last = (kind == 2 || kind == 3 || kind == 4 || kind == 6 || kind == 7);
     beat.data = FopStsUnitWidth'(sh);
     pkt.beats.push_back(beat);
-    if (kind == 0 || kind == 1) begin
+    if (kind == 0 || kind == 1 || kind == 5) begin
       int n;
       int k;
       n = $countones(hdr.unit_mask);
@@ -469,7 +579,10 @@ module tb_hsw_flash_sched;
           beat.last = (k == n);
           beat.data = su;
           pkt.beats.push_back(beat);
-          if (kind == 0) begin
+          if (kind == 5) begin
+            exp_sys[op.tag].push_back('{tag: 6'(op.tag), header: 1'b0, unit: 4'(u), last: k == n,
+                                        result: su.result, plane_result: '0, spare: su.spare});
+          end else if (kind == 0) begin
             exp_hrd_result[op.tag] = su.result;
             exp_hrd_spare[op.tag]  = su.spare;
             exp_hrd_valid[op.tag]  = 1;
@@ -501,6 +614,7 @@ module tb_hsw_flash_sched;
     op_t op;
     int kind;
     hdr = fop_hdr_t'(req_beats[c][0].data[FopHdrWidth-1:0]);
+    kind = 0;
     d = int'(hdr.die);
     slot = d / NumChannels;
     if (d % NumChannels != c) fail($sformatf("die %0d sent on channel %0d", d, c));
@@ -512,7 +626,49 @@ module tb_hsw_flash_sched;
       fail($sformatf("packet has %0d beats for mask %h", req_beats[c].size(), hdr.unit_mask));
     end
 
-    if (hdr.op_id >= 256) begin
+    if (hdr.op_id >= 9'(SysOpBase)) begin
+      int k;
+      kind = 0;
+      if (hdr.op_id != 9'(SysOpBase + d)) fail("system op_id");
+      if (sys_wait[d].size() == 0) begin
+        fail($sformatf("unexpected system op on die %0d", d));
+        return;
+      end
+      op = sys_wait[d].pop_front();
+      kind = op.kind;
+      if (hdr.opcode != ((kind == 5) ? FopRead : (kind == 6) ? FopProgram : FopErase) ||
+          hdr.block != 12'(op.block) || hdr.page != 10'(op.page) || hdr.unit_mask != op.unit_mask ||
+          hdr.suspend_ok)
+        fail($sformatf("system op header on die %0d", d));
+      if (kind == 7 && hdr.plane_mask != op.plane_mask) fail("system erase plane mask");
+      if (main_state[c][slot] != 0 || sus_state[c][slot] != 0)
+        fail($sformatf("system op on busy die %0d", d));
+      k = 0;
+      for (int u = 0; u < 16; u++) begin
+        if (op.unit_mask[u]) begin
+          fop_unit_t got;
+          data_ref_t want_ref;
+          spare_t want_spare;
+          got = fop_unit_t'(req_beats[c][k+1].data);
+          want_ref = op.spare_only ? data_ref_t'({DataRefPad, 40'h0}) :
+                                     data_ref_t'({DataRefDram, op.dram_base + 40'(k) * 40'd4096});
+          want_spare = '0;
+          if (kind == 6) begin
+            want_spare = op.spare;
+            want_spare.lba = op.spare.lba + 32'(k);
+          end
+          if (got.data_ref != want_ref) fail($sformatf("system op unit %0d data_ref on die %0d", u, d));
+          if (got.spare != want_spare) fail($sformatf("system op unit %0d spare on die %0d", u, d));
+          k++;
+        end
+      end
+      if (sys_overtakes[d] > 1)
+        fail($sformatf("system op on die %0d waited behind %0d table ops", d, sys_overtakes[d]));
+      stat_sys++;
+      if (op.spare_only) stat_sys_pad++;
+      sys_running++;
+      if (sys_running > max_sys_running) max_sys_running = sys_running;
+    end else if (hdr.op_id >= 256) begin
       // Host read: oldest waiting read of the die
       kind = 0;
       if (hdr.op_id != 9'(256 + d)) fail("host read op_id");
@@ -545,14 +701,20 @@ module tb_hsw_flash_sched;
       return;
     end
 
-    if (op_id_busy[c][hdr.op_id[7:0]])
-      fail($sformatf("op_id %0d reused while outstanding", hdr.op_id));
-    op_id_busy[c][hdr.op_id[7:0]] = 1;
-    if (hdr.suspend_ok) fail("suspend_ok on a table op");
-    if (main_state[c][slot] != 0 || sus_state[c][slot] != 0)
-      fail($sformatf("second op on busy die %0d", d));
+    if (kind < 5) begin
+      if (op_id_busy[c][hdr.op_id[7:0]])
+        fail($sformatf("op_id %0d reused while outstanding", hdr.op_id));
+      op_id_busy[c][hdr.op_id[7:0]] = 1;
+      if (hdr.suspend_ok) fail("suspend_ok on a table op");
+      if (main_state[c][slot] != 0 || sus_state[c][slot] != 0)
+        fail($sformatf("second op on busy die %0d", d));
+      // A waiting system op ranks above every table op
+      if (sys_wait[d].size() != 0 && sys_wait[d][0].accepted_at < cycle - 1) sys_overtakes[d]++;
+    end
 
-    if (hdr.opcode == FopProgram) begin
+    if (kind >= 5) begin
+      // checked above
+    end else if (hdr.opcode == FopProgram) begin
       int stage;
       int cls;
       stage = int'(unit_ref(req_beats[c][1]).addr) >> 4;
@@ -650,7 +812,7 @@ module tb_hsw_flash_sched;
     end
     // The streak bound releases the oldest waiting op. A GC program can be held back by a read that already
     // waited behind one, so a waiting GC program counts only when the released op is one.
-    if (check_escape_age && read_streak[d] >= StreakLimit) begin
+    if (check_escape_age && read_streak[d] >= StreakLimit && kind < 5) begin
       for (int k = 0; k < 4; k++) begin
         if (k == kind_class(kind) || table_wait[d][k].size() == 0) continue;
         if (k == 2 && kind != 3) continue;
@@ -720,6 +882,7 @@ module tb_hsw_flash_sched;
               main_state[c][s] = 0;
               h = fop_sts_hdr_t'(main_pkt[c][s].beats[0].data[FopStsHdrWidth-1:0]);
               if (h.op_id < 256) op_id_busy[c][h.op_id[7:0]] = 0;
+              if (h.op_id >= 9'(SysOpBase)) sys_running--;
             end
             void'(sts_out[c].pop_front());
           end
@@ -780,6 +943,23 @@ module tb_hsw_flash_sched;
           table_outstanding[stage_die[id]%NumChannels]--;
         end
       end
+      if (sysop_beat_valid) begin
+        int id;
+        id = int'(sysop_beat.tag);
+        if (exp_sys[id].size() == 0) begin
+          fail($sformatf("unexpected system op beat, tag %0d", id));
+        end else begin
+          if (sysop_beat != exp_sys[id][0])
+            fail($sformatf("system op beat mismatch, tag %0d: got %p, expected %p", id, sysop_beat, exp_sys[id][0]));
+          void'(exp_sys[id].pop_front());
+          if (sysop_beat.last) begin
+            if (exp_sys[id].size() != 0) fail($sformatf("system op %0d ended early", id));
+            sys_tag_used[id] = 0;
+            sys_die_out[sys_tag_die[id]] = 0;
+            completed++;
+          end
+        end
+      end
       if (erase_cpl_valid) begin
         int found;
         found = -1;
@@ -812,9 +992,18 @@ module tb_hsw_flash_sched;
     gcr_q.delete();
     prog_q.delete();
     erase_q.delete();
+    sys_q.delete();
     exp_erase.delete();
+    sys_running = 0;
+    for (int d = 0; d < NumDies; d++) sys_die_out[d] = 0;
+    for (int i = 0; i < 64; i++) begin
+      sys_tag_used[i] = 0;
+      exp_sys[i].delete();
+    end
     for (int d = 0; d < NumDies; d++) begin
       read_wait[d].delete();
+      sys_wait[d].delete();
+      sys_overtakes[d] = 0;
       for (int k = 0; k < 4; k++) begin
         table_wait[d][k].delete();
         next_page[d][k] = 0;
@@ -854,15 +1043,16 @@ module tb_hsw_flash_sched;
     int start;
     stimulus_on = 0;
     start = cycle;
-    while ((hrd_q.size() + gcr_q.size() + prog_q.size() + erase_q.size() > 0 || submitted != completed) &&
+    while ((hrd_q.size() + gcr_q.size() + prog_q.size() + erase_q.size() + sys_q.size() > 0 ||
+            submitted != completed) &&
            cycle - start < 100000) begin
       @(posedge clk);
     end
     if (submitted != completed)
       fail($sformatf("%s: %0d ops submitted, %0d completed", phase, submitted, completed));
     $display(
-        "%s: %0d ops, %0d reads, %0d GC reads, %0d programs, %0d erases, %0d suspends, max streak %0d",
-        phase, completed, stat_reads, stat_gcr, stat_prog, stat_erase, suspends, max_streak);
+        "%s: %0d ops, %0d reads, %0d GC reads, %0d programs, %0d erases, %0d system ops, %0d suspends, max streak %0d",
+        phase, completed, stat_reads, stat_gcr, stat_prog, stat_erase, stat_sys, suspends, max_streak);
   endtask
 
   task automatic run_phase(int cycles);
@@ -951,6 +1141,29 @@ module tb_hsw_flash_sched;
       fail("the streak bound never released a GC read ahead of a waiting host program");
   endtask
 
+  // System ops alone on every die, as rebuild issues them: each die must run one while the others do
+  task automatic system_scan_phase();
+    max_sys_running = 0;
+    die_lo = 0;
+    die_hi = NumDies - 1;
+    set_mix(0, 0, 0, 0);
+    sys_pct = 100;
+    sys_spread = 1;
+    read_busy_max  = 300;
+    prog_busy_max  = 300;
+    erase_busy_max = 300;
+    req_ready_pct  = 100;
+    sts_valid_pct  = 100;
+    run_phase(6000);
+    drain("system scan");
+    sys_pct = 0;
+    sys_spread = 0;
+    $display("system scan: %0d system ops (%0d spare only), %0d dies busy with one at most", stat_sys, stat_sys_pad,
+             max_sys_running);
+    if (max_sys_running < NumDies / 2)
+      fail($sformatf("system ops ran on only %0d dies at once", max_sys_running));
+  endtask
+
   // Read priority: reads wait behind at most the running op
   task automatic priority_phase();
     die_lo = 0;
@@ -982,6 +1195,12 @@ module tb_hsw_flash_sched;
     host_prog_only = 0;
     escape_gcr_first = 0;
     erase_block_serial = 0;
+    sys_pct = 0;
+    sys_spread = 0;
+    sys_next_die = 0;
+    stat_sys = 0;
+    stat_sys_pad = 0;
+    max_sys_running = 0;
     stimulus_on = 0;
     enforce_bank_limit = 1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -995,6 +1214,7 @@ module tb_hsw_flash_sched;
     repeat (2) @(posedge clk);
 
     priority_phase();
+    system_scan_phase();
     starve_phase();
     deep_queue_phase();
     escape_order_phase();
@@ -1003,6 +1223,7 @@ module tb_hsw_flash_sched;
     die_lo = 0;
     die_hi = NumDies - 1;
     set_mix(35, 20, 35, 10);
+    sys_pct = 8;
     read_busy_max  = 40;
     prog_busy_max  = 150;
     erase_busy_max = 500;
@@ -1018,6 +1239,8 @@ module tb_hsw_flash_sched;
     repeat (2) @(posedge clk);
     run_phase(15000);
     drain("mixed after reset");
+    sys_pct = 0;
+    if (stat_sys_pad == 0) fail("no spare-only system read was sent");
 
     // Banks full: no limit, dies slow
     enforce_bank_limit = 0;
