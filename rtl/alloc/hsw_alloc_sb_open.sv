@@ -12,7 +12,7 @@
 //
 // The grant's bad-plane mask gives the good units per page row, and a shift-and-add over the page count gives the
 // superblock's units. The footer takes ceil(units / 256) of them, and the rest is data capacity. The grant's erase
-// count goes with the install into the superblock header.
+// count and open sequence go with the install into the superblock header.
 module hsw_alloc_sb_open
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -37,7 +37,8 @@ module hsw_alloc_sb_open
     output bad_mask_t       install_bad_o,
     output sb_units_t       install_capacity_o,
     output footer_units_t   install_footer_o,
-    output erase_count_t    install_erase_o
+    output erase_count_t    install_erase_o,
+    output seq_t            install_open_seq_o
 );
 
   `include "hsw_assert.svh"
@@ -75,6 +76,7 @@ module hsw_alloc_sb_open
   logic        [ WriteStreams-1:0]                      untried;
   logic        [ WriteStreams-1:0]                      candidates;
   erase_count_t                                         erase_q;
+  seq_t                                                 open_seq_q;
 
   // Wanting streams not refused since the last grant, or all wanting streams once each has been refused; GC first,
   // then cold, system and host
@@ -165,6 +167,7 @@ module hsw_alloc_sb_open
       sb_q    <= sb_grant_i.sb;
       bad_q   <= sb_grant_i.bad_mask;
       erase_q <= sb_grant_i.erase_count;
+      open_seq_q <= sb_grant_i.open_seq;
     end
     if (state_q == OpenCount) channel_sum_q <= channel_sum;
     if (state_q == OpenSum) begin
@@ -186,6 +189,7 @@ module hsw_alloc_sb_open
   assign install_capacity_o = capacity_q;
   assign install_footer_o   = footer_units_t'(footer_q);
   assign install_erase_o    = erase_q;
+  assign install_open_seq_o = open_seq_q;
 
   // Checks
   `HSW_ASSERT(GrantExpected, sb_grant_valid_i |-> state_q == OpenGrant)

@@ -20,6 +20,7 @@ module hsw_alloc_sb_track
     input  logic          install_valid_i,
     input  sb_id_t        install_sb_i,
     input  erase_count_t  install_erase_i,
+    input  seq_t          install_open_seq_i,
     input  footer_units_t install_footer_i,
     output ctx_t          install_ctx_o,
 
@@ -185,7 +186,7 @@ module hsw_alloc_sb_track
       header_q[free_ctx].zero        <= '0;
       header_q[free_ctx].erase_count <= install_erase_i;
       header_q[free_ctx].prev_sb     <= prev_q;
-      header_q[free_ctx].open_seq    <= seq_cur_i;
+      header_q[free_ctx].open_seq    <= install_open_seq_i;
       footer_units_q[free_ctx]       <= install_footer_i;
     end
   end

@@ -206,6 +206,7 @@ module hsw_write_alloc
   sb_units_t                                                     install_capacity;
   footer_units_t                                                 install_footer;
   erase_count_t                                                  install_erase;
+  seq_t                                                          install_open_seq;
 
   hsw_alloc_sb_open u_open (
       .clk_i             (clk_i),
@@ -226,7 +227,8 @@ module hsw_write_alloc
       .install_bad_o     (install_bad),
       .install_capacity_o(install_capacity),
       .install_footer_o  (install_footer),
-      .install_erase_o   (install_erase)
+      .install_erase_o   (install_erase),
+      .install_open_seq_o(install_open_seq)
   );
 
   assign sb_req_failure_o = 1'b0;
@@ -406,6 +408,7 @@ module hsw_write_alloc
         .install_valid_i (install_here),
         .install_sb_i    (install_sb),
         .install_erase_i (install_erase),
+        .install_open_seq_i(install_open_seq),
         .install_footer_i(install_footer),
         .install_ctx_o   (install_ctx[s]),
         .walk_ctx_i      (walk_ctx[s]),

@@ -303,7 +303,6 @@ module tb_hsw_write_alloc #(
   int      sb_data_keys      [int] [$];
   int      sb_prev           [int];
   int      sb_erase          [int];
-  longint  sb_grant_seq      [int];
   longint  sb_open_seen      [int];
   longint  sb_close_seen     [int];
   int      last_sb           [4];
@@ -516,7 +515,6 @@ module tb_hsw_write_alloc #(
     sb_data_keys.delete();
     sb_prev.delete();
     sb_erase.delete();
-    sb_grant_seq.delete();
     sb_open_seen.delete();
     sb_close_seen.delete();
     mem.delete();
@@ -921,11 +919,12 @@ module tb_hsw_write_alloc #(
       sb_grant.sb = sb_id_t'(sb);
       sb_grant.bad_mask = bad;
       sb_grant.erase_count = erase_count_t'($urandom());
+      sb_grant.open_seq = seq_t'(seq_counter);
       plan_sb(sb, bad, stream);
       sb_erase[sb] = int'(sb_grant.erase_count);
       sb_prev[sb] = last_sb[stream];
       last_sb[stream] = sb;
-      sb_grant_seq[sb] = seq_counter;
+      sb_open_seen[sb] = seq_counter;
       grant_wait = -1;
     end
     if ((grant_wait < 0) && req_q.size()) grant_wait = $urandom_range(0, 12);
@@ -1208,9 +1207,8 @@ module tb_hsw_write_alloc #(
     end
     sys_req_valid = sys_pending;
 
-    // Handshakes whose ready depends on this cycle's inputs, and the install's sequence
+    // The system port's ready depends on this cycle's inputs
     #1;
-    if (dut.install_valid) sb_open_seen[int'(dut.install_sb)] = seq_counter;
     if (sys_req_valid && sys_req_ready) begin
       sys_bind_unit(int'(dut.slot_ppa[StreamSys]));
       sys_pending = 0;
