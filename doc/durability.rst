@@ -25,6 +25,51 @@ slot, stages it, and programs the die-page once its 16 units are bound or once a
 (the rest of the die-page is padded). When the program completes, every unit of it is reported back with its PPA
 (``sys_unit_cpl_t``), in any order. A failed program reports ``ok`` low and the issuer hands the unit again.
 
+The system stream asks for its first superblock only when the first unit arrives after reset, so a build or a test
+that never hands a system unit keeps those superblocks in the pool. From then on it keeps an open and a pre-opened
+superblock like the other streams, and it asks for them ahead of the host stream.
+
+.. list-table:: System-unit port of ``hsw_write_alloc``
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``sys_req_valid_i``, ``sys_req_i``
+     - in
+     - one unit; valid and the request stay stable until ready
+   * - ``sys_req_ready_o``
+     - out
+     - the unit is bound in this cycle
+   * - ``sys_cpl_valid_o``, ``sys_cpl_o``
+     - out
+     - one programmed unit with its client, tag, PPA and ``ok``; there is no ready
+   * - ``cap_valid_i``, ``cap_seq_i``
+     - in
+     - the journal's oldest record whose unit is not programmed yet
+   * - ``ckpt_pad_i``
+     - in
+     - the checkpoint asks for partly filled die-pages to be padded
+
+Ready is low while no system slot is published, while the stream's pad engine holds its slots, and in a cycle in which
+a data commit writes the staging RAM of the channel that the next system slot is on. A unit with ``flush`` set asks for
+the pad in the cycle after its bind, and ready stays low until the padded die-page has gone to the scheduler. The
+allocator ignores the request's ``spare.stream`` and ``spare.aux``. It writes ``StreamSys`` and, in page 0, the header
+slice in their place.
+
+Completions of one die-page come in unit order, one per cycle, once its footer entries have been read back (see
+`Footers`_). Die-pages complete in the order their programs do. ``ok`` is low for each unit on a plane whose program
+failed.
+
+System units do not move ``host_durable`` or ``all_durable``, because a journal record is covered by the cap instead.
+While ``cap_valid_i`` is high both watermarks stay below ``cap_seq_i``. The cap has to show a record in the cycle in
+which ``seq_cur`` first shows the record's sequence. The cap reaches the watermark registers three cycles after it
+arrives, and the pipeline takes at least nine cycles to carry a new sequence to a watermark, so there is slack.
+
+The checkpoint pad works like the erase barrier's. Each stream that has had no slot pop, commit or bind for 512 cycles
+gets its partly filled head die-page padded. A stream that is still being written fills its die-pages with data and
+needs no pad.
+
 Superblock header
 -----------------
 
@@ -37,7 +82,7 @@ header is 96 bits:
    * - bits
      - field
    * - 63:0
-     - open sequence, the last sequence number assigned when the write point took the superblock
+     - open sequence, the last sequence number assigned when the superblock was granted
    * - 75:64
      - previous superblock of the same stream (``0xFFF`` for none)
    * - 91:76
@@ -49,6 +94,11 @@ Unit *u* (0 to 3) of each plane carries header bits ``[24u+23:24u]``, so one goo
 whole header. The stream is the spare's own ``stream`` field. The previous-superblock link lets rebuild order the
 superblocks of a stream without a search. It is ``0xFFF`` for the first superblock a stream opens after format or
 rebuild.
+
+The open sequence and the erase count come with the superblock manager's grant (``sb_grant_t``), so the header agrees
+with the superblock table. The previous-superblock link is the superblock that the same stream was granted before, in
+grant order. The allocator forgets it at reset and whenever the block is not ready (during format and rebuild). Data,
+pad, footer and system units of page 0 all carry their slice.
 
 Spares
 ------
@@ -100,16 +150,71 @@ Footers
 
 When a superblock is opened, ``ceil(T/256)`` of its *T* good units are set aside for the footer. The data die-pages
 are the leading die-pages in placement order that fit whole into the remaining ``T - ceil(T/256)`` units, and every
-later die-page belongs to the footer. Slot *j* is the *j*-th good unit of the data die-pages.
+later die-page belongs to the footer. Slot *j* is the *j*-th good unit of the data die-pages. Every write stream has
+footers, the system stream included, because rebuild reads the system units' spares from there too.
 
-Footer entry *j* is 16 bytes: LBA (bytes 0 to 3), flags (bytes 4 to 7: bit 0 data, bit 1 void, bit 2 pad) and sequence
-(bytes 8 to 15). Footer unit *k* holds entries ``256k`` to ``256k + 255``. Entries past the last slot are zero, and
-footer die-page units past the last footer unit are pads.
+Footer entry *j* is 16 bytes: LBA (bytes 0 to 3), flags (bytes 4 to 7) and sequence (bytes 8 to 15), all as in the
+slot's spare. Footer unit *k* holds entries ``256k`` to ``256k + 255``, and the footer has ``F = ceil(T/256)`` footer
+units. Entries past the last slot are zero, and footer die-page units past unit ``F - 1`` are pads.
 
-The allocator writes a die-page's 16 entries to footer staging in DRAM when that die-page's program completes. The
-footer die-pages are programmed only after every data die-page of the superblock has completed and every staging write
-has been acknowledged. The superblock closes when the footer program completes, and its close sequence is the last
-sequence number assigned when the footer program was issued.
+.. list-table:: Footer entry flags
+   :header-rows: 1
+
+   * - bits
+     - meaning
+   * - 0
+     - the slot holds a data or system unit
+   * - 1
+     - void: the program of the slot's plane failed
+   * - 2
+     - pad
+   * - 10:8
+     - the unit's spare type (``spare_type_e``)
+   * - 14:12
+     - the unit's spare flags
+   * - others
+     - zero
+
+A zero entry has none of bits 0 and 2 set, so rebuild can tell it from a slot.
+
+The allocator writes a die-page's entries to footer staging in DRAM when that die-page's program completes, one
+two-beat burst per good plane. The footer die-pages are programmed only after every data die-page of the superblock
+has completed and every staging write has been acknowledged. Their units take their data straight from staging
+(``data_ref`` DRAM). The superblock closes when the footer program completes, and its close sequence is the last
+sequence number assigned when the footer was released for programming, which is after its last data unit took its
+sequence. If a footer die-page fails, the superblock still closes, and rebuild reads it page by page.
+
+Staging has one 16 MiB area for each write stream and superblock context, which is enough for the largest superblock
+(2\ :sup:`20` entries). A write point holds up to four superblocks at a time (open, pre-opened, and two waiting for
+their footers), so there are 16 areas and footer staging takes 256 MiB from ``FOOTER_BASE``, which must be 4 KiB
+aligned.
+
+.. list-table:: Footer staging layout
+   :header-rows: 1
+
+   * - item
+     - DRAM address
+   * - area of stream *s*, context *c*
+     - ``FOOTER_BASE + (4s + c) * 2^24``
+   * - entry *j*
+     - area ``+ 16j``
+   * - footer unit *k*
+     - area ``+ 4096k``
+
+When the walk reaches the first footer die-page, the allocator also zeroes entries from the last slot up to the end of
+footer unit ``F - 1``, so a reused area never shows the entries of an earlier superblock. The footer is released only
+after this fill has been acknowledged as well.
+
+For example, a superblock of 8 dies with all planes good and 16 pages has ``T = 2048`` units and ``F = 8``. Its data
+die-pages hold 2,032 slots (127 die-pages), and the last die-page holds footer units 0 to 7 followed by 8 pads. Footer
+unit 7 holds entries 1,792 to 2,047, of which 2,032 to 2,047 are zero.
+
+A system superblock closes with stream ``StreamSys``. It holds no mapped data, so the top level keeps its closing count
+event from the victim selector. It stays closed until a checkpoint releases it.
+
+While a footer die-page is the oldest unprogrammed die-page of a data stream, the stream's durability watermark holds
+its last value, because data die-pages of the next superblock may already be staged behind it. The footer adds one
+program time to the watermark at each superblock boundary.
 
 Journal
 -------

@@ -53,8 +53,8 @@ Two map values are reserved: ``0xFFFF_FFFF`` is unmapped and ``0xFFFF_FFFE`` is 
 superblock 4,095, which never holds data.
 
 The last die-pages of each superblock in placement order are set aside for its footer (physical-to-logical entries).
-The footer holds ``ceil(data_units/256)`` units rounded up to whole die-pages. The journal that writes footers is not
-built yet, so the footer area stays erased in this release and is not counted as data capacity.
+The footer holds ``ceil(units/256)`` units rounded up to whole die-pages and is not counted as data capacity. It is
+programmed from footer staging in DRAM at ``FOOTER_BASE`` (256 MiB) when the superblock's data is programmed.
 
 Host command port
 -----------------
