@@ -212,7 +212,7 @@ module hsw_alloc_slot_gen
     next_capacity_d    = next_capacity_q;
     next_footer_d      = next_footer_q;
     next_ctx_d         = next_ctx_q;
-    if (exhausted) begin
+    if (footer_end_o) begin
       current_valid_d    = next_valid_q;
       current_sb_d       = next_sb_q;
       current_bad_d      = next_bad_q;
@@ -253,12 +253,12 @@ module hsw_alloc_slot_gen
       current_valid_q <= current_valid_d;
       next_valid_q    <= next_valid_d;
       if (exhausted) begin
-        page_q          <= '0;
-        die_q           <= '0;
-        channel_q       <= '0;
-        placed_q        <= '0;
-        placed_any_q    <= 1'b0;
-        footer_mode_q   <= 1'b0;
+        page_q       <= '0;
+        die_q        <= '0;
+        channel_q    <= '0;
+        placed_q     <= '0;
+        placed_any_q <= 1'b0;
+        footer_mode_q <= 1'b0;
         footer_placed_q <= '0;
       end else if (data_end) begin
         footer_mode_q <= 1'b1;

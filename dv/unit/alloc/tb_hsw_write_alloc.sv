@@ -1061,6 +1061,12 @@ module tb_hsw_write_alloc #(
       sl.handle = ((s + 1) << 28) | (next_handle & 32'h0fff_ffff);
       sl.lba = $urandom();
       sl.rec_cycle = cycle + lag;
+      sl.stype = SpareData;
+      sl.sflags = 0;
+      sl.src = '0;
+      sl.client = SysClientJournal;
+      sl.tag = 0;
+      sl.cpl_seen = 0;
       next_handle++;
       slots[ppa] = sl;
       handle_ppa[sl.handle] = ppa;
@@ -1276,7 +1282,7 @@ module tb_hsw_write_alloc #(
       if (j != exp_j) fail($sformatf("staging of die-page %h at entry %0d, expected %0d", key, j, exp_j));
       else begin
         for (int i = 0; i < 4; i++) begin
-          if (e[i] != exp_entry(d.sb, j + i))
+          if (e[i] !== exp_entry(d.sb, j + i))
             fail($sformatf("footer entry %0d of superblock %0d: %h, expected %h", j + i, d.sb, e[i],
                            exp_entry(d.sb, j + i)));
         end
@@ -1304,7 +1310,7 @@ module tb_hsw_write_alloc #(
         fail($sformatf("footer die-page %h: entry %0d of superblock %0d not staged or not acknowledged", key, j, sb));
         return;
       end
-      if (mem[a] != {exp_entry(sb, j + 1), exp_entry(sb, j)}) begin
+      if (mem[a] !== {exp_entry(sb, j + 1), exp_entry(sb, j)}) begin
         fail($sformatf("footer die-page %h: entries %0d and %0d of superblock %0d staged as %h, expected %h", key, j,
                        j + 1, sb, mem[a], {exp_entry(sb, j + 1), exp_entry(sb, j)}));
         return;
