@@ -34,6 +34,7 @@ rtl/alloc/hsw_alloc_slot_gen.sv
 rtl/alloc/hsw_alloc_stream_bank.sv
 rtl/alloc/hsw_alloc_release.sv
 rtl/alloc/hsw_alloc_sb_track.sv
+rtl/alloc/hsw_alloc_stream.sv
 rtl/alloc/hsw_alloc_sys.sv
 rtl/alloc/hsw_alloc_beat.sv
 rtl/alloc/hsw_alloc_footer.sv

@@ -115,27 +115,11 @@ module hsw_write_alloc
   // Per-stream wires
   logic          [WriteStreams-1:0]                                  stream_enable;
   logic          [WriteStreams-1:0]                                  want_sb;
-  local_t        [WriteStreams-1:0]                                  query_local;
-  logic          [WriteStreams-1:0]                                  query_free;
-  logic          [WriteStreams-1:0]                                  ring_full;
-  logic          [WriteStreams-1:0]                                  alloc_valid;
-  sb_id_t        [WriteStreams-1:0]                                  alloc_block;
-  logic          [WriteStreams-1:0][   PageWidth-1:0]                alloc_page;
-  logic          [WriteStreams-1:0][   NumPlanes-1:0]                alloc_planes;
-  logic          [WriteStreams-1:0]                                  alloc_footer;
-  sb_units_t     [WriteStreams-1:0]                                  alloc_base;
-  rank_t         [WriteStreams-1:0]                                  alloc_pad_rank;
-  ctx_t          [WriteStreams-1:0]                                  walk_ctx;
-  logic          [WriteStreams-1:0]                                  data_end;
-  logic          [WriteStreams-1:0]                                  footer_end;
   logic          [WriteStreams-1:0][SlotCountWidth-1:0]              slot_count;
   ppa_t          [WriteStreams-1:0]                                  slot_ppa;
   logic          [WriteStreams-1:0]                                  slot_pop;
   logic          [WriteStreams-1:0]                                  slot_hold;
   logic          [WriteStreams-1:0]                                  slot_busy;
-  logic          [WriteStreams-1:0]                                  pad_valid;
-  local_t        [WriteStreams-1:0]                                  pad_local;
-  rank_t         [WriteStreams-1:0]                                  pad_rank;
   logic          [WriteStreams-1:0]                                  stream_commit;
   logic          [WriteStreams-1:0]                                  issue_valid;
   local_t        [WriteStreams-1:0]                                  issue_local;
@@ -182,9 +166,6 @@ module hsw_write_alloc
   seq_t          [WriteStreams-1:0]                                  first_open;
   logic          [WriteStreams-1:0]                                  first_valid;
   sb_seq_evt_t   [WriteStreams-1:0]                                  first_evt;
-  logic          [WriteStreams-1:0]                                  ctx_free;
-  ctx_t          [WriteStreams-1:0]                                  install_ctx;
-  logic          [WriteStreams-1:0][  SbContexts-1:0]                footer_ready;
   seq_t          [WriteStreams-1:0][  SbContexts-1:0]                ctx_close_seq;
   sb_header_t    [WriteStreams-1:0][  SbContexts-1:0]                header;
   footer_units_t [WriteStreams-1:0][  SbContexts-1:0]                footer_units;
@@ -357,84 +338,6 @@ module hsw_write_alloc
     assign pad_request = ((barrier_pad_i || ckpt_pad_i) && stream_quiet[s]) ||
                          ((s == StreamHost) && pad_req_i) || ((s == StreamSys) && sys_flush);
 
-    hsw_alloc_slot_gen u_gen (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_ni),
-        .enable_i          (stream_enable[s]),
-        .channels_i        (cfg_i.channels),
-        .dies_i            (cfg_i.dies_per_channel),
-        .pages_i           (cfg_i.pages_per_block),
-        .want_sb_o         (want_sb[s]),
-        .ctx_free_i        (ctx_free[s]),
-        .install_valid_i   (install_here),
-        .install_sb_i      (install_sb),
-        .install_bad_i     (install_bad),
-        .install_capacity_i(install_capacity),
-        .install_footer_i  (install_footer),
-        .install_ctx_i     (install_ctx[s]),
-        .query_local_o     (query_local[s]),
-        .query_free_i      (query_free[s]),
-        .ring_full_i       (ring_full[s]),
-        .alloc_valid_o     (alloc_valid[s]),
-        .alloc_block_o     (alloc_block[s]),
-        .alloc_page_o      (alloc_page[s]),
-        .alloc_planes_o    (alloc_planes[s]),
-        .alloc_footer_o    (alloc_footer[s]),
-        .alloc_base_o      (alloc_base[s]),
-        .alloc_pad_rank_o  (alloc_pad_rank[s]),
-        .walk_ctx_o        (walk_ctx[s]),
-        .data_end_o        (data_end[s]),
-        .footer_end_o      (footer_end[s]),
-        .slot_count_o      (slot_count[s]),
-        .slot_ppa_o        (slot_ppa[s]),
-        .slot_pop_i        (slot_pop[s]),
-        .pad_req_i         (pad_request),
-        .slot_hold_o       (slot_hold[s]),
-        .slot_busy_i       (slot_busy[s]),
-        .pad_valid_o       (pad_valid[s]),
-        .pad_local_o       (pad_local[s]),
-        .pad_rank_o        (pad_rank[s])
-    );
-
-    assign stream_ftr_done[s]  = ftr_done && (ftr_done_stream == 2'(s));
-    assign stream_zero_take[s] = zero_take && (zero_stream == 2'(s));
-
-    hsw_alloc_sb_track u_track (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .ready_i         (ready_i),
-        .seq_cur_i       (seq_cur_i),
-        .ctx_free_o      (ctx_free[s]),
-        .install_valid_i (install_here),
-        .install_sb_i    (install_sb),
-        .install_erase_i (install_erase),
-        .install_open_seq_i(install_open_seq),
-        .install_footer_i(install_footer),
-        .install_ctx_o   (install_ctx[s]),
-        .walk_ctx_i      (walk_ctx[s]),
-        .alloc_valid_i   (alloc_valid[s]),
-        .alloc_footer_i  (alloc_footer[s]),
-        .data_end_i      (data_end[s]),
-        .data_units_i    (alloc_base[s]),
-        .footer_end_i    (footer_end[s]),
-        .zero_pending_o  (zero_pending[s]),
-        .zero_from_o     (zero_from[s]),
-        .zero_take_i     (stream_zero_take[s]),
-        .zero_ctx_i      (zero_ctx),
-        .done_valid_i    (stream_ftr_done[s]),
-        .done_footer_i   (ftr_done_footer),
-        .done_ctx_i      (ftr_done_ctx),
-        .writes_idle_i   (writes_idle[s]),
-        .footer_ready_o  (footer_ready[s]),
-        .close_seq_o     (ctx_close_seq[s]),
-        .header_o        (header[s]),
-        .footer_units_o  (footer_units[s]),
-        .close_valid_o   (close_valid[s]),
-        .close_sb_o      (close_sb[s]),
-        .close_seq_out_o (close_seq[s]),
-        .close_ready_i   (close_ready[s])
-    );
-
     if (s == StreamSys) begin : g_sys_bind
       assign stream_commit[s] = sys_bind;
       assign bank_commit_ppa  = sys_bind_fields;
@@ -445,89 +348,111 @@ module hsw_write_alloc
       assign bank_commit_seq  = commit_i.seq;
     end
 
-    assign stream_cpl[s]     = prog_cpl_valid_i && (stream_of(prog_cpl_i.stage_id) == 2'(s));
-    assign stream_unpin[s]   = unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(s));
-    assign stream_dequeue[s] = rel_dequeue && (stream_of(rel_dequeue_id) == 2'(s));
-    assign stream_done[s]    = rel_done && (stream_of(rel_done_id) == 2'(s));
-    assign stream_footed[s]  = footed && (stream_of(footed_id) == 2'(s));
+    assign stream_cpl[s]       = prog_cpl_valid_i && (stream_of(prog_cpl_i.stage_id) == 2'(s));
+    assign stream_unpin[s]     = unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(s));
+    assign stream_dequeue[s]   = rel_dequeue && (stream_of(rel_dequeue_id) == 2'(s));
+    assign stream_done[s]      = rel_done && (stream_of(rel_done_id) == 2'(s));
+    assign stream_footed[s]    = footed && (stream_of(footed_id) == 2'(s));
+    assign stream_ftr_done[s]  = ftr_done && (ftr_done_stream == 2'(s));
+    assign stream_zero_take[s] = zero_take && (zero_stream == 2'(s));
 
-    hsw_alloc_stream_bank u_bank (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .query_local_i   (query_local[s]),
-        .query_free_o    (query_free[s]),
-        .ring_full_o     (ring_full[s]),
-        .alloc_valid_i   (alloc_valid[s]),
-        .alloc_block_i   (alloc_block[s]),
-        .alloc_page_i    (alloc_page[s]),
-        .alloc_planes_i  (alloc_planes[s]),
-        .alloc_footer_i  (alloc_footer[s]),
-        .alloc_ctx_i     (walk_ctx[s]),
-        .alloc_base_i    (alloc_base[s]),
-        .alloc_pad_rank_i(alloc_pad_rank[s]),
-        .footer_ready_i  (footer_ready[s]),
-        .pad_valid_i     (pad_valid[s]),
-        .pad_local_i     (pad_local[s]),
-        .pad_rank_i      (pad_rank[s]),
-        .commit_valid_i  (stream_commit[s]),
-        .commit_ppa_i    (bank_commit_ppa),
-        .commit_seq_i    (bank_commit_seq),
-        .issue_valid_o   (issue_valid[s]),
-        .issue_local_o   (issue_local[s]),
-        .issue_block_o   (issue_block[s]),
-        .issue_page_o    (issue_page[s]),
-        .issue_planes_o  (issue_planes[s]),
-        .issue_take_i    (issue_take[s]),
-        .cpl_valid_i     (stream_cpl[s]),
-        .cpl_local_i     (local_of(prog_cpl_i.stage_id)),
-        .cpl_block_o     (cpl_block[s]),
-        .cpl_page_o      (cpl_page[s]),
-        .cpl_planes_o    (cpl_planes[s]),
-        .cpl_pad_rank_o  (cpl_pad_rank[s]),
-        .cpl_footer_o    (cpl_footer[s]),
-        .pin_valid_i     (stream_pin[s]),
-        .pin_local_i     (lookup_local),
-        .unpin_valid_i   (stream_unpin[s]),
-        .unpin_local_i   (local_of(unpin_stage_id_i)),
-        .unpin_release_o (unpin_release[s]),
-        .rel_local_i     (local_of(rel_query_id)),
-        .rel_programmed_o(rel_programmed[s]),
-        .rel_released_o  (rel_released[s]),
-        .rel_pinned_o    (rel_pinned[s]),
-        .rel_planes_o    (rel_planes[s]),
-        .rel_pad_rank_o  (rel_pad_rank[s]),
-        .dequeue_valid_i (stream_dequeue[s]),
-        .dequeue_local_i (local_of(rel_dequeue_id)),
-        .rel_done_valid_i(stream_done[s]),
-        .rel_done_local_i(local_of(rel_done_id)),
-        .lookup_local_i  (lookup_local),
-        .lookup_live_o   (lookup_live[s]),
-        .lookup_block_o  (lookup_block[s]),
-        .lookup_page_o   (lookup_page[s]),
-        .lookup_planes_o (lookup_planes[s]),
-        .lookup_bound_o  (lookup_bound[s]),
-        .stg_local_i     (stg_local),
-        .stg_planes_o    (stg_planes[s]),
-        .stg_pad_rank_o  (stg_pad_rank[s]),
-        .stg_footer_o    (stg_footer[s]),
-        .stg_ctx_o       (stg_ctx[s]),
-        .stg_base_o      (stg_base[s]),
-        .stg_page_zero_o (stg_page_zero[s]),
-        .ftr_local_i     (local_of(ftr_query_id)),
-        .ftr_footer_o    (ftr_footer[s]),
-        .ftr_ctx_o       (ftr_ctx[s]),
-        .ftr_base_o      (ftr_base[s]),
-        .ftr_block_o     (ftr_block[s]),
-        .ftr_page_o      (ftr_page[s]),
-        .ftr_planes_o    (ftr_planes[s]),
-        .ftr_pad_rank_o  (ftr_pad_rank[s]),
-        .footed_valid_i  (stream_footed[s]),
-        .footed_local_i  (local_of(footed_id)),
-        .footed_release_i(footed_release),
-        .seq_next_i      (seq_next_q),
-        .first_open_o    (first_open[s]),
-        .first_valid_o   (first_valid[s]),
-        .first_o         (first_evt[s])
+    hsw_alloc_stream u_stream (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .enable_i          (stream_enable[s]),
+        .ready_i           (ready_i),
+        .channels_i        (cfg_i.channels),
+        .dies_i            (cfg_i.dies_per_channel),
+        .pages_i           (cfg_i.pages_per_block),
+        .seq_cur_i         (seq_cur_i),
+        .seq_next_i        (seq_next_q),
+        .want_sb_o         (want_sb[s]),
+        .install_valid_i   (install_here),
+        .install_sb_i      (install_sb),
+        .install_bad_i     (install_bad),
+        .install_capacity_i(install_capacity),
+        .install_footer_i  (install_footer),
+        .install_erase_i   (install_erase),
+        .install_open_seq_i(install_open_seq),
+        .slot_count_o      (slot_count[s]),
+        .slot_ppa_o        (slot_ppa[s]),
+        .slot_pop_i        (slot_pop[s]),
+        .pad_req_i         (pad_request),
+        .slot_hold_o       (slot_hold[s]),
+        .slot_busy_i       (slot_busy[s]),
+        .commit_valid_i    (stream_commit[s]),
+        .commit_ppa_i      (bank_commit_ppa),
+        .commit_seq_i      (bank_commit_seq),
+        .issue_valid_o     (issue_valid[s]),
+        .issue_local_o     (issue_local[s]),
+        .issue_block_o     (issue_block[s]),
+        .issue_page_o      (issue_page[s]),
+        .issue_planes_o    (issue_planes[s]),
+        .issue_take_i      (issue_take[s]),
+        .cpl_valid_i       (stream_cpl[s]),
+        .cpl_local_i       (local_of(prog_cpl_i.stage_id)),
+        .cpl_block_o       (cpl_block[s]),
+        .cpl_page_o        (cpl_page[s]),
+        .cpl_planes_o      (cpl_planes[s]),
+        .cpl_pad_rank_o    (cpl_pad_rank[s]),
+        .cpl_footer_o      (cpl_footer[s]),
+        .pin_valid_i       (stream_pin[s]),
+        .pin_local_i       (lookup_local),
+        .unpin_valid_i     (stream_unpin[s]),
+        .unpin_local_i     (local_of(unpin_stage_id_i)),
+        .unpin_release_o   (unpin_release[s]),
+        .rel_local_i       (local_of(rel_query_id)),
+        .rel_programmed_o  (rel_programmed[s]),
+        .rel_released_o    (rel_released[s]),
+        .rel_pinned_o      (rel_pinned[s]),
+        .rel_planes_o      (rel_planes[s]),
+        .rel_pad_rank_o    (rel_pad_rank[s]),
+        .dequeue_valid_i   (stream_dequeue[s]),
+        .dequeue_local_i   (local_of(rel_dequeue_id)),
+        .rel_done_valid_i  (stream_done[s]),
+        .rel_done_local_i  (local_of(rel_done_id)),
+        .lookup_local_i    (lookup_local),
+        .lookup_live_o     (lookup_live[s]),
+        .lookup_block_o    (lookup_block[s]),
+        .lookup_page_o     (lookup_page[s]),
+        .lookup_planes_o   (lookup_planes[s]),
+        .lookup_bound_o    (lookup_bound[s]),
+        .stg_local_i       (stg_local),
+        .stg_planes_o      (stg_planes[s]),
+        .stg_pad_rank_o    (stg_pad_rank[s]),
+        .stg_footer_o      (stg_footer[s]),
+        .stg_ctx_o         (stg_ctx[s]),
+        .stg_base_o        (stg_base[s]),
+        .stg_page_zero_o   (stg_page_zero[s]),
+        .ftr_local_i       (local_of(ftr_query_id)),
+        .ftr_footer_o      (ftr_footer[s]),
+        .ftr_ctx_o         (ftr_ctx[s]),
+        .ftr_base_o        (ftr_base[s]),
+        .ftr_block_o       (ftr_block[s]),
+        .ftr_page_o        (ftr_page[s]),
+        .ftr_planes_o      (ftr_planes[s]),
+        .ftr_pad_rank_o    (ftr_pad_rank[s]),
+        .footed_valid_i    (stream_footed[s]),
+        .footed_local_i    (local_of(footed_id)),
+        .footed_release_i  (footed_release),
+        .done_valid_i      (stream_ftr_done[s]),
+        .done_footer_i     (ftr_done_footer),
+        .done_ctx_i        (ftr_done_ctx),
+        .writes_idle_i     (writes_idle[s]),
+        .zero_pending_o    (zero_pending[s]),
+        .zero_from_o       (zero_from[s]),
+        .footer_units_o    (footer_units[s]),
+        .zero_take_i       (stream_zero_take[s]),
+        .zero_ctx_i        (zero_ctx),
+        .header_o          (header[s]),
+        .close_seq_o       (ctx_close_seq[s]),
+        .first_open_o      (first_open[s]),
+        .first_valid_o     (first_valid[s]),
+        .first_o           (first_evt[s]),
+        .close_valid_o     (close_valid[s]),
+        .close_sb_o        (close_sb[s]),
+        .close_seq_out_o   (close_seq[s]),
+        .close_ready_i     (close_ready[s])
     );
   end
 
