@@ -37,13 +37,13 @@ superblock like the other streams, and it asks for them ahead of the host stream
      - meaning
    * - ``sys_req_valid_i``, ``sys_req_i``
      - in
-     - one unit; valid and the request stay stable until ready
+     - one unit, held stable until ready
    * - ``sys_req_ready_o``
      - out
      - the unit is bound in this cycle
    * - ``sys_cpl_valid_o``, ``sys_cpl_o``
      - out
-     - one programmed unit with its client, tag, PPA and ``ok``; there is no ready
+     - one programmed unit with its client, tag, PPA and ``ok``, with no ready
    * - ``cap_valid_i``, ``cap_seq_i``
      - in
      - the journal's oldest record whose unit is not programmed yet

@@ -2,7 +2,7 @@
 //
 // Every completed program queues here. For a data or system die-page we read its units back from the payload RAM in
 // cycles the scheduler leaves the port free, turn each into a 16-byte footer entry, and write the entries of each
-// plane to the superblock's staging area as one two-beat burst; system units also report their completion here. A
+// plane to the superblock's staging area as one two-beat burst. System units also report their completion here. A
 // footer die-page only counts towards its superblock's close. Between die-pages we zero the entries from the end of
 // a superblock's slots to the end of its footer units, so the footer never carries entries of an earlier superblock.
 module hsw_alloc_footer
@@ -242,7 +242,7 @@ module hsw_alloc_footer
   assign footer_seen = (state_q == FtrQuery) && query_footer_i;
 
   // ---------------------------------------------------------------------------------------------------------------
-  // Entry stage: the payload read lands, the entry is built and paired into words
+  // Entry stage, one cycle after the payload read
   logic                    e_valid_q;
   logic                    e_zero_q;
   logic                    e_pad_q;
@@ -277,7 +277,7 @@ module hsw_alloc_footer
     end
   end
 
-  // Entry: LBA in bytes 0 to 3, flags in 4 to 7, sequence in 8 to 15
+  // Footer entry fields
   always_comb begin
     logic [31:0] flags;
     flags = '0;

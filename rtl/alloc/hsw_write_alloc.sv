@@ -2,7 +2,7 @@
 //
 // Every write stream (host, GC, cold when built, and system) owns an open superblock and a pre-opened next one. The
 // data streams publish the next slots of their walk to map update, and commit records write their handle, LBA and
-// sequence into the staging entry in the commit cycle; the system stream binds units from its own port instead. A
+// sequence into the staging entry in the commit cycle. The system stream binds units from its own port instead. A
 // die-page goes to the scheduler as one program once all its units are bound or padded (flush and FUA pad the host
 // stream at once, a system unit with flush its own stream, and the erase barrier and the checkpoint pad each stream
 // once it has been quiet for BarrierIdle cycles). After the program, buffers go back to intake or the GC engine once
