@@ -37,7 +37,7 @@ superblock like the other streams, and it asks for them ahead of the host stream
      - meaning
    * - ``sys_req_valid_i``, ``sys_req_i``
      - in
-     - one unit, held stable until ready
+     - one unit, bound in the cycle ready is high, so a waiting request may be replaced
    * - ``sys_req_ready_o``
      - out
      - the unit is bound in this cycle

@@ -76,7 +76,6 @@ module hsw_alloc_sys
   assign unused_spare = ^{req_i.spare.stream, req_i.spare.aux};
 
   // Checks
-  `HSW_ASSERT_HANDSHAKE(SysReqHandshake, req_valid_i, req_ready_o, req_i)
   `HSW_ASSERT(SysSpareType, req_valid_i |-> (req_i.spare.stype != SpareData) && (req_i.spare.stype != SparePad) &&
                                              (req_i.spare.stype != SpareTorn))
   `HSW_ASSERT_KNOWN(SysReqValidKnown, req_valid_i)
