@@ -15,6 +15,7 @@ rtl/map/hsw_map_waiters.sv
 rtl/map/hsw_map_dram.sv
 rtl/map/hsw_map_banks.sv
 rtl/map/hsw_map_cache.sv
+rtl/map/hsw_map_clean.sv
 rtl/map/hsw_map_update.sv
 rtl/valid/hsw_valid_pkg.sv
 rtl/valid/hsw_valid_dram.sv

@@ -229,6 +229,40 @@ module hsw_ftl_top
   logic        [ExcSources-2:0] exc_valid;
   exc_t        [ExcSources-2:0] exc;
 
+  // ---------------------------------------------------------------------------
+  // Journal and the map engine's durability ports
+  logic        trim_rec_valid;
+  trim_rec_t   trim_rec;
+  logic        unc_rec_valid;
+  unc_rec_t    unc_rec;
+  logic        jrnl_room;
+  logic        map_set_valid;
+  logic        map_set_ready;
+  map_set_req_t map_set;
+  logic        map_set_done;
+  logic        map_set_idle;
+  logic        seq_load_valid;
+  seq_t        seq_load;
+  logic        map_clean_valid;
+  logic        map_clean_ready;
+  map_clean_req_t map_clean;
+  logic        map_clean_done;
+  logic        trim_oldest_valid;
+  seq_t        trim_oldest_seq;
+
+  // Rebuild and checkpoints are not built on this branch, so nothing sets entries, loads the sequence or cleans
+  assign map_set_valid   = 1'b0;
+  assign map_set         = '0;
+  assign seq_load_valid  = 1'b0;
+  assign seq_load        = '0;
+  assign map_clean_valid = 1'b0;
+  assign map_clean       = '0;
+  assign jrnl_room       = 1'b1;
+
+  logic unused_durability;
+  assign unused_durability = ^{trim_rec_valid, trim_rec, unc_rec_valid, unc_rec, map_set_ready, map_set_done,
+                               map_set_idle, map_clean_ready, map_clean_done, trim_oldest_valid, trim_oldest_seq};
+
   // Register file
   hsw_regs #(
     .HotColdEn  (HotColdEn),
@@ -344,6 +378,7 @@ module hsw_ftl_top
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .cfg_i            (cfg),
+    .format_i         (format_start),
     .host_req_valid_i (host_map_req_valid),
     .host_req_ready_o (host_map_req_ready),
     .host_req_i       (host_map_req),
@@ -369,6 +404,24 @@ module hsw_ftl_top
     .commit_o         (commit),
     .rec_credit_i     (rec_credit),
     .seq_cur_o        (seq_cur),
+    .trim_rec_valid_o (trim_rec_valid),
+    .trim_rec_o       (trim_rec),
+    .unc_rec_valid_o  (unc_rec_valid),
+    .unc_rec_o        (unc_rec),
+    .jrnl_room_i      (jrnl_room),
+    .set_req_valid_i  (map_set_valid),
+    .set_req_ready_o  (map_set_ready),
+    .set_req_i        (map_set),
+    .set_done_o       (map_set_done),
+    .set_idle_o       (map_set_idle),
+    .seq_load_valid_i (seq_load_valid),
+    .seq_load_i       (seq_load),
+    .clean_req_valid_i(map_clean_valid),
+    .clean_req_ready_o(map_clean_ready),
+    .clean_req_i      (map_clean),
+    .clean_done_o     (map_clean_done),
+    .trim_oldest_valid_o(trim_oldest_valid),
+    .trim_oldest_seq_o(trim_oldest_seq),
     .dram_req_valid_o (dram_req_valid[DramClientMapCache]),
     .dram_req_ready_i (dram_req_ready[DramClientMapCache]),
     .dram_req_o       (dram_req[DramClientMapCache]),

@@ -32,6 +32,18 @@ module hsw_map_cache
     output logic stat_hit_o,
     output logic stat_miss_o,
 
+    // Clean sweep
+    input  logic           clean_valid_i,
+    input  logic           clean_urgent_i,
+    input  map_set_t       clean_set_i,
+    input  map_way_t       clean_way_i,
+    output logic           clean_take_o,
+    input  map_line_addr_t clean_first_i,
+    input  map_line_addr_t clean_last_i,
+    output logic           [MapCacheWays-1:0] clean_row_o,
+    output logic           clean_pass_o,
+    output logic           [MapWbTrackers-1:0] wb_open_o,
+
     // DRAM client port
     output logic      dram_req_valid_o,
     input  logic      dram_req_ready_i,
@@ -98,6 +110,7 @@ module hsw_map_cache
   logic s4_evict_q;
   map_wb_id_t s4_wb_q;
   map_fill_id_t s4_fid_q;
+  logic s3_clean_range_q;
 
   logic s5_valid_q;
   map_slot_e s5_slot_q;
@@ -106,6 +119,7 @@ module hsw_map_cache
   logic s5_hit_q;
   map_stamp_t s5_stamp_q;
   map_line_t s5_line_q;
+  map_wb_id_t s5_wb_q;
 
   logic s6_valid_q;
   map_slot_e s6_slot_q;
@@ -117,6 +131,7 @@ module hsw_map_cache
   ppa_t s6_old_q;
   logic s6_landed_q;
   logic s6_write_q;
+  map_wb_id_t s6_wb_q;
 
   // Line state
   logic [Ways-1:0] valid_q[Sets];
@@ -214,6 +229,10 @@ module hsw_map_cache
       .wb_data_valid_i    (s4_valid_q && s4_evict_q),
       .wb_data_id_i       (s4_wb_q),
       .wb_data_i          (s4_raw_line),
+      .clean_data_valid_i (s6_valid_q && s6_slot_q == SlotClean),
+      .clean_data_id_i    (s6_wb_q),
+      .clean_data_i       (s6_line_q),
+      .track_valid_o      (wb_open_o),
       .dram_req_valid_o   (dram_req_valid_o),
       .dram_req_ready_i   (dram_req_ready_i),
       .dram_req_o         (dram_req_o),
@@ -244,12 +263,19 @@ module hsw_map_cache
   assign install_room = 32'(wb_free_count) >= MapFrontDepth;
   assign internal_want = replay_valid || (install_valid && install_room);
 
-  assign req_ready_o = front_go && issue_room && !(internal_want && !last_internal_q);
+  // A clean goes into idle slots, and ahead of everything once it has waited its share
+  logic clean_force;
+  logic clean_take;
+  assign clean_force = clean_valid_i && clean_urgent_i && install_room;
+
+  assign req_ready_o = front_go && issue_room && !(internal_want && !last_internal_q) && !clean_force;
   assign accept = req_valid_i && req_ready_o;
-  assign inject = front_go && internal_want && !accept;
+  assign inject = front_go && internal_want && !accept && !clean_force;
   assign inject_replay = inject && replay_valid;
   assign replay_take = inject_replay;
   assign install_take = inject && !replay_valid;
+  assign clean_take = front_go && clean_valid_i && install_room && !accept && !inject;
+  assign clean_take_o = clean_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,7 +291,7 @@ module hsw_map_cache
       cycle_q <= cycle_q + 1'b1;
       if (front_go) begin
         last_internal_q <= inject;
-        p1_valid_q <= accept || inject;
+        p1_valid_q <= accept || inject || clean_take;
         p1_stamp_q <= cycle_q;
         if (accept) begin
           p1_slot_q <= SlotIssue;
@@ -280,6 +306,11 @@ module hsw_map_cache
           p1_op_q.lba <= {mshr_line_q[install_mshr], {MapEntryIdxWidth{1'b0}}};
           p1_mshr_q   <= install_mshr;
           p1_fid_q    <= install_fid;
+        end else if (clean_take) begin
+          p1_slot_q   <= SlotClean;
+          p1_op_q     <= '0;
+          p1_op_q.lba <= lba_t'({clean_set_i, {MapEntryIdxWidth{1'b0}}});
+          p1_op_q.way <= clean_way_i;
         end
       end
     end
@@ -328,6 +359,12 @@ module hsw_map_cache
     end
   end
 
+  // Clean range test on the line now in the swept way
+  map_line_addr_t s2_clean_line;
+  logic s2_clean_range;
+  assign s2_clean_line = {s2_tags[s2_op_q.way], s2_set};
+  assign s2_clean_range = s2_clean_line >= clean_first_i && s2_clean_line <= clean_last_i;
+
   // ---------------------------------------------------------------------------
   // Lookup stage
 
@@ -357,6 +394,7 @@ module hsw_map_cache
     if (mshr_alloc_q && s3_same_line_q) s3_match[mshr_alloc_id_q] = 1'b1;
   end
 
+  assign clean_row_o   = valid_q[clean_set_i] & dirty_q[clean_set_i];
   assign s3_valid_ways = valid_q[s3_set];
   assign s3_dirty_ways = dirty_q[s3_set];
   assign s3_lock_ways  = lock_q[s3_set];
@@ -420,6 +458,8 @@ module hsw_map_cache
   logic s3_is_issue;
   logic s3_is_replay;
   logic s3_is_install;
+  logic s3_is_clean;
+  logic s3_clean_wb;
   logic s3_hit_go;
   logic s3_miss_alloc;
   logic s3_install_go;
@@ -432,6 +472,7 @@ module hsw_map_cache
   assign s3_is_issue   = s3_slot_q == SlotIssue;
   assign s3_is_replay  = s3_slot_q == SlotReplay;
   assign s3_is_install = s3_slot_q == SlotInstall;
+  assign s3_is_clean   = s3_slot_q == SlotClean;
 
   assign s3_hit_go     = s3_fire && s3_is_issue && !s3_chain && s3_tag_hit;
   assign s3_miss_alloc = s3_fire && s3_is_issue && !s3_chain && !s3_tag_hit;
@@ -443,9 +484,15 @@ module hsw_map_cache
   assign install_retry = s3_fire && s3_is_install && !victim_found;
   assign s3_evict      = s3_install_go && s3_valid_ways[victim_way] && s3_dirty_ways[victim_way];
   assign fill_read     = s3_install_go;
-  assign wb_alloc      = s3_evict;
-  assign wb_alloc_line = {s3_tags[victim_way], s3_set};
   assign tag_write     = s3_install_go;
+
+  // The clean reads the line here and hands it to its write-back in the write stage, so the copy written out
+  // carries every op that passed before it
+  assign s3_clean_wb   = s3_fire && s3_is_clean && s3_clean_range_q && s3_valid_ways[s3_op_q.way] &&
+                         s3_dirty_ways[s3_op_q.way];
+  assign clean_pass_o  = s3_fire && s3_is_clean;
+  assign wb_alloc      = s3_evict || s3_clean_wb;
+  assign wb_alloc_line = s3_is_clean ? {s3_tags[s3_op_q.way], s3_set} : {s3_tags[victim_way], s3_set};
 
   always_comb begin
     tag_wdata = s3_tags;
@@ -453,10 +500,17 @@ module hsw_map_cache
   end
 
   assign pass_valid = s3_fire && s3_is_replay;
-  assign s3_proceed = s3_hit_go || pass_valid || s3_install_go;
-  assign s3_way = s3_is_install ? victim_way : (s3_is_replay ? mshr_way_q[s3_mshr_q] : s3_hit_way);
-  assign s3_read = s3_hit_go || pass_valid || s3_evict;
-  assign s3_touch = s3_proceed;
+  assign s3_proceed = s3_hit_go || pass_valid || s3_install_go || s3_clean_wb;
+  always_comb begin
+    unique case (s3_slot_q)
+      SlotInstall: s3_way = victim_way;
+      SlotReplay:  s3_way = mshr_way_q[s3_mshr_q];
+      SlotClean:   s3_way = s3_op_q.way;
+      default:     s3_way = s3_hit_way;
+    endcase
+  end
+  assign s3_read = s3_hit_go || pass_valid || s3_evict || s3_clean_wb;
+  assign s3_touch = s3_hit_go || pass_valid || s3_install_go;
 
   assign stat_hit_o = s3_hit_go;
   assign stat_miss_o = append_valid;
@@ -490,6 +544,7 @@ module hsw_map_cache
       s3_match_q     <= '0;
       s3_same_set_q  <= 1'b0;
       s3_same_line_q <= 1'b0;
+      s3_clean_range_q <= 1'b0;
     end else if (front_go) begin
       s2_valid_q     <= p1_valid_q;
       s2_slot_q      <= p1_slot_q;
@@ -508,6 +563,7 @@ module hsw_map_cache
       s3_match_q     <= s2_match;
       s3_same_set_q  <= s3_valid_q && s3_set == s2_set;
       s3_same_line_q <= s3_valid_q && lba_line(s3_op_q.lba) == lba_line(s2_op_q.lba);
+      s3_clean_range_q <= s2_clean_range;
     end else begin
       // Keep what the last allocation changed, since it is not repeated while the front is held
       s3_hit_q   <= s3_hit;
@@ -574,7 +630,7 @@ module hsw_map_cache
   map_set_t s6_set;
   logic s6_dirty;
   assign s6_set   = lba_set(s6_op_q.lba);
-  assign s6_dirty = s6_valid_q && s6_write_q && s6_slot_q != SlotInstall;
+  assign s6_dirty = s6_valid_q && s6_write_q && s6_slot_q inside {SlotIssue, SlotReplay};
 
   age_row_t s3_ages_next;
   always_comb begin
@@ -604,6 +660,7 @@ module hsw_map_cache
       end
       if (pass_last) lock_q[s3_set][mshr_way_q[s3_mshr_q]] <= 1'b0;
       if (s6_dirty) dirty_q[s6_set][s6_way_q] <= 1'b1;
+      if (s6_valid_q && s6_slot_q == SlotClean) dirty_q[s6_set][s6_way_q] <= 1'b0;
     end
   end
 
@@ -704,7 +761,7 @@ module hsw_map_cache
       s5_write = 1'b1;
     end else begin
       unique case (s5_op_q.op)
-        MapExchange:                 s5_write = 1'b1;
+        MapExchange, MapSet:         s5_write = 1'b1;
         MapCas, MapCasUncorrectable: s5_write = s5_landed;
         MapUnmap:                    s5_write = s5_old != PpaUnmapped;
         default:                     s5_write = 1'b0;
@@ -715,7 +772,8 @@ module hsw_map_cache
   // A write by the op now in stage 5 may find its bank's buffer holding another line; the front is then held next
   // cycle so the buffer can drain into the RAM without meeting a read
   assign s5_may_write = s5_slot_q == SlotInstall ||
-                        s5_op_q.op inside {MapExchange, MapCas, MapCasUncorrectable, MapUnmap};
+                        (s5_slot_q != SlotClean &&
+                         s5_op_q.op inside {MapExchange, MapCas, MapCasUncorrectable, MapUnmap, MapSet});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -726,6 +784,7 @@ module hsw_map_cache
       s5_way_q   <= '0;
       s5_hit_q   <= 1'b0;
       s5_stamp_q <= '0;
+      s5_wb_q    <= '0;
       s6_valid_q <= 1'b0;
       s6_slot_q  <= SlotIssue;
       s6_op_q    <= '0;
@@ -735,6 +794,7 @@ module hsw_map_cache
       s6_old_q   <= '0;
       s6_landed_q <= 1'b0;
       s6_write_q <= 1'b0;
+      s6_wb_q    <= '0;
     end else begin
       stall_q    <= stall_next;
       s5_valid_q <= s4_valid_q;
@@ -745,6 +805,7 @@ module hsw_map_cache
         s5_way_q   <= s4_way_q;
         s5_hit_q   <= s4_hit_q;
         s5_stamp_q <= s4_stamp_q;
+        s5_wb_q    <= s4_wb_q;
       end
       if (s5_valid_q) begin
         s6_slot_q   <= s5_slot_q;
@@ -755,6 +816,7 @@ module hsw_map_cache
         s6_old_q    <= s5_old;
         s6_landed_q <= s5_landed;
         s6_write_q  <= s5_write;
+        s6_wb_q     <= s5_wb_q;
       end else begin
         s6_write_q <= 1'b0;
       end
@@ -775,15 +837,16 @@ module hsw_map_cache
       MapExchange, MapCas: s6_new = slot_ppa_i[s6_op_q.stream];
       MapCasUncorrectable: s6_new = PpaUncorrectable;
       MapUnmap:            s6_new = PpaUnmapped;
+      MapSet:              s6_new = s6_op_q.expect_ppa;
       default:             s6_new = s6_old_q;
     endcase
     s6_merged = s6_line_q;
-    if (s6_slot_q != SlotInstall && s6_write_q) begin
+    if (s6_slot_q inside {SlotIssue, SlotReplay} && s6_write_q) begin
       s6_merged[s6_op_q.lba[MapEntryIdxWidth-1:0]] = s6_new;
     end
   end
 
-  assign done_valid_o  = s6_valid_q && s6_slot_q != SlotInstall;
+  assign done_valid_o  = s6_valid_q && s6_slot_q inside {SlotIssue, SlotReplay};
   assign done_op_o     = s6_op_q;
   assign done_landed_o = s6_landed_q;
   assign done_old_o    = s6_old_q;
@@ -806,6 +869,8 @@ module hsw_map_cache
               s3_fire && s3_is_install |-> mshr_alive_q[s3_mshr_q] && !mshr_replaying_q[s3_mshr_q])
   `HSW_ASSERT(MshrCountMatches, mshr_used_q == MshrCountWidth'($countones(mshr_alive_q)))
   `HSW_ASSERT(FillsWithinIds, 32'(fills_outstanding_q) <= MapFills)
+  `HSW_ASSERT(CleanNeverWrites, s6_valid_q && s6_slot_q == SlotClean |-> !s6_write_q)
+  `HSW_ASSERT(CleanOnlyWhenAsked, clean_take |-> clean_valid_i)
   `HSW_ASSERT_KNOWN(ReqReadyKnown, req_ready_o)
   `HSW_ASSERT_KNOWN(DoneValidKnown, done_valid_o)
 

@@ -42,6 +42,12 @@ module hsw_map_dram
     input  map_wb_id_t                      wb_data_id_i,
     input  map_line_t                       wb_data_i,
 
+    // Write-backs of cleaned lines, allocated like evictions but with data from the write stage
+    input  logic                            clean_data_valid_i,
+    input  map_wb_id_t                      clean_data_id_i,
+    input  map_line_t                       clean_data_i,
+    output logic           [MapWbTrackers-1:0] track_valid_o,
+
     // DRAM client port
     output logic      dram_req_valid_o,
     input  logic      dram_req_ready_i,
@@ -157,25 +163,50 @@ module hsw_map_dram
 
   assign park_take = fill_head_valid && head_blocked && !park_valid_q;
 
+  // Write-backs wait for their request in data order. A clean and an eviction can both deliver data in one cycle,
+  // so the queue takes two pushes, the clean's first; it never holds more ids than there are line buffers.
+  localparam int unsigned WbQueuePtrWidth = MapWbIdWidth + 1;
+
   logic wb_req_valid;
   logic wb_req_pop;
   map_wb_id_t wb_req_id;
+  map_wb_id_t wbq_q[MapWritebacks];
+  logic [WbQueuePtrWidth-1:0] wbq_head_q;
+  logic [WbQueuePtrWidth-1:0] wbq_tail_q;
+  map_wb_id_t wbq_second;
 
-  hsw_fifo #(
-      .Width(MapWbIdWidth),
-      .Depth(MapWritebacks)
-  ) u_wb_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(wb_data_valid_i),
-      .push_ready_o(),
-      .push_data_i (wb_data_id_i),
-      .pop_valid_o (wb_req_valid),
-      .pop_ready_i (wb_req_pop),
-      .pop_data_o  (wb_req_id),
-      .count_o     ()
-  );
+  assign wb_req_valid = wbq_head_q != wbq_tail_q;
+  assign wb_req_id = wbq_q[wbq_head_q[MapWbIdWidth-1:0]];
+  assign wbq_second = wbq_tail_q[MapWbIdWidth-1:0] + MapWbIdWidth'(clean_data_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbq_head_q <= '0;
+      wbq_tail_q <= '0;
+      for (int i = 0; i < MapWritebacks; i++) begin
+        wbq_q[i] <= '0;
+      end
+    end else begin
+      if (clean_data_valid_i) wbq_q[wbq_tail_q[MapWbIdWidth-1:0]] <= clean_data_id_i;
+      if (wb_data_valid_i) wbq_q[wbq_second] <= wb_data_id_i;
+      wbq_tail_q <= wbq_tail_q + WbQueuePtrWidth'(clean_data_valid_i) + WbQueuePtrWidth'(wb_data_valid_i);
+      if (wb_req_pop) wbq_head_q <= wbq_head_q + 1'b1;
+    end
+  end
+
+  // A cleaned line can be written again and written back while its first write-back is still open. AXI keeps no
+  // order between ids, so the second waits at the queue head for the first one's B response. Only issued
+  // write-backs count, since a younger one of the same line may already sit behind the head.
+  logic [MapWbTrackers-1:0] track_issued_q;
+  logic wb_blocked;
+  always_comb begin
+    wb_blocked = 1'b0;
+    for (int i = 0; i < MapWbTrackers; i++) begin
+      if (track_valid_q[i] && track_issued_q[i] && track_line_q[i] == wb_line_q[wb_req_id]) begin
+        wb_blocked = 1'b1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Request register, fills and write-backs alternate when both wait
@@ -197,7 +228,7 @@ module hsw_map_dram
   assign fill_candidate = fid_available && (fill_from_park || (fill_head_valid && !head_blocked));
   assign fill_mshr = fill_from_park ? park_mshr_q : fill_head_mshr;
   assign fill_line = fill_from_park ? park_line_q : fill_head_line;
-  assign take_wb = load && wb_req_valid && (prefer_wb_q || !fill_candidate);
+  assign take_wb = load && wb_req_valid && !wb_blocked && (prefer_wb_q || !fill_candidate);
   assign take_fill = load && fill_candidate && !take_wb;
   assign fill_pop = (take_fill && !fill_from_park) || park_take;
 
@@ -297,6 +328,7 @@ module hsw_map_dram
       wb_valid_q         <= '0;
       wb_free_count_q    <= (MapWbIdWidth + 1)'(MapWritebacks);
       track_valid_q      <= '0;
+      track_issued_q     <= '0;
       track_free_count_q <= (MapWbTrackIdWidth + 1)'(MapWbTrackers);
       for (int i = 0; i < MapWritebacks; i++) begin
         wb_track_q[i] <= '0;
@@ -311,8 +343,10 @@ module hsw_map_dram
         wb_track_q[wb_pick_o]     <= track_pick;
         wb_line_q[wb_pick_o]      <= wb_alloc_line_i;
         track_valid_q[track_pick] <= 1'b1;
+        track_issued_q[track_pick] <= 1'b0;
         track_line_q[track_pick]  <= wb_alloc_line_i;
       end
+      if (take_wb) track_issued_q[wb_track_q[wb_req_id]] <= 1'b1;
       if (w_pop) wb_valid_q[w_head_id] <= 1'b0;
       if (dram_b_valid_i) track_valid_q[b_id] <= 1'b0;
       wb_free_count_q <= wb_free_count_q - (MapWbIdWidth + 1)'(wb_alloc_i)
@@ -324,7 +358,10 @@ module hsw_map_dram
 
   always_ff @(posedge clk_i) begin
     if (wb_data_valid_i) wb_data_q[wb_data_id_i] <= wb_data_i;
+    if (clean_data_valid_i) wb_data_q[clean_data_id_i] <= clean_data_i;
   end
+
+  assign track_valid_o = track_valid_q;
 
   // ---------------------------------------------------------------------------
   // Read data into the fill buffer
@@ -425,6 +462,8 @@ module hsw_map_dram
   `HSW_ASSERT(TrackCountMatches,
               track_free_count_q == (MapWbTrackIdWidth + 1)'(MapWbTrackers - $countones
               (track_valid_q)))
+  `HSW_ASSERT(WbDataIdsDiffer, !(wb_data_valid_i && clean_data_valid_i && wb_data_id_i == clean_data_id_i))
+  `HSW_ASSERT(WbQueueBound, (wbq_tail_q - wbq_head_q) <= WbQueuePtrWidth'(MapWritebacks))
   `HSW_ASSERT(ReleaseOfUsedFid, fill_release_i |-> !fid_free_q[fill_release_fid_i])
   `HSW_ASSERT_KNOWN(DramReqValidKnown, dram_req_valid_o)
   `HSW_ASSERT_KNOWN(DramWValidKnown, dram_w_valid_o)

@@ -32,6 +32,9 @@ package hsw_map_pkg;
 
   localparam int unsigned TrimWinIdxWidth = $clog2(TrimWindows);
 
+  // A waiting clean takes the pipeline entry over host ops after this many cycles
+  localparam int unsigned MapCleanShareWait = 15;
+
   typedef logic [MapSetWidth-1:0] map_set_t;
   typedef logic [MapWayWidth-1:0] map_way_t;
   typedef logic [MapTagWidth-1:0] map_tag_t;
@@ -47,7 +50,8 @@ package hsw_map_pkg;
   typedef enum logic [1:0] {
     MapSrcHost = 2'd0,
     MapSrcGc   = 2'd1,
-    MapSrcTrim = 2'd2
+    MapSrcTrim = 2'd2,
+    MapSrcSet  = 2'd3
   } map_src_e;
 
   // Op as it travels through the cache, and as it waits on a miss
@@ -62,13 +66,15 @@ package hsw_map_pkg;
     map_src_e                   src;
     logic [TrimWinIdxWidth-1:0] window;
     logic                       trim_hit;
+    map_way_t                   way;
   } map_cache_op_t;
 
-  // Pipeline slot kinds: an issued op, a waiter replayed after its fill, or a line install
+  // Pipeline slot kinds: an issued op, a waiter replayed after its fill, a line install, or a clean of one line
   typedef enum logic [1:0] {
     SlotIssue   = 2'd0,
     SlotReplay  = 2'd1,
-    SlotInstall = 2'd2
+    SlotInstall = 2'd2,
+    SlotClean   = 2'd3
   } map_slot_e;
 
   // Each helper takes one field of the LBA and ignores the rest

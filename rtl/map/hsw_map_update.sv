@@ -4,6 +4,8 @@
 // that may change the map, and hands them to the map cache in one arrival order. In the cache's write stage it
 // binds the sequence number and the stream's next slot, emits the commit record and answers the issuer. A trim
 // takes its sequence number only once every earlier map change has committed, then walks its range as UNMAPs.
+// Trims and uncorrectable marks are also reported to the journal, and rebuild and checkpoints get unconditional
+// SETs and a clean of the cache.
 module hsw_map_update
   import hsw_pkg::*;
   import hsw_map_pkg::*;
@@ -11,6 +13,7 @@ module hsw_map_update
     input logic clk_i,
     input logic rst_ni,
     input cfg_t cfg_i,
+    input logic format_i,
 
     // Intake
     input  logic     host_req_valid_i,
@@ -47,6 +50,30 @@ module hsw_map_update
     input  logic        rec_credit_i,
     output seq_t        seq_cur_o,
 
+    // Journal
+    output logic      trim_rec_valid_o,
+    output trim_rec_t trim_rec_o,
+    output logic      unc_rec_valid_o,
+    output unc_rec_t  unc_rec_o,
+    input  logic      jrnl_room_i,
+
+    // Rebuild
+    input  logic         set_req_valid_i,
+    output logic         set_req_ready_o,
+    input  map_set_req_t set_req_i,
+    output logic         set_done_o,
+    output logic         set_idle_o,
+    input  logic         seq_load_valid_i,
+    input  seq_t         seq_load_i,
+
+    // Checkpoints
+    input  logic           clean_req_valid_i,
+    output logic           clean_req_ready_o,
+    input  map_clean_req_t clean_req_i,
+    output logic           clean_done_o,
+    output logic           trim_oldest_valid_o,
+    output seq_t           trim_oldest_seq_o,
+
     // DRAM client port
     output logic      dram_req_valid_o,
     input  logic      dram_req_ready_i,
@@ -64,13 +91,18 @@ module hsw_map_update
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned Requesters = 3;
+  localparam int unsigned Requesters = 4;
   localparam int unsigned ReqHost = 0;
   localparam int unsigned ReqGc = 1;
   localparam int unsigned ReqTrim = 2;
+  localparam int unsigned ReqSet = 3;
   localparam int unsigned CreditWidth = $clog2(RecQueueDepth) + 1;
   localparam int unsigned ReserveWidth = SlotCountWidth + 1;
   localparam int unsigned WindowCountWidth = CreditWidth;
+  localparam int unsigned SetCountWidth = 8;
+  // Uncorrectable CAS ops in flight, each of which may need a journal place
+  localparam int unsigned UncInflightMax = 2;
+  localparam int unsigned UncCountWidth = 2;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -92,6 +124,9 @@ module hsw_map_update
   logic [CmdIdWidth-1:0] win_cmd_q[TrimWindows];
   seq_t win_seq_q[TrimWindows];
   logic [WindowCountWidth-1:0] win_outstanding_q[TrimWindows];
+  logic [TrimWinIdxWidth-1:0] win_rank_q[TrimWindows];
+  logic [UncCountWidth-1:0] unc_inflight_q;
+  logic [SetCountWidth-1:0] set_inflight_q;
   logic trim_done_q;
   logic [CmdIdWidth-1:0] trim_done_cmd_q;
 
@@ -122,6 +157,8 @@ module hsw_map_update
   logic [TrimWinIdxWidth-1:0] pending_idx;
   logic trim_accept;
   logic trim_start;
+  logic [TrimWindows-1:0] win_running;
+  logic [TrimWinIdxWidth-1:0] running_count;
 
   for (genvar i = 0; i < TrimWindows; i++) begin : g_window_state
     assign win_pending[i] = win_active_q[i] && !win_started_q[i];
@@ -131,6 +168,13 @@ module hsw_map_update
     assign trim_win_o[i].active = win_active_q[i] && !win_issued_q[i];
     assign trim_win_o[i].cursor = win_cursor_q[i];
     assign trim_win_o[i].last = win_last_q[i];
+    assign win_running[i] = win_active_q[i] && win_started_q[i];
+  end
+
+  // At most three windows run when a fourth starts
+  always_comb begin
+    running_count = '0;
+    for (int i = 0; i < TrimWindows; i++) running_count += TrimWinIdxWidth'(win_running[i]);
   end
 
   always_comb begin
@@ -165,7 +209,7 @@ module hsw_map_update
   // One trim waits for its start at a time, so trims take their sequence numbers in arrival order
   assign trim_req_ready_o = win_free && !pending_valid;
   assign trim_accept = trim_req_valid_i && trim_req_ready_o;
-  assign trim_start = pending_valid && inflight_q == '0;
+  assign trim_start = pending_valid && inflight_q == '0 && jrnl_room_i;
 
   // A CAS inside a window that is not yet walked is discarded
   logic gc_in_window;
@@ -189,6 +233,7 @@ module hsw_map_update
   logic host_changes;
   logic gc_changes;
   logic gc_uses_slot;
+  logic gc_unc_ok;
 
   assign credit_ok = credit_q != '0;
   assign barrier   = pending_valid;
@@ -201,27 +246,26 @@ module hsw_map_update
   assign host_changes = host_req_i.op == MapExchange;
   assign gc_changes = gc_req_i.op inside {MapCas, MapCasUncorrectable};
   assign gc_uses_slot = gc_req_i.op == MapCas;
+  assign gc_unc_ok = gc_req_i.op != MapCasUncorrectable ||
+                     (jrnl_room_i && 32'(unc_inflight_q) < UncInflightMax);
 
   assign eligible[ReqHost] = host_req_valid_i &&
                              (host_req_i.op == MapRead ||
                               (host_changes && slot_ok[StreamHost] && credit_ok && !barrier));
   assign eligible[ReqGc] = gc_req_valid_i &&
                            (gc_req_i.op == MapRead ||
-                            (gc_changes && credit_ok && !barrier && (!gc_uses_slot || slot_ok[gc_req_i.stream])));
+                            (gc_changes && credit_ok && !barrier && gc_unc_ok &&
+                             (!gc_uses_slot || slot_ok[gc_req_i.stream])));
   assign eligible[ReqTrim] = walk_valid && credit_ok;
+  assign eligible[ReqSet] = set_req_valid_i;
 
   // Round-robin from the requester after the last one granted
   always_comb begin
     grant = '0;
     for (int k = Requesters - 1; k >= 0; k--) begin
-      logic [2:0] sum;
       logic [1:0] r;
-      sum = 3'(rr_q) + 3'(k);
-      r   = (sum >= 3'(Requesters)) ? 2'(sum - 3'(Requesters)) : 2'(sum);
-      if (eligible[r]) begin
-        grant = '0;
-        grant[r] = 1'b1;
-      end
+      r = rr_q + 2'(k);
+      if (eligible[r]) grant = Requesters'(1) << r;
     end
     if (!cache_ready) grant = '0;
   end
@@ -229,6 +273,7 @@ module hsw_map_update
   assign cache_valid = |eligible;
   assign host_req_ready_o = grant[ReqHost];
   assign gc_req_ready_o = grant[ReqGc];
+  assign set_req_ready_o = grant[ReqSet];
 
   always_comb begin
     cache_op = '0;
@@ -248,6 +293,12 @@ module hsw_map_update
       cache_op.stream = StreamHost;
       cache_op.src    = MapSrcTrim;
       cache_op.window = walk_idx;
+    end else if (grant[ReqSet]) begin
+      cache_op.op         = MapSet;
+      cache_op.lba        = set_req_i.lba;
+      cache_op.expect_ppa = set_req_i.ppa;
+      cache_op.stream     = StreamHost;
+      cache_op.src        = MapSrcSet;
     end else begin
       cache_op.op         = host_req_i.op;
       cache_op.lba        = host_req_i.lba;
@@ -268,6 +319,39 @@ module hsw_map_update
   assign take_change = (grant[ReqHost] && host_changes) || (grant[ReqGc] && gc_changes);
 
   // ---------------------------------------------------------------------------
+  // Clean sweep
+
+  logic clean_slot_valid;
+  logic clean_slot_urgent;
+  map_set_t clean_slot_set;
+  map_way_t clean_slot_way;
+  logic clean_slot_take;
+  map_line_addr_t clean_first_line;
+  map_line_addr_t clean_last_line;
+  logic [MapCacheWays-1:0] clean_dirty_row;
+  logic clean_slot_pass;
+  logic [MapWbTrackers-1:0] clean_wb_open;
+
+  hsw_map_clean u_clean (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (clean_req_valid_i),
+      .req_ready_o  (clean_req_ready_o),
+      .req_i        (clean_req_i),
+      .done_o       (clean_done_o),
+      .slot_valid_o (clean_slot_valid),
+      .slot_urgent_o(clean_slot_urgent),
+      .slot_set_o   (clean_slot_set),
+      .slot_way_o   (clean_slot_way),
+      .slot_take_i  (clean_slot_take),
+      .first_line_o (clean_first_line),
+      .last_line_o  (clean_last_line),
+      .dirty_row_i  (clean_dirty_row),
+      .slot_pass_i  (clean_slot_pass),
+      .wb_open_i    (clean_wb_open)
+  );
+
+  // ---------------------------------------------------------------------------
   // Cache
 
   hsw_map_cache u_cache (
@@ -285,6 +369,16 @@ module hsw_map_update
       .done_new_o      (done_new),
       .stat_hit_o      (stat_hit),
       .stat_miss_o     (stat_miss),
+      .clean_valid_i   (clean_slot_valid),
+      .clean_urgent_i  (clean_slot_urgent),
+      .clean_set_i     (clean_slot_set),
+      .clean_way_i     (clean_slot_way),
+      .clean_take_o    (clean_slot_take),
+      .clean_first_i   (clean_first_line),
+      .clean_last_i    (clean_last_line),
+      .clean_row_o     (clean_dirty_row),
+      .clean_pass_o    (clean_slot_pass),
+      .wb_open_o       (clean_wb_open),
       .dram_req_valid_o(dram_req_valid_o),
       .dram_req_ready_i(dram_req_ready_i),
       .dram_req_o      (dram_req_o),
@@ -356,6 +450,21 @@ module hsw_map_update
     rsp.seq     = done_seq ? seq_next_q : '0;
   end
 
+  // Journal records, in the cycle their sequence number is taken
+  always_comb begin
+    trim_rec_o.lba   = win_cursor_q[pending_idx];
+    trim_rec_o.count = CountWidth'(win_last_q[pending_idx] - win_cursor_q[pending_idx]) + 1'b1;
+    trim_rec_o.seq   = seq_next_q;
+    unc_rec_o.lba    = done_op.lba;
+    unc_rec_o.seq    = seq_next_q;
+  end
+
+  assign trim_rec_valid_o = trim_start;
+  assign unc_rec_valid_o  = done_seq && done_uncorrectable;
+
+  assign set_done_o = done_valid && done_op.src == MapSrcSet;
+  assign set_idle_o = set_inflight_q == '0;
+
   assign host_rsp_valid_o = done_valid && done_op.src == MapSrcHost;
   assign host_rsp_o = rsp;
   assign gc_rsp_valid_o = done_valid && done_op.src == MapSrcGc;
@@ -365,7 +474,11 @@ module hsw_map_update
   // Counters
 
   logic seq_take;
+  seq_t seq_first;
   assign seq_take = done_seq || trim_start;
+
+  // Sequence 0 stands for none in spares and watermarks, so a format never starts there
+  assign seq_first = (cfg_i.seq_init == '0) ? SeqWidth'(1) : cfg_i.seq_init;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,6 +489,8 @@ module hsw_map_update
       rr_q       <= '0;
       pop_d1_q   <= '0;
       pop_d2_q   <= '0;
+      unc_inflight_q <= '0;
+      set_inflight_q <= '0;
       for (int s = 0; s < NumStreams; s++) begin
         reserved_q[s] <= '0;
       end
@@ -383,12 +498,22 @@ module hsw_map_update
       credit_q <= credit_q - CreditWidth'(take_credit) + CreditWidth'(rec_credit_i)
                   + CreditWidth'(done_credit_back);
       inflight_q <= inflight_q + CreditWidth'(take_change) - CreditWidth'(done_change);
-      if (seq_take) begin
+      unc_inflight_q <= unc_inflight_q
+                        + UncCountWidth'(grant[ReqGc] && gc_req_i.op == MapCasUncorrectable)
+                        - UncCountWidth'(done_valid && done_uncorrectable);
+      set_inflight_q <= set_inflight_q + SetCountWidth'(grant[ReqSet]) - SetCountWidth'(set_done_o);
+      if (format_i) begin
+        seq_cur_q  <= seq_first - 1'b1;
+        seq_next_q <= seq_first;
+      end else if (seq_load_valid_i) begin
+        seq_cur_q  <= seq_load_i;
+        seq_next_q <= seq_load_i + 1'b1;
+      end else if (seq_take) begin
         seq_cur_q  <= seq_next_q;
         seq_next_q <= seq_next_q + 1'b1;
       end
       for (int r = 0; r < Requesters; r++) begin
-        if (grant[r]) rr_q <= (r == Requesters - 1) ? 2'd0 : 2'(r + 1);
+        if (grant[r]) rr_q <= 2'(r + 1);
       end
       pop_d1_q <= slot_pop_o;
       pop_d2_q <= pop_d1_q;
@@ -418,6 +543,7 @@ module hsw_map_update
         win_cmd_q[i]         <= '0;
         win_seq_q[i]         <= '0;
         win_outstanding_q[i] <= '0;
+        win_rank_q[i]        <= '0;
       end
     end else begin
       trim_done_q <= finish_valid;
@@ -437,6 +563,12 @@ module hsw_map_update
       if (trim_start) begin
         win_started_q[pending_idx] <= 1'b1;
         win_seq_q[pending_idx]     <= seq_next_q;
+        win_rank_q[pending_idx]    <= running_count - TrimWinIdxWidth'(finish_valid);
+      end
+      if (finish_valid) begin
+        for (int i = 0; i < TrimWindows; i++) begin
+          if (win_running[i] && win_rank_q[i] > win_rank_q[finish_idx]) win_rank_q[i] <= win_rank_q[i] - 1'b1;
+        end
       end
       if (grant[ReqTrim]) begin
         win_cursor_q[walk_idx] <= win_cursor_q[walk_idx] + 1'b1;
@@ -455,6 +587,19 @@ module hsw_map_update
 
   assign trim_done_valid_o = trim_done_q;
   assign trim_done_cmd_o   = trim_done_cmd_q;
+
+  // Oldest trim still walking. Trims start in sequence order, so each running window keeps its start rank and the
+  // oldest is rank 0, with no compare of sequence numbers.
+  always_comb begin
+    trim_oldest_valid_o = 1'b0;
+    trim_oldest_seq_o   = '0;
+    for (int i = 0; i < TrimWindows; i++) begin
+      if (win_running[i] && win_rank_q[i] == '0) begin
+        trim_oldest_valid_o = 1'b1;
+        trim_oldest_seq_o   = win_seq_q[i];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Statistics
@@ -475,13 +620,15 @@ module hsw_map_update
   // Checks
 
   logic unused_done;
-  assign unused_done = ^{done_op.expect_ppa, done_op.trim_hit};
+  assign unused_done = ^{done_op.expect_ppa, done_op.trim_hit, done_op.way};
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.channels, cfg_i.dies_per_channel, cfg_i.blocks_per_plane,
                         cfg_i.pages_per_block, cfg_i.lba_count, cfg_i.bitmap_base, cfg_i.bbt_base,
                         cfg_i.gc_buf_base, cfg_i.gc_buf_count, cfg_i.wm_start_on, cfg_i.wm_start_off,
-                        cfg_i.wm_urgent_on, cfg_i.wm_urgent_off, cfg_i.wm_reserve, cfg_i.victim_cost_benefit};
+                        cfg_i.wm_urgent_on, cfg_i.wm_urgent_off, cfg_i.wm_reserve, cfg_i.victim_cost_benefit,
+                        cfg_i.footer_base, cfg_i.journal_base, cfg_i.ckpt_base, cfg_i.rebuild_base,
+                        cfg_i.journal_units, cfg_i.ckpt_interval, cfg_i.ckpt_periodic};
 
   `HSW_ASSERT(CreditBound, 32'(credit_q) <= RecQueueDepth)
   `HSW_ASSERT(OneSeqPerCycle, !(done_seq && trim_start))
@@ -502,5 +649,11 @@ module hsw_map_update
       (host_req_i))
   `HSW_ASSERT_HANDSHAKE(GcReqHandshake, gc_req_valid_i, gc_req_ready_o, gc_req_i)
   `HSW_ASSERT_HANDSHAKE(TrimReqHandshake, trim_req_valid_i, trim_req_ready_o, trim_req_i)
+  `HSW_ASSERT_HANDSHAKE(SetReqHandshake, set_req_valid_i, set_req_ready_o, set_req_i)
+  `HSW_ASSERT_HANDSHAKE(CleanReqHandshake, clean_req_valid_i, clean_req_ready_o, clean_req_i)
+  `HSW_ASSERT(UncWithinLimit, 32'(unc_inflight_q) <= UncInflightMax)
+  `HSW_ASSERT(OldestIsRunning, trim_oldest_valid_o == (win_running != '0))
+  `HSW_ASSERT(SeqLoadWhenQuiet, seq_load_valid_i |-> !seq_take && inflight_q == '0)
+  `HSW_ASSERT(SetCountNoWrap, !(set_inflight_q == '1 && grant[ReqSet]))
 
 endmodule

@@ -13,7 +13,8 @@ module tb_map_update;
     OpRead,
     OpExchange,
     OpCas,
-    OpCasUnc
+    OpCasUnc,
+    OpSet
   } tb_op_e;
 
   typedef struct {
@@ -49,6 +50,8 @@ module tb_map_update;
     bit     done;
     int     pending;
     bit     win_seen;
+    bit     rec_seen;
+    longint rec_cycle;
   } trim_t;
 
   typedef struct {
@@ -130,11 +133,31 @@ module tb_map_update;
   logic dram_b_valid;
   axi_b_t dram_b;
   stat_inc_t stat;
+  logic format;
+  logic trim_rec_valid;
+  trim_rec_t trim_rec;
+  logic unc_rec_valid;
+  unc_rec_t unc_rec;
+  logic jrnl_room;
+  logic set_req_valid;
+  logic set_req_ready;
+  map_set_req_t set_req;
+  logic set_done;
+  logic set_idle;
+  logic seq_load_valid;
+  seq_t seq_load;
+  logic clean_req_valid;
+  logic clean_req_ready;
+  map_clean_req_t clean_req;
+  logic clean_done;
+  logic trim_oldest_valid;
+  seq_t trim_oldest_seq;
 
   hsw_map_update dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
+      .format_i         (format),
       .host_req_valid_i (host_req_valid),
       .host_req_ready_o (host_req_ready),
       .host_req_i       (host_req),
@@ -160,6 +183,24 @@ module tb_map_update;
       .commit_o         (commit),
       .rec_credit_i     (rec_credit),
       .seq_cur_o        (seq_cur),
+      .trim_rec_valid_o (trim_rec_valid),
+      .trim_rec_o       (trim_rec),
+      .unc_rec_valid_o  (unc_rec_valid),
+      .unc_rec_o        (unc_rec),
+      .jrnl_room_i      (jrnl_room),
+      .set_req_valid_i  (set_req_valid),
+      .set_req_ready_o  (set_req_ready),
+      .set_req_i        (set_req),
+      .set_done_o       (set_done),
+      .set_idle_o       (set_idle),
+      .seq_load_valid_i (seq_load_valid),
+      .seq_load_i       (seq_load),
+      .clean_req_valid_i(clean_req_valid),
+      .clean_req_ready_o(clean_req_ready),
+      .clean_req_i      (clean_req),
+      .clean_done_o     (clean_done),
+      .trim_oldest_valid_o(trim_oldest_valid),
+      .trim_oldest_seq_o(trim_oldest_seq),
       .dram_req_valid_o (dram_req_valid),
       .dram_req_ready_i (dram_req_ready),
       .dram_req_o       (dram_req),
@@ -216,6 +257,34 @@ module tb_map_update;
   bit                              check_hit_latency;
   bit                              keep_history;
   logic         [AxiAddrWidth-1:0] map_base;
+  int                              room_pct;
+  int                              set_pct;
+  int                              clean_gap;
+  bit                              clean_sub_range;
+
+  // Journal events, rebuild SETs and cleans
+  int                              walking                  [          $];
+  longint                          trim_recs;
+  longint                          unc_recs;
+  longint                          room_low_cycles;
+  int                              set_pres;
+  longint                          sets_accepted;
+  longint                          sets_done;
+  bit                              clean_busy;
+  bit                              clean_quiet;
+  longint                          clean_next;
+  longint                          clean_first;
+  longint                          clean_last;
+  longint                          clean_accept_cycle;
+  longint                          cleans_done;
+  longint                          clean_writes;
+  longint                          clean_writes_outside;
+  longint                          clean_max_cycles;
+  int                              snap                     [longint];
+  longint                          set_cycle                [longint];
+  longint                          sets_idle_cycle;
+  logic         [AxiDataWidth-1:0] mem_acked                [longint];
+  logic         [AxiDataWidth-1:0] wbeats                   [int]         [$];
 
   // Traffic control, changed on the falling edge
   bit                              gen_on;
@@ -365,11 +434,19 @@ module tb_map_update;
     return ~beat[((a>>2)&7)*32+:32];
   endfunction
 
+  // Entry as a reader sees it once every write answered so far has landed
+  function automatic ppa_t acked_entry(longint x);
+    longint a = entry_addr(x);
+    logic [AxiDataWidth-1:0] beat = mem_acked.exists(a >> 5) ? mem_acked[a>>5] : '0;
+    return ~beat[((a>>2)&7)*32+:32];
+  endfunction
+
   function automatic void preload_entry(longint x, ppa_t p);
     longint a = entry_addr(x);
     logic [AxiDataWidth-1:0] beat = mem.exists(a >> 5) ? mem[a>>5] : '0;
     beat[((a>>2)&7)*32+:32] = ~p;
     mem[a>>5] = beat;
+    mem_acked[a>>5] = beat;
     cur[x] = p;
     if (keep_history) history[x].push_back(p);
   endfunction
@@ -551,7 +628,7 @@ module tb_map_update;
         int t = -e - 1;
         if (real_ppa(c)) return;
         if (!pre_trim.exists(x)) pre_trim[x] = c;
-        cur[x] = PpaUnmapped;
+        if (c != PpaUnmapped) set_cur(x, PpaUnmapped);
         trims[t].pending--;
         chain_pop(x);
         continue;
@@ -566,6 +643,12 @@ module tb_map_update;
           chain_pop(x);
         end
         OpExchange: return;
+        OpSet: begin
+          pre_trim.delete(x);
+          set_cur(x, ops[e].expect_ppa);
+          ops.delete(e);
+          chain_pop(x);
+        end
         default: begin
           if (c != ops[e].expect_ppa) begin
             chain_pop(x);
@@ -842,11 +925,17 @@ module tb_map_update;
     if (trace_trims) $display("[%0d] trim %0d cmd %0d done", cyc, t, cmd);
     assign_trims_through(t);
     trims[t].done = 1;
+    foreach (walking[i])
+    if (walking[i] == t) begin
+      walking.delete(i);
+      break;
+    end
   endfunction
 
   // Intake rule: hold a host op whose LBA is in the unwalked part of a trim
   function automatic bit host_blocked(longint x);
     if (gc_pres >= 0 && longint'(ops[gc_pres].lba) == x) return 1;
+    if (set_pres >= 0 && longint'(ops[set_pres].lba) == x) return 1;
     foreach (trim_by_cmd[c]) begin
       int t = trim_by_cmd[c];
       bit clear = 0;
@@ -969,6 +1058,8 @@ module tb_map_update;
       return;
     if (host_pres >= 0 && longint'(ops[host_pres].lba) >= x && longint'(ops[host_pres].lba) < x + count)
       return;
+    if (set_pres >= 0 && longint'(ops[set_pres].lba) >= x && longint'(ops[set_pres].lba) < x + count)
+      return;
     if (dir_trim.size() != 0) void'(dir_trim.pop_front());
     t = trims.size();
     trims.push_back('{lba: lba_t'(x), count: count, cmd: cmd, accepted: 0, accept_cycle: 0,
@@ -1031,12 +1122,153 @@ module tb_map_update;
       stream = chance(70) ? StreamGc : StreamCold;
     end
     if (host_pres >= 0 && longint'(ops[host_pres].lba) == x) return;
+    if (set_pres >= 0 && longint'(ops[set_pres].lba) == x) return;
     n = new_op(kind, 1, x, expect_ppa, stream, tag);
     if (n < 0) return;
     if (dir_gc.size() != 0) void'(dir_gc.pop_front());
     gc_pres = n;
     gc_req_valid <= 1'b1;
     gc_req <= req_of(n);
+  endfunction
+
+  function automatic void drive_set();
+    longint x;
+    int n;
+    op_t o;
+    if (set_pres >= 0 || !gen_on || !chance(set_pct) || sets_accepted - sets_done >= 48) return;
+    x = pick_lba();
+    if (host_blocked(x)) return;
+    if (host_pres >= 0 && longint'(ops[host_pres].lba) == x) return;
+    n = op_serial++;
+    o = '{kind: OpSet, stream: StreamHost, default: 0};
+    o.issuer = 2;
+    o.lba = lba_t'(x);
+    case (rnd(10))
+      0: o.expect_ppa = PpaUnmapped;
+      1: o.expect_ppa = PpaUncorrectable;
+      default: o.expect_ppa = 32'ha000_0000 | ppa_t'($urandom % 32'h00ff_ffff);
+    endcase
+    ops[n] = o;
+    set_pres = n;
+    set_req_valid <= 1'b1;
+    set_req <= '{lba: o.lba, ppa: o.expect_ppa};
+  endfunction
+
+  function automatic void request_clean(longint first, longint last);
+    clean_first = first;
+    clean_last = last;
+    clean_busy = 1;
+    clean_writes = 0;
+    clean_writes_outside = 0;
+    clean_req_valid <= 1'b1;
+    clean_req <= '{first: lba_t'(first), last: lba_t'(last)};
+  endfunction
+
+  function automatic void drive_clean();
+    longint first;
+    longint last;
+    if (clean_busy || clean_gap <= 0 || !gen_on || cyc < clean_next) return;
+    if (clean_sub_range && chance(50)) begin
+      first = lba_base + rnd(int'(lba_range));
+      last  = first + rnd(int'(lba_range));
+      if (last >= lba_base + lba_range) last = lba_base + lba_range - 1;
+    end else begin
+      first = 0;
+      last  = lba_count - 1;
+    end
+    request_clean(first, last);
+  endfunction
+
+  // Entries whose value is settled when the clean is accepted must read that value or a later one when it is done
+  // The reference applies a SET, and a trim of an entry that holds no unit, when it is accepted. Such entries are
+  // settled only once every SET up to theirs is done and the trim has finished, so they are left out.
+  function automatic void clean_accepted();
+    longint trim_first[$];
+    longint trim_end[$];
+    clean_accept_cycle = cyc;
+    snap.delete();
+    foreach (trim_by_cmd[c])
+    if (trim_by_cmd[c] >= 0) begin
+      trim_first.push_back(trims[trim_by_cmd[c]].lba);
+      trim_end.push_back(longint'(trims[trim_by_cmd[c]].lba) + trims[trim_by_cmd[c]].count);
+    end
+    foreach (cur[x]) begin
+      bit settled = x >= clean_first && x <= clean_last && !chain.exists(x) && history.exists(x);
+      if (set_cycle.exists(x) && set_cycle[x] >= sets_idle_cycle) settled = 0;
+      foreach (trim_first[i]) if (x >= trim_first[i] && x < trim_end[i]) settled = 0;
+      if (settled) snap[x] = history[x].size() - 1;
+    end
+  endfunction
+
+  function automatic void clean_finished();
+    longint took = cyc - clean_accept_cycle;
+    if (!clean_busy || clean_req_valid) fail("clean done with no clean accepted");
+    if (took > clean_max_cycles) clean_max_cycles = took;
+    foreach (snap[x]) begin
+      ppa_t d = acked_entry(x);
+      bit ok = 0;
+      for (int k = snap[x]; k < history[x].size(); k++) if (history[x][k] == d) ok = 1;
+      if (!ok)
+        fail($sformatf(
+             "after clean [%0d, %0d] acknowledged DRAM holds %08h for lba %0d, held %08h at the request",
+             clean_first, clean_last, d, x, history[x][snap[x]]));
+    end
+    if (clean_quiet) begin
+      foreach (cur[x])
+      if (x >= clean_first && x <= clean_last && acked_entry(x) != cur[x])
+        fail($sformatf("quiet clean left lba %0d at %08h in DRAM, cache holds %08h", x, acked_entry(x),
+                       cur[x]));
+      if (clean_writes_outside != 0)
+        fail($sformatf("quiet clean wrote %0d lines outside [%0d, %0d]", clean_writes_outside, clean_first,
+                       clean_last));
+    end
+    snap.delete();
+    clean_busy = 0;
+    cleans_done++;
+    clean_next = cyc + clean_gap;
+  endfunction
+
+  function automatic void drive_room();
+    if (room_pct <= 0) begin
+      jrnl_room <= 1'b1;
+    end else if (jrnl_room) begin
+      if (rnd(2000) < room_pct) jrnl_room <= 1'b0;
+    end else if (rnd(100) < 5) begin
+      jrnl_room <= 1'b1;
+    end
+  endfunction
+
+  function automatic void check_oldest_trim();
+    bit any = 0;
+    seq_t oldest = '1;
+    foreach (walking[i]) begin
+      any = 1;
+      if (trims[walking[i]].seq < oldest) oldest = trims[walking[i]].seq;
+    end
+    if (trim_oldest_valid !== any)
+      fail($sformatf("oldest walking trim valid %b, %0d trims walking", trim_oldest_valid, walking.size()));
+    else if (any && trim_oldest_seq != oldest)
+      fail($sformatf("oldest walking trim seq %0d, expected %0d", trim_oldest_seq, oldest));
+  endfunction
+
+  function automatic void trim_record_seen();
+    int t;
+    trim_recs++;
+    if (!jrnl_room) fail("trim took its sequence number while the journal had no room");
+    if (trim_unassigned.size() == 0) begin
+      fail($sformatf("trim record lba %0d seq %0d with no trim waiting", trim_rec.lba, trim_rec.seq));
+      return;
+    end
+    t = trim_unassigned[0];
+    if (trim_rec.lba != trims[t].lba || trim_rec.count != CountWidth'(trims[t].count))
+      fail($sformatf("trim record lba %0d count %0d, next trim is lba %0d count %0d", trim_rec.lba,
+                     trim_rec.count, trims[t].lba, trims[t].count));
+    if (trim_rec.seq != next_seq)
+      fail($sformatf("trim record seq %0d, next sequence is %0d", trim_rec.seq, next_seq));
+    assign_trims_through(t);
+    trims[t].rec_seen = 1;
+    trims[t].rec_cycle = cyc;
+    walking.push_back(t);
   endfunction
 
   function automatic void drive_slots();
@@ -1103,6 +1335,11 @@ module tb_map_update;
       fail($sformatf("DRAM request %010h len %0d outside the map table", a, r.len));
     if (r.write) begin
       dram_writes++;
+      if (clean_busy) begin
+        longint line_first = (a - longint'(map_base)) / 4;
+        clean_writes++;
+        if (line_first + 15 < clean_first || line_first > clean_last) clean_writes_outside++;
+      end
       if (int'(r.id) > wb_max_id) wb_max_id = int'(r.id);
       if (wr_data_q.size() + b_pend.size() + 1 > wb_peak)
         wb_peak = wr_data_q.size() + b_pend.size() + 1;
@@ -1146,6 +1383,7 @@ module tb_map_update;
     beat = mem.exists(a) ? mem[a] : '0;
     for (int i = 0; i < AxiStrbWidth; i++) if (w.strb[i]) beat[i*8+:8] = w.data[i*8+:8];
     mem[a] = beat;
+    wbeats[wr_data_q[0].id].push_back(beat);
     if (w.last != (wr_data_q[0].beats == wr_data_q[0].len))
       fail($sformatf(
            "W last=%0d on beat %0d of a %0d-beat burst",
@@ -1206,6 +1444,8 @@ module tb_map_update;
       dram_b_valid <= 1'b1;
       dram_b <= '{id: AxiIdWidth'(b_pend[i].id), resp: 2'b00};
       wr_id_busy[b_pend[i].id] = 0;
+      foreach (wbeats[b_pend[i].id][k]) mem_acked[(b_pend[i].addr >> 5) + k] = wbeats[b_pend[i].id][k];
+      wbeats.delete(b_pend[i].id);
       b_pend.delete(i);
       break;
     end
@@ -1306,6 +1546,15 @@ module tb_map_update;
     host_pres = -1;
     gc_pres = -1;
     trim_pres = -1;
+    set_pres = -1;
+    sets_accepted = 0;
+    sets_done = 0;
+    walking.delete();
+    set_cycle.delete();
+    sets_idle_cycle = 0;
+    clean_busy = 0;
+    snap.delete();
+    wbeats.delete();
     dir_host.delete();
     dir_gc.delete();
     dir_trim.delete();
@@ -1333,6 +1582,7 @@ module tb_map_update;
     foreach (win_prev[w]) win_prev[w] = '{default: 0};
 
     // What survived in DRAM becomes the reference, provided every entry is one the LBA has held
+    mem_acked = mem;
     foreach (cur[x]) keys.push_back(x);
     foreach (keys[i]) begin
       longint x = keys[i];
@@ -1351,11 +1601,14 @@ module tb_map_update;
     cyc++;
     if (!rst_n) begin
       if (cyc > 2 && (host_req_ready || gc_req_ready || trim_req_ready)) ready_in_reset++;
-      if (cyc > 2 && (dram_req_valid || dram_w_valid || commit_valid || host_rsp_valid || gc_rsp_valid || trim_done_valid || |slot_pop))
+      if (cyc > 2 && (dram_req_valid || dram_w_valid || commit_valid || host_rsp_valid || gc_rsp_valid || trim_done_valid || |slot_pop ||
+                      trim_rec_valid || unc_rec_valid || set_done || clean_done))
         fail("a valid output is high in reset");
       host_req_valid <= 1'b0;
       gc_req_valid <= 1'b0;
       trim_req_valid <= 1'b0;
+      set_req_valid <= 1'b0;
+      clean_req_valid <= 1'b0;
       dram_r_valid <= 1'b0;
       dram_b_valid <= 1'b0;
       rec_credit <= 1'b0;
@@ -1432,6 +1685,15 @@ module tb_map_update;
       if (seq_cur < last_seq_cur)
         fail($sformatf("seq_cur_o went back from %0d to %0d", last_seq_cur, seq_cur));
       last_seq_cur = seq_cur;
+      if ($isunknown({trim_rec_valid, unc_rec_valid, set_req_ready, set_done, set_idle, clean_req_ready,
+                      clean_done, trim_oldest_valid}))
+        fail("a durability port control output is unknown");
+      if (set_idle !== (sets_accepted == sets_done))
+        fail($sformatf("set_idle %b with %0d SETs accepted and %0d done", set_idle, sets_accepted, sets_done));
+      if (sets_accepted == sets_done) sets_idle_cycle = cyc;
+      if (!jrnl_room) room_low_cycles++;
+      if (gc_req_valid && gc_req_ready && gc_req.op == MapCasUncorrectable && !jrnl_room)
+        fail("uncorrectable CAS accepted while the journal had no room");
 
       // Credit consumed this edge
       if (rec_credit) rec_out--;
@@ -1475,9 +1737,29 @@ module tb_map_update;
         trim_pres = -1;
         trim_req_valid <= 1'b0;
       end
+      if (set_req_valid && set_req_ready) begin
+        set_cycle[longint'(ops[set_pres].lba)] = cyc;
+        accept_op(set_pres);
+        sets_accepted++;
+        set_pres = -1;
+        set_req_valid <= 1'b0;
+      end
+      if (clean_req_valid && clean_req_ready) begin
+        clean_accepted();
+        clean_req_valid <= 1'b0;
+      end
 
       // Outputs
       check_windows();
+      if (unc_rec_valid) begin
+        unc_recs++;
+        if (!(commit_valid && commit.kind == CommitReloc && commit.new_ppa == PpaUncorrectable &&
+              commit.lba == unc_rec.lba && commit.seq == unc_rec.seq))
+          fail($sformatf("uncorrectable record lba %0d seq %0d with no matching commit record", unc_rec.lba,
+                         unc_rec.seq));
+      end else if (commit_valid && commit.kind == CommitReloc && commit.new_ppa == PpaUncorrectable) begin
+        fail($sformatf("uncorrectable commit lba %0d seq %0d with no journal record", commit.lba, commit.seq));
+      end
       if (commit_valid) begin
         rec_out++;
         if (rec_out > rec_out_peak) rec_out_peak = rec_out;
@@ -1489,6 +1771,10 @@ module tb_map_update;
       if (host_rsp_valid) process_rsp(0, host_rsp);
       if (gc_rsp_valid) process_rsp(1, gc_rsp);
       if (trim_done_valid) trim_done_seen(int'(trim_done_cmd));
+      check_oldest_trim();
+      if (trim_rec_valid) trim_record_seen();
+      if (set_done) sets_done++;
+      if (clean_done) clean_finished();
       stat_hits += stat[StatMapHits];
       stat_misses += stat[StatMapMisses];
       stat_reloc_landed += stat[StatRelocLanded];
@@ -1508,7 +1794,16 @@ module tb_map_update;
       drive_trim();
       drive_host();
       drive_gc();
+      drive_set();
+      drive_clean();
+      drive_room();
     end
+  end
+
+  // Write-backs held behind an open write-back of the same line
+  longint wb_same_line_waits;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_cache.u_dram.wb_req_valid && dut.u_cache.u_dram.wb_blocked) wb_same_line_waits++;
   end
 
   // MSHR peak
@@ -1525,7 +1820,7 @@ module tb_map_update;
   function automatic bit idle();
     return host_out == 0 && gc_out == 0 && trims_out == 0 && chained == 0 && rec_out == 0 && credit_wait.size() == 0 &&
            host_pres < 0 && gc_pres < 0 && trim_pres < 0 && dir_host.size() == 0 && dir_gc.size() == 0 &&
-           dir_trim.size() == 0;
+           dir_trim.size() == 0 && set_pres < 0 && sets_accepted == sets_done && !clean_busy;
   endfunction
 
   task automatic wait_cycles(longint n);
@@ -1619,6 +1914,20 @@ module tb_map_update;
     end
   endtask
 
+  task automatic quiet_clean(longint first, longint last);
+    longint started = cyc;
+    clean_quiet = 1;
+    request_clean(first, last);
+    while (clean_busy) begin
+      @(negedge clk);
+      if (cyc - started > 100000) begin
+        fail("quiet clean did not finish in 100000 cycles");
+        break;
+      end
+    end
+    clean_quiet = 0;
+  endtask
+
   task automatic warm_lines(longint first, longint lines);
     for (longint l = 0; l < lines; l++)
       dir_host.push_back('{kind: OpRead, lba: lba_t'(first + l * 16), expect_ppa: 0,
@@ -1662,6 +1971,14 @@ module tb_map_update;
     first_op_after_reset = 0;
     measure_on = 0;
     host_accepts = 0;
+    trim_recs = 0;
+    unc_recs = 0;
+    room_low_cycles = 0;
+    cleans_done = 0;
+    clean_max_cycles = 0;
+    wb_same_line_waits = 0;
+    clean_next = 0;
+    clean_quiet = 0;
     for (int s = 0; s < NumStreams; s++) begin
       slot_serial[s] = 0;
       hold_since[s]  = 0;
@@ -1714,6 +2031,10 @@ module tb_map_update;
     check_hit_latency = 0;
     keep_history = 0;
     map_base = 40'h12_3400_0000;
+    room_pct = 0;
+    set_pct = 0;
+    clean_gap = 0;
+    clean_sub_range = 1;
 
     case (test_name)
       "small_mix": ;
@@ -1847,6 +2168,83 @@ module tb_map_update;
         credit_delay = 400;
         gc_pct = 60;
       end
+      "journal_room": begin
+        lba_range = 6000;
+        hot_range = 400;
+        hot_pct = 60;
+        trim_pct = 4;
+        trim_max = 40;
+        trim_big_pct = 10;
+        trim_big_max = 3000;
+        unc_pct = 30;
+        room_pct = 30;
+        preload_pct = 70;
+      end
+      "set_mix": begin
+        lba_range = 3000;
+        hot_range = 200;
+        hot_pct = 50;
+        set_pct = 40;
+        trim_pct = 1;
+        keep_history = 1;
+      end
+      "set_only": begin
+        lba_range = 1 << 16;
+        host_pct = 0;
+        gc_pct = 0;
+        trim_pct = 0;
+        set_pct = 100;
+        preload_pct = 0;
+        keep_history = 1;
+        traffic_cycles = 20000;
+      end
+      "clean_quiet": begin
+        lba_range = 40000;
+        hot_range = 1500;
+        hot_pct = 50;
+        set_pct = 10;
+        keep_history = 1;
+        traffic_cycles = 6000;
+      end
+      "clean_traffic": begin
+        lba_range = 20000;
+        hot_range = 300;
+        hot_pct = 70;
+        set_pct = 5;
+        trim_pct = 2;
+        keep_history = 1;
+        clean_gap = 300;
+        traffic_cycles = 60000;
+      end
+      "clean_thrash": begin
+        thrash_lines = 6;
+        lba_range = 6 * MapCacheSets * MapLineEntries;
+        host_pct = 80;
+        read_pct = 20;
+        gc_pct = 20;
+        trim_pct = 0;
+        preload_pct = 0;
+        keep_history = 1;
+        clean_gap = 20;
+        b_latency = 800;
+        traffic_cycles = 30000;
+      end
+      "clean_throughput": begin
+        lba_range = 1 << 20;
+        hot_range = 3000;
+        hot_pct = 55;
+        host_pct = 100;
+        read_pct = 50;
+        gc_pct = 30;
+        trim_pct = 0;
+        preload_pct = 0;
+        traffic_cycles = 20000;
+        clean_sub_range = 0;
+      end
+      "seq_load": begin
+        lba_range = 500;
+        trim_pct = 2;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1868,6 +2266,9 @@ module tb_map_update;
     void'($value$plusargs("count_lag=%d", count_lag));
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("trace_lba=%d", trace_lba));
+    void'($value$plusargs("room_pct=%d", room_pct));
+    void'($value$plusargs("set_pct=%d", set_pct));
+    void'($value$plusargs("clean_gap=%d", clean_gap));
     trace_trims = $test$plusargs("trace_trims");
 
     if (b_latency < 0) b_latency = dram_latency / 2;
@@ -1897,6 +2298,15 @@ module tb_map_update;
     dram_r = '0;
     dram_b_valid = 0;
     dram_b = '0;
+    format = 0;
+    jrnl_room = 1;
+    set_req_valid = 0;
+    set_req = '0;
+    seq_load_valid = 0;
+    seq_load = '0;
+    clean_req_valid = 0;
+    clean_req = '0;
+    set_pres = -1;
     next_seq = 1;
     handle_serial = 0;
     host_pres = -1;
@@ -2035,6 +2445,102 @@ module tb_map_update;
           drain();
         end
       end
+      "set_mix", "set_only": begin
+        gen_on = 1;
+        wait_cycles(traffic_cycles);
+        drain();
+        quiet_clean(0, lba_count - 1);
+        if (sets_done == 0) fail("no SET completed");
+      end
+      "clean_quiet": begin
+        for (int r = 0; r < 6; r++) begin
+          longint first = (r % 2 == 0) ? 0 : lba_base + rnd(int'(lba_range / 2));
+          longint last = (r % 2 == 0) ? lba_count - 1 : first + rnd(int'(lba_range / 2));
+          longint writes;
+          gen_on = 1;
+          wait_cycles(traffic_cycles);
+          drain();
+          writes = dram_writes;
+          quiet_clean(first, last);
+          $display("quiet clean [%0d, %0d]: %0d write-backs", first, last, dram_writes - writes);
+          if (r % 2 == 0 && dram_writes == writes) fail("a full clean after traffic wrote nothing back");
+          writes = dram_writes;
+          quiet_clean(first, last);
+          if (dram_writes != writes)
+            fail($sformatf("second clean of [%0d, %0d] wrote %0d lines", first, last, dram_writes - writes));
+        end
+      end
+      "clean_traffic", "clean_thrash": begin
+        gen_on = 1;
+        wait_cycles(traffic_cycles);
+        drain();
+        quiet_clean(0, lba_count - 1);
+        if (cleans_done < 10) fail($sformatf("only %0d cleans finished under traffic", cleans_done));
+      end
+      "clean_throughput": begin
+        longint base_accepts;
+        longint base_cycles;
+        longint busy_accepts;
+        longint busy_cycles;
+        longint cleans_before;
+        gen_on = 1;
+        wait_cycles(2000);
+        measure_on = 1;
+        wait_cycles(traffic_cycles);
+        measure_on = 0;
+        base_accepts = measure_accepts;
+        base_cycles = measure_cycles;
+        measure_accepts = 0;
+        measure_cycles = 0;
+        cleans_before = cleans_done;
+        clean_gap = 1;
+        wait_cycles(500);
+        measure_on = 1;
+        wait_cycles(traffic_cycles);
+        measure_on = 0;
+        busy_accepts = measure_accepts;
+        busy_cycles = measure_cycles;
+        clean_gap = 0;
+        drain();
+        $display("host ops accepted without a clean: %0d in %0d cycles with valid high", base_accepts, base_cycles);
+        $display("host ops accepted under back-to-back cleans: %0d in %0d cycles, %0d cleans, longest %0d cycles",
+                 busy_accepts, busy_cycles, cleans_done - cleans_before, clean_max_cycles);
+        if (busy_accepts * 8 < busy_cycles)
+          fail("fewer than one host op per 8 cycles was accepted while cleans ran");
+        if (cleans_done - cleans_before < 2) fail("cleans did not get their share of the pipeline");
+      end
+      "seq_load": begin
+        gen_on = 1;
+        wait_cycles(4000);
+        drain();
+        seq_load <= 64'h0000_0000_ffff_fff0;
+        seq_load_valid <= 1'b1;
+        @(negedge clk);
+        seq_load_valid <= 1'b0;
+        next_seq = 64'h0000_0001_0000_0000 - 15;
+        last_seq_cur = 64'h0000_0000_ffff_fff0;
+        @(negedge clk);
+        if (seq_cur != 64'h0000_0000_ffff_fff0) fail($sformatf("seq_cur %0h after a load", seq_cur));
+        gen_on = 1;
+        wait_cycles(4000);
+        drain();
+        if (next_seq <= 64'h0000_0001_0000_0000) fail("the sequence did not cross 2^32 after the load");
+        for (int r = 0; r < 2; r++) begin
+          seq_t first = (r == 0) ? 64'h0000_0123_0000_0005 : '0;
+          cfg.seq_init = first;
+          format <= 1'b1;
+          @(negedge clk);
+          format <= 1'b0;
+          next_seq = (first == 0) ? 1 : first;
+          last_seq_cur = next_seq - 1;
+          @(negedge clk);
+          if (seq_cur != next_seq - 1)
+            fail($sformatf("seq_cur %0h after a format with SEQ_INIT %0h", seq_cur, first));
+          gen_on = 1;
+          wait_cycles(3000);
+          drain();
+        end
+      end
       "reset": begin
         for (int r = 0; r < 2; r++) begin
           gen_on = 1;
@@ -2107,6 +2613,15 @@ module tb_map_update;
       fail("no host op was accepted behind a trim cursor");
     $display("fills outstanding peak %0d, MSHR peak %0d, max response latency %0d cycles",
              fills_peak, mshr_peak, max_latency);
+    $display("journal records: %0d trims, %0d uncorrectable; room low %0d cycles; SETs %0d; cleans %0d",
+             trim_recs, unc_recs, room_low_cycles, sets_done, cleans_done);
+    $display("cycles a write-back waited for an open write-back of its line: %0d", wb_same_line_waits);
+    if (test_name == "clean_thrash" && wb_same_line_waits == 0)
+      fail("no write-back met an open write-back of its own line");
+    if (trim_recs != trims.size() && test_name != "reset")
+      fail($sformatf("%0d trim records for %0d trims", trim_recs, trims.size()));
+    if (room_pct > 0 && (room_low_cycles == 0 || trim_recs == 0 || unc_recs == 0))
+      fail("the journal-room test saw no low room, trim record or uncorrectable record");
     if (hold_rate != 0)
       $display("slot holds %0d, %0d of them raised with slots reserved", holds, holds_busy);
     if (test_name == "slot_hold" && holds_busy == 0)
