@@ -218,6 +218,19 @@ module hsw_ftl_top
   logic        [NumChannels-1:0][$clog2(DiePageUnits)-1:0] stg_rd_unit;
   fop_unit_t   [NumChannels-1:0] stg_rd_data;
 
+  // Durability: superblock table dump, load and release
+  logic        sbt_dump_valid;
+  sb_id_t      sbt_dump_sb;
+  logic        sbt_dump_rsp_valid;
+  sb_entry_t   sbt_dump_rsp;
+  logic        sbt_load_valid;
+  logic        sbt_load_ready;
+  sb_entry_t   sbt_load;
+  sb_load_e    sbt_load_place;
+  logic        sb_release_valid;
+  logic        sb_release_ready;
+  sb_id_t      sb_release_sb;
+
   // Statistics and exceptions
   stat_inc_t   stat_intake;
   stat_inc_t   stat_map;
@@ -228,6 +241,13 @@ module hsw_ftl_top
   stat_inc_t   stat_all;
   logic        [ExcSources-2:0] exc_valid;
   exc_t        [ExcSources-2:0] exc;
+
+  // System ops to the flash scheduler
+  logic        sysop_valid;
+  logic        sysop_ready;
+  sysop_req_t  sysop;
+  logic        sysop_beat_valid;
+  sysop_beat_t sysop_beat;
 
   // ---------------------------------------------------------------------------
   // Journal and the map engine's durability ports
@@ -516,6 +536,18 @@ module hsw_ftl_top
     .dram_r_i           (dram_r[DramClientSbMgr]),
     .dram_b_valid_i     (dram_b_valid[DramClientSbMgr]),
     .dram_b_i           (dram_b[DramClientSbMgr]),
+    .seq_cur_i          (seq_cur),
+    .dump_valid_i       (sbt_dump_valid),
+    .dump_sb_i          (sbt_dump_sb),
+    .dump_rsp_valid_o   (sbt_dump_rsp_valid),
+    .dump_rsp_o         (sbt_dump_rsp),
+    .load_valid_i       (sbt_load_valid),
+    .load_ready_o       (sbt_load_ready),
+    .load_i             (sbt_load),
+    .load_place_i       (sbt_load_place),
+    .release_valid_i    (sb_release_valid),
+    .release_ready_o    (sb_release_ready),
+    .release_sb_i       (sb_release_sb),
     .stat_o             (stat_sbm),
     .exc_valid_o        (exc_valid[1]),
     .exc_o              (exc[1])
@@ -664,6 +696,11 @@ module hsw_ftl_top
     .erase_i          (erase),
     .erase_cpl_valid_o(erase_cpl_valid),
     .erase_cpl_o      (erase_cpl),
+    .sysop_valid_i    (sysop_valid),
+    .sysop_ready_o    (sysop_ready),
+    .sysop_i          (sysop),
+    .sysop_beat_valid_o(sysop_beat_valid),
+    .sysop_beat_o     (sysop_beat),
     .stg_rd_valid_o   (stg_rd_valid),
     .stg_rd_id_o      (stg_rd_id),
     .stg_rd_unit_o    (stg_rd_unit),
@@ -726,6 +763,20 @@ module hsw_ftl_top
     .axi_r_i         (axi_r_i)
   );
 
+  // ---------------------------------------------------------------------------
+  // Durability: checkpoints and the superblock table. The checkpoint engine is not wired yet, so the table's dump,
+  // load and release ports are idle.
+  assign sbt_dump_valid   = 1'b0;
+  assign sbt_dump_sb      = '0;
+  assign sbt_load_valid   = 1'b0;
+  assign sbt_load         = '0;
+  assign sbt_load_place   = SbLoadKeep;
+  assign sb_release_valid = 1'b0;
+  assign sb_release_sb    = '0;
+
+  logic unused_durability;
+  assign unused_durability = ^{sbt_dump_rsp_valid, sbt_dump_rsp, sbt_load_ready, sb_release_ready};
+
   // Unused DRAM client ports: journal, checkpoint, rebuild and one spare are not built yet
   for (genvar client = int'(DramClientJournal); client < DramClients; client++) begin : g_idle_client
     assign dram_req_valid[client] = 1'b0;
@@ -733,6 +784,14 @@ module hsw_ftl_top
     assign dram_w_valid[client]   = 1'b0;
     assign dram_w[client]         = '0;
   end
+
+  // ---------------------------------------------------------------------------
+  // Rebuild and the scheduler's system-op port
+  assign sysop_valid = 1'b0;
+  assign sysop       = '0;
+
+  logic unused_rebuild;
+  assign unused_rebuild = sysop_ready ^ sysop_beat_valid ^ (|sysop_beat);
 
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them
   assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;
