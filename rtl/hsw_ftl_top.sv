@@ -279,8 +279,8 @@ module hsw_ftl_top
   assign map_clean       = '0;
   assign jrnl_room       = 1'b1;
 
-  logic unused_durability;
-  assign unused_durability = ^{trim_rec_valid, trim_rec, unc_rec_valid, unc_rec, map_set_ready, map_set_done,
+  logic unused_map_durability;
+  assign unused_map_durability = ^{trim_rec_valid, trim_rec, unc_rec_valid, unc_rec, map_set_ready, map_set_done,
                                map_set_idle, map_clean_ready, map_clean_done, trim_oldest_valid, trim_oldest_seq};
 
   // Register file
