@@ -92,6 +92,62 @@ unit's bit and sets the new one. The write allocator writes the handle into the 
 cycle, so a read that finds the new PPA one cycle later already resolves to the buffer. The intake acknowledges the
 write from the engine's response.
 
+Durability ports
+~~~~~~~~~~~~~~~~
+
+The engine also serves the journal, the checkpoint engine and rebuild. A trim reports ``{lba, count, seq}`` in the
+cycle it takes its sequence number, and an uncorrectable CAS (which takes a sequence number but no slot) reports
+``{lba, seq}`` in its commit cycle, next to its commit record. Both wait for the journal's room, as the journal
+section of ``durability.rst`` explains. The engine also shows the sequence of the oldest trim still walking, which
+the checkpoint needs for its ``C``. Trims start in sequence order, so each running trim keeps its start rank and the
+oldest is the one at rank 0.
+
+A SET writes an entry unconditionally for rebuild. It takes no sequence number, no slot and no record place, and it
+emits no commit record. It goes through the cache like any other op, so ops on one line still complete in arrival
+order. The engine pulses ``set_done`` as each SET leaves the write stage and keeps ``set_idle`` high while no SET is
+in flight, so rebuild can tell when its last SET has landed. Since SETs complete in any order across lines, the
+pulses carry no tag.
+
+A CLEAN writes back every line that is dirty when the request is accepted and whose 16 LBAs meet the range
+``[first, last]``. A sweeper visits the 256 sets in turn. For each set it reads the valid and dirty flops and sends
+one clean slot per dirty way into the pipeline. The slot reads the tag in the lookup stage, and if the line is in
+range and still dirty it takes a write-back buffer, reads the line and hands it to the write-back in the write stage,
+where the copy includes every op ahead of it. It also clears the dirty bit there. Clean slots take the pipeline entry
+only in cycles that no host op, replay or install wants, except that a slot that has waited 15 cycles is forced in,
+so a clean always progresses and host ops keep at least 15 of every 16 entries. When the last slot has passed, the
+sweeper notes every write-back still open, including evictions that happened during the sweep, and pulses
+``clean_done`` once all of them have been answered. A clean line can be written again and evicted while its clean
+write-back is still open. AXI keeps no order between IDs, so the second write-back of a line waits at the head of
+the write-back queue until the first one's B response.
+
+Format sets the next sequence number to SEQ_INIT (1 if SEQ_INIT is 0, because sequence 0 stands for none). Rebuild
+loads the highest sequence it has seen with ``seq_load``, and numbering continues above it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - user
+     - handshake
+   * - ``trim_rec``, ``unc_rec``
+     - journal
+     - valid only
+   * - ``jrnl_room``
+     - journal
+     - level
+   * - ``set_req`` (``map_set_req_t``), ``set_done``, ``set_idle``
+     - rebuild
+     - valid/ready, pulse, level
+   * - ``seq_load``
+     - rebuild
+     - valid only, while no map change is in flight
+   * - ``clean_req`` (``map_clean_req_t``), ``clean_done``
+     - checkpoint
+     - valid/ready (one clean at a time), pulse
+   * - ``trim_oldest_valid``, ``trim_oldest_seq``
+     - checkpoint
+     - level
+
 Hazards
 -------
 

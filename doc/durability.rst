@@ -143,6 +143,75 @@ The next record starts the next unit with the next serial number.
 The durability watermarks never pass a record that is not programmed. While the oldest unprogrammed record has
 sequence *s*, ``host_durable`` and ``all_durable`` stay below *s*, from the cycle the record's sequence is assigned.
 
+The journal (``hsw_journal``) receives each record in the cycle its sequence number is taken and keeps it in a
+16-entry FIFO. A write engine copies the FIFO into the open unit of the ring in bursts of up to 16 words, as soon as
+4 records wait, a record has waited 64 cycles, or a flush, the erase barrier or a checkpoint asks for one. Unit *k*
+of the ring is at ``JOURNAL_BASE + 4096 k``, and the ring wraps after JOURNAL_UNITS units. We track up to 32 units
+from the moment they are opened until they are programmed, so the ring uses at most 32 places whatever
+JOURNAL_UNITS says. Thirty-two places cover two system die-pages, which keeps a trim storm of one record every other
+cycle from waiting on programs. A unit is handed to the system stream only after every write of its words has been
+answered, and a place is reused only after the unit in it has been programmed.
+
+A unit that goes out before it is full is filled up with empty (all-zero) words, so the words after its last
+record read as type 0 and a stale record of an earlier lap never follows it. For example, a FLUSH that arrives while
+the open unit holds 3 trims makes the journal write 125 empty words behind them and hand the unit with ``flush``.
+Only one such early unit is in flight at a time. A FLUSH that keeps waiting therefore does not turn every new record
+into a unit of its own, and the records that arrive meanwhile go out when the early unit has been programmed.
+
+The hand-over rules are these:
+
+* A full unit carries ``flush`` when a flush, the erase barrier or a checkpoint is waiting at that moment, or when
+  it takes the last place the ring has, since no later unit could then carry one.
+* While the last unit handed without ``flush`` is not yet programmed and a request waits with no record to send, an
+  empty unit (no records, spare sequence 0) is handed with ``flush``, so that the part-filled system die-page
+  holding the earlier unit is programmed.
+* A unit whose program fails (``ok`` low) is handed again with ``flush``, from the same place and with the same
+  spare. Completions may come in any order.
+* The serial number counts from 0 after format and after every reset. Rebuild orders records by sequence, not by
+  serial.
+
+Trims and uncorrectable marks never wait inside the journal. Instead the map engine holds the start of a trim walk
+and the admission of an uncorrectable CAS while the journal has no room, which it reports once 12 or more records
+wait in the FIFO. At most two uncorrectable CAS ops are in flight. A retirement record has no sequence number of its
+own and is given one above the last assigned, so it sorts behind every change made before it.
+
+The durability cap is the sequence of the oldest record not yet programmed, taken from the oldest unprogrammed unit
+with records, else the FIFO head, else the record arriving in that cycle. The cap is therefore valid in the cycle the
+record's sequence is assigned, which is one cycle before ``seq_cur`` shows it. The write allocator keeps both
+watermarks below the cap while it is valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``trim_rec_valid``, ``trim_rec``
+     - map engine to journal
+     - a trim took its sequence number (start LBA, count, sequence)
+   * - ``unc_rec_valid``, ``unc_rec``
+     - map engine to journal
+     - an uncorrectable CAS committed (LBA, sequence)
+   * - ``retire_valid``, ``retire_ready``, ``retire``
+     - failure handling to journal
+     - a plane was dropped from a superblock at a page; tied off until failure handling is built
+   * - ``jrnl_room``
+     - journal to map engine
+     - a trim may start and an uncorrectable CAS may be admitted
+   * - ``flush_req``, ``barrier_req``, ``ckpt_req``
+     - intake, superblock manager, checkpoint to journal
+     - a flush or FUA, the erase barrier, or a checkpoint waits on durability
+   * - ``sys_req``, ``sys_cpl``
+     - journal and write allocator
+     - units handed to the system stream and their completions (client ``SysClientJournal``, tag is the table entry)
+   * - ``cap_valid``, ``cap_seq``
+     - journal to write allocator
+     - sequence of the oldest unprogrammed record
+
+JOURNAL_UNITS set to 0 turns the journal off. Records are then dropped, room is always reported and the cap is never
+valid, so trims and uncorrectable marks are not durable. Firmware that relies on rebuild must set JOURNAL_UNITS to 2
+or more before format.
+
 Checkpoints
 -----------
 

@@ -17,6 +17,7 @@ rtl/map/hsw_map_banks.sv
 rtl/map/hsw_map_cache.sv
 rtl/map/hsw_map_clean.sv
 rtl/map/hsw_map_update.sv
+rtl/journal/hsw_journal.sv
 rtl/valid/hsw_valid_pkg.sv
 rtl/valid/hsw_valid_dram.sv
 rtl/valid/hsw_valid_bitmap.sv

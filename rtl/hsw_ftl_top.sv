@@ -277,7 +277,6 @@ module hsw_ftl_top
   assign seq_load        = '0;
   assign map_clean_valid = 1'b0;
   assign map_clean       = '0;
-  assign jrnl_room       = 1'b1;
 
   logic unused_map_durability;
   assign unused_map_durability = ^{trim_rec_valid, trim_rec, unc_rec_valid, unc_rec, map_set_ready, map_set_done,
@@ -777,8 +776,70 @@ module hsw_ftl_top
   logic unused_durability;
   assign unused_durability = ^{sbt_dump_rsp_valid, sbt_dump_rsp, sbt_load_ready, sb_release_ready};
 
-  // Unused DRAM client ports: journal, checkpoint, rebuild and one spare are not built yet
-  for (genvar client = int'(DramClientJournal); client < DramClients; client++) begin : g_idle_client
+  // ---------------------------------------------------------------------------
+  // Journal
+  logic          jrnl_sys_valid;
+  logic          jrnl_sys_ready;
+  sys_unit_req_t jrnl_sys;
+  logic          jrnl_cpl_valid;
+  sys_unit_cpl_t jrnl_cpl;
+  logic          jrnl_cap_valid;
+  seq_t          jrnl_cap_seq;
+  logic          jrnl_ckpt_req;
+  logic          retire_valid;
+  logic          retire_ready;
+  retire_rec_t   retire;
+
+  // Failure handling is not built, so nothing is retired. The write allocator's system-unit port and cap input and
+  // the checkpoint's flush request are not on this branch yet.
+  assign retire_valid   = 1'b0;
+  assign retire         = '0;
+  assign jrnl_sys_ready = 1'b0;
+  assign jrnl_cpl_valid = 1'b0;
+  assign jrnl_cpl       = '0;
+  assign jrnl_ckpt_req  = 1'b0;
+
+  hsw_journal u_journal (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg),
+    .format_i        (format_start),
+    .seq_cur_i       (seq_cur),
+    .trim_rec_valid_i(trim_rec_valid),
+    .trim_rec_i      (trim_rec),
+    .unc_rec_valid_i (unc_rec_valid),
+    .unc_rec_i       (unc_rec),
+    .retire_valid_i  (retire_valid),
+    .retire_ready_o  (retire_ready),
+    .retire_i        (retire),
+    .room_o          (jrnl_room),
+    .flush_req_i     (pad_req),
+    .barrier_req_i   (barrier_pad),
+    .ckpt_req_i      (jrnl_ckpt_req),
+    .sys_req_valid_o (jrnl_sys_valid),
+    .sys_req_ready_i (jrnl_sys_ready),
+    .sys_req_o       (jrnl_sys),
+    .sys_cpl_valid_i (jrnl_cpl_valid),
+    .sys_cpl_i       (jrnl_cpl),
+    .cap_valid_o     (jrnl_cap_valid),
+    .cap_seq_o       (jrnl_cap_seq),
+    .dram_req_valid_o(dram_req_valid[DramClientJournal]),
+    .dram_req_ready_i(dram_req_ready[DramClientJournal]),
+    .dram_req_o      (dram_req[DramClientJournal]),
+    .dram_w_valid_o  (dram_w_valid[DramClientJournal]),
+    .dram_w_ready_i  (dram_w_ready[DramClientJournal]),
+    .dram_w_o        (dram_w[DramClientJournal]),
+    .dram_r_valid_i  (dram_r_valid[DramClientJournal]),
+    .dram_r_i        (dram_r[DramClientJournal]),
+    .dram_b_valid_i  (dram_b_valid[DramClientJournal]),
+    .dram_b_i        (dram_b[DramClientJournal])
+  );
+
+  logic unused_journal;
+  assign unused_journal = ^{jrnl_sys_valid, jrnl_sys, jrnl_cap_valid, jrnl_cap_seq, retire_ready};
+
+  // Unused DRAM client ports: checkpoint, rebuild and one spare are not built yet
+  for (genvar client = int'(DramClientCkpt); client < DramClients; client++) begin : g_idle_client
     assign dram_req_valid[client] = 1'b0;
     assign dram_req[client]       = '0;
     assign dram_w_valid[client]   = 1'b0;
@@ -799,11 +860,11 @@ module hsw_ftl_top
   // Idle clients ignore their handshakes and responses
   logic unused_top;
   assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn
-                    ^ (|dram_req_ready[DramClients-1:DramClientJournal])
-                    ^ (|dram_w_ready[DramClients-1:DramClientJournal])
-                    ^ (|dram_r_valid[DramClients-1:DramClientJournal])
-                    ^ (|dram_r[DramClients-1:DramClientJournal])
-                    ^ (|dram_b_valid[DramClients-1:DramClientJournal])
-                    ^ (|dram_b[DramClients-1:DramClientJournal]);
+                    ^ (|dram_req_ready[DramClients-1:DramClientCkpt])
+                    ^ (|dram_w_ready[DramClients-1:DramClientCkpt])
+                    ^ (|dram_r_valid[DramClients-1:DramClientCkpt])
+                    ^ (|dram_r[DramClients-1:DramClientCkpt])
+                    ^ (|dram_b_valid[DramClients-1:DramClientCkpt])
+                    ^ (|dram_b[DramClients-1:DramClientCkpt]);
 
 endmodule

@@ -626,6 +626,14 @@ package hsw_pkg;
     seq_t seq;
   } unc_rec_t;
 
+  // Plane dropped from a superblock at a page, journaled by failure handling
+  typedef struct packed {
+    sb_id_t                sb;
+    die_t                  die;
+    logic [PlaneWidth-1:0] plane;
+    logic [PageWidth-1:0]  page;
+  } retire_rec_t;
+
   // Unconditional map write from rebuild: no sequence, no slot, no commit record
   typedef struct packed {
     lba_t lba;
