@@ -401,7 +401,6 @@ module hsw_journal
       hand_valid_q  <= 1'b0;
       hand_idx_q    <= '0;
       hand_flush_q  <= 1'b0;
-      ent_has_q     <= '0;
       ent_early_q   <= '0;
       ent_flush_q   <= '0;
       for (int i = 0; i < Entries; i++) begin
@@ -420,7 +419,6 @@ module hsw_journal
       next_slot_q   <= '0;
       unflushed_q   <= 1'b0;
       hand_valid_q  <= 1'b0;
-      ent_has_q     <= '0;
       ent_early_q   <= '0;
       ent_flush_q   <= '0;
       for (int i = 0; i < Entries; i++) begin
@@ -431,7 +429,6 @@ module hsw_journal
       // Open the next unit
       if (open_unit) begin
         ent_state_q[tail_q[EntryWidth-1:0]]  <= EntFill;
-        ent_has_q[tail_q[EntryWidth-1:0]]    <= 1'b0;
         ent_early_q[tail_q[EntryWidth-1:0]]  <= 1'b0;
         ent_flush_q[tail_q[EntryWidth-1:0]]  <= 1'b0;
         ent_words_q[tail_q[EntryWidth-1:0]]  <= '0;
@@ -453,7 +450,6 @@ module hsw_journal
       // Records leave the FIFO in their W beats
       if (rec_pop) begin
         if (!ent_has_q[wr_entry_q]) ent_first_q[wr_entry_q] <= rec_head.seq;
-        ent_has_q[wr_entry_q]  <= 1'b1;
         ent_last_q[wr_entry_q] <= rec_head.seq;
       end
 
@@ -503,6 +499,12 @@ module hsw_journal
         head_q <= head_q + 1'b1;
       end
     end
+  end
+
+  // Whether a unit holds records is read only while the unit is live, and opening the unit clears it
+  always_ff @(posedge clk_i) begin
+    if (open_unit) ent_has_q[tail_q[EntryWidth-1:0]] <= 1'b0;
+    if (rec_pop) ent_has_q[wr_entry_q] <= 1'b1;
   end
 
   // ---------------------------------------------------------------------------
