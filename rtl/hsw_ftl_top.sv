@@ -249,8 +249,8 @@ module hsw_ftl_top
   logic        sysop_beat_valid;
   sysop_beat_t sysop_beat;
 
-  // System stream, footer staging and durability caps. The journal and the checkpoint engine are not built yet, so
-  // no system unit arrives, nothing caps the watermarks and no checkpoint asks for pads.
+  // System stream, footer staging and durability caps. The checkpoint engine is not built yet, so no checkpoint
+  // asks for pads.
   logic          sys_req_valid;
   logic          sys_req_ready;
   sys_unit_req_t sys_req;
@@ -261,14 +261,42 @@ module hsw_ftl_top
   logic          ckpt_pad;
   logic          victim_evt_valid;
 
-  assign sys_req_valid  = 1'b0;
-  assign sys_req        = '0;
-  assign jrnl_cap_valid = 1'b0;
-  assign jrnl_cap_seq   = '0;
   assign ckpt_pad       = 1'b0;
 
   // System superblocks hold no mapped data, so their closes stay out of the victim buckets
   assign victim_evt_valid = cnt_evt_valid && !(cnt_evt.closing && (cnt_evt.stream == StreamSys));
+  // ---------------------------------------------------------------------------
+  // Journal and the map engine's durability ports
+  logic        trim_rec_valid;
+  trim_rec_t   trim_rec;
+  logic        unc_rec_valid;
+  unc_rec_t    unc_rec;
+  logic        jrnl_room;
+  logic        map_set_valid;
+  logic        map_set_ready;
+  map_set_req_t map_set;
+  logic        map_set_done;
+  logic        map_set_idle;
+  logic        seq_load_valid;
+  seq_t        seq_load;
+  logic        map_clean_valid;
+  logic        map_clean_ready;
+  map_clean_req_t map_clean;
+  logic        map_clean_done;
+  logic        trim_oldest_valid;
+  seq_t        trim_oldest_seq;
+
+  // Rebuild and checkpoints are not built on this branch, so nothing sets entries, loads the sequence or cleans
+  assign map_set_valid   = 1'b0;
+  assign map_set         = '0;
+  assign seq_load_valid  = 1'b0;
+  assign seq_load        = '0;
+  assign map_clean_valid = 1'b0;
+  assign map_clean       = '0;
+
+  logic unused_map_durability;
+  assign unused_map_durability = ^{trim_rec_valid, trim_rec, unc_rec_valid, unc_rec, map_set_ready, map_set_done,
+                               map_set_idle, map_clean_ready, map_clean_done, trim_oldest_valid, trim_oldest_seq};
 
   // Register file
   hsw_regs #(
@@ -385,6 +413,7 @@ module hsw_ftl_top
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .cfg_i            (cfg),
+    .format_i         (format_start),
     .host_req_valid_i (host_map_req_valid),
     .host_req_ready_o (host_map_req_ready),
     .host_req_i       (host_map_req),
@@ -410,6 +439,24 @@ module hsw_ftl_top
     .commit_o         (commit),
     .rec_credit_i     (rec_credit),
     .seq_cur_o        (seq_cur),
+    .trim_rec_valid_o (trim_rec_valid),
+    .trim_rec_o       (trim_rec),
+    .unc_rec_valid_o  (unc_rec_valid),
+    .unc_rec_o        (unc_rec),
+    .jrnl_room_i      (jrnl_room),
+    .set_req_valid_i  (map_set_valid),
+    .set_req_ready_o  (map_set_ready),
+    .set_req_i        (map_set),
+    .set_done_o       (map_set_done),
+    .set_idle_o       (map_set_idle),
+    .seq_load_valid_i (seq_load_valid),
+    .seq_load_i       (seq_load),
+    .clean_req_valid_i(map_clean_valid),
+    .clean_req_ready_o(map_clean_ready),
+    .clean_req_i      (map_clean),
+    .clean_done_o     (map_clean_done),
+    .trim_oldest_valid_o(trim_oldest_valid),
+    .trim_oldest_seq_o(trim_oldest_seq),
     .dram_req_valid_o (dram_req_valid[DramClientMapCache]),
     .dram_req_ready_i (dram_req_ready[DramClientMapCache]),
     .dram_req_o       (dram_req[DramClientMapCache]),
@@ -763,8 +810,71 @@ module hsw_ftl_top
   logic unused_durability;
   assign unused_durability = ^{sbt_dump_rsp_valid, sbt_dump_rsp, sbt_load_ready, sb_release_ready};
 
-  // Unused DRAM client ports: journal, checkpoint and rebuild are not built yet
-  for (genvar client = int'(DramClientJournal); client < int'(DramClientFooter); client++) begin : g_idle_client
+  // ---------------------------------------------------------------------------
+  // Journal
+  logic          jrnl_sys_valid;
+  logic          jrnl_sys_ready;
+  sys_unit_req_t jrnl_sys;
+  logic          jrnl_cpl_valid;
+  sys_unit_cpl_t jrnl_cpl;
+  logic          jrnl_ckpt_req;
+  logic          retire_valid;
+  logic          retire_ready;
+  retire_rec_t   retire;
+
+  // Failure handling is not built, so nothing is retired. The checkpoint's flush request is not wired yet.
+  assign retire_valid   = 1'b0;
+  assign retire         = '0;
+  assign jrnl_ckpt_req  = 1'b0;
+
+  hsw_journal u_journal (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg),
+    .format_i        (format_start),
+    .seq_cur_i       (seq_cur),
+    .trim_rec_valid_i(trim_rec_valid),
+    .trim_rec_i      (trim_rec),
+    .unc_rec_valid_i (unc_rec_valid),
+    .unc_rec_i       (unc_rec),
+    .retire_valid_i  (retire_valid),
+    .retire_ready_o  (retire_ready),
+    .retire_i        (retire),
+    .room_o          (jrnl_room),
+    .flush_req_i     (pad_req),
+    .barrier_req_i   (barrier_pad),
+    .ckpt_req_i      (jrnl_ckpt_req),
+    .sys_req_valid_o (jrnl_sys_valid),
+    .sys_req_ready_i (jrnl_sys_ready),
+    .sys_req_o       (jrnl_sys),
+    .sys_cpl_valid_i (jrnl_cpl_valid),
+    .sys_cpl_i       (jrnl_cpl),
+    .cap_valid_o     (jrnl_cap_valid),
+    .cap_seq_o       (jrnl_cap_seq),
+    .dram_req_valid_o(dram_req_valid[DramClientJournal]),
+    .dram_req_ready_i(dram_req_ready[DramClientJournal]),
+    .dram_req_o      (dram_req[DramClientJournal]),
+    .dram_w_valid_o  (dram_w_valid[DramClientJournal]),
+    .dram_w_ready_i  (dram_w_ready[DramClientJournal]),
+    .dram_w_o        (dram_w[DramClientJournal]),
+    .dram_r_valid_i  (dram_r_valid[DramClientJournal]),
+    .dram_r_i        (dram_r[DramClientJournal]),
+    .dram_b_valid_i  (dram_b_valid[DramClientJournal]),
+    .dram_b_i        (dram_b[DramClientJournal])
+  );
+
+  // The journal alone feeds the system stream until the checkpoint engine joins it
+  assign sys_req_valid  = jrnl_sys_valid;
+  assign sys_req        = jrnl_sys;
+  assign jrnl_sys_ready = sys_req_ready;
+  assign jrnl_cpl_valid = sys_cpl_valid && (sys_cpl.client == SysClientJournal);
+  assign jrnl_cpl       = sys_cpl;
+
+  logic unused_journal;
+  assign unused_journal = retire_ready;
+
+  // Unused DRAM client ports: checkpoint and rebuild are not built yet
+  for (genvar client = int'(DramClientCkpt); client < int'(DramClientFooter); client++) begin : g_idle_client
     assign dram_req_valid[client] = 1'b0;
     assign dram_req[client]       = '0;
     assign dram_w_valid[client]   = 1'b0;
@@ -785,12 +895,11 @@ module hsw_ftl_top
   // Idle clients ignore their handshakes and responses
   logic unused_top;
   assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn
-                    ^ (|dram_req_ready[DramClientRebuild:DramClientJournal])
-                    ^ (|dram_w_ready[DramClientRebuild:DramClientJournal])
-                    ^ (|dram_r_valid[DramClientRebuild:DramClientJournal])
-                    ^ (|dram_r[DramClientRebuild:DramClientJournal])
-                    ^ (|dram_b_valid[DramClientRebuild:DramClientJournal])
-                    ^ (|dram_b[DramClientRebuild:DramClientJournal])
-                    ^ sys_req_ready ^ sys_cpl_valid ^ (|sys_cpl);
+                    ^ (|dram_req_ready[DramClientRebuild:DramClientCkpt])
+                    ^ (|dram_w_ready[DramClientRebuild:DramClientCkpt])
+                    ^ (|dram_r_valid[DramClientRebuild:DramClientCkpt])
+                    ^ (|dram_r[DramClientRebuild:DramClientCkpt])
+                    ^ (|dram_b_valid[DramClientRebuild:DramClientCkpt])
+                    ^ (|dram_b[DramClientRebuild:DramClientCkpt]);
 
 endmodule
