@@ -120,6 +120,8 @@ typedef struct {
   value_t expect;
   uint64_t *snapshot;
   size_t snapshot_count;
+  uint64_t event;
+  uint8_t cut_check;
 } cmd_t;
 
 #define CMD_RING 65536u
@@ -137,12 +139,21 @@ static char g_msg[512];
 static uint32_t g_trim_id[MAX_TRIMS];
 static uint32_t g_trims;
 
+/* Port events (sends and completions) in order; a flush guarantees what was acknowledged before its arrival */
+static uint64_t g_events;
+
 /* tag -> live programmed copies, plus bit 32 once ever programmed */
 static hmap_t g_copies;
 /* acknowledged writes whose unit is not yet programmed: tag -> lba */
 static hmap_t g_unprogrammed;
 /* readback ppa -> lba + 1 */
 static hmap_t g_readback;
+
+static void hist_reset_all(void);
+static void hist_sent(const cmd_t *c);
+static void hist_done(const cmd_t *c, int ok);
+static int cut_read_status(cmd_t *c, int status);
+static int cut_read_data(cmd_t *c, uint64_t tag);
 
 static int fail(const char *fmt, ...) {
   va_list ap;
@@ -173,6 +184,7 @@ void ref_reset(uint32_t lba_count) {
   hmap_clear(&g_copies);
   hmap_clear(&g_unprogrammed);
   hmap_clear(&g_readback);
+  hist_reset_all();
   g_msg[0] = 0;
 }
 
@@ -218,6 +230,8 @@ void ref_cmd_send(uint32_t id, int op, int fua, uint32_t lba, uint32_t count, ui
   c->count = count;
   c->tag = tag;
   c->order = ++g_order;
+  c->event = ++g_events;
+  hist_sent(c);
 
   switch (op) {
     case REF_OP_READ:
@@ -280,6 +294,9 @@ int ref_cmd_done(uint32_t id, int status) {
   if (!c) return fail("completion for command %u that is not outstanding", id);
   int err = 0;
   int out_of_range = c->lba >= g_lba_count;
+  g_events++;
+  if (c->cut_check) return cut_read_status(c, status);
+  hist_done(c, status == REF_ST_OK);
 
   switch (c->op) {
     case REF_OP_READ:
@@ -374,6 +391,7 @@ int ref_read_data(uint32_t id, uint64_t tag) {
   cmd_t *c = cmd_of(id);
   if (!c || c->op != REF_OP_READ) return fail("read data for command %u that is not an open read", id);
   c->live = 0;
+  if (c->cut_check) return cut_read_data(c, tag);
   if (!c->expect.mapped)
     return fail("read of LBA 0x%x returned tag 0x%016llx, expected UNMAPPED", c->lba, (unsigned long long)tag);
   if (c->expect.tag != tag)
@@ -439,6 +457,253 @@ int ref_readback_ppa(uint32_t lba, uint32_t ppa) {
     return fail("LBAs 0x%x and 0x%x both read from PPA 0x%08x", (uint32_t)(other - 1), lba, ppa);
   hmap_put(&g_readback, ppa, (uint64_t)lba + 1);
   return 0;
+}
+
+/* ------------------------------------------------------------------------- */
+/* Power loss. Every LBA keeps the versions that a rebuild may still return: from its floor (the newest version
+   acknowledged before the arrival of the newest completed flush, or a completed FUA write) to the newest version
+   sent. After a cut the first read of each LBA must return one of them, and that version becomes the LBA's new
+   base. */
+
+typedef struct {
+  uint64_t tag;
+  uint64_t order;
+  uint64_t done;
+  uint8_t mapped;
+  uint8_t fua;
+  uint8_t base;
+} version_t;
+
+typedef struct {
+  version_t *v;
+  uint32_t n;
+  uint32_t cap;
+} history_t;
+
+#define REF_TAG_UNCORRECTABLE 0xFFFFFFFFFFFFFFFEULL
+
+static history_t *g_hist;
+static uint32_t g_hist_lbas;
+static uint64_t g_flush_arrival;
+static uint8_t g_cut;
+static uint8_t *g_checked;
+static uint32_t g_checked_count;
+static uint32_t g_cut_choices;
+static uint32_t g_cuts;
+
+static void hist_push(uint32_t lba, version_t v) {
+  history_t *h = &g_hist[lba];
+  if (h->n == h->cap) {
+    h->cap = h->cap ? h->cap * 2 : 4;
+    h->v = (version_t *)realloc(h->v, sizeof(version_t) * h->cap);
+  }
+  h->v[h->n++] = v;
+}
+
+static void hist_set_base(uint32_t lba, uint8_t mapped, uint64_t tag) {
+  version_t v = {tag, 0, 0, mapped, 0, 1};
+  g_hist[lba].n = 0;
+  hist_push(lba, v);
+}
+
+static void hist_reset_all(void) {
+  for (uint32_t l = 0; l < g_hist_lbas; l++) free(g_hist[l].v);
+  free(g_hist);
+  free(g_checked);
+  g_hist_lbas = g_lba_count;
+  g_hist = (history_t *)calloc(g_hist_lbas ? g_hist_lbas : 1, sizeof(history_t));
+  g_checked = (uint8_t *)calloc(g_hist_lbas ? g_hist_lbas : 1, 1);
+  for (uint32_t l = 0; l < g_hist_lbas; l++) hist_set_base(l, 0, 0);
+  g_events = 0;
+  g_flush_arrival = 0;
+  g_cut = 0;
+  g_checked_count = 0;
+  g_cut_choices = 0;
+  g_cuts = 0;
+}
+
+static uint32_t hist_floor(uint32_t lba) {
+  const history_t *h = &g_hist[lba];
+  uint32_t f = 0;
+  for (uint32_t i = 0; i < h->n; i++) {
+    const version_t *v = &h->v[i];
+    if (v->base || (v->done && (v->done < g_flush_arrival || v->fua))) f = i;
+  }
+  return f;
+}
+
+static void hist_prune(uint32_t lba) {
+  history_t *h = &g_hist[lba];
+  uint32_t f = hist_floor(lba);
+  if (f == 0) return;
+  memmove(h->v, h->v + f, sizeof(version_t) * (h->n - f));
+  h->n -= f;
+}
+
+static version_t *hist_find(uint32_t lba, uint64_t order) {
+  history_t *h = &g_hist[lba];
+  for (uint32_t i = h->n; i-- > 0;) {
+    if (h->v[i].order == order) return &h->v[i];
+  }
+  return NULL;
+}
+
+static void hist_sent(const cmd_t *c) {
+  if (c->op == REF_OP_WRITE && c->lba < g_lba_count) {
+    version_t v = {c->tag, c->order, 0, 1, c->fua, 0};
+    hist_push(c->lba, v);
+  } else if (c->op == REF_OP_TRIM && trim_in_range(c->lba, c->count)) {
+    for (uint64_t l = c->lba; l < (uint64_t)c->lba + c->count; l++) {
+      version_t v = {0, c->order, 0, 0, 0, 0};
+      hist_push((uint32_t)l, v);
+    }
+  } else if (c->op == REF_OP_READ && g_cut && c->lba < g_lba_count && !g_checked[c->lba]) {
+    ((cmd_t *)c)->cut_check = 1;
+  }
+}
+
+/* A write or trim that did not complete OK never took effect */
+static void hist_drop(uint32_t lba, uint64_t order) {
+  history_t *h = &g_hist[lba];
+  for (uint32_t i = h->n; i-- > 0;) {
+    if (h->v[i].order == order && !h->v[i].base) {
+      memmove(h->v + i, h->v + i + 1, sizeof(version_t) * (h->n - i - 1));
+      h->n--;
+      return;
+    }
+  }
+}
+
+static void hist_done(const cmd_t *c, int ok) {
+  if (c->op == REF_OP_WRITE && c->lba < g_lba_count) {
+    version_t *v = hist_find(c->lba, c->order);
+    if (!ok) hist_drop(c->lba, c->order);
+    else if (v) v->done = g_events;
+  } else if (c->op == REF_OP_TRIM && trim_in_range(c->lba, c->count)) {
+    for (uint64_t l = c->lba; l < (uint64_t)c->lba + c->count; l++) {
+      version_t *v = hist_find((uint32_t)l, c->order);
+      if (!ok) hist_drop((uint32_t)l, c->order);
+      else if (v) v->done = g_events;
+    }
+  } else if (c->op == REF_OP_FLUSH && ok && c->event > g_flush_arrival) {
+    g_flush_arrival = c->event;
+    for (uint32_t l = 0; l < g_lba_count; l++) hist_prune(l);
+  }
+}
+
+/* Commands open at the port are lost; returns the number of LBAs with more than one version allowed */
+uint32_t ref_power_cut(void) {
+  g_cuts++;
+  if (g_cut) return g_cut_choices;
+  for (uint32_t i = 0; i < CMD_RING; i++) {
+    free(g_cmd[i].snapshot);
+    g_cmd[i].snapshot = NULL;
+    g_cmd[i].live = 0;
+  }
+  g_trims = 0;
+  hmap_clear(&g_unprogrammed);
+  g_cut_choices = 0;
+  for (uint32_t l = 0; l < g_lba_count; l++) {
+    hist_prune(l);
+    if (g_hist[l].n > 1) g_cut_choices++;
+    g_checked[l] = 0;
+    /* until its read-back the LBA has no single current value, so the erase check leaves it alone */
+    g_pending[l] = 1;
+  }
+  g_checked_count = 0;
+  g_cut = 1;
+  return g_cut_choices;
+}
+
+int ref_cut_pending(void) { return g_cut; }
+
+static int cut_allowed(uint32_t lba, uint8_t mapped, uint64_t tag) {
+  const history_t *h = &g_hist[lba];
+  for (uint32_t i = 0; i < h->n; i++) {
+    if (h->v[i].mapped == mapped && (!mapped || h->v[i].tag == tag)) return 1;
+  }
+  return 0;
+}
+
+static const char *cut_versions(uint32_t lba) {
+  static char buf[256];
+  const history_t *h = &g_hist[lba];
+  size_t n = 0;
+  buf[0] = 0;
+  for (uint32_t i = 0; i < h->n && n + 24 < sizeof(buf); i++) {
+    if (h->v[i].mapped)
+      n += (size_t)snprintf(buf + n, sizeof(buf) - n, "%s0x%016llx", i ? " " : "", (unsigned long long)h->v[i].tag);
+    else
+      n += (size_t)snprintf(buf + n, sizeof(buf) - n, "%sUNMAPPED", i ? " " : "");
+  }
+  return buf;
+}
+
+static void cut_adopt(uint32_t lba, uint8_t mapped, uint64_t tag) {
+  hist_set_base(lba, mapped, tag);
+  g_sent[lba].tag = tag;
+  g_sent[lba].mapped = mapped;
+  g_sent[lba].order = g_order;
+  g_acked[lba] = g_sent[lba];
+  g_pending[lba] = 0;
+  if (!g_checked[lba]) g_checked_count++;
+  g_checked[lba] = 1;
+}
+
+static int cut_read_status(cmd_t *c, int status) {
+  uint32_t l = c->lba;
+  switch (status) {
+    case REF_ST_OK:
+    case REF_ST_BUFFER_HIT:
+      return 0;
+    case REF_ST_UNMAPPED:
+      c->live = 0;
+      if (!cut_allowed(l, 0, 0)) {
+        cut_adopt(l, 0, 0);
+        return fail("after power loss LBA 0x%x reads UNMAPPED, rebuild may return only: %s", l, cut_versions(l));
+      }
+      cut_adopt(l, 0, 0);
+      return 0;
+    case REF_ST_UNCORRECTABLE:
+      c->live = 0;
+      if (!g_uncorrectable[l]) {
+        cut_adopt(l, 1, REF_TAG_UNCORRECTABLE);
+        return fail("after power loss LBA 0x%x reads UNCORRECTABLE with no failure injected, rebuild may return only: %s",
+                    l, cut_versions(l));
+      }
+      cut_adopt(l, 1, REF_TAG_UNCORRECTABLE);
+      return 0;
+    default:
+      c->live = 0;
+      return fail("after power loss the read of LBA 0x%x completed with status %d", l, status);
+  }
+}
+
+static int cut_read_data(cmd_t *c, uint64_t tag) {
+  uint32_t l = c->lba;
+  if (!cut_allowed(l, 1, tag)) {
+    int err = fail("after power loss LBA 0x%x reads tag 0x%016llx, rebuild may return only: %s", l,
+                   (unsigned long long)tag, cut_versions(l));
+    cut_adopt(l, 1, tag);
+    return err;
+  }
+  cut_adopt(l, 1, tag);
+  return 0;
+}
+
+/* Number of versions rebuild may return for an LBA; 0 out of range */
+uint32_t ref_cut_versions(uint32_t lba) { return lba < g_lba_count ? g_hist[lba].n : 0; }
+
+/* Ends the read-back after a rebuild; returns the number of LBAs not read back */
+uint32_t ref_cut_finish(void) {
+  uint32_t missing = g_lba_count - g_checked_count;
+  if (g_cut) {
+    for (uint32_t l = 0; l < g_lba_count; l++) {
+      if (!g_checked[l]) g_pending[l] = 0;
+    }
+  }
+  g_cut = 0;
+  return missing;
 }
 
 /* ------------------------------------------------------------------------- */

@@ -44,6 +44,12 @@ int ref_current_mapped(uint32_t lba);
 uint64_t ref_current_value(uint32_t lba);
 uint32_t ref_pending(uint32_t lba);
 
+/* Power loss: the versions a rebuild may return, checked at the first read of each LBA after the cut */
+uint32_t ref_power_cut(void);
+int ref_cut_pending(void);
+uint32_t ref_cut_versions(uint32_t lba);
+uint32_t ref_cut_finish(void);
+
 /* Greedy GC and placement model for write amplification */
 void wa_init(uint32_t channels, uint32_t dies_per_channel, uint32_t blocks, uint32_t pages,
              uint32_t lba_count, uint32_t start_on, uint32_t start_off, int cold_en);

@@ -41,9 +41,6 @@ module hsw_tb_dram
   int unsigned stall_pct = 20;
   int unsigned gap_pct = 20;
 
-  // Sparse memory, one entry per 32-byte beat
-  logic [AxiDataWidth-1:0] mem[longint unsigned];
-
   // Write path
   burst_t aw_q[$];
   wbeat_t w_q[$];
@@ -77,17 +74,18 @@ module hsw_tb_dram
     void'($value$plusargs("axi_gap=%d", gap_pct));
   end
 
+  // Memory is dram_mem in the testbench package, one entry per 32-byte beat
   function automatic logic [AxiDataWidth-1:0] peek(longint unsigned addr);
-    longint unsigned key = addr >> 5;
-    return mem.exists(key) ? mem[key] : '0;
+    return dram_peek(addr);
   endfunction
 
   function automatic void poke(longint unsigned addr, logic [AxiDataWidth-1:0] data);
-    mem[addr>>5] = data;
+    dram_poke(addr, data);
   endfunction
 
+  // Contents are lost, and writes still in the pipe never land
   function automatic void power_cut();
-    mem.delete();
+    dram_power_cut();
   endfunction
 
   function automatic void check_burst(string chan, axi_ax_t ax);
@@ -207,7 +205,7 @@ module hsw_tb_dram
           wb = wr_data.pop_front();
           old = peek(wb.addr);
           for (int k = 0; k < AxiStrbWidth; k++) if (wb.strb[k]) old[k*8+:8] = wb.data[k*8+:8];
-          mem[wb.addr>>5] = old;
+          dram_poke(wb.addr, old);
         end
         b_q.push_back(b);
       end

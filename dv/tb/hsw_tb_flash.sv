@@ -28,6 +28,8 @@ module hsw_tb_flash
   int unsigned t_host_read = 0;
   int unsigned req_burst = 0;
   longint unsigned req_hold_until[NumChannels];
+  logic [63:0] slow_dies = '0;
+  int unsigned slow_factor = 1;
 
   typedef struct {
     bit                                  active;
@@ -37,6 +39,7 @@ module hsw_tb_flash
     int unsigned                         nunits;
     longint unsigned                     end_cycle;
     int unsigned                         channel;
+    bit                                  data_page;
   } die_op_t;
 
   typedef struct {
@@ -44,6 +47,12 @@ module hsw_tb_flash
     int unsigned                          block;
     bit                                   host_read;
     bit                                   is_erase;
+    bit                                   is_prog;
+    bit                                   data_page;
+    bit                                   anchor;
+    bit                                   ckpt_record;
+    bit                                   footer;
+    fop_result_e                          result;
     int unsigned                          nbeats;
     fop_sts_beat_t [MaxBeats-1:0]         beats;
   } sts_pkt_t;
@@ -67,6 +76,30 @@ module hsw_tb_flash
   int last_page[int unsigned];
   bit retired[int unsigned];
   int unsigned erase_number[int unsigned];
+
+  // Units sourced from DRAM (footer, journal, checkpoint, anchor) beat by beat, and their snapshots while the die
+  // is busy. Keys are {PPA, beat}.
+  logic [AxiDataWidth-1:0] cell_beats[longint unsigned];
+  logic [AxiDataWidth-1:0] prog_beats[longint unsigned];
+  bit cell_dram[int unsigned];
+  bit prog_dram[int unsigned];
+
+  // Blocks (key as bad_block) whose erase a power cut interrupted, and planes lost to erase failures
+  bit erase_torn[int unsigned];
+  bit erase_bad[int unsigned];
+  longint unsigned torn_programs = 0;
+  longint unsigned torn_erases = 0;
+  longint unsigned kept_unreported = 0;
+
+  // Footer order per superblock: data die-pages accepted without status, and data die-pages completed
+  int unsigned data_open[int unsigned];
+  int unsigned data_done[int unsigned];
+  longint unsigned footers_checked = 0;
+
+  // Named events for directed power cuts, and the highest data sequence number programmed
+  longint unsigned events[string];
+  int unsigned last_full_block;
+  logic [63:0] seq_max = '0;
 
   // Read-latency monitor: cycles at which GC programs started, per die
   longint unsigned gc_start[NumDies][$];
@@ -106,7 +139,210 @@ module hsw_tb_flash
     void'($value$plusargs("fail_seed=%d", fail_seed));
     void'($value$plusargs("t_host_read=%d", t_host_read));
     void'($value$plusargs("req_burst=%d", req_burst));
+    void'($value$plusargs("slow_dies=%h", slow_dies));
+    void'($value$plusargs("slow_factor=%d", slow_factor));
   end
+
+  function automatic longint unsigned beat_key(int unsigned ppa, int unsigned beat);
+    return (64'(ppa) << 8) | 64'(beat);
+  endfunction
+
+  function automatic void drop_unit_data(int unsigned ppa, bit staged);
+    if (staged ? !prog_dram.exists(ppa) : !cell_dram.exists(ppa)) return;
+    for (int i = 0; i < int'(UnitBeats); i++) begin
+      if (staged) prog_beats.delete(beat_key(ppa, i));
+      else cell_beats.delete(beat_key(ppa, i));
+    end
+    if (staged) prog_dram.delete(ppa);
+    else cell_dram.delete(ppa);
+  endfunction
+
+  function automatic void note(string name);
+    if (!events.exists(name)) events[name] = 0;
+    events[name]++;
+  endfunction
+
+  function automatic longint unsigned event_count(string name);
+    return events.exists(name) ? events[name] : 0;
+  endfunction
+
+  // Superblock layout: good units, the footer set aside at the end, and the data die-pages before it
+  function automatic bit good_plane(int unsigned block, int unsigned die, int unsigned plane);
+    int unsigned key = block_key(block, die, plane);
+    return !bad_block.exists(key) && !erase_bad.exists(key);
+  endfunction
+
+  function automatic bit die_in_use(int unsigned die);
+    return die[2:0] < geo_channels && die[5:3] < geo_dies_per_channel;
+  endfunction
+
+  function automatic int unsigned diepage_units(int unsigned block, int unsigned die);
+    int unsigned n = 0;
+    for (int p = 0; p < NumPlanes; p++) if (good_plane(block, die, p)) n += UnitsPerPage;
+    return n;
+  endfunction
+
+  // Per block: units of a page row, units up to each die in a row, the data limit and the data die-page count.
+  // Cached, and dropped at reset and when an erase failure takes a plane away.
+  int unsigned lay_row[int unsigned];
+  int unsigned lay_limit[int unsigned];
+  int unsigned lay_pages[int unsigned];
+  int unsigned lay_upto[int unsigned][NumDies];
+
+  function automatic void layout(int unsigned block);
+    int unsigned n = 0;
+    int unsigned total, limit, pages = 0;
+    if (lay_row.exists(block)) return;
+    for (int d = 0; d < NumDies; d++) begin
+      if (die_in_use(d)) n += diepage_units(block, d);
+      lay_upto[block][d] = n;
+    end
+    total = n * geo_pages;
+    limit = total - (total + 255) / 256;
+    for (int pg = 0; pg < int'(geo_pages); pg++)
+      for (int d = 0; d < NumDies; d++)
+        if (die_in_use(d) && diepage_units(block, d) != 0 && pg * n + lay_upto[block][d] <= limit) pages++;
+    lay_row[block] = n;
+    lay_limit[block] = limit;
+    lay_pages[block] = pages;
+  endfunction
+
+  function automatic void layout_forget();
+    lay_row.delete();
+    lay_limit.delete();
+    lay_pages.delete();
+    lay_upto.delete();
+  endfunction
+
+  function automatic bit is_data_diepage(int unsigned block, int unsigned die, int unsigned page);
+    layout(block);
+    return page * lay_row[block] + lay_upto[block][die] <= lay_limit[block];
+  endfunction
+
+  function automatic int unsigned row_units_of(int unsigned block);
+    layout(block);
+    return lay_row[block];
+  endfunction
+
+  function automatic int unsigned data_diepages(int unsigned block);
+    layout(block);
+    return lay_pages[block];
+  endfunction
+
+  // Anchor superblocks hold single records and no footer
+  function automatic bit has_footer(int unsigned block);
+    return block >= 2;
+  endfunction
+
+  // Footer entries against the spares of the slots they describe
+  function automatic void check_footer_unit(int unsigned block, int unsigned k, int unsigned footer_ppa,
+                                            spare_t sp);
+    int unsigned slot = 0;
+    int unsigned bad = 0;
+    logic [63:0] seq_top = '0;
+    for (int pg = 0; pg < int'(geo_pages); pg++)
+      for (int d = 0; d < NumDies; d++) begin
+        if (!die_in_use(d) || !is_data_diepage(block, d, pg)) continue;
+        for (int p = 0; p < NumPlanes; p++) begin
+          if (!good_plane(block, d, p)) continue;
+          for (int un = 0; un < UnitsPerPage; un++) begin
+            int unsigned ppa = make_ppa(block, pg, d, p, un);
+            if (slot >= 256 * k && slot < 256 * (k + 1)) begin
+              int unsigned off = (slot - 256 * k) * 16;
+              logic [AxiDataWidth-1:0] beat = prog_beats[beat_key(footer_ppa, off / 32)];
+              logic [127:0] entry = beat[(off%32)*8+:128];
+              logic [127:0] want = '0;
+              bit flags_only = 0;
+              if (!cell_spare.exists(ppa)) begin
+                want = '0;
+              end else if (cell_spare[ppa].spare.stype == SpareData) begin
+                want = {cell_spare[ppa].spare.seq, 32'h1, cell_spare[ppa].spare.lba};
+                if (cell_spare[ppa].spare.seq > seq_top) seq_top = cell_spare[ppa].spare.seq;
+              end else if (cell_spare[ppa].spare.stype == SparePad) begin
+                want = {64'h0, 32'h4, 32'h0};
+                flags_only = 1;
+              end else begin
+                want = {cell_spare[ppa].spare.seq, 32'h1, cell_spare[ppa].spare.lba};
+                flags_only = 1;
+              end
+              if (flags_only ? entry[63:32] != want[63:32] : entry != want) begin
+                bad++;
+                if (bad <= 3)
+                  tb_error($sformatf("flash: footer unit %0d of superblock %0d, entry %0d (PPA 0x%h) is lba 0x%h flags 0x%h seq 0x%h, the slot holds lba 0x%h flags 0x%h seq 0x%h",
+                                     k, block, slot, ppa, entry[31:0], entry[63:32], entry[127:64], want[31:0],
+                                     want[63:32], want[127:64]));
+              end
+            end
+            slot++;
+          end
+        end
+      end
+    for (int e = 0; e < 256; e++) begin
+      int unsigned j = 256 * k + e;
+      logic [AxiDataWidth-1:0] beat = prog_beats[beat_key(footer_ppa, e / 2)];
+      if (j >= slot && beat[(e%2)*128+:128] != '0) begin
+        bad++;
+        if (bad <= 3) tb_error($sformatf("flash: footer unit %0d of superblock %0d, entry %0d past the last slot %0d is not zero",
+                                         k, block, j, slot));
+      end
+    end
+    if (sp.seq < seq_top)
+      tb_error($sformatf("flash: footer unit %0d of superblock %0d carries close sequence 0x%h, below data sequence 0x%h",
+                         k, block, sp.seq, seq_top));
+    footers_checked++;
+  endfunction
+
+  function automatic spare_t torn_spare(int unsigned ppa, int unsigned salt);
+    spare_t sp;
+    logic [63:0] x = {fail_hash(salt, ppa, 1), fail_hash(salt, ppa, 2)};
+    sp = {x, x};
+    sp.stype = SpareTorn;
+    return sp;
+  endfunction
+
+  // Power cut: a program or erase still running on its die is torn. A program whose die has finished stays
+  // programmed even when the block never saw its status, as a real die would leave it.
+  function automatic void tear_in_flight();
+    for (int d = 0; d < NumDies; d++) begin
+      fop_hdr_t h = main_op[d].hdr;
+      if (!main_op[d].active) continue;
+      if (h.opcode == FopProgram) begin
+        torn_programs++;
+        for (int k = 0; k < main_op[d].nunits; k++) begin
+          int unsigned u = unit_index(h.unit_mask, k);
+          int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
+          cell_spare[ppa] = '{data_ref: main_op[d].units[k].data_ref, spare: torn_spare(ppa, 17)};
+          cell_tag[ppa] = 64'hDEAD_DEAD_DEAD_DEAD;
+          cell_uncorrectable[ppa] = 1;
+          drop_unit_data(ppa, 1);
+        end
+      end
+      if (h.opcode == FopErase) begin
+        torn_erases++;
+        for (int p = 0; p < NumPlanes; p++) begin
+          if (!h.plane_mask[p]) continue;
+          erase_torn[block_key(h.block, h.die, p)] = 1;
+          for (int pg = 0; pg < int'(geo_pages); pg++)
+            for (int un = 0; un < UnitsPerPage; un++) begin
+              int unsigned ppa = make_ppa(h.block, pg, h.die, p, un);
+              cell_spare[ppa] = '{data_ref: '0, spare: torn_spare(ppa, 19)};
+              cell_tag[ppa] = 64'hDEAD_DEAD_DEAD_DEAD;
+              cell_uncorrectable[ppa] = 1;
+              drop_unit_data(ppa, 0);
+            end
+        end
+      end
+    end
+    for (int c = 0; c < NumChannels; c++)
+      for (int i = 0; i < sts_q[c].size(); i++) if (sts_q[c][i].is_prog) kept_unreported++;
+    if (sending_any()) kept_unreported++;
+    data_open.delete();
+  endfunction
+
+  function automatic bit sending_any();
+    for (int c = 0; c < NumChannels; c++) if (sending[c] && cur_sts[c].is_prog) return 1;
+    return 0;
+  endfunction
 
   function automatic int unsigned popcount16(logic [DiePageUnits-1:0] mask);
     int unsigned n = 0;
@@ -166,6 +402,9 @@ module hsw_tb_flash
         tb_error($sformatf("flash ch %0d: op on a bad block, plane %0d (%s)", ch, p, hdr_str(h)));
       if (h.plane_mask[p] && h.opcode != FopRead && retired.exists(block_key(h.block, h.die, p)))
         tb_error($sformatf("flash ch %0d: program or erase of a failed block, plane %0d (%s)", ch, p, hdr_str(h)));
+      if (h.plane_mask[p] && h.opcode == FopProgram && erase_torn.exists(block_key(h.block, h.die, p)))
+        tb_error($sformatf("flash ch %0d: program of a block whose erase was cut by power loss, plane %0d (%s)", ch, p,
+                           hdr_str(h)));
     end
   endfunction
 
@@ -241,7 +480,7 @@ module hsw_tb_flash
     longint unsigned busy;
     case (h.opcode)
       FopRead: busy = (h.op_id >= HostReadOpBase && t_host_read != 0) ? t_host_read : t_read;
-      FopProgram: busy = t_prog;
+      FopProgram: busy = slow_dies[h.die] ? t_prog * slow_factor : t_prog;
       default: busy = t_erase;
     endcase
     op.end_cycle = cycle + busy;
@@ -249,7 +488,10 @@ module hsw_tb_flash
 
     if (h.opcode == FopProgram) begin
       bit gc_prog = 0;
+      bit footer_op = 0;
+      bit data_op = 0;
       st_programs++;
+      note("program");
       for (int p = 0; p < NumPlanes; p++) begin
         int unsigned key = block_key(h.block, h.die, p);
         if (!h.plane_mask[p]) continue;
@@ -289,8 +531,24 @@ module hsw_tb_flash
                                  sp.lba, hd, gc_pin_lba[hd]));
           end
           DataRefPad: tag = PadTag;
-          default: tag = 64'(b.data_ref.addr);
+          default: begin
+            longint unsigned a = 64'(b.data_ref.addr);
+            tag = 64'(b.data_ref.addr);
+            if (a[11:0] != 0) tb_error($sformatf("flash: program of PPA 0x%h from DRAM 0x%h, not 4 KiB aligned", ppa, a));
+            for (int i = 0; i < int'(UnitBeats); i++) prog_beats[beat_key(ppa, i)] = dram_peek(a + 64'(i) * 32);
+            prog_dram[ppa] = 1;
+            if (sp.stype == SpareFooter && has_footer(h.block)) check_footer_unit(h.block, sp.lba, ppa, sp);
+          end
         endcase
+        if (b.data_ref.kind != DataRefDram && (sp.stype == SpareFooter || sp.stype == SpareJournal ||
+                                               sp.stype == SpareCheckpoint || sp.stype == SpareAnchor))
+          tb_error($sformatf("flash: %s unit at PPA 0x%h not sourced from DRAM", sp.stype.name(), ppa));
+        if (sp.stype == SpareFooter) footer_op = 1;
+        if (sp.stype == SpareAnchor) note("anchor_accept");
+        if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) note("ckpt_record_accept");
+        if (sp.stype == SpareCheckpoint) note("ckpt_unit_accept");
+        if (sp.stype == SpareJournal) note("journal_accept");
+        if (sp.stype == SpareData && sp.seq > seq_max) seq_max = sp.seq;
         if (sp.stype == SpareData && tag[63:32] != sp.lba)
           tb_error($sformatf("flash: unit for LBA 0x%h carries data of LBA 0x%h (PPA 0x%h)", sp.lba, tag[63:32],
                              ppa));
@@ -305,12 +563,41 @@ module hsw_tb_flash
         gc_start[h.die].push_back(cycle);
         if (gc_start[h.die].size() > 64) void'(gc_start[h.die].pop_front());
       end
+
+      // footer die-pages only after every data die-page of the superblock has completed
+      if (has_footer(h.block)) begin
+        data_op = is_data_diepage(h.block, h.die, h.page);
+        if (footer_op && data_op)
+          tb_error($sformatf("flash: footer unit placed in a data die-page (%s)", hdr_str(h)));
+        if (!data_op && !footer_op) begin
+          for (int k = 0; k < op.nunits; k++)
+            if (op.units[k].spare.stype == SpareData)
+              tb_error($sformatf("flash: data unit of LBA 0x%h placed in the footer area (%s)", op.units[k].spare.lba,
+                                 hdr_str(h)));
+        end
+        if (footer_op) begin
+          int unsigned open_n = data_open.exists(h.block) ? data_open[h.block] : 0;
+          int unsigned done_n = data_done.exists(h.block) ? data_done[h.block] : 0;
+          note("footer_accept");
+          if (open_n != 0 || done_n != data_diepages(h.block))
+            tb_error($sformatf("flash: footer of superblock %0d programmed with %0d of its %0d data die-pages completed and %0d in flight (%s)",
+                               h.block, done_n, data_diepages(h.block), open_n, hdr_str(h)));
+        end
+        if (data_op) begin
+          if (!data_open.exists(h.block)) data_open[h.block] = 0;
+          data_open[h.block]++;
+        end
+      end
+      op.data_page = data_op && has_footer(h.block);
     end
 
     if (h.opcode == FopErase) begin
       st_erases++;
+      note(h.block < 2 ? "anchor_erase_accept" : "erase_accept");
+      data_done.delete(h.block);
       for (int p = 0; p < NumPlanes; p++) begin
         if (!h.plane_mask[p]) continue;
+        erase_torn.delete(block_key(h.block, h.die, p));
         for (int pg = 0; pg < int'(geo_pages); pg++) begin
           for (int un = 0; un < UnitsPerPage; un++) begin
             int unsigned ppa = make_ppa(h.block, pg, h.die, p, un);
@@ -327,6 +614,7 @@ module hsw_tb_flash
               cell_spare.delete(ppa);
               cell_tag.delete(ppa);
               cell_uncorrectable.delete(ppa);
+              drop_unit_data(ppa, 0);
             end
           end
         end
@@ -362,6 +650,19 @@ module hsw_tb_flash
     end
   endfunction
 
+  // Read into DRAM: the stored unit, a tag unit spread over the beats, 0xFF when erased, a pattern when unreadable
+  function automatic void unit_to_dram(int unsigned ppa, longint unsigned addr);
+    if (addr[11:0] != 0) tb_error($sformatf("flash: read of PPA 0x%h into DRAM 0x%h, not 4 KiB aligned", ppa, addr));
+    for (int i = 0; i < int'(UnitBeats); i++) begin
+      logic [AxiDataWidth-1:0] beat;
+      if (!cell_spare.exists(ppa)) beat = '1;
+      else if (cell_uncorrectable.exists(ppa)) beat = {AxiDataWidth / 32{32'hBAD0_C0DE}};
+      else if (cell_dram.exists(ppa)) beat = cell_beats[beat_key(ppa, i)];
+      else beat = {AxiDataWidth / 64{cell_tag[ppa]}};
+      dram_poke(addr + 64'(i) * 32, beat);
+    end
+  endfunction
+
   // Work done when the die finishes: store, move data, build the status
   function automatic sts_pkt_t finish_op(inout die_op_t op);
     sts_pkt_t pkt;
@@ -373,6 +674,11 @@ module hsw_tb_flash
     pkt.block = h.block;
     pkt.host_read = (h.opcode == FopRead && h.op_id >= HostReadOpBase);
     pkt.is_erase = (h.opcode == FopErase);
+    pkt.is_prog = (h.opcode == FopProgram);
+    pkt.data_page = op.data_page;
+    pkt.anchor = 0;
+    pkt.ckpt_record = 0;
+    pkt.footer = 0;
     pkt.nbeats = 1;
     pkt.beats = '0;
     plane_res = '0;
@@ -393,9 +699,20 @@ module hsw_tb_flash
         int unsigned u = unit_index(h.unit_mask, k);
         int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
         spare_t sp = op.units[k].spare;
-        if (failed[u/4]) continue;
+        if (sp.stype == SpareAnchor) pkt.anchor = 1;
+        if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) pkt.ckpt_record = 1;
+        if (sp.stype == SpareFooter) pkt.footer = 1;
+        if (failed[u/4]) begin
+          drop_unit_data(ppa, 1);
+          continue;
+        end
         cell_spare[ppa] = op.units[k];
         cell_tag[ppa] = op.tags[k];
+        if (prog_dram.exists(ppa)) begin
+          for (int i = 0; i < int'(UnitBeats); i++) cell_beats[beat_key(ppa, i)] = prog_beats[beat_key(ppa, i)];
+          cell_dram[ppa] = 1;
+          drop_unit_data(ppa, 1);
+        end
         if (uncorr_rate != 0 && fail_hash(fail_seed + 7, ppa, 0) % uncorr_rate == 0) begin
           cell_uncorrectable[ppa] = 1;
           if (sp.stype == SpareData) ref_uncorrectable(sp.lba);
@@ -425,6 +742,8 @@ module hsw_tb_flash
           erase_fail_log.push_back({2'(p), 6'(h.die), 12'(h.block), 10'(0)});
           overall = FopEraseFail;
           retired[block_key(h.block, h.die, p)] = 1;
+          erase_bad[block_key(h.block, h.die, p)] = 1;
+          layout_forget();
         end
       end
     end
@@ -439,6 +758,7 @@ module hsw_tb_flash
         data_ref_t dref = op.units[k].data_ref;
         int unsigned hd = 32'(dref.addr);
         su.spare = '1;
+        if (dref.kind == DataRefDram) unit_to_dram(ppa, 64'(dref.addr));
         if (!cell_spare.exists(ppa)) begin
           su.result = FopErased;
           if (plane_res[u/4] == FopOk) plane_res[u/4] = FopErased;
@@ -467,7 +787,7 @@ module hsw_tb_flash
                 gc_read_at.push_back(cycle);
               end
             end
-            default: tb_error($sformatf("flash: read with destination kind %0d", dref.kind));
+            default: ;
           endcase
         end
         if (dref.kind == DataRefHost) host_read_ppa[hd] = ppa;
@@ -478,6 +798,7 @@ module hsw_tb_flash
       else if (!any_ok) overall = FopErased;
     end
 
+    pkt.result = overall;
     sh.op_id = h.op_id;
     sh.result = overall;
     sh.plane_result = plane_res;
@@ -485,6 +806,25 @@ module hsw_tb_flash
     pkt.beats[pkt.nbeats-1].last = 1'b1;
     op.active = 0;
     return pkt;
+  endfunction
+
+  // The block has taken a program's status
+  function automatic void program_reported(sts_pkt_t pkt);
+    int unsigned b = pkt.block;
+    if (pkt.data_page) begin
+      if (data_open.exists(b) && data_open[b] > 0) data_open[b]--;
+      if (pkt.result == FopOk) begin
+        if (!data_done.exists(b)) data_done[b] = 0;
+        data_done[b]++;
+        if (data_done[b] == data_diepages(b)) begin
+          last_full_block = b;
+          note("data_full");
+        end
+      end
+    end
+    if (pkt.footer) note("footer_done");
+    if (pkt.anchor) note("anchor_done");
+    if (pkt.ckpt_record) note("ckpt_record_done");
   endfunction
 
   // A packet has arrived on a channel: apply the one-op-per-die rule
@@ -523,6 +863,8 @@ module hsw_tb_flash
   // Per-cycle behaviour
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tear_in_flight();
+      layout_forget();
       fop_req_ready_o <= '0;
       fop_sts_valid_o <= '0;
       fop_sts_o <= '0;
@@ -594,6 +936,7 @@ module hsw_tb_flash
                 host_reads_at_die[cur_sts[c].block] > 0)
               host_reads_at_die[cur_sts[c].block]--;
             if (cur_sts[c].host_read) host_read_done_at[cur_sts[c].block] = cycle;
+            if (cur_sts[c].is_prog) program_reported(cur_sts[c]);
             if (outstanding[d] > 0) outstanding[d]--;
             if (cur_sts[c].is_erase || outstanding[d] == 0) outstanding_erase[d] = 0;
             progress();

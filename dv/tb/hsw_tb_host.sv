@@ -90,6 +90,7 @@ module hsw_tb_host
   longint unsigned done_count[4];
   longint unsigned status_count[8];
   longint unsigned releases;
+  longint unsigned fua_done;
   longint unsigned credit_pulses;
   longint unsigned readback_hits;
   longint unsigned readback_flash;
@@ -233,6 +234,7 @@ module hsw_tb_host
       end
       HostWrite: begin
         if (writes_in_flight > 0) writes_in_flight--;
+        if (cmd.fua && c.status == StatusOk) fua_done++;
         if (c.status == StatusInvalid) host_buf.delete(cmd.handle);
       end
       default: ;

@@ -41,6 +41,12 @@ package hsw_tb_pkg;
   import "DPI-C" function longint unsigned wa_gc_units();
   import "DPI-C" function int unsigned wa_free_min();
 
+  // Power loss
+  import "DPI-C" function int unsigned ref_power_cut();
+  import "DPI-C" function int ref_cut_pending();
+  import "DPI-C" function int unsigned ref_cut_versions(input int unsigned lba);
+  import "DPI-C" function int unsigned ref_cut_finish();
+
   // Handle ranges owned by the front end
   localparam logic [31:0] WriteHandleBase = 32'h0100_0000;
   localparam logic [31:0] ReadHandleBase = 32'h4000_0000;
@@ -184,6 +190,35 @@ package hsw_tb_pkg;
     x = x * 64'hC4CE_B9FE_1A85_EC53;
     x = x ^ (x >> 33);
     return x[31:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DRAM contents, shared by the DRAM model and the dies that move 4 KiB units to and from it.
+  // After a power cut every beat not written since reads as a pattern of its own address.
+  localparam int unsigned UnitBeats = 4096 / (AxiDataWidth / 8);
+
+  logic [AxiDataWidth-1:0] dram_mem[longint unsigned];
+  bit dram_lost = 0;
+
+  function automatic logic [AxiDataWidth-1:0] dram_garbage(longint unsigned addr);
+    logic [AxiDataWidth-1:0] beat;
+    for (int w = 0; w < AxiDataWidth / 32; w++) beat[w*32+:32] = {12'hDEA, 4'(w), 16'(addr >> 5)};
+    return beat;
+  endfunction
+
+  function automatic logic [AxiDataWidth-1:0] dram_peek(longint unsigned addr);
+    longint unsigned key = addr >> 5;
+    if (dram_mem.exists(key)) return dram_mem[key];
+    return dram_lost ? dram_garbage(addr) : '0;
+  endfunction
+
+  function automatic void dram_poke(longint unsigned addr, logic [AxiDataWidth-1:0] data);
+    dram_mem[addr>>5] = data;
+  endfunction
+
+  function automatic void dram_power_cut();
+    dram_mem.delete();
+    dram_lost = 1;
   endfunction
 
   function automatic logic [31:0] make_ppa(int unsigned block, int unsigned page, int unsigned die,

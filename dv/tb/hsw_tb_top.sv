@@ -375,7 +375,7 @@ module hsw_tb_top;
     end
   endtask
 
-  task automatic configure();
+  task automatic configure(input bit with_bbt = 1);
     logic [31:0] rd;
     reg_expect(RegId, '1, IdValue);
     reg_expect(RegBuild, 32'h7, 32'h7);
@@ -394,6 +394,7 @@ module hsw_tb_top;
     reg_write(RegWmStart, wm_start);
     reg_write(RegWmUrgent, wm_urgent);
     reg_write(RegWmReserve, wm_reserve);
+    configure_durability();
     reg_expect(RegGeoChDie, 32'hFF, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
     reg_expect(RegGeoBlocks, 32'h1FFF, geo_blocks);
     reg_expect(RegGeoPages, 32'h7FF, geo_pages);
@@ -402,7 +403,8 @@ module hsw_tb_top;
     reg_read(RegStatus, rd);
     if (rd[0]) tb_error("firmware: STATUS.READY set before format");
     if (hcmd_ready) tb_error("firmware: hcmd_ready high before format");
-    preload_bbt();
+    // a rebuild loads the bad-block table from its checkpoint
+    if (with_bbt) preload_bbt();
   endtask
 
   task automatic format_and_enable();
@@ -466,6 +468,17 @@ module hsw_tb_top;
     u_host.readback_mode = 0;
     $display("read-back: %0d LBAs, %0d from flash checked for unique PPAs, %0d buffer hits (PPA not visible)",
              geo_lba_count, u_host.readback_flash, u_host.readback_hits);
+
+    // valid counters against the DRAM bitmaps in every test where GC ran, once GC is quiet
+    read_stat(StatVictims, stat);
+    if (stat != 0 || st_gc_units != 0) begin
+      if (gc_idle) begin
+        int unsigned no_map[int unsigned];
+        check_valid_counts("end of test", 0, no_map);
+      end else begin
+        $display("end of test: valid counters not compared with the DRAM bitmaps, GC still relocating");
+      end
+    end
 
     // statistics against the flash model's own counts
     read_stat(StatHostUnitsProg, stat);
@@ -1280,6 +1293,10 @@ module hsw_tb_top;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Power-cut tests
+  `include "hsw_tb_tests_power.svh"
+
+  // ---------------------------------------------------------------------------
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("channels=%d", geo_channels));
@@ -1333,6 +1350,9 @@ module hsw_tb_top;
       "erase_fail": test_erase_fail();
       "uncorrectable_read": test_uncorrectable_read();
       "counts_vs_map": test_counts_vs_map();
+      "power_random_gc", "power_footer_gap", "power_anchor_before", "power_anchor_after", "power_rebuild_cut",
+      "power_trim_ckpt", "power_sb_across_c", "power_skew_footer", "power_skew_fua", "power_seq_high",
+      "power_gc_uncorr", "power_gc_buffers", "reset_rebuild_exact", "power_format_cut": run_power_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
