@@ -186,6 +186,36 @@ module hsw_tb_selftest;
     if (got.size() < n) tb_error($sformatf("selftest: %0d status beats of %0d arrived", got.size(), n));
   endtask
 
+  // Die-page with unit 0 from DRAM and pads elsewhere
+  task automatic program_dram(input int die, input int block, input int page, input longint unsigned addr);
+    send_beat(die % 8, FopUnitWidth'(hdr(FopProgram, die, block, page, 16'hFFFF, 4'hF, 6)), 0);
+    for (int u = 0; u < 16; u++) begin
+      fop_unit_t fu = '0;
+      fu.data_ref = (u == 0) ? '{kind: DataRefDram, addr: 40'(addr)} : '{kind: DataRefPad, addr: 40'(0)};
+      fu.spare.stype = (u == 0) ? SpareJournal : SparePad;
+      fu.spare.stream = StreamSys;
+      send_beat(die % 8, fu, u == 15);
+    end
+  endtask
+
+  // Units 0 to 3 of a page: unit 0 into DRAM, the rest spare only
+  task automatic read_dram(input int die, input int block, input int page, input longint unsigned addr);
+    send_beat(die % 8, FopUnitWidth'(hdr(FopRead, die, block, page, 16'h000F, 4'h1, 7)), 0);
+    for (int u = 0; u < 4; u++) begin
+      fop_unit_t fu = '0;
+      fu.data_ref = (u == 0) ? '{kind: DataRefDram, addr: 40'(addr)} : '{kind: DataRefPad, addr: 40'(0)};
+      send_beat(die % 8, fu, u == 3);
+    end
+  endtask
+
+  task automatic pulse_reset();
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    repeat (4) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
   fop_sts_hdr_t sh;
 
   initial begin
@@ -256,6 +286,79 @@ module hsw_tb_selftest;
     errors_expected = 0;
     $display("selftest: %0d deliberate violations caught", expected_hits);
     if (expected_hits < 4) tb_error("selftest: the flash checks missed a deliberate violation");
+
+    // DRAM units: program from DRAM, read back into another address, spare-only reads
+    for (int i = 0; i < int'(UnitBeats); i++) dram_poke(64'h1_0000 + 64'(i) * 32, {8{$urandom}});
+    erase_block(1, 3);
+    wait_sts(1);
+    got.delete();
+    program_dram(1, 3, 0, 64'h1_0000);
+    wait_sts(1);
+    got.delete();
+    read_dram(1, 3, 0, 64'h2_0000);
+    wait_sts(5);
+    for (int i = 0; i < int'(UnitBeats); i++)
+      if (dram_peek(64'h2_0000 + 64'(i) * 32) != dram_peek(64'h1_0000 + 64'(i) * 32))
+        tb_error($sformatf("selftest: beat %0d of a DRAM unit read back wrong", i));
+    if (fop_sts_unit_t'(got[1].data).spare.stype != SpareJournal || fop_sts_unit_t'(got[2].data).spare.stype != SparePad)
+      tb_error("selftest: spares of a DRAM unit and a pad read back wrong");
+    got.delete();
+
+    // Power cut with a program and an erase on their dies: both read back torn
+    erase_block(8, 3);
+    erase_block(9, 3);
+    wait_sts(2);
+    got.delete();
+    program_dram(8, 3, 0, 64'h1_0000);
+    erase_block(9, 3);
+    repeat (20) @(posedge clk_i);
+    pulse_reset();
+    // the erase sent earlier to die 2, which is not in use, is still open and torn too
+    if (u_flash.torn_programs != 1 || u_flash.torn_erases != 2)
+      tb_error($sformatf("selftest: the cut tore %0d programs and %0d erases, expected 1 and 2", u_flash.torn_programs,
+                         u_flash.torn_erases));
+    read_dram(8, 3, 0, 64'h3_0000);
+    read_dram(9, 3, 2, 64'h4_0000);
+    wait_sts(10);
+    foreach (got[i]) begin
+      if (i % 5 == 0) continue;
+      if (fop_sts_unit_t'(got[i].data).result != FopUncorrectable ||
+          fop_sts_unit_t'(got[i].data).spare.stype != SpareTorn)
+        tb_error($sformatf("selftest: unit beat %0d of a torn page is not UNCORRECTABLE with a torn spare", i));
+    end
+    got.delete();
+    dram_power_cut();
+    if (dram_peek(64'h1_0000) == '0) tb_error("selftest: DRAM lost at a cut reads zero");
+
+    // Programs into a torn block and over a torn page are caught
+    errors_expected = 1;
+    expected_hits = 0;
+    program_page(9, 3, 3, 300);
+    program_page(8, 3, 0, 400);
+    wait_sts(2);
+    got.delete();
+    errors_expected = 0;
+    if (expected_hits < 2) tb_error("selftest: a program into a torn block or page went unnoticed");
+
+    // Durability rule: a version older than the last completed flush is refused, a newer one taken
+    ref_reset(64);
+    ref_cmd_send(10, 1, 0, 5, 1, {32'd5, 32'd1});
+    void'(ref_cmd_done(10, 0));
+    ref_cmd_send(11, 1, 0, 5, 1, {32'd5, 32'd2});
+    void'(ref_cmd_done(11, 0));
+    ref_cmd_send(12, 3, 0, 0, 0, '0);
+    void'(ref_cmd_done(12, 0));
+    ref_cmd_send(13, 1, 0, 5, 1, {32'd5, 32'd3});
+    ref_cmd_send(14, 1, 0, 6, 1, {32'd6, 32'd4});
+    void'(ref_power_cut());
+    if (ref_cut_versions(5) != 2 || ref_cut_versions(6) != 2)
+      tb_error("selftest: the rule keeps the wrong versions across a cut");
+    ref_cmd_send(15, 0, 0, 5, 1, '0);
+    void'(ref_cmd_done(15, 0));
+    if (ref_read_data(15, {32'd5, 32'd1}) == 0) tb_error("selftest: a version older than the flush was accepted");
+    ref_cmd_send(16, 0, 0, 6, 1, '0);
+    if (ref_cmd_done(16, 1) != 0) tb_error($sformatf("selftest: UNMAPPED refused for an unflushed LBA: %s", ref_message()));
+    if (ref_cut_finish() != 62) tb_error("selftest: the read-back count after a cut is wrong");
 
     if (error_count == 0) $display("PASS: selftest");
     else $display("FAIL: selftest");
