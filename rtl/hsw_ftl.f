@@ -5,6 +5,7 @@ rtl/common/hsw_ram_sp.sv
 rtl/common/hsw_ram_1r1w.sv
 rtl/common/hsw_axi_mux.sv
 rtl/common/hsw_format.sv
+rtl/common/hsw_sys_arb.sv
 rtl/regs/hsw_stats.sv
 rtl/regs/hsw_regs.sv
 rtl/intake/hsw_intake_credit.sv
@@ -22,6 +23,7 @@ rtl/valid/hsw_valid_bitmap.sv
 rtl/valid/hsw_valid_tracker.sv
 rtl/sb/hsw_sb_free_pool.sv
 rtl/sb/hsw_sb_erase.sv
+rtl/sb/hsw_sb_table.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
 rtl/sb/hsw_victim_select.sv
@@ -32,6 +34,10 @@ rtl/alloc/hsw_alloc_sb_open.sv
 rtl/alloc/hsw_alloc_slot_gen.sv
 rtl/alloc/hsw_alloc_stream_bank.sv
 rtl/alloc/hsw_alloc_release.sv
+rtl/alloc/hsw_alloc_sb_track.sv
+rtl/alloc/hsw_alloc_sys.sv
+rtl/alloc/hsw_alloc_beat.sv
+rtl/alloc/hsw_alloc_footer.sv
 rtl/alloc/hsw_write_alloc.sv
 rtl/sched/hsw_sched_pkg.sv
 rtl/sched/hsw_sched_read_pool.sv
