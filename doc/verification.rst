@@ -18,8 +18,14 @@ controllers with their dies. The C reference model (``dv/cmodel/``) runs over DP
 * The front end owns the host buffers. Every write carries a 64-bit tag of LBA and sequence number, which the dies
   store and return on read. It honours write credits, copy-done and BUF_RELEASE, and stalls completions at random.
 * The DRAM model is an AXI4 slave with 150-cycle latency, random backpressure on every channel and out-of-order
-  responses between IDs. Its memory is sparse and starts zero.
-* The dies model busy times, erase suspend, per-plane status and failure injection on fixed seeds.
+  responses between IDs. Its memory is sparse and starts zero. A power cut loses it, and from then on a beat that has
+  not been written since reads as ``0xDEAw_aaaa`` in each 32-bit word (``w`` the word, ``aaaa`` the low bits of the
+  beat address), so stale or unwritten data never reads as a clean zero.
+* The dies model busy times, erase suspend, per-plane status and failure injection on fixed seeds. A unit whose
+  ``data_ref`` is a DRAM address is stored as the 4 KiB read from the DRAM model when the program starts, and a read
+  with a DRAM ``data_ref`` writes the stored unit back before its status leaves. A read with the pad ``data_ref``
+  returns only the spare. Host and GC units keep their 64-bit tag. Dies can be slowed one by one (``+slow_dies``,
+  ``+slow_factor``) so that die-pages complete out of placement order.
 
 The checkers enforce the rules of the requirements.
 
@@ -33,6 +39,59 @@ The checkers enforce the rules of the requirements.
 * A cycle watchdog ends a test that makes no progress.
 * Valid counters equal the valid units seen at read-back (``counts_vs_map``, through the observability points that
   ``interface.rst`` names, since the counters are not visible at the ports).
+* Valid counters equal the popcounts of the bitmaps in DRAM, read by the documented layout, at the end of every test
+  in which GC ran, once GC is idle.
+* Footers are checked as they are programmed. Every footer entry must equal the spare of its slot, entries past the
+  last slot must be zero, the footer's close sequence must not be below a data sequence of its superblock, and a
+  footer die-page may start only when every data die-page of the superblock has returned its status. No data unit
+  may sit in the footer area. Journal, checkpoint, footer and anchor units must come from DRAM.
+
+Power loss
+----------
+
+A power cut is a reset during which the DRAM model loses its contents. On the reset edge every die tears what is
+running on it. A program still busy on its die leaves every unit of its die-page reading UNCORRECTABLE with spare
+type 7 (``SpareTorn``) and garbage in the other spare fields, and it can't be programmed again. An erase still busy
+leaves every page of its blocks reading the same way until the next erase, and a program into such a block is an
+error. A program whose die has finished stays programmed even when the block never took its status, because a real
+die leaves it that way. Reads in flight change nothing. The front end drops every command that has not completed.
+
+The firmware model then rebuilds. It programs the registers as for format, leaves the bad-block table alone (rebuild
+loads it from the checkpoint), writes REBUILD_CTRL.START and polls REBUILD_STATUS until DONE or FAILED. FAILED ends
+the test. Each rebuild's REBUILD_CYCLES is printed, and the test's last line lists them all.
+
+At DONE, before CTRL.ENABLE, the testbench reads the map table that rebuild left in DRAM. Every entry must be
+unmapped, uncorrectable or the PPA of a programmed data unit whose spare names that LBA, no PPA may appear twice, and
+every mapped unit's bitmap bit must be set. The valid counters must equal both the bitmap popcounts and the number of
+map entries in each superblock. After ENABLE every LBA is read through the host port, and unless a program or erase
+ran meanwhile the PPA of each read must be the one in the map table.
+
+The reference model checks each of those reads against the rule of ``durability.rst``. For every LBA it keeps the
+versions that a rebuild may still return. The oldest of them (the floor) is the newest version acknowledged before
+the arrival of the last completed flush, or a later completed FUA write. Every version accepted after the floor, up
+to the last one sent before the cut, may come back, and nothing older may. A trim version reads UNMAPPED. When every
+write before the flush was acknowledged before the flush arrived and the LBA saw nothing after it, exactly one version
+is left. UNCORRECTABLE is allowed only for an LBA whose unit had a failure injected. The version read becomes the
+LBA's only version, and the checks of ordinary operation carry on from there. A cut during a rebuild, or before the
+read-back, keeps the same versions.
+
+Cuts happen at a cycle drawn from the seed or at a named event of the die model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - when it is counted
+   * - ``data_full``
+     - the block takes the status of the last data die-page of a superblock
+   * - ``footer_accept``, ``footer_done``
+     - a footer program reaches its die, the block takes its status
+   * - ``ckpt_record_done``
+     - the block takes the status of a checkpoint record program
+   * - ``anchor_accept``, ``anchor_done``
+     - an anchor program reaches its die, the block takes its status
+   * - ``anchor_erase_accept``
+     - an erase of anchor superblock 0 or 1 reaches its die
 
 Top-level tests
 ---------------
@@ -67,6 +126,36 @@ Top-level tests
      - failure injection. Program failure handling is not built, so ``program_fail_stripe`` is a known failure
    * - ``counts_vs_map``
      - valid counters against the read-back map
+   * - ``power_random_gc``
+     - steady overwrite with GC, flushes, FUA and periodic checkpoints, three cuts at drawn cycles on each of three
+       seeds
+   * - ``power_footer_gap``
+     - cuts after the last data die-page of a superblock and before its footer, with the footer program on its die,
+       and right after the footer
+   * - ``power_anchor_before``
+     - a cut once the checkpoint record is programmed and before the anchor, then one with the anchor program on its
+       die
+   * - ``power_anchor_after``
+     - a cut right after the anchor program, then one during the erase of the next anchor superblock once the current
+       one is full
+   * - ``power_rebuild_cut``
+     - a cut at a drawn point of a rebuild, then a full rebuild
+   * - ``power_trim_ckpt``
+     - a trim over every LBA with a checkpoint starting during its walk, writes in its range and a flush, then a cut
+   * - ``power_sb_across_c``
+     - a superblock opened before a checkpoint's ``C`` and closed after it, flushed, then a cut
+   * - ``power_skew_footer``, ``power_skew_fua``
+     - one or two dies ten times slower, cuts around footers and right after FUA writes complete
+   * - ``power_seq_high``
+     - SEQ_INIT 2,048 below 2\ :sup:`32`, traffic across it, a cut, and the sequence after rebuild
+   * - ``power_gc_uncorr``
+     - GC meets injected uncorrectable units, their victims are erased and reused, then cuts
+   * - ``power_gc_buffers``
+     - slow programs and a small GC buffer pool, cuts while landed relocations wait in GC buffers
+   * - ``reset_rebuild_exact``
+     - a reset without DRAM loss in mid-traffic after a flush, so half the LBAs must read exactly their flushed version
+   * - ``power_format_cut``
+     - a cut right after format, then a cut after 100 flushed writes
 
 Unit benches
 ------------
@@ -89,7 +178,8 @@ retirement, the journal and rebuild.
 Not covered yet
 ---------------
 
-* Power cuts and rebuild, checkpoints and the journal, since those parts are not built.
+* Reads after a rebuild that hit a GC buffer are left out of the comparison with the map table, because no PPA is
+  seen for them.
 * The flat-throughput runs at 7%, at 28% and through the change from 28% to 7% over-provisioning.
 * Line and branch coverage, SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
 * Reads answered BUFFER_HIT are left out of the end-of-test uniqueness check, because no PPA is seen for them.

@@ -252,20 +252,14 @@ module hsw_tb_flash
               logic [AxiDataWidth-1:0] beat = prog_beats[beat_key(footer_ppa, off / 32)];
               logic [127:0] entry = beat[(off%32)*8+:128];
               logic [127:0] want = '0;
-              bit flags_only = 0;
-              if (!cell_spare.exists(ppa)) begin
-                want = '0;
-              end else if (cell_spare[ppa].spare.stype == SpareData) begin
-                want = {cell_spare[ppa].spare.seq, 32'h1, cell_spare[ppa].spare.lba};
-                if (cell_spare[ppa].spare.seq > seq_top) seq_top = cell_spare[ppa].spare.seq;
-              end else if (cell_spare[ppa].spare.stype == SparePad) begin
-                want = {64'h0, 32'h4, 32'h0};
-                flags_only = 1;
-              end else begin
-                want = {cell_spare[ppa].spare.seq, 32'h1, cell_spare[ppa].spare.lba};
-                flags_only = 1;
+              if (cell_spare.exists(ppa)) begin
+                spare_t sp_slot = cell_spare[ppa].spare;
+                logic [31:0] flags = {17'h0, sp_slot.flags, 1'b0, sp_slot.stype, 5'h0, sp_slot.stype == SparePad, 1'b0,
+                                      sp_slot.stype != SparePad};
+                want = {sp_slot.seq, flags, sp_slot.lba};
+                if (sp_slot.stype == SpareData && sp_slot.seq > seq_top) seq_top = sp_slot.seq;
               end
-              if (flags_only ? entry[63:32] != want[63:32] : entry != want) begin
+              if (entry != want) begin
                 bad++;
                 if (bad <= 3)
                   tb_error($sformatf("flash: footer unit %0d of superblock %0d, entry %0d (PPA 0x%h) is lba 0x%h flags 0x%h seq 0x%h, the slot holds lba 0x%h flags 0x%h seq 0x%h",
@@ -361,6 +355,10 @@ module hsw_tb_flash
     return 0;
   endfunction
 
+  function automatic bit is_host_read(fop_hdr_t h);
+    return h.opcode == FopRead && h.op_id >= HostReadOpBase && h.op_id < SysOpBase;
+  endfunction
+
   function automatic string hdr_str(fop_hdr_t h);
     return $sformatf("op_id %0d opcode %0d die %0d planes %b block %0d page %0d units %h", h.op_id, h.opcode,
                      h.die, h.plane_mask, h.block, h.page, h.unit_mask);
@@ -385,7 +383,8 @@ module hsw_tb_flash
     end else begin
       tb_error($sformatf("flash ch %0d: unknown opcode (%s)", ch, hdr_str(h)));
     end
-    if (h.opcode == FopProgram) begin
+    // the anchor is a one-unit program in an anchor superblock
+    if (h.opcode == FopProgram && (h.block >= 2 || h.op_id < SysOpBase)) begin
       for (int p = 0; p < NumPlanes; p++) begin
         if (h.plane_mask[p] && h.unit_mask[p*4+:4] != 4'hF)
           tb_error($sformatf("flash ch %0d: program of a partial NAND page (%s)", ch, hdr_str(h)));
@@ -393,10 +392,12 @@ module hsw_tb_flash
     end
     if (h.suspend_ok && h.opcode != FopRead)
       tb_error($sformatf("flash ch %0d: suspend_ok on a non-read (%s)", ch, hdr_str(h)));
-    if (h.op_id >= HostReadOpBase) begin
+    if (h.op_id >= HostReadOpBase && h.op_id < SysOpBase) begin
       if (h.op_id != HostReadOpBase + h.die || h.opcode != FopRead)
         tb_error($sformatf("flash ch %0d: host-read op_id does not match its die (%s)", ch, hdr_str(h)));
     end
+    if (h.op_id >= SysOpBase && h.op_id != SysOpBase + h.die)
+      tb_error($sformatf("flash ch %0d: system-op op_id does not match its die (%s)", ch, hdr_str(h)));
     for (int p = 0; p < NumPlanes; p++) begin
       if (h.plane_mask[p] && bad_block.exists(block_key(h.block, h.die, p)))
         tb_error($sformatf("flash ch %0d: op on a bad block, plane %0d (%s)", ch, p, hdr_str(h)));
@@ -426,7 +427,7 @@ module hsw_tb_flash
   // Requests checked at acceptance: GC buffer pins, and erases against host reads of the same block
   function automatic void check_order(input die_op_t op);
     fop_hdr_t h = op.hdr;
-    if (h.opcode != FopRead || h.op_id < HostReadOpBase) last_gc_op = cycle;
+    if (h.opcode != FopRead || !is_host_read(h)) last_gc_op = cycle;
     if (h.opcode == FopRead && h.op_id < HostReadOpBase) begin
       if (!victim_block.exists(h.block) && gc_read_watch) victim_new.push_back(h.block);
       victim_block[h.block] = 1;
@@ -444,7 +445,7 @@ module hsw_tb_flash
                              hd, gc_pin_lba[hd], hdr_str(h)));
       end
     end
-    if (h.opcode == FopRead && h.op_id >= HostReadOpBase) begin
+    if (is_host_read(h)) begin
       if (!host_reads_at_die.exists(h.block)) host_reads_at_die[h.block] = 0;
       host_reads_at_die[h.block]++;
       if (victim_block.exists(h.block)) victim_block_reads++;
@@ -479,7 +480,7 @@ module hsw_tb_flash
     fop_hdr_t h = op.hdr;
     longint unsigned busy;
     case (h.opcode)
-      FopRead: busy = (h.op_id >= HostReadOpBase && t_host_read != 0) ? t_host_read : t_read;
+      FopRead: busy = (is_host_read(h) && t_host_read != 0) ? t_host_read : t_read;
       FopProgram: busy = slow_dies[h.die] ? t_prog * slow_factor : t_prog;
       default: busy = t_erase;
     endcase
@@ -624,7 +625,7 @@ module hsw_tb_flash
 
     if (h.opcode == FopRead) begin
       st_reads++;
-      if (h.op_id >= HostReadOpBase) monitor_host_read(op);
+      if (is_host_read(h)) monitor_host_read(op);
     end
   endfunction
 
@@ -672,7 +673,7 @@ module hsw_tb_flash
     fop_result_e overall = FopOk;
     pkt.die = h.die;
     pkt.block = h.block;
-    pkt.host_read = (h.opcode == FopRead && h.op_id >= HostReadOpBase);
+    pkt.host_read = is_host_read(h);
     pkt.is_erase = (h.opcode == FopErase);
     pkt.is_prog = (h.opcode == FopProgram);
     pkt.data_page = op.data_page;

@@ -25,10 +25,11 @@
   localparam logic [11:0] RegLastCHi = 12'h0B8;
   localparam logic [11:0] RegAnchorGen = 12'h0BC;
 
-  localparam longint unsigned FooterBase = 64'h00_0400_0000;
-  localparam longint unsigned JournalBase = 64'h00_0500_0000;
-  localparam longint unsigned CkptBase = 64'h00_0600_0000;
-  localparam longint unsigned RebuildBase = 64'h00_0800_0000;
+  // Footer staging takes 256 MiB
+  localparam longint unsigned FooterBase = 64'h00_1000_0000;
+  localparam longint unsigned JournalBase = 64'h00_2000_0000;
+  localparam longint unsigned CkptBase = 64'h00_2100_0000;
+  localparam longint unsigned RebuildBase = 64'h00_4000_0000;
   localparam longint unsigned BitmapSbBytes = 64'h2_0000;
 
   int unsigned ckpt_interval = 0;
@@ -220,8 +221,13 @@
     logic [31:0] st, cycles_reg;
     longint unsigned limit = 4 * longint'(watchdog_cycles) + 64'(geo_blocks) * 40000;
     do begin
+      bit err;
       repeat (64) @(posedge clk_i);
-      reg_read(RegRebuildStatus, st);
+      apb_access(0, RegRebuildStatus, '0, 4'h0, st, err);
+      if (err) begin
+        tb_error("rebuild: REBUILD_STATUS answers PSLVERR");
+        finish_test();
+      end
       if (cycle - started > limit) begin
         tb_error($sformatf("rebuild: not finished after %0d cycles, REBUILD_STATUS 0x%h", cycle - started, st));
         finish_test();
