@@ -20,11 +20,14 @@ module hsw_sys_arb
 
   `include "hsw_assert.svh"
 
-  // Priority flips after every unit taken from the favoured side
+  // Priority flips after every unit taken from the favoured side. A pick offered but not taken is held, so the
+  // output never changes under valid.
   logic prefer_ckpt_q;
+  logic held_q;
+  logic held_ckpt_q;
   logic pick_ckpt;
 
-  assign pick_ckpt = ckpt_valid_i && (prefer_ckpt_q || !journal_valid_i);
+  assign pick_ckpt = held_q ? held_ckpt_q : ckpt_valid_i && (prefer_ckpt_q || !journal_valid_i);
 
   assign sys_valid_o     = journal_valid_i || ckpt_valid_i;
   assign sys_req_o       = pick_ckpt ? ckpt_req_i : journal_req_i;
@@ -34,8 +37,12 @@ module hsw_sys_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prefer_ckpt_q <= 1'b0;
-    end else if (sys_valid_o && sys_ready_i) begin
-      prefer_ckpt_q <= !pick_ckpt;
+      held_q        <= 1'b0;
+      held_ckpt_q   <= 1'b0;
+    end else begin
+      held_q      <= sys_valid_o && !sys_ready_i;
+      held_ckpt_q <= pick_ckpt;
+      if (sys_valid_o && sys_ready_i) prefer_ckpt_q <= !pick_ckpt;
     end
   end
 
@@ -43,5 +50,6 @@ module hsw_sys_arb
   `HSW_ASSERT(ClientTagged, !sys_valid_o || (sys_req_o.client == (pick_ckpt ? SysClientCkpt : SysClientJournal)))
   `HSW_ASSERT(JournalHeld, journal_valid_i && !journal_ready_o |=> journal_valid_i && $stable(journal_req_i))
   `HSW_ASSERT(CkptHeld, ckpt_valid_i && !ckpt_ready_o |=> ckpt_valid_i && $stable(ckpt_req_i))
+  `HSW_ASSERT(OutputHeld, sys_valid_o && !sys_ready_i |=> sys_valid_o && $stable(sys_req_o))
 
 endmodule
