@@ -155,7 +155,9 @@ footers, the system stream included, because rebuild reads the system units' spa
 
 Footer entry *j* is 16 bytes: LBA (bytes 0 to 3), flags (bytes 4 to 7) and sequence (bytes 8 to 15), all as in the
 slot's spare. Footer unit *k* holds entries ``256k`` to ``256k + 255``, and the footer has ``F = ceil(T/256)`` footer
-units. Entries past the last slot are zero, and footer die-page units past unit ``F - 1`` are pads.
+units. Entries past the last slot are zero. The footer die-page that holds unit ``F - 1`` is programmed only on the
+planes that hold footer units, with pads after ``F - 1`` in its last plane, and later footer die-pages stay erased. This
+keeps a small superblock from spending a whole die-page of pads on one footer unit.
 
 .. list-table:: Footer entry flags
    :header-rows: 1
@@ -206,15 +208,15 @@ footer unit ``F - 1``, so a reused area never shows the entries of an earlier su
 after this fill has been acknowledged as well.
 
 For example, a superblock of 8 dies with all planes good and 16 pages has ``T = 2048`` units and ``F = 8``. Its data
-die-pages hold 2,032 slots (127 die-pages), and the last die-page holds footer units 0 to 7 followed by 8 pads. Footer
-unit 7 holds entries 1,792 to 2,047, of which 2,032 to 2,047 are zero.
+die-pages hold 2,032 slots (127 die-pages). The last die-page holds footer units 0 to 7 on its first two planes, and its
+other two planes stay erased. Footer unit 7 holds entries 1,792 to 2,047, of which 2,032 to 2,047 are zero.
 
 A system superblock closes with stream ``StreamSys``. It holds no mapped data, so the top level keeps its closing count
 event from the victim selector. It stays closed until a checkpoint releases it.
 
-While a footer die-page is the oldest unprogrammed die-page of a data stream, the stream's durability watermark holds
-its last value, because data die-pages of the next superblock may already be staged behind it. The footer adds one
-program time to the watermark at each superblock boundary.
+A footer die-page holds no record, so a stream's durability watermark does not wait for its program. Until the footer
+is released, though, the die-page sits in the stream's program order ahead of the next superblock's data, and the
+watermark holds its last value while such a die-page is the oldest one not yet issued.
 
 Journal
 -------

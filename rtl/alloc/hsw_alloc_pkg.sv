@@ -99,6 +99,21 @@ package hsw_alloc_pkg;
     return result;
   endfunction
 
+  // The lowest count good planes of a die-page
+  function automatic logic [NumPlanes-1:0] first_planes(logic [NumPlanes-1:0] planes, logic [2:0] count);
+    logic [NumPlanes-1:0] result;
+    logic [2:0] taken;
+    result = '0;
+    taken  = '0;
+    for (int p = 0; p < NumPlanes; p++) begin
+      if (planes[p] && (taken < count)) begin
+        result[p] = 1'b1;
+        taken     = taken + 3'd1;
+      end
+    end
+    return result;
+  endfunction
+
   function automatic logic [DiePageUnits-1:0] unit_mask_of(logic [NumPlanes-1:0] planes);
     logic [DiePageUnits-1:0] mask;
     for (int p = 0; p < NumPlanes; p++)

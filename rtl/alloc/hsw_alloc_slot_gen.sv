@@ -3,7 +3,8 @@
 // The generator walks its open superblock in placement order, one die-page per cycle, skipping channels and dies not
 // in use and bad planes. A data die-page is published only once its staging entry has been allocated, and its slots
 // are handed out from a queue of die-page descriptors. At the first die-page that no longer fits the data capacity the
-// walk turns into the footer area and allocates the remaining die-pages as footer entries, which are never published.
+// walk turns into the footer area and allocates footer entries, which are never published. The last footer entry
+// keeps only the planes that hold footer units, and die-pages past it stay erased.
 // When the next superblock is pre-opened, the walk moves on to it without a gap. A pad request holds new
 // reservations, waits until no slot of the stream is reserved, then fills the rest of the partly bound head die-page
 // with pad units.
@@ -106,10 +107,13 @@ module hsw_alloc_slot_gen
   assign page_units = unit_total(good);
   assign past_end = page_q >= pages_i;
   assign in_footer = (good != '0) && ((placed_q + sb_units_t'(page_units)) > current_capacity_q);
+  logic footer_full;
+
+  assign footer_full = footer_mode_q && (footer_placed_q >= sb_units_t'(current_footer_q));
   assign data_end = current_valid_q && !footer_mode_q && (past_end || in_footer);
   assign exhausted = current_valid_q && footer_mode_q && past_end;
-  assign skip = current_valid_q && !past_end && !data_end && (good == '0);
-  assign candidate = current_valid_q && !past_end && !data_end && (good != '0);
+  assign skip = current_valid_q && !past_end && !data_end && ((good == '0) || footer_full);
+  assign candidate = current_valid_q && !past_end && !data_end && (good != '0) && !footer_full;
   assign last_channel = ({1'b0, channel_q} + 4'd1) >= channels_i;
   assign last_die = ({1'b0, die_q} + 4'd1) >= dies_i;
 
@@ -135,17 +139,17 @@ module hsw_alloc_slot_gen
   assign advance = skip || alloc_valid_o;
   assign alloc_block_o = current_sb_q;
   assign alloc_page_o = page_q[PageWidth-1:0];
-  assign alloc_planes_o = good;
   assign alloc_footer_o = footer_mode_q;
   assign alloc_base_o = footer_mode_q ? footer_placed_q : placed_q;
 
-  // Footer units of a footer die-page, the rest of it is padded
+  // Footer units of a footer die-page. The last one programs only the planes they need, padded after them.
   assign footer_left = sb_units_t'(current_footer_q) - footer_placed_q;
   always_comb begin
     alloc_pad_rank_o = page_units;
-    if (footer_mode_q) begin
-      if (footer_placed_q >= sb_units_t'(current_footer_q)) alloc_pad_rank_o = '0;
-      else if (footer_left < sb_units_t'(page_units)) alloc_pad_rank_o = rank_t'(footer_left);
+    alloc_planes_o   = good;
+    if (footer_mode_q && (footer_left < sb_units_t'(page_units))) begin
+      alloc_pad_rank_o = rank_t'(footer_left);
+      alloc_planes_o   = first_planes(good, 3'((footer_left + sb_units_t'(UnitsPerPage - 1)) >> UnitWidth));
     end
   end
 

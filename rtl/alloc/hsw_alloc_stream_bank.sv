@@ -205,10 +205,12 @@ module hsw_alloc_stream_bank
   assign ftr_planes_o = planes_q[ftr_local_i];
   assign ftr_pad_rank_o = pad_rank_q[ftr_local_i];
 
-  // Durable pointer passes programmed die-pages in placement order
+  // Durable pointer passes programmed die-pages in placement order. A footer die-page holds no record, so the pointer
+  // passes it once it has been issued, and the footer program adds no wait to the watermark.
   assign durable_local = ring_q[durable_ptr_q[LocalWidth-1:0]];
   assign durable_pending = durable_ptr_q != alloc_ptr_q;
-  assign durable_pass = durable_pending && programmed_q[durable_local];
+  assign durable_pass = durable_pending &&
+                        (programmed_q[durable_local] || (footer_q[durable_local] && issued_q[durable_local]));
 
   // Pin counting; a pin and an unpin of one entry in one cycle cancel
   assign pin_up = pin_valid_i && !(unpin_valid_i && (unpin_local_i == pin_local_i));
@@ -306,7 +308,8 @@ module hsw_alloc_stream_bank
 
   // Lowest sequence of this stream that may still be unprogrammed. The head die-page's state is sampled in the
   // cycle its first sequence is read, and the answer is held while the head is about to be passed. A footer
-  // die-page at the head holds the answer too, because data die-pages of the next superblock may sit behind it.
+  // die-page at the head holds the answer too until it is passed, because data die-pages of the next superblock may
+  // sit behind it.
   logic state_idle_q;
   logic state_open_q;
   seq_t seq_next_q;

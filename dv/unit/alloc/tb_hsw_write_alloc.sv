@@ -456,6 +456,8 @@ module tb_hsw_write_alloc #(
           int key;
           if (n == 0) continue;
           if (placed + n > capacity) in_footer = 1;
+          // Footer die-pages past the last footer unit stay erased
+          if (in_footer && (fplaced >= footer)) continue;
           key = make_ppa(sb, pg, die, 0, 0) >>> 4;
           dps[key] = '{
               sb: sb,
@@ -478,7 +480,14 @@ module tb_hsw_write_alloc #(
               failed: '0
           };
           if (in_footer) begin
-            dps[key].nfooter = (fplaced >= footer) ? 0 : ((footer - fplaced < n) ? footer - fplaced : n);
+            int nf = (footer - fplaced < n) ? footer - fplaced : n;
+            int keep = (nf + 3) / 4;
+            dps[key].nfooter = nf;
+            // The last footer die-page keeps only the planes that hold footer units
+            for (int p = 0; p < 4; p++) begin
+              if (good[p] && keep > 0) keep--;
+              else dps[key].planes[p] = 1'b0;
+            end
             fplaced += n;
             fcount++;
           end else begin
