@@ -149,7 +149,7 @@ The journal (``hsw_journal``) receives each record in the cycle its sequence num
 of the ring is at ``JOURNAL_BASE + 4096 k``, and the ring wraps after JOURNAL_UNITS units. We track up to 32 units
 from the moment they are opened until they are programmed, so the ring uses at most 32 places whatever
 JOURNAL_UNITS says. Thirty-two places cover two system die-pages, which keeps a trim storm of one record every other
-cycle from waiting on programs. A unit is handed to the system stream only after every write of its words has been
+cycle from waiting on programs (``make test TESTS=journal_storm_wide``, where room was low in 1 of 60,000 cycles). A unit is handed to the system stream only after every write of its words has been
 answered, and a place is reused only after the unit in it has been programmed.
 
 A unit that goes out before it is full is filled up with empty (all-zero) words, so the words after its last
@@ -194,7 +194,7 @@ watermarks below the cap while it is valid.
      - an uncorrectable CAS committed (LBA, sequence)
    * - ``retire_valid``, ``retire_ready``, ``retire``
      - failure handling to journal
-     - a plane was dropped from a superblock at a page; tied off until failure handling is built
+     - a plane was dropped from a superblock at a page (tied off until failure handling is built)
    * - ``jrnl_room``
      - journal to map engine
      - a trim may start and an uncorrectable CAS may be admitted
@@ -209,8 +209,9 @@ watermarks below the cap while it is valid.
      - sequence of the oldest unprogrammed record
 
 JOURNAL_UNITS set to 0 turns the journal off. Records are then dropped, room is always reported and the cap is never
-valid, so trims and uncorrectable marks are not durable. Firmware that relies on rebuild must set JOURNAL_UNITS to 2
-or more before format.
+valid, so trims and uncorrectable marks are not durable. Firmware that relies on rebuild must therefore set
+JOURNAL_UNITS before format. A ring of fewer than 32 units works, but under a trim storm the records then wait for
+programs.
 
 Checkpoints
 -----------
