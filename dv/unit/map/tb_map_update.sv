@@ -1063,7 +1063,7 @@ module tb_map_update;
     if (dir_trim.size() != 0) void'(dir_trim.pop_front());
     t = trims.size();
     trims.push_back('{lba: lba_t'(x), count: count, cmd: cmd, accepted: 0, accept_cycle: 0,
-                    seq_known: 0, seq: 0, done: 0, pending: 0, win_seen: 0});
+                    seq_known: 0, seq: 0, done: 0, pending: 0, win_seen: 0, rec_seen: 0, rec_cycle: 0});
     trim_by_cmd[cmd] = t;
     trims_out++;
     trim_pres = t;
