@@ -182,12 +182,13 @@ module hsw_journal
   logic [Entries-1:0] ent_flush_q;
   logic [WordWidth-1:0] ent_words_q[Entries];
   logic [PendWidth-1:0] ent_pend_q[Entries];
-  logic [CountWidth-1:0] ent_serial_q[Entries];
-  logic [CountWidth-1:0] ent_slot_q[Entries];
   logic [PtrWidth-1:0] head_q;
   logic [PtrWidth-1:0] tail_q;
   logic [CountWidth-1:0] next_serial_q;
   logic [CountWidth-1:0] next_slot_q;
+  logic [CountWidth-1:0] head_serial_q;
+  logic [CountWidth-1:0] head_slot_q;
+  logic [CountWidth-1:0] fill_slot_q;
 
   logic [PtrWidth-1:0] used;
   entry_t head_idx;
@@ -301,7 +302,7 @@ module hsw_journal
             wr_len_q   <= 8'(burst_words - 1'b1);
             wr_beat_q  <= '0;
             wr_addr_q  <= cfg_i.journal_base +
-                          (dram_addr_t'(ent_slot_q[fill_idx]) << UnitShift) +
+                          (dram_addr_t'(fill_slot_q) << UnitShift) +
                           (dram_addr_t'(ent_words_q[fill_idx]) << WordShift);
           end
         end
@@ -350,8 +351,12 @@ module hsw_journal
   logic hand_valid_q;
   entry_t hand_idx_q;
   logic hand_flush_q;
+  logic [CountWidth-1:0] hand_serial_q;
+  logic [CountWidth-1:0] hand_slot_q;
   logic hand_pick_valid;
   entry_t hand_pick;
+  logic [CountWidth-1:0] pick_age;
+  logic [CountWidth-1:0] pick_slot;
   logic cpl_mine;
   entry_t cpl_idx;
 
@@ -366,6 +371,10 @@ module hsw_journal
     end
   end
 
+  // Serial and ring place follow from the head's and the unit's distance from the head
+  assign pick_age = CountWidth'(entry_t'(hand_pick - head_idx));
+  assign pick_slot = head_slot_q + pick_age;
+
   assign cpl_mine = sys_cpl_valid_i && sys_cpl_i.client == SysClientJournal;
   assign cpl_idx = entry_t'(sys_cpl_i.tag);
 
@@ -374,10 +383,10 @@ module hsw_journal
     sys_req_o              = '0;
     sys_req_o.client       = SysClientJournal;
     sys_req_o.tag          = SysTagWidth'(hand_idx_q);
-    sys_req_o.src          = cfg_i.journal_base + (dram_addr_t'(ent_slot_q[hand_idx_q]) << UnitShift);
+    sys_req_o.src          = cfg_i.journal_base + (dram_addr_t'(hand_slot_q) << UnitShift);
     sys_req_o.spare.stype  = SpareJournal;
     sys_req_o.spare.stream = StreamSys;
-    sys_req_o.spare.lba    = ent_serial_q[hand_idx_q];
+    sys_req_o.spare.lba    = hand_serial_q;
     sys_req_o.spare.seq    = ent_has_q[hand_idx_q] ? ent_last_q[hand_idx_q] : '0;
     sys_req_o.flush        = hand_flush_q;
   end
@@ -396,11 +405,16 @@ module hsw_journal
       tail_q        <= '0;
       next_serial_q <= '0;
       next_slot_q   <= '0;
+      head_serial_q <= '0;
+      head_slot_q   <= '0;
+      fill_slot_q   <= '0;
       unflushed_q   <= 1'b0;
       unflushed_idx_q <= '0;
       hand_valid_q  <= 1'b0;
       hand_idx_q    <= '0;
       hand_flush_q  <= 1'b0;
+      hand_serial_q <= '0;
+      hand_slot_q   <= '0;
       ent_early_q   <= '0;
       ent_flush_q   <= '0;
       for (int i = 0; i < Entries; i++) begin
@@ -409,14 +423,14 @@ module hsw_journal
         ent_last_q[i]   <= '0;
         ent_words_q[i]  <= '0;
         ent_pend_q[i]   <= '0;
-        ent_serial_q[i] <= '0;
-        ent_slot_q[i]   <= '0;
       end
     end else if (format_i) begin
       head_q        <= '0;
       tail_q        <= '0;
       next_serial_q <= '0;
       next_slot_q   <= '0;
+      head_serial_q <= '0;
+      head_slot_q   <= '0;
       unflushed_q   <= 1'b0;
       hand_valid_q  <= 1'b0;
       ent_early_q   <= '0;
@@ -432,8 +446,7 @@ module hsw_journal
         ent_early_q[tail_q[EntryWidth-1:0]]  <= 1'b0;
         ent_flush_q[tail_q[EntryWidth-1:0]]  <= 1'b0;
         ent_words_q[tail_q[EntryWidth-1:0]]  <= '0;
-        ent_serial_q[tail_q[EntryWidth-1:0]] <= next_serial_q;
-        ent_slot_q[tail_q[EntryWidth-1:0]]   <= next_slot_q;
+        fill_slot_q   <= next_slot_q;
         tail_q        <= tail_q + 1'b1;
         next_serial_q <= next_serial_q + 1'b1;
         next_slot_q   <= (next_slot_q + 1'b1 == cfg_i.journal_units) ? '0 : next_slot_q + 1'b1;
@@ -476,6 +489,8 @@ module hsw_journal
         hand_valid_q <= 1'b1;
         hand_idx_q   <= hand_pick;
         hand_flush_q <= ent_flush_q[hand_pick] || early_asked || ring_full;
+        hand_serial_q <= head_serial_q + pick_age;
+        hand_slot_q <= (pick_slot >= cfg_i.journal_units) ? pick_slot - cfg_i.journal_units : pick_slot;
         ent_flush_q[hand_pick] <= ent_flush_q[hand_pick] || early_asked || ring_full;
       end
       if (hand_valid_q && sys_req_ready_i) begin
@@ -497,6 +512,8 @@ module hsw_journal
       if (used != '0 && ent_state_q[head_idx] == EntDone) begin
         ent_state_q[head_idx] <= EntFree;
         head_q <= head_q + 1'b1;
+        head_serial_q <= head_serial_q + 1'b1;
+        head_slot_q <= (head_slot_q + 1'b1 == cfg_i.journal_units) ? '0 : head_slot_q + 1'b1;
       end
     end
   end
