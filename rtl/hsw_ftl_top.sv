@@ -249,6 +249,23 @@ module hsw_ftl_top
   logic        sysop_beat_valid;
   sysop_beat_t sysop_beat;
 
+  // System stream, footer staging and durability caps. The checkpoint engine is not built yet, so only the journal
+  // hands units and no checkpoint asks for pads.
+  logic          sys_req_valid;
+  logic          sys_req_ready;
+  sys_unit_req_t sys_req;
+  logic          sys_cpl_valid;
+  sys_unit_cpl_t sys_cpl;
+  logic          ckpt_pad;
+  logic          jrnl_cap_valid;
+  seq_t          jrnl_cap_seq;
+  logic          victim_evt_valid;
+
+  assign ckpt_pad       = 1'b0;
+
+  // System superblocks hold no mapped data, so their closes stay out of the victim buckets
+  assign victim_evt_valid = cnt_evt_valid && !(cnt_evt.closing && (cnt_evt.stream == StreamSys));
+
   // ---------------------------------------------------------------------------
   // Journal and the map engine's durability ports
   logic        trim_rec_valid;
@@ -561,7 +578,7 @@ module hsw_ftl_top
     .rst_ni         (rst_ni),
     .cfg_i          (cfg),
     .seq_cur_i      (seq_cur),
-    .cnt_evt_valid_i(cnt_evt_valid),
+    .cnt_evt_valid_i(victim_evt_valid),
     .cnt_evt_i      (cnt_evt),
     .gc_run_i       (gc_run),
     .gc_urgent_i    (gc_urgent),
@@ -661,8 +678,26 @@ module hsw_ftl_top
     .rel_handle_o       (rel_handle),
     .gcbuf_free_valid_o (gcbuf_free_valid),
     .gcbuf_free_handle_o(gcbuf_free_handle),
+    .sys_req_valid_i    (sys_req_valid),
+    .sys_req_ready_o    (sys_req_ready),
+    .sys_req_i          (sys_req),
+    .sys_cpl_valid_o    (sys_cpl_valid),
+    .sys_cpl_o          (sys_cpl),
+    .dram_req_valid_o   (dram_req_valid[DramClientFooter]),
+    .dram_req_ready_i   (dram_req_ready[DramClientFooter]),
+    .dram_req_o         (dram_req[DramClientFooter]),
+    .dram_w_valid_o     (dram_w_valid[DramClientFooter]),
+    .dram_w_ready_i     (dram_w_ready[DramClientFooter]),
+    .dram_w_o           (dram_w[DramClientFooter]),
+    .dram_r_valid_i     (dram_r_valid[DramClientFooter]),
+    .dram_r_i           (dram_r[DramClientFooter]),
+    .dram_b_valid_i     (dram_b_valid[DramClientFooter]),
+    .dram_b_i           (dram_b[DramClientFooter]),
     .pad_req_i          (pad_req),
     .barrier_pad_i      (barrier_pad),
+    .ckpt_pad_i         (ckpt_pad),
+    .cap_valid_i        (jrnl_cap_valid),
+    .cap_seq_i          (jrnl_cap_seq),
     .host_durable_o     (host_durable),
     .all_durable_o      (all_durable),
     .stat_o             (stat_alloc),
@@ -778,26 +813,20 @@ module hsw_ftl_top
 
   // ---------------------------------------------------------------------------
   // Journal
-  logic          jrnl_sys_valid;
-  logic          jrnl_sys_ready;
-  sys_unit_req_t jrnl_sys;
-  logic          jrnl_cpl_valid;
-  sys_unit_cpl_t jrnl_cpl;
-  logic          jrnl_cap_valid;
-  seq_t          jrnl_cap_seq;
-  logic          jrnl_ckpt_req;
+  logic          journal_unit_valid;
+  logic          journal_unit_ready;
+  sys_unit_req_t journal_unit;
   logic          retire_valid;
   logic          retire_ready;
   retire_rec_t   retire;
 
-  // Failure handling is not built, so nothing is retired. The write allocator's system-unit port and cap input and
-  // the checkpoint's flush request are not on this branch yet.
-  assign retire_valid   = 1'b0;
-  assign retire         = '0;
-  assign jrnl_sys_ready = 1'b0;
-  assign jrnl_cpl_valid = 1'b0;
-  assign jrnl_cpl       = '0;
-  assign jrnl_ckpt_req  = 1'b0;
+  // Failure handling is not built, so nothing is retired. The checkpoint engine is not built either, so the
+  // journal's units go straight to the system stream, and it asks for no early unit.
+  assign retire_valid       = 1'b0;
+  assign retire             = '0;
+  assign sys_req_valid      = journal_unit_valid;
+  assign sys_req            = journal_unit;
+  assign journal_unit_ready = sys_req_ready;
 
   hsw_journal u_journal (
     .clk_i           (clk_i),
@@ -815,12 +844,12 @@ module hsw_ftl_top
     .room_o          (jrnl_room),
     .flush_req_i     (pad_req),
     .barrier_req_i   (barrier_pad),
-    .ckpt_req_i      (jrnl_ckpt_req),
-    .sys_req_valid_o (jrnl_sys_valid),
-    .sys_req_ready_i (jrnl_sys_ready),
-    .sys_req_o       (jrnl_sys),
-    .sys_cpl_valid_i (jrnl_cpl_valid),
-    .sys_cpl_i       (jrnl_cpl),
+    .ckpt_req_i      (ckpt_pad),
+    .sys_req_valid_o (journal_unit_valid),
+    .sys_req_ready_i (journal_unit_ready),
+    .sys_req_o       (journal_unit),
+    .sys_cpl_valid_i (sys_cpl_valid),
+    .sys_cpl_i       (sys_cpl),
     .cap_valid_o     (jrnl_cap_valid),
     .cap_seq_o       (jrnl_cap_seq),
     .dram_req_valid_o(dram_req_valid[DramClientJournal]),
@@ -836,10 +865,10 @@ module hsw_ftl_top
   );
 
   logic unused_journal;
-  assign unused_journal = ^{jrnl_sys_valid, jrnl_sys, jrnl_cap_valid, jrnl_cap_seq, retire_ready};
+  assign unused_journal = retire_ready;
 
-  // Unused DRAM client ports: checkpoint, rebuild and one spare are not built yet
-  for (genvar client = int'(DramClientCkpt); client < DramClients; client++) begin : g_idle_client
+  // Unused DRAM client ports: checkpoint and rebuild are not built yet
+  for (genvar client = int'(DramClientCkpt); client < int'(DramClientFooter); client++) begin : g_idle_client
     assign dram_req_valid[client] = 1'b0;
     assign dram_req[client]       = '0;
     assign dram_w_valid[client]   = 1'b0;
@@ -860,11 +889,11 @@ module hsw_ftl_top
   // Idle clients ignore their handshakes and responses
   logic unused_top;
   assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn
-                    ^ (|dram_req_ready[DramClients-1:DramClientCkpt])
-                    ^ (|dram_w_ready[DramClients-1:DramClientCkpt])
-                    ^ (|dram_r_valid[DramClients-1:DramClientCkpt])
-                    ^ (|dram_r[DramClients-1:DramClientCkpt])
-                    ^ (|dram_b_valid[DramClients-1:DramClientCkpt])
-                    ^ (|dram_b[DramClients-1:DramClientCkpt]);
+                    ^ (|dram_req_ready[DramClientRebuild:DramClientCkpt])
+                    ^ (|dram_w_ready[DramClientRebuild:DramClientCkpt])
+                    ^ (|dram_r_valid[DramClientRebuild:DramClientCkpt])
+                    ^ (|dram_r[DramClientRebuild:DramClientCkpt])
+                    ^ (|dram_b_valid[DramClientRebuild:DramClientCkpt])
+                    ^ (|dram_b[DramClientRebuild:DramClientCkpt]);
 
 endmodule
