@@ -249,23 +249,22 @@ module hsw_ftl_top
   logic        sysop_beat_valid;
   sysop_beat_t sysop_beat;
 
-  // System stream, footer staging and durability caps. The checkpoint engine is not built yet, so only the journal
-  // hands units and no checkpoint asks for pads.
+  // System stream, footer staging and durability caps. The checkpoint engine is not built yet, so no checkpoint
+  // asks for pads.
   logic          sys_req_valid;
   logic          sys_req_ready;
   sys_unit_req_t sys_req;
   logic          sys_cpl_valid;
   sys_unit_cpl_t sys_cpl;
-  logic          ckpt_pad;
   logic          jrnl_cap_valid;
   seq_t          jrnl_cap_seq;
+  logic          ckpt_pad;
   logic          victim_evt_valid;
 
   assign ckpt_pad       = 1'b0;
 
   // System superblocks hold no mapped data, so their closes stay out of the victim buckets
   assign victim_evt_valid = cnt_evt_valid && !(cnt_evt.closing && (cnt_evt.stream == StreamSys));
-
   // ---------------------------------------------------------------------------
   // Journal and the map engine's durability ports
   logic        trim_rec_valid;
@@ -813,20 +812,20 @@ module hsw_ftl_top
 
   // ---------------------------------------------------------------------------
   // Journal
-  logic          journal_unit_valid;
-  logic          journal_unit_ready;
-  sys_unit_req_t journal_unit;
+  logic          jrnl_sys_valid;
+  logic          jrnl_sys_ready;
+  sys_unit_req_t jrnl_sys;
+  logic          jrnl_cpl_valid;
+  sys_unit_cpl_t jrnl_cpl;
+  logic          jrnl_ckpt_req;
   logic          retire_valid;
   logic          retire_ready;
   retire_rec_t   retire;
 
-  // Failure handling is not built, so nothing is retired. The checkpoint engine is not built either, so the
-  // journal's units go straight to the system stream, and it asks for no early unit.
-  assign retire_valid       = 1'b0;
-  assign retire             = '0;
-  assign sys_req_valid      = journal_unit_valid;
-  assign sys_req            = journal_unit;
-  assign journal_unit_ready = sys_req_ready;
+  // Failure handling is not built, so nothing is retired. The checkpoint's flush request is not wired yet.
+  assign retire_valid   = 1'b0;
+  assign retire         = '0;
+  assign jrnl_ckpt_req  = 1'b0;
 
   hsw_journal u_journal (
     .clk_i           (clk_i),
@@ -844,12 +843,12 @@ module hsw_ftl_top
     .room_o          (jrnl_room),
     .flush_req_i     (pad_req),
     .barrier_req_i   (barrier_pad),
-    .ckpt_req_i      (ckpt_pad),
-    .sys_req_valid_o (journal_unit_valid),
-    .sys_req_ready_i (journal_unit_ready),
-    .sys_req_o       (journal_unit),
-    .sys_cpl_valid_i (sys_cpl_valid),
-    .sys_cpl_i       (sys_cpl),
+    .ckpt_req_i      (jrnl_ckpt_req),
+    .sys_req_valid_o (jrnl_sys_valid),
+    .sys_req_ready_i (jrnl_sys_ready),
+    .sys_req_o       (jrnl_sys),
+    .sys_cpl_valid_i (jrnl_cpl_valid),
+    .sys_cpl_i       (jrnl_cpl),
     .cap_valid_o     (jrnl_cap_valid),
     .cap_seq_o       (jrnl_cap_seq),
     .dram_req_valid_o(dram_req_valid[DramClientJournal]),
@@ -863,6 +862,13 @@ module hsw_ftl_top
     .dram_b_valid_i  (dram_b_valid[DramClientJournal]),
     .dram_b_i        (dram_b[DramClientJournal])
   );
+
+  // The journal alone feeds the system stream until the checkpoint engine joins it
+  assign sys_req_valid  = jrnl_sys_valid;
+  assign sys_req        = jrnl_sys;
+  assign jrnl_sys_ready = sys_req_ready;
+  assign jrnl_cpl_valid = sys_cpl_valid && (sys_cpl.client == SysClientJournal);
+  assign jrnl_cpl       = sys_cpl;
 
   logic unused_journal;
   assign unused_journal = retire_ready;
