@@ -32,13 +32,16 @@
 #define HSW_EXC_STATUS_OFFSET      0x060u
 #define HSW_EXC_DATA_OFFSET        0x064u
 #define HSW_EXC_POP_OFFSET         0x068u
+#define HSW_WEAR_CTRL_OFFSET       0x0E0u
+#define HSW_REFRESH_READS_OFFSET   0x0E4u
+#define HSW_ERASE_COUNT_OFFSET     0x0E8u
 
 /* Statistics counters: LO at base + stride * i, HI four bytes above; reading LO latches HI */
 #define HSW_STAT_BASE_OFFSET       0x100u
 #define HSW_STAT_STRIDE            0x8u
 #define HSW_STAT_LO_OFFSET(i)      (HSW_STAT_BASE_OFFSET + HSW_STAT_STRIDE * (uint32_t)(i))
 #define HSW_STAT_HI_OFFSET(i)      (HSW_STAT_LO_OFFSET(i) + 0x4u)
-#define HSW_STAT_COUNT             16u
+#define HSW_STAT_COUNT             32u
 
 /* Reset values */
 #define HSW_ID_RESET               0x48535701u
@@ -62,6 +65,9 @@
 #define HSW_FREE_COUNT_RESET       0x00000000u
 #define HSW_EXC_STATUS_RESET       0x00000000u
 #define HSW_EXC_DATA_RESET         0x00000000u
+#define HSW_WEAR_CTRL_RESET        0x00000400u
+#define HSW_REFRESH_READS_RESET    0x00000000u
+#define HSW_ERASE_COUNT_RESET      0x00000000u
 
 /* BUILD */
 #define HSW_BUILD_HOT_COLD_SHIFT   0u
@@ -149,6 +155,7 @@
 #define HSW_EXC_RESERVE_USED   5u
 #define HSW_EXC_REBUILD_FAIL   6u
 #define HSW_EXC_GC_UNCORRECT   7u
+#define HSW_EXC_DRAM_ERROR     8u
 
 /* ExcProgramFail and ExcEraseFail info: {die[5:0], block[11:0], page[9:0]} */
 #define HSW_EXC_INFO_DIE_SHIFT   22u
@@ -157,6 +164,29 @@
 #define HSW_EXC_INFO_BLOCK_MASK  0x003FFC00u
 #define HSW_EXC_INFO_PAGE_SHIFT  0u
 #define HSW_EXC_INFO_PAGE_MASK   0x000003FFu
+
+/* ExcDramError info: {write, resp[1:0], AXI id[7:0]}; the id's top three bits name the client */
+#define HSW_EXC_INFO_DRAM_WRITE_SHIFT 10u
+#define HSW_EXC_INFO_DRAM_WRITE_MASK  0x00000400u
+#define HSW_EXC_INFO_DRAM_RESP_SHIFT  8u
+#define HSW_EXC_INFO_DRAM_RESP_MASK   0x00000300u
+#define HSW_EXC_INFO_DRAM_ID_SHIFT    0u
+#define HSW_EXC_INFO_DRAM_ID_MASK     0x000000FFu
+
+/* WEAR_CTRL: the spread field reads 0 in a build without wear leveling; 0 turns it off */
+#define HSW_WEAR_SPREAD_SHIFT   0u
+#define HSW_WEAR_SPREAD_MASK    0x0000003Fu
+#define HSW_FORCE_GAP_SHIFT     8u
+#define HSW_FORCE_GAP_MASK      0x0000FF00u
+
+/* REFRESH_READS reads 0 in a build without refresh; 0 turns it off */
+#define HSW_REFRESH_READS_MASK  0x00FFFFFFu
+
+/* ERASE_COUNT */
+#define HSW_ERASE_COUNT_MIN_SHIFT 0u
+#define HSW_ERASE_COUNT_MIN_MASK  0x0000FFFFu
+#define HSW_ERASE_COUNT_MAX_SHIFT 16u
+#define HSW_ERASE_COUNT_MAX_MASK  0xFFFF0000u
 
 /* Statistics counter indices */
 #define HSW_STAT_HOST_WRITES      0u
@@ -175,6 +205,18 @@
 #define HSW_STAT_VICTIMS          13u
 #define HSW_STAT_UNCORRECTABLE    14u
 #define HSW_STAT_THROTTLE_CYCLES  15u
+#define HSW_STAT_COLD_UNITS_PROG  16u
+#define HSW_STAT_SYS_UNITS_PROG   17u
+#define HSW_STAT_FOOTER_UNITS     18u
+#define HSW_STAT_VICTIM_GREEDY    19u
+#define HSW_STAT_VICTIM_COST_BEN  20u
+#define HSW_STAT_VICTIM_WEAR      21u
+#define HSW_STAT_VICTIM_REFRESH   22u
+#define HSW_STAT_RETIREMENTS      23u
+#define HSW_STAT_PROGRAM_FAILS    24u
+#define HSW_STAT_ERASE_FAILS      25u
+#define HSW_STAT_DRAM_ERRORS      26u
+#define HSW_STAT_GC_UNCORRECT     27u
 
 /* Legal geometry for CTRL.FORMAT */
 #define HSW_CHANNELS_MIN     1u

@@ -25,6 +25,8 @@ rtl/sb/hsw_sb_erase.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
 rtl/sb/hsw_victim_select.sv
+rtl/wear/hsw_wear.sv
+rtl/wear/hsw_refresh.sv
 rtl/gc/hsw_gc_scan.sv
 rtl/gc/hsw_gc_engine.sv
 rtl/alloc/hsw_alloc_pkg.sv

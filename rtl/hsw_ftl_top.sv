@@ -229,6 +229,18 @@ module hsw_ftl_top
   logic        [ExcSources-2:0] exc_valid;
   exc_t        [ExcSources-2:0] exc;
 
+  // Wear leveling, refresh and DRAM errors
+  wear_cfg_t   wear_cfg;
+  logic        erase_evt_valid;
+  erase_evt_t  erase_evt;
+  logic        wear_force;
+  logic        [WearCountWidth-1:0] erase_count_min;
+  logic        [WearCountWidth-1:0] erase_count_max;
+  victim_reason_e victim_reason;
+  logic        [1:0] dram_err_valid;
+  dram_err_t   [1:0] dram_err;
+  stat_inc_t   stat_top;
+
   // Register file
   hsw_regs #(
     .HotColdEn  (HotColdEn),
@@ -248,6 +260,9 @@ module hsw_ftl_top
     .prdata_o         (prdata_o),
     .pslverr_o        (pslverr_o),
     .cfg_o            (cfg),
+    .wear_cfg_o       (wear_cfg),
+    .erase_count_min_i(erase_count_min),
+    .erase_count_max_i(erase_count_max),
     .format_start_o   (format_start),
     .format_busy_i    (format_fill_busy | format_valid_busy | format_sb_busy),
     .ready_o          (block_ready),
@@ -453,6 +468,8 @@ module hsw_ftl_top
     .free_count_o       (free_count),
     .free_min_o         (free_min),
     .sb_freed_o         (sb_freed),
+    .erase_evt_valid_o  (erase_evt_valid),
+    .erase_evt_o        (erase_evt),
     .dram_req_valid_o   (dram_req_valid[DramClientSbMgr]),
     .dram_req_ready_i   (dram_req_ready[DramClientSbMgr]),
     .dram_req_o         (dram_req[DramClientSbMgr]),
@@ -468,14 +485,53 @@ module hsw_ftl_top
     .exc_o              (exc[1])
   );
 
-  // Victim selector; wear leveling and refresh are not built, so nothing forces a victim yet
-  assign force_valid = 1'b0;
-  assign force_sb    = '0;
+  // Static wear leveling
+  if (WearLevelEn) begin : g_wear
+    hsw_wear u_wear (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .wear_cfg_i       (wear_cfg),
+      .format_i         (format_start),
+      .erase_evt_valid_i(erase_evt_valid),
+      .erase_evt_i      (erase_evt),
+      .wear_force_o     (wear_force),
+      .count_min_o      (erase_count_min),
+      .count_max_o      (erase_count_max)
+    );
+  end else begin : g_no_wear
+    assign wear_force      = 1'b0;
+    assign erase_count_min = '0;
+    assign erase_count_max = '0;
+  end
 
+  // Read-disturb refresh, counting host reads and GC reads as they go to the scheduler
+  if (RefreshEn) begin : g_refresh
+    hsw_refresh u_refresh (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .wear_cfg_i       (wear_cfg),
+      .host_read_valid_i(hrd_valid && hrd_ready),
+      .host_read_sb_i   (hrd.ppa[PpaWidth-1-:BlockWidth]),
+      .gc_read_valid_i  (gcr_valid && gcr_ready),
+      .gc_read_sb_i     (gcr.block),
+      .erase_valid_i    (erase_evt_valid),
+      .erase_sb_i       (erase_evt.sb),
+      .refresh_valid_o  (force_valid),
+      .refresh_ready_i  (force_ready),
+      .refresh_sb_o     (force_sb)
+    );
+  end else begin : g_no_refresh
+    assign force_valid = 1'b0;
+    assign force_sb    = '0;
+  end
+
+  // Victim selector
   hsw_victim_select u_victim (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .cfg_i          (cfg),
+    .wear_cfg_i     (wear_cfg),
+    .format_i       (format_start),
     .seq_cur_i      (seq_cur),
     .cnt_evt_valid_i(cnt_evt_valid),
     .cnt_evt_i      (cnt_evt),
@@ -484,9 +540,11 @@ module hsw_ftl_top
     .force_valid_i  (force_valid),
     .force_ready_o  (force_ready),
     .force_sb_i     (force_sb),
+    .wear_force_i   (wear_force),
     .victim_valid_o (victim_valid),
     .victim_ready_i (victim_ready),
     .victim_o       (victim),
+    .victim_reason_o(victim_reason),
     .pick_valid_o   (pick_valid),
     .pick_o         (pick),
     .stat_o         (stat_victim)
@@ -502,6 +560,7 @@ module hsw_ftl_top
     .victim_valid_i     (victim_valid),
     .victim_ready_o     (victim_ready),
     .victim_i           (victim),
+    .victim_reason_i    (victim_reason),
     .bm_req_valid_o     (bm_req_valid),
     .bm_req_ready_i     (bm_req_ready),
     .bm_req_sb_o        (bm_req_sb),
@@ -656,6 +715,8 @@ module hsw_ftl_top
     .dram_r_o        (dram_r),
     .dram_b_valid_o  (dram_b_valid),
     .dram_b_o        (dram_b),
+    .err_valid_o     (dram_err_valid),
+    .err_o           (dram_err),
     .axi_awvalid_o   (axi_awvalid_o),
     .axi_awready_i   (axi_awready_i),
     .axi_aw_o        (axi_aw_o),
@@ -681,12 +742,28 @@ module hsw_ftl_top
     assign dram_w[client]         = '0;
   end
 
+  // DRAM error responses raise one exception each, with the AXI ID naming the client
+  assign exc_valid[5] = dram_err_valid[0];
+  assign exc[5]       = '{code: ExcDramError, info: 28'({dram_err[0].write, dram_err[0].resp, dram_err[0].id})};
+  assign exc_valid[6] = dram_err_valid[1];
+  assign exc[6]       = '{code: ExcDramError, info: 28'({dram_err[1].write, dram_err[1].resp, dram_err[1].id})};
+
+  // Counters taken from the exception lanes. Cold units are counted in the GC lane by the stripe builder, and the
+  // system stream, footers and retirements are not built, so their lanes stay zero.
+  always_comb begin
+    stat_top = '0;
+    stat_top[StatProgramFails] = StatIncWidth'(exc_valid[3] && (exc[3].code == ExcProgramFail));
+    stat_top[StatEraseFails]   = StatIncWidth'(exc_valid[1] && (exc[1].code == ExcEraseFail));
+    stat_top[StatGcUncorrect]  = StatIncWidth'(exc_valid[2] && (exc[2].code == ExcGcUncorrect));
+    stat_top[StatDramErrors]   = StatIncWidth'(dram_err_valid[0]) + StatIncWidth'(dram_err_valid[1]);
+  end
+
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them
-  assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;
+  assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim | stat_top;
 
   // Idle clients ignore their handshakes and responses
   logic unused_top;
-  assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn
+  assign unused_top = force_ready ^ erase_evt_valid ^ (|erase_evt)
                     ^ (|dram_req_ready[DramClients-1:DramClientJournal])
                     ^ (|dram_w_ready[DramClients-1:DramClientJournal])
                     ^ (|dram_r_valid[DramClients-1:DramClientJournal])

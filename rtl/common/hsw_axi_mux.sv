@@ -26,6 +26,10 @@ module hsw_axi_mux
     output logic      [NumClients-1:0] dram_b_valid_o,
     output axi_b_t    [NumClients-1:0] dram_b_o,
 
+    // Error responses: lane 0 an R beat, lane 1 a B response
+    output logic      [           1:0] err_valid_o,
+    output dram_err_t [           1:0] err_o,
+
     // AXI4 master
     output logic    axi_awvalid_o,
     input  logic    axi_awready_i,
@@ -286,6 +290,12 @@ module hsw_axi_mux
 
   assign r_client = r_q.id[AxiIdWidth-1-:ClientWidth];
   assign b_client = b_q.id[AxiIdWidth-1-:ClientWidth];
+
+  // SLVERR and DECERR are reported and the response is still delivered, so the client carries on with the data
+  assign err_valid_o[0] = r_valid_q && r_q.resp[1];
+  assign err_valid_o[1] = b_valid_q && b_q.resp[1];
+  assign err_o[0] = '{write: 1'b0, resp: r_q.resp, id: r_q.id};
+  assign err_o[1] = '{write: 1'b1, resp: b_q.resp, id: b_q.id};
 
   for (genvar c = 0; c < NumClients; c++) begin : g_response
     assign dram_r_valid_o[c] = r_valid_q && (r_client == client_t'(c));

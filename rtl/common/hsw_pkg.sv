@@ -474,7 +474,8 @@ package hsw_pkg;
     ExcUncorrectable = 4'd4,
     ExcReserveUsed   = 4'd5,
     ExcRebuildFail   = 4'd6,
-    ExcGcUncorrect   = 4'd7
+    ExcGcUncorrect   = 4'd7,
+    ExcDramError     = 4'd8
   } exc_code_e;
 
   typedef struct packed {
@@ -482,34 +483,79 @@ package hsw_pkg;
     logic [27:0] info;
   } exc_t;
 
-  localparam int unsigned ExcSources = 6;
+  localparam int unsigned ExcSources = 8;
 
   // ---------------------------------------------------------------------------
   // Statistics increments, one lane per counter
   localparam int unsigned StatIncWidth = 5;
 
-  typedef enum logic [3:0] {
-    StatHostWrites     = 4'd0,
-    StatHostReads      = 4'd1,
-    StatHostTrims      = 4'd2,
-    StatHostFlushes    = 4'd3,
-    StatBufferHits     = 4'd4,
-    StatMapHits        = 4'd5,
-    StatMapMisses      = 4'd6,
-    StatRelocLanded    = 4'd7,
-    StatRelocDiscarded = 4'd8,
-    StatHostUnitsProg  = 4'd9,
-    StatGcUnitsProg    = 4'd10,
-    StatPadUnitsProg   = 4'd11,
-    StatErases         = 4'd12,
-    StatVictims        = 4'd13,
-    StatUncorrectable  = 4'd14,
-    StatThrottleCycles = 4'd15
+  typedef enum logic [4:0] {
+    StatHostWrites     = 5'd0,
+    StatHostReads      = 5'd1,
+    StatHostTrims      = 5'd2,
+    StatHostFlushes    = 5'd3,
+    StatBufferHits     = 5'd4,
+    StatMapHits        = 5'd5,
+    StatMapMisses      = 5'd6,
+    StatRelocLanded    = 5'd7,
+    StatRelocDiscarded = 5'd8,
+    StatHostUnitsProg  = 5'd9,
+    StatGcUnitsProg    = 5'd10,
+    StatPadUnitsProg   = 5'd11,
+    StatErases         = 5'd12,
+    StatVictims        = 5'd13,
+    StatUncorrectable  = 5'd14,
+    StatThrottleCycles = 5'd15,
+    StatColdUnitsProg  = 5'd16,
+    StatSysUnitsProg   = 5'd17,
+    StatFooterUnits    = 5'd18,
+    StatVictimGreedy   = 5'd19,
+    StatVictimCostBen  = 5'd20,
+    StatVictimWear     = 5'd21,
+    StatVictimRefresh  = 5'd22,
+    StatRetirements    = 5'd23,
+    StatProgramFails   = 5'd24,
+    StatEraseFails     = 5'd25,
+    StatDramErrors     = 5'd26,
+    StatGcUncorrect    = 5'd27
   } stat_e;
 
-  localparam int unsigned NumStats = 16;
+  localparam int unsigned NumStats = 32;
 
   typedef logic [NumStats-1:0][StatIncWidth-1:0] stat_inc_t;
+
+  // ---------------------------------------------------------------------------
+  // Wear leveling, refresh and forced victims
+  localparam int unsigned WearCountWidth = 16;
+  localparam int unsigned WearSpreadWidth = 6;
+  localparam int unsigned RefreshCountWidth = 24;
+  localparam int unsigned ForceGapWidth = 8;
+
+  typedef enum logic [1:0] {
+    ReasonGreedy      = 2'd0,
+    ReasonCostBenefit = 2'd1,
+    ReasonWear        = 2'd2,
+    ReasonRefresh     = 2'd3
+  } victim_reason_e;
+
+  // New erase count of a superblock returned to the pool; format returns every superblock with count 0
+  typedef struct packed {
+    sb_id_t                    sb;
+    logic [WearCountWidth-1:0] count;
+  } erase_evt_t;
+
+  typedef struct packed {
+    logic [WearSpreadWidth-1:0] wear_spread;
+    logic [RefreshCountWidth-1:0]  refresh_reads;
+    logic [ForceGapWidth-1:0]   force_gap;
+  } wear_cfg_t;
+
+  // DRAM error response: the AXI ID and response of one R beat or B response
+  typedef struct packed {
+    logic                  write;
+    logic [1:0]            resp;
+    logic [AxiIdWidth-1:0] id;
+  } dram_err_t;
 
   // ---------------------------------------------------------------------------
   // Configuration from the register file

@@ -17,6 +17,7 @@ module hsw_gc_engine
     input  logic                                 victim_valid_i,
     output logic                                 victim_ready_o,
     input  victim_t                              victim_i,
+    input  victim_reason_e                       victim_reason_i,
     // Bitmap port
     output logic                                 bm_req_valid_o,
     input  logic                                 bm_req_ready_i,
@@ -104,6 +105,7 @@ module hsw_gc_engine
   logic [VictimSlots-1:0] vs_valid_q;
   sb_id_t [VictimSlots-1:0] vs_sb_q;
   stream_e [VictimSlots-1:0] vs_stream_q;
+  logic [VictimSlots-1:0] vs_wear_q;
   sb_count_t [VictimSlots-1:0] vs_count_q;
   seq_t [VictimSlots-1:0] vs_seq_q;
   logic [VictimSlots-1:0] vs_scanned_q;
@@ -172,6 +174,7 @@ module hsw_gc_engine
     if (victim_fire) begin
       vs_sb_q[new_slot]     <= victim_i.sb;
       vs_stream_q[new_slot] <= victim_i.stream;
+      vs_wear_q[new_slot]   <= victim_reason_i == ReasonWear;
       if (cnt_evt_valid_i && cnt_evt_i.sb == victim_i.sb) begin
         vs_count_q[new_slot] <= cnt_evt_i.count;
         vs_seq_q[new_slot]   <= evt_seq_above_pick ? cnt_evt_i.seq : victim_i.seq;
@@ -484,8 +487,9 @@ module hsw_gc_engine
   assign beat_info = read_info_q[beat_q.gc_id];
   assign is_data = beat_q.spare.stype == SpareData;
   assign victim_stream = vs_stream_q[beat_info.slot];
-  assign reloc_stream = (HotColdEn && (victim_stream == StreamGc || victim_stream == StreamCold)) ?
-      StreamCold : StreamGc;
+  // A wear victim holds the oldest data, so it goes to the cold stream whatever stream wrote it
+  assign reloc_stream = (HotColdEn && (victim_stream == StreamGc || victim_stream == StreamCold ||
+      vs_wear_q[beat_info.slot])) ? StreamCold : StreamGc;
 
   always_comb begin
     outcome_in.kind = OutFree;

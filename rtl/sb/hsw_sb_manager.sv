@@ -48,6 +48,8 @@ module hsw_sb_manager
     output logic          [FreeCountWidth-1:0] free_count_o,
     output logic          [FreeCountWidth-1:0] free_min_o,
     output logic                               sb_freed_o,
+    output logic                               erase_evt_valid_o,
+    output erase_evt_t                         erase_evt_o,
     // DRAM client
     output logic                               dram_req_valid_o,
     input  logic                               dram_req_ready_i,
@@ -822,6 +824,10 @@ module hsw_sb_manager
       end
     end
   end
+
+  // Erase events for wear leveling and refresh
+  assign erase_evt_valid_o = return_fire;
+  assign erase_evt_o = '{sb: return_sb_q, count: WearCountWidth'(return_count_q)};
 
   assign format_all_idle = erase_idle && (row_count == '0) && (row_reads_q == '0) && !return_read_q &&
       !return_valid_q && !done_valid;

@@ -3,13 +3,16 @@
 // Closed superblocks sit in 32 doubly linked lists by valid count, scaled so that a full superblock lands in the top
 // bucket. Count events pass a two-stage lookup; one that crosses a bucket, or closes a superblock, runs a short list
 // operation while the event queue holds. Greedy takes the head of the lowest bucket, cost-benefit scores the heads of
-// the four lowest buckets by cross-multiplication and takes the best.
+// the four lowest buckets by cross-multiplication and takes the best. A second list keeps every listed superblock in
+// close order, and its head is what static wear leveling forces; refresh names its own superblock.
 module hsw_victim_select
   import hsw_pkg::*;
 (
     input  logic          clk_i,
     input  logic          rst_ni,
     input  cfg_t          cfg_i,
+    input  wear_cfg_t     wear_cfg_i,
+    input  logic          format_i,
     input  seq_t          seq_cur_i,
     input  logic          cnt_evt_valid_i,
     input  sb_count_evt_t cnt_evt_i,
@@ -18,9 +21,11 @@ module hsw_victim_select
     input  logic          force_valid_i,
     output logic          force_ready_o,
     input  sb_id_t        force_sb_i,
+    input  logic          wear_force_i,
     output logic          victim_valid_o,
     input  logic          victim_ready_i,
     output victim_t       victim_o,
+    output victim_reason_e victim_reason_o,
     output logic          pick_valid_o,
     output victim_t       pick_o,
     output stat_inc_t     stat_o
@@ -193,6 +198,42 @@ module hsw_victim_select
       .wr_data_i(prev_wdata)
   );
 
+  // Close-order list, read beside the bucket links
+  sb_id_t close_next_rdata;
+  sb_id_t close_prev_rdata;
+  logic   close_next_wr_req;
+  sb_id_t close_next_wr_addr;
+  sb_id_t close_next_wdata;
+  logic   close_prev_wr_req;
+  sb_id_t close_prev_wr_addr;
+  sb_id_t close_prev_wdata;
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width(SbIdWidth)
+  ) u_close_next_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (link_rd_req),
+      .rd_addr_i(link_rd_addr),
+      .rd_data_o(close_next_rdata),
+      .wr_req_i (close_next_wr_req),
+      .wr_addr_i(close_next_wr_addr),
+      .wr_data_i(close_next_wdata)
+  );
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width(SbIdWidth)
+  ) u_close_prev_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (link_rd_req),
+      .rd_addr_i(link_rd_addr),
+      .rd_data_o(close_prev_rdata),
+      .wr_req_i (close_prev_wr_req),
+      .wr_addr_i(close_prev_wr_addr),
+      .wr_data_i(close_prev_wdata)
+  );
+
   // Bucket heads and tails
   sb_id_t [NumBuckets-1:0] head_q;
   sb_id_t [NumBuckets-1:0] tail_q;
@@ -215,6 +256,9 @@ module hsw_victim_select
     if (!rst_ni) begin
       init_q      <= 1'b1;
       init_addr_q <= '0;
+    end else if (format_i) begin
+      init_q      <= 1'b1;
+      init_addr_q <= '0;
     end else if (init_q) begin
       init_addr_q <= init_addr_q + 1'b1;
       if (init_addr_q == sb_id_t'(NumSuperblocks - 1)) init_q <= 1'b0;
@@ -235,8 +279,8 @@ module hsw_victim_select
   ) u_event_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(cnt_evt_valid_i),
+      .clear_i     (format_i),
+      .push_valid_i(cnt_evt_valid_i && !format_i),
       .push_ready_o(ev_push_ready),
       .push_data_i (cnt_evt_i),
       .pop_valid_o (ev_pop_valid),
@@ -277,7 +321,7 @@ module hsw_victim_select
     if (!rst_ni) begin
       dec_valid_q <= 1'b0;
     end else begin
-      dec_valid_q <= ev_pop;
+      dec_valid_q <= ev_pop && !format_i;
     end
   end
 
@@ -306,6 +350,9 @@ module hsw_victim_select
       list_state_q <= ListIdle;
       head_q       <= '0;
       tail_q       <= '0;
+      nonempty_q   <= '0;
+    end else if (format_i) begin
+      list_state_q <= ListIdle;
       nonempty_q   <= '0;
     end else begin
       unique case (list_state_q)
@@ -372,6 +419,67 @@ module hsw_victim_select
     end
   end
 
+  // Close-order list
+  sb_id_t close_head_q;
+  sb_id_t close_tail_q;
+  logic close_nonempty_q;
+  logic close_unlink;
+  logic close_link;
+  logic close_unlink_head;
+  logic close_unlink_tail;
+
+  assign close_unlink = remove_done && info_rdata.in_list;
+  assign close_link = (list_state_q == ListLink) && (list_op_q == OpInsert);
+  assign close_unlink_head = close_head_q == list_sb_q;
+  assign close_unlink_tail = close_tail_q == list_sb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_head_q     <= '0;
+      close_tail_q     <= '0;
+      close_nonempty_q <= 1'b0;
+    end else if (format_i) begin
+      close_nonempty_q <= 1'b0;
+    end else begin
+      if (close_unlink) begin
+        if (close_unlink_head && close_unlink_tail) begin
+          close_nonempty_q <= 1'b0;
+        end else if (close_unlink_head) begin
+          close_head_q <= close_next_rdata;
+        end else if (close_unlink_tail) begin
+          close_tail_q <= close_prev_rdata;
+        end
+      end
+      if (close_link) begin
+        if (!close_nonempty_q) begin
+          close_head_q     <= list_sb_q;
+          close_nonempty_q <= 1'b1;
+        end
+        close_tail_q <= list_sb_q;
+      end
+    end
+  end
+
+  always_comb begin
+    close_next_wr_req  = 1'b0;
+    close_next_wr_addr = close_prev_rdata;
+    close_next_wdata   = close_next_rdata;
+    close_prev_wr_req  = 1'b0;
+    close_prev_wr_addr = close_next_rdata;
+    close_prev_wdata   = close_prev_rdata;
+    if (close_unlink && !close_unlink_head && !close_unlink_tail) begin
+      close_next_wr_req = 1'b1;
+      close_prev_wr_req = 1'b1;
+    end else if (close_link && close_nonempty_q) begin
+      close_next_wr_req  = 1'b1;
+      close_next_wr_addr = close_tail_q;
+      close_next_wdata   = list_sb_q;
+      close_prev_wr_req  = 1'b1;
+      close_prev_wr_addr = list_sb_q;
+      close_prev_wdata   = close_tail_q;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Victim choice
   logic cost_benefit;
@@ -399,8 +507,27 @@ module hsw_victim_select
   bucket_t cand_bucket;
   sb_id_t pick_sb;
 
+  // Forced victims: refresh ahead of wear, never in urgent mode, and only once force_gap ordinary victims have
+  // gone since the last forced one
+  logic [ForceGapWidth-1:0] normal_since_force_q;
+  logic gap_open;
+  logic refresh_take;
+  logic wear_take;
+  victim_reason_e start_reason;
+  victim_reason_e pick_reason_q;
+
   assign cost_benefit = cfg_i.victim_cost_benefit;
-  assign force_take   = force_valid_i && !gc_urgent_i;
+  assign gap_open     = normal_since_force_q >= wear_cfg_i.force_gap;
+  assign refresh_take = force_valid_i && !gc_urgent_i && gap_open;
+  assign wear_take    = wear_force_i && close_nonempty_q && !gc_urgent_i && gap_open && !force_valid_i;
+  assign force_take   = refresh_take || wear_take;
+
+  always_comb begin
+    if (refresh_take) start_reason = ReasonRefresh;
+    else if (wear_take) start_reason = ReasonWear;
+    else if (cost_benefit) start_reason = ReasonCostBenefit;
+    else start_reason = ReasonGreedy;
+  end
 
   always_comb begin
     cand_bucket = '0;
@@ -423,10 +550,29 @@ module hsw_victim_select
   assign pick_valid_o = handshake;
   assign pick_o = out_q;
 
-  assign pick_want = gc_run_i && victim_ready_i && !out_valid_q && !init_q &&
-      ((nonempty_q != '0) || force_take);
+  assign pick_want = victim_ready_i && !out_valid_q && !init_q && !format_i &&
+      ((gc_run_i && (nonempty_q != '0)) || force_take);
   assign pick_start = pick_want && (pick_state_q == PickIdle) && (list_state_q == ListIdle) && !dec_valid_q;
-  assign force_ready_o = pick_start && force_take;
+  assign force_ready_o = pick_start && refresh_take;
+  assign victim_reason_o = pick_reason_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_reason_q        <= ReasonGreedy;
+      normal_since_force_q <= '1;
+    end else if (format_i) begin
+      normal_since_force_q <= '1;
+    end else begin
+      if (pick_start) pick_reason_q <= start_reason;
+      if (handshake) begin
+        if (pick_reason_q == ReasonWear || pick_reason_q == ReasonRefresh) begin
+          normal_since_force_q <= '0;
+        end else if (normal_since_force_q != '1) begin
+          normal_since_force_q <= normal_since_force_q + 1'b1;
+        end
+      end
+    end
+  end
 
   // Scores of the challenger and of the best so far
   logic [CapWidth-1:0] room_challenger;
@@ -527,6 +673,9 @@ module hsw_victim_select
       best_q         <= '0;
       challenger_q   <= '0;
       score_wait_q   <= '0;
+    end else if (format_i) begin
+      pick_state_q <= PickIdle;
+      cand_rd_q    <= 1'b0;
     end else begin
       cand_rd_q      <= 1'b0;
       age_lo_valid_q <= cand_rd_q;
@@ -617,8 +766,10 @@ module hsw_victim_select
   end
 
   always_comb begin
-    if (force_take) begin
+    if (refresh_take) begin
       pick_sb = force_sb_i;
+    end else if (wear_take) begin
+      pick_sb = close_head_q;
     end else if (pick_state_q == PickIdle) begin
       pick_sb = head_q[lowest_bucket];
     end else begin
@@ -717,6 +868,9 @@ module hsw_victim_select
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_shown_q <= 1'b0;
+    end else if (format_i) begin
+      out_valid_q <= 1'b0;
+      out_shown_q <= 1'b0;
     end else begin
       if (handshake) begin
         out_valid_q <= 1'b0;
@@ -750,6 +904,10 @@ module hsw_victim_select
     end else begin
       stat_o <= '0;
       stat_o[StatVictims] <= StatIncWidth'(handshake);
+      stat_o[StatVictimGreedy] <= StatIncWidth'(handshake && (pick_reason_q == ReasonGreedy));
+      stat_o[StatVictimCostBen] <= StatIncWidth'(handshake && (pick_reason_q == ReasonCostBenefit));
+      stat_o[StatVictimWear] <= StatIncWidth'(handshake && (pick_reason_q == ReasonWear));
+      stat_o[StatVictimRefresh] <= StatIncWidth'(handshake && (pick_reason_q == ReasonRefresh));
     end
   end
 
@@ -757,7 +915,8 @@ module hsw_victim_select
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.blocks_per_plane, cfg_i.lba_count, cfg_i.map_base, cfg_i.bitmap_base,
                         cfg_i.bbt_base, cfg_i.gc_buf_base, cfg_i.gc_buf_count, cfg_i.wm_start_on, cfg_i.wm_start_off,
-                        cfg_i.wm_urgent_on, cfg_i.wm_urgent_off, cfg_i.wm_reserve};
+                        cfg_i.wm_urgent_on, cfg_i.wm_urgent_off, cfg_i.wm_reserve, wear_cfg_i.wear_spread,
+                        wear_cfg_i.refresh_reads};
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -771,5 +930,7 @@ module hsw_victim_select
               list_state_q == ListUnlink && info_rdata.in_list |-> nonempty_q[info_rdata.bucket])
   `HSW_ASSERT_KNOWN(VictimValidKnown, victim_valid_o)
   `HSW_ASSERT_KNOWN(EventValidKnown, cnt_evt_valid_i)
+  `HSW_ASSERT(CloseListWithBuckets, !init_q && list_state_q == ListIdle |-> close_nonempty_q == (nonempty_q != '0))
+  `HSW_ASSERT(ReasonStable, victim_valid_o && !victim_ready_i |=> $stable(victim_reason_o))
 
 endmodule

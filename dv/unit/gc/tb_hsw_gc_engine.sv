@@ -48,6 +48,7 @@ module tb_hsw_gc_engine;
       .victim_valid_i     (victim_valid),
       .victim_ready_o     (victim_ready),
       .victim_i           (victim),
+      .victim_reason_i    (ReasonGreedy),
       .bm_req_valid_o     (bm_req_valid),
       .bm_req_ready_i     (bm_req_ready),
       .bm_req_sb_o        (bm_req_sb),
