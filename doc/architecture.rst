@@ -47,7 +47,11 @@ Units
      - superblock table, free pool by erase count, bad-block rows, format, erase barrier and erase
    * - victim selector
      - ``hsw_victim_select``
-     - closed superblocks in 32 valid-count buckets, greedy or cost-benefit pick
+     - closed superblocks in 32 valid-count buckets and in close order, greedy or cost-benefit pick, forced victims
+       with their share bounded
+   * - wear leveling and refresh
+     - ``hsw_wear``, ``hsw_refresh``
+     - erase-count histogram with the lowest and highest count, read counter per superblock, forced-victim requests
    * - GC relocation engine
      - ``hsw_gc_engine``
      - bitmap scan, die-page reads into GC buffers, conditional relocation
@@ -63,7 +67,7 @@ Units
      - GC start, stop and urgent thresholds with hysteresis, host credit metering, reserve
    * - registers and statistics
      - ``hsw_regs``, ``hsw_stats``
-     - APB register file, 64-bit counters, exception queue
+     - APB register file, 32 64-bit counters, exception queue
    * - shared
      - ``hsw_axi_mux``, ``hsw_format``, ``hsw_ram_sp``, ``hsw_ram_1r1w``, ``hsw_fifo``, ``hsw_pkg``
      - DRAM arbitration, format fill, RAM wrappers, FIFOs, types
@@ -135,6 +139,43 @@ power cut can never replay a map entry into an erased block. It pads partly fill
 until no host read holding one of its addresses is in flight, erases the superblock and returns it to the free pool.
 With ``HotColdEn``, data relocated out of a GC-stream superblock goes to the cold write point.
 
+Wear leveling and refresh
+-------------------------
+
+Both features work by forcing a victim, so neither needs a data path of its own. The victim selector takes a forced
+victim ahead of its normal choice unless GC is urgent, and only once FORCE_GAP ordinary victims have gone since the
+last forced one. That counter is the bound on forced work that keeps it from eating into host throughput. Every
+victim carries its reason (greedy, cost-benefit, wear or refresh) to the GC engine and the statistics.
+
+``hsw_wear`` watches the erase events of the superblock manager, each giving a superblock and its new erase count. We
+never search the count table for the extremes. The highest count only grows, so a compare per event keeps it. The
+lowest comes from a histogram of 64 bins holding how many superblocks sit at each count above the minimum. An erase
+moves one superblock up a bin, and when bin 0 runs empty the whole histogram shifts down by one and the minimum goes
+up. For example, with counts {5, 5, 6, 7}, bins 0 to 2 hold 2, 1 and 1; after both superblocks at 5 are erased, bin 0
+is empty, the bins shift and the minimum becomes 6. Format resets the histogram and sends every superblock in at
+count 0. Counts more than 63 above the minimum share the top bin, so the minimum is only guaranteed while the spread
+stays below 64, which the 6-bit WEAR_SPREAD field keeps in reach. When the spread passes WEAR_SPREAD the selector
+forces the head of its close-order list. That list is a second doubly linked list over the same superblocks as the
+buckets, appended when a superblock is listed and unlinked when it is picked, so its head is always the superblock
+closed longest ago. A wear victim's data goes to the cold stream when the split is built.
+
+``hsw_refresh`` keeps a 24-bit read count per superblock in a 4,096-deep RAM. Host reads and GC die-page reads are
+counted as they go to the scheduler, and erases clear the count. They reach the RAM through three small queues and one
+read-modify-write per cycle. The RAM returns the old word when the write of the previous cycle hit the same address,
+so that write is forwarded. The read that brings a count to REFRESH_READS queues a refresh request, and a request that
+finds its superblock open or already a victim is dropped, so every 1,024th read after the threshold asks again.
+
+With ``WearLevelEn`` or ``RefreshEn`` at 0 the module is not built and its request is tied off. With ``HotColdEn`` at 0
+the cold write point is not built, and wear victims relocate into the GC stream.
+
+Exceptions and DRAM errors
+--------------------------
+
+Each unit reports exceptions on its own lane, and the register file queues every lane that fires in a cycle in lane
+order. The AXI multiplexer checks the response of every R beat and B response. SLVERR and DECERR raise an exception
+with the AXI ID, are counted, and are handed to the client as OKAY, so no client needs an error path. Read data is used
+as returned.
+
 Placement, scheduling and failures
 ----------------------------------
 
@@ -193,7 +234,7 @@ Storage
      - shape
    * - map cache data
      - four banks (one per way) of 256 x 512 bits, single port
-   * - valid counters, superblock table, victim lists
+   * - valid counters, superblock table, victim lists, read counts
      - 4,096-deep RAMs
    * - staging
      - per channel 64 die-page entries of 16 units
@@ -216,7 +257,7 @@ add takes about half of the 2.222 ns cycle at the slow corner, so the 64-entry h
 Rules for parts not built yet
 -----------------------------
 
-The journal, checkpoint, rebuild, retirement, wear leveling and refresh are not built in this release. The design
+The journal, checkpoint, rebuild and retirement are not built in this release. The design
 review settled these rules for them, and they bind the implementation that follows.
 
 * A GC CAS that marks an LBA uncorrectable writes a journal record ``{lba, seq, uncorrectable}``. The record counts in

@@ -353,16 +353,36 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - WO
      - none
      - any write pops the head entry and clears overflow
+   * - 0x0E0
+     - WEAR_CTRL
+     - RW
+     - 0x0400
+     - [5:0] WEAR_SPREAD (erase-count spread that forces a wear victim, 0 off), [15:8] FORCE_GAP (ordinary
+       victims between two forced ones)
+   * - 0x0E4
+     - REFRESH_READS
+     - RW
+     - 0
+     - [23:0] reads of a superblock that force a refresh victim, 0 off
+   * - 0x0E8
+     - ERASE_COUNT
+     - RO
+     - 0
+     - [15:0] lowest and [31:16] highest erase count of the superblocks in use
    * - 0x100 + 8i
      - STAT_i_LO
      - RO
      - 0
-     - statistics counter *i*, bits [31:0]. Reading it latches the high half
+     - statistics counter *i* (0 to 31), bits [31:0]. Reading it latches the high half
    * - 0x104 + 8i
      - STAT_i_HI
      - RO
      - 0
      - bits [63:32] latched by the last read of STAT_i_LO
+
+WEAR_SPREAD reads 0 and ignores writes in a build without ``WearLevelEn``, and REFRESH_READS does the same without
+``RefreshEn``. ERASE_COUNT reads 0 without ``WearLevelEn``. Unlike the other settings, WEAR_CTRL and REFRESH_READS may
+be written while the block is enabled. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF are reserved and answer PSLVERR.
 
 .. list-table:: Statistics counters
    :header-rows: 1
@@ -380,15 +400,34 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
    * - 9, 10, 11
      - host, GC and pad units programmed
    * - 12, 13
-     - superblock erases, victims picked
+     - superblock erases (format included), victims picked
    * - 14
-     - uncorrectable reads
+     - uncorrectable host reads
    * - 15
      - cycles in which a write credit was withheld by the throttle
+   * - 16, 17, 18
+     - cold-stream, system-stream and footer units programmed (all three read 0 in this release)
+   * - 19, 20, 21, 22
+     - victims picked by greedy choice, by cost-benefit, for wear leveling and for refresh
+   * - 23
+     - block retirements (reads 0 in this release)
+   * - 24, 25
+     - program and erase operations that failed
+   * - 26
+     - DRAM error responses
+   * - 27
+     - uncorrectable units met by GC
+   * - 28 to 31
+     - reserved, read 0
 
 Host writes, reads, trims and flushes are counted when the command is accepted. Units programmed are counted when
-their program completes OK, and the cold stream counts as GC. The throttle counter counts cycles in which the block is
-ready, the front end holds no write credit and none is granted.
+their program completes OK. The stripe builder counts cold-stream units with the GC units, so counter 16 stays 0. The
+system stream, footers and retirement are not built, so counters 17, 18 and 23 are tied to 0. Victims by reason add
+up to counter 13. The throttle counter counts cycles in which the block is ready, the front end holds no write credit
+and none is granted.
+
+Each counter is 64 bits wide. A read of the low word latches the high word of the same cycle, so software reads low
+then high and gets one coherent value even when a carry passes between the two reads.
 
 The exception queue holds 16 entries. When it is full a new exception is dropped and the overflow bit is set, unless
 a pop in the same cycle makes room. A write to EXC_POP with the queue empty only clears the overflow bit. A read of
@@ -419,6 +458,9 @@ EXC_POP returns 0.
    * - 7
      - uncorrectable unit met by GC
      - low 28 bits of its LBA
+   * - 8
+     - DRAM error response
+     - ``{write, resp[1:0], id[7:0]}`` of the R beat or B response. The top three bits of the ID name the client
 
 Power-on sequence
 -----------------
@@ -433,6 +475,11 @@ Power-on sequence
 
 The register values must not change while the block is enabled. A FORMAT write while a format runs is ignored. A new
 format clears READY until it finishes.
+
+Firmware may format again without a reset. It must first clear CTRL.ENABLE, wait until every host command has
+completed and STATUS.GC_ACTIVE is low, and then write CTRL.FORMAT. The second format clears every table that the first
+one built: the map table, bitmaps, valid counters, free pool, victim lists (valid-count buckets and close order),
+erase-count histogram and read counters. Every LBA then reads UNMAPPED and every erase count restarts at 0.
 
 Map semantics
 -------------
@@ -500,6 +547,42 @@ one of its addresses has completed. The block pads partly filled die-pages while
 
 The free pool never hands its last WM_RESERVE superblocks to host or GC writes. Falling below the reserve raises an
 exception.
+
+Wear leveling and refresh
+-------------------------
+
+Both features force a superblock out as a victim ahead of the normal choice, and the GC engine then relocates it
+like any other victim. Forced victims wait while GC is urgent. After a forced victim, FORCE_GAP ordinary victims must
+be picked before the next forced one, which bounds the forced share of GC work to ``1 / (FORCE_GAP + 1)`` of the
+victims. With FORCE_GAP at 0 there is no bound. A forced victim may be picked while GC is otherwise idle. When both
+features want a victim at once, refresh goes first.
+
+Static wear leveling (``WearLevelEn``) follows the erase count of every superblock in use. ERASE_COUNT shows the lowest
+and highest count. Format sets every count to 0, and each erase of a victim adds one. While the highest count is more
+than WEAR_SPREAD above the lowest, the block forces the oldest closed superblock (the one closed longest ago) as a
+wear victim. With ``HotColdEn`` its data goes to the cold stream. The free pool hands out the superblock with the
+lowest erase count, so the freed superblock takes new host data. For example, with WEAR_SPREAD at 2, a drive whose
+counts run from 10 to 13 forces victims until the superblocks at 10 have been erased. Note that wear leveling can keep
+pace only if the forced share is at least the share of the superblocks that hold data never rewritten. The lowest
+count is exact while the spread stays below 64.
+
+With wear leveling on and forced victims allowed to keep pace, the erase-count spread stays at or below
+WEAR_SPREAD + 2.
+
+Read-disturb refresh (``RefreshEn``) counts the read operations sent to each superblock, host reads and GC reads
+alike, one per die read. An erase clears the count. The read that brings a superblock's count to REFRESH_READS forces
+it as a refresh victim, and so does every 1,024th read after that while it is not erased. A request for a superblock
+that is open or already a victim is dropped. The read counts and erase counts are kept on chip only. After a power
+cut or reset they restart from 0 (every count starts again with the format or rebuild that follows), so a superblock
+read often before a power cut is refreshed late by up to REFRESH_READS reads.
+
+DRAM error responses
+--------------------
+
+An R beat or B response with SLVERR or DECERR is counted (statistics counter 26) and raises one exception (code 8)
+that names its AXI ID and response. The block then goes on as if the response were OKAY. Read data is used as
+returned, and a write is taken as done. Firmware decides from the exception whether the DRAM tables can still be
+trusted, and formats or resets the block if not.
 
 Observability for testbenches
 -----------------------------

@@ -12,6 +12,15 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+# Shipped builds as top-level parameters of the testbench, the same set as the Makefile's lint builds
+BUILDS = {
+    "default": [],
+    "no_hot_cold": ["-GHotColdEn=0"],
+    "no_wear_level": ["-GWearLevelEn=0"],
+    "no_refresh": ["-GRefreshEn=0"],
+    "minimal": ["-GHotColdEn=0", "-GWearLevelEn=0", "-GRefreshEn=0"],
+}
 ERROR_LINE = re.compile(r"^\s*(%?error|%?fatal)\b|\bFAIL\b", re.IGNORECASE)
 
 
@@ -34,9 +43,10 @@ def parse_list(path):
                 "seeds": ["1"],
                 "dut": fields[1],
                 "timeout": None,
+                "build": "default",
                 "origin": f"{os.path.relpath(path, ROOT)}:{number}",
             }
-            # seeds=, dut= and timeout= belong to the runner; everything else goes to the simulator
+            # seeds=, dut=, timeout= and build= belong to the runner; everything else goes to the simulator
             for word in words:
                 if word.startswith("seeds="):
                     test["seeds"] = word[len("seeds="):].split(",")
@@ -44,6 +54,11 @@ def parse_list(path):
                     test["dut"] = word[len("dut="):]
                 elif word.startswith("timeout="):
                     test["timeout"] = int(word[len("timeout="):])
+                elif word.startswith("build="):
+                    test["build"] = word[len("build="):]
+                    if test["build"] not in BUILDS:
+                        raise ValueError(f"{path}:{number}: unknown build '{test['build']}'")
+                    test["plusargs"] += BUILDS[test["build"]]
                 else:
                     test["plusargs"].append(word)
             tests.append(test)
@@ -150,7 +165,8 @@ def main():
         tests = [t for t in tests if t["name"] in options.names]
     if options.list:
         for test in tests:
-            print(f"{test['name']:28} {test['top']:20} seeds {','.join(test['seeds'])}  {test['origin']}")
+            print(f"{test['name']:28} {test['top']:20} {test['build']:14} seeds {','.join(test['seeds'])}  "
+                  f"{test['origin']}")
         return 0
 
     sim_cmd = os.environ.get("SIM_CMD", "")

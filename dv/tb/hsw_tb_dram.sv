@@ -71,7 +71,28 @@ module hsw_tb_dram
   longint unsigned writes_done;
   int unsigned reads_in_flight_max;
 
+  // Error responses: SLVERR or DECERR on a drawn share of B responses and R beats, per 10,000
+  int unsigned err_rate = 0;
+  int unsigned err_seed = 1;
+  int unsigned err_draws = 0;
+  logic [1:0] b_resp;
+  logic [1:0] r_resp[$];
+  longint unsigned err_reads = 0;
+  longint unsigned err_writes = 0;
+  logic [10:0] err_log[$];
+
+  function automatic logic [1:0] draw_resp();
+    int unsigned h;
+    if (err_rate == 0) return 2'b00;
+    h = fail_hash(err_seed, err_draws, 13);
+    err_draws++;
+    if (h % 10000 >= err_rate) return 2'b00;
+    return h[20] ? 2'b11 : 2'b10;
+  endfunction
+
   initial begin
+    void'($value$plusargs("dram_err_rate=%d", err_rate));
+    void'($value$plusargs("dram_err_seed=%d", err_seed));
     void'($value$plusargs("dram_latency=%d", latency));
     void'($value$plusargs("axi_stall=%d", stall_pct));
     void'($value$plusargs("axi_gap=%d", gap_pct));
@@ -214,6 +235,10 @@ module hsw_tb_dram
 
       // B channel
       if (axi_bvalid_o && axi_bready_i) begin
+        if (axi_b_o.resp != 2'b00) begin
+          err_writes++;
+          err_log.push_back({1'b1, axi_b_o.resp, axi_b_o.id});
+        end
         b_busy = 0;
         writes_done++;
         progress();
@@ -225,11 +250,12 @@ module hsw_tb_dram
           b_cur = b_q[k];
           b_q.delete(k);
           b_busy = 1;
+          b_resp = draw_resp();
         end
       end
       if (b_busy && (axi_bvalid_o && !axi_bready_i || $urandom_range(99) >= gap_pct)) begin
         axi_bvalid_o <= 1'b1;
-        axi_b_o <= '{id: b_cur.id, resp: 2'b00};
+        axi_b_o <= '{id: b_cur.id, resp: b_resp};
       end else begin
         axi_bvalid_o <= 1'b0;
       end
@@ -248,6 +274,10 @@ module hsw_tb_dram
 
       // R channel, one burst at a time
       if (axi_rvalid_o && axi_rready_i) begin
+        if (axi_r_o.resp != 2'b00) begin
+          err_reads++;
+          err_log.push_back({1'b0, axi_r_o.resp, axi_r_o.id});
+        end
         r_beat++;
         if (r_beat == r_cur.beats) begin
           r_busy = 0;
@@ -264,12 +294,16 @@ module hsw_tb_dram
           r_busy = 1;
           r_beat = 0;
           r_data.delete();
-          for (int i = 0; i < int'(r_cur.beats); i++) r_data.push_back(peek(r_cur.addr + 64'(i) * 32));
+          r_resp.delete();
+          for (int i = 0; i < int'(r_cur.beats); i++) begin
+            r_data.push_back(peek(r_cur.addr + 64'(i) * 32));
+            r_resp.push_back(draw_resp());
+          end
         end
       end
       if (r_busy && (axi_rvalid_o && !axi_rready_i || $urandom_range(99) >= gap_pct)) begin
         axi_rvalid_o <= 1'b1;
-        axi_r_o <= '{id: r_cur.id, data: r_data[r_beat], resp: 2'b00, last: (r_beat == r_cur.beats - 1)};
+        axi_r_o <= '{id: r_cur.id, data: r_data[r_beat], resp: r_resp[r_beat], last: (r_beat == r_cur.beats - 1)};
       end else begin
         axi_rvalid_o <= 1'b0;
       end

@@ -1,8 +1,13 @@
 // Top-level testbench of hsw_ftl_top
 
-module hsw_tb_top;
+module hsw_tb_top
   import hsw_pkg::*;
   import hsw_tb_pkg::*;
+#(
+  parameter bit HotColdEn   = 1'b1,
+  parameter bit WearLevelEn = 1'b1,
+  parameter bit RefreshEn   = 1'b1
+);
 
   // Register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -85,7 +90,11 @@ module hsw_tb_top;
   logic                                  pslverr;
   logic                                  irq;
 
-  hsw_ftl_top u_dut (
+  hsw_ftl_top #(
+    .HotColdEn  (HotColdEn),
+    .WearLevelEn(WearLevelEn),
+    .RefreshEn  (RefreshEn)
+  ) u_dut (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .hcmd_valid_i    (hcmd_valid),
@@ -378,7 +387,7 @@ module hsw_tb_top;
   task automatic configure();
     logic [31:0] rd;
     reg_expect(RegId, '1, IdValue);
-    reg_expect(RegBuild, 32'h7, 32'h7);
+    reg_expect(RegBuild, 32'h7, {29'h0, RefreshEn, WearLevelEn, HotColdEn});
     reg_write(RegGeoChDie, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
     reg_write(RegGeoBlocks, geo_blocks);
     reg_write(RegGeoPages, geo_pages);
@@ -1279,6 +1288,8 @@ module hsw_tb_top;
     u_host.readback_flash = 0;
   endtask
 
+  `include "hsw_tb_tests_wear.svh"
+
   // ---------------------------------------------------------------------------
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -1301,6 +1312,9 @@ module hsw_tb_top;
     void'($value$plusargs("error_limit=%d", error_limit));
     void'($value$plusargs("heartbeat=%d", heartbeat));
     void'($value$plusargs("gc_read_delay=%d", gc_read_delay));
+    void'($value$plusargs("wear_spread=%d", wear_spread));
+    void'($value$plusargs("force_gap=%d", force_gap));
+    void'($value$plusargs("refresh_reads=%d", refresh_reads));
     if ($test$plusargs("skip_final")) skip_final = 1;
     if ($test$plusargs("reset_check")) in_reset_check = 1;
     choose_bad_blocks();
@@ -1333,6 +1347,11 @@ module hsw_tb_top;
       "erase_fail": test_erase_fail();
       "uncorrectable_read": test_uncorrectable_read();
       "counts_vs_map": test_counts_vs_map();
+      "wear_level": test_wear_level();
+      "refresh": test_refresh();
+      "stats_exceptions": test_stats_exceptions();
+      "dram_error": test_stats_exceptions();
+      "format_twice": test_format_twice();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();

@@ -291,7 +291,7 @@ module hsw_axi_mux
   assign r_client = r_q.id[AxiIdWidth-1-:ClientWidth];
   assign b_client = b_q.id[AxiIdWidth-1-:ClientWidth];
 
-  // SLVERR and DECERR are reported and the response is still delivered, so the client carries on with the data
+  // SLVERR and DECERR are reported here, and the response is still delivered so the client carries on with the data
   assign err_valid_o[0] = r_valid_q && r_q.resp[1];
   assign err_valid_o[1] = b_valid_q && b_q.resp[1];
   assign err_o[0] = '{write: 1'b0, resp: r_q.resp, id: r_q.id};
@@ -301,11 +301,14 @@ module hsw_axi_mux
     assign dram_r_valid_o[c] = r_valid_q && (r_client == client_t'(c));
     assign dram_b_valid_o[c] = b_valid_q && (b_client == client_t'(c));
 
+    // Clients see every response as OKAY, because the error has already been reported here
     always_comb begin
-      dram_r_o[c]    = r_q;
-      dram_r_o[c].id = AxiIdWidth'(r_q.id[DramLocalIdWidth-1:0]);
-      dram_b_o[c]    = b_q;
-      dram_b_o[c].id = AxiIdWidth'(b_q.id[DramLocalIdWidth-1:0]);
+      dram_r_o[c]      = r_q;
+      dram_r_o[c].id   = AxiIdWidth'(r_q.id[DramLocalIdWidth-1:0]);
+      dram_r_o[c].resp = 2'b00;
+      dram_b_o[c]      = b_q;
+      dram_b_o[c].id   = AxiIdWidth'(b_q.id[DramLocalIdWidth-1:0]);
+      dram_b_o[c].resp = 2'b00;
     end
   end
 

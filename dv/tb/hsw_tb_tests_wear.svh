@@ -1,0 +1,380 @@
+// Top-level tests of wear leveling, refresh, statistics, exceptions and a second format, included in hsw_tb_top
+
+  localparam logic [11:0] RegWearCtrl = 12'h0E0;
+  localparam logic [11:0] RegRefreshReads = 12'h0E4;
+  localparam logic [11:0] RegEraseCount = 12'h0E8;
+
+  // Settings
+  int unsigned wear_spread = 0;
+  int unsigned force_gap = 4;
+  int unsigned refresh_reads = 0;
+
+  // ---------------------------------------------------------------------------
+  // Flash-port monitor: superblock erases counted on die 0, reads per block since its last erase, failed statuses
+  bit mon_req_header[NumChannels];
+  bit mon_sts_header[NumChannels];
+  int unsigned mon_rounds[int unsigned];
+  int unsigned mon_reads[int unsigned];
+  longint unsigned mon_cross_at[int unsigned];
+  longint unsigned mon_erase_at[int unsigned];
+  longint unsigned mon_crossings = 0;
+  longint unsigned mon_rounds_total = 0;
+  longint unsigned mon_prog_fails = 0;
+  longint unsigned mon_erase_fails = 0;
+  int unsigned mon_spread_max = 0;
+  int unsigned mon_min = 0;
+  int unsigned mon_max = 0;
+
+  function automatic void mon_reset_counts();
+    mon_rounds.delete();
+    mon_reads.delete();
+    mon_cross_at.delete();
+    mon_erase_at.delete();
+    mon_crossings = 0;
+    mon_rounds_total = 0;
+    mon_spread_max = 0;
+    mon_min = 0;
+    mon_max = 0;
+  endfunction
+
+  function automatic void mon_update_spread();
+    int unsigned lo = '1;
+    int unsigned hi = 0;
+    for (int unsigned b = 0; b < geo_blocks; b++) begin
+      int unsigned n = mon_rounds.exists(b) ? mon_rounds[b] : 0;
+      if (n < lo) lo = n;
+      if (n > hi) hi = n;
+    end
+    mon_min = lo;
+    mon_max = hi;
+    if (hi - lo > mon_spread_max) mon_spread_max = hi - lo;
+  endfunction
+
+  function automatic void mon_request(fop_hdr_t h);
+    if (h.opcode == FopErase) begin
+      mon_reads[h.block] = 0;
+      mon_erase_at[h.block] = cycle;
+      if (h.die == 0) begin
+        mon_rounds[h.block] = (mon_rounds.exists(h.block) ? mon_rounds[h.block] : 0) + 1;
+        mon_rounds_total++;
+        mon_update_spread();
+      end
+    end else if (h.opcode == FopRead) begin
+      mon_reads[h.block] = (mon_reads.exists(h.block) ? mon_reads[h.block] : 0) + 1;
+      if (refresh_reads != 0 && mon_reads[h.block] == refresh_reads) begin
+        mon_crossings++;
+        mon_cross_at[h.block] = cycle;
+      end
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      if (!rst_ni) begin
+        mon_req_header[ch] = 1;
+        mon_sts_header[ch] = 1;
+      end else begin
+        if (fop_req_valid[ch] && fop_req_ready[ch]) begin
+          if (mon_req_header[ch]) mon_request(fop_hdr_t'(fop_req[ch].data[FopHdrWidth-1:0]));
+          mon_req_header[ch] = fop_req[ch].last;
+        end
+        if (fop_sts_valid[ch] && fop_sts_ready[ch]) begin
+          if (mon_sts_header[ch]) begin
+            fop_sts_hdr_t s;
+            s = fop_sts_hdr_t'(fop_sts[ch].data[FopStsHdrWidth-1:0]);
+            if (s.result == FopProgramFail) mon_prog_fails++;
+            if (s.result == FopEraseFail) mon_erase_fails++;
+          end
+          mon_sts_header[ch] = fop_sts[ch].last;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  task automatic wear_registers(input int unsigned spread, input int unsigned gap, input int unsigned reads);
+    logic [31:0] ctrl = {16'h0, 8'(gap), 2'b0, 6'(spread)};
+    reg_write(RegWearCtrl, ctrl);
+    reg_write(RegRefreshReads, reads);
+    // fields of a feature left out of the build read 0
+    reg_expect(RegWearCtrl, 32'hFF3F, {16'h0, 8'(gap), 2'b0, WearLevelEn ? 6'(spread) : 6'h0});
+    reg_expect(RegRefreshReads, 32'hFF_FFFF, RefreshEn ? reads : 0);
+  endtask
+
+  task automatic expect_stat(input int unsigned index, input longint unsigned expected, input string what);
+    longint unsigned value;
+    read_stat(index, value);
+    if (value != expected)
+      tb_error($sformatf("stats: %s (counter %0d) reads %0d, testbench counts %0d", what, index, value, expected));
+  endtask
+
+  task automatic check_erase_counts();
+    logic [31:0] rd;
+    reg_read(RegEraseCount, rd);
+    mon_update_spread();
+    if (!WearLevelEn) begin
+      if (rd != 0) tb_error($sformatf("wear: ERASE_COUNT reads 0x%h in a build without wear leveling", rd));
+    end else if (rd[15:0] != mon_min || rd[31:16] != mon_max) begin
+      tb_error($sformatf("wear: ERASE_COUNT gives minimum %0d and maximum %0d, the dies saw %0d and %0d",
+                         rd[15:0], rd[31:16], mon_min, mon_max));
+    end
+  endtask
+
+  function automatic int unsigned dies_in_use();
+    return geo_channels * geo_dies_per_channel;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Skewed overwrite with a cold region: the erase-count spread stays within WEAR_SPREAD + 2
+  task automatic test_wear_level();
+    longint unsigned wear_victims, victims, cold0;
+    bit gc_idle;
+    int unsigned hot;
+    bring_up();
+    mon_reset_counts();
+    wear_registers(wear_spread, force_gap, 0);
+    hot = geo_lba_count / 4;
+    fill_all();
+    cold0 = st_cold_units;
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write($urandom_range(hot - 1));
+      if (i % 16 == 0) u_host.push_read($urandom_range(geo_lba_count - 1));
+      feed(48);
+    end
+    u_host.push_flush();
+    wait_idle("skewed overwrite");
+    wait_gc_idle(gc_idle, 0);
+    check_erase_counts();
+    read_stat(StatVictimWear, wear_victims);
+    read_stat(StatVictims, victims);
+    $display("wear_level: spread limit %0d, largest spread seen %0d, erase counts %0d to %0d, %0d superblock erases, %0d victims (%0d for wear), %0d cold-stream units",
+             wear_spread, mon_spread_max, mon_min, mon_max, mon_rounds_total, victims, wear_victims,
+             st_cold_units - cold0);
+    if (mon_rounds_total < 4 * geo_blocks) tb_error("wear_level: too few erases to judge the spread");
+    if (WearLevelEn && wear_spread != 0) begin
+      if (wear_victims == 0) tb_error("wear_level: no victim was forced for wear");
+      if (mon_spread_max > wear_spread + 2)
+        tb_error($sformatf("wear_level: the erase-count spread reached %0d, over the limit of %0d + 2",
+                           mon_spread_max, wear_spread));
+      if (HotColdEn && st_cold_units == cold0) tb_error("wear_level: no wear victim was relocated to the cold stream");
+    end else if (wear_victims != 0) begin
+      tb_error($sformatf("wear_level: %0d victims forced for wear with wear leveling off", wear_victims));
+    end
+  endtask
+
+  // Reads concentrated on one closed superblock force it out once REFRESH_READS reads have reached it
+  task automatic test_refresh();
+    longint unsigned refresh_victims;
+    logic [31:0] lbas[$];
+    int unsigned target = 0;
+    int unsigned best = 0;
+    bit gc_idle;
+    longint unsigned start;
+    bring_up();
+    fill_all();
+    u_host.push_flush();
+    wait_idle("fill");
+    wait_gc_idle(gc_idle);
+    mon_reset_counts();
+    wear_registers(0, 0, refresh_reads);
+    for (int unsigned b = 0; b < geo_blocks; b++) begin
+      logic [31:0] found[$];
+      u_flash.current_lbas(b, found);
+      if (found.size() > best) begin
+        best = found.size();
+        target = b;
+        lbas = found;
+      end
+    end
+    $display("refresh: superblock %0d holds %0d current LBAs, threshold %0d reads", target, best, refresh_reads);
+    if (best == 0) begin
+      tb_error("refresh: no superblock holds data");
+      return;
+    end
+    for (int i = 0; i < int'(refresh_reads) + 40; i++) begin
+      u_host.push_read(lbas[$urandom_range(lbas.size() - 1)]);
+      feed(8);
+    end
+    wait_idle("reads of one superblock");
+    start = cycle;
+    while ((!mon_erase_at.exists(target) || !mon_cross_at.exists(target) ||
+            mon_erase_at[target] < mon_cross_at[target]) && cycle - start < 400000)
+      @(posedge clk_i);
+    wait_gc_idle(gc_idle);
+    read_stat(StatVictimRefresh, refresh_victims);
+    $display("refresh: %0d superblocks reached the threshold, %0d refresh victims, target crossed at %0d and erased at %0d",
+             mon_crossings, refresh_victims, mon_cross_at.exists(target) ? mon_cross_at[target] : 0,
+             mon_erase_at.exists(target) ? mon_erase_at[target] : 0);
+    if (RefreshEn) begin
+      if (!mon_cross_at.exists(target)) tb_error("refresh: the reads never brought the target to the threshold");
+      else if (!mon_erase_at.exists(target) || mon_erase_at[target] < mon_cross_at[target])
+        tb_error($sformatf("refresh: superblock %0d was not refreshed after %0d reads", target, refresh_reads));
+      if (refresh_victims != mon_crossings)
+        tb_error($sformatf("refresh: %0d refresh victims for %0d superblocks that reached the threshold",
+                           refresh_victims, mon_crossings));
+    end else if (refresh_victims != 0) begin
+      tb_error("refresh: a refresh victim in a build without refresh");
+    end
+    // the read-back that follows would reach the threshold everywhere
+    wear_registers(0, 0, 0);
+  endtask
+
+  // Every statistic and exception against the testbench's own counts, with DRAM errors injected
+  task automatic test_stats_exceptions();
+    logic [31:0] seen[$];
+    bit overflow = 0;
+    bit gc_idle;
+    longint unsigned value, hits, misses, victims, reasons;
+    longint unsigned expected_victims;
+    logic [10:0] dram_log[$];
+    logic [10:0] dram_exc[$];
+    bring_up();
+    mon_reset_counts();
+    wear_registers(wear_spread, force_gap, refresh_reads);
+    drain_exceptions(seen, overflow);
+    for (int unsigned l = 0; l < geo_lba_count; l++) begin
+      u_host.push_write(l);
+      feed(64);
+      if (l % 256 == 255) drain_exceptions(seen, overflow);
+    end
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      int unsigned x = $urandom_range(99);
+      if (x < 55) u_host.push_write($urandom_range(geo_lba_count - 1), $urandom_range(19) == 0);
+      else if (x < 90) u_host.push_read($urandom_range(geo_lba_count - 1));
+      else if (x < 96) u_host.push_trim($urandom_range(geo_lba_count - 5), 1 + $urandom_range(3));
+      else u_host.push_flush();
+      feed(32);
+      if (i % 64 == 63) drain_exceptions(seen, overflow);
+    end
+    u_host.push_flush();
+    wait_idle("traffic");
+    wait_gc_idle(gc_idle);
+    drain_exceptions(seen, overflow);
+    if (overflow) tb_error("stats: the exception queue overflowed, so exceptions cannot be matched");
+
+    // host commands by kind and completion status
+    expect_stat(StatHostWrites, u_host.done_count[HostWrite], "host writes");
+    expect_stat(StatHostReads, u_host.done_count[HostRead], "host reads");
+    expect_stat(StatHostTrims, u_host.done_count[HostTrim], "host trims");
+    expect_stat(StatHostFlushes, u_host.done_count[HostFlush], "host flushes");
+    expect_stat(StatBufferHits, u_host.status_count[StatusBufferHit], "buffer hits");
+    expect_stat(StatUncorrectable, u_host.status_count[StatusUncorrectable], "uncorrectable reads");
+
+    // flash work
+    expect_stat(StatHostUnitsProg, st_host_units, "host units programmed");
+    expect_stat(StatGcUnitsProg, st_gc_units, "GC and cold units programmed");
+    expect_stat(StatPadUnitsProg, st_pad_units, "pad units programmed");
+    expect_stat(StatErases, mon_rounds_total + geo_blocks, "superblock erases with the format");
+    expect_stat(StatProgramFails, mon_prog_fails, "program failures");
+    expect_stat(StatEraseFails, mon_erase_fails, "erase failures");
+    expect_stat(StatDramErrors, u_dram.err_reads + u_dram.err_writes, "DRAM error responses");
+    expect_stat(StatGcUncorrect, count_code(seen, ExcGcUncorrect), "uncorrectable GC reads");
+    if (gc_uncorr_tag.num() == 0) begin
+      longint unsigned landed, discarded;
+      read_stat(StatRelocLanded, landed);
+      read_stat(StatRelocDiscarded, discarded);
+      if (landed + discarded != gc_units_read)
+        tb_error($sformatf("stats: %0d relocations landed and %0d discarded for %0d units read by GC", landed,
+                           discarded, gc_units_read));
+    end else begin
+      $display("stats: GC met uncorrectable units, so relocations are not matched against GC units read");
+    end
+
+    // victims by reason: every victim of the run has been erased once GC is idle
+    expected_victims = mon_rounds_total;
+    read_stat(StatVictims, victims);
+    if (victims != expected_victims)
+      tb_error($sformatf("stats: %0d victims, the dies erased %0d superblocks after format", victims,
+                         expected_victims));
+    reasons = 0;
+    for (int r = int'(StatVictimGreedy); r <= int'(StatVictimRefresh); r++) begin
+      read_stat(r, value);
+      reasons += value;
+    end
+    if (reasons != victims) tb_error($sformatf("stats: victims by reason add up to %0d, not %0d", reasons, victims));
+    if (wear_spread == 0 || !WearLevelEn) expect_stat(StatVictimWear, 0, "wear victims with wear leveling off");
+    if (refresh_reads == 0 || !RefreshEn) expect_stat(StatVictimRefresh, 0, "refresh victims with refresh off");
+    expect_stat(StatVictimCostBen, 0, "cost-benefit victims with greedy choice");
+
+    // lanes of units that are not built read zero
+    expect_stat(StatColdUnitsProg, 0, "cold units (counted with GC units)");
+    expect_stat(StatSysUnitsProg, 0, "system units (not built)");
+    expect_stat(StatFooterUnits, 0, "footer units (not built)");
+    expect_stat(StatRetirements, 0, "retirements (not built)");
+
+    // map hits and misses: at least one map op per host read and write that completed other than INVALID
+    read_stat(StatMapHits, hits);
+    read_stat(StatMapMisses, misses);
+    if (hits + misses < u_host.done_count[HostRead] + u_host.done_count[HostWrite] - u_host.status_count[StatusInvalid])
+      tb_error($sformatf("stats: %0d map hits and %0d misses for %0d host reads and writes", hits, misses,
+                         u_host.done_count[HostRead] + u_host.done_count[HostWrite]));
+    check_erase_counts();
+
+    // exceptions by code
+    if (count_code(seen, ExcUncorrectable) != u_host.status_count[StatusUncorrectable])
+      tb_error($sformatf("exceptions: %0d uncorrectable-read exceptions for %0d UNCORRECTABLE completions",
+                         count_code(seen, ExcUncorrectable), u_host.status_count[StatusUncorrectable]));
+    if (count_code(seen, ExcEraseFail) != mon_erase_fails)
+      tb_error($sformatf("exceptions: %0d erase-failure exceptions for %0d failed erases",
+                         count_code(seen, ExcEraseFail), mon_erase_fails));
+    if (count_code(seen, ExcProgramFail) != mon_prog_fails)
+      tb_error($sformatf("exceptions: %0d program-failure exceptions for %0d failed programs",
+                         count_code(seen, ExcProgramFail), mon_prog_fails));
+    dram_log = u_dram.err_log;
+    foreach (seen[k]) if (seen[k][31:28] == ExcDramError) dram_exc.push_back(seen[k][10:0]);
+    dram_log.sort();
+    dram_exc.sort();
+    if (dram_log != dram_exc)
+      tb_error($sformatf("exceptions: %0d DRAM-error exceptions, the DRAM model returned %0d error responses, or their IDs differ",
+                         dram_exc.size(), dram_log.size()));
+    foreach (seen[k])
+      if (!(seen[k][31:28] inside {ExcUncorrectable, ExcEraseFail, ExcProgramFail, ExcDramError, ExcGcUncorrect}))
+        tb_error($sformatf("exceptions: unexpected exception 0x%h", seen[k]));
+    $display("stats_exceptions: %0d exceptions (%0d DRAM errors, %0d uncorrectable reads, %0d erase failures), %0d victims, map hits %0d misses %0d",
+             seen.size(), dram_exc.size(), count_code(seen, ExcUncorrectable), mon_erase_fails, victims, hits, misses);
+    if (u_dram.err_reads == 0 || u_dram.err_writes == 0)
+      tb_error("stats: the DRAM model returned no read error or no write error, so DRAM errors were not tested");
+  endtask
+
+  // A second FORMAT without a reset: nothing of the first drive may survive, the victim lists included
+  task automatic test_format_twice();
+    logic [31:0] rd;
+    bit gc_idle;
+    longint unsigned victims;
+    bring_up();
+    wear_registers(wear_spread, force_gap, 0);
+    fill_all();
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      feed(32);
+    end
+    u_host.push_flush();
+    wait_idle("first drive");
+    wait_gc_idle(gc_idle);
+    read_stat(StatVictims, victims);
+    $display("format_twice: %0d victims before the second format", victims);
+    reg_write(RegCtrl, 32'h0);
+    wait_cycles(100);
+
+    // models start over with the same geometry
+    // the front end keeps the write credits it holds, since no reset took them back
+    setup_models();
+    format_and_enable();
+    mon_reset_counts();
+    check_erase_counts();
+    if (WearLevelEn) begin
+      reg_read(RegEraseCount, rd);
+      if (rd != 0) tb_error($sformatf("format_twice: ERASE_COUNT reads 0x%h after the second format", rd));
+    end
+    for (int unsigned l = 0; l < geo_lba_count; l += 2) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      if (i % 4 == 0) u_host.push_read($urandom_range(geo_lba_count - 1));
+      feed(32);
+    end
+    wait_idle("second drive");
+  endtask
