@@ -31,8 +31,11 @@ schedules the flash operations. Firmware configures it over APB and handles the 
 - Flash scheduler with per-die queues, a host-read pool outside the op table, read priority with a starvation bound,
   and erase suspend.
 - Watermark controller with start, stop and urgent thresholds and per-victim host credit metering.
-- APB register file, 64-bit statistics, exception queue and interrupt, and a C register header
-  (`include/hsw_regs.h`).
+- Static wear leveling (erase-count spread from an incremental histogram, oldest closed superblock forced out) and
+  read-disturb refresh (read counts per superblock), each behind its build parameter, with the forced share of GC
+  bounded by a register.
+- APB register file, 32 64-bit statistics read coherently, exception queue and interrupt, DRAM error responses
+  reported as exceptions, and a C register header (`include/hsw_regs.h`).
 
 What is not built yet is listed under [Known issues](#known-issues).
 
@@ -91,7 +94,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Block retirement and re-placement after a program failure. A failed program loses its units: their buffers are
   released, flushes complete without them and the block is programmed again (`program_fail_stripe` fails).
 - The system stream for journal and checkpoints, and its share of the watermarks.
-- Static wear leveling and read-disturb refresh. `WearLevelEn` and `RefreshEn` exist but change nothing yet.
 - The adaptive watermarks (effective over-provisioning and the weighted victim valid ratio) and the proportional term
   of the credit meter. The thresholds come from registers, and the meter follows one victim at a time.
 - The map cache's range clean and the SET op, which checkpoints and rebuild need.
@@ -117,7 +119,13 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The synthesis check warns (120 times) that an index can pass the end of an array whose size is not a power of two
   (three data streams, 48 MSHRs). The out-of-range values are not reached in simulation, but no assertion shows it
   for every such read.
-- A second FORMAT without a reset does not clear the victim lists, and DRAM error responses are not handled.
+- A second FORMAT without a reset clears the victim lists, erase counts and read counts, but the write points keep
+  the superblocks they held open and the validity tracker forgets them, so the first write after it trips the
+  tracker's assertions (`format_twice` fails).
+- Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 on a skewed workload with a cold
+  region (`wear_level`, `wear_level_nogap` fail). The free pool orders superblocks by erase-count buckets of powers
+  of two, not by exact count.
+- The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0.
 - `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache` and `hsw_write_alloc` are past the 600-line guide.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
