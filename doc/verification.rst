@@ -67,6 +67,21 @@ Top-level tests
      - failure injection. Program failure handling is not built, so ``program_fail_stripe`` is a known failure
    * - ``counts_vs_map``
      - valid counters against the read-back map
+   * - ``wear_level``, ``wear_level_nogap``
+     - skewed overwrite with a cold region: the erase-count spread seen at the dies against WEAR_SPREAD + 2, ERASE_COUNT
+       against the dies' own count, wear victims relocated to the cold stream and read back. Both are known failures
+   * - ``refresh``
+     - reads concentrated on one closed superblock force it out once REFRESH_READS reads reached it, refresh victims
+       equal the superblocks that reached the threshold, and the data reads back
+   * - ``stats_exceptions``, ``dram_error``
+     - every statistic against the front end's, dies' and DRAM model's own counts, and every exception by code, with
+       erase failures, uncorrectable units and DRAM error responses injected. Map hits and misses are only checked to
+       cover the host map ops, and the throttle counter is not checked
+   * - ``format_twice``
+     - a second FORMAT without a reset, then traffic and a full read-back. A known failure
+   * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``
+     - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
+       to the testbench as parameters by the runner's ``build=`` field
 
 Unit benches
 ------------
@@ -80,8 +95,9 @@ with a reference model in the bench.
 Mutants and models
 ------------------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs drawn across the units by ``dv/mutants/draw.py``, and ``make
-mutants`` runs each in a copy of the RTL against its test. The map-protocol models are described in
+``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
+first draw, three more from the wear unit in the second), and ``make mutants`` runs each in a copy of the RTL against
+its test. The map-protocol models are described in
 ``protocol_models.rst``. Their counterexamples that concern built parts are directed tests in the map bench. The rest
 (``map_cex_replace_*``, ``map_cex_trim_record_flush``, ``map_cex_unc_journal`` and the power-cut cases) wait for
 retirement, the journal and rebuild.

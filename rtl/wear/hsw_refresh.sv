@@ -30,11 +30,11 @@ module hsw_refresh
   typedef logic [RefreshCountWidth-1:0] read_count_t;
 
   // Input queues: host reads, GC reads, erases
-  logic [Sources-1:0] push_valid;
-  logic [Sources-1:0] push_ready;
+  logic   [Sources-1:0] push_valid;
+  logic   [Sources-1:0] push_ready;
   sb_id_t [Sources-1:0] push_sb;
-  logic [Sources-1:0] pop_valid;
-  logic [Sources-1:0] pop;
+  logic   [Sources-1:0] pop_valid;
+  logic   [Sources-1:0] pop;
   sb_id_t [Sources-1:0] pop_sb;
 
   assign push_valid = {erase_valid_i, gc_read_valid_i, host_read_valid_i};
@@ -59,9 +59,9 @@ module hsw_refresh
   end
 
   // Erases first, then host and GC reads in turn
-  logic turn_q;
-  logic issue;
-  logic issue_clear;
+  logic   turn_q;
+  logic   issue;
+  logic   issue_clear;
   sb_id_t issue_sb;
 
   always_comb begin

@@ -7,15 +7,15 @@
 module hsw_wear
   import hsw_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  wear_cfg_t                 wear_cfg_i,
-    input  logic                      format_i,
-    input  logic                      erase_evt_valid_i,
-    input  erase_evt_t                erase_evt_i,
-    output logic                      wear_force_o,
-    output logic [WearCountWidth-1:0] count_min_o,
-    output logic [WearCountWidth-1:0] count_max_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  wear_cfg_t                       wear_cfg_i,
+    input  logic                            format_i,
+    input  logic                            erase_evt_valid_i,
+    input  erase_evt_t                      erase_evt_i,
+    output logic                            wear_force_o,
+    output logic       [WearCountWidth-1:0] count_min_o,
+    output logic       [WearCountWidth-1:0] count_max_o
 );
 
   `include "hsw_assert.svh"
@@ -112,7 +112,7 @@ module hsw_wear
 
   // Spread against the threshold, registered
   count_t spread;
-  logic force_q;
+  logic   force_q;
 
   assign spread = max_q - min_q;
 
@@ -134,8 +134,9 @@ module hsw_wear
   // Checks
   `HSW_ASSERT(MaxNotBelowMin, total_q != '0 |-> max_q >= min_q)
   `HSW_ASSERT(EraseMovesUp, evt_valid_q && !evt_first_q |-> evt_count_q > min_q)
-  `HSW_ASSERT(BinNoUnderflow, evt_valid_q && !evt_first_q && (evt_old_bin != evt_new_bin) &&
-                              (evt_old_bin != bin_index_t'(Bins - 1)) |-> bins_q[evt_old_bin] != '0)
+  `HSW_ASSERT(
+      BinNoUnderflow,
+      evt_valid_q && !evt_first_q && (evt_old_bin != evt_new_bin) && (evt_old_bin != bin_index_t'(Bins - 1)) |-> bins_q[evt_old_bin] != '0)
   `HSW_ASSERT_KNOWN(EraseValidKnown, erase_evt_valid_i)
 
 endmodule
