@@ -163,7 +163,8 @@ closed longest ago. A wear victim's data goes to the cold stream when the split 
 counted as they go to the scheduler, and erases clear the count. They reach the RAM through three small queues and one
 read-modify-write per cycle. The RAM returns the old word when the write of the previous cycle hit the same address,
 so that write is forwarded. The read that brings a count to REFRESH_READS queues a refresh request, and a request that
-finds its superblock open or already a victim is dropped, so every 1,024th read after the threshold asks again.
+finds its superblock open or already a victim is dropped, so the request is made again each time the count passes a
+multiple of 1,024 above the threshold.
 
 With ``WearLevelEn`` or ``RefreshEn`` at 0 the module is not built and its request is tied off. With ``HotColdEn`` at 0
 the cold write point is not built, and wear victims relocate into the GC stream.

@@ -567,11 +567,13 @@ pace only if the forced share is at least the share of the superblocks that hold
 count is exact while the spread stays below 64.
 
 With wear leveling on and forced victims allowed to keep pace, the erase-count spread stays at or below
-WEAR_SPREAD + 2.
+WEAR_SPREAD + 2. The ``wear_level`` test of ``make test`` checks this limit, and it is not met in this release (see
+the known issues in the README).
 
 Read-disturb refresh (``RefreshEn``) counts the read operations sent to each superblock, host reads and GC reads
 alike, one per die read. An erase clears the count. The read that brings a superblock's count to REFRESH_READS forces
-it as a refresh victim, and so does every 1,024th read after that while it is not erased. A request for a superblock
+it as a refresh victim. While it is not erased, a read that brings the count above REFRESH_READS to a multiple of
+1,024 asks again. Counts saturate at 2^24 - 1. A request for a superblock
 that is open or already a victim is dropped. The read counts and erase counts are kept on chip only. After a power
 cut or reset they restart from 0 (every count starts again with the format or rebuild that follows), so a superblock
 read often before a power cut is refreshed late by up to REFRESH_READS reads.
