@@ -154,9 +154,10 @@
     if (mon_rounds_total < 4 * geo_blocks) tb_error("wear_level: too few erases to judge the spread");
     if (WearLevelEn && wear_spread != 0) begin
       if (wear_victims == 0) tb_error("wear_level: no victim was forced for wear");
+      // a missed limit fails the test after the read-back, so the data of the forced victims is still checked
       if (mon_spread_max > wear_spread + 2)
-        tb_error($sformatf("wear_level: the erase-count spread reached %0d, over the limit of %0d + 2",
-                           mon_spread_max, wear_spread));
+        target_missed = $sformatf("wear_level: the erase-count spread reached %0d, over the limit of %0d + 2",
+                                  mon_spread_max, wear_spread);
       if (HotColdEn && st_cold_units == cold0) tb_error("wear_level: no wear victim was relocated to the cold stream");
     end else if (wear_victims != 0) begin
       tb_error($sformatf("wear_level: %0d victims forced for wear with wear leveling off", wear_victims));
