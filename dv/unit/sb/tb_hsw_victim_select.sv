@@ -37,11 +37,11 @@ module tb_hsw_victim_select;
       .force_valid_i  (force_valid),
       .force_ready_o  (force_ready),
       .force_sb_i     (force_sb),
-      .wear_force_i   (1'b0),
+      .wear_force_i   (wear_force),
       .victim_valid_o (victim_valid),
       .victim_ready_i (victim_ready),
       .victim_o       (victim),
-      .victim_reason_o(),
+      .victim_reason_o(victim_reason),
       .pick_valid_o   (pick_valid),
       .pick_o         (pick),
       .stat_o         (stat)
@@ -59,11 +59,17 @@ module tb_hsw_victim_select;
   int count[NumSb];
   longint unsigned close_seq[NumSb];
   int order_q[Buckets][$];
+  // Listed superblocks in the order they closed, whose head a wear victim takes
+  int close_order[$];
+  logic wear_force;
+  victim_reason_e victim_reason;
+  victim_reason_e exact_reason;
   int errors;
   int picks;
   int checked_exact;
   int stat_victims;
   int forced_count;
+  int wear_count;
   bit exact_mode;
   bit exact_expected_valid;
   int exact_expected;
@@ -115,6 +121,7 @@ module tb_hsw_victim_select;
       count[sb] = int'(e.count);
       close_seq[sb] = e.seq;
       order_q[bucket_of(int'(e.count))].push_back(sb);
+      close_order.push_back(sb);
     end else if (in_gc[sb]) begin
       count[sb] = int'(e.count);
     end
@@ -190,6 +197,10 @@ module tb_hsw_victim_select;
               end
               errors++;
             end
+            if (victim_reason != exact_reason) begin
+              $error("victim %0d with reason %s, expected %s", sb, victim_reason.name(), exact_reason.name());
+              errors++;
+            end
             if (count[sb] == 0 && victim.seq != exact_seq_cur) begin
               $error("empty victim %0d seq %0d, expected %0d", sb, victim.seq, exact_seq_cur);
               errors++;
@@ -197,6 +208,12 @@ module tb_hsw_victim_select;
             checked_exact++;
           end
           unlink(sb);
+          foreach (close_order[k]) begin
+            if (close_order[k] == sb) begin
+              close_order.delete(k);
+              break;
+            end
+          end
           listed[sb] = 1'b0;
           in_gc[sb]  = 1'b1;
         end
@@ -261,8 +278,16 @@ module tb_hsw_victim_select;
     exact_seq_cur = seq_ctr;
     exact_expected = expected_pick(seq_ctr);
     exact_expected_valid = (exact_expected >= 0);
-    // Now and then a forced victim, which goes first
+    exact_reason = cfg.victim_cost_benefit ? ReasonCostBenefit : ReasonGreedy;
+    // Now and then a forced victim, which goes first: refresh names one, wear takes the oldest closed
     if ($urandom_range(0, 5) == 0) begin
+      exact_expected = close_order[0];
+      exact_expected_valid = 1'b1;
+      exact_reason = ReasonWear;
+      wear_force <= 1'b1;
+      wear_count++;
+    end else if ($urandom_range(0, 5) == 0) begin
+      exact_reason = ReasonRefresh;
       int forced;
       forced = $urandom_range(0, NumSb - 1);
       while (!listed[forced]) forced = (forced + 1) % NumSb;
@@ -286,6 +311,7 @@ module tb_hsw_victim_select;
     end
     @(posedge clk);
     force_valid <= 1'b0;
+    wear_force <= 1'b0;
     if (timeout >= 200) begin
       $error("no victim within 200 cycles");
       errors++;
@@ -316,6 +342,7 @@ module tb_hsw_victim_select;
       count[i]  = 0;
     end
     foreach (order_q[b]) order_q[b].delete();
+    close_order.delete();
     // A few events right after reset wait in the queue while the table clears
     repeat (5) random_event();
     repeat (NumSuperblocks + 20) @(posedge clk);
@@ -373,6 +400,7 @@ module tb_hsw_victim_select;
     checked_exact = 0;
     stat_victims = 0;
     forced_count = 0;
+    wear_count = 0;
     exact_mode = 1'b0;
     exact_expected_valid = 1'b0;
     ready_noise = 1'b0;
@@ -392,6 +420,7 @@ module tb_hsw_victim_select;
     gc_urgent = 1'b0;
     force_valid = 1'b0;
     force_sb = '0;
+    wear_force = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -419,11 +448,15 @@ module tb_hsw_victim_select;
       $error("victim statistic %0d, picks %0d", stat_victims, picks);
       errors++;
     end
+    if (wear_count == 0) begin
+      $error("no wear victim was forced");
+      errors++;
+    end
     if (checked_exact < 100) begin
       $error("only %0d exact picks checked", checked_exact);
       errors++;
     end
-    $display("picks %0d, exact %0d, forced %0d", picks, checked_exact, forced_count);
+    $display("picks %0d, exact %0d, forced %0d, wear %0d", picks, checked_exact, forced_count, wear_count);
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d errors", errors);
     $finish;
