@@ -129,5 +129,5 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache` and `hsw_write_alloc` are past the 600-line guide.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
-- Two of the 30 mutant rows are waived as equivalent, with proofs (`dv/mutants/equiv/`); the other 28 are killed
-  by their tests (`make mutants`).
+- Two of the 33 mutant rows are waived as equivalent, with proofs (`dv/mutants/equiv/`); the other 31 are killed
+  by their tests (`make mutants`). The three rows of the wear unit were run alone (`make mutants MUTANT_UNITS=wear`).
