@@ -545,6 +545,11 @@ package hsw_pkg;
   } erase_evt_t;
 
   typedef struct packed {
+    logic [WearCountWidth-1:0] max;
+    logic [WearCountWidth-1:0] min;
+  } erase_range_t;
+
+  typedef struct packed {
     logic [WearSpreadWidth-1:0] wear_spread;
     logic [RefreshCountWidth-1:0]  refresh_reads;
     logic [ForceGapWidth-1:0]   force_gap;

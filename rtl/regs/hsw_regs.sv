@@ -1,8 +1,7 @@
-// APB4 register file, exception queue and statistics
-//
-// Every transfer completes in its access phase with no wait states. Unaligned and unmapped addresses answer PSLVERR
-// and read 0. A CTRL write with FORMAT set starts format when the geometry is legal and raises ExcConfig when it is
-// not. The exception queue takes every lane that fires in a cycle, in lane order, and counts what does not fit.
+// APB4 register file, exception queue and statistics. Every transfer completes in its access phase with no wait
+// states. Unaligned and unmapped addresses answer PSLVERR and read 0. A CTRL write with FORMAT set starts format when
+// the geometry is legal and raises ExcConfig when it is not. The exception queue takes every lane that fires in a
+// cycle, in lane order, and counts what does not fit.
 module hsw_regs
   import hsw_pkg::*;
 #(
@@ -26,8 +25,7 @@ module hsw_regs
 
     output cfg_t                           cfg_o,
     output wear_cfg_t                      wear_cfg_o,
-    input  logic      [WearCountWidth-1:0] erase_count_min_i,
-    input  logic      [WearCountWidth-1:0] erase_count_max_i,
+    input  erase_range_t                   erase_range_i,
     output logic                           format_start_o,
     input  logic                           format_busy_i,
     output logic                           ready_o,
@@ -74,9 +72,6 @@ module hsw_regs
   localparam logic [ApbAddrWidth-1:0] AddrExcStatus = 12'h060;
   localparam logic [ApbAddrWidth-1:0] AddrExcData = 12'h064;
   localparam logic [ApbAddrWidth-1:0] AddrExcPop = 12'h068;
-  localparam logic [ApbAddrWidth-1:0] AddrWearCtrl = 12'h0E0;
-  localparam logic [ApbAddrWidth-1:0] AddrRefreshReads = 12'h0E4;
-  localparam logic [ApbAddrWidth-1:0] AddrEraseCount = 12'h0E8;
   localparam logic [ApbAddrWidth-1:0] AddrStatBase = 12'h100;
   localparam logic [ApbAddrWidth-1:0] AddrStatLast = AddrStatBase + ApbAddrWidth'(8 * NumStats - 4);
 
@@ -98,10 +93,6 @@ module hsw_regs
   localparam logic [31:0] WmUrgentReset = 32'h0006_0004;
   localparam logic [31:0] WmReserveMask = 32'h0000_1FFF;
   localparam logic [31:0] WmReserveReset = 32'h0000_0002;
-  // Fields of options left out of the build read 0 and ignore writes
-  localparam logic [31:0] WearCtrlMask = {16'h0, 8'hFF, 2'b0, {6{WearLevelEn}}};
-  localparam logic [31:0] WearCtrlReset = 32'h0000_0400;
-  localparam logic [31:0] RefreshReadsMask = {8'h0, {24{RefreshEn}}};
 
   localparam int unsigned ExcDepth = 16;
   localparam int unsigned ExcPtrWidth = $clog2(ExcDepth);
@@ -133,8 +124,6 @@ module hsw_regs
   assign rd = access && !pwrite_i;
   assign aligned = paddr_i[1:0] == 2'b00;
   assign in_stat = (paddr_i >= AddrStatBase) && (paddr_i <= AddrStatLast);
-  assign mapped = aligned && (in_stat || (paddr_i <= AddrExcPop) ||
-                              ((paddr_i >= AddrWearCtrl) && (paddr_i <= AddrEraseCount)));
   assign stat_index = paddr_i[3+:StatIndexWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,8 +154,6 @@ module hsw_regs
   logic [31:0] wm_start_q;
   logic [31:0] wm_urgent_q;
   logic [31:0] wm_reserve_q;
-  logic [31:0] wear_ctrl_q;
-  logic [31:0] refresh_reads_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,8 +173,6 @@ module hsw_regs
       wm_start_q       <= WmStartReset;
       wm_urgent_q      <= WmUrgentReset;
       wm_reserve_q     <= WmReserveReset;
-      wear_ctrl_q      <= WearCtrlReset;
-      refresh_reads_q  <= '0;
     end else if (wr) begin
       unique case (paddr_i)
         AddrCtrl: ctrl_q <= merge(ctrl_q, pwdata_i, pstrb_i, CtrlMask);
@@ -207,8 +192,6 @@ module hsw_regs
         AddrWmStart: wm_start_q <= merge(wm_start_q, pwdata_i, pstrb_i, WmPairMask);
         AddrWmUrgent: wm_urgent_q <= merge(wm_urgent_q, pwdata_i, pstrb_i, WmPairMask);
         AddrWmReserve: wm_reserve_q <= merge(wm_reserve_q, pwdata_i, pstrb_i, WmReserveMask);
-        AddrWearCtrl: wear_ctrl_q <= merge(wear_ctrl_q, pwdata_i, pstrb_i, WearCtrlMask);
-        AddrRefreshReads: refresh_reads_q <= merge(refresh_reads_q, pwdata_i, pstrb_i, RefreshReadsMask);
         default: ;
       endcase
     end
@@ -232,10 +215,6 @@ module hsw_regs
   assign cfg_o.wm_urgent_off       = wm_urgent_q[16+:FreeCountWidth];
   assign cfg_o.wm_reserve          = wm_reserve_q[FreeCountWidth-1:0];
   assign cfg_o.victim_cost_benefit = ctrl_q[4];
-
-  assign wear_cfg_o.wear_spread   = wear_ctrl_q[WearSpreadWidth-1:0];
-  assign wear_cfg_o.force_gap     = wear_ctrl_q[8+:ForceGapWidth];
-  assign wear_cfg_o.refresh_reads = refresh_reads_q[RefreshCountWidth-1:0];
 
   // Format control
   logic format_write;
@@ -284,6 +263,35 @@ module hsw_regs
 
   assign format_start_o = format_start_q;
   assign ready_o = ready_q && ctrl_q[0];
+
+  // Wear leveling and refresh settings. Fields of options left out of the build read 0 and ignore writes.
+  localparam logic [ApbAddrWidth-1:0] AddrWearCtrl = 12'h0E0;
+  localparam logic [ApbAddrWidth-1:0] AddrRefreshReads = 12'h0E4;
+  localparam logic [ApbAddrWidth-1:0] AddrEraseCount = 12'h0E8;
+  localparam logic [31:0] WearCtrlMask = {16'h0, 8'hFF, 2'b0, {6{WearLevelEn}}};
+  localparam logic [31:0] WearCtrlReset = 32'h0000_0400;
+  localparam logic [31:0] RefreshReadsMask = {8'h0, {24{RefreshEn}}};
+
+  logic [31:0] wear_ctrl_q;
+  logic [31:0] refresh_reads_q;
+
+  assign mapped = aligned && (in_stat || (paddr_i <= AddrExcPop) ||
+                              ((paddr_i >= AddrWearCtrl) && (paddr_i <= AddrEraseCount)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wear_ctrl_q     <= WearCtrlReset;
+      refresh_reads_q <= '0;
+    end else if (wr && (paddr_i == AddrWearCtrl)) begin
+      wear_ctrl_q <= merge(wear_ctrl_q, pwdata_i, pstrb_i, WearCtrlMask);
+    end else if (wr && (paddr_i == AddrRefreshReads)) begin
+      refresh_reads_q <= merge(refresh_reads_q, pwdata_i, pstrb_i, RefreshReadsMask);
+    end
+  end
+
+  assign wear_cfg_o.wear_spread   = wear_ctrl_q[WearSpreadWidth-1:0];
+  assign wear_cfg_o.force_gap     = wear_ctrl_q[8+:ForceGapWidth];
+  assign wear_cfg_o.refresh_reads = refresh_reads_q[RefreshCountWidth-1:0];
 
   // Exception queue
   exc_t [ExcLanes-1:0] lane_exc;
@@ -396,7 +404,7 @@ module hsw_regs
         AddrExcData: read_value = (exc_count_q != '0) ? exc_q[exc_head_q] : '0;
         AddrWearCtrl: read_value = wear_ctrl_q;
         AddrRefreshReads: read_value = refresh_reads_q;
-        AddrEraseCount: read_value = {erase_count_max_i, erase_count_min_i};
+        AddrEraseCount: read_value = erase_range_i;
         default: read_value = '0;
       endcase
     end
