@@ -126,6 +126,13 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   region (`wear_level`, `wear_level_nogap` fail). The free pool orders superblocks by erase-count buckets of powers
   of two, not by exact count.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0.
+- With `HotColdEn` at 0 the cold stream's slot generator is still instantiated, with a constant enable, rather than
+  removed by a generate block, so its removal is left to synthesis.
+- The erase-count minimum is exact only while the spread stays below 64, and a DRAM error burst raises one exception
+  per beat, which can overflow the 16-entry exception queue.
+- The statistics test checks map hits and misses only against the number of host map ops, and does not check the
+  throttle counter. The AXI multiplexer's own bench sends no error responses, so error detection is tested only at the
+  top level (`stats_exceptions`, `dram_error`).
 - `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache` and `hsw_write_alloc` are past the 600-line guide.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
