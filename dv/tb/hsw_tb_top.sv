@@ -1288,8 +1288,6 @@ module hsw_tb_top
     u_host.readback_flash = 0;
   endtask
 
-  `include "hsw_tb_tests_wear.svh"
-
   // ---------------------------------------------------------------------------
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -1359,5 +1357,8 @@ module hsw_tb_top
     if (target_missed != "") tb_error(target_missed);
     finish_test();
   end
+
+  // Included after the processes above so that their random streams stay as they were
+  `include "hsw_tb_tests_wear.svh"
 
 endmodule
