@@ -560,8 +560,8 @@ features want a victim at once, refresh goes first.
 Static wear leveling (``WearLevelEn``) follows the erase count of every superblock in use. ERASE_COUNT shows the lowest
 and highest count. Format sets every count to 0, and each erase of a victim adds one. While the highest count is more
 than WEAR_SPREAD above the lowest, the block forces the oldest closed superblock (the one closed longest ago) as a
-wear victim. With ``HotColdEn`` its data goes to the cold stream. The free pool hands out the superblock with the
-lowest erase count, so the freed superblock takes new host data. For example, with WEAR_SPREAD at 2, a drive whose
+wear victim. With ``HotColdEn`` its data goes to the cold stream. The free pool hands out superblocks from its lowest
+erase-count bucket (the buckets are powers of two), so the freed superblock soon takes new host data. For example, with WEAR_SPREAD at 2, a drive whose
 counts run from 10 to 13 forces victims until the superblocks at 10 have been erased. Note that wear leveling can keep
 pace only if the forced share is at least the share of the superblocks that hold data never rewritten. The lowest
 count is exact while the spread stays below 64.
@@ -573,10 +573,12 @@ the known issues in the README).
 Read-disturb refresh (``RefreshEn``) counts the read operations sent to each superblock, host reads and GC reads
 alike, one per die read. An erase clears the count. The read that brings a superblock's count to REFRESH_READS forces
 it as a refresh victim. While it is not erased, a read that brings the count above REFRESH_READS to a multiple of
-1,024 asks again. Counts saturate at 2^24 - 1. A request for a superblock
-that is open or already a victim is dropped. The read counts and erase counts are kept on chip only. After a power
-cut or reset they restart from 0 (every count starts again with the format or rebuild that follows), so a superblock
-read often before a power cut is refreshed late by up to REFRESH_READS reads.
+1,024 asks again. Counts saturate at 2^24 - 1. A request for a superblock that is open or already a victim is
+dropped.
+
+The read counts are kept on chip only. After a power cut or a reset they restart at 0 and build up again from the
+reads that follow, so a superblock that was read often before the cut can be refreshed up to REFRESH_READS reads
+late.
 
 DRAM error responses
 --------------------
