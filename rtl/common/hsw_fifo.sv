@@ -97,6 +97,7 @@ module hsw_fifo #(
     logic ram_write;
     logic bypass;
     logic [1:0] buffer_free;
+    logic [1:0] buffer_slot;
 
     // Output buffer room after this cycle's pop, less the read already on its way
     assign buffer_free = 2'(BufferDepth) - buffer_count_q - 2'(read_pending_q) + 2'(pop);
@@ -145,10 +146,12 @@ module hsw_fifo #(
     end
 
     // Output buffer, head in entry 0
+    assign buffer_slot = buffer_count_q - 2'(pop);
+
     always_ff @(posedge clk_i) begin
       if (pop) buffer_q[0] <= buffer_q[1];
       if (read_pending_q || bypass) begin
-        buffer_q[buffer_count_q-2'(pop)] <= read_pending_q ? ram_rdata : push_data_i;
+        buffer_q[buffer_slot[0]] <= read_pending_q ? ram_rdata : push_data_i;
       end
     end
 
@@ -157,6 +160,7 @@ module hsw_fifo #(
 
     `HSW_ASSERT(BufferNoOverflow, buffer_count_q <= 2'(BufferDepth))
     `HSW_ASSERT(BypassOnlyWhenIdle, bypass |-> !ram_read)
+    `HSW_ASSERT(BufferSlotInRange, (read_pending_q || bypass) |-> buffer_slot < 2'(BufferDepth))
   end
 
   // Protocol and occupancy checks
