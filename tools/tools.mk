@@ -22,3 +22,10 @@ SYN_ELAB = $(SYN) lint --top $(1) --rules chip --no-latches $(foreach box,$(4),-
 SYN_SYNTH = $(SYN) --top $(1) $(foreach lib,$(5),--lib $(lib)) --threads 8 $(foreach cell,$(6),--dont-use '$(cell)') \
   --sdc $(3) --same-polarity -o $(4) -DSYNTHESIS $(7) -f $(2)
 
+
+# Options that keep the named modules as modules of the netlist, for $(7) of SYN_SYNTH
+SYN_KEEP = $(foreach module,$(1),--keep $(module))
+
+# Static timing by the layout tool's timing engine. $(1) is an OpenROAD Tcl script, which takes its inputs from
+# the environment.
+STA_RUN = $(PNR) -exit -no_splash -threads 8 $(1)
