@@ -81,8 +81,35 @@ endif
 FLOW_HOME ?= /opt/orfs/flow
 include syn/asap7.mk
 
+SYNTH_NETLIST := $(BUILD)/synth/hsw_ftl_top.v
+
 synth:
 	@mkdir -p $(BUILD)/synth
-	$(call SYN_SYNTH,$(TOP),$(FILELIST),$(SDC_FILE),$(BUILD)/synth/hsw_ftl_top.v,\
+	$(call SYN_SYNTH,$(TOP),$(FILELIST),$(SDC_FILE),$(SYNTH_NETLIST),\
 	  $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),$(DONT_USE_CELLS),-DHSW_ASAP7_MACROS) 2>&1 | tee $(BUILD)/synth/synth.log
+
+$(SYNTH_NETLIST):
+	$(MAKE) synth
+
+# The same synthesis with each unit kept as a module, to count cells, registers and RAM macros per unit
+UNIT_MODULES := hsw_regs hsw_format hsw_cmd_intake hsw_map_update hsw_valid_tracker hsw_sb_manager \
+  hsw_victim_select hsw_gc_engine hsw_write_alloc hsw_flash_sched hsw_wm_ctrl hsw_axi_mux
+
+.PHONY: synth-units
+synth-units:
+	@mkdir -p $(BUILD)/synth_units
+	$(call SYN_SYNTH,$(TOP),$(FILELIST),$(SDC_FILE),$(BUILD)/synth_units/hsw_ftl_top.v,\
+	  $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),$(DONT_USE_CELLS),-DHSW_ASAP7_MACROS $(call SYN_KEEP,$(UNIT_MODULES))) \
+	  2>&1 | tee $(BUILD)/synth_units/synth.log
+	$(PYTHON) syn/unit_counts.py $(BUILD)/synth_units/hsw_ftl_top.v --top $(TOP) | tee $(BUILD)/synth_units/units.txt
+
+# Slow-corner timing of that netlist without wires and after a rough placement, with the worst path into each
+# unit; outside CI. It fails while any setup path misses the clock.
+.PHONY: sta
+sta: $(SYNTH_NETLIST)
+	@mkdir -p $(BUILD)/sta
+	STA_LEFS="$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)" STA_LIBS="$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)" \
+	  STA_NETLIST=$(SYNTH_NETLIST) STA_TOP=$(TOP) STA_SDC=$(SDC_FILE) STA_DONT_USE='$(DONT_USE_CELLS)' \
+	  STA_RC=$(SET_RC_TCL) STA_SITE=$(PLACE_SITE) STA_OUT=$(BUILD)/sta $(call STA_RUN,syn/sta.tcl) 2>&1 | tee $(BUILD)/sta/sta.log
+	@cat $(BUILD)/sta/units_buffered.txt $(BUILD)/sta/units_placed.txt
 
