@@ -110,7 +110,14 @@ module hsw_sched_channel
   logic pick_read;
   logic [SlotWidth-1:0] pick_slot;
   op_class_e pick_class;
+  logic [BankIdWidth-1:0] pick_head;
   bank_link_t pick_next;
+
+  // Each die's class, head and next link are worked out in parallel from registers, so the picked die only
+  // selects among finished values
+  op_class_e [DiesPerChannel-1:0] die_class;
+  logic [DiesPerChannel-1:0][BankIdWidth-1:0] die_head;
+  bank_link_t [DiesPerChannel-1:0] die_next;
 
   sched_op_t ram_rdata;
 
@@ -120,14 +127,14 @@ module hsw_sched_channel
   ) u_op_ram (
       .clk_i    (clk_i),
       .rd_req_i (pick_table),
-      .rd_addr_i(head_q[pick_slot][pick_class]),
+      .rd_addr_i(pick_head),
       .rd_data_o(ram_rdata),
       .wr_req_i (acc_valid_i),
       .wr_addr_i(alloc),
       .wr_data_i(acc_op_i)
   );
 
-  assign pick_next = link_q[head_q[pick_slot][pick_class]];
+  assign pick_next = die_next[pick_slot];
 
   always_ff @(posedge clk_i) begin
     if (acc_valid_i && nonempty_q[acc_op_i.slot][acc_op_i.op_class]) begin
@@ -154,7 +161,7 @@ module hsw_sched_channel
 
       assign push_here = acc_valid_i && (acc_op_i.slot == SlotWidth'(j)) &&
                          (acc_op_i.op_class == op_class_e'(k));
-      assign pop_here = pick_table && (pick_slot == SlotWidth'(j)) && (pick_class == op_class_e'(k));
+      assign pop_here = pick_table && (pick_slot == SlotWidth'(j)) && (die_class[j] == op_class_e'(k));
       assign single = head_q[j][k] == tail_q[j][k];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -254,41 +261,43 @@ module hsw_sched_channel
   end
 
   // Class of a table op: priority order, or the oldest op once the die is starved
-  logic [NumClasses-1:0] slot_nonempty;
-  logic [NumClasses-1:0] slot_escape;
-  logic [NumClasses-1:0][StampWidth-1:0] slot_age;
-  op_class_e first_class;
-  op_class_e escape_first;
-  op_class_e oldest_class;
+  for (genvar j = 0; j < DiesPerChannel; j++) begin : g_die_class
+    logic [NumClasses-1:0][StampWidth-1:0] age;
+    op_class_e first_class;
+    op_class_e escape_first;
+    op_class_e oldest_class;
 
-  assign slot_nonempty = nonempty_q[pick_slot];
-  assign slot_escape   = escape_ok[pick_slot];
+    always_comb begin
+      for (int k = 0; k < NumClasses; k++) begin
+        age[k] = stamp_q[j] - head_stamp_q[j][k];
+      end
+      first_class = ClassErase;
+      for (int k = NumClasses - 1; k >= 0; k--) begin
+        if (nonempty_q[j][k]) first_class = op_class_e'(k);
+      end
+      // An erase goes ahead of GC reads and programs. Last in line, it starved under steady GC, and a finished
+      // victim that is not erased frees nothing, so GC then only finds full victims.
+      if (nonempty_q[j][ClassErase] && !nonempty_q[j][ClassHostProg]) first_class = ClassErase;
+      // Oldest op the escape may release
+      escape_first = ClassErase;
+      for (int k = NumClasses - 1; k >= 0; k--) begin
+        if (escape_ok[j][k]) escape_first = op_class_e'(k);
+      end
+      oldest_class = escape_first;
+      for (int k = 0; k < NumClasses; k++) begin
+        if (escape_ok[j][k] && (age[k] > age[oldest_class])) oldest_class = op_class_e'(k);
+      end
+    end
 
-  always_comb begin
-    for (int k = 0; k < NumClasses; k++) begin
-      slot_age[k] = stamp_q[pick_slot] - head_stamp_q[pick_slot][k];
-    end
-    first_class = ClassErase;
-    for (int k = NumClasses - 1; k >= 0; k--) begin
-      if (slot_nonempty[k]) first_class = op_class_e'(k);
-    end
-    // An erase goes ahead of GC reads and programs. Last in line, it starved under steady GC, and a finished victim
-    // that is not erased frees nothing, so GC then only finds full victims.
-    if (slot_nonempty[ClassErase] && !slot_nonempty[ClassHostProg]) first_class = ClassErase;
-    // Oldest op the escape may release
-    escape_first = ClassErase;
-    for (int k = NumClasses - 1; k >= 0; k--) begin
-      if (slot_escape[k]) escape_first = op_class_e'(k);
-    end
-    oldest_class = escape_first;
-    for (int k = 0; k < NumClasses; k++) begin
-      if (slot_escape[k] && (slot_age[k] > slot_age[oldest_class])) oldest_class = op_class_e'(k);
-    end
+    assign die_class[j] = starved[j] ? oldest_class : first_class;
+    assign die_head[j]  = head_q[j][die_class[j]];
+    assign die_next[j]  = link_q[die_head[j]];
   end
 
   assign pick_read     = can_pick && pick_any && read_ok[pick_slot];
   assign pick_table    = can_pick && pick_any && !read_ok[pick_slot];
-  assign pick_class    = starved[pick_slot] ? oldest_class : first_class;
+  assign pick_class    = die_class[pick_slot];
+  assign pick_head     = die_head[pick_slot];
 
   assign hr_pop_o      = pick_read;
   assign hr_pop_slot_o = pick_slot;
@@ -332,7 +341,7 @@ module hsw_sched_channel
         load_read_q    <= pick_read;
         load_suspend_q <= pick_read && table_busy_q[pick_slot];
         load_slot_q    <= pick_slot;
-        load_index_q   <= head_q[pick_slot][pick_class];
+        load_index_q   <= pick_head;
         load_class_q   <= pick_class;
       end
     end
@@ -657,8 +666,8 @@ module hsw_sched_channel
       end else begin
         if (pick_here && pick_table) begin
           table_busy_q[j]  <= 1'b1;
-          table_class_q[j] <= pick_class;
-          table_index_q[j] <= head_q[j][pick_class];
+          table_class_q[j] <= die_class[j];
+          table_index_q[j] <= die_head[j];
         end else if (table_done && (done_slot == SlotWidth'(j))) begin
           table_busy_q[j] <= 1'b0;
         end
@@ -687,7 +696,7 @@ module hsw_sched_channel
     logic taint_many;
 
     assign gc_running = table_busy_q[j] && (table_class_q[j] == ClassGcProg);
-    assign gc_start   = pick_here && pick_table && (pick_class == ClassGcProg);
+    assign gc_start   = pick_here && pick_table && (die_class[j] == ClassGcProg);
     assign read_pop   = pick_here && pick_read;
     assign taint_push = hr_push_i[j] && gc_running;
     assign taint_pop  = read_pop && tainted_q[j];
