@@ -48,7 +48,15 @@ module hsw_valid_dram
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned FillReqWidth = BmKeyWidth + BmMshrWidth;
+  localparam int unsigned FillReqWidth = AxiAddrWidth + BmMshrWidth;
+
+  // Line addresses are summed as requests are queued, so the add stays off the request register's path. The
+  // bitmap base must not change while the block is enabled, so a queued sum cannot go stale.
+  dram_addr_t fill_push_addr;
+  dram_addr_t wb_push_addr;
+
+  assign fill_push_addr = bitmap_base_i + AxiAddrWidth'({fill_req_key_i, 5'b0});
+  assign wb_push_addr   = bitmap_base_i + AxiAddrWidth'({wb_push_key_i, 5'b0});
 
   // Fill request queue, sized for every MSHR
   logic fill_q_valid;
@@ -65,7 +73,7 @@ module hsw_valid_dram
       .clear_i     (1'b0),
       .push_valid_i(fill_req_valid_i),
       .push_ready_o(fill_q_push_ready),
-      .push_data_i ({fill_req_key_i, fill_req_id_i}),
+      .push_data_i ({fill_push_addr, fill_req_id_i}),
       .pop_valid_o (fill_q_valid),
       .pop_ready_i (fill_q_pop),
       .pop_data_o  (fill_q_data),
@@ -76,6 +84,7 @@ module hsw_valid_dram
   logic     [BmWbDepth-1:0] wb_valid_q;
   logic     [BmWbDepth-1:0] wb_match_q;
   bm_key_t  [BmWbDepth-1:0] wb_key_q;
+  dram_addr_t [BmWbDepth-1:0] wb_addr_q;
   bm_line_t [BmWbDepth-1:0] wb_data_q;
   logic     [BmWbWidth-1:0] wb_tail_q;
   logic     [BmWbWidth-1:0] wb_head_q;
@@ -118,13 +127,13 @@ module hsw_valid_dram
       req_is_write_q <= load_write;
       if (load_write) begin
         req_q.write    <= 1'b1;
-        req_q.addr     <= bitmap_base_i + AxiAddrWidth'({wb_key_q[wb_req_ptr_q], 5'b0});
+        req_q.addr     <= wb_addr_q[wb_req_ptr_q];
         req_q.len      <= 8'd0;
         req_q.id       <= '0;
         prefer_write_q <= 1'b0;
       end else if (load_fill) begin
         req_q.write <= 1'b0;
-        req_q.addr     <= bitmap_base_i + AxiAddrWidth'({fill_q_data[FillReqWidth-1:BmMshrWidth], 5'b0});
+        req_q.addr     <= fill_q_data[FillReqWidth-1:BmMshrWidth];
         req_q.len <= 8'd0;
         req_q.id <= DramLocalIdWidth'(fill_q_data[BmMshrWidth-1:0]);
         prefer_write_q <= 1'b1;
@@ -182,6 +191,7 @@ module hsw_valid_dram
   always_ff @(posedge clk_i) begin
     if (wb_push_valid_i) begin
       wb_key_q[wb_tail_q]  <= wb_push_key_i;
+      wb_addr_q[wb_tail_q] <= wb_push_addr;
       wb_data_q[wb_tail_q] <= wb_push_data_i;
     end
   end
