@@ -702,21 +702,30 @@ module hsw_sched_channel
     assign taint_pop  = read_pop && tainted_q[j];
     assign taint_many = taint_count_q[j] > (HostReadIdWidth + 1)'(1);
 
+    // The pop arrives late from the pick, so both sums are formed ahead and the pop only selects
+    logic [HostReadIdWidth:0] wait_kept;
+    logic [HostReadIdWidth:0] wait_popped;
+    logic [HostReadIdWidth:0] taint_kept;
+    logic [HostReadIdWidth:0] taint_popped;
+
+    assign wait_kept    = wait_count_q[j] + (HostReadIdWidth + 1)'(hr_push_i[j]);
+    assign wait_popped  = wait_kept - 1'b1;
+    assign taint_kept   = taint_count_q[j] + (HostReadIdWidth + 1)'(taint_push);
+    assign taint_popped = taint_kept - 1'b1;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_count_q[j]  <= '0;
         taint_count_q[j] <= '0;
         tainted_q[j]     <= 1'b0;
       end else begin
-        wait_count_q[j] <= wait_count_q[j] + (HostReadIdWidth + 1)'(hr_push_i[j]) -
-                           (HostReadIdWidth + 1)'(read_pop);
+        wait_count_q[j] <= read_pop ? wait_popped : wait_kept;
         if (gc_start) begin
           // Every read waiting now, or taken in this cycle, waits behind this program
-          taint_count_q[j] <= wait_count_q[j] + (HostReadIdWidth + 1)'(hr_push_i[j]);
+          taint_count_q[j] <= wait_kept;
           tainted_q[j]     <= (wait_count_q[j] != '0) || hr_push_i[j];
         end else begin
-          taint_count_q[j] <= taint_count_q[j] + (HostReadIdWidth + 1)'(taint_push) -
-                              (HostReadIdWidth + 1)'(taint_pop);
+          taint_count_q[j] <= taint_pop ? taint_popped : taint_kept;
           tainted_q[j] <= taint_push || taint_many || (tainted_q[j] && !read_pop);
         end
       end
