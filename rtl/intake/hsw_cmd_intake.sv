@@ -429,13 +429,21 @@ module hsw_cmd_intake
   logic      trim_pick;
   logic      trim_sel_valid_q;
   slot_t     trim_sel_idx_q;
+  logic      trim_range_valid_q;
+  lba_t      trim_range_lba_q;
+  lba_t      trim_range_last_q;
+  slot_t     trim_range_idx_q;
   logic      trim_out_valid_q;
   trim_req_t trim_out_q;
   logic      trim_out_free;
+  logic      trim_range_free;
   logic      trim_sel_move;
 
-  assign trim_out_free = !trim_out_valid_q || trim_req_ready_i;
-  assign trim_sel_move = trim_sel_valid_q && trim_out_free;
+  // The selected trim's range is registered before its count is formed, to keep the 64-way select and the
+  // subtract in separate cycles
+  assign trim_out_free   = !trim_out_valid_q || trim_req_ready_i;
+  assign trim_range_free = !trim_range_valid_q || trim_out_free;
+  assign trim_sel_move   = trim_sel_valid_q && trim_range_free;
   assign trim_pick = trim_pick_valid && (!trim_sel_valid_q || trim_sel_move);
 
   hsw_intake_pick #(
@@ -453,6 +461,10 @@ module hsw_cmd_intake
     if (!rst_ni) begin
       trim_sel_valid_q <= 1'b0;
       trim_sel_idx_q   <= '0;
+      trim_range_valid_q <= 1'b0;
+      trim_range_lba_q   <= '0;
+      trim_range_last_q  <= '0;
+      trim_range_idx_q   <= '0;
       trim_out_valid_q <= 1'b0;
       trim_out_q       <= '0;
     end else begin
@@ -462,12 +474,20 @@ module hsw_cmd_intake
       end else if (trim_sel_move) begin
         trim_sel_valid_q <= 1'b0;
       end
-      if (trim_out_free) begin
-        trim_out_valid_q <= trim_sel_valid_q;
+      if (trim_range_free) begin
+        trim_range_valid_q <= trim_sel_valid_q;
         if (trim_sel_valid_q) begin
-          trim_out_q.lba    <= lba_q[trim_sel_idx_q];
-          trim_out_q.count  <= last_q[trim_sel_idx_q] - lba_q[trim_sel_idx_q] + 1'b1;
-          trim_out_q.cmd_id <= trim_sel_idx_q;
+          trim_range_lba_q  <= lba_q[trim_sel_idx_q];
+          trim_range_last_q <= last_q[trim_sel_idx_q];
+          trim_range_idx_q  <= trim_sel_idx_q;
+        end
+      end
+      if (trim_out_free) begin
+        trim_out_valid_q <= trim_range_valid_q;
+        if (trim_range_valid_q) begin
+          trim_out_q.lba    <= trim_range_lba_q;
+          trim_out_q.count  <= trim_range_last_q - trim_range_lba_q + 1'b1;
+          trim_out_q.cmd_id <= trim_range_idx_q;
         end
       end
     end
