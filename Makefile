@@ -28,13 +28,32 @@ MACROS := $(notdir $(basename $(wildcard rtl/common/macros/fake*.sv)))
 .PHONY: lint elab test model $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) elab-macros
 
 # Lint: Verilator -Wall with the waivers in lint/verilator.vlt, and slang with its default warnings as errors
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-benches
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD)/lint/$*
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PARAMS_$*) lint/verilator.vlt -f $(FILELIST) \
 	  2>&1 | tee $(BUILD)/lint/$*/verilator.log
 	$(SLANG) --top $(TOP) $(PARAMS_$*) -Werror -f $(FILELIST) 2>&1 | tee $(BUILD)/lint/$*/slang.log
+
+# Every unit bench and the top-level testbench, with the bench waivers of lint/benches.vlt besides
+.PHONY: lint-benches
+lint-benches:
+	$(PYTHON) lint/benches.py --verilator $(VERILATOR) --slang $(SLANG) --out $(BUILD)/lint/benches
+
+# Verilator build of the top-level testbench running smoke, the build that line and branch coverage will use.
+# Outside CI, because the C++ build of the whole design takes a long time.
+VERILATOR_TB := $(BUILD)/verilator_tb
+
+.PHONY: verilator-smoke
+verilator-smoke:
+	@mkdir -p $(VERILATOR_TB)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module hsw_tb_top \
+	  $(addprefix +incdir+,$(INCDIRS)) -f $(FILELIST) -f dv/tb/hsw_tb.f dv/cmodel/hsw_ref.c -j 8 \
+	  --Mdir $(VERILATOR_TB)/obj -o hsw_tb_top 2>&1 | tee $(VERILATOR_TB)/build.log
+	$(VERILATOR_TB)/obj/hsw_tb_top +verilator+seed+1 +test=smoke +blocks=16 +pages=16 2>&1 \
+	  | tee $(VERILATOR_TB)/smoke.log
+	grep -q '^PASS: smoke$$' $(VERILATOR_TB)/smoke.log
 
 # Elaboration check of the whole design by the synthesis tool
 elab: $(addprefix elab-,$(BUILDS)) elab-macros

@@ -199,14 +199,14 @@ module hsw_tb_top;
   // Reset rules: no port may accept or offer a transfer in reset
   bit reset_flagged = 0;
   always @(posedge clk_i) begin
-    if (rst_ni) reset_flagged = 0;
+    if (rst_ni) reset_flagged <= 0;
     if (!rst_ni && in_reset_check && cycle > 2 && !reset_flagged) begin
       if (hcmd_ready || hcpl_valid || hcopy_ready || hcmd_wr_credit || axi_awvalid || axi_wvalid ||
           axi_arvalid || axi_bready || axi_rready || (|fop_req_valid) || (|fop_sts_ready) || pready)
         tb_error($sformatf("reset: a valid or ready output is high in reset (cmd_ready %b cpl_valid %b copy_ready %b credit %b aw %b w %b ar %b bready %b rready %b fop_req %b fop_sts_ready %b pready %b)",
                            hcmd_ready, hcpl_valid, hcopy_ready, hcmd_wr_credit, axi_awvalid, axi_wvalid,
                            axi_arvalid, axi_bready, axi_rready, fop_req_valid, fop_sts_ready, pready));
-      reset_flagged = 1;
+      reset_flagged <= 1;
     end
   end
 
@@ -245,15 +245,15 @@ module hsw_tb_top;
       if (cycle - last_progress > watchdog_cycles && !hung) begin
         tb_error($sformatf("watchdog: no transfer on any port for %0d cycles (%0d host commands open, %0d queued, %0d write credits held)",
                            watchdog_cycles, u_host.outstanding.num(), u_host.stim_q.size(), u_host.credits));
-        hung = 1;
+        hung <= 1;
       end
       if (u_host.outstanding.num() == 0 || u_host.done_count.sum() != host_seen_done) begin
-        host_seen_done = u_host.done_count.sum();
-        host_wait_since = cycle;
+        host_seen_done <= u_host.done_count.sum();
+        host_wait_since <= cycle;
       end else if (cycle - host_wait_since > 4 * watchdog_cycles && !hung) begin
         tb_error($sformatf("watchdog: %0d host commands open and none completed for %0d cycles",
                            u_host.outstanding.num(), 4 * watchdog_cycles));
-        hung = 1;
+        hung <= 1;
       end
     end
     if (cycle > max_cycles) begin
@@ -718,6 +718,14 @@ module hsw_tb_top;
   endtask
 
   // Map path throughput with back-to-back commands
+  // AXI beats in the throughput window, and the map cache's occupancy through the observability points that the
+  // specification names (only with HSW_TB_MAP_PROBE, so other tests do not depend on internal names)
+  bit probe_on = 0;
+  longint unsigned probe_r_beats = 0;
+  longint unsigned probe_w_beats = 0;
+  int unsigned probe_mshr_peak = 0;
+  int unsigned probe_fills_peak = 0;
+
   task automatic test_map_throughput();
     longint unsigned acc0, cyc0, acc1, cyc1, hits0, miss0, hits1, miss1;
     int unsigned hot = 2048;
@@ -769,23 +777,15 @@ module hsw_tb_top;
     if (per_cycle < 0.125) target_missed = "map_throughput: fewer than one command per 8 cycles accepted";
   endtask
 
-  // AXI beats in the throughput window, and the map cache's occupancy through the observability points that the
-  // specification names (only with HSW_TB_MAP_PROBE, so other tests do not depend on internal names)
-  bit probe_on = 0;
-  longint unsigned probe_r_beats = 0;
-  longint unsigned probe_w_beats = 0;
-  int unsigned probe_mshr_peak = 0;
-  int unsigned probe_fills_peak = 0;
-
   always @(posedge clk_i) begin
     if (probe_on) begin
-      if (axi_rvalid && axi_rready) probe_r_beats++;
-      if (axi_wvalid && axi_wready) probe_w_beats++;
+      if (axi_rvalid && axi_rready) probe_r_beats <= probe_r_beats + 1;
+      if (axi_wvalid && axi_wready) probe_w_beats <= probe_w_beats + 1;
 `ifdef HSW_TB_MAP_PROBE
       if (int'(u_dut.u_map.u_cache.mshr_used_q) > probe_mshr_peak)
-        probe_mshr_peak = int'(u_dut.u_map.u_cache.mshr_used_q);
+        probe_mshr_peak <= int'(u_dut.u_map.u_cache.mshr_used_q);
       if (int'(u_dut.u_map.u_cache.fills_outstanding_q) > probe_fills_peak)
-        probe_fills_peak = int'(u_dut.u_map.u_cache.fills_outstanding_q);
+        probe_fills_peak <= int'(u_dut.u_map.u_cache.fills_outstanding_q);
 `endif
     end
   end

@@ -229,6 +229,11 @@ module tb_cmd_intake;
   // Environment, one process per neighbour
   int map_ready_pct = 70;
   int cpl_ready_pct = 70;
+  logic lookup_d1_valid;
+  ppa_t lookup_d1_ppa;
+  int hrd_seen_ppa[int];
+  handle_t hrd_seen_handle[int];
+  fop_result_e hrd_result[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -422,16 +427,11 @@ module tb_cmd_intake;
   assign seq_cur = seq_counter;
 
   // Lookup delay line
-  logic lookup_d1_valid;
-  ppa_t lookup_d1_ppa;
   always @(posedge clk) begin
     lookup_d1_valid <= rst_n && lookup_valid;
     lookup_d1_ppa   <= lookup_ppa;
   end
 
-  int hrd_seen_ppa[int];
-  handle_t hrd_seen_handle[int];
-  fop_result_e hrd_result[int];
   int slot_tag[int];
 
   // Track which tag sits in which table slot, for scheduler and map checks

@@ -892,9 +892,12 @@ module tb_map_update;
 
   function automatic int new_op(tb_op_e kind, int issuer, longint x, ppa_t expect_ppa,
                                 stream_e stream, int tag);
-    int  n = op_serial++;
-    int  id = alloc_id(issuer);
+    int  n;
+    int  id;
     op_t o;
+    n = op_serial;
+    op_serial = op_serial + 1;
+    id = alloc_id(issuer);
     if (id < 0) return -1;
     o = '{kind: OpRead, stream: StreamHost, default: 0};
     o.kind = kind;

@@ -156,7 +156,7 @@ module tb_hsw_sb_manager;
     return (die % 8) < int'(cfg.channels) && (die / 8) < int'(cfg.dies_per_channel);
   endfunction
 
-  function automatic int bucket_of(int c);
+  function automatic int model_bucket_of(int c);
     int b;
     if (c == 0) return 0;
     b = 0;
@@ -401,10 +401,10 @@ module tb_hsw_sb_manager;
         headroom_grants++;
       bucket_at_take = 99;
       for (int sb = 0; sb < Blocks; sb++) begin
-        if (state[sb] == StFree && cycle - free_time[sb] > 200 && bucket_of(
+        if (state[sb] == StFree && cycle - free_time[sb] > 200 && model_bucket_of(
                 erase_count[sb]
             ) < bucket_at_take) begin
-          bucket_at_take = bucket_of(erase_count[sb]);
+          bucket_at_take = model_bucket_of(erase_count[sb]);
         end
       end
     end
@@ -424,7 +424,7 @@ module tb_hsw_sb_manager;
           $error("grant of %0d carries a bad mask that differs from its row", sb);
           errors++;
         end
-        if (bucket_of(erase_count[sb]) > bucket_at_take) begin
+        if (model_bucket_of(erase_count[sb]) > bucket_at_take) begin
           $error("granted %0d with erase count %0d while a lower bucket held a free superblock",
                  sb, erase_count[sb]);
           errors++;

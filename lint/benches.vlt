@@ -1,0 +1,30 @@
+// Lint waivers for the testbench and the unit benches, each with its reason
+`verilator_config
+
+// The models of the benches keep their own state (queues, scoreboards, counters and block locals) in blocking
+// assignments that the same process reads back within the edge. Turning them into nonblocking ones means
+// restructuring each model, which has not been done, so the rule stays off in dv/ and the count is a known issue.
+lint_off -rule BLKSEQ -file "*dv/*"
+
+// Bench arithmetic runs in int and longint and compares or stores into narrower DUT fields on purpose
+lint_off -rule WIDTHEXPAND -file "*dv/*"
+lint_off -rule WIDTHTRUNC -file "*dv/*"
+
+// Benches leave DUT outputs and struct fields that a given test does not check unread
+lint_off -rule UNUSEDSIGNAL -file "*dv/*"
+
+// Bench variables start from their declared value and are then updated by their process
+lint_off -rule PROCASSINIT -file "*dv/*"
+
+// Scoreboard counters such as errors are raised by every checking process
+lint_off -rule MULTIDRIVENPROC -file "*dv/*"
+
+// The bench reset is driven by the stimulus process and read both by the DUT's asynchronous reset and by the
+// bench's clocked models
+lint_off -rule SYNCASYNCNET -file "*dv/*"
+
+// The RAM and FIFO benches hold a lane module per configuration beside the bench top in the same file
+lint_off -rule DECLFILENAME -file "*dv/unit/common/*"
+
+// The list of register kind codes is kept whole although live registers are never compared
+lint_off -rule UNUSEDPARAM -file "*dv/unit/regs/tb_hsw_regs.sv" -match "*KindLive*"
