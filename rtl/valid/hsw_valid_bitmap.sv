@@ -525,7 +525,11 @@ module hsw_valid_bitmap
 
   always_comb begin
     evictable = ~filling_q & ~held;
-    if (p1_lookup) evictable[p1_slot] = 1'b0;
+    // Mask the P1 slot from its one-hot match, so no encode and decode sit ahead of the round robin
+    if (p1_lookup) begin
+      evictable &= ~p1_match_q;
+      if (!p1_hit) evictable[victim_q] = 1'b0;
+    end
     for (int i = 0; i < BmSlots; i++) above_ptr[i] = (slot_t'(i) >= next_ptr);
     evictable_above = evictable & above_ptr;
     candidate = (evictable_above != '0) ? first_slot(evictable_above) : first_slot(evictable);
