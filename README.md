@@ -42,10 +42,10 @@ What is not built yet is listed under [Known issues](#known-issues).
 |---|---|
 | `rtl/` | the design, one module per file; `rtl/hsw_ftl.f` is the file list, `rtl/hsw_ftl_top.sv` the top |
 | `include/` | the C register header |
-| `doc/` | `interface.rst` (ports, registers, behaviour at the ports), `architecture.rst`, `design_review.rst`, `protocol_models.rst`, `verification.rst` |
+| `doc/` | `interface.rst` (ports, registers, behaviour at the ports), `architecture.rst`, `design_review.rst`, `protocol_models.rst`, `verification.rst`, `synthesis.rst` |
 | `dv/` | top-level testbench (`tb/`), C reference model (`cmodel/`), unit benches (`unit/`), protocol models (`model/`), mutants (`mutants/`), test runner |
-| `lint/` | Verilator waivers, each with its reason |
-| `syn/` | timing constraints and the ASAP7 library settings for synthesis |
+| `lint/` | Verilator waivers for the design and for the benches, each with its reason, and the bench lint script |
+| `syn/` | timing constraints, the ASAP7 library settings, the timing script and the per-unit cell count |
 | `tools/` | the team tool settings and their notes (see `tools/README.rst`) |
 
 ## Running
@@ -54,20 +54,23 @@ The test command is `make test`. CI runs `make lint elab test mutants` through `
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and the four reduced builds |
+| `make lint` | Verilator `-Wall` and slang on the default build, the four reduced builds, every unit bench and the top-level testbench |
 | `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator on fixed seeds; ends with `N passed, N failed` |
 | `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test |
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
+| `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
+| `make sta` | slow-corner timing of the `make synth` netlist without wires and after a rough placement, worst path per unit (outside CI; fails while a path misses) |
+| `make verilator-smoke` | Verilator build of the top-level testbench running `smoke`, the build for coverage (outside CI; the C++ build is long) |
 
 `make test TESTS="smoke gc_steady"` runs only the named tests.
 
 ## Measured results
 
-The simulation figures were measured by `make test` on a scaled geometry (2 channels of 2 dies). The synthesis
-figure is the synthesis tool's own estimate at the slow corner. Nothing has been placed, routed or timed after
-layout, so it does not show that the design closes at 450 MHz.
+The simulation figures were measured by `make test` on a scaled geometry (2 channels of 2 dies). The timing figures
+come from the synthesized netlist at the slow corner (`doc/synthesis.rst`). Nothing has been placed and routed, so
+they do not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
 |---|---|---|
@@ -77,7 +80,8 @@ layout, so it does not show that the design closes at 450 MHz.
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,949 reads, 12 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
-| one clock near 450 MHz (2,222 ps) in ASAP7 | full size with RAM macros: 640,241 cells (134,603 registers), estimated to meet 2,222 ps with 55 ps to spare | `make synth` |
+| one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare | `make synth` |
+| one clock near 450 MHz (2,222 ps) in ASAP7 | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (table in `doc/synthesis.rst`) | `make sta` |
 
 ## Known issues
 
@@ -95,9 +99,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The adaptive watermarks (effective over-provisioning and the weighted victim valid ratio) and the proportional term
   of the credit meter. The thresholds come from registers, and the meter follows one victim at a time.
 - The map cache's range clean and the SET op, which checkpoints and rebuild need.
-- The `coverage`, `formal` and `pnr` targets, equivalence checking and gate-level simulation. Synthesis runs
-  (`make synth`), but only its estimate of timing exists. Its latest path runs from the victim selector's
-  close-sequence RAM to its age subtraction.
+- The `coverage`, `formal` and `pnr` targets, equivalence checking and gate-level simulation. The netlist is timed
+  (`make sta`), but not placed and routed.
 
 ### Targets missed or not measured
 
@@ -114,11 +117,24 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   when the start threshold is not above the reserve plus two. Firmware must choose thresholds the capacity can reach.
 - `buffered_read` runs with thresholds GC cannot reach, so its end-of-test uniqueness check is skipped, and reads
   answered BUFFER_HIT are never in that check. `erase_waits_read` only loosely exercises its race.
-- The synthesis check warns (120 times) that an index can pass the end of an array whose size is not a power of two
-  (three data streams, 48 MSHRs). The out-of-range values are not reached in simulation, but no assertion shows it
-  for every such read.
+- Synthesis warns that an index can pass the end of 28 arrays whose size is not a power of two (three data streams,
+  three sources, 48 MSHRs), in `hsw_write_alloc`, `hsw_alloc_sb_open`, `hsw_map_cache`, `hsw_map_waiters`,
+  `hsw_map_update` and `hsw_flash_sched` (list in `doc/synthesis.rst`). The out-of-range values are not reached in
+  simulation, but no assertion shows it for these reads yet.
 - A second FORMAT without a reset does not clear the victim lists, and DRAM error responses are not handled.
-- `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache` and `hsw_write_alloc` are past the 600-line guide.
+- `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache` and `hsw_write_alloc` are past the 600-line guide and not split
+  yet.
+- After a rough placement, paths miss 2,222 ps in the map cache (-1,324 ps, data RAM address from the third pipeline
+  stage), the scheduler (-709 ps, channel status FIFO to the erase completion register), the write allocator
+  (-672 ps, issue pointer to the program request), the victim selector (-237 ps, close-sequence RAM to the age
+  register), GC (-210 ps), the register file (-135 ps, from the APB inputs), the superblock manager (-103 ps), the
+  validity tracker (-72 ps, bitmap cache victim choice) and the AXI mux (-39 ps). That placement is neither timing
+  driven nor repaired, and its figures move by a few hundred picoseconds between netlists, so these are candidates
+  for pipelining, not measured failures after layout. Without wires every unit meets with 226 ps or more.
+- The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt`. About 470 blocking assignments keep model
+  state within one process in the unit benches and in the testbench's DRAM, die and host models, and rewriting those
+  models has not been done. The testbench top's flags and probes that other processes read use nonblocking
+  assignments.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Two of the 30 mutant rows are waived as equivalent, with proofs (`dv/mutants/equiv/`); the other 28 are killed
