@@ -188,10 +188,10 @@ with this document. Slack is the worst setup slack of any path ending in the uni
      - -1324.2
      - 20,348
 
-The whole netlist of ``make synth`` has 649,998 cells, counting the 586 RAM macros, and 135,506 of them are
-registers. Synthesis's own estimate (its FLOW-040 message, which includes wires, a clock tree and port buffers) meets
-the clock with 13 ps to spare. The written view misses by 4,886.1 ps. Hold slack is +20.4 ps in the buffered view
-with an ideal clock, which says nothing yet about hold after clock tree synthesis.
+The whole netlist of ``make synth`` has 649,998 cells, counting the 586 RAM macros, and 135,506 of them are registers.
+Synthesis's own estimate, which includes wires, a clock tree and port buffers, meets the clock with 13 ps to spare.
+The written view misses by 4,886.1 ps. Hold slack is +20.4 ps in the buffered view with an ideal clock, which says
+nothing yet about hold after clock tree synthesis.
 
 Paths fixed in the RTL
 ----------------------
@@ -321,10 +321,9 @@ smaller arrays. The map cache holds about 21,600 register bits, each of the writ
 Array indexes past the end
 --------------------------
 
-Synthesis warns (SV-276) where an index has enough bits to pass the end of an array whose size is not a power of two,
-once per array. It prints at most 20 such warnings per run, so the full list was taken from the synthesis tool's
-lint with the chip rules on each unit module. There are 28 arrays, in the write allocator, the map and the
-scheduler's top.
+Synthesis warns where an index has enough bits to pass the end of an array whose size is not a power of two, once per
+array. It prints at most 20 such warnings per run, so the full list was taken from the synthesis tool's lint on each
+unit module. There are 28 arrays, in the write allocator, the map and the scheduler's top.
 
 .. list-table::
    :header-rows: 1
