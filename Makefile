@@ -122,8 +122,8 @@ synth-units:
 	  2>&1 | tee $(BUILD)/synth_units/synth.log
 	$(PYTHON) syn/unit_counts.py $(BUILD)/synth_units/hsw_ftl_top.v --top $(TOP) | tee $(BUILD)/synth_units/units.txt
 
-# Slow-corner timing of that netlist without wires and after a rough placement, with the worst path into each
-# unit; outside CI. It fails while any setup path misses the clock.
+# Slow-corner timing of the synthesis netlist without wires and after a rough placement, with the worst path into
+# each unit; outside CI. It fails while any setup path misses the clock.
 .PHONY: sta
 sta: $(SYNTH_NETLIST)
 	@mkdir -p $(BUILD)/sta
