@@ -470,6 +470,14 @@ module hsw_ftl_top
     .stat_o           (stat_map)
   );
 
+  // Bitmap clean: no checkpoint engine asks for one yet
+  logic bm_clean_req;
+  logic bm_clean_done;
+  logic unused_bm_clean;
+
+  assign bm_clean_req    = 1'b0;
+  assign unused_bm_clean = bm_clean_done;
+
   // Validity tracker
   hsw_valid_tracker u_valid (
     .clk_i            (clk_i),
@@ -492,6 +500,8 @@ module hsw_ftl_top
     .bm_req_chunk_i   (bm_req_chunk),
     .bm_rsp_valid_o   (bm_rsp_valid),
     .bm_rsp_data_o    (bm_rsp_data),
+    .bm_clean_req_i   (bm_clean_req),
+    .bm_clean_done_o  (bm_clean_done),
     .dram_req_valid_o (dram_req_valid[DramClientValid]),
     .dram_req_ready_i (dram_req_ready[DramClientValid]),
     .dram_req_o       (dram_req[DramClientValid]),

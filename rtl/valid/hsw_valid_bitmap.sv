@@ -2,9 +2,10 @@
 //
 // Lines are 256 bits, one DRAM beat, held in 64 fully associative slots. Every operation runs down a three-stage
 // pipeline: P0 compares the line key with all tags and registers the match, P1 picks the slot, allocates on a miss
-// and reads the line RAM, and P2 modifies the line and writes it back. A slot that is being filled keeps, beside
-// the line, a mask of the bits that updates have already written, and the fill merges DRAM data under that mask,
-// so updates never wait for a miss.
+// and reads the line RAM, and P2 modifies the line and writes it back. A slot that is being filled keeps a mask of
+// the bits that updates have already written, and the fill merges DRAM data under that mask, so updates never wait
+// for a miss. When the tracker has been quiet for a while, or on a clean request, a walker sends each dirty line
+// down the pipeline once more and on to the write-back buffer, and the line stays valid and clean.
 module hsw_valid_bitmap
   import hsw_pkg::*;
   import hsw_valid_pkg::*;
@@ -13,6 +14,11 @@ module hsw_valid_bitmap
     input logic rst_ni,
 
     input logic invalidate_i,
+
+    // Sweep and clean
+    input  logic quiet_i,
+    input  logic clean_i,
+    output logic clean_done_o,
 
     // Bit updates and chunk touches, in record order
     input  logic   op_valid_i,
@@ -41,7 +47,8 @@ module hsw_valid_bitmap
     input  logic     [BmWbDepth-1:0] wb_match_i,
     input  bm_key_t  [BmWbDepth-1:0] wb_key_i,
     input  bm_line_t [BmWbDepth-1:0] wb_data_i,
-    input  logic     [  BmWbWidth:0] wb_free_i
+    input  logic     [  BmWbWidth:0] wb_free_i,
+    input  logic                     wb_ack_i
 );
 
   `include "hsw_assert.svh"
@@ -49,6 +56,15 @@ module hsw_valid_bitmap
   localparam int unsigned RamWidth = 2 * BmLineBits;
   localparam int unsigned FillWidth = BmMshrWidth + BmLineBits;
   localparam int unsigned ChunkPtrWidth = $clog2(BmChunkDepth);
+  localparam int unsigned WbCountWidth = BmWbWidth + 1;
+
+  // Sweep and clean tuning
+  localparam int unsigned SweepIdleCycles = 64;
+  localparam int unsigned SweepWbReserve = 4;
+  localparam int unsigned CleanStarveCycles = 16;
+  localparam int unsigned CleanGatherCycles = 2;
+  localparam int unsigned IdleWidth = $clog2(SweepIdleCycles + 1);
+  localparam int unsigned StarveWidth = $clog2(CleanStarveCycles);
 
   typedef logic [BmSlotWidth-1:0] slot_t;
   typedef logic [BmMshrWidth-1:0] mshr_t;
@@ -99,6 +115,7 @@ module hsw_valid_bitmap
   slot_t                        p0_slot_q;
   mshr_t                        p0_mshr_q;
   bm_line_t                     p0_data_q;
+  logic                         p0_sweep_q;
 
   logic                         p1_valid_q;
   bm_kind_e                     p1_kind_q;
@@ -109,6 +126,7 @@ module hsw_valid_bitmap
   bm_line_t                     p1_data_q;
   logic     [      BmSlots-1:0] p1_match_q;
   logic     [    BmWbDepth-1:0] p1_wb_match_q;
+  logic                         p1_sweep_q;
 
   logic                         p2_valid_q;
   bm_kind_e                     p2_kind_q;
@@ -120,6 +138,8 @@ module hsw_valid_bitmap
   logic                         p2_forward_q;
   logic                         p2_evict_q;
   bm_key_t                      p2_victim_key_q;
+  logic                         p2_sweep_q;
+  logic                         p2_sweep_push_q;
 
   logic                         p2_write;
   logic     [     RamWidth-1:0] p2_wdata;
@@ -162,8 +182,14 @@ module hsw_valid_bitmap
   logic issue_op;
   logic [1:0] lookups_01;
   logic [1:0] lookups_012;
+  logic [1:0] sweeps_012;
   logic resources_ok;
   logic p2_lookup;
+  logic issue_sweep;
+  logic sweep_base;
+  logic sweep_room;
+  logic sweep_force_q;
+  slot_t walk_ptr_q;
 
   assign p2_lookup = p2_valid_q && is_lookup(p2_kind_q);
   assign lookups_01 = 2'(p0_valid_q && is_lookup(
@@ -172,18 +198,26 @@ module hsw_valid_bitmap
       p1_kind_q
   ));
   assign lookups_012 = lookups_01 + 2'(p2_lookup);
+  assign sweeps_012 = 2'(p0_valid_q && p0_sweep_q) + 2'(p1_valid_q && p1_sweep_q) + 2'(p2_valid_q && p2_sweep_q);
 
-  // Each lookup ahead of the new op may still take an MSHR and push a write-back
+  // Each lookup or sweep ahead of the new op may still take an MSHR or push a write-back
   assign resources_ok = (mshr_free_q > (BmMshrWidth + 1)'(lookups_01)) &&
-                        (wb_free_i > (BmWbWidth + 1)'(lookups_012));
+                        (wb_free_i > WbCountWidth'(lookups_012) + WbCountWidth'(sweeps_012));
 
   assign chunk_ready = (chunk_count_q != '0) && !chunk_busy_q && !filling_q[chunk_slot_q[chunk_head_q]];
   assign p0_free = !p0_valid_q || p0_advance;
   assign issue_fill = p0_free && fill_head_valid;
   assign issue_chunk = p0_free && !fill_head_valid && chunk_ready;
-  assign op_ready_o = p0_free && !fill_head_valid && !chunk_ready && resources_ok;
+  assign op_ready_o = p0_free && !fill_head_valid && !chunk_ready && resources_ok && !(sweep_force_q && sweep_room);
   assign issue_op = op_valid_i && op_ready_o;
   assign fill_pop = issue_fill;
+
+  // A sweep takes P0 only when no op is offered, unless a clean has waited too long for a gap. It also leaves
+  // room in the write-back buffer, so evictions of the ops that follow do not stall behind its write.
+  assign sweep_room = wb_free_i > WbCountWidth'(lookups_012) + WbCountWidth'(sweeps_012) +
+                                  WbCountWidth'(SweepWbReserve);
+  assign issue_sweep = p0_free && !fill_head_valid && !chunk_ready && sweep_base && sweep_room &&
+                       (!op_valid_i || sweep_force_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,8 +227,10 @@ module hsw_valid_bitmap
       p0_bit_q   <= '0;
       p0_slot_q  <= '0;
       p0_mshr_q  <= '0;
+      p0_sweep_q <= 1'b0;
     end else if (p0_free) begin
-      p0_valid_q <= issue_fill || issue_chunk || issue_op;
+      p0_valid_q <= issue_fill || issue_chunk || issue_op || issue_sweep;
+      p0_sweep_q <= issue_sweep;
       if (issue_fill) begin
         p0_kind_q <= BmFill;
         p0_mshr_q <= fill_head[FillWidth-1:BmLineBits];
@@ -205,6 +241,9 @@ module hsw_valid_bitmap
         p0_kind_q <= op_i.kind;
         p0_key_q  <= op_i.key;
         p0_bit_q  <= op_i.bit_index;
+      end else if (issue_sweep) begin
+        p0_kind_q <= BmChunkRead;
+        p0_slot_q <= walk_ptr_q;
       end
     end
   end
@@ -249,6 +288,7 @@ module hsw_valid_bitmap
       p1_mshr_q     <= '0;
       p1_match_q    <= '0;
       p1_wb_match_q <= '0;
+      p1_sweep_q    <= 1'b0;
     end else begin
       p1_valid_q <= p0_advance;
       if (p0_advance) begin
@@ -259,6 +299,7 @@ module hsw_valid_bitmap
         p1_mshr_q     <= p0_mshr_q;
         p1_match_q    <= p0_match;
         p1_wb_match_q <= p0_wb_match;
+        p1_sweep_q    <= p0_sweep_q;
       end
     end
   end
@@ -314,7 +355,13 @@ module hsw_valid_bitmap
   assign fill_req_valid_o = p1_alloc && !p1_forward;
   assign fill_req_key_o = p1_key_q;
   assign fill_req_id_o = p1_new_mshr;
-  assign wb_supersede_o = p1_forward ? p1_wb_match_q : '0;
+
+  // Sweep pushes a line that is dirty and complete. Only the op behind can change the slot before P2, and its
+  // changes show one cycle after P2 has taken the line, so the state seen here holds for the push.
+  logic p1_sweep_push;
+
+  assign p1_sweep_push = p1_valid_q && p1_sweep_q && tag_valid_q[p1_slot_q] && dirty_q[p1_slot_q] &&
+                         !filling_q[p1_slot_q] && !invalidate_i;
 
   hsw_ram_1r1w #(
       .Depth(BmSlots),
@@ -340,9 +387,12 @@ module hsw_valid_bitmap
       p2_forward_q    <= 1'b0;
       p2_evict_q      <= 1'b0;
       p2_victim_key_q <= '0;
+      p2_sweep_q      <= 1'b0;
+      p2_sweep_push_q <= 1'b0;
     end else begin
-      p2_valid_q <= p1_valid_q;
-      p2_evict_q <= p1_evict;
+      p2_valid_q      <= p1_valid_q;
+      p2_evict_q      <= p1_evict;
+      p2_sweep_push_q <= p1_sweep_push;
       if (p1_valid_q) begin
         p2_kind_q       <= p1_kind_q;
         p2_bit_q        <= p1_bit_q;
@@ -350,7 +400,8 @@ module hsw_valid_bitmap
         p2_mshr_q       <= p1_mshr_q;
         p2_alloc_q      <= p1_alloc;
         p2_forward_q    <= p1_forward;
-        p2_victim_key_q <= tag_q[victim_q];
+        p2_sweep_q      <= p1_sweep_q;
+        p2_victim_key_q <= p1_sweep_q ? tag_q[p1_slot_q] : tag_q[victim_q];
       end
     end
   end
@@ -410,11 +461,25 @@ module hsw_valid_bitmap
     end
   end
 
-  assign wb_push_valid_o = p2_valid_q && p2_evict_q;
+  logic sweep_push;
+  logic [BmWbDepth-1:0] push_supersede;
+
+  assign sweep_push = p2_valid_q && p2_sweep_push_q && !invalidate_i;
+  assign wb_push_valid_o = (p2_valid_q && p2_evict_q) || sweep_push;
   assign wb_push_key_o = p2_victim_key_q;
   assign wb_push_data_o = p2_value;
 
-  assign chunk_rsp_valid_o = p2_valid_q && (p2_kind_q == BmChunkRead);
+  // A swept line stays cached, so an older entry of the same line can still be forwardable when the line is
+  // pushed again. Every push clears the forward match of older entries with its key, to keep one match per line.
+  always_comb begin
+    for (int e = 0; e < BmWbDepth; e++) begin
+      push_supersede[e] = wb_push_valid_o && wb_match_i[e] && (wb_key_i[e] == p2_victim_key_q);
+    end
+  end
+
+  assign wb_supersede_o = (p1_forward ? p1_wb_match_q : '0) | push_supersede;
+
+  assign chunk_rsp_valid_o = p2_valid_q && (p2_kind_q == BmChunkRead) && !p2_sweep_q;
   assign chunk_rsp_data_o = p2_value;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -449,6 +514,8 @@ module hsw_valid_bitmap
       mshr_busy_q <= '0;
       mshr_free_q <= (BmMshrWidth + 1)'(BmMshrs);
     end else begin
+      // The op in P1 writes after the swept copy was taken, so its dirty set below wins
+      if (sweep_push) dirty_q[p2_slot_q] <= 1'b0;
       if (p1_alloc) begin
         tag_valid_q[victim_q] <= 1'b1;
         filling_q[victim_q]   <= !p1_forward;
@@ -546,6 +613,100 @@ module hsw_valid_bitmap
   end
 
   // ---------------------------------------------------------------------------
+  // Sweep walker, one slot per cycle
+  logic [IdleWidth-1:0] idle_count_q;
+  logic [StarveWidth-1:0] starve_q;
+  logic clean_active_q;
+  logic walk_dirty;
+  logic sweep_run;
+
+  assign sweep_run = (idle_count_q == IdleWidth'(SweepIdleCycles)) || clean_active_q;
+  assign walk_dirty = tag_valid_q[walk_ptr_q] && dirty_q[walk_ptr_q] && !filling_q[walk_ptr_q];
+  assign sweep_base = sweep_run && walk_dirty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_count_q  <= '0;
+      walk_ptr_q    <= '0;
+      starve_q      <= '0;
+      sweep_force_q <= 1'b0;
+    end else begin
+      if (!quiet_i || op_valid_i) begin
+        idle_count_q <= '0;
+      end else if (idle_count_q != IdleWidth'(SweepIdleCycles)) begin
+        idle_count_q <= idle_count_q + 1'b1;
+      end
+
+      // A clean line is passed over, a dirty one waits for its issue
+      if (sweep_run && (!walk_dirty || issue_sweep)) walk_ptr_q <= walk_ptr_q + 1'b1;
+
+      if (!clean_active_q || !walk_dirty || issue_sweep) begin
+        starve_q <= '0;
+      end else if (starve_q != StarveWidth'(CleanStarveCycles - 1)) begin
+        starve_q <= starve_q + 1'b1;
+      end
+      sweep_force_q <= clean_active_q && walk_dirty && !issue_sweep &&
+                       (starve_q == StarveWidth'(CleanStarveCycles - 1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clean: every line dirty at the request, and every write-back already queued, written and acknowledged
+  logic                    clean_gathering;
+  logic                    clean_p0_old_q;
+  logic [             1:0] clean_gather_q;
+  logic [     BmSlots-1:0] clean_pending_q;
+  logic [     BmSlots-1:0] clean_pending_d;
+  logic [WbCountWidth-1:0] clean_owed_q;
+  logic [WbCountWidth-1:0] wb_count_next;
+
+  assign clean_gathering = clean_i || (clean_gather_q != '0);
+  assign wb_count_next = WbCountWidth'(BmWbDepth) - wb_free_i + WbCountWidth'(wb_push_valid_o) -
+                         WbCountWidth'(wb_ack_i);
+
+  // Lines keep joining the clean until the op that sat in P0 at the request has marked its line dirty
+  always_comb begin
+    clean_pending_d = clean_pending_q;
+    if (clean_gathering) clean_pending_d = clean_pending_d | (tag_valid_q & dirty_q);
+    if (wb_push_valid_o) clean_pending_d[p2_slot_q] = 1'b0;
+    if (invalidate_i) clean_pending_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_active_q  <= 1'b0;
+      clean_p0_old_q  <= 1'b0;
+      clean_gather_q  <= '0;
+      clean_pending_q <= '0;
+      clean_owed_q    <= '0;
+      clean_done_o    <= 1'b0;
+    end else begin
+      clean_pending_q <= clean_pending_d;
+      clean_p0_old_q  <= (clean_i || clean_p0_old_q) && p0_valid_q && !p0_advance;
+      if (clean_i || clean_p0_old_q) begin
+        clean_gather_q <= 2'(CleanGatherCycles);
+      end else if (clean_gather_q != '0) begin
+        clean_gather_q <= clean_gather_q - 1'b1;
+      end
+
+      // Writes queued up to the last pending push are owed, and B responses retire them in order
+      if (clean_gathering || (clean_pending_d != '0)) begin
+        clean_owed_q <= wb_count_next;
+      end else if (wb_ack_i && (clean_owed_q != '0)) begin
+        clean_owed_q <= clean_owed_q - 1'b1;
+      end
+
+      clean_done_o <= 1'b0;
+      if (clean_i) begin
+        clean_active_q <= 1'b1;
+      end else if (clean_active_q && !clean_gathering && (clean_pending_q == '0) && (clean_owed_q == '0)) begin
+        clean_active_q <= 1'b0;
+        clean_done_o   <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Checks
   `HSW_ASSERT(FillDataNeverFull, fill_valid_i |-> fill_push_ready)
   `HSW_ASSERT(FillForBusyMshr, p2_fill_done |-> mshr_busy_q[p2_mshr_q])
@@ -558,6 +719,14 @@ module hsw_valid_bitmap
   `HSW_ASSERT(SomeSlotEvictable, evictable != '0)
   `HSW_ASSERT(MshrCountMatches, mshr_free_q == (BmMshrWidth + 1)'(BmMshrs - $countones(mshr_busy_q)
               ))
+  `HSW_ASSERT(OneIssue, $onehot0({issue_fill, issue_chunk, issue_op, issue_sweep}))
+  `HSW_ASSERT(SweepKeepsReserve, issue_sweep |-> wb_free_i > WbCountWidth'(SweepWbReserve))
+  `HSW_ASSERT(OnePushPerCycle, !(p2_valid_q && p2_evict_q && sweep_push))
+  `HSW_ASSERT(SweptLineComplete, sweep_push |-> !filling_q[p2_slot_q] && tag_valid_q[p2_slot_q])
+  `HSW_COVER(SweepPushed, sweep_push)
+  `HSW_COVER(SweepForced, issue_sweep && op_valid_i)
+  `HSW_COVER(SweepAndEvictSameLine, sweep_push && p1_evict && (victim_q == p2_slot_q))
+  `HSW_COVER(CleanDone, clean_done_o)
   `HSW_ASSERT_HANDSHAKE(OpHandshake, op_valid_i, op_ready_o, op_i)
   `HSW_ASSERT_KNOWN(OpValidKnown, op_valid_i)
 

@@ -39,6 +39,10 @@ module hsw_valid_tracker
     output logic                          bm_rsp_valid_o,
     output logic   [    AxiDataWidth-1:0] bm_rsp_data_o,
 
+    // Bitmap write-back to DRAM
+    input  logic bm_clean_req_i,
+    output logic bm_clean_done_o,
+
     // DRAM client port
     output logic      dram_req_valid_o,
     input  logic      dram_req_ready_i,
@@ -265,6 +269,12 @@ module hsw_valid_tracker
   end
 
   // ---------------------------------------------------------------------------
+  // Bitmap write-back: the cache sweeps its dirty lines once no record or chunk request has come for a while
+  logic bm_quiet;
+
+  assign bm_quiet = !commit_valid_i && !bm_req_valid_i && !rec_valid && !chunk_valid;
+
+  // ---------------------------------------------------------------------------
   // Bitmap cache and its DRAM port
   logic                       fill_req_valid;
   bm_key_t                    fill_req_key;
@@ -285,6 +295,9 @@ module hsw_valid_tracker
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .invalidate_i     (format_i),
+      .quiet_i          (bm_quiet),
+      .clean_i          (bm_clean_req_i),
+      .clean_done_o     (bm_clean_done_o),
       .op_valid_i       (op_valid_q),
       .op_ready_o       (op_ready),
       .op_i             (op_q),
@@ -303,7 +316,8 @@ module hsw_valid_tracker
       .wb_match_i       (wb_match),
       .wb_key_i         (wb_key),
       .wb_data_i        (wb_data),
-      .wb_free_i        (wb_free)
+      .wb_free_i        (wb_free),
+      .wb_ack_i         (dram_b_valid_i)
   );
 
   hsw_valid_dram u_dram (

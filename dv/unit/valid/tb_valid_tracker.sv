@@ -3,7 +3,9 @@
 // A small write-point model drives commit records, opens, closes, relocations, unmaps and GC chunk reads, keeps its
 // own map, bitmap and counts, and checks every count event, every chunk read and, at the end, the counts held in
 // the counter RAM and the open flops. The DRAM model answers with random latency and backpressure, and flags a
-// line read while a write-back of that line is still waiting for its B.
+// line read while a write-back of that line is still waiting for its B. After each phase the bitmap in DRAM must
+// match the model once the tracker has been quiet, and a clean requested under traffic must leave every bit not
+// touched since the request right in DRAM before its done pulse.
 module tb_valid_tracker;
   import hsw_pkg::*;
 
@@ -35,6 +37,8 @@ module tb_valid_tracker;
   logic [BitmapChunkWidth-1:0] bm_req_chunk;
   logic bm_rsp_valid;
   logic [AxiDataWidth-1:0] bm_rsp_data;
+  logic clean_req;
+  logic clean_done;
   logic dram_req_valid;
   logic dram_req_ready;
   dram_req_t dram_req;
@@ -67,6 +71,8 @@ module tb_valid_tracker;
       .bm_req_chunk_i  (bm_req_chunk),
       .bm_rsp_valid_o  (bm_rsp_valid),
       .bm_rsp_data_o   (bm_rsp_data),
+      .bm_clean_req_i  (clean_req),
+      .bm_clean_done_o (clean_done),
       .dram_req_valid_o(dram_req_valid),
       .dram_req_ready_i(dram_req_ready),
       .dram_req_o      (dram_req),
@@ -231,7 +237,15 @@ module tb_valid_tracker;
     return v;
   endfunction
 
+  // Bits changed since a clean request, per line key
+  bit clean_watch = 0;
+  logic [255:0] clean_touched[logic [23:0]];
+
   function automatic void touch_chunks(logic [31:0] ppa);
+    if (clean_watch) begin
+      if (!clean_touched.exists(ppa[31:8])) clean_touched[ppa[31:8]] = '0;
+      clean_touched[ppa[31:8]][ppa[7:0]] = 1'b1;
+    end
     foreach (chunk_q[k]) begin
       if (ppa[31:20] == chunk_q[k].sb[11:0] && ppa[19:8] == chunk_q[k].chunk[11:0]) begin
         chunk_q[k].touched[ppa[7:0]] = 1'b1;
@@ -602,6 +616,77 @@ module tb_valid_tracker;
     drain();
   endtask
 
+  // Bitmap lines in the DRAM model against the model bitmap, or against a snapshot where bits were not touched since
+  function automatic logic [255:0] dram_line(int sb, int chunk);
+    logic [39:0] a;
+    a = cfg.bitmap_base + {4'b0, sb[11:0], chunk[11:0], 5'b0};
+    return mem.exists(a) ? mem[a] : '0;
+  endfunction
+
+  task automatic check_dram(string when, bit use_snap, const ref logic [255:0] snap[NumSb][Chunks]);
+    int bad;
+    bad = 0;
+    for (int s = 0; s < NumSb; s++) begin
+      for (int c = 0; c < Chunks; c++) begin
+        logic [255:0] want;
+        logic [255:0] mask;
+        logic [23:0] key;
+        key  = {s[11:0], c[11:0]};
+        want = use_snap ? snap[s][c] : ref_chunk(s, c);
+        mask = (use_snap && clean_touched.exists(key)) ? ~clean_touched[key] : '1;
+        if (((dram_line(s, c) ^ want) & mask) != '0) begin
+          bad++;
+          if (bad <= 5)
+            fail($sformatf("%s: DRAM bitmap of superblock %0d chunk %0d is %h, want %h (mask %h)", when, s, c,
+                           dram_line(s, c), want, mask));
+        end
+      end
+    end
+    $display("%s: %0d bitmap lines in DRAM compared, %0d wrong", when, NumSb * Chunks, bad);
+  endtask
+
+  logic [255:0] no_snap[NumSb][Chunks];
+
+  // The sweep starts after 64 quiet cycles; give it time to write every dirty line
+  task automatic check_swept(string when);
+    traffic_idle(6000);
+    check_dram(when, 0, no_snap);
+  endtask
+
+  // Clean under traffic: snapshot the model, pulse the request, keep records coming until done
+  task automatic clean_under_traffic();
+    logic [255:0] snap[NumSb][Chunks];
+    longint start;
+    // records still queued in the tracker at the request are not part of the clean
+    while (credits != 32) begin
+      idle_inputs();
+      @(posedge clk);
+    end
+    traffic_idle(8);
+    for (int s = 0; s < NumSb; s++) for (int c = 0; c < Chunks; c++) snap[s][c] = ref_chunk(s, c);
+    clean_touched.delete();
+    clean_watch = 1;
+    clean_req <= 1'b1;
+    @(posedge clk);
+    clean_req <= 1'b0;
+    start = cycle;
+    while (!clean_done && cycle - start < 20000) begin
+      if (free_list.size() < 2) recycle();
+      if (free_list.size() < 2 || clean_done) begin
+        idle_inputs();
+        @(posedge clk);
+      end else begin
+        traffic_cycle(20, 5, 0);
+      end
+    end
+    idle_inputs();
+    clean_watch = 0;
+    if (!clean_done) fail("clean: no done pulse within 20000 cycles");
+    $display("clean: done after %0d cycles under traffic, %0d lines touched since the request", cycle - start,
+             clean_touched.size());
+    check_dram("clean", 1, snap);
+  endtask
+
   // ---------------------------------------------------------------------------
   int seed;
   initial begin
@@ -611,6 +696,7 @@ module tb_valid_tracker;
     cfg = '0;
     cfg.bitmap_base = 40'h10_0000_0000;
     bm_req_valid = 1'b0;
+    clean_req = 1'b0;
     idle_inputs();
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -641,8 +727,20 @@ module tb_valid_tracker;
     end
     drain();
     check_counts();
+    check_swept("phase 1 sweep");
     check_bitmap();
     check_counts();
+    for (int n = 0; n < 1500; n++) begin
+      traffic_cycle(20, 5, 3);
+      if (free_list.size() < 2) begin
+        recycle();
+        if (free_list.size() < 2) gc_until_free();
+      end
+    end
+    clean_under_traffic();
+    drain();
+    check_counts();
+    check_bitmap();
     $display("phase 1 done: %0d records, %0d chunks, peak fills %0d", seq_counter, chunks_checked,
              max_outstanding);
 
@@ -670,6 +768,7 @@ module tb_valid_tracker;
     end
     drain();
     check_counts();
+    check_swept("phase 2 sweep");
     check_bitmap();
     $display("phase 2 done");
 
@@ -695,6 +794,7 @@ module tb_valid_tracker;
         fail("below one record every four cycles");
     end
     check_counts();
+    check_swept("phase 3 sweep");
     check_bitmap();
 
     if (errors == 0) $display("PASS");
