@@ -664,7 +664,7 @@ module hsw_valid_bitmap
   assign wb_count_next = WbCountWidth'(BmWbDepth) - wb_free_i + WbCountWidth'(wb_push_valid_o) -
                          WbCountWidth'(wb_ack_i);
 
-  // Lines keep joining the clean until the op that sat in P0 at the request has marked its line dirty
+  // Lines keep joining the clean until the op taken at the request, or held in P0 then, has marked its line dirty
   always_comb begin
     clean_pending_d = clean_pending_q;
     if (clean_gathering) clean_pending_d = clean_pending_d | (tag_valid_q & dirty_q);
@@ -682,7 +682,11 @@ module hsw_valid_bitmap
       clean_done_o    <= 1'b0;
     end else begin
       clean_pending_q <= clean_pending_d;
-      clean_p0_old_q  <= (clean_i || clean_p0_old_q) && p0_valid_q && !p0_advance;
+      if (clean_i) begin
+        clean_p0_old_q <= issue_op || (p0_valid_q && !p0_advance);
+      end else if (p0_advance) begin
+        clean_p0_old_q <= 1'b0;
+      end
       if (clean_i || clean_p0_old_q) begin
         clean_gather_q <= 2'(CleanGatherCycles);
       end else if (clean_gather_q != '0) begin

@@ -270,9 +270,27 @@ module hsw_valid_tracker
 
   // ---------------------------------------------------------------------------
   // Bitmap write-back: the cache sweeps its dirty lines once no record or chunk request has come for a while
-  logic bm_quiet;
+  logic   bm_quiet;
+  logic   clean_wait_q;
+  stamp_t clean_stamp_q;
+  logic   clean_go;
 
   assign bm_quiet = !commit_valid_i && !bm_req_valid_i && !rec_valid && !chunk_valid;
+
+  // A clean goes to the cache once every record up to the request has left the queue and its last op is taken
+  assign clean_go = clean_wait_q && (pop_count_q == clean_stamp_q) && (!op_valid_q || op_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_wait_q  <= 1'b0;
+      clean_stamp_q <= '0;
+    end else if (bm_clean_req_i) begin
+      clean_wait_q  <= 1'b1;
+      clean_stamp_q <= stamp_now;
+    end else if (clean_go) begin
+      clean_wait_q <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Bitmap cache and its DRAM port
@@ -296,7 +314,7 @@ module hsw_valid_tracker
       .rst_ni           (rst_ni),
       .invalidate_i     (format_i),
       .quiet_i          (bm_quiet),
-      .clean_i          (bm_clean_req_i),
+      .clean_i          (clean_go),
       .clean_done_o     (bm_clean_done_o),
       .op_valid_i       (op_valid_q),
       .op_ready_o       (op_ready),

@@ -653,21 +653,17 @@ module tb_valid_tracker;
     check_dram(when, 0, no_snap);
   endtask
 
-  // Clean under traffic: snapshot the model, pulse the request, keep records coming until done
+  // Clean in mid-traffic, with records still queued in the tracker: snapshot the model, pulse the request beside
+  // the next record (counted as touched), and keep records coming until done
   task automatic clean_under_traffic();
     logic [255:0] snap[NumSb][Chunks];
     longint start;
-    // records still queued in the tracker at the request are not part of the clean
-    while (credits != 32) begin
-      idle_inputs();
-      @(posedge clk);
-    end
-    traffic_idle(8);
     for (int s = 0; s < NumSb; s++) for (int c = 0; c < Chunks; c++) snap[s][c] = ref_chunk(s, c);
+    $display("clean: requested with %0d records queued in the tracker", 32 - credits);
     clean_touched.delete();
     clean_watch = 1;
     clean_req <= 1'b1;
-    @(posedge clk);
+    traffic_cycle(20, 5, 0);
     clean_req <= 1'b0;
     start = cycle;
     while (!clean_done && cycle - start < 20000) begin
