@@ -374,6 +374,33 @@ is erased and used from page 0. Anchor unit word 0: magic ``0x4853_5741`` (31:0)
 checkpoint record (95:64), ``C`` (191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint
 and counts up.
 
+Bitmap write-back
+-----------------
+
+The validity bitmaps are kept in DRAM behind the validity tracker's 64-line write-back cache, and we write dirty lines
+back without waiting for their eviction, so the DRAM copy catches up whenever the tracker goes quiet. After 64 cycles
+with no commit record and no bitmap chunk request, a walker steps over the cache slots one per cycle and writes every
+dirty line back, leaving it cached and clean. A new record or request stops the walk, which picks up where it stopped
+after the next 64 quiet cycles. A checkpoint asks for the same walk at once by pulsing ``bm_clean_req_i``. The clean
+covers every commit record the tracker has taken up to and including the request cycle, and ``bm_clean_done_o``
+pulses for one cycle once those bits, and every bitmap write queued before, have been acknowledged by DRAM. Bit updates
+keep priority over the walk, but a clean that has found no free cycle for 16 cycles takes one. A request that arrives
+while a clean is running joins it, and one done pulse answers both. The top level holds the request low until the
+checkpoint engine drives it.
+
+.. list-table:: Clean port of ``hsw_valid_tracker``
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``bm_clean_req_i``
+     - in
+     - one-cycle request to write back the bitmap lines dirty at this point
+   * - ``bm_clean_done_o``
+     - out
+     - one-cycle pulse when the requested lines are in DRAM
+
 Power loss
 ----------
 
