@@ -40,8 +40,8 @@ module hsw_valid_tracker
     output logic   [    AxiDataWidth-1:0] bm_rsp_data_o,
 
     // Bitmap write-back to DRAM
-    input  logic bm_clean_req_i,
-    output logic bm_clean_done_o,
+    input  logic                          bm_clean_req_i,
+    output logic                          bm_clean_done_o,
 
     // DRAM client port
     output logic      dram_req_valid_o,
