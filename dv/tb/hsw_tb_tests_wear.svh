@@ -5,9 +5,6 @@
   localparam logic [11:0] RegEraseCount = 12'h0E8;
 
   // Settings
-  int unsigned wear_spread = 0;
-  int unsigned force_gap = 4;
-  int unsigned refresh_reads = 0;
 
   // ---------------------------------------------------------------------------
   // Flash-port monitor: superblock erases counted on die 0, reads per block since its last erase, failed statuses

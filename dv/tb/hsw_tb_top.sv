@@ -890,6 +890,9 @@ module hsw_tb_top
 
   // Offer host commands on the LBAs that GC has just read
   int unsigned gc_read_delay = 0;
+  int unsigned wear_spread = 0;
+  int unsigned force_gap = 4;
+  int unsigned refresh_reads = 0;
 
   function automatic int unsigned take_gc_lbas(input int unsigned max, input int unsigned mode);
     int unsigned n = 0;

@@ -81,7 +81,9 @@ module tb_hsw_axi_mux;
       .axi_ar_o        (axi_ar),
       .axi_rvalid_i    (axi_rvalid),
       .axi_rready_o    (axi_rready),
-      .axi_r_i         (axi_r)
+      .axi_r_i         (axi_r),
+      .err_valid_o     (),
+      .err_o           ()
   );
 
   initial clk = 1'b0;

@@ -2457,8 +2457,8 @@ module tb_map_update;
       end
       "clean_quiet": begin
         for (int r = 0; r < 6; r++) begin
-          longint first = (r % 2 == 0) ? 0 : lba_base + rnd(int'(lba_range / 2));
-          longint last = (r % 2 == 0) ? lba_count - 1 : first + rnd(int'(lba_range / 2));
+          automatic longint first = (r % 2 == 0) ? 0 : lba_base + rnd(int'(lba_range / 2));
+          automatic longint last = (r % 2 == 0) ? lba_count - 1 : first + rnd(int'(lba_range / 2));
           longint writes;
           gen_on = 1;
           wait_cycles(traffic_cycles);
@@ -2529,7 +2529,7 @@ module tb_map_update;
         drain();
         if (next_seq <= 64'h0000_0001_0000_0000) fail("the sequence did not cross 2^32 after the load");
         for (int r = 0; r < 2; r++) begin
-          seq_t first = (r == 0) ? 64'h0000_0123_0000_0005 : '0;
+          automatic seq_t first = (r == 0) ? 64'h0000_0123_0000_0005 : '0;
           cfg.seq_init = first;
           format <= 1'b1;
           @(negedge clk);
