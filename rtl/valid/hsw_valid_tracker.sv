@@ -31,6 +31,9 @@ module hsw_valid_tracker
     output logic          cnt_evt_valid_o,
     output sb_count_evt_t cnt_evt_o,
 
+    // Valid units over all superblocks
+    output logic [ValidTotalWidth-1:0] valid_total_o,
+
     // Bitmap chunk reads for GC
     input  logic                          bm_req_valid_i,
     output logic                          bm_req_ready_o,
@@ -596,6 +599,22 @@ module hsw_valid_tracker
   end
 
   // ---------------------------------------------------------------------------
+  // Valid units in total, taken from the records as they are sequenced
+  logic [ValidTotalWidth-1:0] valid_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_total_q <= '0;
+    end else if (format_i) begin
+      valid_total_q <= '0;
+    end else if (rec_pop) begin
+      valid_total_q <= valid_total_q + ValidTotalWidth'(need_set) - ValidTotalWidth'(need_clear);
+    end
+  end
+
+  assign valid_total_o = valid_total_q;
+
+  // ---------------------------------------------------------------------------
   // Checks
   logic unused_commit;
   assign unused_commit = ^{commit_i.lba, commit_i.stream, commit_i.handle, commit_i.fua};
@@ -617,6 +636,7 @@ module hsw_valid_tracker
   `HSW_ASSERT(
       OpenCountNoUnderflow,
       c1_valid_q && !c1_close_q |-> ((c1_dec_hit_q & ~c1_inc_hit_q) == '0) || (c1_close_count != '0))
+  `HSW_ASSERT(ValidTotalNoUnderflow, rec_pop && need_clear && !need_set |-> valid_total_q != '0)
   `HSW_ASSERT(NoRecordsInFormat, format_busy_q |-> !commit_valid_i)
   `HSW_ASSERT(OneOpenMatch, $onehot0(c0_dec_hit) && $onehot0(c0_inc_hit))
   `HSW_ASSERT_HANDSHAKE(BmReqHandshake, bm_req_valid_i, bm_req_ready_o, {
