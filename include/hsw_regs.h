@@ -33,6 +33,16 @@
 #define HSW_EXC_DATA_OFFSET        0x064u
 #define HSW_EXC_POP_OFFSET         0x068u
 
+/* Watermark controller */
+#define HSW_WM_RAW_UNITS_OFFSET    0x0C0u
+#define HSW_WM_RAW_RECIP_OFFSET    0x0C4u
+#define HSW_WM_SPAN_OFFSET         0x0C8u
+#define HSW_WM_GAIN_OFFSET         0x0CCu
+#define HSW_WM_METER_OFFSET        0x0D0u
+#define HSW_WM_STATE_OFFSET        0x0D4u
+#define HSW_WM_START_CUR_OFFSET    0x0D8u
+#define HSW_WM_URGENT_CUR_OFFSET   0x0DCu
+
 /* Statistics counters: LO at base + stride * i, HI four bytes above; reading LO latches HI */
 #define HSW_STAT_BASE_OFFSET       0x100u
 #define HSW_STAT_STRIDE            0x8u
@@ -60,6 +70,11 @@
 #define HSW_WM_URGENT_RESET        0x00060004u
 #define HSW_WM_RESERVE_RESET       0x00000002u
 #define HSW_FREE_COUNT_RESET       0x00000000u
+#define HSW_WM_RAW_UNITS_RESET     0x00000000u
+#define HSW_WM_RAW_RECIP_RESET     0x00000000u
+#define HSW_WM_SPAN_RESET          0x12121002u
+#define HSW_WM_GAIN_RESET          0x00040000u
+#define HSW_WM_METER_RESET         0x33010000u
 #define HSW_EXC_STATUS_RESET       0x00000000u
 #define HSW_EXC_DATA_RESET         0x00000000u
 
@@ -122,6 +137,50 @@
 #define HSW_WM_OFF_SHIFT     16u
 #define HSW_WM_OFF_MASK      0x1FFF0000u
 #define HSW_WM_RESERVE_MASK  0x00001FFFu
+
+/* WM_RAW_RECIP: round(2^(16 + SHIFT) / WM_RAW_UNITS) */
+#define HSW_WM_RECIP_SHIFT           0u
+#define HSW_WM_RECIP_MASK            0x00FFFFFFu
+#define HSW_WM_RECIP_SHIFT_SHIFT     24u
+#define HSW_WM_RECIP_SHIFT_MASK      0x3F000000u
+
+/* WM_SPAN */
+#define HSW_WM_START_MIN_SHIFT       0u
+#define HSW_WM_START_MIN_MASK        0x000000FFu
+#define HSW_WM_START_MAX_SHIFT       8u
+#define HSW_WM_START_MAX_MASK        0x0000FF00u
+#define HSW_WM_STOP_MIN_SHIFT        16u
+#define HSW_WM_STOP_MIN_MASK         0x000F0000u
+#define HSW_WM_URGENT_HYST_SHIFT     20u
+#define HSW_WM_URGENT_HYST_MASK      0x00F00000u
+#define HSW_WM_GC_ROOM_SHIFT         24u
+#define HSW_WM_GC_ROOM_MASK          0x0F000000u
+#define HSW_WM_SYS_ROOM_SHIFT        28u
+#define HSW_WM_SYS_ROOM_MASK         0xF0000000u
+
+/* WM_GAIN */
+#define HSW_WM_START_GAIN_SHIFT      0u
+#define HSW_WM_START_GAIN_MASK       0x0000FFFFu
+#define HSW_WM_STOP_GAIN_SHIFT       16u
+#define HSW_WM_STOP_GAIN_MASK        0xFFFF0000u
+
+/* WM_METER */
+#define HSW_WM_SB_TOTAL_SHIFT        0u
+#define HSW_WM_SB_TOTAL_MASK         0x00001FFFu
+#define HSW_WM_CKPT_SB_SHIFT         16u
+#define HSW_WM_CKPT_SB_MASK          0x001F0000u
+#define HSW_WM_EWMA_SHIFT_SHIFT      24u
+#define HSW_WM_EWMA_SHIFT_MASK       0x0F000000u
+#define HSW_WM_KP_SHIFT_SHIFT        28u
+#define HSW_WM_KP_SHIFT_MASK         0xF0000000u
+
+/* WM_STATE (read only, Q0.16) */
+#define HSW_WM_OP_EFF_SHIFT          0u
+#define HSW_WM_OP_EFF_MASK           0x0000FFFFu
+#define HSW_WM_VICTIM_RATIO_SHIFT    16u
+#define HSW_WM_VICTIM_RATIO_MASK     0xFFFF0000u
+
+/* WM_START_CUR and WM_URGENT_CUR (read only) use HSW_WM_ON and HSW_WM_OFF */
 
 /* FREE_COUNT */
 #define HSW_FREE_COUNT_NOW_SHIFT 0u

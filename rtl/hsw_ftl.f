@@ -37,5 +37,7 @@ rtl/sched/hsw_sched_pkg.sv
 rtl/sched/hsw_sched_read_pool.sv
 rtl/sched/hsw_sched_channel.sv
 rtl/sched/hsw_flash_sched.sv
+rtl/wm/hsw_wm_calc.sv
+rtl/wm/hsw_wm_meter.sv
 rtl/wm/hsw_wm_ctrl.sv
 rtl/hsw_ftl_top.sv

@@ -143,6 +143,9 @@ module hsw_ftl_top
   host_read_cpl_t hrd_cpl;
 
   // Throttle
+  wm_cfg_t     wm_cfg;
+  wm_status_t  wm_status;
+  logic        [ValidTotalWidth-1:0] valid_total;
   logic        wr_allow;
   logic        wr_credit;
   logic        gc_run;
@@ -261,7 +264,9 @@ module hsw_ftl_top
     .stat_i           (stat_all),
     .exc_valid_i      (exc_valid),
     .exc_i            (exc),
-    .irq_o            (irq_o)
+    .irq_o            (irq_o),
+    .wm_cfg_o         (wm_cfg),
+    .wm_status_i      (wm_status)
   );
 
   // Format fill of the DRAM tables
@@ -398,6 +403,7 @@ module hsw_ftl_top
     .sb_close_i       (sb_close),
     .cnt_evt_valid_o  (cnt_evt_valid),
     .cnt_evt_o        (cnt_evt),
+    .valid_total_o    (valid_total),
     .bm_req_valid_i   (bm_req_valid),
     .bm_req_ready_o   (bm_req_ready),
     .bm_req_sb_i      (bm_req_sb),
@@ -623,21 +629,26 @@ module hsw_ftl_top
     .fop_sts_i        (fop_sts_i)
   );
 
-  // Watermark controller and host throttle
+  // Watermark controller and host throttle. The system stream and footers are not built yet, so pads are the only
+  // units charged as host cost today.
   hsw_wm_ctrl u_wm (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .cfg_i         (cfg),
+    .wm_cfg_i      (wm_cfg),
     .ready_i       (block_ready),
     .free_count_i  (free_count),
+    .valid_total_i (valid_total),
     .pick_valid_i  (pick_valid),
     .pick_i        (pick),
     .reloc_landed_i(reloc_landed),
-    .sb_freed_i    (sb_freed),
+    .gc_busy_i     (gc_busy),
+    .sys_units_i   (stat_alloc[StatPadUnitsProg]),
     .gc_run_o      (gc_run),
     .gc_urgent_o   (gc_urgent),
     .wr_allow_o    (wr_allow),
     .wr_credit_o   (wr_credit),
+    .status_o      (wm_status),
     .exc_valid_o   (exc_valid[4]),
     .exc_o         (exc[4])
   );
@@ -686,7 +697,7 @@ module hsw_ftl_top
 
   // Idle clients ignore their handshakes and responses
   logic unused_top;
-  assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn
+  assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn ^ sb_freed
                     ^ (|dram_req_ready[DramClients-1:DramClientJournal])
                     ^ (|dram_w_ready[DramClients-1:DramClientJournal])
                     ^ (|dram_r_valid[DramClients-1:DramClientJournal])

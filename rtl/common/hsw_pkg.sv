@@ -533,4 +533,36 @@ package hsw_pkg;
     logic                      victim_cost_benefit;
   } cfg_t;
 
+  // ---------------------------------------------------------------------------
+  // Watermark controller: policy registers and the values it computes
+  localparam int unsigned WmQ16 = 16;
+  localparam int unsigned ValidTotalWidth = LbaWidth + 1;
+
+  typedef struct packed {
+    logic [31:0]               raw_units;
+    logic [23:0]               raw_recip;
+    logic [5:0]                raw_shift;
+    logic [7:0]                start_min;
+    logic [7:0]                start_max;
+    logic [3:0]                stop_min;
+    logic [3:0]                urgent_hyst;
+    logic [3:0]                gc_room;
+    logic [3:0]                sys_room;
+    logic [15:0]               start_gain;
+    logic [15:0]               stop_gain;
+    logic [FreeCountWidth-1:0] sb_total;
+    logic [4:0]                ckpt_sb;
+    logic [3:0]                ewma_shift;
+    logic [3:0]                kp_shift;
+  } wm_cfg_t;
+
+  typedef struct packed {
+    logic [WmQ16-1:0]          op_eff;
+    logic [WmQ16-1:0]          victim_ratio;
+    logic [FreeCountWidth-1:0] start_on;
+    logic [FreeCountWidth-1:0] start_off;
+    logic [FreeCountWidth-1:0] urgent_on;
+    logic [FreeCountWidth-1:0] urgent_off;
+  } wm_status_t;
+
 endpackage

@@ -38,7 +38,11 @@ module hsw_regs
     input  stat_inc_t                      stat_i,
     input  logic      [    ExcSources-2:0] exc_valid_i,
     input  exc_t      [    ExcSources-2:0] exc_i,
-    output logic                           irq_o
+    output logic                           irq_o,
+
+    // Watermark controller
+    output wm_cfg_t    wm_cfg_o,
+    input  wm_status_t wm_status_i
 );
 
   `include "hsw_assert.svh"
@@ -71,6 +75,14 @@ module hsw_regs
   localparam logic [ApbAddrWidth-1:0] AddrExcStatus = 12'h060;
   localparam logic [ApbAddrWidth-1:0] AddrExcData = 12'h064;
   localparam logic [ApbAddrWidth-1:0] AddrExcPop = 12'h068;
+  localparam logic [ApbAddrWidth-1:0] AddrWmRawUnits = 12'h0C0;
+  localparam logic [ApbAddrWidth-1:0] AddrWmRawRecip = 12'h0C4;
+  localparam logic [ApbAddrWidth-1:0] AddrWmSpan = 12'h0C8;
+  localparam logic [ApbAddrWidth-1:0] AddrWmGain = 12'h0CC;
+  localparam logic [ApbAddrWidth-1:0] AddrWmMeter = 12'h0D0;
+  localparam logic [ApbAddrWidth-1:0] AddrWmState = 12'h0D4;
+  localparam logic [ApbAddrWidth-1:0] AddrWmStartCur = 12'h0D8;
+  localparam logic [ApbAddrWidth-1:0] AddrWmUrgentCur = 12'h0DC;
   localparam logic [ApbAddrWidth-1:0] AddrStatBase = 12'h100;
   localparam logic [ApbAddrWidth-1:0] AddrStatLast = 12'h17C;
 
@@ -92,6 +104,13 @@ module hsw_regs
   localparam logic [31:0] WmUrgentReset = 32'h0006_0004;
   localparam logic [31:0] WmReserveMask = 32'h0000_1FFF;
   localparam logic [31:0] WmReserveReset = 32'h0000_0002;
+
+  // Watermark controller policy
+  localparam logic [31:0] WmRawRecipMask = 32'h3FFF_FFFF;
+  localparam logic [31:0] WmSpanReset = 32'h1212_1002;
+  localparam logic [31:0] WmGainReset = 32'h0004_0000;
+  localparam logic [31:0] WmMeterMask = 32'hFF1F_1FFF;
+  localparam logic [31:0] WmMeterReset = 32'h3301_0000;
 
   localparam int unsigned ExcDepth = 16;
   localparam int unsigned ExcPtrWidth = $clog2(ExcDepth);
@@ -123,7 +142,9 @@ module hsw_regs
   assign rd = access && !pwrite_i;
   assign aligned = paddr_i[1:0] == 2'b00;
   assign in_stat = (paddr_i >= AddrStatBase) && (paddr_i <= AddrStatLast);
-  assign mapped = aligned && (in_stat || (paddr_i <= AddrExcPop));
+  logic in_wm;
+  assign in_wm = (paddr_i >= AddrWmRawUnits) && (paddr_i <= AddrWmUrgentCur);
+  assign mapped = aligned && (in_stat || in_wm || (paddr_i <= AddrExcPop));
   assign stat_index = paddr_i[3+:StatIndexWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,6 +217,48 @@ module hsw_regs
       endcase
     end
   end
+
+  // Watermark controller registers
+  logic [31:0] wm_raw_units_q;
+  logic [31:0] wm_raw_recip_q;
+  logic [31:0] wm_span_q;
+  logic [31:0] wm_gain_q;
+  logic [31:0] wm_meter_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wm_raw_units_q <= '0;
+      wm_raw_recip_q <= '0;
+      wm_span_q      <= WmSpanReset;
+      wm_gain_q      <= WmGainReset;
+      wm_meter_q     <= WmMeterReset;
+    end else if (wr) begin
+      unique case (paddr_i)
+        AddrWmRawUnits: wm_raw_units_q <= merge(wm_raw_units_q, pwdata_i, pstrb_i, '1);
+        AddrWmRawRecip: wm_raw_recip_q <= merge(wm_raw_recip_q, pwdata_i, pstrb_i, WmRawRecipMask);
+        AddrWmSpan: wm_span_q <= merge(wm_span_q, pwdata_i, pstrb_i, '1);
+        AddrWmGain: wm_gain_q <= merge(wm_gain_q, pwdata_i, pstrb_i, '1);
+        AddrWmMeter: wm_meter_q <= merge(wm_meter_q, pwdata_i, pstrb_i, WmMeterMask);
+        default: ;
+      endcase
+    end
+  end
+
+  assign wm_cfg_o.raw_units   = wm_raw_units_q;
+  assign wm_cfg_o.raw_recip   = wm_raw_recip_q[23:0];
+  assign wm_cfg_o.raw_shift   = wm_raw_recip_q[29:24];
+  assign wm_cfg_o.start_min   = wm_span_q[7:0];
+  assign wm_cfg_o.start_max   = wm_span_q[15:8];
+  assign wm_cfg_o.stop_min    = wm_span_q[19:16];
+  assign wm_cfg_o.urgent_hyst = wm_span_q[23:20];
+  assign wm_cfg_o.gc_room     = wm_span_q[27:24];
+  assign wm_cfg_o.sys_room    = wm_span_q[31:28];
+  assign wm_cfg_o.start_gain  = wm_gain_q[15:0];
+  assign wm_cfg_o.stop_gain   = wm_gain_q[31:16];
+  assign wm_cfg_o.sb_total    = wm_meter_q[FreeCountWidth-1:0];
+  assign wm_cfg_o.ckpt_sb     = wm_meter_q[20:16];
+  assign wm_cfg_o.ewma_shift  = wm_meter_q[27:24];
+  assign wm_cfg_o.kp_shift    = wm_meter_q[31:28];
 
   // Configuration out
   assign cfg_o.enable              = ctrl_q[0];
@@ -373,6 +436,16 @@ module hsw_regs
         AddrHostDurableHi: read_value = host_durable_i[63:32];
         AddrExcStatus: read_value = {exc_overflow_q, 23'b0, 3'b0, exc_count_q};
         AddrExcData: read_value = (exc_count_q != '0) ? exc_q[exc_head_q] : '0;
+        AddrWmRawUnits: read_value = wm_raw_units_q;
+        AddrWmRawRecip: read_value = wm_raw_recip_q;
+        AddrWmSpan: read_value = wm_span_q;
+        AddrWmGain: read_value = wm_gain_q;
+        AddrWmMeter: read_value = wm_meter_q;
+        AddrWmState: read_value = {wm_status_i.victim_ratio, wm_status_i.op_eff};
+        AddrWmStartCur:
+        read_value = {3'b0, wm_status_i.start_off, 3'b0, wm_status_i.start_on};
+        AddrWmUrgentCur:
+        read_value = {3'b0, wm_status_i.urgent_off, 3'b0, wm_status_i.urgent_on};
         default: read_value = '0;
       endcase
     end

@@ -1,42 +1,49 @@
 // Watermark controller and host write throttle
 //
-// We compare the free superblock count against the start and urgent watermarks, each with its own on and off
-// threshold, and drive gc_run and gc_urgent. In urgent mode host writes need credits: every landed relocation of the
-// current victim adds (S - c) to an accumulator and a credit is released each time it holds c, where S is the data
-// units of a superblock and c the victim's valid count at pick, so the host earns (1 - u) x S over the whole victim.
-// A victim that is empty at pick grants S credits at once, paced one per cycle.
+// We track effective over-provisioning and a weighted victim valid ratio, and recompute the start, stop and urgent
+// watermarks from them (hsw_wm_calc). GC runs from the start on threshold until the stop threshold. Below the start
+// on threshold, and always in urgent mode, host writes need credits from the meter (hsw_wm_meter), which pays for
+// each victim the space it frees. Outside urgent mode a victim that frees almost nothing pauses GC until the host
+// has used a superblock, so GC never grinds on full victims toward a threshold it cannot reach.
 module hsw_wm_ctrl
   import hsw_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  cfg_t                         cfg_i,
-    input  logic                         ready_i,
-    input  logic    [FreeCountWidth-1:0] free_count_i,
-    input  logic                         pick_valid_i,
-    input  victim_t                      pick_i,
-    input  logic                         reloc_landed_i,
-    input  logic                         sb_freed_i,
-    output logic                         gc_run_o,
-    output logic                         gc_urgent_o,
-    output logic                         wr_allow_o,
-    output logic                         wr_credit_o,
-    output logic                         exc_valid_o,
-    output exc_t                         exc_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  cfg_t                                 cfg_i,
+    input  wm_cfg_t                              wm_cfg_i,
+    input  logic                                 ready_i,
+    input  logic           [ FreeCountWidth-1:0] free_count_i,
+    input  logic           [ValidTotalWidth-1:0] valid_total_i,
+    input  logic                                 pick_valid_i,
+    input  victim_t                              pick_i,
+    input  logic                                 reloc_landed_i,
+    input  logic                                 gc_busy_i,
+    input  logic           [   StatIncWidth-1:0] sys_units_i,
+    output logic                                 gc_run_o,
+    output logic                                 gc_urgent_o,
+    output logic                                 wr_allow_o,
+    output logic                                 wr_credit_o,
+    output wm_status_t                           status_o,
+    output logic                                 exc_valid_o,
+    output exc_t                                 exc_o
 );
 
   `include "hsw_assert.svh"
 
   localparam int unsigned DiesWidth = 8;
   localparam int unsigned DiePagesWidth = 18;
-  localparam int unsigned UnitsWidth = SbCountWidth;
-  localparam int unsigned AccWidth = 42;
+  // GC that stays idle this long with writes below the start watermark has nothing to collect
+  localparam int unsigned IdleLimit = 1024;
+  localparam int unsigned IdleWidth = $clog2(IdleLimit + 1);
+  // A victim that frees less than 1/32 of a superblock counts as full
+  localparam int unsigned FutileShift = 5;
 
   // Superblock data capacity
   logic [DiesWidth-1:0] dies_q;
   logic [DiePagesWidth-1:0] die_pages_q;
   logic [DiePagesWidth-1:0] footer_pages_q;
-  logic [UnitsWidth-1:0] sb_units_q;
+  sb_count_t sb_units_q;
   logic [DiePagesWidth-1:0] data_pages;
 
   assign data_pages = die_pages_q - footer_pages_q;
@@ -53,136 +60,141 @@ module hsw_wm_ctrl
       dies_q         <= DiesWidth'(cfg_i.channels) * DiesWidth'(cfg_i.dies_per_channel);
       die_pages_q    <= DiePagesWidth'(dies_q) * DiePagesWidth'(cfg_i.pages_per_block);
       footer_pages_q <= (die_pages_q + DiePagesWidth'(255)) >> 8;
-      sb_units_q     <= UnitsWidth'({data_pages, 4'b0000});
+      sb_units_q     <= SbCountWidth'({data_pages, 4'b0000});
     end
   end
 
-  // Watermarks with hysteresis
+  // Watermarks
+  wm_status_t status;
+  logic status_valid;
+
+  hsw_wm_calc u_calc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .wm_cfg_i      (wm_cfg_i),
+      .ready_i       (ready_i),
+      .sb_units_i    (sb_units_q),
+      .valid_total_i (valid_total_i),
+      .pick_valid_i  (pick_valid_i),
+      .pick_count_i  (pick_i.count),
+      .status_o      (status),
+      .status_valid_o(status_valid)
+  );
+
+  assign status_o = status;
+
+  // Hysteresis and the futile-victim stop
   logic gc_run_q;
   logic gc_urgent_q;
+  logic below_start_q;
   logic below_reserve_q;
   logic below_reserve;
+  logic futile_pick;
 
   assign below_reserve = ready_i && (free_count_i < cfg_i.wm_reserve);
+  assign futile_pick = pick_valid_i &&
+      ({1'b0, pick_i.count} + {1'b0, sb_units_q >> FutileShift} >= {1'b0, sb_units_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gc_run_q        <= 1'b0;
       gc_urgent_q     <= 1'b0;
+      below_start_q   <= 1'b0;
       below_reserve_q <= 1'b0;
     end else begin
       below_reserve_q <= below_reserve;
-      if (!ready_i) begin
-        gc_run_q    <= 1'b0;
-        gc_urgent_q <= 1'b0;
+      if (!ready_i || !status_valid) begin
+        gc_run_q      <= 1'b0;
+        gc_urgent_q   <= 1'b0;
+        below_start_q <= 1'b0;
       end else begin
-        if (free_count_i < cfg_i.wm_start_on) begin
+        below_start_q <= free_count_i < status.start_on;
+        if (free_count_i < status.start_on) begin
           gc_run_q <= 1'b1;
-        end else if (free_count_i >= cfg_i.wm_start_off) begin
+        end else if (free_count_i >= status.start_off) begin
           gc_run_q <= 1'b0;
         end
-        if (free_count_i < cfg_i.wm_urgent_on) begin
+        if (free_count_i < status.urgent_on) begin
           gc_urgent_q <= 1'b1;
-        end else if (free_count_i >= cfg_i.wm_urgent_off) begin
+        end else if (free_count_i >= status.urgent_off) begin
           gc_urgent_q <= 1'b0;
         end
       end
     end
   end
 
-  assign gc_run_o    = gc_run_q;
-  assign gc_urgent_o = gc_urgent_q;
-  assign wr_allow_o  = !gc_urgent_q;
+  // A futile pick holds GC until the host has taken a superblock from the pool, so at most one full victim is
+  // relocated for each superblock the host fills
+  logic futile_q;
+  logic [FreeCountWidth-1:0] futile_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      futile_q      <= 1'b0;
+      futile_free_q <= '0;
+    end else if (!ready_i || gc_urgent_q) begin
+      futile_q <= 1'b0;
+    end else if (futile_pick) begin
+      futile_q      <= 1'b1;
+      futile_free_q <= free_count_i;
+    end else if (free_count_i < futile_free_q) begin
+      futile_q <= 1'b0;
+    end
+  end
+
+  assign gc_run_o    = ready_i && ((gc_run_q && !futile_q) || gc_urgent_q);
+  assign gc_urgent_o = ready_i && gc_urgent_q;
+
+  // Writes are metered while GC runs and has work, so the pool neither drains nor climbs to the stop threshold
+  // in steady state, and always in urgent mode
+  logic [IdleWidth-1:0] idle_q;
+  logic gc_idle_long;
+  logic meter;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '0;
+    end else if (!ready_i || gc_busy_i || pick_valid_i) begin
+      idle_q <= '0;
+    end else if (!gc_idle_long) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  assign gc_idle_long = idle_q == IdleWidth'(IdleLimit);
+  assign meter = ready_i && (gc_urgent_q || (gc_run_q && !futile_q && !gc_idle_long));
+  assign wr_allow_o = ready_i && !meter;
+
+  hsw_wm_meter u_meter (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ready_i       (ready_i),
+      .meter_i       (meter),
+      .sb_units_i    (sb_units_q),
+      .kp_shift_i    (wm_cfg_i.kp_shift),
+      .free_count_i  (free_count_i),
+      .setpoint_i    (status.start_on - 1'b1),
+      .pick_valid_i  (pick_valid_i),
+      .pick_count_i  (pick_i.count),
+      .reloc_landed_i(reloc_landed_i),
+      .charge_i      (sys_units_i),
+      .credit_o      (wr_credit_o)
+  );
 
   // Reserve entry
   assign exc_valid_o = below_reserve && !below_reserve_q;
   assign exc_o.code  = ExcReserveUsed;
   assign exc_o.info  = 28'(free_count_i);
 
-  // Credit metering
-  //
-  // We keep margin_q = accumulator - c rather than the accumulator, so the release test is a sign bit and each
-  // cycle needs one add. The gain terms are registered from c_q, which means a relocation that lands in the pick
-  // cycle itself is still paid at the previous victim's rate.
-  logic [UnitsWidth-1:0] count_q;
-  logic victim_q;
-  logic landed_q;
-  logic [UnitsWidth-1:0] bonus_q;
-  logic signed [AccWidth-1:0] margin_q;
-  logic signed [AccWidth-1:0] gain_q;
-  logic signed [AccWidth-1:0] gain_minus_count_q;
-  logic signed [AccWidth-1:0] count_neg;
-  logic signed [AccWidth-1:0] margin_delta;
-  logic bonus_credit;
-  logic margin_credit;
   logic unused_inputs;
-
-  assign count_neg = -AccWidth'(signed'({1'b0, count_q}));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gain_q             <= '0;
-      gain_minus_count_q <= '0;
-      landed_q           <= 1'b0;
-    end else begin
-      landed_q <= reloc_landed_i;
-      if (sb_units_q > count_q) begin
-        gain_q             <= AccWidth'(signed'({1'b0, sb_units_q - count_q}));
-        gain_minus_count_q <= AccWidth'(signed'({1'b0, sb_units_q - count_q})) + count_neg;
-      end else begin
-        gain_q             <= '0;
-        gain_minus_count_q <= count_neg;
-      end
-    end
-  end
-
-  assign bonus_credit  = gc_urgent_q && (bonus_q != '0);
-  assign margin_credit = gc_urgent_q && victim_q && !margin_q[AccWidth-1] && !bonus_credit;
-
-  always_comb begin
-    unique case ({
-      landed_q, margin_credit
-    })
-      2'b10:   margin_delta = gain_q;
-      2'b01:   margin_delta = count_neg;
-      2'b11:   margin_delta = gain_minus_count_q;
-      default: margin_delta = '0;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q  <= '0;
-      victim_q <= 1'b0;
-      bonus_q  <= '0;
-      margin_q <= '0;
-    end else if (!ready_i) begin
-      count_q  <= '0;
-      victim_q <= 1'b0;
-      bonus_q  <= '0;
-      margin_q <= '0;
-    end else if (pick_valid_i) begin
-      count_q  <= pick_i.count;
-      victim_q <= pick_i.count != '0;
-      bonus_q  <= (pick_i.count == '0 && gc_urgent_q) ? sb_units_q : '0;
-      margin_q <= -AccWidth'(signed'({1'b0, pick_i.count}));
-    end else if (!gc_urgent_q) begin
-      bonus_q  <= '0;
-      margin_q <= count_neg;
-    end else begin
-      if (bonus_credit) bonus_q <= bonus_q - 1'b1;
-      margin_q <= margin_q + margin_delta;
-    end
-  end
-
-  assign wr_credit_o   = bonus_credit || margin_credit;
-
-  // Freed superblocks reach the host through the free count, not as credits
-  assign unused_inputs = ^{sb_freed_i, cfg_i, pick_i};
+  assign unused_inputs = ^{cfg_i, pick_i.sb, pick_i.stream, pick_i.seq};
 
   // Checks
-  `HSW_ASSERT(CreditOnlyUrgent, wr_credit_o |-> gc_urgent_q)
+  `HSW_ASSERT(CreditOnlyMetered, wr_credit_o |-> !wr_allow_o)
   `HSW_ASSERT(NoCreditBeforeReady, !ready_i |-> !wr_credit_o && !gc_run_o && !gc_urgent_o)
+  `HSW_ASSERT(UrgentRunsGc, gc_urgent_o |-> gc_run_o)
+  `HSW_ASSERT(UrgentMeters, gc_urgent_o |-> !wr_allow_o)
   `HSW_ASSERT_KNOWN(CreditKnown, wr_credit_o)
   `HSW_ASSERT_KNOWN(ExcValidKnown, exc_valid_o)
 
