@@ -757,6 +757,32 @@ module hsw_gc_engine
 
   `HSW_ASSERT(CountReachesZero0, count_wait_q[0] < ($clog2(CountWaitBound) + 1)'(CountWaitBound))
   `HSW_ASSERT(CountReachesZero1, count_wait_q[1] < ($clog2(CountWaitBound) + 1)'(CountWaitBound))
+
+  // Every relocation completes or is discarded: one slot id is watched at a time, from its allocation until it
+  // returns to the pool, and the next id is watched after that. A proof can take the watched id as a free constant.
+  localparam int unsigned RelocBound = 1 << 20;
+  localparam int unsigned RelocAgeWidth = $clog2(RelocBound) + 1;
+  reloc_id_t reloc_watch_q;
+  logic reloc_watch_busy_q;
+  logic [RelocAgeWidth-1:0] reloc_watch_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reloc_watch_q      <= '0;
+      reloc_watch_busy_q <= 1'b0;
+      reloc_watch_age_q  <= '0;
+    end else if (!reloc_watch_busy_q) begin
+      reloc_watch_age_q <= '0;
+      if (alloc_unit_fire && reloc_next == reloc_watch_q) reloc_watch_busy_q <= 1'b1;
+    end else if (reloc_push && reloc_push_id == reloc_watch_q) begin
+      reloc_watch_busy_q <= 1'b0;
+      reloc_watch_q      <= reloc_watch_q + 1'b1;
+    end else begin
+      reloc_watch_age_q <= reloc_watch_age_q + 1'b1;
+    end
+  end
+
+  `HSW_ASSERT(RelocationCompletesOrDiscards, reloc_watch_age_q < RelocAgeWidth'(RelocBound))
 `endif
 
   `HSW_ASSERT(OutcomeNoOverflow, beat_valid_q |-> outcome_push_ready)
