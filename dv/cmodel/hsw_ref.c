@@ -482,6 +482,14 @@ static struct {
   uint32_t victim_pos;
   double pace;
   double credit;
+  int policy;
+  uint32_t raw_units, recip, recip_shift, span, gain, meter, reserve, start_floor, urgent_floor;
+  uint64_t valid_total;
+  uint32_t ratio;
+  uint32_t start_on_cur, start_off_cur;
+  int futile;
+  uint32_t futile_free;
+  uint64_t stat_picks, stat_pick_valid, stat_free_sum, stat_writes;
 } wa;
 
 static void wa_free_all(void) {
@@ -585,6 +593,7 @@ static void wa_invalidate(uint32_t lba) {
   wa.sb[sb].lbas[idx] = -1;
   wa.sb[sb].valid--;
   wa.loc[lba] = -1;
+  wa.valid_total--;
 }
 
 /* Returns 0 when no free superblock is left for the stream */
@@ -601,6 +610,7 @@ static int wa_place(int stream, uint32_t lba) {
   wa.loc[lba] = ((int64_t)wp->open << 20) | s->fill;
   s->fill++;
   s->valid++;
+  wa.valid_total++;
   if (s->fill == s->capacity) {
     s->state = SB_CLOSED;
     s->close_order = ++wa.close_seq;
@@ -610,6 +620,68 @@ static int wa_place(int stream, uint32_t lba) {
   }
   return 1;
 }
+
+static uint32_t umax(uint32_t a, uint32_t b) { return a > b ? a : b; }
+static uint32_t umin(uint32_t a, uint32_t b) { return a < b ? a : b; }
+
+/* Watermarks as the specification defines them, from effective OP and the victim valid ratio.
+   Registers and fields as in the interface document. */
+static void wa_watermarks(void) {
+  if (!wa.policy) {
+    wa.start_on_cur = wa.start_on;
+    wa.start_off_cur = wa.start_off;
+    return;
+  }
+  uint64_t free_units = wa.raw_units > wa.valid_total ? wa.raw_units - wa.valid_total : 0;
+  uint64_t op = (uint64_t)(((unsigned __int128)free_units * wa.recip) >> wa.recip_shift);
+  if (op > 0xFFFF) op = 0xFFFF;
+  uint32_t start_min = wa.span & 0xFF, start_max = (wa.span >> 8) & 0xFF;
+  uint32_t stop_min = (wa.span >> 16) & 0xF, urgent_hyst = (wa.span >> 20) & 0xF;
+  uint32_t gc_room = (wa.span >> 24) & 0xF, sys_room = (wa.span >> 28) & 0xF;
+  uint32_t start_gain = wa.gain & 0xFFFF, stop_gain = wa.gain >> 16;
+  uint32_t sb_total = wa.meter & 0x1FFF, ckpt = (wa.meter >> 16) & 0x1F;
+  uint32_t room = wa.reserve + umax(gc_room, 2) + sys_room + ckpt;
+  uint32_t urgent_on = umax(wa.urgent_floor & 0x1FFF, room + 1);
+  uint32_t urgent_off = umax((wa.urgent_floor >> 16) & 0x1FFF, urgent_on + umax(urgent_hyst, 1));
+  uint32_t span = umin(start_max, umax(1, start_min + (uint32_t)((op * start_gain) >> 16)));
+  uint32_t spare = (uint32_t)((op * sb_total) >> 16);
+  uint32_t hold = 2 + 2 * umax(gc_room, 2) + sys_room;
+  uint32_t reach = spare > hold ? (spare - hold) / 2 : 0;
+  uint32_t start_raw = umax(wa.start_floor & 0x1FFF, urgent_off + span);
+  uint32_t stop_raw = umax((wa.start_floor >> 16) & 0x1FFF,
+                           start_raw + umax(stop_min, 1) + (uint32_t)(((uint64_t)(0xFFFF - wa.ratio) * stop_gain) >> 16));
+  uint32_t off = umin(stop_raw, umax(reach, urgent_off + 2));
+  wa.start_off_cur = off;
+  wa.start_on_cur = umin(start_raw, off - 1);
+}
+
+static void wa_fold_ratio(uint32_t valid, uint32_t capacity) {
+  uint32_t u = capacity ? (uint32_t)(((uint64_t)valid << 16) / capacity) : 0xFFFF;
+  if (u > 0xFFFF) u = 0xFFFF;
+  int32_t delta = ((int32_t)u - (int32_t)wa.ratio) >> ((wa.meter >> 24) & 0xF);
+  wa.ratio = (uint32_t)((int32_t)wa.ratio + delta);
+}
+
+void wa_policy(uint32_t raw_units, uint32_t raw_recip, uint32_t span, uint32_t gain, uint32_t meter,
+               uint32_t reserve, uint32_t start_floor, uint32_t urgent_floor) {
+  wa.policy = 1;
+  wa.raw_units = raw_units;
+  wa.recip = raw_recip & 0xFFFFFF;
+  wa.recip_shift = (raw_recip >> 24) & 0x3F;
+  wa.span = span;
+  wa.gain = gain;
+  wa.meter = meter;
+  wa.reserve = reserve;
+  wa.start_floor = start_floor;
+  wa.urgent_floor = urgent_floor;
+  wa_watermarks();
+}
+
+double wa_mean_victim_valid(void) { return wa.stat_picks ? (double)wa.stat_pick_valid / wa.stat_picks : 0.0; }
+double wa_mean_free(void) { return wa.stat_writes ? (double)wa.stat_free_sum / wa.stat_writes : 0.0; }
+
+uint32_t wa_start_on(void) { return wa.start_on_cur; }
+uint32_t wa_start_off(void) { return wa.start_off_cur; }
 
 static int32_t wa_pick_victim(void) {
   int32_t best = -1;
@@ -650,9 +722,11 @@ static void wa_finish_victim(void) {
    (1-u) of a superblock while its u is relocated, so host overwrites that land during the relocation save
    work, as they do in the block. Below one free superblock the victim is finished at once. */
 static void wa_collect(void) {
-  if (wa.free_count < wa.start_on) wa.gc_active = 1;
-  if (wa.free_count >= wa.start_off && wa.victim < 0) wa.gc_active = 0;
-  if (!wa.gc_active && wa.victim < 0) return;
+  wa_watermarks();
+  if (wa.free_count < wa.start_on_cur) wa.gc_active = 1;
+  if (wa.free_count >= wa.start_off_cur && wa.victim < 0) wa.gc_active = 0;
+  if (wa.futile && wa.free_count < wa.futile_free) wa.futile = 0;
+  if ((!wa.gc_active || wa.futile) && wa.victim < 0) return;
   if (wa.victim < 0) {
     int32_t v = wa_pick_victim();
     if (v < 0) return;
@@ -661,6 +735,14 @@ static void wa_collect(void) {
     wa.sb[v].state = SB_OPEN;
     uint32_t valid = wa.sb[v].valid;
     uint32_t freed = wa.sb[v].capacity - valid;
+    wa_fold_ratio(valid, wa.sb[v].capacity);
+    wa.stat_picks++;
+    wa.stat_pick_valid += valid;
+    /* a victim that frees under 1/32 of a superblock pauses GC until the host takes a free superblock */
+    if (wa.policy && wa.sb[v].capacity - freed + wa.sb[v].capacity / 32 >= wa.sb[v].capacity) {
+      wa.futile = 1;
+      wa.futile_free = wa.free_count;
+    }
     wa.pace = freed ? (double)valid / (double)freed : 1e9;
     wa.credit = 0.0;
   }
@@ -682,6 +764,8 @@ void wa_host_write(uint32_t lba) {
   wa_invalidate(lba);
   if (!wa_place(WA_HOST, lba)) return;
   wa.host_units++;
+  wa.stat_writes++;
+  wa.stat_free_sum += wa.free_count;
   wa_collect();
 }
 
@@ -693,6 +777,7 @@ void wa_trim(uint32_t lba, uint32_t count) {
 void wa_mark(void) {
   wa.host_mark = wa.host_units;
   wa.gc_mark = wa.gc_units;
+  wa.stat_picks = wa.stat_pick_valid = wa.stat_free_sum = wa.stat_writes = 0;
 }
 
 uint64_t wa_host_units(void) { return wa.host_units - wa.host_mark; }

@@ -56,6 +56,13 @@ void wa_mark(void);
 uint64_t wa_host_units(void);
 uint64_t wa_gc_units(void);
 uint32_t wa_free_min(void);
+/* Watermark policy registers (WM_RAW_UNITS .. WM_METER, WM_RESERVE and the WM_START and WM_URGENT floors) */
+void wa_policy(uint32_t raw_units, uint32_t raw_recip, uint32_t span, uint32_t gain, uint32_t meter,
+               uint32_t reserve, uint32_t start_floor, uint32_t urgent_floor);
+uint32_t wa_start_on(void);
+double wa_mean_victim_valid(void);
+double wa_mean_free(void);
+uint32_t wa_start_off(void);
 
 #ifdef __cplusplus
 }

@@ -394,6 +394,7 @@ module hsw_tb_top;
     reg_write(RegWmStart, wm_start);
     reg_write(RegWmUrgent, wm_urgent);
     reg_write(RegWmReserve, wm_reserve);
+    wm_configure();
     reg_expect(RegGeoChDie, 32'hFF, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
     reg_expect(RegGeoBlocks, 32'h1FFF, geo_blocks);
     reg_expect(RegGeoPages, 32'h7FF, geo_pages);
@@ -1279,6 +1280,8 @@ module hsw_tb_top;
     u_host.readback_flash = 0;
   endtask
 
+  `include "hsw_tb_tests_wm.svh"
+
   // ---------------------------------------------------------------------------
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -1333,6 +1336,9 @@ module hsw_tb_top;
       "erase_fail": test_erase_fail();
       "uncorrectable_read": test_uncorrectable_read();
       "counts_vs_map": test_counts_vs_map();
+      "flat_throughput": test_flat_throughput();
+      "trim_urgent": test_trim_urgent();
+      "map_throughput_gc": test_map_throughput_gc();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();

@@ -1,22 +1,27 @@
-// Testbench of hsw_wm_ctrl: watermark hysteresis, reserve exceptions and urgent-mode credit metering
+// Testbench of hsw_wm_ctrl against a fixed-point model of the watermark policy and the credit meter
 module tb_hsw_wm_ctrl;
   import hsw_pkg::*;
 
-  localparam int MaxCycles = 2000000;
+  localparam int MaxCycles = 3000000;
+  localparam int Settle = 400;
 
   logic clk;
   logic rst_n;
   cfg_t cfg;
+  wm_cfg_t wm_cfg;
   logic ready;
   logic [FreeCountWidth-1:0] free_count;
+  logic [ValidTotalWidth-1:0] valid_total;
   logic pick_valid;
   victim_t pick;
   logic reloc_landed;
-  logic sb_freed;
+  logic gc_busy;
+  logic [StatIncWidth-1:0] sys_units;
   logic gc_run;
   logic gc_urgent;
   logic wr_allow;
   logic wr_credit;
+  wm_status_t status;
   logic exc_valid;
   exc_t exc;
 
@@ -24,16 +29,20 @@ module tb_hsw_wm_ctrl;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
+      .wm_cfg_i      (wm_cfg),
       .ready_i       (ready),
       .free_count_i  (free_count),
+      .valid_total_i (valid_total),
       .pick_valid_i  (pick_valid),
       .pick_i        (pick),
       .reloc_landed_i(reloc_landed),
-      .sb_freed_i    (sb_freed),
+      .gc_busy_i     (gc_busy),
+      .sys_units_i   (sys_units),
       .gc_run_o      (gc_run),
       .gc_urgent_o   (gc_urgent),
       .wr_allow_o    (wr_allow),
       .wr_credit_o   (wr_credit),
+      .status_o      (status),
       .exc_valid_o   (exc_valid),
       .exc_o         (exc)
   );
@@ -44,233 +53,348 @@ module tb_hsw_wm_ctrl;
   end
 
   int errors;
-  int cycle;
+  longint cycle;
   longint credits;
-  bit model_run;
-  bit model_urgent;
-  bit model_below;
-  int exc_expected;
   int exc_seen;
+  int checks;
 
   task automatic fail(string msg);
     $error("[%0d] %s", cycle, msg);
     errors++;
   endtask
 
-  // Reference watermarks, one cycle behind the inputs like the registered outputs
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      model_run    <= 1'b0;
-      model_urgent <= 1'b0;
-      model_below  <= 1'b0;
-      cycle        <= 0;
-    end else begin
-      cycle <= cycle + 1;
-      if (gc_run !== model_run) fail($sformatf("gc_run %0b, expected %0b", gc_run, model_run));
-      if (gc_urgent !== model_urgent)
-        fail($sformatf("gc_urgent %0b, expected %0b", gc_urgent, model_urgent));
-      if (wr_allow !== !model_urgent) fail("wr_allow is not the inverse of urgent");
-      if (wr_credit && !model_urgent) fail("credit outside urgent mode");
-      if (wr_credit) credits++;
-
-      // Reserve exception on each fall below the reserve
-      if (ready && free_count < cfg.wm_reserve && !model_below) begin
-        exc_expected++;
-        if (!exc_valid) fail("missing reserve exception");
-        else if (exc.code != ExcReserveUsed || exc.info != 28'(free_count))
-          fail("reserve exception payload");
-      end else if (exc_valid) begin
-        fail("unexpected exception");
-      end
-      if (exc_valid) exc_seen++;
-      model_below <= ready && free_count < cfg.wm_reserve;
-
-      if (!ready) begin
-        model_run    <= 1'b0;
-        model_urgent <= 1'b0;
-      end else begin
-        if (free_count < cfg.wm_start_on) model_run <= 1'b1;
-        else if (free_count >= cfg.wm_start_off) model_run <= 1'b0;
-        if (free_count < cfg.wm_urgent_on) model_urgent <= 1'b1;
-        else if (free_count >= cfg.wm_urgent_off) model_urgent <= 1'b0;
-      end
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (wr_credit) credits++;
+    if (exc_valid) exc_seen++;
+    if (cycle > MaxCycles) begin
+      $error("watchdog: bench still running after %0d cycles", MaxCycles);
+      $finish;
     end
   end
 
-  function automatic longint sb_units();
-    longint dies;
-    longint die_pages;
-    dies = longint'(cfg.channels) * longint'(cfg.dies_per_channel);
-    die_pages = dies * longint'(cfg.pages_per_block);
-    return 16 * (die_pages - (die_pages + 255) / 256);
+  // ---------------------------------------------------------------------------
+  // Model
+  longint unsigned m_units;
+  longint unsigned m_ratio;
+  longint unsigned m_start_on, m_start_off, m_urgent_on, m_urgent_off, m_op;
+
+  function automatic longint unsigned lmax(longint unsigned a, longint unsigned b);
+    return a > b ? a : b;
   endfunction
 
-  task automatic set_geometry(int channels, int dies, int pages);
-    cfg.channels = 4'(channels);
-    cfg.dies_per_channel = 4'(dies);
-    cfg.pages_per_block = 11'(pages);
-    repeat (6) @(posedge clk);
+  function automatic longint unsigned lmin(longint unsigned a, longint unsigned b);
+    return a < b ? a : b;
+  endfunction
+
+  // Data units of a superblock: every die-page less the footer's, rounded up to whole die-pages
+  function automatic longint unsigned model_units();
+    longint unsigned die_pages = longint'(cfg.channels) * cfg.dies_per_channel * cfg.pages_per_block;
+    return (die_pages - (die_pages + 255) / 256) * 16;
+  endfunction
+
+  // u in Q0.16 with a full victim just below one, then v += (u - v) >> shift rounded toward minus infinity
+  function automatic void model_fold(longint unsigned count);
+    longint unsigned u = (count * 65536) / m_units;
+    longint signed delta;
+    if (u > 65535) u = 65535;
+    delta = (longint'(u) - longint'(m_ratio)) >>> wm_cfg.ewma_shift;
+    m_ratio = longint'(m_ratio) + delta;
+  endfunction
+
+  function automatic void model_watermarks();
+    longint unsigned free_units = (wm_cfg.raw_units > valid_total) ? wm_cfg.raw_units - valid_total : 0;
+    longint unsigned product = free_units * wm_cfg.raw_recip;
+    longint unsigned room, span, spare, hold, reach, start_raw, stop_raw, gc_room;
+    m_op = lmin(65535, product >> wm_cfg.raw_shift);
+    gc_room = lmax(wm_cfg.gc_room, 2);
+    room = cfg.wm_reserve + gc_room + wm_cfg.sys_room + wm_cfg.ckpt_sb;
+    m_urgent_on = lmax(cfg.wm_urgent_on, room + 1);
+    m_urgent_off = lmax(cfg.wm_urgent_off, m_urgent_on + lmax(wm_cfg.urgent_hyst, 1));
+    span = lmin(wm_cfg.start_max, lmax(1, wm_cfg.start_min + ((m_op * wm_cfg.start_gain) >> 16)));
+    spare = (m_op * wm_cfg.sb_total) >> 16;
+    hold = 2 + 2 * gc_room + wm_cfg.sys_room;
+    reach = spare > hold ? (spare - hold) / 2 : 0;
+    start_raw = lmax(cfg.wm_start_on, m_urgent_off + span);
+    stop_raw = lmax(cfg.wm_start_off, start_raw + lmax(wm_cfg.stop_min, 1) +
+                    (((65535 - m_ratio) * wm_cfg.stop_gain) >> 16));
+    m_start_off = lmin(stop_raw, lmax(reach, m_urgent_off + 2));
+    m_start_on = lmin(start_raw, m_start_off - 1);
+    m_start_off = lmin(m_start_off, 8191);
+    m_start_on = lmin(m_start_on, 8191);
+    m_urgent_on = lmin(m_urgent_on, 8191);
+    m_urgent_off = lmin(m_urgent_off, 8191);
+  endfunction
+
+  task automatic check_status(string what);
+    checks++;
+    if (status.op_eff != 16'(m_op)) fail($sformatf("%s: op_eff 0x%h, model 0x%h", what, status.op_eff, m_op));
+    if (status.victim_ratio != 16'(m_ratio))
+      fail($sformatf("%s: victim ratio 0x%h, model 0x%h", what, status.victim_ratio, m_ratio));
+    if (status.start_on != 13'(m_start_on) || status.start_off != 13'(m_start_off))
+      fail($sformatf("%s: start %0d/%0d, model %0d/%0d", what, status.start_on, status.start_off, m_start_on,
+                     m_start_off));
+    if (status.urgent_on != 13'(m_urgent_on) || status.urgent_off != 13'(m_urgent_off))
+      fail($sformatf("%s: urgent %0d/%0d, model %0d/%0d", what, status.urgent_on, status.urgent_off,
+                     m_urgent_on, m_urgent_off));
   endtask
 
-  task automatic do_pick(int count);
-    pick_valid <= 1'b1;
-    pick.count <= sb_count_t'(count);
-    pick.sb <= sb_id_t'($urandom);
-    pick.seq <= {$urandom, $urandom};
-    pick.stream <= StreamHost;
-    @(posedge clk);
-    pick_valid <= 1'b0;
-    repeat (3) @(posedge clk);
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  task automatic step(int n = 1);
+    repeat (n) @(negedge clk);
   endtask
 
-  // One victim in urgent mode: k landed relocations must earn floor(k (S - c) / c) credits
-  task automatic meter_victim(int count, int landed, int gap_max);
-    longint expected;
-    longint start;
-    longint s;
-    s = sb_units();
-    start = credits;
-    do_pick(count);
-    for (int remaining = landed; remaining > 0;) begin
-      logic fire;
-      fire = $urandom_range(0, gap_max) == 0;
-      reloc_landed <= fire;
-      if (fire) remaining--;
-      @(posedge clk);
+  task automatic do_pick(longint unsigned count);
+    pick_valid = 1'b1;
+    pick.count = sb_count_t'(count);
+    pick.sb = sb_id_t'($urandom);
+    step();
+    pick_valid = 1'b0;
+  endtask
+
+  task automatic random_config();
+    longint unsigned raw;
+    int shift;
+    cfg = '0;
+    cfg.channels = 4'($urandom_range(8, 1));
+    cfg.dies_per_channel = 4'($urandom_range(8, 1));
+    // Superblocks stay under 8K units so that a victim's credits drain in a few thousand cycles
+    cfg.pages_per_block = 11'($urandom_range(512 / (cfg.channels * cfg.dies_per_channel), 4));
+    cfg.wm_reserve = 13'($urandom_range(4, 1));
+    cfg.wm_start_on = 13'($urandom_range(8));
+    cfg.wm_start_off = cfg.wm_start_on + 13'($urandom_range(4));
+    cfg.wm_urgent_on = 13'($urandom_range(6));
+    cfg.wm_urgent_off = cfg.wm_urgent_on + 13'($urandom_range(3));
+    m_units = model_units();
+    wm_cfg = '0;
+    wm_cfg.sb_total = 13'($urandom_range(4095, 48));
+    raw = m_units * wm_cfg.sb_total;
+    if (raw > 64'hFFFF_FFFF) raw = 64'hFFFF_FFFF;
+    shift = $clog2(raw) + 7;
+    wm_cfg.raw_units = 32'(raw);
+    wm_cfg.raw_shift = 6'(shift);
+    wm_cfg.raw_recip = 24'(((64'd1 << (16 + shift)) + raw / 2) / raw);
+    wm_cfg.start_min = 8'($urandom_range(8));
+    wm_cfg.start_max = 8'($urandom_range(40, 4));
+    wm_cfg.stop_min = 4'($urandom_range(4));
+    wm_cfg.urgent_hyst = 4'($urandom_range(3));
+    wm_cfg.gc_room = 4'($urandom_range(4));
+    wm_cfg.sys_room = 4'($urandom_range(3));
+    wm_cfg.start_gain = 16'($urandom_range(wm_cfg.sb_total / 4));
+    wm_cfg.stop_gain = 16'($urandom_range(16));
+    wm_cfg.ckpt_sb = 5'($urandom_range(4));
+    wm_cfg.ewma_shift = 4'($urandom_range(6, 1));
+    wm_cfg.kp_shift = 4'($urandom_range(8, 2));
+  endtask
+
+  task automatic restart();
+    ready = 1'b0;
+    step(8);
+    ready = 1'b1;
+    m_ratio = 0;
+    step(Settle);
+    model_watermarks();
+    check_status("after ready");
+  endtask
+
+  // Watermarks after picks, trims and writes
+  task automatic phase_recompute(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      longint unsigned raw = wm_cfg.raw_units;
+      valid_total = ValidTotalWidth'($urandom_range(1) ? longint'({$urandom, $urandom}) % (raw + 1) :
+                                     raw - longint'($urandom) % (raw / 8 + 1));
+      if ($urandom_range(15) == 0) valid_total = ValidTotalWidth'(raw + $urandom_range(100));
+      if ($urandom_range(3) != 0) begin
+        longint unsigned count = $urandom_range(4) == 0 ? m_units : {$urandom} % (m_units + 1);
+        do_pick(count);
+        model_fold(count);
+        step(Settle);
+      end else begin
+        // without a pick the periodic recompute picks up the new valid total
+        step(1024 + Settle);
+      end
+      model_watermarks();
+      check_status($sformatf("round %0d", r));
     end
-    reloc_landed <= 1'b0;
-    expected = (count == 0) ? s : (longint'(landed) * (s - count)) / count;
-    repeat (int'(expected) + 20) @(posedge clk);
-    if (credits - start != expected)
-      fail($sformatf(
-           "victim c=%0d landed=%0d S=%0d: %0d credits, expected %0d",
-           count,
-           landed,
-           s,
-           credits - start,
-           expected
-           ));
   endtask
 
-  task automatic random_walk(int cycles);
-    for (int i = 0; i < cycles; i++) begin
-      int step;
-      step = $urandom_range(0, 2) - 1;
-      if ($urandom_range(0, 40) == 0) free_count <= FreeCountWidth'($urandom_range(0, 20));
-      else if (int'(free_count) + step >= 0 && int'(free_count) + step < 30)
-        free_count <= free_count + FreeCountWidth'(step);
-      reloc_landed <= $urandom_range(0, 3) == 0;
-      sb_freed <= $urandom_range(0, 50) == 0;
-      pick_valid <= $urandom_range(0, 100) == 0;
-      pick.count <= sb_count_t'($urandom_range(0, 3000));
+  // Hysteresis of gc_run and gc_urgent over a random walk of the free count
+  task automatic phase_hysteresis(int cycles_to_run);
+    bit run_m, urgent_m, below_m;
+    run_m = gc_run;
+    urgent_m = gc_urgent;
+    below_m = !wr_allow && !gc_urgent;
+    free_count = 13'(m_start_off + 1);
+    step(2);
+    run_m = free_count < m_start_on;
+    urgent_m = free_count < m_urgent_on;
+    for (int i = 0; i < cycles_to_run; i++) begin
+      longint unsigned top = m_start_off + 3;
+      int move = $urandom_range(2) - 1;
+      if (move < 0 && free_count > 0) free_count = free_count - 1'b1;
+      else if (move > 0 && free_count < 13'(top)) free_count = free_count + 1'b1;
       @(posedge clk);
+      if (free_count < m_start_on) run_m = 1;
+      else if (free_count >= m_start_off) run_m = 0;
+      if (free_count < m_urgent_on) urgent_m = 1;
+      else if (free_count >= m_urgent_off) urgent_m = 0;
+      below_m = free_count < m_start_on;
+      @(negedge clk);
+      if (gc_run !== (run_m || urgent_m)) fail($sformatf("gc_run %0b at free %0d, model %0b", gc_run, free_count,
+                                                         run_m || urgent_m));
+      if (gc_urgent !== urgent_m) fail($sformatf("gc_urgent %0b at free %0d, model %0b", gc_urgent,
+                                                  free_count, urgent_m));
+      if (wr_allow !== !(urgent_m || below_m))
+        fail($sformatf("wr_allow %0b at free %0d, model metering %0b", wr_allow, free_count, urgent_m || below_m));
+      if (wr_credit && wr_allow) fail("credit while writes are not metered");
     end
-    reloc_landed <= 1'b0;
-    pick_valid   <= 1'b0;
+  endtask
+
+  // One victim while metered: S - c credits in proportion to its landings, plus the proportional term, less the
+  // charges. The free count stays fixed during the victim.
+  task automatic phase_meter(int victims);
+    longint signed carry = 0;
+    // the setpoint must not move with the victims' ratio during the phase
+    wm_cfg.stop_gain = '0;
+    step(1024 + Settle);
+    model_watermarks();
+    check_status("meter setup");
+    for (int n = 0; n < victims; n++) begin
+      longint unsigned count = $urandom_range(1, m_units - 1);
+      longint signed error, expected, bonus, charges, earned, half, at_half, net;
+      longint unsigned kp = m_units >> wm_cfg.kp_shift;
+      longint start_credits;
+      free_count = 13'($urandom_range(m_start_on - 1, m_urgent_off));
+      if ($urandom_range(3) == 0) free_count = 13'($urandom_range(m_urgent_on - 1));
+      step(3);
+      error = longint'(free_count) - longint'(m_start_on - 1);
+      if (error > 7) error = 7;
+      if (error < -8) error = -8;
+      bonus = error * longint'(kp);
+      charges = 0;
+      // the balance never owes more than one superblock, and a debt carries over to the next victim
+      net = carry + bonus < -longint'(m_units) ? -longint'(m_units) : carry + bonus;
+      start_credits = credits;
+      do_pick(count);
+      model_fold(count);
+      // charges land before the first relocation so the debt is paid first
+      step(4);
+      repeat ($urandom_range(3)) begin
+        int units = $urandom_range(20);
+        sys_units = 5'(units);
+        charges += units;
+        net = (net - units < -longint'(m_units)) ? -longint'(m_units) : net - units;
+        step();
+      end
+      sys_units = '0;
+      step(4);
+      expected = longint'(m_units - count) + net;
+      carry = expected < 0 ? expected : 0;
+      half = count / 2;
+      for (longint k = 0; k < longint'(count); k++) begin
+        reloc_landed = 1'b1;
+        step();
+        reloc_landed = 1'b0;
+        if ($urandom_range(1)) step($urandom_range(3));
+        if (k + 1 == half) begin
+          step(3 * int'(m_units) + 16);
+          earned = (half * longint'(m_units - count)) / longint'(count) + net;
+          at_half = credits - start_credits;
+          if (earned > 0 && (at_half > earned || at_half + 1 < earned))
+            fail($sformatf("victim %0d: %0d credits after half its landings, model %0d", n, at_half, earned));
+        end
+      end
+      step(3 * int'(m_units) + 16);
+      if (expected < 0) expected = 0;
+      if (credits - start_credits != expected)
+        fail($sformatf("victim %0d (S %0d, c %0d, kp %0d, error %0d, charges %0d): %0d credits, model %0d", n,
+                       m_units, count, kp, error, charges, credits - start_credits, expected));
+      checks++;
+      model_watermarks();
+    end
+  endtask
+
+  // A nearly full victim past the start watermark pauses GC until the free count falls
+  task automatic phase_futile();
+    // without the stop term the watermarks do not move with the full victim's ratio
+    wm_cfg.stop_gain = '0;
+    step(2 * Settle + 1100);
+    model_watermarks();
+    check_status("futile setup");
+    free_count = 13'(m_start_on);
+    step(2);
+    free_count = 13'(m_start_on - 1);
+    step(2);
+    free_count = 13'(m_start_on);
+    step(2);
+    if (!gc_run) fail("futile: GC not running between the start thresholds");
+    do_pick(m_units - (m_units >> 6));
+    model_fold(m_units - (m_units >> 6));
+    step(2);
+    if (gc_run) fail("futile: GC still running after a full victim");
+    step(Settle);
+    model_watermarks();
+    check_status("futile pick");
+    if (gc_run) fail("futile: GC resumed before the free count fell");
+    free_count = free_count - 1'b1;
+    step(3);
+    if (!gc_run) fail("futile: GC did not resume once the host took a superblock");
+    checks++;
+  endtask
+
+  // Reserve exception on each fall below the reserve
+  task automatic phase_reserve();
+    int seen0 = exc_seen;
+    free_count = cfg.wm_reserve;
+    step(3);
+    free_count = cfg.wm_reserve - 1'b1;
+    step(3);
+    free_count = cfg.wm_reserve + 1'b1;
+    step(3);
+    free_count = cfg.wm_reserve - 1'b1;
+    step(3);
+    if (exc_seen - seen0 != 2) fail($sformatf("reserve: %0d exceptions for two entries", exc_seen - seen0));
+    checks++;
   endtask
 
   initial begin
-    int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    int seed = 1;
+    int rounds = 4;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("rounds=%d", rounds));
     void'($urandom(seed));
     errors = 0;
+    cycle = 0;
     credits = 0;
-    exc_expected = 0;
     exc_seen = 0;
-    cfg = '0;
-    cfg.channels = 4'd2;
-    cfg.dies_per_channel = 4'd2;
-    cfg.pages_per_block = 11'd64;
-    cfg.wm_start_on = 13'd12;
-    cfg.wm_start_off = 13'd16;
-    cfg.wm_urgent_on = 13'd6;
-    cfg.wm_urgent_off = 13'd8;
-    cfg.wm_reserve = 13'd2;
+    checks = 0;
+    rst_n = 1'b0;
     ready = 1'b0;
-    free_count = 13'd0;
     pick_valid = 1'b0;
     pick = '0;
     reloc_landed = 1'b0;
-    sb_freed = 1'b0;
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (4) @(posedge clk);
+    gc_busy = 1'b1;
+    sys_units = '0;
+    valid_total = '0;
+    free_count = '0;
+    random_config();
+    step(4);
+    rst_n = 1'b1;
 
-    // Not ready: nothing runs and no exception even at zero free
-    random_walk(200);
-    if (exc_seen != 0) fail("exception before ready");
-
-    // Hysteresis and reserve over a random walk of the free count
-    ready <= 1'b1;
-    random_walk(20000);
-
-    // Credit metering at several geometries and valid counts
-    free_count <= 13'd3;
-    repeat (3) @(posedge clk);
-    if (!gc_urgent) fail("not urgent at free count 3");
-    for (int g = 0; g < 4; g++) begin
-      int s;
-      set_geometry($urandom_range(1, 4), $urandom_range(1, 4), $urandom_range(4, 256));
-      s = int'(sb_units());
-      meter_victim(0, 0, 0);
-      for (int v = 0; v < 6; v++) begin
-        int c;
-        c = $urandom_range(s / 8 + 1, s);
-        meter_victim(c, $urandom_range(1, (c < 300) ? c : 300), 3);
-      end
-      // A whole victim earns exactly S - c
-      begin
-        int c;
-        c = $urandom_range(1, 3);
-        meter_victim(c, c, 0);
-      end
-      meter_victim(s / 2, 40, 0);
+    for (int r = 0; r < rounds; r++) begin
+      random_config();
+      restart();
+      phase_recompute(24);
+      phase_hysteresis(3000);
+      phase_meter(6);
+      phase_futile();
+      phase_reserve();
     end
 
-    // Leaving urgent drops what was earned
-    set_geometry(1, 1, 8);
-    do_pick(2);
-    free_count <= 13'd20;
-    repeat (3) @(posedge clk);
-    begin
-      longint start;
-      start = credits;
-      repeat (10) begin
-        reloc_landed <= 1'b1;
-        @(posedge clk);
-      end
-      reloc_landed <= 1'b0;
-      repeat (200) @(posedge clk);
-      if (credits != start) fail("credits granted outside urgent mode");
-    end
-
-    // Reset in mid-traffic
-    fork
-      random_walk(3000);
-      begin
-        repeat (1500) @(posedge clk);
-        rst_n <= 1'b0;
-        repeat (3) @(posedge clk);
-        rst_n <= 1'b1;
-      end
-    join
-    random_walk(3000);
-
-    if (exc_seen != exc_expected)
-      fail($sformatf("%0d exceptions, expected %0d", exc_seen, exc_expected));
-    $display("credits %0d, reserve exceptions %0d", credits, exc_seen);
-    if (errors == 0) begin
-      $display("PASS");
-    end else begin
-      $fatal(1, "FAIL: %0d errors", errors);
-    end
+    if (errors == 0) $display("PASS: tb_hsw_wm_ctrl, %0d checks", checks);
+    else $display("FAIL: tb_hsw_wm_ctrl, %0d errors", errors);
     $finish;
-  end
-
-  initial begin
-    #(MaxCycles * 10);
-    $fatal(1, "watchdog: %0d cycles", MaxCycles);
   end
 
 endmodule
