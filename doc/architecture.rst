@@ -60,7 +60,8 @@ Units
      - operation table, per-die queues by class, host-read pool, the eight channel drivers
    * - watermark controller
      - ``hsw_wm_ctrl``
-     - GC start, stop and urgent thresholds with hysteresis, host credit metering, reserve
+     - effective OP and victim valid ratio, computed start, stop and urgent watermarks with hysteresis, host
+       credit metering, reserve
    * - registers and statistics
      - ``hsw_regs``, ``hsw_stats``
      - APB register file, 64-bit counters, exception queue
@@ -175,13 +176,38 @@ sequence number.
 Watermarks and throttle
 -----------------------
 
-The watermark controller compares the free pool with register thresholds, each with separate on and off values. Below
-start GC runs. Below urgent, host write credits are metered: each victim releases ``S - c`` credits in proportion to
-its relocations, with an accumulator instead of a divide (see ``interface.rst``). Outside urgent mode credits are only
-limited by the command table. A reserve of free superblocks is kept for failure handling.
+The watermark controller (``hsw_wm_ctrl``) decides when GC runs and how fast the host may write while it does. It
+has three parts. ``hsw_wm_calc`` keeps effective over-provisioning and the weighted victim valid ratio and derives the
+watermarks from them, ``hsw_wm_meter`` turns victims and relocations into host write credits, and the top holds the
+hysteresis flags. The formulas and register fields are in ``interface.rst``.
 
-The adaptive part of the plan, which recomputes the watermarks from effective over-provisioning and an exponentially
-weighted victim valid ratio and adds a proportional term on the free count, is not built yet.
+Effective OP comes from the validity tracker's running total of valid units, which every commit record moves by at
+most one, and from the raw capacity. Firmware programs the reciprocal of the raw capacity as a mantissa and a shift,
+so the controller needs a multiply and no divide. We do all of the arithmetic with one serial shift-add multiplier
+and one serial restoring divider (for a victim's ratio ``c / S``), since the inputs change slowly and a recompute of
+about a hundred cycles is far shorter than a victim. A pick first folds the victim's ratio into the average, then the
+four products run one after another and the new watermarks are published together.
+
+The start watermark sits a span above urgent that grows with effective OP, so a drive with more free space (after
+a large trim, for instance) keeps more free superblocks ready for bursts. The stop threshold sits above start by a
+term that shrinks as victims get fuller, because each full victim frees little and a long run toward a high stop
+threshold costs write amplification. Both are capped at half of the free space that the write points leave
+(``reach``), which is what keeps them reachable for any setting: if the data grows until the cap falls below the
+floor, GC runs continuously and the host is metered, but neither stalls. The urgent watermark never drops below the
+reserve plus the GC write points, the system stream and one checkpoint.
+
+While GC runs, writes are metered. Each victim pays ``(1 - u) x S`` credits as its relocations land, so one
+superblock freed is matched by the host writes it absorbs and the free count holds still. A proportional term at each
+pick moves the count toward ``start_on - 1``, which corrects drift from pads, from victims whose count fell during
+their relocation, and from the second victim in the GC engine, whose tail is paid at the newer victim's rate. Pads are
+charged as host cost. The system stream, checkpoints and footers are not built yet, so the controller has an input
+for their units that is tied to the pad statistics lane today, and the checkpoint size and system-stream room are
+registers whose units are simply held free.
+
+Two rules replace the firmware rules of the previous release. A victim that frees under 1/32 of a superblock pauses
+GC outside urgent mode until the host has taken a superblock, so GC cannot grind on full victims toward a stop
+threshold it cannot reach. And since the urgent and start watermarks always stay above the host floor of the
+superblock manager (the reserve plus the GC write points), GC always runs before the host is refused a superblock.
 
 Storage
 -------

@@ -82,9 +82,9 @@ commands in flight must differ.
 Write credits keep writes that wait for garbage collection from filling the command table. The front end starts with
 no credits after reset. It may send a WRITE only while it holds a credit, and sending it consumes the credit. READ,
 TRIM and FLUSH need none. The block never has more than 56 write credits outstanding (granted and not yet completed),
-so eight of the 64 command-table entries are always left for other commands. Outside urgent mode credits are granted
-as fast as writes complete. In urgent mode the watermark controller meters them (see `Garbage collection and
-throttle`_). A WRITE sent without a credit completes INVALID.
+so eight of the 64 command-table entries are always left for other commands. While GC is idle credits are granted
+as fast as writes complete. While GC runs, and in urgent mode, the watermark controller meters them (see `Garbage
+collection and throttle`_). A WRITE sent without a credit completes INVALID.
 
 A command whose LBA is at or beyond LBA_COUNT, and a TRIM with count 0 or with ``lba + count`` beyond LBA_COUNT,
 completes INVALID without touching the map.
@@ -312,12 +312,12 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - WM_START
      - RW
      - 0x000C_0008
-     - [12:0] start_on, [28:16] start_off, in free superblocks
+     - [12:0] start_on floor, [28:16] start_off floor, in free superblocks
    * - 0x044
      - WM_URGENT
      - RW
      - 0x0006_0004
-     - [12:0] urgent_on, [28:16] urgent_off
+     - [12:0] urgent_on floor, [28:16] urgent_off floor
    * - 0x048
      - WM_RESERVE
      - RW
@@ -353,6 +353,46 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - WO
      - none
      - any write pops the head entry and clears overflow
+   * - 0x0C0
+     - WM_RAW_UNITS
+     - RW
+     - 0
+     - raw capacity in units (*R*)
+   * - 0x0C4
+     - WM_RAW_RECIP
+     - RW
+     - 0
+     - [23:0] RECIP, [29:24] SHIFT, with RECIP = round(2^(16 + SHIFT) / R)
+   * - 0x0C8
+     - WM_SPAN
+     - RW
+     - 0x1212_1002
+     - [7:0] START_MIN, [15:8] START_MAX, [19:16] STOP_MIN, [23:20] URGENT_HYST, [27:24] GC_ROOM, [31:28] SYS_ROOM
+   * - 0x0CC
+     - WM_GAIN
+     - RW
+     - 0x0004_0000
+     - [15:0] START_GAIN, [31:16] STOP_GAIN, in superblocks
+   * - 0x0D0
+     - WM_METER
+     - RW
+     - 0x3301_0000
+     - [12:0] SB_TOTAL superblocks, [20:16] CKPT_SB, [27:24] EWMA_SHIFT, [31:28] KP_SHIFT
+   * - 0x0D4
+     - WM_STATE
+     - RO
+     - 0
+     - [15:0] effective OP, [31:16] victim valid ratio, both Q0.16
+   * - 0x0D8
+     - WM_START_CUR
+     - RO
+     - 0
+     - [12:0] start_on, [28:16] start_off in use
+   * - 0x0DC
+     - WM_URGENT_CUR
+     - RO
+     - 0
+     - [12:0] urgent_on, [28:16] urgent_off in use
    * - 0x100 + 8i
      - STAT_i_LO
      - RO
@@ -487,12 +527,64 @@ UNMAPPED.
 Garbage collection and throttle
 -------------------------------
 
-GC starts when the free pool falls below start_on and stops when it reaches start_off. Urgent mode starts below
-urgent_on and ends at urgent_off. Outside urgent mode host write credits are not limited beyond the table's 56. In
-urgent mode a picked victim with valid count *c* out of a superblock's data capacity *S* releases ``S - c`` host
-credits in proportion to its relocations: each landed relocation adds ``S - c`` to an accumulator, and a credit is
-granted each time the accumulator reaches *c*, which then drops by *c*. A victim with no valid units releases *S*
-credits at its pick. Reads, trims and flushes are never throttled.
+The watermark controller keeps two figures in Q0.16. Effective over-provisioning is ``op = ((R - V) x RECIP) >>
+SHIFT``, capped at 0xFFFF, where *V* is the number of valid units, so it rises with trims and falls as the host
+writes new LBAs. The victim valid ratio *v* is a weighted average of each victim's ratio ``u = floor(c x 65536 / S)``
+(capped at 0xFFFF), where *c* is the victim's valid count at its pick and *S* the data units of a superblock from the
+geometry. At each pick it becomes ``v + ((u - v) >>> EWMA_SHIFT)``. *v* is 0 after format.
+
+The watermarks, in free superblocks, are recomputed from these at each pick and at least every 1,024 cycles. With
+``G = max(GC_ROOM, 2)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - computation
+   * - room
+     - ``WM_RESERVE + G + SYS_ROOM + CKPT_SB``
+   * - urgent_on
+     - ``max(WM_URGENT.on, room + 1)``
+   * - urgent_off
+     - ``max(WM_URGENT.off, urgent_on + max(URGENT_HYST, 1))``
+   * - span
+     - ``min(START_MAX, max(1, START_MIN + ((op x START_GAIN) >> 16)))``
+   * - reach
+     - ``(spare - hold) / 2`` (0 when spare is at most hold), with ``spare = (op x SB_TOTAL) >> 16`` and
+       ``hold = 2 + 2G + SYS_ROOM``
+   * - start_raw
+     - ``max(WM_START.on, urgent_off + span)``
+   * - stop_raw
+     - ``max(WM_START.off, start_raw + max(STOP_MIN, 1) + (((0xFFFF - v) x STOP_GAIN) >> 16))``
+   * - start_off
+     - ``min(stop_raw, max(reach, urgent_off + 2))``
+   * - start_on
+     - ``min(start_raw, start_off - 1)``
+
+Every value saturates at 8,191. WM_START and WM_URGENT are floors, and the reach term caps the start watermarks at
+half of the free space that the write points leave, so a stop threshold never asks GC for more than the data
+allows. Urgent always leaves room above the reserve for GC's write points, the system stream and one checkpoint. The
+values in use read back from WM_START_CUR and WM_URGENT_CUR. For example, with 1,000 superblocks at op = 0.28
+(0x47AE), SB_TOTAL = 1,000 and the reset policy, spare is 280, hold 7 and reach 136. With WM_RESERVE 2, room is 6,
+urgent is 7 and 8, start_on is 10 and start_off with *v* = 0.7 is 13.
+
+GC runs from below start_on until the free count reaches start_off, and in urgent mode, which starts below
+urgent_on and ends at urgent_off. A victim that frees less than 1/32 of a superblock (``c + (S >> 5) >= S``) stops
+GC outside urgent mode until the free count falls below its value at that pick, so at most one such victim is
+relocated for each superblock the host takes.
+
+While GC runs and has work, and always in urgent mode, host write credits are metered. A victim with valid count
+*c* grants ``S - c`` credits in proportion to its relocations: each landed relocation adds ``S - c`` to an
+accumulator, and a credit is released each time the accumulator holds *c*, which then drops by *c*. A victim with no
+valid units grants *S* at its pick. At each pick a proportional term adds ``e x (S >> KP_SHIFT)`` credits, where
+``e`` is the free count less ``(start_on - 1)``, limited to -8 to 7. Pad units (and system-stream and footer units,
+once those exist) are taken from the credits as host cost. The credits owed may fall to -S, which the next releases
+pay first, and may rise to 2S. Metering stops when GC stops, and when GC has had no victim for 1,024 cycles outside
+urgent mode. Reads, trims and flushes are never throttled.
+
+While metering, every landed relocation of a victim with ``c < S`` brings the next credit closer, so after
+``(S + 2) x c + 2`` landings without a pick, a charge or a credit the meter has paid at least one credit. The GC
+engine returns every relocation slot within 2^20 cycles of taking it. Both bounds are assertions.
 
 A superblock freed by GC is erased only after every map change that emptied it is durable (its relocations are
 programmed and the host writes and trims that overwrote its data are programmed), and after every host read that holds
