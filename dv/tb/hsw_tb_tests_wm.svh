@@ -122,11 +122,19 @@
     end
     wait_idle("precondition");
     wm_show("precondition");
-    if (flat_low_op != 0) span = geo_lba_count;
     flat_done.delete();
     flat_seen = u_host.done_count[1];
     start = cycle;
     flat_on = 1;
+    // the new LBAs are written in order, each followed by an overwrite in the whole range, so OP falls evenly
+    if (flat_low_op != 0) begin
+      for (int unsigned l = span; l < geo_lba_count; l++) begin
+        u_host.push_write(l);
+        u_host.push_write($urandom_range(l));
+        feed(64);
+      end
+      span = geo_lba_count;
+    end
     for (int i = 0; i < int'(num_cmds); i++) begin
       u_host.push_write($urandom_range(span - 1));
       feed(64);
@@ -146,9 +154,9 @@
   // A trim of a large range while the block is urgent: the trim passes, effective OP rises, the watermarks
   // follow and the block leaves urgent mode
   task automatic test_trim_urgent();
-    logic [31:0] st, state0, state1, start0, start1, free;
+    logic [31:0] st, state0, state1, start0, start1, free, urgent;
     longint unsigned since;
-    int unsigned trims0;
+    int unsigned trims0, ckpt;
     bring_up();
     for (int unsigned l = 0; l < geo_lba_count; l++) begin
       u_host.push_write(l);
@@ -159,47 +167,46 @@
       feed(64);
     end
     wait_idle("precondition");
-    // firmware raises the urgent floor above the free count
+    wm_show("precondition");
+    // firmware grows the checkpoint, which lifts urgent_on above the free count
     reg_read(RegFreeCount, free);
-    reg_write(RegWmUrgent, {3'b0, 13'(free[12:0] + 3), 3'b0, 13'(free[12:0] + 2)});
-    for (int i = 0; i < 4096; i++) begin
-      u_host.push_write($urandom_range(geo_lba_count - 1));
-      feed(64);
-    end
+    ckpt = int'(free[12:0]) + 1 - int'(wm_reserve) - 2 - int'(wm_span[31:28]);
+    reg_write(RegWmMeter, {4'(wm_kp_shift), 4'(wm_ewma_shift), 3'b000, 5'(ckpt), 3'b000, 13'(geo_blocks)});
     since = cycle;
     do begin
       reg_read(RegStatus, st);
-    end while (!st[3] && cycle - since < 2000000);
+    end while (!st[3] && cycle - since < 100000);
     if (!st[3]) begin
-      tb_error("trim_urgent: the block never entered urgent mode");
+      tb_error("trim_urgent: the block did not enter urgent mode");
       return;
     end
     wm_show("urgent");
     reg_read(RegWmState, state0);
     reg_read(RegWmStartCur, start0);
-    // the trim must complete while writes still wait for credit
+    reg_read(RegWmUrgentCur, urgent);
+    // the trim must complete while writes wait for credit
     trims0 = u_host.done_count[2];
     u_host.push_trim(0, geo_lba_count / 2);
     for (int i = 0; i < 64; i++) u_host.push_write(geo_lba_count / 2 + $urandom_range(geo_lba_count / 2 - 1));
     since = cycle;
     while (u_host.done_count[2] == trims0 && cycle - since < 500000) @(posedge clk_i);
-    reg_read(RegStatus, st);
     if (u_host.done_count[2] == trims0) tb_error("trim_urgent: the trim did not complete in urgent mode");
-    $display("trim_urgent: trim of %0d LBAs completed %0d cycles after issue, urgent %0b", geo_lba_count / 2,
-             cycle - since, st[3]);
-    // firmware puts the floor back; the computed watermarks now decide
-    reg_write(RegWmUrgent, wm_urgent);
+    reg_read(RegStatus, st);
+    $display("trim_urgent: trim of %0d LBAs completed %0d cycles after issue, urgent %0b at completion",
+             geo_lba_count / 2, cycle - since, st[3]);
     since = cycle;
-    do begin
+    while (st[3] && cycle - since < 2000000) begin
       wait_cycles(256);
       reg_read(RegStatus, st);
-    end while (st[3] && cycle - since < 2000000);
+    end
+    wm_show("after trim");
     reg_read(RegWmState, state1);
     reg_read(RegWmStartCur, start1);
-    wm_show("after trim");
     if (st[3]) tb_error("trim_urgent: the block stayed in urgent mode after the trim");
+    else $display("trim_urgent: left urgent mode %0d cycles after the trim completed (urgent %0d/%0d)",
+                  cycle - since, urgent[12:0], urgent[28:16]);
     if (state1[15:0] <= state0[15:0]) tb_error("trim_urgent: effective OP did not rise with the trim");
-    if (start1 == start0) tb_error("trim_urgent: the start watermark was not recomputed");
+    if (start1 == start0) tb_error("trim_urgent: the start watermarks were not recomputed");
     random_traffic(2000, geo_lba_count, 60, 30, 5, 5, 0, 64);
     wait_idle("after trim");
   endtask

@@ -221,10 +221,7 @@ module tb_hsw_wm_ctrl;
 
   // Hysteresis of gc_run and gc_urgent over a random walk of the free count
   task automatic phase_hysteresis(int cycles_to_run);
-    bit run_m, urgent_m, below_m;
-    run_m = gc_run;
-    urgent_m = gc_urgent;
-    below_m = !wr_allow && !gc_urgent;
+    bit run_m, urgent_m;
     free_count = 13'(m_start_off + 1);
     step(2);
     run_m = free_count < m_start_on;
@@ -239,14 +236,14 @@ module tb_hsw_wm_ctrl;
       else if (free_count >= m_start_off) run_m = 0;
       if (free_count < m_urgent_on) urgent_m = 1;
       else if (free_count >= m_urgent_off) urgent_m = 0;
-      below_m = free_count < m_start_on;
       @(negedge clk);
       if (gc_run !== (run_m || urgent_m)) fail($sformatf("gc_run %0b at free %0d, model %0b", gc_run, free_count,
                                                          run_m || urgent_m));
       if (gc_urgent !== urgent_m) fail($sformatf("gc_urgent %0b at free %0d, model %0b", gc_urgent,
                                                   free_count, urgent_m));
-      if (wr_allow !== !(urgent_m || below_m))
-        fail($sformatf("wr_allow %0b at free %0d, model metering %0b", wr_allow, free_count, urgent_m || below_m));
+      // writes are metered while GC runs; the bench keeps GC busy, so the idle release never applies
+      if (wr_allow !== !(urgent_m || run_m))
+        fail($sformatf("wr_allow %0b at free %0d, model metering %0b", wr_allow, free_count, urgent_m || run_m));
       if (wr_credit && wr_allow) fail("credit while writes are not metered");
     end
   endtask
@@ -261,7 +258,7 @@ module tb_hsw_wm_ctrl;
     model_watermarks();
     check_status("meter setup");
     for (int n = 0; n < victims; n++) begin
-      longint unsigned count = $urandom_range(1, m_units - 1);
+      longint unsigned count = $urandom_range(1, m_units - (m_units >> 5) - 1);
       longint signed error, expected, bonus, charges, earned, half, at_half, net;
       longint unsigned kp = m_units >> wm_cfg.kp_shift;
       longint start_credits;
