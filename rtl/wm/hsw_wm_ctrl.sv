@@ -87,7 +87,6 @@ module hsw_wm_ctrl
   // Hysteresis and the futile-victim stop
   logic gc_run_q;
   logic gc_urgent_q;
-  logic below_start_q;
   logic below_reserve_q;
   logic below_reserve;
   logic futile_pick;
@@ -100,16 +99,13 @@ module hsw_wm_ctrl
     if (!rst_ni) begin
       gc_run_q        <= 1'b0;
       gc_urgent_q     <= 1'b0;
-      below_start_q   <= 1'b0;
       below_reserve_q <= 1'b0;
     end else begin
       below_reserve_q <= below_reserve;
       if (!ready_i || !status_valid) begin
         gc_run_q      <= 1'b0;
         gc_urgent_q   <= 1'b0;
-        below_start_q <= 1'b0;
       end else begin
-        below_start_q <= free_count_i < status.start_on;
         if (free_count_i < status.start_on) begin
           gc_run_q <= 1'b1;
         end else if (free_count_i >= status.start_off) begin
