@@ -642,6 +642,7 @@ module hsw_ftl_top
     .pick_valid_i  (pick_valid),
     .pick_i        (pick),
     .reloc_landed_i(reloc_landed),
+    .sb_freed_i    (sb_freed),
     .gc_busy_i     (gc_busy),
     .sys_units_i   (stat_alloc[StatPadUnitsProg]),
     .gc_run_o      (gc_run),
@@ -697,7 +698,7 @@ module hsw_ftl_top
 
   // Idle clients ignore their handshakes and responses
   logic unused_top;
-  assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn ^ sb_freed
+  assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn
                     ^ (|dram_req_ready[DramClients-1:DramClientJournal])
                     ^ (|dram_w_ready[DramClients-1:DramClientJournal])
                     ^ (|dram_r_valid[DramClients-1:DramClientJournal])

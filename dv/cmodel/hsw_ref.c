@@ -743,7 +743,19 @@ static void wa_collect(void) {
       wa.futile = 1;
       wa.futile_free = wa.free_count;
     }
-    wa.pace = freed ? (double)valid / (double)freed : 1e9;
+    /* host writes granted for this victim: what it frees, plus the proportional term on the free count's
+       distance from start_on - 1, with the debt limited to one superblock */
+    double grant = (double)freed;
+    if (wa.policy) {
+      int32_t e = (int32_t)wa.free_count - ((int32_t)wa.start_on_cur - 1);
+      if (e > 7) e = 7;
+      if (e < -8) e = -8;
+      int32_t kp = (int32_t)(wa.sb[v].capacity >> ((wa.meter >> 28) & 0xF));
+      int64_t g = (int64_t)freed + (int64_t)e * kp;
+      if (g < -(int64_t)wa.sb[v].capacity) g = -(int64_t)wa.sb[v].capacity;
+      grant = (double)g;
+    }
+    wa.pace = grant > 0.0 ? (double)valid / grant : 1e9;
     wa.credit = 0.0;
   }
   wa.credit += wa.pace;

@@ -290,7 +290,8 @@
 `ifdef HSW_TB_WA_PROBE
   // gc_steady marks the model after its 2 x LBA-count preconditioning writes
   always @(posedge clk_i) begin
-    if (test_name == "gc_steady" && u_host.done_count[1] >= 2 * longint'(geo_lba_count)) wa_probe_on = 1;
+    if (test_name == "gc_steady" && geo_lba_count != 0 && u_host.done_count[1] >= 2 * longint'(geo_lba_count))
+      wa_probe_on = 1;
     if (wa_probe_on) begin
       if (u_dut.pick_valid) begin
         wa_picks++;

@@ -18,6 +18,7 @@ module hsw_wm_ctrl
     input  logic                                 pick_valid_i,
     input  victim_t                              pick_i,
     input  logic                                 reloc_landed_i,
+    input  logic                                 sb_freed_i,
     input  logic                                 gc_busy_i,
     input  logic           [   StatIncWidth-1:0] sys_units_i,
     output logic                                 gc_run_o,
@@ -162,6 +163,26 @@ module hsw_wm_ctrl
   assign meter = ready_i && (gc_urgent_q || (gc_run_q && !futile_q && !gc_idle_long));
   assign wr_allow_o = ready_i && !meter;
 
+  // Victims picked and not yet back in the pool. The GC engine takes a second victim while the first drains, so
+  // the proportional term counts them with the free superblocks to avoid holding one more superblock out of use.
+  localparam int unsigned InGcWidth = 3;
+  logic [InGcWidth-1:0] in_gc_q;
+  logic [FreeCountWidth-1:0] free_and_gc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_gc_q <= '0;
+    end else if (!ready_i) begin
+      in_gc_q <= '0;
+    end else if (pick_valid_i && !sb_freed_i) begin
+      if (in_gc_q != '1) in_gc_q <= in_gc_q + 1'b1;
+    end else if (sb_freed_i && !pick_valid_i) begin
+      if (in_gc_q != '0) in_gc_q <= in_gc_q - 1'b1;
+    end
+  end
+
+  assign free_and_gc = (free_count_i > '1 - FreeCountWidth'(in_gc_q)) ? '1 : free_count_i + FreeCountWidth'(in_gc_q);
+
   hsw_wm_meter u_meter (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -169,7 +190,7 @@ module hsw_wm_ctrl
       .meter_i       (meter),
       .sb_units_i    (sb_units_q),
       .kp_shift_i    (wm_cfg_i.kp_shift),
-      .free_count_i  (free_count_i),
+      .free_count_i  (free_and_gc),
       .setpoint_i    (status.start_on - 1'b1),
       .pick_valid_i  (pick_valid_i),
       .pick_count_i  (pick_i.count),

@@ -15,6 +15,7 @@ module tb_hsw_wm_ctrl;
   logic pick_valid;
   victim_t pick;
   logic reloc_landed;
+  logic sb_freed;
   logic gc_busy;
   logic [StatIncWidth-1:0] sys_units;
   logic gc_run;
@@ -36,6 +37,7 @@ module tb_hsw_wm_ctrl;
       .pick_valid_i  (pick_valid),
       .pick_i        (pick),
       .reloc_landed_i(reloc_landed),
+      .sb_freed_i    (sb_freed),
       .gc_busy_i     (gc_busy),
       .sys_units_i   (sys_units),
       .gc_run_o      (gc_run),
@@ -77,6 +79,7 @@ module tb_hsw_wm_ctrl;
   // Model
   longint unsigned m_units;
   longint unsigned m_ratio;
+  int m_in_gc;
   longint unsigned m_start_on, m_start_off, m_urgent_on, m_urgent_off, m_op;
 
   function automatic longint unsigned lmax(longint unsigned a, longint unsigned b);
@@ -151,6 +154,14 @@ module tb_hsw_wm_ctrl;
     pick.sb = sb_id_t'($urandom);
     step();
     pick_valid = 1'b0;
+    if (m_in_gc < 7) m_in_gc++;
+  endtask
+
+  task automatic do_free();
+    sb_freed = 1'b1;
+    step();
+    sb_freed = 1'b0;
+    if (m_in_gc > 0) m_in_gc--;
   endtask
 
   task automatic random_config();
@@ -193,6 +204,7 @@ module tb_hsw_wm_ctrl;
     step(8);
     ready = 1'b1;
     m_ratio = 0;
+    m_in_gc = 0;
     step(Settle);
     model_watermarks();
     check_status("after ready");
@@ -264,8 +276,10 @@ module tb_hsw_wm_ctrl;
       longint start_credits;
       free_count = 13'($urandom_range(m_start_on - 1, m_urgent_off));
       if ($urandom_range(3) == 0) free_count = 13'($urandom_range(m_urgent_on - 1));
+      // the previous victim usually returns to the pool before the next pick; a victim still in GC counts as free
+      while (m_in_gc > 1 || (m_in_gc == 1 && $urandom_range(2) != 0)) do_free();
       step(3);
-      error = longint'(free_count) - longint'(m_start_on - 1);
+      error = longint'(free_count) + m_in_gc - longint'(m_start_on - 1);
       if (error > 7) error = 7;
       if (error < -8) error = -8;
       bonus = error * longint'(kp);
@@ -371,6 +385,7 @@ module tb_hsw_wm_ctrl;
     pick_valid = 1'b0;
     pick = '0;
     reloc_landed = 1'b0;
+    sb_freed = 1'b0;
     gc_busy = 1'b1;
     sys_units = '0;
     valid_total = '0;
