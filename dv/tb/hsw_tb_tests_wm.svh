@@ -41,6 +41,10 @@
   // Reciprocal of raw capacity: RAW_RECIP = round(2^(16 + shift) / raw) with shift = clog2(raw) + 7
   task automatic wm_configure();
     longint unsigned raw = wa_raw_units();
+    // each superblock's bitmap takes 128 KiB, and the testbench's bitmap area ends at the bad-block table
+    if (geo_blocks > (BbtBase - BitmapBase) / (64'd1 << 17))
+      tb_error($sformatf("testbench: %0d blocks overrun the bitmap area, which holds %0d superblocks", geo_blocks,
+                         (BbtBase - BitmapBase) / (64'd1 << 17)));
     int unsigned shift = $clog2(raw) + 7;
     longint unsigned recip = ((64'd1 << (16 + shift)) + raw / 2) / raw;
     int unsigned recip_reg = {2'b00, 6'(shift), 24'(recip)};
@@ -106,6 +110,7 @@
       raw = wa_raw_units();
       span = geo_lba_count;
       geo_lba_count = 32'(raw * (100 - flat_low_op) / 100);
+      setup_models();
       configure();
       format_and_enable();
     end else begin
@@ -220,7 +225,8 @@
   always @(posedge clk_i) begin
     if (reloc_probe_on) begin
 `ifdef HSW_TB_MAP_PROBE
-      int unsigned in_flight = int'(u_dut.u_gc.reloc_fresh_q) - int'(u_dut.u_gc.reloc_pool_count);
+      int unsigned in_flight;
+      in_flight = int'(u_dut.u_gc.reloc_fresh_q) - int'(u_dut.u_gc.reloc_pool_count);
       if (in_flight > reloc_peak) reloc_peak = in_flight;
       reloc_sum += in_flight;
 `endif
@@ -312,3 +318,16 @@
                real'(wa_pick_valid) / real'(wa_picks), wa_mean_victim_valid(),
                real'(wa_free_sum) / real'(wa_free_samples), wa_mean_free(), wa_picks);
   end
+
+`ifdef HSW_TB_FREE_PROBE
+  // Free-pool trace for debugging runs
+  logic [FreeCountWidth-1:0] probe_free_q;
+  always @(posedge clk_i) begin
+    probe_free_q <= u_dut.free_count;
+    if (u_dut.free_count != probe_free_q && u_dut.free_count < 4)
+      $display("[%0d] free %0d urgent %0b run %0b", cycle, u_dut.free_count, u_dut.gc_urgent, u_dut.gc_run);
+    if (u_dut.sb_grant_valid && u_dut.sb_grant.sb >= 12'(geo_blocks))
+      $display("[%0d] grant of superblock %0d beyond the geometry, free %0d", cycle, u_dut.sb_grant.sb,
+               u_dut.free_count);
+  end
+`endif
