@@ -199,7 +199,9 @@ reserve plus the GC write points, the system stream and one checkpoint.
 While GC runs, writes are metered. Each victim pays ``(1 - u) x S`` credits as its relocations land, so one
 superblock freed is matched by the host writes it absorbs and the free count holds still. A proportional term at each
 pick moves the count toward ``start_on - 1``, which corrects drift from pads, from victims whose count fell during
-their relocation, and from the second victim in the GC engine, whose tail is paid at the newer victim's rate. Pads are
+their relocation, and from the second victim in the GC engine, whose tail is paid at the newer victim's rate. The
+term counts a victim still in the GC engine as free, because the engine takes the next victim while the last one
+drains, and without that the pipeline would hold one more superblock out of use than the policy intends. Pads are
 charged as host cost. The system stream, checkpoints and footers are not built yet, so the controller has an input
 for their units that is tied to the pad statistics lane today, and the checkpoint size and system-stream room are
 registers whose units are simply held free.
