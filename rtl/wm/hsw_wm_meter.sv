@@ -96,28 +96,38 @@ module hsw_wm_meter
     end
   end
 
-  // Proportional term, two cycles after the pick
+  // Proportional term, three cycles after the pick. The error times kp is a sum of shifted copies of kp, split
+  // over two register stages to keep each stage to one add.
   logic pick_q;
+  logic pick_d2_q;
   logic pick_empty_q;
   logic signed [ErrorWidth-1:0] error_q;
   logic signed [FreeCountWidth+1:0] error_wide;
   sb_count_t kp_units;
+  balance_t kp_wide;
+  balance_t low_part_q;
+  balance_t high_part_q;
   logic bonus_valid_q;
   balance_t bonus_q;
 
   assign error_wide = signed'({2'b00, free_count_i}) - signed'({2'b00, setpoint_i});
   assign kp_units = sb_units_i >> kp_shift_i;
+  assign kp_wide = balance_t'(signed'({1'b0, kp_units}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_q        <= 1'b0;
+      pick_d2_q     <= 1'b0;
       pick_empty_q  <= 1'b0;
       error_q       <= '0;
+      low_part_q    <= '0;
+      high_part_q   <= '0;
       bonus_valid_q <= 1'b0;
       bonus_q       <= '0;
     end else begin
       pick_q        <= ready_i && pick_valid_i;
-      bonus_valid_q <= pick_q;
+      pick_d2_q     <= pick_q;
+      bonus_valid_q <= pick_d2_q;
       if (pick_valid_i) begin
         pick_empty_q <= pick_count_i == '0;
         if (error_wide > (FreeCountWidth + 2)'(ErrorMax)) error_q <= ErrorWidth'(ErrorMax);
@@ -126,9 +136,11 @@ module hsw_wm_meter
       end
       // An empty victim has no relocations to pace it, so its whole superblock is granted at once
       if (pick_q) begin
-        bonus_q <= balance_t'(error_q) * balance_t'(signed'({1'b0, kp_units})) +
-                   (pick_empty_q ? balance_t'(signed'({1'b0, sb_units_i})) : '0);
+        low_part_q  <= (error_q[0] ? kp_wide : '0) + (error_q[1] ? kp_wide <<< 1 : '0) +
+                       (pick_empty_q ? balance_t'(signed'({1'b0, sb_units_i})) : '0);
+        high_part_q <= (error_q[2] ? kp_wide <<< 2 : '0) - (error_q[3] ? kp_wide <<< 3 : '0);
       end
+      if (pick_d2_q) bonus_q <= low_part_q + high_part_q;
     end
   end
 

@@ -30,7 +30,8 @@ schedules the flash operations. Firmware configures it over APB and handles the 
   pool by erase count, erase barrier and reserve.
 - Flash scheduler with per-die queues, a host-read pool outside the op table, read priority with a starvation bound,
   and erase suspend.
-- Watermark controller with start, stop and urgent thresholds and per-victim host credit metering.
+- Watermark controller that tracks effective over-provisioning and a weighted victim valid ratio, recomputes the
+  start, stop and urgent watermarks from them, and meters host write credits against GC with a proportional term.
 - APB register file, 64-bit statistics, exception queue and interrupt, and a C register header
   (`include/hsw_regs.h`).
 
@@ -90,10 +91,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   power cut loses the drive's contents, and there are no power-cut tests.
 - Block retirement and re-placement after a program failure. A failed program loses its units: their buffers are
   released, flushes complete without them and the block is programmed again (`program_fail_stripe` fails).
-- The system stream for journal and checkpoints, and its share of the watermarks.
+- The system stream for journal and checkpoints. The watermarks hold room for it and for one checkpoint (registers
+  `WM_SPAN.SYS_ROOM` and `WM_METER.CKPT_SB`), and the credit meter's input for system-stream, pad and footer units
+  is tied to the pad statistics lane until they exist.
 - Static wear leveling and read-disturb refresh. `WearLevelEn` and `RefreshEn` exist but change nothing yet.
-- The adaptive watermarks (effective over-provisioning and the weighted victim valid ratio) and the proportional term
-  of the credit meter. The thresholds come from registers, and the meter follows one victim at a time.
 - The map cache's range clean and the SET op, which checkpoints and rebuild need.
 - The `coverage`, `formal` and `pnr` targets, equivalence checking and gate-level simulation. Synthesis runs
   (`make synth`), but only its estimate of timing exists. Its latest path runs from the victim selector's
@@ -110,10 +111,14 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Weaknesses
 
-- GC keeps relocating full victims when the stop threshold cannot be reached with the data held, and the host stalls
-  when the start threshold is not above the reserve plus two. Firmware must choose thresholds the capacity can reach.
-- `buffered_read` runs with thresholds GC cannot reach, so its end-of-test uniqueness check is skipped, and reads
-  answered BUFFER_HIT are never in that check. `erase_waits_read` only loosely exercises its race.
+- The start and stop watermarks are capped at half of the free space the write points leave, but the urgent
+  watermarks are not, because they hold the reserve, GC's write points, the system stream and a checkpoint. A drive
+  whose data leaves less than that runs GC in urgent mode without end. A victim that frees under 1/32 of a superblock
+  pauses GC only outside urgent mode.
+- The proportional term pays the older of the two victims in the GC engine at the newer victim's rate, and the
+  credit balance is cleared whenever metering stops.
+- Reads answered BUFFER_HIT are never in the end-of-test uniqueness check. `erase_waits_read` only loosely exercises
+  its race.
 - The synthesis check warns (120 times) that an index can pass the end of an array whose size is not a power of two
   (three data streams, 48 MSHRs). The out-of-range values are not reached in simulation, but no assertion shows it
   for every such read.
@@ -122,4 +127,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Two of the 30 mutant rows are waived as equivalent, with proofs (`dv/mutants/equiv/`); the other 28 are killed
-  by their tests (`make mutants`).
+  by their tests (`make mutants`). Of the three rows later drawn from the watermark controller, m33 is killed by
+  `wm_ctrl`, while m31 and m32 survive. Both are equivalent (a clamp and a saturating subtraction compared with `>=`
+  in place of `>`), with proofs in `dv/mutants/equiv/`, but they are not waived because the table allows two
+  waivers, so `make mutants` reports them. Row m30's line moved into `hsw_wm_meter` with new text, so `make
+  mutants` reports it as gone.
