@@ -613,3 +613,9 @@ ports, and a netlist need not keep them.
      - valid count of a closed superblock (behavioural RAM build)
    * - ``u_valid.open_valid_q``, ``u_valid.open_sb_q``, ``u_valid.open_count_q``
      - valid counts of open superblocks, one entry each where ``open_valid_q`` is set
+   * - ``free_count``
+     - free superblocks, as FREE_COUNT reads
+   * - ``pick_valid``, ``pick.count``
+     - a victim pick and its valid count at the pick
+   * - ``u_gc.reloc_fresh_q`` less ``u_gc.reloc_pool_count``
+     - relocations in flight
