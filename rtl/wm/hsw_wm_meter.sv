@@ -96,7 +96,7 @@ module hsw_wm_meter
     end
   end
 
-  // Proportional term, three cycles after the pick. The error times kp is a sum of shifted copies of kp, split
+  // Proportional term, four cycles after the pick. The error times kp is a sum of shifted copies of kp, split
   // over two register stages to keep each stage to one add.
   logic pick_q;
   logic pick_d2_q;
@@ -107,6 +107,9 @@ module hsw_wm_meter
   balance_t kp_wide;
   balance_t low_part_q;
   balance_t high_part_q;
+  logic pick_d3_q;
+  balance_t bonus_raw_q;
+  balance_t bonus_floor_q;
   logic bonus_valid_q;
   balance_t bonus_q;
 
@@ -118,6 +121,9 @@ module hsw_wm_meter
     if (!rst_ni) begin
       pick_q        <= 1'b0;
       pick_d2_q     <= 1'b0;
+      pick_d3_q     <= 1'b0;
+      bonus_raw_q   <= '0;
+      bonus_floor_q <= '0;
       pick_empty_q  <= 1'b0;
       error_q       <= '0;
       low_part_q    <= '0;
@@ -127,7 +133,8 @@ module hsw_wm_meter
     end else begin
       pick_q        <= ready_i && pick_valid_i;
       pick_d2_q     <= pick_q;
-      bonus_valid_q <= pick_d2_q;
+      pick_d3_q     <= pick_d2_q;
+      bonus_valid_q <= pick_d3_q;
       if (pick_valid_i) begin
         pick_empty_q <= pick_count_i == '0;
         if (error_wide > (FreeCountWidth + 2)'(ErrorMax)) error_q <= ErrorWidth'(ErrorMax);
@@ -140,7 +147,13 @@ module hsw_wm_meter
                        (pick_empty_q ? balance_t'(signed'({1'b0, sb_units_i})) : '0);
         high_part_q <= (error_q[2] ? kp_wide <<< 2 : '0) - (error_q[3] ? kp_wide <<< 3 : '0);
       end
-      if (pick_d2_q) bonus_q <= low_part_q + high_part_q;
+      // The term never takes more than half of what the victim frees, so writes keep moving while GC frees
+      // anything, even when the pool cannot climb back to the setpoint
+      if (pick_d2_q) begin
+        bonus_raw_q   <= low_part_q + high_part_q;
+        bonus_floor_q <= -balance_t'(gain_q >>> 1);
+      end
+      if (pick_d3_q) bonus_q <= (bonus_raw_q < bonus_floor_q) ? bonus_floor_q : bonus_raw_q;
     end
   end
 

@@ -283,14 +283,16 @@ module tb_hsw_wm_ctrl;
       if (error > 7) error = 7;
       if (error < -8) error = -8;
       bonus = error * longint'(kp);
+      // the term takes at most half of what the victim frees
+      if (bonus < -(longint'(m_units - count) / 2)) bonus = -(longint'(m_units - count) / 2);
       charges = 0;
       // the balance never owes more than one superblock, and a debt carries over to the next victim
       net = carry + bonus < -longint'(m_units) ? -longint'(m_units) : carry + bonus;
       start_credits = credits;
       do_pick(count);
       model_fold(count);
-      // charges land before the first relocation so the debt is paid first
-      step(4);
+      // charges land after the proportional term and before the first relocation, so the debt is paid first
+      step(6);
       repeat ($urandom_range(3)) begin
         int units = $urandom_range(20);
         sys_units = 5'(units);
