@@ -202,12 +202,19 @@ pick moves the count toward ``start_on - 1``, which corrects drift from pads, fr
 their relocation, and from the second victim in the GC engine, whose tail is paid at the newer victim's rate. The
 term counts a victim still in the GC engine as free, because the engine takes the next victim while the last one
 drains, and without that the pipeline would hold one more superblock out of use than the policy intends. A
-negative term never takes more than half of what its victim frees. Without that limit a drive whose data keeps the
+negative term never takes more than three quarters of what its victim frees. Without that limit a drive whose data keeps the
 pool below the setpoint (a small drive at low OP, for instance) would owe credits for every victim, and the host
 would starve while GC relocated nearly full victims. Pads are
 charged as host cost. The system stream, checkpoints and footers are not built yet, so the controller has an input
 for their units that is tied to the pad statistics lane today, and the checkpoint size and system-stream room are
 registers whose units are simply held free.
+
+Write amplification depends mostly on how many superblocks sit free or in GC, because each one is space that the
+victims cannot use. In ``gc_steady`` (``make test``) the victims' valid counts at their picks agree with the C model
+within 1% (657.5 and 664.4 of 1,008 units), and pads add under 1% of the host units, so neither the bucket-wide greedy
+choice nor the pads make a visible gap. The gap came from the pool. With the pool held between start and stop, or
+with a model whose pool drifts to its floor, the two differed by 10% to 20%. Holding both at ``start_on - 1`` with
+the second victim counted brings them within 1%.
 
 Two rules replace the firmware rules of the previous release. A victim that frees under 1/32 of a superblock pauses
 GC outside urgent mode until the host has taken a superblock, so GC cannot grind on full victims toward a stop
