@@ -211,10 +211,10 @@ registers whose units are simply held free.
 
 Write amplification depends mostly on how many superblocks sit free or in GC, because each one is space that the
 victims cannot use. In ``gc_steady`` (``make test``) the victims' valid counts at their picks agree with the C model
-within 1% (657.5 and 664.4 of 1,008 units), and pads add under 1% of the host units, so neither the bucket-wide greedy
+within 1% (658.7 and 664.4 of 1,008 units), and pads add under 1% of the host units, so neither the bucket-wide greedy
 choice nor the pads make a visible gap. The gap came from the pool. With the pool held between start and stop, or
 with a model whose pool drifts to its floor, the two differed by 10% to 20%. Holding both at ``start_on - 1`` with
-the second victim counted brings them within 1%.
+the second victim counted brings them within 1.2%.
 
 Two rules replace the firmware rules of the previous release. A victim that frees under 1/32 of a superblock pauses
 GC outside urgent mode until the host has taken a superblock, so GC cannot grind on full victims toward a stop

@@ -74,7 +74,7 @@ layout, so it does not show that the design closes at 450 MHz.
 |---|---|---|
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands and 128 relocations in flight) | without GC: 4.18 cycles per command at a 0.53 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.24 read and 0.12 write beats per cycle | `map_throughput` |
 | the same, with GC running at 28% over-provisioning | 12.50 cycles per command at a 0.46 hit rate, relocations in flight peak 125 and mean 63.4, MSHR peak 44, 32 fills outstanding: missed | `map_throughput_gc` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages) | block WA_BLOCK, model WA_MODEL, WA_DIFF apart | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages) | block 2.888, model 2.922, 1.2% below the model; mean victim valid count at pick 658.7 against the model's 664.4 of 1,008 units | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve (1): missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve (1): missed | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.333 of the mean, free pool minimum 1 (reserve 1): missed | `flat_28_to_7` |
