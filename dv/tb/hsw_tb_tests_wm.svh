@@ -77,7 +77,10 @@
   longint unsigned flat_done[$];
   longint unsigned flat_seen = 0;
 
+  int unsigned flat_free_min = '1;
+
   always @(posedge clk_i) begin
+    if (flat_on && u_dut.free_count < flat_free_min) flat_free_min = u_dut.free_count;
     if (flat_on && u_host.done_count[1] != flat_seen) begin
       repeat (int'(u_host.done_count[1] - flat_seen)) flat_done.push_back(cycle);
       flat_seen = u_host.done_count[1];
@@ -129,6 +132,7 @@
     wm_show("precondition");
     flat_done.delete();
     flat_seen = u_host.done_count[1];
+    flat_free_min = '1;
     start = cycle;
     flat_on = 1;
     // the new LBAs are written in order, each followed by an overwrite in the whole range, so OP falls evenly
@@ -149,10 +153,10 @@
     wm_show("measured run");
     worst = flat_worst(start, mean_rate);
     reg_read(RegFreeCount, free);
-    $display("flat throughput: %0d writes, mean %0.4f writes per cycle, worst window of 1024 at %0.3f of the mean (target 0.70 or more), free minimum %0d, reserve %0d",
-             flat_done.size(), mean_rate, worst, free[28:16], wm_reserve);
+    $display("flat throughput: %0d writes, mean %0.4f writes per cycle, worst window of 1024 at %0.3f of the mean (target 0.70 or more), free minimum %0d in the run and %0d since format, reserve %0d",
+             flat_done.size(), mean_rate, worst, flat_free_min, free[28:16], wm_reserve);
     if (st_gc_units == 0) tb_error("flat throughput: GC never ran");
-    if (free[28:16] <= 13'(wm_reserve)) tb_error("flat throughput: the free pool touched the reserve");
+    if (flat_free_min <= wm_reserve) tb_error("flat throughput: the free pool touched the reserve in the run");
     if (worst < 0.70) target_missed = "flat throughput: a window of 1024 writes fell below 70% of the mean";
   endtask
 
@@ -318,16 +322,3 @@
                real'(wa_pick_valid) / real'(wa_picks), wa_mean_victim_valid(),
                real'(wa_free_sum) / real'(wa_free_samples), wa_mean_free(), wa_picks);
   end
-
-`ifdef HSW_TB_FREE_PROBE
-  // Free-pool trace for debugging runs
-  logic [FreeCountWidth-1:0] probe_free_q;
-  always @(posedge clk_i) begin
-    probe_free_q <= u_dut.free_count;
-    if (u_dut.free_count != probe_free_q && u_dut.free_count < 4)
-      $display("[%0d] free %0d urgent %0b run %0b", cycle, u_dut.free_count, u_dut.gc_urgent, u_dut.gc_run);
-    if (u_dut.sb_grant_valid && u_dut.sb_grant.sb >= 12'(geo_blocks))
-      $display("[%0d] grant of superblock %0d beyond the geometry, free %0d", cycle, u_dut.sb_grant.sb,
-               u_dut.free_count);
-  end
-`endif
