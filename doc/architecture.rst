@@ -202,7 +202,7 @@ pick moves the count toward ``start_on - 1``, which corrects drift from pads, fr
 their relocation, and from the second victim in the GC engine, whose tail is paid at the newer victim's rate. The
 term counts a victim still in the GC engine as free, because the engine takes the next victim while the last one
 drains, and without that the pipeline would hold one more superblock out of use than the policy intends. A
-negative term never takes more than three quarters of what its victim frees. Without that limit a drive whose data keeps the
+negative term never takes more than half of what its victim frees. Without that limit a drive whose data keeps the
 pool below the setpoint (a small drive at low OP, for instance) would owe credits for every victim, and the host
 would starve while GC relocated nearly full victims. Pads are
 charged as host cost. The system stream, checkpoints and footers are not built yet, so the controller has an input

@@ -578,8 +578,7 @@ While GC runs and has work, and always in urgent mode, host write credits are me
 accumulator, and a credit is released each time the accumulator holds *c*, which then drops by *c*. A victim with no
 valid units grants *S* at its pick. At each pick a proportional term adds ``e x (S >> KP_SHIFT)`` credits, where
 ``e`` is the free count, plus the victims picked earlier and not yet back in the free pool, less ``(start_on - 1)``,
-limited to -8 to 7. A negative term takes at most ``(S - c) - floor((S - c) / 4)``, about three quarters of what the victim
-grants. Pad units (and system-stream and footer units,
+limited to -8 to 7. A negative term takes at most ``floor((S - c) / 2)``, half of what the victim grants. Pad units (and system-stream and footer units,
 once those exist) are taken from the credits as host cost. The credits owed may fall to -S, which the next releases
 pay first, and may rise to 2S. Metering stops when GC stops, and when GC has had no victim for 1,024 cycles outside
 urgent mode. Reads, trims and flushes are never throttled.

@@ -147,11 +147,11 @@ module hsw_wm_meter
                        (pick_empty_q ? balance_t'(signed'({1'b0, sb_units_i})) : '0);
         high_part_q <= (error_q[2] ? kp_wide <<< 2 : '0) - (error_q[3] ? kp_wide <<< 3 : '0);
       end
-      // The term never takes more than three quarters of what the victim frees, so writes keep moving while GC
-      // frees anything, even when the pool cannot climb back to the setpoint
+      // The term never takes more than half of what the victim frees, so writes keep moving while GC frees
+      // anything, even when the pool cannot climb back to the setpoint
       if (pick_d2_q) begin
         bonus_raw_q   <= low_part_q + high_part_q;
-        bonus_floor_q <= balance_t'(gain_q >>> 2) - balance_t'(gain_q);
+        bonus_floor_q <= -balance_t'(gain_q >>> 1);
       end
       if (pick_d3_q) bonus_q <= (bonus_raw_q < bonus_floor_q) ? bonus_floor_q : bonus_raw_q;
     end

@@ -283,9 +283,8 @@ module tb_hsw_wm_ctrl;
       if (error > 7) error = 7;
       if (error < -8) error = -8;
       bonus = error * longint'(kp);
-      // the term takes at most three quarters of what the victim frees, rounded toward the victim's grant
-      if (bonus < longint'(m_units - count) / 4 - longint'(m_units - count))
-        bonus = longint'(m_units - count) / 4 - longint'(m_units - count);
+      // the term takes at most half of what the victim frees
+      if (bonus < -(longint'(m_units - count) / 2)) bonus = -(longint'(m_units - count) / 2);
       charges = 0;
       // the balance never owes more than one superblock, and a debt carries over to the next victim
       net = carry + bonus < -longint'(m_units) ? -longint'(m_units) : carry + bonus;
