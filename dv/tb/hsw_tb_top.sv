@@ -404,6 +404,7 @@ module hsw_tb_top
     reg_write(RegWmUrgent, wm_urgent);
     reg_write(RegWmReserve, wm_reserve);
     configure_durability();
+    wm_configure();
     reg_expect(RegGeoChDie, 32'hFF, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
     reg_expect(RegGeoBlocks, 32'h1FFF, geo_blocks);
     reg_expect(RegGeoPages, 32'h7FF, geo_pages);
@@ -1304,6 +1305,8 @@ module hsw_tb_top
     u_host.readback_flash = 0;
   endtask
 
+  `include "hsw_tb_tests_wm.svh"
+
   // ---------------------------------------------------------------------------
   // Power-cut tests
   `include "hsw_tb_tests_power.svh"
@@ -1373,6 +1376,9 @@ module hsw_tb_top
       "stats_exceptions": test_stats_exceptions();
       "dram_error": test_stats_exceptions();
       "format_twice": test_format_twice();
+      "flat_throughput": test_flat_throughput();
+      "trim_urgent": test_trim_urgent();
+      "map_throughput_gc": test_map_throughput_gc();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
