@@ -1,0 +1,672 @@
+// Checkpoint engine
+//
+// A checkpoint fixes C, has the map cache cleaned, copies the superblock table to its DRAM image and hands the map
+// table, the image and the bad-block table to the system stream. Once everything up to C_end is durable it programs
+// the checkpoint record and then an anchor record that points at it, and finally releases the system superblocks
+// that closed at or before C. Host traffic keeps running throughout, and only one checkpoint runs at a time.
+module hsw_checkpoint
+  import hsw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Triggers
+    input  logic        format_start_i,
+    input  logic        format_busy_i,
+    output logic        format_busy_o,
+    input  logic        request_i,
+    input  logic        host_write_i,
+    input  logic        rebuild_start_i,
+    input  logic        anchor_load_valid_i,
+    input  anchor_pos_t anchor_load_i,
+
+    // Status
+    output logic        busy_o,
+    output logic        done_o,
+    output logic [15:0] count_o,
+    output seq_t        last_c_o,
+    output logic [31:0] anchor_gen_o,
+
+    // Sequences and durability
+    input  seq_t seq_cur_i,
+    input  logic trim_walk_valid_i,
+    input  seq_t trim_walk_seq_i,
+    input  seq_t all_durable_i,
+    output logic pad_req_o,
+
+    // Map clean
+    output logic           clean_valid_o,
+    input  logic           clean_ready_i,
+    output map_clean_req_t clean_o,
+    input  logic           clean_done_i,
+
+    // Superblock table
+    output logic      dump_valid_o,
+    output sb_id_t    dump_sb_o,
+    input  logic      dump_rsp_valid_i,
+    input  sb_entry_t dump_rsp_i,
+    output logic      release_valid_o,
+    input  logic      release_ready_i,
+    output sb_id_t    release_sb_o,
+
+    // System stream
+    output logic          sys_req_valid_o,
+    input  logic          sys_req_ready_i,
+    output sys_unit_req_t sys_req_o,
+    input  logic          sys_cpl_valid_i,
+    input  sys_unit_cpl_t sys_cpl_i,
+
+    // System ops
+    output logic        sysop_valid_o,
+    input  logic        sysop_ready_i,
+    output sysop_req_t  sysop_o,
+    input  logic        sysop_beat_valid_i,
+    input  sysop_beat_t sysop_beat_i,
+
+    // DRAM client
+    output logic      dram_req_valid_o,
+    input  logic      dram_req_ready_i,
+    output dram_req_t dram_req_o,
+    output logic      dram_w_valid_o,
+    input  logic      dram_w_ready_i,
+    output axi_w_t    dram_w_o,
+    input  logic      dram_r_valid_i,
+    input  axi_r_t    dram_r_i,
+    input  logic      dram_b_valid_i,
+    input  axi_b_t    dram_b_i
+);
+
+  `include "hsw_assert.svh"
+
+  // Staging layout under CKPT_BASE: table image, record unit, anchor unit
+  localparam int unsigned SbtUnits = 32;
+  localparam int unsigned UnitBytes = 4096;
+  localparam int unsigned ImageBursts = 256;
+  localparam int unsigned UnitBursts = 8;
+  localparam dram_addr_t RecordOffset = dram_addr_t'(SbtUnits) * dram_addr_t'(UnitBytes);
+  localparam dram_addr_t AnchorOffset = RecordOffset + dram_addr_t'(UnitBytes);
+  localparam int unsigned MaxSbs = 48;
+  localparam int unsigned SbCountOutWidth = $clog2(MaxSbs + 1);
+  localparam int unsigned DumpDepth = 8;
+  localparam int unsigned ReleaseDepth = 64;
+  localparam logic [31:0] RecordMagic = 32'h4853_5743;
+  localparam logic [31:0] AnchorMagic = 32'h4853_5741;
+  localparam logic [SysOpTagWidth-1:0] ProgramTag = SysOpTagWidth'(1);
+  localparam logic [SysOpTagWidth-1:0] EraseTag = SysOpTagWidth'(2);
+  localparam int unsigned BbtRowBytesLog2 = 5;
+
+  typedef enum logic [4:0] {
+    CkptIdle,
+    CkptSeq,
+    CkptClean,
+    CkptCleanWait,
+    CkptDump,
+    CkptUnits,
+    CkptDurable,
+    CkptRecordWrite,
+    CkptRecordUnit,
+    CkptAnchorWrite,
+    CkptAnchorRow,
+    CkptAnchorPick,
+    CkptAnchorErase,
+    CkptAnchorEraseWait,
+    CkptAnchorProgram,
+    CkptAnchorWait,
+    CkptRelease
+  } ckpt_state_e;
+
+  ckpt_state_e state_q;
+  logic        enter;
+
+  // Anchor position and the generation of the checkpoint in progress
+  logic                  anchor_sb_q;
+  logic [PageWidth:0]    next_page_q;
+  logic [31:0]           gen_q;
+  logic [31:0]           gen_next;
+  logic                  switching_q;
+  bad_mask_t             row_q;
+  die_t                  pick_die_q;
+  logic [NumPlanes-1:0]  pick_planes_q;
+  logic [PlaneWidth-1:0] pick_plane_q;
+  logic [15:0]           count_q;
+  seq_t                  last_c_q;
+
+  // ---------------------------------------------------------------------------
+  // Triggers
+  logic                  format_armed_q;
+  logic                  format_seen_q;
+  logic                  pend_format_q;
+  logic                  pend_other_q;
+  logic                  run_format_q;
+  logic [CountWidth-1:0] writes_q;
+  logic                  periodic_due;
+  logic                  start;
+
+  assign periodic_due = cfg_i.ckpt_periodic && (cfg_i.ckpt_interval != '0) && (writes_q >= cfg_i.ckpt_interval);
+  assign start = (state_q == CkptIdle) && (pend_format_q || pend_other_q) && !format_armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      format_armed_q <= 1'b0;
+      format_seen_q  <= 1'b0;
+      pend_format_q  <= 1'b0;
+      pend_other_q   <= 1'b0;
+      run_format_q   <= 1'b0;
+      writes_q       <= '0;
+    end else begin
+      if (format_start_i) begin
+        format_armed_q <= 1'b1;
+        format_seen_q  <= 1'b0;
+      end else if (format_armed_q) begin
+        if (format_busy_i) begin
+          format_seen_q <= 1'b1;
+        end else if (format_seen_q) begin
+          format_armed_q <= 1'b0;
+          pend_format_q  <= 1'b1;
+        end
+      end
+
+      if (start) begin
+        pend_format_q <= 1'b0;
+        pend_other_q  <= 1'b0;
+        run_format_q  <= pend_format_q;
+        writes_q      <= '0;
+      end else begin
+        if (request_i || rebuild_start_i || periodic_due) pend_other_q <= 1'b1;
+        if (host_write_i && writes_q != '1) writes_q <= writes_q + 1'b1;
+      end
+      if (format_start_i) pend_other_q <= 1'b0;
+    end
+  end
+
+  assign format_busy_o = format_armed_q || pend_format_q || (run_format_q && state_q != CkptIdle);
+
+  // ---------------------------------------------------------------------------
+  // C, C_end and the durability wait, with 64-bit compares split over two cycles
+  seq_t       seq_snap_q;
+  seq_t       trim_snap_q;
+  logic       trim_snap_valid_q;
+  logic [1:0] step_q;
+  logic       trim_hi_lt_q;
+  logic       trim_hi_eq_q;
+  logic       trim_lo_lt_q;
+  seq_t       c_q;
+  seq_t       c_end_q;
+  logic       durable_hi_gt_q;
+  logic       durable_hi_eq_q;
+  logic       durable_lo_ge_q;
+  logic       durable_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      seq_snap_q        <= seq_cur_i;
+      trim_snap_q       <= trim_walk_seq_i - 1'b1;
+      trim_snap_valid_q <= trim_walk_valid_i;
+    end
+    trim_hi_lt_q <= trim_snap_q[SeqWidth-1:32] < seq_snap_q[SeqWidth-1:32];
+    trim_hi_eq_q <= trim_snap_q[SeqWidth-1:32] == seq_snap_q[SeqWidth-1:32];
+    trim_lo_lt_q <= trim_snap_q[31:0] < seq_snap_q[31:0];
+    if (state_q == CkptSeq && step_q == 2'd2) begin
+      c_q <= (trim_snap_valid_q && (trim_hi_lt_q || (trim_hi_eq_q && trim_lo_lt_q))) ? trim_snap_q : seq_snap_q;
+    end
+    durable_hi_gt_q <= all_durable_i[SeqWidth-1:32] > c_end_q[SeqWidth-1:32];
+    durable_hi_eq_q <= all_durable_i[SeqWidth-1:32] == c_end_q[SeqWidth-1:32];
+    durable_lo_ge_q <= all_durable_i[31:0] >= c_end_q[31:0];
+    durable_q       <= durable_hi_gt_q || (durable_hi_eq_q && durable_lo_ge_q);
+  end
+
+  assign pad_req_o = (state_q == CkptDurable) && !durable_q;
+
+  // ---------------------------------------------------------------------------
+  // Map clean of the whole LBA range
+  assign clean_valid_o = state_q == CkptClean;
+  assign clean_o = '{first: '0, last: cfg_i.lba_count - 1'b1};
+
+  // ---------------------------------------------------------------------------
+  // DRAM staging
+  logic                    write_start;
+  dram_addr_t              write_base;
+  logic [8:0]              write_bursts;
+  logic [11:0]             word_index;
+  logic                    word_valid;
+  logic                    word_ready;
+  logic [AxiDataWidth-1:0] word;
+  logic                    write_done;
+  logic                    read_start;
+  logic                    read_valid;
+  logic [AxiDataWidth-1:0] read_data;
+
+  hsw_ckpt_dram u_dram (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .write_start_i   (write_start),
+      .write_base_i    (write_base),
+      .write_bursts_i  (write_bursts),
+      .word_index_o    (word_index),
+      .word_valid_i    (word_valid),
+      .word_ready_o    (word_ready),
+      .word_i          (word),
+      .write_done_o    (write_done),
+      .read_start_i    (read_start),
+      .read_addr_i     (cfg_i.bbt_base + (dram_addr_t'(anchor_sb_q) << BbtRowBytesLog2)),
+      .read_valid_o    (read_valid),
+      .read_data_o     (read_data),
+      .dram_req_valid_o(dram_req_valid_o),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (dram_req_o),
+      .dram_w_valid_o  (dram_w_valid_o),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (dram_w_o),
+      .dram_r_valid_i  (dram_r_valid_i),
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i),
+      .dram_b_i        (dram_b_i)
+  );
+
+  always_comb begin
+    write_base   = cfg_i.ckpt_base;
+    write_bursts = 9'(ImageBursts);
+    if (state_q == CkptRecordWrite) begin
+      write_base   = cfg_i.ckpt_base + RecordOffset;
+      write_bursts = 9'(UnitBursts);
+    end else if (state_q == CkptAnchorWrite) begin
+      write_base   = cfg_i.ckpt_base + AnchorOffset;
+      write_bursts = 9'(UnitBursts);
+    end
+  end
+
+  assign write_start = enter && (state_q == CkptDump || state_q == CkptRecordWrite || state_q == CkptAnchorWrite);
+  assign read_start  = enter && (state_q == CkptAnchorRow);
+
+  // ---------------------------------------------------------------------------
+  // Superblock table dump, with system superblocks closed at or before C picked out for release
+  logic                      dump_more_q;
+  sb_id_t                    dump_next_q;
+  logic [1:0]                dump_flight_q;
+  logic                      entry_valid;
+  sb_entry_t                 entry;
+  logic                      entry_pop;
+  logic [$clog2(DumpDepth):0] entry_count;
+  logic                      entry_ready;
+  logic                      dump_issue;
+
+  assign dump_issue = (state_q == CkptDump) && dump_more_q &&
+      ((($clog2(DumpDepth) + 1)'(dump_flight_q) + entry_count) < ($clog2(DumpDepth) + 1)'(DumpDepth - 1));
+  assign dump_valid_o = dump_issue;
+  assign dump_sb_o = dump_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dump_more_q   <= 1'b0;
+      dump_next_q   <= '0;
+      dump_flight_q <= '0;
+    end else begin
+      if (enter && state_q == CkptDump) begin
+        dump_more_q <= 1'b1;
+        dump_next_q <= '0;
+      end else if (dump_issue) begin
+        dump_next_q <= dump_next_q + 1'b1;
+        if (dump_next_q == '1) dump_more_q <= 1'b0;
+      end
+      dump_flight_q <= dump_flight_q + 2'(dump_issue) - 2'(dump_rsp_valid_i);
+    end
+  end
+
+  hsw_fifo #(
+      .Width($bits(sb_entry_t)),
+      .Depth(DumpDepth)
+  ) u_dump_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(dump_rsp_valid_i),
+      .push_ready_o(entry_ready),
+      .push_data_i (dump_rsp_i),
+      .pop_valid_o (entry_valid),
+      .pop_ready_i (entry_pop),
+      .pop_data_o  (entry),
+      .count_o     (entry_count)
+  );
+
+  assign entry_pop = (state_q == CkptDump) && word_ready && entry_valid;
+
+  // Release candidates
+  logic   cand_q;
+  sb_id_t cand_sb_q;
+  logic   cand_hi_lt_q;
+  logic   cand_hi_eq_q;
+  logic   cand_lo_le_q;
+  logic   release_push;
+  logic   release_push_ready;
+  logic   release_q_valid;
+  logic [$clog2(ReleaseDepth):0] release_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q <= 1'b0;
+    end else begin
+      cand_q <= dump_rsp_valid_i && (state_q == CkptDump) && dump_rsp_i.stream == StreamSys &&
+          dump_rsp_i.state == SbClosed;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cand_sb_q    <= dump_rsp_i.sb;
+    cand_hi_lt_q <= dump_rsp_i.close_seq[SeqWidth-1:32] < c_q[SeqWidth-1:32];
+    cand_hi_eq_q <= dump_rsp_i.close_seq[SeqWidth-1:32] == c_q[SeqWidth-1:32];
+    cand_lo_le_q <= dump_rsp_i.close_seq[31:0] <= c_q[31:0];
+  end
+
+  // A full queue drops the candidate, which the next checkpoint finds again
+  assign release_push = cand_q && (cand_hi_lt_q || (cand_hi_eq_q && cand_lo_le_q)) && release_push_ready;
+
+  hsw_fifo #(
+      .Width(SbIdWidth),
+      .Depth(ReleaseDepth)
+  ) u_release_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (start),
+      .push_valid_i(release_push),
+      .push_ready_o(release_push_ready),
+      .push_data_i (cand_sb_q),
+      .pop_valid_o (release_q_valid),
+      .pop_ready_i (release_valid_o && release_ready_i),
+      .pop_data_o  (release_sb_o),
+      .count_o     (release_count)
+  );
+
+  assign release_valid_o = (state_q == CkptRelease) && release_q_valid;
+
+  // ---------------------------------------------------------------------------
+  // Units to the system stream
+  logic                                units_start;
+  logic                                units_record;
+  logic                                units_busy;
+  logic                                units_done;
+  ppa_t                                record_ppa;
+  logic          [SbCountOutWidth-1:0] sb_count;
+  sb_id_t        [MaxSbs-1:0]          sb_list;
+  logic          [CountWidth-1:0]      map_units;
+
+  assign map_units = CountWidth'(({1'b0, cfg_i.lba_count} + 33'd1023) >> 10);
+  assign units_start = enter && (state_q == CkptUnits || state_q == CkptRecordUnit);
+  assign units_record = state_q == CkptRecordUnit;
+
+  hsw_ckpt_units #(
+      .MaxSbs(MaxSbs)
+  ) u_units (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (units_start),
+      .record_i       (units_record),
+      .map_units_i    (map_units),
+      .map_base_i     (cfg_i.map_base),
+      .sbt_base_i     (cfg_i.ckpt_base),
+      .bbt_base_i     (cfg_i.bbt_base),
+      .record_base_i  (cfg_i.ckpt_base + RecordOffset),
+      .c_i            (c_q),
+      .busy_o         (units_busy),
+      .done_o         (units_done),
+      .record_ppa_o   (record_ppa),
+      .sb_count_o     (sb_count),
+      .sb_list_o      (sb_list),
+      .sys_req_valid_o(sys_req_valid_o),
+      .sys_req_ready_i(sys_req_ready_i),
+      .sys_req_o      (sys_req_o),
+      .sys_cpl_valid_i(sys_cpl_valid_i),
+      .sys_cpl_i      (sys_cpl_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Anchor position and the generation of the checkpoint in progress
+
+  assign gen_next = gen_q + 1'b1;
+
+  // First die in placement order, channel first, that has a good plane in the anchor superblock
+  die_t                  first_die;
+  logic [NumPlanes-1:0]  first_planes;
+  logic [PlaneWidth-1:0] first_plane;
+
+  always_comb begin
+    first_die = '0;
+    first_planes = '0;
+    for (int dic = DiesPerChannel - 1; dic >= 0; dic--) begin
+      for (int ch = NumChannels - 1; ch >= 0; ch--) begin
+        if (ch < int'(cfg_i.channels) && dic < int'(cfg_i.dies_per_channel) &&
+            row_q[(dic*NumChannels+ch)*NumPlanes+:NumPlanes] != '1) begin
+          first_die = die_t'(dic * NumChannels + ch);
+          first_planes = ~row_q[(dic*NumChannels+ch)*NumPlanes+:NumPlanes];
+        end
+      end
+    end
+    first_plane = '0;
+    for (int p = NumPlanes - 1; p >= 0; p--) begin
+      if (first_planes[p]) first_plane = PlaneWidth'(p);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid) row_q <= read_data[BadMaskWidth-1:0];
+    pick_die_q    <= first_die;
+    pick_planes_q <= first_planes;
+    pick_plane_q  <= first_plane;
+  end
+
+  // Record and anchor words
+  logic [AxiDataWidth-1:0] record_word;
+  logic [AxiDataWidth-1:0] anchor_word;
+  logic [2:0][AxiDataWidth-1:0] list_words;
+
+  always_comb begin
+    list_words = '0;
+    for (int k = 0; k < MaxSbs; k++) begin
+      if (k < int'(sb_count)) list_words[k/16][(k%16)*16+:16] = 16'(sb_list[k]);
+    end
+    unique case (word_index[6:0])
+      7'd0: record_word = {c_end_q, c_q, 32'(SbtUnits), 32'(SbtUnits), map_units, RecordMagic};
+      7'd1: record_word = {160'b0, cfg_i.lba_count, gen_next, 32'(sb_count)};
+      7'd2: record_word = list_words[0];
+      7'd3: record_word = list_words[1];
+      7'd4: record_word = list_words[2];
+      default: record_word = '0;
+    endcase
+    anchor_word = '0;
+    if (word_index[6:0] == 7'd0) begin
+      anchor_word = {c_end_q, c_q, 32'b0, record_ppa, gen_next, AnchorMagic};
+    end
+  end
+
+  // Image word of one table entry
+  logic [AxiDataWidth-1:0] image_word;
+
+  always_comb begin
+    image_word = '0;
+    image_word[2:0] = entry.state;
+    image_word[9:8] = entry.stream;
+    image_word[31:16] = entry.erase_count;
+    image_word[127:64] = entry.open_seq;
+    image_word[191:128] = entry.close_seq;
+  end
+
+  always_comb begin
+    word_valid = 1'b1;
+    word = '0;
+    unique case (state_q)
+      CkptDump: begin
+        word_valid = entry_valid;
+        word = image_word;
+      end
+      CkptRecordWrite: word = record_word;
+      default: word = anchor_word;
+    endcase
+  end
+
+  // System ops: the anchor program and the erase of the next anchor superblock
+  logic sysop_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sysop_valid_q <= 1'b0;
+    end else if (enter && (state_q == CkptAnchorErase || state_q == CkptAnchorProgram)) begin
+      sysop_valid_q <= 1'b1;
+    end else if (sysop_ready_i) begin
+      sysop_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enter && state_q == CkptAnchorErase) begin
+      sysop_o <= '{
+          opcode: FopErase,
+          die: pick_die_q,
+          plane_mask: pick_planes_q,
+          block: BlockWidth'(anchor_sb_q),
+          page: '0,
+          unit_mask: '0,
+          dram_base: '0,
+          spare_only: 1'b0,
+          spare: '0,
+          tag: EraseTag
+      };
+    end else if (enter && state_q == CkptAnchorProgram) begin
+      // Unit k of the die-page moves at dram_base + 4096 * k, so the base is set back by the plane's units
+      sysop_o <= '{
+          opcode: FopProgram,
+          die: pick_die_q,
+          plane_mask: NumPlanes'(1) << pick_plane_q,
+          block: BlockWidth'(anchor_sb_q),
+          page: next_page_q[PageWidth-1:0],
+          unit_mask: DiePageUnits'(1) << (pick_plane_q * UnitsPerPage),
+          dram_base: cfg_i.ckpt_base + AnchorOffset -
+              (dram_addr_t'(pick_plane_q) << ($clog2(UnitBytes) + $clog2(UnitsPerPage))),
+          spare_only: 1'b0,
+          spare: '{stype: SpareAnchor, stream: StreamSys, flags: '0, aux: '0, lba: gen_next, seq: c_q},
+          tag: ProgramTag
+      };
+    end
+  end
+
+  assign sysop_valid_o = sysop_valid_q;
+
+  logic op_done;
+  logic op_ok;
+
+  assign op_done = sysop_beat_valid_i && sysop_beat_i.header;
+  assign op_ok = sysop_beat_i.result == FopOk;
+
+  // ---------------------------------------------------------------------------
+  // Steps
+  ckpt_state_e state_d;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      CkptIdle: if (start) state_d = CkptSeq;
+      CkptSeq: if (step_q == 2'd2) state_d = CkptClean;
+      CkptClean: if (clean_ready_i) state_d = CkptCleanWait;
+      CkptCleanWait: if (clean_done_i) state_d = CkptDump;
+      CkptDump: if (write_done && !dump_more_q) state_d = CkptUnits;
+      CkptUnits: if (units_done) state_d = CkptDurable;
+      CkptDurable: if (step_q == 2'd3 && durable_q) state_d = CkptRecordWrite;
+      CkptRecordWrite: if (write_done) state_d = CkptRecordUnit;
+      CkptRecordUnit: if (units_done) state_d = CkptAnchorWrite;
+      CkptAnchorWrite: if (write_done) state_d = CkptAnchorRow;
+      CkptAnchorRow: if (read_valid) state_d = CkptAnchorPick;
+      CkptAnchorPick: begin
+        if (step_q == 2'd2) begin
+          if (!switching_q && next_page_q >= cfg_i.pages_per_block) state_d = CkptAnchorRow;
+          else if (switching_q) state_d = CkptAnchorErase;
+          else state_d = CkptAnchorProgram;
+        end
+      end
+      CkptAnchorErase: if (sysop_ready_i) state_d = CkptAnchorEraseWait;
+      CkptAnchorEraseWait: if (op_done) state_d = CkptAnchorProgram;
+      CkptAnchorProgram: if (sysop_ready_i) state_d = CkptAnchorWait;
+      CkptAnchorWait: if (op_done) state_d = op_ok ? CkptRelease : CkptAnchorPick;
+      CkptRelease: if (!release_q_valid) state_d = CkptIdle;
+      default: state_d = CkptIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CkptIdle;
+      enter   <= 1'b0;
+      step_q  <= '0;
+    end else begin
+      state_q <= state_d;
+      enter   <= state_d != state_q;
+      if (state_d != state_q) begin
+        step_q <= '0;
+      end else if (step_q != 2'd3) begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  // Anchor position, generation and results
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_sb_q <= 1'b0;
+      next_page_q <= '0;
+      gen_q       <= '0;
+      switching_q <= 1'b0;
+      count_q     <= '0;
+      last_c_q    <= '0;
+      c_end_q     <= '0;
+      done_o      <= 1'b0;
+    end else begin
+      done_o <= 1'b0;
+      if (format_start_i) begin
+        anchor_sb_q <= 1'b0;
+        next_page_q <= '0;
+        gen_q       <= '0;
+        last_c_q    <= '0;
+      end else if (anchor_load_valid_i) begin
+        anchor_sb_q <= anchor_load_i.sb;
+        next_page_q <= anchor_load_i.next_page;
+        gen_q       <= anchor_load_i.generation;
+        last_c_q    <= anchor_load_i.c;
+      end
+      if (state_q == CkptUnits && units_done) c_end_q <= seq_cur_i;
+      if (state_q == CkptAnchorPick && step_q == 2'd2 && !switching_q && next_page_q >= cfg_i.pages_per_block) begin
+        anchor_sb_q <= !anchor_sb_q;
+        next_page_q <= '0;
+        switching_q <= 1'b1;
+      end
+      if (state_q == CkptAnchorEraseWait && op_done) switching_q <= 1'b0;
+      if (state_q == CkptAnchorWait && op_done) begin
+        next_page_q <= next_page_q + 1'b1;
+        if (op_ok) begin
+          gen_q    <= gen_next;
+          last_c_q <= c_q;
+          count_q  <= count_q + 1'b1;
+        end
+      end
+      if (state_q == CkptRelease && !release_q_valid) done_o <= 1'b1;
+    end
+  end
+
+  assign busy_o       = state_q != CkptIdle;
+  assign count_o      = count_q;
+  assign last_c_o     = last_c_q;
+  assign anchor_gen_o = gen_q;
+
+  logic unused_signals;
+  assign unused_signals = ^{units_busy, release_count, sysop_beat_i, entry_ready, cfg_i, word_index[11:7], entry.sb};
+
+  // Checks
+  `HSW_ASSERT(DumpFifoNoOverflow, dump_rsp_valid_i |-> entry_ready)
+  `HSW_ASSERT(DumpOnlyWhenDumping, dump_rsp_valid_i |-> state_q == CkptDump)
+  `HSW_ASSERT(CleanDoneExpected, clean_done_i |-> state_q == CkptCleanWait)
+  `HSW_ASSERT(OpBeatExpected, sysop_beat_valid_i |-> state_q inside {CkptAnchorEraseWait, CkptAnchorWait})
+  `HSW_ASSERT(NoFormatWhileBusy, format_start_i |-> state_q == CkptIdle)
+  `HSW_ASSERT(NoLoadWhileBusy, anchor_load_valid_i |-> state_q == CkptIdle)
+  `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
+  `HSW_ASSERT_HANDSHAKE(ReleaseHandshake, release_valid_o, release_ready_i, release_sb_o)
+  `HSW_ASSERT_KNOWN(CleanDoneKnown, clean_done_i)
+  `HSW_ASSERT_KNOWN(SysopBeatValidKnown, sysop_beat_valid_i)
+
+endmodule
