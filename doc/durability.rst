@@ -166,6 +166,39 @@ and at the end of a rebuild. One runs at a time.
 The copy is fuzzy. Each map-table entry is at least as new as ``C`` and at most as new as ``C_end``, and every record
 that can appear in it is durable before the anchor points at it.
 
+A periodic checkpoint needs both CKPT_CTRL.PERIODIC and a nonzero CKPT_INTERVAL. The engine counts host write units
+(commits of host writes) from the start of the last checkpoint, so a trigger that arrives while one runs starts the
+next one as soon as it ends. Format and rebuild use the same engine. Format's checkpoint starts when the table fill,
+the validity tracker and the superblock manager have finished, and STATUS.FORMAT_BUSY stays set until it is done, so
+READY rises only after a checkpoint exists. A FORMAT or REBUILD_CTRL.START written while a checkpoint runs is ignored
+like one written during a format.
+
+The checkpoint stages in DRAM under CKPT_BASE:
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - contents
+   * - 0 to 0x1_FFFF
+     - superblock table image, 32 units
+   * - 0x2_0000
+     - checkpoint record, one unit
+   * - 0x2_1000
+     - anchor unit
+
+We hand units with up to 32 in flight, each under its own tag, and a unit that completes with ``ok`` low is handed
+again under the same tag ahead of new units. A unit goes with ``flush`` when nothing else is left to hand after it
+(the last bad-block unit, the record, or the last retry), so no unit waits in a part-filled die-page. ``C_end`` is
+taken when the last completion of step 4 arrives. The superblock list of the record is in completion order with each
+superblock once, which can differ from the order of use when completions cross a superblock boundary. It leaves out
+the superblock that holds the record, because the anchor points at the record directly.
+
+Step 9 releases what the table dump of step 3 showed as a system superblock in state closed with a close sequence at
+or below ``C``. The candidates wait in a 64-entry queue, and any beyond 64 are found again by the next checkpoint.
+A released superblock is erased without the victim barrier, because it holds no host data and the new anchor
+already points past it.
+
 Superblock table image entry (one word per superblock, 4,096 words):
 
 .. list-table::
@@ -198,6 +231,66 @@ plane, unit 0, in the next page of the current anchor superblock. When its pages
 is erased and used from page 0. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
 checkpoint record (95:64), ``C`` (191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint
 and counts up.
+
+The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE before each anchor
+program. A program that fails uses up its page, and the anchor goes to the next page (or to the other superblock).
+The switch erases only the block that the anchor will use, on that one die, through the system-op port. An anchor
+spare carries no header (``aux`` is zero), because an anchor superblock has no write point. The program asks for
+unit ``4p`` of the die-page, where *p* is the plane, so its ``dram_base`` is the anchor unit's address less
+``4p * 4096``.
+
+After a rebuild, the rebuild unit hands the engine the anchor it found (``anchor_pos_t``: superblock, next page,
+generation and ``C``). The next page is the first page above the newest anchor that was never programmed, which
+skips a torn page. LAST_C and ANCHOR_GEN show the loaded values until the rebuild's own checkpoint completes.
+
+Superblock table ports
+----------------------
+
+The superblock manager keeps, for every superblock, its state, stream, erase count, open sequence and close
+sequence. The open sequence is the last sequence number assigned when the grant is issued, and it travels in the
+grant (``sb_grant_t.open_seq``) together with the erase count, so the header the allocator writes and the table
+agree. The close sequence comes from the close event. The checkpoint reads the table through the dump port, and
+rebuild writes it through the load port and uses the release port to have superblocks erased.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - use
+   * - ``dump_valid_i``, ``dump_sb_i``
+     - read the entry of one superblock, one request per cycle, never stalled
+   * - ``dump_rsp_valid_o``, ``dump_rsp_o``
+     - the entry (``sb_entry_t``), two cycles after its request, in request order
+   * - ``load_valid_i``, ``load_ready_o``, ``load_i``, ``load_place_i``
+     - write one entry (``sb_entry_t``) and place the superblock (``sb_load_e``)
+   * - ``release_valid_i``, ``release_ready_o``, ``release_sb_i``
+     - erase a closed superblock and return it to the free pool
+
+A dump reads the sequences of an entry as zero where they do not apply: the open sequence and the stream outside the
+states open, closed, victim and erasing, and the close sequence outside closed, victim and erasing. A superblock at or
+above GEO_BLOCKS reads as retired with every other field zero.
+
+The load port takes one entry per cycle while ``load_ready_o`` is high, which is low during a format. Its placement
+decides the superblock's next step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``load_place_i``
+     - effect
+   * - ``SbLoadKeep``
+     - the entry is written as given (a superblock closed with data, or an anchor superblock as reserved)
+   * - ``SbLoadFree``
+     - the superblock is written as free and joins the pool with the entry's erase count, so it must already be erased
+   * - ``SbLoadErase``
+     - the superblock is written as closed and queued for erase, then returns to the pool with its erase count plus
+       one
+
+A release, from the checkpoint or from rebuild, reads the superblock's bad-block row, erases its good blocks and
+returns it to the pool with its erase count plus one, and it pulses ``sb_freed_o`` like a finished victim. It must be
+closed, so rebuild loads a system superblock as closed with stream system and a close sequence no higher than the
+highest sequence it found, and the next checkpoint releases it. Rebuild must not load the anchor superblocks for
+erase. A superblock with valid data goes to the victim selector through the count events, not through these ports.
 
 Power loss
 ----------
@@ -238,6 +331,11 @@ scheduler's system-op port:
 
 A rebuild failure raises the rebuild-failure exception with its info, sets REBUILD_STATUS.FAILED, and leaves the block
 not ready. Firmware must then format.
+
+REBUILD_CTRL.START checks the geometry as CTRL.FORMAT does and raises the configuration exception when it is illegal.
+REBUILD_STATUS.BUSY is set from START until the rebuild unit reports done or failed. DONE and FAILED with its info
+hold until the next START or FORMAT, and REBUILD_CYCLES holds the count of the last rebuild. READY rises when a
+rebuild reports done, which it does after its checkpoint has completed.
 
 Registers
 ---------

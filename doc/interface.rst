@@ -50,7 +50,8 @@ field. The low 20 bits are the offset inside a superblock. Units are placed in i
 channels and dies not in use and bad planes, so consecutive die-pages of a stream change channel first.
 
 Two map values are reserved: ``0xFFFF_FFFF`` is unmapped and ``0xFFFF_FFFE`` is uncorrectable. Both fall in
-superblock 4,095, which never holds data.
+superblock 4,095, which never holds data. Superblocks 0 and 1 hold anchor records and never hold data either, so they
+are not counted in FREE_COUNT.
 
 The last die-pages of each superblock in placement order are set aside for its footer (physical-to-logical entries).
 The footer holds ``ceil(data_units/256)`` units rounded up to whole die-pages. The journal that writes footers is not
@@ -353,6 +354,76 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - WO
      - none
      - any write pops the head entry and clears overflow
+   * - 0x070, 0x074
+     - REBUILD_BASE_LO, _HI
+     - RW
+     - 0
+     - DRAM base of rebuild scratch, 40 bits
+   * - 0x078, 0x07C
+     - SEQ_INIT_LO, _HI
+     - RW
+     - 0
+     - first sequence number after format
+   * - 0x080
+     - CKPT_CTRL
+     - RW
+     - 0
+     - bit 0 REQUEST (write 1 to start a checkpoint, reads 0), bit 1 PERIODIC
+   * - 0x084
+     - CKPT_INTERVAL
+     - RW
+     - 0
+     - host write units between periodic checkpoints, 0 for none
+   * - 0x088
+     - CKPT_STATUS
+     - RO
+     - 0
+     - bit 0 BUSY, [31:16] checkpoints completed (wraps)
+   * - 0x08C
+     - REBUILD_CTRL
+     - RW
+     - 0
+     - bit 0 START (write 1 to start rebuild, reads 0)
+   * - 0x090
+     - REBUILD_STATUS
+     - RO
+     - 0
+     - bit 0 BUSY, bit 1 DONE, bit 2 FAILED, [11:8] failure info
+   * - 0x094
+     - REBUILD_CYCLES
+     - RO
+     - 0
+     - clock cycles of the last rebuild, from START to the end of its checkpoint
+   * - 0x098, 0x09C
+     - FOOTER_BASE_LO, _HI
+     - RW
+     - 0
+     - DRAM base of footer staging, 40 bits
+   * - 0x0A0, 0x0A4
+     - JOURNAL_BASE_LO, _HI
+     - RW
+     - 0
+     - DRAM base of the journal ring, 40 bits
+   * - 0x0A8, 0x0AC
+     - CKPT_BASE_LO, _HI
+     - RW
+     - 0
+     - DRAM base of checkpoint staging, 40 bits
+   * - 0x0B0
+     - JOURNAL_UNITS
+     - RW
+     - 0
+     - units in the journal ring
+   * - 0x0B4, 0x0B8
+     - LAST_C_LO, _HI
+     - RO
+     - 0
+     - ``C`` of the last completed checkpoint, or of the anchor loaded by rebuild
+   * - 0x0BC
+     - ANCHOR_GEN
+     - RO
+     - 0
+     - generation of the last anchor written or loaded
    * - 0x100 + 8i
      - STAT_i_LO
      - RO
@@ -402,7 +473,7 @@ EXC_POP returns 0.
      - info
    * - 1
      - configuration error
-     - 0. FORMAT was written with an illegal geometry or GC pool, and the format did not start
+     - 0. FORMAT or REBUILD_CTRL.START was written with an illegal geometry or GC pool, and nothing started
    * - 2
      - program failure
      - ``{die, block, page}``
@@ -416,6 +487,9 @@ EXC_POP returns 0.
    * - 5
      - reserve used
      - the free count when it fell below WM_RESERVE
+   * - 6
+     - rebuild failure
+     - the failure info of REBUILD_STATUS (1 no valid anchor, 2 checkpoint record or part missing or unreadable)
    * - 7
      - uncorrectable unit met by GC
      - low 28 bits of its LBA
@@ -427,12 +501,13 @@ Power-on sequence
 2. Program the geometry, LBA_COUNT, the DRAM bases, the GC buffer pool and the watermarks.
 3. Write the bad-block table rows into DRAM.
 4. Write CTRL.FORMAT. The block zero-fills the map table and the used rows of every bitmap, clears the valid counters,
-   erases every good block of superblocks 0 to GEO_BLOCKS - 1, and fills the free pool. STATUS.FORMAT_BUSY is high
-   meanwhile. An illegal configuration raises a configuration error instead.
+   erases every good block of superblocks 0 to GEO_BLOCKS - 1, fills the free pool with every superblock but the
+   anchor superblocks 0 and 1, and writes a first checkpoint. STATUS.FORMAT_BUSY is high meanwhile. An illegal
+   configuration raises a configuration error instead.
 5. When STATUS.READY is 1, set CTRL.ENABLE. The host command port becomes ready and write credits start.
 
-The register values must not change while the block is enabled. A FORMAT write while a format runs is ignored. A new
-format clears READY until it finishes.
+The register values must not change while the block is enabled. A FORMAT write while a format, a rebuild or a
+checkpoint runs is ignored. A new format clears READY until it finishes.
 
 Map semantics
 -------------

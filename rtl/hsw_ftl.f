@@ -39,4 +39,8 @@ rtl/sched/hsw_sched_read_pool.sv
 rtl/sched/hsw_sched_channel.sv
 rtl/sched/hsw_flash_sched.sv
 rtl/wm/hsw_wm_ctrl.sv
+rtl/ckpt/hsw_ckpt_dram.sv
+rtl/ckpt/hsw_ckpt_units.sv
+rtl/ckpt/hsw_checkpoint.sv
+rtl/ckpt/hsw_sysop_arb.sv
 rtl/hsw_ftl_top.sv

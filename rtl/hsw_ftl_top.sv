@@ -218,7 +218,49 @@ module hsw_ftl_top
   logic        [NumChannels-1:0][$clog2(DiePageUnits)-1:0] stg_rd_unit;
   fop_unit_t   [NumChannels-1:0] stg_rd_data;
 
-  // Durability: superblock table dump, load and release
+  // Durability: checkpoints, superblock table dump, load and release, system ops, rebuild status
+  logic        ckpt_format_start;
+  logic        format_ckpt_busy;
+  logic        ckpt_request;
+  logic        ckpt_busy;
+  logic        ckpt_done;
+  logic        [15:0] ckpt_count;
+  seq_t        ckpt_last_c;
+  logic        [31:0] ckpt_anchor_gen;
+  logic        ckpt_pad;
+  logic        trim_walk_valid;
+  seq_t        trim_walk_seq;
+  logic        clean_valid;
+  logic        clean_ready;
+  map_clean_req_t clean;
+  logic        clean_done;
+  logic        ckpt_unit_valid;
+  logic        ckpt_unit_ready;
+  sys_unit_req_t ckpt_unit;
+  logic        sys_cpl_valid;
+  sys_unit_cpl_t sys_cpl;
+  logic        ckpt_op_valid;
+  logic        ckpt_op_ready;
+  sysop_req_t  ckpt_op;
+  logic        ckpt_op_beat_valid;
+  sysop_beat_t ckpt_op_beat;
+  logic        rebuild_op_valid;
+  logic        rebuild_op_ready;
+  sysop_req_t  rebuild_op;
+  logic        rebuild_op_beat_valid;
+  sysop_beat_t rebuild_op_beat;
+  logic        sysop_valid;
+  logic        sysop_ready;
+  sysop_req_t  sysop;
+  logic        sysop_beat_valid;
+  sysop_beat_t sysop_beat;
+  logic        rebuild_start;
+  logic        rebuild_ckpt_start;
+  logic        rebuild_done;
+  logic        rebuild_fail;
+  logic        [3:0] rebuild_info;
+  logic        anchor_load_valid;
+  anchor_pos_t anchor_load;
   logic        sbt_dump_valid;
   sb_id_t      sbt_dump_sb;
   logic        sbt_dump_rsp_valid;
@@ -262,7 +304,7 @@ module hsw_ftl_top
     .pslverr_o        (pslverr_o),
     .cfg_o            (cfg),
     .format_start_o   (format_start),
-    .format_busy_i    (format_fill_busy | format_valid_busy | format_sb_busy),
+    .format_busy_i    (format_fill_busy | format_valid_busy | format_sb_busy | format_ckpt_busy),
     .ready_o          (block_ready),
     .gc_active_i      (gc_run | gc_busy),
     .gc_urgent_i      (gc_urgent),
@@ -274,7 +316,16 @@ module hsw_ftl_top
     .stat_i           (stat_all),
     .exc_valid_i      (exc_valid),
     .exc_i            (exc),
-    .irq_o            (irq_o)
+    .irq_o            (irq_o),
+    .ckpt_request_o   (ckpt_request),
+    .ckpt_busy_i      (ckpt_busy),
+    .ckpt_count_i     (ckpt_count),
+    .last_c_i         (ckpt_last_c),
+    .anchor_gen_i     (ckpt_anchor_gen),
+    .rebuild_start_o  (rebuild_start),
+    .rebuild_done_i   (rebuild_done),
+    .rebuild_fail_i   (rebuild_fail),
+    .rebuild_info_i   (rebuild_info)
   );
 
   // Format fill of the DRAM tables
@@ -699,25 +750,121 @@ module hsw_ftl_top
   );
 
   // ---------------------------------------------------------------------------
-  // Durability: checkpoints and the superblock table. The checkpoint engine is not wired yet, so the table's dump,
-  // load and release ports are idle.
-  assign sbt_dump_valid   = 1'b0;
-  assign sbt_dump_sb      = '0;
-  assign sbt_load_valid   = 1'b0;
-  assign sbt_load         = '0;
-  assign sbt_load_place   = SbLoadKeep;
-  assign sb_release_valid = 1'b0;
-  assign sb_release_sb    = '0;
+  // Durability: checkpoints
+  hsw_checkpoint u_ckpt (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cfg_i              (cfg),
+    .format_start_i     (ckpt_format_start),
+    .format_busy_i      (format_fill_busy | format_valid_busy | format_sb_busy),
+    .format_busy_o      (format_ckpt_busy),
+    .request_i          (ckpt_request),
+    .host_write_i       (commit_valid && commit.kind == CommitWrite),
+    .rebuild_start_i    (rebuild_ckpt_start),
+    .anchor_load_valid_i(anchor_load_valid),
+    .anchor_load_i      (anchor_load),
+    .busy_o             (ckpt_busy),
+    .done_o             (ckpt_done),
+    .count_o            (ckpt_count),
+    .last_c_o           (ckpt_last_c),
+    .anchor_gen_o       (ckpt_anchor_gen),
+    .seq_cur_i          (seq_cur),
+    .trim_walk_valid_i  (trim_walk_valid),
+    .trim_walk_seq_i    (trim_walk_seq),
+    .all_durable_i      (all_durable),
+    .pad_req_o          (ckpt_pad),
+    .clean_valid_o      (clean_valid),
+    .clean_ready_i      (clean_ready),
+    .clean_o            (clean),
+    .clean_done_i       (clean_done),
+    .dump_valid_o       (sbt_dump_valid),
+    .dump_sb_o          (sbt_dump_sb),
+    .dump_rsp_valid_i   (sbt_dump_rsp_valid),
+    .dump_rsp_i         (sbt_dump_rsp),
+    .release_valid_o    (sb_release_valid),
+    .release_ready_i    (sb_release_ready),
+    .release_sb_o       (sb_release_sb),
+    .sys_req_valid_o    (ckpt_unit_valid),
+    .sys_req_ready_i    (ckpt_unit_ready),
+    .sys_req_o          (ckpt_unit),
+    .sys_cpl_valid_i    (sys_cpl_valid),
+    .sys_cpl_i          (sys_cpl),
+    .sysop_valid_o      (ckpt_op_valid),
+    .sysop_ready_i      (ckpt_op_ready),
+    .sysop_o            (ckpt_op),
+    .sysop_beat_valid_i (ckpt_op_beat_valid),
+    .sysop_beat_i       (ckpt_op_beat),
+    .dram_req_valid_o   (dram_req_valid[DramClientCkpt]),
+    .dram_req_ready_i   (dram_req_ready[DramClientCkpt]),
+    .dram_req_o         (dram_req[DramClientCkpt]),
+    .dram_w_valid_o     (dram_w_valid[DramClientCkpt]),
+    .dram_w_ready_i     (dram_w_ready[DramClientCkpt]),
+    .dram_w_o           (dram_w[DramClientCkpt]),
+    .dram_r_valid_i     (dram_r_valid[DramClientCkpt]),
+    .dram_r_i           (dram_r[DramClientCkpt]),
+    .dram_b_valid_i     (dram_b_valid[DramClientCkpt]),
+    .dram_b_i           (dram_b[DramClientCkpt])
+  );
+
+  // System ops of rebuild and the checkpoint share the scheduler's port
+  hsw_sysop_arb u_sysop_arb (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .rebuild_valid_i     (rebuild_op_valid),
+    .rebuild_ready_o     (rebuild_op_ready),
+    .rebuild_req_i       (rebuild_op),
+    .rebuild_beat_valid_o(rebuild_op_beat_valid),
+    .rebuild_beat_o      (rebuild_op_beat),
+    .ckpt_valid_i        (ckpt_op_valid),
+    .ckpt_ready_o        (ckpt_op_ready),
+    .ckpt_req_i          (ckpt_op),
+    .ckpt_beat_valid_o   (ckpt_op_beat_valid),
+    .ckpt_beat_o         (ckpt_op_beat),
+    .sysop_valid_o       (sysop_valid),
+    .sysop_ready_i       (sysop_ready),
+    .sysop_o             (sysop),
+    .sysop_beat_valid_i  (sysop_beat_valid),
+    .sysop_beat_i        (sysop_beat)
+  );
+
+  // Ports of units not built yet, tied off: the map clean port and walking trim, the system stream, the scheduler's
+  // system-op port and rebuild. Until the system stream exists a format ends without its checkpoint.
+  assign ckpt_format_start  = 1'b0;
+  assign trim_walk_valid    = 1'b0;
+  assign trim_walk_seq      = '0;
+  assign clean_ready        = 1'b0;
+  assign clean_done         = 1'b0;
+  assign ckpt_unit_ready    = 1'b0;
+  assign sys_cpl_valid      = 1'b0;
+  assign sys_cpl            = '0;
+  assign sysop_ready        = 1'b0;
+  assign sysop_beat_valid   = 1'b0;
+  assign sysop_beat         = '0;
+  assign rebuild_op_valid   = 1'b0;
+  assign rebuild_op         = '0;
+  assign rebuild_ckpt_start = 1'b0;
+  assign anchor_load_valid  = 1'b0;
+  assign anchor_load        = '0;
+  assign sbt_load_valid     = 1'b0;
+  assign sbt_load           = '0;
+  assign sbt_load_place     = SbLoadKeep;
+  assign rebuild_done       = 1'b0;
+  assign rebuild_fail       = 1'b0;
+  assign rebuild_info       = '0;
 
   logic unused_durability;
-  assign unused_durability = ^{sbt_dump_rsp_valid, sbt_dump_rsp, sbt_load_ready, sb_release_ready};
+  assign unused_durability = ^{sbt_load_ready, format_ckpt_busy, ckpt_done, ckpt_pad, clean_valid, clean,
+                               ckpt_unit_valid, ckpt_unit, sysop_valid, sysop, rebuild_op_ready,
+                               rebuild_op_beat_valid, rebuild_op_beat, rebuild_start, format_start};
 
-  // Unused DRAM client ports: journal, checkpoint, rebuild and one spare are not built yet
+  // Unused DRAM client ports: journal, rebuild and footer staging are not built yet
   for (genvar client = int'(DramClientJournal); client < DramClients; client++) begin : g_idle_client
-    assign dram_req_valid[client] = 1'b0;
-    assign dram_req[client]       = '0;
-    assign dram_w_valid[client]   = 1'b0;
-    assign dram_w[client]         = '0;
+    if (client != int'(DramClientCkpt)) begin : g_tie
+      assign dram_req_valid[client] = 1'b0;
+      assign dram_req[client]       = '0;
+      assign dram_w_valid[client]   = 1'b0;
+      assign dram_w[client]         = '0;
+    end
   end
 
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them

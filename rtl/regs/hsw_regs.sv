@@ -2,7 +2,9 @@
 //
 // Every transfer completes in its access phase with no wait states. Unaligned and unmapped addresses answer PSLVERR
 // and read 0. A CTRL write with FORMAT set starts format when the geometry is legal and raises ExcConfig when it is
-// not. The exception queue takes every lane that fires in a cycle, in lane order, and counts what does not fit.
+// not. REBUILD_CTRL.START starts rebuild under the same check, and READY rises after a format or a rebuild has
+// finished with its checkpoint. The exception queue takes every lane that fires in a cycle, in lane order, and counts
+// what does not fit.
 module hsw_regs
   import hsw_pkg::*;
 #(
@@ -38,7 +40,18 @@ module hsw_regs
     input  stat_inc_t                      stat_i,
     input  logic      [    ExcSources-2:0] exc_valid_i,
     input  exc_t      [    ExcSources-2:0] exc_i,
-    output logic                           irq_o
+    output logic                           irq_o,
+
+    // Durability control and status
+    output logic                           ckpt_request_o,
+    input  logic                           ckpt_busy_i,
+    input  logic      [              15:0] ckpt_count_i,
+    input  seq_t                           last_c_i,
+    input  logic      [              31:0] anchor_gen_i,
+    output logic                           rebuild_start_o,
+    input  logic                           rebuild_done_i,
+    input  logic                           rebuild_fail_i,
+    input  logic      [               3:0] rebuild_info_i
 );
 
   `include "hsw_assert.svh"
@@ -77,6 +90,10 @@ module hsw_regs
   localparam logic [ApbAddrWidth-1:0] AddrSeqInitHi = 12'h07C;
   localparam logic [ApbAddrWidth-1:0] AddrCkptCtrl = 12'h080;
   localparam logic [ApbAddrWidth-1:0] AddrCkptInterval = 12'h084;
+  localparam logic [ApbAddrWidth-1:0] AddrCkptStatus = 12'h088;
+  localparam logic [ApbAddrWidth-1:0] AddrRebuildCtrl = 12'h08C;
+  localparam logic [ApbAddrWidth-1:0] AddrRebuildStatus = 12'h090;
+  localparam logic [ApbAddrWidth-1:0] AddrRebuildCycles = 12'h094;
   localparam logic [ApbAddrWidth-1:0] AddrFooterBaseLo = 12'h098;
   localparam logic [ApbAddrWidth-1:0] AddrFooterBaseHi = 12'h09C;
   localparam logic [ApbAddrWidth-1:0] AddrJournalBaseLo = 12'h0A0;
@@ -84,6 +101,9 @@ module hsw_regs
   localparam logic [ApbAddrWidth-1:0] AddrCkptBaseLo = 12'h0A8;
   localparam logic [ApbAddrWidth-1:0] AddrCkptBaseHi = 12'h0AC;
   localparam logic [ApbAddrWidth-1:0] AddrJournalUnits = 12'h0B0;
+  localparam logic [ApbAddrWidth-1:0] AddrLastCLo = 12'h0B4;
+  localparam logic [ApbAddrWidth-1:0] AddrLastCHi = 12'h0B8;
+  localparam logic [ApbAddrWidth-1:0] AddrAnchorGen = 12'h0BC;
   localparam logic [ApbAddrWidth-1:0] AddrStatBase = 12'h100;
   localparam logic [ApbAddrWidth-1:0] AddrStatLast = 12'h17C;
 
@@ -108,7 +128,7 @@ module hsw_regs
 
   localparam int unsigned ExcDepth = 16;
   localparam int unsigned ExcPtrWidth = $clog2(ExcDepth);
-  localparam int unsigned ExcLanes = ExcSources;
+  localparam int unsigned ExcLanes = ExcSources + 1;
   localparam int unsigned StatIndexWidth = $clog2(NumStats);
 
   // Byte-enabled write of a masked register
@@ -135,7 +155,8 @@ module hsw_regs
   assign in_durability = (paddr_i inside {AddrRebuildBaseLo, AddrRebuildBaseHi, AddrSeqInitLo, AddrSeqInitHi,
                                           AddrCkptCtrl, AddrCkptInterval, AddrFooterBaseLo, AddrFooterBaseHi,
                                           AddrJournalBaseLo, AddrJournalBaseHi, AddrCkptBaseLo, AddrCkptBaseHi,
-                                          AddrJournalUnits});
+                                          AddrJournalUnits, AddrCkptStatus, AddrRebuildCtrl, AddrRebuildStatus,
+                                          AddrRebuildCycles, AddrLastCLo, AddrLastCHi, AddrAnchorGen});
 
   assign access = psel_i && penable_i;
   assign wr = access && pwrite_i;
@@ -311,8 +332,14 @@ module hsw_regs
                           (geo_pages_q[10:0] >= 11'd4) && (geo_pages_q[10:0] <= 11'd1024) &&
                           (gc_buf_count_q[8:0] >= 9'd16);
 
-  // A FORMAT write while a format runs is ignored
-  assign config_error = format_write && !format_busy_q && !geometry_legal;
+  // A FORMAT or START write while a format, a rebuild or a checkpoint runs is ignored
+  logic start_write;
+  logic block_busy;
+  logic rebuild_run_q;
+
+  assign start_write = wr && (paddr_i == AddrRebuildCtrl) && pstrb_i[0] && pwdata_i[0];
+  assign block_busy = format_busy_q || rebuild_run_q || ckpt_busy_i;
+  assign config_error = (format_write || start_write) && !block_busy && !geometry_legal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -322,7 +349,9 @@ module hsw_regs
       ready_q        <= 1'b0;
     end else begin
       format_start_q <= 1'b0;
-      if (format_write && !format_busy_q && geometry_legal) begin
+      if (rebuild_done_i && rebuild_run_q) ready_q <= 1'b1;
+      if (start_write && !format_write && !block_busy && geometry_legal) ready_q <= 1'b0;
+      if (format_write && !block_busy && geometry_legal) begin
         format_start_q <= 1'b1;
         format_busy_q  <= 1'b1;
         format_seen_q  <= 1'b0;
@@ -342,6 +371,51 @@ module hsw_regs
   assign format_start_o = format_start_q;
   assign ready_o = ready_q && ctrl_q[0];
 
+  // Durability control and status
+  logic        ckpt_request_q;
+  logic        rebuild_start_q;
+  logic        rebuild_done_q;
+  logic        rebuild_failed_q;
+  logic [3:0]  rebuild_info_q;
+  logic [31:0] rebuild_cycles_q;
+  logic        rebuild_go;
+
+  assign rebuild_go = start_write && !format_write && !block_busy && geometry_legal;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_request_q   <= 1'b0;
+      rebuild_start_q  <= 1'b0;
+      rebuild_run_q    <= 1'b0;
+      rebuild_done_q   <= 1'b0;
+      rebuild_failed_q <= 1'b0;
+      rebuild_info_q   <= '0;
+      rebuild_cycles_q <= '0;
+    end else begin
+      ckpt_request_q  <= wr && (paddr_i == AddrCkptCtrl) && pstrb_i[0] && pwdata_i[0];
+      rebuild_start_q <= rebuild_go;
+      if (rebuild_go || format_start_q) begin
+        rebuild_run_q    <= rebuild_go;
+        rebuild_done_q   <= 1'b0;
+        rebuild_failed_q <= 1'b0;
+        rebuild_info_q   <= '0;
+      end else if (rebuild_run_q && (rebuild_done_i || rebuild_fail_i)) begin
+        rebuild_run_q    <= 1'b0;
+        rebuild_done_q   <= rebuild_done_i;
+        rebuild_failed_q <= rebuild_fail_i;
+        rebuild_info_q   <= rebuild_fail_i ? rebuild_info_i : '0;
+      end
+      if (rebuild_go) begin
+        rebuild_cycles_q <= '0;
+      end else if (rebuild_run_q && rebuild_cycles_q != '1) begin
+        rebuild_cycles_q <= rebuild_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  assign ckpt_request_o  = ckpt_request_q;
+  assign rebuild_start_o = rebuild_start_q;
+
   // Exception queue
   exc_t [ExcLanes-1:0] lane_exc;
   logic [ExcLanes-1:0] lane_valid;
@@ -356,8 +430,8 @@ module hsw_regs
   logic [ExcPtrWidth:0] taken;
   logic dropped;
 
-  assign lane_exc   = {exc_t'{code: ExcConfig, info: '0}, exc_i};
-  assign lane_valid = {config_error, exc_valid_i};
+  assign lane_exc   = {exc_t'{code: ExcRebuildFail, info: 28'(rebuild_info_i)}, exc_t'{code: ExcConfig, info: '0}, exc_i};
+  assign lane_valid = {rebuild_fail_i && rebuild_run_q, config_error, exc_valid_i};
   assign exc_pop    = wr && (paddr_i == AddrExcPop) && (exc_count_q != '0);
   assign exc_room   = (ExcPtrWidth + 1)'(ExcDepth) - exc_count_q + (ExcPtrWidth + 1)'(exc_pop);
 
@@ -464,6 +538,13 @@ module hsw_regs
         AddrCkptBaseLo: read_value = ckpt_base_lo_q;
         AddrCkptBaseHi: read_value = ckpt_base_hi_q;
         AddrJournalUnits: read_value = journal_units_q;
+        AddrCkptStatus: read_value = {ckpt_count_i, 15'b0, ckpt_busy_i};
+        AddrRebuildStatus:
+        read_value = {20'b0, rebuild_info_q, 5'b0, rebuild_failed_q, rebuild_done_q, rebuild_run_q};
+        AddrRebuildCycles: read_value = rebuild_cycles_q;
+        AddrLastCLo: read_value = last_c_i[31:0];
+        AddrLastCHi: read_value = last_c_i[63:32];
+        AddrAnchorGen: read_value = anchor_gen_i;
         default: read_value = '0;
       endcase
     end
@@ -480,6 +561,9 @@ module hsw_regs
   `HSW_ASSERT(FormatStartOnePulse, format_start_q |=> !format_start_q)
   `HSW_ASSERT(FormatStartBusy, format_start_q |-> format_busy_q)
   `HSW_ASSERT(ReadyNotDuringFormat, format_busy_q |-> !ready_q)
+  `HSW_ASSERT(ReadyNotDuringRebuild, rebuild_run_q |-> !ready_q)
+  `HSW_ASSERT(RebuildResultExpected, rebuild_done_i || rebuild_fail_i |-> rebuild_run_q)
+  `HSW_ASSERT_KNOWN(RebuildResultKnown, {rebuild_done_i, rebuild_fail_i})
   `HSW_ASSERT_KNOWN(ExcValidKnown, exc_valid_i)
   `HSW_ASSERT_KNOWN(ApbControlKnown, {psel_i, psel_i && penable_i})
   `HSW_ASSERT(ApbStableAddress, psel_i && !penable_i |=> $stable(paddr_i) && $stable(pwrite_i))

@@ -44,6 +44,15 @@ module tb_hsw_regs;
   logic [ExcSources-2:0] exc_valid;
   exc_t [ExcSources-2:0] exc;
   logic irq;
+  logic ckpt_request;
+  logic ckpt_busy;
+  logic [15:0] ckpt_count;
+  seq_t last_c;
+  logic [31:0] anchor_gen;
+  logic rebuild_start;
+  logic rebuild_done;
+  logic rebuild_fail;
+  logic [3:0] rebuild_info;
 
   hsw_regs dut (
       .clk_i         (clk),
@@ -72,7 +81,16 @@ module tb_hsw_regs;
       .stat_i        (stat),
       .exc_valid_i   (exc_valid),
       .exc_i         (exc),
-      .irq_o         (irq)
+      .irq_o         (irq),
+      .ckpt_request_o (ckpt_request),
+      .ckpt_busy_i    (ckpt_busy),
+      .ckpt_count_i   (ckpt_count),
+      .last_c_i       (last_c),
+      .anchor_gen_i   (anchor_gen),
+      .rebuild_start_o(rebuild_start),
+      .rebuild_done_i (rebuild_done),
+      .rebuild_fail_i (rebuild_fail),
+      .rebuild_info_i (rebuild_info)
   );
 
   initial begin
@@ -96,6 +114,11 @@ module tb_hsw_regs;
   endfunction
 
   always @(posedge clk) if (format_start) format_starts++;
+
+  int ckpt_requests;
+  int rebuild_starts;
+  always @(posedge clk) if (ckpt_request) ckpt_requests++;
+  always @(posedge clk) if (rebuild_start) rebuild_starts++;
 
   // ---------------------------------------------------------------------------
   // APB master
@@ -526,6 +549,113 @@ module tb_hsw_regs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Checkpoint and rebuild control and status
+
+  task automatic check_durability();
+    int requests;
+    int starts;
+    int formats;
+    int busy_cycles;
+    logic [31:0] cycles;
+    int ctrl;
+    int rctrl;
+    int rstatus;
+    ctrl = hdr("CKPT_CTRL_OFFSET");
+    rctrl = hdr("REBUILD_CTRL_OFFSET");
+    rstatus = hdr("REBUILD_STATUS_OFFSET");
+
+    // REQUEST pulses once and reads 0, PERIODIC holds
+    requests = ckpt_requests;
+    wr(12'(ctrl), 32'(hdr("CKPT_CTRL_REQUEST_MASK") | hdr("CKPT_CTRL_PERIODIC_MASK")));
+    @(posedge clk);
+    if (ckpt_requests != requests + 1) fail("CKPT_CTRL.REQUEST did not pulse once");
+    if (!cfg.ckpt_periodic) fail("PERIODIC not in cfg_o");
+    expect_read(12'(ctrl), 32'(hdr("CKPT_CTRL_PERIODIC_MASK")), "REQUEST reads 0");
+    wr(12'(ctrl), 0);
+
+    // Status inputs
+    ckpt_busy = 1'b1;
+    ckpt_count = 16'hBEEF;
+    last_c = 64'h1122_3344_5566_7788;
+    anchor_gen = 32'hCAFE_0001;
+    expect_read(12'(hdr("CKPT_STATUS_OFFSET")), (32'hBEEF << hdr("CKPT_STATUS_COUNT_SHIFT")) | 32'h1, "ckpt status");
+    expect_read(12'(hdr("LAST_C_LO_OFFSET")), 32'h5566_7788, "LAST_C");
+    expect_read(12'(hdr("LAST_C_HI_OFFSET")), 32'h1122_3344, "LAST_C");
+    expect_read(12'(hdr("ANCHOR_GEN_OFFSET")), 32'hCAFE_0001, "ANCHOR_GEN");
+
+    // FORMAT and START are ignored while a checkpoint runs
+    set_geometry(2, 2, 64, 64, 128);
+    formats = format_starts;
+    starts = rebuild_starts;
+    wr(12'(hdr("CTRL_OFFSET")), 32'(hdr("CTRL_FORMAT_MASK") | hdr("CTRL_ENABLE_MASK")));
+    wr(12'(rctrl), 32'(hdr("REBUILD_CTRL_START_MASK")));
+    repeat (2) @(posedge clk);
+    if (format_starts != formats || rebuild_starts != starts) fail("format or rebuild started during a checkpoint");
+    check_exc_state("busy refusal");
+    ckpt_busy = 1'b0;
+    ckpt_count = '0;
+    last_c = '0;
+    anchor_gen = '0;
+
+    // A rebuild that succeeds: BUSY, cycles counted, READY after DONE, FORMAT refused meanwhile
+    wr(12'(hdr("CTRL_OFFSET")), 32'(hdr("CTRL_ENABLE_MASK")));
+    starts = rebuild_starts;
+    wr(12'(rctrl), 32'(hdr("REBUILD_CTRL_START_MASK")));
+    repeat (2) @(posedge clk);
+    if (rebuild_starts != starts + 1) fail("no rebuild start pulse");
+    expect_read(12'(rctrl), 0, "START reads 0");
+    expect_read(12'(rstatus), 32'(hdr("REBUILD_STATUS_BUSY_MASK")), "rebuild busy");
+    if (block_ready) fail("ready during rebuild");
+    formats = format_starts;
+    wr(12'(hdr("CTRL_OFFSET")), 32'(hdr("CTRL_FORMAT_MASK") | hdr("CTRL_ENABLE_MASK")));
+    repeat (2) @(posedge clk);
+    if (format_starts != formats) fail("format started during rebuild");
+    busy_cycles = $urandom_range(50, 300);
+    repeat (busy_cycles) @(posedge clk);
+    rebuild_done <= 1'b1;
+    @(posedge clk);
+    rebuild_done <= 1'b0;
+    @(posedge clk);
+    expect_read(12'(rstatus), 32'(hdr("REBUILD_STATUS_DONE_MASK")), "rebuild done");
+    if (!block_ready) fail("ready low after rebuild");
+    rd(12'(hdr("REBUILD_CYCLES_OFFSET")), cycles);
+    if (int'(cycles) < busy_cycles || int'(cycles) > busy_cycles + 40)
+      fail($sformatf("REBUILD_CYCLES %0d for a rebuild of about %0d cycles", cycles, busy_cycles));
+    expect_read(12'(hdr("REBUILD_CYCLES_OFFSET")), cycles, "REBUILD_CYCLES holds after the rebuild");
+
+    // A rebuild that fails: FAILED with info, the exception, READY stays low
+    wr(12'(rctrl), 32'(hdr("REBUILD_CTRL_START_MASK")));
+    repeat (20) @(posedge clk);
+    rebuild_fail <= 1'b1;
+    rebuild_info <= 4'd2;
+    @(posedge clk);
+    rebuild_fail <= 1'b0;
+    rebuild_info <= 4'd0;
+    @(posedge clk);
+    expect_read(12'(rstatus), 32'(hdr("REBUILD_STATUS_FAILED_MASK") | (2 << hdr("REBUILD_STATUS_INFO_SHIFT"))),
+                "rebuild failed");
+    if (block_ready) fail("ready after a failed rebuild");
+    model_push('{code: exc_code_e'(hdr("EXC_REBUILD_FAIL")), info: 28'd2});
+    check_exc_state("rebuild failure");
+    pop_exception();
+
+    // START with an illegal geometry is a configuration error
+    starts = rebuild_starts;
+    set_geometry(2, 2, 64, hdr("PAGES_MIN") - 1, 128);
+    wr(12'(rctrl), 32'(hdr("REBUILD_CTRL_START_MASK")));
+    repeat (3) @(posedge clk);
+    if (rebuild_starts != starts) fail("rebuild started with an illegal geometry");
+    model_push('{code: exc_code_e'(hdr("EXC_CONFIG")), info: '0});
+    check_exc_state("rebuild config error");
+    pop_exception();
+
+    // FORMAT clears the rebuild status
+    set_geometry(2, 2, 64, 64, 128);
+    try_format(1, 3);
+    expect_read(12'(rstatus), 0, "rebuild status after format");
+  endtask
+
+  // ---------------------------------------------------------------------------
 
   task automatic do_reset();
     rst_n <= 1'b0;
@@ -561,6 +691,15 @@ module tb_hsw_regs;
     exc_valid = '0;
     exc = '0;
     exc_overflow_model = 0;
+    ckpt_requests = 0;
+    rebuild_starts = 0;
+    ckpt_busy = 1'b0;
+    ckpt_count = '0;
+    last_c = '0;
+    anchor_gen = '0;
+    rebuild_done = 1'b0;
+    rebuild_fail = 1'b0;
+    rebuild_info = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     do_reset();
@@ -573,6 +712,7 @@ module tb_hsw_regs;
     check_stats();
     check_exceptions();
     check_format();
+    check_durability();
 
     // Reset in mid-traffic: counters running and exceptions queued
     stat_run = 1;
