@@ -57,7 +57,7 @@ test:
 	$(PYTHON) dv/run_tests.py --out $(BUILD)/test $(TESTS)
 
 # Mutants: the planted faults of dv/mutants/mutants.tsv, each run in a copy of the RTL against its test.
-# MUTANT_UNITS takes unit names (intake map valid sb gc alloc sched wm regs common) or all.
+# MUTANT_UNITS takes unit names (intake map valid sb gc alloc sched wm regs common ckpt) or all.
 MUTANT_UNITS ?= all
 # Rows waived as equivalent, each with its proof script in dv/mutants/equiv/
 MUTANT_PROOFS := m17 m21
