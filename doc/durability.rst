@@ -235,9 +235,9 @@ and counts up.
 The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE before each anchor
 program. A program that fails uses up its page, and the anchor goes to the next page (or to the other superblock).
 The switch erases only the block that the anchor will use, on that one die, through the system-op port. An anchor
-spare carries no header (``aux`` is zero), because an anchor superblock has no write point. The program asks for
-unit ``4p`` of the die-page, where *p* is the plane, so its ``dram_base`` is the anchor unit's address less
-``4p * 4096``.
+spare carries no header (``aux`` is zero), because an anchor superblock has no write point. The engine uses tag 32
+for the anchor program and 33 for the erase, and a small arbiter in front of the system-op port gives rebuild
+priority and steers beats by the top tag bit.
 
 After a rebuild, the rebuild unit hands the engine the anchor it found (``anchor_pos_t``: superblock, next page,
 generation and ``C``). The next page is the first page above the newest anchor that was never programmed, which

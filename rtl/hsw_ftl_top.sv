@@ -249,11 +249,6 @@ module hsw_ftl_top
   sysop_req_t  rebuild_op;
   logic        rebuild_op_beat_valid;
   sysop_beat_t rebuild_op_beat;
-  logic        sysop_valid;
-  logic        sysop_ready;
-  sysop_req_t  sysop;
-  logic        sysop_beat_valid;
-  sysop_beat_t sysop_beat;
   logic        rebuild_start;
   logic        rebuild_ckpt_start;
   logic        rebuild_done;
@@ -839,8 +834,7 @@ module hsw_ftl_top
     .sysop_beat_i        (sysop_beat)
   );
 
-  // Ports of units not built yet, tied off: the map clean port and walking trim, the system stream, the scheduler's
-  // system-op port and rebuild. Until the system stream exists a format ends without its checkpoint.
+  // Ports of units not built yet, tied off: the map clean port and walking trim, the system stream and rebuild. Until the system stream exists a format ends without its checkpoint.
   assign ckpt_format_start  = 1'b0;
   assign trim_walk_valid    = 1'b0;
   assign trim_walk_seq      = '0;
@@ -849,11 +843,6 @@ module hsw_ftl_top
   assign ckpt_unit_ready    = 1'b0;
   assign sys_cpl_valid      = 1'b0;
   assign sys_cpl            = '0;
-  assign sysop_ready        = 1'b0;
-  assign sysop_beat_valid   = 1'b0;
-  assign sysop_beat         = '0;
-  assign rebuild_op_valid   = 1'b0;
-  assign rebuild_op         = '0;
   assign rebuild_ckpt_start = 1'b0;
   assign anchor_load_valid  = 1'b0;
   assign anchor_load        = '0;
@@ -866,8 +855,7 @@ module hsw_ftl_top
 
   logic unused_durability;
   assign unused_durability = ^{sbt_load_ready, format_ckpt_busy, ckpt_done, ckpt_pad, clean_valid, clean,
-                               ckpt_unit_valid, ckpt_unit, sysop_valid, sysop, rebuild_op_ready,
-                               rebuild_op_beat_valid, rebuild_op_beat, rebuild_start, format_start};
+                               ckpt_unit_valid, ckpt_unit, rebuild_start, format_start};
 
   // Unused DRAM client ports: journal, rebuild and footer staging are not built yet
   for (genvar client = int'(DramClientJournal); client < DramClients; client++) begin : g_idle_client
@@ -880,12 +868,12 @@ module hsw_ftl_top
   end
 
   // ---------------------------------------------------------------------------
-  // Rebuild and the scheduler's system-op port
-  assign sysop_valid = 1'b0;
-  assign sysop       = '0;
+  // Rebuild and the scheduler's system-op port, which rebuild reaches through the arbiter above
+  assign rebuild_op_valid = 1'b0;
+  assign rebuild_op       = '0;
 
   logic unused_rebuild;
-  assign unused_rebuild = sysop_ready ^ sysop_beat_valid ^ (|sysop_beat);
+  assign unused_rebuild = rebuild_op_ready ^ rebuild_op_beat_valid ^ (|rebuild_op_beat);
 
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them
   assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;

@@ -92,8 +92,9 @@ module hsw_checkpoint
   localparam int unsigned ReleaseDepth = 64;
   localparam logic [31:0] RecordMagic = 32'h4853_5743;
   localparam logic [31:0] AnchorMagic = 32'h4853_5741;
-  localparam logic [SysOpTagWidth-1:0] ProgramTag = SysOpTagWidth'(1);
-  localparam logic [SysOpTagWidth-1:0] EraseTag = SysOpTagWidth'(2);
+  // Tags 32 to 63 of the system-op port belong to the checkpoint
+  localparam logic [SysOpTagWidth-1:0] ProgramTag = SysOpTagWidth'(32);
+  localparam logic [SysOpTagWidth-1:0] EraseTag = SysOpTagWidth'(33);
   localparam int unsigned BbtRowBytesLog2 = 5;
 
   typedef enum logic [4:0] {
@@ -531,7 +532,6 @@ module hsw_checkpoint
           tag: EraseTag
       };
     end else if (enter && state_q == CkptAnchorProgram) begin
-      // Unit k of the die-page moves at dram_base + 4096 * k, so the base is set back by the plane's units
       sysop_o <= '{
           opcode: FopProgram,
           die: pick_die_q,
@@ -539,8 +539,7 @@ module hsw_checkpoint
           block: BlockWidth'(anchor_sb_q),
           page: next_page_q[PageWidth-1:0],
           unit_mask: DiePageUnits'(1) << (pick_plane_q * UnitsPerPage),
-          dram_base: cfg_i.ckpt_base + AnchorOffset -
-              (dram_addr_t'(pick_plane_q) << ($clog2(UnitBytes) + $clog2(UnitsPerPage))),
+          dram_base: cfg_i.ckpt_base + AnchorOffset,
           spare_only: 1'b0,
           spare: '{stype: SpareAnchor, stream: StreamSys, flags: '0, aux: '0, lba: gen_next, seq: c_q},
           tag: ProgramTag
@@ -553,7 +552,7 @@ module hsw_checkpoint
   logic op_done;
   logic op_ok;
 
-  assign op_done = sysop_beat_valid_i && sysop_beat_i.header;
+  assign op_done = sysop_beat_valid_i && sysop_beat_i.header && sysop_beat_i.tag[SysOpTagWidth-1];
   assign op_ok = sysop_beat_i.result == FopOk;
 
   // ---------------------------------------------------------------------------

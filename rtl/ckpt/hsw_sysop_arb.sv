@@ -1,8 +1,7 @@
 // System-op arbiter between rebuild and the checkpoint engine
 //
-// The two never run at once, so a fixed priority to rebuild is enough. Each accepted request records its source
-// under its tag, and the completion beats of that tag go back to the same source. Both sources must keep their tags
-// of ops in flight distinct from each other's.
+// The two never run at once, so a fixed priority to rebuild is enough. Rebuild owns tags 0 to 31 and the checkpoint
+// tags 32 to 63, and the top tag bit steers every completion beat back to its owner.
 module hsw_sysop_arb
   import hsw_pkg::*;
 (
@@ -33,10 +32,7 @@ module hsw_sysop_arb
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned Tags = 1 << SysOpTagWidth;
-
   logic pick_ckpt;
-  logic [Tags-1:0] from_ckpt_q;
   logic beat_ckpt;
 
   assign pick_ckpt       = !rebuild_valid_i;
@@ -45,15 +41,7 @@ module hsw_sysop_arb
   assign rebuild_ready_o = sysop_ready_i;
   assign ckpt_ready_o    = sysop_ready_i && pick_ckpt;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      from_ckpt_q <= '0;
-    end else if (sysop_valid_o && sysop_ready_i) begin
-      from_ckpt_q[sysop_o.tag] <= pick_ckpt;
-    end
-  end
-
-  assign beat_ckpt            = from_ckpt_q[sysop_beat_i.tag];
+  assign beat_ckpt            = sysop_beat_i.tag[SysOpTagWidth-1];
   assign rebuild_beat_valid_o = sysop_beat_valid_i && !beat_ckpt;
   assign ckpt_beat_valid_o    = sysop_beat_valid_i && beat_ckpt;
   assign rebuild_beat_o       = sysop_beat_i;
@@ -61,6 +49,8 @@ module hsw_sysop_arb
 
   // Checks
   `HSW_ASSERT(NeverBoth, !(rebuild_valid_i && ckpt_valid_i))
+  `HSW_ASSERT(RebuildTagsLow, rebuild_valid_i |-> !rebuild_req_i.tag[SysOpTagWidth-1])
+  `HSW_ASSERT(CkptTagsHigh, ckpt_valid_i |-> ckpt_req_i.tag[SysOpTagWidth-1])
   `HSW_ASSERT_KNOWN(BeatValidKnown, sysop_beat_valid_i)
 
 endmodule

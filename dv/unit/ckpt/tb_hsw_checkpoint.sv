@@ -443,7 +443,8 @@ module tb_hsw_checkpoint;
           if (page != anchor_last_page[sb][die] + 1 || page >= int'(Pages))
             fail($sformatf("anchor program of page %0d after page %0d", page, anchor_last_page[sb][die]));
           anchor_last_page[sb][die] = page;
-          anchor_word0[sb][die][page] = mem_read(longint'(sysop.dram_base) + plane * 4 * 4096);
+          anchor_word0[sb][die][page] = mem_read(longint'(sysop.dram_base));
+          if (sysop.tag < 32) fail("checkpoint op with a rebuild tag");
           anchor_spare[sb][die][page] = sysop.spare;
           if (!stored[3].exists(0) || stored[3][0].ok_count == 0) ckpt_record_ok_at_program = 0;
         end else if (sysop.opcode == FopErase) begin
