@@ -227,7 +227,6 @@ module hsw_ftl_top
   logic        [15:0] ckpt_count;
   seq_t        ckpt_last_c;
   logic        [31:0] ckpt_anchor_gen;
-  logic        ckpt_pad;
   logic        trim_walk_valid;
   seq_t        trim_walk_seq;
   logic        clean_valid;
@@ -237,8 +236,10 @@ module hsw_ftl_top
   logic        ckpt_unit_valid;
   logic        ckpt_unit_ready;
   sys_unit_req_t ckpt_unit;
-  logic        sys_cpl_valid;
-  sys_unit_cpl_t sys_cpl;
+  logic        journal_unit_valid;
+  logic        journal_unit_ready;
+  sys_unit_req_t journal_unit;
+  logic        alloc_ready;
   logic        ckpt_op_valid;
   logic        ckpt_op_ready;
   sysop_req_t  ckpt_op;
@@ -285,6 +286,23 @@ module hsw_ftl_top
   sysop_req_t  sysop;
   logic        sysop_beat_valid;
   sysop_beat_t sysop_beat;
+
+  // System stream, footer staging and durability caps. The journal is not built yet, so nothing caps the watermarks.
+  logic          sys_req_valid;
+  logic          sys_req_ready;
+  sys_unit_req_t sys_req;
+  logic          sys_cpl_valid;
+  sys_unit_cpl_t sys_cpl;
+  logic          jrnl_cap_valid;
+  seq_t          jrnl_cap_seq;
+  logic          ckpt_pad;
+  logic          victim_evt_valid;
+
+  assign jrnl_cap_valid = 1'b0;
+  assign jrnl_cap_seq   = '0;
+
+  // System superblocks hold no mapped data, so their closes stay out of the victim buckets
+  assign victim_evt_valid = cnt_evt_valid && !(cnt_evt.closing && (cnt_evt.stream == StreamSys));
 
   // Register file
   hsw_regs #(
@@ -555,7 +573,7 @@ module hsw_ftl_top
     .rst_ni         (rst_ni),
     .cfg_i          (cfg),
     .seq_cur_i      (seq_cur),
-    .cnt_evt_valid_i(cnt_evt_valid),
+    .cnt_evt_valid_i(victim_evt_valid),
     .cnt_evt_i      (cnt_evt),
     .gc_run_i       (gc_run),
     .gc_urgent_i    (gc_urgent),
@@ -616,7 +634,7 @@ module hsw_ftl_top
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .cfg_i              (cfg),
-    .ready_i            (block_ready),
+    .ready_i            (alloc_ready),
     .slot_count_o       (slot_count),
     .slot_ppa_o         (slot_ppa),
     .slot_pop_i         (slot_pop),
@@ -655,8 +673,26 @@ module hsw_ftl_top
     .rel_handle_o       (rel_handle),
     .gcbuf_free_valid_o (gcbuf_free_valid),
     .gcbuf_free_handle_o(gcbuf_free_handle),
+    .sys_req_valid_i    (sys_req_valid),
+    .sys_req_ready_o    (sys_req_ready),
+    .sys_req_i          (sys_req),
+    .sys_cpl_valid_o    (sys_cpl_valid),
+    .sys_cpl_o          (sys_cpl),
+    .dram_req_valid_o   (dram_req_valid[DramClientFooter]),
+    .dram_req_ready_i   (dram_req_ready[DramClientFooter]),
+    .dram_req_o         (dram_req[DramClientFooter]),
+    .dram_w_valid_o     (dram_w_valid[DramClientFooter]),
+    .dram_w_ready_i     (dram_w_ready[DramClientFooter]),
+    .dram_w_o           (dram_w[DramClientFooter]),
+    .dram_r_valid_i     (dram_r_valid[DramClientFooter]),
+    .dram_r_i           (dram_r[DramClientFooter]),
+    .dram_b_valid_i     (dram_b_valid[DramClientFooter]),
+    .dram_b_i           (dram_b[DramClientFooter]),
     .pad_req_i          (pad_req),
     .barrier_pad_i      (barrier_pad),
+    .ckpt_pad_i         (ckpt_pad),
+    .cap_valid_i        (jrnl_cap_valid),
+    .cap_seq_i          (jrnl_cap_seq),
     .host_durable_o     (host_durable),
     .all_durable_o      (all_durable),
     .stat_o             (stat_alloc),
@@ -834,15 +870,32 @@ module hsw_ftl_top
     .sysop_beat_i        (sysop_beat)
   );
 
-  // Ports of units not built yet, tied off: the map clean port and walking trim, the system stream and rebuild. Until the system stream exists a format ends without its checkpoint.
+  // Journal and checkpoint units share the system stream
+  hsw_sys_arb u_sys_arb (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .journal_valid_i(journal_unit_valid),
+    .journal_ready_o(journal_unit_ready),
+    .journal_req_i  (journal_unit),
+    .ckpt_valid_i   (ckpt_unit_valid),
+    .ckpt_ready_o   (ckpt_unit_ready),
+    .ckpt_req_i     (ckpt_unit),
+    .sys_valid_o    (sys_req_valid),
+    .sys_ready_i    (sys_req_ready),
+    .sys_req_o      (sys_req)
+  );
+
+  // A checkpoint before READY (format's or rebuild's) needs the system stream's write point
+  assign alloc_ready = block_ready || ckpt_busy;
+
+  // Ports of units not built yet, tied off: the map clean port, walking trim and journal units, and rebuild. Until the system stream exists a format ends without its checkpoint.
   assign ckpt_format_start  = 1'b0;
   assign trim_walk_valid    = 1'b0;
   assign trim_walk_seq      = '0;
   assign clean_ready        = 1'b0;
   assign clean_done         = 1'b0;
-  assign ckpt_unit_ready    = 1'b0;
-  assign sys_cpl_valid      = 1'b0;
-  assign sys_cpl            = '0;
+  assign journal_unit_valid = 1'b0;
+  assign journal_unit       = '0;
   assign rebuild_ckpt_start = 1'b0;
   assign anchor_load_valid  = 1'b0;
   assign anchor_load        = '0;
@@ -854,11 +907,11 @@ module hsw_ftl_top
   assign rebuild_info       = '0;
 
   logic unused_durability;
-  assign unused_durability = ^{sbt_load_ready, format_ckpt_busy, ckpt_done, ckpt_pad, clean_valid, clean,
-                               ckpt_unit_valid, ckpt_unit, rebuild_start, format_start};
+  assign unused_durability = ^{sbt_load_ready, format_ckpt_busy, ckpt_done, clean_valid, clean, journal_unit_ready,
+                               rebuild_start, format_start};
 
-  // Unused DRAM client ports: journal, rebuild and footer staging are not built yet
-  for (genvar client = int'(DramClientJournal); client < DramClients; client++) begin : g_idle_client
+  // Unused DRAM client ports: journal and rebuild are not built yet
+  for (genvar client = int'(DramClientJournal); client < int'(DramClientFooter); client++) begin : g_idle_client
     if (client != int'(DramClientCkpt)) begin : g_tie
       assign dram_req_valid[client] = 1'b0;
       assign dram_req[client]       = '0;
@@ -881,11 +934,12 @@ module hsw_ftl_top
   // Idle clients ignore their handshakes and responses
   logic unused_top;
   assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn
-                    ^ (|dram_req_ready[DramClients-1:DramClientJournal])
-                    ^ (|dram_w_ready[DramClients-1:DramClientJournal])
-                    ^ (|dram_r_valid[DramClients-1:DramClientJournal])
-                    ^ (|dram_r[DramClients-1:DramClientJournal])
-                    ^ (|dram_b_valid[DramClients-1:DramClientJournal])
-                    ^ (|dram_b[DramClients-1:DramClientJournal]);
+                    ^ (|dram_req_ready[DramClientRebuild:DramClientJournal])
+                    ^ (|dram_w_ready[DramClientRebuild:DramClientJournal])
+                    ^ (|dram_r_valid[DramClientRebuild:DramClientJournal])
+                    ^ (|dram_r[DramClientRebuild:DramClientJournal])
+                    ^ (|dram_b_valid[DramClientRebuild:DramClientJournal])
+                    ^ (|dram_b[DramClientRebuild:DramClientJournal])
+                    ^ sys_req_ready ^ sys_cpl_valid ^ (|sys_cpl);
 
 endmodule
