@@ -34,6 +34,20 @@ module hsw_tb_top;
   localparam longint unsigned BitmapBase = 64'h00_0100_0000;
   localparam longint unsigned BbtBase = 64'h00_0300_0000;
 
+  // Durability staging areas, clear of the tables above
+  localparam logic [11:0] RegRebuildBaseLo = 12'h070;
+  localparam logic [11:0] RegRebuildBaseHi = 12'h074;
+  localparam logic [11:0] RegFooterBaseLo = 12'h098;
+  localparam logic [11:0] RegFooterBaseHi = 12'h09C;
+  localparam logic [11:0] RegJournalBaseLo = 12'h0A0;
+  localparam logic [11:0] RegJournalBaseHi = 12'h0A4;
+  localparam logic [11:0] RegCkptBaseLo = 12'h0A8;
+  localparam logic [11:0] RegCkptBaseHi = 12'h0AC;
+  localparam longint unsigned FooterBase = 64'h00_0400_0000;
+  localparam longint unsigned JournalBase = 64'h00_0500_0000;
+  localparam longint unsigned CkptBase = 64'h00_0600_0000;
+  localparam longint unsigned RebuildBase = 64'h00_0700_0000;
+
   // Clock and reset
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -394,6 +408,14 @@ module hsw_tb_top;
     reg_write(RegWmStart, wm_start);
     reg_write(RegWmUrgent, wm_urgent);
     reg_write(RegWmReserve, wm_reserve);
+    reg_write(RegFooterBaseLo, FooterBase[31:0]);
+    reg_write(RegFooterBaseHi, 32'(FooterBase[39:32]));
+    reg_write(RegJournalBaseLo, JournalBase[31:0]);
+    reg_write(RegJournalBaseHi, 32'(JournalBase[39:32]));
+    reg_write(RegCkptBaseLo, CkptBase[31:0]);
+    reg_write(RegCkptBaseHi, 32'(CkptBase[39:32]));
+    reg_write(RegRebuildBaseLo, RebuildBase[31:0]);
+    reg_write(RegRebuildBaseHi, 32'(RebuildBase[39:32]));
     reg_expect(RegGeoChDie, 32'hFF, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
     reg_expect(RegGeoBlocks, 32'h1FFF, geo_blocks);
     reg_expect(RegGeoPages, 32'h7FF, geo_pages);
