@@ -295,9 +295,9 @@ The checkpoint stages in DRAM under CKPT_BASE:
 We hand units with up to 32 in flight, each under its own tag, and a unit that completes with ``ok`` low is handed
 again under the same tag ahead of new units. A unit goes with ``flush`` when nothing else is left to hand after it
 (the last bad-block unit, the record, or the last retry), so no unit waits in a part-filled die-page. ``C_end`` is
-taken when the last completion of step 4 arrives. The superblock list of the record is in completion order with each
-superblock once, which can differ from the order of use when completions cross a superblock boundary. It leaves out
-the superblock that holds the record, because the anchor points at the record directly.
+taken when the last completion of step 4 arrives. The superblock list of the record names each superblock once, and
+its order can differ from the order of use where completions cross a superblock boundary. It leaves out the
+superblock that holds the record, because the anchor points at the record directly.
 
 Step 9 releases what the table dump of step 3 showed as a system superblock in state closed with a close sequence at
 or below ``C``. The candidates wait in a 64-entry queue, and any beyond 64 are found again by the next checkpoint.
@@ -325,7 +325,7 @@ Superblock table image entry (one word per superblock, 4,096 words):
 Checkpoint record, word 0: magic ``0x4853_5743`` (bits 31:0), map units (63:32), superblock-table units (95:64),
 bad-block units (127:96), ``C`` (191:128), ``C_end`` (255:192). Word 1: number *n* of system superblocks listed (31:0,
 at most 48), generation (63:32), LBA_COUNT (95:64). Words 2 to 4: the *n* system superblocks that hold this
-checkpoint's units, 16 bits each, in the order they were used.
+checkpoint's units, 16 bits each, in the order their first units completed.
 
 Anchor
 ------
