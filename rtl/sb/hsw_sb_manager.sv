@@ -162,14 +162,9 @@ module hsw_sb_manager
   logic load_take;
   sb_state_e load_state;
   logic load_free;
-  logic load_erase;
   logic release_q_valid;
-  logic release_q_ready;
-  logic release_q_push;
-  sb_id_t release_q_in;
   sb_id_t release_head;
   logic release_pop;
-  logic [$clog2(ReleaseDepth):0] release_count;
   logic releasing_q;
   sb_id_t erase_head_sb;
   logic return_anchor;
@@ -567,46 +562,17 @@ module hsw_sb_manager
 
   // ---------------------------------------------------------------------------
   // Durability: rebuild load, release queue and the table copies
-  assign load_free    = load_place_i == SbLoadFree;
-  assign load_erase   = load_place_i == SbLoadErase;
-  assign load_ready_o = !format_q && (!load_free || pool_push_ready) && (!load_erase || release_q_ready);
-  assign load_take    = load_valid_i && load_ready_o;
-
-  // The erase path starts from a closed superblock, so one loaded for erase is recorded as closed
-  always_comb begin
-    load_state = load_i.state;
-    if (load_free) load_state = SbFree;
-    if (load_erase) load_state = SbClosed;
-  end
-
-  // Rebuild erases and checkpoint releases share one queue; rebuild's entry wins a shared cycle
-  assign release_ready_o = release_q_ready && !(load_valid_i && load_erase) && !format_q;
-  assign release_q_push  = (load_take && load_erase) || (release_valid_i && release_ready_o);
-  assign release_q_in    = (load_take && load_erase) ? load_i.sb : release_sb_i;
-
-  hsw_fifo #(
-      .Width(SbIdWidth),
-      .Depth(ReleaseDepth)
-  ) u_release_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(release_q_push),
-      .push_ready_o(release_q_ready),
-      .push_data_i (release_q_in),
-      .pop_valid_o (release_q_valid),
-      .pop_ready_i (release_pop),
-      .pop_data_o  (release_head),
-      .count_o     (release_count)
-  );
-
   // The grant writes the open sequence it hands out, so the table and the header agree
   assign grant_open = grant_rsp;
 
-  hsw_sb_table u_table (
+  hsw_sb_table #(
+      .ReleaseDepth(ReleaseDepth)
+  ) u_table (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
+      .format_i        (format_q),
+      .pool_ready_i    (pool_push_ready),
       .open_valid_i    (grant_open),
       .open_sb_i       (grant_sb_q),
       .open_stream_i   (grant_stream_q),
@@ -619,8 +585,19 @@ module hsw_sb_manager
       .count_wr_i      (count_wr),
       .count_sb_i      (count_wr_sb),
       .count_i         (count_wdata),
-      .load_valid_i    (load_take),
+      .load_valid_i    (load_valid_i),
+      .load_ready_o    (load_ready_o),
       .load_i          (load_i),
+      .load_place_i    (load_place_i),
+      .load_take_o     (load_take),
+      .load_state_o    (load_state),
+      .load_free_o     (load_free),
+      .release_valid_i (release_valid_i),
+      .release_ready_o (release_ready_o),
+      .release_sb_i    (release_sb_i),
+      .release_valid_o (release_q_valid),
+      .release_sb_o    (release_head),
+      .release_pop_i   (release_pop),
       .dump_valid_i    (dump_valid_i),
       .dump_sb_i       (dump_sb_i),
       .dump_rsp_valid_o(dump_rsp_valid_o),
@@ -989,9 +966,7 @@ module hsw_sb_manager
     answer_wait_q,
     row_push_ready,
     sb_first_valid_i,
-    sb_first_i,
-    release_count,
-    load_i.state
+    sb_first_i
   };
 
   // ---------------------------------------------------------------------------
@@ -1019,7 +994,6 @@ module hsw_sb_manager
       state_check_q |-> (state_new_q == SbOpen && state_old == SbFree) || (state_new_q == SbClosed && state_old == SbOpen) || (state_new_q == SbVictim && state_old == SbClosed) || (state_new_q == SbErasing && state_old inside {SbVictim, SbClosed}) || (state_new_q == SbFree && state_old == SbErasing))
   `HSW_ASSERT(GrantCountReady, grant_rsp |-> !grant_count_pend_q && !grant_count_rd_q)
   `HSW_ASSERT(LoadNotWithReturn, load_take |-> !return_fire)
-  `HSW_ASSERT(ReleaseQueueNoOverflow, release_q_push |-> release_q_ready)
   `HSW_ASSERT(AnchorOnlyAtFormat, return_fire && return_anchor |-> format_q)
   `HSW_ASSERT_HANDSHAKE(DramRequestHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_HANDSHAKE(DramWriteHandshake, dram_w_valid_o, dram_w_ready_i, dram_w_o)

@@ -3,13 +3,18 @@
 // We keep the open sequence with the stream, the close sequence, and mirrors of the manager's state and erase-count
 // RAMs, so a dump gets its own read port on every field and reads one entry per cycle without stalling the manager.
 // The open entry is written at the grant and the close entry at the close event. A dump answers two cycles after its
-// request, with sequences that do not apply to the entry's state read as zero.
+// request, with sequences that do not apply to the entry's state read as zero. Rebuild loads and the release queue
+// that feeds the manager's erase path sit here as well.
 module hsw_sb_table
   import hsw_pkg::*;
-(
+#(
+    parameter int unsigned ReleaseDepth = 4
+) (
     input logic clk_i,
     input logic rst_ni,
     input cfg_t cfg_i,
+    input logic format_i,
+    input logic pool_ready_i,
 
     // Grants and closes
     input logic          open_valid_i,
@@ -27,9 +32,22 @@ module hsw_sb_table
     input sb_id_t       count_sb_i,
     input erase_count_t count_i,
 
-    // Rebuild load
-    input logic      load_valid_i,
-    input sb_entry_t load_i,
+    // Rebuild load, with the manager's view of it
+    input  logic      load_valid_i,
+    output logic      load_ready_o,
+    input  sb_entry_t load_i,
+    input  sb_load_e  load_place_i,
+    output logic      load_take_o,
+    output sb_state_e load_state_o,
+    output logic      load_free_o,
+
+    // Releases in, and the queue head to the erase path
+    input  logic   release_valid_i,
+    output logic   release_ready_o,
+    input  sb_id_t release_sb_i,
+    output logic   release_valid_o,
+    output sb_id_t release_sb_o,
+    input  logic   release_pop_i,
 
     // Dump
     input  logic      dump_valid_i,
@@ -45,15 +63,57 @@ module hsw_sb_table
     seq_t    seq;
   } open_entry_t;
 
+  // Load decisions
+  logic load_take;
+  logic load_erase;
+  logic release_q_ready;
+  logic release_q_push;
+  sb_id_t release_q_in;
+  logic [$clog2(ReleaseDepth):0] release_count;
+
+  assign load_free_o  = load_place_i == SbLoadFree;
+  assign load_erase   = load_place_i == SbLoadErase;
+  assign load_ready_o = !format_i && (!load_free_o || pool_ready_i) && (!load_erase || release_q_ready);
+  assign load_take    = load_valid_i && load_ready_o;
+  assign load_take_o  = load_take;
+
+  // The erase path starts from a closed superblock, so one loaded for erase is recorded as closed
+  always_comb begin
+    load_state_o = load_i.state;
+    if (load_free_o) load_state_o = SbFree;
+    if (load_erase) load_state_o = SbClosed;
+  end
+
+  // Rebuild erases and checkpoint releases share one queue, and rebuild's entry wins a cycle that both want
+  assign release_ready_o = release_q_ready && !(load_valid_i && load_erase) && !format_i;
+  assign release_q_push  = (load_take && load_erase) || (release_valid_i && release_ready_o);
+  assign release_q_in    = (load_take && load_erase) ? load_i.sb : release_sb_i;
+
+  hsw_fifo #(
+      .Width(SbIdWidth),
+      .Depth(ReleaseDepth)
+  ) u_release_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(release_q_push),
+      .push_ready_o(release_q_ready),
+      .push_data_i (release_q_in),
+      .pop_valid_o (release_valid_o),
+      .pop_ready_i (release_pop_i),
+      .pop_data_o  (release_sb_o),
+      .count_o     (release_count)
+  );
+
   // Open sequence and stream
   logic        open_wr;
   sb_id_t      open_wr_sb;
   open_entry_t open_wdata;
   open_entry_t open_rdata;
 
-  assign open_wr    = open_valid_i || load_valid_i;
-  assign open_wr_sb = load_valid_i ? load_i.sb : open_sb_i;
-  assign open_wdata = load_valid_i ? open_entry_t'{stream: load_i.stream, seq: load_i.open_seq} :
+  assign open_wr    = open_valid_i || load_take;
+  assign open_wr_sb = load_take ? load_i.sb : open_sb_i;
+  assign open_wdata = load_take ? open_entry_t'{stream: load_i.stream, seq: load_i.open_seq} :
                                      open_entry_t'{stream: open_stream_i, seq: open_seq_i};
 
   hsw_ram_1r1w #(
@@ -75,9 +135,9 @@ module hsw_sb_table
   seq_t   close_wdata;
   seq_t   close_rdata;
 
-  assign close_wr    = close_valid_i || load_valid_i;
-  assign close_wr_sb = load_valid_i ? load_i.sb : close_i.sb;
-  assign close_wdata = load_valid_i ? load_i.close_seq : close_i.seq;
+  assign close_wr    = close_valid_i || load_take;
+  assign close_wr_sb = load_take ? load_i.sb : close_i.sb;
+  assign close_wdata = load_take ? load_i.close_seq : close_i.seq;
 
   hsw_ram_1r1w #(
       .Depth(NumSuperblocks),
@@ -164,11 +224,12 @@ module hsw_sb_table
   end
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i, close_i.stream, load_i.state, load_i.erase_count};
+  assign unused_cfg = ^{cfg_i, close_i.stream, load_i.erase_count, release_count};
 
   // Checks
-  `HSW_ASSERT(LoadNotWithOpen, load_valid_i |-> !open_valid_i)
-  `HSW_ASSERT(LoadNotWithClose, load_valid_i |-> !close_valid_i)
+  `HSW_ASSERT(LoadNotWithOpen, load_take |-> !open_valid_i)
+  `HSW_ASSERT(LoadNotWithClose, load_take |-> !close_valid_i)
+  `HSW_ASSERT(ReleaseQueueNoOverflow, release_q_push |-> release_q_ready)
   `HSW_ASSERT_KNOWN(DumpValidKnown, dump_valid_i)
   `HSW_ASSERT_KNOWN(LoadValidKnown, load_valid_i)
 
