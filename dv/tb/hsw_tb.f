@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/hsw_tb_pkg.sv
 dv/tb/hsw_tb_dram.sv
 dv/tb/hsw_tb_flash.sv

@@ -1301,6 +1301,8 @@ module hsw_tb_top;
     u_host.readback_flash = 0;
   endtask
 
+  `include "hsw_tb_tests_ckpt.svh"
+
   // ---------------------------------------------------------------------------
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -1355,6 +1357,7 @@ module hsw_tb_top;
       "erase_fail": test_erase_fail();
       "uncorrectable_read": test_uncorrectable_read();
       "counts_vs_map": test_counts_vs_map();
+      "ckpt_traffic": test_ckpt_traffic();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
