@@ -1,13 +1,4 @@
-// Checkpoint tests of the top-level testbench, included inside hsw_tb_top
-
-  localparam logic [11:0] RegCkptCtrl = 12'h080;
-  localparam logic [11:0] RegCkptInterval = 12'h084;
-  localparam logic [11:0] RegCkptStatus = 12'h088;
-  localparam logic [11:0] RegLastCLo = 12'h0B4;
-  localparam logic [11:0] RegLastCHi = 12'h0B8;
-  localparam logic [11:0] RegAnchorGen = 12'h0BC;
-  localparam logic [11:0] RegSeqLo = 12'h050;
-  localparam logic [11:0] RegSeqHi = 12'h054;
+// Checkpoint tests of the top-level testbench, included inside hsw_tb_top after the power-cut tests
 
   task automatic read_ckpt(output int unsigned count, output bit busy, output longint unsigned last_c,
                            output int unsigned generation);

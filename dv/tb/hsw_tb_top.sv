@@ -34,20 +34,6 @@ module hsw_tb_top;
   localparam longint unsigned BitmapBase = 64'h00_0100_0000;
   localparam longint unsigned BbtBase = 64'h00_0300_0000;
 
-  // Durability staging areas, clear of the tables above
-  localparam logic [11:0] RegRebuildBaseLo = 12'h070;
-  localparam logic [11:0] RegRebuildBaseHi = 12'h074;
-  localparam logic [11:0] RegFooterBaseLo = 12'h098;
-  localparam logic [11:0] RegFooterBaseHi = 12'h09C;
-  localparam logic [11:0] RegJournalBaseLo = 12'h0A0;
-  localparam logic [11:0] RegJournalBaseHi = 12'h0A4;
-  localparam logic [11:0] RegCkptBaseLo = 12'h0A8;
-  localparam logic [11:0] RegCkptBaseHi = 12'h0AC;
-  localparam longint unsigned FooterBase = 64'h00_0400_0000;
-  localparam longint unsigned JournalBase = 64'h00_0500_0000;
-  localparam longint unsigned CkptBase = 64'h00_0600_0000;
-  localparam longint unsigned RebuildBase = 64'h00_0700_0000;
-
   // Clock and reset
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -389,7 +375,7 @@ module hsw_tb_top;
     end
   endtask
 
-  task automatic configure();
+  task automatic configure(input bit with_bbt = 1);
     logic [31:0] rd;
     reg_expect(RegId, '1, IdValue);
     reg_expect(RegBuild, 32'h7, 32'h7);
@@ -408,14 +394,7 @@ module hsw_tb_top;
     reg_write(RegWmStart, wm_start);
     reg_write(RegWmUrgent, wm_urgent);
     reg_write(RegWmReserve, wm_reserve);
-    reg_write(RegFooterBaseLo, FooterBase[31:0]);
-    reg_write(RegFooterBaseHi, 32'(FooterBase[39:32]));
-    reg_write(RegJournalBaseLo, JournalBase[31:0]);
-    reg_write(RegJournalBaseHi, 32'(JournalBase[39:32]));
-    reg_write(RegCkptBaseLo, CkptBase[31:0]);
-    reg_write(RegCkptBaseHi, 32'(CkptBase[39:32]));
-    reg_write(RegRebuildBaseLo, RebuildBase[31:0]);
-    reg_write(RegRebuildBaseHi, 32'(RebuildBase[39:32]));
+    configure_durability();
     reg_expect(RegGeoChDie, 32'hFF, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
     reg_expect(RegGeoBlocks, 32'h1FFF, geo_blocks);
     reg_expect(RegGeoPages, 32'h7FF, geo_pages);
@@ -424,7 +403,8 @@ module hsw_tb_top;
     reg_read(RegStatus, rd);
     if (rd[0]) tb_error("firmware: STATUS.READY set before format");
     if (hcmd_ready) tb_error("firmware: hcmd_ready high before format");
-    preload_bbt();
+    // a rebuild loads the bad-block table from its checkpoint
+    if (with_bbt) preload_bbt();
   endtask
 
   task automatic format_and_enable();
@@ -488,6 +468,17 @@ module hsw_tb_top;
     u_host.readback_mode = 0;
     $display("read-back: %0d LBAs, %0d from flash checked for unique PPAs, %0d buffer hits (PPA not visible)",
              geo_lba_count, u_host.readback_flash, u_host.readback_hits);
+
+    // valid counters against the DRAM bitmaps in every test where GC ran, once GC is quiet
+    read_stat(StatVictims, stat);
+    if (stat != 0 || st_gc_units != 0) begin
+      if (gc_idle) begin
+        int unsigned no_map[int unsigned];
+        check_valid_counts("end of test", 0, no_map);
+      end else begin
+        $display("end of test: valid counters not compared with the DRAM bitmaps, GC still relocating");
+      end
+    end
 
     // statistics against the flash model's own counts
     read_stat(StatHostUnitsProg, stat);
@@ -1301,6 +1292,10 @@ module hsw_tb_top;
     u_host.readback_flash = 0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Power-cut tests
+  `include "hsw_tb_tests_power.svh"
+
   `include "hsw_tb_tests_ckpt.svh"
 
   // ---------------------------------------------------------------------------
@@ -1358,6 +1353,9 @@ module hsw_tb_top;
       "uncorrectable_read": test_uncorrectable_read();
       "counts_vs_map": test_counts_vs_map();
       "ckpt_traffic": test_ckpt_traffic();
+      "power_random_gc", "power_footer_gap", "power_anchor_before", "power_anchor_after", "power_rebuild_cut",
+      "power_trim_ckpt", "power_sb_across_c", "power_skew_footer", "power_skew_fua", "power_seq_high",
+      "power_gc_uncorr", "power_gc_buffers", "reset_rebuild_exact", "power_format_cut": run_power_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
