@@ -929,8 +929,8 @@ module hsw_ftl_top
   // A checkpoint before READY (format's or rebuild's) needs the system stream's write point
   assign alloc_ready = block_ready || ckpt_busy;
 
-  // Format's checkpoint is not started yet, so a format still ends without one
-  assign ckpt_format_start  = 1'b0;
+  // Format ends with a checkpoint
+  assign ckpt_format_start  = format_start;
 
   // Rebuild's side of the checkpoint and the table, tied off until rebuild is wired
   assign rebuild_ckpt_start = 1'b0;
