@@ -48,6 +48,16 @@ module tb_hsw_checkpoint;
   sys_unit_req_t sys_req;
   logic sys_cpl_valid;
   sys_unit_cpl_t sys_cpl;
+  logic ckpt_op_valid;
+  logic ckpt_op_ready;
+  sysop_req_t ckpt_op;
+  logic ckpt_beat_valid;
+  sysop_beat_t ckpt_beat;
+  logic rebuild_op_valid;
+  logic rebuild_op_ready;
+  sysop_req_t rebuild_op;
+  logic rebuild_beat_valid;
+  sysop_beat_t rebuild_beat;
   logic sysop_valid;
   logic sysop_ready;
   sysop_req_t sysop;
@@ -102,11 +112,11 @@ module tb_hsw_checkpoint;
       .sys_req_o          (sys_req),
       .sys_cpl_valid_i    (sys_cpl_valid),
       .sys_cpl_i          (sys_cpl),
-      .sysop_valid_o      (sysop_valid),
-      .sysop_ready_i      (sysop_ready),
-      .sysop_o            (sysop),
-      .sysop_beat_valid_i (sysop_beat_valid),
-      .sysop_beat_i       (sysop_beat),
+      .sysop_valid_o      (ckpt_op_valid),
+      .sysop_ready_i      (ckpt_op_ready),
+      .sysop_o            (ckpt_op),
+      .sysop_beat_valid_i (ckpt_beat_valid),
+      .sysop_beat_i       (ckpt_beat),
       .dram_req_valid_o   (dram_req_valid),
       .dram_req_ready_i   (dram_req_ready),
       .dram_req_o         (dram_req),
@@ -117,6 +127,27 @@ module tb_hsw_checkpoint;
       .dram_r_i           (dram_r),
       .dram_b_valid_i     (dram_b_valid),
       .dram_b_i           (dram_b)
+  );
+
+  // The system-op arbiter sits between the engine and the op model, with a rebuild side driven by the bench
+  hsw_sysop_arb u_arb (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .rebuild_valid_i     (rebuild_op_valid),
+      .rebuild_ready_o     (rebuild_op_ready),
+      .rebuild_req_i       (rebuild_op),
+      .rebuild_beat_valid_o(rebuild_beat_valid),
+      .rebuild_beat_o      (rebuild_beat),
+      .ckpt_valid_i        (ckpt_op_valid),
+      .ckpt_ready_o        (ckpt_op_ready),
+      .ckpt_req_i          (ckpt_op),
+      .ckpt_beat_valid_o   (ckpt_beat_valid),
+      .ckpt_beat_o         (ckpt_beat),
+      .sysop_valid_o       (sysop_valid),
+      .sysop_ready_i       (sysop_ready),
+      .sysop_o             (sysop),
+      .sysop_beat_valid_i  (sysop_beat_valid),
+      .sysop_beat_i        (sysop_beat)
   );
 
   initial clk = 1'b0;
@@ -400,6 +431,11 @@ module tb_hsw_checkpoint;
   int anchor_erases;
   int anchor_fails;
   int ckpt_record_ok_at_program;
+  logic [SysOpTagWidth-1:0] rb_q[$];
+  int rb_due;
+  int rb_beat;
+  int rebuild_ops_seen;
+  int rebuild_beats;
   bit good_valid;
   int good_sb;
   int good_die;
@@ -426,7 +462,13 @@ module tb_hsw_checkpoint;
       op_q.delete();
       sysop_ready <= 1'b0;
     end else begin
-      if (sysop_valid && sysop_ready) begin
+      if (sysop_valid && sysop_ready && sysop.tag < 32) begin
+        // A rebuild read: header beat and one unit beat, answered later
+        if (sysop.opcode != FopRead) fail("rebuild-side op that is not a read");
+        rebuild_ops_seen++;
+        rb_q.push_back(sysop.tag);
+        rb_due = cycle + $urandom_range(3, 20);
+      end else if (sysop_valid && sysop_ready) begin
         int die;
         int plane;
         int sb;
@@ -465,7 +507,20 @@ module tb_hsw_checkpoint;
         op_q.push_back(sysop);
         op_due = cycle + $urandom_range(5, 80);
       end
-      if (op_q.size() != 0 && op_due <= cycle) begin
+      if (rb_q.size() != 0 && rb_due <= cycle && rb_beat < 2) begin
+        sysop_beat_valid <= 1'b1;
+        sysop_beat <= '0;
+        sysop_beat.tag <= rb_q[0];
+        sysop_beat.header <= rb_beat == 0;
+        sysop_beat.last <= rb_beat == 1;
+        sysop_beat.result <= FopOk;
+        rb_beat++;
+        if (rb_beat == 2) begin
+          void'(rb_q.pop_front());
+          rb_beat = 0;
+          rb_due = cycle + $urandom_range(3, 20);
+        end
+      end else if (op_q.size() != 0 && op_due <= cycle) begin
         sysop_req_t o;
         bit ok;
         int die;
@@ -491,6 +546,40 @@ module tb_hsw_checkpoint;
         sysop_beat.result <= ok ? FopOk : (o.opcode == FopProgram ? FopProgramFail : FopEraseFail);
       end
       sysop_ready <= $urandom_range(0, 2) != 0;
+    end
+  end
+
+  // Rebuild side: a few reads while the engine is idle, whose beats must come back to this side only
+  logic [SysOpTagWidth-1:0] rb_sent[$];
+
+  task automatic rebuild_reads(int n);
+    for (int i = 0; i < n; i++) begin
+      sysop_req_t r;
+      r = '0;
+      r.opcode = FopRead;
+      r.die = die_t'($urandom_range(0, 9));
+      r.plane_mask = 4'b0001;
+      r.block = 12'd7;
+      r.unit_mask = 16'h0001;
+      r.spare_only = 1'b1;
+      r.tag = SysOpTagWidth'($urandom_range(0, 31));
+      rebuild_op_valid <= 1'b1;
+      rebuild_op <= r;
+      @(negedge clk);
+      while (!rebuild_op_ready) @(negedge clk);
+      @(posedge clk);
+      rebuild_op_valid <= 1'b0;
+      rb_sent.push_back(r.tag);
+    end
+    while (rebuild_beats < 2 * rebuild_ops_seen) @(posedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && rebuild_beat_valid) begin
+      rebuild_beats++;
+      if (rebuild_beat.tag >= 32 || rb_sent.size() == 0 || rebuild_beat.tag != rb_sent[0])
+        fail($sformatf("rebuild side got a beat of tag %0d", rebuild_beat.tag));
+      if (rebuild_beat.last) void'(rb_sent.pop_front());
     end
   end
 
@@ -781,6 +870,11 @@ module tb_hsw_checkpoint;
     anchor_load = '0;
     trim_walk_valid = 1'b0;
     trim_walk_seq = '0;
+    rebuild_op_valid = 1'b0;
+    rebuild_op = '0;
+    rb_beat = 0;
+    rebuild_ops_seen = 0;
+    rebuild_beats = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -817,6 +911,9 @@ module tb_hsw_checkpoint;
       run_one($sformatf("checkpoint %0d", i + 2), i % 3, i % 4 == 1);
     end
 
+    // Rebuild-side reads through the arbiter while the engine is idle
+    rebuild_reads(6);
+
     // Rebuild hands over the anchor it found, and the next checkpoint continues from it
     anchor_load_valid <= 1'b1;
     anchor_load <= '{sb: 1'b1, next_page: 11'(Pages - 1), generation: 32'd41, c: 64'd777};
@@ -835,7 +932,8 @@ module tb_hsw_checkpoint;
     run_one("after rebuild", 1, 1'b0);
     run_one("after rebuild, switch", 0, 1'b0);
 
-    if (anchor_erases == 0 || anchor_fails == 0 || pad_cycles == 0 || journal_cpls == 0 || checkpoints != 13) begin
+    if (anchor_erases == 0 || anchor_fails == 0 || pad_cycles == 0 || journal_cpls == 0 || checkpoints != 13 ||
+        rebuild_beats != 12) begin
       fail($sformatf("a case was never reached: erases %0d anchor fails %0d pad cycles %0d journal completions %0d checkpoints %0d",
                      anchor_erases, anchor_fails, pad_cycles, journal_cpls, checkpoints));
     end
