@@ -243,6 +243,7 @@ module hsw_ftl_top
   logic        rebuild_op_ready;
   sysop_req_t  rebuild_op;
   logic        rebuild_op_beat_valid;
+  logic        rebuild_op_beat_ready;
   sysop_beat_t rebuild_op_beat;
   logic        rebuild_start;
   logic        rebuild_ckpt_start;
@@ -898,6 +899,7 @@ module hsw_ftl_top
     .rebuild_ready_o     (rebuild_op_ready),
     .rebuild_req_i       (rebuild_op),
     .rebuild_beat_valid_o(rebuild_op_beat_valid),
+    .rebuild_beat_ready_i(rebuild_op_beat_ready),
     .rebuild_beat_o      (rebuild_op_beat),
     .ckpt_valid_i        (ckpt_op_valid),
     .ckpt_ready_o        (ckpt_op_ready),
@@ -908,6 +910,7 @@ module hsw_ftl_top
     .sysop_ready_i       (sysop_ready),
     .sysop_o             (sysop),
     .sysop_beat_valid_i  (sysop_beat_valid),
+    .sysop_beat_ready_o  (),
     .sysop_beat_i        (sysop_beat)
   );
 
@@ -1019,8 +1022,9 @@ module hsw_ftl_top
 
   // ---------------------------------------------------------------------------
   // Rebuild and the scheduler's system-op port, which rebuild reaches through the arbiter above
-  assign rebuild_op_valid = 1'b0;
-  assign rebuild_op       = '0;
+  assign rebuild_op_valid      = 1'b0;
+  assign rebuild_op            = '0;
+  assign rebuild_op_beat_ready = 1'b1;
 
   logic unused_rebuild;
   assign unused_rebuild = rebuild_op_ready ^ rebuild_op_beat_valid ^ (|rebuild_op_beat);

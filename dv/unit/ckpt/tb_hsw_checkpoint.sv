@@ -63,6 +63,9 @@ module tb_hsw_checkpoint;
   sysop_req_t sysop;
   logic sysop_beat_valid;
   sysop_beat_t sysop_beat;
+  logic rebuild_beat_ready;
+  logic arb_beat_ready;
+  logic arb_beat_ready_q;
   logic dram_req_valid;
   logic dram_req_ready;
   dram_req_t dram_req;
@@ -137,6 +140,7 @@ module tb_hsw_checkpoint;
       .rebuild_ready_o     (rebuild_op_ready),
       .rebuild_req_i       (rebuild_op),
       .rebuild_beat_valid_o(rebuild_beat_valid),
+      .rebuild_beat_ready_i(rebuild_beat_ready),
       .rebuild_beat_o      (rebuild_beat),
       .ckpt_valid_i        (ckpt_op_valid),
       .ckpt_ready_o        (ckpt_op_ready),
@@ -147,6 +151,7 @@ module tb_hsw_checkpoint;
       .sysop_ready_i       (sysop_ready),
       .sysop_o             (sysop),
       .sysop_beat_valid_i  (sysop_beat_valid),
+      .sysop_beat_ready_o  (arb_beat_ready),
       .sysop_beat_i        (sysop_beat)
   );
 
@@ -461,6 +466,8 @@ module tb_hsw_checkpoint;
     if (!rst_n) begin
       op_q.delete();
       sysop_ready <= 1'b0;
+      rebuild_beat_ready <= 1'b0;
+      arb_beat_ready_q <= 1'b0;
     end else begin
       if (sysop_valid && sysop_ready && sysop.tag < 32) begin
         // A rebuild read: header beat and one unit beat, answered later
@@ -507,7 +514,10 @@ module tb_hsw_checkpoint;
         op_q.push_back(sysop);
         op_due = cycle + $urandom_range(5, 80);
       end
-      if (rb_q.size() != 0 && rb_due <= cycle && rb_beat < 2) begin
+      arb_beat_ready_q <= arb_beat_ready;
+      // Rebuild holds beats back at random while its reads run, and keeps ready low while idle
+      rebuild_beat_ready <= (rb_q.size() != 0) && ($urandom_range(0, 2) != 0);
+      if (rb_q.size() != 0 && rb_due <= cycle && rb_beat < 2 && arb_beat_ready_q) begin
         sysop_beat_valid <= 1'b1;
         sysop_beat <= '0;
         sysop_beat.tag <= rb_q[0];
@@ -520,7 +530,7 @@ module tb_hsw_checkpoint;
           rb_beat = 0;
           rb_due = cycle + $urandom_range(3, 20);
         end
-      end else if (op_q.size() != 0 && op_due <= cycle) begin
+      end else if (op_q.size() != 0 && op_due <= cycle && arb_beat_ready_q) begin
         sysop_req_t o;
         bit ok;
         int die;
