@@ -326,6 +326,17 @@ module hsw_ftl_top
   logic unused_map_durability;
   assign unused_map_durability = ^{trim_rec_valid, trim_rec, unc_rec_valid, unc_rec, map_set_ready, map_set_done,
                                map_set_idle, map_clean_ready, map_clean_done, trim_oldest_valid, trim_oldest_seq};
+  // Wear leveling, refresh and DRAM errors
+  wear_cfg_t   wear_cfg;
+  logic        erase_evt_valid;
+  erase_evt_t  erase_evt;
+  logic        wear_force;
+  logic        [WearCountWidth-1:0] erase_count_min;
+  logic        [WearCountWidth-1:0] erase_count_max;
+  victim_reason_e victim_reason;
+  logic        [1:0] dram_err_valid;
+  dram_err_t   [1:0] dram_err;
+  stat_inc_t   stat_top;
 
   // Register file
   hsw_regs #(
@@ -346,6 +357,8 @@ module hsw_ftl_top
     .prdata_o         (prdata_o),
     .pslverr_o        (pslverr_o),
     .cfg_o            (cfg),
+    .wear_cfg_o       (wear_cfg),
+    .erase_range_i    ('{max: erase_count_max, min: erase_count_min}),
     .format_start_o   (format_start),
     .format_busy_i    (format_fill_busy | format_valid_busy | format_sb_busy | format_ckpt_busy),
     .ready_o          (block_ready),
@@ -579,6 +592,8 @@ module hsw_ftl_top
     .free_count_o       (free_count),
     .free_min_o         (free_min),
     .sb_freed_o         (sb_freed),
+    .erase_evt_valid_o  (erase_evt_valid),
+    .erase_evt_o        (erase_evt),
     .dram_req_valid_o   (dram_req_valid[DramClientSbMgr]),
     .dram_req_ready_i   (dram_req_ready[DramClientSbMgr]),
     .dram_req_o         (dram_req[DramClientSbMgr]),
@@ -606,14 +621,53 @@ module hsw_ftl_top
     .exc_o              (exc[1])
   );
 
-  // Victim selector; wear leveling and refresh are not built, so nothing forces a victim yet
-  assign force_valid = 1'b0;
-  assign force_sb    = '0;
+  // Static wear leveling
+  if (WearLevelEn) begin : g_wear
+    hsw_wear u_wear (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .wear_cfg_i       (wear_cfg),
+      .format_i         (format_start),
+      .erase_evt_valid_i(erase_evt_valid),
+      .erase_evt_i      (erase_evt),
+      .wear_force_o     (wear_force),
+      .count_min_o      (erase_count_min),
+      .count_max_o      (erase_count_max)
+    );
+  end else begin : g_no_wear
+    assign wear_force      = 1'b0;
+    assign erase_count_min = '0;
+    assign erase_count_max = '0;
+  end
 
+  // Read-disturb refresh, counting host reads and GC reads as they go to the scheduler
+  if (RefreshEn) begin : g_refresh
+    hsw_refresh u_refresh (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .wear_cfg_i       (wear_cfg),
+      .host_read_valid_i(hrd_valid && hrd_ready),
+      .host_read_sb_i   (hrd.ppa[PpaWidth-1-:BlockWidth]),
+      .gc_read_valid_i  (gcr_valid && gcr_ready),
+      .gc_read_sb_i     (gcr.block),
+      .erase_valid_i    (erase_evt_valid),
+      .erase_sb_i       (erase_evt.sb),
+      .refresh_valid_o  (force_valid),
+      .refresh_ready_i  (force_ready),
+      .refresh_sb_o     (force_sb)
+    );
+  end else begin : g_no_refresh
+    assign force_valid = 1'b0;
+    assign force_sb    = '0;
+  end
+
+  // Victim selector
   hsw_victim_select u_victim (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .cfg_i          (cfg),
+    .wear_cfg_i     (wear_cfg),
+    .format_i       (format_start),
     .seq_cur_i      (seq_cur),
     .cnt_evt_valid_i(victim_evt_valid),
     .cnt_evt_i      (cnt_evt),
@@ -622,9 +676,11 @@ module hsw_ftl_top
     .force_valid_i  (force_valid),
     .force_ready_o  (force_ready),
     .force_sb_i     (force_sb),
+    .wear_force_i   (wear_force),
     .victim_valid_o (victim_valid),
     .victim_ready_i (victim_ready),
     .victim_o       (victim),
+    .victim_reason_o(victim_reason),
     .pick_valid_o   (pick_valid),
     .pick_o         (pick),
     .stat_o         (stat_victim)
@@ -640,6 +696,7 @@ module hsw_ftl_top
     .victim_valid_i     (victim_valid),
     .victim_ready_o     (victim_ready),
     .victim_i           (victim),
+    .victim_reason_i    (victim_reason),
     .bm_req_valid_o     (bm_req_valid),
     .bm_req_ready_i     (bm_req_ready),
     .bm_req_sb_o        (bm_req_sb),
@@ -817,6 +874,8 @@ module hsw_ftl_top
     .dram_r_o        (dram_r),
     .dram_b_valid_o  (dram_b_valid),
     .dram_b_o        (dram_b),
+    .err_valid_o     (dram_err_valid),
+    .err_o           (dram_err),
     .axi_awvalid_o   (axi_awvalid_o),
     .axi_awready_i   (axi_awready_i),
     .axi_aw_o        (axi_aw_o),
@@ -1028,13 +1087,28 @@ module hsw_ftl_top
 
   logic unused_rebuild;
   assign unused_rebuild = rebuild_op_ready ^ rebuild_op_beat_valid ^ (|rebuild_op_beat);
+  // DRAM error responses raise one exception each, with the AXI ID naming the client
+  assign exc_valid[5] = dram_err_valid[0];
+  assign exc[5]       = '{code: ExcDramError, info: 28'({dram_err[0].write, dram_err[0].resp, dram_err[0].id})};
+  assign exc_valid[6] = dram_err_valid[1];
+  assign exc[6]       = '{code: ExcDramError, info: 28'({dram_err[1].write, dram_err[1].resp, dram_err[1].id})};
+
+  // Counters taken from the exception lanes. Cold units are counted in the GC lane by the stripe builder, and the
+  // system stream, footers and retirements are not built, so their lanes stay zero.
+  always_comb begin
+    stat_top = '0;
+    stat_top[StatProgramFails] = StatIncWidth'(exc_valid[3] && (exc[3].code == ExcProgramFail));
+    stat_top[StatEraseFails]   = StatIncWidth'(exc_valid[1] && (exc[1].code == ExcEraseFail));
+    stat_top[StatGcUncorrect]  = StatIncWidth'(exc_valid[2] && (exc[2].code == ExcGcUncorrect));
+    stat_top[StatDramErrors]   = StatIncWidth'(dram_err_valid[0]) + StatIncWidth'(dram_err_valid[1]);
+  end
 
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them
-  assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;
+  assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim | stat_top;
 
   // Idle clients ignore their handshakes and responses
   logic unused_top;
-  assign unused_top = force_ready ^ WearLevelEn ^ RefreshEn
+  assign unused_top = force_ready ^ erase_evt_valid ^ (|erase_evt)
                     ^ (|dram_req_ready[DramClientRebuild:DramClientCkpt])
                     ^ (|dram_w_ready[DramClientRebuild:DramClientCkpt])
                     ^ (|dram_r_valid[DramClientRebuild:DramClientCkpt])

@@ -1,10 +1,8 @@
-// APB4 register file, exception queue and statistics
-//
-// Every transfer completes in its access phase with no wait states. Unaligned and unmapped addresses answer PSLVERR
-// and read 0. A CTRL write with FORMAT set starts format when the geometry is legal and raises ExcConfig when it is
-// not. REBUILD_CTRL.START starts rebuild under the same check, and READY rises after a format or a rebuild has
-// finished with its checkpoint. The exception queue takes every lane that fires in a cycle, in lane order, and counts
-// what does not fit.
+// APB4 register file, exception queue and statistics. Every transfer completes in its access phase with no wait
+// states. Unaligned and unmapped addresses answer PSLVERR and read 0. A CTRL write with FORMAT set starts format when
+// the geometry is legal and raises ExcConfig when it is not. REBUILD_CTRL.START starts rebuild under the same check,
+// and READY rises after a format or a rebuild has finished with its checkpoint. The exception queue takes every lane
+// that fires in a cycle, in lane order, and counts what does not fit.
 module hsw_regs
   import hsw_pkg::*;
 #(
@@ -27,6 +25,8 @@ module hsw_regs
     output logic                      pslverr_o,
 
     output cfg_t                           cfg_o,
+    output wear_cfg_t                      wear_cfg_o,
+    input  erase_range_t                   erase_range_i,
     output logic                           format_start_o,
     input  logic                           format_busy_i,
     output logic                           ready_o,
@@ -105,7 +105,7 @@ module hsw_regs
   localparam logic [ApbAddrWidth-1:0] AddrLastCHi = 12'h0B8;
   localparam logic [ApbAddrWidth-1:0] AddrAnchorGen = 12'h0BC;
   localparam logic [ApbAddrWidth-1:0] AddrStatBase = 12'h100;
-  localparam logic [ApbAddrWidth-1:0] AddrStatLast = 12'h17C;
+  localparam logic [ApbAddrWidth-1:0] AddrStatLast = AddrStatBase + ApbAddrWidth'(8 * NumStats - 4);
 
   localparam logic [31:0] IdValue = 32'h4853_5701;
 
@@ -163,7 +163,6 @@ module hsw_regs
   assign rd = access && !pwrite_i;
   assign aligned = paddr_i[1:0] == 2'b00;
   assign in_stat = (paddr_i >= AddrStatBase) && (paddr_i <= AddrStatLast);
-  assign mapped = aligned && (in_stat || (paddr_i <= AddrExcPop) || in_durability);
   assign stat_index = paddr_i[3+:StatIndexWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -416,6 +415,35 @@ module hsw_regs
   assign ckpt_request_o  = ckpt_request_q;
   assign rebuild_start_o = rebuild_start_q;
 
+  // Wear leveling and refresh settings. Fields of options left out of the build read 0 and ignore writes.
+  localparam logic [ApbAddrWidth-1:0] AddrWearCtrl = 12'h0E0;
+  localparam logic [ApbAddrWidth-1:0] AddrRefreshReads = 12'h0E4;
+  localparam logic [ApbAddrWidth-1:0] AddrEraseCount = 12'h0E8;
+  localparam logic [31:0] WearCtrlMask = {16'h0, 8'hFF, 2'b0, {6{WearLevelEn}}};
+  localparam logic [31:0] WearCtrlReset = 32'h0000_0400;
+  localparam logic [31:0] RefreshReadsMask = {8'h0, {24{RefreshEn}}};
+
+  logic [31:0] wear_ctrl_q;
+  logic [31:0] refresh_reads_q;
+
+  assign mapped = aligned && (in_stat || (paddr_i <= AddrExcPop) || in_durability ||
+                              ((paddr_i >= AddrWearCtrl) && (paddr_i <= AddrEraseCount)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wear_ctrl_q     <= WearCtrlReset;
+      refresh_reads_q <= '0;
+    end else if (wr && (paddr_i == AddrWearCtrl)) begin
+      wear_ctrl_q <= merge(wear_ctrl_q, pwdata_i, pstrb_i, WearCtrlMask);
+    end else if (wr && (paddr_i == AddrRefreshReads)) begin
+      refresh_reads_q <= merge(refresh_reads_q, pwdata_i, pstrb_i, RefreshReadsMask);
+    end
+  end
+
+  assign wear_cfg_o.wear_spread   = wear_ctrl_q[WearSpreadWidth-1:0];
+  assign wear_cfg_o.force_gap     = wear_ctrl_q[8+:ForceGapWidth];
+  assign wear_cfg_o.refresh_reads = refresh_reads_q[RefreshCountWidth-1:0];
+
   // Exception queue
   exc_t [ExcLanes-1:0] lane_exc;
   logic [ExcLanes-1:0] lane_valid;
@@ -545,6 +573,9 @@ module hsw_regs
         AddrLastCLo: read_value = last_c_i[31:0];
         AddrLastCHi: read_value = last_c_i[63:32];
         AddrAnchorGen: read_value = anchor_gen_i;
+        AddrWearCtrl: read_value = wear_ctrl_q;
+        AddrRefreshReads: read_value = refresh_reads_q;
+        AddrEraseCount: read_value = erase_range_i;
         default: read_value = '0;
       endcase
     end
