@@ -221,7 +221,40 @@ module hsw_ftl_top
   logic        [NumChannels-1:0][$clog2(DiePageUnits)-1:0] stg_rd_unit;
   fop_unit_t   [NumChannels-1:0] stg_rd_data;
 
-  // Durability: superblock table dump, load and release
+  // Durability: checkpoints, superblock table dump, load and release, system ops, rebuild status
+  logic        ckpt_format_start;
+  logic        format_ckpt_busy;
+  logic        ckpt_request;
+  logic        ckpt_busy;
+  logic        ckpt_done;
+  logic        [15:0] ckpt_count;
+  seq_t        ckpt_last_c;
+  logic        [31:0] ckpt_anchor_gen;
+  logic        ckpt_unit_valid;
+  logic        ckpt_unit_ready;
+  sys_unit_req_t ckpt_unit;
+  logic        journal_unit_valid;
+  logic        journal_unit_ready;
+  sys_unit_req_t journal_unit;
+  logic        alloc_ready;
+  logic        ckpt_op_valid;
+  logic        ckpt_op_ready;
+  sysop_req_t  ckpt_op;
+  logic        ckpt_op_beat_valid;
+  sysop_beat_t ckpt_op_beat;
+  logic        rebuild_op_valid;
+  logic        rebuild_op_ready;
+  sysop_req_t  rebuild_op;
+  logic        rebuild_op_beat_valid;
+  logic        rebuild_op_beat_ready;
+  sysop_beat_t rebuild_op_beat;
+  logic        rebuild_start;
+  logic        rebuild_ckpt_start;
+  logic        rebuild_done;
+  logic        rebuild_fail;
+  logic        [3:0] rebuild_info;
+  logic        anchor_load_valid;
+  anchor_pos_t anchor_load;
   logic        sbt_dump_valid;
   sb_id_t      sbt_dump_sb;
   logic        sbt_dump_rsp_valid;
@@ -252,8 +285,7 @@ module hsw_ftl_top
   logic        sysop_beat_valid;
   sysop_beat_t sysop_beat;
 
-  // System stream, footer staging and durability caps. The checkpoint engine is not built yet, so no checkpoint
-  // asks for pads.
+  // System stream, footer staging and durability caps
   logic          sys_req_valid;
   logic          sys_req_ready;
   sys_unit_req_t sys_req;
@@ -264,7 +296,6 @@ module hsw_ftl_top
   logic          ckpt_pad;
   logic          victim_evt_valid;
 
-  assign ckpt_pad       = 1'b0;
 
   // System superblocks hold no mapped data, so their closes stay out of the victim buckets
   assign victim_evt_valid = cnt_evt_valid && !(cnt_evt.closing && (cnt_evt.stream == StreamSys));
@@ -289,13 +320,11 @@ module hsw_ftl_top
   logic        trim_oldest_valid;
   seq_t        trim_oldest_seq;
 
-  // Rebuild and checkpoints are not built on this branch, so nothing sets entries, loads the sequence or cleans
+  // Rebuild is not built on this branch, so nothing sets entries or loads the sequence
   assign map_set_valid   = 1'b0;
   assign map_set         = '0;
   assign seq_load_valid  = 1'b0;
   assign seq_load        = '0;
-  assign map_clean_valid = 1'b0;
-  assign map_clean       = '0;
 
   logic unused_map_durability;
   assign unused_map_durability = ^{trim_rec_valid, trim_rec, unc_rec_valid, unc_rec, map_set_ready, map_set_done,
@@ -334,7 +363,7 @@ module hsw_ftl_top
     .wear_cfg_o       (wear_cfg),
     .erase_range_i    ('{max: erase_count_max, min: erase_count_min}),
     .format_start_o   (format_start),
-    .format_busy_i    (format_fill_busy | format_valid_busy | format_sb_busy),
+    .format_busy_i    (format_fill_busy | format_valid_busy | format_sb_busy | format_ckpt_busy),
     .ready_o          (block_ready),
     .gc_active_i      (gc_run | gc_busy),
     .gc_urgent_i      (gc_urgent),
@@ -348,7 +377,16 @@ module hsw_ftl_top
     .exc_i            (exc),
     .irq_o            (irq_o),
     .wm_cfg_o         (wm_cfg),
-    .wm_status_i      (wm_status)
+    .wm_status_i      (wm_status),
+    .ckpt_request_o   (ckpt_request),
+    .ckpt_busy_i      (ckpt_busy),
+    .ckpt_count_i     (ckpt_count),
+    .last_c_i         (ckpt_last_c),
+    .anchor_gen_i     (ckpt_anchor_gen),
+    .rebuild_start_o  (rebuild_start),
+    .rebuild_done_i   (rebuild_done),
+    .rebuild_fail_i   (rebuild_fail),
+    .rebuild_info_i   (rebuild_info)
   );
 
   // Format fill of the DRAM tables
@@ -711,7 +749,7 @@ module hsw_ftl_top
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .cfg_i              (cfg),
-    .ready_i            (block_ready),
+    .ready_i            (alloc_ready),
     .slot_count_o       (slot_count),
     .slot_ppa_o         (slot_ppa),
     .slot_pop_i         (slot_pop),
@@ -878,18 +916,119 @@ module hsw_ftl_top
   );
 
   // ---------------------------------------------------------------------------
-  // Durability: checkpoints and the superblock table. The checkpoint engine is not wired yet, so the table's dump,
-  // load and release ports are idle.
-  assign sbt_dump_valid   = 1'b0;
-  assign sbt_dump_sb      = '0;
-  assign sbt_load_valid   = 1'b0;
-  assign sbt_load         = '0;
-  assign sbt_load_place   = SbLoadKeep;
-  assign sb_release_valid = 1'b0;
-  assign sb_release_sb    = '0;
+  // Durability: checkpoints
+  hsw_checkpoint u_ckpt (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cfg_i              (cfg),
+    .format_start_i     (ckpt_format_start),
+    .format_busy_i      (format_fill_busy | format_valid_busy | format_sb_busy),
+    .format_busy_o      (format_ckpt_busy),
+    .request_i          (ckpt_request),
+    .host_write_i       (commit_valid && commit.kind == CommitWrite),
+    .rebuild_start_i    (rebuild_ckpt_start),
+    .anchor_load_valid_i(anchor_load_valid),
+    .anchor_load_i      (anchor_load),
+    .busy_o             (ckpt_busy),
+    .done_o             (ckpt_done),
+    .count_o            (ckpt_count),
+    .last_c_o           (ckpt_last_c),
+    .anchor_gen_o       (ckpt_anchor_gen),
+    .seq_cur_i          (seq_cur),
+    .trim_walk_valid_i  (trim_oldest_valid),
+    .trim_walk_seq_i    (trim_oldest_seq),
+    .all_durable_i      (all_durable),
+    .pad_req_o          (ckpt_pad),
+    .clean_valid_o      (map_clean_valid),
+    .clean_ready_i      (map_clean_ready),
+    .clean_o            (map_clean),
+    .clean_done_i       (map_clean_done),
+    .dump_valid_o       (sbt_dump_valid),
+    .dump_sb_o          (sbt_dump_sb),
+    .dump_rsp_valid_i   (sbt_dump_rsp_valid),
+    .dump_rsp_i         (sbt_dump_rsp),
+    .release_valid_o    (sb_release_valid),
+    .release_ready_i    (sb_release_ready),
+    .release_sb_o       (sb_release_sb),
+    .sys_req_valid_o    (ckpt_unit_valid),
+    .sys_req_ready_i    (ckpt_unit_ready),
+    .sys_req_o          (ckpt_unit),
+    .sys_cpl_valid_i    (sys_cpl_valid),
+    .sys_cpl_i          (sys_cpl),
+    .sysop_valid_o      (ckpt_op_valid),
+    .sysop_ready_i      (ckpt_op_ready),
+    .sysop_o            (ckpt_op),
+    .sysop_beat_valid_i (ckpt_op_beat_valid),
+    .sysop_beat_i       (ckpt_op_beat),
+    .dram_req_valid_o   (dram_req_valid[DramClientCkpt]),
+    .dram_req_ready_i   (dram_req_ready[DramClientCkpt]),
+    .dram_req_o         (dram_req[DramClientCkpt]),
+    .dram_w_valid_o     (dram_w_valid[DramClientCkpt]),
+    .dram_w_ready_i     (dram_w_ready[DramClientCkpt]),
+    .dram_w_o           (dram_w[DramClientCkpt]),
+    .dram_r_valid_i     (dram_r_valid[DramClientCkpt]),
+    .dram_r_i           (dram_r[DramClientCkpt]),
+    .dram_b_valid_i     (dram_b_valid[DramClientCkpt]),
+    .dram_b_i           (dram_b[DramClientCkpt])
+  );
+
+  // System ops of rebuild and the checkpoint share the scheduler's port
+  hsw_sysop_arb u_sysop_arb (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .rebuild_valid_i     (rebuild_op_valid),
+    .rebuild_ready_o     (rebuild_op_ready),
+    .rebuild_req_i       (rebuild_op),
+    .rebuild_beat_valid_o(rebuild_op_beat_valid),
+    .rebuild_beat_ready_i(rebuild_op_beat_ready),
+    .rebuild_beat_o      (rebuild_op_beat),
+    .ckpt_valid_i        (ckpt_op_valid),
+    .ckpt_ready_o        (ckpt_op_ready),
+    .ckpt_req_i          (ckpt_op),
+    .ckpt_beat_valid_o   (ckpt_op_beat_valid),
+    .ckpt_beat_o         (ckpt_op_beat),
+    .sysop_valid_o       (sysop_valid),
+    .sysop_ready_i       (sysop_ready),
+    .sysop_o             (sysop),
+    .sysop_beat_valid_i  (sysop_beat_valid),
+    .sysop_beat_ready_o  (),
+    .sysop_beat_i        (sysop_beat)
+  );
+
+  // Journal and checkpoint units share the system stream
+  hsw_sys_arb u_sys_arb (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .journal_valid_i(journal_unit_valid),
+    .journal_ready_o(journal_unit_ready),
+    .journal_req_i  (journal_unit),
+    .ckpt_valid_i   (ckpt_unit_valid),
+    .ckpt_ready_o   (ckpt_unit_ready),
+    .ckpt_req_i     (ckpt_unit),
+    .sys_valid_o    (sys_req_valid),
+    .sys_ready_i    (sys_req_ready),
+    .sys_req_o      (sys_req)
+  );
+
+  // A checkpoint before READY (format's or rebuild's) needs the system stream's write point
+  assign alloc_ready = block_ready || ckpt_busy;
+
+  // Format ends with a checkpoint
+  assign ckpt_format_start  = format_start;
+
+  // Rebuild's side of the checkpoint and the table, tied off until rebuild is wired
+  assign rebuild_ckpt_start = 1'b0;
+  assign anchor_load_valid  = 1'b0;
+  assign anchor_load        = '0;
+  assign sbt_load_valid     = 1'b0;
+  assign sbt_load           = '0;
+  assign sbt_load_place     = SbLoadKeep;
+  assign rebuild_done       = 1'b0;
+  assign rebuild_fail       = 1'b0;
+  assign rebuild_info       = '0;
 
   logic unused_durability;
-  assign unused_durability = ^{sbt_dump_rsp_valid, sbt_dump_rsp, sbt_load_ready, sb_release_ready};
+  assign unused_durability = ^{sbt_load_ready, format_ckpt_busy, ckpt_done, rebuild_start, format_start};
 
   // ---------------------------------------------------------------------------
   // Journal
@@ -903,10 +1042,10 @@ module hsw_ftl_top
   logic          retire_ready;
   retire_rec_t   retire;
 
-  // Failure handling is not built, so nothing is retired. The checkpoint's flush request is not wired yet.
+  // Failure handling is not built, so nothing is retired. A checkpoint waiting on durability asks for a flush.
   assign retire_valid   = 1'b0;
   assign retire         = '0;
-  assign jrnl_ckpt_req  = 1'b0;
+  assign jrnl_ckpt_req  = ckpt_pad;
 
   hsw_journal u_journal (
     .clk_i           (clk_i),
@@ -944,18 +1083,18 @@ module hsw_ftl_top
     .dram_b_i        (dram_b[DramClientJournal])
   );
 
-  // The journal alone feeds the system stream until the checkpoint engine joins it
-  assign sys_req_valid  = jrnl_sys_valid;
-  assign sys_req        = jrnl_sys;
-  assign jrnl_sys_ready = sys_req_ready;
-  assign jrnl_cpl_valid = sys_cpl_valid && (sys_cpl.client == SysClientJournal);
-  assign jrnl_cpl       = sys_cpl;
+  // The journal shares the system stream with the checkpoint engine through the arbiter above
+  assign journal_unit_valid = jrnl_sys_valid;
+  assign journal_unit       = jrnl_sys;
+  assign jrnl_sys_ready     = journal_unit_ready;
+  assign jrnl_cpl_valid     = sys_cpl_valid && (sys_cpl.client == SysClientJournal);
+  assign jrnl_cpl           = sys_cpl;
 
   logic unused_journal;
   assign unused_journal = retire_ready;
 
-  // Unused DRAM client ports: checkpoint and rebuild are not built yet
-  for (genvar client = int'(DramClientCkpt); client < int'(DramClientFooter); client++) begin : g_idle_client
+  // Unused DRAM client port: rebuild is not built yet
+  for (genvar client = int'(DramClientRebuild); client < int'(DramClientFooter); client++) begin : g_idle_client
     assign dram_req_valid[client] = 1'b0;
     assign dram_req[client]       = '0;
     assign dram_w_valid[client]   = 1'b0;
@@ -963,12 +1102,13 @@ module hsw_ftl_top
   end
 
   // ---------------------------------------------------------------------------
-  // Rebuild and the scheduler's system-op port
-  assign sysop_valid = 1'b0;
-  assign sysop       = '0;
+  // Rebuild and the scheduler's system-op port, which rebuild reaches through the arbiter above
+  assign rebuild_op_valid      = 1'b0;
+  assign rebuild_op            = '0;
+  assign rebuild_op_beat_ready = 1'b1;
 
   logic unused_rebuild;
-  assign unused_rebuild = sysop_ready ^ sysop_beat_valid ^ (|sysop_beat);
+  assign unused_rebuild = rebuild_op_ready ^ rebuild_op_beat_valid ^ (|rebuild_op_beat);
   // DRAM error responses raise one exception each, with the AXI ID naming the client
   assign exc_valid[5] = dram_err_valid[0];
   assign exc[5]       = '{code: ExcDramError, info: 28'({dram_err[0].write, dram_err[0].resp, dram_err[0].id})};
