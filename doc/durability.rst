@@ -242,8 +242,8 @@ flash and DRAM at ``dram_base + 4096 * k``.
 For READ and PROGRAM the planes sent are the planes of ``unit_mask``, and the request's ``plane_mask`` is ignored.
 A one-unit program stores its spare unchanged, which is what the anchor needs (``lba`` holds the generation).
 
-The header beat carries the op's result and per-plane results. Beats of one op arrive in order, while beats of
-different ops, on other dies, may interleave, so the issuer sorts them by ``tag``. The beat output has no ready and
+The header beat carries the op's result and per-plane results. Every beat also names the die. Beats of one op arrive
+in order, while beats of different ops, on other dies, may interleave, so the issuer sorts them by ``tag`` or die. The beat output has no ready and
 must be taken in every cycle. On the flash-op port a system op uses op id 320 + die.
 
 Rebuild and the checkpoint engine share the port and never issue at the same time. Tags 0 to 31 belong to rebuild

@@ -38,4 +38,7 @@ rtl/sched/hsw_sched_read_pool.sv
 rtl/sched/hsw_sched_channel.sv
 rtl/sched/hsw_flash_sched.sv
 rtl/wm/hsw_wm_ctrl.sv
+rtl/rebuild/hsw_rebuild_pkg.sv
+rtl/rebuild/hsw_rebuild_walk.sv
+rtl/rebuild/hsw_rebuild.sv
 rtl/hsw_ftl_top.sv

@@ -5,6 +5,7 @@
 // the loop from valid counts back to host credits.
 module hsw_ftl_top
   import hsw_pkg::*;
+  import hsw_rebuild_pkg::*;
 #(
   parameter bit HotColdEn   = 1'b1,
   parameter bit WearLevelEn = 1'b1,
@@ -687,19 +688,66 @@ module hsw_ftl_top
 
   // Unused DRAM client ports: journal, checkpoint, rebuild and one spare are not built yet
   for (genvar client = int'(DramClientJournal); client < DramClients; client++) begin : g_idle_client
-    assign dram_req_valid[client] = 1'b0;
-    assign dram_req[client]       = '0;
-    assign dram_w_valid[client]   = 1'b0;
-    assign dram_w[client]         = '0;
+    if (client != int'(DramClientRebuild)) begin : g_tie
+      assign dram_req_valid[client] = 1'b0;
+      assign dram_req[client]       = '0;
+      assign dram_w_valid[client]   = 1'b0;
+      assign dram_w[client]         = '0;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Rebuild and the scheduler's system-op port
-  assign sysop_valid = 1'b0;
-  assign sysop       = '0;
+  logic        rebuild_start;
+  logic        rebuild_busy;
+  logic        rebuild_done;
+  logic        rebuild_failed;
+  logic [3:0]  rebuild_info;
+  logic [31:0] rebuild_cycles;
+  seq_t        rebuild_c;
+  seq_t        rebuild_c_end;
+  logic [31:0] rebuild_generation;
+  sb_link_t    rebuild_link;
+
+  // REBUILD_CTRL.START and the status registers come with the durability register block
+  assign rebuild_start = 1'b0;
+
+  hsw_rebuild u_rebuild (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg),
+    .start_i           (rebuild_start),
+    .busy_o            (rebuild_busy),
+    .done_o            (rebuild_done),
+    .failed_o          (rebuild_failed),
+    .info_o            (rebuild_info),
+    .cycles_o          (rebuild_cycles),
+    .c_o               (rebuild_c),
+    .c_end_o           (rebuild_c_end),
+    .generation_o      (rebuild_generation),
+    .link_rd_valid_i   (1'b0),
+    .link_rd_sb_i      ('0),
+    .link_rd_data_o    (rebuild_link),
+    .sysop_valid_o     (sysop_valid),
+    .sysop_ready_i     (sysop_ready),
+    .sysop_o           (sysop),
+    .sysop_beat_valid_i(sysop_beat_valid),
+    .sysop_beat_i      (sysop_beat),
+    .dram_req_valid_o  (dram_req_valid[DramClientRebuild]),
+    .dram_req_ready_i  (dram_req_ready[DramClientRebuild]),
+    .dram_req_o        (dram_req[DramClientRebuild]),
+    .dram_w_valid_o    (dram_w_valid[DramClientRebuild]),
+    .dram_w_ready_i    (dram_w_ready[DramClientRebuild]),
+    .dram_w_o          (dram_w[DramClientRebuild]),
+    .dram_r_valid_i    (dram_r_valid[DramClientRebuild]),
+    .dram_r_i          (dram_r[DramClientRebuild]),
+    .dram_b_valid_i    (dram_b_valid[DramClientRebuild]),
+    .dram_b_i          (dram_b[DramClientRebuild])
+  );
 
   logic unused_rebuild;
-  assign unused_rebuild = sysop_ready ^ sysop_beat_valid ^ (|sysop_beat);
+  assign unused_rebuild = ^{rebuild_busy, rebuild_done, rebuild_failed, rebuild_info, rebuild_cycles, rebuild_c,
+                            rebuild_c_end, rebuild_generation, rebuild_link};
 
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them
   assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;

@@ -673,6 +673,7 @@ package hsw_pkg;
     fop_result_e                     result;
     logic [NumPlanes-1:0][2:0]       plane_result;
     spare_t                          spare;
+    die_t                            die;
   } sysop_beat_t;
 
 endpackage

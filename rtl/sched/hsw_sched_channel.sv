@@ -729,6 +729,7 @@ module hsw_sched_channel
 
   always_comb begin
     sys_beat_o.tag    = sys_tag_q[done_slot];
+    sys_beat_o.die    = {done_slot, ChannelWidth'(Channel)};
     sys_beat_o.header = !sts_body_q;
     if (sts_body_q) begin
       sys_beat_o.unit         = sts_unit_index;

@@ -552,6 +552,7 @@ module tb_hsw_flash_sched;
       sh.plane_result[$urandom_range(0, 3)] = 3'($urandom_range(0, 4));
       sb = '0;
       sb.tag = 6'(op.tag);
+      sb.die = 6'(op.die);
       sb.header = 1'b1;
       sb.last = kind != 5;
       sb.result = sh.result;
@@ -581,7 +582,7 @@ module tb_hsw_flash_sched;
           pkt.beats.push_back(beat);
           if (kind == 5) begin
             exp_sys[op.tag].push_back('{tag: 6'(op.tag), header: 1'b0, unit: 4'(u), last: k == n,
-                                        result: su.result, plane_result: '0, spare: su.spare});
+                                        result: su.result, plane_result: '0, spare: su.spare, die: 6'(op.die)});
           end else if (kind == 0) begin
             exp_hrd_result[op.tag] = su.result;
             exp_hrd_spare[op.tag]  = su.spare;

@@ -1,0 +1,611 @@
+// Testbench of hsw_rebuild against a die model behind the system-op port and a DRAM array
+module tb_hsw_rebuild;
+  import hsw_pkg::*;
+  import hsw_rebuild_pkg::*;
+
+  localparam int MaxCycles = 400000;
+  localparam int Channels = 2;
+  localparam int DiesPerChannelUsed = 2;
+  localparam int Pages = 8;
+  localparam int Blocks = 64;
+  localparam int LbaCount = 4096;
+  localparam int MapUnits = LbaCount * 4 / 4096;
+  localparam int SbtUnits = 32;
+  localparam int BbtUnits = 32;
+  localparam logic [39:0] MapBase = 40'h10_0000_0000;
+  localparam logic [39:0] CkptBase = 40'h20_0000_0000;
+  localparam logic [39:0] BbtBase = 40'h30_0000_0000;
+  localparam logic [39:0] RebuildBase = 40'h40_0000_0000;
+  localparam logic [63:0] CheckpointC = 64'h0000_0001_0000_1000;
+  localparam logic [63:0] CheckpointCEnd = 64'h0000_0001_0000_1100;
+  localparam logic [63:0] OldC = 64'h0000_0001_0000_0500;
+  localparam int NewestGeneration = 6;
+
+  typedef struct {
+    fop_result_e result;
+    spare_t spare;
+    logic [4:0][255:0] words;
+  } flash_unit_t;
+
+  typedef struct {
+    sysop_req_t req;
+    int ready_at;
+  } op_t;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+
+  logic start;
+  logic busy;
+  logic done;
+  logic failed;
+  logic [3:0] info;
+  logic [31:0] cycles;
+  seq_t c_found;
+  seq_t c_end_found;
+  logic [31:0] generation;
+  logic link_rd_valid;
+  sb_id_t link_rd_sb;
+  sb_link_t link_rd_data;
+  logic sysop_valid;
+  logic sysop_ready;
+  sysop_req_t sysop;
+  logic sysop_beat_valid;
+  sysop_beat_t sysop_beat;
+  logic dram_req_valid;
+  logic dram_req_ready;
+  dram_req_t dram_req;
+  logic dram_w_valid;
+  logic dram_w_ready;
+  axi_w_t dram_w;
+  logic dram_r_valid;
+  axi_r_t dram_r;
+  logic dram_b_valid;
+  axi_b_t dram_b;
+
+  hsw_rebuild dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .start_i           (start),
+      .busy_o            (busy),
+      .done_o            (done),
+      .failed_o          (failed),
+      .info_o            (info),
+      .cycles_o          (cycles),
+      .c_o               (c_found),
+      .c_end_o           (c_end_found),
+      .generation_o      (generation),
+      .link_rd_valid_i   (link_rd_valid),
+      .link_rd_sb_i      (link_rd_sb),
+      .link_rd_data_o    (link_rd_data),
+      .sysop_valid_o     (sysop_valid),
+      .sysop_ready_i     (sysop_ready),
+      .sysop_o           (sysop),
+      .sysop_beat_valid_i(sysop_beat_valid),
+      .sysop_beat_i      (sysop_beat),
+      .dram_req_valid_o  (dram_req_valid),
+      .dram_req_ready_i  (dram_req_ready),
+      .dram_req_o        (dram_req),
+      .dram_w_valid_o    (dram_w_valid),
+      .dram_w_ready_i    (dram_w_ready),
+      .dram_w_o          (dram_w),
+      .dram_r_valid_i    (dram_r_valid),
+      .dram_r_i          (dram_r),
+      .dram_b_valid_i    (dram_b_valid),
+      .dram_b_i          (dram_b)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int cycle;
+  int errors;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string msg);
+    $error("[%0d] %s", cycle, msg);
+    errors++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flash and DRAM contents
+
+  flash_unit_t flash[logic [31:0]];  // keyed by PPA
+  logic [255:0] dram[logic [39:0]];
+  bit bad_plane[logic [31:0]];  // keyed by {block, die, plane}
+  sb_link_t expect_link[Blocks];
+
+  function automatic logic [31:0] ppa_of(int block, int page, int die, int unit);
+    return {12'(block), 10'(page), 6'(die), 4'(unit)};
+  endfunction
+
+  function automatic logic [31:0] plane_key(int block, int die, int plane);
+    return 32'((block << 8) | (die << 2) | plane);
+  endfunction
+
+  function automatic logic [255:0] part_word(int part, int index, int word, logic [63:0] c);
+    return {c, 64'(part), 64'(index), 64'(word)};
+  endfunction
+
+  function automatic flash_unit_t make_cell(spare_type_e stype, stream_e stream, int flags, logic [31:0] lba,
+                                      logic [63:0] seq);
+    flash_unit_t funit;
+    funit.result = FopOk;
+    funit.spare = '0;
+    funit.spare.stype = stype;
+    funit.spare.stream = stream;
+    funit.spare.flags = 3'(flags);
+    funit.spare.lba = lba;
+    funit.spare.seq = seq;
+    funit.words = '0;
+    return funit;
+  endfunction
+
+  // System superblock writer: units in placement order over the dies in use
+  int sys_block;
+  int sys_offset;
+  int dies_used[$];
+
+  function automatic logic [31:0] next_sys_ppa();
+    int page;
+    int die_index;
+    int unit;
+    page = sys_offset / (16 * dies_used.size());
+    die_index = (sys_offset / 16) % dies_used.size();
+    unit = sys_offset % 16;
+    sys_offset++;
+    return ppa_of(sys_block, page, dies_used[die_index], unit);
+  endfunction
+
+  task automatic put_sys(flash_unit_t funit);
+    flash[next_sys_ppa()] = funit;
+  endtask
+
+  task automatic put_part(int part, int index, logic [63:0] c);
+    flash_unit_t funit;
+    funit = make_cell(SpareCheckpoint, StreamSys, part, 32'(index), c);
+    for (int w = 0; w < 5; w++) funit.words[w] = part_word(part, index, w, c);
+    put_sys(funit);
+  endtask
+
+  task automatic put_journal(int serial);
+    put_sys(make_cell(SpareJournal, StreamSys, 0, 32'(serial), 64'(serial)));
+  endtask
+
+  // Pads up to the end of the die-page, as a flush does
+  task automatic pad_die_page();
+    while (sys_offset % 16 != 0) put_sys(make_cell(SparePad, StreamSys, 0, 0, 0));
+  endtask
+
+  function automatic logic [255:0] anchor_word(int gen, logic [31:0] record_ppa, logic [63:0] c);
+    logic [255:0] w;
+    w = '0;
+    w[31:0] = AnchorMagic;
+    w[63:32] = 32'(gen);
+    w[95:64] = record_ppa;
+    w[191:128] = c;
+    w[255:192] = c + 64'h100;
+    return w;
+  endfunction
+
+  task automatic put_anchor(int block, int page, int die, int plane, int gen, logic [31:0] record_ppa,
+                            logic [63:0] c);
+    flash_unit_t funit;
+    funit = make_cell(SpareAnchor, StreamSys, 0, 32'(gen), c);
+    funit.words[0] = anchor_word(gen, record_ppa, c);
+    flash[ppa_of(block, page, die, plane * 4)] = funit;
+  endtask
+
+  // Header of a superblock on page 0 of every die, unit u of a plane holding bits [24u+23:24u]
+  task automatic put_header(int block, stream_e stream, logic [63:0] open_seq, int prev, int erase_count,
+                            bit skip_die3);
+    sb_header_t header;
+    header = '0;
+    header.open_seq = open_seq;
+    header.prev_sb = 12'(prev);
+    header.erase_count = 16'(erase_count);
+    foreach (dies_used[i]) begin
+      if (skip_die3 && dies_used[i] == 9) continue;
+      for (int u = 0; u < 16; u++) begin
+        flash_unit_t funit;
+        logic [31:0] ppa;
+        ppa = ppa_of(block, 0, dies_used[i], u);
+        if (flash.exists(ppa)) begin
+          funit = flash[ppa];
+        end else begin
+          funit = make_cell(SpareData, stream, 0, 32'(block * 100 + u), open_seq + 64'(u + 1));
+        end
+        funit.spare.aux = header[24*(u%4)+:24];
+        flash[ppa] = funit;
+      end
+    end
+    expect_link[block] = '{valid: 1'b1, stream: stream, erase_count: 16'(erase_count), prev_sb: 12'(prev),
+                           open_seq: open_seq};
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Die model: one op per die, beats of one op back to back on its channel
+
+  op_t die_op[NumDies];
+  bit die_busy[NumDies];
+  sysop_beat_t chan_beats[NumChannels][$];
+  int ops_seen;
+  int spare_only_seen;
+  int max_busy;
+  int max_busy_dies;
+
+  assign sysop_ready = rst_n && !die_busy[sysop.die];
+
+  function automatic flash_unit_t read_cell(logic [31:0] ppa);
+    flash_unit_t funit;
+    ppa_fields_t f;
+    f = ppa;
+    if (bad_plane.exists(plane_key(f.block, f.die, f.plane))) begin
+      funit.result = FopUncorrectable;
+      funit.spare = '0;
+      funit.words = '0;
+      return funit;
+    end
+    if (flash.exists(ppa)) return flash[ppa];
+    funit.result = FopErased;
+    funit.spare = '1;
+    funit.words = '1;
+    return funit;
+  endfunction
+
+  task automatic finish_op(int d);
+    sysop_req_t req;
+    sysop_beat_t beat;
+    int k;
+    int n;
+    req = die_op[d].req;
+    beat = '0;
+    beat.tag = req.tag;
+    beat.die = 6'(d);
+    beat.header = 1'b1;
+    beat.result = FopOk;
+    beat.last = req.opcode != FopRead;
+    chan_beats[d%NumChannels].push_back(beat);
+    if (req.opcode != FopRead) fail("rebuild sent an op other than a read");
+    n = $countones(req.unit_mask);
+    k = 0;
+    for (int u = 0; u < 16; u++) begin
+      if (req.unit_mask[u]) begin
+        flash_unit_t funit;
+        funit = read_cell({req.block, req.page, req.die, 4'(u)});
+        if (!req.spare_only) begin
+          for (int w = 0; w < 5; w++) dram[req.dram_base+40'(k)*40'd4096+40'(w*32)] = funit.words[w];
+        end
+        beat = '0;
+        beat.tag = req.tag;
+        beat.die = 6'(d);
+        beat.unit = 4'(u);
+        beat.result = funit.result;
+        beat.spare = funit.spare;
+        k++;
+        beat.last = k == n;
+        chan_beats[d%NumChannels].push_back(beat);
+      end
+    end
+  endtask
+
+  int beat_channel;
+  int busy_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sysop_beat_valid <= 1'b0;
+      for (int d = 0; d < NumDies; d++) die_busy[d] <= 0;
+      for (int c = 0; c < NumChannels; c++) chan_beats[c].delete();
+      beat_channel = -1;
+    end else begin
+      if (sysop_valid && sysop_ready) begin
+        int d;
+        d = int'(sysop.die);
+        if (d % NumChannels >= Channels || d / NumChannels >= DiesPerChannelUsed)
+          fail($sformatf("system op to die %0d, which is not in use", d));
+        if (sysop.tag[5]) fail("rebuild used a checkpoint tag");
+        if (sysop.opcode == FopRead && sysop.unit_mask == '0) fail("read with no units");
+        if (!sysop.spare_only && sysop.dram_base[11:0] != 0) fail("DRAM base not unit aligned");
+        die_busy[d] <= 1;
+        die_op[d].req = sysop;
+        die_op[d].ready_at = cycle + $urandom_range(20, 120);
+        ops_seen++;
+        if (sysop.spare_only) spare_only_seen++;
+      end
+      busy_now = 0;
+      for (int d = 0; d < NumDies; d++) begin
+        if (die_busy[d]) busy_now++;
+        if (die_busy[d] && die_op[d].ready_at == cycle) finish_op(d);
+      end
+      if (busy_now > max_busy_dies) max_busy_dies = busy_now;
+
+      // Channels take turns beat by beat; a channel sends its current op's beats in order
+      sysop_beat_valid <= 1'b0;
+      begin
+        int start_c;
+        int chosen;
+        start_c = $urandom_range(0, NumChannels - 1);
+        chosen = -1;
+        for (int i = 0; i < NumChannels && chosen < 0; i++) begin
+          if (chan_beats[(start_c+i)%NumChannels].size() > 0) chosen = (start_c + i) % NumChannels;
+        end
+        if (chosen >= 0 && $urandom_range(0, 9) != 0) begin
+          sysop_beat_t b;
+          b = chan_beats[chosen].pop_front();
+          sysop_beat_valid <= 1'b1;
+          sysop_beat <= b;
+          if (b.last) die_busy[b.die] <= 0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRAM model: reads only, fixed latency
+
+  typedef struct {
+    dram_req_t req;
+    int at;
+  } dram_pending_t;
+  dram_pending_t dram_q[$];
+  int dram_beat;
+
+  assign dram_w_ready = 1'b1;
+  assign dram_b_valid = 1'b0;
+  assign dram_b = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dram_req_ready <= 1'b0;
+      dram_r_valid <= 1'b0;
+      dram_q.delete();
+      dram_beat = 0;
+    end else begin
+      dram_req_ready <= $urandom_range(0, 3) != 0;
+      if (dram_req_valid && dram_req_ready) begin
+        if (dram_req.write) fail("rebuild wrote DRAM");
+        dram_q.push_back('{req: dram_req, at: cycle + 40});
+      end
+      if (dram_w_valid) fail("write beat from rebuild");
+      dram_r_valid <= 1'b0;
+      if (dram_q.size() > 0 && cycle >= dram_q[0].at) begin
+        logic [39:0] addr;
+        addr = dram_q[0].req.addr + 40'(dram_beat * 32);
+        dram_r_valid <= 1'b1;
+        dram_r.id <= '0;
+        dram_r.resp <= '0;
+        dram_r.data <= dram.exists(addr) ? dram[addr] : '0;
+        dram_r.last <= dram_beat == int'(dram_q[0].req.len);
+        if (dram_beat == int'(dram_q[0].req.len)) begin
+          dram_beat = 0;
+          void'(dram_q.pop_front());
+        end else begin
+          dram_beat++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+
+  logic [31:0] record_ppa;
+
+  task automatic build_drive(bit with_record);
+    flash_unit_t funit;
+    flash.delete();
+    dram.delete();
+    bad_plane.delete();
+    for (int s = 0; s < Blocks; s++) expect_link[s] = '0;
+
+    // Older checkpoint, partly in superblock 10, then journal units
+    sys_block = 10;
+    sys_offset = 0;
+    for (int i = 0; i < MapUnits; i++) put_part(0, i, OldC);
+    put_journal(1);
+    put_journal(2);
+    // Current checkpoint: map, superblock table with a journal unit inside, bad-block table over two superblocks
+    for (int i = 0; i < MapUnits; i++) put_part(0, i, CheckpointC);
+    for (int i = 0; i < SbtUnits; i++) begin
+      put_part(1, i, CheckpointC);
+      if (i == 9) put_journal(3);
+    end
+    for (int i = 0; i < 12; i++) put_part(2, i, CheckpointC);
+    pad_die_page();
+    sys_block = 11;
+    sys_offset = 0;
+    for (int i = 12; i < BbtUnits; i++) put_part(2, i, CheckpointC);
+    // Checkpoint record
+    record_ppa = next_sys_ppa();
+    funit = make_cell(SpareCheckpoint, StreamSys, 3, 0, CheckpointC);
+    funit.words[0] = {CheckpointCEnd, CheckpointC, 32'(BbtUnits), 32'(SbtUnits), 32'(MapUnits), RecordMagic};
+    funit.words[1] = {160'h0, 32'(LbaCount), 32'(NewestGeneration), 32'd2};
+    funit.words[2] = {224'h0, 16'd11, 16'd10};
+    if (with_record) flash[record_ppa] = funit;
+    pad_die_page();
+
+    // Anchors: generations 1 to 5 in superblock 0 pointing at an old record, 6 in superblock 1, then a torn page.
+    // Plane 0 of die 0 is bad in both, so the anchor sits on plane 1.
+    bad_plane[plane_key(0, 0, 0)] = 1;
+    bad_plane[plane_key(1, 0, 0)] = 1;
+    for (int g = 1; g <= 5; g++) put_anchor(0, g - 1, 0, 1, g, ppa_of(10, 0, 0, 0), OldC);
+    put_anchor(1, 0, 0, 1, NewestGeneration, record_ppa, CheckpointC);
+    funit = make_cell(SpareTorn, StreamSys, 0, 0, 0);
+    funit.result = FopUncorrectable;
+    flash[ppa_of(1, 1, 0, 4)] = funit;
+
+    // Headers of the system superblocks and of data superblocks, one of them with die 3 not yet programmed
+    put_header(10, StreamSys, 64'h1_0000_0400, 4095, 7, 0);
+    put_header(11, StreamSys, 64'h1_0000_1050, 10, 3, 0);
+    for (int s = 20; s < 30; s++) begin
+      put_header(s, stream_e'(s % 3), 64'h1_0000_0000 + 64'(s * 64), (s == 20) ? 4095 : s - 1, s, s == 25);
+    end
+    // A bad plane on a data superblock does not hide its header
+    bad_plane[plane_key(27, 0, 0)] = 1;
+    // A torn header page on every die hides nothing else
+    for (int u = 0; u < 16; u++) begin
+      foreach (dies_used[i]) begin
+        funit = make_cell(SpareTorn, StreamHost, 0, 0, 0);
+        funit.result = FopUncorrectable;
+        funit.spare.aux = '1;
+        flash[ppa_of(31, 0, dies_used[i], u)] = funit;
+      end
+    end
+  endtask
+
+  task automatic run_rebuild(string name, logic [3:0] want_info);
+    int started;
+    started = cycle;
+    ops_seen = 0;
+    spare_only_seen = 0;
+    max_busy_dies = 0;
+    @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    while (!failed && !done && cycle - started < MaxCycles / 2) @(posedge clk);
+    if (!failed && !done) begin
+      fail($sformatf("%s: rebuild did not end", name));
+      return;
+    end
+    if (done) fail($sformatf("%s: rebuild reported done", name));
+    if (info != want_info) fail($sformatf("%s: failure info %0d, expected %0d", name, info, want_info));
+    @(posedge clk);
+    if (busy) fail($sformatf("%s: still busy after its end", name));
+    $display("%s: ended with info %0d after %0d cycles, %0d system ops (%0d spare only), %0d dies busy at most",
+             name, info, cycles, ops_seen, spare_only_seen, max_busy_dies);
+  endtask
+
+  task automatic check_loaded();
+    int bad;
+    bad = 0;
+    if (c_found != CheckpointC) fail($sformatf("C %h, expected %h", c_found, CheckpointC));
+    if (c_end_found != CheckpointCEnd) fail("C_end");
+    if (generation != NewestGeneration) fail($sformatf("generation %0d", generation));
+    for (int part = 0; part < 3; part++) begin
+      int units;
+      logic [39:0] base;
+      units = (part == 0) ? MapUnits : (part == 1) ? SbtUnits : BbtUnits;
+      base = (part == 0) ? MapBase : (part == 1) ? CkptBase : BbtBase;
+      for (int i = 0; i < units; i++) begin
+        for (int w = 0; w < 5; w++) begin
+          logic [39:0] addr;
+          addr = base + 40'(i) * 40'd4096 + 40'(w * 32);
+          if (!dram.exists(addr) || dram[addr] != part_word(part, i, w, CheckpointC)) bad++;
+        end
+      end
+    end
+    if (bad != 0) fail($sformatf("%0d checkpoint words missing or wrong in DRAM", bad));
+  endtask
+
+  task automatic check_links();
+    int bad;
+    int valid;
+    bad = 0;
+    valid = 0;
+    for (int s = 0; s < Blocks; s++) begin
+      @(posedge clk);
+      link_rd_valid <= 1'b1;
+      link_rd_sb <= 12'(s);
+      @(posedge clk);
+      link_rd_valid <= 1'b0;
+      #1;
+      if (link_rd_data.valid) valid++;
+      if (link_rd_data != expect_link[s]) begin
+        bad++;
+        $display("superblock %0d: header %p, expected %p", s, link_rd_data, expect_link[s]);
+      end
+    end
+    if (bad != 0) fail($sformatf("%0d superblock headers wrong", bad));
+    $display("header scan: %0d superblocks with a header", valid);
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    start = 1'b0;
+    link_rd_valid = 1'b0;
+    link_rd_sb = '0;
+    void'($urandom(1));
+    for (int j = 0; j < DiesPerChannelUsed; j++)
+      for (int c = 0; c < Channels; c++) dies_used.push_back(j * NumChannels + c);
+    dies_used.sort();
+    cfg = '0;
+    cfg.channels = 4'(Channels);
+    cfg.dies_per_channel = 4'(DiesPerChannelUsed);
+    cfg.blocks_per_plane = 13'(Blocks);
+    cfg.pages_per_block = 11'(Pages);
+    cfg.lba_count = 32'(LbaCount);
+    cfg.map_base = MapBase;
+    cfg.ckpt_base = CkptBase;
+    cfg.bbt_base = BbtBase;
+    cfg.rebuild_base = RebuildBase;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Whole drive: anchor, record, parts and headers, then the end of what is built
+    build_drive(1);
+    run_rebuild("full", InfoNotBuilt);
+    check_loaded();
+    check_links();
+    if (max_busy_dies < 4) fail($sformatf("only %0d dies were busy at once", max_busy_dies));
+
+    // No anchor anywhere
+    build_drive(1);
+    for (int b = 0; b < 2; b++)
+      for (int p = 0; p < Pages; p++)
+        for (int u = 0; u < 16; u++) flash.delete(ppa_of(b, p, 0, u));
+    run_rebuild("no anchor", InfoNoAnchor);
+
+    // Newest anchor's record missing, and a record with a wrong magic
+    build_drive(0);
+    run_rebuild("no record", InfoCheckpoint);
+    build_drive(1);
+    flash[record_ppa].words[0][31:0] = 32'h1234_5678;
+    run_rebuild("bad record magic", InfoCheckpoint);
+
+    // One superblock-table unit replaced by a journal unit: the part is short
+    build_drive(1);
+    foreach (flash[ppa]) begin
+      if (flash[ppa].spare.stype == SpareCheckpoint && flash[ppa].spare.flags == 1 &&
+          flash[ppa].spare.lba == 17 && flash[ppa].spare.seq == CheckpointC)
+        flash[ppa].spare.stype = SpareJournal;
+    end
+    run_rebuild("missing part unit", InfoCheckpoint);
+
+    // Reset in mid-walk, then a clean run
+    build_drive(1);
+    @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    repeat (6000) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (busy) fail("busy after reset");
+    run_rebuild("after reset", InfoNotBuilt);
+    check_loaded();
+
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $fatal(1, "FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(MaxCycles * 10);
+    $fatal(1, "watchdog: %0d cycles", MaxCycles);
+  end
+
+endmodule

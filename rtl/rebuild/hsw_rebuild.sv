@@ -1,0 +1,681 @@
+// Power-on rebuild
+//
+// Rebuild finds the newest anchor, reads the checkpoint record it points at and loads the checkpoint's parts into
+// DRAM, then reads the header of every superblock. Every flash access goes through the die walker, which keeps one
+// system op in flight on each die, or, for the two single units that name everything else, straight to the port.
+// Beats of one channel arrive back to back, so the verdict on a die-page is built in per-channel registers.
+module hsw_rebuild
+  import hsw_pkg::*;
+  import hsw_rebuild_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Control and status
+    input  logic        start_i,
+    output logic        busy_o,
+    output logic        done_o,
+    output logic        failed_o,
+    output logic [3:0]  info_o,
+    output logic [31:0] cycles_o,
+
+    // Checkpoint found
+    output seq_t c_o,
+    output seq_t c_end_o,
+    output logic [31:0] generation_o,
+
+    // Superblock headers found by the scan
+    input  logic     link_rd_valid_i,
+    input  sb_id_t   link_rd_sb_i,
+    output sb_link_t link_rd_data_o,
+
+    // System ops
+    output logic        sysop_valid_o,
+    input  logic        sysop_ready_i,
+    output sysop_req_t  sysop_o,
+    input  logic        sysop_beat_valid_i,
+    input  sysop_beat_t sysop_beat_i,
+
+    // DRAM client port, reads only
+    output logic      dram_req_valid_o,
+    input  logic      dram_req_ready_i,
+    output dram_req_t dram_req_o,
+    output logic      dram_w_valid_o,
+    input  logic      dram_w_ready_i,
+    output axi_w_t    dram_w_o,
+    input  logic      dram_r_valid_i,
+    input  axi_r_t    dram_r_i,
+    input  logic      dram_b_valid_i,
+    input  axi_b_t    dram_b_i
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned UnitShift = 12;
+  localparam int unsigned RecordWords = 5;
+  localparam int unsigned WordIndexWidth = 3;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StClear,
+    StAnchorWalk,
+    StAnchorRead,
+    StAnchorWord,
+    StRecordRead,
+    StRecordWords,
+    StPartsWalk,
+    StHeaderWalk,
+    StFail
+  } state_e;
+
+  typedef enum logic [1:0] {
+    RunNone,
+    RunOpen,
+    RunClosed
+  } run_e;
+
+  function automatic logic [NumDies-1:0] dies_in_use(logic [3:0] channels, logic [3:0] dies_per_channel);
+    logic [NumDies-1:0] mask;
+    for (int d = 0; d < NumDies; d++) begin
+      mask[d] = (4'(d % NumChannels) < channels) && (4'(d / NumChannels) < dies_per_channel);
+    end
+    return mask;
+  endfunction
+
+  state_e state_q;
+  logic [SbIdWidth:0] clear_q;
+  logic walk_start_q;
+  logic walk_busy;
+  logic walk_busy_q;
+  logic walk_finished;
+
+  // ---------------------------------------------------------------------------
+  // Incoming beats, registered once
+
+  logic beat_valid_q;
+  sysop_beat_t beat_q;
+  logic [ChannelWidth-1:0] beat_channel;
+  logic beat_unit;
+  logic walk_beat;
+  logic walk_done;
+  logic direct_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_q       <= '0;
+    end else begin
+      beat_valid_q <= sysop_beat_valid_i && !sysop_beat_i.tag[TagOwnerBit];
+      if (sysop_beat_valid_i) beat_q <= sysop_beat_i;
+    end
+  end
+
+  assign beat_channel = beat_q.die[ChannelWidth-1:0];
+  assign beat_unit    = beat_valid_q && !beat_q.header;
+  assign walk_beat    = beat_valid_q && (beat_q.tag != TagDirect);
+  assign walk_done    = walk_beat && beat_q.last;
+  assign direct_done  = beat_valid_q && (beat_q.tag == TagDirect) && beat_q.last;
+
+  // ---------------------------------------------------------------------------
+  // Die walker
+
+  logic walk_req_valid;
+  logic walk_req_ready;
+  sysop_req_t walk_req;
+  logic [NumDies-1:0] walk_dies_q;
+  logic walk_identity_q;
+  logic [SbIdWidth:0] walk_count_q;
+  sb_id_t [ListSlots-1:0] list_q;
+  logic [PageWidth:0] walk_pages_q;
+  logic [DiePageUnits-1:0] walk_mask_q;
+  logic verdict_stop;
+  logic verdict_data;
+  logic [DiePageUnits-1:0] verdict_mask;
+  dram_addr_t verdict_base;
+  logic [UnitIndexWidth:0] verdict_resume;
+  sb_id_t beat_sb;
+  logic [PageWidth-1:0] beat_page;
+
+  hsw_rebuild_walk u_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (walk_start_q),
+      .die_mask_i  (walk_dies_q),
+      .identity_i  (walk_identity_q),
+      .list_count_i(walk_count_q),
+      .list_i      (list_q),
+      .page_limit_i(walk_pages_q),
+      .unit_mask_i (walk_mask_q),
+      .busy_o      (walk_busy),
+      .req_valid_o (walk_req_valid),
+      .req_ready_i (walk_req_ready),
+      .req_o       (walk_req),
+      .done_valid_i(walk_done),
+      .done_die_i  (beat_q.die),
+      .stop_i      (verdict_stop),
+      .data_valid_i(verdict_data),
+      .data_mask_i (verdict_mask),
+      .data_base_i (verdict_base),
+      .resume_i    (verdict_resume),
+      .query_die_i (beat_q.die),
+      .query_sb_o  (beat_sb),
+      .query_page_o(beat_page)
+  );
+
+  // The walker's start and its first request are a cycle apart, so its busy flag is sampled one cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_busy_q <= 1'b0;
+    end else begin
+      walk_busy_q <= walk_busy || walk_start_q;
+    end
+  end
+
+  assign walk_finished = walk_busy_q && !walk_busy && !walk_start_q;
+
+  // ---------------------------------------------------------------------------
+  // System-op port: direct ops only while the walker is idle
+
+  logic direct_valid_q;
+  sysop_req_t direct_q;
+
+  assign sysop_valid_o  = direct_valid_q || walk_req_valid;
+  assign walk_req_ready = sysop_ready_i && !direct_valid_q;
+
+  always_comb begin
+    if (direct_valid_q) begin
+      sysop_o = direct_q;
+    end else begin
+      sysop_o     = walk_req;
+      sysop_o.tag = walk_req.spare_only ? TagSpare : TagData;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Page verdicts, one set of registers per channel
+
+  logic [NumChannels-1:0] live_q;
+  run_e [NumChannels-1:0] run_q;
+  logic [NumChannels-1:0][1:0] run_part_q;
+  logic [NumChannels-1:0][31:0] run_first_q;
+  logic [NumChannels-1:0][31:0] run_next_q;
+  logic [NumChannels-1:0][DiePageUnits-1:0] run_mask_q;
+  logic [NumChannels-1:0][UnitIndexWidth:0] run_resume_q;
+
+  // Checkpoint record fields
+  seq_t c_q;
+  seq_t c_end_q;
+  logic [31:0] generation_q;
+  ppa_t record_ppa_q;
+  logic [3:0][31:0] part_units_q;
+  dram_addr_t [3:0] part_base;
+  logic [33:0] loaded_q;
+
+  assign part_base[0] = cfg_i.map_base;
+  assign part_base[1] = cfg_i.ckpt_base;
+  assign part_base[2] = cfg_i.bbt_base;
+  assign part_base[3] = '0;
+
+  logic ckpt_unit;
+  logic [1:0] unit_part;
+  logic live_next;
+  run_e run_next;
+  logic [1:0] part_next;
+  logic [31:0] first_next;
+  logic [31:0] index_next;
+  logic [DiePageUnits-1:0] mask_next;
+  logic [UnitIndexWidth:0] resume_next;
+
+  assign unit_part = beat_q.spare.flags[1:0];
+  assign ckpt_unit = (beat_q.result == FopOk) && (beat_q.spare.stype == SpareCheckpoint) &&
+                     (beat_q.spare.seq == c_q) && (beat_q.spare.flags <= 3'(CkptPartBbt)) &&
+                     (beat_q.spare.lba < part_units_q[unit_part]);
+
+  always_comb begin
+    live_next   = live_q[beat_channel];
+    run_next    = run_q[beat_channel];
+    part_next   = run_part_q[beat_channel];
+    first_next  = run_first_q[beat_channel];
+    index_next  = run_next_q[beat_channel];
+    mask_next   = run_mask_q[beat_channel];
+    resume_next = run_resume_q[beat_channel];
+    if (beat_unit && (beat_q.tag == TagSpare)) begin
+      if (beat_q.result != FopErased) live_next = 1'b1;
+      // First run of consecutive units of one part, in unit order
+      if (state_q == StPartsWalk) begin
+        unique case (run_next)
+          RunNone: begin
+            if (ckpt_unit) begin
+              run_next   = RunOpen;
+              part_next  = unit_part;
+              first_next = beat_q.spare.lba;
+              index_next = beat_q.spare.lba + 1'b1;
+              mask_next  = DiePageUnits'(1) << beat_q.unit;
+            end
+          end
+          RunOpen: begin
+            if (ckpt_unit && (unit_part == part_next) && (beat_q.spare.lba == index_next)) begin
+              index_next = index_next + 1'b1;
+              mask_next[beat_q.unit] = 1'b1;
+            end else begin
+              run_next    = RunClosed;
+              resume_next = {1'b0, beat_q.unit};
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign verdict_stop   = !live_next;
+  assign verdict_data   = (state_q == StPartsWalk) && (run_next != RunNone);
+  assign verdict_mask   = mask_next;
+  assign verdict_base   = part_base[part_next] + (dram_addr_t'(first_next) << UnitShift);
+  assign verdict_resume = (run_next == RunClosed) ? resume_next : (UnitIndexWidth + 1)'(DiePageUnits);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q       <= '0;
+      run_q        <= {NumChannels{RunNone}};
+      run_part_q   <= '0;
+      run_first_q  <= '0;
+      run_next_q   <= '0;
+      run_mask_q   <= '0;
+      run_resume_q <= '0;
+    end else if (walk_beat) begin
+      if (beat_q.last) begin
+        live_q[beat_channel] <= 1'b0;
+        run_q[beat_channel]  <= RunNone;
+      end else begin
+        live_q[beat_channel]       <= live_next;
+        run_q[beat_channel]        <= run_next;
+        run_part_q[beat_channel]   <= part_next;
+        run_first_q[beat_channel]  <= first_next;
+        run_next_q[beat_channel]   <= index_next;
+        run_mask_q[beat_channel]   <= mask_next;
+        run_resume_q[beat_channel] <= resume_next;
+      end
+    end
+  end
+
+  // Units loaded by data reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= '0;
+    end else if (state_q == StRecordWords) begin
+      loaded_q <= '0;
+    end else if (beat_unit && (beat_q.tag == TagData) && (beat_q.result == FopOk)) begin
+      loaded_q <= loaded_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Anchor candidates: the readable anchor unit with the highest generation
+
+  logic best_valid_q;
+  logic [31:0] best_gen_q;
+  ppa_t best_ppa_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_valid_q <= 1'b0;
+      best_gen_q   <= '0;
+      best_ppa_q   <= '0;
+    end else if (state_q == StClear) begin
+      best_valid_q <= 1'b0;
+    end else if ((state_q == StAnchorWalk) && beat_unit && (beat_q.tag == TagSpare) &&
+                 (beat_q.result == FopOk) && (beat_q.spare.stype == SpareAnchor) &&
+                 (!best_valid_q || (beat_q.spare.lba > best_gen_q))) begin
+      best_valid_q <= 1'b1;
+      best_gen_q   <= beat_q.spare.lba;
+      best_ppa_q   <= {beat_sb, beat_page, beat_q.die, beat_q.unit};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Superblock headers: unit u of a plane holds header bits [24u+23:24u]
+
+  logic [NumChannels-1:0][2:0][SpareAuxWidth-1:0] head_aux_q;
+  logic [NumChannels-1:0][2:0] head_seen_q;
+  logic head_unit;
+  logic head_done;
+  logic [1:0] unit_in_plane;
+  sb_header_t header;
+  logic link_write;
+  sb_id_t link_write_sb;
+  sb_link_t link_write_data;
+
+  assign unit_in_plane = beat_q.unit[1:0];
+  assign head_unit = (state_q == StHeaderWalk) && beat_unit && (beat_q.tag == TagSpare) &&
+                     (beat_q.result != FopErased) && (beat_q.spare.stype != SpareTorn) &&
+                     (beat_q.spare.stype != SpareAnchor) && (beat_sb >= sb_id_t'(AnchorSuperblocks));
+  assign head_done = head_unit && (unit_in_plane == 2'd3) && (&head_seen_q[beat_channel]);
+  assign header = sb_header_t'({beat_q.spare.aux, head_aux_q[beat_channel][2], head_aux_q[beat_channel][1],
+                                head_aux_q[beat_channel][0]});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_aux_q  <= '0;
+      head_seen_q <= '0;
+    end else if (beat_unit) begin
+      if (head_unit && (unit_in_plane != 2'd3)) begin
+        head_aux_q[beat_channel][unit_in_plane]  <= beat_q.spare.aux;
+        head_seen_q[beat_channel][unit_in_plane] <= 1'b1;
+      end else begin
+        head_seen_q[beat_channel] <= '0;
+      end
+    end
+  end
+
+  // The RAM is cleared while the anchor is found, and a header may be written many times (once per die)
+  assign link_write      = (state_q == StClear) || head_done;
+  assign link_write_sb   = (state_q == StClear) ? sb_id_t'(clear_q) : beat_sb;
+
+  always_comb begin
+    link_write_data = '0;
+    if (state_q != StClear) begin
+      link_write_data.valid       = 1'b1;
+      link_write_data.stream      = beat_q.spare.stream;
+      link_write_data.erase_count = header.erase_count;
+      link_write_data.prev_sb     = header.prev_sb;
+      link_write_data.open_seq    = header.open_seq;
+    end
+  end
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width($bits(sb_link_t))
+  ) u_link_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (link_rd_valid_i),
+      .rd_addr_i(link_rd_sb_i),
+      .rd_data_o(link_rd_data_o),
+      .wr_req_i (link_write),
+      .wr_addr_i(link_write_sb),
+      .wr_data_i(link_write_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DRAM reads of the anchor word and the record words
+
+  logic rd_req_valid_q;
+  dram_addr_t rd_addr_q;
+  logic [7:0] rd_len_q;
+  logic rd_busy_q;
+  logic [WordIndexWidth-1:0] rd_word_q;
+  logic rd_done;
+  logic [AxiDataWidth-1:0] word0_q;
+  logic [AxiDataWidth-1:0] word1_q;
+
+  assign dram_req_valid_o = rd_req_valid_q;
+
+  always_comb begin
+    dram_req_o       = '0;
+    dram_req_o.write = 1'b0;
+    dram_req_o.addr  = rd_addr_q;
+    dram_req_o.len   = rd_len_q;
+  end
+
+  assign dram_w_valid_o   = 1'b0;
+  assign dram_w_o         = '0;
+  assign rd_done          = rd_busy_q && dram_r_valid_i && dram_r_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_word_q <= '0;
+      word0_q   <= '0;
+      word1_q   <= '0;
+      list_q    <= '0;
+    end else if (!rd_busy_q) begin
+      rd_word_q <= '0;
+    end else if (dram_r_valid_i) begin
+      rd_word_q <= rd_word_q + 1'b1;
+      unique case (rd_word_q)
+        3'd0: word0_q <= dram_r_i.data;
+        3'd1: word1_q <= dram_r_i.data;
+        default: begin
+          for (int i = 0; i < ListWordEntries; i++) begin
+            list_q[{2'(rd_word_q - 3'd2), 4'(i)}] <= dram_r_i.data[16*i+:SbIdWidth];
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Step sequencer
+
+  logic direct_ok_q;
+  logic [31:0] list_count;
+  logic done_q;
+  logic failed_q;
+  logic [3:0] info_q;
+  logic [31:0] cycles_q;
+  logic [3:0] channels_q;
+  logic [3:0] dies_q;
+
+  logic record_ok;
+  logic parts_ok;
+  ppa_fields_t best_fields;
+  ppa_fields_t record_fields;
+
+  assign list_count    = word1_q[31:0];
+  assign record_ok     = (word0_q[31:0] == RecordMagic) && (word0_q[191:128] == c_q) &&
+                         (list_count <= ListMax) && (word1_q[63:32] == generation_q) &&
+                         (word1_q[95:64] == cfg_i.lba_count);
+  assign parts_ok      = loaded_q >= 34'(part_units_q[0]) + 34'(part_units_q[1]) + 34'(part_units_q[2]);
+  assign best_fields   = ppa_fields_t'(best_ppa_q);
+  assign record_fields = ppa_fields_t'(dram_r_i.data[95:64]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= StIdle;
+      clear_q         <= '0;
+      walk_start_q    <= 1'b0;
+      direct_valid_q  <= 1'b0;
+      direct_q        <= '0;
+      direct_ok_q     <= 1'b0;
+      rd_req_valid_q  <= 1'b0;
+      rd_addr_q       <= '0;
+      rd_len_q        <= '0;
+      rd_busy_q       <= 1'b0;
+      walk_dies_q     <= '0;
+      walk_identity_q <= 1'b0;
+      walk_count_q    <= '0;
+      walk_pages_q    <= '0;
+      walk_mask_q     <= '0;
+      c_q             <= '0;
+      c_end_q         <= '0;
+      generation_q    <= '0;
+      record_ppa_q    <= '0;
+      part_units_q    <= '0;
+      done_q          <= 1'b0;
+      failed_q        <= 1'b0;
+      info_q          <= '0;
+      cycles_q        <= '0;
+      channels_q      <= '0;
+      dies_q          <= '0;
+    end else begin
+      done_q       <= 1'b0;
+      failed_q     <= 1'b0;
+      walk_start_q <= 1'b0;
+      if (state_q != StIdle) cycles_q <= cycles_q + 1'b1;
+      if (direct_valid_q && sysop_ready_i) direct_valid_q <= 1'b0;
+      if (rd_req_valid_q && dram_req_ready_i) rd_req_valid_q <= 1'b0;
+      if (rd_done) rd_busy_q <= 1'b0;
+      if (direct_done && !beat_q.header) direct_ok_q <= beat_q.result == FopOk;
+
+      unique case (state_q)
+        StIdle: begin
+          if (start_i) begin
+            state_q    <= StClear;
+            clear_q    <= '0;
+            cycles_q   <= '0;
+            info_q     <= '0;
+            channels_q <= cfg_i.channels;
+            dies_q     <= cfg_i.dies_per_channel;
+          end
+        end
+
+        // Anchor superblocks on every die, unit 0 of each plane, page 0 up to the first erased page
+        StClear: begin
+          clear_q <= clear_q + 1'b1;
+          if (clear_q == (SbIdWidth + 1)'(NumSuperblocks - 1)) begin
+            state_q         <= StAnchorWalk;
+            walk_start_q    <= 1'b1;
+            walk_dies_q     <= dies_in_use(channels_q, dies_q);
+            walk_identity_q <= 1'b1;
+            walk_count_q    <= (SbIdWidth + 1)'(AnchorSuperblocks);
+            walk_pages_q    <= cfg_i.pages_per_block;
+            walk_mask_q     <= 16'h1111;
+          end
+        end
+
+        StAnchorWalk: begin
+          if (walk_finished) begin
+            if (best_valid_q) begin
+              state_q        <= StAnchorRead;
+              direct_valid_q <= 1'b1;
+              direct_q       <= '0;
+              direct_q.opcode    <= FopRead;
+              direct_q.die       <= best_fields.die;
+              direct_q.block     <= best_fields.block;
+              direct_q.page      <= best_fields.page;
+              direct_q.unit_mask <= DiePageUnits'(1) << best_ppa_q[UnitIndexWidth-1:0];
+              direct_q.dram_base <= cfg_i.rebuild_base + (dram_addr_t'(ScratchAnchor) << UnitShift);
+              direct_q.tag       <= TagDirect;
+            end else begin
+              state_q <= StFail;
+              info_q  <= InfoNoAnchor;
+            end
+          end
+        end
+
+        StAnchorRead: begin
+          if (direct_done) begin
+            if (!beat_q.header && (beat_q.result == FopOk)) begin
+              state_q        <= StAnchorWord;
+              rd_req_valid_q <= 1'b1;
+              rd_busy_q      <= 1'b1;
+              rd_addr_q      <= cfg_i.rebuild_base + (dram_addr_t'(ScratchAnchor) << UnitShift);
+              rd_len_q       <= '0;
+            end else begin
+              state_q <= StFail;
+              info_q  <= InfoNoAnchor;
+            end
+          end
+        end
+
+        StAnchorWord: begin
+          if (rd_done) begin
+            if ((dram_r_i.data[31:0] == AnchorMagic) && (dram_r_i.data[63:32] == best_gen_q)) begin
+              state_q      <= StRecordRead;
+              generation_q <= dram_r_i.data[63:32];
+              record_ppa_q <= dram_r_i.data[95:64];
+              c_q          <= dram_r_i.data[191:128];
+              c_end_q      <= dram_r_i.data[255:192];
+              direct_valid_q     <= 1'b1;
+              direct_q           <= '0;
+              direct_q.opcode    <= FopRead;
+              direct_q.die       <= record_fields.die;
+              direct_q.block     <= record_fields.block;
+              direct_q.page      <= record_fields.page;
+              direct_q.unit_mask <= DiePageUnits'(1) << dram_r_i.data[64+:UnitIndexWidth];
+              direct_q.dram_base <= cfg_i.rebuild_base + (dram_addr_t'(ScratchRecord) << UnitShift);
+              direct_q.tag       <= TagDirect;
+            end else begin
+              state_q <= StFail;
+              info_q  <= InfoNoAnchor;
+            end
+          end
+        end
+
+        StRecordRead: begin
+          if (direct_done) begin
+            if (!beat_q.header && (beat_q.result == FopOk) && (beat_q.spare.stype == SpareCheckpoint) &&
+                (beat_q.spare.flags == 3'(CkptPartRecord)) && (beat_q.spare.seq == c_q)) begin
+              state_q        <= StRecordWords;
+              rd_req_valid_q <= 1'b1;
+              rd_busy_q      <= 1'b1;
+              rd_addr_q      <= cfg_i.rebuild_base + (dram_addr_t'(ScratchRecord) << UnitShift);
+              rd_len_q       <= 8'(RecordWords - 1);
+            end else begin
+              state_q <= StFail;
+              info_q  <= InfoCheckpoint;
+            end
+          end
+        end
+
+        // Checkpoint units of C in the listed system superblocks, each read into its place
+        StRecordWords: begin
+          if (rd_done && record_ok) begin
+            state_q         <= StPartsWalk;
+            walk_start_q    <= 1'b1;
+            part_units_q[0] <= word0_q[63:32];
+            part_units_q[1] <= word0_q[95:64];
+            part_units_q[2] <= word0_q[127:96];
+            walk_identity_q <= 1'b0;
+            walk_count_q    <= (SbIdWidth + 1)'(list_count);
+            walk_mask_q     <= '1;
+          end else if (rd_done) begin
+            state_q <= StFail;
+            info_q  <= InfoCheckpoint;
+          end
+        end
+
+        // Page 0 of every block of every superblock
+        StPartsWalk: begin
+          if (walk_finished && parts_ok) begin
+            state_q         <= StHeaderWalk;
+            walk_start_q    <= 1'b1;
+            walk_identity_q <= 1'b1;
+            walk_count_q    <= cfg_i.blocks_per_plane;
+            walk_pages_q    <= (PageWidth + 1)'(1);
+          end else if (walk_finished) begin
+            state_q <= StFail;
+            info_q  <= InfoCheckpoint;
+          end
+        end
+
+        // The later steps are not built, so rebuild ends here as a failure
+        StHeaderWalk: begin
+          if (walk_finished) begin
+            state_q <= StFail;
+            info_q  <= InfoNotBuilt;
+          end
+        end
+
+        StFail: begin
+          state_q  <= StIdle;
+          failed_q <= 1'b1;
+        end
+
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  assign busy_o       = state_q != StIdle;
+  assign done_o       = done_q;
+  assign failed_o     = failed_q;
+  assign info_o       = info_q;
+  assign cycles_o     = cycles_q;
+  assign c_o          = c_q;
+  assign c_end_o      = c_end_q;
+  assign generation_o = generation_q;
+
+  logic unused_rebuild;
+  assign unused_rebuild = ^{dram_w_ready_i, dram_b_valid_i, dram_b_i, dram_r_i.id, dram_r_i.resp, record_ppa_q,
+                            direct_ok_q, beat_q.plane_result, header.zero, word0_q[255:192], word1_q[255:96],
+                            best_fields.plane, best_fields.unit, record_fields.plane, record_fields.unit};
+
+  `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)
+  `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
+  `HSW_ASSERT(NoWriteBeats, !dram_w_valid_o)
+  `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
+  `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
+  `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)
+
+endmodule

@@ -1,0 +1,39 @@
+// Rebuild types and on-flash constants
+package hsw_rebuild_pkg;
+  import hsw_pkg::*;
+
+  localparam int unsigned UnitIndexWidth = $clog2(DiePageUnits);
+  localparam int unsigned ListMax = 48;
+  localparam int unsigned ListSlots = 64;
+  localparam int unsigned ListIndexWidth = $clog2(ListSlots);
+  localparam int unsigned ListWordEntries = 16;
+
+  // Tags 0 to 31 of the system-op port belong to rebuild
+  localparam logic [SysOpTagWidth-1:0] TagSpare = 6'd0;
+  localparam logic [SysOpTagWidth-1:0] TagData = 6'd1;
+  localparam logic [SysOpTagWidth-1:0] TagDirect = 6'd2;
+  localparam int unsigned TagOwnerBit = SysOpTagWidth - 1;
+
+  localparam logic [31:0] AnchorMagic = 32'h4853_5741;
+  localparam logic [31:0] RecordMagic = 32'h4853_5743;
+  localparam int unsigned AnchorSuperblocks = 2;
+
+  // Failure info
+  localparam logic [3:0] InfoNoAnchor = 4'd1;
+  localparam logic [3:0] InfoCheckpoint = 4'd2;
+  localparam logic [3:0] InfoNotBuilt = 4'd15;
+
+  // Scratch units under REBUILD_BASE
+  localparam int unsigned ScratchAnchor = 0;
+  localparam int unsigned ScratchRecord = 1;
+
+  // Header of one superblock as the header scan found it
+  typedef struct packed {
+    logic         valid;
+    stream_e      stream;
+    erase_count_t erase_count;
+    sb_id_t       prev_sb;
+    seq_t         open_seq;
+  } sb_link_t;
+
+endpackage

@@ -1,0 +1,216 @@
+// Rebuild die walker
+//
+// We keep one system op in flight on every die in use and walk each die through the same list of superblocks, page
+// by page, with spare-only reads. When a read ends, the caller's verdict either moves the die on, drops the rest of
+// that superblock on the die, or asks for a data read of some units of the page, after which the page is read again
+// from a given unit. Dies never wait for each other.
+module hsw_rebuild_walk
+  import hsw_pkg::*;
+  import hsw_rebuild_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Walk settings, held while busy
+    input logic                                  start_i,
+    input logic         [NumDies-1:0]            die_mask_i,
+    input logic                                  identity_i,
+    input logic         [SbIdWidth:0]            list_count_i,
+    input sb_id_t       [ListSlots-1:0]          list_i,
+    input logic         [PageWidth:0]            page_limit_i,
+    input logic         [DiePageUnits-1:0]       unit_mask_i,
+    output logic                                 busy_o,
+
+    // Ops out
+    output logic       req_valid_o,
+    input  logic       req_ready_i,
+    output sysop_req_t req_o,
+
+    // End of an op of this walker, with the caller's verdict
+    input logic                      done_valid_i,
+    input die_t                      done_die_i,
+    input logic                      stop_i,
+    input logic                      data_valid_i,
+    input logic [DiePageUnits-1:0]   data_mask_i,
+    input dram_addr_t                data_base_i,
+    input logic [UnitIndexWidth:0]   resume_i,
+
+    // Position of one die, for the caller's bookkeeping
+    input  die_t                 query_die_i,
+    output sb_id_t               query_sb_o,
+    output logic [PageWidth-1:0] query_page_o
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned IndexWidth = SbIdWidth + 1;
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  logic [NumDies-1:0] active_q;
+  logic [NumDies-1:0] inflight_q;
+  logic [NumDies-1:0] was_data_q;
+  logic [NumDies-1:0] data_pend_q;
+  index_t [NumDies-1:0] index_q;
+  logic [NumDies-1:0][PageWidth-1:0] page_q;
+  logic [NumDies-1:0][UnitIndexWidth:0] resume_q;
+  logic [NumDies-1:0][DiePageUnits-1:0] data_mask_q;
+  dram_addr_t [NumDies-1:0] data_base_q;
+
+  function automatic logic [DiePageUnits-1:0] from_unit(logic [UnitIndexWidth:0] first);
+    return (first >= (UnitIndexWidth + 1)'(DiePageUnits)) ? '0 : ('1 << first);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pick a die round robin
+
+  logic [NumDies-1:0] eligible;
+  logic [DieWidth-1:0] rr_q;
+  logic pick_any;
+  die_t pick_die;
+  logic pick;
+
+  assign eligible = active_q & ~inflight_q;
+
+  always_comb begin
+    die_t candidate;
+    pick_any = 1'b0;
+    pick_die = '0;
+    for (int step = NumDies; step >= 1; step--) begin
+      candidate = rr_q + DieWidth'(step);
+      if (eligible[candidate]) begin
+        pick_any = 1'b1;
+        pick_die = candidate;
+      end
+    end
+  end
+
+  assign pick = pick_any && (!req_valid_o || req_ready_i);
+
+  // ---------------------------------------------------------------------------
+  // Request register
+
+  sb_id_t pick_sb;
+
+  assign pick_sb = identity_i ? sb_id_t'(index_q[pick_die]) : list_i[index_q[pick_die][ListIndexWidth-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_o <= 1'b0;
+      req_o       <= '0;
+      rr_q        <= '1;
+    end else begin
+      if (pick) begin
+        req_valid_o     <= 1'b1;
+        rr_q            <= pick_die;
+        req_o           <= '0;
+        req_o.opcode    <= FopRead;
+        req_o.die       <= pick_die;
+        req_o.block     <= pick_sb;
+        req_o.page      <= page_q[pick_die];
+        if (data_pend_q[pick_die]) begin
+          req_o.unit_mask <= data_mask_q[pick_die];
+          req_o.dram_base <= data_base_q[pick_die];
+        end else begin
+          req_o.unit_mask  <= unit_mask_i & from_unit(resume_q[pick_die]);
+          req_o.spare_only <= 1'b1;
+        end
+      end else if (req_ready_i) begin
+        req_valid_o <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Die state
+
+  for (genvar d = 0; d < NumDies; d++) begin : g_die
+    logic done_here;
+    logic next_page;
+    logic next_sb;
+    logic [PageWidth:0] page_plus;
+    index_t index_plus;
+
+    assign done_here  = done_valid_i && (done_die_i == DieWidth'(d));
+    assign page_plus  = {1'b0, page_q[d]} + 1'b1;
+    assign index_plus = index_q[d] + 1'b1;
+
+    // A spare read ends the page unless a data read is asked for; a data read ends it unless units are left
+    always_comb begin
+      next_page = 1'b0;
+      next_sb   = 1'b0;
+      if (done_here) begin
+        if (was_data_q[d]) begin
+          next_page = (unit_mask_i & from_unit(resume_q[d])) == '0;
+        end else if (data_valid_i) begin
+          next_page = 1'b0;
+        end else if (stop_i) begin
+          next_sb = 1'b1;
+        end else begin
+          next_page = 1'b1;
+        end
+        if (next_page && (page_plus >= page_limit_i)) next_sb = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q[d]    <= 1'b0;
+        inflight_q[d]  <= 1'b0;
+        was_data_q[d]  <= 1'b0;
+        data_pend_q[d] <= 1'b0;
+        index_q[d]     <= '0;
+        page_q[d]      <= '0;
+        resume_q[d]    <= '0;
+        data_mask_q[d] <= '0;
+        data_base_q[d] <= '0;
+      end else if (start_i) begin
+        active_q[d]    <= die_mask_i[d] && (list_count_i != '0) && (page_limit_i != '0);
+        inflight_q[d]  <= 1'b0;
+        data_pend_q[d] <= 1'b0;
+        index_q[d]     <= '0;
+        page_q[d]      <= '0;
+        resume_q[d]    <= '0;
+      end else begin
+        if (pick && (pick_die == DieWidth'(d))) begin
+          inflight_q[d] <= 1'b1;
+          was_data_q[d] <= data_pend_q[d];
+        end else if (done_here) begin
+          inflight_q[d] <= 1'b0;
+        end
+
+        if (done_here && was_data_q[d]) data_pend_q[d] <= 1'b0;
+        if (done_here && !was_data_q[d] && data_valid_i) begin
+          data_pend_q[d] <= 1'b1;
+          data_mask_q[d] <= data_mask_i;
+          data_base_q[d] <= data_base_i;
+          resume_q[d]    <= resume_i;
+        end
+
+        if (next_sb) begin
+          page_q[d]   <= '0;
+          resume_q[d] <= '0;
+          index_q[d]  <= index_plus;
+          if (index_plus >= list_count_i) active_q[d] <= 1'b0;
+        end else if (next_page) begin
+          page_q[d]   <= page_q[d] + 1'b1;
+          resume_q[d] <= '0;
+        end
+      end
+    end
+
+    `HSW_ASSERT(DoneOfInflight, done_here |-> inflight_q[d])
+    `HSW_ASSERT(DataAskOnlyAfterSpareRead, done_here && data_valid_i |-> !was_data_q[d])
+  end
+
+  assign busy_o = (active_q != '0) || (inflight_q != '0);
+
+  assign query_sb_o   = identity_i ? sb_id_t'(index_q[query_die_i]) :
+                                     list_i[index_q[query_die_i][ListIndexWidth-1:0]];
+  assign query_page_o = page_q[query_die_i];
+
+  `HSW_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
+  `HSW_ASSERT(PickedDieIdle, pick |-> !inflight_q[pick_die])
+  `HSW_ASSERT(DataMaskInPage, done_valid_i && data_valid_i |-> data_mask_i != '0)
+
+endmodule
