@@ -40,5 +40,6 @@ rtl/sched/hsw_flash_sched.sv
 rtl/wm/hsw_wm_ctrl.sv
 rtl/rebuild/hsw_rebuild_pkg.sv
 rtl/rebuild/hsw_rebuild_walk.sv
+rtl/rebuild/hsw_rebuild_order.sv
 rtl/rebuild/hsw_rebuild.sv
 rtl/hsw_ftl_top.sv

@@ -25,6 +25,11 @@ module hsw_rebuild
     output seq_t c_end_o,
     output logic [31:0] generation_o,
 
+    // Replay order: per stream the oldest and newest superblock, the rest linked in the link RAM
+    output logic   [NumStreams-1:0] chain_valid_o,
+    output sb_id_t [NumStreams-1:0] chain_head_o,
+    output sb_id_t [NumStreams-1:0] chain_tail_o,
+
     // Superblock headers found by the scan
     input  logic     link_rd_valid_i,
     input  sb_id_t   link_rd_sb_i,
@@ -66,6 +71,7 @@ module hsw_rebuild
     StRecordWords,
     StPartsWalk,
     StHeaderWalk,
+    StOrder,
     StFail
   } state_e;
 
@@ -89,6 +95,7 @@ module hsw_rebuild
   logic walk_busy;
   logic walk_busy_q;
   logic walk_finished;
+  logic order_start;
 
   // ---------------------------------------------------------------------------
   // Incoming beats, registered once
@@ -173,6 +180,7 @@ module hsw_rebuild
   end
 
   assign walk_finished = walk_busy_q && !walk_busy && !walk_start_q;
+  assign order_start   = (state_q == StHeaderWalk) && walk_finished;
 
   // ---------------------------------------------------------------------------
   // System-op port: direct ops only while the walker is idle
@@ -381,20 +389,72 @@ module hsw_rebuild
       link_write_data.erase_count = header.erase_count;
       link_write_data.prev_sb     = header.prev_sb;
       link_write_data.open_seq    = header.open_seq;
+      link_write_data.next_sb     = SbNone;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Replay set and order
+
+  logic order_busy;
+  logic order_done;
+  logic order_rd_valid;
+  sb_id_t order_rd_sb;
+  logic order_wr_valid;
+  sb_id_t order_wr_sb;
+  sb_link_t order_wr_data;
+  sb_link_t link_rd_data;
+  logic order_req_valid;
+  dram_req_t order_req;
+  logic ram_rd_valid;
+  sb_id_t ram_rd_sb;
+  logic ram_wr_valid;
+  sb_id_t ram_wr_sb;
+  sb_link_t ram_wr_data;
+
+  hsw_rebuild_order u_order (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (order_start),
+      .blocks_i        (cfg_i.blocks_per_plane),
+      .table_base_i    (cfg_i.ckpt_base),
+      .c_i             (c_q),
+      .busy_o          (order_busy),
+      .done_o          (order_done),
+      .chain_valid_o   (chain_valid_o),
+      .chain_head_o    (chain_head_o),
+      .chain_tail_o    (chain_tail_o),
+      .link_rd_valid_o (order_rd_valid),
+      .link_rd_sb_o    (order_rd_sb),
+      .link_rd_data_i  (link_rd_data),
+      .link_wr_valid_o (order_wr_valid),
+      .link_wr_sb_o    (order_wr_sb),
+      .link_wr_data_o  (order_wr_data),
+      .dram_req_valid_o(order_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (order_req),
+      .dram_r_valid_i  (dram_r_valid_i && order_busy),
+      .dram_r_i        (dram_r_i)
+  );
+
+  assign ram_rd_valid   = order_busy ? order_rd_valid : link_rd_valid_i;
+  assign ram_rd_sb      = order_busy ? order_rd_sb : link_rd_sb_i;
+  assign ram_wr_valid   = order_busy ? order_wr_valid : link_write;
+  assign ram_wr_sb      = order_busy ? order_wr_sb : link_write_sb;
+  assign ram_wr_data    = order_busy ? order_wr_data : link_write_data;
+  assign link_rd_data_o = link_rd_data;
 
   hsw_ram_1r1w #(
       .Depth(NumSuperblocks),
       .Width($bits(sb_link_t))
   ) u_link_ram (
       .clk_i    (clk_i),
-      .rd_req_i (link_rd_valid_i),
-      .rd_addr_i(link_rd_sb_i),
-      .rd_data_o(link_rd_data_o),
-      .wr_req_i (link_write),
-      .wr_addr_i(link_write_sb),
-      .wr_data_i(link_write_data)
+      .rd_req_i (ram_rd_valid),
+      .rd_addr_i(ram_rd_sb),
+      .rd_data_o(link_rd_data),
+      .wr_req_i (ram_wr_valid),
+      .wr_addr_i(ram_wr_sb),
+      .wr_data_i(ram_wr_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -409,13 +469,14 @@ module hsw_rebuild
   logic [AxiDataWidth-1:0] word0_q;
   logic [AxiDataWidth-1:0] word1_q;
 
-  assign dram_req_valid_o = rd_req_valid_q;
+  assign dram_req_valid_o = rd_req_valid_q || order_req_valid;
 
   always_comb begin
     dram_req_o       = '0;
     dram_req_o.write = 1'b0;
     dram_req_o.addr  = rd_addr_q;
     dram_req_o.len   = rd_len_q;
+    if (order_busy) dram_req_o = order_req;
   end
 
   assign dram_w_valid_o   = 1'b0;
@@ -639,9 +700,13 @@ module hsw_rebuild
           end
         end
 
-        // The later steps are not built, so rebuild ends here as a failure
         StHeaderWalk: begin
-          if (walk_finished) begin
+          if (walk_finished) state_q <= StOrder;
+        end
+
+        // The later steps are not built, so rebuild ends here as a failure
+        StOrder: begin
+          if (order_done) begin
             state_q <= StFail;
             info_q  <= InfoNotBuilt;
           end
@@ -673,6 +738,7 @@ module hsw_rebuild
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
+  `HSW_ASSERT(OneDramReader, !(rd_busy_q && order_busy))
   `HSW_ASSERT(NoWriteBeats, !dram_w_valid_o)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)

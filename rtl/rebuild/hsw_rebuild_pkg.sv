@@ -27,13 +27,19 @@ package hsw_rebuild_pkg;
   localparam int unsigned ScratchAnchor = 0;
   localparam int unsigned ScratchRecord = 1;
 
-  // Header of one superblock as the header scan found it
+  // Superblock table image entry, one AXI word per superblock
+  localparam int unsigned SbtWordShift = 5;
+
+  // One superblock as the header scan found it, with its place in its stream's replay order
   typedef struct packed {
     logic         valid;
     stream_e      stream;
     erase_count_t erase_count;
     sb_id_t       prev_sb;
     seq_t         open_seq;
+    logic         replay;
+    logic         chained;
+    sb_id_t       next_sb;
   } sb_link_t;
 
 endpackage

@@ -24,7 +24,7 @@ module tb_hsw_rebuild;
   typedef struct {
     fop_result_e result;
     spare_t spare;
-    logic [4:0][255:0] words;
+    logic [255:0] words[128];
   } flash_unit_t;
 
   typedef struct {
@@ -45,6 +45,9 @@ module tb_hsw_rebuild;
   seq_t c_found;
   seq_t c_end_found;
   logic [31:0] generation;
+  logic [NumStreams-1:0] chain_valid;
+  sb_id_t [NumStreams-1:0] chain_head;
+  sb_id_t [NumStreams-1:0] chain_tail;
   logic link_rd_valid;
   sb_id_t link_rd_sb;
   sb_link_t link_rd_data;
@@ -77,6 +80,9 @@ module tb_hsw_rebuild;
       .c_o               (c_found),
       .c_end_o           (c_end_found),
       .generation_o      (generation),
+      .chain_valid_o     (chain_valid),
+      .chain_head_o      (chain_head),
+      .chain_tail_o      (chain_tail),
       .link_rd_valid_i   (link_rd_valid),
       .link_rd_sb_i      (link_rd_sb),
       .link_rd_data_o    (link_rd_data),
@@ -118,6 +124,22 @@ module tb_hsw_rebuild;
   logic [255:0] dram[logic [39:0]];
   bit bad_plane[logic [31:0]];  // keyed by {block, die, plane}
   sb_link_t expect_link[Blocks];
+  sb_state_e sbt_state[Blocks];
+  logic [63:0] sbt_close[Blocks];
+
+  function automatic logic [255:0] sbt_word(int sb);
+    logic [255:0] w;
+    w = '0;
+    w[2:0] = sbt_state[sb];
+    w[191:128] = sbt_close[sb];
+    w[255:192] = 64'hDEAD_0000_0000_0000 | 64'(sb);
+    return w;
+  endfunction
+
+  function automatic logic [255:0] expected_word(int part, int index, int word);
+    if (part == 1 && index == 0 && word < Blocks) return sbt_word(word);
+    return part_word(part, index, word, CheckpointC);
+  endfunction
 
   function automatic logic [31:0] ppa_of(int block, int page, int die, int unit);
     return {12'(block), 10'(page), 6'(die), 4'(unit)};
@@ -141,7 +163,7 @@ module tb_hsw_rebuild;
     funit.spare.flags = 3'(flags);
     funit.spare.lba = lba;
     funit.spare.seq = seq;
-    funit.words = '0;
+    for (int w = 0; w < 128; w++) funit.words[w] = '0;
     return funit;
   endfunction
 
@@ -168,7 +190,10 @@ module tb_hsw_rebuild;
   task automatic put_part(int part, int index, logic [63:0] c);
     flash_unit_t funit;
     funit = make_cell(SpareCheckpoint, StreamSys, part, 32'(index), c);
-    for (int w = 0; w < 5; w++) funit.words[w] = part_word(part, index, w, c);
+    for (int w = 0; w < 128; w++) funit.words[w] = part_word(part, index, w, c);
+    if (part == 1 && index == 0 && c == CheckpointC) begin
+      for (int w = 0; w < Blocks; w++) funit.words[w] = sbt_word(w);
+    end
     put_sys(funit);
   endtask
 
@@ -223,8 +248,12 @@ module tb_hsw_rebuild;
         flash[ppa] = funit;
       end
     end
-    expect_link[block] = '{valid: 1'b1, stream: stream, erase_count: 16'(erase_count), prev_sb: 12'(prev),
-                           open_seq: open_seq};
+    expect_link[block] = '0;
+    expect_link[block].valid = 1'b1;
+    expect_link[block].stream = stream;
+    expect_link[block].erase_count = 16'(erase_count);
+    expect_link[block].prev_sb = 12'(prev);
+    expect_link[block].open_seq = open_seq;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -247,13 +276,13 @@ module tb_hsw_rebuild;
     if (bad_plane.exists(plane_key(f.block, f.die, f.plane))) begin
       funit.result = FopUncorrectable;
       funit.spare = '0;
-      funit.words = '0;
+      for (int w = 0; w < 128; w++) funit.words[w] = '0;
       return funit;
     end
     if (flash.exists(ppa)) return flash[ppa];
     funit.result = FopErased;
     funit.spare = '1;
-    funit.words = '1;
+    for (int w = 0; w < 128; w++) funit.words[w] = '1;
     return funit;
   endfunction
 
@@ -278,7 +307,7 @@ module tb_hsw_rebuild;
         flash_unit_t funit;
         funit = read_cell({req.block, req.page, req.die, 4'(u)});
         if (!req.spare_only) begin
-          for (int w = 0; w < 5; w++) dram[req.dram_base+40'(k)*40'd4096+40'(w*32)] = funit.words[w];
+          for (int w = 0; w < 128; w++) dram[req.dram_base+40'(k)*40'd4096+40'(w*32)] = funit.words[w];
         end
         beat = '0;
         beat.tag = req.tag;
@@ -396,12 +425,89 @@ module tb_hsw_rebuild;
 
   logic [31:0] record_ppa;
 
+  // Replay set and chains by the rules of the rebuild steps, from the bench's own tables
+  bit expect_chain_valid[NumStreams];
+  int expect_head[NumStreams];
+  int expect_tail[NumStreams];
+  int expect_chained;
+
+  task automatic compute_order();
+    expect_chained = 0;
+    for (int sb = 0; sb < Blocks; sb++) begin
+      expect_link[sb].replay = (expect_link[sb].valid && expect_link[sb].open_seq > CheckpointC) ||
+                               sbt_state[sb] == SbOpen ||
+                               ((sbt_state[sb] == SbClosed || sbt_state[sb] == SbVictim) &&
+                                sbt_close[sb] > CheckpointC);
+      expect_link[sb].chained = 0;
+      expect_link[sb].next_sb = 12'hFFF;
+    end
+    for (int st = 0; st < NumStreams; st++) begin
+      int head;
+      int cur;
+      head = -1;
+      for (int sb = 0; sb < Blocks; sb++) begin
+        if (expect_link[sb].valid && expect_link[sb].replay && int'(expect_link[sb].stream) == st &&
+            (head < 0 || expect_link[sb].open_seq > expect_link[head].open_seq))
+          head = sb;
+      end
+      expect_chain_valid[st] = head >= 0;
+      if (head < 0) continue;
+      expect_head[st] = head;
+      cur = head;
+      expect_link[cur].chained = 1;
+      expect_chained++;
+      forever begin
+        int p;
+        p = int'(expect_link[cur].prev_sb);
+        if (p == 4095 || p >= Blocks) break;
+        if (!expect_link[p].valid || !expect_link[p].replay || expect_link[p].chained ||
+            int'(expect_link[p].stream) != st || expect_link[p].open_seq >= expect_link[cur].open_seq)
+          break;
+        expect_link[p].chained = 1;
+        expect_link[p].next_sb = 12'(cur);
+        expect_chained++;
+        cur = p;
+      end
+      expect_tail[st] = cur;
+    end
+  endtask
+
+  task automatic check_chains();
+    for (int st = 0; st < NumStreams; st++) begin
+      if (chain_valid[st] != expect_chain_valid[st]) begin
+        fail($sformatf("stream %0d chain valid %0b", st, chain_valid[st]));
+      end else if (expect_chain_valid[st]) begin
+        if (int'(chain_head[st]) != expect_head[st] || int'(chain_tail[st]) != expect_tail[st])
+          fail($sformatf("stream %0d chain %0d..%0d, expected %0d..%0d", st, chain_tail[st], chain_head[st],
+                         expect_tail[st], expect_head[st]));
+      end
+    end
+  endtask
+
   task automatic build_drive(bit with_record);
     flash_unit_t funit;
     flash.delete();
     dram.delete();
     bad_plane.delete();
-    for (int s = 0; s < Blocks; s++) expect_link[s] = '0;
+    for (int s = 0; s < Blocks; s++) begin
+      expect_link[s] = '0;
+      sbt_state[s] = SbFree;
+      sbt_close[s] = '0;
+    end
+    // Table at the checkpoint: 21 and 24 closed after C, 22 open, the others closed at or before C
+    for (int s = 10; s < 35; s++) sbt_state[s] = SbClosed;
+    sbt_close[10] = CheckpointC - 64'h100;
+    sbt_close[11] = 0;
+    sbt_state[11] = SbFree;
+    for (int s = 20; s < 30; s++) sbt_close[s] = CheckpointC - 64'h80;
+    sbt_close[20] = CheckpointC;
+    sbt_close[21] = CheckpointC + 64'h10;
+    sbt_state[22] = SbOpen;
+    sbt_state[24] = SbVictim;
+    sbt_close[24] = CheckpointC + 64'h20;
+    sbt_state[33] = SbFree;
+    sbt_state[34] = SbFree;
+    sbt_state[35] = SbFree;
 
     // Older checkpoint, partly in superblock 10, then journal units
     sys_block = 10;
@@ -442,9 +548,18 @@ module tb_hsw_rebuild;
     // Headers of the system superblocks and of data superblocks, one of them with die 3 not yet programmed
     put_header(10, StreamSys, 64'h1_0000_0400, 4095, 7, 0);
     put_header(11, StreamSys, 64'h1_0000_1050, 10, 3, 0);
+    // Data superblocks in three streams, each linked to the previous one of its stream; 24 opened exactly at C
     for (int s = 20; s < 30; s++) begin
-      put_header(s, stream_e'(s % 3), 64'h1_0000_0000 + 64'(s * 64), (s == 20) ? 4095 : s - 1, s, s == 25);
+      put_header(s, stream_e'(s % 3), CheckpointC - 64'h200 + 64'((s - 20) * 'h80), (s < 23) ? 4095 : s - 3, s,
+                 s == 25);
     end
+    // The newest host superblock, and GC superblocks whose links must end the chain: 34 links to 33, which links
+    // to 35 with a higher open sequence than its own
+    put_header(32, StreamHost, CheckpointC + 64'h500, 27, 5, 0);
+    put_header(33, StreamGc, CheckpointC + 64'h600, 35, 5, 0);
+    put_header(34, StreamGc, CheckpointC + 64'h700, 33, 5, 0);
+    put_header(35, StreamGc, CheckpointC + 64'h650, 4095, 5, 0);
+    compute_order();
     // A bad plane on a data superblock does not hide its header
     bad_plane[plane_key(27, 0, 0)] = 1;
     // A torn header page on every die hides nothing else
@@ -496,7 +611,7 @@ module tb_hsw_rebuild;
         for (int w = 0; w < 5; w++) begin
           logic [39:0] addr;
           addr = base + 40'(i) * 40'd4096 + 40'(w * 32);
-          if (!dram.exists(addr) || dram[addr] != part_word(part, i, w, CheckpointC)) bad++;
+          if (!dram.exists(addr) || dram[addr] != expected_word(part, i, w)) bad++;
         end
       end
     end
@@ -521,8 +636,8 @@ module tb_hsw_rebuild;
         $display("superblock %0d: header %p, expected %p", s, link_rd_data, expect_link[s]);
       end
     end
-    if (bad != 0) fail($sformatf("%0d superblock headers wrong", bad));
-    $display("header scan: %0d superblocks with a header", valid);
+    if (bad != 0) fail($sformatf("%0d superblock headers or replay links wrong", bad));
+    $display("header scan: %0d superblocks with a header, %0d on a replay chain", valid, expect_chained);
   endtask
 
   initial begin
@@ -555,6 +670,7 @@ module tb_hsw_rebuild;
     run_rebuild("full", InfoNotBuilt);
     check_loaded();
     check_links();
+    check_chains();
     if (max_busy_dies < 4) fail($sformatf("only %0d dies were busy at once", max_busy_dies));
 
     // No anchor anywhere
