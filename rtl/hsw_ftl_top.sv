@@ -708,6 +708,9 @@ module hsw_ftl_top
   seq_t        rebuild_c_end;
   logic [31:0] rebuild_generation;
   sb_link_t    rebuild_link;
+  logic        [NumStreams-1:0] rebuild_chain_valid;
+  sb_id_t      [NumStreams-1:0] rebuild_chain_head;
+  sb_id_t      [NumStreams-1:0] rebuild_chain_tail;
 
   // REBUILD_CTRL.START and the status registers come with the durability register block
   assign rebuild_start = 1'b0;
@@ -725,6 +728,9 @@ module hsw_ftl_top
     .c_o               (rebuild_c),
     .c_end_o           (rebuild_c_end),
     .generation_o      (rebuild_generation),
+    .chain_valid_o     (rebuild_chain_valid),
+    .chain_head_o      (rebuild_chain_head),
+    .chain_tail_o      (rebuild_chain_tail),
     .link_rd_valid_i   (1'b0),
     .link_rd_sb_i      ('0),
     .link_rd_data_o    (rebuild_link),
@@ -747,7 +753,8 @@ module hsw_ftl_top
 
   logic unused_rebuild;
   assign unused_rebuild = ^{rebuild_busy, rebuild_done, rebuild_failed, rebuild_info, rebuild_cycles, rebuild_c,
-                            rebuild_c_end, rebuild_generation, rebuild_link};
+                            rebuild_c_end, rebuild_generation, rebuild_link, rebuild_chain_valid,
+                            rebuild_chain_head, rebuild_chain_tail};
 
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them
   assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;
