@@ -278,6 +278,78 @@ scheduler's system-op port:
 A rebuild failure raises the rebuild-failure exception with its info, sets REBUILD_STATUS.FAILED, and leaves the block
 not ready. Firmware must then format.
 
+How rebuild reads the flash
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hsw_rebuild`` runs the steps in order. Its flash reads come from a die walker (``hsw_rebuild_walk``) that keeps
+one system op in flight on every die in use and moves each die through a list of superblocks page by page, so dies
+never wait for each other. When a read ends, rebuild gives the walker a verdict for that die: go to the next page,
+drop the rest of this superblock on this die (its page read back erased), or read some units of the page into DRAM
+first. The scheduler returns the beats of one op back to back on its channel, so the verdict is built in one set of
+registers per channel.
+
+Step 1 reads unit 0 of every plane from page 0 upward in both anchor superblocks on every die in use. A die stops in
+a superblock at the first page whose four units read ERASED. The candidate is the unit with the highest generation
+(spare ``lba``) that reads OK with an ANCHOR spare. Rebuild then reads that unit into DRAM and checks its magic and
+generation. Because every die is scanned, an anchor on a later die (the first die's block bad on every plane) is
+still found.
+
+Step 2 reads the checkpoint record into DRAM and checks that it reads OK with a CHECKPOINT spare of part 3 and
+sequence ``C``, that its magic is right, and that its ``C``, generation and LBA_COUNT equal the anchor's and the
+register's, with at most 48 superblocks listed. The parts are then found by walking every page of the listed system
+superblocks with spare-only reads. In each die-page rebuild takes the first run of consecutive units of one part
+with sequence ``C`` and consecutive indices, reads the run into DRAM with one op (part base + 4096 x first index),
+and reads the rest of the die-page again from the unit after the run. A die-page of journal and checkpoint units
+mixed costs a read per run. The parts go to MAP_BASE (map table), CKPT_BASE (superblock table image) and BBT_BASE
+(bad-block table). The load is complete when the units that read OK are at least as many as the record lists. A
+unit that is present twice, which happens when a failed program leaves a readable copy, can hide a missing one.
+
+Step 3 reads page 0, all 16 units, of every superblock on every die in use. The header is taken from the first plane
+whose four units all return a spare that is not erased, torn or an anchor. It goes into the link RAM, one entry per
+superblock (``sb_link_t``), with the stream of that plane's unit 3. Anchor superblocks 0 and 1 get no entry.
+
+Step 4 (``hsw_rebuild_order``) streams the superblock table image from CKPT_BASE, one word per superblock, beside
+the link RAM, and marks each replayed superblock. A table state of CLOSED or VICTIM counts as closed. Per stream
+the replayed superblock with a header and the highest open sequence heads the chain. The chain is then followed back
+through the previous-superblock links, and each superblock taken gets a forward link (``next_sb``) to its newer
+neighbour, so the later steps can walk each stream oldest first. A superblock already on a chain also ends the
+chain, which keeps a corrupt loop of links finite.
+
+Rebuild scratch
+~~~~~~~~~~~~~~~
+
+The anchor unit is read to REBUILD_BASE and the checkpoint record to REBUILD_BASE + 4096.
+
+Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read) and 2 (a single unit read by the step
+itself).
+
+Failure information
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - info
+     - cause
+   * - 1
+     - no anchor unit reads OK with an ANCHOR spare, or the best one has a wrong magic or generation
+   * - 2
+     - the checkpoint record is unreadable or wrong, or fewer part units than it lists read OK
+   * - 15
+     - rebuild reached the end of the steps built in this release (see below)
+
+Status of this release
+~~~~~~~~~~~~~~~~~~~~~~
+
+Steps 1 to 4 are built. Steps 5 to 8 (footer images, merge and replay through the map engine's SET port, recount of
+the valid counters and bitmaps, placement of the superblocks, sequence load and the final checkpoint) are not, so a
+rebuild ends after step 4 with failure info 15 and firmware must format. REBUILD_CYCLES then counts the cycles up
+to that point.
+
+The unit testbench (``make test TESTS=rebuild_unit``) runs steps 1 to 4 on 2 channels of 2 dies with 8 pages per
+block, 64 superblocks and die reads of 20 to 120 cycles. It took 13,446 cycles from START to the end of step 4,
+with 310 system ops. The top-level rebuild time is not measured, because START is not wired to a register yet.
+
 Registers
 ---------
 

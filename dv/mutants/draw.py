@@ -15,7 +15,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 import run_tests  # noqa: E402
 
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-UNITS = ["intake", "map", "valid", "sb", "gc", "alloc", "sched", "wm", "regs", "common"]
+UNITS = ["intake", "map", "valid", "sb", "gc", "alloc", "sched", "wm", "regs", "common", "rebuild"]
 FIRST_SEED = "hacksaw-mutants-1"
 TOTAL = 30
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status", "waiver"]
