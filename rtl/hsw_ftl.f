@@ -5,6 +5,7 @@ rtl/common/hsw_ram_sp.sv
 rtl/common/hsw_ram_1r1w.sv
 rtl/common/hsw_axi_mux.sv
 rtl/common/hsw_format.sv
+rtl/common/hsw_sys_arb.sv
 rtl/regs/hsw_stats.sv
 rtl/regs/hsw_regs.sv
 rtl/intake/hsw_intake_credit.sv
@@ -22,6 +23,7 @@ rtl/valid/hsw_valid_bitmap.sv
 rtl/valid/hsw_valid_tracker.sv
 rtl/sb/hsw_sb_free_pool.sv
 rtl/sb/hsw_sb_erase.sv
+rtl/sb/hsw_sb_table.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
 rtl/sb/hsw_victim_select.sv
