@@ -243,8 +243,10 @@ For READ and PROGRAM the planes sent are the planes of ``unit_mask``, and the re
 A one-unit program stores its spare unchanged, which is what the anchor needs (``lba`` holds the generation).
 
 The header beat carries the op's result and per-plane results. Every beat also names the die. Beats of one op arrive
-in order, while beats of different ops, on other dies, may interleave, so the issuer sorts them by ``tag`` or die. The beat output has no ready and
-must be taken in every cycle. On the flash-op port a system op uses op id 320 + die.
+in order, while beats of different ops, on other dies, may interleave, so the issuer sorts them by ``tag`` or die. The issuer can hold beats back
+with ``sysop_beat_ready``. A beat leaves the scheduler only if ready was high in the cycle before, so one more beat
+can still arrive in the cycle after ready falls. Beats held back keep the die's status waiting at its flash-op port.
+On the flash-op port a system op uses op id 320 + die.
 
 Rebuild and the checkpoint engine share the port and never issue at the same time. Tags 0 to 31 belong to rebuild
 and tags 32 to 63 to the checkpoint, so each takes only the beats of its own tags.
@@ -304,9 +306,10 @@ mixed costs a read per run. The parts go to MAP_BASE (map table), CKPT_BASE (sup
 (bad-block table). The load is complete when the units that read OK are at least as many as the record lists. A
 unit that is present twice, which happens when a failed program leaves a readable copy, can hide a missing one.
 
-Step 3 reads page 0, all 16 units, of every superblock on every die in use. The header is taken from the first plane
-whose four units all return a spare that is not erased, torn or an anchor. It goes into the link RAM, one entry per
-superblock (``sb_link_t``), with the stream of that plane's unit 3. Anchor superblocks 0 and 1 get no entry.
+Step 3 reads page 0, all 16 units, of every superblock on every die in use. The header is taken from any plane whose
+four units all read OK with a spare that is not torn or an anchor. It goes into the link RAM, one entry per
+superblock (``sb_link_t``), with the stream of that plane's unit 3. Every die that has the header writes the same
+entry. Anchor superblocks 0 and 1 get no entry.
 
 Step 4 (``hsw_rebuild_order``) streams the superblock table image from CKPT_BASE, one word per superblock, beside
 the link RAM, and marks each replayed superblock. A table state of CLOSED or VICTIM counts as closed. Per stream
@@ -315,10 +318,31 @@ through the previous-superblock links, and each superblock taken gets a forward 
 neighbour, so the later steps can walk each stream oldest first. A superblock already on a chain also ends the
 chain, which keeps a corrupt loop of links finite.
 
+Step 5 (``hsw_rebuild_image``) takes the chains stream by stream (host, GC, cold, system), each oldest first, and
+builds a footer image of every superblock on them. The *i*-th superblock taken gets image area *i* + 1, 16 MiB at
+REBUILD_BASE + (*i* + 1) x 2\ :sup:`24`. At most 63 superblocks are imaged, and a longer replay set is a rebuild
+failure (info 3), so REBUILD_BASE needs 1 GiB of DRAM. For each superblock rebuild reads its bad-block word from
+BBT_BASE (as loaded from the checkpoint), zero-fills the image (pages x good units per page row x 16 bytes), and
+then walks every die with spare-only reads of its good planes. A plane ends at the first page where one of its units
+reads ERASED or has a torn spare, and a die stops when all its planes have ended. Every other unit read becomes the
+entry of its slot, written as a one-beat burst with the strobes of its half word. The slot of unit *u* of plane *p*
+on die *d* in page *g* is ``g * G + 4 * (good planes on dies before d in the row) + 4 * (good planes of d below p) +
+u``, where *G* is the number of good units in a page row. That is placement order over the good planes, so the image
+has the layout of a footer. Entries have the footer's format: LBA, flags (bit 0 for a data, journal or checkpoint
+unit, bit 2 for a pad, the spare type in bits 10:8 and the spare flags in bits 14:12) and sequence.
+
+Rebuild holds the scheduler's beats back while its entry queue is nearly full, so the scan runs on every die at once
+without losing an entry when DRAM writes are slow.
+
+Footers are not read yet, so a closed superblock is scanned like an open one. That costs a read per die-page instead
+of one per footer unit, and the void flag of a failed slot is not recovered: the failed unit's own spare, if it
+reads back, becomes an entry, and its re-placement, which has a higher sequence, wins in the merge.
+
 Rebuild scratch
 ~~~~~~~~~~~~~~~
 
-The anchor unit is read to REBUILD_BASE and the checkpoint record to REBUILD_BASE + 4096.
+The anchor unit is read to REBUILD_BASE and the checkpoint record to REBUILD_BASE + 4096. Footer images follow in
+16 MiB areas from REBUILD_BASE + 16 MiB.
 
 Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read) and 2 (a single unit read by the step
 itself).
@@ -335,20 +359,22 @@ Failure information
      - no anchor unit reads OK with an ANCHOR spare, or the best one has a wrong magic or generation
    * - 2
      - the checkpoint record is unreadable or wrong, or fewer part units than it lists read OK
+   * - 3
+     - more than 63 superblocks are to be replayed, which is more than the footer image areas
    * - 15
      - rebuild reached the end of the steps built in this release (see below)
 
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Steps 1 to 4 are built. Steps 5 to 8 (footer images, merge and replay through the map engine's SET port, recount of
-the valid counters and bitmaps, placement of the superblocks, sequence load and the final checkpoint) are not, so a
-rebuild ends after step 4 with failure info 15 and firmware must format. REBUILD_CYCLES then counts the cycles up
-to that point.
+Steps 1 to 4 are built, and step 5 for scanned superblocks. Reading footers, steps 6 to 8 (merge and replay through
+the map engine's SET port, recount of the valid counters and bitmaps, placement of the superblocks, sequence load
+and the final checkpoint) are not, so a rebuild ends after step 5 with failure info 15 and firmware must format.
 
-The unit testbench (``make test TESTS=rebuild_unit``) runs steps 1 to 4 on 2 channels of 2 dies with 8 pages per
-block, 64 superblocks and die reads of 20 to 120 cycles. It took 13,446 cycles from START to the end of step 4,
-with 310 system ops. The top-level rebuild time is not measured, because START is not wired to a register yet.
+The unit testbench (``make test TESTS=rebuild_unit``) runs steps 1 to 5 on 2 channels of 2 dies with 8 pages per
+block, 64 superblocks, die reads of 20 to 120 cycles and DRAM reads of 40 cycles. It took 21,155 cycles from START
+to the end of step 5, with 392 system ops. The top-level rebuild time is not measured, because START is not wired to
+a register on this branch yet.
 
 Registers
 ---------

@@ -43,5 +43,6 @@ rtl/wm/hsw_wm_ctrl.sv
 rtl/rebuild/hsw_rebuild_pkg.sv
 rtl/rebuild/hsw_rebuild_walk.sv
 rtl/rebuild/hsw_rebuild_order.sv
+rtl/rebuild/hsw_rebuild_image.sv
 rtl/rebuild/hsw_rebuild.sv
 rtl/hsw_ftl_top.sv

@@ -248,6 +248,7 @@ module hsw_ftl_top
   logic        sysop_ready;
   sysop_req_t  sysop;
   logic        sysop_beat_valid;
+  logic        sysop_beat_ready;
   sysop_beat_t sysop_beat;
 
   // Register file
@@ -648,6 +649,7 @@ module hsw_ftl_top
     .sysop_ready_o    (sysop_ready),
     .sysop_i          (sysop),
     .sysop_beat_valid_o(sysop_beat_valid),
+    .sysop_beat_ready_i(sysop_beat_ready),
     .sysop_beat_o     (sysop_beat),
     .stg_rd_valid_o   (stg_rd_valid),
     .stg_rd_id_o      (stg_rd_id),
@@ -777,6 +779,7 @@ module hsw_ftl_top
     .sysop_ready_i     (sysop_ready),
     .sysop_o           (sysop),
     .sysop_beat_valid_i(sysop_beat_valid),
+    .sysop_beat_ready_o(sysop_beat_ready),
     .sysop_beat_i      (sysop_beat),
     .dram_req_valid_o  (dram_req_valid[DramClientRebuild]),
     .dram_req_ready_i  (dram_req_ready[DramClientRebuild]),

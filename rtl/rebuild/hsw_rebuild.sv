@@ -40,9 +40,10 @@ module hsw_rebuild
     input  logic        sysop_ready_i,
     output sysop_req_t  sysop_o,
     input  logic        sysop_beat_valid_i,
+    output logic        sysop_beat_ready_o,
     input  sysop_beat_t sysop_beat_i,
 
-    // DRAM client port, reads only
+    // DRAM client port
     output logic      dram_req_valid_o,
     input  logic      dram_req_ready_i,
     output dram_req_t dram_req_o,
@@ -72,6 +73,7 @@ module hsw_rebuild
     StPartsWalk,
     StHeaderWalk,
     StOrder,
+    StImage,
     StFail
   } state_e;
 
@@ -90,12 +92,28 @@ module hsw_rebuild
   endfunction
 
   state_e state_q;
+  logic [3:0] channels_q;
+  logic [3:0] dies_q;
   logic [SbIdWidth:0] clear_q;
   logic walk_start_q;
   logic walk_busy;
   logic walk_busy_q;
   logic walk_finished;
   logic order_start;
+  logic image_start;
+  logic image_busy;
+  logic image_done;
+  logic image_fail;
+  logic image_walk_start;
+  sb_id_t image_sb;
+  logic [NumDies-1:0] image_dies;
+  logic [NumDies-1:0][NumPlanes-1:0] image_planes;
+  logic image_stop;
+  logic image_beat_ready;
+  logic image_rd_valid;
+  sb_id_t image_rd_sb;
+  logic image_req_valid;
+  dram_req_t image_req;
 
   // ---------------------------------------------------------------------------
   // Incoming beats, registered once
@@ -144,16 +162,29 @@ module hsw_rebuild
   sb_id_t beat_sb;
   logic [PageWidth-1:0] beat_page;
 
+  sb_id_t [ListSlots-1:0] walk_list;
+  logic [NumDies-1:0] walk_dies;
+
+  always_comb begin
+    walk_list = list_q;
+    walk_dies = walk_dies_q;
+    if (state_q == StImage) begin
+      walk_list[0] = image_sb;
+      walk_dies    = image_dies;
+    end
+  end
+
   hsw_rebuild_walk u_walk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (walk_start_q),
-      .die_mask_i  (walk_dies_q),
+      .start_i     (walk_start_q || image_walk_start),
+      .die_mask_i  (walk_dies),
       .identity_i  (walk_identity_q),
       .list_count_i(walk_count_q),
-      .list_i      (list_q),
+      .list_i      (walk_list),
       .page_limit_i(walk_pages_q),
       .unit_mask_i (walk_mask_q),
+      .plane_mask_i((state_q == StImage) ? image_planes : '1),
       .busy_o      (walk_busy),
       .req_valid_o (walk_req_valid),
       .req_ready_i (walk_req_ready),
@@ -175,11 +206,11 @@ module hsw_rebuild
     if (!rst_ni) begin
       walk_busy_q <= 1'b0;
     end else begin
-      walk_busy_q <= walk_busy || walk_start_q;
+      walk_busy_q <= walk_busy || walk_start_q || image_walk_start;
     end
   end
 
-  assign walk_finished = walk_busy_q && !walk_busy && !walk_start_q;
+  assign walk_finished = walk_busy_q && !walk_busy && !walk_start_q && !image_walk_start;
   assign order_start   = (state_q == StHeaderWalk) && walk_finished;
 
   // ---------------------------------------------------------------------------
@@ -277,7 +308,7 @@ module hsw_rebuild
     end
   end
 
-  assign verdict_stop   = !live_next;
+  assign verdict_stop   = (state_q == StImage) ? image_stop : !live_next;
   assign verdict_data   = (state_q == StPartsWalk) && (run_next != RunNone);
   assign verdict_mask   = mask_next;
   assign verdict_base   = part_base[part_next] + (dram_addr_t'(first_next) << UnitShift);
@@ -357,7 +388,7 @@ module hsw_rebuild
 
   assign unit_in_plane = beat_q.unit[1:0];
   assign head_unit = (state_q == StHeaderWalk) && beat_unit && (beat_q.tag == TagSpare) &&
-                     (beat_q.result != FopErased) && (beat_q.spare.stype != SpareTorn) &&
+                     (beat_q.result == FopOk) && (beat_q.spare.stype != SpareTorn) &&
                      (beat_q.spare.stype != SpareAnchor) && (beat_sb >= sb_id_t'(AnchorSuperblocks));
   assign head_done = head_unit && (unit_in_plane == 2'd3) && (&head_seen_q[beat_channel]);
   assign header = sb_header_t'({beat_q.spare.aux, head_aux_q[beat_channel][2], head_aux_q[beat_channel][1],
@@ -437,8 +468,54 @@ module hsw_rebuild
       .dram_r_i        (dram_r_i)
   );
 
-  assign ram_rd_valid   = order_busy ? order_rd_valid : link_rd_valid_i;
-  assign ram_rd_sb      = order_busy ? order_rd_sb : link_rd_sb_i;
+  // ---------------------------------------------------------------------------
+  // Footer images
+
+  logic image_w_valid;
+  axi_w_t image_w;
+
+  hsw_rebuild_image u_image (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (image_start),
+      .pages_i         (cfg_i.pages_per_block),
+      .dies_i          (dies_in_use(channels_q, dies_q)),
+      .scratch_base_i  (cfg_i.rebuild_base),
+      .bbt_base_i      (cfg_i.bbt_base),
+      .chain_valid_i   (chain_valid_o),
+      .chain_tail_i    (chain_tail_o),
+      .busy_o          (image_busy),
+      .done_o          (image_done),
+      .fail_o          (image_fail),
+      .link_rd_valid_o (image_rd_valid),
+      .link_rd_sb_o    (image_rd_sb),
+      .link_rd_data_i  (link_rd_data),
+      .walk_start_o    (image_walk_start),
+      .walk_sb_o       (image_sb),
+      .walk_dies_o     (image_dies),
+      .walk_planes_o   (image_planes),
+      .walk_finished_i (walk_finished),
+      .verdict_stop_o  (image_stop),
+      .beat_valid_i    (walk_beat && (state_q == StImage)),
+      .beat_i          (beat_q),
+      .beat_page_i     (beat_page),
+      .beat_ready_o    (image_beat_ready),
+      .dram_req_valid_o(image_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (image_req),
+      .dram_w_valid_o  (image_w_valid),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (image_w),
+      .dram_r_valid_i  (dram_r_valid_i && image_busy),
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i)
+  );
+
+  assign sysop_beat_ready_o = (state_q != StImage) || image_beat_ready;
+  assign image_start        = (state_q == StOrder) && order_done;
+
+  assign ram_rd_valid   = order_busy ? order_rd_valid : image_busy ? image_rd_valid : link_rd_valid_i;
+  assign ram_rd_sb      = order_busy ? order_rd_sb : image_busy ? image_rd_sb : link_rd_sb_i;
   assign ram_wr_valid   = order_busy ? order_wr_valid : link_write;
   assign ram_wr_sb      = order_busy ? order_wr_sb : link_write_sb;
   assign ram_wr_data    = order_busy ? order_wr_data : link_write_data;
@@ -469,7 +546,7 @@ module hsw_rebuild
   logic [AxiDataWidth-1:0] word0_q;
   logic [AxiDataWidth-1:0] word1_q;
 
-  assign dram_req_valid_o = rd_req_valid_q || order_req_valid;
+  assign dram_req_valid_o = rd_req_valid_q || order_req_valid || image_req_valid;
 
   always_comb begin
     dram_req_o       = '0;
@@ -477,10 +554,11 @@ module hsw_rebuild
     dram_req_o.addr  = rd_addr_q;
     dram_req_o.len   = rd_len_q;
     if (order_busy) dram_req_o = order_req;
+    if (image_busy) dram_req_o = image_req;
   end
 
-  assign dram_w_valid_o   = 1'b0;
-  assign dram_w_o         = '0;
+  assign dram_w_valid_o   = image_w_valid;
+  assign dram_w_o         = image_w;
   assign rd_done          = rd_busy_q && dram_r_valid_i && dram_r_i.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -514,8 +592,6 @@ module hsw_rebuild
   logic failed_q;
   logic [3:0] info_q;
   logic [31:0] cycles_q;
-  logic [3:0] channels_q;
-  logic [3:0] dies_q;
 
   logic record_ok;
   logic parts_ok;
@@ -704,11 +780,24 @@ module hsw_rebuild
           if (walk_finished) state_q <= StOrder;
         end
 
-        // The later steps are not built, so rebuild ends here as a failure
         StOrder: begin
           if (order_done) begin
+            state_q         <= StImage;
+            walk_identity_q <= 1'b0;
+            walk_count_q    <= (SbIdWidth + 1)'(1);
+            walk_pages_q    <= cfg_i.pages_per_block;
+            walk_mask_q     <= '1;
+          end
+        end
+
+        // The later steps are not built, so rebuild ends here as a failure
+        StImage: begin
+          if (image_done) begin
             state_q <= StFail;
             info_q  <= InfoNotBuilt;
+          end else if (image_fail) begin
+            state_q <= StFail;
+            info_q  <= InfoScratch;
           end
         end
 
@@ -732,14 +821,14 @@ module hsw_rebuild
   assign generation_o = generation_q;
 
   logic unused_rebuild;
-  assign unused_rebuild = ^{dram_w_ready_i, dram_b_valid_i, dram_b_i, dram_r_i.id, dram_r_i.resp, record_ppa_q,
+  assign unused_rebuild = ^{dram_b_i, dram_r_i.id, dram_r_i.resp, record_ppa_q,
                             direct_ok_q, beat_q.plane_result, header.zero, word0_q[255:192], word1_q[255:96],
                             best_fields.plane, best_fields.unit, record_fields.plane, record_fields.unit};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
   `HSW_ASSERT(OneDramReader, !(rd_busy_q && order_busy))
-  `HSW_ASSERT(NoWriteBeats, !dram_w_valid_o)
+  `HSW_ASSERT(WritesOnlyFromImages, dram_w_valid_o |-> image_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)

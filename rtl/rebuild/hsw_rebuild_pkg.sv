@@ -21,6 +21,7 @@ package hsw_rebuild_pkg;
   // Failure info
   localparam logic [3:0] InfoNoAnchor = 4'd1;
   localparam logic [3:0] InfoCheckpoint = 4'd2;
+  localparam logic [3:0] InfoScratch = 4'd3;
   localparam logic [3:0] InfoNotBuilt = 4'd15;
 
   // Scratch units under REBUILD_BASE

@@ -19,6 +19,7 @@ module hsw_rebuild_walk
     input sb_id_t       [ListSlots-1:0]          list_i,
     input logic         [PageWidth:0]            page_limit_i,
     input logic         [DiePageUnits-1:0]       unit_mask_i,
+    input logic         [NumDies-1:0][NumPlanes-1:0] plane_mask_i,
     output logic                                 busy_o,
 
     // Ops out
@@ -56,6 +57,12 @@ module hsw_rebuild_walk
   logic [NumDies-1:0][UnitIndexWidth:0] resume_q;
   logic [NumDies-1:0][DiePageUnits-1:0] data_mask_q;
   dram_addr_t [NumDies-1:0] data_base_q;
+
+  function automatic logic [DiePageUnits-1:0] units_of(logic [NumPlanes-1:0] planes);
+    logic [DiePageUnits-1:0] units;
+    for (int p = 0; p < NumPlanes; p++) units[p*UnitsPerPage+:UnitsPerPage] = {UnitsPerPage{planes[p]}};
+    return units;
+  endfunction
 
   function automatic logic [DiePageUnits-1:0] from_unit(logic [UnitIndexWidth:0] first);
     return (first >= (UnitIndexWidth + 1)'(DiePageUnits)) ? '0 : ('1 << first);
@@ -112,7 +119,7 @@ module hsw_rebuild_walk
           req_o.unit_mask <= data_mask_q[pick_die];
           req_o.dram_base <= data_base_q[pick_die];
         end else begin
-          req_o.unit_mask  <= unit_mask_i & from_unit(resume_q[pick_die]);
+          req_o.unit_mask  <= unit_mask_i & units_of(plane_mask_i[pick_die]) & from_unit(resume_q[pick_die]);
           req_o.spare_only <= 1'b1;
         end
       end else if (req_ready_i) begin
@@ -141,7 +148,7 @@ module hsw_rebuild_walk
       next_sb   = 1'b0;
       if (done_here) begin
         if (was_data_q[d]) begin
-          next_page = (unit_mask_i & from_unit(resume_q[d])) == '0;
+          next_page = (unit_mask_i & units_of(plane_mask_i[d]) & from_unit(resume_q[d])) == '0;
         end else if (data_valid_i) begin
           next_page = 1'b0;
         end else if (stop_i) begin

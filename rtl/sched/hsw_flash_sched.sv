@@ -41,6 +41,7 @@ module hsw_flash_sched
     output logic        sysop_ready_o,
     input  sysop_req_t  sysop_i,
     output logic        sysop_beat_valid_o,
+    input  logic        sysop_beat_ready_i,
     output sysop_beat_t sysop_beat_o,
 
     output logic      [NumChannels-1:0]                   stg_rd_valid_o,
@@ -324,6 +325,11 @@ module hsw_flash_sched
         end
       end
       if (lane_any[l]) lane_gnt[lane_winner[l]][l] = 1'b1;
+    end
+    // A system-op beat is granted only while the issuer can take one more in the next cycle
+    if (!sysop_beat_ready_i) begin
+      lane_any[LaneSys] = 1'b0;
+      for (int c = 0; c < NumChannels; c++) lane_gnt[c][LaneSys] = 1'b0;
     end
   end
 

@@ -55,6 +55,7 @@ module tb_hsw_rebuild;
   logic sysop_ready;
   sysop_req_t sysop;
   logic sysop_beat_valid;
+  logic sysop_beat_ready;
   sysop_beat_t sysop_beat;
   logic dram_req_valid;
   logic dram_req_ready;
@@ -90,6 +91,7 @@ module tb_hsw_rebuild;
       .sysop_ready_i     (sysop_ready),
       .sysop_o           (sysop),
       .sysop_beat_valid_i(sysop_beat_valid),
+      .sysop_beat_ready_o(sysop_beat_ready),
       .sysop_beat_i      (sysop_beat),
       .dram_req_valid_o  (dram_req_valid),
       .dram_req_ready_i  (dram_req_ready),
@@ -136,8 +138,17 @@ module tb_hsw_rebuild;
     return w;
   endfunction
 
+  function automatic logic [255:0] bbt_word(int sb);
+    logic [255:0] w;
+    w = '0;
+    for (int d = 0; d < NumDies; d++)
+      for (int p = 0; p < 4; p++) if (bad_plane.exists(plane_key(sb, d, p))) w[d*4+p] = 1'b1;
+    return w;
+  endfunction
+
   function automatic logic [255:0] expected_word(int part, int index, int word);
     if (part == 1 && index == 0 && word < Blocks) return sbt_word(word);
+    if (part == 2 && index == 0 && word < Blocks) return bbt_word(word);
     return part_word(part, index, word, CheckpointC);
   endfunction
 
@@ -193,6 +204,9 @@ module tb_hsw_rebuild;
     for (int w = 0; w < 128; w++) funit.words[w] = part_word(part, index, w, c);
     if (part == 1 && index == 0 && c == CheckpointC) begin
       for (int w = 0; w < Blocks; w++) funit.words[w] = sbt_word(w);
+    end
+    if (part == 2 && index == 0 && c == CheckpointC) begin
+      for (int w = 0; w < Blocks; w++) funit.words[w] = bbt_word(w);
     end
     put_sys(funit);
   endtask
@@ -363,7 +377,7 @@ module tb_hsw_rebuild;
         for (int i = 0; i < NumChannels && chosen < 0; i++) begin
           if (chan_beats[(start_c+i)%NumChannels].size() > 0) chosen = (start_c + i) % NumChannels;
         end
-        if (chosen >= 0 && $urandom_range(0, 9) != 0) begin
+        if (chosen >= 0 && sysop_beat_ready && $urandom_range(0, 9) != 0) begin
           sysop_beat_t b;
           b = chan_beats[chosen].pop_front();
           sysop_beat_valid <= 1'b1;
@@ -384,23 +398,58 @@ module tb_hsw_rebuild;
   dram_pending_t dram_q[$];
   int dram_beat;
 
-  assign dram_w_ready = 1'b1;
-  assign dram_b_valid = 1'b0;
+  dram_req_t write_q[$];
+  int write_beat;
+  int b_due[$];
+  int writes_seen;
+
   assign dram_b = '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dram_req_ready <= 1'b0;
+      dram_w_ready <= 1'b0;
       dram_r_valid <= 1'b0;
+      dram_b_valid <= 1'b0;
       dram_q.delete();
+      write_q.delete();
+      b_due.delete();
       dram_beat = 0;
+      write_beat = 0;
     end else begin
       dram_req_ready <= $urandom_range(0, 3) != 0;
+      dram_w_ready <= $urandom_range(0, 3) != 0;
       if (dram_req_valid && dram_req_ready) begin
-        if (dram_req.write) fail("rebuild wrote DRAM");
-        dram_q.push_back('{req: dram_req, at: cycle + 40});
+        if (dram_req.write) write_q.push_back(dram_req);
+        else dram_q.push_back('{req: dram_req, at: cycle + 40});
       end
-      if (dram_w_valid) fail("write beat from rebuild");
+      if (dram_w_valid && dram_w_ready) begin
+        if (write_q.size() == 0) begin
+          fail("write beat ahead of its request");
+        end else begin
+          logic [39:0] addr;
+          logic [255:0] word;
+          addr = write_q[0].addr + 40'(write_beat * 32);
+          if (addr[4:0] != 0) fail("write address not word aligned");
+          word = dram.exists(addr) ? dram[addr] : 'x;
+          for (int b = 0; b < 32; b++) if (dram_w.strb[b]) word[b*8+:8] = dram_w.data[b*8+:8];
+          dram[addr] = word;
+          writes_seen++;
+          if ((write_beat == int'(write_q[0].len)) != dram_w.last) fail("write burst length and last differ");
+          if (dram_w.last) begin
+            write_beat = 0;
+            void'(write_q.pop_front());
+            b_due.push_back(cycle + $urandom_range(10, 60));
+          end else begin
+            write_beat++;
+          end
+        end
+      end
+      dram_b_valid <= 1'b0;
+      if (b_due.size() > 0 && cycle >= b_due[0]) begin
+        dram_b_valid <= 1'b1;
+        void'(b_due.pop_front());
+      end
       dram_r_valid <= 1'b0;
       if (dram_q.size() > 0 && cycle >= dram_q[0].at) begin
         logic [39:0] addr;
@@ -472,6 +521,80 @@ module tb_hsw_rebuild;
     end
   endtask
 
+  // Footer images: every replayed superblock in chain order, oldest first, stream by stream
+  task automatic check_images();
+    int image;
+    int bad;
+    int entries;
+    image = 0;
+    bad = 0;
+    entries = 0;
+    for (int st = 0; st < NumStreams; st++) begin
+      int sb;
+      if (!expect_chain_valid[st]) continue;
+      sb = expect_tail[st];
+      forever begin
+        int g;
+        int offset[NumDies];
+        logic [127:0] entry[];
+        logic [39:0] area;
+        g = 0;
+        foreach (dies_used[i]) begin
+          offset[dies_used[i]] = g;
+          for (int pl = 0; pl < 4; pl++) if (!bad_plane.exists(plane_key(sb, dies_used[i], pl))) g += 4;
+        end
+        entry = new[Pages * g];
+        foreach (entry[k]) entry[k] = '0;
+        foreach (dies_used[i]) begin
+          int d;
+          int rank;
+          d = dies_used[i];
+          rank = 0;
+          for (int pl = 0; pl < 4; pl++) begin
+            if (bad_plane.exists(plane_key(sb, d, pl))) continue;
+            for (int pg = 0; pg < Pages; pg++) begin
+              bit dead;
+              dead = 0;
+              for (int u = 0; u < 4; u++) begin
+                flash_unit_t funit;
+                funit = read_cell(ppa_of(sb, pg, d, pl * 4 + u));
+                if (funit.result == FopErased || funit.spare.stype == SpareTorn) begin
+                  dead = 1;
+                end else begin
+                  logic [31:0] flags;
+                  flags = '0;
+                  flags[0] = funit.spare.stype inside {SpareData, SpareJournal, SpareCheckpoint};
+                  flags[2] = funit.spare.stype == SparePad;
+                  flags[10:8] = funit.spare.stype;
+                  flags[14:12] = funit.spare.flags;
+                  entry[pg*g+offset[d]+rank*4+u] = {funit.spare.seq, flags, funit.spare.lba};
+                  entries++;
+                end
+              end
+              if (dead) break;
+            end
+            rank++;
+          end
+        end
+        area = RebuildBase + (40'(image + 1) << 24);
+        for (int k = 0; k < Pages * g / 2; k++) begin
+          logic [39:0] addr;
+          addr = area + 40'(k * 32);
+          if (!dram.exists(addr) || dram[addr] !== {entry[2*k+1], entry[2*k]}) begin
+            if (bad < 5) $display("image %0d (superblock %0d) word %0d: %h, expected %h", image, sb, k,
+                                  dram.exists(addr) ? dram[addr] : 'x, {entry[2*k+1], entry[2*k]});
+            bad++;
+          end
+        end
+        image++;
+        if (expect_link[sb].next_sb == 12'hFFF) break;
+        sb = int'(expect_link[sb].next_sb);
+      end
+    end
+    if (bad != 0) fail($sformatf("%0d footer image words wrong", bad));
+    $display("footer images: %0d superblocks, %0d entries", image, entries);
+  endtask
+
   task automatic check_chains();
     for (int st = 0; st < NumStreams; st++) begin
       if (chain_valid[st] != expect_chain_valid[st]) begin
@@ -509,6 +632,12 @@ module tb_hsw_rebuild;
     sbt_state[34] = SbFree;
     sbt_state[35] = SbFree;
 
+    // Bad planes, known to the bad-block table of the checkpoint: plane 0 of die 0 in both anchor superblocks and in
+    // a data superblock, whose header then comes from another plane
+    bad_plane[plane_key(0, 0, 0)] = 1;
+    bad_plane[plane_key(1, 0, 0)] = 1;
+    bad_plane[plane_key(27, 0, 0)] = 1;
+
     // Older checkpoint, partly in superblock 10, then journal units
     sys_block = 10;
     sys_offset = 0;
@@ -537,8 +666,6 @@ module tb_hsw_rebuild;
 
     // Anchors: generations 1 to 5 in superblock 0 pointing at an old record, 6 in superblock 1, then a torn page.
     // Plane 0 of die 0 is bad in both, so the anchor sits on plane 1.
-    bad_plane[plane_key(0, 0, 0)] = 1;
-    bad_plane[plane_key(1, 0, 0)] = 1;
     for (int g = 1; g <= 5; g++) put_anchor(0, g - 1, 0, 1, g, ppa_of(10, 0, 0, 0), OldC);
     put_anchor(1, 0, 0, 1, NewestGeneration, record_ppa, CheckpointC);
     funit = make_cell(SpareTorn, StreamSys, 0, 0, 0);
@@ -559,9 +686,33 @@ module tb_hsw_rebuild;
     put_header(33, StreamGc, CheckpointC + 64'h600, 35, 5, 0);
     put_header(34, StreamGc, CheckpointC + 64'h700, 33, 5, 0);
     put_header(35, StreamGc, CheckpointC + 64'h650, 4095, 5, 0);
+    // The newest host superblock holds data past page 0: die 0 up to page 5 with pads at its end, die 1 up to
+    // page 3 but plane 2 only up to page 1, die 8 up to page 2 with page 3 torn and page 4 behind it, die 9 only
+    // page 0
+    for (int pg = 1; pg < Pages; pg++) begin
+      foreach (dies_used[i]) begin
+        int d;
+        int last;
+        d = dies_used[i];
+        last = (d == 0) ? 5 : (d == 1) ? 3 : (d == 8) ? 4 : 0;
+        for (int u = 0; u < 16; u++) begin
+          int pl;
+          pl = u / 4;
+          if (pg > last || (d == 1 && pl == 2 && pg > 1)) continue;
+          if (d == 8 && pg == 3) begin
+            funit = make_cell(SpareTorn, StreamHost, 0, 0, 0);
+            funit.result = FopUncorrectable;
+          end else if (d == 0 && pg == 5 && u >= 12) begin
+            funit = make_cell(SparePad, StreamHost, 0, 0, 0);
+          end else begin
+            funit = make_cell(SpareData, StreamHost, 0, 32'(1000 + pg * 100 + d * 16 + u),
+                              CheckpointC + 64'h500 + 64'(pg * 64 + i * 16 + u));
+          end
+          flash[ppa_of(32, pg, d, u)] = funit;
+        end
+      end
+    end
     compute_order();
-    // A bad plane on a data superblock does not hide its header
-    bad_plane[plane_key(27, 0, 0)] = 1;
     // A torn header page on every die hides nothing else
     for (int u = 0; u < 16; u++) begin
       foreach (dies_used[i]) begin
@@ -585,6 +736,9 @@ module tb_hsw_rebuild;
     start <= 1'b0;
     while (!failed && !done && cycle - started < MaxCycles / 2) @(posedge clk);
     if (!failed && !done) begin
+      $display("stuck: rebuild state %0d, image state %0d superblock %0d image %0d zero %0d/%0d outstanding %0d walk busy %0b",
+               dut.state_q, dut.u_image.state_q, dut.u_image.cur_q, dut.u_image.image_q, dut.u_image.zero_sent_q,
+               dut.u_image.zero_words_q, dut.u_image.outstanding_q, dut.walk_busy);
       fail($sformatf("%s: rebuild did not end", name));
       return;
     end
@@ -671,6 +825,7 @@ module tb_hsw_rebuild;
     check_loaded();
     check_links();
     check_chains();
+    check_images();
     if (max_busy_dies < 4) fail($sformatf("only %0d dies were busy at once", max_busy_dies));
 
     // No anchor anywhere

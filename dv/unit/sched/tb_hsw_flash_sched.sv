@@ -78,6 +78,8 @@ module tb_hsw_flash_sched;
   logic sysop_ready;
   sysop_req_t sysop;
   logic sysop_beat_valid;
+  logic sysop_beat_ready;
+  logic sysop_beat_ready_q;
   sysop_beat_t sysop_beat;
 
   hsw_flash_sched dut (
@@ -108,6 +110,7 @@ module tb_hsw_flash_sched;
       .sysop_ready_o    (sysop_ready),
       .sysop_i          (sysop),
       .sysop_beat_valid_o(sysop_beat_valid),
+      .sysop_beat_ready_i(sysop_beat_ready),
       .sysop_beat_o     (sysop_beat),
       .stg_rd_valid_o   (stg_rd_valid),
       .stg_rd_id_o      (stg_rd_id),
@@ -944,6 +947,7 @@ module tb_hsw_flash_sched;
           table_outstanding[stage_die[id]%NumChannels]--;
         end
       end
+      if (sysop_beat_valid && !sysop_beat_ready_q) fail("system op beat after a cycle without ready");
       if (sysop_beat_valid) begin
         int id;
         id = int'(sysop_beat.tag);
@@ -977,6 +981,17 @@ module tb_hsw_flash_sched;
           table_outstanding[int'(erase_cpl.die)%NumChannels]--;
         end
       end
+    end
+  end
+
+  // The issuer holds system-op beats back at random
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sysop_beat_ready <= 1'b0;
+      sysop_beat_ready_q <= 1'b0;
+    end else begin
+      sysop_beat_ready <= $urandom_range(0, 99) < 70;
+      sysop_beat_ready_q <= sysop_beat_ready;
     end
   end
 
