@@ -439,6 +439,13 @@ unit, bit 2 for a pad, the spare type in bits 10:8 and the spare flags in bits 1
 Rebuild holds the scheduler's beats back while its entry queue is nearly full, so the scan runs on every die at once
 without losing an entry when DRAM writes are slow.
 
+Step 6 (``hsw_rebuild_merge``) runs one reader per stream (``hsw_rebuild_stream``). A reader walks its chain oldest
+first, reads each image in 8-word bursts on its own DRAM ID (stream + 1), and gives every entry its PPA with a slot
+iterator that steps unit, good plane, die and page in placement order. It keeps entries with bit 0 set, spare type
+DATA and a sequence above ``C``. Once every stream that is not finished offers an entry, the lowest sequence goes to
+the map engine as a SET (``map_set_req_t``) and its stream moves on. The highest sequence among all entries read is
+kept for step 8.
+
 Footers are not read yet, so a closed superblock is scanned like an open one. That costs a read per die-page instead
 of one per footer unit, and the void flag of a failed slot is not recovered: the failed unit's own spare, if it
 reads back, becomes an entry, and its re-placement, which has a higher sequence, wins in the merge.
@@ -472,14 +479,17 @@ Failure information
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Steps 1 to 4 are built, and step 5 for scanned superblocks. Reading footers, steps 6 to 8 (merge and replay through
-the map engine's SET port, recount of the valid counters and bitmaps, placement of the superblocks, sequence load
-and the final checkpoint) are not, so a rebuild ends after step 5 with failure info 15 and firmware must format.
+Steps 1 to 4 are built, step 5 for scanned superblocks, and step 6 for data records. Not built are the reading of
+footers, the journal's trim and uncorrectable records in the merge, step 7 (clean, recount of the valid counters and
+bitmaps, placement of the superblocks) and step 8 (sequence load and the final checkpoint). A rebuild therefore ends
+after step 6 with failure info 15 and firmware must format. A trim or an uncorrectable mark made after ``C`` would
+be lost by the merge as it stands.
 
-The unit testbench (``make test TESTS=rebuild_unit``) runs steps 1 to 5 on 2 channels of 2 dies with 8 pages per
-block, 64 superblocks, die reads of 20 to 120 cycles and DRAM reads of 40 cycles. It took 21,155 cycles from START
-to the end of step 5, with 392 system ops. The top-level rebuild time is not measured, because START is not wired to
-a register on this branch yet.
+The unit testbench (``make test TESTS=rebuild_unit``) runs steps 1 to 6 on 2 channels of 2 dies with 8 pages per
+block, 64 superblocks, die reads of 20 to 120 cycles and DRAM reads of 40 cycles. It checks the loaded parts, the
+headers, the replay set and chains, every image word and the SETs in sequence order against its own model. It took
+29,742 cycles from START to the end of step 6, with 392 system ops and 624 SETs. The top-level rebuild time is not
+measured, because START is not wired to a register on this branch yet.
 
 Registers
 ---------

@@ -48,5 +48,7 @@ rtl/rebuild/hsw_rebuild_pkg.sv
 rtl/rebuild/hsw_rebuild_walk.sv
 rtl/rebuild/hsw_rebuild_order.sv
 rtl/rebuild/hsw_rebuild_image.sv
+rtl/rebuild/hsw_rebuild_stream.sv
+rtl/rebuild/hsw_rebuild_merge.sv
 rtl/rebuild/hsw_rebuild.sv
 rtl/hsw_ftl_top.sv

@@ -791,6 +791,15 @@ module hsw_ftl_top
   logic        [NumStreams-1:0] rebuild_chain_valid;
   sb_id_t      [NumStreams-1:0] rebuild_chain_head;
   sb_id_t      [NumStreams-1:0] rebuild_chain_tail;
+  logic        rebuild_set_valid;
+  logic        rebuild_set_ready;
+  map_set_req_t rebuild_set;
+  seq_t        rebuild_max_seq;
+  logic [31:0] rebuild_sets;
+
+  // The map engine's SET port is not on this branch, so SETs are taken and dropped; rebuild ends failed before
+  // anything could use the map
+  assign rebuild_set_ready = 1'b1;
 
   // REBUILD_CTRL.START and the status registers come with the durability register block
   assign rebuild_start = 1'b0;
@@ -811,6 +820,11 @@ module hsw_ftl_top
     .chain_valid_o     (rebuild_chain_valid),
     .chain_head_o      (rebuild_chain_head),
     .chain_tail_o      (rebuild_chain_tail),
+    .set_valid_o       (rebuild_set_valid),
+    .set_ready_i       (rebuild_set_ready),
+    .set_o             (rebuild_set),
+    .max_seq_o         (rebuild_max_seq),
+    .sets_o            (rebuild_sets),
     .link_rd_valid_i   (1'b0),
     .link_rd_sb_i      ('0),
     .link_rd_data_o    (rebuild_link),
@@ -835,7 +849,8 @@ module hsw_ftl_top
   logic unused_rebuild;
   assign unused_rebuild = ^{rebuild_busy, rebuild_done, rebuild_failed, rebuild_info, rebuild_cycles, rebuild_c,
                             rebuild_c_end, rebuild_generation, rebuild_link, rebuild_chain_valid,
-                            rebuild_chain_head, rebuild_chain_tail};
+                            rebuild_chain_head, rebuild_chain_tail, rebuild_set_valid, rebuild_set,
+                            rebuild_max_seq, rebuild_sets};
 
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them
   assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;

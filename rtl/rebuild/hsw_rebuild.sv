@@ -30,6 +30,13 @@ module hsw_rebuild
     output sb_id_t [NumStreams-1:0] chain_head_o,
     output sb_id_t [NumStreams-1:0] chain_tail_o,
 
+    // Replay through the map engine, and the highest sequence seen
+    output logic         set_valid_o,
+    input  logic         set_ready_i,
+    output map_set_req_t set_o,
+    output seq_t         max_seq_o,
+    output logic [31:0]  sets_o,
+
     // Superblock headers found by the scan
     input  logic     link_rd_valid_i,
     input  sb_id_t   link_rd_sb_i,
@@ -74,6 +81,7 @@ module hsw_rebuild
     StHeaderWalk,
     StOrder,
     StImage,
+    StMerge,
     StFail
   } state_e;
 
@@ -114,6 +122,14 @@ module hsw_rebuild
   sb_id_t image_rd_sb;
   logic image_req_valid;
   dram_req_t image_req;
+  logic [NumStreams-1:0][5:0] first_image;
+  logic merge_start;
+  logic merge_busy;
+  logic merge_done;
+  logic merge_rd_valid;
+  sb_id_t merge_rd_sb;
+  logic merge_req_valid;
+  dram_req_t merge_req;
 
   // ---------------------------------------------------------------------------
   // Incoming beats, registered once
@@ -487,6 +503,7 @@ module hsw_rebuild
       .busy_o          (image_busy),
       .done_o          (image_done),
       .fail_o          (image_fail),
+      .first_image_o   (first_image),
       .link_rd_valid_o (image_rd_valid),
       .link_rd_sb_o    (image_rd_sb),
       .link_rd_data_i  (link_rd_data),
@@ -511,11 +528,46 @@ module hsw_rebuild
       .dram_b_valid_i  (dram_b_valid_i)
   );
 
+  // ---------------------------------------------------------------------------
+  // Merge and replay
+
+  hsw_rebuild_merge u_merge (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (merge_start),
+      .chain_valid_i   (chain_valid_o),
+      .chain_tail_i    (chain_tail_o),
+      .first_image_i   (first_image),
+      .c_i             (c_q),
+      .pages_i         (cfg_i.pages_per_block),
+      .dies_i          (dies_in_use(channels_q, dies_q)),
+      .scratch_base_i  (cfg_i.rebuild_base),
+      .bbt_base_i      (cfg_i.bbt_base),
+      .busy_o          (merge_busy),
+      .done_o          (merge_done),
+      .max_seq_o       (max_seq_o),
+      .sets_o          (sets_o),
+      .set_valid_o     (set_valid_o),
+      .set_ready_i     (set_ready_i),
+      .set_o           (set_o),
+      .link_rd_valid_o (merge_rd_valid),
+      .link_rd_sb_o    (merge_rd_sb),
+      .link_rd_data_i  (link_rd_data),
+      .dram_req_valid_o(merge_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (merge_req),
+      .dram_r_valid_i  (dram_r_valid_i && merge_busy),
+      .dram_r_i        (dram_r_i)
+  );
+
+  assign merge_start = (state_q == StImage) && image_done;
+
   assign sysop_beat_ready_o = (state_q != StImage) || image_beat_ready;
   assign image_start        = (state_q == StOrder) && order_done;
 
-  assign ram_rd_valid   = order_busy ? order_rd_valid : image_busy ? image_rd_valid : link_rd_valid_i;
-  assign ram_rd_sb      = order_busy ? order_rd_sb : image_busy ? image_rd_sb : link_rd_sb_i;
+  assign ram_rd_valid   = order_busy ? order_rd_valid : image_busy ? image_rd_valid :
+                          merge_busy ? merge_rd_valid : link_rd_valid_i;
+  assign ram_rd_sb      = order_busy ? order_rd_sb : image_busy ? image_rd_sb : merge_busy ? merge_rd_sb : link_rd_sb_i;
   assign ram_wr_valid   = order_busy ? order_wr_valid : link_write;
   assign ram_wr_sb      = order_busy ? order_wr_sb : link_write_sb;
   assign ram_wr_data    = order_busy ? order_wr_data : link_write_data;
@@ -546,7 +598,7 @@ module hsw_rebuild
   logic [AxiDataWidth-1:0] word0_q;
   logic [AxiDataWidth-1:0] word1_q;
 
-  assign dram_req_valid_o = rd_req_valid_q || order_req_valid || image_req_valid;
+  assign dram_req_valid_o = rd_req_valid_q || order_req_valid || image_req_valid || merge_req_valid;
 
   always_comb begin
     dram_req_o       = '0;
@@ -555,6 +607,7 @@ module hsw_rebuild
     dram_req_o.len   = rd_len_q;
     if (order_busy) dram_req_o = order_req;
     if (image_busy) dram_req_o = image_req;
+    if (merge_busy) dram_req_o = merge_req;
   end
 
   assign dram_w_valid_o   = image_w_valid;
@@ -790,14 +843,20 @@ module hsw_rebuild
           end
         end
 
-        // The later steps are not built, so rebuild ends here as a failure
         StImage: begin
           if (image_done) begin
-            state_q <= StFail;
-            info_q  <= InfoNotBuilt;
+            state_q <= StMerge;
           end else if (image_fail) begin
             state_q <= StFail;
             info_q  <= InfoScratch;
+          end
+        end
+
+        // The later steps are not built, so rebuild ends here as a failure
+        StMerge: begin
+          if (merge_done) begin
+            state_q <= StFail;
+            info_q  <= InfoNotBuilt;
           end
         end
 
@@ -827,7 +886,7 @@ module hsw_rebuild
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
-  `HSW_ASSERT(OneDramReader, !(rd_busy_q && order_busy))
+  `HSW_ASSERT(OneDramReader, $onehot0({rd_busy_q, order_busy, image_busy, merge_busy}))
   `HSW_ASSERT(WritesOnlyFromImages, dram_w_valid_o |-> image_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)

@@ -21,6 +21,7 @@ module hsw_rebuild_image
     output logic                 busy_o,
     output logic                 done_o,
     output logic                 fail_o,
+    output logic [NumStreams-1:0][5:0] first_image_o,
 
     // Link RAM, for the forward links
     output logic     link_rd_valid_o,
@@ -335,6 +336,7 @@ module hsw_rebuild_image
       zero_sent_q  <= '0;
       bbt_req_q    <= 1'b0;
       walked_q     <= 1'b0;
+      first_image_o <= '0;
     end else begin
       // The walker's end is a pulse, and its last entries may still be on their way to DRAM
       if (walk_start_o) walked_q <= 1'b0;
@@ -355,6 +357,7 @@ module hsw_rebuild_image
 
         // Oldest superblock of the next stream with a chain
         ImPick: begin
+          first_image_o[stream_q] <= 6'(image_q);
           if (chain_valid_i[stream_q]) begin
             cur_q     <= chain_tail_i[stream_q];
             state_q   <= (image_q == ImageWidth'(ImageMax)) ? ImFail : ImBbtReq;

@@ -57,6 +57,11 @@ module tb_hsw_rebuild;
   logic sysop_beat_valid;
   logic sysop_beat_ready;
   sysop_beat_t sysop_beat;
+  logic set_valid;
+  logic set_ready;
+  map_set_req_t set_req;
+  seq_t max_seq;
+  logic [31:0] sets;
   logic dram_req_valid;
   logic dram_req_ready;
   dram_req_t dram_req;
@@ -84,6 +89,11 @@ module tb_hsw_rebuild;
       .chain_valid_o     (chain_valid),
       .chain_head_o      (chain_head),
       .chain_tail_o      (chain_tail),
+      .set_valid_o       (set_valid),
+      .set_ready_i       (set_ready),
+      .set_o             (set_req),
+      .max_seq_o         (max_seq),
+      .sets_o            (sets),
       .link_rd_valid_i   (link_rd_valid),
       .link_rd_sb_i      (link_rd_sb),
       .link_rd_data_o    (link_rd_data),
@@ -239,6 +249,11 @@ module tb_hsw_rebuild;
     flash[ppa_of(block, page, die, plane * 4)] = funit;
   endtask
 
+  // Sequences rise in placement order within a superblock, and the stream in the low bits keeps streams apart
+  function automatic logic [63:0] unit_seq(logic [63:0] open_seq, stream_e stream, int page, int die_index, int unit);
+    return open_seq + 64'd4 + (64'(page * 64 + die_index * 16 + unit) << 2) + 64'(stream);
+  endfunction
+
   // Header of a superblock on page 0 of every die, unit u of a plane holding bits [24u+23:24u]
   task automatic put_header(int block, stream_e stream, logic [63:0] open_seq, int prev, int erase_count,
                             bit skip_die3);
@@ -256,7 +271,7 @@ module tb_hsw_rebuild;
         if (flash.exists(ppa)) begin
           funit = flash[ppa];
         end else begin
-          funit = make_cell(SpareData, stream, 0, 32'(block * 100 + u), open_seq + 64'(u + 1));
+          funit = make_cell(SpareData, stream, 0, 32'(block * 100 + i * 16 + u), unit_seq(open_seq, stream, 0, i, u));
         end
         funit.spare.aux = header[24*(u%4)+:24];
         flash[ppa] = funit;
@@ -389,7 +404,21 @@ module tb_hsw_rebuild;
   end
 
   // ---------------------------------------------------------------------------
-  // DRAM model: reads only, fixed latency
+  // Map engine's SET port with backpressure
+
+  map_set_req_t sets_seen[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      set_ready <= 1'b0;
+    end else begin
+      if (set_valid && set_ready) sets_seen.push_back(set_req);
+      set_ready <= $urandom_range(0, 3) != 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRAM model
 
   typedef struct {
     dram_req_t req;
@@ -455,7 +484,7 @@ module tb_hsw_rebuild;
         logic [39:0] addr;
         addr = dram_q[0].req.addr + 40'(dram_beat * 32);
         dram_r_valid <= 1'b1;
-        dram_r.id <= '0;
+        dram_r.id <= {3'(DramClientRebuild), dram_q[0].req.id};
         dram_r.resp <= '0;
         dram_r.data <= dram.exists(addr) ? dram[addr] : '0;
         dram_r.last <= dram_beat == int'(dram_q[0].req.len);
@@ -522,10 +551,20 @@ module tb_hsw_rebuild;
   endtask
 
   // Footer images: every replayed superblock in chain order, oldest first, stream by stream
+  typedef struct {
+    logic [63:0] seq;
+    logic [31:0] lba;
+    logic [31:0] ppa;
+  } set_t;
+  set_t expect_sets[$];
+  logic [63:0] expect_max_seq;
+
   task automatic check_images();
     int image;
     int bad;
     int entries;
+    expect_sets.delete();
+    expect_max_seq = 0;
     image = 0;
     bad = 0;
     entries = 0;
@@ -569,6 +608,10 @@ module tb_hsw_rebuild;
                   flags[14:12] = funit.spare.flags;
                   entry[pg*g+offset[d]+rank*4+u] = {funit.spare.seq, flags, funit.spare.lba};
                   entries++;
+                  if (funit.spare.seq > expect_max_seq) expect_max_seq = funit.spare.seq;
+                  if (funit.spare.stype == SpareData && funit.spare.seq > CheckpointC)
+                    expect_sets.push_back('{seq: funit.spare.seq, lba: funit.spare.lba,
+                                            ppa: ppa_of(sb, pg, d, pl * 4 + u)});
                 end
               end
               if (dead) break;
@@ -593,6 +636,26 @@ module tb_hsw_rebuild;
     end
     if (bad != 0) fail($sformatf("%0d footer image words wrong", bad));
     $display("footer images: %0d superblocks, %0d entries", image, entries);
+  endtask
+
+  // Every data record above C, in sequence order, as SETs
+  task automatic check_sets();
+    int bad;
+    bad = 0;
+    expect_sets.sort() with (item.seq);
+    if (sets_seen.size() != expect_sets.size())
+      fail($sformatf("%0d SETs, expected %0d", sets_seen.size(), expect_sets.size()));
+    foreach (expect_sets[i]) begin
+      if (i >= sets_seen.size()) break;
+      if (sets_seen[i].lba != expect_sets[i].lba || sets_seen[i].ppa != expect_sets[i].ppa) begin
+        if (bad < 5) $display("SET %0d: lba %h ppa %h, expected lba %h ppa %h (seq %h)", i, sets_seen[i].lba,
+                              sets_seen[i].ppa, expect_sets[i].lba, expect_sets[i].ppa, expect_sets[i].seq);
+        bad++;
+      end
+    end
+    if (bad != 0) fail($sformatf("%0d SETs out of order or wrong", bad));
+    if (max_seq != expect_max_seq) fail($sformatf("highest sequence %h, expected %h", max_seq, expect_max_seq));
+    $display("merge: %0d SETs in sequence order, highest sequence %h", sets_seen.size(), max_seq);
   endtask
 
   task automatic check_chains();
@@ -706,7 +769,7 @@ module tb_hsw_rebuild;
             funit = make_cell(SparePad, StreamHost, 0, 0, 0);
           end else begin
             funit = make_cell(SpareData, StreamHost, 0, 32'(1000 + pg * 100 + d * 16 + u),
-                              CheckpointC + 64'h500 + 64'(pg * 64 + i * 16 + u));
+                              unit_seq(CheckpointC + 64'h500, StreamHost, pg, i, u));
           end
           flash[ppa_of(32, pg, d, u)] = funit;
         end
@@ -727,6 +790,7 @@ module tb_hsw_rebuild;
   task automatic run_rebuild(string name, logic [3:0] want_info);
     int started;
     started = cycle;
+    sets_seen.delete();
     ops_seen = 0;
     spare_only_seen = 0;
     max_busy_dies = 0;
@@ -739,6 +803,12 @@ module tb_hsw_rebuild;
       $display("stuck: rebuild state %0d, image state %0d superblock %0d image %0d zero %0d/%0d outstanding %0d walk busy %0b",
                dut.state_q, dut.u_image.state_q, dut.u_image.cur_q, dut.u_image.image_q, dut.u_image.zero_sent_q,
                dut.u_image.zero_words_q, dut.u_image.outstanding_q, dut.walk_busy);
+      $display("merge streams: %0d %0d %0d %0d, heads %b exhausted %b, slots left %0d asked %0d/%0d in flight %0d words %0d",
+               dut.u_merge.g_stream[0].u_stream.state_q, dut.u_merge.g_stream[1].u_stream.state_q,
+               dut.u_merge.g_stream[2].u_stream.state_q, dut.u_merge.g_stream[3].u_stream.state_q,
+               dut.u_merge.head_valid, dut.u_merge.exhausted, dut.u_merge.g_stream[0].u_stream.slots_left_q,
+               dut.u_merge.g_stream[0].u_stream.asked_q, dut.u_merge.g_stream[0].u_stream.words_q,
+               dut.u_merge.g_stream[0].u_stream.in_flight_q, dut.u_merge.g_stream[0].u_stream.word_count);
       fail($sformatf("%s: rebuild did not end", name));
       return;
     end
@@ -826,6 +896,7 @@ module tb_hsw_rebuild;
     check_links();
     check_chains();
     check_images();
+    check_sets();
     if (max_busy_dies < 4) fail($sformatf("only %0d dies were busy at once", max_busy_dies));
 
     // No anchor anywhere

@@ -1,0 +1,216 @@
+// Merge of the stream images by sequence
+//
+// Each stream reader offers its next data entry newer than the checkpoint. Once every stream that is not exhausted
+// has one, we send the lowest sequence to the map engine as a SET and take the next from that stream. Within a
+// stream placement order is sequence order, so this applies every record in sequence order.
+module hsw_rebuild_merge
+  import hsw_pkg::*;
+  import hsw_rebuild_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                          start_i,
+    input  logic [NumStreams-1:0]         chain_valid_i,
+    input  sb_id_t [NumStreams-1:0]       chain_tail_i,
+    input  logic [NumStreams-1:0][5:0]    first_image_i,
+    input  seq_t                          c_i,
+    input  logic [PageWidth:0]            pages_i,
+    input  logic [NumDies-1:0]            dies_i,
+    input  dram_addr_t                    scratch_base_i,
+    input  dram_addr_t                    bbt_base_i,
+    output logic                          busy_o,
+    output logic                          done_o,
+    output seq_t                          max_seq_o,
+    output logic [31:0]                   sets_o,
+
+    // Map engine
+    output logic         set_valid_o,
+    input  logic         set_ready_i,
+    output map_set_req_t set_o,
+
+    // Link RAM
+    output logic     link_rd_valid_o,
+    output sb_id_t   link_rd_sb_o,
+    input  sb_link_t link_rd_data_i,
+
+    // DRAM reads
+    output logic      dram_req_valid_o,
+    input  logic      dram_req_ready_i,
+    output dram_req_t dram_req_o,
+    input  logic      dram_r_valid_i,
+    input  axi_r_t    dram_r_i
+);
+
+  `include "hsw_assert.svh"
+
+  logic running_q;
+  logic [NumStreams-1:0] exhausted;
+  logic [NumStreams-1:0] head_valid;
+  logic [NumStreams-1:0] pop;
+  lba_t [NumStreams-1:0] head_lba;
+  ppa_t [NumStreams-1:0] head_ppa;
+  seq_t [NumStreams-1:0] head_seq;
+  seq_t [NumStreams-1:0] stream_max;
+  logic [NumStreams-1:0] link_req;
+  logic [NumStreams-1:0] link_gnt;
+  sb_id_t [NumStreams-1:0] link_sb;
+  logic [NumStreams-1:0] req_valid;
+  logic [NumStreams-1:0] req_ready;
+  dram_req_t [NumStreams-1:0] req;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
+    hsw_rebuild_stream #(
+        .ReadId(DramLocalIdWidth'(s + 1))
+    ) u_stream (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .start_i         (start_i),
+        .chain_valid_i   (chain_valid_i[s]),
+        .chain_tail_i    (chain_tail_i[s]),
+        .first_image_i   (first_image_i[s]),
+        .c_i             (c_i),
+        .pages_i         (pages_i),
+        .dies_i          (dies_i),
+        .scratch_base_i  (scratch_base_i),
+        .bbt_base_i      (bbt_base_i),
+        .exhausted_o     (exhausted[s]),
+        .valid_o         (head_valid[s]),
+        .pop_i           (pop[s]),
+        .lba_o           (head_lba[s]),
+        .ppa_o           (head_ppa[s]),
+        .seq_o           (head_seq[s]),
+        .max_seq_o       (stream_max[s]),
+        .link_req_o      (link_req[s]),
+        .link_gnt_i      (link_gnt[s]),
+        .link_sb_o       (link_sb[s]),
+        .link_data_i     (link_rd_data_i),
+        .dram_req_valid_o(req_valid[s]),
+        .dram_req_ready_i(req_ready[s]),
+        .dram_req_o      (req[s]),
+        .dram_r_valid_i  (dram_r_valid_i),
+        .dram_r_i        (dram_r_i)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared ports: the lowest stream asking wins; requests are held until taken, so none is lost
+
+  logic [1:0] req_pick;
+  logic [1:0] link_pick;
+
+  always_comb begin
+    req_pick  = '0;
+    link_pick = '0;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (req_valid[s]) req_pick = 2'(s);
+      if (link_req[s]) link_pick = 2'(s);
+    end
+  end
+
+  // A request once shown stays on the port until taken
+  logic req_lock_q;
+  logic [1:0] req_owner_q;
+  logic [1:0] req_owner;
+
+  assign req_owner        = req_lock_q ? req_owner_q : req_pick;
+  assign dram_req_valid_o = req_valid != '0;
+  assign dram_req_o       = req[req_owner];
+
+  always_comb begin
+    req_ready = '0;
+    req_ready[req_owner] = dram_req_ready_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_lock_q  <= 1'b0;
+      req_owner_q <= '0;
+    end else begin
+      req_lock_q  <= dram_req_valid_o && !dram_req_ready_i;
+      req_owner_q <= req_owner;
+    end
+  end
+
+  always_comb begin
+    link_gnt = '0;
+    link_gnt[link_pick] = link_req != '0;
+  end
+
+  assign link_rd_valid_o = link_req != '0;
+  assign link_rd_sb_o    = link_sb[link_pick];
+
+  // ---------------------------------------------------------------------------
+  // Lowest sequence of the four heads, in two rounds
+
+  seq_t max_all;
+
+  always_comb begin
+    max_all = stream_max[0];
+    for (int s = 1; s < NumStreams; s++) begin
+      if (stream_max[s] > max_all) max_all = stream_max[s];
+    end
+  end
+
+  logic decide;
+  logic [1:0] low_a;
+  logic [1:0] low_b;
+  logic [1:0] winner;
+
+  always_comb begin
+    low_a = (!head_valid[1] || (head_valid[0] && (head_seq[0] < head_seq[1]))) ? 2'd0 : 2'd1;
+    low_b = (!head_valid[3] || (head_valid[2] && (head_seq[2] < head_seq[3]))) ? 2'd2 : 2'd3;
+    if (!head_valid[low_b]) begin
+      winner = low_a;
+    end else if (!head_valid[low_a]) begin
+      winner = low_b;
+    end else begin
+      winner = (head_seq[low_a] < head_seq[low_b]) ? low_a : low_b;
+    end
+  end
+
+  assign decide = running_q && ((head_valid | exhausted) == '1) && (head_valid != '0) &&
+                  (!set_valid_o || set_ready_i);
+
+  always_comb begin
+    pop = '0;
+    pop[winner] = decide;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q   <= 1'b0;
+      set_valid_o <= 1'b0;
+      set_o       <= '0;
+      sets_o      <= '0;
+      done_o      <= 1'b0;
+      max_seq_o   <= '0;
+    end else begin
+      done_o <= 1'b0;
+      if (start_i) begin
+        running_q <= 1'b1;
+        sets_o    <= '0;
+      end
+      if (set_valid_o && set_ready_i) set_valid_o <= 1'b0;
+      if (decide) begin
+        set_valid_o <= 1'b1;
+        set_o.lba   <= head_lba[winner];
+        set_o.ppa   <= head_ppa[winner];
+        sets_o      <= sets_o + 1'b1;
+      end
+      if (running_q && !start_i && (exhausted == '1) && !set_valid_o) begin
+        running_q <= 1'b0;
+        done_o    <= 1'b1;
+        max_seq_o <= max_all;
+      end
+    end
+  end
+
+  assign busy_o = running_q;
+
+  `HSW_ASSERT_HANDSHAKE(SetHandshake, set_valid_o, set_ready_i, set_o)
+  `HSW_ASSERT_HANDSHAKE(ReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
+  `HSW_ASSERT(OnePop, $onehot0(pop))
+  `HSW_ASSERT(PopOnlyHead, (pop & ~head_valid) == '0)
+
+endmodule
