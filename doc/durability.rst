@@ -515,6 +515,10 @@ DATA and a sequence above ``C``. Once every stream that is not finished offers a
 the map engine as a SET (``map_set_req_t``) and its stream moves on. The highest sequence among all entries read is
 kept for step 8.
 
+When the last SET has landed (the map engine's SET idle flag), rebuild cleans the whole LBA range through the CLEAN
+port and waits for its done pulse, then loads the sequence counter with the higher of the highest sequence seen and
+``C_end``, so the next sequence assigned is above both.
+
 Footers are not read yet, so a closed superblock is scanned like an open one. That costs a read per die-page instead
 of one per footer unit, and the void flag of a failed slot is not recovered: the failed unit's own spare, if it
 reads back, becomes an entry, and its re-placement, which has a higher sequence, wins in the merge.
@@ -548,16 +552,17 @@ Failure information
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Steps 1 to 4 are built, step 5 for scanned superblocks, and step 6 for data records. Not built are the reading of
-footers, the journal's trim and uncorrectable records in the merge, step 7 (clean, recount of the valid counters and
-bitmaps, placement of the superblocks) and step 8 (sequence load and the final checkpoint). A rebuild therefore ends
-after step 6 with failure info 15 and firmware must format. A trim or an uncorrectable mark made after ``C`` would
+Steps 1 to 4 are built, step 5 for scanned superblocks, step 6 for data records, the clean of step 7 and the
+sequence load of step 8. Not built are the reading of footers, the journal's trim and uncorrectable records in the
+merge, the recount of the valid counters and bitmaps, the placement of the superblocks and the final checkpoint. A
+rebuild therefore ends after the sequence load with failure info 15 and firmware must format. A trim or an uncorrectable mark made after ``C`` would
 be lost by the merge as it stands.
 
 The unit testbench (``make test TESTS=rebuild_unit``) runs steps 1 to 6 on 2 channels of 2 dies with 8 pages per
 block, 64 superblocks, die reads of 20 to 120 cycles and DRAM reads of 40 cycles. It checks the loaded parts, the
-headers, the replay set and chains, every image word and the SETs in sequence order against its own model. It took
-29,742 cycles from START to the end of step 6, with 392 system ops and 624 SETs. The top-level rebuild time is not
+headers, the replay set and chains, every image word, the SETs in sequence order, the clean after the last SET and
+the sequence loaded, against its own model. It took 29,784 cycles from START to the sequence load, with 392 system
+ops and 624 SETs. The top-level rebuild time is not
 measured, because START is not wired to a register on this branch yet.
 
 Registers

@@ -288,15 +288,11 @@ module hsw_ftl_top
   logic        trim_oldest_valid;
   seq_t        trim_oldest_seq;
 
-  // Checkpoints are not built on this branch, so nothing loads the sequence or cleans. Rebuild drives the SET port.
-  assign seq_load_valid  = 1'b0;
-  assign seq_load        = '0;
-  assign map_clean_valid = 1'b0;
-  assign map_clean       = '0;
+  // Rebuild drives the SET port, the sequence load and, until checkpoints are built, the clean port
 
   logic unused_map_durability;
   assign unused_map_durability = ^{trim_rec_valid, trim_rec, unc_rec_valid, unc_rec, map_set_done,
-                               map_set_idle, map_clean_ready, map_clean_done, trim_oldest_valid, trim_oldest_seq};
+                               trim_oldest_valid, trim_oldest_seq};
 
   // Register file
   hsw_regs #(
@@ -933,6 +929,13 @@ module hsw_ftl_top
     .set_o             (rebuild_set),
     .max_seq_o         (rebuild_max_seq),
     .sets_o            (rebuild_sets),
+    .set_idle_i        (map_set_idle),
+    .clean_valid_o     (map_clean_valid),
+    .clean_ready_i     (map_clean_ready),
+    .clean_o           (map_clean),
+    .clean_done_i      (map_clean_done),
+    .seq_load_valid_o  (seq_load_valid),
+    .seq_load_o        (seq_load),
     .link_rd_valid_i   (1'b0),
     .link_rd_sb_i      ('0),
     .link_rd_data_o    (rebuild_link),

@@ -36,6 +36,15 @@ module hsw_rebuild
     output map_set_req_t set_o,
     output seq_t         max_seq_o,
     output logic [31:0]  sets_o,
+    input  logic         set_idle_i,
+
+    // Clean of the whole map, and the sequence load
+    output logic           clean_valid_o,
+    input  logic           clean_ready_i,
+    output map_clean_req_t clean_o,
+    input  logic           clean_done_i,
+    output logic           seq_load_valid_o,
+    output seq_t           seq_load_o,
 
     // Superblock headers found by the scan
     input  logic     link_rd_valid_i,
@@ -82,6 +91,9 @@ module hsw_rebuild
     StOrder,
     StImage,
     StMerge,
+    StSetDrain,
+    StClean,
+    StSeqLoad,
     StFail
   } state_e;
 
@@ -640,6 +652,7 @@ module hsw_rebuild
   // Step sequencer
 
   logic direct_ok_q;
+  logic clean_valid_q;
   logic [31:0] list_count;
   logic done_q;
   logic failed_q;
@@ -667,6 +680,7 @@ module hsw_rebuild
       direct_valid_q  <= 1'b0;
       direct_q        <= '0;
       direct_ok_q     <= 1'b0;
+      clean_valid_q   <= 1'b0;
       rd_req_valid_q  <= 1'b0;
       rd_addr_q       <= '0;
       rd_len_q        <= '0;
@@ -852,12 +866,27 @@ module hsw_rebuild
           end
         end
 
-        // The later steps are not built, so rebuild ends here as a failure
         StMerge: begin
-          if (merge_done) begin
-            state_q <= StFail;
-            info_q  <= InfoNotBuilt;
+          if (merge_done) state_q <= StSetDrain;
+        end
+
+        // Every SET has landed in the cache; now every dirty line goes back to the map table
+        StSetDrain: begin
+          if (set_idle_i) begin
+            state_q       <= StClean;
+            clean_valid_q <= 1'b1;
           end
+        end
+
+        StClean: begin
+          if (clean_valid_q && clean_ready_i) clean_valid_q <= 1'b0;
+          if (clean_done_i) state_q <= StSeqLoad;
+        end
+
+        // The later steps are not built, so rebuild ends here as a failure
+        StSeqLoad: begin
+          state_q <= StFail;
+          info_q  <= InfoNotBuilt;
         end
 
         StFail: begin
@@ -869,6 +898,13 @@ module hsw_rebuild
       endcase
     end
   end
+
+  // Sequence numbers continue above every sequence seen and above the checkpoint's end
+  assign clean_valid_o    = clean_valid_q;
+  assign clean_o.first    = '0;
+  assign clean_o.last     = cfg_i.lba_count - 1'b1;
+  assign seq_load_valid_o = state_q == StSeqLoad;
+  assign seq_load_o       = (max_seq_o > c_end_q) ? max_seq_o : c_end_q;
 
   assign busy_o       = state_q != StIdle;
   assign done_o       = done_q;
@@ -890,6 +926,7 @@ module hsw_rebuild
   `HSW_ASSERT(WritesOnlyFromImages, dram_w_valid_o |-> image_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
+  `HSW_ASSERT_HANDSHAKE(CleanHandshake, clean_valid_o, clean_ready_i, clean_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)
 
 endmodule

@@ -62,6 +62,13 @@ module tb_hsw_rebuild;
   map_set_req_t set_req;
   seq_t max_seq;
   logic [31:0] sets;
+  logic set_idle;
+  logic clean_valid;
+  logic clean_ready;
+  map_clean_req_t clean;
+  logic clean_done;
+  logic seq_load_valid;
+  seq_t seq_load;
   logic dram_req_valid;
   logic dram_req_ready;
   dram_req_t dram_req;
@@ -94,6 +101,13 @@ module tb_hsw_rebuild;
       .set_o             (set_req),
       .max_seq_o         (max_seq),
       .sets_o            (sets),
+      .set_idle_i        (set_idle),
+      .clean_valid_o     (clean_valid),
+      .clean_ready_i     (clean_ready),
+      .clean_o           (clean),
+      .clean_done_i      (clean_done),
+      .seq_load_valid_o  (seq_load_valid),
+      .seq_load_o        (seq_load),
       .link_rd_valid_i   (link_rd_valid),
       .link_rd_sb_i      (link_rd_sb),
       .link_rd_data_o    (link_rd_data),
@@ -407,13 +421,43 @@ module tb_hsw_rebuild;
   // Map engine's SET port with backpressure
 
   map_set_req_t sets_seen[$];
+  int set_done_at[$];
+  int cleans_seen;
+  int clean_done_at;
+  int sets_at_clean;
+  seq_t loads_seen[$];
+
+  // SETs land some cycles after they are taken; the clean must come after the last one landed
+  assign set_idle = set_done_at.size() == 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       set_ready <= 1'b0;
+      clean_ready <= 1'b0;
+      clean_done <= 1'b0;
+      set_done_at.delete();
+      clean_done_at = -1;
     end else begin
-      if (set_valid && set_ready) sets_seen.push_back(set_req);
+      if (set_valid && set_ready) begin
+        sets_seen.push_back(set_req);
+        set_done_at.push_back(cycle + $urandom_range(5, 40));
+      end
+      while (set_done_at.size() > 0 && set_done_at[0] <= cycle) void'(set_done_at.pop_front());
       set_ready <= $urandom_range(0, 3) != 0;
+      clean_ready <= $urandom_range(0, 1) != 0;
+      clean_done <= 1'b0;
+      if (clean_valid && clean_ready) begin
+        cleans_seen++;
+        sets_at_clean = sets_seen.size();
+        if (!set_idle) fail("clean asked while SETs are still landing");
+        if (clean.first != 0 || clean.last != LbaCount - 1) fail("clean range is not the whole map");
+        clean_done_at = cycle + 50;
+      end
+      if (clean_done_at == cycle) clean_done <= 1'b1;
+      if (seq_load_valid) begin
+        loads_seen.push_back(seq_load);
+        if (clean_done_at < 0 || cycle <= clean_done_at) fail("sequence loaded before the clean finished");
+      end
     end
   end
 
@@ -655,6 +699,9 @@ module tb_hsw_rebuild;
     end
     if (bad != 0) fail($sformatf("%0d SETs out of order or wrong", bad));
     if (max_seq != expect_max_seq) fail($sformatf("highest sequence %h, expected %h", max_seq, expect_max_seq));
+    if (cleans_seen != 1 || sets_at_clean != sets_seen.size()) fail("no single clean after the last SET");
+    if (loads_seen.size() != 1 || loads_seen[0] != expect_max_seq)
+      fail($sformatf("%0d sequence loads, expected one of %h", loads_seen.size(), expect_max_seq));
     $display("merge: %0d SETs in sequence order, highest sequence %h", sets_seen.size(), max_seq);
   endtask
 
@@ -791,6 +838,8 @@ module tb_hsw_rebuild;
     int started;
     started = cycle;
     sets_seen.delete();
+    loads_seen.delete();
+    cleans_seen = 0;
     ops_seen = 0;
     spare_only_seen = 0;
     max_busy_dies = 0;
