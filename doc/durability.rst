@@ -516,8 +516,19 @@ the map engine as a SET (``map_set_req_t``) and its stream moves on. The highest
 kept for step 8.
 
 When the last SET has landed (the map engine's SET idle flag), rebuild cleans the whole LBA range through the CLEAN
-port and waits for its done pulse, then loads the sequence counter with the higher of the highest sequence seen and
-``C_end``, so the next sequence assigned is above both.
+port and waits for its done pulse.
+
+The recount (``hsw_rebuild_count``) then pulses the validity tracker's format input, which zeroes the counter RAM
+and drops the bitmap cache, and zero-fills the used rows of every superblock's bitmap in DRAM (pages x 4 words from
+the superblock's base). After both, it reads the map table and hands the tracker a write record (old PPA unmapped,
+new PPA the entry) for every mapped LBA, taking the tracker's queue credits. The tracker's ``recount_i`` is held
+meanwhile. In recount the tracker raises the superblock's count in the counter RAM rather than in an open counter,
+and sends no count event. At the top the records share the tracker's commit input with the map engine, which is idle
+during rebuild, and the credits go to rebuild while it counts. While the counter RAM is cleared, STATUS shows
+FORMAT_BUSY.
+
+Last, the sequence counter is loaded with the higher of the highest sequence seen and ``C_end``, so the next
+sequence assigned is above both.
 
 Footers are not read yet, so a closed superblock is scanned like an open one. That costs a read per die-page instead
 of one per footer unit, and the void flag of a failed slot is not recovered: the failed unit's own spare, if it
@@ -552,17 +563,19 @@ Failure information
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Steps 1 to 4 are built, step 5 for scanned superblocks, step 6 for data records, the clean of step 7 and the
-sequence load of step 8. Not built are the reading of footers, the journal's trim and uncorrectable records in the
-merge, the recount of the valid counters and bitmaps, the placement of the superblocks and the final checkpoint. A
-rebuild therefore ends after the sequence load with failure info 15 and firmware must format. A trim or an uncorrectable mark made after ``C`` would
+Steps 1 to 4 are built, step 5 for scanned superblocks, step 6 for data records, the clean and recount of step 7 and
+the sequence load of step 8. Not built are the reading of footers, the journal's trim and uncorrectable records in
+the merge, the placement of the superblocks (free pool, closed with their counts to the victim selector, system) and
+the final checkpoint. A rebuild therefore ends after the sequence load with failure info 15 and firmware must
+format. A trim or an uncorrectable mark made after ``C`` would
 be lost by the merge as it stands.
 
 The unit testbench (``make test TESTS=rebuild_unit``) runs steps 1 to 6 on 2 channels of 2 dies with 8 pages per
 block, 64 superblocks, die reads of 20 to 120 cycles and DRAM reads of 40 cycles. It checks the loaded parts, the
-headers, the replay set and chains, every image word, the SETs in sequence order, the clean after the last SET and
-the sequence loaded, against its own model. It took 29,784 cycles from START to the sequence load, with 392 system
-ops and 624 SETs. The top-level rebuild time is not
+headers, the replay set and chains, every image word, the SETs in sequence order, the clean after the last SET, the
+recount records and zeroed bitmap rows, and the sequence loaded, against its own model. It took 36,832 cycles from
+START to the sequence load, with 392 system ops, 624 SETs and 2,808 recount records. The validity tracker's own
+testbench (``make test TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4. The top-level rebuild time is not
 measured, because START is not wired to a register on this branch yet.
 
 Registers

@@ -243,6 +243,13 @@ module hsw_ftl_top
   logic        [ExcSources-2:0] exc_valid;
   exc_t        [ExcSources-2:0] exc;
 
+  // Validity tracker inputs shared with rebuild's recount
+  logic        valid_format;
+  logic        valid_commit_valid;
+  commit_rec_t valid_commit;
+  logic        valid_rec_credit;
+  logic        rebuild_recount;
+
   // System ops to the flash scheduler
   logic        sysop_valid;
   logic        sysop_ready;
@@ -471,11 +478,12 @@ module hsw_ftl_top
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .cfg_i            (cfg),
-    .format_i         (format_start),
+    .format_i         (valid_format),
     .format_busy_o    (format_valid_busy),
-    .commit_valid_i   (commit_valid),
-    .commit_i         (commit),
-    .rec_credit_o     (rec_credit),
+    .recount_i        (rebuild_recount),
+    .commit_valid_i   (valid_commit_valid),
+    .commit_i         (valid_commit),
+    .rec_credit_o     (valid_rec_credit),
     .sb_open_valid_i  (sb_open_valid),
     .sb_open_i        (sb_open),
     .sb_close_valid_i (sb_close_valid),
@@ -905,6 +913,17 @@ module hsw_ftl_top
   assign map_set           = rebuild_set;
   assign rebuild_set_ready = map_set_ready;
 
+  // Recount: rebuild clears the tracker's counters with its format walk and sends its records while the map engine
+  // is idle. Queue credits go back to rebuild while it counts, so the map engine's own count is not disturbed.
+  logic        rebuild_clear;
+  logic        rebuild_rec_valid;
+  commit_rec_t rebuild_rec;
+
+  assign valid_format       = format_start || rebuild_clear;
+  assign valid_commit_valid = commit_valid || rebuild_rec_valid;
+  assign valid_commit       = rebuild_rec_valid ? rebuild_rec : commit;
+  assign rec_credit         = valid_rec_credit && !rebuild_recount;
+
   // REBUILD_CTRL.START and the status registers come with the durability register block
   assign rebuild_start = 1'b0;
 
@@ -936,6 +955,12 @@ module hsw_ftl_top
     .clean_done_i      (map_clean_done),
     .seq_load_valid_o  (seq_load_valid),
     .seq_load_o        (seq_load),
+    .count_clear_o     (rebuild_clear),
+    .count_clear_busy_i(format_valid_busy),
+    .recount_o         (rebuild_recount),
+    .count_rec_valid_o (rebuild_rec_valid),
+    .count_rec_o       (rebuild_rec),
+    .count_rec_credit_i(valid_rec_credit && rebuild_recount),
     .link_rd_valid_i   (1'b0),
     .link_rd_sb_i      ('0),
     .link_rd_data_o    (rebuild_link),

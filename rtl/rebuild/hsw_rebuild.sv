@@ -46,6 +46,14 @@ module hsw_rebuild
     output logic           seq_load_valid_o,
     output seq_t           seq_load_o,
 
+    // Validity tracker recount
+    output logic        count_clear_o,
+    input  logic        count_clear_busy_i,
+    output logic        recount_o,
+    output logic        count_rec_valid_o,
+    output commit_rec_t count_rec_o,
+    input  logic        count_rec_credit_i,
+
     // Superblock headers found by the scan
     input  logic     link_rd_valid_i,
     input  sb_id_t   link_rd_sb_i,
@@ -78,7 +86,7 @@ module hsw_rebuild
   localparam int unsigned RecordWords = 5;
   localparam int unsigned WordIndexWidth = 3;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
     StClear,
     StAnchorWalk,
@@ -93,6 +101,7 @@ module hsw_rebuild
     StMerge,
     StSetDrain,
     StClean,
+    StCount,
     StSeqLoad,
     StFail
   } state_e;
@@ -142,6 +151,13 @@ module hsw_rebuild
   sb_id_t merge_rd_sb;
   logic merge_req_valid;
   dram_req_t merge_req;
+  logic count_start;
+  logic count_busy;
+  logic count_done;
+  logic count_req_valid;
+  dram_req_t count_req;
+  logic count_w_valid;
+  axi_w_t count_w;
 
   // ---------------------------------------------------------------------------
   // Incoming beats, registered once
@@ -537,7 +553,7 @@ module hsw_rebuild
       .dram_w_o        (image_w),
       .dram_r_valid_i  (dram_r_valid_i && image_busy),
       .dram_r_i        (dram_r_i),
-      .dram_b_valid_i  (dram_b_valid_i)
+      .dram_b_valid_i  (dram_b_valid_i && image_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -573,6 +589,39 @@ module hsw_rebuild
   );
 
   assign merge_start = (state_q == StImage) && image_done;
+
+  // ---------------------------------------------------------------------------
+  // Recount of the valid counters and bitmaps
+
+  hsw_rebuild_count u_count (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (count_start),
+      .lba_count_i     (cfg_i.lba_count),
+      .blocks_i        (cfg_i.blocks_per_plane),
+      .pages_i         (cfg_i.pages_per_block),
+      .map_base_i      (cfg_i.map_base),
+      .bitmap_base_i   (cfg_i.bitmap_base),
+      .busy_o          (count_busy),
+      .done_o          (count_done),
+      .clear_o         (count_clear_o),
+      .clear_busy_i    (count_clear_busy_i),
+      .recount_o       (recount_o),
+      .rec_valid_o     (count_rec_valid_o),
+      .rec_o           (count_rec_o),
+      .rec_credit_i    (count_rec_credit_i),
+      .dram_req_valid_o(count_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (count_req),
+      .dram_w_valid_o  (count_w_valid),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (count_w),
+      .dram_r_valid_i  (dram_r_valid_i && count_busy),
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i && count_busy)
+  );
+
+  assign count_start = (state_q == StClean) && clean_done_i;
 
   assign sysop_beat_ready_o = (state_q != StImage) || image_beat_ready;
   assign image_start        = (state_q == StOrder) && order_done;
@@ -610,7 +659,8 @@ module hsw_rebuild
   logic [AxiDataWidth-1:0] word0_q;
   logic [AxiDataWidth-1:0] word1_q;
 
-  assign dram_req_valid_o = rd_req_valid_q || order_req_valid || image_req_valid || merge_req_valid;
+  assign dram_req_valid_o = rd_req_valid_q || order_req_valid || image_req_valid || merge_req_valid ||
+                            count_req_valid;
 
   always_comb begin
     dram_req_o       = '0;
@@ -620,10 +670,11 @@ module hsw_rebuild
     if (order_busy) dram_req_o = order_req;
     if (image_busy) dram_req_o = image_req;
     if (merge_busy) dram_req_o = merge_req;
+    if (count_busy) dram_req_o = count_req;
   end
 
-  assign dram_w_valid_o   = image_w_valid;
-  assign dram_w_o         = image_w;
+  assign dram_w_valid_o   = image_w_valid || count_w_valid;
+  assign dram_w_o         = count_busy ? count_w : image_w;
   assign rd_done          = rd_busy_q && dram_r_valid_i && dram_r_i.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -880,7 +931,11 @@ module hsw_rebuild
 
         StClean: begin
           if (clean_valid_q && clean_ready_i) clean_valid_q <= 1'b0;
-          if (clean_done_i) state_q <= StSeqLoad;
+          if (clean_done_i) state_q <= StCount;
+        end
+
+        StCount: begin
+          if (count_done) state_q <= StSeqLoad;
         end
 
         // The later steps are not built, so rebuild ends here as a failure
@@ -922,8 +977,8 @@ module hsw_rebuild
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
-  `HSW_ASSERT(OneDramReader, $onehot0({rd_busy_q, order_busy, image_busy, merge_busy}))
-  `HSW_ASSERT(WritesOnlyFromImages, dram_w_valid_o |-> image_busy)
+  `HSW_ASSERT(OneDramReader, $onehot0({rd_busy_q, order_busy, image_busy, merge_busy, count_busy}))
+  `HSW_ASSERT(WritesOnlyFromImagesOrCount, dram_w_valid_o |-> image_busy || count_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_HANDSHAKE(CleanHandshake, clean_valid_o, clean_ready_i, clean_o)

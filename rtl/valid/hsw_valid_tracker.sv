@@ -16,6 +16,9 @@ module hsw_valid_tracker
     input  logic format_i,
     output logic format_busy_o,
 
+    // Rebuild recount: records then raise counts in the counter RAM and send no count events
+    input  logic recount_i,
+
     // Commit records
     input  logic        commit_valid_i,
     input  commit_rec_t commit_i,
@@ -398,6 +401,7 @@ module hsw_valid_tracker
   logic    [OpenSlots-1:0] c1_inc_hit_q;
   logic    [OpenSlots-1:0] c1_dec_hit_q;
   sb_id_t                  c1_sb_q;
+  logic                    c1_recount_q;
   seq_t                    c1_seq_q;
   stream_e                 c1_stream_q;
 
@@ -410,6 +414,7 @@ module hsw_valid_tracker
       c1_inc_hit_q <= '0;
       c1_dec_hit_q <= '0;
       c1_sb_q      <= '0;
+      c1_recount_q <= 1'b0;
       c1_seq_q     <= '0;
       c1_stream_q  <= StreamHost;
     end else begin
@@ -420,7 +425,8 @@ module hsw_valid_tracker
         c1_dec_q     <= c0_dec_q;
         c1_inc_hit_q <= c0_inc_hit;
         c1_dec_hit_q <= c0_dec_hit;
-        c1_sb_q      <= c0_dec_sb_q;
+        c1_sb_q      <= (recount_i && !c0_dec_q) ? c0_inc_sb_q : c0_dec_sb_q;
+        c1_recount_q <= recount_i;
         c1_seq_q     <= c0_seq_q;
         c1_stream_q  <= c0_stream_q;
       end
@@ -429,6 +435,7 @@ module hsw_valid_tracker
 
   // C1: open counters and the RAM read for closed ones
   logic                         c1_dec_closed;
+  logic                         c1_inc_closed;
   logic                         c1_close_hit;
   sb_count_t                    c1_close_count;
   logic                         open_alloc;
@@ -436,6 +443,8 @@ module hsw_valid_tracker
   logic                         open_any_free;
 
   assign c1_dec_closed = c1_valid_q && !c1_close_q && c1_dec_q && (c1_dec_hit_q == '0);
+  assign c1_inc_closed = c1_valid_q && !c1_close_q && c1_recount_q && c1_inc_q && !c1_dec_q &&
+                         (c1_inc_hit_q == '0);
   assign c1_close_hit  = c1_dec_hit_q != '0;
 
   always_comb begin
@@ -490,6 +499,7 @@ module hsw_valid_tracker
 
   logic c2_valid_q;
   logic c2_close_q;
+  logic c2_inc_q;
   sb_id_t c2_sb_q;
   seq_t c2_seq_q;
   stream_e c2_stream_q;
@@ -499,13 +509,15 @@ module hsw_valid_tracker
     if (!rst_ni) begin
       c2_valid_q       <= 1'b0;
       c2_close_q       <= 1'b0;
+      c2_inc_q         <= 1'b0;
       c2_sb_q          <= '0;
       c2_seq_q         <= '0;
       c2_stream_q      <= StreamHost;
       c2_close_count_q <= '0;
     end else begin
-      c2_valid_q <= c1_dec_closed || (c1_valid_q && c1_close_q);
+      c2_valid_q <= c1_dec_closed || c1_inc_closed || (c1_valid_q && c1_close_q);
       c2_close_q <= c1_close_q;
+      c2_inc_q   <= c1_inc_closed;
       if (c1_valid_q) begin
         c2_sb_q          <= c1_sb_q;
         c2_seq_q         <= c1_seq_q;
@@ -535,7 +547,7 @@ module hsw_valid_tracker
   assign bypass = last_valid_q && (last_sb_q == c2_sb_q);
   assign c2_old_count = bypass ? last_count_q : ram_count;
   assign c2_old_stream = bypass ? last_stream_q : stream_e'(ram_stream);
-  assign c2_new_count = c2_close_q ? c2_close_count_q : c2_old_count - 1'b1;
+  assign c2_new_count = c2_close_q ? c2_close_count_q : (c2_inc_q ? c2_old_count + 1'b1 : c2_old_count - 1'b1);
   assign c2_new_stream = c2_close_q ? c2_stream_q : c2_old_stream;
 
   assign ram_write = format_busy_q || c2_valid_q;
@@ -548,7 +560,7 @@ module hsw_valid_tracker
       .Width(SbCountWidth)
   ) u_count_ram (
       .clk_i    (clk_i),
-      .rd_req_i (c1_dec_closed),
+      .rd_req_i (c1_dec_closed || c1_inc_closed),
       .rd_addr_i(c1_sb_q),
       .rd_data_o(ram_count),
       .wr_req_i (ram_write),
@@ -561,7 +573,7 @@ module hsw_valid_tracker
       .Width(2)
   ) u_stream_ram (
       .clk_i    (clk_i),
-      .rd_req_i (c1_dec_closed),
+      .rd_req_i (c1_dec_closed || c1_inc_closed),
       .rd_addr_i(c1_sb_q),
       .rd_data_o(ram_stream),
       .wr_req_i (ram_write),
@@ -584,7 +596,7 @@ module hsw_valid_tracker
         last_count_q  <= c2_new_count;
         last_stream_q <= c2_new_stream;
       end
-      cnt_evt_valid_o <= c2_valid_q && !format_busy_q;
+      cnt_evt_valid_o <= c2_valid_q && !format_busy_q && !c2_inc_q;
       if (c2_valid_q) begin
         cnt_evt_o.sb      <= c2_sb_q;
         cnt_evt_o.count   <= c2_new_count;
@@ -610,10 +622,11 @@ module hsw_valid_tracker
   `HSW_ASSERT(CloseQueueHasRoom, sb_close_valid_i |-> close_push_ready)
   `HSW_ASSERT(ChunkQueueHasRoom, chunk_accept |-> chunk_push_ready)
   `HSW_ASSERT(OpenSlotAvailable, sb_open_valid_i |-> open_known || open_any_free)
-  `HSW_ASSERT(IncrementOnlyOpen, c1_valid_q && !c1_close_q && c1_inc_q |-> c1_inc_hit_q != '0)
+  `HSW_ASSERT(IncrementOnlyOpen, c1_valid_q && !c1_close_q && c1_inc_q && !c1_recount_q |-> c1_inc_hit_q != '0)
   `HSW_ASSERT(CloseOfOpenSuperblock, c1_valid_q && c1_close_q |-> c1_close_hit)
   `HSW_ASSERT(ClosedCountNoUnderflow,
-              c2_valid_q && !c2_close_q && !format_busy_q |-> c2_old_count != '0)
+              c2_valid_q && !c2_close_q && !c2_inc_q && !format_busy_q |-> c2_old_count != '0)
+  `HSW_ASSERT(RecountOnlySets, c0_valid_q && recount_i |-> !c0_dec_q)
   `HSW_ASSERT(
       OpenCountNoUnderflow,
       c1_valid_q && !c1_close_q |-> ((c1_dec_hit_q & ~c1_inc_hit_q) == '0) || (c1_close_count != '0))

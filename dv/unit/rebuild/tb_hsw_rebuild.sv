@@ -16,6 +16,7 @@ module tb_hsw_rebuild;
   localparam logic [39:0] CkptBase = 40'h20_0000_0000;
   localparam logic [39:0] BbtBase = 40'h30_0000_0000;
   localparam logic [39:0] RebuildBase = 40'h40_0000_0000;
+  localparam logic [39:0] BitmapBase = 40'h50_0000_0000;
   localparam logic [63:0] CheckpointC = 64'h0000_0001_0000_1000;
   localparam logic [63:0] CheckpointCEnd = 64'h0000_0001_0000_1100;
   localparam logic [63:0] OldC = 64'h0000_0001_0000_0500;
@@ -69,6 +70,12 @@ module tb_hsw_rebuild;
   logic clean_done;
   logic seq_load_valid;
   seq_t seq_load;
+  logic count_clear;
+  logic count_clear_busy;
+  logic recount;
+  logic count_rec_valid;
+  commit_rec_t count_rec;
+  logic count_rec_credit;
   logic dram_req_valid;
   logic dram_req_ready;
   dram_req_t dram_req;
@@ -108,6 +115,12 @@ module tb_hsw_rebuild;
       .clean_done_i      (clean_done),
       .seq_load_valid_o  (seq_load_valid),
       .seq_load_o        (seq_load),
+      .count_clear_o     (count_clear),
+      .count_clear_busy_i(count_clear_busy),
+      .recount_o         (recount),
+      .count_rec_valid_o (count_rec_valid),
+      .count_rec_o       (count_rec),
+      .count_rec_credit_i(count_rec_credit),
       .link_rd_valid_i   (link_rd_valid),
       .link_rd_sb_i      (link_rd_sb),
       .link_rd_data_o    (link_rd_data),
@@ -150,6 +163,7 @@ module tb_hsw_rebuild;
   logic [255:0] dram[logic [39:0]];
   bit bad_plane[logic [31:0]];  // keyed by {block, die, plane}
   sb_link_t expect_link[Blocks];
+  int dies_used[$];
   sb_state_e sbt_state[Blocks];
   logic [63:0] sbt_close[Blocks];
 
@@ -170,7 +184,21 @@ module tb_hsw_rebuild;
     return w;
   endfunction
 
+  // Map table of the checkpoint: unmapped, uncorrectable and mapped entries mixed
+  function automatic logic [31:0] map_entry(int lba);
+    if (lba % 5 == 0) return 32'hFFFF_FFFF;
+    if (lba % 7 == 0) return 32'hFFFF_FFFE;
+    return ppa_of(2 + lba % 40, (lba / 40) % Pages, dies_used[lba % 4], lba % 16);
+  endfunction
+
+  function automatic logic [255:0] map_word(int index, int word);
+    logic [255:0] w;
+    for (int k = 0; k < 8; k++) w[32*k+:32] = map_entry(index * 1024 + word * 8 + k);
+    return w;
+  endfunction
+
   function automatic logic [255:0] expected_word(int part, int index, int word);
+    if (part == 0) return map_word(index, word);
     if (part == 1 && index == 0 && word < Blocks) return sbt_word(word);
     if (part == 2 && index == 0 && word < Blocks) return bbt_word(word);
     return part_word(part, index, word, CheckpointC);
@@ -205,7 +233,6 @@ module tb_hsw_rebuild;
   // System superblock writer: units in placement order over the dies in use
   int sys_block;
   int sys_offset;
-  int dies_used[$];
 
   function automatic logic [31:0] next_sys_ppa();
     int page;
@@ -231,6 +258,9 @@ module tb_hsw_rebuild;
     end
     if (part == 2 && index == 0 && c == CheckpointC) begin
       for (int w = 0; w < Blocks; w++) funit.words[w] = bbt_word(w);
+    end
+    if (part == 0 && c == CheckpointC) begin
+      for (int w = 0; w < 128; w++) funit.words[w] = map_word(index, w);
     end
     put_sys(funit);
   endtask
@@ -426,6 +456,40 @@ module tb_hsw_rebuild;
   int clean_done_at;
   int sets_at_clean;
   seq_t loads_seen[$];
+
+  // Validity tracker: a counter walk after the clear pulse, and one queue credit back per record some cycles later
+  commit_rec_t recs_seen[$];
+  int credit_at[$];
+  int clear_left;
+  int clears_seen;
+
+  assign count_clear_busy = clear_left > 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_rec_credit <= 1'b0;
+      credit_at.delete();
+      clear_left = 0;
+    end else begin
+      if (clear_left > 0) clear_left--;
+      if (count_clear) begin
+        clears_seen++;
+        clear_left = 300;
+      end
+      if (count_rec_valid) begin
+        if (!recount) fail("record to the tracker outside recount");
+        if (clear_left > 0) fail("record while the counters are being cleared");
+        recs_seen.push_back(count_rec);
+        credit_at.push_back(cycle + $urandom_range(2, 30));
+        if (credit_at.size() > 32) fail("more records outstanding than the tracker's queue holds");
+      end
+      count_rec_credit <= 1'b0;
+      if (credit_at.size() > 0 && credit_at[0] <= cycle) begin
+        count_rec_credit <= 1'b1;
+        void'(credit_at.pop_front());
+      end
+    end
+  end
 
   // SETs land some cycles after they are taken; the clean must come after the last one landed
   assign set_idle = set_done_at.size() == 0;
@@ -682,6 +746,37 @@ module tb_hsw_rebuild;
     $display("footer images: %0d superblocks, %0d entries", image, entries);
   endtask
 
+  // Recount: bitmap rows zeroed, and one record per mapped LBA of the map table, in LBA order
+  task automatic check_recount();
+    int want;
+    int bad;
+    int zero_bad;
+    want = 0;
+    bad = 0;
+    zero_bad = 0;
+    if (clears_seen != 1) fail($sformatf("%0d counter clears, expected 1", clears_seen));
+    for (int lba = 0; lba < LbaCount; lba++) begin
+      logic [31:0] e;
+      e = map_entry(lba);
+      if (e == 32'hFFFF_FFFF || e == 32'hFFFF_FFFE) continue;
+      if (want >= recs_seen.size() || recs_seen[want].lba != 32'(lba) || recs_seen[want].new_ppa != e ||
+          recs_seen[want].old_ppa != 32'hFFFF_FFFF || recs_seen[want].kind != CommitWrite)
+        bad++;
+      want++;
+    end
+    if (recs_seen.size() != want) fail($sformatf("%0d recount records, expected %0d", recs_seen.size(), want));
+    if (bad != 0) fail($sformatf("%0d recount records wrong", bad));
+    for (int sb = 0; sb < Blocks; sb++) begin
+      for (int k = 0; k < Pages * 4; k++) begin
+        logic [39:0] addr;
+        addr = BitmapBase + (40'(sb) << 17) + 40'(k * 32);
+        if (!dram.exists(addr) || dram[addr] != '0) zero_bad++;
+      end
+    end
+    if (zero_bad != 0) fail($sformatf("%0d bitmap words not zeroed", zero_bad));
+    $display("recount: %0d records, bitmap rows of %0d superblocks zeroed", recs_seen.size(), Blocks);
+  endtask
+
   // Every data record above C, in sequence order, as SETs
   task automatic check_sets();
     int bad;
@@ -838,6 +933,8 @@ module tb_hsw_rebuild;
     int started;
     started = cycle;
     sets_seen.delete();
+    recs_seen.delete();
+    clears_seen = 0;
     loads_seen.delete();
     cleans_seen = 0;
     ops_seen = 0;
@@ -933,6 +1030,7 @@ module tb_hsw_rebuild;
     cfg.ckpt_base = CkptBase;
     cfg.bbt_base = BbtBase;
     cfg.rebuild_base = RebuildBase;
+    cfg.bitmap_base = BitmapBase;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -946,6 +1044,7 @@ module tb_hsw_rebuild;
     check_chains();
     check_images();
     check_sets();
+    check_recount();
     if (max_busy_dies < 4) fail($sformatf("only %0d dies were busy at once", max_busy_dies));
 
     // No anchor anywhere

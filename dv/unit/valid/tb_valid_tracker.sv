@@ -20,6 +20,7 @@ module tb_valid_tracker;
   cfg_t cfg;
   logic format_start;
   logic format_busy;
+  logic recount;
   logic commit_valid;
   commit_rec_t commit;
   logic rec_credit;
@@ -52,6 +53,7 @@ module tb_valid_tracker;
       .cfg_i           (cfg),
       .format_i        (format_start),
       .format_busy_o   (format_busy),
+      .recount_i       (recount),
       .commit_valid_i  (commit_valid),
       .commit_i        (commit),
       .rec_credit_o    (rec_credit),
@@ -611,6 +613,7 @@ module tb_valid_tracker;
     cfg = '0;
     cfg.bitmap_base = 40'h10_0000_0000;
     bm_req_valid = 1'b0;
+    recount = 1'b0;
     idle_inputs();
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -696,6 +699,55 @@ module tb_valid_tracker;
     end
     check_counts();
     check_bitmap();
+
+    // Phase 4: recount as rebuild does it. After a format and with the bitmap zero, one write record per mapped LBA
+    // raises the count of a closed superblock in the counter RAM, and no count event leaves.
+    begin
+      int recs;
+      recs = 0;
+      mem.delete();
+      ref_bit.delete();
+      exp_evts.delete();
+      for (int s = 0; s < NumSb; s++) begin
+        ref_count[s] = 0;
+        sb_state[s]  = 2;
+      end
+      idle_inputs();
+      @(posedge clk);
+      format_start <= 1'b1;
+      @(posedge clk);
+      format_start <= 1'b0;
+      @(posedge clk);
+      while (format_busy) @(posedge clk);
+      recount <= 1'b1;
+      for (int l = 0; l < NumLba; l++) begin
+        idle_inputs();
+        if (!reserved(map_ppa[l])) begin
+          while (credits == 0) @(posedge clk);
+          credits--;
+          commit_valid <= 1'b1;
+          commit.kind <= CommitWrite;
+          commit.lba <= l;
+          commit.old_ppa <= 32'hFFFF_FFFF;
+          commit.new_ppa <= map_ppa[l];
+          commit.seq <= '0;
+          commit.stream <= StreamHost;
+          commit.handle <= '0;
+          commit.fua <= 1'b0;
+          ref_bit[map_ppa[l]] = 1'b1;
+          ref_count[map_ppa[l][31:20]]++;
+          recs++;
+          @(posedge clk);
+        end
+      end
+      idle_inputs();
+      drain();
+      recount <= 1'b0;
+      @(posedge clk);
+      check_counts();
+      check_bitmap();
+      $display("phase 4: recount of %0d mapped LBAs", recs);
+    end
 
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d errors", errors);
