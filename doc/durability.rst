@@ -527,8 +527,43 @@ and sends no count event. At the top the records share the tracker's commit inpu
 during rebuild, and the credits go to rebuild while it counts. While the counter RAM is cleared, STATUS shows
 FORMAT_BUSY.
 
+Placement (``hsw_rebuild_place``) then takes every superblock below GEO_BLOCKS in order, with its word of the
+superblock table image, its link RAM entry and a flag set by the header scan when page 0 read back anything but
+ERASED on some die. It loads the superblock table through the load port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - superblock
+     - loaded as
+     - placement
+   * - 0 and 1
+     - reserved
+     - keep
+   * - retired in the table image
+     - retired
+     - keep
+   * - with a header, data stream
+     - closed, with the header's stream, erase count and open sequence, close sequence the highest sequence seen
+     - keep, and a close event to the validity tracker
+   * - with a header, system stream
+     - closed, as above
+     - keep (the next checkpoint releases it)
+   * - no header, page 0 not erased (a torn erase or program)
+     - closed
+     - erase
+   * - no header, page 0 erased
+     - free, with the table image's erase count
+     - free
+
+While the tracker is still in recount, a close event for a superblock without an open counter reads its recounted
+count from the counter RAM and sends it on as a closing count event, so the victim selector holds every data
+superblock with its count, including those whose count is zero and that now need an erase.
+
 Last, the sequence counter is loaded with the higher of the highest sequence seen and ``C_end``, so the next
-sequence assigned is above both.
+sequence assigned is above both. The anchor found in step 1 is offered to the checkpoint engine as ``anchor_pos_t``:
+its superblock, generation and ``C``, and as next page the page above the anchor, or the one above that if the
+anchor's unit on the next page was programmed or torn.
 
 Footers are not read yet, so a closed superblock is scanned like an open one. That costs a read per die-page instead
 of one per footer unit, and the void flag of a failed slot is not recovered: the failed unit's own spare, if it
@@ -563,18 +598,18 @@ Failure information
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Steps 1 to 4 are built, step 5 for scanned superblocks, step 6 for data records, the clean and recount of step 7 and
-the sequence load of step 8. Not built are the reading of footers, the journal's trim and uncorrectable records in
-the merge, the placement of the superblocks (free pool, closed with their counts to the victim selector, system) and
-the final checkpoint. A rebuild therefore ends after the sequence load with failure info 15 and firmware must
-format. A trim or an uncorrectable mark made after ``C`` would
+Steps 1 to 7 are built, step 5 for scanned superblocks only and step 6 for data records only, and of step 8 the
+sequence load. Not built are the reading of footers, the journal's trim and uncorrectable records in the merge and
+the start of the final checkpoint. A rebuild therefore ends after the sequence load with failure info 15, and
+firmware must format. A trim or an uncorrectable mark made after ``C`` would
 be lost by the merge as it stands.
 
 The unit testbench (``make test TESTS=rebuild_unit``) runs steps 1 to 6 on 2 channels of 2 dies with 8 pages per
 block, 64 superblocks, die reads of 20 to 120 cycles and DRAM reads of 40 cycles. It checks the loaded parts, the
 headers, the replay set and chains, every image word, the SETs in sequence order, the clean after the last SET, the
-recount records and zeroed bitmap rows, and the sequence loaded, against its own model. It took 36,832 cycles from
-START to the sequence load, with 392 system ops, 624 SETs and 2,808 recount records. The validity tracker's own
+recount records and zeroed bitmap rows, every superblock's placement and close event, the anchor handed on, and the
+sequence loaded, against its own model. It took 39,614 cycles from START to the sequence load, with 392 system ops,
+624 SETs, 2,808 recount records and 64 superblocks placed. The validity tracker's own
 testbench (``make test TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4. The top-level rebuild time is not
 measured, because START is not wired to a register on this branch yet.
 

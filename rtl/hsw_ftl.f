@@ -53,5 +53,6 @@ rtl/rebuild/hsw_rebuild_image.sv
 rtl/rebuild/hsw_rebuild_stream.sv
 rtl/rebuild/hsw_rebuild_merge.sv
 rtl/rebuild/hsw_rebuild_count.sv
+rtl/rebuild/hsw_rebuild_place.sv
 rtl/rebuild/hsw_rebuild.sv
 rtl/hsw_ftl_top.sv

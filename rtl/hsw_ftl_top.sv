@@ -248,6 +248,8 @@ module hsw_ftl_top
   logic        valid_commit_valid;
   commit_rec_t valid_commit;
   logic        valid_rec_credit;
+  logic        valid_close_valid;
+  sb_close_evt_t valid_close;
   logic        rebuild_recount;
 
   // System ops to the flash scheduler
@@ -486,8 +488,8 @@ module hsw_ftl_top
     .rec_credit_o     (valid_rec_credit),
     .sb_open_valid_i  (sb_open_valid),
     .sb_open_i        (sb_open),
-    .sb_close_valid_i (sb_close_valid),
-    .sb_close_i       (sb_close),
+    .sb_close_valid_i (valid_close_valid),
+    .sb_close_i       (valid_close),
     .cnt_evt_valid_o  (cnt_evt_valid),
     .cnt_evt_o        (cnt_evt),
     .bm_req_valid_i   (bm_req_valid),
@@ -806,14 +808,12 @@ module hsw_ftl_top
   // load and release ports are idle.
   assign sbt_dump_valid   = 1'b0;
   assign sbt_dump_sb      = '0;
-  assign sbt_load_valid   = 1'b0;
-  assign sbt_load         = '0;
-  assign sbt_load_place   = SbLoadKeep;
+  // The load port is driven by rebuild
   assign sb_release_valid = 1'b0;
   assign sb_release_sb    = '0;
 
   logic unused_durability;
-  assign unused_durability = ^{sbt_dump_rsp_valid, sbt_dump_rsp, sbt_load_ready, sb_release_ready};
+  assign unused_durability = ^{sbt_dump_rsp_valid, sbt_dump_rsp, sb_release_ready};
 
   // ---------------------------------------------------------------------------
   // Journal
@@ -924,6 +924,14 @@ module hsw_ftl_top
   assign valid_commit       = rebuild_rec_valid ? rebuild_rec : commit;
   assign rec_credit         = valid_rec_credit && !rebuild_recount;
 
+  // Placement announces recounted superblocks to the tracker with close events; the allocator closes none meanwhile
+  logic          rebuild_close_valid;
+  sb_close_evt_t rebuild_close;
+  anchor_pos_t   rebuild_anchor;
+
+  assign valid_close_valid = sb_close_valid || rebuild_close_valid;
+  assign valid_close       = rebuild_close_valid ? rebuild_close : sb_close;
+
   // REBUILD_CTRL.START and the status registers come with the durability register block
   assign rebuild_start = 1'b0;
 
@@ -961,6 +969,13 @@ module hsw_ftl_top
     .count_rec_valid_o (rebuild_rec_valid),
     .count_rec_o       (rebuild_rec),
     .count_rec_credit_i(valid_rec_credit && rebuild_recount),
+    .count_close_valid_o(rebuild_close_valid),
+    .count_close_o     (rebuild_close),
+    .sb_load_valid_o   (sbt_load_valid),
+    .sb_load_ready_i   (sbt_load_ready),
+    .sb_load_o         (sbt_load),
+    .sb_load_place_o   (sbt_load_place),
+    .anchor_o          (rebuild_anchor),
     .link_rd_valid_i   (1'b0),
     .link_rd_sb_i      ('0),
     .link_rd_data_o    (rebuild_link),
@@ -985,7 +1000,7 @@ module hsw_ftl_top
   logic unused_rebuild;
   assign unused_rebuild = ^{rebuild_busy, rebuild_done, rebuild_failed, rebuild_info, rebuild_cycles, rebuild_c,
                             rebuild_c_end, rebuild_generation, rebuild_link, rebuild_chain_valid,
-                            rebuild_chain_head, rebuild_chain_tail, rebuild_max_seq, rebuild_sets};
+                            rebuild_chain_head, rebuild_chain_tail, rebuild_max_seq, rebuild_sets, rebuild_anchor};
 
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them
   assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;

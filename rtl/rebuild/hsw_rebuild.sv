@@ -53,6 +53,17 @@ module hsw_rebuild
     output logic        count_rec_valid_o,
     output commit_rec_t count_rec_o,
     input  logic        count_rec_credit_i,
+    output logic          count_close_valid_o,
+    output sb_close_evt_t count_close_o,
+
+    // Superblock table load port
+    output logic      sb_load_valid_o,
+    input  logic      sb_load_ready_i,
+    output sb_entry_t sb_load_o,
+    output sb_load_e  sb_load_place_o,
+
+    // Anchor found, for the checkpoint engine
+    output anchor_pos_t anchor_o,
 
     // Superblock headers found by the scan
     input  logic     link_rd_valid_i,
@@ -102,6 +113,7 @@ module hsw_rebuild
     StSetDrain,
     StClean,
     StCount,
+    StPlace,
     StSeqLoad,
     StFail
   } state_e;
@@ -158,6 +170,15 @@ module hsw_rebuild
   dram_req_t count_req;
   logic count_w_valid;
   axi_w_t count_w;
+  logic count_recount;
+  logic place_start;
+  logic place_busy;
+  logic place_done;
+  logic place_rd_valid;
+  sb_id_t place_rd_sb;
+  logic place_req_valid;
+  dram_req_t place_req;
+  logic dirty_rd;
 
   // ---------------------------------------------------------------------------
   // Incoming beats, registered once
@@ -400,6 +421,11 @@ module hsw_rebuild
   logic best_valid_q;
   logic [31:0] best_gen_q;
   ppa_t best_ppa_q;
+  logic anchor_better;
+
+  assign anchor_better = (state_q == StAnchorWalk) && beat_unit && (beat_q.tag == TagSpare) &&
+                         (beat_q.result == FopOk) && (beat_q.spare.stype == SpareAnchor) &&
+                         (!best_valid_q || (beat_q.spare.lba > best_gen_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -408,14 +434,35 @@ module hsw_rebuild
       best_ppa_q   <= '0;
     end else if (state_q == StClear) begin
       best_valid_q <= 1'b0;
-    end else if ((state_q == StAnchorWalk) && beat_unit && (beat_q.tag == TagSpare) &&
-                 (beat_q.result == FopOk) && (beat_q.spare.stype == SpareAnchor) &&
-                 (!best_valid_q || (beat_q.spare.lba > best_gen_q))) begin
+    end else if (anchor_better) begin
       best_valid_q <= 1'b1;
       best_gen_q   <= beat_q.spare.lba;
       best_ppa_q   <= {beat_sb, beat_page, beat_q.die, beat_q.unit};
     end
   end
+
+  // The unit above the best anchor, once programmed or torn, makes the next anchor page one higher
+  logic best_above_q;
+  ppa_fields_t best_at;
+
+  assign best_at = ppa_fields_t'(best_ppa_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_above_q <= 1'b0;
+    end else if ((state_q == StClear) || anchor_better) begin
+      best_above_q <= 1'b0;
+    end else if ((state_q == StAnchorWalk) && beat_unit && (beat_q.tag == TagSpare) &&
+                 (beat_q.result != FopErased) && (beat_sb == best_at.block) && (beat_q.die == best_at.die) &&
+                 (beat_q.unit == {best_at.plane, best_at.unit}) && (beat_page == best_at.page + 1'b1)) begin
+      best_above_q <= 1'b1;
+    end
+  end
+
+  assign anchor_o.sb         = best_at.block[0];
+  assign anchor_o.next_page  = {1'b0, best_at.page} + (PageWidth + 1)'(1) + (PageWidth + 1)'(best_above_q);
+  assign anchor_o.generation = generation_q;
+  assign anchor_o.c          = c_q;
 
   // ---------------------------------------------------------------------------
   // Superblock headers: unit u of a plane holds header bits [24u+23:24u]
@@ -606,7 +653,7 @@ module hsw_rebuild
       .done_o          (count_done),
       .clear_o         (count_clear_o),
       .clear_busy_i    (count_clear_busy_i),
-      .recount_o       (recount_o),
+      .recount_o       (count_recount),
       .rec_valid_o     (count_rec_valid_o),
       .rec_o           (count_rec_o),
       .rec_credit_i    (count_rec_credit_i),
@@ -622,13 +669,64 @@ module hsw_rebuild
   );
 
   assign count_start = (state_q == StClean) && clean_done_i;
+  assign recount_o   = count_recount || (state_q == StPlace);
+
+  // ---------------------------------------------------------------------------
+  // Placement
+
+  hsw_rebuild_place u_place (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (place_start),
+      .blocks_i        (cfg_i.blocks_per_plane),
+      .table_base_i    (cfg_i.ckpt_base),
+      .close_seq_i     (max_seq_o),
+      .busy_o          (place_busy),
+      .done_o          (place_done),
+      .link_rd_valid_o (place_rd_valid),
+      .link_rd_sb_o    (place_rd_sb),
+      .link_rd_data_i  (link_rd_data),
+      .dirty_i         (dirty_rd),
+      .load_valid_o    (sb_load_valid_o),
+      .load_ready_i    (sb_load_ready_i),
+      .load_o          (sb_load_o),
+      .load_place_o    (sb_load_place_o),
+      .close_valid_o   (count_close_valid_o),
+      .close_o         (count_close_o),
+      .dram_req_valid_o(place_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (place_req),
+      .dram_r_valid_i  (dram_r_valid_i && place_busy),
+      .dram_r_i        (dram_r_i)
+  );
+
+  assign place_start = (state_q == StCount) && count_done;
 
   assign sysop_beat_ready_o = (state_q != StImage) || image_beat_ready;
   assign image_start        = (state_q == StOrder) && order_done;
 
   assign ram_rd_valid   = order_busy ? order_rd_valid : image_busy ? image_rd_valid :
-                          merge_busy ? merge_rd_valid : link_rd_valid_i;
-  assign ram_rd_sb      = order_busy ? order_rd_sb : image_busy ? image_rd_sb : merge_busy ? merge_rd_sb : link_rd_sb_i;
+                          merge_busy ? merge_rd_valid : place_busy ? place_rd_valid : link_rd_valid_i;
+  assign ram_rd_sb      = order_busy ? order_rd_sb : image_busy ? image_rd_sb : merge_busy ? merge_rd_sb :
+                          place_busy ? place_rd_sb : link_rd_sb_i;
+
+  // Page 0 of the superblock read back not erased on some die, whether or not it held a header
+  logic dirty_write;
+
+  assign dirty_write = (state_q == StClear) || ((state_q == StHeaderWalk) && walk_done && live_next);
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width(1)
+  ) u_dirty_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (place_rd_valid),
+      .rd_addr_i(place_rd_sb),
+      .rd_data_o(dirty_rd),
+      .wr_req_i (dirty_write),
+      .wr_addr_i((state_q == StClear) ? sb_id_t'(clear_q) : beat_sb),
+      .wr_data_i(state_q != StClear)
+  );
   assign ram_wr_valid   = order_busy ? order_wr_valid : link_write;
   assign ram_wr_sb      = order_busy ? order_wr_sb : link_write_sb;
   assign ram_wr_data    = order_busy ? order_wr_data : link_write_data;
@@ -660,7 +758,7 @@ module hsw_rebuild
   logic [AxiDataWidth-1:0] word1_q;
 
   assign dram_req_valid_o = rd_req_valid_q || order_req_valid || image_req_valid || merge_req_valid ||
-                            count_req_valid;
+                            count_req_valid || place_req_valid;
 
   always_comb begin
     dram_req_o       = '0;
@@ -671,6 +769,7 @@ module hsw_rebuild
     if (image_busy) dram_req_o = image_req;
     if (merge_busy) dram_req_o = merge_req;
     if (count_busy) dram_req_o = count_req;
+    if (place_busy) dram_req_o = place_req;
   end
 
   assign dram_w_valid_o   = image_w_valid || count_w_valid;
@@ -712,7 +811,6 @@ module hsw_rebuild
 
   logic record_ok;
   logic parts_ok;
-  ppa_fields_t best_fields;
   ppa_fields_t record_fields;
 
   assign list_count    = word1_q[31:0];
@@ -720,7 +818,6 @@ module hsw_rebuild
                          (list_count <= ListMax) && (word1_q[63:32] == generation_q) &&
                          (word1_q[95:64] == cfg_i.lba_count);
   assign parts_ok      = loaded_q >= 34'(part_units_q[0]) + 34'(part_units_q[1]) + 34'(part_units_q[2]);
-  assign best_fields   = ppa_fields_t'(best_ppa_q);
   assign record_fields = ppa_fields_t'(dram_r_i.data[95:64]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -795,9 +892,9 @@ module hsw_rebuild
               direct_valid_q <= 1'b1;
               direct_q       <= '0;
               direct_q.opcode    <= FopRead;
-              direct_q.die       <= best_fields.die;
-              direct_q.block     <= best_fields.block;
-              direct_q.page      <= best_fields.page;
+              direct_q.die       <= best_at.die;
+              direct_q.block     <= best_at.block;
+              direct_q.page      <= best_at.page;
               direct_q.unit_mask <= DiePageUnits'(1) << best_ppa_q[UnitIndexWidth-1:0];
               direct_q.dram_base <= cfg_i.rebuild_base + (dram_addr_t'(ScratchAnchor) << UnitShift);
               direct_q.tag       <= TagDirect;
@@ -935,7 +1032,11 @@ module hsw_rebuild
         end
 
         StCount: begin
-          if (count_done) state_q <= StSeqLoad;
+          if (count_done) state_q <= StPlace;
+        end
+
+        StPlace: begin
+          if (place_done) state_q <= StSeqLoad;
         end
 
         // The later steps are not built, so rebuild ends here as a failure
@@ -973,11 +1074,11 @@ module hsw_rebuild
   logic unused_rebuild;
   assign unused_rebuild = ^{dram_b_i, dram_r_i.id, dram_r_i.resp, record_ppa_q,
                             direct_ok_q, beat_q.plane_result, header.zero, word0_q[255:192], word1_q[255:96],
-                            best_fields.plane, best_fields.unit, record_fields.plane, record_fields.unit};
+                            best_at.plane, best_at.unit, record_fields.plane, record_fields.unit};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
-  `HSW_ASSERT(OneDramReader, $onehot0({rd_busy_q, order_busy, image_busy, merge_busy, count_busy}))
+  `HSW_ASSERT(OneDramReader, $onehot0({rd_busy_q, order_busy, image_busy, merge_busy, count_busy, place_busy}))
   `HSW_ASSERT(WritesOnlyFromImagesOrCount, dram_w_valid_o |-> image_busy || count_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)

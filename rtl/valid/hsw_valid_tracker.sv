@@ -437,6 +437,7 @@ module hsw_valid_tracker
   logic                         c1_dec_closed;
   logic                         c1_inc_closed;
   logic                         c1_close_hit;
+  logic                         c1_announce;
   sb_count_t                    c1_close_count;
   logic                         open_alloc;
   logic      [OpenIdxWidth-1:0] open_free_idx;
@@ -446,6 +447,7 @@ module hsw_valid_tracker
   assign c1_inc_closed = c1_valid_q && !c1_close_q && c1_recount_q && c1_inc_q && !c1_dec_q &&
                          (c1_inc_hit_q == '0);
   assign c1_close_hit  = c1_dec_hit_q != '0;
+  assign c1_announce   = c1_valid_q && c1_close_q && c1_recount_q && !c1_close_hit;
 
   always_comb begin
     c1_close_count = '0;
@@ -500,6 +502,7 @@ module hsw_valid_tracker
   logic c2_valid_q;
   logic c2_close_q;
   logic c2_inc_q;
+  logic c2_announce_q;
   sb_id_t c2_sb_q;
   seq_t c2_seq_q;
   stream_e c2_stream_q;
@@ -510,6 +513,7 @@ module hsw_valid_tracker
       c2_valid_q       <= 1'b0;
       c2_close_q       <= 1'b0;
       c2_inc_q         <= 1'b0;
+      c2_announce_q    <= 1'b0;
       c2_sb_q          <= '0;
       c2_seq_q         <= '0;
       c2_stream_q      <= StreamHost;
@@ -518,6 +522,7 @@ module hsw_valid_tracker
       c2_valid_q <= c1_dec_closed || c1_inc_closed || (c1_valid_q && c1_close_q);
       c2_close_q <= c1_close_q;
       c2_inc_q   <= c1_inc_closed;
+      c2_announce_q <= c1_announce;
       if (c1_valid_q) begin
         c2_sb_q          <= c1_sb_q;
         c2_seq_q         <= c1_seq_q;
@@ -547,7 +552,9 @@ module hsw_valid_tracker
   assign bypass = last_valid_q && (last_sb_q == c2_sb_q);
   assign c2_old_count = bypass ? last_count_q : ram_count;
   assign c2_old_stream = bypass ? last_stream_q : stream_e'(ram_stream);
-  assign c2_new_count = c2_close_q ? c2_close_count_q : (c2_inc_q ? c2_old_count + 1'b1 : c2_old_count - 1'b1);
+  // In recount a close of a superblock without an open counter announces its recounted count
+  assign c2_new_count = c2_close_q ? (c2_announce_q ? c2_old_count : c2_close_count_q) :
+                                     (c2_inc_q ? c2_old_count + 1'b1 : c2_old_count - 1'b1);
   assign c2_new_stream = c2_close_q ? c2_stream_q : c2_old_stream;
 
   assign ram_write = format_busy_q || c2_valid_q;
@@ -560,7 +567,7 @@ module hsw_valid_tracker
       .Width(SbCountWidth)
   ) u_count_ram (
       .clk_i    (clk_i),
-      .rd_req_i (c1_dec_closed || c1_inc_closed),
+      .rd_req_i (c1_dec_closed || c1_inc_closed || c1_announce),
       .rd_addr_i(c1_sb_q),
       .rd_data_o(ram_count),
       .wr_req_i (ram_write),
@@ -573,7 +580,7 @@ module hsw_valid_tracker
       .Width(2)
   ) u_stream_ram (
       .clk_i    (clk_i),
-      .rd_req_i (c1_dec_closed || c1_inc_closed),
+      .rd_req_i (c1_dec_closed || c1_inc_closed || c1_announce),
       .rd_addr_i(c1_sb_q),
       .rd_data_o(ram_stream),
       .wr_req_i (ram_write),
@@ -623,7 +630,7 @@ module hsw_valid_tracker
   `HSW_ASSERT(ChunkQueueHasRoom, chunk_accept |-> chunk_push_ready)
   `HSW_ASSERT(OpenSlotAvailable, sb_open_valid_i |-> open_known || open_any_free)
   `HSW_ASSERT(IncrementOnlyOpen, c1_valid_q && !c1_close_q && c1_inc_q && !c1_recount_q |-> c1_inc_hit_q != '0)
-  `HSW_ASSERT(CloseOfOpenSuperblock, c1_valid_q && c1_close_q |-> c1_close_hit)
+  `HSW_ASSERT(CloseOfOpenSuperblock, c1_valid_q && c1_close_q |-> c1_close_hit || c1_recount_q)
   `HSW_ASSERT(ClosedCountNoUnderflow,
               c2_valid_q && !c2_close_q && !c2_inc_q && !format_busy_q |-> c2_old_count != '0)
   `HSW_ASSERT(RecountOnlySets, c0_valid_q && recount_i |-> !c0_dec_q)

@@ -76,6 +76,13 @@ module tb_hsw_rebuild;
   logic count_rec_valid;
   commit_rec_t count_rec;
   logic count_rec_credit;
+  logic count_close_valid;
+  sb_close_evt_t count_close;
+  logic sb_load_valid;
+  logic sb_load_ready;
+  sb_entry_t sb_load;
+  sb_load_e sb_load_place;
+  anchor_pos_t anchor;
   logic dram_req_valid;
   logic dram_req_ready;
   dram_req_t dram_req;
@@ -121,6 +128,13 @@ module tb_hsw_rebuild;
       .count_rec_valid_o (count_rec_valid),
       .count_rec_o       (count_rec),
       .count_rec_credit_i(count_rec_credit),
+      .count_close_valid_o(count_close_valid),
+      .count_close_o     (count_close),
+      .sb_load_valid_o   (sb_load_valid),
+      .sb_load_ready_i   (sb_load_ready),
+      .sb_load_o         (sb_load),
+      .sb_load_place_o   (sb_load_place),
+      .anchor_o          (anchor),
       .link_rd_valid_i   (link_rd_valid),
       .link_rd_sb_i      (link_rd_sb),
       .link_rd_data_o    (link_rd_data),
@@ -171,6 +185,7 @@ module tb_hsw_rebuild;
     logic [255:0] w;
     w = '0;
     w[2:0] = sbt_state[sb];
+    w[31:16] = 16'(sb * 3);
     w[191:128] = sbt_close[sb];
     w[255:192] = 64'hDEAD_0000_0000_0000 | 64'(sb);
     return w;
@@ -456,6 +471,27 @@ module tb_hsw_rebuild;
   int clean_done_at;
   int sets_at_clean;
   seq_t loads_seen[$];
+
+  // Superblock table load port and the close events that announce recounted superblocks
+  typedef struct {
+    sb_entry_t entry;
+    sb_load_e place;
+  } load_t;
+  load_t placed_seen[$];
+  sb_close_evt_t closes_seen[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sb_load_ready <= 1'b0;
+    end else begin
+      if (sb_load_valid && sb_load_ready) placed_seen.push_back('{entry: sb_load, place: sb_load_place});
+      if (count_close_valid) begin
+        if (!recount) fail("close event to the tracker outside recount");
+        closes_seen.push_back(count_close);
+      end
+      sb_load_ready <= $urandom_range(0, 2) != 0;
+    end
+  end
 
   // Validity tracker: a counter walk after the clear pulse, and one queue credit back per record some cycles later
   commit_rec_t recs_seen[$];
@@ -777,6 +813,70 @@ module tb_hsw_rebuild;
     $display("recount: %0d records, bitmap rows of %0d superblocks zeroed", recs_seen.size(), Blocks);
   endtask
 
+  // Placement: every superblock loaded once, in order, where the rebuild steps put it
+  task automatic check_place();
+    int bad;
+    int closes;
+    int free_count;
+    int erase_count;
+    bad = 0;
+    closes = 0;
+    free_count = 0;
+    erase_count = 0;
+    if (placed_seen.size() != Blocks) fail($sformatf("%0d superblocks loaded, expected %0d", placed_seen.size(), Blocks));
+    for (int sb = 0; sb < Blocks && sb < placed_seen.size(); sb++) begin
+      sb_entry_t want;
+      sb_load_e want_place;
+      bit dirty;
+      dirty = 0;
+      foreach (dies_used[i])
+        for (int u = 0; u < 16; u++) if (read_cell(ppa_of(sb, 0, dies_used[i], u)).result != FopErased) dirty = 1;
+      want = '0;
+      want.sb = 12'(sb);
+      want.erase_count = 16'(sb * 3);
+      want_place = SbLoadKeep;
+      if (sb < 2) begin
+        want.state = SbReserved;
+      end else if (sbt_state[sb] == SbRetired) begin
+        want.state = SbRetired;
+      end else if (expect_link[sb].valid) begin
+        want.state = SbClosed;
+        want.stream = expect_link[sb].stream;
+        want.erase_count = expect_link[sb].erase_count;
+        want.open_seq = expect_link[sb].open_seq;
+        want.close_seq = expect_max_seq;
+        if (expect_link[sb].stream != StreamSys) begin
+          sb_close_evt_t want_close;
+          want_close.sb = 12'(sb);
+          want_close.seq = expect_max_seq;
+          want_close.stream = expect_link[sb].stream;
+          if (closes >= closes_seen.size() || closes_seen[closes] != want_close) bad++;
+          closes++;
+        end
+      end else if (dirty) begin
+        want.state = SbClosed;
+        want_place = SbLoadErase;
+        erase_count++;
+      end else begin
+        want.state = SbFree;
+        want_place = SbLoadFree;
+        free_count++;
+      end
+      if (placed_seen[sb].entry != want || placed_seen[sb].place != want_place) begin
+        if (bad < 5) $display("load of superblock %0d: %p %s, expected %p %s", sb, placed_seen[sb].entry,
+                              placed_seen[sb].place.name(), want, want_place.name());
+        bad++;
+      end
+    end
+    if (closes_seen.size() != closes) fail($sformatf("%0d close events, expected %0d", closes_seen.size(), closes));
+    if (bad != 0) fail($sformatf("%0d placements wrong", bad));
+    if (anchor.sb != 1'b1 || anchor.next_page != 11'd2 || anchor.generation != NewestGeneration ||
+        anchor.c != CheckpointC)
+      fail($sformatf("anchor handed on as %p", anchor));
+    $display("placement: %0d loaded, %0d free, %0d to erase, %0d announced to the victim selector", placed_seen.size(),
+             free_count, erase_count, closes_seen.size());
+  endtask
+
   // Every data record above C, in sequence order, as SETs
   task automatic check_sets();
     int bad;
@@ -836,6 +936,7 @@ module tb_hsw_rebuild;
     sbt_state[33] = SbFree;
     sbt_state[34] = SbFree;
     sbt_state[35] = SbFree;
+    sbt_state[40] = SbRetired;
 
     // Bad planes, known to the bad-block table of the checkpoint: plane 0 of die 0 in both anchor superblocks and in
     // a data superblock, whose header then comes from another plane
@@ -934,6 +1035,8 @@ module tb_hsw_rebuild;
     started = cycle;
     sets_seen.delete();
     recs_seen.delete();
+    placed_seen.delete();
+    closes_seen.delete();
     clears_seen = 0;
     loads_seen.delete();
     cleans_seen = 0;
@@ -1045,6 +1148,7 @@ module tb_hsw_rebuild;
     check_images();
     check_sets();
     check_recount();
+    check_place();
     if (max_busy_dies < 4) fail($sformatf("only %0d dies were busy at once", max_busy_dies));
 
     // No anchor anywhere
