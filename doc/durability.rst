@@ -511,9 +511,15 @@ without losing an entry when DRAM writes are slow.
 Step 6 (``hsw_rebuild_merge``) runs one reader per stream (``hsw_rebuild_stream``). A reader walks its chain oldest
 first, reads each image in 8-word bursts on its own DRAM ID (stream + 1), and gives every entry its PPA with a slot
 iterator that steps unit, good plane, die and page in placement order. It keeps entries with bit 0 set, spare type
-DATA and a sequence above ``C``. Once every stream that is not finished offers an entry, the lowest sequence goes to
-the map engine as a SET (``map_set_req_t``) and its stream moves on. The highest sequence among all entries read is
-kept for step 8.
+DATA and a sequence above ``C``. The system stream's reader keeps JOURNAL entries above ``C`` instead and hands each
+unit to the journal reader (``hsw_rebuild_journal``), which reads the unit into REBUILD_BASE + 8 KiB with a system op
+(tag 3), then its 128 records from DRAM. A trim record above ``C`` becomes a SET to unmapped for every LBA of its
+range, and an uncorrectable record a SET to the uncorrectable value, all at the record's sequence. Retirement
+records are not needed by the scan and are skipped. A journal unit that does not read OK gives no records.
+
+Once every source that is not finished (host, GC and cold readers, and the journal reader) offers a record, the
+lowest sequence goes to the map engine as a SET (``map_set_req_t``) and its source moves on. A trim keeps its place
+until its last LBA is sent. The highest sequence among all entries read is kept for step 8.
 
 When the last SET has landed (the map engine's SET idle flag), rebuild cleans the whole LBA range through the CLEAN
 port and waits for its done pulse.
@@ -561,9 +567,10 @@ count from the counter RAM and sends it on as a closing count event, so the vict
 superblock with its count, including those whose count is zero and that now need an erase.
 
 Last, the sequence counter is loaded with the higher of the highest sequence seen and ``C_end``, so the next
-sequence assigned is above both. The anchor found in step 1 is offered to the checkpoint engine as ``anchor_pos_t``:
-its superblock, generation and ``C``, and as next page the page above the anchor, or the one above that if the
-anchor's unit on the next page was programmed or torn.
+sequence assigned is above both. In the same cycle the anchor found in step 1 is handed to the checkpoint engine as
+``anchor_pos_t``: its superblock, generation and ``C``, and as next page the page above the anchor, or the one above
+that if the anchor's unit on the next page was programmed or torn. The next cycle starts the checkpoint, and
+rebuild is done (REBUILD_STATUS.DONE) when the checkpoint engine reports that checkpoint complete.
 
 Footers are not read yet, so a closed superblock is scanned like an open one. That costs a read per die-page instead
 of one per footer unit, and the void flag of a failed slot is not recovered: the failed unit's own spare, if it
@@ -572,11 +579,11 @@ reads back, becomes an entry, and its re-placement, which has a higher sequence,
 Rebuild scratch
 ~~~~~~~~~~~~~~~
 
-The anchor unit is read to REBUILD_BASE and the checkpoint record to REBUILD_BASE + 4096. Footer images follow in
-16 MiB areas from REBUILD_BASE + 16 MiB.
+The anchor unit is read to REBUILD_BASE, the checkpoint record to REBUILD_BASE + 4096 and each journal unit in turn
+to REBUILD_BASE + 8192. Footer images follow in 16 MiB areas from REBUILD_BASE + 16 MiB.
 
-Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read) and 2 (a single unit read by the step
-itself).
+Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read), 2 (a single unit read by the step
+itself) and 3 (a journal unit read by the merge).
 
 Failure information
 ~~~~~~~~~~~~~~~~~~~
@@ -592,26 +599,23 @@ Failure information
      - the checkpoint record is unreadable or wrong, or fewer part units than it lists read OK
    * - 3
      - more than 63 superblocks are to be replayed, which is more than the footer image areas
-   * - 15
-     - rebuild reached the end of the steps built in this release (see below)
 
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Steps 1 to 7 are built, step 5 for scanned superblocks only and step 6 for data records only, and of step 8 the
-sequence load. Not built are the reading of footers, the journal's trim and uncorrectable records in the merge and
-the start of the final checkpoint. A rebuild therefore ends after the sequence load with failure info 15, and
-firmware must format. A trim or an uncorrectable mark made after ``C`` would
-be lost by the merge as it stands.
+Every step is built except the reading of footers: a closed superblock is scanned like an open one. On this branch
+the checkpoint engine and REBUILD_CTRL are not wired at the top, so START is tied low and the checkpoint's done input
+is tied low. A rebuild started without a checkpoint engine would wait for it for ever.
 
-The unit testbench (``make test TESTS=rebuild_unit``) runs steps 1 to 6 on 2 channels of 2 dies with 8 pages per
-block, 64 superblocks, die reads of 20 to 120 cycles and DRAM reads of 40 cycles. It checks the loaded parts, the
-headers, the replay set and chains, every image word, the SETs in sequence order, the clean after the last SET, the
-recount records and zeroed bitmap rows, every superblock's placement and close event, the anchor handed on, and the
-sequence loaded, against its own model. It took 39,614 cycles from START to the sequence load, with 392 system ops,
-624 SETs, 2,808 recount records and 64 superblocks placed. The validity tracker's own
-testbench (``make test TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4. The top-level rebuild time is not
-measured, because START is not wired to a register on this branch yet.
+The unit testbench (``make test TESTS=rebuild_unit``) runs a whole rebuild on 2 channels of 2 dies with 8 pages per
+block, 64 superblocks, die reads of 20 to 120 cycles, DRAM reads of 40 cycles and a checkpoint model that ends 200
+cycles after its start. It checks the loaded parts, the headers, the replay set and chains, every image word, the
+SETs (data and journal records) in sequence order, the clean after the last SET, the recount records and zeroed
+bitmap rows, every superblock's placement and close event, the anchor handed on, the sequence loaded and the
+checkpoint started, against its own model. It took 40,007 cycles from START to DONE, with 394 system ops, 607 SETs,
+2,808 recount records and 64 superblocks placed. The validity tracker's own testbench (``make test
+TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4. The top-level rebuild time is
+not measured on this branch, because START is not wired to a register yet.
 
 Registers
 ---------

@@ -51,6 +51,7 @@ rtl/rebuild/hsw_rebuild_walk.sv
 rtl/rebuild/hsw_rebuild_order.sv
 rtl/rebuild/hsw_rebuild_image.sv
 rtl/rebuild/hsw_rebuild_stream.sv
+rtl/rebuild/hsw_rebuild_journal.sv
 rtl/rebuild/hsw_rebuild_merge.sv
 rtl/rebuild/hsw_rebuild_count.sv
 rtl/rebuild/hsw_rebuild_place.sv

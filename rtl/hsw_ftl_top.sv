@@ -928,6 +928,12 @@ module hsw_ftl_top
   logic          rebuild_close_valid;
   sb_close_evt_t rebuild_close;
   anchor_pos_t   rebuild_anchor;
+  logic          rebuild_anchor_valid;
+  logic          rebuild_ckpt_start;
+  logic          rebuild_ckpt_done;
+
+  // The checkpoint engine is not on this branch: its done output goes here once it is
+  assign rebuild_ckpt_done = 1'b0;
 
   assign valid_close_valid = sb_close_valid || rebuild_close_valid;
   assign valid_close       = rebuild_close_valid ? rebuild_close : sb_close;
@@ -975,7 +981,10 @@ module hsw_ftl_top
     .sb_load_ready_i   (sbt_load_ready),
     .sb_load_o         (sbt_load),
     .sb_load_place_o   (sbt_load_place),
+    .anchor_valid_o    (rebuild_anchor_valid),
     .anchor_o          (rebuild_anchor),
+    .ckpt_start_o      (rebuild_ckpt_start),
+    .ckpt_done_i       (rebuild_ckpt_done),
     .link_rd_valid_i   (1'b0),
     .link_rd_sb_i      ('0),
     .link_rd_data_o    (rebuild_link),
@@ -1000,7 +1009,8 @@ module hsw_ftl_top
   logic unused_rebuild;
   assign unused_rebuild = ^{rebuild_busy, rebuild_done, rebuild_failed, rebuild_info, rebuild_cycles, rebuild_c,
                             rebuild_c_end, rebuild_generation, rebuild_link, rebuild_chain_valid,
-                            rebuild_chain_head, rebuild_chain_tail, rebuild_max_seq, rebuild_sets, rebuild_anchor};
+                            rebuild_chain_head, rebuild_chain_tail, rebuild_max_seq, rebuild_sets, rebuild_anchor,
+                            rebuild_anchor_valid, rebuild_ckpt_start};
 
   // Statistics lanes are owned by one unit each, so a bitwise OR merges them
   assign stat_all = stat_intake | stat_map | stat_alloc | stat_gc | stat_sbm | stat_victim;

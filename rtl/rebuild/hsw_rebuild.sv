@@ -62,8 +62,11 @@ module hsw_rebuild
     output sb_entry_t sb_load_o,
     output sb_load_e  sb_load_place_o,
 
-    // Anchor found, for the checkpoint engine
+    // Anchor found, and the final checkpoint
+    output logic        anchor_valid_o,
     output anchor_pos_t anchor_o,
+    output logic        ckpt_start_o,
+    input  logic        ckpt_done_i,
 
     // Superblock headers found by the scan
     input  logic     link_rd_valid_i,
@@ -115,6 +118,8 @@ module hsw_rebuild
     StCount,
     StPlace,
     StSeqLoad,
+    StCkpt,
+    StCkptWait,
     StFail
   } state_e;
 
@@ -203,7 +208,7 @@ module hsw_rebuild
 
   assign beat_channel = beat_q.die[ChannelWidth-1:0];
   assign beat_unit    = beat_valid_q && !beat_q.header;
-  assign walk_beat    = beat_valid_q && (beat_q.tag != TagDirect);
+  assign walk_beat    = beat_valid_q && ((beat_q.tag == TagSpare) || (beat_q.tag == TagData));
   assign walk_done    = walk_beat && beat_q.last;
   assign direct_done  = beat_valid_q && (beat_q.tag == TagDirect) && beat_q.last;
 
@@ -284,12 +289,17 @@ module hsw_rebuild
   logic direct_valid_q;
   sysop_req_t direct_q;
 
-  assign sysop_valid_o  = direct_valid_q || walk_req_valid;
+  logic merge_sysop_valid;
+  sysop_req_t merge_sysop;
+
+  assign sysop_valid_o  = direct_valid_q || walk_req_valid || merge_sysop_valid;
   assign walk_req_ready = sysop_ready_i && !direct_valid_q;
 
   always_comb begin
     if (direct_valid_q) begin
       sysop_o = direct_q;
+    end else if (merge_sysop_valid) begin
+      sysop_o = merge_sysop;
     end else begin
       sysop_o     = walk_req;
       sysop_o.tag = walk_req.spare_only ? TagSpare : TagData;
@@ -618,6 +628,7 @@ module hsw_rebuild
       .dies_i          (dies_in_use(channels_q, dies_q)),
       .scratch_base_i  (cfg_i.rebuild_base),
       .bbt_base_i      (cfg_i.bbt_base),
+      .journal_base_i  (cfg_i.rebuild_base + (dram_addr_t'(ScratchJournal) << UnitShift)),
       .busy_o          (merge_busy),
       .done_o          (merge_done),
       .max_seq_o       (max_seq_o),
@@ -625,6 +636,11 @@ module hsw_rebuild
       .set_valid_o     (set_valid_o),
       .set_ready_i     (set_ready_i),
       .set_o           (set_o),
+      .sysop_valid_o   (merge_sysop_valid),
+      .sysop_ready_i   (sysop_ready_i),
+      .sysop_o         (merge_sysop),
+      .beat_valid_i    (beat_valid_q && (beat_q.tag == TagJournal)),
+      .beat_i          (beat_q),
       .link_rd_valid_o (merge_rd_valid),
       .link_rd_sb_o    (merge_rd_sb),
       .link_rd_data_i  (link_rd_data),
@@ -1039,10 +1055,16 @@ module hsw_rebuild
           if (place_done) state_q <= StSeqLoad;
         end
 
-        // The later steps are not built, so rebuild ends here as a failure
-        StSeqLoad: begin
-          state_q <= StFail;
-          info_q  <= InfoNotBuilt;
+        StSeqLoad: state_q <= StCkpt;
+
+        StCkpt: state_q <= StCkptWait;
+
+        // Rebuild ends with the end of its checkpoint
+        StCkptWait: begin
+          if (ckpt_done_i) begin
+            state_q <= StIdle;
+            done_q  <= 1'b1;
+          end
         end
 
         StFail: begin
@@ -1060,6 +1082,8 @@ module hsw_rebuild
   assign clean_o.first    = '0;
   assign clean_o.last     = cfg_i.lba_count - 1'b1;
   assign seq_load_valid_o = state_q == StSeqLoad;
+  assign anchor_valid_o   = state_q == StSeqLoad;
+  assign ckpt_start_o     = state_q == StCkpt;
   assign seq_load_o       = (max_seq_o > c_end_q) ? max_seq_o : c_end_q;
 
   assign busy_o       = state_q != StIdle;
@@ -1077,6 +1101,7 @@ module hsw_rebuild
                             best_at.plane, best_at.unit, record_fields.plane, record_fields.unit};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)
+  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid_q, walk_req_valid, merge_sysop_valid}))
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
   `HSW_ASSERT(OneDramReader, $onehot0({rd_busy_q, order_busy, image_busy, merge_busy, count_busy, place_busy}))
   `HSW_ASSERT(WritesOnlyFromImagesOrCount, dram_w_valid_o |-> image_busy || count_busy)

@@ -19,6 +19,7 @@ module hsw_rebuild_merge
     input  logic [NumDies-1:0]            dies_i,
     input  dram_addr_t                    scratch_base_i,
     input  dram_addr_t                    bbt_base_i,
+    input  dram_addr_t                    journal_base_i,
     output logic                          busy_o,
     output logic                          done_o,
     output seq_t                          max_seq_o,
@@ -28,6 +29,13 @@ module hsw_rebuild_merge
     output logic         set_valid_o,
     input  logic         set_ready_i,
     output map_set_req_t set_o,
+
+    // Journal unit reads
+    output logic        sysop_valid_o,
+    input  logic        sysop_ready_i,
+    output sysop_req_t  sysop_o,
+    input  logic        beat_valid_i,
+    input  sysop_beat_t beat_i,
 
     // Link RAM
     output logic     link_rd_valid_o,
@@ -55,13 +63,25 @@ module hsw_rebuild_merge
   logic [NumStreams-1:0] link_req;
   logic [NumStreams-1:0] link_gnt;
   sb_id_t [NumStreams-1:0] link_sb;
-  logic [NumStreams-1:0] req_valid;
-  logic [NumStreams-1:0] req_ready;
-  dram_req_t [NumStreams-1:0] req;
+  localparam int unsigned Readers = NumStreams + 1;
+  localparam int unsigned ReaderJournal = NumStreams;
+
+  logic [Readers-1:0] req_valid;
+  logic [Readers-1:0] req_ready;
+  dram_req_t [Readers-1:0] req;
+
+  // The system stream's heads are journal units, which the journal reader turns into records
+  logic [NumStreams-1:0] stream_exhausted;
+  logic [NumStreams-1:0] stream_valid;
+  logic [NumStreams-1:0] stream_pop;
+  lba_t [NumStreams-1:0] stream_lba;
+  ppa_t [NumStreams-1:0] stream_ppa;
+  seq_t [NumStreams-1:0] stream_seq;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     hsw_rebuild_stream #(
-        .ReadId(DramLocalIdWidth'(s + 1))
+        .ReadId (DramLocalIdWidth'(s + 1)),
+        .Journal(s == int'(StreamSys))
     ) u_stream (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -74,12 +94,12 @@ module hsw_rebuild_merge
         .dies_i          (dies_i),
         .scratch_base_i  (scratch_base_i),
         .bbt_base_i      (bbt_base_i),
-        .exhausted_o     (exhausted[s]),
-        .valid_o         (head_valid[s]),
-        .pop_i           (pop[s]),
-        .lba_o           (head_lba[s]),
-        .ppa_o           (head_ppa[s]),
-        .seq_o           (head_seq[s]),
+        .exhausted_o     (stream_exhausted[s]),
+        .valid_o         (stream_valid[s]),
+        .pop_i           (stream_pop[s]),
+        .lba_o           (stream_lba[s]),
+        .ppa_o           (stream_ppa[s]),
+        .seq_o           (stream_seq[s]),
         .max_seq_o       (stream_max[s]),
         .link_req_o      (link_req[s]),
         .link_gnt_i      (link_gnt[s]),
@@ -93,25 +113,71 @@ module hsw_rebuild_merge
     );
   end
 
-  // ---------------------------------------------------------------------------
-  // Shared ports: the lowest stream asking wins; requests are held until taken, so none is lost
+  for (genvar s = 0; s < int'(StreamSys); s++) begin : g_data_head
+    assign exhausted[s]  = stream_exhausted[s];
+    assign head_valid[s] = stream_valid[s];
+    assign head_lba[s]   = stream_lba[s];
+    assign head_ppa[s]   = stream_ppa[s];
+    assign head_seq[s]   = stream_seq[s];
+    assign stream_pop[s] = pop[s];
+  end
 
-  logic [1:0] req_pick;
+  logic journal_unit_pop;
+
+  hsw_rebuild_journal u_journal (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_i),
+      .c_i             (c_i),
+      .unit_base_i     (journal_base_i),
+      .exhausted_o     (exhausted[StreamSys]),
+      .unit_valid_i    (stream_valid[StreamSys]),
+      .unit_ppa_i      (stream_ppa[StreamSys]),
+      .unit_pop_o      (journal_unit_pop),
+      .units_done_i    (stream_exhausted[StreamSys]),
+      .valid_o         (head_valid[StreamSys]),
+      .pop_i           (pop[StreamSys]),
+      .lba_o           (head_lba[StreamSys]),
+      .ppa_o           (head_ppa[StreamSys]),
+      .seq_o           (head_seq[StreamSys]),
+      .sysop_valid_o   (sysop_valid_o),
+      .sysop_ready_i   (sysop_ready_i),
+      .sysop_o         (sysop_o),
+      .beat_valid_i    (beat_valid_i),
+      .beat_i          (beat_i),
+      .dram_req_valid_o(req_valid[ReaderJournal]),
+      .dram_req_ready_i(req_ready[ReaderJournal]),
+      .dram_req_o      (req[ReaderJournal]),
+      .dram_r_valid_i  (dram_r_valid_i),
+      .dram_r_i        (dram_r_i)
+  );
+
+  assign stream_pop[StreamSys] = journal_unit_pop;
+
+  logic unused_units;
+  assign unused_units = ^{stream_lba[StreamSys], stream_seq[StreamSys]};
+
+  // ---------------------------------------------------------------------------
+  // Shared ports: the lowest reader asking wins; requests are held until taken, so none is lost
+
+  logic [2:0] req_pick;
   logic [1:0] link_pick;
 
   always_comb begin
     req_pick  = '0;
     link_pick = '0;
+    for (int s = Readers - 1; s >= 0; s--) begin
+      if (req_valid[s]) req_pick = 3'(s);
+    end
     for (int s = NumStreams - 1; s >= 0; s--) begin
-      if (req_valid[s]) req_pick = 2'(s);
       if (link_req[s]) link_pick = 2'(s);
     end
   end
 
   // A request once shown stays on the port until taken
   logic req_lock_q;
-  logic [1:0] req_owner_q;
-  logic [1:0] req_owner;
+  logic [2:0] req_owner_q;
+  logic [2:0] req_owner;
 
   assign req_owner        = req_lock_q ? req_owner_q : req_pick;
   assign dram_req_valid_o = req_valid != '0;

@@ -12,6 +12,7 @@ package hsw_rebuild_pkg;
   localparam logic [SysOpTagWidth-1:0] TagSpare = 6'd0;
   localparam logic [SysOpTagWidth-1:0] TagData = 6'd1;
   localparam logic [SysOpTagWidth-1:0] TagDirect = 6'd2;
+  localparam logic [SysOpTagWidth-1:0] TagJournal = 6'd3;
   localparam int unsigned TagOwnerBit = SysOpTagWidth - 1;
 
   localparam logic [31:0] AnchorMagic = 32'h4853_5741;
@@ -22,11 +23,11 @@ package hsw_rebuild_pkg;
   localparam logic [3:0] InfoNoAnchor = 4'd1;
   localparam logic [3:0] InfoCheckpoint = 4'd2;
   localparam logic [3:0] InfoScratch = 4'd3;
-  localparam logic [3:0] InfoNotBuilt = 4'd15;
 
   // Scratch units under REBUILD_BASE
   localparam int unsigned ScratchAnchor = 0;
   localparam int unsigned ScratchRecord = 1;
+  localparam int unsigned ScratchJournal = 2;
 
   // Superblock table image entry, one AXI word per superblock
   localparam int unsigned SbtWordShift = 5;

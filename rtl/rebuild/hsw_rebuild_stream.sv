@@ -7,7 +7,8 @@ module hsw_rebuild_stream
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
 #(
-    parameter logic [DramLocalIdWidth-1:0] ReadId = '0
+    parameter logic [DramLocalIdWidth-1:0] ReadId = '0,
+    parameter bit                          Journal = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -175,7 +176,8 @@ module hsw_rebuild_stream
   assign entry      = half_q ? word[255:128] : word[127:0];
   assign take       = (state_q == StrRun) && word_valid && (slots_left_q != '0) && (!head_valid_q || pop_i);
   assign word_pop   = take && half_q;
-  assign keep       = entry[32] && (entry[42:40] == SpareData) && (entry[127:64] > c_i);
+  // The system stream offers its journal units instead of data
+  assign keep       = entry[32] && (entry[42:40] == (Journal ? SpareJournal : SpareData)) && (entry[127:64] > c_i);
   assign next_plane = next_good(good_q, plane_index_q, 1'b0);
   assign first_plane = next_good(good_q, '0, 1'b1);
 

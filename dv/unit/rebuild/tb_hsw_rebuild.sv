@@ -83,6 +83,9 @@ module tb_hsw_rebuild;
   sb_entry_t sb_load;
   sb_load_e sb_load_place;
   anchor_pos_t anchor;
+  logic anchor_valid;
+  logic ckpt_start;
+  logic ckpt_done;
   logic dram_req_valid;
   logic dram_req_ready;
   dram_req_t dram_req;
@@ -134,7 +137,10 @@ module tb_hsw_rebuild;
       .sb_load_ready_i   (sb_load_ready),
       .sb_load_o         (sb_load),
       .sb_load_place_o   (sb_load_place),
+      .anchor_valid_o    (anchor_valid),
       .anchor_o          (anchor),
+      .ckpt_start_o      (ckpt_start),
+      .ckpt_done_i       (ckpt_done),
       .link_rd_valid_i   (link_rd_valid),
       .link_rd_sb_i      (link_rd_sb),
       .link_rd_data_o    (link_rd_data),
@@ -284,6 +290,26 @@ module tb_hsw_rebuild;
     put_sys(make_cell(SpareJournal, StreamSys, 0, 32'(serial), 64'(serial)));
   endtask
 
+  // Journal unit: records in sequence order, spare sequence that of the last record
+  task automatic put_journal_records(int serial, logic [255:0] records[$]);
+    flash_unit_t funit;
+    logic [63:0] last_seq;
+    last_seq = records[$][191:128];
+    funit = make_cell(SpareJournal, StreamSys, 0, 32'(serial), last_seq);
+    foreach (records[k]) funit.words[k] = records[k];
+    put_sys(funit);
+  endtask
+
+  function automatic logic [255:0] journal_record(jrnl_type_e rtype, int a, int b, logic [63:0] seq);
+    logic [255:0] w;
+    w = '0;
+    w[7:0] = rtype;
+    w[63:32] = 32'(a);
+    w[95:64] = 32'(b);
+    w[191:128] = seq;
+    return w;
+  endfunction
+
   // Pads up to the end of the die-page, as a flush does
   task automatic pad_die_page();
     while (sys_offset % 16 != 0) put_sys(make_cell(SparePad, StreamSys, 0, 0, 0));
@@ -330,7 +356,8 @@ module tb_hsw_rebuild;
         if (flash.exists(ppa)) begin
           funit = flash[ppa];
         end else begin
-          funit = make_cell(SpareData, stream, 0, 32'(block * 100 + i * 16 + u), unit_seq(open_seq, stream, 0, i, u));
+          if (stream == StreamSys) funit = make_cell(SparePad, stream, 0, 0, 0);
+          else funit = make_cell(SpareData, stream, 0, 32'(block * 100 + i * 16 + u), unit_seq(open_seq, stream, 0, i, u));
         end
         funit.spare.aux = header[24*(u%4)+:24];
         flash[ppa] = funit;
@@ -471,6 +498,32 @@ module tb_hsw_rebuild;
   int clean_done_at;
   int sets_at_clean;
   seq_t loads_seen[$];
+
+  // Checkpoint engine: takes the anchor, then runs the final checkpoint some cycles after its start
+  int ckpt_starts;
+  int anchors_taken;
+  int ckpt_done_at;
+  anchor_pos_t anchor_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ckpt_done <= 1'b0;
+      ckpt_done_at = -1;
+    end else begin
+      ckpt_done <= 1'b0;
+      if (anchor_valid) begin
+        anchors_taken++;
+        anchor_taken = anchor;
+      end
+      if (ckpt_start) begin
+        ckpt_starts++;
+        if (anchors_taken != 1) fail("checkpoint started without the anchor handed over");
+        if (loads_seen.size() != 1) fail("checkpoint started before the sequence load");
+        ckpt_done_at = cycle + 200;
+      end
+      if (cycle == ckpt_done_at) ckpt_done <= 1'b1;
+    end
+  end
 
   // Superblock table load port and the close events that announce recounted superblocks
   typedef struct {
@@ -703,6 +756,22 @@ module tb_hsw_rebuild;
   set_t expect_sets[$];
   logic [63:0] expect_max_seq;
 
+  // Records of a journal unit above C, one SET per LBA
+  task automatic expect_journal(flash_unit_t funit);
+    if (funit.spare.seq <= CheckpointC) return;
+    for (int k = 0; k < 128; k++) begin
+      logic [255:0] w;
+      w = funit.words[k];
+      if (w[191:128] <= CheckpointC) continue;
+      if (w[7:0] == JrnlTrim) begin
+        for (int i = 0; i < int'(w[95:64]); i++)
+          expect_sets.push_back('{seq: w[191:128], lba: w[63:32] + 32'(i), ppa: 32'hFFFF_FFFF});
+      end else if (w[7:0] == JrnlUncorr) begin
+        expect_sets.push_back('{seq: w[191:128], lba: w[63:32], ppa: 32'hFFFF_FFFE});
+      end
+    end
+  endtask
+
   task automatic check_images();
     int image;
     int bad;
@@ -753,6 +822,7 @@ module tb_hsw_rebuild;
                   entry[pg*g+offset[d]+rank*4+u] = {funit.spare.seq, flags, funit.spare.lba};
                   entries++;
                   if (funit.spare.seq > expect_max_seq) expect_max_seq = funit.spare.seq;
+                  if (funit.spare.stype == SpareJournal && funit.result == FopOk) expect_journal(funit);
                   if (funit.spare.stype == SpareData && funit.spare.seq > CheckpointC)
                     expect_sets.push_back('{seq: funit.spare.seq, lba: funit.spare.lba,
                                             ppa: ppa_of(sb, pg, d, pl * 4 + u)});
@@ -870,9 +940,9 @@ module tb_hsw_rebuild;
     end
     if (closes_seen.size() != closes) fail($sformatf("%0d close events, expected %0d", closes_seen.size(), closes));
     if (bad != 0) fail($sformatf("%0d placements wrong", bad));
-    if (anchor.sb != 1'b1 || anchor.next_page != 11'd2 || anchor.generation != NewestGeneration ||
-        anchor.c != CheckpointC)
-      fail($sformatf("anchor handed on as %p", anchor));
+    if (anchor_taken.sb != 1'b1 || anchor_taken.next_page != 11'd2 || anchor_taken.generation != NewestGeneration ||
+        anchor_taken.c != CheckpointC)
+      fail($sformatf("anchor handed on as %p", anchor_taken));
     $display("placement: %0d loaded, %0d free, %0d to erase, %0d announced to the victim selector", placed_seen.size(),
              free_count, erase_count, closes_seen.size());
   endtask
@@ -881,7 +951,7 @@ module tb_hsw_rebuild;
   task automatic check_sets();
     int bad;
     bad = 0;
-    expect_sets.sort() with (item.seq);
+    expect_sets.sort() with ({item.seq, item.lba});
     if (sets_seen.size() != expect_sets.size())
       fail($sformatf("%0d SETs, expected %0d", sets_seen.size(), expect_sets.size()));
     foreach (expect_sets[i]) begin
@@ -968,6 +1038,20 @@ module tb_hsw_rebuild;
     funit.words[1] = {160'h0, 32'(LbaCount), 32'(NewestGeneration), 32'd2};
     funit.words[2] = {224'h0, 16'd11, 16'd10};
     if (with_record) flash[record_ppa] = funit;
+    // Journal units after the checkpoint: trims and uncorrectable marks between the data records, one record at or
+    // below C, and a retirement record that replay leaves alone
+    begin
+      logic [255:0] records[$];
+      records.push_back(journal_record(JrnlTrim, 300, 4, CheckpointC - 64'd5));
+      records.push_back(journal_record(JrnlTrim, 100, 10, CheckpointC + 64'h13));
+      records.push_back(journal_record(JrnlUncorr, 7, 0, CheckpointC + 64'h523));
+      records.push_back(journal_record(JrnlRetire, 20, 1, CheckpointC + 64'h527));
+      put_journal_records(4, records);
+      records.delete();
+      records.push_back(journal_record(JrnlTrim, 200, 3, CheckpointC + 64'h1103));
+      records.push_back(journal_record(JrnlUncorr, 9, 0, CheckpointC + 64'h1203));
+      put_journal_records(5, records);
+    end
     pad_die_page();
 
     // Anchors: generations 1 to 5 in superblock 0 pointing at an old record, 6 in superblock 1, then a torn page.
@@ -1030,11 +1114,14 @@ module tb_hsw_rebuild;
     end
   endtask
 
-  task automatic run_rebuild(string name, logic [3:0] want_info);
+  task automatic run_rebuild(string name, bit want_done, logic [3:0] want_info);
     int started;
+    bit was_done;
     started = cycle;
     sets_seen.delete();
     recs_seen.delete();
+    ckpt_starts = 0;
+    anchors_taken = 0;
     placed_seen.delete();
     closes_seen.delete();
     clears_seen = 0;
@@ -1048,6 +1135,7 @@ module tb_hsw_rebuild;
     @(posedge clk);
     start <= 1'b0;
     while (!failed && !done && cycle - started < MaxCycles / 2) @(posedge clk);
+    was_done = done;
     if (!failed && !done) begin
       $display("stuck: rebuild state %0d, image state %0d superblock %0d image %0d zero %0d/%0d outstanding %0d walk busy %0b",
                dut.state_q, dut.u_image.state_q, dut.u_image.cur_q, dut.u_image.image_q, dut.u_image.zero_sent_q,
@@ -1061,12 +1149,19 @@ module tb_hsw_rebuild;
       fail($sformatf("%s: rebuild did not end", name));
       return;
     end
-    if (done) fail($sformatf("%s: rebuild reported done", name));
-    if (info != want_info) fail($sformatf("%s: failure info %0d, expected %0d", name, info, want_info));
+    if (want_done) begin
+      if (!done) fail($sformatf("%s: rebuild failed with info %0d", name, info));
+      if (ckpt_starts != 1) fail($sformatf("%s: %0d checkpoint starts", name, ckpt_starts));
+      if (cycle < ckpt_done_at) fail($sformatf("%s: rebuild ended before its checkpoint", name));
+    end else begin
+      if (done) fail($sformatf("%s: rebuild reported done", name));
+      if (info != want_info) fail($sformatf("%s: failure info %0d, expected %0d", name, info, want_info));
+      if (ckpt_starts != 0) fail($sformatf("%s: a failed rebuild started a checkpoint", name));
+    end
     @(posedge clk);
     if (busy) fail($sformatf("%s: still busy after its end", name));
-    $display("%s: ended with info %0d after %0d cycles, %0d system ops (%0d spare only), %0d dies busy at most",
-             name, info, cycles, ops_seen, spare_only_seen, max_busy_dies);
+    $display("%s: %s after %0d cycles, %0d system ops (%0d spare only), %0d dies busy at most", name,
+             was_done ? "done" : $sformatf("failed with info %0d", info), cycles, ops_seen, spare_only_seen, max_busy_dies);
   endtask
 
   task automatic check_loaded();
@@ -1141,7 +1236,7 @@ module tb_hsw_rebuild;
 
     // Whole drive: anchor, record, parts and headers, then the end of what is built
     build_drive(1);
-    run_rebuild("full", InfoNotBuilt);
+    run_rebuild("full", 1, 0);
     check_loaded();
     check_links();
     check_chains();
@@ -1156,14 +1251,14 @@ module tb_hsw_rebuild;
     for (int b = 0; b < 2; b++)
       for (int p = 0; p < Pages; p++)
         for (int u = 0; u < 16; u++) flash.delete(ppa_of(b, p, 0, u));
-    run_rebuild("no anchor", InfoNoAnchor);
+    run_rebuild("no anchor", 0, InfoNoAnchor);
 
     // Newest anchor's record missing, and a record with a wrong magic
     build_drive(0);
-    run_rebuild("no record", InfoCheckpoint);
+    run_rebuild("no record", 0, InfoCheckpoint);
     build_drive(1);
     flash[record_ppa].words[0][31:0] = 32'h1234_5678;
-    run_rebuild("bad record magic", InfoCheckpoint);
+    run_rebuild("bad record magic", 0, InfoCheckpoint);
 
     // One superblock-table unit replaced by a journal unit: the part is short
     build_drive(1);
@@ -1172,7 +1267,7 @@ module tb_hsw_rebuild;
           flash[ppa].spare.lba == 17 && flash[ppa].spare.seq == CheckpointC)
         flash[ppa].spare.stype = SpareJournal;
     end
-    run_rebuild("missing part unit", InfoCheckpoint);
+    run_rebuild("missing part unit", 0, InfoCheckpoint);
 
     // Reset in mid-walk, then a clean run
     build_drive(1);
@@ -1186,7 +1281,7 @@ module tb_hsw_rebuild;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     if (busy) fail("busy after reset");
-    run_rebuild("after reset", InfoNotBuilt);
+    run_rebuild("after reset", 1, 0);
     check_loaded();
 
     if (errors == 0) begin
