@@ -181,7 +181,13 @@ module hsw_rebuild_merge
 
   assign req_owner        = req_lock_q ? req_owner_q : req_pick;
   assign dram_req_valid_o = req_valid != '0;
-  assign dram_req_o       = req[req_owner];
+
+  always_comb begin
+    dram_req_o = '0;
+    for (int s = 0; s < Readers; s++) begin
+      if (req_owner == 3'(s)) dram_req_o = req[s];
+    end
+  end
 
   always_comb begin
     req_ready = '0;

@@ -1214,7 +1214,6 @@ module tb_hsw_rebuild;
     start = 1'b0;
     link_rd_valid = 1'b0;
     link_rd_sb = '0;
-    void'($urandom(1));
     for (int j = 0; j < DiesPerChannelUsed; j++)
       for (int c = 0; c < Channels; c++) dies_used.push_back(j * NumChannels + c);
     dies_used.sort();
