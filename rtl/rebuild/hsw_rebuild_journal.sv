@@ -70,7 +70,7 @@ module hsw_rebuild_journal
   logic word_valid;
   logic word_pop;
   jrnl_rec_t record;
-  logic [$clog2(Burst):0] word_count;
+  logic [$clog2(2 * Burst):0] word_count;
   logic take;
   logic applies;
   logic ask;
@@ -81,7 +81,7 @@ module hsw_rebuild_journal
 
   hsw_fifo #(
       .Width(AxiDataWidth),
-      .Depth(Burst)
+      .Depth(2 * Burst)
   ) u_words (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

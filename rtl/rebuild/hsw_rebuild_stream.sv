@@ -51,15 +51,16 @@ module hsw_rebuild_stream
   `include "hsw_assert.svh"
 
   localparam int unsigned AreaShift = 24;
-  localparam int unsigned BurstWords = 8;
-  localparam int unsigned BufferWords = 16;
+  localparam int unsigned BurstWords = 16;
+  localparam int unsigned BufferWords = 32;
   localparam int unsigned EntryCountWidth = SbOffsetWidth + 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StrIdle,
     StrBbtReq,
     StrBbtWait,
     StrCount,
+    StrLinkDies,
     StrRun,
     StrLink,
     StrLinkData,
@@ -85,15 +86,20 @@ module hsw_rebuild_stream
     return count;
   endfunction
 
-  // Lowest good (die, plane) above the given one, or the lowest overall
-  function automatic logic [8:0] next_good(logic [NumDies*NumPlanes-1:0] good, logic [7:0] after, logic from_start);
-    logic [8:0] found;
-    found = 9'h100;
-    for (int i = NumDies * NumPlanes - 1; i >= 0; i--) begin
-      if (good[i] && (from_start || (8'(i) > after))) found = 9'(i);
+  function automatic logic [1:0] lowest_plane(logic [NumPlanes-1:0] planes);
+    logic [1:0] found;
+    found = '0;
+    for (int p = NumPlanes - 1; p >= 0; p--) begin
+      if (planes[p]) found = 2'(p);
     end
     return found;
   endfunction
+
+  // Next die with a good plane after each die, built backwards once per superblock; bit 6 set for none
+  logic [NumDies-1:0][DieWidth:0] next_die_q;
+  logic [DieWidth:0] carry_q;
+  logic [DieWidth-1:0] first_die_q;
+  logic [DieWidth-1:0] link_die_q;
 
   // ---------------------------------------------------------------------------
   // Image reads
@@ -163,14 +169,17 @@ module hsw_rebuild_stream
 
   logic half_q;
   logic [PageWidth-1:0] page_q;
-  logic [7:0] plane_index_q;
+  logic [DieWidth-1:0] die_q;
+  logic [1:0] plane_q;
   logic [1:0] unit_q;
   logic [EntryCountWidth-1:0] slots_left_q;
   logic [127:0] entry;
   logic take;
   logic keep;
-  logic [8:0] next_plane;
-  logic [8:0] first_plane;
+  logic [NumPlanes-1:0] planes_above;
+  logic [DieWidth:0] die_after;
+  logic [NumPlanes-1:0] next_die_planes;
+  logic [NumPlanes-1:0] first_die_planes;
   logic head_valid_q;
 
   assign entry      = half_q ? word[255:128] : word[127:0];
@@ -178,14 +187,17 @@ module hsw_rebuild_stream
   assign word_pop   = take && half_q;
   // The system stream offers its journal units instead of data
   assign keep       = entry[32] && (entry[42:40] == (Journal ? SpareJournal : SpareData)) && (entry[127:64] > c_i);
-  assign next_plane = next_good(good_q, plane_index_q, 1'b0);
-  assign first_plane = next_good(good_q, '0, 1'b1);
+  assign planes_above     = good_q[die_q*NumPlanes+:NumPlanes] & ~((NumPlanes'(2) << plane_q) - 1'b1);
+  assign die_after        = next_die_q[die_q];
+  assign next_die_planes  = good_q[die_after[DieWidth-1:0]*NumPlanes+:NumPlanes];
+  assign first_die_planes = good_q[first_die_q*NumPlanes+:NumPlanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       half_q        <= 1'b0;
       page_q        <= '0;
-      plane_index_q <= '0;
+      die_q         <= '0;
+      plane_q       <= '0;
       unit_q        <= '0;
       slots_left_q  <= '0;
       head_valid_q  <= 1'b0;
@@ -196,11 +208,15 @@ module hsw_rebuild_stream
     end else begin
       if (state_q == StrIdle && start_i) max_seq_q <= '0;
       if (pop_i) head_valid_q <= 1'b0;
+      if ((state_q == StrLinkDies) && (link_die_q == '0)) begin
+        half_q  <= 1'b0;
+        page_q  <= '0;
+        unit_q  <= '0;
+        die_q   <= (good_q[NumPlanes-1:0] != '0) ? '0 : carry_q[DieWidth-1:0];
+        plane_q <= lowest_plane((good_q[NumPlanes-1:0] != '0) ? good_q[NumPlanes-1:0] :
+                                                               good_q[carry_q[DieWidth-1:0]*NumPlanes+:NumPlanes]);
+      end
       if (state_q == StrCount && count_die_q == DieWidth'(NumDies - 1)) begin
-        half_q        <= 1'b0;
-        page_q        <= '0;
-        plane_index_q <= first_plane[7:0];
-        unit_q        <= '0;
         slots_left_q  <= (EntryCountWidth)'(pages_i * (row_units_q + EntryCountWidth'({count_planes(
             good_q[NumDies*NumPlanes-1-:NumPlanes]), 2'b00})));
       end
@@ -211,17 +227,21 @@ module hsw_rebuild_stream
         if (keep) begin
           head_valid_q <= 1'b1;
           lba_o        <= entry[31:0];
-          ppa_o        <= {sb_q, page_q, plane_index_q, unit_q};
+          ppa_o        <= {sb_q, page_q, die_q, plane_q, unit_q};
           seq_o        <= entry[127:64];
         end
         // Placement order: unit, then good plane of the die, then die, then page
         unit_q <= unit_q + 1'b1;
         if (unit_q == 2'd3) begin
-          if (next_plane[8]) begin
-            plane_index_q <= first_plane[7:0];
-            page_q        <= page_q + 1'b1;
+          if (planes_above != '0) begin
+            plane_q <= lowest_plane(planes_above);
+          end else if (!die_after[DieWidth]) begin
+            die_q   <= die_after[DieWidth-1:0];
+            plane_q <= lowest_plane(next_die_planes);
           end else begin
-            plane_index_q <= next_plane[7:0];
+            page_q  <= page_q + 1'b1;
+            die_q   <= first_die_q;
+            plane_q <= lowest_plane(first_die_planes);
           end
         end
       end
@@ -243,6 +263,10 @@ module hsw_rebuild_stream
       count_die_q <= '0;
       row_units_q <= '0;
       words_q     <= '0;
+      next_die_q  <= '0;
+      carry_q     <= '0;
+      first_die_q <= '0;
+      link_die_q  <= '0;
     end else begin
       unique case (state_q)
         StrIdle: begin
@@ -274,9 +298,22 @@ module hsw_rebuild_stream
           count_die_q <= count_die_q + 1'b1;
           row_units_q <= row_units_q + EntryCountWidth'({count_planes(good_q[count_die_q*NumPlanes+:NumPlanes]), 2'b00});
           if (count_die_q == DieWidth'(NumDies - 1)) begin
-            words_q <= EntryCountWidth'(pages_i * (row_units_q + EntryCountWidth'({count_planes(
+            words_q    <= EntryCountWidth'(pages_i * (row_units_q + EntryCountWidth'({count_planes(
                 good_q[NumDies*NumPlanes-1-:NumPlanes]), 2'b00}))) >> 1;
-            state_q <= StrRun;
+            link_die_q <= DieWidth'(NumDies - 1);
+            carry_q    <= {1'b1, DieWidth'(0)};
+            state_q    <= StrLinkDies;
+          end
+        end
+
+        // Backwards over the dies: each learns the next die with a good plane
+        StrLinkDies: begin
+          next_die_q[link_die_q] <= carry_q;
+          if (good_q[link_die_q*NumPlanes+:NumPlanes] != '0) carry_q <= {1'b0, link_die_q};
+          link_die_q <= link_die_q - 1'b1;
+          if (link_die_q == '0) begin
+            first_die_q <= (good_q[NumPlanes-1:0] != '0) ? '0 : carry_q[DieWidth-1:0];
+            state_q     <= StrRun;
           end
         end
 
@@ -317,10 +354,10 @@ module hsw_rebuild_stream
   assign max_seq_o   = max_seq_q;
 
   logic unused_stream;
-  assign unused_stream = ^{dram_r_i.resp, dram_r_i.last, link_data_i, entry[63:43], entry[39:33], first_plane[8]};
+  assign unused_stream = ^{dram_r_i.resp, dram_r_i.last, link_data_i, entry[63:43], entry[39:33]};
 
   `HSW_ASSERT(BeatsOnlyAsked, my_beat && (state_q == StrRun) |-> in_flight_q != '0)
-  `HSW_ASSERT(IteratorOnGoodPlane, (state_q == StrRun) && (slots_left_q != '0) |-> good_q[plane_index_q])
+  `HSW_ASSERT(IteratorOnGoodPlane, (state_q == StrRun) && (slots_left_q != '0) |-> good_q[{die_q, plane_q}])
   `HSW_ASSERT_HANDSHAKE(ReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
 
 endmodule
