@@ -61,7 +61,7 @@ module hsw_rebuild_image
   localparam int unsigned ImageWidth = $clog2(ImageMax + 1);
   localparam int unsigned SlotWidth = SbOffsetWidth;
   localparam int unsigned ZeroBurst = 16;
-  localparam int unsigned EntryDepth = 16;
+  localparam int unsigned EntryDepth = 32;
   // Beats already granted when ready falls: scheduler output, caller's register, our own stage
   localparam int unsigned EntrySkid = 6;
   localparam int unsigned OutstandingWidth = 8;
