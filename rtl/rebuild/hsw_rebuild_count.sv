@@ -158,7 +158,8 @@ module hsw_rebuild_count
       .count_o     (word_count)
   );
 
-  assign entry_ppa  = word[32*entry_q+:32];
+  // DRAM holds map entries inverted
+  assign entry_ppa  = ~word[32*entry_q+:32];
   assign last_entry = (entry_q == 3'(EntriesPerWord - 1)) || (entry_lba_q == lba_count_i - 1'b1);
   assign entry_go   = (state_q == CntMap) && word_valid && (credits_q != '0) && (used_q < words_q);
   assign word_pop   = entry_go && last_entry;

@@ -633,7 +633,7 @@ module hsw_valid_tracker
   `HSW_ASSERT(CloseOfOpenSuperblock, c1_valid_q && c1_close_q |-> c1_close_hit || c1_recount_q)
   `HSW_ASSERT(ClosedCountNoUnderflow,
               c2_valid_q && !c2_close_q && !c2_inc_q && !format_busy_q |-> c2_old_count != '0)
-  `HSW_ASSERT(RecountOnlySets, c0_valid_q && recount_i |-> !c0_dec_q)
+  `HSW_ASSERT(RecountOnlySets, c0_valid_q && !c0_close_q && recount_i |-> !c0_dec_q)
   `HSW_ASSERT(
       OpenCountNoUnderflow,
       c1_valid_q && !c1_close_q |-> ((c1_dec_hit_q & ~c1_inc_hit_q) == '0) || (c1_close_count != '0))

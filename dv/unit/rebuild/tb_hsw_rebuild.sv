@@ -205,7 +205,7 @@ module tb_hsw_rebuild;
     return w;
   endfunction
 
-  // Map table of the checkpoint: unmapped, uncorrectable and mapped entries mixed
+  // Map table of the checkpoint: unmapped, uncorrectable and mapped entries mixed, stored inverted as in DRAM
   function automatic logic [31:0] map_entry(int lba);
     if (lba % 5 == 0) return 32'hFFFF_FFFF;
     if (lba % 7 == 0) return 32'hFFFF_FFFE;
@@ -214,7 +214,7 @@ module tb_hsw_rebuild;
 
   function automatic logic [255:0] map_word(int index, int word);
     logic [255:0] w;
-    for (int k = 0; k < 8; k++) w[32*k+:32] = map_entry(index * 1024 + word * 8 + k);
+    for (int k = 0; k < 8; k++) w[32*k+:32] = ~map_entry(index * 1024 + word * 8 + k);
     return w;
   endfunction
 
