@@ -527,8 +527,8 @@ port and waits for its done pulse.
 
 The recount (``hsw_rebuild_count``) then pulses the validity tracker's format input, which zeroes the counter RAM
 and drops the bitmap cache, and zero-fills the used rows of every superblock's bitmap in DRAM (pages x 4 words from
-the superblock's base). After both, it reads the map table and hands the tracker a write record (old PPA unmapped,
-new PPA the entry) for every mapped LBA, taking the tracker's queue credits. The tracker's ``recount_i`` is held
+the superblock's base). After both, it reads the map table (whose entries DRAM holds inverted) and hands the tracker a
+write record (old PPA unmapped, new PPA the entry) for every mapped LBA, taking the tracker's queue credits. The tracker's ``recount_i`` is held
 meanwhile. In recount the tracker raises the superblock's count in the counter RAM rather than in an open counter,
 and sends no count event. At the top the records share the tracker's commit input with the map engine, which is idle
 during rebuild, and the credits go to rebuild while it counts. While the counter RAM is cleared, STATUS shows
