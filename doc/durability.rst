@@ -525,7 +525,8 @@ lowest sequence goes to the map engine as a SET (``map_set_req_t``) and its sour
 until its last LBA is sent. The highest sequence among all entries read is kept for step 8.
 
 When the last SET has landed (the map engine's SET idle flag), rebuild cleans the whole LBA range through the CLEAN
-port and waits for its done pulse.
+port and waits for its done pulse. The checkpoint engine uses the same port, never at the same time, so the top
+must give the done pulse only to the one that asked for the clean.
 
 The recount (``hsw_rebuild_count``) then pulses the validity tracker's format input, which zeroes the counter RAM
 and drops the bitmap cache, and zero-fills the used rows of every superblock's bitmap in DRAM (pages x 4 words from
