@@ -440,9 +440,9 @@ scheduler's system-op port:
 2. Read the checkpoint record and load its parts into DRAM (map table to MAP_BASE, superblock table image, bad-block
    table to BBT_BASE). A wrong magic, a missing or unreadable part is a rebuild failure (info 2).
 3. Read the header from page 0 of every block of every superblock.
-4. A superblock is replayed when its header's open sequence is above ``C``, or when the checkpoint's table shows it
-   open, or closed with a close sequence above ``C``. The superblocks of each stream are ordered by walking the
-   previous-superblock links back from the one with the highest open sequence. A link ends at ``0xFFF``, at a
+4. A superblock is replayed when its header's open sequence is at or above ``C``, or when the checkpoint's table
+   shows it open, or closed with a close sequence above ``C``. The superblocks of each stream are ordered by walking
+   the previous-superblock links back from the one with the highest open sequence. A link ends at ``0xFFF``, at a
    superblock that is not replayed, or at one whose header names another stream or a higher open sequence.
 5. A replayed superblock with a readable footer is read from its footer. Any other is read die by die and plane by
    plane, each up to its own first erased or torn page, and its spares are written into a footer image in DRAM.
@@ -465,7 +465,7 @@ one system op in flight on every die in use and moves each die through a list of
 never wait for each other. When a read ends, rebuild gives the walker a verdict for that die: go to the next page,
 drop the rest of this superblock on this die (its page read back erased), or read some units of the page into DRAM
 first. The scheduler returns the beats of one op back to back on its channel, so the verdict is built in one set of
-registers per channel.
+registers per channel (``hsw_rebuild_scan``).
 
 Step 1 reads unit 0 of every plane from page 0 upward in both anchor superblocks on every die in use. A die stops in
 a superblock at the first page whose four units read ERASED. The candidate is the unit with the highest generation
@@ -490,7 +490,10 @@ entry. Anchor superblocks 0 and 1 get no entry.
 
 Step 4 (``hsw_rebuild_order``) streams the superblock table image from CKPT_BASE, one word per superblock, beside
 the link RAM, and marks each replayed superblock. A table state of CLOSED or VICTIM counts as closed. Per stream
-the replayed superblock with a header and the highest open sequence heads the chain. The chain is then followed back
+the replayed superblock with a header and the highest open sequence heads the chain. A superblock opened before any
+sequence was taken after ``C`` has open sequence ``C`` and still holds newer records, which is why the replay set
+takes open sequences at or above ``C``. A pre-opened superblock can share its open sequence with the one before it,
+so of two with the same open sequence the one that links to the other heads the chain. The chain is then followed back
 through the previous-superblock links, and each superblock taken gets a forward link (``next_sb``) to its newer
 neighbour, so the later steps can walk each stream oldest first. A superblock already on a chain also ends the
 chain, which keeps a corrupt loop of links finite.
@@ -616,7 +619,7 @@ block, 64 superblocks, die reads of 20 to 120 cycles, DRAM reads of 40 cycles an
 cycles after its start. It checks the loaded parts, the headers, the replay set and chains, every image word, the
 SETs (data and journal records) in sequence order, the clean after the last SET, the recount records and zeroed
 bitmap rows, every superblock's placement and close event, the anchor handed on, the sequence loaded and the
-checkpoint started, against its own model. It took 40,007 cycles from START to DONE, with 394 system ops, 607 SETs,
+checkpoint started, against its own model. It took 37,989 cycles from START to DONE (seed 1), with 394 system ops, 607 SETs,
 2,808 recount records and 64 superblocks placed. The validity tracker's own testbench (``make test
 TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4. The top-level rebuild time is
 not measured on this branch, because START is not wired to a register yet.

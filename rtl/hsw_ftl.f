@@ -49,6 +49,7 @@ rtl/sched/hsw_flash_sched.sv
 rtl/wm/hsw_wm_ctrl.sv
 rtl/rebuild/hsw_rebuild_pkg.sv
 rtl/rebuild/hsw_rebuild_walk.sv
+rtl/rebuild/hsw_rebuild_scan.sv
 rtl/rebuild/hsw_rebuild_order.sv
 rtl/rebuild/hsw_rebuild_image.sv
 rtl/rebuild/hsw_rebuild_stream.sv

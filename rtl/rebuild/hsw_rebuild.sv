@@ -123,12 +123,6 @@ module hsw_rebuild
     StFail
   } state_e;
 
-  typedef enum logic [1:0] {
-    RunNone,
-    RunOpen,
-    RunClosed
-  } run_e;
-
   function automatic logic [NumDies-1:0] dies_in_use(logic [3:0] channels, logic [3:0] dies_per_channel);
     logic [NumDies-1:0] mask;
     for (int d = 0; d < NumDies; d++) begin
@@ -307,16 +301,6 @@ module hsw_rebuild
   end
 
   // ---------------------------------------------------------------------------
-  // Page verdicts, one set of registers per channel
-
-  logic [NumChannels-1:0] live_q;
-  run_e [NumChannels-1:0] run_q;
-  logic [NumChannels-1:0][1:0] run_part_q;
-  logic [NumChannels-1:0][31:0] run_first_q;
-  logic [NumChannels-1:0][31:0] run_next_q;
-  logic [NumChannels-1:0][DiePageUnits-1:0] run_mask_q;
-  logic [NumChannels-1:0][UnitIndexWidth:0] run_resume_q;
-
   // Checkpoint record fields
   seq_t c_q;
   seq_t c_end_q;
@@ -331,199 +315,69 @@ module hsw_rebuild
   assign part_base[2] = cfg_i.bbt_base;
   assign part_base[3] = '0;
 
-  logic ckpt_unit;
-  logic [1:0] unit_part;
-  logic live_next;
-  run_e run_next;
-  logic [1:0] part_next;
-  logic [31:0] first_next;
-  logic [31:0] index_next;
-  logic [DiePageUnits-1:0] mask_next;
-  logic [UnitIndexWidth:0] resume_next;
-
-  assign unit_part = beat_q.spare.flags[1:0];
-  assign ckpt_unit = (beat_q.result == FopOk) && (beat_q.spare.stype == SpareCheckpoint) &&
-                     (beat_q.spare.seq == c_q) && (beat_q.spare.flags <= 3'(CkptPartBbt)) &&
-                     (beat_q.spare.lba < part_units_q[unit_part]);
-
-  always_comb begin
-    live_next   = live_q[beat_channel];
-    run_next    = run_q[beat_channel];
-    part_next   = run_part_q[beat_channel];
-    first_next  = run_first_q[beat_channel];
-    index_next  = run_next_q[beat_channel];
-    mask_next   = run_mask_q[beat_channel];
-    resume_next = run_resume_q[beat_channel];
-    if (beat_unit && (beat_q.tag == TagSpare)) begin
-      if (beat_q.result != FopErased) live_next = 1'b1;
-      // First run of consecutive units of one part, in unit order
-      if (state_q == StPartsWalk) begin
-        unique case (run_next)
-          RunNone: begin
-            if (ckpt_unit) begin
-              run_next   = RunOpen;
-              part_next  = unit_part;
-              first_next = beat_q.spare.lba;
-              index_next = beat_q.spare.lba + 1'b1;
-              mask_next  = DiePageUnits'(1) << beat_q.unit;
-            end
-          end
-          RunOpen: begin
-            if (ckpt_unit && (unit_part == part_next) && (beat_q.spare.lba == index_next)) begin
-              index_next = index_next + 1'b1;
-              mask_next[beat_q.unit] = 1'b1;
-            end else begin
-              run_next    = RunClosed;
-              resume_next = {1'b0, beat_q.unit};
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  assign verdict_stop   = (state_q == StImage) ? image_stop : !live_next;
-  assign verdict_data   = (state_q == StPartsWalk) && (run_next != RunNone);
-  assign verdict_mask   = mask_next;
-  assign verdict_base   = part_base[part_next] + (dram_addr_t'(first_next) << UnitShift);
-  assign verdict_resume = (run_next == RunClosed) ? resume_next : (UnitIndexWidth + 1)'(DiePageUnits);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q       <= '0;
-      run_q        <= {NumChannels{RunNone}};
-      run_part_q   <= '0;
-      run_first_q  <= '0;
-      run_next_q   <= '0;
-      run_mask_q   <= '0;
-      run_resume_q <= '0;
-    end else if (walk_beat) begin
-      if (beat_q.last) begin
-        live_q[beat_channel] <= 1'b0;
-        run_q[beat_channel]  <= RunNone;
-      end else begin
-        live_q[beat_channel]       <= live_next;
-        run_q[beat_channel]        <= run_next;
-        run_part_q[beat_channel]   <= part_next;
-        run_first_q[beat_channel]  <= first_next;
-        run_next_q[beat_channel]   <= index_next;
-        run_mask_q[beat_channel]   <= mask_next;
-        run_resume_q[beat_channel] <= resume_next;
-      end
-    end
-  end
-
-  // Units loaded by data reads
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loaded_q <= '0;
-    end else if (state_q == StRecordWords) begin
-      loaded_q <= '0;
-    end else if (beat_unit && (beat_q.tag == TagData) && (beat_q.result == FopOk)) begin
-      loaded_q <= loaded_q + 1'b1;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Anchor candidates: the readable anchor unit with the highest generation
+  // Page verdicts, anchor candidates and headers
 
+  logic live_next;
+  logic scan_stop;
   logic best_valid_q;
   logic [31:0] best_gen_q;
   ppa_t best_ppa_q;
-  logic anchor_better;
-
-  assign anchor_better = (state_q == StAnchorWalk) && beat_unit && (beat_q.tag == TagSpare) &&
-                         (beat_q.result == FopOk) && (beat_q.spare.stype == SpareAnchor) &&
-                         (!best_valid_q || (beat_q.spare.lba > best_gen_q));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      best_valid_q <= 1'b0;
-      best_gen_q   <= '0;
-      best_ppa_q   <= '0;
-    end else if (state_q == StClear) begin
-      best_valid_q <= 1'b0;
-    end else if (anchor_better) begin
-      best_valid_q <= 1'b1;
-      best_gen_q   <= beat_q.spare.lba;
-      best_ppa_q   <= {beat_sb, beat_page, beat_q.die, beat_q.unit};
-    end
-  end
-
-  // The unit above the best anchor, once programmed or torn, makes the next anchor page one higher
   logic best_above_q;
   ppa_fields_t best_at;
+  logic head_write;
+  sb_id_t head_sb;
+  sb_link_t head_data;
 
-  assign best_at = ppa_fields_t'(best_ppa_q);
+  hsw_rebuild_scan u_scan (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (state_q == StClear),
+      .record_i        (state_q == StRecordWords),
+      .anchor_i        (state_q == StAnchorWalk),
+      .parts_i         (state_q == StPartsWalk),
+      .header_i        (state_q == StHeaderWalk),
+      .walk_beat_i     (walk_beat),
+      .beat_unit_i     (beat_unit),
+      .beat_i          (beat_q),
+      .beat_channel_i  (beat_channel),
+      .beat_sb_i       (beat_sb),
+      .beat_page_i     (beat_page),
+      .c_i             (c_q),
+      .part_units_i    (part_units_q),
+      .part_base_i     (part_base),
+      .live_o          (live_next),
+      .verdict_stop_o  (scan_stop),
+      .verdict_data_o  (verdict_data),
+      .verdict_mask_o  (verdict_mask),
+      .verdict_base_o  (verdict_base),
+      .verdict_resume_o(verdict_resume),
+      .loaded_o        (loaded_q),
+      .best_valid_o    (best_valid_q),
+      .best_gen_o      (best_gen_q),
+      .best_ppa_o      (best_ppa_q),
+      .best_above_o    (best_above_q),
+      .head_write_o    (head_write),
+      .head_sb_o       (head_sb),
+      .head_data_o     (head_data)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      best_above_q <= 1'b0;
-    end else if ((state_q == StClear) || anchor_better) begin
-      best_above_q <= 1'b0;
-    end else if ((state_q == StAnchorWalk) && beat_unit && (beat_q.tag == TagSpare) &&
-                 (beat_q.result != FopErased) && (beat_sb == best_at.block) && (beat_q.die == best_at.die) &&
-                 (beat_q.unit == {best_at.plane, best_at.unit}) && (beat_page == best_at.page + 1'b1)) begin
-      best_above_q <= 1'b1;
-    end
-  end
+  assign verdict_stop = (state_q == StImage) ? image_stop : scan_stop;
+  assign best_at      = ppa_fields_t'(best_ppa_q);
 
   assign anchor_o.sb         = best_at.block[0];
   assign anchor_o.next_page  = {1'b0, best_at.page} + (PageWidth + 1)'(1) + (PageWidth + 1)'(best_above_q);
   assign anchor_o.generation = generation_q;
   assign anchor_o.c          = c_q;
 
-  // ---------------------------------------------------------------------------
-  // Superblock headers: unit u of a plane holds header bits [24u+23:24u]
-
-  logic [NumChannels-1:0][2:0][SpareAuxWidth-1:0] head_aux_q;
-  logic [NumChannels-1:0][2:0] head_seen_q;
-  logic head_unit;
-  logic head_done;
-  logic [1:0] unit_in_plane;
-  sb_header_t header;
+  // The link RAM is cleared while the anchor is found, and a header may be written many times (once per die)
   logic link_write;
   sb_id_t link_write_sb;
   sb_link_t link_write_data;
 
-  assign unit_in_plane = beat_q.unit[1:0];
-  assign head_unit = (state_q == StHeaderWalk) && beat_unit && (beat_q.tag == TagSpare) &&
-                     (beat_q.result == FopOk) && (beat_q.spare.stype != SpareTorn) &&
-                     (beat_q.spare.stype != SpareAnchor) && (beat_sb >= sb_id_t'(AnchorSuperblocks));
-  assign head_done = head_unit && (unit_in_plane == 2'd3) && (&head_seen_q[beat_channel]);
-  assign header = sb_header_t'({beat_q.spare.aux, head_aux_q[beat_channel][2], head_aux_q[beat_channel][1],
-                                head_aux_q[beat_channel][0]});
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_aux_q  <= '0;
-      head_seen_q <= '0;
-    end else if (beat_unit) begin
-      if (head_unit && (unit_in_plane != 2'd3)) begin
-        head_aux_q[beat_channel][unit_in_plane]  <= beat_q.spare.aux;
-        head_seen_q[beat_channel][unit_in_plane] <= 1'b1;
-      end else begin
-        head_seen_q[beat_channel] <= '0;
-      end
-    end
-  end
-
-  // The RAM is cleared while the anchor is found, and a header may be written many times (once per die)
-  assign link_write      = (state_q == StClear) || head_done;
-  assign link_write_sb   = (state_q == StClear) ? sb_id_t'(clear_q) : beat_sb;
-
-  always_comb begin
-    link_write_data = '0;
-    if (state_q != StClear) begin
-      link_write_data.valid       = 1'b1;
-      link_write_data.stream      = beat_q.spare.stream;
-      link_write_data.erase_count = header.erase_count;
-      link_write_data.prev_sb     = header.prev_sb;
-      link_write_data.open_seq    = header.open_seq;
-      link_write_data.next_sb     = SbNone;
-    end
-  end
+  assign link_write      = (state_q == StClear) || head_write;
+  assign link_write_sb   = (state_q == StClear) ? sb_id_t'(clear_q) : head_sb;
+  assign link_write_data = (state_q == StClear) ? '0 : head_data;
 
   // ---------------------------------------------------------------------------
   // Replay set and order
@@ -1097,7 +951,7 @@ module hsw_rebuild
 
   logic unused_rebuild;
   assign unused_rebuild = ^{dram_b_i, dram_r_i.id, dram_r_i.resp, record_ppa_q,
-                            direct_ok_q, beat_q.plane_result, header.zero, word0_q[255:192], word1_q[255:96],
+                            direct_ok_q, beat_q.plane_result, word0_q[255:192], word1_q[255:96],
                             best_at.plane, best_at.unit, record_fields.plane, record_fields.unit};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)

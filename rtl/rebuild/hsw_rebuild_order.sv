@@ -140,7 +140,8 @@ module hsw_rebuild_order
   end
 
   assign t1_stream = link_rd_data_i.stream;
-  assign t1_replay = (link_rd_data_i.valid && (link_rd_data_i.open_seq > c_i)) || (t1_state_q == SbOpen) ||
+  // A superblock opened when no sequence had been taken since C has open sequence C and holds newer records
+  assign t1_replay = (link_rd_data_i.valid && (link_rd_data_i.open_seq >= c_i)) || (t1_state_q == SbOpen) ||
                      (((t1_state_q == SbClosed) || (t1_state_q == SbVictim)) && (t1_close_q > c_i));
 
   // ---------------------------------------------------------------------------
@@ -153,7 +154,7 @@ module hsw_rebuild_order
   logic take;
 
   assign take = link_rd_data_i.valid && link_rd_data_i.replay && !link_rd_data_i.chained &&
-                (link_rd_data_i.stream == stream_e'(stream_q)) && (link_rd_data_i.open_seq < cur_seq_q);
+                (link_rd_data_i.stream == stream_e'(stream_q)) && (link_rd_data_i.open_seq <= cur_seq_q);
 
   always_comb begin
     link_rd_valid_o = 1'b0;
@@ -216,8 +217,11 @@ module hsw_rebuild_order
         end
 
         OrdTable: begin
+          // A pre-opened superblock can share its open sequence with the one before it, which it links to
           if (t1_valid_q && t1_replay && link_rd_data_i.valid &&
-              (!head_valid_q[t1_stream] || (link_rd_data_i.open_seq > head_seq_q[t1_stream]))) begin
+              (!head_valid_q[t1_stream] || (link_rd_data_i.open_seq > head_seq_q[t1_stream]) ||
+               ((link_rd_data_i.open_seq == head_seq_q[t1_stream]) &&
+                (link_rd_data_i.prev_sb == head_q[t1_stream])))) begin
             head_valid_q[t1_stream] <= 1'b1;
             head_q[t1_stream]       <= t1_sb_q;
             head_seq_q[t1_stream]   <= link_rd_data_i.open_seq;

@@ -709,7 +709,7 @@ module tb_hsw_rebuild;
   task automatic compute_order();
     expect_chained = 0;
     for (int sb = 0; sb < Blocks; sb++) begin
-      expect_link[sb].replay = (expect_link[sb].valid && expect_link[sb].open_seq > CheckpointC) ||
+      expect_link[sb].replay = (expect_link[sb].valid && expect_link[sb].open_seq >= CheckpointC) ||
                                sbt_state[sb] == SbOpen ||
                                ((sbt_state[sb] == SbClosed || sbt_state[sb] == SbVictim) &&
                                 sbt_close[sb] > CheckpointC);
@@ -722,7 +722,8 @@ module tb_hsw_rebuild;
       head = -1;
       for (int sb = 0; sb < Blocks; sb++) begin
         if (expect_link[sb].valid && expect_link[sb].replay && int'(expect_link[sb].stream) == st &&
-            (head < 0 || expect_link[sb].open_seq > expect_link[head].open_seq))
+            (head < 0 || expect_link[sb].open_seq > expect_link[head].open_seq ||
+             (expect_link[sb].open_seq == expect_link[head].open_seq && int'(expect_link[sb].prev_sb) == head)))
           head = sb;
       end
       expect_chain_valid[st] = head >= 0;
@@ -736,7 +737,7 @@ module tb_hsw_rebuild;
         p = int'(expect_link[cur].prev_sb);
         if (p == 4095 || p >= Blocks) break;
         if (!expect_link[p].valid || !expect_link[p].replay || expect_link[p].chained ||
-            int'(expect_link[p].stream) != st || expect_link[p].open_seq >= expect_link[cur].open_seq)
+            int'(expect_link[p].stream) != st || expect_link[p].open_seq > expect_link[cur].open_seq)
           break;
         expect_link[p].chained = 1;
         expect_link[p].next_sb = 12'(cur);
@@ -1007,6 +1008,8 @@ module tb_hsw_rebuild;
     sbt_state[34] = SbFree;
     sbt_state[35] = SbFree;
     sbt_state[40] = SbRetired;
+    sbt_state[37] = SbFree;
+    sbt_state[38] = SbFree;
 
     // Bad planes, known to the bad-block table of the checkpoint: plane 0 of die 0 in both anchor superblocks and in
     // a data superblock, whose header then comes from another plane
@@ -1076,6 +1079,11 @@ module tb_hsw_rebuild;
     put_header(33, StreamGc, CheckpointC + 64'h600, 35, 5, 0);
     put_header(34, StreamGc, CheckpointC + 64'h700, 33, 5, 0);
     put_header(35, StreamGc, CheckpointC + 64'h650, 4095, 5, 0);
+    // Opened at exactly C: replayed. And a GC superblock pre-opened with the same open sequence as 34, which it
+    // links to, so it heads the chain; it holds only pads
+    put_header(37, StreamCold, CheckpointC, 4095, 6, 0);
+    put_header(38, StreamGc, CheckpointC + 64'h700, 34, 6, 0);
+    foreach (dies_used[i]) for (int u = 0; u < 16; u++) flash[ppa_of(38, 0, dies_used[i], u)].spare.stype = SparePad;
     // The newest host superblock holds data past page 0: die 0 up to page 5 with pads at its end, die 1 up to
     // page 3 but plane 2 only up to page 1, die 8 up to page 2 with page 3 torn and page 4 behind it, die 9 only
     // page 0

@@ -1,0 +1,272 @@
+// Page verdicts, anchor candidates and superblock headers of the rebuild scans
+//
+// Beats of the walker's reads pass through here one at a time. We keep, per channel, whether the page read back
+// anything but erased, the first run of checkpoint units in it and the header units seen so far, and give the walker
+// its verdict at the last beat of each read. The anchor with the highest generation is kept as it passes.
+module hsw_rebuild_scan
+  import hsw_pkg::*;
+  import hsw_rebuild_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Step in progress
+    input logic clear_i,
+    input logic record_i,
+    input logic anchor_i,
+    input logic parts_i,
+    input logic header_i,
+
+    // Beats, registered by the caller, with the walker's position of their die
+    input logic                      walk_beat_i,
+    input logic                      beat_unit_i,
+    input sysop_beat_t               beat_i,
+    input logic [ChannelWidth-1:0]   beat_channel_i,
+    input sb_id_t                    beat_sb_i,
+    input logic [PageWidth-1:0]      beat_page_i,
+
+    // Checkpoint in use
+    input seq_t                  c_i,
+    input logic [3:0][31:0]      part_units_i,
+    input dram_addr_t [3:0]      part_base_i,
+
+    // Verdict for the walker
+    output logic                      live_o,
+    output logic                      verdict_stop_o,
+    output logic                      verdict_data_o,
+    output logic [DiePageUnits-1:0]   verdict_mask_o,
+    output dram_addr_t                verdict_base_o,
+    output logic [UnitIndexWidth:0]   verdict_resume_o,
+    output logic [33:0]               loaded_o,
+
+    // Best anchor
+    output logic        best_valid_o,
+    output logic [31:0] best_gen_o,
+    output ppa_t        best_ppa_o,
+    output logic        best_above_o,
+
+    // Headers for the link RAM
+    output logic     head_write_o,
+    output sb_id_t   head_sb_o,
+    output sb_link_t head_data_o
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned UnitShift = 12;
+
+  typedef enum logic [1:0] {
+    RunNone,
+    RunOpen,
+    RunClosed
+  } run_e;
+
+  logic [33:0] loaded_q;
+
+  // ---------------------------------------------------------------------------
+  // Page verdicts, one set of registers per channel
+
+  logic [NumChannels-1:0] live_q;
+  run_e [NumChannels-1:0] run_q;
+  logic [NumChannels-1:0][1:0] run_part_q;
+  logic [NumChannels-1:0][31:0] run_first_q;
+  logic [NumChannels-1:0][31:0] run_next_q;
+  logic [NumChannels-1:0][DiePageUnits-1:0] run_mask_q;
+  logic [NumChannels-1:0][UnitIndexWidth:0] run_resume_q;
+
+
+  logic ckpt_unit;
+  logic [1:0] unit_part;
+  logic live_next;
+  run_e run_next;
+  logic [1:0] part_next;
+  logic [31:0] first_next;
+  logic [31:0] index_next;
+  logic [DiePageUnits-1:0] mask_next;
+  logic [UnitIndexWidth:0] resume_next;
+
+  assign unit_part = beat_i.spare.flags[1:0];
+  assign ckpt_unit = (beat_i.result == FopOk) && (beat_i.spare.stype == SpareCheckpoint) &&
+                     (beat_i.spare.seq == c_i) && (beat_i.spare.flags <= 3'(CkptPartBbt)) &&
+                     (beat_i.spare.lba < part_units_i[unit_part]);
+
+  always_comb begin
+    live_next   = live_q[beat_channel_i];
+    run_next    = run_q[beat_channel_i];
+    part_next   = run_part_q[beat_channel_i];
+    first_next  = run_first_q[beat_channel_i];
+    index_next  = run_next_q[beat_channel_i];
+    mask_next   = run_mask_q[beat_channel_i];
+    resume_next = run_resume_q[beat_channel_i];
+    if (beat_unit_i && (beat_i.tag == TagSpare)) begin
+      if (beat_i.result != FopErased) live_next = 1'b1;
+      // First run of consecutive units of one part, in unit order
+      if (parts_i) begin
+        unique case (run_next)
+          RunNone: begin
+            if (ckpt_unit) begin
+              run_next   = RunOpen;
+              part_next  = unit_part;
+              first_next = beat_i.spare.lba;
+              index_next = beat_i.spare.lba + 1'b1;
+              mask_next  = DiePageUnits'(1) << beat_i.unit;
+            end
+          end
+          RunOpen: begin
+            if (ckpt_unit && (unit_part == part_next) && (beat_i.spare.lba == index_next)) begin
+              index_next = index_next + 1'b1;
+              mask_next[beat_i.unit] = 1'b1;
+            end else begin
+              run_next    = RunClosed;
+              resume_next = {1'b0, beat_i.unit};
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign verdict_stop_o = !live_next;
+  assign live_o         = live_next;
+  assign verdict_data_o = parts_i && (run_next != RunNone);
+  assign verdict_mask_o = mask_next;
+  assign verdict_base_o = part_base_i[part_next] + (dram_addr_t'(first_next) << UnitShift);
+  assign verdict_resume_o = (run_next == RunClosed) ? resume_next : (UnitIndexWidth + 1)'(DiePageUnits);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q       <= '0;
+      run_q        <= {NumChannels{RunNone}};
+      run_part_q   <= '0;
+      run_first_q  <= '0;
+      run_next_q   <= '0;
+      run_mask_q   <= '0;
+      run_resume_q <= '0;
+    end else if (walk_beat_i) begin
+      if (beat_i.last) begin
+        live_q[beat_channel_i] <= 1'b0;
+        run_q[beat_channel_i]  <= RunNone;
+      end else begin
+        live_q[beat_channel_i]       <= live_next;
+        run_q[beat_channel_i]        <= run_next;
+        run_part_q[beat_channel_i]   <= part_next;
+        run_first_q[beat_channel_i]  <= first_next;
+        run_next_q[beat_channel_i]   <= index_next;
+        run_mask_q[beat_channel_i]   <= mask_next;
+        run_resume_q[beat_channel_i] <= resume_next;
+      end
+    end
+  end
+
+  // Units loaded by data reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= '0;
+    end else if (record_i) begin
+      loaded_q <= '0;
+    end else if (beat_unit_i && (beat_i.tag == TagData) && (beat_i.result == FopOk)) begin
+      loaded_q <= loaded_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Anchor candidates: the readable anchor unit with the highest generation
+
+  logic best_valid_q;
+  logic [31:0] best_gen_q;
+  ppa_t best_ppa_q;
+  logic anchor_better;
+
+  assign anchor_better = anchor_i && beat_unit_i && (beat_i.tag == TagSpare) &&
+                         (beat_i.result == FopOk) && (beat_i.spare.stype == SpareAnchor) &&
+                         (!best_valid_q || (beat_i.spare.lba > best_gen_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_valid_q <= 1'b0;
+      best_gen_q   <= '0;
+      best_ppa_q   <= '0;
+    end else if (clear_i) begin
+      best_valid_q <= 1'b0;
+    end else if (anchor_better) begin
+      best_valid_q <= 1'b1;
+      best_gen_q   <= beat_i.spare.lba;
+      best_ppa_q   <= {beat_sb_i, beat_page_i, beat_i.die, beat_i.unit};
+    end
+  end
+
+  // The unit above the best anchor, once programmed or torn, makes the next anchor page one higher
+  logic best_above_q;
+  ppa_fields_t best_at;
+
+  assign best_at = ppa_fields_t'(best_ppa_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_above_q <= 1'b0;
+    end else if (clear_i || anchor_better) begin
+      best_above_q <= 1'b0;
+    end else if (anchor_i && beat_unit_i && (beat_i.tag == TagSpare) &&
+                 (beat_i.result != FopErased) && (beat_sb_i == best_at.block) && (beat_i.die == best_at.die) &&
+                 (beat_i.unit == {best_at.plane, best_at.unit}) && (beat_page_i == best_at.page + 1'b1)) begin
+      best_above_q <= 1'b1;
+    end
+  end
+
+
+  // ---------------------------------------------------------------------------
+  // Superblock headers: unit u of a plane holds header bits [24u+23:24u]
+
+  logic [NumChannels-1:0][2:0][SpareAuxWidth-1:0] head_aux_q;
+  logic [NumChannels-1:0][2:0] head_seen_q;
+  logic head_unit;
+  logic head_done;
+  logic [1:0] unit_in_plane;
+  sb_header_t header;
+
+  assign unit_in_plane = beat_i.unit[1:0];
+  assign head_unit = header_i && beat_unit_i && (beat_i.tag == TagSpare) &&
+                     (beat_i.result == FopOk) && (beat_i.spare.stype != SpareTorn) &&
+                     (beat_i.spare.stype != SpareAnchor) && (beat_sb_i >= sb_id_t'(AnchorSuperblocks));
+  assign head_done = head_unit && (unit_in_plane == 2'd3) && (&head_seen_q[beat_channel_i]);
+  assign header = sb_header_t'({beat_i.spare.aux, head_aux_q[beat_channel_i][2], head_aux_q[beat_channel_i][1],
+                                head_aux_q[beat_channel_i][0]});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_aux_q  <= '0;
+      head_seen_q <= '0;
+    end else if (beat_unit_i) begin
+      if (head_unit && (unit_in_plane != 2'd3)) begin
+        head_aux_q[beat_channel_i][unit_in_plane]  <= beat_i.spare.aux;
+        head_seen_q[beat_channel_i][unit_in_plane] <= 1'b1;
+      end else begin
+        head_seen_q[beat_channel_i] <= '0;
+      end
+    end
+  end
+
+  assign head_write_o = head_done;
+  assign head_sb_o    = beat_sb_i;
+
+  always_comb begin
+    head_data_o             = '0;
+    head_data_o.valid       = 1'b1;
+    head_data_o.stream      = beat_i.spare.stream;
+    head_data_o.erase_count = header.erase_count;
+    head_data_o.prev_sb     = header.prev_sb;
+    head_data_o.open_seq    = header.open_seq;
+    head_data_o.next_sb     = SbNone;
+  end
+
+  assign loaded_o     = loaded_q;
+  assign best_valid_o = best_valid_q;
+  assign best_gen_o   = best_gen_q;
+  assign best_ppa_o   = best_ppa_q;
+  assign best_above_o = best_above_q;
+
+  logic unused_scan;
+  assign unused_scan = ^{header.zero, beat_i.plane_result, beat_i.header};
+
+endmodule
