@@ -1,8 +1,13 @@
 // Top-level testbench of hsw_ftl_top
 
-module hsw_tb_top;
+module hsw_tb_top
   import hsw_pkg::*;
   import hsw_tb_pkg::*;
+#(
+  parameter bit HotColdEn   = 1'b1,
+  parameter bit WearLevelEn = 1'b1,
+  parameter bit RefreshEn   = 1'b1
+);
 
   // Register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -85,7 +90,11 @@ module hsw_tb_top;
   logic                                  pslverr;
   logic                                  irq;
 
-  hsw_ftl_top u_dut (
+  hsw_ftl_top #(
+    .HotColdEn  (HotColdEn),
+    .WearLevelEn(WearLevelEn),
+    .RefreshEn  (RefreshEn)
+  ) u_dut (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .hcmd_valid_i    (hcmd_valid),
@@ -199,14 +208,14 @@ module hsw_tb_top;
   // Reset rules: no port may accept or offer a transfer in reset
   bit reset_flagged = 0;
   always @(posedge clk_i) begin
-    if (rst_ni) reset_flagged = 0;
+    if (rst_ni) reset_flagged <= 0;
     if (!rst_ni && in_reset_check && cycle > 2 && !reset_flagged) begin
       if (hcmd_ready || hcpl_valid || hcopy_ready || hcmd_wr_credit || axi_awvalid || axi_wvalid ||
           axi_arvalid || axi_bready || axi_rready || (|fop_req_valid) || (|fop_sts_ready) || pready)
         tb_error($sformatf("reset: a valid or ready output is high in reset (cmd_ready %b cpl_valid %b copy_ready %b credit %b aw %b w %b ar %b bready %b rready %b fop_req %b fop_sts_ready %b pready %b)",
                            hcmd_ready, hcpl_valid, hcopy_ready, hcmd_wr_credit, axi_awvalid, axi_wvalid,
                            axi_arvalid, axi_bready, axi_rready, fop_req_valid, fop_sts_ready, pready));
-      reset_flagged = 1;
+      reset_flagged <= 1;
     end
   end
 
@@ -245,15 +254,15 @@ module hsw_tb_top;
       if (cycle - last_progress > watchdog_cycles && !hung) begin
         tb_error($sformatf("watchdog: no transfer on any port for %0d cycles (%0d host commands open, %0d queued, %0d write credits held)",
                            watchdog_cycles, u_host.outstanding.num(), u_host.stim_q.size(), u_host.credits));
-        hung = 1;
+        hung <= 1;
       end
       if (u_host.outstanding.num() == 0 || u_host.done_count.sum() != host_seen_done) begin
-        host_seen_done = u_host.done_count.sum();
-        host_wait_since = cycle;
+        host_seen_done <= u_host.done_count.sum();
+        host_wait_since <= cycle;
       end else if (cycle - host_wait_since > 4 * watchdog_cycles && !hung) begin
         tb_error($sformatf("watchdog: %0d host commands open and none completed for %0d cycles",
                            u_host.outstanding.num(), 4 * watchdog_cycles));
-        hung = 1;
+        hung <= 1;
       end
     end
     if (cycle > max_cycles) begin
@@ -378,7 +387,7 @@ module hsw_tb_top;
   task automatic configure(input bit with_bbt = 1);
     logic [31:0] rd;
     reg_expect(RegId, '1, IdValue);
-    reg_expect(RegBuild, 32'h7, 32'h7);
+    reg_expect(RegBuild, 32'h7, {29'h0, RefreshEn, WearLevelEn, HotColdEn});
     reg_write(RegGeoChDie, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
     reg_write(RegGeoBlocks, geo_blocks);
     reg_write(RegGeoPages, geo_pages);
@@ -731,6 +740,14 @@ module hsw_tb_top;
   endtask
 
   // Map path throughput with back-to-back commands
+  // AXI beats in the throughput window, and the map cache's occupancy through the observability points that the
+  // specification names (only with HSW_TB_MAP_PROBE, so other tests do not depend on internal names)
+  bit probe_on = 0;
+  longint unsigned probe_r_beats = 0;
+  longint unsigned probe_w_beats = 0;
+  int unsigned probe_mshr_peak = 0;
+  int unsigned probe_fills_peak = 0;
+
   task automatic test_map_throughput();
     longint unsigned acc0, cyc0, acc1, cyc1, hits0, miss0, hits1, miss1;
     int unsigned hot = 2048;
@@ -782,23 +799,15 @@ module hsw_tb_top;
     if (per_cycle < 0.125) target_missed = "map_throughput: fewer than one command per 8 cycles accepted";
   endtask
 
-  // AXI beats in the throughput window, and the map cache's occupancy through the observability points that the
-  // specification names (only with HSW_TB_MAP_PROBE, so other tests do not depend on internal names)
-  bit probe_on = 0;
-  longint unsigned probe_r_beats = 0;
-  longint unsigned probe_w_beats = 0;
-  int unsigned probe_mshr_peak = 0;
-  int unsigned probe_fills_peak = 0;
-
   always @(posedge clk_i) begin
     if (probe_on) begin
-      if (axi_rvalid && axi_rready) probe_r_beats++;
-      if (axi_wvalid && axi_wready) probe_w_beats++;
+      if (axi_rvalid && axi_rready) probe_r_beats <= probe_r_beats + 1;
+      if (axi_wvalid && axi_wready) probe_w_beats <= probe_w_beats + 1;
 `ifdef HSW_TB_MAP_PROBE
       if (int'(u_dut.u_map.u_cache.mshr_used_q) > probe_mshr_peak)
-        probe_mshr_peak = int'(u_dut.u_map.u_cache.mshr_used_q);
+        probe_mshr_peak <= int'(u_dut.u_map.u_cache.mshr_used_q);
       if (int'(u_dut.u_map.u_cache.fills_outstanding_q) > probe_fills_peak)
-        probe_fills_peak = int'(u_dut.u_map.u_cache.fills_outstanding_q);
+        probe_fills_peak <= int'(u_dut.u_map.u_cache.fills_outstanding_q);
 `endif
     end
   end
@@ -881,6 +890,9 @@ module hsw_tb_top;
 
   // Offer host commands on the LBAs that GC has just read
   int unsigned gc_read_delay = 0;
+  int unsigned wear_spread = 0;
+  int unsigned force_gap = 4;
+  int unsigned refresh_reads = 0;
 
   function automatic int unsigned take_gc_lbas(input int unsigned max, input int unsigned mode);
     int unsigned n = 0;
@@ -1318,6 +1330,9 @@ module hsw_tb_top;
     void'($value$plusargs("error_limit=%d", error_limit));
     void'($value$plusargs("heartbeat=%d", heartbeat));
     void'($value$plusargs("gc_read_delay=%d", gc_read_delay));
+    void'($value$plusargs("wear_spread=%d", wear_spread));
+    void'($value$plusargs("force_gap=%d", force_gap));
+    void'($value$plusargs("refresh_reads=%d", refresh_reads));
     if ($test$plusargs("skip_final")) skip_final = 1;
     if ($test$plusargs("reset_check")) in_reset_check = 1;
     choose_bad_blocks();
@@ -1353,6 +1368,11 @@ module hsw_tb_top;
       "power_random_gc", "power_footer_gap", "power_anchor_before", "power_anchor_after", "power_rebuild_cut",
       "power_trim_ckpt", "power_sb_across_c", "power_skew_footer", "power_skew_fua", "power_seq_high",
       "power_gc_uncorr", "power_gc_buffers", "reset_rebuild_exact", "power_format_cut": run_power_test(test_name);
+      "wear_level": test_wear_level();
+      "refresh": test_refresh();
+      "stats_exceptions": test_stats_exceptions();
+      "dram_error": test_stats_exceptions();
+      "format_twice": test_format_twice();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1360,5 +1380,8 @@ module hsw_tb_top;
     if (target_missed != "") tb_error(target_missed);
     finish_test();
   end
+
+  // Included after the processes above so that their random streams stay as they were
+  `include "hsw_tb_tests_wear.svh"
 
 endmodule

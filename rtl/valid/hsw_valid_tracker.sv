@@ -42,6 +42,10 @@ module hsw_valid_tracker
     output logic                          bm_rsp_valid_o,
     output logic   [    AxiDataWidth-1:0] bm_rsp_data_o,
 
+    // Bitmap write-back to DRAM
+    input  logic                          bm_clean_req_i,
+    output logic                          bm_clean_done_o,
+
     // DRAM client port
     output logic      dram_req_valid_o,
     input  logic      dram_req_ready_i,
@@ -268,6 +272,30 @@ module hsw_valid_tracker
   end
 
   // ---------------------------------------------------------------------------
+  // Bitmap write-back: the cache sweeps its dirty lines once no record or chunk request has come for a while
+  logic   bm_quiet;
+  logic   clean_wait_q;
+  stamp_t clean_stamp_q;
+  logic   clean_go;
+
+  assign bm_quiet = !commit_valid_i && !bm_req_valid_i && !rec_valid && !chunk_valid;
+
+  // A clean goes to the cache once every record up to the request has left the queue and its last op is taken
+  assign clean_go = clean_wait_q && (pop_count_q == clean_stamp_q) && (!op_valid_q || op_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_wait_q  <= 1'b0;
+      clean_stamp_q <= '0;
+    end else if (bm_clean_req_i) begin
+      clean_wait_q  <= 1'b1;
+      clean_stamp_q <= stamp_now;
+    end else if (clean_go) begin
+      clean_wait_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Bitmap cache and its DRAM port
   logic                       fill_req_valid;
   bm_key_t                    fill_req_key;
@@ -288,6 +316,9 @@ module hsw_valid_tracker
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .invalidate_i     (format_i),
+      .quiet_i          (bm_quiet),
+      .clean_i          (clean_go),
+      .clean_done_o     (bm_clean_done_o),
       .op_valid_i       (op_valid_q),
       .op_ready_o       (op_ready),
       .op_i             (op_q),
@@ -306,7 +337,8 @@ module hsw_valid_tracker
       .wb_match_i       (wb_match),
       .wb_key_i         (wb_key),
       .wb_data_i        (wb_data),
-      .wb_free_i        (wb_free)
+      .wb_free_i        (wb_free),
+      .wb_ack_i         (dram_b_valid_i)
   );
 
   hsw_valid_dram u_dram (

@@ -981,9 +981,12 @@ module tb_map_update;
 
   function automatic int new_op(tb_op_e kind, int issuer, longint x, ppa_t expect_ppa,
                                 stream_e stream, int tag);
-    int  n = op_serial++;
-    int  id = alloc_id(issuer);
+    int  n;
+    int  id;
     op_t o;
+    n = op_serial;
+    op_serial = op_serial + 1;
+    id = alloc_id(issuer);
     if (id < 0) return -1;
     o = '{kind: OpRead, stream: StreamHost, default: 0};
     o.kind = kind;
@@ -2454,8 +2457,8 @@ module tb_map_update;
       end
       "clean_quiet": begin
         for (int r = 0; r < 6; r++) begin
-          longint first = (r % 2 == 0) ? 0 : lba_base + rnd(int'(lba_range / 2));
-          longint last = (r % 2 == 0) ? lba_count - 1 : first + rnd(int'(lba_range / 2));
+          automatic longint first = (r % 2 == 0) ? 0 : lba_base + rnd(int'(lba_range / 2));
+          automatic longint last = (r % 2 == 0) ? lba_count - 1 : first + rnd(int'(lba_range / 2));
           longint writes;
           gen_on = 1;
           wait_cycles(traffic_cycles);
@@ -2526,7 +2529,7 @@ module tb_map_update;
         drain();
         if (next_seq <= 64'h0000_0001_0000_0000) fail("the sequence did not cross 2^32 after the load");
         for (int r = 0; r < 2; r++) begin
-          seq_t first = (r == 0) ? 64'h0000_0123_0000_0005 : '0;
+          automatic seq_t first = (r == 0) ? 64'h0000_0123_0000_0005 : '0;
           cfg.seq_init = first;
           format <= 1'b1;
           @(negedge clk);

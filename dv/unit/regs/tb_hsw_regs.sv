@@ -59,6 +59,8 @@ module tb_hsw_regs;
       .prdata_o      (prdata),
       .pslverr_o     (pslverr),
       .cfg_o         (cfg),
+      .wear_cfg_o    (),
+      .erase_range_i ('0),
       .format_start_o(format_start),
       .format_busy_i (format_busy),
       .ready_o       (block_ready),
