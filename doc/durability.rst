@@ -646,7 +646,7 @@ block, 64 superblocks, die reads of 20 to 120 cycles, DRAM reads of 40 cycles an
 cycles after its start. It checks the loaded parts, the headers, the replay set and chains, every image word, the
 SETs (data and journal records) in sequence order, the clean after the last SET, the recount records and zeroed
 bitmap rows, every superblock's placement and close event, the anchor handed on, the sequence loaded and the
-checkpoint started, against its own model. It took 37,989 cycles from START to DONE (seed 1), with 394 system ops, 607 SETs,
+checkpoint started, against its own model. It took 39,772 cycles from START to DONE (seed 1), with 402 system ops, 607 SETs,
 2,808 recount records and 64 superblocks placed. The validity tracker's own testbench (``make test
 TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4. The top-level rebuild time is
 not measured on this branch, because START is not wired to a register yet.

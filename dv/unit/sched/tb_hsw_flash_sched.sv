@@ -305,7 +305,7 @@ module tb_hsw_flash_sched;
     sys_tag_used[id] = 1;
     sys_die_out[d] = 1;
     sys_tag_die[id] = d;
-    op = '{default: 0};
+    op = '{default: 0, spare: spare_t'(0)};
     op.die = d;
     op.tag = id;
     roll = $urandom_range(0, 99);
@@ -331,7 +331,7 @@ module tb_hsw_flash_sched;
       make_sys_op(d);
       return;
     end
-    op = '{default: 0};
+    op = '{default: 0, spare: spare_t'(0)};
     op.die = d;
     if (roll < read_pct) begin
       int id;
