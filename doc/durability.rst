@@ -544,9 +544,11 @@ flash and DRAM at ``dram_base + 4096 * k``.
 For READ and PROGRAM the planes sent are the planes of ``unit_mask``, and the request's ``plane_mask`` is ignored.
 A one-unit program stores its spare unchanged, which is what the anchor needs (``lba`` holds the generation).
 
-The header beat carries the op's result and per-plane results. Beats of one op arrive in order, while beats of
-different ops, on other dies, may interleave, so the issuer sorts them by ``tag``. The beat output has no ready and
-must be taken in every cycle. On the flash-op port a system op uses op id 320 + die.
+The header beat carries the op's result and per-plane results. Every beat also names the die. Beats of one op arrive
+in order, while beats of different ops, on other dies, may interleave, so the issuer sorts them by ``tag`` or die. The issuer can hold beats back
+with ``sysop_beat_ready``. A beat leaves the scheduler only if ready was high in the cycle before, so one more beat
+can still arrive in the cycle after ready falls. Beats held back keep the die's status waiting at its flash-op port.
+On the flash-op port a system op uses op id 320 + die.
 
 Rebuild and the checkpoint engine share the port and never issue at the same time. Tags 0 to 31 belong to rebuild
 and tags 32 to 63 to the checkpoint, so each takes only the beats of its own tags.
@@ -563,9 +565,9 @@ scheduler's system-op port:
 2. Read the checkpoint record and load its parts into DRAM (map table to MAP_BASE, superblock table image, bad-block
    table to BBT_BASE). A wrong magic, a missing or unreadable part is a rebuild failure (info 2).
 3. Read the header from page 0 of every block of every superblock.
-4. A superblock is replayed when its header's open sequence is above ``C``, or when the checkpoint's table shows it
-   open, or closed with a close sequence above ``C``. The superblocks of each stream are ordered by walking the
-   previous-superblock links back from the one with the highest open sequence. A link ends at ``0xFFF``, at a
+4. A superblock is replayed when its header's open sequence is at or above ``C``, or when the checkpoint's table
+   shows it open, or closed with a close sequence above ``C``. The superblocks of each stream are ordered by walking
+   the previous-superblock links back from the one with the highest open sequence. A link ends at ``0xFFF``, at a
    superblock that is not replayed, or at one whose header names another stream or a higher open sequence.
 5. A replayed superblock with a readable footer is read from its footer. Any other is read die by die and plane by
    plane, each up to its own first erased or torn page, and its spares are written into a footer image in DRAM.
@@ -584,6 +586,173 @@ REBUILD_CTRL.START checks the geometry as CTRL.FORMAT does and raises the config
 REBUILD_STATUS.BUSY is set from START until the rebuild unit reports done or failed. DONE and FAILED with its info
 hold until the next START or FORMAT, and REBUILD_CYCLES holds the count of the last rebuild. READY rises when a
 rebuild reports done, which it does after its checkpoint has completed.
+
+How rebuild reads the flash
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hsw_rebuild`` runs the steps in order. Its flash reads come from a die walker (``hsw_rebuild_walk``) that keeps
+one system op in flight on every die in use and moves each die through a list of superblocks page by page, so dies
+never wait for each other. When a read ends, rebuild gives the walker a verdict for that die: go to the next page,
+drop the rest of this superblock on this die (its page read back erased), or read some units of the page into DRAM
+first. The scheduler returns the beats of one op back to back on its channel, so the verdict is built in one set of
+registers per channel (``hsw_rebuild_scan``).
+
+Step 1 reads unit 0 of every plane from page 0 upward in both anchor superblocks on every die in use. A die stops in
+a superblock at the first page whose four units read ERASED. The candidate is the unit with the highest generation
+(spare ``lba``) that reads OK with an ANCHOR spare. Rebuild then reads that unit into DRAM and checks its magic and
+generation. Because every die is scanned, an anchor on a later die (the first die's block bad on every plane) is
+still found.
+
+Step 2 reads the checkpoint record into DRAM and checks that it reads OK with a CHECKPOINT spare of part 3 and
+sequence ``C``, that its magic is right, and that its ``C``, generation and LBA_COUNT equal the anchor's and the
+register's, with at most 48 superblocks listed. The parts are then found by walking every page of the listed system
+superblocks with spare-only reads. In each die-page rebuild takes the first run of consecutive units of one part
+with sequence ``C`` and consecutive indices, reads the run into DRAM with one op (part base + 4096 x first index),
+and reads the rest of the die-page again from the unit after the run. A die-page of journal and checkpoint units
+mixed costs a read per run. The parts go to MAP_BASE (map table), CKPT_BASE (superblock table image) and BBT_BASE
+(bad-block table). The load is complete when the units that read OK are at least as many as the record lists. A
+unit that is present twice, which happens when a failed program leaves a readable copy, can hide a missing one.
+
+Step 3 reads page 0, all 16 units, of every superblock on every die in use. The header is taken from any plane whose
+four units all read OK with a spare that is not torn or an anchor. It goes into the link RAM, one entry per
+superblock (``sb_link_t``), with the stream of that plane's unit 3. Every die that has the header writes the same
+entry. Anchor superblocks 0 and 1 get no entry.
+
+Step 4 (``hsw_rebuild_order``) streams the superblock table image from CKPT_BASE, one word per superblock, beside
+the link RAM, and marks each replayed superblock. A table state of CLOSED or VICTIM counts as closed. Per stream
+the replayed superblock with a header and the highest open sequence heads the chain. A superblock opened before any
+sequence was taken after ``C`` has open sequence ``C`` and still holds newer records, which is why the replay set
+takes open sequences at or above ``C``. A pre-opened superblock can share its open sequence with the one before it,
+so of two with the same open sequence the one that links to the other heads the chain. The chain is then followed back
+through the previous-superblock links, and each superblock taken gets a forward link (``next_sb``) to its newer
+neighbour, so the later steps can walk each stream oldest first. A superblock already on a chain also ends the
+chain, which keeps a corrupt loop of links finite.
+
+Step 5 (``hsw_rebuild_image``) takes the chains stream by stream (host, GC, cold, system), each oldest first, and
+builds a footer image of every superblock on them. The *i*-th superblock taken gets image area *i* + 1, 16 MiB at
+REBUILD_BASE + (*i* + 1) x 2\ :sup:`24`. At most 63 superblocks are imaged, and a longer replay set is a rebuild
+failure (info 3), so REBUILD_BASE needs 1 GiB of DRAM. For each superblock rebuild reads its bad-block word from
+BBT_BASE (as loaded from the checkpoint), zero-fills the image (pages x good units per page row x 16 bytes), and
+then walks every die with spare-only reads of its good planes. A plane ends at the first page where one of its units
+reads ERASED or has a torn spare, and a die stops when all its planes have ended. Every other unit read becomes the
+entry of its slot, written as a one-beat burst with the strobes of its half word. The slot of unit *u* of plane *p*
+on die *d* in page *g* is ``g * G + 4 * (good planes on dies before d in the row) + 4 * (good planes of d below p) +
+u``, where *G* is the number of good units in a page row. That is placement order over the good planes, so the image
+has the layout of a footer. Entries have the footer's format: LBA, flags (bit 0 for a data, journal or checkpoint
+unit, bit 2 for a pad, the spare type in bits 10:8 and the spare flags in bits 14:12) and sequence.
+
+Rebuild holds the scheduler's beats back while its entry queue is nearly full, so the scan runs on every die at once
+without losing an entry when DRAM writes are slow.
+
+Step 6 (``hsw_rebuild_merge``) runs one reader per stream (``hsw_rebuild_stream``). A reader walks its chain oldest
+first, reads each image in 8-word bursts on its own DRAM ID (stream + 1), and gives every entry its PPA with a slot
+iterator that steps unit, good plane, die and page in placement order. It keeps entries with bit 0 set, spare type
+DATA and a sequence above ``C``. The system stream's reader keeps JOURNAL entries above ``C`` instead and hands each
+unit to the journal reader (``hsw_rebuild_journal``), which reads the unit into REBUILD_BASE + 8 KiB with a system op
+(tag 3), then its 128 records from DRAM. A trim record above ``C`` becomes a SET to unmapped for every LBA of its
+range, and an uncorrectable record a SET to the uncorrectable value, all at the record's sequence. Retirement
+records are not needed by the scan and are skipped. A journal unit that does not read OK gives no records.
+
+Once every source that is not finished (host, GC and cold readers, and the journal reader) offers a record, the
+lowest sequence goes to the map engine as a SET (``map_set_req_t``) and its source moves on. A trim keeps its place
+until its last LBA is sent. The highest sequence among all entries read is kept for step 8.
+
+When the last SET has landed (the map engine's SET idle flag), rebuild cleans the whole LBA range through the CLEAN
+port and waits for its done pulse. The checkpoint engine uses the same port, never at the same time, so the top
+must give the done pulse only to the one that asked for the clean.
+
+The recount (``hsw_rebuild_count``) then pulses the validity tracker's format input, which zeroes the counter RAM
+and drops the bitmap cache, and zero-fills the used rows of every superblock's bitmap in DRAM (pages x 4 words from
+the superblock's base). After both, it reads the map table (whose entries DRAM holds inverted) and hands the tracker a
+write record (old PPA unmapped, new PPA the entry) for every mapped LBA, taking the tracker's queue credits. The tracker's ``recount_i`` is held
+meanwhile. In recount the tracker raises the superblock's count in the counter RAM rather than in an open counter,
+and sends no count event. At the top the records share the tracker's commit input with the map engine, which is idle
+during rebuild, and the credits go to rebuild while it counts. While the counter RAM is cleared, STATUS shows
+FORMAT_BUSY.
+
+Placement (``hsw_rebuild_place``) then takes every superblock below GEO_BLOCKS in order, with its word of the
+superblock table image, its link RAM entry and a flag set by the header scan when page 0 read back anything but
+ERASED on some die. It loads the superblock table through the load port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - superblock
+     - loaded as
+     - placement
+   * - 0 and 1
+     - reserved
+     - keep
+   * - retired in the table image
+     - retired
+     - keep
+   * - with a header, data stream
+     - closed, with the header's stream, erase count and open sequence, close sequence the highest sequence seen
+     - keep, and a close event to the validity tracker
+   * - with a header, system stream
+     - closed, as above
+     - keep (the next checkpoint releases it)
+   * - no header, page 0 not erased (a torn erase or program)
+     - closed
+     - erase
+   * - no header, page 0 erased
+     - free, with the table image's erase count
+     - free
+
+While the tracker is still in recount, a close event for a superblock without an open counter reads its recounted
+count from the counter RAM and sends it on as a closing count event, so the victim selector holds every data
+superblock with its count, including those whose count is zero and that now need an erase.
+
+Last, the sequence counter is loaded with the higher of the highest sequence seen and ``C_end``, so the next
+sequence assigned is above both. In the same cycle the anchor found in step 1 is handed to the checkpoint engine as
+``anchor_pos_t``: its superblock, generation and ``C``, and as next page the page above the anchor, or the one above
+that if the anchor's unit on the next page was programmed or torn. The next cycle starts the checkpoint, and
+rebuild is done (REBUILD_STATUS.DONE) when the checkpoint engine reports that checkpoint complete.
+
+Footers are not read yet, so a closed superblock is scanned like an open one. That costs a read per die-page instead
+of one per footer unit, and the void flag of a failed slot is not recovered: the failed unit's own spare, if it
+reads back, becomes an entry, and its re-placement, which has a higher sequence, wins in the merge.
+
+Rebuild scratch
+~~~~~~~~~~~~~~~
+
+The anchor unit is read to REBUILD_BASE, the checkpoint record to REBUILD_BASE + 4096 and each journal unit in turn
+to REBUILD_BASE + 8192. Footer images follow in 16 MiB areas from REBUILD_BASE + 16 MiB.
+
+Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read), 2 (a single unit read by the step
+itself) and 3 (a journal unit read by the merge).
+
+Failure information
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - info
+     - cause
+   * - 1
+     - no anchor unit reads OK with an ANCHOR spare, or the best one has a wrong magic or generation
+   * - 2
+     - the checkpoint record is unreadable or wrong, or fewer part units than it lists read OK
+   * - 3
+     - more than 63 superblocks are to be replayed, which is more than the footer image areas
+
+Status of this release
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every step is built except the reading of footers: a closed superblock is scanned like an open one. On this branch
+the checkpoint engine and REBUILD_CTRL are not wired at the top, so START is tied low and the checkpoint's done input
+is tied low. A rebuild started without a checkpoint engine would wait for it for ever.
+
+The unit testbench (``make test TESTS=rebuild_unit``) runs a whole rebuild on 2 channels of 2 dies with 8 pages per
+block, 64 superblocks, die reads of 20 to 120 cycles, DRAM reads of 40 cycles and a checkpoint model that ends 200
+cycles after its start. It checks the loaded parts, the headers, the replay set and chains, every image word, the
+SETs (data and journal records) in sequence order, the clean after the last SET, the recount records and zeroed
+bitmap rows, every superblock's placement and close event, the anchor handed on, the sequence loaded and the
+checkpoint started, against its own model. It took 39,772 cycles from START to DONE (seed 1), with 402 system ops, 607 SETs,
+2,808 recount records and 64 superblocks placed. The validity tracker's own testbench (``make test
+TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4. The top-level rebuild time is
+not measured on this branch, because START is not wired to a register yet.
 
 Registers
 ---------

@@ -55,4 +55,15 @@ rtl/ckpt/hsw_ckpt_dram.sv
 rtl/ckpt/hsw_ckpt_units.sv
 rtl/ckpt/hsw_checkpoint.sv
 rtl/ckpt/hsw_sysop_arb.sv
+rtl/rebuild/hsw_rebuild_pkg.sv
+rtl/rebuild/hsw_rebuild_walk.sv
+rtl/rebuild/hsw_rebuild_scan.sv
+rtl/rebuild/hsw_rebuild_order.sv
+rtl/rebuild/hsw_rebuild_image.sv
+rtl/rebuild/hsw_rebuild_stream.sv
+rtl/rebuild/hsw_rebuild_journal.sv
+rtl/rebuild/hsw_rebuild_merge.sv
+rtl/rebuild/hsw_rebuild_count.sv
+rtl/rebuild/hsw_rebuild_place.sv
+rtl/rebuild/hsw_rebuild.sv
 rtl/hsw_ftl_top.sv

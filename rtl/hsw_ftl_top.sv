@@ -5,6 +5,7 @@
 // the loop from valid counts back to host credits.
 module hsw_ftl_top
   import hsw_pkg::*;
+  import hsw_rebuild_pkg::*;
 #(
   parameter bit HotColdEn   = 1'b1,
   parameter bit WearLevelEn = 1'b1,
@@ -278,11 +279,21 @@ module hsw_ftl_top
   logic        [ExcSources-2:0] exc_valid;
   exc_t        [ExcSources-2:0] exc;
 
+  // Validity tracker inputs shared with rebuild's recount
+  logic        valid_format;
+  logic        valid_commit_valid;
+  commit_rec_t valid_commit;
+  logic        valid_rec_credit;
+  logic        valid_close_valid;
+  sb_close_evt_t valid_close;
+  logic        rebuild_recount;
+
   // System ops to the flash scheduler
   logic        sysop_valid;
   logic        sysop_ready;
   sysop_req_t  sysop;
   logic        sysop_beat_valid;
+  logic        sysop_beat_ready;
   sysop_beat_t sysop_beat;
 
   // System stream, footer staging and durability caps
@@ -320,15 +331,11 @@ module hsw_ftl_top
   logic        trim_oldest_valid;
   seq_t        trim_oldest_seq;
 
-  // Rebuild is not built on this branch, so nothing sets entries or loads the sequence
-  assign map_set_valid   = 1'b0;
-  assign map_set         = '0;
-  assign seq_load_valid  = 1'b0;
-  assign seq_load        = '0;
+  // Rebuild drives the SET port and the sequence load
 
   logic unused_map_durability;
-  assign unused_map_durability = ^{trim_rec_valid, trim_rec, unc_rec_valid, unc_rec, map_set_ready, map_set_done,
-                               map_set_idle, map_clean_ready, map_clean_done, trim_oldest_valid, trim_oldest_seq};
+  assign unused_map_durability = ^{trim_rec_valid, trim_rec, unc_rec_valid, unc_rec, map_set_done,
+                               trim_oldest_valid, trim_oldest_seq};
   // Wear leveling, refresh and DRAM errors
   wear_cfg_t   wear_cfg;
   logic        erase_evt_valid;
@@ -539,15 +546,16 @@ module hsw_ftl_top
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .cfg_i            (cfg),
-    .format_i         (format_start),
+    .format_i         (valid_format),
     .format_busy_o    (format_valid_busy),
-    .commit_valid_i   (commit_valid),
-    .commit_i         (commit),
-    .rec_credit_o     (rec_credit),
+    .recount_i        (rebuild_recount),
+    .commit_valid_i   (valid_commit_valid),
+    .commit_i         (valid_commit),
+    .rec_credit_o     (valid_rec_credit),
     .sb_open_valid_i  (sb_open_valid),
     .sb_open_i        (sb_open),
-    .sb_close_valid_i (sb_close_valid),
-    .sb_close_i       (sb_close),
+    .sb_close_valid_i (valid_close_valid),
+    .sb_close_i       (valid_close),
     .cnt_evt_valid_o  (cnt_evt_valid),
     .cnt_evt_o        (cnt_evt),
     .valid_total_o    (valid_total),
@@ -844,6 +852,7 @@ module hsw_ftl_top
     .sysop_ready_o    (sysop_ready),
     .sysop_i          (sysop),
     .sysop_beat_valid_o(sysop_beat_valid),
+    .sysop_beat_ready_i(sysop_beat_ready),
     .sysop_beat_o     (sysop_beat),
     .stg_rd_valid_o   (stg_rd_valid),
     .stg_rd_id_o      (stg_rd_id),
@@ -916,6 +925,17 @@ module hsw_ftl_top
   );
 
   // ---------------------------------------------------------------------------
+  // Map clean requests of rebuild and the checkpoint
+  logic           ckpt_clean_valid;
+  logic           ckpt_clean_ready;
+  map_clean_req_t ckpt_clean;
+  logic           ckpt_clean_done;
+  logic           rebuild_clean_valid;
+  logic           rebuild_clean_ready;
+  map_clean_req_t rebuild_clean;
+  logic           rebuild_clean_done;
+  logic           clean_owner_rebuild_q;
+
   // Durability: checkpoints
   hsw_checkpoint u_ckpt (
     .clk_i              (clk_i),
@@ -939,10 +959,10 @@ module hsw_ftl_top
     .trim_walk_seq_i    (trim_oldest_seq),
     .all_durable_i      (all_durable),
     .pad_req_o          (ckpt_pad),
-    .clean_valid_o      (map_clean_valid),
-    .clean_ready_i      (map_clean_ready),
-    .clean_o            (map_clean),
-    .clean_done_i       (map_clean_done),
+    .clean_valid_o      (ckpt_clean_valid),
+    .clean_ready_i      (ckpt_clean_ready),
+    .clean_o            (ckpt_clean),
+    .clean_done_i       (ckpt_clean_done),
     .dump_valid_o       (sbt_dump_valid),
     .dump_sb_o          (sbt_dump_sb),
     .dump_rsp_valid_i   (sbt_dump_rsp_valid),
@@ -991,7 +1011,7 @@ module hsw_ftl_top
     .sysop_ready_i       (sysop_ready),
     .sysop_o             (sysop),
     .sysop_beat_valid_i  (sysop_beat_valid),
-    .sysop_beat_ready_o  (),
+    .sysop_beat_ready_o  (sysop_beat_ready),
     .sysop_beat_i        (sysop_beat)
   );
 
@@ -1016,19 +1036,23 @@ module hsw_ftl_top
   // Format ends with a checkpoint
   assign ckpt_format_start  = format_start;
 
-  // Rebuild's side of the checkpoint and the table, tied off until rebuild is wired
-  assign rebuild_ckpt_start = 1'b0;
-  assign anchor_load_valid  = 1'b0;
-  assign anchor_load        = '0;
-  assign sbt_load_valid     = 1'b0;
-  assign sbt_load           = '0;
-  assign sbt_load_place     = SbLoadKeep;
-  assign rebuild_done       = 1'b0;
-  assign rebuild_fail       = 1'b0;
-  assign rebuild_info       = '0;
+  // The map clean serves rebuild and the checkpoint, which never ask at once. Its done pulse goes to the one whose
+  // request was taken last.
 
-  logic unused_durability;
-  assign unused_durability = ^{sbt_load_ready, format_ckpt_busy, ckpt_done, rebuild_start, format_start};
+  assign map_clean_valid     = rebuild_clean_valid || ckpt_clean_valid;
+  assign map_clean           = rebuild_clean_valid ? rebuild_clean : ckpt_clean;
+  assign rebuild_clean_ready = map_clean_ready;
+  assign ckpt_clean_ready    = map_clean_ready && !rebuild_clean_valid;
+  assign rebuild_clean_done  = map_clean_done && clean_owner_rebuild_q;
+  assign ckpt_clean_done     = map_clean_done && !clean_owner_rebuild_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_owner_rebuild_q <= 1'b0;
+    end else if (map_clean_valid && map_clean_ready) begin
+      clean_owner_rebuild_q <= rebuild_clean_valid;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Journal
@@ -1093,22 +1117,117 @@ module hsw_ftl_top
   logic unused_journal;
   assign unused_journal = retire_ready;
 
-  // Unused DRAM client port: rebuild is not built yet
-  for (genvar client = int'(DramClientRebuild); client < int'(DramClientFooter); client++) begin : g_idle_client
-    assign dram_req_valid[client] = 1'b0;
-    assign dram_req[client]       = '0;
-    assign dram_w_valid[client]   = 1'b0;
-    assign dram_w[client]         = '0;
-  end
-
   // ---------------------------------------------------------------------------
-  // Rebuild and the scheduler's system-op port, which rebuild reaches through the arbiter above
-  assign rebuild_op_valid      = 1'b0;
-  assign rebuild_op            = '0;
-  assign rebuild_op_beat_ready = 1'b1;
+  // Rebuild and the scheduler's system-op port
+  logic        rebuild_busy;
+  logic [31:0] rebuild_cycles;
+  seq_t        rebuild_c;
+  seq_t        rebuild_c_end;
+  logic [31:0] rebuild_generation;
+  sb_link_t    rebuild_link;
+  logic        [NumStreams-1:0] rebuild_chain_valid;
+  sb_id_t      [NumStreams-1:0] rebuild_chain_head;
+  sb_id_t      [NumStreams-1:0] rebuild_chain_tail;
+  logic        rebuild_set_valid;
+  logic        rebuild_set_ready;
+  map_set_req_t rebuild_set;
+  seq_t        rebuild_max_seq;
+  logic [31:0] rebuild_sets;
+
+  assign map_set_valid     = rebuild_set_valid;
+  assign map_set           = rebuild_set;
+  assign rebuild_set_ready = map_set_ready;
+
+  // Recount: rebuild clears the tracker's counters with its format walk and sends its records while the map engine
+  // is idle. Queue credits go back to rebuild while it counts, so the map engine's own count is not disturbed.
+  logic        rebuild_clear;
+  logic        rebuild_rec_valid;
+  commit_rec_t rebuild_rec;
+
+  assign valid_format       = format_start || rebuild_clear;
+  assign valid_commit_valid = commit_valid || rebuild_rec_valid;
+  assign valid_commit       = rebuild_rec_valid ? rebuild_rec : commit;
+  assign rec_credit         = valid_rec_credit && !rebuild_recount;
+
+  // Placement announces recounted superblocks to the tracker with close events; the allocator closes none meanwhile
+  logic          rebuild_close_valid;
+  sb_close_evt_t rebuild_close;
+  logic          rebuild_ckpt_done;
+
+  assign rebuild_ckpt_done = ckpt_done;
+
+  assign valid_close_valid = sb_close_valid || rebuild_close_valid;
+  assign valid_close       = rebuild_close_valid ? rebuild_close : sb_close;
+
+  hsw_rebuild u_rebuild (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg),
+    .start_i           (rebuild_start),
+    .busy_o            (rebuild_busy),
+    .done_o            (rebuild_done),
+    .failed_o          (rebuild_fail),
+    .info_o            (rebuild_info),
+    .cycles_o          (rebuild_cycles),
+    .c_o               (rebuild_c),
+    .c_end_o           (rebuild_c_end),
+    .generation_o      (rebuild_generation),
+    .chain_valid_o     (rebuild_chain_valid),
+    .chain_head_o      (rebuild_chain_head),
+    .chain_tail_o      (rebuild_chain_tail),
+    .set_valid_o       (rebuild_set_valid),
+    .set_ready_i       (rebuild_set_ready),
+    .set_o             (rebuild_set),
+    .max_seq_o         (rebuild_max_seq),
+    .sets_o            (rebuild_sets),
+    .set_idle_i        (map_set_idle),
+    .clean_valid_o     (rebuild_clean_valid),
+    .clean_ready_i     (rebuild_clean_ready),
+    .clean_o           (rebuild_clean),
+    .clean_done_i      (rebuild_clean_done),
+    .seq_load_valid_o  (seq_load_valid),
+    .seq_load_o        (seq_load),
+    .count_clear_o     (rebuild_clear),
+    .count_clear_busy_i(format_valid_busy),
+    .recount_o         (rebuild_recount),
+    .count_rec_valid_o (rebuild_rec_valid),
+    .count_rec_o       (rebuild_rec),
+    .count_rec_credit_i(valid_rec_credit && rebuild_recount),
+    .count_close_valid_o(rebuild_close_valid),
+    .count_close_o     (rebuild_close),
+    .sb_load_valid_o   (sbt_load_valid),
+    .sb_load_ready_i   (sbt_load_ready),
+    .sb_load_o         (sbt_load),
+    .sb_load_place_o   (sbt_load_place),
+    .anchor_valid_o    (anchor_load_valid),
+    .anchor_o          (anchor_load),
+    .ckpt_start_o      (rebuild_ckpt_start),
+    .ckpt_done_i       (rebuild_ckpt_done),
+    .link_rd_valid_i   (1'b0),
+    .link_rd_sb_i      ('0),
+    .link_rd_data_o    (rebuild_link),
+    .sysop_valid_o     (rebuild_op_valid),
+    .sysop_ready_i     (rebuild_op_ready),
+    .sysop_o           (rebuild_op),
+    .sysop_beat_valid_i(rebuild_op_beat_valid),
+    .sysop_beat_ready_o(rebuild_op_beat_ready),
+    .sysop_beat_i      (rebuild_op_beat),
+    .dram_req_valid_o  (dram_req_valid[DramClientRebuild]),
+    .dram_req_ready_i  (dram_req_ready[DramClientRebuild]),
+    .dram_req_o        (dram_req[DramClientRebuild]),
+    .dram_w_valid_o    (dram_w_valid[DramClientRebuild]),
+    .dram_w_ready_i    (dram_w_ready[DramClientRebuild]),
+    .dram_w_o          (dram_w[DramClientRebuild]),
+    .dram_r_valid_i    (dram_r_valid[DramClientRebuild]),
+    .dram_r_i          (dram_r[DramClientRebuild]),
+    .dram_b_valid_i    (dram_b_valid[DramClientRebuild]),
+    .dram_b_i          (dram_b[DramClientRebuild])
+  );
 
   logic unused_rebuild;
-  assign unused_rebuild = rebuild_op_ready ^ rebuild_op_beat_valid ^ (|rebuild_op_beat);
+  assign unused_rebuild = ^{rebuild_busy, rebuild_cycles, rebuild_c, rebuild_c_end, rebuild_generation,
+                            rebuild_link, rebuild_chain_valid, rebuild_chain_head, rebuild_chain_tail,
+                            rebuild_max_seq, rebuild_sets};
   // DRAM error responses raise one exception each, with the AXI ID naming the client
   assign exc_valid[5] = dram_err_valid[0];
   assign exc[5]       = '{code: ExcDramError, info: 28'({dram_err[0].write, dram_err[0].resp, dram_err[0].id})};
@@ -1130,12 +1249,6 @@ module hsw_ftl_top
 
   // Idle clients ignore their handshakes and responses
   logic unused_top;
-  assign unused_top = force_ready ^ erase_evt_valid ^ (|erase_evt)
-                    ^ (|dram_req_ready[DramClientRebuild:DramClientCkpt])
-                    ^ (|dram_w_ready[DramClientRebuild:DramClientCkpt])
-                    ^ (|dram_r_valid[DramClientRebuild:DramClientCkpt])
-                    ^ (|dram_r[DramClientRebuild:DramClientCkpt])
-                    ^ (|dram_b_valid[DramClientRebuild:DramClientCkpt])
-                    ^ (|dram_b[DramClientRebuild:DramClientCkpt]);
+  assign unused_top = force_ready ^ erase_evt_valid ^ (|erase_evt);
 
 endmodule

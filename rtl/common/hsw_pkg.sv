@@ -749,6 +749,7 @@ package hsw_pkg;
     fop_result_e                     result;
     logic [NumPlanes-1:0][2:0]       plane_result;
     spare_t                          spare;
+    die_t                            die;
   } sysop_beat_t;
   // Watermark controller: policy registers and the values it computes
   localparam int unsigned WmQ16 = 16;

@@ -78,6 +78,8 @@ module tb_hsw_flash_sched;
   logic sysop_ready;
   sysop_req_t sysop;
   logic sysop_beat_valid;
+  logic sysop_beat_ready;
+  logic sysop_beat_ready_q;
   sysop_beat_t sysop_beat;
 
   hsw_flash_sched dut (
@@ -108,6 +110,7 @@ module tb_hsw_flash_sched;
       .sysop_ready_o    (sysop_ready),
       .sysop_i          (sysop),
       .sysop_beat_valid_o(sysop_beat_valid),
+      .sysop_beat_ready_i(sysop_beat_ready),
       .sysop_beat_o     (sysop_beat),
       .stg_rd_valid_o   (stg_rd_valid),
       .stg_rd_id_o      (stg_rd_id),
@@ -302,7 +305,7 @@ module tb_hsw_flash_sched;
     sys_tag_used[id] = 1;
     sys_die_out[d] = 1;
     sys_tag_die[id] = d;
-    op = '{default: 0};
+    op = '{default: 0, spare: spare_t'(0)};
     op.die = d;
     op.tag = id;
     roll = $urandom_range(0, 99);
@@ -328,7 +331,7 @@ module tb_hsw_flash_sched;
       make_sys_op(d);
       return;
     end
-    op = '{default: 0};
+    op = '{default: 0, spare: spare_t'(0)};
     op.die = d;
     if (roll < read_pct) begin
       int id;
@@ -552,6 +555,7 @@ module tb_hsw_flash_sched;
       sh.plane_result[$urandom_range(0, 3)] = 3'($urandom_range(0, 4));
       sb = '0;
       sb.tag = 6'(op.tag);
+      sb.die = 6'(op.die);
       sb.header = 1'b1;
       sb.last = kind != 5;
       sb.result = sh.result;
@@ -581,7 +585,7 @@ module tb_hsw_flash_sched;
           pkt.beats.push_back(beat);
           if (kind == 5) begin
             exp_sys[op.tag].push_back('{tag: 6'(op.tag), header: 1'b0, unit: 4'(u), last: k == n,
-                                        result: su.result, plane_result: '0, spare: su.spare});
+                                        result: su.result, plane_result: '0, spare: su.spare, die: 6'(op.die)});
           end else if (kind == 0) begin
             exp_hrd_result[op.tag] = su.result;
             exp_hrd_spare[op.tag]  = su.spare;
@@ -943,6 +947,7 @@ module tb_hsw_flash_sched;
           table_outstanding[stage_die[id]%NumChannels]--;
         end
       end
+      if (sysop_beat_valid && !sysop_beat_ready_q) fail("system op beat after a cycle without ready");
       if (sysop_beat_valid) begin
         int id;
         id = int'(sysop_beat.tag);
@@ -976,6 +981,17 @@ module tb_hsw_flash_sched;
           table_outstanding[int'(erase_cpl.die)%NumChannels]--;
         end
       end
+    end
+  end
+
+  // The issuer holds system-op beats back at random
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sysop_beat_ready <= 1'b0;
+      sysop_beat_ready_q <= 1'b0;
+    end else begin
+      sysop_beat_ready <= $urandom_range(0, 99) < 70;
+      sysop_beat_ready_q <= sysop_beat_ready;
     end
   end
 

@@ -1,0 +1,967 @@
+// Power-on rebuild
+//
+// Rebuild finds the newest anchor, reads the checkpoint record it points at and loads the checkpoint's parts into
+// DRAM, then reads the header of every superblock. Every flash access goes through the die walker, which keeps one
+// system op in flight on each die, or, for the two single units that name everything else, straight to the port.
+// Beats of one channel arrive back to back, so the verdict on a die-page is built in per-channel registers.
+module hsw_rebuild
+  import hsw_pkg::*;
+  import hsw_rebuild_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Control and status
+    input  logic        start_i,
+    output logic        busy_o,
+    output logic        done_o,
+    output logic        failed_o,
+    output logic [3:0]  info_o,
+    output logic [31:0] cycles_o,
+
+    // Checkpoint found
+    output seq_t c_o,
+    output seq_t c_end_o,
+    output logic [31:0] generation_o,
+
+    // Replay order: per stream the oldest and newest superblock, the rest linked in the link RAM
+    output logic   [NumStreams-1:0] chain_valid_o,
+    output sb_id_t [NumStreams-1:0] chain_head_o,
+    output sb_id_t [NumStreams-1:0] chain_tail_o,
+
+    // Replay through the map engine, and the highest sequence seen
+    output logic         set_valid_o,
+    input  logic         set_ready_i,
+    output map_set_req_t set_o,
+    output seq_t         max_seq_o,
+    output logic [31:0]  sets_o,
+    input  logic         set_idle_i,
+
+    // Clean of the whole map, and the sequence load
+    output logic           clean_valid_o,
+    input  logic           clean_ready_i,
+    output map_clean_req_t clean_o,
+    input  logic           clean_done_i,
+    output logic           seq_load_valid_o,
+    output seq_t           seq_load_o,
+
+    // Validity tracker recount
+    output logic        count_clear_o,
+    input  logic        count_clear_busy_i,
+    output logic        recount_o,
+    output logic        count_rec_valid_o,
+    output commit_rec_t count_rec_o,
+    input  logic        count_rec_credit_i,
+    output logic          count_close_valid_o,
+    output sb_close_evt_t count_close_o,
+
+    // Superblock table load port
+    output logic      sb_load_valid_o,
+    input  logic      sb_load_ready_i,
+    output sb_entry_t sb_load_o,
+    output sb_load_e  sb_load_place_o,
+
+    // Anchor found, and the final checkpoint
+    output logic        anchor_valid_o,
+    output anchor_pos_t anchor_o,
+    output logic        ckpt_start_o,
+    input  logic        ckpt_done_i,
+
+    // Superblock headers found by the scan
+    input  logic     link_rd_valid_i,
+    input  sb_id_t   link_rd_sb_i,
+    output sb_link_t link_rd_data_o,
+
+    // System ops
+    output logic        sysop_valid_o,
+    input  logic        sysop_ready_i,
+    output sysop_req_t  sysop_o,
+    input  logic        sysop_beat_valid_i,
+    output logic        sysop_beat_ready_o,
+    input  sysop_beat_t sysop_beat_i,
+
+    // DRAM client port
+    output logic      dram_req_valid_o,
+    input  logic      dram_req_ready_i,
+    output dram_req_t dram_req_o,
+    output logic      dram_w_valid_o,
+    input  logic      dram_w_ready_i,
+    output axi_w_t    dram_w_o,
+    input  logic      dram_r_valid_i,
+    input  axi_r_t    dram_r_i,
+    input  logic      dram_b_valid_i,
+    input  axi_b_t    dram_b_i
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned UnitShift = 12;
+  localparam int unsigned RecordWords = 5;
+  localparam int unsigned WordIndexWidth = 3;
+
+  typedef enum logic [4:0] {
+    StIdle,
+    StClear,
+    StAnchorWalk,
+    StAnchorRead,
+    StAnchorWord,
+    StRecordRead,
+    StRecordWords,
+    StPartsWalk,
+    StHeaderWalk,
+    StOrder,
+    StImage,
+    StMerge,
+    StSetDrain,
+    StClean,
+    StCount,
+    StPlace,
+    StSeqLoad,
+    StCkpt,
+    StCkptWait,
+    StFail
+  } state_e;
+
+  function automatic logic [NumDies-1:0] dies_in_use(logic [3:0] channels, logic [3:0] dies_per_channel);
+    logic [NumDies-1:0] mask;
+    for (int d = 0; d < NumDies; d++) begin
+      mask[d] = (4'(d % NumChannels) < channels) && (4'(d / NumChannels) < dies_per_channel);
+    end
+    return mask;
+  endfunction
+
+  state_e state_q;
+  logic [3:0] channels_q;
+  logic [3:0] dies_q;
+  logic [SbIdWidth:0] clear_q;
+  logic walk_start_q;
+  logic walk_busy;
+  logic walk_busy_q;
+  logic walk_finished;
+  logic order_start;
+  logic image_start;
+  logic image_busy;
+  logic image_done;
+  logic image_fail;
+  logic image_walk_start;
+  sb_id_t image_sb;
+  logic [NumDies-1:0] image_dies;
+  logic [NumDies-1:0][NumPlanes-1:0] image_planes;
+  logic image_stop;
+  logic image_beat_ready;
+  logic image_rd_valid;
+  sb_id_t image_rd_sb;
+  logic image_req_valid;
+  dram_req_t image_req;
+  logic [NumStreams-1:0][5:0] first_image;
+  logic merge_start;
+  logic merge_busy;
+  logic merge_done;
+  logic merge_rd_valid;
+  sb_id_t merge_rd_sb;
+  logic merge_req_valid;
+  dram_req_t merge_req;
+  logic count_start;
+  logic count_busy;
+  logic count_done;
+  logic count_req_valid;
+  dram_req_t count_req;
+  logic count_w_valid;
+  axi_w_t count_w;
+  logic count_recount;
+  logic place_start;
+  logic place_busy;
+  logic place_done;
+  logic place_rd_valid;
+  sb_id_t place_rd_sb;
+  logic place_req_valid;
+  dram_req_t place_req;
+  logic dirty_rd;
+
+  // ---------------------------------------------------------------------------
+  // Incoming beats, registered once
+
+  logic beat_valid_q;
+  sysop_beat_t beat_q;
+  logic [ChannelWidth-1:0] beat_channel;
+  logic beat_unit;
+  logic walk_beat;
+  logic walk_done;
+  logic direct_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_q       <= '0;
+    end else begin
+      beat_valid_q <= sysop_beat_valid_i && !sysop_beat_i.tag[TagOwnerBit];
+      if (sysop_beat_valid_i) beat_q <= sysop_beat_i;
+    end
+  end
+
+  assign beat_channel = beat_q.die[ChannelWidth-1:0];
+  assign beat_unit    = beat_valid_q && !beat_q.header;
+  assign walk_beat    = beat_valid_q && ((beat_q.tag == TagSpare) || (beat_q.tag == TagData));
+  assign walk_done    = walk_beat && beat_q.last;
+  assign direct_done  = beat_valid_q && (beat_q.tag == TagDirect) && beat_q.last;
+
+  // ---------------------------------------------------------------------------
+  // Die walker
+
+  logic walk_req_valid;
+  logic walk_req_ready;
+  sysop_req_t walk_req;
+  logic [NumDies-1:0] walk_dies_q;
+  logic walk_identity_q;
+  logic [SbIdWidth:0] walk_count_q;
+  sb_id_t [ListSlots-1:0] list_q;
+  logic [PageWidth:0] walk_pages_q;
+  logic [DiePageUnits-1:0] walk_mask_q;
+  logic verdict_stop;
+  logic verdict_data;
+  logic [DiePageUnits-1:0] verdict_mask;
+  dram_addr_t verdict_base;
+  logic [UnitIndexWidth:0] verdict_resume;
+  sb_id_t beat_sb;
+  logic [PageWidth-1:0] beat_page;
+
+  sb_id_t [ListSlots-1:0] walk_list;
+  logic [NumDies-1:0] walk_dies;
+
+  always_comb begin
+    walk_list = list_q;
+    walk_dies = walk_dies_q;
+    if (state_q == StImage) begin
+      walk_list[0] = image_sb;
+      walk_dies    = image_dies;
+    end
+  end
+
+  hsw_rebuild_walk u_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (walk_start_q || image_walk_start),
+      .die_mask_i  (walk_dies),
+      .identity_i  (walk_identity_q),
+      .list_count_i(walk_count_q),
+      .list_i      (walk_list),
+      .page_limit_i(walk_pages_q),
+      .unit_mask_i (walk_mask_q),
+      .plane_mask_i((state_q == StImage) ? image_planes : '1),
+      .busy_o      (walk_busy),
+      .req_valid_o (walk_req_valid),
+      .req_ready_i (walk_req_ready),
+      .req_o       (walk_req),
+      .done_valid_i(walk_done),
+      .done_die_i  (beat_q.die),
+      .stop_i      (verdict_stop),
+      .data_valid_i(verdict_data),
+      .data_mask_i (verdict_mask),
+      .data_base_i (verdict_base),
+      .resume_i    (verdict_resume),
+      .query_die_i (beat_q.die),
+      .query_sb_o  (beat_sb),
+      .query_page_o(beat_page)
+  );
+
+  // The walker's start and its first request are a cycle apart, so its busy flag is sampled one cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_busy_q <= 1'b0;
+    end else begin
+      walk_busy_q <= walk_busy || walk_start_q || image_walk_start;
+    end
+  end
+
+  assign walk_finished = walk_busy_q && !walk_busy && !walk_start_q && !image_walk_start;
+  assign order_start   = (state_q == StHeaderWalk) && walk_finished;
+
+  // ---------------------------------------------------------------------------
+  // System-op port: direct ops only while the walker is idle
+
+  logic direct_valid_q;
+  sysop_req_t direct_q;
+
+  logic merge_sysop_valid;
+  sysop_req_t merge_sysop;
+
+  assign sysop_valid_o  = direct_valid_q || walk_req_valid || merge_sysop_valid;
+  assign walk_req_ready = sysop_ready_i && !direct_valid_q;
+
+  always_comb begin
+    if (direct_valid_q) begin
+      sysop_o = direct_q;
+    end else if (merge_sysop_valid) begin
+      sysop_o = merge_sysop;
+    end else begin
+      sysop_o     = walk_req;
+      sysop_o.tag = walk_req.spare_only ? TagSpare : TagData;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checkpoint record fields
+  seq_t c_q;
+  seq_t c_end_q;
+  logic [31:0] generation_q;
+  ppa_t record_ppa_q;
+  logic [3:0][31:0] part_units_q;
+  dram_addr_t [3:0] part_base;
+  logic [33:0] loaded_q;
+
+  assign part_base[0] = cfg_i.map_base;
+  assign part_base[1] = cfg_i.ckpt_base;
+  assign part_base[2] = cfg_i.bbt_base;
+  assign part_base[3] = '0;
+
+  // ---------------------------------------------------------------------------
+  // Page verdicts, anchor candidates and headers
+
+  logic live_next;
+  logic scan_stop;
+  logic best_valid_q;
+  logic [31:0] best_gen_q;
+  ppa_t best_ppa_q;
+  logic best_above_q;
+  ppa_fields_t best_at;
+  logic head_write;
+  sb_id_t head_sb;
+  sb_link_t head_data;
+
+  hsw_rebuild_scan u_scan (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (state_q == StClear),
+      .record_i        (state_q == StRecordWords),
+      .anchor_i        (state_q == StAnchorWalk),
+      .parts_i         (state_q == StPartsWalk),
+      .header_i        (state_q == StHeaderWalk),
+      .walk_beat_i     (walk_beat),
+      .beat_unit_i     (beat_unit),
+      .beat_i          (beat_q),
+      .beat_channel_i  (beat_channel),
+      .beat_sb_i       (beat_sb),
+      .beat_page_i     (beat_page),
+      .c_i             (c_q),
+      .part_units_i    (part_units_q),
+      .part_base_i     (part_base),
+      .live_o          (live_next),
+      .verdict_stop_o  (scan_stop),
+      .verdict_data_o  (verdict_data),
+      .verdict_mask_o  (verdict_mask),
+      .verdict_base_o  (verdict_base),
+      .verdict_resume_o(verdict_resume),
+      .loaded_o        (loaded_q),
+      .best_valid_o    (best_valid_q),
+      .best_gen_o      (best_gen_q),
+      .best_ppa_o      (best_ppa_q),
+      .best_above_o    (best_above_q),
+      .head_write_o    (head_write),
+      .head_sb_o       (head_sb),
+      .head_data_o     (head_data)
+  );
+
+  assign verdict_stop = (state_q == StImage) ? image_stop : scan_stop;
+  assign best_at      = ppa_fields_t'(best_ppa_q);
+
+  assign anchor_o.sb         = best_at.block[0];
+  assign anchor_o.next_page  = {1'b0, best_at.page} + (PageWidth + 1)'(1) + (PageWidth + 1)'(best_above_q);
+  assign anchor_o.generation = generation_q;
+  assign anchor_o.c          = c_q;
+
+  // The link RAM is cleared while the anchor is found, and a header may be written many times (once per die)
+  logic link_write;
+  sb_id_t link_write_sb;
+  sb_link_t link_write_data;
+
+  assign link_write      = (state_q == StClear) || head_write;
+  assign link_write_sb   = (state_q == StClear) ? sb_id_t'(clear_q) : head_sb;
+  assign link_write_data = (state_q == StClear) ? '0 : head_data;
+
+  // ---------------------------------------------------------------------------
+  // Replay set and order
+
+  logic order_busy;
+  logic order_done;
+  logic order_rd_valid;
+  sb_id_t order_rd_sb;
+  logic order_wr_valid;
+  sb_id_t order_wr_sb;
+  sb_link_t order_wr_data;
+  sb_link_t link_rd_data;
+  logic order_req_valid;
+  dram_req_t order_req;
+  logic ram_rd_valid;
+  sb_id_t ram_rd_sb;
+  logic ram_wr_valid;
+  sb_id_t ram_wr_sb;
+  sb_link_t ram_wr_data;
+
+  hsw_rebuild_order u_order (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (order_start),
+      .blocks_i        (cfg_i.blocks_per_plane),
+      .table_base_i    (cfg_i.ckpt_base),
+      .c_i             (c_q),
+      .busy_o          (order_busy),
+      .done_o          (order_done),
+      .chain_valid_o   (chain_valid_o),
+      .chain_head_o    (chain_head_o),
+      .chain_tail_o    (chain_tail_o),
+      .link_rd_valid_o (order_rd_valid),
+      .link_rd_sb_o    (order_rd_sb),
+      .link_rd_data_i  (link_rd_data),
+      .link_wr_valid_o (order_wr_valid),
+      .link_wr_sb_o    (order_wr_sb),
+      .link_wr_data_o  (order_wr_data),
+      .dram_req_valid_o(order_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (order_req),
+      .dram_r_valid_i  (dram_r_valid_i && order_busy),
+      .dram_r_i        (dram_r_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Footer images
+
+  logic image_w_valid;
+  axi_w_t image_w;
+
+  hsw_rebuild_image u_image (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (image_start),
+      .pages_i         (cfg_i.pages_per_block),
+      .dies_i          (dies_in_use(channels_q, dies_q)),
+      .scratch_base_i  (cfg_i.rebuild_base),
+      .bbt_base_i      (cfg_i.bbt_base),
+      .chain_valid_i   (chain_valid_o),
+      .chain_tail_i    (chain_tail_o),
+      .busy_o          (image_busy),
+      .done_o          (image_done),
+      .fail_o          (image_fail),
+      .first_image_o   (first_image),
+      .link_rd_valid_o (image_rd_valid),
+      .link_rd_sb_o    (image_rd_sb),
+      .link_rd_data_i  (link_rd_data),
+      .walk_start_o    (image_walk_start),
+      .walk_sb_o       (image_sb),
+      .walk_dies_o     (image_dies),
+      .walk_planes_o   (image_planes),
+      .walk_finished_i (walk_finished),
+      .verdict_stop_o  (image_stop),
+      .beat_valid_i    (walk_beat && (state_q == StImage)),
+      .beat_i          (beat_q),
+      .beat_page_i     (beat_page),
+      .beat_ready_o    (image_beat_ready),
+      .dram_req_valid_o(image_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (image_req),
+      .dram_w_valid_o  (image_w_valid),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (image_w),
+      .dram_r_valid_i  (dram_r_valid_i && image_busy),
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i && image_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Merge and replay
+
+  hsw_rebuild_merge u_merge (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (merge_start),
+      .chain_valid_i   (chain_valid_o),
+      .chain_tail_i    (chain_tail_o),
+      .first_image_i   (first_image),
+      .c_i             (c_q),
+      .pages_i         (cfg_i.pages_per_block),
+      .dies_i          (dies_in_use(channels_q, dies_q)),
+      .scratch_base_i  (cfg_i.rebuild_base),
+      .bbt_base_i      (cfg_i.bbt_base),
+      .journal_base_i  (cfg_i.rebuild_base + (dram_addr_t'(ScratchJournal) << UnitShift)),
+      .busy_o          (merge_busy),
+      .done_o          (merge_done),
+      .max_seq_o       (max_seq_o),
+      .sets_o          (sets_o),
+      .set_valid_o     (set_valid_o),
+      .set_ready_i     (set_ready_i),
+      .set_o           (set_o),
+      .sysop_valid_o   (merge_sysop_valid),
+      .sysop_ready_i   (sysop_ready_i),
+      .sysop_o         (merge_sysop),
+      .beat_valid_i    (beat_valid_q && (beat_q.tag == TagJournal)),
+      .beat_i          (beat_q),
+      .link_rd_valid_o (merge_rd_valid),
+      .link_rd_sb_o    (merge_rd_sb),
+      .link_rd_data_i  (link_rd_data),
+      .dram_req_valid_o(merge_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (merge_req),
+      .dram_r_valid_i  (dram_r_valid_i && merge_busy),
+      .dram_r_i        (dram_r_i)
+  );
+
+  assign merge_start = (state_q == StImage) && image_done;
+
+  // ---------------------------------------------------------------------------
+  // Recount of the valid counters and bitmaps
+
+  hsw_rebuild_count u_count (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (count_start),
+      .lba_count_i     (cfg_i.lba_count),
+      .blocks_i        (cfg_i.blocks_per_plane),
+      .pages_i         (cfg_i.pages_per_block),
+      .map_base_i      (cfg_i.map_base),
+      .bitmap_base_i   (cfg_i.bitmap_base),
+      .busy_o          (count_busy),
+      .done_o          (count_done),
+      .clear_o         (count_clear_o),
+      .clear_busy_i    (count_clear_busy_i),
+      .recount_o       (count_recount),
+      .rec_valid_o     (count_rec_valid_o),
+      .rec_o           (count_rec_o),
+      .rec_credit_i    (count_rec_credit_i),
+      .dram_req_valid_o(count_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (count_req),
+      .dram_w_valid_o  (count_w_valid),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (count_w),
+      .dram_r_valid_i  (dram_r_valid_i && count_busy),
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i && count_busy)
+  );
+
+  assign count_start = (state_q == StClean) && clean_done_i;
+  assign recount_o   = count_recount || (state_q == StPlace);
+
+  // ---------------------------------------------------------------------------
+  // Placement
+
+  hsw_rebuild_place u_place (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (place_start),
+      .blocks_i        (cfg_i.blocks_per_plane),
+      .table_base_i    (cfg_i.ckpt_base),
+      .close_seq_i     (max_seq_o),
+      .busy_o          (place_busy),
+      .done_o          (place_done),
+      .link_rd_valid_o (place_rd_valid),
+      .link_rd_sb_o    (place_rd_sb),
+      .link_rd_data_i  (link_rd_data),
+      .dirty_i         (dirty_rd),
+      .load_valid_o    (sb_load_valid_o),
+      .load_ready_i    (sb_load_ready_i),
+      .load_o          (sb_load_o),
+      .load_place_o    (sb_load_place_o),
+      .close_valid_o   (count_close_valid_o),
+      .close_o         (count_close_o),
+      .dram_req_valid_o(place_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (place_req),
+      .dram_r_valid_i  (dram_r_valid_i && place_busy),
+      .dram_r_i        (dram_r_i)
+  );
+
+  assign place_start = (state_q == StCount) && count_done;
+
+  assign sysop_beat_ready_o = (state_q != StImage) || image_beat_ready;
+  assign image_start        = (state_q == StOrder) && order_done;
+
+  assign ram_rd_valid   = order_busy ? order_rd_valid : image_busy ? image_rd_valid :
+                          merge_busy ? merge_rd_valid : place_busy ? place_rd_valid : link_rd_valid_i;
+  assign ram_rd_sb      = order_busy ? order_rd_sb : image_busy ? image_rd_sb : merge_busy ? merge_rd_sb :
+                          place_busy ? place_rd_sb : link_rd_sb_i;
+
+  // Page 0 of the superblock read back not erased on some die, whether or not it held a header
+  logic dirty_write;
+
+  assign dirty_write = (state_q == StClear) || ((state_q == StHeaderWalk) && walk_done && live_next);
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width(1)
+  ) u_dirty_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (place_rd_valid),
+      .rd_addr_i(place_rd_sb),
+      .rd_data_o(dirty_rd),
+      .wr_req_i (dirty_write),
+      .wr_addr_i((state_q == StClear) ? sb_id_t'(clear_q) : beat_sb),
+      .wr_data_i(state_q != StClear)
+  );
+  assign ram_wr_valid   = order_busy ? order_wr_valid : link_write;
+  assign ram_wr_sb      = order_busy ? order_wr_sb : link_write_sb;
+  assign ram_wr_data    = order_busy ? order_wr_data : link_write_data;
+  assign link_rd_data_o = link_rd_data;
+
+  hsw_ram_1r1w #(
+      .Depth(NumSuperblocks),
+      .Width($bits(sb_link_t))
+  ) u_link_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (ram_rd_valid),
+      .rd_addr_i(ram_rd_sb),
+      .rd_data_o(link_rd_data),
+      .wr_req_i (ram_wr_valid),
+      .wr_addr_i(ram_wr_sb),
+      .wr_data_i(ram_wr_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DRAM reads of the anchor word and the record words
+
+  logic rd_req_valid_q;
+  dram_addr_t rd_addr_q;
+  logic [7:0] rd_len_q;
+  logic rd_busy_q;
+  logic [WordIndexWidth-1:0] rd_word_q;
+  logic rd_done;
+  logic [AxiDataWidth-1:0] word0_q;
+  logic [AxiDataWidth-1:0] word1_q;
+
+  assign dram_req_valid_o = rd_req_valid_q || order_req_valid || image_req_valid || merge_req_valid ||
+                            count_req_valid || place_req_valid;
+
+  always_comb begin
+    dram_req_o       = '0;
+    dram_req_o.write = 1'b0;
+    dram_req_o.addr  = rd_addr_q;
+    dram_req_o.len   = rd_len_q;
+    if (order_busy) dram_req_o = order_req;
+    if (image_busy) dram_req_o = image_req;
+    if (merge_busy) dram_req_o = merge_req;
+    if (count_busy) dram_req_o = count_req;
+    if (place_busy) dram_req_o = place_req;
+  end
+
+  assign dram_w_valid_o   = image_w_valid || count_w_valid;
+  assign dram_w_o         = count_busy ? count_w : image_w;
+  assign rd_done          = rd_busy_q && dram_r_valid_i && dram_r_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_word_q <= '0;
+      word0_q   <= '0;
+      word1_q   <= '0;
+      list_q    <= '0;
+    end else if (!rd_busy_q) begin
+      rd_word_q <= '0;
+    end else if (dram_r_valid_i) begin
+      rd_word_q <= rd_word_q + 1'b1;
+      unique case (rd_word_q)
+        3'd0: word0_q <= dram_r_i.data;
+        3'd1: word1_q <= dram_r_i.data;
+        default: begin
+          for (int i = 0; i < ListWordEntries; i++) begin
+            list_q[{2'(rd_word_q - 3'd2), 4'(i)}] <= dram_r_i.data[16*i+:SbIdWidth];
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Step sequencer
+
+  logic direct_ok_q;
+  logic clean_valid_q;
+  logic [31:0] list_count;
+  logic done_q;
+  logic failed_q;
+  logic [3:0] info_q;
+  logic [31:0] cycles_q;
+
+  logic record_ok;
+  logic parts_ok;
+  ppa_fields_t record_fields;
+
+  assign list_count    = word1_q[31:0];
+  assign record_ok     = (word0_q[31:0] == RecordMagic) && (word0_q[191:128] == c_q) &&
+                         (list_count <= ListMax) && (word1_q[63:32] == generation_q) &&
+                         (word1_q[95:64] == cfg_i.lba_count);
+  assign parts_ok      = loaded_q >= 34'(part_units_q[0]) + 34'(part_units_q[1]) + 34'(part_units_q[2]);
+  assign record_fields = ppa_fields_t'(dram_r_i.data[95:64]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= StIdle;
+      clear_q         <= '0;
+      walk_start_q    <= 1'b0;
+      direct_valid_q  <= 1'b0;
+      direct_q        <= '0;
+      direct_ok_q     <= 1'b0;
+      clean_valid_q   <= 1'b0;
+      rd_req_valid_q  <= 1'b0;
+      rd_addr_q       <= '0;
+      rd_len_q        <= '0;
+      rd_busy_q       <= 1'b0;
+      walk_dies_q     <= '0;
+      walk_identity_q <= 1'b0;
+      walk_count_q    <= '0;
+      walk_pages_q    <= '0;
+      walk_mask_q     <= '0;
+      c_q             <= '0;
+      c_end_q         <= '0;
+      generation_q    <= '0;
+      record_ppa_q    <= '0;
+      part_units_q    <= '0;
+      done_q          <= 1'b0;
+      failed_q        <= 1'b0;
+      info_q          <= '0;
+      cycles_q        <= '0;
+      channels_q      <= '0;
+      dies_q          <= '0;
+    end else begin
+      done_q       <= 1'b0;
+      failed_q     <= 1'b0;
+      walk_start_q <= 1'b0;
+      if (state_q != StIdle) cycles_q <= cycles_q + 1'b1;
+      if (direct_valid_q && sysop_ready_i) direct_valid_q <= 1'b0;
+      if (rd_req_valid_q && dram_req_ready_i) rd_req_valid_q <= 1'b0;
+      if (rd_done) rd_busy_q <= 1'b0;
+      if (direct_done && !beat_q.header) direct_ok_q <= beat_q.result == FopOk;
+
+      unique case (state_q)
+        StIdle: begin
+          if (start_i) begin
+            state_q    <= StClear;
+            clear_q    <= '0;
+            cycles_q   <= '0;
+            info_q     <= '0;
+            channels_q <= cfg_i.channels;
+            dies_q     <= cfg_i.dies_per_channel;
+          end
+        end
+
+        // Anchor superblocks on every die, unit 0 of each plane, page 0 up to the first erased page
+        StClear: begin
+          clear_q <= clear_q + 1'b1;
+          if (clear_q == (SbIdWidth + 1)'(NumSuperblocks - 1)) begin
+            state_q         <= StAnchorWalk;
+            walk_start_q    <= 1'b1;
+            walk_dies_q     <= dies_in_use(channels_q, dies_q);
+            walk_identity_q <= 1'b1;
+            walk_count_q    <= (SbIdWidth + 1)'(AnchorSuperblocks);
+            walk_pages_q    <= cfg_i.pages_per_block;
+            walk_mask_q     <= 16'h1111;
+          end
+        end
+
+        StAnchorWalk: begin
+          if (walk_finished) begin
+            if (best_valid_q) begin
+              state_q        <= StAnchorRead;
+              direct_valid_q <= 1'b1;
+              direct_q       <= '0;
+              direct_q.opcode    <= FopRead;
+              direct_q.die       <= best_at.die;
+              direct_q.block     <= best_at.block;
+              direct_q.page      <= best_at.page;
+              direct_q.unit_mask <= DiePageUnits'(1) << best_ppa_q[UnitIndexWidth-1:0];
+              direct_q.dram_base <= cfg_i.rebuild_base + (dram_addr_t'(ScratchAnchor) << UnitShift);
+              direct_q.tag       <= TagDirect;
+            end else begin
+              state_q <= StFail;
+              info_q  <= InfoNoAnchor;
+            end
+          end
+        end
+
+        StAnchorRead: begin
+          if (direct_done) begin
+            if (!beat_q.header && (beat_q.result == FopOk)) begin
+              state_q        <= StAnchorWord;
+              rd_req_valid_q <= 1'b1;
+              rd_busy_q      <= 1'b1;
+              rd_addr_q      <= cfg_i.rebuild_base + (dram_addr_t'(ScratchAnchor) << UnitShift);
+              rd_len_q       <= '0;
+            end else begin
+              state_q <= StFail;
+              info_q  <= InfoNoAnchor;
+            end
+          end
+        end
+
+        StAnchorWord: begin
+          if (rd_done) begin
+            if ((dram_r_i.data[31:0] == AnchorMagic) && (dram_r_i.data[63:32] == best_gen_q)) begin
+              state_q      <= StRecordRead;
+              generation_q <= dram_r_i.data[63:32];
+              record_ppa_q <= dram_r_i.data[95:64];
+              c_q          <= dram_r_i.data[191:128];
+              c_end_q      <= dram_r_i.data[255:192];
+              direct_valid_q     <= 1'b1;
+              direct_q           <= '0;
+              direct_q.opcode    <= FopRead;
+              direct_q.die       <= record_fields.die;
+              direct_q.block     <= record_fields.block;
+              direct_q.page      <= record_fields.page;
+              direct_q.unit_mask <= DiePageUnits'(1) << dram_r_i.data[64+:UnitIndexWidth];
+              direct_q.dram_base <= cfg_i.rebuild_base + (dram_addr_t'(ScratchRecord) << UnitShift);
+              direct_q.tag       <= TagDirect;
+            end else begin
+              state_q <= StFail;
+              info_q  <= InfoNoAnchor;
+            end
+          end
+        end
+
+        StRecordRead: begin
+          if (direct_done) begin
+            if (!beat_q.header && (beat_q.result == FopOk) && (beat_q.spare.stype == SpareCheckpoint) &&
+                (beat_q.spare.flags == 3'(CkptPartRecord)) && (beat_q.spare.seq == c_q)) begin
+              state_q        <= StRecordWords;
+              rd_req_valid_q <= 1'b1;
+              rd_busy_q      <= 1'b1;
+              rd_addr_q      <= cfg_i.rebuild_base + (dram_addr_t'(ScratchRecord) << UnitShift);
+              rd_len_q       <= 8'(RecordWords - 1);
+            end else begin
+              state_q <= StFail;
+              info_q  <= InfoCheckpoint;
+            end
+          end
+        end
+
+        // Checkpoint units of C in the listed system superblocks, each read into its place
+        StRecordWords: begin
+          if (rd_done && record_ok) begin
+            state_q         <= StPartsWalk;
+            walk_start_q    <= 1'b1;
+            part_units_q[0] <= word0_q[63:32];
+            part_units_q[1] <= word0_q[95:64];
+            part_units_q[2] <= word0_q[127:96];
+            walk_identity_q <= 1'b0;
+            walk_count_q    <= (SbIdWidth + 1)'(list_count);
+            walk_mask_q     <= '1;
+          end else if (rd_done) begin
+            state_q <= StFail;
+            info_q  <= InfoCheckpoint;
+          end
+        end
+
+        // Page 0 of every block of every superblock
+        StPartsWalk: begin
+          if (walk_finished && parts_ok) begin
+            state_q         <= StHeaderWalk;
+            walk_start_q    <= 1'b1;
+            walk_identity_q <= 1'b1;
+            walk_count_q    <= cfg_i.blocks_per_plane;
+            walk_pages_q    <= (PageWidth + 1)'(1);
+          end else if (walk_finished) begin
+            state_q <= StFail;
+            info_q  <= InfoCheckpoint;
+          end
+        end
+
+        StHeaderWalk: begin
+          if (walk_finished) state_q <= StOrder;
+        end
+
+        StOrder: begin
+          if (order_done) begin
+            state_q         <= StImage;
+            walk_identity_q <= 1'b0;
+            walk_count_q    <= (SbIdWidth + 1)'(1);
+            walk_pages_q    <= cfg_i.pages_per_block;
+            walk_mask_q     <= '1;
+          end
+        end
+
+        StImage: begin
+          if (image_done) begin
+            state_q <= StMerge;
+          end else if (image_fail) begin
+            state_q <= StFail;
+            info_q  <= InfoScratch;
+          end
+        end
+
+        StMerge: begin
+          if (merge_done) state_q <= StSetDrain;
+        end
+
+        // Every SET has landed in the cache; now every dirty line goes back to the map table
+        StSetDrain: begin
+          if (set_idle_i) begin
+            state_q       <= StClean;
+            clean_valid_q <= 1'b1;
+          end
+        end
+
+        StClean: begin
+          if (clean_valid_q && clean_ready_i) clean_valid_q <= 1'b0;
+          if (clean_done_i) state_q <= StCount;
+        end
+
+        StCount: begin
+          if (count_done) state_q <= StPlace;
+        end
+
+        StPlace: begin
+          if (place_done) state_q <= StSeqLoad;
+        end
+
+        StSeqLoad: state_q <= StCkpt;
+
+        StCkpt: state_q <= StCkptWait;
+
+        // Rebuild ends with the end of its checkpoint
+        StCkptWait: begin
+          if (ckpt_done_i) begin
+            state_q <= StIdle;
+            done_q  <= 1'b1;
+          end
+        end
+
+        StFail: begin
+          state_q  <= StIdle;
+          failed_q <= 1'b1;
+        end
+
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // Sequence numbers continue above every sequence seen and above the checkpoint's end
+  assign clean_valid_o    = clean_valid_q;
+  assign clean_o.first    = '0;
+  assign clean_o.last     = cfg_i.lba_count - 1'b1;
+  assign seq_load_valid_o = state_q == StSeqLoad;
+  assign anchor_valid_o   = state_q == StSeqLoad;
+  assign ckpt_start_o     = state_q == StCkpt;
+  assign seq_load_o       = (max_seq_o > c_end_q) ? max_seq_o : c_end_q;
+
+  assign busy_o       = state_q != StIdle;
+  assign done_o       = done_q;
+  assign failed_o     = failed_q;
+  assign info_o       = info_q;
+  assign cycles_o     = cycles_q;
+  assign c_o          = c_q;
+  assign c_end_o      = c_end_q;
+  assign generation_o = generation_q;
+
+  logic unused_rebuild;
+  assign unused_rebuild = ^{dram_b_i, dram_r_i.id, dram_r_i.resp, record_ppa_q,
+                            direct_ok_q, beat_q.plane_result, word0_q[255:192], word1_q[255:96],
+                            best_at.plane, best_at.unit, record_fields.plane, record_fields.unit};
+
+  `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)
+  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid_q, walk_req_valid, merge_sysop_valid}))
+  `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
+  `HSW_ASSERT(OneDramReader, $onehot0({rd_busy_q, order_busy, image_busy, merge_busy, count_busy, place_busy}))
+  `HSW_ASSERT(WritesOnlyFromImagesOrCount, dram_w_valid_o |-> image_busy || count_busy)
+  `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
+  `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
+  `HSW_ASSERT_HANDSHAKE(CleanHandshake, clean_valid_o, clean_ready_i, clean_o)
+  `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)
+
+endmodule

@@ -1,0 +1,47 @@
+// Rebuild types and on-flash constants
+package hsw_rebuild_pkg;
+  import hsw_pkg::*;
+
+  localparam int unsigned UnitIndexWidth = $clog2(DiePageUnits);
+  localparam int unsigned ListMax = 48;
+  localparam int unsigned ListSlots = 64;
+  localparam int unsigned ListIndexWidth = $clog2(ListSlots);
+  localparam int unsigned ListWordEntries = 16;
+
+  // Tags 0 to 31 of the system-op port belong to rebuild
+  localparam logic [SysOpTagWidth-1:0] TagSpare = 6'd0;
+  localparam logic [SysOpTagWidth-1:0] TagData = 6'd1;
+  localparam logic [SysOpTagWidth-1:0] TagDirect = 6'd2;
+  localparam logic [SysOpTagWidth-1:0] TagJournal = 6'd3;
+  localparam int unsigned TagOwnerBit = SysOpTagWidth - 1;
+
+  localparam logic [31:0] AnchorMagic = 32'h4853_5741;
+  localparam logic [31:0] RecordMagic = 32'h4853_5743;
+  localparam int unsigned AnchorSuperblocks = 2;
+
+  // Failure info
+  localparam logic [3:0] InfoNoAnchor = 4'd1;
+  localparam logic [3:0] InfoCheckpoint = 4'd2;
+  localparam logic [3:0] InfoScratch = 4'd3;
+
+  // Scratch units under REBUILD_BASE
+  localparam int unsigned ScratchAnchor = 0;
+  localparam int unsigned ScratchRecord = 1;
+  localparam int unsigned ScratchJournal = 2;
+
+  // Superblock table image entry, one AXI word per superblock
+  localparam int unsigned SbtWordShift = 5;
+
+  // One superblock as the header scan found it, with its place in its stream's replay order
+  typedef struct packed {
+    logic         valid;
+    stream_e      stream;
+    erase_count_t erase_count;
+    sb_id_t       prev_sb;
+    seq_t         open_seq;
+    logic         replay;
+    logic         chained;
+    sb_id_t       next_sb;
+  } sb_link_t;
+
+endpackage
