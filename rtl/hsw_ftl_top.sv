@@ -645,15 +645,24 @@ module hsw_ftl_top
     .exc_o              (exc[1])
   );
 
-  // Static wear leveling
+  // Static wear leveling. Rebuild starts the histogram again from the erase counts it loads into the table. The
+  // superblock manager never takes a load in the cycle of an erase event, so the two never share the event stage.
+  logic       wear_add;
+  erase_evt_t wear_evt;
+
+  assign wear_add = sbt_load_valid && sbt_load_ready && !(sbt_load.state inside {SbReserved, SbRetired});
+  assign wear_evt = erase_evt_valid ? erase_evt :
+                    '{sb: sbt_load.sb, count: WearCountWidth'(sbt_load.erase_count)};
+
   if (WearLevelEn) begin : g_wear
     hsw_wear u_wear (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .wear_cfg_i       (wear_cfg),
-      .format_i         (format_start),
-      .erase_evt_valid_i(erase_evt_valid),
-      .erase_evt_i      (erase_evt),
+      .format_i         (format_start || rebuild_start),
+      .erase_evt_valid_i(erase_evt_valid || wear_add),
+      .erase_evt_i      (wear_evt),
+      .add_i            (wear_add),
       .wear_force_o     (wear_force),
       .count_min_o      (erase_count_min),
       .count_max_o      (erase_count_max)

@@ -13,6 +13,7 @@ module hsw_wear
     input  logic                            format_i,
     input  logic                            erase_evt_valid_i,
     input  erase_evt_t                      erase_evt_i,
+    input  logic                            add_i,
     output logic                            wear_force_o,
     output logic       [WearCountWidth-1:0] count_min_o,
     output logic       [WearCountWidth-1:0] count_max_o
@@ -58,7 +59,7 @@ module hsw_wear
 
   always_ff @(posedge clk_i) begin
     if (erase_evt_valid_i) begin
-      evt_first_q <= erase_evt_i.count == '0;
+      evt_first_q <= (erase_evt_i.count == '0) || add_i;
       evt_count_q <= erase_evt_i.count;
     end
   end
