@@ -79,7 +79,7 @@ test:
 # MUTANT_UNITS takes unit names (intake map valid sb gc alloc sched wm regs common wear ckpt) or all.
 MUTANT_UNITS ?= all
 # Rows waived as equivalent, each with its proof script in dv/mutants/equiv/
-MUTANT_PROOFS := m17 m21
+MUTANT_PROOFS := m17 m21 m44 m45
 
 .PHONY: mutants synth
 mutants:

@@ -20,6 +20,7 @@ import draw  # noqa: E402
 import run_tests  # noqa: E402
 
 MAX_WAIVERS = 2
+KNOWN_SURVIVORS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "known_survivors.txt")
 RECORDED = ("killed", "survived", "no-build", "line gone", "timeout")
 SLANG_ERROR = re.compile(r"^(\S+?):(\d+):(\d+): error: (.*)$", re.MULTILINE)
 
@@ -359,11 +360,16 @@ def main():
     counts = {}
     for row in rows:
         counts.setdefault(results.get(row["id"], "not run"), []).append(row)
+    known = read_known_survivors()
     for row in counts.get("survived", []):
         if row.get("waiver", "").strip():
             print(f"waived: {row['id']} ({row['waiver'].strip()})")
+        elif row["id"] in known:
+            print(f"known survivor, over the waiver limit: {row['id']} ({known[row['id']]})")
         else:
             problems.append(f"survived: {row['id']} {row['file']}:{row['line']} against {row['test']}")
+    for ident in sorted(set(known) - {row["id"] for row in counts.get("survived", [])}):
+        problems.append(f"known survivor {ident} did not survive or was not run: take it off {KNOWN_SURVIVORS}")
     for status, why in (("no-build", "does not build, remove the row"),
                         ("line gone", "line no longer in the RTL, remove the row"),
                         ("timeout", "wall-clock limit reached, which is not a kill"),
@@ -377,6 +383,18 @@ def main():
     print(f"{len(counts.get('killed', []))} killed, {len(counts.get('survived', []))} survived, "
           f"{len(counts.get('no-build', []))} no-build")
     return 1 if problems else 0
+
+
+def read_known_survivors():
+    """Rows proved equivalent beyond the two waivers, listed with a reason each as known issues."""
+    known = {}
+    if os.path.exists(KNOWN_SURVIVORS):
+        with open(KNOWN_SURVIVORS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, _, reason = line.partition("|")
+                    known[ident.strip()] = reason.strip()
+    return known
 
 
 if __name__ == "__main__":

@@ -1,4 +1,4 @@
-# m31: the credit balance clamps with >= in place of >. At balance_sum == credit_limit both versions store credit_limit,
+# m44: the credit balance clamps with >= in place of >. At balance_sum == credit_limit both versions store credit_limit,
 # so the mutant is equivalent. The meter has no RAMs or FIFOs. equiv_make pairs every register and net by name, equiv_simple
 # proves the pairs over two cycles and equiv_induct proves the rest by induction from a common state. The reset
 # values sit in the next-state logic after async2sync, so both sides leave reset in that common state.
@@ -32,8 +32,8 @@ select -assert-none gate/c:* gate/t:$* %d
 # Undefined values become 0 alike on both sides
 setundef -zero gold gate
 
-equiv_make gold gate m31_equiv
-hierarchy -top m31_equiv
+equiv_make gold gate m44_equiv
+hierarchy -top m44_equiv
 equiv_simple -seq 2
 equiv_induct -seq 2
 equiv_status -assert

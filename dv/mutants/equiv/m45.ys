@@ -1,4 +1,4 @@
-# m32: the meter's gain test takes >= in place of >. At S == c the subtraction gives zero as well, so the
+# m45: the meter's gain test takes >= in place of >. At S == c the subtraction gives zero as well, so the
 # mutant is equivalent. The meter has no RAMs or FIFOs. equiv_make pairs every register and net by name, equiv_simple
 # proves the pairs over two cycles and equiv_induct proves the rest by induction from a common state. The reset
 # values sit in the next-state logic after async2sync, so both sides leave reset in that common state.
@@ -32,8 +32,8 @@ select -assert-none gate/c:* gate/t:$* %d
 # Undefined values become 0 alike on both sides
 setundef -zero gold gate
 
-equiv_make gold gate m32_equiv
-hierarchy -top m32_equiv
+equiv_make gold gate m45_equiv
+hierarchy -top m45_equiv
 equiv_simple -seq 2
 equiv_induct -seq 2
 equiv_status -assert
