@@ -96,6 +96,11 @@ module hsw_tb_flash
   int unsigned data_done[int unsigned];
   longint unsigned footers_checked = 0;
 
+  // Superblock header seen in page 0 since the block's last erase, and the counts of checked headers and anchors
+  sb_header_t sb_header[int unsigned];
+  longint unsigned headers_checked = 0;
+  longint unsigned anchors_checked = 0;
+
   // Named events for directed power cuts, and the highest data sequence number programmed
   longint unsigned events[string];
   int unsigned last_full_block;
@@ -284,6 +289,61 @@ module hsw_tb_flash
       tb_error($sformatf("flash: footer unit %0d of superblock %0d carries close sequence 0x%h, below data sequence 0x%h",
                          k, block, sp.seq, seq_top));
     footers_checked++;
+  endfunction
+
+  // Header slices in page 0 agree across planes, dies and programs of one superblock; aux is zero elsewhere; data
+  // sequence numbers lie above the open sequence
+  function automatic void check_header_slices(fop_hdr_t h, const ref die_op_t op);
+    if (!has_footer(h.block)) return;
+    for (int p = 0; p < NumPlanes; p++) begin
+      logic [HeaderWidth-1:0] bits = '0;
+      sb_header_t seen;
+      if (!h.plane_mask[p]) continue;
+      for (int k = 0; k < op.nunits; k++) begin
+        int unsigned u = unit_index(h.unit_mask, k);
+        if (u / 4 != p) continue;
+        if (h.page != 0 && op.units[k].spare.aux != '0)
+          tb_error($sformatf("flash: unit %0d outside page 0 carries aux 0x%h (%s)", u, op.units[k].spare.aux, hdr_str(h)));
+        bits[24*(u%4)+:24] = op.units[k].spare.aux;
+      end
+      if (h.page != 0) continue;
+      headers_checked++;
+      seen = sb_header_t'(bits);
+      if (seen.zero != '0)
+        tb_error($sformatf("flash: header of superblock %0d on die %0d plane %0d has bits 95:92 set (%s)", h.block, h.die,
+                           p, hdr_str(h)));
+      if (!sb_header.exists(h.block)) sb_header[h.block] = seen;
+      else if (sb_header[h.block] != seen)
+        tb_error($sformatf("flash: header of superblock %0d on die %0d plane %0d is 0x%h, an earlier page 0 of it carried 0x%h",
+                           h.block, h.die, p, bits, sb_header[h.block]));
+    end
+    if (!sb_header.exists(h.block)) return;
+    for (int k = 0; k < op.nunits; k++)
+      if (op.units[k].spare.stype == SpareData && op.units[k].spare.seq <= sb_header[h.block].open_seq)
+        tb_error($sformatf("flash: data unit of LBA 0x%h has sequence 0x%h, not above its superblock's open sequence 0x%h (%s)",
+                           op.units[k].spare.lba, op.units[k].spare.seq, sb_header[h.block].open_seq, hdr_str(h)));
+  endfunction
+
+  // Anchor: magic, generation and C as in its spare, and a programmed checkpoint record of the same C and C_end
+  function automatic void check_anchor(int unsigned ppa, spare_t sp);
+    logic [AxiDataWidth-1:0] word = prog_beats[beat_key(ppa, 0)];
+    logic [31:0] record = word[95:64];
+    anchors_checked++;
+    if (word[31:0] != 32'h4853_5741 || word[63:32] != sp.lba || word[191:128] != sp.seq || word[255:192] < word[191:128])
+      tb_error($sformatf("flash: anchor at PPA 0x%h reads magic 0x%h generation %0d C 0x%h C_end 0x%h, its spare has generation %0d C 0x%h",
+                         ppa, word[31:0], word[63:32], word[191:128], word[255:192], sp.lba, sp.seq));
+    if (!cell_spare.exists(record) || cell_spare[record].spare.stype != SpareCheckpoint ||
+        cell_spare[record].spare.flags != 3'(CkptPartRecord) || !cell_dram.exists(record)) begin
+      tb_error($sformatf("flash: anchor at PPA 0x%h points at PPA 0x%h, which holds no programmed checkpoint record", ppa,
+                         record));
+    end else begin
+      logic [AxiDataWidth-1:0] rec = cell_beats[beat_key(record, 0)];
+      if (rec[31:0] != 32'h4853_5743 || rec[191:128] != word[191:128] || rec[255:192] != word[255:192] ||
+          cell_spare[record].spare.seq != word[191:128])
+        tb_error($sformatf("flash: checkpoint record at PPA 0x%h reads magic 0x%h C 0x%h C_end 0x%h (spare C 0x%h), its anchor says C 0x%h C_end 0x%h",
+                           record, rec[31:0], rec[191:128], rec[255:192], cell_spare[record].spare.seq, word[191:128],
+                           word[255:192]));
+    end
   endfunction
 
   function automatic spare_t torn_spare(int unsigned ppa, int unsigned salt);
@@ -550,6 +610,7 @@ module hsw_tb_flash
         if (sp.stype == SpareCheckpoint) note("ckpt_unit_accept");
         if (sp.stype == SpareJournal) note("journal_accept");
         if (sp.stype == SpareData && sp.seq > seq_max) seq_max = sp.seq;
+        if (sp.stype == SpareAnchor && b.data_ref.kind == DataRefDram) check_anchor(ppa, sp);
         if (sp.stype == SpareData && tag[63:32] != sp.lba)
           tb_error($sformatf("flash: unit for LBA 0x%h carries data of LBA 0x%h (PPA 0x%h)", sp.lba, tag[63:32],
                              ppa));
@@ -560,6 +621,7 @@ module hsw_tb_flash
         op.tags[k] = tag;
         if (sp.stype == SpareData && (sp.stream == StreamGc || sp.stream == StreamCold)) gc_prog = 1;
       end
+      check_header_slices(h, op);
       if (gc_prog) begin
         gc_start[h.die].push_back(cycle);
         if (gc_start[h.die].size() > 64) void'(gc_start[h.die].pop_front());
@@ -596,6 +658,7 @@ module hsw_tb_flash
       st_erases++;
       note(h.block < 2 ? "anchor_erase_accept" : "erase_accept");
       data_done.delete(h.block);
+      sb_header.delete(h.block);
       for (int p = 0; p < NumPlanes; p++) begin
         if (!h.plane_mask[p]) continue;
         erase_torn.delete(block_key(h.block, h.die, p));
