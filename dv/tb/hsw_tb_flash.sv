@@ -324,6 +324,44 @@ module hsw_tb_flash
                            op.units[k].spare.lba, op.units[k].spare.seq, sb_header[h.block].open_seq, hdr_str(h)));
   endfunction
 
+  // Journal unit: known record types in sequence order, empty words only at the end, the spare sequence that of the
+  // last record, trims that the front end sent and uncorrectable marks of LBAs that GC read uncorrectable
+  longint unsigned journals_checked = 0;
+  longint unsigned journal_records = 0;
+
+  function automatic void check_journal(int unsigned ppa, spare_t sp);
+    logic [63:0] last_seq = '0;
+    bit ended = 0;
+    int unsigned bad = 0;
+    journals_checked++;
+    for (int w = 0; w < int'(UnitBeats); w++) begin
+      jrnl_rec_t rec = jrnl_rec_t'(prog_beats[beat_key(ppa, w)]);
+      string why = "";
+      if (rec.rtype == JrnlEmpty) begin
+        if (prog_beats[beat_key(ppa, w)] != '0) why = "an empty word that is not zero";
+        ended = 1;
+      end else begin
+        journal_records++;
+        if (ended) why = "a record after an empty word";
+        else if (rec.rtype > JrnlRetire) why = "an unknown record type";
+        else if (rec.zero_low != '0 || rec.zero_high != '0) why = "nonzero reserved bits";
+        else if (rec.seq < last_seq) why = "a sequence below the record before it";
+        else if (rec.rtype == JrnlTrim && !trim_accepted.exists({rec.a, rec.b})) why = "a trim the front end never sent";
+        else if (rec.rtype == JrnlUncorr && !gc_uncorr_tag.exists(rec.a)) why = "an uncorrectable mark GC never met";
+        last_seq = rec.seq;
+      end
+      if (why != "") begin
+        bad++;
+        if (bad <= 3)
+          tb_error($sformatf("flash: journal unit %0d at PPA 0x%h, word %0d (type %0d a 0x%h b 0x%h seq 0x%h) is %s",
+                             sp.lba, ppa, w, rec.rtype, rec.a, rec.b, rec.seq, why));
+      end
+    end
+    if (sp.seq != last_seq)
+      tb_error($sformatf("flash: journal unit %0d at PPA 0x%h carries sequence 0x%h, its last record has 0x%h", sp.lba,
+                         ppa, sp.seq, last_seq));
+  endfunction
+
   // Anchor: magic, generation and C as in its spare, and a programmed checkpoint record of the same C and C_end
   function automatic void check_anchor(int unsigned ppa, spare_t sp);
     logic [AxiDataWidth-1:0] word = prog_beats[beat_key(ppa, 0)];
@@ -611,6 +649,7 @@ module hsw_tb_flash
         if (sp.stype == SpareJournal) note("journal_accept");
         if (sp.stype == SpareData && sp.seq > seq_max) seq_max = sp.seq;
         if (sp.stype == SpareAnchor && b.data_ref.kind == DataRefDram) check_anchor(ppa, sp);
+        if (sp.stype == SpareJournal && b.data_ref.kind == DataRefDram) check_journal(ppa, sp);
         if (sp.stype == SpareData && tag[63:32] != sp.lba)
           tb_error($sformatf("flash: unit for LBA 0x%h carries data of LBA 0x%h (PPA 0x%h)", sp.lba, tag[63:32],
                              ppa));

@@ -340,7 +340,10 @@ module hsw_tb_host
           writes_in_flight++;
           wa_host_write(cur.lba);
         end
-        if (cur.op == HostTrim) wa_trim(cur.lba, cur.count);
+        if (cur.op == HostTrim) begin
+          wa_trim(cur.lba, cur.count);
+          trim_accepted[{cur.lba, cur.count}] = 1;
+        end
         if (cur.op == HostRead) read_accept_cycle[cur.handle] = cycle;
         cur.sent_cycle = cycle;
         // a read ordered behind an open write or trim of its LBA waits for that update by rule

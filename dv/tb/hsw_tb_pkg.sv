@@ -127,6 +127,9 @@ package hsw_tb_pkg;
   bit gc_handle_used[int unsigned];
   longint unsigned gc_units_read = 0;
 
+  // Trims accepted at the command port, key {lba, count}, for the journal check
+  bit trim_accepted[longint unsigned];
+
   // Erase ordering against host reads
   longint unsigned erase_cycle[int unsigned];
   int unsigned host_reads_at_die[int unsigned];

@@ -192,7 +192,7 @@ module hsw_tb_selftest;
     for (int u = 0; u < 16; u++) begin
       fop_unit_t fu = '0;
       fu.data_ref = (u == 0) ? '{kind: DataRefDram, addr: 40'(addr)} : '{kind: DataRefPad, addr: 40'(0)};
-      fu.spare.stype = (u == 0) ? SpareJournal : SparePad;
+      fu.spare.stype = (u == 0) ? SpareCheckpoint : SparePad;
       fu.spare.stream = StreamSys;
       send_beat(die % 8, fu, u == 15);
     end
@@ -300,7 +300,7 @@ module hsw_tb_selftest;
     for (int i = 0; i < int'(UnitBeats); i++)
       if (dram_peek(64'h2_0000 + 64'(i) * 32) != dram_peek(64'h1_0000 + 64'(i) * 32))
         tb_error($sformatf("selftest: beat %0d of a DRAM unit read back wrong", i));
-    if (fop_sts_unit_t'(got[1].data).spare.stype != SpareJournal || fop_sts_unit_t'(got[2].data).spare.stype != SparePad)
+    if (fop_sts_unit_t'(got[1].data).spare.stype != SpareCheckpoint || fop_sts_unit_t'(got[2].data).spare.stype != SparePad)
       tb_error("selftest: spares of a DRAM unit and a pad read back wrong");
     got.delete();
 

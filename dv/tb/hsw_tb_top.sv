@@ -505,8 +505,9 @@ module hsw_tb_top;
              st_host_hits, st_gc_hits, rdlat_reads, rdlat_max);
     $display("dram: reads %0d, writes %0d, read bursts waiting peak %0d", u_dram.reads_done, u_dram.writes_done,
              u_dram.reads_in_flight_max);
-    $display("durability: %0d footer units, %0d page-0 headers and %0d anchors checked at the dies",
-             u_flash.footers_checked, u_flash.headers_checked, u_flash.anchors_checked);
+    $display("durability: %0d footer units, %0d page-0 headers, %0d journal units with %0d records and %0d anchors checked at the dies",
+             u_flash.footers_checked, u_flash.headers_checked, u_flash.journals_checked, u_flash.journal_records,
+             u_flash.anchors_checked);
   endfunction
 
   function automatic void finish_test();
