@@ -45,6 +45,13 @@ The checkers enforce the rules of the requirements.
   last slot must be zero, the footer's close sequence must not be below a data sequence of its superblock, and a
   footer die-page may start only when every data die-page of the superblock has returned its status. No data unit
   may sit in the footer area. Journal, checkpoint, footer and anchor units must come from DRAM.
+* The header slices in page 0 must agree across the planes, dies and programs of a superblock, ``aux`` must be zero
+  elsewhere, and every data unit's sequence must lie above its superblock's open sequence.
+* A journal unit must hold records of known types in sequence order with empty words only at its end, its spare must
+  carry the last record's sequence, a trim record must match a trim the front end sent and an uncorrectable record
+  an LBA that GC read uncorrectable.
+* An anchor must carry its magic, generation and ``C`` as in its spare, and point at a programmed checkpoint record
+  with the same ``C`` and ``C_end``.
 
 Power loss
 ----------

@@ -101,6 +101,11 @@ module hsw_tb_flash
   longint unsigned headers_checked = 0;
   longint unsigned anchors_checked = 0;
 
+  // Units that GC read uncorrectable, and how many of them were erased and programmed again
+  bit uncorr_unit[int unsigned];
+  bit uncorr_erased[int unsigned];
+  longint unsigned uncorr_reused = 0;
+
   // Named events for directed power cuts, and the highest data sequence number programmed
   longint unsigned events[string];
   int unsigned last_full_block;
@@ -657,6 +662,11 @@ module hsw_tb_flash
           tb_error($sformatf("flash: pad unit at PPA 0x%h sourced from a buffer", ppa));
         if (cell_spare.exists(ppa))
           tb_error($sformatf("flash: PPA 0x%h programmed twice without an erase", ppa));
+        if (uncorr_erased.exists(ppa)) begin
+          uncorr_reused++;
+          uncorr_erased.delete(ppa);
+          uncorr_unit.delete(ppa);
+        end
         op.tags[k] = tag;
         if (sp.stype == SpareData && (sp.stream == StreamGc || sp.stream == StreamCold)) gc_prog = 1;
       end
@@ -718,6 +728,7 @@ module hsw_tb_flash
               cell_tag.delete(ppa);
               cell_uncorrectable.delete(ppa);
               drop_unit_data(ppa, 0);
+              if (uncorr_unit.exists(ppa)) uncorr_erased[ppa] = 1;
             end
           end
         end
@@ -867,8 +878,10 @@ module hsw_tb_flash
           if (plane_res[u/4] == FopOk) plane_res[u/4] = FopErased;
         end else if (cell_uncorrectable.exists(ppa)) begin
           su.result = FopUncorrectable;
-          if (dref.kind == DataRefGc && cell_spare[ppa].spare.stype == SpareData)
+          if (dref.kind == DataRefGc && cell_spare[ppa].spare.stype == SpareData) begin
             gc_uncorr_tag[cell_spare[ppa].spare.lba] = cell_tag[ppa];
+            uncorr_unit[ppa] = 1;
+          end
           su.spare = cell_spare[ppa].spare;
           plane_res[u/4] = FopUncorrectable;
           any_uncorr = 1;

@@ -339,7 +339,7 @@
       u_host.push_read($urandom_range(m.span - 1));
     end else if (x < m.write_pct + m.read_pct + m.trim_pct) begin
       int unsigned cnt = 1 + $urandom_range(m.trim_max - 1);
-      if (l + cnt > geo_lba_count) cnt = geo_lba_count - l;
+      if (l + cnt > m.span) cnt = m.span - l;
       u_host.push_trim(l, cnt);
     end else if (x < m.write_pct + m.read_pct + m.trim_pct + m.flush_pct) begin
       u_host.push_flush();
@@ -518,6 +518,8 @@
     reg_read(RegCkptStatus, st);
     overlap = st[0] && u_host.done_count[HostTrim] == trims0;
     for (int i = 0; i < 64; i++) u_host.push_write($urandom_range(geo_lba_count - 1));
+    // the flush arrives after the trim has completed, so every LBA it covered must stay unmapped
+    while (u_host.done_count[HostTrim] == trims0) @(posedge clk_i);
     u_host.push_flush();
     wait_idle("trim, checkpoint and flush");
     $display("power_trim_ckpt: checkpoint %s while the trim walked", overlap ? "started" : "did NOT start");
@@ -605,8 +607,10 @@
       power_cut("after GC met uncorrectable units");
       rebuild_and_check($sformatf("rebuild %0d", round));
     end
-    $display("power_gc_uncorr: %0d LBAs lost under GC reads, %0d erases", gc_uncorr_tag.num(), st_erases);
+    $display("power_gc_uncorr: %0d LBAs lost under GC reads, %0d of their units erased and programmed again, %0d erases",
+             gc_uncorr_tag.num(), u_flash.uncorr_reused, st_erases);
     if (gc_uncorr_tag.num() == 0) tb_error("power_gc_uncorr: GC met no uncorrectable unit");
+    if (u_flash.uncorr_reused == 0) tb_error("power_gc_uncorr: no unit that GC read uncorrectable was programmed again");
     report_power();
   endtask
 
