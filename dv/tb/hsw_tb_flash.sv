@@ -827,6 +827,11 @@ module hsw_tb_flash
           cell_dram[ppa] = 1;
           drop_unit_data(ppa, 1);
         end
+        if (sp.stype == SpareJournal && cell_dram.exists(ppa))
+          for (int i = 0; i < int'(UnitBeats); i++) begin
+            jrnl_rec_t rec = jrnl_rec_t'(cell_beats[beat_key(ppa, i)]);
+            if (rec.rtype == JrnlTrim) trim_journaled[{rec.a, rec.b}] = 1;
+          end
         if (uncorr_rate != 0 && fail_hash(fail_seed + 7, ppa, 0) % uncorr_rate == 0) begin
           cell_uncorrectable[ppa] = 1;
           if (sp.stype == SpareData) ref_uncorrectable(sp.lba);

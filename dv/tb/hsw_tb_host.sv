@@ -65,6 +65,11 @@ module hsw_tb_host
   int unsigned write_handle_next;
   int unsigned read_handle_next;
   cmd_t cur;
+
+  // Trims completed and not yet seen in a programmed journal unit, and the copy each open flush took at arrival
+  longint unsigned trims_unjournaled[$];
+  longint unsigned flush_trims[int unsigned][$];
+  longint unsigned flush_trim_checks;
   bit readback_mode;
   logic [31:0] lba_ppa[int unsigned];
   longint unsigned cpl_hold_until;
@@ -162,6 +167,8 @@ module hsw_tb_host
     host_read_ppa.delete();
     read_accept_cycle.delete();
     gc_buf.delete();
+    trims_unjournaled.delete();
+    flush_trims.delete();
   endfunction
 
   function automatic void check(int result);
@@ -232,6 +239,8 @@ module hsw_tb_host
         host_read_ppa.delete(cmd.handle);
         read_accept_cycle.delete(cmd.handle);
       end
+      HostTrim: if (c.status == StatusOk) trims_unjournaled.push_back({cmd.lba, cmd.count});
+      HostFlush: check_flush_trims(t);
       HostWrite: begin
         if (writes_in_flight > 0) writes_in_flight--;
         if (cmd.fua && c.status == StatusOk) fua_done++;
@@ -240,6 +249,23 @@ module hsw_tb_host
       default: ;
     endcase
     if (!(cmd.op == HostRead && c.status == StatusBufferHit)) free_tags.push_back(c.tag);
+  endfunction
+
+  // A flush covers every trim completed before it arrived, so their journal records must be programmed by now
+  function automatic void check_flush_trims(int unsigned t);
+    if (!flush_trims.exists(t)) return;
+    foreach (flush_trims[t][i]) begin
+      flush_trim_checks++;
+      if (!trim_journaled.exists(flush_trims[t][i]))
+        tb_error($sformatf("host: flush completed before the journal record of trim 0x%h+%0d, which completed before the flush arrived, was programmed",
+                           flush_trims[t][i][63:32], flush_trims[t][i][31:0]));
+    end
+    flush_trims.delete(t);
+    for (int i = 0; i < trims_unjournaled.size(); i++)
+      if (trim_journaled.exists(trims_unjournaled[i])) begin
+        trims_unjournaled.delete(i);
+        i--;
+      end
   endfunction
 
   function automatic void on_release(host_cpl_t c);
@@ -345,6 +371,7 @@ module hsw_tb_host
           trim_accepted[{cur.lba, cur.count}] = 1;
         end
         if (cur.op == HostRead) read_accept_cycle[cur.handle] = cycle;
+        if (cur.op == HostFlush) flush_trims[int'(hcmd_o.tag)] = trims_unjournaled;
         cur.sent_cycle = cycle;
         // a read ordered behind an open write or trim of its LBA waits for that update by rule
         cur.behind_update = 0;

@@ -130,6 +130,9 @@ package hsw_tb_pkg;
   // Trims accepted at the command port, key {lba, count}, for the journal check
   bit trim_accepted[longint unsigned];
 
+  // Trim records found in programmed journal units, key {lba, count}
+  bit trim_journaled[longint unsigned];
+
   // Erase ordering against host reads
   longint unsigned erase_cycle[int unsigned];
   int unsigned host_reads_at_die[int unsigned];

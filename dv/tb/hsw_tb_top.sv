@@ -508,6 +508,8 @@ module hsw_tb_top;
     $display("durability: %0d footer units, %0d page-0 headers, %0d journal units with %0d records and %0d anchors checked at the dies",
              u_flash.footers_checked, u_flash.headers_checked, u_flash.journals_checked, u_flash.journal_records,
              u_flash.anchors_checked);
+    $display("durability: %0d trims checked for a programmed journal record at the completion of a later flush",
+             u_host.flush_trim_checks);
   endfunction
 
   function automatic void finish_test();
