@@ -423,14 +423,14 @@
   task automatic test_power_footer_gap();
     mix_t m = mix(geo_lba_count, 95, 0, 0, 5, 0, 1, 1);
     bring_up();
-    traffic_until_cut(m, CutAtEvent, "data_full", u_flash.event_count("data_full") + 1 + $urandom_range(2), 2000000);
+    traffic_until_cut(m, CutAtEvent, "data_full", u_flash.event_count("data_full") + 1 + $urandom_range(2), 500000);
     power_cut($sformatf("superblock %0d data complete, footer not yet programmed", u_flash.last_full_block));
     rebuild_and_check("after a cut before the footer");
-    traffic_until_cut(m, CutAtEvent, "footer_accept", u_flash.event_count("footer_accept") + 1, 2000000);
+    traffic_until_cut(m, CutAtEvent, "footer_accept", u_flash.event_count("footer_accept") + 1, 500000);
     wait_cycles($urandom_range(1, u_flash.t_prog / 2));
     power_cut("footer program on the die");
     rebuild_and_check("after a cut during the footer");
-    traffic_until_cut(m, CutAtEvent, "footer_done", u_flash.event_count("footer_done") + 1, 2000000);
+    traffic_until_cut(m, CutAtEvent, "footer_done", u_flash.event_count("footer_done") + 1, 500000);
     power_cut("footer just completed");
     rebuild_and_check("after a cut behind the footer");
     report_power();
@@ -442,12 +442,12 @@
     bring_up();
     random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
     request_checkpoint();
-    traffic_until_cut(m, CutAtEvent, "ckpt_record_done", u_flash.event_count("ckpt_record_done") + 1, 2000000);
+    traffic_until_cut(m, CutAtEvent, "ckpt_record_done", u_flash.event_count("ckpt_record_done") + 1, 500000);
     power_cut("checkpoint record programmed, anchor not written");
     rebuild_and_check("rebuild from the previous anchor");
     random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
     request_checkpoint();
-    traffic_until_cut(m, CutAtEvent, "anchor_accept", u_flash.event_count("anchor_accept") + 1, 2000000);
+    traffic_until_cut(m, CutAtEvent, "anchor_accept", u_flash.event_count("anchor_accept") + 1, 500000);
     wait_cycles($urandom_range(1, u_flash.t_prog / 2));
     power_cut("anchor program on the die");
     rebuild_and_check("rebuild past a torn anchor");
@@ -461,7 +461,7 @@
     bring_up();
     random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
     request_checkpoint();
-    traffic_until_cut(m, CutAtEvent, "anchor_done", u_flash.event_count("anchor_done") + 1, 2000000);
+    traffic_until_cut(m, CutAtEvent, "anchor_done", u_flash.event_count("anchor_done") + 1, 500000);
     power_cut("anchor just programmed");
     rebuild_and_check("rebuild from the new anchor");
     erases0 = u_flash.event_count("anchor_erase_accept");
@@ -558,7 +558,7 @@
     mix_t m = mix(geo_lba_count, 95, 0, 0, 5, 0, 1, 1);
     bring_up();
     for (int round = 0; round < int'(power_cuts); round++) begin
-      traffic_until_cut(m, CutAtEvent, "footer_accept", u_flash.event_count("footer_accept") + 1, 4000000);
+      traffic_until_cut(m, CutAtEvent, "footer_accept", u_flash.event_count("footer_accept") + 1, 1000000);
       wait_cycles($urandom_range(0, u_flash.t_prog));
       power_cut("around a footer with slow dies");
       rebuild_and_check($sformatf("rebuild %0d", round));
@@ -570,7 +570,7 @@
     mix_t m = mix(geo_lba_count, 90, 5, 0, 0, 12, 1);
     bring_up();
     for (int round = 0; round < int'(power_cuts); round++) begin
-      traffic_until_cut(m, CutAtFua, "", u_host.fua_done + 2 + $urandom_range(6), 4000000);
+      traffic_until_cut(m, CutAtFua, "", u_host.fua_done + 2 + $urandom_range(6), 1000000);
       power_cut("FUA write just completed, slow dies");
       rebuild_and_check($sformatf("rebuild %0d", round));
     end
@@ -619,7 +619,7 @@
     bring_up();
     fill_all();
     for (int round = 0; round < int'(power_cuts); round++) begin
-      traffic_until_cut(mix(geo_lba_count, 80, 15, 0, 2, 0, 1), CutAtGcBacklog, "", 24, 4000000);
+      traffic_until_cut(mix(geo_lba_count, 80, 15, 0, 2, 0, 1), CutAtGcBacklog, "", 24, 1000000);
       power_cut($sformatf("%0d GC units read and not programmed", gc_units_read - st_gc_units));
       gc_units_read = 0;
       rebuild_and_check($sformatf("rebuild %0d", round));
