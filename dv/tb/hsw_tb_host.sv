@@ -253,12 +253,14 @@ module hsw_tb_host
 
   // A flush covers every trim completed before it arrived, so their journal records must be programmed by now
   function automatic void check_flush_trims(int unsigned t);
+    longint unsigned keys[$];
     if (!flush_trims.exists(t)) return;
-    foreach (flush_trims[t][i]) begin
+    keys = flush_trims[t];
+    foreach (keys[i]) begin
       flush_trim_checks++;
-      if (!trim_journaled.exists(flush_trims[t][i]))
+      if (!trim_journaled.exists(keys[i]))
         tb_error($sformatf("host: flush completed before the journal record of trim 0x%h+%0d, which completed before the flush arrived, was programmed",
-                           flush_trims[t][i][63:32], flush_trims[t][i][31:0]));
+                           keys[i][63:32], keys[i][31:0]));
     end
     flush_trims.delete(t);
     for (int i = 0; i < trims_unjournaled.size(); i++)
