@@ -421,8 +421,9 @@
   // Cuts once the last data die-page of a superblock has completed and before its footer, and with the footer
   // program on the die
   task automatic test_power_footer_gap();
-    mix_t m = mix(geo_lba_count, 95, 0, 0, 5, 0, 1, 1);
+    mix_t m;
     bring_up();
+    m = mix(geo_lba_count, 95, 0, 0, 5, 0, 1, 1);
     traffic_until_cut(m, CutAtEvent, "data_full", u_flash.event_count("data_full") + 1 + $urandom_range(2), 500000);
     power_cut($sformatf("superblock %0d data complete, footer not yet programmed", u_flash.last_full_block));
     rebuild_and_check("after a cut before the footer");
@@ -438,8 +439,9 @@
 
   // Checkpoint record programmed and the anchor not yet written, then the anchor program cut on its die
   task automatic test_power_anchor_before();
-    mix_t m = mix(geo_lba_count, 70, 20, 2, 4, 4, 16);
+    mix_t m;
     bring_up();
+    m = mix(geo_lba_count, 70, 20, 2, 4, 4, 16);
     random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
     request_checkpoint();
     traffic_until_cut(m, CutAtEvent, "ckpt_record_done", u_flash.event_count("ckpt_record_done") + 1, 500000);
@@ -456,9 +458,10 @@
 
   // Anchor just written, then the erase of the other anchor superblock cut when the current one is full
   task automatic test_power_anchor_after();
-    mix_t m = mix(geo_lba_count, 70, 20, 2, 4, 4, 16);
+    mix_t m;
     longint unsigned erases0;
     bring_up();
+    m = mix(geo_lba_count, 70, 20, 2, 4, 4, 16);
     random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
     request_checkpoint();
     traffic_until_cut(m, CutAtEvent, "anchor_done", u_flash.event_count("anchor_done") + 1, 500000);
@@ -531,9 +534,10 @@
 
   // A superblock opened before C and closed after it
   task automatic test_power_sb_across_c();
-    int unsigned sb_units = u_flash.row_units_of(2) * geo_pages;
+    int unsigned sb_units;
     logic [31:0] st, st2;
     bring_up();
+    sb_units = u_flash.row_units_of(2) * geo_pages;
     for (int unsigned i = 0; i < sb_units * 3 / 2; i++) begin
       u_host.push_write(i % geo_lba_count);
       feed(64);
@@ -555,8 +559,9 @@
 
   // Slow dies: cuts around footers and around FUA writes while die-pages complete out of order
   task automatic test_power_skew_footer();
-    mix_t m = mix(geo_lba_count, 95, 0, 0, 5, 0, 1, 1);
+    mix_t m;
     bring_up();
+    m = mix(geo_lba_count, 95, 0, 0, 5, 0, 1, 1);
     for (int round = 0; round < int'(power_cuts); round++) begin
       traffic_until_cut(m, CutAtEvent, "footer_accept", u_flash.event_count("footer_accept") + 1, 1000000);
       wait_cycles($urandom_range(0, u_flash.t_prog));
@@ -567,8 +572,9 @@
   endtask
 
   task automatic test_power_skew_fua();
-    mix_t m = mix(geo_lba_count, 90, 5, 0, 0, 12, 1);
+    mix_t m;
     bring_up();
+    m = mix(geo_lba_count, 90, 5, 0, 0, 12, 1);
     for (int round = 0; round < int'(power_cuts); round++) begin
       traffic_until_cut(m, CutAtFua, "", u_host.fua_done + 2 + $urandom_range(6), 1000000);
       power_cut("FUA write just completed, slow dies");
@@ -629,9 +635,10 @@
 
   // Reset without DRAM loss in mid-traffic after a flush; LBAs untouched since the flush read exactly
   task automatic test_reset_rebuild_exact();
-    int unsigned half = geo_lba_count / 2;
+    int unsigned half;
     int unsigned exact = 0;
     bring_up();
+    half = geo_lba_count / 2;
     for (int unsigned l = 0; l < geo_lba_count; l++) begin
       if ($urandom_range(3) != 0) u_host.push_write(l);
       feed(64);
