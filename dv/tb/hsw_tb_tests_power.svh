@@ -355,8 +355,8 @@
       if (u_host.stim_q.size() < 32) push_one(m);
       else @(posedge clk_i);
       if (cycle - start > limit) begin
-        tb_error($sformatf("power: the cut condition (%s %0d) was not reached in %0d cycles", when.name(), target,
-                           limit));
+        tb_error($sformatf("power: the cut condition (%s %s %0d) was not reached in %0d cycles", when.name(), name,
+                           target, limit));
         finish_test();
       end
     end
@@ -591,13 +591,14 @@
     flush_and_wait();
     traffic_until_cut(mix(geo_lba_count, 80, 10, 2, 4, 4, 16), CutAtCycle, "", cycle + $urandom_range(cut_min, cut_max),
                       64'(cut_max) * 4);
+    $display("power_seq_high: SEQ_INIT 0x%h, highest data sequence programmed before the cut 0x%h", seq_init,
+             u_flash.seq_max);
+    if (u_flash.seq_max < 64'h1_0000_0000) tb_error("power_seq_high: no data unit carried a sequence above 2^32");
     power_cut("sequence above 2^32");
     rebuild_and_check("rebuild with 64-bit sequence numbers");
     reg_read(RegSeqLo, lo);
     reg_read(RegSeqHi, hi);
-    $display("power_seq_high: SEQ_INIT 0x%h, highest data sequence programmed 0x%h, SEQ after rebuild 0x%h", seq_init,
-             u_flash.seq_max, {hi, lo});
-    if (u_flash.seq_max < 64'h1_0000_0000) tb_error("power_seq_high: no data unit carried a sequence above 2^32");
+    $display("power_seq_high: SEQ after rebuild 0x%h", {hi, lo});
     if ({hi, lo} < u_flash.seq_max) tb_error("power_seq_high: the sequence after rebuild is below one already used");
     report_power();
   endtask
