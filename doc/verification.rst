@@ -19,8 +19,8 @@ controllers with their dies. The C reference model (``dv/cmodel/``) runs over DP
   store and return on read. It honours write credits, copy-done and BUF_RELEASE, and stalls completions at random.
 * The DRAM model is an AXI4 slave with 150-cycle latency, random backpressure on every channel and out-of-order
   responses between IDs. Its memory is sparse and starts zero. A power cut loses it, and from then on a beat that has
-  not been written since reads as ``0xDEAw_aaaa`` in each 32-bit word (``w`` the word, ``aaaa`` the low bits of the
-  beat address), so stale or unwritten data never reads as a clean zero.
+  not been written since reads as ``0xDEAw_nnnn`` in each 32-bit word (``w`` the word, ``nnnn`` the low bits of the
+  beat number, its address over 32), so stale or unwritten data never reads as a clean zero.
 * The dies model busy times, erase suspend, per-plane status and failure injection on fixed seeds. A unit whose
   ``data_ref`` is a DRAM address is stored as the 4 KiB read from the DRAM model when the program starts, and a read
   with a DRAM ``data_ref`` writes the stored unit back before its status leaves. A read with the pad ``data_ref``
