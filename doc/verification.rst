@@ -19,8 +19,8 @@ controllers with their dies. The C reference model (``dv/cmodel/``) runs over DP
   store and return on read. It honours write credits, copy-done and BUF_RELEASE, and stalls completions at random.
 * The DRAM model is an AXI4 slave with 150-cycle latency, random backpressure on every channel and out-of-order
   responses between IDs. Its memory is sparse and starts zero. A power cut loses it, and from then on a beat that has
-  not been written since reads as ``0xDEAw_aaaa`` in each 32-bit word (``w`` the word, ``aaaa`` the low bits of the
-  beat address), so stale or unwritten data never reads as a clean zero.
+  not been written since reads as ``0xDEAw_nnnn`` in each 32-bit word (``w`` the word, ``nnnn`` the low bits of the
+  beat number, its address over 32), so stale or unwritten data never reads as a clean zero.
 * The dies model busy times, erase suspend, per-plane status and failure injection on fixed seeds. A unit whose
   ``data_ref`` is a DRAM address is stored as the 4 KiB read from the DRAM model when the program starts, and a read
   with a DRAM ``data_ref`` writes the stored unit back before its status leaves. A read with the pad ``data_ref``
@@ -45,6 +45,13 @@ The checkers enforce the rules of the requirements.
   last slot must be zero, the footer's close sequence must not be below a data sequence of its superblock, and a
   footer die-page may start only when every data die-page of the superblock has returned its status. No data unit
   may sit in the footer area. Journal, checkpoint, footer and anchor units must come from DRAM.
+* The header slices in page 0 must agree across the planes, dies and programs of a superblock, ``aux`` must be zero
+  elsewhere, and every data unit's sequence must lie above its superblock's open sequence.
+* A journal unit must hold records of known types in sequence order with empty words only at its end, its spare must
+  carry the last record's sequence, a trim record must match a trim the front end sent and an uncorrectable record
+  an LBA that GC read uncorrectable.
+* An anchor must carry its magic, generation and ``C`` as in its spare, and point at a programmed checkpoint record
+  with the same ``C`` and ``C_end``.
 
 Power loss
 ----------

@@ -339,7 +339,7 @@
       u_host.push_read($urandom_range(m.span - 1));
     end else if (x < m.write_pct + m.read_pct + m.trim_pct) begin
       int unsigned cnt = 1 + $urandom_range(m.trim_max - 1);
-      if (l + cnt > geo_lba_count) cnt = geo_lba_count - l;
+      if (l + cnt > m.span) cnt = m.span - l;
       u_host.push_trim(l, cnt);
     end else if (x < m.write_pct + m.read_pct + m.trim_pct + m.flush_pct) begin
       u_host.push_flush();
@@ -355,8 +355,8 @@
       if (u_host.stim_q.size() < 32) push_one(m);
       else @(posedge clk_i);
       if (cycle - start > limit) begin
-        tb_error($sformatf("power: the cut condition (%s %0d) was not reached in %0d cycles", when.name(), target,
-                           limit));
+        tb_error($sformatf("power: the cut condition (%s %s %0d) was not reached in %0d cycles", when.name(), name,
+                           target, limit));
         finish_test();
       end
     end
@@ -421,16 +421,17 @@
   // Cuts once the last data die-page of a superblock has completed and before its footer, and with the footer
   // program on the die
   task automatic test_power_footer_gap();
-    mix_t m = mix(geo_lba_count, 95, 0, 0, 5, 0, 1, 1);
+    mix_t m;
     bring_up();
-    traffic_until_cut(m, CutAtEvent, "data_full", u_flash.event_count("data_full") + 1 + $urandom_range(2), 2000000);
+    m = mix(geo_lba_count, 95, 0, 0, 5, 0, 1, 1);
+    traffic_until_cut(m, CutAtEvent, "data_full", u_flash.event_count("data_full") + 1 + $urandom_range(2), 500000);
     power_cut($sformatf("superblock %0d data complete, footer not yet programmed", u_flash.last_full_block));
     rebuild_and_check("after a cut before the footer");
-    traffic_until_cut(m, CutAtEvent, "footer_accept", u_flash.event_count("footer_accept") + 1, 2000000);
+    traffic_until_cut(m, CutAtEvent, "footer_accept", u_flash.event_count("footer_accept") + 1, 500000);
     wait_cycles($urandom_range(1, u_flash.t_prog / 2));
     power_cut("footer program on the die");
     rebuild_and_check("after a cut during the footer");
-    traffic_until_cut(m, CutAtEvent, "footer_done", u_flash.event_count("footer_done") + 1, 2000000);
+    traffic_until_cut(m, CutAtEvent, "footer_done", u_flash.event_count("footer_done") + 1, 500000);
     power_cut("footer just completed");
     rebuild_and_check("after a cut behind the footer");
     report_power();
@@ -438,16 +439,17 @@
 
   // Checkpoint record programmed and the anchor not yet written, then the anchor program cut on its die
   task automatic test_power_anchor_before();
-    mix_t m = mix(geo_lba_count, 70, 20, 2, 4, 4, 16);
+    mix_t m;
     bring_up();
+    m = mix(geo_lba_count, 70, 20, 2, 4, 4, 16);
     random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
     request_checkpoint();
-    traffic_until_cut(m, CutAtEvent, "ckpt_record_done", u_flash.event_count("ckpt_record_done") + 1, 2000000);
+    traffic_until_cut(m, CutAtEvent, "ckpt_record_done", u_flash.event_count("ckpt_record_done") + 1, 500000);
     power_cut("checkpoint record programmed, anchor not written");
     rebuild_and_check("rebuild from the previous anchor");
     random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
     request_checkpoint();
-    traffic_until_cut(m, CutAtEvent, "anchor_accept", u_flash.event_count("anchor_accept") + 1, 2000000);
+    traffic_until_cut(m, CutAtEvent, "anchor_accept", u_flash.event_count("anchor_accept") + 1, 500000);
     wait_cycles($urandom_range(1, u_flash.t_prog / 2));
     power_cut("anchor program on the die");
     rebuild_and_check("rebuild past a torn anchor");
@@ -456,12 +458,13 @@
 
   // Anchor just written, then the erase of the other anchor superblock cut when the current one is full
   task automatic test_power_anchor_after();
-    mix_t m = mix(geo_lba_count, 70, 20, 2, 4, 4, 16);
+    mix_t m;
     longint unsigned erases0;
     bring_up();
+    m = mix(geo_lba_count, 70, 20, 2, 4, 4, 16);
     random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
     request_checkpoint();
-    traffic_until_cut(m, CutAtEvent, "anchor_done", u_flash.event_count("anchor_done") + 1, 2000000);
+    traffic_until_cut(m, CutAtEvent, "anchor_done", u_flash.event_count("anchor_done") + 1, 500000);
     power_cut("anchor just programmed");
     rebuild_and_check("rebuild from the new anchor");
     erases0 = u_flash.event_count("anchor_erase_accept");
@@ -518,6 +521,8 @@
     reg_read(RegCkptStatus, st);
     overlap = st[0] && u_host.done_count[HostTrim] == trims0;
     for (int i = 0; i < 64; i++) u_host.push_write($urandom_range(geo_lba_count - 1));
+    // the flush arrives after the trim has completed, so every LBA it covered must stay unmapped
+    while (u_host.done_count[HostTrim] == trims0) @(posedge clk_i);
     u_host.push_flush();
     wait_idle("trim, checkpoint and flush");
     $display("power_trim_ckpt: checkpoint %s while the trim walked", overlap ? "started" : "did NOT start");
@@ -529,9 +534,10 @@
 
   // A superblock opened before C and closed after it
   task automatic test_power_sb_across_c();
-    int unsigned sb_units = u_flash.row_units_of(2) * geo_pages;
+    int unsigned sb_units;
     logic [31:0] st, st2;
     bring_up();
+    sb_units = u_flash.row_units_of(2) * geo_pages;
     for (int unsigned i = 0; i < sb_units * 3 / 2; i++) begin
       u_host.push_write(i % geo_lba_count);
       feed(64);
@@ -553,10 +559,11 @@
 
   // Slow dies: cuts around footers and around FUA writes while die-pages complete out of order
   task automatic test_power_skew_footer();
-    mix_t m = mix(geo_lba_count, 95, 0, 0, 5, 0, 1, 1);
+    mix_t m;
     bring_up();
+    m = mix(geo_lba_count, 95, 0, 0, 5, 0, 1, 1);
     for (int round = 0; round < int'(power_cuts); round++) begin
-      traffic_until_cut(m, CutAtEvent, "footer_accept", u_flash.event_count("footer_accept") + 1, 4000000);
+      traffic_until_cut(m, CutAtEvent, "footer_accept", u_flash.event_count("footer_accept") + 1, 1000000);
       wait_cycles($urandom_range(0, u_flash.t_prog));
       power_cut("around a footer with slow dies");
       rebuild_and_check($sformatf("rebuild %0d", round));
@@ -565,10 +572,11 @@
   endtask
 
   task automatic test_power_skew_fua();
-    mix_t m = mix(geo_lba_count, 90, 5, 0, 0, 12, 1);
+    mix_t m;
     bring_up();
+    m = mix(geo_lba_count, 90, 5, 0, 0, 12, 1);
     for (int round = 0; round < int'(power_cuts); round++) begin
-      traffic_until_cut(m, CutAtFua, "", u_host.fua_done + 2 + $urandom_range(6), 4000000);
+      traffic_until_cut(m, CutAtFua, "", u_host.fua_done + 2 + $urandom_range(6), 1000000);
       power_cut("FUA write just completed, slow dies");
       rebuild_and_check($sformatf("rebuild %0d", round));
     end
@@ -583,13 +591,14 @@
     flush_and_wait();
     traffic_until_cut(mix(geo_lba_count, 80, 10, 2, 4, 4, 16), CutAtCycle, "", cycle + $urandom_range(cut_min, cut_max),
                       64'(cut_max) * 4);
+    $display("power_seq_high: SEQ_INIT 0x%h, highest data sequence programmed before the cut 0x%h", seq_init,
+             u_flash.seq_max);
+    if (u_flash.seq_max < 64'h1_0000_0000) tb_error("power_seq_high: no data unit carried a sequence above 2^32");
     power_cut("sequence above 2^32");
     rebuild_and_check("rebuild with 64-bit sequence numbers");
     reg_read(RegSeqLo, lo);
     reg_read(RegSeqHi, hi);
-    $display("power_seq_high: SEQ_INIT 0x%h, highest data sequence programmed 0x%h, SEQ after rebuild 0x%h", seq_init,
-             u_flash.seq_max, {hi, lo});
-    if (u_flash.seq_max < 64'h1_0000_0000) tb_error("power_seq_high: no data unit carried a sequence above 2^32");
+    $display("power_seq_high: SEQ after rebuild 0x%h", {hi, lo});
     if ({hi, lo} < u_flash.seq_max) tb_error("power_seq_high: the sequence after rebuild is below one already used");
     report_power();
   endtask
@@ -605,8 +614,10 @@
       power_cut("after GC met uncorrectable units");
       rebuild_and_check($sformatf("rebuild %0d", round));
     end
-    $display("power_gc_uncorr: %0d LBAs lost under GC reads, %0d erases", gc_uncorr_tag.num(), st_erases);
+    $display("power_gc_uncorr: %0d LBAs lost under GC reads, %0d of their units erased and programmed again, %0d erases",
+             gc_uncorr_tag.num(), u_flash.uncorr_reused, st_erases);
     if (gc_uncorr_tag.num() == 0) tb_error("power_gc_uncorr: GC met no uncorrectable unit");
+    if (u_flash.uncorr_reused == 0) tb_error("power_gc_uncorr: no unit that GC read uncorrectable was programmed again");
     report_power();
   endtask
 
@@ -615,7 +626,7 @@
     bring_up();
     fill_all();
     for (int round = 0; round < int'(power_cuts); round++) begin
-      traffic_until_cut(mix(geo_lba_count, 80, 15, 0, 2, 0, 1), CutAtGcBacklog, "", 24, 4000000);
+      traffic_until_cut(mix(geo_lba_count, 80, 15, 0, 2, 0, 1), CutAtGcBacklog, "", 24, 1000000);
       power_cut($sformatf("%0d GC units read and not programmed", gc_units_read - st_gc_units));
       gc_units_read = 0;
       rebuild_and_check($sformatf("rebuild %0d", round));
@@ -625,9 +636,10 @@
 
   // Reset without DRAM loss in mid-traffic after a flush; LBAs untouched since the flush read exactly
   task automatic test_reset_rebuild_exact();
-    int unsigned half = geo_lba_count / 2;
+    int unsigned half;
     int unsigned exact = 0;
     bring_up();
+    half = geo_lba_count / 2;
     for (int unsigned l = 0; l < geo_lba_count; l++) begin
       if ($urandom_range(3) != 0) u_host.push_write(l);
       feed(64);
