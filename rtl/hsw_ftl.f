@@ -40,6 +40,7 @@ rtl/alloc/hsw_alloc_sb_track.sv
 rtl/alloc/hsw_alloc_stream.sv
 rtl/alloc/hsw_alloc_sys.sv
 rtl/alloc/hsw_alloc_beat.sv
+rtl/alloc/hsw_alloc_replace.sv
 rtl/alloc/hsw_alloc_footer.sv
 rtl/alloc/hsw_write_alloc.sv
 rtl/sched/hsw_sched_pkg.sv

@@ -110,6 +110,44 @@ module hsw_ftl_top
   logic        gc_map_rsp_valid;
   map_rsp_t    gc_map_rsp;
 
+  // Re-placement CAS after a program failure, sharing the GC port of map update. GC ids stay below RelocSlots, so the
+  // top id bit, which the allocator sets, steers the answer.
+  logic        rpl_req_valid;
+  logic        rpl_req_ready;
+  map_req_t    rpl_req;
+  logic        rpl_rsp_valid;
+  map_rsp_t    rpl_rsp;
+  logic        cas_req_valid;
+  logic        cas_req_ready;
+  map_req_t    cas_req;
+  logic        cas_rsp_valid;
+  map_rsp_t    cas_rsp;
+  logic        cas_lock_q;
+  logic        cas_lock_rpl_q;
+  logic        cas_pick_rpl;
+
+  // A request already shown to map update keeps the port until it is taken
+  assign cas_pick_rpl  = cas_lock_q ? cas_lock_rpl_q : rpl_req_valid;
+  assign cas_req_valid = cas_pick_rpl ? rpl_req_valid : gc_map_req_valid;
+  assign cas_req       = cas_pick_rpl ? rpl_req : gc_map_req;
+  assign rpl_req_ready = cas_pick_rpl && cas_req_ready;
+  assign gc_map_req_ready = !cas_pick_rpl && cas_req_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_lock_q     <= 1'b0;
+      cas_lock_rpl_q <= 1'b0;
+    end else begin
+      cas_lock_q     <= cas_req_valid && !cas_req_ready;
+      cas_lock_rpl_q <= cas_pick_rpl;
+    end
+  end
+
+  assign rpl_rsp_valid    = cas_rsp_valid && cas_rsp.id[MapReqIdWidth-1];
+  assign gc_map_rsp_valid = cas_rsp_valid && !cas_rsp.id[MapReqIdWidth-1];
+  assign rpl_rsp          = cas_rsp;
+  assign gc_map_rsp       = cas_rsp;
+
   // Slots and commit records
   logic        [NumStreams-1:0][SlotCountWidth-1:0] slot_count;
   ppa_t        [NumStreams-1:0] slot_ppa;
@@ -419,11 +457,11 @@ module hsw_ftl_top
     .host_req_i       (host_map_req),
     .host_rsp_valid_o (host_map_rsp_valid),
     .host_rsp_o       (host_map_rsp),
-    .gc_req_valid_i   (gc_map_req_valid),
-    .gc_req_ready_o   (gc_map_req_ready),
-    .gc_req_i         (gc_map_req),
-    .gc_rsp_valid_o   (gc_map_rsp_valid),
-    .gc_rsp_o         (gc_map_rsp),
+    .gc_req_valid_i   (cas_req_valid),
+    .gc_req_ready_o   (cas_req_ready),
+    .gc_req_i         (cas_req),
+    .gc_rsp_valid_o   (cas_rsp_valid),
+    .gc_rsp_o         (cas_rsp),
     .trim_req_valid_i (trim_req_valid),
     .trim_req_ready_o (trim_req_ready),
     .trim_req_i       (trim_req),
@@ -699,6 +737,11 @@ module hsw_ftl_top
     .cap_seq_i          (jrnl_cap_seq),
     .host_durable_o     (host_durable),
     .all_durable_o      (all_durable),
+    .rpl_req_valid_o    (rpl_req_valid),
+    .rpl_req_ready_i    (rpl_req_ready),
+    .rpl_req_o          (rpl_req),
+    .rpl_rsp_valid_i    (rpl_rsp_valid),
+    .rpl_rsp_i          (rpl_rsp),
     .stat_o             (stat_alloc),
     .exc_valid_o        (exc_valid[3]),
     .exc_o              (exc[3])

@@ -27,6 +27,7 @@ module hsw_alloc_footer
     input  logic      [PageWidth-1:0] query_page_i,
     input  logic      [NumPlanes-1:0] query_planes_i,
     input  rank_t                     query_pad_rank_i,
+    input  logic                      query_released_i,
 
     // Zero fills asked for by the contexts
     input  logic          [WriteStreams-1:0][SbContexts-1:0] zero_pending_i,
@@ -52,6 +53,12 @@ module hsw_alloc_footer
     output logic                                    done_footer_o,
     output ctx_t                                    done_ctx_o,
     output logic      [WriteStreams-1:0][SbContexts-1:0] writes_idle_o,
+
+    // Units of failed planes for re-placement
+    input  logic       lost_room_i,
+    output logic       lost_valid_o,
+    output lost_unit_t lost_o,
+    output logic       walked_fail_o,
 
     // System-unit completions
     output logic          sys_cpl_valid_o,
@@ -175,7 +182,13 @@ module hsw_alloc_footer
   // Leave room for the word and request that the entry in the next stage may still push
   assign room = (word_count < ($bits(word_count))'(WordDepth - 2)) &&
                 (req_count < ($bits(req_count))'(ReqDepth - 1));
-  assign unit_step = (state_q == FtrUnits) && room && !(needs_read && stg_busy_i[channel]);
+  // The units of a failed plane are read back only once the release engine is done with the die-page, because a
+  // read may still hold a pin on the staging entry and a discarded unit's buffer is freed from the re-placement buffer
+  logic release_wait;
+  assign release_wait = ((ok_q & planes_q) != planes_q) && (pad_rank_q != '0) && (stream_q != 2'(StreamSys)) &&
+                        !query_released_i;
+  assign unit_step = (state_q == FtrUnits) && room && lost_room_i && !release_wait &&
+                     !(needs_read && stg_busy_i[channel]);
   assign zero_step = (state_q == FtrZero) && room;
   assign step = unit_step || zero_step;
   assign unit_last = (rank_q + rank_t'(1)) == total_q;
@@ -417,8 +430,24 @@ module hsw_alloc_footer
     sys_cpl_o.ok     = e_ok_q;
   end
 
+  // Lost data units of a failed plane
+  logic failed_page;
+  assign failed_page = ((ok_q & planes_q) != planes_q) && (pad_rank_q != '0);
+  assign lost_valid_o = e_valid_q && !e_zero_q && !e_pad_q && !e_ok_q && (stream_q != 2'(StreamSys));
+  assign walked_fail_o = e_done && !e_zero_q && failed_page && (stream_q != 2'(StreamSys));
+
+  always_comb begin
+    lost_o        = '0;
+    lost_o.stream = stream_q;
+    lost_o.ppa    = sys_cpl_o.ppa;
+    lost_o.lba    = rd_data_i.lba;
+    lost_o.seq    = rd_data_i.seq;
+    lost_o.handle = handle_t'(rd_data_i.src);
+  end
+
   logic unused_read;
-  assign unused_read = ^{dram_r_valid_i, dram_r_i, dram_b_i.resp, dram_b_i.id[AxiIdWidth-1:4], rd_data_i.src};
+  assign unused_read = ^{dram_r_valid_i, dram_r_i, dram_b_i.resp, dram_b_i.id[AxiIdWidth-1:4],
+                         rd_data_i.src[AxiAddrWidth-1:HandleWidth]};
 
   // Checks
   `HSW_ASSERT(CplQueueRoom, cpl_valid_i |-> cpl_ready)

@@ -56,6 +56,18 @@ package hsw_alloc_pkg;
     seq_t                   seq;
   } stage_unit_t;
 
+  // Re-placement buffer entries; a hit from there names the system stream and the entry in its stage id
+  localparam int unsigned ReplaceDepth = 16;
+
+  // Data unit of a failed plane, as the footer writer reads it back for re-placement
+  typedef struct packed {
+    logic [1:0] stream;
+    ppa_t       ppa;
+    lba_t       lba;
+    seq_t       seq;
+    handle_t    handle;
+  } lost_unit_t;
+
   // Footer entry flags
   localparam int unsigned FooterFlagData = 0;
   localparam int unsigned FooterFlagVoid = 1;

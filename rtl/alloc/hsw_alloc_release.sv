@@ -3,7 +3,8 @@
 // Completed die-pages and die-pages whose last pin was just dropped queue here. We take one at a time, check that it
 // is programmed and unpinned, then read its handles from the handle RAM one per cycle, in the cycles the lookup
 // does not use that port. Host handles go to intake through a queue; GC and cold handles go straight back to the GC
-// engine. The entry is marked released with its last read.
+// engine. Handles on a failed plane are read but kept, because their units are placed again. The entry is marked
+// released with its last read.
 module hsw_alloc_release
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -24,6 +25,7 @@ module hsw_alloc_release
     input  logic                      query_pinned_i,
     input  logic      [NumPlanes-1:0] query_planes_i,
     input  rank_t                     query_pad_rank_i,
+    input  logic      [NumPlanes-1:0] query_lost_i,
     output logic                      dequeue_valid_o,
     output stage_id_t                 dequeue_id_o,
     output logic                      done_valid_o,
@@ -39,6 +41,12 @@ module hsw_alloc_release
     output logic                          rd_req_o,
     output logic    [HandleAddrWidth-1:0] rd_addr_o,
     input  handle_t                       rd_data_i,
+
+    // Buffers of discarded re-placements
+    input  logic    drop_valid_i,
+    output logic    drop_ready_o,
+    input  logic    drop_host_i,
+    input  handle_t drop_handle_i,
 
     // Handles out
     output logic    rel_valid_o,
@@ -68,6 +76,9 @@ module hsw_alloc_release
   logic       read_host_q;
   logic       gc_valid_q;
   handle_t    gc_handle_q;
+  logic [NumPlanes-1:0] lost_q;
+  logic       dequeued_q;
+  logic       rel_push_ready;
 
   // Candidate queues
   logic       cpl_valid;
@@ -140,6 +151,10 @@ module hsw_alloc_release
   assign last_read = read && ((rank_q + rank_t'(1)) == query_pad_rank_i);
   assign rd_req_o = read;
   assign rd_addr_o = {id_q, nth_plane(query_planes_i, rank_q[3:2]), rank_q[1:0]};
+
+  // Handles of a failed plane stay held for their re-placement
+  logic read_kept;
+  assign read_kept = read && !lost_q[nth_plane(query_planes_i, rank_q[3:2])];
   assign done_valid_o = last_read;
   assign done_id_o = id_q;
   assign releasing_o = state_q == RelRead;
@@ -152,10 +167,12 @@ module hsw_alloc_release
       rank_q         <= '0;
       prefer_unpin_q <= 1'b0;
       read_pending_q <= 1'b0;
+      dequeued_q     <= 1'b0;
       read_host_q    <= 1'b0;
       gc_valid_q     <= 1'b0;
     end else begin
-      read_pending_q <= read;
+      read_pending_q <= read_kept;
+      dequeued_q     <= dequeue_valid_o;
       read_host_q    <= host;
       gc_valid_q     <= read_pending_q && !read_host_q;
       unique case (state_q)
@@ -188,13 +205,18 @@ module hsw_alloc_release
 
   always_ff @(posedge clk_i) begin
     if (read_pending_q && !read_host_q) gc_handle_q <= rd_data_i;
+    if (dequeued_q) lost_q <= query_lost_i;
   end
 
-  assign gcbuf_free_valid_o  = gc_valid_q;
-  assign gcbuf_free_handle_o = gc_handle_q;
+  // A discarded re-placement takes a cycle in which neither handle path is in use
+  logic drop_host_push;
+  assign drop_ready_o = drop_host_i ? (!read && !(read_pending_q && read_host_q) && rel_push_ready) : !gc_valid_q;
+  assign drop_host_push = drop_valid_i && drop_ready_o && drop_host_i;
+
+  assign gcbuf_free_valid_o  = gc_valid_q || (drop_valid_i && drop_ready_o && !drop_host_i);
+  assign gcbuf_free_handle_o = gc_valid_q ? gc_handle_q : drop_handle_i;
 
   // Host release queue
-  logic rel_push_ready;
 
   hsw_fifo #(
       .Width(HandleWidth),
@@ -203,9 +225,9 @@ module hsw_alloc_release
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(read_pending_q && read_host_q),
+      .push_valid_i((read_pending_q && read_host_q) || drop_host_push),
       .push_ready_o(rel_push_ready),
-      .push_data_i (rd_data_i),
+      .push_data_i (drop_host_push ? drop_handle_i : rd_data_i),
       .pop_valid_o (rel_valid_o),
       .pop_ready_i (rel_ready_i),
       .pop_data_o  (rel_handle_o),

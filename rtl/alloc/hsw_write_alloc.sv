@@ -8,7 +8,8 @@
 // once it has been quiet for BarrierIdle cycles). After the program, buffers go back to intake or the GC engine once
 // no read holds them, the die-page's footer entries go to DRAM staging, and the durability watermarks follow the
 // oldest unprogrammed die-page of each data stream, capped by the journal. A superblock closes when its footer
-// die-pages, programmed from staging, have completed.
+// die-pages, programmed from staging, have completed. Data units of a failed plane keep their buffers and are placed
+// again by CAS from the re-placement buffer, and both watermarks wait meanwhile.
 module hsw_write_alloc
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -97,6 +98,13 @@ module hsw_write_alloc
     input  seq_t cap_seq_i,
     output seq_t host_durable_o,
     output seq_t all_durable_o,
+
+    // Re-placement CAS to the map engine
+    output logic     rpl_req_valid_o,
+    input  logic     rpl_req_ready_i,
+    output map_req_t rpl_req_o,
+    input  logic     rpl_rsp_valid_i,
+    input  map_rsp_t rpl_rsp_i,
 
     output stat_inc_t stat_o,
     output logic      exc_valid_o,
@@ -308,6 +316,23 @@ module hsw_write_alloc
   assign slot_hold_o[StreamSys]  = 1'b0;
   assign slot_busy[StreamSys]    = 1'b0;
 
+  // Re-placement wires
+  logic [WriteStreams-1:0] rpl_pad;
+  logic [DataStreams-1:0] rpl_pad_data;
+  logic                   rpl_hold;
+  logic                   lost_room;
+  logic                   lost_valid;
+  lost_unit_t             lost_unit;
+  logic                   walked_fail;
+  seq_t                   all_capped_q;
+  logic [(1 << StageIdWidth)-1:0] rel_seen_q;
+  logic                   drop_valid;
+  logic                   drop_ready;
+  logic                   drop_host;
+  handle_t                drop_handle;
+
+  assign rpl_pad = {1'b0, rpl_pad_data};
+
   // ---------------------------------------------------------------------------------------------------------------
   // Write streams
   ppa_fields_t sys_bind_fields;
@@ -336,7 +361,8 @@ module hsw_write_alloc
     // the checkpoint pad a stream only once it has been quiet for BarrierIdle cycles, so streams that are still being
     // written fill their die-pages with data instead.
     assign pad_request = ((barrier_pad_i || ckpt_pad_i) && stream_quiet[s]) ||
-                         ((s == StreamHost) && pad_req_i) || ((s == StreamSys) && sys_flush);
+                         ((s == StreamHost) && pad_req_i) || ((s == StreamSys) && sys_flush) ||
+                         ((s != StreamSys) && rpl_pad[s]);
 
     if (s == StreamSys) begin : g_sys_bind
       assign stream_commit[s] = sys_bind;
@@ -349,7 +375,8 @@ module hsw_write_alloc
     end
 
     assign stream_cpl[s]       = prog_cpl_valid_i && (stream_of(prog_cpl_i.stage_id) == 2'(s));
-    assign stream_unpin[s]     = unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(s));
+    // A system-stream id marks a hit in the re-placement buffer, which holds no pin
+    assign stream_unpin[s]     = unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(s)) && (s != StreamSys);
     assign stream_dequeue[s]   = rel_dequeue && (stream_of(rel_dequeue_id) == 2'(s));
     assign stream_done[s]      = rel_done && (stream_of(rel_done_id) == 2'(s));
     assign stream_footed[s]    = footed && (stream_of(footed_id) == 2'(s));
@@ -560,6 +587,7 @@ module hsw_write_alloc
       .query_page_i    (ftr_page[ftr_stream]),
       .query_planes_i  (ftr_planes[ftr_stream]),
       .query_pad_rank_i(ftr_pad_rank[ftr_stream]),
+      .query_released_i(rel_seen_q[ftr_query_id]),
       .zero_pending_i  (zero_pending),
       .zero_from_i     (zero_from),
       .zero_units_i    (footer_units),
@@ -579,6 +607,10 @@ module hsw_write_alloc
       .done_footer_o   (ftr_done_footer),
       .done_ctx_o      (ftr_done_ctx),
       .writes_idle_o   (writes_idle),
+      .lost_room_i     (lost_room),
+      .lost_valid_o    (lost_valid),
+      .lost_o          (lost_unit),
+      .walked_fail_o   (walked_fail),
       .sys_cpl_valid_o (sys_cpl_valid_o),
       .sys_cpl_o       (sys_cpl_o),
       .dram_req_valid_o(dram_req_valid_o),
@@ -626,6 +658,11 @@ module hsw_write_alloc
   logic                        rsp_valid_q;
   logic                        rsp_hit_q;
   stage_id_t                   rsp_id_q;
+  logic                        rpl_hit;
+  handle_t                     rpl_hit_handle;
+  logic [$clog2(ReplaceDepth)-1:0] rpl_hit_idx;
+  logic                        rsp_rpl_q;
+  handle_t                     rsp_rpl_handle_q;
 
   always_comb begin
     for (int s = 0; s < DataStreams; s++) begin
@@ -656,16 +693,20 @@ module hsw_write_alloc
       lookup_q    <= 1'b0;
       rsp_valid_q <= 1'b0;
       rsp_hit_q   <= 1'b0;
+      rsp_rpl_q   <= 1'b0;
     end else begin
       lookup_q    <= lookup_valid_i;
       rsp_valid_q <= lookup_q;
-      rsp_hit_q   <= lookup_q && hit_any;
+      rsp_hit_q   <= lookup_q && (hit_any || rpl_hit);
+      rsp_rpl_q   <= lookup_q && !hit_any && rpl_hit;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lookup_valid_i) lookup_ppa_q <= lookup_ppa_i;
-    if (lookup_q) rsp_id_q <= stage_id_of(lookup_local, hit_stream);
+    if (lookup_q) rsp_id_q <= hit_any ? stage_id_of(lookup_local, hit_stream) :
+                                        stage_id_of(local_t'(rpl_hit_idx), 2'(StreamSys));
+    if (lookup_q) rsp_rpl_handle_q <= rpl_hit_handle;
   end
 
   assign lookup_rsp_valid_o = rsp_valid_q;
@@ -673,7 +714,7 @@ module hsw_write_alloc
     lookup_rsp_o = '0;
     lookup_rsp_o.hit = rsp_hit_q;
     if (rsp_hit_q) begin
-      lookup_rsp_o.buf_handle = handle_rdata;
+      lookup_rsp_o.buf_handle = rsp_rpl_q ? rsp_rpl_handle_q : handle_rdata;
       lookup_rsp_o.stage_id   = rsp_id_q;
     end
   end
@@ -687,6 +728,70 @@ module hsw_write_alloc
 
   // Footer and system die-pages hold no buffers, so the footer writer releases them
   assign rel_stream = stream_of(rel_query_id);
+
+  // Release done since the last completion, per staging entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_seen_q <= '0;
+    end else begin
+      if (prog_cpl_valid_i) rel_seen_q[prog_cpl_i.stage_id] <= 1'b0;
+      if (rel_done) rel_seen_q[rel_done_id] <= 1'b1;
+    end
+  end
+
+  // Failed planes of each data die-page, written at its completion and read when the release engine takes it
+  logic [NumPlanes-1:0] rel_lost;
+  logic [NumPlanes-1:0] cpl_lost;
+  logic                 cpl_failed;
+
+  assign cpl_lost   = cpl_data ? (~cpl_ok & cpl_planes[cpl_stream]) : '0;
+  assign cpl_failed = prog_cpl_valid_i && (cpl_lost != '0);
+
+  hsw_ram_1r1w #(
+      .Depth(1 << StageIdWidth),
+      .Width(NumPlanes)
+  ) u_lost_planes (
+      .clk_i    (clk_i),
+      .rd_req_i (rel_dequeue),
+      .rd_addr_i(rel_dequeue_id),
+      .rd_data_o(rel_lost),
+      .wr_req_i (prog_cpl_valid_i),
+      .wr_addr_i(prog_cpl_i.stage_id),
+      .wr_data_i(cpl_lost)
+  );
+
+  // Re-placement buffer and its CAS
+  hsw_alloc_replace u_replace (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fail_valid_i   (cpl_failed),
+      .walked_i       (walked_fail),
+      .lost_valid_i   (lost_valid),
+      .lost_i         (lost_unit),
+      .lost_room_o    (lost_room),
+      .req_valid_o    (rpl_req_valid_o),
+      .req_ready_i    (rpl_req_ready_i),
+      .req_o          (rpl_req_o),
+      .rsp_valid_i    (rpl_rsp_valid_i),
+      .rsp_i          (rpl_rsp_i),
+      .seq_cur_i      (seq_cur_i),
+      .lookup_valid_i (lookup_q),
+      .lookup_ppa_i   (lookup_ppa_q),
+      .lookup_hit_o   (rpl_hit),
+      .lookup_handle_o(rpl_hit_handle),
+      .lookup_idx_o   (rpl_hit_idx),
+      .pin_valid_i    (lookup_q && !hit_any && rpl_hit),
+      .unpin_valid_i  (unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(StreamSys))),
+      .unpin_idx_i    (unpin_stage_id_i[$clog2(ReplaceDepth)-1:0]),
+      .drop_valid_o   (drop_valid),
+      .drop_ready_i   (drop_ready),
+      .drop_host_o    (drop_host),
+      .drop_handle_o  (drop_handle),
+      .first_open_i   (first_open[DataStreams-1:0]),
+      .all_candidate_i(all_capped_q),
+      .hold_o         (rpl_hold),
+      .pad_o          (rpl_pad_data)
+  );
   assign unpin_push = unpin_release != '0;
   assign cpl_stream = stream_of(prog_cpl_i.stage_id);
   assign cpl_data   = (cpl_stream != 2'(StreamSys)) && !cpl_footer[cpl_stream];
@@ -704,6 +809,11 @@ module hsw_write_alloc
       .query_pinned_i     (rel_pinned[rel_stream]),
       .query_planes_i     (rel_planes[rel_stream]),
       .query_pad_rank_i   (rel_pad_rank[rel_stream]),
+      .query_lost_i       (rel_lost),
+      .drop_valid_i       (drop_valid),
+      .drop_ready_o       (drop_ready),
+      .drop_host_i        (drop_host),
+      .drop_handle_i      (drop_handle),
       .dequeue_valid_o    (rel_dequeue),
       .dequeue_id_o       (rel_dequeue_id),
       .done_valid_o       (rel_done),
@@ -895,7 +1005,6 @@ module hsw_write_alloc
   seq_t open_all_q;
   seq_t all_candidate_q;
   seq_t host_capped_q;
-  seq_t all_capped_q;
   seq_t host_durable_q;
   seq_t all_durable_q;
   seq_t open_cold;
@@ -937,8 +1046,9 @@ module hsw_write_alloc
       cap_limit_q <= cap_seq_i - SeqWidth'(1);
       host_capped_q <= (cap_valid_q && (host_candidate_q > cap_limit_q)) ? cap_limit_q : host_candidate_q;
       all_capped_q <= (cap_valid_q && (all_candidate_q > cap_limit_q)) ? cap_limit_q : all_candidate_q;
-      if (host_capped_q > host_durable_q) host_durable_q <= host_capped_q;
-      if (all_capped_q > all_durable_q) all_durable_q <= all_capped_q;
+      // Both watermarks stay put while a failed program's units are being re-placed
+      if (!rpl_hold && (host_capped_q > host_durable_q)) host_durable_q <= host_capped_q;
+      if (!rpl_hold && (all_capped_q > all_durable_q)) all_durable_q <= all_capped_q;
     end
   end
 
@@ -963,7 +1073,6 @@ module hsw_write_alloc
   end
   `HSW_ASSERT(CommitStreamBuilt, commit_real |-> StreamBuilt[commit_i.stream])
   `HSW_ASSERT(LookupOneHit, lookup_q |-> $onehot0(lookup_hit))
-  `HSW_ASSERT(UnpinStream, unpin_valid_i |-> stream_of(unpin_stage_id_i) < 2'(DataStreams))
   `HSW_ASSERT(CompletionStream, prog_cpl_valid_i |-> StreamBuilt[cpl_stream])
   `HSW_ASSERT(OpenSequenceNonZero, (open_host_q != '0) && (open_all_q != '0))
   `HSW_ASSERT(HostDurableMonotonic, host_candidate_q >= host_durable_q)

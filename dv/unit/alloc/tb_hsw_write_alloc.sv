@@ -149,6 +149,11 @@ module tb_hsw_write_alloc #(
       .cap_seq_i          (cap_seq),
       .host_durable_o     (host_durable),
       .all_durable_o      (all_durable),
+      .rpl_req_valid_o    (rpl_req_valid),
+      .rpl_req_ready_i    (rpl_req_ready),
+      .rpl_req_o          (rpl_req),
+      .rpl_rsp_valid_i    (rpl_rsp_valid),
+      .rpl_rsp_i          (rpl_rsp),
       .stat_o             (stat),
       .exc_valid_o        (exc_valid),
       .exc_o              (exc)
@@ -263,7 +268,19 @@ module tb_hsw_write_alloc #(
   typedef struct {
     longint due;
     int     key;
+    bit     replaced;
+    int     stage_id;
   } unpin_t;
+
+  // Re-placement CAS port: every CAS is answered as discarded after a random delay
+  logic     rpl_req_valid;
+  logic     rpl_req_ready;
+  map_req_t rpl_req;
+  logic     rpl_rsp_valid;
+  map_rsp_t rpl_rsp;
+  map_req_t rpl_wait_q[$];
+  longint   rpl_due_q[$];
+  int       rpl_seen = 0;
 
   slot_t   slots             [int];
   dp_t     dps               [int];
@@ -380,6 +397,12 @@ module tb_hsw_write_alloc #(
 
   function automatic int stage_of(int die, int page, int stream);
     return ((die % 8) << 6) | (stream << 4) | ((die / 8) << 1) | (page % 2);
+  endfunction
+
+  // A hit answered from the re-placement buffer names the system stream, and only a unit of a failed plane may have it
+  function automatic bit replaced_hit(lookup_t l, logic [StageIdWidth-1:0] id);
+    return (((int'(id) >> 4) & 3) == StreamSys) && dps.exists(l.key) && dps[l.key].failed[(l.ppa >> 2) & 3] &&
+           (l.kind != 1);
   endfunction
 
   task automatic fail(string msg);
@@ -593,6 +616,26 @@ module tb_hsw_write_alloc #(
     lookup_valid = 1'b0;
     unpin_valid = 1'b0;
     dram_b_valid = 1'b0;
+    rpl_rsp_valid = 1'b0;
+
+    // Re-placement CAS: a unit of a failed plane, answered as discarded
+    rpl_req_ready = ($urandom_range(0, 3) != 0);
+    if (rpl_req_valid && rpl_req_ready) begin
+      int ppa = int'(rpl_req.expect_ppa);
+      rpl_seen++;
+      if (!slots.exists(ppa) || !dps[ppa >>> 4].failed[(ppa >> 2) & 3])
+        fail($sformatf("re-placement CAS for PPA %h, which is not on a failed plane", ppa));
+      else if (int'(rpl_req.handle) != slots[ppa].handle)
+        fail($sformatf("re-placement CAS for PPA %h carries handle %h", ppa, rpl_req.handle));
+      rpl_wait_q.push_back(rpl_req);
+      rpl_due_q.push_back(cycle + 2 + $urandom_range(0, 40));
+    end
+    if (rpl_due_q.size() && rpl_due_q[0] <= cycle) begin
+      void'(rpl_due_q.pop_front());
+      rpl_rsp_valid = 1'b1;
+      rpl_rsp = '0;
+      rpl_rsp.id = rpl_wait_q.pop_front().id;
+    end
 
     // Statistics lanes
     dut_host_units += stat[StatHostUnitsProg];
@@ -634,12 +677,16 @@ module tb_hsw_write_alloc #(
     if (lookup_q.size() && (lookup_q[0].due == cycle)) begin
       lookup_t l = lookup_q.pop_front();
       if (!lookup_rsp_valid) fail("lookup answer missing");
-      else if (l.kind == 0 && lookup_rsp.hit)
+      else if (lookup_rsp.hit && replaced_hit(l, lookup_rsp.stage_id)) begin
+        if (int'(lookup_rsp.buf_handle) != l.handle)
+          fail($sformatf("lookup of %h in the re-placement buffer: handle %h, expected %h", l.ppa,
+                         lookup_rsp.buf_handle, l.handle));
+      end else if (l.kind == 0 && lookup_rsp.hit)
         fail($sformatf("lookup of %h hit, expected miss", l.ppa));
       else if (l.kind == 1 && !lookup_rsp.hit)
         fail($sformatf("lookup of %h missed, expected hit", l.ppa));
       else if (lookup_rsp.hit && ((int'(lookup_rsp.buf_handle) != l.handle) ||
-                                  (int'(lookup_rsp.stage_id) != l.stage_id)))
+                                      (int'(lookup_rsp.stage_id) != l.stage_id)))
         fail($sformatf(
              "lookup of %h: handle %h id %h, expected %h id %h",
              l.ppa,
@@ -651,7 +698,9 @@ module tb_hsw_write_alloc #(
       if (lookup_rsp_valid && lookup_rsp.hit) begin
         unpin_t u;
         lookups_hit++;
-        dps[l.key].pins++;
+        u.replaced = replaced_hit(l, lookup_rsp.stage_id);
+        u.stage_id = int'(lookup_rsp.stage_id);
+        if (!u.replaced) dps[l.key].pins++;
         u.due = cycle + 1 + $urandom_range(0, 80);
         u.key = l.key;
         unpin_q.push_back(u);
@@ -902,8 +951,8 @@ module tb_hsw_write_alloc #(
       unpin_t u = unpin_q.pop_front();
       dp_t d = dps[u.key];
       unpin_valid = 1'b1;
-      unpin_stage_id = StageIdWidth'(stage_of(d.die, d.page, d.stream));
-      dps[u.key].pins--;
+      unpin_stage_id = u.replaced ? StageIdWidth'(u.stage_id) : StageIdWidth'(stage_of(d.die, d.page, d.stream));
+      if (!u.replaced) dps[u.key].pins--;
     end
 
     // Superblock manager
@@ -1347,6 +1396,10 @@ module tb_hsw_write_alloc #(
     dram_w_ready = 1'b0;
     dram_b_valid = 1'b0;
     seq_cur = '0;
+    rpl_req_ready = 1'b0;
+    rpl_rsp_valid = 1'b0;
+    rpl_wait_q.delete();
+    rpl_due_q.delete();
     rst_n = 1'b0;
     ready = 1'b0;
     clear_model();
@@ -1404,6 +1457,9 @@ module tb_hsw_write_alloc #(
     unpin_valid = 1'b0;
     unpin_stage_id = '0;
     rel_ready = 1'b0;
+    rpl_req_ready = 1'b0;
+    rpl_rsp_valid = 1'b0;
+    rpl_rsp = '0;
     pad_req = 1'b0;
     barrier_pad = 1'b0;
     ckpt_pad = 1'b0;

@@ -1,0 +1,266 @@
+// Re-placement of the units of a failed program
+//
+// The footer writer hands us every data unit of a failed plane as it reads the die-page back. We keep the unit here
+// and send a CAS (map[lba] == failed PPA) with its own handle through the map engine, which binds a fresh slot of the
+// same stream and commits it like a relocation. Reads of a unit that is still waiting are answered from here. While
+// a failure is open the durability watermarks are held, and they go on only once every replacement is programmed, or
+// for a discarded CAS once the all-streams watermark has passed the write or trim that superseded the unit.
+module hsw_alloc_replace
+  import hsw_pkg::*;
+  import hsw_alloc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Failed data die-pages, counted at completion and again once the footer writer has walked them
+    input logic fail_valid_i,
+    input logic walked_i,
+
+    // Units of failed planes
+    input  logic       lost_valid_i,
+    input  lost_unit_t lost_i,
+    output logic       lost_room_o,
+
+    // Re-placement CAS to the map engine
+    output logic     req_valid_o,
+    input  logic     req_ready_i,
+    output map_req_t req_o,
+    input  logic     rsp_valid_i,
+    input  map_rsp_t rsp_i,
+    input  seq_t     seq_cur_i,
+
+    // Buffer lookup, in the allocator's compare stage
+    input  logic    lookup_valid_i,
+    input  ppa_t    lookup_ppa_i,
+    output logic                           lookup_hit_o,
+    output handle_t                        lookup_handle_o,
+    output logic    [$clog2(ReplaceDepth)-1:0] lookup_idx_o,
+    input  logic                           pin_valid_i,
+    input  logic                           unpin_valid_i,
+    input  logic    [$clog2(ReplaceDepth)-1:0] unpin_idx_i,
+
+    // Buffers of discarded units, back to intake or the GC engine
+    output logic    drop_valid_o,
+    input  logic    drop_ready_i,
+    output logic    drop_host_o,
+    output handle_t drop_handle_o,
+
+    // Durability
+    input  seq_t [DataStreams-1:0] first_open_i,
+    input  seq_t                   all_candidate_i,
+    output logic                   hold_o,
+    output logic [DataStreams-1:0] pad_o
+);
+
+  `include "hsw_assert.svh"
+
+  localparam int unsigned Depth = ReplaceDepth;
+  localparam int unsigned IdxWidth = $clog2(Depth);
+  // Room kept for the units already between the footer writer's read and its entry stage
+  localparam int unsigned RoomMargin = 3;
+  localparam int unsigned PendingWidth = 8;
+  // Cycles after a CAS answer before its new slot is trusted to show in the stream's open sequence
+  localparam int unsigned Settle = 8;
+  localparam logic [MapReqIdWidth-1:0] IdTag = MapReqIdWidth'(1) << (MapReqIdWidth - 1);
+
+  logic       [       Depth-1:0] valid_q;
+  logic       [       Depth-1:0] issued_q;
+  logic       [       Depth-1:0] drop_q;
+  logic       [       Depth-1:0][PinWidth-1:0] pins_q;
+  lost_unit_t [       Depth-1:0] unit_q;
+  logic       [PendingWidth-1:0] pending_q;
+
+  // Free entry for a capture and next entry to issue
+  logic                [IdxWidth-1:0] free_idx;
+  logic                [IdxWidth-1:0] issue_idx;
+  logic                               issue_any;
+  logic [$clog2(Depth+1)-1:0]         used;
+
+  always_comb begin
+    free_idx  = '0;
+    issue_idx = '0;
+    issue_any = 1'b0;
+    used      = '0;
+    for (int i = Depth - 1; i >= 0; i--) begin
+      if (!valid_q[i] && (pins_q[i] == '0)) free_idx = IdxWidth'(i);
+      if (valid_q[i] && !issued_q[i] && !drop_q[i]) begin
+        issue_idx = IdxWidth'(i);
+        issue_any = 1'b1;
+      end
+    end
+    for (int i = 0; i < Depth; i++) used = used + ($bits(used))'(valid_q[i] || (pins_q[i] != '0));
+  end
+
+  assign lost_room_o = 32'(used) + RoomMargin < Depth;
+
+  // Request register
+  logic                req_valid_q;
+  logic [IdxWidth-1:0] req_idx_q;
+  logic                req_load;
+
+  assign req_load = issue_any && (!req_valid_q || req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_idx_q   <= '0;
+    end else if (req_load) begin
+      req_valid_q <= 1'b1;
+      req_idx_q   <= issue_idx;
+    end else if (req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  assign req_valid_o = req_valid_q;
+  always_comb begin
+    req_o            = '0;
+    req_o.op         = MapCas;
+    req_o.lba        = unit_q[req_idx_q].lba;
+    req_o.expect_ppa = unit_q[req_idx_q].ppa;
+    req_o.stream     = stream_e'(unit_q[req_idx_q].stream);
+    req_o.handle     = unit_q[req_idx_q].handle;
+    req_o.id         = IdTag | MapReqIdWidth'(req_idx_q);
+  end
+
+  // Discarded units wait here until their buffer is taken back
+  logic [IdxWidth-1:0] drop_idx;
+  logic                drop_take;
+
+  always_comb begin
+    drop_idx = '0;
+    for (int i = Depth - 1; i >= 0; i--) begin
+      if (drop_q[i] && (pins_q[i] == '0)) drop_idx = IdxWidth'(i);
+    end
+  end
+
+  // A reader still copying from the buffer holds it, so a discarded unit waits for its pins
+  logic [Depth-1:0] drop_free;
+  for (genvar i = 0; i < Depth; i++) begin : g_drop_free
+    assign drop_free[i] = drop_q[i] && (pins_q[i] == '0);
+  end
+
+  assign drop_valid_o  = drop_free != '0;
+  assign drop_host_o   = unit_q[drop_idx].stream == 2'(StreamHost);
+  assign drop_handle_o = unit_q[drop_idx].handle;
+  assign drop_take     = drop_valid_o && drop_ready_i;
+
+  // Entries
+  logic [IdxWidth-1:0] rsp_idx;
+  assign rsp_idx = IdxWidth'(rsp_i.id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      issued_q  <= '0;
+      drop_q    <= '0;
+      pending_q <= '0;
+    end else begin
+      if (drop_take) begin
+        valid_q[drop_idx] <= 1'b0;
+        drop_q[drop_idx]  <= 1'b0;
+      end
+      if (rsp_valid_i) begin
+        valid_q[rsp_idx]  <= !rsp_i.landed;
+        issued_q[rsp_idx] <= 1'b0;
+        drop_q[rsp_idx]   <= !rsp_i.landed;
+      end
+      if (req_load) issued_q[issue_idx] <= 1'b1;
+      if (lost_valid_i) valid_q[free_idx] <= 1'b1;
+      pending_q <= pending_q + PendingWidth'(fail_valid_i) - PendingWidth'(walked_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lost_valid_i) unit_q[free_idx] <= lost_i;
+  end
+
+  // Lookup, one cycle: the hit is taken only while the map still points at the failed PPA
+  always_comb begin
+    lookup_hit_o    = 1'b0;
+    lookup_handle_o = '0;
+    lookup_idx_o    = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (lookup_valid_i && valid_q[i] && !drop_q[i] && (unit_q[i].ppa == lookup_ppa_i)) begin
+        lookup_hit_o    = 1'b1;
+        lookup_handle_o = unit_q[i].handle;
+        lookup_idx_o    = IdxWidth'(i);
+      end
+    end
+  end
+
+  // Pins of hits answered from here
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pins_q <= '0;
+    end else begin
+      for (int i = 0; i < Depth; i++) begin
+        pins_q[i] <= pins_q[i] + PinWidth'(pin_valid_i && (lookup_idx_o == IdxWidth'(i))) -
+                     PinWidth'(unpin_valid_i && (unpin_idx_i == IdxWidth'(i)));
+      end
+    end
+  end
+
+  // Answered units: the sequence that must be durable before the watermarks may pass the failed slot
+  logic [DataStreams-1:0] need_valid_q;
+  seq_t [DataStreams-1:0] need_seq_q;
+  logic                   need_all_valid_q;
+  seq_t                   need_all_q;
+  logic [$clog2(Settle+1)-1:0] settle_q;
+  logic [1:0]             rsp_stream;
+
+  assign rsp_stream = unit_q[rsp_idx].stream;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_valid_q     <= '0;
+      need_seq_q       <= '0;
+      need_all_valid_q <= 1'b0;
+      need_all_q       <= '0;
+      settle_q         <= '0;
+    end else begin
+      if (rsp_valid_i) settle_q <= ($bits(settle_q))'(Settle);
+      else if (settle_q != '0) settle_q <= settle_q - 1'b1;
+
+      for (int s = 0; s < DataStreams; s++) begin
+        if (rsp_valid_i && rsp_i.landed && (rsp_stream == 2'(s))) begin
+          need_valid_q[s] <= 1'b1;
+          if (!need_valid_q[s] || (rsp_i.seq > need_seq_q[s])) need_seq_q[s] <= rsp_i.seq;
+        end else if ((settle_q == '0) && need_valid_q[s] && (first_open_i[s] > need_seq_q[s])) begin
+          need_valid_q[s] <= 1'b0;
+        end
+      end
+
+      // The superseding write or trim committed before the CAS was discarded, so the current sequence covers it
+      if (rsp_valid_i && !rsp_i.landed) begin
+        need_all_valid_q <= 1'b1;
+        if (!need_all_valid_q || (seq_cur_i > need_all_q)) need_all_q <= seq_cur_i;
+      end else if ((settle_q == '0) && need_all_valid_q && (all_candidate_i >= need_all_q)) begin
+        need_all_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign hold_o = (pending_q != '0) || (valid_q != '0) || (need_valid_q != '0) || need_all_valid_q ||
+                  (settle_q != '0);
+
+  // Pad the streams whose replacement may sit in a partly filled die-page
+  for (genvar s = 0; s < DataStreams; s++) begin : g_pad
+    assign pad_o[s] = (need_valid_q[s] || need_all_valid_q) && ((valid_q & ~drop_q) == '0) && (pending_q == '0);
+  end
+
+  logic unused_rsp;
+  assign unused_rsp = ^{rsp_i.old_ppa, rsp_i.new_ppa, rsp_i.id[MapReqIdWidth-2:IdxWidth]};
+
+  // Checks
+  `HSW_ASSERT(CaptureRoom, lost_valid_i |-> !valid_q[free_idx] && (pins_q[free_idx] == '0))
+  `HSW_ASSERT(PinHit, pin_valid_i |-> lookup_hit_o)
+  `HSW_ASSERT(UnpinHeld, unpin_valid_i |-> pins_q[unpin_idx_i] != '0)
+  `HSW_ASSERT(AnswerIssued, rsp_valid_i |-> valid_q[rsp_idx] && issued_q[rsp_idx] && !drop_q[rsp_idx] &&
+                                            (rsp_i.id[MapReqIdWidth-1] == 1'b1))
+  `HSW_ASSERT(WalkCounted, walked_i |-> (pending_q != '0) || fail_valid_i)
+  `HSW_ASSERT(PendingNoWrap, fail_valid_i |-> pending_q != '1)
+  `HSW_ASSERT(LostDataStream, lost_valid_i |-> lost_i.stream < 2'(DataStreams))
+  `HSW_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
+
+endmodule
