@@ -1297,6 +1297,10 @@ module hsw_tb_top;
   `include "hsw_tb_tests_power.svh"
 
   // ---------------------------------------------------------------------------
+  // Program-failure tests
+  `include "hsw_tb_tests_fail.svh"
+
+  // ---------------------------------------------------------------------------
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("channels=%d", geo_channels));
@@ -1353,6 +1357,7 @@ module hsw_tb_top;
       "power_random_gc", "power_footer_gap", "power_anchor_before", "power_anchor_after", "power_rebuild_cut",
       "power_trim_ckpt", "power_sb_across_c", "power_skew_footer", "power_skew_fua", "power_seq_high",
       "power_gc_uncorr", "power_gc_buffers", "reset_rebuild_exact", "power_format_cut": run_power_test(test_name);
+      "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim": run_fail_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
