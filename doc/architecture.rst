@@ -217,9 +217,27 @@ flushes. Among table operations a host program goes first, then an erase, then G
 ahead of GC work because a finished victim that waits for its erase frees nothing, and under steady GC an erase at the
 back of the line waited about 15,000 cycles.
 
-A program failure is reported as an exception in this release. Retirement of the block and re-placement of its units
-are not built, so the units of a failed die-page are lost. An erase failure marks the block bad in the bad-block table
-and the superblock is used without it.
+A program failure is reported as an exception, and the data units of the failed planes are placed again. The footer
+writer reads the failed die-page back as it does for every data die-page, and hands each data unit of a failed plane
+(LBA, sequence, buffer handle and failed PPA) to the stream's re-placement buffer of 16 entries. It does so only after
+the release engine is done with the die-page, which keeps the failed units' handles, so no read still holds a pin on
+the staging entry. The re-placement buffer then issues a CAS (``map[lba] == failed_ppa``) with the unit's own handle on
+the map engine's GC port, with the top id bit set to steer the answer back. A CAS that lands binds a fresh slot of the
+same stream and commits like a relocation, so the buffer is released when the new die-page has been programmed. A
+discarded CAS (the host wrote or trimmed the LBA meanwhile) gives the buffer back once no read holds it. Until its CAS
+is answered, a lookup of the failed PPA hits in the re-placement buffer. Such a hit carries a system-stream stage id
+that names the entry, and its unpin goes back to that entry.
+
+While a failure is being handled, both durability watermarks are held. They move on once every failed die-page has
+been read back, every CAS has been answered, each landed replacement is programmed (its stream's lowest open sequence
+has passed the new sequence) and, for a discarded CAS, the all-streams watermark has reached the sequence current at
+the answer, which covers the write or trim that superseded the unit. Meanwhile we ask for a pad on the streams that
+still hold a replacement, so a partly filled die-page does not stall a flush.
+
+Dropping the failed plane from the rest of its open superblock, re-placing units of later die-pages of that die that
+are already bound, and retirement (the bad-block row, the retirement exception and the journal's retirement record)
+are not built. Those later die-pages are still programmed on the failed block. An erase failure marks the block bad in
+the bad-block table and the superblock is used without it.
 
 Durability
 ----------

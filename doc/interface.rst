@@ -421,6 +421,23 @@ EXC_POP returns 0.
      - uncorrectable unit met by GC
      - low 28 bits of its LBA
 
+Program failures
+----------------
+
+A program that fails on one or more planes raises exception 2 with the die, block and page of its die-page. The data
+units on the failed planes are not lost. Their buffers stay held, and the block writes each of them again into a fresh
+slot of the same stream with a compare-and-swap on its map entry. A READ of such a unit completes HIT from its buffer
+until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written before it is
+programmed, replacements included. While any failure is being handled, HOST_DURABLE and the all-streams watermark do
+not advance, so flushes take longer but never complete early.
+
+If the host writes or trims the LBA before its replacement lands, the CAS is discarded and the buffer is released to
+the front end. A flush then waits for the newer write or trim instead. Statistics 7 and 8 (relocations landed and
+discarded) count re-placements too. The footer entries of the failed slots carry the void flag.
+
+In this release the failed plane stays in its open superblock. Later die-pages of the same die that were already bound
+are programmed on the failed block, and the bad-block table is not updated.
+
 Power-on sequence
 -----------------
 
