@@ -1,8 +1,7 @@
-// APB4 register file, exception queue and statistics
-//
-// Every transfer completes in its access phase with no wait states. Unaligned and unmapped addresses answer PSLVERR
-// and read 0. A CTRL write with FORMAT set starts format when the geometry is legal and raises ExcConfig when it is
-// not. The exception queue takes every lane that fires in a cycle, in lane order, and counts what does not fit.
+// APB4 register file, exception queue and statistics. Every transfer completes in its access phase with no wait
+// states. Unaligned and unmapped addresses answer PSLVERR and read 0. A CTRL write with FORMAT set starts format when
+// the geometry is legal and raises ExcConfig when it is not. The exception queue takes every lane that fires in a
+// cycle, in lane order, and counts what does not fit.
 module hsw_regs
   import hsw_pkg::*;
 #(
@@ -25,6 +24,8 @@ module hsw_regs
     output logic                      pslverr_o,
 
     output cfg_t                           cfg_o,
+    output wear_cfg_t                      wear_cfg_o,
+    input  erase_range_t                   erase_range_i,
     output logic                           format_start_o,
     input  logic                           format_busy_i,
     output logic                           ready_o,
@@ -85,7 +86,7 @@ module hsw_regs
   localparam logic [ApbAddrWidth-1:0] AddrCkptBaseHi = 12'h0AC;
   localparam logic [ApbAddrWidth-1:0] AddrJournalUnits = 12'h0B0;
   localparam logic [ApbAddrWidth-1:0] AddrStatBase = 12'h100;
-  localparam logic [ApbAddrWidth-1:0] AddrStatLast = 12'h17C;
+  localparam logic [ApbAddrWidth-1:0] AddrStatLast = AddrStatBase + ApbAddrWidth'(8 * NumStats - 4);
 
   localparam logic [31:0] IdValue = 32'h4853_5701;
 
@@ -142,7 +143,6 @@ module hsw_regs
   assign rd = access && !pwrite_i;
   assign aligned = paddr_i[1:0] == 2'b00;
   assign in_stat = (paddr_i >= AddrStatBase) && (paddr_i <= AddrStatLast);
-  assign mapped = aligned && (in_stat || (paddr_i <= AddrExcPop) || in_durability);
   assign stat_index = paddr_i[3+:StatIndexWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -342,6 +342,35 @@ module hsw_regs
   assign format_start_o = format_start_q;
   assign ready_o = ready_q && ctrl_q[0];
 
+  // Wear leveling and refresh settings. Fields of options left out of the build read 0 and ignore writes.
+  localparam logic [ApbAddrWidth-1:0] AddrWearCtrl = 12'h0E0;
+  localparam logic [ApbAddrWidth-1:0] AddrRefreshReads = 12'h0E4;
+  localparam logic [ApbAddrWidth-1:0] AddrEraseCount = 12'h0E8;
+  localparam logic [31:0] WearCtrlMask = {16'h0, 8'hFF, 2'b0, {6{WearLevelEn}}};
+  localparam logic [31:0] WearCtrlReset = 32'h0000_0400;
+  localparam logic [31:0] RefreshReadsMask = {8'h0, {24{RefreshEn}}};
+
+  logic [31:0] wear_ctrl_q;
+  logic [31:0] refresh_reads_q;
+
+  assign mapped = aligned && (in_stat || (paddr_i <= AddrExcPop) || in_durability ||
+                              ((paddr_i >= AddrWearCtrl) && (paddr_i <= AddrEraseCount)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wear_ctrl_q     <= WearCtrlReset;
+      refresh_reads_q <= '0;
+    end else if (wr && (paddr_i == AddrWearCtrl)) begin
+      wear_ctrl_q <= merge(wear_ctrl_q, pwdata_i, pstrb_i, WearCtrlMask);
+    end else if (wr && (paddr_i == AddrRefreshReads)) begin
+      refresh_reads_q <= merge(refresh_reads_q, pwdata_i, pstrb_i, RefreshReadsMask);
+    end
+  end
+
+  assign wear_cfg_o.wear_spread   = wear_ctrl_q[WearSpreadWidth-1:0];
+  assign wear_cfg_o.force_gap     = wear_ctrl_q[8+:ForceGapWidth];
+  assign wear_cfg_o.refresh_reads = refresh_reads_q[RefreshCountWidth-1:0];
+
   // Exception queue
   exc_t [ExcLanes-1:0] lane_exc;
   logic [ExcLanes-1:0] lane_valid;
@@ -464,6 +493,9 @@ module hsw_regs
         AddrCkptBaseLo: read_value = ckpt_base_lo_q;
         AddrCkptBaseHi: read_value = ckpt_base_hi_q;
         AddrJournalUnits: read_value = journal_units_q;
+        AddrWearCtrl: read_value = wear_ctrl_q;
+        AddrRefreshReads: read_value = refresh_reads_q;
+        AddrEraseCount: read_value = erase_range_i;
         default: read_value = '0;
       endcase
     end
