@@ -148,6 +148,14 @@ module hsw_ftl_top
   assign rpl_rsp          = cas_rsp;
   assign gc_map_rsp       = cas_rsp;
 
+  // Retirement of a failed plane, from the allocator
+  logic          alloc_retire_valid;
+  logic          alloc_retire_ready;
+  retire_rec_t   alloc_retire;
+  logic          sbm_retire_ready;
+  logic          retire_sbm_done_q;
+  logic          retire_jrnl_done_q;
+
   // Slots and commit records
   logic        [NumStreams-1:0][SlotCountWidth-1:0] slot_count;
   ppa_t        [NumStreams-1:0] slot_ppa;
@@ -616,6 +624,9 @@ module hsw_ftl_top
     .release_valid_i    (sb_release_valid),
     .release_ready_o    (sb_release_ready),
     .release_sb_i       (sb_release_sb),
+    .retire_valid_i     (alloc_retire_valid && !retire_sbm_done_q),
+    .retire_ready_o     (sbm_retire_ready),
+    .retire_i           (alloc_retire),
     .stat_o             (stat_sbm),
     .exc_valid_o        (exc_valid[1]),
     .exc_o              (exc[1])
@@ -794,6 +805,9 @@ module hsw_ftl_top
     .cap_seq_i          (jrnl_cap_seq),
     .host_durable_o     (host_durable),
     .all_durable_o      (all_durable),
+    .retire_valid_o     (alloc_retire_valid),
+    .retire_ready_i     (alloc_retire_ready),
+    .retire_o           (alloc_retire),
     .rpl_req_valid_o    (rpl_req_valid),
     .rpl_req_ready_i    (rpl_req_ready),
     .rpl_req_o          (rpl_req),
@@ -924,9 +938,28 @@ module hsw_ftl_top
   logic          retire_ready;
   retire_rec_t   retire;
 
-  // Failure handling is not built, so nothing is retired. The checkpoint's flush request is not wired yet.
-  assign retire_valid   = 1'b0;
-  assign retire         = '0;
+  // Retirement of a failed plane goes to the superblock manager (bad-block row) and to the journal. Each side takes
+  // the record once, and the allocator moves on when both have it.
+
+  assign alloc_retire_ready = (retire_sbm_done_q || sbm_retire_ready) && (retire_jrnl_done_q || retire_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_sbm_done_q  <= 1'b0;
+      retire_jrnl_done_q <= 1'b0;
+    end else if (alloc_retire_valid && alloc_retire_ready) begin
+      retire_sbm_done_q  <= 1'b0;
+      retire_jrnl_done_q <= 1'b0;
+    end else if (alloc_retire_valid) begin
+      if (sbm_retire_ready) retire_sbm_done_q <= 1'b1;
+      if (retire_ready) retire_jrnl_done_q <= 1'b1;
+    end
+  end
+
+  assign retire_valid = alloc_retire_valid && !retire_jrnl_done_q;
+  assign retire       = alloc_retire;
+
+  // The checkpoint's flush request is not wired yet.
   assign jrnl_ckpt_req  = 1'b0;
 
   hsw_journal u_journal (
@@ -971,9 +1004,6 @@ module hsw_ftl_top
   assign jrnl_sys_ready = sys_req_ready;
   assign jrnl_cpl_valid = sys_cpl_valid && (sys_cpl.client == SysClientJournal);
   assign jrnl_cpl       = sys_cpl;
-
-  logic unused_journal;
-  assign unused_journal = retire_ready;
 
   // Unused DRAM client ports: checkpoint and rebuild are not built yet
   for (genvar client = int'(DramClientCkpt); client < int'(DramClientFooter); client++) begin : g_idle_client

@@ -99,6 +99,11 @@ module hsw_write_alloc
     output seq_t host_durable_o,
     output seq_t all_durable_o,
 
+    // Retirement of failed planes
+    output logic        retire_valid_o,
+    input  logic        retire_ready_i,
+    output retire_rec_t retire_o,
+
     // Re-placement CAS to the map engine
     output logic     rpl_req_valid_o,
     input  logic     rpl_req_ready_i,
@@ -759,6 +764,75 @@ module hsw_write_alloc
       .wr_addr_i(prog_cpl_i.stage_id),
       .wr_data_i(cpl_lost)
   );
+
+  // Retirements: every failed program, data or not, queues its failed planes and hands them out one at a time
+  typedef struct packed {
+    sb_id_t               sb;
+    die_t                 die;
+    logic [PageWidth-1:0] page;
+    logic [NumPlanes-1:0] planes;
+  } retire_evt_t;
+
+  localparam int unsigned RetireDepth = 8;
+
+  logic                 retire_push;
+  logic                 retire_push_ready;
+  logic                 retire_head_valid;
+  retire_evt_t          retire_head;
+  logic                 retire_pop;
+  logic [NumPlanes-1:0] retire_done_q;
+  logic [NumPlanes-1:0] retire_left;
+  logic [PlaneWidth-1:0] retire_plane;
+
+  assign retire_push = prog_cpl_valid_i && (prog_cpl_i.result != FopOk);
+
+  hsw_fifo #(
+      .Width($bits(retire_evt_t)),
+      .Depth(RetireDepth)
+  ) u_retire_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(retire_push),
+      .push_ready_o(retire_push_ready),
+      .push_data_i (retire_evt_t'{
+          sb: cpl_block[cpl_stream],
+          die: {prog_cpl_i.stage_id[DieInChannelWidth:1], prog_cpl_i.stage_id[StageIdWidth-1-:ChannelWidth]},
+          page: cpl_page[cpl_stream],
+          planes: ~cpl_ok & cpl_planes[cpl_stream]
+      }),
+      .pop_valid_o (retire_head_valid),
+      .pop_ready_i (retire_pop),
+      .pop_data_o  (retire_head),
+      .count_o     ()
+  );
+
+  assign retire_left = retire_head.planes & ~retire_done_q;
+
+  always_comb begin
+    retire_plane = '0;
+    for (int p = NumPlanes - 1; p >= 0; p--) begin
+      if (retire_left[p]) retire_plane = PlaneWidth'(p);
+    end
+  end
+
+  assign retire_valid_o = retire_head_valid && (retire_left != '0);
+  assign retire_o = '{sb: retire_head.sb, die: retire_head.die, plane: retire_plane, page: retire_head.page};
+  assign retire_pop = retire_head_valid &&
+                      ((retire_left == '0) ||
+                       (retire_ready_i && ((retire_left & ~(NumPlanes'(1) << retire_plane)) == '0)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_done_q <= '0;
+    end else if (retire_pop) begin
+      retire_done_q <= '0;
+    end else if (retire_valid_o && retire_ready_i) begin
+      retire_done_q[retire_plane] <= 1'b1;
+    end
+  end
+
+  `HSW_ASSERT(RetireRoom, retire_push |-> retire_push_ready)
 
   // Re-placement buffer and its CAS
   hsw_alloc_replace u_replace (

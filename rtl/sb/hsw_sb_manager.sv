@@ -75,6 +75,9 @@ module hsw_sb_manager
     input  logic                               release_valid_i,
     output logic                               release_ready_o,
     input  sb_id_t                             release_sb_i,
+    input  logic                               retire_valid_i,
+    output logic                               retire_ready_o,
+    input  retire_rec_t                        retire_i,
     output stat_inc_t                          stat_o,
     output logic                               exc_valid_o,
     output exc_t                               exc_o
@@ -119,6 +122,7 @@ module hsw_sb_manager
     sb_id_t               sb;
     die_t                 die;
     logic [NumPlanes-1:0] planes;
+    logic                 retire;
   } fail_t;
 
   typedef struct packed {
@@ -806,6 +810,12 @@ module hsw_sb_manager
   logic fail_push_ready;
   logic [$clog2(FailDepth):0] fail_count;
 
+  // Retired planes: a program failure marks the plane bad in the DRAM row. Half the row-update queue stays free for
+  // erase failures, which cannot wait.
+  logic retire_take;
+  assign retire_ready_o = !fail_valid && (32'(fail_count) < FailDepth / 2);
+  assign retire_take = retire_valid_i && retire_ready_o;
+
   hsw_fifo #(
       .Width($bits(fail_t)),
       .Depth(FailDepth)
@@ -813,9 +823,11 @@ module hsw_sb_manager
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(fail_valid),
+      .push_valid_i(fail_valid || retire_take),
       .push_ready_o(fail_push_ready),
-      .push_data_i (fail_t'{job: fail_job, sb: fail_sb, die: fail_die, planes: fail_planes}),
+      .push_data_i (fail_valid ? fail_t'{job: fail_job, sb: fail_sb, die: fail_die, planes: fail_planes, retire: 1'b0} :
+                                 fail_t'{job: '0, sb: retire_i.sb, die: retire_i.die,
+                                         planes: NumPlanes'(1) << retire_i.plane, retire: 1'b1}),
       .pop_valid_o (fail_q_valid),
       .pop_ready_i (fail_q_pop),
       .pop_data_o  (fail_head),
@@ -823,7 +835,7 @@ module hsw_sb_manager
   );
 
   assign fail_q_pop = (fix_state_q == FixIdle) && fail_q_valid;
-  assign fix_done = (fix_state_q == FixResp) && dram_b_valid_i;
+  assign fix_done = (fix_state_q == FixResp) && dram_b_valid_i && !fix_q.retire;
   // Write data follows its request out of the request register
   assign dram_w_valid_o = (fix_state_q == FixData) && !(req_valid_q && req_q.write);
   assign dram_w_o = '{data: fix_row_q, strb: '1, last: 1'b1};
@@ -959,6 +971,7 @@ module hsw_sb_manager
     end else begin
       stat_o             <= '0;
       stat_o[StatErases] <= StatIncWidth'(return_fire);
+      stat_o[StatRetirements] <= StatIncWidth'(retire_take);
       sb_freed_o         <= return_fire && return_victim_q && !return_anchor;
       exc_valid_o        <= fail_valid;
       if (fail_valid)
@@ -968,6 +981,7 @@ module hsw_sb_manager
 
   logic unused_signals;
   assign unused_signals = ^{
+    retire_i.page,
     cfg_i.enable,
     cfg_i.pages_per_block,
     cfg_i.lba_count,

@@ -127,6 +127,9 @@ module tb_hsw_sb_manager;
       .release_ready_o    (release_ready),
       .release_sb_i       (release_sb),
       .stat_o             (stat),
+      .retire_valid_i     (1'b0),
+      .retire_ready_o     (),
+      .retire_i           ('0),
       .exc_valid_o        (exc_valid),
       .exc_o              (exc)
   );
