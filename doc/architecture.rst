@@ -276,10 +276,16 @@ has passed the new sequence) and, for a discarded CAS, the all-streams watermark
 the answer, which covers the write or trim that superseded the unit. Meanwhile we ask for a pad on the streams that
 still hold a replacement, so a partly filled die-page does not stall a flush.
 
+Every failed program, data, footer, pad or system, also retires its failed planes. The allocator queues one
+retirement per failed plane (superblock, die, plane and the failed page). The superblock manager sets the plane's bit
+in the superblock's bad-block row in DRAM with the same read-modify-write that an erase failure uses, so the block is
+left out once the superblock is erased and granted again, and the journal writes a retirement record. Both take the
+record from a small fork in the top level. Retirements may fill only half of the row-update queue, because an erase
+failure must always find room there.
+
 Dropping the failed plane from the rest of its open superblock, re-placing units of later die-pages of that die that
-are already bound, and retirement (the bad-block row, the retirement exception and the journal's retirement record)
-are not built. Those later die-pages are still programmed on the failed block. An erase failure marks the block bad in
-the bad-block table and the superblock is used without it.
+are already bound, and a retirement exception are not built. Those later die-pages are still programmed on the failed
+block. An erase failure marks the block bad in the bad-block table and the superblock is used without it.
 
 Durability
 ----------
@@ -334,7 +340,8 @@ add takes about half of the 2.222 ns cycle at the slow corner, so the 64-entry h
 Rules for parts not built yet
 -----------------------------
 
-The journal, checkpoint, rebuild and retirement are not built in this release. The design
+The checkpoint and rebuild are not built in this release, and retirement is built only in part (see `Placement,
+scheduling and failures`_). The design
 review settled these rules for them, and they bind the implementation that follows.
 
 * A GC CAS that marks an LBA uncorrectable writes a journal record ``{lba, seq, uncorrectable}``. The record counts in

@@ -411,7 +411,7 @@ be written while the block is enabled. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF
    * - 19, 20, 21, 22
      - victims picked by greedy choice, by cost-benefit, for wear leveling and for refresh
    * - 23
-     - block retirements (reads 0 in this release)
+     - planes retired after a program failure
    * - 24, 25
      - program and erase operations that failed
    * - 26
@@ -423,7 +423,7 @@ be written while the block is enabled. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF
 
 Host writes, reads, trims and flushes are counted when the command is accepted. Units programmed are counted when
 their program completes OK. The stripe builder counts cold-stream units with the GC units, so counter 16 stays 0. The
-system stream, footers and retirement are not built, so counters 17, 18 and 23 are tied to 0. Victims by reason add
+system stream and footers are not counted, so counters 17 and 18 are tied to 0. Victims by reason add
 up to counter 13. The throttle counter counts cycles in which the block is ready, the front end holds no write credit
 and none is granted.
 
@@ -477,8 +477,10 @@ If the host writes or trims the LBA before its replacement lands, the CAS is dis
 the front end. A flush then waits for the newer write or trim instead. Statistics 7 and 8 (relocations landed and
 discarded) count re-placements too. The footer entries of the failed slots carry the void flag.
 
-In this release the failed plane stays in its open superblock. Later die-pages of the same die that were already bound
-are programmed on the failed block, and the bad-block table is not updated.
+The failed plane is marked bad in the superblock's bad-block table row in DRAM, and statistic 23 counts one
+retirement per failed plane. The block is left out from the next time the superblock is granted. In this release the
+failed plane stays in its open superblock until then, so later die-pages of the same die are still programmed on the
+failed block, and no exception beyond the program failure is raised.
 
 Power-on sequence
 -----------------
