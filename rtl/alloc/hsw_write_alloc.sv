@@ -746,6 +746,9 @@ module hsw_write_alloc
 
   // Failed planes of each data die-page, written at its completion and read when the release engine takes it
   logic [NumPlanes-1:0] rel_lost;
+  logic [NumPlanes-1:0] rel_lost_ram;
+  logic                 lost_bypass_q;
+  logic [NumPlanes-1:0] lost_bypass_data_q;
   logic [NumPlanes-1:0] cpl_lost;
   logic                 cpl_failed;
 
@@ -759,7 +762,7 @@ module hsw_write_alloc
       .clk_i    (clk_i),
       .rd_req_i (rel_dequeue),
       .rd_addr_i(rel_dequeue_id),
-      .rd_data_o(rel_lost),
+      .rd_data_o(rel_lost_ram),
       .wr_req_i (prog_cpl_valid_i),
       .wr_addr_i(prog_cpl_i.stage_id),
       .wr_data_i(cpl_lost)
@@ -833,6 +836,19 @@ module hsw_write_alloc
   end
 
   `HSW_ASSERT(RetireRoom, retire_push |-> retire_push_ready)
+
+  // A die-page taken by the release engine in its completion cycle would read the RAM's old word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_bypass_q      <= 1'b0;
+      lost_bypass_data_q <= '0;
+    end else begin
+      lost_bypass_q      <= rel_dequeue && prog_cpl_valid_i && (rel_dequeue_id == prog_cpl_i.stage_id);
+      lost_bypass_data_q <= cpl_lost;
+    end
+  end
+
+  assign rel_lost = lost_bypass_q ? lost_bypass_data_q : rel_lost_ram;
 
   // Re-placement buffer and its CAS
   hsw_alloc_replace u_replace (
