@@ -753,7 +753,7 @@ module hsw_write_alloc
   logic                 cpl_failed;
 
   assign cpl_lost   = cpl_data ? (~cpl_ok & cpl_planes[cpl_stream]) : '0;
-  assign cpl_failed = prog_cpl_valid_i && (cpl_lost != '0);
+  assign cpl_failed = prog_cpl_valid_i && (cpl_lost != '0) && (cpl_pad_rank[cpl_stream] != '0);
 
   hsw_ram_1r1w #(
       .Depth(1 << StageIdWidth),
