@@ -301,7 +301,7 @@ watermarks below the cap while it is valid.
      - an uncorrectable CAS committed (LBA, sequence)
    * - ``retire_valid``, ``retire_ready``, ``retire``
      - failure handling to journal
-     - a plane was dropped from a superblock at a page (tied off until failure handling is built)
+     - a plane of a superblock was retired after a failed program at a page
    * - ``jrnl_room``
      - journal to map engine
      - a trim may start and an uncorrectable CAS may be admitted
