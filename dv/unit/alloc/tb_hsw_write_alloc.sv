@@ -78,6 +78,13 @@ module tb_hsw_write_alloc #(
   axi_b_t dram_b;
   seq_t host_durable;
   seq_t all_durable;
+
+  // Re-placement CAS port: every CAS is answered as discarded after a random delay
+  logic     rpl_req_valid;
+  logic     rpl_req_ready;
+  map_req_t rpl_req;
+  logic     rpl_rsp_valid;
+  map_rsp_t rpl_rsp;
   stat_inc_t stat;
   logic exc_valid;
   exc_t exc;
@@ -275,12 +282,6 @@ module tb_hsw_write_alloc #(
     int     stage_id;
   } unpin_t;
 
-  // Re-placement CAS port: every CAS is answered as discarded after a random delay
-  logic     rpl_req_valid;
-  logic     rpl_req_ready;
-  map_req_t rpl_req;
-  logic     rpl_rsp_valid;
-  map_rsp_t rpl_rsp;
   map_req_t rpl_wait_q[$];
   longint   rpl_due_q[$];
   int       rpl_seen = 0;
