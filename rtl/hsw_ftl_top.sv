@@ -111,6 +111,52 @@ module hsw_ftl_top
   logic        gc_map_rsp_valid;
   map_rsp_t    gc_map_rsp;
 
+  // Re-placement CAS after a program failure, sharing the GC port of map update. GC ids stay below RelocSlots, so the
+  // top id bit, which the allocator sets, steers the answer.
+  logic        rpl_req_valid;
+  logic        rpl_req_ready;
+  map_req_t    rpl_req;
+  logic        rpl_rsp_valid;
+  map_rsp_t    rpl_rsp;
+  logic        cas_req_valid;
+  logic        cas_req_ready;
+  map_req_t    cas_req;
+  logic        cas_rsp_valid;
+  map_rsp_t    cas_rsp;
+  logic        cas_lock_q;
+  logic        cas_lock_rpl_q;
+  logic        cas_pick_rpl;
+
+  // A request already shown to map update keeps the port until it is taken
+  assign cas_pick_rpl  = cas_lock_q ? cas_lock_rpl_q : rpl_req_valid;
+  assign cas_req_valid = cas_pick_rpl ? rpl_req_valid : gc_map_req_valid;
+  assign cas_req       = cas_pick_rpl ? rpl_req : gc_map_req;
+  assign rpl_req_ready = cas_pick_rpl && cas_req_ready;
+  assign gc_map_req_ready = !cas_pick_rpl && cas_req_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_lock_q     <= 1'b0;
+      cas_lock_rpl_q <= 1'b0;
+    end else begin
+      cas_lock_q     <= cas_req_valid && !cas_req_ready;
+      cas_lock_rpl_q <= cas_pick_rpl;
+    end
+  end
+
+  assign rpl_rsp_valid    = cas_rsp_valid && cas_rsp.id[MapReqIdWidth-1];
+  assign gc_map_rsp_valid = cas_rsp_valid && !cas_rsp.id[MapReqIdWidth-1];
+  assign rpl_rsp          = cas_rsp;
+  assign gc_map_rsp       = cas_rsp;
+
+  // Retirement of a failed plane, from the allocator
+  logic          alloc_retire_valid;
+  logic          alloc_retire_ready;
+  retire_rec_t   alloc_retire;
+  logic          sbm_retire_ready;
+  logic          retire_sbm_done_q;
+  logic          retire_jrnl_done_q;
+
   // Slots and commit records
   logic        [NumStreams-1:0][SlotCountWidth-1:0] slot_count;
   ppa_t        [NumStreams-1:0] slot_ppa;
@@ -482,11 +528,11 @@ module hsw_ftl_top
     .host_req_i       (host_map_req),
     .host_rsp_valid_o (host_map_rsp_valid),
     .host_rsp_o       (host_map_rsp),
-    .gc_req_valid_i   (gc_map_req_valid),
-    .gc_req_ready_o   (gc_map_req_ready),
-    .gc_req_i         (gc_map_req),
-    .gc_rsp_valid_o   (gc_map_rsp_valid),
-    .gc_rsp_o         (gc_map_rsp),
+    .gc_req_valid_i   (cas_req_valid),
+    .gc_req_ready_o   (cas_req_ready),
+    .gc_req_i         (cas_req),
+    .gc_rsp_valid_o   (cas_rsp_valid),
+    .gc_rsp_o         (cas_rsp),
     .trim_req_valid_i (trim_req_valid),
     .trim_req_ready_o (trim_req_ready),
     .trim_req_i       (trim_req),
@@ -640,6 +686,9 @@ module hsw_ftl_top
     .release_valid_i    (sb_release_valid),
     .release_ready_o    (sb_release_ready),
     .release_sb_i       (sb_release_sb),
+    .retire_valid_i     (alloc_retire_valid && !retire_sbm_done_q),
+    .retire_ready_o     (sbm_retire_ready),
+    .retire_i           (alloc_retire),
     .stat_o             (stat_sbm),
     .exc_valid_o        (exc_valid[1]),
     .exc_o              (exc[1])
@@ -827,6 +876,14 @@ module hsw_ftl_top
     .cap_seq_i          (jrnl_cap_seq),
     .host_durable_o     (host_durable),
     .all_durable_o      (all_durable),
+    .retire_valid_o     (alloc_retire_valid),
+    .retire_ready_i     (alloc_retire_ready),
+    .retire_o           (alloc_retire),
+    .rpl_req_valid_o    (rpl_req_valid),
+    .rpl_req_ready_i    (rpl_req_ready),
+    .rpl_req_o          (rpl_req),
+    .rpl_rsp_valid_i    (rpl_rsp_valid),
+    .rpl_rsp_i          (rpl_rsp),
     .stat_o             (stat_alloc),
     .exc_valid_o        (exc_valid[3]),
     .exc_o              (exc[3])
@@ -1075,9 +1132,28 @@ module hsw_ftl_top
   logic          retire_ready;
   retire_rec_t   retire;
 
-  // Failure handling is not built, so nothing is retired. A checkpoint waiting on durability asks for a flush.
-  assign retire_valid   = 1'b0;
-  assign retire         = '0;
+  // Retirement of a failed plane goes to the superblock manager (bad-block row) and to the journal. Each side takes
+  // the record once, and the allocator moves on when both have it.
+
+  assign alloc_retire_ready = (retire_sbm_done_q || sbm_retire_ready) && (retire_jrnl_done_q || retire_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_sbm_done_q  <= 1'b0;
+      retire_jrnl_done_q <= 1'b0;
+    end else if (alloc_retire_valid && alloc_retire_ready) begin
+      retire_sbm_done_q  <= 1'b0;
+      retire_jrnl_done_q <= 1'b0;
+    end else if (alloc_retire_valid) begin
+      if (sbm_retire_ready) retire_sbm_done_q <= 1'b1;
+      if (retire_ready) retire_jrnl_done_q <= 1'b1;
+    end
+  end
+
+  assign retire_valid = alloc_retire_valid && !retire_jrnl_done_q;
+  assign retire       = alloc_retire;
+
+  // A checkpoint waiting on durability asks for a flush
   assign jrnl_ckpt_req  = ckpt_pad;
 
   hsw_journal u_journal (
@@ -1123,8 +1199,6 @@ module hsw_ftl_top
   assign jrnl_cpl_valid     = sys_cpl_valid && (sys_cpl.client == SysClientJournal);
   assign jrnl_cpl           = sys_cpl;
 
-  logic unused_journal;
-  assign unused_journal = retire_ready;
 
   // ---------------------------------------------------------------------------
   // Rebuild and the scheduler's system-op port

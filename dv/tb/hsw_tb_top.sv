@@ -1319,6 +1319,10 @@ module hsw_tb_top
   `include "hsw_tb_tests_ckpt.svh"
 
   // ---------------------------------------------------------------------------
+  // Program-failure tests
+  `include "hsw_tb_tests_fail.svh"
+
+  // ---------------------------------------------------------------------------
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("channels=%d", geo_channels));
@@ -1387,6 +1391,7 @@ module hsw_tb_top
       "flat_throughput": test_flat_throughput();
       "trim_urgent": test_trim_urgent();
       "map_throughput_gc": test_map_throughput_gc();
+      "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim": run_fail_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
