@@ -73,11 +73,15 @@ layout, so it does not show that the design closes at 450 MHz.
 | target (requirements) | measured | test |
 |---|---|---|
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands and 128 relocations in flight) | without GC: 4.18 cycles per command at a 0.53 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.24 read and 0.12 write beats per cycle | `map_throughput` |
-| the same, with GC running at 28% over-provisioning | 12.50 cycles per command at a 0.46 hit rate, relocations in flight peak 125 and mean 63.4, MSHR peak 44, 32 fills outstanding: missed | `map_throughput_gc` |
+| the same, with GC running at 28% over-provisioning | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2, MSHR peak 46, 32 fills outstanding: missed | `map_throughput_gc` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages) | block 2.888, model 2.922, 1.2% below the model; mean victim valid count at pick 658.7 against the model's 664.4 of 1,008 units | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve (1): missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve (1): missed | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.333 of the mean, free pool minimum 1 (reserve 1): missed | `flat_28_to_7` |
+
+`flat_7` and `flat_28_to_7` were measured with an earlier limit on the credit meter's proportional term (three
+quarters of a victim's credits, where the final design takes half). The other rows are from the final design, and
+`gc_steady` and `flat_28` gave the same figures under both limits.
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,949 reads, 12 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
