@@ -77,11 +77,11 @@ layout, so it does not show that the design closes at 450 MHz.
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages) | block 2.888, model 2.922, 1.2% below the model; mean victim valid count at pick 658.7 against the model's 664.4 of 1,008 units | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve (1): missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve (1): missed | `flat_7` |
-| the same through a drop from 28% to 7% | worst window 0.333 of the mean, free pool minimum 1 (reserve 1): missed | `flat_28_to_7` |
+| the same through a drop from 28% to 7% | worst window 0.309 of the mean, free pool minimum 1 (reserve 1): missed | `flat_28_to_7` |
 
-`flat_7` and `flat_28_to_7` were measured with an earlier limit on the credit meter's proportional term (three
-quarters of a victim's credits, where the final design takes half). The other rows are from the final design, and
-`gc_steady` and `flat_28` gave the same figures under both limits.
+`flat_7` was measured with an earlier limit on the credit meter's proportional term (three quarters of a victim's
+credits, where the final design takes half). The other rows are from the final design, and `gc_steady` and `flat_28`
+gave the same figures under both limits.
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,949 reads, 12 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
@@ -118,7 +118,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   hold an open and a pre-opened superblock and the engine works on two victims, so the pool swings by about four
   superblocks. Raising `WM_SPAN.GC_ROOM` to 4 should keep it clear at the cost of two more free superblocks, which
   has not been run.
-- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.33 of the run's mean. The dies bound the
+- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.31 of the run's mean. The dies bound the
   host rate, and at 7% it is about a fifth of the rate at 28% (0.0053 against 0.0253 writes per cycle in `flat_7`
   and `flat_28`), so the last windows run far below the mean of the whole run. The free pool also reaches the
   reserve, as at 7%.
