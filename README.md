@@ -127,8 +127,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 - The start and stop watermarks are capped at half of the free space the write points leave, but the urgent
   watermarks are not, because they hold the reserve, GC's write points, the system stream and a checkpoint. A drive
-  whose data leaves less than that runs GC in urgent mode without end. A victim that frees under 1/32 of a superblock
-  pauses GC only outside urgent mode.
+  whose data leaves less than that runs GC in urgent mode without end, and once its closed superblocks are full the
+  host gets no credits at all (`buffered_read` on 16 blocks of 8 pages did this, so it now runs on 24 blocks). A
+  victim that frees under 1/32 of a superblock pauses GC only outside urgent mode.
 - The proportional term pays the older of the two victims in the GC engine at the newer victim's rate, and the
   credit balance is cleared whenever metering stops.
 - `gc_steady`, the flat-throughput runs and `map_throughput_gc` are long. `gc_steady` took from 187 s to 25 minutes
