@@ -64,6 +64,7 @@ module tb_hsw_sb_manager;
   logic load_ready;
   sb_entry_t load;
   sb_load_e load_place;
+  bit stop_at_close;
   logic release_valid;
   logic release_ready;
   sb_id_t release_sb;
@@ -131,7 +132,9 @@ module tb_hsw_sb_manager;
       .retire_ready_o     (),
       .retire_i           ('0),
       .exc_valid_o        (exc_valid),
-      .exc_o              (exc)
+      .exc_o              (exc),
+      .erase_evt_valid_o  (),
+      .erase_evt_o        ()
   );
 
   initial clk = 1'b0;
@@ -618,7 +621,6 @@ module tb_hsw_sb_manager;
   endtask
 
   int lifecycles_running;
-  bit stop_at_close;
 
   task automatic traffic(int requests);
     for (int i = 0; i < requests; i++) begin
