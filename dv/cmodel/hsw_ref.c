@@ -659,17 +659,19 @@ static int cut_read_status(cmd_t *c, int status) {
     case REF_ST_UNMAPPED:
       c->live = 0;
       if (!cut_allowed(l, 0, 0)) {
+        int err = fail("after power loss LBA 0x%x reads UNMAPPED, rebuild may return only: %s", l, cut_versions(l));
         cut_adopt(l, 0, 0);
-        return fail("after power loss LBA 0x%x reads UNMAPPED, rebuild may return only: %s", l, cut_versions(l));
+        return err;
       }
       cut_adopt(l, 0, 0);
       return 0;
     case REF_ST_UNCORRECTABLE:
       c->live = 0;
       if (!g_uncorrectable[l]) {
+        int err = fail("after power loss LBA 0x%x reads UNCORRECTABLE with no failure injected, rebuild may return "
+                       "only: %s", l, cut_versions(l));
         cut_adopt(l, 1, REF_TAG_UNCORRECTABLE);
-        return fail("after power loss LBA 0x%x reads UNCORRECTABLE with no failure injected, rebuild may return only: %s",
-                    l, cut_versions(l));
+        return err;
       }
       cut_adopt(l, 1, REF_TAG_UNCORRECTABLE);
       return 0;
@@ -797,8 +799,10 @@ static uint32_t good_planes(uint64_t bad_mask, uint32_t die) {
   return n;
 }
 
-/* Data units of a superblock: good units less the footer, rounded up to whole die-pages from the end */
+/* Data units of a superblock: good units less the footer, rounded up to whole die-pages from the end. Superblocks 0
+   and 1 hold the anchor records and never data. */
 uint32_t wa_sb_capacity(uint32_t sb) {
+  if (sb < 2) return 0;
   uint64_t bad = wa.sb[sb].bad_mask;
   uint32_t row = 0;
   for (uint32_t dic = 0; dic < wa.dies_per_channel; dic++)
