@@ -329,9 +329,9 @@ drains, and without that the pipeline would hold one more superblock out of use 
 negative term never takes more than half of what its victim frees. Without that limit a drive whose data keeps the
 pool below the setpoint (a small drive at low OP, for instance) would owe credits for every victim, and the host
 would starve while GC relocated nearly full victims. Pads are
-charged as host cost. The system stream, checkpoints and footers are not built yet, so the controller has an input
-for their units that is tied to the pad statistics lane today, and the checkpoint size and system-stream room are
-registers whose units are simply held free.
+charged as host cost. The controller's input for system-stream and footer units is still tied to the pad
+statistics lane, so journal, checkpoint and footer units are not charged yet, and the checkpoint size and
+system-stream room are registers whose superblocks are simply held free.
 
 Write amplification depends mostly on how many superblocks sit free or in GC, because each one is space that the
 victims cannot use. In ``gc_steady`` (``make test``) the victims' valid counts at their picks agree with the C model
@@ -375,12 +375,12 @@ per AXI ID). Random bitmap updates miss the bitmap cache and need about 21 misse
 add takes about half of the 2.222 ns cycle at the slow corner, so the 64-entry hazard compare, the bucket choice, the
 64-bit sequence compares and the cost-benefit multiply are pipelined over two or more stages.
 
-Rules for parts not built yet
------------------------------
+Rules from the design review
+----------------------------
 
-The checkpoint and rebuild are not built in this release, and retirement is built only in part (see `Placement,
-scheduling and failures`_). The design
-review settled these rules for them, and they bind the implementation that follows.
+The design review settled these rules for durability and failure handling. The journal, checkpoints and rebuild
+follow them as ``durability.rst`` describes, while retirement is built only in part (see `Placement, scheduling and
+failures`_), so the re-placement rules below are not all met yet.
 
 * A GC CAS that marks an LBA uncorrectable writes a journal record ``{lba, seq, uncorrectable}``. The record counts in
   the all-streams watermark, so the victim's erase waits for it, and rebuild replays it as a SET to the uncorrectable

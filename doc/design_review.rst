@@ -28,26 +28,26 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
        power cut after the anchor leaves the entry pointing at erased flash
      - high
      - ``C_end`` noted after cleaning, record and anchor programmed once all streams are durable to ``C_end``
-     - not built (checkpoint), no test yet
+     - ``checkpoint`` unit bench, ``ckpt_traffic``, ``power_anchor_before``, ``power_anchor_after``
    * - R3
      - A trim spanning a checkpoint is skipped at replay because its sequence is below ``C`` while half its range was
        copied still mapped
      - high
      - one sequence per trim taken at walk start, ``C`` lowered below the oldest walking trim
-     - one sequence per trim is built (``trim_large``); checkpoint not built, no test yet
+     - ``power_trim_ckpt``, ``trim_large``
    * - R4
      - A superblock that opens before ``C`` and closes after it is judged closed from a table copied later, and rebuild
        skips it
      - high
      - open and close sequence per superblock, replay when either is above ``C``
-     - table fields built, rebuild not built, no test yet
+     - ``power_sb_across_c`` (a known failure: rebuild returns an older version)
    * - R5
      - A footer or a padded die-page completes before an earlier die-page on a busy die, and rebuild trusts the footer
        or stops at the first erased die-page
      - high
      - footer programmed after every data die-page completed, rebuild scans each die and plane to its own first
        erased page
-     - not built (footer, rebuild), no test yet
+     - ``power_skew_footer``, ``power_skew_fua``, ``power_footer_gap``, footer order checked by the die model in every test
    * - R6
      - A GC buffer named by a BUFFER_HIT returns to the pool and is refilled before the front end has copied it
      - high
@@ -68,23 +68,23 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
      - high
      - credits from each victim's own valid count, proportional term on the free count, pads and system stream
        charged to the host
-     - per-victim metering built, proportional term not built; flat-throughput runs not built yet
+     - ``flat_28``, ``flat_7``, ``flat_28_to_7`` (known failures: the pool reaches the reserve, and the drop run's windows fall to 0.31 of the mean)
    * - R10
      - A 32-bit sequence wraps and an old footer looks newer than ``C``
      - high
      - 64-bit sequence everywhere with plain compares
-     - 64-bit sequence built; the wrap test needs rebuild, not built yet
+     - ``power_seq_high`` (a known failure)
    * - R11
      - A plane fails partway through a stripe with later die-pages of that die already bound, and those units are
        never re-placed, so flushes hang
      - high
      - re-place every bound unprogrammed unit of the failed block, void their footer entries, journal the drop page
-     - not built (retirement); ``program_fail_stripe`` is kept as a known failure
+     - partly built: the failed die-page's own units are re-placed and the plane is retired in the bad-block table and the journal, but the plane is not dropped from the rest of the superblock; ``program_fail_stripe`` and ``fail_later_pages`` are known failures
    * - R12
      - The journal and checkpoints take superblocks from the pool, and at the reserve no erase can pass its barrier
      - high
      - system stream counted in the watermarks, urgent leaves room for the GC write point and one checkpoint
-     - not built (system stream), no test yet
+     - system stream built and held as ``WM_SPAN.SYS_ROOM``; ``trim_urgent``. Small pools still stall (``urgent_reads``, ``uncorrectable_read`` are known failures)
    * - R13
      - Random bitmap clears miss a blocking bitmap cache, the record queue fills and commit stalls past the hit
        latency
@@ -105,25 +105,25 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
      - One staging entry per stream and die deadlocks a program failure, and aliases on one die
      - high
      - two entries per stream and die, failed units to a re-placement buffer
-     - ``one_die_buffered``; re-placement after a program failure not built
+     - ``one_die_buffered``; re-placement buffer built, ``fail_*`` tests are known failures
    * - R17
      - GC sets an LBA uncorrectable by CAS, nothing durable records it, the unit is reused, and rebuild replays the old
        map entry onto another LBA's data
      - high
      - journal record ``{lba, seq, uncorrectable}`` counted in the all-streams watermark and replayed as a SET
-     - rule in ``architecture.rst``; journal and rebuild not built, no test yet
+     - journal record and replay built; ``power_gc_uncorr`` (a known failure)
    * - R18
      - ``C_end`` is noted before the map pages are programmed, a later eviction writes a newer unprogrammed PPA into
        the checkpoint
      - high
      - note ``C_end`` after the last map page is programmed
-     - rule in ``architecture.rst``; checkpoint not built, no test yet
+     - ``checkpoint`` unit bench
    * - R19
      - A re-placement CAS is discarded by a newer write, and the failed slot either never counts as durable (flush
        hangs) or counts too early (flushed data lost)
      - high
      - the failed slot counts once the superseding write or trim is programmed or journaled
-     - rule in ``architecture.rst``; re-placement not built, no test yet
+     - ``fail_overwrite_trim`` (a known failure); the failure logic holds both watermarks until the superseding update is durable
    * - R20
      - A GC buffer answered BUFFER_HIT is refilled while the front end still copies it, because the pin ended when the
        completion left
@@ -141,3 +141,7 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
      - write credits exported to the front end, at most 56 outstanding, eight entries kept for other commands, and
        separate read and write lanes from the intake to the map, so a write waiting for a slot does not hold reads
      - ``urgent_reads``, ``urgent_reads_deep``
+
+The chapter ``durability.rst`` (headers, footer layout, journal records, checkpoint and anchor formats, and the
+rebuild order by previous-superblock links) was written after this review and has not had a review of its own. Its
+choices were checked only by the tests named above, and three of them fail.

@@ -4,6 +4,7 @@
 import argparse
 import glob
 import os
+import concurrent.futures
 import subprocess
 import sys
 
@@ -46,18 +47,27 @@ def main():
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--slang", default="slang")
     parser.add_argument("--out", required=True)
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--waivers", nargs="+", default=["lint/verilator.vlt", "lint/benches.vlt"])
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    failed = []
+    runs = []
     for (top, sources, defines), name in sorted(benches().items(), key=lambda item: item[1]):
         for tool, line in zip(("verilator", "slang"), command_lines(top, sources, defines, args.verilator, args.slang, args.waivers)):
-            log = os.path.join(args.out, f"{name}.{tool}.log")
-            with open(log, "w") as handle:
-                handle.write(" ".join(line) + "\n")
-                handle.flush()
-                status = subprocess.run(line, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode
+            runs.append((name, top, tool, line, os.path.join(args.out, f"{name}.{tool}.log")))
+
+    def lint_one(run):
+        name, top, tool, line, log = run
+        with open(log, "w") as handle:
+            handle.write(" ".join(line) + "\n")
+            handle.flush()
+            return subprocess.run(line, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode
+
+    failed = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for run, status in zip(runs, pool.map(lint_one, runs)):
+            name, top, tool, _, log = run
             print(f"{'ok' if status == 0 else 'FAILED':6} {tool:9} {name} ({top})")
             if status != 0:
                 failed.append(log)

@@ -231,7 +231,7 @@ def main():
     parser.add_argument("--table", default=draw.TABLE)
     parser.add_argument("--units", nargs="+", default=[os.environ.get("MUTANT_UNITS", "all")],
                         help="units to run, separated by commas or spaces, or 'all'")
-    parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--timeout", type=float,
                         help="wall-clock seconds per seed (default ten times the unplanted run, at least 60)")
@@ -295,7 +295,7 @@ def main():
 
     out = os.path.abspath(options.out)
     os.makedirs(out, exist_ok=True)
-    jobs = max(1, min(options.jobs, 4))
+    jobs = max(1, options.jobs)
 
     # Each test first runs without a fault: a kill means nothing if the test fails anyway
     needed = sorted({name for r in rows for name in row_tests(r)})
