@@ -18,8 +18,8 @@ synchronously by the integrator. There is a single reset domain.
 While ``rst_ni`` is low every ready and valid output is low, so no port accepts or offers a transfer. A reset in
 mid-traffic aborts every command, drops the contents of the map cache and the on-chip tables, and is handled like a
 power cut. Work accepted before the reset is lost unless it was durable (see `Durability and power loss`_). After a
-reset the APB port accepts an access in the first cycle, and the block waits for firmware to format it. Rebuild from
-flash after a power cut is not built yet, so firmware must format after every reset in this release.
+reset the APB port accepts an access in the first cycle, and the block waits for firmware to format it or to start a
+rebuild from flash (REBUILD_CTRL, see ``durability.rst``).
 
 .. list-table:: Build parameters
    :header-rows: 1
@@ -32,10 +32,10 @@ flash after a power cut is not built yet, so firmware must format after every re
      - relocated data from GC-stream superblocks goes to a separate cold write point
    * - ``WearLevelEn``
      - 1
-     - static wear leveling (not built yet, the parameter has no effect)
+     - static wear leveling (``hsw_wear``), removed when 0
    * - ``RefreshEn``
      - 1
-     - read-disturb refresh (not built yet, the parameter has no effect)
+     - read-disturb refresh (``hsw_refresh``), removed when 0
 
 Geometry and addresses
 ----------------------
@@ -658,13 +658,12 @@ its whole range. The sequence number never wraps.
 Durability and power loss
 -------------------------
 
-The host durability watermark is the highest sequence number at or below which every host-stream unit is programmed.
-A FLUSH records the last assigned sequence number on arrival and completes when the watermark reaches it. The block
-pads a partly filled die-page when a flush or FUA write waits.
+The host durability watermark is the highest sequence number at or below which every host-stream unit is programmed
+and every journal record is programmed. A FLUSH records the last assigned sequence number on arrival and completes
+when the watermark reaches it. The block pads a partly filled die-page when a flush or FUA write waits.
 
 After a power cut followed by rebuild, each LBA reads as its value at the last completed flush, or a value it had
-later. Rebuild is not built in this release, so after a reset firmware formats the drive and every LBA reads
-UNMAPPED.
+later. The formats on flash, the rebuild sequence and the exact rule are in ``durability.rst``.
 
 Garbage collection and throttle
 -------------------------------

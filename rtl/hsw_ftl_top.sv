@@ -720,6 +720,9 @@ module hsw_ftl_top
     assign wear_force      = 1'b0;
     assign erase_count_min = '0;
     assign erase_count_max = '0;
+
+    logic unused_wear;
+    assign unused_wear = wear_add ^ (|wear_evt);
   end
 
   // Read-disturb refresh, counting host reads and GC reads as they go to the scheduler

@@ -41,15 +41,15 @@
   // Reciprocal of raw capacity: RAW_RECIP = round(2^(16 + shift) / raw) with shift = clog2(raw) + 7
   task automatic wm_configure();
     longint unsigned raw = wa_raw_units();
-    // each superblock's bitmap takes 128 KiB, and the testbench's bitmap area ends at the bad-block table
-    if (geo_blocks > (BbtBase - BitmapBase) / (64'd1 << 17))
-      tb_error($sformatf("testbench: %0d blocks overrun the bitmap area, which holds %0d superblocks", geo_blocks,
-                         (BbtBase - BitmapBase) / (64'd1 << 17)));
     int unsigned shift = $clog2(raw) + 7;
     longint unsigned recip = ((64'd1 << (16 + shift)) + raw / 2) / raw;
     int unsigned recip_reg = {2'b00, 6'(shift), 24'(recip)};
     int unsigned gain = {16'(wm_stop_gain), 16'(wm_start_gain)};
     int unsigned meter = {4'(wm_kp_shift), 4'(wm_ewma_shift), 3'b000, 5'(wm_ckpt_sb), 3'b000, 13'(geo_blocks)};
+    // each superblock's bitmap takes 128 KiB, and the testbench's bitmap area ends at the bad-block table
+    if (geo_blocks > (BbtBase - BitmapBase) / (64'd1 << 17))
+      tb_error($sformatf("testbench: %0d blocks overrun the bitmap area, which holds %0d superblocks", geo_blocks,
+                         (BbtBase - BitmapBase) / (64'd1 << 17)));
     reg_write(RegWmRawUnits, 32'(raw));
     reg_write(RegWmRawRecip, recip_reg);
     reg_write(RegWmSpan, wm_span);
