@@ -118,6 +118,18 @@ module hsw_tb_selftest;
 
   // Flash driver
   fop_sts_beat_t got[$];
+
+  function automatic spare_type_e beat_stype(input fop_sts_beat_t beat);
+    fop_sts_unit_t unit;
+    unit = fop_sts_unit_t'(beat.data);
+    return unit.spare.stype;
+  endfunction
+
+  function automatic fop_result_e beat_result(input fop_sts_beat_t beat);
+    fop_sts_unit_t unit;
+    unit = fop_sts_unit_t'(beat.data);
+    return unit.result;
+  endfunction
   always @(posedge clk_i) if (rst_ni && |(sts_valid & sts_ready)) begin
     for (int c = 0; c < NumChannels; c++) if (sts_valid[c] && sts_ready[c]) got.push_back(sts[c]);
   end
@@ -300,7 +312,7 @@ module hsw_tb_selftest;
     for (int i = 0; i < int'(UnitBeats); i++)
       if (dram_peek(64'h2_0000 + 64'(i) * 32) != dram_peek(64'h1_0000 + 64'(i) * 32))
         tb_error($sformatf("selftest: beat %0d of a DRAM unit read back wrong", i));
-    if (fop_sts_unit_t'(got[1].data).spare.stype != SpareCheckpoint || fop_sts_unit_t'(got[2].data).spare.stype != SparePad)
+    if (beat_stype(got[1]) != SpareCheckpoint || beat_stype(got[2]) != SparePad)
       tb_error("selftest: spares of a DRAM unit and a pad read back wrong");
     got.delete();
 
@@ -322,8 +334,8 @@ module hsw_tb_selftest;
     wait_sts(10);
     foreach (got[i]) begin
       if (i % 5 == 0) continue;
-      if (fop_sts_unit_t'(got[i].data).result != FopUncorrectable ||
-          fop_sts_unit_t'(got[i].data).spare.stype != SpareTorn)
+      if (beat_result(got[i]) != FopUncorrectable ||
+          beat_stype(got[i]) != SpareTorn)
         tb_error($sformatf("selftest: unit beat %0d of a torn page is not UNCORRECTABLE with a torn spare", i));
     end
     got.delete();

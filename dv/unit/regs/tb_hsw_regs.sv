@@ -92,7 +92,9 @@ module tb_hsw_regs;
       .rebuild_start_o(rebuild_start),
       .rebuild_done_i (rebuild_done),
       .rebuild_fail_i (rebuild_fail),
-      .rebuild_info_i (rebuild_info)
+      .rebuild_info_i (rebuild_info),
+      .wm_cfg_o       (),
+      .wm_status_i    ('0)
   );
 
   initial begin

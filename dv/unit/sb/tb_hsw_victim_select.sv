@@ -23,6 +23,9 @@ module tb_hsw_victim_select;
   victim_t pick;
   stat_inc_t stat;
 
+  logic wear_force;
+  victim_reason_e victim_reason;
+
   hsw_victim_select dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -61,8 +64,6 @@ module tb_hsw_victim_select;
   int order_q[Buckets][$];
   // Listed superblocks in the order they closed, whose head a wear victim takes
   int close_order[$];
-  logic wear_force;
-  victim_reason_e victim_reason;
   victim_reason_e exact_reason;
   int errors;
   int picks;
@@ -287,8 +288,8 @@ module tb_hsw_victim_select;
       wear_force <= 1'b1;
       wear_count++;
     end else if ($urandom_range(0, 5) == 0) begin
-      exact_reason = ReasonRefresh;
       int forced;
+      exact_reason = ReasonRefresh;
       forced = $urandom_range(0, NumSb - 1);
       while (!listed[forced]) forced = (forced + 1) % NumSb;
       exact_expected = forced;

@@ -57,6 +57,7 @@ module tb_valid_tracker;
       .cfg_i           (cfg),
       .format_i        (format_start),
       .format_busy_o   (format_busy),
+      .valid_total_o   (),
       .recount_i       (recount),
       .commit_valid_i  (commit_valid),
       .commit_i        (commit),
@@ -647,7 +648,7 @@ module tb_valid_tracker;
     $display("%s: %0d bitmap lines in DRAM compared, %0d wrong", when, NumSb * Chunks, bad);
   endtask
 
-  logic [255:0] no_snap[NumSb][Chunks];
+  logic [255:0] no_snap[NumSb][Chunks] = '{default: '0};
 
   // The sweep starts after 64 quiet cycles; give it time to write every dirty line
   task automatic check_swept(string when);

@@ -122,7 +122,7 @@ module tb_hsw_wear;
     format_all();
     check("after format");
     for (int done = 0; done < int'(Events);) begin
-      int unsigned n = 1 + $urandom_range(7);
+      automatic int unsigned n = 1 + $urandom_range(7);
       send_burst(n);
       done += n;
       if ($urandom_range(9) == 0) wear_cfg.wear_spread = 6'($urandom_range(20));

@@ -372,8 +372,8 @@ module tb_hsw_wm_ctrl;
   endtask
 
   initial begin
-    int seed = 1;
-    int rounds = 4;
+    static int seed = 1;
+    static int rounds = 4;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("rounds=%d", rounds));
     void'($urandom(seed));

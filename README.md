@@ -91,7 +91,7 @@ not show that the design closes at 450 MHz.
 |---|---|---|
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.53 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2: missed | `map_throughput_gc` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages) | block 3.776, model 2.934, 28.7% above: missed (before the durability units joined, block 2.888 against 2.922) | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages) | block 3.316, model 2.966, 11.8% above: missed (before the durability units joined, block 2.888 against 2.922) | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve: missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve: missed | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.309 of the mean, free pool at the reserve: missed | `flat_28_to_7` |
@@ -140,7 +140,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Targets missed
 
-- Write amplification is 28.7% above the C model (`gc_steady`). The block now programs journal units, checkpoints
+- Write amplification is 11.8% above the C model (`gc_steady`). The block now programs journal units, checkpoints
   (the whole map table every CKPT_INTERVAL host units), footers and pads, and the C model writes none of them. Before
   the durability units joined, the block was 1.2% below the model on the same test.
 - With GC running (`map_throughput_gc`) the block accepts one command per 12.5 cycles, not 8. Host writes wait for
@@ -163,10 +163,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 - The two anchor superblocks and the system stream's open and pre-opened superblocks come out of the same pool as
   data. On the small geometries of several tests (16 to 48 blocks) GC then relocates without freeing or the host gets
-  no credit, and the test stops at its watchdog or its time limit (`random_mix`, `uncorrectable_read`,
-  `urgent_reads`, `urgent_reads_deep`, `gc_overwrite_race`, `erase_waits_read`, `stats_exceptions`, `dram_error`,
-  `buffered_read`). The testbench now gives the anchors no data capacity when it sets the LBA count, but not the
-  system stream.
+  no credit, and the test stops at its watchdog or its time limit (`uncorrectable_read`, `urgent_reads`,
+  `urgent_reads_deep`, `gc_overwrite_race`, `erase_waits_read`, `counts_vs_map`, `stats_exceptions`,
+  `dram_error`). The testbench gives the anchors no data capacity when it sets the LBA count, but not the system
+  stream.
 - The start and stop watermarks are capped at half of the free space the write points leave, but the urgent
   watermarks are not. A drive whose data leaves less than that runs GC in urgent mode without end.
 
@@ -174,7 +174,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 - A second FORMAT without a reset leaves the write points holding their open superblocks while the validity tracker
   forgets them (`format_twice` fails).
-- The 16-entry exception queue can overflow under a burst of erase failures or DRAM errors (`erase_fail`).
+- The 16-entry exception queue can overflow under a burst of erase failures or DRAM errors (`erase_fail`,
+  `erase_fail_no_wear_level`, `erase_fail_no_refresh`).
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops, and does not check the
