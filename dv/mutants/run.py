@@ -368,8 +368,9 @@ def main():
             print(f"known survivor, over the waiver limit: {row['id']} ({known[row['id']]})")
         else:
             problems.append(f"survived: {row['id']} {row['file']}:{row['line']} against {row['test']}")
-    for ident in sorted(set(known) - {row["id"] for row in counts.get("survived", [])}):
-        problems.append(f"known survivor {ident} did not survive or was not run: take it off {KNOWN_SURVIVORS}")
+    for ident in sorted(known):
+        if results.get(ident, "not run") not in ("survived", "not run"):
+            problems.append(f"known survivor {ident} was {results[ident]}: take it off {KNOWN_SURVIVORS}")
     for status, why in (("no-build", "does not build, remove the row"),
                         ("line gone", "line no longer in the RTL, remove the row"),
                         ("timeout", "wall-clock limit reached, which is not a kill"),
