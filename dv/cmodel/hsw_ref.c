@@ -400,10 +400,15 @@ int ref_read_data(uint32_t id, uint64_t tag) {
   return 0;
 }
 
+/* A buffer goes back once its unit is programmed. The one exception is a unit whose program failed and whose
+   re-placement was discarded because a later write or trim of its LBA had reached the map, so the LBA must have been
+   sent again since. */
 int ref_buf_release(uint64_t tag) {
-  if (!tag_ever_programmed(tag))
-    return fail("buffer of write tag 0x%016llx released before its unit was programmed", (unsigned long long)tag);
-  return 0;
+  uint32_t lba = (uint32_t)(tag >> 32);
+  if (tag_ever_programmed(tag)) return 0;
+  if (lba < g_lba_count && !(g_sent[lba].mapped && g_sent[lba].tag == tag)) return 0;
+  return fail("buffer of write tag 0x%016llx released before its unit was programmed, and LBA 0x%x was not written "
+              "or trimmed since", (unsigned long long)tag, lba);
 }
 
 void ref_uncorrectable(uint32_t lba) {

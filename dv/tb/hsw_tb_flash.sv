@@ -87,6 +87,7 @@ module hsw_tb_flash
   // Blocks (key as bad_block) whose erase a power cut interrupted, and planes lost to erase failures
   bit erase_torn[int unsigned];
   bit erase_bad[int unsigned];
+  bit prog_bad[int unsigned];
   longint unsigned torn_programs = 0;
   longint unsigned torn_erases = 0;
   longint unsigned kept_unreported = 0;
@@ -95,6 +96,14 @@ module hsw_tb_flash
   int unsigned data_open[int unsigned];
   int unsigned data_done[int unsigned];
   longint unsigned footers_checked = 0;
+
+  // Program failures: the spare each failed unit carried, superblocks hit by a failure, and superblocks whose
+  // footer has started. A footer entry of a failed slot is that spare with the void flag.
+  fop_unit_t fail_spare[int unsigned];
+  bit fail_hit_sb[int unsigned];
+  bit footer_started[int unsigned];
+  longint unsigned void_checked = 0;
+  longint unsigned void_unchecked = 0;
 
   // Superblock header seen in page 0 since the block's last erase, and the counts of checked headers and anchors
   sb_header_t sb_header[int unsigned];
@@ -179,7 +188,22 @@ module hsw_tb_flash
   // Superblock layout: good units, the footer set aside at the end, and the data die-pages before it
   function automatic bit good_plane(int unsigned block, int unsigned die, int unsigned plane);
     int unsigned key = block_key(block, die, plane);
-    return !bad_block.exists(key) && !erase_bad.exists(key);
+    return !bad_block.exists(key) && !erase_bad.exists(key) && !prog_bad.exists(key);
+  endfunction
+
+  // A plane retired by a program failure leaves the superblock's layout at its next erase, since the open
+  // superblock keeps its slots (interface.rst, Program failures)
+  function automatic void retire_at_erase(int unsigned block);
+    bit changed = 0;
+    for (int d = 0; d < NumDies; d++)
+      for (int p = 0; p < NumPlanes; p++) begin
+        int unsigned key = block_key(block, d, p);
+        if (retired.exists(key) && !erase_bad.exists(key) && !prog_bad.exists(key)) begin
+          prog_bad[key] = 1;
+          changed = 1;
+        end
+      end
+    if (changed) layout_forget();
   endfunction
 
   function automatic bit die_in_use(int unsigned die);
@@ -262,14 +286,33 @@ module hsw_tb_flash
               logic [AxiDataWidth-1:0] beat = prog_beats[beat_key(footer_ppa, off / 32)];
               logic [127:0] entry = beat[(off%32)*8+:128];
               logic [127:0] want = '0;
+              bit free_void = 0;
               if (cell_spare.exists(ppa)) begin
                 spare_t sp_slot = cell_spare[ppa].spare;
                 logic [31:0] flags = {17'h0, sp_slot.flags, 1'b0, sp_slot.stype, 5'h0, sp_slot.stype == SparePad, 1'b0,
                                       sp_slot.stype != SparePad};
                 want = {sp_slot.seq, flags, sp_slot.lba};
                 if (sp_slot.stype == SpareData && sp_slot.seq > seq_top) seq_top = sp_slot.seq;
+              end else if (fail_spare.exists(ppa)) begin
+                // void entry: the spare of the failed program with bit 1 set
+                spare_t sp_slot = fail_spare[ppa].spare;
+                logic [31:0] flags = {17'h0, sp_slot.flags, 1'b0, sp_slot.stype, 5'h0, sp_slot.stype == SparePad, 1'b1,
+                                      sp_slot.stype != SparePad};
+                want = {sp_slot.seq, flags, sp_slot.lba};
+                void_checked++;
+              end else if (retired.exists(block_key(block, d, p)) && fail_hit_sb.exists(block)) begin
+                // a slot on a plane dropped after a program failure, never sent to the die
+                free_void = 1;
               end
-              if (entry != want) begin
+              if (free_void) begin
+                if (entry != '0 && !entry[33]) begin
+                  bad++;
+                  if (bad <= 3)
+                    tb_error($sformatf("flash: footer unit %0d of superblock %0d, entry %0d (PPA 0x%h) on a dropped plane is lba 0x%h flags 0x%h, neither zero nor void",
+                                       k, block, slot, ppa, entry[31:0], entry[63:32]));
+                end
+                void_unchecked++;
+              end else if (entry != want) begin
                 bad++;
                 if (bad <= 3)
                   tb_error($sformatf("flash: footer unit %0d of superblock %0d, entry %0d (PPA 0x%h) is lba 0x%h flags 0x%h seq 0x%h, the slot holds lba 0x%h flags 0x%h seq 0x%h",
@@ -691,10 +734,15 @@ module hsw_tb_flash
           int unsigned open_n = data_open.exists(h.block) ? data_open[h.block] : 0;
           int unsigned done_n = data_done.exists(h.block) ? data_done[h.block] : 0;
           note("footer_accept");
-          if (open_n != 0 || done_n != data_diepages(h.block))
+          // a die that lost its block skips its later data die-pages, so after a failure only the order is checked
+          if (open_n != 0 || (!fail_hit_sb.exists(h.block) && done_n != data_diepages(h.block)))
             tb_error($sformatf("flash: footer of superblock %0d programmed with %0d of its %0d data die-pages completed and %0d in flight (%s)",
                                h.block, done_n, data_diepages(h.block), open_n, hdr_str(h)));
+          footer_started[h.block] = 1;
         end
+        if (data_op && footer_started.exists(h.block))
+          tb_error($sformatf("flash: data die-page of superblock %0d programmed after its footer (%s)", h.block,
+                             hdr_str(h)));
         if (data_op) begin
           if (!data_open.exists(h.block)) data_open[h.block] = 0;
           data_open[h.block]++;
@@ -708,12 +756,16 @@ module hsw_tb_flash
       note(h.block < 2 ? "anchor_erase_accept" : "erase_accept");
       data_done.delete(h.block);
       sb_header.delete(h.block);
+      fail_hit_sb.delete(h.block);
+      footer_started.delete(h.block);
+      retire_at_erase(h.block);
       for (int p = 0; p < NumPlanes; p++) begin
         if (!h.plane_mask[p]) continue;
         erase_torn.delete(block_key(h.block, h.die, p));
         for (int pg = 0; pg < int'(geo_pages); pg++) begin
           for (int un = 0; un < UnitsPerPage; un++) begin
             int unsigned ppa = make_ppa(h.block, pg, h.die, p, un);
+            fail_spare.delete(ppa);
             if (cell_spare.exists(ppa)) begin
               spare_t sp = cell_spare[ppa].spare;
               // an uncorrectable unit holds no data that an erase could lose
@@ -807,6 +859,7 @@ module hsw_tb_flash
           plane_res[p] = FopProgramFail;
           overall = FopProgramFail;
           retired[block_key(h.block, h.die, p)] = 1;
+          fail_hit_sb[h.block] = 1;
         end
       end
       for (int k = 0; k < op.nunits; k++) begin
@@ -817,6 +870,7 @@ module hsw_tb_flash
         if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) pkt.ckpt_record = 1;
         if (sp.stype == SpareFooter) pkt.footer = 1;
         if (failed[u/4]) begin
+          fail_spare[ppa] = op.units[k];
           drop_unit_data(ppa, 1);
           continue;
         end
@@ -932,15 +986,14 @@ module hsw_tb_flash
   // The block has taken a program's status
   function automatic void program_reported(sts_pkt_t pkt);
     int unsigned b = pkt.block;
+    // a failed data die-page has completed too (durability.rst, Footers)
     if (pkt.data_page) begin
       if (data_open.exists(b) && data_open[b] > 0) data_open[b]--;
-      if (pkt.result == FopOk) begin
-        if (!data_done.exists(b)) data_done[b] = 0;
-        data_done[b]++;
-        if (data_done[b] == data_diepages(b)) begin
-          last_full_block = b;
-          note("data_full");
-        end
+      if (!data_done.exists(b)) data_done[b] = 0;
+      data_done[b]++;
+      if (data_done[b] == data_diepages(b)) begin
+        last_full_block = b;
+        note("data_full");
       end
     end
     if (pkt.footer) note("footer_done");
