@@ -14,14 +14,19 @@ The testbench (``dv/tb/``) holds a firmware model on APB, a front-end model, a D
 controllers with their dies. The C reference model (``dv/cmodel/``) runs over DPI.
 
 * The firmware model programs a scaled geometry (typically 2 channels of 2 dies, 16 to 96 blocks, 4 to 64 pages),
-  preloads the bad-block rows, formats and enables the block.
+  preloads the bad-block rows, formats and enables the block. In the failure, statistics and DRAM-error tests it also
+  runs an interrupt handler beside the test, which pops the exception queue whenever ``irq_o`` is high and reads
+  EXC_STATUS before every pop, because a pop clears the overflow bit.
 * The front end owns the host buffers. Every write carries a 64-bit tag of LBA and sequence number, which the dies
   store and return on read. It honours write credits, copy-done and BUF_RELEASE, and stalls completions at random.
 * The DRAM model is an AXI4 slave with 150-cycle latency, random backpressure on every channel and out-of-order
   responses between IDs. Its memory is sparse and starts zero. A power cut loses it, and from then on a beat that has
   not been written since reads as ``0xDEAw_nnnn`` in each 32-bit word (``w`` the word, ``nnnn`` the low bits of the
   beat number, its address over 32), so stale or unwritten data never reads as a clean zero.
-* The dies model busy times, erase suspend, per-plane status and failure injection on fixed seeds. A unit whose
+* The dies model busy times, erase suspend, per-plane status and failure injection on fixed seeds. Program
+  failures can be drawn per plane from the seed (``+prog_fail_rate``) or aimed at one kind of die-page
+  (``+fail_kind`` host, gc, pad, footer or sys, every ``+fail_every``-th of them), on one plane or on every plane of
+  the die (``+fail_all_planes``). A unit whose
   ``data_ref`` is a DRAM address is stored as the 4 KiB read from the DRAM model when the program starts, and a read
   with a DRAM ``data_ref`` writes the stored unit back before its status leaves. A read with the pad ``data_ref``
   returns only the spare. Host and GC units keep their 64-bit tag. Dies can be slowed one by one (``+slow_dies``,
@@ -33,6 +38,12 @@ The checkers enforce the rules of the requirements.
 * No two LBAs read back from one physical unit at the end of a test.
 * Pages of a block are programmed in order, no unit is programmed twice without an erase, and no block that holds the
   only copy of a mapped LBA is erased (die model with the C model).
+* No block is programmed or erased after a program or erase failure on it. A plane retired by a program failure
+  leaves the superblock's slot layout at the superblock's next erase.
+* Without an injected failure, the lowest free count since format (FREE_COUNT) stays at or above WM_RESERVE at the
+  end of every test. With failures, a free count below the reserve must come with a reserve-used exception.
+* A write buffer is released only after its unit is programmed, or, for a unit whose program failed, once its LBA has
+  been written or trimmed again (the discarded re-placement of ``interface.rst``).
 * No host read waits behind more than one GC program on its die, counted from the read's acceptance at the command
   port to its flash request (read-latency monitor).
 * Every valid and ready output is low in reset.
@@ -43,8 +54,12 @@ The checkers enforce the rules of the requirements.
   in which GC ran, once GC is idle.
 * Footers are checked as they are programmed. Every footer entry must equal the spare of its slot, entries past the
   last slot must be zero, the footer's close sequence must not be below a data sequence of its superblock, and a
-  footer die-page may start only when every data die-page of the superblock has returned its status. No data unit
-  may sit in the footer area. Journal, checkpoint, footer and anchor units must come from DRAM.
+  footer die-page may start only when every data die-page of the superblock has returned its status, failed ones
+  included. The entry of a slot whose program failed must be the spare that program carried with the void flag. In a
+  superblock hit by a program failure the model only asks that no data die-page is in flight when the footer starts
+  and none comes after it, because a die that lost its block skips its later die-pages, and an entry of a slot on a
+  dropped plane must be zero or void (its contents are not fixed by the specification yet). No data unit may sit in
+  the footer area. Journal, checkpoint, footer and anchor units must come from DRAM.
 * The header slices in page 0 must agree across the planes, dies and programs of a superblock, ``aux`` must be zero
   elsewhere, and every data unit's sequence must lie above its superblock's open sequence.
 * A journal unit must hold records of known types in sequence order with empty words only at its end, its spare must
@@ -130,7 +145,23 @@ Top-level tests
    * - ``urgent_reads``
      - reads and trims keep flowing while writes wait for credits in urgent mode (R22)
    * - ``program_fail_stripe``, ``erase_fail``, ``uncorrectable_read``
-     - failure injection. Program failure handling is built only in part, so ``program_fail_stripe`` is a known failure
+     - failure injection. ``erase_fail`` checks each erase failure's exception, its bad-block row and counter 25
+   * - ``fail_later_pages``, ``fail_flush_waits``
+     - program failures partway through a stripe with later die-pages of the die already bound, and flushes sent
+       while re-placements are open
+   * - ``fail_gc_program``, ``fail_footer``, ``fail_pad``, ``fail_system``
+     - failures of a GC program, a footer, a die-page carrying pads and a journal or checkpoint page
+   * - ``fail_overwrite_trim``
+     - host overwrites and trims of units that wait for re-placement, so their CAS is discarded and the buffer released
+   * - ``fail_die_block``
+     - every plane of a die fails at once, so the die loses its block in the open superblock
+   * - ``fail_soak``
+     - random traffic with program and erase failures on two seeds, with the read-latency monitor and every other
+       checker on
+
+Every ``fail_*`` test matches the exceptions of code 2 and 3 one for one with the failed programs and erases seen at
+the dies, checks counters 23 (planes retired after a program failure), 24 and 25 against the dies' own record, fails
+on an exception-queue overflow, and checks that every re-placement CAS was answered.
    * - ``counts_vs_map``
      - valid counters against the read-back map
    * - ``power_random_gc``
@@ -172,12 +203,15 @@ Top-level tests
    * - ``stats_exceptions``, ``dram_error``
      - every statistic against the front end's, dies' and DRAM model's own counts, and every exception by code, with
        erase failures, uncorrectable units and DRAM error responses injected. Map hits and misses are only checked to
-       cover the host map ops, and the throttle counter is not checked
+       cover the host map ops. The throttle counter is compared with the testbench's count of enabled cycles in which
+       the block's own count of credits (granted less writes accepted) is zero and none is granted, within four cycles
+       per write of CTRL.ENABLE
    * - ``format_twice``
      - a second FORMAT without a reset, then traffic and a full read-back. A known failure
-   * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``
+   * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``, ``power_format_cut_*``
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
-       to the testbench as parameters by the runner's ``build=`` field
+       to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the
+       feature they test and are not run on the builds without it
 
 Unit benches
 ------------

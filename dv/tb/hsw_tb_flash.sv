@@ -25,6 +25,15 @@ module hsw_tb_flash
   int unsigned erase_fail_rate = 0;
   int unsigned uncorr_rate = 0;
   int unsigned fail_seed = 1;
+  // Program failures aimed at one kind of die-page (any, host, gc, pad, footer, sys), every fail_every-th of them
+  // on one plane or, with fail_all_planes, on every plane of the op
+  string fail_kind = "any";
+  int unsigned fail_every = 0;
+  bit fail_all_planes = 0;
+  longint unsigned fail_kind_seen = 0;
+  // Failed operations as their exceptions name them: {die, block, page} and {die, block, 10'b0}
+  logic [27:0] prog_fail_ops[$];
+  logic [27:0] erase_fail_ops[$];
   int unsigned t_host_read = 0;
   int unsigned req_burst = 0;
   longint unsigned req_hold_until[NumChannels];
@@ -156,6 +165,9 @@ module hsw_tb_flash
     void'($value$plusargs("erase_fail_rate=%d", erase_fail_rate));
     void'($value$plusargs("uncorr_rate=%d", uncorr_rate));
     void'($value$plusargs("fail_seed=%d", fail_seed));
+    void'($value$plusargs("fail_kind=%s", fail_kind));
+    void'($value$plusargs("fail_every=%d", fail_every));
+    if ($test$plusargs("fail_all_planes")) fail_all_planes = 1;
     void'($value$plusargs("t_host_read=%d", t_host_read));
     void'($value$plusargs("req_burst=%d", req_burst));
     void'($value$plusargs("slow_dies=%h", slow_dies));
@@ -829,6 +841,31 @@ module hsw_tb_flash
     end
   endfunction
 
+  // Kinds of a program by its spares: host or GC data, pad, footer, system (journal or checkpoint) units
+  function automatic bit program_kind_is(const ref die_op_t op, input string kind);
+    bit host = 0, gc = 0, pad = 0, footer = 0, sys = 0;
+    if (op.hdr.block < 2) return kind == "any" || kind == "anchor";
+    for (int k = 0; k < op.nunits; k++) begin
+      spare_t sp = op.units[k].spare;
+      case (sp.stype)
+        SpareData: if (sp.stream == StreamHost) host = 1; else gc = 1;
+        SparePad: pad = 1;
+        SpareFooter: footer = 1;
+        SpareJournal, SpareCheckpoint: sys = 1;
+        default: ;
+      endcase
+    end
+    case (kind)
+      "any": return 1;
+      "host": return host;
+      "gc": return gc;
+      "pad": return pad;
+      "footer": return footer;
+      "sys": return sys;
+      default: return 0;
+    endcase
+  endfunction
+
   // Work done when the die finishes: store, move data, build the status
   function automatic sts_pkt_t finish_op(inout die_op_t op);
     sts_pkt_t pkt;
@@ -851,9 +888,27 @@ module hsw_tb_flash
 
     if (h.opcode == FopProgram) begin
       logic [NumPlanes-1:0] failed = '0;
+      logic [NumPlanes-1:0] draw = '0;
+      bit eligible = program_kind_is(op, fail_kind);
+      if (eligible) fail_kind_seen++;
+      for (int p = 0; p < NumPlanes; p++)
+        draw[p] = h.plane_mask[p] && eligible && prog_fail_rate != 0 &&
+                  fail_hash(fail_seed, {h.die, 2'(p), h.block}, h.page) % prog_fail_rate == 0;
+      if (fail_every != 0) begin
+        draw = '0;
+        if (eligible && fail_kind_seen % fail_every == 0) begin
+          int unsigned pick = fail_hash(fail_seed, {h.die, h.block}, h.page) % popcount16(16'(h.plane_mask));
+          for (int p = 0; p < NumPlanes; p++) begin
+            if (!h.plane_mask[p]) continue;
+            if (fail_all_planes || pick == 0) draw[p] = 1;
+            pick--;
+          end
+        end
+      end else if (fail_all_planes && draw != '0) begin
+        draw = h.plane_mask;
+      end
       for (int p = 0; p < NumPlanes; p++) begin
-        if (h.plane_mask[p] && prog_fail_rate != 0 &&
-            fail_hash(fail_seed, {h.die, 2'(p), h.block}, h.page) % prog_fail_rate == 0) begin
+        if (draw[p]) begin
           failed[p] = 1;
           prog_fail_log.push_back({2'(p), 6'(h.die), 12'(h.block), 10'(h.page)});
           plane_res[p] = FopProgramFail;
@@ -903,6 +958,8 @@ module hsw_tb_flash
       end
     end
 
+    if (h.opcode == FopProgram && overall == FopProgramFail) prog_fail_ops.push_back({6'(h.die), 12'(h.block), 10'(h.page)});
+
     if (h.opcode == FopErase) begin
       for (int p = 0; p < NumPlanes; p++) begin
         // the draw includes the block's erase number, so failures also come after format
@@ -920,6 +977,8 @@ module hsw_tb_flash
         end
       end
     end
+
+    if (h.opcode == FopErase && overall == FopEraseFail) erase_fail_ops.push_back({6'(h.die), 12'(h.block), 10'h0});
 
     if (h.opcode == FopRead) begin
       bit any_ok = 0;

@@ -1,4 +1,4 @@
-// Program-failure tests, included in hsw_tb_top
+// Program- and erase-failure tests, included in hsw_tb_top
 
   // ---------------------------------------------------------------------------
   // Re-placement events seen at the allocator's CAS port
@@ -20,36 +20,103 @@
     end
   end
 
-  function automatic void fail_report(string name);
-    $display("%s: %0d plane program failures injected, %0d re-placement CAS sent (%0d not host), %0d landed, %0d discarded",
-             name, prog_fail_log.size(), rpl_sent, rpl_gc, rpl_landed, rpl_discarded);
-    if (prog_fail_log.size() == 0) tb_error($sformatf("%s: no program failure was injected", name));
-    if (rpl_sent == 0) tb_error($sformatf("%s: no unit was re-placed", name));
-    if (rpl_sent != rpl_landed + rpl_discarded)
-      tb_error($sformatf("%s: %0d re-placement CAS sent but %0d answered", name, rpl_sent,
-                         rpl_landed + rpl_discarded));
+  // Failure tests collect every exception through the handler
+  logic [31:0] fail_seen[$];
+  bit fail_overflow = 0;
+
+  task automatic fail_bring_up();
+    bring_up();
+    fail_seen.delete();
+    fail_overflow = 0;
+    exc_peak = 0;
+    exc_handler_on = 1;
+  endtask
+
+  // Two lists of exception infos hold the same entries
+  function automatic bit same_infos(input logic [27:0] a[$], input logic [27:0] b[$]);
+    a.sort();
+    b.sort();
+    return a == b;
   endfunction
+
+  // Exceptions and statistics of the failures against the flash model's own record, and re-placements answered
+  task automatic fail_check(input string name, input bit need_replace = 1);
+    logic [27:0] prog_exc[$];
+    logic [27:0] erase_exc[$];
+    logic [31:0] fc;
+    longint unsigned value;
+    drain_exceptions(fail_seen, fail_overflow);
+    exc_handler_on = 0;
+    foreach (fail_seen[k]) begin
+      if (fail_seen[k][31:28] == ExcProgramFail) prog_exc.push_back(fail_seen[k][27:0]);
+      else if (fail_seen[k][31:28] == ExcEraseFail) erase_exc.push_back(fail_seen[k][27:0]);
+      else if (fail_seen[k][31:28] != ExcReserveUsed || prog_fail_log.size() + erase_fail_log.size() == 0)
+        tb_error($sformatf("%s: unexpected exception 0x%h", name, fail_seen[k]));
+    end
+    $display("%s: %0d plane program failures in %0d programs, %0d plane erase failures in %0d erases, %0d exceptions (queue peak %0d)",
+             name, prog_fail_log.size(), u_flash.prog_fail_ops.size(), erase_fail_log.size(),
+             u_flash.erase_fail_ops.size(), fail_seen.size(), exc_peak);
+    $display("%s: %0d re-placement CAS sent (%0d not host), %0d landed, %0d discarded; footer entries %0d void checked, %0d on dropped planes",
+             name, rpl_sent, rpl_gc, rpl_landed, rpl_discarded, u_flash.void_checked, u_flash.void_unchecked);
+
+    // exception 2 per failed program and 3 per failed erase (interface.rst, Exceptions)
+    if (fail_overflow)
+      tb_error($sformatf("%s: the exception queue overflowed although the handler popped it at every interrupt", name));
+    if (!same_infos(prog_exc, u_flash.prog_fail_ops))
+      tb_error($sformatf("%s: %0d program-failure exceptions for %0d failed programs, or their die, block and page differ",
+                         name, prog_exc.size(), u_flash.prog_fail_ops.size()));
+    if (!same_infos(erase_exc, u_flash.erase_fail_ops))
+      tb_error($sformatf("%s: %0d erase-failure exceptions for %0d failed erases, or their die and block differ", name,
+                         erase_exc.size(), u_flash.erase_fail_ops.size()));
+
+    // statistics 23 to 25
+    read_stat(StatRetirements, value);
+    if (value != prog_fail_log.size())
+      tb_error($sformatf("%s: %0d planes retired after a program failure (counter 23), %0d planes failed", name, value,
+                         prog_fail_log.size()));
+    read_stat(StatProgramFails, value);
+    if (value != u_flash.prog_fail_ops.size())
+      tb_error($sformatf("%s: %0d failed programs counted (counter 24), the dies failed %0d", name, value,
+                         u_flash.prog_fail_ops.size()));
+    read_stat(StatEraseFails, value);
+    if (value != u_flash.erase_fail_ops.size())
+      tb_error($sformatf("%s: %0d failed erases counted (counter 25), the dies failed %0d", name, value,
+                         u_flash.erase_fail_ops.size()));
+
+    // the reserve: below it only with a reserve-used exception
+    reg_read(RegFreeCount, fc);
+    $display("%s: free superblocks %0d, lowest since format %0d, reserve %0d, %0d reserve-used exceptions", name,
+             fc[12:0], fc[28:16], wm_reserve, count_code(fail_seen, ExcReserveUsed));
+    if (fc[28:16] < wm_reserve && count_code(fail_seen, ExcReserveUsed) == 0)
+      tb_error($sformatf("%s: the free count fell to %0d, below the reserve of %0d, with no reserve-used exception", name,
+                         fc[28:16], wm_reserve));
+
+    if (prog_fail_log.size() + erase_fail_log.size() == 0) tb_error($sformatf("%s: no failure was injected", name));
+    if (need_replace && rpl_sent == 0) tb_error($sformatf("%s: no unit was re-placed", name));
+    if (rpl_sent != rpl_landed + rpl_discarded)
+      tb_error($sformatf("%s: %0d re-placement CAS sent but %0d answered", name, rpl_sent, rpl_landed + rpl_discarded));
+  endtask
 
   // Sequential stripes: every die of the superblock gets several die-pages bound before the first program of the
   // die completes, so a failure finds later die-pages of its die already bound
   task automatic test_fail_later_pages();
-    bring_up();
+    fail_bring_up();
     for (int unsigned i = 0; i < num_cmds; i++) begin
       u_host.push_write(i % geo_lba_count);
       feed(64);
     end
     u_host.push_flush();
     wait_idle("stripes with program failures");
-    fail_report("fail_later_pages");
+    fail_check("fail_later_pages");
   endtask
 
-  // Overwrites over a small span start GC, whose programs fail like the host's
+  // Overwrites over a small span start GC, and only GC programs fail
   task automatic test_fail_gc_program();
-    bring_up();
+    fail_bring_up();
     fill_all();
     random_traffic(num_cmds, geo_lba_count, 80, 15, 0, 1, 0, 2);
     wait_idle("GC with program failures");
-    fail_report("fail_gc_program");
+    fail_check("fail_gc_program");
     if (st_gc_units == 0) tb_error("fail_gc_program: GC relocated nothing");
     if (rpl_gc == 0) tb_error("fail_gc_program: no GC unit was re-placed");
   endtask
@@ -57,7 +124,7 @@
   // A flush sent right behind each burst waits on units that a failure moves; the host model checks that no flush
   // completes before every write acknowledged ahead of it is programmed
   task automatic test_fail_flush_waits();
-    bring_up();
+    fail_bring_up();
     for (int unsigned i = 0; i < num_cmds; i++) begin
       u_host.push_write(rand_lba(geo_lba_count));
       if (i % 24 == 23) begin
@@ -73,7 +140,7 @@
       feed(32);
     end
     wait_idle("flushes with program failures");
-    fail_report("fail_flush_waits");
+    fail_check("fail_flush_waits");
     $display("fail_flush_waits: %0d flushes sent while a re-placement was open", rpl_flush_waits);
     if (rpl_flush_waits == 0) tb_error("fail_flush_waits: no flush waited on a re-placement");
   endtask
@@ -81,7 +148,7 @@
   // The host overwrites and trims the LBAs it has just written, so some re-placement CAS find the map changed
   task automatic test_fail_overwrite_trim();
     int unsigned span = 64;
-    bring_up();
+    fail_bring_up();
     for (int unsigned i = 0; i < num_cmds; i++) begin
       int unsigned l = rand_lba(span);
       int unsigned x = $urandom_range(99);
@@ -93,8 +160,88 @@
     end
     u_host.push_flush();
     wait_idle("overwrites and trims with program failures");
-    fail_report("fail_overwrite_trim");
+    fail_check("fail_overwrite_trim");
     if (rpl_discarded == 0) tb_error("fail_overwrite_trim: no re-placement CAS was discarded");
+  endtask
+
+  // Footer programs fail: the superblock still closes, and its data reads back
+  task automatic test_fail_footer();
+    fail_bring_up();
+    fill_all();
+    random_traffic(num_cmds, geo_lba_count, 70, 25, 0, 2, 0, 2);
+    wait_idle("traffic with footer failures");
+    fail_check("fail_footer", 0);
+    if (u_flash.event_count("footer_done") == 0) tb_error("fail_footer: no footer was programmed");
+  endtask
+
+  // Die-pages that carry pads fail: flushes and FUA writes pad partly filled die-pages
+  task automatic test_fail_pad();
+    fail_bring_up();
+    for (int unsigned i = 0; i < num_cmds; i++) begin
+      u_host.push_write(rand_lba(geo_lba_count), $urandom_range(15) == 0);
+      if ($urandom_range(9) == 0) u_host.push_flush();
+      if ($urandom_range(3) == 0) u_host.push_read(rand_lba(geo_lba_count));
+      feed(16);
+      if (i % 50 == 49) wait_idle("pad round");
+    end
+    u_host.push_flush();
+    wait_idle("traffic with pad failures");
+    fail_check("fail_pad", 0);
+    if (st_pad_units == 0) tb_error("fail_pad: no pad unit was programmed");
+  endtask
+
+  // Journal and checkpoint programs fail: trims fill the journal and checkpoints run every few hundred writes
+  task automatic test_fail_system();
+    logic [31:0] ck;
+    fail_bring_up();
+    for (int unsigned i = 0; i < num_cmds; i++) begin
+      int unsigned x = $urandom_range(99);
+      if (x < 60) u_host.push_write(rand_lba(geo_lba_count));
+      else if (x < 80) u_host.push_trim(rand_lba(geo_lba_count - 8), 1 + $urandom_range(7));
+      else if (x < 95) u_host.push_read(rand_lba(geo_lba_count));
+      else u_host.push_flush();
+      feed(32);
+    end
+    u_host.push_flush();
+    wait_idle("traffic with system-stream failures");
+    reg_read(RegCkptStatus, ck);
+    $display("fail_system: %0d checkpoints completed, %0d journal units and %0d anchors checked at the dies", ck[31:16],
+             u_flash.journals_checked, u_flash.anchors_checked);
+    fail_check("fail_system", 0);
+    if (ck[31:16] < 2) tb_error("fail_system: fewer than two checkpoints completed");
+  endtask
+
+  // Every plane of a die fails at once, so that die loses its block in the open superblock
+  task automatic test_fail_die_block();
+    fail_bring_up();
+    for (int unsigned i = 0; i < num_cmds; i++) begin
+      u_host.push_write(rand_lba(geo_lba_count));
+      if (i % 5 == 0) u_host.push_read(rand_lba(geo_lba_count));
+      feed(48);
+    end
+    u_host.push_flush();
+    wait_idle("traffic with whole-die failures");
+    fail_check("fail_die_block");
+  endtask
+
+  // Random traffic with program and erase failures from the seed and every checker on
+  task automatic test_fail_soak();
+    rdlat_check = 1;
+    fail_bring_up();
+    fill_all();
+    for (int unsigned i = 0; i < num_cmds; i++) begin
+      int unsigned x = $urandom_range(99);
+      if (x < 55) u_host.push_write(rand_lba(geo_lba_count), $urandom_range(19) == 0);
+      else if (x < 85) u_host.push_read(rand_lba(geo_lba_count));
+      else if (x < 93) u_host.push_trim(rand_lba(geo_lba_count - 4), 1 + $urandom_range(3));
+      else u_host.push_flush();
+      feed(32);
+    end
+    u_host.push_flush();
+    wait_idle("soak with program and erase failures");
+    fail_check("fail_soak", 0);
+    if (u_flash.prog_fail_ops.size() == 0 || u_flash.erase_fail_ops.size() == 0)
+      tb_error("fail_soak: the seed gave no program failure or no erase failure");
   endtask
 
   task automatic run_fail_test(input string name);
@@ -103,6 +250,11 @@
       "fail_gc_program": test_fail_gc_program();
       "fail_flush_waits": test_fail_flush_waits();
       "fail_overwrite_trim": test_fail_overwrite_trim();
-      default: tb_error($sformatf("unknown program-failure test %s", name));
+      "fail_footer": test_fail_footer();
+      "fail_pad": test_fail_pad();
+      "fail_system": test_fail_system();
+      "fail_die_block": test_fail_die_block();
+      "fail_soak": test_fail_soak();
+      default: tb_error($sformatf("unknown failure test %s", name));
     endcase
   endtask

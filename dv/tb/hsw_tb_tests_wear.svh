@@ -88,6 +88,34 @@
     end
   end
 
+  // Throttle monitor: cycles in which the block is enabled, the front end holds no write credit by the block's
+  // count (granted less writes accepted) and none is granted (interface.rst, Statistics counters)
+  bit thr_enabled = 0;
+  longint unsigned thr_granted = 0;
+  longint unsigned thr_writes = 0;
+  longint unsigned thr_cycles = 0;
+  longint unsigned thr_enables = 0;
+  longint unsigned thr_below_cap = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      thr_enabled = 0;
+      thr_granted = 0;
+      thr_writes = 0;
+    end else begin
+      if (thr_enabled && thr_granted == thr_writes && !hcmd_wr_credit) begin
+        thr_cycles++;
+        if (thr_granted - u_host.done_count[HostWrite] < WriteCreditLimit) thr_below_cap++;
+      end
+      if (hcmd_wr_credit) thr_granted++;
+      if (hcmd_valid && hcmd_ready && hcmd.opcode == HostWrite) thr_writes++;
+      if (psel && penable && pready && pwrite && paddr == RegCtrl) begin
+        if (pwdata[0] && !thr_enabled) thr_enables++;
+        thr_enabled = pwdata[0];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Helpers
   task automatic wear_registers(input int unsigned spread, input int unsigned gap, input int unsigned reads);
@@ -224,10 +252,11 @@
     bit overflow = 0;
     bit gc_idle;
     longint unsigned value, hits, misses, victims, reasons;
-    longint unsigned expected_victims;
+    longint unsigned expected_victims, thr_before;
     logic [10:0] dram_log[$];
     logic [10:0] dram_exc[$];
     bring_up();
+    exc_handler_on = 1;
     mon_reset_counts();
     wear_registers(wear_spread, force_gap, refresh_reads);
     drain_exceptions(seen, overflow);
@@ -249,7 +278,10 @@
     wait_idle("traffic");
     wait_gc_idle(gc_idle);
     drain_exceptions(seen, overflow);
-    if (overflow) tb_error("stats: the exception queue overflowed, so exceptions cannot be matched");
+    exc_handler_on = 0;
+    if (overflow)
+      tb_error($sformatf("stats: the exception queue overflowed although the handler popped it at every interrupt (peak %0d)",
+                         exc_peak));
 
     // host commands by kind and completion status
     expect_stat(StatHostWrites, u_host.done_count[HostWrite], "host writes");
@@ -299,7 +331,15 @@
     expect_stat(StatColdUnitsProg, 0, "cold units (counted with GC units)");
     expect_stat(StatSysUnitsProg, 0, "system units (not built)");
     expect_stat(StatFooterUnits, 0, "footer units (not built)");
-    expect_stat(StatRetirements, 0, "retirements (not built)");
+    expect_stat(StatRetirements, 0, "retirements with no program failure");
+
+    // throttle: the write of CTRL.ENABLE lands within a few cycles of the block's own view
+    thr_before = thr_cycles;
+    read_stat(StatThrottleCycles, value);
+    $display("stats: throttle counter %0d, testbench counts %0d to %0d cycles without a credit over %0d enables (%0d of them below the credit limit)",
+             value, thr_before, thr_cycles, thr_enables, thr_below_cap);
+    if (value + 4 * thr_enables < thr_before || value > thr_cycles + 4 * thr_enables)
+      tb_error($sformatf("stats: throttle cycles (counter 15) read %0d, testbench counts %0d", value, thr_cycles));
 
     // map hits and misses: at least one map op per host read and write that completed other than INVALID
     read_stat(StatMapHits, hits);
@@ -323,9 +363,15 @@
     foreach (seen[k]) if (seen[k][31:28] == ExcDramError) dram_exc.push_back(seen[k][10:0]);
     dram_log.sort();
     dram_exc.sort();
-    if (dram_log != dram_exc)
+    if (dram_log != dram_exc) begin
       tb_error($sformatf("exceptions: %0d DRAM-error exceptions, the DRAM model returned %0d error responses, or their IDs differ",
                          dram_exc.size(), dram_log.size()));
+      for (int i = 0, shown = 0; i < dram_log.size() && i < dram_exc.size() && shown < 4; i++)
+        if (dram_log[i] != dram_exc[i]) begin
+          $display("exceptions: sorted entry %0d, DRAM model 0x%h, exception 0x%h", i, dram_log[i], dram_exc[i]);
+          shown++;
+        end
+    end
     foreach (seen[k])
       if (!(seen[k][31:28] inside {ExcUncorrectable, ExcEraseFail, ExcProgramFail, ExcDramError, ExcGcUncorrect}))
         tb_error($sformatf("exceptions: unexpected exception 0x%h", seen[k]));

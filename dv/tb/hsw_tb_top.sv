@@ -203,6 +203,7 @@ module hsw_tb_top
   bit in_reset_check = 0;
   bit skip_final = 0;
   string target_missed = "";
+  bit formatted = 0;
 
   // ---------------------------------------------------------------------------
   // Reset rules: no port may accept or offer a transfer in reset
@@ -277,6 +278,7 @@ module hsw_tb_top
   int unsigned apb_done = 0;
   logic [ApbDataWidth-1:0] apb_rdata;
   logic apb_err;
+  bit apb_busy = 0;
   always @(posedge clk_i) begin
     if (rst_ni && psel && penable && pready) begin
       apb_rdata <= prdata;
@@ -290,8 +292,12 @@ module hsw_tb_top
                             input logic [3:0] strb, output logic [31:0] rdata, output bit err,
                             input bit now = 0);
     int unsigned waits = 0;
-    int unsigned done_before = apb_done;
+    int unsigned done_before;
     if (!now) @(negedge clk_i);
+    // the exception handler runs beside the test, so one access at a time
+    while (apb_busy) @(negedge clk_i);
+    apb_busy = 1;
+    done_before = apb_done;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -313,6 +319,7 @@ module hsw_tb_top
     err = apb_err;
     psel = 1'b0;
     penable = 1'b0;
+    apb_busy = 0;
   endtask
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
@@ -430,6 +437,7 @@ module hsw_tb_top
       end
     end while (!st[0]);
     $display("firmware: format finished in %0d cycles", cycle - start);
+    formatted = 1;
     reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
     reg_expect(RegCtrl, 32'h1F, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
   endtask
@@ -500,6 +508,7 @@ module hsw_tb_top
     read_stat(StatPadUnitsProg, stat);
     if (stat != st_pad_units)
       tb_error($sformatf("stats: pad units programmed %0d, flash model saw %0d", stat, st_pad_units));
+    check_reserve("end of test");
   endtask
 
   function automatic void report();
@@ -872,20 +881,62 @@ module hsw_tb_top
   // Helpers for the ordering and failure tests
   localparam logic [11:0] RegExcPop = 12'h068;
 
-  // Pop every exception, checking irq_o against the queue count on the way
-  task automatic drain_exceptions(ref logic [31:0] seen[$], ref bit overflow);
+  // Exception handler. Once a test turns it on it pops the queue whenever irq_o is high, as firmware's interrupt
+  // handler would, because the 16-entry queue drops what arrives while it is full. The status is read before every
+  // pop, since a pop also clears the overflow bit.
+  bit exc_handler_on = 0;
+  logic [31:0] exc_log[$];
+  bit exc_overflow = 0;
+  int unsigned exc_peak = 0;
+
+  task automatic exc_pop_all();
     logic [31:0] st, data;
-    for (int n = 0; n < 64; n++) begin
+    // a variable bound keeps the linter from unrolling the APB accesses
+    int unsigned limit = 64;
+    for (int unsigned n = 0; n < limit; n++) begin
       reg_read(RegExcStatus, st);
-      @(posedge clk_i);
-      if (irq != (st[7:0] != 0))
-        tb_error($sformatf("exceptions: irq_o is %0b with %0d entries queued", irq, st[7:0]));
-      if (st[31]) overflow = 1;
+      if (st[31]) exc_overflow = 1;
+      if (st[7:0] > exc_peak) exc_peak = st[7:0];
+      // entries only leave by our own pops, so a nonzero count holds irq_o high
+      if (st[7:0] != 0 && !irq) tb_error($sformatf("exceptions: irq_o is low with %0d entries queued", st[7:0]));
       if (st[7:0] == 0) break;
       reg_read(RegExcData, data);
-      seen.push_back(data);
+      if (data[31:28] == ExcNone) tb_error($sformatf("exceptions: EXC_DATA reads 0x%h with %0d entries queued", data, st[7:0]));
+      exc_log.push_back(data);
       reg_write(RegExcPop, 32'h1);
     end
+  endtask
+
+  initial forever begin
+    @(posedge clk_i);
+    if (exc_handler_on && rst_ni && irq) exc_pop_all();
+  end
+
+  // Pop every exception left and hand over what the handler has collected
+  task automatic drain_exceptions(ref logic [31:0] seen[$], ref bit overflow);
+    exc_pop_all();
+    while (exc_log.size() != 0) seen.push_back(exc_log.pop_front());
+    if (exc_overflow) overflow = 1;
+    exc_overflow = 0;
+  endtask
+
+  // The reserve belongs to failure handling (interface.rst, Garbage collection and throttle): without an injected
+  // program or erase failure the lowest free count since format stays at or above WM_RESERVE
+  always @(negedge rst_ni) formatted = 0;
+
+  task automatic check_reserve(input string where);
+    logic [31:0] fc;
+    // the lowest free count is kept since format, and a rebuild refills the pool from zero
+    if (!formatted) begin
+      $display("%s: reserve not checked, the block was rebuilt rather than formatted since its last reset", where);
+      return;
+    end
+    reg_read(RegFreeCount, fc);
+    $display("%s: free superblocks %0d, lowest since format %0d, reserve %0d", where, fc[12:0], fc[28:16],
+             wm_reserve);
+    if (prog_fail_log.size() == 0 && erase_fail_log.size() == 0 && fc[28:16] < wm_reserve)
+      tb_error($sformatf("%s: the free count fell to %0d, below the reserve of %0d, with no failure injected", where,
+                         fc[28:16], wm_reserve));
   endtask
 
   function automatic int unsigned count_code(input logic [31:0] seen[$], input int unsigned code);
@@ -1136,6 +1187,7 @@ module hsw_tb_top
     logic [31:0] seen[$];
     bit overflow = 0;
     bring_up();
+    exc_handler_on = 1;
     drain_exceptions(seen, overflow);
     random_traffic(num_cmds, geo_lba_count, 60, 35, 0, 5, 5, 2);
     wait_idle("traffic with program failures");
@@ -1156,7 +1208,9 @@ module hsw_tb_top
   task automatic test_erase_fail();
     logic [31:0] seen[$];
     bit overflow = 0;
+    longint unsigned failed_erases;
     bring_up();
+    exc_handler_on = 1;
     drain_exceptions(seen, overflow);
     fill_all();
     for (int i = 0; i < int'(num_cmds); i++) begin
@@ -1170,7 +1224,14 @@ module hsw_tb_top
     $display("erase_fail: %0d plane erase failures injected, %0d erase-failure exceptions, %0d erases",
              erase_fail_log.size(), count_code(seen, ExcEraseFail), st_erases);
     if (erase_fail_log.size() == 0) tb_error("erase_fail: no erase failure was injected");
-    if (overflow) tb_error("erase_fail: the exception queue overflowed");
+    if (overflow) tb_error("erase_fail: the exception queue overflowed although the handler popped it at every interrupt");
+    read_stat(StatEraseFails, failed_erases);
+    if (failed_erases != u_flash.erase_fail_ops.size())
+      tb_error($sformatf("erase_fail: %0d failed erases counted (counter 25), the dies failed %0d", failed_erases,
+                         u_flash.erase_fail_ops.size()));
+    if (count_code(seen, ExcEraseFail) != u_flash.erase_fail_ops.size())
+      tb_error($sformatf("erase_fail: %0d erase-failure exceptions for %0d failed erases", count_code(seen, ExcEraseFail),
+                         u_flash.erase_fail_ops.size()));
     foreach (seen[k])
       if (seen[k][31:28] != ExcEraseFail) tb_error($sformatf("erase_fail: unexpected exception 0x%h", seen[k]));
     foreach (erase_fail_log[i]) begin
@@ -1391,7 +1452,8 @@ module hsw_tb_top
       "flat_throughput": test_flat_throughput();
       "trim_urgent": test_trim_urgent();
       "map_throughput_gc": test_map_throughput_gc();
-      "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim": run_fail_test(test_name);
+      "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim", "fail_footer", "fail_pad",
+      "fail_system", "fail_die_block", "fail_soak": run_fail_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
