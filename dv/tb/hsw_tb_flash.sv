@@ -844,7 +844,9 @@ module hsw_tb_flash
   // Kinds of a program by its spares: host or GC data, pad, footer, system (journal or checkpoint) units
   function automatic bit program_kind_is(const ref die_op_t op, input string kind);
     bit host = 0, gc = 0, pad = 0, footer = 0, sys = 0;
-    if (op.hdr.block < 2) return kind == "any" || kind == "anchor";
+    // an anchor whose program fails moves to the next page of its superblock (durability.rst, Anchor), so the anchor
+    // superblocks only fail when aimed at
+    if (op.hdr.block < 2) return kind == "anchor";
     for (int k = 0; k < op.nunits; k++) begin
       spare_t sp = op.units[k].spare;
       case (sp.stype)
@@ -913,8 +915,10 @@ module hsw_tb_flash
           prog_fail_log.push_back({2'(p), 6'(h.die), 12'(h.block), 10'(h.page)});
           plane_res[p] = FopProgramFail;
           overall = FopProgramFail;
-          retired[block_key(h.block, h.die, p)] = 1;
-          fail_hit_sb[h.block] = 1;
+          if (has_footer(h.block)) begin
+            retired[block_key(h.block, h.die, p)] = 1;
+            fail_hit_sb[h.block] = 1;
+          end
         end
       end
       for (int k = 0; k < op.nunits; k++) begin

@@ -366,11 +366,20 @@
     if (dram_log != dram_exc) begin
       tb_error($sformatf("exceptions: %0d DRAM-error exceptions, the DRAM model returned %0d error responses, or their IDs differ",
                          dram_exc.size(), dram_log.size()));
-      for (int i = 0, shown = 0; i < dram_log.size() && i < dram_exc.size() && shown < 4; i++)
-        if (dram_log[i] != dram_exc[i]) begin
-          $display("exceptions: sorted entry %0d, DRAM model 0x%h, exception 0x%h", i, dram_log[i], dram_exc[i]);
-          shown++;
-        end
+      begin
+        int model_n[logic [10:0]];
+        int exc_n[logic [10:0]];
+        foreach (dram_log[i]) model_n[dram_log[i]] = (model_n.exists(dram_log[i]) ? model_n[dram_log[i]] : 0) + 1;
+        foreach (dram_exc[i]) exc_n[dram_exc[i]] = (exc_n.exists(dram_exc[i]) ? exc_n[dram_exc[i]] : 0) + 1;
+        foreach (model_n[v])
+          if (!exc_n.exists(v) || exc_n[v] != model_n[v])
+            $display("exceptions: {write, resp, id} 0x%h returned %0d times by the DRAM model, named by %0d exceptions", v,
+                     model_n[v], exc_n.exists(v) ? exc_n[v] : 0);
+        foreach (exc_n[v])
+          if (!model_n.exists(v))
+            $display("exceptions: {write, resp, id} 0x%h named by %0d exceptions, never returned by the DRAM model", v,
+                     exc_n[v]);
+      end
     end
     foreach (seen[k])
       if (!(seen[k][31:28] inside {ExcUncorrectable, ExcEraseFail, ExcProgramFail, ExcDramError, ExcGcUncorrect}))

@@ -118,7 +118,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   open superblock, so later die-pages of that die are still programmed on the failed block. Both durability
   watermarks are held while any failure is handled. There is no retirement exception, the reserve is not limited to
   failure handling, and a failed footer die-page is not re-placed (`program_fail_stripe`, `fail_later_pages`,
-  `fail_gc_program`, `fail_flush_waits`, `fail_overwrite_trim` fail).
+  `fail_gc_program`, `fail_flush_waits`, `fail_overwrite_trim`, `fail_pad`, `fail_system`, `fail_die_block` fail). When a die loses every plane of its block,
+  the host durability watermark stops and the block hangs (`fail_die_block`).
 - Rebuild reads every replayed superblock page by page. It never reads footers, although they are programmed and
   checked.
 - The credit meter's input for journal, checkpoint and footer units is tied to the pad lane, so those units are not
@@ -174,8 +175,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 - A second FORMAT without a reset leaves the write points holding their open superblocks while the validity tracker
   forgets them (`format_twice` fails).
-- The 16-entry exception queue can overflow under a burst of erase failures or DRAM errors (`erase_fail`,
-  `erase_fail_no_wear_level`, `erase_fail_no_refresh`).
+- When two erases fail close together, the second erase-failure exception repeats the first one's die and block
+  (`erase_fail`). The tests now pop the exception queue at every interrupt, and the queue no longer overflows in them.
+- The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
+  `u_alloc.rpl_hold`), which `doc/interface.rst` does not name as observability points.
+- The footer entry of a slot on a plane dropped after a program failure is only checked to be zero or void, because
+  the specification does not fix its contents. Failures of anchor programs are not injected by any test.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops, and does not check the
