@@ -240,3 +240,7 @@ Not covered yet
 * The flat-throughput runs at 7%, at 28% and through the change from 28% to 7% over-provisioning.
 * Line and branch coverage, SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
 * Reads answered BUFFER_HIT are left out of the end-of-test uniqueness check, because no PPA is seen for them.
+* Failed anchor programs, because no test aims failures at the anchor superblocks.
+* The contents of a footer entry for a slot on a plane dropped after a program failure, beyond being zero or void.
+* The lowest free count after a rebuild, because FREE_COUNT keeps its minimum since format and a rebuild refills the
+  pool from zero.
