@@ -110,12 +110,17 @@ module hsw_tb_flash
   // footer has started. A footer entry of a failed slot is that spare with the void flag.
   fop_unit_t fail_spare[int unsigned];
   bit fail_hit_sb[int unsigned];
+  // A plane whose program failed at page p leaves its open superblock's slot numbering at page p + 2, while the
+  // data die-pages and the footer size stay as at open (key as bad_block)
+  int unsigned drop_page[int unsigned];
   bit footer_started[int unsigned];
   longint unsigned void_checked = 0;
   longint unsigned void_unchecked = 0;
 
-  // Superblock header seen in page 0 since the block's last erase, and the counts of checked headers and anchors
+  // Superblock header seen in page 0 since the block's last erase, the stream of the superblock's last use, and the
+  // counts of checked headers and anchors
   sb_header_t sb_header[int unsigned];
+  stream_e block_stream[int unsigned];
   longint unsigned headers_checked = 0;
   longint unsigned anchors_checked = 0;
 
@@ -291,6 +296,7 @@ module hsw_tb_flash
         if (!die_in_use(d) || !is_data_diepage(block, d, pg)) continue;
         for (int p = 0; p < NumPlanes; p++) begin
           if (!good_plane(block, d, p)) continue;
+          if (drop_page.exists(block_key(block, d, p)) && pg >= drop_page[block_key(block, d, p)]) continue;
           for (int un = 0; un < UnitsPerPage; un++) begin
             int unsigned ppa = make_ppa(block, pg, d, p, un);
             if (slot >= 256 * k && slot < 256 * (k + 1)) begin
@@ -312,15 +318,16 @@ module hsw_tb_flash
                                       sp_slot.stype != SparePad};
                 want = {sp_slot.seq, flags, sp_slot.lba};
                 void_checked++;
-              end else if (retired.exists(block_key(block, d, p)) && fail_hit_sb.exists(block)) begin
-                // a slot on a plane dropped after a program failure, never sent to the die
+              end else if (drop_page.exists(block_key(block, d, p)) && pg + 1 == drop_page[block_key(block, d, p)]) begin
+                // the page after a failure is never programmed on the failed plane: the unit or pad bound there,
+                // with the void flag
                 free_void = 1;
               end
               if (free_void) begin
-                if (entry != '0 && !entry[33]) begin
+                if (!entry[33] || entry[32] == entry[34]) begin
                   bad++;
                   if (bad <= 3)
-                    tb_error($sformatf("flash: footer unit %0d of superblock %0d, entry %0d (PPA 0x%h) on a dropped plane is lba 0x%h flags 0x%h, neither zero nor void",
+                    tb_error($sformatf("flash: footer unit %0d of superblock %0d, entry %0d (PPA 0x%h) on a dropped plane is lba 0x%h flags 0x%h, not a void unit or pad",
                                        k, block, slot, ppa, entry[31:0], entry[63:32]));
                 end
                 void_unchecked++;
@@ -726,6 +733,7 @@ module hsw_tb_flash
         if (sp.stype == SpareData && (sp.stream == StreamGc || sp.stream == StreamCold)) gc_prog = 1;
       end
       check_header_slices(h, op);
+      if (h.page == 0 && op.nunits != 0) block_stream[h.block] = op.units[0].spare.stream;
       if (gc_prog) begin
         gc_start[h.die].push_back(cycle);
         if (gc_start[h.die].size() > 64) void'(gc_start[h.die].pop_front());
@@ -771,6 +779,8 @@ module hsw_tb_flash
       fail_hit_sb.delete(h.block);
       footer_started.delete(h.block);
       retire_at_erase(h.block);
+      for (int d = 0; d < NumDies; d++)
+        for (int p = 0; p < NumPlanes; p++) drop_page.delete(block_key(h.block, d, p));
       for (int p = 0; p < NumPlanes; p++) begin
         if (!h.plane_mask[p]) continue;
         erase_torn.delete(block_key(h.block, h.die, p));
@@ -918,6 +928,7 @@ module hsw_tb_flash
           if (has_footer(h.block)) begin
             retired[block_key(h.block, h.die, p)] = 1;
             fail_hit_sb[h.block] = 1;
+            if (!drop_page.exists(block_key(h.block, h.die, p))) drop_page[block_key(h.block, h.die, p)] = h.page + 2;
           end
         end
       end

@@ -16,6 +16,8 @@
   longint unsigned mon_erase_at[int unsigned];
   longint unsigned mon_crossings = 0;
   longint unsigned mon_rounds_total = 0;
+  longint unsigned mon_sys_releases = 0;
+  longint unsigned mon_anchor_erases = 0;
   longint unsigned mon_prog_fails = 0;
   longint unsigned mon_erase_fails = 0;
   int unsigned mon_spread_max = 0;
@@ -29,15 +31,18 @@
     mon_erase_at.delete();
     mon_crossings = 0;
     mon_rounds_total = 0;
+    mon_sys_releases = 0;
+    mon_anchor_erases = 0;
     mon_spread_max = 0;
     mon_min = 0;
     mon_max = 0;
   endfunction
 
+  // The anchor superblocks 0 and 1 are not in use for data, so ERASE_COUNT leaves them out
   function automatic void mon_update_spread();
     int unsigned lo = '1;
     int unsigned hi = 0;
-    for (int unsigned b = 0; b < geo_blocks; b++) begin
+    for (int unsigned b = 2; b < geo_blocks; b++) begin
       int unsigned n = mon_rounds.exists(b) ? mon_rounds[b] : 0;
       if (n < lo) lo = n;
       if (n > hi) hi = n;
@@ -51,9 +56,14 @@
     if (h.opcode == FopErase) begin
       mon_reads[h.block] = 0;
       mon_erase_at[h.block] = cycle;
-      if (h.die == 0) begin
+      // an anchor switch erases one block of an anchor superblock, and a checkpoint releases closed system
+      // superblocks by erase without a victim pick (durability.rst, Checkpoints, step 9)
+      if (h.die == 0 && h.block < 2) begin
+        mon_anchor_erases++;
+      end else if (h.die == 0) begin
         mon_rounds[h.block] = (mon_rounds.exists(h.block) ? mon_rounds[h.block] : 0) + 1;
         mon_rounds_total++;
+        if (u_flash.block_stream.exists(h.block) && u_flash.block_stream[h.block] == StreamSys) mon_sys_releases++;
         mon_update_spread();
       end
     end else if (h.opcode == FopRead) begin
@@ -311,12 +321,13 @@
       $display("stats: GC met uncorrectable units, so relocations are not matched against GC units read");
     end
 
-    // victims by reason: every victim of the run has been erased once GC is idle
-    expected_victims = mon_rounds_total;
+    // victims by reason: every victim of the run has been erased once GC is idle, and the other erases after format
+    // are checkpoint releases of system superblocks
+    expected_victims = mon_rounds_total - mon_sys_releases;
     read_stat(StatVictims, victims);
     if (victims != expected_victims)
-      tb_error($sformatf("stats: %0d victims, the dies erased %0d superblocks after format", victims,
-                         expected_victims));
+      tb_error($sformatf("stats: %0d victims, the dies erased %0d superblocks after format, %0d of them released system superblocks",
+                         victims, mon_rounds_total, mon_sys_releases));
     reasons = 0;
     for (int r = int'(StatVictimGreedy); r <= int'(StatVictimRefresh); r++) begin
       read_stat(r, value);
@@ -431,3 +442,14 @@
     end
     wait_idle("second drive");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Processes of the exception handler and the reserve check, last in the module so that the random streams of the
+  // processes above stay as they were
+
+  initial forever begin
+    @(posedge clk_i);
+    if (exc_handler_on && rst_ni && irq) exc_pop_all();
+  end
+
+  always @(negedge rst_ni) formatted = 0;

@@ -907,11 +907,6 @@ module hsw_tb_top
     end
   endtask
 
-  initial forever begin
-    @(posedge clk_i);
-    if (exc_handler_on && rst_ni && irq) exc_pop_all();
-  end
-
   // Pop every exception left and hand over what the handler has collected
   task automatic drain_exceptions(ref logic [31:0] seen[$], ref bit overflow);
     exc_pop_all();
@@ -922,8 +917,6 @@ module hsw_tb_top
 
   // The reserve belongs to failure handling (interface.rst, Garbage collection and throttle): without an injected
   // program or erase failure the lowest free count since format stays at or above WM_RESERVE
-  always @(negedge rst_ni) formatted = 0;
-
   task automatic check_reserve(input string where);
     logic [31:0] fc;
     // the lowest free count is kept since format, and a rebuild refills the pool from zero
