@@ -10,6 +10,11 @@ rtl/regs/hsw_stats.sv
 rtl/regs/hsw_regs.sv
 rtl/intake/hsw_intake_credit.sv
 rtl/intake/hsw_intake_pick.sv
+rtl/intake/hsw_intake_insert.sv
+rtl/intake/hsw_intake_map_issue.sv
+rtl/intake/hsw_intake_trim_issue.sv
+rtl/intake/hsw_intake_read_issue.sv
+rtl/intake/hsw_intake_cpl.sv
 rtl/intake/hsw_cmd_intake.sv
 rtl/map/hsw_map_pkg.sv
 rtl/map/hsw_map_waiters.sv

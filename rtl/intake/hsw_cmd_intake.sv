@@ -186,103 +186,38 @@ module hsw_cmd_intake
   );
 
   // ---------------------------------------------------------------------------
-  // Insertion pipeline: I1 range arithmetic, I2 compare with older entries, I3 dependency install
-  logic                       i1_valid_q;
-  slot_t                      i1_slot_q;
-  host_op_e                   i1_op_q;
-  lba_t                       i1_lba_q;
-  logic      [CountWidth-1:0] i1_count_q;
-  logic                       i1_credit_q;
-  slot_vec_t                  i1_older_q;
+  // Insertion pipeline
+  logic      last_valid;
+  slot_t     last_slot;
+  lba_t      last_lba;
+  logic      ins_valid;
+  slot_t     ins_slot;
+  logic      ins_ok;
+  slot_vec_t ins_match;
 
-  logic                       i2_valid_q;
-  slot_t                      i2_slot_q;
-  host_op_e                   i2_op_q;
-  lba_t                       i2_lba_q;
-  lba_t                       i2_last_q;
-  logic                       i2_count_zero_q;
-  logic      [    LbaWidth:0] i2_end_q;
-  logic                       i2_rw_ok_q;
-  slot_vec_t                  i2_older_q;
-
-  logic                       i3_valid_q;
-  slot_t                      i3_slot_q;
-  logic                       i3_ok_q;
-  slot_vec_t                  i3_match_q;
-
-  logic      [    LbaWidth:0] i1_end;
-  logic                       i2_cmd_ok;
-  slot_vec_t                  i2_match;
-  assign i1_end = {1'b0, i1_lba_q} + {1'b0, i1_count_q} - 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      i1_valid_q      <= 1'b0;
-      i1_slot_q       <= '0;
-      i1_op_q         <= HostRead;
-      i1_lba_q        <= '0;
-      i1_count_q      <= '0;
-      i1_credit_q     <= 1'b0;
-      i1_older_q      <= '0;
-      i2_valid_q      <= 1'b0;
-      i2_slot_q       <= '0;
-      i2_op_q         <= HostRead;
-      i2_lba_q        <= '0;
-      i2_last_q       <= '0;
-      i2_count_zero_q <= 1'b0;
-      i2_end_q        <= '0;
-      i2_rw_ok_q      <= 1'b0;
-      i2_older_q      <= '0;
-      i3_valid_q      <= 1'b0;
-      i3_slot_q       <= '0;
-      i3_ok_q         <= 1'b0;
-      i3_match_q      <= '0;
-    end else begin
-      i1_valid_q <= accept && (hcmd_i.opcode != HostFlush);
-      if (accept) begin
-        i1_slot_q   <= free_idx_q;
-        i1_op_q     <= hcmd_i.opcode;
-        i1_lba_q    <= hcmd_i.lba;
-        i1_count_q  <= hcmd_i.count;
-        i1_credit_q <= !is_write_in || write_credited;
-        i1_older_q  <= in_use;
-      end
-
-      i2_valid_q <= i1_valid_q;
-      if (i1_valid_q) begin
-        i2_slot_q       <= i1_slot_q;
-        i2_op_q         <= i1_op_q;
-        i2_lba_q        <= i1_lba_q;
-        i2_last_q       <= (i1_op_q == HostTrim) ? i1_end[LbaWidth-1:0] : i1_lba_q;
-        i2_count_zero_q <= i1_count_q == '0;
-        i2_end_q        <= i1_end;
-        i2_rw_ok_q      <= (i1_lba_q < cfg_i.lba_count) && i1_credit_q;
-        i2_older_q      <= i1_older_q & in_use;
-      end else begin
-        i2_older_q <= i2_older_q & in_use;
-      end
-
-      i3_valid_q <= i2_valid_q;
-      if (i2_valid_q) begin
-        i3_slot_q  <= i2_slot_q;
-        i3_ok_q    <= i2_cmd_ok;
-        i3_match_q <= i2_match & i2_older_q & in_use;
-      end
-    end
-  end
-
-  // I2: range check and overlap with every older entry still pending
-  always_comb begin
-    if (i2_op_q == HostTrim) begin
-      i2_cmd_ok = !i2_count_zero_q && (i2_end_q < {1'b0, cfg_i.lba_count});
-    end else begin
-      i2_cmd_ok = i2_rw_ok_q;
-    end
-    for (int j = 0; j < Slots; j++) begin
-      i2_match[j] = pending_q[j] && !((op_q[j] == HostTrim) && (i2_op_q == HostTrim)) &&
-                    (lba_q[j] <= i2_last_q) && (i2_lba_q <= last_q[j]);
-    end
-  end
+  hsw_intake_insert u_insert (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lba_count_i (cfg_i.lba_count),
+      .accept_i    (accept),
+      .slot_i      (free_idx_q),
+      .op_in_i     (hcmd_i.opcode),
+      .lba_in_i    (hcmd_i.lba),
+      .count_in_i  (hcmd_i.count),
+      .credit_ok_i (!is_write_in || write_credited),
+      .in_use_i    (in_use),
+      .pending_i   (pending_q),
+      .op_i        (op_q),
+      .lba_i       (lba_q),
+      .last_i      (last_q),
+      .last_valid_o(last_valid),
+      .last_slot_o (last_slot),
+      .last_o      (last_lba),
+      .done_valid_o(ins_valid),
+      .done_slot_o (ins_slot),
+      .done_ok_o   (ins_ok),
+      .done_match_o(ins_match)
+  );
 
   // ---------------------------------------------------------------------------
   // Issue: map ops
@@ -302,252 +237,59 @@ module hsw_cmd_intake
     end
   end
 
-  // Map issue in two lanes, reads and writes, each with a select and an output register. A write that waits
-  // for a slot would otherwise hold the single map port, and every read behind it would wait for GC with it.
-  localparam int unsigned LaneRead = 0;
-  localparam int unsigned LaneWrite = 1;
-  localparam int unsigned Lanes = 2;
-  localparam int unsigned WriteStallLimit = 4;
-
-  slot_vec_t [Lanes-1:0] lane_elig;
-  logic      [Lanes-1:0] lane_pick_valid;
-  slot_t     [Lanes-1:0] lane_pick_idx;
-  logic      [Lanes-1:0] lane_pick;
-  logic      [Lanes-1:0] lane_sel_valid_q;
-  slot_t     [Lanes-1:0] lane_sel_idx_q;
-  logic      [Lanes-1:0] lane_out_valid_q;
-  map_req_t  [Lanes-1:0] lane_out_q;
-  logic      [Lanes-1:0] lane_out_free;
-  logic      [Lanes-1:0] lane_sel_move;
-  logic      [Lanes-1:0] lane_in_window;
-  logic      [Lanes-1:0] lane_ready;
-  logic      [Lanes-1:0] lane_sent;
-  logic                  port_lane;
-  logic                  read_held_q;
-  logic      [      2:0] write_stall_q;
+  slot_vec_t read_elig;
+  slot_vec_t write_elig;
+  slot_vec_t map_pick_oh;
+  slot_vec_t trim_pick_oh;
+  slot_vec_t hrd_pick_oh;
 
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
-      lane_elig[LaneRead][i]  = map_elig[i] && (op_q[i] == HostRead);
-      lane_elig[LaneWrite][i] = map_elig[i] && (op_q[i] == HostWrite);
+      read_elig[i]  = map_elig[i] && (op_q[i] == HostRead);
+      write_elig[i] = map_elig[i] && (op_q[i] == HostWrite);
     end
   end
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    assign lane_out_free[l] = !lane_out_valid_q[l] || lane_sent[l];
-    assign lane_sel_move[l] = lane_sel_valid_q[l] && lane_out_free[l];
-    assign lane_pick[l] = lane_pick_valid[l] && (!lane_sel_valid_q[l] || lane_sel_move[l]);
-
-    hsw_intake_pick #(
-        .Count(Slots)
-    ) u_map_pick (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (lane_elig[l]),
-        .take_i (lane_pick[l]),
-        .valid_o(lane_pick_valid[l]),
-        .idx_o  (lane_pick_idx[l])
-    );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lane_sel_valid_q[l] <= 1'b0;
-        lane_sel_idx_q[l]   <= '0;
-        lane_out_valid_q[l] <= 1'b0;
-        lane_out_q[l]       <= '0;
-      end else begin
-        if (lane_pick[l]) begin
-          lane_sel_valid_q[l] <= 1'b1;
-          lane_sel_idx_q[l]   <= lane_pick_idx[l];
-        end else if (lane_sel_move[l]) begin
-          lane_sel_valid_q[l] <= 1'b0;
-        end
-        if (lane_out_free[l]) begin
-          lane_out_valid_q[l] <= lane_sel_valid_q[l];
-          if (lane_sel_valid_q[l]) begin
-            lane_out_q[l].op         <= (l == LaneWrite) ? MapExchange : MapRead;
-            lane_out_q[l].lba        <= lba_q[lane_sel_idx_q[l]];
-            lane_out_q[l].expect_ppa <= '0;
-            lane_out_q[l].stream     <= StreamHost;
-            lane_out_q[l].handle     <= handle_q[lane_sel_idx_q[l]];
-            lane_out_q[l].fua        <= (l == LaneWrite) && fua_q[lane_sel_idx_q[l]];
-            lane_out_q[l].id         <= MapReqIdWidth'(lane_sel_idx_q[l]);
-          end
-        end
-      end
-    end
-
-    // An op whose LBA lies in the unwalked part of an active trim window is held in its lane
-    always_comb begin
-      lane_in_window[l] = 1'b0;
-      for (int w = 0; w < TrimWindows; w++) begin
-        lane_in_window[l] |= trim_win_i[w].active && (lane_out_q[l].lba >= trim_win_i[w].cursor) &&
-                             (lane_out_q[l].lba <= trim_win_i[w].last);
-      end
-    end
-
-    assign lane_ready[l] = lane_out_valid_q[l] && !lane_in_window[l];
-    assign lane_sent[l]  = lane_ready[l] && (port_lane == 1'(l)) && map_req_ready_i;
-  end
-
-  // Port choice. A read on the port stays until taken. A write goes first, but once it has waited
-  // WriteStallLimit cycles (no slot or no record credit behind the port) a waiting read may take the port;
-  // an EXCHANGE may be withdrawn this way, a READ never.
-  always_comb begin
-    if (read_held_q) begin
-      port_lane = 1'(LaneRead);
-    end else if (lane_ready[LaneWrite] &&
-                 (!lane_ready[LaneRead] || (write_stall_q < 3'(WriteStallLimit)))) begin
-      port_lane = 1'(LaneWrite);
-    end else begin
-      port_lane = 1'(LaneRead);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_held_q   <= 1'b0;
-      write_stall_q <= '0;
-    end else begin
-      read_held_q <= lane_ready[LaneRead] && (port_lane == 1'(LaneRead)) && !map_req_ready_i;
-      if (lane_sent[LaneWrite] || !lane_ready[LaneWrite]) begin
-        write_stall_q <= '0;
-      end else if (lane_sent[LaneRead]) begin
-        write_stall_q <= 3'(WriteStallLimit - 1);
-      end else if ((port_lane == 1'(LaneWrite)) && (write_stall_q < 3'(WriteStallLimit))) begin
-        write_stall_q <= write_stall_q + 3'd1;
-      end
-    end
-  end
-
-  assign map_req_valid_o = lane_ready[port_lane];
-  assign map_req_o = lane_out_q[port_lane];
+  hsw_intake_map_issue u_map_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_elig_i    (read_elig),
+      .write_elig_i   (write_elig),
+      .lba_i          (lba_q),
+      .handle_i       (handle_q),
+      .fua_i          (fua_q),
+      .trim_win_i     (trim_win_i),
+      .map_req_valid_o(map_req_valid_o),
+      .map_req_ready_i(map_req_ready_i),
+      .map_req_o      (map_req_o),
+      .taken_o        (map_pick_oh)
+  );
 
   // Issue: trims
-  logic      trim_pick_valid;
-  slot_t     trim_pick_idx;
-  logic      trim_pick;
-  logic      trim_sel_valid_q;
-  slot_t     trim_sel_idx_q;
-  logic      trim_range_valid_q;
-  lba_t      trim_range_lba_q;
-  lba_t      trim_range_last_q;
-  slot_t     trim_range_idx_q;
-  logic      trim_out_valid_q;
-  trim_req_t trim_out_q;
-  logic      trim_out_free;
-  logic      trim_range_free;
-  logic      trim_sel_move;
-
-  // The selected trim's range is registered before its count is formed, to keep the 64-way select and the
-  // subtract in separate cycles
-  assign trim_out_free   = !trim_out_valid_q || trim_req_ready_i;
-  assign trim_range_free = !trim_range_valid_q || trim_out_free;
-  assign trim_sel_move   = trim_sel_valid_q && trim_range_free;
-  assign trim_pick = trim_pick_valid && (!trim_sel_valid_q || trim_sel_move);
-
-  hsw_intake_pick #(
-      .Count(Slots)
-  ) u_trim_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (trim_elig),
-      .take_i (trim_pick),
-      .valid_o(trim_pick_valid),
-      .idx_o  (trim_pick_idx)
+  hsw_intake_trim_issue u_trim_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .elig_i          (trim_elig),
+      .lba_i           (lba_q),
+      .last_i          (last_q),
+      .trim_req_valid_o(trim_req_valid_o),
+      .trim_req_ready_i(trim_req_ready_i),
+      .trim_req_o      (trim_req_o),
+      .taken_o         (trim_pick_oh)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trim_sel_valid_q <= 1'b0;
-      trim_sel_idx_q   <= '0;
-      trim_range_valid_q <= 1'b0;
-      trim_range_lba_q   <= '0;
-      trim_range_last_q  <= '0;
-      trim_range_idx_q   <= '0;
-      trim_out_valid_q <= 1'b0;
-      trim_out_q       <= '0;
-    end else begin
-      if (trim_pick) begin
-        trim_sel_valid_q <= 1'b1;
-        trim_sel_idx_q   <= trim_pick_idx;
-      end else if (trim_sel_move) begin
-        trim_sel_valid_q <= 1'b0;
-      end
-      if (trim_range_free) begin
-        trim_range_valid_q <= trim_sel_valid_q;
-        if (trim_sel_valid_q) begin
-          trim_range_lba_q  <= lba_q[trim_sel_idx_q];
-          trim_range_last_q <= last_q[trim_sel_idx_q];
-          trim_range_idx_q  <= trim_sel_idx_q;
-        end
-      end
-      if (trim_out_free) begin
-        trim_out_valid_q <= trim_range_valid_q;
-        if (trim_range_valid_q) begin
-          trim_out_q.lba    <= trim_range_lba_q;
-          trim_out_q.count  <= trim_range_last_q - trim_range_lba_q + 1'b1;
-          trim_out_q.cmd_id <= trim_range_idx_q;
-        end
-      end
-    end
-  end
-
-  assign trim_req_valid_o = trim_out_valid_q;
-  assign trim_req_o = trim_out_q;
 
   // Issue: host reads that missed staging
-  logic           hrd_pick_valid;
-  slot_t          hrd_pick_idx;
-  logic           hrd_pick;
-  logic           hrd_sel_valid_q;
-  slot_t          hrd_sel_idx_q;
-  logic           hrd_out_valid_q;
-  host_read_req_t hrd_out_q;
-  logic           hrd_out_free;
-  logic           hrd_sel_move;
-
-  assign hrd_out_free = !hrd_out_valid_q || hrd_ready_i;
-  assign hrd_sel_move = hrd_sel_valid_q && hrd_out_free;
-  assign hrd_pick = hrd_pick_valid && (!hrd_sel_valid_q || hrd_sel_move);
-
-  hsw_intake_pick #(
-      .Count(Slots)
-  ) u_hrd_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (hrd_elig),
-      .take_i (hrd_pick),
-      .valid_o(hrd_pick_valid),
-      .idx_o  (hrd_pick_idx)
+  hsw_intake_read_issue u_read_issue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .elig_i     (hrd_elig),
+      .ppa_i      (ppa_q),
+      .handle_i   (handle_q),
+      .hrd_valid_o(hrd_valid_o),
+      .hrd_ready_i(hrd_ready_i),
+      .hrd_o      (hrd_o),
+      .taken_o    (hrd_pick_oh)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hrd_sel_valid_q <= 1'b0;
-      hrd_sel_idx_q   <= '0;
-      hrd_out_valid_q <= 1'b0;
-      hrd_out_q       <= '0;
-    end else begin
-      if (hrd_pick) begin
-        hrd_sel_valid_q <= 1'b1;
-        hrd_sel_idx_q   <= hrd_pick_idx;
-      end else if (hrd_sel_move) begin
-        hrd_sel_valid_q <= 1'b0;
-      end
-      if (hrd_out_free) begin
-        hrd_out_valid_q <= hrd_sel_valid_q;
-        if (hrd_sel_valid_q) begin
-          hrd_out_q.ppa        <= ppa_q[hrd_sel_idx_q];
-          hrd_out_q.buf_handle <= handle_q[hrd_sel_idx_q];
-          hrd_out_q.cmd_id     <= hrd_sel_idx_q;
-        end
-      end
-    end
-  end
-
-  assign hrd_valid_o = hrd_out_valid_q;
-  assign hrd_o = hrd_out_q;
 
   // ---------------------------------------------------------------------------
   // Map responses and staging lookup
@@ -637,79 +379,29 @@ module hsw_cmd_intake
 
   // ---------------------------------------------------------------------------
   // Completions and buffer releases
-  logic      cpl_pick_valid;
-  slot_t     cpl_pick_idx;
-  logic      cpl_pick;
-  logic      cpl_sel_valid_q;
-  slot_t     cpl_sel_idx_q;
-  logic      out_valid_q;
-  host_cpl_t out_q;
-  logic      out_cmd_q;
-  slot_t     out_idx_q;
-  logic      out_take;
-  logic      prefer_release_q;
-  logic      load_release;
-  logic      load_cmd;
+  slot_vec_t cpl_pick_oh;
   logic      cmd_left;
+  slot_t     out_idx;
 
-  assign out_take = !out_valid_q || hcpl_ready_i;
-  assign load_release = out_take && rel_valid_i && (!cpl_sel_valid_q || prefer_release_q);
-  assign load_cmd = out_take && cpl_sel_valid_q && !load_release;
-  assign rel_ready_o = load_release;
-  assign cpl_pick = cpl_pick_valid && (!cpl_sel_valid_q || load_cmd);
-  assign cmd_left = out_valid_q && hcpl_ready_i && out_cmd_q;
-
-  hsw_intake_pick #(
-      .Count(Slots)
-  ) u_cpl_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (cpl_elig),
-      .take_i (cpl_pick),
-      .valid_o(cpl_pick_valid),
-      .idx_o  (cpl_pick_idx)
+  hsw_intake_cpl u_cpl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .elig_i      (cpl_elig),
+      .tag_i       (tag_q),
+      .status_i    (status_q),
+      .handle_i    (handle_q),
+      .rel_valid_i (rel_valid_i),
+      .rel_ready_o (rel_ready_o),
+      .rel_handle_i(rel_handle_i),
+      .hcpl_valid_o(hcpl_valid_o),
+      .hcpl_ready_i(hcpl_ready_i),
+      .hcpl_o      (hcpl_o),
+      .taken_o     (cpl_pick_oh),
+      .cmd_left_o  (cmd_left),
+      .left_idx_o  (out_idx)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_sel_valid_q  <= 1'b0;
-      cpl_sel_idx_q    <= '0;
-      out_valid_q      <= 1'b0;
-      out_q            <= '0;
-      out_cmd_q        <= 1'b0;
-      out_idx_q        <= '0;
-      prefer_release_q <= 1'b0;
-    end else begin
-      if (cpl_pick) begin
-        cpl_sel_valid_q <= 1'b1;
-        cpl_sel_idx_q   <= cpl_pick_idx;
-      end else if (load_cmd) begin
-        cpl_sel_valid_q <= 1'b0;
-      end
-      if (out_take) begin
-        out_valid_q <= load_release || load_cmd;
-        out_cmd_q   <= load_cmd;
-        if (load_release) begin
-          out_q.kind       <= CplBufRelease;
-          out_q.tag        <= '0;
-          out_q.status     <= StatusOk;
-          out_q.buf_handle <= rel_handle_i;
-          prefer_release_q <= 1'b0;
-        end else if (load_cmd) begin
-          out_q.kind       <= CplCmdDone;
-          out_q.tag        <= tag_q[cpl_sel_idx_q];
-          out_q.status     <= status_q[cpl_sel_idx_q];
-          out_q.buf_handle <= handle_q[cpl_sel_idx_q];
-          out_idx_q        <= cpl_sel_idx_q;
-          prefer_release_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign hcpl_valid_o = out_valid_q;
-  assign hcpl_o = out_q;
-  assign write_done = cmd_left && credited_q[out_idx_q];
+  assign write_done = cmd_left && credited_q[out_idx];
 
   // ---------------------------------------------------------------------------
   // Copy done: tag compare, then unpin and retire
@@ -786,11 +478,7 @@ module hsw_cmd_intake
   // ---------------------------------------------------------------------------
   // Table update
   slot_vec_t accept_oh;
-  slot_vec_t i3_oh;
-  slot_vec_t map_pick_oh;
-  slot_vec_t trim_pick_oh;
-  slot_vec_t hrd_pick_oh;
-  slot_vec_t cpl_pick_oh;
+  slot_vec_t ins_oh;
   slot_vec_t rsp_oh;
   slot_vec_t lk_oh;
   slot_vec_t hrd_cpl_oh;
@@ -800,27 +488,19 @@ module hsw_cmd_intake
   slot_vec_t pending_d;
 
   assign accept_oh = slot_onehot(accept, free_idx_q);
-  assign i3_oh = slot_onehot(i3_valid_q, i3_slot_q);
-  assign map_pick_oh = slot_onehot(
-      lane_pick[LaneRead], lane_pick_idx[LaneRead]
-  ) | slot_onehot(
-      lane_pick[LaneWrite], lane_pick_idx[LaneWrite]
-  );
-  assign trim_pick_oh = slot_onehot(trim_pick, trim_pick_idx);
-  assign hrd_pick_oh = slot_onehot(hrd_pick, hrd_pick_idx);
-  assign cpl_pick_oh = slot_onehot(cpl_pick, cpl_pick_idx);
+  assign ins_oh = slot_onehot(ins_valid, ins_slot);
   assign rsp_oh = slot_onehot(map_rsp_valid_i, rsp_idx);
   assign lk_oh = slot_onehot(lookup_rsp_valid_i, lk_idx);
   assign hrd_cpl_oh = slot_onehot(hrd_cpl_valid_i, hrd_idx);
   assign trim_done_oh = slot_onehot(trim_done_valid_i, trim_done_cmd_i);
   assign dur_oh = slot_onehot(dur_done, scan_idx_q);
-  assign left_oh = slot_onehot(cmd_left, out_idx_q);
+  assign left_oh = slot_onehot(cmd_left, out_idx);
 
   always_comb begin
     pending_d = pending_q;
     pending_d &= ~rsp_oh;
     pending_d &= ~trim_done_oh;
-    if (i3_valid_q && !i3_ok_q) pending_d &= ~i3_oh;
+    if (ins_valid && !ins_ok) pending_d &= ~ins_oh;
     if (accept) pending_d[free_idx_q] = hcmd_i.opcode != HostFlush;
   end
 
@@ -836,14 +516,14 @@ module hsw_cmd_intake
 
       for (int i = 0; i < Slots; i++) begin
         dep_q[i] <= dep_q[i] & pending_d;
-        if (i3_oh[i]) dep_q[i] <= i3_match_q & pending_d;
+        if (ins_oh[i]) dep_q[i] <= ins_match & pending_d;
 
         if (accept_oh[i]) begin
           state_q[i]    <= (hcmd_i.opcode == HostFlush) ? StDurable : StNew;
           credited_q[i] <= is_write_in && write_credited;
           hold_q[i]     <= 1'b0;
         end
-        if (i3_oh[i]) state_q[i] <= i3_ok_q ? StWait : StCplReady;
+        if (ins_oh[i]) state_q[i] <= ins_ok ? StWait : StCplReady;
         if (map_pick_oh[i]) state_q[i] <= StMapWait;
         if (trim_pick_oh[i]) state_q[i] <= StTrimWait;
         if (hrd_pick_oh[i]) state_q[i] <= StHrdSent;
@@ -863,7 +543,7 @@ module hsw_cmd_intake
         if (trim_done_oh[i]) state_q[i] <= StCplReady;
         if (dur_oh[i]) state_q[i] <= StCplReady;
         if (left_oh[i]) begin
-          if (out_q.status == StatusBufferHit) begin
+          if (hcpl_o.status == StatusBufferHit) begin
             state_q[i] <= StCopyWait;
           end else begin
             state_q[i] <= StFree;
@@ -891,8 +571,8 @@ module hsw_cmd_intake
         seq_q[i]    <= seq_cur_i;
         status_q[i] <= StatusOk;
       end
-      if (i2_valid_q && (i2_slot_q == slot_t'(i))) last_q[i] <= i2_last_q;
-      if (i3_oh[i] && !i3_ok_q) status_q[i] <= StatusInvalid;
+      if (last_valid && (last_slot == slot_t'(i))) last_q[i] <= last_lba;
+      if (ins_oh[i] && !ins_ok) status_q[i] <= StatusInvalid;
       if (rsp_oh[i]) begin
         if (rsp_read) ppa_q[i] <= map_rsp_i.old_ppa;
         if (rsp_write) seq_q[i] <= map_rsp_i.seq;
@@ -948,15 +628,6 @@ module hsw_cmd_intake
   `HSW_ASSERT(TrimDoneForTrim, trim_done_valid_i |-> state_q[trim_done_cmd_i] == StTrimWait)
   `HSW_ASSERT(CopyDoneMatchesOne, copy_match_valid_q |-> $onehot(copy_match_q))
   `HSW_ASSERT(ExchangeLanded, rsp_write |-> map_rsp_i.landed)
-  `HSW_ASSERT_HANDSHAKE(HcplHandshake, hcpl_valid_o, hcpl_ready_i, hcpl_o)
-  // A READ stays on the map port until taken; a waiting EXCHANGE may give the port to a READ
-  `HSW_ASSERT(
-      MapReadHeld,
-      map_req_valid_o && !map_req_ready_i && (map_req_o.op == MapRead) |=> map_req_valid_o && $stable
-      (map_req_o))
-  `HSW_ASSERT_HANDSHAKE(TrimReqHandshake, trim_req_valid_o, trim_req_ready_i, trim_req_o)
-  `HSW_ASSERT_HANDSHAKE(HrdHandshake, hrd_valid_o, hrd_ready_i, hrd_o)
-  `HSW_ASSERT_HANDSHAKE(RelHandshake, rel_valid_i, rel_ready_o, rel_handle_i)
   `HSW_ASSERT_KNOWN(HcmdValidKnown, hcmd_valid_i)
   `HSW_ASSERT_KNOWN(MapRspValidKnown, map_rsp_valid_i)
   `HSW_ASSERT_KNOWN(HcplReadyKnown, hcpl_ready_i)
