@@ -20,6 +20,9 @@ rtl/map/hsw_map_pkg.sv
 rtl/map/hsw_map_waiters.sv
 rtl/map/hsw_map_dram.sv
 rtl/map/hsw_map_banks.sv
+rtl/map/hsw_map_mshr.sv
+rtl/map/hsw_map_lines.sv
+rtl/map/hsw_map_exec.sv
 rtl/map/hsw_map_cache.sv
 rtl/map/hsw_map_clean.sv
 rtl/map/hsw_map_update.sv

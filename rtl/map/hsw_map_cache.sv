@@ -65,7 +65,6 @@ module hsw_map_cache
   localparam int unsigned FillCountWidth = MapFillIdWidth + 1;
 
   typedef logic [Ways-1:0][MapTagWidth-1:0] tag_row_t;
-  typedef logic [Ways-1:0][MapAgeWidth-1:0] age_row_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -101,43 +100,7 @@ module hsw_map_cache
   logic s3_same_set_q;
   logic s3_same_line_q;
 
-  logic s4_valid_q;
-  map_slot_e s4_slot_q;
-  map_cache_op_t s4_op_q;
-  map_way_t s4_way_q;
-  logic s4_hit_q;
-  map_stamp_t s4_stamp_q;
-  logic s4_evict_q;
-  map_wb_id_t s4_wb_q;
-  map_fill_id_t s4_fid_q;
   logic s3_clean_range_q;
-
-  logic s5_valid_q;
-  map_slot_e s5_slot_q;
-  map_cache_op_t s5_op_q;
-  map_way_t s5_way_q;
-  logic s5_hit_q;
-  map_stamp_t s5_stamp_q;
-  map_line_t s5_line_q;
-  map_wb_id_t s5_wb_q;
-
-  logic s6_valid_q;
-  map_slot_e s6_slot_q;
-  map_cache_op_t s6_op_q;
-  map_way_t s6_way_q;
-  logic s6_hit_q;
-  map_stamp_t s6_stamp_q;
-  map_line_t s6_line_q;
-  ppa_t s6_old_q;
-  logic s6_landed_q;
-  logic s6_write_q;
-  map_wb_id_t s6_wb_q;
-
-  // Line state
-  logic [Ways-1:0] valid_q[Sets];
-  logic [Ways-1:0] dirty_q[Sets];
-  logic [Ways-1:0] lock_q[Sets];
-  age_row_t age_q[Sets];
 
   // Recent allocations, for the stages that read state before they were made
   logic tag_alloc_q;
@@ -150,8 +113,9 @@ module hsw_map_cache
   // MSHR table
   logic [MapMshrs-1:0] mshr_alive_q;
   logic [MapMshrs-1:0] mshr_replaying_q;
-  map_line_addr_t mshr_line_q[MapMshrs];
-  map_way_t mshr_way_q[MapMshrs];
+  map_mshr_id_t mshr_pick;
+  map_way_t s3_mshr_way;
+  map_line_addr_t install_line;
   logic [MshrCountWidth-1:0] mshr_used_q;
   logic [FillCountWidth-1:0] fills_outstanding_q;
 
@@ -186,7 +150,6 @@ module hsw_map_cache
   );
 
   logic fill_push;
-  map_mshr_id_t mshr_pick;
   logic fill_issue;
   logic fill_return;
   logic install_valid;
@@ -200,7 +163,14 @@ module hsw_map_cache
   map_wb_id_t wb_pick;
   logic wb_alloc;
   map_line_addr_t wb_alloc_line;
-  map_line_t s4_raw_line;
+  logic fill_release;
+  map_fill_id_t fill_release_fid;
+  logic evict_valid;
+  map_wb_id_t evict_wb;
+  map_line_t evict_line;
+  logic clean_data_valid;
+  map_wb_id_t clean_data_wb;
+  map_line_t clean_data;
 
   hsw_map_dram u_dram (
       .clk_i              (clk_i),
@@ -220,18 +190,18 @@ module hsw_map_cache
       .fill_read_i        (fill_read),
       .fill_read_fid_i    (s3_fid_q),
       .fill_rdata_o       (fill_rdata),
-      .fill_release_i     (s4_valid_q && s4_slot_q == SlotInstall),
-      .fill_release_fid_i (s4_fid_q),
+      .fill_release_i     (fill_release),
+      .fill_release_fid_i (fill_release_fid),
       .wb_free_count_o    (wb_free_count),
       .wb_pick_o          (wb_pick),
       .wb_alloc_i         (wb_alloc),
       .wb_alloc_line_i    (wb_alloc_line),
-      .wb_data_valid_i    (s4_valid_q && s4_evict_q),
-      .wb_data_id_i       (s4_wb_q),
-      .wb_data_i          (s4_raw_line),
-      .clean_data_valid_i (s6_valid_q && s6_slot_q == SlotClean),
-      .clean_data_id_i    (s6_wb_q),
-      .clean_data_i       (s6_line_q),
+      .wb_data_valid_i    (evict_valid),
+      .wb_data_id_i       (evict_wb),
+      .wb_data_i          (evict_line),
+      .clean_data_valid_i (clean_data_valid),
+      .clean_data_id_i    (clean_data_wb),
+      .clean_data_i       (clean_data),
       .track_valid_o      (wb_open_o),
       .dram_req_valid_o   (dram_req_valid_o),
       .dram_req_ready_i   (dram_req_ready_i),
@@ -303,7 +273,7 @@ module hsw_map_cache
         end else if (install_take) begin
           p1_slot_q   <= SlotInstall;
           p1_op_q     <= '0;
-          p1_op_q.lba <= {mshr_line_q[install_mshr], {MapEntryIdxWidth{1'b0}}};
+          p1_op_q.lba <= {install_line, {MapEntryIdxWidth{1'b0}}};
           p1_mshr_q   <= install_mshr;
           p1_fid_q    <= install_fid;
         end else if (clean_take) begin
@@ -354,9 +324,6 @@ module hsw_map_cache
     for (int w = 0; w < Ways; w++) begin
       s2_hit[w] = s2_tags[w] == lba_tag(s2_op_q.lba);
     end
-    for (int i = 0; i < MapMshrs; i++) begin
-      s2_match[i] = mshr_alive_q[i] && mshr_line_q[i] == lba_line(s2_op_q.lba);
-    end
   end
 
   // Clean range test on the line now in the swept way
@@ -374,7 +341,6 @@ module hsw_map_cache
   logic [Ways-1:0] s3_valid_ways;
   logic [Ways-1:0] s3_dirty_ways;
   logic [Ways-1:0] s3_lock_ways;
-  age_row_t s3_ages;
   logic [Ways-1:0] s3_hit_ways;
   logic s3_fire;
   logic s3_chain;
@@ -394,11 +360,6 @@ module hsw_map_cache
     if (mshr_alloc_q && s3_same_line_q) s3_match[mshr_alloc_id_q] = 1'b1;
   end
 
-  assign clean_row_o   = valid_q[clean_set_i] & dirty_q[clean_set_i];
-  assign s3_valid_ways = valid_q[s3_set];
-  assign s3_dirty_ways = dirty_q[s3_set];
-  assign s3_lock_ways  = lock_q[s3_set];
-  assign s3_ages       = age_q[s3_set];
   assign s3_hit_ways   = s3_hit & s3_valid_ways;
   assign s3_fire       = s3_valid_q && front_go;
   assign s3_chain      = |s3_match;
@@ -417,42 +378,8 @@ module hsw_map_cache
 
   // Victim for an install: never a line with waiters still replaying, nor one an op ahead is working on
   logic [Ways-1:0] busy_ways;
-  logic [Ways-1:0] candidates;
-  logic [Ways-1:0] free_candidates;
   logic victim_found;
   map_way_t victim_way;
-  logic [MapWayWidth-1:0] rotate;
-
-  always_comb begin
-    busy_ways = '0;
-    if (s4_valid_q && lba_set(s4_op_q.lba) == s3_set) busy_ways[s4_way_q] = 1'b1;
-    if (s5_valid_q && lba_set(s5_op_q.lba) == s3_set) busy_ways[s5_way_q] = 1'b1;
-    if (s6_valid_q && lba_set(s6_op_q.lba) == s3_set) busy_ways[s6_way_q] = 1'b1;
-  end
-
-  assign candidates = ~s3_lock_ways & ~busy_ways;
-  assign free_candidates = candidates & ~s3_valid_ways;
-  assign rotate = s3_set[1:0] ^ s3_set[3:2] ^ s3_set[5:4] ^ s3_set[7:6];
-
-  // Empty ways first, starting from a set hash so that sparse sets spread over the banks; else the oldest
-  always_comb begin
-    map_way_t rotated;
-    victim_found = |candidates;
-    victim_way   = '0;
-    rotated      = '0;
-    if (|free_candidates) begin
-      for (int k = Ways - 1; k >= 0; k--) begin
-        rotated = rotate + map_way_t'(k);
-        if (free_candidates[rotated]) victim_way = rotated;
-      end
-    end else begin
-      for (int a = 0; a < Ways; a++) begin
-        for (int w = 0; w < Ways; w++) begin
-          if (candidates[w] && s3_ages[w] == MapAgeWidth'(a)) victim_way = map_way_t'(w);
-        end
-      end
-    end
-  end
 
   // Decisions
   logic s3_is_issue;
@@ -504,7 +431,7 @@ module hsw_map_cache
   always_comb begin
     unique case (s3_slot_q)
       SlotInstall: s3_way = victim_way;
-      SlotReplay:  s3_way = mshr_way_q[s3_mshr_q];
+      SlotReplay:  s3_way = s3_mshr_way;
       SlotClean:   s3_way = s3_op_q.way;
       default:     s3_way = s3_hit_way;
     endcase
@@ -514,13 +441,6 @@ module hsw_map_cache
 
   assign stat_hit_o = s3_hit_go;
   assign stat_miss_o = append_valid;
-
-  always_comb begin
-    mshr_pick = '0;
-    for (int i = MapMshrs - 1; i >= 0; i--) begin
-      if (!mshr_alive_q[i]) mshr_pick = map_mshr_id_t'(i);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Front pipeline registers
@@ -595,29 +515,32 @@ module hsw_map_cache
   // ---------------------------------------------------------------------------
   // MSHR table
 
+  hsw_map_mshr u_mshr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_i       (s3_miss_alloc),
+      .alloc_line_i  (lba_line(s3_op_q.lba)),
+      .pick_o        (mshr_pick),
+      .cur_mshr_i    (s3_mshr_q),
+      .cur_valid_i   (s3_valid_q && (s3_is_replay || s3_is_install)),
+      .install_i     (s3_install_go),
+      .install_way_i (victim_way),
+      .retire_i      (pass_last),
+      .cur_way_o     (s3_mshr_way),
+      .fill_valid_i  (install_take),
+      .fill_mshr_i   (install_mshr),
+      .fill_line_o   (install_line),
+      .compare_line_i(lba_line(s2_op_q.lba)),
+      .match_o       (s2_match),
+      .alive_o       (mshr_alive_q),
+      .replaying_o   (mshr_replaying_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mshr_alive_q        <= '0;
-      mshr_replaying_q    <= '0;
       mshr_used_q         <= '0;
       fills_outstanding_q <= '0;
-      for (int i = 0; i < MapMshrs; i++) begin
-        mshr_line_q[i] <= '0;
-        mshr_way_q[i]  <= '0;
-      end
     end else begin
-      if (s3_miss_alloc) begin
-        mshr_alive_q[mshr_pick] <= 1'b1;
-        mshr_line_q[mshr_pick]  <= lba_line(s3_op_q.lba);
-      end
-      if (s3_install_go) begin
-        mshr_replaying_q[s3_mshr_q] <= 1'b1;
-        mshr_way_q[s3_mshr_q]       <= victim_way;
-      end
-      if (pass_last) begin
-        mshr_alive_q[s3_mshr_q]     <= 1'b0;
-        mshr_replaying_q[s3_mshr_q] <= 1'b0;
-      end
       mshr_used_q <= mshr_used_q + MshrCountWidth'(s3_miss_alloc) - MshrCountWidth'(pass_last);
       fills_outstanding_q <= fills_outstanding_q + FillCountWidth'(fill_issue)
                              - FillCountWidth'(fill_return);
@@ -627,237 +550,88 @@ module hsw_map_cache
   // ---------------------------------------------------------------------------
   // Line state: valid, dirty, lock and age
 
-  map_set_t s6_set;
-  logic s6_dirty;
-  assign s6_set   = lba_set(s6_op_q.lba);
-  assign s6_dirty = s6_valid_q && s6_write_q && s6_slot_q inside {SlotIssue, SlotReplay};
+  logic mark_dirty;
+  logic mark_clean;
+  map_set_t mark_set;
+  map_way_t mark_way;
 
-  age_row_t s3_ages_next;
-  always_comb begin
-    s3_ages_next = s3_ages;
-    for (int w = 0; w < Ways; w++) begin
-      if (s3_ages[w] < s3_ages[s3_way]) s3_ages_next[w] = s3_ages[w] + 1'b1;
-    end
-    s3_ages_next[s3_way] = '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < Sets; s++) begin
-        valid_q[s] <= '0;
-        dirty_q[s] <= '0;
-        lock_q[s]  <= '0;
-        for (int w = 0; w < Ways; w++) begin
-          age_q[s][w] <= MapAgeWidth'(w);
-        end
-      end
-    end else begin
-      if (s3_touch) age_q[s3_set] <= s3_ages_next;
-      if (s3_install_go) begin
-        valid_q[s3_set][victim_way] <= 1'b1;
-        dirty_q[s3_set][victim_way] <= 1'b0;
-        lock_q[s3_set][victim_way]  <= 1'b1;
-      end
-      if (pass_last) lock_q[s3_set][mshr_way_q[s3_mshr_q]] <= 1'b0;
-      if (s6_dirty) dirty_q[s6_set][s6_way_q] <= 1'b1;
-      if (s6_valid_q && s6_slot_q == SlotClean) dirty_q[s6_set][s6_way_q] <= 1'b0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Data banks and write buffers
-
-  map_line_t s6_merged;
-  map_set_t s4_set;
-  map_set_t s5_set;
-  logic s5_may_write;
-  logic stall_next;
-
-  assign s4_set = lba_set(s4_op_q.lba);
-  assign s5_set = lba_set(s5_op_q.lba);
-
-  hsw_map_banks u_banks (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .read_i       (s3_read),
-      .read_way_i   (s3_way),
-      .read_set_i   (s3_set),
-      .lookup_way_i (s4_way_q),
-      .lookup_set_i (s4_set),
-      .lookup_line_o(s4_raw_line),
-      .write_i      (s6_valid_q && s6_write_q),
-      .write_way_i  (s6_way_q),
-      .write_set_i  (s6_set),
-      .write_line_i (s6_merged),
-      .probe_i      (s5_valid_q && s5_may_write),
-      .probe_way_i  (s5_way_q),
-      .probe_set_i  (s5_set),
-      .conflict_o   (stall_next)
+  hsw_map_lines u_lines (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .set_i         (s3_set),
+      .valid_o       (s3_valid_ways),
+      .dirty_o       (s3_dirty_ways),
+      .lock_o        (s3_lock_ways),
+      .busy_i        (busy_ways),
+      .victim_found_o(victim_found),
+      .victim_way_o  (victim_way),
+      .touch_i       (s3_touch),
+      .touch_way_i   (s3_way),
+      .install_i     (s3_install_go),
+      .unlock_i      (pass_last),
+      .unlock_way_i  (s3_mshr_way),
+      .mark_dirty_i  (mark_dirty),
+      .mark_clean_i  (mark_clean),
+      .mark_set_i    (mark_set),
+      .mark_way_i    (mark_way),
+      .clean_set_i   (clean_set_i),
+      .clean_row_o   (clean_row_o)
   );
 
   // ---------------------------------------------------------------------------
-  // Data read stage
+  // Data read, execute and write stages
 
-  logic s6_patches_s4;
-  logic s6_patches_s5;
-  map_line_t s4_line;
+  logic stall_next;
 
-  assign s6_patches_s4 = s6_valid_q && s6_write_q && s6_way_q == s4_way_q && s6_set == s4_set;
-  assign s6_patches_s5 = s6_valid_q && s6_write_q && s6_way_q == s5_way_q && s6_set == s5_set;
+  hsw_map_exec u_exec (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cycle_i           (cycle_q),
+      .issue_i           (s3_proceed),
+      .read_i            (s3_read),
+      .issue_slot_i      (s3_slot_q),
+      .issue_op_i        (s3_op_q),
+      .issue_way_i       (s3_way),
+      .issue_hit_i       (s3_hit_go),
+      .issue_stamp_i     (s3_stamp_q),
+      .issue_evict_i     (s3_evict),
+      .issue_wb_i        (wb_pick),
+      .issue_fid_i       (s3_fid_q),
+      .busy_ways_o       (busy_ways),
+      .conflict_o        (stall_next),
+      .fill_rdata_i      (fill_rdata),
+      .fill_release_o    (fill_release),
+      .fill_release_fid_o(fill_release_fid),
+      .evict_valid_o     (evict_valid),
+      .evict_wb_o        (evict_wb),
+      .evict_line_o      (evict_line),
+      .mark_dirty_o      (mark_dirty),
+      .mark_clean_o      (mark_clean),
+      .mark_set_o        (mark_set),
+      .mark_way_o        (mark_way),
+      .clean_wb_o        (clean_data_wb),
+      .clean_line_o      (clean_data),
+      .slot_ppa_i        (slot_ppa_i),
+      .done_valid_o      (done_valid_o),
+      .done_op_o         (done_op_o),
+      .done_landed_o     (done_landed_o),
+      .done_old_o        (done_old_o),
+      .done_new_o        (done_new_o)
+  );
 
-  always_comb begin
-    if (s4_slot_q == SlotInstall) begin
-      s4_line = fill_rdata;
-    end else if (s6_patches_s4) begin
-      s4_line = s6_merged;
-    end else begin
-      s4_line = s4_raw_line;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_valid_q <= 1'b0;
-      s4_slot_q  <= SlotIssue;
-      s4_op_q    <= '0;
-      s4_way_q   <= '0;
-      s4_hit_q   <= 1'b0;
-      s4_stamp_q <= '0;
-      s4_evict_q <= 1'b0;
-      s4_wb_q    <= '0;
-      s4_fid_q   <= '0;
-    end else begin
-      s4_valid_q <= s3_proceed;
-      if (s3_proceed) begin
-        s4_slot_q  <= s3_slot_q;
-        s4_op_q    <= s3_op_q;
-        s4_way_q   <= s3_way;
-        s4_hit_q   <= s3_hit_go;
-        s4_stamp_q <= s3_stamp_q;
-        s4_evict_q <= s3_evict;
-        s4_wb_q    <= wb_pick;
-        s4_fid_q   <= s3_fid_q;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Execute stage
-
-  map_line_t s5_line;
-  ppa_t s5_old;
-  logic s5_landed;
-  logic s5_write;
-  logic s5_conditional;
-
-  assign s5_line = (s5_slot_q != SlotInstall && s6_patches_s5) ? s6_merged : s5_line_q;
-  assign s5_old = s5_line[s5_op_q.lba[MapEntryIdxWidth-1:0]];
-  assign s5_conditional = s5_op_q.op inside {MapCas, MapCasUncorrectable};
-
-  always_comb begin
-    s5_landed = 1'b1;
-    if (s5_conditional) s5_landed = (s5_old == s5_op_q.expect_ppa) && !s5_op_q.trim_hit;
-    if (s5_slot_q == SlotInstall) begin
-      s5_write = 1'b1;
-    end else begin
-      unique case (s5_op_q.op)
-        MapExchange, MapSet:         s5_write = 1'b1;
-        MapCas, MapCasUncorrectable: s5_write = s5_landed;
-        MapUnmap:                    s5_write = s5_old != PpaUnmapped;
-        default:                     s5_write = 1'b0;
-      endcase
-    end
-  end
-
-  // A write by the op now in stage 5 may find its bank's buffer holding another line; the front is then held next
-  // cycle so the buffer can drain into the RAM without meeting a read
-  assign s5_may_write = s5_slot_q == SlotInstall ||
-                        (s5_slot_q != SlotClean &&
-                         s5_op_q.op inside {MapExchange, MapCas, MapCasUncorrectable, MapUnmap, MapSet});
+  assign clean_data_valid = mark_clean;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stall_q    <= 1'b0;
-      s5_valid_q <= 1'b0;
-      s5_slot_q  <= SlotIssue;
-      s5_op_q    <= '0;
-      s5_way_q   <= '0;
-      s5_hit_q   <= 1'b0;
-      s5_stamp_q <= '0;
-      s5_wb_q    <= '0;
-      s6_valid_q <= 1'b0;
-      s6_slot_q  <= SlotIssue;
-      s6_op_q    <= '0;
-      s6_way_q   <= '0;
-      s6_hit_q   <= 1'b0;
-      s6_stamp_q <= '0;
-      s6_old_q   <= '0;
-      s6_landed_q <= 1'b0;
-      s6_write_q <= 1'b0;
-      s6_wb_q    <= '0;
+      stall_q <= 1'b0;
     end else begin
-      stall_q    <= stall_next;
-      s5_valid_q <= s4_valid_q;
-      s6_valid_q <= s5_valid_q;
-      if (s4_valid_q) begin
-        s5_slot_q  <= s4_slot_q;
-        s5_op_q    <= s4_op_q;
-        s5_way_q   <= s4_way_q;
-        s5_hit_q   <= s4_hit_q;
-        s5_stamp_q <= s4_stamp_q;
-        s5_wb_q    <= s4_wb_q;
-      end
-      if (s5_valid_q) begin
-        s6_slot_q   <= s5_slot_q;
-        s6_op_q     <= s5_op_q;
-        s6_way_q    <= s5_way_q;
-        s6_hit_q    <= s5_hit_q;
-        s6_stamp_q  <= s5_stamp_q;
-        s6_old_q    <= s5_old;
-        s6_landed_q <= s5_landed;
-        s6_write_q  <= s5_write;
-        s6_wb_q     <= s5_wb_q;
-      end else begin
-        s6_write_q <= 1'b0;
-      end
+      stall_q <= stall_next;
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (s4_valid_q) s5_line_q <= s4_line;
-    if (s5_valid_q) s6_line_q <= s5_line;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Write stage
-
-  ppa_t s6_new;
-  always_comb begin
-    unique case (s6_op_q.op)
-      MapExchange, MapCas: s6_new = slot_ppa_i[s6_op_q.stream];
-      MapCasUncorrectable: s6_new = PpaUncorrectable;
-      MapUnmap:            s6_new = PpaUnmapped;
-      MapSet:              s6_new = s6_op_q.expect_ppa;
-      default:             s6_new = s6_old_q;
-    endcase
-    s6_merged = s6_line_q;
-    if (s6_slot_q inside {SlotIssue, SlotReplay} && s6_write_q) begin
-      s6_merged[s6_op_q.lba[MapEntryIdxWidth-1:0]] = s6_new;
-    end
-  end
-
-  assign done_valid_o  = s6_valid_q && s6_slot_q inside {SlotIssue, SlotReplay};
-  assign done_op_o     = s6_op_q;
-  assign done_landed_o = s6_landed_q;
-  assign done_old_o    = s6_old_q;
-  assign done_new_o    = s6_write_q ? s6_new : s6_old_q;
 
   // ---------------------------------------------------------------------------
   // Checks
 
-  `HSW_ASSERT(
-      HitLatency,
-      s6_valid_q && s6_hit_q |-> 32'(map_stamp_t'(cycle_q - s6_stamp_q)) <= MapHitLatencyMax)
   `HSW_ASSERT(OneHitWay, s3_valid_q |-> $onehot0(s3_hit_ways))
   `HSW_ASSERT(OneMshrPerLine, s3_valid_q |-> $onehot0(s3_match))
   `HSW_ASSERT(MshrAvailable, s3_miss_alloc |-> !mshr_alive_q[mshr_pick])
@@ -869,7 +643,6 @@ module hsw_map_cache
               s3_fire && s3_is_install |-> mshr_alive_q[s3_mshr_q] && !mshr_replaying_q[s3_mshr_q])
   `HSW_ASSERT(MshrCountMatches, mshr_used_q == MshrCountWidth'($countones(mshr_alive_q)))
   `HSW_ASSERT(FillsWithinIds, 32'(fills_outstanding_q) <= MapFills)
-  `HSW_ASSERT(CleanNeverWrites, s6_valid_q && s6_slot_q == SlotClean |-> !s6_write_q)
   `HSW_ASSERT(CleanOnlyWhenAsked, clean_take |-> clean_valid_i)
   `HSW_ASSERT_KNOWN(ReqReadyKnown, req_ready_o)
   `HSW_ASSERT_KNOWN(DoneValidKnown, done_valid_o)
