@@ -55,6 +55,8 @@ rtl/alloc/hsw_alloc_footer.sv
 rtl/alloc/hsw_write_alloc.sv
 rtl/sched/hsw_sched_pkg.sv
 rtl/sched/hsw_sched_read_pool.sv
+rtl/sched/hsw_sched_beats.sv
+rtl/sched/hsw_sched_status.sv
 rtl/sched/hsw_sched_channel.sv
 rtl/sched/hsw_flash_sched.sv
 rtl/wm/hsw_wm_calc.sv
