@@ -29,6 +29,9 @@ rtl/map/hsw_map_update.sv
 rtl/journal/hsw_journal.sv
 rtl/valid/hsw_valid_pkg.sv
 rtl/valid/hsw_valid_dram.sv
+rtl/valid/hsw_valid_chunks.sv
+rtl/valid/hsw_valid_victim.sv
+rtl/valid/hsw_valid_sweep.sv
 rtl/valid/hsw_valid_bitmap.sv
 rtl/valid/hsw_valid_tracker.sv
 rtl/sb/hsw_sb_free_pool.sv

@@ -55,16 +55,10 @@ module hsw_valid_bitmap
 
   localparam int unsigned RamWidth = 2 * BmLineBits;
   localparam int unsigned FillWidth = BmMshrWidth + BmLineBits;
-  localparam int unsigned ChunkPtrWidth = $clog2(BmChunkDepth);
   localparam int unsigned WbCountWidth = BmWbWidth + 1;
 
-  // Sweep and clean tuning
-  localparam int unsigned SweepIdleCycles = 64;
+  // Write-back places a sweep leaves free for the evictions of the ops behind it
   localparam int unsigned SweepWbReserve = 4;
-  localparam int unsigned CleanStarveCycles = 16;
-  localparam int unsigned CleanGatherCycles = 2;
-  localparam int unsigned IdleWidth = $clog2(SweepIdleCycles + 1);
-  localparam int unsigned StarveWidth = $clog2(CleanStarveCycles);
 
   typedef logic [BmSlotWidth-1:0] slot_t;
   typedef logic [BmMshrWidth-1:0] mshr_t;
@@ -95,17 +89,13 @@ module hsw_valid_bitmap
 
   // Victim candidate, chosen one cycle ahead
   slot_t                        victim_q;
-  slot_t                        victim_ptr_q;
   bm_key_t                      victim_tag_q;
   logic                         victim_tag_valid_q;
 
   // Chunk reads waiting for their line
-  slot_t    [ BmChunkDepth-1:0] chunk_slot_q;
-  logic     [ BmChunkDepth-1:0] chunk_valid_q;
-  logic     [ChunkPtrWidth-1:0] chunk_head_q;
-  logic     [ChunkPtrWidth-1:0] chunk_tail_q;
-  logic     [  ChunkPtrWidth:0] chunk_count_q;
-  logic                         chunk_busy_q;
+  logic                         chunk_ready;
+  slot_t                        chunk_head_slot;
+  logic     [      BmSlots-1:0] held;
 
   // Pipeline registers
   logic                         p0_valid_q;
@@ -176,7 +166,6 @@ module hsw_valid_bitmap
   // Issue
   logic p0_advance;
   logic p0_free;
-  logic chunk_ready;
   logic issue_fill;
   logic issue_chunk;
   logic issue_op;
@@ -188,8 +177,8 @@ module hsw_valid_bitmap
   logic issue_sweep;
   logic sweep_base;
   logic sweep_room;
-  logic sweep_force_q;
-  slot_t walk_ptr_q;
+  logic sweep_force;
+  slot_t walk_ptr;
 
   assign p2_lookup = p2_valid_q && is_lookup(p2_kind_q);
   assign lookups_01 = 2'(p0_valid_q && is_lookup(
@@ -204,11 +193,10 @@ module hsw_valid_bitmap
   assign resources_ok = (mshr_free_q > (BmMshrWidth + 1)'(lookups_01)) &&
                         (wb_free_i > WbCountWidth'(lookups_012) + WbCountWidth'(sweeps_012));
 
-  assign chunk_ready = (chunk_count_q != '0) && !chunk_busy_q && !filling_q[chunk_slot_q[chunk_head_q]];
   assign p0_free = !p0_valid_q || p0_advance;
   assign issue_fill = p0_free && fill_head_valid;
   assign issue_chunk = p0_free && !fill_head_valid && chunk_ready;
-  assign op_ready_o = p0_free && !fill_head_valid && !chunk_ready && resources_ok && !(sweep_force_q && sweep_room);
+  assign op_ready_o = p0_free && !fill_head_valid && !chunk_ready && resources_ok && !(sweep_force && sweep_room);
   assign issue_op = op_valid_i && op_ready_o;
   assign fill_pop = issue_fill;
 
@@ -217,7 +205,7 @@ module hsw_valid_bitmap
   assign sweep_room = wb_free_i > WbCountWidth'(lookups_012) + WbCountWidth'(sweeps_012) +
                                   WbCountWidth'(SweepWbReserve);
   assign issue_sweep = p0_free && !fill_head_valid && !chunk_ready && sweep_base && sweep_room &&
-                       (!op_valid_i || sweep_force_q);
+                       (!op_valid_i || sweep_force);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,14 +224,14 @@ module hsw_valid_bitmap
         p0_mshr_q <= fill_head[FillWidth-1:BmLineBits];
       end else if (issue_chunk) begin
         p0_kind_q <= BmChunkRead;
-        p0_slot_q <= chunk_slot_q[chunk_head_q];
+        p0_slot_q <= chunk_head_slot;
       end else if (issue_op) begin
         p0_kind_q <= op_i.kind;
         p0_key_q  <= op_i.key;
         p0_bit_q  <= op_i.bit_index;
       end else if (issue_sweep) begin
         p0_kind_q <= BmChunkRead;
-        p0_slot_q <= walk_ptr_q;
+        p0_slot_q <= walk_ptr;
       end
     end
   end
@@ -543,188 +531,73 @@ module hsw_valid_bitmap
     if (fill_req_valid_o) mshr_slot_q[p1_new_mshr] <= victim_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chunk_head_q  <= '0;
-      chunk_tail_q  <= '0;
-      chunk_count_q <= '0;
-      chunk_busy_q  <= 1'b0;
-      chunk_valid_q <= '0;
-    end else begin
-      if (chunk_push) begin
-        chunk_tail_q <= chunk_tail_q + 1'b1;
-        chunk_valid_q[chunk_tail_q] <= 1'b1;
-      end
-      if (chunk_pop) begin
-        chunk_head_q <= chunk_head_q + 1'b1;
-        chunk_valid_q[chunk_head_q] <= 1'b0;
-      end
-      chunk_count_q <= chunk_count_q + (ChunkPtrWidth + 1)'(chunk_push) - (ChunkPtrWidth + 1)'(chunk_pop);
-      if (issue_chunk) begin
-        chunk_busy_q <= 1'b1;
-      end else if (chunk_pop) begin
-        chunk_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (chunk_push) chunk_slot_q[chunk_tail_q] <= p1_slot;
-  end
+  hsw_valid_chunks u_chunks (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (chunk_push),
+      .push_slot_i(p1_slot),
+      .issue_i    (issue_chunk),
+      .pop_i      (chunk_pop),
+      .filling_i  (filling_q),
+      .ready_o    (chunk_ready),
+      .head_slot_o(chunk_head_slot),
+      .held_o     (held)
+  );
 
   // ---------------------------------------------------------------------------
-  // Victim choice: round robin over slots that are not filling, not held by a chunk read and not touched by P1
-  logic [BmSlots-1:0] held;
-  logic [BmSlots-1:0] evictable;
-  logic [BmSlots-1:0] above_ptr;
-  logic [BmSlots-1:0] evictable_above;
-  slot_t next_ptr;
-  slot_t candidate;
+  // Victim choice
 
-  always_comb begin
-    held = '0;
-    for (int e = 0; e < BmChunkDepth; e++) begin
-      if (chunk_valid_q[e]) held[chunk_slot_q[e]] = 1'b1;
-    end
-  end
-
-  assign next_ptr = p1_alloc ? victim_q + 1'b1 : victim_ptr_q;
-
-  always_comb begin
-    evictable = ~filling_q & ~held;
-    // Mask the P1 slot from its one-hot match, so no encode and decode sit ahead of the round robin
-    if (p1_lookup) begin
-      evictable &= ~p1_match_q;
-      if (!p1_hit) evictable[victim_q] = 1'b0;
-    end
-    for (int i = 0; i < BmSlots; i++) above_ptr[i] = (slot_t'(i) >= next_ptr);
-    evictable_above = evictable & above_ptr;
-    candidate = (evictable_above != '0) ? first_slot(evictable_above) : first_slot(evictable);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_q           <= '0;
-      victim_ptr_q       <= '0;
-      victim_tag_q       <= '0;
-      victim_tag_valid_q <= 1'b0;
-    end else begin
-      victim_q           <= candidate;
-      victim_ptr_q       <= next_ptr;
-      victim_tag_q       <= tag_q[candidate];
-      victim_tag_valid_q <= tag_valid_q[candidate] && !invalidate_i;
-    end
-  end
+  hsw_valid_victim u_victim (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .invalidate_i      (invalidate_i),
+      .tag_i             (tag_q),
+      .tag_valid_i       (tag_valid_q),
+      .filling_i         (filling_q),
+      .held_i            (held),
+      .p1_lookup_i       (p1_lookup),
+      .p1_hit_i          (p1_hit),
+      .p1_alloc_i        (p1_alloc),
+      .p1_match_i        (p1_match_q),
+      .victim_o          (victim_q),
+      .victim_tag_o      (victim_tag_q),
+      .victim_tag_valid_o(victim_tag_valid_q)
+  );
 
   // ---------------------------------------------------------------------------
-  // Sweep walker, one slot per cycle
-  logic [IdleWidth-1:0] idle_count_q;
-  logic [StarveWidth-1:0] starve_q;
-  logic clean_active_q;
-  logic walk_dirty;
-  logic sweep_run;
+  // Sweep walker and clean
 
-  assign sweep_run = (idle_count_q == IdleWidth'(SweepIdleCycles)) || clean_active_q;
-  assign walk_dirty = tag_valid_q[walk_ptr_q] && dirty_q[walk_ptr_q] && !filling_q[walk_ptr_q];
-  assign sweep_base = sweep_run && walk_dirty;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_count_q  <= '0;
-      walk_ptr_q    <= '0;
-      starve_q      <= '0;
-      sweep_force_q <= 1'b0;
-    end else begin
-      if (!quiet_i || op_valid_i) begin
-        idle_count_q <= '0;
-      end else if (idle_count_q != IdleWidth'(SweepIdleCycles)) begin
-        idle_count_q <= idle_count_q + 1'b1;
-      end
-
-      // A clean line is passed over, a dirty one waits for its issue
-      if (sweep_run && (!walk_dirty || issue_sweep)) walk_ptr_q <= walk_ptr_q + 1'b1;
-
-      if (!clean_active_q || !walk_dirty || issue_sweep) begin
-        starve_q <= '0;
-      end else if (starve_q != StarveWidth'(CleanStarveCycles - 1)) begin
-        starve_q <= starve_q + 1'b1;
-      end
-      sweep_force_q <= clean_active_q && walk_dirty && !issue_sweep &&
-                       (starve_q == StarveWidth'(CleanStarveCycles - 1));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Clean: every line dirty at the request, and every write-back already queued, written and acknowledged
-  logic                    clean_gathering;
-  logic                    clean_p0_old_q;
-  logic [             1:0] clean_gather_q;
-  logic [     BmSlots-1:0] clean_pending_q;
-  logic [     BmSlots-1:0] clean_pending_d;
-  logic [WbCountWidth-1:0] clean_owed_q;
-  logic [WbCountWidth-1:0] wb_count_next;
-
-  assign clean_gathering = clean_i || (clean_gather_q != '0);
-  assign wb_count_next = WbCountWidth'(BmWbDepth) - wb_free_i + WbCountWidth'(wb_push_valid_o) -
-                         WbCountWidth'(wb_ack_i);
-
-  // Lines keep joining the clean until the op taken at the request, or held in P0 then, has marked its line dirty
-  always_comb begin
-    clean_pending_d = clean_pending_q;
-    if (clean_gathering) clean_pending_d = clean_pending_d | (tag_valid_q & dirty_q);
-    if (wb_push_valid_o) clean_pending_d[p2_slot_q] = 1'b0;
-    if (invalidate_i) clean_pending_d = '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clean_active_q  <= 1'b0;
-      clean_p0_old_q  <= 1'b0;
-      clean_gather_q  <= '0;
-      clean_pending_q <= '0;
-      clean_owed_q    <= '0;
-      clean_done_o    <= 1'b0;
-    end else begin
-      clean_pending_q <= clean_pending_d;
-      if (clean_i) begin
-        clean_p0_old_q <= issue_op || (p0_valid_q && !p0_advance);
-      end else if (p0_advance) begin
-        clean_p0_old_q <= 1'b0;
-      end
-      if (clean_i || clean_p0_old_q) begin
-        clean_gather_q <= 2'(CleanGatherCycles);
-      end else if (clean_gather_q != '0) begin
-        clean_gather_q <= clean_gather_q - 1'b1;
-      end
-
-      // Writes queued up to the last pending push are owed, and B responses retire them in order
-      if (clean_gathering || (clean_pending_d != '0)) begin
-        clean_owed_q <= wb_count_next;
-      end else if (wb_ack_i && (clean_owed_q != '0)) begin
-        clean_owed_q <= clean_owed_q - 1'b1;
-      end
-
-      clean_done_o <= 1'b0;
-      if (clean_i) begin
-        clean_active_q <= 1'b1;
-      end else if (clean_active_q && !clean_gathering && (clean_pending_q == '0) && (clean_owed_q == '0)) begin
-        clean_active_q <= 1'b0;
-        clean_done_o   <= 1'b1;
-      end
-    end
-  end
+  hsw_valid_sweep u_sweep (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .invalidate_i (invalidate_i),
+      .quiet_i      (quiet_i),
+      .clean_i      (clean_i),
+      .clean_done_o (clean_done_o),
+      .tag_valid_i  (tag_valid_q),
+      .dirty_i      (dirty_q),
+      .filling_i    (filling_q),
+      .op_valid_i   (op_valid_i),
+      .op_issue_i   (issue_op),
+      .p0_valid_i   (p0_valid_q),
+      .p0_advance_i (p0_advance),
+      .issue_i      (issue_sweep),
+      .walk_ptr_o   (walk_ptr),
+      .sweep_base_o (sweep_base),
+      .sweep_force_o(sweep_force),
+      .push_valid_i (wb_push_valid_o),
+      .push_slot_i  (p2_slot_q),
+      .wb_free_i    (wb_free_i),
+      .wb_ack_i     (wb_ack_i)
+  );
 
   // ---------------------------------------------------------------------------
   // Checks
   `HSW_ASSERT(FillDataNeverFull, fill_valid_i |-> fill_push_ready)
   `HSW_ASSERT(FillForBusyMshr, p2_fill_done |-> mshr_busy_q[p2_mshr_q])
   `HSW_ASSERT(MshrAvailableOnMiss, fill_req_valid_o |-> !mshr_busy_q[p1_new_mshr])
-  `HSW_ASSERT(VictimNotFilling, p1_alloc |-> !filling_q[victim_q])
-  `HSW_ASSERT(VictimNotHeld, p1_alloc |-> !held[victim_q])
   `HSW_ASSERT(OneTagMatch, p1_lookup |-> $onehot0(p1_match_q))
   `HSW_ASSERT(OneWriteBackMatch, p1_lookup |-> $onehot0(p1_wb_match_q))
-  `HSW_ASSERT(ChunkNoOverflow, chunk_push |-> chunk_count_q < (ChunkPtrWidth + 1)'(BmChunkDepth))
-  `HSW_ASSERT(SomeSlotEvictable, evictable != '0)
   `HSW_ASSERT(MshrCountMatches, mshr_free_q == (BmMshrWidth + 1)'(BmMshrs - $countones(mshr_busy_q)
               ))
   `HSW_ASSERT(OneIssue, $onehot0({issue_fill, issue_chunk, issue_op, issue_sweep}))
@@ -734,7 +607,6 @@ module hsw_valid_bitmap
   `HSW_COVER(SweepPushed, sweep_push)
   `HSW_COVER(SweepForced, issue_sweep && op_valid_i)
   `HSW_COVER(SweepAndEvictSameLine, sweep_push && p1_evict && (victim_q == p2_slot_q))
-  `HSW_COVER(CleanDone, clean_done_o)
   `HSW_ASSERT_HANDSHAKE(OpHandshake, op_valid_i, op_ready_o, op_i)
   `HSW_ASSERT_KNOWN(OpValidKnown, op_valid_i)
 
