@@ -25,6 +25,7 @@ rtl/map/hsw_map_lines.sv
 rtl/map/hsw_map_exec.sv
 rtl/map/hsw_map_cache.sv
 rtl/map/hsw_map_clean.sv
+rtl/map/hsw_map_commit.sv
 rtl/map/hsw_map_update.sv
 rtl/journal/hsw_journal.sv
 rtl/valid/hsw_valid_pkg.sv

@@ -112,8 +112,7 @@ module hsw_map_update
   logic [NumStreams-1:0] pop_d1_q;
   logic [NumStreams-1:0] pop_d2_q;
   logic [CreditWidth-1:0] inflight_q;
-  seq_t seq_cur_q;
-  seq_t seq_next_q;
+  seq_t seq_next;
   logic [1:0] rr_q;
 
   logic [TrimWindows-1:0] win_active_q;
@@ -394,98 +393,71 @@ module hsw_map_update
   // ---------------------------------------------------------------------------
   // Commit
 
-  logic done_write;
-  logic done_cas;
-  logic done_uncorrectable;
-  logic done_unmap;
   logic done_change;
   logic done_seq;
-  logic done_record;
-  logic done_mapped;
+  logic done_unmap;
+  logic done_uncorrectable;
   logic done_credit_back;
   logic [NumStreams-1:0] release_slot;
 
-  assign done_write = done_op.op == MapExchange;
-  assign done_cas = done_op.op == MapCas;
-  assign done_uncorrectable = done_op.op == MapCasUncorrectable;
-  assign done_unmap = done_op.op == MapUnmap;
-  assign done_change = done_valid && (done_write || done_cas || done_uncorrectable);
-  assign done_seq = done_change && done_landed;
-  assign done_mapped = done_old != PpaUnmapped && done_old != PpaUncorrectable;
-  assign done_record = done_seq || (done_valid && done_unmap && done_mapped);
-  assign done_credit_back = (done_change || (done_valid && done_unmap)) && !done_record;
+  hsw_map_commit u_commit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .format_i        (format_i),
+      .seq_init_i      (cfg_i.seq_init),
+      .seq_load_valid_i(seq_load_valid_i),
+      .seq_load_i      (seq_load_i),
+      .trim_start_i    (trim_start),
+      .seq_cur_o       (seq_cur_o),
+      .seq_next_o      (seq_next),
+      .done_valid_i    (done_valid),
+      .done_op_i       (done_op),
+      .done_landed_i   (done_landed),
+      .done_old_i      (done_old),
+      .done_new_i      (done_new),
+      .unmap_seq_i     (win_seq_q[done_op.window]),
+      .change_o        (done_change),
+      .seq_taken_o     (done_seq),
+      .unmap_o         (done_unmap),
+      .uncorrectable_o (done_uncorrectable),
+      .credit_back_o   (done_credit_back),
+      .release_slot_o  (release_slot),
+      .slot_pop_o      (slot_pop_o),
+      .commit_valid_o  (commit_valid_o),
+      .commit_o        (commit_o),
+      .host_rsp_valid_o(host_rsp_valid_o),
+      .host_rsp_o      (host_rsp_o),
+      .gc_rsp_valid_o  (gc_rsp_valid_o),
+      .gc_rsp_o        (gc_rsp_o),
+      .set_done_o      (set_done_o),
+      .unc_rec_valid_o (unc_rec_valid_o),
+      .unc_rec_o       (unc_rec_o)
+  );
 
-  for (genvar s = 0; s < NumStreams; s++) begin : g_pop
-    assign slot_pop_o[s] = done_valid && (done_write || done_cas) && done_landed &&
-                           done_op.stream == stream_e'(s);
-    assign release_slot[s] = done_valid && (done_write || done_cas) && done_op.stream == stream_e'(s);
+  for (genvar s = 0; s < NumStreams; s++) begin : g_busy
     assign slot_busy_o[s] = reserved_q[s] != '0;
   end
 
-  always_comb begin
-    commit_o         = '0;
-    commit_o.lba     = done_op.lba;
-    commit_o.old_ppa = done_old;
-    commit_o.new_ppa = done_new;
-    commit_o.stream  = done_op.stream;
-    commit_o.handle  = done_op.handle;
-    commit_o.fua     = done_op.fua;
-    if (done_unmap) begin
-      commit_o.kind = CommitUnmap;
-      commit_o.seq  = win_seq_q[done_op.window];
-    end else begin
-      commit_o.kind = done_write ? CommitWrite : CommitReloc;
-      commit_o.seq  = seq_next_q;
-    end
-  end
-
-  assign commit_valid_o = done_record;
-
-  map_rsp_t rsp;
-  always_comb begin
-    rsp.id      = done_op.id;
-    rsp.landed  = done_landed;
-    rsp.old_ppa = done_old;
-    rsp.new_ppa = done_new;
-    rsp.seq     = done_seq ? seq_next_q : '0;
-  end
-
-  // Journal records, in the cycle their sequence number is taken
+  // Journal record of a trim, in the cycle its sequence number is taken
   always_comb begin
     trim_rec_o.lba   = win_cursor_q[pending_idx];
     trim_rec_o.count = CountWidth'(win_last_q[pending_idx] - win_cursor_q[pending_idx]) + 1'b1;
-    trim_rec_o.seq   = seq_next_q;
-    unc_rec_o.lba    = done_op.lba;
-    unc_rec_o.seq    = seq_next_q;
+    trim_rec_o.seq   = seq_next;
   end
 
   assign trim_rec_valid_o = trim_start;
-  assign unc_rec_valid_o  = done_seq && done_uncorrectable;
-
-  assign set_done_o = done_valid && done_op.src == MapSrcSet;
   assign set_idle_o = set_inflight_q == '0;
-
-  assign host_rsp_valid_o = done_valid && done_op.src == MapSrcHost;
-  assign host_rsp_o = rsp;
-  assign gc_rsp_valid_o = done_valid && done_op.src == MapSrcGc;
-  assign gc_rsp_o = rsp;
 
   // ---------------------------------------------------------------------------
   // Counters
 
   logic seq_take;
-  seq_t seq_first;
   assign seq_take = done_seq || trim_start;
-
-  // Sequence 0 stands for none in spares and watermarks, so a format never starts there
-  assign seq_first = (cfg_i.seq_init == '0) ? SeqWidth'(1) : cfg_i.seq_init;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q   <= CreditWidth'(RecQueueDepth);
       inflight_q <= '0;
-      seq_cur_q  <= '0;
-      seq_next_q <= SeqWidth'(1);
       rr_q       <= '0;
       pop_d1_q   <= '0;
       pop_d2_q   <= '0;
@@ -500,18 +472,8 @@ module hsw_map_update
       inflight_q <= inflight_q + CreditWidth'(take_change) - CreditWidth'(done_change);
       unc_inflight_q <= unc_inflight_q
                         + UncCountWidth'(grant[ReqGc] && gc_req_i.op == MapCasUncorrectable)
-                        - UncCountWidth'(done_valid && done_uncorrectable);
+                        - UncCountWidth'(done_uncorrectable);
       set_inflight_q <= set_inflight_q + SetCountWidth'(grant[ReqSet]) - SetCountWidth'(set_done_o);
-      if (format_i) begin
-        seq_cur_q  <= seq_first - 1'b1;
-        seq_next_q <= seq_first;
-      end else if (seq_load_valid_i) begin
-        seq_cur_q  <= seq_load_i;
-        seq_next_q <= seq_load_i + 1'b1;
-      end else if (seq_take) begin
-        seq_cur_q  <= seq_next_q;
-        seq_next_q <= seq_next_q + 1'b1;
-      end
       for (int r = 0; r < Requesters; r++) begin
         if (grant[r]) rr_q <= 2'(r + 1);
       end
@@ -524,8 +486,6 @@ module hsw_map_update
       end
     end
   end
-
-  assign seq_cur_o = seq_cur_q;
 
   // ---------------------------------------------------------------------------
   // Trim walker
@@ -562,7 +522,7 @@ module hsw_map_update
       end
       if (trim_start) begin
         win_started_q[pending_idx] <= 1'b1;
-        win_seq_q[pending_idx]     <= seq_next_q;
+        win_seq_q[pending_idx]     <= seq_next;
         win_rank_q[pending_idx]    <= running_count - TrimWinIdxWidth'(finish_valid);
       end
       if (finish_valid) begin
@@ -578,7 +538,7 @@ module hsw_map_update
         logic up;
         logic down;
         up   = grant[ReqTrim] && walk_idx == TrimWinIdxWidth'(i);
-        down = done_valid && done_unmap && done_op.window == TrimWinIdxWidth'(i);
+        down = done_unmap && done_op.window == TrimWinIdxWidth'(i);
         if (up && !down) win_outstanding_q[i] <= win_outstanding_q[i] + 1'b1;
         if (down && !up) win_outstanding_q[i] <= win_outstanding_q[i] - 1'b1;
       end
@@ -619,9 +579,6 @@ module hsw_map_update
   // ---------------------------------------------------------------------------
   // Checks
 
-  logic unused_done;
-  assign unused_done = ^{done_op.expect_ppa, done_op.trim_hit, done_op.way};
-
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.channels, cfg_i.dies_per_channel, cfg_i.blocks_per_plane,
                         cfg_i.pages_per_block, cfg_i.lba_count, cfg_i.bitmap_base, cfg_i.bbt_base,
@@ -631,17 +588,14 @@ module hsw_map_update
                         cfg_i.journal_units, cfg_i.ckpt_interval, cfg_i.ckpt_periodic};
 
   `HSW_ASSERT(CreditBound, 32'(credit_q) <= RecQueueDepth)
-  `HSW_ASSERT(OneSeqPerCycle, !(done_seq && trim_start))
   `HSW_ASSERT(HostOpKnown, host_req_valid_i |-> host_req_i.op inside {MapRead, MapExchange})
   `HSW_ASSERT(GcOpKnown,
               gc_req_valid_i |-> gc_req_i.op inside {MapRead, MapCas, MapCasUncorrectable})
   `HSW_ASSERT(PopWithinReserve, slot_pop_o[0] |-> reserved_q[0] != '0)
-  `HSW_ASSERT(TrimCompleteOnce,
-              done_valid && done_unmap |-> win_outstanding_q[done_op.window] != '0)
+  `HSW_ASSERT(TrimCompleteOnce, done_unmap |-> win_outstanding_q[done_op.window] != '0)
   `HSW_ASSERT(HoldStopsReservation, take_slot |-> !slot_hold_i[cache_op.stream])
   `HSW_ASSERT_KNOWN(HostReadyKnown, host_req_ready_o)
   `HSW_ASSERT_KNOWN(GcReadyKnown, gc_req_ready_o)
-  `HSW_ASSERT_KNOWN(CommitValidKnown, commit_valid_o)
   // The intake may withdraw a waiting EXCHANGE in favour of a READ, so only a READ must be held
   `HSW_ASSERT(
       HostReadHeld,
