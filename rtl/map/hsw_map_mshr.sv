@@ -1,8 +1,8 @@
 // MSHR table of the map cache: line address and installed way of each miss, and the first free entry
 //
 // An entry is allocated by a miss in the lookup stage, learns its way when the fill is installed, and is freed
-// when its last waiter has replayed. The table has 48 entries behind a 6-bit id, so every read by id is guarded
-// and asserted in range, to avoid an undefined value from an id past the end.
+// when its last waiter has replayed. The 48 entries sit in arrays sized for the whole 6-bit id, so a read by id never
+// passes the end. Writes are kept to the first 48 rows, which leaves the rest constant for synthesis to remove.
 module hsw_map_mshr
   import hsw_pkg::*;
   import hsw_map_pkg::*;
@@ -38,18 +38,22 @@ module hsw_map_mshr
 
   `include "hsw_assert.svh"
 
+  localparam int unsigned MshrRows = 2 ** MapMshrIdWidth;
+
   logic           [MapMshrs-1:0] alive_q;
   logic           [MapMshrs-1:0] replaying_q;
-  map_line_addr_t                line_q      [MapMshrs];
-  map_way_t                      way_q       [MapMshrs];
+  map_line_addr_t                line_q      [MshrRows];
+  map_way_t                      way_q       [MshrRows];
 
+  logic pick_in_range;
   logic cur_in_range;
   logic fill_in_range;
+  assign pick_in_range = 32'(pick_o) < MapMshrs;
   assign cur_in_range  = 32'(cur_mshr_i) < MapMshrs;
   assign fill_in_range = 32'(fill_mshr_i) < MapMshrs;
 
-  assign cur_way_o   = cur_in_range ? way_q[cur_mshr_i] : '0;
-  assign fill_line_o = fill_in_range ? line_q[fill_mshr_i] : '0;
+  assign cur_way_o   = way_q[cur_mshr_i];
+  assign fill_line_o = line_q[fill_mshr_i];
 
   always_comb begin
     for (int i = 0; i < MapMshrs; i++) begin
@@ -68,16 +72,16 @@ module hsw_map_mshr
     if (!rst_ni) begin
       alive_q     <= '0;
       replaying_q <= '0;
-      for (int i = 0; i < MapMshrs; i++) begin
+      for (int i = 0; i < MshrRows; i++) begin
         line_q[i] <= '0;
         way_q[i]  <= '0;
       end
     end else begin
-      if (alloc_i) begin
+      if (alloc_i && pick_in_range) begin
         alive_q[pick_o] <= 1'b1;
         line_q[pick_o]  <= alloc_line_i;
       end
-      if (install_i) begin
+      if (install_i && cur_in_range) begin
         replaying_q[cur_mshr_i] <= 1'b1;
         way_q[cur_mshr_i]       <= install_way_i;
       end
@@ -91,6 +95,7 @@ module hsw_map_mshr
   assign alive_o     = alive_q;
   assign replaying_o = replaying_q;
 
+  `HSW_ASSERT(PickInRange, alloc_i |-> pick_in_range)
   `HSW_ASSERT(CurMshrInRange, cur_valid_i |-> cur_in_range)
   `HSW_ASSERT(FillMshrInRange, fill_valid_i |-> fill_in_range)
   `HSW_ASSERT(AllocIntoFree, alloc_i |-> !alive_q[pick_o])

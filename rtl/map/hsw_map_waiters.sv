@@ -36,14 +36,17 @@ module hsw_map_waiters
   localparam int unsigned OpWidth = $bits(map_cache_op_t);
   localparam int unsigned EntryWidth = OpWidth + MapMshrIdWidth;
   localparam int unsigned ReplayCountWidth = 3;
+  // Per-MSHR state is sized for the whole id, so a read by id never passes the end; rows past MapMshrs are never
+  // written and stay at their reset value
+  localparam int unsigned MshrRows = 2 ** MapMshrIdWidth;
 
   logic [MapWaiters-1:0] free_q;
   logic [MapWaiterIdWidth:0] free_count_q;
   map_waiter_id_t next_q[MapWaiters];
-  map_waiter_id_t head_q[MapMshrs];
-  map_waiter_id_t tail_q[MapMshrs];
-  logic [MapMshrs-1:0] nonempty_q;
-  logic [ReplayCountWidth-1:0] replay_count_q[MapMshrs];
+  map_waiter_id_t head_q[MshrRows];
+  map_waiter_id_t tail_q[MshrRows];
+  logic [MshrRows-1:0] nonempty_q;
+  logic [ReplayCountWidth-1:0] replay_count_q[MshrRows];
   map_mshr_id_t pointer_q;
   logic read_pending_q;
   map_mshr_id_t read_mshr_q;
@@ -66,7 +69,7 @@ module hsw_map_waiters
   logic pop;
   map_waiter_id_t pop_index;
 
-  assign ready_mask = replaying_i & nonempty_q;
+  assign ready_mask = replaying_i & nonempty_q[MapMshrs-1:0];
 
   always_comb begin
     pick_valid = 1'b0;
@@ -130,7 +133,7 @@ module hsw_map_waiters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nonempty_q <= '0;
-      for (int m = 0; m < MapMshrs; m++) begin
+      for (int m = 0; m < MshrRows; m++) begin
         head_q[m] <= '0;
         tail_q[m] <= '0;
       end
@@ -178,7 +181,7 @@ module hsw_map_waiters
       pointer_q      <= '0;
       read_pending_q <= 1'b0;
       read_mshr_q    <= '0;
-      for (int m = 0; m < MapMshrs; m++) begin
+      for (int m = 0; m < MshrRows; m++) begin
         replay_count_q[m] <= '0;
       end
     end else begin
@@ -205,6 +208,9 @@ module hsw_map_waiters
   assign free_count_o = free_count_q;
   assign pass_last_o  = pass_valid_i && !nonempty_q[pass_mshr_i] && (replay_count_q[pass_mshr_i] == 1);
 
+  `HSW_ASSERT(PopMshrInRange, pop |-> 32'(pick_mshr) < MapMshrs)
+  `HSW_ASSERT(PassMshrInRange, pass_valid_i |-> 32'(pass_mshr_i) < MapMshrs)
+  `HSW_ASSERT(AppendMshrInRange, append_valid_i |-> 32'(append_mshr_i) < MapMshrs)
   `HSW_ASSERT(AppendHasRoom, append_valid_i |-> free_count_q != 0)
   `HSW_ASSERT(PassWasPopped, pass_valid_i |-> replay_count_q[pass_mshr_i] != 0)
   `HSW_ASSERT(AppendFreeEntry, append_valid_i |-> free_q[append_index])
