@@ -12,7 +12,6 @@ module hsw_alloc_sb_track
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic ready_i,
     input seq_t seq_cur_i,
 
     // Install
@@ -170,9 +169,9 @@ module hsw_alloc_sb_track
         data_out_q[free_ctx]   <= '0;
         footer_out_q[free_ctx] <= '0;
       end
-      // The first superblock after reset, format or rebuild links to none
-      if (!ready_i) prev_q <= SbNone;
-      else if (install_valid_i) prev_q <= install_sb_i;
+      // The link is kept while the block is not ready, because the write points keep their superblocks through
+      // format, rebuild and a cleared enable, and a forgotten link would cut the stream's chain for rebuild.
+      if (install_valid_i) prev_q <= install_sb_i;
     end
   end
 

@@ -6,7 +6,6 @@ module hsw_alloc_stream
     input logic               clk_i,
     input logic               rst_ni,
     input logic               enable_i,
-    input logic               ready_i,
     input logic [        3:0] channels_i,
     input logic [        3:0] dies_i,
     input logic [PageWidth:0] pages_i,
@@ -182,7 +181,6 @@ module hsw_alloc_stream
   hsw_alloc_sb_track u_track (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .ready_i           (ready_i),
       .seq_cur_i         (seq_cur_i),
       .ctx_free_o        (ctx_free),
       .install_valid_i   (install_valid_i),

@@ -392,7 +392,6 @@ module hsw_write_alloc
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .enable_i          (stream_enable[s]),
-        .ready_i           (ready_i),
         .channels_i        (cfg_i.channels),
         .dies_i            (cfg_i.dies_per_channel),
         .pages_i           (cfg_i.pages_per_block),
