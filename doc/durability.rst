@@ -92,12 +92,13 @@ header is 96 bits:
 
 Unit *u* (0 to 3) of each plane carries header bits ``[24u+23:24u]``, so one good plane of page 0 on any die gives the
 whole header. The stream is the spare's own ``stream`` field. The previous-superblock link lets rebuild order the
-superblocks of a stream without a search. It is ``0xFFF`` for the first superblock a stream opens after format or
-rebuild.
+superblocks of a stream without a search. It is ``0xFFF`` for the first superblock a stream opens after reset.
 
 The open sequence and the erase count come with the superblock manager's grant (``sb_grant_t``), so the header agrees
 with the superblock table. The previous-superblock link is the superblock that the same stream was granted before, in
-grant order. The allocator forgets it at reset and whenever the block is not ready (during format and rebuild). Data,
+grant order. The allocator forgets it only at reset. The write points keep their superblocks while the block is not
+ready (at the end of format or rebuild until CTRL.ENABLE is set, or when firmware clears it), so the link must survive
+that too, or the next superblock would cut its stream's chain and rebuild would lose the older superblocks. Data,
 pad, footer and system units of page 0 all carry their slice.
 
 Spares
