@@ -73,3 +73,100 @@
     if (last_c <= last_c0 || last_c > seq)
       tb_error($sformatf("checkpoints: LAST_C %0d outside (%0d, %0d]", last_c, last_c0, seq));
   endtask
+
+  // Map path throughput while checkpoints clean the map cache. Periodic checkpoints with an interval of one write
+  // run back to back through the measured window, and we count the commands accepted while the clean sweeps and
+  // while a checkpoint runs, beside the whole window.
+  bit ckpt_probe_on = 0;
+  longint unsigned ckpt_probe_prev = 0;
+  longint unsigned clean_cycles = 0;
+  longint unsigned clean_accepted = 0;
+  longint unsigned ckpt_cycles = 0;
+  longint unsigned ckpt_accepted = 0;
+
+  always @(posedge clk_i) begin
+    if (ckpt_probe_on) begin
+      longint unsigned now;
+      now = u_host.accepted;
+`ifdef HSW_TB_MAP_PROBE
+      if (!u_dut.u_map.u_clean.req_ready_o) begin
+        clean_cycles <= clean_cycles + 1;
+        clean_accepted <= clean_accepted + (now - ckpt_probe_prev);
+      end
+      if (u_dut.ckpt_busy) begin
+        ckpt_cycles <= ckpt_cycles + 1;
+        ckpt_accepted <= ckpt_accepted + (now - ckpt_probe_prev);
+      end
+`endif
+      ckpt_probe_prev <= now;
+    end
+  end
+
+  task automatic test_map_throughput_ckpt();
+    longint unsigned acc0, cyc0, acc1, cyc1, hits0, miss0, hits1, miss1;
+    int unsigned hot = 2048;
+    int unsigned count0, count1, gen;
+    bit busy;
+    longint unsigned last_c;
+    real per_cycle, clean_rate, ckpt_rate, hit_rate;
+    bring_up();
+    for (int unsigned l = 0; l < hot; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    wait_idle("hot set");
+    for (int i = 0; i < 2000; i++) begin
+      int unsigned l = ($urandom_range(1) == 0) ? $urandom_range(hot - 1) : $urandom_range(geo_lba_count - 1);
+      if ($urandom_range(1)) u_host.push_write(l);
+      else u_host.push_read(l);
+      feed(256);
+    end
+    read_ckpt(count0, busy, last_c, gen);
+    read_stat(StatMapHits, hits0);
+    read_stat(StatMapMisses, miss0);
+    acc0 = u_host.accepted;
+    cyc0 = cycle;
+    ckpt_probe_prev = acc0;
+    ckpt_probe_on = 1;
+    probe_on = 1;
+    reg_write(RegCkptInterval, 32'd1);
+    reg_write(RegCkptCtrl, 32'h3);
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      int unsigned l = ($urandom_range(1) == 0) ? $urandom_range(hot - 1) : $urandom_range(geo_lba_count - 1);
+      if ($urandom_range(1)) u_host.push_write(l);
+      else u_host.push_read(l);
+      feed(256);
+    end
+    while (u_host.stim_q.size() != 0) @(posedge clk_i);
+    acc1 = u_host.accepted;
+    cyc1 = cycle;
+    ckpt_probe_on = 0;
+    probe_on = 0;
+    read_stat(StatMapHits, hits1);
+    read_stat(StatMapMisses, miss1);
+    reg_write(RegCkptCtrl, 32'h0);
+    wait_idle("throughput window");
+    wait_ckpt_idle("throughput window");
+    read_ckpt(count1, busy, last_c, gen);
+
+    per_cycle = real'(acc1 - acc0) / real'(cyc1 - cyc0);
+    clean_rate = clean_cycles == 0 ? 0.0 : real'(clean_accepted) / real'(clean_cycles);
+    ckpt_rate = ckpt_cycles == 0 ? 0.0 : real'(ckpt_accepted) / real'(ckpt_cycles);
+    hit_rate = (hits1 + miss1 - hits0 - miss0) == 0 ? 0.0 :
+               real'(hits1 - hits0) / real'(hits1 + miss1 - hits0 - miss0);
+    $display("map throughput with checkpoints: %0d commands in %0d cycles = %0.2f cycles per command, map cache hit rate %0.2f, %0d checkpoints completed",
+             acc1 - acc0, cyc1 - cyc0, 1.0 / per_cycle, hit_rate, count1 - count0);
+    $display("map throughput with checkpoints: while a checkpoint ran %0d commands in %0d cycles = %0.2f cycles per command",
+             ckpt_accepted, ckpt_cycles, ckpt_rate == 0.0 ? 0.0 : 1.0 / ckpt_rate);
+    $display("map throughput with checkpoints: while the map clean swept %0d commands in %0d cycles = %0.2f cycles per command (target 8 or fewer)",
+             clean_accepted, clean_cycles, clean_rate == 0.0 ? 0.0 : 1.0 / clean_rate);
+    $display("map throughput with checkpoints: AXI read beats %0.3f and write beats %0.3f per cycle, MSHR peak %0d",
+             real'(probe_r_beats) / real'(cyc1 - cyc0), real'(probe_w_beats) / real'(cyc1 - cyc0), probe_mshr_peak);
+`ifndef HSW_TB_MAP_PROBE
+    tb_error("map_throughput_ckpt: built without HSW_TB_MAP_PROBE, so the clean and checkpoint windows are not seen");
+`endif
+    if (count1 == count0) tb_error("map_throughput_ckpt: no checkpoint completed in the window");
+    if (clean_cycles == 0) tb_error("map_throughput_ckpt: the map clean never ran in the window");
+    if (per_cycle < 0.125 || clean_rate < 0.125 || ckpt_rate < 0.125)
+      target_missed = "map_throughput_ckpt: fewer than one command per 8 cycles accepted with checkpoints running";
+  endtask
