@@ -124,6 +124,9 @@ Top-level tests
      - the read-latency target under GC, and steady reads to one die not starving a program there (R15, R21)
    * - ``map_throughput``
      - the map-throughput target with fast dies, 150-cycle DRAM and backpressure
+   * - ``map_throughput_ckpt``
+     - the same target with periodic checkpoints (interval of one write) running back to back through the window,
+       also counted over the cycles in which the map clean sweeps
    * - ``gc_buffer_hit``, ``erase_waits_read``, ``gc_overwrite_race``
      - GC buffers pinned until copy-done, erase waiting for an in-flight read, host writes and trims during
        relocation (R6, R7, R8, R20)

@@ -91,6 +91,7 @@ not show that the design closes at 450 MHz.
 |---|---|---|
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.53 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2: missed | `map_throughput_gc` |
+| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.16 cycles per command over the window at a 0.54 hit rate, and 4.28 (2,636 commands in 11,291 cycles) while the map clean swept | `map_throughput_ckpt` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages) | block 3.316, model 2.966, 11.8% above: missed (before the durability units joined, block 2.888 against 2.922) | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve: missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve: missed | `flat_7` |
@@ -98,8 +99,8 @@ not show that the design closes at 450 MHz.
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,951 reads, 254 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
-| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, and cuts around footers and FUA writes on skewed dies; fails for several other cuts (see known issues) | `power_format_cut`, `power_trim_ckpt`, `power_skew_footer`, `power_skew_fua` |
-| rebuild time (2 channels of 2 dies, 16 to 32 blocks of 4 to 8 pages) | 31,061 to 58,401 cycles from START to the end of rebuild's checkpoint | `power_format_cut`, `power_footer_gap`, `power_anchor_after` |
+| after a flush, a power cut at any point rebuilds the exact map | passes for cuts right after format, between the checkpoint record and the anchor, during and after the anchor program, during the erase of the next anchor superblock, before and after a footer, with relocations waiting in GC buffers, around FUA writes on skewed dies, after a trim spanning a checkpoint and after a reset in mid-traffic; fails for several other cuts (see known issues) | `power_format_cut`, `power_anchor_before`, `power_anchor_after`, `power_footer_gap`, `power_gc_buffers`, `power_skew_footer`, `power_skew_fua`, `power_trim_ckpt`, `reset_rebuild_exact` |
+| rebuild time (2 channels of 2 dies, 16 to 96 blocks of 4 to 8 pages) | 31,061 to 150,205 cycles from START to the end of rebuild's checkpoint | the same tests |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare, before the durability units joined | `make synth` |
 | the same, timed | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (`doc/synthesis.rst`), before the durability units joined | `make sta` |
 
@@ -130,12 +131,13 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Power loss
 
-- Some cuts do not rebuild the exact map. `power_sb_across_c` (a superblock open across the checkpoint's `C`) reads
-  older versions than the last flush, `power_footer_gap` and `power_anchor_after` read UNMAPPED or an unflushed
-  version for some LBAs, `power_random_gc` trips the validity tracker's close assertion after a rebuild, and
-  `power_anchor_before`, `power_rebuild_cut`, `power_seq_high`, `power_gc_uncorr`, `power_gc_buffers` and
-  `reset_rebuild_exact` fail. Their causes are not found. The same tests passed in part on an earlier merge, so some
-  failures came with the last merges of the checkpoint, rebuild and failure work.
+- Some cuts do not rebuild the exact map. `power_random_gc`, `power_seq_high` and `power_gc_uncorr` trip the
+  validity tracker's close assertion after a rebuild. In `power_rebuild_cut` and `power_seq_high` a stream's chain of
+  previous-superblock links ends at a superblock that GC erased after the checkpoint's `C`, so older superblocks with
+  records above `C` are not replayed and some LBAs read versions older than their flushed ones. Rebuild orders each
+  stream only by these links.
+- `power_sb_across_c` reads CKPT_STATUS as soon as its writes are idle, before the requested checkpoint has finished,
+  and reports it as not completed. Its reads after the cut match.
 - The durability chapter (`doc/durability.rst`) was written after the design review and has had no review of its own.
 
 ### Targets missed
