@@ -325,7 +325,9 @@ Checkpoints
 -----------
 
 A checkpoint starts every CKPT_INTERVAL host write units (0 disables it), on CKPT_CTRL.REQUEST, at the end of a format
-and at the end of a rebuild. One runs at a time.
+and at the end of a rebuild. One runs at a time. A REQUEST written while STATUS.READY is 0 (before the first format
+or rebuild, or while one runs) is dropped. Only format and rebuild set the anchor position, and a checkpoint started
+before that would program an anchor into a page that may hold the anchor rebuild needs.
 
 1. ``C`` is the last sequence number assigned, or one below the sequence of the oldest trim still walking if that is
    lower.
@@ -768,7 +770,7 @@ Registers
    * - 0x080
      - CKPT_CTRL
      - RW
-     - bit 0 REQUEST (write 1, reads back 0), bit 1 PERIODIC enable
+     - bit 0 REQUEST (write 1, reads back 0, dropped while STATUS.READY is 0), bit 1 PERIODIC enable
    * - 0x084
      - CKPT_INTERVAL
      - RW

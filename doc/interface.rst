@@ -409,7 +409,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - CKPT_CTRL
      - RW
      - 0
-     - bit 0 REQUEST (write 1 to start a checkpoint, reads 0), bit 1 PERIODIC
+     - bit 0 REQUEST (write 1 to start a checkpoint, reads 0, dropped while STATUS.READY is 0), bit 1 PERIODIC
    * - 0x084
      - CKPT_INTERVAL
      - RW

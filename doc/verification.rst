@@ -127,6 +127,9 @@ Top-level tests
    * - ``map_throughput_ckpt``
      - the same target with periodic checkpoints (interval of one write) running back to back through the window,
        also counted over the cycles in which the map clean sweeps
+   * - ``ckpt_request_not_ready``
+     - CKPT_CTRL.REQUEST before the first format and right after REBUILD_CTRL.START starts no checkpoint, then the
+       rebuild is checked as after any cut
    * - ``gc_buffer_hit``, ``erase_waits_read``, ``gc_overwrite_race``
      - GC buffers pinned until copy-done, erase waiting for an in-flight read, host writes and trims during
        relocation (R6, R7, R8, R20)

@@ -170,3 +170,49 @@
     if (per_cycle < 0.125 || clean_rate < 0.125 || ckpt_rate < 0.125)
       target_missed = "map_throughput_ckpt: fewer than one command per 8 cycles accepted with checkpoints running";
   endtask
+
+  // CKPT_CTRL.REQUEST while the block is not ready: before the first format, and right after REBUILD_CTRL.START.
+  // Neither may start a checkpoint, because the anchor position is not known until format or rebuild has set it.
+  task automatic test_ckpt_request_not_ready();
+    int unsigned count;
+    int unsigned generation;
+    int unsigned gen_before;
+    bit busy;
+    longint unsigned last_c;
+    longint unsigned started;
+    bit done;
+    setup_models();
+    configure();
+    reg_write(RegCkptCtrl, 32'h1);
+    wait_cycles(2000);
+    read_ckpt(count, busy, last_c, generation);
+    if (busy || count != 0)
+      tb_error($sformatf("request before format: CKPT_STATUS busy %0b, %0d checkpoints", busy, count));
+    format_and_enable();
+    read_ckpt(count, busy, last_c, generation);
+    if (count != 1 || generation != 1)
+      tb_error($sformatf("after format: %0d checkpoints and ANCHOR_GEN %0d, expected 1 and 1", count, generation));
+
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+    flush_and_wait();
+    wait_ckpt_idle("before the cut");
+    read_ckpt(count, busy, last_c, gen_before);
+    power_cut("traffic flushed, then a checkpoint request during rebuild");
+
+    start_rebuild(started);
+    reg_write(RegCkptCtrl, 32'h1);
+    wait_cycles(64);
+    read_ckpt(count, busy, last_c, generation);
+    if (busy) tb_error("request during rebuild: CKPT_STATUS.BUSY set before rebuild handed over its anchor");
+    wait_rebuild(started, done);
+    check_map_table("rebuild with a checkpoint request during it");
+    read_ckpt(count, busy, last_c, generation);
+    $display("request during rebuild: %0d checkpoints after the rebuild, ANCHOR_GEN %0d (%0d before the cut)", count,
+             generation, gen_before);
+    if (count != 1 || generation != gen_before + 1)
+      tb_error($sformatf("request during rebuild: %0d checkpoints and ANCHOR_GEN %0d, expected 1 and %0d", count,
+                         generation, gen_before + 1));
+    reg_expect(RegStatus, 32'h1, 32'h1);
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
+    readback_after_cut("rebuild with a checkpoint request during it");
+  endtask

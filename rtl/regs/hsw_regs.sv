@@ -453,7 +453,8 @@ module hsw_regs
       rebuild_info_q   <= '0;
       rebuild_cycles_q <= '0;
     end else begin
-      ckpt_request_q  <= wr && (paddr_i == AddrCkptCtrl) && pstrb_i[0] && pwdata_i[0];
+      // A request before READY is dropped, because the anchor position is set only by format or rebuild
+      ckpt_request_q  <= wr && (paddr_i == AddrCkptCtrl) && pstrb_i[0] && pwdata_i[0] && ready_q;
       rebuild_start_q <= rebuild_go;
       if (rebuild_go || format_start_q) begin
         rebuild_run_q    <= rebuild_go;
