@@ -291,6 +291,7 @@ module hsw_ckpt_units
 
   // Checks
   `HSW_ASSERT(CompletionInFlight, cpl_valid_q |-> out_q[cpl_tag])
+  `HSW_ASSERT(SuperblockListFits, sb_new |-> sb_count_q != SbCountOutWidth'(MaxSbs))
   `HSW_ASSERT(RetryNoOverflow, retry_push |-> retry_ready)
   `HSW_ASSERT(StartWhenIdle, start_i |-> !active_q)
   `HSW_ASSERT_HANDSHAKE(SysReqHandshake, sys_req_valid_o, sys_req_ready_i, sys_req_o)
