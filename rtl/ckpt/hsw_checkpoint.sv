@@ -126,6 +126,7 @@ module hsw_checkpoint
   logic [31:0]           gen_q;
   logic [31:0]           gen_next;
   logic                  switching_q;
+  logic                  placed_q;
   bad_mask_t             row_q;
   die_t                  pick_die_q;
   logic [NumPlanes-1:0]  pick_planes_q;
@@ -612,6 +613,7 @@ module hsw_checkpoint
       next_page_q <= '0;
       gen_q       <= '0;
       switching_q <= 1'b0;
+      placed_q    <= 1'b0;
       count_q     <= '0;
       last_c_q    <= '0;
       c_end_q     <= '0;
@@ -623,22 +625,28 @@ module hsw_checkpoint
         next_page_q <= '0;
         gen_q       <= '0;
         last_c_q    <= '0;
+        placed_q    <= 1'b0;
       end else if (anchor_load_valid_i) begin
         anchor_sb_q <= anchor_load_i.sb;
         next_page_q <= anchor_load_i.next_page;
         gen_q       <= anchor_load_i.generation;
         last_c_q    <= anchor_load_i.c;
+        placed_q    <= 1'b1;
       end
       if (state_q == CkptUnits && units_done) c_end_q <= seq_cur_i;
+      // A full superblock with no anchor of its own since it was taken is erased again instead of the other one,
+      // which still holds the newest valid anchor
       if (state_q == CkptAnchorPick && step_q == 2'd2 && !switching_q && next_page_q >= cfg_i.pages_per_block) begin
-        anchor_sb_q <= !anchor_sb_q;
+        if (placed_q) anchor_sb_q <= !anchor_sb_q;
         next_page_q <= '0;
         switching_q <= 1'b1;
+        placed_q    <= 1'b0;
       end
       if (state_q == CkptAnchorEraseWait && op_done) switching_q <= 1'b0;
       if (state_q == CkptAnchorWait && op_done) begin
         next_page_q <= next_page_q + 1'b1;
         if (op_ok) begin
+          placed_q <= 1'b1;
           gen_q    <= gen_next;
           last_c_q <= c_q;
           count_q  <= count_q + 1'b1;

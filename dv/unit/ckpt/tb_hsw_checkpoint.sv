@@ -433,6 +433,7 @@ module tb_hsw_checkpoint;
   sysop_req_t op_q[$];
   int op_due;
   int anchor_fail_pct;
+  int fail_programs_until_erases;
   int anchor_erases;
   int anchor_fails;
   int ckpt_record_ok_at_program;
@@ -442,6 +443,10 @@ module tb_hsw_checkpoint;
   int rebuild_ops_seen;
   int rebuild_beats;
   bit good_valid;
+  // Newest anchor programmed with OK over the whole run, which no erase may touch
+  bit newest_valid;
+  int newest_sb;
+  int newest_die;
   int good_sb;
   int good_die;
   int good_page;
@@ -500,12 +505,18 @@ module tb_hsw_checkpoint;
           logic [255:0] row;
           int other_die;
           int other_plane;
+          bit full_without_anchor;
           anchor_erases++;
           row = mem_read(longint'(BbtBase) + sb * 32);
           if (sysop.plane_mask != ~row[die*4+:4]) fail("anchor erase planes differ from the good planes");
           expected_die(1 - sb, other_die, other_plane);
-          if (anchor_last_page[1-sb][other_die] != int'(Pages) - 1)
-            fail("anchor superblock switched before the current one was full");
+          // Either a switch away from a full superblock, or a full one that got no anchor is erased again
+          full_without_anchor = anchor_last_page[sb][die] == int'(Pages) - 1;
+          for (int p = 0; p < int'(Pages); p++) if (anchor_ok[sb][die][p]) full_without_anchor = 1'b0;
+          if (anchor_last_page[1-sb][other_die] != int'(Pages) - 1 && !full_without_anchor)
+            fail("anchor superblock erased before the current one was full");
+          if (newest_valid && newest_sb == sb && newest_die == die)
+            fail("anchor erase of the block that holds the newest good anchor");
           anchor_last_page[sb][die] = -1;
           for (int p = 0; p < int'(Pages); p++) anchor_ok[sb][die][p] = 1'b0;
         end else begin
@@ -536,12 +547,16 @@ module tb_hsw_checkpoint;
         int die;
         int plane;
         o = op_q.pop_front();
-        ok = (o.opcode == FopErase) || $urandom_range(0, 99) >= anchor_fail_pct;
+        ok = (o.opcode == FopErase) ||
+             (anchor_erases >= fail_programs_until_erases && $urandom_range(0, 99) >= anchor_fail_pct);
         if (o.opcode == FopProgram) begin
           expected_die(int'(o.block), die, plane);
           anchor_ok[o.block][die][o.page] = ok;
           if (!ok) anchor_fails++;
           if (ok) begin
+            newest_valid = 1'b1;
+            newest_sb = int'(o.block);
+            newest_die = die;
             good_valid = 1'b1;
             good_sb = int'(o.block);
             good_die = die;
@@ -858,6 +873,8 @@ module tb_hsw_checkpoint;
     slot = 0;
     prog_fail_pct = 8;
     anchor_fail_pct = 30;
+    fail_programs_until_erases = 0;
+    newest_valid = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cfg = '0;
@@ -921,6 +938,12 @@ module tb_hsw_checkpoint;
       run_one($sformatf("checkpoint %0d", i + 2), i % 3, i % 4 == 1);
     end
 
+    // Every anchor program fails until the engine has erased twice, so the superblock it switches to fills up with
+    // no anchor of its own and has to be erased again, while the other one keeps the newest anchor
+    fail_programs_until_erases = anchor_erases + 2;
+    run_one("anchor programs failing", 0, 1'b0);
+    if (anchor_erases < fail_programs_until_erases) fail("anchor programs failing: fewer than two erases");
+
     // Rebuild-side reads through the arbiter while the engine is idle
     rebuild_reads(6);
 
@@ -936,13 +959,16 @@ module tb_hsw_checkpoint;
       int plane;
       expected_die(1, die, plane);
       anchor_last_page[1][die] = Pages - 2;
+      newest_valid = 1'b1;
+      newest_sb = 1;
+      newest_die = die;
     end
     expected_gen = 41;
     anchor_fail_pct = 0;
     run_one("after rebuild", 1, 1'b0);
     run_one("after rebuild, switch", 0, 1'b0);
 
-    if (anchor_erases == 0 || anchor_fails == 0 || pad_cycles == 0 || journal_cpls == 0 || checkpoints != 13 ||
+    if (anchor_erases == 0 || anchor_fails == 0 || pad_cycles == 0 || journal_cpls == 0 || checkpoints != 14 ||
         rebuild_beats != 12) begin
       fail($sformatf("a case was never reached: erases %0d anchor fails %0d pad cycles %0d journal completions %0d checkpoints %0d",
                      anchor_erases, anchor_fails, pad_cycles, journal_cpls, checkpoints));
