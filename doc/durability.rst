@@ -413,7 +413,10 @@ Anchor
 Superblocks 0 and 1 are the anchor superblocks. Format erases them and keeps them out of the free pool. An anchor
 record is one unit programmed on the first die in placement order whose block has a good plane, in its first good
 plane, unit 0, in the next page of the current anchor superblock. When its pages run out, the other anchor superblock
-is erased and used from page 0. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
+is erased and used from page 0. That happens only if an anchor has been programmed in the current superblock since it
+was taken (or it holds the anchor that rebuild loaded). Otherwise the other superblock still holds the newest valid
+anchor, so we erase the current block again and start over at its page 0. For example, if the superblock we just
+switched to fails all its anchor programs, a cut at any point still finds the anchor written before the switch. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
 checkpoint record (95:64), ``C`` (191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint
 and counts up.
 

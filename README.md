@@ -175,9 +175,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 ### Weaknesses
 
 - An erase failure of an anchor block is not handled. The checkpoint engine programs its anchor there anyway, and if
-  every page of that block then fails, it switches back to the other anchor superblock and erases it, which holds the
-  newest valid anchor. A cut before the next anchor program would then leave no anchor. This was found by reading the
-  engine and is not tested, because no test fails an anchor erase.
+  every page of that block fails it erases the same block again and starts over, so a block that never takes a
+  program stalls every later checkpoint (CKPT_STATUS.BUSY stays set). The newest valid anchor is kept meanwhile
+  (`checkpoint`, phase "anchor programs failing"). No test fails an anchor erase.
 - Every checkpoint writes the whole superblock table image (4,096 entries, 32 units) and 32 bad-block units, whatever
   GEO_BLOCKS is. At 24 superblocks the image dump took about 5,500 of the 9,000 cycles of a checkpoint
   (`power_sb_across_c`).
