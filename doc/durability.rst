@@ -92,12 +92,13 @@ header is 96 bits:
 
 Unit *u* (0 to 3) of each plane carries header bits ``[24u+23:24u]``, so one good plane of page 0 on any die gives the
 whole header. The stream is the spare's own ``stream`` field. The previous-superblock link lets rebuild order the
-superblocks of a stream without a search. It is ``0xFFF`` for the first superblock a stream opens after format or
-rebuild.
+superblocks of a stream without a search. It is ``0xFFF`` for the first superblock a stream opens after reset.
 
 The open sequence and the erase count come with the superblock manager's grant (``sb_grant_t``), so the header agrees
 with the superblock table. The previous-superblock link is the superblock that the same stream was granted before, in
-grant order. The allocator forgets it at reset and whenever the block is not ready (during format and rebuild). Data,
+grant order. The allocator forgets it only at reset. The write points keep their superblocks while the block is not
+ready (at the end of format or rebuild until CTRL.ENABLE is set, or when firmware clears it), so the link must survive
+that too, or the next superblock would cut its stream's chain and rebuild would lose the older superblocks. Data,
 pad, footer and system units of page 0 all carry their slice.
 
 Spares
@@ -324,7 +325,9 @@ Checkpoints
 -----------
 
 A checkpoint starts every CKPT_INTERVAL host write units (0 disables it), on CKPT_CTRL.REQUEST, at the end of a format
-and at the end of a rebuild. One runs at a time.
+and at the end of a rebuild. One runs at a time. A REQUEST written while STATUS.READY is 0 (before the first format
+or rebuild, or while one runs) is dropped. Only format and rebuild set the anchor position, and a checkpoint started
+before that would program an anchor into a page that may hold the anchor rebuild needs.
 
 1. ``C`` is the last sequence number assigned, or one below the sequence of the oldest trim still walking if that is
    lower.
@@ -410,7 +413,10 @@ Anchor
 Superblocks 0 and 1 are the anchor superblocks. Format erases them and keeps them out of the free pool. An anchor
 record is one unit programmed on the first die in placement order whose block has a good plane, in its first good
 plane, unit 0, in the next page of the current anchor superblock. When its pages run out, the other anchor superblock
-is erased and used from page 0. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
+is erased and used from page 0. That happens only if an anchor has been programmed in the current superblock since it
+was taken (or it holds the anchor that rebuild loaded). Otherwise the other superblock still holds the newest valid
+anchor, so we erase the current block again and start over at its page 0. For example, if the superblock we just
+switched to fails all its anchor programs, a cut at any point still finds the anchor written before the switch. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
 checkpoint record (95:64), ``C`` (191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint
 and counts up.
 
@@ -767,7 +773,7 @@ Registers
    * - 0x080
      - CKPT_CTRL
      - RW
-     - bit 0 REQUEST (write 1, reads back 0), bit 1 PERIODIC enable
+     - bit 0 REQUEST (write 1, reads back 0, dropped while STATUS.READY is 0), bit 1 PERIODIC enable
    * - 0x084
      - CKPT_INTERVAL
      - RW
