@@ -97,8 +97,9 @@ rebuild.
 
 The open sequence and the erase count come with the superblock manager's grant (``sb_grant_t``), so the header agrees
 with the superblock table. The previous-superblock link is the superblock that the same stream was granted before, in
-grant order. The allocator forgets it at reset and whenever the block is not ready (during format and rebuild). Data,
-pad, footer and system units of page 0 all carry their slice.
+grant order. The allocator forgets it at reset, and while the block is not ready and the stream holds no
+superblock. A stream keeps its link while CTRL.ENABLE is low after a format, because the superblocks it opened during
+format's checkpoint are still in use. Data, pad, footer and system units of page 0 all carry their slice.
 
 Spares
 ------

@@ -170,8 +170,9 @@ module hsw_alloc_sb_track
         data_out_q[free_ctx]   <= '0;
         footer_out_q[free_ctx] <= '0;
       end
-      // The first superblock after reset, format or rebuild links to none
-      if (!ready_i) prev_q <= SbNone;
+      // The first superblock after reset, format or rebuild links to none. A stream that still holds superblocks
+      // keeps its link while the block is not ready (CTRL.ENABLE low after format), or rebuild loses the chain.
+      if (!ready_i && (valid_q == '0)) prev_q <= SbNone;
       else if (install_valid_i) prev_q <= install_sb_i;
     end
   end
