@@ -700,9 +700,11 @@ ERASED on some die. It loads the superblock table through the load port:
      - free, with the table image's erase count
      - free
 
-While the tracker is still in recount, a close event for a superblock without an open counter reads its recounted
+A close event that arrives while ``recount_i`` is high, for a superblock without an open counter, reads its recounted
 count from the counter RAM and sends it on as a closing count event, so the victim selector holds every data
-superblock with its count, including those whose count is zero and that now need an erase.
+superblock with its count, including those whose count is zero and that now need an erase. The close queue keeps
+the recount flag of each event, because placement's last close events leave the queue after ``recount_i`` has
+fallen.
 
 Last, the sequence counter is loaded with the higher of the highest sequence seen and ``C_end``, so the next
 sequence assigned is above both. In the same cycle the anchor found in step 1 is handed to the checkpoint engine as

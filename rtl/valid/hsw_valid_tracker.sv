@@ -81,8 +81,10 @@ module hsw_valid_tracker
     seq_t         seq;
   } rec_t;
 
+  // A close keeps the recount flag of its arrival, because it can leave the queue after recount ends
   typedef struct packed {
     sb_close_evt_t evt;
+    logic          recount;
     stamp_t        stamp;
   } close_entry_t;
 
@@ -170,7 +172,7 @@ module hsw_valid_tracker
       .clear_i     (1'b0),
       .push_valid_i(sb_close_valid_i),
       .push_ready_o(close_push_ready),
-      .push_data_i ({sb_close_i, stamp_now}),
+      .push_data_i ({sb_close_i, recount_i, stamp_now}),
       .pop_valid_o (close_valid),
       .pop_ready_i (close_pop),
       .pop_data_o  (close_head),
@@ -378,6 +380,7 @@ module hsw_valid_tracker
   // Counter pipeline: C0 compares with the open slots, C1 updates the flops or reads the RAM, C2 writes the RAM
   logic    c0_valid_q;
   logic    c0_close_q;
+  logic    c0_close_recount_q;
   logic    c0_inc_q;
   logic    c0_dec_q;
   sb_id_t  c0_inc_sb_q;
@@ -389,6 +392,7 @@ module hsw_valid_tracker
     if (!rst_ni) begin
       c0_valid_q  <= 1'b0;
       c0_close_q  <= 1'b0;
+      c0_close_recount_q <= 1'b0;
       c0_inc_q    <= 1'b0;
       c0_dec_q    <= 1'b0;
       c0_inc_sb_q <= '0;
@@ -402,6 +406,7 @@ module hsw_valid_tracker
         c0_inc_q    <= 1'b0;
         c0_dec_q    <= 1'b1;
         c0_dec_sb_q <= close_head.evt.sb;
+        c0_close_recount_q <= close_head.recount;
         c0_seq_q    <= close_head.evt.seq;
         c0_stream_q <= close_head.evt.stream;
       end else if (rec_pop) begin
@@ -461,7 +466,7 @@ module hsw_valid_tracker
         c1_inc_hit_q <= c0_inc_hit;
         c1_dec_hit_q <= c0_dec_hit;
         c1_sb_q      <= (recount_i && !c0_dec_q) ? c0_inc_sb_q : c0_dec_sb_q;
-        c1_recount_q <= recount_i;
+        c1_recount_q <= c0_close_q ? c0_close_recount_q : recount_i;
         c1_seq_q     <= c0_seq_q;
         c1_stream_q  <= c0_stream_q;
       end
