@@ -569,7 +569,9 @@ scheduler's system-op port:
 4. A superblock is replayed when its header's open sequence is at or above ``C``, or when the checkpoint's table
    shows it open, or closed with a close sequence above ``C``. The superblocks of each stream are ordered by walking
    the previous-superblock links back from the one with the highest open sequence. A link ends at ``0xFFF``, at a
-   superblock that is not replayed, or at one whose header names another stream or a higher open sequence.
+   superblock that is not replayed, or at one whose header names another stream or a higher open sequence. Every
+   replayed superblock with a header is ordered, so a stream whose links end early is ordered in segments, each
+   older than the one found before it.
 5. A replayed superblock with a readable footer is read from its footer. Any other is read die by die and plane by
    plane, each up to its own first erased or torn page, and its spares are written into a footer image in DRAM.
 6. A merge over the four streams, the system stream contributing the journal's records, applies every record with
@@ -628,6 +630,16 @@ so of two with the same open sequence the one that links to the other heads the 
 through the previous-superblock links, and each superblock taken gets a forward link (``next_sb``) to its newer
 neighbour, so the later steps can walk each stream oldest first. A superblock already on a chain also ends the
 chain, which keeps a corrupt loop of links finite.
+
+A link often ends before the oldest replayed superblock of a stream, because GC erases superblocks in the middle of
+a stream's history and the next superblock granted after an erased one still names it. For example, host superblocks
+6, 7 and 21 opened in that order, 7 has been collected and erased, and 6 still holds data newer than ``C``. The walk
+from 21 stops at 7, and 6 would be lost. So once every stream's chain has been followed, we pass over the link RAM
+again (one superblock per cycle) and take per stream the replayed superblock with a header, not yet on a chain, with
+the highest open sequence. Its segment is followed back the same way, and its newest superblock gets a forward link
+to the oldest superblock of the chain so far, because within a stream open sequences do not decrease in grant order.
+The passes repeat until one finds nothing, so a stream with *k* segments costs *k* passes of GEO_BLOCKS cycles. The
+stream's chain then runs from the oldest segment's oldest superblock to the first segment's head.
 
 Step 5 (``hsw_rebuild_image``) takes the chains stream by stream (host, GC, cold, system), each oldest first, and
 builds a footer image of every superblock on them. The *i*-th superblock taken gets image area *i* + 1, 16 MiB at

@@ -2,8 +2,10 @@
 //
 // We stream the checkpoint's superblock table image from DRAM, one word per superblock, beside the headers in the
 // link RAM, and mark each superblock that must be replayed while keeping, per stream, the replayed superblock with
-// the highest open sequence. Then each stream's chain is followed back through the previous-superblock links, and
-// every superblock taken gets a forward link, so the merge can walk each stream oldest first.
+// the highest open sequence. Each stream's segment is then followed back through the previous-superblock links, and
+// every superblock taken gets a forward link, so the merge can walk each stream oldest first. GC erases superblocks
+// in the middle of a stream's history, so a link can end early: we pass over the link RAM again for the next
+// segment, which is older than every one found before and is linked in front of them, until none is left.
 module hsw_rebuild_order
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -45,13 +47,15 @@ module hsw_rebuild_order
   localparam int unsigned MaxBursts = 4;
   localparam int unsigned BurstCountWidth = $clog2(MaxBursts) + 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     OrdIdle,
     OrdTable,
+    OrdScan,
     OrdHead,
     OrdHeadData,
     OrdPrev,
     OrdCheck,
+    OrdNext,
     OrdDone
   } ord_e;
 
@@ -114,11 +118,6 @@ module hsw_rebuild_order
   sb_state_e t1_state_q;
   seq_t t1_close_q;
   logic t1_replay;
-  logic [NumStreams-1:0] head_valid_q;
-  sb_id_t [NumStreams-1:0] head_q;
-  seq_t [NumStreams-1:0] head_seq_q;
-  sb_id_t [NumStreams-1:0] tail_q;
-  stream_e t1_stream;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,22 +138,73 @@ module hsw_rebuild_order
     end
   end
 
-  assign t1_stream = link_rd_data_i.stream;
   // A superblock opened when no sequence had been taken since C has open sequence C and holds newer records
   assign t1_replay = (link_rd_data_i.valid && (link_rd_data_i.open_seq >= c_i)) || (t1_state_q == SbOpen) ||
                      (((t1_state_q == SbClosed) || (t1_state_q == SbVictim)) && (t1_close_q > c_i));
 
   // ---------------------------------------------------------------------------
-  // Chain walk, one stream after another
+  // Later passes over the link RAM look for replayed superblocks that no segment has taken yet
+
+  logic [SbIdWidth:0] scan_q;
+  logic s1_valid_q;
+  sb_id_t s1_sb_q;
+  logic scan_issue;
+
+  assign scan_issue = (state_q == OrdScan) && (scan_q < blocks_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_q     <= '0;
+      s1_valid_q <= 1'b0;
+      s1_sb_q    <= '0;
+    end else begin
+      s1_valid_q <= scan_issue;
+      if (scan_issue) begin
+        scan_q  <= scan_q + 1'b1;
+        s1_sb_q <= sb_id_t'(scan_q);
+      end
+      if (state_q != OrdScan) scan_q <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Segment heads: per stream the untaken replayed superblock with the highest open sequence
+
+  logic cand_in;
+  sb_id_t cand_sb;
+  logic cand_replay;
+  logic [NumStreams-1:0] cand_valid_q;
+  sb_id_t [NumStreams-1:0] cand_q;
+  seq_t [NumStreams-1:0] cand_seq_q;
+  stream_e cand_stream;
+  logic cand_better;
+
+  assign cand_in     = ((state_q == OrdTable) && t1_valid_q) || ((state_q == OrdScan) && s1_valid_q);
+  assign cand_sb     = (state_q == OrdTable) ? t1_sb_q : s1_sb_q;
+  assign cand_replay = (state_q == OrdTable) ? t1_replay : link_rd_data_i.replay;
+  assign cand_stream = link_rd_data_i.stream;
+  // A pre-opened superblock can share its open sequence with the one before it, which it links to
+  assign cand_better = cand_in && cand_replay && link_rd_data_i.valid && !link_rd_data_i.chained &&
+                       (!cand_valid_q[cand_stream] || (link_rd_data_i.open_seq > cand_seq_q[cand_stream]) ||
+                        ((link_rd_data_i.open_seq == cand_seq_q[cand_stream]) &&
+                         (link_rd_data_i.prev_sb == cand_q[cand_stream])));
+
+  // ---------------------------------------------------------------------------
+  // Segment walk, one stream after another
 
   logic [1:0] stream_q;
   sb_id_t cur_q;
   seq_t cur_seq_q;
   sb_id_t prev_q;
   logic take;
+  logic [NumStreams-1:0] head_valid_q;
+  sb_id_t [NumStreams-1:0] head_q;
+  sb_id_t [NumStreams-1:0] tail_q;
+  logic last_stream;
 
   assign take = link_rd_data_i.valid && link_rd_data_i.replay && !link_rd_data_i.chained &&
                 (link_rd_data_i.stream == stream_e'(stream_q)) && (link_rd_data_i.open_seq <= cur_seq_q);
+  assign last_stream = stream_q == 2'(NumStreams - 1);
 
   always_comb begin
     link_rd_valid_o = 1'b0;
@@ -172,15 +222,20 @@ module hsw_rebuild_order
         link_wr_data_o.chained = 1'b0;
         link_wr_data_o.next_sb = SbNone;
       end
-      OrdHead: begin
-        link_rd_valid_o = head_valid_q[stream_q];
-        link_rd_sb_o    = head_q[stream_q];
+      OrdScan: begin
+        link_rd_valid_o = scan_issue;
+        link_rd_sb_o    = sb_id_t'(scan_q);
       end
+      OrdHead: begin
+        link_rd_valid_o = cand_valid_q[stream_q];
+        link_rd_sb_o    = cand_q[stream_q];
+      end
+      // An older segment's newest superblock links forward to the oldest of the segments found before it
       OrdHeadData: begin
         link_wr_valid_o        = 1'b1;
         link_wr_sb_o           = cur_q;
         link_wr_data_o.chained = 1'b1;
-        link_wr_data_o.next_sb = SbNone;
+        link_wr_data_o.next_sb = head_valid_q[stream_q] ? tail_q[stream_q] : SbNone;
       end
       OrdPrev: begin
         link_rd_valid_o = prev_q != SbNone;
@@ -205,39 +260,47 @@ module hsw_rebuild_order
       prev_q       <= '0;
       head_valid_q <= '0;
       head_q       <= '0;
-      head_seq_q   <= '0;
       tail_q       <= '0;
+      cand_valid_q <= '0;
+      cand_q       <= '0;
+      cand_seq_q   <= '0;
     end else begin
+      if (cand_better) begin
+        cand_valid_q[cand_stream] <= 1'b1;
+        cand_q[cand_stream]       <= cand_sb;
+        cand_seq_q[cand_stream]   <= link_rd_data_i.open_seq;
+      end
+
       unique case (state_q)
         OrdIdle: begin
           if (start_i) begin
             state_q      <= OrdTable;
             head_valid_q <= '0;
+            cand_valid_q <= '0;
           end
         end
 
         OrdTable: begin
-          // A pre-opened superblock can share its open sequence with the one before it, which it links to
-          if (t1_valid_q && t1_replay && link_rd_data_i.valid &&
-              (!head_valid_q[t1_stream] || (link_rd_data_i.open_seq > head_seq_q[t1_stream]) ||
-               ((link_rd_data_i.open_seq == head_seq_q[t1_stream]) &&
-                (link_rd_data_i.prev_sb == head_q[t1_stream])))) begin
-            head_valid_q[t1_stream] <= 1'b1;
-            head_q[t1_stream]       <= t1_sb_q;
-            head_seq_q[t1_stream]   <= link_rd_data_i.open_seq;
-          end
           if (t1_valid_q && (32'(t1_sb_q) == 32'(blocks_i) - 1)) begin
             state_q  <= OrdHead;
             stream_q <= '0;
           end
         end
 
+        // A pass that finds no untaken replayed superblock ends the order step
+        OrdScan: begin
+          if (s1_valid_q && (32'(s1_sb_q) == 32'(blocks_i) - 1)) begin
+            state_q  <= OrdHead;
+            stream_q <= '0;
+          end
+        end
+
         OrdHead: begin
-          cur_q <= head_q[stream_q];
-          if (head_valid_q[stream_q]) begin
+          cur_q <= cand_q[stream_q];
+          if (cand_valid_q[stream_q]) begin
             state_q <= OrdHeadData;
-          end else if (stream_q == 2'(NumStreams - 1)) begin
-            state_q <= OrdDone;
+          end else if (last_stream) begin
+            state_q <= OrdNext;
           end else begin
             stream_q <= stream_q + 1'b1;
           end
@@ -246,7 +309,11 @@ module hsw_rebuild_order
         OrdHeadData: begin
           cur_seq_q <= link_rd_data_i.open_seq;
           prev_q    <= link_rd_data_i.prev_sb;
-          state_q   <= OrdPrev;
+          if (!head_valid_q[stream_q]) begin
+            head_valid_q[stream_q] <= 1'b1;
+            head_q[stream_q]       <= cur_q;
+          end
+          state_q <= OrdPrev;
         end
 
         OrdPrev: begin
@@ -254,7 +321,7 @@ module hsw_rebuild_order
             state_q <= OrdCheck;
           end else begin
             tail_q[stream_q] <= cur_q;
-            state_q          <= (stream_q == 2'(NumStreams - 1)) ? OrdDone : OrdHead;
+            state_q          <= last_stream ? OrdNext : OrdHead;
             stream_q         <= stream_q + 1'b1;
           end
         end
@@ -267,9 +334,14 @@ module hsw_rebuild_order
             state_q   <= OrdPrev;
           end else begin
             tail_q[stream_q] <= cur_q;
-            state_q          <= (stream_q == 2'(NumStreams - 1)) ? OrdDone : OrdHead;
+            state_q          <= last_stream ? OrdNext : OrdHead;
             stream_q         <= stream_q + 1'b1;
           end
+        end
+
+        OrdNext: begin
+          cand_valid_q <= '0;
+          state_q      <= (cand_valid_q != '0) ? OrdScan : OrdDone;
         end
 
         OrdDone: state_q <= OrdIdle;

@@ -716,35 +716,45 @@ module tb_hsw_rebuild;
       expect_link[sb].chained = 0;
       expect_link[sb].next_sb = 12'hFFF;
     end
+    // Segments: the untaken replayed superblock with the highest open sequence heads the next one, which is older
+    // than every segment before it and links forward to the oldest of them
     for (int st = 0; st < NumStreams; st++) begin
-      int head;
-      int cur;
-      head = -1;
-      for (int sb = 0; sb < Blocks; sb++) begin
-        if (expect_link[sb].valid && expect_link[sb].replay && int'(expect_link[sb].stream) == st &&
-            (head < 0 || expect_link[sb].open_seq > expect_link[head].open_seq ||
-             (expect_link[sb].open_seq == expect_link[head].open_seq && int'(expect_link[sb].prev_sb) == head)))
-          head = sb;
-      end
-      expect_chain_valid[st] = head >= 0;
-      if (head < 0) continue;
-      expect_head[st] = head;
-      cur = head;
-      expect_link[cur].chained = 1;
-      expect_chained++;
+      expect_chain_valid[st] = 0;
       forever begin
-        int p;
-        p = int'(expect_link[cur].prev_sb);
-        if (p == 4095 || p >= Blocks) break;
-        if (!expect_link[p].valid || !expect_link[p].replay || expect_link[p].chained ||
-            int'(expect_link[p].stream) != st || expect_link[p].open_seq > expect_link[cur].open_seq)
-          break;
-        expect_link[p].chained = 1;
-        expect_link[p].next_sb = 12'(cur);
+        int head;
+        int cur;
+        head = -1;
+        for (int sb = 0; sb < Blocks; sb++) begin
+          if (expect_link[sb].valid && expect_link[sb].replay && !expect_link[sb].chained &&
+              int'(expect_link[sb].stream) == st &&
+              (head < 0 || expect_link[sb].open_seq > expect_link[head].open_seq ||
+               (expect_link[sb].open_seq == expect_link[head].open_seq && int'(expect_link[sb].prev_sb) == head)))
+            head = sb;
+        end
+        if (head < 0) break;
+        if (expect_chain_valid[st]) begin
+          expect_link[head].next_sb = 12'(expect_tail[st]);
+        end else begin
+          expect_chain_valid[st] = 1;
+          expect_head[st] = head;
+        end
+        cur = head;
+        expect_link[cur].chained = 1;
         expect_chained++;
-        cur = p;
+        forever begin
+          int p;
+          p = int'(expect_link[cur].prev_sb);
+          if (p == 4095 || p >= Blocks) break;
+          if (!expect_link[p].valid || !expect_link[p].replay || expect_link[p].chained ||
+              int'(expect_link[p].stream) != st || expect_link[p].open_seq > expect_link[cur].open_seq)
+            break;
+          expect_link[p].chained = 1;
+          expect_link[p].next_sb = 12'(cur);
+          expect_chained++;
+          cur = p;
+        end
+        expect_tail[st] = cur;
       end
-      expect_tail[st] = cur;
     end
   endtask
 
@@ -1073,12 +1083,13 @@ module tb_hsw_rebuild;
       put_header(s, stream_e'(s % 3), CheckpointC - 64'h200 + 64'((s - 20) * 'h80), (s < 23) ? 4095 : s - 3, s,
                  s == 25);
     end
-    // The newest host superblock, and GC superblocks whose links must end the chain: 34 links to 33, which links
-    // to 35 with a higher open sequence than its own
+    // The newest host superblock, and GC superblocks in two segments: 34 links to 33, which links to 36, erased
+    // since. 35 is older and still holds data, and its stale header links to an earlier life of 33, so the second
+    // pass takes 35 alone and links it in front of 33
     put_header(32, StreamHost, CheckpointC + 64'h500, 27, 5, 0);
-    put_header(33, StreamGc, CheckpointC + 64'h600, 35, 5, 0);
+    put_header(33, StreamGc, CheckpointC + 64'h600, 36, 5, 0);
     put_header(34, StreamGc, CheckpointC + 64'h700, 33, 5, 0);
-    put_header(35, StreamGc, CheckpointC + 64'h650, 4095, 5, 0);
+    put_header(35, StreamGc, CheckpointC + 64'h480, 33, 5, 0);
     // Opened at exactly C: replayed. And a GC superblock pre-opened with the same open sequence as 34, which it
     // links to, so it heads the chain; it holds only pads
     put_header(37, StreamCold, CheckpointC, 4095, 6, 0);
