@@ -641,8 +641,29 @@ to the oldest superblock of the chain so far, because within a stream open seque
 The passes repeat until one finds nothing, so a stream with *k* segments costs *k* passes of GEO_BLOCKS cycles. The
 stream's chain then runs from the oldest segment's oldest superblock to the first segment's head.
 
-Step 5 (``hsw_rebuild_image``) takes the chains stream by stream (host, GC, cold, system), each oldest first, and
-builds a footer image of every superblock on them. The *i*-th superblock taken gets image area *i* + 1, 16 MiB at
+Step 5 begins with the footers (``hsw_rebuild_footer``). We take the chains in the order the images use and, for each
+superblock, read its bad-block word from BBT_BASE (as loaded from the checkpoint), count the good units *G* of a page
+row and *T* = pages x *G*, and find the footer die-pages as the allocator placed them. Walking back from the last
+die-page in placement order, we stop at the first die-page at which the die-pages walked hold ``F = ceil(T/256)``
+units or more. The footer units are then the first *F* good units from that die-page on, in placement order, so
+each footer die-page is read with one data read whose ``unit_mask`` holds its footer units and whose ``dram_base``
+is the image area plus 4096 times the index of its first footer unit (tag 4). Footer unit *k* therefore lands where
+staging kept it, at area + 4096 *k*, and the image has exactly the footer's layout. For example, with 2 channels of
+2 dies, every plane good and 4 pages, *G* = 64, *T* = 256 and *F* = 1, so the footer is unit 0 of page 3 on the last
+die, and one read of one unit images the whole superblock.
+
+A footer read counts only if every unit of it reads OK with a FOOTER spare whose ``lba`` is the unit's footer index.
+Since a footer is programmed after every data die-page of its superblock has completed, such a footer covers the
+whole superblock. A superblock that is still open reads ERASED there, and a footer cut by the power loss reads torn
+or uncorrectable. Both are scanned instead, as below, and a scan zero-fills the area first, so a failed footer read
+leaves nothing behind. Footer reads of different superblocks overlap. We keep one read in flight per die and issue
+the next one as soon as its die has returned the last beat of the one before, so when the footers sit on the same
+die (as they do when no plane is bad) that die reads them back to back. The footer step reads only the footer, and
+entries whose void flag is set are dropped by the stream readers in step 6, because the slot's plane failed and its
+re-placement carries the record.
+
+Step 5 then goes on (``hsw_rebuild_image``) with the chains stream by stream (host, GC, cold, system), each oldest
+first, and builds a footer image of every superblock on them whose footer did not read whole. The *i*-th superblock taken gets image area *i* + 1, 16 MiB at
 REBUILD_BASE + (*i* + 1) x 2\ :sup:`24`. At most 63 superblocks are imaged, and a longer replay set is a rebuild
 failure (info 3), so REBUILD_BASE needs 1 GiB of DRAM. For each superblock rebuild reads its bad-block word from
 BBT_BASE (as loaded from the checkpoint), zero-fills the image (pages x good units per page row x 16 bytes), and
@@ -724,9 +745,8 @@ sequence assigned is above both. In the same cycle the anchor found in step 1 is
 that if the anchor's unit on the next page was programmed or torn. The next cycle starts the checkpoint, and
 rebuild is done (REBUILD_STATUS.DONE) when the checkpoint engine reports that checkpoint complete.
 
-Footers are not read yet, so a closed superblock is scanned like an open one. That costs a read per die-page instead
-of one per footer unit, and the void flag of a failed slot is not recovered: the failed unit's own spare, if it
-reads back, becomes an entry, and its re-placement, which has a higher sequence, wins in the merge.
+A scanned superblock does not recover the void flag of a failed slot. The failed unit's own spare, if it reads
+back, becomes an entry, and its re-placement, which has a higher sequence, wins in the merge.
 
 Rebuild scratch
 ~~~~~~~~~~~~~~~
@@ -735,7 +755,7 @@ The anchor unit is read to REBUILD_BASE, the checkpoint record to REBUILD_BASE +
 to REBUILD_BASE + 8192. Footer images follow in 16 MiB areas from REBUILD_BASE + 16 MiB.
 
 Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read), 2 (a single unit read by the step
-itself) and 3 (a journal unit read by the merge).
+itself), 3 (a journal unit read by the merge) and 4 (a footer read).
 
 Failure information
 ~~~~~~~~~~~~~~~~~~~

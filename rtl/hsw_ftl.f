@@ -60,6 +60,7 @@ rtl/rebuild/hsw_rebuild_pkg.sv
 rtl/rebuild/hsw_rebuild_walk.sv
 rtl/rebuild/hsw_rebuild_scan.sv
 rtl/rebuild/hsw_rebuild_order.sv
+rtl/rebuild/hsw_rebuild_footer.sv
 rtl/rebuild/hsw_rebuild_image.sv
 rtl/rebuild/hsw_rebuild_stream.sv
 rtl/rebuild/hsw_rebuild_journal.sv

@@ -111,6 +111,7 @@ module hsw_rebuild
     StPartsWalk,
     StHeaderWalk,
     StOrder,
+    StFooter,
     StImage,
     StMerge,
     StSetDrain,
@@ -140,6 +141,17 @@ module hsw_rebuild
   logic walk_busy_q;
   logic walk_finished;
   logic order_start;
+  logic footer_start;
+  logic footer_busy;
+  logic footer_done;
+  logic [ImageSlots-1:0] footer_found;
+  logic [15:0] footer_reads;
+  logic footer_rd_valid;
+  sb_id_t footer_rd_sb;
+  logic footer_req_valid;
+  dram_req_t footer_req;
+  logic footer_sysop_valid;
+  sysop_req_t footer_sysop;
   logic image_start;
   logic image_busy;
   logic image_done;
@@ -286,7 +298,7 @@ module hsw_rebuild
   logic merge_sysop_valid;
   sysop_req_t merge_sysop;
 
-  assign sysop_valid_o  = direct_valid_q || walk_req_valid || merge_sysop_valid;
+  assign sysop_valid_o  = direct_valid_q || walk_req_valid || merge_sysop_valid || footer_sysop_valid;
   assign walk_req_ready = sysop_ready_i && !direct_valid_q;
 
   always_comb begin
@@ -294,6 +306,8 @@ module hsw_rebuild
       sysop_o = direct_q;
     end else if (merge_sysop_valid) begin
       sysop_o = merge_sysop;
+    end else if (footer_sysop_valid) begin
+      sysop_o = footer_sysop;
     end else begin
       sysop_o     = walk_req;
       sysop_o.tag = walk_req.spare_only ? TagSpare : TagData;
@@ -424,6 +438,40 @@ module hsw_rebuild
   );
 
   // ---------------------------------------------------------------------------
+  // Footer reads of closed superblocks
+
+  hsw_rebuild_footer u_footer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (footer_start),
+      .pages_i         (cfg_i.pages_per_block),
+      .dies_i          (dies_in_use(channels_q, dies_q)),
+      .scratch_base_i  (cfg_i.rebuild_base),
+      .bbt_base_i      (cfg_i.bbt_base),
+      .chain_valid_i   (chain_valid_o),
+      .chain_tail_i    (chain_tail_o),
+      .busy_o          (footer_busy),
+      .done_o          (footer_done),
+      .found_o         (footer_found),
+      .reads_o         (footer_reads),
+      .link_rd_valid_o (footer_rd_valid),
+      .link_rd_sb_o    (footer_rd_sb),
+      .link_rd_data_i  (link_rd_data),
+      .sysop_valid_o   (footer_sysop_valid),
+      .sysop_ready_i   (sysop_ready_i),
+      .sysop_o         (footer_sysop),
+      .beat_valid_i    (beat_valid_q && (beat_q.tag == TagFooter)),
+      .beat_i          (beat_q),
+      .dram_req_valid_o(footer_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (footer_req),
+      .dram_r_valid_i  (dram_r_valid_i && footer_busy),
+      .dram_r_i        (dram_r_i)
+  );
+
+  assign footer_start = (state_q == StOrder) && order_done;
+
+  // ---------------------------------------------------------------------------
   // Footer images
 
   logic image_w_valid;
@@ -439,6 +487,7 @@ module hsw_rebuild
       .bbt_base_i      (cfg_i.bbt_base),
       .chain_valid_i   (chain_valid_o),
       .chain_tail_i    (chain_tail_o),
+      .footer_found_i  (footer_found),
       .busy_o          (image_busy),
       .done_o          (image_done),
       .fail_o          (image_fail),
@@ -573,12 +622,13 @@ module hsw_rebuild
   assign place_start = (state_q == StCount) && count_done;
 
   assign sysop_beat_ready_o = (state_q != StImage) || image_beat_ready;
-  assign image_start        = (state_q == StOrder) && order_done;
+  assign image_start        = (state_q == StFooter) && footer_done;
 
-  assign ram_rd_valid   = order_busy ? order_rd_valid : image_busy ? image_rd_valid :
-                          merge_busy ? merge_rd_valid : place_busy ? place_rd_valid : link_rd_valid_i;
-  assign ram_rd_sb      = order_busy ? order_rd_sb : image_busy ? image_rd_sb : merge_busy ? merge_rd_sb :
-                          place_busy ? place_rd_sb : link_rd_sb_i;
+  assign ram_rd_valid   = order_busy ? order_rd_valid : footer_busy ? footer_rd_valid :
+                          image_busy ? image_rd_valid : merge_busy ? merge_rd_valid :
+                          place_busy ? place_rd_valid : link_rd_valid_i;
+  assign ram_rd_sb      = order_busy ? order_rd_sb : footer_busy ? footer_rd_sb : image_busy ? image_rd_sb :
+                          merge_busy ? merge_rd_sb : place_busy ? place_rd_sb : link_rd_sb_i;
 
   // Page 0 of the superblock read back not erased on some die, whether or not it held a header
   logic dirty_write;
@@ -627,8 +677,8 @@ module hsw_rebuild
   logic [AxiDataWidth-1:0] word0_q;
   logic [AxiDataWidth-1:0] word1_q;
 
-  assign dram_req_valid_o = rd_req_valid_q || order_req_valid || image_req_valid || merge_req_valid ||
-                            count_req_valid || place_req_valid;
+  assign dram_req_valid_o = rd_req_valid_q || order_req_valid || footer_req_valid || image_req_valid ||
+                            merge_req_valid || count_req_valid || place_req_valid;
 
   always_comb begin
     dram_req_o       = '0;
@@ -636,6 +686,7 @@ module hsw_rebuild
     dram_req_o.addr  = rd_addr_q;
     dram_req_o.len   = rd_len_q;
     if (order_busy) dram_req_o = order_req;
+    if (footer_busy) dram_req_o = footer_req;
     if (image_busy) dram_req_o = image_req;
     if (merge_busy) dram_req_o = merge_req;
     if (count_busy) dram_req_o = count_req;
@@ -866,7 +917,11 @@ module hsw_rebuild
         end
 
         StOrder: begin
-          if (order_done) begin
+          if (order_done) state_q <= StFooter;
+        end
+
+        StFooter: begin
+          if (footer_done) begin
             state_q         <= StImage;
             walk_identity_q <= 1'b0;
             walk_count_q    <= (SbIdWidth + 1)'(1);
@@ -952,12 +1007,13 @@ module hsw_rebuild
   logic unused_rebuild;
   assign unused_rebuild = ^{dram_b_i, dram_r_i.id, dram_r_i.resp, record_ppa_q,
                             direct_ok_q, beat_q.plane_result, word0_q[255:192], word1_q[255:96],
-                            best_at.plane, best_at.unit, record_fields.plane, record_fields.unit};
+                            best_at.plane, best_at.unit, record_fields.plane, record_fields.unit, footer_reads};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)
-  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid_q, walk_req_valid, merge_sysop_valid}))
+  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid_q, walk_req_valid, merge_sysop_valid, footer_sysop_valid}))
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
-  `HSW_ASSERT(OneDramReader, $onehot0({rd_busy_q, order_busy, image_busy, merge_busy, count_busy, place_busy}))
+  `HSW_ASSERT(OneDramReader,
+              $onehot0({rd_busy_q, order_busy, footer_busy, image_busy, merge_busy, count_busy, place_busy}))
   `HSW_ASSERT(WritesOnlyFromImagesOrCount, dram_w_valid_o |-> image_busy || count_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)

@@ -18,6 +18,7 @@ module hsw_rebuild_image
     input  dram_addr_t           bbt_base_i,
     input  logic [NumStreams-1:0] chain_valid_i,
     input  sb_id_t [NumStreams-1:0] chain_tail_i,
+    input  logic [ImageSlots-1:0] footer_found_i,
     output logic                 busy_o,
     output logic                 done_o,
     output logic                 fail_o,
@@ -57,8 +58,6 @@ module hsw_rebuild_image
   `include "hsw_assert.svh"
 
   localparam int unsigned AreaShift = 24;
-  localparam int unsigned ImageMax = 63;
-  localparam int unsigned ImageWidth = $clog2(ImageMax + 1);
   localparam int unsigned SlotWidth = SbOffsetWidth;
   localparam int unsigned ZeroBurst = 16;
   localparam int unsigned EntryDepth = 32;
@@ -383,10 +382,16 @@ module hsw_rebuild_image
           end
         end
 
+        // A superblock whose footer was read whole already has its image
         ImBbtReq: begin
-          bbt_req_q <= 1'b1;
-          area_q    <= scratch_base_i + ((dram_addr_t'(image_q) + 1'b1) << AreaShift);
-          state_q   <= ImBbtData;
+          if (footer_found_i[image_q]) begin
+            image_q <= image_q + 1'b1;
+            state_q <= ImLink;
+          end else begin
+            bbt_req_q <= 1'b1;
+            area_q    <= scratch_base_i + ((dram_addr_t'(image_q) + 1'b1) << AreaShift);
+            state_q   <= ImBbtData;
+          end
         end
 
         ImBbtData: begin

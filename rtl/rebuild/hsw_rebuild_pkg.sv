@@ -8,11 +8,17 @@ package hsw_rebuild_pkg;
   localparam int unsigned ListIndexWidth = $clog2(ListSlots);
   localparam int unsigned ListWordEntries = 16;
 
+  // Footer image areas of rebuild scratch, one per replayed superblock
+  localparam int unsigned ImageMax = 63;
+  localparam int unsigned ImageWidth = $clog2(ImageMax + 1);
+  localparam int unsigned ImageSlots = ImageMax + 1;
+
   // Tags 0 to 31 of the system-op port belong to rebuild
   localparam logic [SysOpTagWidth-1:0] TagSpare = 6'd0;
   localparam logic [SysOpTagWidth-1:0] TagData = 6'd1;
   localparam logic [SysOpTagWidth-1:0] TagDirect = 6'd2;
   localparam logic [SysOpTagWidth-1:0] TagJournal = 6'd3;
+  localparam logic [SysOpTagWidth-1:0] TagFooter = 6'd4;
   localparam int unsigned TagOwnerBit = SysOpTagWidth - 1;
 
   localparam logic [31:0] AnchorMagic = 32'h4853_5741;

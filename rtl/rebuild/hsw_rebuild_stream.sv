@@ -186,7 +186,9 @@ module hsw_rebuild_stream
   assign take       = (state_q == StrRun) && word_valid && (slots_left_q != '0) && (!head_valid_q || pop_i);
   assign word_pop   = take && half_q;
   // The system stream offers its journal units instead of data
-  assign keep       = entry[32] && (entry[42:40] == (Journal ? SpareJournal : SpareData)) && (entry[127:64] > c_i);
+  // A void entry names a slot whose program failed; its re-placement carries the record
+  assign keep       = entry[32] && !entry[33] && (entry[42:40] == (Journal ? SpareJournal : SpareData)) &&
+                      (entry[127:64] > c_i);
   assign planes_above     = good_q[die_q*NumPlanes+:NumPlanes] & ~((NumPlanes'(2) << plane_q) - 1'b1);
   assign die_after        = next_die_q[die_q];
   assign next_die_planes  = good_q[die_after[DieWidth-1:0]*NumPlanes+:NumPlanes];
@@ -354,7 +356,7 @@ module hsw_rebuild_stream
   assign max_seq_o   = max_seq_q;
 
   logic unused_stream;
-  assign unused_stream = ^{dram_r_i.resp, dram_r_i.last, link_data_i, entry[63:43], entry[39:33]};
+  assign unused_stream = ^{dram_r_i.resp, dram_r_i.last, link_data_i, entry[63:43], entry[39:34]};
 
   `HSW_ASSERT(BeatsOnlyAsked, my_beat && (state_q == StrRun) |-> in_flight_q != '0)
   `HSW_ASSERT(IteratorOnGoodPlane, (state_q == StrRun) && (slots_left_q != '0) |-> good_q[{die_q, plane_q}])
