@@ -183,6 +183,8 @@ module tb_hsw_rebuild;
   logic [255:0] dram[logic [39:0]];
   bit bad_plane[logic [31:0]];  // keyed by {block, die, plane}
   sb_link_t expect_link[Blocks];
+  bit footer_whole[int];  // superblocks whose footer reads back whole
+  int footer_slots[int];  // their data slots
   int dies_used[$];
   sb_state_e sbt_state[Blocks];
   logic [63:0] sbt_close[Blocks];
@@ -369,6 +371,54 @@ module tb_hsw_rebuild;
     expect_link[block].erase_count = 16'(erase_count);
     expect_link[block].prev_sb = 12'(prev);
     expect_link[block].open_seq = open_seq;
+  endtask
+
+  // A closed superblock with every plane good: data in every die-page but the last, whose plane 0 holds the two
+  // footer units and their pads. A torn footer leaves the superblock to the scan.
+  task automatic put_closed(int block, stream_e stream, logic [63:0] open_seq, int prev, int lba_base,
+                            bit torn_footer);
+    logic [127:0] entries[$];
+    flash_unit_t funit;
+    int last_die;
+    put_header(block, stream, open_seq, prev, 4, 0);
+    last_die = dies_used.size() - 1;
+    for (int pg = 0; pg < Pages; pg++) begin
+      foreach (dies_used[i]) begin
+        if (pg == Pages - 1 && i == last_die) continue;
+        for (int u = 0; u < 16; u++) begin
+          logic [31:0] flags;
+          logic [63:0] seq;
+          seq = unit_seq(open_seq, stream, pg, i, u);
+          if (pg > 0) begin
+            funit = make_cell(SpareData, stream, 0, 32'(lba_base + pg * 64 + i * 16 + u), seq);
+            flash[ppa_of(block, pg, dies_used[i], u)] = funit;
+          end
+          funit = flash[ppa_of(block, pg, dies_used[i], u)];
+          flags = '0;
+          flags[0] = 1'b1;
+          flags[10:8] = funit.spare.stype;
+          entries.push_back({funit.spare.seq, flags, funit.spare.lba});
+        end
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      funit = make_cell(SpareFooter, stream, 0, 32'(k), open_seq + 64'hA00);
+      for (int w = 0; w < 128; w++) begin
+        int j;
+        j = 256 * k + 2 * w;
+        funit.words[w] = {(j + 1 < entries.size()) ? entries[j+1] : 128'h0, (j < entries.size()) ? entries[j] : 128'h0};
+      end
+      if (torn_footer) begin
+        funit = make_cell(SpareTorn, stream, 0, 0, 0);
+        funit.result = FopUncorrectable;
+      end
+      flash[ppa_of(block, Pages - 1, dies_used[last_die], k)] = funit;
+    end
+    for (int u = 2; u < 4; u++) flash[ppa_of(block, Pages - 1, dies_used[last_die], u)] = make_cell(SparePad, stream, 0, 0, 0);
+    if (!torn_footer) begin
+      footer_whole[block] = 1;
+      footer_slots[block] = entries.size();
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -821,7 +871,9 @@ module tb_hsw_rebuild;
               for (int u = 0; u < 4; u++) begin
                 flash_unit_t funit;
                 funit = read_cell(ppa_of(sb, pg, d, pl * 4 + u));
-                if (funit.result == FopErased || funit.spare.stype == SpareTorn) begin
+                if (footer_whole.exists(sb) && pg * g + offset[d] + rank * 4 + u >= footer_slots[sb]) begin
+                  // A footer image holds zero past the data slots
+                end else if (funit.result == FopErased || funit.spare.stype == SpareTorn) begin
                   dead = 1;
                 end else begin
                   logic [31:0] flags;
@@ -843,6 +895,10 @@ module tb_hsw_rebuild;
             end
             rank++;
           end
+        end
+        if (dut.u_footer.found_o[image] != footer_whole.exists(sb)) begin
+          fail($sformatf("image %0d (superblock %0d): footer %s", image, sb,
+                         footer_whole.exists(sb) ? "not read, expected whole" : "taken, expected a scan"));
         end
         area = RebuildBase + (40'(image + 1) << 24);
         for (int k = 0; k < Pages * g / 2; k++) begin
@@ -1094,6 +1150,9 @@ module tb_hsw_rebuild;
     // links to, so it heads the chain; it holds only pads
     put_header(37, StreamCold, CheckpointC, 4095, 6, 0);
     put_header(38, StreamGc, CheckpointC + 64'h700, 34, 6, 0);
+    // Two closed cold superblocks after 29: 40 is read from its footer, the footer of 41 was torn by the cut
+    put_closed(40, StreamCold, CheckpointC + 64'h1000, 29, 100, 0);
+    put_closed(41, StreamCold, CheckpointC + 64'h2000, 40, 700, 1);
     foreach (dies_used[i]) for (int u = 0; u < 16; u++) flash[ppa_of(38, 0, dies_used[i], u)].spare.stype = SparePad;
     // The newest host superblock holds data past page 0: die 0 up to page 5 with pads at its end, die 1 up to
     // page 3 but plane 2 only up to page 1, die 8 up to page 2 with page 3 torn and page 4 behind it, die 9 only
