@@ -775,19 +775,24 @@ Failure information
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every step is built except the reading of footers: a closed superblock is scanned like an open one. On this branch
-the checkpoint engine and REBUILD_CTRL are not wired at the top, so START is tied low and the checkpoint's done input
-is tied low. A rebuild started without a checkpoint engine would wait for it for ever.
+Every step is built, and REBUILD_CTRL.START and the checkpoint engine are wired at the top. Footers are read as
+described in step 5. Rebuild reads one superblock's scan at a time (every die of it in parallel), and the footer
+step runs before the scans rather than beside them.
 
 The unit testbench (``make test TESTS=rebuild_unit``) runs a whole rebuild on 2 channels of 2 dies with 8 pages per
 block, 64 superblocks, die reads of 20 to 120 cycles, DRAM reads of 40 cycles and a checkpoint model that ends 200
-cycles after its start. It checks the loaded parts, the headers, the replay set and chains, every image word, the
-SETs (data and journal records) in sequence order, the clean after the last SET, the recount records and zeroed
-bitmap rows, every superblock's placement and close event, the anchor handed on, the sequence loaded and the
-checkpoint started, against its own model. It took 39,772 cycles from START to DONE (seed 1), with 402 system ops, 607 SETs,
-2,808 recount records and 64 superblocks placed. The validity tracker's own testbench (``make test
-TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4. The top-level rebuild time is
-not measured on this branch, because START is not wired to a register yet.
+cycles after its start. It checks the loaded parts, the headers, the replay set and chains (a GC stream in two
+segments among them), which images came from a footer (one closed superblock with a whole footer and one whose
+footer was torn), every image word, the SETs (data and journal records) in sequence order, the clean after the last
+SET, the recount records and zeroed bitmap rows, every superblock's placement and close event, the anchor handed on,
+the sequence loaded and the checkpoint started, against its own model. The validity tracker's own testbench
+(``make test TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4.
+
+At the top level REBUILD_CYCLES is printed by every power-cut test (the line ``power: N cuts, REBUILD_CYCLES per
+rebuild: ...``). On 2 channels of 2 dies with 4 pages per block, ``make test TESTS=power_trim_ckpt`` (96 superblocks)
+gave 115,267 cycles, ``make test TESTS=power_skew_footer`` (48 superblocks) 48,998 to 49,107 and ``make test
+TESTS=power_seq_high`` (48 superblocks, everything since format replayed) 230,327. With 8 pages, ``make test
+TESTS=power_format_cut`` (16 superblocks) gave 31,329 and 34,561.
 
 Registers
 ---------

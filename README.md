@@ -36,8 +36,9 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
   table, superblock table and bad-block table, with the record and an anchor in two reserved superblocks programmed
   once everything they name is durable.
 - Power-on rebuild that finds the newest anchor, loads the checkpoint, reads every superblock header on all dies at
-  once, orders each stream by its previous-superblock links, images footers and open superblocks in DRAM, merges the
-  streams and the journal by sequence into the map, recounts validity and writes a checkpoint.
+  once, orders each stream by its previous-superblock links (in segments where GC has erased a linked superblock),
+  reads the footer of each closed superblock into DRAM and scans the others die by die, merges the streams and the
+  journal by sequence into the map, recounts validity and writes a checkpoint.
 - Greedy and cost-benefit victim choice, forced victims from static wear leveling and read-disturb refresh (each
   behind its build parameter, with a bounded share of GC), GC relocation with 128 relocations in flight, and a
   superblock manager with a free pool by erase count, erase barrier, reserve and anchor superblocks.
@@ -98,8 +99,8 @@ not show that the design closes at 450 MHz.
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,951 reads, 254 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
-| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, and cuts around footers and FUA writes on skewed dies; fails for several other cuts (see known issues) | `power_format_cut`, `power_trim_ckpt`, `power_skew_footer`, `power_skew_fua` |
-| rebuild time (2 channels of 2 dies, 16 to 32 blocks of 4 to 8 pages) | 31,061 to 58,401 cycles from START to the end of rebuild's checkpoint | `power_format_cut`, `power_footer_gap`, `power_anchor_after` |
+| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts around footers (before, during and after the footer program) and FUA writes on skewed dies, a cut during rebuild, sequences above 2^32 and a reset in mid-traffic; fails for cuts around the anchor, a superblock open across `C`, and two tests that fail after exact rebuilds (see known issues) | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact` |
+| rebuild time (2 channels of 2 dies, 4 pages per block, closed superblocks read from their footers) | 115,267 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 48,998 to 49,107 with 48, and 230,327 with 48 when everything written since format is replayed | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare, before the durability units joined | `make synth` |
 | the same, timed | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (`doc/synthesis.rst`), before the durability units joined | `make sta` |
 
@@ -119,8 +120,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   watermarks are held while any failure is handled. There is no retirement exception, the reserve is not limited to
   failure handling, and a failed footer die-page is not re-placed (`program_fail_stripe`, `fail_later_pages`,
   `fail_gc_program`, `fail_flush_waits`, `fail_overwrite_trim` fail).
-- Rebuild reads every replayed superblock page by page. It never reads footers, although they are programmed and
-  checked.
 - The credit meter's input for journal, checkpoint and footer units is tied to the pad lane, so those units are not
   charged to the host.
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
@@ -131,11 +130,18 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 ### Power loss
 
 - Some cuts do not rebuild the exact map. `power_sb_across_c` (a superblock open across the checkpoint's `C`) reads
-  older versions than the last flush, `power_footer_gap` and `power_anchor_after` read UNMAPPED or an unflushed
-  version for some LBAs, `power_random_gc` trips the validity tracker's close assertion after a rebuild, and
-  `power_anchor_before`, `power_rebuild_cut`, `power_seq_high`, `power_gc_uncorr`, `power_gc_buffers` and
-  `reset_rebuild_exact` fail. Their causes are not found. The same tests passed in part on an earlier merge, so some
-  failures came with the last merges of the checkpoint, rebuild and failure work.
+  older versions than the last flush, `power_anchor_after` reads an unflushed version for some LBAs, and
+  `power_anchor_before` fails. `power_gc_buffers` rebuilds exactly twice, but the wear unit's erase-count histogram
+  then trips its EraseMovesUp assertion, because its minimum rises between the add events of rebuild's superblock
+  loads. `power_gc_uncorr` runs out of free superblocks with GC relocating after its first rebuild, and in an earlier
+  run its second rebuild left one LBA mapped to a unit that had since been erased and reused (cause not found).
+- Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
+  die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
+  superblock at a time (its dies in parallel).
+- A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
+  the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
+  order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
+  makes them.
 - The durability chapter (`doc/durability.rst`) was written after the design review and has had no review of its own.
 
 ### Targets missed
