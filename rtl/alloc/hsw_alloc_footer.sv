@@ -439,6 +439,7 @@ module hsw_alloc_footer
   always_comb begin
     lost_o        = '0;
     lost_o.stream = stream_q;
+    lost_o.source = id_q;
     lost_o.ppa    = sys_cpl_o.ppa;
     lost_o.lba    = rd_data_i.lba;
     lost_o.seq    = rd_data_i.seq;

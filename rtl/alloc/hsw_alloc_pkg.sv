@@ -56,12 +56,14 @@ package hsw_alloc_pkg;
     seq_t                   seq;
   } stage_unit_t;
 
-  // Re-placement buffer entries; a hit from there names the system stream and the entry in its stage id
-  localparam int unsigned ReplaceDepth = 16;
+  // Re-placement buffer entries; a hit from there names the system stream and the entry in its stage id. A failed
+  // die-page's units wait here until the whole die-page is captured, so the buffer holds one die-page and the margin.
+  localparam int unsigned ReplaceDepth = 32;
 
   // Data unit of a failed plane, as the footer writer reads it back for re-placement
   typedef struct packed {
     logic [1:0] stream;
+    stage_id_t  source;
     ppa_t       ppa;
     lba_t       lba;
     seq_t       seq;

@@ -32,6 +32,7 @@ module hsw_alloc_release
     output stage_id_t                 done_id_o,
     output logic                      releasing_o,
     output stage_id_t                 releasing_id_o,
+    output logic      [NumPlanes-1:0] releasing_lost_o,
 
     // Lookup in its RAM-read stage
     input logic   lookup_busy_i,
@@ -159,6 +160,7 @@ module hsw_alloc_release
   assign done_id_o = id_q;
   assign releasing_o = state_q == RelRead;
   assign releasing_id_o = id_q;
+  assign releasing_lost_o = lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

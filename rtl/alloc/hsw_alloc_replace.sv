@@ -21,6 +21,12 @@ module hsw_alloc_replace
     input  lost_unit_t lost_i,
     output logic       lost_room_o,
 
+    // Staging entries that stopped answering lookups for their failed units
+    input logic      source_clear_a_i,
+    input stage_id_t source_a_i,
+    input logic      source_clear_b_i,
+    input stage_id_t source_b_i,
+
     // Re-placement CAS to the map engine
     output logic     req_valid_o,
     input  logic     req_ready_i,
@@ -49,7 +55,10 @@ module hsw_alloc_replace
     input  seq_t [DataStreams-1:0] first_open_i,
     input  seq_t                   all_candidate_i,
     output logic                   hold_o,
-    output logic [DataStreams-1:0] pad_o
+    output logic [DataStreams-1:0] pad_o,
+
+    // Streams with units still to place, whose superblock requests may take the reserve
+    output logic [DataStreams-1:0] waiting_o
 );
 
   `include "hsw_assert.svh"
@@ -66,6 +75,7 @@ module hsw_alloc_replace
   logic       [       Depth-1:0] valid_q;
   logic       [       Depth-1:0] issued_q;
   logic       [       Depth-1:0] drop_q;
+  logic       [       Depth-1:0] source_live_q;
   logic       [       Depth-1:0][PinWidth-1:0] pins_q;
   lost_unit_t [       Depth-1:0] unit_q;
   logic       [PendingWidth-1:0] pending_q;
@@ -83,7 +93,7 @@ module hsw_alloc_replace
     used      = '0;
     for (int i = Depth - 1; i >= 0; i--) begin
       if (!valid_q[i] && (pins_q[i] == '0)) free_idx = IdxWidth'(i);
-      if (valid_q[i] && !issued_q[i] && !drop_q[i]) begin
+      if (valid_q[i] && !issued_q[i] && !drop_q[i] && !source_live_q[i]) begin
         issue_idx = IdxWidth'(i);
         issue_any = 1'b1;
       end
@@ -154,8 +164,14 @@ module hsw_alloc_replace
       valid_q   <= '0;
       issued_q  <= '0;
       drop_q    <= '0;
+      source_live_q <= '0;
       pending_q <= '0;
     end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if ((source_clear_a_i && (unit_q[i].source == source_a_i)) ||
+            (source_clear_b_i && (unit_q[i].source == source_b_i)))
+          source_live_q[i] <= 1'b0;
+      end
       if (drop_take) begin
         valid_q[drop_idx] <= 1'b0;
         drop_q[drop_idx]  <= 1'b0;
@@ -166,7 +182,12 @@ module hsw_alloc_replace
         drop_q[rsp_idx]   <= !rsp_i.landed;
       end
       if (req_load) issued_q[issue_idx] <= 1'b1;
-      if (lost_valid_i) valid_q[free_idx] <= 1'b1;
+      // The last unit of a die-page arrives in the cycle its entry may already clear
+      if (lost_valid_i) begin
+        valid_q[free_idx]       <= 1'b1;
+        source_live_q[free_idx] <= !((source_clear_a_i && (lost_i.source == source_a_i)) ||
+                                     (source_clear_b_i && (lost_i.source == source_b_i)));
+      end
       pending_q <= pending_q + PendingWidth'(fail_valid_i) - PendingWidth'(walked_i);
     end
   end
@@ -247,6 +268,13 @@ module hsw_alloc_replace
   // Pad the streams whose replacement may sit in a partly filled die-page
   for (genvar s = 0; s < DataStreams; s++) begin : g_pad
     assign pad_o[s] = (need_valid_q[s] || need_all_valid_q) && ((valid_q & ~drop_q) == '0) && (pending_q == '0);
+  end
+
+  always_comb begin
+    waiting_o = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (valid_q[i] && !drop_q[i] && (unit_q[i].stream < 2'(DataStreams))) waiting_o[unit_q[i].stream] = 1'b1;
+    end
   end
 
   logic unused_rsp;

@@ -8,6 +8,10 @@
 // When the next superblock is pre-opened, the walk moves on to it without a gap. A pad request holds new
 // reservations, waits until no slot of the stream is reserved, then fills the rest of the partly bound head die-page
 // with pad units.
+// A program failure drops its planes from the superblock two pages on (the next page of that die may already be set
+// aside), and if the next page of the die is not set aside yet, it is set aside with the failed planes and told not
+// to program them. Slots follow the reduced mask, but the end of the data die-pages stays where the mask at open put
+// it, so it never depends on how far the walk had got when the failure came.
 module hsw_alloc_slot_gen
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -40,6 +44,14 @@ module hsw_alloc_slot_gen
     output logic                   alloc_footer_o,
     output sb_units_t              alloc_base_o,
     output rank_t                  alloc_pad_rank_o,
+    output logic   [NumPlanes-1:0] alloc_drop_o,
+
+    // Program failure in this stream, one cycle after its completion
+    input logic                   fail_valid_i,
+    input sb_id_t                 fail_sb_i,
+    input die_t                   fail_die_i,
+    input logic   [NumPlanes-1:0] fail_planes_i,
+    input logic                   fail_next_bound_i,
 
     // Walk events of the current superblock
     output ctx_t walk_ctx_o,
@@ -74,6 +86,7 @@ module hsw_alloc_slot_gen
   footer_units_t                     current_footer_q;
   ctx_t                              current_ctx_q;
   logic                              next_valid_q;
+  bad_mask_t                         deferred_q;
   sb_id_t                            next_sb_q;
   bad_mask_t                         next_bad_q;
   sb_units_t                         next_capacity_q;
@@ -85,6 +98,8 @@ module hsw_alloc_slot_gen
   logic      [DieInChannelWidth-1:0] die_q;
   logic      [     ChannelWidth-1:0] channel_q;
   sb_units_t                         placed_q;
+  sb_units_t                         open_placed_q;
+  bad_mask_t                         current_open_bad_q;
   logic                              placed_any_q;
   logic                              footer_mode_q;
   sb_units_t                         footer_placed_q;
@@ -106,14 +121,20 @@ module hsw_alloc_slot_gen
   assign good = ~current_bad_q[die*NumPlanes+:NumPlanes];
   assign page_units = unit_total(good);
   assign past_end = page_q >= pages_i;
-  assign in_footer = (good != '0) && ((placed_q + sb_units_t'(page_units)) > current_capacity_q);
+  logic      [        NumPlanes-1:0] open_good;
+  rank_t                             open_units;
+
+  assign open_good = ~current_open_bad_q[die*NumPlanes+:NumPlanes];
+  assign open_units = unit_total(open_good);
+  assign in_footer = (open_good != '0) && ((open_placed_q + sb_units_t'(open_units)) > current_capacity_q);
   logic footer_full;
 
   assign footer_full = footer_mode_q && (footer_placed_q >= sb_units_t'(current_footer_q));
   assign data_end = current_valid_q && !footer_mode_q && (past_end || in_footer);
   assign exhausted = current_valid_q && footer_mode_q && past_end;
-  assign skip = current_valid_q && !past_end && !data_end && ((good == '0) || footer_full);
-  assign candidate = current_valid_q && !past_end && !data_end && (good != '0) && !footer_full;
+  // The walk stands still in the cycle a failure lands, so the pair check in the bank sees a settled entry
+  assign skip = current_valid_q && !past_end && !data_end && ((good == '0) || footer_full) && !fail_valid_i;
+  assign candidate = current_valid_q && !past_end && !data_end && (good != '0) && !footer_full && !fail_valid_i;
   assign last_channel = ({1'b0, channel_q} + 4'd1) >= channels_i;
   assign last_die = ({1'b0, die_q} + 4'd1) >= dies_i;
 
@@ -140,6 +161,7 @@ module hsw_alloc_slot_gen
   assign alloc_block_o = current_sb_q;
   assign alloc_page_o = page_q[PageWidth-1:0];
   assign alloc_footer_o = footer_mode_q;
+  assign alloc_drop_o = deferred_q[die*NumPlanes+:NumPlanes];
   assign alloc_base_o = footer_mode_q ? footer_placed_q : placed_q;
 
   // Footer units of a footer die-page. The last one programs only the planes they need, padded after them.
@@ -202,6 +224,15 @@ module hsw_alloc_slot_gen
   sb_units_t next_capacity_d;
   footer_units_t next_footer_d;
   ctx_t      next_ctx_d;
+  bad_mask_t deferred_d;
+  bad_mask_t current_open_bad_d;
+
+  // Failure in the open superblock: the failed planes leave the layout from page p + 2 on
+  logic      fail_here;
+  bad_mask_t fail_bits;
+
+  assign fail_here = fail_valid_i && current_valid_q && (fail_sb_i == current_sb_q);
+  assign fail_bits = bad_mask_t'(fail_planes_i) << (fail_die_i * NumPlanes);
 
   always_comb begin
     current_valid_d    = current_valid_q;
@@ -216,22 +247,37 @@ module hsw_alloc_slot_gen
     next_capacity_d    = next_capacity_q;
     next_footer_d      = next_footer_q;
     next_ctx_d         = next_ctx_q;
+    deferred_d         = deferred_q;
+    current_open_bad_d = current_open_bad_q;
+    // A die-page set aside with deferred planes moves them into the bad mask, since the next visit is past p + 1
+    if (advance) begin
+      current_bad_d = current_bad_d | (deferred_q & (bad_mask_t'({NumPlanes{1'b1}}) << (die * NumPlanes)));
+      deferred_d    = deferred_q & ~(bad_mask_t'({NumPlanes{1'b1}}) << (die * NumPlanes));
+    end
+    if (fail_here) begin
+      if (fail_next_bound_i) current_bad_d = current_bad_d | fail_bits;
+      else deferred_d = deferred_d | fail_bits;
+    end
     if (footer_end_o) begin
       current_valid_d    = next_valid_q;
       current_sb_d       = next_sb_q;
       current_bad_d      = next_bad_q;
+      current_open_bad_d = next_bad_q;
       current_capacity_d = next_capacity_q;
       current_footer_d   = next_footer_q;
       current_ctx_d      = next_ctx_q;
       next_valid_d       = 1'b0;
+      deferred_d         = '0;
     end
     if (install_valid_i && !current_valid_d) begin
       current_valid_d    = 1'b1;
       current_sb_d       = install_sb_i;
       current_bad_d      = install_bad_i;
+      current_open_bad_d = install_bad_i;
       current_capacity_d = install_capacity_i;
       current_footer_d   = install_footer_i;
       current_ctx_d      = install_ctx_i;
+      deferred_d         = '0;
     end else if (install_valid_i) begin
       next_valid_d    = 1'b1;
       next_sb_d       = install_sb_i;
@@ -246,6 +292,8 @@ module hsw_alloc_slot_gen
     if (!rst_ni) begin
       current_valid_q <= 1'b0;
       next_valid_q    <= 1'b0;
+      deferred_q      <= '0;
+      open_placed_q   <= '0;
       page_q          <= '0;
       die_q           <= '0;
       channel_q       <= '0;
@@ -256,11 +304,13 @@ module hsw_alloc_slot_gen
     end else begin
       current_valid_q <= current_valid_d;
       next_valid_q    <= next_valid_d;
+      deferred_q      <= deferred_d;
       if (exhausted) begin
         page_q       <= '0;
         die_q        <= '0;
         channel_q    <= '0;
         placed_q     <= '0;
+        open_placed_q <= '0;
         placed_any_q <= 1'b0;
         footer_mode_q <= 1'b0;
         footer_placed_q <= '0;
@@ -271,6 +321,7 @@ module hsw_alloc_slot_gen
           placed_q     <= placed_q + sb_units_t'(page_units);
           placed_any_q <= 1'b1;
         end
+        if (!footer_mode_q) open_placed_q <= open_placed_q + sb_units_t'(open_units);
         if (alloc_valid_o && footer_mode_q) footer_placed_q <= footer_placed_q + sb_units_t'(page_units);
         if (last_channel) begin
           channel_q <= '0;
@@ -290,6 +341,7 @@ module hsw_alloc_slot_gen
   always_ff @(posedge clk_i) begin
     current_sb_q       <= current_sb_d;
     current_bad_q      <= current_bad_d;
+    current_open_bad_q <= current_open_bad_d;
     current_capacity_q <= current_capacity_d;
     current_footer_q   <= current_footer_d;
     current_ctx_q      <= current_ctx_d;
@@ -373,6 +425,8 @@ module hsw_alloc_slot_gen
   `HSW_ASSERT(ExhaustedAfterData, exhausted |-> placed_any_q)
   `HSW_ASSERT(DataEndAfterData, data_end |-> placed_any_q)
   `HSW_ASSERT(HoldQuiet, (pad_state_q == PadDone) |-> !slot_pop_i)
+  `HSW_ASSERT(FailStill, fail_valid_i |-> !advance)
+  `HSW_ASSERT(DeferredOnlyOpen, (deferred_q != '0) |-> current_valid_q)
   `HSW_ASSERT_KNOWN(PopKnown, slot_pop_i)
 
 endmodule

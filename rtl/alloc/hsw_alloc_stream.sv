@@ -48,6 +48,17 @@ module hsw_alloc_stream
     output logic   [NumPlanes-1:0] cpl_planes_o,
     output rank_t                  cpl_pad_rank_o,
     output logic                   cpl_footer_o,
+    output logic   [NumPlanes-1:0] cpl_drop_o,
+    input  logic                   cpl_hold_i,
+    input  logic   [NumPlanes-1:0] cpl_lost_i,
+    output logic                   hold_footed_clear_o,
+    output logic                   hold_unpin_clear_o,
+
+    // Program failure of one of our die-pages, one cycle after its completion
+    input logic                   fail_valid_i,
+    input local_t                 fail_local_i,
+    input sb_id_t                 fail_sb_i,
+    input logic   [NumPlanes-1:0] fail_planes_i,
 
     // Pins and release
     input  logic                   pin_valid_i,
@@ -73,6 +84,7 @@ module hsw_alloc_stream
     output logic   [PageWidth-1:0] lookup_page_o,
     output logic   [NumPlanes-1:0] lookup_planes_o,
     output rank_t                  lookup_bound_o,
+    output logic   [NumPlanes-1:0] lookup_held_o,
 
     // Beat reads
     input  local_t    [NumChannels-1:0]                stg_local_i,
@@ -132,6 +144,8 @@ module hsw_alloc_stream
   logic                            alloc_footer;
   sb_units_t                       alloc_base;
   rank_t                           alloc_pad_rank;
+  logic           [NumPlanes-1:0]  alloc_drop;
+  logic                            fail_next_bound;
   ctx_t                            walk_ctx;
   logic                            data_end;
   logic                            footer_end;
@@ -165,6 +179,12 @@ module hsw_alloc_stream
       .alloc_footer_o    (alloc_footer),
       .alloc_base_o      (alloc_base),
       .alloc_pad_rank_o  (alloc_pad_rank),
+      .alloc_drop_o      (alloc_drop),
+      .fail_valid_i      (fail_valid_i),
+      .fail_sb_i         (fail_sb_i),
+      .fail_die_i        ({fail_local_i[DieInChannelWidth:1], fail_local_i[LocalWidth-1-:ChannelWidth]}),
+      .fail_planes_i     (fail_planes_i),
+      .fail_next_bound_i (fail_next_bound),
       .walk_ctx_o        (walk_ctx),
       .data_end_o        (data_end),
       .footer_end_o      (footer_end),
@@ -229,6 +249,11 @@ module hsw_alloc_stream
       .alloc_ctx_i     (walk_ctx),
       .alloc_base_i    (alloc_base),
       .alloc_pad_rank_i(alloc_pad_rank),
+      .alloc_drop_i    (alloc_drop),
+      .fail_valid_i    (fail_valid_i),
+      .fail_local_i    (fail_local_i),
+      .fail_planes_i   (fail_planes_i),
+      .fail_next_bound_o(fail_next_bound),
       .footer_ready_i  (footer_ready),
       .pad_valid_i     (pad_valid),
       .pad_local_i     (pad_local),
@@ -249,6 +274,11 @@ module hsw_alloc_stream
       .cpl_planes_o    (cpl_planes_o),
       .cpl_pad_rank_o  (cpl_pad_rank_o),
       .cpl_footer_o    (cpl_footer_o),
+      .cpl_drop_o      (cpl_drop_o),
+      .cpl_hold_i      (cpl_hold_i),
+      .cpl_lost_i      (cpl_lost_i),
+      .hold_footed_clear_o(hold_footed_clear_o),
+      .hold_unpin_clear_o(hold_unpin_clear_o),
       .pin_valid_i     (pin_valid_i),
       .pin_local_i     (pin_local_i),
       .unpin_valid_i   (unpin_valid_i),
@@ -270,6 +300,7 @@ module hsw_alloc_stream
       .lookup_page_o   (lookup_page_o),
       .lookup_planes_o (lookup_planes_o),
       .lookup_bound_o  (lookup_bound_o),
+      .lookup_held_o   (lookup_held_o),
       .stg_local_i     (stg_local_i),
       .stg_planes_o    (stg_planes_o),
       .stg_pad_rank_o  (stg_pad_rank_o),

@@ -5,6 +5,8 @@
 // every unit is bound or padded, or for a footer die-page once its superblock's footer is released), durable (oldest
 // die-page not yet programmed) and alloc. An entry is reused only after it has been released, its footer entries have
 // been read and the durable pointer has passed it, so the ring never holds more than 128 entries.
+// When a program fails, the next die-page of the same die and block may already be set aside in the other entry of
+// the pair. We drop the failed planes from its program, and we never issue it while the earlier one is still out.
 module hsw_alloc_stream_bank
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -24,7 +26,14 @@ module hsw_alloc_stream_bank
     input  ctx_t                   alloc_ctx_i,
     input  sb_units_t              alloc_base_i,
     input  rank_t                  alloc_pad_rank_i,
+    input  logic   [NumPlanes-1:0] alloc_drop_i,
     input  logic   [SbContexts-1:0] footer_ready_i,
+
+    // Program failure of one of our die-pages, one cycle after its completion
+    input  logic                   fail_valid_i,
+    input  local_t                 fail_local_i,
+    input  logic   [NumPlanes-1:0] fail_planes_i,
+    output logic                   fail_next_bound_o,
 
     // Pad
     input logic   pad_valid_i,
@@ -52,6 +61,9 @@ module hsw_alloc_stream_bank
     output logic   [NumPlanes-1:0] cpl_planes_o,
     output rank_t                  cpl_pad_rank_o,
     output logic                   cpl_footer_o,
+    output logic   [NumPlanes-1:0] cpl_drop_o,
+    input  logic                   cpl_hold_i,
+    input  logic   [NumPlanes-1:0] cpl_lost_i,
 
     // Pins
     input  logic   pin_valid_i,
@@ -79,6 +91,7 @@ module hsw_alloc_stream_bank
     output logic   [PageWidth-1:0] lookup_page_o,
     output logic   [NumPlanes-1:0] lookup_planes_o,
     output rank_t                  lookup_bound_o,
+    output logic   [NumPlanes-1:0] lookup_held_o,
 
     // Beat reads, one port per channel
     input  local_t    [NumChannels-1:0]                stg_local_i,
@@ -102,6 +115,10 @@ module hsw_alloc_stream_bank
     input  local_t                 footed_local_i,
     input  logic                   footed_release_i,
 
+    // A die-page with units to re-place stops answering lookups only once they are captured and no read holds it
+    output logic                   hold_footed_clear_o,
+    output logic                   hold_unpin_clear_o,
+
     // Durability
     input  seq_t seq_next_i,
     output seq_t first_open_o,
@@ -124,6 +141,8 @@ module hsw_alloc_stream_bank
   logic      [LocalEntries-1:0]                  queued_q;
   logic      [LocalEntries-1:0]                  footed_q;
   logic      [LocalEntries-1:0]                  footer_q;
+  logic      [LocalEntries-1:0]                  hold_q;
+  logic      [LocalEntries-1:0][  NumPlanes-1:0] held_planes_q;
   ctx_t      [LocalEntries-1:0]                  ctx_q;
   sb_units_t [LocalEntries-1:0]                  base_q;
   rank_t     [LocalEntries-1:0]                  bound_q;
@@ -132,6 +151,7 @@ module hsw_alloc_stream_bank
   sb_id_t    [LocalEntries-1:0]                  block_q;
   logic      [LocalEntries-1:0][PageHiWidth-1:0] page_hi_q;
   logic      [LocalEntries-1:0][  NumPlanes-1:0] planes_q;
+  logic      [LocalEntries-1:0][  NumPlanes-1:0] drop_q;
 
   // Placement-order ring
   local_t    [LocalEntries-1:0]                  ring_q;
@@ -152,18 +172,38 @@ module hsw_alloc_stream_bank
 
   // Allocation query
   assign query_free_o = !alloc_q[query_local_i] ||
-                        (released_q[query_local_i] && passed_q[query_local_i] && footed_q[query_local_i]);
+                        (released_q[query_local_i] && passed_q[query_local_i] && footed_q[query_local_i] &&
+                         !hold_q[query_local_i]);
   assign ring_full_o = (alloc_ptr_q - durable_ptr_q) == ring_ptr_t'(LocalEntries);
 
-  // Issue head
+  // Issue head. The other entry of the pair holds the previous page of the same die; while that program is out we
+  // cannot know which planes the block still has, and a failure event holds the stream for the cycle it lands.
+  local_t issue_pair;
+  logic   pair_out;
+
   assign issue_local = ring_q[issue_ptr_q[LocalWidth-1:0]];
+  assign issue_pair = {issue_local[LocalWidth-1:1], !issue_local[0]};
+  assign pair_out = issued_q[issue_pair] && !programmed_q[issue_pair] && (block_q[issue_pair] == block_q[issue_local]);
   assign issue_pending = issue_ptr_q != alloc_ptr_q;
-  assign issue_valid_o = issue_pending && (footer_q[issue_local] ? footer_ready_i[ctx_q[issue_local]] :
-                                           (bound_q[issue_local] == pad_rank_q[issue_local]));
+  assign issue_valid_o = issue_pending && !pair_out && !fail_valid_i &&
+                         (footer_q[issue_local] ? footer_ready_i[ctx_q[issue_local]] :
+                                                  (bound_q[issue_local] == pad_rank_q[issue_local]));
   assign issue_local_o = issue_local;
   assign issue_block_o = block_q[issue_local];
   assign issue_page_o = {page_hi_q[issue_local], issue_local[0]};
-  assign issue_planes_o = planes_q[issue_local];
+  assign issue_planes_o = planes_q[issue_local] & ~drop_q[issue_local];
+
+  // Failure: the next page of the failed die-page, if already set aside, loses the failed planes
+  local_t                 fail_pair;
+  logic   [PageWidth-1:0] fail_page;
+  logic   [PageWidth-1:0] pair_page;
+
+  assign fail_pair = {fail_local_i[LocalWidth-1:1], !fail_local_i[0]};
+  assign fail_page = {page_hi_q[fail_local_i], fail_local_i[0]};
+  assign pair_page = {page_hi_q[fail_pair], fail_pair[0]};
+  assign fail_next_bound_o = fail_valid_i && alloc_q[fail_pair] && !released_q[fail_pair] &&
+                             (block_q[fail_pair] == block_q[fail_local_i]) &&
+                             ({1'b0, pair_page} == ({1'b0, fail_page} + (PageWidth + 1)'(1)));
 
   // Completion fields
   assign cpl_block_o = block_q[cpl_local_i];
@@ -171,6 +211,7 @@ module hsw_alloc_stream_bank
   assign cpl_planes_o = planes_q[cpl_local_i];
   assign cpl_pad_rank_o = pad_rank_q[cpl_local_i];
   assign cpl_footer_o = footer_q[cpl_local_i];
+  assign cpl_drop_o = drop_q[cpl_local_i];
 
   // Release fields
   assign rel_programmed_o = programmed_q[rel_local_i];
@@ -181,6 +222,7 @@ module hsw_alloc_stream_bank
 
   // Lookup fields
   assign lookup_live_o = alloc_q[lookup_local_i] && !released_q[lookup_local_i];
+  assign lookup_held_o = hold_q[lookup_local_i] ? held_planes_q[lookup_local_i] : '0;
   assign lookup_block_o = block_q[lookup_local_i];
   assign lookup_page_o = {page_hi_q[lookup_local_i], lookup_local_i[0]};
   assign lookup_planes_o = planes_q[lookup_local_i];
@@ -219,6 +261,14 @@ module hsw_alloc_stream_bank
                            programmed_q[unpin_local_i] && !queued_q[unpin_local_i] &&
                            !released_q[unpin_local_i];
 
+  // The hold ends when the footer writer has captured the units and no read holds the entry, on whichever comes last
+  logic footed_now_unpin;
+  assign footed_now_unpin = footed_valid_i && (footed_local_i == unpin_local_i);
+  assign hold_footed_clear_o = footed_valid_i && hold_q[footed_local_i] && (pins_q[footed_local_i] == '0) &&
+                               !(pin_valid_i && (pin_local_i == footed_local_i));
+  assign hold_unpin_clear_o = pin_down && (pins_q[unpin_local_i] == PinWidth'(1)) && hold_q[unpin_local_i] &&
+                              (footed_q[unpin_local_i] || footed_now_unpin);
+
   // Control state of the entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,6 +280,7 @@ module hsw_alloc_stream_bank
       queued_q     <= '0;
       footed_q     <= '0;
       footer_q     <= '0;
+      hold_q       <= '0;
       bound_q      <= '0;
       pad_rank_q   <= '0;
       pins_q       <= '0;
@@ -242,6 +293,7 @@ module hsw_alloc_stream_bank
         passed_q[query_local_i]     <= 1'b0;
         queued_q[query_local_i]     <= 1'b0;
         footed_q[query_local_i]     <= 1'b0;
+        hold_q[query_local_i]       <= 1'b0;
         footer_q[query_local_i]     <= alloc_footer_i;
         bound_q[query_local_i]      <= '0;
         pad_rank_q[query_local_i]   <= alloc_pad_rank_i;
@@ -259,7 +311,10 @@ module hsw_alloc_stream_bank
       if (cpl_valid_i) begin
         programmed_q[cpl_local_i] <= 1'b1;
         queued_q[cpl_local_i]     <= 1'b1;
+        hold_q[cpl_local_i]       <= cpl_hold_i;
       end
+      if (hold_footed_clear_o) hold_q[footed_local_i] <= 1'b0;
+      if (hold_unpin_clear_o) hold_q[unpin_local_i] <= 1'b0;
       if (unpin_release_o) queued_q[unpin_local_i] <= 1'b1;
       if (pin_up) pins_q[pin_local_i] <= pins_q[pin_local_i] + PinWidth'(1);
       if (pin_down) pins_q[unpin_local_i] <= pins_q[unpin_local_i] - PinWidth'(1);
@@ -272,10 +327,13 @@ module hsw_alloc_stream_bank
       block_q[query_local_i] <= alloc_block_i;
       page_hi_q[query_local_i] <= alloc_page_i[PageWidth-1:1];
       planes_q[query_local_i] <= alloc_planes_i;
+      drop_q[query_local_i] <= alloc_drop_i & alloc_planes_i;
       ctx_q[query_local_i] <= alloc_ctx_i;
       base_q[query_local_i] <= alloc_base_i;
       ring_q[alloc_ptr_q[LocalWidth-1:0]] <= query_local_i;
     end
+    if (fail_next_bound_o) drop_q[fail_pair] <= drop_q[fail_pair] | (fail_planes_i & planes_q[fail_pair]);
+    if (cpl_valid_i) held_planes_q[cpl_local_i] <= cpl_lost_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -394,16 +452,21 @@ module hsw_alloc_stream_bank
       CompleteIssued,
       cpl_valid_i |-> alloc_q[cpl_local_i] && issued_q[cpl_local_i] && !programmed_q[cpl_local_i])
   `HSW_ASSERT(CompleteNotQueued, cpl_valid_i |-> !queued_q[cpl_local_i])
-  `HSW_ASSERT(PinLive, pin_valid_i |-> alloc_q[pin_local_i] && !released_q[pin_local_i])
+  `HSW_ASSERT(PinLive, pin_valid_i |-> alloc_q[pin_local_i] && (!released_q[pin_local_i] || hold_q[pin_local_i]))
+  `HSW_ASSERT(HoldNotFree, alloc_valid_i |-> !hold_q[query_local_i])
   `HSW_ASSERT(PinNoOverflow, pin_up |-> pins_q[pin_local_i] != '1)
   `HSW_ASSERT(UnpinHeld, pin_down |-> pins_q[unpin_local_i] != '0)
   `HSW_ASSERT(
       ReleaseProgrammed,
-      rel_done_valid_i |-> programmed_q[rel_done_local_i] && !released_q[rel_done_local_i] && (pins_q[rel_done_local_i] == '0))
+      rel_done_valid_i |-> programmed_q[rel_done_local_i] && !released_q[rel_done_local_i] && ((pins_q[rel_done_local_i] == '0) || hold_q[rel_done_local_i]))
   `HSW_ASSERT(RingOrder, (alloc_ptr_q - issue_ptr_q) <= (alloc_ptr_q - durable_ptr_q))
   `HSW_ASSERT(FootedOnce, footed_valid_i |-> alloc_q[footed_local_i] && programmed_q[footed_local_i] &&
                           !footed_q[footed_local_i])
   `HSW_ASSERT(FooterNotCommitted, commit_valid_i |-> !footer_q[commit_local])
   `HSW_ASSERT(FooterNotPadded, pad_valid_i |-> !footer_q[pad_local_i])
+  `HSW_ASSERT(FailNoAlloc, fail_valid_i |-> !alloc_valid_i)
+  `HSW_ASSERT(FailProgrammed, fail_valid_i |-> alloc_q[fail_local_i] && programmed_q[fail_local_i])
+  `HSW_ASSERT(FailNextNotIssued, fail_next_bound_o |-> !issued_q[fail_pair])
+  `HSW_ASSERT(IssueAfterPair, issue_take_i |-> !pair_out)
 
 endmodule

@@ -125,6 +125,20 @@ module hsw_write_alloc
   localparam int unsigned QuietWidth = $clog2(BarrierIdle) + 1;
 
   // ---------------------------------------------------------------------------------------------------------------
+  // Program completions: the scheduler's, or our own for a die-page that lost every plane and is never sent
+  logic      cpl_valid;
+  prog_cpl_t cpl;
+  logic      skip_cpl;
+  prog_cpl_t skip_cpl_data;
+
+  logic [1:0] cpl_stream;
+  logic [NumPlanes-1:0] cpl_lost;
+  logic                 cpl_failed;
+
+  assign cpl_valid = prog_cpl_valid_i || skip_cpl;
+  assign cpl = prog_cpl_valid_i ? prog_cpl_i : skip_cpl_data;
+
+  // ---------------------------------------------------------------------------------------------------------------
   // Per-stream wires
   logic          [WriteStreams-1:0]                                  stream_enable;
   logic          [WriteStreams-1:0]                                  want_sb;
@@ -146,6 +160,9 @@ module hsw_write_alloc
   logic          [WriteStreams-1:0][   NumPlanes-1:0]                cpl_planes;
   rank_t         [WriteStreams-1:0]                                  cpl_pad_rank;
   logic          [WriteStreams-1:0]                                  cpl_footer;
+  logic          [WriteStreams-1:0][   NumPlanes-1:0]                cpl_drop;
+  logic          [WriteStreams-1:0]                                  hold_footed_clear;
+  logic          [WriteStreams-1:0]                                  hold_unpin_clear;
   logic          [WriteStreams-1:0]                                  stream_pin;
   logic          [WriteStreams-1:0]                                  stream_unpin;
   logic          [WriteStreams-1:0]                                  unpin_release;
@@ -161,6 +178,7 @@ module hsw_write_alloc
   logic          [WriteStreams-1:0][   PageWidth-1:0]                lookup_page;
   logic          [WriteStreams-1:0][   NumPlanes-1:0]                lookup_planes;
   rank_t         [WriteStreams-1:0]                                  lookup_bound;
+  logic          [WriteStreams-1:0][   NumPlanes-1:0]                lookup_held;
   logic          [WriteStreams-1:0][ NumChannels-1:0][NumPlanes-1:0] stg_planes;
   rank_t         [WriteStreams-1:0][ NumChannels-1:0]                stg_pad_rank;
   logic          [WriteStreams-1:0][ NumChannels-1:0]                stg_footer;
@@ -225,7 +243,12 @@ module hsw_write_alloc
       .install_open_seq_o(install_open_seq)
   );
 
-  assign sb_req_failure_o = 1'b0;
+  // A stream that still has units to re-place may take the reserve
+  logic [ DataStreams-1:0] rpl_waiting;
+  logic [WriteStreams-1:0] stream_waiting;
+
+  assign stream_waiting = {1'b0, rpl_waiting};
+  assign sb_req_failure_o = stream_waiting[sb_req_stream_o];
 
   // ---------------------------------------------------------------------------------------------------------------
   // Commit decode
@@ -251,6 +274,7 @@ module hsw_write_alloc
   stage_id_t                     rel_done_id;
   logic                          releasing;
   stage_id_t                     releasing_id;
+  logic        [NumPlanes-1:0]   releasing_lost;
   seq_t                          seq_next_q;
   local_t      [NumChannels-1:0] stg_local;
 
@@ -338,6 +362,13 @@ module hsw_write_alloc
 
   assign rpl_pad = {1'b0, rpl_pad_data};
 
+  // Failed planes of a completed program, one cycle later, to the stream that owns the die-page
+  logic                       fail_evt_q;
+  logic      [           1:0] fail_stream_q;
+  stage_id_t                  fail_id_q;
+  sb_id_t                     fail_sb_q;
+  logic      [ NumPlanes-1:0] fail_planes_q;
+
   // ---------------------------------------------------------------------------------------------------------------
   // Write streams
   ppa_fields_t sys_bind_fields;
@@ -379,7 +410,7 @@ module hsw_write_alloc
       assign bank_commit_seq  = commit_i.seq;
     end
 
-    assign stream_cpl[s]       = prog_cpl_valid_i && (stream_of(prog_cpl_i.stage_id) == 2'(s));
+    assign stream_cpl[s]       = cpl_valid && (stream_of(cpl.stage_id) == 2'(s));
     // A system-stream id marks a hit in the re-placement buffer, which holds no pin
     assign stream_unpin[s]     = unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(s)) && (s != StreamSys);
     assign stream_dequeue[s]   = rel_dequeue && (stream_of(rel_dequeue_id) == 2'(s));
@@ -422,12 +453,20 @@ module hsw_write_alloc
         .issue_planes_o    (issue_planes[s]),
         .issue_take_i      (issue_take[s]),
         .cpl_valid_i       (stream_cpl[s]),
-        .cpl_local_i       (local_of(prog_cpl_i.stage_id)),
+        .cpl_local_i       (local_of(cpl.stage_id)),
         .cpl_block_o       (cpl_block[s]),
         .cpl_page_o        (cpl_page[s]),
         .cpl_planes_o      (cpl_planes[s]),
         .cpl_pad_rank_o    (cpl_pad_rank[s]),
         .cpl_footer_o      (cpl_footer[s]),
+        .cpl_drop_o        (cpl_drop[s]),
+        .cpl_hold_i        (cpl_failed),
+        .hold_footed_clear_o(hold_footed_clear[s]),
+        .hold_unpin_clear_o(hold_unpin_clear[s]),
+        .fail_valid_i      (fail_evt_q && (fail_stream_q == 2'(s))),
+        .fail_local_i      (local_of(fail_id_q)),
+        .fail_sb_i         (fail_sb_q),
+        .fail_planes_i     (fail_planes_q),
         .pin_valid_i       (stream_pin[s]),
         .pin_local_i       (lookup_local),
         .unpin_valid_i     (stream_unpin[s]),
@@ -449,6 +488,8 @@ module hsw_write_alloc
         .lookup_page_o     (lookup_page[s]),
         .lookup_planes_o   (lookup_planes[s]),
         .lookup_bound_o    (lookup_bound[s]),
+        .lookup_held_o     (lookup_held[s]),
+        .cpl_lost_i        (cpl_lost),
         .stg_local_i       (stg_local),
         .stg_planes_o      (stg_planes[s]),
         .stg_pad_rank_o    (stg_pad_rank[s]),
@@ -572,17 +613,40 @@ module hsw_write_alloc
   logic [1:0] ftr_stream;
   logic [NumPlanes-1:0] cpl_ok;
 
+  logic [NumPlanes-1:0] cpl_failed_planes;
+
+  // A dropped plane was never programmed, so its units count as lost, but only a plane that reported a failure is
+  // retired and drops out of the superblock
   assign ftr_stream = stream_of(ftr_query_id);
   for (genvar p = 0; p < NumPlanes; p++) begin : g_cpl_ok
-    assign cpl_ok[p] = (prog_cpl_i.result == FopOk) || (prog_cpl_i.plane_result[p] == FopOk);
+    assign cpl_ok[p] = ((cpl.result == FopOk) || (cpl.plane_result[p] == FopOk)) && !cpl_drop[cpl_stream][p];
+    assign cpl_failed_planes[p] = (cpl.result != FopOk) && (cpl.plane_result[p] != FopOk) &&
+                                  cpl_planes[cpl_stream][p] && !cpl_drop[cpl_stream][p];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_evt_q <= 1'b0;
+    end else begin
+      fail_evt_q <= cpl_valid && (cpl_failed_planes != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_valid) begin
+      fail_stream_q <= cpl_stream;
+      fail_id_q     <= cpl.stage_id;
+      fail_sb_q     <= cpl_block[cpl_stream];
+      fail_planes_q <= cpl_failed_planes;
+    end
   end
 
   hsw_alloc_footer u_footer (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .footer_base_i   (cfg_i.footer_base),
-      .cpl_valid_i     (prog_cpl_valid_i),
-      .cpl_id_i        (prog_cpl_i.stage_id),
+      .cpl_valid_i     (cpl_valid),
+      .cpl_id_i        (cpl.stage_id),
       .cpl_ok_i        (cpl_ok),
       .query_id_o      (ftr_query_id),
       .query_footer_i  (ftr_footer[ftr_stream]),
@@ -671,10 +735,12 @@ module hsw_write_alloc
 
   always_comb begin
     for (int s = 0; s < DataStreams; s++) begin
-      lookup_hit[s] = lookup_live[s] && (lookup_block[s] == lookup_fields.block) &&
+      lookup_hit[s] = (lookup_live[s] || lookup_held[s][lookup_fields.plane]) &&
+                      (lookup_block[s] == lookup_fields.block) &&
                       (lookup_page[s] == lookup_fields.page) && lookup_planes[s][lookup_fields.plane] &&
                       (unit_rank(lookup_planes[s], lookup_fields.plane, lookup_fields.unit) <
-          lookup_bound[s]) && !(releasing && (releasing_id == stage_id_of(lookup_local, 2'(s))));
+          lookup_bound[s]) && !(releasing && (releasing_id == stage_id_of(lookup_local, 2'(s))) &&
+                                !releasing_lost[lookup_fields.plane]);
     end
     hit_stream = '0;
     for (int s = DataStreams - 1; s >= 0; s--) begin
@@ -728,7 +794,6 @@ module hsw_write_alloc
   // Release
   logic [1:0] rel_stream;
   logic       unpin_push;
-  logic [1:0] cpl_stream;
   logic       cpl_data;
 
   // Footer and system die-pages hold no buffers, so the footer writer releases them
@@ -739,7 +804,7 @@ module hsw_write_alloc
     if (!rst_ni) begin
       rel_seen_q <= '0;
     end else begin
-      if (prog_cpl_valid_i) rel_seen_q[prog_cpl_i.stage_id] <= 1'b0;
+      if (cpl_valid) rel_seen_q[cpl.stage_id] <= 1'b0;
       if (rel_done) rel_seen_q[rel_done_id] <= 1'b1;
     end
   end
@@ -749,11 +814,9 @@ module hsw_write_alloc
   logic [NumPlanes-1:0] rel_lost_ram;
   logic                 lost_bypass_q;
   logic [NumPlanes-1:0] lost_bypass_data_q;
-  logic [NumPlanes-1:0] cpl_lost;
-  logic                 cpl_failed;
 
   assign cpl_lost   = cpl_data ? (~cpl_ok & cpl_planes[cpl_stream]) : '0;
-  assign cpl_failed = prog_cpl_valid_i && (cpl_lost != '0) && (cpl_pad_rank[cpl_stream] != '0);
+  assign cpl_failed = cpl_valid && (cpl_lost != '0) && (cpl_pad_rank[cpl_stream] != '0);
 
   hsw_ram_1r1w #(
       .Depth(1 << StageIdWidth),
@@ -763,8 +826,8 @@ module hsw_write_alloc
       .rd_req_i (rel_dequeue),
       .rd_addr_i(rel_dequeue_id),
       .rd_data_o(rel_lost_ram),
-      .wr_req_i (prog_cpl_valid_i),
-      .wr_addr_i(prog_cpl_i.stage_id),
+      .wr_req_i (cpl_valid),
+      .wr_addr_i(cpl.stage_id),
       .wr_data_i(cpl_lost)
   );
 
@@ -772,7 +835,7 @@ module hsw_write_alloc
   typedef struct packed {
     sb_id_t               sb;
     die_t                 die;
-    logic [PageWidth-1:0] page;
+    logic [PageWidth:0]   page;
     logic [NumPlanes-1:0] planes;
   } retire_evt_t;
 
@@ -787,7 +850,7 @@ module hsw_write_alloc
   logic [NumPlanes-1:0] retire_left;
   logic [PlaneWidth-1:0] retire_plane;
 
-  assign retire_push = prog_cpl_valid_i && (prog_cpl_i.result != FopOk);
+  assign retire_push = cpl_valid && (cpl_failed_planes != '0);
 
   hsw_fifo #(
       .Width($bits(retire_evt_t)),
@@ -800,9 +863,9 @@ module hsw_write_alloc
       .push_ready_o(retire_push_ready),
       .push_data_i (retire_evt_t'{
           sb: cpl_block[cpl_stream],
-          die: {prog_cpl_i.stage_id[DieInChannelWidth:1], prog_cpl_i.stage_id[StageIdWidth-1-:ChannelWidth]},
-          page: cpl_page[cpl_stream],
-          planes: ~cpl_ok & cpl_planes[cpl_stream]
+          die: {cpl.stage_id[DieInChannelWidth:1], cpl.stage_id[StageIdWidth-1-:ChannelWidth]},
+          page: {1'b0, cpl_page[cpl_stream]} + (PageWidth + 1)'(2),
+          planes: cpl_failed_planes
       }),
       .pop_valid_o (retire_head_valid),
       .pop_ready_i (retire_pop),
@@ -843,7 +906,7 @@ module hsw_write_alloc
       lost_bypass_q      <= 1'b0;
       lost_bypass_data_q <= '0;
     end else begin
-      lost_bypass_q      <= rel_dequeue && prog_cpl_valid_i && (rel_dequeue_id == prog_cpl_i.stage_id);
+      lost_bypass_q      <= rel_dequeue && cpl_valid && (rel_dequeue_id == cpl.stage_id);
       lost_bypass_data_q <= cpl_lost;
     end
   end
@@ -859,6 +922,10 @@ module hsw_write_alloc
       .lost_valid_i   (lost_valid),
       .lost_i         (lost_unit),
       .lost_room_o    (lost_room),
+      .source_clear_a_i(hold_footed_clear != '0),
+      .source_a_i     (footed_id),
+      .source_clear_b_i(hold_unpin_clear != '0),
+      .source_b_i     (unpin_stage_id_i),
       .req_valid_o    (rpl_req_valid_o),
       .req_ready_i    (rpl_req_ready_i),
       .req_o          (rpl_req_o),
@@ -872,7 +939,7 @@ module hsw_write_alloc
       .lookup_idx_o   (rpl_hit_idx),
       .pin_valid_i    (lookup_q && !hit_any && rpl_hit),
       .unpin_valid_i  (unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(StreamSys))),
-      .unpin_idx_i    (unpin_stage_id_i[$clog2(ReplaceDepth)-1:0]),
+      .unpin_idx_i    ($clog2(ReplaceDepth)'(local_of(unpin_stage_id_i))),
       .drop_valid_o   (drop_valid),
       .drop_ready_i   (drop_ready),
       .drop_host_o    (drop_host),
@@ -880,17 +947,18 @@ module hsw_write_alloc
       .first_open_i   (first_open[DataStreams-1:0]),
       .all_candidate_i(all_capped_q),
       .hold_o         (rpl_hold),
-      .pad_o          (rpl_pad_data)
+      .pad_o          (rpl_pad_data),
+      .waiting_o      (rpl_waiting)
   );
   assign unpin_push = unpin_release != '0;
-  assign cpl_stream = stream_of(prog_cpl_i.stage_id);
+  assign cpl_stream = stream_of(cpl.stage_id);
   assign cpl_data   = (cpl_stream != 2'(StreamSys)) && !cpl_footer[cpl_stream];
 
   hsw_alloc_release u_release (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .cpl_push_i         (prog_cpl_valid_i && cpl_data),
-      .cpl_id_i           (prog_cpl_i.stage_id),
+      .cpl_push_i         (cpl_valid && cpl_data),
+      .cpl_id_i           (cpl.stage_id),
       .unpin_push_i       (unpin_push),
       .unpin_id_i         (unpin_stage_id_i),
       .query_id_o         (rel_query_id),
@@ -910,6 +978,7 @@ module hsw_write_alloc
       .done_id_o          (rel_done_id),
       .releasing_o        (releasing),
       .releasing_id_o     (releasing_id),
+      .releasing_lost_o   (releasing_lost),
       .lookup_busy_i      (lookup_q),
       .lookup_local_i     (lookup_local),
       .rd_req_o           (rel_rd_req),
@@ -925,8 +994,10 @@ module hsw_write_alloc
   // ---------------------------------------------------------------------------------------------------------------
   // Program issue, round robin over the streams
   logic            prog_valid_q;
+  logic            prog_skip_q;
   prog_req_t       prog_q;
   logic            prog_load;
+  logic            prog_free;
   logic      [1:0] rr_q;
   logic      [1:0] grant;
   logic            grant_any;
@@ -944,7 +1015,10 @@ module hsw_write_alloc
     end
   end
 
-  assign prog_load = grant_any && (!prog_valid_q || prog_ready_i);
+  // A die-page with no plane left completes here, in a cycle without a scheduler completion
+  assign skip_cpl = prog_valid_q && prog_skip_q && !prog_cpl_valid_i;
+  assign prog_free = !prog_valid_q || (prog_skip_q ? skip_cpl : prog_ready_i);
+  assign prog_load = grant_any && prog_free;
 
   for (genvar s = 0; s < WriteStreams; s++) begin : g_take
     assign issue_take[s] = prog_load && (grant == 2'(s));
@@ -953,12 +1027,14 @@ module hsw_write_alloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prog_valid_q <= 1'b0;
+      prog_skip_q  <= 1'b0;
       rr_q         <= '0;
     end else begin
       if (prog_load) begin
         prog_valid_q <= 1'b1;
+        prog_skip_q  <= issue_planes[grant] == '0;
         rr_q         <= grant + 1'b1;
-      end else if (prog_ready_i) begin
+      end else if (prog_free) begin
         prog_valid_q <= 1'b0;
       end
     end
@@ -978,19 +1054,43 @@ module hsw_write_alloc
     end
   end
 
-  assign prog_valid_o = prog_valid_q;
+  assign prog_valid_o = prog_valid_q && !prog_skip_q;
   assign prog_o = prog_q;
+
+  always_comb begin
+    skip_cpl_data              = '0;
+    skip_cpl_data.stage_id     = prog_q.stage_id;
+    skip_cpl_data.result       = FopProgramFail;
+    skip_cpl_data.plane_result = {NumPlanes{FopProgramFail}};
+  end
 
   // ---------------------------------------------------------------------------------------------------------------
   // Program completion: statistics and program-fail exception
   logic                        cpl_q;
   fop_result_e                 cpl_result_q;
+  logic                        cpl_failed_q;
   logic        [          1:0] cpl_stream_q;
   die_t                        cpl_die_q;
   sb_id_t                      cpl_block_q;
   logic        [PageWidth-1:0] cpl_page_q;
   logic        [NumPlanes-1:0] cpl_planes_q;
   rank_t                       cpl_pad_rank_q;
+  logic        [NumPlanes-1:0] cpl_drop_q;
+  rank_t                       prog_data;
+  rank_t                       prog_total;
+
+  // Units counted as programmed leave out the planes dropped from the program
+  always_comb begin
+    rank_t start;
+    prog_data  = cpl_pad_rank_q;
+    prog_total = unit_total(cpl_planes_q & ~cpl_drop_q);
+    for (int p = 0; p < NumPlanes; p++) begin
+      start = unit_rank(cpl_planes_q, PlaneWidth'(p), '0);
+      if (cpl_drop_q[p] && (cpl_pad_rank_q > start))
+        prog_data = prog_data - (((cpl_pad_rank_q - start) > rank_t'(UnitsPerPage)) ? rank_t'(UnitsPerPage) :
+                                                                                      (cpl_pad_rank_q - start));
+    end
+  end
   logic                        cpl_data_q;
   stat_inc_t                   stat_q;
   logic                        exc_valid_q;
@@ -1002,29 +1102,31 @@ module hsw_write_alloc
       stat_q      <= '0;
       exc_valid_q <= 1'b0;
     end else begin
-      cpl_q       <= prog_cpl_valid_i;
+      cpl_q       <= cpl_valid;
       stat_q      <= '0;
-      exc_valid_q <= cpl_q && (cpl_result_q != FopOk);
+      exc_valid_q <= cpl_q && cpl_failed_q;
       if (cpl_q && (cpl_result_q == FopOk)) begin
         if (cpl_data_q && (cpl_stream_q == 2'(StreamHost)))
-          stat_q[StatHostUnitsProg] <= StatIncWidth'(cpl_pad_rank_q);
-        else if (cpl_data_q) stat_q[StatGcUnitsProg] <= StatIncWidth'(cpl_pad_rank_q);
-        stat_q[StatPadUnitsProg] <= StatIncWidth'(unit_total(cpl_planes_q) - cpl_pad_rank_q);
+          stat_q[StatHostUnitsProg] <= StatIncWidth'(prog_data);
+        else if (cpl_data_q) stat_q[StatGcUnitsProg] <= StatIncWidth'(prog_data);
+        stat_q[StatPadUnitsProg] <= StatIncWidth'(prog_total - prog_data);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (prog_cpl_valid_i) begin
-      cpl_result_q <= prog_cpl_i.result;
+    if (cpl_valid) begin
+      cpl_result_q <= cpl.result;
+      cpl_failed_q <= cpl_failed_planes != '0;
       cpl_stream_q <= cpl_stream;
       cpl_die_q <= {
-        prog_cpl_i.stage_id[DieInChannelWidth:1], prog_cpl_i.stage_id[StageIdWidth-1-:ChannelWidth]
+        cpl.stage_id[DieInChannelWidth:1], cpl.stage_id[StageIdWidth-1-:ChannelWidth]
       };
       cpl_block_q <= cpl_block[cpl_stream];
       cpl_page_q <= cpl_page[cpl_stream];
       cpl_planes_q <= cpl_planes[cpl_stream];
       cpl_pad_rank_q <= cpl_pad_rank[cpl_stream];
+      cpl_drop_q <= cpl_drop[cpl_stream];
       cpl_data_q <= cpl_data;
     end
     if (cpl_q) begin
@@ -1163,15 +1265,17 @@ module hsw_write_alloc
   end
   `HSW_ASSERT(CommitStreamBuilt, commit_real |-> StreamBuilt[commit_i.stream])
   `HSW_ASSERT(LookupOneHit, lookup_q |-> $onehot0(lookup_hit))
-  `HSW_ASSERT(CompletionStream, prog_cpl_valid_i |-> StreamBuilt[cpl_stream])
+  `HSW_ASSERT(CompletionStream, cpl_valid |-> StreamBuilt[cpl_stream])
   `HSW_ASSERT(OpenSequenceNonZero, (open_host_q != '0) && (open_all_q != '0))
   `HSW_ASSERT(HostDurableMonotonic, host_candidate_q >= host_durable_q)
   `HSW_ASSERT(AllDurableMonotonic, all_candidate_q >= all_durable_q)
   `HSW_ASSERT(AllBelowHost, all_durable_q <= host_durable_q)
   `HSW_ASSERT(DurableBelowCap, cap_valid_i |-> host_durable_q < cap_seq_i)
   `HSW_ASSERT_HANDSHAKE(ProgHandshake, prog_valid_o, prog_ready_i, prog_o)
+  `HSW_ASSERT(SkipHasNoPlanes, prog_valid_q && prog_skip_q |-> prog_q.plane_mask == '0)
+  `HSW_ASSERT(IssueHasPlanes, prog_valid_o |-> prog_q.plane_mask != '0)
   `HSW_ASSERT_KNOWN(CommitValidKnown, commit_valid_i)
   `HSW_ASSERT_KNOWN(LookupValidKnown, lookup_valid_i)
-  `HSW_ASSERT_KNOWN(CplValidKnown, prog_cpl_valid_i)
+  `HSW_ASSERT_KNOWN(CplValidKnown, cpl_valid)
 
 endmodule

@@ -482,7 +482,8 @@ package hsw_pkg;
     ExcReserveUsed   = 4'd5,
     ExcRebuildFail   = 4'd6,
     ExcGcUncorrect   = 4'd7,
-    ExcDramError     = 4'd8
+    ExcDramError     = 4'd8,
+    ExcRetired       = 4'd9
   } exc_code_e;
 
   typedef struct packed {
@@ -682,7 +683,7 @@ package hsw_pkg;
     sb_id_t                sb;
     die_t                  die;
     logic [PlaneWidth-1:0] plane;
-    logic [PageWidth-1:0]  page;
+    logic [PageWidth:0]    page;
   } retire_rec_t;
 
   // Unconditional map write from rebuild: no sequence, no slot, no commit record

@@ -175,6 +175,7 @@ module tb_hsw_write_alloc #(
   end
   always #5 clk = ~clk;
 
+
   // ---------------------------------------------------------------------------------------------------------------
   // Settings
   int channels = 2;
@@ -231,6 +232,7 @@ module tb_hsw_write_alloc #(
     int       base;
     int       nfooter;
     bit [3:0] failed;
+    bit [3:0] drop;
   } dp_t;
 
   typedef struct {
@@ -278,6 +280,7 @@ module tb_hsw_write_alloc #(
   typedef struct {
     longint due;
     int     key;
+    int     ppa;
     bit     replaced;
     int     stage_id;
   } unpin_t;
@@ -327,6 +330,14 @@ module tb_hsw_write_alloc #(
   longint  sb_open_seen      [int];
   longint  sb_close_seen     [int];
   int      last_sb           [4];
+  bad_mask_t sb_bad          [int];
+  int      sb_drop_page      [int] [int];
+  int      lost_open         [4];
+  int      unit_pins         [int];
+  int      rpl_stream_q      [$];
+  int      skip_keys         [$];
+  longint  drops_seen;
+  longint  skips_seen;
   logic [AxiDataWidth-1:0] mem [longint];
   bit      mem_acked         [longint];
   burst_t  aw_q              [$];
@@ -456,8 +467,23 @@ module tb_hsw_write_alloc #(
     return footer_base + (longint'(area) << 24);
   endfunction
 
-  // Data and footer die-pages of a superblock in placement order, computed from its bad mask
-  task automatic plan_sb(int sb, bad_mask_t bad, int stream);
+  // Good planes of a die in a page: the bad mask less the planes dropped after a program failure
+  function automatic bit [3:0] good_at(int sb, int die, int pg);
+    bit [3:0] good = ~sb_bad[sb][die*4+:4];
+    for (int p = 0; p < 4; p++)
+      if (sb_drop_page.exists(sb) && sb_drop_page[sb].exists(die * 4 + p) && (sb_drop_page[sb][die*4+p] <= pg))
+        good[p] = 1'b0;
+    return good;
+  endfunction
+
+  function automatic int position_of(int pg, int die);
+    return (pg * dies + die / 8) * channels + die % 8;
+  endfunction
+
+  // Data and footer die-pages of a superblock in placement order. The end of the data die-pages and the footer size
+  // come from the mask at open. A replan after a drop keeps every die-page before position from and rebuilds the
+  // rest in place, with slots that follow the reduced mask.
+  task automatic plan_sb(int sb, int stream, int from);
     int total = 0;
     int footer;
     int capacity;
@@ -465,27 +491,71 @@ module tb_hsw_write_alloc #(
     int count = 0;
     int fcount = 0;
     int fplaced = 0;
+    int open_placed = 0;
     bit in_footer = 0;
-    for (int d = 0; d < dies; d++) begin
-      for (int c = 0; c < channels; c++) begin
-        total += 4 * popcount4(~bad[(d*8+c)*4+:4]);
-      end
-    end
+    int insert_at = -1;
+    int removed_data = 0;
+    int removed_footer = 0;
+    int new_keys[$];
+    for (int d = 0; d < dies; d++)
+      for (int c = 0; c < channels; c++) total += 4 * popcount4(~sb_bad[sb][(d*8+c)*4+:4]);
     total = total * pages;
-    footer = (total + 255) / 256;
+    if (from == 0) sb_footer[sb] = (total + 255) / 256;
+    footer = sb_footer[sb];
     capacity = total - footer;
+
+    // Take out the planned die-pages from the position on
+    if (from != 0) begin
+      for (int i = 0; i < expq[stream].size(); i++) begin
+        int k = expq[stream][i];
+        if (((k >>> 16) == sb) && (position_of((k >> 6) & 1023, k & 63) >= from)) begin
+          if (insert_at < 0) insert_at = i;
+          expq[stream].delete(i);
+          i--;
+        end
+      end
+      for (int i = 0; i < sb_data_keys[sb].size(); i++) begin
+        int k = sb_data_keys[sb][i];
+        if (position_of((k >> 6) & 1023, k & 63) >= from) begin
+          sb_data_keys[sb].delete(i);
+          i--;
+        end
+      end
+      for (int pg = 0; pg < pages; pg++)
+        for (int d = 0; d < dies; d++)
+          for (int c = 0; c < channels; c++) begin
+            int key = make_ppa(sb, pg, d * 8 + c, 0, 0) >>> 4;
+            if ((position_of(pg, d * 8 + c) >= from) && dps.exists(key)) begin
+              if (dps[key].issued || (dps[key].bound != 0)) fail($sformatf("replan of die-page %h already in use", key));
+              if (dps[key].footer) removed_footer++;
+              else removed_data++;
+              dps.delete(key);
+            end
+          end
+    end
+
     for (int pg = 0; pg < pages; pg++) begin
       for (int d = 0; d < dies; d++) begin
         for (int c = 0; c < channels; c++) begin
           int die = d * 8 + c;
-          bit [3:0] good = ~bad[die*4+:4];
+          bit [3:0] good = good_at(sb, die, pg);
           int n = 4 * popcount4(good);
+          int n_open = 4 * popcount4(~sb_bad[sb][die*4+:4]);
           int key;
+          if ((n_open != 0) && (open_placed + n_open > capacity)) in_footer = 1;
+          if (!in_footer) open_placed += n_open;
           if (n == 0) continue;
-          if (placed + n > capacity) in_footer = 1;
           // Footer die-pages past the last footer unit stay erased
           if (in_footer && (fplaced >= footer)) continue;
           key = make_ppa(sb, pg, die, 0, 0) >>> 4;
+          if (position_of(pg, die) < from) begin
+            // Kept as planned; a data die-page that no longer fits is the late-drop case, which the bench leaves out
+            if (!dps.exists(key) || (dps[key].footer != in_footer))
+              fail($sformatf("replan of superblock %0d moves the footer behind die-page %h", sb, key));
+            if (in_footer) fplaced += n;
+            else placed += n;
+            continue;
+          end
           dps[key] = '{
               sb: sb,
               page: pg,
@@ -504,7 +574,8 @@ module tb_hsw_write_alloc #(
               footer: in_footer,
               base: in_footer ? fplaced : placed,
               nfooter: 0,
-              failed: '0
+              failed: '0,
+              drop: '0
           };
           if (in_footer) begin
             int nf = (footer - fplaced < n) ? footer - fplaced : n;
@@ -518,7 +589,7 @@ module tb_hsw_write_alloc #(
             fplaced += n;
             fcount++;
           end else begin
-            expq[stream].push_back(key);
+            new_keys.push_back(key);
             sb_data_keys[sb].push_back(key);
             placed += n;
             count++;
@@ -526,13 +597,22 @@ module tb_hsw_write_alloc #(
         end
       end
     end
-    sb_stream[sb]   = stream;
-    sb_dps_left[sb] = count;
-    sb_dp_count[sb] = count;
-    sb_ftr_left[sb] = fcount;
-    sb_slots[sb]    = placed;
-    sb_footer[sb]   = footer;
-    sb_area[sb]     = -1;
+    if (from == 0) begin
+      foreach (new_keys[i]) expq[stream].push_back(new_keys[i]);
+      sb_stream[sb]   = stream;
+      sb_dps_left[sb] = count;
+      sb_dp_count[sb] = count;
+      sb_ftr_left[sb] = fcount;
+      sb_area[sb]     = -1;
+    end else begin
+      if ((insert_at < 0) && (new_keys.size() != 0))
+        fail($sformatf("replan of superblock %0d adds data die-pages it did not have", sb));
+      foreach (new_keys[i]) expq[stream].insert(insert_at + i, new_keys[i]);
+      sb_dps_left[sb] += count - removed_data;
+      sb_dp_count[sb] += count - removed_data;
+      sb_ftr_left[sb] += fcount - removed_footer;
+    end
+    sb_slots[sb] = placed;
   endtask
 
   task automatic clear_model();
@@ -545,6 +625,12 @@ module tb_hsw_write_alloc #(
       last_sb[s]  = 4095;
     end
     sb_slots.delete();
+    sb_bad.delete();
+    sb_drop_page.delete();
+    rpl_stream_q.delete();
+    unit_pins.delete();
+    skip_keys.delete();
+    for (int k = 0; k < 4; k++) lost_open[k] = 0;
     sb_footer.delete();
     sb_ftr_left.delete();
     sb_area.delete();
@@ -632,6 +718,7 @@ module tb_hsw_write_alloc #(
       else if (int'(rpl_req.handle) != slots[ppa].handle)
         fail($sformatf("re-placement CAS for PPA %h carries handle %h", ppa, rpl_req.handle));
       rpl_wait_q.push_back(rpl_req);
+      rpl_stream_q.push_back(int'(rpl_req.stream));
       rpl_due_q.push_back(cycle + 2 + $urandom_range(0, 40));
     end
     if (rpl_due_q.size() && rpl_due_q[0] <= cycle) begin
@@ -639,6 +726,7 @@ module tb_hsw_write_alloc #(
       rpl_rsp_valid = 1'b1;
       rpl_rsp = '0;
       rpl_rsp.id = rpl_wait_q.pop_front().id;
+      lost_open[rpl_stream_q.pop_front()]--;
     end
 
     // Statistics lanes
@@ -665,7 +753,8 @@ module tb_hsw_write_alloc #(
     if (!HotColdEn && (slot_count[StreamCold] != '0))
       fail("cold slots published without the cold stream");
     if (slot_count[StreamSys] != '0) fail("system slots published");
-    if (sb_req_failure) fail("failure request raised");
+    if (sb_req_valid && sb_req_failure && ((sb_req_stream == StreamSys) || (lost_open[int'(sb_req_stream)] == 0)))
+      fail($sformatf("failure request of stream %0d with nothing to re-place", sb_req_stream));
 
     // Exceptions
     if (exc_valid) begin
@@ -704,7 +793,11 @@ module tb_hsw_write_alloc #(
         lookups_hit++;
         u.replaced = replaced_hit(l, lookup_rsp.stage_id);
         u.stage_id = int'(lookup_rsp.stage_id);
-        if (!u.replaced) dps[l.key].pins++;
+        if (!u.replaced) begin
+          dps[l.key].pins++;
+          unit_pins[l.ppa] = unit_pins.exists(l.ppa) ? unit_pins[l.ppa] + 1 : 1;
+        end
+        u.ppa = l.ppa;
         u.due = cycle + 1 + $urandom_range(0, 80);
         u.key = l.key;
         unpin_q.push_back(u);
@@ -732,6 +825,11 @@ module tb_hsw_write_alloc #(
              "close of superblock %0d with %0d data and %0d footer die-pages unprogrammed", sb,
              sb_dps_left[sb], sb_ftr_left[sb]));
       else if (sb_closed.exists(sb)) fail($sformatf("second close of superblock %0d", sb));
+      // A footer that lost every plane to a failure was never sent, so its close sequence was never seen
+      else if (!sb_close_seen.exists(sb) && (int'(sb_close.stream) == sb_stream[sb]) &&
+               ((sb_stream[sb] == StreamSys) || (longint'(sb_close.seq) >= sb_max_seq[sb])) &&
+               (longint'(sb_close.seq) <= seq_counter))
+        sb_close_seen[sb] = longint'(sb_close.seq);
       else if (!sb_close_seen.exists(sb) || (longint'(sb_close.seq) != sb_close_seen[sb]) ||
                (int'(sb_close.stream) != sb_stream[sb]))
         fail($sformatf(
@@ -817,7 +915,7 @@ module tb_hsw_write_alloc #(
         dp_t d = dps[key];
         int n = 4 * popcount4(d.planes);
         bit [15:0] umask = '0;
-        for (int p = 0; p < 4; p++) if (d.planes[p]) umask[p*4+:4] = 4'hF;
+        for (int p = 0; p < 4; p++) if (d.planes[p] && !d.drop[p]) umask[p*4+:4] = 4'hF;
         if (d.issued) fail($sformatf("die-page %h programmed twice", key));
         if (d.footer) check_footer_ready(d.sb, key);
         // A partly bound head die-page may only be programmed after a pad
@@ -833,7 +931,7 @@ module tb_hsw_write_alloc #(
         end
         if (d.recs != d.bound)
           fail($sformatf("die-page %h programmed before its records arrived", key));
-        if ((prog.plane_mask != d.planes) || (prog.unit_mask != umask) || (int'(prog.stream) != d.stream) ||
+        if ((prog.plane_mask != (d.planes & ~d.drop)) || (prog.unit_mask != umask) || (int'(prog.stream) != d.stream) ||
             (int'(prog.stage_id) != stage_of(
                 d.die, d.page, d.stream
             )))
@@ -855,7 +953,7 @@ module tb_hsw_write_alloc #(
       if (chan_q[c].size() && ($urandom_range(0, 3) != 0)) begin
         int  key = chan_q[c][0];
         dp_t d = dps[key];
-        int  raw = raw_of_rank(d.planes, chan_unit[c]);
+        int  raw = raw_of_rank(d.planes & ~d.drop, chan_unit[c]);
         stg_rd_valid[c] = 1'b1;
         stg_rd_id[c] = StageIdWidth'(stage_of(d.die, d.page, d.stream));
         stg_rd_unit[c] = 4'(raw);
@@ -863,7 +961,7 @@ module tb_hsw_write_alloc #(
         beat_key[c] = key;
         beat_unit[c] = raw;
         chan_unit[c]++;
-        if (chan_unit[c] == 4 * popcount4(d.planes)) begin
+        if (chan_unit[c] == 4 * popcount4(d.planes & ~d.drop)) begin
           cpl_t   cp;
           longint start = die_free.exists(d.die) ? die_free[d.die] : cycle;
           if (start < cycle) start = cycle;
@@ -888,7 +986,6 @@ module tb_hsw_write_alloc #(
       if (pick >= 0) begin
         cpl_t cp = cpl_list[pick];
         dp_t  d = dps[cp.key];
-        int   n = 4 * popcount4(d.planes);
         bit [3:0] failed = '0;
         cpl_list.delete(pick);
         prog_cpl_valid = 1'b1;
@@ -897,30 +994,31 @@ module tb_hsw_write_alloc #(
         prog_cpl.plane_result = '0;
         // A failed program names its failed planes, at least one
         if (cp.fail) begin
-          while (failed == '0) failed = 4'($urandom()) & d.planes;
+          while (failed == '0) failed = 4'($urandom()) & d.planes & ~d.drop;
           for (int p = 0; p < 4; p++) if (failed[p]) prog_cpl.plane_result[p] = FopProgramFail;
         end
-        dps[cp.key].failed = failed;
-        dps[cp.key].programmed = 1;
-        if (d.footer) sb_ftr_left[d.sb]--;
-        else begin
-          sb_dps_left[d.sb]--;
-          stage_jobs.push_back('{key: cp.key, burst: 0});
-        end
-        if (!d.footer && (d.stream != StreamSys)) begin
-          for (int r = 0; r < d.bound; r++) begin
-            slot_t sl = slots[(cp.key<<4)|raw_of_rank(d.planes, r)];
-            unprog_all.delete(sl.seq);
-            if (sl.stream == 0) unprog_host.delete(sl.seq);
+        complete_dp(cp.key, failed);
+      end
+    end
+
+    // Die-pages that lost every plane, completed by the allocator itself in the last cycle
+    while (skip_keys.size()) begin
+      int key = skip_keys.pop_front();
+      if (!dps.exists(key) || ((dps[key].planes & ~dps[key].drop) != '0) || dps[key].issued)
+        fail($sformatf("die-page %h completed without a program", key));
+      else begin
+        if (!dps[key].footer && !dps[key].final_ && (dps[key].bound != 4 * popcount4(dps[key].planes))) begin
+          dp_t d = dps[key];
+          if ((d.bound != 0) && expq[d.stream].size() && (expq[d.stream][0] == key) &&
+              (exp_rank[d.stream] == d.bound)) begin
+            dps[key].final_ = 1;
+            void'(expq[d.stream].pop_front());
+            exp_rank[d.stream] = 0;
           end
         end
-        if (cp.fail) exc_expect.push_back((d.die << 22) | (d.sb << 10) | d.page);
-        else if (d.footer) model_pad_units += n - d.nfooter;
-        else begin
-          if (d.stream == 0) model_host_units += d.bound;
-          else if (d.stream != StreamSys) model_gc_units += d.bound;
-          model_pad_units += n - d.bound;
-        end
+        dps[key].issued = 1;
+        skips_seen++;
+        complete_dp(key, '0);
       end
     end
 
@@ -937,7 +1035,10 @@ module tb_hsw_write_alloc #(
           int  key = handle_ppa[h] >>> 4;
           dp_t d = dps[key];
           if (!d.programmed) fail($sformatf("handle %h released before its program", h));
-          if (d.pins != 0) fail($sformatf("handle %h released while pinned", h));
+          // A read of a failed unit may hold the entry while the release engine hands back the other units
+          if (unit_pins.exists(handle_ppa[h]) && (unit_pins[handle_ppa[h]] != 0))
+            fail($sformatf("handle %h released while pinned", h));
+          if ((d.pins != 0) && (d.failed == '0)) fail($sformatf("handle %h released while its die-page is pinned", h));
           if ((k == 0) != (d.stream == 0))
             fail($sformatf("handle %h released on the wrong port", h));
           handle_released[h] = 1;
@@ -956,7 +1057,10 @@ module tb_hsw_write_alloc #(
       dp_t d = dps[u.key];
       unpin_valid = 1'b1;
       unpin_stage_id = u.replaced ? StageIdWidth'(u.stage_id) : StageIdWidth'(stage_of(d.die, d.page, d.stream));
-      if (!u.replaced) dps[u.key].pins--;
+      if (!u.replaced) begin
+        dps[u.key].pins--;
+        unit_pins[u.ppa]--;
+      end
     end
 
     // Superblock manager
@@ -982,7 +1086,9 @@ module tb_hsw_write_alloc #(
       sb_grant.bad_mask = bad;
       sb_grant.erase_count = erase_count_t'($urandom());
       sb_grant.open_seq = seq_t'(seq_counter);
-      plan_sb(sb, bad, stream);
+      sb_bad[sb] = bad;
+      sb_drop_page.delete(sb);
+      plan_sb(sb, stream, 0);
       sb_erase[sb] = int'(sb_grant.erase_count);
       sb_prev[sb] = last_sb[stream];
       last_sb[stream] = sb;
@@ -1246,7 +1352,8 @@ module tb_hsw_write_alloc #(
         if (!d.programmed) begin
           l.kind = 1;
           lookups_must_hit++;
-        end else if (d.released_seen) l.kind = 0;
+        end else if (d.failed[(ppa >> 2) & 3]) l.kind = 2;
+        else if (d.released_seen) l.kind = 0;
         else l.kind = 2;
       end else if (slots.exists(ppa)) begin
         l.kind = 2;
@@ -1320,6 +1427,57 @@ module tb_hsw_write_alloc #(
     sys_binds++;
   endtask
 
+  // Completion of a die-page: failed planes drop out of the superblock two pages on, the next page of the die loses
+  // them from its program, and units bound on failed or dropped planes wait for re-placement
+  task automatic complete_dp(int key, bit [3:0] failed);
+    dp_t d = dps[key];
+    int  n = 4 * popcount4(d.planes);
+    int  lost_data = 0;
+    int  dropped_data = 0;
+    dps[key].failed = failed | d.drop;
+    dps[key].programmed = 1;
+    if (d.footer) sb_ftr_left[d.sb]--;
+    else begin
+      sb_dps_left[d.sb]--;
+      stage_jobs.push_back('{key: key, burst: 0});
+    end
+    if (!d.footer) begin
+      for (int r = 0; r < d.bound; r++) begin
+        int raw = raw_of_rank(d.planes, r);
+        if (d.drop & (4'b1 << (raw / 4))) dropped_data++;
+        if (d.stream != StreamSys) begin
+          slot_t sl = slots[(key<<4)|raw];
+          unprog_all.delete(sl.seq);
+          if (sl.stream == 0) unprog_host.delete(sl.seq);
+          if ((failed | d.drop) & (4'b1 << (raw / 4))) lost_data++;
+        end
+      end
+      if (d.stream != StreamSys) lost_open[d.stream] += lost_data;
+    end
+    if (failed != '0) exc_expect.push_back((d.die << 22) | (d.sb << 10) | d.page);
+    if ((failed == '0) && ((d.planes & ~d.drop) != '0)) begin
+      int n_prog = 4 * popcount4(d.planes & ~d.drop);
+      if (d.footer) model_pad_units += n - d.nfooter;
+      else begin
+        if (d.stream == 0) model_host_units += d.bound - dropped_data;
+        else if (d.stream != StreamSys) model_gc_units += d.bound - dropped_data;
+        model_pad_units += n_prog - (d.bound - dropped_data);
+      end
+    end
+    if (failed != '0) begin
+      int next_key = make_ppa(d.sb, d.page + 1, d.die, 0, 0) >>> 4;
+      if ((d.page + 1 < pages) && dps.exists(next_key)) begin
+        if (dps[next_key].issued) fail($sformatf("die-page %h issued before the failure of %h was known", next_key, key));
+        dps[next_key].drop |= failed & dps[next_key].planes;
+      end
+      if (d.page + 2 < pages) begin
+        for (int p = 0; p < 4; p++) if (failed[p]) sb_drop_page[d.sb][d.die*4+p] = d.page + 2;
+        drops_seen++;
+        plan_sb(d.sb, d.stream, position_of(d.page + 2, d.die));
+      end
+    end
+  endtask
+
   // A staging burst: four zero entries of a fill, or the next four entries of the oldest completed die-page
   task automatic check_burst(burst_t b);
     logic [127:0] e[4];
@@ -1379,6 +1537,12 @@ module tb_hsw_write_alloc #(
       end
     end
   endtask
+
+  // Die-pages that lost every plane complete inside the allocator and never reach the program port
+  always @(posedge clk) begin
+    if (rst_n && dut.skip_cpl)
+      skip_keys.push_back(make_ppa(int'(dut.prog_q.block), int'(dut.prog_q.page), int'(dut.prog_q.die), 0, 0) >>> 4);
+  end
 
   // ---------------------------------------------------------------------------------------------------------------
   // Run
@@ -1476,6 +1640,8 @@ module tb_hsw_write_alloc #(
     dram_b_valid = 1'b0;
     dram_b = '0;
     footers_seen = 0;
+    drops_seen = 0;
+    skips_seen = 0;
     staging_bursts = 0;
     zero_bursts = 0;
     headers_seen = 0;
@@ -1533,7 +1699,7 @@ module tb_hsw_write_alloc #(
     final_checks();
     if (errors == 0)
       $display(
-          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d, footer beats %0d, staging bursts %0d with %0d zero fills, header beats %0d, system units %0d)",
+          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d, footer beats %0d, staging bursts %0d with %0d zero fills, header beats %0d, system units %0d, plane drops %0d, die-pages never sent %0d)",
           lookups_hit,
           lookups_must_hit,
           pads_seen,
@@ -1542,7 +1708,9 @@ module tb_hsw_write_alloc #(
           staging_bursts,
           zero_bursts,
           headers_seen,
-          sys_cpls
+          sys_cpls,
+          drops_seen,
+          skips_seen
       );
     else $fatal(1, "FAIL tb_hsw_write_alloc with %0d errors", errors);
     $finish;
@@ -1573,6 +1741,7 @@ module tb_hsw_write_alloc #(
     if (dut_pad_units != model_pad_units)
       fail($sformatf("pad units programmed %0d, expected %0d", dut_pad_units, model_pad_units));
     if (exc_expect.size() != 0) fail("program-fail exceptions missing");
+    if ((fail_pct != 0) && (drops_seen == 0)) fail("no plane was dropped from an open superblock");
     if (sys_cpls != sys_binds) fail($sformatf("%0d system units bound, %0d completed", sys_binds, sys_cpls));
     foreach (sb_first_seq[sb]) begin
       if (!sb_first_seen.exists(sb)) fail($sformatf("no first event for superblock %0d", sb));
