@@ -272,6 +272,7 @@
 #define HSW_EXC_REBUILD_FAIL   6u
 #define HSW_EXC_GC_UNCORRECT   7u
 #define HSW_EXC_DRAM_ERROR     8u
+#define HSW_EXC_RETIRED        9u
 
 /* ExcProgramFail and ExcEraseFail info: {die[5:0], block[11:0], page[9:0]} */
 #define HSW_EXC_INFO_DIE_SHIFT   22u
@@ -288,6 +289,14 @@
 #define HSW_EXC_INFO_DRAM_RESP_MASK   0x00000300u
 #define HSW_EXC_INFO_DRAM_ID_SHIFT    0u
 #define HSW_EXC_INFO_DRAM_ID_MASK     0x000000FFu
+
+/* ExcRetired info: {4'b0, planes[3:0], die[5:0], 2'b0, block[11:0]} */
+#define HSW_EXC_INFO_RETIRED_PLANES_SHIFT 20u
+#define HSW_EXC_INFO_RETIRED_PLANES_MASK  0x00F00000u
+#define HSW_EXC_INFO_RETIRED_DIE_SHIFT    14u
+#define HSW_EXC_INFO_RETIRED_DIE_MASK     0x000FC000u
+#define HSW_EXC_INFO_RETIRED_BLOCK_SHIFT  0u
+#define HSW_EXC_INFO_RETIRED_BLOCK_MASK   0x00000FFFu
 
 /* WEAR_CTRL: the spread field reads 0 in a build without wear leveling; 0 turns it off */
 #define HSW_WEAR_SPREAD_SHIFT   0u

@@ -939,20 +939,39 @@ module hsw_sb_manager
 
   assign free_min_o = free_min_q;
 
+  // A plane retired after a program failure is reported once its bad-block row is written. It waits a cycle when an
+  // erase failure takes the exception lane, and the next row write takes longer than that.
+  logic   retired_done;
+  logic   retired_pend_q;
+  exc_t   retired_exc_q;
+
+  assign retired_done = (fix_state_q == FixResp) && dram_b_valid_i && fix_q.retire;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stat_o      <= '0;
-      sb_freed_o  <= 1'b0;
-      exc_valid_o <= 1'b0;
-      exc_o       <= '0;
+      stat_o         <= '0;
+      sb_freed_o     <= 1'b0;
+      exc_valid_o    <= 1'b0;
+      exc_o          <= '0;
+      retired_pend_q <= 1'b0;
+      retired_exc_q  <= '0;
     end else begin
       stat_o             <= '0;
       stat_o[StatErases] <= StatIncWidth'(return_fire);
       stat_o[StatRetirements] <= StatIncWidth'(retire_take);
       sb_freed_o         <= return_fire && return_victim_q && !return_anchor;
-      exc_valid_o        <= fail_valid;
-      if (fail_valid)
+      exc_valid_o        <= fail_valid || retired_pend_q;
+      if (fail_valid) begin
         exc_o <= '{code: ExcEraseFail, info: {fail_die, fail_sb, {PageWidth{1'b0}}}};
+      end else if (retired_pend_q) begin
+        exc_o <= retired_exc_q;
+      end
+      if (retired_done) begin
+        retired_pend_q <= 1'b1;
+        retired_exc_q  <= '{code: ExcRetired, info: {4'b0000, fix_q.planes, fix_q.die, 2'b00, fix_q.sb}};
+      end else if (!fail_valid) begin
+        retired_pend_q <= 1'b0;
+      end
     end
   end
 
@@ -998,6 +1017,7 @@ module hsw_sb_manager
   `HSW_ASSERT(PickQueueNoOverflow, pick_valid_i |-> pick_q_ready)
   `HSW_ASSERT(VictimQueueNoOverflow, victim_done_valid_i |-> victim_push_ready)
   `HSW_ASSERT(FailQueueNoOverflow, fail_valid |-> fail_push_ready)
+  `HSW_ASSERT(RetiredExceptionTaken, retired_done |-> !retired_pend_q)
   `HSW_ASSERT(OpenNotDropped, open_set |-> !open_pend_q)
   `HSW_ASSERT(ErasingNotDropped, erasing_set |-> !erasing_pend_q)
   `HSW_ASSERT(WriteResponseExpected, dram_b_valid_i |-> fix_state_q == FixResp)
