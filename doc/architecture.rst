@@ -284,9 +284,31 @@ left out once the superblock is erased and granted again, and the journal writes
 record from a small fork in the top level. Retirements may fill only half of the row-update queue, because an erase
 failure must always find room there.
 
-Dropping the failed plane from the rest of its open superblock, re-placing units of later die-pages of that die that
-are already bound, and a retirement exception are not built. Those later die-pages are still programmed on the failed
-block. An erase failure marks the block bad in the bad-block table and the superblock is used without it.
+A failed plane leaves its superblock two pages later. Take a failure of plane 2 of die 5 at page 10. Staging holds
+two die-pages per stream and die, so page 11 of die 5 may already be set aside, and page 12 cannot be, because it
+needs the entry that page 10 still holds. We therefore drop the plane at page 12 in every case. Pages 10 and 11 keep
+their slots on plane 2, and from page 12 on the slot generator treats plane 2 of die 5 as a bad plane, so slot
+numbering and the die-page units follow the reduced mask. The end of the data die-pages and the footer size stay
+where the mask at open put them. The slot generator keeps a second running count over the mask at open for that
+decision, because a boundary moved by the drop could lie behind die-pages the walk had already set aside.
+
+Page 11 is never programmed on plane 2. Its program leaves the plane out of the mask, and its units there are
+re-placed like those of page 10, with void footer entries. To make that possible, a die-page is never issued while
+the previous page of the same die and block is still being programmed, so the scheduler never holds a program that
+a failure could still change. When the walk reaches page 11 only after the failure, it sets the die-page aside with
+plane 2 in its slot layout and marks the plane as one to leave out. A die-page with no plane left is not sent at all,
+and the allocator completes it itself as failed on every plane, so its units go the same way. The retirement record
+names page 12 as the drop page.
+
+A drop inside the footer die-pages can leave them fewer units than the footer needs. The footer is then cut short
+and the superblock still closes, like one whose footer die-page failed. A footer die-page that fails or loses a
+plane also leaves the footer incomplete.
+
+A stream that still holds units in its re-placement buffer asks for superblocks as a failure request, which the
+superblock manager grants from the reserve. Every other request is refused at the reserve. Once the bad-block row of a
+plane retired after a program failure has been written, the superblock manager raises a retirement exception. An
+erase failure marks the block bad in the bad-block table, raises the erase-failure exception, and the superblock is
+used without it.
 
 Durability
 ----------
@@ -378,9 +400,11 @@ add takes about half of the 2.222 ns cycle at the slow corner, so the 64-entry h
 Rules from the design review
 ----------------------------
 
-The design review settled these rules for durability and failure handling. The journal, checkpoints and rebuild
-follow them as ``durability.rst`` describes, while retirement is built only in part (see `Placement, scheduling and
-failures`_), so the re-placement rules below are not all met yet.
+The design review settled these rules for durability and failure handling. The journal, checkpoints, rebuild and
+failure handling follow them as ``durability.rst`` and `Placement, scheduling and failures`_ describe, with two
+gaps that the README lists: rebuild does not yet keep the old plane mask below a retirement's drop page, and a read
+can miss a failed unit in the few cycles between its staging entry's release and its capture in the re-placement
+buffer.
 
 * A GC CAS that marks an LBA uncorrectable writes a journal record ``{lba, seq, uncorrectable}``. The record counts in
   the all-streams watermark, so the victim's erase waits for it, and rebuild replays it as a SET to the uncorrectable

@@ -576,25 +576,32 @@ EXC_POP returns 0.
    * - 8
      - DRAM error response
      - ``{write, resp[1:0], id[7:0]}`` of the R beat or B response. The top three bits of the ID name the client
+   * - 9
+     - plane retired
+     - ``{4'b0, planes[3:0], die[5:0], 2'b0, block[11:0]}``, one plane per exception, once its bad-block row is
+       written after a program failure
 
 Program failures
 ----------------
 
 A program that fails on one or more planes raises exception 2 with the die, block and page of its die-page. The data
 units on the failed planes are not lost. Their buffers stay held, and the block writes each of them again into a fresh
-slot of the same stream with a compare-and-swap on its map entry. A READ of such a unit completes HIT from its buffer
-until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written before it is
-programmed, replacements included. While any failure is being handled, HOST_DURABLE and the all-streams watermark do
-not advance, so flushes take longer but never complete early.
+slot of the same stream with a compare-and-swap on its map entry. The same happens to the units bound on those planes
+in the next page of the same die, which is programmed without the failed planes. A READ of such a unit completes HIT
+from its buffer until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written
+before it is programmed, replacements included. While any failure is being handled, HOST_DURABLE and the all-streams
+watermark do not advance, so flushes take longer but never complete early.
 
 If the host writes or trims the LBA before its replacement lands, the CAS is discarded and the buffer is released to
 the front end. A flush then waits for the newer write or trim instead. Statistics 7 and 8 (relocations landed and
 discarded) count re-placements too. The footer entries of the failed slots carry the void flag.
 
-The failed plane is marked bad in the superblock's bad-block table row in DRAM, and statistic 23 counts one
-retirement per failed plane. The block is left out from the next time the superblock is granted. In this release the
-failed plane stays in its open superblock until then, so later die-pages of the same die are still programmed on the
-failed block, and no exception beyond the program failure is raised.
+The failed plane is marked bad in the superblock's bad-block table row in DRAM, statistic 23 counts one retirement
+per failed plane, and exception 9 follows once the row is written. The plane is dropped from its open superblock two
+pages above the failed page, as ``durability.rst`` describes, and no later program or erase goes to the failed
+block. The block is left out every time the superblock is granted again. Program failures of pads, footers and
+system units retire their planes the same way. A failed system unit is reported to its issuer, which writes it again.
+A stream with units still to re-place may take superblocks from the reserve. Any other request is refused there.
 
 Power-on sequence
 -----------------
