@@ -533,7 +533,7 @@ be written while the block is enabled. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF
      - reserved, read 0
 
 Host writes, reads, trims and flushes are counted when the command is accepted. Units programmed are counted when
-their program completes OK. The stripe builder counts cold-stream units with the GC units, so counter 16 stays 0. The
+their program completes, on the planes that took it and reported no failure. The stripe builder counts cold-stream units with the GC units, so counter 16 stays 0. The
 system stream and footers are not counted, so counters 17 and 18 are tied to 0. Victims by reason add
 up to counter 13. The throttle counter counts cycles in which the block is ready, the front end holds no write credit
 and none is granted.

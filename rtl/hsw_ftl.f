@@ -26,6 +26,7 @@ rtl/valid/hsw_valid_tracker.sv
 rtl/sb/hsw_sb_free_pool.sv
 rtl/sb/hsw_sb_erase.sv
 rtl/sb/hsw_sb_table.sv
+rtl/sb/hsw_sb_barrier.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
 rtl/sb/hsw_victim_select.sv
@@ -43,6 +44,9 @@ rtl/alloc/hsw_alloc_stream.sv
 rtl/alloc/hsw_alloc_sys.sv
 rtl/alloc/hsw_alloc_beat.sv
 rtl/alloc/hsw_alloc_replace.sv
+rtl/alloc/hsw_alloc_retire.sv
+rtl/alloc/hsw_alloc_program.sv
+rtl/alloc/hsw_alloc_durable.sv
 rtl/alloc/hsw_alloc_footer.sv
 rtl/alloc/hsw_write_alloc.sv
 rtl/sched/hsw_sched_pkg.sv

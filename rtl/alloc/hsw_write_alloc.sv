@@ -125,18 +125,12 @@ module hsw_write_alloc
   localparam int unsigned QuietWidth = $clog2(BarrierIdle) + 1;
 
   // ---------------------------------------------------------------------------------------------------------------
-  // Program completions: the scheduler's, or our own for a die-page that lost every plane and is never sent
-  logic      cpl_valid;
-  prog_cpl_t cpl;
-  logic      skip_cpl;
-  prog_cpl_t skip_cpl_data;
-
-  logic [1:0] cpl_stream;
+  // Program completions, the scheduler's and those of die-pages that lost every plane
+  logic                 cpl_valid;
+  prog_cpl_t            cpl;
+  logic [1:0]           cpl_stream;
   logic [NumPlanes-1:0] cpl_lost;
   logic                 cpl_failed;
-
-  assign cpl_valid = prog_cpl_valid_i || skip_cpl;
-  assign cpl = prog_cpl_valid_i ? prog_cpl_i : skip_cpl_data;
 
   // ---------------------------------------------------------------------------------------------------------------
   // Per-stream wires
@@ -275,7 +269,7 @@ module hsw_write_alloc
   logic                          releasing;
   stage_id_t                     releasing_id;
   logic        [NumPlanes-1:0]   releasing_lost;
-  seq_t                          seq_next_q;
+  seq_t                          seq_next;
   local_t      [NumChannels-1:0] stg_local;
 
   assign lookup_fields = ppa_fields_t'(lookup_ppa_q);
@@ -353,7 +347,7 @@ module hsw_write_alloc
   logic                   lost_valid;
   lost_unit_t             lost_unit;
   logic                   walked_fail;
-  seq_t                   all_capped_q;
+  seq_t                   all_capped;
   logic [(1 << StageIdWidth)-1:0] rel_seen_q;
   logic                   drop_valid;
   logic                   drop_ready;
@@ -428,7 +422,7 @@ module hsw_write_alloc
         .dies_i            (cfg_i.dies_per_channel),
         .pages_i           (cfg_i.pages_per_block),
         .seq_cur_i         (seq_cur_i),
-        .seq_next_i        (seq_next_q),
+        .seq_next_i        (seq_next),
         .want_sb_o         (want_sb[s]),
         .install_valid_i   (install_here),
         .install_sb_i      (install_sb),
@@ -831,74 +825,19 @@ module hsw_write_alloc
       .wr_data_i(cpl_lost)
   );
 
-  // Retirements: every failed program, data or not, queues its failed planes and hands them out one at a time
-  typedef struct packed {
-    sb_id_t               sb;
-    die_t                 die;
-    logic [PageWidth:0]   page;
-    logic [NumPlanes-1:0] planes;
-  } retire_evt_t;
-
-  localparam int unsigned RetireDepth = 8;
-
-  logic                 retire_push;
-  logic                 retire_push_ready;
-  logic                 retire_head_valid;
-  retire_evt_t          retire_head;
-  logic                 retire_pop;
-  logic [NumPlanes-1:0] retire_done_q;
-  logic [NumPlanes-1:0] retire_left;
-  logic [PlaneWidth-1:0] retire_plane;
-
-  assign retire_push = cpl_valid && (cpl_failed_planes != '0);
-
-  hsw_fifo #(
-      .Width($bits(retire_evt_t)),
-      .Depth(RetireDepth)
-  ) u_retire_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(retire_push),
-      .push_ready_o(retire_push_ready),
-      .push_data_i (retire_evt_t'{
-          sb: cpl_block[cpl_stream],
-          die: {cpl.stage_id[DieInChannelWidth:1], cpl.stage_id[StageIdWidth-1-:ChannelWidth]},
-          page: {1'b0, cpl_page[cpl_stream]} + (PageWidth + 1)'(2),
-          planes: cpl_failed_planes
-      }),
-      .pop_valid_o (retire_head_valid),
-      .pop_ready_i (retire_pop),
-      .pop_data_o  (retire_head),
-      .count_o     ()
+  // Retirements: every failed program, data or not, queues the planes that reported a failure
+  hsw_alloc_retire u_retire (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fail_valid_i  (cpl_valid && (cpl_failed_planes != '0)),
+      .fail_sb_i     (cpl_block[cpl_stream]),
+      .fail_die_i    ({cpl.stage_id[DieInChannelWidth:1], cpl.stage_id[StageIdWidth-1-:ChannelWidth]}),
+      .fail_page_i   (cpl_page[cpl_stream]),
+      .fail_planes_i (cpl_failed_planes),
+      .retire_valid_o(retire_valid_o),
+      .retire_ready_i(retire_ready_i),
+      .retire_o      (retire_o)
   );
-
-  assign retire_left = retire_head.planes & ~retire_done_q;
-
-  always_comb begin
-    retire_plane = '0;
-    for (int p = NumPlanes - 1; p >= 0; p--) begin
-      if (retire_left[p]) retire_plane = PlaneWidth'(p);
-    end
-  end
-
-  assign retire_valid_o = retire_head_valid && (retire_left != '0);
-  assign retire_o = '{sb: retire_head.sb, die: retire_head.die, plane: retire_plane, page: retire_head.page};
-  assign retire_pop = retire_head_valid &&
-                      ((retire_left == '0) ||
-                       (retire_ready_i && ((retire_left & ~(NumPlanes'(1) << retire_plane)) == '0)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_done_q <= '0;
-    end else if (retire_pop) begin
-      retire_done_q <= '0;
-    end else if (retire_valid_o && retire_ready_i) begin
-      retire_done_q[retire_plane] <= 1'b1;
-    end
-  end
-
-  `HSW_ASSERT(RetireRoom, retire_push |-> retire_push_ready)
 
   // A die-page taken by the release engine in its completion cycle would read the RAM's old word
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -945,7 +884,7 @@ module hsw_write_alloc
       .drop_host_o    (drop_host),
       .drop_handle_o  (drop_handle),
       .first_open_i   (first_open[DataStreams-1:0]),
-      .all_candidate_i(all_capped_q),
+      .all_candidate_i(all_capped),
       .hold_o         (rpl_hold),
       .pad_o          (rpl_pad_data),
       .waiting_o      (rpl_waiting)
@@ -992,152 +931,34 @@ module hsw_write_alloc
   );
 
   // ---------------------------------------------------------------------------------------------------------------
-  // Program issue, round robin over the streams
-  logic            prog_valid_q;
-  logic            prog_skip_q;
-  prog_req_t       prog_q;
-  logic            prog_load;
-  logic            prog_free;
-  logic      [1:0] rr_q;
-  logic      [1:0] grant;
-  logic            grant_any;
-
-  always_comb begin
-    grant = '0;
-    grant_any = 1'b0;
-    for (int k = 0; k < WriteStreams; k++) begin
-      logic [1:0] s;
-      s = rr_q + 2'(k);
-      if (!grant_any && issue_valid[s]) begin
-        grant = s;
-        grant_any = 1'b1;
-      end
-    end
-  end
-
-  // A die-page with no plane left completes here, in a cycle without a scheduler completion
-  assign skip_cpl = prog_valid_q && prog_skip_q && !prog_cpl_valid_i;
-  assign prog_free = !prog_valid_q || (prog_skip_q ? skip_cpl : prog_ready_i);
-  assign prog_load = grant_any && prog_free;
-
-  for (genvar s = 0; s < WriteStreams; s++) begin : g_take
-    assign issue_take[s] = prog_load && (grant == 2'(s));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prog_valid_q <= 1'b0;
-      prog_skip_q  <= 1'b0;
-      rr_q         <= '0;
-    end else begin
-      if (prog_load) begin
-        prog_valid_q <= 1'b1;
-        prog_skip_q  <= issue_planes[grant] == '0;
-        rr_q         <= grant + 1'b1;
-      end else if (prog_free) begin
-        prog_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prog_load) begin
-      prog_q.stream <= stream_e'(grant);
-      prog_q.die <= {
-        issue_local[grant][DieInChannelWidth:1], issue_local[grant][LocalWidth-1-:ChannelWidth]
-      };
-      prog_q.plane_mask <= issue_planes[grant];
-      prog_q.block <= issue_block[grant];
-      prog_q.page <= issue_page[grant];
-      prog_q.unit_mask <= unit_mask_of(issue_planes[grant]);
-      prog_q.stage_id <= stage_id_of(issue_local[grant], grant);
-    end
-  end
-
-  assign prog_valid_o = prog_valid_q && !prog_skip_q;
-  assign prog_o = prog_q;
-
-  always_comb begin
-    skip_cpl_data              = '0;
-    skip_cpl_data.stage_id     = prog_q.stage_id;
-    skip_cpl_data.result       = FopProgramFail;
-    skip_cpl_data.plane_result = {NumPlanes{FopProgramFail}};
-  end
-
-  // ---------------------------------------------------------------------------------------------------------------
-  // Program completion: statistics and program-fail exception
-  logic                        cpl_q;
-  fop_result_e                 cpl_result_q;
-  logic                        cpl_failed_q;
-  logic        [          1:0] cpl_stream_q;
-  die_t                        cpl_die_q;
-  sb_id_t                      cpl_block_q;
-  logic        [PageWidth-1:0] cpl_page_q;
-  logic        [NumPlanes-1:0] cpl_planes_q;
-  rank_t                       cpl_pad_rank_q;
-  logic        [NumPlanes-1:0] cpl_drop_q;
-  rank_t                       prog_data;
-  rank_t                       prog_total;
-
-  // Units counted as programmed leave out the planes dropped from the program
-  always_comb begin
-    rank_t start;
-    prog_data  = cpl_pad_rank_q;
-    prog_total = unit_total(cpl_planes_q & ~cpl_drop_q);
-    for (int p = 0; p < NumPlanes; p++) begin
-      start = unit_rank(cpl_planes_q, PlaneWidth'(p), '0);
-      if (cpl_drop_q[p] && (cpl_pad_rank_q > start))
-        prog_data = prog_data - (((cpl_pad_rank_q - start) > rank_t'(UnitsPerPage)) ? rank_t'(UnitsPerPage) :
-                                                                                      (cpl_pad_rank_q - start));
-    end
-  end
-  logic                        cpl_data_q;
-  stat_inc_t                   stat_q;
-  logic                        exc_valid_q;
-  exc_t                        exc_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_q       <= 1'b0;
-      stat_q      <= '0;
-      exc_valid_q <= 1'b0;
-    end else begin
-      cpl_q       <= cpl_valid;
-      stat_q      <= '0;
-      exc_valid_q <= cpl_q && cpl_failed_q;
-      if (cpl_q && (cpl_result_q == FopOk)) begin
-        if (cpl_data_q && (cpl_stream_q == 2'(StreamHost)))
-          stat_q[StatHostUnitsProg] <= StatIncWidth'(prog_data);
-        else if (cpl_data_q) stat_q[StatGcUnitsProg] <= StatIncWidth'(prog_data);
-        stat_q[StatPadUnitsProg] <= StatIncWidth'(prog_total - prog_data);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cpl_valid) begin
-      cpl_result_q <= cpl.result;
-      cpl_failed_q <= cpl_failed_planes != '0;
-      cpl_stream_q <= cpl_stream;
-      cpl_die_q <= {
-        cpl.stage_id[DieInChannelWidth:1], cpl.stage_id[StageIdWidth-1-:ChannelWidth]
-      };
-      cpl_block_q <= cpl_block[cpl_stream];
-      cpl_page_q <= cpl_page[cpl_stream];
-      cpl_planes_q <= cpl_planes[cpl_stream];
-      cpl_pad_rank_q <= cpl_pad_rank[cpl_stream];
-      cpl_drop_q <= cpl_drop[cpl_stream];
-      cpl_data_q <= cpl_data;
-    end
-    if (cpl_q) begin
-      exc_q.code <= ExcProgramFail;
-      exc_q.info <= {cpl_die_q, cpl_block_q, cpl_page_q};
-    end
-  end
-
-  assign stat_o = stat_q;
-  assign exc_valid_o = exc_valid_q;
-  assign exc_o = exc_q;
+  // Program issue and completion
+  hsw_alloc_program u_program (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .issue_valid_i   (issue_valid),
+      .issue_local_i   (issue_local),
+      .issue_block_i   (issue_block),
+      .issue_page_i    (issue_page),
+      .issue_planes_i  (issue_planes),
+      .issue_take_o    (issue_take),
+      .prog_valid_o    (prog_valid_o),
+      .prog_ready_i    (prog_ready_i),
+      .prog_o          (prog_o),
+      .prog_cpl_valid_i(prog_cpl_valid_i),
+      .prog_cpl_i      (prog_cpl_i),
+      .cpl_valid_o     (cpl_valid),
+      .cpl_o           (cpl),
+      .cpl_block_i     (cpl_block[cpl_stream]),
+      .cpl_page_i      (cpl_page[cpl_stream]),
+      .cpl_planes_i    (cpl_planes[cpl_stream]),
+      .cpl_pad_rank_i  (cpl_pad_rank[cpl_stream]),
+      .cpl_drop_i      (cpl_drop[cpl_stream]),
+      .cpl_data_i      (cpl_data),
+      .cpl_failed_i    (cpl_failed_planes),
+      .stat_o          (stat_o),
+      .exc_valid_o     (exc_valid_o),
+      .exc_o           (exc_o)
+  );
 
   // ---------------------------------------------------------------------------------------------------------------
   // Superblock events
@@ -1186,66 +1007,22 @@ module hsw_write_alloc
   assign sb_close_o = close_q;
 
   // ---------------------------------------------------------------------------------------------------------------
-  // Durability watermarks. seq_cur is delayed so that every sequence it shows has its commit record already counted
-  // in the banks; the per-stream lowest open sequences then go through one 64-bit compare or subtract per stage.
-  seq_t seq_cur_q1;
-  seq_t seq_cur_q2;
-  seq_t open_host_q;
-  seq_t open_host_gc_q;
-  seq_t open_cold_q;
-  seq_t host_candidate_q;
-  seq_t open_all_q;
-  seq_t all_candidate_q;
-  seq_t host_capped_q;
-  seq_t host_durable_q;
-  seq_t all_durable_q;
-  seq_t open_cold;
-  logic cap_valid_q;
-  seq_t cap_limit_q;
-
-  assign open_cold = StreamBuilt[StreamCold] ? first_open[StreamCold] : '1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_cur_q1       <= '0;
-      seq_cur_q2       <= '0;
-      seq_next_q       <= SeqWidth'(1);
-      open_host_q      <= SeqWidth'(1);
-      open_host_gc_q   <= SeqWidth'(1);
-      open_cold_q      <= SeqWidth'(1);
-      host_candidate_q <= '0;
-      open_all_q       <= SeqWidth'(1);
-      all_candidate_q  <= '0;
-      host_capped_q    <= '0;
-      all_capped_q     <= '0;
-      host_durable_q   <= '0;
-      all_durable_q    <= '0;
-      cap_valid_q      <= 1'b0;
-      cap_limit_q      <= '0;
-    end else begin
-      seq_cur_q1 <= seq_cur_i;
-      seq_cur_q2 <= seq_cur_q1;
-      seq_next_q <= seq_cur_q2 + SeqWidth'(1);
-      open_host_q <= first_open[StreamHost];
-      open_host_gc_q   <= (first_open[StreamGc] < first_open[StreamHost]) ? first_open[StreamGc] :
-                                                                            first_open[StreamHost];
-      open_cold_q <= open_cold;
-      host_candidate_q <= open_host_q - SeqWidth'(1);
-      open_all_q <= (open_cold_q < open_host_gc_q) ? open_cold_q : open_host_gc_q;
-      all_candidate_q <= open_all_q - SeqWidth'(1);
-      // The journal's oldest unprogrammed record caps both watermarks
-      cap_valid_q <= cap_valid_i;
-      cap_limit_q <= cap_seq_i - SeqWidth'(1);
-      host_capped_q <= (cap_valid_q && (host_candidate_q > cap_limit_q)) ? cap_limit_q : host_candidate_q;
-      all_capped_q <= (cap_valid_q && (all_candidate_q > cap_limit_q)) ? cap_limit_q : all_candidate_q;
-      // Both watermarks stay put while a failed program's units are being re-placed
-      if (!rpl_hold && (host_capped_q > host_durable_q)) host_durable_q <= host_capped_q;
-      if (!rpl_hold && (all_capped_q > all_durable_q)) all_durable_q <= all_capped_q;
-    end
-  end
-
-  assign host_durable_o = host_durable_q;
-  assign all_durable_o  = all_durable_q;
+  // Durability watermarks
+  hsw_alloc_durable #(
+      .HotColdEn(HotColdEn)
+  ) u_durable (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .seq_cur_i     (seq_cur_i),
+      .seq_next_o    (seq_next),
+      .first_open_i  (first_open[DataStreams-1:0]),
+      .cap_valid_i   (cap_valid_i),
+      .cap_seq_i     (cap_seq_i),
+      .hold_i        (rpl_hold),
+      .all_capped_o  (all_capped),
+      .host_durable_o(host_durable_o),
+      .all_durable_o (all_durable_o)
+  );
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.enable, cfg_i.blocks_per_plane, cfg_i.lba_count, cfg_i.map_base, cfg_i.bitmap_base,
@@ -1266,14 +1043,6 @@ module hsw_write_alloc
   `HSW_ASSERT(CommitStreamBuilt, commit_real |-> StreamBuilt[commit_i.stream])
   `HSW_ASSERT(LookupOneHit, lookup_q |-> $onehot0(lookup_hit))
   `HSW_ASSERT(CompletionStream, cpl_valid |-> StreamBuilt[cpl_stream])
-  `HSW_ASSERT(OpenSequenceNonZero, (open_host_q != '0) && (open_all_q != '0))
-  `HSW_ASSERT(HostDurableMonotonic, host_candidate_q >= host_durable_q)
-  `HSW_ASSERT(AllDurableMonotonic, all_candidate_q >= all_durable_q)
-  `HSW_ASSERT(AllBelowHost, all_durable_q <= host_durable_q)
-  `HSW_ASSERT(DurableBelowCap, cap_valid_i |-> host_durable_q < cap_seq_i)
-  `HSW_ASSERT_HANDSHAKE(ProgHandshake, prog_valid_o, prog_ready_i, prog_o)
-  `HSW_ASSERT(SkipHasNoPlanes, prog_valid_q && prog_skip_q |-> prog_q.plane_mask == '0)
-  `HSW_ASSERT(IssueHasPlanes, prog_valid_o |-> prog_q.plane_mask != '0)
   `HSW_ASSERT_KNOWN(CommitValidKnown, commit_valid_i)
   `HSW_ASSERT_KNOWN(LookupValidKnown, lookup_valid_i)
   `HSW_ASSERT_KNOWN(CplValidKnown, cpl_valid)

@@ -89,9 +89,7 @@ module hsw_sb_manager
   localparam int unsigned JobWidth = $clog2(Jobs);
   localparam int unsigned RowDepth = 4;
   localparam int unsigned TagDepth = 8;
-  localparam int unsigned VictimDepth = 16;
   localparam int unsigned FailDepth = 16;
-  localparam int unsigned RetryWait = 8;
   localparam int unsigned RowBytesLog2 = 5;
   // Free superblocks above the reserve that host grants leave for the GC and cold write points
   localparam int unsigned GcHeadroom = 2;
@@ -136,14 +134,6 @@ module hsw_sb_manager
     GrantWait
   } grant_state_e;
 
-  typedef enum logic [2:0] {
-    VictimIdle,
-    VictimBarrier,
-    VictimQuery,
-    VictimAnswer,
-    VictimBackoff,
-    VictimRead
-  } victim_state_e;
 
   typedef enum logic [2:0] {
     FixIdle,
@@ -171,7 +161,6 @@ module hsw_sb_manager
   logic release_q_valid;
   sb_id_t release_head;
   logic release_pop;
-  logic releasing_q;
   sb_id_t erase_head_sb;
   logic return_anchor;
   logic grant_open;
@@ -263,11 +252,9 @@ module hsw_sb_manager
   sb_id_t grant_sb_q;
   logic pool_pop;
   sb_id_t pool_pop_sb;
-  victim_state_e victim_state_q;
-  logic victim_valid;
-  sb_seq_evt_t victim_head;
 
   logic erasing_pend_q;
+  logic victim_read_want;
   logic fix_write_fire;
   logic fix_read_fire;
   logic grant_read_fire;
@@ -281,7 +268,7 @@ module hsw_sb_manager
   assign grant_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire &&
       (grant_state_q == GrantRead);
   assign victim_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire && !grant_read_fire &&
-      (victim_state_q == VictimRead) && row_credit && !erasing_pend_q;
+      victim_read_want && row_credit && !erasing_pend_q;
   assign format_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire &&
       !grant_read_fire && !victim_read_fire && format_q && !format_reads_done_q && row_credit;
   assign row_read_fire = victim_read_fire || format_read_fire;
@@ -611,109 +598,27 @@ module hsw_sb_manager
   );
 
   // ---------------------------------------------------------------------------
-  // Finished victims: barrier, read query, then erase
-  logic victim_push_ready;
-  logic victim_pop;
-  logic [$clog2(VictimDepth):0] victim_count;
-  logic durable_hi_gt_q;
-  logic durable_hi_eq_q;
-  logic durable_lo_ge_q;
-  logic durable_q;
-  logic [1:0] barrier_wait_q;
-  logic [$clog2(RetryWait)-1:0] backoff_q;
-  logic [1:0] answer_wait_q;
-
-  hsw_fifo #(
-      .Width($bits(sb_seq_evt_t)),
-      .Depth(VictimDepth)
-  ) u_victim_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(victim_done_valid_i),
-      .push_ready_o(victim_push_ready),
-      .push_data_i (victim_done_i),
-      .pop_valid_o (victim_valid),
-      .pop_ready_i (victim_pop),
-      .pop_data_o  (victim_head),
-      .count_o     (victim_count)
+  // Finished victims and released superblocks, up to their row read
+  hsw_sb_barrier u_barrier (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .victim_done_valid_i(victim_done_valid_i),
+      .victim_done_i      (victim_done_i),
+      .all_durable_i      (all_durable_i),
+      .barrier_pad_o      (barrier_pad_o),
+      .release_valid_i    (release_q_valid),
+      .release_sb_i       (release_head),
+      .release_pop_o      (release_pop),
+      .rdq_valid_o        (rdq_valid_o),
+      .rdq_sb_o           (rdq_sb_o),
+      .rdq_rsp_valid_i    (rdq_rsp_valid_i),
+      .rdq_busy_i         (rdq_busy_i),
+      .read_want_o        (victim_read_want),
+      .read_sb_o          (erase_head_sb),
+      .read_fire_i        (victim_read_fire)
   );
 
-  // 64-bit compare in two stages
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      durable_hi_gt_q <= 1'b0;
-      durable_hi_eq_q <= 1'b0;
-      durable_lo_ge_q <= 1'b0;
-      durable_q       <= 1'b0;
-    end else begin
-      durable_hi_gt_q <= all_durable_i[SeqWidth-1:32] > victim_head.seq[SeqWidth-1:32];
-      durable_hi_eq_q <= all_durable_i[SeqWidth-1:32] == victim_head.seq[SeqWidth-1:32];
-      durable_lo_ge_q <= all_durable_i[31:0] >= victim_head.seq[31:0];
-      durable_q       <= durable_hi_gt_q || (durable_hi_eq_q && durable_lo_ge_q);
-    end
-  end
-
-  // A released superblock holds no host data and needs no barrier, so it goes straight to its row read
-  assign erase_head_sb = releasing_q ? release_head : victim_head.sb;
-  assign victim_pop = victim_read_fire && !releasing_q;
-  assign release_pop = victim_read_fire && releasing_q;
   assign erasing_set = victim_read_fire;
-  assign rdq_valid_o = victim_state_q == VictimQuery;
-  assign rdq_sb_o = victim_head.sb;
-  assign barrier_pad_o = (victim_state_q == VictimBarrier) && !durable_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_state_q <= VictimIdle;
-      barrier_wait_q <= '0;
-      backoff_q      <= '0;
-      answer_wait_q  <= '0;
-      releasing_q    <= 1'b0;
-    end else begin
-      unique case (victim_state_q)
-        VictimIdle: begin
-          if (victim_valid) begin
-            victim_state_q <= VictimBarrier;
-            barrier_wait_q <= '0;
-            releasing_q    <= 1'b0;
-          end else if (release_q_valid) begin
-            victim_state_q <= VictimRead;
-            releasing_q    <= 1'b1;
-          end
-        end
-        VictimBarrier: begin
-          // The compare result trails the head by two cycles
-          if (barrier_wait_q != 2'd2) begin
-            barrier_wait_q <= barrier_wait_q + 1'b1;
-          end else if (durable_q) begin
-            victim_state_q <= VictimQuery;
-          end
-        end
-        VictimQuery: begin
-          victim_state_q <= VictimAnswer;
-          answer_wait_q  <= '0;
-        end
-        VictimAnswer: begin
-          answer_wait_q <= answer_wait_q + 1'b1;
-          if (rdq_rsp_valid_i) begin
-            if (rdq_busy_i) begin
-              victim_state_q <= VictimBackoff;
-              backoff_q      <= '0;
-            end else begin
-              victim_state_q <= VictimRead;
-            end
-          end
-        end
-        VictimBackoff: begin
-          backoff_q <= backoff_q + 1'b1;
-          if (backoff_q == $clog2(RetryWait)'(RetryWait - 1)) victim_state_q <= VictimQuery;
-        end
-        VictimRead: if (victim_read_fire) victim_state_q <= VictimIdle;
-        default: victim_state_q <= VictimIdle;
-      endcase
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Format reads walk every superblock in use
@@ -1000,9 +905,7 @@ module hsw_sb_manager
     tag_count,
     close_q_count,
     pick_q_count,
-    victim_count,
     fail_count,
-    answer_wait_q,
     row_push_ready,
     sb_first_valid_i,
     sb_first_i
@@ -1015,15 +918,11 @@ module hsw_sb_manager
   `HSW_ASSERT(TagQueueNoOverflow, tag_push |-> tag_push_ready)
   `HSW_ASSERT(CloseQueueNoOverflow, sb_close_valid_i |-> close_q_ready)
   `HSW_ASSERT(PickQueueNoOverflow, pick_valid_i |-> pick_q_ready)
-  `HSW_ASSERT(VictimQueueNoOverflow, victim_done_valid_i |-> victim_push_ready)
   `HSW_ASSERT(FailQueueNoOverflow, fail_valid |-> fail_push_ready)
   `HSW_ASSERT(RetiredExceptionTaken, retired_done |-> !retired_pend_q)
   `HSW_ASSERT(OpenNotDropped, open_set |-> !open_pend_q)
   `HSW_ASSERT(ErasingNotDropped, erasing_set |-> !erasing_pend_q)
   `HSW_ASSERT(WriteResponseExpected, dram_b_valid_i |-> fix_state_q == FixResp)
-  `HSW_ASSERT(QueryAnsweredInTwo,
-              victim_state_q == VictimAnswer |-> answer_wait_q < 2'd2 || rdq_rsp_valid_i)
-  `HSW_ASSERT(QueryAnswerExpected, rdq_rsp_valid_i |-> victim_state_q == VictimAnswer)
   `HSW_ASSERT(ReserveKept, grant_take && !sb_req_failure_i |-> free_count > cfg_i.wm_reserve)
   `HSW_ASSERT(
       HostHeadroomKept,

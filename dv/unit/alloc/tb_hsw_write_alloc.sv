@@ -1431,9 +1431,7 @@ module tb_hsw_write_alloc #(
   // them from its program, and units bound on failed or dropped planes wait for re-placement
   task automatic complete_dp(int key, bit [3:0] failed);
     dp_t d = dps[key];
-    int  n = 4 * popcount4(d.planes);
     int  lost_data = 0;
-    int  dropped_data = 0;
     dps[key].failed = failed | d.drop;
     dps[key].programmed = 1;
     if (d.footer) sb_ftr_left[d.sb]--;
@@ -1444,7 +1442,6 @@ module tb_hsw_write_alloc #(
     if (!d.footer) begin
       for (int r = 0; r < d.bound; r++) begin
         int raw = raw_of_rank(d.planes, r);
-        if (d.drop & (4'b1 << (raw / 4))) dropped_data++;
         if (d.stream != StreamSys) begin
           slot_t sl = slots[(key<<4)|raw];
           unprog_all.delete(sl.seq);
@@ -1455,14 +1452,15 @@ module tb_hsw_write_alloc #(
       if (d.stream != StreamSys) lost_open[d.stream] += lost_data;
     end
     if (failed != '0) exc_expect.push_back((d.die << 22) | (d.sb << 10) | d.page);
-    if ((failed == '0) && ((d.planes & ~d.drop) != '0)) begin
-      int n_prog = 4 * popcount4(d.planes & ~d.drop);
-      if (d.footer) model_pad_units += n - d.nfooter;
-      else begin
-        if (d.stream == 0) model_host_units += d.bound - dropped_data;
-        else if (d.stream != StreamSys) model_gc_units += d.bound - dropped_data;
-        model_pad_units += n_prog - (d.bound - dropped_data);
-      end
+    // Units on planes that took the program and reported no failure count as programmed
+    begin
+      bit [3:0] ok = d.planes & ~d.drop & ~failed;
+      int pad_rank = d.footer ? d.nfooter : d.bound;
+      int ok_data = 0;
+      for (int r = 0; r < pad_rank; r++) if (ok & (4'b1 << (raw_of_rank(d.planes, r) / 4))) ok_data++;
+      if (!d.footer && (d.stream == 0)) model_host_units += ok_data;
+      else if (!d.footer && (d.stream != StreamSys)) model_gc_units += ok_data;
+      model_pad_units += 4 * popcount4(ok) - ok_data;
     end
     if (failed != '0) begin
       int next_key = make_ppa(d.sb, d.page + 1, d.die, 0, 0) >>> 4;
@@ -1540,8 +1538,9 @@ module tb_hsw_write_alloc #(
 
   // Die-pages that lost every plane complete inside the allocator and never reach the program port
   always @(posedge clk) begin
-    if (rst_n && dut.skip_cpl)
-      skip_keys.push_back(make_ppa(int'(dut.prog_q.block), int'(dut.prog_q.page), int'(dut.prog_q.die), 0, 0) >>> 4);
+    if (rst_n && dut.u_program.skip_cpl)
+      skip_keys.push_back(make_ppa(int'(dut.u_program.prog_q.block), int'(dut.u_program.prog_q.page),
+                                   int'(dut.u_program.prog_q.die), 0, 0) >>> 4);
   end
 
   // ---------------------------------------------------------------------------------------------------------------
