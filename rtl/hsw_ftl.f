@@ -27,6 +27,7 @@ rtl/sb/hsw_sb_free_pool.sv
 rtl/sb/hsw_sb_erase.sv
 rtl/sb/hsw_sb_table.sv
 rtl/sb/hsw_sb_barrier.sv
+rtl/sb/hsw_sb_bbt.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
 rtl/sb/hsw_victim_select.sv
@@ -47,6 +48,8 @@ rtl/alloc/hsw_alloc_replace.sv
 rtl/alloc/hsw_alloc_retire.sv
 rtl/alloc/hsw_alloc_program.sv
 rtl/alloc/hsw_alloc_durable.sv
+rtl/alloc/hsw_alloc_lookup.sv
+rtl/alloc/hsw_alloc_sb_events.sv
 rtl/alloc/hsw_alloc_footer.sv
 rtl/alloc/hsw_write_alloc.sv
 rtl/sched/hsw_sched_pkg.sv

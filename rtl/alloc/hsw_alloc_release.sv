@@ -4,7 +4,8 @@
 // is programmed and unpinned, then read its handles from the handle RAM one per cycle, in the cycles the lookup
 // does not use that port. Host handles go to intake through a queue; GC and cold handles go straight back to the GC
 // engine. Handles on a failed plane are read but kept, because their units are placed again. The entry is marked
-// released with its last read.
+// released with its last read. We also keep, per staging entry, the planes its last completion lost and whether its
+// release has been done since, for the footer writer.
 module hsw_alloc_release
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -12,9 +13,11 @@ module hsw_alloc_release
     input logic clk_i,
     input logic rst_ni,
 
-    // Candidates
-    input logic      cpl_push_i,
-    input stage_id_t cpl_id_i,
+    // Candidates: every completion, of which data die-pages are released
+    input logic                   cpl_valid_i,
+    input logic                   cpl_data_i,
+    input stage_id_t              cpl_id_i,
+    input logic   [NumPlanes-1:0] cpl_lost_i,
     input logic      unpin_push_i,
     input stage_id_t unpin_id_i,
 
@@ -25,7 +28,6 @@ module hsw_alloc_release
     input  logic                      query_pinned_i,
     input  logic      [NumPlanes-1:0] query_planes_i,
     input  rank_t                     query_pad_rank_i,
-    input  logic      [NumPlanes-1:0] query_lost_i,
     output logic                      dequeue_valid_o,
     output stage_id_t                 dequeue_id_o,
     output logic                      done_valid_o,
@@ -33,6 +35,10 @@ module hsw_alloc_release
     output logic                      releasing_o,
     output stage_id_t                 releasing_id_o,
     output logic      [NumPlanes-1:0] releasing_lost_o,
+
+    // Release done since the last completion, for the footer writer's die-page
+    input  stage_id_t                 ftr_id_i,
+    output logic                      ftr_released_o,
 
     // Lookup in its RAM-read stage
     input logic   lookup_busy_i,
@@ -98,7 +104,7 @@ module hsw_alloc_release
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(cpl_push_i),
+      .push_valid_i(cpl_valid_i && cpl_data_i),
       .push_ready_o(cpl_ready),
       .push_data_i (cpl_id_i),
       .pop_valid_o (cpl_valid),
@@ -122,6 +128,52 @@ module hsw_alloc_release
       .pop_data_o  (unpin_head),
       .count_o     ()
   );
+
+  // Lost planes of each die-page, written at its completion and read when we take it. A die-page taken in its
+  // completion cycle would read the RAM's old word, so that word is bypassed.
+  logic [NumPlanes-1:0] query_lost;
+  logic [NumPlanes-1:0] lost_ram;
+  logic                 lost_bypass_q;
+  logic [NumPlanes-1:0] lost_bypass_data_q;
+
+  hsw_ram_1r1w #(
+      .Depth(1 << StageIdWidth),
+      .Width(NumPlanes)
+  ) u_lost_planes (
+      .clk_i    (clk_i),
+      .rd_req_i (dequeue_valid_o),
+      .rd_addr_i(dequeue_id_o),
+      .rd_data_o(lost_ram),
+      .wr_req_i (cpl_valid_i),
+      .wr_addr_i(cpl_id_i),
+      .wr_data_i(cpl_lost_i)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_bypass_q      <= 1'b0;
+      lost_bypass_data_q <= '0;
+    end else begin
+      lost_bypass_q      <= dequeue_valid_o && cpl_valid_i && (dequeue_id_o == cpl_id_i);
+      lost_bypass_data_q <= cpl_lost_i;
+    end
+  end
+
+  assign query_lost = lost_bypass_q ? lost_bypass_data_q : lost_ram;
+
+  // Released since the last completion
+  logic [(1 << StageIdWidth)-1:0] seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+    end else begin
+      if (cpl_valid_i) seen_q[cpl_id_i] <= 1'b0;
+      if (done_valid_o) seen_q[done_id_o] <= 1'b1;
+    end
+  end
+
+  assign ftr_released_o = seen_q[ftr_id_i];
 
   // Queue choice, alternating while both hold candidates
   logic take_unpin;
@@ -207,7 +259,7 @@ module hsw_alloc_release
 
   always_ff @(posedge clk_i) begin
     if (read_pending_q && !read_host_q) gc_handle_q <= rd_data_i;
-    if (dequeued_q) lost_q <= query_lost_i;
+    if (dequeued_q) lost_q <= query_lost;
   end
 
   // A discarded re-placement takes a cycle in which neither handle path is in use
@@ -237,7 +289,7 @@ module hsw_alloc_release
   );
 
   // Checks
-  `HSW_ASSERT(CplQueueRoom, cpl_push_i |-> cpl_ready)
+  `HSW_ASSERT(CplQueueRoom, cpl_valid_i && cpl_data_i |-> cpl_ready)
   `HSW_ASSERT(UnpinQueueRoom, unpin_push_i |-> unpin_ready)
   `HSW_ASSERT(RelQueueRoom, read_pending_q && read_host_q |-> rel_push_ready)
   `HSW_ASSERT(ReadPadRank, (state_q == RelRead) |-> query_pad_rank_i != '0)

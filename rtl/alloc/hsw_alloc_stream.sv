@@ -1,4 +1,7 @@
 // One write point: its slot generator, superblock contexts and staging bank
+//
+// The erase barrier and the checkpoint pad a stream only once it has had no slot pop or commit for BarrierIdle
+// cycles, because a stream that is still being written fills its die-pages with data anyway.
 module hsw_alloc_stream
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -27,7 +30,8 @@ module hsw_alloc_stream
     output logic [SlotCountWidth-1:0] slot_count_o,
     output ppa_t                      slot_ppa_o,
     input  logic                      slot_pop_i,
-    input  logic                      pad_req_i,
+    input  logic                      pad_now_i,
+    input  logic                      quiet_pad_i,
     output logic                      slot_hold_o,
     input  logic                      slot_busy_i,
     input  logic                      commit_valid_i,
@@ -131,6 +135,27 @@ module hsw_alloc_stream
     input  logic        close_ready_i
 );
 
+  localparam int unsigned BarrierIdle = 512;
+  localparam int unsigned QuietWidth = $clog2(BarrierIdle) + 1;
+
+  // Quiet count, saturating at BarrierIdle
+  logic [QuietWidth-1:0] quiet_q;
+  logic                  quiet;
+  logic                  pad_req;
+
+  assign quiet = quiet_q[QuietWidth-1];
+  assign pad_req = pad_now_i || (quiet_pad_i && quiet);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else if (slot_pop_i || commit_valid_i) begin
+      quiet_q <= '0;
+    end else if (!quiet) begin
+      quiet_q <= quiet_q + QuietWidth'(1);
+    end
+  end
+
   // Walk to contexts and bank
   logic                            ctx_free;
   ctx_t                            install_ctx;
@@ -191,7 +216,7 @@ module hsw_alloc_stream
       .slot_count_o      (slot_count_o),
       .slot_ppa_o        (slot_ppa_o),
       .slot_pop_i        (slot_pop_i),
-      .pad_req_i         (pad_req_i),
+      .pad_req_i         (pad_req),
       .slot_hold_o       (slot_hold_o),
       .slot_busy_i       (slot_busy_i),
       .pad_valid_o       (pad_valid),

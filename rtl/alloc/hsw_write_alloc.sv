@@ -119,10 +119,6 @@ module hsw_write_alloc
   `include "hsw_assert.svh"
 
   localparam logic [WriteStreams-1:0] StreamBuilt = {1'b1, HotColdEn, 2'b11};
-  localparam int unsigned HandleDepth = 1 << HandleAddrWidth;
-  // Cycles without a slot pop or commit after which the erase barrier pads a stream's partly filled die-page
-  localparam int unsigned BarrierIdle = 512;
-  localparam int unsigned QuietWidth = $clog2(BarrierIdle) + 1;
 
   // ---------------------------------------------------------------------------------------------------------------
   // Program completions, the scheduler's and those of die-pages that lost every plane
@@ -259,7 +255,6 @@ module hsw_write_alloc
   // Lookup stage 1 and release engine signals used by the banks
   logic                          lookup_q;
   ppa_t                          lookup_ppa_q;
-  ppa_fields_t                   lookup_fields;
   local_t                        lookup_local;
   stage_id_t                     rel_query_id;
   logic                          rel_dequeue;
@@ -272,30 +267,9 @@ module hsw_write_alloc
   seq_t                          seq_next;
   local_t      [NumChannels-1:0] stg_local;
 
-  assign lookup_fields = ppa_fields_t'(lookup_ppa_q);
-  assign lookup_local  = local_of_ppa(lookup_fields);
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_stg_local
     assign stg_local[c] = local_of(stg_rd_id_i[c]);
-  end
-
-  // ---------------------------------------------------------------------------------------------------------------
-  // Quiet streams: cycles since the last slot pop or commit of each stream, saturating at BarrierIdle
-  logic [WriteStreams-1:0]                 stream_quiet;
-  logic [WriteStreams-1:0][QuietWidth-1:0] quiet_q;
-
-  for (genvar s = 0; s < WriteStreams; s++) begin : g_quiet
-    assign stream_quiet[s] = quiet_q[s][QuietWidth-1];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        quiet_q[s] <= '0;
-      end else if (slot_pop[s] || stream_commit[s]) begin
-        quiet_q[s] <= '0;
-      end else if (!stream_quiet[s]) begin
-        quiet_q[s] <= quiet_q[s] + QuietWidth'(1);
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------------------------------------------
@@ -348,7 +322,7 @@ module hsw_write_alloc
   lost_unit_t             lost_unit;
   logic                   walked_fail;
   seq_t                   all_capped;
-  logic [(1 << StageIdWidth)-1:0] rel_seen_q;
+  logic                   ftr_released;
   logic                   drop_valid;
   logic                   drop_ready;
   logic                   drop_host;
@@ -381,18 +355,16 @@ module hsw_write_alloc
 
   for (genvar s = 0; s < WriteStreams; s++) begin : g_stream
     logic        install_here;
-    logic        pad_request;
+    logic        pad_now;
     ppa_fields_t bank_commit_ppa;
     seq_t        bank_commit_seq;
 
     assign stream_enable[s] = (s == StreamSys) ? sys_active : StreamBuilt[s];
     assign install_here = install_valid && (install_stream == 2'(s));
-    // Flush and FUA pad the host stream at once and a system unit with flush its own stream. The erase barrier and
-    // the checkpoint pad a stream only once it has been quiet for BarrierIdle cycles, so streams that are still being
-    // written fill their die-pages with data instead.
-    assign pad_request = ((barrier_pad_i || ckpt_pad_i) && stream_quiet[s]) ||
-                         ((s == StreamHost) && pad_req_i) || ((s == StreamSys) && sys_flush) ||
-                         ((s != StreamSys) && rpl_pad[s]);
+    // Flush and FUA pad the host stream at once, a system unit with flush its own stream, and a replacement that may
+    // sit in a partly filled die-page its stream
+    assign pad_now = ((s == StreamHost) && pad_req_i) || ((s == StreamSys) && sys_flush) ||
+                     ((s != StreamSys) && rpl_pad[s]);
 
     if (s == StreamSys) begin : g_sys_bind
       assign stream_commit[s] = sys_bind;
@@ -434,7 +406,8 @@ module hsw_write_alloc
         .slot_count_o      (slot_count[s]),
         .slot_ppa_o        (slot_ppa[s]),
         .slot_pop_i        (slot_pop[s]),
-        .pad_req_i         (pad_request),
+        .pad_now_i         (pad_now),
+        .quiet_pad_i       (barrier_pad_i || ckpt_pad_i),
         .slot_hold_o       (slot_hold[s]),
         .slot_busy_i       (slot_busy[s]),
         .commit_valid_i    (stream_commit[s]),
@@ -650,7 +623,7 @@ module hsw_write_alloc
       .query_page_i    (ftr_page[ftr_stream]),
       .query_planes_i  (ftr_planes[ftr_stream]),
       .query_pad_rank_i(ftr_pad_rank[ftr_stream]),
-      .query_released_i(rel_seen_q[ftr_query_id]),
+      .query_released_i(ftr_released),
       .zero_pending_i  (zero_pending),
       .zero_from_i     (zero_from),
       .zero_units_i    (footer_units),
@@ -689,100 +662,48 @@ module hsw_write_alloc
   );
 
   // ---------------------------------------------------------------------------------------------------------------
-  // Handles for lookups and release, written in the commit cycle
-  logic                          handle_rd_req;
-  logic    [HandleAddrWidth-1:0] handle_rd_addr;
-  handle_t                       handle_rdata;
-  logic                          rel_rd_req;
-  logic    [HandleAddrWidth-1:0] rel_rd_addr;
-  logic    [HandleAddrWidth-1:0] lookup_rd_addr;
+  // Handles and the staged-buffer lookup
+  handle_t                         handle_rdata;
+  logic                            rel_rd_req;
+  logic    [HandleAddrWidth-1:0]   rel_rd_addr;
+  logic                            rpl_hit;
+  handle_t                         rpl_hit_handle;
+  logic [$clog2(ReplaceDepth)-1:0] rpl_hit_idx;
+  logic                            rpl_pin;
 
-  hsw_ram_1r1w #(
-      .Depth(HandleDepth),
-      .Width(HandleWidth)
-  ) u_handles (
-      .clk_i    (clk_i),
-      .rd_req_i (handle_rd_req),
-      .rd_addr_i(handle_rd_addr),
-      .rd_data_o(handle_rdata),
-      .wr_req_i (commit_real),
-      .wr_addr_i({commit_id, commit_ppa.plane, commit_ppa.unit}),
-      .wr_data_i(commit_i.handle)
+  hsw_alloc_lookup u_lookup (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .commit_write_i    (commit_real),
+      .commit_addr_i     ({commit_id, commit_ppa.plane, commit_ppa.unit}),
+      .commit_handle_i   (commit_i.handle),
+      .lookup_valid_i    (lookup_valid_i),
+      .lookup_ppa_i      (lookup_ppa_i),
+      .lookup_rsp_valid_o(lookup_rsp_valid_o),
+      .lookup_rsp_o      (lookup_rsp_o),
+      .lookup_q_o        (lookup_q),
+      .lookup_ppa_o      (lookup_ppa_q),
+      .lookup_local_o    (lookup_local),
+      .lookup_live_i     (lookup_live),
+      .lookup_held_i     (lookup_held),
+      .lookup_block_i    (lookup_block),
+      .lookup_page_i     (lookup_page),
+      .lookup_planes_i   (lookup_planes),
+      .lookup_bound_i    (lookup_bound),
+      .pin_o             (stream_pin[DataStreams-1:0]),
+      .releasing_i       (releasing),
+      .releasing_id_i    (releasing_id),
+      .releasing_lost_i  (releasing_lost),
+      .rpl_hit_i         (rpl_hit),
+      .rpl_handle_i      (rpl_hit_handle),
+      .rpl_idx_i         (rpl_hit_idx),
+      .rpl_pin_o         (rpl_pin),
+      .rel_rd_req_i      (rel_rd_req),
+      .rel_rd_addr_i     (rel_rd_addr),
+      .rel_rd_data_o     (handle_rdata)
   );
 
-  assign handle_rd_req  = lookup_q || rel_rd_req;
-  assign handle_rd_addr = lookup_q ? lookup_rd_addr : rel_rd_addr;
-
-  // ---------------------------------------------------------------------------------------------------------------
-  // Lookup: register the address, compare against the three candidate entries and read the handle, answer
-  logic      [DataStreams-1:0] lookup_hit;
-  logic                        hit_any;
-  logic      [            1:0] hit_stream;
-  logic                        rsp_valid_q;
-  logic                        rsp_hit_q;
-  stage_id_t                   rsp_id_q;
-  logic                        rpl_hit;
-  handle_t                     rpl_hit_handle;
-  logic [$clog2(ReplaceDepth)-1:0] rpl_hit_idx;
-  logic                        rsp_rpl_q;
-  handle_t                     rsp_rpl_handle_q;
-
-  always_comb begin
-    for (int s = 0; s < DataStreams; s++) begin
-      lookup_hit[s] = (lookup_live[s] || lookup_held[s][lookup_fields.plane]) &&
-                      (lookup_block[s] == lookup_fields.block) &&
-                      (lookup_page[s] == lookup_fields.page) && lookup_planes[s][lookup_fields.plane] &&
-                      (unit_rank(lookup_planes[s], lookup_fields.plane, lookup_fields.unit) <
-          lookup_bound[s]) && !(releasing && (releasing_id == stage_id_of(lookup_local, 2'(s))) &&
-                                !releasing_lost[lookup_fields.plane]);
-    end
-    hit_stream = '0;
-    for (int s = DataStreams - 1; s >= 0; s--) begin
-      if (lookup_hit[s]) hit_stream = 2'(s);
-    end
-  end
-
-  assign hit_any = lookup_hit != '0;
-  assign lookup_rd_addr = {
-    stage_id_of(lookup_local, hit_stream), lookup_fields.plane, lookup_fields.unit
-  };
-
-  for (genvar s = 0; s < DataStreams; s++) begin : g_pin
-    assign stream_pin[s] = lookup_q && hit_any && (hit_stream == 2'(s));
-  end
-
   assign stream_pin[StreamSys] = 1'b0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_q    <= 1'b0;
-      rsp_valid_q <= 1'b0;
-      rsp_hit_q   <= 1'b0;
-      rsp_rpl_q   <= 1'b0;
-    end else begin
-      lookup_q    <= lookup_valid_i;
-      rsp_valid_q <= lookup_q;
-      rsp_hit_q   <= lookup_q && (hit_any || rpl_hit);
-      rsp_rpl_q   <= lookup_q && !hit_any && rpl_hit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lookup_valid_i) lookup_ppa_q <= lookup_ppa_i;
-    if (lookup_q) rsp_id_q <= hit_any ? stage_id_of(lookup_local, hit_stream) :
-                                        stage_id_of(local_t'(rpl_hit_idx), 2'(StreamSys));
-    if (lookup_q) rsp_rpl_handle_q <= rpl_hit_handle;
-  end
-
-  assign lookup_rsp_valid_o = rsp_valid_q;
-  always_comb begin
-    lookup_rsp_o = '0;
-    lookup_rsp_o.hit = rsp_hit_q;
-    if (rsp_hit_q) begin
-      lookup_rsp_o.buf_handle = rsp_rpl_q ? rsp_rpl_handle_q : handle_rdata;
-      lookup_rsp_o.stage_id   = rsp_id_q;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------------------------
   // Release
@@ -793,37 +714,8 @@ module hsw_write_alloc
   // Footer and system die-pages hold no buffers, so the footer writer releases them
   assign rel_stream = stream_of(rel_query_id);
 
-  // Release done since the last completion, per staging entry
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_seen_q <= '0;
-    end else begin
-      if (cpl_valid) rel_seen_q[cpl.stage_id] <= 1'b0;
-      if (rel_done) rel_seen_q[rel_done_id] <= 1'b1;
-    end
-  end
-
-  // Failed planes of each data die-page, written at its completion and read when the release engine takes it
-  logic [NumPlanes-1:0] rel_lost;
-  logic [NumPlanes-1:0] rel_lost_ram;
-  logic                 lost_bypass_q;
-  logic [NumPlanes-1:0] lost_bypass_data_q;
-
   assign cpl_lost   = cpl_data ? (~cpl_ok & cpl_planes[cpl_stream]) : '0;
   assign cpl_failed = cpl_valid && (cpl_lost != '0) && (cpl_pad_rank[cpl_stream] != '0);
-
-  hsw_ram_1r1w #(
-      .Depth(1 << StageIdWidth),
-      .Width(NumPlanes)
-  ) u_lost_planes (
-      .clk_i    (clk_i),
-      .rd_req_i (rel_dequeue),
-      .rd_addr_i(rel_dequeue_id),
-      .rd_data_o(rel_lost_ram),
-      .wr_req_i (cpl_valid),
-      .wr_addr_i(cpl.stage_id),
-      .wr_data_i(cpl_lost)
-  );
 
   // Retirements: every failed program, data or not, queues the planes that reported a failure
   hsw_alloc_retire u_retire (
@@ -839,18 +731,6 @@ module hsw_write_alloc
       .retire_o      (retire_o)
   );
 
-  // A die-page taken by the release engine in its completion cycle would read the RAM's old word
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lost_bypass_q      <= 1'b0;
-      lost_bypass_data_q <= '0;
-    end else begin
-      lost_bypass_q      <= rel_dequeue && cpl_valid && (rel_dequeue_id == cpl.stage_id);
-      lost_bypass_data_q <= cpl_lost;
-    end
-  end
-
-  assign rel_lost = lost_bypass_q ? lost_bypass_data_q : rel_lost_ram;
 
   // Re-placement buffer and its CAS
   hsw_alloc_replace u_replace (
@@ -876,7 +756,7 @@ module hsw_write_alloc
       .lookup_hit_o   (rpl_hit),
       .lookup_handle_o(rpl_hit_handle),
       .lookup_idx_o   (rpl_hit_idx),
-      .pin_valid_i    (lookup_q && !hit_any && rpl_hit),
+      .pin_valid_i    (rpl_pin),
       .unpin_valid_i  (unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(StreamSys))),
       .unpin_idx_i    ($clog2(ReplaceDepth)'(local_of(unpin_stage_id_i))),
       .drop_valid_o   (drop_valid),
@@ -896,8 +776,10 @@ module hsw_write_alloc
   hsw_alloc_release u_release (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .cpl_push_i         (cpl_valid && cpl_data),
+      .cpl_valid_i        (cpl_valid),
+      .cpl_data_i         (cpl_data),
       .cpl_id_i           (cpl.stage_id),
+      .cpl_lost_i         (cpl_lost),
       .unpin_push_i       (unpin_push),
       .unpin_id_i         (unpin_stage_id_i),
       .query_id_o         (rel_query_id),
@@ -906,7 +788,6 @@ module hsw_write_alloc
       .query_pinned_i     (rel_pinned[rel_stream]),
       .query_planes_i     (rel_planes[rel_stream]),
       .query_pad_rank_i   (rel_pad_rank[rel_stream]),
-      .query_lost_i       (rel_lost),
       .drop_valid_i       (drop_valid),
       .drop_ready_o       (drop_ready),
       .drop_host_i        (drop_host),
@@ -918,6 +799,8 @@ module hsw_write_alloc
       .releasing_o        (releasing),
       .releasing_id_o     (releasing_id),
       .releasing_lost_o   (releasing_lost),
+      .ftr_id_i           (ftr_query_id),
+      .ftr_released_o     (ftr_released),
       .lookup_busy_i      (lookup_q),
       .lookup_local_i     (lookup_local),
       .rd_req_o           (rel_rd_req),
@@ -962,49 +845,20 @@ module hsw_write_alloc
 
   // ---------------------------------------------------------------------------------------------------------------
   // Superblock events
-  logic                first_valid_q;
-  sb_seq_evt_t         first_q;
-  logic                close_valid_q;
-  sb_close_evt_t       close_q;
-  logic          [1:0] close_pick;
-
-  always_comb begin
-    close_pick = '0;
-    for (int s = WriteStreams - 1; s >= 0; s--) begin
-      if (close_valid[s]) close_pick = 2'(s);
-    end
-  end
-
-  // A system superblock's close carries StreamSys, which keeps it out of the victim buckets
-  for (genvar s = 0; s < WriteStreams; s++) begin : g_close
-    assign close_ready[s] = close_valid[s] && (close_pick == 2'(s));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_valid_q <= 1'b0;
-      close_valid_q <= 1'b0;
-    end else begin
-      first_valid_q <= first_valid[DataStreams-1:0] != '0;
-      close_valid_q <= close_valid != '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < DataStreams; s++) begin
-      if (first_valid[s]) first_q <= first_evt[s];
-    end
-    if (close_valid != '0) begin
-      close_q.sb     <= close_sb[close_pick];
-      close_q.seq    <= close_seq[close_pick];
-      close_q.stream <= stream_e'(close_pick);
-    end
-  end
-
-  assign sb_first_valid_o = first_valid_q;
-  assign sb_first_o = first_q;
-  assign sb_close_valid_o = close_valid_q;
-  assign sb_close_o = close_q;
+  hsw_alloc_sb_events u_sb_events (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .first_valid_i   (first_valid[DataStreams-1:0]),
+      .first_i         (first_evt[DataStreams-1:0]),
+      .close_valid_i   (close_valid),
+      .close_sb_i      (close_sb),
+      .close_seq_i     (close_seq),
+      .close_ready_o   (close_ready),
+      .sb_first_valid_o(sb_first_valid_o),
+      .sb_first_o      (sb_first_o),
+      .sb_close_valid_o(sb_close_valid_o),
+      .sb_close_o      (sb_close_o)
+  );
 
   // ---------------------------------------------------------------------------------------------------------------
   // Durability watermarks
@@ -1041,10 +895,8 @@ module hsw_write_alloc
     `HSW_ASSERT(ColdNotBuilt, !slot_pop_i[StreamCold] && (slot_count_o[StreamCold] == '0))
   end
   `HSW_ASSERT(CommitStreamBuilt, commit_real |-> StreamBuilt[commit_i.stream])
-  `HSW_ASSERT(LookupOneHit, lookup_q |-> $onehot0(lookup_hit))
   `HSW_ASSERT(CompletionStream, cpl_valid |-> StreamBuilt[cpl_stream])
   `HSW_ASSERT_KNOWN(CommitValidKnown, commit_valid_i)
-  `HSW_ASSERT_KNOWN(LookupValidKnown, lookup_valid_i)
   `HSW_ASSERT_KNOWN(CplValidKnown, cpl_valid)
 
 endmodule

@@ -89,7 +89,6 @@ module hsw_sb_manager
   localparam int unsigned JobWidth = $clog2(Jobs);
   localparam int unsigned RowDepth = 4;
   localparam int unsigned TagDepth = 8;
-  localparam int unsigned FailDepth = 16;
   localparam int unsigned RowBytesLog2 = 5;
   // Free superblocks above the reserve that host grants leave for the GC and cold write points
   localparam int unsigned GcHeadroom = 2;
@@ -116,14 +115,6 @@ module hsw_sb_manager
   } row_t;
 
   typedef struct packed {
-    logic [JobWidth-1:0]  job;
-    sb_id_t               sb;
-    die_t                 die;
-    logic [NumPlanes-1:0] planes;
-    logic                 retire;
-  } fail_t;
-
-  typedef struct packed {
     stream_e stream;
     seq_t    seq;
   } close_entry_t;
@@ -133,16 +124,6 @@ module hsw_sb_manager
     GrantRead,
     GrantWait
   } grant_state_e;
-
-
-  typedef enum logic [2:0] {
-    FixIdle,
-    FixRead,
-    FixReadWait,
-    FixWrite,
-    FixData,
-    FixResp
-  } fix_state_e;
 
   // ---------------------------------------------------------------------------
   // Format sequence
@@ -245,9 +226,10 @@ module hsw_sb_manager
   end
 
   // Request sources
-  fix_state_e fix_state_q;
-  fail_t fix_q;
-  bad_mask_t fix_row_q;
+  sb_id_t fix_sb;
+  logic fix_read_want;
+  logic fix_write_want;
+  logic fix_blocking;
   grant_state_e grant_state_q;
   sb_id_t grant_sb_q;
   logic pool_pop;
@@ -262,9 +244,9 @@ module hsw_sb_manager
   logic reads_blocked;
 
   // Reads wait while a bad-block row write is on its way, so a later read of that row sees the update
-  assign reads_blocked = (fix_state_q == FixData) || (fix_state_q == FixResp) || !tag_push_ready;
-  assign fix_write_fire = req_free && (fix_state_q == FixWrite);
-  assign fix_read_fire = req_free && !fix_write_fire && !reads_blocked && (fix_state_q == FixRead);
+  assign reads_blocked = fix_blocking || !tag_push_ready;
+  assign fix_write_fire = req_free && fix_write_want;
+  assign fix_read_fire = req_free && !fix_write_fire && !reads_blocked && fix_read_want;
   assign grant_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire &&
       (grant_state_q == GrantRead);
   assign victim_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire && !grant_read_fire &&
@@ -275,13 +257,13 @@ module hsw_sb_manager
 
   sb_id_t request_sb;
 
-  assign request_sb = fix_write_fire ? fix_q.sb : tag_in.sb;
+  assign request_sb = fix_write_fire ? fix_sb : tag_in.sb;
   assign tag_push   = fix_read_fire || grant_read_fire || victim_read_fire || format_read_fire;
 
   always_comb begin
     tag_in = '{kind: ReadFormat, sb: format_sb_q};
     if (fix_read_fire) begin
-      tag_in = '{kind: ReadFix, sb: fix_q.sb};
+      tag_in = '{kind: ReadFix, sb: fix_sb};
     end else if (grant_read_fire) begin
       tag_in = '{kind: ReadGrant, sb: grant_sb_q};
     end else if (victim_read_fire) begin
@@ -649,6 +631,7 @@ module hsw_sb_manager
   die_t fail_die;
   logic [NumPlanes-1:0] fail_planes;
   logic fix_done;
+  logic [JobWidth-1:0] fix_done_job;
   logic done_valid;
   logic done_ready;
   sb_id_t done_sb;
@@ -677,7 +660,7 @@ module hsw_sb_manager
       .fail_die_o       (fail_die),
       .fail_planes_o    (fail_planes),
       .fix_done_valid_i (fix_done),
-      .fix_done_job_i   (fix_q.job),
+      .fix_done_job_i   (fix_done_job),
       .done_valid_o     (done_valid),
       .done_ready_i     (done_ready),
       .done_sb_o        (done_sb),
@@ -685,70 +668,45 @@ module hsw_sb_manager
       .idle_o           (erase_idle)
   );
 
-  // Bad-block row updates, one read-modify-write at a time
-  logic fail_q_valid;
-  fail_t fail_head;
-  logic fail_q_pop;
-  logic fail_push_ready;
-  logic [$clog2(FailDepth):0] fail_count;
-
-  // Retired planes: a program failure marks the plane bad in the DRAM row. Half the row-update queue stays free for
-  // erase failures, which cannot wait.
+  // Bad-block row updates
+  logic retired_exc_valid;
+  exc_t retired_exc;
   logic retire_take;
-  assign retire_ready_o = !fail_valid && (32'(fail_count) < FailDepth / 2);
+
   assign retire_take = retire_valid_i && retire_ready_o;
 
-  hsw_fifo #(
-      .Width($bits(fail_t)),
-      .Depth(FailDepth)
-  ) u_fail_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(fail_valid || retire_take),
-      .push_ready_o(fail_push_ready),
-      .push_data_i (fail_valid ? fail_t'{job: fail_job, sb: fail_sb, die: fail_die, planes: fail_planes, retire: 1'b0} :
-                                 fail_t'{job: '0, sb: retire_i.sb, die: retire_i.die,
-                                         planes: NumPlanes'(1) << retire_i.plane, retire: 1'b1}),
-      .pop_valid_o (fail_q_valid),
-      .pop_ready_i (fail_q_pop),
-      .pop_data_o  (fail_head),
-      .count_o     (fail_count)
+  hsw_sb_bbt #(
+      .JobWidth(JobWidth)
+  ) u_bbt (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .erase_fail_valid_i (fail_valid),
+      .erase_fail_job_i   (fail_job),
+      .erase_fail_sb_i    (fail_sb),
+      .erase_fail_die_i   (fail_die),
+      .erase_fail_planes_i(fail_planes),
+      .fix_done_o         (fix_done),
+      .fix_done_job_o     (fix_done_job),
+      .retire_valid_i     (retire_valid_i),
+      .retire_ready_o     (retire_ready_o),
+      .retire_i           (retire_i),
+      .row_sb_o           (fix_sb),
+      .read_want_o        (fix_read_want),
+      .read_fire_i        (fix_read_fire),
+      .read_data_valid_i  (dram_r_valid_i && (tag_head.kind == ReadFix)),
+      .read_data_i        (dram_r_i),
+      .write_want_o       (fix_write_want),
+      .write_fire_i       (fix_write_fire),
+      .reads_blocked_o    (fix_blocking),
+      .write_request_out_i(req_valid_q && req_q.write),
+      .dram_w_valid_o     (dram_w_valid_o),
+      .dram_w_ready_i     (dram_w_ready_i),
+      .dram_w_o           (dram_w_o),
+      .dram_b_valid_i     (dram_b_valid_i),
+      .lane_busy_i        (fail_valid),
+      .exc_valid_o        (retired_exc_valid),
+      .exc_o              (retired_exc)
   );
-
-  assign fail_q_pop = (fix_state_q == FixIdle) && fail_q_valid;
-  assign fix_done = (fix_state_q == FixResp) && dram_b_valid_i && !fix_q.retire;
-  // Write data follows its request out of the request register
-  assign dram_w_valid_o = (fix_state_q == FixData) && !(req_valid_q && req_q.write);
-  assign dram_w_o = '{data: fix_row_q, strb: '1, last: 1'b1};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fix_state_q <= FixIdle;
-      fix_q       <= '0;
-      fix_row_q   <= '0;
-    end else begin
-      unique case (fix_state_q)
-        FixIdle: begin
-          if (fail_q_valid) begin
-            fix_q       <= fail_head;
-            fix_state_q <= FixRead;
-          end
-        end
-        FixRead:  if (fix_read_fire) fix_state_q <= FixReadWait;
-        FixReadWait: begin
-          if (dram_r_valid_i && tag_head.kind == ReadFix) begin
-            fix_row_q   <= dram_r_i.data | (bad_mask_t'(fix_q.planes) << (fix_q.die * NumPlanes));
-            fix_state_q <= FixWrite;
-          end
-        end
-        FixWrite: if (fix_write_fire) fix_state_q <= FixData;
-        FixData:  if (dram_w_valid_o && dram_w_ready_i) fix_state_q <= FixResp;
-        FixResp:  if (dram_b_valid_i) fix_state_q <= FixIdle;
-        default:  fix_state_q <= FixIdle;
-      endcase
-    end
-  end
 
   // Finished jobs: read the erase count, then return to the pool
   logic return_read_q;
@@ -844,38 +802,22 @@ module hsw_sb_manager
 
   assign free_min_o = free_min_q;
 
-  // A plane retired after a program failure is reported once its bad-block row is written. It waits a cycle when an
-  // erase failure takes the exception lane, and the next row write takes longer than that.
-  logic   retired_done;
-  logic   retired_pend_q;
-  exc_t   retired_exc_q;
-
-  assign retired_done = (fix_state_q == FixResp) && dram_b_valid_i && fix_q.retire;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stat_o         <= '0;
-      sb_freed_o     <= 1'b0;
-      exc_valid_o    <= 1'b0;
-      exc_o          <= '0;
-      retired_pend_q <= 1'b0;
-      retired_exc_q  <= '0;
+      stat_o      <= '0;
+      sb_freed_o  <= 1'b0;
+      exc_valid_o <= 1'b0;
+      exc_o       <= '0;
     end else begin
       stat_o             <= '0;
       stat_o[StatErases] <= StatIncWidth'(return_fire);
       stat_o[StatRetirements] <= StatIncWidth'(retire_take);
       sb_freed_o         <= return_fire && return_victim_q && !return_anchor;
-      exc_valid_o        <= fail_valid || retired_pend_q;
+      exc_valid_o        <= fail_valid || retired_exc_valid;
       if (fail_valid) begin
         exc_o <= '{code: ExcEraseFail, info: {fail_die, fail_sb, {PageWidth{1'b0}}}};
-      end else if (retired_pend_q) begin
-        exc_o <= retired_exc_q;
-      end
-      if (retired_done) begin
-        retired_pend_q <= 1'b1;
-        retired_exc_q  <= '{code: ExcRetired, info: {4'b0000, fix_q.planes, fix_q.die, 2'b00, fix_q.sb}};
-      end else if (!fail_valid) begin
-        retired_pend_q <= 1'b0;
+      end else if (retired_exc_valid) begin
+        exc_o <= retired_exc;
       end
     end
   end
@@ -905,7 +847,6 @@ module hsw_sb_manager
     tag_count,
     close_q_count,
     pick_q_count,
-    fail_count,
     row_push_ready,
     sb_first_valid_i,
     sb_first_i
@@ -918,11 +859,8 @@ module hsw_sb_manager
   `HSW_ASSERT(TagQueueNoOverflow, tag_push |-> tag_push_ready)
   `HSW_ASSERT(CloseQueueNoOverflow, sb_close_valid_i |-> close_q_ready)
   `HSW_ASSERT(PickQueueNoOverflow, pick_valid_i |-> pick_q_ready)
-  `HSW_ASSERT(FailQueueNoOverflow, fail_valid |-> fail_push_ready)
-  `HSW_ASSERT(RetiredExceptionTaken, retired_done |-> !retired_pend_q)
   `HSW_ASSERT(OpenNotDropped, open_set |-> !open_pend_q)
   `HSW_ASSERT(ErasingNotDropped, erasing_set |-> !erasing_pend_q)
-  `HSW_ASSERT(WriteResponseExpected, dram_b_valid_i |-> fix_state_q == FixResp)
   `HSW_ASSERT(ReserveKept, grant_take && !sb_req_failure_i |-> free_count > cfg_i.wm_reserve)
   `HSW_ASSERT(
       HostHeadroomKept,
