@@ -57,6 +57,31 @@ The last die-pages of each superblock in placement order are set aside for its f
 The footer holds ``ceil(units/256)`` units rounded up to whole die-pages and is not counted as data capacity. It is
 programmed from footer staging in DRAM at ``FOOTER_BASE`` (256 MiB) when the superblock's data is programmed.
 
+Capacity and over-provisioning
+------------------------------
+
+Firmware sets the number of LBAs the drive exports (LBA_COUNT). The block does not check it against the geometry, but
+GC can only free space if the host data fits in the superblocks that can hold it, with room to spare. We define the
+capacity as the data units of every superblock less those of the superblocks that never hold host data:
+
+- superblocks 0 and 1 (anchor records) and superblock 4,095 where the geometry has it,
+- the open and the pre-opened superblock of every write point, that is host, GC, cold (with ``HotColdEn``) and the
+  system stream,
+- the WM_RESERVE superblocks of the reserve.
+
+With *S* the data units of a superblock without bad planes and *W* the number of write points (4 with ``HotColdEn``,
+3 without), the capacity is the sum of the data units of the superblocks with data capacity, less
+``(2W + WM_RESERVE) x S``. An over-provisioning of *OP* percent means ``LBA_COUNT = floor(capacity x (100 - OP) /
+100)``. The over-provisioned part holds the free pool down to its watermarks, the invalid units in closed
+superblocks and the closed system-stream superblocks that wait for the next checkpoint.
+
+For example, 2 channels of 2 dies with 48 blocks of 4 pages give superblocks of 256 units, of which one die-page of
+16 is the footer, so *S* is 240. Superblocks 2 to 47 hold 11,040 data units. With ``HotColdEn`` and WM_RESERVE at
+1, nine superblocks are held back and the capacity is 8,880 units, so 28% OP exports 6,393 LBAs. At full size the
+held-back superblocks are a fraction of a percent of the drive, but on the small geometries of the tests they are a
+quarter of it. A drive whose LBA_COUNT passes the capacity can fill every closed superblock with valid data, and GC
+then finds no victim that frees space.
+
 Host command port
 -----------------
 

@@ -357,13 +357,23 @@ module hsw_tb_top
     end
   endfunction
 
+  // Capacity by the rule of the interface specification: the data units of every superblock less the open and
+  // pre-opened superblocks of each write point and the reserve, at the size of a superblock without bad planes
+  function automatic longint unsigned capacity_units(input longint unsigned raw);
+    int unsigned total = geo_channels * geo_dies_per_channel * NumPlanes * 4 * geo_pages;
+    int unsigned footer = ((total + 255) / 256 + 15) / 16 * 16;
+    longint unsigned held = 64'(2 * (HotColdEn ? 4 : 3) + wm_reserve) * (total - footer);
+    if (geo_blocks == 4096) raw -= wa_sb_capacity(4095);
+    return (raw > held) ? raw - held : 0;
+  endfunction
+
   function automatic void setup_models();
     longint unsigned raw;
     wa_init(geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, 0, wm_start & 16'h1FFF,
             (wm_start >> 16) & 16'h1FFF, 1);
     foreach (bad_block[k]) wa_set_bad(k >> 8, (k >> 2) & 8'h3F, k & 3);
     raw = wa_raw_units();
-    if (geo_lba_count == 0) geo_lba_count = 32'(raw * (100 - op_pct) / 100);
+    if (geo_lba_count == 0) geo_lba_count = 32'(capacity_units(raw) * (100 - op_pct) / 100);
     wa_init(geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, geo_lba_count, wm_start & 16'h1FFF,
             (wm_start >> 16) & 16'h1FFF, 1);
     foreach (bad_block[k]) wa_set_bad(k >> 8, (k >> 2) & 8'h3F, k & 3);
@@ -372,8 +382,9 @@ module hsw_tb_top
     st_gc_units = 0;
     st_pad_units = 0;
     st_other_units = 0;
-    $display("geometry: %0d channels x %0d dies, %0d blocks, %0d pages, %0d data units, %0d LBAs (%0d%% OP), %0d bad blocks",
-             geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, raw, geo_lba_count, op_pct, bad_block.num());
+    $display("geometry: %0d channels x %0d dies, %0d blocks, %0d pages, %0d data units, capacity %0d, %0d LBAs (%0d%% OP), %0d bad blocks",
+             geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, raw, capacity_units(raw), geo_lba_count, op_pct,
+             bad_block.num());
   endfunction
 
   task automatic preload_bbt();
