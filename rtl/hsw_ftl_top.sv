@@ -272,6 +272,8 @@ module hsw_ftl_top
   logic        ckpt_format_start;
   logic        format_ckpt_busy;
   logic        ckpt_request;
+  logic        ckpt_request_reg;
+  logic        ckpt_request_space;
   logic        ckpt_busy;
   logic        ckpt_done;
   logic        [15:0] ckpt_count;
@@ -431,7 +433,7 @@ module hsw_ftl_top
     .irq_o            (irq_o),
     .wm_cfg_o         (wm_cfg),
     .wm_status_i      (wm_status),
-    .ckpt_request_o   (ckpt_request),
+    .ckpt_request_o   (ckpt_request_reg),
     .ckpt_busy_i      (ckpt_busy),
     .ckpt_count_i     (ckpt_count),
     .last_c_i         (ckpt_last_c),
@@ -935,8 +937,10 @@ module hsw_ftl_top
     .fop_sts_i        (fop_sts_i)
   );
 
-  // Watermark controller and host throttle. The system stream and footers are not built yet, so pads are the only
-  // units charged as host cost today.
+  // Watermark controller and host throttle. It also asks for a checkpoint when closed system-stream superblocks
+  // pile up, since only a checkpoint releases them.
+  assign ckpt_request = ckpt_request_reg || ckpt_request_space;
+
   hsw_wm_ctrl u_wm (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -951,6 +955,10 @@ module hsw_ftl_top
     .sb_freed_i    (sb_freed),
     .gc_busy_i     (gc_busy),
     .sys_units_i   (stat_alloc[StatPadUnitsProg]),
+    .sys_close_i   (sb_close_valid && (sb_close.stream == StreamSys)),
+    .sys_release_i (sb_release_valid && sb_release_ready),
+    .ckpt_busy_i   (ckpt_busy),
+    .ckpt_request_o(ckpt_request_space),
     .gc_run_o      (gc_run),
     .gc_urgent_o   (gc_urgent),
     .wr_allow_o    (wr_allow),

@@ -21,6 +21,10 @@ module hsw_wm_ctrl
     input  logic                                 sb_freed_i,
     input  logic                                 gc_busy_i,
     input  logic           [   StatIncWidth-1:0] sys_units_i,
+    input  logic                                 sys_close_i,
+    input  logic                                 sys_release_i,
+    input  logic                                 ckpt_busy_i,
+    output logic                                 ckpt_request_o,
     output logic                                 gc_run_o,
     output logic                                 gc_urgent_o,
     output logic                                 wr_allow_o,
@@ -199,6 +203,47 @@ module hsw_wm_ctrl
       .credit_o      (wr_credit_o)
   );
 
+  // Closed system-stream superblocks are released only by a checkpoint. Without one (CKPT_INTERVAL 0, or a journal
+  // that fills faster than the interval) they would take the pool's spare space one by one, so we request a
+  // checkpoint once more than CKPT_SB + 1 of them wait. The limit leaves room for the checkpoint's own superblocks,
+  // which close after its C and stay until the next one.
+  logic [FreeCountWidth-1:0] sys_closed_q;
+  logic [FreeCountWidth-1:0] sys_limit;
+  logic ckpt_wait_q;
+  logic ckpt_seen_busy_q;
+  logic ckpt_want;
+
+  assign sys_limit = FreeCountWidth'(wm_cfg_i.ckpt_sb) + 1'b1;
+  assign ckpt_want = ready_i && (sys_closed_q > sys_limit) && !ckpt_wait_q && !ckpt_busy_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sys_closed_q     <= '0;
+      ckpt_wait_q      <= 1'b0;
+      ckpt_seen_busy_q <= 1'b0;
+    end else if (!ready_i) begin
+      sys_closed_q     <= '0;
+      ckpt_wait_q      <= 1'b0;
+      ckpt_seen_busy_q <= 1'b0;
+    end else begin
+      if (sys_close_i && !sys_release_i) begin
+        if (sys_closed_q != '1) sys_closed_q <= sys_closed_q + 1'b1;
+      end else if (sys_release_i && !sys_close_i) begin
+        if (sys_closed_q != '0) sys_closed_q <= sys_closed_q - 1'b1;
+      end
+      if (ckpt_want) begin
+        ckpt_wait_q      <= 1'b1;
+        ckpt_seen_busy_q <= 1'b0;
+      end else if (ckpt_wait_q && ckpt_busy_i) begin
+        ckpt_seen_busy_q <= 1'b1;
+      end else if (ckpt_wait_q && ckpt_seen_busy_q) begin
+        ckpt_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ckpt_request_o = ckpt_want;
+
   // Reserve entry
   assign exc_valid_o = below_reserve && !below_reserve_q;
   assign exc_o.code  = ExcReserveUsed;
@@ -214,5 +259,7 @@ module hsw_wm_ctrl
   `HSW_ASSERT(UrgentMeters, gc_urgent_o |-> !wr_allow_o)
   `HSW_ASSERT_KNOWN(CreditKnown, wr_credit_o)
   `HSW_ASSERT_KNOWN(ExcValidKnown, exc_valid_o)
+  `HSW_ASSERT_KNOWN(CkptRequestKnown, ckpt_request_o)
+  `HSW_ASSERT(CkptRequestOnce, ckpt_request_o |=> !ckpt_request_o)
 
 endmodule

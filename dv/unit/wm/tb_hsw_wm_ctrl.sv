@@ -18,6 +18,10 @@ module tb_hsw_wm_ctrl;
   logic sb_freed;
   logic gc_busy;
   logic [StatIncWidth-1:0] sys_units;
+  logic sys_close;
+  logic sys_release;
+  logic ckpt_busy;
+  logic ckpt_request;
   logic gc_run;
   logic gc_urgent;
   logic wr_allow;
@@ -40,6 +44,10 @@ module tb_hsw_wm_ctrl;
       .sb_freed_i    (sb_freed),
       .gc_busy_i     (gc_busy),
       .sys_units_i   (sys_units),
+      .sys_close_i   (sys_close),
+      .sys_release_i (sys_release),
+      .ckpt_busy_i   (ckpt_busy),
+      .ckpt_request_o(ckpt_request),
       .gc_run_o      (gc_run),
       .gc_urgent_o   (gc_urgent),
       .wr_allow_o    (wr_allow),
@@ -59,6 +67,7 @@ module tb_hsw_wm_ctrl;
   longint credits;
   int exc_seen;
   int checks;
+  int requests;
 
   task automatic fail(string msg);
     $error("[%0d] %s", cycle, msg);
@@ -69,6 +78,7 @@ module tb_hsw_wm_ctrl;
     cycle <= cycle + 1;
     if (wr_credit) credits++;
     if (exc_valid) exc_seen++;
+    if (ckpt_request) requests++;
     if (cycle > MaxCycles) begin
       $error("watchdog: bench still running after %0d cycles", MaxCycles);
       $finish;
@@ -371,6 +381,59 @@ module tb_hsw_wm_ctrl;
     checks++;
   endtask
 
+  // Closed system superblocks past CKPT_SB + 1 ask for one checkpoint, and no second one until it has run
+  task automatic pulse_close(int n);
+    repeat (n) begin
+      sys_close = 1'b1;
+      step();
+      sys_close = 1'b0;
+      step($urandom_range(3));
+    end
+  endtask
+
+  task automatic phase_checkpoint();
+    int limit = int'(wm_cfg.ckpt_sb) + 1;
+    int seen0 = requests;
+    pulse_close(limit);
+    step(20);
+    if (requests != seen0) fail($sformatf("checkpoint: requested with %0d closed system superblocks", limit));
+    pulse_close(1);
+    step(4);
+    if (requests != seen0 + 1)
+      fail($sformatf("checkpoint: %0d requests past %0d closed system superblocks", requests - seen0, limit));
+    // the checkpoint starts a few cycles later, closes one of its own and releases the older ones
+    step(3);
+    ckpt_busy = 1'b1;
+    step(10);
+    pulse_close(3);
+    step(10);
+    if (requests != seen0 + 1) fail("checkpoint: requested again while one runs");
+    repeat (limit + 1) begin
+      sys_release = 1'b1;
+      step();
+      sys_release = 1'b0;
+    end
+    ckpt_busy = 1'b0;
+    step(4);
+    // three closed during the run are still waiting, which is over the limit only when CKPT_SB is 1 or less
+    if ((3 > limit) != (requests == seen0 + 2))
+      fail($sformatf("checkpoint: %0d requests after the run with 3 closed, limit %0d", requests - seen0, limit));
+    if (requests == seen0 + 2) begin
+      step(2);
+      ckpt_busy = 1'b1;
+      step(4);
+      repeat (3) begin
+        sys_release = 1'b1;
+        step();
+        sys_release = 1'b0;
+      end
+      ckpt_busy = 1'b0;
+    end
+    step(20);
+    if (requests > seen0 + 2) fail("checkpoint: requested with nothing left to release");
+    checks++;
+  endtask
+
   initial begin
     static int seed = 1;
     static int rounds = 4;
@@ -390,6 +453,10 @@ module tb_hsw_wm_ctrl;
     sb_freed = 1'b0;
     gc_busy = 1'b1;
     sys_units = '0;
+    sys_close = 1'b0;
+    sys_release = 1'b0;
+    ckpt_busy = 1'b0;
+    requests = 0;
     valid_total = '0;
     free_count = '0;
     random_config();
@@ -404,6 +471,7 @@ module tb_hsw_wm_ctrl;
       phase_meter(6);
       phase_futile();
       phase_reserve();
+      phase_checkpoint();
     end
 
     if (errors == 0) $display("PASS: tb_hsw_wm_ctrl, %0d checks", checks);
