@@ -119,6 +119,21 @@ module hsw_victim_select
     return (scaled >= sb_count_t'(NumBuckets)) ? bucket_t'(NumBuckets - 1) : bucket_t'(scaled);
   endfunction
 
+  // A full superblock lands in the bucket of the capacity, and everything in that bucket frees less than S/16. GC
+  // takes ordinary victims only from the buckets below it, because relocating a full superblock costs an erase and
+  // frees nothing.
+  logic [NumBuckets-1:0] useful_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      useful_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBuckets; b++) begin
+        useful_q[b] <= bucket_t'(b) < bucket_of(capacity_q, shift_q);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Tables
   logic   info_rd_req;
@@ -551,7 +566,7 @@ module hsw_victim_select
   assign pick_o = out_q;
 
   assign pick_want = victim_ready_i && !out_valid_q && !init_q && !format_i &&
-      ((gc_run_i && (nonempty_q != '0)) || force_take);
+      ((gc_run_i && ((nonempty_q & useful_q) != '0)) || force_take);
   assign pick_start = pick_want && (pick_state_q == PickIdle) && (list_state_q == ListIdle) && !dec_valid_q;
   assign force_ready_o = pick_start && refresh_take;
   assign victim_reason_o = pick_reason_q;
@@ -688,7 +703,7 @@ module hsw_victim_select
               pick_state_q <= PickRemove;
             end else begin
               pick_state_q <= PickCandRead;
-              cand_left_q  <= nonempty_q;
+              cand_left_q  <= nonempty_q & useful_q;
               cand_count_q <= '0;
               cand_done_q  <= '0;
             end
@@ -932,5 +947,7 @@ module hsw_victim_select
   `HSW_ASSERT_KNOWN(EventValidKnown, cnt_evt_valid_i)
   `HSW_ASSERT(CloseListWithBuckets, !init_q && list_state_q == ListIdle |-> close_nonempty_q == (nonempty_q != '0))
   `HSW_ASSERT(ReasonStable, victim_valid_o && !victim_ready_i |=> $stable(victim_reason_o))
+  `HSW_ASSERT(OrdinaryPickUseful,
+              pick_start && !force_take && !cost_benefit |-> useful_q[lowest_bucket])
 
 endmodule

@@ -138,7 +138,8 @@ module tb_hsw_victim_select;
   function automatic int expected_pick(longint unsigned now);
     int cand [$];
     int best;
-    for (int b = 0; b < Buckets && cand.size() < 4; b++) begin
+    // the bucket of a full superblock gives no ordinary victims
+    for (int b = 0; b < bucket_of(capacity) && cand.size() < 4; b++) begin
       if (order_q[b].size() != 0) cand.push_back(order_q[b][0]);
     end
     if (cand.size() == 0) return -1;
@@ -387,7 +388,7 @@ module tb_hsw_victim_select;
     end
     gc_run <= 1'b0;
     foreach (listed[i]) begin
-      if (listed[i]) begin
+      if (listed[i] && bucket_of(count[i]) < bucket_of(capacity)) begin
         $error("superblock %0d still closed in the model after drain", i);
         errors++;
       end
