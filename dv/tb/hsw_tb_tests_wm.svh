@@ -112,7 +112,7 @@
       setup_models();
       raw = wa_raw_units();
       span = geo_lba_count;
-      geo_lba_count = 32'(raw * (100 - flat_low_op) / 100);
+      geo_lba_count = 32'(capacity_units(raw) * (100 - flat_low_op) / 100);
       setup_models();
       configure();
       format_and_enable();
