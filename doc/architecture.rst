@@ -184,7 +184,9 @@ Garbage collection
 
 The victim selector keeps each closed superblock in one of 32 valid-count buckets. Greedy picks the head of the lowest
 non-empty bucket. Cost-benefit scores the heads of the four lowest non-empty buckets by ``(1 - u) * age / u``, compared
-by cross-multiplication in a pipeline.
+by cross-multiplication in a pipeline. Neither looks at the bucket of a full superblock, since a victim from there
+frees less than a sixteenth of a superblock and still costs an erase. When the data fills more closed superblocks
+than the drive's capacity allows, this turns endless relocation of full victims into a visible stop.
 
 The GC engine reads the victim's bitmap 256 bits at a time through the validity tracker's cache, groups valid units
 by die-page and issues one multi-unit read per die-page into GC buffers from the firmware's pool. Each read returns
@@ -339,6 +341,13 @@ within 1% (658.7 and 664.4 of 1,008 units), and pads add under 1% of the host un
 choice nor the pads make a visible gap. The gap came from the pool. With the pool held between start and stop, or
 with a model whose pool drifts to its floor, the two differed by 10% to 20%. Holding both at ``start_on - 1`` with
 the second victim counted brings them within 1.2%.
+
+The system stream takes superblocks for the journal and for checkpoints, and only a checkpoint gives closed ones
+back. With no periodic checkpoint, every erase that waits on a journal record pads a die-page of the journal, and on
+a 48-superblock test drive those superblocks took the spare space in a few hundred victims, after which GC relocated
+full victims without end (``urgent_reads``). So the controller counts closed system superblocks (close events of the
+system stream less releases) and requests a checkpoint once more than ``CKPT_SB + 1`` wait. The margin keeps a
+checkpoint's own superblocks, which close after its ``C``, from asking for the next one.
 
 Two rules replace the firmware rules of the previous release. A victim that frees under 1/32 of a superblock pauses
 GC outside urgent mode until the host has taken a superblock, so GC cannot grind on full victims toward a stop

@@ -324,7 +324,8 @@ Checkpoints
 -----------
 
 A checkpoint starts every CKPT_INTERVAL host write units (0 disables it), on CKPT_CTRL.REQUEST, at the end of a format
-and at the end of a rebuild. One runs at a time.
+and at the end of a rebuild. The watermark controller also requests one when closed system superblocks pile up
+(``interface.rst``, garbage collection). One runs at a time.
 
 1. ``C`` is the last sequence number assigned, or one below the sequence of the oldest trim still walking if that is
    lower.

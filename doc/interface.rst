@@ -739,6 +739,16 @@ urgent_on and ends at urgent_off. A victim that frees less than 1/32 of a superb
 GC outside urgent mode until the free count falls below its value at that pick, so at most one such victim is
 relocated for each superblock the host takes.
 
+The victim selector keeps closed superblocks in 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with
+``k = max(0, ceil(log2(S)) - 5)``. An ordinary victim never comes from the bucket of a full superblock (``S >> k``),
+because it would free less than S/16 of a superblock at the cost of an erase. Wear and refresh victims may come from
+any bucket. With S = 240, for example, *k* is 3 and only superblocks with all 240 units valid are passed over. A
+drive whose closed superblocks are all in that bucket has no ordinary victim until trims or overwrites lower a count.
+
+Closed system-stream superblocks go back to the pool only through a checkpoint. When more than ``CKPT_SB + 1`` of
+them wait, the watermark controller requests a checkpoint, as a write of CKPT_CTRL.REQUEST would, and requests the
+next one only after that checkpoint has run. This bounds the space the journal takes when CKPT_INTERVAL is 0 or long.
+
 While GC runs and has work, and always in urgent mode, host write credits are metered. A victim with valid count
 *c* grants ``S - c`` credits in proportion to its relocations: each landed relocation adds ``S - c`` to an
 accumulator, and a credit is released each time the accumulator holds *c*, which then drops by *c*. A victim with no
