@@ -344,9 +344,10 @@ Checkpoints
 -----------
 
 A checkpoint starts every CKPT_INTERVAL host write units (0 disables it), on CKPT_CTRL.REQUEST, at the end of a format
-and at the end of a rebuild. One runs at a time. A REQUEST written while STATUS.READY is 0 (before the first format
-or rebuild, or while one runs) is dropped. Only format and rebuild set the anchor position, and a checkpoint started
-before that would program an anchor into a page that may hold the anchor rebuild needs.
+and at the end of a rebuild. The watermark controller also requests one when closed system superblocks pile up
+(``interface.rst``, garbage collection). One runs at a time. A REQUEST written while STATUS.READY is 0 (before the
+first format or rebuild, or while one runs) is dropped. Only format and rebuild set the anchor position, and a
+checkpoint started before that would program an anchor into a page that may hold the anchor rebuild needs.
 
 1. ``C`` is the last sequence number assigned, or one below the sequence of the oldest trim still walking if that is
    lower.
