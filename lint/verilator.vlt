@@ -6,6 +6,7 @@ lint_off -rule UNUSEDPARAM -file "*hsw_pkg.sv"
 
 // The assertion macros name rst_ni in disable iff, which Verilator counts as a synchronous use of the reset
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
+lint_off -rule SYNCASYNCNET -file "*hsw_format_ctrl.sv" -match "*'*core_rst_nq'*"
 
 // An output left open by name is how an unused output is marked, so empty pin connections are deliberate
 lint_off -rule PINCONNECTEMPTY

@@ -73,6 +73,9 @@ module hsw_ftl_top
   // Configuration and control
   cfg_t        cfg;
   logic        format_start;
+  logic        format_request;
+  logic        format_ctrl_busy;
+  logic        core_rst_n;
   logic        format_fill_busy;
   logic        format_valid_busy;
   logic        format_sb_busy;
@@ -134,8 +137,8 @@ module hsw_ftl_top
   assign rpl_req_ready = cas_pick_rpl && cas_req_ready;
   assign gc_map_req_ready = !cas_pick_rpl && cas_req_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
       cas_lock_q     <= 1'b0;
       cas_lock_rpl_q <= 1'b0;
     end else begin
@@ -415,8 +418,9 @@ module hsw_ftl_top
     .cfg_o            (cfg),
     .wear_cfg_o       (wear_cfg),
     .erase_range_i    ('{max: erase_count_max, min: erase_count_min}),
-    .format_start_o   (format_start),
-    .format_busy_i    (format_fill_busy | format_valid_busy | format_sb_busy | format_ckpt_busy),
+    .format_start_o   (format_request),
+    .format_busy_i    (format_ctrl_busy | format_fill_busy | format_valid_busy | format_sb_busy |
+                       format_ckpt_busy),
     .ready_o          (block_ready),
     .gc_active_i      (gc_run | gc_busy),
     .gc_urgent_i      (gc_urgent),
@@ -442,10 +446,55 @@ module hsw_ftl_top
     .rebuild_info_i   (rebuild_info)
   );
 
+  // Format: drain the ports, reset every unit but the register file and the intake, then start the walks
+  logic          [DramClients-1:0] mux_req_valid;
+  logic          [DramClients-1:0] mux_req_ready;
+  logic          [NumChannels-1:0] sched_fop_valid;
+  logic          [NumChannels-1:0] sched_fop_ready;
+  logic                            mux_bready;
+  logic                            mux_rready;
+
+  hsw_format_ctrl u_format_ctrl (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .request_i       (format_request),
+    .busy_o          (format_ctrl_busy),
+    .core_rst_no     (core_rst_n),
+    .format_start_o  (format_start),
+    .hcmd_accept_i   (hcmd_valid_i && hcmd_ready_o),
+    .hcpl_fire_i     (hcpl_valid_o && hcpl_ready_i),
+    .hcpl_kind_i     (hcpl_o.kind),
+    .hcpl_status_i   (hcpl_o.status),
+    .hcopy_fire_i    (hcopy_valid_i && hcopy_ready_o),
+    .dram_req_valid_i(dram_req_valid),
+    .dram_req_ready_o(dram_req_ready),
+    .dram_req_valid_o(mux_req_valid),
+    .dram_req_ready_i(mux_req_ready),
+    .axi_awvalid_i   (axi_awvalid_o),
+    .axi_awready_i   (axi_awready_i),
+    .axi_wvalid_i    (axi_wvalid_o),
+    .axi_bvalid_i    (axi_bvalid_i),
+    .axi_bready_i    (mux_bready),
+    .axi_bready_o    (axi_bready_o),
+    .axi_arvalid_i   (axi_arvalid_o),
+    .axi_arready_i   (axi_arready_i),
+    .axi_rvalid_i    (axi_rvalid_i),
+    .axi_rready_i    (mux_rready),
+    .axi_rready_o    (axi_rready_o),
+    .axi_rlast_i     (axi_r_i.last),
+    .fop_req_valid_i (sched_fop_valid),
+    .fop_req_ready_o (sched_fop_ready),
+    .fop_req_i       (fop_req_o),
+    .fop_req_valid_o (fop_req_valid_o),
+    .fop_req_ready_i (fop_req_ready_i),
+    .fop_sts_fire_i  (fop_sts_valid_i & fop_sts_ready_o),
+    .fop_sts_i       (fop_sts_i)
+  );
+
   // Format fill of the DRAM tables
   hsw_format u_format (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
+    .rst_ni        (core_rst_n),
     .cfg_i         (cfg),
     .start_i       (format_start),
     .done_o        (),
@@ -520,7 +569,7 @@ module hsw_ftl_top
   // Map update engine with the mapping cache
   hsw_map_update u_map (
     .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
+    .rst_ni           (core_rst_n),
     .cfg_i            (cfg),
     .format_i         (format_start),
     .host_req_valid_i (host_map_req_valid),
@@ -590,7 +639,7 @@ module hsw_ftl_top
   // Validity tracker
   hsw_valid_tracker u_valid (
     .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
+    .rst_ni           (core_rst_n),
     .cfg_i            (cfg),
     .format_i         (valid_format),
     .format_busy_o    (format_valid_busy),
@@ -628,7 +677,7 @@ module hsw_ftl_top
   // Superblock manager
   hsw_sb_manager u_sbm (
     .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
+    .rst_ni             (core_rst_n),
     .cfg_i              (cfg),
     .format_i           (format_start),
     .format_busy_o      (format_sb_busy),
@@ -706,7 +755,7 @@ module hsw_ftl_top
   if (WearLevelEn) begin : g_wear
     hsw_wear u_wear (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (core_rst_n),
       .wear_cfg_i       (wear_cfg),
       .format_i         (format_start || rebuild_start),
       .erase_evt_valid_i(erase_evt_valid || wear_add),
@@ -729,7 +778,7 @@ module hsw_ftl_top
   if (RefreshEn) begin : g_refresh
     hsw_refresh u_refresh (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (core_rst_n),
       .wear_cfg_i       (wear_cfg),
       .host_read_valid_i(hrd_valid && hrd_ready),
       .host_read_sb_i   (hrd.ppa[PpaWidth-1-:BlockWidth]),
@@ -749,7 +798,7 @@ module hsw_ftl_top
   // Victim selector
   hsw_victim_select u_victim (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (core_rst_n),
     .cfg_i          (cfg),
     .wear_cfg_i     (wear_cfg),
     .format_i       (format_start),
@@ -776,7 +825,7 @@ module hsw_ftl_top
     .HotColdEn(HotColdEn)
   ) u_gc (
     .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
+    .rst_ni             (core_rst_n),
     .cfg_i              (cfg),
     .victim_valid_i     (victim_valid),
     .victim_ready_o     (victim_ready),
@@ -816,7 +865,7 @@ module hsw_ftl_top
     .HotColdEn(HotColdEn)
   ) u_alloc (
     .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
+    .rst_ni             (core_rst_n),
     .cfg_i              (cfg),
     .ready_i            (alloc_ready),
     .slot_count_o       (slot_count),
@@ -895,7 +944,7 @@ module hsw_ftl_top
   // Flash scheduler and channel port drivers
   hsw_flash_sched u_sched (
     .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
+    .rst_ni           (core_rst_n),
     .cfg_i            (cfg),
     .hrd_valid_i      (hrd_valid),
     .hrd_ready_o      (hrd_ready),
@@ -927,8 +976,8 @@ module hsw_ftl_top
     .stg_rd_id_o      (stg_rd_id),
     .stg_rd_unit_o    (stg_rd_unit),
     .stg_rd_data_i    (stg_rd_data),
-    .fop_req_valid_o  (fop_req_valid_o),
-    .fop_req_ready_i  (fop_req_ready_i),
+    .fop_req_valid_o  (sched_fop_valid),
+    .fop_req_ready_i  (sched_fop_ready),
     .fop_req_o        (fop_req_o),
     .fop_sts_valid_i  (fop_sts_valid_i),
     .fop_sts_ready_o  (fop_sts_ready_o),
@@ -939,7 +988,7 @@ module hsw_ftl_top
   // units charged as host cost today.
   hsw_wm_ctrl u_wm (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
+    .rst_ni        (core_rst_n),
     .cfg_i         (cfg),
     .wm_cfg_i      (wm_cfg),
     .ready_i       (block_ready),
@@ -963,9 +1012,9 @@ module hsw_ftl_top
   // DRAM port
   hsw_axi_mux u_axi_mux (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .dram_req_valid_i(dram_req_valid),
-    .dram_req_ready_o(dram_req_ready),
+    .rst_ni          (core_rst_n),
+    .dram_req_valid_i(mux_req_valid),
+    .dram_req_ready_o(mux_req_ready),
     .dram_req_i      (dram_req),
     .dram_w_valid_i  (dram_w_valid),
     .dram_w_ready_o  (dram_w_ready),
@@ -983,13 +1032,13 @@ module hsw_ftl_top
     .axi_wready_i    (axi_wready_i),
     .axi_w_o         (axi_w_o),
     .axi_bvalid_i    (axi_bvalid_i),
-    .axi_bready_o    (axi_bready_o),
+    .axi_bready_o    (mux_bready),
     .axi_b_i         (axi_b_i),
     .axi_arvalid_o   (axi_arvalid_o),
     .axi_arready_i   (axi_arready_i),
     .axi_ar_o        (axi_ar_o),
     .axi_rvalid_i    (axi_rvalid_i),
-    .axi_rready_o    (axi_rready_o),
+    .axi_rready_o    (mux_rready),
     .axi_r_i         (axi_r_i)
   );
 
@@ -1008,7 +1057,7 @@ module hsw_ftl_top
   // Durability: checkpoints
   hsw_checkpoint u_ckpt (
     .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
+    .rst_ni             (core_rst_n),
     .cfg_i              (cfg),
     .format_start_i     (ckpt_format_start),
     .format_busy_i      (format_fill_busy | format_valid_busy | format_sb_busy),
@@ -1064,7 +1113,7 @@ module hsw_ftl_top
   // System ops of rebuild and the checkpoint share the scheduler's port
   hsw_sysop_arb u_sysop_arb (
     .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
+    .rst_ni              (core_rst_n),
     .rebuild_valid_i     (rebuild_op_valid),
     .rebuild_ready_o     (rebuild_op_ready),
     .rebuild_req_i       (rebuild_op),
@@ -1087,7 +1136,7 @@ module hsw_ftl_top
   // Journal and checkpoint units share the system stream
   hsw_sys_arb u_sys_arb (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (core_rst_n),
     .journal_valid_i(journal_unit_valid),
     .journal_ready_o(journal_unit_ready),
     .journal_req_i  (journal_unit),
@@ -1115,8 +1164,8 @@ module hsw_ftl_top
   assign rebuild_clean_done  = map_clean_done && clean_owner_rebuild_q;
   assign ckpt_clean_done     = map_clean_done && !clean_owner_rebuild_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
       clean_owner_rebuild_q <= 1'b0;
     end else if (map_clean_valid && map_clean_ready) begin
       clean_owner_rebuild_q <= rebuild_clean_valid;
@@ -1140,8 +1189,8 @@ module hsw_ftl_top
 
   assign alloc_retire_ready = (retire_sbm_done_q || sbm_retire_ready) && (retire_jrnl_done_q || retire_ready);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
       retire_sbm_done_q  <= 1'b0;
       retire_jrnl_done_q <= 1'b0;
     end else if (alloc_retire_valid && alloc_retire_ready) begin
@@ -1161,7 +1210,7 @@ module hsw_ftl_top
 
   hsw_journal u_journal (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (core_rst_n),
     .cfg_i           (cfg),
     .format_i        (format_start),
     .seq_cur_i       (seq_cur),
@@ -1247,7 +1296,7 @@ module hsw_ftl_top
 
   hsw_rebuild u_rebuild (
     .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
+    .rst_ni            (core_rst_n),
     .cfg_i             (cfg),
     .start_i           (rebuild_start),
     .busy_o            (rebuild_busy),
