@@ -148,6 +148,7 @@ module hsw_regs
   localparam int unsigned ExcPtrWidth = $clog2(ExcDepth);
   localparam int unsigned ExcLanes = ExcSources + 1;
   localparam int unsigned StatIndexWidth = $clog2(NumStats);
+  localparam int unsigned ExcDroppedWidth = 8;
 
   // Byte-enabled write of a masked register
   function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] wdata,
@@ -393,14 +394,18 @@ module hsw_regs
                           (geo_pages_q[10:0] >= 11'd4) && (geo_pages_q[10:0] <= 11'd1024) &&
                           (gc_buf_count_q[8:0] >= 9'd16);
 
-  // A FORMAT or START write while a format, a rebuild or a checkpoint runs is ignored
+  // A FORMAT write while a format or a rebuild runs is ignored, and so is a START write while a checkpoint runs
+  // too. Format may cut a checkpoint short, because it resets the datapath first.
   logic start_write;
   logic block_busy;
+  logic format_blocked;
   logic rebuild_run_q;
 
   assign start_write = wr && (paddr_i == AddrRebuildCtrl) && pstrb_i[0] && pwdata_i[0];
-  assign block_busy = format_busy_q || rebuild_run_q || ckpt_busy_i;
-  assign config_error = (format_write || start_write) && !block_busy && !geometry_legal;
+  assign format_blocked = format_busy_q || rebuild_run_q;
+  assign block_busy = format_blocked || ckpt_busy_i;
+  assign config_error = (format_write && !format_blocked && !geometry_legal) ||
+                        (start_write && !block_busy && !geometry_legal);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -412,7 +417,7 @@ module hsw_regs
       format_start_q <= 1'b0;
       if (rebuild_done_i && rebuild_run_q) ready_q <= 1'b1;
       if (start_write && !format_write && !block_busy && geometry_legal) ready_q <= 1'b0;
-      if (format_write && !block_busy && geometry_legal) begin
+      if (format_write && !format_blocked && geometry_legal) begin
         format_start_q <= 1'b1;
         format_busy_q  <= 1'b1;
         format_seen_q  <= 1'b0;
@@ -518,7 +523,9 @@ module hsw_regs
   logic [ExcLanes-1:0] lane_take;
   logic [ExcLanes-1:0][ExcPtrWidth-1:0] lane_slot;
   logic [ExcPtrWidth:0] taken;
-  logic dropped;
+  logic [ExcPtrWidth:0] dropped;
+  logic [ExcDroppedWidth-1:0] exc_dropped_q;
+  logic [ExcDroppedWidth:0] dropped_sum;
 
   assign lane_exc   = {exc_t'{code: ExcRebuildFail, info: 28'(rebuild_info_i)}, exc_t'{code: ExcConfig, info: '0}, exc_i};
   assign lane_valid = {rebuild_fail_i && rebuild_run_q, config_error, exc_valid_i};
@@ -528,26 +535,35 @@ module hsw_regs
   // Lanes take consecutive free slots in lane order
   always_comb begin
     taken   = '0;
-    dropped = 1'b0;
+    dropped = '0;
     for (int k = 0; k < ExcLanes; k++) begin
       lane_slot[k] = exc_head_q + ExcPtrWidth'(exc_count_q) + ExcPtrWidth'(taken);
       lane_take[k] = lane_valid[k] && (taken < exc_room);
       if (lane_take[k]) taken = taken + 1'b1;
-      if (lane_valid[k] && !lane_take[k]) dropped = 1'b1;
+      if (lane_valid[k] && !lane_take[k]) dropped = dropped + 1'b1;
     end
   end
+
+  // Dropped exceptions are counted, saturating, so that firmware can match the statistics counters against what
+  // it popped. A pop clears the count together with the overflow bit.
+  logic exc_pop_write;
+
+  assign exc_pop_write = wr && (paddr_i == AddrExcPop);
+  assign dropped_sum   = (exc_pop_write ? '0 : {1'b0, exc_dropped_q}) + (ExcDroppedWidth + 1)'(dropped);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       exc_head_q     <= '0;
       exc_count_q    <= '0;
       exc_overflow_q <= 1'b0;
+      exc_dropped_q  <= '0;
     end else begin
+      exc_dropped_q <= dropped_sum[ExcDroppedWidth] ? '1 : dropped_sum[ExcDroppedWidth-1:0];
       if (exc_pop) exc_head_q <= exc_head_q + 1'b1;
       exc_count_q <= exc_count_q + taken - (ExcPtrWidth + 1)'(exc_pop);
-      if (dropped) begin
+      if (dropped != '0) begin
         exc_overflow_q <= 1'b1;
-      end else if (wr && (paddr_i == AddrExcPop)) begin
+      end else if (exc_pop_write) begin
         exc_overflow_q <= 1'b0;
       end
     end
@@ -613,7 +629,7 @@ module hsw_regs
         AddrSeqHi: read_value = seq_cur_i[63:32];
         AddrHostDurableLo: read_value = host_durable_i[31:0];
         AddrHostDurableHi: read_value = host_durable_i[63:32];
-        AddrExcStatus: read_value = {exc_overflow_q, 23'b0, 3'b0, exc_count_q};
+        AddrExcStatus: read_value = {exc_overflow_q, 7'b0, exc_dropped_q, 11'b0, exc_count_q};
         AddrExcData: read_value = (exc_count_q != '0) ? exc_q[exc_head_q] : '0;
         AddrRebuildBaseLo: read_value = rebuild_base_lo_q;
         AddrRebuildBaseHi: read_value = rebuild_base_hi_q;
@@ -661,6 +677,9 @@ module hsw_regs
   // Checks
   `HSW_ASSERT(ExcCountInRange, exc_count_q <= (ExcPtrWidth + 1)'(ExcDepth))
   `HSW_ASSERT(IrqMatchesQueue, irq_o == (exc_count_q != '0))
+  `HSW_ASSERT(DroppedOnlyWhenFull, dropped != '0 |-> exc_count_q + taken - (ExcPtrWidth + 1)'(exc_pop) ==
+                                                      (ExcPtrWidth + 1)'(ExcDepth))
+  `HSW_ASSERT(DroppedSetsOverflow, exc_dropped_q != '0 |-> exc_overflow_q)
   `HSW_ASSERT(FormatStartOnePulse, format_start_q |=> !format_start_q)
   `HSW_ASSERT(FormatStartBusy, format_start_q |-> format_busy_q)
   `HSW_ASSERT(ReadyNotDuringFormat, format_busy_q |-> !ready_q)

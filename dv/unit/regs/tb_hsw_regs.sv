@@ -405,10 +405,14 @@ module tb_hsw_regs;
 
   exc_t exc_model[$];
   bit exc_overflow_model;
+  int unsigned exc_dropped_model;
 
   task automatic model_push(exc_t e);
     if (exc_model.size() < hdr("EXC_QUEUE_DEPTH")) exc_model.push_back(e);
-    else exc_overflow_model = 1;
+    else begin
+      exc_overflow_model = 1;
+      if (exc_dropped_model < 255) exc_dropped_model++;
+    end
   endtask
 
   // One cycle of random exception lanes
@@ -434,7 +438,8 @@ module tb_hsw_regs;
     logic [31:0] expected;
     rd(12'(hdr("EXC_STATUS_OFFSET")), status);
     expected = 32'(exc_model.size()) |
-        (exc_overflow_model ? 32'(hdr("EXC_STATUS_OVERFLOW_MASK")) : 0);
+        (exc_overflow_model ? 32'(hdr("EXC_STATUS_OVERFLOW_MASK")) : 0) |
+        ((32'(exc_dropped_model) << hdr("EXC_STATUS_DROPPED_SHIFT")) & 32'(hdr("EXC_STATUS_DROPPED_MASK")));
     if (status !== expected)
       fail($sformatf("%s: EXC_STATUS %h, expected %h", when, status, expected));
     rd(12'(hdr("EXC_DATA_OFFSET")), data);
@@ -448,6 +453,7 @@ module tb_hsw_regs;
     wr(12'(hdr("EXC_POP_OFFSET")), $urandom);
     if (exc_model.size() > 0) void'(exc_model.pop_front());
     exc_overflow_model = 0;
+    exc_dropped_model = 0;
   endtask
 
   task automatic check_exceptions();
@@ -587,15 +593,14 @@ module tb_hsw_regs;
     expect_read(12'(hdr("LAST_C_HI_OFFSET")), 32'h1122_3344, "LAST_C");
     expect_read(12'(hdr("ANCHOR_GEN_OFFSET")), 32'hCAFE_0001, "ANCHOR_GEN");
 
-    // FORMAT and START are ignored while a checkpoint runs
+    // START is ignored while a checkpoint runs, and FORMAT is taken, since format resets the datapath first
     set_geometry(2, 2, 64, 64, 128);
-    formats = format_starts;
     starts = rebuild_starts;
-    wr(12'(hdr("CTRL_OFFSET")), 32'(hdr("CTRL_FORMAT_MASK") | hdr("CTRL_ENABLE_MASK")));
     wr(12'(rctrl), 32'(hdr("REBUILD_CTRL_START_MASK")));
     repeat (2) @(posedge clk);
-    if (format_starts != formats || rebuild_starts != starts) fail("format or rebuild started during a checkpoint");
+    if (rebuild_starts != starts) fail("rebuild started during a checkpoint");
     check_exc_state("busy refusal");
+    try_format(1, 3);
     ckpt_busy = 1'b0;
     ckpt_count = '0;
     last_c = '0;
@@ -668,6 +673,7 @@ module tb_hsw_regs;
     rst_n <= 1'b1;
     exc_model.delete();
     exc_overflow_model = 0;
+    exc_dropped_model = 0;
     @(posedge clk);
   endtask
 
@@ -695,6 +701,7 @@ module tb_hsw_regs;
     exc_valid = '0;
     exc = '0;
     exc_overflow_model = 0;
+    exc_dropped_model = 0;
     ckpt_requests = 0;
     rebuild_starts = 0;
     ckpt_busy = 1'b0;
