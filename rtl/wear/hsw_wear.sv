@@ -25,6 +25,7 @@ module hsw_wear
   localparam int unsigned Bins = 64;
   localparam int unsigned BinIndexWidth = $clog2(Bins);
   localparam int unsigned BinWidth = SbIdWidth + 1;
+  localparam int unsigned AnchorSbs = 2;
 
   typedef logic [WearCountWidth-1:0] count_t;
   typedef logic [BinIndexWidth-1:0] bin_index_t;
@@ -49,11 +50,17 @@ module hsw_wear
   count_t max_q;
   logic [BinWidth-1:0] total_q;
 
+  // The anchor superblocks are erased by the checkpoint engine on its own schedule, never through the pool, so we
+  // leave them out. Counted in, they would hold the minimum at zero and force victims without end.
+  logic evt_anchor;
+
+  assign evt_anchor = erase_evt_i.sb < sb_id_t'(AnchorSbs);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_valid_q <= 1'b0;
     end else begin
-      evt_valid_q <= erase_evt_valid_i && !format_i;
+      evt_valid_q <= erase_evt_valid_i && !evt_anchor && !format_i;
     end
   end
 
@@ -130,7 +137,7 @@ module hsw_wear
   assign count_max_o  = max_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{wear_cfg_i.refresh_reads, wear_cfg_i.force_gap, erase_evt_i.sb};
+  assign unused_inputs = ^{wear_cfg_i.refresh_reads, wear_cfg_i.force_gap};
 
   // Checks
   `HSW_ASSERT(MaxNotBelowMin, total_q != '0 |-> max_q >= min_q)
