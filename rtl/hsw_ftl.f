@@ -7,6 +7,7 @@ rtl/common/hsw_axi_mux.sv
 rtl/common/hsw_format.sv
 rtl/common/hsw_sys_arb.sv
 rtl/regs/hsw_stats.sv
+rtl/regs/hsw_exc_queue.sv
 rtl/regs/hsw_format_ctrl.sv
 rtl/regs/hsw_regs.sv
 rtl/intake/hsw_intake_credit.sv

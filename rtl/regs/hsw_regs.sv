@@ -1,8 +1,8 @@
 // APB4 register file, exception queue and statistics. Every transfer completes in its access phase with no wait
 // states. Unaligned and unmapped addresses answer PSLVERR and read 0. A CTRL write with FORMAT set starts format when
 // the geometry is legal and raises ExcConfig when it is not. REBUILD_CTRL.START starts rebuild under the same check,
-// and READY rises after a format or a rebuild has finished with its checkpoint. The exception queue takes every lane
-// that fires in a cycle, in lane order, and counts what does not fit.
+// and READY rises after a format or a rebuild has finished with its checkpoint. The exception queue and the
+// statistics counters sit in their own modules.
 module hsw_regs
   import hsw_pkg::*;
 #(
@@ -148,7 +148,6 @@ module hsw_regs
   localparam int unsigned ExcPtrWidth = $clog2(ExcDepth);
   localparam int unsigned ExcLanes = ExcSources + 1;
   localparam int unsigned StatIndexWidth = $clog2(NumStats);
-  localparam int unsigned ExcDroppedWidth = 8;
 
   // Byte-enabled write of a masked register
   function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] wdata,
@@ -394,18 +393,14 @@ module hsw_regs
                           (geo_pages_q[10:0] >= 11'd4) && (geo_pages_q[10:0] <= 11'd1024) &&
                           (gc_buf_count_q[8:0] >= 9'd16);
 
-  // A FORMAT write while a format or a rebuild runs is ignored, and so is a START write while a checkpoint runs
-  // too. Format may cut a checkpoint short, because it resets the datapath first.
+  // FORMAT is ignored while a format or a rebuild runs, and START also while a checkpoint runs
   logic start_write;
   logic block_busy;
-  logic format_blocked;
   logic rebuild_run_q;
 
   assign start_write = wr && (paddr_i == AddrRebuildCtrl) && pstrb_i[0] && pwdata_i[0];
-  assign format_blocked = format_busy_q || rebuild_run_q;
-  assign block_busy = format_blocked || ckpt_busy_i;
-  assign config_error = (format_write && !format_blocked && !geometry_legal) ||
-                        (start_write && !block_busy && !geometry_legal);
+  assign block_busy = format_busy_q || rebuild_run_q;
+  assign config_error = (format_write ? !block_busy : start_write && !block_busy && !ckpt_busy_i) && !geometry_legal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -416,8 +411,8 @@ module hsw_regs
     end else begin
       format_start_q <= 1'b0;
       if (rebuild_done_i && rebuild_run_q) ready_q <= 1'b1;
-      if (start_write && !format_write && !block_busy && geometry_legal) ready_q <= 1'b0;
-      if (format_write && !format_blocked && geometry_legal) begin
+      if (start_write && !format_write && !block_busy && !ckpt_busy_i && geometry_legal) ready_q <= 1'b0;
+      if (format_write && !block_busy && geometry_legal) begin
         format_start_q <= 1'b1;
         format_busy_q  <= 1'b1;
         format_seen_q  <= 1'b0;
@@ -446,7 +441,7 @@ module hsw_regs
   logic [31:0] rebuild_cycles_q;
   logic        rebuild_go;
 
-  assign rebuild_go = start_write && !format_write && !block_busy && geometry_legal;
+  assign rebuild_go = start_write && !format_write && !block_busy && !ckpt_busy_i && geometry_legal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -512,71 +507,35 @@ module hsw_regs
   assign wear_cfg_o.refresh_reads = refresh_reads_q[RefreshCountWidth-1:0];
 
   // Exception queue
+  localparam int unsigned ExcDroppedWidth = 8;
+
   exc_t [ExcLanes-1:0] lane_exc;
   logic [ExcLanes-1:0] lane_valid;
-  exc_t [ExcDepth-1:0] exc_q;
-  logic [ExcPtrWidth-1:0] exc_head_q;
-  logic [ExcPtrWidth:0] exc_count_q;
-  logic exc_overflow_q;
-  logic exc_pop;
-  logic [ExcPtrWidth:0] exc_room;
-  logic [ExcLanes-1:0] lane_take;
-  logic [ExcLanes-1:0][ExcPtrWidth-1:0] lane_slot;
-  logic [ExcPtrWidth:0] taken;
-  logic [ExcPtrWidth:0] dropped;
-  logic [ExcDroppedWidth-1:0] exc_dropped_q;
-  logic [ExcDroppedWidth:0] dropped_sum;
+  logic [ExcPtrWidth:0] exc_count;
+  exc_t exc_head;
+  logic exc_overflow;
+  logic [ExcDroppedWidth-1:0] exc_dropped;
 
   assign lane_exc   = {exc_t'{code: ExcRebuildFail, info: 28'(rebuild_info_i)}, exc_t'{code: ExcConfig, info: '0}, exc_i};
   assign lane_valid = {rebuild_fail_i && rebuild_run_q, config_error, exc_valid_i};
-  assign exc_pop    = wr && (paddr_i == AddrExcPop) && (exc_count_q != '0);
-  assign exc_room   = (ExcPtrWidth + 1)'(ExcDepth) - exc_count_q + (ExcPtrWidth + 1)'(exc_pop);
 
-  // Lanes take consecutive free slots in lane order
-  always_comb begin
-    taken   = '0;
-    dropped = '0;
-    for (int k = 0; k < ExcLanes; k++) begin
-      lane_slot[k] = exc_head_q + ExcPtrWidth'(exc_count_q) + ExcPtrWidth'(taken);
-      lane_take[k] = lane_valid[k] && (taken < exc_room);
-      if (lane_take[k]) taken = taken + 1'b1;
-      if (lane_valid[k] && !lane_take[k]) dropped = dropped + 1'b1;
-    end
-  end
+  hsw_exc_queue #(
+      .Lanes       (ExcLanes),
+      .Depth       (ExcDepth),
+      .DroppedWidth(ExcDroppedWidth)
+  ) u_exc_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lane_valid_i(lane_valid),
+      .lane_exc_i  (lane_exc),
+      .pop_write_i (wr && (paddr_i == AddrExcPop)),
+      .count_o     (exc_count),
+      .head_o      (exc_head),
+      .overflow_o  (exc_overflow),
+      .dropped_o   (exc_dropped)
+  );
 
-  // Dropped exceptions are counted, saturating, so that firmware can match the statistics counters against what
-  // it popped. A pop clears the count together with the overflow bit.
-  logic exc_pop_write;
-
-  assign exc_pop_write = wr && (paddr_i == AddrExcPop);
-  assign dropped_sum   = (exc_pop_write ? '0 : {1'b0, exc_dropped_q}) + (ExcDroppedWidth + 1)'(dropped);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      exc_head_q     <= '0;
-      exc_count_q    <= '0;
-      exc_overflow_q <= 1'b0;
-      exc_dropped_q  <= '0;
-    end else begin
-      exc_dropped_q <= dropped_sum[ExcDroppedWidth] ? '1 : dropped_sum[ExcDroppedWidth-1:0];
-      if (exc_pop) exc_head_q <= exc_head_q + 1'b1;
-      exc_count_q <= exc_count_q + taken - (ExcPtrWidth + 1)'(exc_pop);
-      if (dropped != '0) begin
-        exc_overflow_q <= 1'b1;
-      end else if (exc_pop_write) begin
-        exc_overflow_q <= 1'b0;
-      end
-    end
-  end
-
-  // Entries are data only
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < ExcLanes; k++) begin
-      if (lane_take[k]) exc_q[lane_slot[k]] <= lane_exc[k];
-    end
-  end
-
-  assign irq_o = exc_count_q != '0;
+  assign irq_o = exc_count != '0;
 
   // Statistics
   logic [NumStats-1:0][31:0] stat_lo;
@@ -629,8 +588,8 @@ module hsw_regs
         AddrSeqHi: read_value = seq_cur_i[63:32];
         AddrHostDurableLo: read_value = host_durable_i[31:0];
         AddrHostDurableHi: read_value = host_durable_i[63:32];
-        AddrExcStatus: read_value = {exc_overflow_q, 7'b0, exc_dropped_q, 11'b0, exc_count_q};
-        AddrExcData: read_value = (exc_count_q != '0) ? exc_q[exc_head_q] : '0;
+        AddrExcStatus: read_value = {exc_overflow, 7'b0, exc_dropped, 11'b0, exc_count};
+        AddrExcData: read_value = exc_head;
         AddrRebuildBaseLo: read_value = rebuild_base_lo_q;
         AddrRebuildBaseHi: read_value = rebuild_base_hi_q;
         AddrSeqInitLo: read_value = seq_init_lo_q;
@@ -675,11 +634,6 @@ module hsw_regs
   assign unused_apb = ^pprot_i;
 
   // Checks
-  `HSW_ASSERT(ExcCountInRange, exc_count_q <= (ExcPtrWidth + 1)'(ExcDepth))
-  `HSW_ASSERT(IrqMatchesQueue, irq_o == (exc_count_q != '0))
-  `HSW_ASSERT(DroppedOnlyWhenFull, dropped != '0 |-> exc_count_q + taken - (ExcPtrWidth + 1)'(exc_pop) ==
-                                                      (ExcPtrWidth + 1)'(ExcDepth))
-  `HSW_ASSERT(DroppedSetsOverflow, exc_dropped_q != '0 |-> exc_overflow_q)
   `HSW_ASSERT(FormatStartOnePulse, format_start_q |=> !format_start_q)
   `HSW_ASSERT(FormatStartBusy, format_start_q |-> format_busy_q)
   `HSW_ASSERT(ReadyNotDuringFormat, format_busy_q |-> !ready_q)

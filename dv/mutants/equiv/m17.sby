@@ -10,14 +10,14 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -I rtl/common rtl/common/hsw_pkg.sv rtl/regs/hsw_stats.sv rtl/regs/hsw_regs.sv --top hsw_regs
+read_slang -D SYNTHESIS -I rtl/common rtl/common/hsw_pkg.sv rtl/regs/hsw_stats.sv rtl/regs/hsw_exc_queue.sv rtl/regs/hsw_regs.sv --top hsw_regs
 hierarchy -top hsw_regs
 proc
 flatten
 rename hsw_regs gold
 design -stash gold_design
 
-read_slang -D SYNTHESIS -I gate/rtl/common gate/rtl/common/hsw_pkg.sv gate/rtl/regs/hsw_stats.sv gate/rtl/regs/hsw_regs.sv --top hsw_regs
+read_slang -D SYNTHESIS -I gate/rtl/common gate/rtl/common/hsw_pkg.sv gate/rtl/regs/hsw_stats.sv gate/rtl/regs/hsw_exc_queue.sv gate/rtl/regs/hsw_regs.sv --top hsw_regs
 hierarchy -top hsw_regs
 proc
 flatten
