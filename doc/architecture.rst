@@ -67,8 +67,8 @@ Units
      - effective OP and victim valid ratio, computed start, stop and urgent watermarks with hysteresis, host
        credit metering, reserve
    * - registers and statistics
-     - ``hsw_regs``, ``hsw_stats``
-     - APB register file, 32 64-bit counters, exception queue
+     - ``hsw_regs``, ``hsw_stats``, ``hsw_exc_queue``, ``hsw_format_ctrl``
+     - APB register file, 32 64-bit counters, exception queue, format sequencing and the datapath reset
    * - shared
      - ``hsw_axi_mux``, ``hsw_format``, ``hsw_ram_sp``, ``hsw_ram_1r1w``, ``hsw_fifo``, ``hsw_pkg``
      - DRAM arbitration, format fill, RAM wrappers, FIFOs, types
@@ -212,11 +212,13 @@ lowest comes from a histogram of 64 bins holding how many superblocks sit at eac
 moves one superblock up a bin, and when bin 0 runs empty the whole histogram shifts down by one and the minimum goes
 up. For example, with counts {5, 5, 6, 7}, bins 0 to 2 hold 2, 1 and 1; after both superblocks at 5 are erased, bin 0
 is empty, the bins shift and the minimum becomes 6. Format resets the histogram and sends every superblock in at
-count 0. Counts more than 63 above the minimum share the top bin, so the minimum is only guaranteed while the spread
-stays below 64, which the 6-bit WEAR_SPREAD field keeps in reach. When the spread passes WEAR_SPREAD the selector
-forces the head of its close-order list. That list is a second doubly linked list over the same superblocks as the
-buckets, appended when a superblock is listed and unlinked when it is picked, so its head is always the superblock
-closed longest ago. A wear victim's data goes to the cold stream when the split is built.
+count 0, except the two anchor superblocks. The checkpoint engine erases those on its own, never through the pool,
+so counted in they would hold the minimum at 0 for good. Counts more than 63 above the minimum share the top bin,
+so the minimum is only guaranteed while the spread stays below 64, which the 6-bit WEAR_SPREAD field keeps in reach.
+When the spread passes WEAR_SPREAD the selector forces the head of its close-order list. That list is a second
+doubly linked list over the same superblocks as the buckets, appended when a superblock is listed and unlinked when
+it is picked, so its head is always the superblock closed longest ago. A wear victim's data goes to the cold stream
+when the split is built.
 
 ``hsw_refresh`` keeps a 24-bit read count per superblock in a 4,096-deep RAM. Host reads and GC die-page reads are
 counted as they go to the scheduler, and erases clear the count. They reach the RAM through three small queues and one
@@ -235,6 +237,35 @@ Each unit reports exceptions on its own lane, and the register file queues every
 order. The AXI multiplexer checks the response of every R beat and B response. SLVERR and DECERR raise an exception
 with the AXI ID, are counted, and are handed to the client as OKAY, so no client needs an error path. Read data is used
 as returned.
+
+We do not hold the sources back when the 16-entry queue is full. An erase failure comes with an erase completion
+that the superblock manager must finish, and a DRAM error comes with a response that the multiplexer must pass on, so
+neither can wait for firmware. The register file drops the entry instead, sets the overflow bit and counts the drop.
+The statistics counters of program failures, erase failures, DRAM errors and uncorrectable GC units count every
+exception of their kind, queued or not, so firmware can still account for each one.
+
+Format and the datapath reset
+-----------------------------
+
+A second format has to start from a clean slate, and nearly every unit holds state that a format would otherwise have
+to clear by hand: write points with open and pre-opened superblocks, staging, footer staging, re-placement buffers,
+slot reservations in the map engine, the watermark controller's average and meter, the victim lists and more. Rather
+than give each unit a format clear, ``hsw_format_ctrl`` resets them. On a FORMAT it first waits until the command
+table is empty (counted at the host ports), then holds new DRAM requests at the inputs of the AXI multiplexer and new
+flash operations between requests at the channel ports, and waits until every AXI burst and every flash operation has
+been answered and the ports have been quiet for 15 cycles. Only then does it pull the datapath reset low for three
+cycles and start the format walks. Nothing is in flight outside the block at that point, so the reset can lose no
+response, and the datapath comes out of it exactly as after power-on.
+
+The register file and the command intake stay on ``rst_ni``. The registers must survive, and the intake mirrors the
+write credits that the front end holds, which a reset would throw away. The intake is idle by then, and nothing it
+holds refers to the units that were reset. The datapath reset comes from a flop, so it asserts with ``rst_ni`` and
+releases one cycle after it. While it is low, ``hsw_format_ctrl`` keeps ``bready`` and ``rready`` high at the port,
+since the port promises them high outside reset.
+
+A request that a client has already shown to the multiplexer keeps its place until it is taken, because the
+multiplexer checks that a request is never withdrawn. A flash request that has started goes to its last beat for the
+same reason.
 
 Placement, scheduling and failures
 ----------------------------------

@@ -348,8 +348,9 @@ A periodic checkpoint needs both CKPT_CTRL.PERIODIC and a nonzero CKPT_INTERVAL.
 next one as soon as it ends. Format and rebuild use the same engine. Format's checkpoint starts when the table fill,
 the validity tracker and the superblock manager have finished, and STATUS.FORMAT_BUSY stays set until it is done, so
 READY rises only after a checkpoint exists. The allocator's ready input is also held high while a checkpoint runs,
-because the system stream opens superblocks only when the block is ready. A FORMAT or REBUILD_CTRL.START written
-while a checkpoint runs is ignored like one written during a format.
+because the system stream opens superblocks only when the block is ready. A REBUILD_CTRL.START written while a
+checkpoint runs is ignored like one written during a format. A FORMAT written then is taken, and the checkpoint is
+dropped when the format resets the datapath (``interface.rst``, Formatting again).
 
 Format's checkpoint keeps two superblocks in the system stream (its open and its pre-opened one) on top of the two
 anchor superblocks, so four superblocks never hold host data from the first checkpoint on. A geometry must leave room

@@ -13,7 +13,8 @@ Clock, reset and parameters
 ---------------------------
 
 The block has one clock, ``clk_i`` (450 MHz target), and one asynchronous active-low reset, ``rst_ni``, released
-synchronously by the integrator. There is a single reset domain.
+synchronously by the integrator. There is a single reset domain. A FORMAT also resets the datapath from a register
+inside the block (see `Formatting again`_), which is not seen at the ports.
 
 While ``rst_ni`` is low every ready and valid output is low, so no port accepts or offers a transfer. A reset in
 mid-traffic aborts every command, drops the contents of the map cache and the on-chip tables, and is handled like a
@@ -344,7 +345,8 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - EXC_STATUS
      - RO
      - 0
-     - [7:0] entries in the exception queue, bit 31 overflow (sticky until EXC_POP)
+     - [7:0] entries in the exception queue, [23:16] exceptions dropped (saturates at 255), bit 31 overflow. The
+       last two hold until the next EXC_POP
    * - 0x064
      - EXC_DATA
      - RO
@@ -354,7 +356,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - EXC_POP
      - WO
      - none
-     - any write pops the head entry and clears overflow
+     - any write pops the head entry and clears the dropped count and overflow
    * - 0x0C0
      - WM_RAW_UNITS
      - RW
@@ -480,7 +482,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - ERASE_COUNT
      - RO
      - 0
-     - [15:0] lowest and [31:16] highest erase count of the superblocks in use
+     - [15:0] lowest and [31:16] highest erase count of the superblocks in use, anchors left out
    * - 0x100 + 8i
      - STAT_i_LO
      - RO
@@ -541,9 +543,20 @@ and none is granted.
 Each counter is 64 bits wide. A read of the low word latches the high word of the same cycle, so software reads low
 then high and gets one coherent value even when a carry passes between the two reads.
 
-The exception queue holds 16 entries. When it is full a new exception is dropped and the overflow bit is set, unless
-a pop in the same cycle makes room. A write to EXC_POP with the queue empty only clears the overflow bit. A read of
-EXC_POP returns 0.
+The exception queue holds 16 entries. Exceptions that fire in the same cycle enter in a fixed order. When the queue
+is full a new exception is dropped, unless a pop in the same cycle makes room. Each dropped exception sets the
+overflow bit and adds one to the dropped count of EXC_STATUS, and a write to EXC_POP clears both (with the queue
+empty it clears only them). A read of EXC_POP returns 0. The sources are never held back, because an erase failure
+or a DRAM error response cannot wait.
+
+A dropped entry is still counted. Program failures, erase failures, DRAM error responses and uncorrectable GC units
+are counted one for one in statistics counters 24, 25, 26 and 27 whether their entries were queued or not, so
+firmware that finds the overflow bit set compares those counters with the entries it popped by code, and the
+difference is what was dropped. The other codes come once per event (configuration error, rebuild failure, reserve
+used) or have no counter of their own (uncorrectable host read, whose counter 14 also counts reads of LBAs that GC
+marked), and the dropped count covers them. For example, after 20 erase failures in a burst with nothing popped,
+EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20. The info field of a dropped entry
+(die, block or AXI ID) is not kept, so firmware that needs it must pop at least as fast as exceptions arrive.
 
 .. list-table:: Exceptions
    :header-rows: 1
@@ -608,13 +621,33 @@ Power-on sequence
    configuration raises a configuration error instead.
 5. When STATUS.READY is 1, set CTRL.ENABLE. The host command port becomes ready and write credits start.
 
-The register values must not change while the block is enabled. A FORMAT write while a format, a rebuild or a
-checkpoint runs is ignored. A new format clears READY until it finishes.
+The register values must not change while the block is enabled. A FORMAT write while a format or a rebuild runs is
+ignored, and a FORMAT write with an illegal configuration raises a configuration error and changes nothing.
 
-Firmware may format again without a reset. It must first clear CTRL.ENABLE, wait until every host command has
-completed and STATUS.GC_ACTIVE is low, and then write CTRL.FORMAT. The second format clears every table that the first
-one built: the map table, bitmaps, valid counters, free pool, victim lists (valid-count buckets and close order),
-erase-count histogram and read counters. Every LBA then reads UNMAPPED and every erase count restarts at 0.
+Formatting again
+~~~~~~~~~~~~~~~~
+
+Firmware may format again without a reset, at any time, even with host commands in flight. A FORMAT write clears
+READY at once, so the host command port stops taking commands, and STATUS.FORMAT_BUSY stays high through these steps:
+
+1. The commands already accepted run to completion and leave their CMD_DONE as usual. A READ answered BUFFER_HIT
+   counts as running until its copy-done arrives. GC, the journal and a running checkpoint go on meanwhile.
+2. The block issues no new DRAM request and no new flash operation, and waits until every AXI burst has its last R
+   beat or its B response and every flash operation its status. A flash request already started is sent to its
+   last beat.
+3. Every unit except the register file and the command intake is reset, as at power-on. Whatever GC, the journal or
+   a checkpoint was doing is dropped.
+4. Format runs as in step 4 of the power-on sequence.
+
+The second format therefore starts from the same state as a first format after reset. Every LBA reads UNMAPPED, the
+sequence number starts again from SEQ_INIT, every erase count restarts at 0, and the map table, bitmaps, valid
+counters, superblock table, free pool, victim lists, write points, staging, footer staging, journal, checkpoint
+state, watermark state, erase-count histogram and read counters are all rebuilt from nothing. The registers, the
+statistics counters, the exception queue and the write credits that the front end holds are kept.
+
+A BUF_RELEASE that has not left the block by step 3 is never sent. That concerns write buffers whose die-page was not
+yet programmed, so firmware that wants every write buffer back flushes before it formats, or takes the buffers back
+itself as after a reset.
 
 Map semantics
 -------------
@@ -744,14 +777,15 @@ be picked before the next forced one, which bounds the forced share of GC work t
 victims. With FORCE_GAP at 0 there is no bound. A forced victim may be picked while GC is otherwise idle. When both
 features want a victim at once, refresh goes first.
 
-Static wear leveling (``WearLevelEn``) follows the erase count of every superblock in use. ERASE_COUNT shows the lowest
-and highest count. Format sets every count to 0, and each erase of a victim adds one. While the highest count is more
-than WEAR_SPREAD above the lowest, the block forces the oldest closed superblock (the one closed longest ago) as a
-wear victim. With ``HotColdEn`` its data goes to the cold stream. The free pool hands out superblocks from its lowest
-erase-count bucket (the buckets are powers of two), so the freed superblock soon takes new host data. For example, with WEAR_SPREAD at 2, a drive whose
-counts run from 10 to 13 forces victims until the superblocks at 10 have been erased. Note that wear leveling can keep
-pace only if the forced share is at least the share of the superblocks that hold data never rewritten. The lowest
-count is exact while the spread stays below 64.
+Static wear leveling (``WearLevelEn``) follows the erase count of every superblock in use except the anchor
+superblocks 0 and 1, which only the checkpoint engine erases, when its anchor records move to the other one.
+ERASE_COUNT shows the lowest and highest count. Format sets every count to 0, and each erase of a victim adds one. While
+the highest count is more than WEAR_SPREAD above the lowest, the block forces the oldest closed superblock (the one
+closed longest ago) as a wear victim. With ``HotColdEn`` its data goes to the cold stream. The free pool hands out
+superblocks from its lowest erase-count bucket (the buckets are powers of two), so the freed superblock soon takes new
+host data. For example, with WEAR_SPREAD at 2, a drive whose counts run from 10 to 13 forces victims until the
+superblocks at 10 have been erased. Note that wear leveling can keep pace only if the forced share is at least the share
+of the superblocks that hold data never rewritten. The lowest count is exact while the spread stays below 64.
 
 With wear leveling on and forced victims allowed to keep pace, the erase-count spread stays at or below
 WEAR_SPREAD + 2. The ``wear_level`` test of ``make test`` checks this limit, and it is not met in this release (see

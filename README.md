@@ -48,8 +48,10 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 - Watermark controller that tracks effective over-provisioning and a weighted victim valid ratio in fixed point,
   recomputes the start, stop and urgent watermarks with hysteresis, and meters host credits per victim with a
   proportional term on the free count.
-- APB register file, 32 64-bit statistics read coherently, exception queue and interrupt, DRAM error responses
-  reported as exceptions, and a C register header (`include/hsw_regs.h`).
+- APB register file, 32 64-bit statistics read coherently, exception queue with a count of dropped entries and
+  interrupt, DRAM error responses reported as exceptions, and a C register header (`include/hsw_regs.h`).
+- Format at any time, also without a reset: the block lets the commands in flight finish, drains its DRAM and flash
+  ports, resets everything but the register file and the command intake, and formats from there.
 
 ## Repository
 
@@ -172,10 +174,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Weaknesses
 
-- A second FORMAT without a reset leaves the write points holding their open superblocks while the validity tracker
-  forgets them (`format_twice` fails).
-- The 16-entry exception queue can overflow under a burst of erase failures or DRAM errors (`erase_fail`,
-  `erase_fail_no_wear_level`, `erase_fail_no_refresh`).
+- The 16-entry exception queue drops entries under a burst of erase failures or DRAM errors, as specified, and counts
+  them in EXC_STATUS. `erase_fail`, `erase_fail_no_wear_level`, `erase_fail_no_refresh` and `dram_error` pop too
+  slowly and treat the overflow as an error, so they fail.
+- A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
+  in flight, so a front end that never sends an owed copy-done holds the format up without end.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops, and does not check the
