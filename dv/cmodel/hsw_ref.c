@@ -259,6 +259,8 @@ void ref_cmd_send(uint32_t id, int op, int fua, uint32_t lba, uint32_t count, ui
       break;
   }
 
+  if (op == REF_OP_FLUSH || (op == REF_OP_WRITE && fua)) wa_flush();
+
   /* Flush and FUA: every write acknowledged so far must be programmed at completion */
   if (op == REF_OP_FLUSH || (op == REF_OP_WRITE && fua)) {
     c->snapshot_count = g_unprogrammed.count;
@@ -712,7 +714,7 @@ uint32_t ref_cut_finish(void) {
 /* Greedy GC and placement model */
 
 enum { SB_FREE = 0, SB_OPEN = 1, SB_CLOSED = 2 };
-enum { WA_HOST = 0, WA_GC = 1, WA_COLD = 2, WA_STREAMS = 3 };
+enum { WA_HOST = 0, WA_GC = 1, WA_COLD = 2, WA_SYS = 3, WA_STREAMS = 4 };
 
 typedef struct {
   uint8_t state;
@@ -757,7 +759,16 @@ static struct {
   int futile;
   uint32_t futile_free;
   uint64_t stat_picks, stat_pick_valid, stat_free_sum, stat_writes;
+  /* durability traffic (footers, journal, checkpoints, anchors and the system stream's pads) */
+  uint32_t ckpt_interval;
+  int journal_on;
+  uint32_t ckpt_host_units;
+  uint32_t journal_records;
+  uint64_t footer_units, journal_units, ckpt_units, anchor_units, sys_pad_units, checkpoints;
+  uint64_t footer_mark, journal_mark, ckpt_mark, anchor_mark, sys_pad_mark, ckpt_count_mark;
 } wa;
+
+static void wa_checkpoint(void);
 
 static void wa_free_all(void) {
   if (wa.sb) {
@@ -836,6 +847,8 @@ static void wa_prepare(void) {
     if (wa.sb[b].capacity) wa.free_count++;
   }
   wa.free_min = wa.free_count;
+  /* format's checkpoint opens the system stream's two superblocks */
+  wa_checkpoint();
 }
 
 static int32_t wa_take_free(void) {
@@ -865,6 +878,29 @@ static void wa_invalidate(uint32_t lba) {
   wa.valid_total--;
 }
 
+/* Footer units programmed when a superblock closes. The footer takes F = ceil(T/256) of its T good units, and its
+   last footer die-page is programmed only on the planes that hold footer units, padded to the end of the last one
+   of them, so 4 x ceil(F/4) units are written (durability, "Footers"). */
+static uint32_t wa_footer_written(uint32_t sb) {
+  uint64_t bad = wa.sb[sb].bad_mask;
+  uint32_t row = 0;
+  for (uint32_t dic = 0; dic < wa.dies_per_channel; dic++)
+    for (uint32_t ch = 0; ch < wa.channels; ch++) row += good_planes(bad, dic * 8 + ch) * 4;
+  uint32_t footer = (row * wa.pages + 255) / 256;
+  return (footer + 3) / 4 * 4;
+}
+
+static void wa_close(int stream) {
+  wa_wp_t *wp = &wa.wp[stream];
+  wa_sb_t *s = &wa.sb[wp->open];
+  s->state = SB_CLOSED;
+  s->close_order = ++wa.close_seq;
+  wa.footer_units += wa_footer_written((uint32_t)wp->open);
+  wp->open = wp->next;
+  if (wp->open >= 0) wa.sb[wp->open].stream = (uint8_t)stream;
+  wp->next = wa_take_free();
+}
+
 /* Returns 0 when no free superblock is left for the stream */
 static int wa_place(int stream, uint32_t lba) {
   wa_wp_t *wp = &wa.wp[stream];
@@ -880,14 +916,81 @@ static int wa_place(int stream, uint32_t lba) {
   s->fill++;
   s->valid++;
   wa.valid_total++;
-  if (s->fill == s->capacity) {
-    s->state = SB_CLOSED;
-    s->close_order = ++wa.close_seq;
-    wp->open = wp->next;
-    if (wp->open >= 0) wa.sb[wp->open].stream = (uint8_t)stream;
+  if (s->fill == s->capacity) wa_close(stream);
+  return 1;
+}
+
+/* End of the die-page that holds slot pos: slots follow placement order, die-pages change channel first */
+static uint32_t wa_diepage_end(uint32_t sb, uint32_t pos) {
+  uint64_t bad = wa.sb[sb].bad_mask;
+  uint32_t row = 0;
+  for (uint32_t dic = 0; dic < wa.dies_per_channel; dic++)
+    for (uint32_t ch = 0; ch < wa.channels; ch++) row += good_planes(bad, dic * 8 + ch) * 4;
+  if (!row) return pos + 1;
+  uint32_t base = pos / row * row, r = pos % row, acc = 0;
+  for (uint32_t dic = 0; dic < wa.dies_per_channel; dic++)
+    for (uint32_t ch = 0; ch < wa.channels; ch++) {
+      acc += good_planes(bad, dic * 8 + ch) * 4;
+      if (r < acc) return base + acc;
+    }
+  return base + row;
+}
+
+/* One unit of the system stream. A unit handed with flush has the rest of its die-page padded. System units hold no
+   host data, so they never count as valid. */
+static void wa_sys_unit(int flush, uint64_t *counter) {
+  wa_wp_t *wp = &wa.wp[WA_SYS];
+  if (wp->open < 0) {
+    wp->open = wa_take_free();
+    if (wp->open < 0) return;
+    wa.sb[wp->open].stream = WA_SYS;
     wp->next = wa_take_free();
   }
-  return 1;
+  wa_sb_t *s = &wa.sb[wp->open];
+  s->fill++;
+  (*counter)++;
+  if (flush) {
+    uint32_t end = wa_diepage_end((uint32_t)wp->open, s->fill - 1);
+    if (end > s->capacity) end = s->capacity;
+    if (end > s->fill) {
+      wa.sys_pad_units += end - s->fill;
+      s->fill = end;
+    }
+  }
+  if (s->fill >= s->capacity) wa_close(WA_SYS);
+}
+
+/* A journal unit goes out full, or early with flush when a flush, a FUA write, the erase barrier or a checkpoint
+   waits on records it holds. The limit of one early unit in flight depends on timing and is left out. */
+static void wa_journal_unit(int flush) {
+  wa.journal_records = 0;
+  wa_sys_unit(flush, &wa.journal_units);
+}
+
+static void wa_journal_wait(void) {
+  if (wa.journal_on && wa.journal_records) wa_journal_unit(1);
+}
+
+/* Map table, superblock table image (32 units) and bad-block table (32 units), the last with flush, then the
+   record with flush and the anchor. System superblocks closed before the checkpoint started are released. */
+static void wa_checkpoint(void) {
+  int32_t *release = (int32_t *)malloc(sizeof(int32_t) * (wa.blocks ? wa.blocks : 1));
+  uint32_t n = 0;
+  for (uint32_t b = 0; b < wa.blocks; b++)
+    if (wa.sb[b].state == SB_CLOSED && wa.sb[b].stream == WA_SYS) release[n++] = (int32_t)b;
+  wa_journal_wait();
+  uint32_t parts = (uint32_t)(((uint64_t)wa.lba_count * 4 + 4095) / 4096) + 32 + 32;
+  for (uint32_t i = 0; i < parts; i++) wa_sys_unit(i + 1 == parts, &wa.ckpt_units);
+  wa_sys_unit(1, &wa.ckpt_units);
+  wa.anchor_units++;
+  wa.checkpoints++;
+  for (uint32_t i = 0; i < n; i++) {
+    wa_sb_t *s = &wa.sb[release[i]];
+    s->state = SB_FREE;
+    s->erase_count++;
+    wa.free_count++;
+  }
+  free(release);
 }
 
 static uint32_t umax(uint32_t a, uint32_t b) { return a > b ? a : b; }
@@ -956,7 +1059,7 @@ static int32_t wa_pick_victim(void) {
   int32_t best = -1;
   for (uint32_t b = 0; b < wa.blocks; b++) {
     wa_sb_t *s = &wa.sb[b];
-    if (s->state != SB_CLOSED) continue;
+    if (s->state != SB_CLOSED || s->stream == WA_SYS) continue;
     if (best < 0 || s->valid < wa.sb[best].valid ||
         (s->valid == wa.sb[best].valid && s->close_order < wa.sb[best].close_order))
       best = (int32_t)b;
@@ -981,6 +1084,7 @@ static int wa_relocate_next(void) {
 
 static void wa_finish_victim(void) {
   wa_sb_t *s = &wa.sb[wa.victim];
+  wa_journal_wait();
   s->state = SB_FREE;
   s->erase_count++;
   wa.free_count++;
@@ -1048,19 +1152,46 @@ void wa_host_write(uint32_t lba) {
   wa.stat_writes++;
   wa.stat_free_sum += wa.free_count;
   wa_collect();
+  if (wa.ckpt_interval && ++wa.ckpt_host_units >= wa.ckpt_interval) {
+    wa.ckpt_host_units = 0;
+    wa_checkpoint();
+  }
 }
 
 void wa_trim(uint32_t lba, uint32_t count) {
   wa_prepare();
-  for (uint64_t l = lba; l < (uint64_t)lba + count && l < wa.lba_count; l++) wa_invalidate((uint32_t)l);
+  if (count == 0 || (uint64_t)lba + count > wa.lba_count) return;
+  for (uint64_t l = lba; l < (uint64_t)lba + count; l++) wa_invalidate((uint32_t)l);
+  if (wa.journal_on && ++wa.journal_records == 128) wa_journal_unit(0);
+}
+
+void wa_flush(void) {
+  wa_prepare();
+  wa_journal_wait();
+}
+
+void wa_durability(uint32_t ckpt_interval, int journal_on) {
+  wa.ckpt_interval = ckpt_interval;
+  wa.journal_on = journal_on;
 }
 
 void wa_mark(void) {
   wa.host_mark = wa.host_units;
   wa.gc_mark = wa.gc_units;
+  wa.footer_mark = wa.footer_units;
+  wa.journal_mark = wa.journal_units;
+  wa.ckpt_mark = wa.ckpt_units;
+  wa.anchor_mark = wa.anchor_units;
+  wa.sys_pad_mark = wa.sys_pad_units;
+  wa.ckpt_count_mark = wa.checkpoints;
   wa.stat_picks = wa.stat_pick_valid = wa.stat_free_sum = wa.stat_writes = 0;
 }
 
 uint64_t wa_host_units(void) { return wa.host_units - wa.host_mark; }
 uint64_t wa_gc_units(void) { return wa.gc_units - wa.gc_mark; }
 uint32_t wa_free_min(void) { return wa.free_min; }
+uint64_t wa_footer_units(void) { return wa.footer_units - wa.footer_mark; }
+uint64_t wa_journal_units(void) { return wa.journal_units - wa.journal_mark; }
+uint64_t wa_ckpt_units(void) { return wa.ckpt_units - wa.ckpt_mark + wa.anchor_units - wa.anchor_mark; }
+uint64_t wa_sys_pad_units(void) { return wa.sys_pad_units - wa.sys_pad_mark; }
+uint64_t wa_checkpoints(void) { return wa.checkpoints - wa.ckpt_count_mark; }

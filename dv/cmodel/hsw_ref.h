@@ -62,6 +62,14 @@ void wa_mark(void);
 uint64_t wa_host_units(void);
 uint64_t wa_gc_units(void);
 uint32_t wa_free_min(void);
+/* Durability traffic of the same command stream: footers, journal, checkpoints and anchors, system-stream pads */
+void wa_durability(uint32_t ckpt_interval, int journal_on);
+void wa_flush(void);
+uint64_t wa_footer_units(void);
+uint64_t wa_journal_units(void);
+uint64_t wa_ckpt_units(void);
+uint64_t wa_sys_pad_units(void);
+uint64_t wa_checkpoints(void);
 /* Watermark policy registers (WM_RAW_UNITS .. WM_METER, WM_RESERVE and the WM_START and WM_URGENT floors) */
 void wa_policy(uint32_t raw_units, uint32_t raw_recip, uint32_t span, uint32_t gain, uint32_t meter,
                uint32_t reserve, uint32_t start_floor, uint32_t urgent_floor);

@@ -106,6 +106,11 @@ module hsw_tb_flash
   bit uncorr_erased[int unsigned];
   longint unsigned uncorr_reused = 0;
 
+  // Directed faults of the power-cut tests: the next program of a data unit of a listed LBA fails on that unit's
+  // plane, or stores the unit uncorrectable. Each entry is used once.
+  bit force_fail_lba[int unsigned];
+  bit force_uncorr_lba[int unsigned];
+
   // Named events for directed power cuts, and the highest data sequence number programmed
   longint unsigned events[string];
   int unsigned last_full_block;
@@ -809,6 +814,20 @@ module hsw_tb_flash
           retired[block_key(h.block, h.die, p)] = 1;
         end
       end
+      // directed program failure
+      for (int k = 0; k < op.nunits; k++) begin
+        int unsigned u = unit_index(h.unit_mask, k);
+        spare_t sp = op.units[k].spare;
+        if (sp.stype != SpareData || !force_fail_lba.exists(sp.lba) || failed[u/4]) continue;
+        force_fail_lba.delete(sp.lba);
+        failed[u/4] = 1;
+        prog_fail_log.push_back({2'(u / 4), 6'(h.die), 12'(h.block), 10'(h.page)});
+        plane_res[u/4] = FopProgramFail;
+        overall = FopProgramFail;
+        retired[block_key(h.block, h.die, u / 4)] = 1;
+        note("forced_program_fail");
+      end
+
       for (int k = 0; k < op.nunits; k++) begin
         int unsigned u = unit_index(h.unit_mask, k);
         int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
@@ -835,6 +854,12 @@ module hsw_tb_flash
         if (uncorr_rate != 0 && fail_hash(fail_seed + 7, ppa, 0) % uncorr_rate == 0) begin
           cell_uncorrectable[ppa] = 1;
           if (sp.stype == SpareData) ref_uncorrectable(sp.lba);
+        end
+        if (sp.stype == SpareData && force_uncorr_lba.exists(sp.lba)) begin
+          force_uncorr_lba.delete(sp.lba);
+          cell_uncorrectable[ppa] = 1;
+          ref_uncorrectable(sp.lba);
+          note("forced_uncorrectable");
         end
         case (sp.stype)
           SpareData: begin

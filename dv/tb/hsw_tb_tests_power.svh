@@ -53,6 +53,14 @@
     void'($value$plusargs("cut_max=%d", cut_max));
   end
 
+  // Durability traffic of the write-amplification model
+  import "DPI-C" function void wa_durability(input int unsigned ckpt_interval, input int journal_on);
+  import "DPI-C" function longint unsigned wa_footer_units();
+  import "DPI-C" function longint unsigned wa_journal_units();
+  import "DPI-C" function longint unsigned wa_ckpt_units();
+  import "DPI-C" function longint unsigned wa_sys_pad_units();
+  import "DPI-C" function longint unsigned wa_checkpoints();
+
   // Registers written with the others before format or rebuild
   task automatic configure_durability();
     reg_write(RegFooterBaseLo, FooterBase[31:0]);
@@ -70,6 +78,7 @@
       reg_write(RegSeqInitLo, seq_init[31:0]);
       reg_write(RegSeqInitHi, seq_init[63:32]);
     end
+    wa_durability(ckpt_interval, journal_units != 0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -130,6 +139,56 @@
 `endif
   endfunction
 
+  // Per superblock: header seen at the dies, data units on flash with their stream and sequence range, and the
+  // entries of the rebuilt map table that point into it (+power_debug)
+  function automatic void dump_superblocks(string when, const ref int unsigned per_sb[int unsigned]);
+    for (int unsigned sb = 0; sb < geo_blocks; sb++) begin
+      int unsigned units = 0, torn = 0;
+      int unsigned streams = 0;
+      logic [63:0] seq_lo = '1, seq_hi = '0;
+      foreach (u_flash.cell_spare[ppa]) begin
+        ppa_fields_t f = ppa;
+        spare_t sp = u_flash.cell_spare[ppa].spare;
+        if (f.block != sb) continue;
+        if (sp.stype == SpareTorn) torn++;
+        if (sp.stype != SpareData) continue;
+        units++;
+        streams |= 1 << sp.stream;
+        if (sp.seq < seq_lo) seq_lo = sp.seq;
+        if (sp.seq > seq_hi) seq_hi = sp.seq;
+      end
+      if (units == 0 && torn == 0 && !u_flash.sb_header.exists(sb)) continue;
+      $display("%s: superblock %0d header %s, %0d data units (streams %b, seq 0x%h to 0x%h), %0d torn, %0d mapped",
+               when, sb, u_flash.sb_header.exists(sb) ? $sformatf("open 0x%h prev %0d",
+               u_flash.sb_header[sb].open_seq, u_flash.sb_header[sb].prev_sb) : "none", units, 4'(streams), seq_lo,
+               seq_hi, torn, per_sb.exists(sb) ? per_sb[sb] : 0);
+    end
+  endfunction
+
+  // Every unit on flash that names one LBA, the journal's trims over it and the anchors (+debug_lba=HEX)
+  int unsigned debug_lba;
+
+  function automatic void dump_lba(string when, int unsigned lba);
+    foreach (u_flash.cell_spare[ppa]) begin
+      spare_t sp = u_flash.cell_spare[ppa].spare;
+      if (sp.stype == SpareData && sp.lba == lba)
+        $display("%s: LBA 0x%h unit at PPA 0x%h (superblock %0d) seq 0x%h tag 0x%h stream %0d", when, lba, ppa,
+                 ppa >> 20, sp.seq, u_flash.cell_tag[ppa], sp.stream);
+      if (sp.stype == SpareAnchor)
+        $display("%s: anchor at PPA 0x%h generation %0d C 0x%h", when, ppa, sp.lba, sp.seq);
+      if (sp.stype == SpareJournal && u_flash.cell_dram.exists(ppa))
+        for (int w = 0; w < int'(UnitBeats); w++) begin
+          jrnl_rec_t rec = jrnl_rec_t'(u_flash.cell_beats[u_flash.beat_key(ppa, w)]);
+          if (rec.rtype == JrnlTrim && lba >= rec.a && lba - rec.a < rec.b)
+            $display("%s: trim 0x%h+%0d seq 0x%h in journal unit %0d at PPA 0x%h", when, rec.a, rec.b, rec.seq, sp.lba,
+                     ppa);
+          if (rec.rtype == JrnlUncorr && rec.a == lba)
+            $display("%s: uncorrectable mark seq 0x%h in journal unit %0d at PPA 0x%h", when, rec.seq, sp.lba, ppa);
+        end
+    end
+    $display("%s: map table entry of LBA 0x%h is 0x%h", when, lba, map_snap[lba]);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Map table left in DRAM by a rebuild: each entry names a data unit of its own LBA, no unit twice, and every
   // mapped unit's bitmap bit set
@@ -176,6 +235,8 @@
       end
     end
     map_snap_valid = 1;
+    if ($test$plusargs("power_debug")) dump_superblocks(when, per_sb);
+    if ($value$plusargs("debug_lba=%h", debug_lba)) dump_lba(when, debug_lba);
     $display("%s: map table holds %0d mapped, %0d unmapped and %0d uncorrectable LBAs, %0d bad entries, %0d bitmap bits missing",
              when, mapped, unmapped, uncorrectable, bad, bits_missing);
     check_valid_counts(when, 1, per_sb);
@@ -280,7 +341,8 @@
     missing = ref_cut_finish();
     if (missing != 0) tb_error($sformatf("%s: %0d LBAs were not read back", when, missing));
     if (!map_snap_valid) return;
-    if (st_programs != programs0 || st_erases != erases0) begin
+    // an erase takes only superblocks without valid units, so only programs (relocations) can move a PPA
+    if (st_programs != programs0) begin
       $display("%s: read-back PPAs not compared with the map table, %0d programs and %0d erases ran meanwhile", when,
                st_programs - programs0, st_erases - erases0);
       return;
@@ -295,6 +357,20 @@
     end
     $display("%s: %0d LBAs read from flash, %0d buffer hits, %0d against the map table differ", when,
              u_host.readback_flash, u_host.readback_hits, differ);
+
+    // valid counters against the superblocks of the reads that the model accepted
+    if (u_host.readback_hits != 0) begin
+      $display("%s: valid counters not compared with the model's reads, %0d reads were buffer hits", when,
+               u_host.readback_hits);
+    end else begin
+      int unsigned read_count[int unsigned];
+      foreach (u_host.lba_ppa[l]) begin
+        int unsigned sb = u_host.lba_ppa[l] >> 20;
+        if (!read_count.exists(sb)) read_count[sb] = 0;
+        read_count[sb]++;
+      end
+      check_valid_counts($sformatf("%s, reads accepted by the model", when), 1, read_count);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -549,7 +625,13 @@
       feed(64);
     end
     wait_idle("writes across the checkpoint");
-    reg_read(RegCkptStatus, st2);
+
+    // the checkpoint waits for all_durable after the host goes idle, so give it time before judging
+    for (int i = 0; i < 400; i++) begin
+      reg_read(RegCkptStatus, st2);
+      if (st2[31:16] != st[31:16] && !st2[0]) break;
+      wait_cycles(256);
+    end
     if (st2[31:16] == st[31:16]) tb_error("power_sb_across_c: the requested checkpoint did not complete");
     flush_and_wait();
     power_cut("superblock open across the checkpoint closed, flushed");
@@ -668,6 +750,108 @@
     report_power();
   endtask
 
+  // A program failure, a flush and a cut: the failed plane's pages below the retirement page stay mapped
+  task automatic test_power_prog_fail();
+    logic [29:0] fail;
+    int unsigned fails0, below = 0;
+    bit found = 0;
+    longint unsigned start;
+    bring_up();
+    random_traffic(num_cmds, geo_lba_count, 80, 10, 0, 5, 5, 1);
+    fails0 = prog_fail_log.size();
+    start = cycle;
+    while (!found) begin
+      if (u_host.stim_q.size() < 32) push_one(mix(geo_lba_count, 85, 10, 0, 5, 0, 1));
+      else @(posedge clk_i);
+      for (int i = int'(fails0); i < prog_fail_log.size(); i++) begin
+        if (prog_fail_log[i][9:0] >= 2) begin
+          fail = prog_fail_log[i];
+          found = 1;
+        end
+      end
+      if (cycle - start > 2000000) begin
+        tb_error("power_prog_fail: no program failure above page 1 in 2,000,000 cycles");
+        finish_test();
+      end
+    end
+    flush_and_wait();
+    power_cut($sformatf("program failure on die %0d plane %0d of block %0d at page %0d, flushed", fail[27:22],
+                        fail[29:28], fail[21:10], fail[9:0]));
+    rebuild_and_check("rebuild after a program failure");
+    foreach (map_snap[l]) begin
+      ppa_fields_t f = map_snap[l];
+      if (map_snap[l] == PpaUnmapped || map_snap[l] == PpaUncorrectable) continue;
+      if (f.block == fail[21:10] && f.die == fail[27:22] && f.plane == fail[29:28] && f.page < fail[9:0]) below++;
+    end
+    $display("power_prog_fail: %0d LBAs map below the retirement page of the failed plane", below);
+    if (below == 0) tb_error("power_prog_fail: no mapped unit below the retirement page, so the rule was not exercised");
+    report_power();
+  endtask
+
+  // Protocol model counterexample: GC reads L uncorrectable, flush, L's old unit is erased and reused, cut.
+  // L must read UNCORRECTABLE.
+  task automatic test_power_cex_unc_journal();
+    int unsigned target = geo_lba_count / 3;
+    longint unsigned start;
+    bring_up();
+    u_flash.force_uncorr_lba[target] = 1;
+    fill_all();
+    flush_and_wait();
+    start = cycle;
+    while (!gc_uncorr_tag.exists(target) || u_flash.uncorr_reused == 0) begin
+      if (u_host.stim_q.size() < 32) begin
+        int unsigned l = $urandom_range(geo_lba_count - 2);
+        u_host.push_write(l >= target ? l + 1 : l);
+      end else begin
+        @(posedge clk_i);
+      end
+      if (cycle - start > 4000000) begin
+        tb_error($sformatf("power_cex_unc_journal: GC %s LBA 0x%h uncorrectable and its unit was %s reused",
+                           gc_uncorr_tag.exists(target) ? "read" : "never read", target,
+                           u_flash.uncorr_reused != 0 ? "" : "not"));
+        finish_test();
+      end
+    end
+    flush_and_wait();
+    power_cut("GC read the target uncorrectable, its old unit reused, flushed");
+    rebuild_and_check("rebuild after an uncorrectable mark");
+    if (map_snap[target] != PpaUncorrectable)
+      tb_error($sformatf("power_cex_unc_journal: LBA 0x%h maps to 0x%h after rebuild, the uncorrectable mark is lost",
+                         target, map_snap[target]));
+    report_power();
+  endtask
+
+  // Protocol model counterexample: write L, trim L, flush, and the write's program fails. The flush waits for the
+  // trim record, the re-placement is discarded, and after a cut L reads UNMAPPED.
+  task automatic test_power_cex_trim_record_flush();
+    int unsigned target = geo_lba_count / 2;
+    longint unsigned trims0, start;
+    bring_up();
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 0, 5, 0, 1);
+    flush_and_wait();
+    u_flash.force_fail_lba[target] = 1;
+    trims0 = u_host.done_count[HostTrim];
+    u_host.push_write(target);
+    u_host.push_trim(target, 1);
+    start = cycle;
+    while (u_host.done_count[HostTrim] == trims0) begin
+      @(posedge clk_i);
+      if (cycle - start > 200000) begin
+        tb_error("power_cex_trim_record_flush: the trim did not complete");
+        finish_test();
+      end
+    end
+    flush_and_wait();
+    if (u_flash.event_count("forced_program_fail") == 0)
+      tb_error("power_cex_trim_record_flush: the write's program had not failed when the flush completed");
+    power_cut("trim and flush behind a write whose program failed");
+    rebuild_and_check("rebuild after a trimmed, failed write");
+    if (map_snap[target] != PpaUnmapped)
+      tb_error($sformatf("power_cex_trim_record_flush: LBA 0x%h maps to 0x%h after rebuild, UNMAPPED is required",
+                         target, map_snap[target]));
+    report_power();
+  endtask
+
   task automatic run_power_test(input string name);
     case (name)
       "power_random_gc": test_power_random_gc();
@@ -684,6 +868,9 @@
       "power_gc_buffers": test_power_gc_buffers();
       "reset_rebuild_exact": test_reset_rebuild_exact();
       "power_format_cut": test_power_format_cut();
+      "power_prog_fail": test_power_prog_fail();
+      "power_cex_unc_journal": test_power_cex_unc_journal();
+      "power_cex_trim_record_flush": test_power_cex_trim_record_flush();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

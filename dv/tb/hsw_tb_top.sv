@@ -670,7 +670,7 @@ module hsw_tb_top
 
   // Precondition, then uniform random overwrite; write amplification against the model
   task automatic test_gc_steady();
-    longint unsigned host0, gc0, pad0, acc0, model_host, model_gc;
+    longint unsigned host0, gc0, pad0, other0, acc0, model_host, model_gc, model_meta;
     real wa_rtl, wa_model, diff;
     bring_up();
     for (int unsigned l = 0; l < geo_lba_count; l++) begin
@@ -685,6 +685,7 @@ module hsw_tb_top
     host0 = st_host_units;
     gc0 = st_gc_units;
     pad0 = st_pad_units;
+    other0 = st_other_units;
     acc0 = u_host.accepted_writes;
     wa_mark();
     for (int i = 0; i < int'(num_cmds); i++) begin
@@ -695,10 +696,16 @@ module hsw_tb_top
     wait_idle("steady overwrite");
     model_host = wa_host_units();
     model_gc = wa_gc_units();
-    wa_rtl = real'(st_host_units - host0 + st_gc_units - gc0 + st_pad_units - pad0) /
+
+    // every programmed unit on both sides: footers, journal, checkpoints and anchors too
+    model_meta = wa_footer_units() + wa_journal_units() + wa_ckpt_units() + wa_sys_pad_units();
+    wa_rtl = real'(st_host_units - host0 + st_gc_units - gc0 + st_pad_units - pad0 + st_other_units - other0) /
              real'(u_host.accepted_writes - acc0);
-    wa_model = real'(model_host + model_gc) / real'(model_host);
+    wa_model = real'(model_host + model_gc + model_meta) / real'(model_host);
     diff = (wa_rtl - wa_model) / wa_model;
+    $display("write amplification units: block host %0d GC %0d pad %0d footer, journal and checkpoint %0d; model host %0d GC %0d footer %0d journal %0d checkpoint %0d system pad %0d (%0d checkpoints)",
+             st_host_units - host0, st_gc_units - gc0, st_pad_units - pad0, st_other_units - other0, model_host,
+             model_gc, wa_footer_units(), wa_journal_units(), wa_ckpt_units(), wa_sys_pad_units(), wa_checkpoints());
     $display("write amplification: block %0.3f, model %0.3f, difference %0.1f%% (target within 5%%), model free minimum %0d",
              wa_rtl, wa_model, diff * 100.0, wa_free_min());
     if (st_gc_units == gc0) tb_error("gc_steady: GC relocated nothing in the measured window");
@@ -1383,6 +1390,7 @@ module hsw_tb_top
       "power_random_gc", "power_footer_gap", "power_anchor_before", "power_anchor_after", "power_rebuild_cut",
       "power_trim_ckpt", "power_sb_across_c", "power_skew_footer", "power_skew_fua", "power_seq_high",
       "power_gc_uncorr", "power_gc_buffers", "reset_rebuild_exact", "power_format_cut": run_power_test(test_name);
+      "power_prog_fail", "power_cex_unc_journal", "power_cex_trim_record_flush": run_power_test(test_name);
       "wear_level": test_wear_level();
       "refresh": test_refresh();
       "stats_exceptions": test_stats_exceptions();
