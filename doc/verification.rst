@@ -70,8 +70,16 @@ the test. Each rebuild's REBUILD_CYCLES is printed, and the test's last line lis
 At DONE, before CTRL.ENABLE, the testbench reads the map table that rebuild left in DRAM. Every entry must be
 unmapped, uncorrectable or the PPA of a programmed data unit whose spare names that LBA, no PPA may appear twice, and
 every mapped unit's bitmap bit must be set. The valid counters must equal both the bitmap popcounts and the number of
-map entries in each superblock. After ENABLE every LBA is read through the host port, and unless a program or erase
-ran meanwhile the PPA of each read must be the one in the map table.
+map entries in each superblock. After ENABLE every LBA is read through the host port. Unless a program ran
+meanwhile, the PPA of each read must be the one in the map table, and each superblock's valid counter must equal
+the number of reads from it that the reference model accepted. An erase alone does not stop these two checks,
+because it only takes superblocks without valid units. Both are skipped, with a line in the log, when a program
+ran or a read was a buffer hit. A scratch run that flipped one bitmap bit and copied one map entry onto a second LBA
+before the check (``power_format_cut``, not committed) failed on the counter, the bitmap bit and the shared PPA.
+
+With ``+power_debug`` the testbench lists, after each rebuild, every superblock's page-0 header as the dies stored
+it, its data units with their streams and sequence range, and the map-table entries that point into it.
+``+debug_lba=HEX`` lists every unit of one LBA on flash, the journal trims over it and the anchors.
 
 The reference model checks each of those reads against the rule of ``durability.rst``. For every LBA it keeps the
 versions that a rebuild may still return. The oldest of them (the floor) is the newest version acknowledged before
@@ -81,6 +89,9 @@ write before the flush was acknowledged before the flush arrived and the LBA saw
 is left. UNCORRECTABLE is allowed only for an LBA whose unit had a failure injected. The version read becomes the
 LBA's only version, and the checks of ordinary operation carry on from there. A cut during a rebuild, or before the
 read-back, keeps the same versions.
+
+Directed faults for these tests are set per LBA in the die model: the next program of a data unit of a listed LBA
+fails on its plane (``force_fail_lba``), or stores it uncorrectable (``force_uncorr_lba``).
 
 Cuts happen at a cycle drawn from the seed or at a named event of the die model:
 
@@ -163,6 +174,15 @@ Top-level tests
      - a reset without DRAM loss in mid-traffic after a flush, so half the LBAs must read exactly their flushed version
    * - ``power_format_cut``
      - a cut right after format, then a cut after 100 flushed writes
+   * - ``power_prog_fail``
+     - program failures at a drawn rate, a flush after the first failure above page 1, then a cut. The failed
+       plane's units below the retirement page must stay mapped and read back
+   * - ``power_cex_unc_journal``
+     - the model counterexample ``map_cex_unc_journal``: one LBA's unit is stored uncorrectable, GC reads it, a
+       flush, the unit is erased and programmed again, then a cut. The LBA must map to the uncorrectable value
+   * - ``power_cex_trim_record_flush``
+     - the model counterexample ``map_cex_trim_record_flush``: a write, a trim of its LBA, the write's program
+       failing, then a flush and a cut. The LBA must read UNMAPPED
    * - ``wear_level``, ``wear_level_nogap``
      - skewed overwrite with a cold region: the erase-count spread seen at the dies against WEAR_SPREAD + 2, ERASE_COUNT
        against the dies' own count, wear victims relocated to the cold stream and read back. Both are known failures
@@ -179,6 +199,27 @@ Top-level tests
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field
 
+Write-amplification model
+-------------------------
+
+``gc_steady`` compares all programmed units over host write units with the C model on the same command stream. The
+model places host, GC and cold units greedily as before, and it also writes what the durability chapter makes part
+of the same stream:
+
+* the footer of every superblock it closes, system superblocks included, as 4 x ceil(F/4) units for F = ceil(T/256),
+  because the last footer die-page is programmed only on the planes that hold footer units;
+* a journal unit for every 128 trim records, and a unit with the rest of its die-page padded when a flush, a FUA
+  write, a victim's erase or a checkpoint waits on records;
+* format's checkpoint and one every CKPT_INTERVAL host write units: the map table (ceil(LBA_COUNT x 4 / 4096)
+  units), 32 superblock-table units and 32 bad-block units, the last with the rest of its die-page padded, the record
+  with its die-page padded, and one anchor unit. The system superblocks closed before a checkpoint starts return to
+  the free pool when it ends;
+* the system stream's open and pre-opened superblocks, which format's checkpoint takes from the free pool.
+
+The model does not write pads that depend on timing (flush and FUA pads of data streams, the erase barrier's and
+the checkpoint's pads of idle streams), and it keeps no limit of one early journal unit in flight. The block's
+figure counts those pads, so they stay in the comparison as a difference the model does not explain.
+
 Unit benches
 ------------
 
@@ -194,9 +235,10 @@ Mutants and models
 ``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
 first draw, three more from the wear unit in the second), and ``make mutants`` runs each in a copy of the RTL against
 its test. The map-protocol models are described in
-``protocol_models.rst``. Their counterexamples that concern built parts are directed tests in the map bench. The rest
-(``map_cex_replace_*``, ``map_cex_trim_record_flush``, ``map_cex_unc_journal`` and the power-cut cases) wait for
-retirement, the journal and rebuild.
+``protocol_models.rst``. Their counterexamples that concern built parts are directed tests in the map bench, and
+``map_cex_unc_journal`` and ``map_cex_trim_record_flush`` are the top-level tests ``power_cex_unc_journal`` and
+``power_cex_trim_record_flush``. The rest (``map_cex_replace_*`` and the other power-cut cases) wait for
+retirement.
 
 Not covered yet
 ---------------

@@ -130,12 +130,23 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Power loss
 
-- Some cuts do not rebuild the exact map. `power_sb_across_c` (a superblock open across the checkpoint's `C`) reads
-  older versions than the last flush, `power_footer_gap` and `power_anchor_after` read UNMAPPED or an unflushed
-  version for some LBAs, `power_random_gc` trips the validity tracker's close assertion after a rebuild, and
-  `power_anchor_before`, `power_rebuild_cut`, `power_seq_high`, `power_gc_uncorr`, `power_gc_buffers` and
-  `reset_rebuild_exact` fail. Their causes are not found. The same tests passed in part on an earlier merge, so some
-  failures came with the last merges of the checkpoint, rebuild and failure work.
+- Some cuts do not rebuild the exact map. The third superblock that each stream is granted after format carries
+  previous superblock 0xFFF instead of the second one, so rebuild's chain stops there and the first two superblocks
+  of the host, GC and system streams are not replayed (`power_footer_gap`, `power_sb_across_c`,
+  `power_anchor_after`, `reset_rebuild_exact`). The chain also ends at a superblock that GC has erased, which
+  drops every older superblock of the stream that still holds records above `C` (`power_seq_high`). During some
+  rebuilds the validity tracker's CloseOfOpenSuperblock assertion fires and the last superblock (GEO_BLOCKS - 1)
+  keeps a valid count of 0 (`power_seq_high`, `power_cex_unc_journal`). `power_random_gc`, `power_anchor_before`,
+  `power_rebuild_cut`, `power_gc_uncorr` and `power_gc_buffers` fail too, and their causes have not been traced
+  beyond the same symptoms. `power_prog_fail` stops before its cut because of the partial program-failure
+  handling, and `power_cex_trim_record_flush` also trips the reference model's rule on releasing the buffer of a
+  discarded re-placement.
+- The durability chapter states that a superblock is replayed when its open sequence is at or above `C`, but orders
+  each stream only by walking links back from its newest superblock, so the two rules disagree once a superblock in
+  the middle of a chain has been erased.
+- The power-loss rule of the durability chapter names the versions of writes accepted after the last completed
+  flush. A write accepted before the flush arrived and acknowledged after it can also come back, and the reference
+  model allows it.
 - The durability chapter (`doc/durability.rst`) was written after the design review and has had no review of its own.
 
 ### Targets missed
