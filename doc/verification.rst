@@ -47,6 +47,11 @@ The checkers enforce the rules of the requirements.
   may sit in the footer area. Journal, checkpoint, footer and anchor units must come from DRAM.
 * The header slices in page 0 must agree across the planes, dies and programs of a superblock, ``aux`` must be zero
   elsewhere, and every data unit's sequence must lie above its superblock's open sequence.
+* In ``power_header_links``, a new header's previous-superblock link must name the superblock whose header the
+  same stream wrote last since format or rebuild began, or 0xFFF for the stream's first one. A stream writes its
+  page-0 headers in grant order, so this is the link the durability chapter asks for. The other tests count these
+  links but do not check them, because the fault it finds would fail every test that fills three superblocks of
+  one stream, and rebuild only depends on the links in the power-cut tests, which check the map itself.
 * A journal unit must hold records of known types in sequence order with empty words only at its end, its spare must
   carry the last record's sequence, a trim record must match a trim the front end sent and an uncorrectable record
   an LBA that GC read uncorrectable.
@@ -174,6 +179,9 @@ Top-level tests
      - a reset without DRAM loss in mid-traffic after a flush, so half the LBAs must read exactly their flushed version
    * - ``power_format_cut``
      - a cut right after format, then a cut after 100 flushed writes
+   * - ``power_header_links``
+     - the previous-superblock link of every header written by every stream, through four superblocks of host data,
+       a cut, a rebuild and more traffic
    * - ``power_prog_fail``
      - program failures at a drawn rate, a flush after the first failure above page 1, then a cut. The failed
        plane's units below the retirement page must stay mapped and read back

@@ -301,6 +301,31 @@ module hsw_tb_flash
     footers_checked++;
   endfunction
 
+  // Previous-superblock links: each stream's page-0 headers come in grant order, so a new header must name the
+  // superblock whose header the same stream wrote last since format or rebuild began, or 0xFFF for its first one.
+  // Checked only where check_links is set (the power-cut tests).
+  bit check_links = 0;
+  int unsigned link_last[4];
+  bit link_seen[4];
+  longint unsigned links_checked = 0;
+  longint unsigned links_bad = 0;
+
+  function automatic void chain_restart();
+    for (int i = 0; i < 4; i++) link_seen[i] = 0;
+  endfunction
+
+  function automatic void check_link(int unsigned block, stream_e stream, sb_header_t hdr);
+    int unsigned want = link_seen[stream] ? link_last[stream] : 12'hFFF;
+    links_checked++;
+    if (check_links && hdr.prev_sb != want) begin
+      links_bad++;
+      tb_error($sformatf("flash: header of superblock %0d (stream %s, open 0x%h) names previous superblock %0d, the stream's last header was in %0d",
+                         block, stream.name(), hdr.open_seq, hdr.prev_sb, want));
+    end
+    link_seen[stream] = 1;
+    link_last[stream] = block;
+  endfunction
+
   // Header slices in page 0 agree across planes, dies and programs of one superblock; aux is zero elsewhere; data
   // sequence numbers lie above the open sequence
   function automatic void check_header_slices(fop_hdr_t h, const ref die_op_t op);
@@ -322,8 +347,14 @@ module hsw_tb_flash
       if (seen.zero != '0)
         tb_error($sformatf("flash: header of superblock %0d on die %0d plane %0d has bits 95:92 set (%s)", h.block, h.die,
                            p, hdr_str(h)));
-      if (!sb_header.exists(h.block)) sb_header[h.block] = seen;
-      else if (sb_header[h.block] != seen)
+      if (!sb_header.exists(h.block)) begin
+        sb_header[h.block] = seen;
+        for (int k = 0; k < op.nunits; k++)
+          if (unit_index(h.unit_mask, k) / 4 == p) begin
+            check_link(h.block, op.units[k].spare.stream, seen);
+            break;
+          end
+      end else if (sb_header[h.block] != seen)
         tb_error($sformatf("flash: header of superblock %0d on die %0d plane %0d is 0x%h, an earlier page 0 of it carried 0x%h",
                            h.block, h.die, p, bits, sb_header[h.block]));
     end

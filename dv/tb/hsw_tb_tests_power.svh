@@ -79,6 +79,7 @@
       reg_write(RegSeqInitHi, seq_init[63:32]);
     end
     wa_durability(ckpt_interval, journal_units != 0);
+    u_flash.chain_restart();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -471,8 +472,8 @@
   function automatic void report_power();
     string list = "";
     foreach (rebuild_cycles[i]) list = {list, $sformatf(" %0d", rebuild_cycles[i])};
-    $display("power: %0d cuts, REBUILD_CYCLES per rebuild:%s; footers checked %0d", cut_count, list,
-             u_flash.footers_checked);
+    $display("power: %0d cuts, REBUILD_CYCLES per rebuild:%s; footers checked %0d, header links checked %0d (%0d wrong)",
+             cut_count, list, u_flash.footers_checked, u_flash.links_checked, u_flash.links_bad);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -852,6 +853,24 @@
     report_power();
   endtask
 
+  // Previous-superblock links of every stream, through several superblocks per stream, a cut and a rebuild
+  task automatic test_power_header_links();
+    int unsigned sb_units;
+    bring_up();
+    u_flash.check_links = 1;
+    sb_units = u_flash.row_units_of(2) * geo_pages;
+    fill_all();
+    random_traffic(4 * sb_units, geo_lba_count, 85, 5, 2, 4, 4, 8);
+    flush_and_wait();
+    power_cut("after at least four superblocks of host data");
+    rebuild_and_check("rebuild after the header walk");
+    random_traffic(4 * sb_units, geo_lba_count, 85, 5, 2, 4, 4, 8);
+    wait_idle("traffic after the rebuild");
+    $display("power_header_links: %0d header links checked, %0d wrong", u_flash.links_checked, u_flash.links_bad);
+    if (u_flash.links_checked < 8) tb_error("power_header_links: fewer than 8 headers were written");
+    report_power();
+  endtask
+
   task automatic run_power_test(input string name);
     case (name)
       "power_random_gc": test_power_random_gc();
@@ -871,6 +890,7 @@
       "power_prog_fail": test_power_prog_fail();
       "power_cex_unc_journal": test_power_cex_unc_journal();
       "power_cex_trim_record_flush": test_power_cex_trim_record_flush();
+      "power_header_links": test_power_header_links();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -99,7 +99,7 @@ not show that the design closes at 450 MHz.
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, and cuts around footers and FUA writes on skewed dies; fails for several other cuts (see known issues) | `power_format_cut`, `power_trim_ckpt`, `power_skew_footer`, `power_skew_fua` |
-| rebuild time (2 channels of 2 dies, 16 to 32 blocks of 4 to 8 pages) | 31,061 to 58,401 cycles from START to the end of rebuild's checkpoint | `power_format_cut`, `power_footer_gap`, `power_anchor_after` |
+| rebuild time (2 channels of 2 dies), in the passing power-cut tests | 31,061 and 33,889 cycles at 16 blocks of 8 pages, 41,455 to 41,857 at 24 blocks of 8 pages, 48,407 to 48,679 at 48 blocks of 4 pages, 114,575 at 96 blocks of 4 pages, from START to the end of rebuild's checkpoint | `power_format_cut`, `power_skew_fua`, `power_skew_footer`, `power_trim_ckpt` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare, before the durability units joined | `make synth` |
 | the same, timed | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (`doc/synthesis.rst`), before the durability units joined | `make sta` |
 
