@@ -40,7 +40,8 @@ The checkers enforce the rules of the requirements.
 * Valid counters equal the valid units seen at read-back (``counts_vs_map``, through the observability points that
   ``interface.rst`` names, since the counters are not visible at the ports).
 * Valid counters equal the popcounts of the bitmaps in DRAM, read by the documented layout, at the end of every test
-  in which GC ran, once GC is idle.
+  in which GC ran, once GC is idle. When GC is still busy after the final flush, the testbench looks again after the
+  read-back, and only then skips the comparison with a line in the log.
 * Footers are checked as they are programmed. Every footer entry must equal the spare of its slot, entries past the
   last slot must be zero, the footer's close sequence must not be below a data sequence of its superblock, and a
   footer die-page may start only when every data die-page of the superblock has returned its status. No data unit
@@ -226,7 +227,10 @@ of the same stream:
 
 The model does not write pads that depend on timing (flush and FUA pads of data streams, the erase barrier's and
 the checkpoint's pads of idle streams), and it keeps no limit of one early journal unit in flight. The block's
-figure counts those pads, so they stay in the comparison as a difference the model does not explain.
+figure counts those pads, so they stay in the comparison as a difference the model does not explain. In the last
+run of ``make test TESTS=gc_steady`` the block wrote 19,993 host, 45,852 GC, 475 pad and 260 footer units for
+20,000 host writes (3.329), and the model 20,000 host, 47,003 GC and 268 footer units (3.364). Before the model held
+the system stream's superblocks and wrote the footers, it gave 2.966.
 
 Unit benches
 ------------
@@ -256,3 +260,7 @@ Not covered yet
 * The flat-throughput runs at 7%, at 28% and through the change from 28% to 7% over-provisioning.
 * Line and branch coverage, SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
 * Reads answered BUFFER_HIT are left out of the end-of-test uniqueness check, because no PPA is seen for them.
+* After a cut the reference model judges every LBA on its own. It does not check that a trim comes back whole or
+  not at all, nor that the versions that come back are those of a prefix of the command stream.
+* The valid counters are compared with the model's reads after a cut only when GC programmed nothing during the
+  read-back. On small geometries GC often runs right after a rebuild, and the comparison is then skipped.

@@ -91,7 +91,7 @@ not show that the design closes at 450 MHz.
 |---|---|---|
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.53 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2: missed | `map_throughput_gc` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages) | block 3.316, model 2.966, 11.8% above: missed (before the durability units joined, block 2.888 against 2.922) | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 3.329, model 3.364, 1.0% below (before the model wrote the durability units: block 3.316 without footers, journal and checkpoint units, model 2.966) | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve: missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve: missed | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.309 of the mean, free pool at the reserve: missed | `flat_28_to_7` |
@@ -103,8 +103,9 @@ not show that the design closes at 450 MHz.
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare, before the durability units joined | `make synth` |
 | the same, timed | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (`doc/synthesis.rst`), before the durability units joined | `make sta` |
 
-The write-amplification figures of `flat_7` and the pre-durability `gc_steady` were taken by the watermark work on
-its own branch. `gc_steady` now includes journal, checkpoint and footer programs, which the C model does not write.
+The write-amplification figure of `flat_7` was taken by the watermark work on its own branch. In `gc_steady` both
+sides count footers, journal units, checkpoints and anchors, and the model holds the system stream's two superblocks
+out of the pool as the durability chapter does (`doc/verification.rst` lists what the model writes).
 
 ## Known issues
 
@@ -151,9 +152,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Targets missed
 
-- Write amplification is 11.8% above the C model (`gc_steady`). The block now programs journal units, checkpoints
-  (the whole map table every CKPT_INTERVAL host units), footers and pads, and the C model writes none of them. Before
-  the durability units joined, the block was 1.2% below the model on the same test.
 - With GC running (`map_throughput_gc`) the block accepts one command per 12.5 cycles, not 8. Host writes wait for
   credits that GC earns at about 0.085 relocations per cycle. The dies are busy under a third of the time, so the
   limit is the relocation pipeline's latency with 128 slots (about 750 cycles each).
