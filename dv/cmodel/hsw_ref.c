@@ -1166,6 +1166,8 @@ void wa_trim(uint32_t lba, uint32_t count) {
 }
 
 void wa_flush(void) {
+  /* the command checks also run without the placement model */
+  if (!wa.sb) return;
   wa_prepare();
   wa_journal_wait();
 }

@@ -105,8 +105,24 @@ module hsw_tb_dram
   endfunction
 
   // Contents are lost, and writes still in the pipe never land
+  bit cut_pending = 0;
+
   function automatic void power_cut();
     dram_power_cut();
+    cut_pending = 1;
+  endfunction
+
+  // A reset of the block alone leaves the DRAM running, so bursts whose data it has taken still land
+  function automatic void land_pending();
+    while (wr_pend.size() > 0) begin
+      burst_t b = wr_pend.pop_front();
+      for (int i = 0; i < int'(b.beats); i++) begin
+        wbeat_t wb = wr_data.pop_front();
+        logic [AxiDataWidth-1:0] old = peek(wb.addr);
+        for (int k = 0; k < AxiStrbWidth; k++) if (wb.strb[k]) old[k*8+:8] = wb.data[k*8+:8];
+        dram_poke(wb.addr, old);
+      end
+    end
   endfunction
 
   function automatic void check_burst(string chan, axi_ax_t ax);
@@ -134,6 +150,8 @@ module hsw_tb_dram
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      if (!cut_pending) land_pending();
+      cut_pending = 0;
       axi_awready_o <= 1'b0;
       axi_wready_o <= 1'b0;
       axi_arready_o <= 1'b0;

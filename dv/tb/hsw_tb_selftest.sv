@@ -352,6 +352,17 @@ module hsw_tb_selftest;
     errors_expected = 0;
     if (expected_hits < 2) tb_error("selftest: a program into a torn block or page went unnoticed");
 
+    // DRAM across a reset: a burst whose data was taken lands, unless the reset is a power cut
+    axi_write(8'd1, 64'h8_0000, 2);
+    pulse_reset();
+    if (dram_peek(64'h8_0000) != shadow[64'h8_0000>>5] || dram_peek(64'h8_0020) != shadow[(64'h8_0020)>>5])
+      tb_error("selftest: a DRAM write taken before a reset of the block did not land");
+    axi_write(8'd2, 64'h9_0000, 1);
+    @(posedge clk_i);
+    u_dram.power_cut();
+    pulse_reset();
+    if (dram_peek(64'h9_0000) == shadow[64'h9_0000>>5]) tb_error("selftest: a DRAM write landed after a power cut");
+
     // Durability rule: a version older than the last completed flush is refused, a newer one taken
     ref_reset(64);
     ref_cmd_send(10, 1, 0, 5, 1, {32'd5, 32'd1});

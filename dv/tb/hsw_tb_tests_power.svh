@@ -253,8 +253,8 @@
     int unsigned choices;
     @(negedge clk_i);
     choices = ref_power_cut();
-    rst_ni = 1'b0;
     if (!keep_dram) u_dram.power_cut();
+    rst_ni = 1'b0;
     cut_count++;
     $display("[%0d] %s %0d (%s): %0d host commands dropped, %0d LBAs may read more than one version",
              cycle, keep_dram ? "reset" : "power cut", cut_count, why, open_cmds, choices);
