@@ -134,12 +134,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Some cuts do not rebuild the exact map. The third superblock that each stream is granted after format carries
   previous superblock 0xFFF instead of the second one, so rebuild's chain stops there and the first two superblocks
   of the host, GC and system streams are not replayed (`power_footer_gap`, `power_sb_across_c`,
-  `power_anchor_after`, `power_anchor_before`, `reset_rebuild_exact`, `power_header_links`). The chain also ends at
-  a superblock that GC has erased, which drops every older superblock of the stream that still holds records above
-  `C` (`power_seq_high`, `power_rebuild_cut`). During some rebuilds the validity tracker's CloseOfOpenSuperblock
+  `power_anchor_after`, `power_anchor_before`, `power_gc_buffers`, `reset_rebuild_exact`, `power_header_links`).
+  The chain also ends at a superblock that GC has erased, which drops every older superblock of the stream that
+  still holds records above `C` (`power_seq_high`, `power_rebuild_cut`). During some rebuilds the validity tracker's CloseOfOpenSuperblock
   assertion fires and the last superblock (GEO_BLOCKS - 1) keeps a valid count of 0 (`power_seq_high`,
-  `power_cex_unc_journal`). `power_random_gc`, `power_gc_uncorr` and `power_gc_buffers` fail too, and their causes
-  have not been traced beyond the same symptoms. `power_prog_fail` stops before its cut because of the partial program-failure
+  `power_cex_unc_journal`). `power_random_gc` and `power_gc_uncorr` fail too, and their causes have not been traced
+  beyond the same symptoms. `power_prog_fail` stops before its cut because of the partial program-failure
   handling, and `power_cex_trim_record_flush` also trips the reference model's rule on releasing the buffer of a
   discarded re-placement.
 - The durability chapter states that a superblock is replayed when its open sequence is at or above `C`, but orders
