@@ -136,12 +136,13 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   of the host, GC and system streams are not replayed (`power_footer_gap`, `power_sb_across_c`,
   `power_anchor_after`, `power_anchor_before`, `power_gc_buffers`, `reset_rebuild_exact`, `power_header_links`).
   The chain also ends at a superblock that GC has erased, which drops every older superblock of the stream that
-  still holds records above `C` (`power_seq_high`, `power_rebuild_cut`). During some rebuilds the validity tracker's CloseOfOpenSuperblock
-  assertion fires and the last superblock (GEO_BLOCKS - 1) keeps a valid count of 0 (`power_seq_high`,
-  `power_cex_unc_journal`). `power_random_gc` and `power_gc_uncorr` fail too, and their causes have not been traced
-  beyond the same symptoms. `power_prog_fail` stops before its cut because of the partial program-failure
-  handling, and `power_cex_trim_record_flush` also trips the reference model's rule on releasing the buffer of a
-  discarded re-placement.
+  still holds records above `C` (`power_seq_high`, `power_rebuild_cut`, `power_gc_uncorr`). During some rebuilds
+  the validity tracker's CloseOfOpenSuperblock assertion fires and the last superblock (GEO_BLOCKS - 1) keeps a
+  valid count of 0 (`power_seq_high`, `power_gc_uncorr`, `power_cex_unc_journal`), and in `power_gc_uncorr` the
+  superblock manager's victim queue overflows after the rebuild. `power_random_gc` fails with the same symptoms,
+  traced no further. `power_prog_fail` stops before its cut because of the partial program-failure handling, and
+  `power_cex_trim_record_flush` also trips the reference model's rule on releasing the buffer of a discarded
+  re-placement.
 - The durability chapter states that a superblock is replayed when its open sequence is at or above `C`, but orders
   each stream only by walking links back from its newest superblock, so the two rules disagree once a superblock in
   the middle of a chain has been erased.
