@@ -139,8 +139,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   still holds records above `C` (`power_seq_high`, `power_rebuild_cut`, `power_gc_uncorr`). During some rebuilds
   the validity tracker's CloseOfOpenSuperblock assertion fires and the last superblock (GEO_BLOCKS - 1) keeps a
   valid count of 0 (`power_seq_high`, `power_gc_uncorr`, `power_cex_unc_journal`), and in `power_gc_uncorr` the
-  superblock manager's victim queue overflows after the rebuild. `power_random_gc` is listed with the same
-  assertion and was not run again on this branch. `power_prog_fail` stops before its cut because of the partial program-failure handling, and
+  superblock manager's victim queue overflows after the rebuild. In `power_random_gc` (seed 40) the last
+  superblock is then erased with 219 mapped units in it. `power_prog_fail` stops before its cut because of the partial program-failure handling, and
   `power_cex_trim_record_flush` also trips the reference model's rule on releasing the buffer of a discarded
   re-placement.
 - The durability chapter states that a superblock is replayed when its open sequence is at or above `C`, but orders
