@@ -106,6 +106,11 @@ module hsw_tb_flash
   bit uncorr_erased[int unsigned];
   longint unsigned uncorr_reused = 0;
 
+  // Directed faults of the power-cut tests: the next program of a data unit of a listed LBA fails on that unit's
+  // plane, or stores the unit uncorrectable. Each entry is used once.
+  bit force_fail_lba[int unsigned];
+  bit force_uncorr_lba[int unsigned];
+
   // Named events for directed power cuts, and the highest data sequence number programmed
   longint unsigned events[string];
   int unsigned last_full_block;
@@ -296,6 +301,31 @@ module hsw_tb_flash
     footers_checked++;
   endfunction
 
+  // Previous-superblock links: each stream's page-0 headers come in grant order, so a new header must name the
+  // superblock whose header the same stream wrote last since format or rebuild began, or 0xFFF for its first one.
+  // Checked only where check_links is set (the power-cut tests).
+  bit check_links = 0;
+  int unsigned link_last[4];
+  bit link_seen[4];
+  longint unsigned links_checked = 0;
+  longint unsigned links_bad = 0;
+
+  function automatic void chain_restart();
+    for (int i = 0; i < 4; i++) link_seen[i] = 0;
+  endfunction
+
+  function automatic void check_link(int unsigned block, stream_e stream, sb_header_t hdr);
+    int unsigned want = link_seen[stream] ? link_last[stream] : 12'hFFF;
+    links_checked++;
+    if (check_links && hdr.prev_sb != want) begin
+      links_bad++;
+      tb_error($sformatf("flash: header of superblock %0d (stream %s, open 0x%h) names previous superblock %0d, the stream's last header was in %0d",
+                         block, stream.name(), hdr.open_seq, hdr.prev_sb, want));
+    end
+    link_seen[stream] = 1;
+    link_last[stream] = block;
+  endfunction
+
   // Header slices in page 0 agree across planes, dies and programs of one superblock; aux is zero elsewhere; data
   // sequence numbers lie above the open sequence
   function automatic void check_header_slices(fop_hdr_t h, const ref die_op_t op);
@@ -317,8 +347,14 @@ module hsw_tb_flash
       if (seen.zero != '0)
         tb_error($sformatf("flash: header of superblock %0d on die %0d plane %0d has bits 95:92 set (%s)", h.block, h.die,
                            p, hdr_str(h)));
-      if (!sb_header.exists(h.block)) sb_header[h.block] = seen;
-      else if (sb_header[h.block] != seen)
+      if (!sb_header.exists(h.block)) begin
+        sb_header[h.block] = seen;
+        for (int k = 0; k < op.nunits; k++)
+          if (unit_index(h.unit_mask, k) / 4 == p) begin
+            check_link(h.block, op.units[k].spare.stream, seen);
+            break;
+          end
+      end else if (sb_header[h.block] != seen)
         tb_error($sformatf("flash: header of superblock %0d on die %0d plane %0d is 0x%h, an earlier page 0 of it carried 0x%h",
                            h.block, h.die, p, bits, sb_header[h.block]));
     end
@@ -809,6 +845,20 @@ module hsw_tb_flash
           retired[block_key(h.block, h.die, p)] = 1;
         end
       end
+      // directed program failure
+      for (int k = 0; k < op.nunits; k++) begin
+        int unsigned u = unit_index(h.unit_mask, k);
+        spare_t sp = op.units[k].spare;
+        if (sp.stype != SpareData || !force_fail_lba.exists(sp.lba) || failed[u/4]) continue;
+        force_fail_lba.delete(sp.lba);
+        failed[u/4] = 1;
+        prog_fail_log.push_back({2'(u / 4), 6'(h.die), 12'(h.block), 10'(h.page)});
+        plane_res[u/4] = FopProgramFail;
+        overall = FopProgramFail;
+        retired[block_key(h.block, h.die, u / 4)] = 1;
+        note("forced_program_fail");
+      end
+
       for (int k = 0; k < op.nunits; k++) begin
         int unsigned u = unit_index(h.unit_mask, k);
         int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
@@ -835,6 +885,12 @@ module hsw_tb_flash
         if (uncorr_rate != 0 && fail_hash(fail_seed + 7, ppa, 0) % uncorr_rate == 0) begin
           cell_uncorrectable[ppa] = 1;
           if (sp.stype == SpareData) ref_uncorrectable(sp.lba);
+        end
+        if (sp.stype == SpareData && force_uncorr_lba.exists(sp.lba)) begin
+          force_uncorr_lba.delete(sp.lba);
+          cell_uncorrectable[ppa] = 1;
+          ref_uncorrectable(sp.lba);
+          note("forced_uncorrectable");
         end
         case (sp.stype)
           SpareData: begin
