@@ -29,6 +29,7 @@
     fail_seen.delete();
     fail_overflow = 0;
     exc_peak = 0;
+    exc_dropped = 0;
     exc_handler_on = 1;
   endtask
 
@@ -43,6 +44,8 @@
   task automatic fail_check(input string name, input bit need_replace = 1);
     logic [27:0] prog_exc[$];
     logic [27:0] erase_exc[$];
+    logic [27:0] retire_exc[$];
+    logic [27:0] retire_want[$];
     logic [31:0] fc;
     longint unsigned value;
     drain_exceptions(fail_seen, fail_overflow);
@@ -50,6 +53,7 @@
     foreach (fail_seen[k]) begin
       if (fail_seen[k][31:28] == ExcProgramFail) prog_exc.push_back(fail_seen[k][27:0]);
       else if (fail_seen[k][31:28] == ExcEraseFail) erase_exc.push_back(fail_seen[k][27:0]);
+      else if (fail_seen[k][31:28] == ExcRetired) retire_exc.push_back(fail_seen[k][27:0]);
       else if (fail_seen[k][31:28] != ExcReserveUsed || prog_fail_log.size() + erase_fail_log.size() == 0)
         tb_error($sformatf("%s: unexpected exception 0x%h", name, fail_seen[k]));
     end
@@ -61,7 +65,8 @@
 
     // exception 2 per failed program and 3 per failed erase (interface.rst, Exceptions)
     if (fail_overflow)
-      tb_error($sformatf("%s: the exception queue overflowed although the handler popped it at every interrupt", name));
+      tb_error($sformatf("%s: the exception queue overflowed and dropped %0d entries although the handler popped it at every interrupt",
+                         name, exc_dropped));
     if (!same_infos(prog_exc, u_flash.prog_fail_ops))
       tb_error($sformatf("%s: %0d program-failure exceptions for %0d failed programs, or their die, block and page differ",
                          name, prog_exc.size(), u_flash.prog_fail_ops.size()));
@@ -69,11 +74,20 @@
       tb_error($sformatf("%s: %0d erase-failure exceptions for %0d failed erases, or their die and block differ", name,
                          erase_exc.size(), u_flash.erase_fail_ops.size()));
 
+    // exception 9 per plane retired after a program failure: {4'b0, planes, die, 2'b0, block}
+    foreach (prog_fail_log[i])
+      if (prog_fail_log[i][21:10] >= 2)
+        retire_want.push_back({4'b0, 4'(1 << prog_fail_log[i][29:28]), prog_fail_log[i][27:22], 2'b0,
+                               prog_fail_log[i][21:10]});
+    if (!same_infos(retire_exc, retire_want))
+      tb_error($sformatf("%s: %0d plane-retired exceptions for %0d planes retired, or their plane, die and block differ",
+                         name, retire_exc.size(), retire_want.size()));
+
     // statistics 23 to 25
     read_stat(StatRetirements, value);
-    if (value != prog_fail_log.size())
+    if (value != retire_want.size())
       tb_error($sformatf("%s: %0d planes retired after a program failure (counter 23), %0d planes failed", name, value,
-                         prog_fail_log.size()));
+                         retire_want.size()));
     read_stat(StatProgramFails, value);
     if (value != u_flash.prog_fail_ops.size())
       tb_error($sformatf("%s: %0d failed programs counted (counter 24), the dies failed %0d", name, value,

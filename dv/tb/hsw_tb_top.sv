@@ -908,6 +908,7 @@ module hsw_tb_top
   logic [31:0] exc_log[$];
   bit exc_overflow = 0;
   int unsigned exc_peak = 0;
+  int unsigned exc_dropped = 0;
 
   task automatic exc_pop_all();
     logic [31:0] st, data;
@@ -916,6 +917,7 @@ module hsw_tb_top
     for (int unsigned n = 0; n < limit; n++) begin
       reg_read(RegExcStatus, st);
       if (st[31]) exc_overflow = 1;
+      exc_dropped += st[23:16];
       if (st[7:0] > exc_peak) exc_peak = st[7:0];
       // entries only leave by our own pops, so a nonzero count holds irq_o high
       if (st[7:0] != 0 && !irq) tb_error($sformatf("exceptions: irq_o is low with %0d entries queued", st[7:0]));
