@@ -52,15 +52,28 @@
     if (hi - lo > mon_spread_max) mon_spread_max = hi - lo;
   endfunction
 
+  // A superblock erase is counted at its first die in use that still has an erasable plane of the block, since a
+  // die whose block failed is no longer erased
+  function automatic bit mon_counting_die(int unsigned block, int unsigned die);
+    for (int d = 0; d < NumDies; d++) begin
+      if (!u_flash.die_in_use(d)) continue;
+      for (int p = 0; p < NumPlanes; p++) begin
+        int unsigned key = block_key(block, d, p);
+        if (!bad_block.exists(key) && !u_flash.erase_bad.exists(key) && !u_flash.retired.exists(key)) return d == die;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic void mon_request(fop_hdr_t h);
     if (h.opcode == FopErase) begin
       mon_reads[h.block] = 0;
       mon_erase_at[h.block] = cycle;
       // an anchor switch erases one block of an anchor superblock, and a checkpoint releases closed system
       // superblocks by erase without a victim pick (durability.rst, Checkpoints, step 9)
-      if (h.die == 0 && h.block < 2) begin
-        mon_anchor_erases++;
-      end else if (h.die == 0) begin
+      if (h.block < 2) begin
+        if (mon_counting_die(h.block, h.die)) mon_anchor_erases++;
+      end else if (mon_counting_die(h.block, h.die)) begin
         mon_rounds[h.block] = (mon_rounds.exists(h.block) ? mon_rounds[h.block] : 0) + 1;
         mon_rounds_total++;
         if (u_flash.block_stream.exists(h.block) && u_flash.block_stream[h.block] == StreamSys) mon_sys_releases++;
