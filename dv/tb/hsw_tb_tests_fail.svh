@@ -40,6 +40,19 @@
     return a == b;
   endfunction
 
+  // The infos one list holds more often than the other
+  function automatic void show_info_diff(input string what, input logic [27:0] got[$], input logic [27:0] want[$]);
+    int got_n[logic [27:0]];
+    int want_n[logic [27:0]];
+    foreach (got[i]) got_n[got[i]] = (got_n.exists(got[i]) ? got_n[got[i]] : 0) + 1;
+    foreach (want[i]) want_n[want[i]] = (want_n.exists(want[i]) ? want_n[want[i]] : 0) + 1;
+    foreach (want_n[v])
+      if (!got_n.exists(v) || got_n[v] != want_n[v])
+        $display("%s: info 0x%h expected %0d times, seen %0d times", what, v, want_n[v], got_n.exists(v) ? got_n[v] : 0);
+    foreach (got_n[v])
+      if (!want_n.exists(v)) $display("%s: info 0x%h seen %0d times, never expected", what, v, got_n[v]);
+  endfunction
+
   // Exceptions and statistics of the failures against the flash model's own record, and re-placements answered
   task automatic fail_check(input string name, input bit need_replace = 1);
     logic [27:0] prog_exc[$];
@@ -67,21 +80,27 @@
     if (fail_overflow)
       tb_error($sformatf("%s: the exception queue overflowed and dropped %0d entries although the handler popped it at every interrupt",
                          name, exc_dropped));
-    if (!same_infos(prog_exc, u_flash.prog_fail_ops))
+    if (!same_infos(prog_exc, u_flash.prog_fail_ops)) begin
       tb_error($sformatf("%s: %0d program-failure exceptions for %0d failed programs, or their die, block and page differ",
                          name, prog_exc.size(), u_flash.prog_fail_ops.size()));
-    if (!same_infos(erase_exc, u_flash.erase_fail_ops))
+      show_info_diff("program failure", prog_exc, u_flash.prog_fail_ops);
+    end
+    if (!same_infos(erase_exc, u_flash.erase_fail_ops)) begin
       tb_error($sformatf("%s: %0d erase-failure exceptions for %0d failed erases, or their die and block differ", name,
                          erase_exc.size(), u_flash.erase_fail_ops.size()));
+      show_info_diff("erase failure", erase_exc, u_flash.erase_fail_ops);
+    end
 
     // exception 9 per plane retired after a program failure: {4'b0, planes, die, 2'b0, block}
     foreach (prog_fail_log[i])
       if (prog_fail_log[i][21:10] >= 2)
         retire_want.push_back({4'b0, 4'(1 << prog_fail_log[i][29:28]), prog_fail_log[i][27:22], 2'b0,
                                prog_fail_log[i][21:10]});
-    if (!same_infos(retire_exc, retire_want))
+    if (!same_infos(retire_exc, retire_want)) begin
       tb_error($sformatf("%s: %0d plane-retired exceptions for %0d planes retired, or their plane, die and block differ",
                          name, retire_exc.size(), retire_want.size()));
+      show_info_diff("plane retired", retire_exc, retire_want);
+    end
 
     // statistics 23 to 25
     read_stat(StatRetirements, value);
