@@ -238,12 +238,14 @@ on an exception-queue overflow, and checks that every re-placement CAS was answe
        equal the superblocks that reached the threshold, and the data reads back
    * - ``stats_exceptions``, ``dram_error``
      - every statistic against the front end's, dies' and DRAM model's own counts, and every exception by code, with
-       erase failures, uncorrectable units and DRAM error responses injected. Map hits and misses are only checked to
+       erase failures, uncorrectable units and DRAM error responses injected. Victims are compared with the erases
+       after format less the checkpoint releases of system superblocks. Map hits and misses are only checked to
        cover the host map ops. The throttle counter is compared with the testbench's count of enabled cycles in which
        the block's own count of credits (granted less writes accepted) is zero and none is granted, within four cycles
        per write of CTRL.ENABLE
    * - ``format_twice``
-     - a second FORMAT without a reset, then traffic and a full read-back. A known failure
+     - a second FORMAT without a reset, then traffic and a full read-back. The statistics are not cleared by a
+       format, so the unit counts carry on
    * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``, ``power_format_cut_*``
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the

@@ -118,14 +118,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Features not complete
 
-- Program-failure handling is partial. The units of a failed die-page are re-placed by conditional update and the
-  plane is recorded in the bad-block table and the journal, but the failed plane is not dropped from the rest of its
-  open superblock, so later die-pages of that die are still programmed on the failed block. Both durability
-  watermarks are held while any failure is handled. There is no retirement exception, the reserve is not limited to
-  failure handling, and a failed footer die-page is not re-placed (`program_fail_stripe`, `fail_later_pages`,
-  `fail_gc_program`, `fail_flush_waits`, `fail_overwrite_trim`, `fail_pad`, `fail_system`, `fail_die_block` fail).
-  When a die loses every plane of its block, the host durability watermark stops and the block hangs
-  (`fail_die_block`).
+- Program-failure handling has open faults. After GC program failures the superblock manager's StateChangeLegal
+  assertion fires and an erase destroys the only copy of mapped data (`fail_gc_program`), plane-retired exceptions
+  can go missing while counter 23 counts the plane (`fail_system`, `fail_flush_waits`), and when a die loses every
+  plane of its block the host durability watermark stops and the block hangs (`fail_die_block`).
 - The credit meter's input for journal, checkpoint and footer units is tied to the pad lane, so those units are not
   charged to the host.
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
@@ -176,8 +172,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The two anchor superblocks and the system stream's open and pre-opened superblocks come out of the same pool as
   data. On the small geometries of several tests (16 to 48 blocks) GC then relocates without freeing or the host gets
   no credit, and the test stops at its watchdog or its time limit (`uncorrectable_read`, `urgent_reads`,
-  `urgent_reads_deep`, `gc_overwrite_race`, `erase_waits_read`, `counts_vs_map`, `stats_exceptions`,
-  `dram_error`). The testbench gives the anchors no data capacity when it sets the LBA count, but not the system
+  `urgent_reads_deep`, `gc_overwrite_race`, `erase_waits_read`, `counts_vs_map`). The testbench gives the anchors no data capacity when it sets the LBA count, but not the system
   stream.
 - The start and stop watermarks are capped at half of the free space the write points leave, but the urgent
   watermarks are not. A drive whose data leaves less than that runs GC in urgent mode without end.
@@ -192,7 +187,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   GEO_BLOCKS is. At 24 superblocks the image dump took about 5,500 of the 9,000 cycles of a checkpoint
   (`power_sb_across_c`).
 - When two erases fail close together, the second erase-failure exception repeats the first one's die and block
-  (`erase_fail`). The tests now pop the exception queue at every interrupt, and the queue no longer overflows in them.
+  (`erase_fail`), and two DRAM error responses close together can give one exception info twice (`dram_error`,
+  `stats_exceptions`). The tests now pop the exception queue at every interrupt, and the queue no longer overflows in
+  them.
+- The throttle counter (statistic 15) reads about 1% fewer cycles than the testbench counts by the rule of
+  `doc/interface.rst` (`dram_error`, `stats_exceptions`).
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
   `u_alloc.rpl_hold`), which `doc/interface.rst` does not name as observability points.
 - The footer entry of a slot in the page after a program failure, on the failed plane, is checked only for its
@@ -201,8 +200,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   in flight, so a front end that never sends an owed copy-done holds the format up without end.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
-- The statistics test checks map hits and misses only against the number of host map ops, and does not check the
-  throttle counter.
+- The statistics test checks map hits and misses only against the number of host map ops.
 - Synthesis warns that an index can pass the end of 28 arrays whose size is not a power of two (list in
   `doc/synthesis.rst`). The out-of-range values are not reached in simulation, but no assertion shows it yet.
 - The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt` (about 470 blocking assignments in bench
