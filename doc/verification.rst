@@ -246,7 +246,7 @@ on an exception-queue overflow, and checks that every re-placement CAS was answe
    * - ``format_twice``
      - a second FORMAT without a reset, then traffic and a full read-back. The statistics are not cleared by a
        format, so the unit counts carry on
-   * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``, ``power_format_cut_*``
+   * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``, ``fail_overwrite_trim_*``, ``power_format_cut_*``
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the
        feature they test and are not run on the builds without it
