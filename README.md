@@ -120,8 +120,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 - Program-failure handling has open faults. After GC program failures the superblock manager's StateChangeLegal
   assertion fires and an erase destroys the only copy of mapped data (`fail_gc_program`), plane-retired exceptions
-  can go missing while counter 23 counts the plane (`fail_system`, `fail_flush_waits`), and when a die loses every
-  plane of its block the host durability watermark stops and the block hangs (`fail_die_block`).
+  can go missing while counter 23 counts the plane (`fail_system`, `fail_flush_waits`, and `fail_overwrite_trim` on
+  the builds without the hot/cold split), and when a die loses every plane of its block the host durability
+  watermark stops and the block hangs (`fail_die_block`).
 - The credit meter's input for journal, checkpoint and footer units is tied to the pad lane, so those units are not
   charged to the host.
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
@@ -187,7 +188,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   GEO_BLOCKS is. At 24 superblocks the image dump took about 5,500 of the 9,000 cycles of a checkpoint
   (`power_sb_across_c`).
 - When two erases fail close together, the second erase-failure exception repeats the first one's die and block
-  (`erase_fail`), and two DRAM error responses close together can give one exception info twice (`dram_error`,
+  (`erase_fail` and its rows on the reduced builds), and two DRAM error responses close together can give one exception info twice (`dram_error`,
   `stats_exceptions`). The tests now pop the exception queue at every interrupt, and the queue no longer overflows in
   them.
 - The throttle counter (statistic 15) reads about 1% fewer cycles than the testbench counts by the rule of
