@@ -16,7 +16,8 @@ controllers with their dies. The C reference model (``dv/cmodel/``) runs over DP
 * The firmware model programs a scaled geometry (typically 2 channels of 2 dies, 16 to 96 blocks, 4 to 64 pages),
   preloads the bad-block rows, formats and enables the block. In the failure, statistics and DRAM-error tests it also
   runs an interrupt handler beside the test, which pops the exception queue whenever ``irq_o`` is high and reads
-  EXC_STATUS before every pop, because a pop clears the overflow bit.
+  EXC_STATUS before every pop, because a pop clears the overflow bit. The handler and a test's own drain take turns,
+  so their status, data and pop accesses never interleave.
 * The front end owns the host buffers. Every write carries a 64-bit tag of LBA and sequence number, which the dies
   store and return on read. It honours write credits, copy-done and BUF_RELEASE, and stalls completions at random.
 * The DRAM model is an AXI4 slave with 150-cycle latency, random backpressure on every channel and out-of-order

@@ -910,10 +910,15 @@ module hsw_tb_top
   int unsigned exc_peak = 0;
   int unsigned exc_dropped = 0;
 
+  bit exc_busy = 0;
+
   task automatic exc_pop_all();
     logic [31:0] st, data;
     // a variable bound keeps the linter from unrolling the APB accesses
     int unsigned limit = 64;
+    // the handler and a test's own drain must not interleave their status, data and pop accesses
+    while (exc_busy) @(posedge clk_i);
+    exc_busy = 1;
     for (int unsigned n = 0; n < limit; n++) begin
       reg_read(RegExcStatus, st);
       if (st[31]) exc_overflow = 1;
@@ -927,6 +932,7 @@ module hsw_tb_top
       exc_log.push_back(data);
       reg_write(RegExcPop, 32'h1);
     end
+    exc_busy = 0;
   endtask
 
   // Pop every exception left and hand over what the handler has collected

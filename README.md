@@ -187,10 +187,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Every checkpoint writes the whole superblock table image (4,096 entries, 32 units) and 32 bad-block units, whatever
   GEO_BLOCKS is. At 24 superblocks the image dump took about 5,500 of the 9,000 cycles of a checkpoint
   (`power_sb_across_c`).
-- When two erases fail close together, the second erase-failure exception repeats the first one's die and block
-  (`erase_fail` and its rows on the reduced builds), and two DRAM error responses close together can give one exception info twice (`dram_error`,
-  `stats_exceptions`). The tests now pop the exception queue at every interrupt, and the queue no longer overflows in
-  them.
+- The 16-entry exception queue drops entries when it is full, as specified. The failure, statistics and DRAM-error
+  tests pop it at every interrupt, and it no longer overflows in them.
 - The throttle counter (statistic 15) reads about 1% fewer cycles than the testbench counts by the rule of
   `doc/interface.rst` (`dram_error`, `stats_exceptions`).
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
