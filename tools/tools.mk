@@ -7,10 +7,12 @@ EQUIV := eqcheck
 
 # Test runner call. The runner fills in {flist}, {cfiles}, {top}, {seed}, {dut} and {plusargs} per test and seed.
 # $(INCDIRS) comes from the Makefile. The unit named by dut starts from a random two-state value drawn from the
-# seed, so nothing can lean on initial values.
+# seed, so nothing can lean on initial values. Each test runs on one thread, because the runner already keeps one
+# test per core busy and more threads a test oversubscribe the machine.
+SIM_THREADS ?= 1
 SIM_CMD = $(SIM) sim
 SIM_ARGS = $(addprefix +incdir+,$(INCDIRS)) -f {flist} {cfiles} --top {top} --seed {seed} \
-  --two-state=random:{seed} --two-state-module {dut} {plusargs}
+  --two-state=random:{seed} --two-state-module {dut} --threads $(SIM_THREADS) {plusargs}
 
 # Elaboration check of one build, which fails on a latch, a combinational loop, an undriven or a multiply driven
 # net. $(1) is the top, $(2) the file list, $(3) more options (parameters, defines, extra sources) and $(4) the
