@@ -1,9 +1,10 @@
 // Power-on rebuild
 //
-// Rebuild finds the newest anchor, reads the checkpoint record it points at and loads the checkpoint's parts into
-// DRAM, then reads the header of every superblock. Every flash access goes through the die walker, which keeps one
-// system op in flight on each die, or, for the two single units that name everything else, straight to the port.
-// Beats of one channel arrive back to back, so the verdict on a die-page is built in per-channel registers.
+// The step sequencer runs the rebuild steps in order, and this level ties the units of each step together and shares
+// the system-op port, the DRAM port and the link RAM among them. Every flash access goes through the die walker,
+// which keeps one system op in flight on each die, except the footer reads, the journal units and the two single
+// units that name everything else. Beats of one channel arrive back to back, so the verdict on a die-page is built in
+// per-channel registers.
 module hsw_rebuild
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -97,46 +98,11 @@ module hsw_rebuild
   `include "hsw_assert.svh"
 
   localparam int unsigned UnitShift = 12;
-  localparam int unsigned RecordWords = 5;
-  localparam int unsigned WordIndexWidth = 3;
 
-  typedef enum logic [4:0] {
-    StIdle,
-    StClear,
-    StAnchorWalk,
-    StAnchorRead,
-    StAnchorWord,
-    StRecordRead,
-    StRecordWords,
-    StPartsWalk,
-    StHeaderWalk,
-    StOrder,
-    StFooter,
-    StImage,
-    StMerge,
-    StSetDrain,
-    StClean,
-    StCount,
-    StPlace,
-    StSeqLoad,
-    StCkpt,
-    StCkptWait,
-    StFail
-  } state_e;
-
-  function automatic logic [NumDies-1:0] dies_in_use(logic [3:0] channels, logic [3:0] dies_per_channel);
-    logic [NumDies-1:0] mask;
-    for (int d = 0; d < NumDies; d++) begin
-      mask[d] = (4'(d % NumChannels) < channels) && (4'(d / NumChannels) < dies_per_channel);
-    end
-    return mask;
-  endfunction
-
-  state_e state_q;
-  logic [3:0] channels_q;
-  logic [3:0] dies_q;
-  logic [SbIdWidth:0] clear_q;
-  logic walk_start_q;
+  rebuild_step_e step;
+  sb_id_t clear_sb;
+  logic [NumDies-1:0] dies_used;
+  logic seq_walk_start;
   logic walk_busy;
   logic walk_busy_q;
   logic walk_finished;
@@ -224,12 +190,12 @@ module hsw_rebuild
   logic walk_req_valid;
   logic walk_req_ready;
   sysop_req_t walk_req;
-  logic [NumDies-1:0] walk_dies_q;
-  logic walk_identity_q;
-  logic [SbIdWidth:0] walk_count_q;
-  sb_id_t [ListSlots-1:0] list_q;
-  logic [PageWidth:0] walk_pages_q;
-  logic [DiePageUnits-1:0] walk_mask_q;
+  logic [NumDies-1:0] seq_walk_dies;
+  logic walk_identity;
+  logic [SbIdWidth:0] walk_count;
+  sb_id_t [ListSlots-1:0] seq_list;
+  logic [PageWidth:0] walk_pages;
+  logic [DiePageUnits-1:0] walk_mask;
   logic verdict_stop;
   logic verdict_data;
   logic [DiePageUnits-1:0] verdict_mask;
@@ -242,9 +208,9 @@ module hsw_rebuild
   logic [NumDies-1:0] walk_dies;
 
   always_comb begin
-    walk_list = list_q;
-    walk_dies = walk_dies_q;
-    if (state_q == StImage) begin
+    walk_list = seq_list;
+    walk_dies = seq_walk_dies;
+    if (step == StImage) begin
       walk_list[0] = image_sb;
       walk_dies    = image_dies;
     end
@@ -253,14 +219,14 @@ module hsw_rebuild
   hsw_rebuild_walk u_walk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (walk_start_q || image_walk_start),
+      .start_i     (seq_walk_start || image_walk_start),
       .die_mask_i  (walk_dies),
-      .identity_i  (walk_identity_q),
-      .list_count_i(walk_count_q),
+      .identity_i  (walk_identity),
+      .list_count_i(walk_count),
       .list_i      (walk_list),
-      .page_limit_i(walk_pages_q),
-      .unit_mask_i (walk_mask_q),
-      .plane_mask_i((state_q == StImage) ? image_planes : '1),
+      .page_limit_i(walk_pages),
+      .unit_mask_i (walk_mask),
+      .plane_mask_i((step == StImage) ? image_planes : '1),
       .busy_o      (walk_busy),
       .req_valid_o (walk_req_valid),
       .req_ready_i (walk_req_ready),
@@ -282,28 +248,28 @@ module hsw_rebuild
     if (!rst_ni) begin
       walk_busy_q <= 1'b0;
     end else begin
-      walk_busy_q <= walk_busy || walk_start_q || image_walk_start;
+      walk_busy_q <= walk_busy || seq_walk_start || image_walk_start;
     end
   end
 
-  assign walk_finished = walk_busy_q && !walk_busy && !walk_start_q && !image_walk_start;
-  assign order_start   = (state_q == StHeaderWalk) && walk_finished;
+  assign walk_finished = walk_busy_q && !walk_busy && !seq_walk_start && !image_walk_start;
+  assign order_start   = (step == StHeaderWalk) && walk_finished;
 
   // ---------------------------------------------------------------------------
   // System-op port: direct ops only while the walker is idle
 
-  logic direct_valid_q;
-  sysop_req_t direct_q;
+  logic direct_valid;
+  sysop_req_t direct_req;
 
   logic merge_sysop_valid;
   sysop_req_t merge_sysop;
 
-  assign sysop_valid_o  = direct_valid_q || walk_req_valid || merge_sysop_valid || footer_sysop_valid;
-  assign walk_req_ready = sysop_ready_i && !direct_valid_q;
+  assign sysop_valid_o  = direct_valid || walk_req_valid || merge_sysop_valid || footer_sysop_valid;
+  assign walk_req_ready = sysop_ready_i && !direct_valid;
 
   always_comb begin
-    if (direct_valid_q) begin
-      sysop_o = direct_q;
+    if (direct_valid) begin
+      sysop_o = direct_req;
     end else if (merge_sysop_valid) begin
       sysop_o = merge_sysop;
     end else if (footer_sysop_valid) begin
@@ -316,13 +282,12 @@ module hsw_rebuild
 
   // ---------------------------------------------------------------------------
   // Checkpoint record fields
-  seq_t c_q;
-  seq_t c_end_q;
-  logic [31:0] generation_q;
-  ppa_t record_ppa_q;
-  logic [3:0][31:0] part_units_q;
+  seq_t ckpt_c;
+  seq_t ckpt_c_end;
+  logic [31:0] generation;
+  logic [3:0][31:0] part_units;
   dram_addr_t [3:0] part_base;
-  logic [33:0] loaded_q;
+  logic [33:0] loaded;
 
   assign part_base[0] = cfg_i.map_base;
   assign part_base[1] = cfg_i.ckpt_base;
@@ -334,10 +299,10 @@ module hsw_rebuild
 
   logic live_next;
   logic scan_stop;
-  logic best_valid_q;
-  logic [31:0] best_gen_q;
-  ppa_t best_ppa_q;
-  logic best_above_q;
+  logic best_valid;
+  logic [31:0] best_gen;
+  ppa_t best_ppa;
+  logic best_above;
   ppa_fields_t best_at;
   logic head_write;
   sb_id_t head_sb;
@@ -346,19 +311,19 @@ module hsw_rebuild
   hsw_rebuild_scan u_scan (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .clear_i         (state_q == StClear),
-      .record_i        (state_q == StRecordWords),
-      .anchor_i        (state_q == StAnchorWalk),
-      .parts_i         (state_q == StPartsWalk),
-      .header_i        (state_q == StHeaderWalk),
+      .clear_i         (step == StClear),
+      .record_i        (step == StRecordWords),
+      .anchor_i        (step == StAnchorWalk),
+      .parts_i         (step == StPartsWalk),
+      .header_i        (step == StHeaderWalk),
       .walk_beat_i     (walk_beat),
       .beat_unit_i     (beat_unit),
       .beat_i          (beat_q),
       .beat_channel_i  (beat_channel),
       .beat_sb_i       (beat_sb),
       .beat_page_i     (beat_page),
-      .c_i             (c_q),
-      .part_units_i    (part_units_q),
+      .c_i             (ckpt_c),
+      .part_units_i    (part_units),
       .part_base_i     (part_base),
       .live_o          (live_next),
       .verdict_stop_o  (scan_stop),
@@ -366,32 +331,32 @@ module hsw_rebuild
       .verdict_mask_o  (verdict_mask),
       .verdict_base_o  (verdict_base),
       .verdict_resume_o(verdict_resume),
-      .loaded_o        (loaded_q),
-      .best_valid_o    (best_valid_q),
-      .best_gen_o      (best_gen_q),
-      .best_ppa_o      (best_ppa_q),
-      .best_above_o    (best_above_q),
+      .loaded_o        (loaded),
+      .best_valid_o    (best_valid),
+      .best_gen_o      (best_gen),
+      .best_ppa_o      (best_ppa),
+      .best_above_o    (best_above),
       .head_write_o    (head_write),
       .head_sb_o       (head_sb),
       .head_data_o     (head_data)
   );
 
-  assign verdict_stop = (state_q == StImage) ? image_stop : scan_stop;
-  assign best_at      = ppa_fields_t'(best_ppa_q);
+  assign verdict_stop = (step == StImage) ? image_stop : scan_stop;
+  assign best_at      = ppa_fields_t'(best_ppa);
 
   assign anchor_o.sb         = best_at.block[0];
-  assign anchor_o.next_page  = {1'b0, best_at.page} + (PageWidth + 1)'(1) + (PageWidth + 1)'(best_above_q);
-  assign anchor_o.generation = generation_q;
-  assign anchor_o.c          = c_q;
+  assign anchor_o.next_page  = {1'b0, best_at.page} + (PageWidth + 1)'(1) + (PageWidth + 1)'(best_above);
+  assign anchor_o.generation = generation;
+  assign anchor_o.c          = ckpt_c;
 
   // The link RAM is cleared while the anchor is found, and a header may be written many times (once per die)
   logic link_write;
   sb_id_t link_write_sb;
   sb_link_t link_write_data;
 
-  assign link_write      = (state_q == StClear) || head_write;
-  assign link_write_sb   = (state_q == StClear) ? sb_id_t'(clear_q) : head_sb;
-  assign link_write_data = (state_q == StClear) ? '0 : head_data;
+  assign link_write      = (step == StClear) || head_write;
+  assign link_write_sb   = (step == StClear) ? clear_sb : head_sb;
+  assign link_write_data = (step == StClear) ? '0 : head_data;
 
   // ---------------------------------------------------------------------------
   // Replay set and order
@@ -418,7 +383,7 @@ module hsw_rebuild
       .start_i         (order_start),
       .blocks_i        (cfg_i.blocks_per_plane),
       .table_base_i    (cfg_i.ckpt_base),
-      .c_i             (c_q),
+      .c_i             (ckpt_c),
       .busy_o          (order_busy),
       .done_o          (order_done),
       .chain_valid_o   (chain_valid_o),
@@ -445,7 +410,7 @@ module hsw_rebuild
       .rst_ni          (rst_ni),
       .start_i         (footer_start),
       .pages_i         (cfg_i.pages_per_block),
-      .dies_i          (dies_in_use(channels_q, dies_q)),
+      .dies_i          (dies_used),
       .scratch_base_i  (cfg_i.rebuild_base),
       .bbt_base_i      (cfg_i.bbt_base),
       .chain_valid_i   (chain_valid_o),
@@ -469,7 +434,7 @@ module hsw_rebuild
       .dram_r_i        (dram_r_i)
   );
 
-  assign footer_start = (state_q == StOrder) && order_done;
+  assign footer_start = (step == StOrder) && order_done;
 
   // ---------------------------------------------------------------------------
   // Footer images
@@ -482,7 +447,7 @@ module hsw_rebuild
       .rst_ni          (rst_ni),
       .start_i         (image_start),
       .pages_i         (cfg_i.pages_per_block),
-      .dies_i          (dies_in_use(channels_q, dies_q)),
+      .dies_i          (dies_used),
       .scratch_base_i  (cfg_i.rebuild_base),
       .bbt_base_i      (cfg_i.bbt_base),
       .chain_valid_i   (chain_valid_o),
@@ -501,7 +466,7 @@ module hsw_rebuild
       .walk_planes_o   (image_planes),
       .walk_finished_i (walk_finished),
       .verdict_stop_o  (image_stop),
-      .beat_valid_i    (walk_beat && (state_q == StImage)),
+      .beat_valid_i    (walk_beat && (step == StImage)),
       .beat_i          (beat_q),
       .beat_page_i     (beat_page),
       .beat_ready_o    (image_beat_ready),
@@ -526,9 +491,9 @@ module hsw_rebuild
       .chain_valid_i   (chain_valid_o),
       .chain_tail_i    (chain_tail_o),
       .first_image_i   (first_image),
-      .c_i             (c_q),
+      .c_i             (ckpt_c),
       .pages_i         (cfg_i.pages_per_block),
-      .dies_i          (dies_in_use(channels_q, dies_q)),
+      .dies_i          (dies_used),
       .scratch_base_i  (cfg_i.rebuild_base),
       .bbt_base_i      (cfg_i.bbt_base),
       .journal_base_i  (cfg_i.rebuild_base + (dram_addr_t'(ScratchJournal) << UnitShift)),
@@ -554,7 +519,7 @@ module hsw_rebuild
       .dram_r_i        (dram_r_i)
   );
 
-  assign merge_start = (state_q == StImage) && image_done;
+  assign merge_start = (step == StImage) && image_done;
 
   // ---------------------------------------------------------------------------
   // Recount of the valid counters and bitmaps
@@ -587,8 +552,8 @@ module hsw_rebuild
       .dram_b_valid_i  (dram_b_valid_i && count_busy)
   );
 
-  assign count_start = (state_q == StClean) && clean_done_i;
-  assign recount_o   = count_recount || (state_q == StPlace);
+  assign count_start = (step == StClean) && clean_done_i;
+  assign recount_o   = count_recount || (step == StPlace);
 
   // ---------------------------------------------------------------------------
   // Placement
@@ -619,10 +584,10 @@ module hsw_rebuild
       .dram_r_i        (dram_r_i)
   );
 
-  assign place_start = (state_q == StCount) && count_done;
+  assign place_start = (step == StCount) && count_done;
 
-  assign sysop_beat_ready_o = (state_q != StImage) || image_beat_ready;
-  assign image_start        = (state_q == StFooter) && footer_done;
+  assign sysop_beat_ready_o = (step != StImage) || image_beat_ready;
+  assign image_start        = (step == StFooter) && footer_done;
 
   assign ram_rd_valid   = order_busy ? order_rd_valid : footer_busy ? footer_rd_valid :
                           image_busy ? image_rd_valid : merge_busy ? merge_rd_valid :
@@ -633,7 +598,7 @@ module hsw_rebuild
   // Page 0 of the superblock read back not erased on some die, whether or not it held a header
   logic dirty_write;
 
-  assign dirty_write = (state_q == StClear) || ((state_q == StHeaderWalk) && walk_done && live_next);
+  assign dirty_write = (step == StClear) || ((step == StHeaderWalk) && walk_done && live_next);
 
   hsw_ram_1r1w #(
       .Depth(NumSuperblocks),
@@ -644,8 +609,8 @@ module hsw_rebuild
       .rd_addr_i(place_rd_sb),
       .rd_data_o(dirty_rd),
       .wr_req_i (dirty_write),
-      .wr_addr_i((state_q == StClear) ? sb_id_t'(clear_q) : beat_sb),
-      .wr_data_i(state_q != StClear)
+      .wr_addr_i((step == StClear) ? clear_sb : beat_sb),
+      .wr_data_i(step != StClear)
   );
   assign ram_wr_valid   = order_busy ? order_wr_valid : link_write;
   assign ram_wr_sb      = order_busy ? order_wr_sb : link_write_sb;
@@ -668,23 +633,19 @@ module hsw_rebuild
   // ---------------------------------------------------------------------------
   // DRAM reads of the anchor word and the record words
 
-  logic rd_req_valid_q;
-  dram_addr_t rd_addr_q;
-  logic [7:0] rd_len_q;
-  logic rd_busy_q;
-  logic [WordIndexWidth-1:0] rd_word_q;
-  logic rd_done;
-  logic [AxiDataWidth-1:0] word0_q;
-  logic [AxiDataWidth-1:0] word1_q;
+  logic rd_req_valid;
+  logic rd_busy;
+  dram_addr_t rd_addr;
+  logic [7:0] rd_len;
 
-  assign dram_req_valid_o = rd_req_valid_q || order_req_valid || footer_req_valid || image_req_valid ||
+  assign dram_req_valid_o = rd_req_valid || order_req_valid || footer_req_valid || image_req_valid ||
                             merge_req_valid || count_req_valid || place_req_valid;
 
   always_comb begin
     dram_req_o       = '0;
     dram_req_o.write = 1'b0;
-    dram_req_o.addr  = rd_addr_q;
-    dram_req_o.len   = rd_len_q;
+    dram_req_o.addr  = rd_addr;
+    dram_req_o.len   = rd_len;
     if (order_busy) dram_req_o = order_req;
     if (footer_busy) dram_req_o = footer_req;
     if (image_busy) dram_req_o = image_req;
@@ -693,331 +654,90 @@ module hsw_rebuild
     if (place_busy) dram_req_o = place_req;
   end
 
-  assign dram_w_valid_o   = image_w_valid || count_w_valid;
-  assign dram_w_o         = count_busy ? count_w : image_w;
-  assign rd_done          = rd_busy_q && dram_r_valid_i && dram_r_i.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_word_q <= '0;
-      word0_q   <= '0;
-      word1_q   <= '0;
-      list_q    <= '0;
-    end else if (!rd_busy_q) begin
-      rd_word_q <= '0;
-    end else if (dram_r_valid_i) begin
-      rd_word_q <= rd_word_q + 1'b1;
-      unique case (rd_word_q)
-        3'd0: word0_q <= dram_r_i.data;
-        3'd1: word1_q <= dram_r_i.data;
-        default: begin
-          for (int i = 0; i < ListWordEntries; i++) begin
-            list_q[{2'(rd_word_q - 3'd2), 4'(i)}] <= dram_r_i.data[16*i+:SbIdWidth];
-          end
-        end
-      endcase
-    end
-  end
+  assign dram_w_valid_o = image_w_valid || count_w_valid;
+  assign dram_w_o       = count_busy ? count_w : image_w;
 
   // ---------------------------------------------------------------------------
   // Step sequencer
 
-  logic direct_ok_q;
-  logic clean_valid_q;
-  logic [31:0] list_count;
-  logic done_q;
-  logic failed_q;
-  logic [3:0] info_q;
-  logic [31:0] cycles_q;
+  hsw_rebuild_seq u_seq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .start_i         (start_i),
+      .busy_o          (busy_o),
+      .done_o          (done_o),
+      .failed_o        (failed_o),
+      .info_o          (info_o),
+      .cycles_o        (cycles_o),
+      .step_o          (step),
+      .clear_index_o   (clear_sb),
+      .dies_o          (dies_used),
+      .c_o             (ckpt_c),
+      .c_end_o         (ckpt_c_end),
+      .generation_o    (generation),
+      .part_units_o    (part_units),
+      .walk_start_o    (seq_walk_start),
+      .walk_dies_o     (seq_walk_dies),
+      .walk_identity_o (walk_identity),
+      .walk_count_o    (walk_count),
+      .list_o          (seq_list),
+      .walk_pages_o    (walk_pages),
+      .walk_mask_o     (walk_mask),
+      .walk_finished_i (walk_finished),
+      .best_valid_i    (best_valid),
+      .best_gen_i      (best_gen),
+      .best_ppa_i      (best_ppa),
+      .loaded_i        (loaded),
+      .direct_valid_o  (direct_valid),
+      .direct_o        (direct_req),
+      .sysop_ready_i   (sysop_ready_i),
+      .direct_done_i   (direct_done),
+      .beat_i          (beat_q),
+      .rd_req_valid_o  (rd_req_valid),
+      .rd_busy_o       (rd_busy),
+      .rd_addr_o       (rd_addr),
+      .rd_len_o        (rd_len),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_r_valid_i  (dram_r_valid_i),
+      .dram_r_i        (dram_r_i),
+      .order_done_i    (order_done),
+      .footer_done_i   (footer_done),
+      .image_done_i    (image_done),
+      .image_fail_i    (image_fail),
+      .merge_done_i    (merge_done),
+      .set_idle_i      (set_idle_i),
+      .count_done_i    (count_done),
+      .place_done_i    (place_done),
+      .ckpt_done_i     (ckpt_done_i),
+      .max_seq_i       (max_seq_o),
+      .clean_valid_o   (clean_valid_o),
+      .clean_ready_i   (clean_ready_i),
+      .clean_o         (clean_o),
+      .clean_done_i    (clean_done_i),
+      .seq_load_valid_o(seq_load_valid_o),
+      .seq_load_o      (seq_load_o),
+      .anchor_valid_o  (anchor_valid_o),
+      .ckpt_start_o    (ckpt_start_o)
+  );
 
-  logic record_ok;
-  logic parts_ok;
-  ppa_fields_t record_fields;
+  assign c_o          = ckpt_c;
+  assign c_end_o      = ckpt_c_end;
+  assign generation_o = generation;
 
-  assign list_count    = word1_q[31:0];
-  assign record_ok     = (word0_q[31:0] == RecordMagic) && (word0_q[191:128] == c_q) &&
-                         (list_count <= ListMax) && (word1_q[63:32] == generation_q) &&
-                         (word1_q[95:64] == cfg_i.lba_count);
-  assign parts_ok      = loaded_q >= 34'(part_units_q[0]) + 34'(part_units_q[1]) + 34'(part_units_q[2]);
-  assign record_fields = ppa_fields_t'(dram_r_i.data[95:64]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q         <= StIdle;
-      clear_q         <= '0;
-      walk_start_q    <= 1'b0;
-      direct_valid_q  <= 1'b0;
-      direct_q        <= '0;
-      direct_ok_q     <= 1'b0;
-      clean_valid_q   <= 1'b0;
-      rd_req_valid_q  <= 1'b0;
-      rd_addr_q       <= '0;
-      rd_len_q        <= '0;
-      rd_busy_q       <= 1'b0;
-      walk_dies_q     <= '0;
-      walk_identity_q <= 1'b0;
-      walk_count_q    <= '0;
-      walk_pages_q    <= '0;
-      walk_mask_q     <= '0;
-      c_q             <= '0;
-      c_end_q         <= '0;
-      generation_q    <= '0;
-      record_ppa_q    <= '0;
-      part_units_q    <= '0;
-      done_q          <= 1'b0;
-      failed_q        <= 1'b0;
-      info_q          <= '0;
-      cycles_q        <= '0;
-      channels_q      <= '0;
-      dies_q          <= '0;
-    end else begin
-      done_q       <= 1'b0;
-      failed_q     <= 1'b0;
-      walk_start_q <= 1'b0;
-      if (state_q != StIdle) cycles_q <= cycles_q + 1'b1;
-      if (direct_valid_q && sysop_ready_i) direct_valid_q <= 1'b0;
-      if (rd_req_valid_q && dram_req_ready_i) rd_req_valid_q <= 1'b0;
-      if (rd_done) rd_busy_q <= 1'b0;
-      if (direct_done && !beat_q.header) direct_ok_q <= beat_q.result == FopOk;
 
-      unique case (state_q)
-        StIdle: begin
-          if (start_i) begin
-            state_q    <= StClear;
-            clear_q    <= '0;
-            cycles_q   <= '0;
-            info_q     <= '0;
-            channels_q <= cfg_i.channels;
-            dies_q     <= cfg_i.dies_per_channel;
-          end
-        end
-
-        // Anchor superblocks on every die, unit 0 of each plane, page 0 up to the first erased page
-        StClear: begin
-          clear_q <= clear_q + 1'b1;
-          if (clear_q == (SbIdWidth + 1)'(NumSuperblocks - 1)) begin
-            state_q         <= StAnchorWalk;
-            walk_start_q    <= 1'b1;
-            walk_dies_q     <= dies_in_use(channels_q, dies_q);
-            walk_identity_q <= 1'b1;
-            walk_count_q    <= (SbIdWidth + 1)'(AnchorSuperblocks);
-            walk_pages_q    <= cfg_i.pages_per_block;
-            walk_mask_q     <= 16'h1111;
-          end
-        end
-
-        StAnchorWalk: begin
-          if (walk_finished) begin
-            if (best_valid_q) begin
-              state_q        <= StAnchorRead;
-              direct_valid_q <= 1'b1;
-              direct_q       <= '0;
-              direct_q.opcode    <= FopRead;
-              direct_q.die       <= best_at.die;
-              direct_q.block     <= best_at.block;
-              direct_q.page      <= best_at.page;
-              direct_q.unit_mask <= DiePageUnits'(1) << best_ppa_q[UnitIndexWidth-1:0];
-              direct_q.dram_base <= cfg_i.rebuild_base + (dram_addr_t'(ScratchAnchor) << UnitShift);
-              direct_q.tag       <= TagDirect;
-            end else begin
-              state_q <= StFail;
-              info_q  <= InfoNoAnchor;
-            end
-          end
-        end
-
-        StAnchorRead: begin
-          if (direct_done) begin
-            if (!beat_q.header && (beat_q.result == FopOk)) begin
-              state_q        <= StAnchorWord;
-              rd_req_valid_q <= 1'b1;
-              rd_busy_q      <= 1'b1;
-              rd_addr_q      <= cfg_i.rebuild_base + (dram_addr_t'(ScratchAnchor) << UnitShift);
-              rd_len_q       <= '0;
-            end else begin
-              state_q <= StFail;
-              info_q  <= InfoNoAnchor;
-            end
-          end
-        end
-
-        StAnchorWord: begin
-          if (rd_done) begin
-            if ((dram_r_i.data[31:0] == AnchorMagic) && (dram_r_i.data[63:32] == best_gen_q)) begin
-              state_q      <= StRecordRead;
-              generation_q <= dram_r_i.data[63:32];
-              record_ppa_q <= dram_r_i.data[95:64];
-              c_q          <= dram_r_i.data[191:128];
-              c_end_q      <= dram_r_i.data[255:192];
-              direct_valid_q     <= 1'b1;
-              direct_q           <= '0;
-              direct_q.opcode    <= FopRead;
-              direct_q.die       <= record_fields.die;
-              direct_q.block     <= record_fields.block;
-              direct_q.page      <= record_fields.page;
-              direct_q.unit_mask <= DiePageUnits'(1) << dram_r_i.data[64+:UnitIndexWidth];
-              direct_q.dram_base <= cfg_i.rebuild_base + (dram_addr_t'(ScratchRecord) << UnitShift);
-              direct_q.tag       <= TagDirect;
-            end else begin
-              state_q <= StFail;
-              info_q  <= InfoNoAnchor;
-            end
-          end
-        end
-
-        StRecordRead: begin
-          if (direct_done) begin
-            if (!beat_q.header && (beat_q.result == FopOk) && (beat_q.spare.stype == SpareCheckpoint) &&
-                (beat_q.spare.flags == 3'(CkptPartRecord)) && (beat_q.spare.seq == c_q)) begin
-              state_q        <= StRecordWords;
-              rd_req_valid_q <= 1'b1;
-              rd_busy_q      <= 1'b1;
-              rd_addr_q      <= cfg_i.rebuild_base + (dram_addr_t'(ScratchRecord) << UnitShift);
-              rd_len_q       <= 8'(RecordWords - 1);
-            end else begin
-              state_q <= StFail;
-              info_q  <= InfoCheckpoint;
-            end
-          end
-        end
-
-        // Checkpoint units of C in the listed system superblocks, each read into its place
-        StRecordWords: begin
-          if (rd_done && record_ok) begin
-            state_q         <= StPartsWalk;
-            walk_start_q    <= 1'b1;
-            part_units_q[0] <= word0_q[63:32];
-            part_units_q[1] <= word0_q[95:64];
-            part_units_q[2] <= word0_q[127:96];
-            walk_identity_q <= 1'b0;
-            walk_count_q    <= (SbIdWidth + 1)'(list_count);
-            walk_mask_q     <= '1;
-          end else if (rd_done) begin
-            state_q <= StFail;
-            info_q  <= InfoCheckpoint;
-          end
-        end
-
-        // Page 0 of every block of every superblock
-        StPartsWalk: begin
-          if (walk_finished && parts_ok) begin
-            state_q         <= StHeaderWalk;
-            walk_start_q    <= 1'b1;
-            walk_identity_q <= 1'b1;
-            walk_count_q    <= cfg_i.blocks_per_plane;
-            walk_pages_q    <= (PageWidth + 1)'(1);
-          end else if (walk_finished) begin
-            state_q <= StFail;
-            info_q  <= InfoCheckpoint;
-          end
-        end
-
-        StHeaderWalk: begin
-          if (walk_finished) state_q <= StOrder;
-        end
-
-        StOrder: begin
-          if (order_done) state_q <= StFooter;
-        end
-
-        StFooter: begin
-          if (footer_done) begin
-            state_q         <= StImage;
-            walk_identity_q <= 1'b0;
-            walk_count_q    <= (SbIdWidth + 1)'(1);
-            walk_pages_q    <= cfg_i.pages_per_block;
-            walk_mask_q     <= '1;
-          end
-        end
-
-        StImage: begin
-          if (image_done) begin
-            state_q <= StMerge;
-          end else if (image_fail) begin
-            state_q <= StFail;
-            info_q  <= InfoScratch;
-          end
-        end
-
-        StMerge: begin
-          if (merge_done) state_q <= StSetDrain;
-        end
-
-        // Every SET has landed in the cache; now every dirty line goes back to the map table
-        StSetDrain: begin
-          if (set_idle_i) begin
-            state_q       <= StClean;
-            clean_valid_q <= 1'b1;
-          end
-        end
-
-        StClean: begin
-          if (clean_valid_q && clean_ready_i) clean_valid_q <= 1'b0;
-          if (clean_done_i) state_q <= StCount;
-        end
-
-        StCount: begin
-          if (count_done) state_q <= StPlace;
-        end
-
-        StPlace: begin
-          if (place_done) state_q <= StSeqLoad;
-        end
-
-        StSeqLoad: state_q <= StCkpt;
-
-        StCkpt: state_q <= StCkptWait;
-
-        // Rebuild ends with the end of its checkpoint
-        StCkptWait: begin
-          if (ckpt_done_i) begin
-            state_q <= StIdle;
-            done_q  <= 1'b1;
-          end
-        end
-
-        StFail: begin
-          state_q  <= StIdle;
-          failed_q <= 1'b1;
-        end
-
-        default: state_q <= StIdle;
-      endcase
-    end
-  end
-
-  // Sequence numbers continue above every sequence seen and above the checkpoint's end
-  assign clean_valid_o    = clean_valid_q;
-  assign clean_o.first    = '0;
-  assign clean_o.last     = cfg_i.lba_count - 1'b1;
-  assign seq_load_valid_o = state_q == StSeqLoad;
-  assign anchor_valid_o   = state_q == StSeqLoad;
-  assign ckpt_start_o     = state_q == StCkpt;
-  assign seq_load_o       = (max_seq_o > c_end_q) ? max_seq_o : c_end_q;
-
-  assign busy_o       = state_q != StIdle;
-  assign done_o       = done_q;
-  assign failed_o     = failed_q;
-  assign info_o       = info_q;
-  assign cycles_o     = cycles_q;
-  assign c_o          = c_q;
-  assign c_end_o      = c_end_q;
-  assign generation_o = generation_q;
 
   logic unused_rebuild;
-  assign unused_rebuild = ^{dram_b_i, dram_r_i.id, dram_r_i.resp, record_ppa_q,
-                            direct_ok_q, beat_q.plane_result, word0_q[255:192], word1_q[255:96],
-                            best_at.plane, best_at.unit, record_fields.plane, record_fields.unit, footer_reads};
+  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result, best_at.plane, best_at.unit, best_at.die, footer_reads};
 
-  `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid_q |-> !walk_req_valid)
-  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid_q, walk_req_valid, merge_sysop_valid, footer_sysop_valid}))
-  `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
+  `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid |-> !walk_req_valid)
+  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, walk_req_valid, merge_sysop_valid, footer_sysop_valid}))
   `HSW_ASSERT(OneDramReader,
-              $onehot0({rd_busy_q, order_busy, footer_busy, image_busy, merge_busy, count_busy, place_busy}))
+              $onehot0({rd_busy, order_busy, footer_busy, image_busy, merge_busy, count_busy, place_busy}))
   `HSW_ASSERT(WritesOnlyFromImagesOrCount, dram_w_valid_o |-> image_busy || count_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
-  `HSW_ASSERT_HANDSHAKE(CleanHandshake, clean_valid_o, clean_ready_i, clean_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)
 
 endmodule

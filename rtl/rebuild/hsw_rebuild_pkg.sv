@@ -38,6 +38,39 @@ package hsw_rebuild_pkg;
   // Superblock table image entry, one AXI word per superblock
   localparam int unsigned SbtWordShift = 5;
 
+  // Rebuild steps, in order
+  typedef enum logic [4:0] {
+    StIdle,
+    StClear,
+    StAnchorWalk,
+    StAnchorRead,
+    StAnchorWord,
+    StRecordRead,
+    StRecordWords,
+    StPartsWalk,
+    StHeaderWalk,
+    StOrder,
+    StFooter,
+    StImage,
+    StMerge,
+    StSetDrain,
+    StClean,
+    StCount,
+    StPlace,
+    StSeqLoad,
+    StCkpt,
+    StCkptWait,
+    StFail
+  } rebuild_step_e;
+
+  function automatic logic [NumDies-1:0] dies_in_use(logic [3:0] channels, logic [3:0] dies_per_channel);
+    logic [NumDies-1:0] mask;
+    for (int d = 0; d < NumDies; d++) begin
+      mask[d] = (4'(d % NumChannels) < channels) && (4'(d / NumChannels) < dies_per_channel);
+    end
+    return mask;
+  endfunction
+
   // One superblock as the header scan found it, with its place in its stream's replay order
   typedef struct packed {
     logic         valid;
