@@ -712,6 +712,7 @@ module hsw_ftl_top
       .erase_evt_valid_i(erase_evt_valid || wear_add),
       .erase_evt_i      (wear_evt),
       .add_i            (wear_add),
+      .hold_i           (rebuild_busy),
       .wear_force_o     (wear_force),
       .count_min_o      (erase_count_min),
       .count_max_o      (erase_count_max)

@@ -14,6 +14,7 @@ module hsw_wear
     input  logic                            erase_evt_valid_i,
     input  erase_evt_t                      erase_evt_i,
     input  logic                            add_i,
+    input  logic                            hold_i,
     output logic                            wear_force_o,
     output logic       [WearCountWidth-1:0] count_min_o,
     output logic       [WearCountWidth-1:0] count_max_o
@@ -68,7 +69,9 @@ module hsw_wear
   bin_t [Bins-1:0] bins_next;
   logic shift;
 
-  assign shift = (bins_q[0] == '0) && (total_q != '0);
+  // Rebuild adds superblocks in superblock order, not by count, so the minimum must not rise until it has added them
+  // all. Otherwise a later, lower count lands in the top bin.
+  assign shift = (bins_q[0] == '0) && (total_q != '0) && !hold_i;
   assign evt_new_bin = bin_of(evt_count_q, min_q);
   assign evt_old_bin = bin_of(evt_count_q - 1'b1, min_q);
 

@@ -24,6 +24,7 @@ module tb_hsw_wear;
       .erase_evt_valid_i(evt_valid),
       .erase_evt_i      (evt),
       .add_i            (1'b0),
+      .hold_i           (1'b0),
       .wear_force_o     (wear_force),
       .count_min_o      (count_min),
       .count_max_o      (count_max)
