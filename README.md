@@ -124,8 +124,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   charged to the host.
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
-- The large modules are not split: `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache`, `hsw_write_alloc` and
-  `hsw_rebuild` are past the 600-line guide.
+- The large modules are not split: `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache` and `hsw_write_alloc` are
+  past the 600-line guide. `hsw_rebuild` has its step sequencer in `hsw_rebuild_seq` now and is 743 lines, of which
+  318 are the port lists of its nine units.
 
 ### Power loss
 
@@ -138,6 +139,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
   die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
   superblock at a time (its dies in parallel).
+- A plane retired in an open superblock is bad for the whole superblock in rebuild once a checkpoint has copied the
+  bad-block row, because rebuild reads every page of a superblock with the row the checkpoint loaded and skips
+  retirement records. Flushed units on that plane below the failed page are then not replayed (found by reading,
+  no test yet).
 - A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
   the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
   order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
