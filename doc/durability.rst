@@ -593,7 +593,8 @@ rebuild reports done, which it does after its checkpoint has completed.
 How rebuild reads the flash
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``hsw_rebuild`` runs the steps in order. Its flash reads come from a die walker (``hsw_rebuild_walk``) that keeps
+The step sequencer (``hsw_rebuild_seq``) runs the steps in order, and ``hsw_rebuild`` ties the units of each step
+together and shares the ports among them. Most flash reads come from a die walker (``hsw_rebuild_walk``) that keeps
 one system op in flight on every die in use and moves each die through a list of superblocks page by page, so dies
 never wait for each other. When a read ends, rebuild gives the walker a verdict for that die: go to the next page,
 drop the rest of this superblock on this die (its page read back erased), or read some units of the page into DRAM
@@ -737,7 +738,8 @@ A close event that arrives while ``recount_i`` is high, for a superblock without
 count from the counter RAM and sends it on as a closing count event, so the victim selector holds every data
 superblock with its count, including those whose count is zero and that now need an erase. The close queue keeps
 the recount flag of each event, because placement's last close events leave the queue after ``recount_i`` has
-fallen.
+fallen. Every load also adds the superblock to the wear unit's erase-count histogram. The loads come in superblock
+order, not by erase count, so the wear unit holds its minimum while rebuild is busy.
 
 Last, the sequence counter is loaded with the higher of the highest sequence seen and ``C_end``, so the next
 sequence assigned is above both. In the same cycle the anchor found in step 1 is handed to the checkpoint engine as
