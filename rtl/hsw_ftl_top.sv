@@ -697,6 +697,7 @@ module hsw_ftl_top
   // Static wear leveling. Rebuild starts the histogram again from the erase counts it loads into the table. The
   // superblock manager never takes a load in the cycle of an erase event, so the two never share the event stage.
   logic       wear_add;
+  logic       rebuild_busy;
   erase_evt_t wear_evt;
 
   assign wear_add = sbt_load_valid && sbt_load_ready && !(sbt_load.state inside {SbReserved, SbRetired});
@@ -1206,7 +1207,6 @@ module hsw_ftl_top
 
   // ---------------------------------------------------------------------------
   // Rebuild and the scheduler's system-op port
-  logic        rebuild_busy;
   logic [31:0] rebuild_cycles;
   seq_t        rebuild_c;
   seq_t        rebuild_c_end;
