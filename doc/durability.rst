@@ -595,7 +595,9 @@ scheduler's system-op port:
 4. A superblock is replayed when its header's open sequence is at or above ``C``, or when the checkpoint's table
    shows it open, or closed with a close sequence above ``C``. The superblocks of each stream are ordered by walking
    the previous-superblock links back from the one with the highest open sequence. A link ends at ``0xFFF``, at a
-   superblock that is not replayed, or at one whose header names another stream or a higher open sequence.
+   superblock that is not replayed, or at one whose header names another stream or a higher open sequence. Every
+   replayed superblock with a header is ordered, so a stream whose links end early is ordered in segments, each
+   older than the one found before it.
 5. A replayed superblock with a readable footer is read from its footer. Any other is read die by die and plane by
    plane, each up to its own first erased or torn page, and its spares are written into a footer image in DRAM.
 6. A merge over the four streams, the system stream contributing the journal's records, applies every record with
@@ -656,8 +658,39 @@ through the previous-superblock links, and each superblock taken gets a forward 
 neighbour, so the later steps can walk each stream oldest first. A superblock already on a chain also ends the
 chain, which keeps a corrupt loop of links finite.
 
-Step 5 (``hsw_rebuild_image``) takes the chains stream by stream (host, GC, cold, system), each oldest first, and
-builds a footer image of every superblock on them. The *i*-th superblock taken gets image area *i* + 1, 16 MiB at
+A link often ends before the oldest replayed superblock of a stream, because GC erases superblocks in the middle of
+a stream's history and the next superblock granted after an erased one still names it. For example, host superblocks
+6, 7 and 21 opened in that order, 7 has been collected and erased, and 6 still holds data newer than ``C``. The walk
+from 21 stops at 7, and 6 would be lost. So once every stream's chain has been followed, we pass over the link RAM
+again (one superblock per cycle) and take per stream the replayed superblock with a header, not yet on a chain, with
+the highest open sequence. Its segment is followed back the same way, and its newest superblock gets a forward link
+to the oldest superblock of the chain so far, because within a stream open sequences do not decrease in grant order.
+The passes repeat until one finds nothing, so a stream with *k* segments costs *k* passes of GEO_BLOCKS cycles. The
+stream's chain then runs from the oldest segment's oldest superblock to the first segment's head.
+
+Step 5 begins with the footers (``hsw_rebuild_footer``). We take the chains in the order the images use and, for each
+superblock, read its bad-block word from BBT_BASE (as loaded from the checkpoint), count the good units *G* of a page
+row and *T* = pages x *G*, and find the footer die-pages as the allocator placed them. Walking back from the last
+die-page in placement order, we stop at the first die-page at which the die-pages walked hold ``F = ceil(T/256)``
+units or more. The footer units are then the first *F* good units from that die-page on, in placement order, so
+each footer die-page is read with one data read whose ``unit_mask`` holds its footer units and whose ``dram_base``
+is the image area plus 4096 times the index of its first footer unit (tag 4). Footer unit *k* therefore lands where
+staging kept it, at area + 4096 *k*, and the image has exactly the footer's layout. For example, with 2 channels of
+2 dies, every plane good and 4 pages, *G* = 64, *T* = 256 and *F* = 1, so the footer is unit 0 of page 3 on the last
+die, and one read of one unit images the whole superblock.
+
+A footer read counts only if every unit of it reads OK with a FOOTER spare whose ``lba`` is the unit's footer index.
+Since a footer is programmed after every data die-page of its superblock has completed, such a footer covers the
+whole superblock. A superblock that is still open reads ERASED there, and a footer cut by the power loss reads torn
+or uncorrectable. Both are scanned instead, as below, and a scan zero-fills the area first, so a failed footer read
+leaves nothing behind. Footer reads of different superblocks overlap. We keep one read in flight per die and issue
+the next one as soon as its die has returned the last beat of the one before, so when the footers sit on the same
+die (as they do when no plane is bad) that die reads them back to back. The footer step reads only the footer, and
+entries whose void flag is set are dropped by the stream readers in step 6, because the slot's plane failed and its
+re-placement carries the record.
+
+Step 5 then goes on (``hsw_rebuild_image``) with the chains stream by stream (host, GC, cold, system), each oldest
+first, and builds a footer image of every superblock on them whose footer did not read whole. The *i*-th superblock taken gets image area *i* + 1, 16 MiB at
 REBUILD_BASE + (*i* + 1) x 2\ :sup:`24`. At most 63 superblocks are imaged, and a longer replay set is a rebuild
 failure (info 3), so REBUILD_BASE needs 1 GiB of DRAM. For each superblock rebuild reads its bad-block word from
 BBT_BASE (as loaded from the checkpoint), zero-fills the image (pages x good units per page row x 16 bytes), and
@@ -740,9 +773,8 @@ sequence assigned is above both. In the same cycle the anchor found in step 1 is
 that if the anchor's unit on the next page was programmed or torn. The next cycle starts the checkpoint, and
 rebuild is done (REBUILD_STATUS.DONE) when the checkpoint engine reports that checkpoint complete.
 
-Footers are not read yet, so a closed superblock is scanned like an open one. That costs a read per die-page instead
-of one per footer unit, and the void flag of a failed slot is not recovered: the failed unit's own spare, if it
-reads back, becomes an entry, and its re-placement, which has a higher sequence, wins in the merge.
+A scanned superblock does not recover the void flag of a failed slot. The failed unit's own spare, if it reads
+back, becomes an entry, and its re-placement, which has a higher sequence, wins in the merge.
 
 Rebuild scratch
 ~~~~~~~~~~~~~~~
@@ -751,7 +783,7 @@ The anchor unit is read to REBUILD_BASE, the checkpoint record to REBUILD_BASE +
 to REBUILD_BASE + 8192. Footer images follow in 16 MiB areas from REBUILD_BASE + 16 MiB.
 
 Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read), 2 (a single unit read by the step
-itself) and 3 (a journal unit read by the merge).
+itself), 3 (a journal unit read by the merge) and 4 (a footer read).
 
 Failure information
 ~~~~~~~~~~~~~~~~~~~
@@ -771,19 +803,24 @@ Failure information
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every step is built except the reading of footers: a closed superblock is scanned like an open one. On this branch
-the checkpoint engine and REBUILD_CTRL are not wired at the top, so START is tied low and the checkpoint's done input
-is tied low. A rebuild started without a checkpoint engine would wait for it for ever.
+Every step is built, and REBUILD_CTRL.START and the checkpoint engine are wired at the top. Footers are read as
+described in step 5. Rebuild reads one superblock's scan at a time (every die of it in parallel), and the footer
+step runs before the scans rather than beside them.
 
 The unit testbench (``make test TESTS=rebuild_unit``) runs a whole rebuild on 2 channels of 2 dies with 8 pages per
 block, 64 superblocks, die reads of 20 to 120 cycles, DRAM reads of 40 cycles and a checkpoint model that ends 200
-cycles after its start. It checks the loaded parts, the headers, the replay set and chains, every image word, the
-SETs (data and journal records) in sequence order, the clean after the last SET, the recount records and zeroed
-bitmap rows, every superblock's placement and close event, the anchor handed on, the sequence loaded and the
-checkpoint started, against its own model. It took 39,772 cycles from START to DONE (seed 1), with 402 system ops, 607 SETs,
-2,808 recount records and 64 superblocks placed. The validity tracker's own testbench (``make test
-TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4. The top-level rebuild time is
-not measured on this branch, because START is not wired to a register yet.
+cycles after its start. It checks the loaded parts, the headers, the replay set and chains (a GC stream in two
+segments among them), which images came from a footer (one closed superblock with a whole footer and one whose
+footer was torn), every image word, the SETs (data and journal records) in sequence order, the clean after the last
+SET, the recount records and zeroed bitmap rows, every superblock's placement and close event, the anchor handed on,
+the sequence loaded and the checkpoint started, against its own model. The validity tracker's own testbench
+(``make test TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4.
+
+At the top level REBUILD_CYCLES is printed by every power-cut test (the line ``power: N cuts, REBUILD_CYCLES per
+rebuild: ...``). On 2 channels of 2 dies with 4 pages per block, ``make test TESTS=power_trim_ckpt`` (96 superblocks)
+gave 108,420 cycles, ``make test TESTS=power_skew_footer`` (48 superblocks) 47,287 to 47,675 and ``make test
+TESTS=power_seq_high`` (48 superblocks, everything since format replayed) 94,582. With 8 pages, ``make test
+TESTS=power_format_cut`` (16 superblocks) gave 27,343 and 30,584.
 
 Registers
 ---------
