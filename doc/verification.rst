@@ -183,6 +183,9 @@ Top-level tests
    * - ``power_header_links``
      - the previous-superblock link of every header written by every stream, through four superblocks of host data,
        a cut, a rebuild and more traffic
+   * - ``power_chain_gap``
+     - four host superblocks of data after format, the fifth overwritten until GC has erased it, a flush and a cut.
+       The fourth, written once and flushed, must be replayed across the erased one
    * - ``power_prog_fail``
      - program failures at a drawn rate, a flush after the first failure above page 1, then a cut. The failed
        plane's units below the retirement page must stay mapped and read back

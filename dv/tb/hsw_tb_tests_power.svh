@@ -871,6 +871,62 @@
     report_power();
   endtask
 
+  // A superblock in the middle of the host chain freed by GC after C: the host superblock before it still holds
+  // flushed data above C, which must be replayed
+  task automatic test_power_chain_gap();
+    int unsigned sb_units, keep_lo, keep_hi, gap_lo, gap_hi, gap_sb, lost = 0;
+    longint unsigned start, started;
+    bit done;
+    bring_up();
+    sb_units = wa_sb_capacity(2);
+
+    // three superblocks of padding data, then a kept range and a range that will be overwritten
+    keep_lo = 3 * sb_units;
+    keep_hi = keep_lo + sb_units;
+    gap_lo = keep_hi;
+    gap_hi = gap_lo + sb_units;
+    for (int unsigned l = 0; l < gap_hi; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    flush_and_wait();
+
+    // the superblock that holds the gap range, which GC must free once the range is overwritten
+    gap_sb = geo_blocks;
+    foreach (u_flash.cell_spare[ppa])
+      if (u_flash.cell_spare[ppa].spare.stype == SpareData && u_flash.cell_spare[ppa].spare.lba == gap_lo)
+        gap_sb = ppa >> 20;
+    start = cycle;
+    while (u_flash.sb_header.exists(gap_sb)) begin
+      for (int unsigned l = gap_lo; l < gap_hi; l++) begin
+        u_host.push_write(l);
+        feed(64);
+      end
+      if (cycle - start > 3000000) begin
+        tb_error($sformatf("power_chain_gap: superblock %0d, which holds only overwritten data, was never erased",
+                           gap_sb));
+        finish_test();
+      end
+    end
+    wait_cycles(2 * u_flash.t_erase);
+    flush_and_wait();
+    power_cut("a stale superblock erased in the middle of the host chain");
+
+    // judge the kept range from the map table before the read-back, whose errors could end the run first
+    start_rebuild(started);
+    wait_rebuild(started, done);
+    check_map_table("rebuild across an erased superblock");
+    for (int unsigned l = keep_lo; l < keep_hi; l++) if (map_snap[l] == PpaUnmapped) lost++;
+    $display("power_chain_gap: superblock %0d erased; LBAs 0x%h to 0x%h were written once and flushed, %0d of them unmapped after rebuild",
+             gap_sb, keep_lo, keep_hi - 1, lost);
+    if (lost != 0)
+      tb_error($sformatf("power_chain_gap: %0d flushed LBAs of the kept range are unmapped after rebuild", lost));
+    reg_expect(RegStatus, 32'h1, 32'h1);
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
+    readback_after_cut("rebuild across an erased superblock");
+    report_power();
+  endtask
+
   task automatic run_power_test(input string name);
     case (name)
       "power_random_gc": test_power_random_gc();
@@ -891,6 +947,7 @@
       "power_cex_unc_journal": test_power_cex_unc_journal();
       "power_cex_trim_record_flush": test_power_cex_trim_record_flush();
       "power_header_links": test_power_header_links();
+      "power_chain_gap": test_power_chain_gap();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -1392,7 +1392,7 @@ module hsw_tb_top
       "power_random_gc", "power_footer_gap", "power_anchor_before", "power_anchor_after", "power_rebuild_cut",
       "power_trim_ckpt", "power_sb_across_c", "power_skew_footer", "power_skew_fua", "power_seq_high",
       "power_gc_uncorr", "power_gc_buffers", "reset_rebuild_exact", "power_format_cut": run_power_test(test_name);
-      "power_prog_fail", "power_cex_unc_journal", "power_cex_trim_record_flush", "power_header_links":
+      "power_prog_fail", "power_cex_unc_journal", "power_cex_trim_record_flush", "power_header_links", "power_chain_gap":
         run_power_test(test_name);
       "wear_level": test_wear_level();
       "refresh": test_refresh();

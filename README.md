@@ -136,7 +136,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   of the host, GC and system streams are not replayed (`power_footer_gap`, `power_sb_across_c`,
   `power_anchor_after`, `power_anchor_before`, `power_gc_buffers`, `reset_rebuild_exact`, `power_header_links`).
   The chain also ends at a superblock that GC has erased, which drops every older superblock of the stream that
-  still holds records above `C` (`power_seq_high`, `power_rebuild_cut`, `power_gc_uncorr`). During some rebuilds
+  still holds records above `C` (`power_chain_gap`, `power_seq_high`, `power_rebuild_cut`, `power_gc_uncorr`). During some rebuilds
   the validity tracker's CloseOfOpenSuperblock assertion fires and the last superblock (GEO_BLOCKS - 1) keeps a
   valid count of 0 (`power_seq_high`, `power_gc_uncorr`, `power_cex_unc_journal`), and in `power_gc_uncorr` the
   superblock manager's victim queue overflows after the rebuild. In `power_random_gc` (seed 40) the last
