@@ -49,7 +49,7 @@ The checkers enforce the rules of the requirements.
 * The header slices in page 0 must agree across the planes, dies and programs of a superblock, ``aux`` must be zero
   elsewhere, and every data unit's sequence must lie above its superblock's open sequence.
 * In ``power_header_links``, a new header's previous-superblock link must name the superblock whose header the
-  same stream wrote last since format or rebuild began, or 0xFFF for the stream's first one. A stream writes its
+  same stream wrote last since reset, or 0xFFF for the stream's first one. A stream writes its
   page-0 headers in grant order, so this is the link the durability chapter asks for. The other tests count these
   links but do not check them, because the fault it finds would fail every test that fills three superblocks of
   one stream, and rebuild only depends on the links in the power-cut tests, which check the map itself.

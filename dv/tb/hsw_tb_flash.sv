@@ -345,8 +345,8 @@ module hsw_tb_flash
   endfunction
 
   // Previous-superblock links: each stream's page-0 headers come in grant order, so a new header must name the
-  // superblock whose header the same stream wrote last since format or rebuild began, or 0xFFF for its first one.
-  // Checked only where check_links is set (the power-cut tests).
+  // superblock whose header the same stream wrote last since reset, or 0xFFF for its first one. Checked only where
+  // check_links is set (power_header_links).
   bit check_links = 0;
   int unsigned link_last[4];
   bit link_seen[4];
@@ -1095,6 +1095,7 @@ module hsw_tb_flash
     if (!rst_ni) begin
       tear_in_flight();
       layout_forget();
+      chain_restart();
       fop_req_ready_o <= '0;
       fop_sts_valid_o <= '0;
       fop_sts_o <= '0;

@@ -79,7 +79,6 @@
       reg_write(RegSeqInitHi, seq_init[63:32]);
     end
     wa_durability(ckpt_interval, journal_units != 0);
-    u_flash.chain_restart();
   endtask
 
   // ---------------------------------------------------------------------------
