@@ -102,8 +102,8 @@ not show that the design closes at 450 MHz.
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,951 reads, 254 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
-| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts around footers (before, during and after the footer program) and FUA writes on skewed dies, a cut during rebuild, sequences above 2^32 and a reset in mid-traffic; fails for cuts around the anchor, a superblock open across `C`, and two tests that fail after exact rebuilds (see known issues) | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact` |
-| rebuild time (2 channels of 2 dies, 4 pages per block, closed superblocks read from their footers) | 115,267 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 48,998 to 49,107 with 48, and 230,327 with 48 when everything written since format is replayed | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high` |
+| after a flush, a power cut at any point rebuilds the exact map | passes in 17 of the 19 power-cut tests: cuts right after format, around footers, checkpoint records and anchors, during rebuild, with a trim or a superblock open across a checkpoint, with GC buffers in flight, after GC uncorrectable marks, with sequences above 2^32, after a superblock in the middle of a chain was freed, and random cuts in steady GC on three seeds. `power_random_gc` seed 40 trips a wear assertion after its exact rebuilds and `power_prog_fail` does not reach its cut (see known issues) | `power_*`, `reset_rebuild_exact` |
+| rebuild time (2 channels of 2 dies, closed superblocks read from their footers), in the passing power-cut tests | 27,343 and 30,584 cycles at 16 blocks of 8 pages, 39,093 to 39,620 at 24 blocks of 8 pages, 40,347 to 123,903 at 48 blocks of 4 pages (the most when everything written since format is replayed), 108,420 at 96 blocks of 4 pages, from START to the end of rebuild's checkpoint | `power_*` and `reset_rebuild_exact` (`make test`) |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare, before the durability units joined | `make synth` |
 | the same, timed | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (`doc/synthesis.rst`), before the durability units joined | `make sta` |
 
@@ -133,12 +133,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Power loss
 
-- Some cuts do not rebuild the exact map. `power_sb_across_c` (a superblock open across the checkpoint's `C`) reads
-  older versions than the last flush, `power_anchor_after` reads an unflushed version for some LBAs, and
-  `power_anchor_before` fails. `power_gc_buffers` rebuilds exactly twice, but the wear unit's erase-count histogram
-  then trips its EraseMovesUp assertion, because its minimum rises between the add events of rebuild's superblock
-  loads. `power_gc_uncorr` runs out of free superblocks with GC relocating after its first rebuild, and in an earlier
-  run its second rebuild left one LBA mapped to a unit that had since been erased and reused (cause not found).
+- In `power_random_gc` (seed 40) every map, counter and read-back check passes through three rebuilds, but the wear
+  unit's erase-count histogram trips its EraseMovesUp assertion on erases after the second rebuild. `power_prog_fail`
+  stops before its cut, because the footers written after its program failures do not pass the die model's checks
+  for failed and dropped planes (as in the failure tests). Every other power-cut test passes.
 - Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
   die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
   superblock at a time (its dies in parallel).
