@@ -237,9 +237,8 @@ of the same stream:
 The model does not write pads that depend on timing (flush and FUA pads of data streams, the erase barrier's and
 the checkpoint's pads of idle streams), and it keeps no limit of one early journal unit in flight. The block's
 figure counts those pads, so they stay in the comparison as a difference the model does not explain. In the last
-run of ``make test TESTS=gc_steady`` the block wrote 19,993 host, 45,852 GC, 475 pad and 260 footer units for
-20,000 host writes (3.329), and the model 20,000 host, 47,003 GC and 268 footer units (3.364). Before the model held
-the system stream's superblocks and wrote the footers, it gave 2.966.
+run of ``make test TESTS=gc_steady`` (50,077 LBAs) the block wrote 20,012 host, 22,762 GC, 298 pad and 172 footer
+units for 20,000 host writes (2.162), and the model 20,000 host, 23,611 GC and 172 footer units (2.189).
 
 Unit benches
 ------------
