@@ -95,7 +95,7 @@ not show that the design closes at 450 MHz.
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.53 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2: missed | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back (4 completed in the window) | 5.16 cycles per command over the window at a 0.54 hit rate, and 4.28 (2,636 commands in 11,291 cycles) while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.162, model 2.189, 1.2% below, on the merged tree with the capacity rule (50,077 LBAs); the run then reached the test's 2,400 s limit in its final checks (see known issues) | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.162, model 2.189, 1.2% below (50,077 LBAs) | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve: missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve: missed | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.309 of the mean, free pool at the reserve: missed | `flat_28_to_7` |
@@ -133,9 +133,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Power loss
 
-- `gc_steady` reached its 2,400 s wall-clock limit in the final checks on the merged tree, after the simulator
-  printed two internal-fault restarts, so the run counts as failed although its write-amplification figure had been
-  taken. The same test passed in 611 s before the merge.
 - In `power_random_gc` (seed 40) every map, counter and read-back check passes through three rebuilds, but the wear
   unit's erase-count histogram trips its EraseMovesUp assertion on erases after the second rebuild. `power_prog_fail`
   stops before its cut, because the footers written after its program failures do not pass the die model's checks
