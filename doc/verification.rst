@@ -66,7 +66,7 @@ The checkers enforce the rules of the requirements.
 * The header slices in page 0 must agree across the planes, dies and programs of a superblock, ``aux`` must be zero
   elsewhere, and every data unit's sequence must lie above its superblock's open sequence.
 * In ``power_header_links``, a new header's previous-superblock link must name the superblock whose header the
-  same stream wrote last since format or rebuild began, or 0xFFF for the stream's first one. A stream writes its
+  same stream wrote last since reset, or 0xFFF for the stream's first one. A stream writes its
   page-0 headers in grant order, so this is the link the durability chapter asks for. The other tests count these
   links but do not check them, because the fault it finds would fail every test that fills three superblocks of
   one stream, and rebuild only depends on the links in the power-cut tests, which check the map itself.
@@ -222,6 +222,9 @@ on an exception-queue overflow, and checks that every re-placement CAS was answe
    * - ``power_header_links``
      - the previous-superblock link of every header written by every stream, through four superblocks of host data,
        a cut, a rebuild and more traffic
+   * - ``power_chain_gap``
+     - four host superblocks of data after format, the fifth overwritten until GC has erased it, a flush and a cut.
+       The fourth, written once and flushed, must be replayed across the erased one
    * - ``power_prog_fail``
      - program failures at a drawn rate, a flush after the first failure above page 1, then a cut. The failed
        plane's units below the retirement page must stay mapped and read back
@@ -272,9 +275,8 @@ of the same stream:
 The model does not write pads that depend on timing (flush and FUA pads of data streams, the erase barrier's and
 the checkpoint's pads of idle streams), and it keeps no limit of one early journal unit in flight. The block's
 figure counts those pads, so they stay in the comparison as a difference the model does not explain. In the last
-run of ``make test TESTS=gc_steady`` the block wrote 19,993 host, 45,852 GC, 475 pad and 260 footer units for
-20,000 host writes (3.329), and the model 20,000 host, 47,003 GC and 268 footer units (3.364). Before the model held
-the system stream's superblocks and wrote the footers, it gave 2.966.
+run of ``make test TESTS=gc_steady`` (50,077 LBAs) the block wrote 20,012 host, 22,762 GC, 298 pad and 172 footer
+units for 20,000 host writes (2.162), and the model 20,000 host, 23,611 GC and 172 footer units (2.189).
 
 Unit benches
 ------------

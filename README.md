@@ -95,14 +95,14 @@ not show that the design closes at 450 MHz.
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.53 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2: missed | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back (4 completed in the window) | 5.16 cycles per command over the window at a 0.54 hit rate, and 4.28 (2,636 commands in 11,291 cycles) while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 3.329, model 3.364, 1.0% below (before the model wrote the durability units: block 3.316 without footers, journal and checkpoint units, model 2.966) | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.162, model 2.189, 1.2% below (50,077 LBAs) | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve: missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve: missed | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.309 of the mean, free pool at the reserve: missed | `flat_28_to_7` |
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,951 reads, 254 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
-| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around the anchor program, GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units, a superblock open across `C` and a check of every header link | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_gc_buffers`, `power_anchor_before`, `power_anchor_after`, `power_random_gc`, `power_gc_uncorr`, `power_sb_across_c`, `power_header_links` |
+| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around the anchor program, GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units, a superblock open across `C`, a check of every header link, a superblock freed in the middle of a chain, and the two journal counterexamples of the protocol model | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_gc_buffers`, `power_anchor_before`, `power_anchor_after`, `power_random_gc`, `power_gc_uncorr`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_cex_unc_journal`, `power_cex_trim_record_flush` |
 | rebuild time (2 channels of 2 dies, 4 pages per block, closed superblocks read from their footers) | 108,420 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 47,287 to 47,675 with 48, and 94,582 with 48 when everything written since format is replayed | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare, before the durability units joined | `make synth` |
 | the same, timed | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (`doc/synthesis.rst`), before the durability units joined | `make sta` |
@@ -136,6 +136,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - In a run of `power_gc_uncorr` before footers were read and before the last merge, its second rebuild left one LBA
   mapped to a unit that had since been erased and reused for a checkpoint unit. The test passes now, but that cause
   was not found.
+- `power_prog_fail` stops before its cut, because the footers written after its program failures do not pass the
+  die model's checks for failed and dropped planes (as in the failure tests).
 - Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
   die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
   superblock at a time (its dies in parallel).
