@@ -747,6 +747,7 @@ module hsw_ftl_top
   // superblock manager never takes a load in the cycle of an erase event, so the two never share the event stage.
   logic       wear_add;
   erase_evt_t wear_evt;
+  logic       wear_hold;
 
   assign wear_add = sbt_load_valid && sbt_load_ready && !(sbt_load.state inside {SbReserved, SbRetired});
   assign wear_evt = erase_evt_valid ? erase_evt :
@@ -761,6 +762,7 @@ module hsw_ftl_top
       .erase_evt_valid_i(erase_evt_valid || wear_add),
       .erase_evt_i      (wear_evt),
       .add_i            (wear_add),
+      .hold_i           (wear_hold),
       .wear_force_o     (wear_force),
       .count_min_o      (erase_count_min),
       .count_max_o      (erase_count_max)
@@ -771,7 +773,7 @@ module hsw_ftl_top
     assign erase_count_max = '0;
 
     logic unused_wear;
-    assign unused_wear = wear_add ^ (|wear_evt);
+    assign unused_wear = wear_add ^ wear_hold ^ (|wear_evt);
   end
 
   // Read-disturb refresh, counting host reads and GC reads as they go to the scheduler
@@ -1359,8 +1361,11 @@ module hsw_ftl_top
     .dram_b_i          (dram_b[DramClientRebuild])
   );
 
+  // Wear leveling adds the loaded superblocks while rebuild runs
+  assign wear_hold = rebuild_busy;
+
   logic unused_rebuild;
-  assign unused_rebuild = ^{rebuild_busy, rebuild_cycles, rebuild_c, rebuild_c_end, rebuild_generation,
+  assign unused_rebuild = ^{rebuild_cycles, rebuild_c, rebuild_c_end, rebuild_generation,
                             rebuild_link, rebuild_chain_valid, rebuild_chain_head, rebuild_chain_tail,
                             rebuild_max_seq, rebuild_sets};
   // DRAM error responses raise one exception each, with the AXI ID naming the client

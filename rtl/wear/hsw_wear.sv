@@ -14,6 +14,7 @@ module hsw_wear
     input  logic                            erase_evt_valid_i,
     input  erase_evt_t                      erase_evt_i,
     input  logic                            add_i,
+    input  logic                            hold_i,
     output logic                            wear_force_o,
     output logic       [WearCountWidth-1:0] count_min_o,
     output logic       [WearCountWidth-1:0] count_max_o
@@ -75,7 +76,9 @@ module hsw_wear
   bin_t [Bins-1:0] bins_next;
   logic shift;
 
-  assign shift = (bins_q[0] == '0) && (total_q != '0);
+  // Rebuild adds superblocks in superblock order, not by count, so the histogram must not shift before the last one is
+  // in. A shift would raise the minimum past a count that is still to come.
+  assign shift = (bins_q[0] == '0) && (total_q != '0) && !hold_i;
   assign evt_new_bin = bin_of(evt_count_q, min_q);
   assign evt_old_bin = bin_of(evt_count_q - 1'b1, min_q);
 
@@ -118,17 +121,21 @@ module hsw_wear
     end
   end
 
-  // Spread against the threshold, registered
+  // Spread against the threshold
   count_t spread;
-  logic   force_q;
+  logic   spread_over;
 
-  assign spread = max_q - min_q;
+  assign spread      = max_q - min_q;
+  assign spread_over = (wear_cfg_i.wear_spread != '0) && (spread > count_t'(wear_cfg_i.wear_spread));
+
+  // Force request, registered
+  logic force_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       force_q <= 1'b0;
     end else begin
-      force_q <= (wear_cfg_i.wear_spread != '0) && (spread > count_t'(wear_cfg_i.wear_spread));
+      force_q <= spread_over && !hold_i;
     end
   end
 
@@ -142,9 +149,11 @@ module hsw_wear
   // Checks
   `HSW_ASSERT(MaxNotBelowMin, total_q != '0 |-> max_q >= min_q)
   `HSW_ASSERT(EraseMovesUp, evt_valid_q && !evt_first_q |-> evt_count_q > min_q)
-  `HSW_ASSERT(
-      BinNoUnderflow,
-      evt_valid_q && !evt_first_q && (evt_old_bin != evt_new_bin) && (evt_old_bin != bin_index_t'(Bins - 1)) |-> bins_q[evt_old_bin] != '0)
+  // Past a spread of 63 the top bin holds counts that a shift then moves down as if they were its own, so the bins
+  // are only exact below that, as the minimum is
+  `HSW_ASSERT(BinNoUnderflow,
+              evt_valid_q && !evt_first_q && (evt_old_bin != evt_new_bin) && (evt_old_bin != bin_index_t'(Bins - 1)) &&
+                  (spread < count_t'(Bins - 1)) |-> bins_q[evt_old_bin] != '0)
   `HSW_ASSERT_KNOWN(EraseValidKnown, erase_evt_valid_i)
 
 endmodule

@@ -5,12 +5,16 @@ module tb_hsw_wear;
   localparam int unsigned NumSb = 64;
   localparam int unsigned Events = 16000;
   localparam int unsigned SpreadCap = 50;
+  // Superblocks 0 and 1 are the anchors, whose erases wear leveling ignores
+  localparam int unsigned FirstSb = 2;
 
   logic clk;
   logic rst_n;
   wear_cfg_t wear_cfg;
   logic format;
   logic evt_valid;
+  logic add;
+  logic hold;
   erase_evt_t evt;
   logic wear_force;
   logic [WearCountWidth-1:0] count_min;
@@ -23,7 +27,8 @@ module tb_hsw_wear;
       .format_i         (format),
       .erase_evt_valid_i(evt_valid),
       .erase_evt_i      (evt),
-      .add_i            (1'b0),
+      .add_i            (add),
+      .hold_i           (hold),
       .wear_force_o     (wear_force),
       .count_min_o      (count_min),
       .count_max_o      (count_max)
@@ -56,7 +61,7 @@ module tb_hsw_wear;
   task automatic send(int unsigned sb, int unsigned value);
     @(negedge clk);
     evt_valid = 1'b1;
-    evt.sb = sb_id_t'(sb);
+    evt.sb = sb_id_t'(FirstSb + sb);
     evt.count = WearCountWidth'(value);
     @(negedge clk);
     evt_valid = 1'b0;
@@ -73,7 +78,7 @@ module tb_hsw_wear;
       count[sb]++;
       @(negedge clk);
       evt_valid = 1'b1;
-      evt.sb = sb_id_t'(sb);
+      evt.sb = sb_id_t'(FirstSb + sb);
       evt.count = WearCountWidth'(count[sb]);
       if ($urandom_range(1)) begin
         @(negedge clk);
@@ -109,9 +114,34 @@ module tb_hsw_wear;
     end
   endtask
 
+  // Rebuild: format clears, then every superblock is added with its loaded count in superblock order, so a lower count
+  // can follow a higher one
+  task automatic rebuild_load(int unsigned base);
+    @(negedge clk);
+    format = 1'b1;
+    hold = 1'b1;
+    @(negedge clk);
+    format = 1'b0;
+    foreach (count[i]) begin
+      count[i] = base + $urandom_range(SpreadCap - 10);
+      repeat ($urandom_range(8)) @(negedge clk);
+      evt_valid = 1'b1;
+      add = 1'b1;
+      evt.sb = sb_id_t'(FirstSb + i);
+      evt.count = WearCountWidth'(count[i]);
+      @(negedge clk);
+      evt_valid = 1'b0;
+      add = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+    hold = 1'b0;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     format = 1'b0;
+    add = 1'b0;
+    hold = 1'b0;
     evt_valid = 1'b0;
     evt = '0;
     wear_cfg = '{wear_spread: 6'd5, refresh_reads: '0, force_gap: '0};
@@ -125,12 +155,25 @@ module tb_hsw_wear;
       automatic int unsigned n = 1 + $urandom_range(7);
       send_burst(n);
       done += n;
+      // an anchor erase at any count changes nothing
+      if ($urandom_range(15) == 0) begin
+        @(negedge clk);
+        evt_valid = 1'b1;
+        evt.sb = sb_id_t'($urandom_range(FirstSb - 1));
+        evt.count = WearCountWidth'($urandom_range(1000));
+        @(negedge clk);
+        evt_valid = 1'b0;
+      end
       if ($urandom_range(9) == 0) wear_cfg.wear_spread = 6'($urandom_range(20));
       check($sformatf("after %0d events", done));
       if (done > int'(Events) * 3 / 4 && done - int'(n) <= int'(Events) * 3 / 4) begin
         $display("minimum %0d and maximum %0d before the second format", model_min(), model_max());
         format_all();
         check("after the second format");
+      end
+      if (done > int'(Events) / 2 && done - int'(n) <= int'(Events) / 2) begin
+        rebuild_load(7);
+        check("after a rebuild");
       end
     end
     $display("%0d checks, final minimum %0d maximum %0d", checks, model_min(), model_max());
