@@ -390,6 +390,7 @@ module hsw_ftl_top
   logic        erase_evt_valid;
   erase_evt_t  erase_evt;
   logic        wear_force;
+  logic        wear_ckpt_request;
   logic        [WearCountWidth-1:0] erase_count_min;
   logic        [WearCountWidth-1:0] erase_count_max;
   victim_reason_e victim_reason;
@@ -764,11 +765,13 @@ module hsw_ftl_top
       .add_i            (wear_add),
       .hold_i           (wear_hold),
       .wear_force_o     (wear_force),
+      .ckpt_request_o   (wear_ckpt_request),
       .count_min_o      (erase_count_min),
       .count_max_o      (erase_count_max)
     );
   end else begin : g_no_wear
     assign wear_force      = 1'b0;
+    assign wear_ckpt_request = 1'b0;
     assign erase_count_min = '0;
     assign erase_count_max = '0;
 
@@ -1064,7 +1067,7 @@ module hsw_ftl_top
     .format_start_i     (ckpt_format_start),
     .format_busy_i      (format_fill_busy | format_valid_busy | format_sb_busy),
     .format_busy_o      (format_ckpt_busy),
-    .request_i          (ckpt_request),
+    .request_i          (ckpt_request || wear_ckpt_request),
     .host_write_i       (commit_valid && commit.kind == CommitWrite),
     .rebuild_start_i    (rebuild_ckpt_start),
     .anchor_load_valid_i(anchor_load_valid),

@@ -16,6 +16,7 @@ module hsw_wear
     input  logic                            add_i,
     input  logic                            hold_i,
     output logic                            wear_force_o,
+    output logic                            ckpt_request_o,
     output logic       [WearCountWidth-1:0] count_min_o,
     output logic       [WearCountWidth-1:0] count_max_o
 );
@@ -128,6 +129,42 @@ module hsw_wear
   assign spread      = max_q - min_q;
   assign spread_over = (wear_cfg_i.wear_spread != '0) && (spread > count_t'(wear_cfg_i.wear_spread));
 
+  // Stall: a superblock that a write point holds open never reaches the close-order list, so no forced victim can
+  // lift the minimum while it sits there, and the system stream holds its superblocks from one checkpoint to the
+  // next. A round is FORCE_GAP + 1 erases, enough for one forced victim, so in as many rounds as there are superblocks
+  // every closed one could have been forced. When that many rounds pass with the spread over the threshold and the
+  // minimum where it was, we ask for a checkpoint, which moves the system stream on, and count again.
+  logic [ForceGapWidth-1:0] round_q;
+  logic [BinWidth-1:0] stall_q;
+  logic ckpt_request_q;
+  logic erase_seen;
+  logic round_end;
+
+  assign erase_seen = evt_valid_q && !evt_first_q;
+  assign round_end  = erase_seen && (round_q >= wear_cfg_i.force_gap);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q        <= '0;
+      stall_q        <= '0;
+      ckpt_request_q <= 1'b0;
+    end else begin
+      ckpt_request_q <= 1'b0;
+      if (format_i || shift || !spread_over || hold_i) begin
+        round_q <= '0;
+        stall_q <= '0;
+      end else if (erase_seen) begin
+        round_q <= round_end ? '0 : round_q + 1'b1;
+        if (round_end && (stall_q + 1'b1 >= total_q)) begin
+          stall_q        <= '0;
+          ckpt_request_q <= 1'b1;
+        end else if (round_end) begin
+          stall_q <= stall_q + 1'b1;
+        end
+      end
+    end
+  end
+
   // Force request, registered
   logic force_q;
 
@@ -139,12 +176,13 @@ module hsw_wear
     end
   end
 
-  assign wear_force_o = force_q;
-  assign count_min_o  = min_q;
-  assign count_max_o  = max_q;
+  assign wear_force_o   = force_q;
+  assign ckpt_request_o = ckpt_request_q;
+  assign count_min_o    = min_q;
+  assign count_max_o    = max_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{wear_cfg_i.refresh_reads, wear_cfg_i.force_gap};
+  assign unused_inputs = ^{wear_cfg_i.refresh_reads};
 
   // Checks
   `HSW_ASSERT(MaxNotBelowMin, total_q != '0 |-> max_q >= min_q)
@@ -154,6 +192,7 @@ module hsw_wear
   `HSW_ASSERT(BinNoUnderflow,
               evt_valid_q && !evt_first_q && (evt_old_bin != evt_new_bin) && (evt_old_bin != bin_index_t'(Bins - 1)) &&
                   (spread < count_t'(Bins - 1)) |-> bins_q[evt_old_bin] != '0)
+  `HSW_ASSERT(RequestOnlyOverSpread, ckpt_request_q |-> $past(spread_over))
   `HSW_ASSERT_KNOWN(EraseValidKnown, erase_evt_valid_i)
 
 endmodule

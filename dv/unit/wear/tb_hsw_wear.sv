@@ -17,6 +17,7 @@ module tb_hsw_wear;
   logic hold;
   erase_evt_t evt;
   logic wear_force;
+  logic ckpt_request;
   logic [WearCountWidth-1:0] count_min;
   logic [WearCountWidth-1:0] count_max;
 
@@ -30,6 +31,7 @@ module tb_hsw_wear;
       .add_i            (add),
       .hold_i           (hold),
       .wear_force_o     (wear_force),
+      .ckpt_request_o   (ckpt_request),
       .count_min_o      (count_min),
       .count_max_o      (count_max)
   );
@@ -40,6 +42,9 @@ module tb_hsw_wear;
   int unsigned count[NumSb];
   int errors = 0;
   int checks = 0;
+  int unsigned requests = 0;
+
+  always @(posedge clk) if (rst_n && ckpt_request) requests++;
 
   function automatic void fail(string msg);
     errors++;
@@ -137,6 +142,37 @@ module tb_hsw_wear;
     hold = 1'b0;
   endtask
 
+  // One superblock never erased, as one that a write point holds open: after as many rounds of FORCE_GAP + 1 erases
+  // as there are superblocks with the spread over the threshold, a checkpoint must be asked for
+  task automatic pinned_phase();
+    int unsigned pinned = 0;
+    int unsigned requests_start;
+    int unsigned erases;
+    foreach (count[i]) if (count[i] < count[pinned]) pinned = i;
+    wear_cfg.wear_spread = 6'd2;
+    wear_cfg.force_gap = 8'd1;
+    erases = 3 * NumSb * 2;
+    requests_start = requests;
+    for (int k = 0; k < int'(erases); k++) begin
+      int unsigned sb;
+      do sb = $urandom_range(NumSb - 1); while (sb == pinned);
+      if (count[sb] + 1 - count[pinned] > SpreadCap) begin
+        int unsigned low = (pinned == 0) ? 1 : 0;
+        foreach (count[i]) if (i != pinned && count[i] < count[low]) low = i;
+        sb = low;
+      end
+      count[sb]++;
+      send(sb, count[sb]);
+    end
+    repeat (8) @(posedge clk);
+    $display("%0d checkpoint requests with superblock %0d pinned at %0d", requests - requests_start, pinned, count[pinned]);
+    if (requests == requests_start)
+      fail($sformatf("no checkpoint request in %0d erases with superblock %0d pinned at the lowest count", erases,
+                     pinned));
+    check("with a pinned superblock");
+    wear_cfg.force_gap = '0;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     format = 1'b0;
@@ -153,6 +189,8 @@ module tb_hsw_wear;
     check("after format");
     for (int done = 0; done < int'(Events);) begin
       automatic int unsigned n = 1 + $urandom_range(7);
+      automatic int unsigned spread_before = wear_cfg.wear_spread;
+      automatic int unsigned requests_before = requests;
       send_burst(n);
       done += n;
       // an anchor erase at any count changes nothing
@@ -166,6 +204,8 @@ module tb_hsw_wear;
       end
       if ($urandom_range(9) == 0) wear_cfg.wear_spread = 6'($urandom_range(20));
       check($sformatf("after %0d events", done));
+      if (spread_before == 0 && wear_cfg.wear_spread == 0 && requests != requests_before)
+        fail($sformatf("after %0d events: a checkpoint request with wear leveling off", done));
       if (done > int'(Events) * 3 / 4 && done - int'(n) <= int'(Events) * 3 / 4) begin
         $display("minimum %0d and maximum %0d before the second format", model_min(), model_max());
         format_all();
@@ -175,6 +215,7 @@ module tb_hsw_wear;
         rebuild_load(7);
         check("after a rebuild");
       end
+      if (done > int'(Events) / 4 && done - int'(n) <= int'(Events) / 4) pinned_phase();
     end
     $display("%0d checks, final minimum %0d maximum %0d", checks, model_min(), model_max());
     if (errors == 0) $display("PASS: tb_hsw_wear");
