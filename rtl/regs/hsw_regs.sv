@@ -547,6 +547,7 @@ module hsw_regs
   hsw_stats u_stats (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .clear_i      (format_start_q),
       .stat_i       (stat_i),
       .latch_valid_i(stat_latch),
       .latch_index_i(stat_index),

@@ -2,12 +2,14 @@
 //
 // Every counter is 64 bits and adds its stat_i lane each cycle. The low and high words are separate adders with the
 // carry registered in between, so for one cycle after a wrap the true value is {high + carry, low}. A read of the low
-// word latches that sum into the counter's own high-word register, which the high-word read then returns.
+// word latches that sum into the counter's own high-word register, which the high-word read then returns. A FORMAT
+// clears every counter.
 module hsw_stats
   import hsw_pkg::*;
 (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
+    input  logic                                   clear_i,
     input  stat_inc_t                              stat_i,
     input  logic                                   latch_valid_i,
     input  logic      [$clog2(NumStats)-1:0]       latch_index_i,
@@ -29,6 +31,11 @@ module hsw_stats
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        low_q[i]     <= '0;
+        high_q[i]    <= '0;
+        carry_q[i]   <= 1'b0;
+        latched_q[i] <= '0;
+      end else if (clear_i) begin
         low_q[i]     <= '0;
         high_q[i]    <= '0;
         carry_q[i]   <= 1'b0;

@@ -336,7 +336,7 @@ module tb_hsw_regs;
   bit stat_run;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || format_start) begin
       for (int s = 0; s < NumStats; s++) stat_model[s] <= 0;
     end else begin
       for (int s = 0; s < NumStats; s++) stat_model[s] <= stat_model[s] + longint'(stat[s]);
@@ -396,6 +396,19 @@ module tb_hsw_regs;
         fail($sformatf("statistic 6 across the wrap reads %h, expected %h", value, model));
     end
     if (model < 64'h1_0000_0000) fail("statistic 6 did not wrap");
+
+    // A FORMAT starts every counter again from 0
+    set_geometry(2, 2, 64, 64, 128);
+    try_format(1, 3);
+    read_counter(6, value, model);
+    if (value != model || value >= 64'h1_0000_0000)
+      fail($sformatf("statistic 6 reads %h after a format, expected %h", value, model));
+    for (int n = 0; n < 16; n++) begin
+      int s;
+      s = $urandom_range(0, NumStats - 1);
+      read_counter(s, value, model);
+      if (value != model) fail($sformatf("statistic %0d reads %0d after a format, expected %0d", s, value, model));
+    end
     stat_run = 0;
     repeat (3) @(posedge clk);
   endtask
