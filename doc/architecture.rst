@@ -220,6 +220,13 @@ doubly linked list over the same superblocks as the buckets, appended when a sup
 it is picked, so its head is always the superblock closed longest ago. A wear victim's data goes to the cold stream
 when the split is built.
 
+Forcing cannot reach a superblock that a write point holds open, and the system stream keeps its two superblocks
+until checkpoints fill them. Without periodic checkpoints the superblocks it took at format held the minimum at 0
+while everything else wore on. ``hsw_wear`` therefore counts rounds of FORCE_GAP + 1 erases while the spread is over
+the threshold, and when as many rounds as there are superblocks pass without the minimum rising, it asks the
+checkpoint engine for a checkpoint and counts again. Rebuild adds every loaded superblock to the histogram in
+superblock order, so shifts wait until rebuild has finished, or a later, lower count would land below the minimum.
+
 ``hsw_refresh`` keeps a 24-bit read count per superblock in a 4,096-deep RAM. Host reads and GC die-page reads are
 counted as they go to the scheduler, and erases clear the count. They reach the RAM through three small queues and one
 read-modify-write per cycle. The RAM returns the old word when the write of the previous cycle hit the same address,

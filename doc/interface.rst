@@ -540,8 +540,9 @@ system stream and footers are not counted, so counters 17 and 18 are tied to 0. 
 up to counter 13. The throttle counter counts cycles in which the block is ready, the front end holds no write credit
 and none is granted.
 
-Each counter is 64 bits wide. A read of the low word latches the high word of the same cycle, so software reads low
-then high and gets one coherent value even when a carry passes between the two reads.
+Each counter is 64 bits wide and counts from reset or from the last FORMAT write. A read of the low word latches the
+high word of the same cycle, so software reads low then high and gets one coherent value even when a carry passes
+between the two reads.
 
 The exception queue holds 16 entries. Exceptions that fire in the same cycle enter in a fixed order. When the queue
 is full a new exception is dropped, unless a pop in the same cycle makes room. Each dropped exception sets the
@@ -642,8 +643,9 @@ READY at once, so the host command port stops taking commands, and STATUS.FORMAT
 The second format therefore starts from the same state as a first format after reset. Every LBA reads UNMAPPED, the
 sequence number starts again from SEQ_INIT, every erase count restarts at 0, and the map table, bitmaps, valid
 counters, superblock table, free pool, victim lists, write points, staging, footer staging, journal, checkpoint
-state, watermark state, erase-count histogram and read counters are all rebuilt from nothing. The registers, the
-statistics counters, the exception queue and the write credits that the front end holds are kept.
+state, watermark state, erase-count histogram and read counters are all rebuilt from nothing. The statistics
+counters restart from 0 at the FORMAT write. The registers, the exception queue and the write credits that the front
+end holds are kept.
 
 A BUF_RELEASE that has not left the block by step 3 is never sent. That concerns write buffers whose die-page was not
 yet programmed, so firmware that wants every write buffer back flushes before it formats, or takes the buffers back
@@ -787,9 +789,18 @@ host data. For example, with WEAR_SPREAD at 2, a drive whose counts run from 10 
 superblocks at 10 have been erased. Note that wear leveling can keep pace only if the forced share is at least the share
 of the superblocks that hold data never rewritten. The lowest count is exact while the spread stays below 64.
 
-With wear leveling on and forced victims allowed to keep pace, the erase-count spread stays at or below
-WEAR_SPREAD + 2. The ``wear_level`` test of ``make test`` checks this limit, and it is not met in this release (see
-the known issues in the README).
+A forced victim can only be a closed superblock, so a superblock that a write point holds open keeps its count until
+it closes. The system stream holds its open and pre-opened superblocks from one checkpoint to the next, because they
+carry the newest checkpoint, and it moves on only as checkpoints and journal pages fill them. So while the spread is
+over WEAR_SPREAD, the block asks for a checkpoint of its own each time as many rounds of FORCE_GAP + 1 erases as there
+are superblocks in use pass without the lowest count rising (in that many rounds every closed superblock could have
+been forced once). With 46 superblocks in use and FORCE_GAP at 1, that is one checkpoint per 92 erases while the
+lowest count stays put. Forced victims wait while GC is urgent, so a drive that runs urgent most of the time forces
+few.
+
+With wear leveling on, GC outside urgent mode and forced victims allowed to keep pace, the erase-count spread stays
+at or below WEAR_SPREAD + 2. The ``wear_level`` test of ``make test`` checks this limit, and it is not met in this
+release (see the known issues in the README).
 
 Read-disturb refresh (``RefreshEn``) counts the read operations sent to each superblock, host reads and GC reads
 alike, one per die read. An erase clears the count. The read that brings a superblock's count to REFRESH_READS forces
