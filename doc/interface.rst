@@ -58,6 +58,31 @@ The last die-pages of each superblock in placement order are set aside for its f
 The footer holds ``ceil(units/256)`` units rounded up to whole die-pages and is not counted as data capacity. It is
 programmed from footer staging in DRAM at ``FOOTER_BASE`` (256 MiB) when the superblock's data is programmed.
 
+Capacity and over-provisioning
+------------------------------
+
+Firmware sets the number of LBAs the drive exports (LBA_COUNT). The block does not check it against the geometry, but
+GC can only free space if the host data fits in the superblocks that can hold it, with room to spare. We define the
+capacity as the data units of every superblock less those of the superblocks that never hold host data:
+
+- superblocks 0 and 1 (anchor records) and superblock 4,095 where the geometry has it,
+- the open and the pre-opened superblock of every write point, that is host, GC, cold (with ``HotColdEn``) and the
+  system stream,
+- the WM_RESERVE superblocks of the reserve.
+
+With *S* the data units of a superblock without bad planes and *W* the number of write points (4 with ``HotColdEn``,
+3 without), the capacity is the sum of the data units of the superblocks with data capacity, less
+``(2W + WM_RESERVE) x S``. An over-provisioning of *OP* percent means ``LBA_COUNT = floor(capacity x (100 - OP) /
+100)``. The over-provisioned part holds the free pool down to its watermarks, the invalid units in closed
+superblocks and the closed system-stream superblocks that wait for the next checkpoint.
+
+For example, 2 channels of 2 dies with 48 blocks of 4 pages give superblocks of 256 units, of which one die-page of
+16 is the footer, so *S* is 240. Superblocks 2 to 47 hold 11,040 data units. With ``HotColdEn`` and WM_RESERVE at
+1, nine superblocks are held back and the capacity is 8,880 units, so 28% OP exports 6,393 LBAs. At full size the
+held-back superblocks are a fraction of a percent of the drive, but on the small geometries of the tests they are a
+quarter of it. A drive whose LBA_COUNT passes the capacity can fill every closed superblock with valid data, and GC
+then finds no victim that frees space.
+
 Host command port
 -----------------
 
@@ -411,7 +436,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - CKPT_CTRL
      - RW
      - 0
-     - bit 0 REQUEST (write 1 to start a checkpoint, reads 0), bit 1 PERIODIC
+     - bit 0 REQUEST (write 1 to start a checkpoint, reads 0, dropped while STATUS.READY is 0), bit 1 PERIODIC
    * - 0x084
      - CKPT_INTERVAL
      - RW
@@ -535,7 +560,7 @@ be written while the block is enabled. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF
      - reserved, read 0
 
 Host writes, reads, trims and flushes are counted when the command is accepted. Units programmed are counted when
-their program completes OK. The stripe builder counts cold-stream units with the GC units, so counter 16 stays 0. The
+their program completes, on the planes that took it and reported no failure. The stripe builder counts cold-stream units with the GC units, so counter 16 stays 0. The
 system stream and footers are not counted, so counters 17 and 18 are tied to 0. Victims by reason add
 up to counter 13. The throttle counter counts cycles in which the block is ready, the front end holds no write credit
 and none is granted.
@@ -590,25 +615,32 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
    * - 8
      - DRAM error response
      - ``{write, resp[1:0], id[7:0]}`` of the R beat or B response. The top three bits of the ID name the client
+   * - 9
+     - plane retired
+     - ``{4'b0, planes[3:0], die[5:0], 2'b0, block[11:0]}``, one plane per exception, once its bad-block row is
+       written after a program failure
 
 Program failures
 ----------------
 
 A program that fails on one or more planes raises exception 2 with the die, block and page of its die-page. The data
 units on the failed planes are not lost. Their buffers stay held, and the block writes each of them again into a fresh
-slot of the same stream with a compare-and-swap on its map entry. A READ of such a unit completes HIT from its buffer
-until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written before it is
-programmed, replacements included. While any failure is being handled, HOST_DURABLE and the all-streams watermark do
-not advance, so flushes take longer but never complete early.
+slot of the same stream with a compare-and-swap on its map entry. The same happens to the units bound on those planes
+in the next page of the same die, which is programmed without the failed planes. A READ of such a unit completes HIT
+from its buffer until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written
+before it is programmed, replacements included. While any failure is being handled, HOST_DURABLE and the all-streams
+watermark do not advance, so flushes take longer but never complete early.
 
 If the host writes or trims the LBA before its replacement lands, the CAS is discarded and the buffer is released to
 the front end. A flush then waits for the newer write or trim instead. Statistics 7 and 8 (relocations landed and
 discarded) count re-placements too. The footer entries of the failed slots carry the void flag.
 
-The failed plane is marked bad in the superblock's bad-block table row in DRAM, and statistic 23 counts one
-retirement per failed plane. The block is left out from the next time the superblock is granted. In this release the
-failed plane stays in its open superblock until then, so later die-pages of the same die are still programmed on the
-failed block, and no exception beyond the program failure is raised.
+The failed plane is marked bad in the superblock's bad-block table row in DRAM, statistic 23 counts one retirement
+per failed plane, and exception 9 follows once the row is written. The plane is dropped from its open superblock two
+pages above the failed page, as ``durability.rst`` describes, and no later program or erase goes to the failed
+block. The block is left out every time the superblock is granted again. Program failures of pads, footers and
+system units retire their planes the same way. A failed system unit is reported to its issuer, which writes it again.
+A stream with units still to re-place may take superblocks from the reserve. Any other request is refused there.
 
 Power-on sequence
 -----------------
@@ -748,6 +780,16 @@ GC runs from below start_on until the free count reaches start_off, and in urgen
 urgent_on and ends at urgent_off. A victim that frees less than 1/32 of a superblock (``c + (S >> 5) >= S``) stops
 GC outside urgent mode until the free count falls below its value at that pick, so at most one such victim is
 relocated for each superblock the host takes.
+
+The victim selector keeps closed superblocks in 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with
+``k = max(0, ceil(log2(S)) - 5)``. An ordinary victim never comes from the bucket of a full superblock (``S >> k``),
+because it would free less than S/16 of a superblock at the cost of an erase. Wear and refresh victims may come from
+any bucket. With S = 240, for example, *k* is 3 and only superblocks with all 240 units valid are passed over. A
+drive whose closed superblocks are all in that bucket has no ordinary victim until trims or overwrites lower a count.
+
+Closed system-stream superblocks go back to the pool only through a checkpoint. When more than ``CKPT_SB + 1`` of
+them wait, the watermark controller requests a checkpoint, as a write of CKPT_CTRL.REQUEST would, and requests the
+next one only after that checkpoint has run. This bounds the space the journal takes when CKPT_INTERVAL is 0 or long.
 
 While GC runs and has work, and always in urgent mode, host write credits are metered. A victim with valid count
 *c* grants ``S - c`` credits in proportion to its relocations: each landed relocation adds ``S - c`` to an
