@@ -209,7 +209,8 @@ Top-level tests
        erase failures, uncorrectable units and DRAM error responses injected. Map hits and misses are only checked to
        cover the host map ops, and the throttle counter is not checked
    * - ``format_twice``
-     - a second FORMAT without a reset, then traffic and a full read-back. A known failure
+     - a second FORMAT without a reset after a drive has run with GC, then ERASE_COUNT, traffic, a full read-back and
+       the statistics, which restart at the FORMAT write
    * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field

@@ -63,12 +63,12 @@ module hsw_format_ctrl
   localparam int unsigned TimerWidth = 4;
 
   typedef enum logic [2:0] {
-    StIdle    = 3'd0,
+    StIdle     = 3'd0,
     StCommands = 3'd1,
-    StPorts   = 3'd2,
-    StReset   = 3'd3,
-    StStart   = 3'd4,
-    StSettle  = 3'd5
+    StPorts    = 3'd2,
+    StReset    = 3'd3,
+    StStart    = 3'd4,
+    StSettle   = 3'd5
   } state_e;
 
   state_e state_q;
@@ -193,19 +193,30 @@ module hsw_format_ctrl
 
   // Sequence
   logic ports_idle;
+  logic reset_enter;
+  logic reset_hold;
 
-  assign ports_idle = axi_idle && flash_idle && (dram_req_valid_o == '0);
+  assign ports_idle  = axi_idle && flash_idle && (dram_req_valid_o == '0);
+  assign reset_enter = (state_q == StPorts) && ports_idle && (timer_q == TimerWidth'(QuietCycles));
+  assign reset_hold  = (state_q == StReset) && (timer_q != TimerWidth'(ResetCycles - 1));
+
+  // The datapath reset comes straight from a flop, written once per cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_rst_nq <= 1'b0;
+    end else begin
+      core_rst_nq <= !(reset_enter || reset_hold);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= StIdle;
-      timer_q     <= '0;
-      hold_q      <= 1'b0;
-      core_rst_nq <= 1'b0;
-      start_q     <= 1'b0;
+      state_q <= StIdle;
+      timer_q <= '0;
+      hold_q  <= 1'b0;
+      start_q <= 1'b0;
     end else begin
-      core_rst_nq <= 1'b1;
-      start_q     <= 1'b0;
+      start_q <= 1'b0;
       unique case (state_q)
         StIdle: begin
           if (request_i) state_q <= StCommands;
@@ -224,10 +235,9 @@ module hsw_format_ctrl
         StPorts: begin
           if (!ports_idle) begin
             timer_q <= '0;
-          end else if (timer_q == TimerWidth'(QuietCycles)) begin
-            state_q     <= StReset;
-            timer_q     <= '0;
-            core_rst_nq <= 1'b0;
+          end else if (reset_enter) begin
+            state_q <= StReset;
+            timer_q <= '0;
           end else begin
             timer_q <= timer_q + 1'b1;
           end
@@ -239,8 +249,7 @@ module hsw_format_ctrl
             timer_q <= '0;
             hold_q  <= 1'b0;
           end else begin
-            timer_q     <= timer_q + 1'b1;
-            core_rst_nq <= 1'b0;
+            timer_q <= timer_q + 1'b1;
           end
         end
 
