@@ -161,8 +161,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   an open and a pre-opened superblock. Raising `WM_SPAN.GC_ROOM` to 4 has not been run.
 - Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.31 of the run's mean, because the dies bound
   the host rate and at 7% it is about a fifth of the rate at 28%.
-- Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level`,
-  `wear_level_nogap`). The free pool orders superblocks by erase-count buckets of powers of two.
+- Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level` sees 18,
+  `wear_level_nogap` 18). The test's spread includes the two anchor superblocks, which wear leveling leaves out and
+  only the checkpoint engine erases. Among data superblocks the counts end at 1 to 18 in `wear_level`: the system
+  stream keeps the superblock it took at format, since the test runs no periodic checkpoint and the checkpoints that
+  wear leveling asks for come too seldom at this size, forced victims wait while GC is urgent (29 of 339 victims were
+  forced), and the free pool's power-of-two buckets hand relocated cold data back to low-count superblocks.
 - After a rough placement, paths miss 2,222 ps in the map cache (-1,324 ps), the scheduler (-709 ps), the write
   allocator (-672 ps), the victim selector (-237 ps), GC (-210 ps), the register file (-135 ps), the superblock
   manager (-103 ps), the validity tracker (-72 ps) and the AXI mux (-39 ps). That placement is neither timing driven
@@ -192,6 +196,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The 16-entry exception queue drops entries under a burst of erase failures or DRAM errors, as specified, and counts
   them in EXC_STATUS. `erase_fail`, `erase_fail_no_wear_level`, `erase_fail_no_refresh` and `dram_error` pop too
   slowly and treat the overflow as an error, so they fail.
+- The erase-count histogram is exact only while the spread stays below 64. Past that, and after a rebuild that loads
+  counts more than 63 above the lowest, counts share the top bin, the lowest count can lag, and the bin assertion
+  only covers spreads below 63.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
   in flight, so a front end that never sends an owed copy-done holds the format up without end.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
