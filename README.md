@@ -193,9 +193,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Every checkpoint writes the whole superblock table image (4,096 entries, 32 units) and 32 bad-block units, whatever
   GEO_BLOCKS is. At 24 superblocks the image dump took about 5,500 of the 9,000 cycles of a checkpoint
   (`power_sb_across_c`).
-- The 16-entry exception queue drops entries under a burst of erase failures or DRAM errors, as specified, and counts
-  them in EXC_STATUS. `erase_fail`, `erase_fail_no_wear_level`, `erase_fail_no_refresh` and `dram_error` pop too
-  slowly and treat the overflow as an error, so they fail.
+- The 16-entry exception queue drops entries under a burst of exceptions that firmware does not pop in time, as
+  specified. The drops are counted in EXC_STATUS, but the info of a dropped entry is lost.
 - The erase-count histogram is exact only while the spread stays below 64. Past that, and after a rebuild that loads
   counts more than 63 above the lowest, counts share the top bin, the lowest count can lag, and the bin assertion
   only covers spreads below 63.
