@@ -199,7 +199,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   counts more than 63 above the lowest, counts share the top bin, the lowest count can lag, and the bin assertion
   only covers spreads below 63.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
-  in flight, so a front end that never sends an owed copy-done holds the format up without end.
+  in flight, so a front end that never sends an owed copy-done holds the format up without end. No test writes
+  FORMAT while commands, GC or a checkpoint are in flight; `format_twice` clears ENABLE and waits for idle first.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops, and does not check the
