@@ -201,6 +201,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
   in flight, so a front end that never sends an owed copy-done holds the format up without end. No test writes
   FORMAT while commands, GC or a checkpoint are in flight; `format_twice` clears ENABLE and waits for idle first.
+  The format's drain and datapath reset came after the design review and have had no review of their own.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops, and does not check the
