@@ -77,8 +77,8 @@ module hsw_wear
   bin_t [Bins-1:0] bins_next;
   logic shift;
 
-  // Rebuild adds superblocks in superblock order, not by count, so the histogram must not shift before the last one is
-  // in. A shift would raise the minimum past a count that is still to come.
+  // Rebuild adds superblocks in superblock order, not by count, so the minimum must not rise until it has added them
+  // all. Otherwise a later, lower count lands in the top bin.
   assign shift = (bins_q[0] == '0) && (total_q != '0) && !hold_i;
   assign evt_new_bin = bin_of(evt_count_q, min_q);
   assign evt_old_bin = bin_of(evt_count_q - 1'b1, min_q);
