@@ -248,8 +248,8 @@ on an exception-queue overflow, and checks that every re-placement CAS was answe
        the block's own count of credits (granted less writes accepted) is zero and none is granted, within four cycles
        per write of CTRL.ENABLE
    * - ``format_twice``
-     - a second FORMAT without a reset, then traffic and a full read-back. The statistics are not cleared by a
-       format, so the unit counts carry on
+     - a second FORMAT without a reset after a drive has run with GC, then ERASE_COUNT, traffic, a full read-back and
+       the statistics, which restart at the FORMAT write
    * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``, ``fail_overwrite_trim_*``, ``power_format_cut_*``
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the

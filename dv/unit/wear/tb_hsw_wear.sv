@@ -5,14 +5,19 @@ module tb_hsw_wear;
   localparam int unsigned NumSb = 64;
   localparam int unsigned Events = 16000;
   localparam int unsigned SpreadCap = 50;
+  // Superblocks 0 and 1 are the anchors, whose erases wear leveling ignores
+  localparam int unsigned FirstSb = 2;
 
   logic clk;
   logic rst_n;
   wear_cfg_t wear_cfg;
   logic format;
   logic evt_valid;
+  logic add;
+  logic hold;
   erase_evt_t evt;
   logic wear_force;
+  logic ckpt_request;
   logic [WearCountWidth-1:0] count_min;
   logic [WearCountWidth-1:0] count_max;
 
@@ -23,9 +28,10 @@ module tb_hsw_wear;
       .format_i         (format),
       .erase_evt_valid_i(evt_valid),
       .erase_evt_i      (evt),
-      .add_i            (1'b0),
-      .hold_i           (1'b0),
+      .add_i            (add),
+      .hold_i           (hold),
       .wear_force_o     (wear_force),
+      .ckpt_request_o   (ckpt_request),
       .count_min_o      (count_min),
       .count_max_o      (count_max)
   );
@@ -36,6 +42,9 @@ module tb_hsw_wear;
   int unsigned count[NumSb];
   int errors = 0;
   int checks = 0;
+  int unsigned requests = 0;
+
+  always @(posedge clk) if (rst_n && ckpt_request) requests++;
 
   function automatic void fail(string msg);
     errors++;
@@ -57,7 +66,7 @@ module tb_hsw_wear;
   task automatic send(int unsigned sb, int unsigned value);
     @(negedge clk);
     evt_valid = 1'b1;
-    evt.sb = sb_id_t'(sb);
+    evt.sb = sb_id_t'(FirstSb + sb);
     evt.count = WearCountWidth'(value);
     @(negedge clk);
     evt_valid = 1'b0;
@@ -74,7 +83,7 @@ module tb_hsw_wear;
       count[sb]++;
       @(negedge clk);
       evt_valid = 1'b1;
-      evt.sb = sb_id_t'(sb);
+      evt.sb = sb_id_t'(FirstSb + sb);
       evt.count = WearCountWidth'(count[sb]);
       if ($urandom_range(1)) begin
         @(negedge clk);
@@ -110,9 +119,65 @@ module tb_hsw_wear;
     end
   endtask
 
+  // Rebuild: format clears, then every superblock is added with its loaded count in superblock order, so a lower count
+  // can follow a higher one
+  task automatic rebuild_load(int unsigned base);
+    @(negedge clk);
+    format = 1'b1;
+    hold = 1'b1;
+    @(negedge clk);
+    format = 1'b0;
+    foreach (count[i]) begin
+      count[i] = base + $urandom_range(SpreadCap - 10);
+      repeat ($urandom_range(8)) @(negedge clk);
+      evt_valid = 1'b1;
+      add = 1'b1;
+      evt.sb = sb_id_t'(FirstSb + i);
+      evt.count = WearCountWidth'(count[i]);
+      @(negedge clk);
+      evt_valid = 1'b0;
+      add = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+    hold = 1'b0;
+  endtask
+
+  // One superblock never erased, as one that a write point holds open: after as many rounds of FORCE_GAP + 1 erases
+  // as there are superblocks with the spread over the threshold, a checkpoint must be asked for
+  task automatic pinned_phase();
+    int unsigned pinned = 0;
+    int unsigned requests_start;
+    int unsigned erases;
+    foreach (count[i]) if (count[i] < count[pinned]) pinned = i;
+    wear_cfg.wear_spread = 6'd2;
+    wear_cfg.force_gap = 8'd1;
+    erases = 3 * NumSb * 2;
+    requests_start = requests;
+    for (int k = 0; k < int'(erases); k++) begin
+      int unsigned sb;
+      do sb = $urandom_range(NumSb - 1); while (sb == pinned);
+      if (count[sb] + 1 - count[pinned] > SpreadCap) begin
+        int unsigned low = (pinned == 0) ? 1 : 0;
+        foreach (count[i]) if (i != pinned && count[i] < count[low]) low = i;
+        sb = low;
+      end
+      count[sb]++;
+      send(sb, count[sb]);
+    end
+    repeat (8) @(posedge clk);
+    $display("%0d checkpoint requests with superblock %0d pinned at %0d", requests - requests_start, pinned, count[pinned]);
+    if (requests == requests_start)
+      fail($sformatf("no checkpoint request in %0d erases with superblock %0d pinned at the lowest count", erases,
+                     pinned));
+    check("with a pinned superblock");
+    wear_cfg.force_gap = '0;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     format = 1'b0;
+    add = 1'b0;
+    hold = 1'b0;
     evt_valid = 1'b0;
     evt = '0;
     wear_cfg = '{wear_spread: 6'd5, refresh_reads: '0, force_gap: '0};
@@ -124,15 +189,33 @@ module tb_hsw_wear;
     check("after format");
     for (int done = 0; done < int'(Events);) begin
       automatic int unsigned n = 1 + $urandom_range(7);
+      automatic int unsigned spread_before = wear_cfg.wear_spread;
+      automatic int unsigned requests_before = requests;
       send_burst(n);
       done += n;
+      // an anchor erase at any count changes nothing
+      if ($urandom_range(15) == 0) begin
+        @(negedge clk);
+        evt_valid = 1'b1;
+        evt.sb = sb_id_t'($urandom_range(FirstSb - 1));
+        evt.count = WearCountWidth'($urandom_range(1000));
+        @(negedge clk);
+        evt_valid = 1'b0;
+      end
       if ($urandom_range(9) == 0) wear_cfg.wear_spread = 6'($urandom_range(20));
       check($sformatf("after %0d events", done));
+      if (spread_before == 0 && wear_cfg.wear_spread == 0 && requests != requests_before)
+        fail($sformatf("after %0d events: a checkpoint request with wear leveling off", done));
       if (done > int'(Events) * 3 / 4 && done - int'(n) <= int'(Events) * 3 / 4) begin
         $display("minimum %0d and maximum %0d before the second format", model_min(), model_max());
         format_all();
         check("after the second format");
       end
+      if (done > int'(Events) / 2 && done - int'(n) <= int'(Events) / 2) begin
+        rebuild_load(7);
+        check("after a rebuild");
+      end
+      if (done > int'(Events) / 4 && done - int'(n) <= int'(Events) / 4) pinned_phase();
     end
     $display("%0d checks, final minimum %0d maximum %0d", checks, model_min(), model_max());
     if (errors == 0) $display("PASS: tb_hsw_wear");

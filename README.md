@@ -164,8 +164,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   an open and a pre-opened superblock. Raising `WM_SPAN.GC_ROOM` to 4 has not been run.
 - Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.31 of the run's mean, because the dies bound
   the host rate and at 7% it is about a fifth of the rate at 28%.
-- Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level`,
-  `wear_level_nogap`). The free pool orders superblocks by erase-count buckets of powers of two.
+- Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level` sees 18,
+  `wear_level_nogap` 18). The test's spread includes the two anchor superblocks, which wear leveling leaves out and
+  only the checkpoint engine erases. Among data superblocks the counts end at 1 to 18 in `wear_level`: the system
+  stream keeps the superblock it took at format, since the test runs no periodic checkpoint and the checkpoints that
+  wear leveling asks for come too seldom at this size, forced victims wait while GC is urgent (29 of 339 victims were
+  forced), and the free pool's power-of-two buckets hand relocated cold data back to low-count superblocks.
 - After a rough placement, paths miss 2,222 ps in the map cache (-1,324 ps), the scheduler (-709 ps), the write
   allocator (-672 ps), the victim selector (-237 ps), GC (-210 ps), the register file (-135 ps), the superblock
   manager (-103 ps), the validity tracker (-72 ps) and the AXI mux (-39 ps). That placement is neither timing driven
@@ -191,8 +195,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Every checkpoint writes the whole superblock table image (4,096 entries, 32 units) and 32 bad-block units, whatever
   GEO_BLOCKS is. At 24 superblocks the image dump took about 5,500 of the 9,000 cycles of a checkpoint
   (`power_sb_across_c`).
-- The 16-entry exception queue drops entries when it is full, as specified. The failure, statistics and DRAM-error
-  tests pop it at every interrupt, and it no longer overflows in them.
+- The 16-entry exception queue drops entries under a burst of exceptions that firmware does not pop in time, as
+  specified. The drops are counted in EXC_STATUS, but the info of a dropped entry is lost.
+- The erase-count histogram is exact only while the spread stays below 64. Past that, and after a rebuild that loads
+  counts more than 63 above the lowest, counts share the top bin, the lowest count can lag, and the bin assertion
+  only covers spreads below 63.
 - The throttle counter (statistic 15) reads about 1% fewer cycles than the testbench counts by the rule of
   `doc/interface.rst` (`dram_error`, `stats_exceptions`).
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
@@ -200,7 +207,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The footer entry of a slot in the page after a program failure, on the failed plane, is checked only for its
   flags, because it was never programmed. Failures of anchor programs are not injected by any test.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
-  in flight, so a front end that never sends an owed copy-done holds the format up without end.
+  in flight, so a front end that never sends an owed copy-done holds the format up without end. No test writes
+  FORMAT while commands, GC or a checkpoint are in flight; `format_twice` clears ENABLE and waits for idle first.
+  The format's drain and datapath reset came after the design review and have had no review of their own.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops.
