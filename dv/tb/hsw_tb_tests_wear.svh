@@ -419,7 +419,6 @@
     logic [31:0] rd;
     bit gc_idle;
     longint unsigned victims;
-    longint unsigned host_units, gc_units, pad_units, other_units;
     bring_up();
     wear_registers(wear_spread, force_gap, 0);
     fill_all();
@@ -436,17 +435,9 @@
     wait_cycles(100);
 
     // models start over with the same geometry
-    // the front end keeps the write credits it holds, since no reset took them back, and the statistics are not among
-    // the tables a format clears (interface.rst, Power-on sequence), so the unit counts carry on
-    host_units = st_host_units;
-    gc_units = st_gc_units;
-    pad_units = st_pad_units;
-    other_units = st_other_units;
+    // the front end keeps the write credits it holds, since no reset took them back, and the statistics restart at the
+    // FORMAT write (interface.rst, Statistics counters), so the unit counts start over with the models
     setup_models();
-    st_host_units = host_units;
-    st_gc_units = gc_units;
-    st_pad_units = pad_units;
-    st_other_units = other_units;
     format_and_enable();
     mon_reset_counts();
     check_erase_counts();
