@@ -326,14 +326,15 @@ While GC runs, writes are metered. Each victim pays ``(1 - u) x S`` credits as i
 superblock freed is matched by the host writes it absorbs and the free count holds still. A proportional term at each
 pick moves the count toward ``start_on - 1``, which corrects drift from pads, from victims whose count fell during
 their relocation, and from the second victim in the GC engine, whose tail is paid at the newer victim's rate. The
-term counts a victim still in the GC engine as free, because the engine takes the next victim while the last one
-drains, and without that the pipeline would hold one more superblock out of use than the policy intends. A
+term counts a victim whose relocations have finished as free while it waits for the erase barrier and its erase,
+since nothing more is written for it. A victim that is still relocating is not counted. Counting every victim from
+its pick held the free pool at the urgent watermark, and the pre-opens of the GC write points then took it down to
+the reserve (``flat_28``, ``flat_7``). A
 negative term never takes more than half of what its victim frees. Without that limit a drive whose data keeps the
 pool below the setpoint (a small drive at low OP, for instance) would owe credits for every victim, and the host
-would starve while GC relocated nearly full victims. Pads are
-charged as host cost. The controller's input for system-stream and footer units is still tied to the pad
-statistics lane, so journal, checkpoint and footer units are not charged yet, and the checkpoint size and
-system-stream room are registers whose superblocks are simply held free.
+would starve while GC relocated nearly full victims. Pads and
+the journal and checkpoint units of the system stream are charged as host cost. Footer units are not, and the
+checkpoint size and system-stream room are registers whose superblocks are simply held free.
 
 Write amplification depends mostly on how many superblocks sit free or in GC, because each one is space that the
 victims cannot use. In ``gc_steady`` (``make test``) the victims' valid counts at their picks agree with the C model

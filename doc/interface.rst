@@ -753,9 +753,10 @@ While GC runs and has work, and always in urgent mode, host write credits are me
 *c* grants ``S - c`` credits in proportion to its relocations: each landed relocation adds ``S - c`` to an
 accumulator, and a credit is released each time the accumulator holds *c*, which then drops by *c*. A victim with no
 valid units grants *S* at its pick. At each pick a proportional term adds ``e x (S >> KP_SHIFT)`` credits, where
-``e`` is the free count, plus the victims picked earlier and not yet back in the free pool, less ``(start_on - 1)``,
-limited to -8 to 7. A negative term takes at most ``floor((S - c) / 2)``, half of what the victim grants. Pad units (and system-stream and footer units,
-once those exist) are taken from the credits as host cost. The credits owed may fall to -S, which the next releases
+``e`` is the free count, plus the victims whose relocations have all finished and that are not yet back in the
+free pool, less ``(start_on - 1)``,
+limited to -8 to 7. A negative term takes at most ``floor((S - c) / 2)``, half of what the victim grants. Pad units and system-stream units (journal and
+checkpoint) are taken from the credits as host cost. Footer units are not, since they are under 1/256 of the data. The credits owed may fall to -S, which the next releases
 pay first, and may rise to 2S. Metering stops when GC stops, and when GC has had no victim for 1,024 cycles outside
 urgent mode. Reads, trims and flushes are never throttled.
 

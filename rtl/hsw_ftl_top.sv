@@ -937,7 +937,8 @@ module hsw_ftl_top
     .fop_sts_i        (fop_sts_i)
   );
 
-  // Watermark controller and host throttle. It also asks for a checkpoint when closed system-stream superblocks
+  // Watermark controller and host throttle. Pads and journal and checkpoint units are charged as host cost, the
+  // footer units themselves (one in 256) are not. It also asks for a checkpoint when closed system-stream superblocks
   // pile up, since only a checkpoint releases them.
   assign ckpt_request = ckpt_request_reg || ckpt_request_space;
 
@@ -952,9 +953,10 @@ module hsw_ftl_top
     .pick_valid_i  (pick_valid),
     .pick_i        (pick),
     .reloc_landed_i(reloc_landed),
+    .victim_done_i (victim_done_valid),
     .sb_freed_i    (sb_freed),
     .gc_busy_i     (gc_busy),
-    .sys_units_i   (stat_alloc[StatPadUnitsProg]),
+    .sys_units_i   (stat_alloc[StatPadUnitsProg] + StatIncWidth'(sys_cpl_valid)),
     .sys_close_i   (sb_close_valid && (sb_close.stream == StreamSys)),
     .sys_release_i (sb_release_valid && sb_release_ready),
     .ckpt_busy_i   (ckpt_busy),

@@ -18,6 +18,7 @@ module hsw_wm_ctrl
     input  logic                                 pick_valid_i,
     input  victim_t                              pick_i,
     input  logic                                 reloc_landed_i,
+    input  logic                                 victim_done_i,
     input  logic                                 sb_freed_i,
     input  logic                                 gc_busy_i,
     input  logic           [   StatIncWidth-1:0] sys_units_i,
@@ -167,8 +168,10 @@ module hsw_wm_ctrl
   assign meter = ready_i && (gc_urgent_q || (gc_run_q && !futile_q && !gc_idle_long));
   assign wr_allow_o = ready_i && !meter;
 
-  // Victims picked and not yet back in the pool. The GC engine takes a second victim while the first drains, so
-  // the proportional term counts them with the free superblocks to avoid holding one more superblock out of use.
+  // Victims whose relocations have all finished and that wait for the erase barrier and the erase. They are as good
+  // as free, so the proportional term counts them with the free superblocks. A victim still relocating is not
+  // counted, because counting it held the free pool at the urgent watermark and the GC write points' pre-opens then
+  // took it down to the reserve.
   localparam int unsigned InGcWidth = 3;
   logic [InGcWidth-1:0] in_gc_q;
   logic [FreeCountWidth-1:0] free_and_gc;
@@ -178,9 +181,9 @@ module hsw_wm_ctrl
       in_gc_q <= '0;
     end else if (!ready_i) begin
       in_gc_q <= '0;
-    end else if (pick_valid_i && !sb_freed_i) begin
+    end else if (victim_done_i && !sb_freed_i) begin
       if (in_gc_q != '1) in_gc_q <= in_gc_q + 1'b1;
-    end else if (sb_freed_i && !pick_valid_i) begin
+    end else if (sb_freed_i && !victim_done_i) begin
       if (in_gc_q != '0) in_gc_q <= in_gc_q - 1'b1;
     end
   end

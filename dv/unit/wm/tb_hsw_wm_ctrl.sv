@@ -15,6 +15,7 @@ module tb_hsw_wm_ctrl;
   logic pick_valid;
   victim_t pick;
   logic reloc_landed;
+  logic victim_done;
   logic sb_freed;
   logic gc_busy;
   logic [StatIncWidth-1:0] sys_units;
@@ -41,6 +42,7 @@ module tb_hsw_wm_ctrl;
       .pick_valid_i  (pick_valid),
       .pick_i        (pick),
       .reloc_landed_i(reloc_landed),
+      .victim_done_i (victim_done),
       .sb_freed_i    (sb_freed),
       .gc_busy_i     (gc_busy),
       .sys_units_i   (sys_units),
@@ -164,6 +166,13 @@ module tb_hsw_wm_ctrl;
     pick.sb = sb_id_t'($urandom);
     step();
     pick_valid = 1'b0;
+  endtask
+
+  // A victim whose relocations have finished counts as free until it is back in the pool
+  task automatic do_done();
+    victim_done = 1'b1;
+    step();
+    victim_done = 1'b0;
     if (m_in_gc < 7) m_in_gc++;
   endtask
 
@@ -329,6 +338,7 @@ module tb_hsw_wm_ctrl;
         end
       end
       step(3 * int'(m_units) + 16);
+      do_done();
       if (expected < 0) expected = 0;
       if (credits - start_credits != expected)
         fail($sformatf("victim %0d (S %0d, c %0d, kp %0d, error %0d, charges %0d): %0d credits, model %0d", n,
@@ -451,6 +461,7 @@ module tb_hsw_wm_ctrl;
     pick = '0;
     reloc_landed = 1'b0;
     sb_freed = 1'b0;
+    victim_done = 1'b0;
     gc_busy = 1'b1;
     sys_units = '0;
     sys_close = 1'b0;
