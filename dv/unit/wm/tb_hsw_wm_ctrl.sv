@@ -250,6 +250,15 @@ module tb_hsw_wm_ctrl;
     end
   endtask
 
+  // A victim at exactly half of a superblock, whose ratio 0x8000 the divider reaches with a remainder equal to S
+  task automatic phase_half_victim();
+    do_pick(m_units / 2);
+    model_fold(m_units / 2);
+    step(Settle);
+    model_watermarks();
+    check_status("half-full victim");
+  endtask
+
   // Hysteresis of gc_run and gc_urgent over a random walk of the free count
   task automatic phase_hysteresis(int cycles_to_run);
     bit run_m, urgent_m;
@@ -477,6 +486,7 @@ module tb_hsw_wm_ctrl;
     for (int r = 0; r < rounds; r++) begin
       random_config();
       restart();
+      phase_half_victim();
       phase_recompute(24);
       phase_hysteresis(3000);
       phase_meter(6);
