@@ -121,8 +121,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   `fail_gc_program`, `fail_flush_waits`, `fail_overwrite_trim` fail).
 - Rebuild reads every replayed superblock page by page. It never reads footers, although they are programmed and
   checked.
-- The credit meter's input for journal, checkpoint and footer units is tied to the pad lane, so those units are not
-  charged to the host.
+- The credit meter charges pads and journal and checkpoint units to the host, but not footer units (under 1/256 of
+  the data).
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
 - The large modules are not split: `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache`, `hsw_write_alloc` and
@@ -161,12 +161,15 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Small pools
 
-- The two anchor superblocks and the system stream's open and pre-opened superblocks come out of the same pool as
-  data. On the small geometries of several tests (16 to 48 blocks) GC then relocates without freeing or the host gets
-  no credit, and the test stops at its watchdog or its time limit (`uncorrectable_read`, `urgent_reads`,
-  `urgent_reads_deep`, `gc_overwrite_race`, `erase_waits_read`, `counts_vs_map`, `stats_exceptions`,
-  `dram_error`). The testbench gives the anchors no data capacity when it sets the LBA count, but not the system
-  stream.
+- The tests take their LBA count from the capacity rule of `doc/interface.rst`, which leaves out the anchors, the open
+  and pre-opened superblocks of every write point and the reserve before the over-provisioning applies. On the
+  48-superblock test drives that is nine superblocks, so 28% OP now exports 6,393 LBAs there instead of 7,948, which
+  did not fit beside the write points and left GC relocating full victims.
+- `stats_exceptions` and `dram_error` finish their traffic but expect one erase per victim after format, while the
+  checkpoints that release closed system-stream superblocks erase those too.
+- The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
+  ordinary victim (the bucket of a full superblock is passed over), so host writes wait in urgent mode until trims
+  lower a count.
 - The start and stop watermarks are capped at half of the free space the write points leave, but the urgent
   watermarks are not. A drive whose data leaves less than that runs GC in urgent mode without end.
 
