@@ -119,10 +119,14 @@ module hsw_write_alloc
   `include "hsw_assert.svh"
 
   localparam logic [WriteStreams-1:0] StreamBuilt = {1'b1, HotColdEn, 2'b11};
-  localparam int unsigned HandleDepth = 1 << HandleAddrWidth;
-  // Cycles without a slot pop or commit after which the erase barrier pads a stream's partly filled die-page
-  localparam int unsigned BarrierIdle = 512;
-  localparam int unsigned QuietWidth = $clog2(BarrierIdle) + 1;
+
+  // ---------------------------------------------------------------------------------------------------------------
+  // Program completions, the scheduler's and those of die-pages that lost every plane
+  logic                 cpl_valid;
+  prog_cpl_t            cpl;
+  logic [1:0]           cpl_stream;
+  logic [NumPlanes-1:0] cpl_lost;
+  logic                 cpl_failed;
 
   // ---------------------------------------------------------------------------------------------------------------
   // Per-stream wires
@@ -146,6 +150,9 @@ module hsw_write_alloc
   logic          [WriteStreams-1:0][   NumPlanes-1:0]                cpl_planes;
   rank_t         [WriteStreams-1:0]                                  cpl_pad_rank;
   logic          [WriteStreams-1:0]                                  cpl_footer;
+  logic          [WriteStreams-1:0][   NumPlanes-1:0]                cpl_drop;
+  logic          [WriteStreams-1:0]                                  hold_footed_clear;
+  logic          [WriteStreams-1:0]                                  hold_unpin_clear;
   logic          [WriteStreams-1:0]                                  stream_pin;
   logic          [WriteStreams-1:0]                                  stream_unpin;
   logic          [WriteStreams-1:0]                                  unpin_release;
@@ -161,6 +168,7 @@ module hsw_write_alloc
   logic          [WriteStreams-1:0][   PageWidth-1:0]                lookup_page;
   logic          [WriteStreams-1:0][   NumPlanes-1:0]                lookup_planes;
   rank_t         [WriteStreams-1:0]                                  lookup_bound;
+  logic          [WriteStreams-1:0][   NumPlanes-1:0]                lookup_held;
   logic          [WriteStreams-1:0][ NumChannels-1:0][NumPlanes-1:0] stg_planes;
   rank_t         [WriteStreams-1:0][ NumChannels-1:0]                stg_pad_rank;
   logic          [WriteStreams-1:0][ NumChannels-1:0]                stg_footer;
@@ -225,7 +233,12 @@ module hsw_write_alloc
       .install_open_seq_o(install_open_seq)
   );
 
-  assign sb_req_failure_o = 1'b0;
+  // A stream that still has units to re-place may take the reserve
+  logic [ DataStreams-1:0] rpl_waiting;
+  logic [WriteStreams-1:0] stream_waiting;
+
+  assign stream_waiting = {1'b0, rpl_waiting};
+  assign sb_req_failure_o = stream_waiting[sb_req_stream_o];
 
   // ---------------------------------------------------------------------------------------------------------------
   // Commit decode
@@ -242,7 +255,6 @@ module hsw_write_alloc
   // Lookup stage 1 and release engine signals used by the banks
   logic                          lookup_q;
   ppa_t                          lookup_ppa_q;
-  ppa_fields_t                   lookup_fields;
   local_t                        lookup_local;
   stage_id_t                     rel_query_id;
   logic                          rel_dequeue;
@@ -251,33 +263,13 @@ module hsw_write_alloc
   stage_id_t                     rel_done_id;
   logic                          releasing;
   stage_id_t                     releasing_id;
-  seq_t                          seq_next_q;
+  logic        [NumPlanes-1:0]   releasing_lost;
+  seq_t                          seq_next;
   local_t      [NumChannels-1:0] stg_local;
 
-  assign lookup_fields = ppa_fields_t'(lookup_ppa_q);
-  assign lookup_local  = local_of_ppa(lookup_fields);
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_stg_local
     assign stg_local[c] = local_of(stg_rd_id_i[c]);
-  end
-
-  // ---------------------------------------------------------------------------------------------------------------
-  // Quiet streams: cycles since the last slot pop or commit of each stream, saturating at BarrierIdle
-  logic [WriteStreams-1:0]                 stream_quiet;
-  logic [WriteStreams-1:0][QuietWidth-1:0] quiet_q;
-
-  for (genvar s = 0; s < WriteStreams; s++) begin : g_quiet
-    assign stream_quiet[s] = quiet_q[s][QuietWidth-1];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        quiet_q[s] <= '0;
-      end else if (slot_pop[s] || stream_commit[s]) begin
-        quiet_q[s] <= '0;
-      end else if (!stream_quiet[s]) begin
-        quiet_q[s] <= quiet_q[s] + QuietWidth'(1);
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------------------------------------------
@@ -329,14 +321,21 @@ module hsw_write_alloc
   logic                   lost_valid;
   lost_unit_t             lost_unit;
   logic                   walked_fail;
-  seq_t                   all_capped_q;
-  logic [(1 << StageIdWidth)-1:0] rel_seen_q;
+  seq_t                   all_capped;
+  logic                   ftr_released;
   logic                   drop_valid;
   logic                   drop_ready;
   logic                   drop_host;
   handle_t                drop_handle;
 
   assign rpl_pad = {1'b0, rpl_pad_data};
+
+  // Failed planes of a completed program, one cycle later, to the stream that owns the die-page
+  logic                       fail_evt_q;
+  logic      [           1:0] fail_stream_q;
+  stage_id_t                  fail_id_q;
+  sb_id_t                     fail_sb_q;
+  logic      [ NumPlanes-1:0] fail_planes_q;
 
   // ---------------------------------------------------------------------------------------------------------------
   // Write streams
@@ -356,18 +355,16 @@ module hsw_write_alloc
 
   for (genvar s = 0; s < WriteStreams; s++) begin : g_stream
     logic        install_here;
-    logic        pad_request;
+    logic        pad_now;
     ppa_fields_t bank_commit_ppa;
     seq_t        bank_commit_seq;
 
     assign stream_enable[s] = (s == StreamSys) ? sys_active : StreamBuilt[s];
     assign install_here = install_valid && (install_stream == 2'(s));
-    // Flush and FUA pad the host stream at once and a system unit with flush its own stream. The erase barrier and
-    // the checkpoint pad a stream only once it has been quiet for BarrierIdle cycles, so streams that are still being
-    // written fill their die-pages with data instead.
-    assign pad_request = ((barrier_pad_i || ckpt_pad_i) && stream_quiet[s]) ||
-                         ((s == StreamHost) && pad_req_i) || ((s == StreamSys) && sys_flush) ||
-                         ((s != StreamSys) && rpl_pad[s]);
+    // Flush and FUA pad the host stream at once, a system unit with flush its own stream, and a replacement that may
+    // sit in a partly filled die-page its stream
+    assign pad_now = ((s == StreamHost) && pad_req_i) || ((s == StreamSys) && sys_flush) ||
+                     ((s != StreamSys) && rpl_pad[s]);
 
     if (s == StreamSys) begin : g_sys_bind
       assign stream_commit[s] = sys_bind;
@@ -379,7 +376,7 @@ module hsw_write_alloc
       assign bank_commit_seq  = commit_i.seq;
     end
 
-    assign stream_cpl[s]       = prog_cpl_valid_i && (stream_of(prog_cpl_i.stage_id) == 2'(s));
+    assign stream_cpl[s]       = cpl_valid && (stream_of(cpl.stage_id) == 2'(s));
     // A system-stream id marks a hit in the re-placement buffer, which holds no pin
     assign stream_unpin[s]     = unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(s)) && (s != StreamSys);
     assign stream_dequeue[s]   = rel_dequeue && (stream_of(rel_dequeue_id) == 2'(s));
@@ -392,12 +389,11 @@ module hsw_write_alloc
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .enable_i          (stream_enable[s]),
-        .ready_i           (ready_i),
         .channels_i        (cfg_i.channels),
         .dies_i            (cfg_i.dies_per_channel),
         .pages_i           (cfg_i.pages_per_block),
         .seq_cur_i         (seq_cur_i),
-        .seq_next_i        (seq_next_q),
+        .seq_next_i        (seq_next),
         .want_sb_o         (want_sb[s]),
         .install_valid_i   (install_here),
         .install_sb_i      (install_sb),
@@ -409,7 +405,8 @@ module hsw_write_alloc
         .slot_count_o      (slot_count[s]),
         .slot_ppa_o        (slot_ppa[s]),
         .slot_pop_i        (slot_pop[s]),
-        .pad_req_i         (pad_request),
+        .pad_now_i         (pad_now),
+        .quiet_pad_i       (barrier_pad_i || ckpt_pad_i),
         .slot_hold_o       (slot_hold[s]),
         .slot_busy_i       (slot_busy[s]),
         .commit_valid_i    (stream_commit[s]),
@@ -422,12 +419,20 @@ module hsw_write_alloc
         .issue_planes_o    (issue_planes[s]),
         .issue_take_i      (issue_take[s]),
         .cpl_valid_i       (stream_cpl[s]),
-        .cpl_local_i       (local_of(prog_cpl_i.stage_id)),
+        .cpl_local_i       (local_of(cpl.stage_id)),
         .cpl_block_o       (cpl_block[s]),
         .cpl_page_o        (cpl_page[s]),
         .cpl_planes_o      (cpl_planes[s]),
         .cpl_pad_rank_o    (cpl_pad_rank[s]),
         .cpl_footer_o      (cpl_footer[s]),
+        .cpl_drop_o        (cpl_drop[s]),
+        .cpl_hold_i        (cpl_failed),
+        .hold_footed_clear_o(hold_footed_clear[s]),
+        .hold_unpin_clear_o(hold_unpin_clear[s]),
+        .fail_valid_i      (fail_evt_q && (fail_stream_q == 2'(s))),
+        .fail_local_i      (local_of(fail_id_q)),
+        .fail_sb_i         (fail_sb_q),
+        .fail_planes_i     (fail_planes_q),
         .pin_valid_i       (stream_pin[s]),
         .pin_local_i       (lookup_local),
         .unpin_valid_i     (stream_unpin[s]),
@@ -449,6 +454,8 @@ module hsw_write_alloc
         .lookup_page_o     (lookup_page[s]),
         .lookup_planes_o   (lookup_planes[s]),
         .lookup_bound_o    (lookup_bound[s]),
+        .lookup_held_o     (lookup_held[s]),
+        .cpl_lost_i        (cpl_lost),
         .stg_local_i       (stg_local),
         .stg_planes_o      (stg_planes[s]),
         .stg_pad_rank_o    (stg_pad_rank[s]),
@@ -572,17 +579,40 @@ module hsw_write_alloc
   logic [1:0] ftr_stream;
   logic [NumPlanes-1:0] cpl_ok;
 
+  logic [NumPlanes-1:0] cpl_failed_planes;
+
+  // A dropped plane was never programmed, so its units count as lost, but only a plane that reported a failure is
+  // retired and drops out of the superblock
   assign ftr_stream = stream_of(ftr_query_id);
   for (genvar p = 0; p < NumPlanes; p++) begin : g_cpl_ok
-    assign cpl_ok[p] = (prog_cpl_i.result == FopOk) || (prog_cpl_i.plane_result[p] == FopOk);
+    assign cpl_ok[p] = ((cpl.result == FopOk) || (cpl.plane_result[p] == FopOk)) && !cpl_drop[cpl_stream][p];
+    assign cpl_failed_planes[p] = (cpl.result != FopOk) && (cpl.plane_result[p] != FopOk) &&
+                                  cpl_planes[cpl_stream][p] && !cpl_drop[cpl_stream][p];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_evt_q <= 1'b0;
+    end else begin
+      fail_evt_q <= cpl_valid && (cpl_failed_planes != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_valid) begin
+      fail_stream_q <= cpl_stream;
+      fail_id_q     <= cpl.stage_id;
+      fail_sb_q     <= cpl_block[cpl_stream];
+      fail_planes_q <= cpl_failed_planes;
+    end
   end
 
   hsw_alloc_footer u_footer (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .footer_base_i   (cfg_i.footer_base),
-      .cpl_valid_i     (prog_cpl_valid_i),
-      .cpl_id_i        (prog_cpl_i.stage_id),
+      .cpl_valid_i     (cpl_valid),
+      .cpl_id_i        (cpl.stage_id),
       .cpl_ok_i        (cpl_ok),
       .query_id_o      (ftr_query_id),
       .query_footer_i  (ftr_footer[ftr_stream]),
@@ -592,7 +622,7 @@ module hsw_write_alloc
       .query_page_i    (ftr_page[ftr_stream]),
       .query_planes_i  (ftr_planes[ftr_stream]),
       .query_pad_rank_i(ftr_pad_rank[ftr_stream]),
-      .query_released_i(rel_seen_q[ftr_query_id]),
+      .query_released_i(ftr_released),
       .zero_pending_i  (zero_pending),
       .zero_from_i     (zero_from),
       .zero_units_i    (footer_units),
@@ -631,224 +661,75 @@ module hsw_write_alloc
   );
 
   // ---------------------------------------------------------------------------------------------------------------
-  // Handles for lookups and release, written in the commit cycle
-  logic                          handle_rd_req;
-  logic    [HandleAddrWidth-1:0] handle_rd_addr;
-  handle_t                       handle_rdata;
-  logic                          rel_rd_req;
-  logic    [HandleAddrWidth-1:0] rel_rd_addr;
-  logic    [HandleAddrWidth-1:0] lookup_rd_addr;
+  // Handles and the staged-buffer lookup
+  handle_t                         handle_rdata;
+  logic                            rel_rd_req;
+  logic    [HandleAddrWidth-1:0]   rel_rd_addr;
+  logic                            rpl_hit;
+  handle_t                         rpl_hit_handle;
+  logic [$clog2(ReplaceDepth)-1:0] rpl_hit_idx;
+  logic                            rpl_pin;
 
-  hsw_ram_1r1w #(
-      .Depth(HandleDepth),
-      .Width(HandleWidth)
-  ) u_handles (
-      .clk_i    (clk_i),
-      .rd_req_i (handle_rd_req),
-      .rd_addr_i(handle_rd_addr),
-      .rd_data_o(handle_rdata),
-      .wr_req_i (commit_real),
-      .wr_addr_i({commit_id, commit_ppa.plane, commit_ppa.unit}),
-      .wr_data_i(commit_i.handle)
+  hsw_alloc_lookup u_lookup (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .commit_write_i    (commit_real),
+      .commit_addr_i     ({commit_id, commit_ppa.plane, commit_ppa.unit}),
+      .commit_handle_i   (commit_i.handle),
+      .lookup_valid_i    (lookup_valid_i),
+      .lookup_ppa_i      (lookup_ppa_i),
+      .lookup_rsp_valid_o(lookup_rsp_valid_o),
+      .lookup_rsp_o      (lookup_rsp_o),
+      .lookup_q_o        (lookup_q),
+      .lookup_ppa_o      (lookup_ppa_q),
+      .lookup_local_o    (lookup_local),
+      .lookup_live_i     (lookup_live),
+      .lookup_held_i     (lookup_held),
+      .lookup_block_i    (lookup_block),
+      .lookup_page_i     (lookup_page),
+      .lookup_planes_i   (lookup_planes),
+      .lookup_bound_i    (lookup_bound),
+      .pin_o             (stream_pin[DataStreams-1:0]),
+      .releasing_i       (releasing),
+      .releasing_id_i    (releasing_id),
+      .releasing_lost_i  (releasing_lost),
+      .rpl_hit_i         (rpl_hit),
+      .rpl_handle_i      (rpl_hit_handle),
+      .rpl_idx_i         (rpl_hit_idx),
+      .rpl_pin_o         (rpl_pin),
+      .rel_rd_req_i      (rel_rd_req),
+      .rel_rd_addr_i     (rel_rd_addr),
+      .rel_rd_data_o     (handle_rdata)
   );
 
-  assign handle_rd_req  = lookup_q || rel_rd_req;
-  assign handle_rd_addr = lookup_q ? lookup_rd_addr : rel_rd_addr;
-
-  // ---------------------------------------------------------------------------------------------------------------
-  // Lookup: register the address, compare against the three candidate entries and read the handle, answer
-  logic      [DataStreams-1:0] lookup_hit;
-  logic                        hit_any;
-  logic      [            1:0] hit_stream;
-  logic                        rsp_valid_q;
-  logic                        rsp_hit_q;
-  stage_id_t                   rsp_id_q;
-  logic                        rpl_hit;
-  handle_t                     rpl_hit_handle;
-  logic [$clog2(ReplaceDepth)-1:0] rpl_hit_idx;
-  logic                        rsp_rpl_q;
-  handle_t                     rsp_rpl_handle_q;
-
-  always_comb begin
-    for (int s = 0; s < DataStreams; s++) begin
-      lookup_hit[s] = lookup_live[s] && (lookup_block[s] == lookup_fields.block) &&
-                      (lookup_page[s] == lookup_fields.page) && lookup_planes[s][lookup_fields.plane] &&
-                      (unit_rank(lookup_planes[s], lookup_fields.plane, lookup_fields.unit) <
-          lookup_bound[s]) && !(releasing && (releasing_id == stage_id_of(lookup_local, 2'(s))));
-    end
-    hit_stream = '0;
-    for (int s = DataStreams - 1; s >= 0; s--) begin
-      if (lookup_hit[s]) hit_stream = 2'(s);
-    end
-  end
-
-  assign hit_any = lookup_hit != '0;
-  assign lookup_rd_addr = {
-    stage_id_of(lookup_local, hit_stream), lookup_fields.plane, lookup_fields.unit
-  };
-
-  for (genvar s = 0; s < DataStreams; s++) begin : g_pin
-    assign stream_pin[s] = lookup_q && hit_any && (hit_stream == 2'(s));
-  end
-
   assign stream_pin[StreamSys] = 1'b0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_q    <= 1'b0;
-      rsp_valid_q <= 1'b0;
-      rsp_hit_q   <= 1'b0;
-      rsp_rpl_q   <= 1'b0;
-    end else begin
-      lookup_q    <= lookup_valid_i;
-      rsp_valid_q <= lookup_q;
-      rsp_hit_q   <= lookup_q && (hit_any || rpl_hit);
-      rsp_rpl_q   <= lookup_q && !hit_any && rpl_hit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lookup_valid_i) lookup_ppa_q <= lookup_ppa_i;
-    if (lookup_q) rsp_id_q <= hit_any ? stage_id_of(lookup_local, hit_stream) :
-                                        stage_id_of(local_t'(rpl_hit_idx), 2'(StreamSys));
-    if (lookup_q) rsp_rpl_handle_q <= rpl_hit_handle;
-  end
-
-  assign lookup_rsp_valid_o = rsp_valid_q;
-  always_comb begin
-    lookup_rsp_o = '0;
-    lookup_rsp_o.hit = rsp_hit_q;
-    if (rsp_hit_q) begin
-      lookup_rsp_o.buf_handle = rsp_rpl_q ? rsp_rpl_handle_q : handle_rdata;
-      lookup_rsp_o.stage_id   = rsp_id_q;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------------------------
   // Release
   logic [1:0] rel_stream;
   logic       unpin_push;
-  logic [1:0] cpl_stream;
   logic       cpl_data;
 
   // Footer and system die-pages hold no buffers, so the footer writer releases them
   assign rel_stream = stream_of(rel_query_id);
 
-  // Release done since the last completion, per staging entry
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_seen_q <= '0;
-    end else begin
-      if (prog_cpl_valid_i) rel_seen_q[prog_cpl_i.stage_id] <= 1'b0;
-      if (rel_done) rel_seen_q[rel_done_id] <= 1'b1;
-    end
-  end
-
-  // Failed planes of each data die-page, written at its completion and read when the release engine takes it
-  logic [NumPlanes-1:0] rel_lost;
-  logic [NumPlanes-1:0] rel_lost_ram;
-  logic                 lost_bypass_q;
-  logic [NumPlanes-1:0] lost_bypass_data_q;
-  logic [NumPlanes-1:0] cpl_lost;
-  logic                 cpl_failed;
-
   assign cpl_lost   = cpl_data ? (~cpl_ok & cpl_planes[cpl_stream]) : '0;
-  assign cpl_failed = prog_cpl_valid_i && (cpl_lost != '0) && (cpl_pad_rank[cpl_stream] != '0);
+  assign cpl_failed = cpl_valid && (cpl_lost != '0) && (cpl_pad_rank[cpl_stream] != '0);
 
-  hsw_ram_1r1w #(
-      .Depth(1 << StageIdWidth),
-      .Width(NumPlanes)
-  ) u_lost_planes (
-      .clk_i    (clk_i),
-      .rd_req_i (rel_dequeue),
-      .rd_addr_i(rel_dequeue_id),
-      .rd_data_o(rel_lost_ram),
-      .wr_req_i (prog_cpl_valid_i),
-      .wr_addr_i(prog_cpl_i.stage_id),
-      .wr_data_i(cpl_lost)
+  // Retirements: every failed program, data or not, queues the planes that reported a failure
+  hsw_alloc_retire u_retire (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fail_valid_i  (cpl_valid && (cpl_failed_planes != '0)),
+      .fail_sb_i     (cpl_block[cpl_stream]),
+      .fail_die_i    ({cpl.stage_id[DieInChannelWidth:1], cpl.stage_id[StageIdWidth-1-:ChannelWidth]}),
+      .fail_page_i   (cpl_page[cpl_stream]),
+      .fail_planes_i (cpl_failed_planes),
+      .retire_valid_o(retire_valid_o),
+      .retire_ready_i(retire_ready_i),
+      .retire_o      (retire_o)
   );
 
-  // Retirements: every failed program, data or not, queues its failed planes and hands them out one at a time
-  typedef struct packed {
-    sb_id_t               sb;
-    die_t                 die;
-    logic [PageWidth-1:0] page;
-    logic [NumPlanes-1:0] planes;
-  } retire_evt_t;
-
-  localparam int unsigned RetireDepth = 8;
-
-  logic                 retire_push;
-  logic                 retire_push_ready;
-  logic                 retire_head_valid;
-  retire_evt_t          retire_head;
-  logic                 retire_pop;
-  logic [NumPlanes-1:0] retire_done_q;
-  logic [NumPlanes-1:0] retire_left;
-  logic [PlaneWidth-1:0] retire_plane;
-
-  assign retire_push = prog_cpl_valid_i && (prog_cpl_i.result != FopOk);
-
-  hsw_fifo #(
-      .Width($bits(retire_evt_t)),
-      .Depth(RetireDepth)
-  ) u_retire_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(retire_push),
-      .push_ready_o(retire_push_ready),
-      .push_data_i (retire_evt_t'{
-          sb: cpl_block[cpl_stream],
-          die: {prog_cpl_i.stage_id[DieInChannelWidth:1], prog_cpl_i.stage_id[StageIdWidth-1-:ChannelWidth]},
-          page: cpl_page[cpl_stream],
-          planes: ~cpl_ok & cpl_planes[cpl_stream]
-      }),
-      .pop_valid_o (retire_head_valid),
-      .pop_ready_i (retire_pop),
-      .pop_data_o  (retire_head),
-      .count_o     ()
-  );
-
-  assign retire_left = retire_head.planes & ~retire_done_q;
-
-  always_comb begin
-    retire_plane = '0;
-    for (int p = NumPlanes - 1; p >= 0; p--) begin
-      if (retire_left[p]) retire_plane = PlaneWidth'(p);
-    end
-  end
-
-  assign retire_valid_o = retire_head_valid && (retire_left != '0);
-  assign retire_o = '{sb: retire_head.sb, die: retire_head.die, plane: retire_plane, page: retire_head.page};
-  assign retire_pop = retire_head_valid &&
-                      ((retire_left == '0) ||
-                       (retire_ready_i && ((retire_left & ~(NumPlanes'(1) << retire_plane)) == '0)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_done_q <= '0;
-    end else if (retire_pop) begin
-      retire_done_q <= '0;
-    end else if (retire_valid_o && retire_ready_i) begin
-      retire_done_q[retire_plane] <= 1'b1;
-    end
-  end
-
-  `HSW_ASSERT(RetireRoom, retire_push |-> retire_push_ready)
-
-  // A die-page taken by the release engine in its completion cycle would read the RAM's old word
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lost_bypass_q      <= 1'b0;
-      lost_bypass_data_q <= '0;
-    end else begin
-      lost_bypass_q      <= rel_dequeue && prog_cpl_valid_i && (rel_dequeue_id == prog_cpl_i.stage_id);
-      lost_bypass_data_q <= cpl_lost;
-    end
-  end
-
-  assign rel_lost = lost_bypass_q ? lost_bypass_data_q : rel_lost_ram;
 
   // Re-placement buffer and its CAS
   hsw_alloc_replace u_replace (
@@ -859,6 +740,10 @@ module hsw_write_alloc
       .lost_valid_i   (lost_valid),
       .lost_i         (lost_unit),
       .lost_room_o    (lost_room),
+      .source_clear_a_i(hold_footed_clear != '0),
+      .source_a_i     (footed_id),
+      .source_clear_b_i(hold_unpin_clear != '0),
+      .source_b_i     (unpin_stage_id_i),
       .req_valid_o    (rpl_req_valid_o),
       .req_ready_i    (rpl_req_ready_i),
       .req_o          (rpl_req_o),
@@ -870,27 +755,30 @@ module hsw_write_alloc
       .lookup_hit_o   (rpl_hit),
       .lookup_handle_o(rpl_hit_handle),
       .lookup_idx_o   (rpl_hit_idx),
-      .pin_valid_i    (lookup_q && !hit_any && rpl_hit),
+      .pin_valid_i    (rpl_pin),
       .unpin_valid_i  (unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(StreamSys))),
-      .unpin_idx_i    (unpin_stage_id_i[$clog2(ReplaceDepth)-1:0]),
+      .unpin_idx_i    ($clog2(ReplaceDepth)'(local_of(unpin_stage_id_i))),
       .drop_valid_o   (drop_valid),
       .drop_ready_i   (drop_ready),
       .drop_host_o    (drop_host),
       .drop_handle_o  (drop_handle),
       .first_open_i   (first_open[DataStreams-1:0]),
-      .all_candidate_i(all_capped_q),
+      .all_candidate_i(all_capped),
       .hold_o         (rpl_hold),
-      .pad_o          (rpl_pad_data)
+      .pad_o          (rpl_pad_data),
+      .waiting_o      (rpl_waiting)
   );
   assign unpin_push = unpin_release != '0;
-  assign cpl_stream = stream_of(prog_cpl_i.stage_id);
+  assign cpl_stream = stream_of(cpl.stage_id);
   assign cpl_data   = (cpl_stream != 2'(StreamSys)) && !cpl_footer[cpl_stream];
 
   hsw_alloc_release u_release (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .cpl_push_i         (prog_cpl_valid_i && cpl_data),
-      .cpl_id_i           (prog_cpl_i.stage_id),
+      .cpl_valid_i        (cpl_valid),
+      .cpl_data_i         (cpl_data),
+      .cpl_id_i           (cpl.stage_id),
+      .cpl_lost_i         (cpl_lost),
       .unpin_push_i       (unpin_push),
       .unpin_id_i         (unpin_stage_id_i),
       .query_id_o         (rel_query_id),
@@ -899,7 +787,6 @@ module hsw_write_alloc
       .query_pinned_i     (rel_pinned[rel_stream]),
       .query_planes_i     (rel_planes[rel_stream]),
       .query_pad_rank_i   (rel_pad_rank[rel_stream]),
-      .query_lost_i       (rel_lost),
       .drop_valid_i       (drop_valid),
       .drop_ready_o       (drop_ready),
       .drop_host_i        (drop_host),
@@ -910,6 +797,9 @@ module hsw_write_alloc
       .done_id_o          (rel_done_id),
       .releasing_o        (releasing),
       .releasing_id_o     (releasing_id),
+      .releasing_lost_o   (releasing_lost),
+      .ftr_id_i           (ftr_query_id),
+      .ftr_released_o     (ftr_released),
       .lookup_busy_i      (lookup_q),
       .lookup_local_i     (lookup_local),
       .rd_req_o           (rel_rd_req),
@@ -923,227 +813,69 @@ module hsw_write_alloc
   );
 
   // ---------------------------------------------------------------------------------------------------------------
-  // Program issue, round robin over the streams
-  logic            prog_valid_q;
-  prog_req_t       prog_q;
-  logic            prog_load;
-  logic      [1:0] rr_q;
-  logic      [1:0] grant;
-  logic            grant_any;
-
-  always_comb begin
-    grant = '0;
-    grant_any = 1'b0;
-    for (int k = 0; k < WriteStreams; k++) begin
-      logic [1:0] s;
-      s = rr_q + 2'(k);
-      if (!grant_any && issue_valid[s]) begin
-        grant = s;
-        grant_any = 1'b1;
-      end
-    end
-  end
-
-  assign prog_load = grant_any && (!prog_valid_q || prog_ready_i);
-
-  for (genvar s = 0; s < WriteStreams; s++) begin : g_take
-    assign issue_take[s] = prog_load && (grant == 2'(s));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prog_valid_q <= 1'b0;
-      rr_q         <= '0;
-    end else begin
-      if (prog_load) begin
-        prog_valid_q <= 1'b1;
-        rr_q         <= grant + 1'b1;
-      end else if (prog_ready_i) begin
-        prog_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prog_load) begin
-      prog_q.stream <= stream_e'(grant);
-      prog_q.die <= {
-        issue_local[grant][DieInChannelWidth:1], issue_local[grant][LocalWidth-1-:ChannelWidth]
-      };
-      prog_q.plane_mask <= issue_planes[grant];
-      prog_q.block <= issue_block[grant];
-      prog_q.page <= issue_page[grant];
-      prog_q.unit_mask <= unit_mask_of(issue_planes[grant]);
-      prog_q.stage_id <= stage_id_of(issue_local[grant], grant);
-    end
-  end
-
-  assign prog_valid_o = prog_valid_q;
-  assign prog_o = prog_q;
-
-  // ---------------------------------------------------------------------------------------------------------------
-  // Program completion: statistics and program-fail exception
-  logic                        cpl_q;
-  fop_result_e                 cpl_result_q;
-  logic        [          1:0] cpl_stream_q;
-  die_t                        cpl_die_q;
-  sb_id_t                      cpl_block_q;
-  logic        [PageWidth-1:0] cpl_page_q;
-  logic        [NumPlanes-1:0] cpl_planes_q;
-  rank_t                       cpl_pad_rank_q;
-  logic                        cpl_data_q;
-  stat_inc_t                   stat_q;
-  logic                        exc_valid_q;
-  exc_t                        exc_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_q       <= 1'b0;
-      stat_q      <= '0;
-      exc_valid_q <= 1'b0;
-    end else begin
-      cpl_q       <= prog_cpl_valid_i;
-      stat_q      <= '0;
-      exc_valid_q <= cpl_q && (cpl_result_q != FopOk);
-      if (cpl_q && (cpl_result_q == FopOk)) begin
-        if (cpl_data_q && (cpl_stream_q == 2'(StreamHost)))
-          stat_q[StatHostUnitsProg] <= StatIncWidth'(cpl_pad_rank_q);
-        else if (cpl_data_q) stat_q[StatGcUnitsProg] <= StatIncWidth'(cpl_pad_rank_q);
-        stat_q[StatPadUnitsProg] <= StatIncWidth'(unit_total(cpl_planes_q) - cpl_pad_rank_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prog_cpl_valid_i) begin
-      cpl_result_q <= prog_cpl_i.result;
-      cpl_stream_q <= cpl_stream;
-      cpl_die_q <= {
-        prog_cpl_i.stage_id[DieInChannelWidth:1], prog_cpl_i.stage_id[StageIdWidth-1-:ChannelWidth]
-      };
-      cpl_block_q <= cpl_block[cpl_stream];
-      cpl_page_q <= cpl_page[cpl_stream];
-      cpl_planes_q <= cpl_planes[cpl_stream];
-      cpl_pad_rank_q <= cpl_pad_rank[cpl_stream];
-      cpl_data_q <= cpl_data;
-    end
-    if (cpl_q) begin
-      exc_q.code <= ExcProgramFail;
-      exc_q.info <= {cpl_die_q, cpl_block_q, cpl_page_q};
-    end
-  end
-
-  assign stat_o = stat_q;
-  assign exc_valid_o = exc_valid_q;
-  assign exc_o = exc_q;
+  // Program issue and completion
+  hsw_alloc_program u_program (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .issue_valid_i   (issue_valid),
+      .issue_local_i   (issue_local),
+      .issue_block_i   (issue_block),
+      .issue_page_i    (issue_page),
+      .issue_planes_i  (issue_planes),
+      .issue_take_o    (issue_take),
+      .prog_valid_o    (prog_valid_o),
+      .prog_ready_i    (prog_ready_i),
+      .prog_o          (prog_o),
+      .prog_cpl_valid_i(prog_cpl_valid_i),
+      .prog_cpl_i      (prog_cpl_i),
+      .cpl_valid_o     (cpl_valid),
+      .cpl_o           (cpl),
+      .cpl_block_i     (cpl_block[cpl_stream]),
+      .cpl_page_i      (cpl_page[cpl_stream]),
+      .cpl_planes_i    (cpl_planes[cpl_stream]),
+      .cpl_pad_rank_i  (cpl_pad_rank[cpl_stream]),
+      .cpl_drop_i      (cpl_drop[cpl_stream]),
+      .cpl_data_i      (cpl_data),
+      .cpl_failed_i    (cpl_failed_planes),
+      .stat_o          (stat_o),
+      .exc_valid_o     (exc_valid_o),
+      .exc_o           (exc_o)
+  );
 
   // ---------------------------------------------------------------------------------------------------------------
   // Superblock events
-  logic                first_valid_q;
-  sb_seq_evt_t         first_q;
-  logic                close_valid_q;
-  sb_close_evt_t       close_q;
-  logic          [1:0] close_pick;
-
-  always_comb begin
-    close_pick = '0;
-    for (int s = WriteStreams - 1; s >= 0; s--) begin
-      if (close_valid[s]) close_pick = 2'(s);
-    end
-  end
-
-  // A system superblock's close carries StreamSys, which keeps it out of the victim buckets
-  for (genvar s = 0; s < WriteStreams; s++) begin : g_close
-    assign close_ready[s] = close_valid[s] && (close_pick == 2'(s));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_valid_q <= 1'b0;
-      close_valid_q <= 1'b0;
-    end else begin
-      first_valid_q <= first_valid[DataStreams-1:0] != '0;
-      close_valid_q <= close_valid != '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < DataStreams; s++) begin
-      if (first_valid[s]) first_q <= first_evt[s];
-    end
-    if (close_valid != '0) begin
-      close_q.sb     <= close_sb[close_pick];
-      close_q.seq    <= close_seq[close_pick];
-      close_q.stream <= stream_e'(close_pick);
-    end
-  end
-
-  assign sb_first_valid_o = first_valid_q;
-  assign sb_first_o = first_q;
-  assign sb_close_valid_o = close_valid_q;
-  assign sb_close_o = close_q;
+  hsw_alloc_sb_events u_sb_events (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .first_valid_i   (first_valid[DataStreams-1:0]),
+      .first_i         (first_evt[DataStreams-1:0]),
+      .close_valid_i   (close_valid),
+      .close_sb_i      (close_sb),
+      .close_seq_i     (close_seq),
+      .close_ready_o   (close_ready),
+      .sb_first_valid_o(sb_first_valid_o),
+      .sb_first_o      (sb_first_o),
+      .sb_close_valid_o(sb_close_valid_o),
+      .sb_close_o      (sb_close_o)
+  );
 
   // ---------------------------------------------------------------------------------------------------------------
-  // Durability watermarks. seq_cur is delayed so that every sequence it shows has its commit record already counted
-  // in the banks; the per-stream lowest open sequences then go through one 64-bit compare or subtract per stage.
-  seq_t seq_cur_q1;
-  seq_t seq_cur_q2;
-  seq_t open_host_q;
-  seq_t open_host_gc_q;
-  seq_t open_cold_q;
-  seq_t host_candidate_q;
-  seq_t open_all_q;
-  seq_t all_candidate_q;
-  seq_t host_capped_q;
-  seq_t host_durable_q;
-  seq_t all_durable_q;
-  seq_t open_cold;
-  logic cap_valid_q;
-  seq_t cap_limit_q;
-
-  assign open_cold = StreamBuilt[StreamCold] ? first_open[StreamCold] : '1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_cur_q1       <= '0;
-      seq_cur_q2       <= '0;
-      seq_next_q       <= SeqWidth'(1);
-      open_host_q      <= SeqWidth'(1);
-      open_host_gc_q   <= SeqWidth'(1);
-      open_cold_q      <= SeqWidth'(1);
-      host_candidate_q <= '0;
-      open_all_q       <= SeqWidth'(1);
-      all_candidate_q  <= '0;
-      host_capped_q    <= '0;
-      all_capped_q     <= '0;
-      host_durable_q   <= '0;
-      all_durable_q    <= '0;
-      cap_valid_q      <= 1'b0;
-      cap_limit_q      <= '0;
-    end else begin
-      seq_cur_q1 <= seq_cur_i;
-      seq_cur_q2 <= seq_cur_q1;
-      seq_next_q <= seq_cur_q2 + SeqWidth'(1);
-      open_host_q <= first_open[StreamHost];
-      open_host_gc_q   <= (first_open[StreamGc] < first_open[StreamHost]) ? first_open[StreamGc] :
-                                                                            first_open[StreamHost];
-      open_cold_q <= open_cold;
-      host_candidate_q <= open_host_q - SeqWidth'(1);
-      open_all_q <= (open_cold_q < open_host_gc_q) ? open_cold_q : open_host_gc_q;
-      all_candidate_q <= open_all_q - SeqWidth'(1);
-      // The journal's oldest unprogrammed record caps both watermarks
-      cap_valid_q <= cap_valid_i;
-      cap_limit_q <= cap_seq_i - SeqWidth'(1);
-      host_capped_q <= (cap_valid_q && (host_candidate_q > cap_limit_q)) ? cap_limit_q : host_candidate_q;
-      all_capped_q <= (cap_valid_q && (all_candidate_q > cap_limit_q)) ? cap_limit_q : all_candidate_q;
-      // Both watermarks stay put while a failed program's units are being re-placed
-      if (!rpl_hold && (host_capped_q > host_durable_q)) host_durable_q <= host_capped_q;
-      if (!rpl_hold && (all_capped_q > all_durable_q)) all_durable_q <= all_capped_q;
-    end
-  end
-
-  assign host_durable_o = host_durable_q;
-  assign all_durable_o  = all_durable_q;
+  // Durability watermarks
+  hsw_alloc_durable #(
+      .HotColdEn(HotColdEn)
+  ) u_durable (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .seq_cur_i     (seq_cur_i),
+      .seq_next_o    (seq_next),
+      .first_open_i  (first_open[DataStreams-1:0]),
+      .cap_valid_i   (cap_valid_i),
+      .cap_seq_i     (cap_seq_i),
+      .hold_i        (rpl_hold),
+      .all_capped_o  (all_capped),
+      .host_durable_o(host_durable_o),
+      .all_durable_o (all_durable_o)
+  );
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.enable, cfg_i.blocks_per_plane, cfg_i.lba_count, cfg_i.map_base, cfg_i.bitmap_base,
@@ -1162,16 +894,8 @@ module hsw_write_alloc
     `HSW_ASSERT(ColdNotBuilt, !slot_pop_i[StreamCold] && (slot_count_o[StreamCold] == '0))
   end
   `HSW_ASSERT(CommitStreamBuilt, commit_real |-> StreamBuilt[commit_i.stream])
-  `HSW_ASSERT(LookupOneHit, lookup_q |-> $onehot0(lookup_hit))
-  `HSW_ASSERT(CompletionStream, prog_cpl_valid_i |-> StreamBuilt[cpl_stream])
-  `HSW_ASSERT(OpenSequenceNonZero, (open_host_q != '0) && (open_all_q != '0))
-  `HSW_ASSERT(HostDurableMonotonic, host_candidate_q >= host_durable_q)
-  `HSW_ASSERT(AllDurableMonotonic, all_candidate_q >= all_durable_q)
-  `HSW_ASSERT(AllBelowHost, all_durable_q <= host_durable_q)
-  `HSW_ASSERT(DurableBelowCap, cap_valid_i |-> host_durable_q < cap_seq_i)
-  `HSW_ASSERT_HANDSHAKE(ProgHandshake, prog_valid_o, prog_ready_i, prog_o)
+  `HSW_ASSERT(CompletionStream, cpl_valid |-> StreamBuilt[cpl_stream])
   `HSW_ASSERT_KNOWN(CommitValidKnown, commit_valid_i)
-  `HSW_ASSERT_KNOWN(LookupValidKnown, lookup_valid_i)
-  `HSW_ASSERT_KNOWN(CplValidKnown, prog_cpl_valid_i)
+  `HSW_ASSERT_KNOWN(CplValidKnown, cpl_valid)
 
 endmodule
