@@ -14,7 +14,8 @@ The testbench (``dv/tb/``) holds a firmware model on APB, a front-end model, a D
 controllers with their dies. The C reference model (``dv/cmodel/``) runs over DPI.
 
 * The firmware model programs a scaled geometry (typically 2 channels of 2 dies, 16 to 96 blocks, 4 to 64 pages),
-  preloads the bad-block rows, formats and enables the block.
+  preloads the bad-block rows, formats and enables the block. It sets LBA_COUNT from the test's over-provisioning
+  (``+op``, 28% unless given) by the capacity rule of ``interface.rst``, unless a test names the count itself.
 * The front end owns the host buffers. Every write carries a 64-bit tag of LBA and sequence number, which the dies
   store and return on read. It honours write credits, copy-done and BUF_RELEASE, and stalls completions at random.
 * The DRAM model is an AXI4 slave with 150-cycle latency, random backpressure on every channel and out-of-order
@@ -263,7 +264,6 @@ Not covered yet
 
 * Reads after a rebuild that hit a GC buffer are left out of the comparison with the map table, because no PPA is
   seen for them.
-* The flat-throughput runs at 7%, at 28% and through the change from 28% to 7% over-provisioning.
 * Line and branch coverage, SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
 * Reads answered BUFFER_HIT are left out of the end-of-test uniqueness check, because no PPA is seen for them.
 * After a cut the reference model judges every LBA on its own. It does not check that a trim comes back whole or
