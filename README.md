@@ -92,18 +92,18 @@ not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
 |---|---|---|
-| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.53 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
-| the same, with GC running and up to 128 relocations in flight | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2: missed | `map_throughput_gc` |
+| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.43 cycles per command at a 0.55 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.21 read and 0.18 write beats per cycle | `map_throughput` |
+| the same, with GC running and up to 128 relocations in flight | 11.85 cycles per command at a 0.49 hit rate, relocations in flight peak 123 and mean 61.3: missed | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back (4 completed in the window) | 5.16 cycles per command over the window at a 0.54 hit rate, and 4.28 (2,636 commands in 11,291 cycles) while the map clean swept | `map_throughput_ckpt` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 3.329, model 3.364, 1.0% below (before the model wrote the durability units: block 3.316 without footers, journal and checkpoint units, model 2.966) | `gc_steady` |
-| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve: missed | `flat_28` |
-| the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve: missed | `flat_7` |
-| the same through a drop from 28% to 7% | worst window 0.309 of the mean, free pool at the reserve: missed | `flat_28_to_7` |
-| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,951 reads, 254 behind one) | `read_latency_gc` |
+| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.881 of the mean, free pool at 3 or more with the reserve at 1 | `flat_28` |
+| the same at 7% | worst window 0.832 of the mean, free pool at 3 or more | `flat_7` |
+| the same through a drop from 28% to 7% | worst window 0.348 of the mean, free pool at 4 or more: missed | `flat_28_to_7` |
+| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,937 reads, 87 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts around footers (before, during and after the footer program) and FUA writes on skewed dies, a cut during rebuild, sequences above 2^32 and a reset in mid-traffic; fails for cuts around the anchor, a superblock open across `C`, and two tests that fail after exact rebuilds (see known issues) | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact` |
-| rebuild time (2 channels of 2 dies, 4 pages per block, closed superblocks read from their footers) | 115,267 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 48,998 to 49,107 with 48, and 230,327 with 48 when everything written since format is replayed | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high` |
+| rebuild time (2 channels of 2 dies, 4 pages per block, closed superblocks read from their footers) | 108,420 cycles from START to the end of rebuild's checkpoint with 96 superblocks and 47,287 to 47,675 with 48, with the LBA counts of the capacity rule; 230,327 with 48 when everything written since format is replayed, measured before that rule and not run again | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare, before the durability units joined | `make synth` |
 | the same, timed | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (`doc/synthesis.rst`), before the durability units joined | `make sta` |
 
@@ -153,14 +153,15 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Targets missed
 
-- With GC running (`map_throughput_gc`) the block accepts one command per 12.5 cycles, not 8. Host writes wait for
-  credits that GC earns at about 0.085 relocations per cycle. The dies are busy under a third of the time, so the
-  limit is the relocation pipeline's latency with 128 slots (about 750 cycles each).
-- At 28% and 7% over-provisioning (`flat_28`, `flat_7`) the windows hold, but the free pool falls to the reserve.
-  Urgent mode leaves two superblocks above the reserve for GC's write points, while the GC and cold streams each hold
-  an open and a pre-opened superblock. Raising `WM_SPAN.GC_ROOM` to 4 has not been run.
-- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.31 of the run's mean, because the dies bound
-  the host rate and at 7% it is about a fifth of the rate at 28%.
+- With GC running (`map_throughput_gc`) the block accepts one command per 11.9 cycles, not 8. A GC CAS waits 450 to
+  650 cycles to enter the map update engine, mostly for commit-record credits, which only the validity tracker
+  returns and which host writes share. With 256 GC buffers instead of 128 all 128 relocation slots fill and the rate
+  does not improve, so neither the slots nor the buffers are the limit (seen with a temporary monitor, not traced
+  into the tracker).
+- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.35 of the run's mean. The dies bound the host
+  rate, and the steady rate at 7% is about a third of the rate early in the drop, so the last windows fall below 70%
+  of a mean that the fast start lifts. Pacing the host for the over-provisioning that LBA_COUNT leaves, from the start
+  of the run, would flatten it, but that is not built.
 - Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level`,
   `wear_level_nogap`). The free pool orders superblocks by erase-count buckets of powers of two.
 - After a rough placement, paths miss 2,222 ps in the map cache (-1,324 ps), the scheduler (-709 ps), the write
