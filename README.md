@@ -160,8 +160,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   into the tracker).
 - Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.35 of the run's mean. The dies bound the host
   rate, and the steady rate at 7% is about a third of the rate early in the drop, so the last windows fall below 70%
-  of a mean that the fast start lifts. Pacing the host for the over-provisioning that LBA_COUNT leaves, from the start
-  of the run, would flatten it, but that is not built.
+  of a mean that the fast start lifts. Pacing the host from the start of the run for the over-provisioning that LBA_COUNT
+  leaves might flatten it. That was neither built nor tried.
 - Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level`,
   `wear_level_nogap`). The free pool orders superblocks by erase-count buckets of powers of two.
 - After a rough placement, paths miss 2,222 ps in the map cache (-1,324 ps), the scheduler (-709 ps), the write
@@ -212,4 +212,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   written alongside the RTL rather than before it.
 - Mutants: m17 and m21 are waived as equivalent with proofs. m44 and m45 (watermark meter) are also proved
   equivalent (`dv/mutants/equiv/`), which puts the table over its limit of two waivers; they are listed in
-  `dv/mutants/known_survivors.txt`. Rows m51 to m53 and m71 to m73 were chosen by hand rather than drawn.
+  `dv/mutants/known_survivors.txt`. Rows m51 to m53 and m71 to m73 were chosen by hand rather than drawn. Rows m47 to m50 (watermarks) and m86 to m89
+  (GC) were drawn for the capacity work. m48 survived its first run, and the controller bench gained a check of a
+  half-full victim's ratio, which kills it.
