@@ -178,6 +178,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   did not fit beside the write points and left GC relocating full victims.
 - `stats_exceptions` and `dram_error` finish their traffic but expect one erase per victim after format, while the
   checkpoints that release closed system-stream superblocks erase those too.
+- `erase_waits_read` fails. Since the credit meter counts a victim as free only once its relocations have finished,
+  the test runs past its 300 s limit, and without the limit no host read of a victim is still in flight when GC has
+  read the victim, so the erase-waits-for-read race is not produced. The race depends on timing, and the test does
+  not force it.
 - The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
   ordinary victim (the bucket of a full superblock is passed over), so host writes wait in urgent mode until trims
   lower a count.
