@@ -95,7 +95,7 @@ not show that the design closes at 450 MHz.
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.43 cycles per command at a 0.55 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.21 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 11.85 cycles per command at a 0.49 hit rate, relocations in flight peak 123 and mean 61.3: missed | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back (4 completed in the window) | 5.16 cycles per command over the window at a 0.54 hit rate, and 4.28 (2,636 commands in 11,291 cycles) while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 3.329, model 3.364, 1.0% below (before the model wrote the durability units: block 3.316 without footers, journal and checkpoint units, model 2.966) | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.278, model 2.189, 4.0% above, with the 50,077 LBAs of the capacity rule (3.329 against 3.364 before that rule, at 56,609 LBAs) | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.928 of the mean, free pool at 2 or more with the reserve at 1 | `flat_28` |
 | the same at 7% | worst window 0.878 of the mean, free pool at 3 or more | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.348 of the mean, free pool at 4 or more: missed | `flat_28_to_7` |
