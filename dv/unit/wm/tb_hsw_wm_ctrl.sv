@@ -15,6 +15,7 @@ module tb_hsw_wm_ctrl;
   logic pick_valid;
   victim_t pick;
   logic reloc_landed;
+  logic victim_done;
   logic sb_freed;
   logic gc_busy;
   logic [StatIncWidth-1:0] sys_units;
@@ -41,6 +42,7 @@ module tb_hsw_wm_ctrl;
       .pick_valid_i  (pick_valid),
       .pick_i        (pick),
       .reloc_landed_i(reloc_landed),
+      .victim_done_i (victim_done),
       .sb_freed_i    (sb_freed),
       .gc_busy_i     (gc_busy),
       .sys_units_i   (sys_units),
@@ -164,6 +166,13 @@ module tb_hsw_wm_ctrl;
     pick.sb = sb_id_t'($urandom);
     step();
     pick_valid = 1'b0;
+  endtask
+
+  // A victim whose relocations have finished counts as free until it is back in the pool
+  task automatic do_done();
+    victim_done = 1'b1;
+    step();
+    victim_done = 1'b0;
     if (m_in_gc < 7) m_in_gc++;
   endtask
 
@@ -239,6 +248,15 @@ module tb_hsw_wm_ctrl;
       model_watermarks();
       check_status($sformatf("round %0d", r));
     end
+  endtask
+
+  // A victim at exactly half of a superblock, whose ratio 0x8000 the divider reaches with a remainder equal to S
+  task automatic phase_half_victim();
+    do_pick(m_units / 2);
+    model_fold(m_units / 2);
+    step(Settle);
+    model_watermarks();
+    check_status("half-full victim");
   endtask
 
   // Hysteresis of gc_run and gc_urgent over a random walk of the free count
@@ -329,6 +347,7 @@ module tb_hsw_wm_ctrl;
         end
       end
       step(3 * int'(m_units) + 16);
+      do_done();
       if (expected < 0) expected = 0;
       if (credits - start_credits != expected)
         fail($sformatf("victim %0d (S %0d, c %0d, kp %0d, error %0d, charges %0d): %0d credits, model %0d", n,
@@ -451,6 +470,7 @@ module tb_hsw_wm_ctrl;
     pick = '0;
     reloc_landed = 1'b0;
     sb_freed = 1'b0;
+    victim_done = 1'b0;
     gc_busy = 1'b1;
     sys_units = '0;
     sys_close = 1'b0;
@@ -466,6 +486,7 @@ module tb_hsw_wm_ctrl;
     for (int r = 0; r < rounds; r++) begin
       random_config();
       restart();
+      phase_half_victim();
       phase_recompute(24);
       phase_hysteresis(3000);
       phase_meter(6);

@@ -92,14 +92,14 @@ not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
 |---|---|---|
-| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.53 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
-| the same, with GC running and up to 128 relocations in flight | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2: missed | `map_throughput_gc` |
+| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.43 cycles per command at a 0.55 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.21 read and 0.18 write beats per cycle | `map_throughput` |
+| the same, with GC running and up to 128 relocations in flight | 11.85 cycles per command at a 0.49 hit rate, relocations in flight peak 123 and mean 61.3: missed | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back (4 completed in the window) | 5.16 cycles per command over the window at a 0.54 hit rate, and 4.28 (2,636 commands in 11,291 cycles) while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.162, model 2.189, 1.2% below (50,077 LBAs) | `gc_steady` |
-| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve: missed | `flat_28` |
-| the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve: missed | `flat_7` |
-| the same through a drop from 28% to 7% | worst window 0.309 of the mean, free pool at the reserve: missed | `flat_28_to_7` |
-| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,951 reads, 254 behind one) | `read_latency_gc` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.278, model 2.189, 4.0% above, with the 50,077 LBAs of the capacity rule (3.329 against 3.364 before that rule, at 56,609 LBAs) | `gc_steady` |
+| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.928 of the mean, free pool at 2 or more with the reserve at 1 | `flat_28` |
+| the same at 7% | worst window 0.878 of the mean, free pool at 3 or more | `flat_7` |
+| the same through a drop from 28% to 7% | worst window 0.348 of the mean, free pool at 4 or more: missed | `flat_28_to_7` |
+| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,937 reads, 87 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around the anchor program, GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units, a superblock open across `C`, a check of every header link, a superblock freed in the middle of a chain, and the two journal counterexamples of the protocol model | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_gc_buffers`, `power_anchor_before`, `power_anchor_after`, `power_random_gc`, `power_gc_uncorr`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_cex_unc_journal`, `power_cex_trim_record_flush` |
@@ -123,8 +123,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   can go missing while counter 23 counts the plane (`fail_system`, `fail_flush_waits`, and `fail_overwrite_trim` on
   the builds without the hot/cold split), and when a die loses every plane of its block the host durability
   watermark stops and the block hangs (`fail_die_block`).
-- The credit meter's input for journal, checkpoint and footer units is tied to the pad lane, so those units are not
-  charged to the host.
+- The credit meter charges pads and journal and checkpoint units to the host, but not footer units (under 1/256 of
+  the data).
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
 - The large modules are not split: `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache` and `hsw_write_alloc` are
@@ -156,14 +156,15 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Targets missed
 
-- With GC running (`map_throughput_gc`) the block accepts one command per 12.5 cycles, not 8. Host writes wait for
-  credits that GC earns at about 0.085 relocations per cycle. The dies are busy under a third of the time, so the
-  limit is the relocation pipeline's latency with 128 slots (about 750 cycles each).
-- At 28% and 7% over-provisioning (`flat_28`, `flat_7`) the windows hold, but the free pool falls to the reserve.
-  Urgent mode leaves two superblocks above the reserve for GC's write points, while the GC and cold streams each hold
-  an open and a pre-opened superblock. Raising `WM_SPAN.GC_ROOM` to 4 has not been run.
-- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.31 of the run's mean, because the dies bound
-  the host rate and at 7% it is about a fifth of the rate at 28%.
+- With GC running (`map_throughput_gc`) the block accepts one command per 11.9 cycles, not 8. A GC CAS waits 450 to
+  650 cycles to enter the map update engine, mostly for commit-record credits, which only the validity tracker
+  returns and which host writes share. With 256 GC buffers instead of 128 all 128 relocation slots fill and the rate
+  does not improve, so neither the slots nor the buffers are the limit (seen with a temporary monitor, not traced
+  into the tracker).
+- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.35 of the run's mean. The dies bound the host
+  rate, and the steady rate at 7% is about a third of the rate early in the drop, so the last windows fall below 70%
+  of a mean that the fast start lifts. Pacing the host from the start of the run for the over-provisioning that LBA_COUNT
+  leaves might flatten it. That was neither built nor tried.
 - Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level` sees 18,
   `wear_level_nogap` 18). The test's spread includes the two anchor superblocks, which wear leveling leaves out and
   only the checkpoint engine erases. Among data superblocks the counts end at 1 to 18 in `wear_level`: the system
@@ -178,11 +179,17 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Small pools
 
-- The two anchor superblocks and the system stream's open and pre-opened superblocks come out of the same pool as
-  data. On the small geometries of several tests (16 to 48 blocks) GC then relocates without freeing or the host gets
-  no credit, and the test stops at its watchdog or its time limit (`uncorrectable_read`, `urgent_reads`,
-  `urgent_reads_deep`, `gc_overwrite_race`, `erase_waits_read`, `counts_vs_map`). The testbench gives the anchors no data capacity when it sets the LBA count, but not the system
-  stream.
+- The tests take their LBA count from the capacity rule of `doc/interface.rst`, which leaves out the anchors, the open
+  and pre-opened superblocks of every write point and the reserve before the over-provisioning applies. On the
+  48-superblock test drives that is nine superblocks, so 28% OP now exports 6,393 LBAs there instead of 7,948, which
+  did not fit beside the write points and left GC relocating full victims.
+- `erase_waits_read` fails. Since the credit meter counts a victim as free only once its relocations have finished,
+  the test runs past its 300 s limit, and without the limit no host read of a victim is still in flight when GC has
+  read the victim, so the erase-waits-for-read race is not produced. The race depends on timing, and the test does
+  not force it.
+- The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
+  ordinary victim (the bucket of a full superblock is passed over), so host writes wait in urgent mode until trims
+  lower a count.
 - The start and stop watermarks are capped at half of the free space the write points leave, but the urgent
   watermarks are not. A drive whose data leaves less than that runs GC in urgent mode without end.
 
@@ -223,4 +230,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   written alongside the RTL rather than before it.
 - Mutants: m17 and m21 are waived as equivalent with proofs. m44 and m45 (watermark meter) are also proved
   equivalent (`dv/mutants/equiv/`), which puts the table over its limit of two waivers; they are listed in
-  `dv/mutants/known_survivors.txt`. Rows m51 to m53 and m71 to m73 were chosen by hand rather than drawn.
+  `dv/mutants/known_survivors.txt`. Rows m51 to m53 and m71 to m73 were chosen by hand rather than drawn. Rows m47 to m50 (watermarks) and m86 to m89
+  (GC) were drawn for the capacity work. m48 survived its first run, and the controller bench gained a check of a
+  half-full victim's ratio, which kills it.
