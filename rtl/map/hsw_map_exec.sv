@@ -108,6 +108,7 @@ module hsw_map_exec
   // Data banks and write buffers
 
   map_line_t s6_merged;
+  ppa_t s6_new;
   map_line_t s4_raw_line;
   logic s5_may_write;
 
@@ -192,7 +193,22 @@ module hsw_map_exec
   logic s5_conditional;
 
   assign s5_line = (s5_slot_q != SlotInstall && s6_patches_s5) ? s6_merged : s5_line_q;
-  assign s5_old = s5_line[s5_op_q.lba[MapEntryIdxWidth-1:0]];
+
+  // The old entry is picked from the registered lines and only the one entry the write stage changes is bypassed,
+  // to keep the slot select and the line merge of stage 6 out of the CAS compare. This is s5_line at the entry.
+  logic [MapEntryIdxWidth-1:0] s5_entry;
+  logic s6_writes_s5_entry;
+  assign s5_entry = s5_op_q.lba[MapEntryIdxWidth-1:0];
+  assign s6_writes_s5_entry = s6_slot_q inside {SlotIssue, SlotReplay} && s6_write_q &&
+                              s6_op_q.lba[MapEntryIdxWidth-1:0] == s5_entry;
+
+  always_comb begin
+    if (s5_slot_q != SlotInstall && s6_patches_s5) begin
+      s5_old = s6_writes_s5_entry ? s6_new : s6_line_q[s5_entry];
+    end else begin
+      s5_old = s5_line_q[s5_entry];
+    end
+  end
   assign s5_conditional = s5_op_q.op inside {MapCas, MapCasUncorrectable};
 
   always_comb begin
@@ -270,7 +286,6 @@ module hsw_map_exec
   // ---------------------------------------------------------------------------
   // Write stage
 
-  ppa_t s6_new;
   always_comb begin
     unique case (s6_op_q.op)
       MapExchange, MapCas: s6_new = slot_ppa_i[s6_op_q.stream];
@@ -301,6 +316,7 @@ module hsw_map_exec
   `HSW_ASSERT(
       HitLatency,
       s6_valid_q && s6_hit_q |-> 32'(map_stamp_t'(cycle_i - s6_stamp_q)) <= MapHitLatencyMax)
+  `HSW_ASSERT(OldEntryMatchesLine, s5_valid_q |-> s5_old == s5_line[s5_entry])
   `HSW_ASSERT(CleanNeverWrites, s6_valid_q && s6_slot_q == SlotClean |-> !s6_write_q)
 
 endmodule
