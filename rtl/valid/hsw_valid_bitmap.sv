@@ -89,8 +89,7 @@ module hsw_valid_bitmap
 
   // Victim candidate, chosen one cycle ahead
   slot_t                        victim_q;
-  bm_key_t                      victim_tag_q;
-  logic                         victim_tag_valid_q;
+  logic     [      BmSlots-1:0] victim_onehot;
 
   // Chunk reads waiting for their line
   logic                         chunk_ready;
@@ -257,11 +256,16 @@ module hsw_valid_bitmap
 
   // A lookup waits while the op ahead of it may allocate its line, evict it, or is about to push it into the
   // write-back buffer, because the tags and the buffer show that change only one or two cycles later.
+  // The victim's line is found among the P0 tag matches. Its tag and valid bit can only have changed since the
+  // victim was chosen by an allocation into another slot or by an invalidate, which this sees as well.
+  logic victim_match;
+  assign victim_match = (p0_match & victim_onehot) != '0;
+
   assign interlock = is_lookup(
       p0_kind_q
   ) && ((p1_valid_q && is_lookup(
       p1_kind_q
-  ) && ((p1_key_q == p0_key_q) || (victim_tag_valid_q && (victim_tag_q == p0_key_q)))) ||
+  ) && ((p1_key_q == p0_key_q) || victim_match)) ||
       (p2_valid_q && p2_evict_q && (p2_victim_key_q == p0_key_q)));
 
   assign p0_advance = p0_valid_q && !interlock;
@@ -550,9 +554,6 @@ module hsw_valid_bitmap
   hsw_valid_victim u_victim (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .invalidate_i      (invalidate_i),
-      .tag_i             (tag_q),
-      .tag_valid_i       (tag_valid_q),
       .filling_i         (filling_q),
       .held_i            (held),
       .p1_lookup_i       (p1_lookup),
@@ -560,8 +561,7 @@ module hsw_valid_bitmap
       .p1_alloc_i        (p1_alloc),
       .p1_match_i        (p1_match_q),
       .victim_o          (victim_q),
-      .victim_tag_o      (victim_tag_q),
-      .victim_tag_valid_o(victim_tag_valid_q)
+      .victim_onehot_o   (victim_onehot)
   );
 
   // ---------------------------------------------------------------------------

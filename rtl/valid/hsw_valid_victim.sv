@@ -1,8 +1,9 @@
 // Victim choice of the bitmap cache, one cycle ahead of its use
 //
 // We pick round robin over the slots that are not filling, not held by a chunk read and not touched by the op in
-// P1, and register the slot with its tag. The P1 slot is masked straight from its one-hot match, so no encode and
-// decode sit ahead of the round robin.
+// P1, and register the slot, also as a one-hot vector. The P1 slot is masked straight from its one-hot match, so no
+// encode and decode sit ahead of the round robin. The victim's tag is not registered here. P0 finds it among its
+// own tag matches with the one-hot vector, which keeps the 64-way tag select off the round robin.
 module hsw_valid_victim
   import hsw_pkg::*;
   import hsw_valid_pkg::*;
@@ -10,10 +11,6 @@ module hsw_valid_victim
     input logic clk_i,
     input logic rst_ni,
 
-    input logic invalidate_i,
-
-    input bm_key_t [BmSlots-1:0] tag_i,
-    input logic    [BmSlots-1:0] tag_valid_i,
     input logic    [BmSlots-1:0] filling_i,
     input logic    [BmSlots-1:0] held_i,
 
@@ -23,9 +20,8 @@ module hsw_valid_victim
     input logic               p1_alloc_i,
     input logic [BmSlots-1:0] p1_match_i,
 
-    output logic    [BmSlotWidth-1:0] victim_o,
-    output bm_key_t                   victim_tag_o,
-    output logic                      victim_tag_valid_o
+    output logic [BmSlotWidth-1:0] victim_o,
+    output logic [    BmSlots-1:0] victim_onehot_o
 );
 
   `include "hsw_assert.svh"
@@ -43,8 +39,7 @@ module hsw_valid_victim
 
   slot_t              victim_q;
   slot_t              victim_ptr_q;
-  bm_key_t            victim_tag_q;
-  logic               victim_tag_valid_q;
+  logic [BmSlots-1:0] victim_onehot_q;
 
   logic [BmSlots-1:0] evictable;
   logic [BmSlots-1:0] above_ptr;
@@ -67,22 +62,20 @@ module hsw_valid_victim
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      victim_q           <= '0;
-      victim_ptr_q       <= '0;
-      victim_tag_q       <= '0;
-      victim_tag_valid_q <= 1'b0;
+      victim_q        <= '0;
+      victim_ptr_q    <= '0;
+      victim_onehot_q <= BmSlots'(1);
     end else begin
-      victim_q           <= candidate;
-      victim_ptr_q       <= next_ptr;
-      victim_tag_q       <= tag_i[candidate];
-      victim_tag_valid_q <= tag_valid_i[candidate] && !invalidate_i;
+      victim_q        <= candidate;
+      victim_ptr_q    <= next_ptr;
+      victim_onehot_q <= BmSlots'(1) << candidate;
     end
   end
 
-  assign victim_o           = victim_q;
-  assign victim_tag_o       = victim_tag_q;
-  assign victim_tag_valid_o = victim_tag_valid_q;
+  assign victim_o        = victim_q;
+  assign victim_onehot_o = victim_onehot_q;
 
+  `HSW_ASSERT(OneHotMatchesIndex, victim_onehot_q == BmSlots'(1) << victim_q)
   `HSW_ASSERT(VictimNotFilling, p1_alloc_i |-> !filling_i[victim_q])
   `HSW_ASSERT(VictimNotHeld, p1_alloc_i |-> !held_i[victim_q])
   `HSW_ASSERT(SomeSlotEvictable, evictable != '0)
