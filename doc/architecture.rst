@@ -67,8 +67,8 @@ Units
      - effective OP and victim valid ratio, computed start, stop and urgent watermarks with hysteresis, host
        credit metering, reserve
    * - registers and statistics
-     - ``hsw_regs``, ``hsw_stats``
-     - APB register file, 32 64-bit counters, exception queue
+     - ``hsw_regs``, ``hsw_stats``, ``hsw_exc_queue``, ``hsw_format_ctrl``
+     - APB register file, 32 64-bit counters, exception queue, format sequencing and the datapath reset
    * - shared
      - ``hsw_axi_mux``, ``hsw_format``, ``hsw_ram_sp``, ``hsw_ram_1r1w``, ``hsw_fifo``, ``hsw_pkg``
      - DRAM arbitration, format fill, RAM wrappers, FIFOs, types
@@ -184,7 +184,9 @@ Garbage collection
 
 The victim selector keeps each closed superblock in one of 32 valid-count buckets. Greedy picks the head of the lowest
 non-empty bucket. Cost-benefit scores the heads of the four lowest non-empty buckets by ``(1 - u) * age / u``, compared
-by cross-multiplication in a pipeline.
+by cross-multiplication in a pipeline. Neither looks at the bucket of a full superblock, since a victim from there
+frees less than a sixteenth of a superblock and still costs an erase. When the data fills more closed superblocks
+than the drive's capacity allows, this turns endless relocation of full victims into a visible stop.
 
 The GC engine reads the victim's bitmap 256 bits at a time through the validity tracker's cache, groups valid units
 by die-page and issues one multi-unit read per die-page into GC buffers from the firmware's pool. Each read returns
@@ -212,11 +214,13 @@ lowest comes from a histogram of 64 bins holding how many superblocks sit at eac
 moves one superblock up a bin, and when bin 0 runs empty the whole histogram shifts down by one and the minimum goes
 up. For example, with counts {5, 5, 6, 7}, bins 0 to 2 hold 2, 1 and 1; after both superblocks at 5 are erased, bin 0
 is empty, the bins shift and the minimum becomes 6. Format resets the histogram and sends every superblock in at
-count 0. Counts more than 63 above the minimum share the top bin, so the minimum is only guaranteed while the spread
-stays below 64, which the 6-bit WEAR_SPREAD field keeps in reach. When the spread passes WEAR_SPREAD the selector
-forces the head of its close-order list. That list is a second doubly linked list over the same superblocks as the
-buckets, appended when a superblock is listed and unlinked when it is picked, so its head is always the superblock
-closed longest ago. A wear victim's data goes to the cold stream when the split is built.
+count 0, except the two anchor superblocks. The checkpoint engine erases those on its own, never through the pool,
+so counted in they would hold the minimum at 0 for good. Counts more than 63 above the minimum share the top bin,
+so the minimum is only guaranteed while the spread stays below 64, which the 6-bit WEAR_SPREAD field keeps in reach.
+When the spread passes WEAR_SPREAD the selector forces the head of its close-order list. That list is a second
+doubly linked list over the same superblocks as the buckets, appended when a superblock is listed and unlinked when
+it is picked, so its head is always the superblock closed longest ago. A wear victim's data goes to the cold stream
+when the split is built.
 
 ``hsw_refresh`` keeps a 24-bit read count per superblock in a 4,096-deep RAM. Host reads and GC die-page reads are
 counted as they go to the scheduler, and erases clear the count. They reach the RAM through three small queues and one
@@ -235,6 +239,35 @@ Each unit reports exceptions on its own lane, and the register file queues every
 order. The AXI multiplexer checks the response of every R beat and B response. SLVERR and DECERR raise an exception
 with the AXI ID, are counted, and are handed to the client as OKAY, so no client needs an error path. Read data is used
 as returned.
+
+We do not hold the sources back when the 16-entry queue is full. An erase failure comes with an erase completion
+that the superblock manager must finish, and a DRAM error comes with a response that the multiplexer must pass on, so
+neither can wait for firmware. The register file drops the entry instead, sets the overflow bit and counts the drop.
+The statistics counters of program failures, erase failures, DRAM errors and uncorrectable GC units count every
+exception of their kind, queued or not, so firmware can still account for each one.
+
+Format and the datapath reset
+-----------------------------
+
+A second format has to start from a clean slate, and nearly every unit holds state that a format would otherwise have
+to clear by hand: write points with open and pre-opened superblocks, staging, footer staging, re-placement buffers,
+slot reservations in the map engine, the watermark controller's average and meter, the victim lists and more. Rather
+than give each unit a format clear, ``hsw_format_ctrl`` resets them. On a FORMAT it first waits until the command
+table is empty (counted at the host ports), then holds new DRAM requests at the inputs of the AXI multiplexer and new
+flash operations between requests at the channel ports, and waits until every AXI burst and every flash operation has
+been answered and the ports have been quiet for 15 cycles. Only then does it pull the datapath reset low for three
+cycles and start the format walks. Nothing is in flight outside the block at that point, so the reset can lose no
+response, and the datapath comes out of it exactly as after power-on.
+
+The register file and the command intake stay on ``rst_ni``. The registers must survive, and the intake mirrors the
+write credits that the front end holds, which a reset would throw away. The intake is idle by then, and nothing it
+holds refers to the units that were reset. The datapath reset comes from a flop, so it asserts with ``rst_ni`` and
+releases one cycle after it. While it is low, ``hsw_format_ctrl`` keeps ``bready`` and ``rready`` high at the port,
+since the port promises them high outside reset.
+
+A request that a client has already shown to the multiplexer keeps its place until it is taken, because the
+multiplexer checks that a request is never withdrawn. A flash request that has started goes to its last beat for the
+same reason.
 
 Placement, scheduling and failures
 ----------------------------------
@@ -284,9 +317,31 @@ left out once the superblock is erased and granted again, and the journal writes
 record from a small fork in the top level. Retirements may fill only half of the row-update queue, because an erase
 failure must always find room there.
 
-Dropping the failed plane from the rest of its open superblock, re-placing units of later die-pages of that die that
-are already bound, and a retirement exception are not built. Those later die-pages are still programmed on the failed
-block. An erase failure marks the block bad in the bad-block table and the superblock is used without it.
+A failed plane leaves its superblock two pages later. Take a failure of plane 2 of die 5 at page 10. Staging holds
+two die-pages per stream and die, so page 11 of die 5 may already be set aside, and page 12 cannot be, because it
+needs the entry that page 10 still holds. We therefore drop the plane at page 12 in every case. Pages 10 and 11 keep
+their slots on plane 2, and from page 12 on the slot generator treats plane 2 of die 5 as a bad plane, so slot
+numbering and the die-page units follow the reduced mask. The end of the data die-pages and the footer size stay
+where the mask at open put them. The slot generator keeps a second running count over the mask at open for that
+decision, because a boundary moved by the drop could lie behind die-pages the walk had already set aside.
+
+Page 11 is never programmed on plane 2. Its program leaves the plane out of the mask, and its units there are
+re-placed like those of page 10, with void footer entries. To make that possible, a die-page is never issued while
+the previous page of the same die and block is still being programmed, so the scheduler never holds a program that
+a failure could still change. When the walk reaches page 11 only after the failure, it sets the die-page aside with
+plane 2 in its slot layout and marks the plane as one to leave out. A die-page with no plane left is not sent at all,
+and the allocator completes it itself as failed on every plane, so its units go the same way. The retirement record
+names page 12 as the drop page.
+
+A drop inside the footer die-pages can leave them fewer units than the footer needs. The footer is then cut short
+and the superblock still closes, like one whose footer die-page failed. A footer die-page that fails or loses a
+plane also leaves the footer incomplete.
+
+A stream that still holds units in its re-placement buffer asks for superblocks as a failure request, which the
+superblock manager grants from the reserve. Every other request is refused at the reserve. Once the bad-block row of a
+plane retired after a program failure has been written, the superblock manager raises a retirement exception. An
+erase failure marks the block bad in the bad-block table, raises the erase-failure exception, and the superblock is
+used without it.
 
 Durability
 ----------
@@ -340,6 +395,13 @@ choice nor the pads make a visible gap. The gap came from the pool. With the poo
 with a model whose pool drifts to its floor, the two differed by 10% to 20%. Holding both at ``start_on - 1`` with
 the second victim counted brings them within 1.2%.
 
+The system stream takes superblocks for the journal and for checkpoints, and only a checkpoint gives closed ones
+back. With no periodic checkpoint, every erase that waits on a journal record pads a die-page of the journal, and on
+a 48-superblock test drive those superblocks took the spare space in a few hundred victims, after which GC relocated
+full victims without end (``urgent_reads``). So the controller counts closed system superblocks (close events of the
+system stream less releases) and requests a checkpoint once more than ``CKPT_SB + 1`` wait. The margin keeps a
+checkpoint's own superblocks, which close after its ``C``, from asking for the next one.
+
 Two rules replace the firmware rules of the previous release. A victim that frees under 1/32 of a superblock pauses
 GC outside urgent mode until the host has taken a superblock, so GC cannot grind on full victims toward a stop
 threshold it cannot reach. And since the urgent and start watermarks always stay above the host floor of the
@@ -378,9 +440,11 @@ add takes about half of the 2.222 ns cycle at the slow corner, so the 64-entry h
 Rules from the design review
 ----------------------------
 
-The design review settled these rules for durability and failure handling. The journal, checkpoints and rebuild
-follow them as ``durability.rst`` describes, while retirement is built only in part (see `Placement, scheduling and
-failures`_), so the re-placement rules below are not all met yet.
+The design review settled these rules for durability and failure handling. The journal, checkpoints, rebuild and
+failure handling follow them as ``durability.rst`` and `Placement, scheduling and failures`_ describe, with two
+gaps that the README lists: rebuild does not yet keep the old plane mask below a retirement's drop page, and a read
+can miss a failed unit in the few cycles between its staging entry's release and its capture in the re-placement
+buffer.
 
 * A GC CAS that marks an LBA uncorrectable writes a journal record ``{lba, seq, uncorrectable}``. The record counts in
   the all-streams watermark, so the victim's erase waits for it, and rebuild replays it as a SET to the uncorrectable

@@ -92,12 +92,13 @@ header is 96 bits:
 
 Unit *u* (0 to 3) of each plane carries header bits ``[24u+23:24u]``, so one good plane of page 0 on any die gives the
 whole header. The stream is the spare's own ``stream`` field. The previous-superblock link lets rebuild order the
-superblocks of a stream without a search. It is ``0xFFF`` for the first superblock a stream opens after format or
-rebuild.
+superblocks of a stream without a search. It is ``0xFFF`` for the first superblock a stream opens after reset.
 
 The open sequence and the erase count come with the superblock manager's grant (``sb_grant_t``), so the header agrees
 with the superblock table. The previous-superblock link is the superblock that the same stream was granted before, in
-grant order. The allocator forgets it at reset and whenever the block is not ready (during format and rebuild). Data,
+grant order. The allocator forgets it only at reset. The write points keep their superblocks while the block is not
+ready (at the end of format or rebuild until CTRL.ENABLE is set, or when firmware clears it), so the link must survive
+that too, or the next superblock would cut its stream's chain and rebuild would lose the older superblocks. Data,
 pad, footer and system units of page 0 all carry their slice.
 
 Spares
@@ -178,6 +179,25 @@ keeps a small superblock from spending a whole die-page of pads on one footer un
      - zero
 
 A zero entry has none of bits 0 and 2 set, so rebuild can tell it from a slot.
+
+A slot whose program failed keeps the entry of the unit that the failed program carried (LBA, sequence, bit 0 or 2,
+spare type and flags), with bit 1 added. The same holds for a slot on a plane that was left out of its die-page's
+program because the plane had failed one page earlier. That unit never reached the flash, so its entry can only be
+checked for its flags.
+
+Program failures change the layout of an open superblock. A failure of plane *q* of die *d* at page *p* drops *q*
+from the superblock at page ``D = p + 2`` (nothing is dropped when *D* is past the last page), and the retirement
+record's field c holds *D*. Pages *p* and *p* + 1 of that plane keep their slots, page *p* + 1 is programmed
+without the plane, and from page *D* on the plane counts as bad, so slot numbering follows the reduced mask. The
+footer size *F* and the end of the data die-pages stay where the mask at open put them, so they never depend on how
+far the write point had got when the failure came. For example, with 4 dies of 4 good planes and 4 pages,
+``T = 256`` and ``F = 1``, so the first 15 die-pages are data and die 3's page 3 is the footer. A failure of plane 0
+on die 0 at page 1 drops the plane at page 3. Die 0's page 3 then holds 12 slots, the data die-pages hold 236 slots,
+and footer entries 236 to 255 are zero.
+
+Footer die-pages follow the reduced mask as well. If drops leave them fewer than *F* units, the footer is cut short
+and the superblock still closes, like one whose footer die-page failed, and rebuild reads it page by page. A
+die-page that has lost every plane is not programmed.
 
 The allocator writes a die-page's entries to footer staging in DRAM when that die-page's program completes, one
 two-beat burst per good plane. The footer die-pages are programmed only after every data die-page of the superblock
@@ -324,7 +344,10 @@ Checkpoints
 -----------
 
 A checkpoint starts every CKPT_INTERVAL host write units (0 disables it), on CKPT_CTRL.REQUEST, at the end of a format
-and at the end of a rebuild. One runs at a time.
+and at the end of a rebuild. The watermark controller also requests one when closed system superblocks pile up
+(``interface.rst``, garbage collection). One runs at a time. A REQUEST written while STATUS.READY is 0 (before the
+first format or rebuild, or while one runs) is dropped. Only format and rebuild set the anchor position, and a
+checkpoint started before that would program an anchor into a page that may hold the anchor rebuild needs.
 
 1. ``C`` is the last sequence number assigned, or one below the sequence of the oldest trim still walking if that is
    lower.
@@ -348,8 +371,9 @@ A periodic checkpoint needs both CKPT_CTRL.PERIODIC and a nonzero CKPT_INTERVAL.
 next one as soon as it ends. Format and rebuild use the same engine. Format's checkpoint starts when the table fill,
 the validity tracker and the superblock manager have finished, and STATUS.FORMAT_BUSY stays set until it is done, so
 READY rises only after a checkpoint exists. The allocator's ready input is also held high while a checkpoint runs,
-because the system stream opens superblocks only when the block is ready. A FORMAT or REBUILD_CTRL.START written
-while a checkpoint runs is ignored like one written during a format.
+because the system stream opens superblocks only when the block is ready. A REBUILD_CTRL.START written while a
+checkpoint runs is ignored like one written during a format. A FORMAT written then is taken, and the checkpoint is
+dropped when the format resets the datapath (``interface.rst``, Formatting again).
 
 Format's checkpoint keeps two superblocks in the system stream (its open and its pre-opened one) on top of the two
 anchor superblocks, so four superblocks never hold host data from the first checkpoint on. A geometry must leave room
@@ -410,7 +434,10 @@ Anchor
 Superblocks 0 and 1 are the anchor superblocks. Format erases them and keeps them out of the free pool. An anchor
 record is one unit programmed on the first die in placement order whose block has a good plane, in its first good
 plane, unit 0, in the next page of the current anchor superblock. When its pages run out, the other anchor superblock
-is erased and used from page 0. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
+is erased and used from page 0. That happens only if an anchor has been programmed in the current superblock since it
+was taken (or it holds the anchor that rebuild loaded). Otherwise the other superblock still holds the newest valid
+anchor, so we erase the current block again and start over at its page 0. For example, if the superblock we just
+switched to fails all its anchor programs, a cut at any point still finds the anchor written before the switch. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
 checkpoint record (95:64), ``C`` (191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint
 and counts up.
 
@@ -767,7 +794,7 @@ Registers
    * - 0x080
      - CKPT_CTRL
      - RW
-     - bit 0 REQUEST (write 1, reads back 0), bit 1 PERIODIC enable
+     - bit 0 REQUEST (write 1, reads back 0, dropped while STATUS.READY is 0), bit 1 PERIODIC enable
    * - 0x084
      - CKPT_INTERVAL
      - RW

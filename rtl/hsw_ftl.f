@@ -7,6 +7,8 @@ rtl/common/hsw_axi_mux.sv
 rtl/common/hsw_format.sv
 rtl/common/hsw_sys_arb.sv
 rtl/regs/hsw_stats.sv
+rtl/regs/hsw_exc_queue.sv
+rtl/regs/hsw_format_ctrl.sv
 rtl/regs/hsw_regs.sv
 rtl/intake/hsw_intake_credit.sv
 rtl/intake/hsw_intake_pick.sv
@@ -38,6 +40,8 @@ rtl/valid/hsw_valid_tracker.sv
 rtl/sb/hsw_sb_free_pool.sv
 rtl/sb/hsw_sb_erase.sv
 rtl/sb/hsw_sb_table.sv
+rtl/sb/hsw_sb_barrier.sv
+rtl/sb/hsw_sb_bbt.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
 rtl/sb/hsw_victim_select.sv
@@ -55,6 +59,11 @@ rtl/alloc/hsw_alloc_stream.sv
 rtl/alloc/hsw_alloc_sys.sv
 rtl/alloc/hsw_alloc_beat.sv
 rtl/alloc/hsw_alloc_replace.sv
+rtl/alloc/hsw_alloc_retire.sv
+rtl/alloc/hsw_alloc_program.sv
+rtl/alloc/hsw_alloc_durable.sv
+rtl/alloc/hsw_alloc_lookup.sv
+rtl/alloc/hsw_alloc_sb_events.sv
 rtl/alloc/hsw_alloc_footer.sv
 rtl/alloc/hsw_write_alloc.sv
 rtl/sched/hsw_sched_pkg.sv
@@ -74,6 +83,7 @@ rtl/rebuild/hsw_rebuild_pkg.sv
 rtl/rebuild/hsw_rebuild_walk.sv
 rtl/rebuild/hsw_rebuild_scan.sv
 rtl/rebuild/hsw_rebuild_order.sv
+rtl/rebuild/hsw_rebuild_footer.sv
 rtl/rebuild/hsw_rebuild_image.sv
 rtl/rebuild/hsw_rebuild_stream.sv
 rtl/rebuild/hsw_rebuild_journal.sv

@@ -1,4 +1,7 @@
 // One write point: its slot generator, superblock contexts and staging bank
+//
+// The erase barrier and the checkpoint pad a stream only once it has had no slot pop or commit for BarrierIdle
+// cycles, because a stream that is still being written fills its die-pages with data anyway.
 module hsw_alloc_stream
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -6,7 +9,6 @@ module hsw_alloc_stream
     input logic               clk_i,
     input logic               rst_ni,
     input logic               enable_i,
-    input logic               ready_i,
     input logic [        3:0] channels_i,
     input logic [        3:0] dies_i,
     input logic [PageWidth:0] pages_i,
@@ -27,7 +29,8 @@ module hsw_alloc_stream
     output logic [SlotCountWidth-1:0] slot_count_o,
     output ppa_t                      slot_ppa_o,
     input  logic                      slot_pop_i,
-    input  logic                      pad_req_i,
+    input  logic                      pad_now_i,
+    input  logic                      quiet_pad_i,
     output logic                      slot_hold_o,
     input  logic                      slot_busy_i,
     input  logic                      commit_valid_i,
@@ -48,6 +51,17 @@ module hsw_alloc_stream
     output logic   [NumPlanes-1:0] cpl_planes_o,
     output rank_t                  cpl_pad_rank_o,
     output logic                   cpl_footer_o,
+    output logic   [NumPlanes-1:0] cpl_drop_o,
+    input  logic                   cpl_hold_i,
+    input  logic   [NumPlanes-1:0] cpl_lost_i,
+    output logic                   hold_footed_clear_o,
+    output logic                   hold_unpin_clear_o,
+
+    // Program failure of one of our die-pages, one cycle after its completion
+    input logic                   fail_valid_i,
+    input local_t                 fail_local_i,
+    input sb_id_t                 fail_sb_i,
+    input logic   [NumPlanes-1:0] fail_planes_i,
 
     // Pins and release
     input  logic                   pin_valid_i,
@@ -73,6 +87,7 @@ module hsw_alloc_stream
     output logic   [PageWidth-1:0] lookup_page_o,
     output logic   [NumPlanes-1:0] lookup_planes_o,
     output rank_t                  lookup_bound_o,
+    output logic   [NumPlanes-1:0] lookup_held_o,
 
     // Beat reads
     input  local_t    [NumChannels-1:0]                stg_local_i,
@@ -119,6 +134,27 @@ module hsw_alloc_stream
     input  logic        close_ready_i
 );
 
+  localparam int unsigned BarrierIdle = 512;
+  localparam int unsigned QuietWidth = $clog2(BarrierIdle) + 1;
+
+  // Quiet count, saturating at BarrierIdle
+  logic [QuietWidth-1:0] quiet_q;
+  logic                  quiet;
+  logic                  pad_req;
+
+  assign quiet = quiet_q[QuietWidth-1];
+  assign pad_req = pad_now_i || (quiet_pad_i && quiet);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else if (slot_pop_i || commit_valid_i) begin
+      quiet_q <= '0;
+    end else if (!quiet) begin
+      quiet_q <= quiet_q + QuietWidth'(1);
+    end
+  end
+
   // Walk to contexts and bank
   logic                            ctx_free;
   ctx_t                            install_ctx;
@@ -132,6 +168,8 @@ module hsw_alloc_stream
   logic                            alloc_footer;
   sb_units_t                       alloc_base;
   rank_t                           alloc_pad_rank;
+  logic           [NumPlanes-1:0]  alloc_drop;
+  logic                            fail_next_bound;
   ctx_t                            walk_ctx;
   logic                            data_end;
   logic                            footer_end;
@@ -165,13 +203,19 @@ module hsw_alloc_stream
       .alloc_footer_o    (alloc_footer),
       .alloc_base_o      (alloc_base),
       .alloc_pad_rank_o  (alloc_pad_rank),
+      .alloc_drop_o      (alloc_drop),
+      .fail_valid_i      (fail_valid_i),
+      .fail_sb_i         (fail_sb_i),
+      .fail_die_i        ({fail_local_i[DieInChannelWidth:1], fail_local_i[LocalWidth-1-:ChannelWidth]}),
+      .fail_planes_i     (fail_planes_i),
+      .fail_next_bound_i (fail_next_bound),
       .walk_ctx_o        (walk_ctx),
       .data_end_o        (data_end),
       .footer_end_o      (footer_end),
       .slot_count_o      (slot_count_o),
       .slot_ppa_o        (slot_ppa_o),
       .slot_pop_i        (slot_pop_i),
-      .pad_req_i         (pad_req_i),
+      .pad_req_i         (pad_req),
       .slot_hold_o       (slot_hold_o),
       .slot_busy_i       (slot_busy_i),
       .pad_valid_o       (pad_valid),
@@ -182,7 +226,6 @@ module hsw_alloc_stream
   hsw_alloc_sb_track u_track (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .ready_i           (ready_i),
       .seq_cur_i         (seq_cur_i),
       .ctx_free_o        (ctx_free),
       .install_valid_i   (install_valid_i),
@@ -229,6 +272,11 @@ module hsw_alloc_stream
       .alloc_ctx_i     (walk_ctx),
       .alloc_base_i    (alloc_base),
       .alloc_pad_rank_i(alloc_pad_rank),
+      .alloc_drop_i    (alloc_drop),
+      .fail_valid_i    (fail_valid_i),
+      .fail_local_i    (fail_local_i),
+      .fail_planes_i   (fail_planes_i),
+      .fail_next_bound_o(fail_next_bound),
       .footer_ready_i  (footer_ready),
       .pad_valid_i     (pad_valid),
       .pad_local_i     (pad_local),
@@ -249,6 +297,11 @@ module hsw_alloc_stream
       .cpl_planes_o    (cpl_planes_o),
       .cpl_pad_rank_o  (cpl_pad_rank_o),
       .cpl_footer_o    (cpl_footer_o),
+      .cpl_drop_o      (cpl_drop_o),
+      .cpl_hold_i      (cpl_hold_i),
+      .cpl_lost_i      (cpl_lost_i),
+      .hold_footed_clear_o(hold_footed_clear_o),
+      .hold_unpin_clear_o(hold_unpin_clear_o),
       .pin_valid_i     (pin_valid_i),
       .pin_local_i     (pin_local_i),
       .unpin_valid_i   (unpin_valid_i),
@@ -270,6 +323,7 @@ module hsw_alloc_stream
       .lookup_page_o   (lookup_page_o),
       .lookup_planes_o (lookup_planes_o),
       .lookup_bound_o  (lookup_bound_o),
+      .lookup_held_o   (lookup_held_o),
       .stg_local_i     (stg_local_i),
       .stg_planes_o    (stg_planes_o),
       .stg_pad_rank_o  (stg_pad_rank_o),

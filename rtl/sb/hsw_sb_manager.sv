@@ -89,9 +89,6 @@ module hsw_sb_manager
   localparam int unsigned JobWidth = $clog2(Jobs);
   localparam int unsigned RowDepth = 4;
   localparam int unsigned TagDepth = 8;
-  localparam int unsigned VictimDepth = 16;
-  localparam int unsigned FailDepth = 16;
-  localparam int unsigned RetryWait = 8;
   localparam int unsigned RowBytesLog2 = 5;
   // Free superblocks above the reserve that host grants leave for the GC and cold write points
   localparam int unsigned GcHeadroom = 2;
@@ -118,14 +115,6 @@ module hsw_sb_manager
   } row_t;
 
   typedef struct packed {
-    logic [JobWidth-1:0]  job;
-    sb_id_t               sb;
-    die_t                 die;
-    logic [NumPlanes-1:0] planes;
-    logic                 retire;
-  } fail_t;
-
-  typedef struct packed {
     stream_e stream;
     seq_t    seq;
   } close_entry_t;
@@ -135,24 +124,6 @@ module hsw_sb_manager
     GrantRead,
     GrantWait
   } grant_state_e;
-
-  typedef enum logic [2:0] {
-    VictimIdle,
-    VictimBarrier,
-    VictimQuery,
-    VictimAnswer,
-    VictimBackoff,
-    VictimRead
-  } victim_state_e;
-
-  typedef enum logic [2:0] {
-    FixIdle,
-    FixRead,
-    FixReadWait,
-    FixWrite,
-    FixData,
-    FixResp
-  } fix_state_e;
 
   // ---------------------------------------------------------------------------
   // Format sequence
@@ -171,7 +142,6 @@ module hsw_sb_manager
   logic release_q_valid;
   sb_id_t release_head;
   logic release_pop;
-  logic releasing_q;
   sb_id_t erase_head_sb;
   logic return_anchor;
   logic grant_open;
@@ -256,18 +226,17 @@ module hsw_sb_manager
   end
 
   // Request sources
-  fix_state_e fix_state_q;
-  fail_t fix_q;
-  bad_mask_t fix_row_q;
+  sb_id_t fix_sb;
+  logic fix_read_want;
+  logic fix_write_want;
+  logic fix_blocking;
   grant_state_e grant_state_q;
   sb_id_t grant_sb_q;
   logic pool_pop;
   sb_id_t pool_pop_sb;
-  victim_state_e victim_state_q;
-  logic victim_valid;
-  sb_seq_evt_t victim_head;
 
   logic erasing_pend_q;
+  logic victim_read_want;
   logic fix_write_fire;
   logic fix_read_fire;
   logic grant_read_fire;
@@ -275,26 +244,26 @@ module hsw_sb_manager
   logic reads_blocked;
 
   // Reads wait while a bad-block row write is on its way, so a later read of that row sees the update
-  assign reads_blocked = (fix_state_q == FixData) || (fix_state_q == FixResp) || !tag_push_ready;
-  assign fix_write_fire = req_free && (fix_state_q == FixWrite);
-  assign fix_read_fire = req_free && !fix_write_fire && !reads_blocked && (fix_state_q == FixRead);
+  assign reads_blocked = fix_blocking || !tag_push_ready;
+  assign fix_write_fire = req_free && fix_write_want;
+  assign fix_read_fire = req_free && !fix_write_fire && !reads_blocked && fix_read_want;
   assign grant_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire &&
       (grant_state_q == GrantRead);
   assign victim_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire && !grant_read_fire &&
-      (victim_state_q == VictimRead) && row_credit && !erasing_pend_q;
+      victim_read_want && row_credit && !erasing_pend_q;
   assign format_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire &&
       !grant_read_fire && !victim_read_fire && format_q && !format_reads_done_q && row_credit;
   assign row_read_fire = victim_read_fire || format_read_fire;
 
   sb_id_t request_sb;
 
-  assign request_sb = fix_write_fire ? fix_q.sb : tag_in.sb;
+  assign request_sb = fix_write_fire ? fix_sb : tag_in.sb;
   assign tag_push   = fix_read_fire || grant_read_fire || victim_read_fire || format_read_fire;
 
   always_comb begin
     tag_in = '{kind: ReadFormat, sb: format_sb_q};
     if (fix_read_fire) begin
-      tag_in = '{kind: ReadFix, sb: fix_q.sb};
+      tag_in = '{kind: ReadFix, sb: fix_sb};
     end else if (grant_read_fire) begin
       tag_in = '{kind: ReadGrant, sb: grant_sb_q};
     end else if (victim_read_fire) begin
@@ -611,109 +580,27 @@ module hsw_sb_manager
   );
 
   // ---------------------------------------------------------------------------
-  // Finished victims: barrier, read query, then erase
-  logic victim_push_ready;
-  logic victim_pop;
-  logic [$clog2(VictimDepth):0] victim_count;
-  logic durable_hi_gt_q;
-  logic durable_hi_eq_q;
-  logic durable_lo_ge_q;
-  logic durable_q;
-  logic [1:0] barrier_wait_q;
-  logic [$clog2(RetryWait)-1:0] backoff_q;
-  logic [1:0] answer_wait_q;
-
-  hsw_fifo #(
-      .Width($bits(sb_seq_evt_t)),
-      .Depth(VictimDepth)
-  ) u_victim_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(victim_done_valid_i),
-      .push_ready_o(victim_push_ready),
-      .push_data_i (victim_done_i),
-      .pop_valid_o (victim_valid),
-      .pop_ready_i (victim_pop),
-      .pop_data_o  (victim_head),
-      .count_o     (victim_count)
+  // Finished victims and released superblocks, up to their row read
+  hsw_sb_barrier u_barrier (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .victim_done_valid_i(victim_done_valid_i),
+      .victim_done_i      (victim_done_i),
+      .all_durable_i      (all_durable_i),
+      .barrier_pad_o      (barrier_pad_o),
+      .release_valid_i    (release_q_valid),
+      .release_sb_i       (release_head),
+      .release_pop_o      (release_pop),
+      .rdq_valid_o        (rdq_valid_o),
+      .rdq_sb_o           (rdq_sb_o),
+      .rdq_rsp_valid_i    (rdq_rsp_valid_i),
+      .rdq_busy_i         (rdq_busy_i),
+      .read_want_o        (victim_read_want),
+      .read_sb_o          (erase_head_sb),
+      .read_fire_i        (victim_read_fire)
   );
 
-  // 64-bit compare in two stages
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      durable_hi_gt_q <= 1'b0;
-      durable_hi_eq_q <= 1'b0;
-      durable_lo_ge_q <= 1'b0;
-      durable_q       <= 1'b0;
-    end else begin
-      durable_hi_gt_q <= all_durable_i[SeqWidth-1:32] > victim_head.seq[SeqWidth-1:32];
-      durable_hi_eq_q <= all_durable_i[SeqWidth-1:32] == victim_head.seq[SeqWidth-1:32];
-      durable_lo_ge_q <= all_durable_i[31:0] >= victim_head.seq[31:0];
-      durable_q       <= durable_hi_gt_q || (durable_hi_eq_q && durable_lo_ge_q);
-    end
-  end
-
-  // A released superblock holds no host data and needs no barrier, so it goes straight to its row read
-  assign erase_head_sb = releasing_q ? release_head : victim_head.sb;
-  assign victim_pop = victim_read_fire && !releasing_q;
-  assign release_pop = victim_read_fire && releasing_q;
   assign erasing_set = victim_read_fire;
-  assign rdq_valid_o = victim_state_q == VictimQuery;
-  assign rdq_sb_o = victim_head.sb;
-  assign barrier_pad_o = (victim_state_q == VictimBarrier) && !durable_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_state_q <= VictimIdle;
-      barrier_wait_q <= '0;
-      backoff_q      <= '0;
-      answer_wait_q  <= '0;
-      releasing_q    <= 1'b0;
-    end else begin
-      unique case (victim_state_q)
-        VictimIdle: begin
-          if (victim_valid) begin
-            victim_state_q <= VictimBarrier;
-            barrier_wait_q <= '0;
-            releasing_q    <= 1'b0;
-          end else if (release_q_valid) begin
-            victim_state_q <= VictimRead;
-            releasing_q    <= 1'b1;
-          end
-        end
-        VictimBarrier: begin
-          // The compare result trails the head by two cycles
-          if (barrier_wait_q != 2'd2) begin
-            barrier_wait_q <= barrier_wait_q + 1'b1;
-          end else if (durable_q) begin
-            victim_state_q <= VictimQuery;
-          end
-        end
-        VictimQuery: begin
-          victim_state_q <= VictimAnswer;
-          answer_wait_q  <= '0;
-        end
-        VictimAnswer: begin
-          answer_wait_q <= answer_wait_q + 1'b1;
-          if (rdq_rsp_valid_i) begin
-            if (rdq_busy_i) begin
-              victim_state_q <= VictimBackoff;
-              backoff_q      <= '0;
-            end else begin
-              victim_state_q <= VictimRead;
-            end
-          end
-        end
-        VictimBackoff: begin
-          backoff_q <= backoff_q + 1'b1;
-          if (backoff_q == $clog2(RetryWait)'(RetryWait - 1)) victim_state_q <= VictimQuery;
-        end
-        VictimRead: if (victim_read_fire) victim_state_q <= VictimIdle;
-        default: victim_state_q <= VictimIdle;
-      endcase
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Format reads walk every superblock in use
@@ -744,6 +631,7 @@ module hsw_sb_manager
   die_t fail_die;
   logic [NumPlanes-1:0] fail_planes;
   logic fix_done;
+  logic [JobWidth-1:0] fix_done_job;
   logic done_valid;
   logic done_ready;
   sb_id_t done_sb;
@@ -772,7 +660,7 @@ module hsw_sb_manager
       .fail_die_o       (fail_die),
       .fail_planes_o    (fail_planes),
       .fix_done_valid_i (fix_done),
-      .fix_done_job_i   (fix_q.job),
+      .fix_done_job_i   (fix_done_job),
       .done_valid_o     (done_valid),
       .done_ready_i     (done_ready),
       .done_sb_o        (done_sb),
@@ -780,70 +668,45 @@ module hsw_sb_manager
       .idle_o           (erase_idle)
   );
 
-  // Bad-block row updates, one read-modify-write at a time
-  logic fail_q_valid;
-  fail_t fail_head;
-  logic fail_q_pop;
-  logic fail_push_ready;
-  logic [$clog2(FailDepth):0] fail_count;
-
-  // Retired planes: a program failure marks the plane bad in the DRAM row. Half the row-update queue stays free for
-  // erase failures, which cannot wait.
+  // Bad-block row updates
+  logic retired_exc_valid;
+  exc_t retired_exc;
   logic retire_take;
-  assign retire_ready_o = !fail_valid && (32'(fail_count) < FailDepth / 2);
+
   assign retire_take = retire_valid_i && retire_ready_o;
 
-  hsw_fifo #(
-      .Width($bits(fail_t)),
-      .Depth(FailDepth)
-  ) u_fail_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(fail_valid || retire_take),
-      .push_ready_o(fail_push_ready),
-      .push_data_i (fail_valid ? fail_t'{job: fail_job, sb: fail_sb, die: fail_die, planes: fail_planes, retire: 1'b0} :
-                                 fail_t'{job: '0, sb: retire_i.sb, die: retire_i.die,
-                                         planes: NumPlanes'(1) << retire_i.plane, retire: 1'b1}),
-      .pop_valid_o (fail_q_valid),
-      .pop_ready_i (fail_q_pop),
-      .pop_data_o  (fail_head),
-      .count_o     (fail_count)
+  hsw_sb_bbt #(
+      .JobWidth(JobWidth)
+  ) u_bbt (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .erase_fail_valid_i (fail_valid),
+      .erase_fail_job_i   (fail_job),
+      .erase_fail_sb_i    (fail_sb),
+      .erase_fail_die_i   (fail_die),
+      .erase_fail_planes_i(fail_planes),
+      .fix_done_o         (fix_done),
+      .fix_done_job_o     (fix_done_job),
+      .retire_valid_i     (retire_valid_i),
+      .retire_ready_o     (retire_ready_o),
+      .retire_i           (retire_i),
+      .row_sb_o           (fix_sb),
+      .read_want_o        (fix_read_want),
+      .read_fire_i        (fix_read_fire),
+      .read_data_valid_i  (dram_r_valid_i && (tag_head.kind == ReadFix)),
+      .read_data_i        (dram_r_i),
+      .write_want_o       (fix_write_want),
+      .write_fire_i       (fix_write_fire),
+      .reads_blocked_o    (fix_blocking),
+      .write_request_out_i(req_valid_q && req_q.write),
+      .dram_w_valid_o     (dram_w_valid_o),
+      .dram_w_ready_i     (dram_w_ready_i),
+      .dram_w_o           (dram_w_o),
+      .dram_b_valid_i     (dram_b_valid_i),
+      .lane_busy_i        (fail_valid),
+      .exc_valid_o        (retired_exc_valid),
+      .exc_o              (retired_exc)
   );
-
-  assign fail_q_pop = (fix_state_q == FixIdle) && fail_q_valid;
-  assign fix_done = (fix_state_q == FixResp) && dram_b_valid_i && !fix_q.retire;
-  // Write data follows its request out of the request register
-  assign dram_w_valid_o = (fix_state_q == FixData) && !(req_valid_q && req_q.write);
-  assign dram_w_o = '{data: fix_row_q, strb: '1, last: 1'b1};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fix_state_q <= FixIdle;
-      fix_q       <= '0;
-      fix_row_q   <= '0;
-    end else begin
-      unique case (fix_state_q)
-        FixIdle: begin
-          if (fail_q_valid) begin
-            fix_q       <= fail_head;
-            fix_state_q <= FixRead;
-          end
-        end
-        FixRead:  if (fix_read_fire) fix_state_q <= FixReadWait;
-        FixReadWait: begin
-          if (dram_r_valid_i && tag_head.kind == ReadFix) begin
-            fix_row_q   <= dram_r_i.data | (bad_mask_t'(fix_q.planes) << (fix_q.die * NumPlanes));
-            fix_state_q <= FixWrite;
-          end
-        end
-        FixWrite: if (fix_write_fire) fix_state_q <= FixData;
-        FixData:  if (dram_w_valid_o && dram_w_ready_i) fix_state_q <= FixResp;
-        FixResp:  if (dram_b_valid_i) fix_state_q <= FixIdle;
-        default:  fix_state_q <= FixIdle;
-      endcase
-    end
-  end
 
   // Finished jobs: read the erase count, then return to the pool
   logic return_read_q;
@@ -950,9 +813,12 @@ module hsw_sb_manager
       stat_o[StatErases] <= StatIncWidth'(return_fire);
       stat_o[StatRetirements] <= StatIncWidth'(retire_take);
       sb_freed_o         <= return_fire && return_victim_q && !return_anchor;
-      exc_valid_o        <= fail_valid;
-      if (fail_valid)
+      exc_valid_o        <= fail_valid || retired_exc_valid;
+      if (fail_valid) begin
         exc_o <= '{code: ExcEraseFail, info: {fail_die, fail_sb, {PageWidth{1'b0}}}};
+      end else if (retired_exc_valid) begin
+        exc_o <= retired_exc;
+      end
     end
   end
 
@@ -981,9 +847,6 @@ module hsw_sb_manager
     tag_count,
     close_q_count,
     pick_q_count,
-    victim_count,
-    fail_count,
-    answer_wait_q,
     row_push_ready,
     sb_first_valid_i,
     sb_first_i
@@ -996,14 +859,8 @@ module hsw_sb_manager
   `HSW_ASSERT(TagQueueNoOverflow, tag_push |-> tag_push_ready)
   `HSW_ASSERT(CloseQueueNoOverflow, sb_close_valid_i |-> close_q_ready)
   `HSW_ASSERT(PickQueueNoOverflow, pick_valid_i |-> pick_q_ready)
-  `HSW_ASSERT(VictimQueueNoOverflow, victim_done_valid_i |-> victim_push_ready)
-  `HSW_ASSERT(FailQueueNoOverflow, fail_valid |-> fail_push_ready)
   `HSW_ASSERT(OpenNotDropped, open_set |-> !open_pend_q)
   `HSW_ASSERT(ErasingNotDropped, erasing_set |-> !erasing_pend_q)
-  `HSW_ASSERT(WriteResponseExpected, dram_b_valid_i |-> fix_state_q == FixResp)
-  `HSW_ASSERT(QueryAnsweredInTwo,
-              victim_state_q == VictimAnswer |-> answer_wait_q < 2'd2 || rdq_rsp_valid_i)
-  `HSW_ASSERT(QueryAnswerExpected, rdq_rsp_valid_i |-> victim_state_q == VictimAnswer)
   `HSW_ASSERT(ReserveKept, grant_take && !sb_req_failure_i |-> free_count > cfg_i.wm_reserve)
   `HSW_ASSERT(
       HostHeadroomKept,
