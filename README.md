@@ -104,8 +104,8 @@ not show that the design closes at 450 MHz.
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts around footers (before, during and after the footer program) and FUA writes on skewed dies, a cut during rebuild, sequences above 2^32 and a reset in mid-traffic; fails for cuts around the anchor, a superblock open across `C`, and two tests that fail after exact rebuilds (see known issues) | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact` |
 | rebuild time (2 channels of 2 dies, 4 pages per block, closed superblocks read from their footers) | 115,267 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 48,998 to 49,107 with 48, and 230,327 with 48 when everything written since format is replayed | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high` |
-| one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare, before the durability units joined | `make synth` |
-| the same, timed | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (`doc/synthesis.rst`), before the durability units joined | `make sta` |
+| one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,221,714 cells including 1,013 RAM macros (238,339 registers), estimated by synthesis to meet 2,222 ps with 67 ps to spare | `make synth` |
+| the same, timed | worst setup slack +252.6 ps with fanout buffers and no wires; after a rough placement, -1,297.0 ps on an earlier netlist with 15 of 19 units missing (the final netlist's placed view ran out of memory; `doc/synthesis.rst`) | `make sta` |
 
 The write-amplification figure of `flat_7` was taken by the watermark work on its own branch. In `gc_steady` both
 sides count footers, journal units, checkpoints and anchors, and the model holds the system stream's two superblocks
@@ -128,8 +128,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   charged to the host.
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
-- The large modules are not split: `hsw_cmd_intake`, `hsw_sb_manager`, `hsw_map_cache`, `hsw_write_alloc` and
-  `hsw_rebuild` are past the 600-line guide.
+- `hsw_gc_engine`, `hsw_sb_manager`, `hsw_write_alloc`, `hsw_victim_select` and `hsw_rebuild` are past the guide of
+  about 600 lines of logic (682 to 868 lines that are neither blank nor comments). Every other module is under it.
 
 ### Power loss
 
@@ -163,11 +163,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   the host rate and at 7% it is about a fifth of the rate at 28%.
 - Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level`,
   `wear_level_nogap`). The free pool orders superblocks by erase-count buckets of powers of two.
-- After a rough placement, paths miss 2,222 ps in the map cache (-1,324 ps), the scheduler (-709 ps), the write
-  allocator (-672 ps), the victim selector (-237 ps), GC (-210 ps), the register file (-135 ps), the superblock
-  manager (-103 ps), the validity tracker (-72 ps) and the AXI mux (-39 ps). That placement is neither timing driven
-  nor repaired. The journal, checkpoint, rebuild and footer logic was synthesized only on its own, not timed in the
-  full netlist.
+- After a rough placement (`make sta`, on the netlist before the last merge, since the final one's placed view ran
+  out of memory), paths miss 2,222 ps in 15 units, worst in the write allocator (-1,297 ps), the scheduler
+  (-1,154 ps), the superblock manager (-889 ps), the victim selector (-880 ps), rebuild (-815 ps) and the checkpoint
+  (-808 ps); the list is in `doc/synthesis.rst`. That placement is neither timing driven nor repaired. The fixes
+  for the intake's command port, the scheduler's completion lanes and the map cache's bank reads shift events by one
+  cycle and were taken back (see the `random_mix` item below).
 
 ### Small pools
 
@@ -198,8 +199,15 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops, and does not check the
   throttle counter.
-- Synthesis warns that an index can pass the end of 28 arrays whose size is not a power of two (list in
-  `doc/synthesis.rst`). The out-of-range values are not reached in simulation, but no assertion shows it yet.
+- Synthesis warns that an index can pass the end of four arrays whose size is not a power of two: `pages_i` in
+  `hsw_alloc_sb_open`, and `source_valid`, `source_channel` and `source_op` in `hsw_flash_sched`. The out-of-range
+  values are not reached in simulation, but no assertion shows it yet.
+- `random_mix` stops when the design is shifted by one cycle in any of three places: the intake taking the host
+  command into a register first (seed 6), the map cache reading every way its lookup-stage op may use (seed 5), or
+  the scheduler channels sending completions from a register (seed 5). Each time 33 host commands wait at the front
+  end for write credits, no command is open in the block, the free pool holds 4 superblocks and GC moves nothing.
+  The cause is not found. The three changes were timing fixes and were taken back, so their paths still miss
+  (`doc/synthesis.rst`).
 - The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt` (about 470 blocking assignments in bench
   models).
 - Several tests run long (`gc_steady`, the flat-throughput runs and `map_throughput_gc` take minutes each), so
