@@ -748,6 +748,7 @@ module hsw_ftl_top
   // Static wear leveling. Rebuild starts the histogram again from the erase counts it loads into the table. The
   // superblock manager never takes a load in the cycle of an erase event, so the two never share the event stage.
   logic       wear_add;
+  logic       rebuild_busy;
   erase_evt_t wear_evt;
 
   assign wear_add = sbt_load_valid && sbt_load_ready && !(sbt_load.state inside {SbReserved, SbRetired});
@@ -763,6 +764,7 @@ module hsw_ftl_top
       .erase_evt_valid_i(erase_evt_valid || wear_add),
       .erase_evt_i      (wear_evt),
       .add_i            (wear_add),
+      .hold_i           (rebuild_busy),
       .wear_force_o     (wear_force),
       .count_min_o      (erase_count_min),
       .count_max_o      (erase_count_max)
@@ -1262,7 +1264,6 @@ module hsw_ftl_top
 
   // ---------------------------------------------------------------------------
   // Rebuild and the scheduler's system-op port
-  logic        rebuild_busy;
   logic [31:0] rebuild_cycles;
   seq_t        rebuild_c;
   seq_t        rebuild_c_end;
