@@ -67,13 +67,10 @@ the machine's 23 GB, so nothing else large should run beside it.
 Results by unit
 ---------------
 
-The figures come from two netlists of this design, because the placed view could not be finished on the final one.
-The column without wires comes from one run of ``make synth`` and of ``make sta``'s first two views on the RTL
-committed with this document, after the durability units and the other units' last changes joined. That run's placed
-view, and a second try of it, were killed for lack of memory while other jobs filled the machine. The placed columns
-therefore come from an earlier run of ``make synth`` and ``make sta``, on the same RTL in the intake, map, scheduler
-channel and bitmap cache except the two exact fixes of the map write stage and the bitmap victim below, and on the
-other units as they stood before their last changes. Slack is the worst setup slack of any path ending in the unit, in
+All figures come from one run each of ``make synth`` and ``make sta`` on this design with the durability units in
+it. That run was made just before the last merge of the other units' work, which split ``hsw_rebuild`` and changed
+five lines of ``hsw_wear``, and was not repeated after it. Two earlier tries of the placed view were killed for lack of
+memory while other jobs filled the machine. Slack is the worst setup slack of any path ending in the unit, in
 picoseconds.
 
 .. list-table::
@@ -82,121 +79,120 @@ picoseconds.
    * - unit
      - module
      - slack without wires
-     - slack placed (earlier netlist)
+     - slack placed
      - failing endpoints placed
    * - AXI mux (``u_axi_mux``)
      - ``hsw_axi_mux``
      - +531.5
-     - +72.6
+     - +144.3
      - 0
    * - checkpoint (``u_ckpt``)
      - ``hsw_checkpoint``
      - +417.5
-     - -808.1
-     - 1,301
+     - -1,672.2
+     - 1,315
    * - flash scheduler (``u_sched``)
      - ``hsw_flash_sched``
      - +348.0
-     - -1,153.9
-     - 2,263
+     - -1,729.2
+     - 13,620
    * - format control (``u_format_ctrl``)
      - ``hsw_format_ctrl``
      - +967.8
-     - not in that netlist
-     - -
+     - +418.7
+     - 0
    * - format fill (``u_format``)
      - ``hsw_format``
      - +552.9
-     - +298.2
+     - +394.4
      - 0
    * - GC engine (``u_gc``)
      - ``hsw_gc_engine``
      - +568.0
-     - -441.6
-     - 186
+     - -674.0
+     - 94
    * - intake (``u_intake``)
      - ``hsw_cmd_intake``
      - +375.0
-     - -591.7
-     - 8,743
+     - -300.8
+     - 286
    * - journal (``u_journal``)
      - ``hsw_journal``
      - +314.8
-     - -236.2
-     - 216
+     - -503.4
+     - 121
    * - map update and cache (``u_map``)
      - ``hsw_map_update``
      - +385.1
-     - -474.9
-     - 684
+     - -957.9
+     - 4,425
    * - rebuild (``u_rebuild``)
      - ``hsw_rebuild``
      - +358.4
-     - -814.9
-     - 853
+     - -561.0
+     - 5,510
    * - refresh (``g_refresh``)
      - ``hsw_refresh``
      - +823.0
-     - -249.4
-     - 103
+     - -92.1
+     - 102
    * - registers (``u_regs``)
      - ``hsw_regs``
      - +254.1
-     - -309.2
-     - 513
+     - -259.2
+     - 523
    * - superblock manager (``u_sbm``)
      - ``hsw_sb_manager``
      - +503.3
-     - -889.2
-     - 525
+     - -609.2
+     - 461
    * - system stream arbiter (``u_sys_arb``)
      - ``hsw_sys_arb``
      - +1,013.3
-     - -285.7
-     - 1
+     - -660.3
+     - 2
    * - system-op arbiter (``u_sysop_arb``)
      - ``hsw_sysop_arb``
      - +1,408.8
-     - +653.5
-     - 0
+     - -224.3
+     - 1
    * - validity tracker (``u_valid``)
      - ``hsw_valid_tracker``
      - +379.0
-     - -197.8
-     - 30
+     - +30.9
+     - 0
    * - victim selector (``u_victim``)
      - ``hsw_victim_select``
      - +252.6
-     - -880.3
-     - 203
+     - -174.5
+     - 38
    * - watermarks (``u_wm``)
      - ``hsw_wm_ctrl``
      - +299.4
-     - +85.3
+     - +30.7
      - 0
    * - wear leveling (``g_wear``)
      - ``hsw_wear``
      - +347.2
-     - -539.4
-     - 832
+     - -394.3
+     - 772
    * - write allocator (``u_alloc``)
      - ``hsw_write_alloc``
      - +379.1
-     - -1,297.0
-     - 30,872
+     - -1,305.9
+     - 17,841
    * - whole design
      -
      - +252.6
-     - -1,297.0
-     - 47,325
+     - -1,729.2
+     - 45,111
 
-The final netlist of ``make synth`` has 1,221,714 cells, 238,339 of them registers, and 1,013 RAM macros.
-Synthesis's own estimate, which includes wires, a clock tree and port buffers, meets the clock with 67 ps to spare.
-Hold slack is +10.5 ps in the buffered view with an ideal clock, which says nothing yet about hold after clock tree
-synthesis. The written view misses by 444,726 ps, which only shows that some net in the raw netlist drives far more
-loads than one cell can. The earlier netlist had 1,155,920 cells and 226,789 registers. ``make synth-units`` was not
-run after the durability units joined, so there are no cell counts per unit for either netlist (the last ones, from
-before the durability units, had 649,998 cells in all).
+The netlist has 1,221,714 cells, 238,339 of them registers, and 1,013 RAM macros. Synthesis's own estimate, which
+includes wires, a clock tree and port buffers, meets the clock with 67 ps to spare. Hold slack is +10.5 ps in the
+buffered view and +10.9 ps placed, both with an ideal clock, which says nothing yet about hold after clock tree
+synthesis. The written view misses by 444,726 ps, which only shows that some net of the raw netlist drives far more
+loads than one cell can. ``make synth-units`` was not run after the durability units joined, so there are no cell
+counts per unit (the last ones, from before the durability units, had 649,998 cells in all).
 
 Paths fixed in the RTL
 ----------------------
@@ -214,11 +210,12 @@ figures before a fix come from the ``make sta`` runs made on the way, each on th
      - write-stage op register (the stream field of ``s6_op_q``) through the slot select, the line merge, the bypass
        into stage 5, the 16-way entry select and the CAS compare to ``s6_landed_q`` (-474.9 ps placed)
      - the old entry is selected from the registered lines, and only the one entry the write stage changes is
-       bypassed; an assertion compares it with the full bypassed line in every test
+       bypassed; an assertion compares it with the full bypassed line in every test. The path is no longer among
+       the map's three worst
    * - validity tracker, ``hsw_valid_victim``
      - P1 match through the victim round robin and the 64-way tag select to ``victim_tag_q`` (-197.8 ps placed)
      - the victim's tag is no longer registered; P0 finds the victim's line among its own tag matches through a
-       registered one-hot copy of the victim
+       registered one-hot copy of the victim. The tracker then meets the placed view (+30.9 ps)
    * - scheduler, ``hsw_sched_channel``
      - load register to a list head through the die pick, the class choice of the picked die (age compares), the
        head select and the 32-way link select, then the list update (-546 ps placed, 6,633 failing endpoints)
@@ -256,11 +253,12 @@ understood their paths stay open.
      - fix tried
    * - intake, ``hsw_cmd_intake``
      - host command port (444 ps of input delay) through a long wire to the 64 table entries (``state_q``),
-       -591.7 ps placed, 8,743 failing endpoints
+       -591.7 ps placed in an earlier run, 8,743 failing endpoints
      - the command lands in a register at the port and enters the table one cycle later
    * - scheduler, ``hsw_sched_status``
      - a channel's status FIFO through the status decode, the lane arbitration over eight channels and the payload
-       select to the scheduler's completion registers (``sysop_beat_o``), -1,153.9 ps placed
+       select to the scheduler's completion registers (``sysop_beat_o``), -1,153.9 ps placed in an earlier run and
+       -1,729.2 ps in the last
      - the lane requests and payloads leave each channel from a register, one cycle later
    * - map cache, ``hsw_map_banks``
      - the lookup stage's hit, chain and victim decision through the bank read enable and the write-buffer drain
@@ -271,8 +269,8 @@ understood their paths stay open.
 Paths still missing
 -------------------
 
-These are the worst placed paths of the units that still miss, from the earlier run. A path is charged to the unit
-of its endpoint, so several start in another unit.
+These are the worst placed paths of the units that still miss. A path is charged to the unit of its endpoint, so
+several start in another unit.
 
 .. list-table::
    :header-rows: 1
@@ -280,59 +278,62 @@ of its endpoint, so several start in another unit.
    * - unit
      - worst path (start to end)
      - slack placed
-   * - write allocator
-     - a stream bank's issue pointer (``u_alloc.g_stream[2].u_stream.u_bank.issue_ptr_q``) to the program request
-       register (``u_alloc.prog_q``)
-     - -1,297.0 ps
    * - flash scheduler
-     - a channel's status FIFO read pointer through the status decode and the lane arbitration to
-       ``u_sched.sysop_beat_o`` (the registered fix was taken back, see above)
-     - -1,153.9 ps
-   * - superblock manager
-     - checkpoint state (``u_ckpt.state_q``) to the read enable of the open-sequence RAM in ``hsw_sb_table``
-     - -889.2 ps
-   * - victim selector
-     - register file's wear control (``u_regs.wear_ctrl_q``) to the read address of the close-order RAM
-     - -880.3 ps
-   * - rebuild
-     - the link RAM's row select (``u_rebuild.u_link_ram``) to ``u_rebuild.u_order.head_seq_q``
-     - -814.9 ps
+     - a channel's status FIFO read pointer through the status decode, the lane arbitration over eight channels and
+       the payload select to ``u_sched.sysop_beat_o`` (the registered fix was taken back, see above)
+     - -1,729.2 ps
    * - checkpoint
-     - the map write stage's stream field (``u_map.u_cache.u_exec.s6_op_q``) through the allocator's slot pop to
+     - the system stream's slot descriptor FIFO in the allocator (``u_alloc.g_stream[2].u_stream.u_gen.u_desc``) to
        the checkpoint units' system request (``u_ckpt.u_units.sys_req_o``)
-     - -808.1 ps
-   * - intake
-     - host command port to the command table's states (the registered fix was taken back, see above)
-     - -591.7 ps
-   * - wear leveling
-     - lowest erase count (``g_wear.u_wear.min_q``) to the histogram bins (``bins_q``)
-     - -539.4 ps
+     - -1,672.2 ps
+   * - write allocator
+     - a stream bank's issue pointer (``issue_ptr_q``) to the program request register (``u_alloc.u_program.prog_q``)
+     - -1,305.9 ps
    * - map update and cache
-     - the register file's page count (``u_regs.geo_pages_q``) to the map DRAM port's request register
-       (``u_map.u_cache.u_dram.req_q``), behind the write-stage path fixed above, whose fix was not timed placed
-     - -364.0 ps
+     - the intake's map request register (``u_intake.u_map_issue.lane_out_q``) through the trim-window check, the
+       port choice, the map update engine's arbitration and the op select to the cache's first stage
+       (``u_map.u_cache.p1_op_q``)
+     - -957.9 ps
    * - GC engine
-     - the allocator's re-placement pins (``u_alloc.u_replace.pins_q``) to ``u_gc.ext_idx_q``
-     - -441.6 ps
-   * - registers
-     - APB address port (444 ps of input delay) to the exception queue (``u_regs.exc_q``)
-     - -309.2 ps
+     - the unit RAM's row select to the outcome FIFO
+     - -674.0 ps
    * - system stream arbiter
-     - the map write stage's stream field to ``u_sys_arb.prefer_ckpt_q``
-     - -285.7 ps
+     - the system stream's slot descriptor FIFO to ``u_sys_arb.prefer_ckpt_q``
+     - -660.3 ps
+   * - superblock manager
+     - the allocator's re-placement state (``u_alloc.u_replace.valid_q``) to the free pool's heads
+     - -609.2 ps
+   * - rebuild
+     - the intake's map request register to the rebuild merge's stream state
+     - -561.0 ps
+   * - journal
+     - the system stream's slot descriptor FIFO to ``u_journal.ent_state_q``
+     - -503.4 ps
+   * - wear leveling
+     - the allocator's re-placement state to ``g_wear.u_wear.evt_valid_q``
+     - -394.3 ps
+   * - intake
+     - the intake's map request register through the map update engine's grant back to the command table's states
+     - -300.8 ps
+   * - registers
+     - APB address port (444 ps of input delay) to the exception queue (``u_regs.u_exc_queue.entry_q``)
+     - -259.2 ps
+   * - system-op arbiter
+     - rebuild's footer read request to ``u_sysop_arb.ckpt_flight_q``
+     - -224.3 ps
+   * - victim selector
+     - the info RAM's bypass register to the close-order RAM's read enable
+     - -174.5 ps
    * - refresh
      - the read-count RAM's bypass register to ``g_refresh.u_refresh.u_requests.count_q``
-     - -249.4 ps
-   * - journal
-     - the allocator's footer-read channel (``u_alloc.ftr_rd_channel_q``) to ``u_journal.ent_state_q``
-     - -236.2 ps
-   * - validity tracker
-     - P1 match to the victim tag register, fixed above, but the fix was not timed placed
-     - -197.8 ps
+     - -92.1 ps
 
-The paths that end in the map write stage's consumers cannot be cut at the map: the slot pop must reach the
-allocator in the commit cycle, so they are cut after the allocator's slot logic or at the consumer. The synthesis
-estimate's latest path on the final netlist runs from the journal's head register (``u_journal.head_q``) to the
+The validity tracker now meets the placed view (+30.9 ps), and the map write stage's path is no longer the map's
+worst. The intake's port path of an earlier run (-591.7 ps) is not among the intake's worst paths in this one, as the
+placement, which does not place the pins, moves between runs. The
+map request path from the intake runs through two units that are timed here: a register between the intake's lanes
+and the map update engine's arbitration would cut it, at one cycle more per host map op, which has not been tried.
+The synthesis estimate's latest path runs from the journal's head register (``u_journal.head_q``) to the
 allocator's durability cap (``u_alloc.u_durable.cap_limit_q``).
 
 Registers and RAMs

@@ -105,7 +105,7 @@ not show that the design closes at 450 MHz.
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around the anchor program, GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units, a superblock open across `C` and a check of every header link | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_gc_buffers`, `power_anchor_before`, `power_anchor_after`, `power_random_gc`, `power_gc_uncorr`, `power_sb_across_c`, `power_header_links` |
 | rebuild time (2 channels of 2 dies, 4 pages per block, closed superblocks read from their footers) | 108,420 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 47,287 to 47,675 with 48, and 94,582 with 48 when everything written since format is replayed | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,221,714 cells including 1,013 RAM macros (238,339 registers), estimated by synthesis to meet 2,222 ps with 67 ps to spare | `make synth` |
-| the same, timed | worst setup slack +252.6 ps with fanout buffers and no wires; after a rough placement, -1,297.0 ps on an earlier netlist with 15 of 19 units missing (the final netlist's placed view ran out of memory; `doc/synthesis.rst`) | `make sta` |
+| the same, timed | worst setup slack +252.6 ps with fanout buffers and no wires; -1,729.2 ps after a rough placement, with 15 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
 
 The write-amplification figure of `flat_7` was taken by the watermark work on its own branch. In `gc_steady` both
 sides count footers, journal units, checkpoints and anchors, and the model holds the system stream's two superblocks
@@ -165,12 +165,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   the host rate and at 7% it is about a fifth of the rate at 28%.
 - Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level`,
   `wear_level_nogap`). The free pool orders superblocks by erase-count buckets of powers of two.
-- After a rough placement (`make sta`, on the netlist before the last merge, since the final one's placed view ran
-  out of memory), paths miss 2,222 ps in 15 units, worst in the write allocator (-1,297 ps), the scheduler
-  (-1,154 ps), the superblock manager (-889 ps), the victim selector (-880 ps), rebuild (-815 ps) and the checkpoint
-  (-808 ps); the list is in `doc/synthesis.rst`. That placement is neither timing driven nor repaired. The fixes
-  for the intake's command port, the scheduler's completion lanes and the map cache's bank reads shift events by one
-  cycle and were taken back (see the `random_mix` item below).
+- After a rough placement (`make sta`), paths miss 2,222 ps in 15 units, worst in the scheduler (-1,729 ps), the
+  checkpoint (-1,672 ps), the write allocator (-1,306 ps) and the map (-958 ps, from the intake's map request); the
+  list is in `doc/synthesis.rst`. That placement is neither timing driven nor repaired. The fixes for the intake's
+  command port, the scheduler's completion lanes and the map cache's bank reads shift events by one cycle and were
+  taken back (see the `random_mix` item below).
 
 ### Small pools
 
