@@ -352,6 +352,7 @@ module tb_hsw_write_alloc #(
   bit      ckpt_active;
   longint  ckpt_seq;
   longint  ckpt_start;
+  longint  sys_start;
   longint  footers_seen;
   longint  staging_bursts;
   longint  zero_bursts;
@@ -766,7 +767,8 @@ module tb_hsw_write_alloc #(
       end
     end
 
-    // Lookup answers
+    // Lookup answers; the hit flag never shows without an answer
+    if (lookup_rsp.hit && !lookup_rsp_valid) fail("lookup hit flag without an answer");
     if (lookup_q.size() && (lookup_q[0].due == cycle)) begin
       lookup_t l = lookup_q.pop_front();
       if (!lookup_rsp_valid) fail("lookup answer missing");
@@ -1368,6 +1370,7 @@ module tb_hsw_write_alloc #(
     // System units, each held until taken
     if (!sys_pending && traffic && ($urandom_range(0, 99) < sys_pct)) begin
       sys_pending = 1;
+      sys_start = cycle;
       sys_req = '0;
       sys_req.client = sys_client_e'($urandom_range(0, 1));
       sys_req.tag = SysTagWidth'($urandom());
@@ -1381,6 +1384,7 @@ module tb_hsw_write_alloc #(
       sys_req.flush = ($urandom_range(0, 9) == 0);
     end
     sys_req_valid = sys_pending;
+    if (sys_pending && (cycle - sys_start > 20000)) fail("system unit not taken for 20000 cycles");
 
     // The system port's ready depends on this cycle's inputs
     #1;
@@ -1535,6 +1539,18 @@ module tb_hsw_write_alloc #(
       end
     end
   endtask
+
+  // Outputs stay quiet while the allocator is in reset, from the first clock edge that applies it
+  bit reset_seen = 0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1;
+
+  always @(negedge clk) begin
+    #2;
+    if (!rst_n && reset_seen && (lookup_rsp_valid || lookup_rsp.hit || prog_valid || rel_valid || gcbuf_free_valid ||
+                   sys_cpl_valid || dram_req_valid || dram_w_valid || rpl_req_valid || sb_req_valid))
+      fail($sformatf("an output is active during reset: %b", {lookup_rsp_valid, lookup_rsp.hit, prog_valid, rel_valid, gcbuf_free_valid, sys_cpl_valid, dram_req_valid, dram_w_valid, rpl_req_valid, sb_req_valid}));
+  end
 
   // Die-pages that lost every plane complete inside the allocator and never reach the program port
   always @(posedge clk) begin

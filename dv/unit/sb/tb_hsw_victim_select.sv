@@ -161,6 +161,20 @@ module tb_hsw_victim_select;
     return best;
   endfunction
 
+  // Victims by reason, from the handshakes and from the statistics lanes
+  int reason_picks[4];
+  int reason_stats[4];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (victim_valid && victim_ready) reason_picks[int'(victim_reason)]++;
+      reason_stats[int'(ReasonGreedy)] += int'(stat[StatVictimGreedy]);
+      reason_stats[int'(ReasonCostBenefit)] += int'(stat[StatVictimCostBen]);
+      reason_stats[int'(ReasonWear)] += int'(stat[StatVictimWear]);
+      reason_stats[int'(ReasonRefresh)] += int'(stat[StatVictimRefresh]);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Monitor: the victim count must include every event before the handshake cycle
   always @(posedge clk) begin
@@ -448,6 +462,12 @@ module tb_hsw_victim_select;
     if (stat_victims != picks) begin
       $error("victim statistic %0d, picks %0d", stat_victims, picks);
       errors++;
+    end
+    for (int r = 0; r < 4; r++) begin
+      if (reason_stats[r] != reason_picks[r]) begin
+        $error("victims of reason %0d: statistic %0d, picks %0d", r, reason_stats[r], reason_picks[r]);
+        errors++;
+      end
     end
     if (wear_count == 0) begin
       $error("no wear victim was forced");
