@@ -261,15 +261,17 @@ ahead of GC work because a finished victim that waits for its erase frees nothin
 back of the line waited about 15,000 cycles.
 
 A program failure is reported as an exception, and the data units of the failed planes are placed again. The footer
-writer reads the failed die-page back as it does for every data die-page, and hands each data unit of a failed plane
-(LBA, sequence, buffer handle and failed PPA) to the stream's re-placement buffer of 16 entries. It does so only after
-the release engine is done with the die-page, which keeps the failed units' handles, so no read still holds a pin on
-the staging entry. The re-placement buffer then issues a CAS (``map[lba] == failed_ppa``) with the unit's own handle on
-the map engine's GC port, with the top id bit set to steer the answer back. A CAS that lands binds a fresh slot of the
-same stream and commits like a relocation, so the buffer is released when the new die-page has been programmed. A
-discarded CAS (the host wrote or trimmed the LBA meanwhile) gives the buffer back once no read holds it. Until its CAS
-is answered, a lookup of the failed PPA hits in the re-placement buffer. Such a hit carries a system-stream stage id
-that names the entry, and its unpin goes back to that entry.
+writer reads the failed die-page back as it does for every data die-page, once the release engine has handed back
+the buffers of the planes that did not fail, and gives each data unit of a failed plane (LBA, sequence, buffer
+handle, failed PPA and its staging entry) to the re-placement buffer of 32 entries. Until the whole die-page has been
+read back and no read holds the staging entry, that entry keeps answering lookups for its failed planes, so a read
+never falls between the two. Only then do the captured units issue their CAS (``map[lba] == failed_ppa``) with their
+own handles on the map engine's GC port, with the top id bit set to steer the answer back. The buffer holds 32 units
+because a whole die-page (16 units) waits in it before any of its CAS can go. A CAS that lands binds a fresh slot of
+the same stream and commits like a relocation, so the buffer is released when the new die-page has been programmed.
+A discarded CAS (the host wrote or trimmed the LBA meanwhile) gives the buffer back once no read holds it. Until its
+CAS is answered, a lookup of the failed PPA that its staging entry no longer answers hits in the re-placement buffer.
+Such a hit carries a system-stream stage id that names the entry, and its unpin goes back to that entry.
 
 While a failure is being handled, both durability watermarks are held. They move on once every failed die-page has
 been read back, every CAS has been answered, each landed replacement is programmed (its stream's lowest open sequence
@@ -401,10 +403,8 @@ Rules from the design review
 ----------------------------
 
 The design review settled these rules for durability and failure handling. The journal, checkpoints, rebuild and
-failure handling follow them as ``durability.rst`` and `Placement, scheduling and failures`_ describe, with two
-gaps that the README lists: rebuild does not yet keep the old plane mask below a retirement's drop page, and a read
-can miss a failed unit in the few cycles between its staging entry's release and its capture in the re-placement
-buffer.
+failure handling follow them as ``durability.rst`` and `Placement, scheduling and failures`_ describe, with one
+gap that the README lists: rebuild does not yet keep the old plane mask below a retirement's drop page.
 
 * A GC CAS that marks an LBA uncorrectable writes a journal record ``{lba, seq, uncorrectable}``. The record counts in
   the all-streams watermark, so the victim's erase waits for it, and rebuild replays it as a SET to the uncorrectable

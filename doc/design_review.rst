@@ -79,7 +79,7 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
        never re-placed, so flushes hang
      - high
      - re-place every bound unprogrammed unit of the failed block, void their footer entries, journal the drop page
-     - partly built: the failed die-page's own units are re-placed and the plane is retired in the bad-block table and the journal, but the plane is not dropped from the rest of the superblock; ``program_fail_stripe`` and ``fail_later_pages`` are known failures
+     - built: the next page of the die is programmed without the failed plane and its units there are re-placed too, the plane leaves the superblock two pages above the failure, and that page is journaled. ``alloc_program_fail`` and ``alloc_sys_units`` pass; ``program_fail_stripe`` and ``fail_later_pages`` are known failures in the flash model's footer checks (``dv/known_failures.txt``)
    * - R12
      - The journal and checkpoints take superblocks from the pool, and at the reserve no erase can pass its barrier
      - high
@@ -105,7 +105,7 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
      - One staging entry per stream and die deadlocks a program failure, and aliases on one die
      - high
      - two entries per stream and die, failed units to a re-placement buffer
-     - ``one_die_buffered``; re-placement buffer built, ``fail_*`` tests are known failures
+     - ``one_die_buffered``, ``alloc_program_fail``; the re-placement buffer holds 32 units, because a failed die-page's units wait there until the whole die-page is captured. The ``fail_*`` tests are known failures in the flash model's footer checks
    * - R17
      - GC sets an LBA uncorrectable by CAS, nothing durable records it, the unit is reused, and rebuild replays the old
        map entry onto another LBA's data
