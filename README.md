@@ -41,8 +41,10 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 - Greedy and cost-benefit victim choice, forced victims from static wear leveling and read-disturb refresh (each
   behind its build parameter, with a bounded share of GC), GC relocation with 128 relocations in flight, and a
   superblock manager with a free pool by erase count, erase barrier, reserve and anchor superblocks.
-- Re-placement of the units of a failed die-page by conditional update into fresh slots, with the failed plane
-  recorded in the bad-block table and the journal (partial, see the known issues).
+- Retirement after a program failure: the units of the failed die-page and of the next page of that die are
+  re-placed by conditional update into fresh slots of the same stream, the plane leaves the open superblock two
+  pages above the failure, and the bad-block table, the journal and a retirement exception record it. Erase
+  failures mark the block bad, and the reserve of free superblocks goes only to failure handling.
 - Flash scheduler with per-die queues, a host-read pool outside the op table, read priority with a starvation bound,
   erase suspend, and a system-op port for rebuild and anchor writes.
 - Watermark controller that tracks effective over-provisioning and a weighted victim valid ratio in fixed point,
@@ -113,12 +115,23 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Features not complete
 
-- Program-failure handling is partial. The units of a failed die-page are re-placed by conditional update and the
-  plane is recorded in the bad-block table and the journal, but the failed plane is not dropped from the rest of its
-  open superblock, so later die-pages of that die are still programmed on the failed block. Both durability
-  watermarks are held while any failure is handled. There is no retirement exception, the reserve is not limited to
-  failure handling, and a failed footer die-page is not re-placed (`program_fail_stripe`, `fail_later_pages`,
-  `fail_gc_program`, `fail_flush_waits`, `fail_overwrite_trim` fail).
+- The program-failure tests (`program_fail_stripe`, `fail_later_pages`, `fail_gc_program`, `fail_flush_waits`,
+  `fail_overwrite_trim`) fail in the flash model's footer checks, which do not yet follow the footer rules for
+  failed and dropped planes in `doc/durability.rst`. With those two checks turned off in a scratch copy of the
+  testbench (not committed), `fail_later_pages` passed, `program_fail_stripe`, `fail_flush_waits` and
+  `fail_overwrite_trim` failed only where the reference model rejects the release of a discarded re-placement's
+  buffer, and `fail_gc_program` stopped at its watchdog with GC relocating and no host write completing. The same
+  test with program failures turned off stalled the same way, so that stall belongs with the small-pool stalls
+  below.
+- Both durability watermarks are held while any program failure is handled, which is safe but slows every flush
+  in that time. A footer die-page that fails or loses a plane leaves its footer incomplete (the superblock still
+  closes). An erase failure is recorded in the bad-block table only, not in the journal.
+- Rebuild reads each superblock's bad-block row, as the last checkpoint saved it, for all its pages and skips
+  retirement records. By reading the design, not by a test: a plane retired in an open superblock before that
+  checkpoint is then skipped on every page, so its flushed units below the drop page would not be replayed.
+- A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
+  so that a failure can still take planes out of it. This costs a few cycles per program on a busy die. The
+  throughput runs were not repeated after this change.
 - Rebuild reads every replayed superblock page by page. It never reads footers, although they are programmed and
   checked.
 - The credit meter's input for journal, checkpoint and footer units is tied to the pad lane, so those units are not
