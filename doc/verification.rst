@@ -130,7 +130,8 @@ Top-level tests
    * - ``urgent_reads``
      - reads and trims keep flowing while writes wait for credits in urgent mode (R22)
    * - ``program_fail_stripe``, ``erase_fail``, ``uncorrectable_read``
-     - failure injection. Program failure handling is built only in part, so ``program_fail_stripe`` is a known failure
+     - failure injection. ``program_fail_stripe`` is a known failure while the flash model's footer checks do not
+       follow the footer rules for failed and dropped planes
    * - ``counts_vs_map``
      - valid counters against the read-back map
    * - ``power_random_gc``
