@@ -87,6 +87,7 @@ module hsw_tb_flash
   // Blocks (key as bad_block) whose erase a power cut interrupted, and planes lost to erase failures
   bit erase_torn[int unsigned];
   bit erase_bad[int unsigned];
+  bit prog_bad[int unsigned];
   longint unsigned torn_programs = 0;
   longint unsigned torn_erases = 0;
   longint unsigned kept_unreported = 0;
@@ -95,6 +96,14 @@ module hsw_tb_flash
   int unsigned data_open[int unsigned];
   int unsigned data_done[int unsigned];
   longint unsigned footers_checked = 0;
+
+  // Program failures: the spare each failed unit carried, superblocks hit by a failure, and superblocks whose
+  // footer has started. A footer entry of a failed slot is that spare with the void flag.
+  fop_unit_t fail_spare[int unsigned];
+  bit fail_hit_sb[int unsigned];
+  bit footer_started[int unsigned];
+  longint unsigned void_checked = 0;
+  longint unsigned void_unchecked = 0;
 
   // Superblock header seen in page 0 since the block's last erase, and the counts of checked headers and anchors
   sb_header_t sb_header[int unsigned];
@@ -105,6 +114,11 @@ module hsw_tb_flash
   bit uncorr_unit[int unsigned];
   bit uncorr_erased[int unsigned];
   longint unsigned uncorr_reused = 0;
+
+  // Directed faults of the power-cut tests: the next program of a data unit of a listed LBA fails on that unit's
+  // plane, or stores the unit uncorrectable. Each entry is used once.
+  bit force_fail_lba[int unsigned];
+  bit force_uncorr_lba[int unsigned];
 
   // Named events for directed power cuts, and the highest data sequence number programmed
   longint unsigned events[string];
@@ -179,7 +193,22 @@ module hsw_tb_flash
   // Superblock layout: good units, the footer set aside at the end, and the data die-pages before it
   function automatic bit good_plane(int unsigned block, int unsigned die, int unsigned plane);
     int unsigned key = block_key(block, die, plane);
-    return !bad_block.exists(key) && !erase_bad.exists(key);
+    return !bad_block.exists(key) && !erase_bad.exists(key) && !prog_bad.exists(key);
+  endfunction
+
+  // A plane retired by a program failure leaves the superblock's layout at its next erase, since the open
+  // superblock keeps its slots (interface.rst, Program failures)
+  function automatic void retire_at_erase(int unsigned block);
+    bit changed = 0;
+    for (int d = 0; d < NumDies; d++)
+      for (int p = 0; p < NumPlanes; p++) begin
+        int unsigned key = block_key(block, d, p);
+        if (retired.exists(key) && !erase_bad.exists(key) && !prog_bad.exists(key)) begin
+          prog_bad[key] = 1;
+          changed = 1;
+        end
+      end
+    if (changed) layout_forget();
   endfunction
 
   function automatic bit die_in_use(int unsigned die);
@@ -262,14 +291,33 @@ module hsw_tb_flash
               logic [AxiDataWidth-1:0] beat = prog_beats[beat_key(footer_ppa, off / 32)];
               logic [127:0] entry = beat[(off%32)*8+:128];
               logic [127:0] want = '0;
+              bit free_void = 0;
               if (cell_spare.exists(ppa)) begin
                 spare_t sp_slot = cell_spare[ppa].spare;
                 logic [31:0] flags = {17'h0, sp_slot.flags, 1'b0, sp_slot.stype, 5'h0, sp_slot.stype == SparePad, 1'b0,
                                       sp_slot.stype != SparePad};
                 want = {sp_slot.seq, flags, sp_slot.lba};
                 if (sp_slot.stype == SpareData && sp_slot.seq > seq_top) seq_top = sp_slot.seq;
+              end else if (fail_spare.exists(ppa)) begin
+                // void entry: the spare of the failed program with bit 1 set
+                spare_t sp_slot = fail_spare[ppa].spare;
+                logic [31:0] flags = {17'h0, sp_slot.flags, 1'b0, sp_slot.stype, 5'h0, sp_slot.stype == SparePad, 1'b1,
+                                      sp_slot.stype != SparePad};
+                want = {sp_slot.seq, flags, sp_slot.lba};
+                void_checked++;
+              end else if (retired.exists(block_key(block, d, p)) && fail_hit_sb.exists(block)) begin
+                // a slot on a plane dropped after a program failure, never sent to the die
+                free_void = 1;
               end
-              if (entry != want) begin
+              if (free_void) begin
+                if (entry != '0 && !entry[33]) begin
+                  bad++;
+                  if (bad <= 3)
+                    tb_error($sformatf("flash: footer unit %0d of superblock %0d, entry %0d (PPA 0x%h) on a dropped plane is lba 0x%h flags 0x%h, neither zero nor void",
+                                       k, block, slot, ppa, entry[31:0], entry[63:32]));
+                end
+                void_unchecked++;
+              end else if (entry != want) begin
                 bad++;
                 if (bad <= 3)
                   tb_error($sformatf("flash: footer unit %0d of superblock %0d, entry %0d (PPA 0x%h) is lba 0x%h flags 0x%h seq 0x%h, the slot holds lba 0x%h flags 0x%h seq 0x%h",
@@ -296,6 +344,31 @@ module hsw_tb_flash
     footers_checked++;
   endfunction
 
+  // Previous-superblock links: each stream's page-0 headers come in grant order, so a new header must name the
+  // superblock whose header the same stream wrote last since format or rebuild began, or 0xFFF for its first one.
+  // Checked only where check_links is set (the power-cut tests).
+  bit check_links = 0;
+  int unsigned link_last[4];
+  bit link_seen[4];
+  longint unsigned links_checked = 0;
+  longint unsigned links_bad = 0;
+
+  function automatic void chain_restart();
+    for (int i = 0; i < 4; i++) link_seen[i] = 0;
+  endfunction
+
+  function automatic void check_link(int unsigned block, stream_e stream, sb_header_t hdr);
+    int unsigned want = link_seen[stream] ? link_last[stream] : 12'hFFF;
+    links_checked++;
+    if (check_links && hdr.prev_sb != want) begin
+      links_bad++;
+      tb_error($sformatf("flash: header of superblock %0d (stream %s, open 0x%h) names previous superblock %0d, the stream's last header was in %0d",
+                         block, stream.name(), hdr.open_seq, hdr.prev_sb, want));
+    end
+    link_seen[stream] = 1;
+    link_last[stream] = block;
+  endfunction
+
   // Header slices in page 0 agree across planes, dies and programs of one superblock; aux is zero elsewhere; data
   // sequence numbers lie above the open sequence
   function automatic void check_header_slices(fop_hdr_t h, const ref die_op_t op);
@@ -317,8 +390,14 @@ module hsw_tb_flash
       if (seen.zero != '0)
         tb_error($sformatf("flash: header of superblock %0d on die %0d plane %0d has bits 95:92 set (%s)", h.block, h.die,
                            p, hdr_str(h)));
-      if (!sb_header.exists(h.block)) sb_header[h.block] = seen;
-      else if (sb_header[h.block] != seen)
+      if (!sb_header.exists(h.block)) begin
+        sb_header[h.block] = seen;
+        for (int k = 0; k < op.nunits; k++)
+          if (unit_index(h.unit_mask, k) / 4 == p) begin
+            check_link(h.block, op.units[k].spare.stream, seen);
+            break;
+          end
+      end else if (sb_header[h.block] != seen)
         tb_error($sformatf("flash: header of superblock %0d on die %0d plane %0d is 0x%h, an earlier page 0 of it carried 0x%h",
                            h.block, h.die, p, bits, sb_header[h.block]));
     end
@@ -691,10 +770,15 @@ module hsw_tb_flash
           int unsigned open_n = data_open.exists(h.block) ? data_open[h.block] : 0;
           int unsigned done_n = data_done.exists(h.block) ? data_done[h.block] : 0;
           note("footer_accept");
-          if (open_n != 0 || done_n != data_diepages(h.block))
+          // a die that lost its block skips its later data die-pages, so after a failure only the order is checked
+          if (open_n != 0 || (!fail_hit_sb.exists(h.block) && done_n != data_diepages(h.block)))
             tb_error($sformatf("flash: footer of superblock %0d programmed with %0d of its %0d data die-pages completed and %0d in flight (%s)",
                                h.block, done_n, data_diepages(h.block), open_n, hdr_str(h)));
+          footer_started[h.block] = 1;
         end
+        if (data_op && footer_started.exists(h.block))
+          tb_error($sformatf("flash: data die-page of superblock %0d programmed after its footer (%s)", h.block,
+                             hdr_str(h)));
         if (data_op) begin
           if (!data_open.exists(h.block)) data_open[h.block] = 0;
           data_open[h.block]++;
@@ -708,12 +792,16 @@ module hsw_tb_flash
       note(h.block < 2 ? "anchor_erase_accept" : "erase_accept");
       data_done.delete(h.block);
       sb_header.delete(h.block);
+      fail_hit_sb.delete(h.block);
+      footer_started.delete(h.block);
+      retire_at_erase(h.block);
       for (int p = 0; p < NumPlanes; p++) begin
         if (!h.plane_mask[p]) continue;
         erase_torn.delete(block_key(h.block, h.die, p));
         for (int pg = 0; pg < int'(geo_pages); pg++) begin
           for (int un = 0; un < UnitsPerPage; un++) begin
             int unsigned ppa = make_ppa(h.block, pg, h.die, p, un);
+            fail_spare.delete(ppa);
             if (cell_spare.exists(ppa)) begin
               spare_t sp = cell_spare[ppa].spare;
               // an uncorrectable unit holds no data that an erase could lose
@@ -807,8 +895,23 @@ module hsw_tb_flash
           plane_res[p] = FopProgramFail;
           overall = FopProgramFail;
           retired[block_key(h.block, h.die, p)] = 1;
+          fail_hit_sb[h.block] = 1;
         end
       end
+      // directed program failure
+      for (int k = 0; k < op.nunits; k++) begin
+        int unsigned u = unit_index(h.unit_mask, k);
+        spare_t sp = op.units[k].spare;
+        if (sp.stype != SpareData || !force_fail_lba.exists(sp.lba) || failed[u/4]) continue;
+        force_fail_lba.delete(sp.lba);
+        failed[u/4] = 1;
+        prog_fail_log.push_back({2'(u / 4), 6'(h.die), 12'(h.block), 10'(h.page)});
+        plane_res[u/4] = FopProgramFail;
+        overall = FopProgramFail;
+        retired[block_key(h.block, h.die, u / 4)] = 1;
+        note("forced_program_fail");
+      end
+
       for (int k = 0; k < op.nunits; k++) begin
         int unsigned u = unit_index(h.unit_mask, k);
         int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
@@ -817,6 +920,7 @@ module hsw_tb_flash
         if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) pkt.ckpt_record = 1;
         if (sp.stype == SpareFooter) pkt.footer = 1;
         if (failed[u/4]) begin
+          fail_spare[ppa] = op.units[k];
           drop_unit_data(ppa, 1);
           continue;
         end
@@ -835,6 +939,12 @@ module hsw_tb_flash
         if (uncorr_rate != 0 && fail_hash(fail_seed + 7, ppa, 0) % uncorr_rate == 0) begin
           cell_uncorrectable[ppa] = 1;
           if (sp.stype == SpareData) ref_uncorrectable(sp.lba);
+        end
+        if (sp.stype == SpareData && force_uncorr_lba.exists(sp.lba)) begin
+          force_uncorr_lba.delete(sp.lba);
+          cell_uncorrectable[ppa] = 1;
+          ref_uncorrectable(sp.lba);
+          note("forced_uncorrectable");
         end
         case (sp.stype)
           SpareData: begin
@@ -932,15 +1042,14 @@ module hsw_tb_flash
   // The block has taken a program's status
   function automatic void program_reported(sts_pkt_t pkt);
     int unsigned b = pkt.block;
+    // a failed data die-page has completed too (durability.rst, Footers)
     if (pkt.data_page) begin
       if (data_open.exists(b) && data_open[b] > 0) data_open[b]--;
-      if (pkt.result == FopOk) begin
-        if (!data_done.exists(b)) data_done[b] = 0;
-        data_done[b]++;
-        if (data_done[b] == data_diepages(b)) begin
-          last_full_block = b;
-          note("data_full");
-        end
+      if (!data_done.exists(b)) data_done[b] = 0;
+      data_done[b]++;
+      if (data_done[b] == data_diepages(b)) begin
+        last_full_block = b;
+        note("data_full");
       end
     end
     if (pkt.footer) note("footer_done");
