@@ -5,6 +5,9 @@
 // plane to the superblock's staging area as one two-beat burst. System units also report their completion here. A
 // footer die-page only counts towards its superblock's close. Between die-pages we zero the entries from the end of
 // a superblock's slots to the end of its footer units, so the footer never carries entries of an earlier superblock.
+// A failed die-page whose units would not all fit into the re-placement buffer goes back to the end of the queue
+// before its walk starts. Waiting at the head would keep later die-pages from being footed, so the write point could
+// not reuse their entries, publish slots, and let the buffer's earlier units land.
 module hsw_alloc_footer
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -56,6 +59,7 @@ module hsw_alloc_footer
 
     // Units of failed planes for re-placement
     input  logic       lost_room_i,
+    input  logic       page_room_i,
     output logic       lost_valid_o,
     output lost_unit_t lost_o,
     output logic       walked_fail_o,
@@ -111,6 +115,8 @@ module hsw_alloc_footer
   // ---------------------------------------------------------------------------------------------------------------
   // Completion queue
   logic       cpl_ready;
+  logic       defer;
+  cpl_entry_t defer_entry;
   logic       cpl_head_valid;
   logic       cpl_pop;
   cpl_entry_t cpl_head;
@@ -122,9 +128,9 @@ module hsw_alloc_footer
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(cpl_valid_i),
+      .push_valid_i(cpl_valid_i || defer),
       .push_ready_o(cpl_ready),
-      .push_data_i ({cpl_id_i, cpl_ok_i}),
+      .push_data_i (cpl_valid_i ? cpl_entry_t'{id: cpl_id_i, ok: cpl_ok_i} : defer_entry),
       .pop_valid_o (cpl_head_valid),
       .pop_ready_i (cpl_pop),
       .pop_data_o  (cpl_head),
@@ -187,7 +193,10 @@ module hsw_alloc_footer
   logic release_wait;
   assign release_wait = ((ok_q & planes_q) != planes_q) && (pad_rank_q != '0) && (stream_q != 2'(StreamSys)) &&
                         !query_released_i;
-  assign unit_step = (state_q == FtrUnits) && room && lost_room_i && !release_wait &&
+  assign defer_entry = '{id: id_q, ok: ok_q};
+  assign defer = (state_q == FtrUnits) && (rank_q == '0) && ((ok_q & planes_q) != planes_q) && (pad_rank_q != '0) &&
+                 (stream_q != 2'(StreamSys)) && !page_room_i && !cpl_valid_i;
+  assign unit_step = (state_q == FtrUnits) && room && lost_room_i && !release_wait && !defer &&
                      !(needs_read && stg_busy_i[channel]);
   assign zero_step = (state_q == FtrZero) && room;
   assign step = unit_step || zero_step;
@@ -216,7 +225,7 @@ module hsw_alloc_footer
           else if (cpl_pop) state_q <= FtrQuery;
         end
         FtrQuery: state_q <= query_footer_i ? FtrIdle : FtrUnits;
-        FtrUnits: if (unit_step && unit_last) state_q <= FtrIdle;
+        FtrUnits: if ((unit_step && unit_last) || defer) state_q <= FtrIdle;
         FtrZero: if (zero_step && zero_last) state_q <= FtrIdle;
         default: state_q <= FtrIdle;
       endcase

@@ -20,6 +20,7 @@ module hsw_alloc_replace
     input  logic       lost_valid_i,
     input  lost_unit_t lost_i,
     output logic       lost_room_o,
+    output logic       page_room_o,
 
     // Staging entries that stopped answering lookups for their failed units
     input logic      source_clear_a_i,
@@ -102,6 +103,7 @@ module hsw_alloc_replace
   end
 
   assign lost_room_o = 32'(used) + RoomMargin < Depth;
+  assign page_room_o = 32'(used) + RoomMargin + DiePageUnits < Depth;
 
   // Request register
   logic                req_valid_q;

@@ -318,6 +318,7 @@ module hsw_write_alloc
   logic [DataStreams-1:0] rpl_pad_data;
   logic                   rpl_hold;
   logic                   lost_room;
+  logic                   page_room;
   logic                   lost_valid;
   lost_unit_t             lost_unit;
   logic                   walked_fail;
@@ -643,6 +644,7 @@ module hsw_write_alloc
       .done_ctx_o      (ftr_done_ctx),
       .writes_idle_o   (writes_idle),
       .lost_room_i     (lost_room),
+      .page_room_i     (page_room),
       .lost_valid_o    (lost_valid),
       .lost_o          (lost_unit),
       .walked_fail_o   (walked_fail),
@@ -740,6 +742,7 @@ module hsw_write_alloc
       .lost_valid_i   (lost_valid),
       .lost_i         (lost_unit),
       .lost_room_o    (lost_room),
+      .page_room_o    (page_room),
       .source_clear_a_i(hold_footed_clear != '0),
       .source_a_i     (footed_id),
       .source_clear_b_i(hold_unpin_clear != '0),

@@ -1492,25 +1492,29 @@ module tb_hsw_write_alloc #(
     end
     staging_bursts++;
     if (zero) zero_bursts++;
-    else if (stage_jobs.size() == 0) fail($sformatf("staging burst at %h with no completed die-page", b.addr));
     else begin
-      int key = stage_jobs[0].key;
-      dp_t d = dps[key];
-      int exp_j = d.base + 4 * stage_jobs[0].burst;
-      if (sb_area[d.sb] < 0) sb_area[d.sb] = area;
-      if ((area != sb_area[d.sb]) || ((area >> 2) != d.stream))
-        fail($sformatf("staging of superblock %0d (stream %0d) in area %0d, expected %0d", d.sb, d.stream, area,
-                       sb_area[d.sb]));
-      if (j != exp_j) fail($sformatf("staging of die-page %h at entry %0d, expected %0d", key, j, exp_j));
+      // A failed die-page may be walked after later ones, so the burst is matched by its area and entry
+      int pick = -1;
+      for (int i = 0; i < stage_jobs.size() && pick < 0; i++) begin
+        dp_t d = dps[stage_jobs[i].key];
+        if (((sb_area[d.sb] == area) || ((sb_area[d.sb] < 0) && ((area >> 2) == d.stream))) &&
+            (d.base + 4 * stage_jobs[i].burst == j))
+          pick = i;
+      end
+      if (pick < 0) fail($sformatf("staging burst at %h (area %0d, entry %0d) matches no completed die-page", b.addr,
+                                   area, j));
       else begin
+        int key = stage_jobs[pick].key;
+        dp_t d = dps[key];
+        if (sb_area[d.sb] < 0) sb_area[d.sb] = area;
         for (int i = 0; i < 4; i++) begin
           if (e[i] !== exp_entry(d.sb, j + i))
             fail($sformatf("footer entry %0d of superblock %0d: %h, expected %h", j + i, d.sb, e[i],
                            exp_entry(d.sb, j + i)));
         end
+        stage_jobs[pick].burst++;
+        if (stage_jobs[pick].burst == popcount4(d.planes)) stage_jobs.delete(pick);
       end
-      stage_jobs[0].burst++;
-      if (stage_jobs[0].burst == popcount4(d.planes)) void'(stage_jobs.pop_front());
     end
   endtask
 
