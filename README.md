@@ -195,6 +195,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Weaknesses
 
+- A checkpoint can release a system superblock a second time after the first release has erased it and it has been
+  reused for data, and that erase destroys mapped data. It was seen in a run of the verification branch's
+  `fail_gc_program` (64 blocks, one failed GC program in 20) on this design, not in a test of `dv/tests.txt`; the
+  cause is not fixed.
+- In the same branch's `fail_die_block` (every 40th host die-page fails on all four planes) one of 28 plane-retired
+  exceptions was missing at the end, while the journal held all 28 retirement records. The cause is not found.
 - An erase failure of an anchor block is not handled. The checkpoint engine programs its anchor there anyway, and if
   every page of that block fails it erases the same block again and starts over, so a block that never takes a
   program stalls every later checkpoint (CKPT_STATUS.BUSY stays set). The newest valid anchor is kept meanwhile
