@@ -185,13 +185,39 @@ module hsw_alloc_stream_bank
   assign issue_pair = {issue_local[LocalWidth-1:1], !issue_local[0]};
   assign pair_out = issued_q[issue_pair] && !programmed_q[issue_pair] && (block_q[issue_pair] == block_q[issue_local]);
   assign issue_pending = issue_ptr_q != alloc_ptr_q;
-  assign issue_valid_o = issue_pending && !pair_out && !fail_valid_i &&
-                         (footer_q[issue_local] ? footer_ready_i[ctx_q[issue_local]] :
-                                                  (bound_q[issue_local] == pad_rank_q[issue_local]));
-  assign issue_local_o = issue_local;
-  assign issue_block_o = block_q[issue_local];
-  assign issue_page_o = {page_hi_q[issue_local], issue_local[0]};
-  assign issue_planes_o = planes_q[issue_local] & ~drop_q[issue_local];
+  logic                   issue_ready;
+  logic                   issue_valid_q;
+  local_t                 issue_local_q;
+  sb_id_t                 issue_block_q;
+  logic   [PageWidth-1:0] issue_page_q;
+  logic   [NumPlanes-1:0] issue_planes_q;
+
+  assign issue_ready = issue_pending && !pair_out &&
+                       (footer_q[issue_local] ? footer_ready_i[ctx_q[issue_local]] :
+                                                (bound_q[issue_local] == pad_rank_q[issue_local]));
+
+  // The head is registered for timing, which costs a cycle after each issue and after a failure event. Readiness only
+  // grows while a die-page is the head, except for a failure that drops planes, and that event clears the register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+    end else begin
+      issue_valid_q <= issue_ready && !issue_take_i && !fail_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    issue_local_q  <= issue_local;
+    issue_block_q  <= block_q[issue_local];
+    issue_page_q   <= {page_hi_q[issue_local], issue_local[0]};
+    issue_planes_q <= planes_q[issue_local] & ~drop_q[issue_local];
+  end
+
+  assign issue_valid_o = issue_valid_q && !fail_valid_i;
+  assign issue_local_o = issue_local_q;
+  assign issue_block_o = issue_block_q;
+  assign issue_page_o = issue_page_q;
+  assign issue_planes_o = issue_planes_q;
 
   // Failure: the next page of the failed die-page, if already set aside, loses the failed planes
   local_t                 fail_pair;
@@ -468,5 +494,6 @@ module hsw_alloc_stream_bank
   `HSW_ASSERT(FailProgrammed, fail_valid_i |-> alloc_q[fail_local_i] && programmed_q[fail_local_i])
   `HSW_ASSERT(FailNextNotIssued, fail_next_bound_o |-> !issued_q[fail_pair])
   `HSW_ASSERT(IssueAfterPair, issue_take_i |-> !pair_out)
+  `HSW_ASSERT(IssueHeadRegistered, issue_take_i |-> (issue_local_q == issue_local) && issue_ready)
 
 endmodule
