@@ -135,8 +135,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   retirement records. By reading the design, not by a test: a plane retired in an open superblock before that
   checkpoint is then skipped on every page, so its flushed units below the drop page would not be replayed.
 - A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
-  so that a failure can still take planes out of it. This costs a few cycles per program on a busy die. The
-  throughput runs were not repeated after this change.
+  so that a failure can still take planes out of it, and each stream's issue head is registered. This costs a few
+  cycles per program on a busy die. `map_throughput` still gave 4.36 cycles per command afterwards; the
+  flat-throughput and write-amplification runs were not repeated.
 - The credit meter's input for journal, checkpoint and footer units is tied to the pad lane, so those units are not
   charged to the host.
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
