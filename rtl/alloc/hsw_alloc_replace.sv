@@ -135,26 +135,39 @@ module hsw_alloc_replace
     req_o.id         = IdTag | MapReqIdWidth'(req_idx_q);
   end
 
-  // Discarded units wait here until their buffer is taken back
-  logic [IdxWidth-1:0] drop_idx;
+  // Discarded units wait here until their buffer is taken back. A reader still copying from the buffer holds it,
+  // so a discarded unit waits for its pins. The pick is registered for timing: a dropped entry gets no new pins, so
+  // the registered pick stays free until it is taken, which clears its drop flag.
+  logic [IdxWidth-1:0] drop_pick;
+  logic                drop_pick_any;
+  logic [IdxWidth-1:0] drop_idx_q;
+  logic                drop_pick_q;
   logic                drop_take;
 
   always_comb begin
-    drop_idx = '0;
+    drop_pick     = '0;
+    drop_pick_any = 1'b0;
     for (int i = Depth - 1; i >= 0; i--) begin
-      if (drop_q[i] && (pins_q[i] == '0)) drop_idx = IdxWidth'(i);
+      if (drop_q[i] && (pins_q[i] == '0)) begin
+        drop_pick     = IdxWidth'(i);
+        drop_pick_any = 1'b1;
+      end
     end
   end
 
-  // A reader still copying from the buffer holds it, so a discarded unit waits for its pins
-  logic [Depth-1:0] drop_free;
-  for (genvar i = 0; i < Depth; i++) begin : g_drop_free
-    assign drop_free[i] = drop_q[i] && (pins_q[i] == '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_pick_q <= 1'b0;
+      drop_idx_q  <= '0;
+    end else begin
+      drop_pick_q <= drop_pick_any && !drop_take;
+      drop_idx_q  <= drop_pick;
+    end
   end
 
-  assign drop_valid_o  = drop_free != '0;
-  assign drop_host_o   = unit_q[drop_idx].stream == 2'(StreamHost);
-  assign drop_handle_o = unit_q[drop_idx].handle;
+  assign drop_valid_o  = drop_pick_q && drop_q[drop_idx_q];
+  assign drop_host_o   = unit_q[drop_idx_q].stream == 2'(StreamHost);
+  assign drop_handle_o = unit_q[drop_idx_q].handle;
   assign drop_take     = drop_valid_o && drop_ready_i;
 
   // Entries
@@ -175,8 +188,8 @@ module hsw_alloc_replace
           source_live_q[i] <= 1'b0;
       end
       if (drop_take) begin
-        valid_q[drop_idx] <= 1'b0;
-        drop_q[drop_idx]  <= 1'b0;
+        valid_q[drop_idx_q] <= 1'b0;
+        drop_q[drop_idx_q]  <= 1'b0;
       end
       if (rsp_valid_i) begin
         valid_q[rsp_idx]  <= !rsp_i.landed;
@@ -285,6 +298,7 @@ module hsw_alloc_replace
   // Checks
   `HSW_ASSERT(CaptureRoom, lost_valid_i |-> !valid_q[free_idx] && (pins_q[free_idx] == '0))
   `HSW_ASSERT(PinHit, pin_valid_i |-> lookup_hit_o)
+  `HSW_ASSERT(DropUnpinned, drop_valid_o |-> pins_q[drop_idx_q] == '0)
   `HSW_ASSERT(UnpinHeld, unpin_valid_i |-> pins_q[unpin_idx_i] != '0)
   `HSW_ASSERT(AnswerIssued, rsp_valid_i |-> valid_q[rsp_idx] && issued_q[rsp_idx] && !drop_q[rsp_idx] &&
                                             (rsp_i.id[MapReqIdWidth-1] == 1'b1))
