@@ -352,6 +352,7 @@ module tb_hsw_write_alloc #(
   bit      ckpt_active;
   longint  ckpt_seq;
   longint  ckpt_start;
+  longint  sys_start;
   longint  footers_seen;
   longint  staging_bursts;
   longint  zero_bursts;
@@ -766,7 +767,8 @@ module tb_hsw_write_alloc #(
       end
     end
 
-    // Lookup answers
+    // Lookup answers; the hit flag never shows without an answer
+    if (lookup_rsp.hit && !lookup_rsp_valid) fail("lookup hit flag without an answer");
     if (lookup_q.size() && (lookup_q[0].due == cycle)) begin
       lookup_t l = lookup_q.pop_front();
       if (!lookup_rsp_valid) fail("lookup answer missing");
@@ -1368,6 +1370,7 @@ module tb_hsw_write_alloc #(
     // System units, each held until taken
     if (!sys_pending && traffic && ($urandom_range(0, 99) < sys_pct)) begin
       sys_pending = 1;
+      sys_start = cycle;
       sys_req = '0;
       sys_req.client = sys_client_e'($urandom_range(0, 1));
       sys_req.tag = SysTagWidth'($urandom());
@@ -1381,6 +1384,7 @@ module tb_hsw_write_alloc #(
       sys_req.flush = ($urandom_range(0, 9) == 0);
     end
     sys_req_valid = sys_pending;
+    if (sys_pending && (cycle - sys_start > 20000)) fail("system unit not taken for 20000 cycles");
 
     // The system port's ready depends on this cycle's inputs
     #1;
@@ -1488,25 +1492,29 @@ module tb_hsw_write_alloc #(
     end
     staging_bursts++;
     if (zero) zero_bursts++;
-    else if (stage_jobs.size() == 0) fail($sformatf("staging burst at %h with no completed die-page", b.addr));
     else begin
-      int key = stage_jobs[0].key;
-      dp_t d = dps[key];
-      int exp_j = d.base + 4 * stage_jobs[0].burst;
-      if (sb_area[d.sb] < 0) sb_area[d.sb] = area;
-      if ((area != sb_area[d.sb]) || ((area >> 2) != d.stream))
-        fail($sformatf("staging of superblock %0d (stream %0d) in area %0d, expected %0d", d.sb, d.stream, area,
-                       sb_area[d.sb]));
-      if (j != exp_j) fail($sformatf("staging of die-page %h at entry %0d, expected %0d", key, j, exp_j));
+      // A failed die-page may be walked after later ones, so the burst is matched by its area and entry
+      int pick = -1;
+      for (int i = 0; i < stage_jobs.size() && pick < 0; i++) begin
+        dp_t d = dps[stage_jobs[i].key];
+        if (((sb_area[d.sb] == area) || ((sb_area[d.sb] < 0) && ((area >> 2) == d.stream))) &&
+            (d.base + 4 * stage_jobs[i].burst == j))
+          pick = i;
+      end
+      if (pick < 0) fail($sformatf("staging burst at %h (area %0d, entry %0d) matches no completed die-page", b.addr,
+                                   area, j));
       else begin
+        int key = stage_jobs[pick].key;
+        dp_t d = dps[key];
+        if (sb_area[d.sb] < 0) sb_area[d.sb] = area;
         for (int i = 0; i < 4; i++) begin
           if (e[i] !== exp_entry(d.sb, j + i))
             fail($sformatf("footer entry %0d of superblock %0d: %h, expected %h", j + i, d.sb, e[i],
                            exp_entry(d.sb, j + i)));
         end
+        stage_jobs[pick].burst++;
+        if (stage_jobs[pick].burst == popcount4(d.planes)) stage_jobs.delete(pick);
       end
-      stage_jobs[0].burst++;
-      if (stage_jobs[0].burst == popcount4(d.planes)) void'(stage_jobs.pop_front());
     end
   endtask
 
@@ -1535,6 +1543,18 @@ module tb_hsw_write_alloc #(
       end
     end
   endtask
+
+  // Outputs stay quiet while the allocator is in reset, from the first clock edge that applies it
+  bit reset_seen = 0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1;
+
+  always @(negedge clk) begin
+    #2;
+    if (!rst_n && reset_seen && (lookup_rsp_valid || lookup_rsp.hit || prog_valid || rel_valid || gcbuf_free_valid ||
+                   sys_cpl_valid || dram_req_valid || dram_w_valid || rpl_req_valid || sb_req_valid))
+      fail($sformatf("an output is active during reset: %b", {lookup_rsp_valid, lookup_rsp.hit, prog_valid, rel_valid, gcbuf_free_valid, sys_cpl_valid, dram_req_valid, dram_w_valid, rpl_req_valid, sb_req_valid}));
+  end
 
   // Die-pages that lost every plane complete inside the allocator and never reach the program port
   always @(posedge clk) begin

@@ -42,8 +42,10 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 - Greedy and cost-benefit victim choice, forced victims from static wear leveling and read-disturb refresh (each
   behind its build parameter, with a bounded share of GC), GC relocation with 128 relocations in flight, and a
   superblock manager with a free pool by erase count, erase barrier, reserve and anchor superblocks.
-- Re-placement of the units of a failed die-page by conditional update into fresh slots, with the failed plane
-  recorded in the bad-block table and the journal (partial, see the known issues).
+- Retirement after a program failure: the units of the failed die-page and of the next page of that die are
+  re-placed by conditional update into fresh slots of the same stream, the plane leaves the open superblock two
+  pages above the failure, and the bad-block table, the journal and a retirement exception record it. Erase
+  failures mark the block bad, and the reserve of free superblocks goes only to failure handling.
 - Flash scheduler with per-die queues, a host-read pool outside the op table, read priority with a starvation bound,
   erase suspend, and a system-op port for rebuild and anchor writes.
 - Watermark controller that tracks effective over-provisioning and a weighted victim valid ratio in fixed point,
@@ -123,6 +125,13 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   can go missing while counter 23 counts the plane (`fail_system`, `fail_flush_waits`, and `fail_overwrite_trim` on
   the builds without the hot/cold split), and when a die loses every plane of its block the host durability
   watermark stops and the block hangs (`fail_die_block`).
+- Both durability watermarks are held while any program failure is handled, which is safe but slows every flush
+  in that time. A footer die-page that fails or loses a plane leaves its footer incomplete (the superblock still
+  closes). An erase failure is recorded in the bad-block table only, not in the journal.
+- A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
+  so that a failure can still take planes out of it, and each stream's issue head is registered. This costs a few
+  cycles per program on a busy die. `map_throughput` still gave 4.36 cycles per command afterwards; the
+  flat-throughput and write-amplification runs were not repeated.
 - The credit meter charges pads and journal and checkpoint units to the host, but not footer units (under 1/256 of
   the data).
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
@@ -195,6 +204,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Weaknesses
 
+- A checkpoint can release a system superblock a second time after the first release has erased it and it has been
+  reused for data, and that erase destroys mapped data. It was seen in a run of the verification branch's
+  `fail_gc_program` (64 blocks, one failed GC program in 20) on this design, not in a test of `dv/tests.txt`; the
+  cause is not fixed.
+- In the same branch's `fail_die_block` (every 40th host die-page fails on all four planes) one of 28 plane-retired
+  exceptions was missing at the end, while the journal held all 28 retirement records. The cause is not found.
 - An erase failure of an anchor block is not handled. The checkpoint engine programs its anchor there anyway, and if
   every page of that block fails it erases the same block again and starts over, so a block that never takes a
   program stalls every later checkpoint (CKPT_STATUS.BUSY stays set). The newest valid anchor is kept meanwhile
