@@ -142,6 +142,97 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
        separate read and write lanes from the intake to the map, so a write waiting for a slot does not hold reads
      - ``urgent_reads``, ``urgent_reads_deep``
 
-The chapter ``durability.rst`` (headers, footer layout, journal records, checkpoint and anchor formats, and the
-rebuild order by previous-superblock links) was written after this review and has not had a review of its own. Its
-choices were checked only by the tests named above, and three of them fail.
+Durability review
+-----------------
+
+The chapter ``durability.rst`` was reviewed later in the same way, by a reviewer who got only the requirements,
+``durability.rst``, ``architecture.rst`` and ``interface.rst``, and read no RTL or test. The reviewer ran nothing.
+Every case below was worked from the text of the plan. Where the fix column says "open", the plan and the design are
+unchanged and the README lists the case among the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 6 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - A superblock opened after ``C`` is erased before the next checkpoint. A stream's chain of previous-superblock
+       links stops there, so older superblocks of the stream are not replayed and a flushed write reads an older
+       version
+     - high
+     - rebuild orders every replayed superblock with a header, in segments where a link ends at a superblock that
+       is not replayed
+     - ``power_rebuild_cut``, ``power_seq_high``, ``power_random_gc``
+   * - D2
+     - With periodic checkpoints off (the reset value), more than 63 superblocks open after the last ``C`` and
+       rebuild fails with info 3, so firmware must format
+     - high
+     - open
+     - none
+   * - D3
+     - A cut during rebuild's own checkpoint leaves a new system superblock with no previous link at the head of the
+       system chain, and the older journal superblocks are cut off
+     - high
+     - the segment order of D1
+     - ``power_rebuild_cut`` cuts at a drawn point of rebuild; no test places the cut inside rebuild's checkpoint
+   * - D4
+     - A plane retired after a program failure keeps page 0 of an earlier life of its superblock, and the header scan
+       can take that stale header, so the current life is not replayed
+     - high
+     - open
+     - none
+   * - D5
+     - A failed anchor program followed by a cut on the next page makes rebuild hand out a torn page as the next
+       anchor page (programmed twice), and the read-back of a failed program is not specified, so the anchor scan
+       can stop below a newer anchor
+     - high
+     - open
+     - none
+   * - D6
+     - A block of an anchor superblock that fails every program is never retired, so the checkpoint engine erases it
+       and starts over without end
+     - high
+     - open (the README lists the unhandled anchor erase failure)
+     - none
+   * - D7
+     - JOURNAL_UNITS resets to 0 and format accepts it, so trims are not durable and a flushed trim comes back as data
+     - medium
+     - open
+     - none
+   * - D8
+     - The checkpoint record leaves out the superblock that holds the record, so read as written, map-table units
+       in that superblock are never found
+     - medium
+     - open
+     - none
+   * - D9
+     - Rebuild checks the checkpoint's parts by counting units that read OK, so a duplicate left by a failed program
+       can hide a missing map unit
+     - high
+     - open
+     - none
+   * - D10
+     - A superblock erased after the checkpoint and free at the cut comes back with the checkpoint's older erase count
+     - low
+     - open
+     - none
+   * - D11
+     - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets
+       rebuild load the old map over erased blocks
+     - medium
+     - open
+     - none
+   * - D12
+     - REBUILD_CTRL.START written while the block is ready and running traffic has no specified outcome
+     - medium
+     - open
+     - none
+   * - D13
+     - A SEQ_INIT near 2^64 lets the sequence wrap to 0, which stands for none
+     - low
+     - open
+     - none
