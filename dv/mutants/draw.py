@@ -808,6 +808,8 @@ def main():
     parser.add_argument("--add", type=int, metavar="N", help="append N rows to an existing table")
     parser.add_argument("--seed", help="readable seed name (default hacksaw-mutants-K for the K-th draw)")
     parser.add_argument("--units", nargs="*", help="units to draw from when adding rows (default all)")
+    parser.add_argument("--first-id", type=int, metavar="K",
+                        help="number added rows from mK, for an id range set aside for one unit's rows")
     options = parser.parse_args()
     root = os.path.abspath(options.root)
 
@@ -834,6 +836,13 @@ def main():
         units = options.units or UNITS
         rows = draw(root, options.add, seed, taken, 0, units, report)
         start = 1 + max((int(row["id"][1:]) for row in old_rows), default=0)
+        if options.first_id is not None:
+            used = {int(row["id"][1:]) for row in old_rows}
+            wanted = set(range(options.first_id, options.first_id + len(rows)))
+            if used & wanted:
+                print(f"ids m{min(used & wanted):02d} and on are taken: give another --first-id")
+                return 1
+            start = options.first_id
         rows = old_rows + rows
         comments = comments[:]
     new_rows = [r for r in rows if not r.get("id")]
