@@ -666,6 +666,7 @@ module hsw_checkpoint
 
   // Checks
   `HSW_ASSERT(DumpFifoNoOverflow, dump_rsp_valid_i |-> entry_ready)
+  `HSW_ASSERT(CandidateFromDump, cand_q |-> $past(dump_rsp_valid_i && state_q == CkptDump))
   `HSW_ASSERT(DumpOnlyWhenDumping, dump_rsp_valid_i |-> state_q == CkptDump)
   `HSW_ASSERT(CleanDoneExpected, clean_done_i |-> state_q == CkptCleanWait)
   `HSW_ASSERT(OpBeatExpected, sysop_beat_valid_i |-> state_q inside {CkptAnchorEraseWait, CkptAnchorWait})

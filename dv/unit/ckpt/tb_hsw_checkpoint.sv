@@ -66,6 +66,7 @@ module tb_hsw_checkpoint;
   logic rebuild_beat_ready;
   logic arb_beat_ready;
   logic arb_beat_ready_q;
+  logic rebuild_ready_q;
   logic dram_req_valid;
   logic dram_req_ready;
   dram_req_t dram_req;
@@ -473,6 +474,7 @@ module tb_hsw_checkpoint;
       sysop_ready <= 1'b0;
       rebuild_beat_ready <= 1'b0;
       arb_beat_ready_q <= 1'b0;
+      rebuild_ready_q <= 1'b0;
     end else begin
       if (sysop_valid && sysop_ready && sysop.tag < 32) begin
         // A rebuild read: header beat and one unit beat, answered later
@@ -526,9 +528,11 @@ module tb_hsw_checkpoint;
         op_due = cycle + $urandom_range(5, 80);
       end
       arb_beat_ready_q <= arb_beat_ready;
+      rebuild_ready_q <= rebuild_beat_ready;
       // Rebuild holds beats back at random while its reads run, and keeps ready low while idle
       rebuild_beat_ready <= (rb_q.size() != 0) && ($urandom_range(0, 2) != 0);
       if (rb_q.size() != 0 && rb_due <= cycle && rb_beat < 2 && arb_beat_ready_q) begin
+        if (!rebuild_ready_q) fail("the arbiter took a rebuild beat while rebuild held its beats back");
         sysop_beat_valid <= 1'b1;
         sysop_beat <= '0;
         sysop_beat.tag <= rb_q[0];
@@ -907,6 +911,9 @@ module tb_hsw_checkpoint;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    // Rebuild-side reads straight after reset, before any checkpoint op has passed the arbiter
+    rebuild_reads(6);
+
     // Format: the checkpoint starts once the other units finish, and format stays busy until it is done
     prepare(3000);
     format_start <= 1'b1;
@@ -969,7 +976,7 @@ module tb_hsw_checkpoint;
     run_one("after rebuild, switch", 0, 1'b0);
 
     if (anchor_erases == 0 || anchor_fails == 0 || pad_cycles == 0 || journal_cpls == 0 || checkpoints != 14 ||
-        rebuild_beats != 12) begin
+        rebuild_beats != 24) begin
       fail($sformatf("a case was never reached: erases %0d anchor fails %0d pad cycles %0d journal completions %0d checkpoints %0d",
                      anchor_erases, anchor_fails, pad_cycles, journal_cpls, checkpoints));
     end
