@@ -197,9 +197,10 @@ with a reference model in the bench.
 Mutants and models
 ------------------
 
-``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
-first draw, three more from the wear unit in the second), and ``make mutants`` runs each in a copy of the RTL against
-its test. The map-protocol models are described in
+``dv/mutants/mutants.tsv`` holds 54 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
+first draw, the rest in later draws that the table's comment lines name with their seeds), and ``make mutants`` runs
+each in a copy of the RTL against its test. A later draw can number its rows from a given id (``--first-id``), so
+that work on several units at once draws into separate id ranges. The map-protocol models are described in
 ``protocol_models.rst``. Their counterexamples that concern built parts are directed tests in the map bench. The rest
 (``map_cex_replace_*``, ``map_cex_trim_record_flush``, ``map_cex_unc_journal`` and the power-cut cases) wait for
 retirement, the journal and rebuild.
