@@ -13,7 +13,8 @@ Clock, reset and parameters
 ---------------------------
 
 The block has one clock, ``clk_i`` (450 MHz target), and one asynchronous active-low reset, ``rst_ni``, released
-synchronously by the integrator. There is a single reset domain.
+synchronously by the integrator. There is a single reset domain. A FORMAT also resets the datapath from a register
+inside the block (see `Formatting again`_), which is not seen at the ports.
 
 While ``rst_ni`` is low every ready and valid output is low, so no port accepts or offers a transfer. A reset in
 mid-traffic aborts every command, drops the contents of the map cache and the on-chip tables, and is handled like a
@@ -56,6 +57,31 @@ are not counted in FREE_COUNT.
 The last die-pages of each superblock in placement order are set aside for its footer (physical-to-logical entries).
 The footer holds ``ceil(units/256)`` units rounded up to whole die-pages and is not counted as data capacity. It is
 programmed from footer staging in DRAM at ``FOOTER_BASE`` (256 MiB) when the superblock's data is programmed.
+
+Capacity and over-provisioning
+------------------------------
+
+Firmware sets the number of LBAs the drive exports (LBA_COUNT). The block does not check it against the geometry, but
+GC can only free space if the host data fits in the superblocks that can hold it, with room to spare. We define the
+capacity as the data units of every superblock less those of the superblocks that never hold host data:
+
+- superblocks 0 and 1 (anchor records) and superblock 4,095 where the geometry has it,
+- the open and the pre-opened superblock of every write point, that is host, GC, cold (with ``HotColdEn``) and the
+  system stream,
+- the WM_RESERVE superblocks of the reserve.
+
+With *S* the data units of a superblock without bad planes and *W* the number of write points (4 with ``HotColdEn``,
+3 without), the capacity is the sum of the data units of the superblocks with data capacity, less
+``(2W + WM_RESERVE) x S``. An over-provisioning of *OP* percent means ``LBA_COUNT = floor(capacity x (100 - OP) /
+100)``. The over-provisioned part holds the free pool down to its watermarks, the invalid units in closed
+superblocks and the closed system-stream superblocks that wait for the next checkpoint.
+
+For example, 2 channels of 2 dies with 48 blocks of 4 pages give superblocks of 256 units, of which one die-page of
+16 is the footer, so *S* is 240. Superblocks 2 to 47 hold 11,040 data units. With ``HotColdEn`` and WM_RESERVE at
+1, nine superblocks are held back and the capacity is 8,880 units, so 28% OP exports 6,393 LBAs. At full size the
+held-back superblocks are a fraction of a percent of the drive, but on the small geometries of the tests they are a
+quarter of it. A drive whose LBA_COUNT passes the capacity can fill every closed superblock with valid data, and GC
+then finds no victim that frees space.
 
 Host command port
 -----------------
@@ -344,7 +370,8 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - EXC_STATUS
      - RO
      - 0
-     - [7:0] entries in the exception queue, bit 31 overflow (sticky until EXC_POP)
+     - [7:0] entries in the exception queue, [23:16] exceptions dropped (saturates at 255), bit 31 overflow. The
+       last two hold until the next EXC_POP
    * - 0x064
      - EXC_DATA
      - RO
@@ -354,7 +381,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - EXC_POP
      - WO
      - none
-     - any write pops the head entry and clears overflow
+     - any write pops the head entry and clears the dropped count and overflow
    * - 0x0C0
      - WM_RAW_UNITS
      - RW
@@ -480,7 +507,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - ERASE_COUNT
      - RO
      - 0
-     - [15:0] lowest and [31:16] highest erase count of the superblocks in use
+     - [15:0] lowest and [31:16] highest erase count of the superblocks in use, anchors left out
    * - 0x100 + 8i
      - STAT_i_LO
      - RO
@@ -533,7 +560,7 @@ be written while the block is enabled. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF
      - reserved, read 0
 
 Host writes, reads, trims and flushes are counted when the command is accepted. Units programmed are counted when
-their program completes OK. The stripe builder counts cold-stream units with the GC units, so counter 16 stays 0. The
+their program completes, on the planes that took it and reported no failure. The stripe builder counts cold-stream units with the GC units, so counter 16 stays 0. The
 system stream and footers are not counted, so counters 17 and 18 are tied to 0. Victims by reason add
 up to counter 13. The throttle counter counts cycles in which the block is ready, the front end holds no write credit
 and none is granted.
@@ -541,9 +568,20 @@ and none is granted.
 Each counter is 64 bits wide. A read of the low word latches the high word of the same cycle, so software reads low
 then high and gets one coherent value even when a carry passes between the two reads.
 
-The exception queue holds 16 entries. When it is full a new exception is dropped and the overflow bit is set, unless
-a pop in the same cycle makes room. A write to EXC_POP with the queue empty only clears the overflow bit. A read of
-EXC_POP returns 0.
+The exception queue holds 16 entries. Exceptions that fire in the same cycle enter in a fixed order. When the queue
+is full a new exception is dropped, unless a pop in the same cycle makes room. Each dropped exception sets the
+overflow bit and adds one to the dropped count of EXC_STATUS, and a write to EXC_POP clears both (with the queue
+empty it clears only them). A read of EXC_POP returns 0. The sources are never held back, because an erase failure
+or a DRAM error response cannot wait.
+
+A dropped entry is still counted. Program failures, erase failures, DRAM error responses and uncorrectable GC units
+are counted one for one in statistics counters 24, 25, 26 and 27 whether their entries were queued or not, so
+firmware that finds the overflow bit set compares those counters with the entries it popped by code, and the
+difference is what was dropped. The other codes come once per event (configuration error, rebuild failure, reserve
+used) or have no counter of their own (uncorrectable host read, whose counter 14 also counts reads of LBAs that GC
+marked), and the dropped count covers them. For example, after 20 erase failures in a burst with nothing popped,
+EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20. The info field of a dropped entry
+(die, block or AXI ID) is not kept, so firmware that needs it must pop at least as fast as exceptions arrive.
 
 .. list-table:: Exceptions
    :header-rows: 1
@@ -576,25 +614,32 @@ EXC_POP returns 0.
    * - 8
      - DRAM error response
      - ``{write, resp[1:0], id[7:0]}`` of the R beat or B response. The top three bits of the ID name the client
+   * - 9
+     - plane retired
+     - ``{4'b0, planes[3:0], die[5:0], 2'b0, block[11:0]}``, one plane per exception, once its bad-block row is
+       written after a program failure
 
 Program failures
 ----------------
 
 A program that fails on one or more planes raises exception 2 with the die, block and page of its die-page. The data
 units on the failed planes are not lost. Their buffers stay held, and the block writes each of them again into a fresh
-slot of the same stream with a compare-and-swap on its map entry. A READ of such a unit completes HIT from its buffer
-until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written before it is
-programmed, replacements included. While any failure is being handled, HOST_DURABLE and the all-streams watermark do
-not advance, so flushes take longer but never complete early.
+slot of the same stream with a compare-and-swap on its map entry. The same happens to the units bound on those planes
+in the next page of the same die, which is programmed without the failed planes. A READ of such a unit completes HIT
+from its buffer until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written
+before it is programmed, replacements included. While any failure is being handled, HOST_DURABLE and the all-streams
+watermark do not advance, so flushes take longer but never complete early.
 
 If the host writes or trims the LBA before its replacement lands, the CAS is discarded and the buffer is released to
 the front end. A flush then waits for the newer write or trim instead. Statistics 7 and 8 (relocations landed and
 discarded) count re-placements too. The footer entries of the failed slots carry the void flag.
 
-The failed plane is marked bad in the superblock's bad-block table row in DRAM, and statistic 23 counts one
-retirement per failed plane. The block is left out from the next time the superblock is granted. In this release the
-failed plane stays in its open superblock until then, so later die-pages of the same die are still programmed on the
-failed block, and no exception beyond the program failure is raised.
+The failed plane is marked bad in the superblock's bad-block table row in DRAM, statistic 23 counts one retirement
+per failed plane, and exception 9 follows once the row is written. The plane is dropped from its open superblock two
+pages above the failed page, as ``durability.rst`` describes, and no later program or erase goes to the failed
+block. The block is left out every time the superblock is granted again. Program failures of pads, footers and
+system units retire their planes the same way. A failed system unit is reported to its issuer, which writes it again.
+A stream with units still to re-place may take superblocks from the reserve. Any other request is refused there.
 
 Power-on sequence
 -----------------
@@ -608,13 +653,33 @@ Power-on sequence
    configuration raises a configuration error instead.
 5. When STATUS.READY is 1, set CTRL.ENABLE. The host command port becomes ready and write credits start.
 
-The register values must not change while the block is enabled. A FORMAT write while a format, a rebuild or a
-checkpoint runs is ignored. A new format clears READY until it finishes.
+The register values must not change while the block is enabled. A FORMAT write while a format or a rebuild runs is
+ignored, and a FORMAT write with an illegal configuration raises a configuration error and changes nothing.
 
-Firmware may format again without a reset. It must first clear CTRL.ENABLE, wait until every host command has
-completed and STATUS.GC_ACTIVE is low, and then write CTRL.FORMAT. The second format clears every table that the first
-one built: the map table, bitmaps, valid counters, free pool, victim lists (valid-count buckets and close order),
-erase-count histogram and read counters. Every LBA then reads UNMAPPED and every erase count restarts at 0.
+Formatting again
+~~~~~~~~~~~~~~~~
+
+Firmware may format again without a reset, at any time, even with host commands in flight. A FORMAT write clears
+READY at once, so the host command port stops taking commands, and STATUS.FORMAT_BUSY stays high through these steps:
+
+1. The commands already accepted run to completion and leave their CMD_DONE as usual. A READ answered BUFFER_HIT
+   counts as running until its copy-done arrives. GC, the journal and a running checkpoint go on meanwhile.
+2. The block issues no new DRAM request and no new flash operation, and waits until every AXI burst has its last R
+   beat or its B response and every flash operation its status. A flash request already started is sent to its
+   last beat.
+3. Every unit except the register file and the command intake is reset, as at power-on. Whatever GC, the journal or
+   a checkpoint was doing is dropped.
+4. Format runs as in step 4 of the power-on sequence.
+
+The second format therefore starts from the same state as a first format after reset. Every LBA reads UNMAPPED, the
+sequence number starts again from SEQ_INIT, every erase count restarts at 0, and the map table, bitmaps, valid
+counters, superblock table, free pool, victim lists, write points, staging, footer staging, journal, checkpoint
+state, watermark state, erase-count histogram and read counters are all rebuilt from nothing. The registers, the
+statistics counters, the exception queue and the write credits that the front end holds are kept.
+
+A BUF_RELEASE that has not left the block by step 3 is never sent. That concerns write buffers whose die-page was not
+yet programmed, so firmware that wants every write buffer back flushes before it formats, or takes the buffers back
+itself as after a reset.
 
 Map semantics
 -------------
@@ -714,6 +779,16 @@ urgent_on and ends at urgent_off. A victim that frees less than 1/32 of a superb
 GC outside urgent mode until the free count falls below its value at that pick, so at most one such victim is
 relocated for each superblock the host takes.
 
+The victim selector keeps closed superblocks in 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with
+``k = max(0, ceil(log2(S)) - 5)``. An ordinary victim never comes from the bucket of a full superblock (``S >> k``),
+because it would free less than S/16 of a superblock at the cost of an erase. Wear and refresh victims may come from
+any bucket. With S = 240, for example, *k* is 3 and only superblocks with all 240 units valid are passed over. A
+drive whose closed superblocks are all in that bucket has no ordinary victim until trims or overwrites lower a count.
+
+Closed system-stream superblocks go back to the pool only through a checkpoint. When more than ``CKPT_SB + 1`` of
+them wait, the watermark controller requests a checkpoint, as a write of CKPT_CTRL.REQUEST would, and requests the
+next one only after that checkpoint has run. This bounds the space the journal takes when CKPT_INTERVAL is 0 or long.
+
 While GC runs and has work, and always in urgent mode, host write credits are metered. A victim with valid count
 *c* grants ``S - c`` credits in proportion to its relocations: each landed relocation adds ``S - c`` to an
 accumulator, and a credit is released each time the accumulator holds *c*, which then drops by *c*. A victim with no
@@ -744,14 +819,15 @@ be picked before the next forced one, which bounds the forced share of GC work t
 victims. With FORCE_GAP at 0 there is no bound. A forced victim may be picked while GC is otherwise idle. When both
 features want a victim at once, refresh goes first.
 
-Static wear leveling (``WearLevelEn``) follows the erase count of every superblock in use. ERASE_COUNT shows the lowest
-and highest count. Format sets every count to 0, and each erase of a victim adds one. While the highest count is more
-than WEAR_SPREAD above the lowest, the block forces the oldest closed superblock (the one closed longest ago) as a
-wear victim. With ``HotColdEn`` its data goes to the cold stream. The free pool hands out superblocks from its lowest
-erase-count bucket (the buckets are powers of two), so the freed superblock soon takes new host data. For example, with WEAR_SPREAD at 2, a drive whose
-counts run from 10 to 13 forces victims until the superblocks at 10 have been erased. Note that wear leveling can keep
-pace only if the forced share is at least the share of the superblocks that hold data never rewritten. The lowest
-count is exact while the spread stays below 64.
+Static wear leveling (``WearLevelEn``) follows the erase count of every superblock in use except the anchor
+superblocks 0 and 1, which only the checkpoint engine erases, when its anchor records move to the other one.
+ERASE_COUNT shows the lowest and highest count. Format sets every count to 0, and each erase of a victim adds one. While
+the highest count is more than WEAR_SPREAD above the lowest, the block forces the oldest closed superblock (the one
+closed longest ago) as a wear victim. With ``HotColdEn`` its data goes to the cold stream. The free pool hands out
+superblocks from its lowest erase-count bucket (the buckets are powers of two), so the freed superblock soon takes new
+host data. For example, with WEAR_SPREAD at 2, a drive whose counts run from 10 to 13 forces victims until the
+superblocks at 10 have been erased. Note that wear leveling can keep pace only if the forced share is at least the share
+of the superblocks that hold data never rewritten. The lowest count is exact while the spread stays below 64.
 
 With wear leveling on and forced victims allowed to keep pace, the erase-count spread stays at or below
 WEAR_SPREAD + 2. The ``wear_level`` test of ``make test`` checks this limit, and it is not met in this release (see

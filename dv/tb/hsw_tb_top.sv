@@ -357,13 +357,23 @@ module hsw_tb_top
     end
   endfunction
 
+  // Capacity by the rule of the interface specification: the data units of every superblock less the open and
+  // pre-opened superblocks of each write point and the reserve, at the size of a superblock without bad planes
+  function automatic longint unsigned capacity_units(input longint unsigned raw);
+    int unsigned total = geo_channels * geo_dies_per_channel * NumPlanes * 4 * geo_pages;
+    int unsigned footer = ((total + 255) / 256 + 15) / 16 * 16;
+    longint unsigned held = 64'(2 * (HotColdEn ? 4 : 3) + wm_reserve) * (total - footer);
+    if (geo_blocks == 4096) raw -= wa_sb_capacity(4095);
+    return (raw > held) ? raw - held : 0;
+  endfunction
+
   function automatic void setup_models();
     longint unsigned raw;
     wa_init(geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, 0, wm_start & 16'h1FFF,
             (wm_start >> 16) & 16'h1FFF, 1);
     foreach (bad_block[k]) wa_set_bad(k >> 8, (k >> 2) & 8'h3F, k & 3);
     raw = wa_raw_units();
-    if (geo_lba_count == 0) geo_lba_count = 32'(raw * (100 - op_pct) / 100);
+    if (geo_lba_count == 0) geo_lba_count = 32'(capacity_units(raw) * (100 - op_pct) / 100);
     wa_init(geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, geo_lba_count, wm_start & 16'h1FFF,
             (wm_start >> 16) & 16'h1FFF, 1);
     foreach (bad_block[k]) wa_set_bad(k >> 8, (k >> 2) & 8'h3F, k & 3);
@@ -372,8 +382,9 @@ module hsw_tb_top
     st_gc_units = 0;
     st_pad_units = 0;
     st_other_units = 0;
-    $display("geometry: %0d channels x %0d dies, %0d blocks, %0d pages, %0d data units, %0d LBAs (%0d%% OP), %0d bad blocks",
-             geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, raw, geo_lba_count, op_pct, bad_block.num());
+    $display("geometry: %0d channels x %0d dies, %0d blocks, %0d pages, %0d data units, capacity %0d, %0d LBAs (%0d%% OP), %0d bad blocks",
+             geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, raw, capacity_units(raw), geo_lba_count, op_pct,
+             bad_block.num());
   endfunction
 
   task automatic preload_bbt();
@@ -482,6 +493,8 @@ module hsw_tb_top
     // valid counters against the DRAM bitmaps in every test where GC ran, once GC is quiet
     read_stat(StatVictims, stat);
     if (stat != 0 || st_gc_units != 0) begin
+      // GC often settles during the long read-back, so look again before giving up on the comparison
+      if (!gc_idle) wait_gc_idle(gc_idle, 0);
       if (gc_idle) begin
         int unsigned no_map[int unsigned];
         check_valid_counts("end of test", 0, no_map);
@@ -670,7 +683,7 @@ module hsw_tb_top
 
   // Precondition, then uniform random overwrite; write amplification against the model
   task automatic test_gc_steady();
-    longint unsigned host0, gc0, pad0, acc0, model_host, model_gc;
+    longint unsigned host0, gc0, pad0, other0, acc0, model_host, model_gc, model_meta;
     real wa_rtl, wa_model, diff;
     bring_up();
     for (int unsigned l = 0; l < geo_lba_count; l++) begin
@@ -685,6 +698,7 @@ module hsw_tb_top
     host0 = st_host_units;
     gc0 = st_gc_units;
     pad0 = st_pad_units;
+    other0 = st_other_units;
     acc0 = u_host.accepted_writes;
     wa_mark();
     for (int i = 0; i < int'(num_cmds); i++) begin
@@ -695,10 +709,16 @@ module hsw_tb_top
     wait_idle("steady overwrite");
     model_host = wa_host_units();
     model_gc = wa_gc_units();
-    wa_rtl = real'(st_host_units - host0 + st_gc_units - gc0 + st_pad_units - pad0) /
+
+    // every programmed unit on both sides: footers, journal, checkpoints and anchors too
+    model_meta = wa_footer_units() + wa_journal_units() + wa_ckpt_units() + wa_sys_pad_units();
+    wa_rtl = real'(st_host_units - host0 + st_gc_units - gc0 + st_pad_units - pad0 + st_other_units - other0) /
              real'(u_host.accepted_writes - acc0);
-    wa_model = real'(model_host + model_gc) / real'(model_host);
+    wa_model = real'(model_host + model_gc + model_meta) / real'(model_host);
     diff = (wa_rtl - wa_model) / wa_model;
+    $display("write amplification units: block host %0d GC %0d pad %0d footer, journal and checkpoint %0d; model host %0d GC %0d footer %0d journal %0d checkpoint %0d system pad %0d (%0d checkpoints)",
+             st_host_units - host0, st_gc_units - gc0, st_pad_units - pad0, st_other_units - other0, model_host,
+             model_gc, wa_footer_units(), wa_journal_units(), wa_ckpt_units(), wa_sys_pad_units(), wa_checkpoints());
     $display("write amplification: block %0.3f, model %0.3f, difference %0.1f%% (target within 5%%), model free minimum %0d",
              wa_rtl, wa_model, diff * 100.0, wa_free_min());
     if (st_gc_units == gc0) tb_error("gc_steady: GC relocated nothing in the measured window");
@@ -1385,6 +1405,8 @@ module hsw_tb_top
       "power_random_gc", "power_footer_gap", "power_anchor_before", "power_anchor_after", "power_rebuild_cut",
       "power_trim_ckpt", "power_sb_across_c", "power_skew_footer", "power_skew_fua", "power_seq_high",
       "power_gc_uncorr", "power_gc_buffers", "reset_rebuild_exact", "power_format_cut": run_power_test(test_name);
+      "power_prog_fail", "power_cex_unc_journal", "power_cex_trim_record_flush", "power_header_links":
+        run_power_test(test_name);
       "wear_level": test_wear_level();
       "refresh": test_refresh();
       "stats_exceptions": test_stats_exceptions();

@@ -36,8 +36,9 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
   table, superblock table and bad-block table, with the record and an anchor in two reserved superblocks programmed
   once everything they name is durable.
 - Power-on rebuild that finds the newest anchor, loads the checkpoint, reads every superblock header on all dies at
-  once, orders each stream by its previous-superblock links, images footers and open superblocks in DRAM, merges the
-  streams and the journal by sequence into the map, recounts validity and writes a checkpoint.
+  once, orders each stream by its previous-superblock links (in segments where GC has erased a linked superblock),
+  reads the footer of each closed superblock into DRAM and scans the others die by die, merges the streams and the
+  journal by sequence into the map, recounts validity and writes a checkpoint.
 - Greedy and cost-benefit victim choice, forced victims from static wear leveling and read-disturb refresh (each
   behind its build parameter, with a bounded share of GC), GC relocation with 128 relocations in flight, and a
   superblock manager with a free pool by erase count, erase barrier, reserve and anchor superblocks.
@@ -48,8 +49,10 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 - Watermark controller that tracks effective over-provisioning and a weighted victim valid ratio in fixed point,
   recomputes the start, stop and urgent watermarks with hysteresis, and meters host credits per victim with a
   proportional term on the free count.
-- APB register file, 32 64-bit statistics read coherently, exception queue and interrupt, DRAM error responses
-  reported as exceptions, and a C register header (`include/hsw_regs.h`).
+- APB register file, 32 64-bit statistics read coherently, exception queue with a count of dropped entries and
+  interrupt, DRAM error responses reported as exceptions, and a C register header (`include/hsw_regs.h`).
+- Format at any time, also without a reset: the block lets the commands in flight finish, drains its DRAM and flash
+  ports, resets everything but the register file and the command intake, and formats from there.
 
 ## Repository
 
@@ -92,20 +95,21 @@ not show that the design closes at 450 MHz.
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.53 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2: missed | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back (4 completed in the window) | 5.16 cycles per command over the window at a 0.54 hit rate, and 4.28 (2,636 commands in 11,291 cycles) while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages) | block 3.316, model 2.966, 11.8% above: missed (before the durability units joined, block 2.888 against 2.922) | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 3.329, model 3.364, 1.0% below (before the model wrote the durability units: block 3.316 without footers, journal and checkpoint units, model 2.966) | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve: missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve: missed | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.309 of the mean, free pool at the reserve: missed | `flat_28_to_7` |
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,951 reads, 254 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
-| after a flush, a power cut at any point rebuilds the exact map | passes for cuts right after format, between the checkpoint record and the anchor, during and after the anchor program, during the erase of the next anchor superblock, before and after a footer, with relocations waiting in GC buffers, around FUA writes on skewed dies, after a trim spanning a checkpoint and after a reset in mid-traffic; fails for several other cuts (see known issues) | `power_format_cut`, `power_anchor_before`, `power_anchor_after`, `power_footer_gap`, `power_gc_buffers`, `power_skew_footer`, `power_skew_fua`, `power_trim_ckpt`, `reset_rebuild_exact` |
-| rebuild time (2 channels of 2 dies, 16 to 96 blocks of 4 to 8 pages) | 31,061 to 150,205 cycles from START to the end of rebuild's checkpoint | the same tests |
+| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts around footers (before, during and after the footer program) and FUA writes on skewed dies, a cut during rebuild, sequences above 2^32 and a reset in mid-traffic; fails for cuts around the anchor, a superblock open across `C`, and two tests that fail after exact rebuilds (see known issues) | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact` |
+| rebuild time (2 channels of 2 dies, 4 pages per block, closed superblocks read from their footers) | 115,267 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 48,998 to 49,107 with 48, and 230,327 with 48 when everything written since format is replayed | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare, before the durability units joined | `make synth` |
 | the same, timed | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (`doc/synthesis.rst`), before the durability units joined | `make sta` |
 
-The write-amplification figures of `flat_7` and the pre-durability `gc_steady` were taken by the watermark work on
-its own branch. `gc_steady` now includes journal, checkpoint and footer programs, which the C model does not write.
+The write-amplification figure of `flat_7` was taken by the watermark work on its own branch. In `gc_steady` both
+sides count footers, journal units, checkpoints and anchors, and the model holds the system stream's two superblocks
+out of the pool as the durability chapter does (`doc/verification.rst` lists what the model writes).
 
 ## Known issues
 
@@ -120,8 +124,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   watermarks are held while any failure is handled. There is no retirement exception, the reserve is not limited to
   failure handling, and a failed footer die-page is not re-placed (`program_fail_stripe`, `fail_later_pages`,
   `fail_gc_program`, `fail_flush_waits`, `fail_overwrite_trim` fail).
-- Rebuild reads every replayed superblock page by page. It never reads footers, although they are programmed and
-  checked.
 - The credit meter's input for journal, checkpoint and footer units is tied to the pad lane, so those units are not
   charged to the host.
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
@@ -131,20 +133,26 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Power loss
 
-- Some cuts do not rebuild the exact map. `power_random_gc`, `power_seq_high` and `power_gc_uncorr` trip the
-  validity tracker's close assertion after a rebuild. In `power_rebuild_cut` and `power_seq_high` a stream's chain of
-  previous-superblock links ends at a superblock that GC erased after the checkpoint's `C`, so older superblocks with
-  records above `C` are not replayed and some LBAs read versions older than their flushed ones. Rebuild orders each
-  stream only by these links.
-- `power_sb_across_c` reads CKPT_STATUS as soon as its writes are idle, before the requested checkpoint has finished,
-  and reports it as not completed. Its reads after the cut match.
+- Some cuts do not rebuild the exact map. `power_sb_across_c` (a superblock open across the checkpoint's `C`) reads
+  older versions than the last flush, `power_anchor_after` reads an unflushed version for some LBAs, and
+  `power_anchor_before` fails. `power_gc_buffers` rebuilds exactly twice, but the wear unit's erase-count histogram
+  then trips its EraseMovesUp assertion, because its minimum rises between the add events of rebuild's superblock
+  loads. `power_gc_uncorr` runs out of free superblocks with GC relocating after its first rebuild, and in an earlier
+  run its second rebuild left one LBA mapped to a unit that had since been erased and reused (cause not found).
+- Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
+  die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
+  superblock at a time (its dies in parallel).
+- A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
+  the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
+  order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
+  makes them.
+- The power-loss rule of the durability chapter names the versions of writes accepted after the last completed
+  flush. A write accepted before the flush arrived and acknowledged after it can also come back, and the reference
+  model allows it.
 - The durability chapter (`doc/durability.rst`) was written after the design review and has had no review of its own.
 
 ### Targets missed
 
-- Write amplification is 11.8% above the C model (`gc_steady`). The block now programs journal units, checkpoints
-  (the whole map table every CKPT_INTERVAL host units), footers and pads, and the C model writes none of them. Before
-  the durability units joined, the block was 1.2% below the model on the same test.
 - With GC running (`map_throughput_gc`) the block accepts one command per 12.5 cycles, not 8. Host writes wait for
   credits that GC earns at about 0.085 relocations per cycle. The dies are busy under a third of the time, so the
   limit is the relocation pipeline's latency with 128 slots (about 750 cycles each).
@@ -181,10 +189,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Every checkpoint writes the whole superblock table image (4,096 entries, 32 units) and 32 bad-block units, whatever
   GEO_BLOCKS is. At 24 superblocks the image dump took about 5,500 of the 9,000 cycles of a checkpoint
   (`power_sb_across_c`).
-- A second FORMAT without a reset leaves the write points holding their open superblocks while the validity tracker
-  forgets them (`format_twice` fails).
-- The 16-entry exception queue can overflow under a burst of erase failures or DRAM errors (`erase_fail`,
-  `erase_fail_no_wear_level`, `erase_fail_no_refresh`).
+- The 16-entry exception queue drops entries under a burst of erase failures or DRAM errors, as specified, and counts
+  them in EXC_STATUS. `erase_fail`, `erase_fail_no_wear_level`, `erase_fail_no_refresh` and `dram_error` pop too
+  slowly and treat the overflow as an error, so they fail.
+- A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
+  in flight, so a front end that never sends an owed copy-done holds the format up without end.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops, and does not check the
