@@ -94,7 +94,7 @@ not show that the design closes at 450 MHz.
 |---|---|---|
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.53 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2: missed | `map_throughput_gc` |
-| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.16 cycles per command over the window at a 0.54 hit rate, and 4.28 (2,636 commands in 11,291 cycles) while the map clean swept | `map_throughput_ckpt` |
+| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.57 cycles per command over the window at a 0.55 hit rate, and 4.43 (2,755 commands in 12,197 cycles) while the map clean swept | `map_throughput_ckpt` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 3.329, model 3.364, 1.0% below (before the model wrote the durability units: block 3.316 without footers, journal and checkpoint units, model 2.966) | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve: missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve: missed | `flat_7` |
@@ -102,7 +102,7 @@ not show that the design closes at 450 MHz.
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,951 reads, 254 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
-| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts around footers (before, during and after the footer program) and FUA writes on skewed dies, a cut during rebuild, sequences above 2^32 and a reset in mid-traffic; fails for cuts around the anchor, a superblock open across `C`, and two tests that fail after exact rebuilds (see known issues) | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact` |
+| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts around footers (before, during and after the footer program) and FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts between the checkpoint record and the anchor, during and after the anchor program and during the erase of the next anchor superblock, and a superblock open across `C`; fails for two tests after exact rebuilds and for others (see known issues) | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `power_sb_across_c`, `power_header_links` |
 | rebuild time (2 channels of 2 dies, 4 pages per block, closed superblocks read from their footers) | 115,267 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 48,998 to 49,107 with 48, and 230,327 with 48 when everything written since format is replayed | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 649,998 cells including 586 RAM macros (135,506 registers), estimated by synthesis to meet 2,222 ps with 13 ps to spare, before the durability units joined | `make synth` |
 | the same, timed | worst setup slack +226.5 ps with fanout buffers and no wires; -1,324.2 ps after a rough placement, with 9 of 12 units missing (`doc/synthesis.rst`), before the durability units joined | `make sta` |
@@ -133,11 +133,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Power loss
 
-- Some cuts do not rebuild the exact map. `power_sb_across_c` (a superblock open across the checkpoint's `C`) reads
-  older versions than the last flush, `power_anchor_after` reads an unflushed version for some LBAs, and
-  `power_anchor_before` fails. `power_gc_buffers` rebuilds exactly twice, but the wear unit's erase-count histogram
-  then trips its EraseMovesUp assertion, because its minimum rises between the add events of rebuild's superblock
-  loads. `power_gc_uncorr` runs out of free superblocks with GC relocating after its first rebuild, and in an earlier
+- Some cuts do not rebuild the exact map. `power_gc_buffers` rebuilds exactly twice, but the wear unit's erase-count
+  histogram then trips its EraseMovesUp assertion, because its minimum rises between the add events of rebuild's
+  superblock loads. `power_gc_uncorr` runs out of free superblocks with GC relocating after its first rebuild, and in an earlier
   run its second rebuild left one LBA mapped to a unit that had since been erased and reused (cause not found).
 - Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
   die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
