@@ -285,7 +285,9 @@ module hsw_checkpoint
   // Superblock table dump, with system superblocks closed at or before C picked out for release
   logic                      dump_more_q;
   sb_id_t                    dump_next_q;
-  logic [1:0]                dump_flight_q;
+  logic [2:0]                dump_flight_q;
+  logic                      dump_req_q;
+  sb_id_t                    dump_req_sb_q;
   logic                      entry_valid;
   sb_entry_t                 entry;
   logic                      entry_pop;
@@ -295,15 +297,23 @@ module hsw_checkpoint
 
   assign dump_issue = (state_q == CkptDump) && dump_more_q &&
       ((($clog2(DumpDepth) + 1)'(dump_flight_q) + entry_count) < ($clog2(DumpDepth) + 1)'(DumpDepth - 1));
-  assign dump_valid_o = dump_issue;
-  assign dump_sb_o = dump_next_q;
+
+  // The table read is registered, because the issue decision is too deep to reach the table RAMs in the same cycle
+  assign dump_valid_o = dump_req_q;
+  assign dump_sb_o = dump_req_sb_q;
+
+  always_ff @(posedge clk_i) begin
+    if (dump_issue) dump_req_sb_q <= dump_next_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dump_more_q   <= 1'b0;
       dump_next_q   <= '0;
       dump_flight_q <= '0;
+      dump_req_q    <= 1'b0;
     end else begin
+      dump_req_q <= dump_issue;
       if (enter && state_q == CkptDump) begin
         dump_more_q <= 1'b1;
         dump_next_q <= '0;
@@ -311,7 +321,7 @@ module hsw_checkpoint
         dump_next_q <= dump_next_q + 1'b1;
         if (dump_next_q == '1) dump_more_q <= 1'b0;
       end
-      dump_flight_q <= dump_flight_q + 2'(dump_issue) - 2'(dump_rsp_valid_i);
+      dump_flight_q <= dump_flight_q + 3'(dump_issue) - 3'(dump_rsp_valid_i);
     end
   end
 

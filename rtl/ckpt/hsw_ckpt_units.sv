@@ -108,19 +108,22 @@ module hsw_ckpt_units
       .count_o     (retry_count)
   );
 
-  // Request register
-  logic  req_valid_q;
-  logic  req_free;
-  logic  issue_retry;
-  logic  issue_new;
-  unit_t issue_unit;
-  tag_id_t issue_tag;
-  logic  issue_flush;
-  dram_addr_t part_base;
+  // Request queue. Units wait in a two-entry queue, so the issue decision does not depend on the stream's ready,
+  // which comes late in the cycle from the map commit.
+  localparam int unsigned ReqDepth = 2;
 
-  assign req_free    = !req_valid_q || sys_req_ready_i;
-  assign issue_retry = active_q && req_free && retry_valid;
-  assign issue_new   = active_q && req_free && !retry_valid && new_left_q && tag_free;
+  logic          req_room;
+  logic          issue_retry;
+  logic          issue_new;
+  unit_t         issue_unit;
+  tag_id_t       issue_tag;
+  logic          issue_flush;
+  dram_addr_t    part_base;
+  sys_unit_req_t issue_req;
+  logic [$clog2(ReqDepth):0] req_count;
+
+  assign issue_retry = active_q && req_room && retry_valid;
+  assign issue_new   = active_q && req_room && !retry_valid && new_left_q && tag_free;
   assign retry_pop   = issue_retry;
   assign issue_unit  = issue_retry ? table_q[retry_tag] : unit_t'{part: part_q, index: index_q};
   assign issue_tag   = issue_retry ? retry_tag : free_tag;
@@ -138,34 +141,37 @@ module hsw_ckpt_units
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else if (issue_retry || issue_new) begin
-      req_valid_q <= 1'b1;
-    end else if (sys_req_ready_i) begin
-      req_valid_q <= 1'b0;
-    end
+  always_comb begin
+    issue_req        = '0;
+    issue_req.client = SysClientCkpt;
+    issue_req.tag    = SysTagWidth'(issue_tag);
+    issue_req.src    = part_base + (dram_addr_t'(issue_unit.index) << UnitBytesLog2);
+    issue_req.spare  = '{
+        stype: SpareCheckpoint,
+        stream: StreamSys,
+        flags: issue_unit.part,
+        aux: '0,
+        lba: issue_unit.index,
+        seq: c_i
+    };
+    issue_req.flush  = issue_flush;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue_retry || issue_new) begin
-      sys_req_o.client <= SysClientCkpt;
-      sys_req_o.tag    <= SysTagWidth'(issue_tag);
-      sys_req_o.src    <= part_base + (dram_addr_t'(issue_unit.index) << UnitBytesLog2);
-      sys_req_o.spare  <= '{
-          stype: SpareCheckpoint,
-          stream: StreamSys,
-          flags: issue_unit.part,
-          aux: '0,
-          lba: issue_unit.index,
-          seq: c_i
-      };
-      sys_req_o.flush  <= issue_flush;
-    end
-  end
-
-  assign sys_req_valid_o = req_valid_q;
+  hsw_fifo #(
+      .Width($bits(sys_unit_req_t)),
+      .Depth(ReqDepth)
+  ) u_req_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(issue_retry || issue_new),
+      .push_ready_o(req_room),
+      .push_data_i (issue_req),
+      .pop_valid_o (sys_req_valid_o),
+      .pop_ready_i (sys_req_ready_i),
+      .pop_data_o  (sys_req_o),
+      .count_o     (req_count)
+  );
 
   // Part walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,7 +291,7 @@ module hsw_ckpt_units
   assign sb_list_o  = sb_list_q;
 
   // Done once every unit is handed and programmed
-  assign done_o = active_q && !new_left_q && !req_valid_q && (out_q == '0) && !retry_valid && !cpl_valid_q &&
+  assign done_o = active_q && !new_left_q && (req_count == '0) && (out_q == '0) && !retry_valid && !cpl_valid_q &&
       !start_i;
   assign busy_o = active_q;
 
