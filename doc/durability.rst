@@ -305,7 +305,9 @@ own and is given one above the last assigned, so it sorts behind every change ma
 The durability cap is the sequence of the oldest record not yet programmed, taken from the oldest unprogrammed unit
 with records, else the FIFO head, else the record arriving in that cycle. The cap is therefore valid in the cycle the
 record's sequence is assigned, which is one cycle before ``seq_cur`` shows it. The write allocator keeps both
-watermarks below the cap while it is valid.
+watermarks below the cap while it is valid. The journal registers each completion before it acts on it, because
+completions leave the allocator late in the cycle, so a unit counts as programmed, and the cap moves past its
+records, one cycle after its completion arrives.
 
 .. list-table::
    :header-rows: 1

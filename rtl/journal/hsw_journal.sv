@@ -375,8 +375,26 @@ module hsw_journal
   assign pick_age = CountWidth'(entry_t'(hand_pick - head_idx));
   assign pick_slot = head_slot_q + pick_age;
 
-  assign cpl_mine = sys_cpl_valid_i && sys_cpl_i.client == SysClientJournal;
-  assign cpl_idx = entry_t'(sys_cpl_i.tag);
+  // Completions are registered first, because they leave the allocator late in the cycle
+  logic   cpl_valid_q;
+  logic   cpl_ok_q;
+  entry_t cpl_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= sys_cpl_valid_i && sys_cpl_i.client == SysClientJournal;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cpl_ok_q  <= sys_cpl_i.ok;
+    cpl_tag_q <= entry_t'(sys_cpl_i.tag);
+  end
+
+  assign cpl_mine = cpl_valid_q;
+  assign cpl_idx = cpl_tag_q;
 
   assign sys_req_valid_o = hand_valid_q;
   always_comb begin
@@ -502,7 +520,7 @@ module hsw_journal
 
       // Completions, and the oldest programmed unit leaves the ring
       if (cpl_mine) begin
-        if (sys_cpl_i.ok) begin
+        if (cpl_ok_q) begin
           ent_state_q[cpl_idx] <= EntDone;
         end else begin
           ent_state_q[cpl_idx] <= EntReady;

@@ -54,6 +54,8 @@ module tb_hsw_journal;
   sys_unit_req_t sys_req;
   logic sys_cpl_valid;
   sys_unit_cpl_t sys_cpl;
+  bit cpl_late_valid;
+  sys_unit_cpl_t cpl_late;
   logic cap_valid;
   seq_t cap_seq;
   logic dram_req_valid;
@@ -305,9 +307,10 @@ module tb_hsw_journal;
           page.delete();
         end
       end
-      if (sys_cpl_valid) begin
-        automatic int tag = int'(sys_cpl.tag);
-        if (sys_cpl.ok) begin
+      // The journal registers a completion before it acts on it, so a unit counts as programmed a cycle later
+      if (cpl_late_valid) begin
+        automatic int tag = int'(cpl_late.tag);
+        if (cpl_late.ok) begin
           for (int i = by_tag[tag].first; i < by_tag[tag].first + by_tag[tag].count; i++) begin
             recs[i].programmed = 1;
             records_done++;
@@ -318,6 +321,8 @@ module tb_hsw_journal;
           units_failed++;
         end
       end
+      cpl_late_valid = sys_cpl_valid;
+      cpl_late = sys_cpl;
 
       // A flush that waits must see every record programmed within the bound
       if (flush_req) begin
@@ -504,6 +509,7 @@ module tb_hsw_journal;
     sys_req_ready = 0;
     sys_cpl_valid = 0;
     sys_cpl = '0;
+    cpl_late_valid = 0;
     dram_req_ready = 0;
     dram_w_ready = 0;
     dram_b_valid = 0;
