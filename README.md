@@ -94,7 +94,7 @@ not show that the design closes at 450 MHz.
 |---|---|---|
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.53 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 12.51 cycles per command at a 0.46 hit rate, relocations in flight peak 124 and mean 63.2: missed | `map_throughput_gc` |
-| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.57 cycles per command over the window at a 0.55 hit rate, and 4.43 (2,755 commands in 12,197 cycles) while the map clean swept | `map_throughput_ckpt` |
+| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.48 cycles per command over the window at a 0.55 hit rate, and 4.29 (2,869 commands in 12,315 cycles) while the map clean swept | `map_throughput_ckpt` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 3.329, model 3.364, 1.0% below (before the model wrote the durability units: block 3.316 without footers, journal and checkpoint units, model 2.966) | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.903 of the mean, but the free pool reached the reserve: missed | `flat_28` |
 | the same at 7% | worst window 0.784 of the mean, but the free pool reached the reserve: missed | `flat_7` |
