@@ -70,10 +70,11 @@ module hsw_sb_table
   logic release_q_push;
   sb_id_t release_q_in;
   logic [$clog2(ReleaseDepth):0] release_count;
+  logic pend_room;
 
   assign load_free_o  = load_place_i == SbLoadFree;
   assign load_erase   = load_place_i == SbLoadErase;
-  assign load_ready_o = !format_i && (!load_free_o || pool_ready_i) && (!load_erase || release_q_ready);
+  assign load_ready_o = !format_i && (!load_free_o || pool_ready_i) && (!load_erase || (release_q_ready && pend_room));
   assign load_take    = load_valid_i && load_ready_o;
   assign load_take_o  = load_take;
 
@@ -85,9 +86,47 @@ module hsw_sb_table
   end
 
   // Rebuild erases and checkpoint releases share one queue, and rebuild's entry wins a cycle that both want
-  assign release_ready_o = release_q_ready && !(load_valid_i && load_erase) && !format_i;
+  assign release_ready_o = release_q_ready && pend_room && !(load_valid_i && load_erase) && !format_i;
   assign release_q_push  = (load_take && load_erase) || (release_valid_i && release_ready_o);
   assign release_q_in    = (load_take && load_erase) ? load_i.sb : release_sb_i;
+
+  // Superblocks queued for erase that the manager has not yet marked erasing. A dump reads them as erasing, or a
+  // checkpoint that dumps the table meanwhile would release one a second time after it has been reused.
+  localparam int unsigned PendSlots = 8;
+
+  logic   [PendSlots-1:0] pend_valid_q;
+  sb_id_t [PendSlots-1:0] pend_sb_q;
+  logic   [$clog2(PendSlots)-1:0] pend_slot;
+  logic   [PendSlots-1:0] pend_done;
+
+  always_comb begin
+    pend_room = 1'b0;
+    pend_slot = '0;
+    for (int k = PendSlots - 1; k >= 0; k--) begin
+      if (!pend_valid_q[k]) begin
+        pend_room = 1'b1;
+        pend_slot = ($clog2(PendSlots))'(k);
+      end
+    end
+    for (int k = 0; k < PendSlots; k++) begin
+      pend_done[k] = state_wr_i && state_i == SbErasing && pend_sb_q[k] == state_sb_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= '0;
+    end else if (format_i) begin
+      pend_valid_q <= '0;
+    end else begin
+      pend_valid_q <= pend_valid_q & ~pend_done;
+      if (release_q_push) pend_valid_q[pend_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (release_q_push) pend_sb_q[pend_slot] <= release_q_in;
+  end
 
   hsw_fifo #(
       .Width(SbIdWidth),
@@ -189,6 +228,7 @@ module hsw_sb_table
   sb_state_e read_state;
   logic      has_open;
   logic      has_close;
+  logic      pend_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,7 +248,14 @@ module hsw_sb_table
   end
 
   // Superblocks outside the geometry have never been written, so they read as retired
-  assign read_state = in_geometry_q ? sb_state_e'(state_rdata) : SbRetired;
+  always_comb begin
+    pend_hit = 1'b0;
+    for (int k = 0; k < PendSlots; k++) begin
+      if (pend_valid_q[k] && pend_sb_q[k] == read_sb_q) pend_hit = 1'b1;
+    end
+  end
+
+  assign read_state = !in_geometry_q ? SbRetired : pend_hit ? SbErasing : sb_state_e'(state_rdata);
   assign has_open   = read_state inside {SbOpen, SbClosed, SbVictim, SbErasing};
   assign has_close  = read_state inside {SbClosed, SbVictim, SbErasing};
 
@@ -230,6 +277,7 @@ module hsw_sb_table
   `HSW_ASSERT(LoadNotWithOpen, load_take |-> !open_valid_i)
   `HSW_ASSERT(LoadNotWithClose, load_take |-> !close_valid_i)
   `HSW_ASSERT(ReleaseQueueNoOverflow, release_q_push |-> release_q_ready)
+  `HSW_ASSERT(ReleasePendingRoom, release_q_push |-> pend_room)
   `HSW_ASSERT_KNOWN(DumpValidKnown, dump_valid_i)
   `HSW_ASSERT_KNOWN(LoadValidKnown, load_valid_i)
 
