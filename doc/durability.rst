@@ -478,7 +478,10 @@ rebuild writes it through the load port and uses the release port to have superb
      - erase a closed superblock and return it to the free pool
 
 A dump reads the sequences of an entry as zero where they do not apply: the open sequence and the stream outside the
-states open, closed, victim and erasing, and the close sequence outside closed, victim and erasing. A superblock at or
+states open, closed, victim and erasing, and the close sequence outside closed, victim and erasing. A superblock that a
+release or a rebuild erase has queued reads as erasing from the cycle after the queue takes it, although the manager
+marks it erasing only when its erase starts. Otherwise a checkpoint that dumps the table in between would take it as a
+candidate again and release it a second time, possibly after it has been reused for data. A superblock at or
 above GEO_BLOCKS reads as retired with every other field zero.
 
 The load port takes one entry per cycle while ``load_ready_o`` is high, which is low during a format. Its placement
