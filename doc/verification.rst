@@ -291,9 +291,11 @@ with a reference model in the bench.
 Mutants and models
 ------------------
 
-``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
-first draw, three more from the wear unit in the second), and ``make mutants`` runs each in a copy of the RTL against
-its test. The map-protocol models are described in
+``dv/mutants/mutants.tsv`` holds 56 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
+first draw, most of the rest in later draws that the table's comment lines name with their seeds, and m51 to m53 and
+m71 to m73 chosen by hand), and ``make mutants`` runs each in a copy of the RTL against its test. A later draw can
+number its rows from a given id (``--first-id``), so that work on several units at once draws into separate id
+ranges. The map-protocol models are described in
 ``protocol_models.rst``. Their counterexamples that concern built parts are directed tests in the map bench, and
 ``map_cex_unc_journal`` and ``map_cex_trim_record_flush`` are the top-level tests ``power_cex_unc_journal`` and
 ``power_cex_trim_record_flush``. The rest (``map_cex_replace_*`` and the other power-cut cases) wait for
