@@ -131,6 +131,8 @@ static value_t *g_sent;
 static value_t *g_acked;
 static uint32_t *g_pending;
 static uint8_t *g_uncorrectable;
+/* order of the newest write of each LBA that has reached the flash */
+static uint64_t *g_programmed_order;
 static uint64_t g_order;
 static cmd_t g_cmd[CMD_RING];
 static char g_msg[512];
@@ -148,6 +150,8 @@ static hmap_t g_copies;
 static hmap_t g_unprogrammed;
 /* readback ppa -> lba + 1 */
 static hmap_t g_readback;
+/* write tag -> order at its send */
+static hmap_t g_write_order;
 
 static void hist_reset_all(void);
 static void hist_sent(const cmd_t *c);
@@ -170,6 +174,7 @@ void ref_reset(uint32_t lba_count) {
   free(g_acked);
   free(g_pending);
   free(g_uncorrectable);
+  free(g_programmed_order);
   for (uint32_t i = 0; i < CMD_RING; i++) {
     free(g_cmd[i].snapshot);
   }
@@ -179,11 +184,13 @@ void ref_reset(uint32_t lba_count) {
   g_acked = (value_t *)calloc(lba_count ? lba_count : 1, sizeof(value_t));
   g_pending = (uint32_t *)calloc(lba_count ? lba_count : 1, sizeof(uint32_t));
   g_uncorrectable = (uint8_t *)calloc(lba_count ? lba_count : 1, 1);
+  g_programmed_order = (uint64_t *)calloc(lba_count ? lba_count : 1, sizeof(uint64_t));
   g_order = 0;
   g_trims = 0;
   hmap_clear(&g_copies);
   hmap_clear(&g_unprogrammed);
   hmap_clear(&g_readback);
+  hmap_clear(&g_write_order);
   hist_reset_all();
   g_msg[0] = 0;
 }
@@ -243,6 +250,7 @@ void ref_cmd_send(uint32_t id, int op, int fua, uint32_t lba, uint32_t count, ui
         g_sent[lba].mapped = 1;
         g_sent[lba].order = c->order;
         g_pending[lba]++;
+        hmap_put(&g_write_order, tag, c->order);
       }
       break;
     case REF_OP_TRIM:
@@ -279,12 +287,16 @@ static int tag_ever_programmed(uint64_t tag) {
 
 int ref_tag_programmed(uint64_t tag) { return tag_ever_programmed(tag); }
 
+/* An acknowledged write also counts as durable once a newer write of its LBA is programmed, because the LBA then
+   reads as a later value. A program failure whose re-placement was discarded for that newer write ends this way, and
+   the newer write may still wait for its acknowledgement (a FUA write held by the failure). */
 static int check_durable(const cmd_t *c, const char *what) {
   for (size_t i = 0; i < c->snapshot_count; i++) {
     uint64_t tag = c->snapshot[i];
     uint32_t lba = (uint32_t)(tag >> 32);
     if (tag_ever_programmed(tag)) continue;
-    if (lba < g_lba_count && g_acked[lba].mapped && g_acked[lba].tag == tag)
+    if (lba < g_lba_count && g_acked[lba].mapped && g_acked[lba].tag == tag &&
+        g_programmed_order[lba] <= g_acked[lba].order)
       return fail("%s tag %u completed while LBA 0x%x (write tag 0x%016llx, acknowledged before it) is not programmed",
                   what, c->id, lba, (unsigned long long)tag);
   }
@@ -418,9 +430,11 @@ void ref_uncorrectable(uint32_t lba) {
 }
 
 void ref_unit_programmed(uint64_t tag, uint32_t lba, uint32_t ppa) {
-  (void)lba;
   (void)ppa;
   uint64_t v = 0;
+  uint64_t order = 0;
+  if (lba < g_lba_count && hmap_get(&g_write_order, tag, &order) && order > g_programmed_order[lba])
+    g_programmed_order[lba] = order;
   hmap_get(&g_copies, tag, &v);
   v = ((v & 0xffffffffULL) + 1) | (1ULL << 32);
   hmap_put(&g_copies, tag, v);
