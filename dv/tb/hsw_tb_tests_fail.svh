@@ -23,6 +23,7 @@
   // Failure tests collect every exception through the handler
   logic [31:0] fail_seen[$];
   bit fail_overflow = 0;
+  localparam int unsigned RetireSettleCycles = 20000;
 
   task automatic fail_bring_up();
     bring_up();
@@ -61,7 +62,23 @@
     logic [27:0] retire_want[$];
     logic [31:0] fc;
     longint unsigned value;
+    int unsigned settle = 0;
+
+    // exception 9 per plane retired after a program failure: {4'b0, planes, die, 2'b0, block}
+    foreach (prog_fail_log[i])
+      if (prog_fail_log[i][21:10] >= 2)
+        retire_want.push_back({4'b0, 4'(1 << prog_fail_log[i][29:28]), prog_fail_log[i][27:22], 2'b0,
+                               prog_fail_log[i][21:10]});
+
+    // A retirement raises its exception only after its bad-block row write, which can end some hundred cycles after
+    // the last host command. We keep popping until every expected one has come or RetireSettleCycles have passed.
     drain_exceptions(fail_seen, fail_overflow);
+    while (count_code(fail_seen, ExcRetired) < retire_want.size() && settle < RetireSettleCycles) begin
+      wait_cycles(100);
+      settle += 100;
+      drain_exceptions(fail_seen, fail_overflow);
+    end
+    if (settle != 0) $display("%s: waited %0d cycles after idle for the plane-retired exceptions", name, settle);
     exc_handler_on = 0;
     foreach (fail_seen[k]) begin
       if (fail_seen[k][31:28] == ExcProgramFail) prog_exc.push_back(fail_seen[k][27:0]);
@@ -91,11 +108,6 @@
       show_info_diff("erase failure", erase_exc, u_flash.erase_fail_ops);
     end
 
-    // exception 9 per plane retired after a program failure: {4'b0, planes, die, 2'b0, block}
-    foreach (prog_fail_log[i])
-      if (prog_fail_log[i][21:10] >= 2)
-        retire_want.push_back({4'b0, 4'(1 << prog_fail_log[i][29:28]), prog_fail_log[i][27:22], 2'b0,
-                               prog_fail_log[i][21:10]});
     if (!same_infos(retire_exc, retire_want)) begin
       tb_error($sformatf("%s: %0d plane-retired exceptions for %0d planes retired, or their plane, die and block differ",
                          name, retire_exc.size(), retire_want.size()));
