@@ -2,9 +2,9 @@
 //
 // We track effective over-provisioning and a weighted victim valid ratio, and recompute the start, stop and urgent
 // watermarks from them (hsw_wm_calc). GC runs from the start on threshold until the stop threshold. Below the start
-// on threshold, and always in urgent mode, host writes need credits from the meter (hsw_wm_meter), which pays for
-// each victim the space it frees. Outside urgent mode a victim that frees almost nothing pauses GC until the host
-// has used a superblock, so GC never grinds on full victims toward a threshold it cannot reach.
+// on threshold, and in urgent mode, host writes need credits from the meter (hsw_wm_meter) while GC has victims.
+// Outside urgent mode a victim that frees almost nothing pauses GC until the host has used a superblock, so GC
+// never grinds on full victims toward a threshold it cannot reach.
 module hsw_wm_ctrl
   import hsw_pkg::*;
 (
@@ -149,7 +149,9 @@ module hsw_wm_ctrl
   assign gc_urgent_o = ready_i && gc_urgent_q;
 
   // Writes are metered while GC runs and has work, so the pool neither drains nor climbs to the stop threshold
-  // in steady state, and always in urgent mode
+  // in steady state. Credits come only from victims, so we stop metering after IdleLimit cycles without one in
+  // urgent mode too. Otherwise a pool with no closed victim waits for the host to close a superblock while the
+  // host waits for credits. The superblock manager's host floor still keeps the reserve and GC's headroom.
   logic [IdleWidth-1:0] idle_q;
   logic gc_idle_long;
   logic meter;
@@ -165,7 +167,7 @@ module hsw_wm_ctrl
   end
 
   assign gc_idle_long = idle_q == IdleWidth'(IdleLimit);
-  assign meter = ready_i && (gc_urgent_q || (gc_run_q && !futile_q && !gc_idle_long));
+  assign meter = ready_i && !gc_idle_long && (gc_urgent_q || (gc_run_q && !futile_q));
   assign wr_allow_o = ready_i && !meter;
 
   // Victims whose relocations have all finished and that wait for the erase barrier and the erase. They are as good
@@ -259,7 +261,7 @@ module hsw_wm_ctrl
   `HSW_ASSERT(CreditOnlyMetered, wr_credit_o |-> !wr_allow_o)
   `HSW_ASSERT(NoCreditBeforeReady, !ready_i |-> !wr_credit_o && !gc_run_o && !gc_urgent_o)
   `HSW_ASSERT(UrgentRunsGc, gc_urgent_o |-> gc_run_o)
-  `HSW_ASSERT(UrgentMeters, gc_urgent_o |-> !wr_allow_o)
+  `HSW_ASSERT(UrgentMeters, gc_urgent_o && !gc_idle_long |-> !wr_allow_o)
   `HSW_ASSERT_KNOWN(CreditKnown, wr_credit_o)
   `HSW_ASSERT_KNOWN(ExcValidKnown, exc_valid_o)
   `HSW_ASSERT_KNOWN(CkptRequestKnown, ckpt_request_o)
