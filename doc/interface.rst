@@ -618,7 +618,8 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
    * - 9
      - plane retired
      - ``{4'b0, planes[3:0], die[5:0], 2'b0, block[11:0]}``, one plane per exception, once its bad-block row is
-       written after a program failure
+       written after a program failure. The row write can finish after the last host command that the failure
+       touched has completed, so the exception may come that late
 
 Program failures
 ----------------
@@ -791,7 +792,7 @@ Closed system-stream superblocks go back to the pool only through a checkpoint. 
 them wait, the watermark controller requests a checkpoint, as a write of CKPT_CTRL.REQUEST would, and requests the
 next one only after that checkpoint has run. This bounds the space the journal takes when CKPT_INTERVAL is 0 or long.
 
-While GC runs and has work, and always in urgent mode, host write credits are metered. A victim with valid count
+While GC runs and has work, in urgent mode as well, host write credits are metered. A victim with valid count
 *c* grants ``S - c`` credits in proportion to its relocations: each landed relocation adds ``S - c`` to an
 accumulator, and a credit is released each time the accumulator holds *c*, which then drops by *c*. A victim with no
 valid units grants *S* at its pick. At each pick a proportional term adds ``e x (S >> KP_SHIFT)`` credits, where
@@ -799,8 +800,9 @@ valid units grants *S* at its pick. At each pick a proportional term adds ``e x 
 free pool, less ``(start_on - 1)``,
 limited to -8 to 7. A negative term takes at most ``floor((S - c) / 2)``, half of what the victim grants. Pad units and system-stream units (journal and
 checkpoint) are taken from the credits as host cost. Footer units are not, since they are under 1/256 of the data. The credits owed may fall to -S, which the next releases
-pay first, and may rise to 2S. Metering stops when GC stops, and when GC has had no victim for 1,024 cycles outside
-urgent mode. Reads, trims and flushes are never throttled.
+pay first, and may rise to 2S. Metering stops when GC stops, and when GC has had no victim for 1,024 cycles, in urgent
+mode too, because the host must be able to fill and close its open superblock before GC has a victim again. The
+superblock manager still refuses the host a new superblock unless the pool holds more than the reserve plus two. Reads, trims and flushes are never throttled.
 
 While metering, every landed relocation of a victim with ``c < S`` brings the next credit closer, so after
 ``(S + 2) x c + 2`` landings without a pick, a charge or a credit the meter has paid at least one credit. The GC

@@ -44,6 +44,9 @@ The checkers enforce the rules of the requirements.
   leaves the superblock's slot layout at the superblock's next erase.
 * Without an injected failure, the lowest free count since format (FREE_COUNT) stays at or above WM_RESERVE at the
   end of every test. With failures, a free count below the reserve must come with a reserve-used exception.
+* A completed flush or FUA write finds every write acknowledged before it programmed, or a newer write of the same
+  LBA programmed (the case of a failed unit whose re-placement was discarded, which ``interface.rst`` lets the flush
+  complete on). The model does not yet accept a newer journaled trim in that place.
 * A write buffer is released only after its unit is programmed, or, for a unit whose program failed, once its LBA has
   been written or trimmed again (the discarded re-placement of ``interface.rst``).
 * No host read waits behind more than one GC program on its die, counted from the read's acceptance at the command
