@@ -120,11 +120,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Features not complete
 
-- Program-failure handling has open faults. After GC program failures the superblock manager's StateChangeLegal
-  assertion fires and an erase destroys the only copy of mapped data (`fail_gc_program`), plane-retired exceptions
-  can go missing while counter 23 counts the plane (`fail_system`, `fail_flush_waits`, and `fail_overwrite_trim` on
-  the builds without the hot/cold split), and when a die loses every plane of its block the host durability
-  watermark stops and the block hangs (`fail_die_block`).
+- Program-failure handling has an open fault. After GC program failures the superblock manager's StateChangeLegal
+  assertion fires and an erase destroys the only copy of mapped data (`fail_gc_program`).
 - Both durability watermarks are held while any program failure is handled, which is safe but slows every flush
   in that time. A footer die-page that fails or loses a plane leaves its footer incomplete (the superblock still
   closes). An erase failure is recorded in the bad-block table only, not in the journal.
@@ -212,12 +209,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Weaknesses
 
-- A checkpoint can release a system superblock a second time after the first release has erased it and it has been
-  reused for data, and that erase destroys mapped data. It was seen in a run of the verification branch's
-  `fail_gc_program` (64 blocks, one failed GC program in 20) on this design, not in a test of `dv/tests.txt`; the
-  cause is not fixed.
-- In the same branch's `fail_die_block` (every 40th host die-page fails on all four planes) one of 28 plane-retired
-  exceptions was missing at the end, while the journal held all 28 retirement records. The cause is not found.
+- A checkpoint could release a system superblock a second time after the first release had erased it and it had
+  been reused for data, and that erase destroyed mapped data (seen in an earlier 64-block run of `fail_gc_program`).
+  A superblock waiting in the release queue now reads as erasing in the table dumps, so a later checkpoint cannot
+  pick it again. That fix was made by reading the design and has not been run against the case that showed it.
 - An erase failure of an anchor block is not handled. The checkpoint engine programs its anchor there anyway, and if
   every page of that block fails it erases the same block again and starts over, so a block that never takes a
   program stalls every later checkpoint (CKPT_STATUS.BUSY stays set). The newest valid anchor is kept meanwhile
@@ -246,12 +241,16 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Synthesis warns that an index can pass the end of four arrays whose size is not a power of two: `pages_i` in
   `hsw_alloc_sb_open`, and `source_valid`, `source_channel` and `source_op` in `hsw_flash_sched`. The out-of-range
   values are not reached in simulation, but no assertion shows it yet.
-- `random_mix` stops when the design is shifted by one cycle in any of three places: the intake taking the host
-  command into a register first (seed 6), the map cache reading every way its lookup-stage op may use (seed 5), or
-  the scheduler channels sending completions from a register (seed 5). Each time 33 host commands wait at the front
-  end for write credits, no command is open in the block, the free pool holds 4 superblocks and GC moves nothing.
-  The cause is not found. The three changes were timing fixes and were taken back, so their paths still miss
-  (`doc/synthesis.rst`).
+- `random_mix` stopped when the design was shifted by one cycle (the intake taking the host command into a
+  register first, the map cache reading every way its lookup-stage op may use, or the scheduler channels sending
+  completions from a register): 33 host commands waited for write credits with 4 free superblocks and no victim.
+  The watermark controller kept metering in urgent mode with no victim left, so the host could not fill and close
+  the superblock that GC needed. Metering now stops in urgent mode too once GC has had no victim for 1,024 cycles.
+  With the design of today none of the three shifts reproduces the stop, so no test in the suite reaches the fixed
+  case, and the controller's unit bench does not cover it either. The three timing fixes stay taken back, so their
+  paths still miss (`doc/synthesis.rst`).
+- The progress properties of the requirements (host credits never starve while GC frees space, every relocation
+  completes or is discarded) are held only by assertions in simulation. There is no SymbiYosys proof of them yet.
 - The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt` (about 470 blocking assignments in bench
   models).
 - Several tests run long (`gc_steady`, the flat-throughput runs and `map_throughput_gc` take minutes each), so
