@@ -120,8 +120,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Features not complete
 
-- Program-failure handling has an open fault. After GC program failures the superblock manager's StateChangeLegal
-  assertion fires and an erase destroys the only copy of mapped data (`fail_gc_program`).
+- Program-failure handling has open faults. After GC program failures the superblock manager's StateChangeLegal
+  assertion fires and an erase destroys the only copy of mapped data (`fail_gc_program`). With failures aimed at
+  die-pages that carry pads, the count of retired planes (counter 23) ends one above the plane failures the dies saw,
+  and in another run one plane-retired exception was missing (`fail_pad`).
 - Both durability watermarks are held while any program failure is handled, which is safe but slows every flush
   in that time. A footer die-page that fails or loses a plane leaves its footer incomplete (the superblock still
   closes). An erase failure is recorded in the bad-block table only, not in the journal.
@@ -179,12 +181,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   rate, and the steady rate at 7% is about a third of the rate early in the drop, so the last windows fall below 70%
   of a mean that the fast start lifts. Pacing the host from the start of the run for the over-provisioning that LBA_COUNT
   leaves might flatten it. That was neither built nor tried.
-- Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level` sees 18,
-  `wear_level_nogap` 18). The test's spread includes the two anchor superblocks, which wear leveling leaves out and
-  only the checkpoint engine erases. Among data superblocks the counts end at 1 to 18 in `wear_level`: the system
-  stream keeps the superblock it took at format, since the test runs no periodic checkpoint and the checkpoints that
-  wear leveling asks for come too seldom at this size, forced victims wait while GC is urgent (29 of 339 victims were
-  forced), and the free pool's power-of-two buckets hand relocated cold data back to low-count superblocks.
+- Static wear leveling does not hold the erase-count spread within WEAR_SPREAD + 2 (`wear_level` sees a spread of
+  16 against 4 over the superblocks in use, `wear_level_nogap` 18). The system stream keeps the superblock it took
+  at format, since the test runs no periodic checkpoint and the checkpoints that wear leveling asks for come too
+  seldom at this size, forced victims wait while GC is urgent, and the free pool's power-of-two buckets hand
+  relocated cold data back to low-count superblocks.
 - After a rough placement (`make sta`), paths miss 2,222 ps in 15 units, worst in the scheduler (-1,729 ps), the
   checkpoint (-1,672 ps), the write allocator (-1,306 ps) and the map (-958 ps, from the intake's map request); the
   list is in `doc/synthesis.rst`. That placement is neither timing driven nor repaired. The fixes for the intake's
