@@ -94,22 +94,22 @@ not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
 |---|---|---|
-| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.43 cycles per command at a 0.55 hit rate, MSHR peak 46, 32 fills outstanding, AXI 0.21 read and 0.18 write beats per cycle | `map_throughput` |
-| the same, with GC running and up to 128 relocations in flight | 11.85 cycles per command at a 0.49 hit rate, relocations in flight peak 123 and mean 61.3: missed | `map_throughput_gc` |
-| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.48 cycles per command over the window at a 0.55 hit rate, and 4.29 (2,869 commands in 12,315 cycles) while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.278, model 2.189, 4.0% above, with the 50,077 LBAs of the capacity rule (3.329 against 3.364 before that rule, at 56,609 LBAs) | `gc_steady` |
-| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.928 of the mean, free pool at 2 or more with the reserve at 1 | `flat_28` |
-| the same at 7% | worst window 0.878 of the mean, free pool at 3 or more | `flat_7` |
-| the same through a drop from 28% to 7% | worst window 0.348 of the mean, free pool at 4 or more: missed | `flat_28_to_7` |
-| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,937 reads, 87 behind one) | `read_latency_gc` |
+| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.35 cycles per command at a 0.55 hit rate, MSHR peak 48, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
+| the same, with GC running and up to 128 relocations in flight | 11.94 cycles per command at a 0.49 hit rate, relocations in flight peak 122 and mean 61.4: missed | `map_throughput_gc` |
+| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.75 cycles per command over the window at a 0.55 hit rate, and 4.63 (2,619 commands in 12,135 cycles) while the map clean swept | `map_throughput_ckpt` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.248, model 2.189, 2.7% above, with the 50,077 LBAs of the capacity rule | `gc_steady` |
+| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.904 of the mean, free pool at 3 or more with the reserve at 1 | `flat_28` |
+| the same at 7% | worst window 0.830 of the mean, free pool at 3 or more | `flat_7` |
+| the same through a drop from 28% to 7% | worst window 0.316 of the mean, free pool at 3 or more: missed | `flat_28_to_7` |
+| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,948 reads, 93 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around the anchor program, GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units, a superblock open across `C`, a check of every header link, a superblock freed in the middle of a chain, and the two journal counterexamples of the protocol model | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_gc_buffers`, `power_anchor_before`, `power_anchor_after`, `power_random_gc`, `power_gc_uncorr`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_cex_unc_journal`, `power_cex_trim_record_flush` |
-| rebuild time (2 channels of 2 dies, 4 pages per block, closed superblocks read from their footers) | 108,420 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 47,287 to 47,675 with 48, and 94,582 with 48 when everything written since format is replayed | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high` |
+| rebuild time (2 channels of 2 dies, closed superblocks read from their footers) | 108,291 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 47,471 to 47,639 with 48, 98,098 with 48 when everything written since format is replayed, and 27,359 to 30,359 with 16 superblocks of 8 pages | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high`, `power_format_cut` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,221,714 cells including 1,013 RAM macros (238,339 registers), estimated by synthesis to meet 2,222 ps with 67 ps to spare | `make synth` |
 | the same, timed | worst setup slack +252.6 ps with fanout buffers and no wires; -1,729.2 ps after a rough placement, with 15 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
 
-The write-amplification figure of `flat_7` was taken by the watermark work on its own branch. In `gc_steady` both
+The simulation figures above come from one run of `make test` on the design as it stands. In `gc_steady` both
 sides count footers, journal units, checkpoints and anchors, and the model holds the system stream's two superblocks
 out of the pool as the durability chapter does (`doc/verification.rst` lists what the model writes).
 
