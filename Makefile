@@ -96,6 +96,17 @@ model:
 	@exit 1
 endif
 
+# Formal proofs of the progress properties, outside CI. formal/prove.py runs every task of formal/proofs.txt and
+# fails on any result but PASS, so a failed, undecided or timed-out proof fails the target.
+SBY ?= sby
+FORMAL_TIMEOUT ?= 600
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) formal/prove.py --sby $(SBY) --timeout $(FORMAL_TIMEOUT) --out $(abspath $(BUILD)/formal) $(PROOFS) \
+	  2>&1 | tee $(BUILD)/formal/summary.txt
+
 # Synthesis of the full-size design at the slow corner with the RAM macros; outside CI
 FLOW_HOME ?= /opt/orfs/flow
 include syn/asap7.mk

@@ -1,0 +1,184 @@
+// Proof harness for the watermark controller and its credit meter
+//
+// The watermark calculator is cut out by the proof script, so its published watermarks are free and the
+// properties hold for any values it could publish. Every other input of the controller is free apart from the
+// assumptions below, and we count at the controller's ports only. The idle proof closes by induction with one lemma
+// that ties our idle count to the controller's, and the lemma is proved like the properties.
+module hsw_meter_proof
+  import hsw_pkg::*;
+(
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       ready_i,
+    input logic [ FreeCountWidth-1:0] free_count_i,
+    input logic [ValidTotalWidth-1:0] valid_total_i,
+    input logic                       pick_valid_i,
+    input victim_t                    pick_i,
+    input logic                       reloc_landed_i,
+    input logic                       victim_done_i,
+    input logic                       sb_freed_i,
+    input logic                       gc_busy_i,
+    input logic [   StatIncWidth-1:0] sys_units_i,
+    input logic                       sys_close_i,
+    input logic                       sys_release_i,
+    input logic                       ckpt_busy_i
+);
+
+  // Small geometry: at most two dies of at most four pages, so S is at most 112
+  localparam int unsigned MaxDies = 2;
+  localparam int unsigned MaxPages = 4;
+  localparam int unsigned GcIdleLimit = 1024;
+  localparam int unsigned IdleWidth = 11;
+  localparam int unsigned WideWidth = 16;
+
+  typedef logic [WideWidth-1:0] wide_t;
+
+  // Geometry and policy registers are written before the block is enabled and then left alone. These registers
+  // have no reset and keep the value they start with, so the proof covers every value the assumptions allow.
+  cfg_t cfg;
+  wm_cfg_t wm_cfg;
+
+  always_ff @(posedge clk_i) begin
+    cfg    <= cfg;
+    wm_cfg <= wm_cfg;
+  end
+
+  // Design under proof
+  logic gc_run;
+  logic gc_urgent;
+  logic wr_allow;
+  logic wr_credit;
+  logic ckpt_request;
+  wm_status_t status;
+  logic exc_valid;
+  exc_t exc;
+
+  hsw_wm_ctrl u_wm (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg),
+      .wm_cfg_i      (wm_cfg),
+      .ready_i       (ready_i),
+      .free_count_i  (free_count_i),
+      .valid_total_i (valid_total_i),
+      .pick_valid_i  (pick_valid_i),
+      .pick_i        (pick_i),
+      .reloc_landed_i(reloc_landed_i),
+      .victim_done_i (victim_done_i),
+      .sb_freed_i    (sb_freed_i),
+      .gc_busy_i     (gc_busy_i),
+      .sys_units_i   (sys_units_i),
+      .sys_close_i   (sys_close_i),
+      .sys_release_i (sys_release_i),
+      .ckpt_busy_i   (ckpt_busy_i),
+      .ckpt_request_o(ckpt_request),
+      .gc_run_o      (gc_run),
+      .gc_urgent_o   (gc_urgent),
+      .wr_allow_o    (wr_allow),
+      .wr_credit_o   (wr_credit),
+      .status_o      (status),
+      .exc_valid_o   (exc_valid),
+      .exc_o         (exc)
+  );
+
+  // Superblock data units, from the geometry as the interface defines them. With at most 8 die-pages the footer
+  // takes exactly one.
+  wide_t die_pages;
+  wide_t sb_units;
+
+  assign die_pages = (cfg.dies_per_channel == 4'd2) ? wide_t'(cfg.pages_per_block) << 1 :
+      wide_t'(cfg.pages_per_block);
+  assign sb_units = (die_pages - wide_t'(1)) << 4;
+
+  // Environment
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+
+    assume (cfg.channels == 4'd1);
+    assume (cfg.dies_per_channel >= 4'd1 && cfg.dies_per_channel <= 4'(MaxDies));
+    assume (cfg.pages_per_block >= (PageWidth + 1)'(2) && cfg.pages_per_block <= (PageWidth + 1)'(MaxPages));
+
+`ifdef SMALLEST_SB
+    // One die of two pages, so S is 16 and the landing bound of a victim with c = 1 or 2 (20 or 38 landings) is
+    // within reach of a bounded proof
+    assume (cfg.dies_per_channel == 4'd1 && cfg.pages_per_block == (PageWidth + 1)'(2));
+`endif
+
+    // A victim never holds more valid units than a superblock has
+    if (pick_valid_i) assume (wide_t'(pick_i.count) <= sb_units);
+  end
+
+  // Landings since the meter last paid, while writes are metered and the last victim frees space. We count them
+  // in rounds of S + 2, so the bound (S + 2) x c + 2 needs no multiplier.
+  sb_count_t victim_count_q;
+  logic victim_seen_q;
+  logic starve_window;
+  wide_t round_q;
+  wide_t rounds_q;
+
+  assign starve_window = ready_i && !wr_allow && victim_seen_q && (victim_count_q != '0) &&
+      (wide_t'(victim_count_q) < sb_units);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_count_q <= '0;
+      victim_seen_q  <= 1'b0;
+      round_q        <= '0;
+      rounds_q       <= '0;
+    end else begin
+      if (pick_valid_i) begin
+        victim_count_q <= pick_i.count;
+        victim_seen_q  <= 1'b1;
+      end
+      if (!starve_window || wr_credit || pick_valid_i || (sys_units_i != '0)) begin
+        round_q  <= '0;
+        rounds_q <= '0;
+      end else if (reloc_landed_i) begin
+        if (round_q == sb_units + wide_t'(1)) begin
+          round_q  <= '0;
+          rounds_q <= rounds_q + 1'b1;
+        end else begin
+          round_q <= round_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Cycles in a row without a victim while GC is idle
+  logic [IdleWidth-1:0] gc_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gc_idle_q <= '0;
+    end else if (!ready_i || gc_busy_i || pick_valid_i) begin
+      gc_idle_q <= '0;
+    end else if (gc_idle_q != IdleWidth'(GcIdleLimit)) begin
+      gc_idle_q <= gc_idle_q + 1'b1;
+    end
+  end
+
+  // Properties
+  always_ff @(posedge clk_i) begin
+    if (!first_q && rst_ni) begin
+      // Progress: the meter pays within (S + 2) x c + 2 landings of a victim that frees space
+      MeterPaysWithinLandings : assert (rounds_q < wide_t'(victim_count_q) ||
+                                        (rounds_q == wide_t'(victim_count_q) && round_q <= wide_t'(2)));
+
+      // Progress: metering ends once GC has had no victim for 1,024 cycles
+      MeteringEndsWhenGcIdle : assert (!(ready_i && gc_idle_q == IdleWidth'(GcIdleLimit)) || wr_allow);
+
+      // Only a ready block meters, pays or runs GC
+      NothingBeforeReady : assert (ready_i || (!wr_credit && !gc_run && !gc_urgent));
+
+`ifdef IDLE_LEMMA
+      // Lemma for induction: our idle count is the controller's own
+      LemmaIdle : assert (u_wm.idle_q == gc_idle_q);
+`endif
+    end
+  end
+
+endmodule
