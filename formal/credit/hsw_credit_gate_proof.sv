@@ -1,9 +1,4 @@
-// Proof harness for the intake's write credit gate
-//
-// The controller's allow level and credit pulses are free inputs here, so the gate is proved for any metering. We
-// count credits and writes at the ports as the front end sees them. The lemmas at the end tie those counts to the
-// gate's own counters so that induction closes. They are proved like the properties, and a change of the gate's
-// registers makes them fail rather than pass.
+// Proof harness for the intake's write credit gate, for any allow level and credit pulses from the controller
 module hsw_credit_gate_proof
   import hsw_pkg::*;
 (
@@ -120,7 +115,8 @@ module hsw_credit_gate_proof
       OutstandingWithinLimit : assert (outstanding <= count_t'(WriteCreditLimit));
       NoCreditWithoutMeter : assert (!metered_take || surplus_q != '0);
 
-      // Lemmas
+      // Lemmas for induction. They tie our port counts to the gate's own counters and are proved like the
+      // properties, so a change of those registers fails the proof rather than passing it.
       LemmaRange : assert (outstanding_q <= count_t'(WriteCreditLimit) &&
                            count_t'(u_credit.bank_q) <= count_t'(WriteCreditLimit));
       LemmaOutstanding : assert (count_t'(u_credit.outstanding_q) == outstanding);

@@ -1,9 +1,4 @@
-// Proof harness for the watermark controller and its credit meter
-//
-// The watermark calculator is cut out by the proof script, so its published watermarks are free and the
-// properties hold for any values it could publish. Every other input of the controller is free apart from the
-// assumptions below, and we count at the controller's ports only. The idle proof closes by induction with one lemma
-// that ties our idle count to the controller's, and the lemma is proved like the properties.
+// Proof harness for the watermark controller and its credit meter, counting at the controller's ports
 module hsw_meter_proof
   import hsw_pkg::*;
 (
@@ -29,7 +24,8 @@ module hsw_meter_proof
   localparam int unsigned MaxPages = 4;
   localparam int unsigned GcIdleLimit = 1024;
   localparam int unsigned IdleWidth = 11;
-  localparam int unsigned WideWidth = 16;
+  localparam int unsigned WideWidth = 24;
+  localparam int unsigned PickLatency = 4;
 
   typedef logic [WideWidth-1:0] wide_t;
 
@@ -43,7 +39,8 @@ module hsw_meter_proof
     wm_cfg <= wm_cfg;
   end
 
-  // Design under proof
+  // Design under proof. The proof script cuts out the watermark calculator, so the properties hold for any
+  // watermarks it could publish.
   logic gc_run;
   logic gc_urgent;
   logic wr_allow;
@@ -93,7 +90,17 @@ module hsw_meter_proof
   // Environment
   logic first_q = 1'b1;
 
+  logic [2:0] since_reset_q;
+
   always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != '1) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
 
   always_comb begin
     if (first_q) assume (!rst_ni);
@@ -108,6 +115,10 @@ module hsw_meter_proof
     assume (cfg.dies_per_channel == 4'd1 && cfg.pages_per_block == (PageWidth + 1)'(2));
 `endif
 
+    // The block is ready only once a format or rebuild has finished, thousands of cycles after reset, while the
+    // controller takes four cycles to derive S from the geometry
+    if (since_reset_q != '1) assume (!ready_i);
+
     // A victim never holds more valid units than a superblock has
     if (pick_valid_i) assume (wide_t'(pick_i.count) <= sb_units);
   end
@@ -119,6 +130,24 @@ module hsw_meter_proof
   logic starve_window;
   wide_t round_q;
   wide_t rounds_q;
+  logic [PickLatency-1:0] pick_history_q;
+  logic pick_recent;
+
+  // The pick's proportional term reaches the meter's balance some cycles after the pick, and counts as part of it.
+  // PICK_ONLY counts from the pick itself, as the interface words the bound.
+`ifdef PICK_ONLY
+  assign pick_recent = pick_valid_i;
+`else
+  assign pick_recent = pick_valid_i || (pick_history_q != '0);
+`endif
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_history_q <= '0;
+    end else begin
+      pick_history_q <= {pick_history_q[PickLatency-2:0], pick_valid_i};
+    end
+  end
 
   assign starve_window = ready_i && !wr_allow && victim_seen_q && (victim_count_q != '0) &&
       (wide_t'(victim_count_q) < sb_units);
@@ -130,11 +159,13 @@ module hsw_meter_proof
       round_q        <= '0;
       rounds_q       <= '0;
     end else begin
-      if (pick_valid_i) begin
+      if (!ready_i) begin
+        victim_seen_q <= 1'b0;
+      end else if (pick_valid_i) begin
         victim_count_q <= pick_i.count;
         victim_seen_q  <= 1'b1;
       end
-      if (!starve_window || wr_credit || pick_valid_i || (sys_units_i != '0)) begin
+      if (!starve_window || wr_credit || pick_recent || (sys_units_i != '0)) begin
         round_q  <= '0;
         rounds_q <= '0;
       end else if (reloc_landed_i) begin
@@ -174,8 +205,12 @@ module hsw_meter_proof
       // Only a ready block meters, pays or runs GC
       NothingBeforeReady : assert (ready_i || (!wr_credit && !gc_run && !gc_urgent));
 
+      // Reach: writes metered for a victim that frees space, and landings in that window without a credit
+      CoverMetered : cover (starve_window && reloc_landed_i);
+      CoverLandings : cover (round_q == wide_t'(3));
+
 `ifdef IDLE_LEMMA
-      // Lemma for induction: our idle count is the controller's own
+      // Lemma for induction, proved like the properties
       LemmaIdle : assert (u_wm.idle_q == gc_idle_q);
 `endif
     end

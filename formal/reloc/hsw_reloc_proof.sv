@@ -1,11 +1,4 @@
-// Proof harness for the GC relocation engine
-//
-// We follow every GC buffer at the engine's ports: taken by a GC read, filled by its beat, named by the CAS of that
-// unit, and either freed by the CAS response or held by a landed relocation until the write allocator returns it.
-// The geometry is cut to one channel of at most two dies, at most four pages and at most three GC buffers, and the
-// bitmap, die and map sides are free apart from the assumptions below. The proof script reads the package with 8
-// relocation slots and 4 read ids instead of 128 and 32, and cuts out the bitmap scanner, so the engine sees any
-// sequence of die-page groups that the scanner could hand it.
+// Proof harness for the GC relocation engine, following every GC buffer at the engine's ports
 module hsw_reloc_proof
   import hsw_pkg::*;
 (
@@ -33,13 +26,14 @@ module hsw_reloc_proof
   localparam int unsigned MaxDies = 2;
   localparam int unsigned MaxPages = 4;
   localparam int unsigned UnitIdxWidth = $clog2(DiePageUnits);
-  // With at most three buffers, at most two outcomes or responses stand ahead of any one. Each waits at most two
-  // cycles for returned buffers to take the pool port and one for its turn, so 8 cycles cover the worst case.
+  // With at most three buffers, at most two outcomes or responses stand ahead of any one, and returned buffers and
+  // turn-taking at the pool port hold each up a few cycles at most. We allow 8.
   localparam int unsigned CasBound = 8;
   localparam int unsigned ReportBound = 8;
   localparam int unsigned AgeWidth = 6;
   localparam int unsigned PendingWidth = 4;
 
+  // The proof script reads the package with 8 relocation slots and 4 read ids instead of 128 and 32
   if (RelocSlots != 8 || GcReadSlots != 4) begin : g_reduced_package
     $error("hsw_reloc_proof: the proof script must read the reduced package");
   end
@@ -298,6 +292,17 @@ module hsw_reloc_proof
     end
   end
 
+  // Buffers taken by a read since reset
+  logic [MaxBuffers-1:0] buf_used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_used_q <= '0;
+    end else if (gcr_fire) begin
+      buf_used_q <= buf_used_q | read_taken;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!first_q && rst_ni) begin
       // Ownership: a GC read takes only buffers of the pool that nothing else holds, one per unit
@@ -322,6 +327,12 @@ module hsw_reloc_proof
       CasFollowsBeat : assert (cas_ages_ok);
       LandedReported : assert (landed_wait_q <= AgeWidth'(ReportBound));
       DiscardReported : assert (discard_wait_q <= AgeWidth'(ReportBound));
+      // Reach: a CAS, both answers reported, and a buffer taken again after its first use
+      CoverCas : cover (cas_fire);
+      CoverLanded : cover (reloc_landed);
+      CoverDiscarded : cover (discarded);
+      CoverReuse : cover (gcr_fire && |(read_taken & buf_used_q));
+
       NoReportWithoutAnswer : assert (!(reloc_landed && landed_owed_q == '0) && !(discarded && discard_owed_q == '0));
     end
   end

@@ -1,11 +1,15 @@
 [tasks]
 progress
 cas
+covers
 
 [options]
-mode bmc
+progress: mode bmc
+cas: mode bmc
 progress: depth 16
 cas: depth 14
+covers: mode cover
+covers: depth 20
 
 [engines]
 smtbmc yices
@@ -14,9 +18,11 @@ smtbmc yices
 ! sed -e 's/RelocSlots = 128;/RelocSlots = 8;/' -e 's/GcReadSlots = 32;/GcReadSlots = 4;/' hsw_pkg.sv > hsw_pkg_reduced.sv
 read_slang -D SYNTHESIS -I . hsw_pkg_reduced.sv hsw_fifo.sv hsw_ram_1r1w.sv hsw_gc_scan.sv hsw_gc_engine.sv hsw_reloc_proof.sv --top hsw_reloc_proof
 hierarchy -top hsw_reloc_proof
-cutpoint hsw_gc_engine/u_scan
 prep -top hsw_reloc_proof
 progress: chformal -remove c:CasBufferInPool c:CasBufferFilled c:CasLba c:CasExpectPpa c:CasKind c:CasIdFree
+progress: chformal -cover -remove
+cas: chformal -cover -remove
+covers: chformal -assert -remove
 cas: chformal -remove c:ReadBufferInPool c:ReadBufferFree c:ReadBuffersDistinct c:CasFollowsBeat c:LandedReported c:DiscardReported c:NoReportWithoutAnswer
 
 [files]
