@@ -4,3 +4,7 @@ dv/tb/hsw_tb_dram.sv
 dv/tb/hsw_tb_flash.sv
 dv/tb/hsw_tb_host.sv
 dv/tb/hsw_tb_top.sv
+formal/hsw_credit_gate_sva.sv
+formal/hsw_meter_sva.sv
+formal/hsw_reloc_sva.sv
+formal/hsw_progress_bind.sv
