@@ -304,12 +304,125 @@ ranges. The map-protocol models are described in
 ``power_cex_trim_record_flush``. The rest (``map_cex_replace_*`` and the other power-cut cases) wait for
 retirement.
 
+Formal proofs
+-------------
+
+The two progress properties of the requirements are checked in SymbiYosys on small harnesses under ``formal/``, one
+around the units whose ports carry each property, partly by unbounded proofs and partly by bounded ones. A harness
+instantiates the unit as it is, leaves every other port free apart from the assumptions listed below, and counts
+events at the unit's ports only, so the properties do not depend on how the unit is split inside. ``make formal``
+runs every task of ``formal/proofs.txt`` through ``formal/prove.py`` and fails on any result other than a pass, so a
+failed, undecided or timed-out proof fails the target. It is not part of CI. The same properties, with each proof's
+assumptions turned into assertions, are bound into every design that holds the units
+(``formal/hsw_progress_bind.sv``, listed in ``dv/tb/hsw_tb.f``), so every top-level test also checks them in the
+simulator and shows whether the rest of the design keeps the assumptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - units
+     - properties
+     - engine and depth
+   * - ``credit_gate``
+     - ``hsw_intake_credit``
+     - a credit that is due reaches the front end in the next cycle; never more than 56 credits outstanding; no
+       credit passed on while metered that the meter did not pay
+     - k-induction, depth 4 (unbounded)
+   * - ``meter_idle``
+     - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
+     - metering ends once GC has had no victim for 1,024 cycles; nothing is metered, paid or run before ready
+     - k-induction, depth 4 (unbounded)
+   * - ``meter_landings``
+     - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
+     - while metered, the meter pays within ``(S + 2) x c + 2`` landings of a victim with ``0 < c < S``, unless a
+       pick or a charge comes first
+     - bounded, depth 48
+   * - ``relocation_progress``
+     - ``hsw_gc_engine``
+     - a GC read takes only free pool buffers, one per unit; a filled buffer gets its CAS within 8 cycles in which
+       the map port is ready; every answered CAS is reported landed or discarded within 8 cycles; no report
+       without an answer
+     - bounded, depth 16
+   * - ``relocation_cas``
+     - ``hsw_gc_engine``
+     - each CAS names a filled buffer with its unit's LBA, address and kind, and a relocation id not in use
+     - bounded, depth 14
+
+Host credits never starve while GC frees space, as the three credit proofs put together: the meter pays a credit
+within ``(S + 2) x c + 2`` landings (within the depth of its bounded proof), the gate passes a due credit to the
+front end in the next cycle unless 56 are already outstanding, and metering ends when GC has no victim to pace it.
+Every relocation completes or is discarded, as the chain of the relocation proofs from the read's beat to the CAS,
+its answer and the report, within their depths.
+
+Two more tasks (``meter_covers``, ``relocation_covers``) show that the bounded proofs reach what they are meant to
+check, because a bounded proof whose assumptions never let the unit work passes without checking anything. They
+find a metered window with three landings and no credit 6 cycles after reset, and the first CAS 12 cycles after
+reset, a landed and a discarded report and the reuse of a buffer 15 cycles after reset.
+
+The properties of ``credit_gate`` and ``meter_idle`` need lemmas for induction, because our port counts must be tied
+to the unit's own registers. The lemmas name ``outstanding_q``, ``front_q`` and ``bank_q`` of ``hsw_intake_credit``
+and ``idle_q`` of ``hsw_wm_ctrl``. They are proved like the properties, so a change of those registers makes the
+proof fail rather than pass. Without them ``abc pdr`` did not close the gate's proof in five minutes, nor the idle
+proof in the two minutes it ran.
+
+Geometry and assumptions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every harness starts in reset and may take a reset again at any cycle. It holds the geometry and policy registers
+constant, since firmware writes them before the block is enabled, and their values are free within the limits
+below.
+
+* ``credit_gate``: the controller allows writes and pays credits only while the block is ready, pays only while it
+  meters, and only a write that took a credit completes as one.
+* ``meter_idle`` and ``meter_landings``: one channel of one or two dies, two to four pages per block (*S* from 16 to
+  112), and a picked victim holds at most *S* valid units. The block is not ready in the first 7 cycles after reset,
+  because it becomes ready only when a format or rebuild has finished, and the controller needs 4 cycles to derive
+  *S* from the geometry. The watermark calculator is cut out, so its published watermarks are free and the proofs
+  hold for any values it could publish. ``meter_landings`` fixes one die of two pages (*S* = 16), so that the bound
+  for *c* of 1 or 2 (20 or 38 landings) lies within the depth. Only a victim picked while the block is ready counts,
+  and the count restarts 4 cycles after each pick, when the pick's proportional term has reached the meter.
+* ``relocation_progress`` and ``relocation_cas``: one channel of one or two dies, two to four pages per block, one
+  to three GC buffers counted from handle 0. The package is read with 8 relocation slots and 4 read ids instead of
+  128 and 32. The bitmap port answers each request once, in order, the dies return one beat per unit of each read
+  with the last one marked, the map answers each CAS once, and the write allocator returns only buffers of landed
+  relocations, each once.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The meter's landing bound and the relocation properties are bounded proofs only. ``meter_landings`` covers
+  victims with *c* of 1 or 2 at *S* = 16 within 48 cycles of reset. An unbounded proof needs an invariant that ties
+  the port count to the product of the victim count and the meter's balance. ``abc pdr`` found none in the minutes
+  it ran, and we wrote no such lemma for induction.
+* The relocation proofs end just after the first reports and the first reuse of a buffer, and a report that never
+  comes shows only 8 cycles after its answer, which is past the depth. A copy of the engine that never reports a
+  landed relocation passed ``relocation_progress``, while a copy whose CAS carries a wrong LBA failed
+  ``relocation_cas`` at cycle 12. A run of ``relocation_progress`` to depth 18 had not finished cycle 16 after four
+  minutes on the loaded machine. The handle base and the 128 relocation slots and 32 read ids are not in the proof.
+* The victim-done report and the erase barrier are not proved. Neither is the time from a victim's pick to its
+  first read, which depends on the bitmap port.
+* A copy of the meter that releases no credit in a cycle with a landing failed ``meter_landings`` at cycle 35, and a
+  copy of the controller with an idle limit of 1,025 failed ``meter_idle``. These copies are not kept.
+
+Assertions in the simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hsw_credit_gate_sva``, ``hsw_meter_sva`` and ``hsw_reloc_sva`` count the same port events as the harnesses, at the
+full size of the block. In simulation the relocation checker takes the interface's bound of 2\ :sup:`20` cycles for
+each step, because with 128 relocations in flight a CAS can wait hundreds of cycles for the map port. With the
+checkers bound, ``smoke``, ``random_mix``, ``gc_steady`` and ``power_format_cut`` passed with none of them firing.
+``gc_steady`` ran past the runner's limit of 2,400 s on the loaded machine, so it was run again by the simulator's
+own command line without the limit.
+A copy of the credit checker that counted one credit too many fired ``OutstandingWithinLimit`` in ``smoke``, which
+shows the binding reaches the unit inside the top level.
+
 Not covered yet
 ---------------
 
 * Reads after a rebuild that hit a GC buffer are left out of the comparison with the map table, because no PPA is
   seen for them.
-* Line and branch coverage, SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
+* Line and branch coverage and gate-level simulation, which are not in the flow yet.
 * Reads answered BUFFER_HIT are left out of the end-of-test uniqueness check, because no PPA is seen for them.
 * After a cut the reference model judges every LBA on its own. It does not check that a trim comes back whole or
   not at all, nor that the versions that come back are those of a prefix of the command stream.

@@ -64,6 +64,7 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 | `include/` | the C register header |
 | `doc/` | `interface.rst` (ports, registers, behaviour at the ports), `durability.rst` (on-flash formats, journal, checkpoints, rebuild), `architecture.rst`, `design_review.rst`, `protocol_models.rst`, `verification.rst`, `synthesis.rst` |
 | `dv/` | top-level testbench (`tb/`), C reference model (`cmodel/`), unit benches (`unit/`), protocol models (`model/`), mutants (`mutants/`), test runner |
+| `formal/` | SymbiYosys harnesses of the progress properties with their task list and runner, and the same properties as assertions bound into the testbench |
 | `lint/` | Verilator waivers for the design and for the benches, each with its reason, and the bench lint script |
 | `syn/` | timing constraints, the ASAP7 library settings, the timing script and the per-unit cell count |
 | `tools/` | the team tool settings and their notes (see `tools/README.rst`) |
@@ -78,6 +79,7 @@ The test command is `make test`. CI runs `make lint elab test mutants` through `
 | `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator on fixed seeds, the reduced builds included; ends with `N passed, N failed` |
 | `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
+| `make formal` | the SymbiYosys proofs of the progress properties listed in `formal/proofs.txt` (outside CI; `doc/verification.rst`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and the equivalence proofs |
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
@@ -133,7 +135,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   flat-throughput and write-amplification runs were not repeated.
 - The credit meter charges pads and journal and checkpoint units to the host, but not footer units (under 1/256 of
   the data).
-- The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
+- The `coverage` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
 - `hsw_gc_engine`, `hsw_sb_manager`, `hsw_write_alloc` and `hsw_victim_select` are past the guide of about 600
   lines of logic (682 to 823 lines that are neither blank nor comments), and `hsw_rebuild` is at 619. Every other
@@ -250,8 +252,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   With the design of today none of the three shifts reproduces the stop, so no test in the suite reaches the fixed
   case, and the controller's unit bench does not cover it either. The three timing fixes stay taken back, so their
   paths still miss (`doc/synthesis.rst`).
-- The progress properties of the requirements (host credits never starve while GC frees space, every relocation
-  completes or is discarded) are held only by assertions in simulation. There is no SymbiYosys proof of them yet.
+- Of the progress properties, only the credit gate and the end of metering when GC is idle are proved unbounded, by
+  induction with lemmas on the units' own counters. The meter's bound on landings between credits is a bounded proof
+  of 48 cycles at the smallest superblock, and the relocation proofs reach 16 and 14 cycles from reset with a reduced
+  package (8 relocation slots, 4 read ids). They reach the first reports and the first reuse of a buffer, but a
+  landed relocation that is never reported passes them (`make formal`, `doc/verification.rst`). The same properties
+  run as assertions in every top-level test.
 - The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt` (about 470 blocking assignments in bench
   models).
 - Several tests run long (`gc_steady`, the flat-throughput runs and `map_throughput_gc` take minutes each), so
