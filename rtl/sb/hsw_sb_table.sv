@@ -91,13 +91,29 @@ module hsw_sb_table
   assign release_q_in    = (load_take && load_erase) ? load_i.sb : release_sb_i;
 
   // Superblocks queued for erase that the manager has not yet marked erasing. A dump reads them as erasing, or a
-  // checkpoint that dumps the table meanwhile would release one a second time after it has been reused.
+  // checkpoint that dumps the table meanwhile would release one a second time after it has been reused. A slot is
+  // freed one cycle after the manager's erasing write, because a dump read in the cycle of that write still returns
+  // the old state from the RAM.
   localparam int unsigned PendSlots = 8;
 
   logic   [PendSlots-1:0] pend_valid_q;
   sb_id_t [PendSlots-1:0] pend_sb_q;
   logic   [$clog2(PendSlots)-1:0] pend_slot;
   logic   [PendSlots-1:0] pend_done;
+  logic                   erasing_wr_q;
+  sb_id_t                 erasing_sb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erasing_wr_q <= 1'b0;
+    end else begin
+      erasing_wr_q <= state_wr_i && (state_i == SbErasing);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_wr_i) erasing_sb_q <= state_sb_i;
+  end
 
   always_comb begin
     pend_room = 1'b0;
@@ -109,7 +125,7 @@ module hsw_sb_table
       end
     end
     for (int k = 0; k < PendSlots; k++) begin
-      pend_done[k] = state_wr_i && state_i == SbErasing && pend_sb_q[k] == state_sb_i;
+      pend_done[k] = erasing_wr_q && (pend_sb_q[k] == erasing_sb_q);
     end
   end
 
