@@ -115,9 +115,13 @@ module hsw_alloc_sb_open
     row_planes = row_planes + RowPlaneWidth'(channel_sum_q[c]);
   end
 
-  // Units of one page row, then rows times pages one bit per cycle
-  sb_units_t row_units;
-  assign row_units = sb_units_t'({row_planes_q, 2'b00});
+  // Units of one page row, then rows times pages one bit per cycle. The page count is widened to every value the
+  // step counter can hold, so the bit select never leaves the vector.
+  sb_units_t                            row_units;
+  logic      [(1 << StepWidth)-1:0] pages_bits;
+
+  assign row_units  = sb_units_t'({row_planes_q, 2'b00});
+  assign pages_bits = (1 << StepWidth)'(pages_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,7 +178,7 @@ module hsw_alloc_sb_open
       row_planes_q <= row_planes;
       total_q      <= '0;
     end
-    if ((state_q == OpenMultiply) && pages_i[step_q]) total_q <= total_q + (row_units << step_q);
+    if ((state_q == OpenMultiply) && pages_bits[step_q]) total_q <= total_q + (row_units << step_q);
     if (state_q == OpenFooter)
       footer_q <= (total_q + sb_units_t'((1 << FooterShift) - 1)) >> FooterShift;
     if (state_q == OpenCapacity) capacity_q <= total_q - footer_q;
@@ -194,6 +198,7 @@ module hsw_alloc_sb_open
   // Checks
   `HSW_ASSERT(GrantExpected, sb_grant_valid_i |-> state_q == OpenGrant)
   `HSW_ASSERT(CapacityNonZero, install_valid_o |-> capacity_q != '0)
+  `HSW_ASSERT(StepInPages, state_q == OpenMultiply |-> step_q <= StepWidth'(PageWidth))
   // The request rule above: a refused request is withdrawn, and only a wanting stream asks
   `HSW_ASSERT(SbReqWithdrawn, sb_req_valid_o && !sb_req_ready_i |=> !sb_req_valid_o)
   `HSW_ASSERT(SbReqWanted, sb_req_valid_o |-> want_i[stream_q])
