@@ -54,6 +54,14 @@
       if (!want_n.exists(v)) $display("%s: info 0x%h seen %0d times, never expected", what, v, got_n[v]);
   endfunction
 
+  // Plane failures outside the anchor superblocks, each of which retires its plane
+  function automatic int unsigned fail_retire_count();
+    int unsigned n = 0;
+    foreach (prog_fail_log[i])
+      if (prog_fail_log[i][21:10] >= 2) n++;
+    return n;
+  endfunction
+
   // Exceptions and statistics of the failures against the flash model's own record, and re-placements answered
   task automatic fail_check(input string name, input bit need_replace = 1);
     logic [27:0] prog_exc[$];
@@ -64,20 +72,23 @@
     longint unsigned value;
     int unsigned settle = 0;
 
+    // A retirement raises its exception only after its bad-block row write, which can end some hundred cycles after
+    // the last host command. Pads of the erase barrier and the checkpoint can also program, and fail, after the host
+    // is idle. We keep popping until every failure the dies have seen so far has its exceptions, or
+    // RetireSettleCycles have passed, and take the expected list from the dies' record at that point.
+    drain_exceptions(fail_seen, fail_overflow);
+    while ((count_code(fail_seen, ExcRetired) < fail_retire_count() ||
+            count_code(fail_seen, ExcProgramFail) < u_flash.prog_fail_ops.size()) && settle < RetireSettleCycles) begin
+      wait_cycles(100);
+      settle += 100;
+      drain_exceptions(fail_seen, fail_overflow);
+    end
+
     // exception 9 per plane retired after a program failure: {4'b0, planes, die, 2'b0, block}
     foreach (prog_fail_log[i])
       if (prog_fail_log[i][21:10] >= 2)
         retire_want.push_back({4'b0, 4'(1 << prog_fail_log[i][29:28]), prog_fail_log[i][27:22], 2'b0,
                                prog_fail_log[i][21:10]});
-
-    // A retirement raises its exception only after its bad-block row write, which can end some hundred cycles after
-    // the last host command. We keep popping until every expected one has come or RetireSettleCycles have passed.
-    drain_exceptions(fail_seen, fail_overflow);
-    while (count_code(fail_seen, ExcRetired) < retire_want.size() && settle < RetireSettleCycles) begin
-      wait_cycles(100);
-      settle += 100;
-      drain_exceptions(fail_seen, fail_overflow);
-    end
     if (settle != 0) $display("%s: waited %0d cycles after idle for the plane-retired exceptions", name, settle);
     exc_handler_on = 0;
     foreach (fail_seen[k]) begin
