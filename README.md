@@ -120,10 +120,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Features not complete
 
-- Program-failure handling has open faults. After GC program failures the superblock manager's StateChangeLegal
-  assertion fires and an erase destroys the only copy of mapped data (`fail_gc_program`). With failures aimed at
-  die-pages that carry pads, the count of retired planes (counter 23) ends one above the plane failures the dies saw,
-  and in another run one plane-retired exception was missing (`fail_pad`).
 - Both durability watermarks are held while any program failure is handled, which is safe but slows every flush
   in that time. A footer die-page that fails or loses a plane leaves its footer incomplete (the superblock still
   closes). An erase failure is recorded in the bad-block table only, not in the journal.
@@ -210,10 +206,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Weaknesses
 
-- A checkpoint could release a system superblock a second time after the first release had erased it and it had
-  been reused for data, and that erase destroyed mapped data (seen in an earlier 64-block run of `fail_gc_program`).
-  A superblock waiting in the release queue now reads as erasing in the table dumps, so a later checkpoint cannot
-  pick it again. That fix was made by reading the design and has not been run against the case that showed it.
 - An erase failure of an anchor block is not handled. The checkpoint engine programs its anchor there anyway, and if
   every page of that block fails it erases the same block again and starts over, so a block that never takes a
   program stalls every later checkpoint (CKPT_STATUS.BUSY stays set). The newest valid anchor is kept meanwhile
