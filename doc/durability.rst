@@ -302,6 +302,13 @@ and the admission of an uncorrectable CAS while the journal has no room, which i
 wait in the FIFO. At most two uncorrectable CAS ops are in flight. A retirement record has no sequence number of its
 own and is given one above the last assigned, so it sorts behind every change made before it.
 
+Retirement records come from two places. A program failure retires its plane at the drop page *D* (see `Footers`_).
+An erase failure outside format retires each failed plane with field c set to 0, which marks the block bad for every
+later life of the superblock. The superblock manager hands these records to the journal once the bad-block row is
+written and before the superblock goes back to the free pool, so their sequence lies below every sequence of the
+superblock's next life. The allocator's records go first when both wait. An erase failure during format needs no
+record, because format's checkpoint copies the bad-block table.
+
 The durability cap is the sequence of the oldest record not yet programmed, taken from the oldest unprogrammed unit
 with records, else the FIFO head, else the record arriving in that cycle. The cap is therefore valid in the cycle the
 record's sequence is assigned, which is one cycle before ``seq_cur`` shows it. The write allocator keeps both

@@ -206,7 +206,9 @@ DRAM holds three tables at bases given by registers.
      - ``BBT_BASE + sb * 32``
      - 256 bits per superblock, bit ``die * 4 + plane`` set when that block is bad
 
-Firmware writes the bad-block table before format. The block writes it when an erase fails.
+Firmware writes the bad-block table before format. The block writes it when an erase fails, and outside format
+it also journals a retirement record for each failed plane, so rebuild knows the block is bad in the superblock's
+later lives.
 
 Flash-operation ports
 ---------------------

@@ -159,6 +159,9 @@ module hsw_ftl_top
   logic          sbm_retire_ready;
   logic          retire_sbm_done_q;
   logic          retire_jrnl_done_q;
+  logic          erase_retire_valid;
+  logic          erase_retire_ready;
+  retire_rec_t   erase_retire;
 
   // Slots and commit records
   logic        [NumStreams-1:0][SlotCountWidth-1:0] slot_count;
@@ -741,6 +744,9 @@ module hsw_ftl_top
     .retire_valid_i     (alloc_retire_valid && !retire_sbm_done_q),
     .retire_ready_o     (sbm_retire_ready),
     .retire_i           (alloc_retire),
+    .erase_retire_valid_o(erase_retire_valid),
+    .erase_retire_ready_i(erase_retire_ready),
+    .erase_retire_o     (erase_retire),
     .stat_o             (stat_sbm),
     .exc_valid_o        (exc_valid[1]),
     .exc_o              (exc[1])
@@ -1217,8 +1223,13 @@ module hsw_ftl_top
     end
   end
 
-  assign retire_valid = alloc_retire_valid && !retire_jrnl_done_q;
-  assign retire       = alloc_retire;
+  // Erase failures journal their retirements too, behind the allocator's records
+  logic alloc_retire_jrnl;
+
+  assign alloc_retire_jrnl  = alloc_retire_valid && !retire_jrnl_done_q;
+  assign retire_valid       = alloc_retire_jrnl || erase_retire_valid;
+  assign retire             = alloc_retire_jrnl ? alloc_retire : erase_retire;
+  assign erase_retire_ready = retire_ready && !alloc_retire_jrnl;
 
   // A checkpoint waiting on durability asks for a flush
   assign jrnl_ckpt_req  = ckpt_pad;

@@ -3,7 +3,9 @@
 // Erase failures and planes retired after a program failure queue here, and each sets its planes in the
 // superblock's 32-byte row in DRAM by one read-modify-write at a time through the manager's request register. Half
 // the queue stays free for erase failures, which cannot wait. A retired plane raises its exception once its row has
-// been written.
+// been written. An erase failure outside format then hands one retirement record per failed plane (drop page 0) to
+// the journal before its erase job may go on, so the record takes its sequence before the superblock can be granted
+// again.
 module hsw_sb_bbt
   import hsw_pkg::*;
 #(
@@ -20,6 +22,12 @@ module hsw_sb_bbt
     input  logic   [NumPlanes-1:0] erase_fail_planes_i,
     output logic                   fix_done_o,
     output logic   [JobWidth-1:0]  fix_done_job_o,
+
+    // Retirement records of erase failures to the journal; format's own checkpoint copies the rows instead
+    input  logic        journal_en_i,
+    output logic        jrnl_valid_o,
+    input  logic        jrnl_ready_i,
+    output retire_rec_t jrnl_o,
 
     // Planes retired after a program failure
     input  logic        retire_valid_i,
@@ -65,7 +73,8 @@ module hsw_sb_bbt
     FixReadWait,
     FixWrite,
     FixData,
-    FixResp
+    FixResp,
+    FixJournal
   } fix_state_e;
 
   fix_state_e                        state_q;
@@ -77,6 +86,11 @@ module hsw_sb_bbt
   logic                              push_ready;
   logic       [$clog2(FailDepth):0]  count;
   logic                              retire_take;
+  logic       [       NumPlanes-1:0] jrnl_left_q;
+  logic       [      PlaneWidth-1:0] jrnl_plane;
+  logic                              jrnl_last;
+  logic                              row_done;
+  logic                              to_journal;
 
   assign retire_ready_o = !erase_fail_valid_i && (32'(count) < FailDepth / 2);
   assign retire_take = retire_valid_i && retire_ready_o;
@@ -106,8 +120,23 @@ module hsw_sb_bbt
   assign read_want_o = state_q == FixRead;
   assign write_want_o = state_q == FixWrite;
   assign reads_blocked_o = (state_q == FixData) || (state_q == FixResp);
-  assign fix_done_o = (state_q == FixResp) && dram_b_valid_i && !fix_q.retire;
+  assign row_done = (state_q == FixResp) && dram_b_valid_i;
+  assign to_journal = !fix_q.retire && journal_en_i;
+  assign fix_done_o = !fix_q.retire && ((row_done && !to_journal) ||
+                                        ((state_q == FixJournal) && jrnl_ready_i && jrnl_last));
   assign fix_done_job_o = fix_q.job;
+
+  // Journal records, lowest failed plane first
+  always_comb begin
+    jrnl_plane = '0;
+    for (int p = NumPlanes - 1; p >= 0; p--) begin
+      if (jrnl_left_q[p]) jrnl_plane = PlaneWidth'(p);
+    end
+  end
+
+  assign jrnl_last = (jrnl_left_q & ~(NumPlanes'(1) << jrnl_plane)) == '0;
+  assign jrnl_valid_o = state_q == FixJournal;
+  assign jrnl_o = '{sb: fix_q.sb, die: fix_q.die, plane: jrnl_plane, page: '0};
 
   // Write data follows its request out of the request register
   assign dram_w_valid_o = (state_q == FixData) && !write_request_out_i;
@@ -115,9 +144,10 @@ module hsw_sb_bbt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= FixIdle;
-      fix_q   <= '0;
-      row_q   <= '0;
+      state_q     <= FixIdle;
+      fix_q       <= '0;
+      row_q       <= '0;
+      jrnl_left_q <= '0;
     end else begin
       unique case (state_q)
         FixIdle: begin
@@ -135,7 +165,18 @@ module hsw_sb_bbt
         end
         FixWrite: if (write_fire_i) state_q <= FixData;
         FixData:  if (dram_w_valid_o && dram_w_ready_i) state_q <= FixResp;
-        FixResp:  if (dram_b_valid_i) state_q <= FixIdle;
+        FixResp: begin
+          if (dram_b_valid_i) begin
+            state_q     <= to_journal ? FixJournal : FixIdle;
+            jrnl_left_q <= fix_q.planes;
+          end
+        end
+        FixJournal: begin
+          if (jrnl_ready_i) begin
+            jrnl_left_q[jrnl_plane] <= 1'b0;
+            if (jrnl_last) state_q <= FixIdle;
+          end
+        end
         default:  state_q <= FixIdle;
       endcase
     end
@@ -172,5 +213,8 @@ module hsw_sb_bbt
   `HSW_ASSERT(WriteResponseExpected, dram_b_valid_i |-> state_q == FixResp)
   `HSW_ASSERT(ReadWanted, read_fire_i |-> read_want_o)
   `HSW_ASSERT(WriteWanted, write_fire_i |-> write_want_o)
+  `HSW_ASSERT(JournalHasPlane, jrnl_valid_o |-> jrnl_left_q != '0)
+  `HSW_ASSERT(JournalOnlyErase, jrnl_valid_o |-> !fix_q.retire)
+  `HSW_ASSERT_HANDSHAKE(JournalHandshake, jrnl_valid_o, jrnl_ready_i, jrnl_o)
 
 endmodule

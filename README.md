@@ -122,7 +122,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 - Both durability watermarks are held while any program failure is handled, which is safe but slows every flush
   in that time. A footer die-page that fails or loses a plane leaves its footer incomplete (the superblock still
-  closes). An erase failure is recorded in the bad-block table only, not in the journal.
+  closes). Erase failures outside format are journaled as retirement records with drop page 0, but rebuild skips
+  retirement records, so a superblock erased with a failed plane after the last checkpoint is rebuilt with that
+  plane taken as good.
 - A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
   so that a failure can still take planes out of it, and each stream's issue head is registered. This costs a few
   cycles per program on a busy die. `map_throughput` still gave 4.36 cycles per command afterwards; the
