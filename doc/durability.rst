@@ -180,24 +180,30 @@ keeps a small superblock from spending a whole die-page of pads on one footer un
 
 A zero entry has none of bits 0 and 2 set, so rebuild can tell it from a slot.
 
-A slot whose program failed keeps the entry of the unit that the failed program carried (LBA, sequence, bit 0 or 2,
-spare type and flags), with bit 1 added. The same holds for a slot on a plane that was left out of its die-page's
-program because the plane had failed one page earlier. That unit never reached the flash, so its entry can only be
-checked for its flags.
-
 Program failures change the layout of an open superblock. A failure of plane *q* of die *d* at page *p* drops *q*
 from the superblock at page ``D = p + 2`` (nothing is dropped when *D* is past the last page), and the retirement
 record's field c holds *D*. Pages *p* and *p* + 1 of that plane keep their slots, page *p* + 1 is programmed
 without the plane, and from page *D* on the plane counts as bad, so slot numbering follows the reduced mask. The
-footer size *F* and the end of the data die-pages stay where the mask at open put them, so they never depend on how
-far the write point had got when the failure came. For example, with 4 dies of 4 good planes and 4 pages,
-``T = 256`` and ``F = 1``, so the first 15 die-pages are data and die 3's page 3 is the footer. A failure of plane 0
-on die 0 at page 1 drops the plane at page 3. Die 0's page 3 then holds 12 slots, the data die-pages hold 236 slots,
-and footer entries 236 to 255 are zero.
+end of the data die-pages stays where the mask at open put it, so it never depends on how far the write point had
+got when the failure came. For example, with 4 dies of 4 good planes and 4 pages, ``T = 256`` and ``F = 1``, so the
+first 15 die-pages are data and die 3's page 3 is the footer. A failure of plane 0 on die 0 at page 1 drops the
+plane at page 3, and die 0's page 3 then holds 12 slots. A die-page that has lost every plane is not programmed.
 
-Footer die-pages follow the reduced mask as well. If drops leave them fewer than *F* units, the footer is cut short
-and the superblock still closes, like one whose footer die-page failed, and rebuild reads it page by page. A
-die-page that has lost every plane is not programmed.
+A footer numbered over the reduced mask cannot be read back with the mask that rebuild loads, so a superblock in
+which any program fails before its footer is released gets no footer at all. This covers data, pad and system
+die-pages, whether or not the failure dropped a plane. The footer entries are still staged, but the footer
+die-pages complete without a program and stay erased, and the superblock closes as usual. Rebuild finds no footer
+that reads whole and scans the superblock page by page. For example, a single failed pad die-page at page 1 of
+die 2 leaves the whole superblock without a footer.
+
+A footer die-page whose own program fails, or which loses a plane because a data die-page on its die failed one
+page below it, leaves a footer that does not read whole (the failed plane reads back torn, a dropped plane erased).
+The superblock still closes, and rebuild scans it in the same way. Footer die-pages of the same superblock that have
+not been issued by then are not programmed.
+
+In footer staging a slot whose program failed keeps the entry of the unit that the failed program carried (LBA,
+sequence, bit 0 or 2, spare type and flags), with bit 1 (void) added, and so does a slot on a plane left out of the
+page after a failure. Because such a superblock gets no footer, a footer that is programmed never holds a void entry.
 
 The allocator writes a die-page's entries to footer staging in DRAM when that die-page's program completes, one
 two-beat burst per good plane. The footer die-pages are programmed only after every data die-page of the superblock

@@ -636,7 +636,9 @@ watermark do not advance, so flushes take longer but never complete early.
 
 If the host writes or trims the LBA before its replacement lands, the CAS is discarded and the buffer is released to
 the front end. A flush then waits for the newer write or trim instead. Statistics 7 and 8 (relocations landed and
-discarded) count re-placements too. The footer entries of the failed slots carry the void flag.
+discarded) count re-placements too. A superblock in which any program fails while it is open gets no footer. Its
+footer die-pages are never sent to the dies, so they read ERASED, and rebuild scans the superblock instead
+(``durability.rst``, Footers).
 
 The failed plane is marked bad in the superblock's bad-block table row in DRAM, statistic 23 counts one retirement
 per failed plane, and exception 9 follows once the row is written. The plane is dropped from its open superblock two

@@ -1479,6 +1479,7 @@ module hsw_tb_top
       "map_throughput_gc": test_map_throughput_gc();
       "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim", "fail_footer", "fail_pad",
       "fail_system", "fail_die_block", "fail_soak": run_fail_test(test_name);
+      "retire_no_footer", "retire_erase_journal", "retire_footer_cut": run_retire_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1489,5 +1490,9 @@ module hsw_tb_top
 
   // Included after the processes above so that their random streams stay as they were
   `include "hsw_tb_tests_wear.svh"
+
+  // ---------------------------------------------------------------------------
+  // Retirement tests of the failure handling
+  `include "hsw_tb_tests_retire.svh"
 
 endmodule

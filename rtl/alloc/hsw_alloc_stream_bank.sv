@@ -206,11 +206,18 @@ module hsw_alloc_stream_bank
     end
   end
 
+  // A superblock that saw a program failure gets no footer, so its footer die-pages go out with no plane and
+  // complete at once. The failure may have moved slots onto the reduced mask, and rebuild scans such a superblock.
+  logic [SbContexts-1:0] ctx_failed_q;
+  logic                  issue_no_footer;
+
+  assign issue_no_footer = footer_q[issue_local] && ctx_failed_q[ctx_q[issue_local]];
+
   always_ff @(posedge clk_i) begin
     issue_local_q  <= issue_local;
     issue_block_q  <= block_q[issue_local];
     issue_page_q   <= {page_hi_q[issue_local], issue_local[0]};
-    issue_planes_q <= planes_q[issue_local] & ~drop_q[issue_local];
+    issue_planes_q <= issue_no_footer ? '0 : (planes_q[issue_local] & ~drop_q[issue_local]);
   end
 
   assign issue_valid_o = issue_valid_q && !fail_valid_i;
@@ -347,6 +354,16 @@ module hsw_alloc_stream_bank
     end
   end
 
+  // Failure flags of the contexts, cleared when a superblock's first die-page is set aside in the context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_failed_q <= '0;
+    end else begin
+      if (alloc_valid_i && !alloc_footer_i && (alloc_base_i == '0)) ctx_failed_q[alloc_ctx_i] <= 1'b0;
+      if (fail_valid_i) ctx_failed_q[ctx_q[fail_local_i]] <= 1'b1;
+    end
+  end
+
   // Address tags
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
@@ -359,6 +376,7 @@ module hsw_alloc_stream_bank
       ring_q[alloc_ptr_q[LocalWidth-1:0]] <= query_local_i;
     end
     if (fail_next_bound_o) drop_q[fail_pair] <= drop_q[fail_pair] | (fail_planes_i & planes_q[fail_pair]);
+    if (issue_take_i && issue_no_footer) drop_q[issue_local] <= planes_q[issue_local];
     if (cpl_valid_i) held_planes_q[cpl_local_i] <= cpl_lost_i;
   end
 
@@ -495,5 +513,6 @@ module hsw_alloc_stream_bank
   `HSW_ASSERT(FailNextNotIssued, fail_next_bound_o |-> !issued_q[fail_pair])
   `HSW_ASSERT(IssueAfterPair, issue_take_i |-> !pair_out)
   `HSW_ASSERT(IssueHeadRegistered, issue_take_i |-> (issue_local_q == issue_local) && issue_ready)
+  `HSW_ASSERT(NoFooterWithoutPlanes, issue_take_i && issue_no_footer |-> issue_planes_o == '0)
 
 endmodule

@@ -121,10 +121,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 ### Features not complete
 
 - Both durability watermarks are held while any program failure is handled, which is safe but slows every flush
-  in that time. A footer die-page that fails or loses a plane leaves its footer incomplete (the superblock still
-  closes). Erase failures outside format are journaled as retirement records with drop page 0, but rebuild skips
-  retirement records, so a superblock erased with a failed plane after the last checkpoint is rebuilt with that
-  plane taken as good.
+  in that time. A superblock in which a program fails gets no footer, so rebuild scans it page by page, which
+  takes longer than a footer read. Erase failures outside format are journaled as retirement records with drop
+  page 0, but rebuild skips retirement records, so a superblock erased with a failed plane after the last
+  checkpoint is rebuilt with that plane taken as good.
 - A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
   so that a failure can still take planes out of it, and each stream's issue head is registered. This costs a few
   cycles per program on a busy die. `map_throughput` still gave 4.36 cycles per command afterwards; the
@@ -142,8 +142,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - In a run of `power_gc_uncorr` before footers were read and before the last merge, its second rebuild left one LBA
   mapped to a unit that had since been erased and reused for a checkpoint unit. The test passes now, but that cause
   was not found.
-- `power_prog_fail` stops before its cut, because the footers written after its program failures do not pass the
-  die model's checks for failed and dropped planes (as in the failure tests).
+- `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
+  mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
 - Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
   die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
   superblock at a time (its dies in parallel).
