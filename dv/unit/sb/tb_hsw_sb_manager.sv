@@ -15,6 +15,11 @@ module tb_hsw_sb_manager;
   logic sb_req_ready;
   stream_e sb_req_stream;
   logic sb_req_failure;
+  logic erase_retire_valid;
+  logic erase_retire_ready;
+  retire_rec_t erase_retire;
+  logic [BlockWidth+DieWidth+1:0] journal_want[$];
+  int journal_records;
   logic sb_grant_valid;
   sb_grant_t sb_grant;
   logic sb_open_valid;
@@ -131,6 +136,9 @@ module tb_hsw_sb_manager;
       .retire_valid_i     (1'b0),
       .retire_ready_o     (),
       .retire_i           ('0),
+      .erase_retire_valid_o(erase_retire_valid),
+      .erase_retire_ready_i(erase_retire_ready),
+      .erase_retire_o     (erase_retire),
       .exc_valid_o        (exc_valid),
       .exc_o              (exc),
       .erase_evt_valid_o  (),
@@ -377,6 +385,9 @@ module tb_hsw_sb_manager;
           end
           if (failed != '0) begin
             fails++;
+            if (!formatting)
+              for (int pl = 0; pl < NumPlanes; pl++)
+                if (failed[pl]) journal_want.push_back({p.req.block, p.req.die, 2'(pl)});
             expected_row[sb][int'(p.req.die)*4+:4] = expected_row[sb][int'(p.req.die)*4+:4] | failed;
             fail_q.push_back({p.req.die, p.req.block});
           end
@@ -400,6 +411,26 @@ module tb_hsw_sb_manager;
         end
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Journal: one retirement record with page 0 per plane of an erase that failed outside format, before the
+  // superblock can come back
+
+  always @(posedge clk) begin
+    if (rst_n && erase_retire_valid && erase_retire_ready) begin
+      int k[$];
+      journal_records++;
+      k = journal_want.find_first_index(x) with (x == {erase_retire.sb, erase_retire.die, erase_retire.plane});
+      if (k.size() == 0 || erase_retire.page != '0) begin
+        $error("retirement record of superblock %0d die %0d plane %0d page %0d names no failed erase",
+               erase_retire.sb, erase_retire.die, erase_retire.plane, erase_retire.page);
+        errors++;
+      end else begin
+        journal_want.delete(k[0]);
+      end
+    end
+    erase_retire_ready <= ($urandom_range(0, 2) != 0);
   end
 
   // ---------------------------------------------------------------------------
@@ -880,6 +911,7 @@ module tb_hsw_sb_manager;
     disable fork;
     lifecycles_running = 0;
     first_q.delete();
+    journal_want.delete();
     close_q.delete();
     pick_q.delete();
     done_q.delete();
@@ -1000,6 +1032,10 @@ module tb_hsw_sb_manager;
     drain();
 
     repeat (10) @(posedge clk);
+    if (journal_want.size() != 0) begin
+      $error("%0d planes of failed erases were never journaled", journal_want.size());
+      errors++;
+    end
     if (fails == 0 || rdq_busy_answers == 0 || pad_cycles == 0 || reserve_grants == 0 ||
         headroom_grants == 0 || dumps_checked < 3 || releases == 0) begin
       $error(
@@ -1008,8 +1044,8 @@ module tb_hsw_sb_manager;
       errors++;
     end
     $display(
-        "grants %0d, returns %0d, format erases %0d, fails %0d, busy answers %0d, reserve grants %0d, headroom grants %0d",
-        grants, returns, format_erases, fails, rdq_busy_answers, reserve_grants, headroom_grants);
+        "grants %0d, returns %0d, format erases %0d, fails %0d, journal records %0d, busy answers %0d, reserve grants %0d, headroom grants %0d",
+        grants, returns, format_erases, fails, journal_records, rdq_busy_answers, reserve_grants, headroom_grants);
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d errors", errors);
     $finish;
