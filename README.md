@@ -142,6 +142,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - In a run of `power_gc_uncorr` before footers were read and before the last merge, its second rebuild left one LBA
   mapped to a unit that had since been erased and reused for a checkpoint unit. The test passes now, but that cause
   was not found.
+- Rebuild loads the bad-block table of the checkpoint and skips retirement records, so planes retired after the
+  last checkpoint are taken as good again after a rebuild, and later programs and erases go to the failed blocks
+  (`retire_footer_cut`).
 - `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
   mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
 - Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
