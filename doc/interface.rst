@@ -631,8 +631,11 @@ units on the failed planes are not lost. Their buffers stay held, and the block 
 slot of the same stream with a compare-and-swap on its map entry. The same happens to the units bound on those planes
 in the next page of the same die, which is programmed without the failed planes. A READ of such a unit completes HIT
 from its buffer until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written
-before it is programmed, replacements included. While any failure is being handled, HOST_DURABLE and the all-streams
-watermark do not advance, so flushes take longer but never complete early.
+before it is programmed, replacements included. While a failed host-stream program still has units to re-place or
+replacements not yet programmed, HOST_DURABLE does not advance, so flushes take longer but never complete early.
+The all-streams watermark waits in the same way for a failure in any stream. A failure in the GC or cold stream
+does not hold HOST_DURABLE, because the unit it was relocating stays readable in its victim, which is not erased
+before the all-streams watermark passes.
 
 If the host writes or trims the LBA before its replacement lands, the CAS is discarded and the buffer is released to
 the front end. A flush then waits for the newer write or trim instead. Statistics 7 and 8 (relocations landed and

@@ -189,7 +189,7 @@
           begin
             // note whether the flush found a re-placement open
             repeat (4) @(posedge clk_i);
-            if (u_dut.u_alloc.rpl_hold) rpl_flush_waits++;
+            if (u_dut.u_alloc.rpl_hold_host) rpl_flush_waits++;
           end
         join_none
       end

@@ -2,8 +2,8 @@
 //
 // Each data stream reports the lowest sequence it may still hold unprogrammed. We take the host stream's and the
 // lowest over all data streams, one 64-bit compare or subtract per stage, cap both below the journal's oldest
-// unprogrammed record, and hold both while a failed program's units are being re-placed. seq_cur is delayed so that
-// every sequence it shows already has its commit record counted in the banks.
+// unprogrammed record, and hold each while a failed program of its streams has units being re-placed. seq_cur is
+// delayed so that every sequence it shows already has its commit record counted in the banks.
 module hsw_alloc_durable
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -18,7 +18,8 @@ module hsw_alloc_durable
     input  seq_t [DataStreams-1:0] first_open_i,
     input  logic                   cap_valid_i,
     input  seq_t                   cap_seq_i,
-    input  logic                   hold_i,
+    input  logic                   hold_host_i,
+    input  logic                   hold_all_i,
 
     output seq_t all_capped_o,
     output seq_t host_durable_o,
@@ -82,8 +83,8 @@ module hsw_alloc_durable
       all_capped_q <= (cap_valid_q && (all_candidate_q > cap_limit_q)) ? cap_limit_q : all_candidate_q;
 
       // Failure hold
-      if (!hold_i && (host_capped_q > host_durable_q)) host_durable_q <= host_capped_q;
-      if (!hold_i && (all_capped_q > all_durable_q)) all_durable_q <= all_capped_q;
+      if (!hold_host_i && (host_capped_q > host_durable_q)) host_durable_q <= host_capped_q;
+      if (!hold_all_i && (all_capped_q > all_durable_q)) all_durable_q <= all_capped_q;
     end
   end
 

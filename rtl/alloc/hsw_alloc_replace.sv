@@ -3,8 +3,9 @@
 // The footer writer hands us every data unit of a failed plane as it reads the die-page back. We keep the unit here
 // and send a CAS (map[lba] == failed PPA) with its own handle through the map engine, which binds a fresh slot of the
 // same stream and commits it like a relocation. Reads of a unit that is still waiting are answered from here. While
-// a failure is open the durability watermarks are held, and they go on only once every replacement is programmed, or
-// for a discarded CAS once the all-streams watermark has passed the write or trim that superseded the unit.
+// a failure is open the all-streams watermark is held, and the host watermark too if the failure is in the host
+// stream. They go on only once every replacement is programmed, or for a discarded CAS once the all-streams
+// watermark has passed the write or trim that superseded the unit.
 module hsw_alloc_replace
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -13,8 +14,10 @@ module hsw_alloc_replace
     input logic rst_ni,
 
     // Failed data die-pages, counted at completion and again once the footer writer has walked them
-    input logic fail_valid_i,
-    input logic walked_i,
+    input logic       fail_valid_i,
+    input logic [1:0] fail_stream_i,
+    input logic       walked_i,
+    input logic [1:0] walked_stream_i,
 
     // Units of failed planes
     input  logic       lost_valid_i,
@@ -55,7 +58,8 @@ module hsw_alloc_replace
     // Durability
     input  seq_t [DataStreams-1:0] first_open_i,
     input  seq_t                   all_candidate_i,
-    output logic                   hold_o,
+    output logic                   hold_host_o,
+    output logic                   hold_all_o,
     output logic [DataStreams-1:0] pad_o,
 
     // Streams with units still to place, whose superblock requests may take the reserve
@@ -79,7 +83,7 @@ module hsw_alloc_replace
   logic       [       Depth-1:0] source_live_q;
   logic       [       Depth-1:0][PinWidth-1:0] pins_q;
   lost_unit_t [       Depth-1:0] unit_q;
-  logic       [PendingWidth-1:0] pending_q;
+  logic       [DataStreams-1:0][PendingWidth-1:0] pending_q;
 
   // Free entry for a capture and next entry to issue
   logic                [IdxWidth-1:0] free_idx;
@@ -203,7 +207,10 @@ module hsw_alloc_replace
         source_live_q[free_idx] <= !((source_clear_a_i && (lost_i.source == source_a_i)) ||
                                      (source_clear_b_i && (lost_i.source == source_b_i)));
       end
-      pending_q <= pending_q + PendingWidth'(fail_valid_i) - PendingWidth'(walked_i);
+      for (int s = 0; s < DataStreams; s++) begin
+        pending_q[s] <= pending_q[s] + PendingWidth'(fail_valid_i && (fail_stream_i == 2'(s))) -
+                        PendingWidth'(walked_i && (walked_stream_i == 2'(s)));
+      end
     end
   end
 
@@ -241,6 +248,7 @@ module hsw_alloc_replace
   logic [DataStreams-1:0] need_valid_q;
   seq_t [DataStreams-1:0] need_seq_q;
   logic                   need_all_valid_q;
+  logic                   need_host_valid_q;
   seq_t                   need_all_q;
   logic [$clog2(Settle+1)-1:0] settle_q;
   logic [1:0]             rsp_stream;
@@ -252,6 +260,7 @@ module hsw_alloc_replace
       need_valid_q     <= '0;
       need_seq_q       <= '0;
       need_all_valid_q <= 1'b0;
+      need_host_valid_q <= 1'b0;
       need_all_q       <= '0;
       settle_q         <= '0;
     end else begin
@@ -270,15 +279,30 @@ module hsw_alloc_replace
       // The superseding write or trim committed before the CAS was discarded, so the current sequence covers it
       if (rsp_valid_i && !rsp_i.landed) begin
         need_all_valid_q <= 1'b1;
+        if (rsp_stream == 2'(StreamHost)) need_host_valid_q <= 1'b1;
         if (!need_all_valid_q || (seq_cur_i > need_all_q)) need_all_q <= seq_cur_i;
       end else if ((settle_q == '0) && need_all_valid_q && (all_candidate_i >= need_all_q)) begin
-        need_all_valid_q <= 1'b0;
+        need_all_valid_q  <= 1'b0;
+        need_host_valid_q <= 1'b0;
       end
     end
   end
 
-  assign hold_o = (pending_q != '0) || (valid_q != '0) || (need_valid_q != '0) || need_all_valid_q ||
-                  (settle_q != '0);
+  // A failure in the GC or cold stream holds only the all-streams watermark: the host copy it relocated stays on
+  // flash until all_durable lets its victim be erased
+  logic host_units;
+
+  always_comb begin
+    host_units = 1'b0;
+    for (int i = 0; i < Depth; i++) begin
+      if (valid_q[i] && (unit_q[i].stream == 2'(StreamHost))) host_units = 1'b1;
+    end
+  end
+
+  assign hold_all_o = (pending_q != '0) || (valid_q != '0) || (need_valid_q != '0) || need_all_valid_q ||
+                      (settle_q != '0);
+  assign hold_host_o = (pending_q[StreamHost] != '0) || host_units || need_valid_q[StreamHost] ||
+                       need_host_valid_q || (settle_q != '0);
 
   // Pad the streams whose replacement may sit in a partly filled die-page
   for (genvar s = 0; s < DataStreams; s++) begin : g_pad
@@ -302,8 +326,10 @@ module hsw_alloc_replace
   `HSW_ASSERT(UnpinHeld, unpin_valid_i |-> pins_q[unpin_idx_i] != '0)
   `HSW_ASSERT(AnswerIssued, rsp_valid_i |-> valid_q[rsp_idx] && issued_q[rsp_idx] && !drop_q[rsp_idx] &&
                                             (rsp_i.id[MapReqIdWidth-1] == 1'b1))
-  `HSW_ASSERT(WalkCounted, walked_i |-> (pending_q != '0) || fail_valid_i)
-  `HSW_ASSERT(PendingNoWrap, fail_valid_i |-> pending_q != '1)
+  `HSW_ASSERT(WalkCounted, walked_i |-> (pending_q[walked_stream_i] != '0) || (fail_valid_i && (fail_stream_i == walked_stream_i)))
+  `HSW_ASSERT(PendingNoWrap, fail_valid_i |-> pending_q[fail_stream_i] != '1)
+  `HSW_ASSERT(FailDataStream, fail_valid_i |-> fail_stream_i < 2'(DataStreams))
+  `HSW_ASSERT(HostHoldInAll, hold_host_o |-> hold_all_o)
   `HSW_ASSERT(LostDataStream, lost_valid_i |-> lost_i.stream < 2'(DataStreams))
   `HSW_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
 

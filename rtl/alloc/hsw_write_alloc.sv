@@ -9,7 +9,7 @@
 // no read holds them, the die-page's footer entries go to DRAM staging, and the durability watermarks follow the
 // oldest unprogrammed die-page of each data stream, capped by the journal. A superblock closes when its footer
 // die-pages, programmed from staging, have completed. Data units of a failed plane keep their buffers and are placed
-// again by CAS from the re-placement buffer, and both watermarks wait meanwhile.
+// again by CAS from the re-placement buffer, and the watermarks of the streams concerned wait meanwhile.
 module hsw_write_alloc
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -316,7 +316,8 @@ module hsw_write_alloc
   // Re-placement wires
   logic [WriteStreams-1:0] rpl_pad;
   logic [DataStreams-1:0] rpl_pad_data;
-  logic                   rpl_hold;
+  logic                   rpl_hold_host;
+  logic                   rpl_hold_all;
   logic                   lost_room;
   logic                   page_room;
   logic                   lost_valid;
@@ -738,7 +739,9 @@ module hsw_write_alloc
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .fail_valid_i   (cpl_failed),
+      .fail_stream_i  (cpl_stream),
       .walked_i       (walked_fail),
+      .walked_stream_i(ftr_done_stream),
       .lost_valid_i   (lost_valid),
       .lost_i         (lost_unit),
       .lost_room_o    (lost_room),
@@ -767,7 +770,8 @@ module hsw_write_alloc
       .drop_handle_o  (drop_handle),
       .first_open_i   (first_open[DataStreams-1:0]),
       .all_candidate_i(all_capped),
-      .hold_o         (rpl_hold),
+      .hold_host_o    (rpl_hold_host),
+      .hold_all_o     (rpl_hold_all),
       .pad_o          (rpl_pad_data),
       .waiting_o      (rpl_waiting)
   );
@@ -874,7 +878,8 @@ module hsw_write_alloc
       .first_open_i  (first_open[DataStreams-1:0]),
       .cap_valid_i   (cap_valid_i),
       .cap_seq_i     (cap_seq_i),
-      .hold_i        (rpl_hold),
+      .hold_host_i   (rpl_hold_host),
+      .hold_all_i    (rpl_hold_all),
       .all_capped_o  (all_capped),
       .host_durable_o(host_durable_o),
       .all_durable_o (all_durable_o)

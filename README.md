@@ -120,8 +120,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Features not complete
 
-- Both durability watermarks are held while any program failure is handled, which is safe but slows every flush
-  in that time. A superblock in which a program fails gets no footer, so rebuild scans it page by page, which
+- HOST_DURABLE is held while a host-stream program failure is handled, and the all-streams watermark while any
+  program failure is handled. This is safe but slows flushes in that time, because the hold covers the whole
+  stream and not only the units the failure touched. A superblock in which a program fails gets no footer, so rebuild scans it page by page, which
   takes longer than a footer read. Erase failures outside format are journaled as retirement records with drop
   page 0, but rebuild skips retirement records, so a superblock erased with a failed plane after the last
   checkpoint is rebuilt with that plane taken as good.
