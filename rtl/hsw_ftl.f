@@ -42,6 +42,8 @@ rtl/sb/hsw_sb_erase.sv
 rtl/sb/hsw_sb_table.sv
 rtl/sb/hsw_sb_barrier.sv
 rtl/sb/hsw_sb_bbt.sv
+rtl/sb/hsw_sb_state.sv
+rtl/sb/hsw_sb_return.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
 rtl/sb/hsw_victim_select.sv

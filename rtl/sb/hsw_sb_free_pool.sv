@@ -19,7 +19,10 @@ module hsw_sb_free_pool
     output logic                         pop_ready_o,
     input  logic                         pop_i,
     output sb_id_t                       pop_sb_o,
-    output logic   [ FreeCountWidth-1:0] count_o
+    output logic   [ FreeCountWidth-1:0] count_o,
+    // Lowest count since the last format, which restarts it while it runs
+    input  logic                         min_restart_i,
+    output logic   [ FreeCountWidth-1:0] min_o
 );
 
   `include "hsw_assert.svh"
@@ -66,6 +69,19 @@ module hsw_sb_free_pool
   assign push_ready_o = !pop_i && !clear_i;
   assign push = push_valid_i && push_ready_o;
   assign count_o = count_q;
+
+  // Low-water mark
+  logic [FreeCountWidth-1:0] min_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      min_q <= '0;
+    end else if (min_restart_i || (count_q < min_q)) begin
+      min_q <= count_q;
+    end
+  end
+
+  assign min_o = min_q;
 
   hsw_ram_1r1w #(
       .Depth(NumSuperblocks),

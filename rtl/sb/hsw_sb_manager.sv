@@ -95,7 +95,6 @@ module hsw_sb_manager
   localparam int unsigned RowBytesLog2 = 5;
   // Free superblocks above the reserve that host grants leave for the GC and cold write points
   localparam int unsigned GcHeadroom = 2;
-  localparam int unsigned AnchorSbs = 2;
   localparam int unsigned ReleaseDepth = 4;
 
 
@@ -149,10 +148,8 @@ module hsw_sb_manager
   logic return_anchor;
   logic grant_open;
   stream_e grant_stream_q;
-  logic grant_count_pend_q;
-  logic grant_count_rd_q;
+  logic grant_count_busy;
   erase_count_t grant_count_q;
-  logic done_take;
 
   // ---------------------------------------------------------------------------
   // DRAM requests: one register, reads in order under one ID, so a tag queue routes every returned beat
@@ -291,160 +288,46 @@ module hsw_sb_manager
 
   // ---------------------------------------------------------------------------
   // Superblock table
-  logic state_wr;
-  sb_id_t state_wr_sb;
+  logic      state_wr;
+  sb_id_t    state_wr_sb;
   sb_state_e state_wr_value;
-  logic [$bits(sb_state_e)-1:0] state_old_bits;
-  sb_state_e state_old;
-  logic state_check_q;
-  sb_state_e state_new_q;
+  logic      open_pend_q;
+  logic      free_state_req;
+  sb_id_t    free_state_sb;
+  logic      free_state_ack;
+  logic      open_set;
+  logic      erasing_set;
 
-  hsw_ram_1r1w #(
-      .Depth(NumSuperblocks),
-      .Width($bits(sb_state_e))
-  ) u_state_ram (
-      .clk_i    (clk_i),
-      .rd_req_i (state_wr),
-      .rd_addr_i(state_wr_sb),
-      .rd_data_o(state_old_bits),
-      .wr_req_i (state_wr),
-      .wr_addr_i(state_wr_sb),
-      .wr_data_i(state_wr_value)
+  hsw_sb_state u_state (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .format_i       (format_q),
+      .load_valid_i   (load_take),
+      .load_sb_i      (load_i.sb),
+      .load_state_i   (load_state),
+      .close_valid_i  (sb_close_valid_i),
+      .close_sb_i     (sb_close_i.sb),
+      .pick_valid_i   (pick_valid_i),
+      .pick_sb_i      (pick_i.sb),
+      .open_set_i     (open_set),
+      .open_sb_i      (pool_pop_sb),
+      .erasing_set_i  (erasing_set),
+      .erasing_sb_i   (erase_head_sb),
+      .free_req_i     (free_state_req),
+      .free_sb_i      (free_state_sb),
+      .free_reserved_i(return_anchor),
+      .free_ack_o     (free_state_ack),
+      .open_pend_o    (open_pend_q),
+      .erasing_pend_o (erasing_pend_q),
+      .state_wr_o     (state_wr),
+      .state_sb_o     (state_wr_sb),
+      .state_o        (state_wr_value)
   );
 
-  assign state_old = sb_state_e'(state_old_bits);
-
-  // Erase counts
-  logic count_rd;
-  sb_id_t count_rd_sb;
-  erase_count_t count_rdata;
-  logic count_wr;
-  sb_id_t count_wr_sb;
+  // Erase-count writes of the return path
+  logic         count_wr;
+  sb_id_t       count_wr_sb;
   erase_count_t count_wdata;
-
-  hsw_ram_1r1w #(
-      .Depth(NumSuperblocks),
-      .Width(EraseCountWidth)
-  ) u_count_ram (
-      .clk_i    (clk_i),
-      .rd_req_i (count_rd),
-      .rd_addr_i(count_rd_sb),
-      .rd_data_o(count_rdata),
-      .wr_req_i (count_wr),
-      .wr_addr_i(count_wr_sb),
-      .wr_data_i(count_wdata)
-  );
-
-  // State updates: close and pick events queue, grant and erase start hold one each, and the free-pool return
-  // takes what is left
-  logic close_q_valid;
-  sb_id_t close_q_sb;
-  logic close_q_ready;
-  logic close_q_pop;
-  logic pick_q_valid;
-  sb_id_t pick_q_sb;
-  logic pick_q_ready;
-  logic pick_q_pop;
-  logic [2:0] close_q_count;
-  logic [2:0] pick_q_count;
-  logic open_pend_q;
-  sb_id_t open_pend_sb_q;
-  sb_id_t erasing_pend_sb_q;
-  logic free_state_req;
-  sb_id_t free_state_sb;
-  logic free_state_ack;
-  logic open_set;
-  logic erasing_set;
-
-  hsw_fifo #(
-      .Width(SbIdWidth),
-      .Depth(4)
-  ) u_close_events (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(sb_close_valid_i),
-      .push_ready_o(close_q_ready),
-      .push_data_i (sb_close_i.sb),
-      .pop_valid_o (close_q_valid),
-      .pop_ready_i (close_q_pop),
-      .pop_data_o  (close_q_sb),
-      .count_o     (close_q_count)
-  );
-
-  hsw_fifo #(
-      .Width(SbIdWidth),
-      .Depth(4)
-  ) u_pick_events (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(pick_valid_i),
-      .push_ready_o(pick_q_ready),
-      .push_data_i (pick_i.sb),
-      .pop_valid_o (pick_q_valid),
-      .pop_ready_i (pick_q_pop),
-      .pop_data_o  (pick_q_sb),
-      .count_o     (pick_q_count)
-  );
-
-  always_comb begin
-    state_wr       = 1'b1;
-    state_wr_sb    = free_state_sb;
-    state_wr_value = return_anchor ? SbReserved : SbFree;
-    close_q_pop    = 1'b0;
-    pick_q_pop     = 1'b0;
-    free_state_ack = 1'b0;
-    if (load_take) begin
-      state_wr_sb    = load_i.sb;
-      state_wr_value = load_state;
-    end else if (close_q_valid) begin
-      state_wr_sb    = close_q_sb;
-      state_wr_value = SbClosed;
-      close_q_pop    = 1'b1;
-    end else if (pick_q_valid) begin
-      state_wr_sb    = pick_q_sb;
-      state_wr_value = SbVictim;
-      pick_q_pop     = 1'b1;
-    end else if (open_pend_q) begin
-      state_wr_sb    = open_pend_sb_q;
-      state_wr_value = SbOpen;
-    end else if (erasing_pend_q) begin
-      state_wr_sb    = erasing_pend_sb_q;
-      state_wr_value = SbErasing;
-    end else if (free_state_req) begin
-      free_state_ack = 1'b1;
-    end else begin
-      state_wr = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_pend_q    <= 1'b0;
-      erasing_pend_q <= 1'b0;
-      state_check_q  <= 1'b0;
-      state_new_q    <= SbFree;
-    end else begin
-      if (open_set) begin
-        open_pend_q <= 1'b1;
-      end else if (!load_take && !close_q_valid && !pick_q_valid) begin
-        open_pend_q <= 1'b0;
-      end
-      if (erasing_set) begin
-        erasing_pend_q <= 1'b1;
-      end else if (!load_take && !close_q_valid && !pick_q_valid && !open_pend_q) begin
-        erasing_pend_q <= 1'b0;
-      end
-      state_check_q <= state_wr && !format_q && !load_take;
-      state_new_q   <= state_wr_value;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (open_set) open_pend_sb_q <= pool_pop_sb;
-    if (erasing_set) erasing_pend_sb_q <= erase_head_sb;
-  end
 
   // ---------------------------------------------------------------------------
   // Free pool
@@ -458,17 +341,19 @@ module hsw_sb_manager
   hsw_sb_free_pool #(
       .PoolCountWidth(EraseCountWidth)
   ) u_pool (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (format_i),
-      .push_valid_i(pool_push_valid),
-      .push_ready_o(pool_push_ready),
-      .push_sb_i   (pool_push_sb),
-      .push_count_i(pool_push_count),
-      .pop_ready_o (pool_pop_ready),
-      .pop_i       (pool_pop),
-      .pop_sb_o    (pool_pop_sb),
-      .count_o     (free_count)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (format_i),
+      .push_valid_i (pool_push_valid),
+      .push_ready_o (pool_push_ready),
+      .push_sb_i    (pool_push_sb),
+      .push_count_i (pool_push_count),
+      .pop_ready_o  (pool_pop_ready),
+      .pop_i        (pool_pop),
+      .pop_sb_o     (pool_pop_sb),
+      .count_o      (free_count),
+      .min_restart_i(format_q),
+      .min_o        (free_min_o)
   );
 
   assign free_count_o = free_count;
@@ -716,99 +601,47 @@ module hsw_sb_manager
   );
 
   // Finished jobs: read the erase count, then return to the pool
-  logic return_read_q;
-  sb_id_t return_read_sb_q;
-  logic return_read_victim_q;
-  logic return_valid_q;
-  sb_id_t return_sb_q;
-  logic return_victim_q;
-  erase_count_t return_count_q;
   logic return_fire;
+  logic return_victim_q;
+  logic return_idle;
 
-  // The grant reads its erase count first; the DRAM row read it waits for takes longer
-  assign done_ready = !return_read_q && !return_valid_q && !grant_count_pend_q;
-  assign done_take = done_valid && done_ready;
-  assign count_rd = grant_count_pend_q || done_take;
-  assign count_rd_sb = grant_count_pend_q ? grant_sb_q : done_sb;
-  assign free_state_req = return_valid_q && pool_push_ready;
-  assign free_state_sb = return_sb_q;
-  assign return_fire = free_state_ack;
-  assign return_anchor = return_sb_q < sb_id_t'(AnchorSbs);
-  assign pool_push_valid = (return_valid_q && free_state_ack && !return_anchor) || (load_take && load_free);
-  assign pool_push_sb = load_take ? load_i.sb : return_sb_q;
-  assign pool_push_count = load_take ? load_i.erase_count : return_count_q;
-  assign count_wr = return_fire || load_take;
-  assign count_wr_sb = load_take ? load_i.sb : return_sb_q;
-  assign count_wdata = load_take ? load_i.erase_count : return_count_q;
+  hsw_sb_return u_return (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .grant_take_i      (grant_take),
+      .grant_sb_i        (grant_sb_q),
+      .grant_count_o     (grant_count_q),
+      .grant_count_busy_o(grant_count_busy),
+      .done_valid_i      (done_valid),
+      .done_ready_o      (done_ready),
+      .done_sb_i         (done_sb),
+      .done_victim_i     (done_victim),
+      .load_valid_i      (load_take),
+      .load_free_i       (load_free),
+      .load_sb_i         (load_i.sb),
+      .load_count_i      (load_i.erase_count),
+      .free_req_o        (free_state_req),
+      .free_sb_o         (free_state_sb),
+      .free_reserved_o   (return_anchor),
+      .free_ack_i        (free_state_ack),
+      .pool_ready_i      (pool_push_ready),
+      .pool_push_valid_o (pool_push_valid),
+      .pool_push_sb_o    (pool_push_sb),
+      .pool_push_count_o (pool_push_count),
+      .count_wr_o        (count_wr),
+      .count_sb_o        (count_wr_sb),
+      .count_o           (count_wdata),
+      .return_o          (return_fire),
+      .return_victim_o   (return_victim_q),
+      .erase_evt_o       (erase_evt_o),
+      .idle_o            (return_idle)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_count_pend_q <= 1'b0;
-      grant_count_rd_q   <= 1'b0;
-    end else begin
-      grant_count_pend_q <= grant_take;
-      grant_count_rd_q   <= grant_count_pend_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (grant_count_rd_q) grant_count_q <= count_rdata;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      return_read_q   <= 1'b0;
-      return_valid_q  <= 1'b0;
-      return_victim_q <= 1'b0;
-    end else begin
-      return_read_q <= done_take;
-      if (return_read_q) begin
-        return_valid_q  <= 1'b1;
-        return_victim_q <= return_read_victim_q;
-      end else if (return_fire) begin
-        return_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (done_take) begin
-      return_read_sb_q     <= done_sb;
-      return_read_victim_q <= done_victim;
-    end
-    if (return_read_q) begin
-      return_sb_q <= return_read_sb_q;
-      if (!return_read_victim_q) begin
-        return_count_q <= '0;
-      end else begin
-        return_count_q <= (count_rdata == '1) ? count_rdata : count_rdata + 1'b1;
-      end
-    end
-  end
-
-  // Erase events for wear leveling and refresh
   assign erase_evt_valid_o = return_fire;
-  assign erase_evt_o = '{sb: return_sb_q, count: WearCountWidth'(return_count_q)};
-
-  assign format_all_idle = erase_idle && (row_count == '0) && (row_reads_q == '0) && !return_read_q &&
-      !return_valid_q && !done_valid;
+  assign format_all_idle = erase_idle && (row_count == '0) && (row_reads_q == '0) && return_idle && !done_valid;
 
   // ---------------------------------------------------------------------------
-  // Pool minimum, statistics and exceptions
-  logic [FreeCountWidth-1:0] free_min_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_min_q <= '0;
-    end else if (format_q) begin
-      free_min_q <= free_count;
-    end else if (free_count < free_min_q) begin
-      free_min_q <= free_count;
-    end
-  end
-
-  assign free_min_o = free_min_q;
-
+  // Statistics and exceptions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_o      <= '0;
@@ -852,8 +685,6 @@ module hsw_sb_manager
     dram_r_i.last,
     dram_b_i,
     tag_count,
-    close_q_count,
-    pick_q_count,
     row_push_ready,
     sb_first_valid_i,
     sb_first_i
@@ -864,20 +695,11 @@ module hsw_sb_manager
   `HSW_ASSERT(ResponseHasTag, dram_r_valid_i |-> tag_valid)
   `HSW_ASSERT(RowBufferNoOverflow, row_push |-> row_push_ready)
   `HSW_ASSERT(TagQueueNoOverflow, tag_push |-> tag_push_ready)
-  `HSW_ASSERT(CloseQueueNoOverflow, sb_close_valid_i |-> close_q_ready)
-  `HSW_ASSERT(PickQueueNoOverflow, pick_valid_i |-> pick_q_ready)
-  `HSW_ASSERT(OpenNotDropped, open_set |-> !open_pend_q)
-  `HSW_ASSERT(ErasingNotDropped, erasing_set |-> !erasing_pend_q)
   `HSW_ASSERT(ReserveKept, grant_take && !sb_req_failure_i |-> free_count > cfg_i.wm_reserve)
   `HSW_ASSERT(
       HostHeadroomKept,
       grant_take && !sb_req_failure_i && (sb_req_stream_i == StreamHost) |-> above_host_floor)
-  // Legal state changes outside format
-  `HSW_ASSERT(
-      StateChangeLegal,
-      state_check_q |-> (state_new_q == SbOpen && state_old == SbFree) || (state_new_q == SbClosed && state_old == SbOpen) || (state_new_q == SbVictim && state_old == SbClosed) || (state_new_q == SbErasing && state_old inside {SbVictim, SbClosed}) || (state_new_q == SbFree && state_old == SbErasing))
-  `HSW_ASSERT(GrantCountReady, grant_rsp |-> !grant_count_pend_q && !grant_count_rd_q)
-  `HSW_ASSERT(LoadNotWithReturn, load_take |-> !return_fire)
+  `HSW_ASSERT(GrantCountReady, grant_rsp |-> !grant_count_busy)
   `HSW_ASSERT(AnchorOnlyAtFormat, return_fire && return_anchor |-> format_q)
   `HSW_ASSERT_HANDSHAKE(DramRequestHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_HANDSHAKE(DramWriteHandshake, dram_w_valid_o, dram_w_ready_i, dram_w_o)
