@@ -332,12 +332,15 @@ module tb_hsw_write_alloc #(
   int      last_sb           [4];
   bad_mask_t sb_bad          [int];
   int      sb_drop_page      [int] [int];
+  bit      sb_failed         [int];
+  bit      sb_data_failed    [int];
   int      lost_open         [4];
   int      unit_pins         [int];
   int      rpl_stream_q      [$];
   int      skip_keys         [$];
   longint  drops_seen;
   longint  skips_seen;
+  longint  footer_skips;
   logic [AxiDataWidth-1:0] mem [longint];
   bit      mem_acked         [longint];
   burst_t  aw_q              [$];
@@ -628,6 +631,8 @@ module tb_hsw_write_alloc #(
     sb_slots.delete();
     sb_bad.delete();
     sb_drop_page.delete();
+    sb_failed.delete();
+    sb_data_failed.delete();
     rpl_stream_q.delete();
     unit_pins.delete();
     skip_keys.delete();
@@ -920,6 +925,10 @@ module tb_hsw_write_alloc #(
         for (int p = 0; p < 4; p++) if (d.planes[p] && !d.drop[p]) umask[p*4+:4] = 4'hF;
         if (d.issued) fail($sformatf("die-page %h programmed twice", key));
         if (d.footer) check_footer_ready(d.sb, key);
+        // A superblock whose data or pad program failed gets no footer. A footer die-page that fails itself can
+        // meet a later one already on its way.
+        if (d.footer && sb_data_failed.exists(d.sb))
+          fail($sformatf("footer die-page %h of superblock %0d programmed after a failure in it", key, d.sb));
         // A partly bound head die-page may only be programmed after a pad
         if (!d.footer && !d.final_ && (d.bound != n)) begin
           if ((d.bound != 0) && expq[d.stream].size() && (expq[d.stream][0] == key) &&
@@ -1003,11 +1012,19 @@ module tb_hsw_write_alloc #(
       end
     end
 
-    // Die-pages that lost every plane, completed by the allocator itself in the last cycle
+    // Die-pages that lost every plane, and footer die-pages of a superblock with a failed program, completed by the
+    // allocator itself in the last cycle
     while (skip_keys.size()) begin
       int key = skip_keys.pop_front();
-      if (!dps.exists(key) || ((dps[key].planes & ~dps[key].drop) != '0) || dps[key].issued)
+      if (!dps.exists(key) || dps[key].issued ||
+          (((dps[key].planes & ~dps[key].drop) != '0) && !(dps[key].footer && sb_failed.exists(dps[key].sb))))
         fail($sformatf("die-page %h completed without a program", key));
+      else if (dps[key].footer && ((dps[key].planes & ~dps[key].drop) != '0)) begin
+        dps[key].issued = 1;
+        footer_skips++;
+        dps[key].drop = dps[key].planes;
+        complete_dp(key, '0);
+      end
       else begin
         if (!dps[key].footer && !dps[key].final_ && (dps[key].bound != 4 * popcount4(dps[key].planes))) begin
           dp_t d = dps[key];
@@ -1090,6 +1107,8 @@ module tb_hsw_write_alloc #(
       sb_grant.open_seq = seq_t'(seq_counter);
       sb_bad[sb] = bad;
       sb_drop_page.delete(sb);
+      sb_failed.delete(sb);
+      sb_data_failed.delete(sb);
       plan_sb(sb, stream, 0);
       sb_erase[sb] = int'(sb_grant.erase_count);
       sb_prev[sb] = last_sb[stream];
@@ -1455,7 +1474,11 @@ module tb_hsw_write_alloc #(
       end
       if (d.stream != StreamSys) lost_open[d.stream] += lost_data;
     end
-    if (failed != '0) exc_expect.push_back((d.die << 22) | (d.sb << 10) | d.page);
+    if (failed != '0) begin
+      exc_expect.push_back((d.die << 22) | (d.sb << 10) | d.page);
+      sb_failed[d.sb] = 1;
+      if (!d.footer) sb_data_failed[d.sb] = 1;
+    end
     // Units on planes that took the program and reported no failure count as programmed
     begin
       bit [3:0] ok = d.planes & ~d.drop & ~failed;
@@ -1661,6 +1684,7 @@ module tb_hsw_write_alloc #(
     footers_seen = 0;
     drops_seen = 0;
     skips_seen = 0;
+    footer_skips = 0;
     staging_bursts = 0;
     zero_bursts = 0;
     headers_seen = 0;
@@ -1718,7 +1742,7 @@ module tb_hsw_write_alloc #(
     final_checks();
     if (errors == 0)
       $display(
-          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d, footer beats %0d, staging bursts %0d with %0d zero fills, header beats %0d, system units %0d, plane drops %0d, die-pages never sent %0d)",
+          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d, footer beats %0d, staging bursts %0d with %0d zero fills, header beats %0d, system units %0d, plane drops %0d, die-pages never sent %0d, footer die-pages left out %0d)",
           lookups_hit,
           lookups_must_hit,
           pads_seen,
@@ -1729,7 +1753,8 @@ module tb_hsw_write_alloc #(
           headers_seen,
           sys_cpls,
           drops_seen,
-          skips_seen
+          skips_seen,
+          footer_skips
       );
     else $fatal(1, "FAIL tb_hsw_write_alloc with %0d errors", errors);
     $finish;
@@ -1761,6 +1786,7 @@ module tb_hsw_write_alloc #(
       fail($sformatf("pad units programmed %0d, expected %0d", dut_pad_units, model_pad_units));
     if (exc_expect.size() != 0) fail("program-fail exceptions missing");
     if ((fail_pct != 0) && (drops_seen == 0)) fail("no plane was dropped from an open superblock");
+    if ((fail_pct != 0) && (footer_skips == 0)) fail("no footer was left out after a failure");
     if (sys_cpls != sys_binds) fail($sformatf("%0d system units bound, %0d completed", sys_binds, sys_cpls));
     foreach (sb_first_seq[sb]) begin
       if (!sb_first_seen.exists(sb)) fail($sformatf("no first event for superblock %0d", sb));
