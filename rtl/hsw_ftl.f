@@ -67,6 +67,7 @@ rtl/alloc/hsw_alloc_durable.sv
 rtl/alloc/hsw_alloc_lookup.sv
 rtl/alloc/hsw_alloc_sb_events.sv
 rtl/alloc/hsw_alloc_footer.sv
+rtl/alloc/hsw_alloc_completion.sv
 rtl/alloc/hsw_write_alloc.sv
 rtl/sched/hsw_sched_pkg.sv
 rtl/sched/hsw_sched_read_pool.sv

@@ -234,11 +234,9 @@ module hsw_write_alloc
   );
 
   // A stream that still has units to re-place may take the reserve
-  logic [ DataStreams-1:0] rpl_waiting;
-  logic [WriteStreams-1:0] stream_waiting;
+  logic [WriteStreams-1:0] rpl_waiting;
 
-  assign stream_waiting = {1'b0, rpl_waiting};
-  assign sb_req_failure_o = stream_waiting[sb_req_stream_o];
+  assign sb_req_failure_o = rpl_waiting[sb_req_stream_o];
 
   // ---------------------------------------------------------------------------------------------------------------
   // Commit decode
@@ -252,21 +250,26 @@ module hsw_write_alloc
                        (commit_i.stream != StreamSys);
   assign commit_id = stage_id_of(local_of_ppa(commit_ppa), commit_i.stream);
 
-  // Lookup stage 1 and release engine signals used by the banks
-  logic                          lookup_q;
-  ppa_t                          lookup_ppa_q;
-  local_t                        lookup_local;
-  stage_id_t                     rel_query_id;
-  logic                          rel_dequeue;
-  stage_id_t                     rel_dequeue_id;
-  logic                          rel_done;
-  stage_id_t                     rel_done_id;
-  logic                          releasing;
-  stage_id_t                     releasing_id;
-  logic        [NumPlanes-1:0]   releasing_lost;
-  seq_t                          seq_next;
-  local_t      [NumChannels-1:0] stg_local;
-
+  // Completion side wires
+  logic                           cpl_data;
+  local_t                         lookup_local;
+  stage_id_t                      rel_query_id;
+  logic                           rel_dequeue;
+  stage_id_t                      rel_dequeue_id;
+  logic                           rel_done;
+  stage_id_t                      rel_done_id;
+  logic      [WriteStreams-1:0]   rpl_pad;
+  logic                           rpl_hold_host;
+  logic                           rpl_hold_all;
+  seq_t                           all_capped;
+  logic                           fail_valid;
+  logic      [             1:0]   fail_stream;
+  stage_id_t                      fail_id;
+  sb_id_t                         fail_sb;
+  logic      [   NumPlanes-1:0]   fail_planes;
+  logic      [   NumPlanes-1:0]   cpl_failed_planes;
+  seq_t                           seq_next;
+  local_t    [ NumChannels-1:0]   stg_local;
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_stg_local
     assign stg_local[c] = local_of(stg_rd_id_i[c]);
@@ -312,32 +315,6 @@ module hsw_write_alloc
   assign slot_ppa_o[StreamSys]   = '0;
   assign slot_hold_o[StreamSys]  = 1'b0;
   assign slot_busy[StreamSys]    = 1'b0;
-
-  // Re-placement wires
-  logic [WriteStreams-1:0] rpl_pad;
-  logic [DataStreams-1:0] rpl_pad_data;
-  logic                   rpl_hold_host;
-  logic                   rpl_hold_all;
-  logic                   lost_room;
-  logic                   page_room;
-  logic                   lost_valid;
-  lost_unit_t             lost_unit;
-  logic                   walked_fail;
-  seq_t                   all_capped;
-  logic                   ftr_released;
-  logic                   drop_valid;
-  logic                   drop_ready;
-  logic                   drop_host;
-  handle_t                drop_handle;
-
-  assign rpl_pad = {1'b0, rpl_pad_data};
-
-  // Failed planes of a completed program, one cycle later, to the stream that owns the die-page
-  logic                       fail_evt_q;
-  logic      [           1:0] fail_stream_q;
-  stage_id_t                  fail_id_q;
-  sb_id_t                     fail_sb_q;
-  logic      [ NumPlanes-1:0] fail_planes_q;
 
   // ---------------------------------------------------------------------------------------------------------------
   // Write streams
@@ -431,10 +408,10 @@ module hsw_write_alloc
         .cpl_hold_i        (cpl_failed),
         .hold_footed_clear_o(hold_footed_clear[s]),
         .hold_unpin_clear_o(hold_unpin_clear[s]),
-        .fail_valid_i      (fail_evt_q && (fail_stream_q == 2'(s))),
-        .fail_local_i      (local_of(fail_id_q)),
-        .fail_sb_i         (fail_sb_q),
-        .fail_planes_i     (fail_planes_q),
+        .fail_valid_i      (fail_valid && (fail_stream == 2'(s))),
+        .fail_local_i      (local_of(fail_id)),
+        .fail_sb_i         (fail_sb),
+        .fail_planes_i     (fail_planes),
         .pin_valid_i       (stream_pin[s]),
         .pin_local_i       (lookup_local),
         .unpin_valid_i     (stream_unpin[s]),
@@ -497,328 +474,134 @@ module hsw_write_alloc
     );
   end
 
-  // ---------------------------------------------------------------------------------------------------------------
-  // Staged payload and program beats, one RAM per channel
-  logic        [PayloadAddrWidth-1:0] commit_payload_addr;
-  logic        [PayloadAddrWidth-1:0] bind_payload_addr;
-  stage_unit_t                        commit_unit;
-  stage_unit_t [     NumChannels-1:0] payload;
-  logic                               ftr_rd_req;
-  logic        [    ChannelWidth-1:0] ftr_rd_channel;
-  logic        [    ChannelWidth-1:0] ftr_rd_channel_q;
-  logic        [PayloadAddrWidth-1:0] ftr_rd_addr;
-
-  assign commit_payload_addr = {commit_id[StageIdWidth-ChannelWidth-1:0], commit_ppa.plane, commit_ppa.unit};
-  assign bind_payload_addr = {
-    stage_id_of(local_of_ppa(sys_bind_fields), 2'(StreamSys))[StageIdWidth-ChannelWidth-1:0],
-    sys_bind_fields.plane,
-    sys_bind_fields.unit
-  };
-
-  always_comb begin
-    commit_unit       = '0;
-    commit_unit.src   = dram_addr_t'(commit_i.handle);
-    commit_unit.stype = SpareData;
-    commit_unit.lba   = commit_i.lba;
-    commit_unit.seq   = commit_i.seq;
-  end
-
-  for (genvar c = 0; c < NumChannels; c++) begin : g_beat
-    logic          [WriteStreams-1:0][NumPlanes-1:0] planes_here;
-    rank_t         [WriteStreams-1:0]                pad_rank_here;
-    logic          [WriteStreams-1:0]                footer_here;
-    ctx_t          [WriteStreams-1:0]                ctx_here;
-    sb_units_t     [WriteStreams-1:0]                base_here;
-    logic          [WriteStreams-1:0]                page_zero_here;
-
-    for (genvar s = 0; s < WriteStreams; s++) begin : g_fields
-      assign planes_here[s]    = stg_planes[s][c];
-      assign pad_rank_here[s]  = stg_pad_rank[s][c];
-      assign footer_here[s]    = stg_footer[s][c];
-      assign ctx_here[s]       = stg_ctx[s][c];
-      assign base_here[s]      = stg_base[s][c];
-      assign page_zero_here[s] = stg_page_zero[s][c];
-    end
-
-    hsw_alloc_beat u_beat (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .footer_base_i  (cfg_i.footer_base),
-        .commit_write_i (commit_real && (commit_ppa.die[ChannelWidth-1:0] == ChannelWidth'(c))),
-        .commit_addr_i  (commit_payload_addr),
-        .commit_unit_i  (commit_unit),
-        .bind_write_i   (sys_bind && (sys_bind_fields.die[ChannelWidth-1:0] == ChannelWidth'(c))),
-        .bind_addr_i    (bind_payload_addr),
-        .bind_unit_i    (sys_bind_unit),
-        .stg_rd_valid_i (stg_rd_valid_i[c]),
-        .stg_rd_id_i    (stg_rd_id_i[c]),
-        .stg_rd_unit_i  (stg_rd_unit_i[c]),
-        .stg_rd_data_o  (stg_rd_data_o[c]),
-        .ftr_rd_req_i   (ftr_rd_req && (ftr_rd_channel == ChannelWidth'(c))),
-        .ftr_rd_addr_i  (ftr_rd_addr),
-        .payload_o      (payload[c]),
-        .stg_planes_i   (planes_here),
-        .stg_pad_rank_i (pad_rank_here),
-        .stg_footer_i   (footer_here),
-        .stg_ctx_i      (ctx_here),
-        .stg_base_i     (base_here),
-        .stg_page_zero_i(page_zero_here),
-        .header_i       (header),
-        .close_seq_i    (ctx_close_seq)
-    );
-
-    `HSW_ASSERT(
-        StgReadChannel,
-        stg_rd_valid_i[c] |-> stg_rd_id_i[c][StageIdWidth-1-:ChannelWidth] == ChannelWidth'(c))
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ftr_rd_req) ftr_rd_channel_q <= ftr_rd_channel;
-  end
-
-  // ---------------------------------------------------------------------------------------------------------------
-  // Footer staging writer
-  logic [1:0] ftr_stream;
-  logic [NumPlanes-1:0] cpl_ok;
-
-  logic [NumPlanes-1:0] cpl_failed_planes;
-
-  // A dropped plane was never programmed, so its units count as lost, but only a plane that reported a failure is
-  // retired and drops out of the superblock
-  assign ftr_stream = stream_of(ftr_query_id);
-  for (genvar p = 0; p < NumPlanes; p++) begin : g_cpl_ok
-    assign cpl_ok[p] = ((cpl.result == FopOk) || (cpl.plane_result[p] == FopOk)) && !cpl_drop[cpl_stream][p];
-    assign cpl_failed_planes[p] = (cpl.result != FopOk) && (cpl.plane_result[p] != FopOk) &&
-                                  cpl_planes[cpl_stream][p] && !cpl_drop[cpl_stream][p];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fail_evt_q <= 1'b0;
-    end else begin
-      fail_evt_q <= cpl_valid && (cpl_failed_planes != '0);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cpl_valid) begin
-      fail_stream_q <= cpl_stream;
-      fail_id_q     <= cpl.stage_id;
-      fail_sb_q     <= cpl_block[cpl_stream];
-      fail_planes_q <= cpl_failed_planes;
-    end
-  end
-
-  hsw_alloc_footer u_footer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .footer_base_i   (cfg_i.footer_base),
-      .cpl_valid_i     (cpl_valid),
-      .cpl_id_i        (cpl.stage_id),
-      .cpl_ok_i        (cpl_ok),
-      .query_id_o      (ftr_query_id),
-      .query_footer_i  (ftr_footer[ftr_stream]),
-      .query_ctx_i     (ftr_ctx[ftr_stream]),
-      .query_base_i    (ftr_base[ftr_stream]),
-      .query_block_i   (ftr_block[ftr_stream]),
-      .query_page_i    (ftr_page[ftr_stream]),
-      .query_planes_i  (ftr_planes[ftr_stream]),
-      .query_pad_rank_i(ftr_pad_rank[ftr_stream]),
-      .query_released_i(ftr_released),
-      .zero_pending_i  (zero_pending),
-      .zero_from_i     (zero_from),
-      .zero_units_i    (footer_units),
-      .zero_take_o     (zero_take),
-      .zero_stream_o   (zero_stream),
-      .zero_ctx_o      (zero_ctx),
-      .stg_busy_i      (stg_rd_valid_i),
-      .rd_req_o        (ftr_rd_req),
-      .rd_channel_o    (ftr_rd_channel),
-      .rd_addr_o       (ftr_rd_addr),
-      .rd_data_i       (payload[ftr_rd_channel_q]),
-      .footed_valid_o  (footed),
-      .footed_id_o     (footed_id),
-      .footed_release_o(footed_release),
-      .done_valid_o    (ftr_done),
-      .done_stream_o   (ftr_done_stream),
-      .done_footer_o   (ftr_done_footer),
-      .done_ctx_o      (ftr_done_ctx),
-      .writes_idle_o   (writes_idle),
-      .lost_room_i     (lost_room),
-      .page_room_i     (page_room),
-      .lost_valid_o    (lost_valid),
-      .lost_o          (lost_unit),
-      .walked_fail_o   (walked_fail),
-      .sys_cpl_valid_o (sys_cpl_valid_o),
-      .sys_cpl_o       (sys_cpl_o),
-      .dram_req_valid_o(dram_req_valid_o),
-      .dram_req_ready_i(dram_req_ready_i),
-      .dram_req_o      (dram_req_o),
-      .dram_w_valid_o  (dram_w_valid_o),
-      .dram_w_ready_i  (dram_w_ready_i),
-      .dram_w_o        (dram_w_o),
-      .dram_r_valid_i  (dram_r_valid_i),
-      .dram_r_i        (dram_r_i),
-      .dram_b_valid_i  (dram_b_valid_i),
-      .dram_b_i        (dram_b_i)
-  );
-
-  // ---------------------------------------------------------------------------------------------------------------
-  // Handles and the staged-buffer lookup
-  handle_t                         handle_rdata;
-  logic                            rel_rd_req;
-  logic    [HandleAddrWidth-1:0]   rel_rd_addr;
-  logic                            rpl_hit;
-  handle_t                         rpl_hit_handle;
-  logic [$clog2(ReplaceDepth)-1:0] rpl_hit_idx;
-  logic                            rpl_pin;
-
-  hsw_alloc_lookup u_lookup (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .commit_write_i    (commit_real),
-      .commit_addr_i     ({commit_id, commit_ppa.plane, commit_ppa.unit}),
-      .commit_handle_i   (commit_i.handle),
-      .lookup_valid_i    (lookup_valid_i),
-      .lookup_ppa_i      (lookup_ppa_i),
-      .lookup_rsp_valid_o(lookup_rsp_valid_o),
-      .lookup_rsp_o      (lookup_rsp_o),
-      .lookup_q_o        (lookup_q),
-      .lookup_ppa_o      (lookup_ppa_q),
-      .lookup_local_o    (lookup_local),
-      .lookup_live_i     (lookup_live),
-      .lookup_held_i     (lookup_held),
-      .lookup_block_i    (lookup_block),
-      .lookup_page_i     (lookup_page),
-      .lookup_planes_i   (lookup_planes),
-      .lookup_bound_i    (lookup_bound),
-      .pin_o             (stream_pin[DataStreams-1:0]),
-      .releasing_i       (releasing),
-      .releasing_id_i    (releasing_id),
-      .releasing_lost_i  (releasing_lost),
-      .rpl_hit_i         (rpl_hit),
-      .rpl_handle_i      (rpl_hit_handle),
-      .rpl_idx_i         (rpl_hit_idx),
-      .rpl_pin_o         (rpl_pin),
-      .rel_rd_req_i      (rel_rd_req),
-      .rel_rd_addr_i     (rel_rd_addr),
-      .rel_rd_data_o     (handle_rdata)
-  );
-
+  assign cpl_stream = stream_of(cpl.stage_id);
+  assign cpl_data   = (cpl_stream != 2'(StreamSys)) && !cpl_footer[cpl_stream];
   assign stream_pin[StreamSys] = 1'b0;
 
   // ---------------------------------------------------------------------------------------------------------------
-  // Release
-  logic [1:0] rel_stream;
-  logic       unpin_push;
-  logic       cpl_data;
-
-  // Footer and system die-pages hold no buffers, so the footer writer releases them
-  assign rel_stream = stream_of(rel_query_id);
-
-  assign cpl_lost   = cpl_data ? (~cpl_ok & cpl_planes[cpl_stream]) : '0;
-  assign cpl_failed = cpl_valid && (cpl_lost != '0) && (cpl_pad_rank[cpl_stream] != '0);
-
-  // Retirements: every failed program, data or not, queues the planes that reported a failure
-  hsw_alloc_retire u_retire (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .fail_valid_i  (cpl_valid && (cpl_failed_planes != '0)),
-      .fail_sb_i     (cpl_block[cpl_stream]),
-      .fail_die_i    ({cpl.stage_id[DieInChannelWidth:1], cpl.stage_id[StageIdWidth-1-:ChannelWidth]}),
-      .fail_page_i   (cpl_page[cpl_stream]),
-      .fail_planes_i (cpl_failed_planes),
-      .retire_valid_o(retire_valid_o),
-      .retire_ready_i(retire_ready_i),
-      .retire_o      (retire_o)
-  );
-
-
-  // Re-placement buffer and its CAS
-  hsw_alloc_replace u_replace (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .fail_valid_i   (cpl_failed),
-      .fail_stream_i  (cpl_stream),
-      .walked_i       (walked_fail),
-      .walked_stream_i(ftr_done_stream),
-      .lost_valid_i   (lost_valid),
-      .lost_i         (lost_unit),
-      .lost_room_o    (lost_room),
-      .page_room_o    (page_room),
-      .source_clear_a_i(hold_footed_clear != '0),
-      .source_a_i     (footed_id),
-      .source_clear_b_i(hold_unpin_clear != '0),
-      .source_b_i     (unpin_stage_id_i),
-      .req_valid_o    (rpl_req_valid_o),
-      .req_ready_i    (rpl_req_ready_i),
-      .req_o          (rpl_req_o),
-      .rsp_valid_i    (rpl_rsp_valid_i),
-      .rsp_i          (rpl_rsp_i),
-      .seq_cur_i      (seq_cur_i),
-      .lookup_valid_i (lookup_q),
-      .lookup_ppa_i   (lookup_ppa_q),
-      .lookup_hit_o   (rpl_hit),
-      .lookup_handle_o(rpl_hit_handle),
-      .lookup_idx_o   (rpl_hit_idx),
-      .pin_valid_i    (rpl_pin),
-      .unpin_valid_i  (unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(StreamSys))),
-      .unpin_idx_i    ($clog2(ReplaceDepth)'(local_of(unpin_stage_id_i))),
-      .drop_valid_o   (drop_valid),
-      .drop_ready_i   (drop_ready),
-      .drop_host_o    (drop_host),
-      .drop_handle_o  (drop_handle),
-      .first_open_i   (first_open[DataStreams-1:0]),
-      .all_candidate_i(all_capped),
-      .hold_host_o    (rpl_hold_host),
-      .hold_all_o     (rpl_hold_all),
-      .pad_o          (rpl_pad_data),
-      .waiting_o      (rpl_waiting)
-  );
-  assign unpin_push = unpin_release != '0;
-  assign cpl_stream = stream_of(cpl.stage_id);
-  assign cpl_data   = (cpl_stream != 2'(StreamSys)) && !cpl_footer[cpl_stream];
-
-  hsw_alloc_release u_release (
+  // Completion side: payload, footers, lookup, release and failed planes
+  hsw_alloc_completion u_completion (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .footer_base_i      (cfg_i.footer_base),
+      .seq_cur_i          (seq_cur_i),
+      .commit_real_i      (commit_real),
+      .commit_i           (commit_i),
+      .commit_ppa_i       (commit_ppa),
+      .commit_id_i        (commit_id),
+      .sys_bind_i         (sys_bind),
+      .sys_bind_ppa_i     (sys_bind_fields),
+      .sys_bind_unit_i    (sys_bind_unit),
+      .stg_rd_valid_i     (stg_rd_valid_i),
+      .stg_rd_id_i        (stg_rd_id_i),
+      .stg_rd_unit_i      (stg_rd_unit_i),
+      .stg_rd_data_o      (stg_rd_data_o),
+      .stg_planes_i       (stg_planes),
+      .stg_pad_rank_i     (stg_pad_rank),
+      .stg_footer_i       (stg_footer),
+      .stg_ctx_i          (stg_ctx),
+      .stg_base_i         (stg_base),
+      .stg_page_zero_i    (stg_page_zero),
+      .header_i           (header),
+      .close_seq_i        (ctx_close_seq),
       .cpl_valid_i        (cpl_valid),
+      .cpl_i              (cpl),
+      .cpl_stream_i       (cpl_stream),
       .cpl_data_i         (cpl_data),
-      .cpl_id_i           (cpl.stage_id),
-      .cpl_lost_i         (cpl_lost),
-      .unpin_push_i       (unpin_push),
-      .unpin_id_i         (unpin_stage_id_i),
-      .query_id_o         (rel_query_id),
-      .query_programmed_i (rel_programmed[rel_stream]),
-      .query_released_i   (rel_released[rel_stream]),
-      .query_pinned_i     (rel_pinned[rel_stream]),
-      .query_planes_i     (rel_planes[rel_stream]),
-      .query_pad_rank_i   (rel_pad_rank[rel_stream]),
-      .drop_valid_i       (drop_valid),
-      .drop_ready_o       (drop_ready),
-      .drop_host_i        (drop_host),
-      .drop_handle_i      (drop_handle),
-      .dequeue_valid_o    (rel_dequeue),
-      .dequeue_id_o       (rel_dequeue_id),
-      .done_valid_o       (rel_done),
-      .done_id_o          (rel_done_id),
-      .releasing_o        (releasing),
-      .releasing_id_o     (releasing_id),
-      .releasing_lost_o   (releasing_lost),
-      .ftr_id_i           (ftr_query_id),
-      .ftr_released_o     (ftr_released),
-      .lookup_busy_i      (lookup_q),
-      .lookup_local_i     (lookup_local),
-      .rd_req_o           (rel_rd_req),
-      .rd_addr_o          (rel_rd_addr),
-      .rd_data_i          (handle_rdata),
+      .cpl_block_i        (cpl_block),
+      .cpl_page_i         (cpl_page),
+      .cpl_planes_i       (cpl_planes),
+      .cpl_pad_rank_i     (cpl_pad_rank),
+      .cpl_drop_i         (cpl_drop),
+      .cpl_failed_planes_o(cpl_failed_planes),
+      .cpl_lost_o         (cpl_lost),
+      .cpl_failed_o       (cpl_failed),
+      .fail_valid_o       (fail_valid),
+      .fail_stream_o      (fail_stream),
+      .fail_id_o          (fail_id),
+      .fail_sb_o          (fail_sb),
+      .fail_planes_o      (fail_planes),
+      .ftr_query_id_o     (ftr_query_id),
+      .ftr_footer_i       (ftr_footer),
+      .ftr_ctx_i          (ftr_ctx),
+      .ftr_base_i         (ftr_base),
+      .ftr_block_i        (ftr_block),
+      .ftr_page_i         (ftr_page),
+      .ftr_planes_i       (ftr_planes),
+      .ftr_pad_rank_i     (ftr_pad_rank),
+      .zero_pending_i     (zero_pending),
+      .zero_from_i        (zero_from),
+      .footer_units_i     (footer_units),
+      .zero_take_o        (zero_take),
+      .zero_stream_o      (zero_stream),
+      .zero_ctx_o         (zero_ctx),
+      .footed_o           (footed),
+      .footed_id_o        (footed_id),
+      .footed_release_o   (footed_release),
+      .ftr_done_o         (ftr_done),
+      .ftr_done_stream_o  (ftr_done_stream),
+      .ftr_done_footer_o  (ftr_done_footer),
+      .ftr_done_ctx_o     (ftr_done_ctx),
+      .writes_idle_o      (writes_idle),
+      .sys_cpl_valid_o    (sys_cpl_valid_o),
+      .sys_cpl_o          (sys_cpl_o),
+      .dram_req_valid_o   (dram_req_valid_o),
+      .dram_req_ready_i   (dram_req_ready_i),
+      .dram_req_o         (dram_req_o),
+      .dram_w_valid_o     (dram_w_valid_o),
+      .dram_w_ready_i     (dram_w_ready_i),
+      .dram_w_o           (dram_w_o),
+      .dram_r_valid_i     (dram_r_valid_i),
+      .dram_r_i           (dram_r_i),
+      .dram_b_valid_i     (dram_b_valid_i),
+      .dram_b_i           (dram_b_i),
+      .lookup_valid_i     (lookup_valid_i),
+      .lookup_ppa_i       (lookup_ppa_i),
+      .lookup_rsp_valid_o (lookup_rsp_valid_o),
+      .lookup_rsp_o       (lookup_rsp_o),
+      .lookup_local_o     (lookup_local),
+      .lookup_live_i      (lookup_live),
+      .lookup_held_i      (lookup_held),
+      .lookup_block_i     (lookup_block),
+      .lookup_page_i      (lookup_page),
+      .lookup_planes_i    (lookup_planes),
+      .lookup_bound_i     (lookup_bound),
+      .pin_o              (stream_pin[DataStreams-1:0]),
+      .unpin_valid_i      (unpin_valid_i),
+      .unpin_stage_id_i   (unpin_stage_id_i),
+      .unpin_release_i    (unpin_release),
+      .hold_footed_clear_i(hold_footed_clear),
+      .hold_unpin_clear_i (hold_unpin_clear),
+      .rel_query_id_o     (rel_query_id),
+      .rel_programmed_i   (rel_programmed),
+      .rel_released_i     (rel_released),
+      .rel_pinned_i       (rel_pinned),
+      .rel_planes_i       (rel_planes),
+      .rel_pad_rank_i     (rel_pad_rank),
+      .rel_dequeue_o      (rel_dequeue),
+      .rel_dequeue_id_o   (rel_dequeue_id),
+      .rel_done_o         (rel_done),
+      .rel_done_id_o      (rel_done_id),
       .rel_valid_o        (rel_valid_o),
       .rel_ready_i        (rel_ready_i),
       .rel_handle_o       (rel_handle_o),
       .gcbuf_free_valid_o (gcbuf_free_valid_o),
-      .gcbuf_free_handle_o(gcbuf_free_handle_o)
+      .gcbuf_free_handle_o(gcbuf_free_handle_o),
+      .retire_valid_o     (retire_valid_o),
+      .retire_ready_i     (retire_ready_i),
+      .retire_o           (retire_o),
+      .rpl_req_valid_o    (rpl_req_valid_o),
+      .rpl_req_ready_i    (rpl_req_ready_i),
+      .rpl_req_o          (rpl_req_o),
+      .rpl_rsp_valid_i    (rpl_rsp_valid_i),
+      .rpl_rsp_i          (rpl_rsp_i),
+      .first_open_i       (first_open[DataStreams-1:0]),
+      .all_capped_i       (all_capped),
+      .rpl_hold_host_o    (rpl_hold_host),
+      .rpl_hold_all_o     (rpl_hold_all),
+      .rpl_pad_o          (rpl_pad),
+      .rpl_waiting_o      (rpl_waiting)
   );
-
   // ---------------------------------------------------------------------------------------------------------------
   // Program issue and completion
   hsw_alloc_program u_program (
