@@ -187,6 +187,15 @@ Top-level tests
    * - ``fail_soak``
      - random traffic with program and erase failures on two seeds, with the read-latency monitor and every other
        checker on
+   * - ``retire_no_footer``
+     - program failures in open superblocks. A monitor at the flash ports checks that no footer program follows a
+       failed data, pad or system program of the same superblock life, and that other superblocks keep theirs
+   * - ``retire_erase_journal``
+     - erase failures after format. The journal units sent to the dies must hold one retirement record with drop
+       page 0 for every failed plane outside the anchor superblocks
+   * - ``retire_footer_cut``
+     - footer programs fail, then a flush and a cut, twice. Rebuild must scan the superblocks whose footer does not
+       read whole and give the exact map
 
 Every ``fail_*`` test matches the exceptions of code 2 and 3 one for one with the failed programs and erases seen at
 the dies, checks counters 23 (planes retired after a program failure), 24 and 25 against the dies' own record, fails
