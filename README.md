@@ -227,7 +227,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The throttle counter (statistic 15) reads about 1% fewer cycles than the testbench counts by the rule of
   `doc/interface.rst` (`dram_error`, `stats_exceptions`).
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
-  `u_alloc.rpl_hold`), which `doc/interface.rst` does not name as observability points.
+  `u_alloc.rpl_hold_host`), which `doc/interface.rst` does not name as observability points.
 - The footer entry of a slot in the page after a program failure, on the failed plane, is checked only for its
   flags, because it was never programmed. Failures of anchor programs are not injected by any test.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
