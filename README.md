@@ -228,8 +228,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   `doc/interface.rst` (`dram_error`, `stats_exceptions`).
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
   `u_alloc.rpl_hold_host`), which `doc/interface.rst` does not name as observability points.
-- The footer entry of a slot in the page after a program failure, on the failed plane, is checked only for its
-  flags, because it was never programmed. Failures of anchor programs are not injected by any test.
+- Footer staging entries of failed slots are no longer checked at the dies, because a superblock with a failed
+  program gets no footer. Failures of anchor programs are not injected by any test.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
   in flight, so a front end that never sends an owed copy-done holds the format up without end. No test writes
   FORMAT while commands, GC or a checkpoint are in flight; `format_twice` clears ENABLE and waits for idle first.
