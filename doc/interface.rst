@@ -208,7 +208,8 @@ DRAM holds three tables at bases given by registers.
 
 Firmware writes the bad-block table before format. The block writes it when an erase fails, and outside format
 it also journals a retirement record for each failed plane, so rebuild knows the block is bad in the superblock's
-later lives.
+later lives. A superblock whose erase leaves it no good block on the channels and dies in use is marked retired in
+the superblock table and never goes back to the free pool.
 
 Flash-operation ports
 ---------------------

@@ -2,7 +2,8 @@
 //
 // A job is one superblock with its bad-block row. The issuer walks the dies in use, channel first, and sends one
 // erase per die that has a good plane. Up to 16 jobs wait for their completions, matched by block number. A job is
-// done when every erase has completed and every bad-block update it caused has been written back.
+// done when every erase has completed and every bad-block update it caused has been written back. A job that ends
+// with no good plane left on the dies in use reports its superblock dead, so it never goes back to the pool.
 module hsw_sb_erase
   import hsw_pkg::*;
 #(
@@ -37,6 +38,7 @@ module hsw_sb_erase
     input  logic                       done_ready_i,
     output sb_id_t                     done_sb_o,
     output logic                       done_victim_o,
+    output logic                       done_dead_o,
     output logic                       idle_o
 );
 
@@ -44,6 +46,7 @@ module hsw_sb_erase
 
   localparam int unsigned PendWidth = DieWidth + 1;
   localparam int unsigned FixWidth = DieWidth + 1;
+  localparam int unsigned GoodWidth = $clog2(NumDies * NumPlanes + 1);
 
   logic [Jobs-1:0] valid_q;
   logic [Jobs-1:0] issuing_q;
@@ -51,6 +54,11 @@ module hsw_sb_erase
   logic [Jobs-1:0] victim_q;
   logic [Jobs-1:0][PendWidth-1:0] pending_q;
   logic [Jobs-1:0][FixWidth-1:0] fixes_q;
+  logic [Jobs-1:0][GoodWidth-1:0] good_q;
+
+  function automatic logic [2:0] plane_total(logic [NumPlanes-1:0] planes);
+    return 3'(planes[0]) + 3'(planes[1]) + 3'(planes[2]) + 3'(planes[3]);
+  endfunction
 
   // Free entry and finished entry
   logic [JobWidth-1:0] free_idx;
@@ -72,6 +80,7 @@ module hsw_sb_erase
   assign done_valid_o = |finished;
   assign done_sb_o = sb_q[done_idx];
   assign done_victim_o = victim_q[done_idx];
+  assign done_dead_o = good_q[done_idx] == '0;
   assign idle_o = (valid_q == '0) && !erase_valid_o;
 
   // Issuer
@@ -180,11 +189,19 @@ module hsw_sb_erase
       issuing_q <= '0;
       pending_q <= '0;
       fixes_q   <= '0;
+      good_q    <= '0;
     end else begin
       for (int j = 0; j < Jobs; j++) begin
         pending_q[j] <= pending_q[j] + PendWidth'(issue && job_q == JobWidth'(j)) - PendWidth'(cpl_hit[j]);
         fixes_q[j] <= fixes_q[j] + FixWidth'(cpl_hit[j] && cpl_failed != '0) -
             FixWidth'(fix_done_valid_i && fix_done_job_i == JobWidth'(j));
+        // Good planes erased so far, less those whose erase failed
+        if (job_take && (free_idx == JobWidth'(j))) begin
+          good_q[j] <= '0;
+        end else begin
+          good_q[j] <= good_q[j] + (issue && (job_q == JobWidth'(j)) ? GoodWidth'(plane_total(good_planes)) : '0) -
+                       (cpl_hit[j] ? GoodWidth'(plane_total(cpl_failed)) : '0);
+        end
       end
       if (step && last_die) issuing_q[job_q] <= 1'b0;
       if (done_valid_o && done_ready_i) valid_q[done_idx] <= 1'b0;
@@ -217,6 +234,7 @@ module hsw_sb_erase
   // Checks
   `HSW_ASSERT(CompletionMatchesJob, cpl_valid_q |-> $onehot(cpl_hit))
   `HSW_ASSERT(NoPendingUnderflow, cpl_valid_q |-> pending_q[cpl_job] != '0)
+  `HSW_ASSERT(NoGoodUnderflow, cpl_valid_q |-> good_q[cpl_job] >= GoodWidth'(plane_total(cpl_failed)))
   `HSW_ASSERT(NoFixUnderflow, fix_done_valid_i |-> fixes_q[fix_done_job_i] != '0)
   `HSW_ASSERT(FailedResultFlagged, cpl_valid_q && cpl_failed != '0 |-> cpl_q.result == FopEraseFail)
   `HSW_ASSERT_HANDSHAKE(EraseHandshake, erase_valid_o, erase_ready_i, erase_o)

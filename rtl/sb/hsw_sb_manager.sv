@@ -295,6 +295,7 @@ module hsw_sb_manager
   logic      free_state_req;
   sb_id_t    free_state_sb;
   logic      free_state_ack;
+  sb_state_e free_state_value;
   logic      open_set;
   logic      erasing_set;
 
@@ -315,7 +316,7 @@ module hsw_sb_manager
       .erasing_sb_i   (erase_head_sb),
       .free_req_i     (free_state_req),
       .free_sb_i      (free_state_sb),
-      .free_reserved_i(return_anchor),
+      .free_state_i   (free_state_value),
       .free_ack_o     (free_state_ack),
       .open_pend_o    (open_pend_q),
       .erasing_pend_o (erasing_pend_q),
@@ -524,6 +525,7 @@ module hsw_sb_manager
   logic done_ready;
   sb_id_t done_sb;
   logic done_victim;
+  logic done_dead;
   logic erase_idle;
 
   hsw_sb_erase #(
@@ -553,6 +555,7 @@ module hsw_sb_manager
       .done_ready_i     (done_ready),
       .done_sb_o        (done_sb),
       .done_victim_o    (done_victim),
+      .done_dead_o      (done_dead),
       .idle_o           (erase_idle)
   );
 
@@ -616,13 +619,15 @@ module hsw_sb_manager
       .done_ready_o      (done_ready),
       .done_sb_i         (done_sb),
       .done_victim_i     (done_victim),
+      .done_dead_i       (done_dead),
       .load_valid_i      (load_take),
       .load_free_i       (load_free),
       .load_sb_i         (load_i.sb),
       .load_count_i      (load_i.erase_count),
       .free_req_o        (free_state_req),
       .free_sb_o         (free_state_sb),
-      .free_reserved_o   (return_anchor),
+      .free_state_o      (free_state_value),
+      .free_anchor_o     (return_anchor),
       .free_ack_i        (free_state_ack),
       .pool_ready_i      (pool_push_ready),
       .pool_push_valid_o (pool_push_valid),

@@ -2,7 +2,8 @@
 //
 // A finished erase job reads its superblock's erase count, adds one for a victim or a release (format starts from
 // zero), and goes back to the pool once the state table takes its free write. Anchor superblocks are written back as
-// reserved and stay out of the pool. A grant reads its count from the same RAM and goes first.
+// reserved and stay out of the pool, and so does a superblock whose erase left it no good block, written as retired.
+// A grant reads its count from the same RAM and goes first.
 module hsw_sb_return
   import hsw_pkg::*;
 (
@@ -20,6 +21,7 @@ module hsw_sb_return
     output logic   done_ready_o,
     input  sb_id_t done_sb_i,
     input  logic   done_victim_i,
+    input  logic   done_dead_i,
 
     // Rebuild loads
     input logic         load_valid_i,
@@ -30,7 +32,8 @@ module hsw_sb_return
     // State table and free pool
     output logic         free_req_o,
     output sb_id_t       free_sb_o,
-    output logic         free_reserved_o,
+    output sb_state_e    free_state_o,
+    output logic         free_anchor_o,
     input  logic         free_ack_i,
     input  logic         pool_ready_i,
     output logic         pool_push_valid_o,
@@ -74,6 +77,8 @@ module hsw_sb_return
   logic         return_read_q;
   sb_id_t       return_read_sb_q;
   logic         return_read_victim_q;
+  logic         return_read_dead_q;
+  logic         return_dead_q;
   logic         return_valid_q;
   sb_id_t       return_sb_q;
   logic         return_victim_q;
@@ -89,8 +94,10 @@ module hsw_sb_return
   assign free_req_o = return_valid_q && pool_ready_i;
   assign free_sb_o = return_sb_q;
   assign return_fire = free_ack_i;
-  assign free_reserved_o = return_sb_q < sb_id_t'(AnchorSbs);
-  assign pool_push_valid_o = (return_valid_q && free_ack_i && !free_reserved_o) || (load_valid_i && load_free_i);
+  assign free_anchor_o = return_sb_q < sb_id_t'(AnchorSbs);
+  assign free_state_o = free_anchor_o ? SbReserved : return_dead_q ? SbRetired : SbFree;
+  assign pool_push_valid_o = (return_valid_q && free_ack_i && !free_anchor_o && !return_dead_q) ||
+                             (load_valid_i && load_free_i);
   assign pool_push_sb_o = load_valid_i ? load_sb_i : return_sb_q;
   assign pool_push_count_o = load_valid_i ? load_count_i : return_count_q;
   assign count_wr = return_fire || load_valid_i;
@@ -134,9 +141,11 @@ module hsw_sb_return
     if (done_take) begin
       return_read_sb_q     <= done_sb_i;
       return_read_victim_q <= done_victim_i;
+      return_read_dead_q   <= done_dead_i;
     end
     if (return_read_q) begin
-      return_sb_q <= return_read_sb_q;
+      return_sb_q   <= return_read_sb_q;
+      return_dead_q <= return_read_dead_q;
       if (!return_read_victim_q) begin
         return_count_q <= '0;
       end else begin

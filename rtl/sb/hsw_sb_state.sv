@@ -1,8 +1,8 @@
 // Superblock state table of the manager
 //
 // One state write goes to the RAM per cycle. A rebuild load wins, close and pick events wait in small queues, the
-// grant's open and the erase start each hold one pending write, and a return to the free pool takes a cycle that
-// nothing else wants. Outside format and loads every change is checked against the old state read in the same cycle.
+// grant's open and the erase start each hold one pending write, and a return to the free pool (or to retired, for a
+// superblock left with no good block) takes a cycle that nothing else wants. Outside format and loads every change is checked against the old state read in the same cycle.
 module hsw_sb_state
   import hsw_pkg::*;
 (
@@ -24,7 +24,7 @@ module hsw_sb_state
     input  sb_id_t    erasing_sb_i,
     input  logic      free_req_i,
     input  sb_id_t    free_sb_i,
-    input  logic      free_reserved_i,
+    input  sb_state_e free_state_i,
     output logic      free_ack_o,
     output logic      open_pend_o,
     output logic      erasing_pend_o,
@@ -112,7 +112,7 @@ module hsw_sb_state
   always_comb begin
     state_wr       = 1'b1;
     state_wr_sb    = free_sb_i;
-    state_wr_value = free_reserved_i ? SbReserved : SbFree;
+    state_wr_value = free_state_i;
     close_q_pop    = 1'b0;
     pick_q_pop     = 1'b0;
     free_ack_o     = 1'b0;
@@ -184,6 +184,6 @@ module hsw_sb_state
   // Legal state changes outside format
   `HSW_ASSERT(
       StateChangeLegal,
-      state_check_q |-> (state_new_q == SbOpen && state_old == SbFree) || (state_new_q == SbClosed && state_old == SbOpen) || (state_new_q == SbVictim && state_old == SbClosed) || (state_new_q == SbErasing && state_old inside {SbVictim, SbClosed}) || (state_new_q == SbFree && state_old == SbErasing))
+      state_check_q |-> (state_new_q == SbOpen && state_old == SbFree) || (state_new_q == SbClosed && state_old == SbOpen) || (state_new_q == SbVictim && state_old == SbClosed) || (state_new_q == SbErasing && state_old inside {SbVictim, SbClosed}) || (state_new_q inside {SbFree, SbRetired} && state_old == SbErasing))
 
 endmodule
