@@ -67,7 +67,8 @@
             if (fop_req[c].last) mon_packet(c);
             else mon_in_packet[c] = 1;
           end else begin
-            fop_unit_t u = fop_unit_t'(fop_req[c].data);
+            fop_unit_t u;
+            u = fop_unit_t'(fop_req[c].data);
             if (mon_hdr[c].opcode == FopProgram && mon_hdr[c].block >= 2) begin
               if (u.spare.stype == SpareFooter) mon_footer[c] = 1;
               if (u.spare.stype == SpareJournal && u.data_ref.kind == DataRefDram) mon_journal_unit(u.data_ref.addr);
@@ -80,9 +81,11 @@
         end
         if (fop_sts_valid[c] && fop_sts_ready[c]) begin
           if (mon_sts_first[c]) begin
-            fop_sts_hdr_t sh = fop_sts_hdr_t'(fop_sts[c].data[FopStsHdrWidth-1:0]);
+            fop_sts_hdr_t sh;
+            sh = fop_sts_hdr_t'(fop_sts[c].data[FopStsHdrWidth-1:0]);
             if (mon_ops.exists(sh.op_id)) begin
-              fop_hdr_t h = mon_ops[sh.op_id];
+              fop_hdr_t h;
+              h = mon_ops[sh.op_id];
               if (sh.result == FopProgramFail && h.block >= 2 && !mon_op_footer[sh.op_id]) mon_sb_failed[h.block] = 1;
               mon_ops.delete(sh.op_id);
             end
