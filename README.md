@@ -122,10 +122,16 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 - HOST_DURABLE is held while a host-stream program failure is handled, and the all-streams watermark while any
   program failure is handled. This is safe but slows flushes in that time, because the hold covers the whole
-  stream and not only the units the failure touched. A superblock in which a program fails gets no footer, so rebuild scans it page by page, which
-  takes longer than a footer read. Erase failures outside format are journaled as retirement records with drop
-  page 0, but rebuild skips retirement records, so a superblock erased with a failed plane after the last
-  checkpoint is rebuilt with that plane taken as good.
+  stream and not only the units the failure touched.
+- A superblock in which a program fails gets no footer, so rebuild scans it page by page, which takes longer than
+  a footer read.
+- Erase failures outside format are journaled as retirement records with drop page 0, but rebuild skips
+  retirement records, so a superblock erased with a failed plane after the last checkpoint is rebuilt with that
+  plane taken as good. The superblock of a failed erase goes back to the pool only once the journal has taken its
+  records, and while the journal has no room it waits, together with the bad-block row updates queued behind it.
+  No test fills the journal while an erase fails.
+- A superblock whose erase leaves it no good block is retired without an exception of its own (firmware sees the
+  erase-failure exceptions), and it stays in the wear unit's erase-count histogram.
 - A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
   so that a failure can still take planes out of it, and each stream's issue head is registered. This costs a few
   cycles per program on a busy die. `map_throughput` still gave 4.36 cycles per command afterwards; the
