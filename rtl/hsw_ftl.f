@@ -48,6 +48,7 @@ rtl/sb/hsw_victim_select.sv
 rtl/wear/hsw_wear.sv
 rtl/wear/hsw_refresh.sv
 rtl/gc/hsw_gc_scan.sv
+rtl/gc/hsw_gc_alloc.sv
 rtl/gc/hsw_gc_engine.sv
 rtl/alloc/hsw_alloc_pkg.sv
 rtl/alloc/hsw_alloc_sb_open.sv

@@ -57,7 +57,6 @@ module hsw_gc_engine
 
   localparam int unsigned VictimSlots = 2;
   localparam int unsigned UnitIdxWidth = $clog2(DiePageUnits);
-  localparam int unsigned BufPoolDepth = 512;
   localparam int unsigned ReadCountWidth = GcReadIdWidth + 1;
   localparam int unsigned RelocCountWidth = RelocIdWidth + 1;
   // A landed CAS reaches the valid count a few cycles later; far longer than this means a lost count event
@@ -65,7 +64,6 @@ module hsw_gc_engine
 
   typedef logic [GcBufIdxWidth-1:0] buf_idx_t;
   typedef logic [RelocIdWidth-1:0] reloc_id_t;
-  typedef logic [GcReadIdWidth-1:0] gc_id_t;
 
   typedef struct packed {
     reloc_id_t reloc;
@@ -263,169 +261,57 @@ module hsw_gc_engine
   );
 
   // ---------------------------------------------------------------------------
-  // Buffer and relocation slot pools. Indices never used since reset come from a counter, so the pool follows
-  // the buffer count register without a fill pass.
-  logic buf_pop_valid;
-  logic buf_pop;
-  buf_idx_t buf_pop_idx;
-  logic buf_push;
-  buf_idx_t buf_push_idx;
-  logic buf_push_ready;
-  logic [GcBufIdxWidth:0] buf_pool_count;
-  logic [GcBufIdxWidth:0] buf_fresh_q;
-  logic buf_available;
-  buf_idx_t buf_next;
-
-  hsw_fifo #(
-      .Width(GcBufIdxWidth),
-      .Depth(BufPoolDepth)
-  ) u_buf_pool (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(buf_push),
-      .push_ready_o(buf_push_ready),
-      .push_data_i (buf_push_idx),
-      .pop_valid_o (buf_pop_valid),
-      .pop_ready_i (buf_pop),
-      .pop_data_o  (buf_pop_idx),
-      .count_o     (buf_pool_count)
-  );
-
-  assign buf_available = buf_pop_valid || (buf_fresh_q < (GcBufIdxWidth + 1)'(cfg_i.gc_buf_count));
-  assign buf_next = buf_pop_valid ? buf_pop_idx : buf_idx_t'(buf_fresh_q);
-
-  logic reloc_pop_valid;
-  logic reloc_pop;
-  reloc_id_t reloc_pop_id;
-  logic reloc_push;
-  reloc_id_t reloc_push_id;
-  logic reloc_push_ready;
-  logic [RelocIdWidth:0] reloc_pool_count;
-  logic [RelocIdWidth:0] reloc_fresh_q;
-  logic reloc_available;
-  reloc_id_t reloc_next;
-
-  hsw_fifo #(
-      .Width(RelocIdWidth),
-      .Depth(RelocSlots)
-  ) u_reloc_pool (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(reloc_push),
-      .push_ready_o(reloc_push_ready),
-      .push_data_i (reloc_push_id),
-      .pop_valid_o (reloc_pop_valid),
-      .pop_ready_i (reloc_pop),
-      .pop_data_o  (reloc_pop_id),
-      .count_o     (reloc_pool_count)
-  );
-
-  assign reloc_available = reloc_pop_valid || (reloc_fresh_q < (RelocIdWidth + 1)'(RelocSlots));
-  assign reloc_next = reloc_pop_valid ? reloc_pop_id : reloc_id_t'(reloc_fresh_q);
-
-  // Read ids
-  logic [GcReadSlots-1:0] gc_id_busy_q;
-  logic gc_id_available;
-  gc_id_t gc_id_free;
-
-  always_comb begin
-    gc_id_free = '0;
-    for (int i = GcReadSlots - 1; i >= 0; i--) begin
-      if (!gc_id_busy_q[i]) gc_id_free = gc_id_t'(i);
-    end
-  end
-  assign gc_id_available = !(&gc_id_busy_q);
-
-  // ---------------------------------------------------------------------------
-  // Allocation, one unit per cycle
-  logic alloc_active_q;
-  logic alloc_slot_q;
-  gc_id_t alloc_gc_id_q;
-  die_t alloc_die_q;
-  logic [PageWidth-1:0] alloc_page_q;
-  logic [DiePageUnits-1:0] alloc_mask_q;
-  logic [DiePageUnits-1:0] alloc_left_q;
-  logic [DiePageUnits-1:0][GcBufIdxWidth-1:0] alloc_buf_q;
-  logic [UnitIdxWidth-1:0] alloc_unit;
-  logic alloc_start;
+  // Read allocation
   logic alloc_unit_fire;
   logic alloc_issue;
-
-  logic gcr_valid_q;
-  gc_read_req_t gcr_q;
-
-  always_comb begin
-    alloc_unit = '0;
-    for (int u = DiePageUnits - 1; u >= 0; u--) begin
-      if (alloc_left_q[u]) alloc_unit = UnitIdxWidth'(u);
-    end
-  end
-
-  assign group_ready = !alloc_active_q && (group_marker || gc_id_available);
-  assign alloc_start = group_valid && group_ready && !group_marker;
-  assign alloc_unit_fire = alloc_active_q && (alloc_left_q != '0) && buf_available && reloc_available;
-  assign alloc_issue = alloc_active_q && (alloc_left_q == '0) && (!gcr_valid_q || gcr_ready_i);
-  assign buf_pop = alloc_unit_fire && buf_pop_valid;
-  assign reloc_pop = alloc_unit_fire && reloc_pop_valid;
-
-  read_info_t [GcReadSlots-1:0] read_info_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_active_q <= 1'b0;
-      alloc_left_q   <= '0;
-      buf_fresh_q    <= '0;
-      reloc_fresh_q  <= '0;
-    end else begin
-      if (alloc_start) begin
-        alloc_active_q <= 1'b1;
-        alloc_left_q   <= group_mask;
-      end else if (alloc_issue) begin
-        alloc_active_q <= 1'b0;
-      end
-      if (alloc_unit_fire) begin
-        alloc_left_q[alloc_unit] <= 1'b0;
-        if (!buf_pop_valid) buf_fresh_q <= buf_fresh_q + 1'b1;
-        if (!reloc_pop_valid) reloc_fresh_q <= reloc_fresh_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alloc_start) begin
-      alloc_slot_q <= group_slot;
-      alloc_gc_id_q <= gc_id_free;
-      alloc_die_q <= group_die;
-      alloc_page_q <= group_page;
-      alloc_mask_q <= group_mask;
-      read_info_q[gc_id_free] <= '{
-          slot: group_slot,
-          die: group_die,
-          page: group_page,
-          sb: vs_sb_q[group_slot]
-      };
-    end
-    if (alloc_unit_fire) alloc_buf_q[alloc_unit] <= buf_next;
-  end
-
-  // Per-unit buffer and relocation slot, by read id and unit
-  logic unit_rd_req;
-  logic [GcReadIdWidth+UnitIdxWidth-1:0] unit_rd_addr;
+  logic alloc_slot;
+  reloc_id_t reloc_next;
+  buf_idx_t buf_next;
+  logic beat_valid_q;
+  gc_read_beat_t beat_q;
+  read_info_t beat_info;
   unit_entry_t unit_rdata;
+  logic buf_push;
+  buf_idx_t buf_push_idx;
+  logic reloc_push;
+  reloc_id_t reloc_push_id;
 
-  hsw_ram_1r1w #(
-      .Depth(GcReadSlots * DiePageUnits),
-      .Width($bits(unit_entry_t))
-  ) u_unit_ram (
-      .clk_i    (clk_i),
-      .rd_req_i (unit_rd_req),
-      .rd_addr_i(unit_rd_addr),
-      .rd_data_o(unit_rdata),
-      .wr_req_i (alloc_unit_fire),
-      .wr_addr_i({alloc_gc_id_q, alloc_unit}),
-      .wr_data_i(unit_entry_t'{reloc: reloc_next, buf_idx: buf_next})
+  hsw_gc_alloc u_alloc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .gc_buf_count_i (cfg_i.gc_buf_count),
+      .slot_sb_i      (vs_sb_q),
+      .group_valid_i  (group_valid),
+      .group_ready_o  (group_ready),
+      .group_marker_i (group_marker),
+      .group_slot_i   (group_slot),
+      .group_page_i   (group_page),
+      .group_die_i    (group_die),
+      .group_mask_i   (group_mask),
+      .gcr_valid_o    (gcr_valid_o),
+      .gcr_ready_i    (gcr_ready_i),
+      .gcr_o          (gcr_o),
+      .unit_fire_o    (alloc_unit_fire),
+      .issue_o        (alloc_issue),
+      .alloc_slot_o   (alloc_slot),
+      .reloc_next_o   (reloc_next),
+      .buf_next_o     (buf_next),
+      .beat_valid_i   (gcr_beat_valid_i),
+      .beat_id_i      (gcr_beat_i.gc_id),
+      .beat_unit_i    (gcr_beat_i.unit),
+      .unit_reloc_o   (unit_rdata.reloc),
+      .unit_buf_idx_o (unit_rdata.buf_idx),
+      .info_id_i      (beat_q.gc_id),
+      .info_slot_o    (beat_info.slot),
+      .info_die_o     (beat_info.die),
+      .info_page_o    (beat_info.page),
+      .info_sb_o      (beat_info.sb),
+      .release_valid_i(beat_valid_q && beat_q.last),
+      .release_id_i   (beat_q.gc_id),
+      .buf_push_i     (buf_push),
+      .buf_push_idx_i (buf_push_idx),
+      .reloc_push_i   (reloc_push),
+      .reloc_push_id_i(reloc_push_id)
   );
 
   // Relocation slot table
@@ -433,44 +319,14 @@ module hsw_gc_engine
   buf_idx_t [RelocSlots-1:0] reloc_buf_q;
   logic [RelocSlots-1:0] reloc_unc_q;
 
-  // Read request register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gcr_valid_q <= 1'b0;
-    end else if (alloc_issue) begin
-      gcr_valid_q <= 1'b1;
-    end else if (gcr_ready_i) begin
-      gcr_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alloc_issue) begin
-      gcr_q.die       <= alloc_die_q;
-      gcr_q.block     <= vs_sb_q[alloc_slot_q];
-      gcr_q.page      <= alloc_page_q;
-      gcr_q.unit_mask <= alloc_mask_q;
-      gcr_q.buf_idx   <= alloc_buf_q;
-      gcr_q.gc_id     <= alloc_gc_id_q;
-    end
-  end
-
-  assign gcr_valid_o = gcr_valid_q;
-  assign gcr_o = gcr_q;
 
   // ---------------------------------------------------------------------------
   // Read beats
-  logic beat_valid_q;
-  gc_read_beat_t beat_q;
-  read_info_t beat_info;
   outcome_t outcome_in;
   logic outcome_push_ready;
   logic is_data;
   stream_e reloc_stream;
   stream_e victim_stream;
-
-  assign unit_rd_req  = gcr_beat_valid_i;
-  assign unit_rd_addr = {gcr_beat_i.gc_id, gcr_beat_i.unit};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,7 +340,6 @@ module hsw_gc_engine
     if (gcr_beat_valid_i) beat_q <= gcr_beat_i;
   end
 
-  assign beat_info = read_info_q[beat_q.gc_id];
   assign is_data = beat_q.spare.stype == SpareData;
   assign victim_stream = vs_stream_q[beat_info.slot];
   // A wear victim holds the oldest data, so it goes to the cold stream whatever stream wrote it
@@ -512,20 +367,10 @@ module hsw_gc_engine
     outcome_in.handle = cfg_i.gc_buf_base + handle_t'(unit_rdata.buf_idx);
   end
 
-  // Read-id release on the last beat
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gc_id_busy_q <= '0;
-    end else begin
-      if (beat_valid_q && beat_q.last) gc_id_busy_q[beat_q.gc_id] <= 1'b0;
-      if (alloc_start) gc_id_busy_q[gc_id_free] <= 1'b1;
-    end
-  end
-
   always_comb begin
     reads_inc = '0;
     reads_dec = '0;
-    if (alloc_issue) reads_inc[alloc_slot_q] = 1'b1;
+    if (alloc_issue) reads_inc[alloc_slot] = 1'b1;
     if (beat_valid_q && beat_q.last) reads_dec[beat_info.slot] = 1'b1;
   end
 
@@ -650,14 +495,14 @@ module hsw_gc_engine
   always_comb begin
     relocs_inc = '0;
     relocs_dec = '0;
-    if (alloc_unit_fire) relocs_inc[alloc_slot_q] = 1'b1;
+    if (alloc_unit_fire) relocs_inc[alloc_slot] = 1'b1;
     if (take_free) relocs_dec[reloc_slot_q[outcome.reloc]] = 1'b1;
     if (take_rsp) relocs_dec[reloc_slot_q[rsp.reloc]] = 1'b1;
   end
 
   always_ff @(posedge clk_i) begin
     if (alloc_unit_fire) begin
-      reloc_slot_q[reloc_next] <= alloc_slot_q;
+      reloc_slot_q[reloc_next] <= alloc_slot;
       reloc_buf_q[reloc_next]  <= buf_next;
       reloc_unc_q[reloc_next]  <= 1'b0;
     end
@@ -715,8 +560,6 @@ module hsw_gc_engine
     gcbuf_free_handle_i[HandleWidth-1:GcBufIdxWidth],
     scan_queue_ready,
     scan_queue_count,
-    buf_pool_count,
-    reloc_pool_count,
     outcome_count,
     rsp_count,
     cnt_evt_i.closing,
@@ -726,9 +569,7 @@ module hsw_gc_engine
     beat_q.spare.aux,
     beat_q.spare.seq,
     outcome_push_ready,
-    rsp_push_ready,
-    buf_push_ready,
-    reloc_push_ready
+    rsp_push_ready
   };
 
   // ---------------------------------------------------------------------------
@@ -791,10 +632,7 @@ module hsw_gc_engine
 
   `HSW_ASSERT(OutcomeNoOverflow, beat_valid_q |-> outcome_push_ready)
   `HSW_ASSERT(ResponseNoOverflow, map_rsp_valid_i |-> rsp_push_ready)
-  `HSW_ASSERT(BufPoolNoOverflow, buf_push |-> buf_push_ready)
-  `HSW_ASSERT(RelocPoolNoOverflow, reloc_push |-> reloc_push_ready)
   `HSW_ASSERT(ScanQueueNoOverflow, scan_needed |-> scan_queue_ready)
-  `HSW_ASSERT(BeatForBusyRead, gcr_beat_valid_i |-> gc_id_busy_q[gcr_beat_i.gc_id])
   for (genvar s = 0; s < VictimSlots; s++) begin : g_slot_checks
     `HSW_ASSERT(ReadsNoUnderflow, reads_dec[s] && !reads_inc[s] |-> vs_reads_q[s] != '0)
     `HSW_ASSERT(RelocsNoUnderflow, relocs_dec[s] && !relocs_inc[s] |-> vs_relocs_q[s] != '0)
@@ -804,7 +642,6 @@ module hsw_gc_engine
       ReturnedHandleInPool,
       gcbuf_free_valid_i |-> (gcbuf_free_handle_i - cfg_i.gc_buf_base) < handle_t'(cfg_i.gc_buf_count))
   `HSW_ASSERT(ResponseForIssuedCas, map_rsp_valid_i |-> map_rsp_i.id < MapReqIdWidth'(RelocSlots))
-  `HSW_ASSERT_HANDSHAKE(GcReadHandshake, gcr_valid_o, gcr_ready_i, gcr_o)
   `HSW_ASSERT_HANDSHAKE(MapRequestHandshake, map_req_valid_o, map_req_ready_i, map_req_o)
   `HSW_ASSERT_KNOWN(VictimValidKnown, victim_valid_i)
   `HSW_ASSERT_KNOWN(BeatValidKnown, gcr_beat_valid_i)
