@@ -230,7 +230,7 @@
     if (reloc_probe_on) begin
 `ifdef HSW_TB_MAP_PROBE
       int unsigned in_flight;
-      in_flight = int'(u_dut.u_gc.reloc_fresh_q) - int'(u_dut.u_gc.reloc_pool_count);
+      in_flight = int'(u_dut.u_gc.u_alloc.reloc_fresh_q) - int'(u_dut.u_gc.u_alloc.reloc_pool_count);
       if (in_flight > reloc_peak) reloc_peak = in_flight;
       reloc_sum += in_flight;
 `endif
