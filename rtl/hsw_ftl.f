@@ -44,6 +44,8 @@ rtl/sb/hsw_sb_barrier.sv
 rtl/sb/hsw_sb_bbt.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
+rtl/sb/hsw_victim_lists.sv
+rtl/sb/hsw_victim_score.sv
 rtl/sb/hsw_victim_select.sv
 rtl/wear/hsw_wear.sv
 rtl/wear/hsw_refresh.sv

@@ -38,10 +38,6 @@ module hsw_victim_select
   localparam int unsigned Candidates = 4;
   localparam int unsigned CandWidth = $clog2(Candidates);
   localparam int unsigned EventDepth = 64;
-  localparam int unsigned AgeWidth = 32;
-  localparam int unsigned CapWidth = SbCountWidth;
-  localparam int unsigned InnerWidth = 2 * CapWidth;
-  localparam int unsigned ScoreWidth = InnerWidth + AgeWidth;
   // Two multiplies of three stages each, then the compare register
   localparam int unsigned ScoreLatency = 7;
 
@@ -80,38 +76,42 @@ module hsw_victim_select
   } pick_state_e;
 
   // ---------------------------------------------------------------------------
-  // Capacity and bucket shift from the geometry
-  logic [7:0] dies_q;
-  logic [18:0] die_pages_q;
-  logic [18:0] data_die_pages_q;
-  logic [CapWidth-1:0] capacity_q;
-  logic [4:0] shift_q;
-  logic [CapWidth-1:0] capacity_less_one;
-  logic [4:0] capacity_log2;
+  // Capacity and bucket shift from the geometry, and the candidate scores
+  logic [SbCountWidth-1:0] capacity;
+  logic [4:0] bucket_shift;
+  logic cand_rd_q;
+  logic [CandWidth-1:0] cand_rd_idx_q;
+  logic age_lo_valid;
+  logic age_hi_valid;
+  logic [CandWidth-1:0] best_q;
+  logic [CandWidth:0] challenger_q;
+  logic [CandWidth-1:0] challenger_idx;
+  logic challenger_wins;
+  info_t info_rdata;
+  close_t close_rdata;
 
-  always_comb begin
-    capacity_less_one = capacity_q - 1'b1;
-    capacity_log2 = '0;
-    for (int i = 0; i < CapWidth; i++) begin
-      if (capacity_less_one[i]) capacity_log2 = 5'(i + 1);
-    end
-  end
+  assign challenger_idx = challenger_q[CandWidth-1:0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dies_q           <= '0;
-      die_pages_q      <= '0;
-      data_die_pages_q <= '0;
-      capacity_q       <= '0;
-      shift_q          <= '0;
-    end else begin
-      dies_q           <= cfg_i.channels * cfg_i.dies_per_channel;
-      die_pages_q      <= 19'(dies_q * cfg_i.pages_per_block);
-      data_die_pages_q <= die_pages_q - ((die_pages_q + 19'd255) >> 8);
-      capacity_q       <= CapWidth'({data_die_pages_q, 4'b0});
-      shift_q          <= (capacity_log2 > 5'd5) ? capacity_log2 - 5'd5 : 5'd0;
-    end
-  end
+  hsw_victim_score #(
+      .Candidates(Candidates)
+  ) u_score (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .format_i         (format_i),
+      .seq_cur_i        (seq_cur_i),
+      .capacity_o       (capacity),
+      .shift_o          (bucket_shift),
+      .rd_valid_i       (cand_rd_q),
+      .rd_idx_i         (cand_rd_idx_q),
+      .rd_count_i       (info_rdata.count),
+      .rd_close_seq_i   (close_rdata.seq),
+      .age_lo_valid_o   (age_lo_valid),
+      .age_hi_valid_o   (age_hi_valid),
+      .challenger_i     (challenger_idx),
+      .best_i           (best_q),
+      .challenger_wins_o(challenger_wins)
+  );
 
   function automatic bucket_t bucket_of(sb_count_t count, logic [4:0] shift);
     sb_count_t scaled;
@@ -129,7 +129,7 @@ module hsw_victim_select
       useful_q <= '0;
     end else begin
       for (int b = 0; b < NumBuckets; b++) begin
-        useful_q[b] <= bucket_t'(b) < bucket_of(capacity_q, shift_q);
+        useful_q[b] <= bucket_t'(b) < bucket_of(capacity, bucket_shift);
       end
     end
   end
@@ -138,28 +138,18 @@ module hsw_victim_select
   // Tables
   logic   info_rd_req;
   sb_id_t info_rd_addr;
-  info_t  info_rdata;
   logic   info_wr_req;
   sb_id_t info_wr_addr;
   info_t  info_wdata;
 
   logic   close_rd_req;
   sb_id_t close_rd_addr;
-  close_t close_rdata;
   logic   close_wr_req;
   sb_id_t close_wr_addr;
   close_t close_wdata;
 
   logic   link_rd_req;
   sb_id_t link_rd_addr;
-  sb_id_t next_rdata;
-  sb_id_t prev_rdata;
-  logic   next_wr_req;
-  sb_id_t next_wr_addr;
-  sb_id_t next_wdata;
-  logic   prev_wr_req;
-  sb_id_t prev_wr_addr;
-  sb_id_t prev_wdata;
 
   hsw_ram_1r1w #(
       .Depth(NumSuperblocks),
@@ -187,78 +177,17 @@ module hsw_victim_select
       .wr_data_i(close_wdata)
   );
 
-  hsw_ram_1r1w #(
-      .Depth(NumSuperblocks),
-      .Width(SbIdWidth)
-  ) u_next_ram (
-      .clk_i    (clk_i),
-      .rd_req_i (link_rd_req),
-      .rd_addr_i(link_rd_addr),
-      .rd_data_o(next_rdata),
-      .wr_req_i (next_wr_req),
-      .wr_addr_i(next_wr_addr),
-      .wr_data_i(next_wdata)
-  );
-
-  hsw_ram_1r1w #(
-      .Depth(NumSuperblocks),
-      .Width(SbIdWidth)
-  ) u_prev_ram (
-      .clk_i    (clk_i),
-      .rd_req_i (link_rd_req),
-      .rd_addr_i(link_rd_addr),
-      .rd_data_o(prev_rdata),
-      .wr_req_i (prev_wr_req),
-      .wr_addr_i(prev_wr_addr),
-      .wr_data_i(prev_wdata)
-  );
-
-  // Close-order list, read beside the bucket links
-  sb_id_t close_next_rdata;
-  sb_id_t close_prev_rdata;
-  logic   close_next_wr_req;
-  sb_id_t close_next_wr_addr;
-  sb_id_t close_next_wdata;
-  logic   close_prev_wr_req;
-  sb_id_t close_prev_wr_addr;
-  sb_id_t close_prev_wdata;
-
-  hsw_ram_1r1w #(
-      .Depth(NumSuperblocks),
-      .Width(SbIdWidth)
-  ) u_close_next_ram (
-      .clk_i    (clk_i),
-      .rd_req_i (link_rd_req),
-      .rd_addr_i(link_rd_addr),
-      .rd_data_o(close_next_rdata),
-      .wr_req_i (close_next_wr_req),
-      .wr_addr_i(close_next_wr_addr),
-      .wr_data_i(close_next_wdata)
-  );
-
-  hsw_ram_1r1w #(
-      .Depth(NumSuperblocks),
-      .Width(SbIdWidth)
-  ) u_close_prev_ram (
-      .clk_i    (clk_i),
-      .rd_req_i (link_rd_req),
-      .rd_addr_i(link_rd_addr),
-      .rd_data_o(close_prev_rdata),
-      .wr_req_i (close_prev_wr_req),
-      .wr_addr_i(close_prev_wr_addr),
-      .wr_data_i(close_prev_wdata)
-  );
-
-  // Bucket heads and tails
-  sb_id_t [NumBuckets-1:0] head_q;
-  sb_id_t [NumBuckets-1:0] tail_q;
-  logic [NumBuckets-1:0] nonempty_q;
+  // Bucket and close-order lists
+  sb_id_t [NumBuckets-1:0] bucket_head;
+  logic [NumBuckets-1:0] bucket_nonempty;
+  sb_id_t close_head;
+  logic close_nonempty;
   bucket_t lowest_bucket;
 
   always_comb begin
     lowest_bucket = '0;
     for (int b = NumBuckets - 1; b >= 0; b--) begin
-      if (nonempty_q[b]) lowest_bucket = bucket_t'(b);
+      if (bucket_nonempty[b]) lowest_bucket = bucket_t'(b);
     end
   end
 
@@ -343,7 +272,7 @@ module hsw_victim_select
   always_ff @(posedge clk_i) begin
     if (ev_pop) begin
       dec_evt_q    <= ev_head;
-      dec_bucket_q <= bucket_of(ev_head.count, shift_q);
+      dec_bucket_q <= bucket_of(ev_head.count, bucket_shift);
     end
   end
 
@@ -353,22 +282,18 @@ module hsw_victim_select
   list_op_e list_start_op;
   sb_id_t list_start_sb;
   logic remove_done;
-  logic unlink_head;
-  logic unlink_tail;
+  logic close_unlink;
+  logic close_link;
 
-  assign unlink_head = head_q[info_rdata.bucket] == list_sb_q;
-  assign unlink_tail = tail_q[info_rdata.bucket] == list_sb_q;
   assign remove_done = (list_state_q == ListUnlink) && (list_op_q == OpRemove);
+  assign close_unlink = remove_done && info_rdata.in_list;
+  assign close_link = (list_state_q == ListLink) && (list_op_q == OpInsert);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       list_state_q <= ListIdle;
-      head_q       <= '0;
-      tail_q       <= '0;
-      nonempty_q   <= '0;
     end else if (format_i) begin
       list_state_q <= ListIdle;
-      nonempty_q   <= '0;
     end else begin
       unique case (list_state_q)
         ListIdle: begin
@@ -377,27 +302,8 @@ module hsw_victim_select
           end
         end
         ListRead: list_state_q <= ListUnlink;
-        ListUnlink: begin
-          // A removal of something not listed (a forced pick) changes nothing
-          if (info_rdata.in_list) begin
-            if (unlink_head && unlink_tail) begin
-              nonempty_q[info_rdata.bucket] <= 1'b0;
-            end else if (unlink_head) begin
-              head_q[info_rdata.bucket] <= next_rdata;
-            end else if (unlink_tail) begin
-              tail_q[info_rdata.bucket] <= prev_rdata;
-            end
-          end
-          list_state_q <= (list_op_q == OpMove) ? ListLink : ListIdle;
-        end
-        ListLink: begin
-          if (!nonempty_q[list_new_q]) begin
-            head_q[list_new_q]     <= list_sb_q;
-            nonempty_q[list_new_q] <= 1'b1;
-          end
-          tail_q[list_new_q] <= list_sb_q;
-          list_state_q <= ListIdle;
-        end
+        ListUnlink: list_state_q <= (list_op_q == OpMove) ? ListLink : ListIdle;
+        ListLink: list_state_q <= ListIdle;
         default:  list_state_q <= ListIdle;
       endcase
     end
@@ -413,87 +319,27 @@ module hsw_victim_select
     end
   end
 
-  // Pointer writes
-  always_comb begin
-    next_wr_req  = 1'b0;
-    next_wr_addr = prev_rdata;
-    next_wdata   = next_rdata;
-    prev_wr_req  = 1'b0;
-    prev_wr_addr = next_rdata;
-    prev_wdata   = prev_rdata;
-    if (list_state_q == ListUnlink && info_rdata.in_list && !unlink_head && !unlink_tail) begin
-      next_wr_req = 1'b1;
-      prev_wr_req = 1'b1;
-    end else if (list_state_q == ListLink && nonempty_q[list_new_q]) begin
-      next_wr_req  = 1'b1;
-      next_wr_addr = tail_q[list_new_q];
-      next_wdata   = list_sb_q;
-      prev_wr_req  = 1'b1;
-      prev_wr_addr = list_sb_q;
-      prev_wdata   = tail_q[list_new_q];
-    end
-  end
-
-  // Close-order list
-  sb_id_t close_head_q;
-  sb_id_t close_tail_q;
-  logic close_nonempty_q;
-  logic close_unlink;
-  logic close_link;
-  logic close_unlink_head;
-  logic close_unlink_tail;
-
-  assign close_unlink = remove_done && info_rdata.in_list;
-  assign close_link = (list_state_q == ListLink) && (list_op_q == OpInsert);
-  assign close_unlink_head = close_head_q == list_sb_q;
-  assign close_unlink_tail = close_tail_q == list_sb_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_head_q     <= '0;
-      close_tail_q     <= '0;
-      close_nonempty_q <= 1'b0;
-    end else if (format_i) begin
-      close_nonempty_q <= 1'b0;
-    end else begin
-      if (close_unlink) begin
-        if (close_unlink_head && close_unlink_tail) begin
-          close_nonempty_q <= 1'b0;
-        end else if (close_unlink_head) begin
-          close_head_q <= close_next_rdata;
-        end else if (close_unlink_tail) begin
-          close_tail_q <= close_prev_rdata;
-        end
-      end
-      if (close_link) begin
-        if (!close_nonempty_q) begin
-          close_head_q     <= list_sb_q;
-          close_nonempty_q <= 1'b1;
-        end
-        close_tail_q <= list_sb_q;
-      end
-    end
-  end
-
-  always_comb begin
-    close_next_wr_req  = 1'b0;
-    close_next_wr_addr = close_prev_rdata;
-    close_next_wdata   = close_next_rdata;
-    close_prev_wr_req  = 1'b0;
-    close_prev_wr_addr = close_next_rdata;
-    close_prev_wdata   = close_prev_rdata;
-    if (close_unlink && !close_unlink_head && !close_unlink_tail) begin
-      close_next_wr_req = 1'b1;
-      close_prev_wr_req = 1'b1;
-    end else if (close_link && close_nonempty_q) begin
-      close_next_wr_req  = 1'b1;
-      close_next_wr_addr = close_tail_q;
-      close_next_wdata   = list_sb_q;
-      close_prev_wr_req  = 1'b1;
-      close_prev_wr_addr = list_sb_q;
-      close_prev_wdata   = close_tail_q;
-    end
-  end
+  hsw_victim_lists #(
+      .NumBuckets(NumBuckets)
+  ) u_lists (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .format_i        (format_i),
+      .link_rd_req_i   (link_rd_req),
+      .link_rd_addr_i  (link_rd_addr),
+      .sb_i            (list_sb_q),
+      .unlink_i        (list_state_q == ListUnlink),
+      .in_list_i       (info_rdata.in_list),
+      .old_bucket_i    (info_rdata.bucket),
+      .link_i          (list_state_q == ListLink),
+      .new_bucket_i    (list_new_q),
+      .close_unlink_i  (close_unlink),
+      .close_link_i    (close_link),
+      .head_o          (bucket_head),
+      .nonempty_o      (bucket_nonempty),
+      .close_head_o    (close_head),
+      .close_nonempty_o(close_nonempty)
+  );
 
   // ---------------------------------------------------------------------------
   // Victim choice
@@ -501,23 +347,7 @@ module hsw_victim_select
   logic [NumBuckets-1:0] cand_left_q;
   logic [CandWidth:0] cand_count_q;
   sb_id_t [Candidates-1:0] cand_sb_q;
-  sb_count_t [Candidates-1:0] cand_valid_count_q;
-  logic [Candidates-1:0][AgeWidth-1:0] cand_age_q;
   logic [CandWidth:0] cand_done_q;
-  logic cand_rd_q;
-  logic [CandWidth-1:0] cand_rd_idx_q;
-  logic age_lo_valid_q;
-  logic [CandWidth-1:0] age_idx_q;
-  logic [AgeWidth-1:0] age_lo_q;
-  logic age_borrow_q;
-  logic age_hi_valid_q;
-  logic [CandWidth-1:0] age_hi_idx_q;
-  logic [SeqWidth-AgeWidth:0] age_hi_q;
-  logic [AgeWidth-1:0] age_lo_hold_q;
-  logic [SeqWidth-AgeWidth-1:0] age_hi_cur_q;
-  logic [SeqWidth-AgeWidth-1:0] age_hi_close_q;
-  logic [CandWidth-1:0] best_q;
-  logic [CandWidth:0] challenger_q;
   logic [3:0] score_wait_q;
   bucket_t cand_bucket;
   sb_id_t pick_sb;
@@ -534,7 +364,7 @@ module hsw_victim_select
   assign cost_benefit = cfg_i.victim_cost_benefit;
   assign gap_open     = normal_since_force_q >= wear_cfg_i.force_gap;
   assign refresh_take = force_valid_i && !gc_urgent_i && gap_open;
-  assign wear_take    = wear_force_i && close_nonempty_q && !gc_urgent_i && gap_open && !force_valid_i;
+  assign wear_take    = wear_force_i && close_nonempty && !gc_urgent_i && gap_open && !force_valid_i;
   assign force_take   = refresh_take || wear_take;
 
   always_comb begin
@@ -566,7 +396,7 @@ module hsw_victim_select
   assign pick_o = out_q;
 
   assign pick_want = victim_ready_i && !out_valid_q && !init_q && !format_i &&
-      ((gc_run_i && ((nonempty_q & useful_q) != '0)) || force_take);
+      ((gc_run_i && ((bucket_nonempty & useful_q) != '0)) || force_take);
   assign pick_start = pick_want && (pick_state_q == PickIdle) && (list_state_q == ListIdle) && !dec_valid_q;
   assign force_ready_o = pick_start && refresh_take;
   assign victim_reason_o = pick_reason_q;
@@ -589,91 +419,6 @@ module hsw_victim_select
     end
   end
 
-  // Scores of the challenger and of the best so far
-  logic [CapWidth-1:0] room_challenger;
-  logic [CapWidth-1:0] room_best;
-  logic [InnerWidth-1:0] inner_challenger;
-  logic [InnerWidth-1:0] inner_best;
-  logic [ScoreWidth-1:0] score_challenger;
-  logic [ScoreWidth-1:0] score_best;
-  logic [AgeWidth-1:0] age_challenger_d1;
-  logic [AgeWidth-1:0] age_challenger_d2;
-  logic [AgeWidth-1:0] age_challenger_d3;
-  logic [AgeWidth-1:0] age_best_d1;
-  logic [AgeWidth-1:0] age_best_d2;
-  logic [AgeWidth-1:0] age_best_d3;
-  logic [CandWidth-1:0] challenger_idx;
-  sb_count_t count_challenger;
-  sb_count_t count_best;
-  logic challenger_wins;
-
-  assign challenger_idx = challenger_q[CandWidth-1:0];
-  assign count_challenger = cand_valid_count_q[challenger_idx];
-  assign count_best = cand_valid_count_q[best_q];
-
-  // An over-full count gives no room and scores zero
-  assign room_challenger = (count_challenger >= capacity_q) ? '0 : capacity_q - count_challenger;
-  assign room_best = (count_best >= capacity_q) ? '0 : capacity_q - count_best;
-
-  // The challenger wins when (S-c_j) x age_j x c_b > (S-c_b) x age_b x c_j; an empty superblock beats any other
-  hsw_victim_mul #(
-      .AWidth(CapWidth),
-      .BWidth(CapWidth)
-  ) u_mul_inner_challenger (
-      .clk_i (clk_i),
-      .a_i   (room_challenger),
-      .b_i   (count_best),
-      .prod_o(inner_challenger)
-  );
-
-  hsw_victim_mul #(
-      .AWidth(CapWidth),
-      .BWidth(CapWidth)
-  ) u_mul_inner_best (
-      .clk_i (clk_i),
-      .a_i   (room_best),
-      .b_i   (count_challenger),
-      .prod_o(inner_best)
-  );
-
-  always_ff @(posedge clk_i) begin
-    age_challenger_d1 <= cand_age_q[challenger_idx];
-    age_challenger_d2 <= age_challenger_d1;
-    age_challenger_d3 <= age_challenger_d2;
-    age_best_d1       <= cand_age_q[best_q];
-    age_best_d2       <= age_best_d1;
-    age_best_d3       <= age_best_d2;
-  end
-
-  hsw_victim_mul #(
-      .AWidth(InnerWidth),
-      .BWidth(AgeWidth)
-  ) u_mul_score_challenger (
-      .clk_i (clk_i),
-      .a_i   (inner_challenger),
-      .b_i   (age_challenger_d3),
-      .prod_o(score_challenger)
-  );
-
-  hsw_victim_mul #(
-      .AWidth(InnerWidth),
-      .BWidth(AgeWidth)
-  ) u_mul_score_best (
-      .clk_i (clk_i),
-      .a_i   (inner_best),
-      .b_i   (age_best_d3),
-      .prod_o(score_best)
-  );
-
-  logic score_greater_q;
-
-  always_ff @(posedge clk_i) begin
-    score_greater_q <= score_challenger > score_best;
-  end
-
-  assign challenger_wins = (count_challenger == '0) ? (count_best != '0) :
-      ((count_best != '0) && score_greater_q);
-
   // Pick sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -683,8 +428,6 @@ module hsw_victim_select
       cand_done_q    <= '0;
       cand_rd_q      <= 1'b0;
       cand_rd_idx_q  <= '0;
-      age_lo_valid_q <= 1'b0;
-      age_idx_q      <= '0;
       best_q         <= '0;
       challenger_q   <= '0;
       score_wait_q   <= '0;
@@ -692,10 +435,8 @@ module hsw_victim_select
       pick_state_q <= PickIdle;
       cand_rd_q    <= 1'b0;
     end else begin
-      cand_rd_q      <= 1'b0;
-      age_lo_valid_q <= cand_rd_q;
-      age_idx_q      <= cand_rd_idx_q;
-      if (age_hi_valid_q) cand_done_q <= cand_done_q + 1'b1;
+      cand_rd_q <= 1'b0;
+      if (age_hi_valid) cand_done_q <= cand_done_q + 1'b1;
       unique case (pick_state_q)
         PickIdle: begin
           if (pick_start) begin
@@ -703,7 +444,7 @@ module hsw_victim_select
               pick_state_q <= PickRemove;
             end else begin
               pick_state_q <= PickCandRead;
-              cand_left_q  <= nonempty_q & useful_q;
+              cand_left_q  <= bucket_nonempty & useful_q;
               cand_count_q <= '0;
               cand_done_q  <= '0;
             end
@@ -713,7 +454,7 @@ module hsw_victim_select
           if (cand_left_q == '0 || cand_count_q == (CandWidth + 1)'(Candidates)) begin
             pick_state_q <= PickCandWait;
           end else begin
-            cand_sb_q[cand_count_q[CandWidth-1:0]] <= head_q[cand_bucket];
+            cand_sb_q[cand_count_q[CandWidth-1:0]] <= bucket_head[cand_bucket];
             cand_left_q[cand_bucket] <= 1'b0;
             cand_rd_q <= 1'b1;
             cand_rd_idx_q <= cand_count_q[CandWidth-1:0];
@@ -721,7 +462,7 @@ module hsw_victim_select
           end
         end
         PickCandWait: begin
-          if (cand_done_q == cand_count_q && !cand_rd_q && !age_lo_valid_q && !age_hi_valid_q) begin
+          if (cand_done_q == cand_count_q && !cand_rd_q && !age_lo_valid && !age_hi_valid) begin
             best_q       <= '0;
             challenger_q <= (CandWidth + 1)'(1);
             score_wait_q <= '0;
@@ -747,46 +488,13 @@ module hsw_victim_select
     end
   end
 
-  // Candidate ages, saturated to 32 bits, over three stages
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_hi_valid_q <= 1'b0;
-    end else begin
-      age_hi_valid_q <= age_lo_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cand_rd_q) begin
-      cand_valid_count_q[cand_rd_idx_q] <= info_rdata.count;
-      {age_borrow_q, age_lo_q} <= {1'b0, seq_cur_i[AgeWidth-1:0]} - {1'b0, close_rdata.seq[AgeWidth-1:0]};
-      age_hi_cur_q <= seq_cur_i[SeqWidth-1:AgeWidth];
-      age_hi_close_q <= close_rdata.seq[SeqWidth-1:AgeWidth];
-    end
-    if (age_lo_valid_q) begin
-      age_hi_idx_q <= age_idx_q;
-      age_hi_q      <= {1'b0, age_hi_cur_q} - {1'b0, age_hi_close_q} - (SeqWidth - AgeWidth + 1)'(age_borrow_q);
-      age_lo_hold_q <= age_lo_q;
-    end
-    if (age_hi_valid_q) begin
-      if (age_hi_q == '0) begin
-        cand_age_q[age_hi_idx_q] <= age_lo_hold_q;
-      end else if (age_hi_q[SeqWidth-AgeWidth]) begin
-        cand_age_q[age_hi_idx_q] <= '0;
-      end else begin
-        cand_age_q[age_hi_idx_q] <= '1;
-      end
-    end
-  end
-
   always_comb begin
     if (refresh_take) begin
       pick_sb = force_sb_i;
     end else if (wear_take) begin
-      pick_sb = close_head_q;
+      pick_sb = close_head;
     end else if (pick_state_q == PickIdle) begin
-      pick_sb = head_q[lowest_bucket];
+      pick_sb = bucket_head[lowest_bucket];
     end else begin
       pick_sb = cand_sb_q[best_q];
     end
@@ -807,7 +515,7 @@ module hsw_victim_select
       list_start_op = OpRemove;
       list_start_sb = pick_sb;
     end else if (pick_state_q == PickCandWait && cand_done_q == cand_count_q && !cand_rd_q &&
-                 !age_lo_valid_q && !age_hi_valid_q && cand_count_q == (CandWidth + 1)'(1)) begin
+                 !age_lo_valid && !age_hi_valid && cand_count_q == (CandWidth + 1)'(1)) begin
       list_start    = 1'b1;
       list_start_op = OpRemove;
       list_start_sb = cand_sb_q[0];
@@ -839,9 +547,9 @@ module hsw_victim_select
     end else if (pick_state_q == PickCandRead && cand_left_q != '0 &&
                  cand_count_q != (CandWidth + 1)'(Candidates)) begin
       info_rd_req   = 1'b1;
-      info_rd_addr  = head_q[cand_bucket];
+      info_rd_addr  = bucket_head[cand_bucket];
       close_rd_req  = 1'b1;
-      close_rd_addr = head_q[cand_bucket];
+      close_rd_addr = bucket_head[cand_bucket];
     end
   end
 
@@ -942,10 +650,10 @@ module hsw_victim_select
   `HSW_ASSERT(MoveFindsListed,
               list_state_q == ListUnlink && list_op_q == OpMove |-> info_rdata.in_list)
   `HSW_ASSERT(UnlinkFromNonEmpty,
-              list_state_q == ListUnlink && info_rdata.in_list |-> nonempty_q[info_rdata.bucket])
+              list_state_q == ListUnlink && info_rdata.in_list |-> bucket_nonempty[info_rdata.bucket])
   `HSW_ASSERT_KNOWN(VictimValidKnown, victim_valid_o)
   `HSW_ASSERT_KNOWN(EventValidKnown, cnt_evt_valid_i)
-  `HSW_ASSERT(CloseListWithBuckets, !init_q && list_state_q == ListIdle |-> close_nonempty_q == (nonempty_q != '0))
+  `HSW_ASSERT(CloseListWithBuckets, !init_q && list_state_q == ListIdle |-> close_nonempty == (bucket_nonempty != '0))
   `HSW_ASSERT(ReasonStable, victim_valid_o && !victim_ready_i |=> $stable(victim_reason_o))
   `HSW_ASSERT(OrdinaryPickUseful,
               pick_start && !force_take && !cost_benefit |-> useful_q[lowest_bucket])

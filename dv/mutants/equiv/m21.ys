@@ -4,7 +4,7 @@
 # pairs over two cycles and equiv_induct proves the rest by induction from a common state. The reset values sit in
 # the next-state logic after async2sync, so both sides leave reset in that common state.
 
-read_slang -D SYNTHESIS --blackboxed-module hsw_ram_1r1w --blackboxed-module hsw_fifo -I rtl/common rtl/common/hsw_pkg.sv rtl/common/hsw_fifo.sv rtl/common/hsw_ram_1r1w.sv rtl/sb/hsw_victim_mul.sv rtl/sb/hsw_victim_select.sv --top hsw_victim_select
+read_slang -D SYNTHESIS --blackboxed-module hsw_ram_1r1w --blackboxed-module hsw_fifo -I rtl/common rtl/common/hsw_pkg.sv rtl/common/hsw_fifo.sv rtl/common/hsw_ram_1r1w.sv rtl/sb/hsw_victim_mul.sv rtl/sb/hsw_victim_lists.sv rtl/sb/hsw_victim_score.sv rtl/sb/hsw_victim_select.sv --top hsw_victim_select
 hierarchy -top hsw_victim_select
 proc
 flatten
@@ -16,7 +16,7 @@ expose -evert hsw_victim_select
 rename hsw_victim_select gold
 design -stash gold_design
 
-read_slang -D SYNTHESIS --blackboxed-module hsw_ram_1r1w --blackboxed-module hsw_fifo -I gate/rtl/common gate/rtl/common/hsw_pkg.sv gate/rtl/common/hsw_fifo.sv gate/rtl/common/hsw_ram_1r1w.sv gate/rtl/sb/hsw_victim_mul.sv gate/rtl/sb/hsw_victim_select.sv --top hsw_victim_select
+read_slang -D SYNTHESIS --blackboxed-module hsw_ram_1r1w --blackboxed-module hsw_fifo -I gate/rtl/common gate/rtl/common/hsw_pkg.sv gate/rtl/common/hsw_fifo.sv gate/rtl/common/hsw_ram_1r1w.sv gate/rtl/sb/hsw_victim_mul.sv gate/rtl/sb/hsw_victim_lists.sv gate/rtl/sb/hsw_victim_score.sv gate/rtl/sb/hsw_victim_select.sv --top hsw_victim_select
 hierarchy -top hsw_victim_select
 proc
 flatten

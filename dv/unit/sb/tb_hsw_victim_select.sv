@@ -441,8 +441,8 @@ module tb_hsw_victim_select;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (NumSuperblocks + 20) @(posedge clk);
-    if (dut.shift_q != 5'(shift) || int'(dut.capacity_q) != capacity) begin
-      $error("capacity %0d shift %0d, expected %0d and %0d", dut.capacity_q, dut.shift_q, capacity,
+    if (dut.u_score.shift_q != 5'(shift) || int'(dut.u_score.capacity_q) != capacity) begin
+      $error("capacity %0d shift %0d, expected %0d and %0d", dut.u_score.capacity_q, dut.u_score.shift_q, capacity,
              shift);
       errors++;
     end
