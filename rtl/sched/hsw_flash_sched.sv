@@ -63,6 +63,8 @@ module hsw_flash_sched
   localparam int unsigned SourceGcRead = 0;
   localparam int unsigned SourceProg = 1;
   localparam int unsigned SourceErase = 2;
+  // The source arrays are padded to the reach of the 2-bit source index, and the spare entry is never valid
+  localparam int unsigned SourceSlots = 4;
 
   // ---------------------------------------------------------------------------
   // Input registers
@@ -128,9 +130,9 @@ module hsw_flash_sched
   // ---------------------------------------------------------------------------
   // Table entry of each source
 
-  sched_op_t [NumSources-1:0] source_op;
-  logic [NumSources-1:0][ChannelWidth-1:0] source_channel;
-  logic [NumSources-1:0] source_valid;
+  sched_op_t [SourceSlots-1:0] source_op;
+  logic [SourceSlots-1:0][ChannelWidth-1:0] source_channel;
+  logic [SourceSlots-1:0] source_valid;
 
   always_comb begin
     source_op = '0;
@@ -162,6 +164,7 @@ module hsw_flash_sched
   assign source_channel[SourceGcRead] = gcr_head.die[ChannelWidth-1:0];
   assign source_channel[SourceProg]   = prog_head.die[ChannelWidth-1:0];
   assign source_channel[SourceErase]  = erase_head.die[ChannelWidth-1:0];
+  assign source_channel[SourceSlots-1:NumSources] = '0;
 
   // ---------------------------------------------------------------------------
   // Accept one op per cycle, round robin over the sources
@@ -170,22 +173,37 @@ module hsw_flash_sched
   logic [1:0] source_rr_q;
   logic accept;
   logic [1:0] accept_source;
+  logic [NumSources-1:0][1:0] step_source;
+  logic [NumSources-1:0] step_valid;
 
   assign source_valid[SourceGcRead] = gcr_head_valid && !bank_full[source_channel[SourceGcRead]];
   assign source_valid[SourceProg]   = prog_head_valid && !bank_full[source_channel[SourceProg]];
   assign source_valid[SourceErase]  = erase_head_valid && !bank_full[source_channel[SourceErase]];
+  assign source_valid[SourceSlots-1:NumSources] = '0;
+
+  // Source of each step after the last accepted one
+  for (genvar step = 1; step <= NumSources; step++) begin : g_step
+    logic [2:0] sum;
+    logic [1:0] candidate;
+
+    always_comb begin
+      sum = 3'(source_rr_q) + 3'(step);
+      candidate = (sum >= 3'(NumSources)) ? 2'(sum - 3'(NumSources)) : 2'(sum);
+    end
+
+    assign step_source[step-1] = candidate;
+    assign step_valid[step-1]  = source_valid[candidate];
+
+    `HSW_ASSERT(CandidateInRange, candidate < 2'(NumSources))
+  end
 
   always_comb begin
     accept        = 1'b0;
     accept_source = '0;
     for (int step = NumSources; step >= 1; step--) begin
-      logic [2:0] sum;
-      logic [1:0] candidate;
-      sum = 3'(source_rr_q) + 3'(step);
-      candidate = (sum >= 3'(NumSources)) ? 2'(sum - 3'(NumSources)) : 2'(sum);
-      if (source_valid[candidate]) begin
+      if (step_valid[step-1]) begin
         accept        = 1'b1;
-        accept_source = candidate;
+        accept_source = step_source[step-1];
       end
     end
   end
@@ -368,6 +386,7 @@ module hsw_flash_sched
 
   // Checks
   `HSW_ASSERT(AcceptIntoRoom, accept |-> !bank_full[source_channel[accept_source]])
+  `HSW_ASSERT(AcceptSourceInRange, accept_source < 2'(NumSources))
   `HSW_ASSERT_HANDSHAKE(HrdHandshake, hrd_valid_i, hrd_ready_o, hrd_i)
   `HSW_ASSERT_HANDSHAKE(GcrHandshake, gcr_valid_i, gcr_ready_o, gcr_i)
   `HSW_ASSERT_HANDSHAKE(ProgHandshake, prog_valid_i, prog_ready_o, prog_i)
