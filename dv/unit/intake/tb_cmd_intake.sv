@@ -218,6 +218,9 @@ module tb_cmd_intake;
   int stat_sum[NumStats];
   int exc_count;
   int exc_expected;
+  // Tags with an uncorrectable exception, and tags whose uncorrectable completion was seen
+  bit exc_tags[int];
+  bit uncorrectable_done[int];
   int completions;
   int max_credits_out;
 
@@ -517,6 +520,7 @@ module tb_cmd_intake;
       for (int i = 0; i < NumStats; i++) stat_sum[i] += int'(stat[i]);
       if (exc_valid) begin
         exc_count++;
+        exc_tags[int'(exc.info)] = 1'b1;
         if (exc.code != ExcUncorrectable) fail("unexpected exception code");
         if (!cmds.exists(int'(exc.info)) || !cmds[int'(exc.info)].uncorrectable) begin
           fail("uncorrectable exception with a wrong tag");
@@ -609,7 +613,10 @@ module tb_cmd_intake;
         if (hrd_seen_handle[slot] != c.handle) fail("host read into the wrong buffer");
         if ((hrd_result[slot] != FopOk) != (hcpl.status == StatusUncorrectable))
           fail("read result status");
-        if (hcpl.status == StatusUncorrectable) exc_expected++;
+        if (hcpl.status == StatusUncorrectable) begin
+          exc_expected++;
+          uncorrectable_done[int'(tag)] = 1'b1;
+        end
         if (hcpl.buf_handle != c.handle) fail("read completion handle");
         hrd_seen_ppa.delete(slot);
       end
@@ -705,6 +712,12 @@ module tb_cmd_intake;
   endtask
 
   task automatic start_fresh();
+    // A reset can drop the completion of a read whose exception has already left
+    foreach (exc_tags[t]) begin
+      if (!uncorrectable_done.exists(t)) exc_expected++;
+    end
+    exc_tags.delete();
+    uncorrectable_done.delete();
     cmds.delete();
     copy_q.delete();
     holds.delete();
