@@ -148,15 +148,43 @@ module hsw_cmd_intake
 
   // ---------------------------------------------------------------------------
   // Acceptance
-  logic  free_avail_q;
-  slot_t free_idx_q;
-  logic  accept;
-  logic  is_write_in;
-  logic  write_credited;
 
-  assign hcmd_ready_o = ready_i && free_avail_q;
-  assign accept = hcmd_valid_i && hcmd_ready_o;
-  assign is_write_in = hcmd_i.opcode == HostWrite;
+  // A command lands in a register at the port and enters the table a cycle later. The port is far from most of
+  // the 64 entries, so the table never takes it straight from the port. The credit check and the flush's
+  // sequence are taken at the port.
+  logic      port_take;
+  logic      cmd_valid_q;
+  host_cmd_t cmd_q;
+  logic      cmd_credited_q;
+  seq_t      cmd_seq_q;
+  logic      free_avail_q;
+  slot_t     free_idx_q;
+  logic      accept;
+  logic      is_write_in;
+  logic      write_credited;
+
+  assign accept = cmd_valid_q && free_avail_q && ready_i;
+  assign hcmd_ready_o = ready_i && (!cmd_valid_q || accept);
+  assign port_take = hcmd_valid_i && hcmd_ready_o;
+  assign is_write_in = cmd_q.opcode == HostWrite;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+    end else if (port_take) begin
+      cmd_valid_q <= 1'b1;
+    end else if (accept) begin
+      cmd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (port_take) begin
+      cmd_q          <= hcmd_i;
+      cmd_credited_q <= write_credited;
+      cmd_seq_q      <= seq_cur_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,7 +206,7 @@ module hsw_cmd_intake
       .ready_i         (ready_i),
       .wr_allow_i      (wr_allow_i),
       .wr_credit_i     (wr_credit_i),
-      .write_accept_i  (accept && is_write_in),
+      .write_accept_i  (port_take && (hcmd_i.opcode == HostWrite)),
       .write_credited_o(write_credited),
       .write_done_i    (write_done),
       .credit_o        (hcmd_wr_credit_o),
@@ -201,10 +229,10 @@ module hsw_cmd_intake
       .lba_count_i (cfg_i.lba_count),
       .accept_i    (accept),
       .slot_i      (free_idx_q),
-      .op_in_i     (hcmd_i.opcode),
-      .lba_in_i    (hcmd_i.lba),
-      .count_in_i  (hcmd_i.count),
-      .credit_ok_i (!is_write_in || write_credited),
+      .op_in_i     (cmd_q.opcode),
+      .lba_in_i    (cmd_q.lba),
+      .count_in_i  (cmd_q.count),
+      .credit_ok_i (!is_write_in || cmd_credited_q),
       .in_use_i    (in_use),
       .pending_i   (pending_q),
       .op_i        (op_q),
@@ -501,7 +529,7 @@ module hsw_cmd_intake
     pending_d &= ~rsp_oh;
     pending_d &= ~trim_done_oh;
     if (ins_valid && !ins_ok) pending_d &= ~ins_oh;
-    if (accept) pending_d[free_idx_q] = hcmd_i.opcode != HostFlush;
+    if (accept) pending_d[free_idx_q] = cmd_q.opcode != HostFlush;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -519,8 +547,8 @@ module hsw_cmd_intake
         if (ins_oh[i]) dep_q[i] <= ins_match & pending_d;
 
         if (accept_oh[i]) begin
-          state_q[i]    <= (hcmd_i.opcode == HostFlush) ? StDurable : StNew;
-          credited_q[i] <= is_write_in && write_credited;
+          state_q[i]    <= (cmd_q.opcode == HostFlush) ? StDurable : StNew;
+          credited_q[i] <= is_write_in && cmd_credited_q;
           hold_q[i]     <= 1'b0;
         end
         if (ins_oh[i]) state_q[i] <= ins_ok ? StWait : StCplReady;
@@ -562,13 +590,13 @@ module hsw_cmd_intake
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Slots; i++) begin
       if (accept_oh[i]) begin
-        op_q[i]     <= hcmd_i.opcode;
-        fua_q[i]    <= hcmd_i.fua;
-        tag_q[i]    <= hcmd_i.tag;
-        lba_q[i]    <= hcmd_i.lba;
-        last_q[i]   <= hcmd_i.lba;
-        handle_q[i] <= hcmd_i.buf_handle;
-        seq_q[i]    <= seq_cur_i;
+        op_q[i]     <= cmd_q.opcode;
+        fua_q[i]    <= cmd_q.fua;
+        tag_q[i]    <= cmd_q.tag;
+        lba_q[i]    <= cmd_q.lba;
+        last_q[i]   <= cmd_q.lba;
+        handle_q[i] <= cmd_q.buf_handle;
+        seq_q[i]    <= cmd_seq_q;
         status_q[i] <= StatusOk;
       end
       if (last_valid && (last_slot == slot_t'(i))) last_q[i] <= last_lba;
@@ -597,10 +625,10 @@ module hsw_cmd_intake
       exc_o       <= '0;
     end else begin
       stat_o <= '0;
-      stat_o[StatHostWrites] <= StatIncWidth'(accept && (hcmd_i.opcode == HostWrite));
-      stat_o[StatHostReads] <= StatIncWidth'(accept && (hcmd_i.opcode == HostRead));
-      stat_o[StatHostTrims] <= StatIncWidth'(accept && (hcmd_i.opcode == HostTrim));
-      stat_o[StatHostFlushes] <= StatIncWidth'(accept && (hcmd_i.opcode == HostFlush));
+      stat_o[StatHostWrites] <= StatIncWidth'(accept && (cmd_q.opcode == HostWrite));
+      stat_o[StatHostReads] <= StatIncWidth'(accept && (cmd_q.opcode == HostRead));
+      stat_o[StatHostTrims] <= StatIncWidth'(accept && (cmd_q.opcode == HostTrim));
+      stat_o[StatHostFlushes] <= StatIncWidth'(accept && (cmd_q.opcode == HostFlush));
       stat_o[StatBufferHits] <= StatIncWidth'(lk_hit);
       stat_o[StatUncorrectable] <= StatIncWidth'(rsp_uncorrectable) + StatIncWidth'(hrd_bad);
       stat_o[StatThrottleCycles] <= StatIncWidth'(throttle);
@@ -621,6 +649,7 @@ module hsw_cmd_intake
                         hrd_cpl_i.spare, lk_miss};
 
   `HSW_ASSERT(AcceptIntoFreeSlot, accept |-> state_q[free_idx_q] == StFree)
+  `HSW_ASSERT(CmdHeldUntilAccepted, cmd_valid_q && !accept |=> cmd_valid_q && $stable(cmd_q))
   `HSW_ASSERT(MapRspForMapWait, map_rsp_valid_i |-> state_q[rsp_idx] == StMapWait)
   `HSW_ASSERT(LookupRspTimed, lookup_rsp_valid_i == lookup_pipe_valid_q[1])
   `HSW_ASSERT(LookupRspForLookup, lookup_rsp_valid_i |-> state_q[lk_idx] == StLookup)
