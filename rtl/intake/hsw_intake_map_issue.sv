@@ -47,7 +47,9 @@ module hsw_intake_map_issue
   map_req_t  [Lanes-1:0] lane_out_q;
   logic      [Lanes-1:0] lane_out_free;
   logic      [Lanes-1:0] lane_sel_move;
-  logic      [Lanes-1:0] lane_in_window;
+  logic      [Lanes-1:0] lane_in_window_q;
+  logic      [Lanes-1:0] sel_in_window;
+  logic      [Lanes-1:0] out_in_window;
   logic      [Lanes-1:0] lane_ready;
   logic      [Lanes-1:0] lane_sent;
   logic                  port_lane;
@@ -101,16 +103,31 @@ module hsw_intake_map_issue
       end
     end
 
-    // An op whose LBA lies in the unwalked part of an active trim window is held in its lane
+    // An op whose LBA lies in the unwalked part of an active trim window is held in its lane. The check is
+    // registered, so it sees the windows of the cycle before, to keep the range compares off the map port. That
+    // is safe because an op that overlaps a younger trim's range keeps its dependency until the trim is done.
     always_comb begin
-      lane_in_window[l] = 1'b0;
+      sel_in_window[l] = 1'b0;
+      out_in_window[l] = 1'b0;
       for (int w = 0; w < TrimWindows; w++) begin
-        lane_in_window[l] |= trim_win_i[w].active && (lane_out_q[l].lba >= trim_win_i[w].cursor) &&
-                             (lane_out_q[l].lba <= trim_win_i[w].last);
+        sel_in_window[l] |= trim_win_i[w].active && (lba_i[lane_sel_idx_q[l]] >= trim_win_i[w].cursor) &&
+                            (lba_i[lane_sel_idx_q[l]] <= trim_win_i[w].last);
+        out_in_window[l] |= trim_win_i[w].active && (lane_out_q[l].lba >= trim_win_i[w].cursor) &&
+                            (lane_out_q[l].lba <= trim_win_i[w].last);
       end
     end
 
-    assign lane_ready[l] = lane_out_valid_q[l] && !lane_in_window[l];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_in_window_q[l] <= 1'b0;
+      end else if (lane_out_free[l]) begin
+        lane_in_window_q[l] <= lane_sel_valid_q[l] && sel_in_window[l];
+      end else begin
+        lane_in_window_q[l] <= out_in_window[l];
+      end
+    end
+
+    assign lane_ready[l] = lane_out_valid_q[l] && !lane_in_window_q[l];
     assign lane_sent[l]  = lane_ready[l] && (port_lane == 1'(l)) && map_req_ready_i;
   end
 
