@@ -1,8 +1,8 @@
 // Status side of a flash scheduler channel: status FIFO, header decode and the completion lanes
 //
 // A status header is matched to its die by op_id: host reads and system ops carry their die in the id, and a
-// table op is found by its bank index among the busy dies. The header and its unit beats then wait for a grant
-// on their completion lane, and the last beat frees the die.
+// table op is found by its bank index among the busy dies. The header and its unit beats then pass one at a time
+// through an output register to their completion lane, and the grant of the last one frees the die.
 module hsw_sched_status
   import hsw_pkg::*;
   import hsw_sched_pkg::*;
@@ -122,46 +122,48 @@ module hsw_sched_status
   assign sts_unit_index = lowest_unit(sts_mask_q);
   assign sts_unit_last  = (sts_mask_q & (sts_mask_q - 1'b1)) == '0;
 
-  // Lane requests
+  // Lane requests. A beat that needs a lane moves into the output register when it is free.
+  logic [NumLanes-1:0] lane_want;
+  logic out_free;
   logic read_done;
   logic table_done;
   logic sys_done;
   logic [SlotWidth-1:0] done_slot;
 
   always_comb begin
-    cpl_req_o = '0;
+    lane_want = '0;
     sts_pop   = 1'b0;
     if (sts_valid) begin
       if (sts_body_q) begin
         if (sts_host_q) begin
-          cpl_req_o[LaneHostRead] = 1'b1;
-          sts_pop = cpl_gnt_i[LaneHostRead];
+          lane_want[LaneHostRead] = 1'b1;
+          sts_pop = out_free;
         end else if (sts_sys_q) begin
-          cpl_req_o[LaneSys] = 1'b1;
-          sts_pop = cpl_gnt_i[LaneSys];
+          lane_want[LaneSys] = 1'b1;
+          sts_pop = out_free;
         end else begin
-          cpl_req_o[LaneGcBeat] = 1'b1;
-          sts_pop = cpl_gnt_i[LaneGcBeat];
+          lane_want[LaneGcBeat] = 1'b1;
+          sts_pop = out_free;
         end
       end else if (hdr_host) begin
         // A read header with no unit beats completes from the header alone
-        cpl_req_o[LaneHostRead] = sts_beat.last;
-        sts_pop = !sts_beat.last || cpl_gnt_i[LaneHostRead];
+        lane_want[LaneHostRead] = sts_beat.last;
+        sts_pop = !sts_beat.last || out_free;
       end else if (hdr_sys) begin
-        cpl_req_o[LaneSys] = 1'b1;
-        sts_pop = cpl_gnt_i[LaneSys];
+        lane_want[LaneSys] = 1'b1;
+        sts_pop = out_free;
       end else begin
         unique case (table_class_i[hdr_slot])
           ClassErase: begin
-            cpl_req_o[LaneErase] = 1'b1;
-            sts_pop = cpl_gnt_i[LaneErase];
+            lane_want[LaneErase] = 1'b1;
+            sts_pop = out_free;
           end
           ClassGcRead: begin
             sts_pop = 1'b1;
           end
           default: begin
-            cpl_req_o[LaneProg] = 1'b1;
-            sts_pop = cpl_gnt_i[LaneProg];
+            lane_want[LaneProg] = 1'b1;
+            sts_pop = out_free;
           end
         endcase
       end
@@ -196,61 +198,121 @@ module hsw_sched_status
     end
   end
 
-  always_comb begin
-    release_mask_o = '0;
-    if (table_done) release_mask_o[table_index_i[done_slot]] = 1'b1;
-  end
+
+  host_read_cpl_t hrd_cpl;
+  gc_read_beat_t gcr_beat;
+  prog_cpl_t prog_cpl;
+  erase_cpl_t erase_cpl;
+  sysop_beat_t sys_beat;
 
   // Lane payloads
   always_comb begin
-    hrd_cpl_o.cmd_id = read_cmd_i[done_slot];
+    hrd_cpl.cmd_id = read_cmd_i[done_slot];
     if (sts_body_q) begin
-      hrd_cpl_o.result = sts_unit.result;
-      hrd_cpl_o.spare  = sts_unit.spare;
+      hrd_cpl.result = sts_unit.result;
+      hrd_cpl.spare  = sts_unit.spare;
     end else begin
-      hrd_cpl_o.result = sts_hdr.result;
-      hrd_cpl_o.spare  = '0;
+      hrd_cpl.result = sts_hdr.result;
+      hrd_cpl.spare  = '0;
     end
   end
 
-  assign gcr_beat_o.gc_id         = table_tag_i[sts_slot_q][GcReadIdWidth-1:0];
-  assign gcr_beat_o.unit          = sts_unit_index;
-  assign gcr_beat_o.last          = sts_unit_last;
-  assign gcr_beat_o.result        = sts_unit.result;
-  assign gcr_beat_o.spare         = sts_unit.spare;
+  assign gcr_beat.gc_id         = table_tag_i[sts_slot_q][GcReadIdWidth-1:0];
+  assign gcr_beat.unit          = sts_unit_index;
+  assign gcr_beat.last          = sts_unit_last;
+  assign gcr_beat.result        = sts_unit.result;
+  assign gcr_beat.spare         = sts_unit.spare;
 
-  assign prog_cpl_o.stage_id      = table_tag_i[hdr_slot];
-  assign prog_cpl_o.result        = sts_hdr.result;
-  assign prog_cpl_o.plane_result  = sts_hdr.plane_result;
+  assign prog_cpl.stage_id      = table_tag_i[hdr_slot];
+  assign prog_cpl.result        = sts_hdr.result;
+  assign prog_cpl.plane_result  = sts_hdr.plane_result;
 
-  assign erase_cpl_o.die          = {hdr_slot, ChannelWidth'(Channel)};
-  assign erase_cpl_o.block        = table_block_i[hdr_slot];
-  assign erase_cpl_o.result       = sts_hdr.result;
-  assign erase_cpl_o.plane_result = sts_hdr.plane_result;
+  assign erase_cpl.die          = {hdr_slot, ChannelWidth'(Channel)};
+  assign erase_cpl.block        = table_block_i[hdr_slot];
+  assign erase_cpl.result       = sts_hdr.result;
+  assign erase_cpl.plane_result = sts_hdr.plane_result;
 
   always_comb begin
-    sys_beat_o.tag    = sys_tag_i[done_slot];
-    sys_beat_o.die    = {done_slot, ChannelWidth'(Channel)};
-    sys_beat_o.header = !sts_body_q;
+    sys_beat.tag    = sys_tag_i[done_slot];
+    sys_beat.die    = {done_slot, ChannelWidth'(Channel)};
+    sys_beat.header = !sts_body_q;
     if (sts_body_q) begin
-      sys_beat_o.unit         = sts_unit_index;
-      sys_beat_o.last         = sts_unit_last || sts_beat.last;
-      sys_beat_o.result       = sts_unit.result;
-      sys_beat_o.plane_result = '0;
-      sys_beat_o.spare        = sts_unit.spare;
+      sys_beat.unit         = sts_unit_index;
+      sys_beat.last         = sts_unit_last || sts_beat.last;
+      sys_beat.result       = sts_unit.result;
+      sys_beat.plane_result = '0;
+      sys_beat.spare        = sts_unit.spare;
     end else begin
-      sys_beat_o.unit         = '0;
-      sys_beat_o.last         = sts_beat.last;
-      sys_beat_o.result       = sts_hdr.result;
-      sys_beat_o.plane_result = sts_hdr.plane_result;
-      sys_beat_o.spare        = '0;
+      sys_beat.unit         = '0;
+      sys_beat.last         = sts_beat.last;
+      sys_beat.result       = sts_hdr.result;
+      sys_beat.plane_result = sts_hdr.plane_result;
+      sys_beat.spare        = '0;
     end
   end
 
-  assign read_done_o  = read_done;
-  assign table_done_o = table_done;
-  assign sys_done_o   = sys_done;
-  assign done_slot_o  = done_slot;
+
+  // ---------------------------------------------------------------------------
+  // Output register
+
+  // Lane requests and payloads leave from a register, and the beat's effects on the die state follow its grant.
+  // This keeps the status decode out of the scheduler's lane arbitration, at one cycle more per completion.
+  logic out_valid_q;
+  logic [NumLanes-1:0] out_req_q;
+  logic out_read_done_q;
+  logic out_table_done_q;
+  logic out_sys_done_q;
+  logic [SlotWidth-1:0] out_slot_q;
+  logic [BankIdWidth-1:0] out_index_q;
+  logic out_take;
+  logic out_load;
+
+  assign out_take = out_valid_q && ((cpl_gnt_i & out_req_q) != '0);
+  assign out_free = !out_valid_q || out_take;
+  assign out_load = sts_pop && (lane_want != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q      <= 1'b0;
+      out_req_q        <= '0;
+      out_read_done_q  <= 1'b0;
+      out_table_done_q <= 1'b0;
+      out_sys_done_q   <= 1'b0;
+      out_slot_q       <= '0;
+      out_index_q      <= '0;
+    end else if (out_free) begin
+      out_valid_q <= out_load;
+      if (out_load) begin
+        out_req_q        <= lane_want;
+        out_read_done_q  <= read_done;
+        out_table_done_q <= table_done;
+        out_sys_done_q   <= sys_done;
+        out_slot_q       <= done_slot;
+        out_index_q      <= table_index_i[done_slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_free && out_load) begin
+      hrd_cpl_o   <= hrd_cpl;
+      gcr_beat_o  <= gcr_beat;
+      prog_cpl_o  <= prog_cpl;
+      erase_cpl_o <= erase_cpl;
+      sys_beat_o  <= sys_beat;
+    end
+  end
+
+  assign cpl_req_o    = out_valid_q ? out_req_q : '0;
+  assign read_done_o  = out_take && out_read_done_q;
+  assign table_done_o = out_take && out_table_done_q;
+  assign sys_done_o   = out_take && out_sys_done_q;
+  assign done_slot_o  = out_slot_q;
+
+  always_comb begin
+    release_mask_o = '0;
+    if (table_done_o) release_mask_o[out_index_q] = 1'b1;
+  end
 
   `HSW_ASSERT(TableStatusMatchesOneDie, sts_valid && !sts_body_q && !hdr_host && !hdr_sys |-> $onehot(match))
   `HSW_ASSERT(
@@ -261,6 +323,8 @@ module hsw_sched_status
       sts_valid && !sts_body_q && hdr_host |-> read_busy_i[hdr_slot] && sts_hdr.op_id[ChannelWidth-1:0] == ChannelWidth'(Channel))
   `HSW_ASSERT(OneLaneAtATime, $onehot0(cpl_req_o))
   `HSW_ASSERT(GrantOnlyRequested, (cpl_gnt_i & ~cpl_req_o) == '0)
+  `HSW_ASSERT(OutHeldUntilGranted, out_valid_q && !out_take |=> out_valid_q && $stable(out_req_q))
+  `HSW_ASSERT(DoneDieBusy, table_done_o |-> table_busy_i[done_slot_o])
   `HSW_ASSERT_HANDSHAKE(StsHandshake, fop_sts_valid_i, fop_sts_ready_o, fop_sts_i)
   `HSW_ASSERT_KNOWN(StsReadyKnown, fop_sts_ready_o)
 
