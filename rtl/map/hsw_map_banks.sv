@@ -11,10 +11,9 @@ module hsw_map_banks
     input logic clk_i,
     input logic rst_ni,
 
-    // Read in the lookup stage
-    input logic     read_i,
-    input map_way_t read_way_i,
-    input map_set_t read_set_i,
+    // Read in the lookup stage, of every way the op there may use
+    input logic     [MapCacheWays-1:0] read_ways_i,
+    input map_set_t                    read_set_i,
 
     // Line as seen one cycle after its read
     input  map_way_t  lookup_way_i,
@@ -48,7 +47,7 @@ module hsw_map_banks
   logic [Ways-1:0] drain;
 
   for (genvar w = 0; w < Ways; w++) begin : g_bank
-    assign bank_read[w] = read_i && read_way_i == map_way_t'(w);
+    assign bank_read[w] = read_ways_i[w];
     assign bank_write[w] = write_i && write_way_i == map_way_t'(w);
     assign forced_drain[w] = bank_write[w] && wbuf_valid_q[w] && wbuf_set_q[w] != write_set_i;
     assign drain[w] = forced_drain[w] || (wbuf_valid_q[w] && !bank_read[w] && !bank_write[w]);

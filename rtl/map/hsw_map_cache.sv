@@ -437,6 +437,21 @@ module hsw_map_cache
     endcase
   end
   assign s3_read = s3_hit_go || pass_valid || s3_evict || s3_clean_wb;
+
+  // Every way the op may read is read, so the bank enables and addresses need no hit or victim decision. An install
+  // reads all four, since its victim is still being chosen.
+  logic [Ways-1:0] s3_read_ways;
+  always_comb begin
+    s3_read_ways = '0;
+    if (s3_fire) begin
+      unique case (s3_slot_q)
+        SlotIssue:  s3_read_ways = s3_hit;
+        SlotReplay: s3_read_ways[s3_mshr_way] = 1'b1;
+        SlotClean:  s3_read_ways[s3_op_q.way] = 1'b1;
+        default:    s3_read_ways = '1;
+      endcase
+    end
+  end
   assign s3_touch = s3_hit_go || pass_valid || s3_install_go;
 
   assign stat_hit_o = s3_hit_go;
@@ -588,7 +603,7 @@ module hsw_map_cache
       .rst_ni            (rst_ni),
       .cycle_i           (cycle_q),
       .issue_i           (s3_proceed),
-      .read_i            (s3_read),
+      .read_ways_i       (s3_read_ways),
       .issue_slot_i      (s3_slot_q),
       .issue_op_i        (s3_op_q),
       .issue_way_i       (s3_way),
@@ -632,6 +647,7 @@ module hsw_map_cache
   // ---------------------------------------------------------------------------
   // Checks
 
+  `HSW_ASSERT(ReadWayRead, s3_read |-> s3_read_ways[s3_way])
   `HSW_ASSERT(OneHitWay, s3_valid_q |-> $onehot0(s3_hit_ways))
   `HSW_ASSERT(OneMshrPerLine, s3_valid_q |-> $onehot0(s3_match))
   `HSW_ASSERT(MshrAvailable, s3_miss_alloc |-> !mshr_alive_q[mshr_pick])

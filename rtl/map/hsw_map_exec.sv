@@ -14,7 +14,7 @@ module hsw_map_exec
 
     // Op leaving the lookup stage
     input logic          issue_i,
-    input logic          read_i,
+    input logic          [MapCacheWays-1:0] read_ways_i,
     input map_slot_e     issue_slot_i,
     input map_cache_op_t issue_op_i,
     input map_way_t      issue_way_i,
@@ -115,8 +115,7 @@ module hsw_map_exec
   hsw_map_banks u_banks (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .read_i       (read_i),
-      .read_way_i   (issue_way_i),
+      .read_ways_i  (read_ways_i),
       .read_set_i   (issue_set),
       .lookup_way_i (s4_way_q),
       .lookup_set_i (s4_set),
