@@ -273,6 +273,8 @@ module hsw_gc_engine
   unit_entry_t unit_rdata;
   logic buf_push;
   buf_idx_t buf_push_idx;
+  logic buf_push_q;
+  buf_idx_t buf_push_idx_q;
   logic reloc_push;
   reloc_id_t reloc_push_id;
 
@@ -308,8 +310,8 @@ module hsw_gc_engine
       .info_sb_o      (beat_info.sb),
       .release_valid_i(beat_valid_q && beat_q.last),
       .release_id_i   (beat_q.gc_id),
-      .buf_push_i     (buf_push),
-      .buf_push_idx_i (buf_push_idx),
+      .buf_push_i     (buf_push_q),
+      .buf_push_idx_i (buf_push_idx_q),
       .reloc_push_i   (reloc_push),
       .reloc_push_id_i(reloc_push_id)
   );
@@ -374,7 +376,23 @@ module hsw_gc_engine
     if (beat_valid_q && beat_q.last) reads_dec[beat_info.slot] = 1'b1;
   end
 
-  // Outcome queue towards the map
+  // Outcome queue towards the map. Outcomes enter it from a register, because the unit RAM read and the handle
+  // sum leave no time for the queue's write.
+  logic outcome_in_valid_q;
+  outcome_t outcome_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outcome_in_valid_q <= 1'b0;
+    end else begin
+      outcome_in_valid_q <= beat_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_q) outcome_in_q <= outcome_in;
+  end
+
   logic outcome_valid;
   logic outcome_pop;
   outcome_t outcome;
@@ -387,9 +405,9 @@ module hsw_gc_engine
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(beat_valid_q),
+      .push_valid_i(outcome_in_valid_q),
       .push_ready_o(outcome_push_ready),
-      .push_data_i (outcome_in),
+      .push_data_i (outcome_in_q),
       .pop_valid_o (outcome_valid),
       .pop_ready_i (outcome_pop),
       .pop_data_o  (outcome),
@@ -487,6 +505,19 @@ module hsw_gc_engine
       buf_push     = 1'b1;
       buf_push_idx = reloc_buf_q[rsp.reloc];
     end
+  end
+
+  // A released buffer reaches the pool a cycle later, which keeps the response lookups off the pool's write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_push_q <= 1'b0;
+    end else begin
+      buf_push_q <= buf_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buf_push) buf_push_idx_q <= buf_push_idx;
   end
 
   assign reloc_push = take_free || take_rsp;
@@ -630,7 +661,7 @@ module hsw_gc_engine
   `HSW_ASSERT(RelocationCompletesOrDiscards, reloc_watch_age_q < RelocAgeWidth'(RelocBound))
 `endif
 
-  `HSW_ASSERT(OutcomeNoOverflow, beat_valid_q |-> outcome_push_ready)
+  `HSW_ASSERT(OutcomeNoOverflow, outcome_in_valid_q |-> outcome_push_ready)
   `HSW_ASSERT(ResponseNoOverflow, map_rsp_valid_i |-> rsp_push_ready)
   `HSW_ASSERT(ScanQueueNoOverflow, scan_needed |-> scan_queue_ready)
   for (genvar s = 0; s < VictimSlots; s++) begin : g_slot_checks
