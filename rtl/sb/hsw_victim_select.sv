@@ -528,27 +528,27 @@ module hsw_victim_select
   end
 
   // ---------------------------------------------------------------------------
-  // Table ports
+  // Table ports. The three readers never meet, because events pop only while the list operation and the pick are
+  // idle, and the pick gathers candidates while no list operation runs. The read enables and addresses therefore
+  // select on state alone and do not wait for the event pop.
+  logic list_read;
+  logic cand_read;
+
+  assign list_read = list_state_q == ListRead;
+  assign cand_read = pick_state_q == PickCandRead && cand_left_q != '0 &&
+      cand_count_q != (CandWidth + 1)'(Candidates);
+
   always_comb begin
-    info_rd_req   = 1'b0;
+    info_rd_req   = ev_pop || list_read || cand_read;
     info_rd_addr  = ev_head.sb;
-    close_rd_req  = 1'b0;
-    close_rd_addr = ev_head.sb;
-    link_rd_req   = 1'b0;
+    close_rd_req  = list_read || cand_read;
+    close_rd_addr = list_sb_q;
+    link_rd_req   = list_read;
     link_rd_addr  = list_sb_q;
-    if (ev_pop) begin
-      info_rd_req = 1'b1;
-    end else if (list_state_q == ListRead) begin
-      info_rd_req   = 1'b1;
-      info_rd_addr  = list_sb_q;
-      close_rd_req  = 1'b1;
-      close_rd_addr = list_sb_q;
-      link_rd_req   = 1'b1;
-    end else if (pick_state_q == PickCandRead && cand_left_q != '0 &&
-                 cand_count_q != (CandWidth + 1)'(Candidates)) begin
-      info_rd_req   = 1'b1;
+    if (list_read) begin
+      info_rd_addr = list_sb_q;
+    end else if (cand_read) begin
       info_rd_addr  = bucket_head[cand_bucket];
-      close_rd_req  = 1'b1;
       close_rd_addr = bucket_head[cand_bucket];
     end
   end
@@ -647,6 +647,7 @@ module hsw_victim_select
   `HSW_ASSERT(VictimSbStable, victim_valid_o && !victim_ready_i |=> victim_valid_o && $stable
                               ({victim_o.sb, victim_o.stream}))
   `HSW_ASSERT(ListOpOnlyWhenIdle, list_start |-> list_state_q == ListIdle)
+  `HSW_ASSERT(TableReadersApart, $onehot0({ev_pop, list_read, cand_read}))
   `HSW_ASSERT(MoveFindsListed,
               list_state_q == ListUnlink && list_op_q == OpMove |-> info_rdata.in_list)
   `HSW_ASSERT(UnlinkFromNonEmpty,
