@@ -157,18 +157,27 @@ module hsw_wm_meter
     end
   end
 
-  // Balance
+  // Balance. Charges count a cycle late, to keep the allocator's charge logic out of the balance sum.
   balance_t balance_q;
   balance_t balance_sum;
   balance_t debt_limit;
   balance_t credit_limit;
   logic pay;
+  logic [StatIncWidth-1:0] charge_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_q <= '0;
+    end else begin
+      charge_q <= charge_i;
+    end
+  end
 
   assign debt_limit = -balance_t'(signed'({1'b0, sb_units_i}));
   assign credit_limit = balance_t'(signed'({1'b0, sb_units_i})) <<< 1;
   assign pay = meter_i && (balance_q > 0);
   assign balance_sum = balance_q + balance_t'(release_credit) - balance_t'(pay) -
-      balance_t'(signed'({1'b0, charge_i})) + (bonus_valid_q ? bonus_q : '0);
+      balance_t'(signed'({1'b0, charge_q})) + (bonus_valid_q ? bonus_q : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
