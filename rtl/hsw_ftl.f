@@ -46,10 +46,13 @@ rtl/sb/hsw_sb_state.sv
 rtl/sb/hsw_sb_return.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
+rtl/sb/hsw_victim_lists.sv
+rtl/sb/hsw_victim_score.sv
 rtl/sb/hsw_victim_select.sv
 rtl/wear/hsw_wear.sv
 rtl/wear/hsw_refresh.sv
 rtl/gc/hsw_gc_scan.sv
+rtl/gc/hsw_gc_alloc.sv
 rtl/gc/hsw_gc_engine.sv
 rtl/alloc/hsw_alloc_pkg.sv
 rtl/alloc/hsw_alloc_sb_open.sv
