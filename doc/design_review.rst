@@ -183,8 +183,9 @@ unchanged and the README lists the case among the known issues.
      - A plane retired after a program failure keeps page 0 of an earlier life of its superblock, and the header scan
        can take that stale header, so the current life is not replayed
      - high
-     - open
-     - none
+     - rebuild keeps the header with the highest open sequence, with its link, stream and erase count
+     - ``rebuild_unit`` (a plane of superblock 33 on every die with an older life's header, read after the current
+       one)
    * - D5
      - A failed anchor program followed by a cut on the next page makes rebuild hand out a torn page as the next
        anchor page (programmed twice), and the read-back of a failed program is not specified, so the anchor scan

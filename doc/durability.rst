@@ -650,8 +650,13 @@ unit that is present twice, which happens when a failed program leaves a readabl
 
 Step 3 reads page 0, all 16 units, of every superblock on every die in use. The header is taken from any plane whose
 four units all read OK with a spare that is not torn or an anchor. It goes into the link RAM, one entry per
-superblock (``sb_link_t``), with the stream of that plane's unit 3. Every die that has the header writes the same
-entry. Anchor superblocks 0 and 1 get no entry.
+superblock (``sb_link_t``), with the stream of that plane's unit 3. Anchor superblocks 0 and 1 get no entry.
+
+Planes and dies can disagree, because a plane retired in an earlier life of the superblock is never erased again and
+keeps that life's page 0. Of all the headers found for a superblock we keep the one with the highest open sequence,
+and its link, stream and erase count with it. Each header found is compared with the entry already in the link RAM,
+which is read back one cycle before the write, and it replaces the entry only when its open sequence is higher. The
+last write is bypassed, since headers from different channels can arrive in consecutive cycles.
 
 Step 4 (``hsw_rebuild_order``) streams the superblock table image from CKPT_BASE, one word per superblock, beside
 the link RAM, and marks each replayed superblock. A table state of CLOSED or VICTIM counts as closed. Per stream

@@ -304,6 +304,9 @@ module hsw_rebuild
   ppa_t best_ppa;
   logic best_above;
   ppa_fields_t best_at;
+  logic head_read;
+  sb_id_t head_read_sb;
+  sb_link_t link_rd_data;
   logic head_write;
   sb_id_t head_sb;
   sb_link_t head_data;
@@ -336,6 +339,9 @@ module hsw_rebuild
       .best_gen_o      (best_gen),
       .best_ppa_o      (best_ppa),
       .best_above_o    (best_above),
+      .head_read_o     (head_read),
+      .head_read_sb_o  (head_read_sb),
+      .head_read_data_i(link_rd_data),
       .head_write_o    (head_write),
       .head_sb_o       (head_sb),
       .head_data_o     (head_data)
@@ -368,7 +374,6 @@ module hsw_rebuild
   logic order_wr_valid;
   sb_id_t order_wr_sb;
   sb_link_t order_wr_data;
-  sb_link_t link_rd_data;
   logic order_req_valid;
   dram_req_t order_req;
   logic ram_rd_valid;
@@ -591,9 +596,10 @@ module hsw_rebuild
 
   assign ram_rd_valid   = order_busy ? order_rd_valid : footer_busy ? footer_rd_valid :
                           image_busy ? image_rd_valid : merge_busy ? merge_rd_valid :
-                          place_busy ? place_rd_valid : link_rd_valid_i;
+                          place_busy ? place_rd_valid : head_read || link_rd_valid_i;
   assign ram_rd_sb      = order_busy ? order_rd_sb : footer_busy ? footer_rd_sb : image_busy ? image_rd_sb :
-                          merge_busy ? merge_rd_sb : place_busy ? place_rd_sb : link_rd_sb_i;
+                          merge_busy ? merge_rd_sb : place_busy ? place_rd_sb :
+                          head_read ? head_read_sb : link_rd_sb_i;
 
   // Page 0 of the superblock read back not erased on some die, whether or not it held a header
   logic dirty_write;
@@ -735,6 +741,7 @@ module hsw_rebuild
   `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, walk_req_valid, merge_sysop_valid, footer_sysop_valid}))
   `HSW_ASSERT(OneDramReader,
               $onehot0({rd_busy, order_busy, footer_busy, image_busy, merge_busy, count_busy, place_busy}))
+  `HSW_ASSERT(HeaderWritesBeforeOrder, head_write |-> !order_busy)
   `HSW_ASSERT(WritesOnlyFromImagesOrCount, dram_w_valid_o |-> image_busy || count_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)

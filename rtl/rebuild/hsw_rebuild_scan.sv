@@ -2,7 +2,8 @@
 //
 // Beats of the walker's reads pass through here one at a time. We keep, per channel, whether the page read back
 // anything but erased, the first run of checkpoint units in it and the header units seen so far, and give the walker
-// its verdict at the last beat of each read. The anchor with the highest generation is kept as it passes.
+// its verdict at the last beat of each read. The anchor with the highest generation is kept as it passes, and of the
+// headers that planes and dies give for one superblock the link RAM keeps the one with the highest open sequence.
 module hsw_rebuild_scan
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -45,7 +46,10 @@ module hsw_rebuild_scan
     output ppa_t        best_ppa_o,
     output logic        best_above_o,
 
-    // Headers for the link RAM
+    // Headers for the link RAM, written only over an older one
+    output logic     head_read_o,
+    output sb_id_t   head_read_sb_o,
+    input  sb_link_t head_read_data_i,
     output logic     head_write_o,
     output sb_id_t   head_sb_o,
     output sb_link_t head_data_o
@@ -247,18 +251,64 @@ module hsw_rebuild_scan
     end
   end
 
-  assign head_write_o = head_done;
-  assign head_sb_o    = beat_sb_i;
+  sb_link_t header_link;
 
   always_comb begin
-    head_data_o             = '0;
-    head_data_o.valid       = 1'b1;
-    head_data_o.stream      = beat_i.spare.stream;
-    head_data_o.erase_count = header.erase_count;
-    head_data_o.prev_sb     = header.prev_sb;
-    head_data_o.open_seq    = header.open_seq;
-    head_data_o.next_sb     = SbNone;
+    header_link             = '0;
+    header_link.valid       = 1'b1;
+    header_link.stream      = beat_i.spare.stream;
+    header_link.erase_count = header.erase_count;
+    header_link.prev_sb     = header.prev_sb;
+    header_link.open_seq    = header.open_seq;
+    header_link.next_sb     = SbNone;
   end
+
+  // Keep the newest header
+  //
+  // A plane retired in an earlier life of the superblock still holds that life's page 0, so dies can disagree. We read
+  // the entry back, compare a cycle later and write only a higher open sequence. Headers can arrive in consecutive
+  // cycles from different channels, and the RAM returns old data on a read beside a write, so the last write is
+  // bypassed.
+  logic     cand_valid_q;
+  sb_id_t   cand_sb_q;
+  sb_link_t cand_q;
+  logic     last_valid_q;
+  sb_id_t   last_sb_q;
+  sb_link_t last_q;
+  sb_link_t stored;
+  logic     cand_newer;
+
+  assign stored     = (last_valid_q && (last_sb_q == cand_sb_q)) ? last_q : head_read_data_i;
+  assign cand_newer = cand_valid_q && (!stored.valid || (cand_q.open_seq > stored.open_seq));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+      cand_sb_q    <= '0;
+      cand_q       <= '0;
+      last_valid_q <= 1'b0;
+      last_sb_q    <= '0;
+      last_q       <= '0;
+    end else begin
+      cand_valid_q <= head_done;
+      if (head_done) begin
+        cand_sb_q <= beat_sb_i;
+        cand_q    <= header_link;
+      end
+      last_valid_q <= cand_newer;
+      if (cand_newer) begin
+        last_sb_q <= cand_sb_q;
+        last_q    <= cand_q;
+      end
+      if (clear_i) last_valid_q <= 1'b0;
+    end
+  end
+
+  assign head_read_o    = head_done;
+  assign head_read_sb_o = beat_sb_i;
+  assign head_write_o   = cand_newer;
+  assign head_sb_o      = cand_sb_q;
+  assign head_data_o    = cand_q;
 
   assign loaded_o     = loaded_q;
   assign best_valid_o = best_valid_q;
@@ -267,6 +317,8 @@ module hsw_rebuild_scan
   assign best_above_o = best_above_q;
 
   logic unused_scan;
-  assign unused_scan = ^{header.zero, beat_i.plane_result, beat_i.header};
+  assign unused_scan = ^{header.zero, beat_i.plane_result, beat_i.header, stored};
+
+  `HSW_ASSERT(HeadersOnlyInHeaderStep, head_done |-> header_i)
 
 endmodule

@@ -182,6 +182,7 @@ module tb_hsw_rebuild;
   flash_unit_t flash[logic [31:0]];  // keyed by PPA
   logic [255:0] dram[logic [39:0]];
   bit bad_plane[logic [31:0]];  // keyed by {block, die, plane}
+  bit retired_plane[logic [31:0]];  // marked in the bad-block table, but still readable
   sb_link_t expect_link[Blocks];
   bit footer_whole[int];  // superblocks whose footer reads back whole
   int footer_slots[int];  // their data slots
@@ -203,7 +204,8 @@ module tb_hsw_rebuild;
     logic [255:0] w;
     w = '0;
     for (int d = 0; d < NumDies; d++)
-      for (int p = 0; p < 4; p++) if (bad_plane.exists(plane_key(sb, d, p))) w[d*4+p] = 1'b1;
+      for (int p = 0; p < 4; p++)
+        if (bad_plane.exists(plane_key(sb, d, p)) || retired_plane.exists(plane_key(sb, d, p))) w[d*4+p] = 1'b1;
     return w;
   endfunction
 
@@ -371,6 +373,26 @@ module tb_hsw_rebuild;
     expect_link[block].erase_count = 16'(erase_count);
     expect_link[block].prev_sb = 12'(prev);
     expect_link[block].open_seq = open_seq;
+  endtask
+
+  // A plane retired in an earlier life of the superblock: page 0 keeps that life's header, and its data runs up to
+  // page 2 with sequences above C
+  task automatic put_stale_plane(int block, int die, int plane, stream_e stream, logic [63:0] open_seq, int prev,
+                                 int erase_count);
+    sb_header_t header;
+    header = '0;
+    header.open_seq = open_seq;
+    header.prev_sb = 12'(prev);
+    header.erase_count = 16'(erase_count);
+    retired_plane[plane_key(block, die, plane)] = 1;
+    for (int pg = 0; pg < 3; pg++) begin
+      for (int u = 0; u < 4; u++) begin
+        flash_unit_t funit;
+        funit = make_cell(SpareData, stream, 0, 32'(block * 100 + 60 + u), open_seq + 64'(pg * 16 + u + 1));
+        if (pg == 0) funit.spare.aux = header[24*u+:24];
+        flash[ppa_of(block, pg, die, plane * 4 + u)] = funit;
+      end
+    end
   endtask
 
   // A closed superblock with every plane good: data in every die-page but the last, whose plane 0 holds the two
@@ -833,6 +855,10 @@ module tb_hsw_rebuild;
     end
   endtask
 
+  function automatic bit row_bad(int sb, int die, int plane);
+    return bad_plane.exists(plane_key(sb, die, plane)) || retired_plane.exists(plane_key(sb, die, plane));
+  endfunction
+
   task automatic check_images();
     int image;
     int bad;
@@ -854,7 +880,7 @@ module tb_hsw_rebuild;
         g = 0;
         foreach (dies_used[i]) begin
           offset[dies_used[i]] = g;
-          for (int pl = 0; pl < 4; pl++) if (!bad_plane.exists(plane_key(sb, dies_used[i], pl))) g += 4;
+          for (int pl = 0; pl < 4; pl++) if (!row_bad(sb, dies_used[i], pl)) g += 4;
         end
         entry = new[Pages * g];
         foreach (entry[k]) entry[k] = '0;
@@ -864,7 +890,7 @@ module tb_hsw_rebuild;
           d = dies_used[i];
           rank = 0;
           for (int pl = 0; pl < 4; pl++) begin
-            if (bad_plane.exists(plane_key(sb, d, pl))) continue;
+            if (row_bad(sb, d, pl)) continue;
             for (int pg = 0; pg < Pages; pg++) begin
               bit dead;
               dead = 0;
@@ -1054,6 +1080,7 @@ module tb_hsw_rebuild;
     flash.delete();
     dram.delete();
     bad_plane.delete();
+    retired_plane.delete();
     for (int s = 0; s < Blocks; s++) begin
       expect_link[s] = '0;
       sbt_state[s] = SbFree;
@@ -1082,6 +1109,8 @@ module tb_hsw_rebuild;
     bad_plane[plane_key(0, 0, 0)] = 1;
     bad_plane[plane_key(1, 0, 0)] = 1;
     bad_plane[plane_key(27, 0, 0)] = 1;
+    // Plane 3 of superblock 33 on every die, retired in an earlier life of 33 (put_stale_plane)
+    foreach (dies_used[i]) retired_plane[plane_key(33, dies_used[i], 3)] = 1;
 
     // Older checkpoint, partly in superblock 10, then journal units
     sys_block = 10;
@@ -1146,6 +1175,8 @@ module tb_hsw_rebuild;
     put_header(33, StreamGc, CheckpointC + 64'h600, 36, 5, 0);
     put_header(34, StreamGc, CheckpointC + 64'h700, 33, 5, 0);
     put_header(35, StreamGc, CheckpointC + 64'h480, 33, 5, 0);
+    // Plane 3 of 33 was retired in an earlier life and still shows that life's header, which every die reads last
+    foreach (dies_used[i]) put_stale_plane(33, dies_used[i], 3, StreamGc, CheckpointC + 64'h100, 20, 4);
     // Opened at exactly C: replayed. And a GC superblock pre-opened with the same open sequence as 34, which it
     // links to, so it heads the chain; it holds only pads
     put_header(37, StreamCold, CheckpointC, 4095, 6, 0);
