@@ -767,8 +767,12 @@ ERASED on some die. It loads the superblock table through the load port:
      - closed
      - erase
    * - no header, page 0 erased
-     - free, with the table image's erase count
+     - free, with the table image's erase count plus one
      - free
+
+A superblock placed as free may have been erased after the table image was copied, and that erase is seen nowhere
+else. We therefore load it one count higher than the image, so a count is never below the dies' true count and at
+most one above it (a count of 65,535 stays there).
 
 A close event that arrives while ``recount_i`` is high, for a superblock without an open counter, reads its recounted
 count from the counter RAM and sends it on as a closing count event, so the victim selector holds every data

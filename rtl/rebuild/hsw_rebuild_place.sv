@@ -118,8 +118,11 @@ module hsw_rebuild_place
             load_o.state <= SbClosed;
             load_place_o <= SbLoadErase;
           end else begin
-            load_o.state <= SbFree;
-            load_place_o <= SbLoadFree;
+            // The superblock may have been erased since the table was copied, and a count below the dies' own
+            // would let wear leveling pick it too often, so we load one more
+            load_o.state       <= SbFree;
+            load_o.erase_count <= (word_q[31:16] == '1) ? word_q[31:16] : word_q[31:16] + 1'b1;
+            load_place_o       <= SbLoadFree;
           end
           state_q <= PlLoad;
         end

@@ -1021,7 +1021,9 @@ module tb_hsw_rebuild;
         want_place = SbLoadErase;
         erase_count++;
       end else begin
+        // Free with page 0 erased: the table's erase count plus one, since an erase since the checkpoint is unseen
         want.state = SbFree;
+        want.erase_count = 16'(sb * 3 + 1);
         want_place = SbLoadFree;
         free_count++;
       end
