@@ -214,8 +214,8 @@ unchanged and the README lists the case among the known issues.
      - Rebuild checks the checkpoint's parts by counting units that read OK, so a duplicate left by a failed program
        can hide a missing map unit
      - high
-     - open
-     - none
+     - rebuild keeps a presence byte per part index in its scratch and fails with info 2 when any byte is still zero
+     - ``rebuild_unit`` (a second copy of superblock-table unit 16 in place of unit 17)
    * - D10
      - A superblock erased after the checkpoint and free at the cut comes back with the checkpoint's older erase count
      - low

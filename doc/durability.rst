@@ -645,8 +645,15 @@ superblocks with spare-only reads. In each die-page rebuild takes the first run 
 with sequence ``C`` and consecutive indices, reads the run into DRAM with one op (part base + 4096 x first index),
 and reads the rest of the die-page again from the unit after the run. A die-page of journal and checkpoint units
 mixed costs a read per run. The parts go to MAP_BASE (map table), CKPT_BASE (superblock table image) and BBT_BASE
-(bad-block table). The load is complete when the units that read OK are at least as many as the record lists. A
-unit that is present twice, which happens when a failed program leaves a readable copy, can hide a missing one.
+(bad-block table).
+
+Rebuild keeps one presence byte per part index (``hsw_rebuild_presence``), map units first, then the superblock
+table units, then the bad-block units. The bytes are zeroed before the walk starts, and every unit that a data read
+returns OK with the checkpoint's spare sets its own byte to 1. After the walk all bytes are read back, and a single
+zero byte fails the rebuild with info 2. A unit read twice sets the same byte twice, so a copy left by a failed
+program can never stand in for a missing unit. For example, with 10 map units, 32 superblock-table units and 32
+bad-block units, bad-block unit 5 has byte 10 + 32 + 5 = 47. While the presence writes queue up, rebuild holds the
+scheduler's beats back as it does for the images.
 
 Step 3 reads page 0, all 16 units, of every superblock on every die in use. The header is taken from any plane whose
 four units all read OK with a spare that is not torn or an anchor. It goes into the link RAM, one entry per
@@ -794,7 +801,8 @@ Rebuild scratch
 ~~~~~~~~~~~~~~~
 
 The anchor unit is read to REBUILD_BASE, the checkpoint record to REBUILD_BASE + 4096 and each journal unit in turn
-to REBUILD_BASE + 8192. Footer images follow in 16 MiB areas from REBUILD_BASE + 16 MiB.
+to REBUILD_BASE + 8192. The presence bytes of the checkpoint parts start at REBUILD_BASE + 8 MiB (up to 4 MiB and
+64 bytes for the largest LBA_COUNT). Footer images follow in 16 MiB areas from REBUILD_BASE + 16 MiB.
 
 Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read), 2 (a single unit read by the step
 itself), 3 (a journal unit read by the merge) and 4 (a footer read).
@@ -810,7 +818,7 @@ Failure information
    * - 1
      - no anchor unit reads OK with an ANCHOR spare, or the best one has a wrong magic or generation
    * - 2
-     - the checkpoint record is unreadable or wrong, or fewer part units than it lists read OK
+     - the checkpoint record is unreadable or wrong, or a part unit that it lists was not read OK
    * - 3
      - more than 63 superblocks are to be replayed, which is more than the footer image areas
 

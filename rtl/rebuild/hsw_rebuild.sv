@@ -287,7 +287,6 @@ module hsw_rebuild
   logic [31:0] generation;
   logic [3:0][31:0] part_units;
   dram_addr_t [3:0] part_base;
-  logic [33:0] loaded;
 
   assign part_base[0] = cfg_i.map_base;
   assign part_base[1] = cfg_i.ckpt_base;
@@ -315,7 +314,6 @@ module hsw_rebuild
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (step == StClear),
-      .record_i        (step == StRecordWords),
       .anchor_i        (step == StAnchorWalk),
       .parts_i         (step == StPartsWalk),
       .header_i        (step == StHeaderWalk),
@@ -334,7 +332,6 @@ module hsw_rebuild
       .verdict_mask_o  (verdict_mask),
       .verdict_base_o  (verdict_base),
       .verdict_resume_o(verdict_resume),
-      .loaded_o        (loaded),
       .best_valid_o    (best_valid),
       .best_gen_o      (best_gen),
       .best_ppa_o      (best_ppa),
@@ -363,6 +360,45 @@ module hsw_rebuild
   assign link_write      = (step == StClear) || head_write;
   assign link_write_sb   = (step == StClear) ? clear_sb : head_sb;
   assign link_write_data = (step == StClear) ? '0 : head_data;
+
+  // ---------------------------------------------------------------------------
+  // Presence of every checkpoint part unit
+
+  logic presence_ready;
+  logic presence_done;
+  logic presence_ok;
+  logic presence_busy;
+  logic presence_beat_ready;
+  logic presence_req_valid;
+  dram_req_t presence_req;
+  logic presence_w_valid;
+  axi_w_t presence_w;
+
+  hsw_rebuild_presence u_presence (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (step == StPartsClear),
+      .check_i         (step == StPartsCheck),
+      .part_units_i    (part_units[2:0]),
+      .c_i             (ckpt_c),
+      .base_i          (cfg_i.rebuild_base + (dram_addr_t'(1) << PresenceShift)),
+      .ready_o         (presence_ready),
+      .done_o          (presence_done),
+      .ok_o            (presence_ok),
+      .busy_o          (presence_busy),
+      .beat_valid_i    (beat_valid_q),
+      .beat_i          (beat_q),
+      .beat_ready_o    (presence_beat_ready),
+      .dram_req_valid_o(presence_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (presence_req),
+      .dram_w_valid_o  (presence_w_valid),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (presence_w),
+      .dram_r_valid_i  (dram_r_valid_i && presence_busy),
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i && presence_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Replay set and order
@@ -591,7 +627,8 @@ module hsw_rebuild
 
   assign place_start = (step == StCount) && count_done;
 
-  assign sysop_beat_ready_o = (step != StImage) || image_beat_ready;
+  assign sysop_beat_ready_o = ((step != StImage) || image_beat_ready) &&
+                              ((step != StPartsWalk) || presence_beat_ready);
   assign image_start        = (step == StFooter) && footer_done;
 
   assign ram_rd_valid   = order_busy ? order_rd_valid : footer_busy ? footer_rd_valid :
@@ -645,7 +682,7 @@ module hsw_rebuild
   logic [7:0] rd_len;
 
   assign dram_req_valid_o = rd_req_valid || order_req_valid || footer_req_valid || image_req_valid ||
-                            merge_req_valid || count_req_valid || place_req_valid;
+                            merge_req_valid || count_req_valid || place_req_valid || presence_req_valid;
 
   always_comb begin
     dram_req_o       = '0;
@@ -658,10 +695,11 @@ module hsw_rebuild
     if (merge_busy) dram_req_o = merge_req;
     if (count_busy) dram_req_o = count_req;
     if (place_busy) dram_req_o = place_req;
+    if (presence_busy) dram_req_o = presence_req;
   end
 
-  assign dram_w_valid_o = image_w_valid || count_w_valid;
-  assign dram_w_o       = count_busy ? count_w : image_w;
+  assign dram_w_valid_o = image_w_valid || count_w_valid || presence_w_valid;
+  assign dram_w_o       = count_busy ? count_w : presence_busy ? presence_w : image_w;
 
   // ---------------------------------------------------------------------------
   // Step sequencer
@@ -694,7 +732,9 @@ module hsw_rebuild
       .best_valid_i    (best_valid),
       .best_gen_i      (best_gen),
       .best_ppa_i      (best_ppa),
-      .loaded_i        (loaded),
+      .presence_ready_i(presence_ready),
+      .presence_done_i (presence_done),
+      .presence_ok_i   (presence_ok),
       .direct_valid_o  (direct_valid),
       .direct_o        (direct_req),
       .sysop_ready_i   (sysop_ready_i),
@@ -740,9 +780,10 @@ module hsw_rebuild
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid |-> !walk_req_valid)
   `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, walk_req_valid, merge_sysop_valid, footer_sysop_valid}))
   `HSW_ASSERT(OneDramReader,
-              $onehot0({rd_busy, order_busy, footer_busy, image_busy, merge_busy, count_busy, place_busy}))
+              $onehot0({rd_busy, order_busy, footer_busy, image_busy, merge_busy, count_busy, place_busy,
+                        presence_busy}))
   `HSW_ASSERT(HeaderWritesBeforeOrder, head_write |-> !order_busy)
-  `HSW_ASSERT(WritesOnlyFromImagesOrCount, dram_w_valid_o |-> image_busy || count_busy)
+  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> image_busy || count_busy || presence_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)

@@ -34,6 +34,8 @@ package hsw_rebuild_pkg;
   localparam int unsigned ScratchAnchor = 0;
   localparam int unsigned ScratchRecord = 1;
   localparam int unsigned ScratchJournal = 2;
+  // One presence byte per checkpoint part unit, from REBUILD_BASE + 8 MiB
+  localparam int unsigned PresenceShift = 23;
 
   // Superblock table image entry, one AXI word per superblock
   localparam int unsigned SbtWordShift = 5;
@@ -47,7 +49,9 @@ package hsw_rebuild_pkg;
     StAnchorWord,
     StRecordRead,
     StRecordWords,
+    StPartsClear,
     StPartsWalk,
+    StPartsCheck,
     StHeaderWalk,
     StOrder,
     StFooter,

@@ -13,7 +13,6 @@ module hsw_rebuild_scan
 
     // Step in progress
     input logic clear_i,
-    input logic record_i,
     input logic anchor_i,
     input logic parts_i,
     input logic header_i,
@@ -38,7 +37,6 @@ module hsw_rebuild_scan
     output logic [DiePageUnits-1:0]   verdict_mask_o,
     output dram_addr_t                verdict_base_o,
     output logic [UnitIndexWidth:0]   verdict_resume_o,
-    output logic [33:0]               loaded_o,
 
     // Best anchor
     output logic        best_valid_o,
@@ -64,8 +62,6 @@ module hsw_rebuild_scan
     RunOpen,
     RunClosed
   } run_e;
-
-  logic [33:0] loaded_q;
 
   // ---------------------------------------------------------------------------
   // Page verdicts, one set of registers per channel
@@ -160,17 +156,6 @@ module hsw_rebuild_scan
         run_mask_q[beat_channel_i]   <= mask_next;
         run_resume_q[beat_channel_i] <= resume_next;
       end
-    end
-  end
-
-  // Units loaded by data reads
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loaded_q <= '0;
-    end else if (record_i) begin
-      loaded_q <= '0;
-    end else if (beat_unit_i && (beat_i.tag == TagData) && (beat_i.result == FopOk)) begin
-      loaded_q <= loaded_q + 1'b1;
     end
   end
 
@@ -310,7 +295,6 @@ module hsw_rebuild_scan
   assign head_sb_o      = cand_sb_q;
   assign head_data_o    = cand_q;
 
-  assign loaded_o     = loaded_q;
   assign best_valid_o = best_valid_q;
   assign best_gen_o   = best_gen_q;
   assign best_ppa_o   = best_ppa_q;

@@ -38,11 +38,13 @@ module hsw_rebuild_seq
     output logic [DiePageUnits-1:0]       walk_mask_o,
     input  logic                          walk_finished_i,
 
-    // Anchor candidate and units loaded by the parts walk
+    // Anchor candidate, and the presence of every part unit
     input logic        best_valid_i,
     input logic [31:0] best_gen_i,
     input ppa_t        best_ppa_i,
-    input logic [33:0] loaded_i,
+    input logic        presence_ready_i,
+    input logic        presence_done_i,
+    input logic        presence_ok_i,
 
     // Single-unit reads on the system-op port, and their beats
     output logic        direct_valid_o,
@@ -157,14 +159,12 @@ module hsw_rebuild_seq
   logic [31:0] cycles_q;
 
   logic record_ok;
-  logic parts_ok;
   ppa_fields_t record_fields;
 
   assign list_count    = word1_q[31:0];
   assign record_ok     = (word0_q[31:0] == RecordMagic) && (word0_q[191:128] == c_q) &&
                          (list_count <= ListMax) && (word1_q[63:32] == generation_q) &&
                          (word1_q[95:64] == cfg_i.lba_count);
-  assign parts_ok      = loaded_i >= 34'(part_units_q[0]) + 34'(part_units_q[1]) + 34'(part_units_q[2]);
   assign record_fields = ppa_fields_t'(dram_r_i.data[95:64]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,29 +310,39 @@ module hsw_rebuild_seq
         // Checkpoint units of C in the listed system superblocks, each read into its place
         StRecordWords: begin
           if (rd_done && record_ok) begin
-            state_q         <= StPartsWalk;
-            walk_start_q    <= 1'b1;
+            state_q         <= StPartsClear;
             part_units_q[0] <= word0_q[63:32];
             part_units_q[1] <= word0_q[95:64];
             part_units_q[2] <= word0_q[127:96];
-            walk_identity_q <= 1'b0;
-            walk_count_q    <= (SbIdWidth + 1)'(list_count);
-            walk_mask_q     <= '1;
           end else if (rd_done) begin
             state_q <= StFail;
             info_q  <= InfoCheckpoint;
           end
         end
 
-        // Page 0 of every block of every superblock
+        StPartsClear: begin
+          if (presence_ready_i) begin
+            state_q         <= StPartsWalk;
+            walk_start_q    <= 1'b1;
+            walk_identity_q <= 1'b0;
+            walk_count_q    <= (SbIdWidth + 1)'(list_count);
+            walk_mask_q     <= '1;
+          end
+        end
+
         StPartsWalk: begin
-          if (walk_finished_i && parts_ok) begin
+          if (walk_finished_i) state_q <= StPartsCheck;
+        end
+
+        // Page 0 of every block of every superblock
+        StPartsCheck: begin
+          if (presence_done_i && presence_ok_i) begin
             state_q         <= StHeaderWalk;
             walk_start_q    <= 1'b1;
             walk_identity_q <= 1'b1;
             walk_count_q    <= cfg_i.blocks_per_plane;
             walk_pages_q    <= (PageWidth + 1)'(1);
-          end else if (walk_finished_i) begin
+          end else if (presence_done_i) begin
             state_q <= StFail;
             info_q  <= InfoCheckpoint;
           end

@@ -1379,6 +1379,15 @@ module tb_hsw_rebuild;
     end
     run_rebuild("missing part unit", 0, InfoCheckpoint);
 
+    // A second readable copy of unit 16 in place of unit 17: as many units as listed, but one index absent
+    build_drive(1);
+    foreach (flash[ppa]) begin
+      if (flash[ppa].spare.stype == SpareCheckpoint && flash[ppa].spare.flags == 1 &&
+          flash[ppa].spare.lba == 17 && flash[ppa].spare.seq == CheckpointC)
+        flash[ppa].spare.lba = 16;
+    end
+    run_rebuild("duplicate part unit", 0, InfoCheckpoint);
+
     // Reset in mid-walk, then a clean run
     build_drive(1);
     @(posedge clk);
