@@ -707,24 +707,41 @@ entries whose void flag is set are dropped by the stream readers in step 6, beca
 re-placement carries the record.
 
 Step 5 then goes on (``hsw_rebuild_image``) with the chains stream by stream (host, GC, cold, system), each oldest
-first, and builds a footer image of every superblock on them whose footer did not read whole. The *i*-th superblock taken gets image area *i* + 1, 16 MiB at
-REBUILD_BASE + (*i* + 1) x 2\ :sup:`24`. At most 63 superblocks are imaged, and a longer replay set is a rebuild
-failure (info 3), so REBUILD_BASE needs 1 GiB of DRAM. For each superblock rebuild reads its bad-block word from
-BBT_BASE (as loaded from the checkpoint), zero-fills the image (pages x good units per page row x 16 bytes), and
-then walks every die with spare-only reads of its good planes. A plane ends at the first page where one of its units
-reads ERASED or has a torn spare, and a die stops when all its planes have ended. Every other unit read becomes the
-entry of its slot, written as a one-beat burst with the strobes of its half word. The slot of unit *u* of plane *p*
-on die *d* in page *g* is ``g * G + 4 * (good planes on dies before d in the row) + 4 * (good planes of d below p) +
-u``, where *G* is the number of good units in a page row. That is placement order over the good planes, so the image
-has the layout of a footer. Entries have the footer's format: LBA, flags (bit 0 for a data, journal or checkpoint
-unit, bit 2 for a pad, the spare type in bits 10:8 and the spare flags in bits 14:12) and sequence.
+first, and builds a footer image of every superblock on them whose footer did not read whole. The *i*-th superblock
+taken gets image area *i* + 1, 16 MiB at REBUILD_BASE + (*i* + 1) x 2\ :sup:`24`. At most 63 superblocks are
+imaged, and a longer replay set is a rebuild failure (info 3), so REBUILD_BASE needs 1 GiB of DRAM.
+
+A scan does not trust the bad-block word that the checkpoint loaded. A plane that failed a program in this life of
+the superblock is marked there as soon as a checkpoint copies its row, yet its pages below the failure still hold
+flushed data. A plane retired in an earlier life, on the other hand, still holds that life's pages, which must not
+be replayed. So we scan every plane of every die in use and tell the two apart by page 0, which every plane that
+was good when the superblock opened carries with the superblock's header. For each superblock rebuild takes the
+header that step 3 kept, zero-fills the image (pages x 16 x dies in use x 16 bytes), and walks every die with
+spare-only reads of its four planes. A plane ends at the first page where one of its units reads ERASED or has a
+torn spare, and also at page 0 when a unit's ``aux`` is not its slice of the header or its stream differs. A die
+stops when all its planes have ended. Every unit read before its plane ends becomes the entry of its slot, written
+as a one-beat burst with the strobes of its half word. The slot of unit *u* of plane *p* on die *d* in page *g* is
+``g * G + 16 * (dies in use before d) + 4 * p + u``, where *G* is 16 times the number of dies in use. Entries have
+the footer's format: LBA, flags (bit 0 for a data, journal or checkpoint unit, bit 2 for a pad, the spare type in
+bits 10:8 and the spare flags in bits 14:12) and sequence. Slots of a plane that ended stay zero and are skipped by
+the merge.
+
+For example, plane 2 of die 1 fails its program at page 5 of an open host superblock, and a checkpoint then copies
+the row with that plane marked. After a cut, page 0 of the plane still shows the header, so the scan reads it up to
+page 5, whose units read back torn, and pages 0 to 4 of the plane are replayed. A plane retired two lives earlier
+shows an older header on page 0 and ends there.
+
+Unit 0 of a plane carries only the low 24 bits of the open sequence. A stale plane whose open sequence agrees with
+the current one in those bits passes unit 0 and leaves that one entry behind before unit 1 ends the plane, which
+needs 2\ :sup:`24` sequences between the two lives and the same low bits. We accept this.
 
 Rebuild holds the scheduler's beats back while its entry queue is nearly full, so the scan runs on every die at once
 without losing an entry when DRAM writes are slow.
 
 Step 6 (``hsw_rebuild_merge``) runs one reader per stream (``hsw_rebuild_stream``). A reader walks its chain oldest
 first, reads each image in 8-word bursts on its own DRAM ID (stream + 1), and gives every entry its PPA with a slot
-iterator that steps unit, good plane, die and page in placement order. It keeps entries with bit 0 set, spare type
+iterator that steps unit, good plane, die and page in placement order. The good planes are those of the loaded
+bad-block word for an image read from a footer, and every plane of the dies in use for a scanned one. It keeps entries with bit 0 set, spare type
 DATA and a sequence above ``C``. The system stream's reader keeps JOURNAL entries above ``C`` instead and hands each
 unit to the journal reader (``hsw_rebuild_journal``), which reads the unit into REBUILD_BASE + 8 KiB with a system op
 (tag 3), then its 128 records from DRAM. A trim record above ``C`` becomes a SET to unmapped for every LBA of its

@@ -490,7 +490,6 @@ module hsw_rebuild
       .pages_i         (cfg_i.pages_per_block),
       .dies_i          (dies_used),
       .scratch_base_i  (cfg_i.rebuild_base),
-      .bbt_base_i      (cfg_i.bbt_base),
       .chain_valid_i   (chain_valid_o),
       .chain_tail_i    (chain_tail_o),
       .footer_found_i  (footer_found),
@@ -517,8 +516,6 @@ module hsw_rebuild
       .dram_w_valid_o  (image_w_valid),
       .dram_w_ready_i  (dram_w_ready_i),
       .dram_w_o        (image_w),
-      .dram_r_valid_i  (dram_r_valid_i && image_busy),
-      .dram_r_i        (dram_r_i),
       .dram_b_valid_i  (dram_b_valid_i && image_busy)
   );
 
@@ -532,6 +529,7 @@ module hsw_rebuild
       .chain_valid_i   (chain_valid_o),
       .chain_tail_i    (chain_tail_o),
       .first_image_i   (first_image),
+      .footer_found_i  (footer_found),
       .c_i             (ckpt_c),
       .pages_i         (cfg_i.pages_per_block),
       .dies_i          (dies_used),

@@ -1,9 +1,10 @@
 // Footer images of the replayed superblocks
 //
 // We take the replayed superblocks stream by stream, oldest first, and build a footer image of each in its own
-// 16 MiB area of rebuild scratch. The area is zero-filled first, then the die walker reads every die, plane by plane
-// up to its own first erased or torn page, and each unit's spare becomes the footer entry of its slot. Slots follow
-// placement order over the good planes of the loaded bad-block table, so the image reads like a footer.
+// 16 MiB area of rebuild scratch. The area is zero-filled first, then the die walker reads every plane of every die,
+// each up to its own first erased or torn page, and each unit's spare becomes the entry of its slot. A plane whose
+// page 0 does not carry the superblock's header was bad before this life and is dropped there. Slots follow
+// placement order over every plane of the dies in use, whatever the loaded bad-block table says.
 module hsw_rebuild_image
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -15,7 +16,6 @@ module hsw_rebuild_image
     input  logic [PageWidth:0]   pages_i,
     input  logic [NumDies-1:0]   dies_i,
     input  dram_addr_t           scratch_base_i,
-    input  dram_addr_t           bbt_base_i,
     input  logic [NumStreams-1:0] chain_valid_i,
     input  sb_id_t [NumStreams-1:0] chain_tail_i,
     input  logic [ImageSlots-1:0] footer_found_i,
@@ -24,7 +24,7 @@ module hsw_rebuild_image
     output logic                 fail_o,
     output logic [NumStreams-1:0][5:0] first_image_o,
 
-    // Link RAM, for the forward links
+    // Link RAM, for the header and the forward link
     output logic     link_rd_valid_o,
     output sb_id_t   link_rd_sb_o,
     input  sb_link_t link_rd_data_i,
@@ -50,8 +50,6 @@ module hsw_rebuild_image
     output logic      dram_w_valid_o,
     input  logic      dram_w_ready_i,
     output axi_w_t    dram_w_o,
-    input  logic      dram_r_valid_i,
-    input  axi_r_t    dram_r_i,
     input  logic      dram_b_valid_i
 );
 
@@ -71,8 +69,8 @@ module hsw_rebuild_image
     ImPick,
     ImLink,
     ImLinkData,
-    ImBbtReq,
-    ImBbtData,
+    ImHeadReq,
+    ImHead,
     ImPrefix,
     ImSize,
     ImZero,
@@ -94,6 +92,8 @@ module hsw_rebuild_image
   dram_addr_t area_q;
   logic [NumDies-1:0][NumPlanes-1:0] good_q;
   logic [NumDies-1:0][NumPlanes-1:0] live_q;
+  sb_header_t header_q;
+  stream_e header_stream_q;
   logic [DieWidth-1:0] prefix_die_q;
   logic [SlotWidth:0] run_q;
   logic [NumDies-1:0][SlotWidth:0] offset_q;
@@ -112,6 +112,16 @@ module hsw_rebuild_image
   // ---------------------------------------------------------------------------
   // Entries from unit beats: E1 forms the entry and the row base, E2 adds the die and plane offset
 
+  // A plane retired in an earlier life still holds that life's pages, so page 0 has to show this life's header. A
+  // stale plane whose open sequence agrees in its low 24 bits would pass unit 0 and leave that one entry behind.
+  logic header_wrong;
+  logic [1:0] unit_in_plane;
+
+  assign unit_in_plane = beat_i.unit[1:0];
+  assign header_wrong  = (beat_page_i == '0) &&
+                         ((beat_i.spare.aux != header_q[24*unit_in_plane+:24]) ||
+                          (beat_i.spare.stream != header_stream_q));
+
   logic unit_beat;
   logic unit_dead;
   logic unit_slot;
@@ -125,8 +135,8 @@ module hsw_rebuild_image
   assign beat_channel = beat_i.die[ChannelWidth-1:0];
   assign beat_plane   = beat_i.unit[3:2];
   assign unit_beat    = (state_q == ImWalk) && beat_valid_i && !beat_i.header;
-  assign unit_dead    = (beat_i.result == FopErased) || (beat_i.spare.stype == SpareTorn);
-  assign unit_slot    = unit_beat && !unit_dead;
+  assign unit_dead    = (beat_i.result == FopErased) || (beat_i.spare.stype == SpareTorn) || header_wrong;
+  assign unit_slot    = unit_beat && !unit_dead && !dead_q[beat_channel][beat_plane];
 
   // Planes that met their end in this op, per channel since one channel's beats arrive together
   always_comb begin
@@ -234,7 +244,6 @@ module hsw_rebuild_image
   logic w_pop;
   wdata_t w_head;
   logic [3:0] w_beat_q;
-  logic bbt_req_q;
   wdata_t w_push;
 
   assign w_push.zero  = !entry_pop;
@@ -243,16 +252,13 @@ module hsw_rebuild_image
 
   assign zero_issue = (state_q == ImZero) && (zero_sent_q < zero_words_q) &&
                       (outstanding_q < OutstandingWidth'(OutstandingMax));
-  assign entry_pop  = entry_valid && !zero_issue && !bbt_req_q && w_push_ready && dram_req_ready_i &&
+  assign entry_pop  = entry_valid && !zero_issue && w_push_ready && dram_req_ready_i &&
                       (outstanding_q < OutstandingWidth'(OutstandingMax));
 
   always_comb begin
     req_valid = 1'b0;
     req       = '0;
-    if (bbt_req_q) begin
-      req_valid = 1'b1;
-      req.addr  = bbt_base_i + (dram_addr_t'(cur_q) << SbtWordShift);
-    end else if (zero_issue && w_push_ready) begin
+    if (zero_issue && w_push_ready) begin
       req_valid = 1'b1;
       req.write = 1'b1;
       req.addr  = area_q + (dram_addr_t'(zero_sent_q) << 5);
@@ -333,7 +339,8 @@ module hsw_rebuild_image
       row_units_q  <= '0;
       zero_words_q <= '0;
       zero_sent_q  <= '0;
-      bbt_req_q    <= 1'b0;
+      header_q     <= '0;
+      header_stream_q <= StreamHost;
       walked_q     <= 1'b0;
       first_image_o <= '0;
     end else begin
@@ -341,7 +348,6 @@ module hsw_rebuild_image
       if (walk_start_o) walked_q <= 1'b0;
       else if ((state_q == ImWalk) && walk_finished_i) walked_q <= 1'b1;
 
-      if (bbt_req_q && dram_req_ready_i) bbt_req_q <= 1'b0;
       if (zero_issue && req_fire) zero_sent_q <= zero_sent_q + (SlotWidth + 1)'(ZeroBurst);
       if ((state_q == ImWalk) && beat_valid_i && beat_i.last) live_q[beat_die] <= live_q[beat_die] & ~dead_now;
 
@@ -359,7 +365,7 @@ module hsw_rebuild_image
           first_image_o[stream_q] <= 6'(image_q);
           if (chain_valid_i[stream_q]) begin
             cur_q     <= chain_tail_i[stream_q];
-            state_q   <= (image_q == ImageWidth'(ImageMax)) ? ImFail : ImBbtReq;
+            state_q   <= (image_q == ImageWidth'(ImageMax)) ? ImFail : ImHeadReq;
           end else if (stream_q == 2'(NumStreams - 1)) begin
             state_q <= ImDone;
           end else begin
@@ -373,7 +379,7 @@ module hsw_rebuild_image
         ImLinkData: begin
           if (link_rd_data_i.next_sb != SbNone) begin
             cur_q   <= link_rd_data_i.next_sb;
-            state_q <= (image_q == ImageWidth'(ImageMax)) ? ImFail : ImBbtReq;
+            state_q <= (image_q == ImageWidth'(ImageMax)) ? ImFail : ImHeadReq;
           end else if (stream_q == 2'(NumStreams - 1)) begin
             state_q <= ImDone;
           end else begin
@@ -383,26 +389,25 @@ module hsw_rebuild_image
         end
 
         // A superblock whose footer was read whole already has its image
-        ImBbtReq: begin
+        ImHeadReq: begin
           if (footer_found_i[image_q]) begin
             image_q <= image_q + 1'b1;
             state_q <= ImLink;
           end else begin
-            bbt_req_q <= 1'b1;
-            area_q    <= scratch_base_i + ((dram_addr_t'(image_q) + 1'b1) << AreaShift);
-            state_q   <= ImBbtData;
+            area_q  <= scratch_base_i + ((dram_addr_t'(image_q) + 1'b1) << AreaShift);
+            state_q <= ImHead;
           end
         end
 
-        ImBbtData: begin
-          if (dram_r_valid_i) begin
-            for (int d = 0; d < NumDies; d++) begin
-              good_q[d] <= dies_i[d] ? ~dram_r_i.data[d*NumPlanes+:NumPlanes] : '0;
-            end
-            prefix_die_q <= '0;
-            run_q        <= '0;
-            state_q      <= ImPrefix;
-          end
+        // Header of the superblock, and every plane of the dies in use
+        ImHead: begin
+          header_q        <= sb_header_t'({4'b0, link_rd_data_i.erase_count, link_rd_data_i.prev_sb,
+                                           link_rd_data_i.open_seq});
+          header_stream_q <= link_rd_data_i.stream;
+          for (int d = 0; d < NumDies; d++) good_q[d] <= {NumPlanes{dies_i[d]}};
+          prefix_die_q <= '0;
+          run_q        <= '0;
+          state_q      <= ImPrefix;
         end
 
         // First slot of each die in a page row
@@ -447,7 +452,7 @@ module hsw_rebuild_image
   assign walk_start_o    = (state_q == ImZero) && (zero_sent_q >= zero_words_q) && quiet && (good_q != '0);
   assign walk_sb_o       = cur_q;
   assign walk_planes_o   = live_q;
-  assign link_rd_valid_o = state_q == ImLink;
+  assign link_rd_valid_o = (state_q == ImLink) || ((state_q == ImHeadReq) && !footer_found_i[image_q]);
   assign link_rd_sb_o    = cur_q;
   assign busy_o          = state_q != ImIdle;
   assign done_o          = state_q == ImDone;
@@ -458,13 +463,10 @@ module hsw_rebuild_image
   end
 
   logic unused_image;
-  assign unused_image = ^{dram_r_i.id, dram_r_i.resp, dram_r_i.last,
-                          link_rd_data_i, beat_i.tag, beat_i.plane_result, beat_i.spare.stream,
-                          beat_i.spare.aux, entry_push_ready};
+  assign unused_image = ^{link_rd_data_i, beat_i.tag, beat_i.plane_result, entry_push_ready, header_q.zero};
 
   `HSW_ASSERT(EntryRoom, e1_valid_q |-> entry_push_ready)
   `HSW_ASSERT(ZeroBurstsWhole, (state_q == ImZero) |-> zero_sent_q[3:0] == '0)
-  `HSW_ASSERT(OneRequestSource, !(bbt_req_q && (zero_issue || entry_valid)) || !req_fire || !req.write)
   `HSW_ASSERT_KNOWN(ReqValidKnown, dram_req_valid_o)
 
 endmodule

@@ -1,7 +1,8 @@
 // One stream's reader for the rebuild merge
 //
 // We walk the stream's chain oldest first and read each superblock's footer image from DRAM in order. A slot
-// iterator over the good planes of the superblock, in placement order, gives every entry its PPA. Entries that are
+// iterator over the good planes of the superblock, in placement order, gives every entry its PPA. A footer that was
+// read whole uses the loaded bad-block word, and a scanned image every plane of the dies in use. Entries that are
 // not data, or not newer than the checkpoint, are dropped here, and the rest wait one at a time for the merge.
 module hsw_rebuild_stream
   import hsw_pkg::*;
@@ -17,6 +18,7 @@ module hsw_rebuild_stream
     input  logic                 chain_valid_i,
     input  sb_id_t               chain_tail_i,
     input  logic [5:0]           first_image_i,
+    input  logic [ImageSlots-1:0] footer_found_i,
     input  seq_t                 c_i,
     input  logic [PageWidth:0]   pages_i,
     input  logic [NumDies-1:0]   dies_i,
@@ -287,7 +289,8 @@ module hsw_rebuild_stream
         StrBbtWait: begin
           if (my_beat) begin
             for (int d = 0; d < NumDies; d++) begin
-              good_q[d*NumPlanes+:NumPlanes] <= dies_i[d] ? ~dram_r_i.data[d*NumPlanes+:NumPlanes] : '0;
+              good_q[d*NumPlanes+:NumPlanes] <= !dies_i[d] ? '0 :
+                                                footer_found_i[image_q] ? ~dram_r_i.data[d*NumPlanes+:NumPlanes] : '1;
             end
             count_die_q <= '0;
             row_units_q <= '0;

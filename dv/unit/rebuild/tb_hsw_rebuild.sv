@@ -859,6 +859,16 @@ module tb_hsw_rebuild;
     return bad_plane.exists(plane_key(sb, die, plane)) || retired_plane.exists(plane_key(sb, die, plane));
   endfunction
 
+  // Page 0 of a scanned plane must carry the header that the link RAM kept, or the plane is left out
+  function automatic bit header_matches(int sb, flash_unit_t funit, int u);
+    sb_header_t header;
+    header = '0;
+    header.open_seq = expect_link[sb].open_seq;
+    header.prev_sb = expect_link[sb].prev_sb;
+    header.erase_count = expect_link[sb].erase_count;
+    return funit.spare.aux == header[24*u+:24] && funit.spare.stream == expect_link[sb].stream;
+  endfunction
+
   task automatic check_images();
     int image;
     int bad;
@@ -877,10 +887,11 @@ module tb_hsw_rebuild;
         int offset[NumDies];
         logic [127:0] entry[];
         logic [39:0] area;
+        // A footer numbers its slots over the loaded bad-block row, a scan over every plane of the dies in use
         g = 0;
         foreach (dies_used[i]) begin
           offset[dies_used[i]] = g;
-          for (int pl = 0; pl < 4; pl++) if (!row_bad(sb, dies_used[i], pl)) g += 4;
+          for (int pl = 0; pl < 4; pl++) if (!footer_whole.exists(sb) ? 1 : !row_bad(sb, dies_used[i], pl)) g += 4;
         end
         entry = new[Pages * g];
         foreach (entry[k]) entry[k] = '0;
@@ -890,7 +901,7 @@ module tb_hsw_rebuild;
           d = dies_used[i];
           rank = 0;
           for (int pl = 0; pl < 4; pl++) begin
-            if (row_bad(sb, d, pl)) continue;
+            if (footer_whole.exists(sb) ? row_bad(sb, d, pl) : 0) continue;
             for (int pg = 0; pg < Pages; pg++) begin
               bit dead;
               dead = 0;
@@ -899,7 +910,10 @@ module tb_hsw_rebuild;
                 funit = read_cell(ppa_of(sb, pg, d, pl * 4 + u));
                 if (footer_whole.exists(sb) && pg * g + offset[d] + rank * 4 + u >= footer_slots[sb]) begin
                   // A footer image holds zero past the data slots
-                end else if (funit.result == FopErased || funit.spare.stype == SpareTorn) begin
+                end else if (dead) begin
+                  // The plane ended at an earlier unit of this page
+                end else if (funit.result == FopErased || funit.spare.stype == SpareTorn ||
+                             (!footer_whole.exists(sb) && pg == 0 && !header_matches(sb, funit, u))) begin
                   dead = 1;
                 end else begin
                   logic [31:0] flags;
@@ -1113,6 +1127,9 @@ module tb_hsw_rebuild;
     bad_plane[plane_key(27, 0, 0)] = 1;
     // Plane 3 of superblock 33 on every die, retired in an earlier life of 33 (put_stale_plane)
     foreach (dies_used[i]) retired_plane[plane_key(33, dies_used[i], 3)] = 1;
+    // Plane 2 of die 1 in the open host superblock 32 failed at page 2 of this life, before the checkpoint copied its
+    // row: its pages 0 and 1 still hold flushed data
+    retired_plane[plane_key(32, 1, 2)] = 1;
 
     // Older checkpoint, partly in superblock 10, then journal units
     sys_block = 10;

@@ -149,10 +149,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
   die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
   superblock at a time (its dies in parallel).
-- A plane retired in an open superblock is bad for the whole superblock in rebuild once a checkpoint has copied the
-  bad-block row, because rebuild reads every page of a superblock with the row the checkpoint loaded and skips
-  retirement records. Flushed units on that plane below the failed page are then not replayed (found by reading,
-  no test yet).
+- A scanned superblock is read on every plane of the dies in use, and a plane counts only if its page 0 carries the
+  superblock's header. A plane retired in an earlier life whose open sequence agrees with the current one in its low
+  24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test). The
+  replay of a plane retired in the current life is tested only in the rebuild unit bench (`rebuild_unit`), not by a
+  top-level power-cut test.
 - A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
   the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
   order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
