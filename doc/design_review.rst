@@ -191,8 +191,9 @@ unchanged and the README lists the case among the known issues.
        anchor page (programmed twice), and the read-back of a failed program is not specified, so the anchor scan
        can stop below a newer anchor
      - high
-     - open
-     - none
+     - a failed program reads back torn. Rebuild reads every page of both anchor superblocks, and the next anchor
+       page is one above the highest page whose anchor unit reads as an anchor or torn
+     - ``rebuild_unit`` (a torn anchor unit two pages above the newest anchor, past an erased page, on another die)
    * - D6
      - A block of an anchor superblock that fails every program is never retired, so the checkpoint engine erases it
        and starts over without end

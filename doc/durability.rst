@@ -539,6 +539,8 @@ Power loss
 A power cut is a reset with the DRAM contents lost. A die-page program in flight reads back with every unit
 UNCORRECTABLE and spare stype 7 (torn). A block whose erase was in flight reads the same on every page until it is
 erased again. A read in flight has no effect on flash. Commands not yet completed at the host port are lost.
+Every unit of a plane whose program reported PROGRAM_FAIL reads back the same way as a torn one (UNCORRECTABLE,
+stype 7), never ERASED and never OK.
 
 After a rebuild every LBA reads the version it had when the last completed FLUSH arrived (or UNMAPPED if trimmed by
 then), or the version of a write or trim to it accepted after that. A completed FUA write, or a later version, reads
@@ -592,7 +594,7 @@ Firmware programs the registers as for format and writes REBUILD_CTRL.START inst
 stays closed until rebuild ends. Rebuild runs these steps, with its flash reads spread over every die through the
 scheduler's system-op port:
 
-1. Read page 0 upward of both anchor superblocks and keep the valid anchor with the highest generation. None found is
+1. Read every page of both anchor superblocks and keep the valid anchor with the highest generation. None found is
    a rebuild failure (info 1).
 2. Read the checkpoint record and load its parts into DRAM (map table to MAP_BASE, superblock table image, bad-block
    table to BBT_BASE). A wrong magic, a missing or unreadable part is a rebuild failure (info 2).
@@ -632,11 +634,19 @@ drop the rest of this superblock on this die (its page read back erased), or rea
 first. The scheduler returns the beats of one op back to back on its channel, so the verdict is built in one set of
 registers per channel (``hsw_rebuild_scan``).
 
-Step 1 reads unit 0 of every plane from page 0 upward in both anchor superblocks on every die in use. A die stops in
-a superblock at the first page whose four units read ERASED. The candidate is the unit with the highest generation
-(spare ``lba``) that reads OK with an ANCHOR spare. Rebuild then reads that unit into DRAM and checks its magic and
-generation. Because every die is scanned, an anchor on a later die (the first die's block bad on every plane) is
-still found.
+Step 1 reads unit 0 of every plane in every page of both anchor superblocks on every die in use. It does not stop
+at an erased page, because a failed anchor program can sit below a newer anchor. The candidate is the unit with the
+highest generation (spare ``lba``) that reads OK with an ANCHOR spare. Rebuild then reads that unit into DRAM and
+checks its magic and generation. Because every die is scanned, an anchor on a later die (the first die's block bad
+on every plane) is still found.
+
+The same reads give the next anchor page. In the superblock of the best anchor we take the highest page in which
+unit 0 of some plane on some die reads OK as an anchor or reads torn (UNCORRECTABLE with spare type 7, which is how
+a failed program reads back), and the next page is the one above it. Other unreadable units do not count, since a
+bad plane can read that way on every page. For example, with the newest anchor in page 0, a failed anchor program
+in page 1 and an erased page 2, the next page is 2. If a failed program on another die also sits in page 3, it is
+4. When the next page equals the pages per block, no page is left and the checkpoint engine switches to the other
+anchor superblock.
 
 Step 2 reads the checkpoint record into DRAM and checks that it reads OK with a CHECKPOINT spare of part 3 and
 sequence ``C``, that its magic is right, and that its ``C``, generation and LBA_COUNT equal the anchor's and the
@@ -807,8 +817,8 @@ order, not by erase count, so the wear unit holds its minimum while rebuild is b
 
 Last, the sequence counter is loaded with the higher of the highest sequence seen and ``C_end``, so the next
 sequence assigned is above both. In the same cycle the anchor found in step 1 is handed to the checkpoint engine as
-``anchor_pos_t``: its superblock, generation and ``C``, and as next page the page above the anchor, or the one above
-that if the anchor's unit on the next page was programmed or torn. The next cycle starts the checkpoint, and
+``anchor_pos_t``: its superblock, generation and ``C``, and the next anchor page of step 1. The next cycle starts the
+checkpoint, and
 rebuild is done (REBUILD_STATUS.DONE) when the checkpoint engine reports that checkpoint complete.
 
 A scanned superblock does not recover the void flag of a failed slot. The failed unit's own spare, if it reads

@@ -301,7 +301,7 @@ module hsw_rebuild
   logic best_valid;
   logic [31:0] best_gen;
   ppa_t best_ppa;
-  logic best_above;
+  logic [PageWidth:0] next_anchor_page;
   ppa_fields_t best_at;
   logic head_read;
   sb_id_t head_read_sb;
@@ -335,7 +335,7 @@ module hsw_rebuild
       .best_valid_o    (best_valid),
       .best_gen_o      (best_gen),
       .best_ppa_o      (best_ppa),
-      .best_above_o    (best_above),
+      .next_anchor_page_o(next_anchor_page),
       .head_read_o     (head_read),
       .head_read_sb_o  (head_read_sb),
       .head_read_data_i(link_rd_data),
@@ -348,7 +348,7 @@ module hsw_rebuild
   assign best_at      = ppa_fields_t'(best_ppa);
 
   assign anchor_o.sb         = best_at.block[0];
-  assign anchor_o.next_page  = {1'b0, best_at.page} + (PageWidth + 1)'(1) + (PageWidth + 1)'(best_above);
+  assign anchor_o.next_page  = next_anchor_page;
   assign anchor_o.generation = generation;
   assign anchor_o.c          = ckpt_c;
 
@@ -773,7 +773,8 @@ module hsw_rebuild
 
 
   logic unused_rebuild;
-  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result, best_at.plane, best_at.unit, best_at.die, footer_reads};
+  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result, best_at.plane, best_at.unit, best_at.die, best_at.page,
+                            footer_reads};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid |-> !walk_req_valid)
   `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, walk_req_valid, merge_sysop_valid, footer_sysop_valid}))

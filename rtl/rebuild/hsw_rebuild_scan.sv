@@ -42,7 +42,7 @@ module hsw_rebuild_scan
     output logic        best_valid_o,
     output logic [31:0] best_gen_o,
     output ppa_t        best_ppa_o,
-    output logic        best_above_o,
+    output logic [PageWidth:0] next_anchor_page_o,
 
     // Headers for the link RAM, written only over an older one
     output logic     head_read_o,
@@ -127,7 +127,8 @@ module hsw_rebuild_scan
     end
   end
 
-  assign verdict_stop_o = !live_next;
+  // Every page of both anchor superblocks is read, erased or not
+  assign verdict_stop_o = !live_next && !anchor_i;
   assign live_o         = live_next;
   assign verdict_data_o = parts_i && (run_next != RunNone);
   assign verdict_mask_o = mask_next;
@@ -185,24 +186,33 @@ module hsw_rebuild_scan
     end
   end
 
-  // The unit above the best anchor, once programmed or torn, makes the next anchor page one higher
-  logic best_above_q;
-  ppa_fields_t best_at;
+  // Next anchor page: one above the highest page of the best anchor's superblock whose unit 0 on some plane of some
+  // die holds an anchor or reads torn. A failed anchor program reads back torn and uses up its page. We do not count
+  // any other unreadable unit, because a bad plane can read that way on every page.
+  logic [AnchorSuperblocks-1:0] used_valid_q;
+  logic [AnchorSuperblocks-1:0][PageWidth-1:0] used_page_q;
+  logic anchor_used;
+  logic best_sb;
 
-  assign best_at = ppa_fields_t'(best_ppa_q);
+  assign anchor_used = anchor_i && beat_unit_i && (beat_i.tag == TagSpare) &&
+                       (((beat_i.result == FopOk) && (beat_i.spare.stype == SpareAnchor)) ||
+                        ((beat_i.result != FopErased) && (beat_i.spare.stype == SpareTorn))) &&
+                       (beat_sb_i < sb_id_t'(AnchorSuperblocks));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      best_above_q <= 1'b0;
-    end else if (clear_i || anchor_better) begin
-      best_above_q <= 1'b0;
-    end else if (anchor_i && beat_unit_i && (beat_i.tag == TagSpare) &&
-                 (beat_i.result != FopErased) && (beat_sb_i == best_at.block) && (beat_i.die == best_at.die) &&
-                 (beat_i.unit == {best_at.plane, best_at.unit}) && (beat_page_i == best_at.page + 1'b1)) begin
-      best_above_q <= 1'b1;
+      used_valid_q <= '0;
+      used_page_q  <= '0;
+    end else if (clear_i) begin
+      used_valid_q <= '0;
+    end else if (anchor_used && (!used_valid_q[beat_sb_i[0]] || (beat_page_i > used_page_q[beat_sb_i[0]]))) begin
+      used_valid_q[beat_sb_i[0]] <= 1'b1;
+      used_page_q[beat_sb_i[0]]  <= beat_page_i;
     end
   end
 
+  assign best_sb          = best_ppa_q[SbOffsetWidth];
+  assign next_anchor_page_o = {1'b0, used_page_q[best_sb]} + (PageWidth + 1)'(1);
 
   // ---------------------------------------------------------------------------
   // Superblock headers: unit u of a plane holds header bits [24u+23:24u]
@@ -298,7 +308,6 @@ module hsw_rebuild_scan
   assign best_valid_o = best_valid_q;
   assign best_gen_o   = best_gen_q;
   assign best_ppa_o   = best_ppa_q;
-  assign best_above_o = best_above_q;
 
   logic unused_scan;
   assign unused_scan = ^{header.zero, beat_i.plane_result, beat_i.header, stored};

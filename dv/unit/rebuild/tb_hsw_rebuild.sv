@@ -1405,6 +1405,19 @@ module tb_hsw_rebuild;
     end
     run_rebuild("duplicate part unit", 0, InfoCheckpoint);
 
+    // A failed anchor program two pages above the newest anchor, on another die and plane, with an erased page
+    // between: the next anchor page is the one above it
+    build_drive(1);
+    begin
+      flash_unit_t torn;
+      torn = make_cell(SpareTorn, StreamSys, 0, 0, 0);
+      torn.result = FopUncorrectable;
+      flash[ppa_of(1, 3, 1, 8)] = torn;
+    end
+    run_rebuild("torn anchor page", 1, 0);
+    if (anchor_taken.sb != 1'b1 || anchor_taken.next_page != 11'd4 || anchor_taken.generation != NewestGeneration)
+      fail($sformatf("torn anchor page: anchor handed on as %p, expected next page 4", anchor_taken));
+
     // Reset in mid-walk, then a clean run
     build_drive(1);
     @(posedge clk);

@@ -161,13 +161,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The power-loss rule of the durability chapter names the versions of writes accepted after the last completed
   flush. A write accepted before the flush arrived and acknowledged after it can also come back, and the reference
   model allows it.
-- A later review of the durability chapter found cases the plan does not handle, and only D1, D3, D4, D9 and D10 are
-  fixed (`doc/design_review.rst`, rows D1 to D13). Open: more than 63 superblocks opened since the last checkpoint
-  make rebuild fail while periodic checkpoints are off (D2), the anchor's next page after a failed anchor program and
-  the read-back of a failed program are not specified (D5), an anchor block that fails every program is never retired
+- A later review of the durability chapter found cases the plan does not handle, and only D1, D3, D4, D5, D9 and D10
+  are fixed (`doc/design_review.rst`, rows D1 to D13). Open: more than 63 superblocks opened since the last checkpoint
+  make rebuild fail while periodic checkpoints are off (D2), an anchor block that fails every program is never retired
   (D6), JOURNAL_UNITS 0 is accepted (D7), the checkpoint record leaves out its own superblock (D8), the order of
   format's erases is not specified (D11), REBUILD_CTRL.START while ready has no specified outcome (D12), and SEQ_INIT
-  near 2^64 lets the sequence wrap (D13). No test covers D2, D5 to D8 and D11 to D13.
+  near 2^64 lets the sequence wrap (D13). No test covers D2, D6 to D8 and D11 to D13.
 
 ### Targets missed
 
