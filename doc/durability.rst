@@ -695,7 +695,8 @@ to the oldest superblock of the chain so far, because within a stream open seque
 The passes repeat until one finds nothing, so a stream with *k* segments costs *k* passes of GEO_BLOCKS cycles. The
 stream's chain then runs from the oldest segment's oldest superblock to the first segment's head.
 
-Step 5 begins with the footers (``hsw_rebuild_footer``). We take the chains in the order the images use and, for each
+Step 5 reads footers (``hsw_rebuild_footer``) and scans (``hsw_rebuild_image``) side by side
+(``hsw_rebuild_collect``). For the footers we take the chains in the order the images use and, for each
 superblock, read its bad-block word from BBT_BASE (as loaded from the checkpoint), count the good units *G* of a page
 row and *T* = pages x *G*, and find the footer die-pages as the allocator placed them. Walking back from the last
 die-page in placement order, we stop at the first die-page at which the die-pages walked hold ``F = ceil(T/256)``
@@ -715,6 +716,13 @@ the next one as soon as its die has returned the last beat of the one before, so
 die (as they do when no plane is bad) that die reads them back to back. The footer step reads only the footer, and
 entries whose void flag is set are dropped by the stream readers in step 6, because the slot's plane failed and its
 re-placement carries the record.
+
+The scans do not wait for the footer step to end. They take the superblocks in the same order, and each waits only
+until every footer read of its own superblock has returned. A superblock whose footer was read whole is passed
+over, and any other is scanned at once, while the footer reads of later superblocks go on. The footer reads and the
+scan share the system-op port, the link RAM and the DRAM request port. A footer read and a footer row read go ahead
+of the scan's requests, except that a DRAM request of the scan that is already shown keeps the port until it is
+taken. Step 6 starts when the last image is built and the last footer read has returned.
 
 Step 5 then goes on (``hsw_rebuild_image``) with the chains stream by stream (host, GC, cold, system), each oldest
 first, and builds a footer image of every superblock on them whose footer did not read whole. The *i*-th superblock
@@ -853,8 +861,7 @@ Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Every step is built, and REBUILD_CTRL.START and the checkpoint engine are wired at the top. Footers are read as
-described in step 5. Rebuild reads one superblock's scan at a time (every die of it in parallel), and the footer
-step runs before the scans rather than beside them.
+described in step 5, beside the scans. Rebuild still scans one superblock at a time (every die of it in parallel).
 
 The unit testbench (``make test TESTS=rebuild_unit``) runs a whole rebuild on 2 channels of 2 dies with 8 pages per
 block, 64 superblocks, die reads of 20 to 120 cycles, DRAM reads of 40 cycles and a checkpoint model that ends 200
@@ -866,10 +873,14 @@ the sequence loaded and the checkpoint started, against its own model. The valid
 (``make test TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4.
 
 At the top level REBUILD_CYCLES is printed by every power-cut test (the line ``power: N cuts, REBUILD_CYCLES per
-rebuild: ...``). On 2 channels of 2 dies with 4 pages per block, ``make test TESTS=power_trim_ckpt`` (96 superblocks)
-gave 108,420 cycles, ``make test TESTS=power_skew_footer`` (48 superblocks) 47,287 to 47,675 and ``make test
-TESTS=power_seq_high`` (48 superblocks, everything since format replayed) 94,582. With 8 pages, ``make test
-TESTS=power_format_cut`` (16 superblocks) gave 27,343 and 30,584.
+rebuild: ...``). On 2 channels of 2 dies with 4 pages per block, with the footer reads beside the scans, ``make test
+TESTS=power_trim_ckpt`` (96 superblocks) gave 108,473 cycles and ``make test TESTS=power_skew_footer`` (48
+superblocks) 47,545 to 47,739. With the footer reads before the scans they gave 108,760 and 47,308 to 47,796. The
+gain is small there because footers and scans together take only about 2,300 cycles of a rebuild in these tests.
+Most of the time goes to the merge, the recount and the placement (about 41,000, 20,000 and 15,000 cycles in
+``power_trim_ckpt``, seen with a temporary probe of the step changes that is not part of the design). The earlier figures for ``make test
+TESTS=power_seq_high`` (48 superblocks, everything since format replayed, 94,582) and ``make test
+TESTS=power_format_cut`` (16 superblocks of 8 pages, 27,343 and 30,584) were not measured again.
 
 Registers
 ---------

@@ -85,6 +85,7 @@ rtl/rebuild/hsw_rebuild_scan.sv
 rtl/rebuild/hsw_rebuild_order.sv
 rtl/rebuild/hsw_rebuild_footer.sv
 rtl/rebuild/hsw_rebuild_image.sv
+rtl/rebuild/hsw_rebuild_collect.sv
 rtl/rebuild/hsw_rebuild_stream.sv
 rtl/rebuild/hsw_rebuild_journal.sv
 rtl/rebuild/hsw_rebuild_merge.sv

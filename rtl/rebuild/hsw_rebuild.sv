@@ -107,19 +107,12 @@ module hsw_rebuild
   logic walk_busy_q;
   logic walk_finished;
   logic order_start;
-  logic footer_start;
+  logic collect_start;
+  logic collect_busy;
   logic footer_busy;
-  logic footer_done;
   logic [ImageSlots-1:0] footer_found;
-  logic [15:0] footer_reads;
-  logic footer_rd_valid;
-  sb_id_t footer_rd_sb;
-  logic footer_req_valid;
-  dram_req_t footer_req;
   logic footer_sysop_valid;
   sysop_req_t footer_sysop;
-  logic image_start;
-  logic image_busy;
   logic image_done;
   logic image_fail;
   logic image_walk_start;
@@ -128,10 +121,10 @@ module hsw_rebuild
   logic [NumDies-1:0][NumPlanes-1:0] image_planes;
   logic image_stop;
   logic image_beat_ready;
-  logic image_rd_valid;
-  sb_id_t image_rd_sb;
-  logic image_req_valid;
-  dram_req_t image_req;
+  logic collect_rd_valid;
+  sb_id_t collect_rd_sb;
+  logic collect_req_valid;
+  dram_req_t collect_req;
   logic [NumStreams-1:0][5:0] first_image;
   logic merge_start;
   logic merge_busy;
@@ -265,7 +258,7 @@ module hsw_rebuild
   sysop_req_t merge_sysop;
 
   assign sysop_valid_o  = direct_valid || walk_req_valid || merge_sysop_valid || footer_sysop_valid;
-  assign walk_req_ready = sysop_ready_i && !direct_valid;
+  assign walk_req_ready = sysop_ready_i && !direct_valid && !footer_sysop_valid;
 
   always_comb begin
     if (direct_valid) begin
@@ -444,80 +437,56 @@ module hsw_rebuild
   );
 
   // ---------------------------------------------------------------------------
-  // Footer reads of closed superblocks
+  // Footer reads and footer images, side by side
 
-  hsw_rebuild_footer u_footer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (footer_start),
-      .pages_i         (cfg_i.pages_per_block),
-      .dies_i          (dies_used),
-      .scratch_base_i  (cfg_i.rebuild_base),
-      .bbt_base_i      (cfg_i.bbt_base),
-      .chain_valid_i   (chain_valid_o),
-      .chain_tail_i    (chain_tail_o),
-      .busy_o          (footer_busy),
-      .done_o          (footer_done),
-      .found_o         (footer_found),
-      .reads_o         (footer_reads),
-      .link_rd_valid_o (footer_rd_valid),
-      .link_rd_sb_o    (footer_rd_sb),
-      .link_rd_data_i  (link_rd_data),
-      .sysop_valid_o   (footer_sysop_valid),
-      .sysop_ready_i   (sysop_ready_i),
-      .sysop_o         (footer_sysop),
-      .beat_valid_i    (beat_valid_q && (beat_q.tag == TagFooter)),
-      .beat_i          (beat_q),
-      .dram_req_valid_o(footer_req_valid),
-      .dram_req_ready_i(dram_req_ready_i),
-      .dram_req_o      (footer_req),
-      .dram_r_valid_i  (dram_r_valid_i && footer_busy),
-      .dram_r_i        (dram_r_i)
+  logic collect_w_valid;
+  axi_w_t collect_w;
+
+  hsw_rebuild_collect u_collect (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (collect_start),
+      .pages_i            (cfg_i.pages_per_block),
+      .dies_i             (dies_used),
+      .scratch_base_i     (cfg_i.rebuild_base),
+      .bbt_base_i         (cfg_i.bbt_base),
+      .chain_valid_i      (chain_valid_o),
+      .chain_tail_i       (chain_tail_o),
+      .busy_o             (collect_busy),
+      .footer_busy_o      (footer_busy),
+      .done_o             (image_done),
+      .fail_o             (image_fail),
+      .first_image_o      (first_image),
+      .found_o            (footer_found),
+      .link_rd_valid_o    (collect_rd_valid),
+      .link_rd_sb_o       (collect_rd_sb),
+      .link_rd_data_i     (link_rd_data),
+      .walk_start_o       (image_walk_start),
+      .walk_sb_o          (image_sb),
+      .walk_dies_o        (image_dies),
+      .walk_planes_o      (image_planes),
+      .walk_finished_i    (walk_finished),
+      .verdict_stop_o     (image_stop),
+      .walk_beat_valid_i  (walk_beat && (step == StImage)),
+      .footer_beat_valid_i(beat_valid_q && (beat_q.tag == TagFooter)),
+      .beat_i             (beat_q),
+      .beat_page_i        (beat_page),
+      .beat_ready_o       (image_beat_ready),
+      .sysop_valid_o      (footer_sysop_valid),
+      .sysop_ready_i      (sysop_ready_i),
+      .sysop_o            (footer_sysop),
+      .dram_req_valid_o   (collect_req_valid),
+      .dram_req_ready_i   (dram_req_ready_i),
+      .dram_req_o         (collect_req),
+      .dram_w_valid_o     (collect_w_valid),
+      .dram_w_ready_i     (dram_w_ready_i),
+      .dram_w_o           (collect_w),
+      .dram_r_valid_i     (dram_r_valid_i && collect_busy),
+      .dram_r_i           (dram_r_i),
+      .dram_b_valid_i     (dram_b_valid_i && collect_busy)
   );
 
-  assign footer_start = (step == StOrder) && order_done;
-
-  // ---------------------------------------------------------------------------
-  // Footer images
-
-  logic image_w_valid;
-  axi_w_t image_w;
-
-  hsw_rebuild_image u_image (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (image_start),
-      .pages_i         (cfg_i.pages_per_block),
-      .dies_i          (dies_used),
-      .scratch_base_i  (cfg_i.rebuild_base),
-      .chain_valid_i   (chain_valid_o),
-      .chain_tail_i    (chain_tail_o),
-      .footer_found_i  (footer_found),
-      .busy_o          (image_busy),
-      .done_o          (image_done),
-      .fail_o          (image_fail),
-      .first_image_o   (first_image),
-      .link_rd_valid_o (image_rd_valid),
-      .link_rd_sb_o    (image_rd_sb),
-      .link_rd_data_i  (link_rd_data),
-      .walk_start_o    (image_walk_start),
-      .walk_sb_o       (image_sb),
-      .walk_dies_o     (image_dies),
-      .walk_planes_o   (image_planes),
-      .walk_finished_i (walk_finished),
-      .verdict_stop_o  (image_stop),
-      .beat_valid_i    (walk_beat && (step == StImage)),
-      .beat_i          (beat_q),
-      .beat_page_i     (beat_page),
-      .beat_ready_o    (image_beat_ready),
-      .dram_req_valid_o(image_req_valid),
-      .dram_req_ready_i(dram_req_ready_i),
-      .dram_req_o      (image_req),
-      .dram_w_valid_o  (image_w_valid),
-      .dram_w_ready_i  (dram_w_ready_i),
-      .dram_w_o        (image_w),
-      .dram_b_valid_i  (dram_b_valid_i && image_busy)
-  );
+  assign collect_start = (step == StOrder) && order_done;
 
   // ---------------------------------------------------------------------------
   // Merge and replay
@@ -558,7 +527,7 @@ module hsw_rebuild
       .dram_r_i        (dram_r_i)
   );
 
-  assign merge_start = (step == StImage) && image_done;
+  assign merge_start = (step == StFooterDrain) && !footer_busy;
 
   // ---------------------------------------------------------------------------
   // Recount of the valid counters and bitmaps
@@ -627,12 +596,11 @@ module hsw_rebuild
 
   assign sysop_beat_ready_o = ((step != StImage) || image_beat_ready) &&
                               ((step != StPartsWalk) || presence_beat_ready);
-  assign image_start        = (step == StFooter) && footer_done;
 
-  assign ram_rd_valid   = order_busy ? order_rd_valid : footer_busy ? footer_rd_valid :
-                          image_busy ? image_rd_valid : merge_busy ? merge_rd_valid :
+  assign ram_rd_valid   = order_busy ? order_rd_valid : collect_busy ? collect_rd_valid :
+                          merge_busy ? merge_rd_valid :
                           place_busy ? place_rd_valid : head_read || link_rd_valid_i;
-  assign ram_rd_sb      = order_busy ? order_rd_sb : footer_busy ? footer_rd_sb : image_busy ? image_rd_sb :
+  assign ram_rd_sb      = order_busy ? order_rd_sb : collect_busy ? collect_rd_sb :
                           merge_busy ? merge_rd_sb : place_busy ? place_rd_sb :
                           head_read ? head_read_sb : link_rd_sb_i;
 
@@ -679,7 +647,7 @@ module hsw_rebuild
   dram_addr_t rd_addr;
   logic [7:0] rd_len;
 
-  assign dram_req_valid_o = rd_req_valid || order_req_valid || footer_req_valid || image_req_valid ||
+  assign dram_req_valid_o = rd_req_valid || order_req_valid || collect_req_valid ||
                             merge_req_valid || count_req_valid || place_req_valid || presence_req_valid;
 
   always_comb begin
@@ -688,16 +656,15 @@ module hsw_rebuild
     dram_req_o.addr  = rd_addr;
     dram_req_o.len   = rd_len;
     if (order_busy) dram_req_o = order_req;
-    if (footer_busy) dram_req_o = footer_req;
-    if (image_busy) dram_req_o = image_req;
+    if (collect_busy) dram_req_o = collect_req;
     if (merge_busy) dram_req_o = merge_req;
     if (count_busy) dram_req_o = count_req;
     if (place_busy) dram_req_o = place_req;
     if (presence_busy) dram_req_o = presence_req;
   end
 
-  assign dram_w_valid_o = image_w_valid || count_w_valid || presence_w_valid;
-  assign dram_w_o       = count_busy ? count_w : presence_busy ? presence_w : image_w;
+  assign dram_w_valid_o = collect_w_valid || count_w_valid || presence_w_valid;
+  assign dram_w_o       = count_busy ? count_w : presence_busy ? presence_w : collect_w;
 
   // ---------------------------------------------------------------------------
   // Step sequencer
@@ -746,7 +713,7 @@ module hsw_rebuild
       .dram_r_valid_i  (dram_r_valid_i),
       .dram_r_i        (dram_r_i),
       .order_done_i    (order_done),
-      .footer_done_i   (footer_done),
+      .footer_busy_i   (footer_busy),
       .image_done_i    (image_done),
       .image_fail_i    (image_fail),
       .merge_done_i    (merge_done),
@@ -773,16 +740,17 @@ module hsw_rebuild
 
 
   logic unused_rebuild;
-  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result, best_at.plane, best_at.unit, best_at.die, best_at.page,
-                            footer_reads};
+  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result, best_at.plane, best_at.unit, best_at.die, best_at.page};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid |-> !walk_req_valid)
-  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, walk_req_valid, merge_sysop_valid, footer_sysop_valid}))
+  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, merge_sysop_valid, footer_sysop_valid}))
+  `HSW_ASSERT(WalkerOnlyWhenGranted, walk_req_valid && sysop_valid_o && (sysop_o.tag <= TagData) |->
+                                     !direct_valid && !merge_sysop_valid && !footer_sysop_valid)
   `HSW_ASSERT(OneDramReader,
-              $onehot0({rd_busy, order_busy, footer_busy, image_busy, merge_busy, count_busy, place_busy,
+              $onehot0({rd_busy, order_busy, collect_busy, merge_busy, count_busy, place_busy,
                         presence_busy}))
   `HSW_ASSERT(HeaderWritesBeforeOrder, head_write |-> !order_busy)
-  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> image_busy || count_busy || presence_busy)
+  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> collect_busy || count_busy || presence_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)

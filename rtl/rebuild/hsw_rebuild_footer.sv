@@ -3,8 +3,9 @@
 // We take the replay chains in the image order and, for each superblock, find its footer die-pages from the loaded
 // bad-block row: they are the shortest run of trailing die-pages that holds ceil(T/256) units. Each footer die-page
 // is read with one data read straight into the superblock's image area, so a closed superblock needs no scan. Reads
-// of different superblocks overlap, one per die. A superblock counts as read only if every footer unit comes back OK
-// with a FOOTER spare of the right index; any other goes to the scan.
+// of different superblocks overlap, one per die, and run beside the scans, which ask for each superblock's verdict
+// in the same order. A superblock counts as read only if every footer unit comes back OK with a FOOTER spare of the
+// right index; any other goes to the scan.
 module hsw_rebuild_footer
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -20,9 +21,11 @@ module hsw_rebuild_footer
     input  logic [NumStreams-1:0]           chain_valid_i,
     input  sb_id_t [NumStreams-1:0]         chain_tail_i,
     output logic                            busy_o,
-    output logic                            done_o,
     output logic [ImageSlots-1:0]           found_o,
-    output logic [15:0]                     reads_o,
+
+    // Verdict of one image: final once every footer read of it has returned
+    input  logic [ImageWidth-1:0]           query_image_i,
+    output logic                            final_o,
 
     // Link RAM, for the forward links
     output logic     link_rd_valid_o,
@@ -113,8 +116,8 @@ module hsw_rebuild_footer
   logic [DieWidth-1:0] die_q;
   logic bbt_req_q;
   logic [ImageSlots-1:0] issued_q;
+  logic [ImageSlots-1:0] passed_q;
   logic [ImageSlots-1:0] bad_q;
-  logic [15:0] reads_q;
 
   // ---------------------------------------------------------------------------
   // Per die: the one footer read of this unit in flight, and where its units belong
@@ -233,10 +236,9 @@ module hsw_rebuild_footer
       die_q       <= '0;
       bbt_req_q   <= 1'b0;
       issued_q    <= '0;
-      reads_q     <= '0;
+      passed_q    <= '0;
     end else begin
       if (bbt_req_q && dram_req_ready_i) bbt_req_q <= 1'b0;
-      if (issue) reads_q <= reads_q + 1'b1;
 
       unique case (state_q)
         FtIdle: begin
@@ -245,7 +247,7 @@ module hsw_rebuild_footer
             stream_q <= '0;
             image_q  <= '0;
             issued_q <= '0;
-            reads_q  <= '0;
+            passed_q <= '0;
           end
         end
 
@@ -331,7 +333,8 @@ module hsw_rebuild_footer
         FtLink: state_q <= FtLinkData;
 
         FtLinkData: begin
-          image_q <= image_q + 1'b1;
+          image_q           <= image_q + 1'b1;
+          passed_q[image_q] <= 1'b1;
           if (link_rd_data_i.next_sb != SbNone) begin
             cur_q   <= link_rd_data_i.next_sb;
             state_q <= (image_q + 1'b1 == ImageWidth'(ImageMax)) ? FtFinish : FtBbtReq;
@@ -363,9 +366,28 @@ module hsw_rebuild_footer
   assign link_rd_valid_o  = state_q == FtLink;
   assign link_rd_sb_o     = cur_q;
   assign busy_o           = state_q != FtIdle;
-  assign done_o           = state_q == FtDone;
   assign found_o          = issued_q & ~bad_q;
-  assign reads_o          = reads_q;
+
+  // Registered, since the scan asks again only two cycles after its image changed
+  logic query_in_flight;
+  logic final_q;
+
+  always_comb begin
+    query_in_flight = 1'b0;
+    for (int d = 0; d < NumDies; d++) begin
+      if (die_busy_q[d] && (op_image_q[d] == query_image_i)) query_in_flight = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_q <= 1'b0;
+    end else begin
+      final_q <= passed_q[query_image_i] && !query_in_flight && !start_i;
+    end
+  end
+
+  assign final_o = final_q;
 
   logic unused_footer;
   assign unused_footer = ^{dram_r_i.id, dram_r_i.resp, dram_r_i.last, link_rd_data_i, beat_i.tag, beat_i.unit,

@@ -19,12 +19,15 @@ module hsw_rebuild_image
     input  logic [NumStreams-1:0] chain_valid_i,
     input  sb_id_t [NumStreams-1:0] chain_tail_i,
     input  logic [ImageSlots-1:0] footer_found_i,
+    input  logic                 footer_final_i,
+    output logic [ImageWidth-1:0] image_o,
     output logic                 busy_o,
     output logic                 done_o,
     output logic                 fail_o,
     output logic [NumStreams-1:0][5:0] first_image_o,
 
-    // Link RAM, for the header and the forward link
+    // Link RAM, for the header and the forward link; the footer reads go first
+    input  logic     link_gnt_i,
     output logic     link_rd_valid_o,
     output sb_id_t   link_rd_sb_o,
     input  sb_link_t link_rd_data_i,
@@ -373,7 +376,9 @@ module hsw_rebuild_image
           end
         end
 
-        ImLink: state_q <= ImLinkData;
+        ImLink: begin
+          if (link_gnt_i) state_q <= ImLinkData;
+        end
 
         // Forward link of the superblock just imaged
         ImLinkData: begin
@@ -388,12 +393,13 @@ module hsw_rebuild_image
           end
         end
 
-        // A superblock whose footer was read whole already has its image
+        // A superblock whose footer was read whole already has its image. The footer reads run beside us, so we
+        // wait for the verdict of this one.
         ImHeadReq: begin
-          if (footer_found_i[image_q]) begin
+          if (footer_final_i && footer_found_i[image_q]) begin
             image_q <= image_q + 1'b1;
             state_q <= ImLink;
-          end else begin
+          end else if (footer_final_i && link_gnt_i) begin
             area_q  <= scratch_base_i + ((dram_addr_t'(image_q) + 1'b1) << AreaShift);
             state_q <= ImHead;
           end
@@ -452,7 +458,9 @@ module hsw_rebuild_image
   assign walk_start_o    = (state_q == ImZero) && (zero_sent_q >= zero_words_q) && quiet && (good_q != '0);
   assign walk_sb_o       = cur_q;
   assign walk_planes_o   = live_q;
-  assign link_rd_valid_o = (state_q == ImLink) || ((state_q == ImHeadReq) && !footer_found_i[image_q]);
+  assign link_rd_valid_o = (state_q == ImLink) ||
+                           ((state_q == ImHeadReq) && footer_final_i && !footer_found_i[image_q]);
+  assign image_o         = image_q;
   assign link_rd_sb_o    = cur_q;
   assign busy_o          = state_q != ImIdle;
   assign done_o          = state_q == ImDone;

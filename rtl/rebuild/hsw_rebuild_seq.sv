@@ -64,7 +64,7 @@ module hsw_rebuild_seq
 
     // Step ends
     input logic order_done_i,
-    input logic footer_done_i,
+    input logic footer_busy_i,
     input logic image_done_i,
     input logic image_fail_i,
     input logic merge_done_i,
@@ -352,12 +352,9 @@ module hsw_rebuild_seq
           if (walk_finished_i) state_q <= StOrder;
         end
 
+        // Footer reads and scans run together from here
         StOrder: begin
-          if (order_done_i) state_q <= StFooter;
-        end
-
-        StFooter: begin
-          if (footer_done_i) begin
+          if (order_done_i) begin
             state_q         <= StImage;
             walk_identity_q <= 1'b0;
             walk_count_q    <= (SbIdWidth + 1)'(1);
@@ -368,11 +365,15 @@ module hsw_rebuild_seq
 
         StImage: begin
           if (image_done_i) begin
-            state_q <= StMerge;
+            state_q <= StFooterDrain;
           end else if (image_fail_i) begin
             state_q <= StFail;
             info_q  <= InfoScratch;
           end
+        end
+
+        StFooterDrain: begin
+          if (!footer_busy_i) state_q <= StMerge;
         end
 
         StMerge: begin

@@ -146,9 +146,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   was not found.
 - `power_prog_fail` stops before its cut, because the footers written after its program failures do not pass the
   die model's checks for failed and dropped planes (as in the failure tests).
-- Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
-  die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
-  superblock at a time (its dies in parallel).
+- Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
+  parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
+  rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
+  of a rebuild goes to the merge, the recount and the placement.
 - A scanned superblock is read on every plane of the dies in use, and a plane counts only if its page 0 carries the
   superblock's header. A plane retired in an earlier life whose open sequence agrees with the current one in its low
   24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test). The
