@@ -763,8 +763,16 @@ bad-block word for an image read from a footer, and every plane of the dies in u
 DATA and a sequence above ``C``. The system stream's reader keeps JOURNAL entries above ``C`` instead and hands each
 unit to the journal reader (``hsw_rebuild_journal``), which reads the unit into REBUILD_BASE + 8 KiB with a system op
 (tag 3), then its 128 records from DRAM. A trim record above ``C`` becomes a SET to unmapped for every LBA of its
-range, and an uncorrectable record a SET to the uncorrectable value, all at the record's sequence. Retirement
-records are not needed by the scan and are skipped. A journal unit that does not read OK gives no records.
+range, and an uncorrectable record a SET to the uncorrectable value, all at the record's sequence. A journal unit
+that does not read OK gives no records.
+
+A retirement record above ``C`` (a program failure, or an erase failure with drop page 0) names a plane that the
+checkpoint's copy of the bad-block table may still show as good. The journal reader hands it to the bad-block fold
+(``hsw_rebuild_retire``), which sets bit ``4 * die + plane`` in the superblock's row at BBT_BASE with a read and a
+write of the row's word. The fold takes one record at a time and waits for each write to be answered, so two
+records of one superblock never race, and it queues up to 8 records before the journal reader waits for it. Step 6
+ends only after the last write has been answered, so placement and rebuild's own checkpoint see the folded table.
+The scans do not depend on it, since they read every plane whatever the table says.
 
 Once every source that is not finished (host, GC and cold readers, and the journal reader) offers a record, the
 lowest sequence goes to the map engine as a SET (``map_set_req_t``) and its source moves on. A trim keeps its place

@@ -88,6 +88,7 @@ rtl/rebuild/hsw_rebuild_image.sv
 rtl/rebuild/hsw_rebuild_collect.sv
 rtl/rebuild/hsw_rebuild_stream.sv
 rtl/rebuild/hsw_rebuild_journal.sv
+rtl/rebuild/hsw_rebuild_retire.sv
 rtl/rebuild/hsw_rebuild_merge.sv
 rtl/rebuild/hsw_rebuild_count.sv
 rtl/rebuild/hsw_rebuild_place.sv

@@ -133,6 +133,8 @@ module hsw_rebuild
   sb_id_t merge_rd_sb;
   logic merge_req_valid;
   dram_req_t merge_req;
+  logic merge_w_valid;
+  axi_w_t merge_w;
   logic count_start;
   logic count_busy;
   logic count_done;
@@ -523,8 +525,12 @@ module hsw_rebuild
       .dram_req_valid_o(merge_req_valid),
       .dram_req_ready_i(dram_req_ready_i),
       .dram_req_o      (merge_req),
+      .dram_w_valid_o  (merge_w_valid),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (merge_w),
       .dram_r_valid_i  (dram_r_valid_i && merge_busy),
-      .dram_r_i        (dram_r_i)
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i && merge_busy)
   );
 
   assign merge_start = (step == StFooterDrain) && !footer_busy;
@@ -663,8 +669,8 @@ module hsw_rebuild
     if (presence_busy) dram_req_o = presence_req;
   end
 
-  assign dram_w_valid_o = collect_w_valid || count_w_valid || presence_w_valid;
-  assign dram_w_o       = count_busy ? count_w : presence_busy ? presence_w : collect_w;
+  assign dram_w_valid_o = collect_w_valid || merge_w_valid || count_w_valid || presence_w_valid;
+  assign dram_w_o       = count_busy ? count_w : presence_busy ? presence_w : merge_busy ? merge_w : collect_w;
 
   // ---------------------------------------------------------------------------
   // Step sequencer
@@ -750,7 +756,7 @@ module hsw_rebuild
               $onehot0({rd_busy, order_busy, collect_busy, merge_busy, count_busy, place_busy,
                         presence_busy}))
   `HSW_ASSERT(HeaderWritesBeforeOrder, head_write |-> !order_busy)
-  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> collect_busy || count_busy || presence_busy)
+  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> collect_busy || merge_busy || count_busy || presence_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)

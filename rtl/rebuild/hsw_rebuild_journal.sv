@@ -3,6 +3,7 @@
 // The system stream's reader hands us its journal units newer than the checkpoint, in order. We read each unit into
 // rebuild scratch with a system op, then its 128 records from DRAM, and offer the trims and uncorrectable marks
 // above C to the merge one LBA at a time: a trim sets every LBA of its range to unmapped at its own sequence.
+// Retirements above C go to the bad-block fold instead, and a record waits while the fold has no room.
 module hsw_rebuild_journal
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -27,6 +28,12 @@ module hsw_rebuild_journal
     output lba_t lba_o,
     output ppa_t ppa_o,
     output seq_t seq_o,
+
+    // Retirements newer than the checkpoint
+    output logic                           retire_valid_o,
+    input  logic                           retire_ready_i,
+    output sb_id_t                         retire_sb_o,
+    output logic [DieWidth+PlaneWidth-1:0] retire_plane_o,
 
     // Unit reads
     output logic        sysop_valid_o,
@@ -73,6 +80,7 @@ module hsw_rebuild_journal
   logic [$clog2(2 * Burst):0] word_count;
   logic take;
   logic applies;
+  logic retire;
   logic ask;
   logic my_word;
 
@@ -99,7 +107,8 @@ module hsw_rebuild_journal
                     (in_flight_q == '0);
   assign applies  = (record.seq > c_i) && (((record.rtype == JrnlTrim) && (record.b != '0)) ||
                                            (record.rtype == JrnlUncorr));
-  assign take     = (state_q == JrRecords) && word_valid && !head_valid_q;
+  assign retire   = (record.seq > c_i) && (record.rtype == JrnlRetire);
+  assign take     = (state_q == JrRecords) && word_valid && !head_valid_q && (!retire || retire_ready_i);
   assign word_pop = take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,6 +137,10 @@ module hsw_rebuild_journal
   end
 
   assign valid_o = head_valid_q;
+
+  assign retire_valid_o = (state_q == JrRecords) && word_valid && !head_valid_q && retire;
+  assign retire_sb_o    = sb_id_t'(record.a);
+  assign retire_plane_o = record.b[DieWidth+PlaneWidth-1:0];
 
   // ---------------------------------------------------------------------------
   // Units, one at a time
@@ -208,7 +221,7 @@ module hsw_rebuild_journal
 
   logic unused_journal;
   assign unused_journal = ^{dram_r_i.id, dram_r_i.resp, dram_r_i.last, record.zero_high, record.zero_low,
-                            record.c, unit_ok_q, beat_i.unit, beat_i.last, beat_i.plane_result, beat_i.spare,
+                            record.c, record.a[31:SbIdWidth], record.b[31:DieWidth+PlaneWidth], unit_ok_q, beat_i.unit, beat_i.last, beat_i.plane_result, beat_i.spare,
                             beat_i.die};
 
   `HSW_ASSERT(PopOnlyHead, pop_i |-> head_valid_q)

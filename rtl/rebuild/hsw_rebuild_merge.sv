@@ -47,8 +47,12 @@ module hsw_rebuild_merge
     output logic      dram_req_valid_o,
     input  logic      dram_req_ready_i,
     output dram_req_t dram_req_o,
+    output logic      dram_w_valid_o,
+    input  logic      dram_w_ready_i,
+    output axi_w_t    dram_w_o,
     input  logic      dram_r_valid_i,
-    input  axi_r_t    dram_r_i
+    input  axi_r_t    dram_r_i,
+    input  logic      dram_b_valid_i
 );
 
   `include "hsw_assert.svh"
@@ -64,8 +68,9 @@ module hsw_rebuild_merge
   logic [NumStreams-1:0] link_req;
   logic [NumStreams-1:0] link_gnt;
   sb_id_t [NumStreams-1:0] link_sb;
-  localparam int unsigned Readers = NumStreams + 1;
+  localparam int unsigned Readers = NumStreams + 2;
   localparam int unsigned ReaderJournal = NumStreams;
+  localparam int unsigned ReaderRetire = NumStreams + 1;
 
   logic [Readers-1:0] req_valid;
   logic [Readers-1:0] req_ready;
@@ -125,6 +130,11 @@ module hsw_rebuild_merge
   end
 
   logic journal_unit_pop;
+  logic retire_valid;
+  logic retire_ready;
+  sb_id_t retire_sb;
+  logic [DieWidth+PlaneWidth-1:0] retire_plane;
+  logic retire_idle;
 
   hsw_rebuild_journal u_journal (
       .clk_i           (clk_i),
@@ -142,6 +152,10 @@ module hsw_rebuild_merge
       .lba_o           (head_lba[StreamSys]),
       .ppa_o           (head_ppa[StreamSys]),
       .seq_o           (head_seq[StreamSys]),
+      .retire_valid_o  (retire_valid),
+      .retire_ready_i  (retire_ready),
+      .retire_sb_o     (retire_sb),
+      .retire_plane_o  (retire_plane),
       .sysop_valid_o   (sysop_valid_o),
       .sysop_ready_i   (sysop_ready_i),
       .sysop_o         (sysop_o),
@@ -155,6 +169,30 @@ module hsw_rebuild_merge
   );
 
   assign stream_pop[StreamSys] = journal_unit_pop;
+
+  // Retirements above C set their bits in the loaded bad-block table
+
+  hsw_rebuild_retire #(
+      .ReadId(DramLocalIdWidth'(NumStreams + 2))
+  ) u_retire (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bbt_base_i      (bbt_base_i),
+      .rec_valid_i     (retire_valid),
+      .rec_ready_o     (retire_ready),
+      .rec_sb_i        (retire_sb),
+      .rec_plane_i     (retire_plane),
+      .idle_o          (retire_idle),
+      .dram_req_valid_o(req_valid[ReaderRetire]),
+      .dram_req_ready_i(req_ready[ReaderRetire]),
+      .dram_req_o      (req[ReaderRetire]),
+      .dram_w_valid_o  (dram_w_valid_o),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (dram_w_o),
+      .dram_r_valid_i  (dram_r_valid_i),
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i)
+  );
 
   logic unused_units;
   assign unused_units = ^{stream_lba[StreamSys], stream_seq[StreamSys]};
@@ -272,7 +310,7 @@ module hsw_rebuild_merge
         set_o.ppa   <= head_ppa[winner];
         sets_o      <= sets_o + 1'b1;
       end
-      if (running_q && !start_i && (exhausted == '1) && !set_valid_o) begin
+      if (running_q && !start_i && (exhausted == '1) && !set_valid_o && retire_idle) begin
         running_q <= 1'b0;
         done_o    <= 1'b1;
         max_seq_o <= max_all;

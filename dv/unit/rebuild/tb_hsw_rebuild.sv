@@ -1160,6 +1160,7 @@ module tb_hsw_rebuild;
     begin
       logic [255:0] records[$];
       records.push_back(journal_record(JrnlTrim, 300, 4, CheckpointC - 64'd5));
+      records.push_back(journal_record(JrnlRetire, 21, 8 * 4 + 2, CheckpointC - 64'd4));
       records.push_back(journal_record(JrnlTrim, 100, 10, CheckpointC + 64'h13));
       records.push_back(journal_record(JrnlUncorr, 7, 0, CheckpointC + 64'h523));
       records.push_back(journal_record(JrnlRetire, 20, 1, CheckpointC + 64'h527));
@@ -1314,6 +1315,21 @@ module tb_hsw_rebuild;
     if (bad != 0) fail($sformatf("%0d checkpoint words missing or wrong in DRAM", bad));
   endtask
 
+  // The retirement record above C (superblock 20, die 0 plane 1) sets its bit in the loaded bad-block row, and the
+  // one at or below C (superblock 21, die 8 plane 2) changes nothing
+  task automatic check_retire();
+    logic [255:0] want;
+    logic [39:0] addr;
+    for (int sb = 2; sb < Blocks; sb++) begin
+      want = bbt_word(sb);
+      if (sb == 20) want[1] = 1'b1;
+      addr = BbtBase + 40'(sb * 32);
+      if (!dram.exists(addr) || dram[addr] !== want)
+        fail($sformatf("bad-block row %0d after rebuild: %h, expected %h", sb, dram.exists(addr) ? dram[addr] : 'x,
+                       want));
+    end
+  endtask
+
   task automatic check_links();
     int bad;
     int valid;
@@ -1365,6 +1381,7 @@ module tb_hsw_rebuild;
     build_drive(1);
     run_rebuild("full", 1, 0);
     check_loaded();
+    check_retire();
     check_links();
     check_chains();
     check_images();
