@@ -451,8 +451,9 @@ Rules from the design review
 ----------------------------
 
 The design review settled these rules for durability and failure handling. The journal, checkpoints, rebuild and
-failure handling follow them as ``durability.rst`` and `Placement, scheduling and failures`_ describe, with one
-gap that the README lists: rebuild does not yet keep the old plane mask below a retirement's drop page.
+failure handling follow them as ``durability.rst`` and `Placement, scheduling and failures`_ describe. Rebuild
+replays a plane below a retirement's drop page by scanning every plane whose page 0 carries the superblock's header,
+rather than by keeping the old plane mask.
 
 * A GC CAS that marks an LBA uncorrectable writes a journal record ``{lba, seq, uncorrectable}``. The record counts in
   the all-streams watermark, so the victim's erase waits for it, and rebuild replays it as a SET to the uncorrectable

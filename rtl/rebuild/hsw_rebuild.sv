@@ -103,8 +103,6 @@ module hsw_rebuild
   sb_id_t clear_sb;
   logic [NumDies-1:0] dies_used;
   logic seq_walk_start;
-  logic walk_busy;
-  logic walk_busy_q;
   logic walk_finished;
   logic order_start;
   logic collect_start;
@@ -151,6 +149,7 @@ module hsw_rebuild
   logic place_req_valid;
   dram_req_t place_req;
   logic dirty_rd;
+  logic parts_beat_ready;
 
   // ---------------------------------------------------------------------------
   // Incoming beats, registered once
@@ -185,10 +184,10 @@ module hsw_rebuild
   logic walk_req_valid;
   logic walk_req_ready;
   sysop_req_t walk_req;
-  logic [NumDies-1:0] seq_walk_dies;
+  logic [NumDies-1:0] walk_dies;
   logic walk_identity;
   logic [SbIdWidth:0] walk_count;
-  sb_id_t [ListSlots-1:0] seq_list;
+  sb_id_t [ListSlots-1:0] walk_list;
   logic [PageWidth:0] walk_pages;
   logic [DiePageUnits-1:0] walk_mask;
   logic verdict_stop;
@@ -198,18 +197,6 @@ module hsw_rebuild
   logic [UnitIndexWidth:0] verdict_resume;
   sb_id_t beat_sb;
   logic [PageWidth-1:0] beat_page;
-
-  sb_id_t [ListSlots-1:0] walk_list;
-  logic [NumDies-1:0] walk_dies;
-
-  always_comb begin
-    walk_list = seq_list;
-    walk_dies = seq_walk_dies;
-    if (step == StImage) begin
-      walk_list[0] = image_sb;
-      walk_dies    = image_dies;
-    end
-  end
 
   hsw_rebuild_walk u_walk (
       .clk_i       (clk_i),
@@ -222,7 +209,7 @@ module hsw_rebuild
       .page_limit_i(walk_pages),
       .unit_mask_i (walk_mask),
       .plane_mask_i((step == StImage) ? image_planes : '1),
-      .busy_o      (walk_busy),
+      .finished_o  (walk_finished),
       .req_valid_o (walk_req_valid),
       .req_ready_i (walk_req_ready),
       .req_o       (walk_req),
@@ -238,17 +225,7 @@ module hsw_rebuild
       .query_page_o(beat_page)
   );
 
-  // The walker's start and its first request are a cycle apart, so its busy flag is sampled one cycle late
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_busy_q <= 1'b0;
-    end else begin
-      walk_busy_q <= walk_busy || seq_walk_start || image_walk_start;
-    end
-  end
-
-  assign walk_finished = walk_busy_q && !walk_busy && !seq_walk_start && !image_walk_start;
-  assign order_start   = (step == StHeaderWalk) && walk_finished;
+  assign order_start = (step == StHeaderWalk) && walk_finished;
 
   // ---------------------------------------------------------------------------
   // System-op port: direct ops only while the walker is idle
@@ -297,7 +274,6 @@ module hsw_rebuild
   logic [31:0] best_gen;
   ppa_t best_ppa;
   logic [PageWidth:0] next_anchor_page;
-  ppa_fields_t best_at;
   logic head_read;
   sb_id_t head_read_sb;
   sb_link_t link_rd_data;
@@ -340,9 +316,8 @@ module hsw_rebuild
   );
 
   assign verdict_stop = (step == StImage) ? image_stop : scan_stop;
-  assign best_at      = ppa_fields_t'(best_ppa);
 
-  assign anchor_o.sb         = best_at.block[0];
+  assign anchor_o.sb         = best_ppa[SbOffsetWidth];
   assign anchor_o.next_page  = next_anchor_page;
   assign anchor_o.generation = generation;
   assign anchor_o.c          = ckpt_c;
@@ -355,45 +330,6 @@ module hsw_rebuild
   assign link_write      = (step == StClear) || head_write;
   assign link_write_sb   = (step == StClear) ? clear_sb : head_sb;
   assign link_write_data = (step == StClear) ? '0 : head_data;
-
-  // ---------------------------------------------------------------------------
-  // Presence of every checkpoint part unit
-
-  logic presence_ready;
-  logic presence_done;
-  logic presence_ok;
-  logic presence_busy;
-  logic presence_beat_ready;
-  logic presence_req_valid;
-  dram_req_t presence_req;
-  logic presence_w_valid;
-  axi_w_t presence_w;
-
-  hsw_rebuild_presence u_presence (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (step == StPartsClear),
-      .check_i         (step == StPartsCheck),
-      .part_units_i    (part_units[2:0]),
-      .c_i             (ckpt_c),
-      .base_i          (cfg_i.rebuild_base + (dram_addr_t'(1) << PresenceShift)),
-      .ready_o         (presence_ready),
-      .done_o          (presence_done),
-      .ok_o            (presence_ok),
-      .busy_o          (presence_busy),
-      .beat_valid_i    (beat_valid_q),
-      .beat_i          (beat_q),
-      .beat_ready_o    (presence_beat_ready),
-      .dram_req_valid_o(presence_req_valid),
-      .dram_req_ready_i(dram_req_ready_i),
-      .dram_req_o      (presence_req),
-      .dram_w_valid_o  (presence_w_valid),
-      .dram_w_ready_i  (dram_w_ready_i),
-      .dram_w_o        (presence_w),
-      .dram_r_valid_i  (dram_r_valid_i && presence_busy),
-      .dram_r_i        (dram_r_i),
-      .dram_b_valid_i  (dram_b_valid_i && presence_busy)
-  );
 
   // ---------------------------------------------------------------------------
   // Replay set and order
@@ -601,7 +537,7 @@ module hsw_rebuild
   assign place_start = (step == StCount) && count_done;
 
   assign sysop_beat_ready_o = ((step != StImage) || image_beat_ready) &&
-                              ((step != StPartsWalk) || presence_beat_ready);
+                              ((step != StPartsWalk) || parts_beat_ready);
 
   assign ram_rd_valid   = order_busy ? order_rd_valid : collect_busy ? collect_rd_valid :
                           merge_busy ? merge_rd_valid :
@@ -648,29 +584,26 @@ module hsw_rebuild
   // ---------------------------------------------------------------------------
   // DRAM reads of the anchor word and the record words
 
-  logic rd_req_valid;
-  logic rd_busy;
-  dram_addr_t rd_addr;
-  logic [7:0] rd_len;
+  logic seq_dram_busy;
+  logic seq_req_valid;
+  dram_req_t seq_req;
+  logic seq_w_valid;
+  axi_w_t seq_w;
 
-  assign dram_req_valid_o = rd_req_valid || order_req_valid || collect_req_valid ||
-                            merge_req_valid || count_req_valid || place_req_valid || presence_req_valid;
+  assign dram_req_valid_o = seq_req_valid || order_req_valid || collect_req_valid || merge_req_valid ||
+                            count_req_valid || place_req_valid;
 
   always_comb begin
-    dram_req_o       = '0;
-    dram_req_o.write = 1'b0;
-    dram_req_o.addr  = rd_addr;
-    dram_req_o.len   = rd_len;
+    dram_req_o = seq_req;
     if (order_busy) dram_req_o = order_req;
     if (collect_busy) dram_req_o = collect_req;
     if (merge_busy) dram_req_o = merge_req;
     if (count_busy) dram_req_o = count_req;
     if (place_busy) dram_req_o = place_req;
-    if (presence_busy) dram_req_o = presence_req;
   end
 
-  assign dram_w_valid_o = collect_w_valid || merge_w_valid || count_w_valid || presence_w_valid;
-  assign dram_w_o       = count_busy ? count_w : presence_busy ? presence_w : merge_busy ? merge_w : collect_w;
+  assign dram_w_valid_o = collect_w_valid || merge_w_valid || count_w_valid || seq_w_valid;
+  assign dram_w_o       = count_busy ? count_w : seq_dram_busy ? seq_w : merge_busy ? merge_w : collect_w;
 
   // ---------------------------------------------------------------------------
   // Step sequencer
@@ -693,31 +626,35 @@ module hsw_rebuild
       .generation_o    (generation),
       .part_units_o    (part_units),
       .walk_start_o    (seq_walk_start),
-      .walk_dies_o     (seq_walk_dies),
+      .walk_dies_o     (walk_dies),
+      .image_sb_i      (image_sb),
+      .image_dies_i    (image_dies),
       .walk_identity_o (walk_identity),
       .walk_count_o    (walk_count),
-      .list_o          (seq_list),
+      .list_o          (walk_list),
       .walk_pages_o    (walk_pages),
       .walk_mask_o     (walk_mask),
       .walk_finished_i (walk_finished),
       .best_valid_i    (best_valid),
       .best_gen_i      (best_gen),
       .best_ppa_i      (best_ppa),
-      .presence_ready_i(presence_ready),
-      .presence_done_i (presence_done),
-      .presence_ok_i   (presence_ok),
       .direct_valid_o  (direct_valid),
       .direct_o        (direct_req),
       .sysop_ready_i   (sysop_ready_i),
       .direct_done_i   (direct_done),
       .beat_i          (beat_q),
-      .rd_req_valid_o  (rd_req_valid),
-      .rd_busy_o       (rd_busy),
-      .rd_addr_o       (rd_addr),
-      .rd_len_o        (rd_len),
+      .beat_valid_i    (beat_valid_q),
+      .beat_ready_o    (parts_beat_ready),
+      .dram_busy_o     (seq_dram_busy),
+      .dram_req_valid_o(seq_req_valid),
       .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (seq_req),
+      .dram_w_valid_o  (seq_w_valid),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (seq_w),
       .dram_r_valid_i  (dram_r_valid_i),
       .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i && seq_dram_busy),
       .order_done_i    (order_done),
       .footer_busy_i   (footer_busy),
       .image_done_i    (image_done),
@@ -746,17 +683,16 @@ module hsw_rebuild
 
 
   logic unused_rebuild;
-  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result, best_at.plane, best_at.unit, best_at.die, best_at.page};
+  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid |-> !walk_req_valid)
   `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, merge_sysop_valid, footer_sysop_valid}))
   `HSW_ASSERT(WalkerOnlyWhenGranted, walk_req_valid && sysop_valid_o && (sysop_o.tag <= TagData) |->
                                      !direct_valid && !merge_sysop_valid && !footer_sysop_valid)
   `HSW_ASSERT(OneDramReader,
-              $onehot0({rd_busy, order_busy, collect_busy, merge_busy, count_busy, place_busy,
-                        presence_busy}))
+              $onehot0({seq_dram_busy, order_busy, collect_busy, merge_busy, count_busy, place_busy}))
   `HSW_ASSERT(HeaderWritesBeforeOrder, head_write |-> !order_busy)
-  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> collect_busy || merge_busy || count_busy || presence_busy)
+  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> collect_busy || merge_busy || count_busy || seq_dram_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)

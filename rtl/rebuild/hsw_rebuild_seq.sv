@@ -1,8 +1,9 @@
 // Rebuild step sequencer
 //
 // We run the rebuild steps in order and own everything that only the steps themselves touch: the two single-unit
-// reads that find the anchor and the checkpoint record, the DRAM reads of their words, the walker settings of each
-// walk, and the status. The units that do the work report done, and we start the next step.
+// reads that find the anchor and the checkpoint record, the DRAM reads of their words, the presence check of the
+// checkpoint parts, the walker settings of each walk, and the status. The units that do the work report done, and we
+// start the next step.
 module hsw_rebuild_seq
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -31,6 +32,8 @@ module hsw_rebuild_seq
     // Walker settings
     output logic                          walk_start_o,
     output logic [NumDies-1:0]            walk_dies_o,
+    input  sb_id_t                        image_sb_i,
+    input  logic [NumDies-1:0]            image_dies_i,
     output logic                          walk_identity_o,
     output logic [SbIdWidth:0]            walk_count_o,
     output sb_id_t [ListSlots-1:0]        list_o,
@@ -38,13 +41,10 @@ module hsw_rebuild_seq
     output logic [DiePageUnits-1:0]       walk_mask_o,
     input  logic                          walk_finished_i,
 
-    // Anchor candidate, and the presence of every part unit
+    // Anchor candidate
     input logic        best_valid_i,
     input logic [31:0] best_gen_i,
     input ppa_t        best_ppa_i,
-    input logic        presence_ready_i,
-    input logic        presence_done_i,
-    input logic        presence_ok_i,
 
     // Single-unit reads on the system-op port, and their beats
     output logic        direct_valid_o,
@@ -52,15 +52,20 @@ module hsw_rebuild_seq
     input  logic        sysop_ready_i,
     input  logic        direct_done_i,
     input  sysop_beat_t beat_i,
+    input  logic        beat_valid_i,
+    output logic        beat_ready_o,
 
     // Word reads from DRAM
-    output logic       rd_req_valid_o,
-    output logic       rd_busy_o,
-    output dram_addr_t rd_addr_o,
-    output logic [7:0] rd_len_o,
+    output logic       dram_busy_o,
+    output logic       dram_req_valid_o,
     input  logic       dram_req_ready_i,
+    output dram_req_t  dram_req_o,
+    output logic       dram_w_valid_o,
+    input  logic       dram_w_ready_i,
+    output axi_w_t     dram_w_o,
     input  logic       dram_r_valid_i,
     input  axi_r_t     dram_r_i,
+    input  logic       dram_b_valid_i,
 
     // Step ends
     input logic order_done_i,
@@ -113,6 +118,12 @@ module hsw_rebuild_seq
 
   assign best_at = ppa_fields_t'(best_ppa_i);
 
+  logic presence_ready;
+  logic presence_done;
+  logic presence_ok;
+  logic presence_busy;
+  logic presence_req_valid;
+  dram_req_t presence_req;
   logic rd_req_valid_q;
   dram_addr_t rd_addr_q;
   logic [7:0] rd_len_q;
@@ -321,7 +332,7 @@ module hsw_rebuild_seq
         end
 
         StPartsClear: begin
-          if (presence_ready_i) begin
+          if (presence_ready) begin
             state_q         <= StPartsWalk;
             walk_start_q    <= 1'b1;
             walk_identity_q <= 1'b0;
@@ -336,13 +347,13 @@ module hsw_rebuild_seq
 
         // Page 0 of every block of every superblock
         StPartsCheck: begin
-          if (presence_done_i && presence_ok_i) begin
+          if (presence_done && presence_ok) begin
             state_q         <= StHeaderWalk;
             walk_start_q    <= 1'b1;
             walk_identity_q <= 1'b1;
             walk_count_q    <= cfg_i.blocks_per_plane;
             walk_pages_q    <= (PageWidth + 1)'(1);
-          end else if (presence_done_i) begin
+          end else if (presence_done) begin
             state_q <= StFail;
             info_q  <= InfoCheckpoint;
           end
@@ -446,18 +457,59 @@ module hsw_rebuild_seq
   assign dies_o          = dies_in_use(channels_q, dies_q);
   assign part_units_o    = part_units_q;
   assign walk_start_o    = walk_start_q;
-  assign walk_dies_o     = walk_dies_q;
+  // The image step walks one superblock at a time, which the image unit picks
+  assign walk_dies_o     = (state_q == StImage) ? image_dies_i : walk_dies_q;
   assign walk_identity_o = walk_identity_q;
   assign walk_count_o    = walk_count_q;
-  assign list_o          = list_q;
+  always_comb begin
+    list_o = list_q;
+    if (state_q == StImage) list_o[0] = image_sb_i;
+  end
+
   assign walk_pages_o    = walk_pages_q;
   assign walk_mask_o     = walk_mask_q;
   assign direct_valid_o  = direct_valid_q;
   assign direct_o        = direct_q;
-  assign rd_req_valid_o  = rd_req_valid_q;
-  assign rd_busy_o       = rd_busy_q;
-  assign rd_addr_o       = rd_addr_q;
-  assign rd_len_o        = rd_len_q;
+
+  // ---------------------------------------------------------------------------
+  // Presence of every checkpoint part unit, and the DRAM port shared with it
+
+
+  hsw_rebuild_presence u_presence (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (state_q == StPartsClear),
+      .check_i         (state_q == StPartsCheck),
+      .part_units_i    (part_units_q[2:0]),
+      .c_i             (c_q),
+      .base_i          (cfg_i.rebuild_base + (dram_addr_t'(1) << PresenceShift)),
+      .ready_o         (presence_ready),
+      .done_o          (presence_done),
+      .ok_o            (presence_ok),
+      .busy_o          (presence_busy),
+      .beat_valid_i    (beat_valid_i),
+      .beat_i          (beat_i),
+      .beat_ready_o    (beat_ready_o),
+      .dram_req_valid_o(presence_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (presence_req),
+      .dram_w_valid_o  (dram_w_valid_o),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (dram_w_o),
+      .dram_r_valid_i  (dram_r_valid_i && presence_busy),
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i)
+  );
+
+  always_comb begin
+    dram_req_o      = '0;
+    dram_req_o.addr = rd_addr_q;
+    dram_req_o.len  = rd_len_q;
+    if (presence_busy) dram_req_o = presence_req;
+  end
+
+  assign dram_req_valid_o = rd_req_valid_q || presence_req_valid;
+  assign dram_busy_o      = rd_busy_q || presence_busy;
 
   logic unused_seq;
   assign unused_seq = ^{dram_r_i.id, dram_r_i.resp, record_ppa_q, direct_ok_q, beat_i.plane_result, beat_i.tag,
@@ -466,6 +518,7 @@ module hsw_rebuild_seq
                         record_fields.unit};
 
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
+  `HSW_ASSERT(PresenceApartFromWordReads, !(presence_busy && rd_busy_q))
   `HSW_ASSERT_HANDSHAKE(CleanHandshake, clean_valid_o, clean_ready_i, clean_o)
   `HSW_ASSERT_KNOWN(StepKnown, state_q)
 

@@ -20,7 +20,7 @@ module hsw_rebuild_walk
     input logic         [PageWidth:0]            page_limit_i,
     input logic         [DiePageUnits-1:0]       unit_mask_i,
     input logic         [NumDies-1:0][NumPlanes-1:0] plane_mask_i,
-    output logic                                 busy_o,
+    output logic                                 finished_o,
 
     // Ops out
     output logic       req_valid_o,
@@ -210,7 +210,21 @@ module hsw_rebuild_walk
     `HSW_ASSERT(DataAskOnlyAfterSpareRead, done_here && data_valid_i |-> !was_data_q[d])
   end
 
-  assign busy_o = (active_q != '0) || (inflight_q != '0);
+  // End of a walk, one pulse. The start and the first request are a cycle apart, so busy is sampled a cycle late.
+  logic busy;
+  logic busy_q;
+
+  assign busy = (active_q != '0) || (inflight_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= busy || start_i;
+    end
+  end
+
+  assign finished_o = busy_q && !busy && !start_i;
 
   assign query_sb_o   = identity_i ? sb_id_t'(index_q[query_die_i]) :
                                      list_i[index_q[query_die_i][ListIndexWidth-1:0]];

@@ -1267,8 +1267,9 @@ module tb_hsw_rebuild;
     was_done = done;
     if (!failed && !done) begin
       $display("stuck: rebuild state %0d, image state %0d superblock %0d image %0d zero %0d/%0d outstanding %0d walk busy %0b",
-               dut.step, dut.u_collect.u_image.state_q, dut.u_collect.u_image.cur_q, dut.u_collect.u_image.image_q, dut.u_collect.u_image.zero_sent_q,
-               dut.u_collect.u_image.zero_words_q, dut.u_collect.u_image.outstanding_q, dut.walk_busy);
+               dut.step, dut.u_collect.u_image.state_q, dut.u_collect.u_image.cur_q, dut.u_collect.u_image.image_q,
+               dut.u_collect.u_image.zero_sent_q, dut.u_collect.u_image.zero_words_q,
+               dut.u_collect.u_image.outstanding_q, dut.u_walk.busy_q);
       $display("merge streams: %0d %0d %0d %0d, heads %b exhausted %b, slots left %0d asked %0d/%0d in flight %0d words %0d",
                dut.u_merge.g_stream[0].u_stream.state_q, dut.u_merge.g_stream[1].u_stream.state_q,
                dut.u_merge.g_stream[2].u_stream.state_q, dut.u_merge.g_stream[3].u_stream.state_q,

@@ -136,8 +136,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
 - `hsw_gc_engine`, `hsw_sb_manager`, `hsw_write_alloc` and `hsw_victim_select` are past the guide of about 600
-  lines of logic (682 to 823 lines that are neither blank nor comments), and `hsw_rebuild` is at 619. Every other
-  module is under it.
+  lines of logic (682 to 823 lines that are neither blank nor comments). Every other module is under it.
 
 ### Power loss
 
