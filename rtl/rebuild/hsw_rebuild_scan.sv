@@ -295,7 +295,6 @@ module hsw_rebuild_scan
         last_sb_q <= cand_sb_q;
         last_q    <= cand_q;
       end
-      if (clear_i) last_valid_q <= 1'b0;
     end
   end
 
