@@ -183,15 +183,17 @@ unchanged and the README lists the case among the known issues.
      - A plane retired after a program failure keeps page 0 of an earlier life of its superblock, and the header scan
        can take that stale header, so the current life is not replayed
      - high
-     - open
-     - none
+     - rebuild keeps the header with the highest open sequence, with its link, stream and erase count
+     - ``rebuild_unit`` (a plane of superblock 33 on every die with an older life's header, read after the current
+       one)
    * - D5
      - A failed anchor program followed by a cut on the next page makes rebuild hand out a torn page as the next
        anchor page (programmed twice), and the read-back of a failed program is not specified, so the anchor scan
        can stop below a newer anchor
      - high
-     - open
-     - none
+     - a failed program reads back torn. Rebuild reads every page of both anchor superblocks, and the next anchor
+       page is one above the highest page whose anchor unit reads as an anchor or torn
+     - ``rebuild_unit`` (a torn anchor unit two pages above the newest anchor, past an erased page, on another die)
    * - D6
      - A block of an anchor superblock that fails every program is never retired, so the checkpoint engine erases it
        and starts over without end
@@ -213,13 +215,14 @@ unchanged and the README lists the case among the known issues.
      - Rebuild checks the checkpoint's parts by counting units that read OK, so a duplicate left by a failed program
        can hide a missing map unit
      - high
-     - open
-     - none
+     - rebuild keeps a presence byte per part index in its scratch and fails with info 2 when any byte is still zero
+     - ``rebuild_unit`` (a second copy of superblock-table unit 16 in place of unit 17)
    * - D10
      - A superblock erased after the checkpoint and free at the cut comes back with the checkpoint's older erase count
      - low
-     - open
-     - none
+     - rebuild loads a free superblock with the table image's erase count plus one, so a count can be one too high
+       but never too low
+     - ``rebuild_unit`` (the load of every free superblock)
    * - D11
      - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets
        rebuild load the old map over erased blocks

@@ -91,11 +91,14 @@ rtl/rebuild/hsw_rebuild_scan.sv
 rtl/rebuild/hsw_rebuild_order.sv
 rtl/rebuild/hsw_rebuild_footer.sv
 rtl/rebuild/hsw_rebuild_image.sv
+rtl/rebuild/hsw_rebuild_collect.sv
 rtl/rebuild/hsw_rebuild_stream.sv
 rtl/rebuild/hsw_rebuild_journal.sv
+rtl/rebuild/hsw_rebuild_retire.sv
 rtl/rebuild/hsw_rebuild_merge.sv
 rtl/rebuild/hsw_rebuild_count.sv
 rtl/rebuild/hsw_rebuild_place.sv
+rtl/rebuild/hsw_rebuild_presence.sv
 rtl/rebuild/hsw_rebuild_seq.sv
 rtl/rebuild/hsw_rebuild.sv
 rtl/hsw_ftl_top.sv

@@ -140,9 +140,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   the data).
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
-- `hsw_gc_engine` and `hsw_victim_select` are past the guide of about 600 lines of logic (682 and 823 lines that
-  are neither blank nor comments), and `hsw_rebuild` is at 619. `hsw_sb_manager` (605) and `hsw_write_alloc`
-  (600) are at the guide after their splits. Every other module is under it.
+- `hsw_sb_manager` (610 lines that are neither blank nor comments) and `hsw_write_alloc` (600) sit at the guide of
+  about 600 lines of logic after their splits. Every other module is under it.
 
 ### Power loss
 
@@ -154,13 +153,15 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   (`retire_footer_cut`).
 - `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
   mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
-- Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
-  die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
-  superblock at a time (its dies in parallel).
-- A plane retired in an open superblock is bad for the whole superblock in rebuild once a checkpoint has copied the
-  bad-block row, because rebuild reads every page of a superblock with the row the checkpoint loaded and skips
-  retirement records. Flushed units on that plane below the failed page are then not replayed (found by reading,
-  no test yet).
+- Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
+  parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
+  rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
+  of a rebuild goes to the merge, the recount and the placement.
+- A scanned superblock is read on every plane of the dies in use, and a plane counts only if its page 0 carries the
+  superblock's header. A plane retired in an earlier life whose open sequence agrees with the current one in its low
+  24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test). The
+  replay of a plane retired in the current life is tested only in the rebuild unit bench (`rebuild_unit`), not by a
+  top-level power-cut test.
 - A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
   the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
   order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
@@ -168,15 +169,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The power-loss rule of the durability chapter names the versions of writes accepted after the last completed
   flush. A write accepted before the flush arrived and acknowledged after it can also come back, and the reference
   model allows it.
-- A later review of the durability chapter found cases the plan does not handle, and only D1 and D3 are fixed
-  (`doc/design_review.rst`, rows D1 to D13). Open: more than 63 superblocks opened since the last checkpoint make
-  rebuild fail while periodic checkpoints are off (D2), a retired plane's stale page-0 header can hide a
-  superblock's current life (D4), the anchor's next page after a failed anchor program and the read-back of a failed
-  program are not specified (D5), an anchor block that fails every program is never retired (D6), JOURNAL_UNITS 0 is
-  accepted (D7), the checkpoint record leaves out its own superblock (D8), a duplicate checkpoint unit can hide a
-  missing one (D9), erase counts of superblocks erased after the checkpoint are lost (D10), the order of format's
-  erases is not specified (D11), REBUILD_CTRL.START while ready has no specified outcome (D12), and SEQ_INIT near
-  2^64 lets the sequence wrap (D13). No test covers D2 and D4 to D13.
+- A later review of the durability chapter found cases the plan does not handle, and only D1, D3, D4, D5, D9 and D10
+  are fixed (`doc/design_review.rst`, rows D1 to D13). Open: more than 63 superblocks opened since the last checkpoint
+  make rebuild fail while periodic checkpoints are off (D2), an anchor block that fails every program is never retired
+  (D6), JOURNAL_UNITS 0 is accepted (D7), the checkpoint record leaves out its own superblock (D8), the order of
+  format's erases is not specified (D11), REBUILD_CTRL.START while ready has no specified outcome (D12), and SEQ_INIT
+  near 2^64 lets the sequence wrap (D13). No test covers D2, D6 to D8 and D11 to D13.
 
 ### Targets missed
 
