@@ -171,8 +171,8 @@ unchanged and the README lists the case among the known issues.
      - With periodic checkpoints off (the reset value), more than 63 superblocks open after the last ``C`` and
        rebuild fails with info 3, so firmware must format
      - high
-     - open
-     - none
+     - the checkpoint engine starts a checkpoint by itself after 32 superblock grants since the last ``C``
+     - ``ckpt_grant_bound`` (74 superblocks written after format with periodic checkpoints off), ``checkpoint``
    * - D3
      - A cut during rebuild's own checkpoint leaves a new system superblock with no previous link at the head of the
        system chain, and the older journal superblocks are cut off

@@ -347,7 +347,8 @@ Checkpoints
 
 A checkpoint starts every CKPT_INTERVAL host write units (0 disables it), on CKPT_CTRL.REQUEST, at the end of a format
 and at the end of a rebuild. The watermark controller also requests one when closed system superblocks pile up
-(``interface.rst``, garbage collection). One runs at a time. A REQUEST written while STATUS.READY is 0 (before the
+(``interface.rst``, garbage collection), and the engine starts one by itself after 32 superblock grants. One runs at a
+time. A REQUEST written while STATUS.READY is 0 (before the
 first format or rebuild, or while one runs) is dropped. Only format and rebuild set the anchor position, and a
 checkpoint started before that would program an anchor into a page that may hold the anchor rebuild needs.
 
@@ -367,6 +368,17 @@ checkpoint started before that would program an anchor into a page that may hold
 
 The copy is fuzzy. Each map-table entry is at least as new as ``C`` and at most as new as ``C_end``, and every record
 that can appear in it is durable before the anchor points at it.
+
+The grant bound keeps rebuild within its 63 image areas whatever firmware sets. The engine counts the superblocks
+the manager grants, to every stream and including pre-opened ones, from the cycle a checkpoint takes ``C``, and once
+32 have been granted it starts the next checkpoint (at once, or when the running one ends). Rebuild replays a
+superblock that was open at ``C`` or granted since. At most 16 can be open at ``C``, four per stream (open,
+pre-opened and two waiting for their footers), so the 32 grants leave 15 image areas for the grants made while the
+next checkpoint runs. A drive whose checkpoint takes longer than 15 grants to complete can still overrun the image
+areas (rebuild failure info 3). On the test geometries a checkpoint took 2 or fewer grants. For example, with
+periodic checkpoints off, ``make test TESTS=ckpt_grant_bound`` writes 74 superblocks after format on one die and
+rebuilds, with 2 checkpoints started by the engine in that time. The cost is one checkpoint per 32 superblocks
+written. On a full-size drive, whose map table fills about four superblocks, that adds about 12% to the programs.
 
 A periodic checkpoint needs both CKPT_CTRL.PERIODIC and a nonzero CKPT_INTERVAL. The engine counts host write units
 (commits of host writes) from the start of the last checkpoint, so a trigger that arrives while one runs starts the
