@@ -207,8 +207,9 @@ unchanged and the README lists the case among the known issues.
      - The checkpoint record leaves out the superblock that holds the record, so read as written, map-table units
        in that superblock are never found
      - medium
-     - open
-     - none
+     - the engine already lists every superblock in which a part unit completed, the record's own included, and the
+       chapter said otherwise. The text now says what the engine does
+     - ``checkpoint`` (the record's list compared with the superblocks of every part unit that completed)
    * - D9
      - Rebuild checks the checkpoint's parts by counting units that read OK, so a duplicate left by a failed program
        can hide a missing map unit

@@ -411,8 +411,11 @@ We hand units with up to 32 in flight, each under its own tag, and a unit that c
 again under the same tag ahead of new units. A unit goes with ``flush`` when nothing else is left to hand after it
 (the last bad-block unit, the record, or the last retry), so no unit waits in a part-filled die-page. ``C_end`` is
 taken when the last completion of step 4 arrives. The superblock list of the record names each superblock once, and
-its order can differ from the order of use where completions cross a superblock boundary. It leaves out the
-superblock that holds the record, because the anchor points at the record directly.
+its order can differ from the order of use where completions cross a superblock boundary. A superblock is listed
+when one of its map-table, superblock-table or bad-block units completes with ``ok`` high, so the record's own
+superblock is listed whenever it also holds such a unit. The record's unit alone does not list its superblock,
+because the anchor points at the record directly. A unit whose program failed does not list the superblock it was
+sent to, and its retry lists the superblock it lands in.
 
 Step 9 releases what the table dump of step 3 showed as a system superblock in state closed with a close sequence at
 or below ``C``. The candidates wait in a 64-entry queue, and any beyond 64 are found again by the next checkpoint.
@@ -439,8 +442,9 @@ Superblock table image entry (one word per superblock, 4,096 words):
 
 Checkpoint record, word 0: magic ``0x4853_5743`` (bits 31:0), map units (63:32), superblock-table units (95:64),
 bad-block units (127:96), ``C`` (191:128), ``C_end`` (255:192). Word 1: number *n* of system superblocks listed (31:0,
-at most 48), generation (63:32), LBA_COUNT (95:64). Words 2 to 4: the *n* system superblocks that hold this
-checkpoint's units, 16 bits each, in the order their first units completed.
+at most 48), generation (63:32), LBA_COUNT (95:64). Words 2 to 4: the *n* system superblocks that hold a
+part unit of this checkpoint (map table, superblock table or bad-block table), the record's own superblock included
+when it holds one, 16 bits each, in the order their first units completed.
 
 Anchor
 ------
