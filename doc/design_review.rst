@@ -201,8 +201,8 @@ unchanged and the README lists the case among the known issues.
    * - D7
      - JOURNAL_UNITS resets to 0 and format accepts it, so trims are not durable and a flushed trim comes back as data
      - medium
-     - open
-     - none
+     - JOURNAL_UNITS resets to 32, and FORMAT and REBUILD_CTRL.START refuse 0 with the configuration error
+     - ``regs_map``, ``regs_map_seed3``
    * - D8
      - The checkpoint record leaves out the superblock that holds the record, so read as written, map-table units
        in that superblock are never found
@@ -230,10 +230,10 @@ unchanged and the README lists the case among the known issues.
    * - D12
      - REBUILD_CTRL.START written while the block is ready and running traffic has no specified outcome
      - medium
-     - open
-     - none
+     - START is ignored while STATUS.READY is 1, and REBUILD_STATUS keeps its value
+     - ``regs_map``, ``regs_map_seed3``
    * - D13
      - A SEQ_INIT near 2^64 lets the sequence wrap to 0, which stands for none
      - low
-     - open
-     - none
+     - FORMAT refuses SEQ_INIT at or above 2^63 with the configuration error
+     - ``regs_map``, ``regs_map_seed3``

@@ -337,10 +337,11 @@ records, one cycle after its completion arrives.
      - journal to write allocator
      - sequence of the oldest unprogrammed record
 
-JOURNAL_UNITS set to 0 turns the journal off. Records are then dropped, room is always reported and the cap is never
-valid, so trims and uncorrectable marks are not durable. Firmware that relies on rebuild must therefore set
-JOURNAL_UNITS before format. A ring of fewer than 32 units works, but under a trim storm the records then wait for
-programs.
+JOURNAL_UNITS resets to 32, and FORMAT and REBUILD_CTRL.START refuse 0 with the configuration error, so trims and
+uncorrectable marks are always journaled. A ring of fewer than 32 units works, but under a trim storm the records then
+wait for programs. The journal itself still treats 0 as off (records dropped, room always reported, no cap), which
+the block reaches only if firmware clears the register after format, against the rule that settings stay unchanged
+while the block is enabled.
 
 Checkpoints
 -----------
@@ -632,7 +633,9 @@ scheduler's system-op port:
 A rebuild failure raises the rebuild-failure exception with its info, sets REBUILD_STATUS.FAILED, and leaves the block
 not ready. Firmware must then format.
 
-REBUILD_CTRL.START checks the geometry as CTRL.FORMAT does and raises the configuration exception when it is illegal.
+REBUILD_CTRL.START checks the geometry and JOURNAL_UNITS as CTRL.FORMAT does and raises the configuration exception
+when they are illegal. A START written while STATUS.READY is 1 is ignored like one written during a format or a
+checkpoint, and REBUILD_STATUS keeps its value.
 REBUILD_STATUS.BUSY is set from START until the rebuild unit reports done or failed. DONE and FAILED with its info
 hold until the next START or FORMAT, and REBUILD_CYCLES holds the count of the last rebuild. READY rises when a
 rebuild reports done, which it does after its checkpoint has completed.
@@ -892,7 +895,7 @@ Registers
    * - 0x0B0
      - JOURNAL_UNITS
      - RW
-     - units in the journal ring
+     - units in the journal ring (resets to 32, 0 refused)
    * - 0x0B4, 0x0B8
      - LAST_C
      - RO
@@ -908,4 +911,5 @@ Registers
    * - 0x078, 0x07C
      - SEQ_INIT
      - RW
-     - first sequence number after format
+     - first sequence number after format. FORMAT refuses a value at or above 2\ :sup:`63`, so the sequence never
+       wraps to 0, which stands for none

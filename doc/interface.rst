@@ -431,7 +431,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - SEQ_INIT_LO, _HI
      - RW
      - 0
-     - first sequence number after format
+     - first sequence number after format, below 2^63
    * - 0x080
      - CKPT_CTRL
      - RW
@@ -451,7 +451,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - REBUILD_CTRL
      - RW
      - 0
-     - bit 0 START (write 1 to start rebuild, reads 0)
+     - bit 0 START (write 1 to start rebuild, reads 0, ignored while STATUS.READY is 1)
    * - 0x090
      - REBUILD_STATUS
      - RO
@@ -480,8 +480,8 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
    * - 0x0B0
      - JOURNAL_UNITS
      - RW
-     - 0
-     - units in the journal ring
+     - 32
+     - units in the journal ring, 1 or more
    * - 0x0B4, 0x0B8
      - LAST_C_LO, _HI
      - RO
@@ -592,7 +592,8 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
      - info
    * - 1
      - configuration error
-     - 0. FORMAT or REBUILD_CTRL.START was written with an illegal geometry or GC pool, and nothing started
+     - 0. FORMAT or REBUILD_CTRL.START was written with an illegal geometry or GC pool or with JOURNAL_UNITS 0, or
+       FORMAT with SEQ_INIT at or above 2^63, and nothing started
    * - 2
      - program failure
      - ``{die, block, page}``

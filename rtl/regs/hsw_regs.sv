@@ -215,6 +215,8 @@ module hsw_regs
   logic [31:0] wm_reserve_q;
 
   // Durability settings
+  localparam logic [31:0] JournalUnitsReset = 32'd32;
+
   logic [31:0] rebuild_base_lo_q;
   logic [31:0] rebuild_base_hi_q;
   logic [31:0] seq_init_lo_q;
@@ -243,7 +245,7 @@ module hsw_regs
       journal_base_hi_q <= '0;
       ckpt_base_lo_q    <= '0;
       ckpt_base_hi_q    <= '0;
-      journal_units_q   <= '0;
+      journal_units_q   <= JournalUnitsReset;
     end else if (wr) begin
       unique case (paddr_i)
         AddrRebuildBaseLo: rebuild_base_lo_q <= merge(rebuild_base_lo_q, pwdata_i, pstrb_i, '1);
@@ -272,6 +274,14 @@ module hsw_regs
   assign cfg_o.ckpt_interval = ckpt_interval_q;
   assign cfg_o.ckpt_periodic = ckpt_ctrl_q[1];
   assign cfg_o.seq_init      = {seq_init_hi_q, seq_init_lo_q};
+
+  // Format and rebuild refuse a journal of no units, which would leave trims not durable. Format also refuses a first
+  // sequence at or above 2^63, so the 64-bit sequence cannot wrap to 0, which stands for none.
+  logic journal_legal;
+  logic seq_init_legal;
+
+  assign journal_legal  = journal_units_q != '0;
+  assign seq_init_legal = !seq_init_hi_q[31];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,6 +394,8 @@ module hsw_regs
   logic format_seen_q;
   logic ready_q;
   logic config_error;
+  logic format_legal;
+  logic start_legal;
 
   assign format_write = wr && (paddr_i == AddrCtrl) && pstrb_i[0] && pwdata_i[1];
 
@@ -392,15 +404,18 @@ module hsw_regs
                           (geo_blocks_q[12:0] >= 13'd2) && (geo_blocks_q[12:0] <= 13'd4096) &&
                           (geo_pages_q[10:0] >= 11'd4) && (geo_pages_q[10:0] <= 11'd1024) &&
                           (gc_buf_count_q[8:0] >= 9'd16);
+  assign format_legal = geometry_legal && journal_legal && seq_init_legal;
+  assign start_legal  = geometry_legal && journal_legal;
 
-  // FORMAT is ignored while a format or a rebuild runs, and START also while a checkpoint runs
+  // FORMAT is ignored while a format or a rebuild runs, and START also while a checkpoint runs or the block is ready
   logic start_write;
   logic block_busy;
   logic rebuild_run_q;
 
   assign start_write = wr && (paddr_i == AddrRebuildCtrl) && pstrb_i[0] && pwdata_i[0];
   assign block_busy = format_busy_q || rebuild_run_q;
-  assign config_error = (format_write ? !block_busy : start_write && !block_busy && !ckpt_busy_i) && !geometry_legal;
+  assign config_error = format_write ? !block_busy && !format_legal :
+                        start_write && !block_busy && !ckpt_busy_i && !ready_q && !start_legal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,8 +426,7 @@ module hsw_regs
     end else begin
       format_start_q <= 1'b0;
       if (rebuild_done_i && rebuild_run_q) ready_q <= 1'b1;
-      if (start_write && !format_write && !block_busy && !ckpt_busy_i && geometry_legal) ready_q <= 1'b0;
-      if (format_write && !block_busy && geometry_legal) begin
+      if (format_write && !block_busy && format_legal) begin
         format_start_q <= 1'b1;
         format_busy_q  <= 1'b1;
         format_seen_q  <= 1'b0;
@@ -441,7 +455,7 @@ module hsw_regs
   logic [31:0] rebuild_cycles_q;
   logic        rebuild_go;
 
-  assign rebuild_go = start_write && !format_write && !block_busy && !ckpt_busy_i && geometry_legal;
+  assign rebuild_go = start_write && !format_write && !block_busy && !ckpt_busy_i && !ready_q && start_legal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -569,6 +569,16 @@ module tb_hsw_regs;
     try_format(0, 0);
     set_geometry(2, 2, 64, 64, 128);
     try_format(1, 20);
+
+    // A journal of no units and a first sequence at or above 2^63 are refused like an illegal geometry
+    wr(12'(hdr("JOURNAL_UNITS_OFFSET")), 0);
+    try_format(0, 0);
+    wr(12'(hdr("JOURNAL_UNITS_OFFSET")), 32'(hdr("JOURNAL_UNITS_RESET")));
+    wr(12'(hdr("SEQ_INIT_HI_OFFSET")), 32'(hdr("SEQ_INIT_HI_LIMIT_MASK")));
+    try_format(0, 0);
+    wr(12'(hdr("SEQ_INIT_HI_OFFSET")), 32'(hdr("SEQ_INIT_HI_LIMIT_MASK")) - 1);
+    try_format(1, 2);
+    wr(12'(hdr("SEQ_INIT_HI_OFFSET")), 0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -619,8 +629,33 @@ module tb_hsw_regs;
     last_c = '0;
     anchor_gen = '0;
 
-    // A rebuild that succeeds: BUSY, cycles counted, READY after DONE, FORMAT refused meanwhile
+    // START is ignored while the block is ready, and REBUILD_STATUS keeps its value
     wr(12'(hdr("CTRL_OFFSET")), 32'(hdr("CTRL_ENABLE_MASK")));
+    starts = rebuild_starts;
+    wr(12'(rctrl), 32'(hdr("REBUILD_CTRL_START_MASK")));
+    repeat (2) @(posedge clk);
+    if (rebuild_starts != starts) fail("rebuild started while the block was ready");
+    expect_read(12'(rstatus), 0, "rebuild status after START while ready");
+    if (!block_ready) fail("ready dropped by START while ready");
+    check_exc_state("START while ready");
+
+    // A reset leaves the block not ready, so START is taken again
+    do_reset();
+    set_geometry(2, 2, 64, 64, 128);
+    wr(12'(hdr("CTRL_OFFSET")), 32'(hdr("CTRL_ENABLE_MASK")));
+
+    // START with no journal units is a configuration error
+    starts = rebuild_starts;
+    wr(12'(hdr("JOURNAL_UNITS_OFFSET")), 0);
+    wr(12'(rctrl), 32'(hdr("REBUILD_CTRL_START_MASK")));
+    repeat (3) @(posedge clk);
+    if (rebuild_starts != starts) fail("rebuild started with no journal units");
+    model_push('{code: exc_code_e'(hdr("EXC_CONFIG")), info: '0});
+    check_exc_state("rebuild config error, no journal units");
+    pop_exception();
+    wr(12'(hdr("JOURNAL_UNITS_OFFSET")), 32'(hdr("JOURNAL_UNITS_RESET")));
+
+    // A rebuild that succeeds: BUSY, cycles counted, READY after DONE, FORMAT refused meanwhile
     starts = rebuild_starts;
     wr(12'(rctrl), 32'(hdr("REBUILD_CTRL_START_MASK")));
     repeat (2) @(posedge clk);
@@ -645,7 +680,10 @@ module tb_hsw_regs;
       fail($sformatf("REBUILD_CYCLES %0d for a rebuild of about %0d cycles", cycles, busy_cycles));
     expect_read(12'(hdr("REBUILD_CYCLES_OFFSET")), cycles, "REBUILD_CYCLES holds after the rebuild");
 
-    // A rebuild that fails: FAILED with info, the exception, READY stays low
+    // A rebuild that fails: FAILED with info, the exception, READY stays low. A reset first, since START is ignored
+    // while the block is ready.
+    do_reset();
+    set_geometry(2, 2, 64, 64, 128);
     wr(12'(rctrl), 32'(hdr("REBUILD_CTRL_START_MASK")));
     repeat (20) @(posedge clk);
     rebuild_fail <= 1'b1;
