@@ -225,8 +225,9 @@ unchanged and the README lists the case among the known issues.
      - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets
        rebuild load the old map over erased blocks
      - medium
-     - open
-     - none
+     - format erases the anchor superblocks first and waits for those erases before it reads the next row
+     - ``format_cut_anchor`` (a flash-port monitor checks the order, then a cut in the second format must give
+       info 1). On its seed the order already held before the change
    * - D12
      - REBUILD_CTRL.START written while the block is ready and running traffic has no specified outcome
      - medium

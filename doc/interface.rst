@@ -651,7 +651,8 @@ Power-on sequence
 2. Program the geometry, LBA_COUNT, the DRAM bases, the GC buffer pool and the watermarks.
 3. Write the bad-block table rows into DRAM.
 4. Write CTRL.FORMAT. The block zero-fills the map table and the used rows of every bitmap, clears the valid counters,
-   erases every good block of superblocks 0 to GEO_BLOCKS - 1, fills the free pool with every superblock but the
+   erases every good block of superblocks 0 to GEO_BLOCKS - 1 (the anchor superblocks 0 and 1 first, and the others
+   only once those erases have finished, so a cut during format leaves no valid anchor), fills the free pool with every superblock but the
    anchor superblocks 0 and 1, and writes a first checkpoint. STATUS.FORMAT_BUSY is high meanwhile. An illegal
    configuration raises a configuration error instead.
 5. When STATUS.READY is 1, set CTRL.ENABLE. The host command port becomes ready and write credits start.

@@ -1,17 +1,38 @@
 // Directed checkpoint and anchor tests, included in hsw_tb_top after the checkpoint tests
 
-  // Superblocks opened: page-0 programs outside the anchor superblocks, counted at the flash ports
+  // Superblocks opened (page-0 programs outside the anchor superblocks) and the order of format's erases, seen at
+  // the flash ports
   longint unsigned page0_programs = 0;
   bit [NumChannels-1:0] fop_mid_q = '0;
+  bit [NumChannels-1:0] sts_mid_q = '0;
+  bit format_watch = 0;
+  bit anchor_erase_open[int unsigned];
+  longint unsigned anchor_erases_sent = 0;
+  longint unsigned early_data_erases = 0;
 
   always @(posedge clk_i) begin
     for (int c = 0; c < NumChannels; c++) begin
       if (fop_req_valid[c] && fop_req_ready[c]) begin
         if (!fop_mid_q[c]) begin
-          fop_hdr_t h = fop_hdr_t'(fop_req[c].data[FopHdrWidth-1:0]);
+          fop_hdr_t h;
+          h = fop_hdr_t'(fop_req[c].data[FopHdrWidth-1:0]);
           if (h.opcode == FopProgram && h.page == '0 && h.block >= 2) page0_programs++;
+          if (h.opcode == FopErase && h.block < 2) begin
+            anchor_erase_open[(c << 16) | int'(h.op_id)] = 1;
+            anchor_erases_sent++;
+          end else if (h.opcode == FopErase && format_watch && (anchor_erase_open.num() != 0 || anchor_erases_sent == 0)) begin
+            early_data_erases++;
+          end
         end
         fop_mid_q[c] <= !fop_req[c].last;
+      end
+      if (fop_sts_valid[c] && fop_sts_ready[c]) begin
+        if (!sts_mid_q[c]) begin
+          fop_sts_hdr_t sh;
+          sh = fop_sts_hdr_t'(fop_sts[c].data[FopStsHdrWidth-1:0]);
+          anchor_erase_open.delete((c << 16) | int'(sh.op_id));
+        end
+        sts_mid_q[c] <= !fop_sts[c].last;
       end
     end
   end
@@ -56,4 +77,58 @@
     power_cut("more than 63 superblocks opened since format");
     rebuild_and_check("rebuild after more than 63 superblocks");
     report_power();
+  endtask
+
+  // A second FORMAT cut once its first data-block erase has reached a die. Format erases the anchor superblocks
+  // first and waits for them, so rebuild must then find no valid anchor (info 1) rather than load the old checkpoint.
+  // A monitor at the flash ports checks the order itself: no data-block erase is sent while an anchor-block erase of
+  // the format has no status yet.
+  task automatic test_format_cut_anchor();
+    longint unsigned erases0;
+    longint unsigned started;
+    logic [31:0] st;
+    bring_up();
+    random_traffic(num_cmds, geo_lba_count, 80, 10, 0, 5, 5, 16);
+    wait_idle("before the second format");
+    flush_and_wait();
+    request_checkpoint();
+    wait_ckpt_idle("before the second format");
+    // The reference model starts over with the format, which erases mapped data
+    reg_write(RegCtrl, 32'h0);
+    wait_cycles(100);
+    setup_models();
+    erases0 = u_flash.event_count("erase_accept");
+    anchor_erases_sent = 0;
+    early_data_erases = 0;
+    format_watch = 1;
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b0});
+    started = cycle;
+    while (u_flash.event_count("erase_accept") == erases0) begin
+      @(posedge clk_i);
+      if (cycle - started > 64'(watchdog_cycles)) begin
+        tb_error("format_cut_anchor: the second format erased no data block");
+        finish_test();
+      end
+    end
+    $display("format_cut_anchor: first data-block erase of the second format %0d cycles after FORMAT, %0d anchor erases before it",
+             cycle - started, u_flash.event_count("anchor_erase_accept"));
+    format_watch = 0;
+    $display("format_cut_anchor: %0d anchor-block erases sent, %0d data-block erases sent before all of them had their status",
+             anchor_erases_sent, early_data_erases);
+    if (anchor_erases_sent == 0 || early_data_erases != 0)
+      tb_error("format_cut_anchor: a data block was erased before the anchor superblocks");
+    power_cut("second format, first data-block erase");
+    start_rebuild(started);
+    do begin
+      repeat (64) @(posedge clk_i);
+      reg_read(RegRebuildStatus, st);
+      if (cycle - started > 64'(watchdog_cycles) * 4) begin
+        tb_error($sformatf("format_cut_anchor: rebuild not finished, REBUILD_STATUS 0x%h", st));
+        finish_test();
+      end
+    end while (!st[1] && !st[2]);
+    $display("format_cut_anchor: REBUILD_STATUS 0x%h", st);
+    if (!st[2] || st[11:8] != 4'd1)
+      tb_error($sformatf("format_cut_anchor: REBUILD_STATUS 0x%h after a cut in format, expected FAILED with info 1", st));
+    skip_final = 1;
   endtask

@@ -251,8 +251,13 @@ module hsw_sb_manager
       (grant_state_q == GrantRead);
   assign victim_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire && !grant_read_fire &&
       victim_read_want && row_credit && !erasing_pend_q;
+  // Format erases the anchor superblocks first and waits for them, so a cut during format leaves no valid anchor
+  // beside erased data blocks
+  logic format_anchor_wait;
+
+  assign format_anchor_wait = (format_sb_q == sb_id_t'(2)) && !format_all_idle;
   assign format_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire &&
-      !grant_read_fire && !victim_read_fire && format_q && !format_reads_done_q && row_credit;
+      !grant_read_fire && !victim_read_fire && format_q && !format_reads_done_q && row_credit && !format_anchor_wait;
   assign row_read_fire = victim_read_fire || format_read_fire;
 
   sb_id_t request_sb;
