@@ -196,8 +196,9 @@ unchanged and the README lists the case among the known issues.
      - A block of an anchor superblock that fails every program is never retired, so the checkpoint engine erases it
        and starts over without end
      - high
-     - open (the README lists the unhandled anchor erase failure)
-     - none
+     - a failed anchor program or erase marks its plane in the superblock's bad-block row, the next attempt takes the
+       next good plane or die, and a superblock with no good plane left raises exception 10 and is not used again
+     - ``checkpoint`` (random anchor program and erase failures, one superblock lost, then both)
    * - D7
      - JOURNAL_UNITS resets to 0 and format accepts it, so trims are not durable and a flushed trim comes back as data
      - medium

@@ -450,26 +450,47 @@ when it holds one, 16 bits each, in the order their first units completed.
 Anchor
 ------
 
-Superblocks 0 and 1 are the anchor superblocks. Format erases them and keeps them out of the free pool. An anchor
-record is one unit programmed on the first die in placement order whose block has a good plane, in its first good
-plane, unit 0, in the next page of the current anchor superblock. When its pages run out, the other anchor superblock
-is erased and used from page 0. That happens only if an anchor has been programmed in the current superblock since it
-was taken (or it holds the anchor that rebuild loaded). Otherwise the other superblock still holds the newest valid
-anchor, so we erase the current block again and start over at its page 0. For example, if the superblock we just
-switched to fails all its anchor programs, a cut at any point still finds the anchor written before the switch. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
-checkpoint record (95:64), ``C`` (191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint
-and counts up.
+Superblocks 0 and 1 are the anchor superblocks. Format erases them before any other superblock and keeps them out of
+the free pool. An anchor record is one unit programmed on the first die in placement order whose block has a good
+plane, in its first good plane, unit 0, in the next page of the current anchor superblock. Pages are counted per
+superblock, so every attempt, whether it succeeds or fails, takes the next page whatever die and plane it lands on.
+Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the checkpoint record (95:64), ``C``
+(191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint and counts up.
 
-The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE before each anchor
-program. A program that fails uses up its page, and the anchor goes to the next page (or to the other superblock).
-The switch erases only the block that the anchor will use, on that one die, through the system-op port. An anchor
-spare carries no header (``aux`` is zero), because an anchor superblock has no write point. The engine uses tag 32
-for the anchor program and 33 for the erase, and a small arbiter in front of the system-op port gives rebuild
-priority and steers beats by the top tag bit.
+When the pages of the current superblock run out, the other anchor superblock is erased and used from page 0. That
+happens only if an anchor has been programmed in the current superblock since it was taken (or it holds the anchor
+that rebuild loaded). Otherwise the other superblock still holds the newest valid anchor, so we erase the current
+superblock again and start over at its page 0. For example, if the superblock we just switched to fails all its
+anchor programs, a cut at any point still finds the anchor written before the switch. A switch erases every good
+block of the superblock on every die in use, one die at a time, so that no die keeps pages of an earlier life above
+the page the anchor has reached when a failure moves it to that die.
+
+The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE at the start of each
+anchor step. A program or erase that fails sets the failed plane's bit in that row, and the engine writes the row
+back to BBT_BASE (one 32-byte write) before the next attempt, which therefore lands on the next good plane of the
+die, or on the next die with a good plane. The row then goes into the next checkpoint's bad-block table. For
+example, with 2 channels of 2 dies and every plane good, an anchor program that fails at page 5 on die 0 plane 0
+makes the next attempt program page 6 on die 0 plane 1. A rebuild that loads an older bad-block table can try a
+failed plane again, which costs one more page.
+
+A superblock whose row has no good plane left on the dies in use raises exception 10 (superblock with no good block,
+info the superblock), once, and the engine uses the other anchor superblock only. If the lost superblock held no
+anchor of its own since it was taken, the newest valid anchor is in the other one, which the switch then erases, so a
+cut between that erase and the next anchor program finds no valid anchor (rebuild failure info 1). With one anchor
+superblock left every switch has the same window. If neither superblock has a good plane, the checkpoint ends without
+an anchor: CKPT_STATUS.BUSY clears, the completed count, LAST_C and ANCHOR_GEN keep their values, and nothing is
+released, because the previous anchor still names the previous checkpoint. Anchor program and erase failures raise
+no exception 2 or 3 and are not counted in statistics 24 and 25. Which superblocks are lost is forgotten at format and
+when rebuild hands over an anchor, and found again from the rows.
+
+An anchor spare carries no header (``aux`` is zero), because an anchor superblock has no write point. The engine
+(``hsw_ckpt_anchor``) uses tag 32 for the anchor program and 33 for the erase, and a small arbiter in front of the
+system-op port gives rebuild priority and steers beats by the top tag bit.
 
 After a rebuild, the rebuild unit hands the engine the anchor it found (``anchor_pos_t``: superblock, next page,
-generation and ``C``). The next page is the first page above the newest anchor that was never programmed, which
-skips a torn page. LAST_C and ANCHOR_GEN show the loaded values until the rebuild's own checkpoint completes.
+generation and ``C``). The next page is one above the highest page of that superblock whose anchor unit, on any die
+or plane, reads anything but ERASED, so a torn or failed page is never programmed twice. LAST_C and ANCHOR_GEN show
+the loaded values until the rebuild's own checkpoint completes.
 
 Superblock table ports
 ----------------------

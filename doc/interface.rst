@@ -621,6 +621,10 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
      - ``{4'b0, planes[3:0], die[5:0], 2'b0, block[11:0]}``, one plane per exception, once its bad-block row is
        written after a program failure. The row write can finish after the last host command that the failure
        touched has completed, so the exception may come that late
+   * - 10
+     - superblock with no good block
+     - the superblock, once per loss. Raised by the checkpoint engine when an anchor superblock has no good plane
+       left on the dies in use after anchor program or erase failures (``durability.rst``, Anchor)
 
 Program failures
 ----------------

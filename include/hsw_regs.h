@@ -278,6 +278,7 @@
 #define HSW_EXC_GC_UNCORRECT   7u
 #define HSW_EXC_DRAM_ERROR     8u
 #define HSW_EXC_RETIRED        9u
+#define HSW_EXC_NO_GOOD_BLOCK  10u
 
 /* ExcProgramFail and ExcEraseFail info: {die[5:0], block[11:0], page[9:0]} */
 #define HSW_EXC_INFO_DIE_SHIFT   22u

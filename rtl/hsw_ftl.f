@@ -77,6 +77,7 @@ rtl/wm/hsw_wm_meter.sv
 rtl/wm/hsw_wm_ctrl.sv
 rtl/ckpt/hsw_ckpt_dram.sv
 rtl/ckpt/hsw_ckpt_units.sv
+rtl/ckpt/hsw_ckpt_anchor.sv
 rtl/ckpt/hsw_checkpoint.sv
 rtl/ckpt/hsw_sysop_arb.sv
 rtl/rebuild/hsw_rebuild_pkg.sv

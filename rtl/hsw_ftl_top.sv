@@ -1128,7 +1128,9 @@ module hsw_ftl_top
     .dram_r_valid_i     (dram_r_valid[DramClientCkpt]),
     .dram_r_i           (dram_r[DramClientCkpt]),
     .dram_b_valid_i     (dram_b_valid[DramClientCkpt]),
-    .dram_b_i           (dram_b[DramClientCkpt])
+    .dram_b_i           (dram_b[DramClientCkpt]),
+    .exc_valid_o        (exc_valid[7]),
+    .exc_o              (exc[7])
   );
 
   // System ops of rebuild and the checkpoint share the scheduler's port

@@ -132,3 +132,46 @@
       tb_error($sformatf("format_cut_anchor: REBUILD_STATUS 0x%h after a cut in format, expected FAILED with info 1", st));
     skip_final = 1;
   endtask
+
+  // Anchor programs fail at the dies' drawn rate while periodic checkpoints run. Every anchor plane that failed in a
+  // round must be marked in its superblock's bad-block row before the cut (a rebuild loads older rows), and each cut
+  // after a flush must rebuild the exact map.
+  task automatic test_anchor_fail_cut();
+    int unsigned marked;
+    int unsigned anchor_fails;
+    int unsigned total_fails = 0;
+    int unsigned first;
+    bring_up();
+    for (int round = 0; round < int'(power_cuts); round++) begin
+      first = prog_fail_log.size();
+      random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 3, 5, 16);
+      wait_idle($sformatf("anchor failures, round %0d", round));
+      flush_and_wait();
+      wait_ckpt_idle($sformatf("anchor failures, round %0d", round));
+      anchor_fails = 0;
+      marked = 0;
+      for (int k = int'(first); k < prog_fail_log.size(); k++) begin
+        logic [29:0] f;
+        int unsigned block;
+        int unsigned die;
+        int unsigned plane;
+        logic [AxiDataWidth-1:0] row;
+        f = 30'(prog_fail_log[k]);
+        block = f[21:10];
+        die = f[27:22];
+        plane = f[29:28];
+        if (block >= 2) continue;
+        anchor_fails++;
+        row = dram_peek(BbtBase + 64'(block) * 32);
+        if (row[die*4+plane]) marked++;
+      end
+      total_fails += anchor_fails;
+      $display("anchor_fail_cut: round %0d, %0d anchor program failures in the round, %0d of them marked in the rows",
+               round, anchor_fails, marked);
+      if (marked != anchor_fails) tb_error("anchor_fail_cut: a failed anchor plane is not marked in its bad-block row");
+      power_cut($sformatf("anchor failures, round %0d", round));
+      rebuild_and_check($sformatf("rebuild after anchor failures, round %0d", round));
+    end
+    if (total_fails == 0) tb_error("anchor_fail_cut: no anchor program failed");
+    report_power();
+  endtask

@@ -2,8 +2,9 @@
 //
 // A checkpoint fixes C, has the map cache cleaned, copies the superblock table to its DRAM image and hands the map
 // table, the image and the bad-block table to the system stream. Once everything up to C_end is durable it programs
-// the checkpoint record and then an anchor record that points at it, and finally releases the system superblocks
-// that closed at or before C. Host traffic keeps running throughout, and only one checkpoint runs at a time.
+// the checkpoint record and then an anchor record that points at it (hsw_ckpt_anchor), and finally releases the
+// system superblocks that closed at or before C. Host traffic keeps running throughout, and only one checkpoint runs
+// at a time.
 module hsw_checkpoint
   import hsw_pkg::*;
 (
@@ -75,7 +76,11 @@ module hsw_checkpoint
     input  logic      dram_r_valid_i,
     input  axi_r_t    dram_r_i,
     input  logic      dram_b_valid_i,
-    input  axi_b_t    dram_b_i
+    input  axi_b_t    dram_b_i,
+
+    // Anchor superblock with no good plane left
+    output logic exc_valid_o,
+    output exc_t exc_o
 );
 
   `include "hsw_assert.svh"
@@ -93,10 +98,6 @@ module hsw_checkpoint
   localparam int unsigned ReleaseDepth = 64;
   localparam logic [31:0] RecordMagic = 32'h4853_5743;
   localparam logic [31:0] AnchorMagic = 32'h4853_5741;
-  // Tags 32 to 63 of the system-op port belong to the checkpoint
-  localparam logic [SysOpTagWidth-1:0] ProgramTag = SysOpTagWidth'(32);
-  localparam logic [SysOpTagWidth-1:0] EraseTag = SysOpTagWidth'(33);
-  localparam int unsigned BbtRowBytesLog2 = 5;
   // Rebuild images at most 63 superblocks. Up to 16 can be open at C (four per stream), so a checkpoint starts by
   // itself after 32 grants, which leaves 15 for the grants made while it runs.
   localparam int unsigned GrantBound = 32;
@@ -113,31 +114,17 @@ module hsw_checkpoint
     CkptRecordWrite,
     CkptRecordUnit,
     CkptAnchorWrite,
-    CkptAnchorRow,
-    CkptAnchorPick,
-    CkptAnchorErase,
-    CkptAnchorEraseWait,
-    CkptAnchorProgram,
-    CkptAnchorWait,
+    CkptAnchor,
     CkptRelease
   } ckpt_state_e;
 
   ckpt_state_e state_q;
   logic        enter;
 
-  // Anchor position and the generation of the checkpoint in progress
-  logic                  anchor_sb_q;
-  logic [PageWidth:0]    next_page_q;
-  logic [31:0]           gen_q;
-  logic [31:0]           gen_next;
-  logic                  switching_q;
-  logic                  placed_q;
-  bad_mask_t             row_q;
-  die_t                  pick_die_q;
-  logic [NumPlanes-1:0]  pick_planes_q;
-  logic [PlaneWidth-1:0] pick_plane_q;
-  logic [15:0]           count_q;
-  seq_t                  last_c_q;
+  // Generation of the checkpoint in progress, and the anchor step's end
+  logic [31:0] gen_next;
+  logic        anchor_done;
+  logic        anchor_placed;
 
   // ---------------------------------------------------------------------------
   // Triggers
@@ -246,14 +233,19 @@ module hsw_checkpoint
   logic                    word_ready;
   logic [AxiDataWidth-1:0] word;
   logic                    write_done;
-  logic                    read_start;
-  logic                    read_valid;
-  logic [AxiDataWidth-1:0] read_data;
+  logic                    write_single;
+  logic                    row_read;
+  dram_addr_t              row_addr;
+  logic                    row_valid;
+  logic [AxiDataWidth-1:0] row_data;
+  logic                    row_write;
+  logic [AxiDataWidth-1:0] row_word;
 
   hsw_ckpt_dram u_dram (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .write_start_i   (write_start),
+      .write_single_i  (write_single),
       .write_base_i    (write_base),
       .write_bursts_i  (write_bursts),
       .word_index_o    (word_index),
@@ -261,10 +253,10 @@ module hsw_checkpoint
       .word_ready_o    (word_ready),
       .word_i          (word),
       .write_done_o    (write_done),
-      .read_start_i    (read_start),
-      .read_addr_i     (cfg_i.bbt_base + (dram_addr_t'(anchor_sb_q) << BbtRowBytesLog2)),
-      .read_valid_o    (read_valid),
-      .read_data_o     (read_data),
+      .read_start_i    (row_read),
+      .read_addr_i     (row_addr),
+      .read_valid_o    (row_valid),
+      .read_data_o     (row_data),
       .dram_req_valid_o(dram_req_valid_o),
       .dram_req_ready_i(dram_req_ready_i),
       .dram_req_o      (dram_req_o),
@@ -286,11 +278,15 @@ module hsw_checkpoint
     end else if (state_q == CkptAnchorWrite) begin
       write_base   = cfg_i.ckpt_base + AnchorOffset;
       write_bursts = 9'(UnitBursts);
+    end else if (state_q == CkptAnchor) begin
+      write_base   = row_addr;
+      write_bursts = 9'd1;
     end
   end
 
-  assign write_start = enter && (state_q == CkptDump || state_q == CkptRecordWrite || state_q == CkptAnchorWrite);
-  assign read_start  = enter && (state_q == CkptAnchorRow);
+  assign write_single = state_q == CkptAnchor;
+  assign write_start = (enter && (state_q == CkptDump || state_q == CkptRecordWrite || state_q == CkptAnchorWrite)) ||
+                       row_write;
 
   // ---------------------------------------------------------------------------
   // Superblock table dump, with system superblocks closed at or before C picked out for release
@@ -443,39 +439,37 @@ module hsw_checkpoint
   );
 
   // ---------------------------------------------------------------------------
-  // Anchor position and the generation of the checkpoint in progress
-
-  assign gen_next = gen_q + 1'b1;
-
-  // First die in placement order, channel first, that has a good plane in the anchor superblock
-  die_t                  first_die;
-  logic [NumPlanes-1:0]  first_planes;
-  logic [PlaneWidth-1:0] first_plane;
-
-  always_comb begin
-    first_die = '0;
-    first_planes = '0;
-    for (int dic = DiesPerChannel - 1; dic >= 0; dic--) begin
-      for (int ch = NumChannels - 1; ch >= 0; ch--) begin
-        if (ch < int'(cfg_i.channels) && dic < int'(cfg_i.dies_per_channel) &&
-            row_q[(dic*NumChannels+ch)*NumPlanes+:NumPlanes] != '1) begin
-          first_die = die_t'(dic * NumChannels + ch);
-          first_planes = ~row_q[(dic*NumChannels+ch)*NumPlanes+:NumPlanes];
-        end
-      end
-    end
-    first_plane = '0;
-    for (int p = NumPlanes - 1; p >= 0; p--) begin
-      if (first_planes[p]) first_plane = PlaneWidth'(p);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_valid) row_q <= read_data[BadMaskWidth-1:0];
-    pick_die_q    <= first_die;
-    pick_planes_q <= first_planes;
-    pick_plane_q  <= first_plane;
-  end
+  // Anchor placement, which also keeps the generation, LAST_C and the count of checkpoints
+  hsw_ckpt_anchor u_anchor (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i),
+      .format_start_i     (format_start_i),
+      .anchor_load_valid_i(anchor_load_valid_i),
+      .anchor_load_i      (anchor_load_i),
+      .start_i            (enter && state_q == CkptAnchor),
+      .c_i                (c_q),
+      .done_o             (anchor_done),
+      .placed_o           (anchor_placed),
+      .count_o            (count_o),
+      .last_c_o           (last_c_o),
+      .gen_o              (anchor_gen_o),
+      .gen_next_o         (gen_next),
+      .row_read_o         (row_read),
+      .row_addr_o         (row_addr),
+      .row_valid_i        (row_valid),
+      .row_data_i         (row_data),
+      .row_write_o        (row_write),
+      .row_word_o         (row_word),
+      .row_write_done_i   (write_done),
+      .sysop_valid_o      (sysop_valid_o),
+      .sysop_ready_i      (sysop_ready_i),
+      .sysop_o            (sysop_o),
+      .sysop_beat_valid_i (sysop_beat_valid_i),
+      .sysop_beat_i       (sysop_beat_i),
+      .exc_valid_o        (exc_valid_o),
+      .exc_o              (exc_o)
+  );
 
   // Record and anchor words
   logic [AxiDataWidth-1:0] record_word;
@@ -522,60 +516,10 @@ module hsw_checkpoint
         word = image_word;
       end
       CkptRecordWrite: word = record_word;
+      CkptAnchor: word = row_word;
       default: word = anchor_word;
     endcase
   end
-
-  // System ops: the anchor program and the erase of the next anchor superblock
-  logic sysop_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sysop_valid_q <= 1'b0;
-    end else if (enter && (state_q == CkptAnchorErase || state_q == CkptAnchorProgram)) begin
-      sysop_valid_q <= 1'b1;
-    end else if (sysop_ready_i) begin
-      sysop_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (enter && state_q == CkptAnchorErase) begin
-      sysop_o <= '{
-          opcode: FopErase,
-          die: pick_die_q,
-          plane_mask: pick_planes_q,
-          block: BlockWidth'(anchor_sb_q),
-          page: '0,
-          unit_mask: '0,
-          dram_base: '0,
-          spare_only: 1'b0,
-          spare: '0,
-          tag: EraseTag
-      };
-    end else if (enter && state_q == CkptAnchorProgram) begin
-      sysop_o <= '{
-          opcode: FopProgram,
-          die: pick_die_q,
-          plane_mask: NumPlanes'(1) << pick_plane_q,
-          block: BlockWidth'(anchor_sb_q),
-          page: next_page_q[PageWidth-1:0],
-          unit_mask: DiePageUnits'(1) << (pick_plane_q * UnitsPerPage),
-          dram_base: cfg_i.ckpt_base + AnchorOffset,
-          spare_only: 1'b0,
-          spare: '{stype: SpareAnchor, stream: StreamSys, flags: '0, aux: '0, lba: gen_next, seq: c_q},
-          tag: ProgramTag
-      };
-    end
-  end
-
-  assign sysop_valid_o = sysop_valid_q;
-
-  logic op_done;
-  logic op_ok;
-
-  assign op_done = sysop_beat_valid_i && sysop_beat_i.header && sysop_beat_i.tag[SysOpTagWidth-1];
-  assign op_ok = sysop_beat_i.result == FopOk;
 
   // ---------------------------------------------------------------------------
   // Steps
@@ -593,19 +537,9 @@ module hsw_checkpoint
       CkptDurable: if (step_q == 2'd3 && durable_q) state_d = CkptRecordWrite;
       CkptRecordWrite: if (write_done) state_d = CkptRecordUnit;
       CkptRecordUnit: if (units_done) state_d = CkptAnchorWrite;
-      CkptAnchorWrite: if (write_done) state_d = CkptAnchorRow;
-      CkptAnchorRow: if (read_valid) state_d = CkptAnchorPick;
-      CkptAnchorPick: begin
-        if (step_q == 2'd2) begin
-          if (!switching_q && next_page_q >= cfg_i.pages_per_block) state_d = CkptAnchorRow;
-          else if (switching_q) state_d = CkptAnchorErase;
-          else state_d = CkptAnchorProgram;
-        end
-      end
-      CkptAnchorErase: if (sysop_ready_i) state_d = CkptAnchorEraseWait;
-      CkptAnchorEraseWait: if (op_done) state_d = CkptAnchorProgram;
-      CkptAnchorProgram: if (sysop_ready_i) state_d = CkptAnchorWait;
-      CkptAnchorWait: if (op_done) state_d = op_ok ? CkptRelease : CkptAnchorPick;
+      CkptAnchorWrite: if (write_done) state_d = CkptAnchor;
+      // Without an anchor the previous checkpoint stays the valid one, so nothing is released
+      CkptAnchor: if (anchor_done) state_d = anchor_placed ? CkptRelease : CkptIdle;
       CkptRelease: if (!release_q_valid) state_d = CkptIdle;
       default: state_d = CkptIdle;
     endcase
@@ -627,75 +561,31 @@ module hsw_checkpoint
     end
   end
 
-  // Anchor position, generation and results
+  // Results
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      anchor_sb_q <= 1'b0;
-      next_page_q <= '0;
-      gen_q       <= '0;
-      switching_q <= 1'b0;
-      placed_q    <= 1'b0;
-      count_q     <= '0;
-      last_c_q    <= '0;
-      c_end_q     <= '0;
-      done_o      <= 1'b0;
+      c_end_q <= '0;
+      done_o  <= 1'b0;
     end else begin
-      done_o <= 1'b0;
-      if (format_start_i) begin
-        anchor_sb_q <= 1'b0;
-        next_page_q <= '0;
-        gen_q       <= '0;
-        last_c_q    <= '0;
-        placed_q    <= 1'b0;
-      end else if (anchor_load_valid_i) begin
-        anchor_sb_q <= anchor_load_i.sb;
-        next_page_q <= anchor_load_i.next_page;
-        gen_q       <= anchor_load_i.generation;
-        last_c_q    <= anchor_load_i.c;
-        placed_q    <= 1'b1;
-      end
       if (state_q == CkptUnits && units_done) c_end_q <= seq_cur_i;
-      // A full superblock with no anchor of its own since it was taken is erased again instead of the other one,
-      // which still holds the newest valid anchor
-      if (state_q == CkptAnchorPick && step_q == 2'd2 && !switching_q && next_page_q >= cfg_i.pages_per_block) begin
-        if (placed_q) anchor_sb_q <= !anchor_sb_q;
-        next_page_q <= '0;
-        switching_q <= 1'b1;
-        placed_q    <= 1'b0;
-      end
-      if (state_q == CkptAnchorEraseWait && op_done) switching_q <= 1'b0;
-      if (state_q == CkptAnchorWait && op_done) begin
-        next_page_q <= next_page_q + 1'b1;
-        if (op_ok) begin
-          placed_q <= 1'b1;
-          gen_q    <= gen_next;
-          last_c_q <= c_q;
-          count_q  <= count_q + 1'b1;
-        end
-      end
-      if (state_q == CkptRelease && !release_q_valid) done_o <= 1'b1;
+      done_o <= (state_q == CkptRelease && !release_q_valid) || (state_q == CkptAnchor && anchor_done && !anchor_placed);
     end
   end
 
-  assign busy_o       = state_q != CkptIdle;
-  assign count_o      = count_q;
-  assign last_c_o     = last_c_q;
-  assign anchor_gen_o = gen_q;
+  assign busy_o = state_q != CkptIdle;
 
   logic unused_signals;
-  assign unused_signals = ^{units_busy, release_count, sysop_beat_i, entry_ready, cfg_i, word_index[11:7], entry.sb};
+  assign unused_signals = ^{units_busy, release_count, entry_ready, cfg_i, word_index[11:7], entry.sb};
 
   // Checks
   `HSW_ASSERT(DumpFifoNoOverflow, dump_rsp_valid_i |-> entry_ready)
   `HSW_ASSERT(CandidateFromDump, cand_q |-> $past(dump_rsp_valid_i && state_q == CkptDump))
   `HSW_ASSERT(DumpOnlyWhenDumping, dump_rsp_valid_i |-> state_q == CkptDump)
   `HSW_ASSERT(CleanDoneExpected, clean_done_i |-> state_q == CkptCleanWait)
-  `HSW_ASSERT(OpBeatExpected, sysop_beat_valid_i |-> state_q inside {CkptAnchorEraseWait, CkptAnchorWait})
+  `HSW_ASSERT(OpBeatExpected, sysop_beat_valid_i |-> state_q == CkptAnchor)
   `HSW_ASSERT(NoFormatWhileBusy, format_start_i |-> state_q == CkptIdle)
   `HSW_ASSERT(NoLoadWhileBusy, anchor_load_valid_i |-> state_q == CkptIdle)
-  `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(ReleaseHandshake, release_valid_o, release_ready_i, release_sb_o)
   `HSW_ASSERT_KNOWN(CleanDoneKnown, clean_done_i)
-  `HSW_ASSERT_KNOWN(SysopBeatValidKnown, sysop_beat_valid_i)
 
 endmodule

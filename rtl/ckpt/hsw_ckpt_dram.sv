@@ -1,4 +1,4 @@
-// Checkpoint DRAM client: staging writes in 16-beat bursts and single-beat reads
+// Checkpoint DRAM client: staging writes in 16-beat bursts, single-beat writes and single-beat reads
 module hsw_ckpt_dram
   import hsw_pkg::*;
 #(
@@ -12,6 +12,7 @@ module hsw_ckpt_dram
 
     // Write job: words arrive in order and word_index_o names the next one
     input  logic                             write_start_i,
+    input  logic                             write_single_i,
     input  dram_addr_t                       write_base_i,
     input  logic       [BurstCountWidth-1:0] write_bursts_i,
     output logic       [ WordIndexWidth-1:0] word_index_o,
@@ -46,6 +47,7 @@ module hsw_ckpt_dram
   // Job state
   logic                       writing_q;
   logic                       reading_q;
+  logic                       single_q;
   dram_addr_t                 base_q;
   logic [BurstCountWidth-1:0] bursts_q;
   logic [BurstCountWidth-1:0] requested_q;
@@ -71,7 +73,7 @@ module hsw_ckpt_dram
       req_valid_q      <= 1'b1;
       dram_req_o.write <= write_req;
       dram_req_o.addr  <= write_req ? base_q + (dram_addr_t'(requested_q) << BurstBytesLog2) : read_addr_i;
-      dram_req_o.len   <= write_req ? 8'(BurstBeats - 1) : 8'd0;
+      dram_req_o.len   <= (write_req && !single_q) ? 8'(BurstBeats - 1) : 8'd0;
       dram_req_o.id    <= '0;
     end else if (dram_req_ready_i) begin
       req_valid_q <= 1'b0;
@@ -93,6 +95,7 @@ module hsw_ckpt_dram
     if (!rst_ni) begin
       writing_q   <= 1'b0;
       reading_q   <= 1'b0;
+      single_q    <= 1'b0;
       read_pend_q <= 1'b0;
       base_q      <= '0;
       bursts_q    <= '0;
@@ -102,11 +105,14 @@ module hsw_ckpt_dram
     end else begin
       if (write_start_i) begin
         writing_q   <= 1'b1;
+        single_q    <= write_single_i;
         base_q      <= write_base_i;
         bursts_q    <= write_bursts_i;
         requested_q <= '0;
         acked_q     <= '0;
-        sent_q      <= '0;
+        // A single write is one burst of one beat at the base. Its count starts at the last beat of a burst, so the
+        // beat carries last and the burst count still ends the job.
+        sent_q      <= write_single_i ? (WordIndexWidth + 1)'(BurstBeats - 1) : '0;
       end else if (writing_q) begin
         if (write_req) requested_q <= requested_q + 1'b1;
         if (beat) sent_q <= sent_q + 1'b1;
@@ -144,6 +150,7 @@ module hsw_ckpt_dram
   // Checks
   `HSW_ASSERT(WriteStartIdle, write_start_i |-> !writing_q)
   `HSW_ASSERT(ReadStartIdle, read_start_i |-> !reading_q)
+  `HSW_ASSERT(SingleIsOneBurst, write_start_i && write_single_i |-> write_bursts_i == BurstCountWidth'(1))
   `HSW_ASSERT(AckExpected, dram_b_valid_i |-> writing_q && acked_q < requested_q)
   `HSW_ASSERT(ReadExpected, dram_r_valid_i |-> reading_q)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)

@@ -483,7 +483,8 @@ package hsw_pkg;
     ExcRebuildFail   = 4'd6,
     ExcGcUncorrect   = 4'd7,
     ExcDramError     = 4'd8,
-    ExcRetired       = 4'd9
+    ExcRetired       = 4'd9,
+    ExcNoGoodBlock   = 4'd10
   } exc_code_e;
 
   typedef struct packed {
@@ -491,7 +492,7 @@ package hsw_pkg;
     logic [27:0] info;
   } exc_t;
 
-  localparam int unsigned ExcSources = 8;
+  localparam int unsigned ExcSources = 9;
 
   // ---------------------------------------------------------------------------
   // Statistics increments, one lane per counter

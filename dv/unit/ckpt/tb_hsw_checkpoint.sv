@@ -59,6 +59,8 @@ module tb_hsw_checkpoint;
   sysop_req_t rebuild_op;
   logic rebuild_beat_valid;
   sysop_beat_t rebuild_beat;
+  logic exc_valid;
+  exc_t exc;
   logic sysop_valid;
   logic sysop_ready;
   sysop_req_t sysop;
@@ -132,7 +134,9 @@ module tb_hsw_checkpoint;
       .dram_r_valid_i     (dram_r_valid),
       .dram_r_i           (dram_r),
       .dram_b_valid_i     (dram_b_valid),
-      .dram_b_i           (dram_b)
+      .dram_b_i           (dram_b),
+      .exc_valid_o        (exc_valid),
+      .exc_o              (exc)
   );
 
   // The system-op arbiter sits between the engine and the op model, with a rebuild side driven by the bench
@@ -428,17 +432,26 @@ module tb_hsw_checkpoint;
   end
 
   // ---------------------------------------------------------------------------
-  // System ops on the anchor superblocks
-  int anchor_last_page[2][64];
-  logic [255:0] anchor_word0[2][64][Pages];
-  spare_t anchor_spare[2][64][Pages];
-  bit anchor_ok[2][64][Pages];
+  // System ops on the anchor superblocks. Anchor pages count per superblock, each plane is programmed in page
+  // order, a failed plane must be marked in the bad-block row before the next attempt, and no erase may touch the
+  // newest good anchor while the other superblock still has a good plane.
+  int plane_last[2][64][4];
+  int sb_next[2];
+  bad_mask_t row_model[2];
+  logic [255:0] anchor_word0[2][Pages];
+  spare_t anchor_spare[2][Pages];
   sysop_req_t op_q[$];
   int op_due;
   int anchor_fail_pct;
-  int fail_programs_until_erases;
+  int erase_fail_pct;
+  bit fail_until_exc;
   int anchor_erases;
   int anchor_fails;
+  int anchor_erase_fails;
+  int last_sb;
+  int erasing_sb;
+  bit sb_dead[2];
+  int exc_seen[2];
   int ckpt_record_ok_at_program;
   logic [SysOpTagWidth-1:0] rb_q[$];
   int rb_due;
@@ -446,28 +459,47 @@ module tb_hsw_checkpoint;
   int rebuild_ops_seen;
   int rebuild_beats;
   bit good_valid;
-  // Newest anchor programmed with OK over the whole run, which no erase may touch
+  int good_sb;
+  int good_page;
   bit newest_valid;
   int newest_sb;
   int newest_die;
-  int good_sb;
-  int good_die;
-  int good_page;
+  int newest_plane;
 
   function automatic void expected_die(int sb, output int die, output int plane);
-    bad_mask_t row;
-    row = mem_read(longint'(BbtBase) + sb * 32);
     die = -1;
     plane = -1;
     for (int dic = 0; dic < int'(cfg.dies_per_channel) && die < 0; dic++) begin
       for (int ch = 0; ch < int'(cfg.channels) && die < 0; ch++) begin
-        if (row[(dic*8+ch)*4+:4] != 4'hF) begin
+        if (row_model[sb][(dic*8+ch)*4+:4] != 4'hF) begin
           die = dic * 8 + ch;
-          for (int p = 3; p >= 0; p--) if (!row[die*4+p]) plane = p;
+          for (int p = 3; p >= 0; p--) if (!row_model[sb][die*4+p]) plane = p;
         end
       end
     end
   endfunction
+
+  function automatic void load_rows();
+    for (int sb = 0; sb < 2; sb++) row_model[sb] = bad_mask_t'(mem_read(longint'(BbtBase) + sb * 32));
+  endfunction
+
+  // Exceptions: only a superblock that has lost every plane, once per loss
+  always @(posedge clk) begin
+    if (rst_n && exc_valid) begin
+      int die;
+      int plane;
+      int sb;
+      sb = int'(exc.info);
+      if (exc.code != ExcNoGoodBlock || sb > 1) begin
+        fail($sformatf("exception code %0d info %0d", exc.code, exc.info));
+      end else begin
+        expected_die(sb, die, plane);
+        if (die >= 0) fail($sformatf("no-good-block exception for anchor superblock %0d, which has a good plane", sb));
+        sb_dead[sb] = 1'b1;
+        exc_seen[sb]++;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     sysop_beat_valid <= 1'b0;
@@ -488,41 +520,47 @@ module tb_hsw_checkpoint;
         int die;
         int plane;
         int sb;
+        int d;
         if (op_q.size() != 0) fail("second system op while one is in flight");
         sb = int'(sysop.block);
-        expected_die(sb, die, plane);
+        d = int'(sysop.die);
         if (sb > 1) fail("system op outside the anchor superblocks");
-        if (int'(sysop.die) != die) fail($sformatf("anchor op on die %0d, expected %0d", sysop.die, die));
+        if (sysop.tag < 32) fail("checkpoint op with a rebuild tag");
         if (sysop.opcode == FopProgram) begin
           int page;
           page = int'(sysop.page);
+          expected_die(sb, die, plane);
+          if (bad_mask_t'(mem_read(longint'(BbtBase) + sb * 32)) != row_model[sb])
+            fail($sformatf("anchor program in superblock %0d before its bad-block row was written", sb));
+          if (d != die) fail($sformatf("anchor program on die %0d, expected %0d", d, die));
           if (sysop.plane_mask != 4'(1 << plane) || sysop.unit_mask != 16'(1 << (plane * 4)))
             fail("anchor program on the wrong plane or unit");
-          if (page != anchor_last_page[sb][die] + 1 || page >= int'(Pages))
-            fail($sformatf("anchor program of page %0d after page %0d", page, anchor_last_page[sb][die]));
-          anchor_last_page[sb][die] = page;
-          anchor_word0[sb][die][page] = mem_read(longint'(sysop.dram_base));
-          if (sysop.tag < 32) fail("checkpoint op with a rebuild tag");
-          anchor_spare[sb][die][page] = sysop.spare;
+          if ((sb_next[sb] >= 0 && page != sb_next[sb]) || page >= int'(Pages))
+            fail($sformatf("anchor program of superblock %0d page %0d, expected page %0d", sb, page, sb_next[sb]));
+          if (die >= 0 && plane >= 0 && page <= plane_last[sb][die][plane])
+            fail($sformatf("anchor page %0d programmed after page %0d on die %0d plane %0d", page,
+                           plane_last[sb][die][plane], die, plane));
+          if (die >= 0 && plane >= 0) plane_last[sb][die][plane] = page;
+          sb_next[sb] = page + 1;
+          last_sb = sb;
+          erasing_sb = -1;
+          if (page < int'(Pages)) begin
+            anchor_word0[sb][page] = mem_read(longint'(sysop.dram_base));
+            anchor_spare[sb][page] = sysop.spare;
+          end
           if (!stored[3].exists(0) || stored[3][0].ok_count == 0) ckpt_record_ok_at_program = 0;
         end else if (sysop.opcode == FopErase) begin
-          logic [255:0] row;
-          int other_die;
-          int other_plane;
-          bit full_without_anchor;
           anchor_erases++;
-          row = mem_read(longint'(BbtBase) + sb * 32);
-          if (sysop.plane_mask != ~row[die*4+:4]) fail("anchor erase planes differ from the good planes");
-          expected_die(1 - sb, other_die, other_plane);
-          // Either a switch away from a full superblock, or a full one that got no anchor is erased again
-          full_without_anchor = anchor_last_page[sb][die] == int'(Pages) - 1;
-          for (int p = 0; p < int'(Pages); p++) if (anchor_ok[sb][die][p]) full_without_anchor = 1'b0;
-          if (anchor_last_page[1-sb][other_die] != int'(Pages) - 1 && !full_without_anchor)
-            fail("anchor superblock erased before the current one was full");
-          if (newest_valid && newest_sb == sb && newest_die == die)
+          if (sysop.plane_mask == '0 || sysop.plane_mask != ~row_model[sb][d*4+:4])
+            fail("anchor erase planes differ from the good planes");
+          // An erase starts a new life of a superblock, only when the current one is full or has no good plane
+          if (erasing_sb != sb && last_sb >= 0 && !(sb_next[last_sb] >= int'(Pages) || sb_dead[last_sb]))
+            fail($sformatf("anchor superblock %0d erased while superblock %0d has pages left", sb, last_sb));
+          if (newest_valid && newest_sb == sb && newest_die == d && sysop.plane_mask[newest_plane] && !sb_dead[1-sb])
             fail("anchor erase of the block that holds the newest good anchor");
-          anchor_last_page[sb][die] = -1;
-          for (int p = 0; p < int'(Pages); p++) anchor_ok[sb][die][p] = 1'b0;
+          erasing_sb = sb;
+          sb_next[sb] = 0;
+          for (int p = 0; p < 4; p++) if (sysop.plane_mask[p]) plane_last[sb][d][p] = -1;
         end else begin
           fail("unexpected system op");
         end
@@ -549,32 +587,43 @@ module tb_hsw_checkpoint;
         end
       end else if (op_q.size() != 0 && op_due <= cycle && arb_beat_ready_q) begin
         sysop_req_t o;
-        bit ok;
-        int die;
-        int plane;
+        sysop_beat_t b;
+        int sb;
+        int d;
         o = op_q.pop_front();
-        ok = (o.opcode == FopErase) ||
-             (anchor_erases >= fail_programs_until_erases && $urandom_range(0, 99) >= anchor_fail_pct);
+        sb = int'(o.block);
+        d = int'(o.die);
+        b = '0;
+        b.tag = o.tag;
+        b.header = 1'b1;
+        b.last = 1'b1;
+        b.result = FopOk;
+        for (int p = 0; p < 4; p++) begin
+          if (!o.plane_mask[p]) continue;
+          if (o.opcode == FopProgram ? ((fail_until_exc && exc_seen[0] + exc_seen[1] == 0) ||
+                                        $urandom_range(0, 99) < anchor_fail_pct) :
+                                       $urandom_range(0, 99) < erase_fail_pct) begin
+            b.plane_result[p] = o.opcode == FopProgram ? 3'(FopProgramFail) : 3'(FopEraseFail);
+            b.result = o.opcode == FopProgram ? FopProgramFail : FopEraseFail;
+            row_model[sb][d*4+p] = 1'b1;
+          end
+        end
+        if (o.opcode == FopErase && b.result != FopOk) anchor_erase_fails++;
         if (o.opcode == FopProgram) begin
-          expected_die(int'(o.block), die, plane);
-          anchor_ok[o.block][die][o.page] = ok;
-          if (!ok) anchor_fails++;
-          if (ok) begin
+          if (b.result != FopOk) begin
+            anchor_fails++;
+          end else begin
             newest_valid = 1'b1;
-            newest_sb = int'(o.block);
-            newest_die = die;
+            newest_sb = sb;
+            newest_die = d;
+            for (int p = 3; p >= 0; p--) if (o.plane_mask[p]) newest_plane = p;
             good_valid = 1'b1;
-            good_sb = int'(o.block);
-            good_die = die;
+            good_sb = sb;
             good_page = int'(o.page);
           end
         end
         sysop_beat_valid <= 1'b1;
-        sysop_beat <= '0;
-        sysop_beat.tag <= o.tag;
-        sysop_beat.header <= 1'b1;
-        sysop_beat.last <= 1'b1;
-        sysop_beat.result <= ok ? FopOk : (o.opcode == FopProgram ? FopProgramFail : FopEraseFail);
+        sysop_beat <= b;
       end
       sysop_ready <= $urandom_range(0, 2) != 0;
     end
@@ -654,6 +703,7 @@ module tb_hsw_checkpoint;
   seq_t trigger_seq;
 
   bit dense_release;
+  logic [255:0] row_snap[2];
 
   task automatic prepare(int lba_count);
     cfg.lba_count = 32'(lba_count);
@@ -674,6 +724,7 @@ module tb_hsw_checkpoint;
       end
       table_model[sb] = e;
     end
+    for (int sb = 0; sb < 2; sb++) row_snap[sb] = mem_read(longint'(BbtBase) + sb * 32);
     clean_finished = 1'b0;
     dumps_before_clean = 0;
     record_handed = 1'b0;
@@ -705,8 +756,6 @@ module tb_hsw_checkpoint;
     logic [255:0] w0;
     logic [255:0] w1;
     sb_id_t want_list[$];
-    int die;
-    int plane;
     int page;
     int sb;
 
@@ -743,6 +792,8 @@ module tb_hsw_checkpoint;
         for (int w = 0; w < 128; w++) begin
           logic [255:0] want;
           want = (part == 1) ? image_word(table_model[i*128+w]) : mem_read(base + i * 4096 + w * 32);
+          // The anchor step may mark planes in the anchor rows after the table was programmed
+          if (part == 2 && i == 0 && w < 2) want = row_snap[w];
           if (stored[part][i].data[w] != want) begin
             fail($sformatf("%s: word %0d of unit %0d of part %0d", what, w, i, part));
             break;
@@ -792,18 +843,17 @@ module tb_hsw_checkpoint;
 
     // Anchor: the last program of this checkpoint, which the op model checked for page order and switches
     sb = good_sb;
-    die = good_die;
     page = good_page;
-    if (!good_valid || anchor_last_page[sb][die] != page) begin
+    if (!good_valid || sb_next[sb] != page + 1) begin
       fail($sformatf("%s: no good anchor as the last program", what));
     end else begin
       logic [255:0] a;
-      a = anchor_word0[sb][die][page];
+      a = anchor_word0[sb][page];
       if (a[31:0] != 32'h4853_5741 || int'(a[63:32]) != expected_gen || a[95:64] != stored[3][0].ppa ||
           a[191:128] != c || a[255:192] != c_end)
         fail($sformatf("%s: anchor word %h", what, a));
-      if (anchor_spare[sb][die][page].stype != SpareAnchor || int'(anchor_spare[sb][die][page].lba) != expected_gen ||
-          anchor_spare[sb][die][page].seq != c)
+      if (anchor_spare[sb][page].stype != SpareAnchor || int'(anchor_spare[sb][page].lba) != expected_gen ||
+          anchor_spare[sb][page].seq != c)
         fail($sformatf("%s: anchor spare", what));
     end
     if (!ckpt_record_ok_at_program) fail($sformatf("%s: anchor programmed before the record", what));
@@ -893,11 +943,17 @@ module tb_hsw_checkpoint;
     journal_cpls = 0;
     anchor_erases = 0;
     anchor_fails = 0;
+    anchor_erase_fails = 0;
     pad_cycles = 0;
     slot = 0;
     prog_fail_pct = 8;
-    anchor_fail_pct = 30;
-    fail_programs_until_erases = 0;
+    anchor_fail_pct = 15;
+    erase_fail_pct = 4;
+    fail_until_exc = 1'b0;
+    last_sb = -1;
+    erasing_sb = -1;
+    sb_dead = '{1'b0, 1'b0};
+    exc_seen = '{0, 0};
     newest_valid = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -912,7 +968,10 @@ module tb_hsw_checkpoint;
     for (int sb = 0; sb < 4096; sb++) mem[(longint'(BbtBase)>>5)+sb] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom} & {8{32'h1111_1111}};
     // Anchor superblock 1 has its first die all bad, so the anchor moves to the next die in placement order
     mem[(longint'(BbtBase)>>5)+1][3:0] = 4'hF;
-    for (int s = 0; s < 2; s++) for (int d = 0; d < 64; d++) anchor_last_page[s][d] = -1;
+    load_rows();
+    // Format leaves every block erased
+    for (int s = 0; s < 2; s++) for (int d = 0; d < 64; d++) for (int p = 0; p < 4; p++) plane_last[s][d][p] = -1;
+    sb_next = '{0, 0};
     format_start = 1'b0;
     format_busy_in = 1'b0;
     request = 1'b0;
@@ -966,11 +1025,19 @@ module tb_hsw_checkpoint;
       run_one($sformatf("checkpoint %0d", i + 2), i % 3, i % 4 == 1);
     end
 
-    // Every anchor program fails until the engine has erased twice, so the superblock it switches to fills up with
-    // no anchor of its own and has to be erased again, while the other one keeps the newest anchor
-    fail_programs_until_erases = anchor_erases + 2;
-    run_one("anchor programs failing", 0, 1'b0);
-    if (anchor_erases < fail_programs_until_erases) fail("anchor programs failing: fewer than two erases");
+    // Every anchor program in the current superblock fails, so each failure marks a plane bad until none is left.
+    // The superblock raises the exception, and the anchor goes to the other one, which is then used alone.
+    begin
+      int lost;
+      fail_until_exc = 1'b1;
+      run_one("anchor superblock lost", 0, 1'b0);
+      lost = exc_seen[0] != 0 ? 0 : 1;
+      if (exc_seen[lost] != 1 || exc_seen[1-lost] != 0)
+        fail($sformatf("anchor superblock lost: %0d and %0d exceptions", exc_seen[0], exc_seen[1]));
+      if (good_sb == lost) fail("anchor superblock lost: the anchor landed in the lost superblock");
+      for (int i = 0; i < int'(Pages) + 1; i++) run_one($sformatf("one anchor superblock, checkpoint %0d", i), 0, 1'b0);
+      if (exc_seen[lost] != 1) fail("one anchor superblock: the lost superblock raised its exception again");
+    end
 
     // Rebuild-side reads through the arbiter while the engine is idle
     rebuild_reads(6);
@@ -986,10 +1053,18 @@ module tb_hsw_checkpoint;
       int die;
       int plane;
       expected_die(1, die, plane);
-      anchor_last_page[1][die] = Pages - 2;
-      newest_valid = 1'b1;
+      sb_next[1] = Pages - 1;
+      // Rebuild found every page from the next one up erased
+      for (int d = 0; d < 64; d++)
+        for (int p = 0; p < 4; p++) if (plane_last[1][d][p] > int'(Pages) - 2) plane_last[1][d][p] = int'(Pages) - 2;
+      last_sb = 1;
+      erasing_sb = -1;
+      newest_valid = die >= 0;
       newest_sb = 1;
       newest_die = die;
+      newest_plane = plane;
+      // The engine forgets which superblock was lost, and finds it again from its row
+      sb_dead = '{1'b0, 1'b0};
     end
     expected_gen = 41;
     anchor_fail_pct = 0;
@@ -997,14 +1072,37 @@ module tb_hsw_checkpoint;
     run_one("after rebuild, switch", 0, 1'b0);
     run_one("superblock grants", 3, 1'b0);
 
-    if (anchor_erases == 0 || anchor_fails == 0 || pad_cycles == 0 || journal_cpls == 0 || checkpoints != 15 ||
-        rebuild_beats != 24) begin
-      fail($sformatf("a case was never reached: erases %0d anchor fails %0d pad cycles %0d journal completions %0d checkpoints %0d",
-                     anchor_erases, anchor_fails, pad_cycles, journal_cpls, checkpoints));
+    // With every program failing, the remaining superblock is lost as well. The checkpoint ends without an anchor,
+    // releases nothing, and CKPT_STATUS does not count it.
+    begin
+      int count_before;
+      int gen_before;
+      count_before = int'(count);
+      gen_before = int'(anchor_gen);
+      anchor_fail_pct = 100;
+      prepare($urandom_range(1, 9000));
+      request <= 1'b1;
+      @(posedge clk);
+      request <= 1'b0;
+      wait_done("no anchor superblock left");
+      if (int'(count) != count_before || int'(anchor_gen) != gen_before)
+        fail($sformatf("no anchor superblock left: count %0d generation %0d, expected %0d and %0d", count, anchor_gen,
+                       count_before, gen_before));
+      if (released.size() != 0) fail("no anchor superblock left: superblocks released without an anchor");
+      if (!sb_dead[0] || !sb_dead[1]) fail("no anchor superblock left: an exception is missing");
+      repeat (20) @(posedge clk);
+      if (busy) fail("no anchor superblock left: engine still busy");
+    end
+
+    if (anchor_erases == 0 || anchor_fails == 0 || pad_cycles == 0 || journal_cpls == 0 || checkpoints != 20 ||
+        rebuild_beats != 24 || exc_seen[0] + exc_seen[1] < 2) begin
+      fail($sformatf("a case was never reached: erases %0d anchor fails %0d pad cycles %0d journal completions %0d checkpoints %0d exceptions %0d",
+                     anchor_erases, anchor_fails, pad_cycles, journal_cpls, checkpoints, exc_seen[0] + exc_seen[1]));
     end
     if (count != 16'(checkpoints)) fail($sformatf("CKPT_STATUS count %0d, expected %0d", count, checkpoints));
-    $display("checkpoints %0d, units %0d, flushed %0d, anchor erases %0d, anchor fails %0d", checkpoints,
-             units_accepted, flush_units, anchor_erases, anchor_fails);
+    $display("checkpoints %0d, units %0d, flushed %0d, anchor erases %0d (%0d failed), anchor program fails %0d, exceptions %0d and %0d",
+             checkpoints, units_accepted, flush_units, anchor_erases, anchor_erase_fails, anchor_fails, exc_seen[0],
+             exc_seen[1]);
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d errors", errors);
     $finish;
