@@ -198,7 +198,8 @@ unchanged and the README lists the case among the known issues.
      - high
      - a failed anchor program or erase marks its plane in the superblock's bad-block row, the next attempt takes the
        next good plane or die, and a superblock with no good plane left raises exception 10 and is not used again
-     - ``checkpoint`` (random anchor program and erase failures, one superblock lost, then both)
+     - ``checkpoint`` (random anchor program and erase failures, one superblock lost, then both),
+       ``anchor_fail_cut`` (anchor program failures at the dies, rows checked, three cuts)
    * - D7
      - JOURNAL_UNITS resets to 0 and format accepts it, so trims are not durable and a flushed trim comes back as data
      - medium

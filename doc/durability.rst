@@ -488,9 +488,15 @@ An anchor spare carries no header (``aux`` is zero), because an anchor superbloc
 system-op port gives rebuild priority and steers beats by the top tag bit.
 
 After a rebuild, the rebuild unit hands the engine the anchor it found (``anchor_pos_t``: superblock, next page,
-generation and ``C``). The next page is one above the highest page of that superblock whose anchor unit, on any die
-or plane, reads anything but ERASED, so a torn or failed page is never programmed twice. LAST_C and ANCHOR_GEN show
-the loaded values until the rebuild's own checkpoint completes.
+generation and ``C``). The next page is one above the highest page of that superblock in which the anchor unit (unit
+0 of a plane) on some die reads OK with an ANCHOR spare or reads torn, so a torn or failed page is never programmed
+twice. It can equal the page count, and the engine then switches superblocks. LAST_C and ANCHOR_GEN show the loaded
+values until the rebuild's own checkpoint completes.
+
+A failed anchor plane stays marked across a power cut only once a later checkpoint has copied its row into the
+bad-block table, because the row is written after the current checkpoint's table units. A rebuild that loads an
+older table can send an anchor to that plane again, where the program fails again and the plane is marked again, or
+succeeds.
 
 Superblock table ports
 ----------------------
