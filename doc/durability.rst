@@ -588,6 +588,10 @@ After a rebuild every LBA reads the version it had when the last completed FLUSH
 then), or the version of a write or trim to it accepted after that. A completed FUA write, or a later version, reads
 back. An LBA with no write or trim accepted after the last completed flush reads exactly its flushed version.
 
+A cut during a format leaves no valid anchor once the format has begun erasing, because format erases the anchor
+superblocks first and waits for them before it erases any other. The rebuild that follows fails with info 1, and
+firmware formats again. It never loads the checkpoint from before the format over blocks that format has erased.
+
 System operations
 -----------------
 
