@@ -465,6 +465,12 @@ anchor programs, a cut at any point still finds the anchor written before the sw
 block of the superblock on every die in use, one die at a time, so that no die keeps pages of an earlier life above
 the page the anchor has reached when a failure moves it to that die.
 
+Once the superblock we switched to holds its first anchor, the engine erases every good block of the superblock it
+left, in the same anchor step, and only then reports the checkpoint complete. After a rebuild it does the same with
+the other superblock after its first anchor, since that one can hold anchors from before the cut. Outside that one
+step, only one anchor superblock holds anchors. This matters for format, which erases superblock 0 and then 1, so a
+cut between the two erases never finds an older anchor in the second one.
+
 The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE at the start of each
 anchor step. A program or erase that fails sets the failed plane's bit in that row, and the engine writes the row
 back to BBT_BASE (one 32-byte write) before the next attempt, which therefore lands on the next good plane of the
@@ -588,9 +594,12 @@ After a rebuild every LBA reads the version it had when the last completed FLUSH
 then), or the version of a write or trim to it accepted after that. A completed FUA write, or a later version, reads
 back. An LBA with no write or trim accepted after the last completed flush reads exactly its flushed version.
 
-A cut during a format leaves no valid anchor once the format has begun erasing, because format erases the anchor
-superblocks first and waits for them before it erases any other. The rebuild that follows fails with info 1, and
-firmware formats again. It never loads the checkpoint from before the format over blocks that format has erased.
+Format erases the anchor superblocks first and waits for them before it erases any other, and only one anchor
+superblock holds anchors at a time (see `Anchor`_). A cut during a format therefore finds either the newest anchor,
+with every other block as it was before the format, or no valid anchor, in which case the rebuild fails with info 1
+and firmware formats again. It never loads an older checkpoint over blocks that format has erased. The exception is
+a FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks, which can cut
+short the erase of the superblock it left.
 
 System operations
 -----------------

@@ -3,8 +3,9 @@
 // An anchor is one unit programmed in the next page of the current anchor superblock, on the first good plane of the
 // first die in placement order whose block has one. A failed program or erase marks its plane bad in the
 // superblock's bad-block row, and the next attempt takes the next good plane or die at the next page. When the pages
-// run out we erase every good block of the superblock we switch to, so no die holds pages of an earlier life above
-// the next page, and a superblock with no good plane left raises an exception and is not used again.
+// run out we erase every good block of the superblock we switch to, and once its first anchor has landed we erase
+// the superblock we left, so only one superblock holds anchors. A superblock with no good plane left raises an
+// exception and is not used again.
 module hsw_ckpt_anchor
   import hsw_pkg::*;
 (
@@ -85,6 +86,9 @@ module hsw_ckpt_anchor
   logic               placed_q;
   logic               switching_q;
   logic [1:0]         dead_q;
+  logic               old_pending_q;
+  logic               old_erase_q;
+  logic               target_sb;
   logic [31:0]        gen_q;
   seq_t               last_c_q;
   logic [15:0]        count_q;
@@ -133,7 +137,9 @@ module hsw_ckpt_anchor
     pick_any_q   <= first_any;
   end
 
-  assign row_addr_o  = cfg_i.bbt_base + (dram_addr_t'(sb_q) << BbtRowBytesLog2);
+  // Rows and erases name the current superblock, or the one we left while we erase it
+  assign target_sb   = sb_q ^ old_erase_q;
+  assign row_addr_o  = cfg_i.bbt_base + (dram_addr_t'(target_sb) << BbtRowBytesLog2);
   assign row_read_o  = enter_q && (state_q == AncRead);
   assign row_write_o = enter_q && (state_q == AncWrite);
   assign row_word_o  = AxiDataWidth'(row_q);
@@ -160,7 +166,7 @@ module hsw_ckpt_anchor
     if (!rst_ni) begin
       erase_ch_q  <= '0;
       erase_dic_q <= '0;
-    end else if (state_q == AncPick) begin
+    end else if (state_q != AncErase && state_q != AncEraseWait) begin
       erase_ch_q  <= '0;
       erase_dic_q <= '0;
     end else if (erase_step) begin
@@ -194,7 +200,7 @@ module hsw_ckpt_anchor
           opcode: FopErase,
           die: erase_die,
           plane_mask: erase_planes,
-          block: BlockWidth'(sb_q),
+          block: BlockWidth'(target_sb),
           page: '0,
           unit_mask: '0,
           dram_base: '0,
@@ -235,6 +241,12 @@ module hsw_ckpt_anchor
   logic pick_ready;
   logic full;
   logic other_dead;
+  anc_state_e walk_next;
+  logic old_done;
+
+  // After the erase of the superblock we left the step is over, after any other walk or row write we pick again
+  assign walk_next = old_erase_q ? AncIdle : AncPick;
+  assign old_done  = old_erase_q && (state_d == AncIdle) && (state_q != AncIdle);
 
   assign pick_ready = (state_q == AncPick) && (settle_q == 2'd2);
   assign full       = next_page_q >= cfg_i.pages_per_block;
@@ -244,7 +256,7 @@ module hsw_ckpt_anchor
     state_d = state_q;
     unique case (state_q)
       AncIdle: if (start_i) state_d = AncRead;
-      AncRead: if (row_valid_i) state_d = AncPick;
+      AncRead: if (row_valid_i) state_d = old_erase_q ? AncErase : AncPick;
       AncPick: begin
         if (pick_ready) begin
           if (!pick_any_q) state_d = other_dead ? AncIdle : AncRead;
@@ -254,15 +266,15 @@ module hsw_ckpt_anchor
         end
       end
       AncErase: begin
-        if (!enter_q && erase_planes == '0 && erase_last) state_d = row_dirty_q ? AncWrite : AncPick;
+        if (!enter_q && erase_planes == '0 && erase_last) state_d = row_dirty_q ? AncWrite : walk_next;
         else if (sysop_valid_q && sysop_ready_i) state_d = AncEraseWait;
       end
       AncEraseWait: begin
-        if (op_done) state_d = erase_last ? ((row_dirty_q || !op_ok) ? AncWrite : AncPick) : AncErase;
+        if (op_done) state_d = erase_last ? ((row_dirty_q || !op_ok) ? AncWrite : walk_next) : AncErase;
       end
       AncProgram: if (sysop_valid_q && sysop_ready_i) state_d = AncProgramWait;
-      AncProgramWait: if (op_done) state_d = op_ok ? AncIdle : AncWrite;
-      AncWrite: if (row_write_done_i) state_d = AncPick;
+      AncProgramWait: if (op_done) state_d = !op_ok ? AncWrite : (old_pending_q ? AncRead : AncIdle);
+      AncWrite: if (row_write_done_i) state_d = walk_next;
       default: state_d = AncIdle;
     endcase
   end
@@ -308,6 +320,8 @@ module hsw_ckpt_anchor
       placed_q    <= 1'b0;
       switching_q <= 1'b0;
       dead_q      <= '0;
+      old_pending_q <= 1'b0;
+      old_erase_q <= 1'b0;
       gen_q       <= '0;
       last_c_q    <= '0;
       count_q     <= '0;
@@ -320,6 +334,7 @@ module hsw_ckpt_anchor
         placed_q    <= 1'b0;
         switching_q <= 1'b0;
         dead_q      <= '0;
+        old_pending_q <= 1'b0;
       end else if (anchor_load_valid_i) begin
         sb_q        <= anchor_load_i.sb;
         next_page_q <= anchor_load_i.next_page;
@@ -328,12 +343,15 @@ module hsw_ckpt_anchor
         placed_q    <= 1'b1;
         switching_q <= 1'b0;
         dead_q      <= '0;
+        // The other superblock can hold older anchors from before the cut
+        old_pending_q <= 1'b1;
       end
 
       // A superblock with no good plane is given up. The other one is taken and erased even when it holds the
       // newest anchor, because no other place is left.
       if (pick_ready && !pick_any_q) begin
         dead_q[sb_q] <= 1'b1;
+        old_pending_q <= 1'b0;
         if (!other_dead) begin
           sb_q        <= !sb_q;
           next_page_q <= '0;
@@ -345,7 +363,10 @@ module hsw_ckpt_anchor
       // A full superblock with no anchor of its own since it was taken is erased again instead of the other one,
       // which still holds the newest valid anchor
       if (pick_ready && pick_any_q && !switching_q && full) begin
-        if (placed_q && !other_dead) sb_q <= !sb_q;
+        if (placed_q && !other_dead) begin
+          sb_q          <= !sb_q;
+          old_pending_q <= 1'b1;
+        end
         next_page_q <= '0;
         placed_q    <= 1'b0;
         switching_q <= 1'b1;
@@ -353,6 +374,13 @@ module hsw_ckpt_anchor
 
       if (state_q == AncErase && !enter_q && erase_planes == '0 && erase_last) switching_q <= 1'b0;
       if (state_q == AncEraseWait && op_done && erase_last) switching_q <= 1'b0;
+
+      // The superblock we left is erased once the new one holds an anchor
+      if (state_q == AncProgramWait && op_done && op_ok && old_pending_q) old_erase_q <= 1'b1;
+      if (old_done) begin
+        old_erase_q   <= 1'b0;
+        old_pending_q <= 1'b0;
+      end
 
       if (state_q == AncProgramWait && op_done) begin
         next_page_q <= next_page_q + 1'b1;
@@ -374,8 +402,9 @@ module hsw_ckpt_anchor
       exc_valid_o <= 1'b0;
       exc_o       <= '0;
     end else begin
-      done_o      <= (state_q == AncProgramWait && op_done && op_ok) || (pick_ready && !pick_any_q && other_dead);
-      placed_o    <= state_q == AncProgramWait && op_done && op_ok;
+      done_o      <= (state_q == AncProgramWait && op_done && op_ok && !old_pending_q) || old_done ||
+                     (pick_ready && !pick_any_q && other_dead);
+      placed_o    <= (state_q == AncProgramWait && op_done && op_ok && !old_pending_q) || old_done;
       exc_valid_o <= pick_ready && !pick_any_q && !dead_q[sb_q];
       exc_o       <= '{code: ExcNoGoodBlock, info: 28'(sb_q)};
     end

@@ -434,7 +434,8 @@ module tb_hsw_checkpoint;
   // ---------------------------------------------------------------------------
   // System ops on the anchor superblocks. Anchor pages count per superblock, each plane is programmed in page
   // order, a failed plane must be marked in the bad-block row before the next attempt, and no erase may touch the
-  // newest good anchor while the other superblock still has a good plane.
+  // newest good anchor while the other superblock still has a good plane. Once a superblock holds an anchor of its
+  // own, the other one is erased before the checkpoint completes.
   int plane_last[2][64][4];
   int sb_next[2];
   bad_mask_t row_model[2];
@@ -553,9 +554,9 @@ module tb_hsw_checkpoint;
           anchor_erases++;
           if (sysop.plane_mask == '0 || sysop.plane_mask != ~row_model[sb][d*4+:4])
             fail("anchor erase planes differ from the good planes");
-          // An erase starts a new life of a superblock, only when the current one is full or has no good plane
-          if (erasing_sb != sb && last_sb >= 0 && !(sb_next[last_sb] >= int'(Pages) || sb_dead[last_sb]))
-            fail($sformatf("anchor superblock %0d erased while superblock %0d has pages left", sb, last_sb));
+          // The current superblock is erased again only when it is full or has no good plane
+          if (erasing_sb != sb && sb == last_sb && !(sb_next[last_sb] >= int'(Pages) || sb_dead[last_sb]))
+            fail($sformatf("anchor superblock %0d erased while it has pages left", sb));
           if (newest_valid && newest_sb == sb && newest_die == d && sysop.plane_mask[newest_plane] && !sb_dead[1-sb])
             fail("anchor erase of the block that holds the newest good anchor");
           erasing_sb = sb;
@@ -844,6 +845,14 @@ module tb_hsw_checkpoint;
     // Anchor: the last program of this checkpoint, which the op model checked for page order and switches
     sb = good_sb;
     page = good_page;
+    // Only the superblock with the new anchor holds anchors on its good planes
+    if (good_valid && !sb_dead[1-sb]) begin
+      for (int d = 0; d < 64; d++)
+        for (int p = 0; p < 4; p++)
+          if (!row_model[1-sb][d*4+p] && plane_last[1-sb][d][p] >= 0)
+            fail($sformatf("%s: anchor superblock %0d still holds page %0d on die %0d plane %0d", what, 1 - sb,
+                           plane_last[1-sb][d][p], d, p));
+    end
     if (!good_valid || sb_next[sb] != page + 1) begin
       fail($sformatf("%s: no good anchor as the last program", what));
     end else begin
