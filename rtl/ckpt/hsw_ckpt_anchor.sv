@@ -315,34 +315,34 @@ module hsw_ckpt_anchor
   // Position, generation and results
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sb_q        <= 1'b0;
-      next_page_q <= '0;
-      placed_q    <= 1'b0;
-      switching_q <= 1'b0;
-      dead_q      <= '0;
+      sb_q          <= 1'b0;
+      next_page_q   <= '0;
+      placed_q      <= 1'b0;
+      switching_q   <= 1'b0;
+      dead_q        <= '0;
       old_pending_q <= 1'b0;
-      old_erase_q <= 1'b0;
-      gen_q       <= '0;
-      last_c_q    <= '0;
-      count_q     <= '0;
+      old_erase_q   <= 1'b0;
+      gen_q         <= '0;
+      last_c_q      <= '0;
+      count_q       <= '0;
     end else begin
       if (format_start_i) begin
-        sb_q        <= 1'b0;
-        next_page_q <= '0;
-        gen_q       <= '0;
-        last_c_q    <= '0;
-        placed_q    <= 1'b0;
-        switching_q <= 1'b0;
-        dead_q      <= '0;
+        sb_q          <= 1'b0;
+        next_page_q   <= '0;
+        gen_q         <= '0;
+        last_c_q      <= '0;
+        placed_q      <= 1'b0;
+        switching_q   <= 1'b0;
+        dead_q        <= '0;
         old_pending_q <= 1'b0;
       end else if (anchor_load_valid_i) begin
-        sb_q        <= anchor_load_i.sb;
-        next_page_q <= anchor_load_i.next_page;
-        gen_q       <= anchor_load_i.generation;
-        last_c_q    <= anchor_load_i.c;
-        placed_q    <= 1'b1;
-        switching_q <= 1'b0;
-        dead_q      <= '0;
+        sb_q          <= anchor_load_i.sb;
+        next_page_q   <= anchor_load_i.next_page;
+        gen_q         <= anchor_load_i.generation;
+        last_c_q      <= anchor_load_i.c;
+        placed_q      <= 1'b1;
+        switching_q   <= 1'b0;
+        dead_q        <= '0;
         // The other superblock can hold older anchors from before the cut
         old_pending_q <= 1'b1;
       end
@@ -350,7 +350,7 @@ module hsw_ckpt_anchor
       // A superblock with no good plane is given up. The other one is taken and erased even when it holds the
       // newest anchor, because no other place is left.
       if (pick_ready && !pick_any_q) begin
-        dead_q[sb_q] <= 1'b1;
+        dead_q[sb_q]  <= 1'b1;
         old_pending_q <= 1'b0;
         if (!other_dead) begin
           sb_q        <= !sb_q;
