@@ -133,6 +133,80 @@
     skip_final = 1;
   endtask
 
+  // Releases of system superblocks against later table dumps. A superblock that a checkpoint has released stays
+  // queued until its erase reaches the die, and a dump in that time must read it as erasing, or the next checkpoint
+  // would release it again. Seen at the top's internal release and dump ports, which interface.rst does not name.
+  bit release_watch = 0;
+  bit release_queued[int unsigned];
+  longint unsigned releases_seen = 0;
+  longint unsigned dumps_of_queued = 0;
+  longint unsigned queued_read_closed = 0;
+  longint unsigned double_releases = 0;
+
+`ifndef HSW_TB_NO_PROBES
+  always @(posedge clk_i) begin
+    if (release_watch && rst_ni) begin
+      if (u_dut.sbt_dump_rsp_valid && release_queued.exists(int'(u_dut.sbt_dump_rsp.sb))) begin
+        dumps_of_queued++;
+        if (u_dut.sbt_dump_rsp.state == SbClosed) queued_read_closed++;
+      end
+      if (u_dut.sb_release_valid && u_dut.sb_release_ready) begin
+        releases_seen++;
+        if (release_queued.exists(int'(u_dut.sb_release_sb))) double_releases++;
+        release_queued[int'(u_dut.sb_release_sb)] = 1;
+      end
+      for (int c = 0; c < NumChannels; c++) begin
+        if (fop_req_valid[c] && fop_req_ready[c] && !fop_mid_q[c]) begin
+          fop_hdr_t h;
+          h = fop_hdr_t'(fop_req[c].data[FopHdrWidth-1:0]);
+          if (h.opcode == FopErase) release_queued.delete(int'(h.block));
+        end
+      end
+    end
+  end
+`endif
+
+  // Back-to-back checkpoints with a trickle of host writes and slow erases, so that a released superblock waits in
+  // the erase queue behind the erase of the one released before it while the next checkpoint dumps the table. Erases
+  // slow down only after format, which would otherwise take most of the run.
+  task automatic test_ckpt_release_queued();
+    int unsigned count0;
+    int unsigned count;
+    int unsigned generation;
+    bit busy;
+    longint unsigned last_c;
+    longint unsigned start;
+    bring_up();
+    read_ckpt(count0, busy, last_c, generation);
+    u_flash.t_erase = 20000;
+    release_watch = 1;
+    reg_write(RegCkptInterval, 32'd1);
+    reg_write(RegCkptCtrl, 32'h2);
+    start = cycle;
+    do begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      wait_cycles(500);
+      read_ckpt(count, busy, last_c, generation);
+      if (cycle - start > 64'(watchdog_cycles) * 8) begin
+        tb_error($sformatf("ckpt_release_queued: %0d checkpoints in %0d cycles", count - count0, cycle - start));
+        finish_test();
+      end
+    end while (count - count0 < 16);
+    reg_write(RegCkptCtrl, 32'h0);
+    wait_idle("release traffic");
+    wait_ckpt_idle("release traffic");
+    release_watch = 0;
+    read_ckpt(count, busy, last_c, generation);
+    $display("ckpt_release_queued: %0d checkpoints, %0d releases, %0d dumps of a superblock whose release was queued (%0d read closed), %0d released twice",
+             count - count0, releases_seen, dumps_of_queued, queued_read_closed, double_releases);
+`ifdef HSW_TB_NO_PROBES
+    tb_error("ckpt_release_queued: built with HSW_TB_NO_PROBES, so the release and dump ports cannot be seen");
+`endif
+    if (dumps_of_queued == 0) tb_error("ckpt_release_queued: no dump met a queued release, so the case was not produced");
+    if (queued_read_closed != 0 || double_releases != 0)
+      tb_error("ckpt_release_queued: a superblock queued for release was dumped as closed or released twice");
+  endtask
+
   // Anchor programs fail at the dies' drawn rate while periodic checkpoints run. Every anchor plane that failed in a
   // round must be marked in its superblock's bad-block row before the cut (a rebuild loads older rows), and each cut
   // after a flush must rebuild the exact map.

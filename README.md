@@ -160,15 +160,14 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The power-loss rule of the durability chapter names the versions of writes accepted after the last completed
   flush. A write accepted before the flush arrived and acknowledged after it can also come back, and the reference
   model allows it.
-- A later review of the durability chapter found cases the plan does not handle, and only D1 and D3 are fixed
-  (`doc/design_review.rst`, rows D1 to D13). Open: more than 63 superblocks opened since the last checkpoint make
-  rebuild fail while periodic checkpoints are off (D2), a retired plane's stale page-0 header can hide a
-  superblock's current life (D4), the anchor's next page after a failed anchor program and the read-back of a failed
-  program are not specified (D5), an anchor block that fails every program is never retired (D6), JOURNAL_UNITS 0 is
-  accepted (D7), the checkpoint record leaves out its own superblock (D8), a duplicate checkpoint unit can hide a
-  missing one (D9), erase counts of superblocks erased after the checkpoint are lost (D10), the order of format's
-  erases is not specified (D11), REBUILD_CTRL.START while ready has no specified outcome (D12), and SEQ_INIT near
-  2^64 lets the sequence wrap (D13). No test covers D2 and D4 to D13.
+- A later review of the durability chapter found cases the plan does not handle (`doc/design_review.rst`, rows D1 to
+  D13). D1, D2, D3, D6, D7, D8, D11, D12 and D13 are fixed. Open: a retired plane's stale page-0 header can hide a
+  superblock's current life (D4), rebuild's side of the anchor's next page after a failed anchor program and the
+  read-back of a failed program (D5), a duplicate checkpoint unit can hide a missing one (D9), and erase counts of
+  superblocks erased after the checkpoint are lost (D10). No test covers D4, D5, D9 and D10.
+- The engine's own checkpoint after 32 superblock grants keeps rebuild within its 63 image areas only while a
+  checkpoint completes within 15 grants. Nothing bounds that, and on a full-size drive the rule adds about 12% to the
+  programs (one map table of about four superblocks per 32 written).
 
 ### Targets missed
 
@@ -213,11 +212,21 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - A checkpoint could release a system superblock a second time after the first release had erased it and it had
   been reused for data, and that erase destroyed mapped data (seen in an earlier 64-block run of `fail_gc_program`).
   A superblock waiting in the release queue now reads as erasing in the table dumps, so a later checkpoint cannot
-  pick it again. That fix was made by reading the design and has not been run against the case that showed it.
-- An erase failure of an anchor block is not handled. The checkpoint engine programs its anchor there anyway, and if
-  every page of that block fails it erases the same block again and starts over, so a block that never takes a
-  program stalls every later checkpoint (CKPT_STATUS.BUSY stays set). The newest valid anchor is kept meanwhile
-  (`checkpoint`, phase "anchor programs failing"). No test fails an anchor erase.
+  pick it again. `ckpt_release_queued` produces table dumps of superblocks whose release is still queued (20 in its
+  run) and checks, at the top's internal release and dump ports, that none reads closed and none is released twice.
+  Run on a copy without that change, the same test saw two such superblocks dumped as closed and released twice, and
+  the superblock manager's StateChangeLegal assertion fired. It does not go on to the reuse for data that destroyed
+  mapped data.
+- Anchor program and erase failures retire their plane in the anchor superblock's bad-block row, and a superblock with
+  no good plane left is given up with exception 10. With one anchor superblock left, each switch erases the block
+  that holds the only valid anchor, and a cut before the next anchor program leaves none (rebuild failure info 1).
+  With neither left, checkpoints complete without an anchor and release nothing. Anchor failures raise no exception
+  2 or 3 and are not counted in statistics 24 and 25. A failed anchor plane's bad-block bit becomes durable only with
+  the next checkpoint, so after a cut before it the plane can be tried again. Superblock loss is tested only in the
+  unit testbench (`checkpoint`); `anchor_fail_cut` injects anchor program failures at the top level.
+- A FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks can cut short
+  the erase of the superblock it left. A cut during that format, after the other superblock's erase, can then let
+  rebuild load an older checkpoint. No test writes FORMAT at that point.
 - Every checkpoint writes the whole superblock table image (4,096 entries, 32 units) and 32 bad-block units, whatever
   GEO_BLOCKS is. At 24 superblocks the image dump took about 5,500 of the 9,000 cycles of a checkpoint
   (`power_sb_across_c`).
@@ -231,7 +240,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
   `u_alloc.rpl_hold`), which `doc/interface.rst` does not name as observability points.
 - The footer entry of a slot in the page after a program failure, on the failed plane, is checked only for its
-  flags, because it was never programmed. Failures of anchor programs are not injected by any test.
+  flags, because it was never programmed.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
   in flight, so a front end that never sends an owed copy-done holds the format up without end. No test writes
   FORMAT while commands, GC or a checkpoint are in flight; `format_twice` clears ENABLE and waits for idle first.
