@@ -168,6 +168,19 @@ Top-level tests
    * - ``ckpt_request_not_ready``
      - CKPT_CTRL.REQUEST before the first format and right after REBUILD_CTRL.START starts no checkpoint, then the
        rebuild is checked as after any cut
+   * - ``ckpt_grant_bound``
+     - with periodic checkpoints off, 74 superblocks written in LBA order after format on one die, so only the
+       engine's own checkpoints after 32 grants keep rebuild within its image areas, then a flush, a cut and a rebuild
+   * - ``format_cut_anchor``
+     - a second FORMAT after traffic and a checkpoint. A monitor at the flash ports checks that no data-block erase
+       is sent while an anchor-block erase has no status, and a cut at the first data-block erase must give rebuild
+       failure info 1
+   * - ``ckpt_release_queued``
+     - back-to-back checkpoints with slow erases, so that table dumps meet superblocks whose release waits for its
+       erase. None may read closed or be released twice (seen at the top's internal release and dump ports)
+   * - ``anchor_fail_cut``
+     - anchor programs failing at the dies, three rounds of traffic, flush and cut. Every anchor plane that failed in
+       a round must be marked in its bad-block row before the cut, and each rebuild must be exact
    * - ``gc_buffer_hit``, ``erase_waits_read``, ``gc_overwrite_race``
      - GC buffers pinned until copy-done, erase waiting for an in-flight read, host writes and trims during
        relocation (R6, R7, R8, R20)
