@@ -350,17 +350,19 @@ records, one cycle after its completion arrives.
      - journal to write allocator
      - sequence of the oldest unprogrammed record
 
-JOURNAL_UNITS set to 0 turns the journal off. Records are then dropped, room is always reported and the cap is never
-valid, so trims and uncorrectable marks are not durable. Firmware that relies on rebuild must therefore set
-JOURNAL_UNITS before format. A ring of fewer than 32 units works, but under a trim storm the records then wait for
-programs.
+JOURNAL_UNITS resets to 32, and FORMAT and REBUILD_CTRL.START refuse 0 with the configuration error, so trims and
+uncorrectable marks are always journaled. A ring of fewer than 32 units works, but under a trim storm the records then
+wait for programs. The journal itself still treats 0 as off (records dropped, room always reported, no cap), which
+the block reaches only if firmware clears the register after format, against the rule that settings stay unchanged
+while the block is enabled.
 
 Checkpoints
 -----------
 
 A checkpoint starts every CKPT_INTERVAL host write units (0 disables it), on CKPT_CTRL.REQUEST, at the end of a format
 and at the end of a rebuild. The watermark controller also requests one when closed system superblocks pile up
-(``interface.rst``, garbage collection). One runs at a time. A REQUEST written while STATUS.READY is 0 (before the
+(``interface.rst``, garbage collection), and the engine starts one by itself after 32 superblock grants. One runs at a
+time. A REQUEST written while STATUS.READY is 0 (before the
 first format or rebuild, or while one runs) is dropped. Only format and rebuild set the anchor position, and a
 checkpoint started before that would program an anchor into a page that may hold the anchor rebuild needs.
 
@@ -380,6 +382,17 @@ checkpoint started before that would program an anchor into a page that may hold
 
 The copy is fuzzy. Each map-table entry is at least as new as ``C`` and at most as new as ``C_end``, and every record
 that can appear in it is durable before the anchor points at it.
+
+The grant bound keeps rebuild within its 63 image areas whatever firmware sets. The engine counts the superblocks
+the manager grants, to every stream and including pre-opened ones, from the cycle a checkpoint takes ``C``, and once
+32 have been granted it starts the next checkpoint (at once, or when the running one ends). Rebuild replays a
+superblock that was open at ``C`` or granted since. At most 16 can be open at ``C``, four per stream (open,
+pre-opened and two waiting for their footers), so the 32 grants leave 15 image areas for the grants made while the
+next checkpoint runs. A drive whose checkpoint takes longer than 15 grants to complete can still overrun the image
+areas (rebuild failure info 3). On the test geometries a checkpoint took 2 or fewer grants. For example, with
+periodic checkpoints off, ``make test TESTS=ckpt_grant_bound`` writes 74 superblocks after format on one die and
+rebuilds, with 2 checkpoints started by the engine in that time. The cost is one checkpoint per 32 superblocks
+written. On a full-size drive, whose map table fills about four superblocks, that adds about 12% to the programs.
 
 A periodic checkpoint needs both CKPT_CTRL.PERIODIC and a nonzero CKPT_INTERVAL. The engine counts host write units
 (commits of host writes) from the start of the last checkpoint, so a trigger that arrives while one runs starts the
@@ -412,8 +425,11 @@ We hand units with up to 32 in flight, each under its own tag, and a unit that c
 again under the same tag ahead of new units. A unit goes with ``flush`` when nothing else is left to hand after it
 (the last bad-block unit, the record, or the last retry), so no unit waits in a part-filled die-page. ``C_end`` is
 taken when the last completion of step 4 arrives. The superblock list of the record names each superblock once, and
-its order can differ from the order of use where completions cross a superblock boundary. It leaves out the
-superblock that holds the record, because the anchor points at the record directly.
+its order can differ from the order of use where completions cross a superblock boundary. A superblock is listed
+when one of its map-table, superblock-table or bad-block units completes with ``ok`` high, so the record's own
+superblock is listed whenever it also holds such a unit. The record's unit alone does not list its superblock,
+because the anchor points at the record directly. A unit whose program failed does not list the superblock it was
+sent to, and its retry lists the superblock it lands in.
 
 Step 9 releases what the table dump of step 3 showed as a system superblock in state closed with a close sequence at
 or below ``C``. The candidates wait in a 64-entry queue, and any beyond 64 are found again by the next checkpoint.
@@ -440,32 +456,66 @@ Superblock table image entry (one word per superblock, 4,096 words):
 
 Checkpoint record, word 0: magic ``0x4853_5743`` (bits 31:0), map units (63:32), superblock-table units (95:64),
 bad-block units (127:96), ``C`` (191:128), ``C_end`` (255:192). Word 1: number *n* of system superblocks listed (31:0,
-at most 48), generation (63:32), LBA_COUNT (95:64). Words 2 to 4: the *n* system superblocks that hold this
-checkpoint's units, 16 bits each, in the order their first units completed.
+at most 48), generation (63:32), LBA_COUNT (95:64). Words 2 to 4: the *n* system superblocks that hold a
+part unit of this checkpoint (map table, superblock table or bad-block table), the record's own superblock included
+when it holds one, 16 bits each, in the order their first units completed.
 
 Anchor
 ------
 
-Superblocks 0 and 1 are the anchor superblocks. Format erases them and keeps them out of the free pool. An anchor
-record is one unit programmed on the first die in placement order whose block has a good plane, in its first good
-plane, unit 0, in the next page of the current anchor superblock. When its pages run out, the other anchor superblock
-is erased and used from page 0. That happens only if an anchor has been programmed in the current superblock since it
-was taken (or it holds the anchor that rebuild loaded). Otherwise the other superblock still holds the newest valid
-anchor, so we erase the current block again and start over at its page 0. For example, if the superblock we just
-switched to fails all its anchor programs, a cut at any point still finds the anchor written before the switch. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
-checkpoint record (95:64), ``C`` (191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint
-and counts up.
+Superblocks 0 and 1 are the anchor superblocks. Format erases them before any other superblock and keeps them out of
+the free pool. An anchor record is one unit programmed on the first die in placement order whose block has a good
+plane, in its first good plane, unit 0, in the next page of the current anchor superblock. Pages are counted per
+superblock, so every attempt, whether it succeeds or fails, takes the next page whatever die and plane it lands on.
+Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the checkpoint record (95:64), ``C``
+(191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint and counts up.
 
-The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE before each anchor
-program. A program that fails uses up its page, and the anchor goes to the next page (or to the other superblock).
-The switch erases only the block that the anchor will use, on that one die, through the system-op port. An anchor
-spare carries no header (``aux`` is zero), because an anchor superblock has no write point. The engine uses tag 32
-for the anchor program and 33 for the erase, and a small arbiter in front of the system-op port gives rebuild
-priority and steers beats by the top tag bit.
+When the pages of the current superblock run out, the other anchor superblock is erased and used from page 0. That
+happens only if an anchor has been programmed in the current superblock since it was taken (or it holds the anchor
+that rebuild loaded). Otherwise the other superblock still holds the newest valid anchor, so we erase the current
+superblock again and start over at its page 0. For example, if the superblock we just switched to fails all its
+anchor programs, a cut at any point still finds the anchor written before the switch. A switch erases every good
+block of the superblock on every die in use, one die at a time, so that no die keeps pages of an earlier life above
+the page the anchor has reached when a failure moves it to that die.
+
+Once the superblock we switched to holds its first anchor, the engine erases every good block of the superblock it
+left, in the same anchor step, and only then reports the checkpoint complete. After a rebuild it does the same with
+the other superblock after its first anchor, since that one can hold anchors from before the cut. Outside that one
+step, only one anchor superblock holds anchors. This matters for format, which erases superblock 0 and then 1, so a
+cut between the two erases never finds an older anchor in the second one.
+
+The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE at the start of each
+anchor step. A program or erase that fails sets the failed plane's bit in that row, and the engine writes the row
+back to BBT_BASE (one 32-byte write) before the next attempt, which therefore lands on the next good plane of the
+die, or on the next die with a good plane. The row then goes into the next checkpoint's bad-block table. For
+example, with 2 channels of 2 dies and every plane good, an anchor program that fails at page 5 on die 0 plane 0
+makes the next attempt program page 6 on die 0 plane 1. A rebuild that loads an older bad-block table can try a
+failed plane again, which costs one more page.
+
+A superblock whose row has no good plane left on the dies in use raises exception 10 (superblock with no good block,
+info the superblock), once, and the engine uses the other anchor superblock only. If the lost superblock held no
+anchor of its own since it was taken, the newest valid anchor is in the other one, which the switch then erases, so a
+cut between that erase and the next anchor program finds no valid anchor (rebuild failure info 1). With one anchor
+superblock left every switch has the same window. If neither superblock has a good plane, the checkpoint ends without
+an anchor: CKPT_STATUS.BUSY clears, the completed count, LAST_C and ANCHOR_GEN keep their values, and nothing is
+released, because the previous anchor still names the previous checkpoint. Anchor program and erase failures raise
+no exception 2 or 3 and are not counted in statistics 24 and 25. Which superblocks are lost is forgotten at format and
+when rebuild hands over an anchor, and found again from the rows.
+
+An anchor spare carries no header (``aux`` is zero), because an anchor superblock has no write point. The engine
+(``hsw_ckpt_anchor``) uses tag 32 for the anchor program and 33 for the erase, and a small arbiter in front of the
+system-op port gives rebuild priority and steers beats by the top tag bit.
 
 After a rebuild, the rebuild unit hands the engine the anchor it found (``anchor_pos_t``: superblock, next page,
-generation and ``C``). The next page is the first page above the newest anchor that was never programmed, which
-skips a torn page. LAST_C and ANCHOR_GEN show the loaded values until the rebuild's own checkpoint completes.
+generation and ``C``). The next page is one above the highest page of that superblock in which the anchor unit (unit
+0 of a plane) on some die reads OK with an ANCHOR spare or reads torn, so a torn or failed page is never programmed
+twice. It can equal the page count, and the engine then switches superblocks. LAST_C and ANCHOR_GEN show the loaded
+values until the rebuild's own checkpoint completes.
+
+A failed anchor plane stays marked across a power cut only once a later checkpoint has copied its row into the
+bad-block table, because the row is written after the current checkpoint's table units. A rebuild that loads an
+older table can send an anchor to that plane again, where the program fails again and the plane is marked again, or
+succeeds.
 
 Superblock table ports
 ----------------------
@@ -559,6 +609,13 @@ After a rebuild every LBA reads the version it had when the last completed FLUSH
 then), or the version of a write or trim to it accepted after that. A completed FUA write, or a later version, reads
 back. An LBA with no write or trim accepted after the last completed flush reads exactly its flushed version.
 
+Format erases the anchor superblocks first and waits for them before it erases any other, and only one anchor
+superblock holds anchors at a time (see `Anchor`_). A cut during a format therefore finds either the newest anchor,
+with every other block as it was before the format, or no valid anchor, in which case the rebuild fails with info 1
+and firmware formats again. It never loads an older checkpoint over blocks that format has erased. The exception is
+a FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks, which can cut
+short the erase of the superblock it left.
+
 System operations
 -----------------
 
@@ -631,7 +688,9 @@ scheduler's system-op port:
 A rebuild failure raises the rebuild-failure exception with its info, sets REBUILD_STATUS.FAILED, and leaves the block
 not ready. Firmware must then format.
 
-REBUILD_CTRL.START checks the geometry as CTRL.FORMAT does and raises the configuration exception when it is illegal.
+REBUILD_CTRL.START checks the geometry and JOURNAL_UNITS as CTRL.FORMAT does and raises the configuration exception
+when they are illegal. A START written while STATUS.READY is 1 is ignored like one written during a format or a
+checkpoint, and REBUILD_STATUS keeps its value.
 REBUILD_STATUS.BUSY is set from START until the rebuild unit reports done or failed. DONE and FAILED with its info
 hold until the next START or FORMAT, and REBUILD_CYCLES holds the count of the last rebuild. READY rises when a
 rebuild reports done, which it does after its checkpoint has completed.
@@ -952,7 +1011,7 @@ Registers
    * - 0x0B0
      - JOURNAL_UNITS
      - RW
-     - units in the journal ring
+     - units in the journal ring (resets to 32, 0 refused)
    * - 0x0B4, 0x0B8
      - LAST_C
      - RO
@@ -968,4 +1027,5 @@ Registers
    * - 0x078, 0x07C
      - SEQ_INIT
      - RW
-     - first sequence number after format
+     - first sequence number after format. FORMAT refuses a value at or above 2\ :sup:`63`, so the sequence never
+       wraps to 0, which stands for none
