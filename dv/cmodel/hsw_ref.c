@@ -153,6 +153,17 @@ static hmap_t g_readback;
 /* write tag -> order at its send */
 static hmap_t g_write_order;
 
+/* Trims in range whose journal record is not programmed yet, in arrival order, and per LBA the order of the newest
+   trim over it whose record is */
+typedef struct {
+  uint32_t lba;
+  uint32_t count;
+  uint64_t order;
+} trim_rec_t;
+static trim_rec_t *g_unjournaled;
+static size_t g_unjournaled_n, g_unjournaled_cap;
+static uint64_t *g_journaled_order;
+
 static void hist_reset_all(void);
 static void hist_sent(const cmd_t *c);
 static void hist_done(const cmd_t *c, int ok);
@@ -175,6 +186,7 @@ void ref_reset(uint32_t lba_count) {
   free(g_pending);
   free(g_uncorrectable);
   free(g_programmed_order);
+  free(g_journaled_order);
   for (uint32_t i = 0; i < CMD_RING; i++) {
     free(g_cmd[i].snapshot);
   }
@@ -185,6 +197,8 @@ void ref_reset(uint32_t lba_count) {
   g_pending = (uint32_t *)calloc(lba_count ? lba_count : 1, sizeof(uint32_t));
   g_uncorrectable = (uint8_t *)calloc(lba_count ? lba_count : 1, 1);
   g_programmed_order = (uint64_t *)calloc(lba_count ? lba_count : 1, sizeof(uint64_t));
+  g_journaled_order = (uint64_t *)calloc(lba_count ? lba_count : 1, sizeof(uint64_t));
+  g_unjournaled_n = 0;
   g_order = 0;
   g_trims = 0;
   hmap_clear(&g_copies);
@@ -256,6 +270,14 @@ void ref_cmd_send(uint32_t id, int op, int fua, uint32_t lba, uint32_t count, ui
     case REF_OP_TRIM:
       if (g_trims < MAX_TRIMS) g_trim_id[g_trims++] = id;
       if (trim_in_range(lba, count)) {
+        if (g_unjournaled_n == g_unjournaled_cap) {
+          g_unjournaled_cap = g_unjournaled_cap ? 2 * g_unjournaled_cap : 256;
+          g_unjournaled = (trim_rec_t *)realloc(g_unjournaled, g_unjournaled_cap * sizeof(trim_rec_t));
+        }
+        g_unjournaled[g_unjournaled_n].lba = lba;
+        g_unjournaled[g_unjournaled_n].count = count;
+        g_unjournaled[g_unjournaled_n].order = c->order;
+        g_unjournaled_n++;
         for (uint64_t l = lba; l < (uint64_t)lba + count; l++) {
           g_sent[l].mapped = 0;
           g_sent[l].tag = 0;
@@ -287,16 +309,17 @@ static int tag_ever_programmed(uint64_t tag) {
 
 int ref_tag_programmed(uint64_t tag) { return tag_ever_programmed(tag); }
 
-/* An acknowledged write also counts as durable once a newer write of its LBA is programmed, because the LBA then
-   reads as a later value. A program failure whose re-placement was discarded for that newer write ends this way, and
-   the newer write may still wait for its acknowledgement (a FUA write held by the failure). */
+/* An acknowledged write also counts as durable once a newer write of its LBA is programmed, or a newer trim over it
+   is journaled, because the LBA then reads as a later value. A program failure whose re-placement was discarded for
+   that newer write or trim ends this way, and the newer command may still wait for its acknowledgement (a FUA write
+   held by the failure, or a trim still walking). */
 static int check_durable(const cmd_t *c, const char *what) {
   for (size_t i = 0; i < c->snapshot_count; i++) {
     uint64_t tag = c->snapshot[i];
     uint32_t lba = (uint32_t)(tag >> 32);
     if (tag_ever_programmed(tag)) continue;
     if (lba < g_lba_count && g_acked[lba].mapped && g_acked[lba].tag == tag &&
-        g_programmed_order[lba] <= g_acked[lba].order)
+        g_programmed_order[lba] <= g_acked[lba].order && g_journaled_order[lba] <= g_acked[lba].order)
       return fail("%s tag %u completed while LBA 0x%x (write tag 0x%016llx, acknowledged before it) is not programmed",
                   what, c->id, lba, (unsigned long long)tag);
   }
@@ -423,6 +446,21 @@ int ref_buf_release(uint64_t tag) {
   if (lba < g_lba_count && !(g_sent[lba].mapped && g_sent[lba].tag == tag)) return 0;
   return fail("buffer of write tag 0x%016llx released before its unit was programmed, and LBA 0x%x was not written "
               "or trimmed since", (unsigned long long)tag, lba);
+}
+
+/* A trim record reached the flash in a journal unit. Records of trims with the same range come in arrival order,
+   so the oldest such trim still waiting is the one. */
+void ref_trim_journaled(uint32_t lba, uint32_t count) {
+  for (size_t i = 0; i < g_unjournaled_n; i++) {
+    const trim_rec_t t = g_unjournaled[i];
+    if (t.lba != lba || t.count != count) continue;
+    for (uint64_t l = lba; l < (uint64_t)lba + count && l < g_lba_count; l++) {
+      if (t.order > g_journaled_order[l]) g_journaled_order[l] = t.order;
+    }
+    memmove(&g_unjournaled[i], &g_unjournaled[i + 1], (g_unjournaled_n - i - 1) * sizeof(trim_rec_t));
+    g_unjournaled_n--;
+    return;
+  }
 }
 
 void ref_uncorrectable(uint32_t lba) {
@@ -622,6 +660,7 @@ uint32_t ref_power_cut(void) {
     g_cmd[i].live = 0;
   }
   g_trims = 0;
+  g_unjournaled_n = 0;
   hmap_clear(&g_unprogrammed);
   g_cut_choices = 0;
   for (uint32_t l = 0; l < g_lba_count; l++) {

@@ -34,6 +34,7 @@ void ref_unit_programmed(uint64_t tag, uint32_t lba, uint32_t ppa);
 int ref_unit_erased(uint64_t tag, uint32_t lba, uint32_t ppa);
 int ref_tag_programmed(uint64_t tag);
 void ref_uncorrectable(uint32_t lba);
+void ref_trim_journaled(uint32_t lba, uint32_t count);
 
 /* End-of-test physical uniqueness */
 void ref_readback_reset(void);
