@@ -134,6 +134,26 @@ module hsw_tb_flash
   bit force_fail_lba[int unsigned];
   bit force_uncorr_lba[int unsigned];
 
+  // Durability faults of the review cases. Every program and erase of a listed block plane fails (key as
+  // bad_block), the next anchor_fail_next anchor programs fail, and a read of a listed PPA returns the unit stored
+  // at another PPA or UNCORRECTABLE. A failed anchor plane counts as retired, since its bad-block bit is set.
+  bit fail_always[int unsigned];
+  int unsigned anchor_fail_next = 0;
+  int unsigned read_alias[int unsigned];
+  bit read_uncorr[int unsigned];
+  bit torn_blocks[int unsigned];
+
+  // Journal units that reach the flash tell the reference model which trims are durable
+  import "DPI-C" function void ref_trim_journaled(input int unsigned lba, input int unsigned count);
+
+  // Checkpoint record list (check_record_list): words 2 to 4 must name exactly the superblocks that took part
+  // units of this checkpoint. Blocks are collected from the part units programmed since the last record.
+  bit check_record_list = 0;
+  bit ckpt_part_blocks[int unsigned];
+  bit ckpt_map_blocks[int unsigned];
+  longint unsigned records_checked = 0;
+  longint unsigned records_bad = 0;
+
   // Named events for directed power cuts, and the highest data sequence number programmed
   longint unsigned events[string];
   int unsigned last_full_block;
@@ -310,19 +330,20 @@ module hsw_tb_flash
               logic [127:0] entry = beat[(off%32)*8+:128];
               logic [127:0] want = '0;
               bit free_void = 0;
-              if (cell_spare.exists(ppa)) begin
-                spare_t sp_slot = cell_spare[ppa].spare;
-                logic [31:0] flags = {17'h0, sp_slot.flags, 1'b0, sp_slot.stype, 5'h0, sp_slot.stype == SparePad, 1'b0,
-                                      sp_slot.stype != SparePad};
-                want = {sp_slot.seq, flags, sp_slot.lba};
-                if (sp_slot.stype == SpareData && sp_slot.seq > seq_top) seq_top = sp_slot.seq;
-              end else if (fail_spare.exists(ppa)) begin
+              // a failed slot holds a torn unit, so its void entry is judged first
+              if (fail_spare.exists(ppa)) begin
                 // void entry: the spare of the failed program with bit 1 set
                 spare_t sp_slot = fail_spare[ppa].spare;
                 logic [31:0] flags = {17'h0, sp_slot.flags, 1'b0, sp_slot.stype, 5'h0, sp_slot.stype == SparePad, 1'b1,
                                       sp_slot.stype != SparePad};
                 want = {sp_slot.seq, flags, sp_slot.lba};
                 void_checked++;
+              end else if (cell_spare.exists(ppa)) begin
+                spare_t sp_slot = cell_spare[ppa].spare;
+                logic [31:0] flags = {17'h0, sp_slot.flags, 1'b0, sp_slot.stype, 5'h0, sp_slot.stype == SparePad, 1'b0,
+                                      sp_slot.stype != SparePad};
+                want = {sp_slot.seq, flags, sp_slot.lba};
+                if (sp_slot.stype == SpareData && sp_slot.seq > seq_top) seq_top = sp_slot.seq;
               end else if (drop_page.exists(block_key(block, d, p)) && pg + 1 == drop_page[block_key(block, d, p)]) begin
                 // the page after a failure is never programmed on the failed plane: the unit or pad bound there,
                 // with the void flag
@@ -411,6 +432,7 @@ module hsw_tb_flash
                            p, hdr_str(h)));
       if (!sb_header.exists(h.block)) begin
         sb_header[h.block] = seen;
+        note("header_new");
         for (int k = 0; k < op.nunits; k++)
           if (unit_index(h.unit_mask, k) / 4 == p) begin
             check_link(h.block, op.units[k].spare.stream, seen);
@@ -487,6 +509,31 @@ module hsw_tb_flash
     end
   endfunction
 
+  // Checkpoint record: the superblocks listed in words 2 to 4 against those that took this checkpoint's part units
+  function automatic void check_record(int unsigned block, int unsigned ppa);
+    logic [AxiDataWidth-1:0] word1 = prog_beats[beat_key(ppa, 1)];
+    int unsigned listed_count = word1[31:0];
+    bit listed[int unsigned];
+    string missing = "", extra = "";
+    if (ckpt_map_blocks.exists(block)) note("record_with_map");
+    if (ckpt_part_blocks.exists(block)) note("record_with_parts");
+    if (!check_record_list) return;
+    records_checked++;
+    for (int k = 0; k < 48 && k < int'(listed_count); k++) begin
+      logic [AxiDataWidth-1:0] word = prog_beats[beat_key(ppa, 2 + k / 16)];
+      listed[word[(k%16)*16+:16]] = 1;
+    end
+    foreach (ckpt_part_blocks[b]) if (!listed.exists(b)) missing = {missing, $sformatf(" %0d", b)};
+    foreach (listed[b]) if (!ckpt_part_blocks.exists(b)) extra = {extra, $sformatf(" %0d", b)};
+    if (listed_count > 48 || missing != "" || extra != "") begin
+      records_bad++;
+      tb_error($sformatf("flash: checkpoint record at PPA 0x%h (superblock %0d) lists %0d superblocks, leaves out%s%s and names%s, which hold no part unit of it",
+                         ppa, block, listed_count, missing == "" ? " none" : missing,
+                         ckpt_part_blocks.exists(block) ? " (the record's own superblock holds part units)" : "",
+                         extra == "" ? " none" : extra));
+    end
+  endfunction
+
   function automatic spare_t torn_spare(int unsigned ppa, int unsigned salt);
     spare_t sp;
     logic [63:0] x = {fail_hash(salt, ppa, 1), fail_hash(salt, ppa, 2)};
@@ -501,6 +548,7 @@ module hsw_tb_flash
     for (int d = 0; d < NumDies; d++) begin
       fop_hdr_t h = main_op[d].hdr;
       if (!main_op[d].active) continue;
+      if (h.opcode == FopProgram || h.opcode == FopErase) torn_blocks[h.block] = 1;
       if (h.opcode == FopProgram) begin
         torn_programs++;
         for (int k = 0; k < main_op[d].nunits; k++) begin
@@ -740,6 +788,7 @@ module hsw_tb_flash
             for (int i = 0; i < int'(UnitBeats); i++) prog_beats[beat_key(ppa, i)] = dram_peek(a + 64'(i) * 32);
             prog_dram[ppa] = 1;
             if (sp.stype == SpareFooter && has_footer(h.block)) check_footer_unit(h.block, sp.lba, ppa, sp);
+            if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) check_record(h.block, ppa);
           end
         endcase
         if (b.data_ref.kind != DataRefDram && (sp.stype == SpareFooter || sp.stype == SpareJournal ||
@@ -875,12 +924,12 @@ module hsw_tb_flash
   endfunction
 
   // Read into DRAM: the stored unit, a tag unit spread over the beats, 0xFF when erased, a pattern when unreadable
-  function automatic void unit_to_dram(int unsigned ppa, longint unsigned addr);
+  function automatic void unit_to_dram(int unsigned ppa, longint unsigned addr, bit uncorrectable = 0);
     if (addr[11:0] != 0) tb_error($sformatf("flash: read of PPA 0x%h into DRAM 0x%h, not 4 KiB aligned", ppa, addr));
     for (int i = 0; i < int'(UnitBeats); i++) begin
       logic [AxiDataWidth-1:0] beat;
       if (!cell_spare.exists(ppa)) beat = '1;
-      else if (cell_uncorrectable.exists(ppa)) beat = {AxiDataWidth / 32{32'hBAD0_C0DE}};
+      else if (cell_uncorrectable.exists(ppa) || uncorrectable) beat = {AxiDataWidth / 32{32'hBAD0_C0DE}};
       else if (cell_dram.exists(ppa)) beat = cell_beats[beat_key(ppa, i)];
       else beat = {AxiDataWidth / 64{cell_tag[ppa]}};
       dram_poke(addr + 64'(i) * 32, beat);
@@ -979,7 +1028,34 @@ module hsw_tb_flash
         plane_res[u/4] = FopProgramFail;
         overall = FopProgramFail;
         retired[block_key(h.block, h.die, u / 4)] = 1;
+        if (has_footer(h.block)) begin
+          fail_hit_sb[h.block] = 1;
+          if (!drop_page.exists(block_key(h.block, h.die, u / 4)))
+            drop_page[block_key(h.block, h.die, u / 4)] = h.page + 2;
+        end
         note("forced_program_fail");
+      end
+
+      // durability faults: planes that fail every program, and the next anchor programs
+      for (int k = 0; k < op.nunits; k++) begin
+        int unsigned u = unit_index(h.unit_mask, k);
+        int unsigned key = block_key(h.block, h.die, u / 4);
+        bit hit = fail_always.exists(key);
+        if (!hit && op.units[k].spare.stype == SpareAnchor && anchor_fail_next != 0) begin
+          anchor_fail_next--;
+          hit = 1;
+          note("anchor_fail");
+        end
+        if (!hit || failed[u/4]) continue;
+        failed[u/4] = 1;
+        prog_fail_log.push_back({2'(u / 4), 6'(h.die), 12'(h.block), 10'(h.page)});
+        plane_res[u/4] = FopProgramFail;
+        overall = FopProgramFail;
+        retired[key] = 1;
+        if (has_footer(h.block)) begin
+          fail_hit_sb[h.block] = 1;
+          if (!drop_page.exists(key)) drop_page[key] = h.page + 2;
+        end
       end
 
       for (int k = 0; k < op.nunits; k++) begin
@@ -992,7 +1068,19 @@ module hsw_tb_flash
         if (failed[u/4]) begin
           fail_spare[ppa] = op.units[k];
           drop_unit_data(ppa, 1);
+          // a failed program reads back like a torn one, UNCORRECTABLE with stype 7
+          cell_spare[ppa] = '{data_ref: op.units[k].data_ref, spare: torn_spare(ppa, 23)};
+          cell_tag[ppa] = 64'hDEAD_DEAD_DEAD_DEAD;
+          cell_uncorrectable[ppa] = 1;
           continue;
+        end
+        if (sp.stype == SpareCheckpoint && sp.flags != 3'(CkptPartRecord)) begin
+          ckpt_part_blocks[h.block] = 1;
+          if (sp.flags == 3'(CkptPartMap)) ckpt_map_blocks[h.block] = 1;
+        end
+        if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) begin
+          ckpt_part_blocks.delete();
+          ckpt_map_blocks.delete();
         end
         cell_spare[ppa] = op.units[k];
         cell_tag[ppa] = op.tags[k];
@@ -1004,7 +1092,10 @@ module hsw_tb_flash
         if (sp.stype == SpareJournal && cell_dram.exists(ppa))
           for (int i = 0; i < int'(UnitBeats); i++) begin
             jrnl_rec_t rec = jrnl_rec_t'(cell_beats[beat_key(ppa, i)]);
-            if (rec.rtype == JrnlTrim) trim_journaled[{rec.a, rec.b}] = 1;
+            if (rec.rtype == JrnlTrim) begin
+              trim_journaled[{rec.a, rec.b}] = 1;
+              ref_trim_journaled(rec.a, rec.b);
+            end
           end
         if (uncorr_rate != 0 && fail_hash(fail_seed + 7, ppa, 0) % uncorr_rate == 0) begin
           cell_uncorrectable[ppa] = 1;
@@ -1037,8 +1128,8 @@ module hsw_tb_flash
         int unsigned key = block_key(h.block, h.die, p);
         if (!erase_number.exists(key)) erase_number[key] = 0;
         if (h.plane_mask[p]) erase_number[key]++;
-        if (h.plane_mask[p] && erase_fail_rate != 0 &&
-            fail_hash(fail_seed + 3, {h.die, 2'(p), h.block}, erase_number[key]) % erase_fail_rate == 0) begin
+        if (h.plane_mask[p] && (fail_always.exists(key) || erase_fail_rate != 0 &&
+            fail_hash(fail_seed + 3, {h.die, 2'(p), h.block}, erase_number[key]) % erase_fail_rate == 0)) begin
           plane_res[p] = FopEraseFail;
           erase_fail_log.push_back({2'(p), 6'(h.die), 12'(h.block), 10'(0)});
           overall = FopEraseFail;
@@ -1056,16 +1147,18 @@ module hsw_tb_flash
       bit any_uncorr = 0;
       for (int k = 0; k < op.nunits; k++) begin
         int unsigned u = unit_index(h.unit_mask, k);
-        int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
+        int unsigned addressed = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
+        int unsigned ppa = read_alias.exists(addressed) ? read_alias[addressed] : addressed;
         fop_sts_unit_t su;
         data_ref_t dref = op.units[k].data_ref;
         int unsigned hd = 32'(dref.addr);
         su.spare = '1;
-        if (dref.kind == DataRefDram) unit_to_dram(ppa, 64'(dref.addr));
+        if (read_alias.exists(addressed) || read_uncorr.exists(addressed)) note("forced_read");
+        if (dref.kind == DataRefDram) unit_to_dram(ppa, 64'(dref.addr), read_uncorr.exists(addressed));
         if (!cell_spare.exists(ppa)) begin
           su.result = FopErased;
           if (plane_res[u/4] == FopOk) plane_res[u/4] = FopErased;
-        end else if (cell_uncorrectable.exists(ppa)) begin
+        end else if (cell_uncorrectable.exists(ppa) || read_uncorr.exists(addressed)) begin
           su.result = FopUncorrectable;
           if (dref.kind == DataRefGc && cell_spare[ppa].spare.stype == SpareData) begin
             gc_uncorr_tag[cell_spare[ppa].spare.lba] = cell_tag[ppa];
@@ -1095,7 +1188,7 @@ module hsw_tb_flash
             default: ;
           endcase
         end
-        if (dref.kind == DataRefHost) host_read_ppa[hd] = ppa;
+        if (dref.kind == DataRefHost) host_read_ppa[hd] = addressed;
         pkt.beats[pkt.nbeats] = '{last: 1'b0, data: su};
         pkt.nbeats++;
       end
@@ -1170,6 +1263,8 @@ module hsw_tb_flash
       tear_in_flight();
       layout_forget();
       chain_restart();
+      ckpt_part_blocks.delete();
+      ckpt_map_blocks.delete();
       fop_req_ready_o <= '0;
       fop_sts_valid_o <= '0;
       fop_sts_o <= '0;
