@@ -24,6 +24,7 @@
   localparam logic [11:0] RegLastCLo = 12'h0B4;
   localparam logic [11:0] RegLastCHi = 12'h0B8;
   localparam logic [11:0] RegAnchorGen = 12'h0BC;
+  localparam logic [11:0] RegEraseCountLoHi = 12'h0E8;
 
   // Footer staging takes 256 MiB
   localparam longint unsigned FooterBase = 64'h00_1000_0000;
@@ -34,6 +35,8 @@
 
   int unsigned ckpt_interval = 0;
   int unsigned journal_units = 16;
+  // leave JOURNAL_UNITS at its reset value, which the write-amplification model takes as 32
+  bit journal_units_default = 0;
   longint unsigned seq_init = 0;
   bit seq_init_set = 0;
   int unsigned power_cuts = 3;
@@ -71,7 +74,7 @@
     reg_write(RegCkptBaseHi, 32'(CkptBase[39:32]));
     reg_write(RegRebuildBaseLo, RebuildBase[31:0]);
     reg_write(RegRebuildBaseHi, 32'(RebuildBase[39:32]));
-    reg_write(RegJournalUnits, journal_units);
+    if (!journal_units_default) reg_write(RegJournalUnits, journal_units);
     reg_write(RegCkptInterval, ckpt_interval);
     reg_write(RegCkptCtrl, {30'h0, ckpt_interval != 0, 1'b0});
     if (seq_init_set) begin
@@ -926,6 +929,475 @@
     report_power();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Cases of the durability chapter's review
+
+  // A rebuild that must fail: REBUILD_STATUS.FAILED with the info, a rebuild-failure exception with the same info,
+  // and the block left not ready
+  task automatic expect_rebuild_failure(input string when, input int unsigned info);
+    longint unsigned started;
+    longint unsigned limit = 4 * longint'(watchdog_cycles) + 64'(geo_blocks) * 40000;
+    logic [31:0] st, status;
+    logic [31:0] seen[$];
+    bit overflow = 0;
+    int unsigned matching = 0;
+    start_rebuild(started);
+    do begin
+      bit err;
+      repeat (64) @(posedge clk_i);
+      apb_access(0, RegRebuildStatus, '0, 4'h0, st, err);
+      if (cycle - started > limit) begin
+        tb_error($sformatf("%s: rebuild not finished after %0d cycles, REBUILD_STATUS 0x%h", when, cycle - started, st));
+        finish_test();
+      end
+    end while (!st[1] && !st[2]);
+    $display("%s: REBUILD_STATUS 0x%h after %0d cycles", when, st, cycle - started);
+    if (!st[2] || st[1] || st[11:8] != 4'(info))
+      tb_error($sformatf("%s: REBUILD_STATUS 0x%h, expected FAILED with info %0d", when, st, info));
+    drain_exceptions(seen, overflow);
+    foreach (seen[i]) if (seen[i][31:28] == ExcRebuildFail && seen[i][27:0] == 28'(info)) matching++;
+    $display("%s: %0d exceptions, %0d of them rebuild failures with info %0d", when, seen.size(), matching, info);
+    if (matching != 1)
+      tb_error($sformatf("%s: %0d rebuild-failure exceptions with info %0d, expected one", when, matching, info));
+    reg_read(RegStatus, status);
+    if (status[0]) tb_error($sformatf("%s: STATUS.READY is set, the block must stay not ready", when));
+  endtask
+
+  // Firmware formats after a failed rebuild, and the model starts over from an empty drive
+  task automatic format_after_failure();
+    ref_reset(geo_lba_count);
+    preload_bbt();
+    format_and_enable();
+  endtask
+
+  task automatic wait_ckpt_done(input string what);
+    int unsigned count0, count;
+    int unsigned generation;
+    bit busy;
+    longint unsigned last_c;
+    longint unsigned start = cycle;
+    read_ckpt(count0, busy, last_c, generation);
+    request_checkpoint();
+    do begin
+      wait_cycles(256);
+      read_ckpt(count, busy, last_c, generation);
+      if (cycle - start > 64'(watchdog_cycles) * 8) begin
+        tb_error($sformatf("%s: the requested checkpoint did not complete in %0d cycles (CKPT_STATUS busy %0b, %0d completed)",
+                           what, cycle - start, busy, count));
+        return;
+      end
+    end while (count == count0 || busy);
+  endtask
+
+  // More than 63 superblocks written after format's checkpoint, with periodic checkpoints off and no trims, then a
+  // flush and a cut. The block has to checkpoint by itself, and every LBA reads exactly its flushed version.
+  task automatic test_power_many_superblocks();
+    longint unsigned headers0, start;
+    int unsigned count0, count1, generation, exact = 0;
+    bit busy;
+    longint unsigned last_c;
+    bring_up();
+    read_ckpt(count0, busy, last_c, generation);
+    headers0 = u_flash.event_count("header_new");
+    start = cycle;
+    // sequential writes, so that GC erases nothing and every superblock stays to be replayed
+    for (int unsigned l = 0; u_flash.event_count("header_new") - headers0 < 66; l++) begin
+      u_host.push_write(l % geo_lba_count);
+      feed(64);
+      if (cycle - start > 8000000) begin
+        tb_error("power_many_superblocks: fewer than 66 superblocks opened in 8,000,000 cycles");
+        finish_test();
+      end
+    end
+    wait_idle("writes over 66 superblocks");
+    flush_and_wait();
+    read_ckpt(count1, busy, last_c, generation);
+    $display("power_many_superblocks: %0d superblocks opened since format, %0d checkpoints completed by the block itself, LAST_C 0x%h",
+             u_flash.event_count("header_new") - headers0, count1 - count0, last_c);
+    power_cut("more than 63 superblocks since the last requested checkpoint, flushed");
+    for (int unsigned l = 0; l < geo_lba_count; l++) if (ref_cut_versions(l) == 1) exact++;
+    $display("power_many_superblocks: %0d of %0d LBAs must read exactly their flushed version", exact, geo_lba_count);
+    if (exact != geo_lba_count) tb_error("power_many_superblocks: some LBAs may read more than one version");
+    rebuild_and_check("rebuild after more than 63 superblocks");
+    report_power();
+  endtask
+
+  // A plane fails above page 0 in a superblock's first life, so its page 0 keeps that life's header. GC frees the
+  // superblock, a checkpoint follows, and another stream takes it. A flush and a cut: rebuild must use the newer
+  // header of the other planes.
+  task automatic test_power_stale_header();
+    int unsigned target = 100;
+    int unsigned fails0, block, die, plane, page;
+    stream_e stale_stream;
+    logic [63:0] stale_open;
+    longint unsigned start;
+    bit reused = 0;
+    mix_t m;
+    bring_up();
+    m = mix(geo_lba_count, 85, 15, 0, 0, 0, 1);
+    fails0 = prog_fail_log.size();
+    u_flash.force_fail_lba[target] = 1;
+    fill_all();
+    start = cycle;
+    while (u_flash.event_count("forced_program_fail") == 0) begin
+      @(posedge clk_i);
+      if (cycle - start > 400000) begin
+        tb_error($sformatf("power_stale_header: the program of LBA 0x%h never failed", target));
+        finish_test();
+      end
+    end
+    plane = prog_fail_log[fails0][29:28];
+    die = prog_fail_log[fails0][27:22];
+    block = prog_fail_log[fails0][21:10];
+    page = prog_fail_log[fails0][9:0];
+    stale_stream = u_flash.block_stream[block];
+    stale_open = u_flash.sb_header[block].open_seq;
+    $display("power_stale_header: plane %0d of die %0d failed at page %0d of superblock %0d (stream %s, open 0x%h)",
+             plane, die, page, block, stale_stream.name(), stale_open);
+    if (page == 0) begin
+      tb_error("power_stale_header: the failure hit page 0, so the plane keeps no header of the first life");
+      finish_test();
+    end
+
+    // GC frees the superblock, a checkpoint runs while it is free or after, and the superblock is granted again
+    start = cycle;
+    while (!reused) begin
+      while (u_flash.sb_header.exists(block)) begin
+        if (u_host.stim_q.size() < 32) push_one(m);
+        else @(posedge clk_i);
+        if (cycle - start > 6000000) begin
+          tb_error($sformatf("power_stale_header: superblock %0d was not erased again in 6,000,000 cycles", block));
+          finish_test();
+        end
+      end
+      wait_ckpt_done("power_stale_header");
+      while (!u_flash.sb_header.exists(block)) begin
+        if (u_host.stim_q.size() < 32) push_one(m);
+        else @(posedge clk_i);
+        if (cycle - start > 6000000) begin
+          tb_error($sformatf("power_stale_header: superblock %0d was not granted again in 6,000,000 cycles", block));
+          finish_test();
+        end
+      end
+      reused = u_flash.block_stream[block] != stale_stream;
+      $display("[%0d] power_stale_header: superblock %0d granted again to stream %s, open 0x%h", cycle, block,
+               u_flash.block_stream[block].name(), u_flash.sb_header[block].open_seq);
+    end
+    begin
+      int unsigned ppa = make_ppa(block, 0, die, plane, 3);
+      if (!u_flash.cell_spare.exists(ppa) || u_flash.cell_spare[ppa].spare.stream != stale_stream)
+        tb_error($sformatf("power_stale_header: page 0 of the failed plane no longer holds the first life's header (PPA 0x%h)",
+                           ppa));
+    end
+    flush_and_wait();
+    power_cut("superblock with a stale header on its retired plane, reused by another stream");
+    rebuild_and_check("rebuild with a stale page-0 header");
+    report_power();
+  endtask
+
+  // An anchor program fails and the cut comes during the next anchor program. Then an anchor program fails, the
+  // checkpoint completes on the next attempt, and a cut follows.
+  task automatic test_power_anchor_fail();
+    mix_t m;
+    int unsigned count, gen0, gen1, generation;
+    bit busy;
+    longint unsigned last_c, accepted0, failed0;
+    bring_up();
+    m = mix(geo_lba_count, 70, 20, 2, 4, 4, 16);
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+
+    read_ckpt(count, busy, last_c, gen0);
+    accepted0 = u_flash.event_count("anchor_accept");
+    failed0 = u_flash.event_count("anchor_fail");
+    u_flash.anchor_fail_next = 1;
+    request_checkpoint();
+    traffic_until_cut(m, CutAtEvent, "anchor_accept", accepted0 + 2, 1000000);
+    if (u_flash.event_count("anchor_fail") == failed0)
+      tb_error("power_anchor_fail: the first anchor program of the checkpoint did not fail");
+    wait_cycles($urandom_range(1, u_flash.t_prog / 2));
+    power_cut("anchor program on the die after a failed one");
+    rebuild_and_check("rebuild past a failed and a torn anchor");
+    read_ckpt(count, busy, last_c, generation);
+    $display("power_anchor_fail: ANCHOR_GEN %0d before the failed checkpoint, %0d after the rebuild", gen0, generation);
+    if (generation != gen0 + 1)
+      tb_error($sformatf("power_anchor_fail: ANCHOR_GEN %0d after the rebuild, expected %0d (the anchor before the failure and the rebuild's own)",
+                         generation, gen0 + 1));
+
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+    read_ckpt(count, busy, last_c, gen1);
+    failed0 = u_flash.event_count("anchor_fail");
+    u_flash.anchor_fail_next = 1;
+    wait_ckpt_done("power_anchor_fail");
+    if (u_flash.event_count("anchor_fail") == failed0)
+      tb_error("power_anchor_fail: the anchor program of the second checkpoint did not fail");
+    flush_and_wait();
+    power_cut("checkpoint completed after a failed anchor program");
+    rebuild_and_check("rebuild from the anchor written after a failed one");
+    read_ckpt(count, busy, last_c, generation);
+    $display("power_anchor_fail: ANCHOR_GEN %0d before the second checkpoint, %0d after the rebuild", gen1, generation);
+    if (generation != gen1 + 2)
+      tb_error($sformatf("power_anchor_fail: ANCHOR_GEN %0d after the rebuild, expected %0d (the completed checkpoint and the rebuild's own)",
+                         generation, gen1 + 2));
+    report_power();
+  endtask
+
+  // Checkpoints until one's record lands in a system superblock that also holds its map-table units, then a flush
+  // and a cut. Every record's list is checked against the superblocks that took its part units.
+  task automatic test_power_record_parts();
+    bit found = 0;
+    bring_up();
+    u_flash.check_record_list = 1;
+    for (int i = 0; i < 24 && !found; i++) begin
+      longint unsigned with_map = u_flash.event_count("record_with_map");
+      random_traffic(300, geo_lba_count, 70, 20, 2, 4, 4, 16);
+      wait_ckpt_done("power_record_parts");
+      found = u_flash.event_count("record_with_map") != with_map;
+    end
+    $display("power_record_parts: %0d records checked, %0d with a wrong list, %0d in a superblock with part units, %0d with map-table units",
+             u_flash.records_checked, u_flash.records_bad, u_flash.event_count("record_with_parts"),
+             u_flash.event_count("record_with_map"));
+    if (!found) begin
+      tb_error("power_record_parts: no checkpoint record landed in a superblock holding map-table units of its checkpoint");
+      finish_test();
+    end
+    flush_and_wait();
+    power_cut("checkpoint record beside its own map-table units");
+    rebuild_and_check("rebuild from a record beside its part units");
+    report_power();
+  endtask
+
+  // After a cut, one map-table unit of the last checkpoint reads back twice (a pad of a listed superblock returns
+  // it) and another reads UNCORRECTABLE. The count of units still matches the record, and rebuild must fail with
+  // info 2.
+  task automatic test_power_ckpt_duplicate();
+    logic [31:0] lo, hi;
+    longint unsigned c;
+    int unsigned map_unit[int unsigned];
+    bit map_block[int unsigned];
+    bit part_block[int unsigned];
+    int unsigned first = '1, last = 0, pad = '1;
+    bring_up();
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+    wait_ckpt_done("power_ckpt_duplicate");
+    flush_and_wait();
+    reg_read(RegLastCLo, lo);
+    reg_read(RegLastCHi, hi);
+    c = {hi, lo};
+    power_cut("after a checkpoint, before its map units are corrupted");
+
+    foreach (u_flash.cell_spare[ppa]) begin
+      spare_t sp = u_flash.cell_spare[ppa].spare;
+      if (sp.stype != SpareCheckpoint || sp.seq != c || sp.flags == 3'(CkptPartRecord)) continue;
+      part_block[ppa >> 20] = 1;
+      if (sp.flags != 3'(CkptPartMap)) continue;
+      map_unit[sp.lba] = ppa;
+      map_block[ppa >> 20] = 1;
+      if (sp.lba < first) first = sp.lba;
+      if (sp.lba > last) last = sp.lba;
+    end
+    foreach (u_flash.cell_spare[ppa]) begin
+      if (u_flash.cell_spare[ppa].spare.stype != SparePad || !part_block.exists(ppa >> 20)) continue;
+      if (pad == '1 || map_block.exists(ppa >> 20) && !map_block.exists(pad >> 20)) pad = ppa;
+    end
+    if (map_unit.num() < 2 || pad == '1) begin
+      tb_error($sformatf("power_ckpt_duplicate: checkpoint C 0x%h has %0d map-table units on flash and %s pad in its superblocks",
+                         c, map_unit.num(), pad == '1 ? "no" : "a"));
+      finish_test();
+    end
+    u_flash.read_alias[pad] = map_unit[first];
+    u_flash.read_uncorr[map_unit[last]] = 1;
+    $display("power_ckpt_duplicate: C 0x%h, map unit %0d (PPA 0x%h) also read at pad PPA 0x%h, map unit %0d (PPA 0x%h) reads UNCORRECTABLE",
+             c, first, map_unit[first], pad, last, map_unit[last]);
+    expect_rebuild_failure("rebuild with a duplicate and a missing map unit", 2);
+    $display("power_ckpt_duplicate: %0d reads met the corrupted units", u_flash.event_count("forced_read"));
+    u_flash.read_alias.delete();
+    u_flash.read_uncorr.delete();
+    format_after_failure();
+  endtask
+
+  // Erase counts after a rebuild: GC erases superblocks before and after a checkpoint, then a flush and a cut at a
+  // moment no die is busy. The superblock table image that the rebuild's checkpoint writes, and ERASE_COUNT, must
+  // not fall below the dies' own count of each superblock and may be at most one above it.
+  task automatic test_power_erase_counts();
+    int unsigned base[int unsigned];
+    int unsigned lo = '1, hi = 0, checked = 0, skipped = 0, above = 0, bad = 0;
+    longint unsigned erases0, start;
+    logic [31:0] rd;
+    mix_t m;
+    bring_up();
+    m = mix(geo_lba_count, 85, 15, 0, 0, 0, 1);
+    for (int unsigned b = 2; b < geo_blocks; b++) base[b] = dies_erase_count(b);
+    fill_all();
+    erases0 = u_flash.event_count("erase_accept");
+    start = cycle;
+    while (u_flash.event_count("erase_accept") - erases0 < geo_blocks) begin
+      if (u_host.stim_q.size() < 32) push_one(m);
+      else @(posedge clk_i);
+      if (cycle - start > 6000000) begin
+        tb_error("power_erase_counts: GC erased too few superblocks before the checkpoint");
+        finish_test();
+      end
+    end
+    wait_ckpt_done("power_erase_counts");
+    erases0 = u_flash.event_count("erase_accept");
+    while (u_flash.event_count("erase_accept") - erases0 < 12) begin
+      if (u_host.stim_q.size() < 32) push_one(m);
+      else @(posedge clk_i);
+      if (cycle - start > 8000000) begin
+        tb_error("power_erase_counts: GC erased too few superblocks after the checkpoint");
+        finish_test();
+      end
+    end
+    flush_and_wait();
+
+    // cut with no erase or program on a die, so that every count is known
+    start = cycle;
+    u_flash.torn_blocks.delete();
+    while (dies_busy() && cycle - start < 100000) @(negedge clk_i);
+    $display("power_erase_counts: %0d superblock erases after the checkpoint", u_flash.event_count("erase_accept") - erases0);
+    power_cut("after erases on both sides of a checkpoint");
+    rebuild_and_check("rebuild with erase counts");
+
+    for (int unsigned b = 2; b < geo_blocks; b++) begin
+      logic [AxiDataWidth-1:0] entry = dram_peek(CkptBase + 64'(b) * 32);
+      sb_state_e state = sb_state_e'(entry[2:0]);
+      int unsigned dies = dies_erase_count(b) - base[b];
+      int unsigned imaged = entry[31:16];
+      if (dies < lo) lo = dies;
+      if (dies > hi) hi = dies;
+      if (u_flash.torn_blocks.exists(b) || !(state inside {SbFree, SbOpen, SbClosed, SbVictim})) begin
+        skipped++;
+        continue;
+      end
+      checked++;
+      if (imaged == dies + 1) above++;
+      if (imaged < dies || imaged > dies + 1) begin
+        bad++;
+        if (bad <= 5)
+          tb_error($sformatf("power_erase_counts: superblock %0d (%s) has erase count %0d in the rebuild's table image, the dies erased it %0d times since format%s",
+                             b, state.name(), imaged, dies, u_flash.sb_header.exists(b) ?
+                             $sformatf(", its page-0 header carries %0d", u_flash.sb_header[b].erase_count) : ""));
+      end
+    end
+    reg_read(RegEraseCountLoHi, rd);
+    $display("power_erase_counts: %0d superblocks compared (%0d one above the dies), %0d skipped (torn or erasing), %0d wrong; ERASE_COUNT %0d to %0d, dies %0d to %0d",
+             checked, above, skipped, bad, rd[15:0], rd[31:16], lo, hi);
+    if (WearLevelEn && u_flash.torn_blocks.num() == 0 &&
+        (rd[15:0] < lo || rd[15:0] > lo + 1 || rd[31:16] < hi || rd[31:16] > hi + 1))
+      tb_error($sformatf("power_erase_counts: ERASE_COUNT reads %0d to %0d, the dies' counts run from %0d to %0d",
+                         rd[15:0], rd[31:16], lo, hi));
+    report_power();
+  endtask
+
+  // Erases of a superblock seen at the dies: the most of any of its block planes in use
+  function automatic int unsigned dies_erase_count(int unsigned block);
+    int unsigned n = 0;
+    for (int d = 0; d < NumDies; d++) begin
+      if (!u_flash.die_in_use(d)) continue;
+      for (int p = 0; p < NumPlanes; p++) begin
+        int unsigned key = block_key(block, d, p);
+        if (u_flash.erase_number.exists(key) && u_flash.erase_number[key] > n) n = u_flash.erase_number[key];
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic bit dies_busy();
+    for (int d = 0; d < NumDies; d++) if (u_flash.main_op[d].active || u_flash.suspend_op[d].active) return 1;
+    return 0;
+  endfunction
+
+  // A drive with data and a checkpoint on flash is formatted again after a reset, and the power fails once format
+  // has started to erase data superblocks. Rebuild must fail with info 1 and must not load the old checkpoint.
+  task automatic test_power_format_cut_mid();
+    longint unsigned erases0, anchors0, start, target;
+    bring_up();
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+    wait_ckpt_done("power_format_cut_mid");
+    flush_and_wait();
+    power_cut("data and a checkpoint on flash");
+    configure();
+    erases0 = u_flash.event_count("erase_accept");
+    anchors0 = u_flash.event_count("anchor_erase_accept");
+    target = erases0 + 1 + $urandom_range(geo_blocks / 2);
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b0});
+    start = cycle;
+    while (u_flash.event_count("erase_accept") < target) begin
+      @(posedge clk_i);
+      if (cycle - start > 64'(geo_blocks) * 20000) begin
+        tb_error("power_format_cut_mid: format did not erase the data superblocks");
+        finish_test();
+      end
+    end
+    wait_cycles($urandom_range(0, u_flash.t_erase));
+    $display("power_format_cut_mid: %0d anchor block erases and %0d data block erases since the FORMAT write",
+             u_flash.event_count("anchor_erase_accept") - anchors0, u_flash.event_count("erase_accept") - erases0);
+    power_cut("during format");
+    expect_rebuild_failure("rebuild after a cut during format", 1);
+    format_after_failure();
+  endtask
+
+  // A plane fails in the open host superblock, its retirement is recorded, a checkpoint copies the bad-block row,
+  // and a flush and a cut follow with the superblock still open. The units that plane took below the failed page
+  // must come back.
+  task automatic test_power_retired_open();
+    int unsigned target = 150, writes = 250;
+    int unsigned fails0, block, die, plane, page, on_plane = 0, mapped = 0;
+    logic [31:0] seen[$];
+    bit overflow = 0;
+    longint unsigned start;
+    bring_up();
+    fails0 = prog_fail_log.size();
+    u_flash.force_fail_lba[target] = 1;
+    for (int unsigned l = 0; l < writes; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    wait_idle("writes around the failure");
+    start = cycle;
+    while (u_flash.event_count("forced_program_fail") == 0 || count_code(seen, ExcRetired) == 0) begin
+      wait_cycles(500);
+      drain_exceptions(seen, overflow);
+      if (cycle - start > 400000) begin
+        tb_error($sformatf("power_retired_open: no failure of LBA 0x%h's program with its plane-retired exception", target));
+        finish_test();
+      end
+    end
+    plane = prog_fail_log[fails0][29:28];
+    die = prog_fail_log[fails0][27:22];
+    block = prog_fail_log[fails0][21:10];
+    page = prog_fail_log[fails0][9:0];
+    $display("power_retired_open: plane %0d of die %0d failed at page %0d of superblock %0d", plane, die, page, block);
+    if (page == 0) tb_error("power_retired_open: the failure hit page 0, so the plane holds no unit below it");
+    wait_ckpt_done("power_retired_open");
+    flush_and_wait();
+    if (u_flash.footer_started.exists(block))
+      tb_error($sformatf("power_retired_open: superblock %0d closed before the cut", block));
+    power_cut("plane retired in an open superblock, checkpoint and flush after it");
+    rebuild_and_check("rebuild with a plane retired in an open superblock");
+    begin
+      logic [AxiDataWidth-1:0] row = dram_peek(BbtBase + 64'(block) * 32);
+      $display("power_retired_open: bad-block row of superblock %0d after rebuild 0x%h", block, row[63:0]);
+      if (!row[die*4+plane])
+        tb_error($sformatf("power_retired_open: the bad-block row loaded by rebuild does not mark plane %0d of die %0d in superblock %0d",
+                           plane, die, block));
+    end
+    for (int unsigned pg = 0; pg < page; pg++)
+      for (int unsigned u = 0; u < UnitsPerPage; u++) begin
+        int unsigned ppa = make_ppa(block, pg, die, plane, u);
+        if (!u_flash.cell_spare.exists(ppa) || u_flash.cell_spare[ppa].spare.stype != SpareData) continue;
+        on_plane++;
+        if (map_snap[u_flash.cell_spare[ppa].spare.lba] == ppa) mapped++;
+      end
+    $display("power_retired_open: %0d data units on the failed plane below page %0d, %0d of them mapped after rebuild",
+             on_plane, page, mapped);
+    if (on_plane == 0) tb_error("power_retired_open: no data unit on the failed plane below the failed page");
+    if (mapped != on_plane)
+      tb_error($sformatf("power_retired_open: %0d of %0d flushed units on the retired plane below page %0d are not mapped",
+                         on_plane - mapped, on_plane, page));
+    report_power();
+  endtask
+
   task automatic run_power_test(input string name);
     case (name)
       "power_random_gc": test_power_random_gc();
@@ -947,6 +1419,14 @@
       "power_cex_trim_record_flush": test_power_cex_trim_record_flush();
       "power_header_links": test_power_header_links();
       "power_chain_gap": test_power_chain_gap();
+      "power_many_superblocks": test_power_many_superblocks();
+      "power_stale_header": test_power_stale_header();
+      "power_anchor_fail": test_power_anchor_fail();
+      "power_record_parts": test_power_record_parts();
+      "power_ckpt_duplicate": test_power_ckpt_duplicate();
+      "power_erase_counts": test_power_erase_counts();
+      "power_format_cut_mid": test_power_format_cut_mid();
+      "power_retired_open": test_power_retired_open();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -1469,6 +1469,9 @@ module hsw_tb_top
       "power_gc_uncorr", "power_gc_buffers", "reset_rebuild_exact", "power_format_cut": run_power_test(test_name);
       "power_prog_fail", "power_cex_unc_journal", "power_cex_trim_record_flush", "power_header_links", "power_chain_gap":
         run_power_test(test_name);
+      "power_many_superblocks", "power_stale_header", "power_anchor_fail", "power_record_parts", "power_ckpt_duplicate",
+      "power_erase_counts", "power_format_cut_mid", "power_retired_open", "ckpt_anchor_plane_dead",
+      "format_journal_units", "rebuild_start_ready", "format_seq_init_high": run_review_test(test_name);
       "wear_level": test_wear_level();
       "refresh": test_refresh();
       "stats_exceptions": test_stats_exceptions();
