@@ -45,8 +45,9 @@ The checkers enforce the rules of the requirements.
 * Without an injected failure, the lowest free count since format (FREE_COUNT) stays at or above WM_RESERVE at the
   end of every test. With failures, a free count below the reserve must come with a reserve-used exception.
 * A completed flush or FUA write finds every write acknowledged before it programmed, or a newer write of the same
-  LBA programmed (the case of a failed unit whose re-placement was discarded, which ``interface.rst`` lets the flush
-  complete on). The model does not yet accept a newer journaled trim in that place.
+  LBA programmed, or a newer trim over it journaled (the case of a failed unit whose re-placement was discarded,
+  which ``interface.rst`` lets the flush complete on). The die model tells the reference model when a journal unit
+  holding a trim record is programmed.
 * A write buffer is released only after its unit is programmed, or, for a unit whose program failed, once its LBA has
   been written or trimmed again (the discarded re-placement of ``interface.rst``).
 * No host read waits behind more than one GC program on its die, counted from the read's acceptance at the command
@@ -118,7 +119,15 @@ LBA's only version, and the checks of ordinary operation carry on from there. A 
 read-back, keeps the same versions.
 
 Directed faults for these tests are set per LBA in the die model: the next program of a data unit of a listed LBA
-fails on its plane (``force_fail_lba``), or stores it uncorrectable (``force_uncorr_lba``).
+fails on its plane (``force_fail_lba``), or stores it uncorrectable (``force_uncorr_lba``). The durability cases
+also use faults set per place. Every program and erase of a listed block plane fails (``fail_always``), the next
+anchor programs fail (``anchor_fail_next``), and a read of a listed PPA returns the unit stored at another PPA
+(``read_alias``) or UNCORRECTABLE (``read_uncorr``). Every unit of a plane whose program failed reads back as a torn
+unit does, UNCORRECTABLE with spare type 7, and a failed plane of an anchor superblock is never to be programmed or
+erased again, because its bad-block bit is set.
+
+In ``power_record_parts`` the die model also checks every checkpoint record it is given. Words 2 to 4 must name
+exactly the system superblocks that took part units of that checkpoint since the record before it.
 
 Cuts happen at a cycle drawn from the seed or at a named event of the die model:
 
@@ -238,6 +247,42 @@ on an exception-queue overflow, and checks that every re-placement CAS was answe
    * - ``power_cex_trim_record_flush``
      - the model counterexample ``map_cex_trim_record_flush``: a write, a trim of its LBA, the write's program
        failing, then a flush and a cut. The LBA must read UNMAPPED
+   * - ``power_many_superblocks``
+     - D2: 66 superblocks opened after format's checkpoint with periodic checkpoints off and no trims, a flush and a
+       cut. Every LBA must read exactly its flushed version
+   * - ``power_stale_header``
+     - D4: a plane fails above page 0 in a superblock's first life, GC frees it, a checkpoint, another stream takes
+       the superblock, a flush and a cut
+   * - ``power_anchor_fail``
+     - D5: an anchor program fails and the cut comes during the next anchor program, then an anchor program fails,
+       its checkpoint completes and a cut follows. ANCHOR_GEN after each rebuild names the anchor it had to load
+   * - ``ckpt_anchor_plane_dead``
+     - D6: plane 0 of die 0 fails every program and erase in both anchor superblocks from before format. Format and
+       every requested checkpoint complete across two anchor switches, then a cut
+   * - ``format_journal_units``
+     - D7: JOURNAL_UNITS resets to 32, trims flushed with that value survive a cut, and a FORMAT with JOURNAL_UNITS
+       0 raises the configuration exception and erases nothing
+   * - ``power_record_parts``
+     - D8: checkpoints until a record lands in a superblock that holds map-table units of its own checkpoint, every
+       record list checked, then a cut
+   * - ``power_ckpt_duplicate``
+     - D9: after a cut, one map-table unit of the last checkpoint reads back twice and another reads UNCORRECTABLE.
+       Rebuild must fail with info 2, and the drive is formatted again
+   * - ``power_erase_counts``
+     - D10: GC erases before and after a checkpoint, a cut with no die busy. Each erase count in the table image of
+       the rebuild's checkpoint, and ERASE_COUNT, lie between the dies' count and one above it
+   * - ``power_format_cut_mid``
+     - D11: a drive with data is formatted again after a reset, and the power fails once data blocks are being
+       erased. Rebuild must fail with info 1, and the drive is formatted again
+   * - ``rebuild_start_ready``
+     - D12: REBUILD_CTRL.START written while ready with host traffic, after format and after a rebuild, changes
+       neither REBUILD_STATUS nor REBUILD_CYCLES
+   * - ``format_seq_init_high``
+     - D13: FORMAT with SEQ_INIT at 2\ :sup:`63` and at 2\ :sup:`64` - 1 raises the configuration exception and
+       erases nothing, then SEQ_INIT just below 2\ :sup:`63` formats and survives a cut
+   * - ``power_retired_open``
+     - F1: a plane fails at page 2 of the open host superblock, its retirement exception, a checkpoint, a flush and a
+       cut with the superblock still open. Every data unit of that plane below the failed page must be mapped
    * - ``wear_level``, ``wear_level_nogap``
      - skewed overwrite with a cold region: the erase-count spread seen at the dies against WEAR_SPREAD + 2, ERASE_COUNT
        against the dies' own count, wear victims relocated to the cold stream and read back. Both are known failures
@@ -315,7 +360,6 @@ Not covered yet
   not at all, nor that the versions that come back are those of a prefix of the command stream.
 * The valid counters are compared with the model's reads after a cut only when GC programmed nothing during the
   read-back. On small geometries GC often runs right after a rebuild, and the comparison is then skipped.
-* Failed anchor programs, because no test aims failures at the anchor superblocks.
 * The LBA and sequence of a footer entry for a slot in the page after a program failure, on the failed plane, which
   was never programmed. Only its flags are checked.
 * The lowest free count after a rebuild, because FREE_COUNT keeps its minimum since format and a rebuild refills the
