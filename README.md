@@ -144,15 +144,16 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - In a run of `power_gc_uncorr` before footers were read and before the last merge, its second rebuild left one LBA
   mapped to a unit that had since been erased and reused for a checkpoint unit. The test passes now, but that cause
   was not found.
-- `power_prog_fail` stops before its cut, because the footers written after its program failures do not pass the
-  die model's checks for failed and dropped planes (as in the failure tests).
+- `power_prog_fail` reaches its cut since failed programs read back torn, and the rebuilt map then names pads and
+  units of other LBAs in superblocks that lost a plane, so data flushed before the cut reads wrong. Rebuild does not
+  learn the page at which a plane was dropped, because it skips retirement records.
 - Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
   die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
   superblock at a time (its dies in parallel).
-- A plane retired in an open superblock is bad for the whole superblock in rebuild once a checkpoint has copied the
-  bad-block row, because rebuild reads every page of a superblock with the row the checkpoint loaded and skips
-  retirement records. Flushed units on that plane below the failed page are then not replayed (found by reading,
-  no test yet).
+- A program failure followed by a cut before the next checkpoint leaves the failed plane good in the bad-block row
+  that rebuild loads, so the failed block can be programmed again after the rebuild (seen for an anchor plane in
+  `power_anchor_fail`). A plane retired in an open superblock and copied into the bad-block row by a checkpoint is
+  handled in the one case tested (`power_retired_open`): the flushed units below the failed page are replayed.
 - A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
   the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
   order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
@@ -160,15 +161,16 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The power-loss rule of the durability chapter names the versions of writes accepted after the last completed
   flush. A write accepted before the flush arrived and acknowledged after it can also come back, and the reference
   model allows it.
-- A later review of the durability chapter found cases the plan does not handle, and only D1 and D3 are fixed
-  (`doc/design_review.rst`, rows D1 to D13). Open: more than 63 superblocks opened since the last checkpoint make
-  rebuild fail while periodic checkpoints are off (D2), a retired plane's stale page-0 header can hide a
-  superblock's current life (D4), the anchor's next page after a failed anchor program and the read-back of a failed
-  program are not specified (D5), an anchor block that fails every program is never retired (D6), JOURNAL_UNITS 0 is
-  accepted (D7), the checkpoint record leaves out its own superblock (D8), a duplicate checkpoint unit can hide a
-  missing one (D9), erase counts of superblocks erased after the checkpoint are lost (D10), the order of format's
-  erases is not specified (D11), REBUILD_CTRL.START while ready has no specified outcome (D12), and SEQ_INIT near
-  2^64 lets the sequence wrap (D13). No test covers D2 and D4 to D13.
+- A later review of the durability chapter found cases the plan did not handle (`doc/design_review.rst`, rows D1 to
+  D13), and each open one now has a test (`doc/verification.rst`). `power_stale_header` (D4, two seeds),
+  `power_record_parts` (D8), `power_format_cut_mid` (D11) and `power_retired_open` (F1) pass. D4 passes whichever
+  header the rebuild keeps for now, since the stale plane is one of several that write the entry. These fail:
+  `power_many_superblocks` (D2, rebuild fails with info 3 and the block starts no checkpoint of its own),
+  `power_anchor_fail` (D5 and D6, the anchor goes on to the next page of a plane that failed, and after the cut the
+  torn anchor page is programmed again), `ckpt_anchor_plane_dead` (D6, the engine keeps programming and erasing an
+  anchor plane that failed), `format_journal_units` (D7, JOURNAL_UNITS resets to 0), `power_ckpt_duplicate` (D9,
+  rebuild reports done), `power_erase_counts` (D10, superblocks erased after the checkpoint come back with the older count), `rebuild_start_ready` (D12, START while ready starts a
+  rebuild over the running drive) and `format_seq_init_high` (D13, FORMAT is taken with SEQ_INIT at 2^63).
 
 ### Targets missed
 
@@ -214,10 +216,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   been reused for data, and that erase destroyed mapped data (seen in an earlier 64-block run of `fail_gc_program`).
   A superblock waiting in the release queue now reads as erasing in the table dumps, so a later checkpoint cannot
   pick it again. That fix was made by reading the design and has not been run against the case that showed it.
-- An erase failure of an anchor block is not handled. The checkpoint engine programs its anchor there anyway, and if
-  every page of that block fails it erases the same block again and starts over, so a block that never takes a
-  program stalls every later checkpoint (CKPT_STATUS.BUSY stays set). The newest valid anchor is kept meanwhile
-  (`checkpoint`, phase "anchor programs failing"). No test fails an anchor erase.
+- An anchor plane that fails its programs is not retired. The checkpoint engine goes on to the next page of the same
+  plane, and when the pages run out it erases the same block again and starts over, so a plane that never takes a
+  program stalls every later checkpoint (`ckpt_anchor_plane_dead`). The newest valid anchor is kept meanwhile
+  (`checkpoint`, phase "anchor programs failing"). An erase failure of an anchor block during format is handled, and
+  the anchor goes to the next plane.
 - Every checkpoint writes the whole superblock table image (4,096 entries, 32 units) and 32 bad-block units, whatever
   GEO_BLOCKS is. At 24 superblocks the image dump took about 5,500 of the 9,000 cycles of a checkpoint
   (`power_sb_across_c`).
@@ -231,7 +234,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
   `u_alloc.rpl_hold`), which `doc/interface.rst` does not name as observability points.
 - The footer entry of a slot in the page after a program failure, on the failed plane, is checked only for its
-  flags, because it was never programmed. Failures of anchor programs are not injected by any test.
+  flags, because it was never programmed.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
   in flight, so a front end that never sends an owed copy-done holds the format up without end. No test writes
   FORMAT while commands, GC or a checkpoint are in flight; `format_twice` clears ENABLE and waits for idle first.
