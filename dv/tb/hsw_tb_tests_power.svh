@@ -1220,8 +1220,10 @@
   // not fall below the dies' own count of each superblock and may be at most one above it.
   task automatic test_power_erase_counts();
     int unsigned base[int unsigned];
-    int unsigned lo = '1, hi = 0, checked = 0, skipped = 0, above = 0, bad = 0;
-    longint unsigned erases0, start;
+    int unsigned at_ckpt[int unsigned];
+    int unsigned lo = '1, hi = 0, checked = 0, skipped = 0, above = 0, bad = 0, twice = 0;
+    longint unsigned erases0, start, started;
+    bit done;
     logic [31:0] rd;
     mix_t m;
     bring_up();
@@ -1239,6 +1241,7 @@
       end
     end
     wait_ckpt_done("power_erase_counts");
+    for (int unsigned b = 2; b < geo_blocks; b++) at_ckpt[b] = dies_erase_count(b);
     erases0 = u_flash.event_count("erase_accept");
     while (u_flash.event_count("erase_accept") - erases0 < 12) begin
       if (u_host.stim_q.size() < 32) push_one(m);
@@ -1256,8 +1259,11 @@
     while (dies_busy() && cycle - start < 100000) @(negedge clk_i);
     $display("power_erase_counts: %0d superblock erases after the checkpoint", u_flash.event_count("erase_accept") - erases0);
     power_cut("after erases on both sides of a checkpoint");
-    rebuild_and_check("rebuild with erase counts");
 
+    // compare before ENABLE, since GC may erase again during the read-back
+    start_rebuild(started);
+    wait_rebuild(started, done);
+    check_map_table("rebuild with erase counts");
     for (int unsigned b = 2; b < geo_blocks; b++) begin
       logic [AxiDataWidth-1:0] entry = dram_peek(CkptBase + 64'(b) * 32);
       sb_state_e state = sb_state_e'(entry[2:0]);
@@ -1265,6 +1271,7 @@
       int unsigned imaged = entry[31:16];
       if (dies < lo) lo = dies;
       if (dies > hi) hi = dies;
+      if (dies_erase_count(b) >= at_ckpt[b] + 2) twice++;
       if (u_flash.torn_blocks.exists(b) || !(state inside {SbFree, SbOpen, SbClosed, SbVictim})) begin
         skipped++;
         continue;
@@ -1280,12 +1287,15 @@
       end
     end
     reg_read(RegEraseCountLoHi, rd);
-    $display("power_erase_counts: %0d superblocks compared (%0d one above the dies), %0d skipped (torn or erasing), %0d wrong; ERASE_COUNT %0d to %0d, dies %0d to %0d",
-             checked, above, skipped, bad, rd[15:0], rd[31:16], lo, hi);
+    $display("power_erase_counts: %0d superblocks compared (%0d one above the dies), %0d skipped (torn or erasing), %0d wrong, %0d erased twice or more since the checkpoint completed; ERASE_COUNT %0d to %0d, dies %0d to %0d",
+             checked, above, skipped, bad, twice, rd[15:0], rd[31:16], lo, hi);
     if (WearLevelEn && u_flash.torn_blocks.num() == 0 &&
         (rd[15:0] < lo || rd[15:0] > lo + 1 || rd[31:16] < hi || rd[31:16] > hi + 1))
       tb_error($sformatf("power_erase_counts: ERASE_COUNT reads %0d to %0d, the dies' counts run from %0d to %0d",
                          rd[15:0], rd[31:16], lo, hi));
+    reg_expect(RegStatus, 32'h1, 32'h1);
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
+    readback_after_cut("rebuild with erase counts");
     report_power();
   endtask
 
