@@ -134,6 +134,11 @@ module hsw_tb_flash
   bit force_fail_lba[int unsigned];
   bit force_uncorr_lba[int unsigned];
 
+  // Directed faults of the failure tests: the next program of each listed kind (as program_kind_is names them) fails
+  // on its lowest plane, and the next force_erase_fail erases of blocks 2 and up fail on their lowest plane
+  string force_fail_kind[$];
+  int unsigned force_erase_fail = 0;
+
   // Named events for directed power cuts, and the highest data sequence number programmed
   longint unsigned events[string];
   int unsigned last_full_block;
@@ -889,7 +894,7 @@ module hsw_tb_flash
 
   // Kinds of a program by its spares: host or GC data, pad, footer, system (journal or checkpoint) units
   function automatic bit program_kind_is(const ref die_op_t op, input string kind);
-    bit host = 0, gc = 0, pad = 0, footer = 0, sys = 0;
+    bit host = 0, gc = 0, pad = 0, footer = 0, sys = 0, journal = 0, ckpt = 0;
     // an anchor whose program fails moves to the next page of its superblock (durability.rst, Anchor), so the anchor
     // superblocks only fail when aimed at
     if (op.hdr.block < 2) return kind == "anchor";
@@ -899,7 +904,14 @@ module hsw_tb_flash
         SpareData: if (sp.stream == StreamHost) host = 1; else gc = 1;
         SparePad: pad = 1;
         SpareFooter: footer = 1;
-        SpareJournal, SpareCheckpoint: sys = 1;
+        SpareJournal: begin
+          sys = 1;
+          journal = 1;
+        end
+        SpareCheckpoint: begin
+          sys = 1;
+          ckpt = 1;
+        end
         default: ;
       endcase
     end
@@ -910,6 +922,8 @@ module hsw_tb_flash
       "pad": return pad;
       "footer": return footer;
       "sys": return sys;
+      "journal": return journal;
+      "ckpt": return ckpt;
       default: return 0;
     endcase
   endfunction
@@ -954,6 +968,14 @@ module hsw_tb_flash
         end
       end else if (fail_all_planes && draw != '0) begin
         draw = h.plane_mask;
+      end
+      if (force_fail_kind.size() != 0 && draw == '0 && program_kind_is(op, force_fail_kind[0])) begin
+        for (int p = 0; p < NumPlanes; p++)
+          if (h.plane_mask[p]) begin
+            draw[p] = 1;
+            break;
+          end
+        note({"forced_fail_", force_fail_kind.pop_front()});
       end
       for (int p = 0; p < NumPlanes; p++) begin
         if (draw[p]) begin
@@ -1032,13 +1054,19 @@ module hsw_tb_flash
     if (h.opcode == FopProgram && overall == FopProgramFail) prog_fail_ops.push_back({6'(h.die), 12'(h.block), 10'(h.page)});
 
     if (h.opcode == FopErase) begin
+      int forced_plane = -1;
+      if (force_erase_fail != 0 && h.block >= 2) begin
+        for (int p = NumPlanes - 1; p >= 0; p--) if (h.plane_mask[p]) forced_plane = p;
+        force_erase_fail--;
+        note("forced_erase_fail");
+      end
       for (int p = 0; p < NumPlanes; p++) begin
         // the draw includes the block's erase number, so failures also come after format
         int unsigned key = block_key(h.block, h.die, p);
         if (!erase_number.exists(key)) erase_number[key] = 0;
         if (h.plane_mask[p]) erase_number[key]++;
-        if (h.plane_mask[p] && erase_fail_rate != 0 &&
-            fail_hash(fail_seed + 3, {h.die, 2'(p), h.block}, erase_number[key]) % erase_fail_rate == 0) begin
+        if (p == forced_plane || (h.plane_mask[p] && erase_fail_rate != 0 &&
+            fail_hash(fail_seed + 3, {h.die, 2'(p), h.block}, erase_number[key]) % erase_fail_rate == 0)) begin
           plane_res[p] = FopEraseFail;
           erase_fail_log.push_back({2'(p), 6'(h.die), 12'(h.block), 10'(0)});
           overall = FopEraseFail;

@@ -120,12 +120,27 @@
   longint unsigned thr_enables = 0;
   longint unsigned thr_below_cap = 0;
 
+  // Statistic 15 read back to back in stats_throttle: the testbench's count in the cycle of each read, and a trace
+  // per cycle of {counted, no credit held, credit granted, write accepted, command ready}
+  localparam logic [11:0] RegStatThrottle = RegStatBase + 12'(8 * StatThrottleCycles);
+  longint unsigned thr_sample_tb[$];
+  longint unsigned thr_sample_cycle[$];
+  bit thr_tracing = 0;
+  logic [4:0] thr_trace[longint unsigned];
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       thr_enabled = 0;
       thr_granted = 0;
       thr_writes = 0;
     end else begin
+      if (psel && penable && pready && !pwrite && paddr == RegStatThrottle) begin
+        thr_sample_tb.push_back(thr_cycles);
+        thr_sample_cycle.push_back(cycle);
+      end
+      if (thr_tracing)
+        thr_trace[cycle] = {thr_enabled && thr_granted == thr_writes && !hcmd_wr_credit, thr_granted == thr_writes,
+                            hcmd_wr_credit, hcmd_valid && hcmd_ready && hcmd.opcode == HostWrite, hcmd_ready};
       if (thr_enabled && thr_granted == thr_writes && !hcmd_wr_credit) begin
         thr_cycles++;
         if (thr_granted - u_host.done_count[HostWrite] < WriteCreditLimit) thr_below_cap++;
@@ -455,6 +470,102 @@
       feed(32);
     end
     wait_idle("second drive");
+  endtask
+
+  // Cycles counted by the testbench in [from, to)
+  function automatic longint unsigned trace_count(input longint unsigned from, input longint unsigned to);
+    longint unsigned n = 0;
+    for (longint unsigned c = from; c < to; c++) if (thr_trace.exists(c) && thr_trace[c][4]) n++;
+    return n;
+  endfunction
+
+  // Counted cycles whose previous cycle accepted a write, that is the write that took the front end's last credit
+  function automatic longint unsigned first_cycles_after_write();
+    longint unsigned n = 0;
+    foreach (thr_trace[c]) if (thr_trace[c][4] && thr_trace.exists(c - 1) && thr_trace[c-1][1]) n++;
+    return n;
+  endfunction
+
+  // Throttle counter against the rule of interface.rst (Statistics counters) over write bursts of growing length.
+  // Each burst starts and ends idle with credits held, so neither side counts at the window's edges.
+  task automatic test_stats_throttle();
+    int unsigned bursts[$] = '{1, 8, 56, 57, 64, 128, 256};
+    int unsigned lba = 0;
+    int unsigned bad_bursts = 0;
+    bring_up();
+    wait_cycles(2000);
+    foreach (bursts[b]) begin
+      logic [31:0] value;
+      logic [31:0] values[$];
+      longint unsigned block_delta, tb_delta;
+      thr_sample_tb.delete();
+      thr_sample_cycle.delete();
+      thr_trace.delete();
+      thr_tracing = 1;
+
+      // statistic 15 read back to back while the burst runs
+      reg_read(RegStatThrottle, value);
+      values.push_back(value);
+      for (int unsigned i = 0; i < bursts[b]; i++) begin
+        u_host.push_write(lba % geo_lba_count);
+        lba++;
+      end
+      while (u_host.busy_count() != 0) begin
+        reg_read(RegStatThrottle, value);
+        values.push_back(value);
+      end
+      wait_cycles(200);
+      reg_read(RegStatThrottle, value);
+      values.push_back(value);
+      thr_tracing = 0;
+
+      if (values.size() != thr_sample_tb.size()) begin
+        tb_error($sformatf("stats_throttle: %0d reads of statistic 15 but %0d seen at the APB port", values.size(),
+                           thr_sample_tb.size()));
+        return;
+      end
+      block_delta = 64'(values[$] - values[0]);
+      tb_delta = thr_sample_tb[$] - thr_sample_tb[0];
+      $display("stats_throttle: burst of %0d writes, counter 15 advanced %0d, testbench counts %0d (%0d reads), %0d of them the first cycle after the write that took the last credit",
+               bursts[b], block_delta, tb_delta, values.size(), first_cycles_after_write());
+      if (block_delta == tb_delta) continue;
+      bad_bursts++;
+      tb_error($sformatf("stats_throttle: after a burst of %0d writes counter 15 advanced %0d cycles, the testbench counts %0d",
+                         bursts[b], block_delta, tb_delta));
+
+      // The register may show the count of a cycle or two before the read, so we take the lag that fits the
+      // trace best and list the first read intervals that still disagree, with their cycles
+      begin
+        int unsigned best_lag = 0;
+        int unsigned best_bad = '1;
+        for (int unsigned lag = 0; lag < 4; lag++) begin
+          int unsigned bad = 0;
+          for (int i = 1; i < values.size(); i++)
+            if (64'(values[i] - values[i-1]) != trace_count(thr_sample_cycle[i-1] - lag, thr_sample_cycle[i] - lag))
+              bad++;
+          if (bad < best_bad) begin
+            best_bad = bad;
+            best_lag = lag;
+          end
+        end
+        $display("stats_throttle: with the register %0d cycles behind its read, %0d of %0d read intervals disagree",
+                 best_lag, best_bad, values.size() - 1);
+        for (int i = 1, shown = 0; i < values.size() && shown < 6; i++) begin
+          longint unsigned from = thr_sample_cycle[i-1] - best_lag;
+          longint unsigned to = thr_sample_cycle[i] - best_lag;
+          longint unsigned d_block = 64'(values[i] - values[i-1]);
+          if (d_block == trace_count(from, to)) continue;
+          shown++;
+          $display("stats_throttle: cycles %0d to %0d, counter 15 +%0d, testbench +%0d", from, to - 1, d_block,
+                   trace_count(from, to));
+          for (longint unsigned c = from - 2; c < to + 2; c++)
+            if (thr_trace.exists(c))
+              $display("stats_throttle:   cycle %0d counted %b no-credit %b grant %b write %b ready %b", c,
+                       thr_trace[c][4], thr_trace[c][3], thr_trace[c][2], thr_trace[c][1], thr_trace[c][0]);
+        end
+      end
+    end
+    $display("stats_throttle: %0d of %0d bursts disagree", bad_bursts, bursts.size());
   endtask
 
   // ---------------------------------------------------------------------------

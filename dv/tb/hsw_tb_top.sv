@@ -1474,6 +1474,9 @@ module hsw_tb_top
       "stats_exceptions": test_stats_exceptions();
       "dram_error": test_stats_exceptions();
       "format_twice": test_format_twice();
+      "stats_throttle": test_stats_throttle();
+      "power_erase_fail", "power_fail_footer", "power_fail_system", "power_fail_flush_trim", "power_fail_soak",
+      "format_in_flight": run_fail_test(test_name);
       "flat_throughput": test_flat_throughput();
       "trim_urgent": test_trim_urgent();
       "map_throughput_gc": test_map_throughput_gc();
