@@ -28,7 +28,8 @@ controllers with their dies. The C reference model (``dv/cmodel/``) runs over DP
 * The dies model busy times, erase suspend, per-plane status and failure injection on fixed seeds. Program
   failures can be drawn per plane from the seed (``+prog_fail_rate``) or aimed at one kind of die-page
   (``+fail_kind`` host, gc, pad, footer or sys, every ``+fail_every``-th of them), on one plane or on every plane of
-  the die (``+fail_all_planes``). A unit whose
+  the die (``+fail_all_planes``). A test can also fail the next program of one kind, journal and checkpoint
+  die-pages included, or the next erase of a superblock other than the anchors, on its lowest plane. A unit whose
   ``data_ref`` is a DRAM address is stored as the 4 KiB read from the DRAM model when the program starts, and a read
   with a DRAM ``data_ref`` writes the stored unit back before its status leaves. A read with the pad ``data_ref``
   returns only the spare. Host and GC units keep their 64-bit tag. Dies can be slowed one by one (``+slow_dies``,
@@ -187,6 +188,21 @@ Top-level tests
    * - ``fail_soak``
      - random traffic with program and erase failures on two seeds, with the read-latency monitor and every other
        checker on
+   * - ``power_erase_fail``
+     - an erase failure, a flush and a cut. After the rebuild the bad-block row still has the failed plane's bit,
+       counters 23 to 25 read 0 (they start over at reset), and the superblock is used again without the failed block
+   * - ``power_fail_footer``
+     - the footer die-page of a host superblock fails, the next superblock takes data, then a flush and a cut
+   * - ``power_fail_system``
+     - a journal die-page and a checkpoint die-page fail, then a cut with the checkpoint record programmed and its
+       anchor not yet, and after a second pair of failures a cut right after the next anchor
+   * - ``power_fail_flush_trim``
+     - eight writes whose program fails while a flush waits on them, each LBA trimmed as soon as its failure is seen,
+       then a cut. Every flush completes, at least one re-placement is discarded for its trim, and every trimmed LBA
+       reads UNMAPPED after the rebuild
+   * - ``power_fail_soak``
+     - random traffic with program and erase failures from the seed and two cuts at drawn cycles, on two seeds, with
+       the read-latency monitor and every other checker on
 
 Every ``fail_*`` test matches the exceptions of code 2 and 3 one for one with the failed programs and erases seen at
 the dies, checks counters 23 (planes retired after a program failure), 24 and 25 against the dies' own record, fails
@@ -254,6 +270,13 @@ on an exception-queue overflow, and checks that every re-placement CAS was answe
    * - ``format_twice``
      - a second FORMAT without a reset after a drive has run with GC, then ERASE_COUNT, traffic, a full read-back and
        the statistics, which restart at the FORMAT write
+   * - ``format_in_flight``
+     - a FORMAT written while host commands, GC and a checkpoint are in flight. The open commands complete, READY
+       returns without a reset, ERASE_COUNT reads 0, write buffers whose release never left are taken back by the
+       firmware model, and every LBA not written since reads UNMAPPED
+   * - ``stats_throttle``
+     - statistic 15 read back to back through bursts of 1 to 256 writes, against the testbench's count by the rule of
+       ``interface.rst``, with every read interval that disagrees traced cycle by cycle
    * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``, ``fail_overwrite_trim_*``, ``power_format_cut_*``
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the

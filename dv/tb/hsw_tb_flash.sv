@@ -138,6 +138,8 @@ module hsw_tb_flash
   // on its lowest plane, and the next force_erase_fail erases of blocks 2 and up fail on their lowest plane
   string force_fail_kind[$];
   int unsigned force_erase_fail = 0;
+  // Programs sent to each block, for tests that wait until a superblock is used again
+  longint unsigned block_programs[int unsigned];
 
   // Named events for directed power cuts, and the highest data sequence number programmed
   longint unsigned events[string];
@@ -699,6 +701,7 @@ module hsw_tb_flash
       bit data_op = 0;
       st_programs++;
       note("program");
+      block_programs[h.block] = (block_programs.exists(h.block) ? block_programs[h.block] : 0) + 1;
       for (int p = 0; p < NumPlanes; p++) begin
         int unsigned key = block_key(h.block, h.die, p);
         if (!h.plane_mask[p]) continue;

@@ -472,6 +472,108 @@
     wait_idle("second drive");
   endtask
 
+  // A FORMAT written while host commands, GC and a checkpoint run (interface.rst, Formatting again): the commands
+  // accepted before it complete, the block comes back ready without a reset, and every LBA reads UNMAPPED until it is
+  // written again
+  task automatic test_format_in_flight();
+    logic [31:0] st, ck, rd;
+    longint unsigned start, format_cycle;
+    longint unsigned units_at_format[4];
+    longint unsigned units_now[4];
+    int unsigned open_cmds, taken_back = 0;
+    mix_t m;
+    bring_up();
+    m = mix(geo_lba_count, 60, 25, 5, 5, 0, 4);
+    fill_all();
+
+    // overwrite until GC runs, ask for a checkpoint, and keep commands flowing until it is busy
+    start = cycle;
+    do begin
+      random_traffic(200, geo_lba_count, 60, 25, 5, 5, 0, 4);
+      reg_read(RegStatus, st);
+      if (cycle - start > 3000000) begin
+        tb_error("format_in_flight: GC did not start within 3,000,000 cycles");
+        finish_test();
+      end
+    end while (!st[2]);
+    request_checkpoint();
+    start = cycle;
+    do begin
+      while (u_host.stim_q.size() < 48) push_one(m);
+      reg_read(RegCkptStatus, ck);
+      reg_read(RegStatus, st);
+      @(posedge clk_i);
+    end while (!(ck[0] && st[2] && u_host.outstanding.num() != 0) && cycle - start < 200000);
+
+    // the front end stops sending with the FORMAT write and keeps only the command it has on the port
+    u_host.stim_q.delete();
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b1});
+    format_cycle = cycle;
+    open_cmds = u_host.outstanding.num();
+    units_at_format = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    $display("format_in_flight: FORMAT written at cycle %0d with %0d host commands open, GC %s, checkpoint %s",
+             format_cycle, open_cmds, st[2] ? "active" : "idle", ck[0] ? "busy" : "idle");
+    if (open_cmds == 0 || !st[2] || !ck[0])
+      tb_error("format_in_flight: host commands, GC and a checkpoint were not all in flight at the FORMAT write");
+    reg_read(RegStatus, rd);
+    if (rd[0]) tb_error($sformatf("format_in_flight: STATUS reads 0x%h after the FORMAT write, READY is still set", rd));
+
+    // commands accepted before the FORMAT complete against the old drive, then the models start over
+    while (u_host.outstanding.num() != 0 || u_host.copy_q.size() != 0 || u_host.copydone_q.size() != 0) begin
+      @(posedge clk_i);
+      if (cycle - format_cycle > 4 * longint'(watchdog_cycles)) begin
+        tb_error($sformatf("format_in_flight: %0d host commands still open %0d cycles after the FORMAT write",
+                           u_host.outstanding.num(), 4 * watchdog_cycles));
+        finish_test();
+      end
+    end
+    $display("format_in_flight: the %0d open commands completed %0d cycles after the FORMAT write", open_cmds,
+             cycle - format_cycle);
+    units_now = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    setup_models();
+    st_host_units = units_now[0] - units_at_format[0];
+    st_gc_units = units_now[1] - units_at_format[1];
+    st_pad_units = units_now[2] - units_at_format[2];
+    st_other_units = units_now[3] - units_at_format[3];
+
+    do begin
+      repeat (64) @(posedge clk_i);
+      reg_read(RegStatus, st);
+      if (cycle - format_cycle > 4 * longint'(watchdog_cycles) + 64'(geo_blocks) * 20000) begin
+        tb_error($sformatf("format_in_flight: not ready %0d cycles after the FORMAT write, STATUS 0x%h",
+                           cycle - format_cycle, st));
+        finish_test();
+      end
+    end while (!st[0]);
+    $display("format_in_flight: ready %0d cycles after the FORMAT write", cycle - format_cycle);
+    formatted = 1;
+
+    // write buffers whose release had not left by the datapath reset never come back, so firmware takes them back
+    foreach (host_buf[h])
+      if (is_write_handle(h) && !(u_host.hcmd_valid_o && u_host.cur.op == HostWrite && u_host.cur.handle == h)) begin
+        host_buf.delete(h);
+        host_released[h] = 1;
+        taken_back++;
+      end
+    $display("format_in_flight: %0d write buffers taken back without a release", taken_back);
+
+    // the format dropped the journal, so trims from before it need no record on flash
+    u_host.trims_unjournaled.delete();
+    if (WearLevelEn) begin
+      reg_read(RegEraseCount, rd);
+      if (rd != 0) tb_error($sformatf("format_in_flight: ERASE_COUNT reads 0x%h after the format", rd));
+    end
+
+    // half the LBAs written again, the rest must read UNMAPPED in the final read-back
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
+    for (int unsigned l = 0; l < geo_lba_count; l += 2) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    random_traffic(num_cmds, geo_lba_count / 2, 60, 30, 2, 3, 5, 4);
+    wait_idle("traffic after the format");
+  endtask
+
   // Cycles counted by the testbench in [from, to)
   function automatic longint unsigned trace_count(input longint unsigned from, input longint unsigned to);
     longint unsigned n = 0;
