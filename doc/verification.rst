@@ -206,7 +206,10 @@ Top-level tests
 
 Every ``fail_*`` test matches the exceptions of code 2 and 3 one for one with the failed programs and erases seen at
 the dies, checks counters 23 (planes retired after a program failure), 24 and 25 against the dies' own record, fails
-on an exception-queue overflow, and checks that every re-placement CAS was answered.
+on an exception-queue overflow, and checks that every re-placement CAS was answered. The failure tests with power
+cuts run the same match over the failures since the last reset, once per run before a cut or at the end, because the
+counters and the exception queue start over at a cut. ``power_fail_system`` only matches its program-failure
+exceptions, before each round's checkpoint starts.
    * - ``counts_vs_map``
      - valid counters against the read-back map
    * - ``power_random_gc``

@@ -126,7 +126,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   and in another run one plane-retired exception was missing (`fail_pad`).
 - Both durability watermarks are held while any program failure is handled, which is safe but slows every flush
   in that time. A footer die-page that fails or loses a plane leaves its footer incomplete (the superblock still
-  closes). An erase failure is recorded in the bad-block table only, not in the journal.
+  closes). An erase failure is recorded in the bad-block table only, not in the journal, so after a cut the failed
+  block is programmed again (`power_erase_fail`).
 - A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
   so that a failure can still take planes out of it, and each stream's issue head is registered. This costs a few
   cycles per program on a busy die. `map_throughput` still gave 4.36 cycles per command afterwards; the
@@ -151,8 +152,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   superblock at a time (its dies in parallel).
 - A plane retired in an open superblock is bad for the whole superblock in rebuild once a checkpoint has copied the
   bad-block row, because rebuild reads every page of a superblock with the row the checkpoint loaded and skips
-  retirement records. Flushed units on that plane below the failed page are then not replayed (found by reading,
-  no test yet).
+  retirement records. Flushed units on that plane below the failed page are then not replayed (found by reading).
+  `power_fail_system` fails in a way that fits this: after a journal die-page failure in a system superblock and a
+  cut right after the next anchor, flushed trims come back as data. A retirement made after the checkpoint that
+  rebuild loads is lost as well, and the retired plane is erased again (the same test's first cut).
 - A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
   the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
   order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
@@ -226,16 +229,18 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The erase-count histogram is exact only while the spread stays below 64. Past that, and after a rebuild that loads
   counts more than 63 above the lowest, counts share the top bin, the lowest count can lag, and the bin assertion
   only covers spreads below 63.
-- The throttle counter (statistic 15) reads about 1% fewer cycles than the testbench counts by the rule of
-  `doc/interface.rst` (`dram_error`, `stats_exceptions`).
+- The throttle counter (statistic 15) leaves out the cycle right after the write that takes the front end's last
+  credit, which the rule of `doc/interface.rst` counts, so it reads about 1% fewer cycles than the testbench
+  (`stats_throttle`, `dram_error`, `stats_exceptions`).
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
   `u_alloc.rpl_hold`), which `doc/interface.rst` does not name as observability points.
 - The footer entry of a slot in the page after a program failure, on the failed plane, is checked only for its
   flags, because it was never programmed. Failures of anchor programs are not injected by any test.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
-  in flight, so a front end that never sends an owed copy-done holds the format up without end. No test writes
-  FORMAT while commands, GC or a checkpoint are in flight; `format_twice` clears ENABLE and waits for idle first.
-  The format's drain and datapath reset came after the design review and have had no review of their own.
+  in flight, so a front end that never sends an owed copy-done holds the format up without end. `format_in_flight`
+  writes FORMAT with host commands, GC and a checkpoint in flight and passes, but its front end always sends its
+  copy-dones. The format's drain and datapath reset came after the design review and have had no review of their
+  own.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops.
