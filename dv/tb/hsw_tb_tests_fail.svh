@@ -325,8 +325,21 @@
   // ---------------------------------------------------------------------------
   // Failures followed by power cuts
 
+  // The failures the dies saw since the last mark, with the stream that last wrote each block
+  function automatic void show_failures(input string when);
+    for (int i = int'(fail_since.prog_planes); i < prog_fail_log.size(); i++)
+      $display("%s: program failure in block %0d (%s), die %0d plane %0d, page %0d", when, prog_fail_log[i][21:10],
+               u_flash.block_stream.exists(prog_fail_log[i][21:10]) ? u_flash.block_stream[prog_fail_log[i][21:10]].name()
+                                                                    : "no stream", prog_fail_log[i][27:22],
+               prog_fail_log[i][29:28], prog_fail_log[i][9:0]);
+    for (int i = int'(fail_since.erase_planes); i < erase_fail_log.size(); i++)
+      $display("%s: erase failure in block %0d, die %0d plane %0d", when, erase_fail_log[i][21:10],
+               erase_fail_log[i][27:22], erase_fail_log[i][29:28]);
+  endfunction
+
   // Cut, then rebuild, with the failure record and the exception handler starting over at the reset
   task automatic fail_cut_rebuild(input string why, input string when);
+    show_failures($sformatf("before the cut of %s", when));
     power_cut(why);
     fail_mark_now();
     fail_seen.delete();

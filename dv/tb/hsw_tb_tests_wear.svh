@@ -591,7 +591,7 @@
   // Throttle counter against the rule of interface.rst (Statistics counters) over write bursts of growing length.
   // Each burst starts and ends idle with credits held, so neither side counts at the window's edges.
   task automatic test_stats_throttle();
-    int unsigned bursts[$] = '{1, 8, 56, 57, 64, 128, 256};
+    int unsigned bursts[$] = '{1, 8, 56, 57, 58, 59, 60, 62, 64, 128, 256};
     int unsigned lba = 0;
     int unsigned bad_bursts = 0;
     bring_up();
