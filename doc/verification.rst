@@ -47,7 +47,8 @@ The checkers enforce the rules of the requirements.
   end of every test. With failures, a free count below the reserve must come with a reserve-used exception.
 * A completed flush or FUA write finds every write acknowledged before it programmed, or a newer write of the same
   LBA programmed (the case of a failed unit whose re-placement was discarded, which ``interface.rst`` lets the flush
-  complete on). The model does not yet accept a newer journaled trim in that place.
+  complete on). In that place the model also accepts a newer trim of the LBA that has completed, without asking
+  whether its journal record is programmed. ``power_fail_flush_trim`` checks the record at the flush.
 * A write buffer is released only after its unit is programmed, or, for a unit whose program failed, once its LBA has
   been written or trimmed again (the discarded re-placement of ``interface.rst``).
 * No host read waits behind more than one GC program on its die, counted from the read's acceptance at the command
@@ -198,8 +199,9 @@ Top-level tests
        anchor not yet, and after a second pair of failures a cut right after the next anchor
    * - ``power_fail_flush_trim``
      - eight writes whose program fails while a flush waits on them, each LBA trimmed as soon as its failure is seen,
-       then a cut. Every flush completes, at least one re-placement is discarded for its trim, and every trimmed LBA
-       reads UNMAPPED after the rebuild
+       then a cut. Every flush completes, at least one re-placement is discarded for its trim, a flush whose
+       re-placement was discarded finds the trim's journal record programmed, and every trimmed LBA reads UNMAPPED
+       after the rebuild
    * - ``power_fail_soak``
      - random traffic with program and erase failures from the seed and two cuts at drawn cycles, on two seeds, with
        the read-latency monitor and every other checker on

@@ -507,6 +507,7 @@
   task automatic test_power_fail_flush_trim();
     int unsigned targets[$];
     int unsigned flush_open = 0;
+    int unsigned discard_rounds = 0;
     fail_bring_up();
     random_traffic(num_cmds, geo_lba_count, 80, 10, 0, 5, 0, 1);
     flush_and_wait();
@@ -517,6 +518,8 @@
       longint unsigned fails0 = u_flash.event_count("forced_program_fail");
       longint unsigned start = cycle;
       longint unsigned writes0 = u_host.done_count[HostWrite];
+      int unsigned discarded0 = rpl_discarded;
+      bit journaled_at_flush;
       foreach (targets[i]) if (targets[i] == target) target = (target + 1) % geo_lba_count;
       u_flash.force_fail_lba[target] = 1;
       u_host.push_write(target);
@@ -533,13 +536,24 @@
       u_host.push_trim(target, 1);
       if (u_host.done_count[HostFlush] == flushes0) flush_open++;
       targets.push_back(target);
+
+      // a flush whose unit's re-placement was discarded waits for the trim instead (interface.rst, Program
+      // failures), so the trim's journal record must be on flash when the flush completes
+      while (u_host.done_count[HostFlush] == flushes0) @(posedge clk_i);
+      journaled_at_flush = trim_journaled.exists({target, 32'd1});
       wait_idle($sformatf("round %0d", round));
+      if (rpl_discarded > discarded0) begin
+        discard_rounds++;
+        if (!journaled_at_flush)
+          tb_error($sformatf("power_fail_flush_trim: the flush completed with the re-placement of LBA 0x%h discarded and its trim's journal record not programmed",
+                             target));
+      end
     end
     flush_and_wait();
     expect_prog_exceptions("power_fail_flush_trim");
     fail_check("power_fail_flush_trim");
-    $display("power_fail_flush_trim: %0d of %0d flushes still open when the trim was sent, %0d re-placements discarded",
-             flush_open, targets.size(), rpl_discarded);
+    $display("power_fail_flush_trim: %0d of %0d flushes still open when the trim was sent, %0d re-placements discarded, in %0d rounds",
+             flush_open, targets.size(), rpl_discarded, discard_rounds);
     if (flush_open == 0) tb_error("power_fail_flush_trim: no flush was still waiting when its write's program failed");
     if (rpl_discarded == 0) tb_error("power_fail_flush_trim: no trim reached the map before its unit's re-placement landed");
 
