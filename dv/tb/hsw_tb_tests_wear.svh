@@ -119,6 +119,9 @@
   longint unsigned thr_cycles = 0;
   longint unsigned thr_enables = 0;
   longint unsigned thr_below_cap = 0;
+  // counted cycles right after a write was accepted, which stats_throttle finds the block leaves out
+  longint unsigned thr_after_write = 0;
+  bit thr_write_seen = 0;
 
   // Statistic 15 read back to back in stats_throttle: the testbench's count in the cycle of each read, and a trace
   // per cycle of {counted, no credit held, credit granted, write accepted, command ready}
@@ -133,6 +136,7 @@
       thr_enabled = 0;
       thr_granted = 0;
       thr_writes = 0;
+      thr_write_seen = 0;
     end else begin
       if (psel && penable && pready && !pwrite && paddr == RegStatThrottle) begin
         thr_sample_tb.push_back(thr_cycles);
@@ -144,9 +148,11 @@
       if (thr_enabled && thr_granted == thr_writes && !hcmd_wr_credit) begin
         thr_cycles++;
         if (thr_granted - u_host.done_count[HostWrite] < WriteCreditLimit) thr_below_cap++;
+        if (thr_write_seen) thr_after_write++;
       end
       if (hcmd_wr_credit) thr_granted++;
-      if (hcmd_valid && hcmd_ready && hcmd.opcode == HostWrite) thr_writes++;
+      thr_write_seen = hcmd_valid && hcmd_ready && hcmd.opcode == HostWrite;
+      if (thr_write_seen) thr_writes++;
       if (psel && penable && pready && pwrite && paddr == RegCtrl) begin
         if (pwdata[0] && !thr_enabled) thr_enables++;
         thr_enabled = pwdata[0];
@@ -375,8 +381,8 @@
     // throttle: the write of CTRL.ENABLE lands within a few cycles of the block's own view
     thr_before = thr_cycles;
     read_stat(StatThrottleCycles, value);
-    $display("stats: throttle counter %0d, testbench counts %0d to %0d cycles without a credit over %0d enables (%0d of them below the credit limit)",
-             value, thr_before, thr_cycles, thr_enables, thr_below_cap);
+    $display("stats: throttle counter %0d, testbench counts %0d to %0d cycles without a credit over %0d enables (%0d of them below the credit limit, %0d right after a write was accepted)",
+             value, thr_before, thr_cycles, thr_enables, thr_below_cap, thr_after_write);
     if (value + 4 * thr_enables < thr_before || value > thr_cycles + 4 * thr_enables)
       tb_error($sformatf("stats: throttle cycles (counter 15) read %0d, testbench counts %0d", value, thr_cycles));
 
@@ -516,7 +522,8 @@
     if (open_cmds == 0 || !st[2] || !ck[0])
       tb_error("format_in_flight: host commands, GC and a checkpoint were not all in flight at the FORMAT write");
     reg_read(RegStatus, rd);
-    if (rd[0]) tb_error($sformatf("format_in_flight: STATUS reads 0x%h after the FORMAT write, READY is still set", rd));
+    if (rd[0] || !rd[1])
+      tb_error($sformatf("format_in_flight: STATUS reads 0x%h after the FORMAT write, READY set or FORMAT_BUSY clear", rd));
 
     // commands accepted before the FORMAT complete against the old drive, then the models start over
     while (u_host.outstanding.num() != 0 || u_host.copy_q.size() != 0 || u_host.copydone_q.size() != 0) begin
@@ -546,6 +553,7 @@
       end
     end while (!st[0]);
     $display("format_in_flight: ready %0d cycles after the FORMAT write", cycle - format_cycle);
+    if (st[1]) tb_error($sformatf("format_in_flight: STATUS reads 0x%h, FORMAT_BUSY still set with READY", st));
     formatted = 1;
 
     // write buffers whose release had not left by the datapath reset never come back, so firmware takes them back
