@@ -325,13 +325,28 @@
   // ---------------------------------------------------------------------------
   // Failures followed by power cuts
 
+  // Cycle of every plane program failure and of the last completed flush, for the listing before a cut
+  longint unsigned prog_fail_cycle[$];
+  longint unsigned flush_done_cycle = 0;
+  longint unsigned flushes_seen = 0;
+
+  always @(posedge clk_i) begin
+    while (prog_fail_cycle.size() < prog_fail_log.size()) prog_fail_cycle.push_back(cycle);
+    if (u_host.done_count[HostFlush] != flushes_seen) begin
+      flushes_seen = u_host.done_count[HostFlush];
+      flush_done_cycle = cycle;
+    end
+  end
+
   // The failures the dies saw since the last mark, with the stream that last wrote each block
   function automatic void show_failures(input string when);
+    $display("%s: last flush completed at cycle %0d", when, flush_done_cycle);
     for (int i = int'(fail_since.prog_planes); i < prog_fail_log.size(); i++)
-      $display("%s: program failure in block %0d (%s), die %0d plane %0d, page %0d", when, prog_fail_log[i][21:10],
+      $display("%s: program failure in block %0d (%s), die %0d plane %0d, page %0d, cycle %0d", when,
+               prog_fail_log[i][21:10],
                u_flash.block_stream.exists(prog_fail_log[i][21:10]) ? u_flash.block_stream[prog_fail_log[i][21:10]].name()
                                                                     : "no stream", prog_fail_log[i][27:22],
-               prog_fail_log[i][29:28], prog_fail_log[i][9:0]);
+               prog_fail_log[i][29:28], prog_fail_log[i][9:0], prog_fail_cycle[i]);
     for (int i = int'(fail_since.erase_planes); i < erase_fail_log.size(); i++)
       $display("%s: erase failure in block %0d, die %0d plane %0d", when, erase_fail_log[i][21:10],
                erase_fail_log[i][27:22], erase_fail_log[i][29:28]);
