@@ -327,11 +327,13 @@
 
   // Cycle of every plane program failure and of the last completed flush, for the listing before a cut
   longint unsigned prog_fail_cycle[$];
+  longint unsigned erase_fail_cycle[$];
   longint unsigned flush_done_cycle = 0;
   longint unsigned flushes_seen = 0;
 
   always @(posedge clk_i) begin
     while (prog_fail_cycle.size() < prog_fail_log.size()) prog_fail_cycle.push_back(cycle);
+    while (erase_fail_cycle.size() < erase_fail_log.size()) erase_fail_cycle.push_back(cycle);
     if (u_host.done_count[HostFlush] != flushes_seen) begin
       flushes_seen = u_host.done_count[HostFlush];
       flush_done_cycle = cycle;
@@ -348,8 +350,8 @@
                                                                     : "no stream", prog_fail_log[i][27:22],
                prog_fail_log[i][29:28], prog_fail_log[i][9:0], prog_fail_cycle[i]);
     for (int i = int'(fail_since.erase_planes); i < erase_fail_log.size(); i++)
-      $display("%s: erase failure in block %0d, die %0d plane %0d", when, erase_fail_log[i][21:10],
-               erase_fail_log[i][27:22], erase_fail_log[i][29:28]);
+      $display("%s: erase failure in block %0d, die %0d plane %0d, cycle %0d", when, erase_fail_log[i][21:10],
+               erase_fail_log[i][27:22], erase_fail_log[i][29:28], erase_fail_cycle[i]);
   endfunction
 
   // Cut, then rebuild, with the failure record and the exception handler starting over at the reset
