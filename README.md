@@ -241,16 +241,18 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The erase-count histogram is exact only while the spread stays below 64. Past that, and after a rebuild that loads
   counts more than 63 above the lowest, counts share the top bin, the lowest count can lag, and the bin assertion
   only covers spreads below 63.
-- The throttle counter (statistic 15) reads about 1% fewer cycles than the testbench counts by the rule of
-  `doc/interface.rst` (`dram_error`, `stats_exceptions`).
+- The throttle counter (statistic 15) leaves out the cycle right after the write that takes the front end's last
+  credit, which the rule of `doc/interface.rst` counts, so it reads about 1% fewer cycles than the testbench
+  (`stats_throttle`, `dram_error`, `stats_exceptions`).
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
   `u_alloc.rpl_hold_host`), which `doc/interface.rst` does not name as observability points.
 - Footer staging entries of failed slots are no longer checked at the dies, because a superblock with a failed
   program gets no footer.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
-  in flight, so a front end that never sends an owed copy-done holds the format up without end. No test writes
-  FORMAT while commands, GC or a checkpoint are in flight; `format_twice` clears ENABLE and waits for idle first.
-  The format's drain and datapath reset came after the design review and have had no review of their own.
+  in flight, so a front end that never sends an owed copy-done holds the format up without end. `format_in_flight`
+  writes FORMAT with host commands, GC and a checkpoint in flight and passes, but its front end always sends its
+  copy-dones. The format's drain and datapath reset came after the design review and have had no review of their
+  own.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops.
