@@ -55,6 +55,53 @@ verilator-smoke:
 	  | tee $(VERILATOR_TB)/smoke.log
 	grep -q '^PASS: smoke$$' $(VERILATOR_TB)/smoke.log
 
+# ---------------------------------------------------------------------------
+# Coverage: line and branch coverage of the RTL and the test plan's cover points, measured on the Verilator build
+# of the top-level testbench running the tests of dv/coverage/tests.txt. The testbench itself is not measured
+# (dv/coverage/coverage.vlt). Outside CI.
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_BIN := $(COVERAGE_DIR)/obj/hsw_tb_top
+COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_TESTS ?=
+COVERAGE_TB := -f $(FILELIST) -f dv/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv
+COVERAGE_DEPS := $(FILELIST) dv/tb/hsw_tb.f dv/coverage/coverage.vlt $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh) \
+  $(wildcard dv/tb/*.sv dv/tb/*.svh dv/cmodel/*.c dv/cmodel/*.h)
+
+.PHONY: coverage coverage-build coverage-lint coverage-slang
+coverage-build: $(COVERAGE_BIN)
+
+$(COVERAGE_BIN): $(COVERAGE_DEPS)
+	@mkdir -p $(COVERAGE_DIR)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
+	  --top-module hsw_tb_top $(addprefix +incdir+,$(INCDIRS)) dv/coverage/coverage.vlt $(COVERAGE_TB) \
+	  dv/cmodel/hsw_ref.c -j $(COVERAGE_JOBS) --Mdir $(COVERAGE_DIR)/obj -o hsw_tb_top 2>&1 | tee $(COVERAGE_DIR)/build.log
+
+# The cover points are linted with the testbench under the bench waivers. Verilator's lint of the whole testbench
+# takes over ten minutes, so the coverage target runs only slang's, and coverage-lint runs both.
+coverage-lint: coverage-slang
+	$(VERILATOR) --lint-only -Wall --timing --top-module hsw_tb_top +incdir+rtl/common +incdir+dv/tb \
+	  lint/verilator.vlt lint/benches.vlt $(COVERAGE_TB) 2>&1 | tee $(COVERAGE_DIR)/lint_verilator.log
+
+coverage-slang:
+	@mkdir -p $(COVERAGE_DIR)
+	$(SLANG) --top hsw_tb_top -Werror +incdir+rtl/common +incdir+dv/tb $(COVERAGE_TB) 2>&1 \
+	  | tee $(COVERAGE_DIR)/lint_slang.log
+
+# Every run must pass. The report fails below 90% of lines or branches, on an exclusion without a reason or that
+# matches nothing, and on a cover point of the test plan that was never hit.
+coverage: coverage-slang $(COVERAGE_BIN)
+	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated
+	status=0; \
+	$(PYTHON) dv/coverage/run.py --binary $(COVERAGE_BIN) --list dv/coverage/tests.txt --out $(COVERAGE_DIR) \
+	  -j $(COVERAGE_JOBS) $(COVERAGE_TESTS) || status=1; \
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat || status=1; \
+	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat \
+	  > /dev/null || status=1; \
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
+	  --cover-file dv/tb/hsw_tb_cover.sv --out $(COVERAGE_DIR) || status=1; \
+	exit $$status
+
 # Elaboration check of the whole design by the synthesis tool
 elab: $(addprefix elab-,$(BUILDS)) elab-macros
 

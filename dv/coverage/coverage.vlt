@@ -1,0 +1,4 @@
+// Line and branch coverage counts the design only
+`verilator_config
+
+coverage_off -file "*dv/*"
