@@ -171,8 +171,8 @@ unchanged and the README lists the case among the known issues.
      - With periodic checkpoints off (the reset value), more than 63 superblocks open after the last ``C`` and
        rebuild fails with info 3, so firmware must format
      - high
-     - open
-     - none
+     - the checkpoint engine starts a checkpoint by itself after 32 superblock grants since the last ``C``
+     - ``ckpt_grant_bound`` (74 superblocks written after format with periodic checkpoints off), ``checkpoint``
    * - D3
      - A cut during rebuild's own checkpoint leaves a new system superblock with no previous link at the head of the
        system chain, and the older journal superblocks are cut off
@@ -183,56 +183,63 @@ unchanged and the README lists the case among the known issues.
      - A plane retired after a program failure keeps page 0 of an earlier life of its superblock, and the header scan
        can take that stale header, so the current life is not replayed
      - high
-     - open
-     - none
+     - rebuild keeps the header with the highest open sequence, with its link, stream and erase count
+     - ``rebuild_unit`` (a plane of superblock 33 on every die with an older life's header, read after the current
+       one)
    * - D5
      - A failed anchor program followed by a cut on the next page makes rebuild hand out a torn page as the next
        anchor page (programmed twice), and the read-back of a failed program is not specified, so the anchor scan
        can stop below a newer anchor
      - high
-     - open
-     - none
+     - a failed program reads back torn. Rebuild reads every page of both anchor superblocks, and the next anchor
+       page is one above the highest page whose anchor unit reads as an anchor or torn
+     - ``rebuild_unit`` (a torn anchor unit two pages above the newest anchor, past an erased page, on another die)
    * - D6
      - A block of an anchor superblock that fails every program is never retired, so the checkpoint engine erases it
        and starts over without end
      - high
-     - open (the README lists the unhandled anchor erase failure)
-     - none
+     - a failed anchor program or erase marks its plane in the superblock's bad-block row, the next attempt takes the
+       next good plane or die, and a superblock with no good plane left raises exception 10 and is not used again
+     - ``checkpoint`` (random anchor program and erase failures, one superblock lost, then both),
+       ``anchor_fail_cut`` (anchor program failures at the dies, rows checked, three cuts)
    * - D7
      - JOURNAL_UNITS resets to 0 and format accepts it, so trims are not durable and a flushed trim comes back as data
      - medium
-     - open
-     - none
+     - JOURNAL_UNITS resets to 32, and FORMAT and REBUILD_CTRL.START refuse 0 with the configuration error
+     - ``regs_map``, ``regs_map_seed3``
    * - D8
      - The checkpoint record leaves out the superblock that holds the record, so read as written, map-table units
        in that superblock are never found
      - medium
-     - open
-     - none
+     - the engine already lists every superblock in which a part unit completed, the record's own included, and the
+       chapter said otherwise. The text now says what the engine does
+     - ``checkpoint`` (the record's list compared with the superblocks of every part unit that completed)
    * - D9
      - Rebuild checks the checkpoint's parts by counting units that read OK, so a duplicate left by a failed program
        can hide a missing map unit
      - high
-     - open
-     - none
+     - rebuild keeps a presence byte per part index in its scratch and fails with info 2 when any byte is still zero
+     - ``rebuild_unit`` (a second copy of superblock-table unit 16 in place of unit 17)
    * - D10
      - A superblock erased after the checkpoint and free at the cut comes back with the checkpoint's older erase count
      - low
-     - open
-     - none
+     - rebuild loads a free superblock with the table image's erase count plus one, so a count can be one too high
+       but never too low
+     - ``rebuild_unit`` (the load of every free superblock)
    * - D11
      - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets
        rebuild load the old map over erased blocks
      - medium
-     - open
-     - none
+     - format erases the anchor superblocks first and waits for those erases before it reads the next row
+     - ``format_cut_anchor`` (a flash-port monitor checks the order, then a cut in the second format must give
+       info 1). On its seed the order already held before the change
    * - D12
      - REBUILD_CTRL.START written while the block is ready and running traffic has no specified outcome
      - medium
-     - open
-     - none
+     - START is ignored while STATUS.READY is 1, and REBUILD_STATUS keeps its value
+     - ``regs_map``, ``regs_map_seed3``
    * - D13
      - A SEQ_INIT near 2^64 lets the sequence wrap to 0, which stands for none
      - low
-     - open
-     - none
+     - FORMAT refuses SEQ_INIT at or above 2^63 with the configuration error
+     - ``regs_map``, ``regs_map_seed3``

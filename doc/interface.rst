@@ -206,7 +206,10 @@ DRAM holds three tables at bases given by registers.
      - ``BBT_BASE + sb * 32``
      - 256 bits per superblock, bit ``die * 4 + plane`` set when that block is bad
 
-Firmware writes the bad-block table before format. The block writes it when an erase fails.
+Firmware writes the bad-block table before format. The block writes it when an erase fails, and outside format
+it also journals a retirement record for each failed plane, so rebuild knows the block is bad in the superblock's
+later lives. A superblock whose erase leaves it no good block on the channels and dies in use is marked retired in
+the superblock table and never goes back to the free pool.
 
 Flash-operation ports
 ---------------------
@@ -431,7 +434,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - SEQ_INIT_LO, _HI
      - RW
      - 0
-     - first sequence number after format
+     - first sequence number after format, below 2^63
    * - 0x080
      - CKPT_CTRL
      - RW
@@ -451,7 +454,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - REBUILD_CTRL
      - RW
      - 0
-     - bit 0 START (write 1 to start rebuild, reads 0)
+     - bit 0 START (write 1 to start rebuild, reads 0, ignored while STATUS.READY is 1)
    * - 0x090
      - REBUILD_STATUS
      - RO
@@ -480,8 +483,8 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
    * - 0x0B0
      - JOURNAL_UNITS
      - RW
-     - 0
-     - units in the journal ring
+     - 32
+     - units in the journal ring, 1 or more
    * - 0x0B4, 0x0B8
      - LAST_C_LO, _HI
      - RO
@@ -592,7 +595,8 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
      - info
    * - 1
      - configuration error
-     - 0. FORMAT or REBUILD_CTRL.START was written with an illegal geometry or GC pool, and nothing started
+     - 0. FORMAT or REBUILD_CTRL.START was written with an illegal geometry or GC pool or with JOURNAL_UNITS 0, or
+       FORMAT with SEQ_INIT at or above 2^63, and nothing started
    * - 2
      - program failure
      - ``{die, block, page}``
@@ -620,6 +624,10 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
      - ``{4'b0, planes[3:0], die[5:0], 2'b0, block[11:0]}``, one plane per exception, once its bad-block row is
        written after a program failure. The row write can finish after the last host command that the failure
        touched has completed, so the exception may come that late
+   * - 10
+     - superblock with no good block
+     - the superblock, once per loss. Raised by the checkpoint engine when an anchor superblock has no good plane
+       left on the dies in use after anchor program or erase failures (``durability.rst``, Anchor)
 
 Program failures
 ----------------
@@ -629,12 +637,17 @@ units on the failed planes are not lost. Their buffers stay held, and the block 
 slot of the same stream with a compare-and-swap on its map entry. The same happens to the units bound on those planes
 in the next page of the same die, which is programmed without the failed planes. A READ of such a unit completes HIT
 from its buffer until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written
-before it is programmed, replacements included. While any failure is being handled, HOST_DURABLE and the all-streams
-watermark do not advance, so flushes take longer but never complete early.
+before it is programmed, replacements included. While a failed host-stream program still has units to re-place or
+replacements not yet programmed, HOST_DURABLE does not advance, so flushes take longer but never complete early.
+The all-streams watermark waits in the same way for a failure in any stream. A failure in the GC or cold stream
+does not hold HOST_DURABLE, because the unit it was relocating stays readable in its victim, which is not erased
+before the all-streams watermark passes.
 
 If the host writes or trims the LBA before its replacement lands, the CAS is discarded and the buffer is released to
 the front end. A flush then waits for the newer write or trim instead. Statistics 7 and 8 (relocations landed and
-discarded) count re-placements too. The footer entries of the failed slots carry the void flag.
+discarded) count re-placements too. A superblock in which any program fails while it is open gets no footer. Its
+footer die-pages are never sent to the dies, so they read ERASED, and rebuild scans the superblock instead
+(``durability.rst``, Footers).
 
 The failed plane is marked bad in the superblock's bad-block table row in DRAM, statistic 23 counts one retirement
 per failed plane, and exception 9 follows once the row is written. The plane is dropped from its open superblock two
@@ -650,7 +663,8 @@ Power-on sequence
 2. Program the geometry, LBA_COUNT, the DRAM bases, the GC buffer pool and the watermarks.
 3. Write the bad-block table rows into DRAM.
 4. Write CTRL.FORMAT. The block zero-fills the map table and the used rows of every bitmap, clears the valid counters,
-   erases every good block of superblocks 0 to GEO_BLOCKS - 1, fills the free pool with every superblock but the
+   erases every good block of superblocks 0 to GEO_BLOCKS - 1 (the anchor superblocks 0 and 1 first, and the others
+   only once those erases have finished, so a cut during format leaves no valid anchor), fills the free pool with every superblock but the
    anchor superblocks 0 and 1, and writes a first checkpoint. STATUS.FORMAT_BUSY is high meanwhile. An illegal
    configuration raises a configuration error instead.
 5. When STATUS.READY is 1, set CTRL.ENABLE. The host command port becomes ready and write credits start.

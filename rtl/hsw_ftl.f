@@ -42,12 +42,17 @@ rtl/sb/hsw_sb_erase.sv
 rtl/sb/hsw_sb_table.sv
 rtl/sb/hsw_sb_barrier.sv
 rtl/sb/hsw_sb_bbt.sv
+rtl/sb/hsw_sb_state.sv
+rtl/sb/hsw_sb_return.sv
 rtl/sb/hsw_sb_manager.sv
 rtl/sb/hsw_victim_mul.sv
+rtl/sb/hsw_victim_lists.sv
+rtl/sb/hsw_victim_score.sv
 rtl/sb/hsw_victim_select.sv
 rtl/wear/hsw_wear.sv
 rtl/wear/hsw_refresh.sv
 rtl/gc/hsw_gc_scan.sv
+rtl/gc/hsw_gc_alloc.sv
 rtl/gc/hsw_gc_engine.sv
 rtl/alloc/hsw_alloc_pkg.sv
 rtl/alloc/hsw_alloc_sb_open.sv
@@ -65,6 +70,7 @@ rtl/alloc/hsw_alloc_durable.sv
 rtl/alloc/hsw_alloc_lookup.sv
 rtl/alloc/hsw_alloc_sb_events.sv
 rtl/alloc/hsw_alloc_footer.sv
+rtl/alloc/hsw_alloc_completion.sv
 rtl/alloc/hsw_write_alloc.sv
 rtl/sched/hsw_sched_pkg.sv
 rtl/sched/hsw_sched_read_pool.sv
@@ -77,6 +83,7 @@ rtl/wm/hsw_wm_meter.sv
 rtl/wm/hsw_wm_ctrl.sv
 rtl/ckpt/hsw_ckpt_dram.sv
 rtl/ckpt/hsw_ckpt_units.sv
+rtl/ckpt/hsw_ckpt_anchor.sv
 rtl/ckpt/hsw_checkpoint.sv
 rtl/ckpt/hsw_sysop_arb.sv
 rtl/rebuild/hsw_rebuild_pkg.sv
@@ -85,11 +92,14 @@ rtl/rebuild/hsw_rebuild_scan.sv
 rtl/rebuild/hsw_rebuild_order.sv
 rtl/rebuild/hsw_rebuild_footer.sv
 rtl/rebuild/hsw_rebuild_image.sv
+rtl/rebuild/hsw_rebuild_collect.sv
 rtl/rebuild/hsw_rebuild_stream.sv
 rtl/rebuild/hsw_rebuild_journal.sv
+rtl/rebuild/hsw_rebuild_retire.sv
 rtl/rebuild/hsw_rebuild_merge.sv
 rtl/rebuild/hsw_rebuild_count.sv
 rtl/rebuild/hsw_rebuild_place.sv
+rtl/rebuild/hsw_rebuild_presence.sv
 rtl/rebuild/hsw_rebuild_seq.sv
 rtl/rebuild/hsw_rebuild.sv
 rtl/hsw_ftl_top.sv

@@ -119,19 +119,40 @@
   longint unsigned thr_cycles = 0;
   longint unsigned thr_enables = 0;
   longint unsigned thr_below_cap = 0;
+  // counted cycles right after a write was accepted, which stats_throttle finds the block leaves out
+  longint unsigned thr_after_write = 0;
+  bit thr_write_seen = 0;
+
+  // Statistic 15 read back to back in stats_throttle: the testbench's count in the cycle of each read, and a trace
+  // per cycle of {counted, no credit held, credit granted, write accepted, command ready}
+  localparam logic [11:0] RegStatThrottle = RegStatBase + 12'(8 * StatThrottleCycles);
+  longint unsigned thr_sample_tb[$];
+  longint unsigned thr_sample_cycle[$];
+  bit thr_tracing = 0;
+  logic [4:0] thr_trace[longint unsigned];
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       thr_enabled = 0;
       thr_granted = 0;
       thr_writes = 0;
+      thr_write_seen = 0;
     end else begin
+      if (psel && penable && pready && !pwrite && paddr == RegStatThrottle) begin
+        thr_sample_tb.push_back(thr_cycles);
+        thr_sample_cycle.push_back(cycle);
+      end
+      if (thr_tracing)
+        thr_trace[cycle] = {thr_enabled && thr_granted == thr_writes && !hcmd_wr_credit, thr_granted == thr_writes,
+                            hcmd_wr_credit, hcmd_valid && hcmd_ready && hcmd.opcode == HostWrite, hcmd_ready};
       if (thr_enabled && thr_granted == thr_writes && !hcmd_wr_credit) begin
         thr_cycles++;
         if (thr_granted - u_host.done_count[HostWrite] < WriteCreditLimit) thr_below_cap++;
+        if (thr_write_seen) thr_after_write++;
       end
       if (hcmd_wr_credit) thr_granted++;
-      if (hcmd_valid && hcmd_ready && hcmd.opcode == HostWrite) thr_writes++;
+      thr_write_seen = hcmd_valid && hcmd_ready && hcmd.opcode == HostWrite;
+      if (thr_write_seen) thr_writes++;
       if (psel && penable && pready && pwrite && paddr == RegCtrl) begin
         if (pwdata[0] && !thr_enabled) thr_enables++;
         thr_enabled = pwdata[0];
@@ -360,8 +381,8 @@
     // throttle: the write of CTRL.ENABLE lands within a few cycles of the block's own view
     thr_before = thr_cycles;
     read_stat(StatThrottleCycles, value);
-    $display("stats: throttle counter %0d, testbench counts %0d to %0d cycles without a credit over %0d enables (%0d of them below the credit limit)",
-             value, thr_before, thr_cycles, thr_enables, thr_below_cap);
+    $display("stats: throttle counter %0d, testbench counts %0d to %0d cycles without a credit over %0d enables (%0d of them below the credit limit, %0d right after a write was accepted)",
+             value, thr_before, thr_cycles, thr_enables, thr_below_cap, thr_after_write);
     if (value + 4 * thr_enables < thr_before || value > thr_cycles + 4 * thr_enables)
       tb_error($sformatf("stats: throttle cycles (counter 15) read %0d, testbench counts %0d", value, thr_cycles));
 
@@ -455,6 +476,206 @@
       feed(32);
     end
     wait_idle("second drive");
+  endtask
+
+  // A FORMAT written while host commands, GC and a checkpoint run (interface.rst, Formatting again): the commands
+  // accepted before it complete, the block comes back ready without a reset, and every LBA reads UNMAPPED until it is
+  // written again
+  task automatic test_format_in_flight();
+    logic [31:0] st, ck, rd;
+    longint unsigned start, format_cycle;
+    longint unsigned units_at_format[4];
+    longint unsigned units_now[4];
+    int unsigned open_cmds, taken_back = 0;
+    mix_t m;
+    bring_up();
+    m = mix(geo_lba_count, 60, 25, 5, 5, 0, 4);
+    fill_all();
+
+    // overwrite until GC runs, ask for a checkpoint, and keep commands flowing until it is busy
+    start = cycle;
+    do begin
+      random_traffic(200, geo_lba_count, 60, 25, 5, 5, 0, 4);
+      reg_read(RegStatus, st);
+      if (cycle - start > 3000000) begin
+        tb_error("format_in_flight: GC did not start within 3,000,000 cycles");
+        finish_test();
+      end
+    end while (!st[2]);
+    request_checkpoint();
+    start = cycle;
+    do begin
+      while (u_host.stim_q.size() < 48) push_one(m);
+      reg_read(RegCkptStatus, ck);
+      reg_read(RegStatus, st);
+      @(posedge clk_i);
+    end while (!(ck[0] && st[2] && u_host.outstanding.num() != 0) && cycle - start < 200000);
+
+    // the front end stops sending with the FORMAT write and keeps only the command it has on the port
+    u_host.stim_q.delete();
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b1});
+    format_cycle = cycle;
+    open_cmds = u_host.outstanding.num();
+    units_at_format = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    $display("format_in_flight: FORMAT written at cycle %0d with %0d host commands open, GC %s, checkpoint %s",
+             format_cycle, open_cmds, st[2] ? "active" : "idle", ck[0] ? "busy" : "idle");
+    if (open_cmds == 0 || !st[2] || !ck[0])
+      tb_error("format_in_flight: host commands, GC and a checkpoint were not all in flight at the FORMAT write");
+    reg_read(RegStatus, rd);
+    if (rd[0] || !rd[1])
+      tb_error($sformatf("format_in_flight: STATUS reads 0x%h after the FORMAT write, READY set or FORMAT_BUSY clear", rd));
+
+    // commands accepted before the FORMAT complete against the old drive, then the models start over
+    while (u_host.outstanding.num() != 0 || u_host.copy_q.size() != 0 || u_host.copydone_q.size() != 0) begin
+      @(posedge clk_i);
+      if (cycle - format_cycle > 4 * longint'(watchdog_cycles)) begin
+        tb_error($sformatf("format_in_flight: %0d host commands still open %0d cycles after the FORMAT write",
+                           u_host.outstanding.num(), 4 * watchdog_cycles));
+        finish_test();
+      end
+    end
+    $display("format_in_flight: the %0d open commands completed %0d cycles after the FORMAT write", open_cmds,
+             cycle - format_cycle);
+    units_now = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    setup_models();
+    st_host_units = units_now[0] - units_at_format[0];
+    st_gc_units = units_now[1] - units_at_format[1];
+    st_pad_units = units_now[2] - units_at_format[2];
+    st_other_units = units_now[3] - units_at_format[3];
+
+    do begin
+      repeat (64) @(posedge clk_i);
+      reg_read(RegStatus, st);
+      if (cycle - format_cycle > 4 * longint'(watchdog_cycles) + 64'(geo_blocks) * 20000) begin
+        tb_error($sformatf("format_in_flight: not ready %0d cycles after the FORMAT write, STATUS 0x%h",
+                           cycle - format_cycle, st));
+        finish_test();
+      end
+    end while (!st[0]);
+    $display("format_in_flight: ready %0d cycles after the FORMAT write", cycle - format_cycle);
+    if (st[1]) tb_error($sformatf("format_in_flight: STATUS reads 0x%h, FORMAT_BUSY still set with READY", st));
+    formatted = 1;
+
+    // write buffers whose release had not left by the datapath reset never come back, so firmware takes them back
+    foreach (host_buf[h])
+      if (is_write_handle(h) && !(u_host.hcmd_valid_o && u_host.cur.op == HostWrite && u_host.cur.handle == h)) begin
+        host_buf.delete(h);
+        host_released[h] = 1;
+        taken_back++;
+      end
+    $display("format_in_flight: %0d write buffers taken back without a release", taken_back);
+
+    // the format dropped the journal, so trims from before it need no record on flash
+    u_host.trims_unjournaled.delete();
+    if (WearLevelEn) begin
+      reg_read(RegEraseCount, rd);
+      if (rd != 0) tb_error($sformatf("format_in_flight: ERASE_COUNT reads 0x%h after the format", rd));
+    end
+
+    // half the LBAs written again, the rest must read UNMAPPED in the final read-back
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
+    for (int unsigned l = 0; l < geo_lba_count; l += 2) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    random_traffic(num_cmds, geo_lba_count / 2, 60, 30, 2, 3, 5, 4);
+    wait_idle("traffic after the format");
+  endtask
+
+  // Cycles counted by the testbench in [from, to)
+  function automatic longint unsigned trace_count(input longint unsigned from, input longint unsigned to);
+    longint unsigned n = 0;
+    for (longint unsigned c = from; c < to; c++) if (thr_trace.exists(c) && thr_trace[c][4]) n++;
+    return n;
+  endfunction
+
+  // Counted cycles whose previous cycle accepted a write, that is the write that took the front end's last credit
+  function automatic longint unsigned first_cycles_after_write();
+    longint unsigned n = 0;
+    foreach (thr_trace[c]) if (thr_trace[c][4] && thr_trace.exists(c - 1) && thr_trace[c-1][1]) n++;
+    return n;
+  endfunction
+
+  // Throttle counter against the rule of interface.rst (Statistics counters) over write bursts of growing length.
+  // Each burst starts and ends idle with credits held, so neither side counts at the window's edges.
+  task automatic test_stats_throttle();
+    int unsigned bursts[$] = '{1, 8, 56, 57, 58, 59, 60, 62, 64, 128, 256};
+    int unsigned lba = 0;
+    int unsigned bad_bursts = 0;
+    bring_up();
+    wait_cycles(2000);
+    foreach (bursts[b]) begin
+      logic [31:0] value;
+      logic [31:0] values[$];
+      longint unsigned block_delta, tb_delta;
+      thr_sample_tb.delete();
+      thr_sample_cycle.delete();
+      thr_trace.delete();
+      thr_tracing = 1;
+
+      // statistic 15 read back to back while the burst runs
+      reg_read(RegStatThrottle, value);
+      values.push_back(value);
+      for (int unsigned i = 0; i < bursts[b]; i++) begin
+        u_host.push_write(lba % geo_lba_count);
+        lba++;
+      end
+      while (u_host.busy_count() != 0) begin
+        reg_read(RegStatThrottle, value);
+        values.push_back(value);
+      end
+      wait_cycles(200);
+      reg_read(RegStatThrottle, value);
+      values.push_back(value);
+      thr_tracing = 0;
+
+      if (values.size() != thr_sample_tb.size()) begin
+        tb_error($sformatf("stats_throttle: %0d reads of statistic 15 but %0d seen at the APB port", values.size(),
+                           thr_sample_tb.size()));
+        return;
+      end
+      block_delta = 64'(values[$] - values[0]);
+      tb_delta = thr_sample_tb[$] - thr_sample_tb[0];
+      $display("stats_throttle: burst of %0d writes, counter 15 advanced %0d, testbench counts %0d (%0d reads), %0d of them the first cycle after the write that took the last credit",
+               bursts[b], block_delta, tb_delta, values.size(), first_cycles_after_write());
+      if (block_delta == tb_delta) continue;
+      bad_bursts++;
+      tb_error($sformatf("stats_throttle: after a burst of %0d writes counter 15 advanced %0d cycles, the testbench counts %0d",
+                         bursts[b], block_delta, tb_delta));
+
+      // The register may show the count of a cycle or two before the read, so we take the lag that fits the
+      // trace best and list the first read intervals that still disagree, with their cycles
+      begin
+        int unsigned best_lag = 0;
+        int unsigned best_bad = '1;
+        for (int unsigned lag = 0; lag < 4; lag++) begin
+          int unsigned bad = 0;
+          for (int i = 1; i < values.size(); i++)
+            if (64'(values[i] - values[i-1]) != trace_count(thr_sample_cycle[i-1] - lag, thr_sample_cycle[i] - lag))
+              bad++;
+          if (bad < best_bad) begin
+            best_bad = bad;
+            best_lag = lag;
+          end
+        end
+        $display("stats_throttle: with the register %0d cycles behind its read, %0d of %0d read intervals disagree",
+                 best_lag, best_bad, values.size() - 1);
+        for (int i = 1, shown = 0; i < values.size() && shown < 6; i++) begin
+          longint unsigned from = thr_sample_cycle[i-1] - best_lag;
+          longint unsigned to = thr_sample_cycle[i] - best_lag;
+          longint unsigned d_block = 64'(values[i] - values[i-1]);
+          if (d_block == trace_count(from, to)) continue;
+          shown++;
+          $display("stats_throttle: cycles %0d to %0d, counter 15 +%0d, testbench +%0d", from, to - 1, d_block,
+                   trace_count(from, to));
+          for (longint unsigned c = from - 2; c < to + 2; c++)
+            if (thr_trace.exists(c))
+              $display("stats_throttle:   cycle %0d counted %b no-credit %b grant %b write %b ready %b", c,
+                       thr_trace[c][4], thr_trace[c][3], thr_trace[c][2], thr_trace[c][1], thr_trace[c][0]);
+        end
+      end
+    end
+    $display("stats_throttle: %0d of %0d bursts disagree", bad_bursts, bursts.size());
   endtask
 
   // ---------------------------------------------------------------------------

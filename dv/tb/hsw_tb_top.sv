@@ -1400,6 +1400,8 @@ module hsw_tb_top
 
   `include "hsw_tb_tests_ckpt.svh"
 
+  `include "hsw_tb_tests_anchor.svh"
+
   // ---------------------------------------------------------------------------
   // Program-failure tests
   `include "hsw_tb_tests_fail.svh"
@@ -1464,21 +1466,32 @@ module hsw_tb_top
       "ckpt_traffic": test_ckpt_traffic();
       "map_throughput_ckpt": test_map_throughput_ckpt();
       "ckpt_request_not_ready": test_ckpt_request_not_ready();
+      "ckpt_grant_bound": test_ckpt_grant_bound();
+      "format_cut_anchor": test_format_cut_anchor();
+      "ckpt_release_queued": test_ckpt_release_queued();
+      "anchor_fail_cut": test_anchor_fail_cut();
       "power_random_gc", "power_footer_gap", "power_anchor_before", "power_anchor_after", "power_rebuild_cut",
       "power_trim_ckpt", "power_sb_across_c", "power_skew_footer", "power_skew_fua", "power_seq_high",
       "power_gc_uncorr", "power_gc_buffers", "reset_rebuild_exact", "power_format_cut": run_power_test(test_name);
       "power_prog_fail", "power_cex_unc_journal", "power_cex_trim_record_flush", "power_header_links", "power_chain_gap":
         run_power_test(test_name);
+      "power_many_superblocks", "power_stale_header", "power_anchor_fail", "power_record_parts", "power_ckpt_duplicate",
+      "power_erase_counts", "power_format_cut_mid", "power_retired_open", "ckpt_anchor_plane_dead",
+      "format_journal_units", "rebuild_start_ready", "format_seq_init_high": run_review_test(test_name);
       "wear_level": test_wear_level();
       "refresh": test_refresh();
       "stats_exceptions": test_stats_exceptions();
       "dram_error": test_stats_exceptions();
       "format_twice": test_format_twice();
+      "stats_throttle": test_stats_throttle();
+      "power_erase_fail", "power_fail_footer", "power_fail_system", "power_fail_flush_trim", "power_fail_soak",
+      "format_in_flight": run_fail_test(test_name);
       "flat_throughput": test_flat_throughput();
       "trim_urgent": test_trim_urgent();
       "map_throughput_gc": test_map_throughput_gc();
       "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim", "fail_footer", "fail_pad",
       "fail_system", "fail_die_block", "fail_soak": run_fail_test(test_name);
+      "retire_no_footer", "retire_erase_journal", "retire_footer_cut": run_retire_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1489,5 +1502,9 @@ module hsw_tb_top
 
   // Included after the processes above so that their random streams stay as they were
   `include "hsw_tb_tests_wear.svh"
+
+  // ---------------------------------------------------------------------------
+  // Retirement tests of the failure handling
+  `include "hsw_tb_tests_retire.svh"
 
 endmodule
