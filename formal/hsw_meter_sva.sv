@@ -44,14 +44,21 @@ module hsw_meter_sva
   logic [PickLatency-1:0] pick_history_q;
   logic pick_recent;
 
-  // The pick's proportional term reaches the meter's balance some cycles after the pick, and counts as part of it
+  logic charge_seen_q;
+  logic charge_recent;
+
+  // The pick's proportional term reaches the meter's balance some cycles after the pick, and a charge one cycle
+  // after it is seen, and each counts as part of its event
   assign pick_recent = pick_valid_i || (pick_history_q != '0);
+  assign charge_recent = (sys_units_i != '0) || charge_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_history_q <= '0;
+      charge_seen_q  <= 1'b0;
     end else begin
       pick_history_q <= {pick_history_q[PickLatency-2:0], pick_valid_i};
+      charge_seen_q  <= sys_units_i != '0;
     end
   end
 
@@ -71,7 +78,7 @@ module hsw_meter_sva
         victim_count_q <= pick_count_i;
         victim_seen_q  <= 1'b1;
       end
-      if (!starve_window || wr_credit_o || pick_recent || (sys_units_i != '0)) begin
+      if (!starve_window || wr_credit_o || pick_recent || charge_recent) begin
         landings_q <= '0;
       end else if (reloc_landed_i) begin
         landings_q <= landings_q + 1'b1;

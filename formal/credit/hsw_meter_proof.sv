@@ -133,19 +133,27 @@ module hsw_meter_proof
   logic [PickLatency-1:0] pick_history_q;
   logic pick_recent;
 
-  // The pick's proportional term reaches the meter's balance some cycles after the pick, and counts as part of it.
-  // PICK_ONLY counts from the pick itself, as the interface words the bound.
-`ifdef PICK_ONLY
+  // The pick's proportional term reaches the meter's balance some cycles after the pick, and a charge one cycle
+  // after it is seen, and each counts as part of its event. PORT_EVENTS counts from the events at the ports
+  // themselves, as the interface words the bound.
+  logic charge_seen_q;
+  logic charge_recent;
+
+`ifdef PORT_EVENTS
   assign pick_recent = pick_valid_i;
+  assign charge_recent = sys_units_i != '0;
 `else
   assign pick_recent = pick_valid_i || (pick_history_q != '0);
+  assign charge_recent = (sys_units_i != '0) || charge_seen_q;
 `endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_history_q <= '0;
+      charge_seen_q  <= 1'b0;
     end else begin
       pick_history_q <= {pick_history_q[PickLatency-2:0], pick_valid_i};
+      charge_seen_q  <= sys_units_i != '0;
     end
   end
 
@@ -165,7 +173,7 @@ module hsw_meter_proof
         victim_count_q <= pick_i.count;
         victim_seen_q  <= 1'b1;
       end
-      if (!starve_window || wr_credit || pick_recent || (sys_units_i != '0)) begin
+      if (!starve_window || wr_credit || pick_recent || charge_recent) begin
         round_q  <= '0;
         rounds_q <= '0;
       end else if (reloc_landed_i) begin

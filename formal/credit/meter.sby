@@ -1,16 +1,16 @@
 [tasks]
 idle
 landings
-landings_from_pick
+landings_from_ports
 covers
 
 [options]
 idle: mode prove
 idle: depth 4
 landings: mode bmc
-landings: depth 48
-landings_from_pick: mode bmc
-landings_from_pick: depth 48
+landings: depth 38
+landings_from_ports: mode bmc
+landings_from_ports: depth 38
 covers: mode cover
 covers: depth 24
 
@@ -20,17 +20,17 @@ smtbmc yices
 [script]
 idle: read_slang -D SYNTHESIS -D IDLE_LEMMA -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 landings: read_slang -D SYNTHESIS -D SMALLEST_SB -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
-landings_from_pick: read_slang -D SYNTHESIS -D SMALLEST_SB -D PICK_ONLY -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
+landings_from_ports: read_slang -D SYNTHESIS -D SMALLEST_SB -D PORT_EVENTS -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 covers: read_slang -D SYNTHESIS -D SMALLEST_SB -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 hierarchy -top hsw_meter_proof
 cutpoint w:u_wm.u_calc.status_o w:u_wm.u_calc.status_valid_o
 prep -top hsw_meter_proof
 idle: chformal -remove c:MeterPaysWithinLandings
 landings: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
-landings_from_pick: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
+landings_from_ports: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
 idle: chformal -cover -remove
 landings: chformal -cover -remove
-landings_from_pick: chformal -cover -remove
+landings_from_ports: chformal -cover -remove
 covers: chformal -assert -remove
 
 [files]

@@ -16,7 +16,7 @@ smtbmc yices
 
 [script]
 ! sed -e 's/RelocSlots = 128;/RelocSlots = 8;/' -e 's/GcReadSlots = 32;/GcReadSlots = 4;/' hsw_pkg.sv > hsw_pkg_reduced.sv
-read_slang -D SYNTHESIS -I . hsw_pkg_reduced.sv hsw_fifo.sv hsw_ram_1r1w.sv hsw_gc_scan.sv hsw_gc_engine.sv hsw_reloc_proof.sv --top hsw_reloc_proof
+read_slang -D SYNTHESIS -I . hsw_pkg_reduced.sv hsw_fifo.sv hsw_ram_1r1w.sv hsw_gc_scan.sv hsw_gc_alloc.sv hsw_gc_engine.sv hsw_reloc_proof.sv --top hsw_reloc_proof
 hierarchy -top hsw_reloc_proof
 prep -top hsw_reloc_proof
 progress: chformal -remove c:CasBufferInPool c:CasBufferFilled c:CasLba c:CasExpectPpa c:CasKind c:CasIdFree
@@ -31,5 +31,6 @@ cas: chformal -remove c:ReadBufferInPool c:ReadBufferFree c:ReadBuffersDistinct 
 ../../rtl/common/hsw_fifo.sv
 ../../rtl/common/hsw_ram_1r1w.sv
 ../../rtl/gc/hsw_gc_scan.sv
+../../rtl/gc/hsw_gc_alloc.sv
 ../../rtl/gc/hsw_gc_engine.sv
 hsw_reloc_proof.sv
