@@ -431,7 +431,7 @@ simulator and shows whether the rest of the design keeps the assumptions.
      - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
      - while metered, the meter pays within ``(S + 2) x c + 2`` landings of a victim with ``0 < c < S``, unless a
        pick or a charge comes first
-     - bounded, depth 48
+     - bounded, depth 38
    * - ``relocation_progress``
      - ``hsw_gc_engine``
      - a GC read takes only free pool buffers, one per unit; a filled buffer gets its CAS within 8 cycles in which
@@ -450,9 +450,17 @@ Every relocation completes or is discarded, as the chain of the relocation proof
 its answer and the report, within their depths.
 
 Two more tasks (``meter_covers``, ``relocation_covers``) show that the bounded proofs reach what they are meant to
-check, because a bounded proof whose assumptions never let the unit work passes without checking anything. They
-find a metered window with three landings and no credit 6 cycles after reset, and the first CAS 12 cycles after
-reset, a landed and a discarded report and the reuse of a buffer 15 cycles after reset.
+check, because a bounded proof whose assumptions never let the unit work passes without checking anything. Before
+the GC engine was split they found the first CAS 12 cycles after reset, and a landed and a discarded report and the
+reuse of a buffer 15 cycles after reset. After the split the first CAS comes 13 cycles after reset and the first landed and discarded reports 16
+cycles after reset, one cycle past the depth of ``relocation_progress``.
+
+``meter_landings_from_ports`` counts from the pick and the charge as they are seen at the ports, which is how
+``interface.rst`` words the bound, and it fails. A charge puts the balance at the debt limit, the pick's
+proportional term reaches the balance 4 cycles after the pick and a charge 1 cycle after it is seen, and a victim
+with *c* = 1 at *S* = 16 then takes more than 20 landings to its first credit. It is listed in
+``formal/known_failures.txt``, and ``make formal`` reports it without failing. ``meter_landings`` counts from when
+the term and the charge reach the balance, as the meter's own assertion does.
 
 The properties of ``credit_gate`` and ``meter_idle`` need lemmas for induction, because our port counts must be tied
 to the unit's own registers. The lemmas name ``outstanding_q``, ``front_q`` and ``bank_q`` of ``hsw_intake_credit``
@@ -474,8 +482,8 @@ below.
   because it becomes ready only when a format or rebuild has finished, and the controller needs 4 cycles to derive
   *S* from the geometry. The watermark calculator is cut out, so its published watermarks are free and the proofs
   hold for any values it could publish. ``meter_landings`` fixes one die of two pages (*S* = 16), so that the bound
-  for *c* of 1 or 2 (20 or 38 landings) lies within the depth. Only a victim picked while the block is ready counts,
-  and the count restarts 4 cycles after each pick, when the pick's proportional term has reached the meter.
+  for *c* = 1 (20 landings) lies within the depth. Only a victim picked while the block is ready counts, and the
+  count restarts when a pick's proportional term or a charge reaches the balance.
 * ``relocation_progress`` and ``relocation_cas``: one channel of one or two dies, two to four pages per block, one
   to three GC buffers counted from handle 0. The package is read with 8 relocation slots and 4 read ids instead of
   128 and 32. The bitmap port answers each request once, in order, the dies return one beat per unit of each read
@@ -486,18 +494,24 @@ What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The meter's landing bound and the relocation properties are bounded proofs only. ``meter_landings`` covers
-  victims with *c* of 1 or 2 at *S* = 16 within 48 cycles of reset. An unbounded proof needs an invariant that ties
+  victims with *c* = 1 at *S* = 16 within 38 cycles of reset. Before the meter registered its charge input it passed
+  to depth 48, which also covers *c* = 2, and on the merged design cycle 38 had not finished after ten minutes on
+  the loaded machine. An unbounded proof needs an invariant that ties
   the port count to the product of the victim count and the meter's balance. ``abc pdr`` found none in the minutes
   it ran, and we wrote no such lemma for induction.
 * The relocation proofs end just after the first reports and the first reuse of a buffer, and a report that never
   comes shows only 8 cycles after its answer, which is past the depth. A copy of the engine that never reports a
   landed relocation passed ``relocation_progress``, while a copy whose CAS carries a wrong LBA failed
-  ``relocation_cas`` at cycle 12. A run of ``relocation_progress`` to depth 18 had not finished cycle 16 after four
-  minutes on the loaded machine. The handle base and the 128 relocation slots and 32 read ids are not in the proof.
+  ``relocation_cas`` at cycle 12 (both before the split). Before the split, ``relocation_progress`` passed at depth 16
+  in about four minutes and ``relocation_cas`` at depth 14 in under three, on a machine with a load near 50. After
+  the split, ``relocation_progress`` ran out of ``make formal``'s ten minutes at cycle 10 with the load near 70, so
+  on the merged design it is undecided. The handle base and the 128 relocation slots and 32 read ids are not in the
+  proof.
 * The victim-done report and the erase barrier are not proved. Neither is the time from a victim's pick to its
   first read, which depends on the bitmap port.
 * A copy of the meter that releases no credit in a cycle with a landing failed ``meter_landings`` at cycle 35, and a
-  copy of the controller with an idle limit of 1,025 failed ``meter_idle``. These copies are not kept.
+  copy of the controller with an idle limit of 1,025 failed ``meter_idle`` (both before the meter registered its
+  charge). These copies are not kept.
 
 Assertions in the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -505,9 +519,11 @@ Assertions in the simulator
 ``hsw_credit_gate_sva``, ``hsw_meter_sva`` and ``hsw_reloc_sva`` count the same port events as the harnesses, at the
 full size of the block. In simulation the relocation checker takes the interface's bound of 2\ :sup:`20` cycles for
 each step, because with 128 relocations in flight a CAS can wait hundreds of cycles for the map port. With the
-checkers bound, ``smoke``, ``random_mix``, ``gc_steady`` and ``power_format_cut`` passed with none of them firing.
-``gc_steady`` ran past the runner's limit of 2,400 s on the loaded machine, so it was run again by the simulator's
-own command line without the limit.
+checkers bound, ``smoke``, ``random_mix``, ``gc_steady`` and ``power_format_cut`` passed with none of them firing
+on the design before the merge of the GC engine's split. ``gc_steady`` ran past the runner's limit of 2,400 s on
+the loaded machine, so it was run again by the simulator's own command line without the limit. On the merged
+design ``smoke`` and ``random_mix`` passed, and ``power_format_cut`` and ``gc_steady`` ran past the runner's limits
+on the loaded machine.
 A copy of the credit checker that counted one credit too many fired ``OutstandingWithinLimit`` in ``smoke``, which
 shows the binding reaches the unit inside the top level.
 

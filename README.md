@@ -271,10 +271,13 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   paths still miss (`doc/synthesis.rst`).
 - Of the progress properties, only the credit gate and the end of metering when GC is idle are proved unbounded, by
   induction with lemmas on the units' own counters. The meter's bound on landings between credits is a bounded proof
-  of 48 cycles at the smallest superblock, and the relocation proofs reach 16 and 14 cycles from reset with a reduced
-  package (8 relocation slots, 4 read ids). They reach the first reports and the first reuse of a buffer, but a
-  landed relocation that is never reported passes them (`make formal`, `doc/verification.rst`). The same properties
-  run as assertions in every top-level test.
+  of 38 cycles at the smallest superblock. Counted from the pick and the charge as seen at the ports, as
+  `doc/interface.rst` words it, the bound fails by one landing or more (`meter_landings_from_ports`, listed in
+  `formal/known_failures.txt`). The relocation proofs use a reduced package (8 relocation slots, 4 read ids) and
+  passed at depths 16 and 14 before the GC engine's split, where they reach the first reports and the first reuse of
+  a buffer but not a landed relocation that is never reported. On the merged design `relocation_progress` timed out
+  on the loaded machine (`make formal`, `doc/verification.rst`). The same properties run as assertions in every
+  top-level test.
 - The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt` (about 470 blocking assignments in bench
   models).
 - Several tests run long (`gc_steady`, the flat-throughput runs and `map_throughput_gc` take minutes each), so
