@@ -2,8 +2,9 @@
 //
 // Bucket 0 holds erase count 0 and bucket k holds counts in [2^(k-1), 2^k), the last one everything above. Each
 // bucket is a singly linked list through a next-pointer RAM with head and tail in flops, and a pop takes the head
-// of the lowest non-empty bucket. A pop that leaves its bucket non-empty waits a cycle for the next pointer, so
-// pops come at most every other cycle, and a push waits while a pop is taken.
+// of the lowest non-empty bucket. A pop that leaves its bucket non-empty waits a cycle for the next pointer, and a
+// push waits while a pop is taken. The lowest bucket and its head are registered for timing, so a pop is offered
+// only once the pool has been still for two cycles. Grants are far apart, so this costs no throughput.
 module hsw_sb_free_pool
   import hsw_pkg::*;
 #(
@@ -53,6 +54,10 @@ module hsw_sb_free_pool
   logic pop;
   logic pop_last;
   sb_id_t next_rdata;
+  bucket_t lowest_q;
+  sb_id_t lowest_head_q;
+  logic lowest_last_q;
+  logic [1:0] settle_q;
 
   always_comb begin
     lowest = '0;
@@ -61,11 +66,28 @@ module hsw_sb_free_pool
     end
   end
 
+  // Front of the pool, one stage per cycle
+  always_ff @(posedge clk_i) begin
+    lowest_q      <= lowest;
+    lowest_head_q <= head_q[lowest_q];
+    lowest_last_q <= head_q[lowest_q] == tail_q[lowest_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= 2'd2;
+    end else if (push || pop || wait_q || clear_i) begin
+      settle_q <= 2'd2;
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
   assign push_bucket = bucket_of(push_count_i);
-  assign pop_ready_o = (nonempty_q != '0) && !wait_q && !clear_i;
-  assign pop_sb_o = head_q[lowest];
+  assign pop_ready_o = (nonempty_q != '0) && !wait_q && (settle_q == '0) && !clear_i;
+  assign pop_sb_o = lowest_head_q;
   assign pop = pop_i && pop_ready_o;
-  assign pop_last = head_q[lowest] == tail_q[lowest];
+  assign pop_last = lowest_last_q;
   assign push_ready_o = !pop_i && !clear_i;
   assign push = push_valid_i && push_ready_o;
   assign count_o = count_q;
@@ -89,7 +111,7 @@ module hsw_sb_free_pool
   ) u_next_ram (
       .clk_i    (clk_i),
       .rd_req_i (pop),
-      .rd_addr_i(head_q[lowest]),
+      .rd_addr_i(lowest_head_q),
       .rd_data_o(next_rdata),
       .wr_req_i (push && nonempty_q[push_bucket]),
       .wr_addr_i(tail_q[push_bucket]),
@@ -111,8 +133,8 @@ module hsw_sb_free_pool
     end else begin
       wait_q <= pop && !pop_last;
       if (pop) begin
-        wait_bucket_q <= lowest;
-        if (pop_last) nonempty_q[lowest] <= 1'b0;
+        wait_bucket_q <= lowest_q;
+        if (pop_last) nonempty_q[lowest_q] <= 1'b0;
       end
       if (wait_q) head_q[wait_bucket_q] <= next_rdata;
       if (push) begin
@@ -128,6 +150,8 @@ module hsw_sb_free_pool
 
   // Checks
   `HSW_ASSERT(PopOnlyWhenReady, pop_i |-> pop_ready_o)
+  `HSW_ASSERT(FrontSettled, pop |-> (lowest_q == lowest) && (lowest_head_q == head_q[lowest]) &&
+                                    (lowest_last_q == (head_q[lowest] == tail_q[lowest])))
   `HSW_ASSERT(NoPushAndPop, !(push && pop))
   `HSW_ASSERT(CountMatchesBuckets, (count_q == '0) == (nonempty_q == '0))
   `HSW_ASSERT(CountInRange, count_q <= FreeCountWidth'(NumSuperblocks))
