@@ -1,9 +1,9 @@
 // Staged-buffer lookup for reads
 //
 // A read's PPA is registered, compared against the one staging entry per data stream that its die and page index
-// can name, and the handle is read from the handle RAM in the same cycle. The answer leaves one cycle later. A unit
-// of a failed plane is still found in its staging entry until the re-placement buffer holds it, and there after.
-// The release engine shares the handle RAM's read port in cycles without a lookup.
+// can name, and the handles of all three candidates are read in the same cycle. The answer leaves one cycle later.
+// A unit of a failed plane is still found in its staging entry until the re-placement buffer holds it, and there
+// after. The release engine shares the handle RAMs' read port in cycles without a lookup.
 module hsw_alloc_lookup
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -55,7 +55,10 @@ module hsw_alloc_lookup
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned HandleDepth = 1 << HandleAddrWidth;
+  // One handle RAM per data stream, addressed by {entry, unit}, so a lookup's read address comes straight from the
+  // registered PPA and the compare only picks among the answers. The macro's address and enable pins want flops.
+  localparam int unsigned BankAddrWidth = LocalWidth + UnitIdxWidth;
+  localparam int unsigned BankDepth = 1 << BankAddrWidth;
 
   logic                          lookup_q;
   ppa_t                          lookup_ppa_q;
@@ -70,6 +73,8 @@ module hsw_alloc_lookup
   stage_id_t                     rsp_id_q;
   handle_t                       rsp_rpl_handle_q;
   handle_t                       handle_rdata;
+  handle_t     [DataStreams-1:0] bank_rdata;
+  logic        [            1:0] bank_sel_q;
 
   assign fields = ppa_fields_t'(lookup_ppa_q);
   assign local_index = local_of_ppa(fields);
@@ -77,18 +82,44 @@ module hsw_alloc_lookup
   assign lookup_ppa_o = lookup_ppa_q;
   assign lookup_local_o = local_index;
 
-  hsw_ram_1r1w #(
-      .Depth(HandleDepth),
-      .Width(HandleWidth)
-  ) u_handles (
-      .clk_i    (clk_i),
-      .rd_req_i (lookup_q || rel_rd_req_i),
-      .rd_addr_i(lookup_q ? {stage_id_of(local_index, hit_stream), fields.plane, fields.unit} : rel_rd_addr_i),
-      .rd_data_o(handle_rdata),
-      .wr_req_i (commit_write_i),
-      .wr_addr_i(commit_addr_i),
-      .wr_data_i(commit_handle_i)
-  );
+  logic [BankAddrWidth-1:0] rd_addr;
+  logic [BankAddrWidth-1:0] wr_addr;
+  logic [              1:0] wr_stream;
+
+  assign rd_addr = lookup_q ? {local_index, fields.plane, fields.unit} :
+                              {local_of(rel_rd_addr_i[HandleAddrWidth-1-:StageIdWidth]),
+                               rel_rd_addr_i[UnitIdxWidth-1:0]};
+  assign wr_addr = {local_of(commit_addr_i[HandleAddrWidth-1-:StageIdWidth]), commit_addr_i[UnitIdxWidth-1:0]};
+  assign wr_stream = stream_of(commit_addr_i[HandleAddrWidth-1-:StageIdWidth]);
+
+  for (genvar s = 0; s < DataStreams; s++) begin : g_bank
+    hsw_ram_1r1w #(
+        .Depth(BankDepth),
+        .Width(HandleWidth)
+    ) u_handles (
+        .clk_i    (clk_i),
+        .rd_req_i (lookup_q || rel_rd_req_i),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(bank_rdata[s]),
+        .wr_req_i (commit_write_i && (wr_stream == 2'(s))),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(commit_handle_i)
+    );
+  end
+
+  // The bank to answer from, chosen in the read cycle
+  always_ff @(posedge clk_i) begin
+    if (lookup_q || rel_rd_req_i)
+      bank_sel_q <= lookup_q ? hit_stream : stream_of(rel_rd_addr_i[HandleAddrWidth-1-:StageIdWidth]);
+  end
+
+  always_comb begin
+    unique case (bank_sel_q)
+      2'(StreamGc):   handle_rdata = bank_rdata[StreamGc];
+      2'(StreamCold): handle_rdata = bank_rdata[StreamCold];
+      default:        handle_rdata = bank_rdata[StreamHost];
+    endcase
+  end
 
   assign rel_rd_data_o = handle_rdata;
 
@@ -157,6 +188,9 @@ module hsw_alloc_lookup
   // Checks
   `HSW_ASSERT(LookupOneHit, lookup_q |-> $onehot0(hit))
   `HSW_ASSERT(ReleaseReadsFree, rel_rd_req_i |-> !lookup_q)
+  `HSW_ASSERT(HandleWriteData, commit_write_i |-> wr_stream < 2'(DataStreams))
+  `HSW_ASSERT(ReleaseReadData, rel_rd_req_i |-> stream_of(rel_rd_addr_i[HandleAddrWidth-1-:StageIdWidth]) <
+                                                2'(DataStreams))
   `HSW_ASSERT_KNOWN(LookupValidKnown, lookup_valid_i)
 
 endmodule
