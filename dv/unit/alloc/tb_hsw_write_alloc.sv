@@ -1579,6 +1579,48 @@ module tb_hsw_write_alloc #(
       fail($sformatf("an output is active during reset: %b", {lookup_rsp_valid, lookup_rsp.hit, prog_valid, rel_valid, gcbuf_free_valid, sys_cpl_valid, dram_req_valid, dram_w_valid, rpl_req_valid, sb_req_valid}));
   end
 
+  // Quiet pads: the erase barrier and the checkpoint pad a stream's head die-page only after 512 cycles without a
+  // slot pop, a commit or a system-unit bind in that stream (durability.rst, System-unit port). A pad the stream
+  // asks for itself (flush, system flush or re-placement) is exempt. Two cycles of slack cover the order in which
+  // the two processes below see a clock edge.
+  localparam longint QuietCycles = 512;
+  longint edge_count = 0;
+  longint last_busy[NumStreams];
+  longint quiet_pads = 0;
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (!rst_n) begin
+      for (int k = 0; k < NumStreams; k++) last_busy[k] = edge_count;
+    end else begin
+      for (int k = 0; k < NumStreams; k++) begin
+        if (slot_pop[k]) last_busy[k] = edge_count;
+        if (commit_valid && (int'(commit.stream) == k) &&
+            ((commit.kind == CommitWrite) || (commit.kind == CommitReloc)) &&
+            (commit.new_ppa != PpaUnmapped) && (commit.new_ppa != PpaUncorrectable))
+          last_busy[k] = edge_count;
+      end
+      if (sys_req_valid && sys_req_ready) last_busy[StreamSys] = edge_count;
+    end
+  end
+
+  for (genvar gs = 0; gs < NumStreams; gs++) begin : g_quiet
+    bit hold_q = 0;
+    bit self_q = 0;
+    longint idle_q = 0;
+
+    always @(posedge clk) begin
+      if (rst_n && !hold_q && dut.g_stream[gs].u_stream.u_gen.slot_hold_o && !self_q) begin
+        quiet_pads++;
+        if (idle_q < QuietCycles - 2)
+          fail($sformatf("stream %0d padded for the barrier or a checkpoint after %0d quiet cycles", gs, idle_q));
+      end
+      hold_q = dut.g_stream[gs].u_stream.u_gen.slot_hold_o;
+      self_q = dut.g_stream[gs].pad_now;
+      idle_q = edge_count - last_busy[gs];
+    end
+  end
+
   // Die-pages that lost every plane complete inside the allocator and never reach the program port
   always @(posedge clk) begin
     if (rst_n && dut.u_program.skip_cpl)
@@ -1742,7 +1784,7 @@ module tb_hsw_write_alloc #(
     final_checks();
     if (errors == 0)
       $display(
-          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d, footer beats %0d, staging bursts %0d with %0d zero fills, header beats %0d, system units %0d, plane drops %0d, die-pages never sent %0d, footer die-pages left out %0d)",
+          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d, footer beats %0d, staging bursts %0d with %0d zero fills, header beats %0d, system units %0d, plane drops %0d, die-pages never sent %0d, footer die-pages left out %0d, quiet pads %0d)",
           lookups_hit,
           lookups_must_hit,
           pads_seen,
@@ -1754,7 +1796,8 @@ module tb_hsw_write_alloc #(
           sys_cpls,
           drops_seen,
           skips_seen,
-          footer_skips
+          footer_skips,
+          quiet_pads
       );
     else $fatal(1, "FAIL tb_hsw_write_alloc with %0d errors", errors);
     $finish;
