@@ -191,13 +191,23 @@ module hsw_format_ctrl
     end
   end
 
-  // Sequence
+  // Sequence. The port idle flag is registered, because the flash and DRAM valids arrive late in the cycle. Once
+  // the hold is up no new request can pass, so a flag one cycle old only adds a cycle to the quiet time.
   logic ports_idle;
+  logic ports_idle_q;
   logic reset_enter;
   logic reset_hold;
 
   assign ports_idle  = axi_idle && flash_idle && (dram_req_valid_o == '0);
-  assign reset_enter = (state_q == StPorts) && ports_idle && (timer_q == TimerWidth'(QuietCycles));
+  assign reset_enter = (state_q == StPorts) && ports_idle_q && (timer_q == TimerWidth'(QuietCycles));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ports_idle_q <= 1'b0;
+    end else begin
+      ports_idle_q <= ports_idle;
+    end
+  end
   assign reset_hold  = (state_q == StReset) && (timer_q != TimerWidth'(ResetCycles - 1));
 
   // The datapath reset comes straight from a flop, written once per cycle
@@ -233,7 +243,7 @@ module hsw_format_ctrl
         // Ports must stay quiet for a while, because requests granted before the hold still travel inside the
         // multiplexer for a few cycles
         StPorts: begin
-          if (!ports_idle) begin
+          if (!ports_idle_q) begin
             timer_q <= '0;
           end else if (reset_enter) begin
             state_q <= StReset;
@@ -280,6 +290,7 @@ module hsw_format_ctrl
   // Checks
   `HSW_ASSERT(RequestOnlyIdle, request_i |-> state_q == StIdle)
   `HSW_ASSERT(ResetOnlyWhenQuiet, !core_rst_nq && state_q == StReset |-> axi_idle && flash_idle)
+  `HSW_ASSERT(QuietAtReset, reset_enter |-> ports_idle)
   `HSW_ASSERT(HostCountNoUnderflow,
               32'(host_count_q) + 32'(hcmd_accept_i) >= 32'(host_retire) + 32'(hcopy_fire_i))
   `HSW_ASSERT(NoResponseInDatapathReset, !core_ready |-> !axi_bvalid_i && !axi_rvalid_i)
