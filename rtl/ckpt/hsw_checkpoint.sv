@@ -220,7 +220,19 @@ module hsw_checkpoint
 
   // ---------------------------------------------------------------------------
   // Map clean of the whole LBA range
-  assign clean_valid_o = state_q == CkptClean;
+  // The taken request is registered before the step moves on, because the ready comes through the top's clean
+  // arbiter late in the cycle. Valid drops with it, so the clean is asked for once.
+  logic clean_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_taken_q <= 1'b0;
+    end else begin
+      clean_taken_q <= clean_valid_o && clean_ready_i;
+    end
+  end
+
+  assign clean_valid_o = (state_q == CkptClean) && !clean_taken_q;
   assign clean_o = '{first: '0, last: cfg_i.lba_count - 1'b1};
 
   // ---------------------------------------------------------------------------
@@ -530,7 +542,7 @@ module hsw_checkpoint
     unique case (state_q)
       CkptIdle: if (start) state_d = CkptSeq;
       CkptSeq: if (step_q == 2'd2) state_d = CkptClean;
-      CkptClean: if (clean_ready_i) state_d = CkptCleanWait;
+      CkptClean: if (clean_taken_q) state_d = CkptCleanWait;
       CkptCleanWait: if (clean_done_i) state_d = CkptDump;
       CkptDump: if (write_done && !dump_more_q) state_d = CkptUnits;
       CkptUnits: if (units_done) state_d = CkptDurable;
