@@ -206,7 +206,10 @@ DRAM holds three tables at bases given by registers.
      - ``BBT_BASE + sb * 32``
      - 256 bits per superblock, bit ``die * 4 + plane`` set when that block is bad
 
-Firmware writes the bad-block table before format. The block writes it when an erase fails.
+Firmware writes the bad-block table before format. The block writes it when an erase fails, and outside format
+it also journals a retirement record for each failed plane, so rebuild knows the block is bad in the superblock's
+later lives. A superblock whose erase leaves it no good block on the channels and dies in use is marked retired in
+the superblock table and never goes back to the free pool.
 
 Flash-operation ports
 ---------------------
@@ -634,12 +637,17 @@ units on the failed planes are not lost. Their buffers stay held, and the block 
 slot of the same stream with a compare-and-swap on its map entry. The same happens to the units bound on those planes
 in the next page of the same die, which is programmed without the failed planes. A READ of such a unit completes HIT
 from its buffer until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written
-before it is programmed, replacements included. While any failure is being handled, HOST_DURABLE and the all-streams
-watermark do not advance, so flushes take longer but never complete early.
+before it is programmed, replacements included. While a failed host-stream program still has units to re-place or
+replacements not yet programmed, HOST_DURABLE does not advance, so flushes take longer but never complete early.
+The all-streams watermark waits in the same way for a failure in any stream. A failure in the GC or cold stream
+does not hold HOST_DURABLE, because the unit it was relocating stays readable in its victim, which is not erased
+before the all-streams watermark passes.
 
 If the host writes or trims the LBA before its replacement lands, the CAS is discarded and the buffer is released to
 the front end. A flush then waits for the newer write or trim instead. Statistics 7 and 8 (relocations landed and
-discarded) count re-placements too. The footer entries of the failed slots carry the void flag.
+discarded) count re-placements too. A superblock in which any program fails while it is open gets no footer. Its
+footer die-pages are never sent to the dies, so they read ERASED, and rebuild scans the superblock instead
+(``durability.rst``, Footers).
 
 The failed plane is marked bad in the superblock's bad-block table row in DRAM, statistic 23 counts one retirement
 per failed plane, and exception 9 follows once the row is written. The plane is dropped from its open superblock two

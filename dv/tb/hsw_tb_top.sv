@@ -1475,16 +1475,23 @@ module hsw_tb_top
       "power_gc_uncorr", "power_gc_buffers", "reset_rebuild_exact", "power_format_cut": run_power_test(test_name);
       "power_prog_fail", "power_cex_unc_journal", "power_cex_trim_record_flush", "power_header_links", "power_chain_gap":
         run_power_test(test_name);
+      "power_many_superblocks", "power_stale_header", "power_anchor_fail", "power_record_parts", "power_ckpt_duplicate",
+      "power_erase_counts", "power_format_cut_mid", "power_retired_open", "ckpt_anchor_plane_dead",
+      "format_journal_units", "rebuild_start_ready", "format_seq_init_high": run_review_test(test_name);
       "wear_level": test_wear_level();
       "refresh": test_refresh();
       "stats_exceptions": test_stats_exceptions();
       "dram_error": test_stats_exceptions();
       "format_twice": test_format_twice();
+      "stats_throttle": test_stats_throttle();
+      "power_erase_fail", "power_fail_footer", "power_fail_system", "power_fail_flush_trim", "power_fail_soak",
+      "format_in_flight": run_fail_test(test_name);
       "flat_throughput": test_flat_throughput();
       "trim_urgent": test_trim_urgent();
       "map_throughput_gc": test_map_throughput_gc();
       "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim", "fail_footer", "fail_pad",
       "fail_system", "fail_die_block", "fail_soak": run_fail_test(test_name);
+      "retire_no_footer", "retire_erase_journal", "retire_footer_cut": run_retire_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1495,5 +1502,9 @@ module hsw_tb_top
 
   // Included after the processes above so that their random streams stay as they were
   `include "hsw_tb_tests_wear.svh"
+
+  // ---------------------------------------------------------------------------
+  // Retirement tests of the failure handling
+  `include "hsw_tb_tests_retire.svh"
 
 endmodule

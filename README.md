@@ -120,13 +120,18 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Features not complete
 
-- Program-failure handling has open faults. After GC program failures the superblock manager's StateChangeLegal
-  assertion fires and an erase destroys the only copy of mapped data (`fail_gc_program`). With failures aimed at
-  die-pages that carry pads, the count of retired planes (counter 23) ends one above the plane failures the dies saw,
-  and in another run one plane-retired exception was missing (`fail_pad`).
-- Both durability watermarks are held while any program failure is handled, which is safe but slows every flush
-  in that time. A footer die-page that fails or loses a plane leaves its footer incomplete (the superblock still
-  closes). An erase failure is recorded in the bad-block table only, not in the journal.
+- HOST_DURABLE is held while a host-stream program failure is handled, and the all-streams watermark while any
+  program failure is handled. This is safe but slows flushes in that time, because the hold covers the whole
+  stream and not only the units the failure touched.
+- A superblock in which a program fails gets no footer, so rebuild scans it page by page, which takes longer than
+  a footer read.
+- Erase failures outside format are journaled as retirement records with drop page 0, but rebuild skips
+  retirement records, so a superblock erased with a failed plane after the last checkpoint is rebuilt with that
+  plane taken as good. The superblock of a failed erase goes back to the pool only once the journal has taken its
+  records, and while the journal has no room it waits, together with the bad-block row updates queued behind it.
+  No test fills the journal while an erase fails.
+- A superblock whose erase leaves it no good block is retired without an exception of its own (firmware sees the
+  erase-failure exceptions), and it stays in the wear unit's erase-count histogram.
 - A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
   so that a failure can still take planes out of it, and each stream's issue head is registered. This costs a few
   cycles per program on a busy die. `map_throughput` still gave 4.36 cycles per command afterwards; the
@@ -135,24 +140,28 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   the data).
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
-- `hsw_gc_engine`, `hsw_sb_manager`, `hsw_write_alloc` and `hsw_victim_select` are past the guide of about 600
-  lines of logic (682 to 823 lines that are neither blank nor comments), and `hsw_rebuild` is at 619. Every other
-  module is under it.
+- `hsw_sb_manager` (610 lines that are neither blank nor comments) and `hsw_write_alloc` (600) sit at the guide of
+  about 600 lines of logic after their splits. Every other module is under it.
 
 ### Power loss
 
 - In a run of `power_gc_uncorr` before footers were read and before the last merge, its second rebuild left one LBA
   mapped to a unit that had since been erased and reused for a checkpoint unit. The test passes now, but that cause
   was not found.
-- `power_prog_fail` stops before its cut, because the footers written after its program failures do not pass the
-  die model's checks for failed and dropped planes (as in the failure tests).
-- Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
-  die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
-  superblock at a time (its dies in parallel).
-- A plane retired in an open superblock is bad for the whole superblock in rebuild once a checkpoint has copied the
-  bad-block row, because rebuild reads every page of a superblock with the row the checkpoint loaded and skips
-  retirement records. Flushed units on that plane below the failed page are then not replayed (found by reading,
-  no test yet).
+- Rebuild loads the bad-block table of the checkpoint and skips retirement records, so planes retired after the
+  last checkpoint are taken as good again after a rebuild, and later programs and erases go to the failed blocks
+  (`retire_footer_cut`).
+- `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
+  mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
+- Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
+  parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
+  rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
+  of a rebuild goes to the merge, the recount and the placement.
+- A scanned superblock is read on every plane of the dies in use, and a plane counts only if its page 0 carries the
+  superblock's header. A plane retired in an earlier life whose open sequence agrees with the current one in its low
+  24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test). The
+  replay of a plane retired in the current life is tested only in the rebuild unit bench (`rebuild_unit`), not by a
+  top-level power-cut test.
 - A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
   the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
   order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
@@ -160,11 +169,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The power-loss rule of the durability chapter names the versions of writes accepted after the last completed
   flush. A write accepted before the flush arrived and acknowledged after it can also come back, and the reference
   model allows it.
-- A later review of the durability chapter found cases the plan does not handle (`doc/design_review.rst`, rows D1 to
-  D13). D1, D2, D3, D6, D7, D8, D11, D12 and D13 are fixed. Open: a retired plane's stale page-0 header can hide a
-  superblock's current life (D4), rebuild's side of the anchor's next page after a failed anchor program and the
-  read-back of a failed program (D5), a duplicate checkpoint unit can hide a missing one (D9), and erase counts of
-  superblocks erased after the checkpoint are lost (D10). No test covers D4, D5, D9 and D10.
+- A later review of the durability chapter found 13 cases the plan did not handle (`doc/design_review.rst`, rows D1
+  to D13). All 13 are now handled in the design; the review table names the test of each.
 - The engine's own checkpoint after 32 superblock grants keeps rebuild within its 63 image areas only while a
   checkpoint completes within 15 grants. Nothing bounds that, and on a full-size drive the rule adds about 12% to the
   programs (one map table of about four superblocks per 32 written).
@@ -235,16 +241,18 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The erase-count histogram is exact only while the spread stays below 64. Past that, and after a rebuild that loads
   counts more than 63 above the lowest, counts share the top bin, the lowest count can lag, and the bin assertion
   only covers spreads below 63.
-- The throttle counter (statistic 15) reads about 1% fewer cycles than the testbench counts by the rule of
-  `doc/interface.rst` (`dram_error`, `stats_exceptions`).
+- The throttle counter (statistic 15) leaves out the cycle right after the write that takes the front end's last
+  credit, which the rule of `doc/interface.rst` counts, so it reads about 1% fewer cycles than the testbench
+  (`stats_throttle`, `dram_error`, `stats_exceptions`).
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
-  `u_alloc.rpl_hold`), which `doc/interface.rst` does not name as observability points.
-- The footer entry of a slot in the page after a program failure, on the failed plane, is checked only for its
-  flags, because it was never programmed.
+  `u_alloc.rpl_hold_host`), which `doc/interface.rst` does not name as observability points.
+- Footer staging entries of failed slots are no longer checked at the dies, because a superblock with a failed
+  program gets no footer.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
-  in flight, so a front end that never sends an owed copy-done holds the format up without end. No test writes
-  FORMAT while commands, GC or a checkpoint are in flight; `format_twice` clears ENABLE and waits for idle first.
-  The format's drain and datapath reset came after the design review and have had no review of their own.
+  in flight, so a front end that never sends an owed copy-done holds the format up without end. `format_in_flight`
+  writes FORMAT with host commands, GC and a checkpoint in flight and passes, but its front end always sends its
+  copy-dones. The format's drain and datapath reset came after the design review and have had no review of their
+  own.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops.
