@@ -201,7 +201,9 @@ unchanged and the README lists the case among the known issues.
      - a failed anchor program or erase marks its plane in the superblock's bad-block row, the next attempt takes the
        next good plane or die, and a superblock with no good plane left raises exception 10 and is not used again
      - ``checkpoint`` (random anchor program and erase failures, one superblock lost, then both),
-       ``anchor_fail_cut`` (anchor program failures at the dies, rows checked, three cuts)
+       ``anchor_fail_cut`` (anchor program failures at the dies, rows checked, three cuts),
+       ``ckpt_anchor_plane_dead``. ``power_anchor_fail`` still fails, because the mark is lost in a cut before the
+       next checkpoint copies it
    * - D7
      - JOURNAL_UNITS resets to 0 and format accepts it, so trims are not durable and a flushed trim comes back as data
      - medium

@@ -228,7 +228,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   that holds the only valid anchor, and a cut before the next anchor program leaves none (rebuild failure info 1).
   With neither left, checkpoints complete without an anchor and release nothing. Anchor failures raise no exception
   2 or 3 and are not counted in statistics 24 and 25. A failed anchor plane's bad-block bit becomes durable only with
-  the next checkpoint, so after a cut before it the plane can be tried again. Superblock loss is tested only in the
+  the next checkpoint, so after a cut before it the plane is programmed and erased again (`power_anchor_fail` fails
+  on this and is listed). Superblock loss is tested only in the
   unit testbench (`checkpoint`); `anchor_fail_cut` injects anchor program failures at the top level.
 - A FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks can cut short
   the erase of the superblock it left. A cut during that format, after the other superblock's erase, can then let
