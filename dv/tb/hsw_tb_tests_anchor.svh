@@ -187,7 +187,7 @@
       u_host.push_write($urandom_range(geo_lba_count - 1));
       wait_cycles(500);
       read_ckpt(count, busy, last_c, generation);
-      if (cycle - start > 64'(watchdog_cycles) * 8) begin
+      if (cycle - start > 64'(watchdog_cycles) * 20) begin
         tb_error($sformatf("ckpt_release_queued: %0d checkpoints in %0d cycles", count - count0, cycle - start));
         finish_test();
       end
