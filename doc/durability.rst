@@ -489,8 +489,7 @@ anchor step. A program or erase that fails sets the failed plane's bit in that r
 back to BBT_BASE (one 32-byte write) before the next attempt, which therefore lands on the next good plane of the
 die, or on the next die with a good plane. The row then goes into the next checkpoint's bad-block table. For
 example, with 2 channels of 2 dies and every plane good, an anchor program that fails at page 5 on die 0 plane 0
-makes the next attempt program page 6 on die 0 plane 1. A rebuild that loads an older bad-block table can try a
-failed plane again, which costs one more page.
+makes the next attempt program page 6 on die 0 plane 1.
 
 A superblock whose row has no good plane left on the dies in use raises exception 10 (superblock with no good block,
 info the superblock), once, and the engine uses the other anchor superblock only. If the lost superblock held no

@@ -218,7 +218,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - A checkpoint could release a system superblock a second time after the first release had erased it and it had
   been reused for data, and that erase destroyed mapped data (seen in an earlier 64-block run of `fail_gc_program`).
   A superblock waiting in the release queue now reads as erasing in the table dumps, so a later checkpoint cannot
-  pick it again. `ckpt_release_queued` produces table dumps of superblocks whose release is still queued (20 in its
+  pick it again. `ckpt_release_queued` produces table dumps of superblocks whose release is still queued (23 in its
   run) and checks, at the top's internal release and dump ports, that none reads closed and none is released twice.
   Run on a copy without that change, the same test saw two such superblocks dumped as closed and released twice, and
   the superblock manager's StateChangeLegal assertion fired. It does not go on to the reuse for data that destroyed
