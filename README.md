@@ -218,7 +218,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - A checkpoint could release a system superblock a second time after the first release had erased it and it had
   been reused for data, and that erase destroyed mapped data (seen in an earlier 64-block run of `fail_gc_program`).
   A superblock waiting in the release queue now reads as erasing in the table dumps, so a later checkpoint cannot
-  pick it again. `ckpt_release_queued` produces table dumps of superblocks whose release is still queued (20 in its
+  pick it again. `ckpt_release_queued` produces table dumps of superblocks whose release is still queued (23 in its
   run) and checks, at the top's internal release and dump ports, that none reads closed and none is released twice.
   Run on a copy without that change, the same test saw two such superblocks dumped as closed and released twice, and
   the superblock manager's StateChangeLegal assertion fired. It does not go on to the reuse for data that destroyed
@@ -228,7 +228,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   that holds the only valid anchor, and a cut before the next anchor program leaves none (rebuild failure info 1).
   With neither left, checkpoints complete without an anchor and release nothing. Anchor failures raise no exception
   2 or 3 and are not counted in statistics 24 and 25. A failed anchor plane's bad-block bit becomes durable only with
-  the next checkpoint, so after a cut before it the plane can be tried again. Superblock loss is tested only in the
+  the next checkpoint, so after a cut before it the plane is programmed and erased again (`power_anchor_fail` fails
+  on this and is listed). Superblock loss is tested only in the
   unit testbench (`checkpoint`); `anchor_fail_cut` injects anchor program failures at the top level.
 - A FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks can cut short
   the erase of the superblock it left. A cut during that format, after the other superblock's erase, can then let
