@@ -67,11 +67,12 @@ the machine's 23 GB, so nothing else large should run beside it.
 Results by unit
 ---------------
 
-All figures come from one run each of ``make synth`` and ``make sta`` on this design with the durability units in
-it. That run was made just before the last merge of the other units' work, which split ``hsw_rebuild`` and changed
-five lines of ``hsw_wear``, and was not repeated after it. Two earlier tries of the placed view were killed for lack of
-memory while other jobs filled the machine. Slack is the worst setup slack of any path ending in the unit, in
-picoseconds.
+The figures after the fixes come from one run of ``make synth`` and the written and buffered views of ``make sta``
+on the design with the fixes of the next section, apart from the credit meter's charge register, which came a commit
+later and has not been synthesized. The placed view of that netlist did not finish (below). That design is also
+older than the last merge of the other units' work (the splits of the rebuild and the superblock manager, and the
+failure and checkpoint work), which was not synthesized either. The last column comes from one full ``make sta`` run
+on the design just before the fixes. Slack is the worst setup slack of any path ending in the unit, in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -81,118 +82,208 @@ picoseconds.
      - slack without wires
      - slack placed
      - failing endpoints placed
+     - slack placed before the fixes
    * - AXI mux (``u_axi_mux``)
      - ``hsw_axi_mux``
-     - +531.5
-     - +144.3
-     - 0
+     - +563.8
+     - not run
+     - not run
+     - +177.6
    * - checkpoint (``u_ckpt``)
      - ``hsw_checkpoint``
-     - +417.5
-     - -1,672.2
-     - 1,315
+     - +564.8
+     - not run
+     - not run
+     - -394.1
    * - flash scheduler (``u_sched``)
      - ``hsw_flash_sched``
-     - +348.0
-     - -1,729.2
-     - 13,620
+     - +360.3
+     - not run
+     - not run
+     - -1,800.3
    * - format control (``u_format_ctrl``)
      - ``hsw_format_ctrl``
-     - +967.8
-     - +418.7
-     - 0
+     - +951.2
+     - not run
+     - not run
+     - -229.9
    * - format fill (``u_format``)
      - ``hsw_format``
-     - +552.9
-     - +394.4
-     - 0
+     - +492.4
+     - not run
+     - not run
+     - +387.2
    * - GC engine (``u_gc``)
      - ``hsw_gc_engine``
-     - +568.0
-     - -674.0
-     - 94
+     - +603.6
+     - not run
+     - not run
+     - -206.9
    * - intake (``u_intake``)
      - ``hsw_cmd_intake``
-     - +375.0
-     - -300.8
-     - 286
+     - +356.4
+     - not run
+     - not run
+     - -307.7
    * - journal (``u_journal``)
      - ``hsw_journal``
-     - +314.8
-     - -503.4
-     - 121
+     - +273.0
+     - not run
+     - not run
+     - -110.6
    * - map update and cache (``u_map``)
      - ``hsw_map_update``
-     - +385.1
-     - -957.9
-     - 4,425
+     - +337.0
+     - not run
+     - not run
+     - -545.9
    * - rebuild (``u_rebuild``)
      - ``hsw_rebuild``
-     - +358.4
-     - -561.0
-     - 5,510
+     - +329.5
+     - not run
+     - not run
+     - -900.4
    * - refresh (``g_refresh``)
      - ``hsw_refresh``
-     - +823.0
-     - -92.1
-     - 102
+     - +657.2
+     - not run
+     - not run
+     - +142.4
    * - registers (``u_regs``)
      - ``hsw_regs``
-     - +254.1
-     - -259.2
-     - 523
+     - +230.9
+     - not run
+     - not run
+     - -668.8
    * - superblock manager (``u_sbm``)
      - ``hsw_sb_manager``
-     - +503.3
-     - -609.2
-     - 461
+     - +513.7
+     - not run
+     - not run
+     - -672.0
    * - system stream arbiter (``u_sys_arb``)
      - ``hsw_sys_arb``
-     - +1,013.3
-     - -660.3
-     - 2
+     - +1,044.7
+     - not run
+     - not run
+     - +120.8
    * - system-op arbiter (``u_sysop_arb``)
      - ``hsw_sysop_arb``
-     - +1,408.8
-     - -224.3
-     - 1
+     - +1,483.9
+     - not run
+     - not run
+     - -59.6
    * - validity tracker (``u_valid``)
      - ``hsw_valid_tracker``
-     - +379.0
-     - +30.9
-     - 0
+     - +436.0
+     - not run
+     - not run
+     - -67.4
    * - victim selector (``u_victim``)
      - ``hsw_victim_select``
-     - +252.6
-     - -174.5
-     - 38
+     - +306.6
+     - not run
+     - not run
+     - -507.8
    * - watermarks (``u_wm``)
      - ``hsw_wm_ctrl``
-     - +299.4
-     - +30.7
-     - 0
+     - +336.9
+     - not run
+     - not run
+     - -261.9
    * - wear leveling (``g_wear``)
      - ``hsw_wear``
-     - +347.2
-     - -394.3
-     - 772
+     - +300.8
+     - not run
+     - not run
+     - -116.1
    * - write allocator (``u_alloc``)
      - ``hsw_write_alloc``
-     - +379.1
-     - -1,305.9
-     - 17,841
+     - +322.1
+     - not run
+     - not run
+     - -1,036.4
    * - whole design
      -
-     - +252.6
-     - -1,729.2
-     - 45,111
+     - +230.9
+     - not run
+     - not run
+     - -1,800.3
 
-The netlist has 1,221,714 cells, 238,339 of them registers, and 1,013 RAM macros. Synthesis's own estimate, which
-includes wires, a clock tree and port buffers, meets the clock with 67 ps to spare. Hold slack is +10.5 ps in the
-buffered view and +10.9 ps placed, both with an ideal clock, which says nothing yet about hold after clock tree
-synthesis. The written view misses by 444,726 ps, which only shows that some net of the raw netlist drives far more
-loads than one cell can. ``make synth-units`` was not run after the durability units joined, so there are no cell
-counts per unit (the last ones, from before the durability units, had 649,998 cells in all).
+The netlist after the fixes has 1,227,986 cells, 241,111 of them registers, and 1,013 RAM macros. Synthesis's own
+estimate, which includes wires, a clock tree and port buffers, meets the clock with 40 ps to spare, and its latest
+path runs in the wear leveling's histogram (``g_wear.u_wear.min_q`` to ``bins_q``). Before the fixes, hold slack was
++10.5 ps in the buffered view and +10.8 ps placed, both with an ideal clock, which says nothing yet about hold after
+clock tree synthesis. The written view misses by about 445,000 ps in both runs, which only shows that some net of
+the raw netlist drives far more loads than one cell can.
+
+``make synth-units`` ran once on the same design. Keeping the twelve unit modules apart gives 1,234,771 cells in all,
+of them 243,032 registers and 1,013 RAM macros. The top-level logic holds everything outside those twelve modules,
+among it the checkpoint, journal, rebuild, wear leveling, refresh and format control.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - registers
+     - RAM macros
+   * - ``hsw_axi_mux``
+     - 5,749
+     - 1,303
+     - 0
+   * - ``hsw_cmd_intake``
+     - 92,334
+     - 20,272
+     - 0
+   * - ``hsw_flash_sched``
+     - 216,174
+     - 48,601
+     - 40
+   * - ``hsw_format``
+     - 1,231
+     - 236
+     - 0
+   * - ``hsw_gc_engine``
+     - 31,483
+     - 8,247
+     - 10
+   * - ``hsw_map_update``
+     - 115,194
+     - 23,015
+     - 26
+   * - ``hsw_regs``
+     - 18,609
+     - 3,770
+     - 0
+   * - ``hsw_sb_manager``
+     - 25,598
+     - 5,835
+     - 224
+   * - ``hsw_valid_tracker``
+     - 50,181
+     - 11,800
+     - 81
+   * - ``hsw_victim_select``
+     - 23,370
+     - 3,879
+     - 226
+   * - ``hsw_wm_ctrl``
+     - 5,555
+     - 823
+     - 0
+   * - ``hsw_write_alloc``
+     - 443,987
+     - 69,956
+     - 271
+   * - top-level logic
+     - 205,306
+     - 45,295
+     - 135
+   * - total
+     - 1,234,771
+     - 243,032
+     - 1,013
 
 Paths fixed in the RTL
 ----------------------
@@ -241,36 +332,61 @@ figures before a fix come from the ``make sta`` runs made on the way, each on th
      - no timing change: the write index of the RAM form's output buffer could pass its two entries
      - one index bit, and an assertion that the slot is in range
 
-Three more fixes were tried and taken back. Each moves an event by one cycle, and with each of them ``random_mix``
-stops with 33 host commands waiting for write credits that never come (README, known issues). Until that stop is
-understood their paths stay open.
+The fixes below move events by one cycle. The first three were tried once before and taken back, because
+``random_mix`` then stopped with 33 host commands waiting for write credits (README, known issues). That stop came
+from the watermark controller metering in urgent mode with no victim left, which is fixed, and with all three back
+in ``random_mix`` passes on both its seeds. The slack figures in the middle column come from the ``make sta`` run of
+the design before these fixes, apart from the intake's port path, which is from an earlier run.
 
 .. list-table::
    :header-rows: 1
 
    * - unit and module
-     - path
-     - fix tried
+     - path before
+     - fix
    * - intake, ``hsw_cmd_intake``
-     - host command port (444 ps of input delay) through a long wire to the 64 table entries (``state_q``),
-       -591.7 ps placed in an earlier run, 8,743 failing endpoints
-     - the command lands in a register at the port and enters the table one cycle later
+     - host command port (444 ps of input delay) through a long wire to the 64 table entries (``last_q``,
+       ``state_q``), -307.7 ps placed (-591.7 ps in an earlier run)
+     - the command lands in a register at the port and enters the table one cycle later; the write credit is
+       still taken at the port
    * - scheduler, ``hsw_sched_status``
      - a channel's status FIFO through the status decode, the lane arbitration over eight channels and the payload
-       select to the scheduler's completion registers (``sysop_beat_o``), -1,153.9 ps placed in an earlier run and
-       -1,729.2 ps in the last
+       select to the scheduler's completion registers (``sysop_beat_o``), -1,800.3 ps placed
      - the lane requests and payloads leave each channel from a register, one cycle later
    * - map cache, ``hsw_map_banks``
      - the lookup stage's hit, chain and victim decision through the bank read enable and the write-buffer drain
-       choice to the data RAM macros' address pins (-1,324.2 ps placed in an earlier run)
+       choice to the data RAM macros' address pins (-545.9 ps placed, -1,324.2 ps in an earlier run)
      - every way the op may use is read, so enable and address need no decision, which moves the write-buffer
        drains
+   * - intake, ``hsw_intake_map_issue``
+     - a map lane's output register through the range compares against the four trim windows, the port choice,
+       the map update engine's arbitration and op select to the cache's first stage (-957.9 ps placed in the
+       run before)
+     - the window check is registered and sees the windows of the cycle before. An op that overlaps a younger
+       trim keeps its dependency until the trim is done, so the check only ever holds an op a cycle longer
+   * - GC engine, ``hsw_gc_engine``
+     - the unit RAM's row select and the GC buffer handle sum to the outcome FIFO (-674.0 ps placed in the run
+       before), and the response FIFO through the relocation table lookups and the release choice to the buffer
+       pool's write (-206.9 ps placed)
+     - outcomes enter their FIFO from a register, and released buffers reach the pool a cycle later
+   * - victim selector, ``hsw_victim_select``
+     - the event pop (which waits for the info RAM's read data and, through the forced-victim gap, on a register
+       of the register file) to the read enables and addresses of the close-order and link RAMs (-507.8 ps placed)
+     - the event pop, the list operation's read and the candidate read never meet, so the enables and addresses
+       select on state alone; an assertion holds that at most one of them reads
+   * - watermarks, ``hsw_wm_meter``
+     - the allocator's footer state through its charge logic to the meter's balance sum and clamp (-261.9 ps
+       placed)
+     - the charge enters the balance a cycle later, from a register
 
 Paths still missing
 -------------------
 
-These are the worst placed paths of the units that still miss. A path is charged to the unit of its endpoint, so
-several start in another unit.
+The placed view of the design after the fixes did not finish: three tries were killed for lack of memory while other
+jobs filled the machine, so the fixes of this chapter are timed without wires only. The list below is therefore the
+placed view before the fixes, one row per unit that misses, with the worst path charged to the unit of its endpoint
+(several start in another unit). The flash scheduler, map, intake, GC engine, victim selector and watermark rows are
+the paths that the fixes above address.
 
 .. list-table::
    :header-rows: 1
@@ -278,71 +394,84 @@ several start in another unit.
    * - unit
      - worst path (start to end)
      - slack placed
+     - failing endpoints
    * - flash scheduler
-     - a channel's status FIFO read pointer through the status decode, the lane arbitration over eight channels and
-       the payload select to ``u_sched.sysop_beat_o`` (the registered fix was taken back, see above)
-     - -1,729.2 ps
-   * - checkpoint
-     - the system stream's slot descriptor FIFO in the allocator (``u_alloc.g_stream[2].u_stream.u_gen.u_desc``) to
-       the checkpoint units' system request (``u_ckpt.u_units.sys_req_o``)
-     - -1,672.2 ps
+     - ``u_sched.g_channel[5].u_channel.u_status.u_sts_fifo.g_flops.read_ptr_q`` to ``u_sched.sysop_beat_o[7]``
+     - -1,800.3 ps
+     - 4,114
    * - write allocator
-     - a stream bank's issue pointer (``issue_ptr_q``) to the program request register (``u_alloc.u_program.prog_q``)
-     - -1,305.9 ps
-   * - map update and cache
-     - the intake's map request register (``u_intake.u_map_issue.lane_out_q``) through the trim-window check, the
-       port choice, the map update engine's arbitration and the op select to the cache's first stage
-       (``u_map.u_cache.p1_op_q``)
-     - -957.9 ps
-   * - GC engine
-     - the unit RAM's row select to the outcome FIFO
-     - -674.0 ps
-   * - system stream arbiter
-     - the system stream's slot descriptor FIFO to ``u_sys_arb.prefer_ckpt_q``
-     - -660.3 ps
-   * - superblock manager
-     - the allocator's re-placement state (``u_alloc.u_replace.valid_q``) to the free pool's heads
-     - -609.2 ps
+     - ``u_alloc.u_lookup.lookup_ppa_q[10]`` to ``u_alloc.u_lookup.u_handles.g_macros.g_row[58].g_col[0].g_128x64.u_macro/ren_in``
+     - -1,036.4 ps
+     - 16,747
    * - rebuild
-     - the intake's map request register to the rebuild merge's stream state
-     - -561.0 ps
-   * - journal
-     - the system stream's slot descriptor FIFO to ``u_journal.ent_state_q``
-     - -503.4 ps
-   * - wear leveling
-     - the allocator's re-placement state to ``g_wear.u_wear.evt_valid_q``
-     - -394.3 ps
-   * - intake
-     - the intake's map request register through the map update engine's grant back to the command table's states
-     - -300.8 ps
+     - ``u_rebuild.u_seq.direct_valid_q`` to ``u_rebuild.u_walk.req_o[169]``
+     - -900.4 ps
+     - 4,240
+   * - superblock manager
+     - ``u_sbm.u_pool.nonempty_q[7]`` to ``u_sbm.u_pool.head_q[34]``
+     - -672.0 ps
+     - 436
    * - registers
-     - APB address port (444 ps of input delay) to the exception queue (``u_regs.u_exc_queue.entry_q``)
-     - -259.2 ps
-   * - system-op arbiter
-     - rebuild's footer read request to ``u_sysop_arb.ckpt_flight_q``
-     - -224.3 ps
+     - ``pwdata_i[0]`` to ``u_regs.u_exc_queue.entry_q[51]``
+     - -668.8 ps
+     - 554
+   * - map update and cache
+     - ``u_map.u_cache.s3_op_q[89]`` to ``u_map.u_cache.u_exec.u_banks.g_bank[3].u_bank.g_macros.g_row[0].g_col[0].g_256x256.u_macro/addr_in[0]``
+     - -545.9 ps
+     - 662
    * - victim selector
-     - the info RAM's bypass register to the close-order RAM's read enable
-     - -174.5 ps
-   * - refresh
-     - the read-count RAM's bypass register to ``g_refresh.u_refresh.u_requests.count_q``
-     - -92.1 ps
+     - ``u_regs.wear_ctrl_q[11]`` to ``u_victim.u_close_ram.g_macros.g_row[6].g_col[1].g_128x64.u_macro/raddr_in[0]``
+     - -507.8 ps
+     - 138
+   * - checkpoint
+     - ``u_rebuild.u_seq.direct_valid_q`` to ``u_ckpt.step_q[0]``
+     - -394.1 ps
+     - 15
+   * - intake
+     - ``hcmd_i[66]`` to ``u_intake.last_q[706]``
+     - -307.7 ps
+     - 2,019
+   * - watermarks
+     - ``u_alloc.u_footer.e_zero_q`` to ``u_wm.u_meter.balance_q[12]``
+     - -261.9 ps
+     - 26
+   * - format control
+     - ``u_format_ctrl.fop_mid_q[7]`` to ``u_format_ctrl.state_q[1]``
+     - -229.9 ps
+     - 8
+   * - GC engine
+     - ``u_gc.u_response_fifo.g_flops.read_ptr_q[2]`` to ``u_gc.u_buf_pool.g_ram.buffer_q[3]``
+     - -206.9 ps
+     - 22
+   * - wear leveling
+     - ``g_wear.u_wear.min_q[0]`` to ``g_wear.u_wear.bins_q[617]``
+     - -116.1 ps
+     - 695
+   * - journal
+     - ``u_map.win_started_q[1]`` to ``u_journal.u_records.g_flops.storage_q[1746]``
+     - -110.6 ps
+     - 60
+   * - validity tracker
+     - ``u_valid.u_count_ram.g_macros.bypass_q`` to ``u_valid.cnt_evt_o[85]``
+     - -67.4 ps
+     - 5
+   * - system-op arbiter
+     - ``u_rebuild.u_seq.direct_valid_q`` to ``u_sysop_arb.ckpt_flight_q``
+     - -59.6 ps
+     - 1
 
-The validity tracker now meets the placed view (+30.9 ps), and the map write stage's path is no longer the map's
-worst. The intake's port path of an earlier run (-591.7 ps) is not among the intake's worst paths in this one, as the
-placement, which does not place the pins, moves between runs. The
-map request path from the intake runs through two units that are timed here: a register between the intake's lanes
-and the map update engine's arbitration would cut it, at one cycle more per host map op, which has not been tried.
-The synthesis estimate's latest path runs from the journal's head register (``u_journal.head_q``) to the
-allocator's durability cap (``u_alloc.u_durable.cap_limit_q``).
+The map request path from the intake (-957.9 ps in the run before this one) does not show among the map's worst
+paths in this run, as the placement moves between runs; its window compares are now registered (above). The paths
+of the write allocator, superblock manager, checkpoint, journal, rebuild, system-op arbiter, format control,
+registers, validity tracker and wear leveling are not changed here.
 
 Registers and RAMs
 ------------------
 
 Arrays of more than 4,096 bits sit in RAM wrappers (``hsw_ram_sp``, ``hsw_ram_1r1w``), and ``hsw_fifo`` keeps a FIFO
-of more than 4,096 bits in a 1R1W RAM. The largest arrays still in flops are listed below, one row per instance, from
-the register names of the flat netlist. The list was taken before the durability units joined and was not taken
-again; only the names of arrays that moved into new modules were brought up to date.
+of more than 4,096 bits in a 1R1W RAM. The largest arrays still in flops are listed below, one row per instance. We
+grouped the register names of the flat ``make synth`` netlist by array name, on the design before the credit meter's
+charge register, which adds 5 register bits.
 
 .. list-table::
    :header-rows: 1
@@ -363,43 +492,43 @@ again; only the names of arrays that moved into new modules were brought up to d
      - read by all eight channels in one cycle
    * - ``u_map.u_cache.u_dram.wb_data_q`` (``hsw_map_dram``)
      - 4,096
-     - its access pattern has not been checked against the wrappers yet
-   * - ``u_map.u_cache.u_dram.u_fill_queue`` (``hsw_fifo``)
-     - 2,176
-     - a FIFO under the 4,096-bit limit
-   * - ``u_gc.u_scan.u_chunk_fifo`` (``hsw_fifo``)
-     - 2,160
-     - a FIFO under the 4,096-bit limit
-   * - ``u_valid.u_dram.wb_data_q``, ``u_map.u_cache.u_exec.u_banks.wbuf_data_q``, ``u_map.u_cache.u_lines.age_q``,
-       ``u_intake.lba_q``, ``last_q``, ``ppa_q``, ``handle_q``
-     - 2,048 each
+     - eight write-back lines, written from two sources (evicted lines and the map clean) and read whole as the two
+       beats of a DRAM write; at the limit, not above it. Whether the two writes can meet in one cycle, which the
+       wrapper's one write port could not take, was not checked
+   * - ``u_rebuild.u_dirty_ram`` (``hsw_ram_1r1w``)
+     - 4,096
+     - a RAM wrapper at the limit, which keeps arrays of up to 4,096 bits in flops
+   * - ``u_alloc.u_replace.unit_q``
+     - 3,232
      - under the limit
+   * - ``u_rebuild.u_walk.data_base_q``
+     - 2,560
+     - under the limit
+   * - ``u_alloc.g_stream[0..3].u_stream.u_bank.base_q``
+     - 2,432 each
+     - under the limit
+   * - ``u_journal.u_records``, ``u_map.u_cache.u_dram.u_fill_queue``, ``u_gc.u_scan.u_chunk_fifo`` (``hsw_fifo``)
+     - 2,256, 2,176 and 2,160
+     - FIFOs under the limit
 
 No array in flops is above 4,096 bits, so nothing moved into a RAM wrapper. The registers are spread over many
-smaller arrays. The map cache holds about 21,600 register bits, each of the write allocator's three stream banks about
-7,900, the scheduler's host-read pool 5,400 and each of its eight channels about 2,900.
+smaller arrays. Summed over their copies, the largest are the system-op beat RAMs of the eight scheduler channels
+(11,584 bits, 1,448 each) and the base, block and page arrays of the write allocator's four stream banks (9,728, 6,144
+and 4,608 bits).
 
 Array indexes past the end
 --------------------------
 
 Synthesis warns where an index has enough bits to pass the end of an array whose size is not a power of two, once per
-array. The list below comes from the synthesis tool's lint of the whole design (default build, the build with all
-three options left out, and the macro build) and of the write allocator, map update, intake, validity tracker and
-scheduler modules on their own. Four arrays are left, none of them in the intake, the map, the scheduler channel or
-the bitmap cache.
+array. One array is left, ``pages_i`` (11 bits) in ``rtl/alloc/hsw_alloc_sb_open.sv``. That is the only such warning
+of ``make synth`` and of ``make elab`` (default build, the build with all three options left out, and the macro
+build) on the design as it stands, and of the synthesis tool's lint of the GC engine, victim selector, intake, map
+update, watermark controller and scheduler channel on their own.
 
-.. list-table::
-   :header-rows: 1
-
-   * - file
-     - arrays read (array size)
-   * - ``rtl/alloc/hsw_alloc_sb_open.sv``
-     - ``pages_i`` (11 bits)
-   * - ``rtl/sched/hsw_flash_sched.sv``
-     - ``source_valid``, ``source_channel``, ``source_op`` (3 sources)
-
-The map cache's MSHR table (``hsw_map_mshr``) and waiter lists (``hsw_map_waiters``) had five such arrays of 48
-entries behind a 6-bit id. They are now 64 rows deep, writes touch only the first 48, and synthesis removes the
-other rows as constants (the register count did not change). Every read by id carries an assertion that the id is
-below 48. The lint's case list found one write in ``hsw_fifo`` whose index could pass the end of the two-entry output
+The scheduler's three request sources (``source_valid``, ``source_channel`` and ``source_op`` in
+``hsw_flash_sched``) were read by a 2-bit index. Their arrays now have four entries, the fourth never valid, and
+every read carries an assertion that the index names one of the three sources. The map cache's MSHR table
+(``hsw_map_mshr``) and waiter lists (``hsw_map_waiters``) had five such arrays of 48 entries behind a 6-bit id.
+They are now 64 rows deep, writes touch only the first 48, and synthesis removes the other rows as constants (the
+register count did not change). Every read by id carries an assertion that the id is below 48. The lint's case list found one write in ``hsw_fifo`` whose index could pass the end of the two-entry output
 buffer, which is now one bit wide with an assertion on the slot.

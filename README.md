@@ -94,20 +94,20 @@ not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
 |---|---|---|
-| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.35 cycles per command at a 0.55 hit rate, MSHR peak 48, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
+| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.51 cycles per command at a 0.55 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.21 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 11.94 cycles per command at a 0.49 hit rate, relocations in flight peak 122 and mean 61.4: missed | `map_throughput_gc` |
-| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.75 cycles per command over the window at a 0.55 hit rate, and 4.63 (2,619 commands in 12,135 cycles) while the map clean swept | `map_throughput_ckpt` |
+| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.65 cycles per command over the window at a 0.55 hit rate, and 4.62 (2,612 commands in 12,079 cycles) while the map clean swept | `map_throughput_ckpt` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.248, model 2.189, 2.7% above, with the 50,077 LBAs of the capacity rule | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.904 of the mean, free pool at 3 or more with the reserve at 1 | `flat_28` |
 | the same at 7% | worst window 0.830 of the mean, free pool at 3 or more | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.316 of the mean, free pool at 3 or more: missed | `flat_28_to_7` |
-| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,948 reads, 93 behind one) | `read_latency_gc` |
+| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,943 reads, 81 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around the anchor program, GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units, a superblock open across `C`, a check of every header link, a superblock freed in the middle of a chain, and the two journal counterexamples of the protocol model | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_gc_buffers`, `power_anchor_before`, `power_anchor_after`, `power_random_gc`, `power_gc_uncorr`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_cex_unc_journal`, `power_cex_trim_record_flush` |
 | rebuild time (2 channels of 2 dies, closed superblocks read from their footers) | 108,291 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 47,471 to 47,639 with 48, 98,098 with 48 when everything written since format is replayed, and 27,359 to 30,359 with 16 superblocks of 8 pages | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high`, `power_format_cut` |
-| one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,221,714 cells including 1,013 RAM macros (238,339 registers), estimated by synthesis to meet 2,222 ps with 67 ps to spare | `make synth` |
-| the same, timed | worst setup slack +252.6 ps with fanout buffers and no wires; -1,729.2 ps after a rough placement, with 15 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
+| one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
+| the same, timed | worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing, measured before the latest timing fixes, whose placed view did not finish (`doc/synthesis.rst`) | `make sta` |
 
 The simulation figures above come from one run of `make test` on the design as it stands. In `gc_steady` both
 sides count footers, journal units, checkpoints and anchors, and the model holds the system stream's two superblocks
@@ -191,11 +191,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   at format, since the test runs no periodic checkpoint and the checkpoints that wear leveling asks for come too
   seldom at this size, forced victims wait while GC is urgent, and the free pool's power-of-two buckets hand
   relocated cold data back to low-count superblocks.
-- After a rough placement (`make sta`), paths miss 2,222 ps in 15 units, worst in the scheduler (-1,729 ps), the
-  checkpoint (-1,672 ps), the write allocator (-1,306 ps) and the map (-958 ps, from the intake's map request); the
-  list is in `doc/synthesis.rst`. That placement is neither timing driven nor repaired. The fixes for the intake's
-  command port, the scheduler's completion lanes and the map cache's bank reads shift events by one cycle and were
-  taken back (see the `random_mix` item below).
+- After a rough placement (`make sta`), paths missed 2,222 ps in 16 units before the latest timing fixes, worst in the
+  scheduler (-1,800 ps), the write allocator (-1,036 ps), the rebuild (-900 ps), the superblock manager (-672 ps) and
+  the registers (-669 ps); the list is in `doc/synthesis.rst`. That placement is neither timing driven nor repaired.
+  The fixes since then (the intake's command port and trim-window check, the scheduler's completion lanes, the map
+  cache's bank reads, the GC engine's outcome and buffer returns, the victim selector's table reads and the credit
+  meter's charge) were timed without wires only, because their placed view was killed for lack of memory.
 
 ### Small pools
 
@@ -256,17 +257,16 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops.
-- Synthesis warns that an index can pass the end of four arrays whose size is not a power of two: `pages_i` in
-  `hsw_alloc_sb_open`, and `source_valid`, `source_channel` and `source_op` in `hsw_flash_sched`. The out-of-range
-  values are not reached in simulation, but no assertion shows it yet.
-- `random_mix` stopped when the design was shifted by one cycle (the intake taking the host command into a
+- Synthesis warns that an index can pass the end of `pages_i` in `hsw_alloc_sb_open`, an array whose size is not a
+  power of two. The out-of-range values are not reached in simulation, but no assertion shows it yet.
+- `random_mix` once stopped when the design was shifted by one cycle (the intake taking the host command into a
   register first, the map cache reading every way its lookup-stage op may use, or the scheduler channels sending
   completions from a register): 33 host commands waited for write credits with 4 free superblocks and no victim.
   The watermark controller kept metering in urgent mode with no victim left, so the host could not fill and close
-  the superblock that GC needed. Metering now stops in urgent mode too once GC has had no victim for 1,024 cycles.
-  With the design of today none of the three shifts reproduces the stop, so no test in the suite reaches the fixed
-  case, and the controller's unit bench does not cover it either. The three timing fixes stay taken back, so their
-  paths still miss (`doc/synthesis.rst`).
+  the superblock that GC needed. Metering now stops in urgent mode too once GC has had no victim for 1,024 cycles,
+  and the three shifts are back in the design, with `random_mix` passing on both its seeds. No test in the suite
+  reaches the fixed case (no run stops the old way any more), and the controller's unit bench does not cover it
+  either.
 - The progress properties of the requirements (host credits never starve while GC frees space, every relocation
   completes or is discarded) are held only by assertions in simulation. There is no SymbiYosys proof of them yet.
 - The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt` (about 470 blocking assignments in bench
