@@ -697,15 +697,15 @@ stream's chain then runs from the oldest segment's oldest superblock to the firs
 
 Step 5 reads footers (``hsw_rebuild_footer``) and scans (``hsw_rebuild_image``) side by side
 (``hsw_rebuild_collect``). For the footers we take the chains in the order the images use and, for each
-superblock, read its bad-block word from BBT_BASE (as loaded from the checkpoint), count the good units *G* of a page
-row and *T* = pages x *G*, and find the footer die-pages as the allocator placed them. Walking back from the last
-die-page in placement order, we stop at the first die-page at which the die-pages walked hold ``F = ceil(T/256)``
-units or more. The footer units are then the first *F* good units from that die-page on, in placement order, so
-each footer die-page is read with one data read whose ``unit_mask`` holds its footer units and whose ``dram_base``
-is the image area plus 4096 times the index of its first footer unit (tag 4). Footer unit *k* therefore lands where
-staging kept it, at area + 4096 *k*, and the image has exactly the footer's layout. For example, with 2 channels of
-2 dies, every plane good and 4 pages, *G* = 64, *T* = 256 and *F* = 1, so the footer is unit 0 of page 3 on the last
-die, and one read of one unit images the whole superblock.
+superblock, read its bad-block word from BBT_BASE (as loaded from the checkpoint), count the good units *G* of a
+page row and *T* = pages x *G*, and find the footer die-pages as the allocator placed them. Walking back from the
+last die-page in placement order, we stop at the first die-page at which the die-pages walked hold ``F =
+ceil(T/256)`` units or more. The footer units are then the first *F* good units from that die-page on, in
+placement order, so each footer die-page is read with one data read whose ``unit_mask`` holds its footer units and
+whose ``dram_base`` is the image area plus 4096 times the index of its first footer unit (tag 4). Footer unit *k*
+therefore lands where staging kept it, at area + 4096 *k*, and the image has exactly the footer's layout. For
+example, with 2 channels of 2 dies, every plane good and 4 pages, *G* = 64, *T* = 256 and *F* = 1, so the footer
+is unit 0 of page 3 on the last die, and one read of one unit images the whole superblock.
 
 A footer read counts only if every unit of it reads OK with a FOOTER spare whose ``lba`` is the unit's footer index.
 Since a footer is programmed after every data die-page of its superblock has completed, such a footer covers the
@@ -759,12 +759,12 @@ without losing an entry when DRAM writes are slow.
 Step 6 (``hsw_rebuild_merge``) runs one reader per stream (``hsw_rebuild_stream``). A reader walks its chain oldest
 first, reads each image in 8-word bursts on its own DRAM ID (stream + 1), and gives every entry its PPA with a slot
 iterator that steps unit, good plane, die and page in placement order. The good planes are those of the loaded
-bad-block word for an image read from a footer, and every plane of the dies in use for a scanned one. It keeps entries with bit 0 set, spare type
-DATA and a sequence above ``C``. The system stream's reader keeps JOURNAL entries above ``C`` instead and hands each
-unit to the journal reader (``hsw_rebuild_journal``), which reads the unit into REBUILD_BASE + 8 KiB with a system op
-(tag 3), then its 128 records from DRAM. A trim record above ``C`` becomes a SET to unmapped for every LBA of its
-range, and an uncorrectable record a SET to the uncorrectable value, all at the record's sequence. A journal unit
-that does not read OK gives no records.
+bad-block word for an image read from a footer, and every plane of the dies in use for a scanned one. It keeps entries
+with bit 0 set, spare type DATA and a sequence above ``C``. The system stream's reader keeps JOURNAL entries above
+``C`` instead and hands each unit to the journal reader (``hsw_rebuild_journal``), which reads the unit into
+REBUILD_BASE + 8 KiB with a system op (tag 3), then its 128 records from DRAM. A trim record above ``C`` becomes a SET
+to unmapped for every LBA of its range, and an uncorrectable record a SET to the uncorrectable value, all at the
+record's sequence. A journal unit that does not read OK gives no records.
 
 A retirement record above ``C`` (a program failure, or an erase failure with drop page 0) names a plane that the
 checkpoint's copy of the bad-block table may still show as good. The journal reader hands it to the bad-block fold
@@ -883,12 +883,12 @@ the sequence loaded and the checkpoint started, against its own model. The valid
 At the top level REBUILD_CYCLES is printed by every power-cut test (the line ``power: N cuts, REBUILD_CYCLES per
 rebuild: ...``). On 2 channels of 2 dies with 4 pages per block, with the footer reads beside the scans, ``make test
 TESTS=power_trim_ckpt`` (96 superblocks) gave 108,473 cycles and ``make test TESTS=power_skew_footer`` (48
-superblocks) 47,545 to 47,739. With the footer reads before the scans they gave 108,760 and 47,308 to 47,796. The
-gain is small there because footers and scans together take only about 2,300 cycles of a rebuild in these tests.
-Most of the time goes to the merge, the recount and the placement (about 41,000, 20,000 and 15,000 cycles in
-``power_trim_ckpt``, seen with a temporary probe of the step changes that is not part of the design). The earlier figures for ``make test
-TESTS=power_seq_high`` (48 superblocks, everything since format replayed, 94,582) and ``make test
-TESTS=power_format_cut`` (16 superblocks of 8 pages, 27,343 and 30,584) were not measured again.
+superblocks) 47,545 to 47,739. With the footer reads before the scans they gave 108,760 and 47,308 to 47,796. The gain
+is small there because footers and scans together take only about 2,300 cycles of a rebuild in these tests. Most of
+the time goes to the merge, the recount and the placement (about 41,000, 20,000 and 15,000 cycles in
+``power_trim_ckpt``, seen with a temporary probe of the step changes that is not part of the design). The earlier
+figures for ``make test TESTS=power_seq_high`` (48 superblocks, everything since format replayed, 94,582) and ``make
+test TESTS=power_format_cut`` (16 superblocks of 8 pages, 27,343 and 30,584) were not measured again.
 
 Registers
 ---------
