@@ -424,9 +424,12 @@ module hsw_rebuild_seq
           end
         end
 
+        // A scan can fail while footer reads are still out, and a new start must not find them there
         StFail: begin
-          state_q  <= StIdle;
-          failed_q <= 1'b1;
+          if (!footer_busy_i) begin
+            state_q  <= StIdle;
+            failed_q <= 1'b1;
+          end
         end
 
         default: state_q <= StIdle;
