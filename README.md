@@ -149,6 +149,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
   rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
   of a rebuild goes to the merge, the recount and the placement.
+- Rebuild reads every plane of the dies in use, planes marked bad included, in the anchor walk, the header walk and
+  the scans, because a bad-block row cannot tell a plane retired in the current life of a superblock from one bad
+  since format. The testbench's die model treats any operation on a factory-bad block as an error, and no power-cut
+  test has factory-bad blocks, so these reads are not exercised (found by reading).
 - A scanned superblock is read on every plane of the dies in use, and a plane counts only if its page 0 carries the
   superblock's header. A plane retired in an earlier life whose open sequence agrees with the current one in its low
   24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test). The
