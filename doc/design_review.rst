@@ -220,8 +220,8 @@ unchanged and the README lists the case among the known issues.
    * - D10
      - A superblock erased after the checkpoint and free at the cut comes back with the checkpoint's older erase count
      - low
-     - rebuild loads a free superblock with the table image's erase count plus one, so a count can be one too high
-       but never too low
+     - rebuild loads a free superblock with the table image's erase count plus one, so a count can be one too high.
+       It is still too low after two or more erases since the checkpoint (README, Power loss)
      - ``rebuild_unit`` (the load of every free superblock)
    * - D11
      - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets

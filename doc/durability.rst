@@ -821,8 +821,11 @@ ERASED on some die. It loads the superblock table through the load port:
      - free
 
 A superblock placed as free may have been erased after the table image was copied, and that erase is seen nowhere
-else. We therefore load it one count higher than the image, so a count is never below the dies' true count and at
-most one above it (a count of 65,535 stays there).
+else. We therefore load it one count higher than the image, so its count is at most one above the dies' true count
+(a count of 65,535 stays there). It is below the true count only when the superblock was erased twice or more after
+the copy and is free at the cut, because nothing on flash records the erases between. For example, a superblock at
+count 7 in the image that was erased, used, collected and erased again before the cut is loaded with 8 against the
+dies' 9.
 
 A close event that arrives while ``recount_i`` is high, for a superblock without an open counter, reads its recounted
 count from the counter RAM and sends it on as a closing count event, so the victim selector holds every data

@@ -149,6 +149,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
   rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
   of a rebuild goes to the merge, the recount and the placement.
+- A superblock that is free at a cut is loaded with the erase count of the checkpoint's table plus one. It comes back
+  one or more below the dies' count when it was erased twice or more after that table was copied, since no erase is
+  recorded on flash (found by reasoning, no test has shown it).
 - Rebuild reads every plane of the dies in use, planes marked bad included, in the anchor walk, the header walk and
   the scans, because a bad-block row cannot tell a plane retired in the current life of a superblock from one bad
   since format. The testbench's die model treats any operation on a factory-bad block as an error, and no power-cut
