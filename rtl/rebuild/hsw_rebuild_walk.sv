@@ -92,7 +92,9 @@ module hsw_rebuild_walk
     end
   end
 
-  assign pick = pick_any && (!req_valid_o || req_ready_i);
+  // A new pick waits for the cycle after the port takes the last one, so the port's ready does not reach the
+  // request register's enable. Each read returns a beat per unit, so the lost cycle never limits the walk.
+  assign pick = pick_any && !req_valid_o;
 
   // ---------------------------------------------------------------------------
   // Request register
