@@ -171,8 +171,8 @@ unchanged and the README lists the case among the known issues.
      - With periodic checkpoints off (the reset value), more than 63 superblocks open after the last ``C`` and
        rebuild fails with info 3, so firmware must format
      - high
-     - open
-     - none
+     - the checkpoint engine starts a checkpoint by itself after 32 superblock grants since the last ``C``
+     - ``ckpt_grant_bound`` (74 superblocks written after format with periodic checkpoints off), ``checkpoint``
    * - D3
      - A cut during rebuild's own checkpoint leaves a new system superblock with no previous link at the head of the
        system chain, and the older journal superblocks are cut off
@@ -198,19 +198,22 @@ unchanged and the README lists the case among the known issues.
      - A block of an anchor superblock that fails every program is never retired, so the checkpoint engine erases it
        and starts over without end
      - high
-     - open (the README lists the unhandled anchor erase failure)
-     - none
+     - a failed anchor program or erase marks its plane in the superblock's bad-block row, the next attempt takes the
+       next good plane or die, and a superblock with no good plane left raises exception 10 and is not used again
+     - ``checkpoint`` (random anchor program and erase failures, one superblock lost, then both),
+       ``anchor_fail_cut`` (anchor program failures at the dies, rows checked, three cuts)
    * - D7
      - JOURNAL_UNITS resets to 0 and format accepts it, so trims are not durable and a flushed trim comes back as data
      - medium
-     - open
-     - none
+     - JOURNAL_UNITS resets to 32, and FORMAT and REBUILD_CTRL.START refuse 0 with the configuration error
+     - ``regs_map``, ``regs_map_seed3``
    * - D8
      - The checkpoint record leaves out the superblock that holds the record, so read as written, map-table units
        in that superblock are never found
      - medium
-     - open
-     - none
+     - the engine already lists every superblock in which a part unit completed, the record's own included, and the
+       chapter said otherwise. The text now says what the engine does
+     - ``checkpoint`` (the record's list compared with the superblocks of every part unit that completed)
    * - D9
      - Rebuild checks the checkpoint's parts by counting units that read OK, so a duplicate left by a failed program
        can hide a missing map unit
@@ -227,15 +230,16 @@ unchanged and the README lists the case among the known issues.
      - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets
        rebuild load the old map over erased blocks
      - medium
-     - open
-     - none
+     - format erases the anchor superblocks first and waits for those erases before it reads the next row
+     - ``format_cut_anchor`` (a flash-port monitor checks the order, then a cut in the second format must give
+       info 1). On its seed the order already held before the change
    * - D12
      - REBUILD_CTRL.START written while the block is ready and running traffic has no specified outcome
      - medium
-     - open
-     - none
+     - START is ignored while STATUS.READY is 1, and REBUILD_STATUS keeps its value
+     - ``regs_map``, ``regs_map_seed3``
    * - D13
      - A SEQ_INIT near 2^64 lets the sequence wrap to 0, which stands for none
      - low
-     - open
-     - none
+     - FORMAT refuses SEQ_INIT at or above 2^63 with the configuration error
+     - ``regs_map``, ``regs_map_seed3``
