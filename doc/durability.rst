@@ -180,24 +180,30 @@ keeps a small superblock from spending a whole die-page of pads on one footer un
 
 A zero entry has none of bits 0 and 2 set, so rebuild can tell it from a slot.
 
-A slot whose program failed keeps the entry of the unit that the failed program carried (LBA, sequence, bit 0 or 2,
-spare type and flags), with bit 1 added. The same holds for a slot on a plane that was left out of its die-page's
-program because the plane had failed one page earlier. That unit never reached the flash, so its entry can only be
-checked for its flags.
-
 Program failures change the layout of an open superblock. A failure of plane *q* of die *d* at page *p* drops *q*
 from the superblock at page ``D = p + 2`` (nothing is dropped when *D* is past the last page), and the retirement
 record's field c holds *D*. Pages *p* and *p* + 1 of that plane keep their slots, page *p* + 1 is programmed
 without the plane, and from page *D* on the plane counts as bad, so slot numbering follows the reduced mask. The
-footer size *F* and the end of the data die-pages stay where the mask at open put them, so they never depend on how
-far the write point had got when the failure came. For example, with 4 dies of 4 good planes and 4 pages,
-``T = 256`` and ``F = 1``, so the first 15 die-pages are data and die 3's page 3 is the footer. A failure of plane 0
-on die 0 at page 1 drops the plane at page 3. Die 0's page 3 then holds 12 slots, the data die-pages hold 236 slots,
-and footer entries 236 to 255 are zero.
+end of the data die-pages stays where the mask at open put it, so it never depends on how far the write point had
+got when the failure came. For example, with 4 dies of 4 good planes and 4 pages, ``T = 256`` and ``F = 1``, so the
+first 15 die-pages are data and die 3's page 3 is the footer. A failure of plane 0 on die 0 at page 1 drops the
+plane at page 3, and die 0's page 3 then holds 12 slots. A die-page that has lost every plane is not programmed.
 
-Footer die-pages follow the reduced mask as well. If drops leave them fewer than *F* units, the footer is cut short
-and the superblock still closes, like one whose footer die-page failed, and rebuild reads it page by page. A
-die-page that has lost every plane is not programmed.
+A footer numbered over the reduced mask cannot be read back with the mask that rebuild loads, so a superblock in
+which any program fails before its footer is released gets no footer at all. This covers data, pad and system
+die-pages, whether or not the failure dropped a plane. The footer entries are still staged, but the footer
+die-pages complete without a program and stay erased, and the superblock closes as usual. Rebuild finds no footer
+that reads whole and scans the superblock page by page. For example, a single failed pad die-page at page 1 of
+die 2 leaves the whole superblock without a footer.
+
+A footer die-page whose own program fails, or which loses a plane because a data die-page on its die failed one
+page below it, leaves a footer that does not read whole (the failed plane reads back torn, a dropped plane erased).
+The superblock still closes, and rebuild scans it in the same way. Footer die-pages of the same superblock that have
+not been issued by then are not programmed.
+
+In footer staging a slot whose program failed keeps the entry of the unit that the failed program carried (LBA,
+sequence, bit 0 or 2, spare type and flags), with bit 1 (void) added, and so does a slot on a plane left out of the
+page after a failure. Because such a superblock gets no footer, a footer that is programmed never holds a void entry.
 
 The allocator writes a die-page's entries to footer staging in DRAM when that die-page's program completes, one
 two-beat burst per good plane. The footer die-pages are programmed only after every data die-page of the superblock
@@ -302,6 +308,13 @@ and the admission of an uncorrectable CAS while the journal has no room, which i
 wait in the FIFO. At most two uncorrectable CAS ops are in flight. A retirement record has no sequence number of its
 own and is given one above the last assigned, so it sorts behind every change made before it.
 
+Retirement records come from two places. A program failure retires its plane at the drop page *D* (see `Footers`_).
+An erase failure outside format retires each failed plane with field c set to 0, which marks the block bad for every
+later life of the superblock. The superblock manager hands these records to the journal once the bad-block row is
+written and before the superblock goes back to the free pool, so their sequence lies below every sequence of the
+superblock's next life. The allocator's records go first when both wait. An erase failure during format needs no
+record, because format's checkpoint copies the bad-block table.
+
 The durability cap is the sequence of the oldest record not yet programmed, taken from the oldest unprogrammed unit
 with records, else the FIFO head, else the record arriving in that cycle. The cap is therefore valid in the cycle the
 record's sequence is assigned, which is one cycle before ``seq_cur`` shows it. The write allocator keeps both
@@ -337,17 +350,19 @@ records, one cycle after its completion arrives.
      - journal to write allocator
      - sequence of the oldest unprogrammed record
 
-JOURNAL_UNITS set to 0 turns the journal off. Records are then dropped, room is always reported and the cap is never
-valid, so trims and uncorrectable marks are not durable. Firmware that relies on rebuild must therefore set
-JOURNAL_UNITS before format. A ring of fewer than 32 units works, but under a trim storm the records then wait for
-programs.
+JOURNAL_UNITS resets to 32, and FORMAT and REBUILD_CTRL.START refuse 0 with the configuration error, so trims and
+uncorrectable marks are always journaled. A ring of fewer than 32 units works, but under a trim storm the records then
+wait for programs. The journal itself still treats 0 as off (records dropped, room always reported, no cap), which
+the block reaches only if firmware clears the register after format, against the rule that settings stay unchanged
+while the block is enabled.
 
 Checkpoints
 -----------
 
 A checkpoint starts every CKPT_INTERVAL host write units (0 disables it), on CKPT_CTRL.REQUEST, at the end of a format
 and at the end of a rebuild. The watermark controller also requests one when closed system superblocks pile up
-(``interface.rst``, garbage collection). One runs at a time. A REQUEST written while STATUS.READY is 0 (before the
+(``interface.rst``, garbage collection), and the engine starts one by itself after 32 superblock grants. One runs at a
+time. A REQUEST written while STATUS.READY is 0 (before the
 first format or rebuild, or while one runs) is dropped. Only format and rebuild set the anchor position, and a
 checkpoint started before that would program an anchor into a page that may hold the anchor rebuild needs.
 
@@ -367,6 +382,17 @@ checkpoint started before that would program an anchor into a page that may hold
 
 The copy is fuzzy. Each map-table entry is at least as new as ``C`` and at most as new as ``C_end``, and every record
 that can appear in it is durable before the anchor points at it.
+
+The grant bound keeps rebuild within its 63 image areas whatever firmware sets. The engine counts the superblocks
+the manager grants, to every stream and including pre-opened ones, from the cycle a checkpoint takes ``C``, and once
+32 have been granted it starts the next checkpoint (at once, or when the running one ends). Rebuild replays a
+superblock that was open at ``C`` or granted since. At most 16 can be open at ``C``, four per stream (open,
+pre-opened and two waiting for their footers), so the 32 grants leave 15 image areas for the grants made while the
+next checkpoint runs. A drive whose checkpoint takes longer than 15 grants to complete can still overrun the image
+areas (rebuild failure info 3). On the test geometries a checkpoint took 2 or fewer grants. For example, with
+periodic checkpoints off, ``make test TESTS=ckpt_grant_bound`` writes 74 superblocks after format on one die and
+rebuilds, with 2 checkpoints started by the engine in that time. The cost is one checkpoint per 32 superblocks
+written. On a full-size drive, whose map table fills about four superblocks, that adds about 12% to the programs.
 
 A periodic checkpoint needs both CKPT_CTRL.PERIODIC and a nonzero CKPT_INTERVAL. The engine counts host write units
 (commits of host writes) from the start of the last checkpoint, so a trigger that arrives while one runs starts the
@@ -399,8 +425,11 @@ We hand units with up to 32 in flight, each under its own tag, and a unit that c
 again under the same tag ahead of new units. A unit goes with ``flush`` when nothing else is left to hand after it
 (the last bad-block unit, the record, or the last retry), so no unit waits in a part-filled die-page. ``C_end`` is
 taken when the last completion of step 4 arrives. The superblock list of the record names each superblock once, and
-its order can differ from the order of use where completions cross a superblock boundary. It leaves out the
-superblock that holds the record, because the anchor points at the record directly.
+its order can differ from the order of use where completions cross a superblock boundary. A superblock is listed
+when one of its map-table, superblock-table or bad-block units completes with ``ok`` high, so the record's own
+superblock is listed whenever it also holds such a unit. The record's unit alone does not list its superblock,
+because the anchor points at the record directly. A unit whose program failed does not list the superblock it was
+sent to, and its retry lists the superblock it lands in.
 
 Step 9 releases what the table dump of step 3 showed as a system superblock in state closed with a close sequence at
 or below ``C``. The candidates wait in a 64-entry queue, and any beyond 64 are found again by the next checkpoint.
@@ -427,32 +456,66 @@ Superblock table image entry (one word per superblock, 4,096 words):
 
 Checkpoint record, word 0: magic ``0x4853_5743`` (bits 31:0), map units (63:32), superblock-table units (95:64),
 bad-block units (127:96), ``C`` (191:128), ``C_end`` (255:192). Word 1: number *n* of system superblocks listed (31:0,
-at most 48), generation (63:32), LBA_COUNT (95:64). Words 2 to 4: the *n* system superblocks that hold this
-checkpoint's units, 16 bits each, in the order their first units completed.
+at most 48), generation (63:32), LBA_COUNT (95:64). Words 2 to 4: the *n* system superblocks that hold a
+part unit of this checkpoint (map table, superblock table or bad-block table), the record's own superblock included
+when it holds one, 16 bits each, in the order their first units completed.
 
 Anchor
 ------
 
-Superblocks 0 and 1 are the anchor superblocks. Format erases them and keeps them out of the free pool. An anchor
-record is one unit programmed on the first die in placement order whose block has a good plane, in its first good
-plane, unit 0, in the next page of the current anchor superblock. When its pages run out, the other anchor superblock
-is erased and used from page 0. That happens only if an anchor has been programmed in the current superblock since it
-was taken (or it holds the anchor that rebuild loaded). Otherwise the other superblock still holds the newest valid
-anchor, so we erase the current block again and start over at its page 0. For example, if the superblock we just
-switched to fails all its anchor programs, a cut at any point still finds the anchor written before the switch. Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the
-checkpoint record (95:64), ``C`` (191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint
-and counts up.
+Superblocks 0 and 1 are the anchor superblocks. Format erases them before any other superblock and keeps them out of
+the free pool. An anchor record is one unit programmed on the first die in placement order whose block has a good
+plane, in its first good plane, unit 0, in the next page of the current anchor superblock. Pages are counted per
+superblock, so every attempt, whether it succeeds or fails, takes the next page whatever die and plane it lands on.
+Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the checkpoint record (95:64), ``C``
+(191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint and counts up.
 
-The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE before each anchor
-program. A program that fails uses up its page, and the anchor goes to the next page (or to the other superblock).
-The switch erases only the block that the anchor will use, on that one die, through the system-op port. An anchor
-spare carries no header (``aux`` is zero), because an anchor superblock has no write point. The engine uses tag 32
-for the anchor program and 33 for the erase, and a small arbiter in front of the system-op port gives rebuild
-priority and steers beats by the top tag bit.
+When the pages of the current superblock run out, the other anchor superblock is erased and used from page 0. That
+happens only if an anchor has been programmed in the current superblock since it was taken (or it holds the anchor
+that rebuild loaded). Otherwise the other superblock still holds the newest valid anchor, so we erase the current
+superblock again and start over at its page 0. For example, if the superblock we just switched to fails all its
+anchor programs, a cut at any point still finds the anchor written before the switch. A switch erases every good
+block of the superblock on every die in use, one die at a time, so that no die keeps pages of an earlier life above
+the page the anchor has reached when a failure moves it to that die.
+
+Once the superblock we switched to holds its first anchor, the engine erases every good block of the superblock it
+left, in the same anchor step, and only then reports the checkpoint complete. After a rebuild it does the same with
+the other superblock after its first anchor, since that one can hold anchors from before the cut. Outside that one
+step, only one anchor superblock holds anchors. This matters for format, which erases superblock 0 and then 1, so a
+cut between the two erases never finds an older anchor in the second one.
+
+The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE at the start of each
+anchor step. A program or erase that fails sets the failed plane's bit in that row, and the engine writes the row
+back to BBT_BASE (one 32-byte write) before the next attempt, which therefore lands on the next good plane of the
+die, or on the next die with a good plane. The row then goes into the next checkpoint's bad-block table. For
+example, with 2 channels of 2 dies and every plane good, an anchor program that fails at page 5 on die 0 plane 0
+makes the next attempt program page 6 on die 0 plane 1. A rebuild that loads an older bad-block table can try a
+failed plane again, which costs one more page.
+
+A superblock whose row has no good plane left on the dies in use raises exception 10 (superblock with no good block,
+info the superblock), once, and the engine uses the other anchor superblock only. If the lost superblock held no
+anchor of its own since it was taken, the newest valid anchor is in the other one, which the switch then erases, so a
+cut between that erase and the next anchor program finds no valid anchor (rebuild failure info 1). With one anchor
+superblock left every switch has the same window. If neither superblock has a good plane, the checkpoint ends without
+an anchor: CKPT_STATUS.BUSY clears, the completed count, LAST_C and ANCHOR_GEN keep their values, and nothing is
+released, because the previous anchor still names the previous checkpoint. Anchor program and erase failures raise
+no exception 2 or 3 and are not counted in statistics 24 and 25. Which superblocks are lost is forgotten at format and
+when rebuild hands over an anchor, and found again from the rows.
+
+An anchor spare carries no header (``aux`` is zero), because an anchor superblock has no write point. The engine
+(``hsw_ckpt_anchor``) uses tag 32 for the anchor program and 33 for the erase, and a small arbiter in front of the
+system-op port gives rebuild priority and steers beats by the top tag bit.
 
 After a rebuild, the rebuild unit hands the engine the anchor it found (``anchor_pos_t``: superblock, next page,
-generation and ``C``). The next page is the first page above the newest anchor that was never programmed, which
-skips a torn page. LAST_C and ANCHOR_GEN show the loaded values until the rebuild's own checkpoint completes.
+generation and ``C``). The next page is one above the highest page of that superblock in which the anchor unit (unit
+0 of a plane) on some die reads OK with an ANCHOR spare or reads torn, so a torn or failed page is never programmed
+twice. It can equal the page count, and the engine then switches superblocks. LAST_C and ANCHOR_GEN show the loaded
+values until the rebuild's own checkpoint completes.
+
+A failed anchor plane stays marked across a power cut only once a later checkpoint has copied its row into the
+bad-block table, because the row is written after the current checkpoint's table units. A rebuild that loads an
+older table can send an anchor to that plane again, where the program fails again and the plane is marked again, or
+succeeds.
 
 Superblock table ports
 ----------------------
@@ -539,10 +602,19 @@ Power loss
 A power cut is a reset with the DRAM contents lost. A die-page program in flight reads back with every unit
 UNCORRECTABLE and spare stype 7 (torn). A block whose erase was in flight reads the same on every page until it is
 erased again. A read in flight has no effect on flash. Commands not yet completed at the host port are lost.
+Every unit of a plane whose program reported PROGRAM_FAIL reads back the same way as a torn one (UNCORRECTABLE,
+stype 7), never ERASED and never OK.
 
 After a rebuild every LBA reads the version it had when the last completed FLUSH arrived (or UNMAPPED if trimmed by
 then), or the version of a write or trim to it accepted after that. A completed FUA write, or a later version, reads
 back. An LBA with no write or trim accepted after the last completed flush reads exactly its flushed version.
+
+Format erases the anchor superblocks first and waits for them before it erases any other, and only one anchor
+superblock holds anchors at a time (see `Anchor`_). A cut during a format therefore finds either the newest anchor,
+with every other block as it was before the format, or no valid anchor, in which case the rebuild fails with info 1
+and firmware formats again. It never loads an older checkpoint over blocks that format has erased. The exception is
+a FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks, which can cut
+short the erase of the superblock it left.
 
 System operations
 -----------------
@@ -592,7 +664,7 @@ Firmware programs the registers as for format and writes REBUILD_CTRL.START inst
 stays closed until rebuild ends. Rebuild runs these steps, with its flash reads spread over every die through the
 scheduler's system-op port:
 
-1. Read page 0 upward of both anchor superblocks and keep the valid anchor with the highest generation. None found is
+1. Read every page of both anchor superblocks and keep the valid anchor with the highest generation. None found is
    a rebuild failure (info 1).
 2. Read the checkpoint record and load its parts into DRAM (map table to MAP_BASE, superblock table image, bad-block
    table to BBT_BASE). A wrong magic, a missing or unreadable part is a rebuild failure (info 2).
@@ -616,7 +688,9 @@ scheduler's system-op port:
 A rebuild failure raises the rebuild-failure exception with its info, sets REBUILD_STATUS.FAILED, and leaves the block
 not ready. Firmware must then format.
 
-REBUILD_CTRL.START checks the geometry as CTRL.FORMAT does and raises the configuration exception when it is illegal.
+REBUILD_CTRL.START checks the geometry and JOURNAL_UNITS as CTRL.FORMAT does and raises the configuration exception
+when they are illegal. A START written while STATUS.READY is 1 is ignored like one written during a format or a
+checkpoint, and REBUILD_STATUS keeps its value.
 REBUILD_STATUS.BUSY is set from START until the rebuild unit reports done or failed. DONE and FAILED with its info
 hold until the next START or FORMAT, and REBUILD_CYCLES holds the count of the last rebuild. READY rises when a
 rebuild reports done, which it does after its checkpoint has completed.
@@ -632,11 +706,19 @@ drop the rest of this superblock on this die (its page read back erased), or rea
 first. The scheduler returns the beats of one op back to back on its channel, so the verdict is built in one set of
 registers per channel (``hsw_rebuild_scan``).
 
-Step 1 reads unit 0 of every plane from page 0 upward in both anchor superblocks on every die in use. A die stops in
-a superblock at the first page whose four units read ERASED. The candidate is the unit with the highest generation
-(spare ``lba``) that reads OK with an ANCHOR spare. Rebuild then reads that unit into DRAM and checks its magic and
-generation. Because every die is scanned, an anchor on a later die (the first die's block bad on every plane) is
-still found.
+Step 1 reads unit 0 of every plane in every page of both anchor superblocks on every die in use. It does not stop
+at an erased page, because a failed anchor program can sit below a newer anchor. The candidate is the unit with the
+highest generation (spare ``lba``) that reads OK with an ANCHOR spare. Rebuild then reads that unit into DRAM and
+checks its magic and generation. Because every die is scanned, an anchor on a later die (the first die's block bad
+on every plane) is still found.
+
+The same reads give the next anchor page. In the superblock of the best anchor we take the highest page in which
+unit 0 of some plane on some die reads OK as an anchor or reads torn (UNCORRECTABLE with spare type 7, which is how
+a failed program reads back), and the next page is the one above it. Other unreadable units do not count, since a
+bad plane can read that way on every page. For example, with the newest anchor in page 0, a failed anchor program
+in page 1 and an erased page 2, the next page is 2. If a failed program on another die also sits in page 3, it is
+4. When the next page equals the pages per block, no page is left and the checkpoint engine switches to the other
+anchor superblock.
 
 Step 2 reads the checkpoint record into DRAM and checks that it reads OK with a CHECKPOINT spare of part 3 and
 sequence ``C``, that its magic is right, and that its ``C``, generation and LBA_COUNT equal the anchor's and the
@@ -645,13 +727,25 @@ superblocks with spare-only reads. In each die-page rebuild takes the first run 
 with sequence ``C`` and consecutive indices, reads the run into DRAM with one op (part base + 4096 x first index),
 and reads the rest of the die-page again from the unit after the run. A die-page of journal and checkpoint units
 mixed costs a read per run. The parts go to MAP_BASE (map table), CKPT_BASE (superblock table image) and BBT_BASE
-(bad-block table). The load is complete when the units that read OK are at least as many as the record lists. A
-unit that is present twice, which happens when a failed program leaves a readable copy, can hide a missing one.
+(bad-block table).
+
+Rebuild keeps one presence byte per part index (``hsw_rebuild_presence``), map units first, then the superblock
+table units, then the bad-block units. The bytes are zeroed before the walk starts, and every unit that a data read
+returns OK with the checkpoint's spare sets its own byte to 1. After the walk all bytes are read back, and a single
+zero byte fails the rebuild with info 2. A unit read twice sets the same byte twice, so a copy left by a failed
+program can never stand in for a missing unit. For example, with 10 map units, 32 superblock-table units and 32
+bad-block units, bad-block unit 5 has byte 10 + 32 + 5 = 47. While the presence writes queue up, rebuild holds the
+scheduler's beats back as it does for the images.
 
 Step 3 reads page 0, all 16 units, of every superblock on every die in use. The header is taken from any plane whose
 four units all read OK with a spare that is not torn or an anchor. It goes into the link RAM, one entry per
-superblock (``sb_link_t``), with the stream of that plane's unit 3. Every die that has the header writes the same
-entry. Anchor superblocks 0 and 1 get no entry.
+superblock (``sb_link_t``), with the stream of that plane's unit 3. Anchor superblocks 0 and 1 get no entry.
+
+Planes and dies can disagree, because a plane retired in an earlier life of the superblock is never erased again and
+keeps that life's page 0. Of all the headers found for a superblock we keep the one with the highest open sequence,
+and its link, stream and erase count with it. Each header found is compared with the entry already in the link RAM,
+which is read back one cycle before the write, and it replaces the entry only when its open sequence is higher. The
+last write is bypassed, since headers from different channels can arrive in consecutive cycles.
 
 Step 4 (``hsw_rebuild_order``) streams the superblock table image from CKPT_BASE, one word per superblock, beside
 the link RAM, and marks each replayed superblock. A table state of CLOSED or VICTIM counts as closed. Per stream
@@ -673,7 +767,8 @@ to the oldest superblock of the chain so far, because within a stream open seque
 The passes repeat until one finds nothing, so a stream with *k* segments costs *k* passes of GEO_BLOCKS cycles. The
 stream's chain then runs from the oldest segment's oldest superblock to the first segment's head.
 
-Step 5 begins with the footers (``hsw_rebuild_footer``). We take the chains in the order the images use and, for each
+Step 5 reads footers (``hsw_rebuild_footer``) and scans (``hsw_rebuild_image``) side by side
+(``hsw_rebuild_collect``). For the footers we take the chains in the order the images use and, for each
 superblock, read its bad-block word from BBT_BASE (as loaded from the checkpoint), count the good units *G* of a page
 row and *T* = pages x *G*, and find the footer die-pages as the allocator placed them. Walking back from the last
 die-page in placement order, we stop at the first die-page at which the die-pages walked hold ``F = ceil(T/256)``
@@ -694,30 +789,62 @@ die (as they do when no plane is bad) that die reads them back to back. The foot
 entries whose void flag is set are dropped by the stream readers in step 6, because the slot's plane failed and its
 re-placement carries the record.
 
+The scans do not wait for the footer step to end. They take the superblocks in the same order, and each waits only
+until every footer read of its own superblock has returned. A superblock whose footer was read whole is passed
+over, and any other is scanned at once, while the footer reads of later superblocks go on. The footer reads and the
+scan share the system-op port, the link RAM and the DRAM request port. A footer read and a footer row read go ahead
+of the scan's requests, except that a DRAM request of the scan that is already shown keeps the port until it is
+taken. Step 6 starts when the last image is built and the last footer read has returned.
+
 Step 5 then goes on (``hsw_rebuild_image``) with the chains stream by stream (host, GC, cold, system), each oldest
-first, and builds a footer image of every superblock on them whose footer did not read whole. The *i*-th superblock taken gets image area *i* + 1, 16 MiB at
-REBUILD_BASE + (*i* + 1) x 2\ :sup:`24`. At most 63 superblocks are imaged, and a longer replay set is a rebuild
-failure (info 3), so REBUILD_BASE needs 1 GiB of DRAM. For each superblock rebuild reads its bad-block word from
-BBT_BASE (as loaded from the checkpoint), zero-fills the image (pages x good units per page row x 16 bytes), and
-then walks every die with spare-only reads of its good planes. A plane ends at the first page where one of its units
-reads ERASED or has a torn spare, and a die stops when all its planes have ended. Every other unit read becomes the
-entry of its slot, written as a one-beat burst with the strobes of its half word. The slot of unit *u* of plane *p*
-on die *d* in page *g* is ``g * G + 4 * (good planes on dies before d in the row) + 4 * (good planes of d below p) +
-u``, where *G* is the number of good units in a page row. That is placement order over the good planes, so the image
-has the layout of a footer. Entries have the footer's format: LBA, flags (bit 0 for a data, journal or checkpoint
-unit, bit 2 for a pad, the spare type in bits 10:8 and the spare flags in bits 14:12) and sequence.
+first, and builds a footer image of every superblock on them whose footer did not read whole. The *i*-th superblock
+taken gets image area *i* + 1, 16 MiB at REBUILD_BASE + (*i* + 1) x 2\ :sup:`24`. At most 63 superblocks are
+imaged, and a longer replay set is a rebuild failure (info 3), so REBUILD_BASE needs 1 GiB of DRAM.
+
+A scan does not trust the bad-block word that the checkpoint loaded. A plane that failed a program in this life of
+the superblock is marked there as soon as a checkpoint copies its row, yet its pages below the failure still hold
+flushed data. A plane retired in an earlier life, on the other hand, still holds that life's pages, which must not
+be replayed. So we scan every plane of every die in use and tell the two apart by page 0, which every plane that
+was good when the superblock opened carries with the superblock's header. For each superblock rebuild takes the
+header that step 3 kept, zero-fills the image (pages x 16 x dies in use x 16 bytes), and walks every die with
+spare-only reads of its four planes. A plane ends at the first page where one of its units reads ERASED or has a
+torn spare, and also at page 0 when a unit's ``aux`` is not its slice of the header or its stream differs. A die
+stops when all its planes have ended. Every unit read before its plane ends becomes the entry of its slot, written
+as a one-beat burst with the strobes of its half word. The slot of unit *u* of plane *p* on die *d* in page *g* is
+``g * G + 16 * (dies in use before d) + 4 * p + u``, where *G* is 16 times the number of dies in use. Entries have
+the footer's format: LBA, flags (bit 0 for a data, journal or checkpoint unit, bit 2 for a pad, the spare type in
+bits 10:8 and the spare flags in bits 14:12) and sequence. Slots of a plane that ended stay zero and are skipped by
+the merge.
+
+For example, plane 2 of die 1 fails its program at page 5 of an open host superblock, and a checkpoint then copies
+the row with that plane marked. After a cut, page 0 of the plane still shows the header, so the scan reads it up to
+page 5, whose units read back torn, and pages 0 to 4 of the plane are replayed. A plane retired two lives earlier
+shows an older header on page 0 and ends there.
+
+Unit 0 of a plane carries only the low 24 bits of the open sequence. A stale plane whose open sequence agrees with
+the current one in those bits passes unit 0 and leaves that one entry behind before unit 1 ends the plane, which
+needs 2\ :sup:`24` sequences between the two lives and the same low bits. We accept this.
 
 Rebuild holds the scheduler's beats back while its entry queue is nearly full, so the scan runs on every die at once
 without losing an entry when DRAM writes are slow.
 
 Step 6 (``hsw_rebuild_merge``) runs one reader per stream (``hsw_rebuild_stream``). A reader walks its chain oldest
 first, reads each image in 8-word bursts on its own DRAM ID (stream + 1), and gives every entry its PPA with a slot
-iterator that steps unit, good plane, die and page in placement order. It keeps entries with bit 0 set, spare type
+iterator that steps unit, good plane, die and page in placement order. The good planes are those of the loaded
+bad-block word for an image read from a footer, and every plane of the dies in use for a scanned one. It keeps entries with bit 0 set, spare type
 DATA and a sequence above ``C``. The system stream's reader keeps JOURNAL entries above ``C`` instead and hands each
 unit to the journal reader (``hsw_rebuild_journal``), which reads the unit into REBUILD_BASE + 8 KiB with a system op
 (tag 3), then its 128 records from DRAM. A trim record above ``C`` becomes a SET to unmapped for every LBA of its
-range, and an uncorrectable record a SET to the uncorrectable value, all at the record's sequence. Retirement
-records are not needed by the scan and are skipped. A journal unit that does not read OK gives no records.
+range, and an uncorrectable record a SET to the uncorrectable value, all at the record's sequence. A journal unit
+that does not read OK gives no records.
+
+A retirement record above ``C`` (a program failure, or an erase failure with drop page 0) names a plane that the
+checkpoint's copy of the bad-block table may still show as good. The journal reader hands it to the bad-block fold
+(``hsw_rebuild_retire``), which sets bit ``4 * die + plane`` in the superblock's row at BBT_BASE with a read and a
+write of the row's word. The fold takes one record at a time and waits for each write to be answered, so two
+records of one superblock never race, and it queues up to 8 records before the journal reader waits for it. Step 6
+ends only after the last write has been answered, so placement and rebuild's own checkpoint see the folded table.
+The scans do not depend on it, since they read every plane whatever the table says.
 
 Once every source that is not finished (host, GC and cold readers, and the journal reader) offers a record, the
 lowest sequence goes to the map engine as a SET (``map_set_req_t``) and its source moves on. A trim keeps its place
@@ -762,8 +889,12 @@ ERASED on some die. It loads the superblock table through the load port:
      - closed
      - erase
    * - no header, page 0 erased
-     - free, with the table image's erase count
+     - free, with the table image's erase count plus one
      - free
+
+A superblock placed as free may have been erased after the table image was copied, and that erase is seen nowhere
+else. We therefore load it one count higher than the image, so a count is never below the dies' true count and at
+most one above it (a count of 65,535 stays there).
 
 A close event that arrives while ``recount_i`` is high, for a superblock without an open counter, reads its recounted
 count from the counter RAM and sends it on as a closing count event, so the victim selector holds every data
@@ -774,8 +905,8 @@ order, not by erase count, so the wear unit holds its minimum while rebuild is b
 
 Last, the sequence counter is loaded with the higher of the highest sequence seen and ``C_end``, so the next
 sequence assigned is above both. In the same cycle the anchor found in step 1 is handed to the checkpoint engine as
-``anchor_pos_t``: its superblock, generation and ``C``, and as next page the page above the anchor, or the one above
-that if the anchor's unit on the next page was programmed or torn. The next cycle starts the checkpoint, and
+``anchor_pos_t``: its superblock, generation and ``C``, and the next anchor page of step 1. The next cycle starts the
+checkpoint, and
 rebuild is done (REBUILD_STATUS.DONE) when the checkpoint engine reports that checkpoint complete.
 
 A scanned superblock does not recover the void flag of a failed slot. The failed unit's own spare, if it reads
@@ -785,7 +916,8 @@ Rebuild scratch
 ~~~~~~~~~~~~~~~
 
 The anchor unit is read to REBUILD_BASE, the checkpoint record to REBUILD_BASE + 4096 and each journal unit in turn
-to REBUILD_BASE + 8192. Footer images follow in 16 MiB areas from REBUILD_BASE + 16 MiB.
+to REBUILD_BASE + 8192. The presence bytes of the checkpoint parts start at REBUILD_BASE + 8 MiB (up to 4 MiB and
+64 bytes for the largest LBA_COUNT). Footer images follow in 16 MiB areas from REBUILD_BASE + 16 MiB.
 
 Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read), 2 (a single unit read by the step
 itself), 3 (a journal unit read by the merge) and 4 (a footer read).
@@ -801,7 +933,7 @@ Failure information
    * - 1
      - no anchor unit reads OK with an ANCHOR spare, or the best one has a wrong magic or generation
    * - 2
-     - the checkpoint record is unreadable or wrong, or fewer part units than it lists read OK
+     - the checkpoint record is unreadable or wrong, or a part unit that it lists was not read OK
    * - 3
      - more than 63 superblocks are to be replayed, which is more than the footer image areas
 
@@ -809,8 +941,7 @@ Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Every step is built, and REBUILD_CTRL.START and the checkpoint engine are wired at the top. Footers are read as
-described in step 5. Rebuild reads one superblock's scan at a time (every die of it in parallel), and the footer
-step runs before the scans rather than beside them.
+described in step 5, beside the scans. Rebuild still scans one superblock at a time (every die of it in parallel).
 
 The unit testbench (``make test TESTS=rebuild_unit``) runs a whole rebuild on 2 channels of 2 dies with 8 pages per
 block, 64 superblocks, die reads of 20 to 120 cycles, DRAM reads of 40 cycles and a checkpoint model that ends 200
@@ -822,10 +953,14 @@ the sequence loaded and the checkpoint started, against its own model. The valid
 (``make test TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4.
 
 At the top level REBUILD_CYCLES is printed by every power-cut test (the line ``power: N cuts, REBUILD_CYCLES per
-rebuild: ...``). On 2 channels of 2 dies with 4 pages per block, ``make test TESTS=power_trim_ckpt`` (96 superblocks)
-gave 108,420 cycles, ``make test TESTS=power_skew_footer`` (48 superblocks) 47,287 to 47,675 and ``make test
-TESTS=power_seq_high`` (48 superblocks, everything since format replayed) 94,582. With 8 pages, ``make test
-TESTS=power_format_cut`` (16 superblocks) gave 27,343 and 30,584.
+rebuild: ...``). On 2 channels of 2 dies with 4 pages per block, with the footer reads beside the scans, ``make test
+TESTS=power_trim_ckpt`` (96 superblocks) gave 108,473 cycles and ``make test TESTS=power_skew_footer`` (48
+superblocks) 47,545 to 47,739. With the footer reads before the scans they gave 108,760 and 47,308 to 47,796. The
+gain is small there because footers and scans together take only about 2,300 cycles of a rebuild in these tests.
+Most of the time goes to the merge, the recount and the placement (about 41,000, 20,000 and 15,000 cycles in
+``power_trim_ckpt``, seen with a temporary probe of the step changes that is not part of the design). The earlier figures for ``make test
+TESTS=power_seq_high`` (48 superblocks, everything since format replayed, 94,582) and ``make test
+TESTS=power_format_cut`` (16 superblocks of 8 pages, 27,343 and 30,584) were not measured again.
 
 Registers
 ---------
@@ -876,7 +1011,7 @@ Registers
    * - 0x0B0
      - JOURNAL_UNITS
      - RW
-     - units in the journal ring
+     - units in the journal ring (resets to 32, 0 refused)
    * - 0x0B4, 0x0B8
      - LAST_C
      - RO
@@ -892,4 +1027,5 @@ Registers
    * - 0x078, 0x07C
      - SEQ_INIT
      - RW
-     - first sequence number after format
+     - first sequence number after format. FORMAT refuses a value at or above 2\ :sup:`63`, so the sequence never
+       wraps to 0, which stands for none

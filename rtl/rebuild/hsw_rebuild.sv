@@ -103,23 +103,14 @@ module hsw_rebuild
   sb_id_t clear_sb;
   logic [NumDies-1:0] dies_used;
   logic seq_walk_start;
-  logic walk_busy;
-  logic walk_busy_q;
   logic walk_finished;
   logic order_start;
-  logic footer_start;
+  logic collect_start;
+  logic collect_busy;
   logic footer_busy;
-  logic footer_done;
   logic [ImageSlots-1:0] footer_found;
-  logic [15:0] footer_reads;
-  logic footer_rd_valid;
-  sb_id_t footer_rd_sb;
-  logic footer_req_valid;
-  dram_req_t footer_req;
   logic footer_sysop_valid;
   sysop_req_t footer_sysop;
-  logic image_start;
-  logic image_busy;
   logic image_done;
   logic image_fail;
   logic image_walk_start;
@@ -128,10 +119,10 @@ module hsw_rebuild
   logic [NumDies-1:0][NumPlanes-1:0] image_planes;
   logic image_stop;
   logic image_beat_ready;
-  logic image_rd_valid;
-  sb_id_t image_rd_sb;
-  logic image_req_valid;
-  dram_req_t image_req;
+  logic collect_rd_valid;
+  sb_id_t collect_rd_sb;
+  logic collect_req_valid;
+  dram_req_t collect_req;
   logic [NumStreams-1:0][5:0] first_image;
   logic merge_start;
   logic merge_busy;
@@ -140,6 +131,8 @@ module hsw_rebuild
   sb_id_t merge_rd_sb;
   logic merge_req_valid;
   dram_req_t merge_req;
+  logic merge_w_valid;
+  axi_w_t merge_w;
   logic count_start;
   logic count_busy;
   logic count_done;
@@ -156,6 +149,7 @@ module hsw_rebuild
   logic place_req_valid;
   dram_req_t place_req;
   logic dirty_rd;
+  logic parts_beat_ready;
 
   // ---------------------------------------------------------------------------
   // Incoming beats, registered once
@@ -190,10 +184,10 @@ module hsw_rebuild
   logic walk_req_valid;
   logic walk_req_ready;
   sysop_req_t walk_req;
-  logic [NumDies-1:0] seq_walk_dies;
+  logic [NumDies-1:0] walk_dies;
   logic walk_identity;
   logic [SbIdWidth:0] walk_count;
-  sb_id_t [ListSlots-1:0] seq_list;
+  sb_id_t [ListSlots-1:0] walk_list;
   logic [PageWidth:0] walk_pages;
   logic [DiePageUnits-1:0] walk_mask;
   logic verdict_stop;
@@ -203,18 +197,6 @@ module hsw_rebuild
   logic [UnitIndexWidth:0] verdict_resume;
   sb_id_t beat_sb;
   logic [PageWidth-1:0] beat_page;
-
-  sb_id_t [ListSlots-1:0] walk_list;
-  logic [NumDies-1:0] walk_dies;
-
-  always_comb begin
-    walk_list = seq_list;
-    walk_dies = seq_walk_dies;
-    if (step == StImage) begin
-      walk_list[0] = image_sb;
-      walk_dies    = image_dies;
-    end
-  end
 
   hsw_rebuild_walk u_walk (
       .clk_i       (clk_i),
@@ -227,7 +209,7 @@ module hsw_rebuild
       .page_limit_i(walk_pages),
       .unit_mask_i (walk_mask),
       .plane_mask_i((step == StImage) ? image_planes : '1),
-      .busy_o      (walk_busy),
+      .finished_o  (walk_finished),
       .req_valid_o (walk_req_valid),
       .req_ready_i (walk_req_ready),
       .req_o       (walk_req),
@@ -243,17 +225,7 @@ module hsw_rebuild
       .query_page_o(beat_page)
   );
 
-  // The walker's start and its first request are a cycle apart, so its busy flag is sampled one cycle late
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_busy_q <= 1'b0;
-    end else begin
-      walk_busy_q <= walk_busy || seq_walk_start || image_walk_start;
-    end
-  end
-
-  assign walk_finished = walk_busy_q && !walk_busy && !seq_walk_start && !image_walk_start;
-  assign order_start   = (step == StHeaderWalk) && walk_finished;
+  assign order_start = (step == StHeaderWalk) && walk_finished;
 
   // ---------------------------------------------------------------------------
   // System-op port: direct ops only while the walker is idle
@@ -265,7 +237,7 @@ module hsw_rebuild
   sysop_req_t merge_sysop;
 
   assign sysop_valid_o  = direct_valid || walk_req_valid || merge_sysop_valid || footer_sysop_valid;
-  assign walk_req_ready = sysop_ready_i && !direct_valid;
+  assign walk_req_ready = sysop_ready_i && !direct_valid && !footer_sysop_valid;
 
   always_comb begin
     if (direct_valid) begin
@@ -287,7 +259,6 @@ module hsw_rebuild
   logic [31:0] generation;
   logic [3:0][31:0] part_units;
   dram_addr_t [3:0] part_base;
-  logic [33:0] loaded;
 
   assign part_base[0] = cfg_i.map_base;
   assign part_base[1] = cfg_i.ckpt_base;
@@ -302,8 +273,10 @@ module hsw_rebuild
   logic best_valid;
   logic [31:0] best_gen;
   ppa_t best_ppa;
-  logic best_above;
-  ppa_fields_t best_at;
+  logic [PageWidth:0] next_anchor_page;
+  logic head_read;
+  sb_id_t head_read_sb;
+  sb_link_t link_rd_data;
   logic head_write;
   sb_id_t head_sb;
   sb_link_t head_data;
@@ -312,7 +285,6 @@ module hsw_rebuild
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (step == StClear),
-      .record_i        (step == StRecordWords),
       .anchor_i        (step == StAnchorWalk),
       .parts_i         (step == StPartsWalk),
       .header_i        (step == StHeaderWalk),
@@ -331,21 +303,22 @@ module hsw_rebuild
       .verdict_mask_o  (verdict_mask),
       .verdict_base_o  (verdict_base),
       .verdict_resume_o(verdict_resume),
-      .loaded_o        (loaded),
       .best_valid_o    (best_valid),
       .best_gen_o      (best_gen),
       .best_ppa_o      (best_ppa),
-      .best_above_o    (best_above),
+      .next_anchor_page_o(next_anchor_page),
+      .head_read_o     (head_read),
+      .head_read_sb_o  (head_read_sb),
+      .head_read_data_i(link_rd_data),
       .head_write_o    (head_write),
       .head_sb_o       (head_sb),
       .head_data_o     (head_data)
   );
 
   assign verdict_stop = (step == StImage) ? image_stop : scan_stop;
-  assign best_at      = ppa_fields_t'(best_ppa);
 
-  assign anchor_o.sb         = best_at.block[0];
-  assign anchor_o.next_page  = {1'b0, best_at.page} + (PageWidth + 1)'(1) + (PageWidth + 1)'(best_above);
+  assign anchor_o.sb         = best_ppa[SbOffsetWidth];
+  assign anchor_o.next_page  = next_anchor_page;
   assign anchor_o.generation = generation;
   assign anchor_o.c          = ckpt_c;
 
@@ -368,7 +341,6 @@ module hsw_rebuild
   logic order_wr_valid;
   sb_id_t order_wr_sb;
   sb_link_t order_wr_data;
-  sb_link_t link_rd_data;
   logic order_req_valid;
   dram_req_t order_req;
   logic ram_rd_valid;
@@ -403,83 +375,56 @@ module hsw_rebuild
   );
 
   // ---------------------------------------------------------------------------
-  // Footer reads of closed superblocks
+  // Footer reads and footer images, side by side
 
-  hsw_rebuild_footer u_footer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (footer_start),
-      .pages_i         (cfg_i.pages_per_block),
-      .dies_i          (dies_used),
-      .scratch_base_i  (cfg_i.rebuild_base),
-      .bbt_base_i      (cfg_i.bbt_base),
-      .chain_valid_i   (chain_valid_o),
-      .chain_tail_i    (chain_tail_o),
-      .busy_o          (footer_busy),
-      .done_o          (footer_done),
-      .found_o         (footer_found),
-      .reads_o         (footer_reads),
-      .link_rd_valid_o (footer_rd_valid),
-      .link_rd_sb_o    (footer_rd_sb),
-      .link_rd_data_i  (link_rd_data),
-      .sysop_valid_o   (footer_sysop_valid),
-      .sysop_ready_i   (sysop_ready_i),
-      .sysop_o         (footer_sysop),
-      .beat_valid_i    (beat_valid_q && (beat_q.tag == TagFooter)),
-      .beat_i          (beat_q),
-      .dram_req_valid_o(footer_req_valid),
-      .dram_req_ready_i(dram_req_ready_i),
-      .dram_req_o      (footer_req),
-      .dram_r_valid_i  (dram_r_valid_i && footer_busy),
-      .dram_r_i        (dram_r_i)
+  logic collect_w_valid;
+  axi_w_t collect_w;
+
+  hsw_rebuild_collect u_collect (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (collect_start),
+      .pages_i            (cfg_i.pages_per_block),
+      .dies_i             (dies_used),
+      .scratch_base_i     (cfg_i.rebuild_base),
+      .bbt_base_i         (cfg_i.bbt_base),
+      .chain_valid_i      (chain_valid_o),
+      .chain_tail_i       (chain_tail_o),
+      .busy_o             (collect_busy),
+      .footer_busy_o      (footer_busy),
+      .done_o             (image_done),
+      .fail_o             (image_fail),
+      .first_image_o      (first_image),
+      .found_o            (footer_found),
+      .link_rd_valid_o    (collect_rd_valid),
+      .link_rd_sb_o       (collect_rd_sb),
+      .link_rd_data_i     (link_rd_data),
+      .walk_start_o       (image_walk_start),
+      .walk_sb_o          (image_sb),
+      .walk_dies_o        (image_dies),
+      .walk_planes_o      (image_planes),
+      .walk_finished_i    (walk_finished),
+      .verdict_stop_o     (image_stop),
+      .walk_beat_valid_i  (walk_beat && (step == StImage)),
+      .footer_beat_valid_i(beat_valid_q && (beat_q.tag == TagFooter)),
+      .beat_i             (beat_q),
+      .beat_page_i        (beat_page),
+      .beat_ready_o       (image_beat_ready),
+      .sysop_valid_o      (footer_sysop_valid),
+      .sysop_ready_i      (sysop_ready_i),
+      .sysop_o            (footer_sysop),
+      .dram_req_valid_o   (collect_req_valid),
+      .dram_req_ready_i   (dram_req_ready_i),
+      .dram_req_o         (collect_req),
+      .dram_w_valid_o     (collect_w_valid),
+      .dram_w_ready_i     (dram_w_ready_i),
+      .dram_w_o           (collect_w),
+      .dram_r_valid_i     (dram_r_valid_i && collect_busy),
+      .dram_r_i           (dram_r_i),
+      .dram_b_valid_i     (dram_b_valid_i && collect_busy)
   );
 
-  assign footer_start = (step == StOrder) && order_done;
-
-  // ---------------------------------------------------------------------------
-  // Footer images
-
-  logic image_w_valid;
-  axi_w_t image_w;
-
-  hsw_rebuild_image u_image (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (image_start),
-      .pages_i         (cfg_i.pages_per_block),
-      .dies_i          (dies_used),
-      .scratch_base_i  (cfg_i.rebuild_base),
-      .bbt_base_i      (cfg_i.bbt_base),
-      .chain_valid_i   (chain_valid_o),
-      .chain_tail_i    (chain_tail_o),
-      .footer_found_i  (footer_found),
-      .busy_o          (image_busy),
-      .done_o          (image_done),
-      .fail_o          (image_fail),
-      .first_image_o   (first_image),
-      .link_rd_valid_o (image_rd_valid),
-      .link_rd_sb_o    (image_rd_sb),
-      .link_rd_data_i  (link_rd_data),
-      .walk_start_o    (image_walk_start),
-      .walk_sb_o       (image_sb),
-      .walk_dies_o     (image_dies),
-      .walk_planes_o   (image_planes),
-      .walk_finished_i (walk_finished),
-      .verdict_stop_o  (image_stop),
-      .beat_valid_i    (walk_beat && (step == StImage)),
-      .beat_i          (beat_q),
-      .beat_page_i     (beat_page),
-      .beat_ready_o    (image_beat_ready),
-      .dram_req_valid_o(image_req_valid),
-      .dram_req_ready_i(dram_req_ready_i),
-      .dram_req_o      (image_req),
-      .dram_w_valid_o  (image_w_valid),
-      .dram_w_ready_i  (dram_w_ready_i),
-      .dram_w_o        (image_w),
-      .dram_r_valid_i  (dram_r_valid_i && image_busy),
-      .dram_r_i        (dram_r_i),
-      .dram_b_valid_i  (dram_b_valid_i && image_busy)
-  );
+  assign collect_start = (step == StOrder) && order_done;
 
   // ---------------------------------------------------------------------------
   // Merge and replay
@@ -491,6 +436,7 @@ module hsw_rebuild
       .chain_valid_i   (chain_valid_o),
       .chain_tail_i    (chain_tail_o),
       .first_image_i   (first_image),
+      .footer_found_i  (footer_found),
       .c_i             (ckpt_c),
       .pages_i         (cfg_i.pages_per_block),
       .dies_i          (dies_used),
@@ -515,11 +461,15 @@ module hsw_rebuild
       .dram_req_valid_o(merge_req_valid),
       .dram_req_ready_i(dram_req_ready_i),
       .dram_req_o      (merge_req),
+      .dram_w_valid_o  (merge_w_valid),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (merge_w),
       .dram_r_valid_i  (dram_r_valid_i && merge_busy),
-      .dram_r_i        (dram_r_i)
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i && merge_busy)
   );
 
-  assign merge_start = (step == StImage) && image_done;
+  assign merge_start = (step == StFooterDrain) && !footer_busy;
 
   // ---------------------------------------------------------------------------
   // Recount of the valid counters and bitmaps
@@ -586,14 +536,15 @@ module hsw_rebuild
 
   assign place_start = (step == StCount) && count_done;
 
-  assign sysop_beat_ready_o = (step != StImage) || image_beat_ready;
-  assign image_start        = (step == StFooter) && footer_done;
+  assign sysop_beat_ready_o = ((step != StImage) || image_beat_ready) &&
+                              ((step != StPartsWalk) || parts_beat_ready);
 
-  assign ram_rd_valid   = order_busy ? order_rd_valid : footer_busy ? footer_rd_valid :
-                          image_busy ? image_rd_valid : merge_busy ? merge_rd_valid :
-                          place_busy ? place_rd_valid : link_rd_valid_i;
-  assign ram_rd_sb      = order_busy ? order_rd_sb : footer_busy ? footer_rd_sb : image_busy ? image_rd_sb :
-                          merge_busy ? merge_rd_sb : place_busy ? place_rd_sb : link_rd_sb_i;
+  assign ram_rd_valid   = order_busy ? order_rd_valid : collect_busy ? collect_rd_valid :
+                          merge_busy ? merge_rd_valid :
+                          place_busy ? place_rd_valid : head_read || link_rd_valid_i;
+  assign ram_rd_sb      = order_busy ? order_rd_sb : collect_busy ? collect_rd_sb :
+                          merge_busy ? merge_rd_sb : place_busy ? place_rd_sb :
+                          head_read ? head_read_sb : link_rd_sb_i;
 
   // Page 0 of the superblock read back not erased on some die, whether or not it held a header
   logic dirty_write;
@@ -633,29 +584,26 @@ module hsw_rebuild
   // ---------------------------------------------------------------------------
   // DRAM reads of the anchor word and the record words
 
-  logic rd_req_valid;
-  logic rd_busy;
-  dram_addr_t rd_addr;
-  logic [7:0] rd_len;
+  logic seq_dram_busy;
+  logic seq_req_valid;
+  dram_req_t seq_req;
+  logic seq_w_valid;
+  axi_w_t seq_w;
 
-  assign dram_req_valid_o = rd_req_valid || order_req_valid || footer_req_valid || image_req_valid ||
-                            merge_req_valid || count_req_valid || place_req_valid;
+  assign dram_req_valid_o = seq_req_valid || order_req_valid || collect_req_valid || merge_req_valid ||
+                            count_req_valid || place_req_valid;
 
   always_comb begin
-    dram_req_o       = '0;
-    dram_req_o.write = 1'b0;
-    dram_req_o.addr  = rd_addr;
-    dram_req_o.len   = rd_len;
+    dram_req_o = seq_req;
     if (order_busy) dram_req_o = order_req;
-    if (footer_busy) dram_req_o = footer_req;
-    if (image_busy) dram_req_o = image_req;
+    if (collect_busy) dram_req_o = collect_req;
     if (merge_busy) dram_req_o = merge_req;
     if (count_busy) dram_req_o = count_req;
     if (place_busy) dram_req_o = place_req;
   end
 
-  assign dram_w_valid_o = image_w_valid || count_w_valid;
-  assign dram_w_o       = count_busy ? count_w : image_w;
+  assign dram_w_valid_o = collect_w_valid || merge_w_valid || count_w_valid || seq_w_valid;
+  assign dram_w_o       = count_busy ? count_w : seq_dram_busy ? seq_w : merge_busy ? merge_w : collect_w;
 
   // ---------------------------------------------------------------------------
   // Step sequencer
@@ -678,31 +626,37 @@ module hsw_rebuild
       .generation_o    (generation),
       .part_units_o    (part_units),
       .walk_start_o    (seq_walk_start),
-      .walk_dies_o     (seq_walk_dies),
+      .walk_dies_o     (walk_dies),
+      .image_sb_i      (image_sb),
+      .image_dies_i    (image_dies),
       .walk_identity_o (walk_identity),
       .walk_count_o    (walk_count),
-      .list_o          (seq_list),
+      .list_o          (walk_list),
       .walk_pages_o    (walk_pages),
       .walk_mask_o     (walk_mask),
       .walk_finished_i (walk_finished),
       .best_valid_i    (best_valid),
       .best_gen_i      (best_gen),
       .best_ppa_i      (best_ppa),
-      .loaded_i        (loaded),
       .direct_valid_o  (direct_valid),
       .direct_o        (direct_req),
       .sysop_ready_i   (sysop_ready_i),
       .direct_done_i   (direct_done),
       .beat_i          (beat_q),
-      .rd_req_valid_o  (rd_req_valid),
-      .rd_busy_o       (rd_busy),
-      .rd_addr_o       (rd_addr),
-      .rd_len_o        (rd_len),
+      .beat_valid_i    (beat_valid_q),
+      .beat_ready_o    (parts_beat_ready),
+      .dram_busy_o     (seq_dram_busy),
+      .dram_req_valid_o(seq_req_valid),
       .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (seq_req),
+      .dram_w_valid_o  (seq_w_valid),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (seq_w),
       .dram_r_valid_i  (dram_r_valid_i),
       .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i && seq_dram_busy),
       .order_done_i    (order_done),
-      .footer_done_i   (footer_done),
+      .footer_busy_i   (footer_busy),
       .image_done_i    (image_done),
       .image_fail_i    (image_fail),
       .merge_done_i    (merge_done),
@@ -729,13 +683,16 @@ module hsw_rebuild
 
 
   logic unused_rebuild;
-  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result, best_at.plane, best_at.unit, best_at.die, footer_reads};
+  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid |-> !walk_req_valid)
-  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, walk_req_valid, merge_sysop_valid, footer_sysop_valid}))
+  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, merge_sysop_valid, footer_sysop_valid}))
+  `HSW_ASSERT(WalkerOnlyWhenGranted, walk_req_valid && sysop_valid_o && (sysop_o.tag <= TagData) |->
+                                     !direct_valid && !merge_sysop_valid && !footer_sysop_valid)
   `HSW_ASSERT(OneDramReader,
-              $onehot0({rd_busy, order_busy, footer_busy, image_busy, merge_busy, count_busy, place_busy}))
-  `HSW_ASSERT(WritesOnlyFromImagesOrCount, dram_w_valid_o |-> image_busy || count_busy)
+              $onehot0({seq_dram_busy, order_busy, collect_busy, merge_busy, count_busy, place_busy}))
+  `HSW_ASSERT(HeaderWritesBeforeOrder, head_write |-> !order_busy)
+  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> collect_busy || merge_busy || count_busy || seq_dram_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)
