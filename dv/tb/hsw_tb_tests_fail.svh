@@ -77,7 +77,7 @@
     rpl_gc = 0;
   endfunction
 
-  // Plane failures outside the anchor superblocks, each of which retires its plane
+  // Plane failures outside the anchor superblocks since the mark, each of which retires its plane
   function automatic int unsigned fail_retire_count();
     int unsigned n = 0;
     for (int i = int'(fail_since.prog_planes); i < prog_fail_log.size(); i++)
@@ -96,12 +96,8 @@
     logic [31:0] fc;
     longint unsigned value;
     int unsigned settle = 0;
-    int unsigned prog_planes = prog_fail_log.size() - fail_since.prog_planes;
-    int unsigned erase_planes = erase_fail_log.size() - fail_since.erase_planes;
-    for (int i = int'(fail_since.prog_ops); i < u_flash.prog_fail_ops.size(); i++)
-      prog_ops.push_back(u_flash.prog_fail_ops[i]);
-    for (int i = int'(fail_since.erase_ops); i < u_flash.erase_fail_ops.size(); i++)
-      erase_ops.push_back(u_flash.erase_fail_ops[i]);
+    int unsigned prog_planes;
+    int unsigned erase_planes;
 
     // A retirement raises its exception only after its bad-block row write, which can end some hundred cycles after
     // the last host command. Pads of the erase barrier and the checkpoint can also program, and fail, after the host
@@ -109,11 +105,18 @@
     // RetireSettleCycles have passed, and take the expected list from the dies' record at that point.
     drain_exceptions(fail_seen, fail_overflow);
     while ((count_code(fail_seen, ExcRetired) < fail_retire_count() ||
-            count_code(fail_seen, ExcProgramFail) < u_flash.prog_fail_ops.size() - fail_since.prog_ops) && settle < RetireSettleCycles) begin
+            count_code(fail_seen, ExcProgramFail) < u_flash.prog_fail_ops.size() - fail_since.prog_ops) &&
+           settle < RetireSettleCycles) begin
       wait_cycles(100);
       settle += 100;
       drain_exceptions(fail_seen, fail_overflow);
     end
+    prog_planes = prog_fail_log.size() - fail_since.prog_planes;
+    erase_planes = erase_fail_log.size() - fail_since.erase_planes;
+    for (int i = int'(fail_since.prog_ops); i < u_flash.prog_fail_ops.size(); i++)
+      prog_ops.push_back(u_flash.prog_fail_ops[i]);
+    for (int i = int'(fail_since.erase_ops); i < u_flash.erase_fail_ops.size(); i++)
+      erase_ops.push_back(u_flash.erase_fail_ops[i]);
 
     // exception 9 per plane retired after a program failure: {4'b0, planes, die, 2'b0, block}
     for (int i = int'(fail_since.prog_planes); i < prog_fail_log.size(); i++)
