@@ -151,6 +151,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Rebuild loads the bad-block table of the checkpoint and skips retirement records, so planes retired after the
   last checkpoint are taken as good again after a rebuild, and later programs and erases go to the failed blocks
   (`retire_footer_cut`).
+- `power_fail_soak` fails its first rebuild on both seeds with info 2 (a checkpoint part missing). Before each cut
+  drawn program failures had hit system superblock 52 at page 0 on one plane and at page 1 on another.
 - `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
   mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
 - Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
