@@ -64,6 +64,9 @@ COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_BIN := $(COVERAGE_DIR)/obj/hsw_tb_top
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_TESTS ?=
+# The testbench's main process becomes one C++ function of about 1.5 million lines, which the C++ compiler had not
+# finished after half an hour at the default -Os on a loaded machine, so the model is compiled without optimization.
+COVERAGE_CXX_OPT ?= -O0
 COVERAGE_TB := -f $(FILELIST) -f dv/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv
 COVERAGE_DEPS := $(FILELIST) dv/tb/hsw_tb.f dv/coverage/coverage.vlt $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh) \
   $(wildcard dv/tb/*.sv dv/tb/*.svh dv/cmodel/*.c dv/cmodel/*.h)
@@ -71,11 +74,16 @@ COVERAGE_DEPS := $(FILELIST) dv/tb/hsw_tb.f dv/coverage/coverage.vlt $(wildcard 
 .PHONY: coverage coverage-build coverage-lint coverage-slang
 coverage-build: $(COVERAGE_BIN)
 
-$(COVERAGE_BIN): $(COVERAGE_DEPS)
+# The build takes a copy of the testbench top with each listed test in a process of its own (see split_tests.py)
+$(COVERAGE_BIN): $(COVERAGE_DEPS) dv/coverage/tests.txt dv/coverage/split_tests.py dv/tests.txt
 	@mkdir -p $(COVERAGE_DIR)
+	$(PYTHON) dv/coverage/split_tests.py --list dv/coverage/tests.txt --out $(COVERAGE_DIR)/tb
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
-	  --top-module hsw_tb_top $(addprefix +incdir+,$(INCDIRS)) dv/coverage/coverage.vlt $(COVERAGE_TB) \
-	  dv/cmodel/hsw_ref.c -j $(COVERAGE_JOBS) --Mdir $(COVERAGE_DIR)/obj -o hsw_tb_top 2>&1 | tee $(COVERAGE_DIR)/build.log
+	  --top-module hsw_tb_top $(addprefix +incdir+,$(INCDIRS)) +incdir+dv/tb dv/coverage/coverage.vlt \
+	  -f $(FILELIST) -f $(COVERAGE_DIR)/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv \
+	  dv/cmodel/hsw_ref.c -j $(COVERAGE_JOBS) --Mdir $(COVERAGE_DIR)/obj -o hsw_tb_top \
+	  $(foreach var,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(var)=$(COVERAGE_CXX_OPT)) 2>&1 \
+	  | tee $(COVERAGE_DIR)/build.log
 
 # The cover points are linted with the testbench under the bench waivers. Verilator's lint of the whole testbench
 # takes over ten minutes, so the coverage target runs only slang's, and coverage-lint runs both.

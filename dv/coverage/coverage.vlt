@@ -2,3 +2,4 @@
 `verilator_config
 
 coverage_off -file "*dv/*"
+coverage_off -file "*coverage/tb/*"
