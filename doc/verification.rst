@@ -28,7 +28,8 @@ controllers with their dies. The C reference model (``dv/cmodel/``) runs over DP
 * The dies model busy times, erase suspend, per-plane status and failure injection on fixed seeds. Program
   failures can be drawn per plane from the seed (``+prog_fail_rate``) or aimed at one kind of die-page
   (``+fail_kind`` host, gc, pad, footer or sys, every ``+fail_every``-th of them), on one plane or on every plane of
-  the die (``+fail_all_planes``). A unit whose
+  the die (``+fail_all_planes``). A test can also fail the next program of one kind, journal and checkpoint
+  die-pages included, or the next erase of a superblock other than the anchors, on its lowest plane. A unit whose
   ``data_ref`` is a DRAM address is stored as the 4 KiB read from the DRAM model when the program starts, and a read
   with a DRAM ``data_ref`` writes the stored unit back before its status leaves. A read with the pad ``data_ref``
   returns only the spare. Host and GC units keep their 64-bit tag. Dies can be slowed one by one (``+slow_dies``,
@@ -45,8 +46,9 @@ The checkers enforce the rules of the requirements.
 * Without an injected failure, the lowest free count since format (FREE_COUNT) stays at or above WM_RESERVE at the
   end of every test. With failures, a free count below the reserve must come with a reserve-used exception.
 * A completed flush or FUA write finds every write acknowledged before it programmed, or a newer write of the same
-  LBA programmed (the case of a failed unit whose re-placement was discarded, which ``interface.rst`` lets the flush
-  complete on). The model does not yet accept a newer journaled trim in that place.
+  LBA programmed, or a newer trim over it journaled (the case of a failed unit whose re-placement was discarded,
+  which ``interface.rst`` lets the flush complete on). The die model tells the reference model when a journal unit
+  holding a trim record is programmed.
 * A write buffer is released only after its unit is programmed, or, for a unit whose program failed, once its LBA has
   been written or trimmed again (the discarded re-placement of ``interface.rst``).
 * No host read waits behind more than one GC program on its die, counted from the read's acceptance at the command
@@ -118,7 +120,15 @@ LBA's only version, and the checks of ordinary operation carry on from there. A 
 read-back, keeps the same versions.
 
 Directed faults for these tests are set per LBA in the die model: the next program of a data unit of a listed LBA
-fails on its plane (``force_fail_lba``), or stores it uncorrectable (``force_uncorr_lba``).
+fails on its plane (``force_fail_lba``), or stores it uncorrectable (``force_uncorr_lba``). The durability cases
+also use faults set per place. Every program and erase of a listed block plane fails (``fail_always``), the next
+anchor programs fail (``anchor_fail_next``), and a read of a listed PPA returns the unit stored at another PPA
+(``read_alias``) or UNCORRECTABLE (``read_uncorr``). Every unit of a plane whose program failed reads back as a torn
+unit does, UNCORRECTABLE with spare type 7, and a failed plane of an anchor superblock is never to be programmed or
+erased again, because its bad-block bit is set.
+
+In ``power_record_parts`` the die model also checks every checkpoint record it is given. Words 2 to 4 must name
+exactly the system superblocks that took part units of that checkpoint since the record before it.
 
 Cuts happen at a cycle drawn from the seed or at a named event of the die model:
 
@@ -168,6 +178,19 @@ Top-level tests
    * - ``ckpt_request_not_ready``
      - CKPT_CTRL.REQUEST before the first format and right after REBUILD_CTRL.START starts no checkpoint, then the
        rebuild is checked as after any cut
+   * - ``ckpt_grant_bound``
+     - with periodic checkpoints off, 74 superblocks written in LBA order after format on one die, so only the
+       engine's own checkpoints after 32 grants keep rebuild within its image areas, then a flush, a cut and a rebuild
+   * - ``format_cut_anchor``
+     - a second FORMAT after traffic and a checkpoint. A monitor at the flash ports checks that no data-block erase
+       is sent while an anchor-block erase has no status, and a cut at the first data-block erase must give rebuild
+       failure info 1
+   * - ``ckpt_release_queued``
+     - back-to-back checkpoints with slow erases, so that table dumps meet superblocks whose release waits for its
+       erase. None may read closed or be released twice (seen at the top's internal release and dump ports)
+   * - ``anchor_fail_cut``
+     - anchor programs failing at the dies, three rounds of traffic, flush and cut. Every anchor plane that failed in
+       a round must be marked in its bad-block row before the cut, and each rebuild must be exact
    * - ``gc_buffer_hit``, ``erase_waits_read``, ``gc_overwrite_race``
      - GC buffers pinned until copy-done, erase waiting for an in-flight read, host writes and trims during
        relocation (R6, R7, R8, R20)
@@ -187,10 +210,38 @@ Top-level tests
    * - ``fail_soak``
      - random traffic with program and erase failures on two seeds, with the read-latency monitor and every other
        checker on
+   * - ``retire_no_footer``
+     - program failures in open superblocks. A monitor at the flash ports checks that no footer program follows a
+       failed data, pad or system program of the same superblock life, and that other superblocks keep theirs
+   * - ``retire_erase_journal``
+     - erase failures after format. The journal units sent to the dies must hold one retirement record with drop
+       page 0 for every failed plane outside the anchor superblocks
+   * - ``retire_footer_cut``
+     - footer programs fail, then a flush and a cut, twice. Rebuild must scan the superblocks whose footer does not
+       read whole and give the exact map
+   * - ``power_erase_fail``
+     - an erase failure, a flush and a cut. After the rebuild the bad-block row still has the failed plane's bit,
+       counters 23 to 25 read 0 (they start over at reset), and the superblock is used again without the failed block
+   * - ``power_fail_footer``
+     - the footer die-page of a host superblock fails, the next superblock takes data, then a flush and a cut
+   * - ``power_fail_system``
+     - a journal die-page and a checkpoint die-page fail, then a cut with the checkpoint record programmed and its
+       anchor not yet, and after a second pair of failures a cut right after the next anchor
+   * - ``power_fail_flush_trim``
+     - eight writes whose program fails while a flush waits on them, each LBA trimmed as soon as its failure is seen,
+       then a cut. Every flush completes, at least one re-placement is discarded for its trim, a flush whose
+       re-placement was discarded finds the trim's journal record programmed, and every trimmed LBA reads UNMAPPED
+       after the rebuild
+   * - ``power_fail_soak``
+     - random traffic with program and erase failures from the seed and two cuts at drawn cycles, on two seeds, with
+       the read-latency monitor and every other checker on
 
 Every ``fail_*`` test matches the exceptions of code 2 and 3 one for one with the failed programs and erases seen at
 the dies, checks counters 23 (planes retired after a program failure), 24 and 25 against the dies' own record, fails
-on an exception-queue overflow, and checks that every re-placement CAS was answered.
+on an exception-queue overflow, and checks that every re-placement CAS was answered. The failure tests with power
+cuts run the same match over the failures since the last reset, once per run before a cut or at the end, because the
+counters and the exception queue start over at a cut. ``power_fail_system`` only matches its program-failure
+exceptions, before each round's checkpoint starts.
    * - ``counts_vs_map``
      - valid counters against the read-back map
    * - ``power_random_gc``
@@ -238,6 +289,42 @@ on an exception-queue overflow, and checks that every re-placement CAS was answe
    * - ``power_cex_trim_record_flush``
      - the model counterexample ``map_cex_trim_record_flush``: a write, a trim of its LBA, the write's program
        failing, then a flush and a cut. The LBA must read UNMAPPED
+   * - ``power_many_superblocks``
+     - D2: 66 superblocks opened after format's checkpoint with periodic checkpoints off and no trims, a flush and a
+       cut. Every LBA must read exactly its flushed version
+   * - ``power_stale_header``
+     - D4: a plane fails above page 0 in a superblock's first life, GC frees it, a checkpoint, another stream takes
+       the superblock, a flush and a cut
+   * - ``power_anchor_fail``
+     - D5: an anchor program fails and the cut comes during the next anchor program, then an anchor program fails,
+       its checkpoint completes and a cut follows. ANCHOR_GEN after each rebuild names the anchor it had to load
+   * - ``ckpt_anchor_plane_dead``
+     - D6: plane 0 of die 0 fails every program and erase in both anchor superblocks from before format. Format and
+       every requested checkpoint complete across two anchor switches, then a cut
+   * - ``format_journal_units``
+     - D7: JOURNAL_UNITS resets to 32, trims flushed with that value survive a cut, and a FORMAT with JOURNAL_UNITS
+       0 raises the configuration exception and erases nothing
+   * - ``power_record_parts``
+     - D8: checkpoints until a record lands in a superblock that holds map-table units of its own checkpoint, every
+       record list checked, then a cut
+   * - ``power_ckpt_duplicate``
+     - D9: after a cut, one map-table unit of the last checkpoint reads back twice and another reads UNCORRECTABLE.
+       Rebuild must fail with info 2, and the drive is formatted again
+   * - ``power_erase_counts``
+     - D10: GC erases before and after a checkpoint, a cut with no die busy. Each erase count in the table image of
+       the rebuild's checkpoint, and ERASE_COUNT, lie between the dies' count and one above it
+   * - ``power_format_cut_mid``
+     - D11: a drive with data is formatted again after a reset, and the power fails once data blocks are being
+       erased. Rebuild must fail with info 1, and the drive is formatted again
+   * - ``rebuild_start_ready``
+     - D12: REBUILD_CTRL.START written while ready with host traffic, after format and after a rebuild, changes
+       neither REBUILD_STATUS nor REBUILD_CYCLES
+   * - ``format_seq_init_high``
+     - D13: FORMAT with SEQ_INIT at 2\ :sup:`63` and at 2\ :sup:`64` - 1 raises the configuration exception and
+       erases nothing, then SEQ_INIT just below 2\ :sup:`63` formats and survives a cut
+   * - ``power_retired_open``
+     - F1: a plane fails at page 2 of the open host superblock, its retirement exception, a checkpoint, a flush and a
+       cut with the superblock still open. Every data unit of that plane below the failed page must be mapped
    * - ``wear_level``, ``wear_level_nogap``
      - skewed overwrite with a cold region: the erase-count spread seen at the dies against WEAR_SPREAD + 2, ERASE_COUNT
        against the dies' own count, wear victims relocated to the cold stream and read back. Both are known failures
@@ -254,6 +341,13 @@ on an exception-queue overflow, and checks that every re-placement CAS was answe
    * - ``format_twice``
      - a second FORMAT without a reset after a drive has run with GC, then ERASE_COUNT, traffic, a full read-back and
        the statistics, which restart at the FORMAT write
+   * - ``format_in_flight``
+     - a FORMAT written while host commands, GC and a checkpoint are in flight. The open commands complete, READY
+       returns without a reset, ERASE_COUNT reads 0, write buffers whose release never left are taken back by the
+       firmware model, and every LBA not written since reads UNMAPPED
+   * - ``stats_throttle``
+     - statistic 15 read back to back through bursts of 1 to 256 writes, against the testbench's count by the rule of
+       ``interface.rst``, with every read interval that disagrees traced cycle by cycle
    * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``, ``fail_overwrite_trim_*``, ``power_format_cut_*``
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the
@@ -315,7 +409,6 @@ Not covered yet
   not at all, nor that the versions that come back are those of a prefix of the command stream.
 * The valid counters are compared with the model's reads after a cut only when GC programmed nothing during the
   read-back. On small geometries GC often runs right after a rebuild, and the comparison is then skipped.
-* Failed anchor programs, because no test aims failures at the anchor superblocks.
 * The LBA and sequence of a footer entry for a slot in the page after a program failure, on the failed plane, which
   was never programmed. Only its flags are checked.
 * The lowest free count after a rebuild, because FREE_COUNT keeps its minimum since format and a rebuild refills the

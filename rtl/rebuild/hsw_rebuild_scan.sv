@@ -2,7 +2,8 @@
 //
 // Beats of the walker's reads pass through here one at a time. We keep, per channel, whether the page read back
 // anything but erased, the first run of checkpoint units in it and the header units seen so far, and give the walker
-// its verdict at the last beat of each read. The anchor with the highest generation is kept as it passes.
+// its verdict at the last beat of each read. The anchor with the highest generation is kept as it passes, and of the
+// headers that planes and dies give for one superblock the link RAM keeps the one with the highest open sequence.
 module hsw_rebuild_scan
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -12,7 +13,6 @@ module hsw_rebuild_scan
 
     // Step in progress
     input logic clear_i,
-    input logic record_i,
     input logic anchor_i,
     input logic parts_i,
     input logic header_i,
@@ -37,15 +37,17 @@ module hsw_rebuild_scan
     output logic [DiePageUnits-1:0]   verdict_mask_o,
     output dram_addr_t                verdict_base_o,
     output logic [UnitIndexWidth:0]   verdict_resume_o,
-    output logic [33:0]               loaded_o,
 
     // Best anchor
     output logic        best_valid_o,
     output logic [31:0] best_gen_o,
     output ppa_t        best_ppa_o,
-    output logic        best_above_o,
+    output logic [PageWidth:0] next_anchor_page_o,
 
-    // Headers for the link RAM
+    // Headers for the link RAM, written only over an older one
+    output logic     head_read_o,
+    output sb_id_t   head_read_sb_o,
+    input  sb_link_t head_read_data_i,
     output logic     head_write_o,
     output sb_id_t   head_sb_o,
     output sb_link_t head_data_o
@@ -60,8 +62,6 @@ module hsw_rebuild_scan
     RunOpen,
     RunClosed
   } run_e;
-
-  logic [33:0] loaded_q;
 
   // ---------------------------------------------------------------------------
   // Page verdicts, one set of registers per channel
@@ -127,7 +127,8 @@ module hsw_rebuild_scan
     end
   end
 
-  assign verdict_stop_o = !live_next;
+  // Every page of both anchor superblocks is read, erased or not
+  assign verdict_stop_o = !live_next && !anchor_i;
   assign live_o         = live_next;
   assign verdict_data_o = parts_i && (run_next != RunNone);
   assign verdict_mask_o = mask_next;
@@ -159,17 +160,6 @@ module hsw_rebuild_scan
     end
   end
 
-  // Units loaded by data reads
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loaded_q <= '0;
-    end else if (record_i) begin
-      loaded_q <= '0;
-    end else if (beat_unit_i && (beat_i.tag == TagData) && (beat_i.result == FopOk)) begin
-      loaded_q <= loaded_q + 1'b1;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Anchor candidates: the readable anchor unit with the highest generation
 
@@ -196,24 +186,33 @@ module hsw_rebuild_scan
     end
   end
 
-  // The unit above the best anchor, once programmed or torn, makes the next anchor page one higher
-  logic best_above_q;
-  ppa_fields_t best_at;
+  // Next anchor page: one above the highest page of the best anchor's superblock whose unit 0 on some plane of some
+  // die holds an anchor or reads torn. A failed anchor program reads back torn and uses up its page. We do not count
+  // any other unreadable unit, because a bad plane can read that way on every page.
+  logic [AnchorSuperblocks-1:0] used_valid_q;
+  logic [AnchorSuperblocks-1:0][PageWidth-1:0] used_page_q;
+  logic anchor_used;
+  logic best_sb;
 
-  assign best_at = ppa_fields_t'(best_ppa_q);
+  assign anchor_used = anchor_i && beat_unit_i && (beat_i.tag == TagSpare) &&
+                       (((beat_i.result == FopOk) && (beat_i.spare.stype == SpareAnchor)) ||
+                        ((beat_i.result != FopErased) && (beat_i.spare.stype == SpareTorn))) &&
+                       (beat_sb_i < sb_id_t'(AnchorSuperblocks));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      best_above_q <= 1'b0;
-    end else if (clear_i || anchor_better) begin
-      best_above_q <= 1'b0;
-    end else if (anchor_i && beat_unit_i && (beat_i.tag == TagSpare) &&
-                 (beat_i.result != FopErased) && (beat_sb_i == best_at.block) && (beat_i.die == best_at.die) &&
-                 (beat_i.unit == {best_at.plane, best_at.unit}) && (beat_page_i == best_at.page + 1'b1)) begin
-      best_above_q <= 1'b1;
+      used_valid_q <= '0;
+      used_page_q  <= '0;
+    end else if (clear_i) begin
+      used_valid_q <= '0;
+    end else if (anchor_used && (!used_valid_q[beat_sb_i[0]] || (beat_page_i > used_page_q[beat_sb_i[0]]))) begin
+      used_valid_q[beat_sb_i[0]] <= 1'b1;
+      used_page_q[beat_sb_i[0]]  <= beat_page_i;
     end
   end
 
+  assign best_sb          = best_ppa_q[SbOffsetWidth];
+  assign next_anchor_page_o = {1'b0, used_page_q[best_sb]} + (PageWidth + 1)'(1);
 
   // ---------------------------------------------------------------------------
   // Superblock headers: unit u of a plane holds header bits [24u+23:24u]
@@ -247,26 +246,71 @@ module hsw_rebuild_scan
     end
   end
 
-  assign head_write_o = head_done;
-  assign head_sb_o    = beat_sb_i;
+  sb_link_t header_link;
 
   always_comb begin
-    head_data_o             = '0;
-    head_data_o.valid       = 1'b1;
-    head_data_o.stream      = beat_i.spare.stream;
-    head_data_o.erase_count = header.erase_count;
-    head_data_o.prev_sb     = header.prev_sb;
-    head_data_o.open_seq    = header.open_seq;
-    head_data_o.next_sb     = SbNone;
+    header_link             = '0;
+    header_link.valid       = 1'b1;
+    header_link.stream      = beat_i.spare.stream;
+    header_link.erase_count = header.erase_count;
+    header_link.prev_sb     = header.prev_sb;
+    header_link.open_seq    = header.open_seq;
+    header_link.next_sb     = SbNone;
   end
 
-  assign loaded_o     = loaded_q;
+  // Keep the newest header
+  //
+  // A plane retired in an earlier life of the superblock still holds that life's page 0, so dies can disagree. We read
+  // the entry back, compare a cycle later and write only a higher open sequence. Headers can arrive in consecutive
+  // cycles from different channels, and the RAM returns old data on a read beside a write, so the last write is
+  // bypassed.
+  logic     cand_valid_q;
+  sb_id_t   cand_sb_q;
+  sb_link_t cand_q;
+  logic     last_valid_q;
+  sb_id_t   last_sb_q;
+  sb_link_t last_q;
+  sb_link_t stored;
+  logic     cand_newer;
+
+  assign stored     = (last_valid_q && (last_sb_q == cand_sb_q)) ? last_q : head_read_data_i;
+  assign cand_newer = cand_valid_q && (!stored.valid || (cand_q.open_seq > stored.open_seq));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+      cand_sb_q    <= '0;
+      cand_q       <= '0;
+      last_valid_q <= 1'b0;
+      last_sb_q    <= '0;
+      last_q       <= '0;
+    end else begin
+      cand_valid_q <= head_done;
+      if (head_done) begin
+        cand_sb_q <= beat_sb_i;
+        cand_q    <= header_link;
+      end
+      last_valid_q <= cand_newer;
+      if (cand_newer) begin
+        last_sb_q <= cand_sb_q;
+        last_q    <= cand_q;
+      end
+    end
+  end
+
+  assign head_read_o    = head_done;
+  assign head_read_sb_o = beat_sb_i;
+  assign head_write_o   = cand_newer;
+  assign head_sb_o      = cand_sb_q;
+  assign head_data_o    = cand_q;
+
   assign best_valid_o = best_valid_q;
   assign best_gen_o   = best_gen_q;
   assign best_ppa_o   = best_ppa_q;
-  assign best_above_o = best_above_q;
 
   logic unused_scan;
-  assign unused_scan = ^{header.zero, beat_i.plane_result, beat_i.header};
+  assign unused_scan = ^{header.zero, beat_i.plane_result, beat_i.header, stored};
+
+  `HSW_ASSERT(HeadersOnlyInHeaderStep, head_done |-> header_i)
 
 endmodule

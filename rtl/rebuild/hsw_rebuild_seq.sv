@@ -1,8 +1,9 @@
 // Rebuild step sequencer
 //
 // We run the rebuild steps in order and own everything that only the steps themselves touch: the two single-unit
-// reads that find the anchor and the checkpoint record, the DRAM reads of their words, the walker settings of each
-// walk, and the status. The units that do the work report done, and we start the next step.
+// reads that find the anchor and the checkpoint record, the DRAM reads of their words, the presence check of the
+// checkpoint parts, the walker settings of each walk, and the status. The units that do the work report done, and we
+// start the next step.
 module hsw_rebuild_seq
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -31,6 +32,8 @@ module hsw_rebuild_seq
     // Walker settings
     output logic                          walk_start_o,
     output logic [NumDies-1:0]            walk_dies_o,
+    input  sb_id_t                        image_sb_i,
+    input  logic [NumDies-1:0]            image_dies_i,
     output logic                          walk_identity_o,
     output logic [SbIdWidth:0]            walk_count_o,
     output sb_id_t [ListSlots-1:0]        list_o,
@@ -38,11 +41,10 @@ module hsw_rebuild_seq
     output logic [DiePageUnits-1:0]       walk_mask_o,
     input  logic                          walk_finished_i,
 
-    // Anchor candidate and units loaded by the parts walk
+    // Anchor candidate
     input logic        best_valid_i,
     input logic [31:0] best_gen_i,
     input ppa_t        best_ppa_i,
-    input logic [33:0] loaded_i,
 
     // Single-unit reads on the system-op port, and their beats
     output logic        direct_valid_o,
@@ -50,19 +52,24 @@ module hsw_rebuild_seq
     input  logic        sysop_ready_i,
     input  logic        direct_done_i,
     input  sysop_beat_t beat_i,
+    input  logic        beat_valid_i,
+    output logic        beat_ready_o,
 
     // Word reads from DRAM
-    output logic       rd_req_valid_o,
-    output logic       rd_busy_o,
-    output dram_addr_t rd_addr_o,
-    output logic [7:0] rd_len_o,
+    output logic       dram_busy_o,
+    output logic       dram_req_valid_o,
     input  logic       dram_req_ready_i,
+    output dram_req_t  dram_req_o,
+    output logic       dram_w_valid_o,
+    input  logic       dram_w_ready_i,
+    output axi_w_t     dram_w_o,
     input  logic       dram_r_valid_i,
     input  axi_r_t     dram_r_i,
+    input  logic       dram_b_valid_i,
 
     // Step ends
     input logic order_done_i,
-    input logic footer_done_i,
+    input logic footer_busy_i,
     input logic image_done_i,
     input logic image_fail_i,
     input logic merge_done_i,
@@ -111,6 +118,12 @@ module hsw_rebuild_seq
 
   assign best_at = ppa_fields_t'(best_ppa_i);
 
+  logic presence_ready;
+  logic presence_done;
+  logic presence_ok;
+  logic presence_busy;
+  logic presence_req_valid;
+  dram_req_t presence_req;
   logic rd_req_valid_q;
   dram_addr_t rd_addr_q;
   logic [7:0] rd_len_q;
@@ -157,14 +170,12 @@ module hsw_rebuild_seq
   logic [31:0] cycles_q;
 
   logic record_ok;
-  logic parts_ok;
   ppa_fields_t record_fields;
 
   assign list_count    = word1_q[31:0];
   assign record_ok     = (word0_q[31:0] == RecordMagic) && (word0_q[191:128] == c_q) &&
                          (list_count <= ListMax) && (word1_q[63:32] == generation_q) &&
                          (word1_q[95:64] == cfg_i.lba_count);
-  assign parts_ok      = loaded_i >= 34'(part_units_q[0]) + 34'(part_units_q[1]) + 34'(part_units_q[2]);
   assign record_fields = ppa_fields_t'(dram_r_i.data[95:64]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,29 +321,39 @@ module hsw_rebuild_seq
         // Checkpoint units of C in the listed system superblocks, each read into its place
         StRecordWords: begin
           if (rd_done && record_ok) begin
-            state_q         <= StPartsWalk;
-            walk_start_q    <= 1'b1;
+            state_q         <= StPartsClear;
             part_units_q[0] <= word0_q[63:32];
             part_units_q[1] <= word0_q[95:64];
             part_units_q[2] <= word0_q[127:96];
-            walk_identity_q <= 1'b0;
-            walk_count_q    <= (SbIdWidth + 1)'(list_count);
-            walk_mask_q     <= '1;
           end else if (rd_done) begin
             state_q <= StFail;
             info_q  <= InfoCheckpoint;
           end
         end
 
-        // Page 0 of every block of every superblock
+        StPartsClear: begin
+          if (presence_ready) begin
+            state_q         <= StPartsWalk;
+            walk_start_q    <= 1'b1;
+            walk_identity_q <= 1'b0;
+            walk_count_q    <= (SbIdWidth + 1)'(list_count);
+            walk_mask_q     <= '1;
+          end
+        end
+
         StPartsWalk: begin
-          if (walk_finished_i && parts_ok) begin
+          if (walk_finished_i) state_q <= StPartsCheck;
+        end
+
+        // Page 0 of every block of every superblock
+        StPartsCheck: begin
+          if (presence_done && presence_ok) begin
             state_q         <= StHeaderWalk;
             walk_start_q    <= 1'b1;
             walk_identity_q <= 1'b1;
             walk_count_q    <= cfg_i.blocks_per_plane;
             walk_pages_q    <= (PageWidth + 1)'(1);
-          end else if (walk_finished_i) begin
+          end else if (presence_done) begin
             state_q <= StFail;
             info_q  <= InfoCheckpoint;
           end
@@ -342,12 +363,9 @@ module hsw_rebuild_seq
           if (walk_finished_i) state_q <= StOrder;
         end
 
+        // Footer reads and scans run together from here
         StOrder: begin
-          if (order_done_i) state_q <= StFooter;
-        end
-
-        StFooter: begin
-          if (footer_done_i) begin
+          if (order_done_i) begin
             state_q         <= StImage;
             walk_identity_q <= 1'b0;
             walk_count_q    <= (SbIdWidth + 1)'(1);
@@ -358,11 +376,15 @@ module hsw_rebuild_seq
 
         StImage: begin
           if (image_done_i) begin
-            state_q <= StMerge;
+            state_q <= StFooterDrain;
           end else if (image_fail_i) begin
             state_q <= StFail;
             info_q  <= InfoScratch;
           end
+        end
+
+        StFooterDrain: begin
+          if (!footer_busy_i) state_q <= StMerge;
         end
 
         StMerge: begin
@@ -435,18 +457,59 @@ module hsw_rebuild_seq
   assign dies_o          = dies_in_use(channels_q, dies_q);
   assign part_units_o    = part_units_q;
   assign walk_start_o    = walk_start_q;
-  assign walk_dies_o     = walk_dies_q;
+  // The image step walks one superblock at a time, which the image unit picks
+  assign walk_dies_o     = (state_q == StImage) ? image_dies_i : walk_dies_q;
   assign walk_identity_o = walk_identity_q;
   assign walk_count_o    = walk_count_q;
-  assign list_o          = list_q;
+  always_comb begin
+    list_o = list_q;
+    if (state_q == StImage) list_o[0] = image_sb_i;
+  end
+
   assign walk_pages_o    = walk_pages_q;
   assign walk_mask_o     = walk_mask_q;
   assign direct_valid_o  = direct_valid_q;
   assign direct_o        = direct_q;
-  assign rd_req_valid_o  = rd_req_valid_q;
-  assign rd_busy_o       = rd_busy_q;
-  assign rd_addr_o       = rd_addr_q;
-  assign rd_len_o        = rd_len_q;
+
+  // ---------------------------------------------------------------------------
+  // Presence of every checkpoint part unit, and the DRAM port shared with it
+
+
+  hsw_rebuild_presence u_presence (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (state_q == StPartsClear),
+      .check_i         (state_q == StPartsCheck),
+      .part_units_i    (part_units_q[2:0]),
+      .c_i             (c_q),
+      .base_i          (cfg_i.rebuild_base + (dram_addr_t'(1) << PresenceShift)),
+      .ready_o         (presence_ready),
+      .done_o          (presence_done),
+      .ok_o            (presence_ok),
+      .busy_o          (presence_busy),
+      .beat_valid_i    (beat_valid_i),
+      .beat_i          (beat_i),
+      .beat_ready_o    (beat_ready_o),
+      .dram_req_valid_o(presence_req_valid),
+      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_o      (presence_req),
+      .dram_w_valid_o  (dram_w_valid_o),
+      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_o        (dram_w_o),
+      .dram_r_valid_i  (dram_r_valid_i && presence_busy),
+      .dram_r_i        (dram_r_i),
+      .dram_b_valid_i  (dram_b_valid_i)
+  );
+
+  always_comb begin
+    dram_req_o      = '0;
+    dram_req_o.addr = rd_addr_q;
+    dram_req_o.len  = rd_len_q;
+    if (presence_busy) dram_req_o = presence_req;
+  end
+
+  assign dram_req_valid_o = rd_req_valid_q || presence_req_valid;
+  assign dram_busy_o      = rd_busy_q || presence_busy;
 
   logic unused_seq;
   assign unused_seq = ^{dram_r_i.id, dram_r_i.resp, record_ppa_q, direct_ok_q, beat_i.plane_result, beat_i.tag,
@@ -455,6 +518,7 @@ module hsw_rebuild_seq
                         record_fields.unit};
 
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
+  `HSW_ASSERT(PresenceApartFromWordReads, !(presence_busy && rd_busy_q))
   `HSW_ASSERT_HANDSHAKE(CleanHandshake, clean_valid_o, clean_ready_i, clean_o)
   `HSW_ASSERT_KNOWN(StepKnown, state_q)
 

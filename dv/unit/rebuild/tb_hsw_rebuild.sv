@@ -182,6 +182,7 @@ module tb_hsw_rebuild;
   flash_unit_t flash[logic [31:0]];  // keyed by PPA
   logic [255:0] dram[logic [39:0]];
   bit bad_plane[logic [31:0]];  // keyed by {block, die, plane}
+  bit retired_plane[logic [31:0]];  // marked in the bad-block table, but still readable
   sb_link_t expect_link[Blocks];
   bit footer_whole[int];  // superblocks whose footer reads back whole
   int footer_slots[int];  // their data slots
@@ -203,7 +204,8 @@ module tb_hsw_rebuild;
     logic [255:0] w;
     w = '0;
     for (int d = 0; d < NumDies; d++)
-      for (int p = 0; p < 4; p++) if (bad_plane.exists(plane_key(sb, d, p))) w[d*4+p] = 1'b1;
+      for (int p = 0; p < 4; p++)
+        if (bad_plane.exists(plane_key(sb, d, p)) || retired_plane.exists(plane_key(sb, d, p))) w[d*4+p] = 1'b1;
     return w;
   endfunction
 
@@ -371,6 +373,26 @@ module tb_hsw_rebuild;
     expect_link[block].erase_count = 16'(erase_count);
     expect_link[block].prev_sb = 12'(prev);
     expect_link[block].open_seq = open_seq;
+  endtask
+
+  // A plane retired in an earlier life of the superblock: page 0 keeps that life's header, and its data runs up to
+  // page 2 with sequences above C
+  task automatic put_stale_plane(int block, int die, int plane, stream_e stream, logic [63:0] open_seq, int prev,
+                                 int erase_count);
+    sb_header_t header;
+    header = '0;
+    header.open_seq = open_seq;
+    header.prev_sb = 12'(prev);
+    header.erase_count = 16'(erase_count);
+    retired_plane[plane_key(block, die, plane)] = 1;
+    for (int pg = 0; pg < 3; pg++) begin
+      for (int u = 0; u < 4; u++) begin
+        flash_unit_t funit;
+        funit = make_cell(SpareData, stream, 0, 32'(block * 100 + 60 + u), open_seq + 64'(pg * 16 + u + 1));
+        if (pg == 0) funit.spare.aux = header[24*u+:24];
+        flash[ppa_of(block, pg, die, plane * 4 + u)] = funit;
+      end
+    end
   endtask
 
   // A closed superblock with every plane good: data in every die-page but the last, whose plane 0 holds the two
@@ -833,6 +855,20 @@ module tb_hsw_rebuild;
     end
   endtask
 
+  function automatic bit row_bad(int sb, int die, int plane);
+    return bad_plane.exists(plane_key(sb, die, plane)) || retired_plane.exists(plane_key(sb, die, plane));
+  endfunction
+
+  // Page 0 of a scanned plane must carry the header that the link RAM kept, or the plane is left out
+  function automatic bit header_matches(int sb, flash_unit_t funit, int u);
+    sb_header_t header;
+    header = '0;
+    header.open_seq = expect_link[sb].open_seq;
+    header.prev_sb = expect_link[sb].prev_sb;
+    header.erase_count = expect_link[sb].erase_count;
+    return funit.spare.aux == header[24*u+:24] && funit.spare.stream == expect_link[sb].stream;
+  endfunction
+
   task automatic check_images();
     int image;
     int bad;
@@ -851,10 +887,11 @@ module tb_hsw_rebuild;
         int offset[NumDies];
         logic [127:0] entry[];
         logic [39:0] area;
+        // A footer numbers its slots over the loaded bad-block row, a scan over every plane of the dies in use
         g = 0;
         foreach (dies_used[i]) begin
           offset[dies_used[i]] = g;
-          for (int pl = 0; pl < 4; pl++) if (!bad_plane.exists(plane_key(sb, dies_used[i], pl))) g += 4;
+          for (int pl = 0; pl < 4; pl++) if (!footer_whole.exists(sb) ? 1 : !row_bad(sb, dies_used[i], pl)) g += 4;
         end
         entry = new[Pages * g];
         foreach (entry[k]) entry[k] = '0;
@@ -864,7 +901,7 @@ module tb_hsw_rebuild;
           d = dies_used[i];
           rank = 0;
           for (int pl = 0; pl < 4; pl++) begin
-            if (bad_plane.exists(plane_key(sb, d, pl))) continue;
+            if (footer_whole.exists(sb) ? row_bad(sb, d, pl) : 0) continue;
             for (int pg = 0; pg < Pages; pg++) begin
               bit dead;
               dead = 0;
@@ -873,7 +910,10 @@ module tb_hsw_rebuild;
                 funit = read_cell(ppa_of(sb, pg, d, pl * 4 + u));
                 if (footer_whole.exists(sb) && pg * g + offset[d] + rank * 4 + u >= footer_slots[sb]) begin
                   // A footer image holds zero past the data slots
-                end else if (funit.result == FopErased || funit.spare.stype == SpareTorn) begin
+                end else if (dead) begin
+                  // The plane ended at an earlier unit of this page
+                end else if (funit.result == FopErased || funit.spare.stype == SpareTorn ||
+                             (!footer_whole.exists(sb) && pg == 0 && !header_matches(sb, funit, u))) begin
                   dead = 1;
                 end else begin
                   logic [31:0] flags;
@@ -896,7 +936,7 @@ module tb_hsw_rebuild;
             rank++;
           end
         end
-        if (dut.u_footer.found_o[image] != footer_whole.exists(sb)) begin
+        if (dut.u_collect.u_footer.found_o[image] != footer_whole.exists(sb)) begin
           fail($sformatf("image %0d (superblock %0d): footer %s", image, sb,
                          footer_whole.exists(sb) ? "not read, expected whole" : "taken, expected a scan"));
         end
@@ -995,7 +1035,9 @@ module tb_hsw_rebuild;
         want_place = SbLoadErase;
         erase_count++;
       end else begin
+        // Free with page 0 erased: the table's erase count plus one, since an erase since the checkpoint is unseen
         want.state = SbFree;
+        want.erase_count = 16'(sb * 3 + 1);
         want_place = SbLoadFree;
         free_count++;
       end
@@ -1054,6 +1096,7 @@ module tb_hsw_rebuild;
     flash.delete();
     dram.delete();
     bad_plane.delete();
+    retired_plane.delete();
     for (int s = 0; s < Blocks; s++) begin
       expect_link[s] = '0;
       sbt_state[s] = SbFree;
@@ -1082,6 +1125,11 @@ module tb_hsw_rebuild;
     bad_plane[plane_key(0, 0, 0)] = 1;
     bad_plane[plane_key(1, 0, 0)] = 1;
     bad_plane[plane_key(27, 0, 0)] = 1;
+    // Plane 3 of superblock 33 on every die, retired in an earlier life of 33 (put_stale_plane)
+    foreach (dies_used[i]) retired_plane[plane_key(33, dies_used[i], 3)] = 1;
+    // Plane 2 of die 1 in the open host superblock 32 failed at page 2 of this life, before the checkpoint copied its
+    // row: its pages 0 and 1 still hold flushed data
+    retired_plane[plane_key(32, 1, 2)] = 1;
 
     // Older checkpoint, partly in superblock 10, then journal units
     sys_block = 10;
@@ -1112,6 +1160,7 @@ module tb_hsw_rebuild;
     begin
       logic [255:0] records[$];
       records.push_back(journal_record(JrnlTrim, 300, 4, CheckpointC - 64'd5));
+      records.push_back(journal_record(JrnlRetire, 21, 8 * 4 + 2, CheckpointC - 64'd4));
       records.push_back(journal_record(JrnlTrim, 100, 10, CheckpointC + 64'h13));
       records.push_back(journal_record(JrnlUncorr, 7, 0, CheckpointC + 64'h523));
       records.push_back(journal_record(JrnlRetire, 20, 1, CheckpointC + 64'h527));
@@ -1146,6 +1195,8 @@ module tb_hsw_rebuild;
     put_header(33, StreamGc, CheckpointC + 64'h600, 36, 5, 0);
     put_header(34, StreamGc, CheckpointC + 64'h700, 33, 5, 0);
     put_header(35, StreamGc, CheckpointC + 64'h480, 33, 5, 0);
+    // Plane 3 of 33 was retired in an earlier life and still shows that life's header, which every die reads last
+    foreach (dies_used[i]) put_stale_plane(33, dies_used[i], 3, StreamGc, CheckpointC + 64'h100, 20, 4);
     // Opened at exactly C: replayed. And a GC superblock pre-opened with the same open sequence as 34, which it
     // links to, so it heads the chain; it holds only pads
     put_header(37, StreamCold, CheckpointC, 4095, 6, 0);
@@ -1216,8 +1267,9 @@ module tb_hsw_rebuild;
     was_done = done;
     if (!failed && !done) begin
       $display("stuck: rebuild state %0d, image state %0d superblock %0d image %0d zero %0d/%0d outstanding %0d walk busy %0b",
-               dut.step, dut.u_image.state_q, dut.u_image.cur_q, dut.u_image.image_q, dut.u_image.zero_sent_q,
-               dut.u_image.zero_words_q, dut.u_image.outstanding_q, dut.walk_busy);
+               dut.step, dut.u_collect.u_image.state_q, dut.u_collect.u_image.cur_q, dut.u_collect.u_image.image_q,
+               dut.u_collect.u_image.zero_sent_q, dut.u_collect.u_image.zero_words_q,
+               dut.u_collect.u_image.outstanding_q, dut.u_walk.busy_q);
       $display("merge streams: %0d %0d %0d %0d, heads %b exhausted %b, slots left %0d asked %0d/%0d in flight %0d words %0d",
                dut.u_merge.g_stream[0].u_stream.state_q, dut.u_merge.g_stream[1].u_stream.state_q,
                dut.u_merge.g_stream[2].u_stream.state_q, dut.u_merge.g_stream[3].u_stream.state_q,
@@ -1262,6 +1314,21 @@ module tb_hsw_rebuild;
       end
     end
     if (bad != 0) fail($sformatf("%0d checkpoint words missing or wrong in DRAM", bad));
+  endtask
+
+  // The retirement record above C (superblock 20, die 0 plane 1) sets its bit in the loaded bad-block row, and the
+  // one at or below C (superblock 21, die 8 plane 2) changes nothing
+  task automatic check_retire();
+    logic [255:0] want;
+    logic [39:0] addr;
+    for (int sb = 2; sb < Blocks; sb++) begin
+      want = bbt_word(sb);
+      if (sb == 20) want[1] = 1'b1;
+      addr = BbtBase + 40'(sb * 32);
+      if (!dram.exists(addr) || dram[addr] !== want)
+        fail($sformatf("bad-block row %0d after rebuild: %h, expected %h", sb, dram.exists(addr) ? dram[addr] : 'x,
+                       want));
+    end
   endtask
 
   task automatic check_links();
@@ -1315,6 +1382,7 @@ module tb_hsw_rebuild;
     build_drive(1);
     run_rebuild("full", 1, 0);
     check_loaded();
+    check_retire();
     check_links();
     check_chains();
     check_images();
@@ -1345,6 +1413,28 @@ module tb_hsw_rebuild;
         flash[ppa].spare.stype = SpareJournal;
     end
     run_rebuild("missing part unit", 0, InfoCheckpoint);
+
+    // A second readable copy of unit 16 in place of unit 17: as many units as listed, but one index absent
+    build_drive(1);
+    foreach (flash[ppa]) begin
+      if (flash[ppa].spare.stype == SpareCheckpoint && flash[ppa].spare.flags == 1 &&
+          flash[ppa].spare.lba == 17 && flash[ppa].spare.seq == CheckpointC)
+        flash[ppa].spare.lba = 16;
+    end
+    run_rebuild("duplicate part unit", 0, InfoCheckpoint);
+
+    // A failed anchor program two pages above the newest anchor, on another die and plane, with an erased page
+    // between: the next anchor page is the one above it
+    build_drive(1);
+    begin
+      flash_unit_t torn;
+      torn = make_cell(SpareTorn, StreamSys, 0, 0, 0);
+      torn.result = FopUncorrectable;
+      flash[ppa_of(1, 3, 1, 8)] = torn;
+    end
+    run_rebuild("torn anchor page", 1, 0);
+    if (anchor_taken.sb != 1'b1 || anchor_taken.next_page != 11'd4 || anchor_taken.generation != NewestGeneration)
+      fail($sformatf("torn anchor page: anchor handed on as %p, expected next page 4", anchor_taken));
 
     // Reset in mid-walk, then a clean run
     build_drive(1);
