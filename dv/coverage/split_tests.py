@@ -48,9 +48,25 @@ def dispatchers(texts):
     pattern = re.compile(r"task automatic (\w+)\(input string name\);\s*case \(name\)(.*?)endcase\s*endtask", re.S)
     for text in texts:
         for match in pattern.finditer(text):
-            found[match.group(1)] = {label: statement for labels, statement in case_items(match.group(2)) if labels
-                                     for label in labels}
+            table = {}
+            for labels, statement in case_items(match.group(2)):
+                for label in labels if labels is not None else [None]:
+                    table[label] = statement
+            found[match.group(1)] = table
     return found
+
+
+def resolve(statement, label, inner):
+    """Follow a call of a dispatcher task down to the statement that runs the test."""
+    call = re.fullmatch(r"(\w+)\((?:test_)?name\);", statement)
+    if not call or call.group(1) not in inner:
+        return statement
+    table = inner[call.group(1)]
+    if label in table:
+        return resolve(table[label], label, inner)
+    if None in table and re.fullmatch(r"(\w+)\(name\);", table[None]):
+        return resolve(table[None], label, inner)
+    raise ValueError(f"{label} is not a case of {call.group(1)}")
 
 
 def main():
@@ -79,13 +95,7 @@ def main():
         statements = {}
         for labels, statement in items:
             for label in labels or []:
-                call = re.fullmatch(r"(\w+)\(test_name\);", statement)
-                if call and call.group(1) in inner:
-                    if label not in inner[call.group(1)]:
-                        raise ValueError(f"{label} is not a case of {call.group(1)}")
-                    statements[label] = inner[call.group(1)][label]
-                else:
-                    statements[label] = statement
+                statements[label] = resolve(statement, label, inner)
         wanted = []
         for test, _ in runs:
             names = [arg[len("+test="):] for arg in test["plusargs"] if arg.startswith("+test=")]
