@@ -64,8 +64,8 @@ COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_BIN := $(COVERAGE_DIR)/obj/hsw_tb_top
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_TESTS ?=
-# The testbench's main process becomes one C++ function of about 1.5 million lines, which the C++ compiler had not
-# finished after half an hour at the default -Os on a loaded machine, so the model is compiled without optimization.
+# The model is compiled without optimization to keep the C++ build short. The default -Os has not been tried since
+# the tests were split into processes of their own.
 COVERAGE_CXX_OPT ?= -O0
 COVERAGE_TB := -f $(FILELIST) -f dv/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv
 COVERAGE_DEPS := $(FILELIST) dv/tb/hsw_tb.f dv/coverage/coverage.vlt $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh) \
@@ -74,10 +74,18 @@ COVERAGE_DEPS := $(FILELIST) dv/tb/hsw_tb.f dv/coverage/coverage.vlt $(wildcard 
 .PHONY: coverage coverage-build coverage-lint coverage-slang
 coverage-build: $(COVERAGE_BIN)
 
-# The build takes a copy of the testbench top with each listed test in a process of its own (see split_tests.py)
-$(COVERAGE_BIN): $(COVERAGE_DEPS) dv/coverage/tests.txt dv/coverage/split_tests.py dv/tests.txt
+# The build takes a copy of the testbench top with each listed test in a process of its own (see split_tests.py).
+# The copy is rewritten only when it changes, and the model is rebuilt only then.
+COVERAGE_SPLIT := $(COVERAGE_DIR)/tb/hsw_tb_top.sv
+
+.PHONY: coverage-split
+coverage-split:
 	@mkdir -p $(COVERAGE_DIR)
 	$(PYTHON) dv/coverage/split_tests.py --list dv/coverage/tests.txt --out $(COVERAGE_DIR)/tb
+
+$(COVERAGE_SPLIT): coverage-split ;
+
+$(COVERAGE_BIN): $(COVERAGE_DEPS) $(COVERAGE_SPLIT)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
 	  --top-module hsw_tb_top $(addprefix +incdir+,$(INCDIRS)) +incdir+dv/tb dv/coverage/coverage.vlt \
 	  -f $(FILELIST) -f $(COVERAGE_DIR)/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv \

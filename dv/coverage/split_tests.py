@@ -124,17 +124,22 @@ def main():
             + "    coverage_go = 1;\n    wait (coverage_done);\n" + text[end + len(CASE_CLOSE):main_end]
             + "".join(blocks) + text[main_end:])
 
+    # Files are rewritten only when they change, so that a new seed in the list does not rebuild the model
+    files = {"hsw_tb_top.sv": "// Written by dv/coverage/split_tests.py from dv/tb/hsw_tb_top.sv for the coverage "
+                              "build\n" + copy}
+    with open(os.path.join(ROOT, "dv", "tb", "hsw_tb.f")) as source:
+        lines = [line.strip() for line in source]
+    top_copy = os.path.relpath(os.path.join(options.out, "hsw_tb_top.sv"), ROOT)
+    files["hsw_tb.f"] = "".join((top_copy if line.endswith("hsw_tb_top.sv") else line) + "\n" for line in lines)
     os.makedirs(options.out, exist_ok=True)
-    with open(os.path.join(options.out, "hsw_tb_top.sv"), "w") as handle:
-        handle.write(f"// Written by dv/coverage/split_tests.py from dv/tb/hsw_tb_top.sv for the coverage build\n"
-                     + copy)
-    with open(os.path.join(options.out, "hsw_tb.f"), "w") as handle:
-        with open(os.path.join(ROOT, "dv", "tb", "hsw_tb.f")) as source:
-            for line in source:
-                line = line.strip()
-                if line.endswith("hsw_tb_top.sv"):
-                    line = os.path.relpath(os.path.join(options.out, "hsw_tb_top.sv"), ROOT)
-                handle.write(line + "\n")
+    for name, content in files.items():
+        path = os.path.join(options.out, name)
+        if os.path.exists(path):
+            with open(path) as handle:
+                if handle.read() == content:
+                    continue
+        with open(path, "w") as handle:
+            handle.write(content)
     print(f"split_tests: {len(wanted)} tests in their own processes: {' '.join(wanted)}")
     return 0
 
