@@ -105,7 +105,7 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
      - One staging entry per stream and die deadlocks a program failure, and aliases on one die
      - high
      - two entries per stream and die, failed units to a re-placement buffer
-     - ``one_die_buffered``, ``alloc_program_fail``; the re-placement buffer holds 32 units, because a failed die-page's units wait there until the whole die-page is captured. The ``fail_*`` tests are known failures in the flash model's footer checks
+     - ``one_die_buffered``, ``alloc_program_fail``, ``fail_one_die`` (program failures with one die in use at the top level); the re-placement buffer holds 32 units, because a failed die-page's units wait there until the whole die-page is captured. The ``fail_*`` tests are known failures in the flash model's footer checks
    * - R17
      - GC sets an LBA uncorrectable by CAS, nothing durable records it, the unit is reused, and rebuild replays the old
        map entry onto another LBA's data

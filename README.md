@@ -82,7 +82,8 @@ The test command is `make test`. CI runs `make lint elab test mutants` through `
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
 | `make sta` | slow-corner timing of the `make synth` netlist without wires and after a rough placement, worst path per unit (outside CI; fails while a path misses) |
-| `make verilator-smoke` | Verilator build of the top-level testbench running `smoke`, the build for coverage (outside CI; the C++ build is long) |
+| `make verilator-smoke` | Verilator build of the top-level testbench running `smoke` (outside CI; the C++ build is long) |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from Verilator running the tests of `dv/coverage/tests.txt` (outside CI; `doc/verification.rst`, Coverage) |
 
 `make test TESTS="smoke gc_steady"` runs only the named tests.
 
@@ -138,7 +139,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   flat-throughput and write-amplification runs were not repeated.
 - The credit meter charges pads and journal and checkpoint units to the host, but not footer units (under 1/256 of
   the data).
-- The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
+- The `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
 - `hsw_sb_manager` (610 lines that are neither blank nor comments) and `hsw_write_alloc` (600) sit at the guide of
   about 600 lines of logic after their splits. Every other module is under it.
