@@ -5,7 +5,7 @@ The block is checked at two levels. A top-level testbench drives ``hsw_ftl_top``
 reference model, and the hardest units have benches of their own. Both were written from ``interface.rst`` and the
 plan, and the top-level testbench and the map path's unit bench were written without reading the RTL. Every test runs
 in the simulator with the design started from a random two-state value, and ``make test`` runs them all. The
-testbench also builds in Verilator, which will measure line and branch coverage.
+testbench also runs in Verilator, which measures line and branch coverage (`Coverage`_).
 
 Top-level testbench
 -------------------
@@ -210,6 +210,8 @@ Top-level tests
    * - ``fail_soak``
      - random traffic with program and erase failures on two seeds, with the read-latency monitor and every other
        checker on
+   * - ``fail_one_die``
+     - ``fail_soak`` with one channel of one die, the review's case of a program failure with one die in use
    * - ``retire_no_footer``
      - program failures in open superblocks. A monitor at the flash ports checks that no footer program follows a
        failed data, pad or system program of the same superblock life, and that other superblocks keep theirs
@@ -398,12 +400,87 @@ ranges. The map-protocol models are described in
 ``power_cex_trim_record_flush``. The rest (``map_cex_replace_*`` and the other power-cut cases) wait for
 retirement.
 
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured by Verilator, because the simulator counts neither. ``make
+coverage`` builds the top-level testbench in Verilator (``build/coverage``) with the cover points of
+``dv/tb/hsw_tb_cover.sv`` bound into it, runs the tests named in ``dv/coverage/tests.txt`` on their fixed seeds, one
+data file per run, merges the files and prints a table per unit. The tests keep the plusargs and seeds of
+``dv/tests.txt``, and every run must pass. The design starts from random values drawn from the seed, as in the
+simulator, but Verilator draws the testbench's random numbers in its own way, so a test sees other traffic than it
+does in ``make test``. The testbench itself is not measured (``dv/coverage/coverage.vlt``).
+
+We count a source line as covered when any instance of its module ran it. Branches are the arms of every ``if``,
+``?:`` and ``case``, as Verilator marks them, again merged over instances. The target is 90% of the lines and 90% of
+the branches of the whole design, on the default build. Lines that no test can reach are listed in
+``dv/coverage/exclusions.txt`` with the reason for each (a line, a range or a pattern on the source text of one
+file), and the report fails on a rule without a reason or one that matches nothing. It also fails when a cover
+point of the test plan was never hit. ``build/coverage/missed_lines.txt`` lists every missed line, and
+``build/coverage/annotated`` holds the sources with their counts.
+
+The cover points watch the ports and the top-level signals of the block, and a few states of the die model at a
+power cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - what it counts
+   * - ``RelocLostToWrite``, ``RelocLostToTrim``
+     - a GC relocation discarded by its conditional update, with no trim walking or while one walks (host overwrite
+       or trim during that LBA's relocation)
+   * - ``ProgramFailMidStripe``
+     - a data die-page above page 0 that reports PROGRAM_FAIL on a plane
+   * - ``ReplaceLanded``, ``ReplaceDiscarded``
+     - a re-placement after a program failure that lands, and one that a host write or trim overtook
+   * - ``CutBeforeFooter``, ``CutDuringFooter``
+     - a power cut after the last data die-page of a superblock completed and before its footer reached its die,
+       and one with a footer program on its die
+   * - ``TrimLargeUrgent``
+     - a TRIM of 1,024 LBAs or more accepted in urgent mode
+   * - ``ReadHostBuffer``, ``ReadGcBuffer``
+     - a read answered BUFFER_HIT from a host write buffer, and from a GC buffer
+   * - ``CutDuringCheckpoint``, ``CutDuringRebuild``, ``CutMidTraffic``
+     - a reset while a checkpoint runs, while a rebuild runs, and while host commands are open
+   * - ``CheckpointDuringTrim``, ``CheckpointInUrgent``
+     - a checkpoint that starts while a trim walks, and one that starts in urgent mode
+   * - ``EraseWaitsRead``
+     - an erase of a freed superblock held back by a host read still in flight
+   * - ``ReadSuspendsErase``
+     - a host read sent with ``suspend_ok``
+   * - ``SequenceCrosses32``
+     - the sequence counter passing 2\ :sup:`32`
+   * - ``MshrsAllUsed``, ``FillsAt32``
+     - all 48 MSHRs in use, and 32 map line fills outstanding
+   * - ``ProgramFailOneDie``
+     - a program failure with one die in use
+   * - ``UrgentEntered``
+     - the block entering urgent mode
+   * - ``ProgramFailAllPlanes``, ``ProgramFailFooter``, ``ProgramFailPad``, ``ProgramFailSystem``
+     - a program failure on every plane of a die-page, and on a footer, pad, journal or checkpoint die-page
+   * - ``EraseFail``, ``HostReadUncorrectable``, ``CommandInvalid``, ``DramErrorResponse``
+     - an erase failure, a host read completed UNCORRECTABLE, a command completed INVALID, and an AXI error response
+   * - ``ExceptionOverflow``, ``g_exception[n].ExceptionRead``
+     - EXC_STATUS read with its overflow bit set, and an exception of code *n* (1 to 9) read from EXC_DATA
+   * - ``RebuildDone``, ``RebuildFailed``
+     - a rebuild that ends DONE, and one that ends FAILED
+   * - ``WearVictim``, ``RefreshVictim``
+     - a victim picked for wear leveling, and one for refresh
+   * - ``ApbFirstCycle``
+     - an APB access in the first cycle after reset
+
+Results
+~~~~~~~
+
+No run of ``make coverage`` has completed yet, so no figures are given here.
+
 Not covered yet
 ---------------
 
 * Reads after a rebuild that hit a GC buffer are left out of the comparison with the map table, because no PPA is
   seen for them.
-* Line and branch coverage, SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
+* SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
 * Reads answered BUFFER_HIT are left out of the end-of-test uniqueness check, because no PPA is seen for them.
 * After a cut the reference model judges every LBA on its own. It does not check that a trim comes back whole or
   not at all, nor that the versions that come back are those of a prefix of the command stream.
