@@ -572,8 +572,8 @@ What the proofs leave out
 
 * The meter's landing bound and the relocation properties are bounded proofs only. ``meter_landings`` covers
   victims with *c* = 1 at *S* = 16 within 38 cycles of reset. Before the meter registered its charge input it passed
-  to depth 48, which also covers *c* = 2, and on the merged design cycle 38 had not finished after ten minutes on
-  the loaded machine. An unbounded proof needs an invariant that ties
+  to depth 48, which also covers *c* = 2. On the merged design cycle 38 had not finished after ten minutes on the
+  loaded machine, and ``make formal`` passed depth 38 in 34 s. An unbounded proof needs an invariant that ties
   the port count to the product of the victim count and the meter's balance. ``abc pdr`` found none in the minutes
   it ran, and we wrote no such lemma for induction.
 * The relocation proofs end just after the first reports and the first reuse of a buffer, and a report that never
@@ -581,8 +581,9 @@ What the proofs leave out
   landed relocation passed ``relocation_progress``, while a copy whose CAS carries a wrong LBA failed
   ``relocation_cas`` at cycle 12 (both before the split). Before the split, ``relocation_progress`` passed at depth 16
   in about four minutes and ``relocation_cas`` at depth 14 in under three, on a machine with a load near 50. After
-  the split, ``relocation_progress`` ran out of ``make formal``'s ten minutes at cycle 10 with the load near 70, so
-  on the merged design it is undecided. The handle base and the 128 relocation slots and 32 read ids are not in the
+  the split, ``make formal`` passed ``relocation_progress`` in 99 s and ``relocation_cas`` in 35 s, but
+  ``relocation_covers`` ran out of its ten minutes on the loaded machine, where a run of its own a few minutes
+  earlier had reached every cover in about three (the reuse of a buffer 17 cycles after reset). The handle base and the 128 relocation slots and 32 read ids are not in the
   proof.
 * The victim-done report and the erase barrier are not proved. Neither is the time from a victim's pick to its
   first read, which depends on the bitmap port.
@@ -600,7 +601,7 @@ checkers bound, ``smoke``, ``random_mix``, ``gc_steady`` and ``power_format_cut`
 on the design before the merge of the GC engine's split. ``gc_steady`` ran past the runner's limit of 2,400 s on
 the loaded machine, so it was run again by the simulator's own command line without the limit. On the merged
 design ``smoke`` and ``random_mix`` passed, and ``power_format_cut`` and ``gc_steady`` ran past the runner's limits
-on the loaded machine.
+of 600 s and 2,400 s on the loaded machine with no checker firing before they were stopped.
 A copy of the credit checker that counted one credit too many fired ``OutstandingWithinLimit`` in ``smoke``, which
 shows the binding reaches the unit inside the top level.
 

@@ -287,8 +287,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   `doc/interface.rst` words it, the bound fails by one landing or more (`meter_landings_from_ports`, listed in
   `formal/known_failures.txt`). The relocation proofs use a reduced package (8 relocation slots, 4 read ids) and
   passed at depths 16 and 14 before the GC engine's split, where they reach the first reports and the first reuse of
-  a buffer but not a landed relocation that is never reported. On the merged design `relocation_progress` timed out
-  on the loaded machine (`make formal`, `doc/verification.rst`). The same properties run as assertions in every
+  a buffer but not a landed relocation that is never reported. On the merged design they passed again, but there the
+  first reports come one cycle past the depth, and the cover task timed out on the loaded machine (`make formal`,
+  `doc/verification.rst`). The same properties run as assertions in every
   top-level test.
 - The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt` (about 470 blocking assignments in bench
   models).
