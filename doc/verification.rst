@@ -416,7 +416,16 @@ We count a source line as covered when any instance of its module ran it. Branch
 the branches of the whole design, on the default build. Lines that no test can reach are listed in
 ``dv/coverage/exclusions.txt`` with the reason for each (a line, a range or a pattern on the source text of one
 file), and the report fails on a rule without a reason or one that matches nothing. It also fails when a cover
-point of the test plan was never hit. ``build/coverage/missed_lines.txt`` lists every missed line, and
+point of the test plan was never hit.
+
+Two things differ from the simulator runs. Verilator inlines every task that a process calls, so the main process
+of the testbench top, which dispatches every test, became one C++ coroutine of about 1.5 million lines, and the C++
+compilers ran out of memory on it (gcc at -O0 past 5 GB, clang 14 at 6 GB, on a machine shared with other jobs).
+``dv/coverage/split_tests.py`` therefore writes a copy of ``hsw_tb_top.sv`` into ``build/coverage/tb`` in which
+each listed test runs in an initial block of its own, started by the main process after reset, and the build
+compiles that copy at -O0. The runs also start from zeros (``+verilator+rand+reset+0``) rather than random values,
+because Verilator sees no reset edge at time zero. From random values the first clock edge ran with the datapath
+reset released and the assertions on, and ``OneFirstPerCycle`` of ``hsw_alloc_sb_events`` fired there. ``build/coverage/missed_lines.txt`` lists every missed line, and
 ``build/coverage/annotated`` holds the sources with their counts.
 
 The cover points watch the ports and the top-level signals of the block, and a few states of the die model at a
@@ -461,8 +470,8 @@ power cut.
      - a program failure on every plane of a die-page, and on a footer, pad, journal or checkpoint die-page
    * - ``EraseFail``, ``HostReadUncorrectable``, ``CommandInvalid``, ``DramErrorResponse``
      - an erase failure, a host read completed UNCORRECTABLE, a command completed INVALID, and an AXI error response
-   * - ``ExceptionOverflow``, ``g_exception[n].ExceptionRead``
-     - EXC_STATUS read with its overflow bit set, and an exception of code *n* (1 to 9) read from EXC_DATA
+   * - ``ExceptionOverflow``, ``ExceptionReadConfig`` to ``ExceptionReadRetired``
+     - EXC_STATUS read with its overflow bit set, and an exception of each code (1 to 9) read from EXC_DATA
    * - ``RebuildDone``, ``RebuildFailed``
      - a rebuild that ends DONE, and one that ends FAILED
    * - ``WearVictim``, ``RefreshVictim``
@@ -473,7 +482,107 @@ power cut.
 Results
 ~~~~~~~
 
-No run of ``make coverage`` has completed yet, so no figures are given here.
+``make coverage`` has not been run whole. On a machine shared with other jobs the build took 21 minutes (12 in
+Verilator, 9 in the C++ compiler with four jobs), and ``smoke`` alone ran 15 minutes (227 s of CPU for 62,000
+cycles at -O0), so the full list would take hours on the two runs at a time we had. The table gives the one run
+that finished, ``smoke`` on seed 1, merged and reported by the same scripts (``dv/coverage/run.py``,
+``verilator_coverage`` and ``dv/coverage/report.py``). The RTL has changed since that build, so the figures are a first
+look only. No exclusion rules were applied, since no run covers enough of the design yet to tell unreachable lines from untested
+ones. The totals are far below the target of 90%.
+
+.. list-table:: ``smoke`` (seed 1) on the coverage build
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - line %
+     - branches
+     - branch %
+   * - alloc
+     - 916
+     - 90.3
+     - 418
+     - 78.2
+   * - ckpt
+     - 480
+     - 87.7
+     - 295
+     - 79.7
+   * - common
+     - 259
+     - 75.7
+     - 133
+     - 75.9
+   * - gc
+     - 259
+     - 68.7
+     - 136
+     - 50.7
+   * - intake
+     - 433
+     - 95.6
+     - 187
+     - 90.4
+   * - journal
+     - 208
+     - 72.6
+     - 85
+     - 47.1
+   * - map
+     - 782
+     - 87.6
+     - 321
+     - 77.6
+   * - rebuild
+     - 1,456
+     - 45.3
+     - 753
+     - 29.0
+   * - regs
+     - 356
+     - 88.2
+     - 199
+     - 78.4
+   * - sb
+     - 818
+     - 71.8
+     - 430
+     - 56.3
+   * - sched
+     - 527
+     - 95.6
+     - 206
+     - 90.8
+   * - top
+     - 37
+     - 86.5
+     - 29
+     - 55.2
+   * - valid
+     - 525
+     - 89.3
+     - 230
+     - 81.3
+   * - wear
+     - 94
+     - 88.3
+     - 58
+     - 75.9
+   * - wm
+     - 316
+     - 80.7
+     - 150
+     - 66.0
+   * - total
+     - 7,466
+     - 77.4
+     - 3,630
+     - 64.4
+
+Most missed lines lie in rebuild (``hsw_rebuild_seq``, ``_order``, ``_stream``, ``_footer`` and ``_image``, which
+only a power-cut test reaches), the victim selector and the journal. Of the cover points only ``ReadHostBuffer``
+and ``CommandInvalid`` were hit. The power-cut, failure, GC and urgent-mode tests of the list were not run on this
+build, so which lines the whole list leaves uncovered is not known yet.
 
 Formal proofs
 -------------

@@ -202,10 +202,24 @@ module hsw_tb_cover
     hsw_tb_top.u_dut.stat_all[StatVictimRefresh] != '0);
 
   // Exception codes as firmware pops them
-  for (genvar code = 1; code <= 9; code++) begin : g_exception
-    ExceptionRead: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      apb_read && hsw_tb_top.paddr == RegExcData && exc_code == 4'(code));
-  end
+  ExceptionReadConfig: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_read && hsw_tb_top.paddr == RegExcData && exc_code == ExcConfig);
+  ExceptionReadProgramFail: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_read && hsw_tb_top.paddr == RegExcData && exc_code == ExcProgramFail);
+  ExceptionReadEraseFail: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_read && hsw_tb_top.paddr == RegExcData && exc_code == ExcEraseFail);
+  ExceptionReadUncorrectable: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_read && hsw_tb_top.paddr == RegExcData && exc_code == ExcUncorrectable);
+  ExceptionReadReserveUsed: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_read && hsw_tb_top.paddr == RegExcData && exc_code == ExcReserveUsed);
+  ExceptionReadRebuildFail: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_read && hsw_tb_top.paddr == RegExcData && exc_code == ExcRebuildFail);
+  ExceptionReadGcUncorrect: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_read && hsw_tb_top.paddr == RegExcData && exc_code == ExcGcUncorrect);
+  ExceptionReadDramError: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_read && hsw_tb_top.paddr == RegExcData && exc_code == ExcDramError);
+  ExceptionReadRetired: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_read && hsw_tb_top.paddr == RegExcData && exc_code == ExcRetired);
 
   // An APB access in the first cycle after reset
   logic reset_seen_q;
