@@ -484,13 +484,13 @@ Results
 
 ``make coverage`` has not been run whole. On a machine shared with other jobs the build took 21 minutes (12 in
 Verilator, 9 in the C++ compiler with four jobs), and ``smoke`` alone ran 15 minutes (227 s of CPU for 62,000
-cycles at -O0), so the full list would take hours on the two runs at a time we had. The table gives the one run
-that finished, ``smoke`` on seed 1, merged and reported by the same scripts (``dv/coverage/run.py``,
+cycles at -O0), so the full list would take hours on the two runs at a time we had. The table gives the two runs
+that finished, ``smoke`` on seed 1 and ``random_mix`` on seed 5, merged and reported by the same scripts (``dv/coverage/run.py``,
 ``verilator_coverage`` and ``dv/coverage/report.py``). The RTL has changed since that build, so the figures are a first
 look only. No exclusion rules were applied, since no run covers enough of the design yet to tell unreachable lines from untested
 ones. The totals are far below the target of 90%.
 
-.. list-table:: ``smoke`` (seed 1) on the coverage build
+.. list-table:: ``smoke`` (seed 1) and ``random_mix`` (seed 5) on the coverage build
    :header-rows: 1
 
    * - unit
@@ -500,9 +500,9 @@ ones. The totals are far below the target of 90%.
      - branch %
    * - alloc
      - 916
-     - 90.3
+     - 95.4
      - 418
-     - 78.2
+     - 87.6
    * - ckpt
      - 480
      - 87.7
@@ -515,24 +515,24 @@ ones. The totals are far below the target of 90%.
      - 75.9
    * - gc
      - 259
-     - 68.7
+     - 94.2
      - 136
-     - 50.7
+     - 88.2
    * - intake
      - 433
-     - 95.6
+     - 100.0
      - 187
-     - 90.4
+     - 98.4
    * - journal
      - 208
-     - 72.6
+     - 96.6
      - 85
-     - 47.1
+     - 94.1
    * - map
      - 782
-     - 87.6
+     - 94.4
      - 321
-     - 77.6
+     - 86.3
    * - rebuild
      - 1,456
      - 45.3
@@ -545,44 +545,46 @@ ones. The totals are far below the target of 90%.
      - 78.4
    * - sb
      - 818
-     - 71.8
+     - 82.9
      - 430
-     - 56.3
+     - 70.7
    * - sched
      - 527
-     - 95.6
+     - 97.9
      - 206
-     - 90.8
+     - 95.6
    * - top
      - 37
      - 86.5
      - 29
-     - 55.2
+     - 58.6
    * - valid
      - 525
-     - 89.3
+     - 96.6
      - 230
-     - 81.3
+     - 91.7
    * - wear
      - 94
-     - 88.3
+     - 90.4
      - 58
-     - 75.9
+     - 81.0
    * - wm
      - 316
-     - 80.7
+     - 94.0
      - 150
-     - 66.0
+     - 86.0
    * - total
      - 7,466
-     - 77.4
+     - 83.0
      - 3,630
-     - 64.4
+     - 72.8
 
-Most missed lines lie in rebuild (``hsw_rebuild_seq``, ``_order``, ``_stream``, ``_footer`` and ``_image``, which
-only a power-cut test reaches), the victim selector and the journal. Of the cover points only ``ReadHostBuffer``
-and ``CommandInvalid`` were hit. The power-cut, failure, GC and urgent-mode tests of the list were not run on this
-build, so which lines the whole list leaves uncovered is not known yet.
+Most missed lines lie in rebuild (800 of its 1,456 lines, in ``hsw_rebuild_seq``, ``_order``, ``_stream``,
+``_footer`` and ``_image``), which only the power-cut tests reach, then in the superblock manager and the common
+modules. Seven cover points were hit (``ReadHostBuffer``, ``ReadGcBuffer``, ``RelocLostToWrite``,
+``RelocLostToTrim``, ``ReadSuspendsErase``, ``UrgentEntered`` and ``CommandInvalid``). The power-cut, failure and
+DRAM-error tests of the list were not run on this build, so which lines the whole list leaves uncovered is not known
+yet.
 
 Formal proofs
 -------------

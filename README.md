@@ -142,8 +142,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The credit meter charges pads and journal and checkpoint units to the host, but not footer units (under 1/256 of
   the data).
 - `make coverage` has not been run whole. Its Verilator build takes about 20 minutes and one run of `smoke` 15,
-  so only `smoke` has been measured: 77.4% of the RTL's lines and 64.4% of its branches against the 90% target, with
-  2 of the test plan's cover points hit (`doc/verification.rst`, Coverage). The coverage build runs a copy of the
+  so only `smoke` and `random_mix` have been measured: 83.0% of the RTL's lines and 72.8% of its branches against
+  the 90% target, with 7 of the test plan's cover points hit (`doc/verification.rst`, Coverage). Rebuild holds most
+  of the missed lines, and no power-cut test has run under Verilator yet. The coverage build runs a copy of the
   testbench top with each test in a process of its own, and starts the design from zeros rather than random values.
 - The `pnr` target, equivalence checking of netlists and gate-level simulation do not exist, and `make coverage`
   and `make formal` run outside CI.
