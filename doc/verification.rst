@@ -488,7 +488,7 @@ cycles at -O0), so the full list would take hours on the two runs at a time we h
 that finished, ``smoke`` on seed 1 and ``random_mix`` on seed 5, merged and reported by the same scripts (``dv/coverage/run.py``,
 ``verilator_coverage`` and ``dv/coverage/report.py``). The RTL has changed since that build, so the figures are a first
 look only. No exclusion rules were applied, since no run covers enough of the design yet to tell unreachable lines from untested
-ones. The totals are far below the target of 90%.
+ones. Both totals are below the target of 90%.
 
 .. list-table:: ``smoke`` (seed 1) and ``random_mix`` (seed 5) on the coverage build
    :header-rows: 1
@@ -579,7 +579,7 @@ ones. The totals are far below the target of 90%.
      - 3,630
      - 72.8
 
-Most missed lines lie in rebuild (800 of its 1,456 lines, in ``hsw_rebuild_seq``, ``_order``, ``_stream``,
+Most missed lines lie in rebuild (797 of its 1,456 lines, in ``hsw_rebuild_seq``, ``_order``, ``_stream``,
 ``_footer`` and ``_image``), which only the power-cut tests reach, then in the superblock manager and the common
 modules. Seven cover points were hit (``ReadHostBuffer``, ``ReadGcBuffer``, ``RelocLostToWrite``,
 ``RelocLostToTrim``, ``ReadSuspendsErase``, ``UrgentEntered`` and ``CommandInvalid``). The power-cut, failure and
