@@ -149,6 +149,13 @@ module hsw_tb_flash
   // Checkpoint record list (check_record_list): words 2 to 4 must name exactly the superblocks that took part
   // units of this checkpoint. Blocks are collected from the part units programmed since the last record.
   bit check_record_list = 0;
+
+  // Anchor planes retired by a failure that no checkpoint has copied yet. The bad-block row in DRAM is lost at a
+  // cut and the anchor may go there again after the rebuild (durability.rst, Anchor), so a cut forgets them. A
+  // failure becomes durable with the first checkpoint whose bad-block units start after it.
+  longint unsigned anchor_fail_at[int unsigned];
+  longint unsigned bbt_first_at = 0;
+  longint unsigned ckpt_bbt_at = 0;
   bit ckpt_part_blocks[int unsigned];
   bit ckpt_map_blocks[int unsigned];
   longint unsigned records_checked = 0;
@@ -805,6 +812,7 @@ module hsw_tb_flash
         if (sp.stype == SpareAnchor) note("anchor_accept");
         if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) note("ckpt_record_accept");
         if (sp.stype == SpareCheckpoint) note("ckpt_unit_accept");
+        if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartBbt) && bbt_first_at == 0) bbt_first_at = cycle;
         if (sp.stype == SpareJournal) note("journal_accept");
         if (sp.stype == SpareData && sp.seq > seq_max) seq_max = sp.seq;
         if (sp.stype == SpareAnchor && b.data_ref.kind == DataRefDram) check_anchor(ppa, sp);
@@ -1076,6 +1084,7 @@ module hsw_tb_flash
         plane_res[u/4] = FopProgramFail;
         overall = FopProgramFail;
         retired[key] = 1;
+        if (!has_footer(h.block)) anchor_fail_at[key] = cycle;
         if (has_footer(h.block)) begin
           fail_hit_sb[h.block] = 1;
           if (!drop_page.exists(key)) drop_page[key] = h.page + 2;
@@ -1105,6 +1114,8 @@ module hsw_tb_flash
         if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) begin
           ckpt_part_blocks.delete();
           ckpt_map_blocks.delete();
+          ckpt_bbt_at = bbt_first_at;
+          bbt_first_at = 0;
         end
         cell_spare[ppa] = op.units[k];
         cell_tag[ppa] = op.tags[k];
@@ -1165,6 +1176,7 @@ module hsw_tb_flash
           overall = FopEraseFail;
           retired[block_key(h.block, h.die, p)] = 1;
           erase_bad[block_key(h.block, h.die, p)] = 1;
+          if (!has_footer(h.block)) anchor_fail_at[key] = cycle;
           layout_forget();
         end
       end
@@ -1251,6 +1263,11 @@ module hsw_tb_flash
     end
     if (pkt.footer) note("footer_done");
     if (pkt.anchor) note("anchor_done");
+    if (pkt.anchor && pkt.result == FopOk) begin
+      int unsigned durable[$];
+      foreach (anchor_fail_at[key]) if (anchor_fail_at[key] < ckpt_bbt_at) durable.push_back(key);
+      foreach (durable[i]) anchor_fail_at.delete(durable[i]);
+    end
     if (pkt.ckpt_record) note("ckpt_record_done");
   endfunction
 
@@ -1295,6 +1312,13 @@ module hsw_tb_flash
       chain_restart();
       ckpt_part_blocks.delete();
       ckpt_map_blocks.delete();
+      foreach (anchor_fail_at[key]) begin
+        retired.delete(key);
+        erase_bad.delete(key);
+        prog_bad.delete(key);
+      end
+      anchor_fail_at.delete();
+      bbt_first_at = 0;
       fop_req_ready_o <= '0;
       fop_sts_valid_o <= '0;
       fop_sts_o <= '0;
