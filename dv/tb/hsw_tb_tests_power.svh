@@ -1240,8 +1240,9 @@
         finish_test();
       end
     end
-    wait_ckpt_done("power_erase_counts");
+    // taken before the request, so that every erase after the table dump counts as after the checkpoint
     for (int unsigned b = 2; b < geo_blocks; b++) at_ckpt[b] = dies_erase_count(b);
+    wait_ckpt_done("power_erase_counts");
     erases0 = u_flash.event_count("erase_accept");
     while (u_flash.event_count("erase_accept") - erases0 < 12) begin
       if (u_host.stim_q.size() < 32) push_one(m);
@@ -1271,7 +1272,11 @@
       int unsigned imaged = entry[31:16];
       if (dies < lo) lo = dies;
       if (dies > hi) hi = dies;
-      if (dies_erase_count(b) >= at_ckpt[b] + 2) twice++;
+      // no erase is recorded on flash, so a superblock erased twice after the table dump may come back below
+      if (dies_erase_count(b) >= at_ckpt[b] + 2) begin
+        twice++;
+        continue;
+      end
       if (u_flash.torn_blocks.exists(b) || !(state inside {SbFree, SbOpen, SbClosed, SbVictim})) begin
         skipped++;
         continue;
@@ -1287,9 +1292,9 @@
       end
     end
     reg_read(RegEraseCountLoHi, rd);
-    $display("power_erase_counts: %0d superblocks compared (%0d one above the dies), %0d skipped (torn or erasing), %0d wrong, %0d erased twice or more since the checkpoint completed; ERASE_COUNT %0d to %0d, dies %0d to %0d",
+    $display("power_erase_counts: %0d superblocks compared (%0d one above the dies), %0d skipped (torn or erasing), %0d wrong, %0d left out as erased twice or more since the checkpoint request; ERASE_COUNT %0d to %0d, dies %0d to %0d",
              checked, above, skipped, bad, twice, rd[15:0], rd[31:16], lo, hi);
-    if (WearLevelEn && u_flash.torn_blocks.num() == 0 &&
+    if (WearLevelEn && u_flash.torn_blocks.num() == 0 && twice == 0 &&
         (rd[15:0] < lo || rd[15:0] > lo + 1 || rd[31:16] < hi || rd[31:16] > hi + 1))
       tb_error($sformatf("power_erase_counts: ERASE_COUNT reads %0d to %0d, the dies' counts run from %0d to %0d",
                          rd[15:0], rd[31:16], lo, hi));
