@@ -125,7 +125,8 @@ also use faults set per place. Every program and erase of a listed block plane f
 anchor programs fail (``anchor_fail_next``), and a read of a listed PPA returns the unit stored at another PPA
 (``read_alias``) or UNCORRECTABLE (``read_uncorr``). Every unit of a plane whose program failed reads back as a torn
 unit does, UNCORRECTABLE with spare type 7, and a failed plane of an anchor superblock is never to be programmed or
-erased again, because its bad-block bit is set.
+erased again, because its bad-block bit is set. A cut before the next checkpoint has copied that bit makes the die
+model forget the failure, since the rebuild loads the older bad-block row and the anchor may go to that plane again.
 
 In ``power_record_parts`` the die model also checks every checkpoint record it is given. Words 2 to 4 must name
 exactly the system superblocks that took part units of that checkpoint since the record before it.
