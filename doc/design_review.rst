@@ -105,7 +105,7 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
      - One staging entry per stream and die deadlocks a program failure, and aliases on one die
      - high
      - two entries per stream and die, failed units to a re-placement buffer
-     - ``one_die_buffered``, ``alloc_program_fail``; the re-placement buffer holds 32 units, because a failed die-page's units wait there until the whole die-page is captured. The ``fail_*`` tests are known failures in the flash model's footer checks
+     - ``one_die_buffered``, ``alloc_program_fail``, ``fail_one_die`` (program failures with one die in use at the top level); the re-placement buffer holds 32 units, because a failed die-page's units wait there until the whole die-page is captured. The ``fail_*`` tests are known failures in the flash model's footer checks
    * - R17
      - GC sets an LBA uncorrectable by CAS, nothing durable records it, the unit is reused, and rebuild replays the old
        map entry onto another LBA's data
@@ -201,7 +201,9 @@ unchanged and the README lists the case among the known issues.
      - a failed anchor program or erase marks its plane in the superblock's bad-block row, the next attempt takes the
        next good plane or die, and a superblock with no good plane left raises exception 10 and is not used again
      - ``checkpoint`` (random anchor program and erase failures, one superblock lost, then both),
-       ``anchor_fail_cut`` (anchor program failures at the dies, rows checked, three cuts)
+       ``anchor_fail_cut`` (anchor program failures at the dies, rows checked, three cuts),
+       ``ckpt_anchor_plane_dead``. ``power_anchor_fail`` still fails, because the mark is lost in a cut before the
+       next checkpoint copies it
    * - D7
      - JOURNAL_UNITS resets to 0 and format accepts it, so trims are not durable and a flushed trim comes back as data
      - medium
@@ -223,8 +225,8 @@ unchanged and the README lists the case among the known issues.
    * - D10
      - A superblock erased after the checkpoint and free at the cut comes back with the checkpoint's older erase count
      - low
-     - rebuild loads a free superblock with the table image's erase count plus one, so a count can be one too high
-       but never too low
+     - rebuild loads a free superblock with the table image's erase count plus one, so a count can be one too high.
+       It is still too low after two or more erases since the checkpoint (README, Power loss)
      - ``rebuild_unit`` (the load of every free superblock)
    * - D11
      - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets

@@ -64,6 +64,7 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 | `include/` | the C register header |
 | `doc/` | `interface.rst` (ports, registers, behaviour at the ports), `durability.rst` (on-flash formats, journal, checkpoints, rebuild), `architecture.rst`, `design_review.rst`, `protocol_models.rst`, `verification.rst`, `synthesis.rst` |
 | `dv/` | top-level testbench (`tb/`), C reference model (`cmodel/`), unit benches (`unit/`), protocol models (`model/`), mutants (`mutants/`), test runner |
+| `formal/` | SymbiYosys harnesses of the progress properties with their task list and runner, and the same properties as assertions bound into the testbench |
 | `lint/` | Verilator waivers for the design and for the benches, each with its reason, and the bench lint script |
 | `syn/` | timing constraints, the ASAP7 library settings, the timing script and the per-unit cell count |
 | `tools/` | the team tool settings and their notes (see `tools/README.rst`) |
@@ -78,11 +79,13 @@ The test command is `make test`. CI runs `make lint elab test mutants` through `
 | `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator on fixed seeds, the reduced builds included; ends with `N passed, N failed` |
 | `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
+| `make formal` | the SymbiYosys proofs of the progress properties listed in `formal/proofs.txt` (outside CI; `doc/verification.rst`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and the equivalence proofs |
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
 | `make sta` | slow-corner timing of the `make synth` netlist without wires and after a rough placement, worst path per unit (outside CI; fails while a path misses) |
-| `make verilator-smoke` | Verilator build of the top-level testbench running `smoke`, the build for coverage (outside CI; the C++ build is long) |
+| `make verilator-smoke` | Verilator build of the top-level testbench running `smoke` (outside CI; the C++ build is long) |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from Verilator running the tests of `dv/coverage/tests.txt` (outside CI; `doc/verification.rst`, Coverage) |
 
 `make test TESTS="smoke gc_steady"` runs only the named tests.
 
@@ -94,20 +97,20 @@ not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
 |---|---|---|
-| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.35 cycles per command at a 0.55 hit rate, MSHR peak 48, 32 fills outstanding, AXI 0.22 read and 0.18 write beats per cycle | `map_throughput` |
+| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.51 cycles per command at a 0.55 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.21 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 11.94 cycles per command at a 0.49 hit rate, relocations in flight peak 122 and mean 61.4: missed | `map_throughput_gc` |
-| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.75 cycles per command over the window at a 0.55 hit rate, and 4.63 (2,619 commands in 12,135 cycles) while the map clean swept | `map_throughput_ckpt` |
+| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.65 cycles per command over the window at a 0.55 hit rate, and 4.62 (2,612 commands in 12,079 cycles) while the map clean swept | `map_throughput_ckpt` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.248, model 2.189, 2.7% above, with the 50,077 LBAs of the capacity rule | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.904 of the mean, free pool at 3 or more with the reserve at 1 | `flat_28` |
 | the same at 7% | worst window 0.830 of the mean, free pool at 3 or more | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.316 of the mean, free pool at 3 or more: missed | `flat_28_to_7` |
-| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,948 reads, 93 behind one) | `read_latency_gc` |
+| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,943 reads, 81 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around the anchor program, GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units, a superblock open across `C`, a check of every header link, a superblock freed in the middle of a chain, and the two journal counterexamples of the protocol model | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_gc_buffers`, `power_anchor_before`, `power_anchor_after`, `power_random_gc`, `power_gc_uncorr`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_cex_unc_journal`, `power_cex_trim_record_flush` |
 | rebuild time (2 channels of 2 dies, closed superblocks read from their footers) | 108,291 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 47,471 to 47,639 with 48, 98,098 with 48 when everything written since format is replayed, and 27,359 to 30,359 with 16 superblocks of 8 pages | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high`, `power_format_cut` |
-| one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,221,714 cells including 1,013 RAM macros (238,339 registers), estimated by synthesis to meet 2,222 ps with 67 ps to spare | `make synth` |
-| the same, timed | worst setup slack +252.6 ps with fanout buffers and no wires; -1,729.2 ps after a rough placement, with 15 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
+| one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
+| the same, timed | worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing, measured before the latest timing fixes, whose placed view did not finish (`doc/synthesis.rst`) | `make sta` |
 
 The simulation figures above come from one run of `make test` on the design as it stands. In `gc_steady` both
 sides count footers, journal units, checkpoints and anchors, and the model holds the system stream's two superblocks
@@ -138,7 +141,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   flat-throughput and write-amplification runs were not repeated.
 - The credit meter charges pads and journal and checkpoint units to the host, but not footer units (under 1/256 of
   the data).
-- The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
+- The `pnr` target, equivalence checking of netlists and gate-level simulation do not exist, and `make coverage`
+  and `make formal` run outside CI.
   The netlist is timed (`make sta`), but not placed and routed.
 - `hsw_sb_manager` (610 lines that are neither blank nor comments) and `hsw_write_alloc` (600) sit at the guide of
   about 600 lines of logic after their splits. Every other module is under it.
@@ -151,12 +155,21 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Rebuild loads the bad-block table of the checkpoint and skips retirement records, so planes retired after the
   last checkpoint are taken as good again after a rebuild, and later programs and erases go to the failed blocks
   (`retire_footer_cut`).
+- `power_fail_soak` fails its first rebuild on both seeds with info 2 (a checkpoint part missing). Before each cut
+  drawn program failures had hit system superblock 52 at page 0 on one plane and at page 1 on another.
 - `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
   mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
 - Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
   parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
   rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
   of a rebuild goes to the merge, the recount and the placement.
+- A superblock that is free at a cut is loaded with the erase count of the checkpoint's table plus one. It comes back
+  one or more below the dies' count when it was erased twice or more after that table was copied, since no erase is
+  recorded on flash (found by reasoning, no test has shown it).
+- Rebuild reads every plane of the dies in use, planes marked bad included, in the anchor walk, the header walk and
+  the scans, because a bad-block row cannot tell a plane retired in the current life of a superblock from one bad
+  since format. The testbench's die model treats any operation on a factory-bad block as an error, and no power-cut
+  test has factory-bad blocks, so these reads are not exercised (found by reading).
 - A scanned superblock is read on every plane of the dies in use, and a plane counts only if its page 0 carries the
   superblock's header. A plane retired in an earlier life whose open sequence agrees with the current one in its low
   24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test). The
@@ -191,11 +204,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   at format, since the test runs no periodic checkpoint and the checkpoints that wear leveling asks for come too
   seldom at this size, forced victims wait while GC is urgent, and the free pool's power-of-two buckets hand
   relocated cold data back to low-count superblocks.
-- After a rough placement (`make sta`), paths miss 2,222 ps in 15 units, worst in the scheduler (-1,729 ps), the
-  checkpoint (-1,672 ps), the write allocator (-1,306 ps) and the map (-958 ps, from the intake's map request); the
-  list is in `doc/synthesis.rst`. That placement is neither timing driven nor repaired. The fixes for the intake's
-  command port, the scheduler's completion lanes and the map cache's bank reads shift events by one cycle and were
-  taken back (see the `random_mix` item below).
+- After a rough placement (`make sta`), paths missed 2,222 ps in 16 units before the latest timing fixes, worst in the
+  scheduler (-1,800 ps), the write allocator (-1,036 ps), the rebuild (-900 ps), the superblock manager (-672 ps) and
+  the registers (-669 ps); the list is in `doc/synthesis.rst`. That placement is neither timing driven nor repaired.
+  The fixes since then (the intake's command port and trim-window check, the scheduler's completion lanes, the map
+  cache's bank reads, the GC engine's outcome and buffer returns, the victim selector's table reads and the credit
+  meter's charge) were timed without wires only, because their placed view was killed for lack of memory.
 
 ### Small pools
 
@@ -218,7 +232,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - A checkpoint could release a system superblock a second time after the first release had erased it and it had
   been reused for data, and that erase destroyed mapped data (seen in an earlier 64-block run of `fail_gc_program`).
   A superblock waiting in the release queue now reads as erasing in the table dumps, so a later checkpoint cannot
-  pick it again. `ckpt_release_queued` produces table dumps of superblocks whose release is still queued (20 in its
+  pick it again. `ckpt_release_queued` produces table dumps of superblocks whose release is still queued (23 in its
   run) and checks, at the top's internal release and dump ports, that none reads closed and none is released twice.
   Run on a copy without that change, the same test saw two such superblocks dumped as closed and released twice, and
   the superblock manager's StateChangeLegal assertion fired. It does not go on to the reuse for data that destroyed
@@ -228,7 +242,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   that holds the only valid anchor, and a cut before the next anchor program leaves none (rebuild failure info 1).
   With neither left, checkpoints complete without an anchor and release nothing. Anchor failures raise no exception
   2 or 3 and are not counted in statistics 24 and 25. A failed anchor plane's bad-block bit becomes durable only with
-  the next checkpoint, so after a cut before it the plane can be tried again. Superblock loss is tested only in the
+  the next checkpoint, so after a cut before it the plane is programmed and erased again (`power_anchor_fail` fails
+  on this and is listed). Superblock loss is tested only in the
   unit testbench (`checkpoint`); `anchor_fail_cut` injects anchor program failures at the top level.
 - A FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks can cut short
   the erase of the superblock it left. A cut during that format, after the other superblock's erase, can then let
@@ -256,19 +271,22 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops.
-- Synthesis warns that an index can pass the end of four arrays whose size is not a power of two: `pages_i` in
-  `hsw_alloc_sb_open`, and `source_valid`, `source_channel` and `source_op` in `hsw_flash_sched`. The out-of-range
-  values are not reached in simulation, but no assertion shows it yet.
-- `random_mix` stopped when the design was shifted by one cycle (the intake taking the host command into a
+- Synthesis warns that an index can pass the end of `pages_i` in `hsw_alloc_sb_open`, an array whose size is not a
+  power of two. The out-of-range values are not reached in simulation, but no assertion shows it yet.
+- `random_mix` once stopped when the design was shifted by one cycle (the intake taking the host command into a
   register first, the map cache reading every way its lookup-stage op may use, or the scheduler channels sending
   completions from a register): 33 host commands waited for write credits with 4 free superblocks and no victim.
   The watermark controller kept metering in urgent mode with no victim left, so the host could not fill and close
-  the superblock that GC needed. Metering now stops in urgent mode too once GC has had no victim for 1,024 cycles.
-  With the design of today none of the three shifts reproduces the stop, so no test in the suite reaches the fixed
-  case, and the controller's unit bench does not cover it either. The three timing fixes stay taken back, so their
-  paths still miss (`doc/synthesis.rst`).
-- The progress properties of the requirements (host credits never starve while GC frees space, every relocation
-  completes or is discarded) are held only by assertions in simulation. There is no SymbiYosys proof of them yet.
+  the superblock that GC needed. Metering now stops in urgent mode too once GC has had no victim for 1,024 cycles,
+  and the three shifts are back in the design, with `random_mix` passing on both its seeds. No test in the suite
+  reaches the fixed case (no run stops the old way any more), and the controller's unit bench does not cover it
+  either.
+- Of the progress properties, only the credit gate and the end of metering when GC is idle are proved unbounded, by
+  induction with lemmas on the units' own counters. The meter's bound on landings between credits is a bounded proof
+  of 48 cycles at the smallest superblock, and the relocation proofs reach 16 and 14 cycles from reset with a reduced
+  package (8 relocation slots, 4 read ids). They reach the first reports and the first reuse of a buffer, but a
+  landed relocation that is never reported passes them (`make formal`, `doc/verification.rst`). The same properties
+  run as assertions in every top-level test.
 - The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt` (about 470 blocking assignments in bench
   models).
 - Several tests run long (`gc_steady`, the flat-throughput runs and `map_throughput_gc` take minutes each), so
