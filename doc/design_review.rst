@@ -173,6 +173,8 @@ unchanged and the README lists the case among the known issues.
      - high
      - the checkpoint engine starts a checkpoint by itself after 32 superblock grants since the last ``C``
      - ``ckpt_grant_bound`` (74 superblocks written after format with periodic checkpoints off), ``checkpoint``
+
+       Top-level test: ``power_many_superblocks``
    * - D3
      - A cut during rebuild's own checkpoint leaves a new system superblock with no previous link at the head of the
        system chain, and the older journal superblocks are cut off
@@ -186,6 +188,8 @@ unchanged and the README lists the case among the known issues.
      - rebuild keeps the header with the highest open sequence, with its link, stream and erase count
      - ``rebuild_unit`` (a plane of superblock 33 on every die with an older life's header, read after the current
        one)
+
+       Top-level test: ``power_stale_header``
    * - D5
      - A failed anchor program followed by a cut on the next page makes rebuild hand out a torn page as the next
        anchor page (programmed twice), and the read-back of a failed program is not specified, so the anchor scan
@@ -194,6 +198,8 @@ unchanged and the README lists the case among the known issues.
      - a failed program reads back torn. Rebuild reads every page of both anchor superblocks, and the next anchor
        page is one above the highest page whose anchor unit reads as an anchor or torn
      - ``rebuild_unit`` (a torn anchor unit two pages above the newest anchor, past an erased page, on another die)
+
+       Top-level test: ``power_anchor_fail``
    * - D6
      - A block of an anchor superblock that fails every program is never retired, so the checkpoint engine erases it
        and starts over without end
@@ -204,11 +210,15 @@ unchanged and the README lists the case among the known issues.
        ``anchor_fail_cut`` (anchor program failures at the dies, rows checked, three cuts),
        ``ckpt_anchor_plane_dead``. ``power_anchor_fail`` still fails, because the mark is lost in a cut before the
        next checkpoint copies it
+
+       Top-level tests: ``ckpt_anchor_plane_dead``, ``power_anchor_fail``
    * - D7
      - JOURNAL_UNITS resets to 0 and format accepts it, so trims are not durable and a flushed trim comes back as data
      - medium
      - JOURNAL_UNITS resets to 32, and FORMAT and REBUILD_CTRL.START refuse 0 with the configuration error
      - ``regs_map``, ``regs_map_seed3``
+
+       Top-level test: ``format_journal_units``
    * - D8
      - The checkpoint record leaves out the superblock that holds the record, so read as written, map-table units
        in that superblock are never found
@@ -216,18 +226,24 @@ unchanged and the README lists the case among the known issues.
      - the engine already lists every superblock in which a part unit completed, the record's own included, and the
        chapter said otherwise. The text now says what the engine does
      - ``checkpoint`` (the record's list compared with the superblocks of every part unit that completed)
+
+       Top-level test: ``power_record_parts``
    * - D9
      - Rebuild checks the checkpoint's parts by counting units that read OK, so a duplicate left by a failed program
        can hide a missing map unit
      - high
      - rebuild keeps a presence byte per part index in its scratch and fails with info 2 when any byte is still zero
      - ``rebuild_unit`` (a second copy of superblock-table unit 16 in place of unit 17)
+
+       Top-level test: ``power_ckpt_duplicate``
    * - D10
      - A superblock erased after the checkpoint and free at the cut comes back with the checkpoint's older erase count
      - low
      - rebuild loads a free superblock with the table image's erase count plus one, so a count can be one too high.
        It is still too low after two or more erases since the checkpoint (README, Power loss)
      - ``rebuild_unit`` (the load of every free superblock)
+
+       Top-level test: ``power_erase_counts``
    * - D11
      - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets
        rebuild load the old map over erased blocks
@@ -235,13 +251,19 @@ unchanged and the README lists the case among the known issues.
      - format erases the anchor superblocks first and waits for those erases before it reads the next row
      - ``format_cut_anchor`` (a flash-port monitor checks the order, then a cut in the second format must give
        info 1). On its seed the order already held before the change
+
+       Top-level test: ``power_format_cut_mid``
    * - D12
      - REBUILD_CTRL.START written while the block is ready and running traffic has no specified outcome
      - medium
      - START is ignored while STATUS.READY is 1, and REBUILD_STATUS keeps its value
      - ``regs_map``, ``regs_map_seed3``
+
+       Top-level test: ``rebuild_start_ready``
    * - D13
      - A SEQ_INIT near 2^64 lets the sequence wrap to 0, which stands for none
      - low
      - FORMAT refuses SEQ_INIT at or above 2^63 with the configuration error
      - ``regs_map``, ``regs_map_seed3``
+
+       Top-level test: ``format_seq_init_high``
