@@ -173,8 +173,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - A scanned superblock is read on every plane of the dies in use, and a plane counts only if its page 0 carries the
   superblock's header. A plane retired in an earlier life whose open sequence agrees with the current one in its low
   24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test). The
-  replay of a plane retired in the current life is tested only in the rebuild unit bench (`rebuild_unit`), not by a
-  top-level power-cut test.
+  replay of a plane retired in the current life is tested in the rebuild unit bench (`rebuild_unit`) and at the top
+  level by `power_retired_open` (one failure at page 2 of the open host superblock, a checkpoint, a flush and a cut),
+  which passed before the last two merges of the rebuild work and has not been run since.
 - A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
   the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
   order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
