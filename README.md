@@ -266,4 +266,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   equivalent (`dv/mutants/equiv/`), which puts the table over its limit of two waivers; they are listed in
   `dv/mutants/known_survivors.txt`. Rows m51 to m53 and m71 to m73 were chosen by hand rather than drawn. Rows m47 to m50 (watermarks) and m86 to m89
   (GC) were drawn for the capacity work. m48 survived its first run, and the controller bench gained a check of a
-  half-full victim's ratio, which kills it.
+  half-full victim's ratio, which kills it. Rows m110 to m113 (allocator) were drawn for the failure work. m113
+  survived its first run, and the allocator bench gained a check that barrier and checkpoint pads wait for 512
+  quiet cycles of their stream, which kills it.
