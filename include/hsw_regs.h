@@ -105,6 +105,7 @@
 #define HSW_REFRESH_READS_RESET    0x00000000u
 #define HSW_ERASE_COUNT_RESET      0x00000000u
 #define HSW_DURABILITY_RESET       0x00000000u
+#define HSW_JOURNAL_UNITS_RESET    0x00000020u
 
 /* CKPT_CTRL: REQUEST starts a checkpoint and reads 0 */
 #define HSW_CKPT_CTRL_REQUEST_SHIFT  0u
@@ -136,10 +137,12 @@
 #define HSW_REBUILD_FAIL_NO_ANCHOR      1u
 #define HSW_REBUILD_FAIL_CHECKPOINT     2u
 
-/* CKPT_INTERVAL, JOURNAL_UNITS and the 64-bit SEQ_INIT take every bit */
+/* CKPT_INTERVAL, JOURNAL_UNITS and the 64-bit SEQ_INIT take every bit. FORMAT and REBUILD_CTRL.START refuse
+   JOURNAL_UNITS 0, and FORMAT refuses SEQ_INIT_HI with bit 31 set. */
 #define HSW_CKPT_INTERVAL_MASK  0xFFFFFFFFu
 #define HSW_JOURNAL_UNITS_MASK  0xFFFFFFFFu
 #define HSW_SEQ_INIT_MASK       0xFFFFFFFFu
+#define HSW_SEQ_INIT_HI_LIMIT_MASK 0x80000000u
 
 /* BUILD */
 #define HSW_BUILD_HOT_COLD_SHIFT   0u
@@ -275,6 +278,7 @@
 #define HSW_EXC_GC_UNCORRECT   7u
 #define HSW_EXC_DRAM_ERROR     8u
 #define HSW_EXC_RETIRED        9u
+#define HSW_EXC_NO_GOOD_BLOCK  10u
 
 /* ExcProgramFail and ExcEraseFail info: {die[5:0], block[11:0], page[9:0]} */
 #define HSW_EXC_INFO_DIE_SHIFT   22u

@@ -1075,6 +1075,11 @@ module hsw_ftl_top
   logic           rebuild_clean_done;
   logic           clean_owner_rebuild_q;
 
+  // Superblock grants of every stream, which start a checkpoint once enough have piled up
+  logic ckpt_sb_grant;
+
+  assign ckpt_sb_grant = sb_grant_valid;
+
   // Durability: checkpoints
   hsw_checkpoint u_ckpt (
     .clk_i              (clk_i),
@@ -1085,6 +1090,7 @@ module hsw_ftl_top
     .format_busy_o      (format_ckpt_busy),
     .request_i          (ckpt_request || wear_ckpt_request),
     .host_write_i       (commit_valid && commit.kind == CommitWrite),
+    .sb_grant_i         (ckpt_sb_grant),
     .rebuild_start_i    (rebuild_ckpt_start),
     .anchor_load_valid_i(anchor_load_valid),
     .anchor_load_i      (anchor_load),
@@ -1128,7 +1134,9 @@ module hsw_ftl_top
     .dram_r_valid_i     (dram_r_valid[DramClientCkpt]),
     .dram_r_i           (dram_r[DramClientCkpt]),
     .dram_b_valid_i     (dram_b_valid[DramClientCkpt]),
-    .dram_b_i           (dram_b[DramClientCkpt])
+    .dram_b_i           (dram_b[DramClientCkpt]),
+    .exc_valid_o        (exc_valid[7]),
+    .exc_o              (exc[7])
   );
 
   // System ops of rebuild and the checkpoint share the scheduler's port

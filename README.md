@@ -140,9 +140,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   the data).
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
-- `hsw_gc_engine` and `hsw_victim_select` are past the guide of about 600 lines of logic (682 and 823 lines that
-  are neither blank nor comments), and `hsw_rebuild` is at 619. `hsw_sb_manager` (605) and `hsw_write_alloc`
-  (600) are at the guide after their splits. Every other module is under it.
+- `hsw_sb_manager` (610 lines that are neither blank nor comments) and `hsw_write_alloc` (600) sit at the guide of
+  about 600 lines of logic after their splits. Every other module is under it.
 
 ### Power loss
 
@@ -154,13 +153,15 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   (`retire_footer_cut`).
 - `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
   mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
-- Footer reads run before the scans, not beside them. With no bad plane every superblock's footer sits on the last
-  die, so that die reads the footers back to back while the other dies wait, and a scanned superblock is read one
-  superblock at a time (its dies in parallel).
-- A plane retired in an open superblock is bad for the whole superblock in rebuild once a checkpoint has copied the
-  bad-block row, because rebuild reads every page of a superblock with the row the checkpoint loaded and skips
-  retirement records. Flushed units on that plane below the failed page are then not replayed (found by reading,
-  no test yet).
+- Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
+  parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
+  rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
+  of a rebuild goes to the merge, the recount and the placement.
+- A scanned superblock is read on every plane of the dies in use, and a plane counts only if its page 0 carries the
+  superblock's header. A plane retired in an earlier life whose open sequence agrees with the current one in its low
+  24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test). The
+  replay of a plane retired in the current life is tested only in the rebuild unit bench (`rebuild_unit`), not by a
+  top-level power-cut test.
 - A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
   the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
   order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
@@ -168,15 +169,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The power-loss rule of the durability chapter names the versions of writes accepted after the last completed
   flush. A write accepted before the flush arrived and acknowledged after it can also come back, and the reference
   model allows it.
-- A later review of the durability chapter found cases the plan does not handle, and only D1 and D3 are fixed
-  (`doc/design_review.rst`, rows D1 to D13). Open: more than 63 superblocks opened since the last checkpoint make
-  rebuild fail while periodic checkpoints are off (D2), a retired plane's stale page-0 header can hide a
-  superblock's current life (D4), the anchor's next page after a failed anchor program and the read-back of a failed
-  program are not specified (D5), an anchor block that fails every program is never retired (D6), JOURNAL_UNITS 0 is
-  accepted (D7), the checkpoint record leaves out its own superblock (D8), a duplicate checkpoint unit can hide a
-  missing one (D9), erase counts of superblocks erased after the checkpoint are lost (D10), the order of format's
-  erases is not specified (D11), REBUILD_CTRL.START while ready has no specified outcome (D12), and SEQ_INIT near
-  2^64 lets the sequence wrap (D13). No test covers D2 and D4 to D13.
+- A later review of the durability chapter found 13 cases the plan did not handle (`doc/design_review.rst`, rows D1
+  to D13). All 13 are now handled in the design; the review table names the test of each.
+- The engine's own checkpoint after 32 superblock grants keeps rebuild within its 63 image areas only while a
+  checkpoint completes within 15 grants. Nothing bounds that, and on a full-size drive the rule adds about 12% to the
+  programs (one map table of about four superblocks per 32 written).
 
 ### Targets missed
 
@@ -218,10 +215,24 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Weaknesses
 
-- An erase failure of an anchor block is not handled. The checkpoint engine programs its anchor there anyway, and if
-  every page of that block fails it erases the same block again and starts over, so a block that never takes a
-  program stalls every later checkpoint (CKPT_STATUS.BUSY stays set). The newest valid anchor is kept meanwhile
-  (`checkpoint`, phase "anchor programs failing"). No test fails an anchor erase.
+- A checkpoint could release a system superblock a second time after the first release had erased it and it had
+  been reused for data, and that erase destroyed mapped data (seen in an earlier 64-block run of `fail_gc_program`).
+  A superblock waiting in the release queue now reads as erasing in the table dumps, so a later checkpoint cannot
+  pick it again. `ckpt_release_queued` produces table dumps of superblocks whose release is still queued (20 in its
+  run) and checks, at the top's internal release and dump ports, that none reads closed and none is released twice.
+  Run on a copy without that change, the same test saw two such superblocks dumped as closed and released twice, and
+  the superblock manager's StateChangeLegal assertion fired. It does not go on to the reuse for data that destroyed
+  mapped data.
+- Anchor program and erase failures retire their plane in the anchor superblock's bad-block row, and a superblock with
+  no good plane left is given up with exception 10. With one anchor superblock left, each switch erases the block
+  that holds the only valid anchor, and a cut before the next anchor program leaves none (rebuild failure info 1).
+  With neither left, checkpoints complete without an anchor and release nothing. Anchor failures raise no exception
+  2 or 3 and are not counted in statistics 24 and 25. A failed anchor plane's bad-block bit becomes durable only with
+  the next checkpoint, so after a cut before it the plane can be tried again. Superblock loss is tested only in the
+  unit testbench (`checkpoint`); `anchor_fail_cut` injects anchor program failures at the top level.
+- A FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks can cut short
+  the erase of the superblock it left. A cut during that format, after the other superblock's erase, can then let
+  rebuild load an older checkpoint. No test writes FORMAT at that point.
 - Every checkpoint writes the whole superblock table image (4,096 entries, 32 units) and 32 bad-block units, whatever
   GEO_BLOCKS is. At 24 superblocks the image dump took about 5,500 of the 9,000 cycles of a checkpoint
   (`power_sb_across_c`).
@@ -230,16 +241,18 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The erase-count histogram is exact only while the spread stays below 64. Past that, and after a rebuild that loads
   counts more than 63 above the lowest, counts share the top bin, the lowest count can lag, and the bin assertion
   only covers spreads below 63.
-- The throttle counter (statistic 15) reads about 1% fewer cycles than the testbench counts by the rule of
-  `doc/interface.rst` (`dram_error`, `stats_exceptions`).
+- The throttle counter (statistic 15) leaves out the cycle right after the write that takes the front end's last
+  credit, which the rule of `doc/interface.rst` counts, so it reads about 1% fewer cycles than the testbench
+  (`stats_throttle`, `dram_error`, `stats_exceptions`).
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
   `u_alloc.rpl_hold_host`), which `doc/interface.rst` does not name as observability points.
 - Footer staging entries of failed slots are no longer checked at the dies, because a superblock with a failed
-  program gets no footer. Failures of anchor programs are not injected by any test.
+  program gets no footer.
 - A format stops the block only at port boundaries. It waits for every host command, DRAM burst and flash operation
-  in flight, so a front end that never sends an owed copy-done holds the format up without end. No test writes
-  FORMAT while commands, GC or a checkpoint are in flight; `format_twice` clears ENABLE and waits for idle first.
-  The format's drain and datapath reset came after the design review and have had no review of their own.
+  in flight, so a front end that never sends an owed copy-done holds the format up without end. `format_in_flight`
+  writes FORMAT with host commands, GC and a checkpoint in flight and passes, but its front end always sends its
+  copy-dones. The format's drain and datapath reset came after the design review and have had no review of their
+  own.
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops.
