@@ -125,11 +125,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   stream and not only the units the failure touched.
 - A superblock in which a program fails gets no footer, so rebuild scans it page by page, which takes longer than
   a footer read.
-- Erase failures outside format are journaled as retirement records with drop page 0, but rebuild skips
-  retirement records, so a superblock erased with a failed plane after the last checkpoint is rebuilt with that
-  plane taken as good. The superblock of a failed erase goes back to the pool only once the journal has taken its
-  records, and while the journal has no room it waits, together with the bad-block row updates queued behind it.
-  No test fills the journal while an erase fails.
+- The superblock of a failed erase goes back to the pool only once the journal has taken its retirement records,
+  and while the journal has no room it waits, together with the bad-block row updates queued behind it. No test
+  fills the journal while an erase fails.
 - A superblock whose erase leaves it no good block is retired without an exception of its own (firmware sees the
   erase-failure exceptions), and it stays in the wear unit's erase-count histogram.
 - A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
@@ -140,7 +138,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   the data).
 - The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
   The netlist is timed (`make sta`), but not placed and routed.
-- `hsw_sb_manager` (610 lines that are neither blank nor comments) and `hsw_write_alloc` (600) sit at the guide of
+- `hsw_sb_manager` (612 lines that are neither blank nor comments) and `hsw_write_alloc` (600) sit at the guide of
   about 600 lines of logic after their splits. Every other module is under it.
 
 ### Power loss
@@ -151,8 +149,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Rebuild loads the bad-block table of the checkpoint and skips retirement records, so planes retired after the
   last checkpoint are taken as good again after a rebuild, and later programs and erases go to the failed blocks
   (`retire_footer_cut`).
-- `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
-  mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
 - Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
   parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
   rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
