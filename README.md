@@ -146,9 +146,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - In a run of `power_gc_uncorr` before footers were read and before the last merge, its second rebuild left one LBA
   mapped to a unit that had since been erased and reused for a checkpoint unit. The test passes now, but that cause
   was not found.
-- Rebuild loads the bad-block table of the checkpoint and skips retirement records, so planes retired after the
-  last checkpoint are taken as good again after a rebuild, and later programs and erases go to the failed blocks
-  (`retire_footer_cut`).
+- `retire_footer_cut` failed because rebuild loaded the checkpoint's bad-block table without the planes retired
+  after it, and later programs and erases went to the failed blocks. Rebuild now folds the journaled retirement
+  records into that table, and the test has not finished a run since that merge, so it stays listed.
 - Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
   parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
   rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
