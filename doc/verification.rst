@@ -5,7 +5,7 @@ The block is checked at two levels. A top-level testbench drives ``hsw_ftl_top``
 reference model, and the hardest units have benches of their own. Both were written from ``interface.rst`` and the
 plan, and the top-level testbench and the map path's unit bench were written without reading the RTL. Every test runs
 in the simulator with the design started from a random two-state value, and ``make test`` runs them all. The
-testbench also builds in Verilator, which will measure line and branch coverage.
+testbench also runs in Verilator, which measures line and branch coverage (`Coverage`_).
 
 Top-level testbench
 -------------------
@@ -210,6 +210,8 @@ Top-level tests
    * - ``fail_soak``
      - random traffic with program and erase failures on two seeds, with the read-latency monitor and every other
        checker on
+   * - ``fail_one_die``
+     - ``fail_soak`` with one channel of one die, the review's case of a program failure with one die in use
    * - ``retire_no_footer``
      - program failures in open superblocks. A monitor at the flash ports checks that no footer program follows a
        failed data, pad or system program of the same superblock life, and that other superblocks keep theirs
@@ -398,12 +400,200 @@ ranges. The map-protocol models are described in
 ``power_cex_trim_record_flush``. The rest (``map_cex_replace_*`` and the other power-cut cases) wait for
 retirement.
 
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured by Verilator, because the simulator counts neither. ``make
+coverage`` builds the top-level testbench in Verilator (``build/coverage``) with the cover points of
+``dv/tb/hsw_tb_cover.sv`` bound into it, runs the tests named in ``dv/coverage/tests.txt`` on their fixed seeds, one
+data file per run, merges the files and prints a table per unit. The tests keep the plusargs and seeds of
+``dv/tests.txt``, and every run must pass. The design starts from random values drawn from the seed, as in the
+simulator, but Verilator draws the testbench's random numbers in its own way, so a test sees other traffic than it
+does in ``make test``. The testbench itself is not measured (``dv/coverage/coverage.vlt``).
+
+We count a source line as covered when any instance of its module ran it. Branches are the arms of every ``if``,
+``?:`` and ``case``, as Verilator marks them, again merged over instances. The target is 90% of the lines and 90% of
+the branches of the whole design, on the default build. Lines that no test can reach are listed in
+``dv/coverage/exclusions.txt`` with the reason for each (a line, a range or a pattern on the source text of one
+file), and the report fails on a rule without a reason or one that matches nothing. It also fails when a cover
+point of the test plan was never hit. ``build/coverage/missed_lines.txt`` lists every missed line, and
+``build/coverage/annotated`` holds the sources with their counts.
+
+The cover points watch the ports and the top-level signals of the block, and a few states of the die model at a
+power cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - what it counts
+   * - ``RelocLostToWrite``, ``RelocLostToTrim``
+     - a GC relocation discarded by its conditional update, with no trim walking or while one walks (host overwrite
+       or trim during that LBA's relocation)
+   * - ``ProgramFailMidStripe``
+     - a data die-page above page 0 that reports PROGRAM_FAIL on a plane
+   * - ``ReplaceLanded``, ``ReplaceDiscarded``
+     - a re-placement after a program failure that lands, and one that a host write or trim overtook
+   * - ``CutBeforeFooter``, ``CutDuringFooter``
+     - a power cut after the last data die-page of a superblock completed and before its footer reached its die,
+       and one with a footer program on its die
+   * - ``TrimLargeUrgent``
+     - a TRIM of 1,024 LBAs or more accepted in urgent mode
+   * - ``ReadHostBuffer``, ``ReadGcBuffer``
+     - a read answered BUFFER_HIT from a host write buffer, and from a GC buffer
+   * - ``CutDuringCheckpoint``, ``CutDuringRebuild``, ``CutMidTraffic``
+     - a reset while a checkpoint runs, while a rebuild runs, and while host commands are open
+   * - ``CheckpointDuringTrim``, ``CheckpointInUrgent``
+     - a checkpoint that starts while a trim walks, and one that starts in urgent mode
+   * - ``EraseWaitsRead``
+     - an erase of a freed superblock held back by a host read still in flight
+   * - ``ReadSuspendsErase``
+     - a host read sent with ``suspend_ok``
+   * - ``SequenceCrosses32``
+     - the sequence counter passing 2\ :sup:`32`
+   * - ``MshrsAllUsed``, ``FillsAt32``
+     - all 48 MSHRs in use, and 32 map line fills outstanding
+   * - ``ProgramFailOneDie``
+     - a program failure with one die in use
+   * - ``UrgentEntered``
+     - the block entering urgent mode
+   * - ``ProgramFailAllPlanes``, ``ProgramFailFooter``, ``ProgramFailPad``, ``ProgramFailSystem``
+     - a program failure on every plane of a die-page, and on a footer, pad, journal or checkpoint die-page
+   * - ``EraseFail``, ``HostReadUncorrectable``, ``CommandInvalid``, ``DramErrorResponse``
+     - an erase failure, a host read completed UNCORRECTABLE, a command completed INVALID, and an AXI error response
+   * - ``ExceptionOverflow``, ``g_exception[n].ExceptionRead``
+     - EXC_STATUS read with its overflow bit set, and an exception of code *n* (1 to 9) read from EXC_DATA
+   * - ``RebuildDone``, ``RebuildFailed``
+     - a rebuild that ends DONE, and one that ends FAILED
+   * - ``WearVictim``, ``RefreshVictim``
+     - a victim picked for wear leveling, and one for refresh
+   * - ``ApbFirstCycle``
+     - an APB access in the first cycle after reset
+
+Results
+~~~~~~~
+
+No run of ``make coverage`` has completed yet, so no figures are given here.
+
+Formal proofs
+-------------
+
+The two progress properties of the requirements are checked in SymbiYosys on small harnesses under ``formal/``, one
+around the units whose ports carry each property, partly by unbounded proofs and partly by bounded ones. A harness
+instantiates the unit as it is, leaves every other port free apart from the assumptions listed below, and counts
+events at the unit's ports only, so the properties do not depend on how the unit is split inside. ``make formal``
+runs every task of ``formal/proofs.txt`` through ``formal/prove.py`` and fails on any result other than a pass, so a
+failed, undecided or timed-out proof fails the target. It is not part of CI. The same properties, with each proof's
+assumptions turned into assertions, are bound into every design that holds the units
+(``formal/hsw_progress_bind.sv``, listed in ``dv/tb/hsw_tb.f``), so every top-level test also checks them in the
+simulator and shows whether the rest of the design keeps the assumptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - units
+     - properties
+     - engine and depth
+   * - ``credit_gate``
+     - ``hsw_intake_credit``
+     - a credit that is due reaches the front end in the next cycle; never more than 56 credits outstanding; no
+       credit passed on while metered that the meter did not pay
+     - k-induction, depth 4 (unbounded)
+   * - ``meter_idle``
+     - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
+     - metering ends once GC has had no victim for 1,024 cycles; nothing is metered, paid or run before ready
+     - k-induction, depth 4 (unbounded)
+   * - ``meter_landings``
+     - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
+     - while metered, the meter pays within ``(S + 2) x c + 2`` landings of a victim with ``0 < c < S``, unless a
+       pick or a charge comes first
+     - bounded, depth 48
+   * - ``relocation_progress``
+     - ``hsw_gc_engine``
+     - a GC read takes only free pool buffers, one per unit; a filled buffer gets its CAS within 8 cycles in which
+       the map port is ready; every answered CAS is reported landed or discarded within 8 cycles; no report
+       without an answer
+     - bounded, depth 16
+   * - ``relocation_cas``
+     - ``hsw_gc_engine``
+     - each CAS names a filled buffer with its unit's LBA, address and kind, and a relocation id not in use
+     - bounded, depth 14
+
+Host credits never starve while GC frees space, as the three credit proofs put together: the meter pays a credit
+within ``(S + 2) x c + 2`` landings (within the depth of its bounded proof), the gate passes a due credit to the
+front end in the next cycle unless 56 are already outstanding, and metering ends when GC has no victim to pace it.
+Every relocation completes or is discarded, as the chain of the relocation proofs from the read's beat to the CAS,
+its answer and the report, within their depths.
+
+Two more tasks (``meter_covers``, ``relocation_covers``) show that the bounded proofs reach what they are meant to
+check, because a bounded proof whose assumptions never let the unit work passes without checking anything. They
+find a metered window with three landings and no credit 6 cycles after reset, and the first CAS 12 cycles after
+reset, a landed and a discarded report and the reuse of a buffer 15 cycles after reset.
+
+The properties of ``credit_gate`` and ``meter_idle`` need lemmas for induction, because our port counts must be tied
+to the unit's own registers. The lemmas name ``outstanding_q``, ``front_q`` and ``bank_q`` of ``hsw_intake_credit``
+and ``idle_q`` of ``hsw_wm_ctrl``. They are proved like the properties, so a change of those registers makes the
+proof fail rather than pass. Without them ``abc pdr`` did not close the gate's proof in five minutes, nor the idle
+proof in the two minutes it ran.
+
+Geometry and assumptions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every harness starts in reset and may take a reset again at any cycle. It holds the geometry and policy registers
+constant, since firmware writes them before the block is enabled, and their values are free within the limits
+below.
+
+* ``credit_gate``: the controller allows writes and pays credits only while the block is ready, pays only while it
+  meters, and only a write that took a credit completes as one.
+* ``meter_idle`` and ``meter_landings``: one channel of one or two dies, two to four pages per block (*S* from 16 to
+  112), and a picked victim holds at most *S* valid units. The block is not ready in the first 7 cycles after reset,
+  because it becomes ready only when a format or rebuild has finished, and the controller needs 4 cycles to derive
+  *S* from the geometry. The watermark calculator is cut out, so its published watermarks are free and the proofs
+  hold for any values it could publish. ``meter_landings`` fixes one die of two pages (*S* = 16), so that the bound
+  for *c* of 1 or 2 (20 or 38 landings) lies within the depth. Only a victim picked while the block is ready counts,
+  and the count restarts 4 cycles after each pick, when the pick's proportional term has reached the meter.
+* ``relocation_progress`` and ``relocation_cas``: one channel of one or two dies, two to four pages per block, one
+  to three GC buffers counted from handle 0. The package is read with 8 relocation slots and 4 read ids instead of
+  128 and 32. The bitmap port answers each request once, in order, the dies return one beat per unit of each read
+  with the last one marked, the map answers each CAS once, and the write allocator returns only buffers of landed
+  relocations, each once.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The meter's landing bound and the relocation properties are bounded proofs only. ``meter_landings`` covers
+  victims with *c* of 1 or 2 at *S* = 16 within 48 cycles of reset. An unbounded proof needs an invariant that ties
+  the port count to the product of the victim count and the meter's balance. ``abc pdr`` found none in the minutes
+  it ran, and we wrote no such lemma for induction.
+* The relocation proofs end just after the first reports and the first reuse of a buffer, and a report that never
+  comes shows only 8 cycles after its answer, which is past the depth. A copy of the engine that never reports a
+  landed relocation passed ``relocation_progress``, while a copy whose CAS carries a wrong LBA failed
+  ``relocation_cas`` at cycle 12. A run of ``relocation_progress`` to depth 18 had not finished cycle 16 after four
+  minutes on the loaded machine. The handle base and the 128 relocation slots and 32 read ids are not in the proof.
+* The victim-done report and the erase barrier are not proved. Neither is the time from a victim's pick to its
+  first read, which depends on the bitmap port.
+* A copy of the meter that releases no credit in a cycle with a landing failed ``meter_landings`` at cycle 35, and a
+  copy of the controller with an idle limit of 1,025 failed ``meter_idle``. These copies are not kept.
+
+Assertions in the simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hsw_credit_gate_sva``, ``hsw_meter_sva`` and ``hsw_reloc_sva`` count the same port events as the harnesses, at the
+full size of the block. In simulation the relocation checker takes the interface's bound of 2\ :sup:`20` cycles for
+each step, because with 128 relocations in flight a CAS can wait hundreds of cycles for the map port. With the
+checkers bound, ``smoke``, ``random_mix``, ``gc_steady`` and ``power_format_cut`` passed with none of them firing.
+``gc_steady`` ran past the runner's limit of 2,400 s on the loaded machine, so it was run again by the simulator's
+own command line without the limit.
+A copy of the credit checker that counted one credit too many fired ``OutstandingWithinLimit`` in ``smoke``, which
+shows the binding reaches the unit inside the top level.
+
 Not covered yet
 ---------------
 
 * Reads after a rebuild that hit a GC buffer are left out of the comparison with the map table, because no PPA is
   seen for them.
-* Line and branch coverage, SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
+* SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
 * Reads answered BUFFER_HIT are left out of the end-of-test uniqueness check, because no PPA is seen for them.
 * After a cut the reference model judges every LBA on its own. It does not check that a trim comes back whole or
   not at all, nor that the versions that come back are those of a prefix of the command stream.
