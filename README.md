@@ -128,11 +128,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   stream and not only the units the failure touched.
 - A superblock in which a program fails gets no footer, so rebuild scans it page by page, which takes longer than
   a footer read.
-- Erase failures outside format are journaled as retirement records with drop page 0, but rebuild skips
-  retirement records, so a superblock erased with a failed plane after the last checkpoint is rebuilt with that
-  plane taken as good. The superblock of a failed erase goes back to the pool only once the journal has taken its
-  records, and while the journal has no room it waits, together with the bad-block row updates queued behind it.
-  No test fills the journal while an erase fails.
+- The superblock of a failed erase goes back to the pool only once the journal has taken its retirement records,
+  and while the journal has no room it waits, together with the bad-block row updates queued behind it. No test
+  fills the journal while an erase fails.
 - A superblock whose erase leaves it no good block is retired without an exception of its own (firmware sees the
   erase-failure exceptions), and it stays in the wear unit's erase-count histogram.
 - A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
@@ -149,7 +147,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The `pnr` target, equivalence checking of netlists and gate-level simulation do not exist, and `make coverage`
   and `make formal` run outside CI.
   The netlist is timed (`make sta`), but not placed and routed.
-- `hsw_sb_manager` (610 lines that are neither blank nor comments) and `hsw_write_alloc` (600) sit at the guide of
+- `hsw_sb_manager` (612 lines that are neither blank nor comments) and `hsw_write_alloc` (600) sit at the guide of
   about 600 lines of logic after their splits. Every other module is under it.
 
 ### Power loss
@@ -157,13 +155,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - In a run of `power_gc_uncorr` before footers were read and before the last merge, its second rebuild left one LBA
   mapped to a unit that had since been erased and reused for a checkpoint unit. The test passes now, but that cause
   was not found.
-- Rebuild loads the bad-block table of the checkpoint and skips retirement records, so planes retired after the
-  last checkpoint are taken as good again after a rebuild, and later programs and erases go to the failed blocks
-  (`retire_footer_cut`).
+- `retire_footer_cut` failed because rebuild loaded the checkpoint's bad-block table without the planes retired
+  after it, and later programs and erases went to the failed blocks. Rebuild now folds the journaled retirement
+  records into that table, and the test has not finished a run since that merge, so it stays listed.
 - `power_fail_soak` fails its first rebuild on both seeds with info 2 (a checkpoint part missing). Before each cut
   drawn program failures had hit system superblock 52 at page 0 on one plane and at page 1 on another.
-- `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
-  mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
 - Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
   parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
   rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
@@ -307,4 +303,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   equivalent (`dv/mutants/equiv/`), which puts the table over its limit of two waivers; they are listed in
   `dv/mutants/known_survivors.txt`. Rows m51 to m53 and m71 to m73 were chosen by hand rather than drawn. Rows m47 to m50 (watermarks) and m86 to m89
   (GC) were drawn for the capacity work. m48 survived its first run, and the controller bench gained a check of a
-  half-full victim's ratio, which kills it.
+  half-full victim's ratio, which kills it. Rows m110 to m113 (allocator) were drawn for the failure work. m113
+  survived its first run, and the allocator bench gained a check that barrier and checkpoint pads wait for 512
+  quiet cycles of their stream, which kills it.
