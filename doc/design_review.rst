@@ -219,13 +219,13 @@ unchanged and the README lists the case among the known issues.
        can hide a missing map unit
      - high
      - rebuild keeps a presence byte per part index in its scratch and fails with info 2 when any byte is still zero
-     - ``rebuild_unit`` (a second copy of superblock-table unit 16 in place of unit 17)
+     - ``rebuild_unit`` (a second copy of superblock-table unit 16 in place of unit 17), ``power_ckpt_duplicate``
    * - D10
      - A superblock erased after the checkpoint and free at the cut comes back with the checkpoint's older erase count
      - low
      - rebuild loads a free superblock with the table image's erase count plus one, so a count can be one too high.
        It is still too low after two or more erases since the checkpoint (README, Power loss)
-     - ``rebuild_unit`` (the load of every free superblock)
+     - ``rebuild_unit`` (the load of every free superblock), ``power_erase_counts``
    * - D11
      - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets
        rebuild load the old map over erased blocks

@@ -715,10 +715,15 @@ on every plane) is still found.
 The same reads give the next anchor page. In the superblock of the best anchor we take the highest page in which
 unit 0 of some plane on some die reads OK as an anchor or reads torn (UNCORRECTABLE with spare type 7, which is how
 a failed program reads back), and the next page is the one above it. Other unreadable units do not count, since a
-bad plane can read that way on every page. For example, with the newest anchor in page 0, a failed anchor program
-in page 1 and an erased page 2, the next page is 2. If a failed program on another die also sits in page 3, it is
-4. When the next page equals the pages per block, no page is left and the checkpoint engine switches to the other
-anchor superblock.
+bad plane can read that way on every page. For example, with the newest anchor in page 0, a failed anchor program in
+page 1 and an erased page 2, the next page is 2. If a failed program on another die also sits in page 3, the next
+page is 4. When the next page equals the pages per block, no page is left and the checkpoint engine switches to the
+other anchor superblock.
+
+Step 1 also notes every plane whose anchor unit reads torn in the superblock of the best anchor. A failed anchor
+program marked its plane bad only in the bad-block table in DRAM, which the cut lost, so the fold of step 6 (below)
+marks these planes bad again in the row that step 2 loads. An anchor program cut by the power loss reads the same
+way, and its plane is given up as well, which costs one plane of an anchor superblock per such cut.
 
 Step 2 reads the checkpoint record into DRAM and checks that it reads OK with a CHECKPOINT spare of part 3 and
 sequence ``C``, that its magic is right, and that its ``C``, generation and LBA_COUNT equal the anchor's and the
@@ -841,7 +846,8 @@ record's sequence. A journal unit that does not read OK gives no records.
 A retirement record above ``C`` (a program failure, or an erase failure with drop page 0) names a plane that the
 checkpoint's copy of the bad-block table may still show as good. The journal reader hands it to the bad-block fold
 (``hsw_rebuild_retire``), which sets bit ``4 * die + plane`` in the superblock's row at BBT_BASE with a read and a
-write of the row's word. The fold takes one record at a time and waits for each write to be answered, so two
+write of the row's word. The torn anchor planes of step 1 go through the same fold, one per cycle while the journal
+reader hands nothing. The fold takes one record at a time and waits for each write to be answered, so two
 records of one superblock never race, and it queues up to 8 records before the journal reader waits for it. Step 6
 ends only after the last write has been answered, so placement and rebuild's own checkpoint see the folded table.
 The scans do not depend on it, since they read every plane whatever the table says.

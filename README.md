@@ -148,9 +148,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - In a run of `power_gc_uncorr` before footers were read and before the last merge, its second rebuild left one LBA
   mapped to a unit that had since been erased and reused for a checkpoint unit. The test passes now, but that cause
   was not found.
-- Rebuild loads the bad-block table of the checkpoint and skips retirement records, so planes retired after the
-  last checkpoint are taken as good again after a rebuild, and later programs and erases go to the failed blocks
-  (`retire_footer_cut`).
+- In `retire_footer_cut` the second rebuild, after a cut that tore an erase on four dies, never finishes: it reaches
+  its own checkpoint and the checkpoint never completes. The first rebuild of the test gives the exact map and keeps
+  the planes retired before the cut. The cause is not found.
 - `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
   mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
 - Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
@@ -166,9 +166,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   test has factory-bad blocks, so these reads are not exercised (found by reading).
 - A scanned superblock is read on every plane of the dies in use, and a plane counts only if its page 0 carries the
   superblock's header. A plane retired in an earlier life whose open sequence agrees with the current one in its low
-  24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test). The
-  replay of a plane retired in the current life is tested only in the rebuild unit bench (`rebuild_unit`), not by a
-  top-level power-cut test.
+  24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test).
+- Rebuild marks bad every plane of the best anchor's superblock whose anchor unit reads torn, because a failed anchor
+  program was recorded only in DRAM. An anchor program cut by the power loss reads the same way, so such a cut
+  also costs the anchor superblock that plane.
 - A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
   the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
   order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
