@@ -155,9 +155,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - In a run of `power_gc_uncorr` before footers were read and before the last merge, its second rebuild left one LBA
   mapped to a unit that had since been erased and reused for a checkpoint unit. The test passes now, but that cause
   was not found.
-- `retire_footer_cut` failed because rebuild loaded the checkpoint's bad-block table without the planes retired
-  after it, and later programs and erases went to the failed blocks. Rebuild now folds the journaled retirement
-  records into that table, and the test has not finished a run since that merge, so it stays listed.
+- In `retire_footer_cut` the second rebuild, after a cut that tore an erase on four dies, never finishes: it reaches
+  its own checkpoint and the checkpoint never completes. The first rebuild of the test gives the exact map and keeps
+  the planes retired before the cut. The cause is not found.
 - `power_fail_soak` fails its first rebuild on both seeds with info 2 (a checkpoint part missing). Before each cut
   drawn program failures had hit system superblock 52 at page 0 on one plane and at page 1 on another.
 - Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
@@ -177,6 +177,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   replay of a plane retired in the current life is tested in the rebuild unit bench (`rebuild_unit`) and at the top
   level by `power_retired_open` (one failure at page 2 of the open host superblock, a checkpoint, a flush and a cut),
   which passed before the last two merges of the rebuild work and has not been run since.
+- Rebuild marks bad every plane of the best anchor's superblock whose anchor unit reads torn, because a failed anchor
+  program was recorded only in DRAM. An anchor program cut by the power loss reads the same way, so such a cut
+  also costs the anchor superblock that plane.
 - A stream whose header links are corrupt (a superblock linking to one with a higher open sequence that is not on
   the chain) can be ordered with its segments overlapping in sequence, and the merge then applies records out of
   order. The allocator writes links in grant order, so we expect no such headers from it, and no top-level test
