@@ -109,9 +109,12 @@ not show that the design closes at 450 MHz.
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
 | the same, timed | worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing, measured before the latest timing fixes, whose placed view did not finish (`doc/synthesis.rst`) | `make sta` |
 
-The simulation figures above come from one run of `make test` on the design as it stands. In `gc_steady` both
-sides count footers, journal units, checkpoints and anchors, and the model holds the system stream's two superblocks
-out of the pool as the durability chapter does (`doc/verification.rst` lists what the model writes).
+The simulation figures above come from one run of `make test` on the design as it stands, except that `gc_steady`,
+`map_throughput_gc` and the flat-throughput runs were not repeated to the end after the timing fixes that move events
+by a cycle (`doc/synthesis.rst`). Two runs of `gc_steady` since then hit the wall-clock limit on a loaded machine.
+In `gc_steady` both sides count footers, journal units, checkpoints and anchors, and the model holds the system
+stream's two superblocks out of the pool as the durability chapter does (`doc/verification.rst` lists what the model
+writes).
 
 ## Known issues
 
