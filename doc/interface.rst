@@ -819,8 +819,10 @@ mode too, because the host must be able to fill and close its open superblock be
 superblock manager still refuses the host a new superblock unless the pool holds more than the reserve plus two. Reads, trims and flushes are never throttled.
 
 While metering, every landed relocation of a victim with ``c < S`` brings the next credit closer, so after
-``(S + 2) x c + 2`` landings without a pick, a charge or a credit the meter has paid at least one credit. The GC
-engine returns every relocation slot within 2^20 cycles of taking it. Both bounds are assertions.
+``(S + 2) x c + 2`` landings without a pick, a charge or a credit the meter has paid at least one credit. Landings
+are counted from the cycle in which the pick's proportional term reaches the credits, four cycles after the pick, and
+from the cycle after a charge. The GC engine returns every relocation slot within 2^20 cycles of taking it. Both
+bounds are assertions.
 
 A superblock freed by GC is erased only after every map change that emptied it is durable (its relocations are
 programmed and the host writes and trims that overwrote its data are programmed), and after every host read that holds

@@ -206,7 +206,7 @@ module hsw_wm_meter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       landed_since_credit_q <= '0;
-    end else if (!starve_watch || pay || pick_valid_i || (charge_i != '0) || bonus_valid_q) begin
+    end else if (!starve_watch || pay || pick_valid_i || (charge_q != '0) || bonus_valid_q) begin
       landed_since_credit_q <= '0;
     end else if (landed_q) begin
       landed_since_credit_q <= landed_since_credit_q + 1'b1;
