@@ -35,7 +35,8 @@ module hsw_intake_credit
   assign grant = ready_i && (outstanding_q < CreditWidth'(WriteCreditLimit)) && (wr_allow_i || (bank_q != '0));
   assign write_credited_o = front_q != '0;
   assign front_take = write_accept_i && write_credited_o;
-  assign throttle_o = ready_i && (front_q == '0) && !grant;
+  // A grant of this cycle reaches the front end only in the next one, so it does not end a throttled cycle
+  assign throttle_o = ready_i && (front_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -73,7 +73,8 @@ module tb_hsw_intake_credit;
       if (write_credited !== (held != 0)) begin
         fail($sformatf("write_credited %b with %0d credits held", write_credited, held));
       end
-      if (throttle !== (ready && held == 0 && !grant)) begin
+      // A grant decided in this cycle reaches the front end in the next, so it does not end a throttled cycle
+      if (throttle !== (ready && held == 0)) begin
         fail($sformatf("throttle %b (ready %b, held %0d, grant %b)", throttle, ready, held, grant));
       end
 
