@@ -245,9 +245,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The erase-count histogram is exact only while the spread stays below 64. Past that, and after a rebuild that loads
   counts more than 63 above the lowest, counts share the top bin, the lowest count can lag, and the bin assertion
   only covers spreads below 63.
-- The throttle counter (statistic 15) leaves out the cycle right after the write that takes the front end's last
-  credit, which the rule of `doc/interface.rst` counts, so it reads about 1% fewer cycles than the testbench
-  (`stats_throttle`, `dram_error`, `stats_exceptions`).
+- The throttle counter (statistic 15) left out the cycle right after the write that takes the front end's last
+  credit. Since that is fixed, `stats_throttle` and `stats_exceptions` pass; `dram_error`, listed for the same
+  miss, was not rerun to its end.
 - The failure tests count re-placements at internal signals of the top level (`rpl_req_valid`, `rpl_rsp`,
   `u_alloc.rpl_hold_host`), which `doc/interface.rst` does not name as observability points.
 - Footer staging entries of failed slots are no longer checked at the dies, because a superblock with a failed
