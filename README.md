@@ -64,6 +64,7 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 | `include/` | the C register header |
 | `doc/` | `interface.rst` (ports, registers, behaviour at the ports), `durability.rst` (on-flash formats, journal, checkpoints, rebuild), `architecture.rst`, `design_review.rst`, `protocol_models.rst`, `verification.rst`, `synthesis.rst` |
 | `dv/` | top-level testbench (`tb/`), C reference model (`cmodel/`), unit benches (`unit/`), protocol models (`model/`), mutants (`mutants/`), test runner |
+| `formal/` | SymbiYosys harnesses of the progress properties with their task list and runner, and the same properties as assertions bound into the testbench |
 | `lint/` | Verilator waivers for the design and for the benches, each with its reason, and the bench lint script |
 | `syn/` | timing constraints, the ASAP7 library settings, the timing script and the per-unit cell count |
 | `tools/` | the team tool settings and their notes (see `tools/README.rst`) |
@@ -78,11 +79,13 @@ The test command is `make test`. CI runs `make lint elab test mutants` through `
 | `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator on fixed seeds, the reduced builds included; ends with `N passed, N failed` |
 | `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
+| `make formal` | the SymbiYosys proofs of the progress properties listed in `formal/proofs.txt` (outside CI; `doc/verification.rst`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and the equivalence proofs |
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
 | `make sta` | slow-corner timing of the `make synth` netlist without wires and after a rough placement, worst path per unit (outside CI; fails while a path misses) |
-| `make verilator-smoke` | Verilator build of the top-level testbench running `smoke`, the build for coverage (outside CI; the C++ build is long) |
+| `make verilator-smoke` | Verilator build of the top-level testbench running `smoke` (outside CI; the C++ build is long) |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from Verilator running the tests of `dv/coverage/tests.txt` (outside CI; `doc/verification.rst`, Coverage) |
 
 `make test TESTS="smoke gc_steady"` runs only the named tests.
 
@@ -141,7 +144,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   flat-throughput and write-amplification runs were not repeated.
 - The credit meter charges pads and journal and checkpoint units to the host, but not footer units (under 1/256 of
   the data).
-- The `coverage`, `formal` and `pnr` targets, equivalence checking of netlists and gate-level simulation do not exist.
+- The `pnr` target, equivalence checking of netlists and gate-level simulation do not exist, and `make coverage`
+  and `make formal` run outside CI.
   The netlist is timed (`make sta`), but not placed and routed.
 - `hsw_sb_manager` (610 lines that are neither blank nor comments) and `hsw_write_alloc` (600) sit at the guide of
   about 600 lines of logic after their splits. Every other module is under it.
@@ -154,12 +158,21 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Rebuild loads the bad-block table of the checkpoint and skips retirement records, so planes retired after the
   last checkpoint are taken as good again after a rebuild, and later programs and erases go to the failed blocks
   (`retire_footer_cut`).
+- `power_fail_soak` fails its first rebuild on both seeds with info 2 (a checkpoint part missing). Before each cut
+  drawn program failures had hit system superblock 52 at page 0 on one plane and at page 1 on another.
 - `power_prog_fail` rebuilds the exact map, but the failure it picks (die 1, plane 3, block 13, page 4) leaves no
   mapped LBA below the failed page on that plane, so the test's own check that the rule was exercised fails.
 - Footer reads run beside the scans, but a scanned superblock is still read one superblock at a time (its dies in
   parallel). In `power_trim_ckpt` and `power_skew_footer` footers and scans take only about 2,300 cycles of a
   rebuild, so moving the footer reads gained little there (108,760 to 108,473 cycles in `power_trim_ckpt`). Most
   of a rebuild goes to the merge, the recount and the placement.
+- A superblock that is free at a cut is loaded with the erase count of the checkpoint's table plus one. It comes back
+  one or more below the dies' count when it was erased twice or more after that table was copied, since no erase is
+  recorded on flash (found by reasoning, no test has shown it).
+- Rebuild reads every plane of the dies in use, planes marked bad included, in the anchor walk, the header walk and
+  the scans, because a bad-block row cannot tell a plane retired in the current life of a superblock from one bad
+  since format. The testbench's die model treats any operation on a factory-bad block as an error, and no power-cut
+  test has factory-bad blocks, so these reads are not exercised (found by reading).
 - A scanned superblock is read on every plane of the dies in use, and a plane counts only if its page 0 carries the
   superblock's header. A plane retired in an earlier life whose open sequence agrees with the current one in its low
   24 bits passes unit 0 of page 0, and that one unit's record can be replayed (found by reasoning, no test). The
@@ -222,7 +235,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - A checkpoint could release a system superblock a second time after the first release had erased it and it had
   been reused for data, and that erase destroyed mapped data (seen in an earlier 64-block run of `fail_gc_program`).
   A superblock waiting in the release queue now reads as erasing in the table dumps, so a later checkpoint cannot
-  pick it again. `ckpt_release_queued` produces table dumps of superblocks whose release is still queued (20 in its
+  pick it again. `ckpt_release_queued` produces table dumps of superblocks whose release is still queued (23 in its
   run) and checks, at the top's internal release and dump ports, that none reads closed and none is released twice.
   Run on a copy without that change, the same test saw two such superblocks dumped as closed and released twice, and
   the superblock manager's StateChangeLegal assertion fired. It does not go on to the reuse for data that destroyed
@@ -232,7 +245,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   that holds the only valid anchor, and a cut before the next anchor program leaves none (rebuild failure info 1).
   With neither left, checkpoints complete without an anchor and release nothing. Anchor failures raise no exception
   2 or 3 and are not counted in statistics 24 and 25. A failed anchor plane's bad-block bit becomes durable only with
-  the next checkpoint, so after a cut before it the plane can be tried again. Superblock loss is tested only in the
+  the next checkpoint, so after a cut before it the plane is programmed and erased again (`power_anchor_fail` fails
+  on this and is listed). Superblock loss is tested only in the
   unit testbench (`checkpoint`); `anchor_fail_cut` injects anchor program failures at the top level.
 - A FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks can cut short
   the erase of the superblock it left. A cut during that format, after the other superblock's erase, can then let
@@ -270,8 +284,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   and the three shifts are back in the design, with `random_mix` passing on both its seeds. No test in the suite
   reaches the fixed case (no run stops the old way any more), and the controller's unit bench does not cover it
   either.
-- The progress properties of the requirements (host credits never starve while GC frees space, every relocation
-  completes or is discarded) are held only by assertions in simulation. There is no SymbiYosys proof of them yet.
+- Of the progress properties, only the credit gate and the end of metering when GC is idle are proved unbounded, by
+  induction with lemmas on the units' own counters. The meter's bound on landings between credits is a bounded proof
+  of 48 cycles at the smallest superblock, and the relocation proofs reach 16 and 14 cycles from reset with a reduced
+  package (8 relocation slots, 4 read ids). They reach the first reports and the first reuse of a buffer, but a
+  landed relocation that is never reported passes them (`make formal`, `doc/verification.rst`). The same properties
+  run as assertions in every top-level test.
 - The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt` (about 470 blocking assignments in bench
   models).
 - Several tests run long (`gc_steady`, the flat-throughput runs and `map_throughput_gc` take minutes each), so
