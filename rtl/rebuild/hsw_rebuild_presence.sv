@@ -64,12 +64,16 @@ module hsw_rebuild_presence
   logic [OutstandingWidth-1:0] outstanding_q;
   logic missing_q;
 
-  // Byte of each part's index 0
-  logic [2:0][ByteWidth-1:0] part_first;
+  // Byte of each part's index 0. Both tables have an entry for the record (part 3), which has no presence bytes,
+  // so that the part field of a spare always indexes inside them.
+  logic [3:0][31:0] part_units;
+  logic [3:0][ByteWidth-1:0] part_first;
 
+  assign part_units = {32'd0, part_units_i};
   assign part_first[0] = '0;
   assign part_first[1] = ByteWidth'(part_units_i[0]);
   assign part_first[2] = ByteWidth'(part_units_i[0]) + ByteWidth'(part_units_i[1]);
+  assign part_first[3] = '0;
 
   // ---------------------------------------------------------------------------
   // Marks: one byte write per unit read OK
@@ -86,7 +90,7 @@ module hsw_rebuild_presence
   assign mark_unit = (state_q == PrMark) && beat_valid_i && !beat_i.header && (beat_i.tag == TagData) &&
                      (beat_i.result == FopOk) && (beat_i.spare.stype == SpareCheckpoint) &&
                      (beat_i.spare.seq == c_i) && (beat_i.spare.flags <= 3'(CkptPartBbt)) &&
-                     (beat_i.spare.lba < part_units_i[mark_part]);
+                     (beat_i.spare.lba < part_units[mark_part]);
   assign mark_byte = part_first[mark_part] + ByteWidth'(beat_i.spare.lba);
 
   hsw_fifo #(
@@ -254,6 +258,7 @@ module hsw_rebuild_presence
                              beat_i.die, beat_i.last, beat_i.spare.stream, beat_i.spare.aux, mark_head[ByteWidth-1:5]};
 
   `HSW_ASSERT(MarksOnlyWhileMarking, mark_unit |-> (state_q == PrMark))
+  `HSW_ASSERT(MarkPartNotRecord, mark_unit |-> (mark_part != 2'(CkptPartRecord)))
   `HSW_ASSERT(CheckNeedsQuietWrites, (state_q == PrCheck) |-> !w_valid)
   `HSW_ASSERT_HANDSHAKE(ReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
 
