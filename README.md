@@ -191,7 +191,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   flush. A write accepted before the flush arrived and acknowledged after it can also come back, and the reference
   model allows it.
 - A later review of the durability chapter found 13 cases the plan did not handle (`doc/design_review.rst`, rows D1
-  to D13). All 13 are now handled in the design; the review table names the test of each.
+  to D13). Each is now handled in the design and has a top-level test named in the review table. Two are handled
+  only in part: a failed anchor plane is tried again after a cut before the next checkpoint (D6, `power_anchor_fail`
+  fails on it and is listed), and a free superblock erased twice or more since the checkpoint comes back with a low
+  erase count (D10, below).
 - The engine's own checkpoint after 32 superblock grants keeps rebuild within its 63 image areas only while a
   checkpoint completes within 15 grants. Nothing bounds that, and on a full-size drive the rule adds about 12% to the
   programs (one map table of about four superblocks per 32 written).
@@ -279,8 +282,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The stripe builder counts cold-stream units with the GC units, so the cold-stream counter reads 0. With `HotColdEn`
   at 0 the cold stream's slot generator is still instantiated with a constant enable.
 - The statistics test checks map hits and misses only against the number of host map ops.
-- Synthesis warns that an index can pass the end of `pages_i` in `hsw_alloc_sb_open`, an array whose size is not a
-  power of two. The out-of-range values are not reached in simulation, but no assertion shows it yet.
+- `make elab` on the default build reports no index that can pass the end of an array. The full `make synth` was
+  last run before the allocator's page count was widened and the rebuild's presence tables were padded to four
+  entries, so its own warning count was not seen after those changes.
 - `random_mix` once stopped when the design was shifted by one cycle (the intake taking the host command into a
   register first, the map cache reading every way its lookup-stage op may use, or the scheduler channels sending
   completions from a register): 33 host commands waited for write credits with 4 free superblocks and no victim.
