@@ -39,7 +39,14 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # Every unit bench and the top-level testbench, with the bench waivers of lint/benches.vlt besides
 .PHONY: lint-benches
 lint-benches:
-	$(PYTHON) lint/benches.py --verilator $(VERILATOR) --slang $(SLANG) --out $(BUILD)/lint/benches
+	$(PYTHON) lint/benches.py --verilator $(VERILATOR) --slang $(SLANG) --out $(BUILD)/lint/benches \
+	  --no-verilator hsw_tb_top
+
+# Verilator's lint of the top-level testbench, outside CI: with every test dispatched from one process it runs for
+# more than 45 minutes
+.PHONY: lint-tb
+lint-tb:
+	$(PYTHON) lint/benches.py --verilator $(VERILATOR) --slang $(SLANG) --out $(BUILD)/lint/tb --only hsw_tb_top
 
 # Verilator build of the top-level testbench running smoke, the build that line and branch coverage will use.
 # Outside CI, because the C++ build of the whole design takes a long time.

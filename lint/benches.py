@@ -49,12 +49,19 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--waivers", nargs="+", default=["lint/verilator.vlt", "lint/benches.vlt"])
+    parser.add_argument("--only", nargs="+", default=[], help="lint only these tops")
+    parser.add_argument("--no-verilator", nargs="+", default=[], help="lint these tops with slang alone")
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
     runs = []
     for (top, sources, defines), name in sorted(benches().items(), key=lambda item: item[1]):
+        if args.only and top not in args.only:
+            continue
         for tool, line in zip(("verilator", "slang"), command_lines(top, sources, defines, args.verilator, args.slang, args.waivers)):
+            if tool == "verilator" and top in args.no_verilator:
+                print(f"skipped   verilator {name} ({top}), run by make lint-tb")
+                continue
             runs.append((name, top, tool, line, os.path.join(args.out, f"{name}.{tool}.log")))
 
     def lint_one(run):

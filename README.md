@@ -75,7 +75,8 @@ The test command is `make test`. CI runs `make lint elab test mutants` through `
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build, the four reduced builds, every unit bench and the top-level testbench |
+| `make lint` | Verilator `-Wall` and slang on the default build, the four reduced builds and every unit bench, and slang on the top-level testbench |
+| `make lint-tb` | Verilator `-Wall` on the top-level testbench, outside CI |
 | `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator on fixed seeds, the reduced builds included; ends with `N passed, N failed` |
 | `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
@@ -303,6 +304,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   first reports come one cycle past the depth, and the cover task timed out on the loaded machine (`make formal`,
   `doc/verification.rst`). The same properties run as assertions in every
   top-level test.
+- Verilator's lint of the top-level testbench (`make lint-tb`) left `make lint` and CI. With every test dispatched
+  from one process it ran for more than 45 minutes in a `.ci/run` on an idle machine, and it had not finished when
+  it was taken out, so its result on the design as it stands is not known. slang still checks the testbench in
+  `make lint`. The last Verilator lint of the testbench that finished clean was of the testbench before this
+  round's new tests.
 - The Verilator rule BLKSEQ is waived for `dv/` in `lint/benches.vlt` (about 470 blocking assignments in bench
   models).
 - Several tests run long (`gc_steady`, the flat-throughput runs and `map_throughput_gc` take minutes each), so
