@@ -101,7 +101,7 @@ not show that the design closes at 450 MHz.
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.51 cycles per command at a 0.55 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.21 read and 0.18 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight | 11.94 cycles per command at a 0.49 hit rate, relocations in flight peak 122 and mean 61.4: missed | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back (4 completed in the window) | 5.65 cycles per command over the window at a 0.55 hit rate, and 4.62 (2,612 commands in 12,079 cycles) while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.248, model 2.189, 2.7% above, with the 50,077 LBAs of the capacity rule | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.324, model 2.203, 5.5% above, with the 50,077 LBAs of the capacity rule: missed | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.904 of the mean, free pool at 3 or more with the reserve at 1 | `flat_28` |
 | the same at 7% | worst window 0.830 of the mean, free pool at 3 or more | `flat_7` |
 | the same through a drop from 28% to 7% | worst window 0.316 of the mean, free pool at 3 or more: missed | `flat_28_to_7` |
@@ -202,6 +202,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Targets missed
 
+- Write amplification (`gc_steady`) is 5.5% above the model's (2.324 against 2.203), past the 5% target. The block
+  now starts a checkpoint by itself after every 32 superblock grants, so that rebuild's replay set stays within its
+  63 image areas, and in this run its map-table, footer and journal units (414) and its checkpoint and barrier pads
+  (512) are programs the model does not make. Before that rule the same test gave 2.248 against 2.189 (2.7%).
+  The model was not changed to follow the block.
 - With GC running (`map_throughput_gc`) the block accepts one command per 11.9 cycles, not 8. A GC CAS waits 450 to
   650 cycles to enter the map update engine, mostly for commit-record credits, which only the validity tracker
   returns and which host writes share. With 256 GC buffers instead of 128 all 128 relocation slots fill and the rate
