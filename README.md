@@ -98,25 +98,23 @@ not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
 |---|---|---|
-| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.51 cycles per command at a 0.55 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.21 read and 0.18 write beats per cycle | `map_throughput` |
-| the same, with GC running and up to 128 relocations in flight | 11.94 cycles per command at a 0.49 hit rate, relocations in flight peak 122 and mean 61.4: missed | `map_throughput_gc` |
-| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.65 cycles per command over the window at a 0.55 hit rate, and 4.62 (2,612 commands in 12,079 cycles) while the map clean swept | `map_throughput_ckpt` |
+| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.36 cycles per command at a 0.54 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.21 read and 0.18 write beats per cycle | `map_throughput` |
+| the same, with GC running and up to 128 relocations in flight | 12.57 cycles per command at a 0.49 hit rate: missed | `map_throughput_gc` |
+| the same without GC, with checkpoints running back to back (4 completed in the window) | 5.36 cycles per command over the window at a 0.54 hit rate, and 4.34 (2,883 commands in 12,501 cycles) while the map clean swept | `map_throughput_ckpt` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.324, model 2.203, 5.5% above, with the 50,077 LBAs of the capacity rule: missed | `gc_steady` |
-| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.904 of the mean, free pool at 3 or more with the reserve at 1 | `flat_28` |
-| the same at 7% | worst window 0.830 of the mean, free pool at 3 or more | `flat_7` |
-| the same through a drop from 28% to 7% | worst window 0.316 of the mean, free pool at 3 or more: missed | `flat_28_to_7` |
-| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,943 reads, 81 behind one) | `read_latency_gc` |
+| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.840 of the mean, free pool at 2 or more with the reserve at 1 | `flat_28` |
+| the same at 7% | worst window 0.708 of the mean, free pool at 3 or more | `flat_7` |
+| the same through a drop from 28% to 7% | worst window 0.296 of the mean, free pool at 3 or more: missed | `flat_28_to_7` |
+| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,958 reads, 93 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around the anchor program, GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units, a superblock open across `C`, a check of every header link, a superblock freed in the middle of a chain, and the two journal counterexamples of the protocol model | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_gc_buffers`, `power_anchor_before`, `power_anchor_after`, `power_random_gc`, `power_gc_uncorr`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_cex_unc_journal`, `power_cex_trim_record_flush` |
-| rebuild time (2 channels of 2 dies, closed superblocks read from their footers) | 108,291 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 47,471 to 47,639 with 48, 98,098 with 48 when everything written since format is replayed, and 27,359 to 30,359 with 16 superblocks of 8 pages | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high`, `power_format_cut` |
+| rebuild time (2 channels of 2 dies, closed superblocks read from their footers) | 111,939 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 49,503 to 49,701 with 48, 98,098 with 48 when everything written since format is replayed, and 27,359 to 30,359 with 16 superblocks of 8 pages | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high`, `power_format_cut` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
 | the same, timed | worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing, measured before the latest timing fixes, whose placed view did not finish (`doc/synthesis.rst`) | `make sta` |
 
-The simulation figures above come from one run of `make test` on the design as it stands, except that `gc_steady`,
-`map_throughput_gc` and the flat-throughput runs were not repeated to the end after the timing fixes that move events
-by a cycle (`doc/synthesis.rst`). Two runs of `gc_steady` since then hit the wall-clock limit on a loaded machine.
-In `gc_steady` both sides count footers, journal units, checkpoints and anchors, and the model holds the system
+The simulation figures above come from one run of `make test` on the design as it stands (177 passed; `gc_steady`
+failed on write amplification and is now listed). In `gc_steady` both sides count footers, journal units, checkpoints and anchors, and the model holds the system
 stream's two superblocks out of the pool as the durability chapter does (`doc/verification.rst` lists what the model
 writes).
 
@@ -192,10 +190,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   flush. A write accepted before the flush arrived and acknowledged after it can also come back, and the reference
   model allows it.
 - A later review of the durability chapter found 13 cases the plan did not handle (`doc/design_review.rst`, rows D1
-  to D13). Each is now handled in the design and has a top-level test named in the review table. Two are handled
-  only in part: a failed anchor plane is tried again after a cut before the next checkpoint (D6, `power_anchor_fail`
-  fails on it and is listed), and a free superblock erased twice or more since the checkpoint comes back with a low
-  erase count (D10, below).
+  to D13). Each is now handled in the design and has a top-level test named in the review table. D10 is handled only
+  in part: a free superblock erased twice or more since the checkpoint comes back with a low erase count (below).
 - The engine's own checkpoint after 32 superblock grants keeps rebuild within its 63 image areas only while a
   checkpoint completes within 15 grants. Nothing bounds that, and on a full-size drive the rule adds about 12% to the
   programs (one map table of about four superblocks per 32 written).
@@ -207,12 +203,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   63 image areas, and in this run its map-table, footer and journal units (414) and its checkpoint and barrier pads
   (512) are programs the model does not make. Before that rule the same test gave 2.248 against 2.189 (2.7%).
   The model was not changed to follow the block.
-- With GC running (`map_throughput_gc`) the block accepts one command per 11.9 cycles, not 8. A GC CAS waits 450 to
+- With GC running (`map_throughput_gc`) the block accepts one command per 12.6 cycles, not 8. A GC CAS waits 450 to
   650 cycles to enter the map update engine, mostly for commit-record credits, which only the validity tracker
   returns and which host writes share. With 256 GC buffers instead of 128 all 128 relocation slots fill and the rate
   does not improve, so neither the slots nor the buffers are the limit (seen with a temporary monitor, not traced
   into the tracker).
-- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.35 of the run's mean. The dies bound the host
+- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.30 of the run's mean. The dies bound the host
   rate, and the steady rate at 7% is about a third of the rate early in the drop, so the last windows fall below 70%
   of a mean that the fast start lifts. Pacing the host from the start of the run for the over-provisioning that LBA_COUNT
   leaves might flatten it. That was neither built nor tried.
@@ -258,9 +254,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   no good plane left is given up with exception 10. With one anchor superblock left, each switch erases the block
   that holds the only valid anchor, and a cut before the next anchor program leaves none (rebuild failure info 1).
   With neither left, checkpoints complete without an anchor and release nothing. Anchor failures raise no exception
-  2 or 3 and are not counted in statistics 24 and 25. A failed anchor plane's bad-block bit becomes durable only with
-  the next checkpoint, so after a cut before it the plane is programmed and erased again (`power_anchor_fail` fails
-  on this and is listed). Superblock loss is tested only in the
+  2 or 3 and are not counted in statistics 24 and 25. A failed anchor plane's bad-block bit reaches flash only with
+  the next checkpoint. After a cut before it, rebuild marks the plane bad again from its torn anchor unit
+  (`power_anchor_fail` passes), which holds only while that unit reads torn. Superblock loss is tested only in the
   unit testbench (`checkpoint`); `anchor_fail_cut` injects anchor program failures at the top level.
 - A FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks can cut short
   the erase of the superblock it left. A cut during that format, after the other superblock's erase, can then let
