@@ -109,7 +109,7 @@ not show that the design closes at 450 MHz.
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around the anchor program, GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units, a superblock open across `C`, a check of every header link, a superblock freed in the middle of a chain, and the two journal counterexamples of the protocol model | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_gc_buffers`, `power_anchor_before`, `power_anchor_after`, `power_random_gc`, `power_gc_uncorr`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_cex_unc_journal`, `power_cex_trim_record_flush` |
-| rebuild time (2 channels of 2 dies, closed superblocks read from their footers) | 111,939 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 49,503 to 49,701 with 48, 98,098 with 48 when everything written since format is replayed, and 27,359 to 30,359 with 16 superblocks of 8 pages | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high`, `power_format_cut` |
+| rebuild time (2 channels of 2 dies, closed superblocks read from their footers) | 111,939 cycles from START to the end of rebuild's checkpoint with 96 superblocks, 49,503 to 49,701 with 48, 92,469 with 48 when everything written since format is replayed, and 30,297 to 33,069 with 16 superblocks of 8 pages | `power_trim_ckpt`, `power_skew_footer`, `power_seq_high`, `power_format_cut` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
 | the same, timed | worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing, measured before the latest timing fixes, whose placed view did not finish (`doc/synthesis.rst`) | `make sta` |
 
