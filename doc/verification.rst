@@ -385,7 +385,7 @@ Unit benches
 The map path (``dv/unit/map/``) has the fullest bench, with its own reference model, random and directed tests, a
 150-cycle DRAM with backpressure and reordering, resets in mid-traffic with an op in the first cycle after, and five
 directed cases from the pipeline model (``map_cex_*``). It measures the read-hit stream (one op per cycle) and the
-fills outstanding (32). The other units have the benches their designers wrote to debug them (``dv/unit/*/``), each
+fills outstanding (32). The other units have the benches written to debug them (``dv/unit/*/``), each
 with a reference model in the bench.
 
 Mutants and models
