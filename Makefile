@@ -148,8 +148,8 @@ test:
 # Mutants: the planted faults of dv/mutants/mutants.tsv, each run in a copy of the RTL against its test.
 # MUTANT_UNITS takes unit names (intake map valid sb gc alloc sched wm regs common wear ckpt) or all.
 MUTANT_UNITS ?= all
-# Rows waived as equivalent, each with its proof script in dv/mutants/equiv/
-MUTANT_PROOFS := m17 m21 m44 m45
+# Rows proved equivalent, each by its script in dv/mutants/equiv/
+MUTANT_PROOFS := $(sort $(basename $(notdir $(wildcard $(addprefix dv/mutants/equiv/m*.,eqy sby ys)))))
 
 .PHONY: mutants synth
 mutants:

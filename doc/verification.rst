@@ -391,9 +391,13 @@ with a reference model in the bench.
 Mutants and models
 ------------------
 
-``dv/mutants/mutants.tsv`` holds 56 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
+``dv/mutants/mutants.tsv`` holds 91 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
 first draw, most of the rest in later draws that the table's comment lines name with their seeds, and m51 to m53 and
-m71 to m73 chosen by hand), and ``make mutants`` runs each in a copy of the RTL against its test. A later draw can
+m71 to m73 chosen by hand), and ``make mutants`` runs each in a copy of the RTL against its test. Every unit of
+``draw.py`` has drawn rows, the allocator, rebuild and checkpoint units besides their hand-chosen ones. A survivor
+needs a test that kills it or a proof that it is equivalent. m17, m21, m44 and m45 survive their tests and each has
+a proof in ``dv/mutants/equiv/`` whose header gives the reason, which ``make mutants`` runs after the table and
+fails on anything but a proof. No row is waived. A later draw can
 number its rows from a given id (``--first-id``), so that work on several units at once draws into separate id
 ranges. The map-protocol models are described in
 ``protocol_models.rst``. Their counterexamples that concern built parts are directed tests in the map bench, and

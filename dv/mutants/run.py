@@ -20,7 +20,7 @@ import draw  # noqa: E402
 import run_tests  # noqa: E402
 
 MAX_WAIVERS = 2
-KNOWN_SURVIVORS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "known_survivors.txt")
+EQUIV = os.path.join(HERE, "equiv")
 RECORDED = ("killed", "survived", "no-build", "line gone", "timeout")
 SLANG_ERROR = re.compile(r"^(\S+?):(\d+):(\d+): error: (.*)$", re.MULTILINE)
 
@@ -360,17 +360,17 @@ def main():
     counts = {}
     for row in rows:
         counts.setdefault(results.get(row["id"], "not run"), []).append(row)
-    known = read_known_survivors()
+    proofs = proof_scripts()
     for row in counts.get("survived", []):
-        if row.get("waiver", "").strip():
+        if row["id"] in proofs:
+            print(f"proved equivalent: {row['id']} (dv/mutants/equiv/{proofs[row['id']]}, run by prove.py)")
+        elif row.get("waiver", "").strip():
             print(f"waived: {row['id']} ({row['waiver'].strip()})")
-        elif row["id"] in known:
-            print(f"known survivor, over the waiver limit: {row['id']} ({known[row['id']]})")
         else:
             problems.append(f"survived: {row['id']} {row['file']}:{row['line']} against {row['test']}")
-    for ident in sorted(known):
+    for ident in sorted(proofs):
         if results.get(ident, "not run") not in ("survived", "not run"):
-            problems.append(f"known survivor {ident} was {results[ident]}: take it off {KNOWN_SURVIVORS}")
+            problems.append(f"{ident} has an equivalence proof but was {results[ident]}: remove its proof")
     for status, why in (("no-build", "does not build, remove the row"),
                         ("line gone", "line no longer in the RTL, remove the row"),
                         ("timeout", "wall-clock limit reached, which is not a kill"),
@@ -386,16 +386,14 @@ def main():
     return 1 if problems else 0
 
 
-def read_known_survivors():
-    """Rows proved equivalent beyond the two waivers, listed with a reason each as known issues."""
-    known = {}
-    if os.path.exists(KNOWN_SURVIVORS):
-        with open(KNOWN_SURVIVORS) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    ident, _, reason = line.partition("|")
-                    known[ident.strip()] = reason.strip()
-    return known
+def proof_scripts():
+    """Rows with an equivalence proof in dv/mutants/equiv/, which prove.py runs; such a row is handled, not waived."""
+    proofs = {}
+    for name in sorted(os.listdir(EQUIV)):
+        ident, _, kind = name.partition(".")
+        if kind in ("eqy", "sby", "ys"):
+            proofs[ident] = name
+    return proofs
 
 
 if __name__ == "__main__":
