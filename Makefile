@@ -166,7 +166,7 @@ model:
 	@exit 1
 endif
 
-# Formal proofs of the progress properties, outside CI. formal/prove.py runs every task of formal/proofs.txt and
+# Formal proofs of the progress properties. formal/prove.py runs every task of formal/proofs.txt and
 # fails on any result but PASS, so a failed, undecided or timed-out proof fails the target.
 SBY ?= sby
 FORMAL_TIMEOUT ?= 600
