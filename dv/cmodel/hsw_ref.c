@@ -289,7 +289,8 @@ void ref_cmd_send(uint32_t id, int op, int fua, uint32_t lba, uint32_t count, ui
       break;
   }
 
-  if (op == REF_OP_FLUSH || (op == REF_OP_WRITE && fua)) wa_flush();
+  if (op == REF_OP_FLUSH) wa_flush();
+  if (op == REF_OP_WRITE && fua) wa_fua();
 
   /* Flush and FUA: every write acknowledged so far must be programmed at completion */
   if (op == REF_OP_FLUSH || (op == REF_OP_WRITE && fua)) {
@@ -769,7 +770,7 @@ uint32_t ref_cut_finish(void) {
 }
 
 /* ------------------------------------------------------------------------- */
-/* Greedy GC and placement model */
+/* GC, placement and durability model for write amplification */
 
 enum { SB_FREE = 0, SB_OPEN = 1, SB_CLOSED = 2 };
 enum { WA_HOST = 0, WA_GC = 1, WA_COLD = 2, WA_SYS = 3, WA_STREAMS = 4 };
@@ -782,6 +783,8 @@ typedef struct {
   uint32_t valid;
   uint32_t erase_count;
   uint64_t close_order;
+  uint64_t close_seq;
+  uint64_t bucket_order;
   int32_t *lbas;
   uint64_t bad_mask;
 } wa_sb_t;
@@ -802,9 +805,8 @@ static struct {
   uint32_t free_count;
   uint32_t free_min;
   int gc_active;
-  uint64_t close_seq;
-  uint64_t host_units, gc_units;
-  uint64_t host_mark, gc_mark;
+  uint64_t close_count;
+  uint64_t seq;
   int32_t victim;
   uint32_t victim_pos;
   double pace;
@@ -817,16 +819,32 @@ static struct {
   int futile;
   uint32_t futile_free;
   uint64_t stat_picks, stat_pick_valid, stat_free_sum, stat_writes;
-  /* durability traffic (footers, journal, checkpoints, anchors and the system stream's pads) */
+  /* victim choice */
+  int cost_benefit;
+  uint32_t sb_units;
+  uint32_t bucket_shift;
+  uint32_t full_bucket;
+  uint64_t bucket_seq;
+  /* durability */
   uint32_t ckpt_interval;
-  int journal_on;
+  int ckpt_periodic;
   uint32_t ckpt_host_units;
+  uint32_t ckpt_sb;
+  uint32_t sys_closed;
+  int journal_on;
+  uint32_t journal_places;
   uint32_t journal_records;
-  uint64_t footer_units, journal_units, ckpt_units, anchor_units, sys_pad_units, checkpoints;
-  uint64_t footer_mark, journal_mark, ckpt_mark, anchor_mark, sys_pad_mark, ckpt_count_mark;
+  uint32_t journal_unprogrammed;
+  int fua_next;
+  uint64_t count[WA_N_COUNTS];
+  uint64_t mark[WA_N_COUNTS];
 } wa;
 
-static void wa_checkpoint(void);
+static void wa_checkpoint(int trigger);
+static void wa_close(int stream);
+
+static uint32_t umax(uint32_t a, uint32_t b) { return a > b ? a : b; }
+static uint32_t umin(uint32_t a, uint32_t b) { return a < b ? a : b; }
 
 static void wa_free_all(void) {
   if (wa.sb) {
@@ -855,6 +873,10 @@ void wa_init(uint32_t channels, uint32_t dies_per_channel, uint32_t blocks, uint
   for (uint32_t l = 0; l < lba_count; l++) wa.loc[l] = -1;
   for (int s = 0; s < WA_STREAMS; s++) wa.wp[s].open = wa.wp[s].next = -1;
   wa.victim = -1;
+  /* register reset values: WM_METER.CKPT_SB 1, JOURNAL_UNITS 32 */
+  wa.ckpt_sb = 1;
+  wa.journal_on = 1;
+  wa.journal_places = 32;
 }
 
 void wa_set_bad(uint32_t sb, uint32_t die, uint32_t plane) {
@@ -868,15 +890,16 @@ static uint32_t good_planes(uint64_t bad_mask, uint32_t die) {
   return n;
 }
 
-/* Data units of a superblock: good units less the footer, rounded up to whole die-pages from the end. Superblocks 0
-   and 1 hold the anchor records and never data. */
-uint32_t wa_sb_capacity(uint32_t sb) {
-  if (sb < 2) return 0;
-  uint64_t bad = wa.sb[sb].bad_mask;
+static uint32_t wa_row_units(uint64_t bad) {
   uint32_t row = 0;
   for (uint32_t dic = 0; dic < wa.dies_per_channel; dic++)
     for (uint32_t ch = 0; ch < wa.channels; ch++) row += good_planes(bad, dic * 8 + ch) * 4;
-  uint32_t total = row * wa.pages;
+  return row;
+}
+
+/* Good units less the footer, rounded up to whole die-pages from the end */
+static uint32_t wa_data_units(uint64_t bad) {
+  uint32_t total = wa_row_units(bad) * wa.pages;
   uint32_t footer = (total + 255) / 256;
   uint32_t taken = 0;
   for (int32_t page = (int32_t)wa.pages - 1; page >= 0 && taken < footer; page--) {
@@ -889,10 +912,27 @@ uint32_t wa_sb_capacity(uint32_t sb) {
   return total - taken;
 }
 
+/* Superblocks 0 and 1 hold the anchor records and never data */
+uint32_t wa_sb_capacity(uint32_t sb) {
+  if (sb < 2) return 0;
+  return wa_data_units(wa.sb[sb].bad_mask);
+}
+
 uint64_t wa_raw_units(void) {
   uint64_t n = 0;
   for (uint32_t b = 0; b < wa.blocks; b++) n += wa_sb_capacity(b);
   return n;
+}
+
+static uint32_t ceil_log2(uint32_t x) {
+  uint32_t n = 0;
+  while ((1ULL << n) < x) n++;
+  return n;
+}
+
+static uint32_t wa_bucket(uint32_t valid) {
+  uint32_t b = valid >> wa.bucket_shift;
+  return b > 31 ? 31 : b;
 }
 
 static void wa_prepare(void) {
@@ -905,8 +945,14 @@ static void wa_prepare(void) {
     if (wa.sb[b].capacity) wa.free_count++;
   }
   wa.free_min = wa.free_count;
-  /* format's checkpoint opens the system stream's two superblocks */
-  wa_checkpoint();
+
+  /* buckets of the victim selector over S, the data units of a superblock without bad planes */
+  wa.sb_units = wa_data_units(0);
+  uint32_t lg = ceil_log2(wa.sb_units);
+  wa.bucket_shift = lg > 5 ? lg - 5 : 0;
+  wa.full_bucket = wa_bucket(wa.sb_units);
+
+  wa_checkpoint(WA_N_CKPT_FORMAT);
 }
 
 static int32_t wa_take_free(void) {
@@ -925,65 +971,62 @@ static int32_t wa_take_free(void) {
   return best;
 }
 
+static void wa_release(uint32_t sb) {
+  wa.sb[sb].state = SB_FREE;
+  wa.sb[sb].erase_count++;
+  wa.free_count++;
+}
+
+/* A closed superblock whose count leaves its bucket joins the tail of the new one */
 static void wa_invalidate(uint32_t lba) {
   int64_t l = wa.loc[lba];
   if (l < 0) return;
   uint32_t sb = (uint32_t)(l >> 20);
   uint32_t idx = (uint32_t)(l & 0xfffff);
-  wa.sb[sb].lbas[idx] = -1;
-  wa.sb[sb].valid--;
+  wa_sb_t *s = &wa.sb[sb];
+  s->lbas[idx] = -1;
+  if (s->state == SB_CLOSED && wa_bucket(s->valid - 1) != wa_bucket(s->valid)) s->bucket_order = ++wa.bucket_seq;
+  s->valid--;
   wa.loc[lba] = -1;
   wa.valid_total--;
 }
 
-/* Footer units programmed when a superblock closes. The footer takes F = ceil(T/256) of its T good units, and its
-   last footer die-page is programmed only on the planes that hold footer units, padded to the end of the last one
-   of them, so 4 x ceil(F/4) units are written (durability, "Footers"). */
-static uint32_t wa_footer_written(uint32_t sb) {
-  uint64_t bad = wa.sb[sb].bad_mask;
-  uint32_t row = 0;
-  for (uint32_t dic = 0; dic < wa.dies_per_channel; dic++)
-    for (uint32_t ch = 0; ch < wa.channels; ch++) row += good_planes(bad, dic * 8 + ch) * 4;
-  uint32_t footer = (row * wa.pages + 255) / 256;
-  return (footer + 3) / 4 * 4;
+/* The footer takes F = ceil(T/256) of its T good units. Its last die-page is programmed only on the planes that
+   hold footer units, with pads after unit F - 1 in the last of them. */
+static void wa_footer(uint32_t sb) {
+  uint32_t footer = (wa_row_units(wa.sb[sb].bad_mask) * wa.pages + 255) / 256;
+  wa.count[WA_N_FOOTER] += footer;
+  wa.count[WA_N_FOOTER_PAD] += (4 - footer % 4) % 4;
 }
 
 static void wa_close(int stream) {
   wa_wp_t *wp = &wa.wp[stream];
   wa_sb_t *s = &wa.sb[wp->open];
   s->state = SB_CLOSED;
-  s->close_order = ++wa.close_seq;
-  wa.footer_units += wa_footer_written((uint32_t)wp->open);
+  s->close_order = ++wa.close_count;
+  s->close_seq = wa.seq;
+  s->bucket_order = ++wa.bucket_seq;
+  wa_footer((uint32_t)wp->open);
+  if (stream == WA_SYS) wa.sys_closed++;
   wp->open = wp->next;
   if (wp->open >= 0) wa.sb[wp->open].stream = (uint8_t)stream;
   wp->next = wa_take_free();
 }
 
-/* Returns 0 when no free superblock is left for the stream */
-static int wa_place(int stream, uint32_t lba) {
+static int wa_open(int stream) {
   wa_wp_t *wp = &wa.wp[stream];
-  if (wp->open < 0) {
-    wp->open = wa_take_free();
-    if (wp->open < 0) return 0;
-    wa.sb[wp->open].stream = (uint8_t)stream;
-    wp->next = wa_take_free();
-  }
-  wa_sb_t *s = &wa.sb[wp->open];
-  s->lbas[s->fill] = (int32_t)lba;
-  wa.loc[lba] = ((int64_t)wp->open << 20) | s->fill;
-  s->fill++;
-  s->valid++;
-  wa.valid_total++;
-  if (s->fill == s->capacity) wa_close(stream);
+  if (wp->open >= 0) return 1;
+  wp->open = wa_take_free();
+  if (wp->open < 0) return 0;
+  wa.sb[wp->open].stream = (uint8_t)stream;
+  wp->next = wa_take_free();
   return 1;
 }
 
 /* End of the die-page that holds slot pos: slots follow placement order, die-pages change channel first */
 static uint32_t wa_diepage_end(uint32_t sb, uint32_t pos) {
   uint64_t bad = wa.sb[sb].bad_mask;
-  uint32_t row = 0;
-  for (uint32_t dic = 0; dic < wa.dies_per_channel; dic++)
-    for (uint32_t ch = 0; ch < wa.channels; ch++) row += good_planes(bad, dic * 8 + ch) * 4;
+  uint32_t row = wa_row_units(bad);
   if (!row) return pos + 1;
   uint32_t base = pos / row * row, r = pos % row, acc = 0;
   for (uint32_t dic = 0; dic < wa.dies_per_channel; dic++)
@@ -994,65 +1037,129 @@ static uint32_t wa_diepage_end(uint32_t sb, uint32_t pos) {
   return base + row;
 }
 
-/* One unit of the system stream. A unit handed with flush has the rest of its die-page padded. System units hold no
-   host data, so they never count as valid. */
-static void wa_sys_unit(int flush, uint64_t *counter) {
-  wa_wp_t *wp = &wa.wp[WA_SYS];
-  if (wp->open < 0) {
-    wp->open = wa_take_free();
-    if (wp->open < 0) return;
-    wa.sb[wp->open].stream = WA_SYS;
-    wp->next = wa_take_free();
-  }
+/* Pads and system units take host credits, so the victim's relocations keep pace with them as with host writes */
+static void wa_charge(uint64_t units) {
+  if (wa.victim >= 0) wa.credit += (double)units * wa.pace;
+}
+
+/* Pad the rest of the stream's partly filled die-page */
+static void wa_pad(int stream, int kind) {
+  wa_wp_t *wp = &wa.wp[stream];
+  if (wp->open < 0) return;
   wa_sb_t *s = &wa.sb[wp->open];
+  if (s->fill == 0) return;
+  uint32_t end = wa_diepage_end((uint32_t)wp->open, s->fill - 1);
+  if (end > s->capacity) end = s->capacity;
+  if (end <= s->fill) return;
+  for (uint32_t i = s->fill; i < end; i++) s->lbas[i] = -1;
+  wa.count[kind] += end - s->fill;
+  wa_charge(end - s->fill);
+  s->fill = end;
+  if (s->fill >= s->capacity) wa_close(stream);
+}
+
+/* Returns 0 when no free superblock is left for the stream */
+static int wa_place(int stream, uint32_t lba) {
+  if (!wa_open(stream)) return 0;
+  wa_wp_t *wp = &wa.wp[stream];
+  wa_sb_t *s = &wa.sb[wp->open];
+  s->lbas[s->fill] = (int32_t)lba;
+  wa.loc[lba] = ((int64_t)wp->open << 20) | s->fill;
   s->fill++;
-  (*counter)++;
-  if (flush) {
-    uint32_t end = wa_diepage_end((uint32_t)wp->open, s->fill - 1);
-    if (end > s->capacity) end = s->capacity;
-    if (end > s->fill) {
-      wa.sys_pad_units += end - s->fill;
-      s->fill = end;
-    }
+  s->valid++;
+  wa.valid_total++;
+  wa.seq++;
+  if (s->fill == s->capacity) wa_close(stream);
+  return 1;
+}
+
+/* One unit of the system stream, with the rest of its die-page padded when it goes with flush. The die-page is
+   programmed when its last slot is bound or a unit with flush is. */
+static void wa_sys_unit(int flush, int kind, int pad_kind) {
+  if (!wa_open(WA_SYS)) return;
+  uint32_t sb = (uint32_t)wa.wp[WA_SYS].open;
+  wa_sb_t *s = &wa.sb[sb];
+  uint32_t end = umin(wa_diepage_end(sb, s->fill), s->capacity);
+  s->lbas[s->fill] = -1;
+  s->fill++;
+  wa.count[kind]++;
+  wa_charge(1);
+  if (kind == WA_N_JOURNAL) wa.journal_unprogrammed++;
+  if (flush && end > s->fill) {
+    for (uint32_t i = s->fill; i < end; i++) s->lbas[i] = -1;
+    wa.count[pad_kind] += end - s->fill;
+    wa_charge(end - s->fill);
+    s->fill = end;
   }
+  if (s->fill == end) wa.journal_unprogrammed = 0;
   if (s->fill >= s->capacity) wa_close(WA_SYS);
 }
 
-/* A journal unit goes out full, or early with flush when a flush, a FUA write, the erase barrier or a checkpoint
-   waits on records it holds. The limit of one early unit in flight depends on timing and is left out. */
-static void wa_journal_unit(int flush) {
+/* Journal. A full unit carries flush when it takes the ring's last place. Programs complete at once here, so the
+   limit of one early unit in flight never binds. */
+static void wa_journal_hand(int flush) {
   wa.journal_records = 0;
-  wa_sys_unit(flush, &wa.journal_units);
+  wa_sys_unit(flush, WA_N_JOURNAL, WA_N_PAD_JOURNAL);
 }
 
+static void wa_journal_record(void) {
+  if (!wa.journal_on) return;
+  wa.seq++;
+  if (++wa.journal_records == 128) wa_journal_hand(wa.journal_unprogrammed + 1 >= wa.journal_places);
+}
+
+/* A flush, a FUA write, the erase barrier or a checkpoint waits on the journal: the open unit goes early, or an
+   empty unit with flush gets an earlier unit's die-page programmed */
 static void wa_journal_wait(void) {
-  if (wa.journal_on && wa.journal_records) wa_journal_unit(1);
+  if (!wa.journal_on) return;
+  if (wa.journal_records || wa.journal_unprogrammed) wa_journal_hand(1);
 }
 
-/* Map table, superblock table image (32 units) and bad-block table (32 units), the last with flush, then the
-   record with flush and the anchor. System superblocks closed before the checkpoint started are released. */
-static void wa_checkpoint(void) {
-  int32_t *release = (int32_t *)malloc(sizeof(int32_t) * (wa.blocks ? wa.blocks : 1));
+static int wa_victim_target(int32_t victim) {
+  return (wa.sb[victim].stream == WA_HOST || !wa.cold_en) ? WA_GC : WA_COLD;
+}
+
+/* A waiting barrier or checkpoint pads the data streams that see no commit meanwhile. Host writes keep coming, so
+   only the GC and cold streams are taken as idle, each unless the current victim relocates into it. */
+static void wa_pad_idle(void) {
+  for (int stream = WA_GC; stream <= WA_COLD; stream++) {
+    if (wa.victim >= 0 && wa_victim_target(wa.victim) == stream) continue;
+    wa_pad(stream, stream == WA_GC ? WA_N_PAD_GC : WA_N_PAD_COLD);
+  }
+}
+
+/* Checkpoint: the map table, the superblock table image (32 units) and the bad-block table (32 units), the last
+   with flush, then the record with flush and the anchor. System superblocks closed at or before C are released. */
+static void wa_checkpoint(int trigger) {
+  uint32_t *release = (uint32_t *)malloc(sizeof(uint32_t) * (wa.blocks ? wa.blocks : 1));
   uint32_t n = 0;
   for (uint32_t b = 0; b < wa.blocks; b++)
-    if (wa.sb[b].state == SB_CLOSED && wa.sb[b].stream == WA_SYS) release[n++] = (int32_t)b;
+    if (wa.sb[b].state == SB_CLOSED && wa.sb[b].stream == WA_SYS) release[n++] = b;
+  wa.count[trigger]++;
+  wa.ckpt_host_units = 0;
   wa_journal_wait();
-  uint32_t parts = (uint32_t)(((uint64_t)wa.lba_count * 4 + 4095) / 4096) + 32 + 32;
-  for (uint32_t i = 0; i < parts; i++) wa_sys_unit(i + 1 == parts, &wa.ckpt_units);
-  wa_sys_unit(1, &wa.ckpt_units);
-  wa.anchor_units++;
-  wa.checkpoints++;
+
+  uint32_t map_units = (uint32_t)(((uint64_t)wa.lba_count * 4 + 4095) / 4096);
+  for (uint32_t i = 0; i < map_units; i++) wa_sys_unit(0, WA_N_CKPT_MAP, WA_N_PAD_CKPT);
+  for (uint32_t i = 0; i < 32; i++) wa_sys_unit(0, WA_N_CKPT_SBT, WA_N_PAD_CKPT);
+  for (uint32_t i = 0; i < 32; i++) wa_sys_unit(i == 31, WA_N_CKPT_BBT, WA_N_PAD_CKPT);
+
+  wa_pad_idle();
+  wa_sys_unit(1, WA_N_CKPT_RECORD, WA_N_PAD_CKPT);
+  wa.count[WA_N_ANCHOR]++;
+
   for (uint32_t i = 0; i < n; i++) {
-    wa_sb_t *s = &wa.sb[release[i]];
-    s->state = SB_FREE;
-    s->erase_count++;
-    wa.free_count++;
+    wa_release(release[i]);
+    wa.sys_closed--;
   }
   free(release);
 }
 
-static uint32_t umax(uint32_t a, uint32_t b) { return a > b ? a : b; }
-static uint32_t umin(uint32_t a, uint32_t b) { return a < b ? a : b; }
+/* The watermark controller asks for a checkpoint while more than CKPT_SB + 1 closed system superblocks wait, and
+   asks again only after it has run, so one is served per command here */
+static void wa_sys_bound(void) {
+  if (wa.ready && wa.sys_closed > wa.ckpt_sb + 1) wa_checkpoint(WA_N_CKPT_SYS_BOUND);
+}
 
 /* Watermarks as the specification defines them, from effective OP and the victim valid ratio.
    Registers and fields as in the interface document. */
@@ -1085,8 +1192,8 @@ static void wa_watermarks(void) {
   wa.start_on_cur = umin(start_raw, off - 1);
 }
 
-static void wa_fold_ratio(uint32_t valid, uint32_t capacity) {
-  uint32_t u = capacity ? (uint32_t)(((uint64_t)valid << 16) / capacity) : 0xFFFF;
+static void wa_fold_ratio(uint32_t valid) {
+  uint32_t u = wa.sb_units ? (uint32_t)(((uint64_t)valid << 16) / wa.sb_units) : 0xFFFF;
   if (u > 0xFFFF) u = 0xFFFF;
   int32_t delta = ((int32_t)u - (int32_t)wa.ratio) >> ((wa.meter >> 24) & 0xF);
   wa.ratio = (uint32_t)((int32_t)wa.ratio + delta);
@@ -1104,6 +1211,7 @@ void wa_policy(uint32_t raw_units, uint32_t raw_recip, uint32_t span, uint32_t g
   wa.reserve = reserve;
   wa.start_floor = start_floor;
   wa.urgent_floor = urgent_floor;
+  wa.ckpt_sb = (meter >> 16) & 0x1F;
   wa_watermarks();
 }
 
@@ -1113,14 +1221,36 @@ double wa_mean_free(void) { return wa.stat_writes ? (double)wa.stat_free_sum / w
 uint32_t wa_start_on(void) { return wa.start_on_cur; }
 uint32_t wa_start_off(void) { return wa.start_off_cur; }
 
+void wa_victim_policy(int cost_benefit) { wa.cost_benefit = cost_benefit; }
+
+/* Greedy takes the head of the lowest non-empty bucket. Cost-benefit scores the heads of the four lowest by
+   (1 - u) x age / u, with u = c / S and the age in sequence numbers since the close. The bucket of a full
+   superblock is never used. */
 static int32_t wa_pick_victim(void) {
-  int32_t best = -1;
-  for (uint32_t b = 0; b < wa.blocks; b++) {
-    wa_sb_t *s = &wa.sb[b];
+  int32_t head[32];
+  for (int b = 0; b < 32; b++) head[b] = -1;
+  for (uint32_t i = 0; i < wa.blocks; i++) {
+    wa_sb_t *s = &wa.sb[i];
     if (s->state != SB_CLOSED || s->stream == WA_SYS) continue;
-    if (best < 0 || s->valid < wa.sb[best].valid ||
-        (s->valid == wa.sb[best].valid && s->close_order < wa.sb[best].close_order))
-      best = (int32_t)b;
+    uint32_t b = wa_bucket(s->valid);
+    if (b == wa.full_bucket) continue;
+    if (head[b] < 0 || s->bucket_order < wa.sb[head[b]].bucket_order) head[b] = (int32_t)i;
+  }
+  int32_t best = -1;
+  double best_score = -1.0;
+  int heads = 0;
+  for (int b = 0; b < 32 && heads < 4; b++) {
+    if (head[b] < 0) continue;
+    if (!wa.cost_benefit) return head[b];
+    heads++;
+    wa_sb_t *s = &wa.sb[head[b]];
+    double u = (double)s->valid / (double)wa.sb_units;
+    double age = (double)(wa.seq - s->close_seq);
+    double score = s->valid ? (1.0 - u) * age / u : 1e300;
+    if (score > best_score) {
+      best_score = score;
+      best = head[b];
+    }
   }
   return best;
 }
@@ -1128,73 +1258,81 @@ static int32_t wa_pick_victim(void) {
 /* Relocate one valid unit of the current victim; returns 0 when the victim has none left */
 static int wa_relocate_next(void) {
   wa_sb_t *s = &wa.sb[wa.victim];
-  int target = (s->stream == WA_HOST || !wa.cold_en) ? WA_GC : WA_COLD;
+  int target = wa_victim_target(wa.victim);
   while (wa.victim_pos < s->fill) {
     int32_t lba = s->lbas[wa.victim_pos++];
     if (lba < 0) continue;
     wa_invalidate((uint32_t)lba);
     if (!wa_place(target, (uint32_t)lba)) return 0;
-    wa.gc_units++;
+    wa.count[WA_N_GC]++;
+    if (target == WA_COLD) wa.count[WA_N_COLD]++;
     return 1;
   }
   return 0;
 }
 
-static void wa_finish_victim(void) {
-  wa_sb_t *s = &wa.sb[wa.victim];
-  wa_journal_wait();
-  s->state = SB_FREE;
-  s->erase_count++;
-  wa.free_count++;
-  wa.victim = -1;
-}
-
-/* Greedy victims, relocated at the pace of the host writes: a victim with valid fraction u grants the host
-   (1-u) of a superblock while its u is relocated, so host overwrites that land during the relocation save
-   work, as they do in the block. Below one free superblock the victim is finished at once. */
-static void wa_collect(void) {
+static void wa_gc_state(void) {
   wa_watermarks();
   if (wa.free_count < wa.start_on_cur) wa.gc_active = 1;
   if (wa.free_count >= wa.start_off_cur && wa.victim < 0) wa.gc_active = 0;
   if (wa.futile && wa.free_count < wa.futile_free) wa.futile = 0;
-  if ((!wa.gc_active || wa.futile) && wa.victim < 0) return;
-  if (wa.victim < 0) {
-    int32_t v = wa_pick_victim();
-    if (v < 0) return;
-    wa.victim = v;
-    wa.victim_pos = 0;
-    wa.sb[v].state = SB_OPEN;
-    uint32_t valid = wa.sb[v].valid;
-    uint32_t freed = wa.sb[v].capacity - valid;
-    wa_fold_ratio(valid, wa.sb[v].capacity);
-    wa.stat_picks++;
-    wa.stat_pick_valid += valid;
-    /* a victim that frees under 1/32 of a superblock pauses GC until the host takes a free superblock */
-    if (wa.policy && wa.sb[v].capacity - freed + wa.sb[v].capacity / 32 >= wa.sb[v].capacity) {
-      wa.futile = 1;
-      wa.futile_free = wa.free_count;
-    }
-    /* host writes granted for this victim: what it frees, plus the proportional term on the free count's
-       distance from start_on - 1, with the debt limited to one superblock */
-    double grant = (double)freed;
-    if (wa.policy) {
-      int32_t e = (int32_t)wa.free_count - ((int32_t)wa.start_on_cur - 1);
-      if (e > 7) e = 7;
-      if (e < -8) e = -8;
-      int32_t kp = (int32_t)(wa.sb[v].capacity >> ((wa.meter >> 28) & 0xF));
-      int64_t g = (int64_t)freed + (int64_t)e * kp;
-      if (g < -(int64_t)wa.sb[v].capacity) g = -(int64_t)wa.sb[v].capacity;
-      grant = (double)g;
-    }
-    wa.pace = grant > 0.0 ? (double)valid / grant : 1e9;
-    wa.credit = 0.0;
+}
+
+/* Host writes granted for a victim: S - c, plus the proportional term on the free count's distance from
+   start_on - 1, of which a negative one takes at most half */
+static void wa_start_victim(void) {
+  if (!wa.gc_active || wa.futile || wa.victim >= 0) return;
+  int32_t v = wa_pick_victim();
+  if (v < 0) return;
+  wa.victim = v;
+  wa.victim_pos = 0;
+  wa.sb[v].state = SB_OPEN;
+  uint32_t valid = wa.sb[v].valid;
+  uint32_t frees = wa.sb_units > valid ? wa.sb_units - valid : 0;
+  wa_fold_ratio(valid);
+  wa.stat_picks++;
+  wa.stat_pick_valid += valid;
+  wa.count[WA_N_VICTIMS]++;
+  if (wa.policy && valid + (wa.sb_units >> 5) >= wa.sb_units) {
+    wa.futile = 1;
+    wa.futile_free = wa.free_count;
   }
+  double grant = (double)frees;
+  if (wa.policy && valid) {
+    int32_t e = (int32_t)wa.free_count - ((int32_t)wa.start_on_cur - 1);
+    if (e > 7) e = 7;
+    if (e < -8) e = -8;
+    int64_t term = (int64_t)e * (int64_t)(wa.sb_units >> ((wa.meter >> 28) & 0xF));
+    if (term < -(int64_t)(frees / 2)) term = -(int64_t)(frees / 2);
+    grant = (double)((int64_t)frees + term);
+  }
+  wa.pace = grant > 0.0 ? (double)valid / grant : 1e9;
+  wa.credit = 0.0;
+}
+
+/* The erase barrier waits on the journal and on the data streams' partly filled die-pages */
+static void wa_finish_victim(void) {
+  wa_journal_wait();
+  wa_release((uint32_t)wa.victim);
+  wa.victim = -1;
+  wa.credit = 0.0;
+  wa_gc_state();
+  wa_start_victim();
+  wa_pad_idle();
+}
+
+/* Victims are relocated at the pace of the host writes: a victim with valid fraction u grants the host (1-u) of a
+   superblock while its u is relocated, so host overwrites that land during the relocation save work. At one free
+   superblock or fewer the victim is finished at once. */
+static void wa_collect(void) {
+  wa_gc_state();
+  wa_start_victim();
+  if (wa.victim < 0) return;
   wa.credit += wa.pace;
   int urgent = wa.free_count <= 1;
-  while (wa.credit >= 1.0 || urgent) {
+  while (wa.victim >= 0 && (wa.credit >= 1.0 || urgent)) {
     if (!wa_relocate_next()) {
       wa_finish_victim();
-      wa.credit = 0.0;
       break;
     }
     wa.credit -= 1.0;
@@ -1202,56 +1340,73 @@ static void wa_collect(void) {
 }
 
 void wa_host_write(uint32_t lba) {
+  int fua = wa.fua_next;
+  wa.fua_next = 0;
   wa_prepare();
   if (lba >= wa.lba_count) return;
   wa_invalidate(lba);
   if (!wa_place(WA_HOST, lba)) return;
-  wa.host_units++;
+  wa.count[WA_N_HOST]++;
   wa.stat_writes++;
   wa.stat_free_sum += wa.free_count;
-  wa_collect();
-  if (wa.ckpt_interval && ++wa.ckpt_host_units >= wa.ckpt_interval) {
-    wa.ckpt_host_units = 0;
-    wa_checkpoint();
+  if (fua) {
+    wa_pad(WA_HOST, WA_N_PAD_HOST);
+    wa_journal_wait();
   }
+  wa_collect();
+  if (wa.ckpt_periodic && wa.ckpt_interval && ++wa.ckpt_host_units >= wa.ckpt_interval)
+    wa_checkpoint(WA_N_CKPT_INTERVAL);
+  wa_sys_bound();
 }
 
 void wa_trim(uint32_t lba, uint32_t count) {
   wa_prepare();
   if (count == 0 || (uint64_t)lba + count > wa.lba_count) return;
   for (uint64_t l = lba; l < (uint64_t)lba + count; l++) wa_invalidate((uint32_t)l);
-  if (wa.journal_on && ++wa.journal_records == 128) wa_journal_unit(0);
+  wa_journal_record();
+  wa_sys_bound();
 }
 
+/* A flush pads the host stream's partly filled die-page at once */
 void wa_flush(void) {
-  /* the command checks also run without the placement model */
   if (!wa.sb) return;
   wa_prepare();
+  wa_pad(WA_HOST, WA_N_PAD_HOST);
   wa_journal_wait();
+  wa_sys_bound();
 }
 
-void wa_durability(uint32_t ckpt_interval, int journal_on) {
+/* A FUA write pads the die-page of its own unit, which is placed next */
+void wa_fua(void) {
+  if (wa.sb) wa.fua_next = 1;
+}
+
+void wa_ckpt_request(void) {
+  if (!wa.sb || !wa.ready) return;
+  wa_checkpoint(WA_N_CKPT_REQUEST);
+  wa_sys_bound();
+}
+
+/* The layout after a cut is not rebuilt here; only the rebuild's checkpoint is written */
+void wa_rebuild_done(void) {
+  if (!wa.sb) return;
+  wa_prepare();
+  wa_checkpoint(WA_N_CKPT_REBUILD);
+}
+
+void wa_durability(uint32_t ckpt_interval, int periodic, uint32_t journal_units) {
   wa.ckpt_interval = ckpt_interval;
-  wa.journal_on = journal_on;
+  wa.ckpt_periodic = periodic;
+  wa.journal_on = journal_units != 0;
+  wa.journal_places = journal_units < 32 ? journal_units : 32;
 }
 
 void wa_mark(void) {
-  wa.host_mark = wa.host_units;
-  wa.gc_mark = wa.gc_units;
-  wa.footer_mark = wa.footer_units;
-  wa.journal_mark = wa.journal_units;
-  wa.ckpt_mark = wa.ckpt_units;
-  wa.anchor_mark = wa.anchor_units;
-  wa.sys_pad_mark = wa.sys_pad_units;
-  wa.ckpt_count_mark = wa.checkpoints;
+  memcpy(wa.mark, wa.count, sizeof(wa.mark));
   wa.stat_picks = wa.stat_pick_valid = wa.stat_free_sum = wa.stat_writes = 0;
 }
 
-uint64_t wa_host_units(void) { return wa.host_units - wa.host_mark; }
-uint64_t wa_gc_units(void) { return wa.gc_units - wa.gc_mark; }
+uint64_t wa_count(int kind) { return (kind >= 0 && kind < WA_N_COUNTS) ? wa.count[kind] - wa.mark[kind] : 0; }
+uint64_t wa_host_units(void) { return wa_count(WA_N_HOST); }
+uint64_t wa_gc_units(void) { return wa_count(WA_N_GC); }
 uint32_t wa_free_min(void) { return wa.free_min; }
-uint64_t wa_footer_units(void) { return wa.footer_units - wa.footer_mark; }
-uint64_t wa_journal_units(void) { return wa.journal_units - wa.journal_mark; }
-uint64_t wa_ckpt_units(void) { return wa.ckpt_units - wa.ckpt_mark + wa.anchor_units - wa.anchor_mark; }
-uint64_t wa_sys_pad_units(void) { return wa.sys_pad_units - wa.sys_pad_mark; }
-uint64_t wa_checkpoints(void) { return wa.checkpoints - wa.ckpt_count_mark; }

@@ -51,26 +51,53 @@ int ref_cut_pending(void);
 uint32_t ref_cut_versions(uint32_t lba);
 uint32_t ref_cut_finish(void);
 
-/* Greedy GC and placement model for write amplification */
+/* GC, placement and durability model for write amplification */
 void wa_init(uint32_t channels, uint32_t dies_per_channel, uint32_t blocks, uint32_t pages,
              uint32_t lba_count, uint32_t start_on, uint32_t start_off, int cold_en);
 void wa_set_bad(uint32_t sb, uint32_t die, uint32_t plane);
 uint32_t wa_sb_capacity(uint32_t sb);
 uint64_t wa_raw_units(void);
+void wa_victim_policy(int cost_benefit);
 void wa_host_write(uint32_t lba);
 void wa_trim(uint32_t lba, uint32_t count);
+void wa_flush(void);
+void wa_fua(void);
+void wa_ckpt_request(void);
+void wa_rebuild_done(void);
+void wa_durability(uint32_t ckpt_interval, int periodic, uint32_t journal_units);
 void wa_mark(void);
 uint64_t wa_host_units(void);
 uint64_t wa_gc_units(void);
 uint32_t wa_free_min(void);
-/* Durability traffic of the same command stream: footers, journal, checkpoints and anchors, system-stream pads */
-void wa_durability(uint32_t ckpt_interval, int journal_on);
-void wa_flush(void);
-uint64_t wa_footer_units(void);
-uint64_t wa_journal_units(void);
-uint64_t wa_ckpt_units(void);
-uint64_t wa_sys_pad_units(void);
-uint64_t wa_checkpoints(void);
+
+/* Programmed units and events since wa_mark, by kind (the testbench keeps the same numbering) */
+enum {
+  WA_N_HOST = 0,
+  WA_N_GC = 1,
+  WA_N_COLD = 2,
+  WA_N_PAD_HOST = 3,
+  WA_N_PAD_GC = 4,
+  WA_N_PAD_COLD = 5,
+  WA_N_PAD_JOURNAL = 6,
+  WA_N_PAD_CKPT = 7,
+  WA_N_FOOTER = 8,
+  WA_N_FOOTER_PAD = 9,
+  WA_N_JOURNAL = 10,
+  WA_N_CKPT_MAP = 11,
+  WA_N_CKPT_SBT = 12,
+  WA_N_CKPT_BBT = 13,
+  WA_N_CKPT_RECORD = 14,
+  WA_N_ANCHOR = 15,
+  WA_N_CKPT_FORMAT = 16,
+  WA_N_CKPT_INTERVAL = 17,
+  WA_N_CKPT_REQUEST = 18,
+  WA_N_CKPT_REBUILD = 19,
+  WA_N_CKPT_SYS_BOUND = 20,
+  WA_N_VICTIMS = 21,
+  WA_N_COUNTS = 22
+};
+uint64_t wa_count(int kind);
+
 /* Watermark policy registers (WM_RAW_UNITS .. WM_METER, WM_RESERVE and the WM_START and WM_URGENT floors) */
 void wa_policy(uint32_t raw_units, uint32_t raw_recip, uint32_t span, uint32_t gain, uint32_t meter,
                uint32_t reserve, uint32_t start_floor, uint32_t urgent_floor);

@@ -994,6 +994,7 @@ module hsw_tb_flash
     fop_hdr_t h = op.hdr;
     logic [NumPlanes-1:0][2:0] plane_res;
     fop_result_e overall = FopOk;
+    bit op_footer;
     pkt.die = h.die;
     pkt.block = h.block;
     pkt.host_read = is_host_read(h);
@@ -1091,6 +1092,8 @@ module hsw_tb_flash
         end
       end
 
+      op_footer = 0;
+      for (int k = 0; k < op.nunits; k++) if (op.units[k].spare.stype == SpareFooter) op_footer = 1;
       for (int k = 0; k < op.nunits; k++) begin
         int unsigned u = unit_index(h.unit_mask, k);
         int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
@@ -1149,8 +1152,21 @@ module hsw_tb_flash
             else st_gc_units++;
             if (sp.stream == StreamCold) st_cold_units++;
           end
-          SparePad: st_pad_units++;
-          default: st_other_units++;
+          SparePad: begin
+            st_pad_units++;
+            if (op_footer) st_footer_pad_units++;
+            else st_pad_stream[sp.stream]++;
+          end
+          default: begin
+            st_other_units++;
+            case (sp.stype)
+              SpareFooter: st_footer_units++;
+              SpareJournal: st_journal_units++;
+              SpareCheckpoint: if (sp.flags < 3'd4) st_ckpt_part_units[sp.flags[1:0]]++;
+              SpareAnchor: st_anchor_units++;
+              default: ;
+            endcase
+          end
         endcase
       end
     end

@@ -40,6 +40,34 @@ package hsw_tb_pkg;
   import "DPI-C" function longint unsigned wa_host_units();
   import "DPI-C" function longint unsigned wa_gc_units();
   import "DPI-C" function int unsigned wa_free_min();
+  import "DPI-C" function void wa_victim_policy(input int cost_benefit);
+  import "DPI-C" function void wa_ckpt_request();
+  import "DPI-C" function void wa_rebuild_done();
+  import "DPI-C" function longint unsigned wa_count(input int kind);
+
+  // Kinds of wa_count, numbered as in hsw_ref.h
+  localparam int WaHost = 0;
+  localparam int WaGc = 1;
+  localparam int WaCold = 2;
+  localparam int WaPadHost = 3;
+  localparam int WaPadGc = 4;
+  localparam int WaPadCold = 5;
+  localparam int WaPadJournal = 6;
+  localparam int WaPadCkpt = 7;
+  localparam int WaFooter = 8;
+  localparam int WaFooterPad = 9;
+  localparam int WaJournal = 10;
+  localparam int WaCkptMap = 11;
+  localparam int WaCkptSbt = 12;
+  localparam int WaCkptBbt = 13;
+  localparam int WaCkptRecord = 14;
+  localparam int WaAnchor = 15;
+  localparam int WaCkptFormat = 16;
+  localparam int WaCkptInterval = 17;
+  localparam int WaCkptRequest = 18;
+  localparam int WaCkptRebuild = 19;
+  localparam int WaCkptSysBound = 20;
+  localparam int WaVictims = 21;
 
   // Power loss
   import "DPI-C" function int unsigned ref_power_cut();
@@ -104,6 +132,13 @@ package hsw_tb_pkg;
   longint unsigned st_gc_units = 0;
   longint unsigned st_pad_units = 0;
   longint unsigned st_other_units = 0;
+  // programmed units by kind: pads by their spare's stream (footer die-page pads apart), checkpoint units by part
+  longint unsigned st_pad_stream[4] = '{default: 0};
+  longint unsigned st_footer_pad_units = 0;
+  longint unsigned st_footer_units = 0;
+  longint unsigned st_journal_units = 0;
+  longint unsigned st_ckpt_part_units[4] = '{default: 0};
+  longint unsigned st_anchor_units = 0;
   longint unsigned st_programs = 0;
   longint unsigned st_erases = 0;
   longint unsigned st_reads = 0;

@@ -57,12 +57,8 @@
   end
 
   // Durability traffic of the write-amplification model
-  import "DPI-C" function void wa_durability(input int unsigned ckpt_interval, input int journal_on);
-  import "DPI-C" function longint unsigned wa_footer_units();
-  import "DPI-C" function longint unsigned wa_journal_units();
-  import "DPI-C" function longint unsigned wa_ckpt_units();
-  import "DPI-C" function longint unsigned wa_sys_pad_units();
-  import "DPI-C" function longint unsigned wa_checkpoints();
+  import "DPI-C" function void wa_durability(input int unsigned ckpt_interval, input int periodic,
+                                             input int unsigned journal_units);
 
   // Registers written with the others before format or rebuild
   task automatic configure_durability();
@@ -81,7 +77,7 @@
       reg_write(RegSeqInitLo, seq_init[31:0]);
       reg_write(RegSeqInitHi, seq_init[63:32]);
     end
-    wa_durability(ckpt_interval, journal_units != 0);
+    wa_durability(ckpt_interval, ckpt_interval != 0, journal_units_default ? 32 : journal_units);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -300,6 +296,7 @@
     reg_read(RegRebuildCycles, cycles_reg);
     done = st[1] && !st[2];
     rebuild_cycles.push_back(cycles_reg);
+    if (done) wa_rebuild_done();
     $display("rebuild: %s after %0d cycles, REBUILD_CYCLES %0d, REBUILD_STATUS 0x%h", done ? "done" : "FAILED",
              cycle - started, cycles_reg, st);
     if (!done) begin

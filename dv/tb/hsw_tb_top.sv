@@ -327,6 +327,8 @@ module hsw_tb_top
     bit err;
     apb_access(1, addr, data, 4'hF, rd, err);
     if (err) tb_error($sformatf("apb: write of 0x%h to 0x%h answered PSLVERR", data, addr));
+    // CKPT_CTRL.REQUEST
+    if (addr == 12'h080 && data[0]) wa_ckpt_request();
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
@@ -377,13 +379,14 @@ module hsw_tb_top
   function automatic void setup_models();
     longint unsigned raw;
     wa_init(geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, 0, wm_start & 16'h1FFF,
-            (wm_start >> 16) & 16'h1FFF, 1);
+            (wm_start >> 16) & 16'h1FFF, int'(HotColdEn));
     foreach (bad_block[k]) wa_set_bad(k >> 8, (k >> 2) & 8'h3F, k & 3);
     raw = wa_raw_units();
     if (geo_lba_count == 0) geo_lba_count = 32'(capacity_units(raw) * (100 - op_pct) / 100);
     wa_init(geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, geo_lba_count, wm_start & 16'h1FFF,
-            (wm_start >> 16) & 16'h1FFF, 1);
+            (wm_start >> 16) & 16'h1FFF, int'(HotColdEn));
     foreach (bad_block[k]) wa_set_bad(k >> 8, (k >> 2) & 8'h3F, k & 3);
+    wa_victim_policy(cost_benefit);
     ref_reset(geo_lba_count);
     st_host_units = 0;
     st_gc_units = 0;
@@ -690,9 +693,37 @@ module hsw_tb_top
     wait_idle("flush_fua");
   endtask
 
+  // Programmed units of the block since format, numbered like the model's kinds. The block's system-stream pads
+  // cannot be told apart by cause, so they all stand under WaPadJournal.
+  function automatic void block_units(output longint unsigned units[WaVictims+1]);
+    units = '{default: 0};
+    units[WaHost] = st_host_units;
+    units[WaGc] = st_gc_units;
+    units[WaCold] = st_cold_units;
+    units[WaPadHost] = st_pad_stream[StreamHost];
+    units[WaPadGc] = st_pad_stream[StreamGc];
+    units[WaPadCold] = st_pad_stream[StreamCold];
+    units[WaPadJournal] = st_pad_stream[StreamSys];
+    units[WaFooter] = st_footer_units;
+    units[WaFooterPad] = st_footer_pad_units;
+    units[WaJournal] = st_journal_units;
+    units[WaCkptMap] = st_ckpt_part_units[CkptPartMap];
+    units[WaCkptSbt] = st_ckpt_part_units[CkptPartSbt];
+    units[WaCkptBbt] = st_ckpt_part_units[CkptPartBbt];
+    units[WaCkptRecord] = st_ckpt_part_units[CkptPartRecord];
+    units[WaAnchor] = st_anchor_units;
+  endfunction
+
+  function automatic void wa_row(input string name, input longint unsigned block, input longint unsigned model,
+                                 input longint unsigned block_total, input longint unsigned model_total);
+    $display("write amplification units: %-28s block %7d (%6.2f%%)  model %7d (%6.2f%%)", name, block,
+             100.0 * real'(block) / real'(block_total), model, 100.0 * real'(model) / real'(model_total));
+  endfunction
+
   // Precondition, then uniform random overwrite; write amplification against the model
   task automatic test_gc_steady();
-    longint unsigned host0, gc0, pad0, other0, acc0, model_host, model_gc, model_meta;
+    longint unsigned at_mark[WaVictims+1], at_end[WaVictims+1], block[WaVictims+1], model[WaVictims+1];
+    longint unsigned acc0, block_total, model_total, block_sys_pads, model_sys_pads;
     real wa_rtl, wa_model, diff;
     bring_up();
     for (int unsigned l = 0; l < geo_lba_count; l++) begin
@@ -704,10 +735,7 @@ module hsw_tb_top
       feed(64);
     end
     wait_idle("precondition");
-    host0 = st_host_units;
-    gc0 = st_gc_units;
-    pad0 = st_pad_units;
-    other0 = st_other_units;
+    block_units(at_mark);
     acc0 = u_host.accepted_writes;
     wa_mark();
     for (int i = 0; i < int'(num_cmds); i++) begin
@@ -716,21 +744,51 @@ module hsw_tb_top
     end
     u_host.push_flush();
     wait_idle("steady overwrite");
-    model_host = wa_host_units();
-    model_gc = wa_gc_units();
+    block_units(at_end);
+    for (int k = 0; k <= WaVictims; k++) begin
+      block[k] = at_end[k] - at_mark[k];
+      model[k] = wa_count(k);
+    end
 
-    // every programmed unit on both sides: footers, journal, checkpoints and anchors too
-    model_meta = wa_footer_units() + wa_journal_units() + wa_ckpt_units() + wa_sys_pad_units();
-    wa_rtl = real'(st_host_units - host0 + st_gc_units - gc0 + st_pad_units - pad0 + st_other_units - other0) /
-             real'(u_host.accepted_writes - acc0);
-    wa_model = real'(model_host + model_gc + model_meta) / real'(model_host);
+    // every programmed unit on both sides; cold units are part of the GC units
+    block_total = 0;
+    model_total = 0;
+    for (int k = WaHost; k <= WaAnchor; k++) begin
+      if (k == WaCold) continue;
+      block_total += block[k];
+      model_total += model[k];
+    end
+    block_sys_pads = block[WaPadJournal];
+    model_sys_pads = model[WaPadJournal] + model[WaPadCkpt];
+    wa_row("host", block[WaHost], model[WaHost], block_total, model_total);
+    wa_row("GC (all relocations)", block[WaGc], model[WaGc], block_total, model_total);
+    wa_row("  of which cold stream", block[WaCold], model[WaCold], block_total, model_total);
+    wa_row("pads, host stream", block[WaPadHost], model[WaPadHost], block_total, model_total);
+    wa_row("pads, GC stream", block[WaPadGc], model[WaPadGc], block_total, model_total);
+    wa_row("pads, cold stream", block[WaPadCold], model[WaPadCold], block_total, model_total);
+    wa_row("pads, system stream", block_sys_pads, model_sys_pads, block_total, model_total);
+    wa_row("  after journal units", 0, model[WaPadJournal], block_total, model_total);
+    wa_row("  after checkpoint units", 0, model[WaPadCkpt], block_total, model_total);
+    wa_row("footer", block[WaFooter], model[WaFooter], block_total, model_total);
+    wa_row("footer die-page pads", block[WaFooterPad], model[WaFooterPad], block_total, model_total);
+    wa_row("journal", block[WaJournal], model[WaJournal], block_total, model_total);
+    wa_row("checkpoint map table", block[WaCkptMap], model[WaCkptMap], block_total, model_total);
+    wa_row("checkpoint superblock table", block[WaCkptSbt], model[WaCkptSbt], block_total, model_total);
+    wa_row("checkpoint bad-block table", block[WaCkptBbt], model[WaCkptBbt], block_total, model_total);
+    wa_row("checkpoint record", block[WaCkptRecord], model[WaCkptRecord], block_total, model_total);
+    wa_row("anchor", block[WaAnchor], model[WaAnchor], block_total, model_total);
+    wa_row("total", block_total, model_total, block_total, model_total);
+    $display("write amplification: model checkpoints by trigger: interval %0d, request %0d, system-stream bound %0d, format %0d, rebuild %0d; model victims %0d",
+             model[WaCkptInterval], model[WaCkptRequest], model[WaCkptSysBound], model[WaCkptFormat],
+             model[WaCkptRebuild], model[WaVictims]);
+
+    wa_rtl = real'(block_total) / real'(u_host.accepted_writes - acc0);
+    wa_model = real'(model_total) / real'(model[WaHost]);
     diff = (wa_rtl - wa_model) / wa_model;
-    $display("write amplification units: block host %0d GC %0d pad %0d footer, journal and checkpoint %0d; model host %0d GC %0d footer %0d journal %0d checkpoint %0d system pad %0d (%0d checkpoints)",
-             st_host_units - host0, st_gc_units - gc0, st_pad_units - pad0, st_other_units - other0, model_host,
-             model_gc, wa_footer_units(), wa_journal_units(), wa_ckpt_units(), wa_sys_pad_units(), wa_checkpoints());
     $display("write amplification: block %0.3f, model %0.3f, difference %0.1f%% (target within 5%%), model free minimum %0d",
              wa_rtl, wa_model, diff * 100.0, wa_free_min());
-    if (st_gc_units == gc0) tb_error("gc_steady: GC relocated nothing in the measured window");
+    if (block[WaGc] == 0) tb_error("gc_steady: GC relocated nothing in the measured window");
+    if (model[WaHost] == 0) tb_error("gc_steady: the model placed no host write in the measured window");
     if (diff > 0.05 || diff < -0.05) target_missed = "gc_steady: write amplification is not within 5% of the model";
   endtask
 
