@@ -166,7 +166,8 @@ Top-level tests
    * - ``trim_large``, ``flush_fua``
      - large trims with traffic, flush and FUA durability
    * - ``gc_steady``
-     - steady random overwrite with GC, write amplification against the C model
+     - steady random overwrite with GC, write amplification against the C model, with every programmed unit counted
+       by kind on both sides (`Write-amplification model`_)
    * - ``reset_mid_traffic``
      - reset in mid-traffic, outputs in reset, an APB access in the first cycle after reset, format and traffic again
    * - ``read_latency_gc``, ``read_no_starve``
@@ -359,25 +360,68 @@ exceptions, before each round's checkpoint starts.
 Write-amplification model
 -------------------------
 
-``gc_steady`` compares all programmed units over host write units with the C model on the same command stream. The
-model places host, GC and cold units greedily as before, and it also writes what the durability chapter makes part
-of the same stream:
+The C model places every unit that the block programs, so ``gc_steady`` can compare all programs over host writes
+on the same command stream. It works on transactions. A die-page counts as programmed as soon as it is full or
+padded, and a checkpoint runs whole at the point where it is triggered. The model writes:
 
-* the footer of every superblock it closes, system superblocks included, as 4 x ceil(F/4) units for F = ceil(T/256),
-  because the last footer die-page is programmed only on the planes that hold footer units;
-* a journal unit for every 128 trim records, and a unit with the rest of its die-page padded when a flush, a FUA
-  write, a victim's erase or a checkpoint waits on records;
-* format's checkpoint and one every CKPT_INTERVAL host write units: the map table (ceil(LBA_COUNT x 4 / 4096)
-  units), 32 superblock-table units and 32 bad-block units, the last with the rest of its die-page padded, the record
-  with its die-page padded, and one anchor unit. The system superblocks closed before a checkpoint starts return to
-  the free pool when it ends;
-* the system stream's open and pre-opened superblocks, which format's checkpoint takes from the free pool.
+* host units at their acceptance, and GC units as victims are relocated at the meter's pace (``S - c`` host credits
+  and the proportional term for each victim), into the GC stream, or into the cold stream from a GC-stream victim
+  when the build has ``HotColdEn``. Pads and system units take host credits as host writes do;
+* the footer of every superblock it closes, system superblocks included. That is ``F = ceil(T/256)`` footer units
+  and the pads after unit ``F - 1`` in its plane;
+* a journal unit for every 128 trim records. A full unit goes with flush when it takes the ring's last place
+  (JOURNAL_UNITS, at most 32). When a flush, a FUA write, a victim's erase barrier or a checkpoint waits, the open
+  unit goes early with flush, or an empty unit does when the open one holds no record and an earlier unit still
+  waits in a part-filled system die-page;
+* a checkpoint at format, every CKPT_INTERVAL host write units counted from the start of the last checkpoint (with
+  CKPT_CTRL.PERIODIC set), on every CKPT_CTRL.REQUEST written after format, at the end of every rebuild, and
+  whenever more than CKPT_SB + 1 closed system superblocks wait (at most one per command). Each writes the map table
+  (``ceil(LBA_COUNT x 4 / 4096)`` units), 32 superblock-table units and 32 bad-block units, the last of them with
+  flush, then the record with flush and one anchor unit. It releases up to 64 system superblocks closed before it
+  started;
+* pads of the host stream's part-filled die-page at a flush and behind a FUA write's unit, of the system stream's
+  die-page behind a unit with flush, and of the GC and cold streams' die-pages when an erase barrier or a checkpoint
+  waits while the GC engine writes nothing into that stream (see the questions below).
 
-The model does not write pads that depend on timing (flush and FUA pads of data streams, the erase barrier's and
-the checkpoint's pads of idle streams), and it keeps no limit of one early journal unit in flight. The block's
-figure counts those pads, so they stay in the comparison as a difference the model does not explain. In the last
-run of ``make test TESTS=gc_steady`` (50,077 LBAs) the block wrote 20,012 host, 22,762 GC, 298 pad and 172 footer
-units for 20,000 host writes (2.162), and the model 20,000 host, 23,611 GC and 172 footer units (2.189).
+Victims come from 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with ``k = max(0, ceil(log2(S)) -
+5)``, and never from the bucket of a full superblock. Greedy takes the head of the lowest bucket that is not empty.
+Cost-benefit (CTRL.COST_BENEFIT, ``+cost_benefit=1``) scores the heads of the four lowest by ``(1 - u) x age / u``
+with ``u = c / S``. Each bucket is kept in the order its superblocks entered it, at their close or when a falling
+count moved them in from another bucket. ``gc_steady`` runs greedy, and at its S = 1,008 a bucket is 32 units wide.
+
+The model has no events for uncorrectable and retirement records, program failures and their re-placements and
+pads, wear-leveling and refresh victims, or the checkpoint that the wear unit asks for. After a cut it keeps its
+own layout and only adds the rebuild's checkpoint. It starts no checkpoint on a count of superblock grants.
+
+``gc_steady`` prints a table with each kind of programmed unit for the block and for the model, and each one's share
+of all programmed units: host, GC (and the cold part of it), pads of each stream, footer units and the pads of footer
+die-pages, journal units, the four checkpoint parts and anchors. It also prints the model's checkpoints by trigger.
+The block's units are counted at the flash ports by spare type, the spare's stream and the checkpoint part, and
+units of a failed plane are left out. A pad in a die-page with footer units counts as a footer pad. The spare of a
+system-stream pad does not tell a journal pad from a checkpoint pad, so the block has one figure for both. The
+write amplification is all programmed units over host writes, each side's own, and the test misses its target when
+the two differ by more than 5%.
+
+Several rules of the specification leave the count open, and the model settles them as follows:
+
+* Which superblock is a bucket's head, and where a superblock goes when its count moves it to another bucket, is not
+  stated. The model takes the one longest in the bucket and appends a moved superblock at the tail. With the same
+  geometry and a stream from the C library's ``rand()`` (a scratch driver, not kept), taking the lowest count in the
+  bucket instead lowered the model's figure by 1%.
+* The age of the cost-benefit score has no stated unit. The model counts sequence numbers since the close.
+* The erase barrier and a checkpoint pad a stream after 512 cycles without a commit. The model has no cycles, so it
+  pads the GC and cold streams that the current victim does not write and never pads the host stream for them. On
+  the scratch driver these pads added 1% to the model's figure.
+* A FLUSH pads the host die-page at once, but writes sent before it that have not yet taken their sequence can fill
+  that die-page first in the block. The model counts every write sent before the flush as placed.
+* Whether a CKPT_CTRL.REQUEST written while a checkpoint runs is kept or dropped is not stated. Every checkpoint of
+  the model is over before the next command, so the question does not arise there.
+* When one checkpoint fills more than CKPT_SB + 1 system superblocks, as with 4 pages per block and CKPT_SB at 0
+  (``counts_vs_map``, ``power_trim_ckpt``), the system-stream rule asks for the next checkpoint after every one,
+  because the superblocks a checkpoint closes after its ``C`` are only released by the next. The model then runs one
+  checkpoint per command.
+* The pads of a footer die-page could count as pads, which are charged to the host credits, or with the footer,
+  which is not. The model does not charge them.
 
 Unit benches
 ------------

@@ -1129,12 +1129,13 @@ static void wa_pad_idle(void) {
 }
 
 /* Checkpoint: the map table, the superblock table image (32 units) and the bad-block table (32 units), the last
-   with flush, then the record with flush and the anchor. System superblocks closed at or before C are released. */
+   with flush, then the record with flush and the anchor. Up to 64 system superblocks closed at or before C are
+   released, the rest by the next checkpoint. */
 static void wa_checkpoint(int trigger) {
   uint32_t *release = (uint32_t *)malloc(sizeof(uint32_t) * (wa.blocks ? wa.blocks : 1));
   uint32_t n = 0;
   for (uint32_t b = 0; b < wa.blocks; b++)
-    if (wa.sb[b].state == SB_CLOSED && wa.sb[b].stream == WA_SYS) release[n++] = b;
+    if (wa.sb[b].state == SB_CLOSED && wa.sb[b].stream == WA_SYS && n < 64) release[n++] = b;
   wa.count[trigger]++;
   wa.ckpt_host_units = 0;
   wa_journal_wait();
