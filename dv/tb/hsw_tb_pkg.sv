@@ -45,30 +45,6 @@ package hsw_tb_pkg;
   import "DPI-C" function void wa_rebuild_done();
   import "DPI-C" function longint unsigned wa_count(input int kind);
 
-  // Kinds of wa_count, numbered as in hsw_ref.h
-  localparam int WaHost = 0;
-  localparam int WaGc = 1;
-  localparam int WaCold = 2;
-  localparam int WaPadHost = 3;
-  localparam int WaPadGc = 4;
-  localparam int WaPadCold = 5;
-  localparam int WaPadJournal = 6;
-  localparam int WaPadCkpt = 7;
-  localparam int WaFooter = 8;
-  localparam int WaFooterPad = 9;
-  localparam int WaJournal = 10;
-  localparam int WaCkptMap = 11;
-  localparam int WaCkptSbt = 12;
-  localparam int WaCkptBbt = 13;
-  localparam int WaCkptRecord = 14;
-  localparam int WaAnchor = 15;
-  localparam int WaCkptFormat = 16;
-  localparam int WaCkptInterval = 17;
-  localparam int WaCkptRequest = 18;
-  localparam int WaCkptRebuild = 19;
-  localparam int WaCkptSysBound = 20;
-  localparam int WaVictims = 21;
-
   // Power loss
   import "DPI-C" function int unsigned ref_power_cut();
   import "DPI-C" function int ref_cut_pending();
