@@ -402,6 +402,68 @@ system-stream pad does not tell a journal pad from a checkpoint pad, so the bloc
 write amplification is all programmed units over host writes, each side's own, and the test misses its target when
 the two differ by more than 5%.
 
+In the last run of ``make test TESTS=gc_steady`` the two differ by 2.4%, inside the target of 5%. The block's
+figure includes two checkpoints that it started on superblock grants (230 units with their anchors) and 180 pads of
+the host stream, which the model does not write. The footers differ by 4 units, and the model pads the GC and cold
+streams less (205 units against 272). It has no pads of the system stream because it started no checkpoint in the
+window. A run of the same test on the same design with the model before it followed the bucket rule, the meter's
+limit on a negative term and the barrier pads gave the model 23,881 GC units and 2.203 (5.5% apart).
+
+.. list-table:: ``make test TESTS=gc_steady`` (seed 9, 50,077 LBAs, 20,000 measured writes)
+   :header-rows: 1
+
+   * - units
+     - block
+     - model
+   * - host
+     - 20,012
+     - 20,000
+   * - GC (all relocations)
+     - 25,536
+     - 25,003
+   * - of which cold stream
+     - 14,470
+     - 14,208
+   * - pads, host stream
+     - 180
+     - 6
+   * - pads, GC stream
+     - 166
+     - 117
+   * - pads, cold stream
+     - 106
+     - 88
+   * - pads, system stream
+     - 60
+     - 0
+   * - footer
+     - 184
+     - 180
+   * - journal
+     - 0
+     - 0
+   * - checkpoint map table
+     - 98
+     - 0
+   * - checkpoint superblock table
+     - 64
+     - 0
+   * - checkpoint bad-block table
+     - 64
+     - 0
+   * - checkpoint record
+     - 2
+     - 0
+   * - anchor
+     - 2
+     - 0
+   * - total
+     - 46,474
+     - 45,394
+   * - write amplification
+     - 2.324
+     - 2.270
+
 Several rules of the specification leave the count open, and the model settles them as follows:
 
 * Which superblock is a bucket's head, and where a superblock goes when its count moves it to another bucket, is not
