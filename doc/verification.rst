@@ -403,10 +403,10 @@ write amplification is all programmed units over host writes, each side's own, a
 the two differ by more than 5%.
 
 In the last run of ``make test TESTS=gc_steady`` the two differ by 2.4%, inside the target of 5%. The block's
-figure includes two checkpoints that it started on superblock grants (230 units with their anchors) and 180 pads of
-the host stream, which the model does not write. The footers differ by 4 units, and the model pads the GC and cold
-streams less (205 units against 272). It has no pads of the system stream because it started no checkpoint in the
-window. A run of the same test on the same design with the model before it followed the bucket rule, the meter's
+figure includes two checkpoints that it started on superblock grants (230 units with their anchors), which the
+model does not start, and 180 pads of the host stream against the model's 6. The footers differ by 4 units, and the
+model pads the GC and cold streams less (205 units against 272). The model has no pads of the system stream, because
+it started no checkpoint in the window. A run of the same test on the same design with the model before it followed the bucket rule, the meter's
 limit on a negative term and the barrier pads gave the model 23,881 GC units and 2.203 (5.5% apart).
 
 .. list-table:: ``make test TESTS=gc_steady`` (seed 9, 50,077 LBAs, 20,000 measured writes)
