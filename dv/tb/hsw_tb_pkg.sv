@@ -40,6 +40,10 @@ package hsw_tb_pkg;
   import "DPI-C" function longint unsigned wa_host_units();
   import "DPI-C" function longint unsigned wa_gc_units();
   import "DPI-C" function int unsigned wa_free_min();
+  import "DPI-C" function void wa_victim_policy(input int cost_benefit);
+  import "DPI-C" function void wa_ckpt_request();
+  import "DPI-C" function void wa_rebuild_done();
+  import "DPI-C" function longint unsigned wa_count(input int kind);
 
   // Power loss
   import "DPI-C" function int unsigned ref_power_cut();
@@ -104,6 +108,13 @@ package hsw_tb_pkg;
   longint unsigned st_gc_units = 0;
   longint unsigned st_pad_units = 0;
   longint unsigned st_other_units = 0;
+  // programmed units by kind: pads by their spare's stream (footer die-page pads apart), checkpoint units by part
+  longint unsigned st_pad_stream[4] = '{default: 0};
+  longint unsigned st_footer_pad_units = 0;
+  longint unsigned st_footer_units = 0;
+  longint unsigned st_journal_units = 0;
+  longint unsigned st_ckpt_part_units[4] = '{default: 0};
+  longint unsigned st_anchor_units = 0;
   longint unsigned st_programs = 0;
   longint unsigned st_erases = 0;
   longint unsigned st_reads = 0;
