@@ -199,7 +199,7 @@ unchanged and the README lists the case among the known issues.
        page is one above the highest page whose anchor unit reads as an anchor or torn
      - ``rebuild_unit`` (a torn anchor unit two pages above the newest anchor, past an erased page, on another die)
 
-       Top-level test: ``power_anchor_fail``
+       Top-level tests: ``power_anchor_fail``, ``power_anchor_series`` (twelve cuts during anchor programs)
    * - D6
      - A block of an anchor superblock that fails every program is never retired, so the checkpoint engine erases it
        and starts over without end
@@ -239,7 +239,8 @@ unchanged and the README lists the case among the known issues.
      - low
      - rebuild loads a free superblock with the table image's erase count plus one, so a count can be one too high.
        It is still too low after two or more erases since the checkpoint (README, Power loss)
-     - ``rebuild_unit`` (the load of every free superblock), ``power_erase_counts``
+     - ``rebuild_unit`` (the load of every free superblock), ``power_erase_counts``. ``power_erase_counts_exact``
+       checks the exact counts after two erases since the checkpoint
    * - D11
      - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets
        rebuild load the old map over erased blocks

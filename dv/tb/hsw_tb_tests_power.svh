@@ -303,6 +303,7 @@
     $display("rebuild: %s after %0d cycles, REBUILD_CYCLES %0d, REBUILD_STATUS 0x%h", done ? "done" : "FAILED",
              cycle - started, cycles_reg, st);
     if (!done) begin
+      if (st[11:8] == 4'd2) ckpt_parts_at_dies("rebuild");
       tb_error($sformatf("rebuild: failed with info %0d", st[11:8]));
       finish_test();
     end
