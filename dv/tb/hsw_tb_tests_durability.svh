@@ -24,6 +24,8 @@
             dura_anchor_page = h.page;
           end
           if (h.opcode == FopErase && h.block < 2) dura_anchor_erases[h.block]++;
+          if (h.block < 2 && $test$plusargs("dura_debug"))
+            $display("[%0d] anchor monitor: %s", cycle, u_flash.hdr_str(h));
           if (h.opcode == FopErase && h.block >= 2) dura_data_erases++;
         end
       end
@@ -254,6 +256,8 @@
             left = 1 - dura_switch_to;
             left_erases0 = dura_anchor_erases[left];
             anchors0 = u_flash.event_count("anchor_done");
+            $display("[%0d] %s: switch to anchor superblock %0d seen at its page-0 program, generation %0d, waiting for %0d erases of superblock %0d",
+                     cycle, when, dura_switch_to, newest, wait_erases, left);
           end
           if (newest != 0 && u_flash.event_count("anchor_done") > anchors0 &&
               dura_anchor_erases[left] - left_erases0 >= wait_erases) begin
