@@ -7,6 +7,7 @@
   longint unsigned dura_switches = 0;
   int unsigned dura_switch_to = 2;
   longint unsigned dura_anchor_erases[2] = '{0, 0};
+  longint unsigned dura_anchor_erase_at[2] = '{0, 0};
   longint unsigned dura_data_erases = 0;
 
   always @(posedge clk_i) begin
@@ -23,7 +24,10 @@
             dura_anchor_block = h.block;
             dura_anchor_page = h.page;
           end
-          if (h.opcode == FopErase && h.block < 2) dura_anchor_erases[h.block]++;
+          if (h.opcode == FopErase && h.block < 2) begin
+            dura_anchor_erases[h.block]++;
+            dura_anchor_erase_at[h.block] = cycle;
+          end
           if (h.block < 2 && $test$plusargs("dura_debug"))
             $display("[%0d] anchor monitor: %s", cycle, u_flash.hdr_str(h));
           if (h.opcode == FopErase && h.block >= 2) dura_data_erases++;
@@ -262,14 +266,18 @@
           if (newest != 0 && u_flash.event_count("anchor_done") > anchors0 &&
               dura_anchor_erases[left] - left_erases0 >= wait_erases) begin
             wait_cycles($urandom_range(0, u_flash.t_erase / 2));
-            read_ckpt(count, busy, last_c, generation);
-            if (count != count0) begin
-              tb_error($sformatf("%s: the switching checkpoint completed before the FORMAT could be written (%0d of %0d erases of superblock %0d seen, %0d checkpoints completed, %0d before)",
-                                 when, dura_anchor_erases[left] - left_erases0, wait_erases, left, count, count0));
+            // still in the step while an erase of the superblock left is to come or on its die
+            if (dura_anchor_erases[left] - left_erases0 >= dies &&
+                cycle - dura_anchor_erase_at[left] > 64'(u_flash.t_erase)) begin
+              tb_error($sformatf("%s: every erase of superblock %0d had ended before the FORMAT could be written", when,
+                                 left));
               finish_test();
             end
+            read_ckpt(count, busy, last_c, generation);
             reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b0});
             format_at = cycle;
+            $display("%s: FORMAT at %0d with %0d of the %0d erases of superblock %0d sent; CKPT_STATUS just before showed busy %0b and %0d completed (%0d before the request)",
+                     when, format_at, dura_anchor_erases[left] - left_erases0, dies, left, busy, count, count0);
           end
           if (cycle - start > 64'(watchdog_cycles) * 20) begin
             tb_error($sformatf("%s: no anchor switch in %0d cycles", when, cycle - start));
