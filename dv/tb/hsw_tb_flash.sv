@@ -24,6 +24,8 @@ module hsw_tb_flash
   int unsigned prog_fail_rate = 0;
   int unsigned erase_fail_rate = 0;
   int unsigned uncorr_rate = 0;
+  // +uncorr_data_only keeps the drawn UNCORRECTABLE units to data units, so no checkpoint or journal unit is lost
+  bit uncorr_data_only = 0;
   int unsigned fail_seed = 1;
   // Program failures aimed at one kind of die-page (any, host, gc, pad, footer, sys), every fail_every-th of them
   // on one plane or, with fail_all_planes, on every plane of the op
@@ -207,6 +209,7 @@ module hsw_tb_flash
     void'($value$plusargs("prog_fail_rate=%d", prog_fail_rate));
     void'($value$plusargs("erase_fail_rate=%d", erase_fail_rate));
     void'($value$plusargs("uncorr_rate=%d", uncorr_rate));
+    if ($test$plusargs("uncorr_data_only")) uncorr_data_only = 1;
     void'($value$plusargs("fail_seed=%d", fail_seed));
     void'($value$plusargs("fail_kind=%s", fail_kind));
     void'($value$plusargs("fail_every=%d", fail_every));
@@ -1132,7 +1135,8 @@ module hsw_tb_flash
               ref_trim_journaled(rec.a, rec.b);
             end
           end
-        if (uncorr_rate != 0 && fail_hash(fail_seed + 7, ppa, 0) % uncorr_rate == 0) begin
+        if (uncorr_rate != 0 && (!uncorr_data_only || sp.stype == SpareData) &&
+            fail_hash(fail_seed + 7, ppa, 0) % uncorr_rate == 0) begin
           cell_uncorrectable[ppa] = 1;
           if (sp.stype == SpareData) ref_uncorrectable(sp.lba);
         end

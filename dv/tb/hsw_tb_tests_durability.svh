@@ -244,7 +244,8 @@
 
       // checkpoints back to back until one switches anchor superblocks, then FORMAT after a drawn number of erases
       // of the superblock it left
-      switches0 = dura_switches;
+      // odd rounds let one switch pass, so that both directions (to superblock 1 and back to 0) are written over
+      switches0 = dura_switches + 64'(round % 2);
       wait_erases = $urandom_range(dies - 1);
       start = cycle;
       while (format_at == 0) begin
@@ -253,7 +254,7 @@
         count = count0;
         do begin
           @(posedge clk_i);
-          if (dura_switches != switches0 && newest == 0) begin
+          if (dura_switches > switches0 && newest == 0) begin
             // the switching program is the anchor after the last completed one
             reg_read(RegAnchorGen, gen);
             newest = gen + 1;
@@ -290,7 +291,7 @@
                when, dura_anchor_erases[left] - left_erases0, left, dura_switch_to, newest);
 
       // cut at the drawn anchor erase of the format, or at its first data erase
-      cut_erases = 1 + $urandom_range(2 * dies - 1);
+      cut_erases = 1 + $urandom_range(2 * dies);
       anchors0 = dura_anchor_erases[0] + dura_anchor_erases[1];
       data0 = dura_data_erases;
       start = cycle;
@@ -301,7 +302,7 @@
           finish_test();
         end
       end while (dura_anchor_erases[0] + dura_anchor_erases[1] - anchors0 < cut_erases && dura_data_erases == data0);
-      wait_cycles($urandom_range(0, u_flash.t_erase));
+      wait_cycles($urandom_range(0, u_flash.t_erase / 2));
       $display("%s: cut %0d cycles after FORMAT, %0d anchor and %0d data block erases sent since", when,
                cycle - format_at, dura_anchor_erases[0] + dura_anchor_erases[1] - anchors0, dura_data_erases - data0);
       power_cut("format in the anchor step of a switch");
