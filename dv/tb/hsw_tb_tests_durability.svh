@@ -99,6 +99,40 @@
     $display("%s: newest anchor at the dies: generation %0d, C 0x%h at PPA 0x%h; units of its checkpoint on flash (unreadable): map %0d (%0d), superblock table %0d (%0d), bad-block table %0d (%0d), record %0d (%0d)",
              when, u_flash.cell_spare[best].spare.lba, c, best, found[0], unreadable[0], found[1], unreadable[1],
              found[2], unreadable[2], found[3], unreadable[3]);
+
+    // the record's superblock list against the superblocks that hold readable part units
+    begin
+      logic [AxiDataWidth-1:0] anchor_word;
+      int unsigned record;
+      bit listed[int unsigned];
+      bit holds[int unsigned];
+      string missing = "", extra = "", list = "";
+      if (!u_flash.cell_dram.exists(best)) return;
+      anchor_word = u_flash.cell_beats[u_flash.beat_key(best, 0)];
+      record = anchor_word[95:64];
+      if (!u_flash.cell_dram.exists(record)) begin
+        $display("%s: the anchor names record PPA 0x%h, which holds no programmed unit", when, record);
+        return;
+      end
+      begin
+        logic [AxiDataWidth-1:0] word1 = u_flash.cell_beats[u_flash.beat_key(record, 1)];
+        for (int k = 0; k < 48 && k < int'(word1[31:0]); k++) begin
+          logic [AxiDataWidth-1:0] w = u_flash.cell_beats[u_flash.beat_key(record, 2 + k / 16)];
+          listed[int'(w[(k%16)*16+:16])] = 1;
+          list = {list, $sformatf(" %0d", w[(k%16)*16+:16])};
+        end
+      end
+      foreach (u_flash.cell_spare[ppa]) begin
+        spare_t sp = u_flash.cell_spare[ppa].spare;
+        if (sp.stype == SpareCheckpoint && sp.seq == c && sp.flags != 3'(CkptPartRecord) &&
+            !u_flash.cell_uncorrectable.exists(ppa))
+          holds[ppa >> 20] = 1;
+      end
+      foreach (holds[b]) if (!listed.exists(b)) missing = {missing, $sformatf(" %0d", b)};
+      foreach (listed[b]) if (!holds.exists(b)) extra = {extra, $sformatf(" %0d", b)};
+      $display("%s: record at PPA 0x%h lists superblocks%s; part units also in%s; listed without a part unit:%s", when,
+               record, list, missing == "" ? " none else" : missing, extra == "" ? " none" : extra);
+    end
   endfunction
 
   // REBUILD_STATUS once DONE or FAILED, with the block not left hanging
