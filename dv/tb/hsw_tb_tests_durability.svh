@@ -133,6 +133,32 @@
       $display("%s: record at PPA 0x%h lists superblocks%s; part units also in%s; listed without a part unit:%s", when,
                record, list, missing == "" ? " none else" : missing, extra == "" ? " none" : extra);
     end
+
+    // presence bytes left by rebuild in its scratch: map units, then superblock-table units, then bad-block units
+    begin
+      int unsigned map_units = (geo_lba_count * 4 + 4095) / 4096;
+      int unsigned total = map_units + 64;
+      int unsigned absent = 0;
+      string names = "";
+      for (int unsigned i = 0; i < total; i++) begin
+        longint unsigned a = RebuildBase + 64'h80_0000 + 64'(i);
+        logic [AxiDataWidth-1:0] beat = dram_peek(a);
+        if (beat[(a%32)*8+:8] != 8'd0) continue;
+        absent++;
+        if (absent <= 8) begin
+          int unsigned part = i < map_units ? 0 : (i < map_units + 32 ? 1 : 2);
+          int unsigned index = i < map_units ? i : (i < map_units + 32 ? i - map_units : i - map_units - 32);
+          string where = "";
+          foreach (u_flash.cell_spare[ppa]) begin
+            spare_t sp = u_flash.cell_spare[ppa].spare;
+            if (sp.stype == SpareCheckpoint && sp.seq == c && sp.flags == 3'(part) && sp.lba == index)
+              where = {where, $sformatf(" 0x%h", ppa)};
+          end
+          names = {names, $sformatf(" part %0d unit %0d (on flash at%s)", part, index, where == "" ? " none" : where)};
+        end
+      end
+      $display("%s: %0d of %0d presence bytes zero in rebuild's scratch:%s", when, absent, total, names);
+    end
   endfunction
 
   // REBUILD_STATUS once DONE or FAILED, with the block not left hanging
