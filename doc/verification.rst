@@ -353,6 +353,9 @@ exceptions, before each round's checkpoint starts.
        the anchor pages run out and the anchor superblocks switch on the way. Every rebuild is checked for the exact
        map, and after each one the bad-block rows of superblocks 0 and 1 in DRAM may mark no plane that is neither
        factory-bad nor one whose program or erase the dies reported as failed
+   * - ``power_fail_soak_seeds``
+     - ``power_fail_soak`` on six more seeds (201 to 206), eight with the two of ``power_fail_soak``. The failures
+       come from ``+fail_seed`` and are the same on every seed, while the traffic and the cut points differ
    * - ``wear_level``, ``wear_level_nogap``
      - skewed overwrite with a cold region: the erase-count spread seen at the dies against WEAR_SPREAD + 2, ERASE_COUNT
        against the dies' own count, wear victims relocated to the cold stream and read back. Both are known failures
