@@ -339,7 +339,8 @@ exceptions, before each round's checkpoint starts.
      - FORMAT written in the anchor step of a checkpoint that has just switched anchor superblocks, after the first
        anchor in the new one and after a drawn number of erases of the one it left, while one of those erases is
        still to come or on its die. A cut follows at a drawn anchor erase of that format or at its first data erase.
-       Four rounds, which alternate between the switch to superblock 1 and the switch back to 0. Rebuild must give the old map exactly (loading
+       Four rounds, which alternate between the switch to superblock 1 and the switch back to 0. On its seed one
+       round rebuilds the old map and three fail with info 1. Rebuild must give the old map exactly (loading
        the newest anchor, seen as ANCHOR_GEN one above it), fail with info 1, or find the formatted drive (format's
        anchor, every LBA UNMAPPED), and never load an older anchor. The Power loss section of the durability chapter
        leaves this FORMAT out of its rule, and the test holds it to the rule of every other cut during a format
