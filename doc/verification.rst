@@ -333,30 +333,34 @@ exceptions, before each round's checkpoint starts.
        superblocks until at least two of them are free and were erased twice or more since the checkpoint, then a
        flush and a cut with no die busy. Every erase count in the table image of the rebuild's checkpoint, and
        ERASE_COUNT, must equal the erases the dies counted since format. This is the exact rule the review asks for.
-       The durability chapter still allows such a superblock to come back low (Rebuild, placement), so the test fails
-       until rebuild recovers those erases
+       The durability chapter still allows such a superblock to come back low (Rebuild, placement), and a superblock
+       not erased since the checkpoint one high, so the test is a known failure until rebuild recovers those erases
    * - ``power_format_anchor``
      - FORMAT written in the anchor step of a checkpoint that has just switched anchor superblocks, after the first
        anchor in the new one and after a drawn number of erases of the one it left, while one of those erases is
        still to come or on its die. A cut follows at a drawn anchor erase of that format or at its first data erase.
-       Four rounds, which alternate between the switch to superblock 1 and the switch back to 0. On its seed one
-       round rebuilds the old map and three fail with info 1. Rebuild must give the old map exactly (loading
-       the newest anchor, seen as ANCHOR_GEN one above it), fail with info 1, or find the formatted drive (format's
-       anchor, every LBA UNMAPPED), and never load an older anchor. The Power loss section of the durability chapter
-       leaves this FORMAT out of its rule, and the test holds it to the rule of every other cut during a format
+       Four rounds, which alternate between the switch to superblock 1 and the switch back to 0. Rebuild must give
+       the old map exactly (loading the newest anchor, seen as ANCHOR_GEN one above it), fail with info 1, or find
+       the formatted drive (format's anchor, every LBA UNMAPPED), and never load an older anchor. The Power loss
+       section of the durability chapter leaves this FORMAT out of its rule, and the test holds it to the rule of
+       every other cut during a format. On its seed one round rebuilds the old map and three fail with info 1. The
+       formatted drive has not come up on the seeds run (76, 79, 80)
    * - ``power_bad_blocks``
      - eight factory-bad planes from ``+bad_blocks``, steady overwrite with GC, flushes and FUA, three cuts at drawn
        cycles, each rebuild checked for the exact map. The die model fails a test on any operation on a factory-bad
        block. The test first hands the die model's header check a read of one such block and expects exactly that
-       check to fire, and it fails if no superblock with a factory-bad plane was in use at the first cut
+       check to fire, and it fails if no superblock with a factory-bad plane was in use at the first cut. A known
+       failure, because rebuild's anchor and header walks read factory-bad blocks
    * - ``power_anchor_series``
      - twelve cuts, each with an anchor program on its die, with traffic and a requested checkpoint before each, so
        the anchor pages run out and the anchor superblocks switch on the way. Every rebuild is checked for the exact
        map, and after each one the bad-block rows of superblocks 0 and 1 in DRAM may mark no plane that is neither
-       factory-bad nor one whose program or erase the dies reported as failed
+       factory-bad nor one whose program or erase the dies reported as failed. A known failure, because rebuild
+       marks the plane of every torn anchor unit bad
    * - ``power_fail_soak_seeds``
      - ``power_fail_soak`` on six more seeds (201 to 206), eight with the two of ``power_fail_soak``. The failures
-       come from ``+fail_seed`` and are the same on every seed, while the traffic and the cut points differ
+       come from ``+fail_seed`` and are the same on every seed, while the traffic and the cut points differ. A known
+       failure on every seed
    * - ``wear_level``, ``wear_level_nogap``
      - skewed overwrite with a cold region: the erase-count spread seen at the dies against WEAR_SPREAD + 2, ERASE_COUNT
        against the dies' own count, wear victims relocated to the cold stream and read back. Both are known failures
