@@ -399,7 +399,13 @@ A periodic checkpoint needs both CKPT_CTRL.PERIODIC and a nonzero CKPT_INTERVAL.
 next one as soon as it ends. Format and rebuild use the same engine. Format's checkpoint starts when the table fill,
 the validity tracker and the superblock manager have finished, and STATUS.FORMAT_BUSY stays set until it is done, so
 READY rises only after a checkpoint exists. The allocator's ready input is also held high while a checkpoint runs,
-because the system stream opens superblocks only when the block is ready. A REBUILD_CTRL.START written while a
+because the system stream opens superblocks only when the block is ready. Before READY only the system stream asks for
+superblocks, and it may take them from the reserve. After a power cut every write point starts empty, and without
+this rule the GC and cold write points would open and pre-open superblocks that nothing writes until READY. On a
+small pool they could leave the system stream at the reserve, so the rebuild's checkpoint never ended and READY
+never rose. An earlier run of ``make test TESTS=retire_footer_cut`` hung that way, with 5 free superblocks after
+placement, a reserve of 1, and GC and cold taking 4 of them (seen with a temporary probe). A superblock that the system stream takes from the reserve comes back when the checkpoint releases the
+system superblocks of the one before it. A REBUILD_CTRL.START written while a
 checkpoint runs is ignored like one written during a format. A FORMAT written then is taken, and the checkpoint is
 dropped when the format resets the datapath (``interface.rst``, Formatting again).
 

@@ -881,6 +881,7 @@ module hsw_ftl_top
     .rst_ni             (core_rst_n),
     .cfg_i              (cfg),
     .ready_i            (alloc_ready),
+    .sys_only_i         (!block_ready),
     .slot_count_o       (slot_count),
     .slot_ppa_o         (slot_ppa),
     .slot_pop_i         (slot_pop),

@@ -20,6 +20,7 @@ module hsw_alloc_sb_open
     input logic                   clk_i,
     input logic                   rst_ni,
     input logic                   ready_i,
+    input logic                   sys_only_i,
     input logic [            3:0] channels_i,
     input logic [            3:0] dies_i,
     input logic [    PageWidth:0] pages_i,
@@ -79,9 +80,14 @@ module hsw_alloc_sb_open
   seq_t                                                 open_seq_q;
 
   // Wanting streams not refused since the last grant, or all wanting streams once each has been refused; GC first,
-  // then cold, system and host
-  assign untried = want_i & ~refused_q;
-  assign candidates = (untried != '0) ? untried : want_i;
+  // then cold, system and host. Before READY only the checkpoint writes, so only the system stream asks. Otherwise
+  // after a power cut the GC and cold write points would open and pre-open superblocks that nothing writes until
+  // READY, and could leave the system stream at the reserve with its checkpoint, and so the rebuild, never done.
+  logic [WriteStreams-1:0] wanting;
+
+  assign wanting = sys_only_i ? (want_i & (WriteStreams'(1) << StreamSys)) : want_i;
+  assign untried = wanting & ~refused_q;
+  assign candidates = (untried != '0) ? untried : wanting;
 
   always_comb begin
     if (candidates[StreamGc]) pick = 2'(StreamGc);
@@ -132,7 +138,7 @@ module hsw_alloc_sb_open
     end else begin
       unique case (state_q)
         OpenIdle: begin
-          if (ready_i && (want_i != '0)) begin
+          if (ready_i && (wanting != '0)) begin
             state_q  <= OpenRequest;
             stream_q <= pick;
             if (untried == '0) refused_q <= '0;

@@ -20,6 +20,7 @@ module hsw_write_alloc
     input logic rst_ni,
     input cfg_t cfg_i,
     input logic ready_i,
+    input logic sys_only_i,
 
     // Slots to map update
     output logic [NumStreams-1:0][SlotCountWidth-1:0] slot_count_o,
@@ -214,6 +215,7 @@ module hsw_write_alloc
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .ready_i           (ready_i),
+      .sys_only_i        (sys_only_i),
       .channels_i        (cfg_i.channels),
       .dies_i            (cfg_i.dies_per_channel),
       .pages_i           (cfg_i.pages_per_block),
@@ -233,10 +235,11 @@ module hsw_write_alloc
       .install_open_seq_o(install_open_seq)
   );
 
-  // A stream that still has units to re-place may take the reserve
+  // A stream that still has units to re-place may take the reserve, and so may the system stream of a checkpoint
+  // before READY, since that checkpoint then releases the system superblocks of the one before it
   logic [WriteStreams-1:0] rpl_waiting;
 
-  assign sb_req_failure_o = rpl_waiting[sb_req_stream_o];
+  assign sb_req_failure_o = rpl_waiting[sb_req_stream_o] || sys_only_i;
 
   // ---------------------------------------------------------------------------------------------------------------
   // Commit decode

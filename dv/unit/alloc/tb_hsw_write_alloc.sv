@@ -96,6 +96,7 @@ module tb_hsw_write_alloc #(
       .rst_ni             (rst_n),
       .cfg_i              (cfg),
       .ready_i            (ready),
+      .sys_only_i         (1'b0),
       .slot_count_o       (slot_count),
       .slot_ppa_o         (slot_ppa),
       .slot_pop_i         (slot_pop),
