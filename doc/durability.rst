@@ -517,10 +517,20 @@ generation and ``C``). The next page is one above the highest page of that super
 twice. It can equal the page count, and the engine then switches superblocks. LAST_C and ANCHOR_GEN show the loaded
 values until the rebuild's own checkpoint completes.
 
-A failed anchor plane stays marked across a power cut only once a later checkpoint has copied its row into the
-bad-block table, because the row is written after the current checkpoint's table units. A rebuild that loads an
-older table can send an anchor to that plane again, where the program fails again and the plane is marked again, or
-succeeds.
+An anchor plane is retired only when a program or erase on it reports a failure. A unit that a power cut tore
+costs its page and nothing more: rebuild reads it as torn, and the next page moves past it as above, while its plane
+stays good. Giving up a plane for every torn unit would use up the anchor superblocks over enough power cycles. ``make test TESTS=retire_anchor_cuts`` cuts power during an anchor
+program in each of 12 power cycles and checks after every rebuild that the rows of superblocks 0 and 1 hold only
+their factory-bad planes.
+
+A reported failure stays marked across a power cut only once a later checkpoint has copied its row into the
+bad-block table, because the row is written after the current checkpoint's table units. If the cut comes before
+that, the rebuild loads a table without the bit and the plane counts as good again. The failed page reads torn, so
+the next anchor page is above it in any case. A later anchor may then go to that plane at a higher page, where it
+either fails again, and the plane is marked again and the engine moves on to the next good plane at the next page,
+or succeeds and is a valid anchor. Either way nothing is lost but a page. ``make test TESTS=power_anchor_fail``
+covers this: its first anchor program fails and the cut comes during the next attempt, before any checkpoint has
+copied the row.
 
 Superblock table ports
 ----------------------
@@ -725,10 +735,8 @@ page 1 and an erased page 2, the next page is 2. If a failed program on another 
 page is 4. When the next page equals the pages per block, no page is left and the checkpoint engine switches to the
 other anchor superblock.
 
-Step 1 also notes every plane whose anchor unit reads torn in the superblock of the best anchor. A failed anchor
-program marked its plane bad only in the bad-block table in DRAM, which the cut lost, so the fold of step 6 (below)
-marks these planes bad again in the row that step 2 loads. An anchor program cut by the power loss reads the same
-way, and its plane is given up as well, which costs one plane of an anchor superblock per such cut.
+A torn anchor unit marks no plane bad. A cut program and a failed one read back alike, so rebuild cannot tell the
+two apart, and it leaves both planes good (see `Anchor`_).
 
 Step 2 reads the checkpoint record into DRAM and checks that it reads OK with a CHECKPOINT spare of part 3 and
 sequence ``C``, that its magic is right, and that its ``C``, generation and LBA_COUNT equal the anchor's and the
@@ -851,8 +859,7 @@ record's sequence. A journal unit that does not read OK gives no records.
 A retirement record above ``C`` (a program failure, or an erase failure with drop page 0) names a plane that the
 checkpoint's copy of the bad-block table may still show as good. The journal reader hands it to the bad-block fold
 (``hsw_rebuild_retire``), which sets bit ``4 * die + plane`` in the superblock's row at BBT_BASE with a read and a
-write of the row's word. The torn anchor planes of step 1 go through the same fold, one per cycle while the journal
-reader hands nothing. The fold takes one record at a time and waits for each write to be answered, so two
+write of the row's word. The fold takes one record at a time and waits for each write to be answered, so two
 records of one superblock never race, and it queues up to 8 records before the journal reader waits for it. Step 6
 ends only after the last write has been answered, so placement and rebuild's own checkpoint see the folded table.
 The scans do not depend on it, since they read every plane whatever the table says.

@@ -222,6 +222,9 @@ Top-level tests
    * - ``retire_footer_cut``
      - footer programs fail, then a flush and a cut, twice. Rebuild must scan the superblocks whose footer does not
        read whole and give the exact map
+   * - ``retire_anchor_cuts``
+     - 12 power cycles, each cut while an anchor program runs on its die. Every rebuild gives the exact map, and the
+       rows of the anchor superblocks keep only their factory-bad planes, so no plane is given up for a torn unit
    * - ``power_erase_fail``
      - an erase failure, a flush and a cut. After the rebuild the bad-block row still has the failed plane's bit,
        counters 23 to 25 read 0 (they start over at reset), and the superblock is used again without the failed block

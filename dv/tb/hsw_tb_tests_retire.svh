@@ -167,11 +167,76 @@
     report_power();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Cuts during anchor programs, one in every power cycle. A torn anchor unit only moves the next anchor page past
+  // it, so the rows of the anchor superblocks must keep exactly their factory-bad planes however many cuts come, and
+  // every rebuild must give the exact map.
+
+  // Factory-bad planes of one superblock, from the testbench's own list
+  function automatic logic [255:0] factory_row(int unsigned sb);
+    logic [255:0] row = '0;
+    foreach (bad_block[k]) if ((k >> 8) == sb) row[k & 8'hFF] = 1'b1;
+    return row;
+  endfunction
+
+  // An anchor program running on a die
+  function automatic bit anchor_in_flight();
+    for (int d = 0; d < NumDies; d++) begin
+      if (u_flash.main_op[d].active && u_flash.main_op[d].hdr.opcode == FopProgram && u_flash.main_op[d].hdr.block < 2)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic check_anchor_rows(input string when);
+    for (int sb = 0; sb < 2; sb++) begin
+      logic [255:0] row = dram_peek(BbtBase + 64'(sb) * 32);
+      if (row != factory_row(sb))
+        tb_error($sformatf("%s: bad-block row of anchor superblock %0d is 0x%h, its factory-bad planes are 0x%h", when,
+                           sb, row, factory_row(sb)));
+    end
+  endtask
+
+  task automatic test_retire_anchor_cuts();
+    mix_t m;
+    int unsigned torn_anchors = 0;
+    int unsigned generation;
+    int unsigned count;
+    bit busy;
+    longint unsigned last_c;
+    bring_up();
+    m = mix(geo_lba_count, 70, 20, 2, 4, 4, 16);
+    for (int cut = 0; cut < int'(power_cuts); cut++) begin
+      longint unsigned torn0 = u_flash.torn_programs;
+      longint unsigned done0;
+      random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+      request_checkpoint();
+      traffic_until_cut(m, CutAtEvent, "anchor_accept", u_flash.event_count("anchor_accept") + 1, 500000);
+      done0 = u_flash.event_count("anchor_done");
+      wait_cycles($urandom_range(1, u_flash.t_prog / 2));
+      if (!anchor_in_flight() || u_flash.event_count("anchor_done") != done0) begin
+        tb_error($sformatf("retire_anchor_cuts: cut %0d came with no anchor program running on a die", cut + 1));
+      end else begin
+        torn_anchors++;
+      end
+      power_cut($sformatf("anchor program on the die, cut %0d", cut + 1));
+      if (u_flash.torn_programs == torn0) tb_error($sformatf("retire_anchor_cuts: cut %0d tore no program", cut + 1));
+      rebuild_and_check($sformatf("rebuild %0d after a torn anchor", cut + 1));
+      check_anchor_rows($sformatf("rebuild %0d after a torn anchor", cut + 1));
+    end
+    read_ckpt(count, busy, last_c, generation);
+    $display("retire_anchor_cuts: %0d cuts, %0d of them during an anchor program, ANCHOR_GEN %0d at the end", power_cuts,
+             torn_anchors, generation);
+    if (torn_anchors != power_cuts) tb_error("retire_anchor_cuts: not every cut tore an anchor program");
+    report_power();
+  endtask
+
   task automatic run_retire_test(input string name);
     case (name)
       "retire_no_footer": test_retire_no_footer();
       "retire_erase_journal": test_retire_erase_journal();
       "retire_footer_cut": test_retire_footer_cut();
+      "retire_anchor_cuts": test_retire_anchor_cuts();
       default: tb_error($sformatf("unknown retirement test %s", name));
     endcase
   endtask

@@ -1491,7 +1491,8 @@ module hsw_tb_top
       "map_throughput_gc": test_map_throughput_gc();
       "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim", "fail_footer", "fail_pad",
       "fail_system", "fail_die_block", "fail_soak": run_fail_test(test_name);
-      "retire_no_footer", "retire_erase_journal", "retire_footer_cut": run_retire_test(test_name);
+      "retire_no_footer", "retire_erase_journal", "retire_footer_cut", "retire_anchor_cuts":
+        run_retire_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();

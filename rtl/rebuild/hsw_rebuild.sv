@@ -274,7 +274,6 @@ module hsw_rebuild
   logic [31:0] best_gen;
   ppa_t best_ppa;
   logic [PageWidth:0] next_anchor_page;
-  logic [NumDies*NumPlanes-1:0] anchor_torn;
   logic head_read;
   sb_id_t head_read_sb;
   sb_link_t link_rd_data;
@@ -308,7 +307,6 @@ module hsw_rebuild
       .best_gen_o      (best_gen),
       .best_ppa_o      (best_ppa),
       .next_anchor_page_o(next_anchor_page),
-      .torn_planes_o   (anchor_torn),
       .head_read_o     (head_read),
       .head_read_sb_o  (head_read_sb),
       .head_read_data_i(link_rd_data),
@@ -445,8 +443,6 @@ module hsw_rebuild
       .scratch_base_i  (cfg_i.rebuild_base),
       .bbt_base_i      (cfg_i.bbt_base),
       .journal_base_i  (cfg_i.rebuild_base + (dram_addr_t'(ScratchJournal) << UnitShift)),
-      .anchor_sb_i     (sb_id_t'(anchor_o.sb)),
-      .anchor_torn_i   (anchor_torn),
       .busy_o          (merge_busy),
       .done_o          (merge_done),
       .max_seq_o       (max_seq_o),

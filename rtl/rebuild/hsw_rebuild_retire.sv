@@ -1,10 +1,8 @@
 // Retirements from the journal, folded into the loaded bad-block table
 //
 // A retirement record newer than the checkpoint names a plane whose bad bit the checkpoint's copy of the table may
-// lack, and so does a torn anchor unit in the best anchor's superblock. We set that bit in the row at BBT_BASE with
-// a read, modify and write of the row's word, one record at a time, and wait for each write to be answered before
-// the next read, so two records of one superblock never race. The anchor planes are walked one per cycle whenever
-// the journal hands nothing.
+// lack. We set that bit in the row at BBT_BASE with a read, modify and write of the row's word, one record at a
+// time, and wait for each write to be answered before the next read, so two records of one superblock never race.
 module hsw_rebuild_retire
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -15,11 +13,6 @@ module hsw_rebuild_retire
     input logic rst_ni,
 
     input dram_addr_t bbt_base_i,
-
-    // Torn anchor planes, walked from start
-    input logic                         start_i,
-    input sb_id_t                       anchor_sb_i,
-    input logic [NumDies*NumPlanes-1:0] anchor_torn_i,
 
     // Retirements, in journal order
     input  logic   rec_valid_i,
@@ -65,29 +58,8 @@ module hsw_rebuild_retire
   logic [AxiDataWidth-1:0] row_q;
   retire_t push;
 
-  // Anchor planes go in only while the journal hands nothing
-  logic walking_q;
-  logic [DieWidth+PlaneWidth-1:0] walk_q;
-  logic walk_push;
-  logic push_ready;
-
-  assign walk_push   = walking_q && !rec_valid_i && anchor_torn_i[walk_q];
-  assign rec_ready_o = push_ready;
-  assign push.sb     = rec_valid_i ? rec_sb_i : anchor_sb_i;
-  assign push.plane  = rec_valid_i ? rec_plane_i : walk_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walking_q <= 1'b0;
-      walk_q    <= '0;
-    end else if (start_i) begin
-      walking_q <= 1'b1;
-      walk_q    <= '0;
-    end else if (walking_q && !rec_valid_i && (!walk_push || push_ready)) begin
-      walk_q <= walk_q + 1'b1;
-      if (walk_q == '1) walking_q <= 1'b0;
-    end
-  end
+  assign push.sb    = rec_sb_i;
+  assign push.plane = rec_plane_i;
 
   hsw_fifo #(
       .Width($bits(retire_t)),
@@ -96,8 +68,8 @@ module hsw_rebuild_retire
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(rec_valid_i || walk_push),
-      .push_ready_o(push_ready),
+      .push_valid_i(rec_valid_i),
+      .push_ready_o(rec_ready_o),
       .push_data_i (push),
       .pop_valid_o (head_valid),
       .pop_ready_i (head_pop),
@@ -151,7 +123,7 @@ module hsw_rebuild_retire
   assign dram_w_o.data    = row_q;
   assign dram_w_o.strb    = '1;
   assign dram_w_o.last    = 1'b1;
-  assign idle_o           = (state_q == RtIdle) && !head_valid && !walking_q && !start_i;
+  assign idle_o           = (state_q == RtIdle) && !head_valid;
 
   logic unused_retire;
   assign unused_retire = ^{dram_r_i.resp, dram_r_i.last};

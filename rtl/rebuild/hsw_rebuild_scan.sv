@@ -43,7 +43,6 @@ module hsw_rebuild_scan
     output logic [31:0] best_gen_o,
     output ppa_t        best_ppa_o,
     output logic [PageWidth:0] next_anchor_page_o,
-    output logic [NumDies*NumPlanes-1:0] torn_planes_o,
 
     // Headers for the link RAM, written only over an older one
     output logic     head_read_o,
@@ -213,24 +212,6 @@ module hsw_rebuild_scan
   end
 
   assign best_sb          = best_ppa_q[SbOffsetWidth];
-
-  // Planes of each anchor superblock whose anchor unit reads torn. A failed anchor program marked its plane bad only
-  // in DRAM, so rebuild marks these planes of the best anchor's superblock bad again. A program cut by the power
-  // loss reads the same way, and its plane is given up too.
-  logic [AnchorSuperblocks-1:0][NumDies*NumPlanes-1:0] torn_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      torn_q <= '0;
-    end else if (clear_i) begin
-      torn_q <= '0;
-    end else if (anchor_i && beat_unit_i && (beat_i.tag == TagSpare) && (beat_i.result != FopErased) &&
-                 (beat_i.spare.stype == SpareTorn) && (beat_sb_i < sb_id_t'(AnchorSuperblocks))) begin
-      torn_q[beat_sb_i[0]][{beat_i.die, beat_i.unit[3:2]}] <= 1'b1;
-    end
-  end
-
-  assign torn_planes_o = torn_q[best_sb];
   assign next_anchor_page_o = {1'b0, used_page_q[best_sb]} + (PageWidth + 1)'(1);
 
   // ---------------------------------------------------------------------------

@@ -1308,8 +1308,6 @@ module tb_hsw_rebuild;
       for (int i = 0; i < units; i++) begin
         for (int w = 0; w < 5; w++) begin
           logic [39:0] addr;
-          // Row 1 of the bad-block table gains the torn anchor planes, which check_retire checks
-          if (part == 2 && i == 0 && w == 1) continue;
           addr = base + 40'(i) * 40'd4096 + 40'(w * 32);
           if (!dram.exists(addr) || dram[addr] != expected_word(part, i, w)) bad++;
         end
@@ -1319,16 +1317,14 @@ module tb_hsw_rebuild;
   endtask
 
   // The retirement record above C (superblock 20, die 0 plane 1) sets its bit in the loaded bad-block row, and the
-  // one at or below C (superblock 21, die 8 plane 2) changes nothing. So does every torn anchor unit in the best
-  // anchor's superblock 1 (die 0 plane 1 in page 1, and die 1 plane 2 in page 3 when torn_anchor is set).
-  task automatic check_retire(bit torn_anchor);
+  // one at or below C (superblock 21, die 8 plane 2) changes nothing. A torn anchor unit changes nothing either: it
+  // only moves the next anchor page past it, so the anchor superblocks keep their loaded rows.
+  task automatic check_retire();
     logic [255:0] want;
     logic [39:0] addr;
     for (int sb = 0; sb < Blocks; sb++) begin
       want = bbt_word(sb);
       if (sb == 20) want[1] = 1'b1;
-      if (sb == 1) want[1] = 1'b1;
-      if (sb == 1 && torn_anchor) want[1*4+2] = 1'b1;
       addr = BbtBase + 40'(sb * 32);
       if (!dram.exists(addr) || dram[addr] !== want)
         fail($sformatf("bad-block row %0d after rebuild: %h, expected %h", sb, dram.exists(addr) ? dram[addr] : 'x,
@@ -1387,7 +1383,7 @@ module tb_hsw_rebuild;
     build_drive(1);
     run_rebuild("full", 1, 0);
     check_loaded();
-    check_retire(0);
+    check_retire();
     check_links();
     check_chains();
     check_images();
@@ -1440,7 +1436,7 @@ module tb_hsw_rebuild;
     run_rebuild("torn anchor page", 1, 0);
     if (anchor_taken.sb != 1'b1 || anchor_taken.next_page != 11'd4 || anchor_taken.generation != NewestGeneration)
       fail($sformatf("torn anchor page: anchor handed on as %p, expected next page 4", anchor_taken));
-    check_retire(1);
+    check_retire();
 
     // Reset in mid-walk, then a clean run
     build_drive(1);
