@@ -462,9 +462,18 @@ Superblock table image entry (one word per superblock, 4,096 words):
 
 Checkpoint record, word 0: magic ``0x4853_5743`` (bits 31:0), map units (63:32), superblock-table units (95:64),
 bad-block units (127:96), ``C`` (191:128), ``C_end`` (255:192). Word 1: number *n* of system superblocks listed (31:0,
-at most 48), generation (63:32), LBA_COUNT (95:64). Words 2 to 4: the *n* system superblocks that hold a
-part unit of this checkpoint (map table, superblock table or bad-block table), the record's own superblock included
-when it holds one, 16 bits each, in the order their first units completed.
+at most 48), generation (63:32), LBA_COUNT (95:64), number *m* of planes retired after ``C`` (127:96, at most 16).
+Words 2 to 4: the *n* system superblocks that hold a part unit of this checkpoint (map table, superblock table or
+bad-block table), the record's own superblock included when it holds one, 16 bits each, in the order their first
+units completed. Words 5 and 6: the *m* planes, eight to a word in 32-bit fields, each with the superblock in bits
+19:8, the die in bits 7:2 and the plane in bits 1:0.
+
+The bad-block units are copied after ``C``, so a plane retired while the checkpoint runs can be marked in them
+although it was good at ``C`` and may hold data newer than ``C`` below its failed page. Rebuild reads only the planes
+that were good at ``C`` (see `How rebuild reads the flash`_), so the record names these planes: every retirement
+that the journal takes from the checkpoint's start until the record is written. A checkpoint that sees more than 16
+does not write its record and starts over at step 1 with a new ``C``. Retirements are rare, so this costs little,
+and a retirement that comes later is not in the copied table at all.
 
 Anchor
 ------
@@ -675,7 +684,8 @@ and tags 32 to 63 to the checkpoint, so each takes only the beats of its own tag
 Rebuild
 -------
 
-Firmware programs the registers as for format and writes REBUILD_CTRL.START instead of CTRL.FORMAT. The command port
+Firmware programs the registers and writes the bad-block table of its factory-bad blocks as for format, and writes
+REBUILD_CTRL.START instead of CTRL.FORMAT. The command port
 stays closed until rebuild ends. Rebuild runs these steps, with its flash reads spread over every die through the
 scheduler's system-op port:
 
@@ -715,11 +725,39 @@ How rebuild reads the flash
 
 The step sequencer (``hsw_rebuild_seq``) runs the steps in order, and ``hsw_rebuild`` ties the units of each step
 together and shares the ports among them. Most flash reads come from a die walker (``hsw_rebuild_walk``) that keeps
-one system op in flight on every die in use and moves each die through a list of superblocks page by page, so dies
-never wait for each other. When a read ends, rebuild gives the walker a verdict for that die: go to the next page,
-drop the rest of this superblock on this die (its page read back erased), or read some units of the page into DRAM
-first. The scheduler returns the beats of one op back to back on its channel, so the verdict is built in one set of
-registers per channel (``hsw_rebuild_scan``).
+one system op in flight on every die in use and moves each die through a list of superblocks page by page. When a read
+ends, rebuild gives the walker a verdict for that die: go to the next page, drop the rest of this superblock on this
+die (its page read back erased), or read some units of the page into DRAM first. The scheduler returns the beats of
+one op back to back on its channel, so the verdict is built in one set of registers per channel
+(``hsw_rebuild_scan``).
+
+The dies treat any operation on a factory-bad block as an error, so every walk reads a superblock only on the planes
+that its row at BBT_BASE leaves good. The walker asks the sequencer for the row of the superblock the dies are at
+(one 32-byte DRAM read under an ID of its own, put between the requests of the footer step and the presence bytes),
+and a die starts a superblock only once that row is there. Dies wait for each other only there, and the next row is
+asked for once no die is left on the current superblock. A die with no good plane left in its reads moves on to the
+next superblock without a read. Which table the rows come from depends on the step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - rows at BBT_BASE
+   * - 1, the anchor walk
+     - the factory-bad table that firmware wrote before START
+   * - 2, the walk of the checkpoint's system superblocks
+     - the factory-bad table, or the checkpoint's rows where the walk has already loaded them
+   * - 3, the header walk, and 5, the scans
+     - the checkpoint's table, less the planes that its record lists as retired after ``C``
+
+The checkpoint's table with the record's planes taken out is the set of planes bad at ``C``. A plane bad at ``C`` is
+never read again. It holds either a factory-bad block, or pages of an earlier life, or pages of this life written
+before its failure, whose records are all at or below ``C`` and so already in the loaded map table. A plane retired
+after ``C`` is read, because its pages below the failure can hold flushed records newer than ``C``. In step 2 a row
+loaded from the checkpoint marks the factory-bad planes too, and a plane it marks beyond those failed before the
+bad-block units that hold its row were programmed. The walk reaches a superblock before the units of the superblocks
+listed after it, so we expect such a row only for superblocks with no part units on that plane (found by reasoning,
+not by a test).
 
 Step 1 reads unit 0 of every plane in every page of both anchor superblocks on every die in use. It does not stop
 at an erased page, because a failed anchor program can sit below a newer anchor. The candidate is the unit with the
@@ -759,11 +797,12 @@ Step 3 reads page 0, all 16 units, of every superblock on every die in use. The 
 four units all read OK with a spare that is not torn or an anchor. It goes into the link RAM, one entry per
 superblock (``sb_link_t``), with the stream of that plane's unit 3. Anchor superblocks 0 and 1 get no entry.
 
-Planes and dies can disagree, because a plane retired in an earlier life of the superblock is never erased again and
-keeps that life's page 0. Of all the headers found for a superblock we keep the one with the highest open sequence,
-and its link, stream and erase count with it. Each header found is compared with the entry already in the link RAM,
-which is read back one cycle before the write, and it replaces the entry only when its open sequence is higher. The
-last write is bypassed, since headers from different channels can arrive in consecutive cycles.
+Planes and dies can disagree where a plane retired in an earlier life of the superblock, which is never erased again
+and keeps that life's page 0, is not marked in the row, so a header can be stale. Of all the headers found for a
+superblock we keep the one with the highest open sequence, and its link, stream and erase count with it. Each header
+found is compared with the entry already in the link RAM, which is read back one cycle before the write, and it
+replaces the entry only when its open sequence is higher. The last write is bypassed, since headers from different
+channels can arrive in consecutive cycles.
 
 Step 4 (``hsw_rebuild_order``) streams the superblock table image from CKPT_BASE, one word per superblock, beside
 the link RAM, and marks each replayed superblock. A table state of CLOSED or VICTIM counts as closed. Per stream
@@ -819,25 +858,23 @@ first, and builds a footer image of every superblock on them whose footer did no
 taken gets image area *i* + 1, 16 MiB at REBUILD_BASE + (*i* + 1) x 2\ :sup:`24`. At most 63 superblocks are
 imaged, and a longer replay set is a rebuild failure (info 3), so REBUILD_BASE needs 1 GiB of DRAM.
 
-A scan does not trust the bad-block word that the checkpoint loaded. A plane that failed a program in this life of
-the superblock is marked there as soon as a checkpoint copies its row, yet its pages below the failure still hold
-flushed data. A plane retired in an earlier life, on the other hand, still holds that life's pages, which must not
-be replayed. So we scan every plane of every die in use and tell the two apart by page 0, which every plane that
-was good when the superblock opened carries with the superblock's header. For each superblock rebuild takes the
-header that step 3 kept, zero-fills the image (pages x 16 x dies in use x 16 bytes), and walks every die with
-spare-only reads of its four planes. A plane ends at the first page where one of its units reads ERASED or has a
-torn spare, and also at page 0 when a unit's ``aux`` is not its slice of the header or its stream differs. A die
-stops when all its planes have ended. Every unit read before its plane ends becomes the entry of its slot, written
-as a one-beat burst with the strobes of its half word. The slot of unit *u* of plane *p* on die *d* in page *g* is
-``g * G + 16 * (dies in use before d) + 4 * p + u``, where *G* is 16 times the number of dies in use. Entries have
-the footer's format: LBA, flags (bit 0 for a data, journal or checkpoint unit, bit 2 for a pad, the spare type in
-bits 10:8 and the spare flags in bits 14:12) and sequence. Slots of a plane that ended stay zero and are skipped by
-the merge.
+A scan reads the planes that were good at ``C``, as above, and still checks page 0 of each. Every plane that was good
+when the superblock opened carries the superblock's header there, while a plane whose erase failed after ``C`` still
+holds the pages of an earlier life, which must not be replayed. For each superblock rebuild takes the header that step
+3 kept, zero-fills the image (pages x 16 x dies in use x 16 bytes), and walks every die with spare-only reads of those
+planes. A plane ends at the first page where one of its units reads ERASED or has a torn spare, and also at page 0
+when a unit's ``aux`` is not its slice of the header or its stream differs. A die stops when all its planes have
+ended. Every unit read before its plane ends becomes the entry of its slot, written as a one-beat burst with the
+strobes of its half word. The slot of unit *u* of plane *p* on die *d* in page *g* is ``g * G + 16 * (dies in use
+before d) + 4 * p + u``, where *G* is 16 times the number of dies in use. Entries have the footer's format: LBA, flags
+(bit 0 for a data, journal or checkpoint unit, bit 2 for a pad, the spare type in bits 10:8 and the spare flags in
+bits 14:12) and sequence. Slots of a plane that ended stay zero and are skipped by the merge.
 
-For example, plane 2 of die 1 fails its program at page 5 of an open host superblock, and a checkpoint then copies
-the row with that plane marked. After a cut, page 0 of the plane still shows the header, so the scan reads it up to
-page 5, whose units read back torn, and pages 0 to 4 of the plane are replayed. A plane retired two lives earlier
-shows an older header on page 0 and ends there.
+For example, plane 2 of die 1 fails its program at page 5 of an open host superblock while a checkpoint runs, after
+its ``C``, and the checkpoint copies the row with that plane marked and lists the plane in its record. After a cut,
+the scan reads the plane up to page 5, whose units read back torn, and pages 0 to 4 of the plane are replayed. Had
+the plane failed before ``C``, its pages would hold nothing newer than ``C`` and the scan would leave it out. A
+plane whose erase failed after ``C`` shows an older header on page 0 and ends there.
 
 Unit 0 of a plane carries only the low 24 bits of the open sequence. A stale plane whose open sequence agrees with
 the current one in those bits passes unit 0 and leaves that one entry behind before unit 1 ends the plane, which
@@ -862,7 +899,8 @@ checkpoint's copy of the bad-block table may still show as good. The journal rea
 write of the row's word. The fold takes one record at a time and waits for each write to be answered, so two
 records of one superblock never race, and it queues up to 8 records before the journal reader waits for it. Step 6
 ends only after the last write has been answered, so placement and rebuild's own checkpoint see the folded table.
-The scans do not depend on it, since they read every plane whatever the table says.
+The scans do not depend on it, since the record already names the planes retired after ``C`` that the loaded table
+marks, and the table does not mark the others.
 
 Once every source that is not finished (host, GC and cold readers, and the journal reader) offers a record, the
 lowest sequence goes to the map engine as a SET (``map_set_req_t``) and its source moves on. A trim keeps its place

@@ -206,10 +206,11 @@ DRAM holds three tables at bases given by registers.
      - ``BBT_BASE + sb * 32``
      - 256 bits per superblock, bit ``die * 4 + plane`` set when that block is bad
 
-Firmware writes the bad-block table before format. The block writes it when an erase fails, and outside format
-it also journals a retirement record for each failed plane, so rebuild knows the block is bad in the superblock's
-later lives. A superblock whose erase leaves it no good block on the channels and dies in use is marked retired in
-the superblock table and never goes back to the free pool.
+Firmware writes the bad-block table of its factory-bad blocks before format, and again before REBUILD_CTRL.START,
+because rebuild reads the anchor superblocks only on the planes it leaves good. The block writes it when an erase
+fails, and outside format it also journals a retirement record for each failed plane, so rebuild knows the block is
+bad in the superblock's later lives. A superblock whose erase leaves it no good block on the channels and dies in use
+is marked retired in the superblock table and never goes back to the free pool.
 
 Flash-operation ports
 ---------------------

@@ -225,6 +225,13 @@ Top-level tests
    * - ``retire_anchor_cuts``
      - 12 power cycles, each cut while an anchor program runs on its die. Every rebuild gives the exact map, and the
        rows of the anchor superblocks keep only their factory-bad planes, so no plane is given up for a torn unit
+   * - ``retire_bad_cut``
+     - factory-bad planes, one of them the plane that anchors of superblock 1 would take first, and three cuts (two at
+       a drawn cycle, one during an anchor program). The dies flag any operation on a factory-bad block, so every
+       read of rebuild must leave them out, and each rebuild gives the exact map
+   * - ``power_random_gc_bad``
+     - ``power_random_gc`` on 24 superblocks with 8 factory-bad planes drawn by the testbench and periodic
+       checkpoints, so the scans and header walks meet bad planes in replayed superblocks
    * - ``power_erase_fail``
      - an erase failure, a flush and a cut. After the rebuild the bad-block row still has the failed plane's bit,
        counters 23 to 25 read 0 (they start over at reset), and the superblock is used again without the failed block

@@ -162,6 +162,9 @@ module hsw_ftl_top
   logic          erase_retire_valid;
   logic          erase_retire_ready;
   retire_rec_t   erase_retire;
+  logic          retire_valid;
+  logic          retire_ready;
+  retire_rec_t   retire;
 
   // Slots and commit records
   logic        [NumStreams-1:0][SlotCountWidth-1:0] slot_count;
@@ -1093,6 +1096,8 @@ module hsw_ftl_top
     .host_write_i       (commit_valid && commit.kind == CommitWrite),
     .sb_grant_i         (ckpt_sb_grant),
     .rebuild_start_i    (rebuild_ckpt_start),
+    .retire_valid_i     (retire_valid && retire_ready),
+    .retire_i           (retire),
     .anchor_load_valid_i(anchor_load_valid),
     .anchor_load_i      (anchor_load),
     .busy_o             (ckpt_busy),
@@ -1210,9 +1215,6 @@ module hsw_ftl_top
   logic          jrnl_cpl_valid;
   sys_unit_cpl_t jrnl_cpl;
   logic          jrnl_ckpt_req;
-  logic          retire_valid;
-  logic          retire_ready;
-  retire_rec_t   retire;
 
   // Retirement of a failed plane goes to the superblock manager (bad-block row) and to the journal. Each side takes
   // the record once, and the allocator moves on when both have it.

@@ -276,7 +276,7 @@
   // Firmware: registers as for format, REBUILD_CTRL.START, wait for DONE or FAILED. A rebuild cut short passes
   // stop_after cycles and returns without waiting.
   task automatic start_rebuild(output longint unsigned started);
-    configure(0);
+    configure();
     reg_write(RegRebuildCtrl, 32'h1);
     started = cycle;
   endtask

@@ -231,12 +231,37 @@
     report_power();
   endtask
 
+  // Power cuts with factory-bad planes, one of them the plane that anchors of superblock 1 would take first. The dies
+  // treat any operation on a factory-bad block as an error, so every read of rebuild must leave those planes out.
+  task automatic test_retire_bad_cut();
+    mix_t m;
+    bad_block[block_key(1, 0, 0)] = 1;
+    bring_up();
+    fill_all();
+    m = mix(geo_lba_count, 70, 20, 2, 3, 5, 16);
+    for (int cut = 0; cut < int'(power_cuts); cut++) begin
+      if (cut % 2 == 0) begin
+        traffic_until_cut(m, CutAtCycle, "", cycle + $urandom_range(cut_min, cut_max), 64'(cut_max) * 4);
+        power_cut($sformatf("drawn cycle with factory-bad planes, cut %0d", cut + 1));
+      end else begin
+        request_checkpoint();
+        traffic_until_cut(m, CutAtEvent, "anchor_accept", u_flash.event_count("anchor_accept") + 1, 500000);
+        wait_cycles($urandom_range(1, u_flash.t_prog / 2));
+        power_cut($sformatf("anchor program with factory-bad planes, cut %0d", cut + 1));
+      end
+      rebuild_and_check($sformatf("rebuild %0d with factory-bad planes", cut + 1));
+      check_anchor_rows($sformatf("rebuild %0d with factory-bad planes", cut + 1));
+    end
+    report_power();
+  endtask
+
   task automatic run_retire_test(input string name);
     case (name)
       "retire_no_footer": test_retire_no_footer();
       "retire_erase_journal": test_retire_erase_journal();
       "retire_footer_cut": test_retire_footer_cut();
       "retire_anchor_cuts": test_retire_anchor_cuts();
+      "retire_bad_cut": test_retire_bad_cut();
       default: tb_error($sformatf("unknown retirement test %s", name));
     endcase
   endtask

@@ -402,7 +402,7 @@ module hsw_tb_top
     end
   endtask
 
-  task automatic configure(input bit with_bbt = 1);
+  task automatic configure();
     logic [31:0] rd;
     reg_expect(RegId, '1, IdValue);
     reg_expect(RegBuild, 32'h7, {29'h0, RefreshEn, WearLevelEn, HotColdEn});
@@ -431,8 +431,8 @@ module hsw_tb_top
     reg_read(RegStatus, rd);
     if (rd[0]) tb_error("firmware: STATUS.READY set before format");
     if (hcmd_ready) tb_error("firmware: hcmd_ready high before format");
-    // a rebuild loads the bad-block table from its checkpoint
-    if (with_bbt) preload_bbt();
+    // the factory-bad planes, before a rebuild too: its anchor walk reads only the planes they leave good
+    preload_bbt();
   endtask
 
   task automatic format_and_enable();
@@ -1491,7 +1491,8 @@ module hsw_tb_top
       "map_throughput_gc": test_map_throughput_gc();
       "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim", "fail_footer", "fail_pad",
       "fail_system", "fail_die_block", "fail_soak": run_fail_test(test_name);
-      "retire_no_footer", "retire_erase_journal", "retire_footer_cut", "retire_anchor_cuts":
+      "retire_no_footer", "retire_erase_journal", "retire_footer_cut", "retire_anchor_cuts",
+      "retire_bad_cut":
         run_retire_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase

@@ -23,6 +23,10 @@ module hsw_checkpoint
     input  logic        anchor_load_valid_i,
     input  anchor_pos_t anchor_load_i,
 
+    // Plane retirements, as the journal takes them
+    input  logic        retire_valid_i,
+    input  retire_rec_t retire_i,
+
     // Status
     output logic        busy_o,
     output logic        done_o,
@@ -102,6 +106,9 @@ module hsw_checkpoint
   // itself after 32 grants, which leaves 15 for the grants made while it runs.
   localparam int unsigned GrantBound = 32;
   localparam int unsigned GrantCountWidth = $clog2(GrantBound + 1);
+  localparam int unsigned WindowMax = 16;
+  localparam int unsigned WindowCountWidth = $clog2(WindowMax + 1);
+  localparam int unsigned WindowEntryWidth = SbIdWidth + DieWidth + PlaneWidth;
 
   typedef enum logic [4:0] {
     CkptIdle,
@@ -217,6 +224,35 @@ module hsw_checkpoint
   end
 
   assign pad_req_o = (state_q == CkptDurable) && !durable_q;
+
+  // ---------------------------------------------------------------------------
+  // Planes retired from C until the record is written. The bad-block units can copy their bits although the planes
+  // were good at C and may hold newer data below the failure, so the record lists them and rebuild still reads
+  // them. A longer list than the record holds starts the checkpoint over with a new C.
+  logic                                          window_open;
+  logic [WindowCountWidth-1:0]                   window_count_q;
+  logic [WindowMax-1:0][WindowEntryWidth-1:0]    window_q;
+  logic                                          window_over_q;
+
+  assign window_open = state_q inside {CkptSeq, CkptClean, CkptCleanWait, CkptDump, CkptUnits, CkptDurable};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_count_q <= '0;
+      window_over_q  <= 1'b0;
+      window_q       <= '0;
+    end else if (enter && state_q == CkptSeq) begin
+      window_count_q <= '0;
+      window_over_q  <= 1'b0;
+    end else if (window_open && retire_valid_i) begin
+      if (window_count_q == WindowCountWidth'(WindowMax)) begin
+        window_over_q <= 1'b1;
+      end else begin
+        window_q[window_count_q[WindowCountWidth-2:0]] <= {retire_i.sb, retire_i.die, retire_i.plane};
+        window_count_q <= window_count_q + 1'b1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Map clean of the whole LBA range
@@ -487,18 +523,25 @@ module hsw_checkpoint
   logic [AxiDataWidth-1:0] record_word;
   logic [AxiDataWidth-1:0] anchor_word;
   logic [2:0][AxiDataWidth-1:0] list_words;
+  logic [1:0][AxiDataWidth-1:0] window_words;
 
   always_comb begin
     list_words = '0;
     for (int k = 0; k < MaxSbs; k++) begin
       if (k < int'(sb_count)) list_words[k/16][(k%16)*16+:16] = 16'(sb_list[k]);
     end
+    window_words = '0;
+    for (int k = 0; k < WindowMax; k++) begin
+      if (k < int'(window_count_q)) window_words[k/8][(k%8)*32+:32] = 32'(window_q[k]);
+    end
     unique case (word_index[6:0])
       7'd0: record_word = {c_end_q, c_q, 32'(SbtUnits), 32'(SbtUnits), map_units, RecordMagic};
-      7'd1: record_word = {160'b0, cfg_i.lba_count, gen_next, 32'(sb_count)};
+      7'd1: record_word = {128'b0, 32'(window_count_q), cfg_i.lba_count, gen_next, 32'(sb_count)};
       7'd2: record_word = list_words[0];
       7'd3: record_word = list_words[1];
       7'd4: record_word = list_words[2];
+      7'd5: record_word = window_words[0];
+      7'd6: record_word = window_words[1];
       default: record_word = '0;
     endcase
     anchor_word = '0;
@@ -546,7 +589,7 @@ module hsw_checkpoint
       CkptCleanWait: if (clean_done_i) state_d = CkptDump;
       CkptDump: if (write_done && !dump_more_q) state_d = CkptUnits;
       CkptUnits: if (units_done) state_d = CkptDurable;
-      CkptDurable: if (step_q == 2'd3 && durable_q) state_d = CkptRecordWrite;
+      CkptDurable: if (step_q == 2'd3 && durable_q) state_d = window_over_q ? CkptSeq : CkptRecordWrite;
       CkptRecordWrite: if (write_done) state_d = CkptRecordUnit;
       CkptRecordUnit: if (units_done) state_d = CkptAnchorWrite;
       CkptAnchorWrite: if (write_done) state_d = CkptAnchor;
@@ -587,7 +630,7 @@ module hsw_checkpoint
   assign busy_o = state_q != CkptIdle;
 
   logic unused_signals;
-  assign unused_signals = ^{units_busy, release_count, entry_ready, cfg_i, word_index[11:7], entry.sb};
+  assign unused_signals = ^{units_busy, release_count, entry_ready, cfg_i, word_index[11:7], entry.sb, retire_i.page};
 
   // Checks
   `HSW_ASSERT(DumpFifoNoOverflow, dump_rsp_valid_i |-> entry_ready)

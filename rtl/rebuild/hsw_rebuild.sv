@@ -192,6 +192,11 @@ module hsw_rebuild
   logic [DiePageUnits-1:0] walk_mask;
   logic verdict_stop;
   logic verdict_data;
+  logic row_need;
+  sb_id_t row_sb;
+  logic row_valid;
+  bad_mask_t row;
+  logic seq_row_show;
   logic [DiePageUnits-1:0] verdict_mask;
   dram_addr_t verdict_base;
   logic [UnitIndexWidth:0] verdict_resume;
@@ -210,6 +215,10 @@ module hsw_rebuild
       .unit_mask_i (walk_mask),
       .plane_mask_i((step == StImage) ? image_planes : '1),
       .finished_o  (walk_finished),
+      .row_need_o  (row_need),
+      .row_sb_o    (row_sb),
+      .row_valid_i (row_valid),
+      .row_i       (row),
       .req_valid_o (walk_req_valid),
       .req_ready_i (walk_req_ready),
       .req_o       (walk_req),
@@ -414,12 +423,12 @@ module hsw_rebuild
       .sysop_ready_i      (sysop_ready_i),
       .sysop_o            (footer_sysop),
       .dram_req_valid_o   (collect_req_valid),
-      .dram_req_ready_i   (dram_req_ready_i),
+      .dram_req_ready_i   (dram_req_ready_i && !seq_row_show),
       .dram_req_o         (collect_req),
       .dram_w_valid_o     (collect_w_valid),
       .dram_w_ready_i     (dram_w_ready_i),
       .dram_w_o           (collect_w),
-      .dram_r_valid_i     (dram_r_valid_i && collect_busy),
+      .dram_r_valid_i     (dram_r_valid_i && collect_busy && !row_valid),
       .dram_r_i           (dram_r_i),
       .dram_b_valid_i     (dram_b_valid_i && collect_busy)
   );
@@ -593,6 +602,7 @@ module hsw_rebuild
   assign dram_req_valid_o = seq_req_valid || order_req_valid || collect_req_valid || merge_req_valid ||
                             count_req_valid || place_req_valid;
 
+  // A bad-block row read of the walker goes between the scan's requests
   always_comb begin
     dram_req_o = seq_req;
     if (order_busy) dram_req_o = order_req;
@@ -600,6 +610,7 @@ module hsw_rebuild
     if (merge_busy) dram_req_o = merge_req;
     if (count_busy) dram_req_o = count_req;
     if (place_busy) dram_req_o = place_req;
+    if (seq_row_show) dram_req_o = seq_req;
   end
 
   assign dram_w_valid_o = collect_w_valid || merge_w_valid || count_w_valid || seq_w_valid;
@@ -635,6 +646,12 @@ module hsw_rebuild
       .walk_pages_o    (walk_pages),
       .walk_mask_o     (walk_mask),
       .walk_finished_i (walk_finished),
+      .row_need_i      (row_need),
+      .row_sb_i        (row_sb),
+      .row_other_i     (collect_req_valid),
+      .row_show_o      (seq_row_show),
+      .row_valid_o     (row_valid),
+      .row_o           (row),
       .best_valid_i    (best_valid),
       .best_gen_i      (best_gen),
       .best_ppa_i      (best_ppa),

@@ -41,6 +41,14 @@ module hsw_rebuild_seq
     output logic [DiePageUnits-1:0]       walk_mask_o,
     input  logic                          walk_finished_i,
 
+    // Bad-block rows for the walker, read from BBT_BASE between the requests of other units
+    input  logic                          row_need_i,
+    input  sb_id_t                        row_sb_i,
+    input  logic                          row_other_i,
+    output logic                          row_show_o,
+    output logic                          row_valid_o,
+    output bad_mask_t                     row_o,
+
     // Anchor candidate
     input logic        best_valid_i,
     input logic [31:0] best_gen_i,
@@ -93,7 +101,9 @@ module hsw_rebuild_seq
   `include "hsw_assert.svh"
 
   localparam int unsigned UnitShift = 12;
-  localparam int unsigned RecordWords = 5;
+  localparam int unsigned RecordWords = 7;
+  localparam int unsigned WindowMax = 16;
+  localparam int unsigned WindowEntryWidth = SbIdWidth + DieWidth + PlaneWidth;
   localparam int unsigned WordIndexWidth = 3;
 
   rebuild_step_e state_q;
@@ -132,23 +142,82 @@ module hsw_rebuild_seq
   logic rd_done;
   logic [AxiDataWidth-1:0] word0_q;
   logic [AxiDataWidth-1:0] word1_q;
+  logic [1:0][AxiDataWidth-1:0] window_words_q;
 
 
-  assign rd_done          = rd_busy_q && dram_r_valid_i && dram_r_i.last;
+  // Row reads use an ID of their own, so their beat is told apart from the others
+  localparam logic [DramLocalIdWidth-1:0] RowId = DramLocalIdWidth'(NumStreams + 3);
+  localparam int unsigned RowShift = 5;
+
+  logic row_beat;
+  logic row_req_q;
+  logic row_lock_q;
+  dram_addr_t row_addr_q;
+
+  assign row_beat    = dram_r_valid_i && (dram_r_i.id[DramLocalIdWidth-1:0] == RowId);
+  assign row_show_o  = row_req_q && (row_lock_q || (!presence_req_valid && !row_other_i));
+  assign row_valid_o = row_beat;
+
+  // Planes the record lists as retired after C stay readable, although the loaded table marks them
+  bad_mask_t row_keep_q;
+  bad_mask_t row_keep;
+  logic [31:0] window_count;
+
+  assign window_count = word1_q[127:96];
+
+  always_comb begin
+    row_keep = '0;
+    for (int k = 0; k < WindowMax; k++) begin
+      logic [WindowEntryWidth-1:0] entry;
+      entry = window_words_q[k/8][(k%8)*32+:WindowEntryWidth];
+      if ((32'(k) < window_count) && (entry[WindowEntryWidth-1-:SbIdWidth] == row_sb_i))
+        row_keep[entry[DieWidth+PlaneWidth-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_need_i) row_keep_q <= row_keep;
+  end
+
+  assign row_o = bad_mask_t'(dram_r_i.data) & ~row_keep_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_word_q <= '0;
-      word0_q   <= '0;
-      word1_q   <= '0;
-      list_q    <= '0;
+      row_req_q  <= 1'b0;
+      row_lock_q <= 1'b0;
+      row_addr_q <= '0;
+    end else begin
+      if (row_need_i) begin
+        row_req_q  <= 1'b1;
+        row_addr_q <= cfg_i.bbt_base + (dram_addr_t'(row_sb_i) << RowShift);
+      end else if (row_show_o && dram_req_ready_i) begin
+        row_req_q <= 1'b0;
+      end
+      row_lock_q <= row_show_o && !dram_req_ready_i;
+    end
+  end
+
+  assign rd_done          = rd_busy_q && dram_r_valid_i && !row_beat && dram_r_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_word_q      <= '0;
+      word0_q        <= '0;
+      word1_q        <= '0;
+      window_words_q <= '0;
+      list_q         <= '0;
+    end else if (state_q == StClear) begin
+      word1_q        <= '0;
+      window_words_q <= '0;
     end else if (!rd_busy_q) begin
       rd_word_q <= '0;
-    end else if (dram_r_valid_i) begin
+    end else if (dram_r_valid_i && !row_beat) begin
       rd_word_q <= rd_word_q + 1'b1;
       unique case (rd_word_q)
         3'd0: word0_q <= dram_r_i.data;
         3'd1: word1_q <= dram_r_i.data;
+        3'd5: window_words_q[0] <= dram_r_i.data;
+        3'd6: window_words_q[1] <= dram_r_i.data;
         default: begin
           for (int i = 0; i < ListWordEntries; i++) begin
             list_q[{2'(rd_word_q - 3'd2), 4'(i)}] <= dram_r_i.data[16*i+:SbIdWidth];
@@ -174,7 +243,8 @@ module hsw_rebuild_seq
 
   assign list_count    = word1_q[31:0];
   assign record_ok     = (word0_q[31:0] == RecordMagic) && (word0_q[191:128] == c_q) &&
-                         (list_count <= ListMax) && (word1_q[63:32] == generation_q) &&
+                         (list_count <= ListMax) && (window_count <= WindowMax) &&
+                         (word1_q[63:32] == generation_q) &&
                          (word1_q[95:64] == cfg_i.lba_count);
   assign record_fields = ppa_fields_t'(dram_r_i.data[95:64]);
 
@@ -494,12 +564,12 @@ module hsw_rebuild_seq
       .beat_i          (beat_i),
       .beat_ready_o    (beat_ready_o),
       .dram_req_valid_o(presence_req_valid),
-      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_ready_i(dram_req_ready_i && !row_show_o),
       .dram_req_o      (presence_req),
       .dram_w_valid_o  (dram_w_valid_o),
       .dram_w_ready_i  (dram_w_ready_i),
       .dram_w_o        (dram_w_o),
-      .dram_r_valid_i  (dram_r_valid_i && presence_busy),
+      .dram_r_valid_i  (dram_r_valid_i && presence_busy && !row_beat),
       .dram_r_i        (dram_r_i),
       .dram_b_valid_i  (dram_b_valid_i)
   );
@@ -509,19 +579,26 @@ module hsw_rebuild_seq
     dram_req_o.addr = rd_addr_q;
     dram_req_o.len  = rd_len_q;
     if (presence_busy) dram_req_o = presence_req;
+    if (row_show_o) begin
+      dram_req_o      = '0;
+      dram_req_o.addr = row_addr_q;
+      dram_req_o.id   = RowId;
+    end
   end
 
-  assign dram_req_valid_o = rd_req_valid_q || presence_req_valid;
+  assign dram_req_valid_o = rd_req_valid_q || presence_req_valid || row_show_o;
   assign dram_busy_o      = rd_busy_q || presence_busy;
 
   logic unused_seq;
   assign unused_seq = ^{dram_r_i.id, dram_r_i.resp, record_ppa_q, direct_ok_q, beat_i.plane_result, beat_i.tag,
                         beat_i.unit, beat_i.last, beat_i.die, beat_i.spare.lba, beat_i.spare.stream, beat_i.spare.aux,
-                        word0_q[255:192], word1_q[255:96], best_at.plane, best_at.unit, record_fields.plane,
+                        word0_q[255:192], word1_q[255:128], window_words_q, best_at.plane, best_at.unit, record_fields.plane,
                         record_fields.unit};
 
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
   `HSW_ASSERT(PresenceApartFromWordReads, !(presence_busy && rd_busy_q))
+  `HSW_ASSERT(RowApartFromWordReads, !(row_req_q && rd_busy_q))
+  `HSW_ASSERT(OneRowAtATime, row_need_i |-> !row_req_q)
   `HSW_ASSERT_HANDSHAKE(CleanHandshake, clean_valid_o, clean_ready_i, clean_o)
   `HSW_ASSERT_KNOWN(StepKnown, state_q)
 

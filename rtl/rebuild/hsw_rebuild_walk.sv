@@ -3,7 +3,8 @@
 // We keep one system op in flight on every die in use and walk each die through the same list of superblocks, page
 // by page, with spare-only reads. When a read ends, the caller's verdict either moves the die on, drops the rest of
 // that superblock on the die, or asks for a data read of some units of the page, after which the page is read again
-// from a given unit. Dies never wait for each other.
+// from a given unit. Each superblock is read only on the planes that its bad-block row leaves good. Dies wait for
+// each other only at the start of a superblock, until its row has come from DRAM.
 module hsw_rebuild_walk
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -21,6 +22,12 @@ module hsw_rebuild_walk
     input logic         [DiePageUnits-1:0]       unit_mask_i,
     input logic         [NumDies-1:0][NumPlanes-1:0] plane_mask_i,
     output logic                                 finished_o,
+
+    // Bad-block row of the superblock the dies are at
+    output logic                                 row_need_o,
+    output sb_id_t                               row_sb_o,
+    input  logic                                 row_valid_i,
+    input  bad_mask_t                            row_i,
 
     // Ops out
     output logic       req_valid_o,
@@ -69,6 +76,61 @@ module hsw_rebuild_walk
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Bad-block row. A die takes a superblock only once its row is here, and the next row is asked for once no die
+  // is left on the current one. Reading a factory-bad block is an error at the die, so a plane marked in the row is
+  // never read.
+  index_t    row_index_q;
+  logic      row_loaded_q;
+  logic      row_asked_q;
+  bad_mask_t row_q;
+  logic [NumDies-1:0] at_row;
+  logic [NumDies-1:0] past_row;
+  logic      row_next;
+
+  for (genvar d = 0; d < NumDies; d++) begin : g_at_row
+    assign at_row[d] = (active_q[d] || inflight_q[d]) && (index_q[d] == row_index_q);
+  end
+
+  assign past_row = active_q & ~at_row;
+  assign row_next = row_loaded_q && (at_row == '0) && (past_row != '0);
+  assign row_sb_o = identity_i ? sb_id_t'(row_index_q) : list_i[row_index_q[ListIndexWidth-1:0]];
+  assign row_need_o = !row_loaded_q && !row_asked_q && (active_q != '0) && !start_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_index_q  <= '0;
+      row_loaded_q <= 1'b0;
+      row_asked_q  <= 1'b0;
+      row_q        <= '0;
+    end else if (start_i) begin
+      row_index_q  <= '0;
+      row_loaded_q <= 1'b0;
+      row_asked_q  <= 1'b0;
+    end else begin
+      if (row_need_o) row_asked_q <= 1'b1;
+      if (row_valid_i) begin
+        row_loaded_q <= 1'b1;
+        row_asked_q  <= 1'b0;
+        row_q        <= row_i;
+      end else if (row_next) begin
+        row_index_q  <= row_index_q + 1'b1;
+        row_loaded_q <= 1'b0;
+      end
+    end
+  end
+
+  // Units a spare read of a die would ask for; none left ends its superblock without a read
+  logic [NumDies-1:0][DiePageUnits-1:0] spare_units;
+  logic [NumDies-1:0] empty;
+
+  for (genvar d = 0; d < NumDies; d++) begin : g_units
+    assign spare_units[d] = unit_mask_i & units_of(plane_mask_i[d] & ~row_q[d*NumPlanes+:NumPlanes]) &
+                            from_unit(resume_q[d]);
+    assign empty[d] = at_row[d] && row_loaded_q && active_q[d] && !inflight_q[d] && !data_pend_q[d] &&
+                      (spare_units[d] == '0);
+  end
+
+  // ---------------------------------------------------------------------------
   // Pick a die round robin
 
   logic [NumDies-1:0] eligible;
@@ -77,7 +139,7 @@ module hsw_rebuild_walk
   die_t pick_die;
   logic pick;
 
-  assign eligible = active_q & ~inflight_q;
+  assign eligible = active_q & ~inflight_q & at_row & ~empty & {NumDies{row_loaded_q}};
 
   always_comb begin
     die_t candidate;
@@ -121,7 +183,7 @@ module hsw_rebuild_walk
           req_o.unit_mask <= data_mask_q[pick_die];
           req_o.dram_base <= data_base_q[pick_die];
         end else begin
-          req_o.unit_mask  <= unit_mask_i & units_of(plane_mask_i[pick_die]) & from_unit(resume_q[pick_die]);
+          req_o.unit_mask  <= spare_units[pick_die];
           req_o.spare_only <= 1'b1;
         end
       end else if (req_ready_i) begin
@@ -150,7 +212,7 @@ module hsw_rebuild_walk
       next_sb   = 1'b0;
       if (done_here) begin
         if (was_data_q[d]) begin
-          next_page = (unit_mask_i & units_of(plane_mask_i[d]) & from_unit(resume_q[d])) == '0;
+          next_page = spare_units[d] == '0;
         end else if (data_valid_i) begin
           next_page = 1'b0;
         end else if (stop_i) begin
@@ -160,6 +222,7 @@ module hsw_rebuild_walk
         end
         if (next_page && (page_plus >= page_limit_i)) next_sb = 1'b1;
       end
+      if (empty[d]) next_sb = 1'b1;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,5 +298,7 @@ module hsw_rebuild_walk
   `HSW_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
   `HSW_ASSERT(PickedDieIdle, pick |-> !inflight_q[pick_die])
   `HSW_ASSERT(DataMaskInPage, done_valid_i && data_valid_i |-> data_mask_i != '0)
+  `HSW_ASSERT(RowOnlyWhenAsked, row_valid_i |-> row_asked_q)
+  `HSW_ASSERT(NoEmptySpareRead, req_valid_o && req_o.spare_only |-> req_o.unit_mask != '0)
 
 endmodule

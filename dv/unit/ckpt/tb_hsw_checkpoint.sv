@@ -92,6 +92,8 @@ module tb_hsw_checkpoint;
       .host_write_i       (host_write),
       .sb_grant_i         (sb_grant),
       .rebuild_start_i    (rebuild_start),
+      .retire_valid_i     (1'b0),
+      .retire_i           ('0),
       .anchor_load_valid_i(anchor_load_valid),
       .anchor_load_i      (anchor_load),
       .busy_o             (busy),

@@ -183,6 +183,7 @@ module tb_hsw_rebuild;
   logic [255:0] dram[logic [39:0]];
   bit bad_plane[logic [31:0]];  // keyed by {block, die, plane}
   bit retired_plane[logic [31:0]];  // marked in the bad-block table, but still readable
+  bit after_c_plane[logic [31:0]];  // retired after C, listed in the checkpoint record
   sb_link_t expect_link[Blocks];
   bit footer_whole[int];  // superblocks whose footer reads back whole
   int footer_slots[int];  // their data slots
@@ -859,6 +860,11 @@ module tb_hsw_rebuild;
     return bad_plane.exists(plane_key(sb, die, plane)) || retired_plane.exists(plane_key(sb, die, plane));
   endfunction
 
+  // A scan reads the planes that the loaded row leaves good, and those the record lists as retired after C
+  function automatic bit scan_reads(int sb, int die, int plane);
+    return !row_bad(sb, die, plane) || after_c_plane.exists(plane_key(sb, die, plane));
+  endfunction
+
   // Page 0 of a scanned plane must carry the header that the link RAM kept, or the plane is left out
   function automatic bit header_matches(int sb, flash_unit_t funit, int u);
     sb_header_t header;
@@ -902,6 +908,10 @@ module tb_hsw_rebuild;
           rank = 0;
           for (int pl = 0; pl < 4; pl++) begin
             if (footer_whole.exists(sb) ? row_bad(sb, d, pl) : 0) continue;
+            if (!footer_whole.exists(sb) && !scan_reads(sb, d, pl)) begin
+              rank++;
+              continue;
+            end
             for (int pg = 0; pg < Pages; pg++) begin
               bit dead;
               dead = 0;
@@ -1097,6 +1107,7 @@ module tb_hsw_rebuild;
     dram.delete();
     bad_plane.delete();
     retired_plane.delete();
+    after_c_plane.delete();
     for (int s = 0; s < Blocks; s++) begin
       expect_link[s] = '0;
       sbt_state[s] = SbFree;
@@ -1127,9 +1138,10 @@ module tb_hsw_rebuild;
     bad_plane[plane_key(27, 0, 0)] = 1;
     // Plane 3 of superblock 33 on every die, retired in an earlier life of 33 (put_stale_plane)
     foreach (dies_used[i]) retired_plane[plane_key(33, dies_used[i], 3)] = 1;
-    // Plane 2 of die 1 in the open host superblock 32 failed at page 2 of this life, before the checkpoint copied its
-    // row: its pages 0 and 1 still hold flushed data
+    // Plane 2 of die 1 in the open host superblock 32 failed at page 2 of this life, after C and before the checkpoint
+    // copied its row: its pages 0 and 1 still hold flushed data, and the record lists the plane
     retired_plane[plane_key(32, 1, 2)] = 1;
+    after_c_plane[plane_key(32, 1, 2)] = 1;
 
     // Older checkpoint, partly in superblock 10, then journal units
     sys_block = 10;
@@ -1152,8 +1164,9 @@ module tb_hsw_rebuild;
     record_ppa = next_sys_ppa();
     funit = make_cell(SpareCheckpoint, StreamSys, 3, 0, CheckpointC);
     funit.words[0] = {CheckpointCEnd, CheckpointC, 32'(BbtUnits), 32'(SbtUnits), 32'(MapUnits), RecordMagic};
-    funit.words[1] = {160'h0, 32'(LbaCount), 32'(NewestGeneration), 32'd2};
+    funit.words[1] = {128'h0, 32'd1, 32'(LbaCount), 32'(NewestGeneration), 32'd2};
     funit.words[2] = {224'h0, 16'd11, 16'd10};
+    funit.words[5] = {224'h0, 12'd0, 12'd32, 6'd1, 2'd2};
     if (with_record) flash[record_ppa] = funit;
     // Journal units after the checkpoint: trims and uncorrectable marks between the data records, one record at or
     // below C, and a retirement record that replay leaves alone
