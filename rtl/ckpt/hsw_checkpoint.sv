@@ -204,9 +204,10 @@ module hsw_checkpoint
   logic       durable_hi_eq_q;
   logic       durable_lo_ge_q;
   logic       durable_q;
+  logic       restart;
 
   always_ff @(posedge clk_i) begin
-    if (start) begin
+    if (start || restart) begin
       seq_snap_q        <= seq_cur_i;
       trim_snap_q       <= trim_walk_seq_i - 1'b1;
       trim_snap_valid_q <= trim_walk_valid_i;
@@ -235,6 +236,7 @@ module hsw_checkpoint
   logic                                          window_over_q;
 
   assign window_open = state_q inside {CkptSeq, CkptClean, CkptCleanWait, CkptDump, CkptUnits, CkptDurable};
+  assign restart     = (state_q == CkptDurable) && (step_q == 2'd3) && durable_q && window_over_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,7 +427,8 @@ module hsw_checkpoint
     cand_lo_le_q <= dump_rsp_i.close_seq[31:0] <= c_q[31:0];
   end
 
-  // A full queue drops the candidate, which the next checkpoint finds again
+  // A full queue drops the candidate, which the next checkpoint finds again. A checkpoint that starts over dumps
+  // the table again, so the queue is emptied then too.
   assign release_push = cand_q && (cand_hi_lt_q || (cand_hi_eq_q && cand_lo_le_q)) && release_push_ready;
 
   hsw_fifo #(
@@ -434,7 +437,7 @@ module hsw_checkpoint
   ) u_release_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (start),
+      .clear_i     (start || restart),
       .push_valid_i(release_push),
       .push_ready_o(release_push_ready),
       .push_data_i (cand_sb_q),
@@ -589,7 +592,7 @@ module hsw_checkpoint
       CkptCleanWait: if (clean_done_i) state_d = CkptDump;
       CkptDump: if (write_done && !dump_more_q) state_d = CkptUnits;
       CkptUnits: if (units_done) state_d = CkptDurable;
-      CkptDurable: if (step_q == 2'd3 && durable_q) state_d = window_over_q ? CkptSeq : CkptRecordWrite;
+      CkptDurable: if (restart) state_d = CkptSeq; else if (step_q == 2'd3 && durable_q) state_d = CkptRecordWrite;
       CkptRecordWrite: if (write_done) state_d = CkptRecordUnit;
       CkptRecordUnit: if (units_done) state_d = CkptAnchorWrite;
       CkptAnchorWrite: if (write_done) state_d = CkptAnchor;

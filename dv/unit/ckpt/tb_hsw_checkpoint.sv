@@ -21,6 +21,11 @@ module tb_hsw_checkpoint;
   logic host_write;
   logic sb_grant;
   logic rebuild_start;
+  logic retire_valid;
+  retire_rec_t retire_in;
+  // Retirements the record must list, in the order they were sent, and checkpoints that started over
+  logic [19:0] window_want[$];
+  int restarts_seen;
   logic anchor_load_valid;
   anchor_pos_t anchor_load;
   logic busy;
@@ -92,8 +97,8 @@ module tb_hsw_checkpoint;
       .host_write_i       (host_write),
       .sb_grant_i         (sb_grant),
       .rebuild_start_i    (rebuild_start),
-      .retire_valid_i     (1'b0),
-      .retire_i           ('0),
+      .retire_valid_i     (retire_valid),
+      .retire_i           (retire_in),
       .anchor_load_valid_i(anchor_load_valid),
       .anchor_load_i      (anchor_load),
       .busy_o             (busy),
@@ -842,7 +847,15 @@ module tb_hsw_checkpoint;
         foreach (got_list[k]) if (got_list[k] != int'(want_list[k])) fail($sformatf("%s: record superblock list", what));
       end
     end
-    for (int w = 5; w < 128; w++) if (stored[3][0].data[w] != '0) fail($sformatf("%s: record word %0d not zero", what, w));
+    if (int'(w1[127:96]) != window_want.size())
+      fail($sformatf("%s: record lists %0d planes retired after C, expected %0d", what, w1[127:96], window_want.size()));
+    for (int k = 0; k < 16; k++) begin
+      logic [31:0] field;
+      field = stored[3][0].data[5 + k / 8][(k % 8) * 32+:32];
+      if (field != ((k < window_want.size()) ? 32'(window_want[k]) : 32'h0))
+        fail($sformatf("%s: record entry %0d of the planes retired after C is %h", what, k, field));
+    end
+    for (int w = 7; w < 128; w++) if (stored[3][0].data[w] != '0) fail($sformatf("%s: record word %0d not zero", what, w));
 
     // Anchor: the last program of this checkpoint, which the op model checked for page order and switches
     sb = good_sb;
@@ -889,7 +902,7 @@ module tb_hsw_checkpoint;
              expected_gen, sb, page, released.size());
   endtask
 
-  task automatic run_one(string what, int how, bit use_trim);
+  task automatic run_one(string what, int how, bit use_trim, int retires = 0);
     seq_t lo;
     seq_t hi;
     seq_t tseq;
@@ -937,6 +950,31 @@ module tb_hsw_checkpoint;
     endcase
     while (!clean_valid) @(posedge clk);
     hi = seq_cur;
+    // Plane retirements while the checkpoint runs, after C
+    window_want.delete();
+    for (int k = 0; k < retires; k++) begin
+      retire_rec_t r;
+      r = '0;
+      r.sb = sb_id_t'($urandom_range(2, 63));
+      r.die = die_t'($urandom_range(0, 63));
+      r.plane = 2'($urandom_range(0, 3));
+      retire_valid <= 1'b1;
+      retire_in <= r;
+      @(posedge clk);
+      window_want.push_back({r.sb, r.die, r.plane});
+    end
+    retire_valid <= 1'b0;
+    // More than the record holds: the checkpoint starts over with a new C and programs its units again
+    if (retires > 16) begin
+      window_want.delete();
+      lo = seq_cur;
+      while (clean_valid) @(posedge clk);
+      while (!clean_valid) @(posedge clk);
+      hi = seq_cur;
+      for (int p = 0; p < 4; p++) stored[p].delete();
+      ok_order_sb.delete();
+      restarts_seen++;
+    end
     trim_walk_valid <= 1'b0;
     expected_gen++;
     wait_done(what);
@@ -988,6 +1026,9 @@ module tb_hsw_checkpoint;
     request = 1'b0;
     sb_grant = 1'b0;
     rebuild_start = 1'b0;
+    retire_valid = 1'b0;
+    retire_in = '0;
+    restarts_seen = 0;
     anchor_load_valid = 1'b0;
     anchor_load = '0;
     trim_walk_valid = 1'b0;
@@ -1035,6 +1076,11 @@ module tb_hsw_checkpoint;
       dense_release = i % 5 == 0;
       run_one($sformatf("checkpoint %0d", i + 2), i % 3, i % 4 == 1);
     end
+
+    // Planes retired after C go into the record, and more than it holds start the checkpoint over
+    run_one("planes retired after C", 0, 1'b0, 5);
+    run_one("more planes retired after C than the record holds", 0, 1'b0, 17);
+    if (restarts_seen != 1) fail("no checkpoint started over");
 
     // Every anchor program in the current superblock fails, so each failure marks a plane bad until none is left.
     // The superblock raises the exception, and the anchor goes to the other one, which is then used alone.
@@ -1105,7 +1151,7 @@ module tb_hsw_checkpoint;
       if (busy) fail("no anchor superblock left: engine still busy");
     end
 
-    if (anchor_erases == 0 || anchor_fails == 0 || pad_cycles == 0 || journal_cpls == 0 || checkpoints != 20 ||
+    if (anchor_erases == 0 || anchor_fails == 0 || pad_cycles == 0 || journal_cpls == 0 || checkpoints != 22 ||
         rebuild_beats != 24 || exc_seen[0] + exc_seen[1] < 2) begin
       fail($sformatf("a case was never reached: erases %0d anchor fails %0d pad cycles %0d journal completions %0d checkpoints %0d exceptions %0d",
                      anchor_erases, anchor_fails, pad_cycles, journal_cpls, checkpoints, exc_seen[0] + exc_seen[1]));
