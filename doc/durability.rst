@@ -734,9 +734,10 @@ one op back to back on its channel, so the verdict is built in one set of regist
 The dies treat any operation on a factory-bad block as an error, so every walk reads a superblock only on the planes
 that its row at BBT_BASE leaves good. The walker asks the sequencer for the row of the superblock the dies are at
 (one 32-byte DRAM read under an ID of its own, put between the requests of the footer step and the presence bytes),
-and a die starts a superblock only once that row is there. Dies wait for each other only there, and the next row is
-asked for once no die is left on the current superblock. A die with no good plane left in its reads moves on to the
-next superblock without a read. Which table the rows come from depends on the step:
+and a die starts a superblock only once that row is there. The dies move on to the next superblock together, once no
+die is left on the current one, and the row of the next superblock is read while they read the current one, so the
+DRAM read is mostly hidden. A die with no good plane left in its reads moves on to the next superblock without a
+read. Which table the rows come from depends on the step:
 
 .. list-table::
    :header-rows: 1
@@ -1020,6 +1021,12 @@ the time goes to the merge, the recount and the placement (about 41,000, 20,000 
 ``power_trim_ckpt``, seen with a temporary probe of the step changes that is not part of the design). The earlier
 figures for ``make test TESTS=power_seq_high`` (48 superblocks, everything since format replayed, 94,582) and ``make
 test TESTS=power_format_cut`` (16 superblocks of 8 pages, 27,343 and 30,584) were not measured again.
+
+Reading only good planes costs the dies a wait at the start of every superblock of a walk. ``make test
+TESTS=retire_footer_cut`` (48 superblocks, two cuts) gave REBUILD_CYCLES of 63,921 and 88,194 before the change,
+74,433 and 101,452 with the row of each superblock read only when the dies reached it, and 68,006 and 93,152 with
+the next row read ahead. The rest of the cost is the wait for the slowest die at each superblock of the header walk,
+and one row read before each scanned superblock.
 
 Registers
 ---------

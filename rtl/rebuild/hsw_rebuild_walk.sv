@@ -76,45 +76,71 @@ module hsw_rebuild_walk
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Bad-block row. A die takes a superblock only once its row is here, and the next row is asked for once no die
-  // is left on the current one. Reading a factory-bad block is an error at the die, so a plane marked in the row is
-  // never read.
+  // Bad-block rows. A die takes a superblock only once its row is here, and the dies move to the next superblock
+  // together once none is left on the current one. Reading a factory-bad block is an error at the die, so a plane
+  // marked in the row is never read. The row of the next superblock is asked for while the dies read the current
+  // one, so the DRAM read is hidden behind the flash reads.
   index_t    row_index_q;
   logic      row_loaded_q;
-  logic      row_asked_q;
   bad_mask_t row_q;
+  logic      next_loaded_q;
+  bad_mask_t next_q;
+  logic      row_asked_q;
+  logic      asked_next_q;
+  index_t    next_index;
+  sb_id_t    ask_index;
   logic [NumDies-1:0] at_row;
   logic [NumDies-1:0] past_row;
   logic      row_next;
+  logic      next_here;
 
   for (genvar d = 0; d < NumDies; d++) begin : g_at_row
     assign at_row[d] = (active_q[d] || inflight_q[d]) && (index_q[d] == row_index_q);
   end
 
-  assign past_row = active_q & ~at_row;
-  assign row_next = row_loaded_q && (at_row == '0) && (past_row != '0);
-  assign row_sb_o = identity_i ? sb_id_t'(row_index_q) : list_i[row_index_q[ListIndexWidth-1:0]];
-  assign row_need_o = !row_loaded_q && !row_asked_q && (active_q != '0) && !start_i;
+  assign next_index = row_index_q + 1'b1;
+  assign ask_index  = sb_id_t'(row_loaded_q ? next_index : row_index_q);
+  assign past_row   = active_q & ~at_row;
+  assign row_next   = row_loaded_q && (at_row == '0) && (past_row != '0);
+  assign next_here  = next_loaded_q || (row_valid_i && asked_next_q);
+  assign row_sb_o   = identity_i ? ask_index : list_i[ask_index[ListIndexWidth-1:0]];
+  assign row_need_o = !row_asked_q && (active_q != '0) && !start_i &&
+                      (!row_loaded_q || (!next_loaded_q && (next_index < list_count_i)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_index_q  <= '0;
-      row_loaded_q <= 1'b0;
-      row_asked_q  <= 1'b0;
-      row_q        <= '0;
+      row_index_q   <= '0;
+      row_loaded_q  <= 1'b0;
+      row_q         <= '0;
+      next_loaded_q <= 1'b0;
+      next_q        <= '0;
+      row_asked_q   <= 1'b0;
+      asked_next_q  <= 1'b0;
     end else if (start_i) begin
-      row_index_q  <= '0;
-      row_loaded_q <= 1'b0;
-      row_asked_q  <= 1'b0;
+      row_index_q   <= '0;
+      row_loaded_q  <= 1'b0;
+      next_loaded_q <= 1'b0;
+      row_asked_q   <= 1'b0;
+      asked_next_q  <= 1'b0;
     end else begin
-      if (row_need_o) row_asked_q <= 1'b1;
-      if (row_valid_i) begin
+      if (row_need_o) begin
+        row_asked_q  <= 1'b1;
+        asked_next_q <= row_loaded_q;
+      end
+      if (row_valid_i) row_asked_q <= 1'b0;
+      if (row_valid_i && !asked_next_q) begin
         row_loaded_q <= 1'b1;
-        row_asked_q  <= 1'b0;
         row_q        <= row_i;
       end else if (row_next) begin
-        row_index_q  <= row_index_q + 1'b1;
-        row_loaded_q <= 1'b0;
+        // The next row becomes the current one, or is still on its way and will land there
+        row_index_q   <= next_index;
+        row_loaded_q  <= next_here;
+        row_q         <= next_loaded_q ? next_q : row_i;
+        next_loaded_q <= 1'b0;
+        asked_next_q  <= 1'b0;
+      end else if (row_valid_i) begin
+        next_loaded_q <= 1'b1;
+        next_q        <= row_i;
       end
     end
   end
