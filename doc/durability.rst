@@ -400,14 +400,14 @@ next one as soon as it ends. Format and rebuild use the same engine. Format's ch
 the validity tracker and the superblock manager have finished, and STATUS.FORMAT_BUSY stays set until it is done, so
 READY rises only after a checkpoint exists. The allocator's ready input is also held high while a checkpoint runs,
 because the system stream opens superblocks only when the block is ready. Before READY only the system stream asks for
-superblocks, and it may take them from the reserve. After a power cut every write point starts empty, and without
-this rule the GC and cold write points would open and pre-open superblocks that nothing writes until READY. On a
-small pool they could leave the system stream at the reserve, so the rebuild's checkpoint never ended and READY
-never rose. An earlier run of ``make test TESTS=retire_footer_cut`` hung that way, with 5 free superblocks after
-placement, a reserve of 1, and GC and cold taking 4 of them (seen with a temporary probe). A superblock that the system stream takes from the reserve comes back when the checkpoint releases the
-system superblocks of the one before it. A REBUILD_CTRL.START written while a
-checkpoint runs is ignored like one written during a format. A FORMAT written then is taken, and the checkpoint is
-dropped when the format resets the datapath (``interface.rst``, Formatting again).
+superblocks, and it may take them from the reserve. After a power cut every write point starts empty, and without this
+rule the GC and cold write points would open and pre-open superblocks that nothing writes until READY. On a small pool
+they could leave the system stream at the reserve, so the rebuild's checkpoint never ended and READY never rose. An
+earlier run of ``make test TESTS=retire_footer_cut`` hung that way, with 5 free superblocks after placement, a reserve
+of 1, and GC and cold taking 4 of them (seen with a temporary probe). A superblock that the system stream takes from
+the reserve comes back when the checkpoint releases the system superblocks of the one before it. A REBUILD_CTRL.START
+written while a checkpoint runs is ignored like one written during a format. A FORMAT written then is taken, and the
+checkpoint is dropped when the format resets the datapath (``interface.rst``, Formatting again).
 
 Format's checkpoint keeps two superblocks in the system stream (its open and its pre-opened one) on top of the two
 anchor superblocks, so four superblocks never hold host data from the first checkpoint on. A geometry must leave room
@@ -526,11 +526,11 @@ generation and ``C``). The next page is one above the highest page of that super
 twice. It can equal the page count, and the engine then switches superblocks. LAST_C and ANCHOR_GEN show the loaded
 values until the rebuild's own checkpoint completes.
 
-An anchor plane is retired only when a program or erase on it reports a failure. A unit that a power cut tore
-costs its page and nothing more: rebuild reads it as torn, and the next page moves past it as above, while its plane
-stays good. Giving up a plane for every torn unit would use up the anchor superblocks over enough power cycles. ``make test TESTS=retire_anchor_cuts`` cuts power during an anchor
-program in each of 12 power cycles and checks after every rebuild that the rows of superblocks 0 and 1 hold only
-their factory-bad planes.
+An anchor plane is retired only when a program or erase on it reports a failure. A unit that a power cut tore costs
+its page and nothing more: rebuild reads it as torn, and the next page moves past it as above, while its plane stays
+good. Giving up a plane for every torn unit would use up the anchor superblocks over enough power cycles. ``make test
+TESTS=retire_anchor_cuts`` cuts power during an anchor program in each of 12 power cycles and checks after every
+rebuild that the rows of superblocks 0 and 1 hold only their factory-bad planes.
 
 A reported failure stays marked across a power cut only once a later checkpoint has copied its row into the
 bad-block table, because the row is written after the current checkpoint's table units. If the cut comes before
