@@ -206,10 +206,11 @@ DRAM holds three tables at bases given by registers.
      - ``BBT_BASE + sb * 32``
      - 256 bits per superblock, bit ``die * 4 + plane`` set when that block is bad
 
-Firmware writes the bad-block table before format. The block writes it when an erase fails, and outside format
-it also journals a retirement record for each failed plane, so rebuild knows the block is bad in the superblock's
-later lives. A superblock whose erase leaves it no good block on the channels and dies in use is marked retired in
-the superblock table and never goes back to the free pool.
+Firmware writes the bad-block table of its factory-bad blocks before format, and again before REBUILD_CTRL.START,
+because rebuild reads the anchor superblocks only on the planes it leaves good. The block writes it when an erase
+fails, and outside format it also journals a retirement record for each failed plane, so rebuild knows the block is
+bad in the superblock's later lives. A superblock whose erase leaves it no good block on the channels and dies in use
+is marked retired in the superblock table and never goes back to the free pool.
 
 Flash-operation ports
 ---------------------
@@ -654,7 +655,8 @@ per failed plane, and exception 9 follows once the row is written. The plane is 
 pages above the failed page, as ``durability.rst`` describes, and no later program or erase goes to the failed
 block. The block is left out every time the superblock is granted again. Program failures of pads, footers and
 system units retire their planes the same way. A failed system unit is reported to its issuer, which writes it again.
-A stream with units still to re-place may take superblocks from the reserve. Any other request is refused there.
+A stream with units still to re-place may take superblocks from the reserve, and so may the system stream while a
+checkpoint runs before READY (``durability.rst``, Checkpoints). Any other request is refused there.
 
 Power-on sequence
 -----------------

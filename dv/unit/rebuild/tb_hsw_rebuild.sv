@@ -183,6 +183,7 @@ module tb_hsw_rebuild;
   logic [255:0] dram[logic [39:0]];
   bit bad_plane[logic [31:0]];  // keyed by {block, die, plane}
   bit retired_plane[logic [31:0]];  // marked in the bad-block table, but still readable
+  bit after_c_plane[logic [31:0]];  // retired after C, listed in the checkpoint record
   sb_link_t expect_link[Blocks];
   bit footer_whole[int];  // superblocks whose footer reads back whole
   int footer_slots[int];  // their data slots
@@ -859,6 +860,11 @@ module tb_hsw_rebuild;
     return bad_plane.exists(plane_key(sb, die, plane)) || retired_plane.exists(plane_key(sb, die, plane));
   endfunction
 
+  // A scan reads the planes that the loaded row leaves good, and those the record lists as retired after C
+  function automatic bit scan_reads(int sb, int die, int plane);
+    return !row_bad(sb, die, plane) || after_c_plane.exists(plane_key(sb, die, plane));
+  endfunction
+
   // Page 0 of a scanned plane must carry the header that the link RAM kept, or the plane is left out
   function automatic bit header_matches(int sb, flash_unit_t funit, int u);
     sb_header_t header;
@@ -902,6 +908,10 @@ module tb_hsw_rebuild;
           rank = 0;
           for (int pl = 0; pl < 4; pl++) begin
             if (footer_whole.exists(sb) ? row_bad(sb, d, pl) : 0) continue;
+            if (!footer_whole.exists(sb) && !scan_reads(sb, d, pl)) begin
+              rank++;
+              continue;
+            end
             for (int pg = 0; pg < Pages; pg++) begin
               bit dead;
               dead = 0;
@@ -1097,6 +1107,7 @@ module tb_hsw_rebuild;
     dram.delete();
     bad_plane.delete();
     retired_plane.delete();
+    after_c_plane.delete();
     for (int s = 0; s < Blocks; s++) begin
       expect_link[s] = '0;
       sbt_state[s] = SbFree;
@@ -1127,9 +1138,10 @@ module tb_hsw_rebuild;
     bad_plane[plane_key(27, 0, 0)] = 1;
     // Plane 3 of superblock 33 on every die, retired in an earlier life of 33 (put_stale_plane)
     foreach (dies_used[i]) retired_plane[plane_key(33, dies_used[i], 3)] = 1;
-    // Plane 2 of die 1 in the open host superblock 32 failed at page 2 of this life, before the checkpoint copied its
-    // row: its pages 0 and 1 still hold flushed data
+    // Plane 2 of die 1 in the open host superblock 32 failed at page 2 of this life, after C and before the checkpoint
+    // copied its row: its pages 0 and 1 still hold flushed data, and the record lists the plane
     retired_plane[plane_key(32, 1, 2)] = 1;
+    after_c_plane[plane_key(32, 1, 2)] = 1;
 
     // Older checkpoint, partly in superblock 10, then journal units
     sys_block = 10;
@@ -1152,8 +1164,9 @@ module tb_hsw_rebuild;
     record_ppa = next_sys_ppa();
     funit = make_cell(SpareCheckpoint, StreamSys, 3, 0, CheckpointC);
     funit.words[0] = {CheckpointCEnd, CheckpointC, 32'(BbtUnits), 32'(SbtUnits), 32'(MapUnits), RecordMagic};
-    funit.words[1] = {160'h0, 32'(LbaCount), 32'(NewestGeneration), 32'd2};
+    funit.words[1] = {128'h0, 32'd1, 32'(LbaCount), 32'(NewestGeneration), 32'd2};
     funit.words[2] = {224'h0, 16'd11, 16'd10};
+    funit.words[5] = {224'h0, 12'd0, 12'd32, 6'd1, 2'd2};
     if (with_record) flash[record_ppa] = funit;
     // Journal units after the checkpoint: trims and uncorrectable marks between the data records, one record at or
     // below C, and a retirement record that replay leaves alone
@@ -1308,8 +1321,6 @@ module tb_hsw_rebuild;
       for (int i = 0; i < units; i++) begin
         for (int w = 0; w < 5; w++) begin
           logic [39:0] addr;
-          // Row 1 of the bad-block table gains the torn anchor planes, which check_retire checks
-          if (part == 2 && i == 0 && w == 1) continue;
           addr = base + 40'(i) * 40'd4096 + 40'(w * 32);
           if (!dram.exists(addr) || dram[addr] != expected_word(part, i, w)) bad++;
         end
@@ -1319,16 +1330,14 @@ module tb_hsw_rebuild;
   endtask
 
   // The retirement record above C (superblock 20, die 0 plane 1) sets its bit in the loaded bad-block row, and the
-  // one at or below C (superblock 21, die 8 plane 2) changes nothing. So does every torn anchor unit in the best
-  // anchor's superblock 1 (die 0 plane 1 in page 1, and die 1 plane 2 in page 3 when torn_anchor is set).
-  task automatic check_retire(bit torn_anchor);
+  // one at or below C (superblock 21, die 8 plane 2) changes nothing. A torn anchor unit changes nothing either: it
+  // only moves the next anchor page past it, so the anchor superblocks keep their loaded rows.
+  task automatic check_retire();
     logic [255:0] want;
     logic [39:0] addr;
     for (int sb = 0; sb < Blocks; sb++) begin
       want = bbt_word(sb);
       if (sb == 20) want[1] = 1'b1;
-      if (sb == 1) want[1] = 1'b1;
-      if (sb == 1 && torn_anchor) want[1*4+2] = 1'b1;
       addr = BbtBase + 40'(sb * 32);
       if (!dram.exists(addr) || dram[addr] !== want)
         fail($sformatf("bad-block row %0d after rebuild: %h, expected %h", sb, dram.exists(addr) ? dram[addr] : 'x,
@@ -1387,7 +1396,7 @@ module tb_hsw_rebuild;
     build_drive(1);
     run_rebuild("full", 1, 0);
     check_loaded();
-    check_retire(0);
+    check_retire();
     check_links();
     check_chains();
     check_images();
@@ -1440,7 +1449,7 @@ module tb_hsw_rebuild;
     run_rebuild("torn anchor page", 1, 0);
     if (anchor_taken.sb != 1'b1 || anchor_taken.next_page != 11'd4 || anchor_taken.generation != NewestGeneration)
       fail($sformatf("torn anchor page: anchor handed on as %p, expected next page 4", anchor_taken));
-    check_retire(1);
+    check_retire();
 
     // Reset in mid-walk, then a clean run
     build_drive(1);
