@@ -1,10 +1,10 @@
-// Free superblock pool in erase-count buckets
+// Free superblock pool ordered by erase count
 //
-// Bucket 0 holds erase count 0 and bucket k holds counts in [2^(k-1), 2^k), the last one everything above. Each
-// bucket is a singly linked list through a next-pointer RAM with head and tail in flops, and a pop takes the head
-// of the lowest non-empty bucket. A pop that leaves its bucket non-empty waits a cycle for the next pointer, and a
-// push waits while a pop is taken. The lowest bucket and its head are registered for timing, so a pop is offered
-// only once the pool has been still for two cycles. Grants are far apart, so this costs no throughput.
+// The pool keeps one list per erase count over a window of 64 counts that starts at its base, the lowest count it
+// holds. Lists are indexed by the low six bits of the count, so the window wraps, and a pop takes the head of the
+// lowest list (least worn) or of the highest (most worn). Counts more than 63 above the base share the top list. Each list is singly linked through a next-pointer RAM with
+// head and tail in flops. The front of the pool is registered over three stages, so a pop is offered only once the
+// pool has been still for three cycles; grants are far apart, so this costs no throughput.
 module hsw_sb_free_pool
   import hsw_pkg::*;
 #(
@@ -19,7 +19,9 @@ module hsw_sb_free_pool
     input  logic   [PoolCountWidth-1:0] push_count_i,
     output logic                         pop_ready_o,
     input  logic                         pop_i,
-    output sb_id_t                       pop_sb_o,
+    input  logic                         pop_worn_i,
+    output sb_id_t                       pop_least_sb_o,
+    output sb_id_t                       pop_most_sb_o,
     output logic   [ FreeCountWidth-1:0] count_o,
     // Lowest count since the last format, which restarts it while it runs
     input  logic                         min_restart_i,
@@ -28,66 +30,96 @@ module hsw_sb_free_pool
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned NumBuckets = 16;
-  localparam int unsigned BucketWidth = $clog2(NumBuckets);
+  localparam int unsigned NumLists = 64;
+  localparam int unsigned ListWidth = $clog2(NumLists);
 
-  typedef logic [BucketWidth-1:0] bucket_t;
+  typedef logic [ListWidth-1:0] list_t;
+  typedef logic [PoolCountWidth-1:0] count_t;
 
-  function automatic bucket_t bucket_of(logic [PoolCountWidth-1:0] count);
-    bucket_t bucket;
-    bucket = '0;
-    for (int i = 0; i < PoolCountWidth; i++) begin
-      if (count[i]) bucket = (i + 1 >= NumBuckets) ? bucket_t'(NumBuckets - 1) : bucket_t'(i + 1);
-    end
-    return bucket;
-  endfunction
-
-  sb_id_t [NumBuckets-1:0] head_q;
-  sb_id_t [NumBuckets-1:0] tail_q;
-  logic [NumBuckets-1:0] nonempty_q;
+  sb_id_t [NumLists-1:0] head_q;
+  sb_id_t [NumLists-1:0] tail_q;
+  logic [NumLists-1:0] nonempty_q;
   logic [FreeCountWidth-1:0] count_q;
+  count_t base_q;
   logic wait_q;
-  bucket_t wait_bucket_q;
-  bucket_t lowest;
-  bucket_t push_bucket;
+  list_t wait_list_q;
+  list_t push_list;
   logic push;
   logic pop;
   logic pop_last;
+  list_t pop_list;
   sb_id_t next_rdata;
-  bucket_t lowest_q;
-  sb_id_t lowest_head_q;
-  logic lowest_last_q;
-  logic [1:0] settle_q;
+
+  // A count past the window joins its top list. A count below the base moves the base down to it.
+  count_t push_offset;
+
+  assign push_offset = push_count_i - base_q;
 
   always_comb begin
-    lowest = '0;
-    for (int b = NumBuckets - 1; b >= 0; b--) begin
-      if (nonempty_q[b]) lowest = bucket_t'(b);
+    if ((push_count_i >= base_q) && (push_offset >= count_t'(NumLists))) begin
+      push_list = base_q[ListWidth-1:0] + list_t'(NumLists - 1);
+    end else begin
+      push_list = push_count_i[ListWidth-1:0];
     end
   end
 
-  // Front of the pool, one stage per cycle
+  // Front of the pool: the non-empty lists rotated to the base, the lowest and highest of them, then their heads
+  logic [NumLists-1:0] rotated_q;
+  list_t rotated_base_q;
+  list_t least_q;
+  list_t most_q;
+  sb_id_t least_head_q;
+  sb_id_t most_head_q;
+  logic least_last_q;
+  logic most_last_q;
+  logic [1:0] settle_q;
+  list_t least_offset;
+  list_t most_offset;
+
+  always_comb begin
+    least_offset = '0;
+    most_offset  = '0;
+    for (int i = NumLists - 1; i >= 0; i--) begin
+      if (rotated_q[i]) least_offset = list_t'(i);
+    end
+    for (int i = 0; i < NumLists; i++) begin
+      if (rotated_q[i]) most_offset = list_t'(i);
+    end
+  end
+
+  logic [NumLists-1:0] rotated;
+
+  always_comb begin
+    for (int i = 0; i < NumLists; i++) rotated[i] = nonempty_q[list_t'(i)+base_q[ListWidth-1:0]];
+  end
+
   always_ff @(posedge clk_i) begin
-    lowest_q      <= lowest;
-    lowest_head_q <= head_q[lowest_q];
-    lowest_last_q <= head_q[lowest_q] == tail_q[lowest_q];
+    rotated_q      <= rotated;
+    rotated_base_q <= base_q[ListWidth-1:0];
+    least_q        <= rotated_base_q + least_offset;
+    most_q         <= rotated_base_q + most_offset;
+    least_head_q   <= head_q[least_q];
+    most_head_q    <= head_q[most_q];
+    least_last_q   <= head_q[least_q] == tail_q[least_q];
+    most_last_q    <= head_q[most_q] == tail_q[most_q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settle_q <= 2'd2;
+      settle_q <= 2'd3;
     end else if (push || pop || wait_q || clear_i) begin
-      settle_q <= 2'd2;
+      settle_q <= 2'd3;
     end else if (settle_q != '0) begin
       settle_q <= settle_q - 1'b1;
     end
   end
 
-  assign push_bucket = bucket_of(push_count_i);
   assign pop_ready_o = (nonempty_q != '0) && !wait_q && (settle_q == '0) && !clear_i;
-  assign pop_sb_o = lowest_head_q;
+  assign pop_least_sb_o = least_head_q;
+  assign pop_most_sb_o = most_head_q;
   assign pop = pop_i && pop_ready_o;
-  assign pop_last = lowest_last_q;
+  assign pop_list = pop_worn_i ? most_q : least_q;
+  assign pop_last = pop_worn_i ? most_last_q : least_last_q;
   assign push_ready_o = !pop_i && !clear_i;
   assign push = push_valid_i && push_ready_o;
   assign count_o = count_q;
@@ -111,21 +143,40 @@ module hsw_sb_free_pool
   ) u_next_ram (
       .clk_i    (clk_i),
       .rd_req_i (pop),
-      .rd_addr_i(lowest_head_q),
+      .rd_addr_i(pop_worn_i ? most_head_q : least_head_q),
       .rd_data_o(next_rdata),
-      .wr_req_i (push && nonempty_q[push_bucket]),
-      .wr_addr_i(tail_q[push_bucket]),
+      .wr_req_i (push && nonempty_q[push_list]),
+      .wr_addr_i(tail_q[push_list]),
       .wr_data_i(push_sb_i)
   );
 
+  // Base. It climbs over empty lists to the lowest count held, and a push below it or into an empty pool sets it.
+  // The list at the base is never passed while a push lands in it, or that superblock would read as the most worn.
+  logic base_climb;
+
+  assign base_climb = (nonempty_q != '0) && !nonempty_q[base_q[ListWidth-1:0]] &&
+      !(push && (push_list == base_q[ListWidth-1:0]));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q        <= '0;
-      tail_q        <= '0;
-      nonempty_q    <= '0;
-      count_q       <= '0;
-      wait_q        <= 1'b0;
-      wait_bucket_q <= '0;
+      base_q <= '0;
+    end else if (clear_i) begin
+      base_q <= '0;
+    end else if (push && ((count_q == '0) || (push_count_i < base_q))) begin
+      base_q <= push_count_i;
+    end else if (base_climb) begin
+      base_q <= base_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q      <= '0;
+      tail_q      <= '0;
+      nonempty_q  <= '0;
+      count_q     <= '0;
+      wait_q      <= 1'b0;
+      wait_list_q <= '0;
     end else if (clear_i) begin
       nonempty_q <= '0;
       count_q    <= '0;
@@ -133,15 +184,15 @@ module hsw_sb_free_pool
     end else begin
       wait_q <= pop && !pop_last;
       if (pop) begin
-        wait_bucket_q <= lowest_q;
-        if (pop_last) nonempty_q[lowest_q] <= 1'b0;
+        wait_list_q <= pop_list;
+        if (pop_last) nonempty_q[pop_list] <= 1'b0;
       end
-      if (wait_q) head_q[wait_bucket_q] <= next_rdata;
+      if (wait_q) head_q[wait_list_q] <= next_rdata;
       if (push) begin
-        tail_q[push_bucket] <= push_sb_i;
-        if (!nonempty_q[push_bucket]) begin
-          head_q[push_bucket]     <= push_sb_i;
-          nonempty_q[push_bucket] <= 1'b1;
+        tail_q[push_list] <= push_sb_i;
+        if (!nonempty_q[push_list]) begin
+          head_q[push_list]     <= push_sb_i;
+          nonempty_q[push_list] <= 1'b1;
         end
       end
       count_q <= count_q + FreeCountWidth'(push) - FreeCountWidth'(pop);
@@ -150,11 +201,15 @@ module hsw_sb_free_pool
 
   // Checks
   `HSW_ASSERT(PopOnlyWhenReady, pop_i |-> pop_ready_o)
-  `HSW_ASSERT(FrontSettled, pop |-> (lowest_q == lowest) && (lowest_head_q == head_q[lowest]) &&
-                                    (lowest_last_q == (head_q[lowest] == tail_q[lowest])))
+  `HSW_ASSERT(FrontSettled, pop |-> (least_head_q == head_q[least_q]) && (most_head_q == head_q[most_q]) &&
+                                    nonempty_q[least_q] && nonempty_q[most_q] &&
+                                    (least_last_q == (head_q[least_q] == tail_q[least_q])) &&
+                                    (most_last_q == (head_q[most_q] == tail_q[most_q])))
   `HSW_ASSERT(NoPushAndPop, !(push && pop))
-  `HSW_ASSERT(CountMatchesBuckets, (count_q == '0) == (nonempty_q == '0))
+  `HSW_ASSERT(CountMatchesLists, (count_q == '0) == (nonempty_q == '0))
   `HSW_ASSERT(CountInRange, count_q <= FreeCountWidth'(NumSuperblocks))
+  `HSW_ASSERT(BaseBelowLists, settle_q == '0 && !wait_q && (nonempty_q != '0) |-> least_q == base_q[ListWidth-1:0] ||
+                                  base_climb)
   `HSW_ASSERT_KNOWN(PushValidKnown, push_valid_i)
   `HSW_ASSERT_KNOWN(PopKnown, pop_i)
 

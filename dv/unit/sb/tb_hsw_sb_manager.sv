@@ -205,14 +205,6 @@ module tb_hsw_sb_manager;
     return (die % 8) < int'(cfg.channels) && (die / 8) < int'(cfg.dies_per_channel);
   endfunction
 
-  function automatic int model_bucket_of(int c);
-    int b;
-    if (c == 0) return 0;
-    b = 0;
-    while ((1 << b) <= c) b++;
-    return (b > 15) ? 15 : b;
-  endfunction
-
   function automatic int good_dies(int sb);
     int n;
     n = 0;
@@ -457,7 +449,8 @@ module tb_hsw_sb_manager;
   // ---------------------------------------------------------------------------
   // Allocator, GC and intake models
   int open_q[$];
-  int bucket_at_take;
+  int least_at_take;
+  int most_at_take;
   bit grant_wait;
 
   always @(posedge clk) begin
@@ -476,12 +469,12 @@ module tb_hsw_sb_manager;
       if (!sb_req_failure && sb_req_stream != StreamHost && int'(free_count) <= int'(cfg.wm_reserve) + 2)
         headroom_grants++;
       stream_at_take = sb_req_stream;
-      bucket_at_take = 99;
+      least_at_take = -1;
+      most_at_take = -1;
       for (int sb = 0; sb < Blocks; sb++) begin
-        if (state[sb] == StFree && cycle - free_time[sb] > 200 && model_bucket_of(
-                erase_count[sb]
-            ) < bucket_at_take) begin
-          bucket_at_take = model_bucket_of(erase_count[sb]);
+        if (state[sb] == StFree && cycle - free_time[sb] > 200) begin
+          if (least_at_take < 0 || erase_count[sb] < least_at_take) least_at_take = erase_count[sb];
+          if (most_at_take < 0 || erase_count[sb] > most_at_take) most_at_take = erase_count[sb];
         end
       end
     end
@@ -511,9 +504,15 @@ module tb_hsw_sb_manager;
         end
         model_stream[sb] = stream_at_take;
         model_open[sb] = sb_grant.open_seq;
-        if (model_bucket_of(erase_count[sb]) > bucket_at_take) begin
-          $error("granted %0d with erase count %0d while a lower bucket held a free superblock",
-                 sb, erase_count[sb]);
+        // host takes the least worn free superblock, every other stream the most worn
+        if (stream_at_take == StreamHost && least_at_take >= 0 && erase_count[sb] > least_at_take) begin
+          $error("host granted %0d with erase count %0d while a free superblock had %0d", sb, erase_count[sb],
+                 least_at_take);
+          errors++;
+        end
+        if (stream_at_take != StreamHost && most_at_take >= 0 && erase_count[sb] < most_at_take) begin
+          $error("stream %0d granted %0d with erase count %0d while a free superblock had %0d", stream_at_take, sb,
+                 erase_count[sb], most_at_take);
           errors++;
         end
         state[sb] = StGranted;
