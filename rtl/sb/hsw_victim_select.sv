@@ -69,6 +69,7 @@ module hsw_victim_select
 
   typedef enum logic [2:0] {
     PickIdle,
+    PickLowChoose,
     PickCandRead,
     PickCandWait,
     PickCompare,
@@ -188,6 +189,40 @@ module hsw_victim_select
     lowest_bucket = '0;
     for (int b = NumBuckets - 1; b >= 0; b--) begin
       if (bucket_nonempty[b]) lowest_bucket = bucket_t'(b);
+    end
+  end
+
+  // Lowest count of each bucket, tracked from the events it takes. A bucket's entry is set by the first event after
+  // it was cleared and then by every lower count, and it is cleared when its superblock leaves the bucket. Members
+  // without an event since then are not seen, so greedy also reads the count of the bucket's head.
+  logic [NumBuckets-1:0] min_valid_q;
+  sb_id_t [NumBuckets-1:0] min_sb_q;
+  sb_count_t [NumBuckets-1:0] min_count_q;
+  logic min_offer;
+  bucket_t min_offer_bucket;
+  sb_id_t min_offer_sb;
+  sb_count_t min_offer_count;
+  logic min_leave;
+  bucket_t min_leave_bucket;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      min_valid_q <= '0;
+    end else if (format_i) begin
+      min_valid_q <= '0;
+    end else if (min_leave) begin
+      min_valid_q[min_leave_bucket] <= 1'b0;
+    end else if (min_offer && (!min_valid_q[min_offer_bucket] ||
+                               (min_offer_count < min_count_q[min_offer_bucket]))) begin
+      min_valid_q[min_offer_bucket] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!min_leave && min_offer && (!min_valid_q[min_offer_bucket] ||
+                                    (min_offer_count < min_count_q[min_offer_bucket]))) begin
+      min_sb_q[min_offer_bucket]    <= min_offer_sb;
+      min_count_q[min_offer_bucket] <= min_offer_count;
     end
   end
 
@@ -350,11 +385,24 @@ module hsw_victim_select
   logic [CandWidth:0] cand_done_q;
   logic [3:0] score_wait_q;
   bucket_t cand_bucket;
+  sb_id_t cand_offer;
   sb_id_t pick_sb;
+  logic low_two;
+  bucket_t low_bucket_q;
+  logic low_pick_min;
 
-  // Forced victims: refresh ahead of wear, never in urgent mode, and only once force_gap ordinary victims have
-  // gone since the last forced one
+  // A bucket offers cost-benefit its tracked minimum where it has one, or else its head
+  assign cand_offer = min_valid_q[cand_bucket] ? min_sb_q[cand_bucket] : bucket_head[cand_bucket];
+
+  // Greedy compares the lowest bucket's head with its tracked minimum, and takes the head on a tie
+  assign low_two = min_valid_q[lowest_bucket] && (min_sb_q[lowest_bucket] != bucket_head[lowest_bucket]);
+  assign low_pick_min = min_count_q[low_bucket_q] < info_rdata.count;
+
+  // Forced victims: refresh ahead of wear, and only once force_gap ordinary victims have gone since the last forced
+  // one. In urgent mode at least one ordinary victim goes between two forced ones, so a run of full forced victims
+  // cannot hold the pool down.
   logic [ForceGapWidth-1:0] normal_since_force_q;
+  logic [ForceGapWidth-1:0] gap_needed;
   logic gap_open;
   logic refresh_take;
   logic wear_take;
@@ -362,9 +410,10 @@ module hsw_victim_select
   victim_reason_e pick_reason_q;
 
   assign cost_benefit = cfg_i.victim_cost_benefit;
-  assign gap_open     = normal_since_force_q >= wear_cfg_i.force_gap;
-  assign refresh_take = force_valid_i && !gc_urgent_i && gap_open;
-  assign wear_take    = wear_force_i && close_nonempty && !gc_urgent_i && gap_open && !force_valid_i;
+  assign gap_needed   = (gc_urgent_i && (wear_cfg_i.force_gap == '0)) ? ForceGapWidth'(1) : wear_cfg_i.force_gap;
+  assign gap_open     = normal_since_force_q >= gap_needed;
+  assign refresh_take = force_valid_i && gap_open;
+  assign wear_take    = wear_force_i && close_nonempty && gap_open && !force_valid_i;
   assign force_take   = refresh_take || wear_take;
 
   always_comb begin
@@ -431,6 +480,7 @@ module hsw_victim_select
       best_q         <= '0;
       challenger_q   <= '0;
       score_wait_q   <= '0;
+      low_bucket_q   <= '0;
     end else if (format_i) begin
       pick_state_q <= PickIdle;
       cand_rd_q    <= 1'b0;
@@ -440,8 +490,11 @@ module hsw_victim_select
       unique case (pick_state_q)
         PickIdle: begin
           if (pick_start) begin
-            if (force_take || !cost_benefit) begin
+            low_bucket_q <= lowest_bucket;
+            if (force_take || (!cost_benefit && !low_two)) begin
               pick_state_q <= PickRemove;
+            end else if (!cost_benefit) begin
+              pick_state_q <= PickLowChoose;
             end else begin
               pick_state_q <= PickCandRead;
               cand_left_q  <= bucket_nonempty & useful_q;
@@ -450,11 +503,12 @@ module hsw_victim_select
             end
           end
         end
+        PickLowChoose: pick_state_q <= PickRemove;
         PickCandRead: begin
           if (cand_left_q == '0 || cand_count_q == (CandWidth + 1)'(Candidates)) begin
             pick_state_q <= PickCandWait;
           end else begin
-            cand_sb_q[cand_count_q[CandWidth-1:0]] <= bucket_head[cand_bucket];
+            cand_sb_q[cand_count_q[CandWidth-1:0]] <= cand_offer;
             cand_left_q[cand_bucket] <= 1'b0;
             cand_rd_q <= 1'b1;
             cand_rd_idx_q <= cand_count_q[CandWidth-1:0];
@@ -510,10 +564,14 @@ module hsw_victim_select
     end else if (dec_insert) begin
       list_start    = 1'b1;
       list_start_op = OpInsert;
-    end else if (pick_start && (force_take || !cost_benefit)) begin
+    end else if (pick_start && (force_take || (!cost_benefit && !low_two))) begin
       list_start    = 1'b1;
       list_start_op = OpRemove;
       list_start_sb = pick_sb;
+    end else if (pick_state_q == PickLowChoose) begin
+      list_start    = 1'b1;
+      list_start_op = OpRemove;
+      list_start_sb = low_pick_min ? min_sb_q[low_bucket_q] : bucket_head[low_bucket_q];
     end else if (pick_state_q == PickCandWait && cand_done_q == cand_count_q && !cand_rd_q &&
                  !age_lo_valid && !age_hi_valid && cand_count_q == (CandWidth + 1)'(1)) begin
       list_start    = 1'b1;
@@ -528,18 +586,20 @@ module hsw_victim_select
   end
 
   // ---------------------------------------------------------------------------
-  // Table ports. The three readers never meet, because events pop only while the list operation and the pick are
-  // idle, and the pick gathers candidates while no list operation runs. The read enables and addresses therefore
-  // select on state alone and do not wait for the event pop.
+  // Table ports. The four readers never meet, because events pop only while the list operation and the pick are
+  // idle, and the pick reads the head's count or gathers candidates while no list operation runs. The read enables
+  // and addresses therefore select on state alone and do not wait for the event pop.
   logic list_read;
   logic cand_read;
+  logic low_read;
 
   assign list_read = list_state_q == ListRead;
   assign cand_read = pick_state_q == PickCandRead && cand_left_q != '0 &&
       cand_count_q != (CandWidth + 1)'(Candidates);
+  assign low_read = pick_start && !force_take && !cost_benefit && low_two;
 
   always_comb begin
-    info_rd_req   = ev_pop || list_read || cand_read;
+    info_rd_req   = ev_pop || list_read || cand_read || low_read;
     info_rd_addr  = ev_head.sb;
     close_rd_req  = list_read || cand_read;
     close_rd_addr = list_sb_q;
@@ -548,10 +608,22 @@ module hsw_victim_select
     if (list_read) begin
       info_rd_addr = list_sb_q;
     end else if (cand_read) begin
-      info_rd_addr  = bucket_head[cand_bucket];
-      close_rd_addr = bucket_head[cand_bucket];
+      info_rd_addr  = cand_offer;
+      close_rd_addr = cand_offer;
+    end else if (low_read) begin
+      info_rd_addr = bucket_head[lowest_bucket];
     end
   end
+
+  // Tracked minimum updates: a count event within its bucket or a link offers a count, and an unlink of the tracked
+  // superblock clears its bucket. Events decode only while no list operation runs, so at most one comes per cycle.
+  assign min_leave        = (list_state_q == ListUnlink) && info_rdata.in_list &&
+      min_valid_q[info_rdata.bucket] && (min_sb_q[info_rdata.bucket] == list_sb_q);
+  assign min_leave_bucket = info_rdata.bucket;
+  assign min_offer        = dec_plain || (list_state_q == ListLink);
+  assign min_offer_bucket = dec_plain ? dec_bucket_q : list_new_q;
+  assign min_offer_sb     = dec_plain ? dec_evt_q.sb : list_sb_q;
+  assign min_offer_count  = dec_plain ? dec_evt_q.count : list_count_q;
 
   always_comb begin
     info_wr_req   = 1'b0;
@@ -647,7 +719,10 @@ module hsw_victim_select
   `HSW_ASSERT(VictimSbStable, victim_valid_o && !victim_ready_i |=> victim_valid_o && $stable
                               ({victim_o.sb, victim_o.stream}))
   `HSW_ASSERT(ListOpOnlyWhenIdle, list_start |-> list_state_q == ListIdle)
-  `HSW_ASSERT(TableReadersApart, $onehot0({ev_pop, list_read, cand_read}))
+  `HSW_ASSERT(TableReadersApart, $onehot0({ev_pop, list_read, cand_read, low_read}))
+  `HSW_ASSERT(MinUpdatesApart, !(dec_plain && (list_state_q != ListIdle)))
+  `HSW_ASSERT(TrackedMinListed, pick_state_q == PickLowChoose |-> info_rdata.in_list &&
+                                (info_rdata.bucket == low_bucket_q))
   `HSW_ASSERT(MoveFindsListed,
               list_state_q == ListUnlink && list_op_q == OpMove |-> info_rdata.in_list)
   `HSW_ASSERT(UnlinkFromNonEmpty,

@@ -62,6 +62,11 @@ module tb_hsw_victim_select;
   int count[NumSb];
   longint unsigned close_seq[NumSb];
   int order_q[Buckets][$];
+  // Lowest count of each bucket among the superblocks that took an event there since its last one left
+  bit tmin_valid[Buckets];
+  int tmin_sb[Buckets];
+  int tmin_count[Buckets];
+  int tmin_wins;
   // Listed superblocks in the order they closed, whose head a wear victim takes
   int close_order[$];
   victim_reason_e exact_reason;
@@ -101,9 +106,18 @@ module tb_hsw_victim_select;
       for (int i = 0; i < order_q[b].size(); i++) begin
         if (order_q[b][i] == sb) begin
           order_q[b].delete(i);
+          if (tmin_valid[b] && tmin_sb[b] == sb) tmin_valid[b] = 1'b0;
           return;
         end
       end
+    end
+  endfunction
+
+  function automatic void offer_min(int b, int sb, int c);
+    if (!tmin_valid[b] || c < tmin_count[b]) begin
+      tmin_valid[b] = 1'b1;
+      tmin_sb[b] = sb;
+      tmin_count[b] = c;
     end
   endfunction
 
@@ -117,11 +131,13 @@ module tb_hsw_victim_select;
         order_q[bucket_of(int'(e.count))].push_back(sb);
       end
       count[sb] = int'(e.count);
+      offer_min(bucket_of(int'(e.count)), sb, int'(e.count));
     end else if (e.closing) begin
       listed[sb] = 1'b1;
       count[sb] = int'(e.count);
       close_seq[sb] = e.seq;
       order_q[bucket_of(int'(e.count))].push_back(sb);
+      offer_min(bucket_of(int'(e.count)), sb, int'(e.count));
       close_order.push_back(sb);
     end else if (in_gc[sb]) begin
       count[sb] = int'(e.count);
@@ -134,16 +150,29 @@ module tb_hsw_victim_select;
     return now - close_seq[sb];
   endfunction
 
-  // Expected greedy or cost-benefit choice over the model's lists
+  // Expected greedy or cost-benefit choice over the model's lists. Greedy takes the lower count of the lowest
+  // bucket's head and its tracked minimum (the head on a tie), cost-benefit scores each bucket's tracked minimum or,
+  // without one, its head.
   function automatic int expected_pick(longint unsigned now);
     int cand [$];
     int best;
+    int low;
+    low = -1;
     // the bucket of a full superblock gives no ordinary victims
     for (int b = 0; b < bucket_of(capacity) && cand.size() < 4; b++) begin
-      if (order_q[b].size() != 0) cand.push_back(order_q[b][0]);
+      if (order_q[b].size() != 0) begin
+        if (low < 0) low = b;
+        cand.push_back(tmin_valid[b] ? tmin_sb[b] : order_q[b][0]);
+      end
     end
     if (cand.size() == 0) return -1;
-    if (!cfg.victim_cost_benefit) return cand[0];
+    if (!cfg.victim_cost_benefit) begin
+      if (tmin_valid[low] && tmin_count[low] < count[order_q[low][0]]) begin
+        tmin_wins++;
+        return tmin_sb[low];
+      end
+      return order_q[low][0];
+    end
     best = cand[0];
     for (int k = 1; k < cand.size(); k++) begin
       bit [127:0] lhs;
@@ -358,6 +387,7 @@ module tb_hsw_victim_select;
       count[i]  = 0;
     end
     foreach (order_q[b]) order_q[b].delete();
+    foreach (tmin_valid[b]) tmin_valid[b] = 1'b0;
     close_order.delete();
     // A few events right after reset wait in the queue while the table clears
     repeat (5) random_event();
@@ -478,7 +508,12 @@ module tb_hsw_victim_select;
       $error("only %0d exact picks checked", checked_exact);
       errors++;
     end
-    $display("picks %0d, exact %0d, forced %0d, wear %0d", picks, checked_exact, forced_count, wear_count);
+    if (tmin_wins == 0) begin
+      $error("no exact greedy pick took a tracked minimum below its bucket's head");
+      errors++;
+    end
+    $display("picks %0d, exact %0d (%0d greedy ones below the bucket head), forced %0d, wear %0d", picks,
+             checked_exact, tmin_wins, forced_count, wear_count);
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d errors", errors);
     $finish;
