@@ -3,7 +3,8 @@
 // We keep the highest and lowest erase count of the superblocks in use without ever reading the count table. The
 // maximum only grows, so it follows the erase events. The minimum comes from a histogram of counts above it: every
 // erase moves one superblock up a bin, and when the bottom bin empties the histogram shifts down and the minimum
-// rises. When the spread passes the threshold we ask the victim selector to force the oldest closed superblock.
+// rises. When the spread passes the threshold we ask the victim selector to force the oldest closed superblock, and
+// when a superblock that the system stream holds sits at the minimum we ask for checkpoints until it moves on.
 module hsw_wear
   import hsw_pkg::*;
 (
@@ -15,6 +16,13 @@ module hsw_wear
     input  erase_evt_t                      erase_evt_i,
     input  logic                            add_i,
     input  logic                            hold_i,
+    input  logic                            grant_take_i,
+    input  stream_e                         grant_stream_i,
+    input  logic                            grant_valid_i,
+    input  erase_count_t                    grant_count_i,
+    input  logic                            pick_valid_i,
+    input  sb_id_t                          pick_sb_i,
+    input  logic                            pick_wear_i,
     output logic                            wear_force_o,
     output logic                            ckpt_request_o,
     output logic       [WearCountWidth-1:0] count_min_o,
@@ -43,6 +51,7 @@ module hsw_wear
   // come between.
   logic evt_valid_q;
   logic evt_first_q;
+  sb_id_t evt_sb_q;
   count_t evt_count_q;
   bin_index_t evt_new_bin;
   bin_index_t evt_old_bin;
@@ -69,6 +78,7 @@ module hsw_wear
   always_ff @(posedge clk_i) begin
     if (erase_evt_valid_i) begin
       evt_first_q <= (erase_evt_i.count == '0) || add_i;
+      evt_sb_q    <= erase_evt_i.sb;
       evt_count_q <= erase_evt_i.count;
     end
   end
@@ -129,6 +139,40 @@ module hsw_wear
   assign spread      = max_q - min_q;
   assign spread_over = (wear_cfg_i.wear_spread != '0) && (spread > count_t'(wear_cfg_i.wear_spread));
 
+  // System stream. It holds its open and pre-opened superblocks from one checkpoint to the next, where no forced
+  // victim reaches them, so we keep the erase counts of its last two grants. While either sits at the minimum and
+  // the spread is over the threshold, every round asks for a checkpoint, which fills the open superblock and
+  // releases the closed ones.
+  logic grant_sys_q;
+  logic grant_host_q;
+  logic [1:0] sys_valid_q;
+  count_t [1:0] sys_count_q;
+  logic sys_at_min;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_sys_q  <= 1'b0;
+      grant_host_q <= 1'b0;
+      sys_valid_q  <= '0;
+    end else if (format_i) begin
+      grant_sys_q  <= 1'b0;
+      grant_host_q <= 1'b0;
+      sys_valid_q  <= '0;
+    end else begin
+      if (grant_take_i) begin
+        grant_sys_q  <= grant_stream_i == StreamSys;
+        grant_host_q <= grant_stream_i == StreamHost;
+      end
+      if (grant_valid_i && grant_sys_q) sys_valid_q <= {sys_valid_q[0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_valid_i && grant_sys_q) sys_count_q <= {sys_count_q[0], count_t'(grant_count_i)};
+  end
+
+  assign sys_at_min = (sys_valid_q[0] && (sys_count_q[0] == min_q)) || (sys_valid_q[1] && (sys_count_q[1] == min_q));
+
   // Stall: a superblock that a write point holds open never reaches the close-order list, so no forced victim can
   // lift the minimum while it sits there, and the system stream holds its superblocks from one checkpoint to the
   // next. A round is FORCE_GAP + 1 erases, enough for one forced victim, so in as many rounds as there are superblocks
@@ -155,12 +199,44 @@ module hsw_wear
         stall_q <= '0;
       end else if (erase_seen) begin
         round_q <= round_end ? '0 : round_q + 1'b1;
-        if (round_end && (stall_q + 1'b1 >= total_q)) begin
+        if (round_end && sys_at_min) begin
+          stall_q        <= '0;
+          ckpt_request_q <= 1'b1;
+        end else if (round_end && (stall_q + 1'b1 >= total_q)) begin
           stall_q        <= '0;
           ckpt_request_q <= 1'b1;
         end else if (round_end) begin
           stall_q <= stall_q + 1'b1;
         end
+      end
+    end
+  end
+
+  // Pause. A wear victim whose erase sets a new maximum was worn as far as any, so forcing has reached superblocks
+  // that cannot lift the minimum, which a write point then holds. Each further forced victim would only widen the
+  // spread, without end on an idle drive, so we stop forcing until the minimum rises, the spread is back within the
+  // threshold or the host stream takes a new superblock.
+  logic forced_valid_q;
+  sb_id_t forced_sb_q;
+  logic pause_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forced_valid_q <= 1'b0;
+      forced_sb_q    <= '0;
+      pause_q        <= 1'b0;
+    end else if (format_i) begin
+      forced_valid_q <= 1'b0;
+      pause_q        <= 1'b0;
+    end else begin
+      if (pick_valid_i) begin
+        forced_valid_q <= pick_wear_i;
+        forced_sb_q    <= pick_sb_i;
+      end
+      if (shift || !spread_over || (grant_valid_i && grant_host_q)) begin
+        pause_q <= 1'b0;
+      end else if (erase_seen && forced_valid_q && (evt_sb_q == forced_sb_q) && (evt_count_q > max_q)) begin
+        pause_q <= 1'b1;
       end
     end
   end
@@ -172,7 +248,7 @@ module hsw_wear
     if (!rst_ni) begin
       force_q <= 1'b0;
     end else begin
-      force_q <= spread_over && !hold_i;
+      force_q <= spread_over && !hold_i && !pause_q;
     end
   end
 

@@ -16,6 +16,13 @@ module tb_hsw_wear;
   logic add;
   logic hold;
   erase_evt_t evt;
+  logic grant_take;
+  stream_e grant_stream;
+  logic grant_valid;
+  erase_count_t grant_count;
+  logic pick_valid;
+  sb_id_t pick_sb;
+  logic pick_wear;
   logic wear_force;
   logic ckpt_request;
   logic [WearCountWidth-1:0] count_min;
@@ -30,6 +37,13 @@ module tb_hsw_wear;
       .erase_evt_i      (evt),
       .add_i            (add),
       .hold_i           (hold),
+      .grant_take_i     (grant_take),
+      .grant_stream_i   (grant_stream),
+      .grant_valid_i    (grant_valid),
+      .grant_count_i    (grant_count),
+      .pick_valid_i     (pick_valid),
+      .pick_sb_i        (pick_sb),
+      .pick_wear_i      (pick_wear),
       .wear_force_o     (wear_force),
       .ckpt_request_o   (ckpt_request),
       .count_min_o      (count_min),
@@ -173,8 +187,96 @@ module tb_hsw_wear;
     wear_cfg.force_gap = '0;
   endtask
 
+  task automatic grant(stream_e stream, int unsigned value);
+    @(negedge clk);
+    grant_take = 1'b1;
+    grant_stream = stream;
+    @(negedge clk);
+    grant_take = 1'b0;
+    grant_stream = StreamHost;
+    repeat (3) @(negedge clk);
+    grant_valid = 1'b1;
+    grant_count = erase_count_t'(value);
+    @(negedge clk);
+    grant_valid = 1'b0;
+  endtask
+
+  // The system stream holds a superblock at the lowest count: once the spread is over the threshold every round of
+  // FORCE_GAP + 1 erases asks for a checkpoint. A host grant between must not change that.
+  task automatic system_phase();
+    int unsigned pinned = 0;
+    int unsigned requests_start;
+    int unsigned rounds_over = 0;
+    foreach (count[i]) if (count[i] < count[pinned]) pinned = i;
+    wear_cfg.wear_spread = 6'd2;
+    wear_cfg.force_gap = 8'd1;
+    grant(StreamSys, count[pinned]);
+    grant(StreamHost, count[pinned] + 7);
+    requests_start = requests;
+    for (int k = 0; k < 80; k++) begin
+      int unsigned sb;
+      do sb = $urandom_range(NumSb - 1); while (sb == pinned);
+      if (count[sb] + 1 - count[pinned] > SpreadCap) begin
+        int unsigned low = (pinned == 0) ? 1 : 0;
+        foreach (count[i]) if (i != pinned && count[i] < count[low]) low = i;
+        sb = low;
+      end
+      count[sb]++;
+      send(sb, count[sb]);
+      if (k % 2 == 1 && model_max() - count[pinned] > 2 && model_min() == count[pinned]) rounds_over++;
+    end
+    repeat (8) @(posedge clk);
+    $display("%0d checkpoint requests in %0d rounds with the system superblock %0d at the lowest count",
+             requests - requests_start, rounds_over, pinned);
+    if (requests - requests_start + 2 < rounds_over)
+      fail($sformatf("%0d checkpoint requests in %0d rounds with a system superblock at the lowest count",
+                     requests - requests_start, rounds_over));
+    check("with a system superblock at the lowest count");
+    wear_cfg.force_gap = '0;
+  endtask
+
+  // A wear victim whose erase sets a new maximum stops forcing until the host stream takes a superblock
+  task automatic pause_phase();
+    int unsigned top = 0;
+    foreach (count[i]) if (count[i] > count[top]) top = i;
+    wear_cfg.wear_spread = 6'd2;
+    @(negedge clk);
+    pick_valid = 1'b1;
+    pick_sb = sb_id_t'(FirstSb + top);
+    pick_wear = 1'b1;
+    @(negedge clk);
+    pick_valid = 1'b0;
+    pick_wear = 1'b0;
+    count[top]++;
+    send(top, count[top]);
+    repeat (8) @(posedge clk);
+    checks++;
+    if (model_max() - model_min() <= 2) fail("pause: the spread is not over the threshold");
+    if (wear_force) fail("pause: forcing goes on after a wear victim set a new maximum");
+    grant(StreamSys, 0);
+    repeat (4) @(posedge clk);
+    if (wear_force) fail("pause: a system grant ended the pause");
+    grant(StreamHost, model_min());
+    repeat (4) @(posedge clk);
+    if (!wear_force) fail("pause: forcing did not resume after a host grant");
+    check("after a pause");
+    // an ordinary pick ends the watch on the wear victim
+    @(negedge clk);
+    pick_valid = 1'b1;
+    pick_sb = '0;
+    @(negedge clk);
+    pick_valid = 1'b0;
+  endtask
+
   initial begin
     rst_n = 1'b0;
+    grant_take = 1'b0;
+    grant_stream = StreamHost;
+    grant_valid = 1'b0;
+    grant_count = '0;
+    pick_valid = 1'b0;
+    pick_sb = '0;
+    pick_wear = 1'b0;
     format = 1'b0;
     add = 1'b0;
     hold = 1'b0;
@@ -216,6 +318,8 @@ module tb_hsw_wear;
         check("after a rebuild");
       end
       if (done > int'(Events) / 4 && done - int'(n) <= int'(Events) / 4) pinned_phase();
+      if (done > int'(Events) / 8 && done - int'(n) <= int'(Events) / 8) system_phase();
+      if (done > int'(Events) * 5 / 8 && done - int'(n) <= int'(Events) * 5 / 8) pause_phase();
     end
     $display("%0d checks, final minimum %0d maximum %0d", checks, model_min(), model_max());
     if (errors == 0) $display("PASS: tb_hsw_wear");
