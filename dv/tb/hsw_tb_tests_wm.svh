@@ -296,8 +296,25 @@
   longint unsigned wa_free_sum = 0;
   longint unsigned wa_free_samples = 0;
   longint unsigned wa_writes_seen = 0;
+  longint unsigned wa_pick_excess = 0;
+  longint unsigned wa_picks_not_lowest = 0;
 
 `ifdef HSW_TB_WA_PROBE
+  // Lowest valid count still listed in the victim selector at an ordinary pick, from its info table (behavioural
+  // RAM build), so that the part of a gap that the choice itself leaves can be told from the rest
+  function automatic void wa_lowest_at_pick();
+    int unsigned lowest = '1;
+    for (int unsigned b = 0; b < geo_blocks; b++) begin
+      logic [$bits(u_dut.u_victim.u_info_ram.g_array.mem_q[0])-1:0] word;
+      word = u_dut.u_victim.u_info_ram.g_array.mem_q[b];
+      if (word[$bits(word)-1] && int'(word[SbCountWidth-1:0]) < lowest) lowest = int'(word[SbCountWidth-1:0]);
+    end
+    if (lowest != '1 && lowest < int'(u_dut.pick.count)) begin
+      wa_pick_excess += u_dut.pick.count - lowest;
+      wa_picks_not_lowest++;
+    end
+  endfunction
+
   // gc_steady marks the model after its 2 x LBA-count preconditioning writes
   always @(posedge clk_i) begin
     if (test_name == "gc_steady" && geo_lba_count != 0 && u_host.done_count[1] >= 2 * longint'(geo_lba_count))
@@ -306,6 +323,7 @@
       if (u_dut.pick_valid) begin
         wa_picks++;
         wa_pick_valid += u_dut.pick.count;
+        wa_lowest_at_pick();
       end
       if (u_host.done_count[1] != wa_writes_seen) begin
         wa_free_sum += u_dut.free_count;
@@ -321,4 +339,7 @@
       $display("write amplification: mean victim valid units at pick block %0.1f, model %0.1f; mean free superblocks block %0.2f, model %0.2f; victims %0d",
                real'(wa_pick_valid) / real'(wa_picks), wa_mean_victim_valid(),
                real'(wa_free_sum) / real'(wa_free_samples), wa_mean_free(), wa_picks);
+    if (test_name == "gc_steady" && wa_picks != 0)
+      $display("write amplification: %0d of %0d picks left a lower valid count listed, %0.1f units above it on average over all picks",
+               wa_picks_not_lowest, wa_picks, real'(wa_pick_excess) / real'(wa_picks));
   end
