@@ -19,10 +19,8 @@ module hsw_wear
     input  logic                            grant_take_i,
     input  stream_e                         grant_stream_i,
     input  logic                            grant_valid_i,
+    input  sb_id_t                          grant_sb_i,
     input  erase_count_t                    grant_count_i,
-    input  logic                            pick_valid_i,
-    input  sb_id_t                          pick_sb_i,
-    input  logic                            pick_wear_i,
     output logic                            wear_force_o,
     output logic                            ckpt_request_o,
     output logic       [WearCountWidth-1:0] count_min_o,
@@ -139,15 +137,31 @@ module hsw_wear
   assign spread      = max_q - min_q;
   assign spread_over = (wear_cfg_i.wear_spread != '0) && (spread > count_t'(wear_cfg_i.wear_spread));
 
-  // System stream. It holds its open and pre-opened superblocks from one checkpoint to the next, where no forced
-  // victim reaches them, so we keep the erase counts of its last two grants. While either sits at the minimum and
-  // the spread is over the threshold, every round asks for a checkpoint, which fills the open superblock and
-  // releases the closed ones.
+  // System stream. It holds its open and pre-opened superblocks from one checkpoint to the next, and its closed ones
+  // until a checkpoint releases them, where no forced victim reaches any of them. We keep the superblock and erase
+  // count of its last four grants and drop an entry when its superblock is erased. While one sits at the minimum and
+  // the spread is over the threshold, every round asks for a checkpoint, which fills the open superblock and releases
+  // the closed ones.
+  localparam int unsigned SysHeld = 4;
+
   logic grant_sys_q;
   logic grant_host_q;
-  logic [1:0] sys_valid_q;
-  count_t [1:0] sys_count_q;
+  logic [SysHeld-1:0] sys_valid_q;
+  sb_id_t [SysHeld-1:0] sys_sb_q;
+  count_t [SysHeld-1:0] sys_count_q;
+  logic sys_grant;
   logic sys_at_min;
+
+  assign sys_grant = grant_valid_i && grant_sys_q;
+
+  // An erase of a held superblock is its release
+  logic [SysHeld-1:0] sys_kept;
+
+  always_comb begin
+    for (int i = 0; i < SysHeld; i++) begin
+      sys_kept[i] = sys_valid_q[i] && !(evt_valid_q && !evt_first_q && (sys_sb_q[i] == evt_sb_q));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,15 +177,27 @@ module hsw_wear
         grant_sys_q  <= grant_stream_i == StreamSys;
         grant_host_q <= grant_stream_i == StreamHost;
       end
-      if (grant_valid_i && grant_sys_q) sys_valid_q <= {sys_valid_q[0], 1'b1};
+      if (sys_grant) begin
+        sys_valid_q <= {sys_kept[SysHeld-2:0], 1'b1};
+      end else begin
+        sys_valid_q <= sys_kept;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_valid_i && grant_sys_q) sys_count_q <= {sys_count_q[0], count_t'(grant_count_i)};
+    if (sys_grant) begin
+      sys_sb_q    <= {sys_sb_q[SysHeld-2:0], grant_sb_i};
+      sys_count_q <= {sys_count_q[SysHeld-2:0], count_t'(grant_count_i)};
+    end
   end
 
-  assign sys_at_min = (sys_valid_q[0] && (sys_count_q[0] == min_q)) || (sys_valid_q[1] && (sys_count_q[1] == min_q));
+  always_comb begin
+    sys_at_min = 1'b0;
+    for (int i = 0; i < SysHeld; i++) begin
+      if (sys_valid_q[i] && (sys_count_q[i] == min_q)) sys_at_min = 1'b1;
+    end
+  end
 
   // Stall: a superblock that a write point holds open never reaches the close-order list, so no forced victim can
   // lift the minimum while it sits there, and the system stream holds its superblocks from one checkpoint to the
@@ -212,32 +238,20 @@ module hsw_wear
     end
   end
 
-  // Pause. A wear victim whose erase sets a new maximum was worn as far as any, so forcing has reached superblocks
-  // that cannot lift the minimum, which a write point then holds. Each further forced victim would only widen the
-  // spread, without end on an idle drive, so we stop forcing until the minimum rises, the spread is back within the
-  // threshold or the host stream takes a new superblock.
-  logic forced_valid_q;
-  sb_id_t forced_sb_q;
+  // Pause. An erase that sets a new maximum while the spread is over the threshold widens it. With the host idle
+  // nothing but forced victims and GC erases, and once the minimum sits where forcing cannot reach it (a free
+  // superblock, which only a host grant takes, or an open one) every further forced victim only widens the spread,
+  // without end with FORCE_GAP at 0. So such an erase stops forcing until the minimum rises, the spread is back within
+  // the threshold or the host stream takes a new superblock.
   logic pause_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      forced_valid_q <= 1'b0;
-      forced_sb_q    <= '0;
-      pause_q        <= 1'b0;
-    end else if (format_i) begin
-      forced_valid_q <= 1'b0;
-      pause_q        <= 1'b0;
-    end else begin
-      if (pick_valid_i) begin
-        forced_valid_q <= pick_wear_i;
-        forced_sb_q    <= pick_sb_i;
-      end
-      if (shift || !spread_over || (grant_valid_i && grant_host_q)) begin
-        pause_q <= 1'b0;
-      end else if (erase_seen && forced_valid_q && (evt_sb_q == forced_sb_q) && (evt_count_q > max_q)) begin
-        pause_q <= 1'b1;
-      end
+      pause_q <= 1'b0;
+    end else if (format_i || shift || !spread_over || (grant_valid_i && grant_host_q)) begin
+      pause_q <= 1'b0;
+    end else if (erase_seen && (evt_count_q > max_q)) begin
+      pause_q <= 1'b1;
     end
   end
 

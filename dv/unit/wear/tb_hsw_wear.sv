@@ -20,9 +20,8 @@ module tb_hsw_wear;
   stream_e grant_stream;
   logic grant_valid;
   erase_count_t grant_count;
-  logic pick_valid;
-  sb_id_t pick_sb;
-  logic pick_wear;
+  sb_id_t grant_sb;
+
   logic wear_force;
   logic ckpt_request;
   logic [WearCountWidth-1:0] count_min;
@@ -40,10 +39,8 @@ module tb_hsw_wear;
       .grant_take_i     (grant_take),
       .grant_stream_i   (grant_stream),
       .grant_valid_i    (grant_valid),
+      .grant_sb_i       (grant_sb),
       .grant_count_i    (grant_count),
-      .pick_valid_i     (pick_valid),
-      .pick_sb_i        (pick_sb),
-      .pick_wear_i      (pick_wear),
       .wear_force_o     (wear_force),
       .ckpt_request_o   (ckpt_request),
       .count_min_o      (count_min),
@@ -112,6 +109,8 @@ module tb_hsw_wear;
     int unsigned lo = model_min();
     int unsigned hi = model_max();
     bit want;
+    // a host grant ends any pause, which pause_phase checks on its own
+    grant(StreamHost, lo);
     repeat (SpreadCap + 8) @(posedge clk);
     want = (wear_cfg.wear_spread != 0) && (hi - lo > wear_cfg.wear_spread);
     checks++;
@@ -187,7 +186,7 @@ module tb_hsw_wear;
     wear_cfg.force_gap = '0;
   endtask
 
-  task automatic grant(stream_e stream, int unsigned value);
+  task automatic grant(stream_e stream, int unsigned value, int unsigned sb = NumSb);
     @(negedge clk);
     grant_take = 1'b1;
     grant_stream = stream;
@@ -197,6 +196,7 @@ module tb_hsw_wear;
     repeat (3) @(negedge clk);
     grant_valid = 1'b1;
     grant_count = erase_count_t'(value);
+    grant_sb = sb_id_t'(FirstSb + sb);
     @(negedge clk);
     grant_valid = 1'b0;
   endtask
@@ -210,7 +210,7 @@ module tb_hsw_wear;
     foreach (count[i]) if (count[i] < count[pinned]) pinned = i;
     wear_cfg.wear_spread = 6'd2;
     wear_cfg.force_gap = 8'd1;
-    grant(StreamSys, count[pinned]);
+    grant(StreamSys, count[pinned], pinned);
     grant(StreamHost, count[pinned] + 7);
     requests_start = requests;
     for (int k = 0; k < 80; k++) begin
@@ -232,27 +232,36 @@ module tb_hsw_wear;
       fail($sformatf("%0d checkpoint requests in %0d rounds with a system superblock at the lowest count",
                      requests - requests_start, rounds_over));
     check("with a system superblock at the lowest count");
+    // its release erases it, after which it is no longer held
+    count[pinned]++;
+    send(pinned, count[pinned]);
+    requests_start = requests;
+    for (int k = 0; k < 20; k++) begin
+      int unsigned sb = $urandom_range(NumSb - 1);
+      if (sb == pinned || count[sb] + 1 - model_min() > SpreadCap) continue;
+      count[sb]++;
+      send(sb, count[sb]);
+    end
+    repeat (8) @(posedge clk);
+    if (requests != requests_start)
+      fail($sformatf("%0d checkpoint requests after the system superblock was released", requests - requests_start));
     wear_cfg.force_gap = '0;
   endtask
 
-  // A wear victim whose erase sets a new maximum stops forcing until the host stream takes a superblock
+  // An erase that sets a new maximum with the spread over the threshold stops forcing until the host stream takes a
+  // superblock, the minimum rises or the spread falls within the threshold
   task automatic pause_phase();
     int unsigned top = 0;
     foreach (count[i]) if (count[i] > count[top]) top = i;
     wear_cfg.wear_spread = 6'd2;
-    @(negedge clk);
-    pick_valid = 1'b1;
-    pick_sb = sb_id_t'(FirstSb + top);
-    pick_wear = 1'b1;
-    @(negedge clk);
-    pick_valid = 1'b0;
-    pick_wear = 1'b0;
+    repeat (4) @(posedge clk);
+    if (!wear_force) fail("pause: no forcing before the phase");
     count[top]++;
     send(top, count[top]);
     repeat (8) @(posedge clk);
     checks++;
     if (model_max() - model_min() <= 2) fail("pause: the spread is not over the threshold");
-    if (wear_force) fail("pause: forcing goes on after a wear victim set a new maximum");
+    if (wear_force) fail("pause: forcing goes on after an erase set a new maximum");
     grant(StreamSys, 0);
     repeat (4) @(posedge clk);
     if (wear_force) fail("pause: a system grant ended the pause");
@@ -260,12 +269,6 @@ module tb_hsw_wear;
     repeat (4) @(posedge clk);
     if (!wear_force) fail("pause: forcing did not resume after a host grant");
     check("after a pause");
-    // an ordinary pick ends the watch on the wear victim
-    @(negedge clk);
-    pick_valid = 1'b1;
-    pick_sb = '0;
-    @(negedge clk);
-    pick_valid = 1'b0;
   endtask
 
   initial begin
@@ -274,9 +277,8 @@ module tb_hsw_wear;
     grant_stream = StreamHost;
     grant_valid = 1'b0;
     grant_count = '0;
-    pick_valid = 1'b0;
-    pick_sb = '0;
-    pick_wear = 1'b0;
+    grant_sb = '0;
+
     format = 1'b0;
     add = 1'b0;
     hold = 1'b0;
