@@ -328,9 +328,11 @@ exceptions, before each round's checkpoint starts.
    * - ``power_retired_open``
      - F1: a plane fails at page 2 of the open host superblock, its retirement exception, a checkpoint, a flush and a
        cut with the superblock still open. Every data unit of that plane below the failed page must be mapped
-   * - ``wear_level``, ``wear_level_nogap``
-     - skewed overwrite with a cold region: the erase-count spread seen at the dies against WEAR_SPREAD + 2, ERASE_COUNT
-       against the dies' own count, wear victims relocated to the cold stream and read back. Both are known failures
+   * - ``wear_level``, ``wear_level_nogap``, ``wear_level_static``
+     - every LBA written once, then a hot share overwritten and the rest never written again (a quarter hot in the
+       first two, with FORCE_GAP 1 and 0, half in the third, over 40,000 commands): the largest erase-count spread
+       seen at the dies against WEAR_SPREAD + 2, ERASE_COUNT against the dies' own count, wear victims relocated to
+       the cold stream and read back
    * - ``refresh``
      - reads concentrated on one closed superblock force it out once REFRESH_READS reads reached it, refresh victims
        equal the superblocks that reached the threshold, and the data reads back

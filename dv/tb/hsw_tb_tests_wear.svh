@@ -195,15 +195,19 @@
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Skewed overwrite with a cold region: the erase-count spread stays within WEAR_SPREAD + 2
+  // Skewed overwrite with a static region: every LBA is written once, then only the first hot_percent of them (25 by
+  // default) are overwritten, so the rest is never written again. The erase-count spread stays within WEAR_SPREAD + 2.
   task automatic test_wear_level();
     longint unsigned wear_victims, victims, cold0;
     bit gc_idle;
     int unsigned hot;
+    int unsigned hot_percent = 25;
+    void'($value$plusargs("hot_percent=%d", hot_percent));
     bring_up();
     mon_reset_counts();
     wear_registers(wear_spread, force_gap, 0);
-    hot = geo_lba_count / 4;
+    hot = geo_lba_count * hot_percent / 100;
+    $display("wear_level: LBAs 0 to %0d overwritten, %0d LBAs written once", hot - 1, geo_lba_count - hot);
     fill_all();
     cold0 = st_cold_units;
     for (int i = 0; i < int'(num_cmds); i++) begin
