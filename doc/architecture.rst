@@ -182,11 +182,26 @@ while it is pinned.
 Garbage collection
 ------------------
 
-The victim selector keeps each closed superblock in one of 32 valid-count buckets. Greedy picks the head of the lowest
-non-empty bucket. Cost-benefit scores the heads of the four lowest non-empty buckets by ``(1 - u) * age / u``, compared
-by cross-multiplication in a pipeline. Neither looks at the bucket of a full superblock, since a victim from there
-frees less than a sixteenth of a superblock and still costs an erase. When the data fills more closed superblocks
-than the drive's capacity allows, this turns endless relocation of full victims into a visible stop.
+The victim selector keeps each closed superblock in one of 32 valid-count buckets, each a list in the order the
+superblocks entered it. A bucket spans ``2^k`` counts (``interface.rst`` gives *k*), which on the test geometries is
+8 to 32 units, so the head of a bucket is not always its lowest count. Each bucket therefore also tracks a minimum in
+flops: the superblock and count of the lowest count event it has taken. A count event or a link into the bucket
+replaces the entry when its count is lower or the entry is empty, and the entry is emptied when its superblock
+leaves the bucket (moved down, or picked). A superblock that has taken no event since the entry was emptied is not
+seen by it, so greedy reads the count of the lowest non-empty bucket's head as well and takes the lower of the two,
+the head on a tie. Cost-benefit scores one superblock from each of the four lowest non-empty buckets, the tracked
+minimum where the bucket has one and otherwise its head, by ``(1 - u) * age / u``, compared by cross-multiplication in
+a pipeline. Neither looks at the bucket of a full superblock, since a victim from there frees less than a sixteenth
+of a superblock and still costs an erase. When the data fills more closed superblocks than the drive's capacity
+allows, this turns endless relocation of full victims into a visible stop.
+
+Take a bucket of 32 counts holding A (head, 600), B (590) and C (585), with C's last event before the entry was
+emptied. B's next event (589) fills the entry with B. Greedy reads A's count and picks B, since 589 is below 600, and
+the entry is emptied. Had A's count been 589, A would have been picked. C is missed in both cases until its next
+event, because finding it would mean walking the list. Count events keep their cost of one cycle, as the tracked
+minimum is a compare against one register per bucket, and the bucket moves stay as rare as before. In ``gc_steady``
+before this change 9 of 52 picks left a lower count listed, on average 0.7 units below the pick over all picks, so
+on that run the head of the bucket was nearly always its lowest count already.
 
 The GC engine reads the victim's bitmap 256 bits at a time through the validity tracker's cache, groups valid units
 by die-page and issues one multi-unit read per die-page into GC buffers from the firmware's pool. Each read returns
@@ -204,9 +219,12 @@ Wear leveling and refresh
 -------------------------
 
 Both features work by forcing a victim, so neither needs a data path of its own. The victim selector takes a forced
-victim ahead of its normal choice unless GC is urgent, and only once FORCE_GAP ordinary victims have gone since the
-last forced one. That counter is the bound on forced work that keeps it from eating into host throughput. Every
-victim carries its reason (greedy, cost-benefit, wear or refresh) to the GC engine and the statistics.
+victim ahead of its normal choice once FORCE_GAP ordinary victims have gone since the last forced one, and in urgent
+mode once at least one has. That counter is the bound on forced work that keeps it from eating into host throughput.
+In urgent mode it also keeps a run of full forced victims, each of which frees nothing, from holding the pool at the
+urgent watermark. Forced victims used to wait while GC was urgent, and a small drive that runs urgent most of the
+time then forced almost none. Every victim carries its reason (greedy, cost-benefit, wear or refresh) to the GC engine
+and the statistics.
 
 ``hsw_wear`` watches the erase events of the superblock manager, each giving a superblock and its new erase count. We
 never search the count table for the extremes. The highest count only grows, so a compare per event keeps it. The
@@ -222,12 +240,46 @@ doubly linked list over the same superblocks as the buckets, appended when a sup
 it is picked, so its head is always the superblock closed longest ago. A wear victim's data goes to the cold stream
 when the split is built.
 
-Forcing cannot reach a superblock that a write point holds open, and the system stream keeps its two superblocks
-until checkpoints fill them. Without periodic checkpoints the superblocks it took at format held the minimum at 0
-while everything else wore on. ``hsw_wear`` therefore counts rounds of FORCE_GAP + 1 erases while the spread is over
-the threshold, and when as many rounds as there are superblocks pass without the minimum rising, it asks the
-checkpoint engine for a checkpoint and counts again. Rebuild adds every loaded superblock to the histogram in
-superblock order, so shifts wait until rebuild has finished, or a later, lower count would land below the minimum.
+The free pool decides where data of each kind wears. It keeps one list per erase count, so the order is exact to
+one erase. A host grant takes the least worn free superblock, so the hottest data wears the superblocks that are
+behind. GC, cold and system grants take the most worn, because relocated data has already survived a round of
+overwrites and the system stream holds its superblocks from one checkpoint to the next, so both rest on the
+superblocks that are ahead. With power-of-two erase-count buckets a superblock at 8 and one at 15 looked alike, and
+relocated cold data went back to superblocks that were behind, which kept them behind (``wear_level`` saw spreads of
+10 to 16).
+
+The lists are indexed by the low six bits of the count and cover a window of 64 counts from the pool's base. The base
+is the lowest count the pool holds. It climbs one count per cycle over empty lists, and a push below it, or into an
+empty pool, sets it to the pushed count. The least worn superblock is the head of the first non-empty list from the
+base and the most worn the head of the last, found by rotating the 64 non-empty flags by the base. Within a list the
+order is first in, first out. A count more than 63 above the base joins the top list, so the order is exact while the
+free superblocks' counts lie within 64 of each other, which the 6-bit WEAR_SPREAD keeps. For example, with free
+superblocks at 12, 12, 13 and 15 the base is 12, a host grant takes the first superblock at 12 and a GC grant the one
+at 15. A superblock freed at 11 then moves the base down to 11 and is the next host grant.
+
+Forcing cannot reach a superblock that a write point holds open, and the system stream keeps its open and pre-opened
+superblocks until checkpoints fill them. ``hsw_wear`` keeps the superblock and erase count of the last two grants to
+the system stream, taken from the request and the grant, and drops an entry when its superblock is erased (its
+release). While an entry's count equals the minimum and the spread is over the threshold, every round of FORCE_GAP +
+1 erases asks the checkpoint engine for a checkpoint. Each checkpoint fills part of the open system superblock and
+releases the closed ones, so the stream moves on within a few rounds. Before this rule the superblocks the stream took
+at format held the minimum at 0 while everything else wore on. Tracking the last four grants, so that closed system
+superblocks asked for checkpoints as well, kept the checkpoint engine busy nearly all the time in ``wear_level`` and
+gave a spread of 5 where two gave 4, since every checkpoint releases the closed ones anyway. For a superblock held by another write point, ``hsw_wear`` counts rounds while the spread is over the threshold,
+and when as many rounds as there are superblocks pass without the minimum rising, it asks for a checkpoint too and
+counts again.
+
+An erase that sets a new maximum while the spread is over the threshold widens it. When the host is idle, the
+minimum can sit where no forced victim reaches it: in the host stream's open superblock, or in the least worn free
+superblock, which only a host grant takes. Every forced victim then only raises other counts, and with FORCE_GAP at 0
+nothing bounded the forcing, so on an idle drive it ran without end (``wear_level_nogap`` reached a spread of 17 in
+its read-back). Such an erase therefore stops forcing until the minimum rises, the spread falls back within the
+threshold or the host stream is granted a superblock. While the host writes, this holds forcing back for at most one
+host superblock after each new maximum.
+
+Rebuild adds every loaded superblock to the histogram in superblock order, so shifts wait until rebuild has
+finished, or a later, lower count would land below the minimum. The system stream's counts restart empty after a
+rebuild, so a system superblock from before it is reached only by the stall count.
 
 ``hsw_refresh`` keeps a 24-bit read count per superblock in a 4,096-deep RAM. Host reads and GC die-page reads are
 counted as they go to the scheduler, and erases clear the count. They reach the RAM through three small queues and one
@@ -399,11 +451,13 @@ the journal and checkpoint units of the system stream are charged as host cost. 
 checkpoint size and system-stream room are registers whose superblocks are simply held free.
 
 Write amplification depends mostly on how many superblocks sit free or in GC, because each one is space that the
-victims cannot use. In ``gc_steady`` (``make test``) the victims' valid counts at their picks agree with the C model
-within 1% (658.7 and 664.4 of 1,008 units), and pads add under 1% of the host units, so neither the bucket-wide greedy
-choice nor the pads make a visible gap. The gap came from the pool. With the pool held between start and stop, or
-with a model whose pool drifts to its floor, the two differed by 10% to 20%. Holding both at ``start_on - 1`` with
-the second victim counted brings them within 1.2%.
+victims cannot use. In an earlier run of ``gc_steady`` (``make test``) the victims' valid counts at their picks
+agreed with the C model within 1% (658.7 and 664.4 of 1,008 units), and pads added under 1% of the host units. The gap
+came from the pool. With the pool held between start and stop, or with a model whose pool drifts to its floor, the two
+differed by 10% to 20%. Holding both at ``start_on - 1`` with the second victim counted brought them within 1.2%. In
+the latest run (block checkpoints on, the model without them) the block's victims held 562.6 units at their pick and
+the model's 541.6, and no pick left a lower count listed in the selector, so that gap does not come from the victim
+choice.
 
 The system stream takes superblocks for the journal and for checkpoints, and only a checkpoint gives closed ones
 back. With no periodic checkpoint, every erase that waits on a journal record pads a die-page of the journal, and on

@@ -797,10 +797,23 @@ GC outside urgent mode until the free count falls below its value at that pick, 
 relocated for each superblock the host takes.
 
 The victim selector keeps closed superblocks in 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with
-``k = max(0, ceil(log2(S)) - 5)``. An ordinary victim never comes from the bucket of a full superblock (``S >> k``),
-because it would free less than S/16 of a superblock at the cost of an erase. Wear and refresh victims may come from
-any bucket. With S = 240, for example, *k* is 3 and only superblocks with all 240 units valid are passed over. A
-drive whose closed superblocks are all in that bucket has no ordinary victim until trims or overwrites lower a count.
+``k = max(0, ceil(log2(S)) - 5)``. A bucket lists its superblocks in the order they entered it, and its head is the
+first. Each bucket also tracks a minimum: a count event of one of its superblocks (its count fell, or it closed or
+moved into the bucket) makes that superblock the tracked minimum if the bucket has none or the new count is lower than
+the tracked one, and a superblock that leaves the bucket (moved to a lower one, or picked) clears the tracked minimum
+if it was it. Greedy (COST_BENEFIT 0) takes, from the lowest bucket that holds a superblock, its tracked minimum if
+that count is lower than the head's, and otherwise the head. Cost-benefit takes from each of the four lowest buckets
+that hold a superblock its tracked minimum, or its head where it has none, and picks the one with the highest ``(S -
+c) x age / c``, where *age* is the sequence distance since its close, saturated to 32 bits. An empty superblock beats
+every other, and the earlier candidate wins a tie. An ordinary victim never comes from the bucket of a full superblock
+(``S >> k``), because it would free less than S/16 of a superblock at the cost of an erase. Wear and refresh victims
+may come from any bucket. With S = 240, for example, *k* is 3 and only superblocks with all 240 units valid are passed
+over. A drive whose closed superblocks are all in that bucket has no ordinary victim until trims or overwrites lower a
+count.
+
+For example, with S = 1,008 (*k* = 5) bucket 18 holds counts 576 to 607. If it is the lowest bucket and holds A (head,
+600) and B, whose last event brought it to 590 after the tracked minimum was cleared, greedy picks B. A superblock at
+585 whose last event came before the clear is not seen until its next event.
 
 Closed system-stream superblocks go back to the pool only through a checkpoint. When more than ``CKPT_SB + 1`` of
 them wait, the watermark controller requests a checkpoint, as a write of CKPT_CTRL.REQUEST would, and requests the
@@ -835,29 +848,41 @@ Wear leveling and refresh
 -------------------------
 
 Both features force a superblock out as a victim ahead of the normal choice, and the GC engine then relocates it
-like any other victim. Forced victims wait while GC is urgent. After a forced victim, FORCE_GAP ordinary victims must
-be picked before the next forced one, which bounds the forced share of GC work to ``1 / (FORCE_GAP + 1)`` of the
-victims. With FORCE_GAP at 0 there is no bound. A forced victim may be picked while GC is otherwise idle. When both
-features want a victim at once, refresh goes first.
+like any other victim. After a forced victim, FORCE_GAP ordinary victims must be picked before the next forced one,
+which bounds the forced share of GC work to ``1 / (FORCE_GAP + 1)`` of the victims. With FORCE_GAP at 0 there is no
+bound outside urgent mode, and in urgent mode at least one ordinary victim goes between two forced ones. A forced
+victim may be picked while GC is otherwise idle. When both features want a victim at once, refresh goes first.
 
 Static wear leveling (``WearLevelEn``) follows the erase count of every superblock in use except the anchor
 superblocks 0 and 1, which only the checkpoint engine erases, when its anchor records move to the other one.
 ERASE_COUNT shows the lowest and highest count. Format sets every count to 0, and each erase of a victim adds one. While
 the highest count is more than WEAR_SPREAD above the lowest, the block forces the oldest closed superblock (the one
-closed longest ago) as a wear victim. With ``HotColdEn`` its data goes to the cold stream. The free pool hands out
-superblocks from its lowest erase-count bucket (the buckets are powers of two), so the freed superblock soon takes new
-host data. For example, with WEAR_SPREAD at 2, a drive whose counts run from 10 to 13 forces victims until the
-superblocks at 10 have been erased. Note that wear leveling can keep pace only if the forced share is at least the share
-of the superblocks that hold data never rewritten. The lowest count is exact while the spread stays below 64.
+closed longest ago) as a wear victim. With ``HotColdEn`` its data goes to the cold stream. For example, with
+WEAR_SPREAD at 2, a drive whose counts run from 10 to 13 forces victims until the superblocks at 10 have been erased.
+Note that wear leveling can keep pace only if the forced share is at least the share of the superblocks that hold data
+never rewritten. The lowest count is exact while the spread stays below 64.
+
+The free pool orders its superblocks by erase count, in every build. A host-stream grant takes a free superblock with
+the lowest count, and a GC, cold or system grant one with the highest, so data that stays long rests on the most worn
+superblocks and host data wears the least worn. Among free superblocks of equal count the one freed first goes first.
+The order is exact while the counts of the free superblocks lie within 64 of the lowest. A count more than 63 above the
+lowest free count is taken as that lowest count plus 63. For example, with free superblocks at 12, 12, 13 and 15, a
+host grant takes the first one freed at 12 and a GC grant the one at 15.
+
+An erase that sets a new highest count while the spread is over WEAR_SPREAD stops forcing until the lowest count
+rises, the spread falls to WEAR_SPREAD or below, or the host stream is granted a superblock. Without this, forced
+victims on an idle drive whose lowest count sits in a free or open superblock would raise the other counts without
+end.
 
 A forced victim can only be a closed superblock, so a superblock that a write point holds open keeps its count until
 it closes. The system stream holds its open and pre-opened superblocks from one checkpoint to the next, because they
 carry the newest checkpoint, and it moves on only as checkpoints and journal pages fill them. So while the spread is
-over WEAR_SPREAD, the block asks for a checkpoint of its own each time as many rounds of FORCE_GAP + 1 erases as there
-are superblocks in use pass without the lowest count rising (in that many rounds every closed superblock could have
-been forced once). With 46 superblocks in use and FORCE_GAP at 1, that is one checkpoint per 92 erases while the
-lowest count stays put. Forced victims wait while GC is urgent, so a drive that runs urgent most of the time forces
-few.
+over WEAR_SPREAD, the block asks for a checkpoint of its own at the end of every round of FORCE_GAP + 1 erases while
+one of the last two superblocks granted to the system stream and not yet erased is at the lowest count. It also asks
+for one each time as many rounds as there are superblocks in use pass without the lowest count rising (in that many
+rounds every closed superblock could have been forced once). With 46 superblocks in use and FORCE_GAP at 1, that is
+one checkpoint per 92 erases while the lowest count stays put. After a rebuild only system grants made since count for
+the first rule.
 
 With wear leveling on, GC outside urgent mode and forced victims allowed to keep pace, the erase-count spread stays
 at or below WEAR_SPREAD + 2. The ``wear_level`` test of ``make test`` checks this limit, and it is not met in this
