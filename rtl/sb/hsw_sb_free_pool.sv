@@ -2,9 +2,9 @@
 //
 // The pool keeps one list per erase count over a window of 64 counts that starts at its base, the lowest count it
 // holds. Lists are indexed by the low six bits of the count, so the window wraps, and a pop takes the head of the
-// lowest list (least worn) or of the highest (most worn). Counts more than 63 above the base share the top list. Each list is singly linked through a next-pointer RAM with
-// head and tail in flops. The front of the pool is registered over three stages, so a pop is offered only once the
-// pool has been still for three cycles; grants are far apart, so this costs no throughput.
+// lowest non-empty list. Counts more than 63 above the base share the top list. Each list is singly linked through a
+// next-pointer RAM with head and tail in flops. The front of the pool is registered over three stages, so a pop is
+// offered only once the pool has been still for three cycles; grants are far apart, so this costs no throughput.
 module hsw_sb_free_pool
   import hsw_pkg::*;
 #(
@@ -19,9 +19,7 @@ module hsw_sb_free_pool
     input  logic   [PoolCountWidth-1:0] push_count_i,
     output logic                         pop_ready_o,
     input  logic                         pop_i,
-    input  logic                         pop_worn_i,
-    output sb_id_t                       pop_least_sb_o,
-    output sb_id_t                       pop_most_sb_o,
+    output sb_id_t                       pop_sb_o,
     output logic   [ FreeCountWidth-1:0] count_o,
     // Lowest count since the last format, which restarts it while it runs
     input  logic                         min_restart_i,
@@ -46,8 +44,6 @@ module hsw_sb_free_pool
   list_t push_list;
   logic push;
   logic pop;
-  logic pop_last;
-  list_t pop_list;
   sb_id_t next_rdata;
 
   // A count past the window joins its top list. A count below the base moves the base down to it.
@@ -63,27 +59,19 @@ module hsw_sb_free_pool
     end
   end
 
-  // Front of the pool: the non-empty lists rotated to the base, the lowest and highest of them, then their heads
+  // Front of the pool: the non-empty lists rotated to the base, the lowest of them, then its head
   logic [NumLists-1:0] rotated_q;
   list_t rotated_base_q;
   list_t least_q;
-  list_t most_q;
   sb_id_t least_head_q;
-  sb_id_t most_head_q;
   logic least_last_q;
-  logic most_last_q;
   logic [1:0] settle_q;
   list_t least_offset;
-  list_t most_offset;
 
   always_comb begin
     least_offset = '0;
-    most_offset  = '0;
     for (int i = NumLists - 1; i >= 0; i--) begin
       if (rotated_q[i]) least_offset = list_t'(i);
-    end
-    for (int i = 0; i < NumLists; i++) begin
-      if (rotated_q[i]) most_offset = list_t'(i);
     end
   end
 
@@ -97,11 +85,8 @@ module hsw_sb_free_pool
     rotated_q      <= rotated;
     rotated_base_q <= base_q[ListWidth-1:0];
     least_q        <= rotated_base_q + least_offset;
-    most_q         <= rotated_base_q + most_offset;
     least_head_q   <= head_q[least_q];
-    most_head_q    <= head_q[most_q];
     least_last_q   <= head_q[least_q] == tail_q[least_q];
-    most_last_q    <= head_q[most_q] == tail_q[most_q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -115,11 +100,8 @@ module hsw_sb_free_pool
   end
 
   assign pop_ready_o = (nonempty_q != '0) && !wait_q && (settle_q == '0) && !clear_i;
-  assign pop_least_sb_o = least_head_q;
-  assign pop_most_sb_o = most_head_q;
+  assign pop_sb_o = least_head_q;
   assign pop = pop_i && pop_ready_o;
-  assign pop_list = pop_worn_i ? most_q : least_q;
-  assign pop_last = pop_worn_i ? most_last_q : least_last_q;
   assign push_ready_o = !pop_i && !clear_i;
   assign push = push_valid_i && push_ready_o;
   assign count_o = count_q;
@@ -143,7 +125,7 @@ module hsw_sb_free_pool
   ) u_next_ram (
       .clk_i    (clk_i),
       .rd_req_i (pop),
-      .rd_addr_i(pop_worn_i ? most_head_q : least_head_q),
+      .rd_addr_i(least_head_q),
       .rd_data_o(next_rdata),
       .wr_req_i (push && nonempty_q[push_list]),
       .wr_addr_i(tail_q[push_list]),
@@ -182,10 +164,10 @@ module hsw_sb_free_pool
       count_q    <= '0;
       wait_q     <= 1'b0;
     end else begin
-      wait_q <= pop && !pop_last;
+      wait_q <= pop && !least_last_q;
       if (pop) begin
-        wait_list_q <= pop_list;
-        if (pop_last) nonempty_q[pop_list] <= 1'b0;
+        wait_list_q <= least_q;
+        if (least_last_q) nonempty_q[least_q] <= 1'b0;
       end
       if (wait_q) head_q[wait_list_q] <= next_rdata;
       if (push) begin
@@ -201,10 +183,8 @@ module hsw_sb_free_pool
 
   // Checks
   `HSW_ASSERT(PopOnlyWhenReady, pop_i |-> pop_ready_o)
-  `HSW_ASSERT(FrontSettled, pop |-> (least_head_q == head_q[least_q]) && (most_head_q == head_q[most_q]) &&
-                                    nonempty_q[least_q] && nonempty_q[most_q] &&
-                                    (least_last_q == (head_q[least_q] == tail_q[least_q])) &&
-                                    (most_last_q == (head_q[most_q] == tail_q[most_q])))
+  `HSW_ASSERT(FrontSettled, pop |-> (least_head_q == head_q[least_q]) && nonempty_q[least_q] &&
+                                    (least_last_q == (head_q[least_q] == tail_q[least_q])))
   `HSW_ASSERT(NoPushAndPop, !(push && pop))
   `HSW_ASSERT(CountMatchesLists, (count_q == '0) == (nonempty_q == '0))
   `HSW_ASSERT(CountInRange, count_q <= FreeCountWidth'(NumSuperblocks))

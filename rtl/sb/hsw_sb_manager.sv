@@ -233,9 +233,6 @@ module hsw_sb_manager
   grant_state_e grant_state_q;
   sb_id_t grant_sb_q;
   logic pool_pop;
-  logic pool_pop_worn;
-  sb_id_t pool_pop_least_sb;
-  sb_id_t pool_pop_most_sb;
   sb_id_t pool_pop_sb;
 
   logic erasing_pend_q;
@@ -350,29 +347,22 @@ module hsw_sb_manager
   hsw_sb_free_pool #(
       .PoolCountWidth(EraseCountWidth)
   ) u_pool (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (format_i),
-      .push_valid_i  (pool_push_valid),
-      .push_ready_o  (pool_push_ready),
-      .push_sb_i     (pool_push_sb),
-      .push_count_i  (pool_push_count),
-      .pop_ready_o   (pool_pop_ready),
-      .pop_i         (pool_pop),
-      .pop_worn_i    (pool_pop_worn),
-      .pop_least_sb_o(pool_pop_least_sb),
-      .pop_most_sb_o (pool_pop_most_sb),
-      .count_o       (free_count),
-      .min_restart_i (format_q),
-      .min_o         (free_min_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (format_i),
+      .push_valid_i (pool_push_valid),
+      .push_ready_o (pool_push_ready),
+      .push_sb_i    (pool_push_sb),
+      .push_count_i (pool_push_count),
+      .pop_ready_o  (pool_pop_ready),
+      .pop_i        (pool_pop),
+      .pop_sb_o     (pool_pop_sb),
+      .count_o      (free_count),
+      .min_restart_i(format_q),
+      .min_o        (free_min_o)
   );
 
   assign free_count_o = free_count;
-
-  // Relocated data and the system stream's superblocks stay long, so GC, cold and system requests take the most
-  // worn free superblock, and host requests the least worn
-  assign pool_pop_worn = sb_req_stream_i != StreamHost;
-  assign pool_pop_sb = pool_pop_worn ? pool_pop_most_sb : pool_pop_least_sb;
 
   // ---------------------------------------------------------------------------
   // Grants

@@ -137,12 +137,12 @@ module hsw_wear
   assign spread      = max_q - min_q;
   assign spread_over = (wear_cfg_i.wear_spread != '0) && (spread > count_t'(wear_cfg_i.wear_spread));
 
-  // System stream. It holds its open and pre-opened superblocks from one checkpoint to the next, where no forced
-  // victim reaches them. We keep the superblock and erase count of its last two grants and drop an entry when its
-  // superblock is erased. While one sits at the minimum and the spread is over the threshold, every round asks for a
-  // checkpoint, which fills the open superblock and releases the closed ones. Tracking the closed ones as well kept
-  // the checkpoint engine busy nearly all the time in wear_level, and every checkpoint releases them anyway.
-  localparam int unsigned SysHeld = 2;
+  // System stream. It holds its open and pre-opened superblocks from one checkpoint to the next, and its closed ones
+  // until a checkpoint releases them, where no forced victim reaches any of them. We keep the superblock and erase
+  // count of its last four grants and drop an entry when its superblock is erased. While one sits at the minimum and
+  // the spread is over the threshold, every round asks for a checkpoint, which fills the open superblock and releases
+  // the closed ones.
+  localparam int unsigned SysHeld = 4;
 
   logic grant_sys_q;
   logic grant_host_q;

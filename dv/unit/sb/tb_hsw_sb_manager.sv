@@ -450,7 +450,6 @@ module tb_hsw_sb_manager;
   // Allocator, GC and intake models
   int open_q[$];
   int least_at_take;
-  int most_at_take;
   bit grant_wait;
 
   always @(posedge clk) begin
@@ -470,11 +469,9 @@ module tb_hsw_sb_manager;
         headroom_grants++;
       stream_at_take = sb_req_stream;
       least_at_take = -1;
-      most_at_take = -1;
       for (int sb = 0; sb < Blocks; sb++) begin
         if (state[sb] == StFree && cycle - free_time[sb] > 200) begin
           if (least_at_take < 0 || erase_count[sb] < least_at_take) least_at_take = erase_count[sb];
-          if (most_at_take < 0 || erase_count[sb] > most_at_take) most_at_take = erase_count[sb];
         end
       end
     end
@@ -504,15 +501,10 @@ module tb_hsw_sb_manager;
         end
         model_stream[sb] = stream_at_take;
         model_open[sb] = sb_grant.open_seq;
-        // host takes the least worn free superblock, every other stream the most worn
-        if (stream_at_take == StreamHost && least_at_take >= 0 && erase_count[sb] > least_at_take) begin
-          $error("host granted %0d with erase count %0d while a free superblock had %0d", sb, erase_count[sb],
+        // every stream takes the least worn free superblock, exact to one erase
+        if (least_at_take >= 0 && erase_count[sb] > least_at_take) begin
+          $error("granted %0d with erase count %0d while a free superblock had %0d", sb, erase_count[sb],
                  least_at_take);
-          errors++;
-        end
-        if (stream_at_take != StreamHost && most_at_take >= 0 && erase_count[sb] < most_at_take) begin
-          $error("stream %0d granted %0d with erase count %0d while a free superblock had %0d", stream_at_take, sb,
-                 erase_count[sb], most_at_take);
           errors++;
         end
         state[sb] = StGranted;
