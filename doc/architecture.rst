@@ -240,45 +240,52 @@ doubly linked list over the same superblocks as the buckets, appended when a sup
 it is picked, so its head is always the superblock closed longest ago. A wear victim's data goes to the cold stream
 when the split is built.
 
-The free pool decides where data of each kind wears. It keeps one list per erase count, so the order is exact to
-one erase. A host grant takes the least worn free superblock, so the hottest data wears the superblocks that are
-behind. GC, cold and system grants take the most worn, because relocated data has already survived a round of
-overwrites and the system stream holds its superblocks from one checkpoint to the next, so both rest on the
-superblocks that are ahead. With power-of-two erase-count buckets a superblock at 8 and one at 15 looked alike, and
-relocated cold data went back to superblocks that were behind, which kept them behind (``wear_level`` saw spreads of
-10 to 16).
+The free pool hands out the least worn free superblock to every stream. It keeps one list per erase count, so the
+order is exact to one erase. With the power-of-two erase-count buckets it had before, a superblock at 8 and one at 15
+looked alike, and ``wear_level`` saw spreads of 10 to 16. Data that stays long therefore lands on superblocks that are
+behind and keeps them behind until wear leveling forces it out. That is what the close-order list is for: the
+superblock closed longest ago holds the data written or moved longest ago, and, taken from the least worn, it is also
+among the least worn. Forcing it frees a superblock that is behind, which the next grant takes.
+
+We also tried the opposite placement, GC, cold and system grants from the most worn end and host grants from the
+least worn, so that data that stays long rests on superblocks that are ahead. It does not fit forcing by close order.
+The superblock closed longest ago then sits on a superblock that was the most worn when it was taken, and forcing it
+wears the top further, while the least worn superblocks are held open or free where forcing cannot reach them. With
+that placement ``wear_level_static`` (half of the LBAs overwritten) reached a spread of 15 to 18 against 4 with least
+worn first, and ``wear_level`` and ``wear_level_nogap`` each missed the limit on one of the variants tried. With GC
+data on the least worn end and only cold and system data on the most worn, the GC stream's open superblock held the
+minimum instead.
 
 The lists are indexed by the low six bits of the count and cover a window of 64 counts from the pool's base. The base
 is the lowest count the pool holds. It climbs one count per cycle over empty lists, and a push below it, or into an
 empty pool, sets it to the pushed count. The least worn superblock is the head of the first non-empty list from the
-base and the most worn the head of the last, found by rotating the 64 non-empty flags by the base. Within a list the
-order is first in, first out. A count more than 63 above the base joins the top list, so the order is exact while the
-free superblocks' counts lie within 64 of each other, which the 6-bit WEAR_SPREAD keeps. For example, with free
-superblocks at 12, 12, 13 and 15 the base is 12, a host grant takes the first superblock at 12 and a GC grant the one
-at 15. A superblock freed at 11 then moves the base down to 11 and is the next host grant.
+base, found by rotating the 64 non-empty flags by the base. Within a list the order is first in, first out. A count
+more than 63 above the base joins the top list, so the order is exact while the free superblocks' counts lie within
+64 of each other, which the 6-bit WEAR_SPREAD keeps. For example, with free superblocks at 12, 12, 13 and 15 the base
+is 12 and the next two grants take the superblocks at 12, the one freed first going first. A superblock freed at 11
+then moves the base down to 11 and is the next grant.
 
 Forcing cannot reach a superblock that a write point holds open, and the system stream keeps its open and pre-opened
-superblocks until checkpoints fill them. ``hsw_wear`` keeps the superblock and erase count of the last two grants to
-the system stream, taken from the request and the grant, and drops an entry when its superblock is erased (its
-release). While an entry's count equals the minimum and the spread is over the threshold, every round of FORCE_GAP +
-1 erases asks the checkpoint engine for a checkpoint. Each checkpoint fills part of the open system superblock and
-releases the closed ones, so the stream moves on within a few rounds. Before this rule the superblocks the stream took
-at format held the minimum at 0 while everything else wore on. Tracking the last four grants, so that closed system
-superblocks asked for checkpoints as well, kept the checkpoint engine busy nearly all the time in ``wear_level`` and
-gave a spread of 5 where two gave 4, since every checkpoint releases the closed ones anyway. For a superblock held by another write point, ``hsw_wear`` counts rounds while the spread is over the threshold,
+superblocks until checkpoints fill them and its closed ones until a checkpoint releases them. ``hsw_wear`` keeps the
+superblock and erase count of the last four grants to the system stream, taken from the request and the grant, and
+drops an entry when its superblock is erased (its release). While an entry's count equals the minimum and the spread
+is over the threshold, every round of FORCE_GAP + 1 erases asks the checkpoint engine for a checkpoint. Each
+checkpoint fills part of the open system superblock and releases the closed ones, so the stream moves on within a few
+rounds. Before this rule the superblocks the stream took at format held the minimum at 0 while everything else wore
+on. For a superblock held by another write point, ``hsw_wear`` counts rounds while the spread is over the threshold,
 and when as many rounds as there are superblocks pass without the minimum rising, it asks for a checkpoint too and
 counts again.
 
 An erase that sets a new maximum while the spread is over the threshold widens it. When the host is idle, the
-minimum can sit where no forced victim reaches it: in the host stream's open superblock, or in the least worn free
-superblock, which only a host grant takes. Every forced victim then only raises other counts, and with FORCE_GAP at 0
-nothing bounded the forcing, so on an idle drive it ran without end (``wear_level_nogap`` reached a spread of 17 in
-its read-back). Such an erase therefore stops forcing until the minimum rises, the spread falls back within the
+minimum can sit where no forced victim reaches it, in the host stream's open superblock for instance. Every forced
+victim then only raises other counts, and with FORCE_GAP at 0 nothing bounded the forcing, so on an idle drive it ran
+without end (``wear_level_nogap`` reached a spread of 17 in its read-back before this rule). Such an erase therefore
+stops forcing until the minimum rises, the spread falls back within the
 threshold or the host stream is granted a superblock. While the host writes, this holds forcing back for at most one
 host superblock after each new maximum.
 
 Rebuild adds every loaded superblock to the histogram in superblock order, so shifts wait until rebuild has
-finished, or a later, lower count would land below the minimum. The system stream's counts restart empty after a
+finished, or a later, lower count would land below the minimum. The system stream's entries restart empty after a
 rebuild, so a system superblock from before it is reached only by the stall count.
 
 ``hsw_refresh`` keeps a 24-bit read count per superblock in a 4,096-deep RAM. Host reads and GC die-page reads are

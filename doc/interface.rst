@@ -862,17 +862,15 @@ WEAR_SPREAD at 2, a drive whose counts run from 10 to 13 forces victims until th
 Note that wear leveling can keep pace only if the forced share is at least the share of the superblocks that hold data
 never rewritten. The lowest count is exact while the spread stays below 64.
 
-The free pool orders its superblocks by erase count, in every build. A host-stream grant takes a free superblock with
-the lowest count, and a GC, cold or system grant one with the highest, so data that stays long rests on the most worn
-superblocks and host data wears the least worn. Among free superblocks of equal count the one freed first goes first.
-The order is exact while the counts of the free superblocks lie within 64 of the lowest. A count more than 63 above the
-lowest free count is taken as that lowest count plus 63. For example, with free superblocks at 12, 12, 13 and 15, a
-host grant takes the first one freed at 12 and a GC grant the one at 15.
+The free pool orders its superblocks by erase count, in every build. Every grant, to any stream, takes a free
+superblock with the lowest count, and among free superblocks of equal count the one freed first. The order is exact
+while the counts of the free superblocks lie within 64 of the lowest. A count more than 63 above the lowest free count
+is taken as that lowest count plus 63. For example, with free superblocks at 12, 12, 13 and 15, the next two grants
+take the two at 12 in the order they were freed, then the one at 13.
 
 An erase that sets a new highest count while the spread is over WEAR_SPREAD stops forcing until the lowest count
 rises, the spread falls to WEAR_SPREAD or below, or the host stream is granted a superblock. Without this, forced
-victims on an idle drive whose lowest count sits in a free or open superblock would raise the other counts without
-end.
+victims on an idle drive whose lowest count sits in an open superblock would raise the other counts without end.
 
 A forced victim can only be a closed superblock, so a superblock that a write point holds open keeps its count until
 it closes. The system stream holds its open and pre-opened superblocks from one checkpoint to the next, because they
@@ -884,9 +882,9 @@ rounds every closed superblock could have been forced once). With 46 superblocks
 one checkpoint per 92 erases while the lowest count stays put. After a rebuild only system grants made since count for
 the first rule.
 
-With wear leveling on, GC outside urgent mode and forced victims allowed to keep pace, the erase-count spread stays
-at or below WEAR_SPREAD + 2. The ``wear_level`` test of ``make test`` checks this limit, and it is not met in this
-release (see the known issues in the README).
+With wear leveling on and forced victims allowed to keep pace, the erase-count spread stays at or below
+WEAR_SPREAD + 2. The ``wear_level``, ``wear_level_nogap`` and ``wear_level_static`` tests of ``make test`` check this
+limit.
 
 Read-disturb refresh (``RefreshEn``) counts the read operations sent to each superblock, host reads and GC reads
 alike, one per die read. An erase clears the count. The read that brings a superblock's count to REFRESH_READS forces
