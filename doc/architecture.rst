@@ -47,8 +47,8 @@ Units
      - superblock table, free pool by erase count, bad-block rows, format, erase barrier and erase
    * - victim selector
      - ``hsw_victim_select``
-     - closed superblocks in 32 valid-count buckets and in close order, greedy or cost-benefit pick, forced victims
-       with their share bounded
+     - closed superblocks in 32 valid-count buckets, each with a tracked minimum, and in close order, greedy or
+       cost-benefit pick, forced victims with their share bounded
    * - wear leveling and refresh
      - ``hsw_wear``, ``hsw_refresh``
      - erase-count histogram with the lowest and highest count, read counter per superblock, forced-victim requests
