@@ -16,6 +16,12 @@ module tb_hsw_wear;
   logic add;
   logic hold;
   erase_evt_t evt;
+  logic grant_take;
+  stream_e grant_stream;
+  logic grant_valid;
+  erase_count_t grant_count;
+  sb_id_t grant_sb;
+
   logic wear_force;
   logic ckpt_request;
   logic [WearCountWidth-1:0] count_min;
@@ -30,6 +36,11 @@ module tb_hsw_wear;
       .erase_evt_i      (evt),
       .add_i            (add),
       .hold_i           (hold),
+      .grant_take_i     (grant_take),
+      .grant_stream_i   (grant_stream),
+      .grant_valid_i    (grant_valid),
+      .grant_sb_i       (grant_sb),
+      .grant_count_i    (grant_count),
       .wear_force_o     (wear_force),
       .ckpt_request_o   (ckpt_request),
       .count_min_o      (count_min),
@@ -98,6 +109,8 @@ module tb_hsw_wear;
     int unsigned lo = model_min();
     int unsigned hi = model_max();
     bit want;
+    // a host grant ends any pause, which pause_phase checks on its own
+    grant(StreamHost, lo);
     repeat (SpreadCap + 8) @(posedge clk);
     want = (wear_cfg.wear_spread != 0) && (hi - lo > wear_cfg.wear_spread);
     checks++;
@@ -173,8 +186,99 @@ module tb_hsw_wear;
     wear_cfg.force_gap = '0;
   endtask
 
+  task automatic grant(stream_e stream, int unsigned value, int unsigned sb = NumSb);
+    @(negedge clk);
+    grant_take = 1'b1;
+    grant_stream = stream;
+    @(negedge clk);
+    grant_take = 1'b0;
+    grant_stream = StreamHost;
+    repeat (3) @(negedge clk);
+    grant_valid = 1'b1;
+    grant_count = erase_count_t'(value);
+    grant_sb = sb_id_t'(FirstSb + sb);
+    @(negedge clk);
+    grant_valid = 1'b0;
+  endtask
+
+  // The system stream holds a superblock at the lowest count: once the spread is over the threshold every round of
+  // FORCE_GAP + 1 erases asks for a checkpoint. A host grant between must not change that.
+  task automatic system_phase();
+    int unsigned pinned = 0;
+    int unsigned requests_start;
+    int unsigned rounds_over = 0;
+    foreach (count[i]) if (count[i] < count[pinned]) pinned = i;
+    wear_cfg.wear_spread = 6'd2;
+    wear_cfg.force_gap = 8'd1;
+    grant(StreamSys, count[pinned], pinned);
+    grant(StreamHost, count[pinned] + 7);
+    requests_start = requests;
+    for (int k = 0; k < 80; k++) begin
+      int unsigned sb;
+      do sb = $urandom_range(NumSb - 1); while (sb == pinned);
+      if (count[sb] + 1 - count[pinned] > SpreadCap) begin
+        int unsigned low = (pinned == 0) ? 1 : 0;
+        foreach (count[i]) if (i != pinned && count[i] < count[low]) low = i;
+        sb = low;
+      end
+      count[sb]++;
+      send(sb, count[sb]);
+      if (k % 2 == 1 && model_max() - count[pinned] > 2 && model_min() == count[pinned]) rounds_over++;
+    end
+    repeat (8) @(posedge clk);
+    $display("%0d checkpoint requests in %0d rounds with the system superblock %0d at the lowest count",
+             requests - requests_start, rounds_over, pinned);
+    if (requests - requests_start + 2 < rounds_over)
+      fail($sformatf("%0d checkpoint requests in %0d rounds with a system superblock at the lowest count",
+                     requests - requests_start, rounds_over));
+    check("with a system superblock at the lowest count");
+    // its release erases it, after which it is no longer held
+    count[pinned]++;
+    send(pinned, count[pinned]);
+    requests_start = requests;
+    for (int k = 0; k < 20; k++) begin
+      int unsigned sb = $urandom_range(NumSb - 1);
+      if (sb == pinned || count[sb] + 1 - model_min() > SpreadCap) continue;
+      count[sb]++;
+      send(sb, count[sb]);
+    end
+    repeat (8) @(posedge clk);
+    if (requests != requests_start)
+      fail($sformatf("%0d checkpoint requests after the system superblock was released", requests - requests_start));
+    wear_cfg.force_gap = '0;
+  endtask
+
+  // An erase that sets a new maximum with the spread over the threshold stops forcing until the host stream takes a
+  // superblock, the minimum rises or the spread falls within the threshold
+  task automatic pause_phase();
+    int unsigned top = 0;
+    foreach (count[i]) if (count[i] > count[top]) top = i;
+    wear_cfg.wear_spread = 6'd2;
+    repeat (4) @(posedge clk);
+    if (!wear_force) fail("pause: no forcing before the phase");
+    count[top]++;
+    send(top, count[top]);
+    repeat (8) @(posedge clk);
+    checks++;
+    if (model_max() - model_min() <= 2) fail("pause: the spread is not over the threshold");
+    if (wear_force) fail("pause: forcing goes on after an erase set a new maximum");
+    grant(StreamSys, 0);
+    repeat (4) @(posedge clk);
+    if (wear_force) fail("pause: a system grant ended the pause");
+    grant(StreamHost, model_min());
+    repeat (4) @(posedge clk);
+    if (!wear_force) fail("pause: forcing did not resume after a host grant");
+    check("after a pause");
+  endtask
+
   initial begin
     rst_n = 1'b0;
+    grant_take = 1'b0;
+    grant_stream = StreamHost;
+    grant_valid = 1'b0;
+    grant_count = '0;
+    grant_sb = '0;
+
     format = 1'b0;
     add = 1'b0;
     hold = 1'b0;
@@ -216,6 +320,8 @@ module tb_hsw_wear;
         check("after a rebuild");
       end
       if (done > int'(Events) / 4 && done - int'(n) <= int'(Events) / 4) pinned_phase();
+      if (done > int'(Events) / 8 && done - int'(n) <= int'(Events) / 8) system_phase();
+      if (done > int'(Events) * 5 / 8 && done - int'(n) <= int'(Events) * 5 / 8) pause_phase();
     end
     $display("%0d checks, final minimum %0d maximum %0d", checks, model_min(), model_max());
     if (errors == 0) $display("PASS: tb_hsw_wear");
