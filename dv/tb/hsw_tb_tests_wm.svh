@@ -282,6 +282,7 @@
     $display("map throughput with GC: relocations in flight peak %0d, mean %0.1f; MSHR peak %0d, fills outstanding peak %0d, AXI read %0.3f and write %0.3f beats per cycle",
              reloc_peak, real'(reloc_sum) / real'(reloc_samples), probe_mshr_peak, probe_fills_peak,
              real'(probe_r_beats) / real'(cyc1 - cyc0), real'(probe_w_beats) / real'(cyc1 - cyc0));
+    vt_report("map throughput with GC");
     if (st_gc_units == gc0) tb_error("map_throughput_gc: GC relocated nothing in the window");
     if (per_cycle < 0.125) target_missed = "map_throughput_gc: fewer than one command per 8 cycles accepted";
   endtask

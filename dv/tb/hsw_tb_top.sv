@@ -831,8 +831,93 @@ module hsw_tb_top
 `else
              " (occupancy not sampled: built without HSW_TB_MAP_PROBE)");
 `endif
+    vt_report("map throughput");
     if (per_cycle < 0.125) target_missed = "map_throughput: fewer than one command per 8 cycles accepted";
   endtask
+
+  // Validity tracker in the throughput window: record queue, bitmap cache, its DRAM port and the map engine's
+  // waits for a record credit
+  longint unsigned vt_cycles = 0;
+  longint unsigned vt_rec_full = 0;
+  longint unsigned vt_rec_sum = 0;
+  longint unsigned vt_records = 0;
+  longint unsigned vt_credit_wait_host = 0;
+  longint unsigned vt_credit_wait_gc = 0;
+  longint unsigned vt_changes_sum = 0;
+  int unsigned vt_changes_peak = 0;
+  longint unsigned vt_lookups = 0;
+  longint unsigned vt_misses = 0;
+  longint unsigned vt_fills = 0;
+  longint unsigned vt_fill_sum = 0;
+  int unsigned vt_fill_peak = 0;
+  longint unsigned vt_wb_pushes = 0;
+  longint unsigned vt_wb_sum = 0;
+  int unsigned vt_wb_peak = 0;
+  longint unsigned vt_wb_full = 0;
+  longint unsigned vt_op_stall = 0;
+  longint unsigned vt_req_wait = 0;
+  longint unsigned vt_r_beats = 0;
+  longint unsigned vt_w_beats = 0;
+  longint unsigned vt_axi_r = 0;
+  longint unsigned vt_axi_w = 0;
+
+`ifdef HSW_TB_MAP_PROBE
+  always @(posedge clk_i) begin
+    if (probe_on) begin
+      int unsigned fills;
+      int unsigned wbs;
+      fills = hsw_valid_pkg::BmMshrs - int'(u_dut.u_valid.u_bitmap.mshr_free_q);
+      wbs = int'(u_dut.u_valid.u_dram.wb_count_q);
+      vt_cycles++;
+      vt_rec_sum += int'(u_dut.u_valid.u_rec_queue.count_q);
+      if (int'(u_dut.u_valid.u_rec_queue.count_q) == RecQueueDepth) vt_rec_full++;
+      if (u_dut.u_valid.commit_valid_i) vt_records++;
+      vt_changes_sum += int'(u_dut.u_map.inflight_q);
+      if (int'(u_dut.u_map.inflight_q) > vt_changes_peak) vt_changes_peak = int'(u_dut.u_map.inflight_q);
+      if (u_dut.u_map.host_req_valid_i && u_dut.u_map.host_changes && !u_dut.u_map.credit_ok) vt_credit_wait_host++;
+      if (u_dut.u_map.gc_req_valid_i && u_dut.u_map.gc_changes && !u_dut.u_map.credit_ok) vt_credit_wait_gc++;
+      if (u_dut.u_valid.u_bitmap.p1_lookup) vt_lookups++;
+      if (u_dut.u_valid.u_bitmap.p1_alloc) vt_misses++;
+      if (u_dut.u_valid.u_bitmap.fill_req_valid_o) vt_fills++;
+      vt_fill_sum += fills;
+      if (fills > vt_fill_peak) vt_fill_peak = fills;
+      if (u_dut.u_valid.u_dram.wb_push_valid_i) vt_wb_pushes++;
+      vt_wb_sum += wbs;
+      if (wbs > vt_wb_peak) vt_wb_peak = wbs;
+      if (u_dut.u_valid.u_dram.wb_free_o == '0) vt_wb_full++;
+      if (u_dut.u_valid.u_bitmap.op_valid_i && !u_dut.u_valid.u_bitmap.op_ready_o) vt_op_stall++;
+      if (u_dut.u_valid.dram_req_valid_o && !u_dut.u_valid.dram_req_ready_i) vt_req_wait++;
+      if (u_dut.u_valid.dram_r_valid_i) vt_r_beats++;
+      if (u_dut.u_valid.dram_w_valid_o && u_dut.u_valid.dram_w_ready_i) vt_w_beats++;
+      if (axi_rvalid && axi_rready) vt_axi_r++;
+      if (axi_wvalid && axi_wready) vt_axi_w++;
+    end
+  end
+`endif
+
+  function automatic real vt_ratio(longint unsigned num, longint unsigned den);
+    return den == 0 ? 0.0 : real'(num) / real'(den);
+  endfunction
+
+  function automatic void vt_report(string name);
+`ifdef HSW_TB_MAP_PROBE
+    $display("%s: validity tracker: %0d records (%0.3f per cycle), record queue mean %0.1f, full %0d of %0d cycles; credit wait host %0d, GC %0d cycles",
+             name, vt_records, vt_ratio(vt_records, vt_cycles), vt_ratio(vt_rec_sum, vt_cycles), vt_rec_full,
+             vt_cycles, vt_credit_wait_host, vt_credit_wait_gc);
+    $display("%s: map engine: changes in the cache peak %0d mean %0.1f, record credits %0d",
+             name, vt_changes_peak, vt_ratio(vt_changes_sum, vt_cycles), RecQueueDepth);
+    $display("%s: validity tracker: bitmap lookups %0d, misses %0d (%0.2f), fills %0d, fills outstanding peak %0d mean %0.1f of %0d MSHRs",
+             name, vt_lookups, vt_misses, vt_ratio(vt_misses, vt_lookups), vt_fills, vt_fill_peak,
+             vt_ratio(vt_fill_sum, vt_cycles), hsw_valid_pkg::BmMshrs);
+    $display("%s: validity tracker: write-backs %0d, outstanding peak %0d mean %0.1f of %0d, buffer full %0d cycles, ops held %0d cycles",
+             name, vt_wb_pushes, vt_wb_peak, vt_ratio(vt_wb_sum, vt_cycles), hsw_valid_pkg::BmWbDepth, vt_wb_full,
+             vt_op_stall);
+    $display("%s: validity tracker: AXI share read %0.3f and write %0.3f of the beats, request held %0d cycles",
+             name, vt_ratio(vt_r_beats, vt_axi_r), vt_ratio(vt_w_beats, vt_axi_w), vt_req_wait);
+`else
+    $display("%s: validity tracker not sampled (built without HSW_TB_MAP_PROBE)", name);
+`endif
+  endfunction
 
   always @(posedge clk_i) begin
     if (probe_on) begin
