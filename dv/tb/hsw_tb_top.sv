@@ -844,6 +844,20 @@ module hsw_tb_top
   longint unsigned vt_credit_wait_host = 0;
   longint unsigned vt_credit_wait_gc = 0;
   longint unsigned vt_changes_sum = 0;
+  longint unsigned vt_port_wait = 0;
+  longint unsigned vt_table_full = 0;
+  longint unsigned vt_no_write_credit = 0;
+  longint unsigned vt_metered = 0;
+  longint unsigned vt_host_slot_wait = 0;
+  longint unsigned vt_host_cache_wait = 0;
+  longint unsigned vt_host_lost = 0;
+  longint unsigned vt_gc_slot_wait = 0;
+  longint unsigned vt_gc_lost = 0;
+  longint unsigned vt_gc_hold = 0;
+  longint unsigned vt_gc_no_slot = 0;
+  longint unsigned vt_gc_slot_sum = 0;
+  longint unsigned vt_hold_mshr = 0;
+  longint unsigned vt_hold_wb = 0;
   int unsigned vt_changes_peak = 0;
   longint unsigned vt_lookups = 0;
   longint unsigned vt_misses = 0;
@@ -873,6 +887,21 @@ module hsw_tb_top
       if (int'(u_dut.u_valid.u_rec_queue.count_q) == RecQueueDepth) vt_rec_full++;
       if (u_dut.u_valid.commit_valid_i) vt_records++;
       vt_changes_sum += int'(u_dut.u_map.inflight_q);
+      if (u_dut.hcmd_valid_i && !u_dut.hcmd_ready_o) vt_port_wait++;
+      if (u_dut.u_intake.cmd_valid_q && !u_dut.u_intake.free_avail_q) vt_table_full++;
+      if (u_dut.u_intake.u_credit.throttle_o) vt_no_write_credit++;
+      if (!u_dut.u_intake.u_credit.wr_allow_i) vt_metered++;
+      if (u_dut.u_map.host_req_valid_i && u_dut.u_map.host_changes) begin
+        if (!u_dut.u_map.slot_ok[StreamHost]) vt_host_slot_wait++;
+        else if (!u_dut.u_map.cache_ready) vt_host_cache_wait++;
+        else if (u_dut.u_map.eligible[0] && !u_dut.u_map.grant[0]) vt_host_lost++;
+      end
+      if (u_dut.u_map.gc_req_valid_i && u_dut.u_map.gc_changes) begin
+        if (!u_dut.u_map.eligible[1]) vt_gc_slot_wait++;
+        if (u_dut.u_map.slot_hold_i[u_dut.u_map.gc_req_i.stream]) vt_gc_hold++;
+        else if (!u_dut.u_map.slot_ok[u_dut.u_map.gc_req_i.stream]) vt_gc_no_slot++;
+        else if (!u_dut.u_map.grant[1]) vt_gc_lost++;
+      end
       if (int'(u_dut.u_map.inflight_q) > vt_changes_peak) vt_changes_peak = int'(u_dut.u_map.inflight_q);
       if (u_dut.u_map.host_req_valid_i && u_dut.u_map.host_changes && !u_dut.u_map.credit_ok) vt_credit_wait_host++;
       if (u_dut.u_map.gc_req_valid_i && u_dut.u_map.gc_changes && !u_dut.u_map.credit_ok) vt_credit_wait_gc++;
@@ -885,7 +914,13 @@ module hsw_tb_top
       vt_wb_sum += wbs;
       if (wbs > vt_wb_peak) vt_wb_peak = wbs;
       if (u_dut.u_valid.u_dram.wb_free_o == '0) vt_wb_full++;
-      if (u_dut.u_valid.u_bitmap.op_valid_i && !u_dut.u_valid.u_bitmap.op_ready_o) vt_op_stall++;
+      vt_gc_slot_sum += int'(u_dut.u_map.slot_count_i[StreamGc]);
+      if (u_dut.u_valid.u_bitmap.op_valid_i && !u_dut.u_valid.u_bitmap.op_ready_o) begin
+        vt_op_stall++;
+        if (u_dut.u_valid.u_bitmap.mshr_free_q <= u_dut.u_valid.u_bitmap.lookups_01) vt_hold_mshr++;
+        if (u_dut.u_valid.u_bitmap.wb_free_i <=
+            u_dut.u_valid.u_bitmap.lookups_012 + u_dut.u_valid.u_bitmap.sweeps_012) vt_hold_wb++;
+      end
       if (u_dut.u_valid.dram_req_valid_o && !u_dut.u_valid.dram_req_ready_i) vt_req_wait++;
       if (u_dut.u_valid.dram_r_valid_i) vt_r_beats++;
       if (u_dut.u_valid.dram_w_valid_o && u_dut.u_valid.dram_w_ready_i) vt_w_beats++;
@@ -906,12 +941,17 @@ module hsw_tb_top
              vt_cycles, vt_credit_wait_host, vt_credit_wait_gc);
     $display("%s: map engine: changes in the cache peak %0d mean %0.1f, record credits %0d",
              name, vt_changes_peak, vt_ratio(vt_changes_sum, vt_cycles), RecQueueDepth);
+    $display("%s: host port held %0d cycles, command table full %0d, no write credit at the front end %0d, writes metered %0d",
+             name, vt_port_wait, vt_table_full, vt_no_write_credit, vt_metered);
+    $display("%s: map engine: EXCHANGE waits for a slot %0d, for the cache %0d, behind another requester %0d; CAS not eligible %0d (slot hold %0d, no slot %0d), behind another requester %0d cycles; GC stream slots mean %0.1f",
+             name, vt_host_slot_wait, vt_host_cache_wait, vt_host_lost, vt_gc_slot_wait, vt_gc_hold, vt_gc_no_slot,
+             vt_gc_lost, vt_ratio(vt_gc_slot_sum, vt_cycles));
     $display("%s: validity tracker: bitmap lookups %0d, misses %0d (%0.2f), fills %0d, fills outstanding peak %0d mean %0.1f of %0d MSHRs",
              name, vt_lookups, vt_misses, vt_ratio(vt_misses, vt_lookups), vt_fills, vt_fill_peak,
              vt_ratio(vt_fill_sum, vt_cycles), hsw_valid_pkg::BmMshrs);
-    $display("%s: validity tracker: write-backs %0d, outstanding peak %0d mean %0.1f of %0d, buffer full %0d cycles, ops held %0d cycles",
+    $display("%s: validity tracker: write-backs %0d, outstanding peak %0d mean %0.1f of %0d, buffer full %0d cycles, ops held %0d cycles (%0d for an MSHR, %0d for write-back room)",
              name, vt_wb_pushes, vt_wb_peak, vt_ratio(vt_wb_sum, vt_cycles), hsw_valid_pkg::BmWbDepth, vt_wb_full,
-             vt_op_stall);
+             vt_op_stall, vt_hold_mshr, vt_hold_wb);
     $display("%s: validity tracker: AXI share read %0.3f and write %0.3f of the beats, request held %0d cycles",
              name, vt_ratio(vt_r_beats, vt_axi_r), vt_ratio(vt_w_beats, vt_axi_w), vt_req_wait);
 `else

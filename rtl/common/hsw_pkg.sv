@@ -55,7 +55,7 @@ package hsw_pkg;
   localparam int unsigned MapReqIdWidth = 8;
   localparam int unsigned FreeCountWidth = BlockWidth + 1;
   localparam int unsigned SlotCountWidth = 6;
-  localparam int unsigned RecQueueDepth = 32;
+  localparam int unsigned RecQueueDepth = 128;
   localparam int unsigned BitmapChunkWidth = 12;
 
   // Reserved map values

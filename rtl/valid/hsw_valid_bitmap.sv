@@ -46,9 +46,13 @@ module hsw_valid_bitmap
     output logic     [BmWbDepth-1:0] wb_supersede_o,
     input  logic     [BmWbDepth-1:0] wb_match_i,
     input  bm_key_t  [BmWbDepth-1:0] wb_key_i,
-    input  bm_line_t [BmWbDepth-1:0] wb_data_i,
     input  logic     [  BmWbWidth:0] wb_free_i,
-    input  logic                     wb_ack_i
+    input  logic                     wb_ack_i,
+
+    // Forward read of a buffered line, data in the next cycle
+    output logic                 wb_fwd_read_o,
+    output logic [BmWbWidth-1:0] wb_fwd_index_o,
+    input  bm_line_t             wb_fwd_data_i
 );
 
   `include "hsw_assert.svh"
@@ -310,7 +314,6 @@ module hsw_valid_bitmap
   logic                    p1_evict;
   slot_t                   p1_slot;
   mshr_t                   p1_new_mshr;
-  bm_line_t                p1_forward_data;
   logic     [RamWidth-1:0] ram_rdata;
 
   assign p1_lookup = p1_valid_q && is_lookup(p1_kind_q);
@@ -337,12 +340,15 @@ module hsw_valid_bitmap
     end
   end
 
+  // The forwarded line arrives from the buffer's RAM in P2
   always_comb begin
-    p1_forward_data = '0;
+    wb_fwd_index_o = '0;
     for (int e = 0; e < BmWbDepth; e++) begin
-      if (p1_wb_match_q[e]) p1_forward_data |= wb_data_i[e];
+      if (p1_wb_match_q[e]) wb_fwd_index_o |= BmWbWidth'(e);
     end
   end
+
+  assign wb_fwd_read_o = p1_forward;
 
   assign fill_req_valid_o = p1_alloc && !p1_forward;
   assign fill_req_key_o = p1_key_q;
@@ -399,7 +405,7 @@ module hsw_valid_bitmap
   end
 
   always_ff @(posedge clk_i) begin
-    if (p1_valid_q) p2_data_q <= p1_forward ? p1_forward_data : p1_data_q;
+    if (p1_valid_q) p2_data_q <= p1_data_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -418,7 +424,7 @@ module hsw_valid_bitmap
 
   always_comb begin
     if (p2_alloc_q) begin
-      p2_base_value = p2_forward_q ? p2_data_q : '0;
+      p2_base_value = p2_forward_q ? wb_fwd_data_i : '0;
       p2_base_known = '0;
     end else begin
       p2_base_value = p2_value;

@@ -11,7 +11,7 @@ package hsw_valid_pkg;
   localparam int unsigned BmSlotWidth = $clog2(BmSlots);
   localparam int unsigned BmMshrs = 32;
   localparam int unsigned BmMshrWidth = $clog2(BmMshrs);
-  localparam int unsigned BmWbDepth = 8;
+  localparam int unsigned BmWbDepth = 32;
   localparam int unsigned BmWbWidth = $clog2(BmWbDepth);
   localparam int unsigned BmChunkDepth = 4;
 

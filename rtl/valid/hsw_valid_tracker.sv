@@ -1,6 +1,6 @@
 // Validity tracker: per-superblock valid counts and the DRAM validity bitmap
 //
-// Commit records wait in a 32-entry queue whose places the map engine holds as credits, so commit never stalls.
+// Commit records wait in a 128-entry queue whose places the map engine holds as credits, so commit never stalls.
 // A sequencer turns each record into a bit clear and a bit set for the bitmap cache and one counter update. Counts
 // of open superblocks live in flops and take every increment; a close moves the count into the counter RAM, which
 // from then on only takes decrements. Close events and GC chunk reads carry the record count at their arrival and
@@ -311,8 +311,10 @@ module hsw_valid_tracker
   logic     [  BmWbDepth-1:0] wb_supersede;
   logic     [  BmWbDepth-1:0] wb_match;
   bm_key_t  [  BmWbDepth-1:0] wb_key;
-  bm_line_t [  BmWbDepth-1:0] wb_data;
   logic     [    BmWbWidth:0] wb_free;
+  logic                       wb_fwd_read;
+  logic     [  BmWbWidth-1:0] wb_fwd_index;
+  bm_line_t                   wb_fwd_data;
   logic                       fill_valid;
   logic     [BmMshrWidth-1:0] fill_id;
   bm_line_t                   fill_data;
@@ -341,9 +343,11 @@ module hsw_valid_tracker
       .wb_supersede_o   (wb_supersede),
       .wb_match_i       (wb_match),
       .wb_key_i         (wb_key),
-      .wb_data_i        (wb_data),
       .wb_free_i        (wb_free),
-      .wb_ack_i         (dram_b_valid_i)
+      .wb_ack_i         (dram_b_valid_i),
+      .wb_fwd_read_o    (wb_fwd_read),
+      .wb_fwd_index_o   (wb_fwd_index),
+      .wb_fwd_data_i    (wb_fwd_data)
   );
 
   hsw_valid_dram u_dram (
@@ -359,8 +363,10 @@ module hsw_valid_tracker
       .wb_supersede_i  (wb_supersede),
       .wb_match_o      (wb_match),
       .wb_key_o        (wb_key),
-      .wb_data_o       (wb_data),
       .wb_free_o       (wb_free),
+      .fwd_read_i      (wb_fwd_read),
+      .fwd_index_i     (wb_fwd_index),
+      .fwd_data_o      (wb_fwd_data),
       .fill_valid_o    (fill_valid),
       .fill_id_o       (fill_id),
       .fill_data_o     (fill_data),
