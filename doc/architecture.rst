@@ -443,9 +443,73 @@ Budgets
 At 450 MHz one host command per 8 cycles is 56 M commands/s. With about 165 cycles per miss, host misses alone keep
 about 10 fills in flight. At 28% over-provisioning there is about one relocation per host write, and its CAS nearly
 always misses, which brings the need to about 30 fills, so the cache has 48 MSHRs and up to 32 fills outstanding (one
-per AXI ID). Random bitmap updates miss the bitmap cache and need about 21 misses outstanding, within its 32. A 32-bit
-add takes about half of the 2.222 ns cycle at the slow corner, so the 64-entry hazard compare, the bucket choice, the
-64-bit sequence compares and the cost-benefit multiply are pipelined over two or more stages.
+per AXI ID). The validity tracker's own budget follows below. A 32-bit add takes about half of the 2.222 ns cycle at
+the slow corner, so the 64-entry hazard compare, the bucket choice, the 64-bit sequence compares and the cost-benefit
+multiply are pipelined over two or more stages.
+
+Record credits and the bitmap cache
+-----------------------------------
+
+Every host write and every landed relocation sends one commit record to the validity tracker, which clears the bit of
+the old address and sets the bit of the new one. The set lands on the line that its write point is filling, so it
+nearly always hits the bitmap cache. The clear of a host write lands on a random line. It misses, takes an MSHR for
+the line fill and usually evicts a dirty line into the write-back buffer. The clears of relocations walk the victim's
+lines in order and mostly hit. With 150-cycle DRAM an MSHR is held for about 200 cycles, and a write-back entry for
+about as long, because it stays until its B response so that a later miss on that line is served from the buffer.
+
+The map engine takes a record credit when it issues an op that may change the map, and gets it back when the
+tracker takes the record off its queue. A credit is therefore held while the op waits in the map cache (about 200
+cycles on a miss) and then while its record waits in the tracker. With 32 credits and an eight-line write-back buffer
+the engine ran short of credits. In ``map_throughput_gc`` (``make test``) the tracker wrote back about one line for
+every three records, the buffer was full in 29% of the window, and bit updates were held in 54% of it. The queue
+backed up, and host EXCHANGEs and GC CASes waited for a credit in 33% and 40% of the window. We therefore changed the
+tracker as follows.
+
+* The record queue has 128 places. Up to 66 changes were in the map cache at once in that test (10.9 on average), so
+  the credits cover them as well as the tracker's own backlog.
+* The write-back buffer holds 32 lines in a RAM. Its read port serves forwards to the cache first and otherwise
+  prefetches W beats into a two-beat queue, so write data still leaves from a flop.
+* The 32 MSHRs stay. Each fill carries its MSHR index as its AXI ID, which has five bits for a client, and the test
+  used 6.2 on average with a peak of 32.
+
+The table gives the figures of ``map_throughput_gc`` before and after the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - 32 credits, 8 write-back lines
+     - 128 credits, 32 write-back lines
+   * - cycles per command
+     - 12.55
+     - 12.28
+   * - map cache hit rate
+     - 0.53
+     - 0.53
+   * - relocations in flight, peak and mean
+     - 128, 60.3
+     - 128, 54.4
+   * - record queue full, cycles of the window
+     - 1,568 of 100,407
+     - 0 of 98,236
+   * - cycles an EXCHANGE or a CAS waited for a credit
+     - 32,720 and 39,852
+     - 0 and 0
+   * - write-back buffer full, cycles
+     - 29,544
+     - 96
+   * - bitmap ops held in the tracker, cycles
+     - 54,684
+     - 2,732
+
+Credits no longer hold up the engine, but the rate has barely moved, because host writes are not waiting for the
+map path. While GC runs the watermark controller meters host writes against landed relocations, and in the window
+the front end had no write credit in 92% of the cycles. The relocation rate is set by GC itself. Its CASes found no
+free slot of the GC stream in 28% of the cycles, with 30 slots published on average, and the dies were busy in 67%
+of their cycles. The die work grows with the commands, so the same window at 8 cycles per command would need the
+dies for about 103% of their time (0.67 x 12.28 / 8). At this test's write amplification (7,580 relocations for
+about 3,900 host writes, the 11,514 records less the relocations) and die timings, the target is out of reach for the
+map path alone. This estimate comes from the measured busy share and was not run.
 
 Rules from the design review
 ----------------------------

@@ -906,3 +906,11 @@ ports, and a netlist need not keep them.
      - a victim pick and its valid count at the pick
    * - ``u_gc.reloc_fresh_q`` less ``u_gc.reloc_pool_count``
      - relocations in flight
+   * - ``u_valid.u_rec_queue.count_q``, ``u_map.inflight_q``, ``u_map.credit_ok``
+     - records waiting in the validity tracker, map changes in the cache, a record credit free
+   * - ``u_valid.u_bitmap.mshr_free_q``, ``u_valid.u_bitmap.p1_alloc``, ``u_valid.u_dram.wb_count_q``
+     - free bitmap MSHRs, a bitmap cache miss, write-back lines waiting for their B response
+   * - ``u_map.eligible``, ``u_map.grant``, ``u_map.slot_ok``
+     - map engine requesters that may issue (host, GC, trim, set), the one granted, and streams with a free slot
+   * - ``u_intake.cmd_valid_q``, ``u_intake.free_avail_q``, ``u_intake.u_credit.throttle_o``
+     - a command at the port register, a free table entry, no write credit left at the front end

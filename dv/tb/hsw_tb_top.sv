@@ -854,6 +854,7 @@ module hsw_tb_top
   longint unsigned vt_gc_slot_wait = 0;
   longint unsigned vt_gc_lost = 0;
   longint unsigned vt_gc_hold = 0;
+  longint unsigned vt_die_busy = 0;
   longint unsigned vt_gc_no_slot = 0;
   longint unsigned vt_gc_slot_sum = 0;
   longint unsigned vt_hold_mshr = 0;
@@ -915,6 +916,8 @@ module hsw_tb_top
       if (wbs > vt_wb_peak) vt_wb_peak = wbs;
       if (u_dut.u_valid.u_dram.wb_free_o == '0) vt_wb_full++;
       vt_gc_slot_sum += int'(u_dut.u_map.slot_count_i[StreamGc]);
+      for (int d = 0; d < $size(u_flash.main_op); d++)
+        if (u_flash.main_op[d].active || u_flash.suspend_op[d].active) vt_die_busy++;
       if (u_dut.u_valid.u_bitmap.op_valid_i && !u_dut.u_valid.u_bitmap.op_ready_o) begin
         vt_op_stall++;
         if (u_dut.u_valid.u_bitmap.mshr_free_q <= u_dut.u_valid.u_bitmap.lookups_01) vt_hold_mshr++;
@@ -946,6 +949,8 @@ module hsw_tb_top
     $display("%s: map engine: EXCHANGE waits for a slot %0d, for the cache %0d, behind another requester %0d; CAS not eligible %0d (slot hold %0d, no slot %0d), behind another requester %0d cycles; GC stream slots mean %0.1f",
              name, vt_host_slot_wait, vt_host_cache_wait, vt_host_lost, vt_gc_slot_wait, vt_gc_hold, vt_gc_no_slot,
              vt_gc_lost, vt_ratio(vt_gc_slot_sum, vt_cycles));
+    $display("%s: dies busy %0.2f of the die cycles",
+             name, vt_ratio(vt_die_busy, vt_cycles * geo_channels * geo_dies_per_channel));
     $display("%s: validity tracker: bitmap lookups %0d, misses %0d (%0.2f), fills %0d, fills outstanding peak %0d mean %0.1f of %0d MSHRs",
              name, vt_lookups, vt_misses, vt_ratio(vt_misses, vt_lookups), vt_fills, vt_fill_peak,
              vt_ratio(vt_fill_sum, vt_cycles), hsw_valid_pkg::BmMshrs);
