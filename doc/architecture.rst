@@ -454,11 +454,12 @@ Every host write and every landed relocation sends one commit record to the vali
 the old address and sets the bit of the new one. The set lands on the line that its write point is filling, so it
 nearly always hits the bitmap cache. The clear of a host write lands on a random line. It misses, takes an MSHR for
 the line fill and usually evicts a dirty line into the write-back buffer. The clears of relocations walk the victim's
-lines in order and mostly hit. With 150-cycle DRAM an MSHR is held for about 200 cycles, and a write-back entry for
-about as long, because it stays until its B response so that a later miss on that line is served from the buffer.
+lines in order and mostly hit. With 150-cycle DRAM an MSHR is held for about 165 cycles and a write-back entry for
+about 175 (means in ``map_throughput_gc``). A write-back entry stays until its B response, so that a later miss on
+that line is served from the buffer.
 
 The map engine takes a record credit when it issues an op that may change the map, and gets it back when the
-tracker takes the record off its queue. A credit is therefore held while the op waits in the map cache (about 200
+tracker takes the record off its queue. A credit is therefore held while the op waits in the map cache (about 165
 cycles on a miss) and then while its record waits in the tracker. With 32 credits and an eight-line write-back buffer
 the engine ran short of credits. In ``map_throughput_gc`` (``make test``) the tracker wrote back about one line for
 every three records, the buffer was full in 29% of the window, and bit updates were held in 54% of it. The queue
