@@ -1,0 +1,279 @@
+// Cases from the reviews of the format drain and of the redesigned rebuild, included in hsw_tb_top
+
+  // Writes sit in staging and in slow programs when FORMAT is written, with the command port kept busy right up
+  // to the write. After the format every LBA reads UNMAPPED (interface.rst, Formatting again), the command taken in
+  // the cycle of the FORMAT write completes, and no BUF_RELEASE of the old drive leaves after READY.
+  task automatic test_review_format_buffered();
+    logic [31:0] st;
+    longint unsigned format_cycle, hits0;
+    longint unsigned units_at_format[4];
+    longint unsigned units_now[4];
+    int unsigned open_cmds, taken_back = 0, releases_at_ready;
+    bring_up();
+
+    // 40 writes acknowledged, their die-pages not yet programmed
+    for (int unsigned l = 0; l < 40; l++) u_host.push_write(100 + l);
+    wait_idle("writes acknowledged");
+    hits0 = st_host_hits;
+    u_host.push_read(139);
+    wait_idle("read of a buffered LBA");
+    if (st_host_hits == hits0)
+      tb_error("review_format_buffered: LBA 139 was not answered from its write buffer before the format");
+    $display("review_format_buffered: %0d write buffers not yet released before the format", u_host.unreleased());
+
+    // unmapped reads back to back, so the port takes a command in every cycle
+    for (int i = 0; i < 4000; i++) u_host.push_read(1000 + $urandom_range(999));
+    wait_cycles(300);
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b1});
+    u_host.stim_q.delete();
+    format_cycle = cycle;
+    units_at_format = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+
+    while (u_host.outstanding.num() != 0 || u_host.copy_q.size() != 0 || u_host.copydone_q.size() != 0) begin
+      @(posedge clk_i);
+      if (cycle - format_cycle > 4 * longint'(watchdog_cycles)) begin
+        reg_read(RegStatus, st);
+        tb_error($sformatf("review_format_buffered: %0d host commands still open %0d cycles after the FORMAT write, STATUS 0x%h",
+                           u_host.outstanding.num(), cycle - format_cycle, st));
+        finish_test();
+      end
+    end
+    open_cmds = u_host.accepted;
+    units_now = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    setup_models();
+    st_host_units = units_now[0] - units_at_format[0];
+    st_gc_units = units_now[1] - units_at_format[1];
+    st_pad_units = units_now[2] - units_at_format[2];
+    st_other_units = units_now[3] - units_at_format[3];
+
+    do begin
+      repeat (64) @(posedge clk_i);
+      reg_read(RegStatus, st);
+      if (cycle - format_cycle > 4 * longint'(watchdog_cycles) + 64'(geo_blocks) * 20000) begin
+        tb_error($sformatf("review_format_buffered: not ready %0d cycles after the FORMAT write, STATUS 0x%h",
+                           cycle - format_cycle, st));
+        finish_test();
+      end
+    end while (!st[0]);
+    $display("review_format_buffered: ready %0d cycles after the FORMAT write, %0d commands accepted in all",
+             cycle - format_cycle, open_cmds);
+    formatted = 1;
+
+    // firmware takes back every write buffer not released by READY, so a later release is caught by the host
+    foreach (host_buf[h])
+      if (is_write_handle(h) && !(u_host.hcmd_valid_o && u_host.cur.op == HostWrite && u_host.cur.handle == h)) begin
+        host_buf.delete(h);
+        host_released[h] = 1;
+        taken_back++;
+      end
+    releases_at_ready = u_host.releases;
+    u_host.trims_unjournaled.delete();
+    $display("review_format_buffered: %0d write buffers taken back without a release", taken_back);
+
+    // the buffered LBAs read UNMAPPED, then the drive runs on
+    for (int unsigned l = 0; l < 40; l++) u_host.push_read(100 + l);
+    wait_idle("reads of the formerly buffered LBAs");
+    for (int unsigned l = 0; l < 40; l++) u_host.push_write(100 + l);
+    random_traffic(num_cmds, geo_lba_count, 60, 30, 2, 3, 5, 4);
+    wait_idle("traffic after the format");
+    if (u_host.releases - releases_at_ready == 0)
+      tb_error("review_format_buffered: no buffer release at all after the format");
+  endtask
+
+  // A failed anchor program leaves older anchors on a plane that is then marked bad, so format does not erase it.
+  // Format's generation starts again at 1, and a rebuild after a later cut must still load the new drive's anchor.
+  task automatic test_review_format_anchor();
+    int unsigned count, generation, old_anchors = 0, old_best = 0;
+    bit busy;
+    longint unsigned last_c, failed0;
+    logic [31:0] st;
+    bring_up();
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+    wait_ckpt_done("review_format_anchor");
+    failed0 = u_flash.event_count("anchor_fail");
+    u_flash.anchor_fail_next = 1;
+    wait_ckpt_done("review_format_anchor");
+    if (u_flash.event_count("anchor_fail") == failed0)
+      tb_error("review_format_anchor: the anchor program did not fail");
+    read_ckpt(count, busy, last_c, generation);
+    $display("review_format_anchor: ANCHOR_GEN %0d before the second format", generation);
+
+    // second format with the DRAM bad-block rows as the block left them
+    u_host.push_flush();
+    wait_idle("first drive");
+    while (u_host.unreleased() != 0) @(posedge clk_i);
+    reg_write(RegCtrl, 32'h0);
+    wait_cycles(100);
+    setup_models();
+    format_and_enable();
+    u_host.trims_unjournaled.delete();
+    read_ckpt(count, busy, last_c, generation);
+    foreach (u_flash.cell_spare[ppa]) begin
+      spare_t sp = u_flash.cell_spare[ppa].spare;
+      if (sp.stype != SpareAnchor || u_flash.cell_uncorrectable.exists(ppa)) continue;
+      if (sp.lba > generation) begin
+        old_anchors++;
+        if (sp.lba > old_best) old_best = sp.lba;
+      end
+    end
+    $display("review_format_anchor: ANCHOR_GEN %0d after the format, %0d anchors on flash above it (highest %0d)",
+             generation, old_anchors, old_best);
+
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+    flush_and_wait();
+    power_cut("flushed data after a second format");
+    rebuild_and_check("rebuild after a second format");
+    reg_read(RegAnchorGen, st);
+    if (old_anchors != 0 && st <= old_best)
+      tb_error($sformatf("review_format_anchor: the rebuild loaded generation %0d, an anchor of the drive before the format",
+                         st));
+    report_power();
+  endtask
+
+  // Cuts with nothing erased between them. A free superblock's erase count in the rebuild's table image may be one
+  // above the dies' count (durability.rst, rebuild placement), never more.
+  task automatic test_review_erase_count_rebuilds();
+    int unsigned base[int unsigned];
+    longint unsigned started, start;
+    bit done;
+    bring_up();
+    for (int unsigned b = 2; b < geo_blocks; b++) base[b] = dies_erase_count(b);
+    random_traffic(num_cmds, geo_lba_count, 80, 15, 0, 5, 0, 1);
+    wait_ckpt_done("review_erase_count_rebuilds");
+    flush_and_wait();
+    for (int round = 1; round <= 3; round++) begin
+      int unsigned checked = 0, above = 0, worst = 0;
+      start = cycle;
+      while (dies_busy() && cycle - start < 100000) @(negedge clk_i);
+      power_cut($sformatf("round %0d, no erase since the last rebuild", round));
+      start_rebuild(started);
+      wait_rebuild(started, done);
+      for (int unsigned b = 2; b < geo_blocks; b++) begin
+        logic [AxiDataWidth-1:0] entry = dram_peek(CkptBase + 64'(b) * 32);
+        int unsigned dies = dies_erase_count(b) - base[b];
+        int unsigned imaged = entry[31:16];
+        if (sb_state_e'(entry[2:0]) != SbFree) continue;
+        checked++;
+        if (imaged > dies + 1) begin
+          above++;
+          if (imaged - dies > worst) worst = imaged - dies;
+          if (above <= 3)
+            tb_error($sformatf("review_erase_count_rebuilds: round %0d, free superblock %0d has erase count %0d in the table image, the dies erased it %0d times since format",
+                               round, b, imaged, dies));
+        end
+      end
+      $display("review_erase_count_rebuilds: round %0d, %0d free superblocks compared, %0d more than one above the dies (worst %0d)",
+               round, checked, above, worst);
+      if (checked == 0) tb_error("review_erase_count_rebuilds: no free superblock to compare");
+    end
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
+    readback_after_cut("after the last rebuild");
+    report_power();
+  endtask
+
+  // A journal die-page fails on its lowest plane while its later planes program. The failed units go out again
+  // behind units with newer records. Each LBA is trimmed and then written, so after a flush and a cut every one of
+  // them must read its write, whichever unit its trim record ended up in.
+  task automatic test_review_journal_retry();
+    int unsigned pairs = 2600;
+    longint unsigned fails0, start;
+    fail_bring_up();
+    fails0 = u_flash.event_count("forced_fail_journal");
+    u_flash.force_fail_kind.push_back("journal");
+    for (int unsigned l = 0; l < pairs; l++) begin
+      u_host.push_trim(l, 1);
+      u_host.push_write(l);
+      feed(32);
+    end
+    wait_idle("trims and writes");
+    start = cycle;
+    while (u_flash.event_count("forced_fail_journal") == fails0 && cycle - start < 200000) begin
+      u_host.push_flush();
+      wait_idle("flush for the journal");
+    end
+    if (u_flash.event_count("forced_fail_journal") == fails0) begin
+      tb_error("review_journal_retry: no journal program failed");
+      finish_test();
+    end
+    show_forced_failure("review_journal_retry", "journal");
+    flush_and_wait();
+    expect_prog_exceptions("review_journal_retry");
+    fail_cut_rebuild("journal unit programmed again behind newer units, flushed",
+                     "rebuild after a journal retry");
+    report_power();
+  endtask
+
+  // A host program fails after a checkpoint, so the failed plane is marked only by a retirement record. GC empties
+  // and erases the superblock, it is granted again without that plane and closes with a footer, and a flush and a
+  // cut follow with no checkpoint in between. Rebuild must place the footer's entries on the planes of that life.
+  task automatic test_review_footer_retired_plane();
+    mix_t m;
+    int unsigned count0, count1, generation, sb, erased0;
+    int unsigned lbas[$];
+    bit busy;
+    longint unsigned last_c, fails0, start;
+    logic [29:0] f;
+    fail_bring_up();
+    m = mix(geo_lba_count, 100, 0, 0, 0, 0, 1);
+    fill_all();
+    wait_ckpt_done("review_footer_retired_plane");
+    read_ckpt(count0, busy, last_c, generation);
+
+    fails0 = u_flash.event_count("forced_fail_host");
+    u_flash.force_fail_kind.push_back("host");
+    start = cycle;
+    while (u_flash.event_count("forced_fail_host") == fails0) begin
+      if (u_host.stim_q.size() < 32) push_one(m);
+      else @(posedge clk_i);
+      if (cycle - start > 2000000) begin
+        tb_error("review_footer_retired_plane: no host program failed");
+        finish_test();
+      end
+    end
+    show_forced_failure("review_footer_retired_plane", "host");
+    f = prog_fail_log[$];
+    sb = f[21:10];
+    erased0 = dies_erase_count(sb);
+
+    // overwrite what the superblock holds, so that GC empties it early, and run on until its next life has a footer
+    start = cycle;
+    do begin
+      lbas.delete();
+      foreach (u_flash.cell_spare[ppa])
+        if ((ppa >> 20) == sb && u_flash.cell_spare[ppa].spare.stype == SpareData)
+          lbas.push_back(u_flash.cell_spare[ppa].spare.lba);
+      foreach (lbas[i]) begin
+        u_host.push_write(lbas[i]);
+        feed(32);
+      end
+      repeat (200) push_one(m);
+      feed(32);
+      if (cycle - start > 8000000) begin
+        tb_error($sformatf("review_footer_retired_plane: superblock %0d was not erased and closed with a footer again",
+                           sb));
+        finish_test();
+      end
+    end while (!(dies_erase_count(sb) > erased0 && u_flash.footer_started.exists(sb)));
+    wait_cycles(4 * u_flash.t_prog);
+    flush_and_wait();
+    read_ckpt(count1, busy, last_c, generation);
+    $display("review_footer_retired_plane: superblock %0d closed again with a footer, %0d checkpoints since the failure",
+             sb, count1 - count0);
+    if (count1 != count0 || busy)
+      tb_error($sformatf("review_footer_retired_plane: %0d checkpoints ran between the failure and the cut, so the case did not arise",
+                         count1 - count0));
+    fail_cut_rebuild("footer of a life without a retired plane, no checkpoint since the failure",
+                     "rebuild of a footer after a retirement");
+    report_power();
+  endtask
+
+  task automatic run_review_triage_test(input string name);
+    case (name)
+      "review_format_buffered": test_review_format_buffered();
+      "review_format_anchor": test_review_format_anchor();
+      "review_erase_count_rebuilds": test_review_erase_count_rebuilds();
+      "review_journal_retry": test_review_journal_retry();
+      "review_footer_retired_plane": test_review_footer_retired_plane();
+      default: tb_error($sformatf("unknown review test %s", name));
+    endcase
+  endtask
