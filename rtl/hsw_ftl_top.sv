@@ -472,6 +472,8 @@ module hsw_ftl_top
     .hcpl_kind_i     (hcpl_o.kind),
     .hcpl_status_i   (hcpl_o.status),
     .hcopy_fire_i    (hcopy_valid_i && hcopy_ready_o),
+    .release_pending_i(rel_valid),
+    .hcpl_valid_i    (hcpl_valid_o),
     .dram_req_valid_i(dram_req_valid),
     .dram_req_ready_o(dram_req_ready),
     .dram_req_valid_o(mux_req_valid),

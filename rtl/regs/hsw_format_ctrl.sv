@@ -2,8 +2,9 @@
 //
 // A format must start from the state a reset leaves, even when the drive has run before. We let the host commands in
 // flight finish, then stop new DRAM requests and new flash operations at the ports and wait for every one already
-// issued to be answered. Once nothing is outstanding we pulse the datapath reset, which takes every unit except the
-// register file and the command intake, and only then start the format walks.
+// issued to be answered. Once nothing is outstanding and every buffer release has left the completion port, we pulse
+// the datapath reset, which takes every unit except the register file and the command intake, and only then start
+// the format walks.
 module hsw_format_ctrl
   import hsw_pkg::*;
 (
@@ -21,6 +22,10 @@ module hsw_format_ctrl
     input cpl_kind_e   hcpl_kind_i,
     input cpl_status_e hcpl_status_i,
     input logic        hcopy_fire_i,
+
+    // Buffer releases on their way out, from the allocator's queue to the completion port
+    input logic release_pending_i,
+    input logic hcpl_valid_i,
 
     // DRAM client requests, held at the multiplexer's inputs
     input  logic [DramClients-1:0] dram_req_valid_i,
@@ -198,7 +203,8 @@ module hsw_format_ctrl
   logic reset_enter;
   logic reset_hold;
 
-  assign ports_idle  = axi_idle && flash_idle && (dram_req_valid_o == '0);
+  // Releases of die-pages programmed before the hold leave before the reset, so none of the old drive follows READY
+  assign ports_idle  = axi_idle && flash_idle && (dram_req_valid_o == '0) && !release_pending_i && !hcpl_valid_i;
   assign reset_enter = (state_q == StPorts) && ports_idle_q && (timer_q == TimerWidth'(QuietCycles));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,6 +303,7 @@ module hsw_format_ctrl
   `HSW_ASSERT(AxiWriteNoUnderflow, axi_bvalid_i && axi_bready_o |-> axi_write_count_q != '0)
   `HSW_ASSERT(AxiReadNoUnderflow, axi_rvalid_i && axi_rready_o && axi_rlast_i |-> axi_read_count_q != '0)
   `HSW_ASSERT(FlashNoUnderflow, 32'(flash_count_q) + 32'(flash_issued) >= 32'(flash_answered))
+  `HSW_ASSERT(NoReleaseAtReset, reset_enter |-> !release_pending_i && !hcpl_valid_i)
   `HSW_ASSERT_KNOWN(RequestKnown, request_i)
 
 endmodule
