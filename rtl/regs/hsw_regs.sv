@@ -405,7 +405,8 @@ module hsw_regs
                           (geo_pages_q[10:0] >= 11'd4) && (geo_pages_q[10:0] <= 11'd1024) &&
                           (gc_buf_count_q[8:0] >= 9'd16);
   assign format_legal = geometry_legal && journal_legal && seq_init_legal;
-  assign start_legal  = geometry_legal && journal_legal;
+  // Rebuild reads whole 4 KiB units into its scratch, and an AXI burst must not cross a 4 KiB boundary
+  assign start_legal  = geometry_legal && journal_legal && (rebuild_base_lo_q[11:0] == '0);
 
   // FORMAT is ignored while a format or a rebuild runs, and START also while a checkpoint runs or the block is ready
   logic start_write;
