@@ -18,7 +18,9 @@ inside the block (see `Formatting again`_), which is not seen at the ports.
 
 While ``rst_ni`` is low every ready and valid output is low, so no port accepts or offers a transfer. A reset in
 mid-traffic aborts every command, drops the contents of the map cache and the on-chip tables, and is handled like a
-power cut. Work accepted before the reset is lost unless it was durable (see `Durability and power loss`_). After a
+power cut. The integrator must reset the AXI slave side and every channel controller with ``rst_ni``, as AXI asks of
+a master and a slave in one reset domain. The block keeps no record of what it had outstanding, so an R beat, a B
+response or a flash status that answers a request from before the reset would be taken as the answer to a new one. Work accepted before the reset is lost unless it was durable (see `Durability and power loss`_). After a
 reset the APB port accepts an access in the first cycle, and the block waits for firmware to format it or to start a
 rebuild from flash (REBUILD_CTRL, see ``durability.rst``).
 
@@ -253,7 +255,8 @@ The spare area has its own code, so a unit whose data is UNCORRECTABLE still ret
 
 The block keeps at most one operation outstanding per die, from the request's acceptance to its status. The only
 exception is a READ with ``suspend_ok`` set, which may be sent to a die whose outstanding operation is an ERASE. The
-channel controller then suspends the erase. Statuses of different dies on one channel may return in any order, tied
+channel controller then suspends the erase and resumes it by itself after the read, so the erase still ends with
+its one status and the block never sends a resume. Statuses of different dies on one channel may return in any order, tied
 to their requests by ``op_id``. Op ids 0 to 255 name entries of the block's operation table, 256 + die names the
 host read of that die and 320 + die names the system operation (rebuild or anchor) of that die. Pages of a block are programmed in increasing order on every plane.
 
@@ -429,7 +432,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - REBUILD_BASE_LO, _HI
      - RW
      - 0
-     - DRAM base of rebuild scratch, 40 bits
+     - DRAM base of rebuild scratch, 40 bits, 4 KiB aligned
    * - 0x078, 0x07C
      - SEQ_INIT_LO, _HI
      - RW
@@ -454,7 +457,8 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - REBUILD_CTRL
      - RW
      - 0
-     - bit 0 START (write 1 to start rebuild, reads 0, ignored while STATUS.READY is 1)
+     - bit 0 START (write 1 to start rebuild, reads 0, ignored while STATUS.READY is 1 and while a format, a rebuild
+       or a checkpoint runs)
    * - 0x090
      - REBUILD_STATUS
      - RO
@@ -595,8 +599,8 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
      - info
    * - 1
      - configuration error
-     - 0. FORMAT or REBUILD_CTRL.START was written with an illegal geometry or GC pool or with JOURNAL_UNITS 0, or
-       FORMAT with SEQ_INIT at or above 2^63, and nothing started
+     - 0. FORMAT or REBUILD_CTRL.START was written with an illegal geometry or GC pool or with JOURNAL_UNITS 0,
+       FORMAT with SEQ_INIT at or above 2^63, or START with REBUILD_BASE not 4 KiB aligned, and nothing started
    * - 2
      - program failure
      - ``{die, block, page}``
@@ -664,39 +668,71 @@ Power-on sequence
 3. Write the bad-block table rows into DRAM.
 4. Write CTRL.FORMAT. The block zero-fills the map table and the used rows of every bitmap, clears the valid counters,
    erases every good block of superblocks 0 to GEO_BLOCKS - 1 (the anchor superblocks 0 and 1 first, and the others
-   only once those erases have finished, so a cut during format leaves no valid anchor), fills the free pool with every superblock but the
-   anchor superblocks 0 and 1, and writes a first checkpoint. STATUS.FORMAT_BUSY is high meanwhile. An illegal
-   configuration raises a configuration error instead.
+   only once those erases have finished), fills the free pool with every superblock but the anchor superblocks 0 and
+   1, and writes a first checkpoint. STATUS.FORMAT_BUSY is high meanwhile. An illegal configuration raises a
+   configuration error instead.
 5. When STATUS.READY is 1, set CTRL.ENABLE. The host command port becomes ready and write credits start.
 
-The register values must not change while the block is enabled. A FORMAT write while a format or a rebuild runs is
-ignored, and a FORMAT write with an illegal configuration raises a configuration error and changes nothing.
+Because the anchor superblocks are erased first, a cut during format normally leaves no valid anchor, and rebuild
+then fails with info 1. A block that the bad-block rows mark bad is not erased, though, and it keeps the anchors it
+held. The anchor generation starts again at 1 with format's checkpoint, so such an old anchor can outrank the new
+drive's anchors, and a rebuild after a later cut loads the old checkpoint (``make test TESTS=review_format_anchor``
+fails on this, see the known issues in the README).
+
+The configuration is checked at the FORMAT write, and format reads the registers again while it runs. So the
+geometry, LBA_COUNT, the DRAM bases, the GC buffer pool, the watermarks and the durability settings must not change
+while FORMAT_BUSY is set, nor while the block is enabled. A FORMAT write while a format or a rebuild runs is ignored
+and raises no exception, whatever the configuration. Any other FORMAT write with an illegal configuration raises a
+configuration error and changes nothing.
 
 Formatting again
 ~~~~~~~~~~~~~~~~
 
-Firmware may format again without a reset, at any time, even with host commands in flight. A FORMAT write clears
-READY at once, so the host command port stops taking commands, and STATUS.FORMAT_BUSY stays high through these steps:
+Firmware may format again without a reset, at any time, even with host commands in flight. The FORMAT write is a
+write of CTRL, so it also sets ENABLE from its data. READY falls in the cycle after the APB access phase of the
+FORMAT write, and the host command port's ready falls with it. A command taken in that access phase is accepted and
+runs in step 1 like the others. STATUS.FORMAT_BUSY stays high through these steps:
 
 1. The commands already accepted run to completion and leave their CMD_DONE as usual. A READ answered BUFFER_HIT
-   counts as running until its copy-done arrives. GC, the journal and a running checkpoint go on meanwhile.
+   counts as running until its copy-done arrives. The rest of the block runs as usual meanwhile. GC picks victims and
+   relocates, the journal and a running checkpoint go on, and wear leveling and refresh may force victims, so a
+   write that waits for a free superblock still gets one.
 2. The block issues no new DRAM request and no new flash operation, and waits until every AXI burst has its last R
-   beat or its B response and every flash operation its status. A flash request already started is sent to its
-   last beat.
-3. Every unit except the register file and the command intake is reset, as at power-on. Whatever GC, the journal or
-   a checkpoint was doing is dropped.
+   beat or its B response and every flash operation its status. An AXI or flash request already shown keeps its
+   valid until it is taken, and every burst granted before the hold is sent whole, its AW and all its W beats (which
+   may go ahead of the AW). A flash request already started is sent to its last beat. A suspended erase needs nothing
+   from the block, because the channel controller resumes it. The block also waits until every BUF_RELEASE of a
+   die-page programmed so far has left the completion port.
+3. Every unit except the register file (with the exception queue and the statistics counters) and the command intake
+   is reset, as at power-on. Whatever GC, the journal or a checkpoint was doing is dropped, a checkpoint started in
+   step 1 included.
 4. Format runs as in step 4 of the power-on sequence.
 
 The second format therefore starts from the same state as a first format after reset. Every LBA reads UNMAPPED, the
 sequence number starts again from SEQ_INIT, every erase count restarts at 0, and the map table, bitmaps, valid
 counters, superblock table, free pool, victim lists, write points, staging, footer staging, journal, checkpoint
-state, watermark state, erase-count histogram and read counters are all rebuilt from nothing. The statistics
-counters restart from 0 at the FORMAT write. The registers, the exception queue and the write credits that the front
-end holds are kept.
+state, watermark state, erase-count histogram and read counters are all rebuilt from nothing. The hazard tracker
+holds only commands in flight, which step 1 has emptied, and a read finds buffered data through the map and
+staging, so no write buffer of the old drive is ever named by a BUFFER_HIT after the format.
 
-A BUF_RELEASE that has not left the block by step 3 is never sent. That concerns write buffers whose die-page was not
-yet programmed, so firmware that wants every write buffer back flushes before it formats, or takes the buffers back
-itself as after a reset.
+The registers, the exception queue and the write credits are kept. The intake keeps its count of outstanding
+credits, so the credits that the front end holds stay valid and count against the limit of 56. Credits are granted
+again once READY and ENABLE are both 1, and the command port reopens at the same time, so firmware that wrote the
+FORMAT with ENABLE set need not write CTRL again. Entries in the exception queue from before step 3 describe the old
+drive. The statistics counters restart from 0 at the FORMAT write and count the events of steps 1 and 2 as well.
+
+The drain depends on the front end, which must send the copy-done of every BUFFER_HIT and take every completion.
+Nothing can cut it short, so a front end that breaks this rule keeps FORMAT_BUSY high until ``rst_ni``. A DRAM error
+response during the drain or the format is handled as at any other time (see `DRAM error responses`_), so firmware
+that sees exception 8 while FORMAT_BUSY is high formats again once READY is 1.
+
+Every BUF_RELEASE of a die-page programmed before step 3 leaves before step 3, and no BUF_RELEASE of the old drive
+leaves after it. Write buffers whose die-page was not programmed get none, so firmware takes back every write buffer
+still held when FORMAT_BUSY falls, or flushes before it formats.
+
+A program or erase failure whose status arrives in step 2 can lose its bad-block row, because the row write is a
+new DRAM request that the drain holds and step 3 drops. Format then erases that block again, and retires it only if
+that erase fails too.
 
 Map semantics
 -------------
