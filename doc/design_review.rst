@@ -263,3 +263,229 @@ unchanged and the README lists the case among the known issues.
      - ``regs_map``, ``regs_map_seed3``
 
        Top-level test: ``format_seq_init_high``
+
+Rebuild and format drain review
+-------------------------------
+
+Two more chapters were reviewed in the same way, each by a reviewer who got only the requirements and that
+chapter: the durability chapter as redesigned for rebuild through reused image areas (rows RB1 to RB14), and the
+reset and "Formatting again" sections of ``interface.rst`` (rows FM1 to FM17). Each case was then worked against
+the whole specification and the RTL. A row marked "not a fault" names what answers it. A row marked "open" keeps
+its fault in the design, and the README lists it among the known issues with its failing test. The RB tests run
+on the rebuild of this tree, whose journal reader, chain order and placement are those of the redesign.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 6 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - RB1
+     - A plane fails a program after ``C``, GC erases the superblock and it closes its next life whole with a
+       footer, then a flush and a cut come with no checkpoint between. The footer step and the stream reader take
+       the checkpoint's bad-block word, and the fold of the retirement record runs beside them, so the footer's
+       entries can get the PPAs of a plane the life did not use
+     - high
+     - open. Proposed: fold every retirement record above ``C`` before step 5, or keep the good-plane mask of the
+       life in its footer and scan on a mismatch
+     - ``review_footer_retired_plane``
+   * - RB2
+     - A journal die-page fails on its lowest plane. Its units are programmed again behind units of its later
+       planes that hold newer records, the journal source of the merge is out of order, and a trim replayed late
+       unmaps a later write
+     - high
+     - open. Proposed: the journal reader orders units by spare sequence over a window of 32 units (the journal
+       tracks at most 32), or the journal binds no new unit while a retry waits
+     - ``review_journal_retry`` fails: the 512 LBAs whose trims sat in the four units of the failed plane read
+       UNMAPPED after the rebuild instead of their flushed writes
+   * - RB3
+     - A relocation that has its sequence but lands after the checkpoint's clean is in neither the copy nor the
+       replay
+     - none
+     - not a fault. A relocation's CAS commits in the map pipeline, taking its sequence and slot, before its die-page
+       is programmed (``architecture.rst``, GC relocation), so every change at or below ``C`` is in a line that is
+       dirty when the clean starts. The durability chapter does not say so (wording proposed to the integrator)
+     - no directed test. ``power_random_gc`` and ``power_rebuild_cut`` cut during GC with checkpoints running
+   * - RB4
+     - A trim walking across two checkpoint starts gives both the same ``C``. The later, unfinished checkpoint
+       programs a map unit into a superblock listed by the earlier one, and rebuild takes it as a part of the
+       anchored checkpoint
+     - high
+     - open. Proposed: a value unique to each checkpoint (its generation) in the part units' spares, checked by
+       step 2
+     - no test yet. It needs a trim walk that spans a whole checkpoint, which the test geometries do not give
+   * - RB5
+     - An image or a journal unit is read from DRAM before the writes that built it have been answered
+     - none
+     - not a fault. A channel controller writes a unit to DRAM before its status beat (``interface.rst``,
+       Flash-operation ports), and the scan counts its own writes until their B responses before it reports done
+       (``hsw_rebuild_image``). The chapter does not say so (wording proposed)
+     - no directed test
+   * - RB6
+     - A stream reader with a full buffer stalls the shared R channel, and the merge deadlocks
+     - none
+     - not a fault. A reader asks for a burst only when its buffer has room for every beat in flight
+       (``hsw_rebuild_stream``), and R is never stalled inside the block. The chapter does not say so (wording
+       proposed)
+     - no directed test
+   * - RB7
+     - Two superblocks with the same open sequence tie in a later segment pass, and the older one is replayed last
+     - none
+     - not a fault. The tie rule (the one that links to the other heads) is applied in every pass
+       (``hsw_rebuild_order``). The chapter states it for the first pass only (wording proposed)
+     - no directed test
+   * - RB8
+     - Superblock 4,095 equals the 0xFFF end of a link, so a chain through it stops early
+     - none
+     - not a fault. Superblock 4,095 never holds data (``interface.rst``, Geometry and addresses), so it is never on
+       a chain
+     - none needed
+   * - RB9
+     - A superblock of more than 2^20 units overflows its 16 MiB image area
+     - none
+     - not a fault. GEO_PAGES is at most 1,024 and a superblock spans at most 64 dies of 16 units a page, which is
+       2^20 units, the 20-bit offset of a PPA. The chapter should state the bound (wording proposed)
+     - none needed
+   * - RB10
+     - Whole-range trims or GC, refresh and wear moves without host writes start no checkpoint, so
+       CKPT_INTERVAL does not bound rebuild time as the chapter says
+     - figure
+     - document fault. CKPT_INTERVAL counts host write units only, so it bounds the host writes replayed and
+       nothing else (wording proposed)
+     - none
+   * - RB11
+     - The per-superblock rebuild time is fitted over runs that also change GEO_BLOCKS and LBA_COUNT
+     - figure
+     - document fault. The measured points stand, the fit does not predict a fixed geometry (wording proposed). No
+       run at a fixed geometry was made here
+     - none
+   * - RB12
+     - A free superblock's erase count is loaded one above the table image at every rebuild, so it grows with each
+       power cycle without any erase
+     - low
+     - open. Proposed: load the image's count unchanged when the image already shows the superblock free, and add
+       one only when it showed it in use or erasing
+     - ``review_erase_count_rebuilds`` fails: after the second and third cut every free superblock reads 2 and 3
+       against 0 erases since format
+   * - RB13
+     - A scanned unit reads UNCORRECTABLE with a spare that is not torn
+     - none
+     - not a fault. The spare has its own code (``interface.rst``, Flash-operation ports), so its LBA and sequence
+       are replayed and the LBA reads UNCORRECTABLE like its data. The chapter should say so (wording proposed)
+     - no directed test
+   * - RB14
+     - REBUILD_BASE off a 4 KiB boundary makes every unit read a burst that crosses 4 KiB
+     - medium
+     - REBUILD_CTRL.START refuses a REBUILD_BASE that is not 4 KiB aligned with the configuration error, and the
+       register table says so
+     - ``review_rebuild_base``
+   * - FM1
+     - A write still buffered at the FORMAT keeps a hazard-tracker entry, and a read after the format hits the old
+       buffer
+     - none
+     - not a fault. The tracker holds commands in flight only, which step 1 empties, and a read finds buffered
+       data through the map and staging, which format rebuilds. "Formatting again" now says so
+     - ``review_format_buffered`` (40 writes buffered at the FORMAT read UNMAPPED after it)
+   * - FM2
+     - A failed anchor program leaves older anchors on a plane that the bad-block row then marks bad. Format does
+       not erase that block, its generation starts again at 1, and a rebuild after a later cut loads the old
+       checkpoint
+     - high
+     - open. Proposed: format erases every plane of superblocks 0 and 1 whatever the rows say, and the anchor
+       generation continues across format. The power-on sequence now states the limit
+     - ``review_format_anchor`` fails: after a flushed drive, the rebuild picks generation 2 of the drive before the
+       format and fails with info 2
+   * - FM3
+     - An AXI burst half sent at step 2 is withdrawn or cut by the reset, or orphan W beats meet the next AW
+     - none
+     - not a fault. The hold keeps every request already shown, a granted burst is sent whole (W may go ahead of
+       AW), and the reset waits until no AW, W or AR is valid and every AW and AR is answered. "Formatting again"
+       now says so
+     - ``format_in_flight``, ``review_format_buffered``
+   * - FM4
+     - A BUF_RELEASE can leave after firmware has taken its buffer back, so the front end frees it twice
+     - medium
+     - the datapath reset now waits until no release is queued in the allocator or shown at the completion port.
+       No release of the old drive leaves after step 3, and firmware takes back what it still holds when
+       FORMAT_BUSY falls
+     - ``review_format_buffered``, ``review_format_release`` (completion backpressure). Both passed before the
+       change as well, so no failing run was seen
+   * - FM5
+     - A release shown at the completion port at step 3 loses its valid without a handshake, or leaves after the
+       format
+     - medium
+     - fixed with FM4 (assertion ``NoReleaseAtReset`` in ``hsw_format_ctrl``)
+     - as FM4
+   * - FM6
+     - An erase suspended for a host read has no status in step 2
+     - none
+     - not a fault. The channel controller resumes the erase by itself, so it ends with its status. The flash-port
+       section now says so
+     - no test of a format during a suspended erase
+   * - FM7
+     - ``rst_ni`` with bursts and flash operations outstanding lets stale answers meet new requests
+     - medium
+     - document fault. The integrator must reset the AXI slave side and the channel controllers with ``rst_ni``,
+       which "Clock, reset and parameters" now says
+     - ``reset_mid_traffic`` (the testbench's models are reset with the block)
+   * - FM8
+     - A front end that never sends a copy-done or never takes a completion keeps the drain waiting
+     - none
+     - not a fault. Both are front-end rules of the ports, and ``rst_ni`` is the way out. No abort is added.
+       "Formatting again" now says so
+     - none
+   * - FM9
+     - A full exception queue stalls the drain or the format
+     - none
+     - not a fault. Sources never wait, a full queue drops and counts (``interface.rst``, APB4 slave and
+       interrupt). Old entries describe the old drive, which "Formatting again" now says
+     - ``stats_exceptions``
+   * - FM10
+     - A DRAM error response during the format has no outcome
+     - none
+     - not a fault. It is counted, raises exception 8 and is taken as OKAY (``interface.rst``, DRAM error
+       responses), and firmware formats again
+     - ``dram_error`` (outside a format)
+   * - FM11
+     - Credits and ENABLE across a second format are unspecified
+     - none
+     - document fault. The intake keeps its credit count, the FORMAT write sets ENABLE from its data, and the port
+       reopens when READY and ENABLE are both 1. "Formatting again" now says so
+     - ``review_format_buffered``, ``format_in_flight``
+   * - FM12
+     - REBUILD_CTRL.START written during a format
+     - none
+     - not a fault. START is ignored while a format runs (``durability.rst``, Rebuild). The register table now
+       says so too
+     - no test of START during a format. ``regs_map`` checks START during a checkpoint and while ready
+   * - FM13
+     - A command taken at the port in the cycle of the FORMAT write is not waited for, or waited for forever
+     - high
+     - the command waited in the intake's port register for a READY that never came, so the drain hung. The intake
+       now enters it, and it runs in step 1. "Formatting again" gives the cycle
+     - ``review_format_buffered`` (hung at the cycle watchdog before the change)
+   * - FM14
+     - A program or erase failure whose status arrives in step 2 loses its bad-block row
+     - low
+     - open. The row write is held by the drain and dropped at step 3, so format erases the block again and retires
+       it only if that erase fails. "Formatting again" says so
+     - no test yet
+   * - FM15
+     - Whether statistics count the events of steps 1 and 2
+     - none
+     - document fault. They do, from the FORMAT write. "Formatting again" now says so
+     - ``review_format_buffered`` (unit counters against the flash model from the FORMAT write)
+   * - FM16
+     - Whether new GC victims and other background work start in step 1
+     - none
+     - document fault. The datapath runs as usual in step 1. "Formatting again" now says so
+     - ``format_in_flight``
+   * - FM17
+     - Registers changed during a format, and a FORMAT with an illegal configuration while one runs
+     - low
+     - document fault. The configuration is checked at the FORMAT write, the registers must not change while
+       FORMAT_BUSY is set, and an ignored FORMAT raises nothing. The power-on sequence now says so
+     - ``format_journal_units`` (a refused FORMAT). No test writes registers during a format
