@@ -267,6 +267,35 @@
     report_power();
   endtask
 
+  // START with REBUILD_BASE off a 4 KiB boundary raises the configuration error and starts nothing. The same drive
+  // then rebuilds from an aligned base.
+  task automatic test_review_rebuild_base();
+    logic [31:0] seen[$];
+    logic [31:0] st;
+    bit overflow = 0;
+    longint unsigned reads0;
+    bring_up();
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 0, 8);
+    flush_and_wait();
+    power_cut("before a START with REBUILD_BASE off a 4 KiB boundary");
+    configure(0);
+    reg_write(RegRebuildBaseLo, RebuildBase[31:0] + 32'h800);
+    drain_exceptions(seen, overflow);
+    seen.delete();
+    reads0 = st_reads;
+    reg_write(RegRebuildCtrl, 32'h1);
+    wait_cycles(4000);
+    reg_read(RegRebuildStatus, st);
+    drain_exceptions(seen, overflow);
+    $display("review_rebuild_base: START with REBUILD_BASE 0x%h leaves REBUILD_STATUS 0x%h, %0d configuration exceptions, %0d flash reads",
+             RebuildBase[31:0] + 32'h800, st, count_code(seen, ExcConfig), st_reads - reads0);
+    if (st[2:0] != 3'b000) tb_error($sformatf("review_rebuild_base: REBUILD_STATUS 0x%h after a refused START", st));
+    if (count_code(seen, ExcConfig) != 1)
+      tb_error($sformatf("review_rebuild_base: %0d configuration exceptions, expected one", count_code(seen, ExcConfig)));
+    if (st_reads != reads0) tb_error("review_rebuild_base: the refused START read flash");
+    rebuild_and_check("rebuild from an aligned REBUILD_BASE");
+  endtask
+
   task automatic run_review_triage_test(input string name);
     case (name)
       "review_format_buffered": test_review_format_buffered();
@@ -274,6 +303,7 @@
       "review_erase_count_rebuilds": test_review_erase_count_rebuilds();
       "review_journal_retry": test_review_journal_retry();
       "review_footer_retired_plane": test_review_footer_retired_plane();
+      "review_rebuild_base": test_review_rebuild_base();
       default: tb_error($sformatf("unknown review test %s", name));
     endcase
   endtask
