@@ -351,6 +351,26 @@ exceptions, before each round's checkpoint starts.
    * - ``stats_throttle``
      - statistic 15 read back to back through bursts of 1 to 256 writes, against the testbench's count by the rule of
        ``interface.rst``, with every read interval that disagrees traced cycle by cycle
+   * - ``review_format_buffered``, ``review_format_release``
+     - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
+       ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows
+       the firmware model taking back the buffers it still holds. The second line adds completion backpressure
+   * - ``review_format_anchor``
+     - FM2: a failed anchor program marks a plane that still holds older anchors, a second FORMAT, traffic, a flush
+       and a cut. The rebuild must load the new drive's anchor. A known failure
+   * - ``review_erase_count_rebuilds``
+     - RB12: three cuts with no erase between them. Every free superblock's count in the rebuild's table image is at
+       most one above the dies' count. A known failure
+   * - ``review_journal_retry``
+     - RB2: 2,600 LBAs each trimmed and then written while a journal die-page fails on its lowest plane, then a flush
+       and a cut. Every LBA must read its write. A known failure
+   * - ``review_footer_retired_plane``
+     - RB1: a host program fails after a checkpoint, GC empties and erases the superblock, its next life closes with a
+       footer, then a flush and a cut with no checkpoint since the failure. The test fails if a checkpoint ran in
+       between, since the case then did not arise
+   * - ``review_rebuild_base``
+     - RB14: START with REBUILD_BASE off a 4 KiB boundary raises the configuration exception and reads no flash, then
+       the drive rebuilds from an aligned base
    * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``, ``fail_overwrite_trim_*``, ``power_format_cut_*``
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the
