@@ -210,6 +210,7 @@
     mix_t m;
     int unsigned count0, count1, generation, sb, erased0;
     int unsigned lbas[$];
+    bit footer_die_failed[int unsigned];
     bit busy;
     longint unsigned last_c, fails0, start;
     logic [29:0] f;
@@ -219,19 +220,29 @@
     wait_ckpt_done("review_footer_retired_plane");
     read_ckpt(count0, busy, last_c, generation);
 
-    fails0 = u_flash.event_count("forced_fail_host");
-    u_flash.force_fail_kind.push_back("host");
+    // no failed plane of the superblock may be on the last die in placement order, which holds the footer, or the
+    // footer read of the next life misses and the superblock is scanned
     start = cycle;
-    while (u_flash.event_count("forced_fail_host") == fails0) begin
-      if (u_host.stim_q.size() < 32) push_one(m);
-      else @(posedge clk_i);
-      if (cycle - start > 2000000) begin
-        tb_error("review_footer_retired_plane: no host program failed");
-        finish_test();
+    do begin
+      fails0 = u_flash.event_count("forced_fail_host");
+      u_flash.force_fail_kind.push_back("host");
+      while (u_flash.event_count("forced_fail_host") == fails0) begin
+        if (u_host.stim_q.size() < 32) push_one(m);
+        else @(posedge clk_i);
+        if (cycle - start > 2000000) begin
+          tb_error("review_footer_retired_plane: no host program failed off the footer's die");
+          finish_test();
+        end
       end
-    end
-    show_forced_failure("review_footer_retired_plane", "host");
-    f = prog_fail_log[$];
+      show_forced_failure("review_footer_retired_plane", "host");
+      f = prog_fail_log[$];
+      if (f[27:22] == 6'((geo_dies_per_channel - 1) * 8 + geo_channels - 1)) begin
+        footer_die_failed[f[21:10]] = 1;
+        // the next failure goes to the next host superblock
+        repeat (300) push_one(m);
+        feed(32);
+      end
+    end while (footer_die_failed.exists(f[21:10]));
     sb = f[21:10];
     erased0 = dies_erase_count(sb);
 
