@@ -366,8 +366,8 @@ exceptions, before each round's checkpoint starts.
        and a cut. Every LBA must read its write. A known failure
    * - ``review_footer_retired_plane``
      - RB1: a host program fails after a checkpoint, GC empties and erases the superblock, its next life closes with a
-       footer, then a flush and a cut with no checkpoint since the failure. The test fails if a checkpoint ran in
-       between, since the case then did not arise
+       footer, then a flush and a cut with no checkpoint since the failure. The failed plane is kept off the die that
+       holds the footer. The test fails if a checkpoint ran in between, since the case then did not arise
    * - ``review_rebuild_base``
      - RB14: START with REBUILD_BASE off a 4 KiB boundary raises the configuration exception and reads no flash, then
        the drive rebuilds from an aligned base
