@@ -317,7 +317,8 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
      - high
      - open. Proposed: a value unique to each checkpoint (its generation) in the part units' spares, checked by
        step 2
-     - no test yet. It needs a trim walk that spans a whole checkpoint, which the test geometries do not give
+     - ``review_ckpt_same_c`` fails: LBA 5, written between the two checkpoints and never programmed, maps to an
+       erased unit after the rebuild
    * - RB5
      - An image or a journal unit is read from DRAM before the writes that built it have been answered
      - none

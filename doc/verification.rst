@@ -368,6 +368,10 @@ exceptions, before each round's checkpoint starts.
      - RB1: a host program fails after a checkpoint, GC empties and erases the superblock, its next life closes with a
        footer, then a flush and a cut with no checkpoint since the failure. The failed plane is kept off the die that
        holds the footer. The test fails if a checkpoint ran in between, since the case then did not arise
+   * - ``review_ckpt_same_c``
+     - RB4: a trim of all LBAs from 1,024 up walks across two checkpoint starts. LBA 5 is written after the first
+       completes, and the cut comes once the second has programmed its first map units. No LBA may map to a unit that
+       was never programmed. A known failure
    * - ``review_rebuild_base``
      - RB14: START with REBUILD_BASE off a 4 KiB boundary raises the configuration exception and reads no flash, then
        the drive rebuilds from an aligned base

@@ -307,6 +307,68 @@
     rebuild_and_check("rebuild from an aligned REBUILD_BASE");
   endtask
 
+  // A large trim walks across two checkpoint starts, so both take the same C. The first completes, a write of an LBA
+  // outside the trim commits, and the second programs its first map units, unit 0 with that LBA among them, next to
+  // the first one's parts before the cut. Rebuild must load only the anchored checkpoint's parts, so no LBA maps to a unit that was never programmed.
+  task automatic test_review_ckpt_same_c();
+    int unsigned count0, count, generation;
+    int unsigned x = 5;
+    bit busy;
+    longint unsigned last_c, c_first, trims0, writes0, units0, start;
+    bring_up();
+    fill_all();
+    flush_and_wait();
+    wait_idle("filled drive");
+    read_ckpt(count0, busy, last_c, generation);
+    trims0 = u_host.done_count[HostTrim];
+    // LBAs 0 to 1,023 share map unit 0 and stay out of the trim
+    u_host.push_trim(1024, geo_lba_count - 1024);
+    wait_cycles(300);
+    request_checkpoint();
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      read_ckpt(count, busy, last_c, generation);
+      if (cycle - start > 64'(watchdog_cycles) * 8) begin
+        tb_error("review_ckpt_same_c: the first checkpoint did not complete");
+        finish_test();
+      end
+    end while (count == count0 || busy);
+    c_first = last_c;
+    $display("review_ckpt_same_c: first checkpoint complete after %0d cycles with C 0x%h, trim %s", cycle - start,
+             c_first, u_host.done_count[HostTrim] == trims0 ? "still walking" : "done");
+    if (u_host.done_count[HostTrim] != trims0) begin
+      tb_error("review_ckpt_same_c: the trim completed before the first checkpoint, so the case did not arise");
+      finish_test();
+    end
+
+    writes0 = u_host.done_count[HostWrite];
+    u_host.push_write(x);
+    while (u_host.done_count[HostWrite] == writes0) @(posedge clk_i);
+    units0 = u_flash.event_count("ckpt_unit_accept");
+    request_checkpoint();
+    wait_cycles(200);
+    $display("review_ckpt_same_c: second checkpoint requested, trim %s",
+             u_host.done_count[HostTrim] == trims0 ? "still walking" : "done");
+    if (u_host.done_count[HostTrim] != trims0)
+      tb_error("review_ckpt_same_c: the trim completed before the second checkpoint started, so the case did not arise");
+    start = cycle;
+    while (u_flash.event_count("ckpt_unit_accept") < units0 + 8) begin
+      @(posedge clk_i);
+      if (cycle - start > 64'(watchdog_cycles) * 4) begin
+        tb_error("review_ckpt_same_c: the second checkpoint programmed no map unit");
+        finish_test();
+      end
+    end
+    wait_cycles(2 * u_flash.t_prog);
+    read_ckpt(count, busy, last_c, generation);
+    $display("review_ckpt_same_c: %0d checkpoint units programmed since the second request, checkpoint %s",
+             u_flash.event_count("ckpt_unit_accept") - units0, busy ? "running" : "done");
+    power_cut("second checkpoint with the same C part-programmed");
+    rebuild_and_check("rebuild from the first checkpoint");
+    report_power();
+  endtask
+
   task automatic run_review_triage_test(input string name);
     case (name)
       "review_format_buffered": test_review_format_buffered();
@@ -315,6 +377,7 @@
       "review_journal_retry": test_review_journal_retry();
       "review_footer_retired_plane": test_review_footer_retired_plane();
       "review_rebuild_base": test_review_rebuild_base();
+      "review_ckpt_same_c": test_review_ckpt_same_c();
       default: tb_error($sformatf("unknown review test %s", name));
     endcase
   endtask
