@@ -291,8 +291,9 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
      - high
      - open. Proposed: fold every retirement record above ``C`` before step 5, or keep the good-plane mask of the
        life in its footer and scan on a mismatch
-     - ``review_footer_retired_plane`` makes the case and passes, because its retirement record is far older than
-       the next life and the fold lands before the reader needs the row. No test forces the race
+     - ``review_footer_retired_plane`` (program failure) and ``review_footer_erase_fail`` (erase failure) make the
+       case and pass. In both the superblock was granted again long after its retirement record, so the fold had
+       landed before the reader fetched the row. No test forces the race
    * - RB2
      - A journal die-page fails on its lowest plane. Its units are programmed again behind units of its later
        planes that hold newer records, the journal source of the merge is out of order, and a trim replayed late

@@ -372,6 +372,9 @@ exceptions, before each round's checkpoint starts.
      - RB4: a trim of all LBAs from 1,024 up walks across two checkpoint starts. LBA 5 is written after the first
        completes, and the cut comes once the second has programmed its first map units. No LBA may map to a unit that
        was never programmed. A known failure
+   * - ``review_footer_erase_fail``
+     - RB1 with an erase failure: GC's erase of a victim fails on one plane off the footer's die, the superblock's
+       next life closes with a footer, then a flush and a cut with no checkpoint since the failure
    * - ``review_rebuild_base``
      - RB14: START with REBUILD_BASE off a 4 KiB boundary raises the configuration exception and reads no flash, then
        the drive rebuilds from an aligned base

@@ -369,6 +369,67 @@
     report_power();
   endtask
 
+  // As review_footer_retired_plane, with an erase failure: GC's erase of a victim fails on one plane, the
+  // retirement record is journaled just before the superblock goes back to the pool, and its next life closes with
+  // a footer. The record then lies close to the sequences of that life, which is where the fold can come late.
+  task automatic test_review_footer_erase_fail();
+    mix_t m;
+    int unsigned count0, count1, generation, sb, erased0;
+    bit footer_die_failed[int unsigned];
+    bit busy;
+    longint unsigned last_c, fails0, start;
+    int unsigned e;
+    fail_bring_up();
+    m = mix(geo_lba_count, 100, 0, 0, 0, 0, 1);
+    fill_all();
+    wait_ckpt_done("review_footer_erase_fail");
+    read_ckpt(count0, busy, last_c, generation);
+
+    start = cycle;
+    do begin
+      fails0 = u_flash.event_count("forced_erase_fail");
+      u_flash.force_erase_fail = 1;
+      while (u_flash.event_count("forced_erase_fail") == fails0) begin
+        if (u_host.stim_q.size() < 32) push_one(m);
+        else @(posedge clk_i);
+        if (cycle - start > 2000000) begin
+          tb_error("review_footer_erase_fail: no erase failed off the footer's die");
+          finish_test();
+        end
+      end
+      wait_cycles(u_flash.t_erase + 100);
+      e = erase_fail_log[$];
+      $display("review_footer_erase_fail: erase failed in superblock %0d, die %0d plane %0d, at cycle %0d", e[21:10],
+               e[27:22], e[29:28], cycle);
+      if (e[27:22] == 6'((geo_dies_per_channel - 1) * 8 + geo_channels - 1)) footer_die_failed[e[21:10]] = 1;
+    end while (footer_die_failed.exists(e[21:10]));
+    sb = e[21:10];
+    erased0 = u_flash.block_programs.exists(sb) ? u_flash.block_programs[sb] : 0;
+
+    // run on until the superblock is programmed again and has a footer
+    start = cycle;
+    while (!u_flash.footer_started.exists(sb) || !u_flash.block_programs.exists(sb) ||
+           u_flash.block_programs[sb] == erased0) begin
+      if (u_host.stim_q.size() < 32) push_one(m);
+      else @(posedge clk_i);
+      if (cycle - start > 8000000) begin
+        tb_error($sformatf("review_footer_erase_fail: superblock %0d was not closed with a footer again", sb));
+        finish_test();
+      end
+    end
+    wait_cycles(4 * u_flash.t_prog);
+    flush_and_wait();
+    read_ckpt(count1, busy, last_c, generation);
+    $display("review_footer_erase_fail: superblock %0d closed again with a footer, %0d checkpoints since the failure",
+             sb, count1 - count0);
+    if (count1 != count0 || busy)
+      tb_error($sformatf("review_footer_erase_fail: %0d checkpoints ran between the failure and the cut, so the case did not arise",
+                         count1 - count0));
+    fail_cut_rebuild("footer of the life after an erase failure, no checkpoint since the failure",
+                     "rebuild of a footer after an erase failure");
+    report_power();
+  endtask
+
   task automatic run_review_triage_test(input string name);
     case (name)
       "review_format_buffered": test_review_format_buffered();
@@ -378,6 +439,7 @@
       "review_footer_retired_plane": test_review_footer_retired_plane();
       "review_rebuild_base": test_review_rebuild_base();
       "review_ckpt_same_c": test_review_ckpt_same_c();
+      "review_footer_erase_fail": test_review_footer_erase_fail();
       default: tb_error($sformatf("unknown review test %s", name));
     endcase
   endtask

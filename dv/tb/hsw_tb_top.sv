@@ -1493,7 +1493,8 @@ module hsw_tb_top
       "fail_system", "fail_die_block", "fail_soak": run_fail_test(test_name);
       "retire_no_footer", "retire_erase_journal", "retire_footer_cut": run_retire_test(test_name);
       "review_format_buffered", "review_format_anchor", "review_erase_count_rebuilds", "review_journal_retry",
-      "review_footer_retired_plane", "review_rebuild_base", "review_ckpt_same_c": run_review_triage_test(test_name);
+      "review_footer_retired_plane", "review_rebuild_base", "review_ckpt_same_c",
+      "review_footer_erase_fail": run_review_triage_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
