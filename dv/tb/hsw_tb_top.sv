@@ -1708,6 +1708,9 @@ module hsw_tb_top
         run_retire_test(test_name);
       "power_erase_counts_exact", "power_format_anchor", "power_bad_blocks", "power_anchor_series":
         run_durability_test(test_name);
+      "review_format_buffered", "review_format_anchor", "review_erase_count_rebuilds", "review_journal_retry",
+      "review_footer_retired_plane", "review_rebuild_base", "review_ckpt_same_c",
+      "review_footer_erase_fail": run_review_triage_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1726,5 +1729,9 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Power-cut tests of erase counts, anchor switches, factory-bad blocks and anchor cuts
   `include "hsw_tb_tests_durability.svh"
+
+  // ---------------------------------------------------------------------------
+  // Cases of the format and rebuild reviews
+  `include "hsw_tb_tests_review.svh"
 
 endmodule
