@@ -144,7 +144,9 @@ module hsw_rebuild_walk
     assign page_plus  = {1'b0, page_q[d]} + 1'b1;
     assign index_plus = index_q[d] + 1'b1;
 
-    // A spare read ends the page unless a data read is asked for; a data read ends it unless units are left
+    // A spare read ends the page unless a data read is asked for; a data read ends it unless units are left.
+    // A read that resumes after a data read covers only the tail of a page already found live, and its units can
+    // all be erased (a plane dropped after a program failure), so it never stops the die.
     always_comb begin
       next_page = 1'b0;
       next_sb   = 1'b0;
@@ -153,7 +155,7 @@ module hsw_rebuild_walk
           next_page = (unit_mask_i & units_of(plane_mask_i[d]) & from_unit(resume_q[d])) == '0;
         end else if (data_valid_i) begin
           next_page = 1'b0;
-        end else if (stop_i) begin
+        end else if (stop_i && (resume_q[d] == '0)) begin
           next_sb = 1'b1;
         end else begin
           next_page = 1'b1;
