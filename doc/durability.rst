@@ -482,7 +482,8 @@ Once the superblock we switched to holds its first anchor, the engine erases eve
 left, in the same anchor step, and only then reports the checkpoint complete. After a rebuild it does the same with
 the other superblock after its first anchor, since that one can hold anchors from before the cut. Outside that one
 step, only one anchor superblock holds anchors. This matters for format, which erases superblock 0 and then 1, so a
-cut between the two erases never finds an older anchor in the second one.
+cut between the two erases never finds an older anchor in the second one. A FORMAT written during that step waits
+until the step has erased the superblock it left (see `Power loss`_).
 
 The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE at the start of each
 anchor step. A program or erase that fails sets the failed plane's bit in that row, and the engine writes the row
@@ -608,12 +609,21 @@ After a rebuild every LBA reads the version it had when the last completed FLUSH
 then), or the version of a write or trim to it accepted after that. A completed FUA write, or a later version, reads
 back. An LBA with no write or trim accepted after the last completed flush reads exactly its flushed version.
 
-Format erases the anchor superblocks first and waits for them before it erases any other, and only one anchor
-superblock holds anchors at a time (see `Anchor`_). A cut during a format therefore finds either the newest anchor,
-with every other block as it was before the format, or no valid anchor, in which case the rebuild fails with info 1
-and firmware formats again. It never loads an older checkpoint over blocks that format has erased. The exception is
-a FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks, which can cut
-short the erase of the superblock it left.
+A cut during a format has one of two outcomes. Rebuild finds the newest anchor and rebuilds the map exactly as
+it was before the format, by the rule above, or it finds no valid anchor, fails with info 1, and firmware formats
+again. It never loads an older checkpoint. Two rules give this. Format erases the anchor superblocks first and waits
+for them before it erases any other, so while the newest anchor can still be read every other block is as it was.
+And when format starts its erases only one anchor superblock holds anchors (see `Anchor`_), so once the newest
+anchor is erased no older one is left.
+
+The second rule needs care in the anchor step that switches superblocks, which holds anchors in both from its first
+anchor in the new superblock until it has erased the one it left. A FORMAT written in that window waits for the
+erase to finish before it stops the ports (step 2 of the format sequence in ``interface.rst``). Otherwise the
+datapath reset could cut the erase short. For example, with the newest anchor in page 0 of superblock 0 and older
+ones still in superblock 1, a cut after format had erased superblock 0 would let rebuild load the checkpoint of
+superblock 1's last anchor. ``make test TESTS=power_format_anchor_switch`` writes FORMAT at that point and cuts the
+power as the format's erase of superblock 0 on the anchor's die returns its status, before superblock 1 is erased
+there. Rebuild fails with info 1.
 
 System operations
 -----------------

@@ -679,7 +679,9 @@ Firmware may format again without a reset, at any time, even with host commands 
 READY at once, so the host command port stops taking commands, and STATUS.FORMAT_BUSY stays high through these steps:
 
 1. The commands already accepted run to completion and leave their CMD_DONE as usual. A READ answered BUFFER_HIT
-   counts as running until its copy-done arrives. GC, the journal and a running checkpoint go on meanwhile.
+   counts as running until its copy-done arrives. GC, the journal and a running checkpoint go on meanwhile. A
+   checkpoint that has just programmed its first anchor in the other anchor superblock also finishes erasing the
+   superblock it left (``durability.rst``, Power loss).
 2. The block issues no new DRAM request and no new flash operation, and waits until every AXI burst has its last R
    beat or its B response and every flash operation its status. A flash request already started is sent to its
    last beat.

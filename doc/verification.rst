@@ -186,6 +186,11 @@ Top-level tests
      - a second FORMAT after traffic and a checkpoint. A monitor at the flash ports checks that no data-block erase
        is sent while an anchor-block erase has no status, and a cut at the first data-block erase must give rebuild
        failure info 1
+   * - ``power_format_anchor_switch``
+     - checkpoints until the anchors fill superblock 1, then FORMAT while the next checkpoint's first anchor in
+       superblock 0 is on the die. The power fails as the format's erase of superblock 0 on the anchor's die
+       returns its status, and rebuild must fail with info 1 rather than load an older checkpoint from
+       superblock 1. Firmware then formats again
    * - ``ckpt_release_queued``
      - back-to-back checkpoints with slow erases, so that table dumps meet superblocks whose release waits for its
        erase. None may read closed or be released twice (seen at the top's internal release and dump ports)

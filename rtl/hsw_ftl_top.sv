@@ -285,6 +285,7 @@ module hsw_ftl_top
   logic        [15:0] ckpt_count;
   seq_t        ckpt_last_c;
   logic        [31:0] ckpt_anchor_gen;
+  logic        ckpt_anchor_pair;
   logic        ckpt_unit_valid;
   logic        ckpt_unit_ready;
   sys_unit_req_t ckpt_unit;
@@ -464,6 +465,7 @@ module hsw_ftl_top
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .request_i       (format_request),
+    .anchor_pair_i   (ckpt_anchor_pair),
     .busy_o          (format_ctrl_busy),
     .core_rst_no     (core_rst_n),
     .format_start_o  (format_start),
@@ -1099,6 +1101,7 @@ module hsw_ftl_top
     .count_o            (ckpt_count),
     .last_c_o           (ckpt_last_c),
     .anchor_gen_o       (ckpt_anchor_gen),
+    .anchor_pair_o      (ckpt_anchor_pair),
     .seq_cur_i          (seq_cur),
     .trim_walk_valid_i  (trim_oldest_valid),
     .trim_walk_seq_i    (trim_oldest_seq),

@@ -9,6 +9,14 @@
   bit anchor_erase_open[int unsigned];
   longint unsigned anchor_erases_sent = 0;
   longint unsigned early_data_erases = 0;
+  int anchor_last_block = -1;
+  int anchor_last_page = -1;
+  longint unsigned anchor_sb0_first = 0;
+  int anchor_sb0_die = 0;
+  bit switch_watch = 0;
+  int switch_sb0_erase = -1;
+  bit switch_cut_due = 0;
+  int unsigned switch_old_erases = 0;
 
   always @(posedge clk_i) begin
     for (int c = 0; c < NumChannels; c++) begin
@@ -17,6 +25,18 @@
           fop_hdr_t h;
           h = fop_hdr_t'(fop_req[c].data[FopHdrWidth-1:0]);
           if (h.opcode == FopProgram && h.page == '0 && h.block >= 2) page0_programs++;
+          if (h.opcode == FopProgram && h.block < 2) begin
+            anchor_last_block = int'(h.block);
+            anchor_last_page = int'(h.page);
+            if (h.block == '0 && h.page == '0) begin
+              anchor_sb0_first++;
+              anchor_sb0_die = int'(h.die);
+            end
+          end
+          if (switch_watch && h.opcode == FopErase && int'(h.die) == anchor_sb0_die) begin
+            if (h.block == '0) switch_sb0_erase = (c << 16) | int'(h.op_id);
+            else if (h.block == 1 && switch_sb0_erase < 0) switch_old_erases++;
+          end
           if (h.opcode == FopErase && h.block < 2) begin
             anchor_erase_open[(c << 16) | int'(h.op_id)] = 1;
             anchor_erases_sent++;
@@ -31,6 +51,7 @@
           fop_sts_hdr_t sh;
           sh = fop_sts_hdr_t'(fop_sts[c].data[FopStsHdrWidth-1:0]);
           anchor_erase_open.delete((c << 16) | int'(sh.op_id));
+          if (switch_watch && switch_sb0_erase == ((c << 16) | int'(sh.op_id))) switch_cut_due = 1;
         end
         sts_mid_q[c] <= !fop_sts[c].last;
       end
@@ -131,6 +152,63 @@
     if (!st[2] || st[11:8] != 4'd1)
       tb_error($sformatf("format_cut_anchor: REBUILD_STATUS 0x%h after a cut in format, expected FAILED with info 1", st));
     skip_final = 1;
+  endtask
+
+  // A FORMAT written while a checkpoint switches its anchor back to superblock 0, in the anchor step whose first
+  // anchor program is on the die and before the erase of superblock 1, which still holds the older anchors. The power
+  // fails in the cycle the format's erase of superblock 0 on the anchor's die returns its status, before the erase of
+  // superblock 1 there can start. Rebuild must not find an older anchor in superblock 1: it fails with info 1, and
+  // firmware formats again.
+  task automatic test_power_format_anchor_switch();
+    longint unsigned start, programs0, done0;
+    bit program_done;
+    bring_up();
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+    wait_idle("before the checkpoints");
+    flush_and_wait();
+    for (int i = 0; i < 4 * int'(geo_pages) && !(anchor_last_block == 1 && anchor_last_page == int'(geo_pages) - 1);
+         i++) begin
+      random_traffic(100, geo_lba_count, 70, 20, 2, 4, 4, 16);
+      wait_idle("between checkpoints");
+      flush_and_wait();
+      wait_ckpt_done("power_format_anchor_switch");
+    end
+    if (!(anchor_last_block == 1 && anchor_last_page == int'(geo_pages) - 1)) begin
+      tb_error($sformatf("power_format_anchor_switch: the anchors never filled superblock 1 (last anchor in superblock %0d page %0d)",
+                         anchor_last_block, anchor_last_page));
+      return;
+    end
+    wait_ckpt_idle("power_format_anchor_switch");
+    programs0 = anchor_sb0_first;
+    request_checkpoint();
+    start = cycle;
+    while (anchor_sb0_first == programs0) begin
+      @(posedge clk_i);
+      if (cycle - start > 64'(watchdog_cycles)) begin
+        tb_error("power_format_anchor_switch: the checkpoint never programmed page 0 of anchor superblock 0");
+        finish_test();
+      end
+    end
+    done0 = u_flash.event_count("anchor_done");
+    switch_watch = 1;
+    start = cycle;
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b0});
+    program_done = u_flash.event_count("anchor_done") != done0;
+    $display("power_format_anchor_switch: FORMAT written %0d cycles after the anchor program reached die %0d, %s its status",
+             cycle - start, anchor_sb0_die, program_done ? "after" : "before");
+    while (!switch_cut_due) begin
+      @(posedge clk_i);
+      if (cycle - start > 64'(watchdog_cycles) * 4) begin
+        tb_error("power_format_anchor_switch: the format never erased anchor superblock 0");
+        finish_test();
+      end
+    end
+    switch_watch = 0;
+    $display("power_format_anchor_switch: %0d erases of superblock 1 on die %0d before the format's erase of superblock 0",
+             switch_old_erases, anchor_sb0_die);
+    power_cut("format after an anchor switch, superblock 0 erased on the anchor's die");
+    expect_rebuild_failure("rebuild after a cut in a format written at an anchor switch", 1);
+    format_after_failure();
   endtask
 
   // Releases of system superblocks against later table dumps. A superblock that a checkpoint has released stays

@@ -1468,6 +1468,7 @@ module hsw_tb_top
       "ckpt_request_not_ready": test_ckpt_request_not_ready();
       "ckpt_grant_bound": test_ckpt_grant_bound();
       "format_cut_anchor": test_format_cut_anchor();
+      "power_format_anchor_switch": test_power_format_anchor_switch();
       "ckpt_release_queued": test_ckpt_release_queued();
       "anchor_fail_cut": test_anchor_fail_cut();
       "power_random_gc", "power_footer_gap", "power_anchor_before", "power_anchor_after", "power_rebuild_cut",

@@ -29,6 +29,7 @@ module hsw_checkpoint
     output logic [15:0] count_o,
     output seq_t        last_c_o,
     output logic [31:0] anchor_gen_o,
+    output logic        anchor_pair_o,
 
     // Sequences and durability
     input  seq_t seq_cur_i,
@@ -467,6 +468,7 @@ module hsw_checkpoint
       .last_c_o           (last_c_o),
       .gen_o              (anchor_gen_o),
       .gen_next_o         (gen_next),
+      .pair_o             (anchor_pair_o),
       .row_read_o         (row_read),
       .row_addr_o         (row_addr),
       .row_valid_i        (row_valid),

@@ -27,6 +27,7 @@ module hsw_ckpt_anchor
     output seq_t        last_c_o,
     output logic [31:0] gen_o,
     output logic [31:0] gen_next_o,
+    output logic        pair_o,
 
     // Bad-block row of the current superblock, through the engine's DRAM client
     output logic                    row_read_o,
@@ -97,6 +98,10 @@ module hsw_ckpt_anchor
   assign gen_o      = gen_q;
   assign last_c_o   = last_c_q;
   assign count_o    = count_q;
+
+  // Both anchor superblocks can hold anchors from the moment the first anchor of a switch is programmed until the
+  // superblock we left is erased. A format must not cut that erase short, so it waits while this is high.
+  assign pair_o = old_erase_q || (old_pending_q && (state_q == AncProgramWait));
 
   // ---------------------------------------------------------------------------
   // Row and the first good plane in placement order, registered because the search spans every die

@@ -11,6 +11,7 @@ module hsw_format_ctrl
     input logic rst_ni,
 
     input  logic request_i,
+    input  logic anchor_pair_i,
     output logic busy_o,
     output logic core_rst_no,
     output logic format_start_o,
@@ -232,8 +233,10 @@ module hsw_format_ctrl
           if (request_i) state_q <= StCommands;
         end
 
+        // An anchor step that has just switched superblocks erases the one it left first, so that the format's own
+        // anchor erases never leave an older anchor behind
         StCommands: begin
-          if (host_count_q == '0) begin
+          if ((host_count_q == '0) && !anchor_pair_i) begin
             state_q <= StPorts;
             hold_q  <= 1'b1;
             timer_q <= '0;

@@ -99,6 +99,7 @@ module tb_hsw_checkpoint;
       .count_o            (count),
       .last_c_o           (last_c),
       .anchor_gen_o       (anchor_gen),
+      .anchor_pair_o      (),
       .seq_cur_i          (seq_cur),
       .trim_walk_valid_i  (trim_walk_valid),
       .trim_walk_seq_i    (trim_walk_seq),
