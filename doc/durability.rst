@@ -835,9 +835,21 @@ the row with that plane marked. After a cut, page 0 of the plane still shows the
 page 5, whose units read back torn, and pages 0 to 4 of the plane are replayed. A plane retired two lives earlier
 shows an older header on page 0 and ends there.
 
-Unit 0 of a plane carries only the low 24 bits of the open sequence. A stale plane whose open sequence agrees with
-the current one in those bits passes unit 0 and leaves that one entry behind before unit 1 ends the plane, which
-needs 2\ :sup:`24` sequences between the two lives and the same low bits. We accept this.
+A plane counts only if all four units of its page 0 carry their slices of the header, which is the whole 64-bit
+open sequence (units 0 to 2), the link and the erase count (units 2 and 3). The units arrive in order, so when unit 1,
+2 or 3 differs, the units before it have already left their entries. We then write zeros over the plane's four slots
+(one 64-byte write at the slot of unit 0) behind those entries, and nothing of the plane is replayed. For example, a
+stale plane whose open sequence agrees with the current one in its low 24 bits passes unit 0, fails at unit 1, and
+its unit-0 entry is cleared again.
+
+A stale plane would therefore have to show the current header exactly. Within the life that began with the last
+format this cannot happen. The sequence counter is 64 bits wide and never wraps, so the open sequences of two lives
+of one superblock are equal only when no sequence was assigned between the two grants, and then the erase count
+differs, since the superblock was erased in between (unless the count has reached 65,535, where it stays). A plane
+retired before the last format (left out of its erases because firmware kept it in the bad-block table) can match
+only if that format started from the same SEQ_INIT and the superblock was granted again at the same sequence with
+the same link and erase count. No test makes a plane that passes unit 0 and fails a later unit, because that needs
+2\ :sup:`24` sequences between the two lives, so the clear has not been exercised.
 
 Rebuild holds the scheduler's beats back while its entry queue is nearly full, so the scan runs on every die at once
 without losing an entry when DRAM writes are slow.

@@ -84,6 +84,7 @@ module hsw_rebuild_image
 
   typedef struct packed {
     dram_addr_t addr;
+    logic       clear;
     logic       upper;
     logic [127:0] entry;
   } entry_t;
@@ -115,8 +116,9 @@ module hsw_rebuild_image
   // ---------------------------------------------------------------------------
   // Entries from unit beats: E1 forms the entry and the row base, E2 adds the die and plane offset
 
-  // A plane retired in an earlier life still holds that life's pages, so page 0 has to show this life's header. A
-  // stale plane whose open sequence agrees in its low 24 bits would pass unit 0 and leave that one entry behind.
+  // A plane retired in an earlier life still holds that life's pages, so page 0 has to show this life's header. Unit
+  // u carries header bits [24u+23:24u], so a stale plane can pass the first units before one of them differs. Their
+  // entries are then cleared again with one two-beat write over the plane's four slots.
   logic header_wrong;
   logic [1:0] unit_in_plane;
 
@@ -140,6 +142,10 @@ module hsw_rebuild_image
   assign unit_beat    = (state_q == ImWalk) && beat_valid_i && !beat_i.header;
   assign unit_dead    = (beat_i.result == FopErased) || (beat_i.spare.stype == SpareTorn) || header_wrong;
   assign unit_slot    = unit_beat && !unit_dead && !dead_q[beat_channel][beat_plane];
+
+  logic unit_clear;
+
+  assign unit_clear = unit_beat && header_wrong && (unit_in_plane != 2'd0) && !dead_q[beat_channel][beat_plane];
 
   // Planes that met their end in this op, per channel since one channel's beats arrive together
   always_comb begin
@@ -165,6 +171,7 @@ module hsw_rebuild_image
   assign plane_rank = count_planes(die_good & ((NumPlanes'(1) << beat_plane) - 1'b1));
 
   logic e1_valid_q;
+  logic e1_clear_q;
   logic [SlotWidth:0] e1_row_q;
   logic [SlotWidth:0] e1_offset_q;
   logic [127:0] e1_entry_q;
@@ -182,16 +189,22 @@ module hsw_rebuild_image
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e1_valid_q  <= 1'b0;
+      e1_clear_q  <= 1'b0;
       e1_row_q    <= '0;
       e1_offset_q <= '0;
       e1_entry_q  <= '0;
     end else begin
-      e1_valid_q <= unit_slot;
+      e1_valid_q <= unit_slot || unit_clear;
+      e1_clear_q <= unit_clear;
       if (unit_slot) begin
         e1_row_q    <= (SlotWidth + 1)'(beat_page_i * row_units_q);
         e1_offset_q <= offset_q[beat_die] + (SlotWidth + 1)'({plane_rank, 2'b00}) +
                        (SlotWidth + 1)'(beat_i.unit[1:0]);
         e1_entry_q  <= {beat_i.spare.seq, entry_flags, beat_i.spare.lba};
+      end else if (unit_clear) begin
+        e1_row_q    <= '0;
+        e1_offset_q <= offset_q[beat_die] + (SlotWidth + 1)'({plane_rank, 2'b00});
+        e1_entry_q  <= '0;
       end
     end
   end
@@ -201,6 +214,7 @@ module hsw_rebuild_image
 
   assign e2_slot        = e1_row_q + e1_offset_q;
   assign e2_entry.addr  = area_q + (dram_addr_t'(e2_slot[SlotWidth:1]) << 5);
+  assign e2_entry.clear = e1_clear_q;
   assign e2_entry.upper = e2_slot[0];
   assign e2_entry.entry = e1_entry_q;
 
@@ -234,6 +248,7 @@ module hsw_rebuild_image
   // W beats wait for their request in a small queue: entries carry their data, zero bursts their length
   typedef struct packed {
     logic         zero;
+    logic         clear;
     logic         upper;
     logic [127:0] entry;
   } wdata_t;
@@ -250,6 +265,7 @@ module hsw_rebuild_image
   wdata_t w_push;
 
   assign w_push.zero  = !entry_pop;
+  assign w_push.clear = entry_head.clear;
   assign w_push.upper = entry_head.upper;
   assign w_push.entry = entry_head.entry;
 
@@ -270,6 +286,7 @@ module hsw_rebuild_image
       req_valid = 1'b1;
       req.write = 1'b1;
       req.addr  = entry_head.addr;
+      req.len   = entry_head.clear ? 8'd1 : 8'd0;
     end
   end
 
@@ -299,6 +316,9 @@ module hsw_rebuild_image
     if (w_head.zero) begin
       dram_w_o.strb = '1;
       dram_w_o.last = w_beat_q == 4'(ZeroBurst - 1);
+    end else if (w_head.clear) begin
+      dram_w_o.strb = '1;
+      dram_w_o.last = w_beat_q == 4'd1;
     end else begin
       dram_w_o.data = {w_head.entry, w_head.entry};
       dram_w_o.strb = w_head.upper ? {16'hFFFF, 16'h0000} : {16'h0000, 16'hFFFF};
@@ -474,6 +494,7 @@ module hsw_rebuild_image
   assign unused_image = ^{link_rd_data_i, beat_i.tag, beat_i.plane_result, entry_push_ready, header_q.zero};
 
   `HSW_ASSERT(EntryRoom, e1_valid_q |-> entry_push_ready)
+  `HSW_ASSERT(ClearOnFirstSlot, e1_valid_q && e1_clear_q |-> e2_slot[1:0] == '0)
   `HSW_ASSERT(ZeroBurstsWhole, (state_q == ImZero) |-> zero_sent_q[3:0] == '0)
   `HSW_ASSERT_KNOWN(ReqValidKnown, dram_req_valid_o)
 
