@@ -128,6 +128,9 @@ unit does, UNCORRECTABLE with spare type 7, and a failed plane of an anchor supe
 erased again, because its bad-block bit is set. A cut before the next checkpoint has copied that bit makes the die
 model forget the failure, since the rebuild loads the older bad-block row and the anchor may go to that plane again.
 
+Every checkpoint record must give ``ceil(GEO_BLOCKS / 128)`` superblock-table and bad-block units, and the die model
+checks this in every test.
+
 In ``power_record_parts`` the die model also checks every checkpoint record it is given. Words 2 to 4 must name
 exactly the system superblocks that took part units of that checkpoint since the record before it.
 

@@ -1029,7 +1029,7 @@ static void wa_journal_wait(void) {
   if (wa.journal_on && wa.journal_records) wa_journal_unit(1);
 }
 
-/* Map table, superblock table image (32 units) and bad-block table (32 units), the last with flush, then the
+/* Map table, superblock table image and bad-block table (one unit per 128 superblocks each), the last with flush, then the
    record with flush and the anchor. System superblocks closed before the checkpoint started are released. */
 static void wa_checkpoint(void) {
   int32_t *release = (int32_t *)malloc(sizeof(int32_t) * (wa.blocks ? wa.blocks : 1));
@@ -1037,7 +1037,7 @@ static void wa_checkpoint(void) {
   for (uint32_t b = 0; b < wa.blocks; b++)
     if (wa.sb[b].state == SB_CLOSED && wa.sb[b].stream == WA_SYS) release[n++] = (int32_t)b;
   wa_journal_wait();
-  uint32_t parts = (uint32_t)(((uint64_t)wa.lba_count * 4 + 4095) / 4096) + 32 + 32;
+  uint32_t parts = (uint32_t)(((uint64_t)wa.lba_count * 4 + 4095) / 4096) + 2 * ((wa.blocks + 127) / 128);
   for (uint32_t i = 0; i < parts; i++) wa_sys_unit(i + 1 == parts, &wa.ckpt_units);
   wa_sys_unit(1, &wa.ckpt_units);
   wa.anchor_units++;

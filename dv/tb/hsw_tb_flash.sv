@@ -528,8 +528,14 @@ module hsw_tb_flash
     int unsigned listed_count = word1[31:0];
     bit listed[int unsigned];
     string missing = "", extra = "";
+    logic [AxiDataWidth-1:0] word0 = prog_beats[beat_key(ppa, 0)];
+    int unsigned table_units = (int'(geo_blocks) + 127) / 128;
     if (ckpt_map_blocks.exists(block)) note("record_with_map");
     if (ckpt_part_blocks.exists(block)) note("record_with_parts");
+    // One superblock-table unit and one bad-block unit per 128 superblocks of the geometry (durability.rst)
+    if (int'(word0[95:64]) != table_units || int'(word0[127:96]) != table_units)
+      tb_error($sformatf("flash: checkpoint record at PPA 0x%h gives %0d superblock-table and %0d bad-block units, expected %0d each",
+                         ppa, word0[95:64], word0[127:96], table_units));
     if (!check_record_list) return;
     records_checked++;
     for (int k = 0; k < 48 && k < int'(listed_count); k++) begin

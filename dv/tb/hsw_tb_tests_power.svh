@@ -471,11 +471,33 @@
     while (u_host.done_count[HostFlush] == flushes) @(posedge clk_i);
   endtask
 
+  // Length of every checkpoint, from the engine's busy rise to its fall, seen at the top's internal busy flag
+  longint unsigned ckpt_lengths[$];
+  longint unsigned ckpt_busy_from = 0;
+  bit ckpt_busy_seen = 0;
+
+`ifndef HSW_TB_NO_PROBES
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ckpt_busy_seen = 0;
+    end else if (u_dut.ckpt_busy && !ckpt_busy_seen) begin
+      ckpt_busy_seen = 1;
+      ckpt_busy_from = cycle;
+    end else if (!u_dut.ckpt_busy && ckpt_busy_seen) begin
+      ckpt_busy_seen = 0;
+      ckpt_lengths.push_back(cycle - ckpt_busy_from);
+    end
+  end
+`endif
+
   function automatic void report_power();
     string list = "";
     foreach (rebuild_cycles[i]) list = {list, $sformatf(" %0d", rebuild_cycles[i])};
     $display("power: %0d cuts, REBUILD_CYCLES per rebuild:%s; footers checked %0d, header links checked %0d (%0d wrong)",
              cut_count, list, u_flash.footers_checked, u_flash.links_checked, u_flash.links_bad);
+    list = "";
+    foreach (ckpt_lengths[i]) list = {list, $sformatf(" %0d", ckpt_lengths[i])};
+    $display("power: cycles of each checkpoint, busy to idle:%s", list);
   endfunction
 
   // ---------------------------------------------------------------------------

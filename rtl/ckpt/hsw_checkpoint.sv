@@ -86,11 +86,11 @@ module hsw_checkpoint
 
   `include "hsw_assert.svh"
 
-  // Staging layout under CKPT_BASE: table image, record unit, anchor unit
+  // Staging layout under CKPT_BASE: table image, record unit, anchor unit. The image area holds the largest table.
   localparam int unsigned SbtUnits = 32;
   localparam int unsigned UnitBytes = 4096;
-  localparam int unsigned ImageBursts = 256;
   localparam int unsigned UnitBursts = 8;
+  localparam int unsigned TableUnitWidth = $clog2(SbtUnits + 1);
   localparam dram_addr_t RecordOffset = dram_addr_t'(SbtUnits) * dram_addr_t'(UnitBytes);
   localparam dram_addr_t AnchorOffset = RecordOffset + dram_addr_t'(UnitBytes);
   localparam int unsigned MaxSbs = 48;
@@ -126,6 +126,11 @@ module hsw_checkpoint
   logic [31:0] gen_next;
   logic        anchor_done;
   logic        anchor_placed;
+
+  // Superblock table and bad-block table units, 128 superblocks each, for the configured geometry only
+  logic [TableUnitWidth-1:0] table_units;
+
+  assign table_units = TableUnitWidth'(({1'b0, cfg_i.blocks_per_plane} + (BlockWidth + 2)'(127)) >> 7);
 
   // ---------------------------------------------------------------------------
   // Triggers
@@ -284,7 +289,7 @@ module hsw_checkpoint
 
   always_comb begin
     write_base   = cfg_i.ckpt_base;
-    write_bursts = 9'(ImageBursts);
+    write_bursts = 9'(table_units) << 3;
     if (state_q == CkptRecordWrite) begin
       write_base   = cfg_i.ckpt_base + RecordOffset;
       write_bursts = 9'(UnitBursts);
@@ -314,7 +319,9 @@ module hsw_checkpoint
   logic [$clog2(DumpDepth):0] entry_count;
   logic                      entry_ready;
   logic                      dump_issue;
+  sb_id_t                    dump_last;
 
+  assign dump_last  = sb_id_t'({table_units, 7'd0} - 1'b1);
   assign dump_issue = (state_q == CkptDump) && dump_more_q &&
       ((($clog2(DumpDepth) + 1)'(dump_flight_q) + entry_count) < ($clog2(DumpDepth) + 1)'(DumpDepth - 1));
 
@@ -339,7 +346,7 @@ module hsw_checkpoint
         dump_next_q <= '0;
       end else if (dump_issue) begin
         dump_next_q <= dump_next_q + 1'b1;
-        if (dump_next_q == '1) dump_more_q <= 1'b0;
+        if (dump_next_q == dump_last) dump_more_q <= 1'b0;
       end
       dump_flight_q <= dump_flight_q + 3'(dump_issue) - 3'(dump_rsp_valid_i);
     end
@@ -434,6 +441,7 @@ module hsw_checkpoint
       .start_i        (units_start),
       .record_i       (units_record),
       .map_units_i    (map_units),
+      .table_units_i  (CountWidth'(table_units)),
       .map_base_i     (cfg_i.map_base),
       .sbt_base_i     (cfg_i.ckpt_base),
       .bbt_base_i     (cfg_i.bbt_base),
@@ -496,7 +504,7 @@ module hsw_checkpoint
       if (k < int'(sb_count)) list_words[k/16][(k%16)*16+:16] = 16'(sb_list[k]);
     end
     unique case (word_index[6:0])
-      7'd0: record_word = {c_end_q, c_q, 32'(SbtUnits), 32'(SbtUnits), map_units, RecordMagic};
+      7'd0: record_word = {c_end_q, c_q, 32'(table_units), 32'(table_units), map_units, RecordMagic};
       7'd1: record_word = {160'b0, cfg_i.lba_count, gen_next, 32'(sb_count)};
       7'd2: record_word = list_words[0];
       7'd3: record_word = list_words[1];

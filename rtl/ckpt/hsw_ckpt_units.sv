@@ -19,6 +19,7 @@ module hsw_ckpt_units
     input  logic                              start_i,
     input  logic                              record_i,
     input  logic           [CountWidth-1:0]   map_units_i,
+    input  logic           [CountWidth-1:0]   table_units_i,
     input  dram_addr_t                        map_base_i,
     input  dram_addr_t                        sbt_base_i,
     input  dram_addr_t                        bbt_base_i,
@@ -40,8 +41,6 @@ module hsw_ckpt_units
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned SbtUnits = 32;
-  localparam int unsigned BbtUnits = 32;
   localparam int unsigned UnitBytesLog2 = 12;
 
   typedef struct packed {
@@ -62,8 +61,8 @@ module hsw_ckpt_units
   always_comb begin
     unique case (part_q)
       CkptPartMap: part_units = map_units_i;
-      CkptPartSbt: part_units = CountWidth'(SbtUnits);
-      CkptPartBbt: part_units = CountWidth'(BbtUnits);
+      CkptPartSbt: part_units = table_units_i;
+      CkptPartBbt: part_units = table_units_i;
       default:     part_units = CountWidth'(1);
     endcase
   end

@@ -709,6 +709,8 @@ module tb_hsw_checkpoint;
 
   task automatic prepare(int lba_count);
     cfg.lba_count = 32'(lba_count);
+    // Tables of 200 superblocks take two units each, and a dense release case needs every superblock
+    cfg.blocks_per_plane = dense_release ? 13'd4096 : 13'd200;
     for (int w = 0; w < (lba_count + 7) / 8 + 256; w++) mem[(longint'(MapBase)>>5)+w] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     for (int sb = 0; sb < NumSuperblocks; sb++) begin
       sb_entry_t e;
@@ -723,6 +725,12 @@ module tb_hsw_checkpoint;
       if (sb % (dense_release ? 7 : 61) == 0) begin
         e.state = SbClosed;
         e.stream = StreamSys;
+      end
+      // The manager reads a superblock at or above GEO_BLOCKS as retired with every other field zero
+      if (sb >= int'(cfg.blocks_per_plane)) begin
+        e = '0;
+        e.sb = sb_id_t'(sb);
+        e.state = SbRetired;
       end
       table_model[sb] = e;
     end
@@ -755,6 +763,7 @@ module tb_hsw_checkpoint;
     seq_t c;
     seq_t c_end;
     int map_units;
+    int table_units;
     logic [255:0] w0;
     logic [255:0] w1;
     sb_id_t want_list[$];
@@ -762,6 +771,7 @@ module tb_hsw_checkpoint;
     int sb;
 
     map_units = (int'(cfg.lba_count) + 1023) / 1024;
+    table_units = (int'(cfg.blocks_per_plane) + 127) / 128;
     if (!stored[3].exists(0) || stored[3][0].ok_count != 1) begin
       fail($sformatf("%s: record not programmed exactly once", what));
       return;
@@ -779,7 +789,7 @@ module tb_hsw_checkpoint;
     // Every unit programmed once with its spare and the DRAM data it was handed
     for (int part = 0; part < 3; part++) begin
       int n;
-      n = (part == 0) ? map_units : 32;
+      n = (part == 0) ? map_units : table_units;
       if (stored[part].size() != n) fail($sformatf("%s: part %0d has %0d units, expected %0d", what, part, stored[part].size(), n));
       for (int i = 0; i < n; i++) begin
         longint base;
@@ -808,7 +818,8 @@ module tb_hsw_checkpoint;
     w0 = stored[3][0].data[0];
     w1 = stored[3][0].data[1];
     c_end = w0[255:192];
-    if (w0[31:0] != 32'h4853_5743 || int'(w0[63:32]) != map_units || w0[95:64] != 32 || w0[127:96] != 32 ||
+    if (w0[31:0] != 32'h4853_5743 || int'(w0[63:32]) != map_units || int'(w0[95:64]) != table_units ||
+        int'(w0[127:96]) != table_units ||
         w0[191:128] != c)
       fail($sformatf("%s: record word 0 %h", what, w0));
     if (c_end < last_part_seq || c_end < c) fail($sformatf("%s: C_end %0d before the last part completed at %0d", what, c_end, last_part_seq));
