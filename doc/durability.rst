@@ -750,8 +750,12 @@ register's, with at most 48 superblocks listed. The parts are then found by walk
 superblocks with spare-only reads. In each die-page rebuild takes the first run of consecutive units of one part
 with sequence ``C`` and consecutive indices, reads the run into DRAM with one op (part base + 4096 x first index),
 and reads the rest of the die-page again from the unit after the run. A die-page of journal and checkpoint units
-mixed costs a read per run. The parts go to MAP_BASE (map table), CKPT_BASE (superblock table image) and BBT_BASE
-(bad-block table).
+mixed costs a read per run. Such a second read never ends the walk on its die, even when every unit it covers reads
+erased, because the first read already found the page programmed. That happens after a program failure, when the
+units after the run sit on a plane that was left out of this page. For example, a plane that fails at page 1 of
+die 1 is left out of page 2 there, and a run of units 0 to 11 in page 2 is followed by a read of units 12 to 15
+that returns only erased units, yet page 3 of die 1 can still hold part units. The parts go to MAP_BASE (map
+table), CKPT_BASE (superblock table image) and BBT_BASE (bad-block table).
 
 Rebuild keeps one presence byte per part index (``hsw_rebuild_presence``), map units first, then the superblock
 table units, then the bad-block units. The bytes are zeroed before the walk starts, and every unit that a data read

@@ -128,6 +128,12 @@ unit does, UNCORRECTABLE with spare type 7, and a failed plane of an anchor supe
 erased again, because its bad-block bit is set. A cut before the next checkpoint has copied that bit makes the die
 model forget the failure, since the rebuild loads the older bad-block row and the anchor may go to that plane again.
 
+A failed plane of any other superblock is never to be programmed or erased again either, once the block can know of
+the failure after a cut: a checkpoint's bad-block units have started after it, or the journal unit holding its
+retirement record was programmed whole. A cut before both leaves the block no record of it, so the die model then
+keeps the plane failing every later program and erase (as ``fail_always``) instead of flagging its use, and the
+block must handle those failures as new ones. ``power_fail_soak`` prints how many planes were left failing that way.
+
 Every checkpoint record must give ``ceil(GEO_BLOCKS / 128)`` superblock-table and bad-block units, and the die model
 checks this in every test.
 
@@ -243,9 +249,9 @@ Top-level tests
        then a cut. Every flush completes, at least one re-placement is discarded for its trim, a flush whose
        re-placement was discarded finds the trim's journal record programmed, and every trimmed LBA reads UNMAPPED
        after the rebuild
-   * - ``power_fail_soak``
-     - random traffic with program and erase failures from the seed and two cuts at drawn cycles, on two seeds, with
-       the read-latency monitor and every other checker on
+   * - ``power_fail_soak``, ``power_fail_soak_more``
+     - random traffic with program and erase failures from the seed and two cuts at drawn cycles, on eight seeds in
+       two lines of four, with the read-latency monitor and every other checker on
 
 Every ``fail_*`` test matches the exceptions of code 2 and 3 one for one with the failed programs and erases seen at
 the dies, checks counters 23 (planes retired after a program failure), 24 and 25 against the dies' own record, fails

@@ -154,6 +154,13 @@ module hsw_tb_flash
   // cut and the anchor may go there again after the rebuild (durability.rst, Anchor), so a cut forgets them. A
   // failure becomes durable with the first checkpoint whose bad-block units start after it.
   longint unsigned anchor_fail_at[int unsigned];
+  // Planes of other superblocks retired by a program or erase failure, and the journal unit that took each one's
+  // retirement record. A cut before a checkpoint copied the row and before that unit was programmed leaves the block
+  // without a record of the failure, so the plane is not flagged when it is used again. It stays physically bad
+  // instead and fails every later program and erase, which the block must handle as a new failure.
+  longint unsigned plane_fail_at[int unsigned];
+  int unsigned retire_unit[int unsigned];
+  longint unsigned failures_forgotten = 0;
   longint unsigned bbt_first_at = 0;
   longint unsigned ckpt_bbt_at = 0;
   bit ckpt_part_blocks[int unsigned];
@@ -486,6 +493,7 @@ module hsw_tb_flash
         else if (rec.seq < last_seq) why = "a sequence below the record before it";
         else if (rec.rtype == JrnlTrim && !trim_accepted.exists({rec.a, rec.b})) why = "a trim the front end never sent";
         else if (rec.rtype == JrnlUncorr && !gc_uncorr_tag.exists(rec.a)) why = "an uncorrectable mark GC never met";
+        if (rec.rtype == JrnlRetire) retire_unit[block_key(rec.a, rec.b[31:2], rec.b[1:0])] = ppa;
         last_seq = rec.seq;
       end
       if (why != "") begin
@@ -1050,6 +1058,7 @@ module hsw_tb_flash
           overall = FopProgramFail;
           if (has_footer(h.block)) begin
             retired[block_key(h.block, h.die, p)] = 1;
+            plane_fail_at[block_key(h.block, h.die, p)] = cycle;
             fail_hit_sb[h.block] = 1;
             if (!drop_page.exists(block_key(h.block, h.die, p))) drop_page[block_key(h.block, h.die, p)] = h.page + 2;
           end
@@ -1091,6 +1100,7 @@ module hsw_tb_flash
         overall = FopProgramFail;
         retired[key] = 1;
         if (!has_footer(h.block)) anchor_fail_at[key] = cycle;
+        else plane_fail_at[key] = cycle;
         if (has_footer(h.block)) begin
           fail_hit_sb[h.block] = 1;
           if (!drop_page.exists(key)) drop_page[key] = h.page + 2;
@@ -1183,6 +1193,7 @@ module hsw_tb_flash
           retired[block_key(h.block, h.die, p)] = 1;
           erase_bad[block_key(h.block, h.die, p)] = 1;
           if (!has_footer(h.block)) anchor_fail_at[key] = cycle;
+          else plane_fail_at[key] = cycle;
           layout_forget();
         end
       end
@@ -1324,6 +1335,19 @@ module hsw_tb_flash
         prog_bad.delete(key);
       end
       anchor_fail_at.delete();
+      foreach (plane_fail_at[key]) begin
+        bit journaled = retire_unit.exists(key) && cell_spare.exists(retire_unit[key]) &&
+                        cell_spare[retire_unit[key]].spare.stype == SpareJournal;
+        if (plane_fail_at[key] >= ckpt_bbt_at && !journaled) begin
+          retired.delete(key);
+          erase_bad.delete(key);
+          prog_bad.delete(key);
+          fail_always[key] = 1;
+          failures_forgotten++;
+        end
+      end
+      plane_fail_at.delete();
+      retire_unit.delete();
       bbt_first_at = 0;
       fop_req_ready_o <= '0;
       fop_sts_valid_o <= '0;

@@ -616,6 +616,8 @@
       $display("power_fail_soak: no failure since the last cut, so exceptions and counters were not matched after it");
     $display("power_fail_soak: %0d plane program failures and %0d plane erase failures over the run", prog_fail_log.size(),
              erase_fail_log.size());
+    $display("power_fail_soak: %0d failed planes had no durable record at a cut and were left failing at the dies",
+             u_flash.failures_forgotten);
     if (u_flash.prog_fail_ops.size() == 0 || u_flash.erase_fail_ops.size() == 0)
       tb_error("power_fail_soak: the seed gave no program failure or no erase failure");
     report_power();
