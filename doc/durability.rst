@@ -143,7 +143,8 @@ Spares
      - generation
      - the checkpoint's ``C``
 
-Outside page 0, ``aux`` is zero. A spare that reads back with stype 7 (``SpareTorn``) belongs to a die-page whose
+Outside page 0, ``aux`` is zero, except in a footer unit, where it holds the superblock's slot count (the number of
+footer entries before the zero fill). A spare that reads back with stype 7 (``SpareTorn``) belongs to a die-page whose
 program or erase was cut by power loss.
 
 Footers
@@ -807,15 +808,20 @@ therefore lands where staging kept it, at area + 4096 *k*, and the image has exa
 example, with 2 channels of 2 dies, every plane good and 4 pages, *G* = 64, *T* = 256 and *F* = 1, so the footer
 is unit 0 of page 3 on the last die, and one read of one unit images the whole superblock.
 
-A footer read counts only if every unit of it reads OK with a FOOTER spare whose ``lba`` is the unit's footer index.
-Since a footer is programmed after every data die-page of its superblock has completed, such a footer covers the
-whole superblock. A superblock that is still open reads ERASED there, and a footer cut by the power loss reads torn
-or uncorrectable. Both are scanned instead, as below, and a scan zero-fills the area first, so a failed footer read
-leaves nothing behind. Footer reads of different superblocks overlap. We keep one read in flight per die and issue
-the next one as soon as its die has returned the last beat of the one before, so when the footers sit on the same
-die (as they do when no plane is bad) that die reads them back to back. The footer step reads only the footer, and
-entries whose void flag is set are dropped by the stream readers in step 6, because the slot's plane failed and its
-re-placement carries the record.
+A footer read counts only if every unit of it reads OK with a FOOTER spare whose ``lba`` is the unit's footer index
+and whose ``aux`` is the slot count of the loaded bad-block row, *T* less the units of the footer die-pages found
+above. Since a footer is programmed after every data die-page of its superblock has completed, such a footer covers
+the whole superblock, and its slots are numbered over the planes that the loaded row gives. The slot count catches a
+row that lacks a plane the superblock left out when it opened. That happens when an erase fails after the checkpoint
+copied the row, because the retirement record is then only in the journal and reaches the row in step 6, after the
+footers. For example, with 2 channels of 2 dies and 4 pages, a superblock opened without plane 1 of die 0 has 224
+slots, and the loaded row gives 240, so its footer does not count and the scan reads it. A superblock that is still
+open reads ERASED there, and a footer cut by the power loss reads torn or uncorrectable. Both are scanned instead, as
+below, and a scan zero-fills the area first, so a failed footer read leaves nothing behind. Footer reads of different
+superblocks overlap. We keep one read in flight per die and issue the next one as soon as its die has returned the
+last beat of the one before, so when the footers sit on the same die (as they do when no plane is bad) that die reads
+them back to back. The footer step reads only the footer, and entries whose void flag is set are dropped by the stream
+readers in step 6, because the slot's plane failed and its re-placement carries the record.
 
 The scans do not wait for the footer step to end. They take the superblocks in the same order, and each waits only
 until every footer read of its own superblock has returned. A superblock whose footer was read whole is passed

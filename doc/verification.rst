@@ -134,8 +134,8 @@ retirement record was programmed whole. A cut before both leaves the block no re
 keeps the plane failing every later program and erase (as ``fail_always``) instead of flagging its use, and the
 block must handle those failures as new ones. ``power_fail_soak`` prints how many planes were left failing that way.
 
-Every checkpoint record must give ``ceil(GEO_BLOCKS / 128)`` superblock-table and bad-block units, and the die model
-checks this in every test.
+Every checkpoint record must give ``ceil(GEO_BLOCKS / 128)`` superblock-table and bad-block units, and every footer
+unit must carry its superblock's slot count in ``aux``. The die model checks both in every test.
 
 In ``power_record_parts`` the die model also checks every checkpoint record it is given. Words 2 to 4 must name
 exactly the system superblocks that took part units of that checkpoint since the record before it.

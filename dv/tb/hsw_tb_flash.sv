@@ -401,6 +401,10 @@ module hsw_tb_flash
     if (sp.seq < seq_top)
       tb_error($sformatf("flash: footer unit %0d of superblock %0d carries close sequence 0x%h, below data sequence 0x%h",
                          k, block, sp.seq, seq_top));
+    // aux holds the slot count (durability.rst, Spares), except in page 0 of a one-page block, where the header goes
+    if (geo_pages > 1 && int'(sp.aux) != slot)
+      tb_error($sformatf("flash: footer unit %0d of superblock %0d carries slot count %0d in aux, the superblock has %0d slots",
+                         k, block, sp.aux, slot));
     footers_checked++;
   endfunction
 
@@ -440,7 +444,7 @@ module hsw_tb_flash
       for (int k = 0; k < op.nunits; k++) begin
         int unsigned u = unit_index(h.unit_mask, k);
         if (u / 4 != p) continue;
-        if (h.page != 0 && op.units[k].spare.aux != '0)
+        if (h.page != 0 && op.units[k].spare.aux != '0 && op.units[k].spare.stype != SpareFooter)
           tb_error($sformatf("flash: unit %0d outside page 0 carries aux 0x%h (%s)", u, op.units[k].spare.aux, hdr_str(h)));
         bits[24*(u%4)+:24] = op.units[k].spare.aux;
       end

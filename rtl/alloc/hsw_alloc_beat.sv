@@ -41,7 +41,8 @@ module hsw_alloc_beat
 
     // Context fields
     input sb_header_t [WriteStreams-1:0][SbContexts-1:0] header_i,
-    input seq_t       [WriteStreams-1:0][SbContexts-1:0] close_seq_i
+    input seq_t       [WriteStreams-1:0][SbContexts-1:0] close_seq_i,
+    input sb_units_t  [WriteStreams-1:0][SbContexts-1:0] slots_i
 );
 
   `include "hsw_assert.svh"
@@ -114,6 +115,8 @@ module hsw_alloc_beat
       stg_rd_data_o.spare.stype   = SpareFooter;
       stg_rd_data_o.spare.lba     = lba_t'(footer_unit_q);
       stg_rd_data_o.spare.seq     = close_seq_i[stream_q][ctx_q];
+      // The slot count at open lets rebuild tell a footer laid out over another bad-block row
+      stg_rd_data_o.spare.aux     = SpareAuxWidth'(slots_i[stream_q][ctx_q]);
     end else if (stream_q == 2'(StreamSys)) begin
       stg_rd_data_o.data_ref.kind = DataRefDram;
       stg_rd_data_o.data_ref.addr = payload.src;

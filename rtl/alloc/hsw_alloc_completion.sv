@@ -233,7 +233,8 @@ module hsw_alloc_completion
         .stg_base_i     (base_here),
         .stg_page_zero_i(page_zero_here),
         .header_i       (header_i),
-        .close_seq_i    (close_seq_i)
+        .close_seq_i    (close_seq_i),
+        .slots_i        (zero_from_i)
     );
 
     `HSW_ASSERT(

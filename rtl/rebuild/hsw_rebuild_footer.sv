@@ -5,7 +5,7 @@
 // is read with one data read straight into the superblock's image area, so a closed superblock needs no scan. Reads
 // of different superblocks overlap, one per die, and run beside the scans, which ask for each superblock's verdict
 // in the same order. A superblock counts as read only if every footer unit comes back OK with a FOOTER spare of the
-// right index; any other goes to the scan.
+// right index and the slot count of the loaded row in its aux; any other goes to the scan.
 module hsw_rebuild_footer
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -112,6 +112,7 @@ module hsw_rebuild_footer
   count_t foot_q;
   count_t acc_q;
   count_t first_q;
+  count_t slots_q;
   logic [PageWidth-1:0] page_q;
   logic [DieWidth-1:0] die_q;
   logic bbt_req_q;
@@ -125,6 +126,7 @@ module hsw_rebuild_footer
   logic [NumDies-1:0] die_busy_q;
   logic [NumDies-1:0][ImageWidth-1:0] op_image_q;
   count_t [NumDies-1:0] op_first_q;
+  count_t [NumDies-1:0] op_slots_q;
   logic [NumDies-1:0][UnitIndexWidth:0] op_units_q;
   logic [NumDies-1:0][UnitIndexWidth:0] op_seen_q;
 
@@ -175,13 +177,15 @@ module hsw_rebuild_footer
   assign beat_die   = beat_i.die;
   assign unit_index = op_first_q[beat_die] + count_t'(op_seen_q[beat_die]);
   assign unit_good  = (beat_i.result == FopOk) && (beat_i.spare.stype == SpareFooter) &&
-                      (beat_i.spare.lba == 32'(unit_index));
+                      (beat_i.spare.lba == 32'(unit_index)) &&
+                      (beat_i.spare.aux == SpareAuxWidth'(op_slots_q[beat_die]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       die_busy_q <= '0;
       op_image_q <= '0;
       op_first_q <= '0;
+      op_slots_q <= '0;
       op_units_q <= '0;
       op_seen_q  <= '0;
       bad_q      <= '0;
@@ -191,6 +195,7 @@ module hsw_rebuild_footer
         die_busy_q[die_q] <= 1'b1;
         op_image_q[die_q] <= image_q;
         op_first_q[die_q] <= first_q;
+        op_slots_q[die_q] <= slots_q;
         op_units_q[die_q] <= (UnitIndexWidth + 1)'(take_units);
         op_seen_q[die_q]  <= '0;
       end
@@ -232,6 +237,7 @@ module hsw_rebuild_footer
       foot_q      <= '0;
       acc_q       <= '0;
       first_q     <= '0;
+      slots_q     <= '0;
       page_q      <= '0;
       die_q       <= '0;
       bbt_req_q   <= 1'b0;
@@ -306,6 +312,7 @@ module hsw_rebuild_footer
           acc_q <= acc_q + die_units;
           if ((die_units != '0) && (acc_q + die_units >= foot_q)) begin
             first_q <= '0;
+            slots_q <= total_q - (acc_q + die_units);
             state_q <= FtIssue;
           end else begin
             die_q <= die_q - 1'b1;
@@ -391,7 +398,7 @@ module hsw_rebuild_footer
 
   logic unused_footer;
   assign unused_footer = ^{dram_r_i.id, dram_r_i.resp, dram_r_i.last, link_rd_data_i, beat_i.tag, beat_i.unit,
-                           beat_i.plane_result, beat_i.spare.stream, beat_i.spare.aux, beat_i.spare.flags,
+                           beat_i.plane_result, beat_i.spare.stream, beat_i.spare.flags,
                            beat_i.spare.seq};
 
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)

@@ -873,6 +873,7 @@ module tb_hsw_write_alloc #(
           exp.spare.stype = SpareFooter;
           exp.spare.lba = lba_t'(k);
           exp.spare.seq = seq_t'(sb_close_seen[d.sb]);
+          exp.spare.aux = SpareAuxWidth'(sb_slots[d.sb]);
           footers_seen++;
         end else if (!d.footer && (rank < d.bound) && (d.stream == StreamSys)) begin
           slot_t sl = slots[(beat_key[c]<<4)|beat_unit[c]];

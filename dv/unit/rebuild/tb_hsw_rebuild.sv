@@ -425,6 +425,7 @@ module tb_hsw_rebuild;
     end
     for (int k = 0; k < 2; k++) begin
       funit = make_cell(SpareFooter, stream, 0, 32'(k), open_seq + 64'hA00);
+      funit.spare.aux = SpareAuxWidth'(entries.size());
       for (int w = 0; w < 128; w++) begin
         int j;
         j = 256 * k + 2 * w;
