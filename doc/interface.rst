@@ -679,7 +679,8 @@ Firmware may format again without a reset, at any time, even with host commands 
 READY at once, so the host command port stops taking commands, and STATUS.FORMAT_BUSY stays high through these steps:
 
 1. The commands already accepted run to completion and leave their CMD_DONE as usual. A READ answered BUFFER_HIT
-   counts as running until its copy-done arrives. GC, the journal and a running checkpoint go on meanwhile. A
+   counts as running until its copy-done arrives. GC, the journal and a running checkpoint go on meanwhile, and the
+   write points still take new superblocks, since a write accepted just before the FORMAT can need one. A
    checkpoint that has just programmed its first anchor in the other anchor superblock also finishes erasing the
    superblock it left (``durability.rst``, Power loss).
 2. The block issues no new DRAM request and no new flash operation, and waits until every AXI burst has its last R

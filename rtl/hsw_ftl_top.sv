@@ -75,6 +75,7 @@ module hsw_ftl_top
   logic        format_start;
   logic        format_request;
   logic        format_ctrl_busy;
+  logic        format_drain;
   logic        core_rst_n;
   logic        format_fill_busy;
   logic        format_valid_busy;
@@ -467,6 +468,7 @@ module hsw_ftl_top
     .request_i       (format_request),
     .anchor_pair_i   (ckpt_anchor_pair),
     .busy_o          (format_ctrl_busy),
+    .drain_o         (format_drain),
     .core_rst_no     (core_rst_n),
     .format_start_o  (format_start),
     .hcmd_accept_i   (hcmd_valid_i && hcmd_ready_o),
@@ -1180,8 +1182,9 @@ module hsw_ftl_top
     .sys_req_o      (sys_req)
   );
 
-  // A checkpoint before READY (format's or rebuild's) needs the system stream's write point
-  assign alloc_ready = block_ready || ckpt_busy;
+  // A checkpoint before READY (format's or rebuild's) needs the system stream's write point. So do the host writes
+  // that a FORMAT lets finish, which can need a new superblock after READY has fallen.
+  assign alloc_ready = block_ready || ckpt_busy || format_drain;
 
   // Format ends with a checkpoint
   assign ckpt_format_start  = format_start;

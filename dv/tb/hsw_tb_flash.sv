@@ -61,6 +61,12 @@ module hsw_tb_flash
     bit                                   anchor;
     bit                                   ckpt_record;
     bit                                   footer;
+    // units programmed, counted once the block takes the status, as the statistics count them
+    int unsigned                          n_host;
+    int unsigned                          n_gc;
+    int unsigned                          n_cold;
+    int unsigned                          n_pad;
+    int unsigned                          n_other;
     fop_result_e                          result;
     int unsigned                          nbeats;
     fop_sts_beat_t [MaxBeats-1:0]         beats;
@@ -1021,6 +1027,11 @@ module hsw_tb_flash
     pkt.anchor = 0;
     pkt.ckpt_record = 0;
     pkt.footer = 0;
+    pkt.n_host = 0;
+    pkt.n_gc = 0;
+    pkt.n_cold = 0;
+    pkt.n_pad = 0;
+    pkt.n_other = 0;
     pkt.nbeats = 1;
     pkt.beats = '0;
     plane_res = '0;
@@ -1165,12 +1176,12 @@ module hsw_tb_flash
         case (sp.stype)
           SpareData: begin
             ref_unit_programmed(op.tags[k], sp.lba, ppa);
-            if (sp.stream == StreamHost) st_host_units++;
-            else st_gc_units++;
-            if (sp.stream == StreamCold) st_cold_units++;
+            if (sp.stream == StreamHost) pkt.n_host++;
+            else pkt.n_gc++;
+            if (sp.stream == StreamCold) pkt.n_cold++;
           end
-          SparePad: st_pad_units++;
-          default: st_other_units++;
+          SparePad: pkt.n_pad++;
+          default: pkt.n_other++;
         endcase
       end
     end
@@ -1272,6 +1283,11 @@ module hsw_tb_flash
   // The block has taken a program's status
   function automatic void program_reported(sts_pkt_t pkt);
     int unsigned b = pkt.block;
+    st_host_units += pkt.n_host;
+    st_gc_units += pkt.n_gc;
+    st_cold_units += pkt.n_cold;
+    st_pad_units += pkt.n_pad;
+    st_other_units += pkt.n_other;
     // a failed data die-page has completed too (durability.rst, Footers)
     if (pkt.data_page) begin
       if (data_open.exists(b) && data_open[b] > 0) data_open[b]--;

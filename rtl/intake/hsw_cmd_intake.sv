@@ -151,7 +151,8 @@ module hsw_cmd_intake
 
   // A command lands in a register at the port and enters the table a cycle later. The port is far from most of
   // the 64 entries, so the table never takes it straight from the port. The credit check and the flush's
-  // sequence are taken at the port.
+  // sequence are taken at the port. A command taken at the port enters the table even when READY has fallen since,
+  // because a FORMAT waits for every command taken to complete.
   logic      port_take;
   logic      cmd_valid_q;
   host_cmd_t cmd_q;
@@ -163,7 +164,7 @@ module hsw_cmd_intake
   logic      is_write_in;
   logic      write_credited;
 
-  assign accept = cmd_valid_q && free_avail_q && ready_i;
+  assign accept = cmd_valid_q && free_avail_q;
   assign hcmd_ready_o = ready_i && (!cmd_valid_q || accept);
   assign port_take = hcmd_valid_i && hcmd_ready_o;
   assign is_write_in = cmd_q.opcode == HostWrite;

@@ -13,6 +13,7 @@ module hsw_format_ctrl
     input  logic request_i,
     input  logic anchor_pair_i,
     output logic busy_o,
+    output logic drain_o,
     output logic core_rst_no,
     output logic format_start_o,
 
@@ -287,6 +288,7 @@ module hsw_format_ctrl
   end
 
   assign busy_o         = state_q != StIdle;
+  assign drain_o        = state_q == StCommands;
   assign core_rst_no    = core_rst_nq;
   assign format_start_o = start_q;
 
