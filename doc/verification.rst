@@ -351,8 +351,10 @@ exceptions, before each round's checkpoint starts.
        until rebuild recovers those erases
    * - ``power_format_anchor``
      - FORMAT written in the anchor step of a checkpoint that has just switched anchor superblocks, after the first
-       anchor in the new one and after a drawn number of erases of the one it left, then a cut at a drawn anchor
-       erase of that format or at its first data erase, three rounds. Rebuild must give the old map exactly (loading
+       anchor in the new one and after a drawn number of erases of the one it left, while one of those erases is
+       still to come or on its die. A cut follows at a drawn anchor erase of that format or at its first data erase.
+       Four rounds, which alternate between the switch to superblock 1 and the switch back to 0. On its seed one
+       round rebuilds the old map and three fail with info 1. Rebuild must give the old map exactly (loading
        the newest anchor, seen as ANCHOR_GEN one above it), fail with info 1, or find the formatted drive (format's
        anchor, every LBA UNMAPPED), and never load an older anchor. The Power loss section of the durability chapter
        leaves this FORMAT out of its rule, and the test holds it to the rule of every other cut during a format
@@ -366,6 +368,9 @@ exceptions, before each round's checkpoint starts.
        the anchor pages run out and the anchor superblocks switch on the way. Every rebuild is checked for the exact
        map, and after each one the bad-block rows of superblocks 0 and 1 in DRAM may mark no plane that is neither
        factory-bad nor one whose program or erase the dies reported as failed
+   * - ``power_fail_soak_seeds``
+     - ``power_fail_soak`` on six more seeds (201 to 206), eight with the two of ``power_fail_soak``. The failures
+       come from ``+fail_seed`` and are the same on every seed, while the traffic and the cut points differ
    * - ``wear_level``, ``wear_level_nogap``
      - skewed overwrite with a cold region: the erase-count spread seen at the dies against WEAR_SPREAD + 2, ERASE_COUNT
        against the dies' own count, wear victims relocated to the cold stream and read back. Both are known failures

@@ -7,6 +7,7 @@
   longint unsigned dura_switches = 0;
   int unsigned dura_switch_to = 2;
   longint unsigned dura_anchor_erases[2] = '{0, 0};
+  longint unsigned dura_anchor_erase_at[2] = '{0, 0};
   longint unsigned dura_data_erases = 0;
 
   always @(posedge clk_i) begin
@@ -23,7 +24,10 @@
             dura_anchor_block = h.block;
             dura_anchor_page = h.page;
           end
-          if (h.opcode == FopErase && h.block < 2) dura_anchor_erases[h.block]++;
+          if (h.opcode == FopErase && h.block < 2) begin
+            dura_anchor_erases[h.block]++;
+            dura_anchor_erase_at[h.block] = cycle;
+          end
           if (h.block < 2 && $test$plusargs("dura_debug"))
             $display("[%0d] anchor monitor: %s", cycle, u_flash.hdr_str(h));
           if (h.opcode == FopErase && h.block >= 2) dura_data_erases++;
@@ -95,6 +99,66 @@
     $display("%s: newest anchor at the dies: generation %0d, C 0x%h at PPA 0x%h; units of its checkpoint on flash (unreadable): map %0d (%0d), superblock table %0d (%0d), bad-block table %0d (%0d), record %0d (%0d)",
              when, u_flash.cell_spare[best].spare.lba, c, best, found[0], unreadable[0], found[1], unreadable[1],
              found[2], unreadable[2], found[3], unreadable[3]);
+
+    // the record's superblock list against the superblocks that hold readable part units
+    begin
+      logic [AxiDataWidth-1:0] anchor_word;
+      int unsigned record;
+      bit listed[int unsigned];
+      bit holds[int unsigned];
+      string missing = "", extra = "", list = "";
+      if (!u_flash.cell_dram.exists(best)) return;
+      anchor_word = u_flash.cell_beats[u_flash.beat_key(best, 0)];
+      record = anchor_word[95:64];
+      if (!u_flash.cell_dram.exists(record)) begin
+        $display("%s: the anchor names record PPA 0x%h, which holds no programmed unit", when, record);
+        return;
+      end
+      begin
+        logic [AxiDataWidth-1:0] word1 = u_flash.cell_beats[u_flash.beat_key(record, 1)];
+        for (int k = 0; k < 48 && k < int'(word1[31:0]); k++) begin
+          logic [AxiDataWidth-1:0] w = u_flash.cell_beats[u_flash.beat_key(record, 2 + k / 16)];
+          listed[int'(w[(k%16)*16+:16])] = 1;
+          list = {list, $sformatf(" %0d", w[(k%16)*16+:16])};
+        end
+      end
+      foreach (u_flash.cell_spare[ppa]) begin
+        spare_t sp = u_flash.cell_spare[ppa].spare;
+        if (sp.stype == SpareCheckpoint && sp.seq == c && sp.flags != 3'(CkptPartRecord) &&
+            !u_flash.cell_uncorrectable.exists(ppa))
+          holds[ppa >> 20] = 1;
+      end
+      foreach (holds[b]) if (!listed.exists(b)) missing = {missing, $sformatf(" %0d", b)};
+      foreach (listed[b]) if (!holds.exists(b)) extra = {extra, $sformatf(" %0d", b)};
+      $display("%s: record at PPA 0x%h lists superblocks%s; part units also in%s; listed without a part unit:%s", when,
+               record, list, missing == "" ? " none else" : missing, extra == "" ? " none" : extra);
+    end
+
+    // presence bytes left by rebuild in its scratch: map units, then superblock-table units, then bad-block units
+    begin
+      int unsigned map_units = (geo_lba_count * 4 + 4095) / 4096;
+      int unsigned total = map_units + 64;
+      int unsigned absent = 0;
+      string names = "";
+      for (int unsigned i = 0; i < total; i++) begin
+        longint unsigned a = RebuildBase + 64'h80_0000 + 64'(i);
+        logic [AxiDataWidth-1:0] beat = dram_peek(a);
+        if (beat[(a%32)*8+:8] != 8'd0) continue;
+        absent++;
+        if (absent <= 8) begin
+          int unsigned part = i < map_units ? 0 : (i < map_units + 32 ? 1 : 2);
+          int unsigned index = i < map_units ? i : (i < map_units + 32 ? i - map_units : i - map_units - 32);
+          string where = "";
+          foreach (u_flash.cell_spare[ppa]) begin
+            spare_t sp = u_flash.cell_spare[ppa].spare;
+            if (sp.stype == SpareCheckpoint && sp.seq == c && sp.flags == 3'(part) && sp.lba == index)
+              where = {where, $sformatf(" 0x%h", ppa)};
+          end
+          names = {names, $sformatf(" part %0d unit %0d (on flash at%s)", part, index, where == "" ? " none" : where)};
+        end
+      end
+      $display("%s: %0d of %0d presence bytes zero in rebuild's scratch:%s", when, absent, total, names);
+    end
   endfunction
 
   // REBUILD_STATUS once DONE or FAILED, with the block not left hanging
@@ -240,7 +304,8 @@
 
       // checkpoints back to back until one switches anchor superblocks, then FORMAT after a drawn number of erases
       // of the superblock it left
-      switches0 = dura_switches;
+      // odd rounds let one switch pass, so that both directions (to superblock 1 and back to 0) are written over
+      switches0 = dura_switches + 64'(round % 2);
       wait_erases = $urandom_range(dies - 1);
       start = cycle;
       while (format_at == 0) begin
@@ -249,7 +314,7 @@
         count = count0;
         do begin
           @(posedge clk_i);
-          if (dura_switches != switches0 && newest == 0) begin
+          if (dura_switches > switches0 && newest == 0) begin
             // the switching program is the anchor after the last completed one
             reg_read(RegAnchorGen, gen);
             newest = gen + 1;
@@ -262,14 +327,18 @@
           if (newest != 0 && u_flash.event_count("anchor_done") > anchors0 &&
               dura_anchor_erases[left] - left_erases0 >= wait_erases) begin
             wait_cycles($urandom_range(0, u_flash.t_erase / 2));
-            read_ckpt(count, busy, last_c, generation);
-            if (count != count0) begin
-              tb_error($sformatf("%s: the switching checkpoint completed before the FORMAT could be written (%0d of %0d erases of superblock %0d seen, %0d checkpoints completed, %0d before)",
-                                 when, dura_anchor_erases[left] - left_erases0, wait_erases, left, count, count0));
+            // still in the step while an erase of the superblock left is to come or on its die
+            if (dura_anchor_erases[left] - left_erases0 >= dies &&
+                cycle - dura_anchor_erase_at[left] > 64'(u_flash.t_erase)) begin
+              tb_error($sformatf("%s: every erase of superblock %0d had ended before the FORMAT could be written", when,
+                                 left));
               finish_test();
             end
+            read_ckpt(count, busy, last_c, generation);
             reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b0});
             format_at = cycle;
+            $display("%s: FORMAT at %0d with %0d of the %0d erases of superblock %0d sent; CKPT_STATUS just before showed busy %0b and %0d completed (%0d before the request)",
+                     when, format_at, dura_anchor_erases[left] - left_erases0, dies, left, busy, count, count0);
           end
           if (cycle - start > 64'(watchdog_cycles) * 20) begin
             tb_error($sformatf("%s: no anchor switch in %0d cycles", when, cycle - start));
@@ -282,7 +351,7 @@
                when, dura_anchor_erases[left] - left_erases0, left, dura_switch_to, newest);
 
       // cut at the drawn anchor erase of the format, or at its first data erase
-      cut_erases = 1 + $urandom_range(2 * dies - 1);
+      cut_erases = 1 + $urandom_range(2 * dies);
       anchors0 = dura_anchor_erases[0] + dura_anchor_erases[1];
       data0 = dura_data_erases;
       start = cycle;
@@ -293,7 +362,7 @@
           finish_test();
         end
       end while (dura_anchor_erases[0] + dura_anchor_erases[1] - anchors0 < cut_erases && dura_data_erases == data0);
-      wait_cycles($urandom_range(0, u_flash.t_erase));
+      wait_cycles($urandom_range(0, u_flash.t_erase / 2));
       $display("%s: cut %0d cycles after FORMAT, %0d anchor and %0d data block erases sent since", when,
                cycle - format_at, dura_anchor_erases[0] + dura_anchor_erases[1] - anchors0, dura_data_erases - data0);
       power_cut("format in the anchor step of a switch");
