@@ -789,8 +789,16 @@
     while (!found) begin
       if (u_host.stim_q.size() < 32) push_one(mix(geo_lba_count, 85, 10, 0, 5, 0, 1));
       else @(posedge clk_i);
+      // The failed plane must hold data units below the failure, or the rule has nothing to keep
       for (int i = int'(fails0); i < prog_fail_log.size(); i++) begin
-        if (prog_fail_log[i][9:0] >= 2) begin
+        int unsigned data_below = 0;
+        if (prog_fail_log[i][9:0] < 2) continue;
+        for (int pg = 0; pg < int'(prog_fail_log[i][9:0]); pg++)
+          for (int un = 0; un < UnitsPerPage; un++) begin
+            int unsigned ppa = make_ppa(prog_fail_log[i][21:10], pg, prog_fail_log[i][27:22], prog_fail_log[i][29:28], un);
+            if (u_flash.cell_spare.exists(ppa) && u_flash.cell_spare[ppa].spare.stype == SpareData) data_below++;
+          end
+        if (data_below != 0) begin
           fail = prog_fail_log[i];
           found = 1;
         end
