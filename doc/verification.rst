@@ -369,8 +369,9 @@ exceptions, before each round's checkpoint starts.
        map, and after each one the bad-block rows of superblocks 0 and 1 in DRAM may mark no plane that is neither
        factory-bad nor one whose program or erase the dies reported as failed
    * - ``power_fail_soak_seeds``
-     - ``power_fail_soak`` on six more seeds (201 to 206), eight with the two of ``power_fail_soak``. The failures
-       come from ``+fail_seed`` and are the same on every seed, while the traffic and the cut points differ
+     - ``power_fail_soak`` on six more seeds (201 to 206), beside the eight of ``power_fail_soak`` and
+       ``power_fail_soak_more``. The failures come from ``+fail_seed`` and are the same on every seed, while the
+       traffic and the cut points differ
    * - ``wear_level``, ``wear_level_nogap``
      - skewed overwrite with a cold region: the erase-count spread seen at the dies against WEAR_SPREAD + 2, ERASE_COUNT
        against the dies' own count, wear victims relocated to the cold stream and read back. Both are known failures
