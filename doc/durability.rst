@@ -143,7 +143,8 @@ Spares
      - generation
      - the checkpoint's ``C``
 
-Outside page 0, ``aux`` is zero. A spare that reads back with stype 7 (``SpareTorn``) belongs to a die-page whose
+Outside page 0, ``aux`` is zero, except in a footer unit, where it holds the superblock's slot count (the number of
+footer entries before the zero fill). A spare that reads back with stype 7 (``SpareTorn``) belongs to a die-page whose
 program or erase was cut by power loss.
 
 Footers
@@ -371,8 +372,8 @@ checkpoint started before that would program an anchor into a page that may hold
 2. The map cache cleans the whole LBA range (every line dirty at the start is written back and acknowledged). Host
    traffic continues.
 3. The superblock table is written to its image in DRAM (``CKPT_BASE``).
-4. The map table (``ceil(LBA_COUNT * 4 / 4096)`` units from ``MAP_BASE``), the superblock table image (32 units) and
-   the bad-block table (32 units from ``BBT_BASE``) are handed to the system stream. A unit that fails is handed again.
+4. The map table (``ceil(LBA_COUNT * 4 / 4096)`` units from ``MAP_BASE``), the superblock table image and the
+   bad-block table (from ``BBT_BASE``) are handed to the system stream. A unit that fails is handed again.
 5. When the last of them has been programmed, ``C_end`` is the last sequence number assigned.
 6. The checkpoint waits until ``all_durable`` reaches ``C_end``, asking for pads meanwhile.
 7. The checkpoint record (part 3, one unit) is handed to the system stream with ``flush`` and programmed.
@@ -382,6 +383,16 @@ checkpoint started before that would program an anchor into a page that may hold
 
 The copy is fuzzy. Each map-table entry is at least as new as ``C`` and at most as new as ``C_end``, and every record
 that can appear in it is durable before the anchor points at it.
+
+Both tables cover the configured geometry only. A superblock-table entry and a bad-block row are 32 bytes each, so a
+unit holds 128 superblocks, and each table takes ``ceil(GEO_BLOCKS / 128)`` units, superblocks 0 to 127 in unit 0 and
+so on. The last unit is always written whole. Its superblock-table entries at or above GEO_BLOCKS read as retired
+with every other field zero (the dump port's rule), and its bad-block rows there are copied from DRAM as they are.
+The record gives both counts, and rebuild loads exactly the units the record
+names without comparing them with GEO_BLOCKS. For example, a drive of 24 superblocks writes one unit of each table,
+and a drive of 4,096 writes 32 of each. On the 24 superblocks of ``make test TESTS=power_sb_across_c`` the requested
+checkpoint took 3,087 cycles from the engine's busy to idle, against 9,274 when both tables were written whole.
+Format's checkpoint went from 7,990 to 2,578 cycles and rebuild's from 9,835 to 4,362.
 
 The grant bound keeps rebuild within its 63 image areas whatever firmware sets. The engine counts the superblocks
 the manager grants, to every stream and including pre-opened ones, from the cycle a checkpoint takes ``C``, and once
@@ -421,7 +432,7 @@ The checkpoint stages in DRAM under CKPT_BASE:
    * - offset
      - contents
    * - 0 to 0x1_FFFF
-     - superblock table image, 32 units
+     - superblock table image, ``ceil(GEO_BLOCKS / 128)`` units, room for 32
    * - 0x2_0000
      - checkpoint record, one unit
    * - 0x2_1000
@@ -442,7 +453,7 @@ or below ``C``. The candidates wait in a 64-entry queue, and any beyond 64 are f
 A released superblock is erased without the victim barrier, because it holds no host data and the new anchor
 already points past it.
 
-Superblock table image entry (one word per superblock, 4,096 words):
+Superblock table image entry (one word per superblock, 128 words per unit):
 
 .. list-table::
    :header-rows: 1
@@ -497,7 +508,8 @@ Once the superblock we switched to holds its first anchor, the engine erases eve
 left, in the same anchor step, and only then reports the checkpoint complete. After a rebuild it does the same with
 the other superblock after its first anchor, since that one can hold anchors from before the cut. Outside that one
 step, only one anchor superblock holds anchors. This matters for format, which erases superblock 0 and then 1, so a
-cut between the two erases never finds an older anchor in the second one.
+cut between the two erases never finds an older anchor in the second one. A FORMAT written during that step waits
+until the step has erased the superblock it left (see `Power loss`_).
 
 The die and plane come from the superblock's bad-block row, which the engine reads from BBT_BASE at the start of each
 anchor step. A program or erase that fails sets the failed plane's bit in that row, and the engine writes the row
@@ -633,12 +645,21 @@ After a rebuild every LBA reads the version it had when the last completed FLUSH
 then), or the version of a write or trim to it accepted after that. A completed FUA write, or a later version, reads
 back. An LBA with no write or trim accepted after the last completed flush reads exactly its flushed version.
 
-Format erases the anchor superblocks first and waits for them before it erases any other, and only one anchor
-superblock holds anchors at a time (see `Anchor`_). A cut during a format therefore finds either the newest anchor,
-with every other block as it was before the format, or no valid anchor, in which case the rebuild fails with info 1
-and firmware formats again. It never loads an older checkpoint over blocks that format has erased. The exception is
-a FORMAT written during the anchor step in which a checkpoint has just switched anchor superblocks, which can cut
-short the erase of the superblock it left.
+A cut during a format has one of two outcomes. Rebuild finds the newest anchor and rebuilds the map exactly as
+it was before the format, by the rule above, or it finds no valid anchor, fails with info 1, and firmware formats
+again. It never loads an older checkpoint. Two rules give this. Format erases the anchor superblocks first and waits
+for them before it erases any other, so while the newest anchor can still be read every other block is as it was.
+And when format starts its erases only one anchor superblock holds anchors (see `Anchor`_), so once the newest
+anchor is erased no older one is left.
+
+The second rule needs care in the anchor step that switches superblocks, which holds anchors in both from its first
+anchor in the new superblock until it has erased the one it left. A FORMAT written in that window waits for the
+erase to finish before it stops the ports (step 2 of the format sequence in ``interface.rst``). Otherwise the
+datapath reset could cut the erase short. For example, with the newest anchor in page 0 of superblock 0 and older
+ones still in superblock 1, a cut after format had erased superblock 0 would let rebuild load the checkpoint of
+superblock 1's last anchor. ``make test TESTS=power_format_anchor_switch`` writes FORMAT at that point and cuts the
+power as the format's erase of superblock 0 on the anchor's die returns its status, before superblock 1 is erased
+there. Rebuild fails with info 1.
 
 System operations
 -----------------
@@ -783,16 +804,20 @@ register's, with at most 48 superblocks listed. The parts are then found by walk
 superblocks with spare-only reads. In each die-page rebuild takes the first run of consecutive units of one part
 with sequence ``C`` and consecutive indices, reads the run into DRAM with one op (part base + 4096 x first index),
 and reads the rest of the die-page again from the unit after the run. A die-page of journal and checkpoint units
-mixed costs a read per run. The parts go to MAP_BASE (map table), CKPT_BASE (superblock table image) and BBT_BASE
-(bad-block table).
+mixed costs a read per run. Such a second read never ends the walk on its die, even when every unit it covers reads
+erased, because the first read already found the page programmed. That happens after a program failure, when the
+units after the run sit on a plane that was left out of this page. For example, a plane that fails at page 1 of
+die 1 is left out of page 2 there, and a run of units 0 to 11 in page 2 is followed by a read of units 12 to 15
+that returns only erased units, yet page 3 of die 1 can still hold part units. The parts go to MAP_BASE (map
+table), CKPT_BASE (superblock table image) and BBT_BASE (bad-block table).
 
 Rebuild keeps one presence byte per part index (``hsw_rebuild_presence``), map units first, then the superblock
 table units, then the bad-block units. The bytes are zeroed before the walk starts, and every unit that a data read
 returns OK with the checkpoint's spare sets its own byte to 1. After the walk all bytes are read back, and a single
 zero byte fails the rebuild with info 2. A unit read twice sets the same byte twice, so a copy left by a failed
-program can never stand in for a missing unit. For example, with 10 map units, 32 superblock-table units and 32
-bad-block units, bad-block unit 5 has byte 10 + 32 + 5 = 47. While the presence writes queue up, rebuild holds the
-scheduler's beats back as it does for the images.
+program can never stand in for a missing unit. For example, with 10 map units, 2 superblock-table units and 2
+bad-block units (256 superblocks), bad-block unit 1 has byte 10 + 2 + 1 = 13. While the presence writes queue up,
+rebuild holds the scheduler's beats back as it does for the images.
 
 Step 3 reads page 0, all 16 units, of every superblock on every die in use. The header is taken from any plane whose
 four units all read OK with a spare that is not torn or an anchor. It goes into the link RAM, one entry per
@@ -837,15 +862,20 @@ therefore lands where staging kept it, at area + 4096 *k*, and the image has exa
 example, with 2 channels of 2 dies, every plane good and 4 pages, *G* = 64, *T* = 256 and *F* = 1, so the footer
 is unit 0 of page 3 on the last die, and one read of one unit images the whole superblock.
 
-A footer read counts only if every unit of it reads OK with a FOOTER spare whose ``lba`` is the unit's footer index.
-Since a footer is programmed after every data die-page of its superblock has completed, such a footer covers the
-whole superblock. A superblock that is still open reads ERASED there, and a footer cut by the power loss reads torn
-or uncorrectable. Both are scanned instead, as below, and a scan zero-fills the area first, so a failed footer read
-leaves nothing behind. Footer reads of different superblocks overlap. We keep one read in flight per die and issue
-the next one as soon as its die has returned the last beat of the one before, so when the footers sit on the same
-die (as they do when no plane is bad) that die reads them back to back. The footer step reads only the footer, and
-entries whose void flag is set are dropped by the stream readers in step 6, because the slot's plane failed and its
-re-placement carries the record.
+A footer read counts only if every unit of it reads OK with a FOOTER spare whose ``lba`` is the unit's footer index
+and whose ``aux`` is the slot count of the loaded bad-block row, *T* less the units of the footer die-pages found
+above. Since a footer is programmed after every data die-page of its superblock has completed, such a footer covers
+the whole superblock, and its slots are numbered over the planes that the loaded row gives. The slot count catches a
+row that lacks a plane the superblock left out when it opened. That happens when an erase fails after the checkpoint
+copied the row, because the retirement record is then only in the journal and reaches the row in step 6, after the
+footers. For example, with 2 channels of 2 dies and 4 pages, a superblock opened without plane 1 of die 0 has 224
+slots, and the loaded row gives 240, so its footer does not count and the scan reads it. A superblock that is still
+open reads ERASED there, and a footer cut by the power loss reads torn or uncorrectable. Both are scanned instead, as
+below, and a scan zero-fills the area first, so a failed footer read leaves nothing behind. Footer reads of different
+superblocks overlap. We keep one read in flight per die and issue the next one as soon as its die has returned the
+last beat of the one before, so when the footers sit on the same die (as they do when no plane is bad) that die reads
+them back to back. The footer step reads only the footer, and entries whose void flag is set are dropped by the stream
+readers in step 6, because the slot's plane failed and its re-placement carries the record.
 
 The scans do not wait for the footer step to end. They take the superblocks in the same order, and each waits only
 until every footer read of its own superblock has returned. A superblock whose footer was read whole is passed
@@ -877,9 +907,21 @@ the scan reads the plane up to page 5, whose units read back torn, and pages 0 t
 the plane failed before ``C``, its pages would hold nothing newer than ``C`` and the scan would leave it out. A
 plane whose erase failed after ``C`` shows an older header on page 0 and ends there.
 
-Unit 0 of a plane carries only the low 24 bits of the open sequence. A stale plane whose open sequence agrees with
-the current one in those bits passes unit 0 and leaves that one entry behind before unit 1 ends the plane, which
-needs 2\ :sup:`24` sequences between the two lives and the same low bits. We accept this.
+A plane counts only if all four units of its page 0 carry their slices of the header, which is the whole 64-bit
+open sequence (units 0 to 2), the link and the erase count (units 2 and 3). The units arrive in order, so when unit 1,
+2 or 3 differs, the units before it have already left their entries. We then write zeros over the plane's four slots
+(one 64-byte write at the slot of unit 0) behind those entries, and nothing of the plane is replayed. For example, a
+stale plane whose open sequence agrees with the current one in its low 24 bits passes unit 0, fails at unit 1, and
+its unit-0 entry is cleared again.
+
+A stale plane would therefore have to show the current header exactly. Within the life that began with the last
+format this cannot happen. The sequence counter is 64 bits wide and never wraps, so the open sequences of two lives
+of one superblock are equal only when no sequence was assigned between the two grants, and then the erase count
+differs, since the superblock was erased in between (unless the count has reached 65,535, where it stays). A plane
+retired before the last format (left out of its erases because firmware kept it in the bad-block table) can match
+only if that format started from the same SEQ_INIT and the superblock was granted again at the same sequence with
+the same link and erase count. No test makes a plane that passes unit 0 and fails a later unit, because that needs
+2\ :sup:`24` sequences between the two lives, so the clear has not been exercised.
 
 Rebuild holds the scheduler's beats back while its entry queue is nearly full, so the scan runs on every die at once
 without losing an entry when DRAM writes are slow.

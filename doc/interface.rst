@@ -697,8 +697,10 @@ runs in step 1 like the others. STATUS.FORMAT_BUSY stays high through these step
 
 1. The commands already accepted run to completion and leave their CMD_DONE as usual. A READ answered BUFFER_HIT
    counts as running until its copy-done arrives. The rest of the block runs as usual meanwhile. GC picks victims and
-   relocates, the journal and a running checkpoint go on, and wear leveling and refresh may force victims, so a
-   write that waits for a free superblock still gets one.
+   relocates, the journal and a running checkpoint go on, wear leveling and refresh may force victims, and the write
+   points still take new superblocks, so a write accepted just before the FORMAT still gets one. A checkpoint that has
+   just programmed its first anchor in the other anchor superblock also finishes erasing the superblock it left
+   (``durability.rst``, Power loss).
 2. The block issues no new DRAM request and no new flash operation, and waits until every AXI burst has its last R
    beat or its B response and every flash operation its status. An AXI or flash request already shown keeps its
    valid until it is taken, and every burst granted before the hold is sent whole, its AW and all its W beats (which

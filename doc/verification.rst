@@ -128,6 +128,15 @@ unit does, UNCORRECTABLE with spare type 7, and a failed plane of an anchor supe
 erased again, because its bad-block bit is set. A cut before the next checkpoint has copied that bit makes the die
 model forget the failure, since the rebuild loads the older bad-block row and the anchor may go to that plane again.
 
+A failed plane of any other superblock is never to be programmed or erased again either, once the block can know of
+the failure after a cut: a checkpoint's bad-block units have started after it, or the journal unit holding its
+retirement record was programmed whole. A cut before both leaves the block no record of it, so the die model then
+keeps the plane failing every later program and erase (as ``fail_always``) instead of flagging its use, and the
+block must handle those failures as new ones. ``power_fail_soak`` prints how many planes were left failing that way.
+
+Every checkpoint record must give ``ceil(GEO_BLOCKS / 128)`` superblock-table and bad-block units, and every footer
+unit must carry its superblock's slot count in ``aux``. The die model checks both in every test.
+
 In ``power_record_parts`` the die model also checks every checkpoint record it is given. Words 2 to 4 must name
 exactly the system superblocks that took part units of that checkpoint since the record before it.
 
@@ -187,6 +196,11 @@ Top-level tests
      - a second FORMAT after traffic and a checkpoint. A monitor at the flash ports checks that no data-block erase
        is sent while an anchor-block erase has no status, and a cut at the first data-block erase must give rebuild
        failure info 1
+   * - ``power_format_anchor_switch``
+     - checkpoints until the anchors fill superblock 1, then FORMAT while the next checkpoint's first anchor in
+       superblock 0 is on the die. The power fails as the format's erase of superblock 0 on the anchor's die
+       returns its status, and rebuild must fail with info 1 rather than load an older checkpoint from
+       superblock 1. Firmware then formats again
    * - ``ckpt_release_queued``
      - back-to-back checkpoints with slow erases, so that table dumps meet superblocks whose release waits for its
        erase. None may read closed or be released twice (seen at the top's internal release and dump ports)
@@ -246,9 +260,9 @@ Top-level tests
        then a cut. Every flush completes, at least one re-placement is discarded for its trim, a flush whose
        re-placement was discarded finds the trim's journal record programmed, and every trimmed LBA reads UNMAPPED
        after the rebuild
-   * - ``power_fail_soak``
-     - random traffic with program and erase failures from the seed and two cuts at drawn cycles, on two seeds, with
-       the read-latency monitor and every other checker on
+   * - ``power_fail_soak``, ``power_fail_soak_more``
+     - random traffic with program and erase failures from the seed and two cuts at drawn cycles, on eight seeds in
+       two lines of four, with the read-latency monitor and every other checker on
 
 Every ``fail_*`` test matches the exceptions of code 2 and 3 one for one with the failed programs and erases seen at
 the dies, checks counters 23 (planes retired after a program failure), 24 and 25 against the dies' own record, fails
@@ -352,9 +366,8 @@ exceptions, before each round's checkpoint starts.
        still to come or on its die. A cut follows at a drawn anchor erase of that format or at its first data erase.
        Four rounds, which alternate between the switch to superblock 1 and the switch back to 0. Rebuild must give
        the old map exactly (loading the newest anchor, seen as ANCHOR_GEN one above it), fail with info 1, or find
-       the formatted drive (format's anchor, every LBA UNMAPPED), and never load an older anchor. The Power loss
-       section of the durability chapter leaves this FORMAT out of its rule, and the test holds it to the rule of
-       every other cut during a format. On its seed one round rebuilds the old map and three fail with info 1. The
+       the formatted drive (format's anchor, every LBA UNMAPPED), and never load an older anchor, as the Power loss
+       section of the durability chapter states for every cut during a format. On its seed one round rebuilds the old map and three fail with info 1. The
        formatted drive has not come up on the seeds run (76, 79, 80)
    * - ``power_bad_blocks``
      - eight factory-bad planes from ``+bad_blocks``, steady overwrite with GC, flushes and FUA, three cuts at drawn
@@ -369,9 +382,9 @@ exceptions, before each round's checkpoint starts.
        factory-bad nor one whose program or erase the dies reported as failed. A known failure, because rebuild
        marks the plane of every torn anchor unit bad
    * - ``power_fail_soak_seeds``
-     - ``power_fail_soak`` on six more seeds (201 to 206), eight with the two of ``power_fail_soak``. The failures
-       come from ``+fail_seed`` and are the same on every seed, while the traffic and the cut points differ. A known
-       failure on every seed
+     - ``power_fail_soak`` on six more seeds (201 to 206), beside the eight of ``power_fail_soak`` and
+       ``power_fail_soak_more``. The failures come from ``+fail_seed`` and are the same on every seed, while the
+       traffic and the cut points differ
    * - ``wear_level``, ``wear_level_nogap``, ``wear_level_static``
      - every LBA written once, then a hot share overwritten and the rest never written again (a quarter hot in the
        first two, with FORCE_GAP 1 and 0, half in the third, over 40,000 commands): the largest erase-count spread

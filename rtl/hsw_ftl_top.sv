@@ -75,6 +75,7 @@ module hsw_ftl_top
   logic        format_start;
   logic        format_request;
   logic        format_ctrl_busy;
+  logic        format_drain;
   logic        core_rst_n;
   logic        format_fill_busy;
   logic        format_valid_busy;
@@ -288,6 +289,7 @@ module hsw_ftl_top
   logic        [15:0] ckpt_count;
   seq_t        ckpt_last_c;
   logic        [31:0] ckpt_anchor_gen;
+  logic        ckpt_anchor_pair;
   logic        ckpt_unit_valid;
   logic        ckpt_unit_ready;
   sys_unit_req_t ckpt_unit;
@@ -467,7 +469,9 @@ module hsw_ftl_top
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .request_i       (format_request),
+    .anchor_pair_i   (ckpt_anchor_pair),
     .busy_o          (format_ctrl_busy),
+    .drain_o         (format_drain),
     .core_rst_no     (core_rst_n),
     .format_start_o  (format_start),
     .hcmd_accept_i   (hcmd_valid_i && hcmd_ready_o),
@@ -1112,6 +1116,7 @@ module hsw_ftl_top
     .count_o            (ckpt_count),
     .last_c_o           (ckpt_last_c),
     .anchor_gen_o       (ckpt_anchor_gen),
+    .anchor_pair_o      (ckpt_anchor_pair),
     .seq_cur_i          (seq_cur),
     .trim_walk_valid_i  (trim_oldest_valid),
     .trim_walk_seq_i    (trim_oldest_seq),
@@ -1190,8 +1195,9 @@ module hsw_ftl_top
     .sys_req_o      (sys_req)
   );
 
-  // A checkpoint before READY (format's or rebuild's) needs the system stream's write point
-  assign alloc_ready = block_ready || ckpt_busy;
+  // A checkpoint before READY (format's or rebuild's) needs the system stream's write point. So do the host writes
+  // that a FORMAT lets finish, which can need a new superblock after READY has fallen.
+  assign alloc_ready = block_ready || ckpt_busy || format_drain;
 
   // Format ends with a checkpoint
   assign ckpt_format_start  = format_start;

@@ -1128,7 +1128,7 @@ static void wa_pad_idle(void) {
   }
 }
 
-/* Checkpoint: the map table, the superblock table image (32 units) and the bad-block table (32 units), the last
+/* Checkpoint: the map table, the superblock table image and the bad-block table (one unit per 128 superblocks each), the last
    with flush, then the record with flush and the anchor. Up to 64 system superblocks closed at or before C are
    released, the rest by the next checkpoint. */
 static void wa_checkpoint(int trigger) {
@@ -1142,8 +1142,9 @@ static void wa_checkpoint(int trigger) {
 
   uint32_t map_units = (uint32_t)(((uint64_t)wa.lba_count * 4 + 4095) / 4096);
   for (uint32_t i = 0; i < map_units; i++) wa_sys_unit(0, WA_N_CKPT_MAP, WA_N_PAD_CKPT);
-  for (uint32_t i = 0; i < 32; i++) wa_sys_unit(0, WA_N_CKPT_SBT, WA_N_PAD_CKPT);
-  for (uint32_t i = 0; i < 32; i++) wa_sys_unit(i == 31, WA_N_CKPT_BBT, WA_N_PAD_CKPT);
+  uint32_t table_units = (wa.blocks + 127) / 128;
+  for (uint32_t i = 0; i < table_units; i++) wa_sys_unit(0, WA_N_CKPT_SBT, WA_N_PAD_CKPT);
+  for (uint32_t i = 0; i < table_units; i++) wa_sys_unit(i + 1 == table_units, WA_N_CKPT_BBT, WA_N_PAD_CKPT);
 
   wa_pad_idle();
   wa_sys_unit(1, WA_N_CKPT_RECORD, WA_N_PAD_CKPT);

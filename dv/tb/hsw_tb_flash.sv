@@ -63,6 +63,12 @@ module hsw_tb_flash
     bit                                   anchor;
     bit                                   ckpt_record;
     bit                                   footer;
+    // units programmed, counted once the block takes the status, as the statistics count them
+    int unsigned                          n_host;
+    int unsigned                          n_gc;
+    int unsigned                          n_cold;
+    int unsigned                          n_pad;
+    int unsigned                          n_other;
     fop_result_e                          result;
     int unsigned                          nbeats;
     fop_sts_beat_t [MaxBeats-1:0]         beats;
@@ -156,6 +162,13 @@ module hsw_tb_flash
   // cut and the anchor may go there again after the rebuild (durability.rst, Anchor), so a cut forgets them. A
   // failure becomes durable with the first checkpoint whose bad-block units start after it.
   longint unsigned anchor_fail_at[int unsigned];
+  // Planes of other superblocks retired by a program or erase failure, and the journal unit that took each one's
+  // retirement record. A cut before a checkpoint copied the row and before that unit was programmed leaves the block
+  // without a record of the failure, so the plane is not flagged when it is used again. It stays physically bad
+  // instead and fails every later program and erase, which the block must handle as a new failure.
+  longint unsigned plane_fail_at[int unsigned];
+  int unsigned retire_unit[int unsigned];
+  longint unsigned failures_forgotten = 0;
   longint unsigned bbt_first_at = 0;
   longint unsigned ckpt_bbt_at = 0;
   bit ckpt_part_blocks[int unsigned];
@@ -397,6 +410,10 @@ module hsw_tb_flash
     if (sp.seq < seq_top)
       tb_error($sformatf("flash: footer unit %0d of superblock %0d carries close sequence 0x%h, below data sequence 0x%h",
                          k, block, sp.seq, seq_top));
+    // aux holds the slot count (durability.rst, Spares), except in page 0 of a one-page block, where the header goes
+    if (geo_pages > 1 && int'(sp.aux) != slot)
+      tb_error($sformatf("flash: footer unit %0d of superblock %0d carries slot count %0d in aux, the superblock has %0d slots",
+                         k, block, sp.aux, slot));
     footers_checked++;
   endfunction
 
@@ -436,7 +453,7 @@ module hsw_tb_flash
       for (int k = 0; k < op.nunits; k++) begin
         int unsigned u = unit_index(h.unit_mask, k);
         if (u / 4 != p) continue;
-        if (h.page != 0 && op.units[k].spare.aux != '0)
+        if (h.page != 0 && op.units[k].spare.aux != '0 && op.units[k].spare.stype != SpareFooter)
           tb_error($sformatf("flash: unit %0d outside page 0 carries aux 0x%h (%s)", u, op.units[k].spare.aux, hdr_str(h)));
         bits[24*(u%4)+:24] = op.units[k].spare.aux;
       end
@@ -489,6 +506,7 @@ module hsw_tb_flash
         else if (rec.seq < last_seq) why = "a sequence below the record before it";
         else if (rec.rtype == JrnlTrim && !trim_accepted.exists({rec.a, rec.b})) why = "a trim the front end never sent";
         else if (rec.rtype == JrnlUncorr && !gc_uncorr_tag.exists(rec.a)) why = "an uncorrectable mark GC never met";
+        if (rec.rtype == JrnlRetire) retire_unit[block_key(rec.a, rec.b[31:2], rec.b[1:0])] = ppa;
         last_seq = rec.seq;
       end
       if (why != "") begin
@@ -531,8 +549,14 @@ module hsw_tb_flash
     int unsigned listed_count = word1[31:0];
     bit listed[int unsigned];
     string missing = "", extra = "";
+    logic [AxiDataWidth-1:0] word0 = prog_beats[beat_key(ppa, 0)];
+    int unsigned table_units = (int'(geo_blocks) + 127) / 128;
     if (ckpt_map_blocks.exists(block)) note("record_with_map");
     if (ckpt_part_blocks.exists(block)) note("record_with_parts");
+    // One superblock-table unit and one bad-block unit per 128 superblocks of the geometry (durability.rst)
+    if (int'(word0[95:64]) != table_units || int'(word0[127:96]) != table_units)
+      tb_error($sformatf("flash: checkpoint record at PPA 0x%h gives %0d superblock-table and %0d bad-block units, expected %0d each",
+                         ppa, word0[95:64], word0[127:96], table_units));
     if (!check_record_list) return;
     records_checked++;
     for (int k = 0; k < 48 && k < int'(listed_count); k++) begin
@@ -1007,6 +1031,11 @@ module hsw_tb_flash
     pkt.anchor = 0;
     pkt.ckpt_record = 0;
     pkt.footer = 0;
+    pkt.n_host = 0;
+    pkt.n_gc = 0;
+    pkt.n_cold = 0;
+    pkt.n_pad = 0;
+    pkt.n_other = 0;
     pkt.nbeats = 1;
     pkt.beats = '0;
     plane_res = '0;
@@ -1048,6 +1077,7 @@ module hsw_tb_flash
           overall = FopProgramFail;
           if (has_footer(h.block)) begin
             retired[block_key(h.block, h.die, p)] = 1;
+            plane_fail_at[block_key(h.block, h.die, p)] = cycle;
             fail_hit_sb[h.block] = 1;
             if (!drop_page.exists(block_key(h.block, h.die, p))) drop_page[block_key(h.block, h.die, p)] = h.page + 2;
           end
@@ -1089,6 +1119,7 @@ module hsw_tb_flash
         overall = FopProgramFail;
         retired[key] = 1;
         if (!has_footer(h.block)) anchor_fail_at[key] = cycle;
+        else plane_fail_at[key] = cycle;
         if (has_footer(h.block)) begin
           fail_hit_sb[h.block] = 1;
           if (!drop_page.exists(key)) drop_page[key] = h.page + 2;
@@ -1152,17 +1183,17 @@ module hsw_tb_flash
         case (sp.stype)
           SpareData: begin
             ref_unit_programmed(op.tags[k], sp.lba, ppa);
-            if (sp.stream == StreamHost) st_host_units++;
-            else st_gc_units++;
-            if (sp.stream == StreamCold) st_cold_units++;
+            if (sp.stream == StreamHost) pkt.n_host++;
+            else pkt.n_gc++;
+            if (sp.stream == StreamCold) pkt.n_cold++;
           end
           SparePad: begin
-            st_pad_units++;
+            pkt.n_pad++;
             if (op_footer) st_footer_pad_units++;
             else st_pad_stream[sp.stream]++;
           end
           default: begin
-            st_other_units++;
+            pkt.n_other++;
             case (sp.stype)
               SpareFooter: st_footer_units++;
               SpareJournal: st_journal_units++;
@@ -1197,6 +1228,7 @@ module hsw_tb_flash
           retired[block_key(h.block, h.die, p)] = 1;
           erase_bad[block_key(h.block, h.die, p)] = 1;
           if (!has_footer(h.block)) anchor_fail_at[key] = cycle;
+          else plane_fail_at[key] = cycle;
           layout_forget();
         end
       end
@@ -1271,6 +1303,11 @@ module hsw_tb_flash
   // The block has taken a program's status
   function automatic void program_reported(sts_pkt_t pkt);
     int unsigned b = pkt.block;
+    st_host_units += pkt.n_host;
+    st_gc_units += pkt.n_gc;
+    st_cold_units += pkt.n_cold;
+    st_pad_units += pkt.n_pad;
+    st_other_units += pkt.n_other;
     // a failed data die-page has completed too (durability.rst, Footers)
     if (pkt.data_page) begin
       if (data_open.exists(b) && data_open[b] > 0) data_open[b]--;
@@ -1338,6 +1375,19 @@ module hsw_tb_flash
         prog_bad.delete(key);
       end
       anchor_fail_at.delete();
+      foreach (plane_fail_at[key]) begin
+        bit journaled = retire_unit.exists(key) && cell_spare.exists(retire_unit[key]) &&
+                        cell_spare[retire_unit[key]].spare.stype == SpareJournal;
+        if (plane_fail_at[key] >= ckpt_bbt_at && !journaled) begin
+          retired.delete(key);
+          erase_bad.delete(key);
+          prog_bad.delete(key);
+          fail_always[key] = 1;
+          failures_forgotten++;
+        end
+      end
+      plane_fail_at.delete();
+      retire_unit.delete();
       bbt_first_at = 0;
       fop_req_ready_o <= '0;
       fop_sts_valid_o <= '0;

@@ -469,11 +469,33 @@
     while (u_host.done_count[HostFlush] == flushes) @(posedge clk_i);
   endtask
 
+  // Length of every checkpoint, from the engine's busy rise to its fall, seen at the top's internal busy flag
+  longint unsigned ckpt_lengths[$];
+  longint unsigned ckpt_busy_from = 0;
+  bit ckpt_busy_seen = 0;
+
+`ifndef HSW_TB_NO_PROBES
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ckpt_busy_seen = 0;
+    end else if (u_dut.ckpt_busy && !ckpt_busy_seen) begin
+      ckpt_busy_seen = 1;
+      ckpt_busy_from = cycle;
+    end else if (!u_dut.ckpt_busy && ckpt_busy_seen) begin
+      ckpt_busy_seen = 0;
+      ckpt_lengths.push_back(cycle - ckpt_busy_from);
+    end
+  end
+`endif
+
   function automatic void report_power();
     string list = "";
     foreach (rebuild_cycles[i]) list = {list, $sformatf(" %0d", rebuild_cycles[i])};
     $display("power: %0d cuts, REBUILD_CYCLES per rebuild:%s; footers checked %0d, header links checked %0d (%0d wrong)",
              cut_count, list, u_flash.footers_checked, u_flash.links_checked, u_flash.links_bad);
+    list = "";
+    foreach (ckpt_lengths[i]) list = {list, $sformatf(" %0d", ckpt_lengths[i])};
+    $display("power: cycles of each checkpoint, busy to idle:%s", list);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -764,8 +786,16 @@
     while (!found) begin
       if (u_host.stim_q.size() < 32) push_one(mix(geo_lba_count, 85, 10, 0, 5, 0, 1));
       else @(posedge clk_i);
+      // The failed plane must hold data units below the failure, or the rule has nothing to keep
       for (int i = int'(fails0); i < prog_fail_log.size(); i++) begin
-        if (prog_fail_log[i][9:0] >= 2) begin
+        int unsigned data_below = 0;
+        if (prog_fail_log[i][9:0] < 2) continue;
+        for (int pg = 0; pg < int'(prog_fail_log[i][9:0]); pg++)
+          for (int un = 0; un < UnitsPerPage; un++) begin
+            int unsigned ppa = make_ppa(prog_fail_log[i][21:10], pg, prog_fail_log[i][27:22], prog_fail_log[i][29:28], un);
+            if (u_flash.cell_spare.exists(ppa) && u_flash.cell_spare[ppa].spare.stype == SpareData) data_below++;
+          end
+        if (data_below != 0) begin
           fail = prog_fail_log[i];
           found = 1;
         end

@@ -33,6 +33,7 @@ module hsw_checkpoint
     output logic [15:0] count_o,
     output seq_t        last_c_o,
     output logic [31:0] anchor_gen_o,
+    output logic        anchor_pair_o,
 
     // Sequences and durability
     input  seq_t seq_cur_i,
@@ -89,11 +90,11 @@ module hsw_checkpoint
 
   `include "hsw_assert.svh"
 
-  // Staging layout under CKPT_BASE: table image, record unit, anchor unit
+  // Staging layout under CKPT_BASE: table image, record unit, anchor unit. The image area holds the largest table.
   localparam int unsigned SbtUnits = 32;
   localparam int unsigned UnitBytes = 4096;
-  localparam int unsigned ImageBursts = 256;
   localparam int unsigned UnitBursts = 8;
+  localparam int unsigned TableUnitWidth = $clog2(SbtUnits + 1);
   localparam dram_addr_t RecordOffset = dram_addr_t'(SbtUnits) * dram_addr_t'(UnitBytes);
   localparam dram_addr_t AnchorOffset = RecordOffset + dram_addr_t'(UnitBytes);
   localparam int unsigned MaxSbs = 48;
@@ -132,6 +133,11 @@ module hsw_checkpoint
   logic [31:0] gen_next;
   logic        anchor_done;
   logic        anchor_placed;
+
+  // Superblock table and bad-block table units, 128 superblocks each, for the configured geometry only
+  logic [TableUnitWidth-1:0] table_units;
+
+  assign table_units = TableUnitWidth'(({1'b0, cfg_i.blocks_per_plane} + (BlockWidth + 2)'(127)) >> 7);
 
   // ---------------------------------------------------------------------------
   // Triggers
@@ -321,7 +327,7 @@ module hsw_checkpoint
 
   always_comb begin
     write_base   = cfg_i.ckpt_base;
-    write_bursts = 9'(ImageBursts);
+    write_bursts = 9'(table_units) << 3;
     if (state_q == CkptRecordWrite) begin
       write_base   = cfg_i.ckpt_base + RecordOffset;
       write_bursts = 9'(UnitBursts);
@@ -351,7 +357,9 @@ module hsw_checkpoint
   logic [$clog2(DumpDepth):0] entry_count;
   logic                      entry_ready;
   logic                      dump_issue;
+  sb_id_t                    dump_last;
 
+  assign dump_last  = sb_id_t'({table_units, 7'd0} - 1'b1);
   assign dump_issue = (state_q == CkptDump) && dump_more_q &&
       ((($clog2(DumpDepth) + 1)'(dump_flight_q) + entry_count) < ($clog2(DumpDepth) + 1)'(DumpDepth - 1));
 
@@ -376,7 +384,7 @@ module hsw_checkpoint
         dump_next_q <= '0;
       end else if (dump_issue) begin
         dump_next_q <= dump_next_q + 1'b1;
-        if (dump_next_q == '1) dump_more_q <= 1'b0;
+        if (dump_next_q == dump_last) dump_more_q <= 1'b0;
       end
       dump_flight_q <= dump_flight_q + 3'(dump_issue) - 3'(dump_rsp_valid_i);
     end
@@ -472,6 +480,7 @@ module hsw_checkpoint
       .start_i        (units_start),
       .record_i       (units_record),
       .map_units_i    (map_units),
+      .table_units_i  (CountWidth'(table_units)),
       .map_base_i     (cfg_i.map_base),
       .sbt_base_i     (cfg_i.ckpt_base),
       .bbt_base_i     (cfg_i.bbt_base),
@@ -506,6 +515,7 @@ module hsw_checkpoint
       .last_c_o           (last_c_o),
       .gen_o              (anchor_gen_o),
       .gen_next_o         (gen_next),
+      .pair_o             (anchor_pair_o),
       .row_read_o         (row_read),
       .row_addr_o         (row_addr),
       .row_valid_i        (row_valid),
@@ -538,7 +548,7 @@ module hsw_checkpoint
       if (k < int'(window_count_q)) window_words[k/8][(k%8)*32+:32] = 32'(window_q[k]);
     end
     unique case (word_index[6:0])
-      7'd0: record_word = {c_end_q, c_q, 32'(SbtUnits), 32'(SbtUnits), map_units, RecordMagic};
+      7'd0: record_word = {c_end_q, c_q, 32'(table_units), 32'(table_units), map_units, RecordMagic};
       7'd1: record_word = {128'b0, 32'(window_count_q), cfg_i.lba_count, gen_next, 32'(sb_count)};
       7'd2: record_word = list_words[0];
       7'd3: record_word = list_words[1];
