@@ -289,7 +289,7 @@
     random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 0, 8);
     flush_and_wait();
     power_cut("before a START with REBUILD_BASE off a 4 KiB boundary");
-    configure(0);
+    configure();
     reg_write(RegRebuildBaseLo, RebuildBase[31:0] + 32'h800);
     drain_exceptions(seen, overflow);
     seen.delete();
