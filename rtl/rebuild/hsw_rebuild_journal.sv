@@ -1,9 +1,10 @@
 // Journal records for the rebuild merge
 //
-// The system stream's reader hands us its journal units newer than the checkpoint, in order. We read each unit into
-// rebuild scratch with a system op, then its 128 records from DRAM, and offer the trims and uncorrectable marks
-// above C to the merge one LBA at a time: a trim sets every LBA of its range to unmapped at its own sequence.
-// Retirements above C go to the bad-block fold instead, and a record waits while the fold has no room.
+// The system stream's reader hands us its journal units newer than the checkpoint in flash order. A unit whose
+// program failed is programmed again behind up to 31 newer units, so flash order is not sequence order. We read up to
+// 32 units ahead into their own 4 KiB slots of rebuild scratch, and always replay the buffered unit with the lowest
+// spare sequence, which restores sequence order. A replayed unit's 128 records are read from DRAM, and the trims and
+// uncorrectable marks above C go to the merge one LBA at a time. Retirements above C go to the bad-block fold instead.
 module hsw_rebuild_journal
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -55,14 +56,20 @@ module hsw_rebuild_journal
   localparam int unsigned Records = 128;
   localparam int unsigned Burst = 16;
   localparam int unsigned RecordWidth = $clog2(Records);
+  localparam int unsigned Window = 32;
+  localparam int unsigned WindowWidth = $clog2(Window);
+  localparam int unsigned UnitShift = 12;
 
   typedef enum logic [2:0] {
     JrIdle,
     JrUnit,
     JrFlash,
+    JrPick,
     JrRecords,
     JrDone
   } journal_e;
+
+  typedef logic [WindowWidth-1:0] window_t;
 
   journal_e state_q;
   logic [RecordWidth:0] asked_q;
@@ -70,6 +77,8 @@ module hsw_rebuild_journal
   logic [$clog2(Burst):0] in_flight_q;
   logic head_valid_q;
   logic [CountWidth-1:0] left_q;
+  logic repeat_unit;
+  window_t pick_last;
 
   // ---------------------------------------------------------------------------
   // Records: one word each, sixteen per burst
@@ -103,8 +112,8 @@ module hsw_rebuild_journal
       .count_o     (word_count)
   );
 
-  assign ask      = (state_q == JrRecords) && (asked_q < (RecordWidth + 1)'(Records)) && (word_count == '0) &&
-                    (in_flight_q == '0);
+  assign ask      = (state_q == JrRecords) && !repeat_unit && (asked_q < (RecordWidth + 1)'(Records)) &&
+                    (word_count == '0) && (in_flight_q == '0);
   assign applies  = (record.seq > c_i) && (((record.rtype == JrnlTrim) && (record.b != '0)) ||
                                            (record.rtype == JrnlUncorr));
   assign retire   = (record.seq > c_i) && (record.rtype == JrnlRetire);
@@ -120,7 +129,7 @@ module hsw_rebuild_journal
       seq_o        <= '0;
       taken_q      <= '0;
     end else begin
-      if (state_q == JrFlash) taken_q <= '0;
+      if (state_q == JrPick) taken_q <= '0;
       if (take) taken_q <= taken_q + 1'b1;
       if (take && applies) begin
         head_valid_q <= 1'b1;
@@ -143,21 +152,74 @@ module hsw_rebuild_journal
   assign retire_plane_o = record.b[DieWidth+PlaneWidth-1:0];
 
   // ---------------------------------------------------------------------------
-  // Units, one at a time
+  // Window of units read ahead, each in its own scratch slot
+
+  logic [Window-1:0] slot_full_q;
+  seq_t              slot_key_q[Window];
+  lba_t              slot_serial_q[Window];
+  window_t           load_slot_q;
+  window_t           scan_q;
+  logic              best_valid_q;
+  window_t           best_q;
+  seq_t              best_key_q;
+  logic              replayed_q;
+  lba_t              last_serial_q;
+  dram_addr_t        records_base_q;
 
   ppa_fields_t unit_at;
-  logic unit_ok_q;
+  logic window_full;
+  logic window_empty;
+  logic free_any;
+  window_t free_slot;
+  logic drain;
+  logic better;
 
-  assign unit_at = ppa_fields_t'(unit_ppa_i);
+  assign unit_at      = ppa_fields_t'(unit_ppa_i);
+  assign window_full  = slot_full_q == '1;
+  assign window_empty = slot_full_q == '0;
+
+  always_comb begin
+    free_any  = 1'b0;
+    free_slot = '0;
+    for (int k = Window - 1; k >= 0; k--) begin
+      if (!slot_full_q[k]) begin
+        free_any  = 1'b1;
+        free_slot = window_t'(k);
+      end
+    end
+  end
+
+  // Replay starts when the window is full or no unit is left to read
+  assign drain  = !unit_valid_i && units_done_i;
+  assign pick_last = better ? scan_q : best_q;
+  assign better = slot_full_q[scan_q] && (!best_valid_q || (slot_key_q[scan_q] < best_key_q));
+
+  // The copy of a failed program that still reads OK repeats its serial and is not replayed twice
+  assign repeat_unit = replayed_q && (slot_serial_q[best_q] == last_serial_q);
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == JrFlash) && beat_valid_i && (beat_i.tag == TagJournal) && !beat_i.header) begin
+      slot_key_q[load_slot_q]    <= beat_i.spare.seq;
+      slot_serial_q[load_slot_q] <= beat_i.spare.lba;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= JrIdle;
-      sysop_valid_o <= 1'b0;
-      sysop_o       <= '0;
-      asked_q       <= '0;
-      in_flight_q   <= '0;
-      unit_ok_q     <= 1'b0;
+      state_q        <= JrIdle;
+      sysop_valid_o  <= 1'b0;
+      sysop_o        <= '0;
+      asked_q        <= '0;
+      in_flight_q    <= '0;
+      slot_full_q    <= '0;
+      load_slot_q    <= '0;
+      scan_q         <= '0;
+      best_valid_q   <= 1'b0;
+      best_q         <= '0;
+      best_key_q     <= '0;
+      replayed_q     <= 1'b0;
+      last_serial_q  <= '0;
+      records_base_q <= '0;
     end else begin
       if (sysop_valid_o && sysop_ready_i) sysop_valid_o <= 1'b0;
       in_flight_q <= in_flight_q + ((ask && dram_req_ready_i) ? ($clog2(Burst) + 1)'(Burst) : '0) -
@@ -165,11 +227,15 @@ module hsw_rebuild_journal
       if (ask && dram_req_ready_i) asked_q <= asked_q + (RecordWidth + 1)'(Burst);
       unique case (state_q)
         JrIdle: begin
-          if (start_i) state_q <= JrUnit;
+          if (start_i) begin
+            state_q     <= JrUnit;
+            slot_full_q <= '0;
+            replayed_q  <= 1'b0;
+          end
         end
 
         JrUnit: begin
-          if (unit_valid_i) begin
+          if (unit_valid_i && free_any) begin
             sysop_valid_o      <= 1'b1;
             sysop_o            <= '0;
             sysop_o.opcode     <= FopRead;
@@ -177,29 +243,57 @@ module hsw_rebuild_journal
             sysop_o.block      <= unit_at.block;
             sysop_o.page       <= unit_at.page;
             sysop_o.unit_mask  <= DiePageUnits'(1) << {unit_at.plane, unit_at.unit};
-            sysop_o.dram_base  <= unit_base_i;
+            sysop_o.dram_base  <= unit_base_i + (dram_addr_t'(free_slot) << UnitShift);
             sysop_o.tag        <= TagJournal;
+            load_slot_q        <= free_slot;
             state_q            <= JrFlash;
-          end else if (units_done_i) begin
+          end else if (window_full || (drain && !window_empty)) begin
+            scan_q       <= '0;
+            best_valid_q <= 1'b0;
+            state_q      <= JrPick;
+          end else if (drain) begin
             state_q <= JrDone;
           end
         end
 
-        // A unit that does not read OK gives no records
+        // A unit that does not read OK gives no records and takes no slot
         JrFlash: begin
           if (beat_valid_i && (beat_i.tag == TagJournal) && !beat_i.header) begin
-            unit_ok_q <= beat_i.result == FopOk;
-            asked_q   <= '0;
-            state_q   <= (beat_i.result == FopOk) ? JrRecords : JrUnit;
+            slot_full_q[load_slot_q] <= beat_i.result == FopOk;
+            state_q                  <= JrUnit;
+          end
+        end
+
+        // One slot a cycle, lowest spare sequence wins
+        JrPick: begin
+          if (better) begin
+            best_valid_q <= 1'b1;
+            best_q       <= scan_q;
+            best_key_q   <= slot_key_q[scan_q];
+          end
+          scan_q <= scan_q + 1'b1;
+          if (scan_q == window_t'(Window - 1)) begin
+            asked_q        <= '0;
+            records_base_q <= unit_base_i + (dram_addr_t'(pick_last) << UnitShift);
+            state_q        <= JrRecords;
           end
         end
 
         JrRecords: begin
-          if ((taken_q == (RecordWidth + 1)'(Records)) && !head_valid_q) state_q <= JrUnit;
+          if (repeat_unit || ((taken_q == (RecordWidth + 1)'(Records)) && !head_valid_q)) begin
+            slot_full_q[best_q] <= 1'b0;
+            replayed_q          <= 1'b1;
+            last_serial_q       <= slot_serial_q[best_q];
+            state_q             <= JrUnit;
+          end
         end
 
         JrDone: begin
-          if (start_i) state_q <= JrUnit;
+          if (start_i) begin
+            state_q     <= JrUnit;
+            slot_full_q <= '0;
+            replayed_q  <= 1'b0;
+          end
         end
 
         default: state_q <= JrIdle;
@@ -207,12 +301,12 @@ module hsw_rebuild_journal
     end
   end
 
-  assign unit_pop_o = (state_q == JrUnit) && unit_valid_i;
+  assign unit_pop_o = (state_q == JrUnit) && unit_valid_i && free_any;
   assign exhausted_o = (state_q == JrDone) && !head_valid_q;
 
   always_comb begin
     dram_req_o      = '0;
-    dram_req_o.addr = unit_base_i + (dram_addr_t'(asked_q) << 5);
+    dram_req_o.addr = records_base_q + (dram_addr_t'(asked_q) << 5);
     dram_req_o.len  = 8'(Burst - 1);
     dram_req_o.id   = DramLocalIdWidth'(NumStreams + 1);
   end
@@ -221,10 +315,13 @@ module hsw_rebuild_journal
 
   logic unused_journal;
   assign unused_journal = ^{dram_r_i.id, dram_r_i.resp, dram_r_i.last, record.zero_high, record.zero_low,
-                            record.c, record.a[31:SbIdWidth], record.b[31:DieWidth+PlaneWidth], unit_ok_q, beat_i.unit, beat_i.last, beat_i.plane_result, beat_i.spare,
-                            beat_i.die};
+                            record.c, record.a[31:SbIdWidth], record.b[31:DieWidth+PlaneWidth], beat_i.unit,
+                            beat_i.last, beat_i.plane_result, beat_i.spare.stype, beat_i.spare.stream,
+                            beat_i.spare.flags, beat_i.spare.aux, beat_i.die};
 
   `HSW_ASSERT(PopOnlyHead, pop_i |-> head_valid_q)
+  `HSW_ASSERT(PickFromFullWindow, (state_q == JrPick) |-> (slot_full_q != '0))
+  `HSW_ASSERT(LoadIntoFreeSlot, (state_q == JrFlash) |-> !slot_full_q[load_slot_q])
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
 
 endmodule
