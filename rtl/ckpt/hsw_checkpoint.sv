@@ -486,6 +486,7 @@ module hsw_checkpoint
       .bbt_base_i     (cfg_i.bbt_base),
       .record_base_i  (cfg_i.ckpt_base + RecordOffset),
       .c_i            (c_q),
+      .gen_i          (gen_next),
       .busy_o         (units_busy),
       .done_o         (units_done),
       .record_ppa_o   (record_ppa),

@@ -25,6 +25,7 @@ module hsw_ckpt_units
     input  dram_addr_t                        bbt_base_i,
     input  dram_addr_t                        record_base_i,
     input  seq_t                              c_i,
+    input  logic           [31:0]             gen_i,
     output logic                              busy_o,
     output logic                              done_o,
     output ppa_t                              record_ppa_o,
@@ -150,7 +151,7 @@ module hsw_ckpt_units
         stream: StreamSys,
         flags: issue_unit.part,
         aux: '0,
-        lba: issue_unit.index,
+        lba: {gen_i[CkptGenWidth-1:0], issue_unit.index[CkptIndexWidth-1:0]},
         seq: c_i
     };
     issue_req.flush  = issue_flush;
@@ -227,7 +228,7 @@ module hsw_ckpt_units
   assign cpl_tag        = tag_id_t'(cpl_q.tag);
 
   logic unused_cpl;
-  assign unused_cpl = ^{cpl_q.client, cpl_q.tag};
+  assign unused_cpl = ^{cpl_q.client, cpl_q.tag, gen_i[31:CkptGenWidth]};
   assign cpl_ok         = cpl_valid_q && cpl_q.ok;
   assign cpl_fail       = cpl_valid_q && !cpl_q.ok;
   assign retry_push     = cpl_fail;

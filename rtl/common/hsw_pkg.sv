@@ -625,6 +625,11 @@ package hsw_pkg;
     CkptPartRecord = 3'd3
   } ckpt_part_e;
 
+  // A checkpoint unit's spare lba holds its index below and the low bits of its checkpoint's generation above. The
+  // generation tells apart two checkpoints with the same C, which a trim walking across both starts gives.
+  localparam int unsigned CkptIndexWidth = 22;
+  localparam int unsigned CkptGenWidth = LbaWidth - CkptIndexWidth;
+
   // One 4 KiB unit handed to the system stream
   typedef enum logic {
     SysClientJournal = 1'b0,

@@ -304,6 +304,7 @@ module hsw_rebuild
       .beat_sb_i       (beat_sb),
       .beat_page_i     (beat_page),
       .c_i             (ckpt_c),
+      .generation_i    (generation),
       .part_units_i    (part_units),
       .part_base_i     (part_base),
       .live_o          (live_next),

@@ -14,6 +14,7 @@ module hsw_rebuild_presence
     input  logic             check_i,  // held until done
     input  logic [2:0][31:0] part_units_i,
     input  seq_t             c_i,
+    input  logic [31:0]      generation_i,
     input  dram_addr_t       base_i,
     output logic             ready_o,
     output logic             done_o,
@@ -90,8 +91,9 @@ module hsw_rebuild_presence
   assign mark_unit = (state_q == PrMark) && beat_valid_i && !beat_i.header && (beat_i.tag == TagData) &&
                      (beat_i.result == FopOk) && (beat_i.spare.stype == SpareCheckpoint) &&
                      (beat_i.spare.seq == c_i) && (beat_i.spare.flags <= 3'(CkptPartBbt)) &&
-                     (beat_i.spare.lba < part_units[mark_part]);
-  assign mark_byte = part_first[mark_part] + ByteWidth'(beat_i.spare.lba);
+                     (beat_i.spare.lba[LbaWidth-1:CkptIndexWidth] == generation_i[CkptGenWidth-1:0]) &&
+                     (32'(beat_i.spare.lba[CkptIndexWidth-1:0]) < part_units[mark_part]);
+  assign mark_byte = part_first[mark_part] + ByteWidth'(beat_i.spare.lba[CkptIndexWidth-1:0]);
 
   hsw_fifo #(
       .Width(ByteWidth),
@@ -254,7 +256,7 @@ module hsw_rebuild_presence
   assign busy_o  = state_q != PrIdle;
 
   logic unused_presence;
-  assign unused_presence = ^{dram_r_i.id, dram_r_i.resp, dram_r_i.last, beat_i.plane_result, beat_i.unit,
+  assign unused_presence = ^{generation_i[31:CkptGenWidth], dram_r_i.id, dram_r_i.resp, dram_r_i.last, beat_i.plane_result, beat_i.unit,
                              beat_i.die, beat_i.last, beat_i.spare.stream, beat_i.spare.aux, mark_head[ByteWidth-1:5]};
 
   `HSW_ASSERT(MarksOnlyWhileMarking, mark_unit |-> (state_q == PrMark))

@@ -27,6 +27,7 @@ module hsw_rebuild_scan
 
     // Checkpoint in use
     input seq_t                  c_i,
+    input logic [31:0]           generation_i,
     input logic [3:0][31:0]      part_units_i,
     input dram_addr_t [3:0]      part_base_i,
 
@@ -77,6 +78,7 @@ module hsw_rebuild_scan
 
   logic ckpt_unit;
   logic [1:0] unit_part;
+  logic [31:0] unit_index;
   logic live_next;
   run_e run_next;
   logic [1:0] part_next;
@@ -85,10 +87,13 @@ module hsw_rebuild_scan
   logic [DiePageUnits-1:0] mask_next;
   logic [UnitIndexWidth:0] resume_next;
 
-  assign unit_part = beat_i.spare.flags[1:0];
-  assign ckpt_unit = (beat_i.result == FopOk) && (beat_i.spare.stype == SpareCheckpoint) &&
-                     (beat_i.spare.seq == c_i) && (beat_i.spare.flags <= 3'(CkptPartBbt)) &&
-                     (beat_i.spare.lba < part_units_i[unit_part]);
+  // A part unit must carry the anchored checkpoint's C and generation
+  assign unit_part  = beat_i.spare.flags[1:0];
+  assign unit_index = 32'(beat_i.spare.lba[CkptIndexWidth-1:0]);
+  assign ckpt_unit  = (beat_i.result == FopOk) && (beat_i.spare.stype == SpareCheckpoint) &&
+                      (beat_i.spare.seq == c_i) && (beat_i.spare.flags <= 3'(CkptPartBbt)) &&
+                      (beat_i.spare.lba[LbaWidth-1:CkptIndexWidth] == generation_i[CkptGenWidth-1:0]) &&
+                      (unit_index < part_units_i[unit_part]);
 
   always_comb begin
     live_next   = live_q[beat_channel_i];
@@ -107,13 +112,13 @@ module hsw_rebuild_scan
             if (ckpt_unit) begin
               run_next   = RunOpen;
               part_next  = unit_part;
-              first_next = beat_i.spare.lba;
-              index_next = beat_i.spare.lba + 1'b1;
+              first_next = unit_index;
+              index_next = unit_index + 1'b1;
               mask_next  = DiePageUnits'(1) << beat_i.unit;
             end
           end
           RunOpen: begin
-            if (ckpt_unit && (unit_part == part_next) && (beat_i.spare.lba == index_next)) begin
+            if (ckpt_unit && (unit_part == part_next) && (unit_index == index_next)) begin
               index_next = index_next + 1'b1;
               mask_next[beat_i.unit] = 1'b1;
             end else begin
@@ -309,7 +314,7 @@ module hsw_rebuild_scan
   assign best_ppa_o   = best_ppa_q;
 
   logic unused_scan;
-  assign unused_scan = ^{header.zero, beat_i.plane_result, beat_i.header, stored};
+  assign unused_scan = ^{header.zero, beat_i.plane_result, beat_i.header, stored, generation_i[31:CkptGenWidth]};
 
   `HSW_ASSERT(HeadersOnlyInHeaderStep, head_done |-> header_i)
 

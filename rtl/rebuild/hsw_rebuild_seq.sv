@@ -555,6 +555,7 @@ module hsw_rebuild_seq
       .check_i         (state_q == StPartsCheck),
       .part_units_i    (part_units_q[2:0]),
       .c_i             (c_q),
+      .generation_i    (generation_q),
       .base_i          (cfg_i.rebuild_base + (dram_addr_t'(1) << PresenceShift)),
       .ready_o         (presence_ready),
       .done_o          (presence_done),

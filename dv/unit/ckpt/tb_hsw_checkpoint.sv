@@ -409,7 +409,7 @@ module tb_hsw_checkpoint;
               int part;
               int index;
               part = int'(b.spare.flags);
-              index = int'(b.spare.lba);
+              index = int'(b.spare.lba[21:0]);
               if (part > 3) begin
                 fail("unit with a part beyond the record");
               end else begin
@@ -842,6 +842,10 @@ module tb_hsw_checkpoint;
     want_list.sort();
     if (int'(w1[31:0]) != want_list.size() || int'(w1[63:32]) != expected_gen || w1[95:64] != cfg.lba_count)
       fail($sformatf("%s: record word 1 %h, expected %0d superblocks, generation %0d", what, w1, want_list.size(), expected_gen));
+    foreach (stored[p, i])
+      if (int'(stored[p][i].spare.lba[31:22]) != expected_gen % 1024)
+        fail($sformatf("%s: unit %0d of part %0d carries generation bits %0d, expected %0d", what, i, p,
+                       stored[p][i].spare.lba[31:22], expected_gen % 1024));
     // The list follows completion order, which can differ from the order of use, so it is compared as a set
     begin
       int got_list[$];

@@ -275,9 +275,15 @@ module tb_hsw_rebuild;
     flash[next_sys_ppa()] = funit;
   endtask
 
+  // Part spares hold the generation's low bits above the index; the older checkpoint is one generation back
+  function automatic logic [31:0] part_lba(int index, int gen);
+    return {10'(gen), 22'(index)};
+  endfunction
+
   task automatic put_part(int part, int index, logic [63:0] c);
     flash_unit_t funit;
-    funit = make_cell(SpareCheckpoint, StreamSys, part, 32'(index), c);
+    funit = make_cell(SpareCheckpoint, StreamSys, part, part_lba(index, (c == CheckpointC) ? NewestGeneration :
+                                                                         NewestGeneration - 1), c);
     for (int w = 0; w < 128; w++) funit.words[w] = part_word(part, index, w, c);
     if (part == 1 && index == 0 && c == CheckpointC) begin
       for (int w = 0; w < Blocks; w++) funit.words[w] = sbt_word(w);
@@ -1163,7 +1169,7 @@ module tb_hsw_rebuild;
     for (int i = 12; i < BbtUnits; i++) put_part(2, i, CheckpointC);
     // Checkpoint record
     record_ppa = next_sys_ppa();
-    funit = make_cell(SpareCheckpoint, StreamSys, 3, 0, CheckpointC);
+    funit = make_cell(SpareCheckpoint, StreamSys, 3, part_lba(0, NewestGeneration), CheckpointC);
     funit.words[0] = {CheckpointCEnd, CheckpointC, 32'(BbtUnits), 32'(SbtUnits), 32'(MapUnits), RecordMagic};
     funit.words[1] = {128'h0, 32'd1, 32'(LbaCount), 32'(NewestGeneration), 32'd2};
     funit.words[2] = {224'h0, 16'd11, 16'd10};
@@ -1424,7 +1430,7 @@ module tb_hsw_rebuild;
     build_drive(1);
     foreach (flash[ppa]) begin
       if (flash[ppa].spare.stype == SpareCheckpoint && flash[ppa].spare.flags == 1 &&
-          flash[ppa].spare.lba == 17 && flash[ppa].spare.seq == CheckpointC)
+          flash[ppa].spare.lba == part_lba(17, NewestGeneration) && flash[ppa].spare.seq == CheckpointC)
         flash[ppa].spare.stype = SpareJournal;
     end
     run_rebuild("missing part unit", 0, InfoCheckpoint);
@@ -1433,8 +1439,8 @@ module tb_hsw_rebuild;
     build_drive(1);
     foreach (flash[ppa]) begin
       if (flash[ppa].spare.stype == SpareCheckpoint && flash[ppa].spare.flags == 1 &&
-          flash[ppa].spare.lba == 17 && flash[ppa].spare.seq == CheckpointC)
-        flash[ppa].spare.lba = 16;
+          flash[ppa].spare.lba == part_lba(17, NewestGeneration) && flash[ppa].spare.seq == CheckpointC)
+        flash[ppa].spare.lba = part_lba(16, NewestGeneration);
     end
     run_rebuild("duplicate part unit", 0, InfoCheckpoint);
 
@@ -1451,6 +1457,18 @@ module tb_hsw_rebuild;
     if (anchor_taken.sb != 1'b1 || anchor_taken.next_page != 11'd4 || anchor_taken.generation != NewestGeneration)
       fail($sformatf("torn anchor page: anchor handed on as %p, expected next page 4", anchor_taken));
     check_retire();
+
+    // A later checkpoint with the same C (a trim walking across both starts) that never got its anchor: its map
+    // units behind the record carry the next generation and other contents, and must not be loaded
+    build_drive(1);
+    for (int i = 0; i < 2; i++) begin
+      flash_unit_t later;
+      later = make_cell(SpareCheckpoint, StreamSys, 0, part_lba(i, NewestGeneration + 1), CheckpointC);
+      for (int w = 0; w < 128; w++) later.words[w] = part_word(0, i, w, OldC);
+      put_sys(later);
+    end
+    run_rebuild("later checkpoint with the same C", 1, 0);
+    check_loaded();
 
     // Reset in mid-walk, then a clean run
     build_drive(1);
