@@ -289,6 +289,8 @@ module hsw_ftl_top
   logic        [15:0] ckpt_count;
   seq_t        ckpt_last_c;
   logic        [31:0] ckpt_anchor_gen;
+  logic        [31:0] ckpt_gen_floor;
+  logic        [31:0] rebuild_seen_gen;
   logic        ckpt_anchor_pair;
   logic        ckpt_unit_valid;
   logic        ckpt_unit_ready;
@@ -470,6 +472,9 @@ module hsw_ftl_top
     .rst_ni          (rst_ni),
     .request_i       (format_request),
     .anchor_pair_i   (ckpt_anchor_pair),
+    .anchor_gen_i    (ckpt_anchor_gen),
+    .seen_gen_i      (rebuild_seen_gen),
+    .gen_floor_o     (ckpt_gen_floor),
     .busy_o          (format_ctrl_busy),
     .drain_o         (format_drain),
     .core_rst_no     (core_rst_n),
@@ -1101,6 +1106,7 @@ module hsw_ftl_top
     .rst_ni             (core_rst_n),
     .cfg_i              (cfg),
     .format_start_i     (ckpt_format_start),
+    .gen_floor_i        (ckpt_gen_floor),
     .format_busy_i      (format_fill_busy | format_valid_busy | format_sb_busy),
     .format_busy_o      (format_ckpt_busy),
     .request_i          (ckpt_request || wear_ckpt_request),
@@ -1356,6 +1362,7 @@ module hsw_ftl_top
     .c_o               (rebuild_c),
     .c_end_o           (rebuild_c_end),
     .generation_o      (rebuild_generation),
+    .seen_gen_o        (rebuild_seen_gen),
     .chain_valid_o     (rebuild_chain_valid),
     .chain_head_o      (rebuild_chain_head),
     .chain_tail_o      (rebuild_chain_tail),

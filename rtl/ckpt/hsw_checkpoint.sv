@@ -14,6 +14,7 @@ module hsw_checkpoint
 
     // Triggers
     input  logic        format_start_i,
+    input  logic [31:0] gen_floor_i,
     input  logic        format_busy_i,
     output logic        format_busy_o,
     input  logic        request_i,
@@ -506,6 +507,7 @@ module hsw_checkpoint
       .rst_ni             (rst_ni),
       .cfg_i              (cfg_i),
       .format_start_i     (format_start_i),
+      .gen_floor_i        (gen_floor_i),
       .anchor_load_valid_i(anchor_load_valid_i),
       .anchor_load_i      (anchor_load_i),
       .start_i            (enter && state_q == CkptAnchor),

@@ -15,6 +15,7 @@ module hsw_ckpt_anchor
 
     // Position
     input logic        format_start_i,
+    input logic [31:0] gen_floor_i,
     input logic        anchor_load_valid_i,
     input anchor_pos_t anchor_load_i,
 
@@ -331,10 +332,12 @@ module hsw_ckpt_anchor
       last_c_q      <= '0;
       count_q       <= '0;
     end else begin
+      // The generation carries on through a format, from the value kept over the datapath reset. Old anchors on a
+      // plane the rows mark bad are not erased, and must stay below the new drive's.
       if (format_start_i) begin
         sb_q          <= 1'b0;
         next_page_q   <= '0;
-        gen_q         <= '0;
+        gen_q         <= gen_floor_i;
         last_c_q      <= '0;
         placed_q      <= 1'b0;
         switching_q   <= 1'b0;

@@ -25,6 +25,7 @@ module hsw_rebuild
     output seq_t c_o,
     output seq_t c_end_o,
     output logic [31:0] generation_o,
+    output logic [31:0] seen_gen_o,
 
     // Replay order: per stream the oldest and newest superblock, the rest linked in the link RAM
     output logic   [NumStreams-1:0] chain_valid_o,
@@ -330,6 +331,7 @@ module hsw_rebuild
   assign anchor_o.sb         = best_ppa[SbOffsetWidth];
   assign anchor_o.next_page  = next_anchor_page;
   assign anchor_o.generation = generation;
+  assign seen_gen_o          = best_gen;
   assign anchor_o.c          = ckpt_c;
 
   // The link RAM is cleared while the anchor is found, and a header may be written many times (once per die)

@@ -13,6 +13,9 @@ module hsw_format_ctrl
 
     input  logic request_i,
     input  logic anchor_pair_i,
+    input  logic [31:0] anchor_gen_i,
+    input  logic [31:0] seen_gen_i,
+    output logic [31:0] gen_floor_o,
     output logic busy_o,
     output logic drain_o,
     output logic core_rst_no,
@@ -293,6 +296,19 @@ module hsw_format_ctrl
     end
   end
 
+  // Highest generation known, kept through the datapath reset so that the format's anchors count on from it: the
+  // last anchor written or loaded, or the highest anchor that a failed rebuild read
+  logic [31:0] gen_floor_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_floor_q <= '0;
+    end else if (core_rst_nq && (state_q == StIdle || state_q == StCommands || state_q == StPorts)) begin
+      gen_floor_q <= (seen_gen_i > anchor_gen_i) ? seen_gen_i : anchor_gen_i;
+    end
+  end
+
+  assign gen_floor_o    = gen_floor_q;
   assign busy_o         = state_q != StIdle;
   assign drain_o        = state_q == StCommands;
   assign core_rst_no    = core_rst_nq;

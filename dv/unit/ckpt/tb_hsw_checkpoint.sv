@@ -86,11 +86,15 @@ module tb_hsw_checkpoint;
   logic dram_b_valid;
   axi_b_t dram_b;
 
+  // Generation of the drive before the format; the format's anchors count on from it
+  logic [31:0] gen_floor = 32'd7;
+
   hsw_checkpoint dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .cfg_i              (cfg),
       .format_start_i     (format_start),
+      .gen_floor_i        (gen_floor),
       .format_busy_i      (format_busy_in),
       .format_busy_o      (format_busy),
       .request_i          (request),
@@ -1074,7 +1078,7 @@ module tb_hsw_checkpoint;
       if (!format_busy) fail("format busy dropped early");
     end
     format_busy_in <= 1'b0;
-    expected_gen = 1;
+    expected_gen = int'(gen_floor) + 1;
     begin
       seq_t lo;
       lo = seq_cur;

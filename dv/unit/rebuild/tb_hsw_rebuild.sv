@@ -110,6 +110,7 @@ module tb_hsw_rebuild;
       .c_o               (c_found),
       .c_end_o           (c_end_found),
       .generation_o      (generation),
+      .seen_gen_o        (),
       .chain_valid_o     (chain_valid),
       .chain_head_o      (chain_head),
       .chain_tail_o      (chain_tail),
