@@ -300,10 +300,11 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
        planes that hold newer records, the journal source of the merge is out of order, and a trim replayed late
        unmaps a later write
      - high
-     - open. Proposed: the journal reader orders units by spare sequence over a window of 32 units (the journal
-       tracks at most 32), or the journal binds no new unit while a retry waits
-     - ``review_journal_retry`` fails: the 512 LBAs whose trims sat in the four units of the failed plane read
-       UNMAPPED after the rebuild instead of their flushed writes
+     - fixed. The journal reader (``hsw_rebuild_journal``) reads up to 32 units ahead into slots of their own and
+       replays the one with the lowest spare sequence, so a retried unit, which at most 31 others overtake, is
+       replayed in order. Stopping new units on the write side would not help, because the units on the die-page's
+       other planes are programmed in the same operation as the failed one
+     - ``review_journal_retry`` passes (it failed before with 512 LBAs reading UNMAPPED)
    * - RB3
      - A relocation that has its sequence but lands after the checkpoint's clean is in neither the copy nor the
        replay
@@ -317,10 +318,10 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
        programs a map unit into a superblock listed by the earlier one, and rebuild takes it as a part of the
        anchored checkpoint
      - high
-     - open. Proposed: a value unique to each checkpoint (its generation) in the part units' spares, checked by
-       step 2
-     - ``review_ckpt_same_c`` fails: LBA 5, written between the two checkpoints and never programmed, maps to an
-       erased unit after the rebuild
+     - fixed. A part unit's spare ``lba`` holds the low 10 bits of its checkpoint's generation above a 22-bit index,
+       and step 2 and the presence check take only units with the anchor's bits
+     - ``review_ckpt_same_c`` passes (it failed before with LBA 5 mapped to an erased unit). ``rebuild_unit`` adds a
+       later checkpoint's map units with the same ``C`` and checks the loaded map
    * - RB5
      - An image or a journal unit is read from DRAM before the writes that built it have been answered
      - none
@@ -398,10 +399,13 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
        not erase that block, its generation starts again at 1, and a rebuild after a later cut loads the old
        checkpoint
      - high
-     - open. Proposed: format erases every plane of superblocks 0 and 1 whatever the rows say, and the anchor
-       generation continues across format. The power-on sequence now states the limit
-     - ``review_format_anchor`` fails: after a flushed drive, the rebuild picks generation 2 of the drive before the
-       format and fails with info 2
+     - fixed. Generations count on through a format from the highest one known (ANCHOR_GEN, or the highest anchor a
+       failed rebuild read), kept through the datapath reset by the format sequencer. Erasing the marked planes was
+       not taken, since a program or erase of a failed block is not allowed. After a reset firmware starts a rebuild
+       before it formats a drive that may hold anchors (power-on sequence)
+     - ``review_format_anchor`` passes (it failed before, loading generation 2 of the old drive). ``checkpoint``
+       formats with a kept generation of 7 and checks that the first anchor is 8. The path from a failed rebuild
+       has no test
    * - FM3
      - An AXI burst half sent at step 2 is withdrawn or cut by the reset, or orphan W beats meet the next AW
      - none

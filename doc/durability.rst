@@ -135,13 +135,18 @@ Spares
    * - checkpoint unit *i* of part *p*
      - CHECKPOINT
      - *p* (0 map table, 1 superblock table, 2 bad-block table, 3 checkpoint record)
-     - *i*
+     - *i* in bits 21:0, bits 9:0 of the checkpoint's generation in bits 31:22
      - the checkpoint's ``C``
    * - anchor
      - ANCHOR
      - 0
      - generation
      - the checkpoint's ``C``
+
+The generation bits are there because two checkpoints can have the same ``C``. A trim that walks across two
+checkpoint starts lowers ``C`` to one below its own sequence in both. A map unit can need 22 bits of index (LBA_COUNT
+up to 2\ :sup:`32`), which leaves 10 for the generation. Only the anchored checkpoint and the one after it, which
+has not yet written its anchor, can share superblocks and ``C``, so the low bits are enough.
 
 Outside page 0, ``aux`` is zero, except in a footer unit, where it holds the superblock's slot count (the number of
 footer entries before the zero fill). A spare that reads back with stype 7 (``SpareTorn``) belongs to a die-page whose
@@ -301,8 +306,13 @@ The hand-over rules are these:
   holding the earlier unit is programmed.
 * A unit whose program fails (``ok`` low) is handed again with ``flush``, from the same place and with the same
   spare. Completions may come in any order.
-* The serial number counts from 0 after format and after every reset. Rebuild orders records by sequence, not by
-  serial.
+* The serial number counts from 0 after format and after every reset. Rebuild orders units by their spare
+  sequence, not by serial.
+
+A retried unit lands behind the units that were bound after it, and those can hold newer records. On a 4-plane
+die-page a failure on plane 0 puts units 0 to 3 behind units 4 to 15, for example. Since the ring tracks at most 32
+units, a retried unit is overtaken by at most 31 others, and rebuild's journal reader restores sequence order within
+that window (see `Rebuild`_, step 6).
 
 Trims and uncorrectable marks never wait inside the journal. Instead the map engine holds the start of a trim walk
 and the admission of an uncorrectable CAS while the journal has no room, which it reports once 12 or more records
@@ -494,7 +504,21 @@ the free pool. An anchor record is one unit programmed on the first die in place
 plane, in its first good plane, unit 0, in the next page of the current anchor superblock. Pages are counted per
 superblock, so every attempt, whether it succeeds or fails, takes the next page whatever die and plane it lands on.
 Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the checkpoint record (95:64), ``C``
-(191:128), ``C_end`` (255:192). The generation starts at 1 with format's checkpoint and counts up.
+(191:128), ``C_end`` (255:192). The generation counts up by one with every anchor, and a format does not start it
+again. Format's first anchor takes the generation one above the highest one known when the format began: ANCHOR_GEN
+(the last anchor written, or the one rebuild loaded), or the highest generation that a failed rebuild read in its
+step 1. The format sequencer keeps that value through the datapath reset. After a reset with neither, the first
+format starts at 1.
+
+The rule is needed because format does not erase a plane of superblock 0 or 1 that its bad-block row marks bad, and
+such a plane keeps every anchor it held. For example, an anchor program that fails in page 2 on plane 0 of die 0
+marks that plane bad, and the anchor of page 1 on it stays through the next format. A later rebuild reads that plane,
+since firmware gives it only the factory-bad rows. If generations started again at 1, that anchor would outrank the
+new drive's first ones and rebuild would load the old drive's checkpoint. With the rule, every anchor on a plane that
+rebuild reads is below the new drive's. After a power-on, firmware must therefore start a rebuild before it formats,
+even if it expects the rebuild to fail, so that the block learns the highest generation on flash. ``make test
+TESTS=review_format_anchor`` formats again with the rows left as the block wrote them, then cuts the power after a
+flush, and checks that rebuild loads the new drive's anchor.
 
 When the pages of the current superblock run out, the other anchor superblock is erased and used from page 0. That
 happens only if an anchor has been programmed in the current superblock since it was taken (or it holds the anchor
@@ -802,7 +826,7 @@ Step 2 reads the checkpoint record into DRAM and checks that it reads OK with a 
 sequence ``C``, that its magic is right, and that its ``C``, generation and LBA_COUNT equal the anchor's and the
 register's, with at most 48 superblocks listed. The parts are then found by walking every page of the listed system
 superblocks with spare-only reads. In each die-page rebuild takes the first run of consecutive units of one part
-with sequence ``C`` and consecutive indices, reads the run into DRAM with one op (part base + 4096 x first index),
+with sequence ``C``, the anchor's generation bits and consecutive indices, reads the run into DRAM with one op (part base + 4096 x first index),
 and reads the rest of the die-page again from the unit after the run. A die-page of journal and checkpoint units
 mixed costs a read per run. Such a second read never ends the walk on its die, even when every unit it covers reads
 erased, because the first read already found the page programmed. That happens after a program failure, when the
@@ -811,10 +835,16 @@ die 1 is left out of page 2 there, and a run of units 0 to 11 in page 2 is follo
 that returns only erased units, yet page 3 of die 1 can still hold part units. The parts go to MAP_BASE (map
 table), CKPT_BASE (superblock table image) and BBT_BASE (bad-block table).
 
+The generation bits keep out the parts of a later checkpoint with the same ``C``. For example, checkpoint 7 completes
+while a large trim walks, and checkpoint 8 starts before the trim ends, so both have ``C`` one below the trim's
+sequence. Checkpoint 8 programs map unit 0 into a superblock that checkpoint 7 lists, and power is cut before its
+anchor. Rebuild loads anchor 7 and skips that unit, whose generation bits are 8 (``make test
+TESTS=review_ckpt_same_c``).
+
 Rebuild keeps one presence byte per part index (``hsw_rebuild_presence``), map units first, then the superblock
 table units, then the bad-block units. The bytes are zeroed before the walk starts, and every unit that a data read
-returns OK with the checkpoint's spare sets its own byte to 1. After the walk all bytes are read back, and a single
-zero byte fails the rebuild with info 2. A unit read twice sets the same byte twice, so a copy left by a failed
+returns OK with the checkpoint's spare (part, ``C`` and generation bits) sets its own byte to 1. After the walk all
+bytes are read back, and a single zero byte fails the rebuild with info 2. A unit read twice sets the same byte twice, so a copy left by a failed
 program can never stand in for a missing unit. For example, with 10 map units, 2 superblock-table units and 2
 bad-block units (256 superblocks), bad-block unit 1 has byte 10 + 2 + 1 = 13. While the presence writes queue up,
 rebuild holds the scheduler's beats back as it does for the images.
@@ -936,6 +966,14 @@ REBUILD_BASE + 8 KiB with a system op (tag 3), then its 128 records from DRAM. A
 to unmapped for every LBA of its range, and an uncorrectable record a SET to the uncorrectable value, all at the
 record's sequence. A journal unit that does not read OK gives no records.
 
+The merge needs each source in sequence order, but a journal unit that was programmed again after a failure sits
+behind up to 31 newer units (see `Journal`_). The journal reader therefore reads up to 32 units ahead, each into a
+4 KiB slot of its own, and replays the buffered unit with the lowest spare sequence whenever all 32 slots are full or
+the system stream has no unit left. A unit then waits for at most 31 others, so this gives sequence order. When two
+readable copies of a unit (the same serial) come one after the other, the second is skipped. Picking a unit takes 32
+cycles, one slot a cycle, against 128 record reads for the unit. ``make test TESTS=review_journal_retry`` fails a
+journal die-page on plane 0 and checks that every LBA trimmed and then written reads its write after the cut.
+
 A retirement record above ``C`` (a program failure, or an erase failure with drop page 0) names a plane that the
 checkpoint's copy of the bad-block table may still show as good. The journal reader hands it to the bad-block fold
 (``hsw_rebuild_retire``), which sets bit ``4 * die + plane`` in the superblock's row at BBT_BASE with a read and a
@@ -1017,8 +1055,8 @@ back, becomes an entry, and its re-placement, which has a higher sequence, wins 
 Rebuild scratch
 ~~~~~~~~~~~~~~~
 
-The anchor unit is read to REBUILD_BASE, the checkpoint record to REBUILD_BASE + 4096 and each journal unit in turn
-to REBUILD_BASE + 8192. The presence bytes of the checkpoint parts start at REBUILD_BASE + 8 MiB (up to 4 MiB and
+The anchor unit is read to REBUILD_BASE, the checkpoint record to REBUILD_BASE + 4096 and the journal units to 32
+slots of 4 KiB from REBUILD_BASE + 8192 (up to REBUILD_BASE + 139,264). The presence bytes of the checkpoint parts start at REBUILD_BASE + 8 MiB (up to 4 MiB and
 64 bytes for the largest LBA_COUNT). Footer images follow in 16 MiB areas from REBUILD_BASE + 16 MiB.
 
 Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read), 2 (a single unit read by the step

@@ -677,9 +677,10 @@ Power-on sequence
 
 Because the anchor superblocks are erased first, a cut during format normally leaves no valid anchor, and rebuild
 then fails with info 1. A block that the bad-block rows mark bad is not erased, though, and it keeps the anchors it
-held. The anchor generation starts again at 1 with format's checkpoint, so such an old anchor can outrank the new
-drive's anchors, and a rebuild after a later cut loads the old checkpoint (``make test TESTS=review_format_anchor``
-fails on this, see the known issues in the README).
+held. Format's anchors therefore count on from the highest generation the block knows (ANCHOR_GEN, or the highest
+anchor that a failed rebuild read), so no such anchor outranks them (``durability.rst``, Anchor). After a reset
+ANCHOR_GEN is 0, so firmware that formats a drive which may hold anchors starts a rebuild first, and formats after
+it ends, whether it succeeds or fails. A drive that was never formatted holds no anchors and needs no rebuild.
 
 The configuration is checked at the FORMAT write, and format reads the registers again while it runs. So the
 geometry, LBA_COUNT, the DRAM bases, the GC buffer pool, the watermarks and the durability settings must not change

@@ -416,13 +416,13 @@ exceptions, before each round's checkpoint starts.
        the firmware model taking back the buffers it still holds. The second line adds completion backpressure
    * - ``review_format_anchor``
      - FM2: a failed anchor program marks a plane that still holds older anchors, a second FORMAT, traffic, a flush
-       and a cut. The rebuild must load the new drive's anchor. A known failure
+       and a cut. The rebuild must load the new drive's anchor
    * - ``review_erase_count_rebuilds``
      - RB12: three cuts with no erase between them. Every free superblock's count in the rebuild's table image is at
        most one above the dies' count. A known failure
    * - ``review_journal_retry``
      - RB2: 2,600 LBAs each trimmed and then written while a journal die-page fails on its lowest plane, then a flush
-       and a cut. Every LBA must read its write. A known failure
+       and a cut. Every LBA must read its write
    * - ``review_footer_retired_plane``
      - RB1: a host program fails after a checkpoint, GC empties and erases the superblock, its next life closes with a
        footer, then a flush and a cut with no checkpoint since the failure. The failed plane is kept off the die that
@@ -430,7 +430,7 @@ exceptions, before each round's checkpoint starts.
    * - ``review_ckpt_same_c``
      - RB4: a trim of all LBAs from 1,024 up walks across two checkpoint starts. LBA 5 is written after the first
        completes, and the cut comes once the second has programmed its first map units. No LBA may map to a unit that
-       was never programmed. A known failure
+       was never programmed
    * - ``review_footer_erase_fail``
      - RB1 with an erase failure: GC's erase of a victim fails on one plane off the footer's die, the superblock's
        next life closes with a footer, then a flush and a cut with no checkpoint since the failure
