@@ -970,8 +970,8 @@ The merge needs each source in sequence order, but a journal unit that was progr
 behind up to 31 newer units (see `Journal`_). The journal reader therefore reads up to 32 units ahead, each into a
 4 KiB slot of its own, and replays the buffered unit with the lowest spare sequence whenever all 32 slots are full or
 the system stream has no unit left. A unit then waits for at most 31 others, so this gives sequence order. When two
-readable copies of a unit (the same serial) come one after the other, the second is skipped. Picking a unit takes 32
-cycles, one slot a cycle, against 128 record reads for the unit. ``make test TESTS=review_journal_retry`` fails a
+readable copies of a unit (the same serial and spare sequence) come one after the other, the second is skipped.
+Picking a unit takes 32 cycles, one slot a cycle, against 128 record reads for the unit. ``make test TESTS=review_journal_retry`` fails a
 journal die-page on plane 0 and checks that every LBA trimmed and then written reads its write after the cut.
 
 A retirement record above ``C`` (a program failure, or an erase failure with drop page 0) names a plane that the

@@ -164,6 +164,7 @@ module hsw_rebuild_journal
   seq_t              best_key_q;
   logic              replayed_q;
   lba_t              last_serial_q;
+  seq_t              last_key_q;
   dram_addr_t        records_base_q;
 
   ppa_fields_t unit_at;
@@ -194,8 +195,9 @@ module hsw_rebuild_journal
   assign pick_last = better ? scan_q : best_q;
   assign better = slot_full_q[scan_q] && (!best_valid_q || (slot_key_q[scan_q] < best_key_q));
 
-  // The copy of a failed program that still reads OK repeats its serial and is not replayed twice
-  assign repeat_unit = replayed_q && (slot_serial_q[best_q] == last_serial_q);
+  // The copy of a failed program that still reads OK repeats its spare and is not replayed twice. Serials start
+  // again from 0 after a reset, so the sequence must match too.
+  assign repeat_unit = replayed_q && (slot_serial_q[best_q] == last_serial_q) && (best_key_q == last_key_q);
 
   always_ff @(posedge clk_i) begin
     if ((state_q == JrFlash) && beat_valid_i && (beat_i.tag == TagJournal) && !beat_i.header) begin
@@ -219,6 +221,7 @@ module hsw_rebuild_journal
       best_key_q     <= '0;
       replayed_q     <= 1'b0;
       last_serial_q  <= '0;
+      last_key_q     <= '0;
       records_base_q <= '0;
     end else begin
       if (sysop_valid_o && sysop_ready_i) sysop_valid_o <= 1'b0;
@@ -284,6 +287,7 @@ module hsw_rebuild_journal
             slot_full_q[best_q] <= 1'b0;
             replayed_q          <= 1'b1;
             last_serial_q       <= slot_serial_q[best_q];
+            last_key_q          <= best_key_q;
             state_q             <= JrUnit;
           end
         end
