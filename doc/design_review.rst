@@ -403,9 +403,10 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
        failed rebuild read), kept through the datapath reset by the format sequencer. Erasing the marked planes was
        not taken, since a program or erase of a failed block is not allowed. After a reset firmware starts a rebuild
        before it formats a drive that may hold anchors (power-on sequence)
-     - ``review_format_anchor`` passes (it failed before, loading generation 2 of the old drive). ``checkpoint``
-       formats with a kept generation of 7 and checks that the first anchor is 8. The path from a failed rebuild
-       has no test
+     - ``review_format_anchor`` passes (it failed before, loading generation 2 of the old drive).
+       ``review_format_after_failed_rebuild`` covers a format after a failed rebuild, and it fails when the
+       generation a failed rebuild read is not kept. ``checkpoint`` formats with a kept generation of 7 and checks
+       that the first anchor is 8
    * - FM3
      - An AXI burst half sent at step 2 is withdrawn or cut by the reset, or orphan W beats meet the next AW
      - none

@@ -518,7 +518,8 @@ new drive's first ones and rebuild would load the old drive's checkpoint. With t
 rebuild reads is below the new drive's. After a power-on, firmware must therefore start a rebuild before it formats,
 even if it expects the rebuild to fail, so that the block learns the highest generation on flash. ``make test
 TESTS=review_format_anchor`` formats again with the rows left as the block wrote them, then cuts the power after a
-flush, and checks that rebuild loads the new drive's anchor.
+flush, and checks that rebuild loads the new drive's anchor. ``make test TESTS=review_format_after_failed_rebuild``
+does the same after a cut and a failed rebuild.
 
 When the pages of the current superblock run out, the other anchor superblock is erased and used from page 0. That
 happens only if an anchor has been programmed in the current superblock since it was taken (or it holds the anchor

@@ -417,6 +417,11 @@ exceptions, before each round's checkpoint starts.
    * - ``review_format_anchor``
      - FM2: a failed anchor program marks a plane that still holds older anchors, a second FORMAT, traffic, a flush
        and a cut. The rebuild must load the new drive's anchor
+   * - ``review_format_after_failed_rebuild``
+     - FM2 after a power cut: a failed anchor program, a cut, a rebuild that fails with info 2 (LBA_COUNT changed), a
+       FORMAT with the failed plane marked bad, traffic, a flush and a cut. Format's first anchor must be above every
+       old anchor left on flash, and the rebuild must load the new drive's anchor. The test fails if no old anchor is
+       left, since the case did not arise then
    * - ``review_erase_count_rebuilds``
      - RB12: three cuts with no erase between them. Every free superblock's count in the rebuild's table image is at
        most one above the dies' count. A known failure

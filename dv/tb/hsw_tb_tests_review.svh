@@ -430,6 +430,82 @@
     report_power();
   endtask
 
+  // The same old anchor on a failed plane, but after a power cut. The rebuild fails (LBA_COUNT differs from the
+  // record's), firmware formats with the failed planes marked bad, and the format's anchors must still count on
+  // from the highest generation that the failed rebuild read (durability.rst, Anchor).
+  task automatic test_review_format_after_failed_rebuild();
+    int unsigned count, generation, old_anchors = 0, old_best = 0;
+    bit busy;
+    longint unsigned last_c, failed0, start;
+    logic [31:0] st;
+    bring_up();
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+    wait_ckpt_done("review_format_after_failed_rebuild");
+    failed0 = u_flash.event_count("anchor_fail");
+    u_flash.anchor_fail_next = 1;
+    wait_ckpt_done("review_format_after_failed_rebuild");
+    if (u_flash.event_count("anchor_fail") == failed0)
+      tb_error("review_format_after_failed_rebuild: the anchor program did not fail");
+    read_ckpt(count, busy, last_c, generation);
+    $display("review_format_after_failed_rebuild: ANCHOR_GEN %0d before the cut", generation);
+    flush_and_wait();
+    power_cut("old drive with an anchor plane failed");
+
+    // a rebuild that reads the anchors and then fails on the record's LBA_COUNT
+    configure();
+    reg_write(RegLbaCount, geo_lba_count - 1);
+    reg_write(RegRebuildCtrl, 32'h1);
+    start = cycle;
+    do begin
+      repeat (64) @(posedge clk_i);
+      reg_read(RegRebuildStatus, st);
+      if (cycle - start > 4 * longint'(watchdog_cycles)) begin
+        tb_error($sformatf("review_format_after_failed_rebuild: rebuild not finished, REBUILD_STATUS 0x%h", st));
+        finish_test();
+      end
+    end while (!st[1] && !st[2]);
+    if (!st[2] || st[11:8] != 4'd2)
+      tb_error($sformatf("review_format_after_failed_rebuild: REBUILD_STATUS 0x%h, expected a failure with info 2", st));
+    reg_read(RegAnchorGen, st);
+    $display("review_format_after_failed_rebuild: rebuild failed as set up, ANCHOR_GEN %0d", st);
+
+    // firmware keeps its own list of failed planes and marks them, so format does not erase the failed anchor plane
+    reg_write(RegLbaCount, geo_lba_count);
+    foreach (u_flash.cell_spare[ppa])
+      if (u_flash.cell_spare[ppa].spare.stype == SpareAnchor)
+        $display("review_format_after_failed_rebuild: anchor of generation %0d at PPA 0x%h%s before the format",
+                 u_flash.cell_spare[ppa].spare.lba, ppa, u_flash.cell_uncorrectable.exists(ppa) ? " (unreadable)" : "");
+    foreach (prog_fail_log[i]) begin
+      logic [29:0] f = prog_fail_log[i];
+      int unsigned k = block_key(f[21:10], f[27:22], f[29:28]);
+      logic [255:0] row = u_dram.peek(BbtBase + 64'(k >> 8) * 32);
+      row[k & 8'hFF] = 1'b1;
+      u_dram.poke(BbtBase + 64'(k >> 8) * 32, row);
+    end
+    setup_models();
+    format_and_enable();
+    u_host.trims_unjournaled.delete();
+    read_ckpt(count, busy, last_c, generation);
+    foreach (u_flash.cell_spare[ppa]) begin
+      spare_t sp = u_flash.cell_spare[ppa].spare;
+      if (sp.stype != SpareAnchor || u_flash.cell_uncorrectable.exists(ppa)) continue;
+      if (sp.lba > generation) old_anchors++;
+      if (sp.lba != generation && sp.lba > old_best) old_best = sp.lba;
+    end
+    $display("review_format_after_failed_rebuild: ANCHOR_GEN %0d after the format, %0d anchors on flash above it, highest old generation left %0d",
+             generation, old_anchors, old_best);
+    if (old_best == 0) tb_error("review_format_after_failed_rebuild: no old anchor was left on flash, so the case did not arise");
+    if (old_anchors != 0)
+      tb_error($sformatf("review_format_after_failed_rebuild: an anchor of generation %0d from before the format outranks the format's %0d",
+                         old_best, generation));
+
+    random_traffic(num_cmds, geo_lba_count, 70, 20, 2, 4, 4, 16);
+    flush_and_wait();
+    power_cut("flushed data after a format that followed a failed rebuild");
+    rebuild_and_check("rebuild after a format that followed a failed rebuild");
+    report_power();
+  endtask
+
   task automatic run_review_triage_test(input string name);
     case (name)
       "review_format_buffered": test_review_format_buffered();
@@ -440,6 +516,7 @@
       "review_rebuild_base": test_review_rebuild_base();
       "review_ckpt_same_c": test_review_ckpt_same_c();
       "review_footer_erase_fail": test_review_footer_erase_fail();
+      "review_format_after_failed_rebuild": test_review_format_after_failed_rebuild();
       default: tb_error($sformatf("unknown review test %s", name));
     endcase
   endtask

@@ -1711,7 +1711,7 @@ module hsw_tb_top
         run_durability_test(test_name);
       "review_format_buffered", "review_format_anchor", "review_erase_count_rebuilds", "review_journal_retry",
       "review_footer_retired_plane", "review_rebuild_base", "review_ckpt_same_c",
-      "review_footer_erase_fail": run_review_triage_test(test_name);
+      "review_footer_erase_fail", "review_format_after_failed_rebuild": run_review_triage_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
