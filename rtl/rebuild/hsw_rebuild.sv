@@ -108,11 +108,10 @@ module hsw_rebuild
   logic collect_start;
   logic collect_busy;
   logic footer_busy;
-  logic [ImageSlots-1:0] footer_found;
+  logic [AreaCount-1:0] footer_found;
   logic footer_sysop_valid;
   sysop_req_t footer_sysop;
   logic image_done;
-  logic image_fail;
   logic image_walk_start;
   sb_id_t image_sb;
   logic [NumDies-1:0] image_dies;
@@ -123,10 +122,20 @@ module hsw_rebuild
   sb_id_t collect_rd_sb;
   logic collect_req_valid;
   dram_req_t collect_req;
-  logic [NumStreams-1:0][5:0] first_image;
+  logic [NumStreams-1:0] image_built;
+  logic [NumStreams-1:0] image_freed;
   logic merge_start;
   logic merge_busy;
   logic merge_done;
+  logic merge_finished_q;
+  logic collect_req_ready;
+  logic merge_req_ready;
+  logic collect_w_ready;
+  logic merge_w_ready;
+  logic collect_r_valid;
+  logic merge_r_valid;
+  logic collect_b_valid;
+  logic merge_b_valid;
   logic merge_rd_valid;
   sb_id_t merge_rd_sb;
   logic merge_req_valid;
@@ -236,20 +245,50 @@ module hsw_rebuild
   logic merge_sysop_valid;
   sysop_req_t merge_sysop;
 
-  assign sysop_valid_o  = direct_valid || walk_req_valid || merge_sysop_valid || footer_sysop_valid;
-  assign walk_req_ready = sysop_ready_i && !direct_valid && !footer_sysop_valid;
+  // Journal unit reads go first, then footer reads, then the walker. A request that the scheduler has not taken keeps
+  // the port, because its die may be busy while another source could go.
+  typedef enum logic [1:0] {
+    SrcWalk,
+    SrcFooter,
+    SrcMerge,
+    SrcDirect
+  } sysop_src_e;
+
+  sysop_src_e src_pick;
+  sysop_src_e src;
+  sysop_src_e src_q;
+  logic src_lock_q;
+  logic merge_sysop_ready;
+  logic footer_sysop_ready;
+
+  assign src_pick = direct_valid ? SrcDirect : merge_sysop_valid ? SrcMerge : footer_sysop_valid ? SrcFooter : SrcWalk;
+  assign src      = src_lock_q ? src_q : src_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_lock_q <= 1'b0;
+      src_q      <= SrcWalk;
+    end else begin
+      src_lock_q <= sysop_valid_o && !sysop_ready_i;
+      src_q      <= src;
+    end
+  end
+
+  assign sysop_valid_o      = direct_valid || walk_req_valid || merge_sysop_valid || footer_sysop_valid;
+  assign merge_sysop_ready  = sysop_ready_i && (src == SrcMerge);
+  assign footer_sysop_ready = sysop_ready_i && (src == SrcFooter);
+  assign walk_req_ready     = sysop_ready_i && (src == SrcWalk);
 
   always_comb begin
-    if (direct_valid) begin
-      sysop_o = direct_req;
-    end else if (merge_sysop_valid) begin
-      sysop_o = merge_sysop;
-    end else if (footer_sysop_valid) begin
-      sysop_o = footer_sysop;
-    end else begin
-      sysop_o     = walk_req;
-      sysop_o.tag = walk_req.spare_only ? TagSpare : TagData;
-    end
+    unique case (src)
+      SrcDirect: sysop_o = direct_req;
+      SrcMerge:  sysop_o = merge_sysop;
+      SrcFooter: sysop_o = footer_sysop;
+      default: begin
+        sysop_o     = walk_req;
+        sysop_o.tag = walk_req.spare_only ? TagSpare : TagData;
+      end
+    endcase
   end
 
   // ---------------------------------------------------------------------------
@@ -395,9 +434,9 @@ module hsw_rebuild
       .busy_o             (collect_busy),
       .footer_busy_o      (footer_busy),
       .done_o             (image_done),
-      .fail_o             (image_fail),
-      .first_image_o      (first_image),
       .found_o            (footer_found),
+      .built_o            (image_built),
+      .freed_i            (image_freed),
       .link_rd_valid_o    (collect_rd_valid),
       .link_rd_sb_o       (collect_rd_sb),
       .link_rd_data_i     (link_rd_data),
@@ -413,17 +452,17 @@ module hsw_rebuild
       .beat_page_i        (beat_page),
       .beat_ready_o       (image_beat_ready),
       .sysop_valid_o      (footer_sysop_valid),
-      .sysop_ready_i      (sysop_ready_i),
+      .sysop_ready_i      (footer_sysop_ready),
       .sysop_o            (footer_sysop),
       .dram_req_valid_o   (collect_req_valid),
-      .dram_req_ready_i   (dram_req_ready_i),
+      .dram_req_ready_i   (collect_req_ready),
       .dram_req_o         (collect_req),
       .dram_w_valid_o     (collect_w_valid),
-      .dram_w_ready_i     (dram_w_ready_i),
+      .dram_w_ready_i     (collect_w_ready),
       .dram_w_o           (collect_w),
-      .dram_r_valid_i     (dram_r_valid_i && collect_busy),
+      .dram_r_valid_i     (collect_r_valid),
       .dram_r_i           (dram_r_i),
-      .dram_b_valid_i     (dram_b_valid_i && collect_busy)
+      .dram_b_valid_i     (collect_b_valid)
   );
 
   assign collect_start = (step == StOrder) && order_done;
@@ -437,7 +476,8 @@ module hsw_rebuild
       .start_i         (merge_start),
       .chain_valid_i   (chain_valid_o),
       .chain_tail_i    (chain_tail_o),
-      .first_image_i   (first_image),
+      .built_i         (image_built),
+      .freed_o         (image_freed),
       .footer_found_i  (footer_found),
       .c_i             (ckpt_c),
       .pages_i         (cfg_i.pages_per_block),
@@ -455,25 +495,107 @@ module hsw_rebuild
       .set_ready_i     (set_ready_i),
       .set_o           (set_o),
       .sysop_valid_o   (merge_sysop_valid),
-      .sysop_ready_i   (sysop_ready_i),
+      .sysop_ready_i   (merge_sysop_ready),
       .sysop_o         (merge_sysop),
       .beat_valid_i    (beat_valid_q && (beat_q.tag == TagJournal)),
       .beat_i          (beat_q),
       .link_rd_valid_o (merge_rd_valid),
+      .link_gnt_i      (!collect_rd_valid),
       .link_rd_sb_o    (merge_rd_sb),
       .link_rd_data_i  (link_rd_data),
       .dram_req_valid_o(merge_req_valid),
-      .dram_req_ready_i(dram_req_ready_i),
+      .dram_req_ready_i(merge_req_ready),
       .dram_req_o      (merge_req),
       .dram_w_valid_o  (merge_w_valid),
-      .dram_w_ready_i  (dram_w_ready_i),
+      .dram_w_ready_i  (merge_w_ready),
       .dram_w_o        (merge_w),
-      .dram_r_valid_i  (dram_r_valid_i && merge_busy),
+      .dram_r_valid_i  (merge_r_valid),
       .dram_r_i        (dram_r_i),
-      .dram_b_valid_i  (dram_b_valid_i && merge_busy)
+      .dram_b_valid_i  (merge_b_valid)
   );
 
-  assign merge_start = (step == StFooterDrain) && !footer_busy;
+  // The merge runs beside the footer reads and scans, and the sequencer waits for its end after theirs
+  assign merge_start = collect_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_finished_q <= 1'b0;
+    end else if (merge_start) begin
+      merge_finished_q <= 1'b0;
+    end else if (merge_done) begin
+      merge_finished_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRAM port shared by the collect and merge steps: requests in turn, write data in request order, and read data
+  // and write answers by ID
+
+  logic replay_busy;
+  logic side_merge;
+  logic side_lock_q;
+  logic side_q;
+  logic side_turn_q;
+  logic side_valid;
+  logic side_write;
+  logic side_fire;
+  logic owner_push_ready;
+  logic owner_valid;
+  logic owner_merge;
+  logic owner_pop;
+  logic side_shown;
+  logic replay_w_valid;
+  axi_w_t replay_w;
+
+  assign replay_busy = collect_busy || merge_busy;
+  assign side_merge  = side_lock_q ? side_q :
+                       (collect_req_valid && merge_req_valid) ? side_turn_q : merge_req_valid;
+  assign side_write  = side_merge ? merge_req.write : collect_req.write;
+  assign side_shown  = (collect_req_valid || merge_req_valid) && (!side_write || owner_push_ready);
+  assign side_valid  = replay_busy && side_shown;
+  assign side_fire   = side_valid && dram_req_ready_i;
+
+  assign collect_req_ready = dram_req_ready_i && side_shown && !side_merge;
+  assign merge_req_ready   = dram_req_ready_i && side_shown && side_merge;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_lock_q <= 1'b0;
+      side_q      <= 1'b0;
+      side_turn_q <= 1'b0;
+    end else begin
+      side_lock_q <= side_valid && !dram_req_ready_i;
+      side_q      <= side_merge;
+      if (side_fire) side_turn_q <= !side_merge;
+    end
+  end
+
+  hsw_fifo #(
+      .Width(1),
+      .Depth(8)
+  ) u_write_owner (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(side_fire && side_write),
+      .push_ready_o(owner_push_ready),
+      .push_data_i (side_merge),
+      .pop_valid_o (owner_valid),
+      .pop_ready_i (owner_pop),
+      .pop_data_o  (owner_merge),
+      .count_o     ()
+  );
+
+  assign replay_w_valid  = owner_valid && (owner_merge ? merge_w_valid : collect_w_valid);
+  assign replay_w        = owner_merge ? merge_w : collect_w;
+  assign collect_w_ready = dram_w_ready_i && owner_valid && !owner_merge;
+  assign merge_w_ready   = dram_w_ready_i && owner_valid && owner_merge;
+  assign owner_pop       = replay_w_valid && dram_w_ready_i && replay_w.last;
+
+  assign collect_r_valid = dram_r_valid_i && collect_busy && (dram_r_i.id[DramLocalIdWidth-1:0] == FooterDramId);
+  assign merge_r_valid   = dram_r_valid_i && merge_busy && (dram_r_i.id[DramLocalIdWidth-1:0] != FooterDramId);
+  assign collect_b_valid = dram_b_valid_i && collect_busy && (dram_b_i.id[DramLocalIdWidth-1:0] != RetireDramId);
+  assign merge_b_valid   = dram_b_valid_i && merge_busy && (dram_b_i.id[DramLocalIdWidth-1:0] == RetireDramId);
 
   // ---------------------------------------------------------------------------
   // Recount of the valid counters and bitmaps
@@ -543,12 +665,11 @@ module hsw_rebuild
   assign sysop_beat_ready_o = ((step != StImage) || image_beat_ready) &&
                               ((step != StPartsWalk) || parts_beat_ready);
 
-  assign ram_rd_valid   = order_busy ? order_rd_valid : collect_busy ? collect_rd_valid :
-                          merge_busy ? merge_rd_valid :
+  // The collect step's link reads go ahead of the stream readers'
+  assign ram_rd_valid   = order_busy ? order_rd_valid : replay_busy ? (collect_rd_valid || merge_rd_valid) :
                           place_busy ? place_rd_valid : head_read || link_rd_valid_i;
-  assign ram_rd_sb      = order_busy ? order_rd_sb : collect_busy ? collect_rd_sb :
-                          merge_busy ? merge_rd_sb : place_busy ? place_rd_sb :
-                          head_read ? head_read_sb : link_rd_sb_i;
+  assign ram_rd_sb      = order_busy ? order_rd_sb : replay_busy ? (collect_rd_valid ? collect_rd_sb : merge_rd_sb) :
+                          place_busy ? place_rd_sb : head_read ? head_read_sb : link_rd_sb_i;
 
   // Page 0 of the superblock read back not erased on some die, whether or not it held a header
   logic dirty_write;
@@ -594,20 +715,18 @@ module hsw_rebuild
   logic seq_w_valid;
   axi_w_t seq_w;
 
-  assign dram_req_valid_o = seq_req_valid || order_req_valid || collect_req_valid || merge_req_valid ||
-                            count_req_valid || place_req_valid;
+  assign dram_req_valid_o = seq_req_valid || order_req_valid || side_valid || count_req_valid || place_req_valid;
 
   always_comb begin
     dram_req_o = seq_req;
     if (order_busy) dram_req_o = order_req;
-    if (collect_busy) dram_req_o = collect_req;
-    if (merge_busy) dram_req_o = merge_req;
+    if (replay_busy) dram_req_o = side_merge ? merge_req : collect_req;
     if (count_busy) dram_req_o = count_req;
     if (place_busy) dram_req_o = place_req;
   end
 
-  assign dram_w_valid_o = collect_w_valid || merge_w_valid || count_w_valid || seq_w_valid;
-  assign dram_w_o       = count_busy ? count_w : seq_dram_busy ? seq_w : merge_busy ? merge_w : collect_w;
+  assign dram_w_valid_o = replay_w_valid || count_w_valid || seq_w_valid;
+  assign dram_w_o       = count_busy ? count_w : seq_dram_busy ? seq_w : replay_w;
 
   // ---------------------------------------------------------------------------
   // Step sequencer
@@ -662,8 +781,7 @@ module hsw_rebuild
       .order_done_i    (order_done),
       .footer_busy_i   (footer_busy),
       .image_done_i    (image_done),
-      .image_fail_i    (image_fail),
-      .merge_done_i    (merge_done),
+      .merge_done_i    (merge_finished_q),
       .set_idle_i      (set_idle_i),
       .count_done_i    (count_done),
       .place_done_i    (place_done),
@@ -687,16 +805,17 @@ module hsw_rebuild
 
 
   logic unused_rebuild;
-  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result};
+  assign unused_rebuild = ^{dram_b_i.resp, dram_b_i.id[AxiIdWidth-1:DramLocalIdWidth], beat_q.plane_result};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid |-> !walk_req_valid)
-  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, merge_sysop_valid, footer_sysop_valid}))
-  `HSW_ASSERT(WalkerOnlyWhenGranted, walk_req_valid && sysop_valid_o && (sysop_o.tag <= TagData) |->
-                                     !direct_valid && !merge_sysop_valid && !footer_sysop_valid)
+  `HSW_ASSERT(DirectAlone, direct_valid |-> !merge_sysop_valid && !footer_sysop_valid)
+  `HSW_ASSERT(SourceShowing, sysop_valid_o |-> (src == SrcDirect) ? direct_valid : (src == SrcMerge) ?
+                                merge_sysop_valid : (src == SrcFooter) ? footer_sysop_valid : walk_req_valid)
   `HSW_ASSERT(OneDramReader,
-              $onehot0({seq_dram_busy, order_busy, collect_busy, merge_busy, count_busy, place_busy}))
+              $onehot0({seq_dram_busy, order_busy, replay_busy, count_busy, place_busy}))
   `HSW_ASSERT(HeaderWritesBeforeOrder, head_write |-> !order_busy)
   `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> collect_busy || merge_busy || count_busy || seq_dram_busy)
+  `HSW_ASSERT(WriteDataHasRequest, (collect_w_valid || merge_w_valid) && replay_busy |-> owner_valid)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)

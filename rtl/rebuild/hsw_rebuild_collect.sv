@@ -1,8 +1,8 @@
 // Footer reads and scans of the replayed superblocks, side by side
 //
-// Both start together and take the replayed superblocks in the same order. The footer reads keep one read in flight
-// per die, and the scan of a superblock waits only for that superblock's footer verdict, so the scans keep every die
-// busy while the footers still come in. Row reads and link reads of the footer side go first, but a DRAM request of
+// The footer step picks the superblocks and their image areas, and the scan takes the picks in the same order through
+// a queue. The footer reads keep one read in flight per die, and the scan of a superblock waits only for that
+// superblock's footer verdict, so the scans keep every die busy while the footers still come in. Row reads and link reads of the footer side go first, but a DRAM request of
 // the scan side that is already shown keeps the port until it is taken.
 module hsw_rebuild_collect
   import hsw_pkg::*;
@@ -21,9 +21,11 @@ module hsw_rebuild_collect
     output logic                            busy_o,
     output logic                            footer_busy_o,
     output logic                            done_o,
-    output logic                            fail_o,
-    output logic [NumStreams-1:0][5:0]      first_image_o,
-    output logic [ImageSlots-1:0]           found_o,
+    output logic [AreaCount-1:0]            found_o,
+
+    // Images ready for the stream readers, and areas they have read
+    output logic [NumStreams-1:0]           built_o,
+    input  logic [NumStreams-1:0]           freed_i,
 
     // Link RAM
     output logic     link_rd_valid_o,
@@ -71,7 +73,13 @@ module hsw_rebuild_collect
   logic footer_req_valid;
   logic footer_grant;
   dram_req_t footer_req;
-  logic [ImageWidth-1:0] image_index;
+  logic [AreaWidth-1:0] image_index;
+  logic pick_valid;
+  logic pick_ready;
+  image_job_t pick;
+  logic job_valid;
+  logic job_pop;
+  image_job_t job;
   logic image_busy;
   logic image_rd_valid;
   sb_id_t image_rd_sb;
@@ -91,7 +99,11 @@ module hsw_rebuild_collect
       .chain_tail_i    (chain_tail_i),
       .busy_o          (footer_busy),
       .found_o         (found_o),
-      .query_image_i   (image_index),
+      .job_valid_o     (pick_valid),
+      .job_ready_i     (pick_ready),
+      .job_o           (pick),
+      .freed_i         (freed_i),
+      .query_area_i    (image_index),
       .final_o         (footer_final),
       .link_rd_valid_o (footer_rd_valid),
       .link_rd_sb_o    (footer_rd_sb),
@@ -115,15 +127,16 @@ module hsw_rebuild_collect
       .pages_i         (pages_i),
       .dies_i          (dies_i),
       .scratch_base_i  (scratch_base_i),
-      .chain_valid_i   (chain_valid_i),
-      .chain_tail_i    (chain_tail_i),
       .footer_found_i  (found_o),
       .footer_final_i  (footer_final),
+      .footer_busy_i   (footer_busy || job_valid),
       .image_o         (image_index),
       .busy_o          (image_busy),
       .done_o          (done_o),
-      .fail_o          (fail_o),
-      .first_image_o   (first_image_o),
+      .job_valid_i     (job_valid),
+      .job_pop_o       (job_pop),
+      .job_i           (job),
+      .built_o         (built_o),
       .link_gnt_i      (!footer_rd_valid),
       .link_rd_valid_o (image_rd_valid),
       .link_rd_sb_o    (image_rd_sb),
@@ -145,6 +158,23 @@ module hsw_rebuild_collect
       .dram_w_ready_i  (dram_w_ready_i),
       .dram_w_o        (dram_w_o),
       .dram_b_valid_i  (dram_b_valid_i)
+  );
+
+  // Picks wait here for the scan, which takes them in order
+  hsw_fifo #(
+      .Width($bits(image_job_t)),
+      .Depth(AreaCount)
+  ) u_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (start_i),
+      .push_valid_i(pick_valid),
+      .push_ready_o(pick_ready),
+      .push_data_i (pick),
+      .pop_valid_o (job_valid),
+      .pop_ready_i (job_pop),
+      .pop_data_o  (job),
+      .count_o     ()
   );
 
   // Shared ports

@@ -1,11 +1,11 @@
 // Footer reads of the replayed superblocks
 //
-// We take the replay chains in the image order and, for each superblock, find its footer die-pages from the loaded
-// bad-block row: they are the shortest run of trailing die-pages that holds ceil(T/256) units. Each footer die-page
-// is read with one data read straight into the superblock's image area, so a closed superblock needs no scan. Reads
-// of different superblocks overlap, one per die, and run beside the scans, which ask for each superblock's verdict
-// in the same order. A superblock counts as read only if every footer unit comes back OK with a FOOTER spare of the
-// right index; any other goes to the scan.
+// We pick the replayed superblocks oldest first in each stream, taking the streams in turn, each into the next
+// area of its stream's ring while the ring has one free, and hand each pick to the scan. The footer die-pages are
+// found from the loaded bad-block row: they are the shortest run of trailing die-pages that holds ceil(T/256) units.
+// Each footer die-page is read with one data read straight into the image area, so a closed superblock needs no
+// scan. Reads of different superblocks overlap, one per die. A superblock counts as read only if every footer unit
+// comes back OK with a FOOTER spare of the right index; any other goes to the scan.
 module hsw_rebuild_footer
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -21,10 +21,16 @@ module hsw_rebuild_footer
     input  logic [NumStreams-1:0]           chain_valid_i,
     input  sb_id_t [NumStreams-1:0]         chain_tail_i,
     output logic                            busy_o,
-    output logic [ImageSlots-1:0]           found_o,
+    output logic [AreaCount-1:0]            found_o,
 
-    // Verdict of one image: final once every footer read of it has returned
-    input  logic [ImageWidth-1:0]           query_image_i,
+    // Picks for the scan, and areas the stream readers have finished with
+    output logic                            job_valid_o,
+    input  logic                            job_ready_i,
+    output image_job_t                      job_o,
+    input  logic [NumStreams-1:0]           freed_i,
+
+    // Verdict of one area: final once every footer read of it has returned
+    input  logic [AreaWidth-1:0]            query_area_i,
     output logic                            final_o,
 
     // Link RAM, for the forward links
@@ -49,7 +55,6 @@ module hsw_rebuild_footer
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned AreaShift = 24;
   localparam int unsigned UnitShift = 12;
   localparam int unsigned UnitCountWidth = SbOffsetWidth + 1;
   localparam int unsigned EntryShift = 8;
@@ -103,8 +108,14 @@ module hsw_rebuild_footer
   footer_e state_q;
   logic [1:0] stream_q;
   sb_id_t cur_q;
-  logic [ImageWidth-1:0] image_q;
+  logic [AreaWidth-1:0] image_q;
   dram_addr_t area_q;
+  sb_id_t [NumStreams-1:0] cursor_q;
+  logic [NumStreams-1:0] cursor_valid_q;
+  logic [NumStreams-1:0][RingWidth-1:0] ring_q;
+  logic [NumStreams-1:0][RingWidth:0] in_use_q;
+  logic pick;
+  logic [AreaWidth-1:0] pick_area;
   logic [NumDies-1:0][NumPlanes-1:0] good_q;
   logic [DieWidth-1:0] count_die_q;
   count_t row_units_q;
@@ -115,15 +126,15 @@ module hsw_rebuild_footer
   logic [PageWidth-1:0] page_q;
   logic [DieWidth-1:0] die_q;
   logic bbt_req_q;
-  logic [ImageSlots-1:0] issued_q;
-  logic [ImageSlots-1:0] passed_q;
-  logic [ImageSlots-1:0] bad_q;
+  logic [AreaCount-1:0] issued_q;
+  logic [AreaCount-1:0] passed_q;
+  logic [AreaCount-1:0] bad_q;
 
   // ---------------------------------------------------------------------------
   // Per die: the one footer read of this unit in flight, and where its units belong
 
   logic [NumDies-1:0] die_busy_q;
-  logic [NumDies-1:0][ImageWidth-1:0] op_image_q;
+  logic [NumDies-1:0][AreaWidth-1:0] op_image_q;
   count_t [NumDies-1:0] op_first_q;
   logic [NumDies-1:0][UnitIndexWidth:0] op_units_q;
   logic [NumDies-1:0][UnitIndexWidth:0] op_seen_q;
@@ -187,6 +198,7 @@ module hsw_rebuild_footer
       bad_q      <= '0;
     end else begin
       if (start_i) bad_q <= '0;
+      if (pick) bad_q[pick_area] <= 1'b0;
       if (issue) begin
         die_busy_q[die_q] <= 1'b1;
         op_image_q[die_q] <= image_q;
@@ -208,15 +220,46 @@ module hsw_rebuild_footer
   end
 
   // ---------------------------------------------------------------------------
-  // Superblock sequencer: same chain order as the images
+  // Picks: the streams in turn, each while its ring has a free area
 
-  logic last_stream;
   logic step_back_wrap;
   logic step_on_wrap;
+  logic ring_free;
 
-  assign last_stream    = stream_q == 2'(NumStreams - 1);
   assign step_back_wrap = die_q == '0;
   assign step_on_wrap   = die_q == DieWidth'(NumDies - 1);
+  assign ring_free      = in_use_q[stream_q] < (RingWidth + 1)'(AreasPerStream);
+  assign pick           = (state_q == FtPick) && cursor_valid_q[stream_q] && ring_free && job_ready_i;
+  assign pick_area      = {stream_q, ring_q[stream_q]};
+
+  assign job_valid_o = pick;
+  assign job_o.stream = stream_q;
+  assign job_o.sb     = cursor_q[stream_q];
+  assign job_o.area   = pick_area;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_use_q <= '0;
+    end else begin
+      for (int s = 0; s < NumStreams; s++) begin
+        if (start_i) begin
+          in_use_q[s] <= '0;
+        end else begin
+          in_use_q[s] <= in_use_q[s] + (RingWidth + 1)'(pick && (stream_q == 2'(s))) -
+                         (RingWidth + 1)'(freed_i[s]);
+        end
+      end
+    end
+  end
+
+  logic [NumStreams-1:0] ring_busy;
+
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) ring_busy[s] = in_use_q[s] != '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Superblock sequencer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,6 +268,9 @@ module hsw_rebuild_footer
       cur_q       <= '0;
       image_q     <= '0;
       area_q      <= '0;
+      cursor_q    <= '0;
+      cursor_valid_q <= '0;
+      ring_q      <= '0;
       good_q      <= '0;
       count_die_q <= '0;
       row_units_q <= '0;
@@ -243,21 +289,27 @@ module hsw_rebuild_footer
       unique case (state_q)
         FtIdle: begin
           if (start_i) begin
-            state_q  <= FtPick;
-            stream_q <= '0;
-            image_q  <= '0;
-            issued_q <= '0;
-            passed_q <= '0;
+            state_q        <= FtPick;
+            stream_q       <= '0;
+            cursor_q       <= chain_tail_i;
+            cursor_valid_q <= chain_valid_i;
+            ring_q         <= '0;
+            issued_q       <= '0;
+            passed_q       <= '0;
           end
         end
 
-        // Past the last image area the image step fails the rebuild, so we stop there too
+        // A stream whose ring is full waits for its reader, and the others go ahead meanwhile
         FtPick: begin
-          if (chain_valid_i[stream_q]) begin
-            cur_q   <= chain_tail_i[stream_q];
-            state_q <= (image_q == ImageWidth'(ImageMax)) ? FtFinish : FtBbtReq;
-          end else if (last_stream) begin
+          if (cursor_valid_q == '0) begin
             state_q <= FtFinish;
+          end else if (pick) begin
+            cur_q              <= cursor_q[stream_q];
+            image_q            <= pick_area;
+            ring_q[stream_q]   <= ring_q[stream_q] + 1'b1;
+            issued_q[pick_area] <= 1'b0;
+            passed_q[pick_area] <= 1'b0;
+            state_q            <= FtBbtReq;
           end else begin
             stream_q <= stream_q + 1'b1;
           end
@@ -332,18 +384,13 @@ module hsw_rebuild_footer
 
         FtLink: state_q <= FtLinkData;
 
+        // The stream's next superblock, and the next stream's turn
         FtLinkData: begin
-          image_q           <= image_q + 1'b1;
-          passed_q[image_q] <= 1'b1;
-          if (link_rd_data_i.next_sb != SbNone) begin
-            cur_q   <= link_rd_data_i.next_sb;
-            state_q <= (image_q + 1'b1 == ImageWidth'(ImageMax)) ? FtFinish : FtBbtReq;
-          end else if (last_stream) begin
-            state_q <= FtFinish;
-          end else begin
-            stream_q <= stream_q + 1'b1;
-            state_q  <= FtPick;
-          end
+          passed_q[image_q]        <= 1'b1;
+          cursor_q[stream_q]       <= link_rd_data_i.next_sb;
+          cursor_valid_q[stream_q] <= link_rd_data_i.next_sb != SbNone;
+          stream_q                 <= stream_q + 1'b1;
+          state_q                  <= FtPick;
         end
 
         FtFinish: begin
@@ -360,6 +407,7 @@ module hsw_rebuild_footer
   always_comb begin
     dram_req_o      = '0;
     dram_req_o.addr = bbt_base_i + (dram_addr_t'(cur_q) << SbtWordShift);
+    dram_req_o.id   = FooterDramId;
   end
 
   assign dram_req_valid_o = bbt_req_q;
@@ -375,7 +423,7 @@ module hsw_rebuild_footer
   always_comb begin
     query_in_flight = 1'b0;
     for (int d = 0; d < NumDies; d++) begin
-      if (die_busy_q[d] && (op_image_q[d] == query_image_i)) query_in_flight = 1'b1;
+      if (die_busy_q[d] && (op_image_q[d] == query_area_i)) query_in_flight = 1'b1;
     end
   end
 
@@ -383,7 +431,7 @@ module hsw_rebuild_footer
     if (!rst_ni) begin
       final_q <= 1'b0;
     end else begin
-      final_q <= passed_q[query_image_i] && !query_in_flight && !start_i;
+      final_q <= passed_q[query_area_i] && !query_in_flight && !start_i;
     end
   end
 
@@ -398,6 +446,8 @@ module hsw_rebuild_footer
   `HSW_ASSERT(BeatsOfBusyDie, beat_valid_i |-> die_busy_q[beat_die])
   `HSW_ASSERT(IssueToIdleDie, issue |-> !die_busy_q[die_q])
   `HSW_ASSERT(FooterWithinSuperblock, (state_q == FtBack) |-> acc_q < foot_q)
+  `HSW_ASSERT(RingWithinAreas, in_use_q[stream_q] <= (RingWidth + 1)'(AreasPerStream))
+  `HSW_ASSERT(FreeOnlyInUse, (freed_i & ~ring_busy) == '0)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)
 
 endmodule

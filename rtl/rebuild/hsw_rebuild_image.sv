@@ -1,7 +1,7 @@
 // Footer images of the replayed superblocks
 //
-// We take the replayed superblocks stream by stream, oldest first, and build a footer image of each in its own
-// 16 MiB area of rebuild scratch. The area is zero-filled first, then the die walker reads every plane of every die,
+// We take the superblocks in the order the footer step picked them and build a footer image of each whose footer
+// did not read whole, in the 16 MiB area the pick names. The area is zero-filled first, then the die walker reads every plane of every die,
 // each up to its own first erased or torn page, and each unit's spare becomes the entry of its slot. A plane whose
 // page 0 does not carry the superblock's header was bad before this life and is dropped there. Slots follow
 // placement order over every plane of the dies in use, whatever the loaded bad-block table says.
@@ -16,15 +16,18 @@ module hsw_rebuild_image
     input  logic [PageWidth:0]   pages_i,
     input  logic [NumDies-1:0]   dies_i,
     input  dram_addr_t           scratch_base_i,
-    input  logic [NumStreams-1:0] chain_valid_i,
-    input  sb_id_t [NumStreams-1:0] chain_tail_i,
-    input  logic [ImageSlots-1:0] footer_found_i,
+    input  logic [AreaCount-1:0] footer_found_i,
     input  logic                 footer_final_i,
-    output logic [ImageWidth-1:0] image_o,
+    input  logic                 footer_busy_i,
+    output logic [AreaWidth-1:0] image_o,
     output logic                 busy_o,
     output logic                 done_o,
-    output logic                 fail_o,
-    output logic [NumStreams-1:0][5:0] first_image_o,
+
+    // Picks of the footer step, and images ready for the stream readers
+    input  logic                  job_valid_i,
+    output logic                  job_pop_o,
+    input  image_job_t            job_i,
+    output logic [NumStreams-1:0] built_o,
 
     // Link RAM, for the header and the forward link; the footer reads go first
     input  logic     link_gnt_i,
@@ -58,7 +61,6 @@ module hsw_rebuild_image
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned AreaShift = 24;
   localparam int unsigned SlotWidth = SbOffsetWidth;
   localparam int unsigned ZeroBurst = 16;
   localparam int unsigned EntryDepth = 32;
@@ -70,16 +72,14 @@ module hsw_rebuild_image
   typedef enum logic [3:0] {
     ImIdle,
     ImPick,
-    ImLink,
-    ImLinkData,
+    ImQuery,
     ImHeadReq,
     ImHead,
     ImPrefix,
     ImSize,
     ImZero,
     ImWalk,
-    ImDone,
-    ImFail
+    ImDone
   } image_e;
 
   typedef struct packed {
@@ -91,7 +91,7 @@ module hsw_rebuild_image
   image_e state_q;
   logic [1:0] stream_q;
   sb_id_t cur_q;
-  logic [ImageWidth-1:0] image_q;
+  logic [AreaWidth-1:0] image_q;
   dram_addr_t area_q;
   logic [NumDies-1:0][NumPlanes-1:0] good_q;
   logic [NumDies-1:0][NumPlanes-1:0] live_q;
@@ -345,7 +345,6 @@ module hsw_rebuild_image
       header_q     <= '0;
       header_stream_q <= StreamHost;
       walked_q     <= 1'b0;
-      first_image_o <= '0;
     end else begin
       // The walker's end is a pulse, and its last entries may still be on their way to DRAM
       if (walk_start_o) walked_q <= 1'b0;
@@ -356,49 +355,29 @@ module hsw_rebuild_image
 
       unique case (state_q)
         ImIdle: begin
-          if (start_i) begin
-            state_q  <= ImPick;
-            stream_q <= '0;
-            image_q  <= '0;
-          end
+          if (start_i) state_q <= ImPick;
         end
 
-        // Oldest superblock of the next stream with a chain
+        // Next pick of the footer step; we are done once it has picked its last
         ImPick: begin
-          first_image_o[stream_q] <= 6'(image_q);
-          if (chain_valid_i[stream_q]) begin
-            cur_q     <= chain_tail_i[stream_q];
-            state_q   <= (image_q == ImageWidth'(ImageMax)) ? ImFail : ImHeadReq;
-          end else if (stream_q == 2'(NumStreams - 1)) begin
+          if (job_valid_i) begin
+            cur_q    <= job_i.sb;
+            image_q  <= job_i.area;
+            stream_q <= job_i.stream;
+            state_q  <= ImQuery;
+          end else if (!footer_busy_i) begin
             state_q <= ImDone;
-          end else begin
-            stream_q <= stream_q + 1'b1;
           end
         end
 
-        ImLink: begin
-          if (link_gnt_i) state_q <= ImLinkData;
-        end
-
-        // Forward link of the superblock just imaged
-        ImLinkData: begin
-          if (link_rd_data_i.next_sb != SbNone) begin
-            cur_q   <= link_rd_data_i.next_sb;
-            state_q <= (image_q == ImageWidth'(ImageMax)) ? ImFail : ImHeadReq;
-          end else if (stream_q == 2'(NumStreams - 1)) begin
-            state_q <= ImDone;
-          end else begin
-            stream_q <= stream_q + 1'b1;
-            state_q  <= ImPick;
-          end
-        end
+        // The footer verdict is registered, so it follows the new area a cycle late
+        ImQuery: state_q <= ImHeadReq;
 
         // A superblock whose footer was read whole already has its image. The footer reads run beside us, so we
         // wait for the verdict of this one.
         ImHeadReq: begin
           if (footer_final_i && footer_found_i[image_q]) begin
-            image_q <= image_q + 1'b1;
-            state_q <= ImLink;
+            state_q <= ImPick;
           end else if (footer_final_i && link_gnt_i) begin
             area_q  <= scratch_base_i + ((dram_addr_t'(image_q) + 1'b1) << AreaShift);
             state_q <= ImHead;
@@ -433,22 +412,14 @@ module hsw_rebuild_image
         end
 
         ImZero: begin
-          if ((zero_sent_q >= zero_words_q) && quiet) begin
-            state_q <= (good_q == '0) ? ImLink : ImWalk;
-            if (good_q == '0) image_q <= image_q + 1'b1;
-          end
+          if ((zero_sent_q >= zero_words_q) && quiet) state_q <= (good_q == '0) ? ImPick : ImWalk;
         end
 
         ImWalk: begin
-          if (walked_q && quiet) begin
-            state_q <= ImLink;
-            image_q <= image_q + 1'b1;
-          end
+          if (walked_q && quiet) state_q <= ImPick;
         end
 
         ImDone: state_q <= ImIdle;
-
-        ImFail: state_q <= ImIdle;
 
         default: state_q <= ImIdle;
       endcase
@@ -458,13 +429,24 @@ module hsw_rebuild_image
   assign walk_start_o    = (state_q == ImZero) && (zero_sent_q >= zero_words_q) && quiet && (good_q != '0);
   assign walk_sb_o       = cur_q;
   assign walk_planes_o   = live_q;
-  assign link_rd_valid_o = (state_q == ImLink) ||
-                           ((state_q == ImHeadReq) && footer_final_i && !footer_found_i[image_q]);
+  assign link_rd_valid_o = (state_q == ImHeadReq) && footer_final_i && !footer_found_i[image_q];
   assign image_o         = image_q;
   assign link_rd_sb_o    = cur_q;
   assign busy_o          = state_q != ImIdle;
   assign done_o          = state_q == ImDone;
-  assign fail_o          = state_q == ImFail;
+  assign job_pop_o       = (state_q == ImPick) && job_valid_i;
+
+  // An image is ready once its footer read whole, or once its scan has written its last entry
+  logic built;
+
+  assign built = ((state_q == ImHeadReq) && footer_final_i && footer_found_i[image_q]) ||
+                 ((state_q == ImZero) && (zero_sent_q >= zero_words_q) && quiet && (good_q == '0)) ||
+                 ((state_q == ImWalk) && walked_q && quiet);
+
+  always_comb begin
+    built_o = '0;
+    built_o[stream_q] = built;
+  end
 
   always_comb begin
     for (int d = 0; d < NumDies; d++) walk_dies_o[d] = good_q[d] != '0;

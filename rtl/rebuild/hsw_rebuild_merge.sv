@@ -2,7 +2,8 @@
 //
 // Each stream reader offers its next data entry newer than the checkpoint. Once every stream that is not exhausted
 // has one, we send the lowest sequence to the map engine as a SET and take the next from that stream. Within a
-// stream placement order is sequence order, so this applies every record in sequence order.
+// stream placement order is sequence order, so this applies every record in sequence order. A reader that waits for
+// its next image offers nothing, so the merge waits with it.
 module hsw_rebuild_merge
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -13,8 +14,9 @@ module hsw_rebuild_merge
     input  logic                          start_i,
     input  logic [NumStreams-1:0]         chain_valid_i,
     input  sb_id_t [NumStreams-1:0]       chain_tail_i,
-    input  logic [NumStreams-1:0][5:0]    first_image_i,
-    input  logic [ImageSlots-1:0]         footer_found_i,
+    input  logic [NumStreams-1:0]         built_i,
+    output logic [NumStreams-1:0]         freed_o,
+    input  logic [AreaCount-1:0]          footer_found_i,
     input  seq_t                          c_i,
     input  logic [PageWidth:0]            pages_i,
     input  logic [NumDies-1:0]            dies_i,
@@ -42,6 +44,7 @@ module hsw_rebuild_merge
 
     // Link RAM
     output logic     link_rd_valid_o,
+    input  logic     link_gnt_i,
     output sb_id_t   link_rd_sb_o,
     input  sb_link_t link_rd_data_i,
 
@@ -89,6 +92,7 @@ module hsw_rebuild_merge
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     hsw_rebuild_stream #(
         .ReadId (DramLocalIdWidth'(s + 1)),
+        .Stream (2'(s)),
         .Journal(s == int'(StreamSys))
     ) u_stream (
         .clk_i           (clk_i),
@@ -96,7 +100,8 @@ module hsw_rebuild_merge
         .start_i         (start_i),
         .chain_valid_i   (chain_valid_i[s]),
         .chain_tail_i    (chain_tail_i[s]),
-        .first_image_i   (first_image_i[s]),
+        .built_i         (built_i[s]),
+        .freed_o         (freed_o[s]),
         .footer_found_i  (footer_found_i),
         .c_i             (c_i),
         .pages_i         (pages_i),
@@ -175,7 +180,7 @@ module hsw_rebuild_merge
   // Retirements above C set their bits in the loaded bad-block table
 
   hsw_rebuild_retire #(
-      .ReadId(DramLocalIdWidth'(NumStreams + 2))
+      .ReadId(RetireDramId)
   ) u_retire (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -251,7 +256,7 @@ module hsw_rebuild_merge
 
   always_comb begin
     link_gnt = '0;
-    link_gnt[link_pick] = link_req != '0;
+    link_gnt[link_pick] = (link_req != '0) && link_gnt_i;
   end
 
   assign link_rd_valid_o = link_req != '0;

@@ -8,10 +8,16 @@ package hsw_rebuild_pkg;
   localparam int unsigned ListIndexWidth = $clog2(ListSlots);
   localparam int unsigned ListWordEntries = 16;
 
-  // Footer image areas of rebuild scratch, one per replayed superblock
-  localparam int unsigned ImageMax = 63;
-  localparam int unsigned ImageWidth = $clog2(ImageMax + 1);
-  localparam int unsigned ImageSlots = ImageMax + 1;
+  // Footer image areas of rebuild scratch, a ring of four per stream, reused once the merge has read them
+  localparam int unsigned AreasPerStream = 4;
+  localparam int unsigned RingWidth = $clog2(AreasPerStream);
+  localparam int unsigned AreaCount = NumStreams * AreasPerStream;
+  localparam int unsigned AreaWidth = $clog2(AreaCount);
+  localparam int unsigned AreaShift = 24;
+
+  // DRAM IDs of the footer step's row reads and of the bad-block fold, apart from the stream readers' 1 to 5
+  localparam logic [DramLocalIdWidth-1:0] FooterDramId = 5'd7;
+  localparam logic [DramLocalIdWidth-1:0] RetireDramId = 5'd6;
 
   // Tags 0 to 31 of the system-op port belong to rebuild
   localparam logic [SysOpTagWidth-1:0] TagSpare = 6'd0;
@@ -28,7 +34,6 @@ package hsw_rebuild_pkg;
   // Failure info
   localparam logic [3:0] InfoNoAnchor = 4'd1;
   localparam logic [3:0] InfoCheckpoint = 4'd2;
-  localparam logic [3:0] InfoScratch = 4'd3;
 
   // Scratch units under REBUILD_BASE
   localparam int unsigned ScratchAnchor = 0;
@@ -39,6 +44,13 @@ package hsw_rebuild_pkg;
 
   // Superblock table image entry, one AXI word per superblock
   localparam int unsigned SbtWordShift = 5;
+
+  // One picked superblock, handed from the footer step to the scan
+  typedef struct packed {
+    logic [1:0]           stream;
+    sb_id_t               sb;
+    logic [AreaWidth-1:0] area;
+  } image_job_t;
 
   // Rebuild steps, in order
   typedef enum logic [4:0] {

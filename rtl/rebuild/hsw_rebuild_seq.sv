@@ -71,7 +71,6 @@ module hsw_rebuild_seq
     input logic order_done_i,
     input logic footer_busy_i,
     input logic image_done_i,
-    input logic image_fail_i,
     input logic merge_done_i,
     input logic set_idle_i,
     input logic count_done_i,
@@ -363,7 +362,7 @@ module hsw_rebuild_seq
           if (walk_finished_i) state_q <= StOrder;
         end
 
-        // Footer reads and scans run together from here
+        // Footer reads, scans and the merge run together from here
         StOrder: begin
           if (order_done_i) begin
             state_q         <= StImage;
@@ -375,12 +374,7 @@ module hsw_rebuild_seq
         end
 
         StImage: begin
-          if (image_done_i) begin
-            state_q <= StFooterDrain;
-          end else if (image_fail_i) begin
-            state_q <= StFail;
-            info_q  <= InfoScratch;
-          end
+          if (image_done_i) state_q <= StFooterDrain;
         end
 
         StFooterDrain: begin

@@ -1,6 +1,8 @@
 // One stream's reader for the rebuild merge
 //
-// We walk the stream's chain oldest first and read each superblock's footer image from DRAM in order. A slot
+// We walk the stream's chain oldest first and read each superblock's footer image from DRAM in order, from the
+// stream's ring of image areas. Each image is read once the collect step reports it built, and its area is freed
+// for the next pick as soon as its last word has come back. A slot
 // iterator over the good planes of the superblock, in placement order, gives every entry its PPA. A footer that was
 // read whole uses the loaded bad-block word, and a scanned image every plane of the dies in use. Entries that are
 // not data, or not newer than the checkpoint, are dropped here, and the rest wait one at a time for the merge.
@@ -9,6 +11,7 @@ module hsw_rebuild_stream
   import hsw_rebuild_pkg::*;
 #(
     parameter logic [DramLocalIdWidth-1:0] ReadId = '0,
+    parameter logic [1:0]                  Stream = '0,
     parameter bit                          Journal = 1'b0
 ) (
     input logic clk_i,
@@ -17,8 +20,9 @@ module hsw_rebuild_stream
     input  logic                 start_i,
     input  logic                 chain_valid_i,
     input  sb_id_t               chain_tail_i,
-    input  logic [5:0]           first_image_i,
-    input  logic [ImageSlots-1:0] footer_found_i,
+    input  logic                 built_i,
+    output logic                 freed_o,
+    input  logic [AreaCount-1:0] footer_found_i,
     input  seq_t                 c_i,
     input  logic [PageWidth:0]   pages_i,
     input  logic [NumDies-1:0]   dies_i,
@@ -52,13 +56,13 @@ module hsw_rebuild_stream
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned AreaShift = 24;
   localparam int unsigned BurstWords = 16;
   localparam int unsigned BufferWords = 32;
   localparam int unsigned EntryCountWidth = SbOffsetWidth + 1;
 
   typedef enum logic [3:0] {
     StrIdle,
+    StrWait,
     StrBbtReq,
     StrBbtWait,
     StrCount,
@@ -71,7 +75,9 @@ module hsw_rebuild_stream
 
   stream_state_e state_q;
   sb_id_t sb_q;
-  logic [5:0] image_q;
+  logic [RingWidth-1:0] ring_q;
+  logic [RingWidth:0] ready_q;
+  logic [AreaWidth-1:0] area_index;
   dram_addr_t area_q;
   logic [NumDies*NumPlanes-1:0] good_q;
   logic [DieWidth-1:0] count_die_q;
@@ -257,11 +263,28 @@ module hsw_rebuild_stream
   // ---------------------------------------------------------------------------
   // Chain walk
 
+  logic image_read;
+
+  assign area_index = {Stream, ring_q};
+  assign image_read = (state_q == StrRun) && (slots_left_q == '0) && (asked_q >= words_q) && (in_flight_q == '0);
+  assign freed_o    = image_read;
+
+  // Images built and not yet started on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else if (start_i) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ready_q + (RingWidth + 1)'(built_i) - (RingWidth + 1)'((state_q == StrWait) && (ready_q != '0));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= StrIdle;
       sb_q        <= '0;
-      image_q     <= '0;
+      ring_q      <= '0;
       area_q      <= '0;
       good_q      <= '0;
       count_die_q <= '0;
@@ -276,13 +299,17 @@ module hsw_rebuild_stream
         StrIdle: begin
           if (start_i) begin
             sb_q    <= chain_tail_i;
-            image_q <= first_image_i;
-            state_q <= chain_valid_i ? StrBbtReq : StrDone;
+            ring_q  <= '0;
+            state_q <= chain_valid_i ? StrWait : StrDone;
           end
         end
 
+        StrWait: begin
+          if (ready_q != '0) state_q <= StrBbtReq;
+        end
+
         StrBbtReq: begin
-          area_q  <= scratch_base_i + ((dram_addr_t'(image_q) + 1'b1) << AreaShift);
+          area_q  <= scratch_base_i + ((dram_addr_t'(area_index) + 1'b1) << AreaShift);
           state_q <= StrBbtWait;
         end
 
@@ -290,7 +317,7 @@ module hsw_rebuild_stream
           if (my_beat) begin
             for (int d = 0; d < NumDies; d++) begin
               good_q[d*NumPlanes+:NumPlanes] <= !dies_i[d] ? '0 :
-                                                footer_found_i[image_q] ? ~dram_r_i.data[d*NumPlanes+:NumPlanes] : '1;
+                                                footer_found_i[area_index] ? ~dram_r_i.data[d*NumPlanes+:NumPlanes] : '1;
             end
             count_die_q <= '0;
             row_units_q <= '0;
@@ -323,7 +350,10 @@ module hsw_rebuild_stream
         end
 
         StrRun: begin
-          if ((slots_left_q == '0) && (asked_q >= words_q) && (in_flight_q == '0)) state_q <= StrLink;
+          if (image_read) begin
+            ring_q  <= ring_q + 1'b1;
+            state_q <= StrLink;
+          end
         end
 
         StrLink: begin
@@ -335,16 +365,15 @@ module hsw_rebuild_stream
             state_q <= StrDone;
           end else begin
             sb_q    <= link_data_i.next_sb;
-            image_q <= image_q + 1'b1;
-            state_q <= StrBbtReq;
+            state_q <= StrWait;
           end
         end
 
         StrDone: begin
           if (start_i) begin
             sb_q    <= chain_tail_i;
-            image_q <= first_image_i;
-            state_q <= chain_valid_i ? StrBbtReq : StrDone;
+            ring_q  <= '0;
+            state_q <= chain_valid_i ? StrWait : StrDone;
           end
         end
 
@@ -364,5 +393,6 @@ module hsw_rebuild_stream
   `HSW_ASSERT(BeatsOnlyAsked, my_beat && (state_q == StrRun) |-> in_flight_q != '0)
   `HSW_ASSERT(IteratorOnGoodPlane, (state_q == StrRun) && (slots_left_q != '0) |-> good_q[{die_q, plane_q}])
   `HSW_ASSERT_HANDSHAKE(ReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
+  `HSW_ASSERT(BuiltWithinRing, ready_q <= (RingWidth + 1)'(AreasPerStream))
 
 endmodule

@@ -699,9 +699,8 @@ module tb_hsw_rebuild;
   dram_req_t write_q[$];
   int write_beat;
   int b_due[$];
+  logic [DramLocalIdWidth-1:0] b_id[$];
   int writes_seen;
-
-  assign dram_b = '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -709,9 +708,11 @@ module tb_hsw_rebuild;
       dram_w_ready <= 1'b0;
       dram_r_valid <= 1'b0;
       dram_b_valid <= 1'b0;
+      dram_b <= '0;
       dram_q.delete();
       write_q.delete();
       b_due.delete();
+      b_id.delete();
       dram_beat = 0;
       write_beat = 0;
     end else begin
@@ -736,6 +737,7 @@ module tb_hsw_rebuild;
           if ((write_beat == int'(write_q[0].len)) != dram_w.last) fail("write burst length and last differ");
           if (dram_w.last) begin
             write_beat = 0;
+            b_id.push_back(write_q[0].id);
             void'(write_q.pop_front());
             b_due.push_back(cycle + $urandom_range(10, 60));
           end else begin
@@ -746,7 +748,10 @@ module tb_hsw_rebuild;
       dram_b_valid <= 1'b0;
       if (b_due.size() > 0 && cycle >= b_due[0]) begin
         dram_b_valid <= 1'b1;
+        dram_b.id <= {3'(DramClientRebuild), b_id[0]};
+        dram_b.resp <= '0;
         void'(b_due.pop_front());
+        void'(b_id.pop_front());
       end
       dram_r_valid <= 1'b0;
       if (dram_q.size() > 0 && cycle >= dram_q[0].at) begin
@@ -830,7 +835,32 @@ module tb_hsw_rebuild;
     end
   endtask
 
-  // Footer images: every replayed superblock in chain order, oldest first, stream by stream
+  // Footer images: the areas are reused, so each image is copied out in the cycle the scan reports it built
+  localparam int unsigned SnapWords = Pages * 64 / 2;
+  logic [255:0] snap_words[int][SnapWords];
+  bit snap_found[int];
+  int snap_area[int];
+  int snap_count[NumStreams];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_collect.u_image.built) begin
+      int sb;
+      logic [39:0] area;
+      sb = int'(dut.u_collect.u_image.cur_q);
+      area = RebuildBase + (40'(dut.u_collect.u_image.image_q + 1) << 24);
+      if (snap_found.exists(sb)) fail($sformatf("superblock %0d imaged twice", sb));
+      for (int k = 0; k < SnapWords; k++) begin
+        logic [39:0] addr;
+        addr = area + 40'(k * 32);
+        snap_words[sb][k] = dram.exists(addr) ? dram[addr] : 'x;
+      end
+      snap_found[sb] = dut.u_collect.u_footer.found_o[dut.u_collect.u_image.image_q];
+      snap_area[sb] = int'(dut.u_collect.u_image.image_q);
+      snap_count[dut.u_collect.u_image.stream_q]++;
+    end
+  end
+
+  // Every replayed superblock in chain order, oldest first, stream by stream
   typedef struct {
     logic [63:0] seq;
     logic [31:0] lba;
@@ -880,8 +910,10 @@ module tb_hsw_rebuild;
     entries = 0;
     for (int st = 0; st < NumStreams; st++) begin
       int sb;
+      int nth;
       if (!expect_chain_valid[st]) continue;
       sb = expect_tail[st];
+      nth = 0;
       forever begin
         int g;
         int offset[NumDies];
@@ -936,27 +968,38 @@ module tb_hsw_rebuild;
             rank++;
           end
         end
-        if (dut.u_collect.u_footer.found_o[image] != footer_whole.exists(sb)) begin
-          fail($sformatf("image %0d (superblock %0d): footer %s", image, sb,
-                         footer_whole.exists(sb) ? "not read, expected whole" : "taken, expected a scan"));
-        end
-        area = RebuildBase + (40'(image + 1) << 24);
-        for (int k = 0; k < Pages * g / 2; k++) begin
-          logic [39:0] addr;
-          addr = area + 40'(k * 32);
-          if (!dram.exists(addr) || dram[addr] !== {entry[2*k+1], entry[2*k]}) begin
-            if (bad < 5) $display("image %0d (superblock %0d) word %0d: %h, expected %h", image, sb, k,
-                                  dram.exists(addr) ? dram[addr] : 'x, {entry[2*k+1], entry[2*k]});
-            bad++;
+        if (!snap_found.exists(sb)) begin
+          fail($sformatf("image %0d (superblock %0d): never built", image, sb));
+        end else begin
+          if (snap_found[sb] != footer_whole.exists(sb)) begin
+            fail($sformatf("image %0d (superblock %0d): footer %s", image, sb,
+                           footer_whole.exists(sb) ? "not read, expected whole" : "taken, expected a scan"));
+          end
+          // The n-th superblock of a stream goes into area n mod 4 of the stream's ring
+          if (snap_area[sb] != st * 4 + nth % 4) begin
+            fail($sformatf("image %0d (superblock %0d): area %0d, expected %0d", image, sb, snap_area[sb],
+                           st * 4 + nth % 4));
+          end
+          for (int k = 0; k < Pages * g / 2; k++) begin
+            if (snap_words[sb][k] !== {entry[2*k+1], entry[2*k]}) begin
+              if (bad < 5) $display("image %0d (superblock %0d) word %0d: %h, expected %h", image, sb, k,
+                                    snap_words[sb][k], {entry[2*k+1], entry[2*k]});
+              bad++;
+            end
           end
         end
         image++;
+        nth++;
         if (expect_link[sb].next_sb == 12'hFFF) break;
         sb = int'(expect_link[sb].next_sb);
       end
     end
     if (bad != 0) fail($sformatf("%0d footer image words wrong", bad));
-    $display("footer images: %0d superblocks, %0d entries", image, entries);
+    if (snap_found.num() != image) fail($sformatf("%0d superblocks imaged, %0d replayed", snap_found.num(), image));
+    // The GC stream replays more superblocks than its ring holds, so its areas must have been reused
+    if (snap_count[StreamGc] <= 4) fail($sformatf("GC stream imaged only %0d superblocks", snap_count[StreamGc]));
+    $display("footer images: %0d superblocks (%0d host, %0d GC, %0d cold, %0d system), %0d entries", image,
+             snap_count[StreamHost], snap_count[StreamGc], snap_count[StreamCold], snap_count[StreamSys], entries);
   endtask
 
   // Recount: bitmap rows zeroed, and one record per mapped LBA of the map table, in LBA order
@@ -1251,6 +1294,10 @@ module tb_hsw_rebuild;
     recs_seen.delete();
     ckpt_starts = 0;
     anchors_taken = 0;
+    snap_words.delete();
+    snap_found.delete();
+    snap_area.delete();
+    foreach (snap_count[i]) snap_count[i] = 0;
     placed_seen.delete();
     closes_seen.delete();
     clears_seen = 0;
