@@ -1075,11 +1075,6 @@ module hsw_ftl_top
   logic           rebuild_clean_done;
   logic           clean_owner_rebuild_q;
 
-  // Superblock grants of every stream, which start a checkpoint once enough have piled up
-  logic ckpt_sb_grant;
-
-  assign ckpt_sb_grant = sb_grant_valid;
-
   // Durability: checkpoints
   hsw_checkpoint u_ckpt (
     .clk_i              (clk_i),
@@ -1090,7 +1085,6 @@ module hsw_ftl_top
     .format_busy_o      (format_ckpt_busy),
     .request_i          (ckpt_request || wear_ckpt_request),
     .host_write_i       (commit_valid && commit.kind == CommitWrite),
-    .sb_grant_i         (ckpt_sb_grant),
     .rebuild_start_i    (rebuild_ckpt_start),
     .anchor_load_valid_i(anchor_load_valid),
     .anchor_load_i      (anchor_load),

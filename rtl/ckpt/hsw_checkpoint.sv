@@ -18,7 +18,6 @@ module hsw_checkpoint
     output logic        format_busy_o,
     input  logic        request_i,
     input  logic        host_write_i,
-    input  logic        sb_grant_i,
     input  logic        rebuild_start_i,
     input  logic        anchor_load_valid_i,
     input  anchor_pos_t anchor_load_i,
@@ -98,10 +97,6 @@ module hsw_checkpoint
   localparam int unsigned ReleaseDepth = 64;
   localparam logic [31:0] RecordMagic = 32'h4853_5743;
   localparam logic [31:0] AnchorMagic = 32'h4853_5741;
-  // Rebuild images at most 63 superblocks. Up to 16 can be open at C (four per stream), so a checkpoint starts by
-  // itself after 32 grants, which leaves 15 for the grants made while it runs.
-  localparam int unsigned GrantBound = 32;
-  localparam int unsigned GrantCountWidth = $clog2(GrantBound + 1);
 
   typedef enum logic [4:0] {
     CkptIdle,
@@ -134,13 +129,10 @@ module hsw_checkpoint
   logic                  pend_other_q;
   logic                  run_format_q;
   logic [CountWidth-1:0] writes_q;
-  logic [GrantCountWidth-1:0] grants_q;
   logic                  periodic_due;
-  logic                  grants_due;
   logic                  start;
 
   assign periodic_due = cfg_i.ckpt_periodic && (cfg_i.ckpt_interval != '0) && (writes_q >= cfg_i.ckpt_interval);
-  assign grants_due = grants_q >= GrantCountWidth'(GrantBound);
   assign start = (state_q == CkptIdle) && (pend_format_q || pend_other_q) && !format_armed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -151,7 +143,6 @@ module hsw_checkpoint
       pend_other_q   <= 1'b0;
       run_format_q   <= 1'b0;
       writes_q       <= '0;
-      grants_q       <= '0;
     end else begin
       if (format_start_i) begin
         format_armed_q <= 1'b1;
@@ -170,11 +161,9 @@ module hsw_checkpoint
         pend_other_q  <= 1'b0;
         run_format_q  <= pend_format_q;
         writes_q      <= '0;
-        grants_q      <= GrantCountWidth'(sb_grant_i);
       end else begin
-        if (request_i || rebuild_start_i || periodic_due || grants_due) pend_other_q <= 1'b1;
+        if (request_i || rebuild_start_i || periodic_due) pend_other_q <= 1'b1;
         if (host_write_i && writes_q != '1) writes_q <= writes_q + 1'b1;
-        if (sb_grant_i && !grants_due) grants_q <= grants_q + 1'b1;
       end
       if (format_start_i) pend_other_q <= 1'b0;
     end

@@ -19,7 +19,6 @@ module tb_hsw_checkpoint;
   logic format_busy;
   logic request;
   logic host_write;
-  logic sb_grant;
   logic rebuild_start;
   logic anchor_load_valid;
   anchor_pos_t anchor_load;
@@ -90,7 +89,6 @@ module tb_hsw_checkpoint;
       .format_busy_o      (format_busy),
       .request_i          (request),
       .host_write_i       (host_write),
-      .sb_grant_i         (sb_grant),
       .rebuild_start_i    (rebuild_start),
       .anchor_load_valid_i(anchor_load_valid),
       .anchor_load_i      (anchor_load),
@@ -908,24 +906,6 @@ module tb_hsw_checkpoint;
         @(posedge clk);
         rebuild_start <= 1'b0;
       end
-      3: begin
-        // 31 grants leave the engine idle, the 32nd starts a checkpoint
-        repeat (31) begin
-          sb_grant <= 1'b1;
-          @(posedge clk);
-          sb_grant <= 1'b0;
-          repeat ($urandom_range(0, 6)) @(posedge clk);
-        end
-        repeat (20) begin
-          @(posedge clk);
-          if (busy) fail($sformatf("%s: checkpoint started after 31 grants", what));
-        end
-        sb_grant <= 1'b1;
-        @(posedge clk);
-        sb_grant <= 1'b0;
-        repeat (3) @(posedge clk);
-        if (!busy) fail($sformatf("%s: no checkpoint after 32 grants", what));
-      end
       default: begin
         cfg.ckpt_interval = 32'd40;
         cfg.ckpt_periodic = 1'b1;
@@ -984,7 +964,6 @@ module tb_hsw_checkpoint;
     format_start = 1'b0;
     format_busy_in = 1'b0;
     request = 1'b0;
-    sb_grant = 1'b0;
     rebuild_start = 1'b0;
     anchor_load_valid = 1'b0;
     anchor_load = '0;
@@ -1079,7 +1058,7 @@ module tb_hsw_checkpoint;
     anchor_fail_pct = 0;
     run_one("after rebuild", 1, 1'b0);
     run_one("after rebuild, switch", 0, 1'b0);
-    run_one("superblock grants", 3, 1'b0);
+    run_one("periodic after rebuild", 2, 1'b0);
 
     // With every program failing, the remaining superblock is lost as well. The checkpoint ends without an anchor,
     // releases nothing, and CKPT_STATUS does not count it.
