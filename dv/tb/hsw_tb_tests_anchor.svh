@@ -37,10 +37,10 @@
     end
   end
 
-  // With periodic checkpoints off and no trims, write LBAs in order until more than 63 superblocks have been opened
-  // since format, with enough free superblocks that GC erases none of them, then flush, cut and rebuild. Only the
-  // engine's own checkpoints keep rebuild's replay set within its 63 image areas.
-  task automatic test_ckpt_grant_bound();
+  // With periodic checkpoints off and no trims, write LBAs in order on one die until 72 superblocks have been opened
+  // since format, then flush, cut and rebuild. The engine starts no checkpoint of its own, so rebuild replays
+  // everything since format through its reused image areas.
+  task automatic test_power_replay_one_die();
     int unsigned count0;
     int unsigned count;
     int unsigned generation;
@@ -63,7 +63,7 @@
         @(posedge clk_i);
       end
       if (cycle - start > 64'(watchdog_cycles) * 40) begin
-        tb_error($sformatf("ckpt_grant_bound: only %0d superblocks opened in %0d cycles", page0_programs - opened0,
+        tb_error($sformatf("power_replay_one_die: only %0d superblocks opened in %0d cycles", page0_programs - opened0,
                            cycle - start));
         finish_test();
       end
@@ -71,11 +71,11 @@
     wait_idle("before the flush");
     flush_and_wait();
     read_ckpt(count, busy, last_c, generation);
-    $display("ckpt_grant_bound: %0d superblocks opened, %0d erases and %0d checkpoints completed since format",
+    $display("power_replay_one_die: %0d superblocks opened, %0d erases and %0d checkpoints completed since format",
              page0_programs - opened0, u_flash.event_count("erase_accept") - erases0, count - count0);
-    if (count == count0) tb_error("ckpt_grant_bound: no checkpoint started by itself");
-    power_cut("more than 63 superblocks opened since format");
-    rebuild_and_check("rebuild after more than 63 superblocks");
+    if (count != count0 || busy) tb_error("power_replay_one_die: a checkpoint ran with periodic checkpoints off");
+    power_cut("72 superblocks opened since format");
+    rebuild_and_check("rebuild after 72 superblocks");
     report_power();
   endtask
 

@@ -989,36 +989,54 @@
     end while (count == count0 || busy);
   endtask
 
-  // More than 63 superblocks written after format's checkpoint, with periodic checkpoints off and no trims, then a
-  // flush and a cut. The block has to checkpoint by itself, and every LBA reads exactly its flushed version.
+  // Superblocks read by rebuild's stream readers, one pulse each
+  int unsigned replayed_sbs = 0;
+
+  always @(posedge clk_i) replayed_sbs <= replayed_sbs + $countones(u_dut.u_rebuild.u_merge.freed_o);
+
+  // +sbs superblocks written after format's checkpoint, with periodic checkpoints off and no trims, then a flush and
+  // a cut. No checkpoint may complete meanwhile, so rebuild replays everything since format, many more superblocks
+  // than its image areas hold, and every LBA reads exactly its flushed version.
   task automatic test_power_many_superblocks();
     longint unsigned headers0, start;
-    int unsigned count0, count1, generation, exact = 0;
+    int unsigned count0, count1, generation, exact = 0, target = 66, opened, replayed0;
     bit busy;
     longint unsigned last_c;
+    void'($value$plusargs("sbs=%d", target));
     bring_up();
     read_ckpt(count0, busy, last_c, generation);
     headers0 = u_flash.event_count("header_new");
     start = cycle;
-    // sequential writes, so that GC erases nothing and every superblock stays to be replayed
-    for (int unsigned l = 0; u_flash.event_count("header_new") - headers0 < 66; l++) begin
-      u_host.push_write(l % geo_lba_count);
+    // sequential writes within the LBA range, so that GC erases nothing and every superblock stays to be replayed
+    for (int unsigned l = 0; u_flash.event_count("header_new") - headers0 < target; l++) begin
+      if (l >= geo_lba_count) begin
+        tb_error($sformatf("power_many_superblocks: %0d superblocks do not fit in %0d LBAs", target, geo_lba_count));
+        finish_test();
+      end
+      u_host.push_write(l);
       feed(64);
-      if (cycle - start > 8000000) begin
-        tb_error("power_many_superblocks: fewer than 66 superblocks opened in 8,000,000 cycles");
+      if (cycle - start > 20000000) begin
+        tb_error($sformatf("power_many_superblocks: fewer than %0d superblocks opened in 20,000,000 cycles", target));
         finish_test();
       end
     end
-    wait_idle("writes over 66 superblocks");
+    wait_idle("sequential writes");
     flush_and_wait();
     read_ckpt(count1, busy, last_c, generation);
-    $display("power_many_superblocks: %0d superblocks opened since format, %0d checkpoints completed by the block itself, LAST_C 0x%h",
-             u_flash.event_count("header_new") - headers0, count1 - count0, last_c);
-    power_cut("more than 63 superblocks since the last requested checkpoint, flushed");
+    opened = u_flash.event_count("header_new") - headers0;
+    $display("power_many_superblocks: %0d superblocks opened since format, %0d checkpoints completed since, LAST_C 0x%h",
+             opened, count1 - count0, last_c);
+    if (count1 != count0 || busy) tb_error("power_many_superblocks: a checkpoint ran with periodic checkpoints off");
+    power_cut("many superblocks since the last checkpoint, flushed");
     for (int unsigned l = 0; l < geo_lba_count; l++) if (ref_cut_versions(l) == 1) exact++;
     $display("power_many_superblocks: %0d of %0d LBAs must read exactly their flushed version", exact, geo_lba_count);
     if (exact != geo_lba_count) tb_error("power_many_superblocks: some LBAs may read more than one version");
-    rebuild_and_check("rebuild after more than 63 superblocks");
+    replayed0 = replayed_sbs;
+    rebuild_and_check("rebuild after many superblocks");
+    $display("power_many_superblocks: %0d superblocks replayed (%0d opened since C) in %0d REBUILD_CYCLES",
+             replayed_sbs - replayed0, opened, rebuild_cycles[$]);
+    if (replayed_sbs - replayed0 < opened)
+      tb_error("power_many_superblocks: rebuild replayed fewer superblocks than were opened since C");
     report_power();
   endtask
 

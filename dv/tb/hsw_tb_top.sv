@@ -1466,7 +1466,7 @@ module hsw_tb_top
       "ckpt_traffic": test_ckpt_traffic();
       "map_throughput_ckpt": test_map_throughput_ckpt();
       "ckpt_request_not_ready": test_ckpt_request_not_ready();
-      "ckpt_grant_bound": test_ckpt_grant_bound();
+      "power_replay_one_die": test_power_replay_one_die();
       "format_cut_anchor": test_format_cut_anchor();
       "ckpt_release_queued": test_ckpt_release_queued();
       "anchor_fail_cut": test_anchor_fail_cut();
