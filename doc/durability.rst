@@ -361,8 +361,7 @@ Checkpoints
 
 A checkpoint starts every CKPT_INTERVAL host write units (0 disables it), on CKPT_CTRL.REQUEST, at the end of a format
 and at the end of a rebuild. The watermark controller also requests one when closed system superblocks pile up
-(``interface.rst``, garbage collection), and the engine starts one by itself after 32 superblock grants. One runs at a
-time. A REQUEST written while STATUS.READY is 0 (before the
+(``interface.rst``, garbage collection). One runs at a time. A REQUEST written while STATUS.READY is 0 (before the
 first format or rebuild, or while one runs) is dropped. Only format and rebuild set the anchor position, and a
 checkpoint started before that would program an anchor into a page that may hold the anchor rebuild needs.
 
@@ -383,16 +382,10 @@ checkpoint started before that would program an anchor into a page that may hold
 The copy is fuzzy. Each map-table entry is at least as new as ``C`` and at most as new as ``C_end``, and every record
 that can appear in it is durable before the anchor points at it.
 
-The grant bound keeps rebuild within its 63 image areas whatever firmware sets. The engine counts the superblocks
-the manager grants, to every stream and including pre-opened ones, from the cycle a checkpoint takes ``C``, and once
-32 have been granted it starts the next checkpoint (at once, or when the running one ends). Rebuild replays a
-superblock that was open at ``C`` or granted since. At most 16 can be open at ``C``, four per stream (open,
-pre-opened and two waiting for their footers), so the 32 grants leave 15 image areas for the grants made while the
-next checkpoint runs. A drive whose checkpoint takes longer than 15 grants to complete can still overrun the image
-areas (rebuild failure info 3). On the test geometries a checkpoint took 2 or fewer grants. For example, with
-periodic checkpoints off, ``make test TESTS=ckpt_grant_bound`` writes 74 superblocks after format on one die and
-rebuilds, with 2 checkpoints started by the engine in that time. The cost is one checkpoint per 32 superblocks
-written. On a full-size drive, whose map table fills about four superblocks, that adds about 12% to the programs.
+Nothing bounds how many superblocks are written between two checkpoints. Rebuild replays any number of them with a
+fixed amount of DRAM, because it reuses each image area as soon as the merge has read it (see `Rebuild`_), so the
+engine does not start checkpoints of its own to keep the replay set small. The replay set still grows with the
+time since the last checkpoint, and so does rebuild time, which CKPT_INTERVAL bounds.
 
 A periodic checkpoint needs both CKPT_CTRL.PERIODIC and a nonzero CKPT_INTERVAL. The engine counts host write units
 (commits of host writes) from the start of the last checkpoint, so a trigger that arrives while one runs starts the
@@ -772,8 +765,8 @@ The passes repeat until one finds nothing, so a stream with *k* segments costs *
 stream's chain then runs from the oldest segment's oldest superblock to the first segment's head.
 
 Step 5 reads footers (``hsw_rebuild_footer``) and scans (``hsw_rebuild_image``) side by side
-(``hsw_rebuild_collect``). For the footers we take the chains in the order the images use and, for each
-superblock, read its bad-block word from BBT_BASE (as loaded from the checkpoint), count the good units *G* of a
+(``hsw_rebuild_collect``), and step 6 runs beside them (see `Image areas`_). The footer step picks the superblocks,
+oldest first in each stream, and for each read its bad-block word from BBT_BASE (as loaded from the checkpoint), count the good units *G* of a
 page row and *T* = pages x *G*, and find the footer die-pages as the allocator placed them. Walking back from the
 last die-page in placement order, we stop at the first die-page at which the die-pages walked hold ``F =
 ceil(T/256)`` units or more. The footer units are then the first *F* good units from that die-page on, in
@@ -793,17 +786,14 @@ die (as they do when no plane is bad) that die reads them back to back. The foot
 entries whose void flag is set are dropped by the stream readers in step 6, because the slot's plane failed and its
 re-placement carries the record.
 
-The scans do not wait for the footer step to end. They take the superblocks in the same order, and each waits only
-until every footer read of its own superblock has returned. A superblock whose footer was read whole is passed
+The scans do not wait for the footer step to end. They take the superblocks in the order the footer step picked
+them, through a queue, and each waits only until every footer read of its own superblock has returned. A superblock whose footer was read whole is passed
 over, and any other is scanned at once, while the footer reads of later superblocks go on. The footer reads and the
 scan share the system-op port, the link RAM and the DRAM request port. A footer read and a footer row read go ahead
 of the scan's requests, except that a DRAM request of the scan that is already shown keeps the port until it is
-taken. Step 6 starts when the last image is built and the last footer read has returned.
+taken.
 
-Step 5 then goes on (``hsw_rebuild_image``) with the chains stream by stream (host, GC, cold, system), each oldest
-first, and builds a footer image of every superblock on them whose footer did not read whole. The *i*-th superblock
-taken gets image area *i* + 1, 16 MiB at REBUILD_BASE + (*i* + 1) x 2\ :sup:`24`. At most 63 superblocks are
-imaged, and a longer replay set is a rebuild failure (info 3), so REBUILD_BASE needs 1 GiB of DRAM.
+The scan (``hsw_rebuild_image``) builds a footer image of every picked superblock whose footer did not read whole.
 
 A scan does not trust the bad-block word that the checkpoint loaded. A plane that failed a program in this life of
 the superblock is marked there as soon as a checkpoint copies its row, yet its pages below the failure still hold
@@ -831,6 +821,39 @@ needs 2\ :sup:`24` sequences between the two lives and the same low bits. We acc
 
 Rebuild holds the scheduler's beats back while its entry queue is nearly full, so the scan runs on every die at once
 without losing an entry when DRAM writes are slow.
+
+Image areas
+~~~~~~~~~~~
+
+A footer image is needed only from the moment its superblock is picked until the merge has read it, so rebuild keeps
+a fixed set of image areas and reuses them, and a replay set of any size fits. Rebuild scratch holds 16 areas of
+16 MiB, four per stream. Area 4\ *s* + *k* of stream *s* (*k* from 0 to 3) sits at REBUILD_BASE + (4\ *s* + *k* +
+1) x 2\ :sup:`24`, so REBUILD_BASE needs 272 MiB of DRAM. Each stream uses its four areas as a ring in chain order,
+so its *n*-th replayed superblock, counting the oldest as 0, goes into area 4\ *s* + (*n* mod 4).
+
+The footer step picks the next superblock of a stream only while that stream has fewer than four superblocks picked
+and not yet read whole by its reader. It takes the streams in turn and passes over a stream with no area free or no
+superblock left. The stream reader of step 6 starts on a superblock once its image is built (its footer read whole
+or its scan finished) and frees the area after the last word of the image has come back. A reader that waits for
+an image offers no record, so the merge waits with it and still applies every record in sequence order.
+
+The areas are split by stream because the merge can wait on any stream. A stream whose reader is ahead can fill only
+its own four areas, and a stream the merge waits on has freed all of its own, so the footer step picks it at its next
+turn, and neither step can wait on the other for good.
+
+For example, host superblocks 10 to 19 are replayed, oldest first, with GC superblocks 40 and 41. The footer step
+puts host 10 to 13 into areas 0 to 3 and GC 40 and 41 into areas 4 and 5, and then waits with host 14 until the host
+reader has read the image of 10. Host 14 then goes into area 0, host 15 into area 1 once 11 has been read, and so
+on, while the merge takes host and GC records by sequence as before.
+
+With steps 5 and 6 side by side, the footer reads, the scan and the merge share the system-op port (journal unit
+reads first, then footer reads, then the die walker), the link RAM (footer step, scan, stream readers) and the DRAM
+port, which takes the two steps in turn. Write data leaves in the order of the write requests, and read data and
+write answers are routed by DRAM ID. Rebuild goes on to the clean once every reader has finished, every picked
+superblock has its image and the last footer read has returned.
+
+Merge, recount and placement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Step 6 (``hsw_rebuild_merge``) runs one reader per stream (``hsw_rebuild_stream``). A reader walks its chain oldest
 first, reads each image in 8-word bursts on its own DRAM ID (stream + 1), and gives every entry its PPA with a slot
@@ -925,7 +948,7 @@ Rebuild scratch
 
 The anchor unit is read to REBUILD_BASE, the checkpoint record to REBUILD_BASE + 4096 and each journal unit in turn
 to REBUILD_BASE + 8192. The presence bytes of the checkpoint parts start at REBUILD_BASE + 8 MiB (up to 4 MiB and
-64 bytes for the largest LBA_COUNT). Footer images follow in 16 MiB areas from REBUILD_BASE + 16 MiB.
+64 bytes for the largest LBA_COUNT). The 16 image areas follow from REBUILD_BASE + 16 MiB.
 
 Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read), 2 (a single unit read by the step
 itself), 3 (a journal unit read by the merge) and 4 (a footer read).
@@ -942,8 +965,6 @@ Failure information
      - no anchor unit reads OK with an ANCHOR spare, or the best one has a wrong magic or generation
    * - 2
      - the checkpoint record is unreadable or wrong, or a part unit that it lists was not read OK
-   * - 3
-     - more than 63 superblocks are to be replayed, which is more than the footer image areas
 
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -429,7 +429,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - REBUILD_BASE_LO, _HI
      - RW
      - 0
-     - DRAM base of rebuild scratch, 40 bits
+     - DRAM base of rebuild scratch (272 MiB whatever the number of superblocks replayed), 40 bits
    * - 0x078, 0x07C
      - SEQ_INIT_LO, _HI
      - RW

@@ -179,9 +179,9 @@ Top-level tests
    * - ``ckpt_request_not_ready``
      - CKPT_CTRL.REQUEST before the first format and right after REBUILD_CTRL.START starts no checkpoint, then the
        rebuild is checked as after any cut
-   * - ``ckpt_grant_bound``
-     - with periodic checkpoints off, 74 superblocks written in LBA order after format on one die, so only the
-       engine's own checkpoints after 32 grants keep rebuild within its image areas, then a flush, a cut and a rebuild
+   * - ``power_replay_one_die``
+     - with periodic checkpoints off, 72 superblocks written in LBA order after format on one die. No checkpoint may
+       complete in that time, then a flush, a cut and a rebuild
    * - ``format_cut_anchor``
      - a second FORMAT after traffic and a checkpoint. A monitor at the flash ports checks that no data-block erase
        is sent while an anchor-block erase has no status, and a cut at the first data-block erase must give rebuild
@@ -293,8 +293,13 @@ exceptions, before each round's checkpoint starts.
      - the model counterexample ``map_cex_trim_record_flush``: a write, a trim of its LBA, the write's program
        failing, then a flush and a cut. The LBA must read UNMAPPED
    * - ``power_many_superblocks``
-     - D2: 66 superblocks opened after format's checkpoint with periodic checkpoints off and no trims, a flush and a
-       cut. Every LBA must read exactly its flushed version
+     - D2: 66 superblocks opened after format's checkpoint (four times rebuild's 16 image areas and more) with
+       periodic checkpoints off and no trims, a flush and a cut. No checkpoint may complete meanwhile, every LBA must
+       read exactly its flushed version, and rebuild must replay at least the superblocks opened since ``C``. The test
+       prints the superblocks replayed and REBUILD_CYCLES
+   * - ``power_many_superblocks_small``, ``power_many_superblocks_large``
+     - the same with 24 superblocks on 48 blocks and with 128 superblocks on 160 blocks, for rebuild time against
+       the superblocks replayed
    * - ``power_stale_header``
      - D4: a plane fails above page 0 in a superblock's first life, GC frees it, a checkpoint, another stream takes
        the superblock, a flush and a cut
