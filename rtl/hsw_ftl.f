@@ -101,5 +101,7 @@ rtl/rebuild/hsw_rebuild_count.sv
 rtl/rebuild/hsw_rebuild_place.sv
 rtl/rebuild/hsw_rebuild_presence.sv
 rtl/rebuild/hsw_rebuild_seq.sv
+rtl/rebuild/hsw_rebuild_share.sv
+rtl/rebuild/hsw_rebuild_replay.sv
 rtl/rebuild/hsw_rebuild.sv
 rtl/hsw_ftl_top.sv

@@ -992,7 +992,7 @@
   // Superblocks read by rebuild's stream readers, one pulse each
   int unsigned replayed_sbs = 0;
 
-  always @(posedge clk_i) replayed_sbs <= replayed_sbs + $countones(u_dut.u_rebuild.u_merge.freed_o);
+  always @(posedge clk_i) replayed_sbs <= replayed_sbs + $countones(u_dut.u_rebuild.u_replay.u_merge.freed_o);
 
   // +sbs superblocks written after format's checkpoint, with periodic checkpoints off and no trims, then a flush and
   // a cut. No checkpoint may complete meanwhile, so rebuild replays everything since format, many more superblocks

@@ -97,8 +97,6 @@ module hsw_rebuild
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned UnitShift = 12;
-
   rebuild_step_e step;
   sb_id_t clear_sb;
   logic [NumDies-1:0] dies_used;
@@ -106,11 +104,7 @@ module hsw_rebuild
   logic walk_finished;
   logic order_start;
   logic collect_start;
-  logic collect_busy;
   logic footer_busy;
-  logic [AreaCount-1:0] footer_found;
-  logic footer_sysop_valid;
-  sysop_req_t footer_sysop;
   logic image_done;
   logic image_walk_start;
   sb_id_t image_sb;
@@ -118,30 +112,14 @@ module hsw_rebuild
   logic [NumDies-1:0][NumPlanes-1:0] image_planes;
   logic image_stop;
   logic image_beat_ready;
-  logic collect_rd_valid;
-  sb_id_t collect_rd_sb;
-  logic collect_req_valid;
-  dram_req_t collect_req;
-  logic [NumStreams-1:0] image_built;
-  logic [NumStreams-1:0] image_freed;
-  logic merge_start;
-  logic merge_busy;
-  logic merge_done;
-  logic merge_finished_q;
-  logic collect_req_ready;
-  logic merge_req_ready;
-  logic collect_w_ready;
-  logic merge_w_ready;
-  logic collect_r_valid;
-  logic merge_r_valid;
-  logic collect_b_valid;
-  logic merge_b_valid;
-  logic merge_rd_valid;
-  sb_id_t merge_rd_sb;
-  logic merge_req_valid;
-  dram_req_t merge_req;
-  logic merge_w_valid;
-  axi_w_t merge_w;
+  logic replay_busy;
+  logic merge_finished;
+  logic replay_rd_valid;
+  sb_id_t replay_rd_sb;
+  logic replay_req_valid;
+  dram_req_t replay_req;
+  logic replay_w_valid;
+  axi_w_t replay_w;
   logic count_start;
   logic count_busy;
   logic count_done;
@@ -241,55 +219,6 @@ module hsw_rebuild
 
   logic direct_valid;
   sysop_req_t direct_req;
-
-  logic merge_sysop_valid;
-  sysop_req_t merge_sysop;
-
-  // Journal unit reads go first, then footer reads, then the walker. A request that the scheduler has not taken keeps
-  // the port, because its die may be busy while another source could go.
-  typedef enum logic [1:0] {
-    SrcWalk,
-    SrcFooter,
-    SrcMerge,
-    SrcDirect
-  } sysop_src_e;
-
-  sysop_src_e src_pick;
-  sysop_src_e src;
-  sysop_src_e src_q;
-  logic src_lock_q;
-  logic merge_sysop_ready;
-  logic footer_sysop_ready;
-
-  assign src_pick = direct_valid ? SrcDirect : merge_sysop_valid ? SrcMerge : footer_sysop_valid ? SrcFooter : SrcWalk;
-  assign src      = src_lock_q ? src_q : src_pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      src_lock_q <= 1'b0;
-      src_q      <= SrcWalk;
-    end else begin
-      src_lock_q <= sysop_valid_o && !sysop_ready_i;
-      src_q      <= src;
-    end
-  end
-
-  assign sysop_valid_o      = direct_valid || walk_req_valid || merge_sysop_valid || footer_sysop_valid;
-  assign merge_sysop_ready  = sysop_ready_i && (src == SrcMerge);
-  assign footer_sysop_ready = sysop_ready_i && (src == SrcFooter);
-  assign walk_req_ready     = sysop_ready_i && (src == SrcWalk);
-
-  always_comb begin
-    unique case (src)
-      SrcDirect: sysop_o = direct_req;
-      SrcMerge:  sysop_o = merge_sysop;
-      SrcFooter: sysop_o = footer_sysop;
-      default: begin
-        sysop_o     = walk_req;
-        sysop_o.tag = walk_req.spare_only ? TagSpare : TagData;
-      end
-    endcase
-  end
 
   // ---------------------------------------------------------------------------
   // Checkpoint record fields
@@ -416,29 +345,33 @@ module hsw_rebuild
   );
 
   // ---------------------------------------------------------------------------
-  // Footer reads and footer images, side by side
+  // Footer reads, scans and the merge, side by side, and the system-op port
 
-  logic collect_w_valid;
-  axi_w_t collect_w;
-
-  hsw_rebuild_collect u_collect (
+  hsw_rebuild_replay u_replay (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .start_i            (collect_start),
+      .image_step_i       (step == StImage),
       .pages_i            (cfg_i.pages_per_block),
       .dies_i             (dies_used),
       .scratch_base_i     (cfg_i.rebuild_base),
       .bbt_base_i         (cfg_i.bbt_base),
+      .c_i                (ckpt_c),
       .chain_valid_i      (chain_valid_o),
       .chain_tail_i       (chain_tail_o),
-      .busy_o             (collect_busy),
+      .anchor_sb_i        (sb_id_t'(anchor_o.sb)),
+      .anchor_torn_i      (anchor_torn),
+      .busy_o             (replay_busy),
       .footer_busy_o      (footer_busy),
-      .done_o             (image_done),
-      .found_o            (footer_found),
-      .built_o            (image_built),
-      .freed_i            (image_freed),
-      .link_rd_valid_o    (collect_rd_valid),
-      .link_rd_sb_o       (collect_rd_sb),
+      .image_done_o       (image_done),
+      .merge_finished_o   (merge_finished),
+      .max_seq_o          (max_seq_o),
+      .sets_o             (sets_o),
+      .set_valid_o        (set_valid_o),
+      .set_ready_i        (set_ready_i),
+      .set_o              (set_o),
+      .link_rd_valid_o    (replay_rd_valid),
+      .link_rd_sb_o       (replay_rd_sb),
       .link_rd_data_i     (link_rd_data),
       .walk_start_o       (image_walk_start),
       .walk_sb_o          (image_sb),
@@ -446,156 +379,32 @@ module hsw_rebuild
       .walk_planes_o      (image_planes),
       .walk_finished_i    (walk_finished),
       .verdict_stop_o     (image_stop),
-      .walk_beat_valid_i  (walk_beat && (step == StImage)),
-      .footer_beat_valid_i(beat_valid_q && (beat_q.tag == TagFooter)),
+      .beat_valid_i       (beat_valid_q),
+      .walk_beat_i        (walk_beat),
       .beat_i             (beat_q),
       .beat_page_i        (beat_page),
       .beat_ready_o       (image_beat_ready),
-      .sysop_valid_o      (footer_sysop_valid),
-      .sysop_ready_i      (footer_sysop_ready),
-      .sysop_o            (footer_sysop),
-      .dram_req_valid_o   (collect_req_valid),
-      .dram_req_ready_i   (collect_req_ready),
-      .dram_req_o         (collect_req),
-      .dram_w_valid_o     (collect_w_valid),
-      .dram_w_ready_i     (collect_w_ready),
-      .dram_w_o           (collect_w),
-      .dram_r_valid_i     (collect_r_valid),
+      .direct_valid_i     (direct_valid),
+      .direct_i           (direct_req),
+      .walk_valid_i       (walk_req_valid),
+      .walk_ready_o       (walk_req_ready),
+      .walk_i             (walk_req),
+      .sysop_valid_o      (sysop_valid_o),
+      .sysop_ready_i      (sysop_ready_i),
+      .sysop_o            (sysop_o),
+      .dram_req_valid_o   (replay_req_valid),
+      .dram_req_ready_i   (dram_req_ready_i),
+      .dram_req_o         (replay_req),
+      .dram_w_valid_o     (replay_w_valid),
+      .dram_w_ready_i     (dram_w_ready_i),
+      .dram_w_o           (replay_w),
+      .dram_r_valid_i     (dram_r_valid_i),
       .dram_r_i           (dram_r_i),
-      .dram_b_valid_i     (collect_b_valid)
+      .dram_b_valid_i     (dram_b_valid_i),
+      .dram_b_i           (dram_b_i)
   );
 
   assign collect_start = (step == StOrder) && order_done;
-
-  // ---------------------------------------------------------------------------
-  // Merge and replay
-
-  hsw_rebuild_merge u_merge (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (merge_start),
-      .chain_valid_i   (chain_valid_o),
-      .chain_tail_i    (chain_tail_o),
-      .built_i         (image_built),
-      .freed_o         (image_freed),
-      .footer_found_i  (footer_found),
-      .c_i             (ckpt_c),
-      .pages_i         (cfg_i.pages_per_block),
-      .dies_i          (dies_used),
-      .scratch_base_i  (cfg_i.rebuild_base),
-      .bbt_base_i      (cfg_i.bbt_base),
-      .journal_base_i  (cfg_i.rebuild_base + (dram_addr_t'(ScratchJournal) << UnitShift)),
-      .anchor_sb_i     (sb_id_t'(anchor_o.sb)),
-      .anchor_torn_i   (anchor_torn),
-      .busy_o          (merge_busy),
-      .done_o          (merge_done),
-      .max_seq_o       (max_seq_o),
-      .sets_o          (sets_o),
-      .set_valid_o     (set_valid_o),
-      .set_ready_i     (set_ready_i),
-      .set_o           (set_o),
-      .sysop_valid_o   (merge_sysop_valid),
-      .sysop_ready_i   (merge_sysop_ready),
-      .sysop_o         (merge_sysop),
-      .beat_valid_i    (beat_valid_q && (beat_q.tag == TagJournal)),
-      .beat_i          (beat_q),
-      .link_rd_valid_o (merge_rd_valid),
-      .link_gnt_i      (!collect_rd_valid),
-      .link_rd_sb_o    (merge_rd_sb),
-      .link_rd_data_i  (link_rd_data),
-      .dram_req_valid_o(merge_req_valid),
-      .dram_req_ready_i(merge_req_ready),
-      .dram_req_o      (merge_req),
-      .dram_w_valid_o  (merge_w_valid),
-      .dram_w_ready_i  (merge_w_ready),
-      .dram_w_o        (merge_w),
-      .dram_r_valid_i  (merge_r_valid),
-      .dram_r_i        (dram_r_i),
-      .dram_b_valid_i  (merge_b_valid)
-  );
-
-  // The merge runs beside the footer reads and scans, and the sequencer waits for its end after theirs
-  assign merge_start = collect_start;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      merge_finished_q <= 1'b0;
-    end else if (merge_start) begin
-      merge_finished_q <= 1'b0;
-    end else if (merge_done) begin
-      merge_finished_q <= 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // DRAM port shared by the collect and merge steps: requests in turn, write data in request order, and read data
-  // and write answers by ID
-
-  logic replay_busy;
-  logic side_merge;
-  logic side_lock_q;
-  logic side_q;
-  logic side_turn_q;
-  logic side_valid;
-  logic side_write;
-  logic side_fire;
-  logic owner_push_ready;
-  logic owner_valid;
-  logic owner_merge;
-  logic owner_pop;
-  logic side_shown;
-  logic replay_w_valid;
-  axi_w_t replay_w;
-
-  assign replay_busy = collect_busy || merge_busy;
-  assign side_merge  = side_lock_q ? side_q :
-                       (collect_req_valid && merge_req_valid) ? side_turn_q : merge_req_valid;
-  assign side_write  = side_merge ? merge_req.write : collect_req.write;
-  assign side_shown  = (collect_req_valid || merge_req_valid) && (!side_write || owner_push_ready);
-  assign side_valid  = replay_busy && side_shown;
-  assign side_fire   = side_valid && dram_req_ready_i;
-
-  assign collect_req_ready = dram_req_ready_i && side_shown && !side_merge;
-  assign merge_req_ready   = dram_req_ready_i && side_shown && side_merge;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_lock_q <= 1'b0;
-      side_q      <= 1'b0;
-      side_turn_q <= 1'b0;
-    end else begin
-      side_lock_q <= side_valid && !dram_req_ready_i;
-      side_q      <= side_merge;
-      if (side_fire) side_turn_q <= !side_merge;
-    end
-  end
-
-  hsw_fifo #(
-      .Width(1),
-      .Depth(8)
-  ) u_write_owner (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(side_fire && side_write),
-      .push_ready_o(owner_push_ready),
-      .push_data_i (side_merge),
-      .pop_valid_o (owner_valid),
-      .pop_ready_i (owner_pop),
-      .pop_data_o  (owner_merge),
-      .count_o     ()
-  );
-
-  assign replay_w_valid  = owner_valid && (owner_merge ? merge_w_valid : collect_w_valid);
-  assign replay_w        = owner_merge ? merge_w : collect_w;
-  assign collect_w_ready = dram_w_ready_i && owner_valid && !owner_merge;
-  assign merge_w_ready   = dram_w_ready_i && owner_valid && owner_merge;
-  assign owner_pop       = replay_w_valid && dram_w_ready_i && replay_w.last;
-
-  assign collect_r_valid = dram_r_valid_i && collect_busy && (dram_r_i.id[DramLocalIdWidth-1:0] == FooterDramId);
-  assign merge_r_valid   = dram_r_valid_i && merge_busy && (dram_r_i.id[DramLocalIdWidth-1:0] != FooterDramId);
-  assign collect_b_valid = dram_b_valid_i && collect_busy && (dram_b_i.id[DramLocalIdWidth-1:0] != RetireDramId);
-  assign merge_b_valid   = dram_b_valid_i && merge_busy && (dram_b_i.id[DramLocalIdWidth-1:0] == RetireDramId);
 
   // ---------------------------------------------------------------------------
   // Recount of the valid counters and bitmaps
@@ -666,9 +475,9 @@ module hsw_rebuild
                               ((step != StPartsWalk) || parts_beat_ready);
 
   // The collect step's link reads go ahead of the stream readers'
-  assign ram_rd_valid   = order_busy ? order_rd_valid : replay_busy ? (collect_rd_valid || merge_rd_valid) :
+  assign ram_rd_valid   = order_busy ? order_rd_valid : replay_busy ? replay_rd_valid :
                           place_busy ? place_rd_valid : head_read || link_rd_valid_i;
-  assign ram_rd_sb      = order_busy ? order_rd_sb : replay_busy ? (collect_rd_valid ? collect_rd_sb : merge_rd_sb) :
+  assign ram_rd_sb      = order_busy ? order_rd_sb : replay_busy ? replay_rd_sb :
                           place_busy ? place_rd_sb : head_read ? head_read_sb : link_rd_sb_i;
 
   // Page 0 of the superblock read back not erased on some die, whether or not it held a header
@@ -715,12 +524,12 @@ module hsw_rebuild
   logic seq_w_valid;
   axi_w_t seq_w;
 
-  assign dram_req_valid_o = seq_req_valid || order_req_valid || side_valid || count_req_valid || place_req_valid;
+  assign dram_req_valid_o = seq_req_valid || order_req_valid || replay_req_valid || count_req_valid || place_req_valid;
 
   always_comb begin
     dram_req_o = seq_req;
     if (order_busy) dram_req_o = order_req;
-    if (replay_busy) dram_req_o = side_merge ? merge_req : collect_req;
+    if (replay_busy) dram_req_o = replay_req;
     if (count_busy) dram_req_o = count_req;
     if (place_busy) dram_req_o = place_req;
   end
@@ -781,7 +590,7 @@ module hsw_rebuild
       .order_done_i    (order_done),
       .footer_busy_i   (footer_busy),
       .image_done_i    (image_done),
-      .merge_done_i    (merge_finished_q),
+      .merge_done_i    (merge_finished),
       .set_idle_i      (set_idle_i),
       .count_done_i    (count_done),
       .place_done_i    (place_done),
@@ -805,17 +614,13 @@ module hsw_rebuild
 
 
   logic unused_rebuild;
-  assign unused_rebuild = ^{dram_b_i.resp, dram_b_i.id[AxiIdWidth-1:DramLocalIdWidth], beat_q.plane_result};
+  assign unused_rebuild = ^{dram_b_i.resp, beat_q.plane_result};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid |-> !walk_req_valid)
-  `HSW_ASSERT(DirectAlone, direct_valid |-> !merge_sysop_valid && !footer_sysop_valid)
-  `HSW_ASSERT(SourceShowing, sysop_valid_o |-> (src == SrcDirect) ? direct_valid : (src == SrcMerge) ?
-                                merge_sysop_valid : (src == SrcFooter) ? footer_sysop_valid : walk_req_valid)
   `HSW_ASSERT(OneDramReader,
               $onehot0({seq_dram_busy, order_busy, replay_busy, count_busy, place_busy}))
   `HSW_ASSERT(HeaderWritesBeforeOrder, head_write |-> !order_busy)
-  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> collect_busy || merge_busy || count_busy || seq_dram_busy)
-  `HSW_ASSERT(WriteDataHasRequest, (collect_w_valid || merge_w_valid) && replay_busy |-> owner_valid)
+  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> replay_busy || count_busy || seq_dram_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)

@@ -843,20 +843,20 @@ module tb_hsw_rebuild;
   int snap_count[NumStreams];
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_collect.u_image.built) begin
+    if (rst_n && dut.u_replay.u_collect.u_image.built) begin
       int sb;
       logic [39:0] area;
-      sb = int'(dut.u_collect.u_image.cur_q);
-      area = RebuildBase + (40'(dut.u_collect.u_image.image_q + 1) << 24);
+      sb = int'(dut.u_replay.u_collect.u_image.cur_q);
+      area = RebuildBase + (40'(dut.u_replay.u_collect.u_image.image_q + 1) << 24);
       if (snap_found.exists(sb)) fail($sformatf("superblock %0d imaged twice", sb));
       for (int k = 0; k < SnapWords; k++) begin
         logic [39:0] addr;
         addr = area + 40'(k * 32);
         snap_words[sb][k] = dram.exists(addr) ? dram[addr] : 'x;
       end
-      snap_found[sb] = dut.u_collect.u_footer.found_o[dut.u_collect.u_image.image_q];
-      snap_area[sb] = int'(dut.u_collect.u_image.image_q);
-      snap_count[dut.u_collect.u_image.stream_q]++;
+      snap_found[sb] = dut.u_replay.u_collect.u_footer.found_o[dut.u_replay.u_collect.u_image.image_q];
+      snap_area[sb] = int'(dut.u_replay.u_collect.u_image.image_q);
+      snap_count[dut.u_replay.u_collect.u_image.stream_q]++;
     end
   end
 
@@ -1314,15 +1314,15 @@ module tb_hsw_rebuild;
     was_done = done;
     if (!failed && !done) begin
       $display("stuck: rebuild state %0d, image state %0d superblock %0d image %0d zero %0d/%0d outstanding %0d walk busy %0b",
-               dut.step, dut.u_collect.u_image.state_q, dut.u_collect.u_image.cur_q, dut.u_collect.u_image.image_q,
-               dut.u_collect.u_image.zero_sent_q, dut.u_collect.u_image.zero_words_q,
-               dut.u_collect.u_image.outstanding_q, dut.u_walk.busy_q);
+               dut.step, dut.u_replay.u_collect.u_image.state_q, dut.u_replay.u_collect.u_image.cur_q, dut.u_replay.u_collect.u_image.image_q,
+               dut.u_replay.u_collect.u_image.zero_sent_q, dut.u_replay.u_collect.u_image.zero_words_q,
+               dut.u_replay.u_collect.u_image.outstanding_q, dut.u_walk.busy_q);
       $display("merge streams: %0d %0d %0d %0d, heads %b exhausted %b, slots left %0d asked %0d/%0d in flight %0d words %0d",
-               dut.u_merge.g_stream[0].u_stream.state_q, dut.u_merge.g_stream[1].u_stream.state_q,
-               dut.u_merge.g_stream[2].u_stream.state_q, dut.u_merge.g_stream[3].u_stream.state_q,
-               dut.u_merge.head_valid, dut.u_merge.exhausted, dut.u_merge.g_stream[0].u_stream.slots_left_q,
-               dut.u_merge.g_stream[0].u_stream.asked_q, dut.u_merge.g_stream[0].u_stream.words_q,
-               dut.u_merge.g_stream[0].u_stream.in_flight_q, dut.u_merge.g_stream[0].u_stream.word_count);
+               dut.u_replay.u_merge.g_stream[0].u_stream.state_q, dut.u_replay.u_merge.g_stream[1].u_stream.state_q,
+               dut.u_replay.u_merge.g_stream[2].u_stream.state_q, dut.u_replay.u_merge.g_stream[3].u_stream.state_q,
+               dut.u_replay.u_merge.head_valid, dut.u_replay.u_merge.exhausted, dut.u_replay.u_merge.g_stream[0].u_stream.slots_left_q,
+               dut.u_replay.u_merge.g_stream[0].u_stream.asked_q, dut.u_replay.u_merge.g_stream[0].u_stream.words_q,
+               dut.u_replay.u_merge.g_stream[0].u_stream.in_flight_q, dut.u_replay.u_merge.g_stream[0].u_stream.word_count);
       fail($sformatf("%s: rebuild did not end", name));
       return;
     end
