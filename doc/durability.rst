@@ -846,9 +846,9 @@ puts host 10 to 13 into areas 0 to 3 and GC 40 and 41 into areas 4 and 5, and th
 reader has read the image of 10. Host 14 then goes into area 0, host 15 into area 1 once 11 has been read, and so
 on, while the merge takes host and GC records by sequence as before.
 
-With steps 5 and 6 side by side, the footer reads, the scan and the merge share the system-op port (journal unit
-reads first, then footer reads, then the die walker), the link RAM (footer step, scan, stream readers) and the DRAM
-port, which takes the two steps in turn. Write data leaves in the order of the write requests, and read data and
+With steps 5 and 6 side by side (``hsw_rebuild_replay``), the footer reads, the scan and the merge share the system-op
+port (journal unit reads first, then footer reads, then the die walker), the link RAM (footer step, scan, stream
+readers) and the DRAM port, which takes the two steps in turn (``hsw_rebuild_share``). Write data leaves in the order of the write requests, and read data and
 write answers are routed by DRAM ID. Rebuild goes on to the clean once every reader has finished, every picked
 superblock has its image and the last footer read has returned.
 
@@ -970,13 +970,15 @@ Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Every step is built, and REBUILD_CTRL.START and the checkpoint engine are wired at the top. Footers are read as
-described in step 5, beside the scans. Rebuild still scans one superblock at a time (every die of it in parallel).
+described in step 5, beside the scans and the merge. Rebuild still scans one superblock at a time (every die of it in
+parallel).
 
 The unit testbench (``make test TESTS=rebuild_unit``) runs a whole rebuild on 2 channels of 2 dies with 8 pages per
 block, 64 superblocks, die reads of 20 to 120 cycles, DRAM reads of 40 cycles and a checkpoint model that ends 200
 cycles after its start. It checks the loaded parts, the headers, the replay set and chains (a GC stream in two
 segments among them), which images came from a footer (one closed superblock with a whole footer and one whose
-footer was torn), every image word, the SETs (data and journal records) in sequence order, the clean after the last
+footer was torn), every image word as it stands when the scan reports the image built, the area each superblock
+took in its stream's ring (the GC stream replays 7 superblocks through its 4 areas and the cold stream 5), the SETs (data and journal records) in sequence order, the clean after the last
 SET, the recount records and zeroed bitmap rows, every superblock's placement and close event, the anchor handed on,
 the sequence loaded and the checkpoint started, against its own model. The validity tracker's own testbench
 (``make test TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4.
@@ -989,7 +991,35 @@ is small there because footers and scans together take only about 2,300 cycles o
 the time goes to the merge, the recount and the placement (about 41,000, 20,000 and 15,000 cycles in
 ``power_trim_ckpt``, seen with a temporary probe of the step changes that is not part of the design). The earlier
 figures for ``make test TESTS=power_seq_high`` (48 superblocks, everything since format replayed, 94,582) and ``make
-test TESTS=power_format_cut`` (16 superblocks of 8 pages, 27,343 and 30,584) were not measured again.
+test TESTS=power_format_cut`` (16 superblocks of 8 pages, 27,343 and 30,584) were not measured again. These figures
+predate the reused image areas.
+
+With the image areas reused and the merge beside the footer reads, rebuild time grows with the superblocks replayed.
+On 2 channels of 2 dies with 4 pages per block, sequential writes and no checkpoint since format, the three sizes of
+``power_many_superblocks`` gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - blocks
+     - superblocks replayed
+     - REBUILD_CYCLES
+   * - ``power_many_superblocks_small``
+     - 48
+     - 25
+     - 78,397
+   * - ``power_many_superblocks``
+     - 96
+     - 67
+     - 163,292
+   * - ``power_many_superblocks_large``
+     - 160
+     - 129
+     - 280,192
+
+That is about 2,000 cycles per superblock of 256 units on top of about 28,000. In the unit testbench the whole
+rebuild went from about 51,400 to 42,000 cycles when the merge started beside the footer reads and scans.
 
 Registers
 ---------
