@@ -837,7 +837,8 @@ module tb_hsw_rebuild;
 
   // Footer images: the areas are reused, so each image is copied out in the cycle the scan reports it built
   localparam int unsigned SnapWords = Pages * 64 / 2;
-  logic [255:0] snap_words[int][SnapWords];
+  // Keyed by superblock x SnapWords + word
+  logic [255:0] snap_words[int];
   bit snap_found[int];
   int snap_area[int];
   int snap_count[NumStreams];
@@ -852,7 +853,7 @@ module tb_hsw_rebuild;
       for (int k = 0; k < SnapWords; k++) begin
         logic [39:0] addr;
         addr = area + 40'(k * 32);
-        snap_words[sb][k] = dram.exists(addr) ? dram[addr] : 'x;
+        snap_words[sb*SnapWords+k] = dram.exists(addr) ? dram[addr] : 'x;
       end
       snap_found[sb] = dut.u_replay.u_collect.u_footer.found_o[dut.u_replay.u_collect.u_image.image_q];
       snap_area[sb] = int'(dut.u_replay.u_collect.u_image.image_q);
@@ -981,9 +982,11 @@ module tb_hsw_rebuild;
                            st * 4 + nth % 4));
           end
           for (int k = 0; k < Pages * g / 2; k++) begin
-            if (snap_words[sb][k] !== {entry[2*k+1], entry[2*k]}) begin
-              if (bad < 5) $display("image %0d (superblock %0d) word %0d: %h, expected %h", image, sb, k,
-                                    snap_words[sb][k], {entry[2*k+1], entry[2*k]});
+            logic [255:0] word;
+            word = snap_words[sb*SnapWords+k];
+            if (word !== {entry[2*k+1], entry[2*k]}) begin
+              if (bad < 5) $display("image %0d (superblock %0d) word %0d: %h, expected %h", image, sb, k, word,
+                                    {entry[2*k+1], entry[2*k]});
               bad++;
             end
           end
