@@ -838,18 +838,19 @@ or its scan finished) and frees the area after the last word of the image has co
 an image offers no record, so the merge waits with it and still applies every record in sequence order.
 
 The areas are split by stream because the merge can wait on any stream. A stream whose reader is ahead can fill only
-its own four areas, and a stream the merge waits on has freed all of its own, so the footer step picks it at its next
-turn, and neither step can wait on the other for good.
+its own four areas. A stream the merge waits on has read every image in its ring, so each of its areas is either
+free, and the footer step picks into it at the stream's next turn, or holds a pick whose footer read or scan is on
+its way. Neither step can therefore wait on the other for good.
 
 For example, host superblocks 10 to 19 are replayed, oldest first, with GC superblocks 40 and 41. The footer step
-puts host 10 to 13 into areas 0 to 3 and GC 40 and 41 into areas 4 and 5, and then waits with host 14 until the host
+puts host 10 to 13 into areas 0 to 3 and GC 40 and 41 into areas 4 and 5, and then holds host 14 back until the host
 reader has read the image of 10. Host 14 then goes into area 0, host 15 into area 1 once 11 has been read, and so
 on, while the merge takes host and GC records by sequence as before.
 
-With steps 5 and 6 side by side (``hsw_rebuild_replay``), the footer reads, the scan and the merge share the system-op
-port (journal unit reads first, then footer reads, then the die walker), the link RAM (footer step, scan, stream
-readers) and the DRAM port, which takes the two steps in turn (``hsw_rebuild_share``). Write data leaves in the order of the write requests, and read data and
-write answers are routed by DRAM ID. Rebuild goes on to the clean once every reader has finished, every picked
+With steps 5 and 6 side by side (``hsw_rebuild_replay``), the footer reads, the scan and the merge share the
+system-op port (journal unit reads first, then footer reads, then the die walker), the link RAM (footer step, scan,
+stream readers) and the DRAM port, which takes the two steps in turn (``hsw_rebuild_share``). Write data leaves in
+the order of the write requests, and read data and write answers are routed by DRAM ID. Rebuild goes on to the clean once every reader has finished, every picked
 superblock has its image and the last footer read has returned.
 
 Merge, recount and placement
