@@ -381,8 +381,9 @@ of the same stream:
 The model does not write pads that depend on timing (flush and FUA pads of data streams, the erase barrier's and
 the checkpoint's pads of idle streams), and it keeps no limit of one early journal unit in flight. The block's
 figure counts those pads, so they stay in the comparison as a difference the model does not explain. In the last
-run of ``make test TESTS=gc_steady`` (50,077 LBAs) the block wrote 20,012 host, 22,762 GC, 298 pad and 172 footer
-units for 20,000 host writes (2.162), and the model 20,000 host, 23,611 GC and 172 footer units (2.189).
+run of ``make test TESTS=gc_steady`` (50,077 LBAs), the first without the engine's checkpoints after 32 superblock
+grants, the block wrote 19,986 host, 24,913 GC, 413 pad and 176 footer, journal and checkpoint units for 20,000 host
+writes (2.274), and the model 20,000 host, 24,239 GC and 176 footer units (2.221), 2.4% above.
 
 Unit benches
 ------------
