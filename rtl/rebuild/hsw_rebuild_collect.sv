@@ -2,8 +2,9 @@
 //
 // The footer step picks the superblocks and their image areas, and the scan takes the picks in the same order through
 // a queue. The footer reads keep one read in flight per die, and the scan of a superblock waits only for that
-// superblock's footer verdict, so the scans keep every die busy while the footers still come in. Row reads and link reads of the footer side go first, but a DRAM request of
-// the scan side that is already shown keeps the port until it is taken.
+// superblock's footer verdict, so the scans keep every die busy while the footers still come in. Row reads and link
+// reads of the footer side go first, but a DRAM request of the scan side that is already shown keeps the port until
+// it is taken.
 module hsw_rebuild_collect
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
