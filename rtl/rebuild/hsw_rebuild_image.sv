@@ -1,10 +1,10 @@
 // Footer images of the replayed superblocks
 //
 // We take the superblocks in the order the footer step picked them and build a footer image of each whose footer
-// did not read whole, in the 16 MiB area the pick names. The area is zero-filled first, then the die walker reads every plane of every die,
-// each up to its own first erased or torn page, and each unit's spare becomes the entry of its slot. A plane whose
-// page 0 does not carry the superblock's header was bad before this life and is dropped there. Slots follow
-// placement order over every plane of the dies in use, whatever the loaded bad-block table says.
+// did not read whole, in the 16 MiB area the pick names. The area is zero-filled first, then the die walker reads
+// every plane of every die, each up to its own first erased or torn page, and each unit's spare becomes the entry of
+// its slot. A plane whose page 0 does not carry the superblock's header was bad before this life and is dropped
+// there. Slots follow placement order over every plane of the dies in use, whatever the loaded bad-block table says.
 module hsw_rebuild_image
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;

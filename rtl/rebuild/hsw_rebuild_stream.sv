@@ -317,7 +317,7 @@ module hsw_rebuild_stream
           if (my_beat) begin
             for (int d = 0; d < NumDies; d++) begin
               good_q[d*NumPlanes+:NumPlanes] <= !dies_i[d] ? '0 :
-                                                footer_found_i[area_index] ? ~dram_r_i.data[d*NumPlanes+:NumPlanes] : '1;
+                  footer_found_i[area_index] ? ~dram_r_i.data[d*NumPlanes+:NumPlanes] : '1;
             end
             count_die_q <= '0;
             row_units_q <= '0;
