@@ -97,8 +97,6 @@ module hsw_rebuild
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned UnitShift = 12;
-
   rebuild_step_e step;
   sb_id_t clear_sb;
   logic [NumDies-1:0] dies_used;
@@ -106,33 +104,22 @@ module hsw_rebuild
   logic walk_finished;
   logic order_start;
   logic collect_start;
-  logic collect_busy;
   logic footer_busy;
-  logic [ImageSlots-1:0] footer_found;
-  logic footer_sysop_valid;
-  sysop_req_t footer_sysop;
   logic image_done;
-  logic image_fail;
   logic image_walk_start;
   sb_id_t image_sb;
   logic [NumDies-1:0] image_dies;
   logic [NumDies-1:0][NumPlanes-1:0] image_planes;
   logic image_stop;
   logic image_beat_ready;
-  logic collect_rd_valid;
-  sb_id_t collect_rd_sb;
-  logic collect_req_valid;
-  dram_req_t collect_req;
-  logic [NumStreams-1:0][5:0] first_image;
-  logic merge_start;
-  logic merge_busy;
-  logic merge_done;
-  logic merge_rd_valid;
-  sb_id_t merge_rd_sb;
-  logic merge_req_valid;
-  dram_req_t merge_req;
-  logic merge_w_valid;
-  axi_w_t merge_w;
+  logic replay_busy;
+  logic merge_finished;
+  logic replay_rd_valid;
+  sb_id_t replay_rd_sb;
+  logic replay_req_valid;
+  dram_req_t replay_req;
+  logic replay_w_valid;
+  axi_w_t replay_w;
   logic count_start;
   logic count_busy;
   logic count_done;
@@ -241,25 +228,6 @@ module hsw_rebuild
 
   logic direct_valid;
   sysop_req_t direct_req;
-
-  logic merge_sysop_valid;
-  sysop_req_t merge_sysop;
-
-  assign sysop_valid_o  = direct_valid || walk_req_valid || merge_sysop_valid || footer_sysop_valid;
-  assign walk_req_ready = sysop_ready_i && !direct_valid && !footer_sysop_valid;
-
-  always_comb begin
-    if (direct_valid) begin
-      sysop_o = direct_req;
-    end else if (merge_sysop_valid) begin
-      sysop_o = merge_sysop;
-    end else if (footer_sysop_valid) begin
-      sysop_o = footer_sysop;
-    end else begin
-      sysop_o     = walk_req;
-      sysop_o.tag = walk_req.spare_only ? TagSpare : TagData;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Checkpoint record fields
@@ -384,29 +352,31 @@ module hsw_rebuild
   );
 
   // ---------------------------------------------------------------------------
-  // Footer reads and footer images, side by side
+  // Footer reads, scans and the merge, side by side, and the system-op port
 
-  logic collect_w_valid;
-  axi_w_t collect_w;
-
-  hsw_rebuild_collect u_collect (
+  hsw_rebuild_replay u_replay (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .start_i            (collect_start),
+      .image_step_i       (step == StImage),
       .pages_i            (cfg_i.pages_per_block),
       .dies_i             (dies_used),
       .scratch_base_i     (cfg_i.rebuild_base),
       .bbt_base_i         (cfg_i.bbt_base),
+      .c_i                (ckpt_c),
       .chain_valid_i      (chain_valid_o),
       .chain_tail_i       (chain_tail_o),
-      .busy_o             (collect_busy),
+      .busy_o             (replay_busy),
       .footer_busy_o      (footer_busy),
-      .done_o             (image_done),
-      .fail_o             (image_fail),
-      .first_image_o      (first_image),
-      .found_o            (footer_found),
-      .link_rd_valid_o    (collect_rd_valid),
-      .link_rd_sb_o       (collect_rd_sb),
+      .image_done_o       (image_done),
+      .merge_finished_o   (merge_finished),
+      .max_seq_o          (max_seq_o),
+      .sets_o             (sets_o),
+      .set_valid_o        (set_valid_o),
+      .set_ready_i        (set_ready_i),
+      .set_o              (set_o),
+      .link_rd_valid_o    (replay_rd_valid),
+      .link_rd_sb_o       (replay_rd_sb),
       .link_rd_data_i     (link_rd_data),
       .walk_start_o       (image_walk_start),
       .walk_sb_o          (image_sb),
@@ -414,71 +384,32 @@ module hsw_rebuild
       .walk_planes_o      (image_planes),
       .walk_finished_i    (walk_finished),
       .verdict_stop_o     (image_stop),
-      .walk_beat_valid_i  (walk_beat && (step == StImage)),
-      .footer_beat_valid_i(beat_valid_q && (beat_q.tag == TagFooter)),
+      .beat_valid_i       (beat_valid_q),
+      .walk_beat_i        (walk_beat),
       .beat_i             (beat_q),
       .beat_page_i        (beat_page),
       .beat_ready_o       (image_beat_ready),
-      .sysop_valid_o      (footer_sysop_valid),
+      .direct_valid_i     (direct_valid),
+      .direct_i           (direct_req),
+      .walk_valid_i       (walk_req_valid),
+      .walk_ready_o       (walk_req_ready),
+      .walk_i             (walk_req),
+      .sysop_valid_o      (sysop_valid_o),
       .sysop_ready_i      (sysop_ready_i),
-      .sysop_o            (footer_sysop),
-      .dram_req_valid_o   (collect_req_valid),
+      .sysop_o            (sysop_o),
+      .dram_req_valid_o   (replay_req_valid),
       .dram_req_ready_i   (dram_req_ready_i && !seq_row_show),
-      .dram_req_o         (collect_req),
-      .dram_w_valid_o     (collect_w_valid),
+      .dram_req_o         (replay_req),
+      .dram_w_valid_o     (replay_w_valid),
       .dram_w_ready_i     (dram_w_ready_i),
-      .dram_w_o           (collect_w),
-      .dram_r_valid_i     (dram_r_valid_i && collect_busy && !row_valid),
+      .dram_w_o           (replay_w),
+      .dram_r_valid_i     (dram_r_valid_i && !row_valid),
       .dram_r_i           (dram_r_i),
-      .dram_b_valid_i     (dram_b_valid_i && collect_busy)
+      .dram_b_valid_i     (dram_b_valid_i),
+      .dram_b_i           (dram_b_i)
   );
 
   assign collect_start = (step == StOrder) && order_done;
-
-  // ---------------------------------------------------------------------------
-  // Merge and replay
-
-  hsw_rebuild_merge u_merge (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (merge_start),
-      .chain_valid_i   (chain_valid_o),
-      .chain_tail_i    (chain_tail_o),
-      .first_image_i   (first_image),
-      .footer_found_i  (footer_found),
-      .c_i             (ckpt_c),
-      .pages_i         (cfg_i.pages_per_block),
-      .dies_i          (dies_used),
-      .scratch_base_i  (cfg_i.rebuild_base),
-      .bbt_base_i      (cfg_i.bbt_base),
-      .journal_base_i  (cfg_i.rebuild_base + (dram_addr_t'(ScratchJournal) << UnitShift)),
-      .busy_o          (merge_busy),
-      .done_o          (merge_done),
-      .max_seq_o       (max_seq_o),
-      .sets_o          (sets_o),
-      .set_valid_o     (set_valid_o),
-      .set_ready_i     (set_ready_i),
-      .set_o           (set_o),
-      .sysop_valid_o   (merge_sysop_valid),
-      .sysop_ready_i   (sysop_ready_i),
-      .sysop_o         (merge_sysop),
-      .beat_valid_i    (beat_valid_q && (beat_q.tag == TagJournal)),
-      .beat_i          (beat_q),
-      .link_rd_valid_o (merge_rd_valid),
-      .link_rd_sb_o    (merge_rd_sb),
-      .link_rd_data_i  (link_rd_data),
-      .dram_req_valid_o(merge_req_valid),
-      .dram_req_ready_i(dram_req_ready_i),
-      .dram_req_o      (merge_req),
-      .dram_w_valid_o  (merge_w_valid),
-      .dram_w_ready_i  (dram_w_ready_i),
-      .dram_w_o        (merge_w),
-      .dram_r_valid_i  (dram_r_valid_i && merge_busy),
-      .dram_r_i        (dram_r_i),
-      .dram_b_valid_i  (dram_b_valid_i && merge_busy)
-  );
-
-  assign merge_start = (step == StFooterDrain) && !footer_busy;
 
   // ---------------------------------------------------------------------------
   // Recount of the valid counters and bitmaps
@@ -548,12 +479,11 @@ module hsw_rebuild
   assign sysop_beat_ready_o = ((step != StImage) || image_beat_ready) &&
                               ((step != StPartsWalk) || parts_beat_ready);
 
-  assign ram_rd_valid   = order_busy ? order_rd_valid : collect_busy ? collect_rd_valid :
-                          merge_busy ? merge_rd_valid :
+  // The collect step's link reads go ahead of the stream readers'
+  assign ram_rd_valid   = order_busy ? order_rd_valid : replay_busy ? replay_rd_valid :
                           place_busy ? place_rd_valid : head_read || link_rd_valid_i;
-  assign ram_rd_sb      = order_busy ? order_rd_sb : collect_busy ? collect_rd_sb :
-                          merge_busy ? merge_rd_sb : place_busy ? place_rd_sb :
-                          head_read ? head_read_sb : link_rd_sb_i;
+  assign ram_rd_sb      = order_busy ? order_rd_sb : replay_busy ? replay_rd_sb :
+                          place_busy ? place_rd_sb : head_read ? head_read_sb : link_rd_sb_i;
 
   // Page 0 of the superblock read back not erased on some die, whether or not it held a header
   logic dirty_write;
@@ -599,22 +529,20 @@ module hsw_rebuild
   logic seq_w_valid;
   axi_w_t seq_w;
 
-  assign dram_req_valid_o = seq_req_valid || order_req_valid || collect_req_valid || merge_req_valid ||
-                            count_req_valid || place_req_valid;
+  assign dram_req_valid_o = seq_req_valid || order_req_valid || replay_req_valid || count_req_valid || place_req_valid;
 
   // A bad-block row read of the walker goes between the scan's requests
   always_comb begin
     dram_req_o = seq_req;
     if (order_busy) dram_req_o = order_req;
-    if (collect_busy) dram_req_o = collect_req;
-    if (merge_busy) dram_req_o = merge_req;
+    if (replay_busy) dram_req_o = replay_req;
     if (count_busy) dram_req_o = count_req;
     if (place_busy) dram_req_o = place_req;
     if (seq_row_show) dram_req_o = seq_req;
   end
 
-  assign dram_w_valid_o = collect_w_valid || merge_w_valid || count_w_valid || seq_w_valid;
-  assign dram_w_o       = count_busy ? count_w : seq_dram_busy ? seq_w : merge_busy ? merge_w : collect_w;
+  assign dram_w_valid_o = replay_w_valid || count_w_valid || seq_w_valid;
+  assign dram_w_o       = count_busy ? count_w : seq_dram_busy ? seq_w : replay_w;
 
   // ---------------------------------------------------------------------------
   // Step sequencer
@@ -648,7 +576,7 @@ module hsw_rebuild
       .walk_finished_i (walk_finished),
       .row_need_i      (row_need),
       .row_sb_i        (row_sb),
-      .row_other_i     (collect_req_valid),
+      .row_other_i     (replay_req_valid),
       .row_show_o      (seq_row_show),
       .row_valid_o     (row_valid),
       .row_o           (row),
@@ -675,8 +603,7 @@ module hsw_rebuild
       .order_done_i    (order_done),
       .footer_busy_i   (footer_busy),
       .image_done_i    (image_done),
-      .image_fail_i    (image_fail),
-      .merge_done_i    (merge_done),
+      .merge_done_i    (merge_finished),
       .set_idle_i      (set_idle_i),
       .count_done_i    (count_done),
       .place_done_i    (place_done),
@@ -700,16 +627,13 @@ module hsw_rebuild
 
 
   logic unused_rebuild;
-  assign unused_rebuild = ^{dram_b_i, beat_q.plane_result};
+  assign unused_rebuild = ^{dram_b_i.resp, beat_q.plane_result};
 
   `HSW_ASSERT(DirectOnlyWhileWalkerIdle, direct_valid |-> !walk_req_valid)
-  `HSW_ASSERT(OneSysopSource, $onehot0({direct_valid, merge_sysop_valid, footer_sysop_valid}))
-  `HSW_ASSERT(WalkerOnlyWhenGranted, walk_req_valid && sysop_valid_o && (sysop_o.tag <= TagData) |->
-                                     !direct_valid && !merge_sysop_valid && !footer_sysop_valid)
   `HSW_ASSERT(OneDramReader,
-              $onehot0({seq_dram_busy, order_busy, collect_busy, merge_busy, count_busy, place_busy}))
+              $onehot0({seq_dram_busy, order_busy, replay_busy, count_busy, place_busy}))
   `HSW_ASSERT(HeaderWritesBeforeOrder, head_write |-> !order_busy)
-  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> collect_busy || merge_busy || count_busy || seq_dram_busy)
+  `HSW_ASSERT(WritesOnlyFromOwners, dram_w_valid_o |-> replay_busy || count_busy || seq_dram_busy)
   `HSW_ASSERT_HANDSHAKE(SysopHandshake, sysop_valid_o, sysop_ready_i, sysop_o)
   `HSW_ASSERT_HANDSHAKE(DramReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT_KNOWN(SysopValidKnown, sysop_valid_o)
