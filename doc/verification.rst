@@ -173,6 +173,13 @@ Top-level tests
      - the read-latency target under GC, and steady reads to one die not starving a program there (R15, R21)
    * - ``map_throughput``
      - the map-throughput target with fast dies, 150-cycle DRAM and backpressure
+   * - ``flat_28``, ``flat_7``
+     - the flat-throughput target at 28% and 7% over-provisioning. Every LBA is written once in order, then 10,000
+       (``flat_28``) or 20,000 (``flat_7``) uniform random overwrites precondition the drive, and 8,192 random
+       overwrites are measured. Every window of 1,024 completed writes must reach 0.70 of the run's mean rate, and
+       the free count must stay above WM_RESERVE
+   * - ``flat_28_to_7``
+     - the same target through a drop from 28% to 7% over-provisioning at run time (see `Over-provisioning drop`_)
    * - ``map_throughput_ckpt``
      - the same target with periodic checkpoints (interval of one write) running back to back through the window,
        also counted over the cycles in which the map clean sweeps
@@ -355,6 +362,33 @@ exceptions, before each round's checkpoint starts.
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the
        feature they test and are not run on the builds without it
+
+Over-provisioning drop
+----------------------
+
+The requirement asks for flat throughput through a run-time drop from 28% to 7% over-provisioning. In
+``flat_28_to_7`` the drive has the geometry of ``flat_7`` (2 dies, 256 blocks of 8 pages, WM_RESERVE 1) and exports
+the 7% LBA count of the capacity rule from format on, 54,684 LBAs. The host first uses only the 42,336 LBAs of the
+28% count and later starts writing the others, as a host does that grows its data set into a drive it has not
+filled. The run has five phases:
+
+1. Preconditioning, not measured. The 42,336 LBAs are written once in order, then 20,000 uniform random overwrites
+   go to them, as in ``flat_7``. The testbench then waits until every write has completed.
+2. Steady state at 28%: 8,192 random overwrites of the same LBAs.
+3. Widening: the 12,348 new LBAs are written in order, and each is followed by one random overwrite of one of
+   the LBAs written so far. One write in two adds an LBA, so this phase takes 24,696 writes and the effective OP falls
+   evenly from 28% to 7% while the random overwrite of steady state goes on.
+4. Settling: 20,000 random overwrites of all 54,684 LBAs, the preconditioning count of ``flat_7``, after which the
+   7% state counts as settled.
+5. Steady state at 7%: 8,192 random overwrites of all LBAs.
+
+Phases 2 to 5 are one measured run of 61,080 writes with no pause between phases. Every window of 1,024 consecutive
+completed writes in it, those over the widening and the settling included, must reach 0.70 of the mean rate of the
+whole run, and the free count must stay above WM_RESERVE throughout. The counts are those of ``flat_7`` and the
+rate of one new LBA in two writes, and they were set before the run was measured. For each block of 1,024 writes
+the testbench prints the cycles taken, the range of the free count, start_on, urgent entries and cycles, the cycles
+in which writes were not metered, the credits metered, the picks with their mean valid count, effective OP, the
+victim valid ratio and the valid total.
 
 Write-amplification model
 -------------------------
