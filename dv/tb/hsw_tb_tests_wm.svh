@@ -83,7 +83,9 @@
 
   // Controller state over each block of 1,024 writes of the measured run
   int unsigned trace_free_min, trace_free_max, trace_urgent_entries, trace_picks, trace_credits;
-  longint unsigned trace_urgent_cycles, trace_allow_cycles, trace_pick_sum, trace_start;
+  longint unsigned trace_urgent_cycles, trace_allow_cycles, trace_pick_sum, trace_start, trace_charges;
+  longint signed trace_term;
+  int unsigned trace_returns;
   bit trace_urgent_q;
 
   function automatic void flat_trace_clear();
@@ -95,6 +97,9 @@
     trace_urgent_cycles = 0;
     trace_allow_cycles = 0;
     trace_pick_sum = 0;
+    trace_charges = 0;
+    trace_term = 0;
+    trace_returns = 0;
     trace_start = cycle;
   endfunction
 
@@ -107,6 +112,9 @@
       if (u_dut.gc_urgent) trace_urgent_cycles++;
       if (u_dut.wr_allow) trace_allow_cycles++;
       if (u_dut.wr_credit) trace_credits++;
+      if (u_dut.u_wm.u_meter.bonus_valid_q) trace_term += longint'(u_dut.u_wm.u_meter.bonus_q);
+      trace_charges += u_dut.u_wm.sys_units_i;
+      if (u_dut.u_wm.sys_release_i) trace_returns++;
       if (u_dut.pick_valid) begin
         trace_picks++;
         trace_pick_sum += u_dut.pick.count;
@@ -117,10 +125,10 @@
       repeat (int'(u_host.done_count[1] - flat_seen)) begin
         flat_done.push_back(cycle);
         if (flat_done.size() % 1024 == 0) begin
-          $display("flat block %0d: %0d cycles, free %0d to %0d, start_on %0d, urgent %0d entries %0d cycles, allowed %0d cycles, %0d credits, %0d picks of mean count %0.1f, op %0.3f, ratio %0.3f, valid %0d",
+          $display("flat block %0d: %0d cycles, free %0d to %0d, start_on %0d, urgent %0d entries %0d cycles, allowed %0d cycles, %0d credits, proportional term %0d, charges %0d, %0d system superblocks released, %0d picks of mean count %0.1f, op %0.3f, ratio %0.3f, valid %0d",
                    flat_done.size() / 1024 - 1, cycle - trace_start, trace_free_min, trace_free_max,
                    u_dut.wm_status.start_on, trace_urgent_entries, trace_urgent_cycles, trace_allow_cycles,
-                   trace_credits, trace_picks, (trace_picks == 0) ? 0.0 : real'(trace_pick_sum) / trace_picks,
+                   trace_credits, trace_term, trace_charges, trace_returns, trace_picks, (trace_picks == 0) ? 0.0 : real'(trace_pick_sum) / trace_picks,
                    real'(u_dut.wm_status.op_eff) / 65536.0, real'(u_dut.wm_status.victim_ratio) / 65536.0,
                    u_dut.valid_total);
           flat_trace_clear();

@@ -205,6 +205,7 @@ module hsw_wm_ctrl
       .pick_count_i  (pick_i.count),
       .reloc_landed_i(reloc_landed_i),
       .charge_i      (sys_units_i),
+      .sys_return_i  (sys_release_i),
       .credit_o      (wr_credit_o)
   );
 
