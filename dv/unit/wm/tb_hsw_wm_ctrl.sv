@@ -500,6 +500,9 @@ module tb_hsw_wm_ctrl;
     rst_n = 1'b1;
 
     for (int r = 0; r < rounds; r++) begin
+      // the block leaves ready before firmware reprograms it, so old watermarks never meet the new settings
+      ready = 1'b0;
+      step();
       random_config();
       restart();
       phase_half_victim();
