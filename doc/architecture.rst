@@ -424,10 +424,22 @@ at the 7% count of 54,684 and 42,336 LBAs written, op is 0.306 and op_export 0.1
 start_on moves from 7 to 58. For each 240 or so new LBAs the host writes, unused drops by one and the pool gives up
 a superblock to the new data, while the invalid space in closed superblocks stays about where it was. The victims
 of the 28% phase then held 212 valid units on average against 218 at 7%, and the phase took 133,000 cycles per
-1,024 writes against 170,000. This does not hold the rate while the working set widens. Half of those writes go to
-new LBAs, whose space comes from the pool and needs no GC, so that phase ran at 83,000 cycles per 1,024 writes and
-``flat_28_to_7`` still misses its target (see the known issues). Holding the rate there too needs a limit in time,
-which the meter, paid only by GC, cannot give.
+1,024 writes against 173,000. This alone does not hold the rate while the working set widens. Half of those writes
+go to new LBAs, whose space comes from the pool and needs no GC, so the widening ran at 83,000 cycles per 1,024
+writes, with GC pausing whenever the pool that the new LBAs give up reached the stop threshold and the host then
+writing at full speed until GC started again.
+
+The controller therefore also keeps the rate at which it paid credits while metering, over windows of 65,536
+metered cycles, and while metering pauses it grants credits at that rate instead of as fast as writes complete. The
+rate comes from the block's own metering, not from a figure that firmware measured, and it follows the drive as it
+changes because each window moves it by a quarter of the difference. A pause of more than 131,071 cycles means GC
+has nothing to do, so pacing then ends and a drive with little to collect is not held back. A window that paid
+almost nothing still paces at one credit per 256 cycles, so the host never stalls on a stale rate. With the pace,
+the widening of ``flat_28_to_7`` took 142,000 cycles per 1,024 writes. The run still misses its target (0.661 of
+the mean against 0.70, see the known issues). Its slowest windows come right after the widening, where two
+checkpoints fell into one block of 1,024 writes and the units charged to the host (pads, journal and checkpoint
+units) reached 1,033 against about 620 in the settled blocks. Those charges reach the host within the block,
+because the pool at 7% has no room to spread them.
 
 Write amplification depends mostly on how many superblocks sit free or in GC, because each one is space that the
 victims cannot use. In ``gc_steady`` (``make test``) the victims' valid counts at their picks agree with the C model

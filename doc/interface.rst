@@ -114,8 +114,9 @@ Write credits keep writes that wait for garbage collection from filling the comm
 no credits after reset. It may send a WRITE only while it holds a credit, and sending it consumes the credit. READ,
 TRIM and FLUSH need none. The block never has more than 56 write credits outstanding (granted and not yet completed),
 so eight of the 64 command-table entries are always left for other commands. While GC is idle credits are granted
-as fast as writes complete. While GC runs, and in urgent mode, the watermark controller meters them (see `Garbage
-collection and throttle`_). A WRITE sent without a credit completes INVALID.
+as fast as writes complete. While GC runs, and in urgent mode, the watermark controller meters them, and in a pause
+of GC shortly after it metered, it paces them at the rate it metered (see `Garbage collection and throttle`_). A
+WRITE sent without a credit completes INVALID.
 
 A command whose LBA is at or beyond LBA_COUNT, and a TRIM with count 0 or with ``lba + count`` beyond LBA_COUNT,
 completes INVALID without touching the map.
@@ -837,7 +838,16 @@ system-stream units (journal and checkpoint) are taken from the credits as host 
 superblock that a checkpoint releases grants *S* credits, two cycles after the release. Footer units are not
 charged, since they are under 1/256 of the data. The credits owed may fall to -S, which the next releases pay
 first, and may rise to 2S. Metering stops when GC stops, and when GC has had no victim for 1,024 cycles, in urgent
-mode too, because the host must be able to fill and close its open superblock before GC has a victim again. The
+mode too, because the host must be able to fill and close its open superblock before GC has a victim again.
+
+Once GC has metered, a pause in metering does not free the host at once. The controller counts the credits it paid
+in each window of 65,536 metered cycles and keeps a rate *P*, in credits per 65,536 cycles, that is the first
+window's count and then ``P + ((count - P) >>> 2)`` after each window, and never below 256. While metering pauses
+after at least one whole window, credits are granted at that rate (a credit in each cycle in which a running sum
+of *P* passes a multiple of 65,536) instead of as fast as writes complete. Pacing ends after 131,071 cycles of
+pause in a row, after which credits are granted as writes complete, and starts again with the next metered cycle.
+A reset or format clears the rate. For example, a window that paid 410 credits paces the host at one credit per
+160 cycles, and a window that paid nothing at one per 256. The
 superblock manager still refuses the host a new superblock unless the pool holds more than the reserve plus two. Reads, trims and flushes are never throttled.
 
 While metering, every landed relocation of a victim with ``c < S`` brings the next credit closer, so after

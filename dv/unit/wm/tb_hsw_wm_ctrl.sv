@@ -469,6 +469,53 @@ module tb_hsw_wm_ctrl;
     checks++;
   endtask
 
+  // Pace while GC pauses: credits paid over one window of 65,536 metered cycles set the rate, at least one per 256
+  // cycles, at which credits come while GC pauses after it has metered. A pause of 2^17 - 1 cycles ends it.
+  task automatic phase_pace();
+    longint unsigned paid, rate, start_credits, expected, got, window_start;
+    int releases = $urandom_range(6);
+    ready = 1'b0;
+    free_count = 13'(m_start_off + 1);
+    step(2);
+    ready = 1'b1;
+    m_ratio = 0;
+    m_in_gc = 0;
+    step(Settle);
+    model_watermarks();
+    check_status("pace setup");
+    if (!wr_allow) fail("pace: writes paced before GC ever metered");
+    start_credits = credits;
+    free_count = 13'(m_start_on - 1);
+    window_start = cycle;
+    repeat (releases) begin
+      step(10);
+      sys_release = 1'b1;
+      step();
+      sys_release = 1'b0;
+      step(int'(m_units) + 10);
+    end
+    // the rest of the first window, which starts when gc_run follows the free count
+    while (cycle - window_start < 65536 + 20) step();
+    paid = credits - start_credits;
+    if (paid != releases * m_units)
+      fail($sformatf("pace: %0d credits paid in the window for %0d releases of %0d", paid, releases, m_units));
+    rate = lmax(paid, 256);
+    free_count = 13'(m_start_off + 1);
+    step(3);
+    if (wr_allow) fail("pace: writes not paced while GC pauses");
+    start_credits = credits;
+    step(40000);
+    got = credits - start_credits;
+    expected = (40000 * rate) >> 16;
+    if (got + 1 < expected || got > expected + 1)
+      fail($sformatf("pace: %0d credits in 40000 paused cycles at %0d per window, model %0d", got, rate, expected));
+    step((1 << 17) - 40000);
+    if (!wr_allow) fail("pace: writes still paced after a long pause");
+    checks++;
+    // the next round starts urgent, as after the reserve phase, so its full victims do not pause GC
+    free_count = '0;
+  endtask
+
   initial begin
     static int seed = 1;
     static int rounds = 4;
@@ -512,6 +559,7 @@ module tb_hsw_wm_ctrl;
       phase_futile();
       phase_reserve();
       phase_checkpoint();
+      phase_pace();
     end
 
     if (errors == 0) $display("PASS: tb_hsw_wm_ctrl, %0d checks", checks);
