@@ -648,7 +648,9 @@ simulator and shows whether the rest of the design keeps the assumptions.
      - k-induction, depth 4 (unbounded)
    * - ``meter_idle``
      - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
-     - metering ends once GC has had no victim for 1,024 cycles; nothing is metered, paid or run before ready
+     - metering ends once GC has had no victim for 1,024 cycles (writes are then allowed, or paced at the metered
+       rate); nothing is metered, paid or run before ready. The pace itself, its rate and its end are checked only
+       by the controller bench
      - k-induction, depth 4 (unbounded)
    * - ``meter_landings``
      - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
