@@ -387,7 +387,8 @@ completed writes in it, those over the widening and the settling included, must 
 whole run, and the free count must stay above WM_RESERVE throughout. The counts are those of ``flat_7`` and the
 rate of one new LBA in two writes, and they were set before the run was measured. For each block of 1,024 writes
 the testbench prints the cycles taken, the range of the free count, start_on, urgent entries and cycles, the cycles
-in which writes were not metered, the credits metered, the picks with their mean valid count, effective OP, the
+in which writes were neither metered nor paced, the credits granted, the sum of the proportional terms, the units
+charged to the host, the system superblocks released, the picks with their mean valid count, effective OP, the
 victim valid ratio and the valid total.
 
 Write-amplification model
