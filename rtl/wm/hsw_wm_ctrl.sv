@@ -2,7 +2,8 @@
 //
 // We track effective over-provisioning and a weighted victim valid ratio, and recompute the start, stop and urgent
 // watermarks from them (hsw_wm_calc). GC runs from the start on threshold until the stop threshold. Below the start
-// on threshold, and in urgent mode, host writes need credits from the meter (hsw_wm_meter) while GC has victims.
+// on threshold, and in urgent mode, host writes need credits from the meter (hsw_wm_meter) while GC has victims,
+// and for a while after metering pauses they get credits at the rate the meter paid.
 // Outside urgent mode a victim that frees almost nothing pauses GC until the host has used a superblock, so GC
 // never grinds on full victims toward a threshold it cannot reach.
 module hsw_wm_ctrl
@@ -169,11 +170,11 @@ module hsw_wm_ctrl
   assign gc_idle_long = idle_q == IdleWidth'(IdleLimit);
   assign meter = ready_i && !gc_idle_long && (gc_urgent_q || (gc_run_q && !futile_q));
 
-  // Host pace while GC pauses. We keep the rate at which the meter paid credits over windows of PaceWindow
-  // metered cycles, and while GC pauses between the thresholds after it has metered, credits come at that rate
-  // rather than as fast as writes complete. Otherwise the pool that a widening working set gives up reaches the
-  // stop threshold and the host writes at full speed until GC starts again. A pause longer than PaceIdleLimit
-  // means GC has nothing to do, and writes are no longer paced.
+  // Host pace while metering pauses. We keep the rate at which the meter paid credits over windows of 2^16
+  // metered cycles, and in a pause after GC has metered, credits come at that rate rather than as fast as writes
+  // complete. Otherwise the pool that a widening working set gives up reaches the stop threshold and the host
+  // writes at full speed until GC starts again. A pause of 2^17 - 1 cycles means GC has nothing to do, and writes
+  // are no longer paced.
   localparam int unsigned PaceWindowWidth = 16;
   localparam int unsigned PaceRateWidth = PaceWindowWidth + 1;
   localparam int unsigned PaceIdleWidth = 17;
@@ -203,6 +204,7 @@ module hsw_wm_ctrl
   assign pace_acc_sum = pace_acc_q + (PaceRateWidth + 1)'(pace_rate_q);
   assign pace_credit = pace_armed && pace_acc_sum[PaceRateWidth:PaceWindowWidth] != '0;
   assign wr_allow_o = ready_i && !meter && !pace_armed;
+  assign wr_credit_o = meter_credit || pace_credit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -325,8 +327,6 @@ module hsw_wm_ctrl
   assign unused_inputs = ^{cfg_i, pick_i.sb, pick_i.stream, pick_i.seq};
 
   // Checks
-  assign wr_credit_o = meter_credit || pace_credit;
-
   `HSW_ASSERT(CreditOnlyMetered, wr_credit_o |-> !wr_allow_o)
   `HSW_ASSERT(PaceOnlyUnmetered, pace_credit |-> !meter_credit)
   `HSW_ASSERT(NoCreditBeforeReady, !ready_i |-> !wr_credit_o && !gc_run_o && !gc_urgent_o)
