@@ -763,8 +763,8 @@ geometry. At each pick it becomes ``v + ((u - v) >>> EWMA_SHIFT)``. *v* is 0 aft
 
 The controller also works out the over-provisioning that LBA_COUNT leaves once every exported LBA holds data, and
 holds the space of the exported LBAs that hold no data in the free pool. GC then finds victims as full as it would
-on a drive with every LBA written, and the meter below grants the host the rate of that drive from the start, so
-the rate does not fall when the host starts writing LBAs it had not written. The watermarks, in free superblocks,
+on a drive with every LBA written, and the meter below grants the host about the rate of that drive from the start,
+so the rate changes far less when the host starts writing LBAs it had not written. The watermarks, in free superblocks,
 are recomputed from these figures at each pick and at least every 1,024 cycles. With ``G = max(GC_ROOM, 2)``:
 
 .. list-table::
