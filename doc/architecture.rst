@@ -407,9 +407,9 @@ The policy is computed against the drive that LBA_COUNT exports, not against the
 The controller multiplies ``R - LBA_COUNT`` by the same reciprocal to get the OP that remains once every exported
 LBA holds data (op_export), and the difference from effective OP, in superblocks, is the space that the LBAs without
 data would fill (unused). That space is added to both start watermarks, so the pool holds it free and the invalid
-units left in closed superblocks are those of the full drive. The victims then carry the valid counts of the full
-drive, and the meter, which pays ``S - c`` credits per victim, gives the host about the write rate of the full drive from
-format on.
+units left in closed superblocks are about those of the full drive. The victims then carry nearly the valid counts
+of the full drive, and the meter, which pays ``S - c`` credits per victim, gives the host about the write rate of
+the full drive from format on.
 
 We chose this because the dies bound the host rate, and on the same drive the steady rate at 7% over-provisioning
 is under a fifth of the rate at 28%. When the controller followed the written data, ``flat_28_to_7`` took about
