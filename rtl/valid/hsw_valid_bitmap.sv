@@ -459,6 +459,15 @@ module hsw_valid_bitmap
     end
   end
 
+  // Old value of the updated bit, where the line holds it: a complete line, a forwarded one, or a bit that an
+  // earlier op wrote while the line was filling. A clear must find it set and a set must find it clear, so a
+  // lost or doubled update shows here rather than as a count that drifts from the bitmap.
+  logic p2_bit_known;
+  logic p2_bit_old;
+
+  assign p2_bit_known = p2_alloc_q ? p2_forward_q : (!filling_q[p2_slot_q] || p2_known[p2_bit_q]);
+  assign p2_bit_old = p2_base_value[p2_bit_q];
+
   logic sweep_push;
   logic [BmWbDepth-1:0] push_supersede;
 
@@ -604,6 +613,8 @@ module hsw_valid_bitmap
   `HSW_ASSERT(MshrAvailableOnMiss, fill_req_valid_o |-> !mshr_busy_q[p1_new_mshr])
   `HSW_ASSERT(OneTagMatch, p1_lookup |-> $onehot0(p1_match_q))
   `HSW_ASSERT(OneWriteBackMatch, p1_lookup |-> $onehot0(p1_wb_match_q))
+  `HSW_ASSERT(ClearFindsBitSet, p2_valid_q && (p2_kind_q == BmClear) && p2_bit_known |-> p2_bit_old)
+  `HSW_ASSERT(SetFindsBitClear, p2_valid_q && (p2_kind_q == BmSet) && p2_bit_known |-> !p2_bit_old)
   `HSW_ASSERT(MshrCountMatches, mshr_free_q == (BmMshrWidth + 1)'(BmMshrs - $countones(mshr_busy_q)
               ))
   `HSW_ASSERT(OneIssue, $onehot0({issue_fill, issue_chunk, issue_op, issue_sweep}))
