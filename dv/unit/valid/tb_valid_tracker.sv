@@ -113,6 +113,13 @@ module tb_valid_tracker;
   int dram_lat_max = 150;
   int ready_pct = 70;
   int max_outstanding = 0;
+  int b_lat_max = 40;
+
+  // Long W stalls, per mille of cycles, and what they led to
+  int w_hold_permille = 0;
+  int w_hold_max = 0;
+  longint w_hold_until = 0;
+  int second_writebacks = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -132,6 +139,7 @@ module tb_valid_tracker;
         if (dram_req.len != 0) fail("burst length is not one beat");
         if (dram_req.addr[4:0] != 0) fail("unaligned bitmap address");
         if (dram_req.write) begin
+          if (pending_writes.exists(dram_req.addr) && pending_writes[dram_req.addr] > 0) second_writebacks++;
           write_addr_q.push_back(dram_req.addr);
           pending_writes[dram_req.addr] = pending_writes.exists(dram_req.addr) ?
               pending_writes[dram_req.addr] + 1 : 1;
@@ -158,12 +166,15 @@ module tb_valid_tracker;
           a = write_addr_q.pop_front();
           if (dram_w.strb != '1 || !dram_w.last) fail("partial write-back beat");
           mem[a] = dram_w.data;
-          b_due_q.push_back(cycle + $urandom_range(5, 40));
+          b_due_q.push_back(cycle + $urandom_range(5, b_lat_max));
           b_addr_q.push_back(a);
         end
       end
+      if (w_hold_permille != 0 && cycle >= w_hold_until && $urandom_range(999) < w_hold_permille) begin
+        w_hold_until = cycle + $urandom_range(w_hold_max / 2, w_hold_max);
+      end
       dram_req_ready <= ($urandom_range(99) < ready_pct);
-      dram_w_ready   <= ($urandom_range(99) < ready_pct);
+      dram_w_ready   <= ($urandom_range(99) < ready_pct) && (cycle >= w_hold_until);
 
       // Read data, due entries in random order
       dram_r_valid   <= 1'b0;
@@ -191,6 +202,26 @@ module tb_valid_tracker;
         pending_writes[a] = pending_writes[a] - 1;
         dram_b_valid <= 1'b1;
         dram_b <= '0;
+      end
+    end
+  end
+
+  // Forwards from the write-back buffer, cycles with the buffer full, and matches taken as the entry's B frees it
+  int forwards = 0;
+  int wb_full_cycles = 0;
+  int match_at_free = 0;
+  int second_pushes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_bitmap.p1_forward) forwards++;
+      if (dut.u_dram.wb_count_q == 6'(32)) wb_full_cycles++;
+      if (dut.u_bitmap.p0_advance && dram_b_valid && dut.u_bitmap.p0_wb_match[dut.u_dram.wb_head_q])
+        match_at_free++;
+      if (dut.wb_push_valid) begin
+        for (int e = 0; e < 32; e++) begin
+          if (dut.u_dram.wb_valid_q[e] && dut.u_dram.wb_key_q[e] == dut.wb_push_key) second_pushes++;
+        end
       end
     end
   end
@@ -796,6 +827,61 @@ module tb_valid_tracker;
     check_counts();
     check_swept("phase 3 sweep");
     check_bitmap();
+
+    // Phase 5: second write-backs of one line. A quiet spell lets the sweep clean every line, and then W is held
+    // while a burst of records runs. The write point's line is evicted while W is held, comes back from the
+    // write-back buffer on its next set, and is pushed again by the sweep of the next quiet spell, before the
+    // first write-back has its B. Random long W stalls and late B responses follow, with the buffer full.
+    ready_pct = 80;
+    dram_lat_min = 20;
+    dram_lat_max = 150;
+    b_lat_max = 300;
+    begin
+      int first_seq;
+      int first_second;
+      int first_forwards;
+      int first_full;
+      first_seq = int'(seq_counter);
+      first_second = second_writebacks;
+      first_forwards = forwards;
+      first_full = wb_full_cycles;
+      for (int round = 0; round < 12; round++) begin
+        traffic_idle(400);
+        w_hold_until = cycle + 1500;
+        for (int n = 0; n < 150; n++) begin
+          traffic_cycle(0, 0, 0);
+          if (free_list.size() < 2) begin
+            recycle();
+            if (free_list.size() < 2) gc_until_free();
+          end
+        end
+        traffic_idle(300);
+        while (cycle < w_hold_until) @(posedge clk);
+      end
+      w_hold_permille = 2;
+      w_hold_max = 600;
+      for (int n = 0; n < 4000; n++) begin
+        traffic_cycle(20, 5, 0);
+        if (free_list.size() < 2) begin
+          recycle();
+          if (free_list.size() < 2) gc_until_free();
+        end
+      end
+      drain();
+      w_hold_permille = 0;
+      $display("phase 5: %0d records, %0d second write-backs of a waiting line, %0d forwards, %0d cycles full, %0d matches as B freed the entry, %0d pushes of a buffered line",
+               int'(seq_counter) - first_seq, second_writebacks - first_second, forwards - first_forwards,
+               wb_full_cycles - first_full, match_at_free, second_pushes);
+      if (second_writebacks == first_second) fail("phase 5: no second write-back of a line whose first one waits");
+      if (forwards == first_forwards) fail("phase 5: no forward from the write-back buffer");
+      if (wb_full_cycles == first_full) fail("phase 5: write-back buffer never full");
+    end
+    ready_pct = 70;
+    b_lat_max = 40;
+    check_counts();
+    check_swept("phase 5 sweep");
+    check_bitmap();
+    check_counts();
 
     // Phase 4: recount as rebuild does it. After a format and with the bitmap zero, one write record per mapped LBA
     // raises the count of a closed superblock in the counter RAM, and no count event leaves.
