@@ -211,10 +211,14 @@ module tb_valid_tracker;
   int wb_full_cycles = 0;
   int match_at_free = 0;
   int second_pushes = 0;
+  int lookups = 0;
+  int misses = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_bitmap.p1_forward) forwards++;
+      if (dut.u_bitmap.p1_lookup) lookups++;
+      if (dut.u_bitmap.fill_req_valid_o) misses++;
       if (dut.u_dram.wb_count_q == 6'(32)) wb_full_cycles++;
       if (dut.u_bitmap.p0_advance && dram_b_valid && dut.u_bitmap.p0_wb_match[dut.u_dram.wb_head_q])
         match_at_free++;
@@ -811,16 +815,21 @@ module tb_valid_tracker;
       longint start_cycle;
       int start_seq;
       int recs;
+      int start_lookups;
+      int start_misses;
       start_seq   = int'(seq_counter);
       start_cycle = cycle;
+      start_lookups = lookups;
+      start_misses = misses;
       for (int n = 0; n < 4000; n++) begin
         traffic_cycle(30, 0, 0);
         if (free_list.size() < 2) break;
       end
       recs = int'(seq_counter) - start_seq;
       drain();
-      $display("phase 3: %0d records in %0d cycles (%0.2f cycles per record), peak fills %0d", recs,
-               cycle - start_cycle, real'(cycle - start_cycle) / real'(recs), max_outstanding);
+      $display("phase 3: %0d records in %0d cycles (%0.2f cycles per record), peak fills %0d, %0d lookups, %0d fills",
+               recs, cycle - start_cycle, real'(cycle - start_cycle) / real'(recs), max_outstanding,
+               lookups - start_lookups, misses - start_misses);
       if (real'(cycle - start_cycle) / real'(recs) > 4.0)
         fail("below one record every four cycles");
     end
