@@ -429,6 +429,12 @@ Storage
      - four banks (one per way) of 256 x 512 bits, single port
    * - valid counters, superblock table, victim lists, read counts
      - 4,096-deep RAMs
+   * - bitmap cache lines and their masks of written bits
+     - 64 x 512 bits, 1R1W
+   * - bitmap write-back lines, bitmap fill data
+     - 32 x 256 bits and 32 x 261 bits, 1R1W
+   * - validity record queue
+     - 128 x 130 bits, 1R1W
    * - staging
      - per channel 64 die-page entries of 16 units
    * - DRAM
@@ -443,7 +449,8 @@ Budgets
 At 450 MHz one host command per 8 cycles is 56 M commands/s. With about 165 cycles per miss, host misses alone keep
 about 10 fills in flight. At 28% over-provisioning there is about one relocation per host write, and its CAS nearly
 always misses, which brings the need to about 30 fills, so the cache has 48 MSHRs and up to 32 fills outstanding (one
-per AXI ID). The validity tracker's own budget follows below. A 32-bit add takes about half of the 2.222 ns cycle at
+per AXI ID). The relocation rate of ``map_throughput_gc`` was nearly two per host write, and the figures for that case
+are given with the validity tracker's own budget below. A 32-bit add takes about half of the 2.222 ns cycle at
 the slow corner, so the 64-entry hazard compare, the bucket choice, the 64-bit sequence compares and the cost-benefit
 multiply are pipelined over two or more stages.
 
@@ -455,21 +462,112 @@ the old address and sets the bit of the new one. The set lands on the line that 
 nearly always hits the bitmap cache. The clear of a host write lands on a random line. It misses, takes an MSHR for
 the line fill and usually evicts a dirty line into the write-back buffer. The clears of relocations walk the victim's
 lines in order and mostly hit. With 150-cycle DRAM an MSHR is held for about 165 cycles and a write-back entry for
-about 175 (means in ``map_throughput_gc``). A write-back entry stays until its B response, so that a later miss on
-that line is served from the buffer.
+about 175 (means in ``map_throughput_gc``).
 
-The map engine takes a record credit when it issues an op that may change the map, and gets it back when the
-tracker takes the record off its queue. A credit is therefore held while the op waits in the map cache (about 165
-cycles on a miss) and then while its record waits in the tracker. With 32 credits and an eight-line write-back buffer
-the engine ran short of credits. In ``map_throughput_gc`` (``make test``) the tracker wrote back about one line for
-every three records, the buffer was full in 29% of the window, and bit updates were held in 54% of it. The queue
-backed up, and host EXCHANGEs and GC CASes waited for a credit in 33% and 40% of the window. We therefore changed the
-tracker as follows.
+Bitmap cache
+~~~~~~~~~~~~
+
+A bitmap line is 256 bits, one AXI beat, and covers 256 units of one superblock. The cache holds 64 lines in fully
+associative slots. The record sequencer turns each record into at most two bit ops (the clear, then the set) and
+hands them to the cache one per cycle in record order, next to the GC engine's chunk reads. Every op goes down a
+three-stage pipeline. P0 compares the line's key with every tag and every write-back entry, P1 picks the slot and
+reads it, and P2 changes the bit and writes the line back into the slot.
+
+A miss allocates its slot in P1. The slot takes the new tag at once and is marked filling, and the fill request
+leaves with the MSHR index as its AXI ID. A later op on that line is then a hit on the filling slot, so there are no
+secondary misses and no waiter chains. Each slot keeps a mask of the bits that ops have written since the
+allocation, and the fill merges the DRAM data under that mask when it returns. Bit ops therefore never wait for a
+fill, and the ops on one line apply in record order however the fill falls among them. Two rules keep that order
+through the pipeline:
+
+* A lookup waits in P0 while the op in P1 has the same key or may evict the lookup's line, and while the op in P2
+  pushes that line into the write-back buffer. The tags and the buffer show these changes one or two cycles later.
+* P2 takes the line from the last RAM write when that write went to its own slot, because the RAM returns the old
+  data for a read in the cycle of the write. Back-to-back ops on one line thus see each other.
+
+The counter pipeline has the same bypass for back-to-back updates of one superblock.
+
+Before an op enters P0 it must find a free MSHR and a free write-back place for itself and for every op ahead of it
+that may still take one. A miss therefore never waits for room once it is in the pipeline, and a victim never waits
+for a place in the buffer. The victim is chosen round robin among slots that are neither filling nor held by a chunk
+read, so a fill always finds its own slot. Fill data goes through a 32-place queue, one place per MSHR, so every R
+beat is taken in the cycle it arrives and ``rready`` stays high.
+
+Write-back buffer
+~~~~~~~~~~~~~~~~~
+
+An evicted dirty line, and a dirty line that the sweep or a clean writes back (``durability.rst``), goes into the
+32-line write-back buffer. Its lines sit in a RAM whose read port serves forwards to the cache first and otherwise
+prefetches W beats into a two-beat queue. An entry stays until its B response. A miss whose line is in the buffer
+takes it from there (a forward) instead of reading DRAM, so a fill never overtakes the write-back of the same line.
+
+A line can be written back a second time while its first write-back still waits for its B response, for example
+when it was forwarded, changed and evicted again, or swept again. Two rules make this safe:
+
+* Every write-back uses local AXI ID 0. AXI keeps writes of one ID in order, so the newer copy of the line lands
+  after the older one, and the B responses retire the entries oldest first.
+* A forward clears the forward match of its entry, and every push clears the match of older entries with the same
+  key. At most one entry can be forwarded for a line (assertion ``OneWriteBackMatch``), and it is always the newest.
+
+An entry that P0 matched cannot be reused before its forward reads it, even if its B response frees it in the same
+cycle. The room reserved at issue means that every push before the forward goes to another free place.
+
+Counters
+~~~~~~~~
+
+Counters change when their record leaves the queue. Within three cycles the counter pipeline lowers the count of
+the old unit's superblock by one and raises that of the new unit's superblock by one, each only where the record has
+a clear or a set. The bits follow a few cycles later, in P2 of their ops. The counters move by the record and never
+by a bit transition. In the cache, P2 checks the old value of every bit whose line it holds. A clear must find the
+bit set and a set must find it clear (assertions ``ClearFindsBitSet`` and ``SetFindsBitClear``), so a lost or
+duplicated bit update stops the simulation instead of showing up later as a wrong count.
+
+The DRAM bitmap trails the cache. Counters equal the popcounts of the DRAM bitmap once every record has left the
+queue and the dirty lines have been written back, either by the sweep after 64 quiet cycles or by a clean
+(``durability.rst``). The testbench compares them at the end of every test in which GC ran, after the read-back,
+which sends no records.
+
+Record credits
+~~~~~~~~~~~~~~
+
+The record queue has 128 places, and the map engine holds them as credits. The engine takes a credit when it issues
+an op that may change the map (an EXCHANGE, a CAS, or an UNMAP of the trim walker) and gets it back when the tracker
+takes the record off its queue. An op that takes a credit and leaves no record returns its credit in the write stage.
+That covers a discarded CAS and an UNMAP that finds its entry already unmapped. A credit is therefore held while the
+op waits in the map cache (about 165 cycles on a miss) and then while its record waits in the tracker.
+
+Rebuild uses the same queue for its recount. Its count pass clears the counters with the tracker's format walk,
+zeroes the used bitmap rows in DRAM, and then reads the map table and sends one write record per mapped LBA, with the
+tracker in recount mode, so each record raises its superblock's count in the counter RAM. The recount starts only
+after rebuild's SETs and its map clean have finished, and the command port stays closed until rebuild ends, so the
+map engine holds all 128 credits and sends no records meanwhile. While the recount runs, the credits go back to rebuild instead of the engine, and rebuild
+ends the recount only after all 128 have come back.
+
+Format and DRAM errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+A format waits until every AXI burst already issued is answered and then resets the datapath. The reset drops the
+queued records, the cache lines and the write-back entries that were never sent. Both sides of the credits are reset
+with them. The format fill then zeroes the used bitmap rows in DRAM, and the tracker's format walk writes zero into
+the counter RAM and the stream RAM over 4,096 cycles. The running total of valid units is cleared too.
+
+An R beat or B response with SLVERR or DECERR from the tracker's port is handled like any other client's
+(``interface.rst``, DRAM error responses). It is counted and raises one exception with the AXI ID, whose client field
+names the tracker and whose local ID names the MSHR of a fill or 0 for a write-back. The fill data is installed as
+returned, and the write is taken as done. The tracker does not keep the line address, so firmware can't tell which
+superblock is affected. It treats the bitmaps and counters as suspect and formats or resets the block.
+
+Why 128 credits and 32 write-back lines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With 32 credits and an eight-line write-back buffer the engine ran short of credits. In ``map_throughput_gc``
+(``make test``) the tracker wrote back about one line for every three records, the buffer was full in 29% of the
+window, and bit updates were held in 54% of it. The queue backed up, and host EXCHANGEs and GC CASes waited for a
+credit in 33% and 40% of the window. We therefore changed the tracker as follows.
 
 * The record queue has 128 places. Up to 66 changes were in the map cache at once in that test (10.9 on average), so
   the credits cover them as well as the tracker's own backlog.
-* The write-back buffer holds 32 lines in a RAM. Its read port serves forwards to the cache first and otherwise
-  prefetches W beats into a two-beat queue, so write data still leaves from a flop.
+* The write-back buffer holds 32 lines in a RAM, and write data still leaves from a flop.
 * The 32 MSHRs stay. Each fill carries its MSHR index as its AXI ID, which has five bits for a client, and the test
   used 6.2 on average with a peak of 32.
 
@@ -508,9 +606,75 @@ map path. While GC runs the watermark controller meters host writes against land
 the front end had no write credit in 92% of the cycles. The relocation rate is set by GC itself. Its CASes found no
 free slot of the GC stream in 28% of the cycles, with 30 slots published on average, and the dies were busy in 67%
 of their cycles. The die work grows with the commands, so the same window at 8 cycles per command would need the
-dies for about 103% of their time (0.67 x 12.28 / 8). At this test's write amplification (7,580 relocations for
-about 3,900 host writes, the 11,514 records less the relocations) and die timings, the target is out of reach for the
-map path alone. This estimate comes from the measured busy share and was not run.
+dies for about 103% of their time (0.67 x 12.28 / 8). This estimate comes from the measured busy share and was not
+run. The window ran at a third of the target's record rate, so it shows neither that the map path meets the target
+nor that it misses it. No bench drives the map path alone at the target with relocations in flight.
+
+Tracker budget at the target
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test window gives the tracker's rates per record, and we scale them to the target. We take every command to be
+a write, which is the worst case, so the target brings 0.125 host writes per cycle and 0.125 x (1 + r) records per
+cycle, where r is the number of relocations per host write. The Budgets section assumes r of about 1 at 28%
+over-provisioning. ``map_throughput_gc`` had r = 1.93 (7,580 relocations for 3,934 host-side records). A bitmap
+miss comes almost only from the clear of a host write (3,818 misses for 3,934 host-side records), so the fill rate
+follows the host writes and not r.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured in ``map_throughput_gc``
+     - target, r = 1 (estimate)
+     - target, r = 1.93 (estimate)
+   * - records per cycle
+     - 0.117
+     - 0.25
+     - 0.37
+   * - bit ops per cycle (one P0 issue per cycle)
+     - 0.24
+     - 0.50
+     - 0.73
+   * - bitmap fills per cycle, and MSHRs in use (mean, of 32)
+     - 0.038, 6.2
+     - 0.121, 20
+     - 0.121, 20
+   * - write-backs per cycle, and buffer lines in use (mean, of 32)
+     - 0.046, 7.9
+     - 0.121 to 0.143, 21 to 25
+     - 0.121 to 0.143, 21 to 25
+   * - credits held (mean, of 128)
+     - 12.6
+     - 27
+     - 40
+   * - tracker AXI beats per cycle, R and W
+     - 0.038, 0.046
+     - 0.121, 0.121 to 0.143
+     - 0.121, 0.121 to 0.143
+   * - whole DRAM port, R and W beats per cycle
+     - 0.108, 0.205
+     - 0.23, 0.44
+     - 0.34, 0.64
+
+The measured column is ``map_throughput_gc`` (``make test``, seed 35). Means in use follow from rate times hold
+(about 162 cycles for an MSHR and 173 for a write-back entry in that window). Write-backs range from one per miss to
+the window's 1.14 per host-side record, which includes the sweep. Credits are held about 108 cycles in that window
+(10.9 changes in the cache and 1.7 records queued at 0.117 records per cycle), and the estimate keeps that hold time,
+although queueing in the map cache will lengthen it at the higher rate. The whole-port row scales the window's totals
+by the record rate. A tracker line is one beat, so its AXI share is one beat per fill and per write-back.
+
+The tracker's own unit bench measured its sustained rate. In ``valid_tracker_mixed`` (``make test``, phase 3, fixed
+150-cycle DRAM, no backpressure) it took one record per 2.06 cycles, with 585 fills in 4,089 cycles (0.143 per
+cycle) and a peak of 31 fills. That is more than the 0.37 records and 0.121 fills per cycle of the worst column, but
+the bench had fewer misses per record and no backpressure. At the target the mean use of MSHRs and write-back lines
+reaches about two thirds of each, so their peaks will fill them, and ops will then be held until a fill returns or
+a B response frees a place. Nothing is lost, but the margin has not been measured at that rate. The bit ops take
+about three quarters of P0's issue slots at r = 1.93, and fills and chunk reads take part of the rest.
+
+The map cache's own fill budget depends on r in the same way. At the requirement's 50% hit rate over every map op,
+0.125 x (1 + r) x 0.5 x 165 gives 21 fills in flight at r = 1 and 30 at r = 1.93, against 32 AXI IDs. If every
+relocation CAS missed, as the Budgets section assumes, r = 1.93 would need about 50, more than the 32 the cache can
+issue. The window already reached the peak of 32 fills.
 
 Rules from the design review
 ----------------------------
