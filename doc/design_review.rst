@@ -263,3 +263,122 @@ unchanged and the README lists the case among the known issues.
      - ``regs_map``, ``regs_map_seed3``
 
        Top-level test: ``format_seq_init_high``
+
+Validity tracker review
+-----------------------
+
+The change that gave the validity tracker 128 record credits and a 32-line write-back buffer was reviewed in the same
+way, by a reviewer who got only the requirements and the architecture chapter (the section on record credits and the
+bitmap cache, and the tracker's other mentions). The reviewer did not see ``interface.rst``, the RTL or the tests,
+and ran nothing. Each case was then checked against the RTL and the whole specification. Most were already handled
+by the design and missing only from the chapter, which now describes them. Where the fix column says "open", the
+design is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 6 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - VT1
+     - A line is written back, forwarded back while that write-back waits for its B, changed and written back again.
+       The older copy could land last in DRAM, or a later miss could be forwarded the older entry, and a bit update
+       is lost
+     - high
+     - no design fault. Every write-back uses local AXI ID 0, so both writes and their B responses stay in order. A
+       forward and every push clear the forward match of older entries of the line, so only the newest entry can
+       be forwarded (assertion ``OneWriteBackMatch``). The chapter now states both rules
+     - ``valid_tracker_mixed``, ``valid_tracker_mixed_seed2`` (phase 5 holds W while records run: 3 and 12 second
+       write-backs of a waiting line, then counts and DRAM bitmap checked). The bench's DRAM applies writes in
+       order, so it does not test the ID rule itself
+   * - VT2
+     - A miss on a line whose eviction is still on its way to the buffer reads the stale DRAM copy. A miss that
+       matches a buffer entry whose B frees it in the same cycle forwards another line's data
+     - high
+     - no design fault. A lookup waits in P0 while the op in P1 may evict its line and while P2 pushes it. Room for
+       every op in the pipeline is reserved at issue, so no push can reuse a matched entry before its forward reads
+       it. Open: the bitmap cache pipeline has no cycle-by-cycle protocol model, which the requirements ask for
+     - tracker bench (its DRAM fails a read of a line whose write-back has no B yet). Phase 5 saw 0 and 5 matches
+       taken in the cycle the entry's B freed it, with the bitmap right
+   * - VT3
+     - Bit ops on one line apply out of record order: a secondary miss refills and overwrites an earlier set, a
+       clear lands before its set, or back-to-back hits lose an update
+     - high
+     - no design fault. A miss allocates its slot in P1, so later ops on the line hit the filling slot, and the fill
+       merges DRAM data under the mask of written bits. P2 and the counter RAM bypass the last write of the same slot
+       or superblock. New assertions ``ClearFindsBitSet`` and ``SetFindsBitClear`` check the old value of every
+       update whose line the cache holds
+     - ``valid_tracker_mixed``, ``valid_tracker_mixed_seed2``, ``smoke``, ``random_mix``, ``counts_vs_map``,
+       ``map_throughput``, ``dram_error``, ``format_twice``, ``trim_large``, ``power_trim_ckpt``, all with the new
+       assertions
+   * - VT4
+     - A fill returns while its victim is dirty and the write-back buffer is full, so its R beat is dropped or
+       ``rready`` falls
+     - high
+     - no design fault. The victim is chosen and evicted when the miss allocates, into a buffer place reserved at
+       issue, and the fill lands in its own slot. Fill data passes a 32-place queue, one place per MSHR (assertion
+       ``FillDataNeverFull``)
+     - tracker bench phase 5 (buffer full for about 3,000 cycles with fills outstanding)
+   * - VT5
+     - A forward holds the buffer RAM's read port while it waits for an eviction place, W prefetch never gets the
+       port, no B can come back, and the tracker hangs
+     - high
+     - no design fault. A forward reads the RAM in exactly one cycle, P1, and its eviction place was reserved at
+       issue, so it never waits. Each forward uses up one buffer match, so forwards cannot hold the port for long
+     - tracker bench phase 5 (W held for 1,500 cycles at a time, with the buffer full, and drained each time)
+   * - VT6
+     - A bitmap fill or write-back answered SLVERR or DECERR leaves junk or stale bits, and the exception does not
+       say which line
+     - high
+     - no fault against the specification. ``interface.rst`` (DRAM error responses) counts the response, raises
+       exception 8 with the AXI ID and goes on, and firmware formats or resets if the tables can't be trusted. The
+       ID names the tracker and the MSHR, not the line. The chapter now says so
+     - ``dram_error``, ``stats_exceptions``
+   * - VT7
+     - The chapter does not say when a counter changes relative to its bit, or whether it follows the record or the
+       bit transition, so two checkers disagree on when counters equal popcounts
+     - medium
+     - document fault, fixed in the chapter: counters move by the record when it leaves the queue, bits follow a
+       few cycles later, and the DRAM copy matches after the sweep or a clean. The old-value assertions of VT3
+       catch a lost or doubled update. The clean port exists, but the top level still holds it low
+     - ``counts_vs_map``, the end-of-test popcount check of every test in which GC ran, tracker bench
+   * - VT8
+     - An UNMAP from the trim walker that finds its entry unmapped leaves no record and never returns its credit
+     - medium
+     - no design fault. Every op that took a credit and leaves no record, a no-op UNMAP or a discarded CAS, returns
+       it in the write stage (``hsw_map_commit``). The chapter now says so
+     - ``trim_large``, ``random_mix``. Neither was checked here for trims of more than 128 unmapped entries
+   * - VT9
+     - Rebuild's recount credits run beside the engine's over one 128-place queue, and a recount set can land after
+       a host write's clear of the same unit
+     - medium
+     - no design fault. The recount starts after rebuild's SETs and map clean, with the command port closed until
+       rebuild ends, and the credits go back to rebuild while it runs. Rebuild waits for all 128 before it ends. The
+       chapter now describes the recount path
+     - ``rebuild_unit``, tracker bench phase 4, power-cut tests that compare counters with popcounts after rebuild
+   * - VT10
+     - The budget was sized at a third of the target's record rate and assumes one relocation per host write, two
+       beats per bitmap line and no AXI share
+     - medium
+     - chapter budget redone at the target from the measured per-record rates (a bitmap line is one beat). Open: at
+       the target about two thirds of the MSHRs and write-back lines are in use on average, and the margin is
+       estimated, not measured. At r = 1.93 the map cache's 32 fills suffice only if half of all map ops hit
+     - ``map_throughput_gc`` (figures), tracker bench phase 3 (0.49 records and 0.143 fills per cycle sustained)
+   * - VT11
+     - ``map_throughput_gc`` is bound by metering, GC slots and the dies, so it cannot show whether the map path
+       meets the target with 128 relocations in flight
+     - medium
+     - open. No bench drives the map path alone at 8 cycles per command with relocations in flight.
+       ``map_throughput_gc`` stays a known failure
+     - none yet
+   * - VT12
+     - A format drops queued records, dirty lines and unsent write-backs, and counters or bitmaps from before the
+       format survive
+     - medium
+     - no design fault. The format waits for every AXI burst, resets the datapath, zero-fills the used bitmap rows in
+       DRAM, and walks zero into the counter and stream RAMs. The valid total is cleared. The chapter now lists
+       these steps
+     - ``format_twice`` (counters against DRAM popcounts at the end), tracker bench phase 2
