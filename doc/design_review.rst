@@ -291,9 +291,10 @@ design is unchanged.
      - no design fault. Every write-back uses local AXI ID 0, so both writes and their B responses stay in order. A
        forward and every push clear the forward match of older entries of the line, so only the newest entry can
        be forwarded (assertion ``OneWriteBackMatch``). The chapter now states both rules
-     - ``valid_tracker_mixed``, ``valid_tracker_mixed_seed2`` (phase 5 holds W while records run: 3 and 12 second
-       write-backs of a waiting line, then counts and DRAM bitmap checked). The bench's DRAM applies writes in
-       order, so it does not test the ID rule itself
+     - ``valid_tracker_mixed``, ``valid_tracker_mixed_seed2`` (phase 5 holds W while records run: 1 and 19 second
+       write-backs of a waiting line, then counts and DRAM bitmap checked). A copy of the RTL whose pushes clear no
+       older match fails seed 2 (``OneWriteBackMatch``, ``ClearFindsBitSet`` and the DRAM bitmap). The bench's DRAM
+       applies writes in order, so it does not test the ID rule itself
    * - VT2
      - A miss on a line whose eviction is still on its way to the buffer reads the stale DRAM copy. A miss that
        matches a buffer entry whose B frees it in the same cycle forwards another line's data
@@ -301,7 +302,7 @@ design is unchanged.
      - no design fault. A lookup waits in P0 while the op in P1 may evict its line and while P2 pushes it. Room for
        every op in the pipeline is reserved at issue, so no push can reuse a matched entry before its forward reads
        it. Open: the bitmap cache pipeline has no cycle-by-cycle protocol model, which the requirements ask for
-     - tracker bench (its DRAM fails a read of a line whose write-back has no B yet). Phase 5 saw 0 and 5 matches
+     - tracker bench (its DRAM fails a read of a line whose write-back has no B yet). Phase 5 saw 2 matches per seed
        taken in the cycle the entry's B freed it, with the bitmap right
    * - VT3
      - Bit ops on one line apply out of record order: a secondary miss refills and overwrites an earlier set, a
@@ -321,14 +322,14 @@ design is unchanged.
      - no design fault. The victim is chosen and evicted when the miss allocates, into a buffer place reserved at
        issue, and the fill lands in its own slot. Fill data passes a 32-place queue, one place per MSHR (assertion
        ``FillDataNeverFull``)
-     - tracker bench phase 5 (buffer full for about 3,000 cycles with fills outstanding)
+     - tracker bench phase 5 (buffer full for about 28,000 cycles with fills outstanding)
    * - VT5
      - A forward holds the buffer RAM's read port while it waits for an eviction place, W prefetch never gets the
        port, no B can come back, and the tracker hangs
      - high
      - no design fault. A forward reads the RAM in exactly one cycle, P1, and its eviction place was reserved at
        issue, so it never waits. Each forward uses up one buffer match, so forwards cannot hold the port for long
-     - tracker bench phase 5 (W held for 1,500 cycles at a time, with the buffer full, and drained each time)
+     - tracker bench phase 5 (W held for 2,500 cycles at a time, with the buffer full, and drained each time)
    * - VT6
      - A bitmap fill or write-back answered SLVERR or DECERR leaves junk or stale bits, and the exception does not
        say which line

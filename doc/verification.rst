@@ -386,9 +386,9 @@ The map path (``dv/unit/map/``) has the fullest bench, with its own reference mo
 150-cycle DRAM with backpressure and reordering, resets in mid-traffic with an op in the first cycle after, and five
 directed cases from the pipeline model (``map_cex_*``). It measures the read-hit stream (one op per cycle) and the
 fills outstanding (32). The other units have the benches written to debug them (``dv/unit/*/``), each
-with a reference model in the bench. The validity tracker's bench also holds W for 1,500 cycles at a time while
-records run, so lines are forwarded back from the write-back buffer and written back again before the first
-write-back has its B. It fails if that never happens, if no forward happens, or if the buffer never fills.
+with a reference model in the bench. The validity tracker's bench also holds W for 2,500 cycles at a time while
+records run, half of them on 100 hot LBAs, so lines are forwarded back from the write-back buffer and written back
+again before the first write-back has its B. It fails if that never happens, if no forward happens, or if the buffer never fills.
 
 Mutants and models
 ------------------

@@ -438,6 +438,9 @@ module tb_valid_tracker;
     end
   endtask
 
+  // Half the writes go to the first hot_lbas LBAs when it is set
+  int hot_lbas = 0;
+
   // One cycle of record traffic
   task automatic traffic_cycle(int gc_pct, int unmap_pct, int unc_pct);
     idle_inputs();
@@ -451,6 +454,7 @@ module tb_valid_tracker;
       int r;
       r = $urandom_range(99);
       lba = $urandom_range(NumLba - 1);
+      if (hot_lbas != 0 && $urandom_range(1) == 0) lba = $urandom_range(hot_lbas - 1);
       stream = 0;
       if (r < gc_pct && map_ppa[lba] != 32'hFFFF_FFFF && map_ppa[lba] != 32'hFFFF_FFFE &&
           sb_state[map_ppa[lba][31:20]] >= 2) begin
@@ -838,9 +842,11 @@ module tb_valid_tracker;
     check_bitmap();
 
     // Phase 5: second write-backs of one line. A quiet spell lets the sweep clean every line, and then W is held
-    // while a burst of records runs. The write point's line is evicted while W is held, comes back from the
-    // write-back buffer on its next set, and is pushed again by the sweep of the next quiet spell, before the
-    // first write-back has its B. Random long W stalls and late B responses follow, with the buffer full.
+    // over two bursts of records. The write point's line is evicted while W is held, comes back from the
+    // write-back buffer on its next set, and is pushed again by the sweep after the burst, before the first
+    // write-back has its B. Half the writes go to a few hot LBAs, so the second burst changes and evicts swept
+    // lines again, and a later miss finds two entries of its line and must take the newer. Random long W stalls
+    // and late B responses follow.
     ready_pct = 80;
     dram_lat_min = 20;
     dram_lat_max = 150;
@@ -854,19 +860,23 @@ module tb_valid_tracker;
       first_second = second_writebacks;
       first_forwards = forwards;
       first_full = wb_full_cycles;
+      hot_lbas = 100;
       for (int round = 0; round < 12; round++) begin
         traffic_idle(400);
-        w_hold_until = cycle + 1500;
-        for (int n = 0; n < 150; n++) begin
-          traffic_cycle(0, 0, 0);
-          if (free_list.size() < 2) begin
-            recycle();
-            if (free_list.size() < 2) gc_until_free();
+        w_hold_until = cycle + 2500;
+        for (int burst = 0; burst < 2; burst++) begin
+          for (int n = 0; n < 150; n++) begin
+            traffic_cycle(0, 0, 0);
+            if (free_list.size() < 2) begin
+              recycle();
+              if (free_list.size() < 2) gc_until_free();
+            end
           end
+          traffic_idle(300);
         end
-        traffic_idle(300);
         while (cycle < w_hold_until) @(posedge clk);
       end
+      hot_lbas = 0;
       w_hold_permille = 2;
       w_hold_max = 600;
       for (int n = 0; n < 4000; n++) begin
