@@ -785,6 +785,7 @@ typedef struct {
   uint64_t close_order;
   uint64_t close_seq;
   uint64_t bucket_order;
+  uint64_t free_order;
   int32_t *lbas;
   uint64_t bad_mask;
 } wa_sb_t;
@@ -825,6 +826,9 @@ static struct {
   uint32_t bucket_shift;
   uint32_t full_bucket;
   uint64_t bucket_seq;
+  int32_t tracked[32];
+  uint32_t tracked_valid[32];
+  uint64_t free_seq;
   /* durability */
   uint32_t ckpt_interval;
   int ckpt_periodic;
@@ -873,6 +877,7 @@ void wa_init(uint32_t channels, uint32_t dies_per_channel, uint32_t blocks, uint
   for (uint32_t l = 0; l < lba_count; l++) wa.loc[l] = -1;
   for (int s = 0; s < WA_STREAMS; s++) wa.wp[s].open = wa.wp[s].next = -1;
   wa.victim = -1;
+  for (int b = 0; b < 32; b++) wa.tracked[b] = -1;
   /* register reset values: WM_METER.CKPT_SB 1, JOURNAL_UNITS 32 */
   wa.ckpt_sb = 1;
   wa.journal_on = 1;
@@ -942,8 +947,10 @@ static void wa_prepare(void) {
     wa.sb[b].capacity = wa_sb_capacity(b);
     wa.sb[b].lbas = (int32_t *)malloc(sizeof(int32_t) * (wa.sb[b].capacity ? wa.sb[b].capacity : 1));
     wa.sb[b].state = SB_FREE;
+    wa.sb[b].free_order = ++wa.free_seq;
     if (wa.sb[b].capacity) wa.free_count++;
   }
+  for (int b = 0; b < 32; b++) wa.tracked[b] = -1;
   wa.free_min = wa.free_count;
 
   /* buckets of the victim selector over S, the data units of a superblock without bad planes */
@@ -955,11 +962,20 @@ static void wa_prepare(void) {
   wa_checkpoint(WA_N_CKPT_FORMAT);
 }
 
+/* Lowest erase count first, counts over 63 above the lowest free one taken as lowest + 63, then the one freed first */
 static int32_t wa_take_free(void) {
   int32_t best = -1;
+  uint32_t lowest = UINT32_MAX;
+  for (uint32_t b = 0; b < wa.blocks; b++)
+    if (wa.sb[b].state == SB_FREE && wa.sb[b].capacity) lowest = umin(lowest, wa.sb[b].erase_count);
+  uint32_t best_count = 0;
   for (uint32_t b = 0; b < wa.blocks; b++) {
     if (wa.sb[b].state != SB_FREE || !wa.sb[b].capacity) continue;
-    if (best < 0 || wa.sb[b].erase_count < wa.sb[best].erase_count) best = (int32_t)b;
+    uint32_t count = umin(wa.sb[b].erase_count, lowest + 63);
+    if (best < 0 || count < best_count || (count == best_count && wa.sb[b].free_order < wa.sb[best].free_order)) {
+      best = (int32_t)b;
+      best_count = count;
+    }
   }
   if (best >= 0) {
     wa.sb[best].state = SB_OPEN;
@@ -974,7 +990,25 @@ static int32_t wa_take_free(void) {
 static void wa_release(uint32_t sb) {
   wa.sb[sb].state = SB_FREE;
   wa.sb[sb].erase_count++;
+  wa.sb[sb].free_order = ++wa.free_seq;
   wa.free_count++;
+}
+
+/* Tracked minimum of a bucket: a count event sets it if the bucket has none or the count is lower, and a superblock
+   that leaves the bucket clears it if it was it */
+static void wa_bucket_event(uint32_t sb) {
+  wa_sb_t *s = &wa.sb[sb];
+  if (s->stream == WA_SYS) return;
+  uint32_t b = wa_bucket(s->valid);
+  if (wa.tracked[b] < 0 || s->valid < wa.tracked_valid[b]) {
+    wa.tracked[b] = (int32_t)sb;
+    wa.tracked_valid[b] = s->valid;
+  }
+}
+
+static void wa_bucket_leave(uint32_t sb, uint32_t valid) {
+  uint32_t b = wa_bucket(valid);
+  if (wa.tracked[b] == (int32_t)sb) wa.tracked[b] = -1;
 }
 
 /* A closed superblock whose count leaves its bucket joins the tail of the new one */
@@ -985,8 +1019,13 @@ static void wa_invalidate(uint32_t lba) {
   uint32_t idx = (uint32_t)(l & 0xfffff);
   wa_sb_t *s = &wa.sb[sb];
   s->lbas[idx] = -1;
-  if (s->state == SB_CLOSED && wa_bucket(s->valid - 1) != wa_bucket(s->valid)) s->bucket_order = ++wa.bucket_seq;
+  int moved = s->state == SB_CLOSED && wa_bucket(s->valid - 1) != wa_bucket(s->valid);
+  if (moved) {
+    s->bucket_order = ++wa.bucket_seq;
+    wa_bucket_leave(sb, s->valid);
+  }
   s->valid--;
+  if (s->state == SB_CLOSED) wa_bucket_event(sb);
   wa.loc[lba] = -1;
   wa.valid_total--;
 }
@@ -1006,6 +1045,7 @@ static void wa_close(int stream) {
   s->close_order = ++wa.close_count;
   s->close_seq = wa.seq;
   s->bucket_order = ++wa.bucket_seq;
+  wa_bucket_event((uint32_t)wp->open);
   wa_footer((uint32_t)wp->open);
   if (stream == WA_SYS) wa.sys_closed++;
   wp->open = wp->next;
@@ -1225,9 +1265,10 @@ uint32_t wa_start_off(void) { return wa.start_off_cur; }
 
 void wa_victim_policy(int cost_benefit) { wa.cost_benefit = cost_benefit; }
 
-/* Greedy takes the head of the lowest non-empty bucket. Cost-benefit scores the heads of the four lowest by
-   (1 - u) x age / u, with u = c / S and the age in sequence numbers since the close. The bucket of a full
-   superblock is never used. */
+/* Greedy takes the lowest non-empty bucket's tracked minimum where its count is below the head's, else the head.
+   Cost-benefit scores the tracked minimum, or the head, of each of the four lowest by (S - c) x age / c, with the
+   age in sequence numbers since the close, saturated to 32 bits. The scores are compared exactly, and the lower
+   bucket wins a tie. The bucket of a full superblock is never used. */
 static int32_t wa_pick_victim(void) {
   int32_t head[32];
   for (int b = 0; b < 32; b++) head[b] = -1;
@@ -1239,19 +1280,31 @@ static int32_t wa_pick_victim(void) {
     if (head[b] < 0 || s->bucket_order < wa.sb[head[b]].bucket_order) head[b] = (int32_t)i;
   }
   int32_t best = -1;
-  double best_score = -1.0;
-  int heads = 0;
-  for (int b = 0; b < 32 && heads < 4; b++) {
+  uint64_t best_gain = 0, best_valid = 1;
+  int candidates = 0;
+  for (int b = 0; b < 32 && candidates < 4; b++) {
     if (head[b] < 0) continue;
-    if (!wa.cost_benefit) return head[b];
-    heads++;
-    wa_sb_t *s = &wa.sb[head[b]];
-    double u = (double)s->valid / (double)wa.sb_units;
-    double age = (double)(wa.seq - s->close_seq);
-    double score = s->valid ? (1.0 - u) * age / u : 1e300;
-    if (score > best_score) {
-      best_score = score;
-      best = head[b];
+    int32_t tracked = wa.tracked[b];
+    if (!wa.cost_benefit)
+      return (tracked >= 0 && wa.sb[tracked].valid < wa.sb[head[b]].valid) ? tracked : head[b];
+    candidates++;
+    int32_t pick = tracked >= 0 ? tracked : head[b];
+    wa_sb_t *s = &wa.sb[pick];
+    if (!s->valid) {
+      if (best < 0 || best_valid) {
+        best = pick;
+        best_valid = 0;
+      }
+      continue;
+    }
+    uint64_t age = wa.seq - s->close_seq;
+    if (age > UINT32_MAX) age = UINT32_MAX;
+    uint64_t gain = (uint64_t)(wa.sb_units > s->valid ? wa.sb_units - s->valid : 0) * age;
+    /* gain / valid > best_gain / best_valid */
+    if (best < 0 || (best_valid && (unsigned __int128)gain * best_valid > (unsigned __int128)best_gain * s->valid)) {
+      best = pick;
+      best_gain = gain;
+      best_valid = s->valid;
     }
   }
   return best;
@@ -1288,6 +1341,7 @@ static void wa_start_victim(void) {
   if (v < 0) return;
   wa.victim = v;
   wa.victim_pos = 0;
+  wa_bucket_leave((uint32_t)v, wa.sb[v].valid);
   wa.sb[v].state = SB_OPEN;
   uint32_t valid = wa.sb[v].valid;
   uint32_t frees = wa.sb_units > valid ? wa.sb_units - valid : 0;
