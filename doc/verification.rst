@@ -466,22 +466,38 @@ padded, and a checkpoint runs whole at the point where it is triggered. The mode
 * a checkpoint at format, every CKPT_INTERVAL host write units counted from the start of the last checkpoint (with
   CKPT_CTRL.PERIODIC set), on every CKPT_CTRL.REQUEST written after format, at the end of every rebuild, and
   whenever more than CKPT_SB + 1 closed system superblocks wait (at most one per command). Each writes the map table
-  (``ceil(LBA_COUNT x 4 / 4096)`` units), 32 superblock-table units and 32 bad-block units, the last of them with
-  flush, then the record with flush and one anchor unit. It releases up to 64 system superblocks closed before it
+  (``ceil(LBA_COUNT x 4 / 4096)`` units), ``ceil(GEO_BLOCKS / 128)`` superblock-table units and as many bad-block
+  units, the last of them with flush, then the record with flush and one anchor unit. It releases up to 64 system superblocks closed before it
   started;
 * pads of the host stream's part-filled die-page at a flush and behind a FUA write's unit, of the system stream's
   die-page behind a unit with flush, and of the GC and cold streams' die-pages when an erase barrier or a checkpoint
   waits while the GC engine writes nothing into that stream (see the questions below).
 
 Victims come from 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with ``k = max(0, ceil(log2(S)) -
-5)``, and never from the bucket of a full superblock. Greedy takes the head of the lowest bucket that is not empty.
-Cost-benefit (CTRL.COST_BENEFIT, ``+cost_benefit=1``) scores the heads of the four lowest by ``(1 - u) x age / u``
-with ``u = c / S``. Each bucket is kept in the order its superblocks entered it, at their close or when a falling
-count moved them in from another bucket. ``gc_steady`` runs greedy, and at its S = 1,008 a bucket is 32 units wide.
+5)``, and never from the bucket of a full superblock. Closed system-stream superblocks are in no bucket. Each bucket
+is kept in the order its superblocks entered it, at their close or when a falling count moved them in from another
+bucket, and its head is the first. Each bucket also has a tracked minimum, changed by exactly two events. When a
+superblock of the bucket closes, moves in or loses a valid unit, it becomes the tracked minimum if the bucket has none
+or its count is lower than the tracked one. When a superblock leaves the bucket (its count moved it to a lower one,
+or it was picked), the tracked minimum is cleared if it was that superblock. A cleared minimum stays empty until the
+next event, so a superblock with a low count can sit unseen behind the head.
+
+Greedy takes, from the lowest bucket that holds a superblock, its tracked minimum if that count is lower than the
+head's, and the head otherwise. Cost-benefit (CTRL.COST_BENEFIT, ``+cost_benefit=1``) takes a candidate from each of
+the four lowest buckets that hold a superblock, the tracked minimum or the head where there is none, and picks the
+highest ``(S - c) x age / c``. The age is the distance in sequence numbers since the close, saturated to 32 bits. An
+empty superblock beats every other, and the candidate of the lower bucket wins a tie. ``gc_steady`` runs greedy, and
+at its S = 1,008 a bucket is 32 units wide.
+
+Every grant, to any stream, takes the free superblock with the lowest erase count, and among equal counts the one
+freed first. A count more than 63 above the lowest free count is taken as the lowest plus 63. Format puts the
+superblocks into the pool in ascending number, and a checkpoint releases its system superblocks in ascending number.
+Erase counts start at 0 and every release adds one.
 
 The model has no events for uncorrectable and retirement records, program failures and their re-placements and
 pads, wear-leveling and refresh victims, or the checkpoint that the wear unit asks for. After a cut it keeps its
-own layout and only adds the rebuild's checkpoint. It starts no checkpoint on a count of superblock grants.
+own layout and only adds the rebuild's checkpoint. It starts no checkpoint on a count of superblock grants. Its free
+pool hands out its last WM_RESERVE superblocks like any other, where the block refuses them to host and GC writes.
 
 ``gc_steady`` prints a table with each kind of programmed unit for the block and for the model, and each one's share
 of all programmed units: host, GC (and the cold part of it), pads of each stream, footer units and the pads of footer
@@ -556,11 +572,20 @@ limit on a negative term and the barrier pads gave the model 23,881 GC units and
 
 Several rules of the specification leave the count open, and the model settles them as follows:
 
-* Which superblock is a bucket's head, and where a superblock goes when its count moves it to another bucket, is not
-  stated. The model takes the one longest in the bucket and appends a moved superblock at the tail. With the same
-  geometry and a stream from the C library's ``rand()`` (a scratch driver, not kept), taking the lowest count in the
-  bucket instead lowered the model's figure by 1%.
-* The age of the cost-benefit score has no stated unit. The model counts sequence numbers since the close.
+* Whether closed system-stream superblocks sit in the buckets is not stated. They are never victims, but if the block
+  keeps them there, "the lowest bucket that holds a superblock" could be one that holds only system superblocks. The
+  model keeps them out.
+* Greedy uses the tracked minimum only when its count is below the head's, while cost-benefit takes the tracked
+  minimum whenever the bucket has one, even at a count above the head's. The model follows the text for both, but
+  the difference may not be intended.
+* The cost-benefit score could be compared exactly or after an integer division by *c*, which turns near ties into
+  ties. The model compares exactly. The text says the earlier candidate wins a tie, and the model takes that to mean
+  the lower bucket.
+* The age of the cost-benefit score is a "sequence distance", but the text does not say which numbers count (host
+  and GC units, journal records, system units). The model counts placed data units and trim records.
+* The order "freed" is not stated for the superblocks that format puts into the pool, nor among the superblocks that
+  one checkpoint releases together. The model takes ascending superblock number in both cases, and it counts
+  superblocks with capped erase counts (over the lowest plus 63) as equal, freed-first among them.
 * The erase barrier and a checkpoint pad a stream after 512 cycles without a commit. The model has no cycles, so it
   pads the GC and cold streams that the current victim does not write and never pads the host stream for them. On
   the scratch driver these pads added 1% to the model's figure.
