@@ -508,67 +508,81 @@ system-stream pad does not tell a journal pad from a checkpoint pad, so the bloc
 write amplification is all programmed units over host writes, each side's own, and the test misses its target when
 the two differ by more than 5%.
 
-In the last run of ``make test TESTS=gc_steady`` the two differ by 2.4%, inside the target of 5%. The block's
-figure includes two checkpoints that it started on superblock grants (230 units with their anchors), which the
-model does not start, and 180 pads of the host stream against the model's 6. The footers differ by 4 units, and the
-model pads the GC and cold streams less (205 units against 272). The model has no pads of the system stream, because
-it started no checkpoint in the window. A run of the same test on the same design with the model before it followed the bucket rule, the meter's
-limit on a negative term and the barrier pads gave the model 23,881 GC units and 2.203 (5.5% apart).
+In the last run of ``make test TESTS=gc_steady`` the two differ by 1.0% (block 2.247, model 2.268), inside the
+target of 5%. Neither side wrote a checkpoint or a journal unit in the window, and the footers agree. The model
+relocates 573 units more, while its victims hold 20.7 fewer valid units at the pick on average (3.7% below the
+block's), and the block pads the host stream 150 times against the model's 6. The testbench's probe of the victim
+selector found no pick of the block with a lower count still listed, and the model, on the scratch driver below,
+took the lowest count of all its closed superblocks at every pick as well.
 
-.. list-table:: ``make test TESTS=gc_steady`` (seed 9, 50,077 LBAs, 20,000 measured writes)
+.. list-table:: ``make test TESTS=gc_steady`` (seed 9, 50,077 LBAs, 20,000 measured writes, greedy)
    :header-rows: 1
 
    * - units
      - block
      - model
    * - host
-     - 20,012
+     - 20,010
      - 20,000
    * - GC (all relocations)
-     - 25,536
-     - 25,003
+     - 24,414
+     - 24,987
    * - of which cold stream
-     - 14,470
-     - 14,208
+     - 13,360
+     - 14,077
    * - pads, host stream
-     - 180
+     - 150
      - 6
    * - pads, GC stream
-     - 166
-     - 117
-   * - pads, cold stream
+     - 82
      - 106
-     - 88
+   * - pads, cold stream
+     - 96
+     - 86
    * - pads, system stream
-     - 60
+     - 0
      - 0
    * - footer
-     - 184
+     - 180
      - 180
    * - journal
      - 0
      - 0
    * - checkpoint map table
-     - 98
+     - 0
      - 0
    * - checkpoint superblock table
-     - 64
+     - 0
      - 0
    * - checkpoint bad-block table
-     - 64
+     - 0
      - 0
    * - checkpoint record
-     - 2
+     - 0
      - 0
    * - anchor
-     - 2
+     - 0
      - 0
    * - total
-     - 46,474
-     - 45,394
+     - 44,932
+     - 45,365
    * - write amplification
-     - 2.324
-     - 2.270
+     - 2.247
+     - 2.268
+   * - victims in the window
+     - 49
+     - 47
+   * - mean valid units at pick
+     - 563.2
+     - 542.5
+   * - mean free superblocks
+     - 4.64
+     - 4.30
+
+The same line of the test list with ``+cost_benefit=1``, run from a scratch list through ``make test`` and not kept
+in ``dv/tests.txt``, gave block 2.250 and model 2.263 (0.6% apart), 24,432 and 24,914 GC units, and 561.7 and 543.3
+valid units at the pick. The block's probe there reported 4 of 48 picks with a lower count listed, which cost-benefit
+allows.
 
 Several rules of the specification leave the count open, and the model settles them as follows:
 
