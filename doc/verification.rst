@@ -512,8 +512,9 @@ In the last run of ``make test TESTS=gc_steady`` the two differ by 1.0% (block 2
 target of 5%. Neither side wrote a checkpoint or a journal unit in the window, and the footers agree. The model
 relocates 573 units more, while its victims hold 20.7 fewer valid units at the pick on average (3.7% below the
 block's), and the block pads the host stream 150 times against the model's 6. The testbench's probe of the victim
-selector found no pick of the block with a lower count still listed, and the model, on the scratch driver below,
-took the lowest count of all its closed superblocks at every pick as well.
+selector found no pick of the block with a lower count still listed. The model, driven from a scratch C program on
+the same geometry with a ``rand()`` stream (not kept), also took the lowest count of its closed superblocks at each
+of its 107 picks. 15 of them came from a tracked minimum below the head.
 
 .. list-table:: ``make test TESTS=gc_steady`` (seed 9, 50,077 LBAs, 20,000 measured writes, greedy)
    :header-rows: 1
