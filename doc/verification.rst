@@ -603,7 +603,7 @@ Several rules of the specification leave the count open, and the model settles t
   superblocks with capped erase counts (over the lowest plus 63) as equal, freed-first among them.
 * The erase barrier and a checkpoint pad a stream after 512 cycles without a commit. The model has no cycles, so it
   pads the GC and cold streams that the current victim does not write and never pads the host stream for them. On
-  the scratch driver these pads added 1% to the model's figure.
+  a scratch C driver of the earlier model these pads added 1% to its figure.
 * A FLUSH pads the host die-page at once, but writes sent before it that have not yet taken their sequence can fill
   that die-page first in the block. The model counts every write sent before the flush as placed.
 * Whether a CKPT_CTRL.REQUEST written while a checkpoint runs is kept or dropped is not stated. Every checkpoint of
