@@ -514,7 +514,9 @@ relocates 573 units more, while its victims hold 20.7 fewer valid units at the p
 block's), and the block pads the host stream 150 times against the model's 6. The testbench's probe of the victim
 selector found no pick of the block with a lower count still listed. The model, driven from a scratch C program on
 the same geometry with a ``rand()`` stream (not kept), also took the lowest count of its closed superblocks at each
-of its 107 picks. 15 of them came from a tracked minimum below the head.
+of its 107 picks. 15 of them came from a tracked minimum below the head. The same test with the model as it was before
+the tracked minimum and the free pool order (a scratch copy, same design and seed) gave the model 2.271, 25,020 GC
+units and 542.4 valid units at the pick, so on this stream the two rules move the model's figure by 0.1%.
 
 .. list-table:: ``make test TESTS=gc_steady`` (seed 9, 50,077 LBAs, 20,000 measured writes, greedy)
    :header-rows: 1
