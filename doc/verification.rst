@@ -501,22 +501,38 @@ padded, and a checkpoint runs whole at the point where it is triggered. The mode
 * a checkpoint at format, every CKPT_INTERVAL host write units counted from the start of the last checkpoint (with
   CKPT_CTRL.PERIODIC set), on every CKPT_CTRL.REQUEST written after format, at the end of every rebuild, and
   whenever more than CKPT_SB + 1 closed system superblocks wait (at most one per command). Each writes the map table
-  (``ceil(LBA_COUNT x 4 / 4096)`` units), 32 superblock-table units and 32 bad-block units, the last of them with
-  flush, then the record with flush and one anchor unit. It releases up to 64 system superblocks closed before it
+  (``ceil(LBA_COUNT x 4 / 4096)`` units), ``ceil(GEO_BLOCKS / 128)`` superblock-table units and as many bad-block
+  units, the last of them with flush, then the record with flush and one anchor unit. It releases up to 64 system superblocks closed before it
   started;
 * pads of the host stream's part-filled die-page at a flush and behind a FUA write's unit, of the system stream's
   die-page behind a unit with flush, and of the GC and cold streams' die-pages when an erase barrier or a checkpoint
   waits while the GC engine writes nothing into that stream (see the questions below).
 
 Victims come from 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with ``k = max(0, ceil(log2(S)) -
-5)``, and never from the bucket of a full superblock. Greedy takes the head of the lowest bucket that is not empty.
-Cost-benefit (CTRL.COST_BENEFIT, ``+cost_benefit=1``) scores the heads of the four lowest by ``(1 - u) x age / u``
-with ``u = c / S``. Each bucket is kept in the order its superblocks entered it, at their close or when a falling
-count moved them in from another bucket. ``gc_steady`` runs greedy, and at its S = 1,008 a bucket is 32 units wide.
+5)``, and never from the bucket of a full superblock. Closed system-stream superblocks are in no bucket. Each bucket
+is kept in the order its superblocks entered it, at their close or when a falling count moved them in from another
+bucket, and its head is the first. Each bucket also has a tracked minimum, changed by exactly two events. When a
+superblock of the bucket closes, moves in or loses a valid unit, it becomes the tracked minimum if the bucket has none
+or its count is lower than the tracked one. When a superblock leaves the bucket (its count moved it to a lower one,
+or it was picked), the tracked minimum is cleared if it was that superblock. A cleared minimum stays empty until the
+next event, so a superblock with a low count can sit unseen behind the head.
+
+Greedy takes, from the lowest bucket that holds a superblock, its tracked minimum if that count is lower than the
+head's, and the head otherwise. Cost-benefit (CTRL.COST_BENEFIT, ``+cost_benefit=1``) takes a candidate from each of
+the four lowest buckets that hold a superblock, the tracked minimum or the head where there is none, and picks the
+highest ``(S - c) x age / c``. The age is the distance in sequence numbers since the close, saturated to 32 bits. An
+empty superblock beats every other, and the candidate of the lower bucket wins a tie. ``gc_steady`` runs greedy, and
+at its S = 1,008 a bucket is 32 units wide.
+
+Every grant, to any stream, takes the free superblock with the lowest erase count, and among equal counts the one
+freed first. A count more than 63 above the lowest free count is taken as the lowest plus 63. Format puts the
+superblocks into the pool in ascending number, and a checkpoint releases its system superblocks in ascending number.
+Erase counts start at 0 and every release adds one.
 
 The model has no events for uncorrectable and retirement records, program failures and their re-placements and
 pads, wear-leveling and refresh victims, or the checkpoint that the wear unit asks for. After a cut it keeps its
-own layout and only adds the rebuild's checkpoint. It starts no checkpoint on a count of superblock grants.
+own layout and only adds the rebuild's checkpoint. It starts no checkpoint on a count of superblock grants. Its free
+pool hands out its last WM_RESERVE superblocks like any other, where the block refuses them to host and GC writes.
 
 ``gc_steady`` prints a table with each kind of programmed unit for the block and for the model, and each one's share
 of all programmed units: host, GC (and the cold part of it), pads of each stream, footer units and the pads of footer
@@ -527,78 +543,104 @@ system-stream pad does not tell a journal pad from a checkpoint pad, so the bloc
 write amplification is all programmed units over host writes, each side's own, and the test misses its target when
 the two differ by more than 5%.
 
-In the last run of ``make test TESTS=gc_steady`` the two differ by 2.4%, inside the target of 5%. The block's
-figure includes two checkpoints that it started on superblock grants (230 units with their anchors), which the
-model does not start, and 180 pads of the host stream against the model's 6. The footers differ by 4 units, and the
-model pads the GC and cold streams less (205 units against 272). The model has no pads of the system stream, because
-it started no checkpoint in the window. A run of the same test on the same design with the model before it followed the bucket rule, the meter's
-limit on a negative term and the barrier pads gave the model 23,881 GC units and 2.203 (5.5% apart).
+In the last run of ``make test TESTS=gc_steady`` the two differ by 1.0% (block 2.247, model 2.268), inside the
+target of 5%. Neither side wrote a checkpoint or a journal unit in the window, and the footers agree. The model
+relocates 573 units more, while its victims hold 20.7 fewer valid units at the pick on average (3.7% below the
+block's), and the block pads the host stream 150 times against the model's 6. The testbench's probe of the victim
+selector found no pick of the block with a lower count still listed. The model, driven from a scratch C program on
+the same geometry with a ``rand()`` stream (not kept), also took the lowest count of its closed superblocks at each
+of its 107 picks. 15 of them came from a tracked minimum below the head. The same test with the model as it was before
+the tracked minimum and the free pool order (a scratch copy, same design and seed) gave the model 2.271, 25,020 GC
+units and 542.4 valid units at the pick, so on this stream the two rules move the model's figure by 0.1%.
 
-.. list-table:: ``make test TESTS=gc_steady`` (seed 9, 50,077 LBAs, 20,000 measured writes)
+.. list-table:: ``make test TESTS=gc_steady`` (seed 9, 50,077 LBAs, 20,000 measured writes, greedy)
    :header-rows: 1
 
    * - units
      - block
      - model
    * - host
-     - 20,012
+     - 20,010
      - 20,000
    * - GC (all relocations)
-     - 25,536
-     - 25,003
+     - 24,414
+     - 24,987
    * - of which cold stream
-     - 14,470
-     - 14,208
+     - 13,360
+     - 14,077
    * - pads, host stream
-     - 180
+     - 150
      - 6
    * - pads, GC stream
-     - 166
-     - 117
-   * - pads, cold stream
+     - 82
      - 106
-     - 88
+   * - pads, cold stream
+     - 96
+     - 86
    * - pads, system stream
-     - 60
+     - 0
      - 0
    * - footer
-     - 184
+     - 180
      - 180
    * - journal
      - 0
      - 0
    * - checkpoint map table
-     - 98
+     - 0
      - 0
    * - checkpoint superblock table
-     - 64
+     - 0
      - 0
    * - checkpoint bad-block table
-     - 64
+     - 0
      - 0
    * - checkpoint record
-     - 2
+     - 0
      - 0
    * - anchor
-     - 2
+     - 0
      - 0
    * - total
-     - 46,474
-     - 45,394
+     - 44,932
+     - 45,365
    * - write amplification
-     - 2.324
-     - 2.270
+     - 2.247
+     - 2.268
+   * - victims in the window
+     - 49
+     - 47
+   * - mean valid units at pick
+     - 563.2
+     - 542.5
+   * - mean free superblocks
+     - 4.64
+     - 4.30
+
+The same line of the test list with ``+cost_benefit=1``, run from a scratch list through ``make test`` and not kept
+in ``dv/tests.txt``, gave block 2.250 and model 2.263 (0.6% apart), 24,432 and 24,914 GC units, and 561.7 and 543.3
+valid units at the pick. The block's probe there reported 4 of 48 picks with a lower count listed, which cost-benefit
+allows.
 
 Several rules of the specification leave the count open, and the model settles them as follows:
 
-* Which superblock is a bucket's head, and where a superblock goes when its count moves it to another bucket, is not
-  stated. The model takes the one longest in the bucket and appends a moved superblock at the tail. With the same
-  geometry and a stream from the C library's ``rand()`` (a scratch driver, not kept), taking the lowest count in the
-  bucket instead lowered the model's figure by 1%.
-* The age of the cost-benefit score has no stated unit. The model counts sequence numbers since the close.
+* Whether closed system-stream superblocks sit in the buckets is not stated. They are never victims, but if the block
+  keeps them there, "the lowest bucket that holds a superblock" could be one that holds only system superblocks. The
+  model keeps them out.
+* Greedy uses the tracked minimum only when its count is below the head's, while cost-benefit takes the tracked
+  minimum whenever the bucket has one, even at a count above the head's. The model follows the text for both, but
+  the difference may not be intended.
+* The cost-benefit score could be compared exactly or after an integer division by *c*, which turns near ties into
+  ties. The model compares exactly. The text says the earlier candidate wins a tie, and the model takes that to mean
+  the lower bucket.
+* The age of the cost-benefit score is a "sequence distance", but the text does not say which numbers count (host
+  and GC units, journal records, system units). The model counts placed data units and trim records.
+* The order "freed" is not stated for the superblocks that format puts into the pool, nor among the superblocks that
+  one checkpoint releases together. The model takes ascending superblock number in both cases, and it counts
+  superblocks with capped erase counts (over the lowest plus 63) as equal, freed-first among them.
 * The erase barrier and a checkpoint pad a stream after 512 cycles without a commit. The model has no cycles, so it
   pads the GC and cold streams that the current victim does not write and never pads the host stream for them. On
-  the scratch driver these pads added 1% to the model's figure.
+  a scratch C driver of the earlier model these pads added 1% to its figure.
 * A FLUSH pads the host die-page at once, but writes sent before it that have not yet taken their sequence can fill
   that die-page first in the block. The model counts every write sent before the flush as placed.
 * Whether a CKPT_CTRL.REQUEST written while a checkpoint runs is kept or dropped is not stated. Every checkpoint of
