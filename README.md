@@ -24,24 +24,29 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 - Mapping cache of 16K entries (1,024 lines, 4-way, write-back) with 48 MSHRs, waiter chains and 32 line fills
   outstanding, and a map update engine that commits READ, EXCHANGE, CAS and trim UNMAP in one total order with 64-bit
   sequence numbers. A SET port for rebuild and a range clean for checkpoints that runs beside host traffic.
-- Validity tracker with on-chip counters, a running total, and DRAM bitmaps behind a non-blocking bitmap cache that
-  writes its dirty lines back when idle and on request.
+- Validity tracker with on-chip counters, a running total, a 128-entry commit-record queue, and DRAM bitmaps behind a
+  non-blocking bitmap cache with 32 MSHRs and a 32-line write-back buffer that writes its dirty lines back when idle
+  and on request.
 - Write points for host, GC, cold (behind `HotColdEn`) and system streams, die-page staging with buffer-hit lookup
   and pins held until the front end's copy-done, pads for flush, FUA, the erase barrier and checkpoints, superblock
   headers in page 0, footers staged in DRAM and programmed after every data die-page, and durability watermarks
   capped by the journal.
 - Journal of trims and GC uncorrectable marks in a DRAM ring, programmed into the system stream when a unit fills or
   a flush, the erase barrier or a checkpoint waits.
-- Checkpoints (periodic, on request, after format and after rebuild) that clean the map cache and program the map
-  table, superblock table and bad-block table, with the record and an anchor in two reserved superblocks programmed
-  once everything they name is durable.
+- Checkpoints (periodic, on request, after format and after rebuild, and when the system stream holds too many
+  closed superblocks) that clean the map cache and program the map table and the superblock and bad-block tables of
+  the configured geometry, with the record and an anchor in two reserved superblocks programmed once everything they
+  name is durable.
 - Power-on rebuild that finds the newest anchor, loads the checkpoint, reads every superblock header on all dies at
   once, orders each stream by its previous-superblock links (in segments where GC has erased a linked superblock),
-  reads the footer of each closed superblock into DRAM and scans the others die by die, merges the streams and the
-  journal by sequence into the map, recounts validity and writes a checkpoint.
-- Greedy and cost-benefit victim choice, forced victims from static wear leveling and read-disturb refresh (each
-  behind its build parameter, with a bounded share of GC), GC relocation with 128 relocations in flight, and a
-  superblock manager with a free pool by erase count, erase barrier, reserve and anchor superblocks.
+  and replays any number of superblocks written since the checkpoint through four reused DRAM image areas per
+  stream: footer reads and die-by-die scans fill the areas while the merge takes the streams and the journal by
+  sequence into the map. It reads only planes that were good at the checkpoint or retired after it, then recounts
+  validity and writes a checkpoint.
+- Greedy and cost-benefit victim choice over 32 valid-count buckets with a tracked minimum per bucket, forced
+  victims from static wear leveling and read-disturb refresh (each behind its build parameter, with a bounded share
+  of GC, also in urgent mode), GC relocation with 128 relocations in flight, and a superblock manager with a free pool
+  that hands out the least worn superblock by exact erase count, erase barrier, reserve and anchor superblocks.
 - Retirement after a program failure: the units of the failed die-page and of the next page of that die are
   re-placed by conditional update into fresh slots of the same stream, the plane leaves the open superblock two
   pages above the failure, and the bad-block table, the journal and a retirement exception record it. Erase
@@ -49,12 +54,14 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 - Flash scheduler with per-die queues, a host-read pool outside the op table, read priority with a starvation bound,
   erase suspend, and a system-op port for rebuild and anchor writes.
 - Watermark controller that tracks effective over-provisioning and a weighted victim valid ratio in fixed point,
-  recomputes the start, stop and urgent watermarks with hysteresis, and meters host credits per victim with a
-  proportional term on the free count.
+  recomputes the start, stop and urgent watermarks with hysteresis against the over-provisioning that LBA_COUNT
+  leaves, meters host credits per victim with a proportional term on the free count, pays back the superblocks a
+  checkpoint releases, and keeps pacing the host at the metered rate for a bounded time after GC pauses.
 - APB register file, 32 64-bit statistics read coherently, exception queue with a count of dropped entries and
   interrupt, DRAM error responses reported as exceptions, and a C register header (`include/hsw_regs.h`).
-- Format at any time, also without a reset: the block lets the commands in flight finish, drains its DRAM and flash
-  ports, resets everything but the register file and the command intake, and formats from there.
+- Format at any time, also without a reset: the block lets the commands in flight finish (and an anchor switch
+  erase the superblock it left), drains its DRAM and flash ports and its buffer releases, resets everything but the
+  register file and the command intake, and formats from there.
 
 ## Repository
 
@@ -71,16 +78,16 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 
 ## Running
 
-The test command is `make test`. CI runs `make lint elab test mutants` through `.ci/run`.
+The test command is `make test`. CI runs `make lint elab formal test mutants` through `.ci/run`.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build, the four reduced builds and every unit bench, and slang on the top-level testbench |
 | `make lint-tb` | Verilator `-Wall` on the top-level testbench, outside CI |
 | `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make test` | every unit and top-level test in the simulator on fixed seeds, the reduced builds included; ends with `N passed, N failed` |
+| `make test` | every unit and top-level test in the simulator on fixed seeds, the reduced builds included, longest first by `dv/test_times.tsv`; ends with `N passed, N failed` |
 | `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
-| `make formal` | the SymbiYosys proofs of the progress properties listed in `formal/proofs.txt` (outside CI; `doc/verification.rst`) |
+| `make formal` | the SymbiYosys proofs of the progress properties listed in `formal/proofs.txt` (`doc/verification.rst`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and the equivalence proofs |
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
