@@ -183,15 +183,22 @@ Top-level tests
      - the read-latency target under GC, and steady reads to one die not starving a program there (R15, R21)
    * - ``map_throughput``
      - the map-throughput target with fast dies, 150-cycle DRAM and backpressure
+   * - ``flat_28``, ``flat_7``
+     - the flat-throughput target at 28% and 7% over-provisioning. Every LBA is written once in order, then 10,000
+       (``flat_28``) or 20,000 (``flat_7``) uniform random overwrites precondition the drive, and 8,192 random
+       overwrites are measured. Every window of 1,024 completed writes must reach 0.70 of the run's mean rate, and
+       the free count must stay above WM_RESERVE
+   * - ``flat_28_to_7``
+     - the same target through a drop from 28% to 7% over-provisioning at run time (see `Over-provisioning drop`_)
    * - ``map_throughput_ckpt``
      - the same target with periodic checkpoints (interval of one write) running back to back through the window,
        also counted over the cycles in which the map clean sweeps
    * - ``ckpt_request_not_ready``
      - CKPT_CTRL.REQUEST before the first format and right after REBUILD_CTRL.START starts no checkpoint, then the
        rebuild is checked as after any cut
-   * - ``ckpt_grant_bound``
-     - with periodic checkpoints off, 74 superblocks written in LBA order after format on one die, so only the
-       engine's own checkpoints after 32 grants keep rebuild within its image areas, then a flush, a cut and a rebuild
+   * - ``power_replay_one_die``
+     - with periodic checkpoints off, 72 superblocks written in LBA order after format on one die. No checkpoint may
+       complete in that time, then a flush, a cut and a rebuild
    * - ``format_cut_anchor``
      - a second FORMAT after traffic and a checkpoint. A monitor at the flash ports checks that no data-block erase
        is sent while an anchor-block erase has no status, and a cut at the first data-block erase must give rebuild
@@ -318,8 +325,13 @@ exceptions, before each round's checkpoint starts.
      - the model counterexample ``map_cex_trim_record_flush``: a write, a trim of its LBA, the write's program
        failing, then a flush and a cut. The LBA must read UNMAPPED
    * - ``power_many_superblocks``
-     - D2: 66 superblocks opened after format's checkpoint with periodic checkpoints off and no trims, a flush and a
-       cut. Every LBA must read exactly its flushed version
+     - D2: 66 superblocks opened after format's checkpoint (four times rebuild's 16 image areas and more) with
+       periodic checkpoints off and no trims, a flush and a cut. No checkpoint may complete meanwhile, every LBA must
+       read exactly its flushed version, and rebuild must replay at least the superblocks opened since ``C``. The test
+       prints the superblocks replayed and REBUILD_CYCLES
+   * - ``power_many_superblocks_small``, ``power_many_superblocks_large``
+     - the same with 24 superblocks on 48 blocks and with 128 superblocks on 160 blocks, for rebuild time against
+       the superblocks replayed
    * - ``power_stale_header``
      - D4: a plane fails above page 0 in a superblock's first life, GC frees it, a checkpoint, another stream takes
        the superblock, a flush and a cut
@@ -447,6 +459,34 @@ exceptions, before each round's checkpoint starts.
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the
        feature they test and are not run on the builds without it
 
+Over-provisioning drop
+----------------------
+
+The requirement asks for flat throughput through a run-time drop from 28% to 7% over-provisioning. In
+``flat_28_to_7`` the drive has the geometry of ``flat_7`` (2 dies, 256 blocks of 8 pages, WM_RESERVE 1) and exports
+the 7% LBA count of the capacity rule from format on, 54,684 LBAs. The host first uses only the 42,336 LBAs of the
+28% count and later starts writing the others, as a host does that grows its data set into a drive it has not
+filled. The run has five phases:
+
+1. Preconditioning, not measured. The 42,336 LBAs are written once in order, then 20,000 uniform random overwrites
+   go to them, as in ``flat_7``. The testbench then waits until every write has completed.
+2. Steady state at 28%: 8,192 random overwrites of the same LBAs.
+3. Widening: the 12,348 new LBAs are written in order, and each is followed by one random overwrite of one of
+   the LBAs written so far. One write in two adds an LBA, so this phase takes 24,696 writes and the effective OP falls
+   evenly from 28% to 7% while the random overwrite of steady state goes on.
+4. Settling: 20,000 random overwrites of all 54,684 LBAs, the preconditioning count of ``flat_7``, after which the
+   7% state counts as settled.
+5. Steady state at 7%: 8,192 random overwrites of all LBAs.
+
+Phases 2 to 5 are one measured run of 61,080 writes with no pause between phases. Every window of 1,024 consecutive
+completed writes in it, those over the widening and the settling included, must reach 0.70 of the mean rate of the
+whole run, and the free count must stay above WM_RESERVE throughout. The counts are those of ``flat_7`` and the
+rate of one new LBA in two writes, and they were set before the run was measured. For each block of 1,024 writes
+the testbench prints the cycles taken, the range of the free count, start_on, urgent entries and cycles, the cycles
+in which writes were neither metered nor paced, the credits granted, the sum of the proportional terms, the units
+charged to the host, the system superblocks released, the picks with their mean valid count, effective OP, the
+victim valid ratio and the valid total.
+
 Write-amplification model
 -------------------------
 
@@ -466,22 +506,38 @@ padded, and a checkpoint runs whole at the point where it is triggered. The mode
 * a checkpoint at format, every CKPT_INTERVAL host write units counted from the start of the last checkpoint (with
   CKPT_CTRL.PERIODIC set), on every CKPT_CTRL.REQUEST written after format, at the end of every rebuild, and
   whenever more than CKPT_SB + 1 closed system superblocks wait (at most one per command). Each writes the map table
-  (``ceil(LBA_COUNT x 4 / 4096)`` units), 32 superblock-table units and 32 bad-block units, the last of them with
-  flush, then the record with flush and one anchor unit. It releases up to 64 system superblocks closed before it
+  (``ceil(LBA_COUNT x 4 / 4096)`` units), ``ceil(GEO_BLOCKS / 128)`` superblock-table units and as many bad-block
+  units, the last of them with flush, then the record with flush and one anchor unit. It releases up to 64 system superblocks closed before it
   started;
 * pads of the host stream's part-filled die-page at a flush and behind a FUA write's unit, of the system stream's
   die-page behind a unit with flush, and of the GC and cold streams' die-pages when an erase barrier or a checkpoint
   waits while the GC engine writes nothing into that stream (see the questions below).
 
 Victims come from 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with ``k = max(0, ceil(log2(S)) -
-5)``, and never from the bucket of a full superblock. Greedy takes the head of the lowest bucket that is not empty.
-Cost-benefit (CTRL.COST_BENEFIT, ``+cost_benefit=1``) scores the heads of the four lowest by ``(1 - u) x age / u``
-with ``u = c / S``. Each bucket is kept in the order its superblocks entered it, at their close or when a falling
-count moved them in from another bucket. ``gc_steady`` runs greedy, and at its S = 1,008 a bucket is 32 units wide.
+5)``, and never from the bucket of a full superblock. Closed system-stream superblocks are in no bucket. Each bucket
+is kept in the order its superblocks entered it, at their close or when a falling count moved them in from another
+bucket, and its head is the first. Each bucket also has a tracked minimum, changed by exactly two events. When a
+superblock of the bucket closes, moves in or loses a valid unit, it becomes the tracked minimum if the bucket has none
+or its count is lower than the tracked one. When a superblock leaves the bucket (its count moved it to a lower one,
+or it was picked), the tracked minimum is cleared if it was that superblock. A cleared minimum stays empty until the
+next event, so a superblock with a low count can sit unseen behind the head.
+
+Greedy takes, from the lowest bucket that holds a superblock, its tracked minimum if that count is lower than the
+head's, and the head otherwise. Cost-benefit (CTRL.COST_BENEFIT, ``+cost_benefit=1``) takes a candidate from each of
+the four lowest buckets that hold a superblock, the tracked minimum or the head where there is none, and picks the
+highest ``(S - c) x age / c``. The age is the distance in sequence numbers since the close, saturated to 32 bits. An
+empty superblock beats every other, and the candidate of the lower bucket wins a tie. ``gc_steady`` runs greedy, and
+at its S = 1,008 a bucket is 32 units wide.
+
+Every grant, to any stream, takes the free superblock with the lowest erase count, and among equal counts the one
+freed first. A count more than 63 above the lowest free count is taken as the lowest plus 63. Format puts the
+superblocks into the pool in ascending number, and a checkpoint releases its system superblocks in ascending number.
+Erase counts start at 0 and every release adds one.
 
 The model has no events for uncorrectable and retirement records, program failures and their re-placements and
 pads, wear-leveling and refresh victims, or the checkpoint that the wear unit asks for. After a cut it keeps its
-own layout and only adds the rebuild's checkpoint. It starts no checkpoint on a count of superblock grants.
+own layout and only adds the rebuild's checkpoint. It starts no checkpoint on a count of superblock grants. Its free
+pool hands out its last WM_RESERVE superblocks like any other, where the block refuses them to host and GC writes.
 
 ``gc_steady`` prints a table with each kind of programmed unit for the block and for the model, and each one's share
 of all programmed units: host, GC (and the cold part of it), pads of each stream, footer units and the pads of footer
@@ -492,78 +548,104 @@ system-stream pad does not tell a journal pad from a checkpoint pad, so the bloc
 write amplification is all programmed units over host writes, each side's own, and the test misses its target when
 the two differ by more than 5%.
 
-In the last run of ``make test TESTS=gc_steady`` the two differ by 2.4%, inside the target of 5%. The block's
-figure includes two checkpoints that it started on superblock grants (230 units with their anchors), which the
-model does not start, and 180 pads of the host stream against the model's 6. The footers differ by 4 units, and the
-model pads the GC and cold streams less (205 units against 272). The model has no pads of the system stream, because
-it started no checkpoint in the window. A run of the same test on the same design with the model before it followed the bucket rule, the meter's
-limit on a negative term and the barrier pads gave the model 23,881 GC units and 2.203 (5.5% apart).
+In the last run of ``make test TESTS=gc_steady`` the two differ by 1.0% (block 2.247, model 2.268), inside the
+target of 5%. Neither side wrote a checkpoint or a journal unit in the window, and the footers agree. The model
+relocates 573 units more, while its victims hold 20.7 fewer valid units at the pick on average (3.7% below the
+block's), and the block pads the host stream 150 times against the model's 6. The testbench's probe of the victim
+selector found no pick of the block with a lower count still listed. The model, driven from a scratch C program on
+the same geometry with a ``rand()`` stream (not kept), also took the lowest count of its closed superblocks at each
+of its 107 picks. 15 of them came from a tracked minimum below the head. The same test with the model as it was before
+the tracked minimum and the free pool order (a scratch copy, same design and seed) gave the model 2.271, 25,020 GC
+units and 542.4 valid units at the pick, so on this stream the two rules move the model's figure by 0.1%.
 
-.. list-table:: ``make test TESTS=gc_steady`` (seed 9, 50,077 LBAs, 20,000 measured writes)
+.. list-table:: ``make test TESTS=gc_steady`` (seed 9, 50,077 LBAs, 20,000 measured writes, greedy)
    :header-rows: 1
 
    * - units
      - block
      - model
    * - host
-     - 20,012
+     - 20,010
      - 20,000
    * - GC (all relocations)
-     - 25,536
-     - 25,003
+     - 24,414
+     - 24,987
    * - of which cold stream
-     - 14,470
-     - 14,208
+     - 13,360
+     - 14,077
    * - pads, host stream
-     - 180
+     - 150
      - 6
    * - pads, GC stream
-     - 166
-     - 117
-   * - pads, cold stream
+     - 82
      - 106
-     - 88
+   * - pads, cold stream
+     - 96
+     - 86
    * - pads, system stream
-     - 60
+     - 0
      - 0
    * - footer
-     - 184
+     - 180
      - 180
    * - journal
      - 0
      - 0
    * - checkpoint map table
-     - 98
+     - 0
      - 0
    * - checkpoint superblock table
-     - 64
+     - 0
      - 0
    * - checkpoint bad-block table
-     - 64
+     - 0
      - 0
    * - checkpoint record
-     - 2
+     - 0
      - 0
    * - anchor
-     - 2
+     - 0
      - 0
    * - total
-     - 46,474
-     - 45,394
+     - 44,932
+     - 45,365
    * - write amplification
-     - 2.324
-     - 2.270
+     - 2.247
+     - 2.268
+   * - victims in the window
+     - 49
+     - 47
+   * - mean valid units at pick
+     - 563.2
+     - 542.5
+   * - mean free superblocks
+     - 4.64
+     - 4.30
+
+The same line of the test list with ``+cost_benefit=1``, run from a scratch list through ``make test`` and not kept
+in ``dv/tests.txt``, gave block 2.250 and model 2.263 (0.6% apart), 24,432 and 24,914 GC units, and 561.7 and 543.3
+valid units at the pick. The block's probe there reported 4 of 48 picks with a lower count listed, which cost-benefit
+allows.
 
 Several rules of the specification leave the count open, and the model settles them as follows:
 
-* Which superblock is a bucket's head, and where a superblock goes when its count moves it to another bucket, is not
-  stated. The model takes the one longest in the bucket and appends a moved superblock at the tail. With the same
-  geometry and a stream from the C library's ``rand()`` (a scratch driver, not kept), taking the lowest count in the
-  bucket instead lowered the model's figure by 1%.
-* The age of the cost-benefit score has no stated unit. The model counts sequence numbers since the close.
+* Whether closed system-stream superblocks sit in the buckets is not stated. They are never victims, but if the block
+  keeps them there, "the lowest bucket that holds a superblock" could be one that holds only system superblocks. The
+  model keeps them out.
+* Greedy uses the tracked minimum only when its count is below the head's, while cost-benefit takes the tracked
+  minimum whenever the bucket has one, even at a count above the head's. The model follows the text for both, but
+  the difference may not be intended.
+* The cost-benefit score could be compared exactly or after an integer division by *c*, which turns near ties into
+  ties. The model compares exactly. The text says the earlier candidate wins a tie, and the model takes that to mean
+  the lower bucket.
+* The age of the cost-benefit score is a "sequence distance", but the text does not say which numbers count (host
+  and GC units, journal records, system units). The model counts placed data units and trim records.
+* The order "freed" is not stated for the superblocks that format puts into the pool, nor among the superblocks that
+  one checkpoint releases together. The model takes ascending superblock number in both cases, and it counts
+  superblocks with capped erase counts (over the lowest plus 63) as equal, freed-first among them.
 * The erase barrier and a checkpoint pad a stream after 512 cycles without a commit. The model has no cycles, so it
   pads the GC and cold streams that the current victim does not write and never pads the host stream for them. On
-  the scratch driver these pads added 1% to the model's figure.
+  a scratch C driver of the earlier model these pads added 1% to its figure.
 * A FLUSH pads the host die-page at once, but writes sent before it that have not yet taken their sequence can fill
   that die-page first in the block. The model counts every write sent before the flush as placed.
 * Whether a CKPT_CTRL.REQUEST written while a checkpoint runs is kept or dropped is not stated. Every checkpoint of
@@ -582,7 +664,9 @@ The map path (``dv/unit/map/``) has the fullest bench, with its own reference mo
 150-cycle DRAM with backpressure and reordering, resets in mid-traffic with an op in the first cycle after, and five
 directed cases from the pipeline model (``map_cex_*``). It measures the read-hit stream (one op per cycle) and the
 fills outstanding (32). The other units have the benches written to debug them (``dv/unit/*/``), each
-with a reference model in the bench.
+with a reference model in the bench. The validity tracker's bench also holds W for 2,500 cycles at a time while
+records run, half of them on 100 hot LBAs, so lines are forwarded back from the write-back buffer and written back
+again before the first write-back has its B. It fails if that never happens, if no forward happens, or if the buffer never fills.
 
 Mutants and models
 ------------------
@@ -814,7 +898,9 @@ simulator and shows whether the rest of the design keeps the assumptions.
      - k-induction, depth 4 (unbounded)
    * - ``meter_idle``
      - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
-     - metering ends once GC has had no victim for 1,024 cycles; nothing is metered, paid or run before ready
+     - metering ends once GC has had no victim for 1,024 cycles (writes are then allowed, or paced at the metered
+       rate); nothing is metered, paid or run before ready. The pace itself, its rate and its end are checked only
+       by the controller bench
      - k-induction, depth 4 (unbounded)
    * - ``meter_landings``
      - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
