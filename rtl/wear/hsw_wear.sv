@@ -1,9 +1,9 @@
 // Static wear leveling
 //
 // We keep the highest and lowest erase count of the superblocks in use without ever reading the count table. The
-// maximum only grows, so it follows the erase events. The minimum comes from a histogram of counts above it: every
-// erase moves one superblock up a bin, and when the bottom bin empties the histogram shifts down and the minimum
-// rises. When the spread passes the threshold we ask the victim selector to force the oldest closed superblock, and
+// maximum only grows, so it follows the erase events. The minimum comes from a histogram with one bin per count,
+// indexed by the low six bits: every erase moves one superblock up a bin, and when the minimum's bin empties the
+// minimum rises. When the spread passes the threshold we ask the victim selector to force the oldest closed superblock, and
 // when a superblock that the system stream holds sits at the minimum we ask for checkpoints until it moves on.
 module hsw_wear
   import hsw_pkg::*;
@@ -29,7 +29,8 @@ module hsw_wear
 
   `include "hsw_assert.svh"
 
-  // One bin per count from the minimum up; a count past the top bin is held in it
+  // One bin per count over a window of 64 from the minimum, indexed by the low bits of the count, so the window
+  // wraps. A count past the window is held in the window's top bin.
   localparam int unsigned Bins = 64;
   localparam int unsigned BinIndexWidth = $clog2(Bins);
   localparam int unsigned BinWidth = SbIdWidth + 1;
@@ -42,11 +43,12 @@ module hsw_wear
   function automatic bin_index_t bin_of(count_t count, count_t base);
     count_t offset;
     offset = count - base;
-    return (offset >= count_t'(Bins)) ? bin_index_t'(Bins - 1) : bin_index_t'(offset);
+    if ((count >= base) && (offset >= count_t'(Bins))) return base[BinIndexWidth-1:0] + bin_index_t'(Bins - 1);
+    return count[BinIndexWidth-1:0];
   endfunction
 
-  // Event stage. The bins are found from the minimum of the cycle that applies the event, because a shift may
-  // come between.
+  // Event stage. The top bin is found from the minimum of the cycle that applies the event, because the minimum may
+  // rise between.
   logic evt_valid_q;
   logic evt_first_q;
   sb_id_t evt_sb_q;
@@ -81,14 +83,17 @@ module hsw_wear
     end
   end
 
-  // Histogram update, then a shift when the bottom bin is empty
+  // Histogram update, and the minimum climbs while its bin is empty
   bin_t [Bins-1:0] bins_next;
-  logic shift;
+  logic climb;
+  logic evt_lowers;
 
-  // Rebuild adds superblocks in superblock order, not by count, so the minimum must not rise until it has added them
-  // all. Otherwise a later, lower count lands in the top bin.
-  assign shift = (bins_q[0] == '0) && (total_q != '0) && !hold_i;
-  assign evt_new_bin = bin_of(evt_count_q, min_q);
+  // Rebuild adds superblocks in superblock order, not by count. The first one sets the minimum and a lower one later
+  // moves it down, which needs no bin to move because the bins wrap. The minimum must not climb until every
+  // superblock is added, since the bins below the last added count may still fill.
+  assign evt_lowers = evt_valid_q && evt_first_q && ((total_q == '0) || (evt_count_q < min_q));
+  assign climb = (bins_q[min_q[BinIndexWidth-1:0]] == '0) && (total_q != '0) && !hold_i && !evt_lowers;
+  assign evt_new_bin = evt_lowers ? evt_count_q[BinIndexWidth-1:0] : bin_of(evt_count_q, min_q);
   assign evt_old_bin = bin_of(evt_count_q - 1'b1, min_q);
 
   always_comb begin
@@ -105,10 +110,6 @@ module hsw_wear
       end
     end
     bins_next = updated;
-    if (shift) begin
-      for (int b = 0; b < Bins - 1; b++) bins_next[b] = updated[b+1];
-      bins_next[Bins-1] = '0;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -124,7 +125,8 @@ module hsw_wear
       total_q <= '0;
     end else begin
       bins_q <= bins_next;
-      if (shift) min_q <= min_q + 1'b1;
+      if (evt_lowers) min_q <= evt_count_q;
+      else if (climb) min_q <= min_q + 1'b1;
       if (evt_valid_q && evt_first_q) total_q <= total_q + 1'b1;
       if (evt_valid_q && (evt_count_q > max_q)) max_q <= evt_count_q;
     end
@@ -220,7 +222,7 @@ module hsw_wear
       ckpt_request_q <= 1'b0;
     end else begin
       ckpt_request_q <= 1'b0;
-      if (format_i || shift || !spread_over || hold_i) begin
+      if (format_i || climb || !spread_over || hold_i) begin
         round_q <= '0;
         stall_q <= '0;
       end else if (erase_seen) begin
@@ -248,7 +250,7 @@ module hsw_wear
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pause_q <= 1'b0;
-    end else if (format_i || shift || !spread_over || (grant_valid_i && grant_host_q)) begin
+    end else if (format_i || climb || !spread_over || (grant_valid_i && grant_host_q)) begin
       pause_q <= 1'b0;
     end else if (erase_seen && (evt_count_q > max_q)) begin
       pause_q <= 1'b1;
@@ -277,10 +279,11 @@ module hsw_wear
   // Checks
   `HSW_ASSERT(MaxNotBelowMin, total_q != '0 |-> max_q >= min_q)
   `HSW_ASSERT(EraseMovesUp, evt_valid_q && !evt_first_q |-> evt_count_q > min_q)
-  // Past a spread of 63 the top bin holds counts that a shift then moves down as if they were its own, so the bins
-  // are only exact below that, as the minimum is
+  // Past a spread of 63 the top bin holds counts that the climbing minimum then reads as its own, so the bins are
+  // only exact below that, as the minimum is
   `HSW_ASSERT(BinNoUnderflow,
-              evt_valid_q && !evt_first_q && (evt_old_bin != evt_new_bin) && (evt_old_bin != bin_index_t'(Bins - 1)) &&
+              evt_valid_q && !evt_first_q && (evt_old_bin != evt_new_bin) &&
+                  (evt_old_bin != min_q[BinIndexWidth-1:0] + bin_index_t'(Bins - 1)) &&
                   (spread < count_t'(Bins - 1)) |-> bins_q[evt_old_bin] != '0)
   `HSW_ASSERT(RequestOnlyOverSpread, ckpt_request_q |-> $past(spread_over))
   `HSW_ASSERT_KNOWN(EraseValidKnown, erase_evt_valid_i)

@@ -319,6 +319,11 @@ module tb_hsw_wear;
         rebuild_load(7);
         check("after a rebuild");
       end
+      // a drive in service: every loaded count lies far above the minimum's reset value
+      if (done > int'(Events) * 9 / 16 && done - int'(n) <= int'(Events) * 9 / 16) begin
+        rebuild_load(1000);
+        check("after a rebuild with counts from 1000");
+      end
       if (done > int'(Events) / 4 && done - int'(n) <= int'(Events) / 4) pinned_phase();
       if (done > int'(Events) / 8 && done - int'(n) <= int'(Events) / 8) system_phase();
       if (done > int'(Events) * 5 / 8 && done - int'(n) <= int'(Events) * 5 / 8) pause_phase();
