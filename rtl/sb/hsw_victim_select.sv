@@ -398,12 +398,15 @@ module hsw_victim_select
   assign low_two = min_valid_q[lowest_bucket] && (min_sb_q[lowest_bucket] != bucket_head[lowest_bucket]);
   assign low_pick_min = min_count_q[low_bucket_q] < info_rdata.count;
 
-  // Forced victims: refresh ahead of wear, and only once force_gap ordinary victims have gone since the last forced
-  // one. In urgent mode at least one ordinary victim goes between two forced ones, so a run of full forced victims
-  // cannot hold the pool down.
+  // Forced victims only once force_gap ordinary victims have gone since the last forced one. In urgent mode at least
+  // one ordinary victim goes between two forced ones, so a run of full forced victims cannot hold the pool down.
+  // Refresh waits for the gap only while an ordinary victim can come, or a drive that only reads would never refresh
+  // again after its first forced victim. When both ask in a slot, refresh and wear take turns.
   logic [ForceGapWidth-1:0] normal_since_force_q;
   logic [ForceGapWidth-1:0] gap_needed;
   logic gap_open;
+  logic ordinary_ready;
+  logic last_refresh_q;
   logic refresh_take;
   logic wear_take;
   victim_reason_e start_reason;
@@ -412,8 +415,9 @@ module hsw_victim_select
   assign cost_benefit = cfg_i.victim_cost_benefit;
   assign gap_needed   = (gc_urgent_i && (wear_cfg_i.force_gap == '0)) ? ForceGapWidth'(1) : wear_cfg_i.force_gap;
   assign gap_open     = normal_since_force_q >= gap_needed;
-  assign refresh_take = force_valid_i && gap_open;
-  assign wear_take    = wear_force_i && close_nonempty && gap_open && !force_valid_i;
+  assign ordinary_ready = gc_run_i && ((bucket_nonempty & useful_q) != '0);
+  assign wear_take    = wear_force_i && close_nonempty && gap_open && (!force_valid_i || last_refresh_q);
+  assign refresh_take = force_valid_i && (gap_open || !ordinary_ready) && !wear_take;
   assign force_take   = refresh_take || wear_take;
 
   always_comb begin
@@ -454,10 +458,14 @@ module hsw_victim_select
     if (!rst_ni) begin
       pick_reason_q        <= ReasonGreedy;
       normal_since_force_q <= '1;
+      last_refresh_q       <= 1'b0;
     end else if (format_i) begin
       normal_since_force_q <= '1;
+      last_refresh_q       <= 1'b0;
     end else begin
       if (pick_start) pick_reason_q <= start_reason;
+      if (handshake && (pick_reason_q == ReasonRefresh)) last_refresh_q <= 1'b1;
+      if (handshake && (pick_reason_q == ReasonWear)) last_refresh_q <= 1'b0;
       if (handshake) begin
         if (pick_reason_q == ReasonWear || pick_reason_q == ReasonRefresh) begin
           normal_since_force_q <= '0;

@@ -24,13 +24,14 @@ module tb_hsw_victim_select;
   stat_inc_t stat;
 
   logic wear_force;
+  wear_cfg_t wear_cfg;
   victim_reason_e victim_reason;
 
   hsw_victim_select dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
-      .wear_cfg_i     ('0),
+      .wear_cfg_i     (wear_cfg),
       .format_i       (1'b0),
       .seq_cur_i      (seq_cur),
       .cnt_evt_valid_i(cnt_evt_valid),
@@ -422,6 +423,82 @@ module tb_hsw_victim_select;
     repeat (20) @(posedge clk);
   endtask
 
+  // One forced victim and wait for its handshake, with GC idle
+  task automatic forced_pick(bit refresh, bit wear, output bit taken, output victim_reason_e reason);
+    int timeout;
+    int forced;
+    taken = 1'b0;
+    forced = $urandom_range(0, NumSb - 1);
+    while (!listed[forced]) forced = (forced + 1) % NumSb;
+    force_valid <= refresh;
+    force_sb <= sb_id_t'(forced);
+    wear_force <= wear;
+    timeout = 0;
+    @(negedge clk);
+    while (!(victim_valid && victim_ready) && timeout < 200) begin
+      if (force_valid && force_ready) begin
+        @(posedge clk);
+        force_valid <= 1'b0;
+      end
+      @(negedge clk);
+      timeout++;
+    end
+    taken = (timeout < 200);
+    reason = victim_reason;
+    @(posedge clk);
+    force_valid <= 1'b0;
+    wear_force <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // A drive that only reads: GC never runs, so no ordinary victim can fill FORCE_GAP. Every refresh request must
+  // still be taken, one after another.
+  task automatic refresh_idle_phase();
+    bit taken;
+    victim_reason_e reason;
+    int listed_count;
+    listed_count = 0;
+    foreach (listed[i]) listed_count += listed[i];
+    if (listed_count < 8) begin
+      $error("refresh with GC idle: only %0d superblocks closed", listed_count);
+      errors++;
+      return;
+    end
+    wear_cfg.force_gap = 8'd1;
+    gc_run <= 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      forced_pick(1'b1, 1'b0, taken, reason);
+      if (!taken) begin
+        $error("refresh request %0d with GC idle and FORCE_GAP 1 not taken within 200 cycles", k);
+        errors++;
+        force_valid <= 1'b0;
+        break;
+      end
+    end
+    wear_cfg.force_gap = '0;
+  endtask
+
+  // Refresh and wear both asking at every forced slot: wear must get some of them
+  task automatic refresh_wear_phase();
+    bit taken;
+    victim_reason_e reason;
+    int wear_slots;
+    wear_slots = 0;
+    for (int k = 0; k < 8; k++) begin
+      forced_pick(1'b1, 1'b1, taken, reason);
+      if (!taken) begin
+        $error("forced slot %0d with refresh and wear asking: no victim within 200 cycles", k);
+        errors++;
+        break;
+      end
+      if (reason == ReasonWear) wear_slots++;
+    end
+    if (wear_slots < 4) begin
+      $error("refresh and wear asking together: wear took %0d of 8 forced slots", wear_slots);
+      errors++;
+    end
+  endtask
+
   task automatic drain_all();
     int idle;
     gc_run <= 1'b1;
@@ -467,6 +544,7 @@ module tb_hsw_victim_select;
     force_valid = 1'b0;
     force_sb = '0;
     wear_force = 1'b0;
+    wear_cfg = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -486,6 +564,9 @@ module tb_hsw_victim_select;
     do_reset();
     phase(1'b1, 40);
     phase(1'b0, 20);
+    refresh_idle_phase();
+    refresh_wear_phase();
+    phase(1'b0, 10);
     overlap_phase(2000);
     drain_all();
 
