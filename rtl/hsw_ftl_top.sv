@@ -394,6 +394,7 @@ module hsw_ftl_top
   wear_cfg_t   wear_cfg;
   logic        erase_evt_valid;
   erase_evt_t  erase_evt;
+  logic        erase_dead;
   logic        wear_force;
   logic        wear_ckpt_request;
   logic        [WearCountWidth-1:0] erase_count_min;
@@ -719,6 +720,7 @@ module hsw_ftl_top
     .sb_freed_o         (sb_freed),
     .erase_evt_valid_o  (erase_evt_valid),
     .erase_evt_o        (erase_evt),
+    .erase_dead_o       (erase_dead),
     .dram_req_valid_o   (dram_req_valid[DramClientSbMgr]),
     .dram_req_ready_i   (dram_req_ready[DramClientSbMgr]),
     .dram_req_o         (dram_req[DramClientSbMgr]),
@@ -771,6 +773,7 @@ module hsw_ftl_top
       .erase_evt_valid_i(erase_evt_valid || wear_add),
       .erase_evt_i      (wear_evt),
       .add_i            (wear_add),
+      .remove_i         (erase_evt_valid && erase_dead),
       .hold_i           (rebuild_busy),
       .grant_take_i     (sb_req_valid && sb_req_ready),
       .grant_stream_i   (sb_req_stream),
@@ -789,7 +792,7 @@ module hsw_ftl_top
     assign erase_count_max = '0;
 
     logic unused_wear;
-    assign unused_wear = wear_add ^ (|wear_evt);
+    assign unused_wear = wear_add ^ (|wear_evt) ^ erase_dead;
   end
 
   // Read-disturb refresh, counting host reads and GC reads as they go to the scheduler

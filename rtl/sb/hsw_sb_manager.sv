@@ -51,6 +51,7 @@ module hsw_sb_manager
     output logic                               sb_freed_o,
     output logic                               erase_evt_valid_o,
     output erase_evt_t                         erase_evt_o,
+    output logic                               erase_dead_o,
     // DRAM client
     output logic                               dram_req_valid_o,
     input  logic                               dram_req_ready_i,
@@ -644,6 +645,7 @@ module hsw_sb_manager
       .return_o          (return_fire),
       .return_victim_o   (return_victim_q),
       .erase_evt_o       (erase_evt_o),
+      .erase_dead_o      (erase_dead_o),
       .idle_o            (return_idle)
   );
 

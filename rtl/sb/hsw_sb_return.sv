@@ -47,6 +47,7 @@ module hsw_sb_return
     output logic         return_o,
     output logic         return_victim_o,
     output erase_evt_t   erase_evt_o,
+    output logic         erase_dead_o,
     output logic         idle_o
 );
 
@@ -158,6 +159,7 @@ module hsw_sb_return
   assign return_o        = return_fire;
   assign return_victim_o = return_victim_q;
   assign erase_evt_o     = '{sb: return_sb_q, count: WearCountWidth'(return_count_q)};
+  assign erase_dead_o    = return_dead_q;
   assign idle_o          = !return_read_q && !return_valid_q;
 
   // Checks

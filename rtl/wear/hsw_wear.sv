@@ -15,6 +15,7 @@ module hsw_wear
     input  logic                            erase_evt_valid_i,
     input  erase_evt_t                      erase_evt_i,
     input  logic                            add_i,
+    input  logic                            remove_i,
     input  logic                            hold_i,
     input  logic                            grant_take_i,
     input  stream_e                         grant_stream_i,
@@ -51,6 +52,7 @@ module hsw_wear
   // rise between.
   logic evt_valid_q;
   logic evt_first_q;
+  logic evt_remove_q;
   sb_id_t evt_sb_q;
   count_t evt_count_q;
   bin_index_t evt_new_bin;
@@ -78,6 +80,7 @@ module hsw_wear
   always_ff @(posedge clk_i) begin
     if (erase_evt_valid_i) begin
       evt_first_q <= (erase_evt_i.count == '0) || add_i;
+      evt_remove_q <= remove_i;
       evt_sb_q    <= erase_evt_i.sb;
       evt_count_q <= erase_evt_i.count;
     end
@@ -91,7 +94,7 @@ module hsw_wear
   // Rebuild adds superblocks in superblock order, not by count. The first one sets the minimum and a lower one later
   // moves it down, which needs no bin to move because the bins wrap. The minimum must not climb until every
   // superblock is added, since the bins below the last added count may still fill.
-  assign evt_lowers = evt_valid_q && evt_first_q && ((total_q == '0) || (evt_count_q < min_q));
+  assign evt_lowers = evt_valid_q && evt_first_q && !evt_remove_q && ((total_q == '0) || (evt_count_q < min_q));
   assign climb = (bins_q[min_q[BinIndexWidth-1:0]] == '0) && (total_q != '0) && !hold_i && !evt_lowers;
   assign evt_new_bin = evt_lowers ? evt_count_q[BinIndexWidth-1:0] : bin_of(evt_count_q, min_q);
   assign evt_old_bin = bin_of(evt_count_q - 1'b1, min_q);
@@ -102,10 +105,11 @@ module hsw_wear
     if (evt_valid_q) begin
       // A format event adds a superblock at count zero; an erase moves one up a bin
       // The top bin may hold counts beyond its own once the spread passes it, so it never goes below zero
-      if (!evt_first_q && (evt_old_bin != evt_new_bin) && (updated[evt_old_bin] != '0)) begin
+      // An erase that left no good block takes its superblock out, and a format never adds it
+      if (!evt_first_q && (evt_remove_q || (evt_old_bin != evt_new_bin)) && (updated[evt_old_bin] != '0)) begin
         updated[evt_old_bin] = updated[evt_old_bin] - 1'b1;
       end
-      if (evt_first_q || (evt_old_bin != evt_new_bin)) begin
+      if (!evt_remove_q && (evt_first_q || (evt_old_bin != evt_new_bin))) begin
         updated[evt_new_bin] = updated[evt_new_bin] + 1'b1;
       end
     end
@@ -127,8 +131,9 @@ module hsw_wear
       bins_q <= bins_next;
       if (evt_lowers) min_q <= evt_count_q;
       else if (climb) min_q <= min_q + 1'b1;
-      if (evt_valid_q && evt_first_q) total_q <= total_q + 1'b1;
-      if (evt_valid_q && (evt_count_q > max_q)) max_q <= evt_count_q;
+      if (evt_valid_q && evt_first_q && !evt_remove_q) total_q <= total_q + 1'b1;
+      if (evt_valid_q && !evt_first_q && evt_remove_q && (total_q != '0)) total_q <= total_q - 1'b1;
+      if (evt_valid_q && !evt_remove_q && (evt_count_q > max_q)) max_q <= evt_count_q;
     end
   end
 
@@ -212,7 +217,7 @@ module hsw_wear
   logic erase_seen;
   logic round_end;
 
-  assign erase_seen = evt_valid_q && !evt_first_q;
+  assign erase_seen = evt_valid_q && !evt_first_q && !evt_remove_q;
   assign round_end  = erase_seen && (round_q >= wear_cfg_i.force_gap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -142,7 +142,8 @@ module tb_hsw_sb_manager;
       .exc_valid_o        (exc_valid),
       .exc_o              (exc),
       .erase_evt_valid_o  (),
-      .erase_evt_o        ()
+      .erase_evt_o        (),
+      .erase_dead_o       ()
   );
 
   initial clk = 1'b0;

@@ -14,6 +14,7 @@ module tb_hsw_wear;
   logic format;
   logic evt_valid;
   logic add;
+  logic remove;
   logic hold;
   erase_evt_t evt;
   logic grant_take;
@@ -35,6 +36,7 @@ module tb_hsw_wear;
       .erase_evt_valid_i(evt_valid),
       .erase_evt_i      (evt),
       .add_i            (add),
+      .remove_i         (remove),
       .hold_i           (hold),
       .grant_take_i     (grant_take),
       .grant_stream_i   (grant_stream),
@@ -51,6 +53,8 @@ module tb_hsw_wear;
   always #1 clk = ~clk;
 
   int unsigned count[NumSb];
+  // Superblocks whose erase left no good block, out of use until the next format
+  bit gone[NumSb];
   int errors = 0;
   int checks = 0;
   int unsigned requests = 0;
@@ -63,11 +67,12 @@ module tb_hsw_wear;
   endfunction
 
   function automatic int unsigned model_min();
-    int unsigned m = count[0];
-    foreach (count[i]) if (count[i] < m) m = count[i];
+    int unsigned m = '1;
+    foreach (count[i]) if (!gone[i] && count[i] < m) m = count[i];
     return m;
   endfunction
 
+  // The block keeps the highest count of any erase, a retired superblock's included
   function automatic int unsigned model_max();
     int unsigned m = count[0];
     foreach (count[i]) if (count[i] > m) m = count[i];
@@ -85,11 +90,12 @@ module tb_hsw_wear;
 
   task automatic send_burst(int unsigned n);
     for (int k = 0; k < int'(n); k++) begin
-      int unsigned sb = $urandom_range(NumSb - 1);
+      int unsigned sb;
       int unsigned lo = model_min();
+      do sb = $urandom_range(NumSb - 1); while (gone[sb]);
       // keep the spread within the histogram, as wear leveling does
       if (count[sb] + 1 - lo > SpreadCap) begin
-        foreach (count[i]) if (count[i] == lo) sb = i;
+        foreach (count[i]) if (!gone[i] && count[i] == lo) sb = i;
       end
       count[sb]++;
       @(negedge clk);
@@ -128,8 +134,29 @@ module tb_hsw_wear;
     format = 1'b0;
     foreach (count[i]) begin
       count[i] = 0;
+      gone[i] = 1'b0;
       send(i, 0);
     end
+  endtask
+
+  // An erase leaves the only superblock at the lowest count with no good block. It leaves use, so from then on the
+  // minimum must follow the superblocks still in use.
+  task automatic retire_phase();
+    int unsigned low = 0;
+    foreach (count[i]) if (!gone[i] && count[i] < count[low]) low = i;
+    foreach (count[i]) begin
+      if (i != low && !gone[i] && count[i] == count[low]) begin
+        count[i]++;
+        send(i, count[i]);
+      end
+    end
+    check("before the retirement");
+    count[low]++;
+    gone[low] = 1'b1;
+    remove = 1'b1;
+    send(low, count[low]);
+    remove = 1'b0;
+    check($sformatf("after superblock %0d left use at the lowest count", low));
   endtask
 
   // Rebuild: format clears, then every superblock is added with its loaded count in superblock order, so a lower count
@@ -281,7 +308,9 @@ module tb_hsw_wear;
 
     format = 1'b0;
     add = 1'b0;
+    remove = 1'b0;
     hold = 1'b0;
+    foreach (gone[i]) gone[i] = 1'b0;
     evt_valid = 1'b0;
     evt = '0;
     wear_cfg = '{wear_spread: 6'd5, refresh_reads: '0, force_gap: '0};
@@ -327,6 +356,7 @@ module tb_hsw_wear;
       if (done > int'(Events) / 4 && done - int'(n) <= int'(Events) / 4) pinned_phase();
       if (done > int'(Events) / 8 && done - int'(n) <= int'(Events) / 8) system_phase();
       if (done > int'(Events) * 5 / 8 && done - int'(n) <= int'(Events) * 5 / 8) pause_phase();
+      if (done > int'(Events) * 11 / 16 && done - int'(n) <= int'(Events) * 11 / 16) retire_phase();
     end
     $display("%0d checks, final minimum %0d maximum %0d", checks, model_min(), model_max());
     if (errors == 0) $display("PASS: tb_hsw_wear");
