@@ -41,18 +41,20 @@ module hsw_sb_free_pool
   count_t base_q;
   logic wait_q;
   list_t wait_list_q;
+  logic base_climb;
   list_t push_list;
   logic push;
   logic pop;
   sb_id_t next_rdata;
 
-  // A count past the window joins its top list. A count below the base moves the base down to it.
+  // A count past the window joins its top list. A count below the base moves the base down to it, and so does the
+  // first push into an empty pool, whatever base it left behind.
   count_t push_offset;
 
   assign push_offset = push_count_i - base_q;
 
   always_comb begin
-    if ((push_count_i >= base_q) && (push_offset >= count_t'(NumLists))) begin
+    if ((count_q != '0) && (push_count_i >= base_q) && (push_offset >= count_t'(NumLists))) begin
       push_list = base_q[ListWidth-1:0] + list_t'(NumLists - 1);
     end else begin
       push_list = push_count_i[ListWidth-1:0];
@@ -102,7 +104,7 @@ module hsw_sb_free_pool
   assign pop_ready_o = (nonempty_q != '0) && !wait_q && (settle_q == '0) && !clear_i;
   assign pop_sb_o = least_head_q;
   assign pop = pop_i && pop_ready_o;
-  assign push_ready_o = !pop_i && !clear_i;
+  assign push_ready_o = !pop_i && !clear_i && !base_climb;
   assign push = push_valid_i && push_ready_o;
   assign count_o = count_q;
 
@@ -133,11 +135,9 @@ module hsw_sb_free_pool
   );
 
   // Base. It climbs over empty lists to the lowest count held, and a push below it or into an empty pool sets it.
-  // The list at the base is never passed while a push lands in it, or that superblock would read as the most worn.
-  logic base_climb;
-
-  assign base_climb = (nonempty_q != '0) && !nonempty_q[base_q[ListWidth-1:0]] &&
-      !(push && (push_list == base_q[ListWidth-1:0]));
+  // Pushes wait while it climbs, for up to 63 cycles. A push placed against a base still below the lowest count
+  // would clamp a count that is in the window into the top list, or land in the list the base is about to pass.
+  assign base_climb = (nonempty_q != '0) && !nonempty_q[base_q[ListWidth-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
