@@ -219,22 +219,32 @@ Wear leveling and refresh
 -------------------------
 
 Both features work by forcing a victim, so neither needs a data path of its own. The victim selector takes a forced
-victim ahead of its normal choice once FORCE_GAP ordinary victims have gone since the last forced one, and in urgent
-mode once at least one has. That counter is the bound on forced work that keeps it from eating into host throughput.
-In urgent mode it also keeps a run of full forced victims, each of which frees nothing, from holding the pool at the
-urgent watermark. Forced victims used to wait while GC was urgent, and a small drive that runs urgent most of the
-time then forced almost none. Every victim carries its reason (greedy, cost-benefit, wear or refresh) to the GC engine
-and the statistics.
+victim ahead of its normal choice once a number of ordinary victims have gone since the last forced one. That number
+is FORCE_GAP outside urgent mode and ``max(FORCE_GAP, 1)`` in urgent mode, so with FORCE_GAP at 4 the victims run
+F O O O O F in both modes, and with FORCE_GAP at 0 they run F O F in urgent mode. That counter is the bound on forced
+work that keeps it from eating into host throughput. In urgent mode it also keeps a run of full forced victims, each
+of which frees nothing, from holding the pool at the urgent watermark. Forced victims used to wait while GC was
+urgent, and a small drive that runs urgent most of the time then forced almost none. Every victim carries its reason
+(greedy, cost-benefit, wear or refresh) to the GC engine and the statistics.
+
+A refresh victim waits for the gap only while an ordinary victim can come, that is while GC runs and some closed
+superblock lies below the full bucket. Otherwise the gap would never fill. On a drive that only reads, GC never
+starts, so after one refresh victim the next superblock that reached REFRESH_READS would wait for good. When refresh
+and wear both ask in the same slot they take turns, refresh first unless the last forced victim was a refresh
+victim, so a stream of refresh requests cannot hold wear leveling off.
 
 ``hsw_wear`` watches the erase events of the superblock manager, each giving a superblock and its new erase count. We
 never search the count table for the extremes. The highest count only grows, so a compare per event keeps it. The
-lowest comes from a histogram of 64 bins holding how many superblocks sit at each count above the minimum. An erase
-moves one superblock up a bin, and when bin 0 runs empty the whole histogram shifts down by one and the minimum goes
-up. For example, with counts {5, 5, 6, 7}, bins 0 to 2 hold 2, 1 and 1; after both superblocks at 5 are erased, bin 0
-is empty, the bins shift and the minimum becomes 6. Format resets the histogram and sends every superblock in at
-count 0, except the two anchor superblocks. The checkpoint engine erases those on its own, never through the pool,
-so counted in they would hold the minimum at 0 for good. Counts more than 63 above the minimum share the top bin,
-so the minimum is only guaranteed while the spread stays below 64, which the 6-bit WEAR_SPREAD field keeps in reach.
+lowest comes from a histogram of 64 bins holding how many superblocks sit at each count, indexed by the low six bits
+of the count, so the bins cover a window of 64 counts from the minimum and wrap. An erase moves one superblock up a
+bin, and while the minimum's bin is empty the minimum goes up by one per cycle. No bin moves. For example, with
+counts {5, 5, 6, 7}, bins 5 to 7 hold 2, 1 and 1; after both superblocks at 5 are erased, bin 5 is empty and the
+minimum becomes 6. Format resets the histogram and sends every superblock in at count 0, except the two anchor
+superblocks. The checkpoint engine erases those on its own, never through the pool, so counted in they would hold
+the minimum at 0 for good. An erase that leaves a superblock no good block takes it out of the histogram, since it
+leaves use and would otherwise hold the minimum where it was. Counts more than 63 above the minimum share the top
+bin, so the minimum is only guaranteed while the spread stays below 64. The limit of WEAR_SPREAD + 2 keeps it there
+only for WEAR_SPREAD of 61 or below, although the field takes values up to 63.
 When the spread passes WEAR_SPREAD the selector forces the head of its close-order list. That list is a second
 doubly linked list over the same superblocks as the buckets, appended when a superblock is listed and unlinked when
 it is picked, so its head is always the superblock closed longest ago. A wear victim's data goes to the cold stream
@@ -260,10 +270,20 @@ The lists are indexed by the low six bits of the count and cover a window of 64 
 is the lowest count the pool holds. It climbs one count per cycle over empty lists, and a push below it, or into an
 empty pool, sets it to the pushed count. The least worn superblock is the head of the first non-empty list from the
 base, found by rotating the 64 non-empty flags by the base. Within a list the order is first in, first out. A count
-more than 63 above the base joins the top list, so the order is exact while the free superblocks' counts lie within
-64 of each other, which the 6-bit WEAR_SPREAD keeps. For example, with free superblocks at 12, 12, 13 and 15 the base
+more than 63 above the base joins the top list. For example, with free superblocks at 12, 12, 13 and 15 the base
 is 12 and the next two grants take the superblocks at 12, the one freed first going first. A superblock freed at 11
 then moves the base down to 11 and is the next grant.
+
+Pushes wait while the base climbs, which takes at most 63 cycles after a grant empties the base's list. A push
+placed against a base still below the lowest count would misjudge the window. With 12 and 60 free, a grant of the
+one at 12 and a push of 100 while the base stood at 13, the one at 100 went to the top list and was granted before
+one freed at 80 afterwards (``free_pool`` of ``make test``).
+
+The order is exact while the free superblocks' counts lie within 64 of each other. Past that it is not kept, and no
+small change keeps it. With 12 and 80 free, the one at 80 sits in the top list, which is list 11. A superblock freed
+at 11 then moves the base to 11 and joins the same list behind it, so the one at 80 is granted first
+(``free_pool_wide``, a known failure). Wear leveling keeps the free counts within 64 of each other while WEAR_SPREAD
+is 61 or below and its limit holds. The build without ``WearLevelEn`` has no such bound.
 
 Forcing cannot reach a superblock that a write point holds open, and the system stream keeps its open and pre-opened
 superblocks until checkpoints fill them and its closed ones until a checkpoint releases them. ``hsw_wear`` keeps the
@@ -282,11 +302,27 @@ victim then only raises other counts, and with FORCE_GAP at 0 nothing bounded th
 without end (``wear_level_nogap`` reached a spread of 17 in its read-back before this rule). Such an erase therefore
 stops forcing until the minimum rises, the spread falls back within the
 threshold or the host stream is granted a superblock. While the host writes, this holds forcing back for at most one
-host superblock after each new maximum.
+host superblock after each new maximum. The pause holds back wear victims only, and refresh victims go on.
 
-Rebuild adds every loaded superblock to the histogram in superblock order, so shifts wait until rebuild has
-finished, or a later, lower count would land below the minimum. The system stream's entries restart empty after a
-rebuild, so a system superblock from before it is reached only by the stall count.
+Rebuild adds every loaded superblock to the histogram in superblock order, not by count. The first one sets the
+minimum and a lower one later moves it down. Because the bins wrap, no bin has to move for that, and every count
+within 64 of the lowest loaded one lands in its own bin. The minimum does not climb until rebuild has finished. Take a
+drive whose counts all lie between 1000 and 1003, loaded 1003 first. The minimum starts at 1003, drops to 1000 with
+the first such superblock, and after rebuild reads 1000 with the highest count at 1003, as before the cut. Before
+this, the minimum restarted at 0 and every count landed in the top bin, so the drive came back with a spread of 940
+(``wear_unit`` and ``power_erase_counts_worn`` cover it).
+
+The system stream's entries restart empty after a rebuild, so a system superblock from before it is reached only by
+the stall count. The same holds for a system superblock that is not among the last four grants, which happens when
+the stream holds more than four (open, pre-opened, and up to ``CKPT_SB + 2`` closed ones waiting for a checkpoint).
+In both cases the spread can pass WEAR_SPREAD + 2 before the stall count asks for a checkpoint. With 46 superblocks
+in use and FORCE_GAP at 1 that is 92 erases on the other superblocks. We have not built the fix, which would track
+every superblock the stream holds and restore them at rebuild.
+
+Checkpoint requests from ``hsw_wear`` do not queue. The checkpoint engine keeps one pending flag for all its request
+sources, set by any request and cleared when a checkpoint starts, so requests that come while one runs give one more
+checkpoint after it. While a system superblock sits at the minimum this can still mean checkpoints back to
+back, one per round of FORCE_GAP + 1 erases at most. Their cost has not been measured.
 
 ``hsw_refresh`` keeps a 24-bit read count per superblock in a 4,096-deep RAM. Host reads and GC die-page reads are
 counted as they go to the scheduler, and erases clear the count. They reach the RAM through three small queues and one

@@ -806,9 +806,10 @@ that count is lower than the head's, and otherwise the head. Cost-benefit takes 
 that hold a superblock its tracked minimum, or its head where it has none, and picks the one with the highest ``(S -
 c) x age / c``, where *age* is the sequence distance since its close, saturated to 32 bits. An empty superblock beats
 every other, and the earlier candidate wins a tie. An ordinary victim never comes from the bucket of a full superblock
-(``S >> k``), because it would free less than S/16 of a superblock at the cost of an erase. Wear and refresh victims
-may come from any bucket. With S = 240, for example, *k* is 3 and only superblocks with all 240 units valid are passed
-over. A drive whose closed superblocks are all in that bucket has no ordinary victim until trims or overwrites lower a
+(``min(31, S >> k)``), because it would free less than S/16 of a superblock at the cost of an erase. Wear and refresh
+victims may come from any bucket. With S = 240, for example, *k* is 3 and only superblocks with all 240 units valid
+are passed over. With S = 256, *k* is 3 and ``S >> k`` is 32, so bucket 31 is passed over, which holds counts 248 to
+256. A drive whose closed superblocks are all in that bucket has no ordinary victim until trims or overwrites lower a
 count.
 
 For example, with S = 1,008 (*k* = 5) bucket 18 holds counts 576 to 607. If it is the lowest bucket and holds A (head,
@@ -848,43 +849,60 @@ Wear leveling and refresh
 -------------------------
 
 Both features force a superblock out as a victim ahead of the normal choice, and the GC engine then relocates it
-like any other victim. After a forced victim, FORCE_GAP ordinary victims must be picked before the next forced one,
-which bounds the forced share of GC work to ``1 / (FORCE_GAP + 1)`` of the victims. With FORCE_GAP at 0 there is no
-bound outside urgent mode, and in urgent mode at least one ordinary victim goes between two forced ones. A forced
-victim may be picked while GC is otherwise idle. When both features want a victim at once, refresh goes first.
+like any other victim. After a forced victim, FORCE_GAP ordinary victims outside urgent mode, and ``max(FORCE_GAP, 1)``
+in urgent mode, must be picked before the next forced one. This bounds the forced share of GC work to
+``1 / (FORCE_GAP + 1)`` of the victims, and to one half in urgent mode with FORCE_GAP at 0. With FORCE_GAP at 0 there
+is no bound outside urgent mode. For example, with FORCE_GAP at 4 the victims run F O O O O F in both modes, and with
+FORCE_GAP at 0 they run F O F in urgent mode. A forced victim may be picked while GC is otherwise idle.
+
+A refresh victim does not wait for the gap while no ordinary victim can be picked, that is while GC does not run or
+every closed superblock is in the bucket of a full superblock. Such refresh victims are outside the bound above. A
+wear victim always waits for the gap. When both features want a victim in the same slot they take turns. Refresh goes
+first unless the last forced victim was a refresh victim, in which case wear goes first.
 
 Static wear leveling (``WearLevelEn``) follows the erase count of every superblock in use except the anchor
 superblocks 0 and 1, which only the checkpoint engine erases, when its anchor records move to the other one.
-ERASE_COUNT shows the lowest and highest count. Format sets every count to 0, and each erase of a victim adds one. While
+ERASE_COUNT shows the lowest and highest count. Format sets every count to 0, and each later erase adds one, a failed
+erase included. A superblock whose erase leaves it no good block leaves use and no longer counts for the lowest
+count. The highest count keeps any value it has reached. Rebuild sets both from the counts it loads, in any order. While
 the highest count is more than WEAR_SPREAD above the lowest, the block forces the oldest closed superblock (the one
 closed longest ago) as a wear victim. With ``HotColdEn`` its data goes to the cold stream. For example, with
 WEAR_SPREAD at 2, a drive whose counts run from 10 to 13 forces victims until the superblocks at 10 have been erased.
 Note that wear leveling can keep pace only if the forced share is at least the share of the superblocks that hold data
-never rewritten. The lowest count is exact while the spread stays below 64.
+never rewritten. The lowest count is exact while the spread stays below 64, which the limit below keeps only for
+WEAR_SPREAD of 61 or below.
 
 The free pool orders its superblocks by erase count, in every build. Every grant, to any stream, takes a free
-superblock with the lowest count, and among free superblocks of equal count the one freed first. The order is exact
-while the counts of the free superblocks lie within 64 of the lowest. A count more than 63 above the lowest free count
-is taken as that lowest count plus 63. For example, with free superblocks at 12, 12, 13 and 15, the next two grants
-take the two at 12 in the order they were freed, then the one at 13.
+superblock with the lowest count, and among free superblocks of equal count the one freed first. For example, with
+free superblocks at 12, 12, 13 and 15, the next two grants take the two at 12 in the order they were freed, then the
+one at 13. The order is exact while the counts of the free superblocks lie within 64 of each other. Past that the
+order is free. For example, with free superblocks at 12 and 80, a superblock freed at 11 may be granted after the one
+at 80.
 
 An erase that sets a new highest count while the spread is over WEAR_SPREAD stops forcing until the lowest count
 rises, the spread falls to WEAR_SPREAD or below, or the host stream is granted a superblock. Without this, forced
-victims on an idle drive whose lowest count sits in an open superblock would raise the other counts without end.
+victims on an idle drive whose lowest count sits in an open superblock would raise the other counts without end. The
+pause holds back wear victims only.
 
 A forced victim can only be a closed superblock, so a superblock that a write point holds open keeps its count until
 it closes. The system stream holds its open and pre-opened superblocks from one checkpoint to the next, because they
 carry the newest checkpoint, and it moves on only as checkpoints and journal pages fill them. So while the spread is
 over WEAR_SPREAD, the block asks for a checkpoint of its own at the end of every round of FORCE_GAP + 1 erases while
-one of the last two superblocks granted to the system stream and not yet erased is at the lowest count. It also asks
+one of the last four superblocks granted to the system stream and not yet erased is at the lowest count. It also asks
 for one each time as many rounds as there are superblocks in use pass without the lowest count rising (in that many
 rounds every closed superblock could have been forced once). With 46 superblocks in use and FORCE_GAP at 1, that is
 one checkpoint per 92 erases while the lowest count stays put. After a rebuild only system grants made since count for
 the first rule.
 
-With wear leveling on and forced victims allowed to keep pace, the erase-count spread stays at or below
-WEAR_SPREAD + 2. The ``wear_level``, ``wear_level_nogap`` and ``wear_level_static`` tests of ``make test`` check this
-limit.
+These requests merge with every other checkpoint request. A request while one is pending joins it, and any number of
+requests while a checkpoint runs give one more checkpoint after it. So checkpoints can run back to back but never
+queue.
+
+With wear leveling on, WEAR_SPREAD at 61 or below and forced victims allowed to keep pace, the erase-count spread stays
+at or below WEAR_SPREAD + 2. The limit does not hold while a system superblock at the lowest count is not among the
+last four system grants, after a rebuild or while the system stream holds more than four superblocks, because only
+the second rule above reaches it. The ``wear_level``, ``wear_level_nogap`` and ``wear_level_static`` tests of
+``make test`` check this limit.
 
 Read-disturb refresh (``RefreshEn``) counts the read operations sent to each superblock, host reads and GC reads
 alike, one per die read. An erase clears the count. The read that brings a superblock's count to REFRESH_READS forces

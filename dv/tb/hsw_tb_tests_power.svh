@@ -1217,8 +1217,12 @@
 
   // Erase counts after a rebuild: GC erases superblocks before and after a checkpoint, then a flush and a cut at a
   // moment no die is busy. The superblock table image that the rebuild's checkpoint writes, and ERASE_COUNT, must
-  // not fall below the dies' own count of each superblock and may be at most one above it.
+  // not fall below the dies' own count of each superblock and may be at most one above it. With +erase_min=N GC
+  // goes on before the checkpoint until every superblock's count at the dies is at least N, so that with N past 63
+  // every count lies above the wear histogram's window from zero.
   task automatic test_power_erase_counts();
+    int unsigned erase_min = 0;
+    int unsigned low_count = 0;
     int unsigned base[int unsigned];
     int unsigned at_ckpt[int unsigned];
     int unsigned lo = '1, hi = 0, checked = 0, skipped = 0, above = 0, bad = 0, twice = 0;
@@ -1226,16 +1230,22 @@
     bit done;
     logic [31:0] rd;
     mix_t m;
+    void'($value$plusargs("erase_min=%d", erase_min));
     bring_up();
     m = mix(geo_lba_count, 85, 15, 0, 0, 0, 1);
     for (int unsigned b = 2; b < geo_blocks; b++) base[b] = dies_erase_count(b);
     fill_all();
     erases0 = u_flash.event_count("erase_accept");
     start = cycle;
-    while (u_flash.event_count("erase_accept") - erases0 < geo_blocks) begin
+    while (u_flash.event_count("erase_accept") - erases0 < geo_blocks || low_count < erase_min) begin
       if (u_host.stim_q.size() < 32) push_one(m);
       else @(posedge clk_i);
-      if (cycle - start > 6000000) begin
+      if (erase_min != 0 && cycle % 4096 == 0) begin
+        low_count = '1;
+        for (int unsigned b = 2; b < geo_blocks; b++)
+          if (dies_erase_count(b) - base[b] < low_count) low_count = dies_erase_count(b) - base[b];
+      end
+      if (cycle - start > 6000000 + 400000 * erase_min) begin
         tb_error("power_erase_counts: GC erased too few superblocks before the checkpoint");
         finish_test();
       end
