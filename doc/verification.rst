@@ -316,6 +316,9 @@ exceptions, before each round's checkpoint starts.
    * - ``power_erase_counts``
      - D10: GC erases before and after a checkpoint, a cut with no die busy. Each erase count in the table image of
        the rebuild's checkpoint, and ERASE_COUNT, lie between the dies' count and one above it
+   * - ``power_erase_counts_worn``
+     - D10 on a worn drive: GC with wear leveling goes on until every superblock has been erased 66 times, so every
+       count lies above the wear histogram's window from zero, then the same checks after the rebuild
    * - ``power_format_cut_mid``
      - D11: a drive with data is formatted again after a reset, and the power fails once data blocks are being
        erased. Rebuild must fail with info 1, and the drive is formatted again
@@ -390,7 +393,11 @@ The map path (``dv/unit/map/``) has the fullest bench, with its own reference mo
 150-cycle DRAM with backpressure and reordering, resets in mid-traffic with an op in the first cycle after, and five
 directed cases from the pipeline model (``map_cex_*``). It measures the read-hit stream (one op per cycle) and the
 fills outstanding (32). The other units have the benches written to debug them (``dv/unit/*/``), each
-with a reference model in the bench.
+with a reference model in the bench. ``free_pool`` checks every grant of the free pool against a model of exact order,
+with pushes right behind grants while the base climbs, and ``free_pool_wide`` holds free counts 69 apart, where the
+order is not kept (a known failure). ``wear_unit`` includes a rebuild with every count from 1000 up and a superblock
+at the lowest count that leaves use. ``victim_select`` includes refresh requests one after another with GC idle and
+FORCE_GAP 1, and refresh and wear asking together in eight forced slots.
 
 Mutants and models
 ------------------
