@@ -263,3 +263,102 @@ unchanged and the README lists the case among the known issues.
      - ``regs_map``, ``regs_map_seed3``
 
        Top-level test: ``format_seq_init_high``
+
+Wear and free-pool review
+-------------------------
+
+The rows WV1 to WV10 come from a review of the free-pool, victim-choice and wear changes, by a reviewer who got only
+the requirements and the changed sections of ``architecture.rst`` and ``interface.rst``. Each case was then checked
+against the RTL of ``rtl/sb`` and ``rtl/wear`` and against the whole specification. Where the fix column says "open",
+the design is unchanged and the case stands among the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 6 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix or the reason for none
+     - covered by
+   * - WV1
+     - A rebuild of a drive whose counts all lie between 1000 and 1003. The wear histogram's minimum restarted at 0,
+       every loaded count landed in the top bin, and after rebuild the minimum climbed only to 63, a spread of 940
+     - high
+     - fault of the design, fixed. The histogram is indexed by the low six bits of the count, the first superblock
+       that rebuild adds sets the minimum, and a lower one moves it down without moving a bin
+     - ``wear_unit`` (a rebuild with every count from 1000 up, which read a minimum of 63 before the fix),
+       ``power_erase_counts_worn``
+   * - WV2
+     - A superblock at the minimum loses its last good block in an erase. The histogram had no removal, so its count
+       held the minimum for good and forcing never stopped
+     - high
+     - fault of the design, fixed. The return event of a superblock left with no good block is flagged, and the
+       histogram takes it out. A failed erase alone retires only the failed blocks and adds one to the count, which
+       the interface now states. Rebuild already left retired superblocks out. The highest count is not lowered
+     - ``wear_unit`` (the superblock at the lowest count leaves use, and the minimum must follow the rest). No
+       top-level test
+   * - WV3
+     - A drive that only reads, FORCE_GAP 1. After one refresh victim the next waits for an ordinary victim, which
+       never comes because GC never starts. The same in urgent mode with only full superblocks closed
+     - high
+     - fault of the design, fixed. A refresh victim does not wait for the gap while GC does not run or every closed
+       superblock is in the full bucket. The new-maximum pause gates only the wear request, which both chapters now
+       say
+     - ``victim_select`` (four refresh requests in a row with GC idle and FORCE_GAP 1, the second was never taken
+       before the fix), ``refresh``
+   * - WV4
+     - Free superblocks at 12 and 80, then one freed at 11. The base moves to 11, whose list is the top list that
+       already holds the one at 80, so 80 is granted first. WEAR_SPREAD of 62 or 63 allows a spread outside the
+       64-count window
+     - high
+     - fault of the design, open. Counts that span more than 63 share lists, and no small change keeps their order.
+       The interface now says that the order is free past that span, and that the exact minimum and the limit of
+       WEAR_SPREAD + 2 need WEAR_SPREAD of 61 or below. The build without ``WearLevelEn`` has no bound on the span
+     - ``free_pool_wide`` (fails, known failure)
+   * - WV5
+     - A system superblock at the minimum that is not among the tracked system grants, after a rebuild or while the
+       stream holds more superblocks than are tracked. Only the stall rule reaches it, after as many rounds as there
+       are superblocks, and the spread passes WEAR_SPREAD + 2. The chapters named two and four tracked grants
+     - high
+     - fault of the design, open. The RTL tracks four grants, and both chapters now say four. The interface now says
+       that the limit does not hold in this case. Tracking every superblock the stream holds, and restoring them at
+       rebuild, is not built
+     - no test
+   * - WV6
+     - Free superblocks at 12 and 60, the one at 12 granted, then 100 freed while the base still climbs from 12. It
+       joins the top list, which stands for 76 once the base reaches 60, and is granted before one freed at 80
+     - medium
+     - fault of the design, fixed. Pushes wait while the base climbs, at most 63 cycles. The same bench found that
+       the first push into an empty pool was placed against the base left from before and could join the wrong
+       list. It is now placed by its own count
+     - ``free_pool`` (the case above, which failed before the fix, and 20,000 random pushes and grants on each of
+       three seeds)
+   * - WV7
+     - FORCE_GAP 4 in urgent mode. The architecture could be read as F O F O F and the interface as F O O O O F
+     - medium
+     - fault of the document only. The selector needs ``max(FORCE_GAP, 1)`` ordinary victims in urgent mode. Both
+       chapters now give that rule with this example
+     - ``victim_select`` runs outside urgent mode only. No test forces victims in urgent mode with FORCE_GAP above 0
+   * - WV8
+     - S = 256 gives *k* = 3 and ``S >> k`` = 32, a bucket that does not exist, so the full bucket is unclear
+     - medium
+     - fault of the document only. The selector excludes ``min(31, S >> k)``, bucket 31 here (counts 248 to 256),
+       which frees at most S/32. The interface now gives that form and this example
+     - no test with S a power of two (the unit bench has S = 4,080)
+   * - WV9
+     - FORCE_GAP 0 with a tracked system grant at the minimum asks for a checkpoint at every erase. The text does not
+       say whether requests queue
+     - medium
+     - fault of the document for the queue. The checkpoint engine keeps one pending flag for all request sources, so
+       requests never queue, which both chapters now say. Checkpoints can still run back to back, at most one per
+       round, while a system superblock sits at the minimum. That cost has not been measured, and no limit of one
+       per CKPT_SB superblocks erased is built, so it is open
+     - no test
+   * - WV10
+     - Refresh requests pending at every forced slot. Refresh always went first, so no wear victim was ever picked
+     - low
+     - fault of the design, fixed. When both ask in one slot they take turns, refresh first unless the last forced
+       victim was a refresh victim
+     - ``victim_select`` (refresh and wear asking in eight forced slots in a row, where wear took none before the
+       fix)
