@@ -339,7 +339,7 @@ the design is unchanged and the case stands among the known issues.
      - medium
      - fault of the document only. The selector needs ``max(FORCE_GAP, 1)`` ordinary victims in urgent mode. Both
        chapters now give that rule with this example
-     - ``victim_select`` runs outside urgent mode only. No test forces victims in urgent mode with FORCE_GAP above 0
+     - no test checks the gap in urgent mode (``victim_select`` runs outside it)
    * - WV8
      - S = 256 gives *k* = 3 and ``S >> k`` = 32, a bucket that does not exist, so the full bucket is unclear
      - medium
