@@ -177,10 +177,7 @@ module tb_hsw_sb_free_pool;
   endtask
 
   initial begin
-    int seed;
     bit wide;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
     wide = $test$plusargs("wide");
     rst_n = 1'b0;
     clear = 1'b0;
