@@ -402,9 +402,11 @@ FORCE_GAP 1, and refresh and wear asking together in eight forced slots.
 Mutants and models
 ------------------
 
-``dv/mutants/mutants.tsv`` holds 56 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
+``dv/mutants/mutants.tsv`` holds 89 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
 first draw, most of the rest in later draws that the table's comment lines name with their seeds, and m51 to m53 and
-m71 to m73 chosen by hand), and ``make mutants`` runs each in a copy of the RTL against its test. A later draw can
+m71 to m73 chosen by hand), and ``make mutants`` runs each in a copy of the RTL against its test. Rows m19 and m43
+left the table when their lines went, with the pool's wait while its base climbs and the wear histogram's wrapped
+bins. A later draw can
 number its rows from a given id (``--first-id``), so that work on several units at once draws into separate id
 ranges. The map-protocol models are described in
 ``protocol_models.rst``. Their counterexamples that concern built parts are directed tests in the map bench, and
