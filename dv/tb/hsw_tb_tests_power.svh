@@ -1223,6 +1223,7 @@
   task automatic test_power_erase_counts();
     int unsigned erase_min = 0;
     int unsigned low_count = 0;
+    int unsigned image_lo = '1, image_hi = 0;
     int unsigned base[int unsigned];
     int unsigned at_ckpt[int unsigned];
     int unsigned lo = '1, hi = 0, checked = 0, skipped = 0, above = 0, bad = 0, twice = 0;
@@ -1282,6 +1283,10 @@
       int unsigned imaged = entry[31:16];
       if (dies < lo) lo = dies;
       if (dies > hi) hi = dies;
+      if (!(state inside {SbReserved, SbRetired})) begin
+        if (imaged < image_lo) image_lo = imaged;
+        if (imaged > image_hi) image_hi = imaged;
+      end
       // no erase is recorded on flash, so a superblock erased twice after the table dump may come back below
       if (dies_erase_count(b) >= at_ckpt[b] + 2) begin
         twice++;
@@ -1302,12 +1307,18 @@
       end
     end
     reg_read(RegEraseCountLoHi, rd);
-    $display("power_erase_counts: %0d superblocks compared (%0d one above the dies), %0d skipped (torn or erasing), %0d wrong, %0d left out as erased twice or more since the checkpoint request; ERASE_COUNT %0d to %0d, dies %0d to %0d",
-             checked, above, skipped, bad, twice, rd[15:0], rd[31:16], lo, hi);
+    $display("power_erase_counts: %0d superblocks compared (%0d one above the dies), %0d skipped (torn or erasing), %0d wrong, %0d left out as erased twice or more since the checkpoint request; ERASE_COUNT %0d to %0d, dies %0d to %0d, loaded %0d to %0d",
+             checked, above, skipped, bad, twice, rd[15:0], rd[31:16], lo, hi, image_lo, image_hi);
     if (WearLevelEn && u_flash.torn_blocks.num() == 0 && twice == 0 &&
         (rd[15:0] < lo || rd[15:0] > lo + 1 || rd[31:16] < hi || rd[31:16] > hi + 1))
       tb_error($sformatf("power_erase_counts: ERASE_COUNT reads %0d to %0d, the dies' counts run from %0d to %0d",
                          rd[15:0], rd[31:16], lo, hi));
+    // every superblock in use was loaded with its imaged count, in superblock order, so ERASE_COUNT must give their
+    // lowest and highest whatever the dies saw since the checkpoint, or one above where a queued erase ran since
+    if (WearLevelEn && erase_min != 0 && (rd[15:0] < image_lo || rd[15:0] > image_lo + 1 || rd[31:16] < image_hi ||
+                                          rd[31:16] > image_hi + 1))
+      tb_error($sformatf("power_erase_counts: ERASE_COUNT reads %0d to %0d, the loaded counts run from %0d to %0d",
+                         rd[15:0], rd[31:16], image_lo, image_hi));
     reg_expect(RegStatus, 32'h1, 32'h1);
     reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
     readback_after_cut("rebuild with erase counts");
