@@ -2,7 +2,7 @@
 module tb_hsw_sb_free_pool;
   import hsw_pkg::*;
 
-  localparam int unsigned CountWidth = 16;
+  localparam int unsigned PoolCountWidth = 16;
   localparam int unsigned Window = 64;
   localparam int unsigned Ops = 20000;
 
@@ -12,7 +12,7 @@ module tb_hsw_sb_free_pool;
   logic push_valid;
   logic push_ready;
   sb_id_t push_sb;
-  logic [CountWidth-1:0] push_count;
+  logic [PoolCountWidth-1:0] push_count;
   logic pop_ready;
   logic pop;
   sb_id_t pop_sb;
@@ -20,7 +20,7 @@ module tb_hsw_sb_free_pool;
   logic [FreeCountWidth-1:0] free_min;
 
   hsw_sb_free_pool #(
-      .PoolCountWidth(CountWidth)
+      .PoolCountWidth(PoolCountWidth)
   ) dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -81,7 +81,7 @@ module tb_hsw_sb_free_pool;
     @(negedge clk);
     push_valid = 1'b1;
     push_sb = sb_id_t'(sb);
-    push_count = CountWidth'(count);
+    push_count = PoolCountWidth'(count);
     while (!push_ready) @(negedge clk);
     @(negedge clk);
     push_valid = 1'b0;
