@@ -238,7 +238,7 @@ never search the count table for the extremes. The highest count only grows, so 
 lowest comes from a histogram of 64 bins holding how many superblocks sit at each count, indexed by the low six bits
 of the count, so the bins cover a window of 64 counts from the minimum and wrap. An erase moves one superblock up a
 bin, and while the minimum's bin is empty the minimum goes up by one per cycle. No bin moves. For example, with
-counts {5, 5, 6, 7}, bins 5 to 7 hold 2, 1 and 1; after both superblocks at 5 are erased, bin 5 is empty and the
+counts {5, 5, 6, 7}, bins 5 to 7 hold 2, 1 and 1. After both superblocks at 5 are erased, bin 5 is empty and the
 minimum becomes 6. Format resets the histogram and sends every superblock in at count 0, except the two anchor
 superblocks. The checkpoint engine erases those on its own, never through the pool, so counted in they would hold
 the minimum at 0 for good. An erase that leaves a superblock no good block takes it out of the histogram, since it
