@@ -353,6 +353,9 @@ exceptions, before each round's checkpoint starts.
    * - ``power_erase_counts``
      - D10: GC erases before and after a checkpoint, a cut with no die busy. Each erase count in the table image of
        the rebuild's checkpoint, and ERASE_COUNT, lie between the dies' count and one above it
+   * - ``power_erase_counts_worn``
+     - D10 on a worn drive: GC with wear leveling goes on until every superblock has been erased 66 times, so every
+       count lies above the wear histogram's window from zero, then the same checks after the rebuild
    * - ``power_format_cut_mid``
      - D11: a drive with data is formatted again after a reset, and the power fails once data blocks are being
        erased. Rebuild must fail with info 1, and the drive is formatted again
@@ -667,17 +670,23 @@ fills outstanding (32). The other units have the benches written to debug them (
 with a reference model in the bench. The validity tracker's bench also holds W for 2,500 cycles at a time while
 records run, half of them on 100 hot LBAs, so lines are forwarded back from the write-back buffer and written back
 again before the first write-back has its B. It fails if that never happens, if no forward happens, or if the buffer never fills.
+``free_pool`` checks every grant of the free pool against a model of exact order,
+with pushes right behind grants while the base climbs, and ``free_pool_wide`` holds free counts 69 apart, where the
+order is not kept (a known failure). ``wear_unit`` includes a rebuild with every count from 1000 up and a superblock
+at the lowest count that leaves use. ``victim_select`` includes refresh requests one after another with GC idle and
+FORCE_GAP 1, and refresh and wear asking together in eight forced slots.
 
 Mutants and models
 ------------------
 
-``dv/mutants/mutants.tsv`` holds 91 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
+``dv/mutants/mutants.tsv`` holds 89 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
 first draw, most of the rest in later draws that the table's comment lines name with their seeds, and m51 to m53 and
-m71 to m73 chosen by hand), and ``make mutants`` runs each in a copy of the RTL against its test. Every unit of
-``draw.py`` has drawn rows, the allocator, rebuild and checkpoint units besides their hand-chosen ones. A survivor
-needs a test that kills it or a proof that it is equivalent. m17, m21, m44 and m45 survive their tests and each has
-a proof in ``dv/mutants/equiv/`` whose header gives the reason, which ``make mutants`` runs after the table and
-fails on anything but a proof. No row is waived. A later draw can
+m71 to m73 chosen by hand), and ``make mutants`` runs each in a copy of the RTL against its test. Rows m19 and m43
+left the table when their lines went, with the pool's wait while its base climbs and the wear histogram's wrapped
+bins. Every unit of ``draw.py`` has drawn rows, the allocator, rebuild and checkpoint units besides their
+hand-chosen ones. A survivor needs a test that kills it or a proof that it is equivalent. m17, m21, m44 and m45
+survive their tests and each has a proof in ``dv/mutants/equiv/`` whose header gives the reason, which ``make
+mutants`` runs after the table and fails on anything but a proof. No row is waived. A later draw can
 number its rows from a given id (``--first-id``), so that work on several units at once draws into separate id
 ranges. The map-protocol models are described in
 ``protocol_models.rst``. Their counterexamples that concern built parts are directed tests in the map bench, and

@@ -1263,8 +1263,13 @@
 
   // Erase counts after a rebuild: GC erases superblocks before and after a checkpoint, then a flush and a cut at a
   // moment no die is busy. The superblock table image that the rebuild's checkpoint writes, and ERASE_COUNT, must
-  // not fall below the dies' own count of each superblock and may be at most one above it.
+  // not fall below the dies' own count of each superblock and may be at most one above it. With +erase_min=N GC
+  // goes on before the checkpoint until every superblock's count at the dies is at least N, so that with N past 63
+  // every count lies above the wear histogram's window from zero.
   task automatic test_power_erase_counts();
+    int unsigned erase_min = 0;
+    int unsigned low_count = 0;
+    int unsigned image_lo = '1, image_hi = 0;
     int unsigned base[int unsigned];
     int unsigned at_ckpt[int unsigned];
     int unsigned lo = '1, hi = 0, checked = 0, skipped = 0, above = 0, bad = 0, twice = 0;
@@ -1272,16 +1277,22 @@
     bit done;
     logic [31:0] rd;
     mix_t m;
+    void'($value$plusargs("erase_min=%d", erase_min));
     bring_up();
     m = mix(geo_lba_count, 85, 15, 0, 0, 0, 1);
     for (int unsigned b = 2; b < geo_blocks; b++) base[b] = dies_erase_count(b);
     fill_all();
     erases0 = u_flash.event_count("erase_accept");
     start = cycle;
-    while (u_flash.event_count("erase_accept") - erases0 < geo_blocks) begin
+    while (u_flash.event_count("erase_accept") - erases0 < geo_blocks || low_count < erase_min) begin
       if (u_host.stim_q.size() < 32) push_one(m);
       else @(posedge clk_i);
-      if (cycle - start > 6000000) begin
+      if (erase_min != 0 && cycle % 4096 == 0) begin
+        low_count = '1;
+        for (int unsigned b = 2; b < geo_blocks; b++)
+          if (dies_erase_count(b) - base[b] < low_count) low_count = dies_erase_count(b) - base[b];
+      end
+      if (cycle - start > 6000000 + 400000 * erase_min) begin
         tb_error("power_erase_counts: GC erased too few superblocks before the checkpoint");
         finish_test();
       end
@@ -1318,6 +1329,10 @@
       int unsigned imaged = entry[31:16];
       if (dies < lo) lo = dies;
       if (dies > hi) hi = dies;
+      if (!(state inside {SbReserved, SbRetired})) begin
+        if (imaged < image_lo) image_lo = imaged;
+        if (imaged > image_hi) image_hi = imaged;
+      end
       // no erase is recorded on flash, so a superblock erased twice after the table dump may come back below
       if (dies_erase_count(b) >= at_ckpt[b] + 2) begin
         twice++;
@@ -1338,12 +1353,18 @@
       end
     end
     reg_read(RegEraseCountLoHi, rd);
-    $display("power_erase_counts: %0d superblocks compared (%0d one above the dies), %0d skipped (torn or erasing), %0d wrong, %0d left out as erased twice or more since the checkpoint request; ERASE_COUNT %0d to %0d, dies %0d to %0d",
-             checked, above, skipped, bad, twice, rd[15:0], rd[31:16], lo, hi);
+    $display("power_erase_counts: %0d superblocks compared (%0d one above the dies), %0d skipped (torn or erasing), %0d wrong, %0d left out as erased twice or more since the checkpoint request; ERASE_COUNT %0d to %0d, dies %0d to %0d, loaded %0d to %0d",
+             checked, above, skipped, bad, twice, rd[15:0], rd[31:16], lo, hi, image_lo, image_hi);
     if (WearLevelEn && u_flash.torn_blocks.num() == 0 && twice == 0 &&
         (rd[15:0] < lo || rd[15:0] > lo + 1 || rd[31:16] < hi || rd[31:16] > hi + 1))
       tb_error($sformatf("power_erase_counts: ERASE_COUNT reads %0d to %0d, the dies' counts run from %0d to %0d",
                          rd[15:0], rd[31:16], lo, hi));
+    // every superblock in use was loaded with its imaged count, in superblock order, so ERASE_COUNT must give their
+    // lowest and highest whatever the dies saw since the checkpoint, or one above where a queued erase ran since
+    if (WearLevelEn && erase_min != 0 && (rd[15:0] < image_lo || rd[15:0] > image_lo + 1 || rd[31:16] < image_hi ||
+                                          rd[31:16] > image_hi + 1))
+      tb_error($sformatf("power_erase_counts: ERASE_COUNT reads %0d to %0d, the loaded counts run from %0d to %0d",
+                         rd[15:0], rd[31:16], image_lo, image_hi));
     reg_expect(RegStatus, 32'h1, 32'h1);
     reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
     readback_after_cut("rebuild with erase counts");
