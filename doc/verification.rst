@@ -351,6 +351,23 @@ exceptions, before each round's checkpoint starts.
    * - ``stats_throttle``
      - statistic 15 read back to back through bursts of 1 to 256 writes, against the testbench's count by the rule of
        ``interface.rst``, with every read interval that disagrees traced cycle by cycle
+   * - ``regs_access``
+     - the register table of ``interface.rst`` at the APB port before format: every reset value, the writable bits of
+       each RW register (all ones, all zeros, random byte strobes on LBA_COUNT), writes to RO registers ignored
+       without PSLVERR, the bits of CTRL and CKPT_CTRL that read 0, and PSLVERR with 0 read data on reserved, unmapped
+       and unaligned offsets. Then FORMAT with no channel, with 3 pages a block and with 15 GC buffers, and
+       REBUILD_CTRL.START with no die, each refused with one configuration error of info 0, irq_o high until the pop,
+       and STATUS left at 0. A legal format and traffic follow
+   * - ``status_after_reset``
+     - STATUS read four times in the first 300 cycles after reset, before anything is written, against the 0 of the
+       power-on sequence. A known failure: THROTTLE (bit 4) reads 1, and ``regs_access`` leaves that bit to this test
+   * - ``write_no_credit``
+     - the completion port is held until the front end has spent every credit on open writes, then one more WRITE is
+       sent without a credit. It must complete INVALID once the port is released, and the final read-back shows that
+       it left the map alone
+   * - ``smoke_macros``
+     - ``smoke`` on the macro build of the RAM wrappers (``HSW_ASAP7_MACROS`` with the simulation models of the
+       platform's RAM macros)
    * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``, ``fail_overwrite_trim_*``, ``power_format_cut_*``
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the
@@ -387,6 +404,38 @@ The map path (``dv/unit/map/``) has the fullest bench, with its own reference mo
 directed cases from the pipeline model (``map_cex_*``). It measures the read-hit stream (one op per cycle) and the
 fills outstanding (32). The other units have the benches written to debug them (``dv/unit/*/``), each
 with a reference model in the bench.
+
+Five of those benches were compared case by case with the top-level tests, to see which could go: the common
+blocks (``dv/unit/common/``: FIFO, AXI mux, format fill and RAM wrappers), ``map_smoke``, the command intake, the
+journal and the register file. Cases that the ports can show and that no top-level test made became ``regs_access``,
+``status_after_reset``, ``write_no_credit`` and ``smoke_macros``, and each planted fault of those benches that a
+top-level test kills now names that test in the mutant table. All five benches stay for now, each for the cases
+below, which the ports cannot show or which no top-level test makes yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - stays for
+   * - ``common``
+     - the FIFO's count, clear and steady rate in its RAM form, the format fill's limits (bursts of 16 beats or
+       fewer, at most 32 bursts waiting for B, the fill client's ID, every byte of the tables written exactly once),
+       and the RAM wrappers' rule that a read sees the word from before the same cycle's write
+   * - ``map_smoke``
+     - the read-hit stream of one op per cycle at the map engine's own ports. The host port takes far fewer
+       commands (the top-level target is one per 8 cycles). ``map_unit_read_hit`` of the map bench measures the same
+       stream, so ``map_smoke`` duplicates it
+   * - ``intake``
+     - the round-robin rule of the slot picker, whose fault m09 no top-level test kills, the credit bank while
+       credits are metered, and the erase-barrier answer two cycles after its query
+   * - ``journal``
+     - consecutive unit serial numbers, bursts inside the ring, at most two part-filled units under a storm of trims
+       with no flush, one empty unit per waiting flush, and a journal of no units. The last cannot happen at the top
+       level, where FORMAT refuses JOURNAL_UNITS 0 (``format_journal_units``)
+   * - ``regs``
+     - the high word of a statistic latched by the read of its low word (fault m91) and the carry into it, which
+       need a counter past 2\ :sup:`32`, the order in which exceptions of one cycle enter the queue, and one legal
+       setting at each bound of every geometry field
 
 Mutants and models
 ------------------

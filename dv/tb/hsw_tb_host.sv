@@ -100,6 +100,16 @@ module hsw_tb_host
   longint unsigned readback_hits;
   longint unsigned readback_flash;
   int unsigned credit_max;
+
+  // A WRITE sent on purpose without a credit, kept out of the reference model, and a hold on the completion port
+  bit cpl_hold;
+  bit no_credit_pending;
+  logic [31:0] no_credit_lba;
+  bit no_credit_sent;
+  bit no_credit_on_port;
+  tag_t no_credit_tag;
+  bit no_credit_done;
+  cpl_status_e no_credit_status;
   logic prev_cmd_valid, prev_cmd_ready, prev_copy_valid, prev_copy_ready;
   host_cmd_t prev_cmd;
   tag_t prev_copy_tag;
@@ -137,6 +147,13 @@ module hsw_tb_host
     stim_q.push_back('{op: HostFlush, fua: 0, lba: 0, count: 0});
   endfunction
 
+  function automatic void send_without_credit(logic [31:0] lba);
+    no_credit_lba = lba;
+    no_credit_pending = 1;
+    no_credit_sent = 0;
+    no_credit_done = 0;
+  endfunction
+
   function automatic int unsigned busy_count();
     return stim_q.size() + outstanding.num() + copy_q.size() + copydone_q.size() + (hcmd_valid_o ? 1 : 0);
   endfunction
@@ -162,6 +179,11 @@ module hsw_tb_host
     gc_pin_lba.delete();
     cpl_hold_until = 0;
     credit_wait_start = 0;
+    cpl_hold = 0;
+    no_credit_pending = 0;
+    no_credit_sent = 0;
+    no_credit_on_port = 0;
+    no_credit_done = 0;
     foreach (host_buf[h]) if (is_write_handle(h)) host_released[h] = 1;
     host_buf.delete();
     host_read_ppa.delete();
@@ -183,6 +205,15 @@ module hsw_tb_host
   function automatic void on_cmd_done(host_cpl_t c);
     cmd_t cmd;
     int unsigned t = c.tag;
+    if (no_credit_sent && !no_credit_done && t == int'(no_credit_tag)) begin
+      no_credit_done = 1;
+      no_credit_status = c.status;
+      if (c.status != StatusInvalid)
+        tb_error($sformatf("host: WRITE of LBA 0x%h sent without a credit completed with status %0d, not INVALID",
+                           no_credit_lba, c.status));
+      free_tags.push_back(c.tag);
+      return;
+    end
     if (!outstanding.exists(t)) begin
       tb_error($sformatf("host: CMD_DONE for tag %0d, which is not outstanding", t));
       return;
@@ -360,7 +391,12 @@ module hsw_tb_host
       end
 
       // command accepted
-      if (hcmd_valid_o && hcmd_ready_i) begin
+      if (hcmd_valid_o && hcmd_ready_i && no_credit_on_port) begin
+        no_credit_on_port = 0;
+        no_credit_pending = 0;
+        no_credit_sent = 1;
+        progress();
+      end else if (hcmd_valid_o && hcmd_ready_i) begin
         accepted++;
         ref_cmd_send(cur.id, int'(cur.op), cur.fua, cur.lba, cur.count, cur.data);
         if (cur.op == HostWrite) begin
@@ -392,7 +428,20 @@ module hsw_tb_host
         int pick;
         pick = -1;
         if (free_tags.size() > 0 && $urandom_range(99) >= issue_gap_pct) pick = next_stim();
-        if (pick >= 0) begin
+        if (no_credit_pending && !no_credit_sent && free_tags.size() > 0 && credits == 0) begin
+          host_cmd_t hc;
+          no_credit_tag = free_tags.pop_front();
+          no_credit_on_port = 1;
+          hc = '0;
+          hc.opcode = HostWrite;
+          hc.tag = no_credit_tag;
+          hc.lba = no_credit_lba;
+          // a write handle that holds no data, so a release or a hit naming it is an error
+          hc.buf_handle = WriteHandleBase + write_handle_next;
+          write_handle_next++;
+          hcmd_valid_o <= 1'b1;
+          hcmd_o <= hc;
+        end else if (pick >= 0) begin
           stim_t s;
           host_cmd_t hc;
           tag_t tg;
@@ -439,7 +488,7 @@ module hsw_tb_host
       end
       if (cpl_burst != 0 && cpl_hold_until < cycle && $urandom_range(999) == 0)
         cpl_hold_until = cycle + $urandom_range(cpl_burst);
-      hcpl_ready_o <= ($urandom_range(99) >= cpl_stall_pct) && cycle >= cpl_hold_until;
+      hcpl_ready_o <= ($urandom_range(99) >= cpl_stall_pct) && cycle >= cpl_hold_until && !cpl_hold;
 
       // buffer-hit copies
       for (int i = 0; i < copy_q.size(); i++) begin

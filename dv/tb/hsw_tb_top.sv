@@ -1492,6 +1492,9 @@ module hsw_tb_top
       "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim", "fail_footer", "fail_pad",
       "fail_system", "fail_die_block", "fail_soak": run_fail_test(test_name);
       "retire_no_footer", "retire_erase_journal", "retire_footer_cut": run_retire_test(test_name);
+      "regs_access": test_regs_access();
+      "write_no_credit": test_write_no_credit();
+      "status_after_reset": test_status_after_reset();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1506,5 +1509,9 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Retirement tests of the failure handling
   `include "hsw_tb_tests_retire.svh"
+
+  // ---------------------------------------------------------------------------
+  // Cases taken over from unit benches
+  `include "hsw_tb_tests_units.svh"
 
 endmodule
