@@ -361,6 +361,11 @@ exceptions, before each round's checkpoint starts.
    * - ``status_after_reset``
      - STATUS read four times in the first 300 cycles after reset, before anything is written, against the 0 of the
        power-on sequence. A known failure: THROTTLE (bit 4) reads 1, and ``regs_access`` leaves that bit to this test
+   * - ``journal_serials``
+     - a storm of 3,000 trims with no flush after 256 writes, then one flush. The journal units that the dies take
+       after format must carry serial numbers from 0 with none missing or repeated, come from their place in the
+       ring (``JOURNAL_BASE + 4096 x (serial mod 16)`` for the testbench's 16 units), hold one record per trim, and
+       be full unless a checkpoint ran during the storm
    * - ``write_no_credit``
      - the completion port is held until the front end has spent every credit on open writes, then one more WRITE is
        sent without a credit. It must complete INVALID once the port is released, and the final read-back shows that
@@ -408,7 +413,7 @@ with a reference model in the bench.
 Five of those benches were compared case by case with the top-level tests, to see which could go: the common
 blocks (``dv/unit/common/``: FIFO, AXI mux, format fill and RAM wrappers), ``map_smoke``, the command intake, the
 journal and the register file. Cases that the ports can show and that no top-level test made became ``regs_access``,
-``status_after_reset``, ``write_no_credit`` and ``smoke_macros``, and each planted fault of those benches that a
+``status_after_reset``, ``write_no_credit``, ``journal_serials`` and ``smoke_macros``, and each planted fault of those benches that a
 top-level test kills now names that test in the mutant table. All five benches stay for now, each for the cases
 below, which the ports cannot show or which no top-level test makes yet.
 
@@ -429,9 +434,10 @@ below, which the ports cannot show or which no top-level test makes yet.
      - the round-robin rule of the slot picker, whose fault m09 no top-level test kills, the credit bank while
        credits are metered, and the erase-barrier answer two cycles after its query
    * - ``journal``
-     - consecutive unit serial numbers, bursts inside the ring, at most two part-filled units under a storm of trims
-       with no flush, one empty unit per waiting flush, and a journal of no units. The last cannot happen at the top
-       level, where FORMAT refuses JOURNAL_UNITS 0 (``format_journal_units``)
+     - the empty unit handed while a flush waits with no record to send, a failed unit handed again from the same
+       place with the same spare, the record rate under a storm of one trim every other cycle, and a journal of no
+       units. The last cannot happen at the top level, where FORMAT refuses JOURNAL_UNITS 0
+       (``format_journal_units``)
    * - ``regs``
      - the high word of a statistic latched by the read of its low word (fault m91) and the carry into it, which
        need a counter past 2\ :sup:`32`, the order in which exceptions of one cycle enter the queue, and one legal

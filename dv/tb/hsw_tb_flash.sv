@@ -467,11 +467,22 @@ module hsw_tb_flash
   longint unsigned journals_checked = 0;
   longint unsigned journal_records = 0;
 
+  // Journal units in the order the dies took them, for the journal tests
+  typedef struct {
+    int unsigned     serial;
+    longint unsigned addr;
+    int unsigned     records;
+    longint unsigned at;
+  } journal_seen_t;
+  journal_seen_t journal_seen[$];
+  int unsigned journal_unit_records;
+
   function automatic void check_journal(int unsigned ppa, spare_t sp);
     logic [63:0] last_seq = '0;
     bit ended = 0;
     int unsigned bad = 0;
     journals_checked++;
+    journal_unit_records = 0;
     for (int w = 0; w < int'(UnitBeats); w++) begin
       jrnl_rec_t rec = jrnl_rec_t'(prog_beats[beat_key(ppa, w)]);
       string why = "";
@@ -480,6 +491,7 @@ module hsw_tb_flash
         ended = 1;
       end else begin
         journal_records++;
+        journal_unit_records++;
         if (ended) why = "a record after an empty word";
         else if (rec.rtype > JrnlRetire) why = "an unknown record type";
         else if (rec.zero_low != '0 || rec.zero_high != '0) why = "nonzero reserved bits";
@@ -816,7 +828,10 @@ module hsw_tb_flash
         if (sp.stype == SpareJournal) note("journal_accept");
         if (sp.stype == SpareData && sp.seq > seq_max) seq_max = sp.seq;
         if (sp.stype == SpareAnchor && b.data_ref.kind == DataRefDram) check_anchor(ppa, sp);
-        if (sp.stype == SpareJournal && b.data_ref.kind == DataRefDram) check_journal(ppa, sp);
+        if (sp.stype == SpareJournal && b.data_ref.kind == DataRefDram) begin
+          check_journal(ppa, sp);
+          journal_seen.push_back('{serial: sp.lba, addr: 64'(b.data_ref.addr), records: journal_unit_records, at: cycle});
+        end
         if (sp.stype == SpareData && tag[63:32] != sp.lba)
           tb_error($sformatf("flash: unit for LBA 0x%h carries data of LBA 0x%h (PPA 0x%h)", sp.lba, tag[63:32],
                              ppa));

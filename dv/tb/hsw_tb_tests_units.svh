@@ -288,3 +288,63 @@
     u_host.push_flush();
     wait_idle("status_after_reset");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Journal units at the dies under a storm of trims, taken over from the journal bench: serial numbers from 0
+  // after format with none missing or repeated, each unit at its place in the ring, one record per trim, and no unit
+  // handed before it is full unless a checkpoint asked for it. The flush at the end sends the last part-filled unit.
+  task automatic test_journal_serials();
+    int unsigned first;
+    int unsigned trims = 0;
+    int unsigned part_filled = 0;
+    int unsigned records = 0;
+    int unsigned places;
+    logic [31:0] ckpt0, ckpt1;
+    longint unsigned storm_end;
+    bit seen_serial[int unsigned];
+    bring_up();
+    first = u_flash.journal_seen.size();
+    places = (journal_units < 32) ? journal_units : 32;
+    for (int unsigned l = 0; l < 256; l++) u_host.push_write(l);
+    u_host.push_flush();
+    wait_idle("writes");
+
+    reg_read(RegCkptStatus, ckpt0);
+    for (int i = 0; i < int'(num_cmds); i++) begin
+      int unsigned cnt = 1 + $urandom_range(3);
+      int unsigned l = $urandom_range(geo_lba_count - 1 - cnt);
+      u_host.push_trim(l, cnt);
+      trims++;
+      feed(32);
+    end
+    wait_idle("trim storm");
+    reg_read(RegCkptStatus, ckpt1);
+    storm_end = cycle;
+    u_host.push_flush();
+    wait_idle("last flush");
+
+    for (int i = int'(first); i < u_flash.journal_seen.size(); i++) begin
+      int unsigned serial = u_flash.journal_seen[i].serial;
+      int unsigned unit_records = u_flash.journal_seen[i].records;
+      longint unsigned addr = u_flash.journal_seen[i].addr;
+      longint unsigned place = JournalBase + 64'(serial % places) * 4096;
+      records += unit_records;
+      if (seen_serial.exists(serial))
+        tb_error($sformatf("journal_serials: serial %0d programmed twice with no program failure", serial));
+      seen_serial[serial] = 1;
+      if (addr != place)
+        tb_error($sformatf("journal_serials: unit %0d read from DRAM 0x%h, its place in a ring of %0d is 0x%h",
+                           serial, addr, places, place));
+      if (unit_records < 128 && u_flash.journal_seen[i].at <= storm_end) part_filled++;
+    end
+    for (int unsigned k = 0; k < seen_serial.num(); k++)
+      if (!seen_serial.exists(k)) tb_error($sformatf("journal_serials: serial %0d missing among %0d units", k,
+                                                      seen_serial.num()));
+    $display("journal_serials: %0d trims, %0d journal units with %0d records, %0d part-filled during the storm, %0d checkpoints meanwhile",
+             trims, u_flash.journal_seen.size() - first, records, part_filled, ckpt1[31:16] - ckpt0[31:16]);
+    if (records != trims)
+      tb_error($sformatf("journal_serials: %0d records in the units for %0d trims", records, trims));
+    if (part_filled > 16'(ckpt1[31:16] - ckpt0[31:16]))
+      tb_error($sformatf("journal_serials: %0d units handed part-filled during a storm with no flush and %0d checkpoints",
+                         part_filled, ckpt1[31:16] - ckpt0[31:16]));
+  endtask

@@ -1495,6 +1495,7 @@ module hsw_tb_top
       "regs_access": test_regs_access();
       "write_no_credit": test_write_no_credit();
       "status_after_reset": test_status_after_reset();
+      "journal_serials": test_journal_serials();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
