@@ -357,7 +357,7 @@ exceptions, before each round's checkpoint starts.
        without PSLVERR, the bits of CTRL and CKPT_CTRL that read 0, and PSLVERR with 0 read data on reserved, unmapped
        and unaligned offsets. Then FORMAT with no channel, with 3 pages a block and with 15 GC buffers, and
        REBUILD_CTRL.START with no die, each refused with one configuration error of info 0, irq_o high until the pop,
-       and STATUS left at 0. A legal format and traffic follow
+       and READY and FORMAT_BUSY left low. A legal format and traffic follow
    * - ``status_after_reset``
      - STATUS read four times in the first 300 cycles after reset, before anything is written, against the 0 of the
        power-on sequence. A known failure: THROTTLE (bit 4) reads 1, and ``regs_access`` leaves that bit to this test
@@ -413,9 +413,9 @@ with a reference model in the bench.
 Five of those benches were compared case by case with the top-level tests, to see which could go: the common
 blocks (``dv/unit/common/``: FIFO, AXI mux, format fill and RAM wrappers), ``map_smoke``, the command intake, the
 journal and the register file. Cases that the ports can show and that no top-level test made became ``regs_access``,
-``status_after_reset``, ``write_no_credit``, ``journal_serials`` and ``smoke_macros``, and each planted fault of those benches that a
-top-level test kills now names that test in the mutant table. All five benches stay for now, each for the cases
-below, which the ports cannot show or which no top-level test makes yet.
+``status_after_reset``, ``write_no_credit``, ``journal_serials`` and ``smoke_macros``, and each planted fault of those
+benches that a top-level test kills now names that test in the mutant table. All five benches stay for now, each for
+the cases below, which the ports cannot show or which no top-level test makes yet.
 
 .. list-table::
    :header-rows: 1
@@ -429,7 +429,8 @@ below, which the ports cannot show or which no top-level test makes yet.
    * - ``map_smoke``
      - the read-hit stream of one op per cycle at the map engine's own ports. The host port takes far fewer
        commands (the top-level target is one per 8 cycles). ``map_unit_read_hit`` of the map bench measures the same
-       stream, so ``map_smoke`` duplicates it
+       stream, so ``map_smoke`` duplicates it. Also one cache set filled with twelve lines, which no top-level test
+       aims at
    * - ``intake``
      - the round-robin rule of the slot picker, whose fault m09 no top-level test kills, the credit bank while
        credits are metered, and the erase-barrier answer two cycles after its query
