@@ -67,8 +67,7 @@
       '{12'h0E8, 32'h0, 32'h0, 1'b1}
     };
     // WEAR_SPREAD and REFRESH_READS read 0 and ignore writes in builds without their option
-    rows.push_back('{12'h0E0, WearLevelEn ? 32'h0000_0400 : 32'h0000_0400 & 32'hFFFF_FFC0,
-                     WearLevelEn ? 32'h0000_FF3F : 32'h0000_FF00, 1'b0});
+    rows.push_back('{12'h0E0, 32'h0000_0400, WearLevelEn ? 32'h0000_FF3F : 32'h0000_FF00, 1'b0});
     rows.push_back('{12'h0E4, 32'h0, RefreshEn ? 32'h00FF_FFFF : 32'h0, !RefreshEn});
     for (int i = 0; i < NumStats; i++) begin
       rows.push_back('{12'(12'h100 + 8 * i), 32'h0, 32'h0, 1'b1});
@@ -212,6 +211,11 @@
     expect_config_error("rebuild START with no die", RegRebuildCtrl, 32'h1);
     reg_write(RegGeoChDie, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
     reg_expect(RegRebuildStatus, '1, 32'h0);
+
+    // No write credit and no ready command port before ENABLE
+    if (u_host.credit_pulses != 0 || hcmd_ready)
+      tb_error($sformatf("regs: %0d write credits granted and hcmd_ready %b before format", u_host.credit_pulses,
+                         hcmd_ready));
 
     // A legal format afterwards, and traffic over it
     format_and_enable();
