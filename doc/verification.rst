@@ -357,8 +357,10 @@ exceptions, before each round's checkpoint starts.
        without PSLVERR, the bits of CTRL and CKPT_CTRL that read 0, and PSLVERR with 0 read data on reserved, unmapped
        and unaligned offsets. Then FORMAT with no channel, with 3 pages a block and with 15 GC buffers, and
        REBUILD_CTRL.START with no die, each refused with one configuration error of info 0, irq_o high until the pop,
-       and READY and FORMAT_BUSY left low. No write credit and no ready command port before ENABLE. A legal format
-       and traffic follow
+       and READY and FORMAT_BUSY left low. Then 276 such FORMAT writes with nothing popped, which must leave 16
+       entries, a dropped count of 255 and the overflow bit, and 16 pops that each take one configuration error, the
+       first clearing the dropped count and the overflow bit. No write credit and no ready command port before
+       ENABLE. A legal format and traffic follow
    * - ``status_after_reset``
      - STATUS read four times in the first 300 cycles after reset, before anything is written, against the 0 of the
        power-on sequence. A known failure: THROTTLE (bit 4) reads 1, and ``regs_access`` leaves that bit to this test

@@ -212,6 +212,25 @@
     reg_write(RegGeoChDie, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
     reg_expect(RegRebuildStatus, '1, 32'h0);
 
+    // Exception queue: 16 entries, then drops counted with the overflow bit, the count saturating at 255. A pop
+    // takes the head and clears both.
+    reg_write(RegGeoChDie, {24'h0, 4'(geo_dies_per_channel), 4'h0});
+    for (int n = 0; n < 16 + 260; n++) begin
+      reg_write(RegCtrl, 32'h2);
+      wait_cycles(16);
+    end
+    wait_cycles(64);
+    reg_write(RegGeoChDie, {24'h0, 4'(geo_dies_per_channel), 4'(geo_channels)});
+    reg_expect(RegExcStatus, '1, 32'h80FF_0010);
+    if (!irq) tb_error("regs: irq_o low with the exception queue full");
+    for (int n = 16; n > 0; n--) begin
+      reg_expect(RegExcData, '1, {4'(ExcConfig), 28'h0});
+      reg_write(RegExcPop, 32'h1);
+      reg_expect(RegExcStatus, '1, 32'(n - 1));
+    end
+    wait_cycles(2);
+    if (irq) tb_error("regs: irq_o high after the last pop");
+
     // No write credit and no ready command port before ENABLE
     if (u_host.credit_pulses != 0 || hcmd_ready)
       tb_error($sformatf("regs: %0d write credits granted and hcmd_ready %b before format", u_host.credit_pulses,
