@@ -369,6 +369,9 @@ exceptions, before each round's checkpoint starts.
        after format must carry serial numbers from 0 with none missing or repeated, come from their place in the
        ring (``JOURNAL_BASE + 4096 x (serial mod 16)`` for the testbench's 16 units), hold one record per trim, and
        be full unless a checkpoint ran during the storm
+   * - ``journal_flush_empty_unit``
+     - 128 trims fill one journal unit, which goes out without flush, and a FLUSH then finds no record to send. The
+       dies must take exactly two journal units: serial 0 with 128 records and serial 1 with none
    * - ``write_no_credit``
      - the completion port is held until the front end has spent every credit on open writes, then one more WRITE is
        sent without a credit. It must complete INVALID once the port is released, and the final read-back shows that
@@ -416,9 +419,9 @@ with a reference model in the bench.
 Five of those benches were compared case by case with the top-level tests, to see which could go: the common
 blocks (``dv/unit/common/``: FIFO, AXI mux, format fill and RAM wrappers), ``map_smoke``, the command intake, the
 journal and the register file. Cases that the ports can show and that no top-level test made became ``regs_access``,
-``status_after_reset``, ``write_no_credit``, ``journal_serials`` and ``smoke_macros``, and each planted fault of those
-benches that a top-level test kills now names that test in the mutant table. All five benches stay for now, each for
-the cases below, which the ports cannot show or which no top-level test makes yet.
+``status_after_reset``, ``write_no_credit``, ``journal_serials``, ``journal_flush_empty_unit`` and ``smoke_macros``,
+and each planted fault of those benches that a top-level test kills now names that test in the mutant table. All five
+benches stay for now, each for the cases below, which the ports cannot show or which no top-level test makes yet.
 
 .. list-table::
    :header-rows: 1
@@ -438,9 +441,8 @@ the cases below, which the ports cannot show or which no top-level test makes ye
      - the round-robin rule of the slot picker, whose fault m09 no top-level test kills, the credit bank while
        credits are metered, and the erase-barrier answer two cycles after its query
    * - ``journal``
-     - the empty unit handed while a flush waits with no record to send, a failed unit handed again from the same
-       place with the same spare, the record rate under a storm of one trim every other cycle, and a journal of no
-       units. The last cannot happen at the top level, where FORMAT refuses JOURNAL_UNITS 0
+     - a failed unit handed again from the same place with the same spare, the record rate under a storm of one
+       trim every other cycle, and a journal of no units. The last cannot happen at the top level, where FORMAT refuses JOURNAL_UNITS 0
        (``format_journal_units``)
    * - ``regs``
      - the high word of a statistic latched by the read of its low word (fault m91) and the carry into it, which

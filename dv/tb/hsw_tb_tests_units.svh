@@ -371,3 +371,39 @@
       tb_error($sformatf("journal_serials: %0d units handed part-filled during a storm with no flush and %0d checkpoints",
                          part_filled, ckpt1[31:16] - ckpt0[31:16]));
   endtask
+
+  // ---------------------------------------------------------------------------
+  // The empty journal unit, taken over from the journal bench. 128 trims fill one unit, which goes out without
+  // flush. A FLUSH then finds no record to send, so the journal hands one empty unit (no records, spare sequence 0)
+  // with flush behind it, and the dies take both.
+  task automatic test_journal_flush_empty_unit();
+    int unsigned first;
+    int unsigned units;
+    bring_up();
+    first = u_flash.journal_seen.size();
+    for (int i = 0; i < 128; i++) begin
+      u_host.push_trim(32'(i * 8), 1 + $urandom_range(7));
+      feed(32);
+    end
+    wait_idle("128 trims");
+    wait_cycles(2000);
+    u_host.push_flush();
+    wait_idle("flush");
+    wait_cycles(2000);
+
+    units = u_flash.journal_seen.size() - first;
+    for (int i = int'(first); i < u_flash.journal_seen.size(); i++)
+      $display("journal_flush_empty_unit: unit %0d with %0d records taken at cycle %0d", u_flash.journal_seen[i].serial,
+               u_flash.journal_seen[i].records, u_flash.journal_seen[i].at);
+    if (units != 2) begin
+      tb_error($sformatf("journal_flush_empty_unit: %0d journal units reached the dies, expected the full one and one empty",
+                         units));
+    end else begin
+      if (u_flash.journal_seen[first].serial != 0 || u_flash.journal_seen[first].records != 128)
+        tb_error($sformatf("journal_flush_empty_unit: the first unit is serial %0d with %0d records, expected 0 with 128",
+                           u_flash.journal_seen[first].serial, u_flash.journal_seen[first].records));
+      if (u_flash.journal_seen[first + 1].serial != 1 || u_flash.journal_seen[first + 1].records != 0)
+        tb_error($sformatf("journal_flush_empty_unit: the second unit is serial %0d with %0d records, expected 1 with none",
+                           u_flash.journal_seen[first + 1].serial, u_flash.journal_seen[first + 1].records));
+    end
+  endtask

@@ -1496,6 +1496,7 @@ module hsw_tb_top
       "write_no_credit": test_write_no_credit();
       "status_after_reset": test_status_after_reset();
       "journal_serials": test_journal_serials();
+      "journal_flush_empty_unit": test_journal_flush_empty_unit();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
