@@ -124,7 +124,7 @@
     bit err;
     int unsigned checked = 0;
     logic [11:0] control_regs[4] = '{12'h008, 12'h068, 12'h080, 12'h08C};
-    logic [11:0] odd_offsets[5] = '{12'h001, 12'h00A, 12'h103, 12'h06C, 12'h1FE};
+    logic [11:0] unmapped_offsets[5] = '{12'h001, 12'h00A, 12'h103, 12'h06C, 12'h1FE};
     setup_models();
     reg_table(rows);
     foreach (rows[i]) mapped[rows[i].offset] = 1;
@@ -192,7 +192,7 @@
       if (mapped.exists(a)) continue;
       apb_expect_error(n % 2 == 0, a);
     end
-    foreach (odd_offsets[i]) apb_expect_error(0, odd_offsets[i]);
+    foreach (unmapped_offsets[i]) apb_expect_error(0, unmapped_offsets[i]);
     foreach (rows[i]) reg_expect(rows[i].offset, reset_compare_mask(rows[i].offset), rows[i].reset);
     $display("regs: %0d registers and statistics halves checked for reset value, writable bits and PSLVERR", checked);
 
