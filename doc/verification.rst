@@ -457,6 +457,34 @@ exceptions, before each round's checkpoint starts.
    * - ``review_rebuild_base``
      - RB14: START with REBUILD_BASE off a 4 KiB boundary raises the configuration exception and reads no flash, then
        the drive rebuilds from an aligned base
+   * - ``regs_access``
+     - the register table of ``interface.rst`` at the APB port before format: every reset value, the writable bits of
+       each RW register (all ones, all zeros, random byte strobes on LBA_COUNT), writes to RO registers ignored
+       without PSLVERR, the bits of CTRL and CKPT_CTRL that read 0, and PSLVERR with 0 read data on reserved, unmapped
+       and unaligned offsets. Then FORMAT with no channel, with 3 pages a block and with 15 GC buffers, and
+       REBUILD_CTRL.START with no die, each refused with one configuration error of info 0, irq_o high until the pop,
+       and READY and FORMAT_BUSY left low. Then 276 such FORMAT writes with nothing popped, which must leave 16
+       entries, a dropped count of 255 and the overflow bit, and 16 pops that each take one configuration error, the
+       first clearing the dropped count and the overflow bit. No write credit and no ready command port before
+       ENABLE. A legal format and traffic follow
+   * - ``status_after_reset``
+     - STATUS read four times in the first 300 cycles after reset, before anything is written, against the 0 of the
+       power-on sequence. A known failure: THROTTLE (bit 4) reads 1, and ``regs_access`` leaves that bit to this test
+   * - ``journal_serials``
+     - a storm of 3,000 trims with no flush after 256 writes, then one flush. The journal units that the dies take
+       after format must carry serial numbers from 0 with none missing or repeated, come from their place in the
+       ring (``JOURNAL_BASE + 4096 x (serial mod 16)`` for the testbench's 16 units), hold one record per trim, and
+       be full unless a checkpoint ran during the storm
+   * - ``journal_flush_empty_unit``
+     - 128 trims fill one journal unit, which goes out without flush, and a FLUSH then finds no record to send. The
+       dies must take exactly two journal units: serial 0 with 128 records and serial 1 with none
+   * - ``write_no_credit``
+     - the completion port is held until the front end has spent every credit on open writes, then one more WRITE is
+       sent without a credit. It must complete INVALID once the port is released, and the final read-back shows that
+       it left the map alone
+   * - ``smoke_macros``
+     - ``smoke`` on the macro build of the RAM wrappers (``HSW_ASAP7_MACROS`` with the simulation models of the
+       platform's RAM macros)
    * - ``smoke_*``, ``random_mix_*``, ``erase_fail_*``, ``fail_overwrite_trim_*``, ``power_format_cut_*``
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the
@@ -675,6 +703,39 @@ with pushes right behind grants while the base climbs, and ``free_pool_wide`` ho
 order is not kept (a known failure). ``wear_unit`` includes a rebuild with every count from 1000 up and a superblock
 at the lowest count that leaves use. ``victim_select`` includes refresh requests one after another with GC idle and
 FORCE_GAP 1, and refresh and wear asking together in eight forced slots.
+
+Five of those benches were compared case by case with the top-level tests, to see which could go: the common
+blocks (``dv/unit/common/``: FIFO, AXI mux, format fill and RAM wrappers), ``map_smoke``, the command intake, the
+journal and the register file. Cases that the ports can show and that no top-level test made became ``regs_access``,
+``status_after_reset``, ``write_no_credit``, ``journal_serials``, ``journal_flush_empty_unit`` and ``smoke_macros``,
+and each planted fault of those benches that a top-level test kills now names that test in the mutant table. All five
+benches stay for now, each for the cases below, which the ports cannot show or which no top-level test makes yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - stays for
+   * - ``common``
+     - the FIFO's count, clear and steady rate in its RAM form, the format fill's limits (bursts of 16 beats or
+       fewer, at most 32 bursts waiting for B, the fill client's ID, every byte of the tables written exactly once),
+       and the RAM wrappers' rule that a read sees the word from before the same cycle's write
+   * - ``map_smoke``
+     - the read-hit stream of one op per cycle at the map engine's own ports. The host port takes far fewer
+       commands (the top-level target is one per 8 cycles). ``map_unit_read_hit`` of the map bench measures the same
+       stream, so ``map_smoke`` duplicates it. Also one cache set filled with twelve lines, which no top-level test
+       aims at
+   * - ``intake``
+     - the round-robin rule of the slot picker, whose fault m09 no top-level test kills, the credit bank while
+       credits are metered, and the erase-barrier answer two cycles after its query
+   * - ``journal``
+     - a failed unit handed again from the same place with the same spare, the record rate under a storm of one
+       trim every other cycle, and a journal of no units. The last cannot happen at the top level, where FORMAT refuses JOURNAL_UNITS 0
+       (``format_journal_units``)
+   * - ``regs``
+     - the high word of a statistic latched by the read of its low word (fault m91) and the carry into it, which
+       need a counter past 2\ :sup:`32`, the order in which exceptions of one cycle enter the queue, and one legal
+       setting at each bound of every geometry field
 
 Mutants and models
 ------------------

@@ -1712,6 +1712,11 @@ module hsw_tb_top
       "review_format_buffered", "review_format_anchor", "review_erase_count_rebuilds", "review_journal_retry",
       "review_footer_retired_plane", "review_rebuild_base", "review_ckpt_same_c",
       "review_footer_erase_fail", "review_format_after_failed_rebuild": run_review_triage_test(test_name);
+      "regs_access": test_regs_access();
+      "write_no_credit": test_write_no_credit();
+      "status_after_reset": test_status_after_reset();
+      "journal_serials": test_journal_serials();
+      "journal_flush_empty_unit": test_journal_flush_empty_unit();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1734,5 +1739,9 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Cases of the format and rebuild reviews
   `include "hsw_tb_tests_review.svh"
+
+  // ---------------------------------------------------------------------------
+  // Cases taken over from unit benches
+  `include "hsw_tb_tests_units.svh"
 
 endmodule
