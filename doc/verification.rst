@@ -176,6 +176,10 @@ Top-level tests
    * - ``map_throughput_ckpt``
      - the same target with periodic checkpoints (interval of one write) running back to back through the window,
        also counted over the cycles in which the map clean sweeps
+   * - ``map_throughput_gc``
+     - the map-throughput target with GC running, on the default geometry of 2 channels of 2 dies
+   * - ``map_throughput_gc_full``
+     - the map-throughput target with GC in steady state on 8 channels of 8 dies (`Mapping throughput with GC`_)
    * - ``ckpt_request_not_ready``
      - CKPT_CTRL.REQUEST before the first format and right after REBUILD_CTRL.START starts no checkpoint, then the
        rebuild is checked as after any cut
@@ -355,6 +359,58 @@ exceptions, before each round's checkpoint starts.
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the
        feature they test and are not run on the builds without it
+
+Mapping throughput with GC
+--------------------------
+
+The mapping-throughput requirement is about the map path, so its test must run on a drive whose flash can take the
+load. ``map_throughput_gc`` runs on the testbench's default 4 dies, where the dies are busy about two thirds of the
+window at 12 cycles per command, so the flash and not the map path sets its rate. ``map_throughput_gc_full`` runs on
+the specification's 8 channels of 8 dies with 4 planes each. We use the specification's die count because it sets
+how many programs and reads run at once, and so how much GC and host traffic the flash can absorb behind the map
+path. Blocks and pages are scaled down instead, which changes the number of superblocks but not the parallelism.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - setting
+   * - geometry
+     - 8 channels x 8 dies x 4 planes, 32 blocks of 4 pages, 28% over-provisioning (about 67,500 LBAs)
+   * - die timings
+     - read 30, program 150, erase 300 cycles
+   * - DRAM
+     - 150-cycle latency, random AXI backpressure (20% stall and 20% gap on every channel)
+   * - host
+     - at most 64 commands in flight, no issue gap, 10% completion stall
+   * - map hit rate
+     - about 50%: half the commands go to 2,048 hot LBAs, half anywhere, over an LBA space about four times the
+       map cache's reach of 16,384 LBAs. The test fails as a condition unmet outside 0.40 to 0.60
+   * - GC
+     - steady state: every LBA written once and then 40,000 random overwrites before the window, watermarks as in
+       ``map_throughput_gc``, up to 128 relocations in flight (the allocator's limit). GC must relocate in the window
+   * - window
+     - 8,000 commands, half reads and half writes, from the end of preconditioning until the last one is accepted
+
+The test reports the figures below over the window and fails if fewer than one command per 8 cycles is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - how it is counted
+   * - cycles per command
+     - window cycles over host commands accepted in the window (target 8 or fewer)
+   * - map hit rate
+     - statistics MAP_HITS over MAP_HITS plus MAP_MISSES across the window
+   * - relocations in flight
+     - peak and mean over the window's cycles, from the allocator's relocation pool
+   * - record queue full
+     - cycles in which the validity tracker's record queue was full
+   * - die busy
+     - busy die cycles over window cycles times 64 dies
+   * - host write-credit wait
+     - cycles in which the front end had no write credit from the watermark meter
 
 Write-amplification model
 -------------------------

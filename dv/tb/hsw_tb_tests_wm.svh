@@ -283,8 +283,16 @@
              reloc_peak, real'(reloc_sum) / real'(reloc_samples), probe_mshr_peak, probe_fills_peak,
              real'(probe_r_beats) / real'(cyc1 - cyc0), real'(probe_w_beats) / real'(cyc1 - cyc0));
     vt_report("map throughput with GC");
-    if (st_gc_units == gc0) tb_error("map_throughput_gc: GC relocated nothing in the window");
-    if (per_cycle < 0.125) target_missed = "map_throughput_gc: fewer than one command per 8 cycles accepted";
+    if (st_gc_units == gc0) tb_error($sformatf("%s: GC relocated nothing in the window", test_name));
+    if (test_name == "map_throughput_gc_full") begin
+      if (geo_channels != 8 || geo_dies_per_channel != 8 || u_host.max_tags != 64)
+        tb_error($sformatf("%s: conditions unmet, %0d channels x %0d dies with %0d host tags (8 x 8 with 64 expected)",
+                           test_name, geo_channels, geo_dies_per_channel, u_host.max_tags));
+      if (hit_rate < 0.40 || hit_rate > 0.60)
+        tb_error($sformatf("%s: conditions unmet, map cache hit rate %0.2f outside 0.40 to 0.60", test_name, hit_rate));
+    end
+    if (per_cycle < 0.125)
+      target_missed = $sformatf("%s: fewer than one command per 8 cycles accepted", test_name);
   endtask
 
   // Victim and free-pool figures beside the write-amplification result, to tell the causes of a gap apart

@@ -1618,7 +1618,7 @@ module hsw_tb_top
       "format_in_flight": run_fail_test(test_name);
       "flat_throughput": test_flat_throughput();
       "trim_urgent": test_trim_urgent();
-      "map_throughput_gc": test_map_throughput_gc();
+      "map_throughput_gc", "map_throughput_gc_full": test_map_throughput_gc();
       "fail_later_pages", "fail_gc_program", "fail_flush_waits", "fail_overwrite_trim", "fail_footer", "fail_pad",
       "fail_system", "fail_die_block", "fail_soak": run_fail_test(test_name);
       "retire_no_footer", "retire_erase_journal", "retire_footer_cut": run_retire_test(test_name);
