@@ -896,6 +896,8 @@ ports, and a netlist need not keep them.
      - MSHRs in use
    * - ``u_map.u_cache.fills_outstanding_q``
      - map line fills in flight
+   * - ``u_map.u_cache.stat_hit_o``, ``u_map.u_cache.stat_miss_o``, ``u_map.u_cache.s3_op_q.src``
+     - a map cache hit or miss as statistics 5 and 6 count it, and the source of its op (host, GC, trim, set)
    * - ``u_valid.u_count_ram.g_array.mem_q[sb]``
      - valid count of a closed superblock (behavioural RAM build)
    * - ``u_valid.open_valid_q``, ``u_valid.open_sb_q``, ``u_valid.open_count_q``

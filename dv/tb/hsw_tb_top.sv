@@ -875,6 +875,8 @@ module hsw_tb_top
   longint unsigned vt_w_beats = 0;
   longint unsigned vt_axi_r = 0;
   longint unsigned vt_axi_w = 0;
+  longint unsigned vt_src_hits[4] = '{default: 0};
+  longint unsigned vt_src_misses[4] = '{default: 0};
 
 `ifdef HSW_TB_MAP_PROBE
   always @(posedge clk_i) begin
@@ -888,6 +890,8 @@ module hsw_tb_top
       if (int'(u_dut.u_valid.u_rec_queue.count_q) == RecQueueDepth) vt_rec_full++;
       if (u_dut.u_valid.commit_valid_i) vt_records++;
       vt_changes_sum += int'(u_dut.u_map.inflight_q);
+      if (u_dut.u_map.u_cache.stat_hit_o) vt_src_hits[u_dut.u_map.u_cache.s3_op_q.src]++;
+      if (u_dut.u_map.u_cache.stat_miss_o) vt_src_misses[u_dut.u_map.u_cache.s3_op_q.src]++;
       if (u_dut.hcmd_valid_i && !u_dut.hcmd_ready_o) vt_port_wait++;
       if (u_dut.u_intake.cmd_valid_q && !u_dut.u_intake.free_avail_q) vt_table_full++;
       if (u_dut.u_intake.u_credit.throttle_o) vt_no_write_credit++;
@@ -949,6 +953,13 @@ module hsw_tb_top
     $display("%s: map engine: EXCHANGE waits for a slot %0d, for the cache %0d, behind another requester %0d; CAS not eligible %0d (slot hold %0d, no slot %0d), behind another requester %0d cycles; GC stream slots mean %0.1f",
              name, vt_host_slot_wait, vt_host_cache_wait, vt_host_lost, vt_gc_slot_wait, vt_gc_hold, vt_gc_no_slot,
              vt_gc_lost, vt_ratio(vt_gc_slot_sum, vt_cycles));
+    $display("%s: map cache hits by source: host %0d of %0d (%0.2f), GC %0d of %0d (%0.2f), trim and set %0d of %0d",
+             name, vt_src_hits[hsw_map_pkg::MapSrcHost], vt_src_hits[hsw_map_pkg::MapSrcHost] + vt_src_misses[hsw_map_pkg::MapSrcHost],
+             vt_ratio(vt_src_hits[hsw_map_pkg::MapSrcHost], vt_src_hits[hsw_map_pkg::MapSrcHost] + vt_src_misses[hsw_map_pkg::MapSrcHost]),
+             vt_src_hits[hsw_map_pkg::MapSrcGc], vt_src_hits[hsw_map_pkg::MapSrcGc] + vt_src_misses[hsw_map_pkg::MapSrcGc],
+             vt_ratio(vt_src_hits[hsw_map_pkg::MapSrcGc], vt_src_hits[hsw_map_pkg::MapSrcGc] + vt_src_misses[hsw_map_pkg::MapSrcGc]),
+             vt_src_hits[hsw_map_pkg::MapSrcTrim] + vt_src_hits[hsw_map_pkg::MapSrcSet],
+             vt_src_hits[hsw_map_pkg::MapSrcTrim] + vt_src_hits[hsw_map_pkg::MapSrcSet] + vt_src_misses[hsw_map_pkg::MapSrcTrim] + vt_src_misses[hsw_map_pkg::MapSrcSet]);
     $display("%s: dies busy %0.2f of the die cycles",
              name, vt_ratio(vt_die_busy, vt_cycles * geo_channels * geo_dies_per_channel));
     $display("%s: validity tracker: bitmap lookups %0d, misses %0d (%0.2f), fills %0d, fills outstanding peak %0d mean %0.1f of %0d MSHRs",
