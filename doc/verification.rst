@@ -376,7 +376,7 @@ path. Blocks and pages are scaled down instead, which changes the number of supe
    * - condition
      - setting
    * - geometry
-     - 8 channels x 8 dies x 4 planes, 32 blocks of 4 pages, 28% over-provisioning (about 67,500 LBAs)
+     - 8 channels x 8 dies x 4 planes, 32 blocks of 4 pages, 28% over-provisioning (61,689 LBAs)
    * - die timings
      - read 30, program 150, erase 300 cycles
    * - DRAM
@@ -411,6 +411,30 @@ The test reports the figures below over the window and fails if fewer than one c
      - busy die cycles over window cycles times 64 dies
    * - host write-credit wait
      - cycles in which the front end had no write credit from the watermark meter
+
+The last run (``make test TESTS=map_throughput_gc_full``, seed 81, 94 s) gave the figures below. The map path met
+the rate, but the run fails as a condition unmet, because the hit rate of statistics 5 and 6 was 0.38. Those
+counters take in the GC CASes as well as the host ops. Host ops hit 0.59 of the time, while the CASes, which go to
+the LBAs of victims and so mostly miss, hit 0.23 and made 59% of the lookups. The test is listed in
+``dv/known_failures.txt`` until it is settled which of the two rates the requirement means.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cycles per command
+     - 7.11 (7,999 commands in 56,834 cycles)
+   * - map hit rate
+     - 0.38 (host ops 0.59, GC CASes 0.23)
+   * - relocations in flight
+     - peak 121, mean 78.0 (11,420 GC units in the window)
+   * - record queue full
+     - 0 cycles
+   * - die busy
+     - 0.10
+   * - host write-credit wait
+     - 46,029 of 56,834 cycles
 
 Write-amplification model
 -------------------------
