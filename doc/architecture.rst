@@ -468,11 +468,11 @@ Effective OP comes from the validity tracker's running total of valid units, whi
 most one, and from the raw capacity. Firmware programs the reciprocal of the raw capacity as a mantissa and a shift,
 so the controller needs a multiply and no divide. We do all of the arithmetic with one serial shift-add multiplier
 and one serial restoring divider (for a victim's ratio ``c / S``), since the inputs change slowly and a recompute of
-under 200 cycles is far shorter than a victim. A pick first folds the victim's ratio into the average, then the
-six products run one after another and the new watermarks are published together.
+about a hundred cycles is far shorter than a victim. A pick first folds the victim's ratio into the average, then the
+four products run one after another and the new watermarks are published together.
 
-The start watermark sits a span above urgent that grows with op_export, so a drive with more free space keeps more
-free superblocks ready for bursts. The stop threshold sits above start by a
+The start watermark sits a span above urgent that grows with effective OP, so a drive with more free space (after
+a large trim, for instance) keeps more free superblocks ready for bursts. The stop threshold sits above start by a
 term that shrinks as victims get fuller, because each full victim frees little and a long run toward a high stop
 threshold costs write amplification. Both are capped at half of the free space that the write points leave
 (``reach``), which is what keeps them reachable for any setting: if the data grows until the cap falls below the
@@ -486,55 +486,12 @@ their relocation, and from the second victim in the GC engine, whose tail is pai
 term counts a victim whose relocations have finished as free while it waits for the erase barrier and its erase,
 since nothing more is written for it. A victim that is still relocating is not counted. Counting every victim from
 its pick held the free pool at the urgent watermark, and the pre-opens of the GC write points then took it down to
-the reserve (``flat_28``, ``flat_7``). The gain per superblock of error is ``(S - c) >> KP_SHIFT``, a share of what
-the victim frees. It used to be ``S >> KP_SHIFT``, which at 7% over-provisioning, where a victim frees about a
-tenth of a superblock, paid or took more than a whole victim's credits for one superblock of error. A
+the reserve (``flat_28``, ``flat_7``). A
 negative term never takes more than half of what its victim frees. Without that limit a drive whose data keeps the
 pool below the setpoint (a small drive at low OP, for instance) would owe credits for every victim, and the host
 would starve while GC relocated nearly full victims. Pads and
 the journal and checkpoint units of the system stream are charged as host cost. Footer units are not, and the
-checkpoint size and system-stream room are registers whose superblocks are simply held free. A system superblock
-that a checkpoint releases comes back to the pool without GC, so the meter pays its *S* credits back at the
-release. Before it did, the charges for journal and checkpoint units were returned only through the proportional
-term, which then stood well above zero on average and held the pool above its setpoint.
-
-The policy is computed against the drive that LBA_COUNT exports, not against the data that happens to be written.
-The controller multiplies ``R - LBA_COUNT`` by the same reciprocal to get the OP that remains once every exported
-LBA holds data (op_export), and the difference from effective OP, in superblocks, is the space that the LBAs without
-data would fill (unused). That space is added to both start watermarks, so the pool holds it free and the invalid
-units left in closed superblocks are about those of the full drive. The victims then carry nearly the valid counts
-of the full drive, and the meter, which pays ``S - c`` credits per victim, gives the host about the write rate of
-the full drive from format on.
-
-We chose this because the dies bound the host rate, and on the same drive the steady rate at 7% over-provisioning
-is under a fifth of the rate at 28%. When the controller followed the written data, ``flat_28_to_7`` took about
-28,800 cycles per 1,024 writes in its 28% phase and 159,500 in its 7% phase, so the late windows fell to 0.41 of the
-run's mean. Holding the space free costs the write amplification of the full drive while the drive is partly
-written, which is what the host sees on the full drive anyway. A firmware-set rate limit would hold the rate as
-well, but only at a figure measured beforehand. With LBA_COUNT at 0, or below the valid units, op_export equals
-effective OP and unused is 0, so a drive whose data fills its exported capacity sees no change.
-
-For example, on the ``flat_28_to_7`` drive (254 superblocks of 240 units, R = 60,960, SB_TOTAL 256) with LBA_COUNT
-at the 7% count of 54,684 and 42,336 LBAs written, op is 0.306 and op_export 0.103. Unused is 51 superblocks, so
-start_on moves from 7 to 58. For each 240 or so new LBAs the host writes, unused drops by one and the pool gives up
-a superblock to the new data, while the invalid space in closed superblocks stays about where it was. The victims
-of the 28% phase then held 212 valid units on average against 218 at 7%, and the phase took 133,000 cycles per
-1,024 writes against 173,000. This alone does not hold the rate while the working set widens. Half of those writes
-go to new LBAs, whose space comes from the pool and needs no GC, so the widening ran at 83,000 cycles per 1,024
-writes, with GC pausing whenever the pool that the new LBAs give up reached the stop threshold and the host then
-writing at full speed until GC started again.
-
-The controller therefore also keeps the rate at which it paid credits while metering, over windows of 65,536
-metered cycles, and while metering pauses it grants credits at that rate instead of as fast as writes complete. The
-rate comes from the block's own metering, not from a figure that firmware measured, and it follows the drive as it
-changes because each window moves it by a quarter of the difference. A pause of more than 131,071 cycles means GC
-has nothing to do, so pacing then ends and a drive with little to collect is not held back. A window that paid
-almost nothing still paces at one credit per 256 cycles, so the host never stalls on a stale rate. With the pace,
-the widening of ``flat_28_to_7`` took 142,000 cycles per 1,024 writes. The run still misses its target (0.661 of
-the mean against 0.70, see the known issues). Its slowest windows come right after the widening, where two
-checkpoints fell into one block of 1,024 writes and the units charged to the host (pads, journal and checkpoint
-units) reached 1,033 against about 620 in the settled blocks. Those charges reach the host within the block,
-because the pool at 7% has no room to spread them.
+checkpoint size and system-stream room are registers whose superblocks are simply held free.
 
 Write amplification depends mostly on how many superblocks sit free or in GC, because each one is space that the
 victims cannot use. In an earlier run of ``gc_steady`` (``make test``) the victims' valid counts at their picks

@@ -78,10 +78,6 @@ With *S* the data units of a superblock without bad planes and *W* the number of
 100)``. The over-provisioned part holds the free pool down to its watermarks, the invalid units in closed
 superblocks and the closed system-stream superblocks that wait for the next checkpoint.
 
-LBA_COUNT also sets the host write rate under GC. The watermark controller keeps the space of exported LBAs that
-hold no data in the free pool (see `Garbage collection and throttle`_), so a drive whose host has written only part
-of LBA_COUNT is collected, and its host writes paced, as if every LBA held data.
-
 For example, 2 channels of 2 dies with 48 blocks of 4 pages give superblocks of 256 units, of which one die-page of
 16 is the footer, so *S* is 240. Superblocks 2 to 47 hold 11,040 data units. With ``HotColdEn`` and WM_RESERVE at
 1, nine superblocks are held back and the capacity is 8,880 units, so 28% OP exports 6,393 LBAs. At full size the
@@ -116,9 +112,8 @@ Write credits keep writes that wait for garbage collection from filling the comm
 no credits after reset. It may send a WRITE only while it holds a credit, and sending it consumes the credit. READ,
 TRIM and FLUSH need none. The block never has more than 56 write credits outstanding (granted and not yet completed),
 so eight of the 64 command-table entries are always left for other commands. While GC is idle credits are granted
-as fast as writes complete. While GC runs, and in urgent mode, the watermark controller meters them, and in a pause
-of GC shortly after it metered, it paces them at the rate it metered (see `Garbage collection and throttle`_). A
-WRITE sent without a credit completes INVALID.
+as fast as writes complete. While GC runs, and in urgent mode, the watermark controller meters them (see `Garbage
+collection and throttle`_). A WRITE sent without a credit completes INVALID.
 
 A command whose LBA is at or beyond LBA_COUNT, and a TRIM with count 0 or with ``lba + count`` beyond LBA_COUNT,
 completes INVALID without touching the map.
@@ -802,22 +797,14 @@ writes new LBAs. The victim valid ratio *v* is a weighted average of each victim
 (capped at 0xFFFF), where *c* is the victim's valid count at its pick and *S* the data units of a superblock from the
 geometry. At each pick it becomes ``v + ((u - v) >>> EWMA_SHIFT)``. *v* is 0 after format.
 
-The controller also works out the over-provisioning that LBA_COUNT leaves once every exported LBA holds data, and
-holds the space of the exported LBAs that hold no data in the free pool. GC then finds victims as full as it would
-on a drive with every LBA written, and the meter below grants the host about the rate of that drive from the start,
-so the rate changes far less when the host starts writing LBAs it had not written. The watermarks, in free superblocks,
-are recomputed from these figures at each pick and at least every 1,024 cycles. With ``G = max(GC_ROOM, 2)``:
+The watermarks, in free superblocks, are recomputed from these at each pick and at least every 1,024 cycles. With
+``G = max(GC_ROOM, 2)``:
 
 .. list-table::
    :header-rows: 1
 
    * - value
      - computation
-   * - op_export
-     - ``min(op, ((R - LBA_COUNT) x RECIP) >> SHIFT)``, with ``R - LBA_COUNT`` taken as 0 when LBA_COUNT is at
-       least *R*. It is *op* itself when LBA_COUNT is 0 or below *V*
-   * - unused
-     - ``((op - op_export) x SB_TOTAL) >> 16``, the superblocks that the exported LBAs without data would fill
    * - room
      - ``WM_RESERVE + G + SYS_ROOM + CKPT_SB``
    * - urgent_on
@@ -825,33 +812,25 @@ are recomputed from these figures at each pick and at least every 1,024 cycles. 
    * - urgent_off
      - ``max(WM_URGENT.off, urgent_on + max(URGENT_HYST, 1))``
    * - span
-     - ``min(START_MAX, max(1, START_MIN + ((op_export x START_GAIN) >> 16)))``
+     - ``min(START_MAX, max(1, START_MIN + ((op x START_GAIN) >> 16)))``
    * - reach
-     - ``(spare - hold) / 2`` (0 when spare is at most hold), with ``spare = (op_export x SB_TOTAL) >> 16`` and
+     - ``(spare - hold) / 2`` (0 when spare is at most hold), with ``spare = (op x SB_TOTAL) >> 16`` and
        ``hold = 2 + 2G + SYS_ROOM``
    * - start_raw
      - ``max(WM_START.on, urgent_off + span)``
    * - stop_raw
      - ``max(WM_START.off, start_raw + max(STOP_MIN, 1) + (((0xFFFF - v) x STOP_GAIN) >> 16))``
-   * - stop_base
-     - ``min(stop_raw, max(reach, urgent_off + 2))``
    * - start_off
-     - ``min(8191, stop_base + unused)``
+     - ``min(stop_raw, max(reach, urgent_off + 2))``
    * - start_on
-     - ``min(min(start_raw, stop_base - 1) + unused, start_off - 1)``
+     - ``min(start_raw, start_off - 1)``
 
 Every value saturates at 8,191. WM_START and WM_URGENT are floors, and the reach term caps the start watermarks at
-half of the free space that the write points leave on a drive with every exported LBA written. The unused term
-adds the space of the LBAs without data, which that drive would not have free, so a stop threshold never asks GC
-for more than the data allows. Urgent always leaves room above the reserve for GC's write points, the system stream and one checkpoint. The
+half of the free space that the write points leave, so a stop threshold never asks GC for more than the data
+allows. Urgent always leaves room above the reserve for GC's write points, the system stream and one checkpoint. The
 values in use read back from WM_START_CUR and WM_URGENT_CUR. For example, with 1,000 superblocks at op = 0.28
 (0x47AE), SB_TOTAL = 1,000 and the reset policy, spare is 280, hold 7 and reach 136. With WM_RESERVE 2, room is 6,
-urgent is 7 and 8, start_on is 10 and start_off with *v* = 0.7 is 13. That holds while LBA_COUNT leaves at least
-as much OP as the valid units do. If instead LBA_COUNT leaves op_export = 0.07 (0x11EB) while the valid units still
-leave op = 0.28, spare is 69, reach 31 and unused ``((0x47AE - 0x11EB) x 1000) >> 16 = 210``, so start_on is 220 and
-start_off 223. As the host writes LBAs it had not written, op falls toward 0.07 and unused with it, one superblock
-for about every ``R / SB_TOTAL`` new LBAs. A trim raises unused by the trimmed units, and GC gathers them into the
-pool.
+urgent is 7 and 8, start_on is 10 and start_off with *v* = 0.7 is 13.
 
 GC runs from below start_on until the free count reaches start_off, and in urgent mode, which starts below
 urgent_on and ends at urgent_off. A victim that frees less than 1/32 of a superblock (``c + (S >> 5) >= S``) stops
@@ -885,24 +864,13 @@ next one only after that checkpoint has run. This bounds the space the journal t
 While GC runs and has work, in urgent mode as well, host write credits are metered. A victim with valid count
 *c* grants ``S - c`` credits in proportion to its relocations: each landed relocation adds ``S - c`` to an
 accumulator, and a credit is released each time the accumulator holds *c*, which then drops by *c*. A victim with no
-valid units grants *S* at its pick. At each pick a proportional term adds ``e x ((S - c) >> KP_SHIFT)`` credits
-(``e x (S >> KP_SHIFT)`` for a victim with no valid units), where ``e`` is the free count, plus the victims whose
-relocations have all finished and that are not yet back in the free pool, less ``(start_on - 1)``, limited to -8
-to 7. A negative term takes at most ``floor((S - c) / 2)``, half of what the victim grants. Pad units and
-system-stream units (journal and checkpoint) are taken from the credits as host cost, and each system-stream
-superblock that a checkpoint releases grants *S* credits, two cycles after the release. Footer units are not
-charged, since they are under 1/256 of the data. The credits owed may fall to -S, which the next releases pay
-first, and may rise to 2S. Metering stops when GC stops, and when GC has had no victim for 1,024 cycles, in urgent
-mode too, because the host must be able to fill and close its open superblock before GC has a victim again.
-
-Once GC has metered, a pause in metering does not free the host at once. The controller counts the credits it paid
-in each window of 65,536 metered cycles and keeps a rate *P*, in credits per 65,536 cycles, that is the first
-window's count and then ``P + ((count - P) >>> 2)`` after each window, and never below 256. While metering pauses
-after at least one whole window, credits are granted at that rate (a credit in each cycle in which a running sum
-of *P* passes a multiple of 65,536) instead of as fast as writes complete. Pacing ends after 131,071 cycles of
-pause in a row, after which credits are granted as writes complete, and starts again with the next metered cycle.
-A reset or format clears the rate. For example, a window that paid 410 credits paces the host at one credit per
-160 cycles, and a window that paid nothing at one per 256. The
+valid units grants *S* at its pick. At each pick a proportional term adds ``e x (S >> KP_SHIFT)`` credits, where
+``e`` is the free count, plus the victims whose relocations have all finished and that are not yet back in the
+free pool, less ``(start_on - 1)``,
+limited to -8 to 7. A negative term takes at most ``floor((S - c) / 2)``, half of what the victim grants. Pad units and system-stream units (journal and
+checkpoint) are taken from the credits as host cost. Footer units are not, since they are under 1/256 of the data. The credits owed may fall to -S, which the next releases
+pay first, and may rise to 2S. Metering stops when GC stops, and when GC has had no victim for 1,024 cycles, in urgent
+mode too, because the host must be able to fill and close its open superblock before GC has a victim again. The
 superblock manager still refuses the host a new superblock unless the pool holds more than the reserve plus two. Reads, trims and flushes are never throttled.
 
 While metering, every landed relocation of a victim with ``c < S`` brings the next credit closer, so after

@@ -14,8 +14,7 @@ module hsw_meter_sva
     input logic      gc_run_o,
     input logic      gc_urgent_o,
     input logic      wr_allow_o,
-    input logic      wr_credit_o,
-    input logic      pace_armed_i
+    input logic      wr_credit_o
 );
 
   `include "hsw_assert.svh"
@@ -105,8 +104,7 @@ module hsw_meter_sva
 
   // Properties
   `HSW_ASSERT(MeterPaysWithinLandings, landings_q <= landing_bound)
-  // Writes are then allowed, or paced at the rate metered before the pause
-  `HSW_ASSERT(MeteringEndsWhenGcIdle, ready_i && gc_idle_q == IdleWidth'(GcIdleLimit) |-> wr_allow_o || pace_armed_i)
+  `HSW_ASSERT(MeteringEndsWhenGcIdle, ready_i && gc_idle_q == IdleWidth'(GcIdleLimit) |-> wr_allow_o)
   `HSW_ASSERT(NothingBeforeReady, !ready_i |-> !wr_credit_o && !gc_run_o && !gc_urgent_o)
 
 endmodule

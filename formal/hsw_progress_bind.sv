@@ -24,8 +24,7 @@ bind hsw_wm_ctrl hsw_meter_sva u_meter_sva (
     .gc_run_o      (gc_run_o),
     .gc_urgent_o   (gc_urgent_o),
     .wr_allow_o    (wr_allow_o),
-    .wr_credit_o   (wr_credit_o),
-    .pace_armed_i  (pace_armed)
+    .wr_credit_o   (wr_credit_o)
 );
 
 bind hsw_gc_engine hsw_reloc_sva u_reloc_sva (

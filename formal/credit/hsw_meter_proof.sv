@@ -207,10 +207,8 @@ module hsw_meter_proof
       MeterPaysWithinLandings : assert (rounds_q < wide_t'(victim_count_q) ||
                                         (rounds_q == wide_t'(victim_count_q) && round_q <= wide_t'(2)));
 
-      // Progress: metering ends once GC has had no victim for 1,024 cycles. Writes are then allowed, or paced at
-      // the measured rate when GC metered before it paused.
-      MeteringEndsWhenGcIdle : assert (!(ready_i && gc_idle_q == IdleWidth'(GcIdleLimit)) || wr_allow ||
-                                       u_wm.pace_armed);
+      // Progress: metering ends once GC has had no victim for 1,024 cycles
+      MeteringEndsWhenGcIdle : assert (!(ready_i && gc_idle_q == IdleWidth'(GcIdleLimit)) || wr_allow);
 
       // Only a ready block meters, pays or runs GC
       NothingBeforeReady : assert (ready_i || (!wr_credit && !gc_run && !gc_urgent));

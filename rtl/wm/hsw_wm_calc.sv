@@ -1,11 +1,9 @@
 // Effective over-provisioning, victim valid ratio and the watermarks computed from them
 //
-// One serial multiplier and one serial divider do all the arithmetic, so a full recompute takes under 200 cycles.
-// A pick first turns the victim's valid count into its ratio u and folds it into the weighted ratio v, then the
-// watermarks are recomputed. Between picks we recompute every RecomputePeriod cycles so that trims and host writes
-// reach the watermarks even while GC is idle. The policy works from the OP that LBA_COUNT leaves, and the space of
-// exported LBAs that hold no data is added to the start watermarks, so the pool keeps it free and GC sees the
-// victims of a full drive. The published values change only in the last step.
+// One serial multiplier and one serial divider do all the arithmetic, so a full recompute takes about a hundred
+// cycles. A pick first turns the victim's valid count into its ratio u and folds it into the weighted ratio v, then
+// the watermarks are recomputed. Between picks we recompute every RecomputePeriod cycles so that trims and host
+// writes reach the watermarks even while GC is idle. The published values change only in the last step.
 module hsw_wm_calc
   import hsw_pkg::*;
 (
@@ -36,23 +34,18 @@ module hsw_wm_calc
   // GC needs a superblock for its own write point and one for the cold stream before it can free anything
   localparam int unsigned GcRoomMin = 2;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     CalcIdle,
     CalcDivide,
     CalcEwma,
     CalcMulOp,
     CalcOp,
-    CalcMulExport,
-    CalcExport,
-    CalcExportMin,
     CalcMulStart,
     CalcMulSpare,
-    CalcMulUnused,
     CalcMulStop,
     CalcRoom,
     CalcStart,
     CalcClamp,
-    CalcUnused,
     CalcPublish
   } calc_state_e;
 
@@ -103,15 +96,9 @@ module hsw_wm_calc
   // Values of one recompute
   logic [WmQ16-1:0] ratio_now;
   logic [WmQ16-1:0] op_q;
-  logic [WmQ16-1:0] op_export_q;
-  logic [WmQ16-1:0] op_export_min;
   logic [WmQ16-1:0] one_minus_v;
   wide_t start_term_q;
   wide_t spare_q;
-  wide_t unused_q;
-  wide_t start_on_sum_q;
-  wide_t start_off_sum_q;
-  wide_t start_off_limited;
   wide_t stop_term_q;
   wide_t room_q;
   wide_t urgent_on_q;
@@ -123,7 +110,6 @@ module hsw_wm_calc
   wide_t hold;
   wide_t start_off_clamped;
   logic [ValidTotalWidth-1:0] free_units;
-  logic [ValidTotalWidth-1:0] export_units;
   logic [MulPWidth-1:0] op_shifted;
   logic [WmQ16-1:0] op_now;
   logic signed [WmQ16+1:0] ewma_delta;
@@ -132,8 +118,6 @@ module hsw_wm_calc
 
   assign free_units = ({1'b0, wm_cfg_i.raw_units} > valid_total_i) ?
       {1'b0, wm_cfg_i.raw_units} - valid_total_i : '0;
-  assign export_units = (wm_cfg_i.raw_units > cfg_i.lba_count) ?
-      ValidTotalWidth'(wm_cfg_i.raw_units - cfg_i.lba_count) : '0;
   // A full victim or an unset geometry reads as a ratio just below one
   assign ratio_now = (div_quot_q[WmQ16] || sb_units_i == '0) ? '1 : div_quot_q[WmQ16-1:0];
   assign op_shifted = mul_acc_q >> wm_cfg_i.raw_shift;
@@ -149,8 +133,6 @@ module hsw_wm_calc
   assign span = min_wide(wide_t'(wm_cfg_i.start_max),
                          max_wide(wide_t'(1), wide_t'(wm_cfg_i.start_min) + start_term_q));
   assign start_off_clamped = min_wide(stop_raw_q, max_wide(reach_q, urgent_off_q + wide_t'(2)));
-  assign op_export_min = (op_export_q < op_q) ? op_export_q : op_q;
-  assign start_off_limited = min_wide(start_off_sum_q, wide_t'((1 << FreeCountWidth) - 1));
 
   assign start_calc = (state_q == CalcIdle) && ready_i &&
       (pick_pending_q || !ready_seen_q || (timer_q == '0));
@@ -189,12 +171,8 @@ module hsw_wm_calc
       div_rem_q  <= '0;
       div_quot_q <= '0;
       op_q       <= '0;
-      op_export_q <= '0;
       start_term_q   <= '0;
       spare_q        <= '0;
-      unused_q       <= '0;
-      start_on_sum_q <= '0;
-      start_off_sum_q <= '0;
       stop_term_q    <= '0;
       room_q         <= '0;
       urgent_on_q    <= '0;
@@ -209,8 +187,8 @@ module hsw_wm_calc
       step_q <= step_q + 1'b1;
 
       // Multiplier step; a state that ends a product reloads the operands below
-      if (state_q == CalcMulOp || state_q == CalcMulExport || state_q == CalcMulStart ||
-          state_q == CalcMulSpare || state_q == CalcMulUnused || state_q == CalcMulStop) begin
+      if (state_q == CalcMulOp || state_q == CalcMulStart || state_q == CalcMulSpare ||
+          state_q == CalcMulStop) begin
         mul_acc_q <= mul_next;
         mul_a_q   <= {mul_a_q[MulPWidth-2:0], 1'b0};
         mul_b_q   <= mul_b_q >> 1;
@@ -251,30 +229,11 @@ module hsw_wm_calc
 
         CalcOp: begin
           op_q      <= op_now;
-          state_q   <= CalcMulExport;
+          state_q   <= CalcMulStart;
           step_q    <= '0;
-          mul_a_q   <= MulPWidth'(export_units);
-          mul_b_q   <= wm_cfg_i.raw_recip;
+          mul_a_q   <= MulPWidth'(wm_cfg_i.start_gain);
+          mul_b_q   <= MulBWidth'(op_now);
           mul_acc_q <= '0;
-        end
-
-        CalcMulExport: begin
-          if (mul_last) state_q <= CalcExport;
-        end
-
-        CalcExport: begin
-          op_export_q <= op_now;
-          state_q     <= CalcExportMin;
-        end
-
-        // With more valid units than LBA_COUNT (or LBA_COUNT unset) the exported OP is the effective one
-        CalcExportMin: begin
-          op_export_q <= op_export_min;
-          state_q     <= CalcMulStart;
-          step_q      <= '0;
-          mul_a_q     <= MulPWidth'(wm_cfg_i.start_gain);
-          mul_b_q     <= MulBWidth'(op_export_min);
-          mul_acc_q   <= '0;
         end
 
         CalcMulStart: begin
@@ -283,7 +242,7 @@ module hsw_wm_calc
             state_q      <= CalcMulSpare;
             step_q       <= '0;
             mul_a_q      <= MulPWidth'(wm_cfg_i.sb_total);
-            mul_b_q      <= MulBWidth'(op_export_q);
+            mul_b_q      <= MulBWidth'(op_q);
             mul_acc_q    <= '0;
           end
         end
@@ -291,18 +250,6 @@ module hsw_wm_calc
         CalcMulSpare: begin
           if (mul_last) begin
             spare_q   <= wide_t'(mul_next >> WmQ16);
-            state_q   <= CalcMulUnused;
-            step_q    <= '0;
-            mul_a_q   <= MulPWidth'(wm_cfg_i.sb_total);
-            mul_b_q   <= MulBWidth'(op_q - op_export_q);
-            mul_acc_q <= '0;
-          end
-        end
-
-        // Superblocks that the exported LBAs without data would fill
-        CalcMulUnused: begin
-          if (mul_last) begin
-            unused_q  <= wide_t'(mul_next >> WmQ16);
             state_q   <= CalcMulStop;
             step_q    <= '0;
             mul_a_q   <= MulPWidth'(wm_cfg_i.stop_gain);
@@ -340,13 +287,7 @@ module hsw_wm_calc
           stop_raw_q <= max_wide(wide_t'(cfg_i.wm_start_off),
                                  max_wide(wide_t'(cfg_i.wm_start_on), urgent_off_q + span) +
                                  max_wide(wide_t'(wm_cfg_i.stop_min), wide_t'(1)) + stop_term_q);
-          state_q <= CalcUnused;
-        end
-
-        CalcUnused: begin
-          start_off_sum_q <= start_off_clamped + unused_q;
-          start_on_sum_q  <= min_wide(start_on_raw_q, start_off_clamped - wide_t'(1)) + unused_q;
-          state_q         <= CalcPublish;
+          state_q <= CalcPublish;
         end
 
         CalcPublish: begin
@@ -375,8 +316,8 @@ module hsw_wm_calc
         status_q.op_eff     <= op_q;
         status_q.urgent_on  <= to_count(urgent_on_q);
         status_q.urgent_off <= to_count(urgent_off_q);
-        status_q.start_off  <= to_count(start_off_limited);
-        status_q.start_on   <= to_count(min_wide(start_on_sum_q, start_off_limited - wide_t'(1)));
+        status_q.start_off  <= to_count(start_off_clamped);
+        status_q.start_on   <= to_count(min_wide(start_on_raw_q, start_off_clamped - wide_t'(1)));
         status_valid_q      <= 1'b1;
       end
     end

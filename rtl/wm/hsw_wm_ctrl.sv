@@ -2,8 +2,7 @@
 //
 // We track effective over-provisioning and a weighted victim valid ratio, and recompute the start, stop and urgent
 // watermarks from them (hsw_wm_calc). GC runs from the start on threshold until the stop threshold. Below the start
-// on threshold, and in urgent mode, host writes need credits from the meter (hsw_wm_meter) while GC has victims,
-// and for a while after metering pauses they get credits at the rate the meter paid.
+// on threshold, and in urgent mode, host writes need credits from the meter (hsw_wm_meter) while GC has victims.
 // Outside urgent mode a victim that frees almost nothing pauses GC until the host has used a superblock, so GC
 // never grinds on full victims toward a threshold it cannot reach.
 module hsw_wm_ctrl
@@ -169,74 +168,7 @@ module hsw_wm_ctrl
 
   assign gc_idle_long = idle_q == IdleWidth'(IdleLimit);
   assign meter = ready_i && !gc_idle_long && (gc_urgent_q || (gc_run_q && !futile_q));
-
-  // Host pace while metering pauses. We keep the rate at which the meter paid credits over windows of 2^16
-  // metered cycles, and in a pause after GC has metered, credits come at that rate rather than as fast as writes
-  // complete. Otherwise the pool that a widening working set gives up reaches the stop threshold and the host
-  // writes at full speed until GC starts again. A pause of 2^17 - 1 cycles means GC has nothing to do, and writes
-  // are no longer paced.
-  localparam int unsigned PaceWindowWidth = 16;
-  localparam int unsigned PaceRateWidth = PaceWindowWidth + 1;
-  localparam int unsigned PaceIdleWidth = 17;
-  localparam int unsigned PaceEwmaShift = 2;
-  // One credit per 256 cycles at least, so a window that paid almost nothing cannot stall the host
-  localparam int unsigned PaceRateMin = 1 << (PaceWindowWidth - 8);
-
-  logic [PaceWindowWidth-1:0] pace_window_q;
-  logic [PaceRateWidth-1:0] pace_count_q;
-  logic [PaceRateWidth-1:0] pace_rate_q;
-  logic [PaceRateWidth-1:0] pace_rate_next;
-  logic pace_valid_q;
-  logic [PaceIdleWidth-1:0] pace_idle_q;
-  logic [PaceRateWidth:0] pace_acc_q;
-  logic [PaceRateWidth:0] pace_acc_sum;
-  logic pace_armed;
-  logic pace_credit;
-  logic pace_window_end;
-  logic meter_credit;
-
-  assign pace_window_end = meter && (pace_window_q == '1);
-  assign pace_rate_next = pace_valid_q ?
-      PaceRateWidth'(signed'({1'b0, pace_rate_q}) +
-                     ((signed'({1'b0, pace_count_q}) - signed'({1'b0, pace_rate_q})) >>> PaceEwmaShift)) :
-      pace_count_q;
-  assign pace_armed = ready_i && !meter && pace_valid_q && (pace_idle_q != '1);
-  assign pace_acc_sum = pace_acc_q + (PaceRateWidth + 1)'(pace_rate_q);
-  assign pace_credit = pace_armed && pace_acc_sum[PaceRateWidth:PaceWindowWidth] != '0;
-  assign wr_allow_o = ready_i && !meter && !pace_armed;
-  assign wr_credit_o = meter_credit || pace_credit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pace_window_q <= '0;
-      pace_count_q  <= '0;
-      pace_rate_q   <= '0;
-      pace_valid_q  <= 1'b0;
-      pace_idle_q   <= '0;
-      pace_acc_q    <= '0;
-    end else if (!ready_i) begin
-      pace_window_q <= '0;
-      pace_count_q  <= '0;
-      pace_valid_q  <= 1'b0;
-      pace_idle_q   <= '0;
-      pace_acc_q    <= '0;
-    end else if (meter) begin
-      pace_window_q <= pace_window_q + 1'b1;
-      pace_idle_q   <= '0;
-      pace_acc_q    <= '0;
-      if (pace_window_end) begin
-        pace_count_q <= '0;
-        pace_valid_q <= 1'b1;
-        pace_rate_q  <= (pace_rate_next < PaceRateWidth'(PaceRateMin)) ? PaceRateWidth'(PaceRateMin) :
-                        pace_rate_next;
-      end else if (meter_credit) begin
-        pace_count_q <= pace_count_q + 1'b1;
-      end
-    end else begin
-      if (pace_idle_q != '1) pace_idle_q <= pace_idle_q + 1'b1;
-      pace_acc_q <= pace_credit ? {2'b00, pace_acc_sum[PaceWindowWidth-1:0]} : pace_acc_sum;
-    end
-  end
+  assign wr_allow_o = ready_i && !meter;
 
   // Victims whose relocations have all finished and that wait for the erase barrier and the erase. They are as good
   // as free, so the proportional term counts them with the free superblocks. A victim still relocating is not
@@ -273,8 +205,7 @@ module hsw_wm_ctrl
       .pick_count_i  (pick_i.count),
       .reloc_landed_i(reloc_landed_i),
       .charge_i      (sys_units_i),
-      .sys_return_i  (sys_release_i),
-      .credit_o      (meter_credit)
+      .credit_o      (wr_credit_o)
   );
 
   // Closed system-stream superblocks are released only by a checkpoint. Without one (CKPT_INTERVAL 0, or a journal
@@ -328,7 +259,6 @@ module hsw_wm_ctrl
 
   // Checks
   `HSW_ASSERT(CreditOnlyMetered, wr_credit_o |-> !wr_allow_o)
-  `HSW_ASSERT(PaceOnlyUnmetered, pace_credit |-> !meter_credit)
   `HSW_ASSERT(NoCreditBeforeReady, !ready_i |-> !wr_credit_o && !gc_run_o && !gc_urgent_o)
   `HSW_ASSERT(UrgentRunsGc, gc_urgent_o |-> gc_run_o)
   `HSW_ASSERT(UrgentMeters, gc_urgent_o && !gc_idle_long |-> !wr_allow_o)

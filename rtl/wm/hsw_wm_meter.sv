@@ -2,10 +2,9 @@
 //
 // Each victim with valid count c grants the host S - c credits, released in proportion to its relocations: every
 // landed relocation adds S - c to an accumulator and one credit is released each time it holds c. At the pick a
-// proportional term adds or takes (S - c) >> kp_shift credits for each superblock the free count stands above or
-// below its setpoint. Pads and system-stream units are taken as host cost, and a system superblock released by a
-// checkpoint is paid back whole. A signed balance collects all of these and pays one credit per cycle while it is
-// positive and writes are metered.
+// proportional term adds or takes kp credits for each superblock the free count stands above or below its
+// setpoint, and pads, footers and system-stream units are taken as host cost. A signed balance collects all of
+// these and pays one credit per cycle while it is positive and writes are metered.
 module hsw_wm_meter
   import hsw_pkg::*;
 (
@@ -21,7 +20,6 @@ module hsw_wm_meter
     input  sb_count_t                       pick_count_i,
     input  logic                            reloc_landed_i,
     input  logic       [  StatIncWidth-1:0] charge_i,
-    input  logic                            sys_return_i,
     output logic                            credit_o
 );
 
@@ -105,7 +103,7 @@ module hsw_wm_meter
   logic pick_empty_q;
   logic signed [ErrorWidth-1:0] error_q;
   logic signed [FreeCountWidth+1:0] error_wide;
-  sb_count_t kp_units_q;
+  sb_count_t kp_units;
   balance_t kp_wide;
   balance_t low_part_q;
   balance_t high_part_q;
@@ -116,7 +114,8 @@ module hsw_wm_meter
   balance_t bonus_q;
 
   assign error_wide = signed'({2'b00, free_count_i}) - signed'({2'b00, setpoint_i});
-  assign kp_wide = balance_t'(signed'({1'b0, kp_units_q}));
+  assign kp_units = sb_units_i >> kp_shift_i;
+  assign kp_wide = balance_t'(signed'({1'b0, kp_units}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,7 +125,6 @@ module hsw_wm_meter
       bonus_raw_q   <= '0;
       bonus_floor_q <= '0;
       pick_empty_q  <= 1'b0;
-      kp_units_q    <= '0;
       error_q       <= '0;
       low_part_q    <= '0;
       high_part_q   <= '0;
@@ -137,12 +135,8 @@ module hsw_wm_meter
       pick_d2_q     <= pick_q;
       pick_d3_q     <= pick_d2_q;
       bonus_valid_q <= pick_d3_q;
-      // The gain per superblock of error is a share of what the victim frees, not of S. With S >> kp_shift a
-      // victim at 7% OP, which frees about S/10, was paid or docked more than its own credits for one superblock
-      // of error, and the host rate swung with the pool.
       if (pick_valid_i) begin
         pick_empty_q <= pick_count_i == '0;
-        kp_units_q   <= (sb_units_i > pick_count_i) ? (sb_units_i - pick_count_i) >> kp_shift_i : '0;
         if (error_wide > (FreeCountWidth + 2)'(ErrorMax)) error_q <= ErrorWidth'(ErrorMax);
         else if (error_wide < (FreeCountWidth + 2)'(ErrorMin)) error_q <= ErrorWidth'(ErrorMin);
         else error_q <= ErrorWidth'(error_wide);
@@ -169,24 +163,21 @@ module hsw_wm_meter
   balance_t debt_limit;
   balance_t credit_limit;
   logic pay;
-  balance_t adjust_q;
+  logic [StatIncWidth-1:0] charge_q;
 
-  // A system superblock that a checkpoint releases comes back whole, and its units were charged when written, so
-  // the release is paid back like an empty victim. Without it the proportional term had to return that space.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      adjust_q <= '0;
+      charge_q <= '0;
     end else begin
-      adjust_q <= (sys_return_i ? balance_t'(signed'({1'b0, sb_units_i})) : '0) -
-                  balance_t'(signed'({1'b0, charge_i}));
+      charge_q <= charge_i;
     end
   end
 
   assign debt_limit = -balance_t'(signed'({1'b0, sb_units_i}));
   assign credit_limit = balance_t'(signed'({1'b0, sb_units_i})) <<< 1;
   assign pay = meter_i && (balance_q > 0);
-  assign balance_sum = balance_q + balance_t'(release_credit) - balance_t'(pay) + adjust_q +
-      (bonus_valid_q ? bonus_q : '0);
+  assign balance_sum = balance_q + balance_t'(release_credit) - balance_t'(pay) -
+      balance_t'(signed'({1'b0, charge_q})) + (bonus_valid_q ? bonus_q : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,7 +206,7 @@ module hsw_wm_meter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       landed_since_credit_q <= '0;
-    end else if (!starve_watch || pay || pick_valid_i || (adjust_q != '0) || bonus_valid_q) begin
+    end else if (!starve_watch || pay || pick_valid_i || (charge_q != '0) || bonus_valid_q) begin
       landed_since_credit_q <= '0;
     end else if (landed_q) begin
       landed_since_credit_q <= landed_since_credit_q + 1'b1;

@@ -120,28 +120,23 @@ module tb_hsw_wm_ctrl;
   function automatic void model_watermarks();
     longint unsigned free_units = (wm_cfg.raw_units > valid_total) ? wm_cfg.raw_units - valid_total : 0;
     longint unsigned product = free_units * wm_cfg.raw_recip;
-    longint unsigned export_units = (wm_cfg.raw_units > cfg.lba_count) ? wm_cfg.raw_units - cfg.lba_count : 0;
-    longint unsigned op_export, unused;
     longint unsigned room, span, spare, hold, reach, start_raw, stop_raw, gc_room;
     m_op = lmin(65535, product >> wm_cfg.raw_shift);
-    // the OP that LBA_COUNT leaves, never above the effective one, and the superblocks of unwritten LBAs
-    op_export = lmin(m_op, lmin(65535, (export_units * wm_cfg.raw_recip) >> wm_cfg.raw_shift));
-    unused = ((m_op - op_export) * wm_cfg.sb_total) >> 16;
     gc_room = lmax(wm_cfg.gc_room, 2);
     room = cfg.wm_reserve + gc_room + wm_cfg.sys_room + wm_cfg.ckpt_sb;
     m_urgent_on = lmax(cfg.wm_urgent_on, room + 1);
     m_urgent_off = lmax(cfg.wm_urgent_off, m_urgent_on + lmax(wm_cfg.urgent_hyst, 1));
-    span = lmin(wm_cfg.start_max, lmax(1, wm_cfg.start_min + ((op_export * wm_cfg.start_gain) >> 16)));
-    spare = (op_export * wm_cfg.sb_total) >> 16;
+    span = lmin(wm_cfg.start_max, lmax(1, wm_cfg.start_min + ((m_op * wm_cfg.start_gain) >> 16)));
+    spare = (m_op * wm_cfg.sb_total) >> 16;
     hold = 2 + 2 * gc_room + wm_cfg.sys_room;
     reach = spare > hold ? (spare - hold) / 2 : 0;
     start_raw = lmax(cfg.wm_start_on, m_urgent_off + span);
     stop_raw = lmax(cfg.wm_start_off, start_raw + lmax(wm_cfg.stop_min, 1) +
                     (((65535 - m_ratio) * wm_cfg.stop_gain) >> 16));
     m_start_off = lmin(stop_raw, lmax(reach, m_urgent_off + 2));
-    m_start_on = lmin(start_raw, m_start_off - 1) + unused;
-    m_start_off = lmin(m_start_off + unused, 8191);
-    m_start_on = lmin(m_start_on, m_start_off - 1);
+    m_start_on = lmin(start_raw, m_start_off - 1);
+    m_start_off = lmin(m_start_off, 8191);
+    m_start_on = lmin(m_start_on, 8191);
     m_urgent_on = lmin(m_urgent_on, 8191);
     m_urgent_off = lmin(m_urgent_off, 8191);
   endfunction
@@ -221,8 +216,6 @@ module tb_hsw_wm_ctrl;
     wm_cfg.ckpt_sb = 5'($urandom_range(4));
     wm_cfg.ewma_shift = 4'($urandom_range(6, 1));
     wm_cfg.kp_shift = 4'($urandom_range(8, 2));
-    // an exported capacity between half the raw units and all of them, or none set
-    cfg.lba_count = ($urandom_range(3) == 0) ? '0 : 32'(raw / 2 + {$urandom} % (raw / 2 + 1));
   endtask
 
   task automatic restart();
@@ -307,10 +300,8 @@ module tb_hsw_wm_ctrl;
     for (int n = 0; n < victims; n++) begin
       longint unsigned count = $urandom_range(1, m_units - (m_units >> 5) - 1);
       longint signed error, expected, bonus, charges, earned, half, at_half, net;
-      longint unsigned kp;
+      longint unsigned kp = m_units >> wm_cfg.kp_shift;
       longint start_credits;
-      // the gain per superblock of error is a share of what the victim frees
-      kp = (m_units - count) >> wm_cfg.kp_shift;
       free_count = 13'($urandom_range(m_start_on - 1, m_urgent_off));
       if ($urandom_range(3) == 0) free_count = 13'($urandom_range(m_urgent_on - 1));
       // the previous victim usually returns to the pool before the next pick; a victim still in GC counts as free
@@ -338,13 +329,6 @@ module tb_hsw_wm_ctrl;
         step();
       end
       sys_units = '0;
-      // a checkpoint's release of a system superblock pays back a whole superblock
-      if ($urandom_range(2) == 0) begin
-        sys_release = 1'b1;
-        step();
-        sys_release = 1'b0;
-        net += longint'(m_units);
-      end
       step(4);
       expected = longint'(m_units - count) + net;
       carry = expected < 0 ? expected : 0;
@@ -469,53 +453,6 @@ module tb_hsw_wm_ctrl;
     checks++;
   endtask
 
-  // Pace while GC pauses: credits paid over one window of 65,536 metered cycles set the rate, at least one per 256
-  // cycles, at which credits come while GC pauses after it has metered. A pause of 2^17 - 1 cycles ends it.
-  task automatic phase_pace();
-    longint unsigned paid, rate, start_credits, expected, got, window_start;
-    int releases = $urandom_range(6);
-    ready = 1'b0;
-    free_count = 13'(m_start_off + 1);
-    step(2);
-    ready = 1'b1;
-    m_ratio = 0;
-    m_in_gc = 0;
-    step(Settle);
-    model_watermarks();
-    check_status("pace setup");
-    if (!wr_allow) fail("pace: writes paced before GC ever metered");
-    start_credits = credits;
-    free_count = 13'(m_start_on - 1);
-    window_start = cycle;
-    repeat (releases) begin
-      step(10);
-      sys_release = 1'b1;
-      step();
-      sys_release = 1'b0;
-      step(int'(m_units) + 10);
-    end
-    // the rest of the first window, which starts when gc_run follows the free count
-    while (cycle - window_start < 65536 + 20) step();
-    paid = credits - start_credits;
-    if (paid != releases * m_units)
-      fail($sformatf("pace: %0d credits paid in the window for %0d releases of %0d", paid, releases, m_units));
-    rate = lmax(paid, 256);
-    free_count = 13'(m_start_off + 1);
-    step(3);
-    if (wr_allow) fail("pace: writes not paced while GC pauses");
-    start_credits = credits;
-    step(40000);
-    got = credits - start_credits;
-    expected = (40000 * rate) >> 16;
-    if (got + 1 < expected || got > expected + 1)
-      fail($sformatf("pace: %0d credits in 40000 paused cycles at %0d per window, model %0d", got, rate, expected));
-    step((1 << 17) - 40000);
-    if (!wr_allow) fail("pace: writes still paced after a long pause");
-    checks++;
-    // the next round starts urgent, as after the reserve phase, so its full victims do not pause GC
-    free_count = '0;
-  endtask
-
   initial begin
     static int seed = 1;
     static int rounds = 4;
@@ -547,9 +484,6 @@ module tb_hsw_wm_ctrl;
     rst_n = 1'b1;
 
     for (int r = 0; r < rounds; r++) begin
-      // the block leaves ready before firmware reprograms it, so old watermarks never meet the new settings
-      ready = 1'b0;
-      step();
       random_config();
       restart();
       phase_half_victim();
@@ -559,7 +493,6 @@ module tb_hsw_wm_ctrl;
       phase_futile();
       phase_reserve();
       phase_checkpoint();
-      phase_pace();
     end
 
     if (errors == 0) $display("PASS: tb_hsw_wm_ctrl, %0d checks", checks);
