@@ -26,6 +26,7 @@
   int unsigned wm_span_lba = 0;
   int unsigned flat_low_op = 0;
   int unsigned flat_warm = 0;
+  int unsigned flat_high_cmds = 8192;
 
   initial begin
     void'($value$plusargs("wm_span=%h", wm_span));
@@ -36,6 +37,7 @@
     void'($value$plusargs("wm_kp_shift=%d", wm_kp_shift));
     void'($value$plusargs("flat_low_op=%d", flat_low_op));
     void'($value$plusargs("flat_warm=%d", flat_warm));
+    void'($value$plusargs("flat_high_cmds=%d", flat_high_cmds));
   end
 
   // Reciprocal of raw capacity: RAW_RECIP = round(2^(16 + shift) / raw) with shift = clog2(raw) + 7
@@ -79,10 +81,51 @@
 
   int unsigned flat_free_min = '1;
 
+  // Controller state over each block of 1,024 writes of the measured run
+  int unsigned trace_free_min, trace_free_max, trace_urgent_entries, trace_picks, trace_credits;
+  longint unsigned trace_urgent_cycles, trace_allow_cycles, trace_pick_sum, trace_start;
+  bit trace_urgent_q;
+
+  function automatic void flat_trace_clear();
+    trace_free_min = '1;
+    trace_free_max = 0;
+    trace_urgent_entries = 0;
+    trace_picks = 0;
+    trace_credits = 0;
+    trace_urgent_cycles = 0;
+    trace_allow_cycles = 0;
+    trace_pick_sum = 0;
+    trace_start = cycle;
+  endfunction
+
   always @(posedge clk_i) begin
     if (flat_on && u_dut.free_count < flat_free_min) flat_free_min = u_dut.free_count;
+    if (flat_on) begin
+      if (u_dut.free_count < trace_free_min) trace_free_min = u_dut.free_count;
+      if (u_dut.free_count > trace_free_max) trace_free_max = u_dut.free_count;
+      if (u_dut.gc_urgent && !trace_urgent_q) trace_urgent_entries++;
+      if (u_dut.gc_urgent) trace_urgent_cycles++;
+      if (u_dut.wr_allow) trace_allow_cycles++;
+      if (u_dut.wr_credit) trace_credits++;
+      if (u_dut.pick_valid) begin
+        trace_picks++;
+        trace_pick_sum += u_dut.pick.count;
+      end
+    end
+    trace_urgent_q = u_dut.gc_urgent;
     if (flat_on && u_host.done_count[1] != flat_seen) begin
-      repeat (int'(u_host.done_count[1] - flat_seen)) flat_done.push_back(cycle);
+      repeat (int'(u_host.done_count[1] - flat_seen)) begin
+        flat_done.push_back(cycle);
+        if (flat_done.size() % 1024 == 0) begin
+          $display("flat block %0d: %0d cycles, free %0d to %0d, start_on %0d, urgent %0d entries %0d cycles, allowed %0d cycles, %0d credits, %0d picks of mean count %0.1f, op %0.3f, ratio %0.3f, valid %0d",
+                   flat_done.size() / 1024 - 1, cycle - trace_start, trace_free_min, trace_free_max,
+                   u_dut.wm_status.start_on, trace_urgent_entries, trace_urgent_cycles, trace_allow_cycles,
+                   trace_credits, trace_picks, (trace_picks == 0) ? 0.0 : real'(trace_pick_sum) / trace_picks,
+                   real'(u_dut.wm_status.op_eff) / 65536.0, real'(u_dut.wm_status.victim_ratio) / 65536.0,
+                   u_dut.valid_total);
+          flat_trace_clear();
+        end
+      end
       flat_seen = u_host.done_count[1];
     end
   end
@@ -100,8 +143,8 @@
     return worst / mean_rate;
   endfunction
 
-  // Uniform random overwrite after preconditioning; with +flat_low_op the working set widens from the
-  // geometry's +op to +flat_low_op during the measured run
+  // Uniform random overwrite after preconditioning. With +flat_low_op the drive exports the LBA count of that
+  // over-provisioning from format on, and the run drops to it from the +op working set as in the test plan.
   task automatic test_flat_throughput();
     int unsigned span;
     longint unsigned start;
@@ -134,15 +177,28 @@
     flat_seen = u_host.done_count[1];
     flat_free_min = '1;
     start = cycle;
+    flat_trace_clear();
     flat_on = 1;
-    // the new LBAs are written in order, each followed by an overwrite in the whole range, so OP falls evenly
     if (flat_low_op != 0) begin
+      for (int i = 0; i < int'(flat_high_cmds); i++) begin
+        u_host.push_write($urandom_range(span - 1));
+        feed(64);
+      end
+      $display("flat drop: %0d writes at %0d%% sent, widening from %0d to %0d LBAs", flat_high_cmds, op_pct, span,
+               geo_lba_count);
+      // each new LBA in order, then an overwrite among the LBAs written so far
       for (int unsigned l = span; l < geo_lba_count; l++) begin
         u_host.push_write(l);
         u_host.push_write($urandom_range(l));
         feed(64);
       end
       span = geo_lba_count;
+      $display("flat drop: widening sent, %0d writes to settle", flat_warm);
+      for (int i = 0; i < int'(flat_warm); i++) begin
+        u_host.push_write($urandom_range(span - 1));
+        feed(64);
+      end
+      $display("flat drop: settled, %0d writes at %0d%% follow", num_cmds, flat_low_op);
     end
     for (int i = 0; i < int'(num_cmds); i++) begin
       u_host.push_write($urandom_range(span - 1));
