@@ -518,9 +518,9 @@ completed writes in it, those over the widening and the settling included, must 
 whole run, and the free count must stay above WM_RESERVE throughout. The counts are those of ``flat_7`` and the
 rate of one new LBA in two writes, and they were set before the run was measured. For each block of 1,024 writes
 the testbench prints the cycles taken, the range of the free count, start_on, urgent entries and cycles, the cycles
-in which writes were neither metered nor paced, the credits granted, the sum of the proportional terms, the units
-charged to the host, the system superblocks released, the picks with their mean valid count, effective OP, the
-victim valid ratio and the valid total.
+in which writes were allowed without metering, the credits granted, the picks with their mean valid count, effective
+OP, the victim valid ratio and the valid total.
+
 Mapping throughput with GC
 --------------------------
 
@@ -1047,9 +1047,7 @@ simulator and shows whether the rest of the design keeps the assumptions.
      - k-induction, depth 4 (unbounded)
    * - ``meter_idle``
      - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
-     - metering ends once GC has had no victim for 1,024 cycles (writes are then allowed, or paced at the metered
-       rate); nothing is metered, paid or run before ready. The pace itself, its rate and its end are checked only
-       by the controller bench
+     - metering ends once GC has had no victim for 1,024 cycles; nothing is metered, paid or run before ready
      - k-induction, depth 4 (unbounded)
    * - ``meter_landings``
      - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
