@@ -860,8 +860,8 @@ and whose ``aux`` is the slot count of the loaded bad-block row, *T* less the un
 above. Since a footer is programmed after every data die-page of its superblock has completed, such a footer covers
 the whole superblock, and its slots are numbered over the planes that the loaded row gives. The slot count catches a
 row that lacks a plane the superblock left out when it opened. That happens when an erase fails after the checkpoint
-copied the row, because the retirement record is then only in the journal and reaches the row in step 6, after the
-footers. For example, with 2 channels of 2 dies and 4 pages, a superblock opened without plane 1 of die 0 has 224
+copied the row, because the retirement record is then only in the journal and reaches the row when the merge takes
+it, which can be after the footer read. For example, with 2 channels of 2 dies and 4 pages, a superblock opened without plane 1 of die 0 has 224
 slots, and the loaded row gives 240, so its footer does not count and the scan reads it. A superblock that is still
 open reads ERASED there, and a footer cut by the power loss reads torn or uncorrectable. Both are scanned instead, as
 below, and a scan zero-fills the area first, so a failed footer read leaves nothing behind. Footer reads of different
@@ -961,13 +961,19 @@ to unmapped for every LBA of its range, and an uncorrectable record a SET to the
 record's sequence. A journal unit that does not read OK gives no records.
 
 A retirement record above ``C`` (a program failure, or an erase failure with drop page 0) names a plane that the
-checkpoint's copy of the bad-block table may still show as good. The journal reader hands it to the bad-block fold
-(``hsw_rebuild_retire``), which sets bit ``4 * die + plane`` in the superblock's row at BBT_BASE with a read and a
-write of the row's word. The fold takes one record at a time and waits for each write to be answered, so two
-records of one superblock never race, and it queues up to 8 records before the journal reader waits for it. Step 6
-ends only after the last write has been answered, so placement and rebuild's own checkpoint see the folded table.
-The scans do not depend on it, since the record already names the planes retired after ``C`` that the loaded table
-marks, and the table does not mark the others.
+checkpoint's copy of the bad-block table may still show as good. The journal reader offers it to the merge at its
+own sequence like a trim, and when the merge takes it, it goes to the bad-block fold (``hsw_rebuild_retire``) instead
+of the map engine. The fold sets bit ``4 * die + plane`` in the superblock's row at BBT_BASE with a read and a write
+of the row's word. It takes one record at a time and waits for each write to be answered, so two records of one
+superblock never race, and it queues up to 8 records before the merge waits for it. Step 6 ends only after the last
+write has been answered, so placement and rebuild's own checkpoint see the folded table.
+
+The scans read their rows while the merge runs, and a scan must still read a plane retired after ``C``, so the
+record has to wait for its place in the merge. Its plane's pages below the failure hold records between ``C`` and
+the retirement, and the merge reaches the retirement only after their superblock's reader has offered them, which
+is after the scan has read the row. For example, a program failure at page 4 of plane 2 of die 0 in superblock 18
+leaves flushed records in pages 0 to 3 of that plane. If the fold ran as soon as the journal reader found the
+record, the scan of superblock 18 could start later and skip the plane, and those records would be lost.
 
 Once every source that is not finished (host, GC and cold readers, and the journal reader) offers a record, the
 lowest sequence goes to the map engine as a SET (``map_set_req_t``) and its source moves on. A trim keeps its place

@@ -3,7 +3,9 @@
 // The system stream's reader hands us its journal units newer than the checkpoint, in order. We read each unit into
 // rebuild scratch with a system op, then its 128 records from DRAM, and offer the trims and uncorrectable marks
 // above C to the merge one LBA at a time: a trim sets every LBA of its range to unmapped at its own sequence.
-// Retirements above C go to the bad-block fold instead, and a record waits while the fold has no room.
+// Retirements above C are offered to the merge as well, and when the merge takes one it goes to the bad-block fold
+// instead of the map. The walker reads a superblock only on the planes good at C, so a retirement must not reach the
+// table before every scan of records below it has read its row.
 module hsw_rebuild_journal
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -30,8 +32,8 @@ module hsw_rebuild_journal
     output seq_t seq_o,
 
     // Retirements newer than the checkpoint
+    output logic                           retire_head_o,
     output logic                           retire_valid_o,
-    input  logic                           retire_ready_i,
     output sb_id_t                         retire_sb_o,
     output logic [DieWidth+PlaneWidth-1:0] retire_plane_o,
 
@@ -69,7 +71,10 @@ module hsw_rebuild_journal
   logic [RecordWidth:0] taken_q;
   logic [$clog2(Burst):0] in_flight_q;
   logic head_valid_q;
+  logic head_retire_q;
   logic [CountWidth-1:0] left_q;
+  sb_id_t retire_sb_q;
+  logic [DieWidth+PlaneWidth-1:0] retire_plane_q;
 
   // ---------------------------------------------------------------------------
   // Records: one word each, sixteen per burst
@@ -108,13 +113,16 @@ module hsw_rebuild_journal
   assign applies  = (record.seq > c_i) && (((record.rtype == JrnlTrim) && (record.b != '0)) ||
                                            (record.rtype == JrnlUncorr));
   assign retire   = (record.seq > c_i) && (record.rtype == JrnlRetire);
-  assign take     = (state_q == JrRecords) && word_valid && !head_valid_q && (!retire || retire_ready_i);
+  assign take     = (state_q == JrRecords) && word_valid && !head_valid_q;
   assign word_pop = take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
+      head_retire_q <= 1'b0;
       left_q       <= '0;
+      retire_sb_q  <= '0;
+      retire_plane_q <= '0;
       lba_o        <= '0;
       ppa_o        <= '0;
       seq_o        <= '0;
@@ -128,6 +136,14 @@ module hsw_rebuild_journal
         ppa_o        <= (record.rtype == JrnlTrim) ? PpaUnmapped : PpaUncorrectable;
         seq_o        <= record.seq;
         left_q       <= (record.rtype == JrnlTrim) ? record.b : CountWidth'(1);
+        head_retire_q <= 1'b0;
+      end else if (take && retire) begin
+        head_valid_q   <= 1'b1;
+        head_retire_q  <= 1'b1;
+        seq_o          <= record.seq;
+        left_q         <= CountWidth'(1);
+        retire_sb_q    <= sb_id_t'(record.a);
+        retire_plane_q <= record.b[DieWidth+PlaneWidth-1:0];
       end else if (pop_i) begin
         lba_o  <= lba_o + 1'b1;
         left_q <= left_q - 1'b1;
@@ -138,9 +154,10 @@ module hsw_rebuild_journal
 
   assign valid_o = head_valid_q;
 
-  assign retire_valid_o = (state_q == JrRecords) && word_valid && !head_valid_q && retire;
-  assign retire_sb_o    = sb_id_t'(record.a);
-  assign retire_plane_o = record.b[DieWidth+PlaneWidth-1:0];
+  assign retire_head_o  = head_valid_q && head_retire_q;
+  assign retire_valid_o = pop_i && head_retire_q;
+  assign retire_sb_o    = retire_sb_q;
+  assign retire_plane_o = retire_plane_q;
 
   // ---------------------------------------------------------------------------
   // Units, one at a time

@@ -135,6 +135,7 @@ module hsw_rebuild_merge
   end
 
   logic journal_unit_pop;
+  logic retire_head;
   logic retire_valid;
   logic retire_ready;
   sb_id_t retire_sb;
@@ -157,8 +158,8 @@ module hsw_rebuild_merge
       .lba_o           (head_lba[StreamSys]),
       .ppa_o           (head_ppa[StreamSys]),
       .seq_o           (head_seq[StreamSys]),
+      .retire_head_o   (retire_head),
       .retire_valid_o  (retire_valid),
-      .retire_ready_i  (retire_ready),
       .retire_sb_o     (retire_sb),
       .retire_plane_o  (retire_plane),
       .sysop_valid_o   (sysop_valid_o),
@@ -270,6 +271,7 @@ module hsw_rebuild_merge
   end
 
   logic decide;
+  logic retire_win;
   logic [1:0] low_a;
   logic [1:0] low_b;
   logic [1:0] winner;
@@ -286,8 +288,10 @@ module hsw_rebuild_merge
     end
   end
 
-  assign decide = running_q && ((head_valid | exhausted) == '1) && (head_valid != '0) &&
-                  (!set_valid_o || set_ready_i);
+  // A retirement at the head of the system stream goes to the fold, and only once it is the lowest
+  assign retire_win = (winner == 2'(StreamSys)) && retire_head;
+  assign decide     = running_q && ((head_valid | exhausted) == '1) && (head_valid != '0) &&
+                      (!set_valid_o || set_ready_i) && (!retire_win || retire_ready);
 
   always_comb begin
     pop = '0;
@@ -309,7 +313,7 @@ module hsw_rebuild_merge
         sets_o    <= '0;
       end
       if (set_valid_o && set_ready_i) set_valid_o <= 1'b0;
-      if (decide) begin
+      if (decide && !retire_win) begin
         set_valid_o <= 1'b1;
         set_o.lba   <= head_lba[winner];
         set_o.ppa   <= head_ppa[winner];
@@ -329,5 +333,6 @@ module hsw_rebuild_merge
   `HSW_ASSERT_HANDSHAKE(ReqHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
   `HSW_ASSERT(OnePop, $onehot0(pop))
   `HSW_ASSERT(PopOnlyHead, (pop & ~head_valid) == '0)
+  `HSW_ASSERT(FoldTakesRetirement, retire_valid |-> retire_ready)
 
 endmodule
