@@ -118,25 +118,25 @@ module hsw_rebuild_journal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-      head_retire_q <= 1'b0;
-      left_q       <= '0;
-      retire_sb_q  <= '0;
+      head_valid_q   <= 1'b0;
+      head_retire_q  <= 1'b0;
+      left_q         <= '0;
+      retire_sb_q    <= '0;
       retire_plane_q <= '0;
-      lba_o        <= '0;
-      ppa_o        <= '0;
-      seq_o        <= '0;
-      taken_q      <= '0;
+      lba_o          <= '0;
+      ppa_o          <= '0;
+      seq_o          <= '0;
+      taken_q        <= '0;
     end else begin
       if (state_q == JrFlash) taken_q <= '0;
       if (take) taken_q <= taken_q + 1'b1;
       if (take && applies) begin
-        head_valid_q <= 1'b1;
-        lba_o        <= record.a;
-        ppa_o        <= (record.rtype == JrnlTrim) ? PpaUnmapped : PpaUncorrectable;
-        seq_o        <= record.seq;
-        left_q       <= (record.rtype == JrnlTrim) ? record.b : CountWidth'(1);
+        head_valid_q  <= 1'b1;
         head_retire_q <= 1'b0;
+        lba_o         <= record.a;
+        ppa_o         <= (record.rtype == JrnlTrim) ? PpaUnmapped : PpaUncorrectable;
+        seq_o         <= record.seq;
+        left_q        <= (record.rtype == JrnlTrim) ? record.b : CountWidth'(1);
       end else if (take && retire) begin
         head_valid_q   <= 1'b1;
         head_retire_q  <= 1'b1;
