@@ -4,7 +4,10 @@
 // program failed is programmed again behind up to 31 newer units, so flash order is not sequence order. We read up to
 // 32 units ahead into their own 4 KiB slots of rebuild scratch, and always replay the buffered unit with the lowest
 // spare sequence, which restores sequence order. A replayed unit's 128 records are read from DRAM, and the trims and
-// uncorrectable marks above C go to the merge one LBA at a time. Retirements above C go to the bad-block fold instead.
+// uncorrectable marks above C go to the merge one LBA at a time. Retirements above C are offered to the merge as
+// well, and when the merge takes one it goes to the bad-block fold instead of the map. The walker reads a superblock
+// only on the planes good at C, so a retirement must not reach the table before every scan of records below it has
+// read its row.
 module hsw_rebuild_journal
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -31,8 +34,8 @@ module hsw_rebuild_journal
     output seq_t seq_o,
 
     // Retirements newer than the checkpoint
+    output logic                           retire_head_o,
     output logic                           retire_valid_o,
-    input  logic                           retire_ready_i,
     output sb_id_t                         retire_sb_o,
     output logic [DieWidth+PlaneWidth-1:0] retire_plane_o,
 
@@ -76,9 +79,12 @@ module hsw_rebuild_journal
   logic [RecordWidth:0] taken_q;
   logic [$clog2(Burst):0] in_flight_q;
   logic head_valid_q;
+  logic head_retire_q;
   logic [CountWidth-1:0] left_q;
   logic repeat_unit;
   window_t pick_last;
+  sb_id_t retire_sb_q;
+  logic [DieWidth+PlaneWidth-1:0] retire_plane_q;
 
   // ---------------------------------------------------------------------------
   // Records: one word each, sixteen per burst
@@ -117,26 +123,37 @@ module hsw_rebuild_journal
   assign applies  = (record.seq > c_i) && (((record.rtype == JrnlTrim) && (record.b != '0)) ||
                                            (record.rtype == JrnlUncorr));
   assign retire   = (record.seq > c_i) && (record.rtype == JrnlRetire);
-  assign take     = (state_q == JrRecords) && word_valid && !head_valid_q && (!retire || retire_ready_i);
+  assign take     = (state_q == JrRecords) && word_valid && !head_valid_q;
   assign word_pop = take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-      left_q       <= '0;
-      lba_o        <= '0;
-      ppa_o        <= '0;
-      seq_o        <= '0;
-      taken_q      <= '0;
+      head_valid_q   <= 1'b0;
+      head_retire_q  <= 1'b0;
+      left_q         <= '0;
+      retire_sb_q    <= '0;
+      retire_plane_q <= '0;
+      lba_o          <= '0;
+      ppa_o          <= '0;
+      seq_o          <= '0;
+      taken_q        <= '0;
     end else begin
       if (state_q == JrPick) taken_q <= '0;
       if (take) taken_q <= taken_q + 1'b1;
       if (take && applies) begin
-        head_valid_q <= 1'b1;
-        lba_o        <= record.a;
-        ppa_o        <= (record.rtype == JrnlTrim) ? PpaUnmapped : PpaUncorrectable;
-        seq_o        <= record.seq;
-        left_q       <= (record.rtype == JrnlTrim) ? record.b : CountWidth'(1);
+        head_valid_q  <= 1'b1;
+        head_retire_q <= 1'b0;
+        lba_o         <= record.a;
+        ppa_o         <= (record.rtype == JrnlTrim) ? PpaUnmapped : PpaUncorrectable;
+        seq_o         <= record.seq;
+        left_q        <= (record.rtype == JrnlTrim) ? record.b : CountWidth'(1);
+      end else if (take && retire) begin
+        head_valid_q   <= 1'b1;
+        head_retire_q  <= 1'b1;
+        seq_o          <= record.seq;
+        left_q         <= CountWidth'(1);
+        retire_sb_q    <= sb_id_t'(record.a);
+        retire_plane_q <= record.b[DieWidth+PlaneWidth-1:0];
       end else if (pop_i) begin
         lba_o  <= lba_o + 1'b1;
         left_q <= left_q - 1'b1;
@@ -147,9 +164,10 @@ module hsw_rebuild_journal
 
   assign valid_o = head_valid_q;
 
-  assign retire_valid_o = (state_q == JrRecords) && word_valid && !head_valid_q && retire;
-  assign retire_sb_o    = sb_id_t'(record.a);
-  assign retire_plane_o = record.b[DieWidth+PlaneWidth-1:0];
+  assign retire_head_o  = head_valid_q && head_retire_q;
+  assign retire_valid_o = pop_i && head_retire_q;
+  assign retire_sb_o    = retire_sb_q;
+  assign retire_plane_o = retire_plane_q;
 
   // ---------------------------------------------------------------------------
   // Window of units read ahead, each in its own scratch slot
