@@ -1391,8 +1391,9 @@ module hsw_tb_flash
       end
       anchor_fail_at.delete();
       foreach (plane_fail_at[key]) begin
-        bit journaled = retire_unit.exists(key) && cell_spare.exists(retire_unit[key]) &&
-                        cell_spare[retire_unit[key]].spare.stype == SpareJournal;
+        bit journaled;
+        journaled = retire_unit.exists(key) && cell_spare.exists(retire_unit[key]) &&
+                    cell_spare[retire_unit[key]].spare.stype == SpareJournal;
         if (plane_fail_at[key] >= ckpt_bbt_at && !journaled) begin
           retired.delete(key);
           erase_bad.delete(key);

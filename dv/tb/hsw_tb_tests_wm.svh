@@ -367,12 +367,15 @@
 `ifdef HSW_TB_WA_PROBE
   // Lowest valid count still listed in the victim selector at an ordinary pick, from its info table (behavioural
   // RAM build), so that the part of a gap that the choice itself leaves can be told from the rest
+  // An info word is the in-list flag, the 5-bit bucket and the count, from the top bit down
+  localparam int unsigned VictimInfoWidth = 1 + 5 + SbCountWidth;
+
   function automatic void wa_lowest_at_pick();
     int unsigned lowest = '1;
     for (int unsigned b = 0; b < geo_blocks; b++) begin
-      logic [$bits(u_dut.u_victim.u_info_ram.g_array.mem_q[0])-1:0] word;
+      logic [VictimInfoWidth-1:0] word;
       word = u_dut.u_victim.u_info_ram.g_array.mem_q[b];
-      if (word[$bits(word)-1] && int'(word[SbCountWidth-1:0]) < lowest) lowest = int'(word[SbCountWidth-1:0]);
+      if (word[VictimInfoWidth-1] && int'(word[SbCountWidth-1:0]) < lowest) lowest = int'(word[SbCountWidth-1:0]);
     end
     if (lowest != '1 && lowest < int'(u_dut.pick.count)) begin
       wa_pick_excess += u_dut.pick.count - lowest;
