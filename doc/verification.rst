@@ -306,7 +306,12 @@ exceptions, before each round's checkpoint starts.
    * - ``power_seq_high``
      - SEQ_INIT 2,048 below 2\ :sup:`32`, traffic across it, a cut, and the sequence after rebuild
    * - ``power_gc_uncorr``
-     - GC meets injected uncorrectable units, their victims are erased and reused, then cuts
+     - GC meets injected uncorrectable units, their victims are erased and reused, then cuts. The die model draws the
+       uncorrectable units among every unit type, checkpoint part units included, and an unreadable part unit is a
+       rebuild failure with info 2 by the durability chapter, so the test is a known failure
+   * - ``power_gc_uncorr_data``
+     - the same faults with ``+uncorr_data_only``, which keeps the drawn uncorrectable units to data units, on three
+       seeds
    * - ``power_gc_buffers``
      - slow programs and a small GC buffer pool, cuts while landed relocations wait in GC buffers
    * - ``reset_rebuild_exact``
