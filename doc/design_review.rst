@@ -171,8 +171,11 @@ unchanged and the README lists the case among the known issues.
      - With periodic checkpoints off (the reset value), more than 63 superblocks open after the last ``C`` and
        rebuild fails with info 3, so firmware must format
      - high
-     - the checkpoint engine starts a checkpoint by itself after 32 superblock grants since the last ``C``
-     - ``ckpt_grant_bound`` (74 superblocks written after format with periodic checkpoints off), ``checkpoint``
+     - first a checkpoint started by the engine after 32 superblock grants, which cost about 12% more programs on a
+       full-size drive; now rebuild replays any number of superblocks through four reused image areas per stream,
+       and that checkpoint is gone (rows RB1 to RB14 review the new scheme)
+     - ``power_many_superblocks_small``, ``power_many_superblocks``, ``power_many_superblocks_large`` (up to 129
+       superblocks replayed with no checkpoint since format), ``power_replay_one_die``, ``rebuild_unit``
 
        Top-level test: ``power_many_superblocks``
    * - D3
