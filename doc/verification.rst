@@ -1033,7 +1033,8 @@ around the units whose ports carry each property, partly by unbounded proofs and
 instantiates the unit as it is, leaves every other port free apart from the assumptions listed below, and counts
 events at the unit's ports only, so the properties do not depend on how the unit is split inside. ``make formal``
 runs every task of ``formal/proofs.txt`` through ``formal/prove.py`` and fails on any result other than a pass, so a
-failed, undecided or timed-out proof fails the target. It is not part of CI. The same properties, with each proof's
+failed, undecided or timed-out proof fails the target. CI runs it beside lint and elaboration, where the seven
+tasks took about 100 s in all (``.ci/run`` on the design as it stands). The same properties, with each proof's
 assumptions turned into assertions, are bound into every design that holds the units
 (``formal/hsw_progress_bind.sv``, listed in ``dv/tb/hsw_tb.f``), so every top-level test also checks them in the
 simulator and shows whether the rest of the design keeps the assumptions.
