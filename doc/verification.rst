@@ -5,7 +5,8 @@ The block is checked at two levels. A top-level testbench drives ``hsw_ftl_top``
 reference model, and the hardest units have benches of their own. Both were written from ``interface.rst`` and the
 plan, and the top-level testbench and the map path's unit bench were written without reading the RTL. Every test runs
 in the simulator with the design started from a random two-state value, and ``make test`` runs them all. The
-testbench also runs in Verilator, which measures line and branch coverage (`Coverage`_).
+testbench also runs in Verilator, which measures line and branch coverage (`Coverage`_). The runner starts the longest tests
+first, by the run times of ``dv/test_times.tsv``, which ``dv/run_tests.py --record-times`` writes.
 
 Top-level testbench
 -------------------

@@ -113,7 +113,7 @@ so they do not show that the design closes at 450 MHz.
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.247, model 2.268, 1.0% apart, mean valid units at pick 563.2 against 542.5 | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.871 of the mean (0.0272 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
 | the same at 7% | worst window 0.902 of the mean (0.0074 writes per cycle), free pool at 3 or more | `flat_7` |
-| the same through a drop from 28% to 7% (the run the test plan defines) | @FDROP@ | `flat_28_to_7` |
+| the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.518 of the mean (0.0117 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,939 reads sent to dies, 68 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
@@ -139,7 +139,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   seed. A run of that test on the validity tracker change alone gave 7.11 cycles at a hit rate of 0.38 and failed
   the hit-rate band of 0.40 to 0.60 that the test plan set before it ran, because GC CASes make more than half of
   the lookups and mostly miss. The band counts all lookups, as statistics 5 and 6 do.
-- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is @FDROPSHORT@ of the run's mean against 0.70.
+- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.518 of the run's mean against 0.70.
   The slow windows come right after the widening, where checkpoint and pad charges to the host bunch up while the
   pool holds only 4 to 8 free superblocks. A controller that computed its watermarks against the over-provisioning
   that LBA_COUNT leaves, held the space of unwritten LBAs free, scaled the proportional term by what the victim
@@ -199,6 +199,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Wear, pool and victim choice
 
+- `power_erase_counts_worn` fails on the cycle watchdog. It wears every superblock to 66 erases or more before its
+  cut, and on the design as it stands it had not reached the cut after 20,000,000 cycles. It passed before this
+  round's merges, and the run was not traced.
 - `free_pool_wide` fails. Once the free superblocks' counts span more than 63, a push below the pool's base changes
   what every list stands for, and the least-worn order is lost. WEAR_SPREAD must be 61 or below, and the build
   without wear leveling has no bound on the span.
