@@ -404,6 +404,11 @@ never falls between the two. Only then do the captured units issue their CAS (``
 own handles on the map engine's GC port, with the top id bit set to steer the answer back. The buffer holds 32 units
 because a whole die-page (16 units) waits in it before any of its CAS can go. A CAS that lands binds a fresh slot of
 the same stream and commits like a relocation, so the buffer is released when the new die-page has been programmed.
+A failed die-page whose failed planes hold more units than the buffer has room for goes back to the end of the
+footer writer's queue before its walk starts. We count the room for the failed planes only (four units a plane, at
+most the units the die-page holds), never for a whole die-page. Asking for a whole die-page hung the host stream in
+the build without the cold stream: the units already buffered waited for host slots, and the next host slot needed
+the staging entry of the very die-page that kept being deferred.
 A discarded CAS (the host wrote or trimmed the LBA meanwhile) gives the buffer back once no read holds it. Until its
 CAS is answered, a lookup of the failed PPA that its staging entry no longer answers hits in the re-placement buffer.
 Such a hit carries a system-stream stage id that names the entry, and its unpin goes back to that entry.

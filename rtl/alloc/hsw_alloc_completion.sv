@@ -157,7 +157,7 @@ module hsw_alloc_completion
 
   // Footer writer and re-placement
   logic                   lost_room;
-  logic                   page_room;
+  logic [$clog2(ReplaceDepth+1)-1:0] room_units;
   logic                   lost_valid;
   lost_unit_t             lost_unit;
   logic                   walked_fail;
@@ -314,7 +314,7 @@ module hsw_alloc_completion
       .done_ctx_o      (ftr_done_ctx_o),
       .writes_idle_o   (writes_idle_o),
       .lost_room_i     (lost_room),
-      .page_room_i     (page_room),
+      .room_units_i    (room_units),
       .lost_valid_o    (lost_valid),
       .lost_o          (lost_unit),
       .walked_fail_o   (walked_fail),
@@ -410,7 +410,7 @@ module hsw_alloc_completion
       .lost_valid_i   (lost_valid),
       .lost_i         (lost_unit),
       .lost_room_o    (lost_room),
-      .page_room_o    (page_room),
+      .room_units_o   (room_units),
       .source_clear_a_i(hold_footed_clear_i != '0),
       .source_a_i     (footed_id_o),
       .source_clear_b_i(hold_unpin_clear_i != '0),

@@ -59,7 +59,7 @@ module hsw_alloc_footer
 
     // Units of failed planes for re-placement
     input  logic       lost_room_i,
-    input  logic       page_room_i,
+    input  logic       [$clog2(ReplaceDepth+1)-1:0] room_units_i,
     output logic       lost_valid_o,
     output lost_unit_t lost_o,
     output logic       walked_fail_o,
@@ -194,8 +194,27 @@ module hsw_alloc_footer
   assign release_wait = ((ok_q & planes_q) != planes_q) && (pad_rank_q != '0) && (stream_q != 2'(StreamSys)) &&
                         !query_released_i;
   assign defer_entry = '{id: id_q, ok: ok_q};
+
+  // Units the failed planes can hold, capped at the die-page's own. Asking room for a whole die-page instead can hang
+  // a stream without a second write point: the buffered units wait for slots that only the deferred die-page's
+  // staging entry can give once it is footed.
+  logic [NumPlanes-1:0] failed_planes;
+  rank_t                lost_units;
+  logic                 lost_fit;
+
+  assign failed_planes = planes_q & ~ok_q;
+
+  always_comb begin
+    lost_units = '0;
+    for (int p = 0; p < NumPlanes; p++) begin
+      if (failed_planes[p]) lost_units = lost_units + rank_t'(UnitsPerPage);
+    end
+    if (lost_units > pad_rank_q) lost_units = pad_rank_q;
+  end
+
+  assign lost_fit = 32'(lost_units) < 32'(room_units_i);
   assign defer = (state_q == FtrUnits) && (rank_q == '0) && ((ok_q & planes_q) != planes_q) && (pad_rank_q != '0) &&
-                 (stream_q != 2'(StreamSys)) && !page_room_i && !cpl_valid_i;
+                 (stream_q != 2'(StreamSys)) && !lost_fit && !cpl_valid_i;
   assign unit_step = (state_q == FtrUnits) && room && lost_room_i && !release_wait && !defer &&
                      !(needs_read && stg_busy_i[channel]);
   assign zero_step = (state_q == FtrZero) && room;

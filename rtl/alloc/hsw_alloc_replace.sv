@@ -23,7 +23,7 @@ module hsw_alloc_replace
     input  logic       lost_valid_i,
     input  lost_unit_t lost_i,
     output logic       lost_room_o,
-    output logic       page_room_o,
+    output logic    [$clog2(ReplaceDepth+1)-1:0] room_units_o,
 
     // Staging entries that stopped answering lookups for their failed units
     input logic      source_clear_a_i,
@@ -107,7 +107,7 @@ module hsw_alloc_replace
   end
 
   assign lost_room_o = 32'(used) + RoomMargin < Depth;
-  assign page_room_o = 32'(used) + RoomMargin + DiePageUnits < Depth;
+  assign room_units_o = lost_room_o ? ($bits(room_units_o))'(Depth - RoomMargin - 32'(used)) : '0;
 
   // Request register
   logic                req_valid_q;
