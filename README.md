@@ -99,8 +99,10 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 
 ## Measured results
 
-The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in one run of the
-whole suite on the design as it stands (@SUITE@). The timing figures come from the synthesized netlist at the slow
+The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in one `.ci/run`
+of the whole suite on the merged design (207 passed, 4 failed, 8 listed). Of the four, the two runs of
+`fail_overwrite_trim` in the builds without the cold stream stopped on a hang that was then fixed in the allocator
+and rerun with the failure tests, and `ckpt_release_queued` and `power_erase_counts_worn` are now listed. The timing figures come from the synthesized netlist at the slow
 corner (`doc/synthesis.rst`), which was last made before this round's changes. Nothing has been placed and routed,
 so they do not show that the design closes at 450 MHz.
 
@@ -179,6 +181,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   SEQ_INIT. The clear of a stale plane's page-0 entries has no test.
 - Rebuild does not check the record's table unit counts against GEO_BLOCKS, and it can now raise exception 5
   (reserve used), which no test checks.
+- In a build without the cold stream, the host stream re-places the units of a failed program through its own
+  slots. A failed die-page is deferred while the re-placement buffer lacks room for its failed planes' units, and
+  that room can depend on the die-page's own staging entry, so the stream could still hang. Only a rule that asked
+  room for the whole die-page was seen to hang (`fail_overwrite_trim_no_hot_cold`, now passing), and no test shows
+  the narrower case.
 - HOST_DURABLE is held while a host-stream program failure is handled, and the all-streams watermark while any
   program failure is handled. This is safe but slows flushes in that time.
 - A superblock in which a program fails gets no footer, and a superblock opened after an erase failure that no
