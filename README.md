@@ -278,7 +278,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   written alongside the RTL rather than before it.
 - Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), so no row is
   waived. Rows m51 to m53 and m71 to m73 were chosen by hand, beside the drawn rows of their units. m19 and m43 left
-  the table when their lines went.
+  the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
+  format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
+  design before the allocator's hang fix, and afterwards only the allocator and register rows were run again.
 - The 16-entry exception queue drops entries under a burst that firmware does not pop in time, as specified. The
   drops are counted, but the info of a dropped entry is lost.
 - A checkpoint could once release a system superblock a second time after it had been erased and reused for data. A
