@@ -217,73 +217,122 @@ path runs in the wear leveling's histogram (``g_wear.u_wear.min_q`` to ``bins_q`
 clock tree synthesis. The written view misses by about 445,000 ps in both runs, which only shows that some net of
 the raw netlist drives far more loads than one cell can.
 
-``make synth-units`` ran once on the same design. Keeping the twelve unit modules apart gives 1,234,771 cells in all,
-of them 243,032 registers and 1,013 RAM macros. The top-level logic holds everything outside those twelve modules,
-among it the checkpoint, journal, rebuild, wear leveling, refresh and format control.
+``make synth-units`` ran once on the same design and once more on the design as it stands now, which adds the
+later work of the other units (the splits of the rebuild and the superblock manager, and the failure and checkpoint
+work). Keeping the twelve unit modules apart, the first run gave 1,234,771 cells in all, of them 243,032 registers
+and 1,013 RAM macros, and the second 1,296,608 cells, 253,509 registers and 1,003 macros. The top-level logic holds
+everything outside those twelve modules, among it the checkpoint, journal, rebuild, wear leveling, refresh and format
+control. No array of the write allocator, scheduler, map update, intake or validity tracker moved into a RAM between
+the two runs (see below), so their differences come from other RTL changes.
 
 .. list-table::
    :header-rows: 1
 
    * - module
-     - cells
-     - registers
-     - RAM macros
+     - cells, first run
+     - registers, first run
+     - macros, first run
+     - cells now
+     - registers now
+     - macros now
    * - ``hsw_axi_mux``
      - 5,749
+     - 1,303
+     - 0
+     - 5,827
      - 1,303
      - 0
    * - ``hsw_cmd_intake``
      - 92,334
      - 20,272
      - 0
+     - 92,123
+     - 20,272
+     - 0
    * - ``hsw_flash_sched``
      - 216,174
      - 48,601
      - 40
+     - 216,747
+     - 48,709
+     - 40
    * - ``hsw_format``
      - 1,231
+     - 236
+     - 0
+     - 1,233
      - 236
      - 0
    * - ``hsw_gc_engine``
      - 31,483
      - 8,247
      - 10
+     - 31,461
+     - 8,247
+     - 10
    * - ``hsw_map_update``
      - 115,194
      - 23,015
      - 26
+     - 116,549
+     - 23,027
+     - 26
    * - ``hsw_regs``
      - 18,609
+     - 3,770
+     - 0
+     - 18,683
      - 3,770
      - 0
    * - ``hsw_sb_manager``
      - 25,598
      - 5,835
      - 224
+     - 32,299
+     - 7,294
+     - 224
    * - ``hsw_valid_tracker``
      - 50,181
      - 11,800
      - 81
+     - 53,231
+     - 12,456
+     - 87
    * - ``hsw_victim_select``
      - 23,370
      - 3,879
+     - 226
+     - 29,301
+     - 4,971
      - 226
    * - ``hsw_wm_ctrl``
      - 5,555
      - 823
      - 0
+     - 5,709
+     - 828
+     - 0
    * - ``hsw_write_alloc``
      - 443,987
      - 69,956
      - 271
+     - 457,046
+     - 70,140
+     - 255
    * - top-level logic
      - 205,306
      - 45,295
+     - 135
+     - 236,399
+     - 52,256
      - 135
    * - total
      - 1,234,771
      - 243,032
      - 1,013
+     - 1,296,608
+     - 253,509
+     - 1,003
 
 Paths fixed in the RTL
 ----------------------
@@ -469,52 +518,90 @@ Registers and RAMs
 ------------------
 
 Arrays of more than 4,096 bits sit in RAM wrappers (``hsw_ram_sp``, ``hsw_ram_1r1w``), and ``hsw_fifo`` keeps a FIFO
-of more than 4,096 bits in a 1R1W RAM. The largest arrays still in flops are listed below, one row per instance. We
-grouped the register names of the flat ``make synth`` netlist by array name, on the design before the credit meter's
-charge register, which adds 5 register bits.
+of more than 4,096 bits in a 1R1W RAM. A wrapper builds a smaller array from flops. A wrapper that uses macros adds
+registers of about twice its width, because it holds every write for a cycle and bypasses a read of the held address
+(the macro leaves a read and a write of one address in one cycle undefined). For example, the op RAM of a scheduler
+channel, 32 entries of 205 bits, carries 418 such registers in each of the eight channels.
+
+We went through the write allocator, scheduler, map update, intake and validity tracker for arrays held in flops. The
+table gives, per instance, every one of more than about 4,096 bits, and the smaller ones that add up to most of their
+unit's registers. The size is entries x width in the default build, before synthesis removes constant and unread
+bits. None of them can be served by a one-port or 1R1W RAM without copies per reader or a change of cycle timing at
+the unit's ports, and none was moved.
 
 .. list-table::
    :header-rows: 1
 
-   * - array
-     - bits
+   * - unit and array
+     - entries x width
+     - access per cycle
      - why it stays in flops
-   * - ``u_intake.dep_q`` (``hsw_cmd_intake``)
-     - 4,096
-     - the 64 x 64 dependency matrix is read as whole rows to find ready commands and cleared by column when a
-       command retires, so every bit is accessed each cycle
-   * - ``u_intake.seq_q`` (``hsw_cmd_intake``)
-     - 4,096
-     - written at allocation and by the map response in the same cycle, at two different slots, and read by the
-       durability scan, which is two writes and one read per cycle against the wrapper's one write port
-   * - ``u_sched.u_read_pool.entry_q`` (``hsw_sched_read_pool``)
-     - 4,096
-     - read by all eight channels in one cycle
-   * - ``u_map.u_cache.u_dram.wb_data_q`` (``hsw_map_dram``)
-     - 4,096
-     - eight write-back lines, written from two sources (evicted lines and the map clean) and read whole as the two
-       beats of a DRAM write; at the limit, not above it. Whether the two writes can meet in one cycle, which the
-       wrapper's one write port could not take, was not checked
-   * - ``u_rebuild.u_dirty_ram`` (``hsw_ram_1r1w``)
-     - 4,096
-     - a RAM wrapper at the limit, which keeps arrays of up to 4,096 bits in flops
-   * - ``u_alloc.u_replace.unit_q``
-     - 3,232
-     - under the limit
-   * - ``u_rebuild.u_walk.data_base_q``
-     - 2,560
-     - under the limit
-   * - ``u_alloc.g_stream[0..3].u_stream.u_bank.base_q``
-     - 2,432 each
-     - under the limit
-   * - ``u_journal.u_records``, ``u_map.u_cache.u_dram.u_fill_queue``, ``u_gc.u_scan.u_chunk_fifo`` (``hsw_fifo``)
-     - 2,256, 2,176 and 2,160
-     - FIFOs under the limit
+   * - write allocator, entry fields and placement ring of a stream bank (``hsw_alloc_stream_bank``, four copies)
+     - 128 x 90 in 20 arrays, the largest ``base_q`` (128 x 21)
+     - one write of a whole entry at allocation and about a dozen field updates at other entries. Reads come at
+       about twenty entries in the cycle of the request (allocation query, issue head and its pair, durable head,
+       failure and its pair, completion, release, lookup, footer writer, pins, and one beat read per channel)
+     - several reads per cycle. Each field array is under 4,096 bits, and a copy per reader would be flops too
+   * - write allocator, re-placement buffer ``unit_q`` (``hsw_alloc_replace``)
+     - 32 x 171
+     - the PPA of every entry is compared with the lookup, and the source of every entry with each clear; handles
+       are read at three entries (request, drop, lookup hit)
+     - every entry compared every cycle
+   * - scheduler, host-read pool ``entry_q`` (``hsw_sched_read_pool``)
+     - 64 x 64
+     - one write at push, and up to eight reads (one pop per channel), each a cycle after its pop
+     - eight reads per cycle, and at the limit rather than above it
+   * - scheduler, system-op RAM ``u_sys_ram`` (``hsw_sched_beats``, eight copies)
+     - 8 x 213
+     - one write at sysop accept and one read at the pick of a system op
+     - already a 1R1W wrapper, under the limit. Its rows could join the channel's op RAM only with a second write
+       port, because an op accept and a sysop accept can reach one channel in the same cycle. Up to eight sysop
+       accepts can follow each other, which a single hold register would not cover
+   * - map update, line state (``hsw_map_lines``)
+     - 256 sets x 20 (valid, dirty, lock and a 2-bit age per way)
+     - the lookup set is read, updated and written in one cycle, the clean sweep reads a second set, and the write
+       stage marks a line in a third
+     - control state cleared at reset, two reads and two writes per cycle
+   * - map update, write-back lines ``wb_data_q`` (``hsw_map_dram``)
+     - 8 x 512
+     - an evicted line and a line of the clean can be written in the same cycle, at different entries, and the head
+       line is read as two DRAM beats
+     - two writes per cycle, and at the limit
+   * - intake, dependency matrix ``dep_q`` (``hsw_cmd_intake``)
+     - 64 x 64
+     - every row is tested for zero to find ready commands, and a retiring command clears its column in every row
+     - every bit accessed every cycle
+   * - intake, sequence numbers ``seq_q``
+     - 64 x 64
+     - written at insert and by the map response, at two different slots, and read by the durability scan
+     - two writes per cycle, and at the limit
+   * - intake, ranges ``lba_q`` and ``last_q``
+     - 64 x 32 each
+     - a new command's range is compared with every entry, and the trim and map issue read them at the picked slots
+     - every entry compared every cycle
+   * - intake, ``ppa_q``
+     - 64 x 32
+     - the block of every entry is compared with each read-queue superblock, and the read issue reads one entry
+     - every entry compared every cycle
+   * - intake, ``handle_q``
+     - 64 x 32
+     - written at insert and by the buffer lookup, read by both map lanes, the read issue and the completion
+     - four reads and two writes per cycle, and under the limit
+   * - validity tracker, bitmap cache tags ``tag_q`` (``hsw_valid_bitmap``)
+     - 1,536 bits, the largest array in flops
+     - the tag of every slot is compared with the first stage's key
+     - every entry compared every cycle, and under the limit
 
-No array in flops is above 4,096 bits, so nothing moved into a RAM wrapper. The registers are spread over many
-smaller arrays. Summed over their copies, the largest are the system-op beat RAMs of the eight scheduler channels
-(11,584 bits, 1,448 each) and the base, block and page arrays of the write allocator's four stream banks (9,728, 6,144
-and 4,608 bits).
+The four stream banks hold 46,080 of these bits, about two thirds of the allocator's registers. To put their fields in
+RAMs, every reader would have to send its entry a cycle ahead, and the readers of one stream would have to share a
+port, which changes when the allocator answers the scheduler's beat reads and the footer writer. That redesign was not
+attempted.
+
+Outside these five units, the largest arrays in flops in the flat ``make synth`` netlist (grouped by array name on the
+design before the credit meter's charge register) are ``u_rebuild.u_dirty_ram``, a 1R1W wrapper at the limit of
+4,096 bits, ``u_rebuild.u_walk.data_base_q`` (2,560 bits), and the FIFOs ``u_journal.u_records``,
+``u_map.u_cache.u_dram.u_fill_queue`` and ``u_gc.u_scan.u_chunk_fifo`` (2,256, 2,176 and 2,160 bits), all under the
+limit.
 
 Array indexes past the end
 --------------------------
