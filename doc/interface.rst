@@ -297,7 +297,8 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - STATUS
      - RO
      - 0
-     - bit 0 READY, bit 1 FORMAT_BUSY, bit 2 GC_ACTIVE, bit 3 GC_URGENT, bit 4 THROTTLE
+     - bit 0 READY, bit 1 FORMAT_BUSY, bit 2 GC_ACTIVE, bit 3 GC_URGENT, bit 4 THROTTLE (host writes need credits,
+       only while READY and CTRL.ENABLE are 1)
    * - 0x010
      - GEO_CH_DIE
      - RW

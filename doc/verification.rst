@@ -479,7 +479,7 @@ exceptions, before each round's checkpoint starts.
        ENABLE. A legal format and traffic follow
    * - ``status_after_reset``
      - STATUS read four times in the first 300 cycles after reset, before anything is written, against the 0 of the
-       power-on sequence. A known failure: THROTTLE (bit 4) reads 1, and ``regs_access`` leaves that bit to this test
+       power-on sequence
    * - ``journal_serials``
      - a storm of 3,000 trims with no flush after 256 writes, then one flush. The journal units that the dies take
        after format must carry serial numbers from 0 with none missing or repeated, come from their place in the

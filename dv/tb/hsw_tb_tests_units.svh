@@ -75,12 +75,6 @@
     end
   endfunction
 
-  // STATUS.THROTTLE reads 1 after reset, where the specification has STATUS at 0. That bit is left to
-  // status_after_reset, a listed known failure, so that this test still checks the rest.
-  function automatic logic [31:0] reset_compare_mask(input logic [11:0] offset);
-    return (offset == RegStatus) ? 32'hFFFF_FFEF : 32'hFFFF_FFFF;
-  endfunction
-
   task automatic apb_expect_error(input bit write, input logic [11:0] addr);
     logic [31:0] rd;
     bit err;
@@ -133,7 +127,7 @@
     // Reset values, with nothing written since reset
     if (irq) tb_error("regs: irq_o high after reset");
     foreach (rows[i]) begin
-      reg_expect(rows[i].offset, reset_compare_mask(rows[i].offset), rows[i].reset);
+      reg_expect(rows[i].offset, '1, rows[i].reset);
       checked++;
     end
     reg_expect(RegCtrl, '1, 32'h0);
@@ -169,7 +163,7 @@
       if (!rows[i].read_only) continue;
       apb_access(1, rows[i].offset, ~rows[i].reset, 4'hF, rd, err);
       if (err) tb_error($sformatf("regs: write of read-only register 0x%h answered PSLVERR", rows[i].offset));
-      reg_expect(rows[i].offset, reset_compare_mask(rows[i].offset), rows[i].reset);
+      reg_expect(rows[i].offset, '1, rows[i].reset);
     end
 
     // Bits of the control registers that read 0: FORMAT and the reserved bits of CTRL, REQUEST of CKPT_CTRL.
@@ -193,7 +187,7 @@
       apb_expect_error(n % 2 == 0, a);
     end
     foreach (unmapped_offsets[i]) apb_expect_error(0, unmapped_offsets[i]);
-    foreach (rows[i]) reg_expect(rows[i].offset, reset_compare_mask(rows[i].offset), rows[i].reset);
+    foreach (rows[i]) reg_expect(rows[i].offset, '1, rows[i].reset);
     $display("regs: %0d registers and statistics halves checked for reset value, writable bits and PSLVERR", checked);
 
     // Illegal settings: each FORMAT or START is refused with a configuration error and changes nothing

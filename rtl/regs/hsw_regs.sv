@@ -584,7 +584,7 @@ module hsw_regs
         AddrBuild: read_value = {29'b0, RefreshEn, WearLevelEn, HotColdEn};
         AddrCtrl: read_value = ctrl_q;
         AddrStatus:
-        read_value = {27'b0, throttle_i, gc_urgent_i, gc_active_i, format_busy_q, ready_q};
+        read_value = {27'b0, throttle_i && ready_o, gc_urgent_i, gc_active_i, format_busy_q, ready_q};
         AddrGeoChDie: read_value = geo_ch_die_q;
         AddrGeoBlocks: read_value = geo_blocks_q;
         AddrGeoPages: read_value = geo_pages_q;

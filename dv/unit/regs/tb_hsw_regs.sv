@@ -310,8 +310,7 @@ module tb_hsw_regs;
     free_min = 13'h0123;
     seq_cur = 64'h0123_4567_89AB_CDEF;
     host_durable = 64'hFEDC_BA98_7654_3210;
-    expect_read(12'(hdr("STATUS_OFFSET")), 32'(hdr("STATUS_GC_ACTIVE_MASK") | hdr(
-                "STATUS_THROTTLE_MASK")), "status inputs");
+    expect_read(12'(hdr("STATUS_OFFSET")), 32'(hdr("STATUS_GC_ACTIVE_MASK")), "throttle before ready");
     gc_active = 1'b0;
     gc_urgent = 1'b1;
     throttle  = 1'b0;
@@ -528,6 +527,10 @@ module tb_hsw_regs;
       repeat (2) @(posedge clk);
       expect_read(12'(hdr("STATUS_OFFSET")), 32'(hdr("STATUS_READY_MASK")), "format done");
       if (!block_ready) fail("ready_o low after format with ENABLE set");
+      throttle = 1'b1;
+      expect_read(12'(hdr("STATUS_OFFSET")), 32'(hdr("STATUS_READY_MASK") | hdr("STATUS_THROTTLE_MASK")),
+                  "throttle while ready");
+      throttle = 1'b0;
       expect_read(12'(hdr("CTRL_OFFSET")), 32'(hdr("CTRL_ENABLE_MASK")), "FORMAT reads 0");
       wr(12'(hdr("CTRL_OFFSET")), 0);
       @(posedge clk);

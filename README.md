@@ -236,8 +236,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - `ckpt_release_queued` no longer produces its case: checkpoints now dump only the superblock table of the
   configured geometry, so the dump window is short and met no queued release in its run. The double release it
   guards against still trips the StateChangeLegal assertion of the superblock table in every test.
-- `status_after_reset` fails: STATUS reads 0x10 (THROTTLE set) from 13 cycles after reset until format, where the
-  power-on sequence of `doc/interface.rst` says STATUS is 0.
 - `make coverage` is outside CI and has not been run whole. Its Verilator build took about 20 minutes at -O0 and one
   run of `smoke` 15, and a build at -O1 had compiled 17 of 63 C++ files after 47 minutes on the loaded machine, so it
   was stopped. Only `smoke` and `random_mix` have been measured: 83.0% of the RTL's lines and 72.8% of its branches
