@@ -875,9 +875,12 @@ mode too, because the host must be able to fill and close its open superblock be
 superblock manager still refuses the host a new superblock unless the pool holds more than the reserve plus two. Reads, trims and flushes are never throttled.
 
 While metering, every landed relocation of a victim with ``c < S`` brings the next credit closer, so after
-``(S + 2) x c + 2`` landings without a pick, a charge or a credit the meter has paid at least one credit. Landings
-are counted from the cycle in which the pick's proportional term reaches the credits, four cycles after the pick, and
-from the cycle after a charge. The GC engine returns every relocation slot within 2^20 cycles of taking it. Both
+``(S + 2) x c + 6`` landings without a pick, a charge or a credit the meter has paid at least one credit. Landings are
+counted from the cycle after the pick or the charge. The bound is four landings longer than the meter's own
+``(S + 2) x c + 2``, which it keeps from the cycle in which a change reaches the credits. The pick's proportional term
+reaches them four cycles after the pick and a charge one cycle after it, and up to four landings (one a cycle) can
+come in between, whose credits a negative term or a charge may then take back. For example, with S = 16 and c = 1 a
+credit comes within 24 landings. The GC engine returns every relocation slot within 2^20 cycles of taking it. Both
 bounds are assertions.
 
 A superblock freed by GC is erased only after every map change that emptied it is durable (its relocations are

@@ -22,7 +22,8 @@ module hsw_meter_sva
   localparam int unsigned GcIdleLimit = 1024;
   localparam int unsigned IdleWidth = 11;
   localparam int unsigned WideWidth = 48;
-  localparam int unsigned PickLatency = 4;
+  // Landings that can come between a port event and its effect on the meter's credits
+  localparam int unsigned PortSlack = 4;
 
   typedef logic [WideWidth-1:0] wide_t;
 
@@ -41,30 +42,10 @@ module hsw_meter_sva
   logic starve_window;
   wide_t landings_q;
   wide_t landing_bound;
-  logic [PickLatency-1:0] pick_history_q;
-  logic pick_recent;
-
-  logic charge_seen_q;
-  logic charge_recent;
-
-  // The pick's proportional term reaches the meter's balance some cycles after the pick, and a charge one cycle
-  // after it is seen, and each counts as part of its event
-  assign pick_recent = pick_valid_i || (pick_history_q != '0);
-  assign charge_recent = (sys_units_i != '0) || charge_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_history_q <= '0;
-      charge_seen_q  <= 1'b0;
-    end else begin
-      pick_history_q <= {pick_history_q[PickLatency-2:0], pick_valid_i};
-      charge_seen_q  <= sys_units_i != '0;
-    end
-  end
 
   assign starve_window = ready_i && !wr_allow_o && victim_seen_q && (victim_count_q != '0) &&
       (wide_t'(victim_count_q) < sb_units);
-  assign landing_bound = (sb_units + wide_t'(2)) * wide_t'(victim_count_q) + wide_t'(2);
+  assign landing_bound = (sb_units + wide_t'(2)) * wide_t'(victim_count_q) + wide_t'(2 + PortSlack);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,7 +59,7 @@ module hsw_meter_sva
         victim_count_q <= pick_count_i;
         victim_seen_q  <= 1'b1;
       end
-      if (!starve_window || wr_credit_o || pick_recent || charge_recent) begin
+      if (!starve_window || wr_credit_o || pick_valid_i || (sys_units_i != '0)) begin
         landings_q <= '0;
       end else if (reloc_landed_i) begin
         landings_q <= landings_q + 1'b1;

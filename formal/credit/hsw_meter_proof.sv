@@ -124,7 +124,7 @@ module hsw_meter_proof
   end
 
   // Landings since the meter last paid, while writes are metered and the last victim frees space. We count them
-  // in rounds of S + 2, so the bound (S + 2) x c + 2 needs no multiplier.
+  // in rounds of S + 2, so the bound (S + 2) x c + 2 + slack needs no multiplier.
   sb_count_t victim_count_q;
   logic victim_seen_q;
   logic starve_window;
@@ -133,16 +133,20 @@ module hsw_meter_proof
   logic [PickLatency-1:0] pick_history_q;
   logic pick_recent;
 
-  // The pick's proportional term reaches the meter's balance some cycles after the pick, and a charge one cycle
-  // after it is seen, and each counts as part of its event. PORT_EVENTS counts from the events at the ports
-  // themselves, as the interface words the bound.
+  // The pick's proportional term reaches the meter's balance four cycles after the pick, and a charge one cycle
+  // after it is seen. The meter's own count starts there and keeps (S + 2) x c + 2. PORT_EVENTS counts from the
+  // events at the ports, as the interface words the bound, which adds the up to four landings in between.
   logic charge_seen_q;
   logic charge_recent;
 
 `ifdef PORT_EVENTS
+  localparam int unsigned Slack = 4;
+
   assign pick_recent = pick_valid_i;
   assign charge_recent = sys_units_i != '0;
 `else
+  localparam int unsigned Slack = 0;
+
   assign pick_recent = pick_valid_i || (pick_history_q != '0);
   assign charge_recent = (sys_units_i != '0) || charge_seen_q;
 `endif
@@ -203,9 +207,9 @@ module hsw_meter_proof
   // Properties
   always_ff @(posedge clk_i) begin
     if (!first_q && rst_ni) begin
-      // Progress: the meter pays within (S + 2) x c + 2 landings of a victim that frees space
+      // Progress: the meter pays within (S + 2) x c + 2 + Slack landings of a victim that frees space
       MeterPaysWithinLandings : assert (rounds_q < wide_t'(victim_count_q) ||
-                                        (rounds_q == wide_t'(victim_count_q) && round_q <= wide_t'(2)));
+                                        (rounds_q == wide_t'(victim_count_q) && round_q <= wide_t'(2 + Slack)));
 
       // Progress: metering ends once GC has had no victim for 1,024 cycles
       MeteringEndsWhenGcIdle : assert (!(ready_i && gc_idle_q == IdleWidth'(GcIdleLimit)) || wr_allow);
@@ -216,6 +220,11 @@ module hsw_meter_proof
       // Reach: writes metered for a victim that frees space, and landings in that window without a credit
       CoverMetered : cover (starve_window && reloc_landed_i);
       CoverLandings : cover (round_q == wide_t'(3));
+`ifdef PORT_EVENTS
+      // Reach: the meter's own bound, and one landing past it, counted from the ports
+      CoverAtBound : cover (rounds_q == wide_t'(victim_count_q) && round_q == wide_t'(2));
+      CoverPastBound : cover (rounds_q == wide_t'(victim_count_q) && round_q == wide_t'(3));
+`endif
 
 `ifdef IDLE_LEMMA
       // Lemma for induction, proved like the properties

@@ -3,6 +3,7 @@ idle
 landings
 landings_from_ports
 covers
+covers_from_ports
 
 [options]
 idle: mode prove
@@ -10,9 +11,11 @@ idle: depth 4
 landings: mode bmc
 landings: depth 38
 landings_from_ports: mode bmc
-landings_from_ports: depth 38
+landings_from_ports: depth 40
 covers: mode cover
 covers: depth 24
+covers_from_ports: mode cover
+covers_from_ports: depth 40
 
 [engines]
 smtbmc yices
@@ -22,6 +25,7 @@ idle: read_slang -D SYNTHESIS -D IDLE_LEMMA -I . hsw_pkg.sv hsw_wm_calc.sv hsw_w
 landings: read_slang -D SYNTHESIS -D SMALLEST_SB -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 landings_from_ports: read_slang -D SYNTHESIS -D SMALLEST_SB -D PORT_EVENTS -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 covers: read_slang -D SYNTHESIS -D SMALLEST_SB -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
+covers_from_ports: read_slang -D SYNTHESIS -D SMALLEST_SB -D PORT_EVENTS -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 hierarchy -top hsw_meter_proof
 cutpoint w:u_wm.u_calc.status_o w:u_wm.u_calc.status_valid_o
 prep -top hsw_meter_proof
@@ -32,6 +36,7 @@ idle: chformal -cover -remove
 landings: chformal -cover -remove
 landings_from_ports: chformal -cover -remove
 covers: chformal -assert -remove
+covers_from_ports: chformal -assert -remove
 
 [files]
 ../../rtl/common/hsw_pkg.sv
