@@ -170,11 +170,12 @@ endif
 # fails on any result but PASS, so a failed, undecided or timed-out proof fails the target.
 SBY ?= sby
 FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS ?= 4
 
 .PHONY: formal
 formal:
 	@mkdir -p $(BUILD)/formal
-	$(PYTHON) formal/prove.py --sby $(SBY) --timeout $(FORMAL_TIMEOUT) --out $(abspath $(BUILD)/formal) $(PROOFS) \
+	$(PYTHON) formal/prove.py --sby $(SBY) -j $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) --out $(abspath $(BUILD)/formal) $(PROOFS) \
 	  2>&1 | tee $(BUILD)/formal/summary.txt
 
 # Synthesis of the full-size design at the slow corner with the RAM macros; outside CI

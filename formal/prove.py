@@ -2,6 +2,7 @@
 """Run the SymbiYosys tasks of formal/proofs.txt and fail unless every one ends in PASS."""
 
 import argparse
+import concurrent.futures
 import pathlib
 import re
 import subprocess
@@ -70,6 +71,7 @@ def main():
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--out", required=True)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("-j", "--jobs", type=int, default=1)
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
 
@@ -82,9 +84,13 @@ def main():
         rows = [row for row in rows if row["name"] in args.names]
 
     out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(lambda row: run(row, args.sby, out, args.timeout), rows))
+
     passed = failed = listed = 0
-    for row in rows:
-        status, elapsed, asserts = run(row, args.sby, out, args.timeout)
+    for row, (status, elapsed, asserts) in zip(rows, results):
         note = f" ({', '.join(asserts)})" if asserts else ""
         if status == "PASS":
             passed += 1
@@ -95,7 +101,7 @@ def main():
             failed += 1
         print(f"{row['name']:24s} {row['kind']:28s} {status:8s} {elapsed:7.1f} s{note}", flush=True)
 
-    print(f"{passed} passed, {failed} failed, {listed} known failures")
+    print(f"{passed} passed, {failed} failed, {listed} known failures, {time.monotonic() - start:.0f} s wall time")
     return 1 if failed else 0
 
 
