@@ -1034,9 +1034,11 @@ around the units whose ports carry each property, partly by unbounded proofs and
 instantiates the unit as it is, leaves every other port free apart from the assumptions listed below, and counts
 events at the unit's ports only, so the properties do not depend on how the unit is split inside. ``make formal``
 runs every task of ``formal/proofs.txt`` through ``formal/prove.py`` and fails on any result other than a pass, so a
-failed, undecided or timed-out proof fails the target. CI runs it beside lint and elaboration, where the seven
-tasks took about 100 s in all (``.ci/run`` on the design as it stands). The same properties, with each proof's
-assumptions turned into assertions, are bound into every design that holds the units
+failed, undecided or timed-out proof fails the target (600 s a task). CI runs it beside lint and elaboration. It
+runs four tasks at a time (``FORMAL_JOBS``), and the ten tasks passed in 372 s of wall time on a machine with a load
+average near 35, most of it in ``relocation_progress`` (371 s) and ``relocation_cas`` (291 s), which is past the 5
+minutes we aim at (``make formal``). The same properties, with each proof's assumptions turned into assertions, are
+bound into every design that holds the units
 (``formal/hsw_progress_bind.sv``, listed in ``dv/tb/hsw_tb.f``), so every top-level test also checks them in the
 simulator and shows whether the rest of the design keeps the assumptions.
 
@@ -1058,38 +1060,53 @@ simulator and shows whether the rest of the design keeps the assumptions.
      - k-induction, depth 4 (unbounded)
    * - ``meter_landings``
      - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
-     - while metered, the meter pays within ``(S + 2) x c + 2`` landings of a victim with ``0 < c < S``, unless a
-       pick or a charge comes first
+     - while metered, the meter pays within ``(S + 2) x c + 2`` landings of a victim with ``0 < c < S``, counted
+       from the cycle in which the pick's proportional term or a charge reaches the meter's balance
      - bounded, depth 38
+   * - ``meter_landings_from_ports``
+     - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
+     - the bound of ``interface.rst``: while metered, the meter pays within ``(S + 2) x c + 6`` landings of a victim
+       with ``0 < c < S``, counted from the cycle after the pick or the charge at the ports
+     - bounded, depth 40
    * - ``relocation_progress``
      - ``hsw_gc_engine``
      - a GC read takes only free pool buffers, one per unit; a filled buffer gets its CAS within 8 cycles in which
        the map port is ready; every answered CAS is reported landed or discarded within 8 cycles; no report
        without an answer
-     - bounded, depth 16
+     - bounded, depth 18
    * - ``relocation_cas``
      - ``hsw_gc_engine``
-     - each CAS names a filled buffer with its unit's LBA, address and kind, and a relocation id not in use
+     - each CAS names a filled buffer with its unit's LBA and kind, and a relocation id not in use
+     - bounded, depth 17
+   * - ``relocation_cas_ppa``
+     - ``hsw_gc_engine``
+     - each CAS names its unit's address as the expected one
      - bounded, depth 14
 
 Host credits never starve while GC frees space, as the three credit proofs put together: the meter pays a credit
-within ``(S + 2) x c + 2`` landings (within the depth of its bounded proof), the gate passes a due credit to the
-front end in the next cycle unless 56 are already outstanding, and metering ends when GC has no victim to pace it.
+within ``(S + 2) x c + 6`` landings of the pick or the charge (within the depth of its bounded proof), the gate
+passes a due credit to the front end in the next cycle unless 56 are already outstanding, and metering ends when GC
+has no victim to pace it.
 Every relocation completes or is discarded, as the chain of the relocation proofs from the read's beat to the CAS,
 its answer and the report, within their depths.
 
-Two more tasks (``meter_covers``, ``relocation_covers``) show that the bounded proofs reach what they are meant to
-check, because a bounded proof whose assumptions never let the unit work passes without checking anything. Before
-the GC engine was split they found the first CAS 12 cycles after reset, and a landed and a discarded report and the
-reuse of a buffer 15 cycles after reset. After the split the first CAS comes 13 cycles after reset and the first landed and discarded reports 16
-cycles after reset, one cycle past the depth of ``relocation_progress``.
+Three more tasks (``meter_covers``, ``meter_covers_from_ports``, ``relocation_covers``) show that the bounded
+proofs reach what they are meant to check, because a bounded proof whose assumptions never let the unit work passes
+without checking anything. The GC engine makes its first CAS 13 cycles after reset, its first landed and discarded
+reports 16 cycles after reset and takes a buffer again 17 cycles after reset. ``relocation_progress`` runs to depth
+18 and holds all four, and ``relocation_cas`` to depth 17, which holds both reports. The check of the expected
+address stays at depth 14 (the first CAS only) in ``relocation_cas_ppa``, because at depth 17 it had checked cycle 15
+but not cycle 16 after ten minutes on the loaded machine, where the other CAS checks passed depth 17 in under three
+minutes each. The simulator checks that address in every CAS of every top-level test.
 
-``meter_landings_from_ports`` counts from the pick and the charge as they are seen at the ports, which is how
-``interface.rst`` words the bound, and it fails. A charge puts the balance at the debt limit, the pick's
-proportional term reaches the balance 4 cycles after the pick and a charge 1 cycle after it is seen, and a victim
-with *c* = 1 at *S* = 16 then takes more than 20 landings to its first credit. It is listed in
-``formal/known_failures.txt``, and ``make formal`` reports it without failing. ``meter_landings`` counts from when
-the term and the charge reach the balance, as the meter's own assertion does.
+The bound at the ports is four landings longer than the meter's own. A charge can leave the balance at the debt
+limit, and the pick's proportional term reaches the balance 4 cycles after the pick (a charge 1 cycle after it is
+seen), so the landings in those cycles may be paid for and then taken back. Counted from the ports, a victim with
+*c* = 1 at *S* = 16 took 21 landings to its first credit against the meter's own 20, and ``interface.rst`` gives
+``(S + 2) x c + 6`` (24 here), which allows one landing for each of the 4 cycles. ``meter_covers_from_ports``
+reaches 20 and 21 landings without a credit 30 and 31 cycles after reset, so the depth of 40 holds the case that
+broke the shorter bound. 22 landings were not reached within 40 cycles, and a run with the bound at
+``(S + 2) x c + 5`` also passed to depth 38.
 
 The properties of ``credit_gate`` and ``meter_idle`` need lemmas for induction, because our port counts must be tied
 to the unit's own registers. The lemmas name ``outstanding_q``, ``front_q`` and ``bank_q`` of ``hsw_intake_credit``
@@ -1106,14 +1123,15 @@ below.
 
 * ``credit_gate``: the controller allows writes and pays credits only while the block is ready, pays only while it
   meters, and only a write that took a credit completes as one.
-* ``meter_idle`` and ``meter_landings``: one channel of one or two dies, two to four pages per block (*S* from 16 to
-  112), and a picked victim holds at most *S* valid units. The block is not ready in the first 7 cycles after reset,
-  because it becomes ready only when a format or rebuild has finished, and the controller needs 4 cycles to derive
-  *S* from the geometry. The watermark calculator is cut out, so its published watermarks are free and the proofs
-  hold for any values it could publish. ``meter_landings`` fixes one die of two pages (*S* = 16), so that the bound
-  for *c* = 1 (20 landings) lies within the depth. Only a victim picked while the block is ready counts, and the
-  count restarts when a pick's proportional term or a charge reaches the balance.
-* ``relocation_progress`` and ``relocation_cas``: one channel of one or two dies, two to four pages per block, one
+* ``meter_idle``, ``meter_landings`` and ``meter_landings_from_ports``: one channel of one or two dies, two to four
+  pages per block (*S* from 16 to 112), and a picked victim holds at most *S* valid units. The block is not ready in
+  the first 7 cycles after reset, because it becomes ready only when a format or rebuild has finished, and the
+  controller needs 4 cycles to derive *S* from the geometry. The watermark calculator is cut out, so its published
+  watermarks are free and the proofs hold for any values it could publish. The landing proofs fix one die of two
+  pages (*S* = 16), so that the bound for *c* = 1 (20 and 24 landings) lies within the depth. Only a victim picked
+  while the block is ready counts. ``meter_landings`` restarts its count when a pick's proportional term or a charge
+  reaches the balance, and ``meter_landings_from_ports`` when the pick or the charge is seen at the ports.
+* ``relocation_progress``, ``relocation_cas`` and ``relocation_cas_ppa``: one channel of one or two dies, two to four pages per block, one
   to three GC buffers counted from handle 0. The package is read with 8 relocation slots and 4 read ids instead of
   128 and 32. The bitmap port answers each request once, in order, the dies return one beat per unit of each read
   with the last one marked, the map answers each CAS once, and the write allocator returns only buffers of landed
@@ -1122,21 +1140,20 @@ below.
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The meter's landing bound and the relocation properties are bounded proofs only. ``meter_landings`` covers
-  victims with *c* = 1 at *S* = 16 within 38 cycles of reset. Before the meter registered its charge input it passed
-  to depth 48, which also covers *c* = 2. On the merged design cycle 38 had not finished after ten minutes on the
-  loaded machine, and ``make formal`` passed depth 38 in 34 s. An unbounded proof needs an invariant that ties
-  the port count to the product of the victim count and the meter's balance. ``abc pdr`` found none in the minutes
-  it ran, and we wrote no such lemma for induction.
+* The meter's landing bounds and the relocation properties are bounded proofs only. ``meter_landings`` and
+  ``meter_landings_from_ports`` cover victims with *c* = 1 at *S* = 16 within 38 and 40 cycles of reset. Larger
+  counts need more landings than those depths allow (38 and 42 at *c* = 2), so they are not proved. An unbounded
+  proof needs an invariant that ties the landing count to the product of the victim count and the meter's balance
+  and margin. ``abc pdr`` found none in the minutes it ran, and we wrote no such lemma for induction.
 * The relocation proofs end just after the first reports and the first reuse of a buffer, and a report that never
   comes shows only 8 cycles after its answer, which is past the depth. A copy of the engine that never reports a
   landed relocation passed ``relocation_progress``, while a copy whose CAS carries a wrong LBA failed
-  ``relocation_cas`` at cycle 12 (both before the split). Before the split, ``relocation_progress`` passed at depth 16
-  in about four minutes and ``relocation_cas`` at depth 14 in under three, on a machine with a load near 50. After
-  the split, ``make formal`` passed ``relocation_progress`` in 99 s and ``relocation_cas`` in 35 s, but
-  ``relocation_covers`` ran out of its ten minutes on the loaded machine, where a run of its own a few minutes
-  earlier had reached every cover in about three (the reuse of a buffer 17 cycles after reset). The handle base and the 128 relocation slots and 32 read ids are not in the
-  proof.
+  ``relocation_cas`` at cycle 12 (both before the engine was split, at the depths of then). Induction did not
+  reach them. With ``abc pdr`` ``relocation_progress`` was still open at frame 18 after 250 s, and k-induction to
+  depth 20 had not finished its step at depth 7 after four minutes, both on a machine with a load near 45. Closing
+  them needs lemmas that tie every buffer the harness follows to the entries of the engine's outcome and response
+  queues, its unit table and its buffer pool, which we have not written. The handle base and the 128 relocation
+  slots and 32 read ids are not in the proof.
 * The victim-done report and the erase barrier are not proved. Neither is the time from a victim's pick to its
   first read, which depends on the bitmap port.
 * A copy of the meter that releases no credit in a cycle with a landing failed ``meter_landings`` at cycle 35, and a
@@ -1155,14 +1172,16 @@ the loaded machine, so it was run again by the simulator's own command line with
 design ``smoke`` and ``random_mix`` passed, and ``power_format_cut`` and ``gc_steady`` ran past the runner's limits
 of 600 s and 2,400 s on the loaded machine with no checker firing before they were stopped.
 A copy of the credit checker that counted one credit too many fired ``OutstandingWithinLimit`` in ``smoke``, which
-shows the binding reaches the unit inside the top level.
+shows the binding reaches the unit inside the top level. Since ``hsw_meter_sva`` counts from the pick and the charge
+at the ports with the bound of ``(S + 2) x c + 6``, ``smoke``, ``random_mix``, ``stats_throttle``, ``flat_7`` and
+``gc_steady`` passed with it bound.
 
 Not covered yet
 ---------------
 
 * Reads after a rebuild that hit a GC buffer are left out of the comparison with the map table, because no PPA is
   seen for them.
-* SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
+* Gate-level simulation, which is not in the flow yet.
 * Reads answered BUFFER_HIT are left out of the end-of-test uniqueness check, because no PPA is seen for them.
 * After a cut the reference model judges every LBA on its own. It does not check that a trim comes back whole or
   not at all, nor that the versions that come back are those of a prefix of the command stream.

@@ -1,15 +1,18 @@
 [tasks]
 progress
 cas
+cas_ppa
 covers
 
 [options]
 progress: mode bmc
 cas: mode bmc
-progress: depth 16
-cas: depth 14
+progress: depth 18
+cas: depth 17
+cas_ppa: mode bmc
+cas_ppa: depth 14
 covers: mode cover
-covers: depth 20
+covers: depth 18
 
 [engines]
 smtbmc yices
@@ -22,8 +25,10 @@ prep -top hsw_reloc_proof
 progress: chformal -remove c:CasBufferInPool c:CasBufferFilled c:CasLba c:CasExpectPpa c:CasKind c:CasIdFree
 progress: chformal -cover -remove
 cas: chformal -cover -remove
+cas_ppa: chformal -cover -remove
 covers: chformal -assert -remove
-cas: chformal -remove c:ReadBufferInPool c:ReadBufferFree c:ReadBuffersDistinct c:CasFollowsBeat c:LandedReported c:DiscardReported c:NoReportWithoutAnswer
+cas: chformal -remove c:ReadBufferInPool c:ReadBufferFree c:ReadBuffersDistinct c:CasFollowsBeat c:LandedReported c:DiscardReported c:NoReportWithoutAnswer c:CasExpectPpa
+cas_ppa: chformal -remove c:ReadBufferInPool c:ReadBufferFree c:ReadBuffersDistinct c:CasFollowsBeat c:LandedReported c:DiscardReported c:NoReportWithoutAnswer c:CasBufferInPool c:CasBufferFilled c:CasLba c:CasKind c:CasIdFree
 
 [files]
 ../../rtl/common/hsw_pkg.sv
