@@ -1144,7 +1144,10 @@ What the proofs leave out
   ``meter_landings_from_ports`` cover victims with *c* = 1 at *S* = 16 within 38 and 40 cycles of reset. Larger
   counts need more landings than those depths allow (38 and 42 at *c* = 2), so they are not proved. An unbounded
   proof needs an invariant that ties the landing count to the product of the victim count and the meter's balance
-  and margin. ``abc pdr`` found none in the minutes it ran, and we wrote no such lemma for induction.
+  and margin. ``abc pdr`` found none in the minutes it ran, and we wrote no such lemma for induction. It would also
+  need an assumption that bounds the landings after a pick (the victim's count plus the relocations in flight),
+  because the harness lets landings go on without end, and with *c* below *S* / 2 the meter's margin then grows
+  without limit until its register wraps.
 * The relocation proofs end just after the first reports and the first reuse of a buffer, and a report that never
   comes shows only 8 cycles after its answer, which is past the depth. A copy of the engine that never reports a
   landed relocation passed ``relocation_progress``, while a copy whose CAS carries a wrong LBA failed
