@@ -236,8 +236,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - `ckpt_release_queued` no longer produces its case: checkpoints now dump only the superblock table of the
   configured geometry, so the dump window is short and met no queued release in its run. The double release it
   guards against still trips the StateChangeLegal assertion of the superblock table in every test.
-- `status_after_reset` fails: STATUS reads 0x10 (THROTTLE set) from 13 cycles after reset until format, where the
-  power-on sequence of `doc/interface.rst` says STATUS is 0.
 - `make coverage` is outside CI and has not been run whole. Its Verilator build took about 20 minutes at -O0 and one
   run of `smoke` 15, and a build at -O1 had compiled 17 of 63 C++ files after 47 minutes on the loaded machine, so it
   was stopped. Only `smoke` and `random_mix` have been measured: 83.0% of the RTL's lines and 72.8% of its branches
@@ -254,10 +252,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   (`doc/verification.rst`). The validity tracker, superblock manager, victim selector and wear benches were not
   reviewed for moving.
 - Of the progress properties, the credit gate and the end of metering when GC is idle are proved unbounded. The
-  meter's bound on landings is a bounded proof of 38 cycles, and counted from the pick and the charge as seen at the
-  ports it fails by one landing or more (`meter_landings_from_ports`, listed in `formal/known_failures.txt`). The
-  relocation proofs are bounded (depths 16 and 14) on a reduced package. The same properties run as assertions in
-  every top-level test.
+  meter's bound on landings, `(S + 2) x c + 6` counted from the pick and the charge at the ports, is a bounded proof
+  of 40 cycles at S = 16, which reaches victims with c = 1 only. The relocation proofs are bounded on a reduced
+  package, to depths 18 and 17 that hold the first landed and discarded reports, but the check of a CAS's expected
+  address only to depth 14 (the first CAS), because deeper it did not finish in ten minutes. A report that never
+  comes would show only past these depths, and induction did not close the proofs in the minutes it ran. The same
+  properties run as assertions in every top-level test.
 - The bitmap cache pipeline has no protocol model. Its ordering is covered by the tracker bench and its assertions,
   and the tracker's margin at one host command per 8 cycles is estimated, not measured.
 - The write-amplification model does not write the pads a stream gets after 512 idle cycles, so the block's
