@@ -21,7 +21,8 @@ SYN_ELAB = $(SYN) lint --top $(1) --rules chip --no-latches $(foreach box,$(4),-
 
 # Synthesis of one build. $(1) top, $(2) file list, $(3) SDC, $(4) netlist out, $(5) libraries (macros last),
 # $(6) cells not to use, $(7) more options. The tool prints the cell count and its slack estimate at the end.
-SYN_SYNTH = $(SYN) --top $(1) $(foreach lib,$(5),--lib $(lib)) --threads 8 $(foreach cell,$(6),--dont-use '$(cell)') \
+SYN_THREADS ?= 8
+SYN_SYNTH = $(SYN) --top $(1) $(foreach lib,$(5),--lib $(lib)) --threads $(SYN_THREADS) $(foreach cell,$(6),--dont-use '$(cell)') \
   --sdc $(3) --same-polarity -o $(4) -DSYNTHESIS $(7) -f $(2)
 
 
