@@ -9,6 +9,7 @@
   int unsigned rpl_flush_waits = 0;
   int unsigned rpl_supersedes = 0;
 
+`ifndef HSW_TB_NO_PROBES
   always @(posedge clk_i) begin
     if (rst_ni && u_dut.rpl_req_valid && u_dut.rpl_req_ready) begin
       rpl_sent++;
@@ -19,6 +20,7 @@
       else rpl_discarded++;
     end
   end
+`endif
 
   // Failure tests collect every exception through the handler
   logic [31:0] fail_seen[$];
@@ -225,7 +227,9 @@
           begin
             // note whether the flush found a re-placement open
             repeat (4) @(posedge clk_i);
+`ifndef HSW_TB_NO_PROBES
             if (u_dut.u_alloc.rpl_hold_host) rpl_flush_waits++;
+`endif
           end
         join_none
       end
@@ -624,6 +628,10 @@
   endtask
 
   task automatic run_fail_test(input string name);
+`ifdef HSW_TB_NO_PROBES
+    tb_error($sformatf("%s: built with HSW_TB_NO_PROBES, so the re-placement port cannot be seen", name));
+    return;
+`endif
     case (name)
       "fail_later_pages": test_fail_later_pages();
       "fail_gc_program": test_fail_gc_program();

@@ -1020,7 +1020,9 @@
   // Superblocks read by rebuild's stream readers, one pulse each
   int unsigned replayed_sbs = 0;
 
+`ifndef HSW_TB_NO_PROBES
   always @(posedge clk_i) replayed_sbs <= replayed_sbs + $countones(u_dut.u_rebuild.u_replay.u_merge.freed_o);
+`endif
 
   // +sbs superblocks written after format's checkpoint, with periodic checkpoints off and no trims, then a flush and
   // a cut. No checkpoint may complete meanwhile, so rebuild replays everything since format, many more superblocks
@@ -1030,6 +1032,10 @@
     int unsigned count0, count1, generation, exact = 0, target = 66, opened, replayed0;
     bit busy;
     longint unsigned last_c;
+`ifdef HSW_TB_NO_PROBES
+    tb_error("power_many_superblocks: built with HSW_TB_NO_PROBES, so the superblocks that rebuild reads are not seen");
+    return;
+`endif
     void'($value$plusargs("sbs=%d", target));
     bring_up();
     read_ckpt(count0, busy, last_c, generation);

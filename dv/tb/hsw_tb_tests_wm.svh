@@ -98,6 +98,7 @@
     trace_start = cycle;
   endfunction
 
+`ifndef HSW_TB_NO_PROBES
   always @(posedge clk_i) begin
     if (flat_on && u_dut.free_count < flat_free_min) flat_free_min = u_dut.free_count;
     if (flat_on) begin
@@ -129,6 +130,7 @@
       flat_seen = u_host.done_count[1];
     end
   end
+`endif
 
   // Worst window of 1,024 writes over the mean rate of the run
   function automatic real flat_worst(input longint unsigned start, output real mean_rate);
@@ -150,6 +152,10 @@
     longint unsigned start;
     logic [31:0] free;
     real mean_rate, worst;
+`ifdef HSW_TB_NO_PROBES
+    tb_error("flat_throughput: built with HSW_TB_NO_PROBES, so the free pool and the write windows are not seen");
+    return;
+`endif
     if (flat_low_op != 0) begin
       longint unsigned raw;
       setup_models();

@@ -90,11 +90,14 @@ module hsw_tb_top
   logic                                  pslverr;
   logic                                  irq;
 
-  hsw_ftl_top #(
-    .HotColdEn  (HotColdEn),
-    .WearLevelEn(WearLevelEn),
-    .RefreshEn  (RefreshEn)
-  ) u_dut (
+  // A synthesized netlist has no parameters left, so the netlist build instantiates the default build bare
+`ifdef HSW_TB_NETLIST
+  `define HSW_TB_DUT_PARAMS
+`else
+  `define HSW_TB_DUT_PARAMS #(.HotColdEn(HotColdEn), .WearLevelEn(WearLevelEn), .RefreshEn(RefreshEn))
+`endif
+
+  hsw_ftl_top `HSW_TB_DUT_PARAMS u_dut (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .hcmd_valid_i    (hcmd_valid),
@@ -217,6 +220,54 @@ module hsw_tb_top
                            hcmd_ready, hcpl_valid, hcopy_ready, hcmd_wr_credit, axi_awvalid, axi_wvalid,
                            axi_arvalid, axi_bready, axi_rready, fop_req_valid, fop_sts_ready, pready));
       reset_flagged <= 1;
+    end
+  end
+
+  // Known outputs after reset (+known_outputs)
+  // From the first rising edge after reset ends, every valid, ready and interrupt output, and the APB response, must
+  // be 0 or 1, and the payload of every valid output must be known. Runs that start from X use this to find state
+  // that reset does not reach.
+  bit known_check = 0;
+  bit known_flagged = 0;
+  longint unsigned known_cycles = 0;
+  initial if ($test$plusargs("known_outputs")) known_check = 1;
+
+  function automatic string unknown_outputs();
+    string names = "";
+    if ($isunknown(hcmd_ready)) names = {names, " hcmd_ready_o"};
+    if ($isunknown(hcmd_wr_credit)) names = {names, " hcmd_wr_credit_o"};
+    if ($isunknown(hcpl_valid)) names = {names, " hcpl_valid_o"};
+    if ($isunknown(hcopy_ready)) names = {names, " hcopy_ready_o"};
+    if ($isunknown(axi_awvalid)) names = {names, " axi_awvalid_o"};
+    if ($isunknown(axi_wvalid)) names = {names, " axi_wvalid_o"};
+    if ($isunknown(axi_bready)) names = {names, " axi_bready_o"};
+    if ($isunknown(axi_arvalid)) names = {names, " axi_arvalid_o"};
+    if ($isunknown(axi_rready)) names = {names, " axi_rready_o"};
+    if ($isunknown(fop_req_valid)) names = {names, " fop_req_valid_o"};
+    if ($isunknown(fop_sts_ready)) names = {names, " fop_sts_ready_o"};
+    if ($isunknown(pready)) names = {names, " pready_o"};
+    if ($isunknown(irq)) names = {names, " irq_o"};
+    if (psel && penable && pready === 1'b1 && $isunknown(pslverr)) names = {names, " pslverr_o"};
+    if (psel && penable && pready === 1'b1 && !pwrite && $isunknown(prdata)) names = {names, " prdata_o"};
+    if (hcpl_valid === 1'b1 && $isunknown(hcpl)) names = {names, " hcpl_o"};
+    if (axi_awvalid === 1'b1 && $isunknown(axi_aw)) names = {names, " axi_aw_o"};
+    if (axi_wvalid === 1'b1 && $isunknown(axi_w)) names = {names, " axi_w_o"};
+    if (axi_arvalid === 1'b1 && $isunknown(axi_ar)) names = {names, " axi_ar_o"};
+    for (int c = 0; c < NumChannels; c++) begin
+      if (fop_req_valid[c] === 1'b1 && $isunknown(fop_req[c])) names = {names, $sformatf(" fop_req_o[%0d]", c)};
+    end
+    return names;
+  endfunction
+
+  always @(posedge clk_i) begin
+    string names;
+    if (known_check && rst_ni) begin
+      known_cycles <= known_cycles + 1;
+      names = unknown_outputs();
+      if (names != "" && !known_flagged) begin
+        tb_error($sformatf("known outputs: X or Z on%s, %0d cycles after reset", names, known_cycles));
+        known_flagged <= 1;
+      end
     end
   end
 
@@ -548,6 +599,10 @@ module hsw_tb_top
   endfunction
 
   function automatic void finish_test();
+    if (known_check) begin
+      $display("known outputs: checked for %0d cycles after reset", known_cycles);
+      if (known_cycles == 0) tb_error("known outputs: no cycle after reset was checked");
+    end
     report();
     if (error_count == 0) $display("PASS: %s", test_name);
     else $display("FAIL: %s with %0d errors", test_name, error_count);
