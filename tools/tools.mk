@@ -32,3 +32,12 @@ SYN_KEEP = $(foreach module,$(1),--keep $(module))
 # Static timing by the layout tool's timing engine. $(1) is an OpenROAD Tcl script, which takes its inputs from
 # the environment.
 STA_RUN = $(PNR) -exit -no_splash -threads 8 $(1)
+
+# Simulation of a synthesized netlist with the platform's cell models, timing paths and checks off. $(1) file list,
+# $(2) C files, $(3) top, $(4) seed, $(5) more options and plusargs. Without a two-state option every register and
+# RAM word starts at X.
+SIM_NETLIST = $(SIM) sim -nospecify $(addprefix +incdir+,$(INCDIRS)) -f $(1) $(2) --top $(3) --seed $(4) \
+  --threads $(SIM_THREADS) $(5)
+
+# Random two-state start of module $(2) from seed $(1), for $(5) of SIM_NETLIST
+SIM_TWO_STATE = --two-state=random:$(1) --two-state-module $(2)
