@@ -181,12 +181,16 @@ formal:
 FLOW_HOME ?= /opt/orfs/flow
 include syn/asap7.mk
 
-SYNTH_NETLIST := $(BUILD)/synth/hsw_ftl_top.v
+# SYNTH_BUILD picks one of the shipped builds; a build other than the default goes to a folder of its own
+SYNTH_BUILD ?= default
+SYNTH_DIR := $(BUILD)/synth$(if $(filter-out default,$(SYNTH_BUILD)),_$(SYNTH_BUILD))
+SYNTH_NETLIST := $(SYNTH_DIR)/hsw_ftl_top.v
 
 synth:
-	@mkdir -p $(BUILD)/synth
+	@mkdir -p $(SYNTH_DIR)
 	$(call SYN_SYNTH,$(TOP),$(FILELIST),$(SDC_FILE),$(SYNTH_NETLIST),\
-	  $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),$(DONT_USE_CELLS),-DHSW_ASAP7_MACROS) 2>&1 | tee $(BUILD)/synth/synth.log
+	  $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),$(DONT_USE_CELLS),-DHSW_ASAP7_MACROS $(PARAMS_$(SYNTH_BUILD))) 2>&1 \
+	  | tee $(SYNTH_DIR)/synth.log
 
 $(SYNTH_NETLIST):
 	$(MAKE) synth
@@ -213,3 +217,39 @@ sta: $(SYNTH_NETLIST)
 	  STA_RC=$(SET_RC_TCL) STA_SITE=$(PLACE_SITE) STA_OUT=$(BUILD)/sta $(call STA_RUN,syn/sta.tcl) 2>&1 | tee $(BUILD)/sta/sta.log
 	@cat $(BUILD)/sta/units_buffered.txt $(BUILD)/sta/units_placed.txt
 
+
+# Gate-level simulation of the make synth netlist with the top-level testbench, the platform's cell models and the
+# RAM macro models; outside CI. SYNTH_BUILD names the build, and the testbench takes the same parameters. The
+# testbench reads only the block's ports there (HSW_TB_NO_PROBES), because the flat netlist keeps none of the
+# internal nets that the probes name. netlist-smoke starts every register of the netlist from a random two-state
+# value as make test does. netlist-x starts everything from X and fails on any control output, or payload under its
+# valid, that is X or Z from the first cycle after reset.
+NETLIST_SIM := $(BUILD)/netlist_sim$(if $(filter-out default,$(SYNTH_BUILD)),_$(SYNTH_BUILD))
+NETLIST_FILES := $(NETLIST_SIM)/files.f
+NETLIST_TB_ARGS := +define+HSW_TB_NETLIST +define+HSW_TB_NO_PROBES $(PARAMS_$(SYNTH_BUILD))
+NETLIST_TEST ?= smoke
+NETLIST_PLUSARGS ?= +blocks=16 +pages=16
+NETLIST_SEED ?= 1
+
+.PHONY: netlist-smoke netlist-x netlist-files
+netlist-files: $(NETLIST_FILES)
+
+$(NETLIST_FILES): $(SYNTH_NETLIST) dv/tb/hsw_tb_netlist.f
+	@mkdir -p $(NETLIST_SIM)
+	printf '%s\n' $(CELL_MODELS) $(MACRO_MODELS) $(abspath $(SYNTH_NETLIST)) > $@
+	cat dv/tb/hsw_tb_netlist.f >> $@
+
+netlist-smoke: $(NETLIST_FILES)
+	@mkdir -p $(NETLIST_SIM)/smoke
+	$(call SIM_NETLIST,$(NETLIST_FILES),dv/cmodel/hsw_ref.c,hsw_tb_top,$(NETLIST_SEED),\
+	  $(call SIM_TWO_STATE,$(NETLIST_SEED),$(TOP)) $(NETLIST_TB_ARGS) +test=$(NETLIST_TEST) $(NETLIST_PLUSARGS)) \
+	  2>&1 | tee $(NETLIST_SIM)/smoke/sim.log
+	grep -q '^PASS: $(NETLIST_TEST)$$' $(NETLIST_SIM)/smoke/sim.log
+
+netlist-x: $(NETLIST_FILES)
+	@mkdir -p $(NETLIST_SIM)/x
+	$(call SIM_NETLIST,$(NETLIST_FILES),dv/cmodel/hsw_ref.c,hsw_tb_top,$(NETLIST_SEED),\
+	  $(NETLIST_TB_ARGS) +test=$(NETLIST_TEST) $(NETLIST_PLUSARGS) +known_outputs +reset_check) \
+	  2>&1 | tee $(NETLIST_SIM)/x/sim.log
+	grep -q '^known outputs: checked for [1-9][0-9]* cycles after reset$$' $(NETLIST_SIM)/x/sim.log
+	grep -q '^PASS: $(NETLIST_TEST)$$' $(NETLIST_SIM)/x/sim.log

@@ -11,6 +11,11 @@ SC_LEF := $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 PLACE_SITE := asap7sc7p5t
 SET_RC_TCL := $(PLATFORM_DIR)/setRC.tcl
 
+# Functional cell models for gate-level simulation. The libraries above are the SS corner and these the TT one, but
+# the cell names and functions are the same. empty.v gives the physical-only cells.
+CELL_MODEL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+CELL_MODELS := $(sort $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL_MODEL_DIR)/empty.v
+
 # RAM macros that the wrappers tile from; their libraries go last
 MACRO_NAMES := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
   fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
