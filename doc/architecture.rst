@@ -277,7 +277,8 @@ then moves the base down to 11 and is the next grant.
 Pushes wait while the base climbs, which takes at most 63 cycles after a grant empties the base's list. A push
 placed against a base still below the lowest count would misjudge the window. With 12 and 60 free, a grant of the
 one at 12 and a push of 100 while the base stood at 13, the one at 100 went to the top list and was granted before
-one freed at 80 afterwards (``free_pool`` of ``make test``).
+one freed at 80 afterwards. The free pool's unit bench found this case, and it was removed with that bench. No
+top-level test checks the pool's order grant by grant.
 
 The order is exact while the free superblocks' counts lie within 64 of each other. Past that it is not kept, and no
 small change keeps it. With 12 and 80 free, the one at 80 sits in the top list, which is list 11. A superblock freed
@@ -310,7 +311,8 @@ within 64 of the lowest loaded one lands in its own bin. The minimum does not cl
 drive whose counts all lie between 1000 and 1003, loaded 1003 first. The minimum starts at 1003, drops to 1000 with
 the first such superblock, and after rebuild reads 1000 with the highest count at 1003, as before the cut. Before
 this, the minimum restarted at 0 and every count landed in the top bin, so the drive came back with a spread of 940
-(``wear_unit`` and ``power_erase_counts_worn`` cover it).
+(``power_erase_counts_worn`` aims at it but reaches only 66 erases, and is a known failure on the cycle
+watchdog).
 
 The system stream's entries restart empty after a rebuild, so a system superblock from before it is reached only by
 the stall count. The same holds for a system superblock that is not among the last four grants, which happens when
@@ -765,8 +767,8 @@ the window's 1.14 per host-side record, which includes the sweep. Credits are he
 although queueing in the map cache will lengthen it at the higher rate. The whole-port row scales the window's totals
 by the record rate. A tracker line is one beat, so its AXI share is one beat per fill and per write-back.
 
-The tracker's own unit bench measured its sustained rate. In ``valid_tracker_mixed`` (``make test``, phase 3, fixed
-150-cycle DRAM, no backpressure) it took one record per 2.06 cycles, with 585 fills in 4,089 cycles (0.143 per
+The tracker's unit bench, since removed, measured its sustained rate. With a fixed 150-cycle DRAM and no
+backpressure it took one record per 2.06 cycles, with 585 fills in 4,089 cycles (0.143 per
 cycle) and a peak of 31 fills. That is more than the 0.37 records and 0.121 fills per cycle of the worst column, but
 the bench had fewer misses per record and no backpressure. At the target the mean use of MSHRs and write-back lines
 reaches about two thirds of each, so their peaks will fill them, and ops will then be held until a fill returns or

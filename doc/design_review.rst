@@ -219,9 +219,7 @@ unchanged and the README lists the case among the known issues.
      - JOURNAL_UNITS resets to 0 and format accepts it, so trims are not durable and a flushed trim comes back as data
      - medium
      - JOURNAL_UNITS resets to 32, and FORMAT and REBUILD_CTRL.START refuse 0 with the configuration error
-     - ``regs_map``, ``regs_map_seed3``
-
-       Top-level test: ``format_journal_units``
+     - ``format_journal_units``
    * - D8
      - The checkpoint record leaves out the superblock that holds the record, so read as written, map-table units
        in that superblock are never found
@@ -257,16 +255,12 @@ unchanged and the README lists the case among the known issues.
      - REBUILD_CTRL.START written while the block is ready and running traffic has no specified outcome
      - medium
      - START is ignored while STATUS.READY is 1, and REBUILD_STATUS keeps its value
-     - ``regs_map``, ``regs_map_seed3``
-
-       Top-level test: ``rebuild_start_ready``
+     - ``rebuild_start_ready``
    * - D13
      - A SEQ_INIT near 2^64 lets the sequence wrap to 0, which stands for none
      - low
      - FORMAT refuses SEQ_INIT at or above 2^63 with the configuration error
-     - ``regs_map``, ``regs_map_seed3``
-
-       Top-level test: ``format_seq_init_high``
+     - ``format_seq_init_high``
 
 Rebuild and format drain review
 -------------------------------
@@ -472,7 +466,7 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
      - none
      - not a fault. START is ignored while a format runs (``durability.rst``, Rebuild). The register table now
        says so too
-     - no test of START during a format. ``regs_map`` checks START during a checkpoint and while ready
+     - no test of START during a format or a checkpoint. ``rebuild_start_ready`` checks START while ready
    * - FM13
      - A command taken at the port in the cycle of the FORMAT write is not waited for, or waited for forever
      - high
@@ -529,10 +523,10 @@ design is unchanged.
      - no design fault. Every write-back uses local AXI ID 0, so both writes and their B responses stay in order. A
        forward and every push clear the forward match of older entries of the line, so only the newest entry can
        be forwarded (assertion ``OneWriteBackMatch``). The chapter now states both rules
-     - ``valid_tracker_mixed``, ``valid_tracker_mixed_seed2`` (phase 5 holds W while records run: 1 and 19 second
-       write-backs of a waiting line, then counts and DRAM bitmap checked). A copy of the RTL whose pushes clear no
-       older match fails seed 2 (``OneWriteBackMatch``, ``ClearFindsBitSet`` and the DRAM bitmap). The bench's DRAM
-       applies writes in order, so it does not test the ID rule itself
+     - the validity tracker's unit bench, since removed, held W while records ran and made 1 and 19 second
+       write-backs of a waiting line on its two seeds, and a copy of the RTL whose pushes cleared no older match
+       failed it. At the top level ``OneWriteBackMatch``, ``ClearFindsBitSet`` and ``SetFindsBitClear`` run in every
+       test, but no test is sure to make the case. The ID rule itself is not tested
    * - VT2
      - A miss on a line whose eviction is still on its way to the buffer reads the stale DRAM copy. A miss that
        matches a buffer entry whose B frees it in the same cycle forwards another line's data
@@ -550,7 +544,7 @@ design is unchanged.
        merges DRAM data under the mask of written bits. P2 and the counter RAM bypass the last write of the same slot
        or superblock. New assertions ``ClearFindsBitSet`` and ``SetFindsBitClear`` check the old value of every
        update whose line the cache holds
-     - ``valid_tracker_mixed``, ``valid_tracker_mixed_seed2``, ``smoke``, ``random_mix``, ``counts_vs_map``,
+     - ``smoke``, ``random_mix``, ``counts_vs_map``,
        ``map_throughput``, ``dram_error``, ``format_twice``, ``trim_large``, ``power_trim_ckpt``, all with the new
        assertions
    * - VT4
@@ -645,8 +639,8 @@ the design is unchanged and the case stands among the known issues.
      - high
      - fault of the design, fixed. The histogram is indexed by the low six bits of the count, the first superblock
        that rebuild adds sets the minimum, and a lower one moves it down without moving a bin
-     - ``wear_unit`` (a rebuild with every count from 1000 up, which read a minimum of 63 before the fix),
-       ``power_erase_counts_worn``
+     - ``power_erase_counts_worn``, a known failure, which wears to 66 erases and not to 1,000. The wear unit's
+       bench, since removed, made the case (it read a minimum of 63 before the fix)
    * - WV2
      - A superblock at the minimum loses its last good block in an erase. The histogram had no removal, so its count
        held the minimum for good and forcing never stopped
@@ -654,8 +648,8 @@ the design is unchanged and the case stands among the known issues.
      - fault of the design, fixed. The return event of a superblock left with no good block is flagged, and the
        histogram takes it out. A failed erase alone retires only the failed blocks and adds one to the count, which
        the interface now states. Rebuild already left retired superblocks out. The highest count is not lowered
-     - ``wear_unit`` (the superblock at the lowest count leaves use, and the minimum must follow the rest). No
-       top-level test
+     - no test. The wear unit's bench, since removed, made the case (the superblock at the lowest count leaves
+       use, and the minimum must follow the rest)
    * - WV3
      - A drive that only reads, FORCE_GAP 1. After one refresh victim the next waits for an ordinary victim, which
        never comes because GC never starts. The same in urgent mode with only full superblocks closed
@@ -663,8 +657,8 @@ the design is unchanged and the case stands among the known issues.
      - fault of the design, fixed. A refresh victim does not wait for the gap while GC does not run or every closed
        superblock is in the full bucket. The new-maximum pause gates only the wear request, which both chapters now
        say
-     - ``victim_select`` (four refresh requests in a row with GC idle and FORCE_GAP 1, the second was never taken
-       before the fix), ``refresh``
+     - ``refresh_series`` (four superblocks in turn reach REFRESH_READS with GC idle and FORCE_GAP 1),
+       ``refresh``
    * - WV4
      - Free superblocks at 12 and 80, then one freed at 11. The base moves to 11, whose list is the top list that
        already holds the one at 80, so 80 is granted first. WEAR_SPREAD of 62 or 63 allows a spread outside the
@@ -673,7 +667,8 @@ the design is unchanged and the case stands among the known issues.
      - fault of the design, open. Counts that span more than 63 share lists, and no small change keeps their order.
        The interface now says that the order is free past that span, and that the exact minimum and the limit of
        WEAR_SPREAD + 2 need WEAR_SPREAD of 61 or below. The build without ``WearLevelEn`` has no bound on the span
-     - ``free_pool_wide`` (fails, known failure)
+     - no test. The free pool's bench, since removed, made the case and failed on it. ``interface.rst`` now leaves
+       the order free past 64
    * - WV5
      - A system superblock at the minimum that is not among the tracked system grants, after a rebuild or while the
        stream holds more superblocks than are tracked. Only the stall rule reaches it, after as many rounds as there
@@ -690,14 +685,13 @@ the design is unchanged and the case stands among the known issues.
      - fault of the design, fixed. Pushes wait while the base climbs, at most 63 cycles. The same bench found that
        the first push into an empty pool was placed against the base left from before and could join the wrong
        list. It is now placed by its own count
-     - ``free_pool`` (the case above, which failed before the fix, and 20,000 random pushes and grants on each of
-       three seeds)
+     - no test. The free pool's bench, since removed, made the case, which failed before the fix
    * - WV7
      - FORCE_GAP 4 in urgent mode. The architecture could be read as F O F O F and the interface as F O O O O F
      - medium
      - fault of the document only. The selector needs ``max(FORCE_GAP, 1)`` ordinary victims in urgent mode. Both
        chapters now give that rule with this example
-     - no test checks the gap in urgent mode (``victim_select`` runs outside it)
+     - no test checks the gap in urgent mode
    * - WV8
      - S = 256 gives *k* = 3 and ``S >> k`` = 32, a bucket that does not exist, so the full bucket is unclear
      - medium
@@ -718,5 +712,5 @@ the design is unchanged and the case stands among the known issues.
      - low
      - fault of the design, fixed. When both ask in one slot they take turns, refresh first unless the last forced
        victim was a refresh victim
-     - ``victim_select`` (refresh and wear asking in eight forced slots in a row, where wear took none before the
-       fix)
+     - no test. The victim selector's bench, since removed, made the case (refresh and wear asking in eight forced
+       slots in a row, where wear took none before the fix)

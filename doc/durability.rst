@@ -1121,8 +1121,9 @@ segments among them), which images came from a footer (one closed superblock wit
 footer was torn), every image word as it stands when the scan reports the image built, the area each superblock
 took in its stream's ring (the GC stream replays 7 superblocks through its 4 areas and the cold stream 5), the SETs (data and journal records) in sequence order, the clean after the last
 SET, the recount records and zeroed bitmap rows, every superblock's placement and close event, the anchor handed on,
-the sequence loaded and the checkpoint started, against its own model. The validity tracker's own testbench
-(``make test TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4.
+the sequence loaded and the checkpoint started, against its own model. At the top level the power-cut tests compare the
+valid counters left by the recount with the bitmap popcounts at the end of each rebuild (``verification.rst``, Power
+loss).
 
 At the top level REBUILD_CYCLES is printed by every power-cut test (the line ``power: N cuts, REBUILD_CYCLES per
 rebuild: ...``). On 2 channels of 2 dies with 4 pages per block, with the footer reads beside the scans, ``make test

@@ -2,7 +2,7 @@ Verification
 ============
 
 The block is checked at two levels. A top-level testbench drives ``hsw_ftl_top`` through its ports against a C
-reference model, and the hardest units have benches of their own. Both were written from ``interface.rst`` and the
+reference model, and the seven hardest units have benches of their own. Both were written from ``interface.rst`` and the
 plan, and the top-level testbench and the map path's unit bench were written without reading the RTL. Every test runs
 in the simulator with the design started from a random two-state value, and ``make test`` runs them all. The
 testbench also runs in Verilator, which measures line and branch coverage (`Coverage`_). The runner starts the longest tests
@@ -492,6 +492,16 @@ exceptions, before each round's checkpoint starts.
      - the completion port is held until the front end has spent every credit on open writes, then one more WRITE is
        sent without a credit. It must complete INVALID once the port is released, and the final read-back shows that
        it left the map alone
+   * - ``victim_choice_greedy``, ``victim_choice_cost_benefit``
+     - after a fill, the oldest full superblock is trimmed to 5/8 of S and the newest to 5/12 of S, then overwrites
+       spread one LBA at a time over the other full superblocks lower the free count until GC reads a victim. Greedy
+       must take the newest first (the lower bucket) and cost-benefit the oldest, whose ``(S - c) x age / c`` is
+       higher. The overwrites leave every other superblock at 3/4 of S or more, so its score stays below the oldest
+       one's
+   * - ``refresh_series``
+     - a drive that only reads, with FORCE_GAP 1 and GC idle: reads concentrated on four closed superblocks in turn,
+       each of which must be erased after it reaches REFRESH_READS, and refresh victims must equal the superblocks
+       that reached it
    * - ``smoke_macros``
      - ``smoke`` on the macro build of the RAM wrappers (``HSW_ASAP7_MACROS`` with the simulation models of the
        platform's RAM macros)
@@ -776,51 +786,178 @@ Several rules of the specification leave the count open, and the model settles t
 Unit benches
 ------------
 
-The map path (``dv/unit/map/``) has the fullest bench, with its own reference model, random and directed tests, a
-150-cycle DRAM with backpressure and reordering, resets in mid-traffic with an op in the first cycle after, and five
-directed cases from the pipeline model (``map_cex_*``). It measures the read-hit stream (one op per cycle) and the
-fills outstanding (32). The other units have the benches written to debug them (``dv/unit/*/``), each
-with a reference model in the bench. The validity tracker's bench also holds W for 2,500 cycles at a time while
-records run, half of them on 100 hot LBAs, so lines are forwarded back from the write-back buffer and written back
-again before the first write-back has its B. It fails if that never happens, if no forward happens, or if the buffer never fills.
-``free_pool`` checks every grant of the free pool against a model of exact order,
-with pushes right behind grants while the base climbs, and ``free_pool_wide`` holds free counts 69 apart, where the
-order is not kept (a known failure). ``wear_unit`` includes a rebuild with every count from 1000 up and a superblock
-at the lowest count that leaves use. ``victim_select`` includes refresh requests one after another with GC idle and
-FORCE_GAP 1, and refresh and wear asking together in eight forced slots.
+The requirements give a bench of its own only to the hardest units, and seven keep one: the map cache and update
+engine (``dv/unit/map/``), the write allocator (``alloc``), the flash scheduler (``sched``), the GC engine (``gc``),
+the checkpoint engine (``ckpt``), rebuild (``rebuild``) and the watermark controller (``wm``). The map path has the
+fullest bench, with its own reference model, random and directed tests, a 150-cycle DRAM with backpressure and
+reordering, resets in mid-traffic with an op in the first cycle after, and five directed cases from the pipeline
+model (``map_cex_*``). It measures the read-hit stream (one op per cycle) and the fills outstanding (32). The other
+six have the benches written to debug them, each with a reference model in the bench.
 
-Five of those benches were compared case by case with the top-level tests, to see which could go: the common
-blocks (``dv/unit/common/``: FIFO, AXI mux, format fill and RAM wrappers), ``map_smoke``, the command intake, the
-journal and the register file. Cases that the ports can show and that no top-level test made became ``regs_access``,
-``status_after_reset``, ``write_no_credit``, ``journal_serials``, ``journal_flush_empty_unit`` and ``smoke_macros``,
-and each planted fault of those benches that a top-level test kills now names that test in the mutant table. All five
-benches stay for now, each for the cases below, which the ports cannot show or which no top-level test makes yet.
+Removed benches
+~~~~~~~~~~~~~~~
+
+The benches of the common blocks, ``map_smoke``, the command intake, the journal, the register file, the superblock
+manager with the victim selector, the validity tracker and wear leveling were removed. Before that we compared their
+cases with the top-level tests by reading both, and moved into new top-level tests those that the ports can show and
+that no top-level test made. The table gives, for each case, the top-level test that makes it now, or the reason the
+ports cannot show it. Where a case is still open, the table says so, and `Not covered yet`_ lists it too. The planted
+faults of these units name top-level tests in the mutant table (`Mutants and models`_).
 
 .. list-table::
    :header-rows: 1
 
    * - bench
-     - stays for
-   * - ``common``
-     - the FIFO's count, clear and steady rate in its RAM form, the format fill's limits (bursts of 16 beats or
-       fewer, at most 32 bursts waiting for B, the fill client's ID, every byte of the tables written exactly once),
-       and the RAM wrappers' rule that a read sees the word from before the same cycle's write
+     - case
+     - top-level test, or why not at the ports
+   * - common
+     - FIFO order, full and empty under random pushes and pops
+     - every test, through the FIFOs' own handshake assertions
+   * - common
+     - the FIFO's count, its clear, and a push and a pop in every cycle in its RAM form
+     - not at the ports: the count is internal, and no port figure rests on one FIFO's rate
+   * - common
+     - the AXI mux: clients arbitrated onto one port, the client in the ID's top bits, responses routed back by ID
+     - ``smoke``, ``random_mix`` (AXI backpressure), ``map_throughput`` (150-cycle DRAM). The DRAM model checks burst
+       type, size, alignment, 4 KiB crossings and stable payloads on every burst
+   * - common
+     - the format fill: bursts of 16 beats or fewer, at most 32 bursts waiting for B, the fill client's ID
+     - not checked at the ports, because ``interface.rst`` sets no burst length or outstanding limit for the fill
+   * - common
+     - the format fill writes every byte of the tables
+     - ``smoke`` (reads of unwritten LBAs return UNMAPPED) and ``counts_vs_map`` (valid counts from zero). A byte
+       written twice cannot be seen at the ports
+   * - common
+     - the RAM wrappers: a read sees the word from before a write to the same address in the same cycle
+     - not at the ports, a rule of the wrapper's own pins. ``smoke`` and ``smoke_macros`` run both builds of the
+       wrappers
    * - ``map_smoke``
-     - the read-hit stream of one op per cycle at the map engine's own ports. The host port takes far fewer
-       commands (the top-level target is one per 8 cycles). ``map_unit_read_hit`` of the map bench measures the same
-       stream, so ``map_smoke`` duplicates it. Also one cache set filled with twelve lines, which no top-level test
-       aims at
-   * - ``intake``
-     - the round-robin rule of the slot picker, whose fault m09 no top-level test kills, the credit bank while
-       credits are metered, and the erase-barrier answer two cycles after its query
-   * - ``journal``
-     - a failed unit handed again from the same place with the same spare, the record rate under a storm of one
-       trim every other cycle, and a journal of no units. The last cannot happen at the top level, where FORMAT refuses JOURNAL_UNITS 0
-       (``format_journal_units``)
-   * - ``regs``
-     - the high word of a statistic latched by the read of its low word (fault m91) and the carry into it, which
-       need a counter past 2\ :sup:`32`, the order in which exceptions of one cycle enter the queue, and one legal
-       setting at each bound of every geometry field
+     - host, GC and trim ops against a reference with 150-cycle DRAM, conflicting sets, reset under traffic
+     - ``map_throughput``, ``gc_overwrite_race``, ``reset_mid_traffic``, and in the map bench ``map_unit_large_mix``,
+       ``map_unit_set_thrash`` and ``map_unit_reset``
+   * - ``map_smoke``
+     - the read-hit stream of one op per cycle
+     - not at the ports, where the target is one command per 8 cycles. ``map_unit_read_hit`` measures it
+   * - ``map_smoke``
+     - one set filled with twelve lines
+     - not aimed at from the ports, because ``interface.rst`` does not give the set index. ``map_unit_set_thrash``
+       fills every set past its ways with seven lines
+   * - intake
+     - reads return the latest older write or trim of their LBA, flush and FUA complete only once durable, every
+       command completes once, credits within the limit
+     - ``random_mix``, ``write_read_overwrite``, ``flush_fua``, ``trim_large``, ``buffered_read``, ``write_no_credit``
+   * - intake
+     - the slot picker's round robin (the search starts after the slot last taken)
+     - not at the ports. The picker orders commands of different LBAs, whose completions may leave in any order, and
+       nothing at the ports depends on which goes first (mutant m09)
+   * - intake
+     - the credit bank while credits are metered, one grant per credit pulse
+     - ``stats_throttle`` (withheld cycles against the rule of ``interface.rst``), ``urgent_reads``, ``random_mix``
+       (mutant m10)
+   * - intake
+     - the erase barrier's answer two cycles after its query, and no read in flight missed
+     - the timing is internal. No erase of a block with a host read in flight is checked by the die model in every
+       test, and ``gc_buffer_hit`` and ``erase_waits_read`` aim at it. ``erase_waits_read`` is a known failure on its
+       time limit and does not produce the race
+   * - journal
+     - records in arrival order, serials, the ring place of each unit, full units and flushes
+     - ``journal_serials``, ``journal_flush_empty_unit``, ``trim_large``, ``random_mix`` (mutants m31, m32, m34)
+   * - journal
+     - a failed unit handed again from the same place with the same spare
+     - ``review_journal_retry``
+   * - journal
+     - the record rate under a storm of one trim every other cycle
+     - ``journal_serials`` sends the storm. The rate has no figure at the ports
+   * - journal
+     - a journal of no units
+     - not at the ports: FORMAT refuses JOURNAL_UNITS 0 (``format_journal_units``)
+   * - regs
+     - the register map, reset values, read-only and reserved offsets, PSLVERR, the exception queue's depth,
+       overflow and dropped count
+     - ``regs_access``, ``status_after_reset`` (a known failure)
+   * - regs
+     - statistics against their sources, and every counter from 0 again at FORMAT
+     - ``stats_exceptions``, ``dram_error``, ``format_twice``, ``stats_throttle``
+   * - regs
+     - CKPT_CTRL.REQUEST, START while ready or with an illegal setting, a rebuild that fails and the FORMAT after it
+     - ``ckpt_request_not_ready``, ``rebuild_start_ready``, ``review_rebuild_base``, ``format_journal_units``,
+       ``power_ckpt_duplicate``, ``power_format_cut_mid``. START while a checkpoint runs is not made at the ports
+   * - regs
+     - one legal FORMAT at each bound of every geometry field, and one step past each bound
+     - the steps past the bounds in ``regs_access``. Of the legal bounds only 8 channels of 8 dies run
+       (``map_throughput_gc_full``): 4,096 blocks a plane or 2,047 pages a block need DRAM tables and format times
+       far past a test's length, so they are open
+   * - regs
+     - the high word of a statistic latched by the read of its low word, and the carry into it
+     - not at the ports in a test's length: a counter must pass 2\ :sup:`32`, and the fastest counts one a cycle
+       (mutant m91)
+   * - regs
+     - the order in which exceptions of one cycle enter the queue
+     - not at the ports: the order is fixed but not given by ``interface.rst``, and the testbench cannot make two
+       sources fire in one cycle
+   * - sb
+     - grants by erase count, a grant's erase count and open sequence, format of the pool, the reserve refused to
+       host and GC
+     - ``wear_level``, ``format_twice`` (ERASE_COUNT against the dies' count), ``power_erase_counts``, and the
+       lowest FREE_COUNT against WM_RESERVE in the final checks of every test
+   * - sb
+     - erases only after the victim's barrier and read query, no block erased twice in one life, bad planes left out
+     - the die model in every test (no erase of a block with valid data or a read in flight, no operation on a
+       factory-bad block), ``erase_fail``, ``retire_erase_journal``, ``power_bad_blocks``
+   * - sb
+     - the bad-block row update and journal record of every erase failure, its exception and counter 25
+     - ``erase_fail``, ``retire_erase_journal``, ``power_erase_fail``
+   * - sb
+     - the free pool's exact order while the free counts lie within 64, with pushes right behind grants while the
+       base climbs (``free_pool``)
+     - not made. The order is seen at the ports as the erase count of each superblock opened, but no top-level test
+       checks every grant against it, and wearing superblocks 64 counts apart takes far longer than a test
+   * - sb
+     - free counts 69 apart (``free_pool_wide``, a known failure of the bench)
+     - dropped with the bench, because ``interface.rst`` leaves the order free past 64 and the test asked for more
+   * - sb
+     - greedy and cost-benefit choice over the buckets with their tracked minimums
+     - ``victim_choice_greedy`` and ``victim_choice_cost_benefit``: two superblocks in different buckets, where each
+       policy must take a different one first. Tracked minimums against heads within one bucket are not made
+   * - sb
+     - victims by reason against counter 13 and counters 19 to 22
+     - ``stats_exceptions``, ``wear_level``, ``refresh``
+   * - sb
+     - refresh requests one after another with GC idle and FORCE_GAP 1 (review row WV3)
+     - ``refresh_series``
+   * - sb
+     - refresh and wear asking together in eight forced slots (review row WV10)
+     - not made. It needs a superblock over REFRESH_READS at each forced slot while the spread is over WEAR_SPREAD,
+       which no test arranges
+   * - valid
+     - counters and DRAM bitmaps against the map under mixed traffic with relocation, backpressure and reset
+     - ``counts_vs_map``, ``random_mix``, ``reset_mid_traffic``, and after each rebuild the power tests (mutants
+       m26 to m29, m54, m55)
+   * - valid
+     - a line written back, forwarded back and written back again before the first B (review row VT1)
+     - not aimed at from the ports. ``random_mix`` stalls AXI, and the ``OneWriteBackMatch``, ``SetFindsBitClear``
+       and ``ClearFindsBitSet`` assertions run in every test, but no test holds W long enough to be sure of it
+   * - valid
+     - the tracker's sustained rate of one record every four cycles
+     - ``map_throughput``, whose target includes the tracker's records. The rate alone is not at the ports
+   * - valid
+     - the recount that rebuild runs
+     - every power test, through the valid counts and bitmaps checked after each rebuild
+   * - wear
+     - ERASE_COUNT from every erase, anchors left out, a retired superblock's count kept as the highest
+     - ``wear_level``, ``format_twice``, ``power_erase_counts``, ``erase_fail``
+   * - wear
+     - a superblock at the lowest count that leaves use with no good block (review row WV2)
+     - not made. It needs every plane of one superblock to fail its erase while that superblock holds the lowest
+       count
+   * - wear
+     - a rebuild that loads counts from 1,000 up (review row WV1)
+     - ``power_erase_counts_worn`` wears to 66 and is a known failure on the cycle watchdog. Counts from 1,000 up
+       are not reached
+   * - wear
+     - a checkpoint asked for while a held superblock keeps the lowest count, and the pause after a new maximum
+     - not checked at the ports. ``wear_level`` and ``wear_level_static`` run with it, and only the spread is
+       checked
 
 Mutants and models
 ------------------
@@ -1160,6 +1297,11 @@ shows the binding reaches the unit inside the top level.
 Not covered yet
 ---------------
 
+* Cases of the removed unit benches that the ports can show but no top-level test makes (`Removed benches`_): the
+  free pool's order grant by grant, tracked minimums against heads within one bucket, refresh and wear asking in one
+  forced slot, a superblock at the lowest count leaving use, rebuilt erase counts from 1,000 up, a tracker line
+  written back twice before its first B, START while a checkpoint runs, and legal FORMATs at the bounds of the
+  geometry.
 * Reads after a rebuild that hit a GC buffer are left out of the comparison with the map table, because no PPA is
   seen for them.
 * SymbiYosys proofs and gate-level simulation, which are not in the flow yet.

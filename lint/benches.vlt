@@ -23,12 +23,6 @@ lint_off -rule MULTIDRIVENPROC -file "*dv/*"
 // bench's clocked models
 lint_off -rule SYNCASYNCNET -file "*dv/*"
 
-// The RAM and FIFO benches hold a lane module per configuration beside the bench top in the same file
-lint_off -rule DECLFILENAME -file "*dv/unit/common/*"
-
-// The list of register kind codes is kept whole although live registers are never compared
-lint_off -rule UNUSEDPARAM -file "*dv/unit/regs/tb_hsw_regs.sv" -match "*KindLive*"
-
 // Stimulus signals are cleared by a bench's start-up sequence and later driven by its clocked driver, which never
 // runs before the start-up sequence ends
 lint_off -rule MULTIDRIVEN -file "*dv/*"

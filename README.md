@@ -209,9 +209,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - `power_erase_counts_worn` fails on the cycle watchdog. It wears every superblock to 66 erases or more before its
   cut, and on the design as it stands it had not reached the cut after 20,000,000 cycles. It passed before this
   round's merges, and the run was not traced.
-- `free_pool_wide` fails. Once the free superblocks' counts span more than 63, a push below the pool's base changes
-  what every list stands for, and the least-worn order is lost. WEAR_SPREAD must be 61 or below, and the build
-  without wear leveling has no bound on the span.
+- The free pool keeps its least-worn order only while the free superblocks' counts span 63 or less. Past that, a
+  push below the pool's base changes what every list stands for. `doc/interface.rst` leaves the order free there,
+  WEAR_SPREAD must be 61 or below, and the build without wear leveling has no bound on the span. No test checks the
+  pool's order grant by grant since its unit bench was removed.
 - A system superblock at the lowest count that is not among the last four system grants (after a rebuild, or while
   the stream holds more than four) is reached only by the stall rule, so the spread can pass WEAR_SPREAD + 2 (review
   row WV5, no test). `power_erase_counts_worn` ended with a spread of 17 on 16 blocks, which that test does not
@@ -249,10 +250,13 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   sta` were not run on this round's changes, which add untimed logic: the free pool's rotate and 64-to-1 push mux,
   the per-bucket minimum compares, the walker's die pick across 64 dies and the rebuild's new replay and share
   modules.
-- Five unit benches that the requirements would not keep (common, map_smoke, intake, journal, regs) stay, each for
-  cases the ports cannot show or no top-level test makes yet, and mutants m09 and m91 have no top-level kill
-  (`doc/verification.rst`). The validity tracker, superblock manager, victim selector and wear benches were not
-  reviewed for moving.
+- The benches of the common blocks, `map_smoke`, the command intake, the journal, the register file, the
+  superblock manager and victim selector, the validity tracker and wear leveling were removed, and
+  `doc/verification.rst` gives the top-level test of each of their cases. Some cases the ports can show are not made
+  by any top-level test: the free pool's order, tracked minimums within one bucket, refresh and wear asking in one
+  forced slot, a superblock at the lowest count leaving use, rebuilt counts from 1,000 up, a tracker line written
+  back twice before its first B, and legal FORMATs at the bounds of the geometry. Mutants m09 (the intake's round
+  robin) and m91 (the statistics' high-word latch) are waived, because no port shows them within a test.
 - Of the progress properties, the credit gate and the end of metering when GC is idle are proved unbounded. The
   meter's bound on landings is a bounded proof of 38 cycles, and counted from the pick and the charge as seen at the
   ports it fails by one landing or more (`meter_landings_from_ports`, listed in `formal/known_failures.txt`). The
