@@ -6,6 +6,11 @@
   // its (S - c) x age / c is higher: the newest was closed a few thousand sequence numbers ago and the oldest about
   // S x (superblocks written) ago. GC is then started by overwrites spread one LBA at a time over the other full
   // superblocks, which leaves each of them at 3/4 of S or more, so their score stays below the oldest one's.
+  //
+  // With +victim_age=N the ages are made wide first: one LBA is trimmed again and again, each trim taking one
+  // sequence number, until the oldest superblock is N sequence numbers old. The oldest is then trimmed to 1/2 of S
+  // and the newest to 5/8 of S, so both policies must take the oldest. With N just above 2^16 the newest stays below
+  // 2^16 and the oldest only just passes it, so a score that lost the age's high half would take the newest.
   task automatic test_victim_choice();
     logic [31:0] lbas[$];
     int unsigned full_units = 0;
@@ -22,8 +27,17 @@
     int unsigned held[int unsigned];
     logic [31:0] spread[int unsigned][$];
     logic [31:0] free_count, start_cur;
+    logic [31:0] seq_lo;
+    logic [31:0] filler[$];
+    longint unsigned seq_start, close_oldest, age_oldest;
+    int unsigned age_floor = 0;
+    int unsigned round_limit;
+    int unsigned advance = 0;
 
+    void'($value$plusargs("victim_age=%d", age_floor));
     bring_up();
+    reg_read(RegSeqLo, seq_lo);
+    seq_start = seq_lo;
     fill_all();
     u_host.push_flush();
     wait_idle("fill");
@@ -63,9 +77,36 @@
       return;
     end
 
+    // The oldest superblock closed with the write of its highest LBA, since the fill writes LBAs in order
+    close_oldest = seq_start + 1;
+    u_flash.current_lbas(oldest, lbas);
+    foreach (lbas[i]) if (seq_start + lbas[i] + 1 > close_oldest) close_oldest = seq_start + lbas[i] + 1;
+    lbas.delete();
+
+    // Wide ages: repeated trims of one LBA of a middle superblock
+    if (age_floor != 0) begin
+      u_flash.current_lbas(middle[0], filler);
+      do begin
+        for (int i = 0; i < 256; i++) u_host.push_trim(filler[0], 1);
+        advance += 256;
+        feed(64);
+        reg_read(RegSeqLo, seq_lo);
+      end while (longint'(seq_lo) < close_oldest + age_floor);
+      wait_idle("trims that age the superblocks");
+      reg_read(RegFreeCount, free_count);
+      reg_read(RegWmStartCur, start_cur);
+      $display("victim_choice: %0d trims of LBA %0d, oldest superblock %0d sequence numbers old, %0d free, start_on %0d",
+               advance, filler[0], longint'(seq_lo) - close_oldest, free_count[12:0], start_cur[12:0]);
+      if (victim_new.size() != 0) begin
+        tb_error($sformatf("victim_choice: GC read superblock %0d while the trims ran", victim_new[0]));
+        return;
+      end
+    end
+
     // Counts of the two candidates
-    keep_oldest = full_units * 5 / 8;
-    keep_newest = full_units * 5 / 12;
+    keep_oldest = (age_floor != 0) ? full_units / 2 : full_units * 5 / 8;
+    keep_newest = (age_floor != 0) ? full_units * 5 / 8 : full_units * 5 / 12;
+    round_limit = (age_floor != 0) ? full_units / 3 : full_units / 4;
     u_flash.current_lbas(oldest, lbas);
     for (int i = int'(keep_oldest); i < lbas.size(); i++) u_host.push_trim(lbas[i], 1);
     lbas.delete();
@@ -80,7 +121,7 @@
 
     // Overwrites spread over the other full superblocks until GC reads a victim
     foreach (middle[k]) u_flash.current_lbas(middle[k], spread[middle[k]]);
-    while (victim_new.size() == 0 && rounds < full_units / 4) begin
+    while (victim_new.size() == 0 && rounds < round_limit) begin
       foreach (middle[k]) begin
         u_host.push_write(spread[middle[k]][rounds]);
         writes++;
@@ -90,14 +131,16 @@
       wait_cycles(4 * u_flash.t_prog + 2000);
     end
     gc_read_watch = 0;
-    expected = cost_benefit ? oldest : newest;
+    reg_read(RegSeqLo, seq_lo);
+    age_oldest = longint'(seq_lo) - close_oldest;
+    expected = (cost_benefit || age_floor != 0) ? oldest : newest;
     if (victim_new.size() == 0) begin
       tb_error($sformatf("victim_choice: no GC read after %0d overwrites in %0d rounds", writes, rounds));
       return;
     end
     picked = victim_new[0];
-    $display("victim_choice: %s picked superblock %0d after %0d overwrites in %0d rounds (oldest %0d at %0d units, newest %0d at %0d)",
-             cost_benefit ? "cost-benefit" : "greedy", picked, writes, rounds, oldest, keep_oldest, newest,
+    $display("victim_choice: %s picked superblock %0d after %0d overwrites in %0d rounds (oldest %0d at %0d units and about %0d sequence numbers old, newest %0d at %0d)",
+             cost_benefit ? "cost-benefit" : "greedy", picked, writes, rounds, oldest, keep_oldest, age_oldest, newest,
              keep_newest);
     if (picked != expected)
       tb_error($sformatf("victim_choice: first victim %0d, expected %0d (%s)", picked, expected,
