@@ -498,6 +498,11 @@ exceptions, before each round's checkpoint starts.
        must take the newest first (the lower bucket) and cost-benefit the oldest, whose ``(S - c) x age / c`` is
        higher. The overwrites leave every other superblock at 3/4 of S or more, so its score stays below the oldest
        one's
+   * - ``victim_choice_aged``
+     - cost-benefit with wide ages: after the fill one LBA is trimmed again and again, each trim taking a sequence
+       number, until the oldest superblock is 65,836 sequence numbers old. The oldest is trimmed to 1/2 of S and the
+       newest to 5/8 of S, and the oldest must be taken first. The newest stays below 2\ :sup:`16` and the oldest only
+       just passes it, so a score that dropped the age's high half would take the newest
    * - ``refresh_series``
      - a drive that only reads, with FORCE_GAP 1 and GC idle: reads concentrated on four closed superblocks in turn,
        each of which must be erased after it reaches REFRESH_READS, and refresh victims must equal the superblocks
@@ -918,7 +923,13 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
    * - sb
      - greedy and cost-benefit choice over the buckets with their tracked minimums
      - ``victim_choice_greedy`` and ``victim_choice_cost_benefit``: two superblocks in different buckets, where each
-       policy must take a different one first. Tracked minimums against heads within one bucket are not made
+       policy must take a different one first, and ``victim_choice_aged`` with ages past 2\ :sup:`16`. Tracked
+       minimums against heads within one bucket are not made. Mutant m83 in the cost-benefit score survives all three
+       and ``stats_exceptions``
+   * - sb
+     - the erase barrier's wait before it asks again after a busy read query
+     - not at the ports: ``interface.rst`` gives the wait no figure, and the erase waits for the read either way.
+       Mutant m20 survives ``random_mix``, ``gc_buffer_hit``, ``gc_overwrite_race`` and ``read_latency_gc``
    * - sb
      - victims by reason against counter 13 and counters 19 to 22
      - ``stats_exceptions``, ``wear_level``, ``refresh``
@@ -962,17 +973,25 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
 Mutants and models
 ------------------
 
-``dv/mutants/mutants.tsv`` holds 89 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
+``dv/mutants/mutants.tsv`` holds 91 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
 first draw, most of the rest in later draws that the table's comment lines name with their seeds, and m51 to m53 and
 m71 to m73 chosen by hand), and ``make mutants`` runs each in a copy of the RTL against its test. Rows m19 and m43
 left the table when their lines went, with the pool's wait while its base climbs and the wear histogram's wrapped
-bins. Every unit of ``draw.py`` has drawn rows, the allocator, rebuild and checkpoint units besides their
-hand-chosen ones. A survivor needs a test that kills it or a proof that it is equivalent. m17, m21, m44 and m45
-survive their tests and each has a proof in ``dv/mutants/equiv/`` whose header gives the reason, which ``make
-mutants`` runs after the table and fails on anything but a proof. No row is waived. A later draw can
-number its rows from a given id (``--first-id``), so that work on several units at once draws into separate id
-ranges. The map-protocol models are described in
-``protocol_models.rst``. Their counterexamples that concern built parts are directed tests in the map bench, and
+bins. Every unit of ``draw.py`` has drawn rows, and each holds at least its share of 30 by lines of logic. The wear
+unit's three rows all sat in the refresh counter, so draw 17 added two in wear leveling (m114 and m115), which
+``wear_level`` kills.
+
+The rows of the units whose benches were removed name top-level tests, and each was run against them. m20 (the erase
+barrier's retry wait) and m83 (the cost-benefit score) survive every top-level test they were run against, and no
+test yet kills them, so ``make mutants`` fails on both. A survivor needs a test that kills it or a proof that it is
+equivalent. m17, m21, m44 and m45 survive their tests and each has a proof in ``dv/mutants/equiv/`` whose header
+gives the reason, which ``make mutants`` runs after the table and fails on anything but a proof. Two rows are
+waived, each with its reason in the table: m09 (the intake's round robin, which only orders commands whose
+completions may leave in any order) and m91 (the statistics' high-word latch, which needs a counter past
+2\ :sup:`32`). A later draw can number its rows from a given id (``--first-id``), so that work on several units
+at once draws into separate id ranges.
+
+The map-protocol models are described in ``protocol_models.rst``. Their counterexamples that concern built parts are directed tests in the map bench, and
 ``map_cex_unc_journal`` and ``map_cex_trim_record_flush`` are the top-level tests ``power_cex_unc_journal`` and
 ``power_cex_trim_record_flush``. The rest (``map_cex_replace_*`` and the other power-cut cases) wait for
 retirement.

@@ -256,7 +256,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   by any top-level test: the free pool's order, tracked minimums within one bucket, refresh and wear asking in one
   forced slot, a superblock at the lowest count leaving use, rebuilt counts from 1,000 up, a tracker line written
   back twice before its first B, and legal FORMATs at the bounds of the geometry. Mutants m09 (the intake's round
-  robin) and m91 (the statistics' high-word latch) are waived, because no port shows them within a test.
+  robin) and m91 (the statistics' high-word latch) are waived, because no port shows them within a test. Mutants
+  m20 (the erase barrier's retry wait) and m83 (the cost-benefit score) were killed only by the removed benches and
+  survive every top-level test they were run against, so `make mutants` fails on them until a test kills them.
 - Of the progress properties, the credit gate and the end of metering when GC is idle are proved unbounded. The
   meter's bound on landings is a bounded proof of 38 cycles, and counted from the pick and the charge as seen at the
   ports it fails by one landing or more (`meter_landings_from_ports`, listed in `formal/known_failures.txt`). The
@@ -280,11 +282,12 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   the ten-minute aim, and CI does not fit its half hour.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
-- Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), so no row is
-  waived. Rows m51 to m53 and m71 to m73 were chosen by hand, beside the drawn rows of their units. m19 and m43 left
+- Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), and m09 and
+  m91 are waived (see above). Rows m51 to m53 and m71 to m73 were chosen by hand, beside the drawn rows of their units. m19 and m43 left
   the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
   format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
-  design before the allocator's hang fix, and afterwards only the allocator and register rows were run again.
+  design before the allocator's hang fix, and afterwards only the allocator and register rows were run again, and
+  then the rows of the units whose benches were removed, against their top-level tests.
 - The 16-entry exception queue drops entries under a burst that firmware does not pop in time, as specified. The
   drops are counted, but the info of a dropped entry is lost.
 - A checkpoint could once release a system superblock a second time after it had been erased and reused for data. A
