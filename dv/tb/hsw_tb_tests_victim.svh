@@ -11,6 +11,9 @@
   // sequence number, until the oldest superblock is N sequence numbers old. The oldest is then trimmed to 1/2 of S
   // and the newest to 5/8 of S, so both policies must take the oldest. With N just above 2^16 the newest stays below
   // 2^16 and the oldest only just passes it, so a score that lost the age's high half would take the newest.
+  //
+  // With +victim_third the second newest full superblock is trimmed to 1/2 of S as well, so the oldest sits in the
+  // third lowest bucket that holds a superblock and must still be taken first under cost-benefit.
   task automatic test_victim_choice();
     logic [31:0] lbas[$];
     int unsigned full_units = 0;
@@ -33,8 +36,13 @@
     int unsigned age_floor = 0;
     int unsigned round_limit;
     int unsigned advance = 0;
+    bit third = 0;
+    int unsigned second = 0;
+    logic [31:0] second_low = '0;
+    int unsigned keep_second;
 
     void'($value$plusargs("victim_age=%d", age_floor));
+    third = $test$plusargs("victim_third");
     bring_up();
     reg_read(RegSeqLo, seq_lo);
     seq_start = seq_lo;
@@ -69,9 +77,16 @@
         newest = b;
       end
     end
-    foreach (held[b]) if (held[b] == full_units && b != oldest && b != newest) middle.push_back(b);
+    if (third)
+      foreach (held[b])
+        if (held[b] == full_units && b != oldest && b != newest && low[b] >= second_low) begin
+          second_low = low[b];
+          second = b;
+        end
+    foreach (held[b])
+      if (held[b] == full_units && b != oldest && b != newest && !(third && b == second)) middle.push_back(b);
     $display("victim_choice: %0d superblocks hold data, %0d full at %0d units, oldest %0d from LBA %0d, newest %0d from LBA %0d",
-             held.num(), middle.size() + 2, full_units, oldest, oldest_low, newest, newest_low);
+             held.num(), middle.size() + 2 + int'(third), full_units, oldest, oldest_low, newest, newest_low);
     if (middle.size() < 8) begin
       tb_error("victim_choice: fewer than ten full superblocks after the fill");
       return;
@@ -113,7 +128,15 @@
     u_flash.current_lbas(newest, lbas);
     for (int i = int'(keep_newest); i < lbas.size(); i++) u_host.push_trim(lbas[i], 1);
     lbas.delete();
-    wait_idle("trims of the two candidates");
+    if (third) begin
+      keep_second = full_units / 2;
+      u_flash.current_lbas(second, lbas);
+      for (int i = int'(keep_second); i < lbas.size(); i++) u_host.push_trim(lbas[i], 1);
+      lbas.delete();
+      $display("victim_choice: second newest superblock %0d from LBA %0d trimmed to %0d units", second, second_low,
+               keep_second);
+    end
+    wait_idle("trims of the candidates");
     if (victim_new.size() != 0) begin
       tb_error($sformatf("victim_choice: GC read superblock %0d before the overwrites started", victim_new[0]));
       return;
