@@ -498,6 +498,9 @@ exceptions, before each round's checkpoint starts.
        must take the newest first (the lower bucket) and cost-benefit the oldest, whose ``(S - c) x age / c`` is
        higher. The overwrites leave every other superblock at 3/4 of S or more, so its score stays below the oldest
        one's
+   * - ``victim_choice_third``
+     - ``victim_choice_cost_benefit`` with the second newest full superblock also trimmed, to 1/2 of S, so the oldest
+       sits in the third lowest bucket that holds a superblock and must still be taken first
    * - ``victim_choice_aged``
      - cost-benefit with wide ages: after the fill one LBA is trimmed again and again, each trim taking a sequence
        number, until the oldest superblock is 65,836 sequence numbers old. The oldest is trimmed to 1/2 of S and the
@@ -923,9 +926,10 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
    * - sb
      - greedy and cost-benefit choice over the buckets with their tracked minimums
      - ``victim_choice_greedy`` and ``victim_choice_cost_benefit``: two superblocks in different buckets, where each
-       policy must take a different one first, and ``victim_choice_aged`` with ages past 2\ :sup:`16`. Tracked
-       minimums against heads within one bucket are not made. Mutant m83 in the cost-benefit score survives all three
-       and ``stats_exceptions``
+       policy must take a different one first, ``victim_choice_third`` with the oldest in the third lowest bucket,
+       and ``victim_choice_aged`` with ages past 2\ :sup:`16`. Tracked minimums against heads within one bucket are
+       not made. Mutant m83 in the cost-benefit score survives the three cost-benefit tests and
+       ``stats_exceptions``
    * - sb
      - the erase barrier's wait before it asks again after a busy read query
      - not at the ports: ``interface.rst`` gives the wait no figure, and the erase waits for the read either way.
