@@ -466,7 +466,8 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
      - none
      - not a fault. START is ignored while a format runs (``durability.rst``, Rebuild). The register table now
        says so too
-     - no test of START during a format or a checkpoint. ``rebuild_start_ready`` checks START while ready
+     - no test of START during a format. ``rebuild_start_ckpt`` checks START during a checkpoint and
+       ``rebuild_start_ready`` while ready
    * - FM13
      - A command taken at the port in the cycle of the FORMAT write is not waited for, or waited for forever
      - high

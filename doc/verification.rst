@@ -492,6 +492,10 @@ exceptions, before each round's checkpoint starts.
      - the completion port is held until the front end has spent every credit on open writes, then one more WRITE is
        sent without a credit. It must complete INVALID once the port is released, and the final read-back shows that
        it left the map alone
+   * - ``rebuild_start_ckpt``
+     - REBUILD_CTRL.START written while a requested checkpoint shows CKPT_STATUS.BUSY, in three rounds with writes
+       between. REBUILD_STATUS and REBUILD_CYCLES must keep their values, READY must stay set, and the checkpoint must
+       complete
    * - ``victim_choice_greedy``, ``victim_choice_cost_benefit``
      - after a fill, the oldest full superblock is trimmed to 5/8 of S and the newest to 5/12 of S, then overwrites
        spread one LBA at a time over the other full superblocks lower the free count until GC reads a victim. Greedy
@@ -889,7 +893,8 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
    * - regs
      - CKPT_CTRL.REQUEST, START while ready or with an illegal setting, a rebuild that fails and the FORMAT after it
      - ``ckpt_request_not_ready``, ``rebuild_start_ready``, ``review_rebuild_base``, ``format_journal_units``,
-       ``power_ckpt_duplicate``, ``power_format_cut_mid``. START while a checkpoint runs is not made at the ports
+       ``power_ckpt_duplicate``, ``power_format_cut_mid``, and ``rebuild_start_ckpt`` for START while a checkpoint
+       runs
    * - regs
      - one legal FORMAT at each bound of every geometry field, and one step past each bound
      - the steps past the bounds in ``regs_access``. Of the legal bounds only 8 channels of 8 dies run
@@ -1323,8 +1328,7 @@ Not covered yet
 * Cases of the removed unit benches that the ports can show but no top-level test makes (`Removed benches`_): the
   free pool's order grant by grant, tracked minimums against heads within one bucket, refresh and wear asking in one
   forced slot, a superblock at the lowest count leaving use, rebuilt erase counts from 1,000 up, a tracker line
-  written back twice before its first B, START while a checkpoint runs, and legal FORMATs at the bounds of the
-  geometry.
+  written back twice before its first B, and legal FORMATs at the bounds of the geometry.
 * Reads after a rebuild that hit a GC buffer are left out of the comparison with the map table, because no PPA is
   seen for them.
 * SymbiYosys proofs and gate-level simulation, which are not in the flow yet.

@@ -407,3 +407,50 @@
                            u_flash.journal_seen[first + 1].serial, u_flash.journal_seen[first + 1].records));
     end
   endtask
+
+  // REBUILD_CTRL.START while a requested checkpoint runs is ignored like any START while ready: REBUILD_STATUS and
+  // REBUILD_CYCLES keep their values, READY stays set, and the checkpoint completes
+  task automatic test_rebuild_start_ckpt();
+    logic [31:0] held, seen, cycles0, cycles1, status, ckpt0, ckpt;
+    longint unsigned start;
+    int unsigned starts = 0;
+    bring_up();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 400; i++) u_host.push_write($urandom_range(geo_lba_count - 1));
+      wait_idle("writes before the checkpoint");
+      reg_read(RegRebuildStatus, held);
+      reg_read(RegRebuildCycles, cycles0);
+      request_checkpoint();
+      reg_read(RegCkptStatus, ckpt0);
+      start = cycle;
+      while (!ckpt0[0] && cycle - start < 20000) reg_read(RegCkptStatus, ckpt0);
+      if (!ckpt0[0]) begin
+        tb_error("rebuild_start_ckpt: the requested checkpoint never showed BUSY");
+        return;
+      end
+      reg_write(RegRebuildCtrl, 32'h1);
+      starts++;
+      reg_read(RegCkptStatus, ckpt);
+      if (!ckpt[0]) tb_error("rebuild_start_ckpt: the checkpoint ended before START was written, so the case did not arise");
+      for (int i = 0; i < 8; i++) begin
+        wait_cycles(500);
+        reg_read(RegRebuildStatus, seen);
+        if (seen != held)
+          tb_error($sformatf("rebuild_start_ckpt: REBUILD_STATUS 0x%h after START during a checkpoint, 0x%h before",
+                             seen, held));
+      end
+      start = cycle;
+      do begin
+        wait_cycles(200);
+        reg_read(RegCkptStatus, ckpt);
+      end while (ckpt[0] && cycle - start < 400000);
+      reg_read(RegRebuildCycles, cycles1);
+      reg_read(RegStatus, status);
+      $display("rebuild_start_ckpt: round %0d, checkpoints completed %0d then %0d, REBUILD_STATUS 0x%h, STATUS 0x%h",
+               round, ckpt0[31:16], ckpt[31:16], seen, status);
+      if (ckpt[0]) tb_error("rebuild_start_ckpt: the checkpoint did not complete");
+      else if (ckpt[31:16] == ckpt0[31:16]) tb_error("rebuild_start_ckpt: the checkpoint count did not advance");
+      if (cycles1 != cycles0) tb_error("rebuild_start_ckpt: REBUILD_CYCLES changed after START during a checkpoint");
+      if (!status[0]) tb_error("rebuild_start_ckpt: STATUS.READY fell after START during a checkpoint");
+    end
+  endtask

@@ -232,10 +232,11 @@
     wear_registers(0, 1, 0);
   endtask
 
-  task automatic run_victim_test(input string name);
+  task automatic run_moved_test(input string name);
     case (name)
       "victim_choice": test_victim_choice();
       "refresh_series": test_refresh_series();
+      "rebuild_start_ckpt": test_rebuild_start_ckpt();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -1728,7 +1728,7 @@ module hsw_tb_top
       "status_after_reset": test_status_after_reset();
       "journal_serials": test_journal_serials();
       "journal_flush_empty_unit": test_journal_flush_empty_unit();
-      "victim_choice", "refresh_series": run_victim_test(test_name);
+      "victim_choice", "refresh_series", "rebuild_start_ckpt": run_moved_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
