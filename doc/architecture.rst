@@ -282,8 +282,8 @@ top-level test checks the pool's order grant by grant.
 
 The order is exact while the free superblocks' counts lie within 64 of each other. Past that it is not kept, and no
 small change keeps it. With 12 and 80 free, the one at 80 sits in the top list, which is list 11. A superblock freed
-at 11 then moves the base to 11 and joins the same list behind it, so the one at 80 is granted first
-(``free_pool_wide``, a known failure). Wear leveling keeps the free counts within 64 of each other while WEAR_SPREAD
+at 11 then moves the base to 11 and joins the same list behind it, so the one at 80 is granted first, which
+``interface.rst`` allows. Wear leveling keeps the free counts within 64 of each other while WEAR_SPREAD
 is 61 or below and its limit holds. The build without ``WearLevelEn`` has no such bound.
 
 Forcing cannot reach a superblock that a write point holds open, and the system stream keeps its open and pre-opened

@@ -288,7 +288,8 @@ The journal (``hsw_journal``) receives each record in the cycle its sequence num
 of the ring is at ``JOURNAL_BASE + 4096 k``, and the ring wraps after JOURNAL_UNITS units. We track up to 32 units
 from the moment they are opened until they are programmed, so the ring uses at most 32 places whatever
 JOURNAL_UNITS says. Thirty-two places cover two system die-pages, which keeps a trim storm of one record every other
-cycle from waiting on programs (``make test TESTS=journal_storm_wide``, where room was low in 1 of 60,000 cycles). A unit is handed to the system stream only after every write of its words has been
+cycle from waiting on programs (the journal's unit bench, since removed, found room low in 1 of 60,000 cycles of such
+a storm). A unit is handed to the system stream only after every write of its words has been
 answered, and a place is reused only after the unit in it has been programmed.
 
 A unit that goes out before it is full is filled up with empty (all-zero) words, so the words after its last
