@@ -1783,6 +1783,7 @@ module hsw_tb_top
       "status_after_reset": test_status_after_reset();
       "journal_serials": test_journal_serials();
       "journal_flush_empty_unit": test_journal_flush_empty_unit();
+      "victim_choice", "refresh_series", "rebuild_start_ckpt": run_moved_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1809,5 +1810,6 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Cases taken over from unit benches
   `include "hsw_tb_tests_units.svh"
+  `include "hsw_tb_tests_victim.svh"
 
 endmodule
