@@ -31,3 +31,17 @@ SYN_KEEP = $(foreach module,$(1),--keep $(module))
 # Static timing by the layout tool's timing engine. $(1) is an OpenROAD Tcl script, which takes its inputs from
 # the environment.
 STA_RUN = $(PNR) -exit -no_splash -threads 8 $(1)
+
+# Synthesis option that writes the design's inner stages to folder $(1), which guide the equivalence check
+SYN_STAGES = --stages $(1)
+
+# The stock OpenROAD flow with the layout tool in OpenROAD's place. $(1) is the flow's config.mk, $(2) more make
+# arguments (variables and targets).
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) FLOW_HOME=$(FLOW_HOME) \
+  OPENROAD_EXE=$(shell command -v $(PNR)) $(2)
+
+# Equivalence of a routed netlist with its RTL. $(1) top, $(2) netlist, $(3) synthesis stages folder, $(4) work
+# folder, $(5) libraries, $(6) RTL options and sources. Only exit 0 is a proof.
+EQUIV_BUDGET_S ?= 1800
+EQUIV_NETLIST = tools/equiv_netlist.sh --top $(1) --netlist $(2) --stages $(3) --out $(4) --budget $(EQUIV_BUDGET_S) \
+  $(foreach lib,$(5),--lib $(lib)) -- $(6)
