@@ -213,3 +213,49 @@ sta: $(SYNTH_NETLIST)
 	  STA_RC=$(SET_RC_TCL) STA_SITE=$(PLACE_SITE) STA_OUT=$(BUILD)/sta $(call STA_RUN,syn/sta.tcl) 2>&1 | tee $(BUILD)/sta/sta.log
 	@cat $(BUILD)/sta/units_buffered.txt $(BUILD)/sta/units_placed.txt
 
+
+# ---------------------------------------------------------------------------
+# Place and route, one unit at a time as its own top, through the stock OpenROAD flow from syn/pnr/config.mk and
+# the one SDC; outside CI. Each unit is synthesized, placed, routed and finished, its routed netlist is proved equal
+# to its RTL, and syn/pnr/pnr_table.py gathers the reports. The target fails if any unit misses.
+PNR_UNITS := hsw_regs hsw_sb_manager hsw_victim_select hsw_gc_engine hsw_wm_ctrl hsw_axi_mux hsw_format
+UNIT ?= $(PNR_UNITS)
+PNR_DIR := $(abspath $(BUILD)/pnr)
+PNR_CORES ?= 3
+# A flow run past this many seconds is stopped and the unit counts as missed
+PNR_TIMEOUT ?= 2400
+
+# Units past 40,000 cells run at reduced sizes, set here as package localparams
+PNR_SIZES_hsw_flash_sched :=
+
+.PHONY: pnr pnr-unit
+pnr:
+	@mkdir -p $(PNR_DIR)
+	status=0; \
+	for unit in $(UNIT); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit BUILD=$(BUILD) || status=1; \
+	done; \
+	$(PYTHON) syn/pnr/pnr_table.py $(addprefix $(PNR_DIR)/,$(UNIT)) | tee $(PNR_DIR)/table.txt || status=1; \
+	exit $$status
+
+PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
+PNR_RESULTS = $(PNR_UNIT_DIR)/flow/results/asap7/$(PNR_UNIT)/base
+PNR_FLOW_VARS = PNR_TOP=$(PNR_UNIT) WORK_HOME=$(PNR_UNIT_DIR)/flow NUM_CORES=$(PNR_CORES) \
+  PNR_NETLIST=$(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v PNR_SDC=$(abspath $(SDC_FILE)) \
+  PNR_REPORT_TCL=$(abspath syn/pnr/unit_report.tcl)
+
+pnr-unit:
+	rm -rf $(PNR_UNIT_DIR)
+	mkdir -p $(PNR_UNIT_DIR)/synth $(PNR_RESULTS)
+	$(PYTHON) syn/pnr/sizes.py --package rtl/common/hsw_pkg.sv --filelist $(FILELIST) --out $(PNR_UNIT_DIR)/synth \
+	  $(PNR_SIZES_$(PNR_UNIT))
+	$(call SYN_SYNTH,$(PNR_UNIT),$(PNR_UNIT_DIR)/synth/files.f,$(SDC_FILE),$(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v,\
+	  $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),$(DONT_USE_CELLS),\
+	  -DHSW_ASAP7_MACROS $(call SYN_STAGES,$(PNR_UNIT_DIR)/synth/stages)) 2>&1 | tee $(PNR_UNIT_DIR)/synth/synth.log
+	cp -p $(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v $(PNR_RESULTS)/1_2_yosys.v
+	cp -p $(SDC_FILE) $(PNR_RESULTS)/1_2_yosys.sdc
+	timeout $(PNR_TIMEOUT) $(call PNR_FLOW,$(abspath syn/pnr/config.mk),$(PNR_FLOW_VARS) \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish) > $(PNR_UNIT_DIR)/flow.log 2>&1 \
+	  || { echo "pnr: the flow of $(PNR_UNIT) failed or ran out of time, see $(PNR_UNIT_DIR)/flow.log"; exit 1; }
+	$(call EQUIV_NETLIST,$(PNR_UNIT),$(PNR_RESULTS)/6_final.v,$(PNR_UNIT_DIR)/synth/stages,$(PNR_UNIT_DIR)/equiv,\
+	  $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),-DSYNTHESIS -DHSW_ASAP7_MACROS -f $(PNR_UNIT_DIR)/synth/files.f)

@@ -9,5 +9,6 @@ set_input_delay -clock clk -min 20 $io_ports_in
 set_output_delay -clock clk -max [expr {0.2 * $clk_period}] [all_outputs]
 set_output_delay -clock clk -min 20 [all_outputs]
 
-# The reset is released synchronously outside the block, so only its recovery is timed
+# The reset is released synchronously outside the block, so it is timed as recovery and removal
 set_input_delay -clock clk -max [expr {0.2 * $clk_period}] [get_ports rst_ni]
+set_input_delay -clock clk -min 20 [get_ports rst_ni]
