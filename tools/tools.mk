@@ -41,3 +41,14 @@ SIM_NETLIST = $(SIM) sim -nospecify $(addprefix +incdir+,$(INCDIRS)) -f $(1) $(2
 
 # Random two-state start of module $(2) from seed $(1), for $(5) of SIM_NETLIST
 SIM_TWO_STATE = --two-state=random:$(1) --two-state-module $(2)
+# Synthesis option that writes the design's inner stages to folder $(1), which guide the equivalence check
+SYN_STAGES = --stages $(1)
+# The stock OpenROAD flow with the layout tool in OpenROAD's place. $(1) is the flow's config.mk, $(2) more make
+# arguments (variables and targets).
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) FLOW_HOME=$(FLOW_HOME) \
+  OPENROAD_EXE=$(shell command -v $(PNR)) $(2)
+# Equivalence of a routed netlist with its RTL. $(1) top, $(2) netlist, $(3) synthesis stages folder, $(4) work
+# folder, $(5) libraries, $(6) RTL options and sources. Only exit 0 is a proof.
+EQUIV_BUDGET_S ?= 1800
+EQUIV_NETLIST = tools/equiv_netlist.sh --top $(1) --netlist $(2) --stages $(3) --out $(4) --budget $(EQUIV_BUDGET_S) \
+  $(foreach lib,$(5),--lib $(lib)) -- $(6)
