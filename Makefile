@@ -42,82 +42,72 @@ lint-benches:
 	$(PYTHON) lint/benches.py --verilator $(VERILATOR) --slang $(SLANG) --out $(BUILD)/lint/benches \
 	  --no-verilator hsw_tb_top
 
-# Verilator's lint of the top-level testbench, outside CI: with every test dispatched from one process it runs for
-# more than 45 minutes
+# Verilator's lint of the top-level testbench, run on the coverage build's copy of the testbench top with its probe
+# defines (see the coverage section), and slang on the testbench with the cover points
 .PHONY: lint-tb
-lint-tb:
-	$(PYTHON) lint/benches.py --verilator $(VERILATOR) --slang $(SLANG) --out $(BUILD)/lint/tb --only hsw_tb_top
-
-# Verilator build of the top-level testbench running smoke, the build that line and branch coverage will use.
-# Outside CI, because the C++ build of the whole design takes a long time.
-VERILATOR_TB := $(BUILD)/verilator_tb
-
-.PHONY: verilator-smoke
-verilator-smoke:
-	@mkdir -p $(VERILATOR_TB)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module hsw_tb_top \
-	  $(addprefix +incdir+,$(INCDIRS)) -f $(FILELIST) -f dv/tb/hsw_tb.f dv/cmodel/hsw_ref.c -j 8 \
-	  --Mdir $(VERILATOR_TB)/obj -o hsw_tb_top 2>&1 | tee $(VERILATOR_TB)/build.log
-	$(VERILATOR_TB)/obj/hsw_tb_top +verilator+seed+1 +test=smoke +blocks=16 +pages=16 2>&1 \
-	  | tee $(VERILATOR_TB)/smoke.log
-	grep -q '^PASS: smoke$$' $(VERILATOR_TB)/smoke.log
+lint-tb: coverage-split
+	@mkdir -p $(BUILD)/lint/tb
+	$(VERILATOR) --lint-only -Wall --timing --top-module hsw_tb_top $(addprefix +incdir+,$(INCDIRS)) +incdir+dv/tb \
+	  $(addprefix +define+,$(COVERAGE_DEFINES)) lint/verilator.vlt lint/benches.vlt \
+	  -f $(FILELIST) -f $(COVERAGE_DIR)/dv/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv 2>&1 | tee $(BUILD)/lint/tb/verilator.log
+	$(SLANG) --top hsw_tb_top -Werror $(addprefix +incdir+,$(INCDIRS)) +incdir+dv/tb \
+	  -f $(FILELIST) -f dv/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv 2>&1 | tee $(BUILD)/lint/tb/slang.log
 
 # ---------------------------------------------------------------------------
 # Coverage: line and branch coverage of the RTL and the test plan's cover points, measured on the Verilator build
-# of the top-level testbench running the tests of dv/coverage/tests.txt. The testbench itself is not measured
-# (dv/coverage/coverage.vlt). Outside CI.
+# of the top-level testbench running every top-level test of dv/tests.txt that the build can run (dv/coverage/run.py
+# prints the others and why). The testbench itself is not measured (dv/coverage/coverage.vlt). Outside CI.
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_BIN := $(COVERAGE_DIR)/obj/hsw_tb_top
-COVERAGE_JOBS ?= $(shell nproc)
+# C++ compile jobs, and simulations at a time
+COVERAGE_JOBS ?= 3
+COVERAGE_RUNS ?= 2
 COVERAGE_TESTS ?=
-# The model is compiled without optimization to keep the C++ build short. The default -Os has not been tried since
-# the tests were split into processes of their own.
-COVERAGE_CXX_OPT ?= -O0
-COVERAGE_TB := -f $(FILELIST) -f dv/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv
-COVERAGE_DEPS := $(FILELIST) dv/tb/hsw_tb.f dv/coverage/coverage.vlt $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh) \
-  $(wildcard dv/tb/*.sv dv/tb/*.svh dv/cmodel/*.c dv/cmodel/*.h)
+# The probes only read internal signals, so one build carries all three for the tests that need them
+COVERAGE_DEFINES := HSW_TB_WA_PROBE HSW_TB_MAP_PROBE HSW_TB_COUNTERS
+# Loops of more than 1,000 statements stay loops. Unrolled, the flash model's channel and die loops copied its
+# per-packet functions into one C++ function of about 500,000 lines, which gcc could not optimize in reasonable time.
+# Per-cycle code is built at -O2 and code that runs once at -O0.
+COVERAGE_VERILATOR_OPT := --unroll-stmts 1000
+COVERAGE_CXX_FAST ?= -O2
+COVERAGE_CXX_SLOW ?= -O0
+COVERAGE_SPLIT := $(COVERAGE_DIR)/dv/tb/hsw_tb_top.sv
+COVERAGE_DEPS := $(FILELIST) dv/tb/hsw_tb.f dv/coverage/coverage.vlt lint/verilator.vlt lint/benches.vlt \
+  $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh formal/*.sv) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/cmodel/*.c dv/cmodel/*.h)
 
-.PHONY: coverage coverage-build coverage-lint coverage-slang
+.PHONY: coverage coverage-build coverage-split
 coverage-build: $(COVERAGE_BIN)
 
-# The build takes a copy of the testbench top with each listed test in a process of its own (see split_tests.py).
-# The copy is rewritten only when it changes, and the model is rebuilt only then.
-COVERAGE_SPLIT := $(COVERAGE_DIR)/tb/hsw_tb_top.sv
-
-.PHONY: coverage-split
+# The build takes a copy of the testbench top with each test in a process of its own (see split_tests.py). The copy
+# sits under a dv/ folder so that the bench waivers and the coverage rules of dv/ apply to it. It is rewritten only
+# when it changes, and the model is rebuilt only then.
 coverage-split:
 	@mkdir -p $(COVERAGE_DIR)
-	$(PYTHON) dv/coverage/split_tests.py --list dv/coverage/tests.txt --out $(COVERAGE_DIR)/tb
+	$(PYTHON) dv/coverage/split_tests.py $(addprefix --define ,$(COVERAGE_DEFINES)) --out $(COVERAGE_DIR)/dv/tb
 
 $(COVERAGE_SPLIT): coverage-split ;
 
 $(COVERAGE_BIN): $(COVERAGE_DEPS) $(COVERAGE_SPLIT)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
-	  --top-module hsw_tb_top $(addprefix +incdir+,$(INCDIRS)) +incdir+dv/tb dv/coverage/coverage.vlt \
-	  -f $(FILELIST) -f $(COVERAGE_DIR)/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv \
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --coverage-line --coverage-user \
+	  $(COVERAGE_VERILATOR_OPT) $(addprefix +define+,$(COVERAGE_DEFINES)) \
+	  --top-module hsw_tb_top $(addprefix +incdir+,$(INCDIRS)) +incdir+dv/tb \
+	  lint/verilator.vlt lint/benches.vlt dv/coverage/coverage.vlt \
+	  -f $(FILELIST) -f $(COVERAGE_DIR)/dv/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv \
 	  dv/cmodel/hsw_ref.c -j $(COVERAGE_JOBS) --Mdir $(COVERAGE_DIR)/obj -o hsw_tb_top \
-	  $(foreach var,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(var)=$(COVERAGE_CXX_OPT)) 2>&1 \
-	  | tee $(COVERAGE_DIR)/build.log
+	  -MAKEFLAGS OPT_FAST=$(COVERAGE_CXX_FAST) -MAKEFLAGS OPT_SLOW=$(COVERAGE_CXX_SLOW) \
+	  -MAKEFLAGS OPT_GLOBAL=$(COVERAGE_CXX_FAST) 2>&1 | tee $(COVERAGE_DIR)/build.log
+	@if grep -q '^%Warning' $(COVERAGE_DIR)/build.log; then \
+	  echo "coverage-build: Verilator -Wall warnings in $(COVERAGE_DIR)/build.log"; rm -f $@; exit 1; fi
 
-# The cover points are linted with the testbench under the bench waivers. Verilator's lint of the whole testbench
-# takes over ten minutes, so the coverage target runs only slang's, and coverage-lint runs both.
-coverage-lint: coverage-slang
-	$(VERILATOR) --lint-only -Wall --timing --top-module hsw_tb_top +incdir+rtl/common +incdir+dv/tb \
-	  lint/verilator.vlt lint/benches.vlt $(COVERAGE_TB) 2>&1 | tee $(COVERAGE_DIR)/lint_verilator.log
-
-coverage-slang:
-	@mkdir -p $(COVERAGE_DIR)
-	$(SLANG) --top hsw_tb_top -Werror +incdir+rtl/common +incdir+dv/tb $(COVERAGE_TB) 2>&1 \
-	  | tee $(COVERAGE_DIR)/lint_slang.log
-
-# Every run must pass. The report fails below 90% of lines or branches, on an exclusion without a reason or that
-# matches nothing, and on a cover point of the test plan that was never hit.
-coverage: coverage-slang $(COVERAGE_BIN)
+# Every run must pass, apart from the known failures of dv/known_failures.txt, whose data stays out of the merge. The
+# report fails below 90% of lines or branches, on an exclusion without a reason or that matches nothing, and on a
+# cover point of the test plan that was never hit.
+coverage: $(COVERAGE_BIN)
 	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated
 	status=0; \
-	$(PYTHON) dv/coverage/run.py --binary $(COVERAGE_BIN) --list dv/coverage/tests.txt --out $(COVERAGE_DIR) \
-	  -j $(COVERAGE_JOBS) $(COVERAGE_TESTS) || status=1; \
+	$(PYTHON) dv/coverage/run.py --binary $(COVERAGE_BIN) $(addprefix --define ,$(COVERAGE_DEFINES)) \
+	  --out $(COVERAGE_DIR) -j $(COVERAGE_RUNS) $(COVERAGE_TESTS) 2>&1 | tee $(COVERAGE_DIR)/runs.log || status=1; \
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat || status=1; \
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat \
 	  > /dev/null || status=1; \

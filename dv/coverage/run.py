@@ -15,34 +15,31 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 import run_tests  # noqa: E402
 
 
-def read_list(path, tests):
-    """Each line names a test of dv/tests.txt and optionally the seeds to run, a subset of its own."""
-    by_name = {test["name"]: test for test in tests}
+# The sources of the coverage build, and the probe defines it is compiled with (Makefile, COVERAGE_DEFINES)
+SOURCES = ["rtl/hsw_ftl.f", "dv/tb/hsw_tb.f", "dv/cmodel/hsw_ref.c"]
+
+
+def select(tests, defines):
+    """Every top-level test of dv/tests.txt that the coverage build can run, on all its seeds, and the others with
+    the reason each one is left out."""
     runs = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.split("#", 1)[0].strip()
-            if not line:
-                continue
-            words = line.split()
-            where = f"{os.path.relpath(path, ROOT)}:{number}"
-            test = by_name.get(words[0])
-            if test is None:
-                raise ValueError(f"{where}: {words[0]} is not a test of dv/tests.txt")
-            if test["top"] != "hsw_tb_top" or test["build"] != "default":
-                raise ValueError(f"{where}: {words[0]} is not a default-build top-level test")
-            if any(arg.startswith("+define+") for arg in test["plusargs"]):
-                raise ValueError(f"{where}: {words[0]} needs its own defines, which the coverage build does not set")
-            seeds = test["seeds"]
-            for word in words[1:]:
-                if not word.startswith("seeds="):
-                    raise ValueError(f"{where}: cannot parse '{word}'")
-                seeds = word[len("seeds="):].split(",")
-                if not set(seeds) <= set(test["seeds"]):
-                    raise ValueError(f"{where}: seeds {','.join(seeds)} are not all seeds of {words[0]}")
-            for seed in seeds:
-                runs.append((test, seed))
-    return runs
+    skipped = []
+    for test in tests:
+        if test["top"] != "hsw_tb_top":
+            continue
+        wanted = [arg[len("+define+"):] for arg in test["plusargs"] if arg.startswith("+define+")]
+        if test["build"] != "default":
+            skipped.append((test["name"], f"runs the {test['build']} build, whose parameters the coverage build "
+                                          "does not take"))
+        elif test["files"] != SOURCES:
+            skipped.append((test["name"], "compiles other sources (" + " ".join(sorted(set(test["files"])
+                                                                                   - set(SOURCES))) + ")"))
+        elif not set(wanted) <= set(defines):
+            skipped.append((test["name"], "needs " + " ".join(sorted(set(wanted) - set(defines)))
+                            + ", which the coverage build does not define"))
+        else:
+            runs += [(test, seed) for seed in test["seeds"]]
+    return runs, skipped
 
 
 def run_one(binary, test, seed, out_dir, timeout):
@@ -84,21 +81,34 @@ def run_one(binary, test, seed, out_dir, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--binary", required=True)
-    parser.add_argument("--list", required=True)
     parser.add_argument("--out", required=True)
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds per run")
-    parser.add_argument("names", nargs="*", help="run only these tests of the list")
+    parser.add_argument("--define", action="append", default=[], help="a define of the coverage build")
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1800,
+                        help="seconds per run, or the test's own timeout= when that is longer")
+    parser.add_argument("names", nargs="*", help="run only these tests")
     options = parser.parse_args()
 
     try:
         tests = run_tests.parse_list(os.path.join(ROOT, "dv", "tests.txt"))
-        runs = read_list(options.list, tests)
+        runs, skipped = select(tests, options.define)
     except ValueError as error:
         print(f"coverage: {error}")
         return 1
+    # A known failure's data would stay out of the merge, so it is not run
+    known = run_tests.parse_known(os.path.join(ROOT, "dv", "known_failures.txt"))
+    skipped += sorted({(test["name"], "a known failure (dv/known_failures.txt)") for test, _ in runs
+                       if test["name"] in known})
+    runs = [(test, seed) for test, seed in runs if test["name"] not in known]
     if options.names:
+        unknown = set(options.names) - {test["name"] for test, _ in runs}
+        if unknown:
+            print(f"coverage: not in the coverage build's list: {' '.join(sorted(unknown))}")
+            return 1
         runs = [(test, seed) for test, seed in runs if test["name"] in options.names]
+    else:
+        for name, reason in skipped:
+            print(f"left out {name}: {reason}")
     if not runs:
         print("coverage: no test to run")
         return 1
@@ -106,20 +116,27 @@ def main():
         print(f"coverage: {options.binary} is missing")
         return 1
 
+    # Longest first, by the simulator's recorded times
+    times = run_tests.read_times(run_tests.TIMES)
+    runs.sort(key=lambda run: -times.get(run[0]["name"], 0))
+
     for folder in ("logs", "data"):
         os.makedirs(os.path.join(options.out, folder), exist_ok=True)
     failed = []
+    started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = [pool.submit(run_one, options.binary, test, seed, options.out, options.timeout)
+        futures = [pool.submit(run_one, options.binary, test, seed, options.out,
+                               max(options.timeout, test["timeout"] or 0))
                    for test, seed in runs]
         for future in concurrent.futures.as_completed(futures):
             name, verdict, seconds = future.result()
-            print(f"{'PASS' if not verdict else 'FAIL':5} {name:32} {seconds:7.1f} s  {verdict}", flush=True)
+            print(f"{'PASS' if not verdict else 'FAIL':5} {name:40} {seconds:7.1f} s  {verdict}", flush=True)
             if verdict:
                 failed.append(name)
-    print(f"{len(runs) - len(failed)} passed, {len(failed)} failed")
+    print(f"coverage runs took {time.time() - started:.0f} s with {options.jobs} at a time")
     for name in sorted(failed):
         print(f"failed: {name} (log {os.path.relpath(os.path.join(options.out, 'logs', name + '.log'), ROOT)})")
+    print(f"{len(runs) - len(failed)} passed, {len(failed)} failed, {len(skipped)} tests left out")
     return 1 if failed else 0
 
 

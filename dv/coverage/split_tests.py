@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
-"""Write a copy of the testbench top in which every test named in the coverage list runs in its own process.
+"""Write a copy of the testbench top in which every test of the coverage build runs in its own process.
 
 Verilator inlines every task that the main process calls, so the main process of the testbench top becomes one C++
 coroutine of about 1.5 million lines, which the C++ compilers here ran out of memory on. The copy replaces the test
 dispatch of the main process by one initial block per listed test, started once the main process has reset the
-block, so each test becomes a coroutine of its own and tests that are not listed are left out. Everything else in
+block, so each test becomes a coroutine of its own and tests that the build cannot run are left out. Everything else in
 the file is kept as it is.
 """
 
@@ -71,7 +71,7 @@ def resolve(statement, label, inner):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--define", action="append", default=[], help="a define of the coverage build")
     parser.add_argument("--out", required=True)
     options = parser.parse_args()
 
@@ -85,7 +85,7 @@ def main():
 
     try:
         tests = run_tests.parse_list(os.path.join(ROOT, "dv", "tests.txt"))
-        runs = coverage_run.read_list(options.list, tests)
+        runs, _ = coverage_run.select(tests, options.define)
         if text.count(CASE_OPEN) != 1 or text.count(CASE_CLOSE) < 1:
             raise ValueError("the test dispatch of hsw_tb_top.sv is not where it was expected")
         start = text.index(CASE_OPEN)
