@@ -25,7 +25,6 @@ SYN_THREADS ?= 8
 SYN_SYNTH = $(SYN) --top $(1) $(foreach lib,$(5),--lib $(lib)) --threads $(SYN_THREADS) $(foreach cell,$(6),--dont-use '$(cell)') \
   --sdc $(3) --same-polarity -o $(4) -DSYNTHESIS $(7) -f $(2)
 
-
 # Options that keep the named modules as modules of the netlist, for $(7) of SYN_SYNTH
 SYN_KEEP = $(foreach module,$(1),--keep $(module))
 
@@ -41,12 +40,15 @@ SIM_NETLIST = $(SIM) sim -nospecify $(addprefix +incdir+,$(INCDIRS)) -f $(1) $(2
 
 # Random two-state start of module $(2) from seed $(1), for $(5) of SIM_NETLIST
 SIM_TWO_STATE = --two-state=random:$(1) --two-state-module $(2)
+
 # Synthesis option that writes the design's inner stages to folder $(1), which guide the equivalence check
 SYN_STAGES = --stages $(1)
+
 # The stock OpenROAD flow with the layout tool in OpenROAD's place. $(1) is the flow's config.mk, $(2) more make
 # arguments (variables and targets).
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) FLOW_HOME=$(FLOW_HOME) \
   OPENROAD_EXE=$(shell command -v $(PNR)) $(2)
+
 # Equivalence of a routed netlist with its RTL. $(1) top, $(2) netlist, $(3) synthesis stages folder, $(4) work
 # folder, $(5) libraries, $(6) RTL options and sources. Only exit 0 is a proof.
 EQUIV_BUDGET_S ?= 1800
