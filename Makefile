@@ -244,6 +244,7 @@ netlist-x: $(NETLIST_FILES)
 	  2>&1 | tee $(NETLIST_SIM)/x/sim.log
 	grep -q '^known outputs: checked for [1-9][0-9]* cycles after reset$$' $(NETLIST_SIM)/x/sim.log
 	grep -q '^PASS: $(NETLIST_TEST)$$' $(NETLIST_SIM)/x/sim.log
+
 # ---------------------------------------------------------------------------
 # Place and route, one unit at a time as its own top, through the stock OpenROAD flow from syn/pnr/config.mk and
 # the one SDC; outside CI. Each unit is synthesized, placed, routed and finished, its routed netlist is proved equal
