@@ -12,6 +12,9 @@
   // and the newest to 5/8 of S, so both policies must take the oldest. With N just above 2^16 the newest stays below
   // 2^16 and the oldest only just passes it, so a score that lost the age's high half would take the newest.
   //
+  // With +seq_init near 2^32 the sequence crosses into its high word during the fill, so the oldest superblock closed
+  // below 2^32 and the newest above it.
+  //
   // With +victim_third the second newest full superblock is trimmed to 1/2 of S as well, so the oldest sits in the
   // third lowest bucket that holds a superblock and must still be taken first under cost-benefit.
   task automatic test_victim_choice();
@@ -30,7 +33,7 @@
     int unsigned held[int unsigned];
     logic [31:0] spread[int unsigned][$];
     logic [31:0] free_count, start_cur;
-    logic [31:0] seq_lo;
+    logic [31:0] seq_lo, seq_hi;
     logic [31:0] filler[$];
     longint unsigned seq_start, close_oldest, age_oldest;
     int unsigned age_floor = 0;
@@ -45,7 +48,8 @@
     third = $test$plusargs("victim_third");
     bring_up();
     reg_read(RegSeqLo, seq_lo);
-    seq_start = seq_lo;
+    reg_read(RegSeqHi, seq_hi);
+    seq_start = {seq_hi, seq_lo};
     fill_all();
     u_host.push_flush();
     wait_idle("fill");
@@ -106,12 +110,13 @@
         advance += 256;
         feed(64);
         reg_read(RegSeqLo, seq_lo);
-      end while (longint'(seq_lo) < close_oldest + age_floor);
+        reg_read(RegSeqHi, seq_hi);
+      end while ({seq_hi, seq_lo} < close_oldest + age_floor);
       wait_idle("trims that age the superblocks");
       reg_read(RegFreeCount, free_count);
       reg_read(RegWmStartCur, start_cur);
       $display("victim_choice: %0d trims of LBA %0d, oldest superblock %0d sequence numbers old, %0d free, start_on %0d",
-               advance, filler[0], longint'(seq_lo) - close_oldest, free_count[12:0], start_cur[12:0]);
+               advance, filler[0], {seq_hi, seq_lo} - close_oldest, free_count[12:0], start_cur[12:0]);
       if (victim_new.size() != 0) begin
         tb_error($sformatf("victim_choice: GC read superblock %0d while the trims ran", victim_new[0]));
         return;
@@ -155,7 +160,8 @@
     end
     gc_read_watch = 0;
     reg_read(RegSeqLo, seq_lo);
-    age_oldest = longint'(seq_lo) - close_oldest;
+    reg_read(RegSeqHi, seq_hi);
+    age_oldest = {seq_hi, seq_lo} - close_oldest;
     expected = (cost_benefit || age_floor != 0) ? oldest : newest;
     if (victim_new.size() == 0) begin
       tb_error($sformatf("victim_choice: no GC read after %0d overwrites in %0d rounds", writes, rounds));
