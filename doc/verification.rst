@@ -505,6 +505,10 @@ exceptions, before each round's checkpoint starts.
    * - ``victim_choice_third``
      - ``victim_choice_cost_benefit`` with the second newest full superblock also trimmed, to 1/2 of S, so the oldest
        sits in the third lowest bucket that holds a superblock and must still be taken first
+   * - ``victim_choice_seq_high``
+     - ``victim_choice_cost_benefit`` with SEQ_INIT 4,096 below 2\ :sup:`32`, so the sequence crosses into its high
+       word during the fill. The oldest superblock closed below 2\ :sup:`32` and the newest above it, and the oldest
+       must still be taken first
    * - ``victim_choice_aged``
      - cost-benefit with wide ages: after the fill one LBA is trimmed again and again, each trim taking a sequence
        number, until the oldest superblock is 65,836 sequence numbers old. The oldest is trimmed to 1/2 of S and the
@@ -932,9 +936,8 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
      - greedy and cost-benefit choice over the buckets with their tracked minimums
      - ``victim_choice_greedy`` and ``victim_choice_cost_benefit``: two superblocks in different buckets, where each
        policy must take a different one first, ``victim_choice_third`` with the oldest in the third lowest bucket,
-       and ``victim_choice_aged`` with ages past 2\ :sup:`16`. Tracked minimums against heads within one bucket are
-       not made. Mutant m83 in the cost-benefit score survives the three cost-benefit tests and
-       ``stats_exceptions``
+       ``victim_choice_aged`` with ages past 2\ :sup:`16` and ``victim_choice_seq_high`` with the sequence crossing
+       2\ :sup:`32` (which kills mutant m83). Tracked minimums against heads within one bucket are not made
    * - sb
      - the erase barrier's wait before it asks again after a busy read query
      - not at the ports: ``interface.rst`` gives the wait no figure, and the erase waits for the read either way.
@@ -990,9 +993,10 @@ bins. Every unit of ``draw.py`` has drawn rows, and each holds at least its shar
 unit's three rows all sat in the refresh counter, so draw 17 added two in wear leveling (m114 and m115), which
 ``wear_level`` kills.
 
-The rows of the units whose benches were removed name top-level tests, and each was run against them. m20 (the erase
-barrier's retry wait) and m83 (the cost-benefit score) survive every top-level test they were run against, and no
-test yet kills them, so ``make mutants`` fails on both. A survivor needs a test that kills it or a proof that it is
+The rows of the units whose benches were removed name top-level tests, and each was run against them. m83 (the
+cost-benefit score) survived the first victim tests and is killed by ``victim_choice_seq_high``. m20 (the erase
+barrier's retry wait) survives every top-level test it was run against, and no test yet kills it, so ``make
+mutants`` fails on it. A survivor needs a test that kills it or a proof that it is
 equivalent. m17, m21, m44 and m45 survive their tests and each has a proof in ``dv/mutants/equiv/`` whose header
 gives the reason, which ``make mutants`` runs after the table and fails on anything but a proof. Two rows are
 waived, each with its reason in the table: m09 (the intake's round robin, which only orders commands whose
