@@ -941,7 +941,8 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
    * - sb
      - the erase barrier's wait before it asks again after a busy read query
      - not at the ports: ``interface.rst`` gives the wait no figure, and the erase waits for the read either way.
-       Mutant m20 survives ``random_mix``, ``gc_buffer_hit``, ``gc_overwrite_race`` and ``read_latency_gc``
+       Mutant m20 survives ``random_mix``, ``gc_buffer_hit``, ``gc_overwrite_race``, ``read_latency_gc``,
+       ``urgent_reads`` and ``one_die_buffered``
    * - sb
      - victims by reason against counter 13 and counters 19 to 22
      - ``stats_exceptions``, ``wear_level``, ``refresh``

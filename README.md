@@ -258,8 +258,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   back twice before its first B, and legal FORMATs at the bounds of the geometry. Mutants m09 (the intake's round
   robin) and m91 (the statistics' high-word latch) are waived, because no port shows them within a test. Mutant m20
   (the erase barrier's retry wait) was killed only by the removed superblock manager bench and survives every
-  top-level test it was run against (`random_mix`, `gc_buffer_hit`, `gc_overwrite_race`, `read_latency_gc`), so
-  `make mutants` fails on it until a test kills it.
+  top-level test it was run against (`random_mix`, `gc_buffer_hit`, `gc_overwrite_race`, `read_latency_gc`,
+  `urgent_reads`, `one_die_buffered`), so `make mutants` fails on it until a test kills it.
 - Of the progress properties, the credit gate and the end of metering when GC is idle are proved unbounded. The
   meter's bound on landings is a bounded proof of 38 cycles, and counted from the pick and the charge as seen at the
   ports it fails by one landing or more (`meter_landings_from_ports`, listed in `formal/known_failures.txt`). The
