@@ -1068,6 +1068,10 @@ simulator and shows whether the rest of the design keeps the assumptions.
      - the bound of ``interface.rst``: while metered, the meter pays within ``(S + 2) x c + 6`` landings of a victim
        with ``0 < c < S``, counted from the cycle after the pick or the charge at the ports
      - bounded, depth 40
+   * - ``meter_landings_induction``, ``meter_landings_from_ports_induction``
+     - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
+     - the two bounds above, for every *c* at *S* = 16, with fewer than ``c + 2S + 128`` landings after a pick
+     - k-induction, depth 4 (unbounded)
    * - ``relocation_progress``
      - ``hsw_gc_engine``
      - a GC read takes only free pool buffers, one per unit; a filled buffer gets its CAS within 8 cycles in which
@@ -1084,7 +1088,7 @@ simulator and shows whether the rest of the design keeps the assumptions.
      - bounded, depth 14
 
 Host credits never starve while GC frees space, as the three credit proofs put together: the meter pays a credit
-within ``(S + 2) x c + 6`` landings of the pick or the charge (within the depth of its bounded proof), the gate
+within ``(S + 2) x c + 6`` landings of the pick or the charge (unbounded at *S* = 16), the gate
 passes a due credit to the front end in the next cycle unless 56 are already outstanding, and metering ends when GC
 has no victim to pace it.
 Every relocation completes or is discarded, as the chain of the relocation proofs from the read's beat to the CAS,
@@ -1110,7 +1114,10 @@ broke the shorter bound. 22 landings were not reached within 40 cycles, and a ru
 
 The properties of ``credit_gate`` and ``meter_idle`` need lemmas for induction, because our port counts must be tied
 to the unit's own registers. The lemmas name ``outstanding_q``, ``front_q`` and ``bank_q`` of ``hsw_intake_credit``
-and ``idle_q`` of ``hsw_wm_ctrl``. They are proved like the properties, so a change of those registers makes the
+and ``idle_q`` of ``hsw_wm_ctrl``. The landing proofs by induction (``LANDING_LEMMAS``) name the meter's count,
+margin, gain and balance registers and its pick stages. They split the landings in the meter's window into those
+taken in a cycle that released a credit, which the releases bound, and those taken while the margin was negative,
+which the value the margin holds bounds, and they count the early landings at the ports (at most 4) apart. They are proved like the properties, so a change of those registers makes the
 proof fail rather than pass. Without them ``abc pdr`` did not close the gate's proof in five minutes, nor the idle
 proof in the two minutes it ran.
 
@@ -1140,14 +1147,15 @@ below.
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The meter's landing bounds and the relocation properties are bounded proofs only. ``meter_landings`` and
-  ``meter_landings_from_ports`` cover victims with *c* = 1 at *S* = 16 within 38 and 40 cycles of reset. Larger
-  counts need more landings than those depths allow (38 and 42 at *c* = 2), so they are not proved. An unbounded
-  proof needs an invariant that ties the landing count to the product of the victim count and the meter's balance
-  and margin. ``abc pdr`` found none in the minutes it ran, and we wrote no such lemma for induction. It would also
-  need an assumption that bounds the landings after a pick (the victim's count plus the relocations in flight),
-  because the harness lets landings go on without end, and with *c* below *S* / 2 the meter's margin then grows
-  without limit until its register wraps.
+* The landing bounds are proved unbounded only at *S* = 16, because the lemmas are written for that size. The
+  induction also assumes fewer than ``c + 2S + 128`` landings after a pick, since a victim and one older victim
+  cannot land more. Without that bound the harness lets landings go on without end, and with *c* below *S* / 2 the
+  meter's margin then grows until its register wraps. ``hsw_meter_sva`` checks the bound in every top-level test
+  (``EnvLandingsAfterPick``). The bounded proofs (``meter_landings`` and ``meter_landings_from_ports``) need no
+  such assumption, but cover only victims with *c* = 1 within 38 and 40 cycles of reset. To show that the lemmas do
+  not make any bound provable, the induction was run with the port bound at ``(S + 2) x c + 2`` and with a bound of
+  6 landings, and both failed. The meter's own count also passed at ``(S + 2) x c + 1``, so its bound has a
+  landing to spare.
 * The relocation proofs end just after the first reports and the first reuse of a buffer, and a report that never
   comes shows only 8 cycles after its answer, which is past the depth. A copy of the engine that never reports a
   landed relocation passed ``relocation_progress``, while a copy whose CAS carries a wrong LBA failed

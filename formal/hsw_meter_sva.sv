@@ -67,6 +67,19 @@ module hsw_meter_sva
     end
   end
 
+  // Landings since the last pick
+  wide_t since_pick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_pick_q <= '0;
+    end else if (!ready_i || pick_valid_i) begin
+      since_pick_q <= '0;
+    end else if (reloc_landed_i) begin
+      since_pick_q <= since_pick_q + 1'b1;
+    end
+  end
+
   // Cycles in a row without a victim while GC is idle
   logic [IdleWidth-1:0] gc_idle_q;
 
@@ -82,6 +95,8 @@ module hsw_meter_sva
 
   // Proof assumptions
   `HSW_ASSERT(EnvPickWithinSuperblock, pick_valid_i |-> wide_t'(pick_count_i) <= sb_units)
+  `HSW_ASSERT(EnvLandingsAfterPick, reloc_landed_i && ready_i && !pick_valid_i |->
+              since_pick_q < wide_t'(victim_count_q) + (sb_units << 1) + wide_t'(RelocSlots))
 
   // Properties
   `HSW_ASSERT(MeterPaysWithinLandings, landings_q <= landing_bound)

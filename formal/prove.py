@@ -99,7 +99,7 @@ def main():
             note += " known: " + known[row["name"]]
         else:
             failed += 1
-        print(f"{row['name']:24s} {row['kind']:28s} {status:8s} {elapsed:7.1f} s{note}", flush=True)
+        print(f"{row['name']:36s} {row['kind']:28s} {status:8s} {elapsed:7.1f} s{note}", flush=True)
 
     print(f"{passed} passed, {failed} failed, {listed} known failures, {time.monotonic() - start:.0f} s wall time")
     return 1 if failed else 0

@@ -204,6 +204,169 @@ module hsw_meter_proof
     end
   end
 
+`ifdef LANDING_LEMMAS
+  // Lemmas for the induction of the landing bounds. They hold at S = 16 only, which SMALLEST_SB fixes.
+  typedef logic signed [15:0] lemma_t;
+
+  // Landings after a pick come from the victim and from an older victim still in the engine, so they stay below
+  // c + 2S + the relocation slots. Without this bound the landings could go on for ever, and the meter's margin
+  // would grow until its register wraps.
+  localparam int unsigned LandingLimit = 2 * 16 + RelocSlots;
+
+  wide_t landings_since_pick_q;
+  logic landed_since_pick_q;
+  sb_count_t previous_count_q;
+  logic meter_window;
+  wide_t meter_landings_q;
+  wide_t early_landings_q;
+  logic [2:0] event_age_q;
+  logic landed_counted_q;
+  wide_t landings_waiting_q;
+  wide_t landings_releasing_q;
+  wide_t releases_q;
+
+  // The meter's own window starts when the pick's term and a charge have reached the balance. Landings the port
+  // count takes before that are early landings.
+  assign meter_window = starve_window && !wr_credit && !pick_valid_i && (pick_history_q == '0) &&
+      (sys_units_i == '0) && !charge_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landings_since_pick_q <= '0;
+      landed_since_pick_q   <= 1'b0;
+      previous_count_q      <= '0;
+      meter_landings_q      <= '0;
+      early_landings_q      <= '0;
+      event_age_q           <= '0;
+      landed_counted_q      <= 1'b0;
+      landings_waiting_q    <= '0;
+      landings_releasing_q  <= '0;
+      releases_q            <= '0;
+    end else begin
+      previous_count_q <= u_wm.u_meter.count_q;
+
+      if (!ready_i || pick_valid_i) begin
+        landings_since_pick_q <= '0;
+        landed_since_pick_q   <= 1'b0;
+      end else begin
+        landings_since_pick_q <= landings_since_pick_q + wide_t'(reloc_landed_i);
+        landed_since_pick_q   <= reloc_landed_i;
+      end
+
+      if (pick_valid_i || (sys_units_i != '0)) event_age_q <= '0;
+      else if (event_age_q != '1) event_age_q <= event_age_q + 1'b1;
+
+      if (!starve_window || wr_credit || pick_recent || charge_recent) early_landings_q <= '0;
+      else if (reloc_landed_i && !meter_window) early_landings_q <= early_landings_q + 1'b1;
+
+      // Landings in the meter's window, split by whether the margin released a credit in the cycle it took them
+      if (!meter_window) begin
+        meter_landings_q     <= '0;
+        landed_counted_q     <= 1'b0;
+        landings_waiting_q   <= '0;
+        landings_releasing_q <= '0;
+        releases_q           <= '0;
+      end else begin
+        if (reloc_landed_i) meter_landings_q <= meter_landings_q + 1'b1;
+        landed_counted_q <= reloc_landed_i;
+        releases_q       <= releases_q + wide_t'(u_wm.u_meter.release_credit);
+        if (u_wm.u_meter.landed_q && landed_counted_q) begin
+          if (u_wm.u_meter.release_credit) landings_releasing_q <= landings_releasing_q + 1'b1;
+          else landings_waiting_q <= landings_waiting_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  lemma_t count_value;
+  lemma_t previous_count_value;
+  lemma_t margin_value;
+  lemma_t gain_value;
+  lemma_t gain_minus_count_value;
+  lemma_t balance_value;
+  lemma_t waiting_value;
+  lemma_t releasing_value;
+  lemma_t releases_value;
+  lemma_t since_pick_value;
+
+  assign count_value = lemma_t'(signed'({1'b0, u_wm.u_meter.count_q}));
+  assign previous_count_value = lemma_t'(signed'({1'b0, previous_count_q}));
+  assign margin_value = lemma_t'(u_wm.u_meter.margin_q);
+  assign gain_value = lemma_t'(u_wm.u_meter.gain_q);
+  assign gain_minus_count_value = lemma_t'(u_wm.u_meter.gain_minus_count_q);
+  assign balance_value = lemma_t'(u_wm.u_meter.balance_q);
+  assign waiting_value = lemma_t'(landings_waiting_q);
+  assign releasing_value = lemma_t'(landings_releasing_q);
+  assign releases_value = lemma_t'(releases_q);
+  assign since_pick_value = lemma_t'(landings_since_pick_q);
+
+  always_comb begin
+    if (reloc_landed_i && ready_i && !pick_valid_i) begin
+      assume (landings_since_pick_q < wide_t'(victim_count_q) + wide_t'(LandingLimit));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!first_q && rst_ni) begin
+      // Ranges
+      LemmaMarginRange : assert ($signed(u_wm.u_meter.margin_q) >= -4096 && $signed(u_wm.u_meter.margin_q) < 4096);
+      LemmaCounterRange : assert (meter_landings_q < wide_t'(1024) && landings_waiting_q < wide_t'(1024) &&
+                                  landings_releasing_q < wide_t'(1024) && releases_q < wide_t'(1024) &&
+                                  landings_since_pick_q < wide_t'(1024) && round_q <= wide_t'(17));
+      LemmaVictimCount : assert (victim_count_q <= sb_count_t'(16));
+      LemmaBalance : assert (balance_value >= -16 && balance_value <= 32);
+
+      // Geometry and reset
+      LemmaDies : assert (since_reset_q < 3'd1 || u_wm.dies_q == 8'd1);
+      LemmaDiePages : assert (since_reset_q < 3'd2 || u_wm.die_pages_q == 18'd2);
+      LemmaFooter : assert (since_reset_q < 3'd3 || u_wm.footer_pages_q == 18'd1);
+      LemmaUnits : assert (since_reset_q < 3'd4 || u_wm.sb_units_q == sb_count_t'(16));
+      LemmaIdleBeforeReady : assert (since_reset_q == 3'd7 || (u_wm.u_meter.count_q == '0 &&
+                                     u_wm.u_meter.margin_q == '0 && u_wm.u_meter.balance_q == '0 && !victim_seen_q));
+
+      // Victim and margin
+      LemmaCount : assert (u_wm.u_meter.count_q == (victim_seen_q ? victim_count_q : '0));
+      LemmaVictim : assert (u_wm.u_meter.victim_q == (u_wm.u_meter.count_q != '0));
+      LemmaGain : assert (since_reset_q < 3'd6 ||
+                          (gain_value == ((previous_count_value < 16) ? 16 - previous_count_value : 0) &&
+                           gain_minus_count_value == gain_value - previous_count_value));
+      LemmaMarginAtPick : assert (!(pick_history_q[0] || previous_count_q != u_wm.u_meter.count_q) ||
+                                  margin_value == -count_value);
+      LemmaMarginLow : assert (margin_value >= -count_value);
+      LemmaMarginHigh : assert (margin_value <= (since_pick_value - lemma_t'(landed_since_pick_q) + 1) * 16);
+      LemmaMarginFull : assert (count_value < 8 || margin_value <= 16 - count_value);
+
+      // Events in flight
+      LemmaPickStages : assert ((!u_wm.u_meter.pick_q || pick_history_q[0]) &&
+                                (!u_wm.u_meter.pick_d2_q || pick_history_q[1]) &&
+                                (!u_wm.u_meter.pick_d3_q || pick_history_q[2]) &&
+                                (!u_wm.u_meter.bonus_valid_q || pick_history_q[3]));
+      LemmaCharge : assert ((u_wm.u_meter.charge_q != '0) == charge_seen_q);
+      LemmaEventAge : assert ((event_age_q < 3'd1 || (!pick_history_q[0] && !charge_seen_q)) &&
+                              (event_age_q < 3'd2 || pick_history_q[1:0] == '0) &&
+                              (event_age_q < 3'd3 || pick_history_q[2:0] == '0) &&
+                              (event_age_q < 3'd4 || pick_history_q == '0));
+
+      // Counts
+      LemmaPortCount : assert (rounds_q * wide_t'(18) + round_q == meter_landings_q + early_landings_q);
+      LemmaEarlyLandings : assert (early_landings_q <= wide_t'(Slack) && early_landings_q <= wide_t'(event_age_q));
+      LemmaMeterCount : assert (meter_landings_q == landings_waiting_q + landings_releasing_q +
+                                wide_t'(landed_counted_q));
+      LemmaMeterBound : assert (meter_landings_q <= wide_t'(18) * wide_t'(victim_count_q) + wide_t'(2));
+      LemmaLandedCounted : assert (!landed_counted_q || u_wm.u_meter.landed_q);
+
+      // Releases and value in the meter's window
+      LemmaReleases : assert (balance_value - releases_value >= -16);
+      LemmaReleasingLandings : assert (releasing_value <= releases_value);
+      LemmaWindowBalance : assert ((landings_waiting_q == '0 && landings_releasing_q == '0 && releases_q == '0) ||
+                                   balance_value <= 1);
+      LemmaValue : assert ((16 - count_value) * (waiting_value + releasing_value) <=
+                           margin_value + count_value + count_value * releases_value);
+      LemmaWaiting : assert ((16 - count_value) * waiting_value <= count_value * releases_value + 15);
+    end
+  end
+`endif
+
   // Properties
   always_ff @(posedge clk_i) begin
     if (!first_q && rst_ni) begin

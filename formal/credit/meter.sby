@@ -2,6 +2,8 @@
 idle
 landings
 landings_from_ports
+landings_induction
+landings_from_ports_induction
 covers
 covers_from_ports
 
@@ -12,6 +14,10 @@ landings: mode bmc
 landings: depth 38
 landings_from_ports: mode bmc
 landings_from_ports: depth 40
+landings_induction: mode prove
+landings_induction: depth 4
+landings_from_ports_induction: mode prove
+landings_from_ports_induction: depth 4
 covers: mode cover
 covers: depth 24
 covers_from_ports: mode cover
@@ -24,6 +30,8 @@ smtbmc yices
 idle: read_slang -D SYNTHESIS -D IDLE_LEMMA -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 landings: read_slang -D SYNTHESIS -D SMALLEST_SB -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 landings_from_ports: read_slang -D SYNTHESIS -D SMALLEST_SB -D PORT_EVENTS -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
+landings_induction: read_slang -D SYNTHESIS -D SMALLEST_SB -D LANDING_LEMMAS -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
+landings_from_ports_induction: read_slang -D SYNTHESIS -D SMALLEST_SB -D PORT_EVENTS -D LANDING_LEMMAS -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 covers: read_slang -D SYNTHESIS -D SMALLEST_SB -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 covers_from_ports: read_slang -D SYNTHESIS -D SMALLEST_SB -D PORT_EVENTS -I . hsw_pkg.sv hsw_wm_calc.sv hsw_wm_meter.sv hsw_wm_ctrl.sv hsw_meter_proof.sv --top hsw_meter_proof
 hierarchy -top hsw_meter_proof
@@ -32,9 +40,13 @@ prep -top hsw_meter_proof
 idle: chformal -remove c:MeterPaysWithinLandings
 landings: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
 landings_from_ports: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
+landings_induction: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
+landings_from_ports_induction: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
 idle: chformal -cover -remove
 landings: chformal -cover -remove
 landings_from_ports: chformal -cover -remove
+landings_induction: chformal -cover -remove
+landings_from_ports_induction: chformal -cover -remove
 covers: chformal -assert -remove
 covers_from_ports: chformal -assert -remove
 
