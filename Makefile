@@ -169,7 +169,7 @@ endif
 # Formal proofs of the progress properties. formal/prove.py runs every task of formal/proofs.txt and
 # fails on any result but PASS, so a failed, undecided or timed-out proof fails the target.
 SBY ?= sby
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 FORMAL_JOBS ?= 4
 
 .PHONY: formal

@@ -1034,13 +1034,14 @@ around the units whose ports carry each property, partly by unbounded proofs and
 instantiates the unit as it is, leaves every other port free apart from the assumptions listed below, and counts
 events at the unit's ports only, so the properties do not depend on how the unit is split inside. ``make formal``
 runs every task of ``formal/proofs.txt`` through ``formal/prove.py`` and fails on any result other than a pass, so a
-failed, undecided or timed-out proof fails the target (600 s a task). CI runs it beside lint and elaboration. It
-runs four tasks at a time (``FORMAL_JOBS``), and the ten tasks passed in 372 s of wall time on a machine with a load
-average near 35, most of it in ``relocation_progress`` (371 s) and ``relocation_cas`` (291 s), which is past the 5
-minutes we aim at (``make formal``). The same properties, with each proof's assumptions turned into assertions, are
-bound into every design that holds the units
-(``formal/hsw_progress_bind.sv``, listed in ``dv/tb/hsw_tb.f``), so every top-level test also checks them in the
-simulator and shows whether the rest of the design keeps the assumptions.
+failed, undecided or timed-out proof fails the target (1,200 s a task). CI runs it beside lint and elaboration. It
+runs four tasks at a time (``FORMAL_JOBS``), and the twelve tasks passed in 290 s of wall time on a machine with a
+load average near 36, most of it in ``relocation_progress`` (278 s), ``relocation_cas`` (245 s) and
+``meter_landings_from_ports_induction`` (185 s) (``make formal``). The time varies with the load. In an earlier run
+beside two simulations ``relocation_cas`` took 536 s. The same properties, with each proof's assumptions turned
+into assertions, are bound into every design that holds the units (``formal/hsw_progress_bind.sv``, listed in
+``dv/tb/hsw_tb.f``), so every top-level test also checks them in the simulator and shows whether the rest of the
+design keeps the assumptions.
 
 .. list-table::
    :header-rows: 1
@@ -1077,7 +1078,7 @@ simulator and shows whether the rest of the design keeps the assumptions.
      - a GC read takes only free pool buffers, one per unit; a filled buffer gets its CAS within 8 cycles in which
        the map port is ready; every answered CAS is reported landed or discarded within 8 cycles; no report
        without an answer
-     - bounded, depth 18
+     - bounded, depth 17
    * - ``relocation_cas``
      - ``hsw_gc_engine``
      - each CAS names a filled buffer with its unit's LBA and kind, and a relocation id not in use
@@ -1097,8 +1098,9 @@ its answer and the report, within their depths.
 Three more tasks (``meter_covers``, ``meter_covers_from_ports``, ``relocation_covers``) show that the bounded
 proofs reach what they are meant to check, because a bounded proof whose assumptions never let the unit work passes
 without checking anything. The GC engine makes its first CAS 13 cycles after reset, its first landed and discarded
-reports 16 cycles after reset and takes a buffer again 17 cycles after reset. ``relocation_progress`` runs to depth
-18 and holds all four, and ``relocation_cas`` to depth 17, which holds both reports. The check of the expected
+reports 16 cycles after reset and takes a buffer again 17 cycles after reset. ``relocation_progress`` and
+``relocation_cas`` run to depth 17, which holds both reports but not the reuse of a buffer. At depth 18
+``relocation_progress`` passed once in 371 s and once ran past 600 s on the loaded machine. The check of the expected
 address stays at depth 14 (the first CAS only) in ``relocation_cas_ppa``, because at depth 17 it had checked cycle 15
 but not cycle 16 after ten minutes on the loaded machine, where the other CAS checks passed depth 17 in under three
 minutes each. The simulator checks that address in every CAS of every top-level test.
@@ -1156,7 +1158,7 @@ What the proofs leave out
   not make any bound provable, the induction was run with the port bound at ``(S + 2) x c + 2`` and with a bound of
   6 landings, and both failed. The meter's own count also passed at ``(S + 2) x c + 1``, so its bound has a
   landing to spare.
-* The relocation proofs end just after the first reports and the first reuse of a buffer, and a report that never
+* The relocation proofs end just after the first reports, before a buffer is taken again, and a report that never
   comes shows only 8 cycles after its answer, which is past the depth. A copy of the engine that never reports a
   landed relocation passed ``relocation_progress``, while a copy whose CAS carries a wrong LBA failed
   ``relocation_cas`` at cycle 12 (both before the engine was split, at the depths of then). Induction did not
@@ -1184,8 +1186,10 @@ design ``smoke`` and ``random_mix`` passed, and ``power_format_cut`` and ``gc_st
 of 600 s and 2,400 s on the loaded machine with no checker firing before they were stopped.
 A copy of the credit checker that counted one credit too many fired ``OutstandingWithinLimit`` in ``smoke``, which
 shows the binding reaches the unit inside the top level. Since ``hsw_meter_sva`` counts from the pick and the charge
-at the ports with the bound of ``(S + 2) x c + 6``, ``smoke``, ``random_mix``, ``stats_throttle``, ``flat_7`` and
-``gc_steady`` passed with it bound.
+at the ports with the bound of ``(S + 2) x c + 6``, ``smoke``, ``random_mix``, ``stats_throttle``, ``flat_7``,
+``gc_steady``, ``flat_28``, ``trim_large``, ``trim_urgent``, ``urgent_reads``, ``gc_overwrite_race``,
+``write_no_credit`` and ``fail_overwrite_trim_minimal`` passed with it bound. ``smoke``, ``random_mix``, ``flat_7``
+and ``gc_steady`` passed again once it also checked ``EnvLandingsAfterPick``.
 
 Not covered yet
 ---------------

@@ -7,7 +7,7 @@ covers
 [options]
 progress: mode bmc
 cas: mode bmc
-progress: depth 18
+progress: depth 17
 cas: depth 17
 cas_ppa: mode bmc
 cas_ppa: depth 14

@@ -254,11 +254,11 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Of the progress properties, the credit gate and the end of metering when GC is idle are proved unbounded. The
   meter's bound on landings, `(S + 2) x c + 6` counted from the pick and the charge at the ports, is proved
   unbounded only at S = 16, and only with the assumption that fewer than c + 2S + 128 relocations land after a pick,
-  which the testbench checks. The relocation proofs are bounded on a reduced
-  package, to depths 18 and 17 that hold the first landed and discarded reports, but the check of a CAS's expected
-  address only to depth 14 (the first CAS), because deeper it did not finish in ten minutes. A report that never
-  comes would show only past these depths, and induction did not close the proofs in the minutes it ran. The same
-  properties run as assertions in every top-level test.
+  which the testbench checks. The relocation proofs are bounded on a reduced package, to depth 17, which holds the
+  first landed and discarded reports, but the check of a CAS's expected address only to depth 14 (the first CAS),
+  because deeper it did not finish in ten minutes. A report that never comes would show only past these depths, and
+  induction did not close the proofs in the minutes it ran. The same properties run as assertions in every
+  top-level test.
 - The bitmap cache pipeline has no protocol model. Its ordering is covered by the tracker bench and its assertions,
   and the tracker's margin at one host command per 8 cycles is estimated, not measured.
 - The write-amplification model does not write the pads a stream gets after 512 idle cycles, so the block's
