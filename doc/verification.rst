@@ -1139,7 +1139,8 @@ below.
   watermarks are free and the proofs hold for any values it could publish. The landing proofs fix one die of two
   pages (*S* = 16), so that the bound for *c* = 1 (20 and 24 landings) lies within the depth. Only a victim picked
   while the block is ready counts. ``meter_landings`` restarts its count when a pick's proportional term or a charge
-  reaches the balance, and ``meter_landings_from_ports`` when the pick or the charge is seen at the ports.
+  reaches the balance, and ``meter_landings_from_ports`` when the pick or the charge is seen at the ports. The two
+  induction tasks count the same way and also assume fewer than ``c + 2S + 128`` landings after a pick.
 * ``relocation_progress``, ``relocation_cas`` and ``relocation_cas_ppa``: one channel of one or two dies, two to four pages per block, one
   to three GC buffers counted from handle 0. The package is read with 8 relocation slots and 4 read ids instead of
   128 and 32. The bitmap port answers each request once, in order, the dies return one beat per unit of each read
