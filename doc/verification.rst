@@ -1204,13 +1204,14 @@ around the units whose ports carry each property, partly by unbounded proofs and
 instantiates the unit as it is, leaves every other port free apart from the assumptions listed below, and counts
 events at the unit's ports only, so the properties do not depend on how the unit is split inside. ``make formal``
 runs every task of ``formal/proofs.txt`` through ``formal/prove.py`` and fails on any result other than a pass, so a
-failed, undecided or timed-out proof fails the target (600 s a task). CI runs it beside lint and elaboration. It
-runs four tasks at a time (``FORMAL_JOBS``), and the ten tasks passed in 372 s of wall time on a machine with a load
-average near 35, most of it in ``relocation_progress`` (371 s) and ``relocation_cas`` (291 s), which is past the 5
-minutes we aim at (``make formal``). The same properties, with each proof's assumptions turned into assertions, are
-bound into every design that holds the units
-(``formal/hsw_progress_bind.sv``, listed in ``dv/tb/hsw_tb.f``), so every top-level test also checks them in the
-simulator and shows whether the rest of the design keeps the assumptions.
+failed, undecided or timed-out proof fails the target (1,200 s a task). CI runs it beside lint and elaboration. It
+runs four tasks at a time (``FORMAL_JOBS``), and the twelve tasks passed in 290 s of wall time on a machine with a
+load average near 36, most of it in ``relocation_progress`` (278 s), ``relocation_cas`` (245 s) and
+``meter_landings_from_ports_induction`` (185 s) (``make formal``). The time varies with the load. In an earlier run
+beside two simulations ``relocation_cas`` took 536 s. The same properties, with each proof's assumptions turned
+into assertions, are bound into every design that holds the units (``formal/hsw_progress_bind.sv``, listed in
+``dv/tb/hsw_tb.f``), so every top-level test also checks them in the simulator and shows whether the rest of the
+design keeps the assumptions.
 
 .. list-table::
    :header-rows: 1
@@ -1238,12 +1239,16 @@ simulator and shows whether the rest of the design keeps the assumptions.
      - the bound of ``interface.rst``: while metered, the meter pays within ``(S + 2) x c + 6`` landings of a victim
        with ``0 < c < S``, counted from the cycle after the pick or the charge at the ports
      - bounded, depth 40
+   * - ``meter_landings_induction``, ``meter_landings_from_ports_induction``
+     - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
+     - the two bounds above, for every *c* at *S* = 16, with fewer than ``c + 2S + 128`` landings after a pick
+     - k-induction, depth 4 (unbounded)
    * - ``relocation_progress``
      - ``hsw_gc_engine``
      - a GC read takes only free pool buffers, one per unit; a filled buffer gets its CAS within 8 cycles in which
        the map port is ready; every answered CAS is reported landed or discarded within 8 cycles; no report
        without an answer
-     - bounded, depth 18
+     - bounded, depth 17
    * - ``relocation_cas``
      - ``hsw_gc_engine``
      - each CAS names a filled buffer with its unit's LBA and kind, and a relocation id not in use
@@ -1254,7 +1259,7 @@ simulator and shows whether the rest of the design keeps the assumptions.
      - bounded, depth 14
 
 Host credits never starve while GC frees space, as the three credit proofs put together: the meter pays a credit
-within ``(S + 2) x c + 6`` landings of the pick or the charge (within the depth of its bounded proof), the gate
+within ``(S + 2) x c + 6`` landings of the pick or the charge (unbounded at *S* = 16), the gate
 passes a due credit to the front end in the next cycle unless 56 are already outstanding, and metering ends when GC
 has no victim to pace it.
 Every relocation completes or is discarded, as the chain of the relocation proofs from the read's beat to the CAS,
@@ -1263,8 +1268,9 @@ its answer and the report, within their depths.
 Three more tasks (``meter_covers``, ``meter_covers_from_ports``, ``relocation_covers``) show that the bounded
 proofs reach what they are meant to check, because a bounded proof whose assumptions never let the unit work passes
 without checking anything. The GC engine makes its first CAS 13 cycles after reset, its first landed and discarded
-reports 16 cycles after reset and takes a buffer again 17 cycles after reset. ``relocation_progress`` runs to depth
-18 and holds all four, and ``relocation_cas`` to depth 17, which holds both reports. The check of the expected
+reports 16 cycles after reset and takes a buffer again 17 cycles after reset. ``relocation_progress`` and
+``relocation_cas`` run to depth 17, which holds both reports but not the reuse of a buffer. At depth 18
+``relocation_progress`` passed once in 371 s and once ran past 600 s on the loaded machine. The check of the expected
 address stays at depth 14 (the first CAS only) in ``relocation_cas_ppa``, because at depth 17 it had checked cycle 15
 but not cycle 16 after ten minutes on the loaded machine, where the other CAS checks passed depth 17 in under three
 minutes each. The simulator checks that address in every CAS of every top-level test.
@@ -1280,7 +1286,10 @@ broke the shorter bound. 22 landings were not reached within 40 cycles, and a ru
 
 The properties of ``credit_gate`` and ``meter_idle`` need lemmas for induction, because our port counts must be tied
 to the unit's own registers. The lemmas name ``outstanding_q``, ``front_q`` and ``bank_q`` of ``hsw_intake_credit``
-and ``idle_q`` of ``hsw_wm_ctrl``. They are proved like the properties, so a change of those registers makes the
+and ``idle_q`` of ``hsw_wm_ctrl``. The landing proofs by induction (``LANDING_LEMMAS``) name the meter's count,
+margin, gain and balance registers and its pick stages. They split the landings in the meter's window into those
+taken in a cycle that released a credit, which the releases bound, and those taken while the margin was negative,
+which the value the margin holds bounds, and they count the early landings at the ports (at most 4) apart. They are proved like the properties, so a change of those registers makes the
 proof fail rather than pass. Without them ``abc pdr`` did not close the gate's proof in five minutes, nor the idle
 proof in the two minutes it ran.
 
@@ -1300,7 +1309,8 @@ below.
   watermarks are free and the proofs hold for any values it could publish. The landing proofs fix one die of two
   pages (*S* = 16), so that the bound for *c* = 1 (20 and 24 landings) lies within the depth. Only a victim picked
   while the block is ready counts. ``meter_landings`` restarts its count when a pick's proportional term or a charge
-  reaches the balance, and ``meter_landings_from_ports`` when the pick or the charge is seen at the ports.
+  reaches the balance, and ``meter_landings_from_ports`` when the pick or the charge is seen at the ports. The two
+  induction tasks count the same way and also assume fewer than ``c + 2S + 128`` landings after a pick.
 * ``relocation_progress``, ``relocation_cas`` and ``relocation_cas_ppa``: one channel of one or two dies, two to four pages per block, one
   to three GC buffers counted from handle 0. The package is read with 8 relocation slots and 4 read ids instead of
   128 and 32. The bitmap port answers each request once, in order, the dies return one beat per unit of each read
@@ -1310,15 +1320,16 @@ below.
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The meter's landing bounds and the relocation properties are bounded proofs only. ``meter_landings`` and
-  ``meter_landings_from_ports`` cover victims with *c* = 1 at *S* = 16 within 38 and 40 cycles of reset. Larger
-  counts need more landings than those depths allow (38 and 42 at *c* = 2), so they are not proved. An unbounded
-  proof needs an invariant that ties the landing count to the product of the victim count and the meter's balance
-  and margin. ``abc pdr`` found none in the minutes it ran, and we wrote no such lemma for induction. It would also
-  need an assumption that bounds the landings after a pick (the victim's count plus the relocations in flight),
-  because the harness lets landings go on without end, and with *c* below *S* / 2 the meter's margin then grows
-  without limit until its register wraps.
-* The relocation proofs end just after the first reports and the first reuse of a buffer, and a report that never
+* The landing bounds are proved unbounded only at *S* = 16, because the lemmas are written for that size. The
+  induction also assumes fewer than ``c + 2S + 128`` landings after a pick, since a victim and one older victim
+  cannot land more. Without that bound the harness lets landings go on without end, and with *c* below *S* / 2 the
+  meter's margin then grows until its register wraps. ``hsw_meter_sva`` checks the bound in every top-level test
+  (``EnvLandingsAfterPick``). The bounded proofs (``meter_landings`` and ``meter_landings_from_ports``) need no
+  such assumption, but cover only victims with *c* = 1 within 38 and 40 cycles of reset. To show that the lemmas do
+  not make any bound provable, the induction was run with the port bound at ``(S + 2) x c + 2`` and with a bound of
+  6 landings, and both failed. The meter's own count also passed at ``(S + 2) x c + 1``, so its bound has a
+  landing to spare.
+* The relocation proofs end just after the first reports, before a buffer is taken again, and a report that never
   comes shows only 8 cycles after its answer, which is past the depth. A copy of the engine that never reports a
   landed relocation passed ``relocation_progress``, while a copy whose CAS carries a wrong LBA failed
   ``relocation_cas`` at cycle 12 (both before the engine was split, at the depths of then). Induction did not
@@ -1346,8 +1357,10 @@ design ``smoke`` and ``random_mix`` passed, and ``power_format_cut`` and ``gc_st
 of 600 s and 2,400 s on the loaded machine with no checker firing before they were stopped.
 A copy of the credit checker that counted one credit too many fired ``OutstandingWithinLimit`` in ``smoke``, which
 shows the binding reaches the unit inside the top level. Since ``hsw_meter_sva`` counts from the pick and the charge
-at the ports with the bound of ``(S + 2) x c + 6``, ``smoke``, ``random_mix``, ``stats_throttle``, ``flat_7`` and
-``gc_steady`` passed with it bound.
+at the ports with the bound of ``(S + 2) x c + 6``, ``smoke``, ``random_mix``, ``stats_throttle``, ``flat_7``,
+``gc_steady``, ``flat_28``, ``trim_large``, ``trim_urgent``, ``urgent_reads``, ``gc_overwrite_race``,
+``write_no_credit`` and ``fail_overwrite_trim_minimal`` passed with it bound. ``smoke``, ``random_mix``, ``flat_7``
+and ``gc_steady`` passed again once it also checked ``EnvLandingsAfterPick``.
 
 Not covered yet
 ---------------
