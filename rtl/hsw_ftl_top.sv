@@ -163,6 +163,10 @@ module hsw_ftl_top
   logic          erase_retire_valid;
   logic          erase_retire_ready;
   retire_rec_t   erase_retire;
+  logic          erase_rec_valid;
+  logic          erase_rec_ready;
+  erase_rec_t    erase_rec;
+  logic          erase_rec_flush;
   logic          retire_valid;
   logic          retire_ready;
   retire_rec_t   retire;
@@ -763,6 +767,12 @@ module hsw_ftl_top
     .erase_retire_valid_o(erase_retire_valid),
     .erase_retire_ready_i(erase_retire_ready),
     .erase_retire_o     (erase_retire),
+    .erase_rec_valid_o  (erase_rec_valid),
+    .erase_rec_ready_i  (erase_rec_ready),
+    .erase_rec_o        (erase_rec),
+    .cap_valid_i        (jrnl_cap_valid),
+    .cap_seq_i          (jrnl_cap_seq),
+    .record_flush_o     (erase_rec_flush),
     .stat_o             (stat_sbm),
     .exc_valid_o        (exc_valid[1]),
     .exc_o              (exc[1])
@@ -1274,9 +1284,12 @@ module hsw_ftl_top
     .retire_valid_i  (retire_valid),
     .retire_ready_o  (retire_ready),
     .retire_i        (retire),
+    .erase_rec_valid_i(erase_rec_valid),
+    .erase_rec_ready_o(erase_rec_ready),
+    .erase_rec_i     (erase_rec),
     .room_o          (jrnl_room),
     .flush_req_i     (pad_req),
-    .barrier_req_i   (barrier_pad),
+    .barrier_req_i   (barrier_pad || erase_rec_flush),
     .ckpt_req_i      (jrnl_ckpt_req),
     .sys_req_valid_o (jrnl_sys_valid),
     .sys_req_ready_i (jrnl_sys_ready),

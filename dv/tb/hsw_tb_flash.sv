@@ -513,11 +513,13 @@ module hsw_tb_flash
         journal_records++;
         journal_unit_records++;
         if (ended) why = "a record after an empty word";
-        else if (rec.rtype > JrnlRetire) why = "an unknown record type";
+        else if (rec.rtype > JrnlErase) why = "an unknown record type";
         else if (rec.zero_low != '0 || rec.zero_high != '0) why = "nonzero reserved bits";
         else if (rec.seq < last_seq) why = "a sequence below the record before it";
         else if (rec.rtype == JrnlTrim && !trim_accepted.exists({rec.a, rec.b})) why = "a trim the front end never sent";
         else if (rec.rtype == JrnlUncorr && !gc_uncorr_tag.exists(rec.a)) why = "an uncorrectable mark GC never met";
+        else if (rec.rtype == JrnlErase && (rec.a < 2 || rec.a >= geo_blocks || rec.b == 0 || rec.c != 0))
+          why = "an erase record of an anchor or missing superblock, or with count 0";
         if (rec.rtype == JrnlRetire) retire_unit[block_key(rec.a, rec.b[31:2], rec.b[1:0])] = ppa;
         last_seq = rec.seq;
       end

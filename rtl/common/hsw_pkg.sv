@@ -658,7 +658,8 @@ package hsw_pkg;
     JrnlEmpty  = 8'd0,
     JrnlTrim   = 8'd1,
     JrnlUncorr = 8'd2,
-    JrnlRetire = 8'd3
+    JrnlRetire = 8'd3,
+    JrnlErase  = 8'd4
   } jrnl_type_e;
 
   typedef struct packed {
@@ -691,6 +692,12 @@ package hsw_pkg;
     logic [PlaneWidth-1:0] plane;
     logic [PageWidth:0]    page;
   } retire_rec_t;
+
+  // Erase of a superblock with the count it will have, journaled before the erase is issued
+  typedef struct packed {
+    sb_id_t       sb;
+    erase_count_t count;
+  } erase_rec_t;
 
   // Unconditional map write from rebuild: no sequence, no slot, no commit record
   typedef struct packed {

@@ -1,4 +1,4 @@
-// Journal of trims, uncorrectable marks and retirements
+// Journal of trims, uncorrectable marks, retirements and erases
 //
 // Records arrive with their sequence numbers already taken, at most one per cycle, and wait in a 16-entry FIFO. A
 // write engine copies them in bursts into the open 4 KiB unit of a DRAM ring, and a unit that is full, or that must
@@ -22,6 +22,9 @@ module hsw_journal
     input  logic        retire_valid_i,
     output logic        retire_ready_o,
     input  retire_rec_t retire_i,
+    input  logic        erase_rec_valid_i,
+    output logic        erase_rec_ready_o,
+    input  erase_rec_t  erase_rec_i,
     output logic        room_o,
 
     // Early hand-over requests
@@ -73,10 +76,11 @@ module hsw_journal
   localparam int unsigned UnitShift = 12;
   localparam int unsigned WordShift = 5;
 
-  typedef enum logic [1:0] {
-    StoredTrim   = 2'd1,
-    StoredUncorr = 2'd2,
-    StoredRetire = 2'd3
+  typedef enum logic [2:0] {
+    StoredTrim   = 3'd1,
+    StoredUncorr = 3'd2,
+    StoredRetire = 3'd3,
+    StoredErase  = 3'd4
   } stored_type_e;
 
   typedef struct packed {
@@ -112,6 +116,7 @@ module hsw_journal
 
   logic push;
   logic retire_take;
+  logic erase_take;
   stored_t push_data;
   logic rec_valid;
   logic rec_pop;
@@ -122,9 +127,12 @@ module hsw_journal
 
   assign retire_ready_o = room_q && !trim_rec_valid_i && !unc_rec_valid_i && !format_i;
   assign retire_take = retire_valid_i && retire_ready_o;
-  assign push = journal_on && (trim_rec_valid_i || unc_rec_valid_i || retire_take);
+  // Erase records go last, since the superblock manager waits for them anyway. With the journal off they are dropped.
+  assign erase_rec_ready_o = room_q && !trim_rec_valid_i && !unc_rec_valid_i && !retire_valid_i && !format_i;
+  assign erase_take = erase_rec_valid_i && erase_rec_ready_o;
+  assign push = journal_on && (trim_rec_valid_i || unc_rec_valid_i || retire_take || erase_take);
 
-  // A retirement has no sequence of its own and is placed just after the last one taken
+  // Retirements and erases have no sequence of their own and are placed just after the last one taken
   always_comb begin
     push_data = '0;
     if (trim_rec_valid_i) begin
@@ -136,11 +144,16 @@ module hsw_journal
       push_data.rtype = StoredUncorr;
       push_data.a     = unc_rec_i.lba;
       push_data.seq   = unc_rec_i.seq;
-    end else begin
+    end else if (retire_valid_i) begin
       push_data.rtype = StoredRetire;
       push_data.a     = 32'(retire_i.sb);
       push_data.b     = 32'({retire_i.die, retire_i.plane});
       push_data.c     = 32'(retire_i.page);
+      push_data.seq   = seq_cur_i + 1'b1;
+    end else begin
+      push_data.rtype = StoredErase;
+      push_data.a     = 32'(erase_rec_i.sb);
+      push_data.b     = 32'(erase_rec_i.count);
       push_data.seq   = seq_cur_i + 1'b1;
     end
   end

@@ -366,6 +366,7 @@ module hsw_rebuild
       .dies_i             (dies_used),
       .scratch_base_i     (cfg_i.rebuild_base),
       .bbt_base_i         (cfg_i.bbt_base),
+      .table_base_i       (cfg_i.ckpt_base),
       .c_i                (ckpt_c),
       .chain_valid_i      (chain_valid_o),
       .chain_tail_i       (chain_tail_o),

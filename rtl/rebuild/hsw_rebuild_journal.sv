@@ -4,10 +4,10 @@
 // program failed is programmed again behind up to 31 newer units, so flash order is not sequence order. We read up to
 // 32 units ahead into their own 4 KiB slots of rebuild scratch, and always replay the buffered unit with the lowest
 // spare sequence, which restores sequence order. A replayed unit's 128 records are read from DRAM, and the trims and
-// uncorrectable marks above C go to the merge one LBA at a time. Retirements above C are offered to the merge as
-// well, and when the merge takes one it goes to the bad-block fold instead of the map. The walker reads a superblock
-// only on the planes good at C, so a retirement must not reach the table before every scan of records below it has
-// read its row.
+// uncorrectable marks above C go to the merge one LBA at a time. Retirements and erases above C are offered to the
+// merge as well, and when the merge takes one it goes to the fold of the loaded tables instead of the map. The walker
+// reads a superblock only on the planes good at C, so a retirement must not reach the table before every scan of
+// records below it has read its row.
 module hsw_rebuild_journal
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -33,11 +33,13 @@ module hsw_rebuild_journal
     output ppa_t ppa_o,
     output seq_t seq_o,
 
-    // Retirements newer than the checkpoint
+    // Retirements and erases newer than the checkpoint
     output logic                           retire_head_o,
     output logic                           retire_valid_o,
     output sb_id_t                         retire_sb_o,
     output logic [DieWidth+PlaneWidth-1:0] retire_plane_o,
+    output logic                           retire_erase_o,
+    output erase_count_t                   retire_count_o,
 
     // Unit reads
     output logic        sysop_valid_o,
@@ -85,6 +87,8 @@ module hsw_rebuild_journal
   window_t pick_last;
   sb_id_t retire_sb_q;
   logic [DieWidth+PlaneWidth-1:0] retire_plane_q;
+  logic retire_erase_q;
+  erase_count_t retire_count_q;
 
   // ---------------------------------------------------------------------------
   // Records: one word each, sixteen per burst
@@ -122,7 +126,7 @@ module hsw_rebuild_journal
                     (word_count == '0) && (in_flight_q == '0);
   assign applies  = (record.seq > c_i) && (((record.rtype == JrnlTrim) && (record.b != '0)) ||
                                            (record.rtype == JrnlUncorr));
-  assign retire   = (record.seq > c_i) && (record.rtype == JrnlRetire);
+  assign retire   = (record.seq > c_i) && ((record.rtype == JrnlRetire) || (record.rtype == JrnlErase));
   assign take     = (state_q == JrRecords) && word_valid && !head_valid_q;
   assign word_pop = take;
 
@@ -133,6 +137,8 @@ module hsw_rebuild_journal
       left_q         <= '0;
       retire_sb_q    <= '0;
       retire_plane_q <= '0;
+      retire_erase_q <= 1'b0;
+      retire_count_q <= '0;
       lba_o          <= '0;
       ppa_o          <= '0;
       seq_o          <= '0;
@@ -154,6 +160,8 @@ module hsw_rebuild_journal
         left_q         <= CountWidth'(1);
         retire_sb_q    <= sb_id_t'(record.a);
         retire_plane_q <= record.b[DieWidth+PlaneWidth-1:0];
+        retire_erase_q <= record.rtype == JrnlErase;
+        retire_count_q <= record.b[EraseCountWidth-1:0];
       end else if (pop_i) begin
         lba_o  <= lba_o + 1'b1;
         left_q <= left_q - 1'b1;
@@ -168,6 +176,8 @@ module hsw_rebuild_journal
   assign retire_valid_o = pop_i && head_retire_q;
   assign retire_sb_o    = retire_sb_q;
   assign retire_plane_o = retire_plane_q;
+  assign retire_erase_o = retire_erase_q;
+  assign retire_count_o = retire_count_q;
 
   // ---------------------------------------------------------------------------
   // Window of units read ahead, each in its own scratch slot

@@ -22,6 +22,7 @@ module hsw_rebuild_merge
     input  logic [NumDies-1:0]            dies_i,
     input  dram_addr_t                    scratch_base_i,
     input  dram_addr_t                    bbt_base_i,
+    input  dram_addr_t                    table_base_i,
     input  dram_addr_t                    journal_base_i,
     output logic                          busy_o,
     output logic                          done_o,
@@ -140,6 +141,8 @@ module hsw_rebuild_merge
   logic retire_ready;
   sb_id_t retire_sb;
   logic [DieWidth+PlaneWidth-1:0] retire_plane;
+  logic retire_erase;
+  erase_count_t retire_count;
   logic retire_idle;
 
   hsw_rebuild_journal u_journal (
@@ -162,6 +165,8 @@ module hsw_rebuild_merge
       .retire_valid_o  (retire_valid),
       .retire_sb_o     (retire_sb),
       .retire_plane_o  (retire_plane),
+      .retire_erase_o  (retire_erase),
+      .retire_count_o  (retire_count),
       .sysop_valid_o   (sysop_valid_o),
       .sysop_ready_i   (sysop_ready_i),
       .sysop_o         (sysop_o),
@@ -176,7 +181,8 @@ module hsw_rebuild_merge
 
   assign stream_pop[StreamSys] = journal_unit_pop;
 
-  // Retirements above C set their bits in the loaded bad-block table
+  // Retirements above C set their bits in the loaded bad-block table, and erases their counts in the loaded
+  // superblock table
 
   hsw_rebuild_retire #(
       .ReadId(RetireDramId)
@@ -184,10 +190,13 @@ module hsw_rebuild_merge
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .bbt_base_i      (bbt_base_i),
+      .table_base_i    (table_base_i),
       .rec_valid_i     (retire_valid),
       .rec_ready_o     (retire_ready),
       .rec_sb_i        (retire_sb),
       .rec_plane_i     (retire_plane),
+      .rec_erase_i     (retire_erase),
+      .rec_count_i     (retire_count),
       .idle_o          (retire_idle),
       .dram_req_valid_o(req_valid[ReaderRetire]),
       .dram_req_ready_i(req_ready[ReaderRetire]),

@@ -3,7 +3,9 @@
 // We stream the checkpoint's superblock table image beside the link RAM and the page-0 flags, and load each
 // superblock into the superblock table. A superblock opened since its last erase is loaded closed; a data one also
 // gets a close event to the validity tracker, which answers with its recounted count to the victim selector. One
-// never opened is free if page 0 reads erased and is queued for erase otherwise.
+// never opened is free if page 0 reads erased and is queued for erase otherwise. The merge has already written the
+// count of every journaled erase into the image, so a free superblock keeps the image's count and one queued for
+// erase is loaded one higher, the count its erase will give it.
 module hsw_rebuild_place
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -115,14 +117,12 @@ module hsw_rebuild_place
             load_o.open_seq    <= link_rd_data_i.open_seq;
             load_o.close_seq   <= close_seq_i;
           end else if (dirty_i) begin
-            load_o.state <= SbClosed;
-            load_place_o <= SbLoadErase;
-          end else begin
-            // The superblock may have been erased since the table was copied, and a count below the dies' own
-            // would let wear leveling pick it too often, so we load one more
-            load_o.state       <= SbFree;
+            load_o.state       <= SbClosed;
             load_o.erase_count <= (word_q[31:16] == '1) ? word_q[31:16] : word_q[31:16] + 1'b1;
-            load_place_o       <= SbLoadFree;
+            load_place_o       <= SbLoadErase;
+          end else begin
+            load_o.state <= SbFree;
+            load_place_o <= SbLoadFree;
           end
           state_q <= PlLoad;
         end

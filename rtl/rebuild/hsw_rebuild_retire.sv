@@ -1,8 +1,10 @@
-// Retirements from the journal, folded into the loaded bad-block table
+// Retirements and erases from the journal, folded into the loaded tables
 //
 // A retirement record newer than the checkpoint names a plane whose bad bit the checkpoint's copy of the table may
 // lack. We set that bit in the row at BBT_BASE with a read, modify and write of the row's word, one record at a
 // time, and wait for each write to be answered before the next read, so two records of one superblock never race.
+// An erase record carries the superblock's new erase count, which we write into its word of the loaded superblock
+// table image with the strobes of the count field alone. Records come in sequence order, so the last count wins.
 module hsw_rebuild_retire
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -13,12 +15,15 @@ module hsw_rebuild_retire
     input logic rst_ni,
 
     input dram_addr_t bbt_base_i,
+    input dram_addr_t table_base_i,
 
     // Retirements, in journal order
     input  logic   rec_valid_i,
     output logic   rec_ready_o,
     input  sb_id_t rec_sb_i,
     input  logic [DieWidth+PlaneWidth-1:0] rec_plane_i,
+    input  logic   rec_erase_i,
+    input  erase_count_t rec_count_i,
     output logic   idle_o,
 
     // DRAM client port
@@ -36,10 +41,13 @@ module hsw_rebuild_retire
   `include "hsw_assert.svh"
 
   localparam int unsigned Depth = 8;
+  localparam int unsigned CountByte = 2;
 
   typedef struct packed {
     sb_id_t                        sb;
     logic [DieWidth+PlaneWidth-1:0] plane;
+    logic                          erase;
+    erase_count_t                  count;
   } retire_t;
 
   typedef enum logic [2:0] {
@@ -60,6 +68,8 @@ module hsw_rebuild_retire
 
   assign push.sb    = rec_sb_i;
   assign push.plane = rec_plane_i;
+  assign push.erase = rec_erase_i;
+  assign push.count = rec_count_i;
 
   hsw_fifo #(
       .Width($bits(retire_t)),
@@ -88,7 +98,14 @@ module hsw_rebuild_retire
       row_q   <= '0;
     end else begin
       unique case (state_q)
-        RtIdle: if (head_valid) state_q <= RtRead;
+        RtIdle: begin
+          if (head_valid && head.erase) begin
+            row_q   <= AxiDataWidth'(head.count) << (8 * CountByte);
+            state_q <= RtWrite;
+          end else if (head_valid) begin
+            state_q <= RtRead;
+          end
+        end
 
         RtRead: if (dram_req_ready_i) state_q <= RtWait;
 
@@ -115,13 +132,14 @@ module hsw_rebuild_retire
     dram_req_o       = '0;
     dram_req_o.write = state_q == RtWrite;
     dram_req_o.addr  = bbt_base_i + (dram_addr_t'(head.sb) << SbtWordShift);
+    if (head.erase) dram_req_o.addr = table_base_i + (dram_addr_t'(head.sb) << SbtWordShift);
     dram_req_o.id    = ReadId;
   end
 
   assign dram_req_valid_o = (state_q == RtRead) || (state_q == RtWrite);
   assign dram_w_valid_o   = state_q == RtData;
   assign dram_w_o.data    = row_q;
-  assign dram_w_o.strb    = '1;
+  assign dram_w_o.strb    = head.erase ? (AxiStrbWidth'(2'b11) << CountByte) : '1;
   assign dram_w_o.last    = 1'b1;
   assign idle_o           = (state_q == RtIdle) && !head_valid;
 

@@ -1,8 +1,11 @@
 // Erase barrier of finished victims
 //
-// A finished victim waits here until all_durable has reached the sequence at which its count fell to zero, padding
-// meanwhile, and until intake holds no read in it. Then it asks the manager for its bad-block row read, which starts
-// its erase. A superblock released by a checkpoint holds no host data and goes straight to the row read.
+// A finished victim or a superblock released by a checkpoint first has its erase count raised and an erase record
+// with the new count handed to the journal, and it waits until that record is programmed, so rebuild always finds
+// the count of a superblock that may have been erased. A victim also waits until all_durable has reached the sequence
+// at which its count fell to zero, padding meanwhile, and until intake holds no read in it. Then it asks the manager
+// for its bad-block row read, which starts its erase. Rebuild raises the count of its own erases at the load, so
+// these go straight to the row read.
 module hsw_sb_barrier
   import hsw_pkg::*;
 (
@@ -17,7 +20,23 @@ module hsw_sb_barrier
     // Checkpoint releases
     input  logic   release_valid_i,
     input  sb_id_t release_sb_i,
+    input  logic   release_rebuild_i,
     output logic   release_pop_o,
+
+    // Count raise and erase record
+    input  seq_t         seq_cur_i,
+    output logic         raise_rd_valid_o,
+    input  logic         raise_rd_ready_i,
+    output sb_id_t       raise_sb_o,
+    input  erase_count_t raise_count_i,
+    output logic         raise_wr_valid_o,
+    input  logic         raise_wr_ready_i,
+    output logic         erase_rec_valid_o,
+    input  logic         erase_rec_ready_i,
+    output erase_rec_t   erase_rec_o,
+    input  logic         cap_valid_i,
+    input  seq_t         cap_seq_i,
+    output logic         record_flush_o,
 
     // Read query to intake
     output logic   rdq_valid_o,
@@ -36,8 +55,11 @@ module hsw_sb_barrier
   localparam int unsigned VictimDepth = 16;
   localparam int unsigned RetryWait = 8;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     VictimIdle,
+    VictimRaise,
+    VictimRaiseWait,
+    VictimRecord,
     VictimBarrier,
     VictimQuery,
     VictimAnswer,
@@ -57,6 +79,13 @@ module hsw_sb_barrier
   logic                                 durable_q;
   logic          [                 1:0] barrier_wait_q;
   logic          [$clog2(RetryWait)-1:0] backoff_q;
+  seq_t                                 record_seq_q;
+  logic                                 cap_hi_gt_q;
+  logic                                 cap_hi_eq_q;
+  logic                                 cap_lo_gt_q;
+  logic                                 cap_none_q;
+  logic                                 recorded_q;
+  logic                                 record_fire;
   logic          [                 1:0] answer_wait_q;
 
   hsw_fifo #(
@@ -90,13 +119,44 @@ module hsw_sb_barrier
     end
   end
 
+  // The record is programmed once the journal's oldest unprogrammed record lies above it. Records taken later can
+  // share its sequence, which only makes the wait longer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_hi_gt_q <= 1'b0;
+      cap_hi_eq_q <= 1'b0;
+      cap_lo_gt_q <= 1'b0;
+      cap_none_q  <= 1'b0;
+      recorded_q  <= 1'b0;
+    end else begin
+      cap_hi_gt_q <= cap_seq_i[SeqWidth-1:32] > record_seq_q[SeqWidth-1:32];
+      cap_hi_eq_q <= cap_seq_i[SeqWidth-1:32] == record_seq_q[SeqWidth-1:32];
+      cap_lo_gt_q <= cap_seq_i[31:0] > record_seq_q[31:0];
+      cap_none_q  <= !cap_valid_i;
+      recorded_q  <= cap_none_q || cap_hi_gt_q || (cap_hi_eq_q && cap_lo_gt_q);
+    end
+  end
+
+  // The journal places the record one above the last sequence taken, as we do here
+  assign raise_sb_o = read_sb_o;
+  assign raise_rd_valid_o = state_q == VictimRaise;
+  assign erase_rec_valid_o = (state_q == VictimRecord) && raise_wr_ready_i;
+  assign erase_rec_o = '{sb: read_sb_o, count: raise_count_i};
+  assign record_fire = erase_rec_valid_o && erase_rec_ready_i;
+  assign raise_wr_valid_o = record_fire;
+
+  always_ff @(posedge clk_i) begin
+    if (record_fire) record_seq_q <= seq_cur_i + 1'b1;
+  end
+
   assign read_want_o = state_q == VictimRead;
   assign read_sb_o = releasing_q ? release_sb_i : head.sb;
   assign pop = read_fire_i && !releasing_q;
   assign release_pop_o = read_fire_i && releasing_q;
   assign rdq_valid_o = state_q == VictimQuery;
   assign rdq_sb_o = head.sb;
-  assign barrier_pad_o = (state_q == VictimBarrier) && !durable_q;
+  assign barrier_pad_o = (state_q == VictimBarrier) && !releasing_q && !durable_q;
+  assign record_flush_o = (state_q == VictimBarrier) && !recorded_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,20 +169,27 @@ module hsw_sb_barrier
       unique case (state_q)
         VictimIdle: begin
           if (head_valid) begin
-            state_q        <= VictimBarrier;
-            barrier_wait_q <= '0;
-            releasing_q    <= 1'b0;
+            state_q     <= VictimRaise;
+            releasing_q <= 1'b0;
           end else if (release_valid_i) begin
-            state_q     <= VictimRead;
+            state_q     <= release_rebuild_i ? VictimRead : VictimRaise;
             releasing_q <= 1'b1;
           end
         end
+        VictimRaise: if (raise_rd_ready_i) state_q <= VictimRaiseWait;
+        VictimRaiseWait: state_q <= VictimRecord;
+        VictimRecord: begin
+          if (record_fire) begin
+            state_q        <= VictimBarrier;
+            barrier_wait_q <= '0;
+          end
+        end
         VictimBarrier: begin
-          // The compare result trails the head by two cycles
+          // The compare results trail the head and the record by two cycles
           if (barrier_wait_q != 2'd2) begin
             barrier_wait_q <= barrier_wait_q + 1'b1;
-          end else if (durable_q) begin
-            state_q <= VictimQuery;
+          end else if (recorded_q && (releasing_q || durable_q)) begin
+            state_q <= releasing_q ? VictimRead : VictimQuery;
           end
         end
         VictimQuery: begin
@@ -155,5 +222,6 @@ module hsw_sb_barrier
   `HSW_ASSERT(QueryAnsweredInTwo, state_q == VictimAnswer |-> answer_wait_q < 2'd2 || rdq_rsp_valid_i)
   `HSW_ASSERT(QueryAnswerExpected, rdq_rsp_valid_i |-> state_q == VictimAnswer)
   `HSW_ASSERT(ReadFireWanted, read_fire_i |-> read_want_o)
+  `HSW_ASSERT(WorkHeadKept, state_q != VictimIdle |-> (releasing_q ? release_valid_i : head_valid))
 
 endmodule

@@ -82,6 +82,13 @@ module hsw_sb_manager
     output logic                               erase_retire_valid_o,
     input  logic                               erase_retire_ready_i,
     output retire_rec_t                        erase_retire_o,
+    // Erase records and their durability
+    output logic                               erase_rec_valid_o,
+    input  logic                               erase_rec_ready_i,
+    output erase_rec_t                         erase_rec_o,
+    input  logic                               cap_valid_i,
+    input  seq_t                               cap_seq_i,
+    output logic                               record_flush_o,
     output stat_inc_t                          stat_o,
     output logic                               exc_valid_o,
     output exc_t                               exc_o
@@ -144,6 +151,13 @@ module hsw_sb_manager
   logic load_free;
   logic release_q_valid;
   sb_id_t release_head;
+  logic release_rebuild;
+  logic raise_rd_valid;
+  logic raise_rd_ready;
+  sb_id_t raise_sb;
+  erase_count_t raise_count;
+  logic raise_wr_valid;
+  logic raise_wr_ready;
   logic release_pop;
   sb_id_t erase_head_sb;
   logic return_anchor;
@@ -467,6 +481,7 @@ module hsw_sb_manager
       .release_sb_i    (release_sb_i),
       .release_valid_o (release_q_valid),
       .release_sb_o    (release_head),
+      .release_rebuild_o(release_rebuild),
       .release_pop_i   (release_pop),
       .dump_valid_i    (dump_valid_i),
       .dump_sb_i       (dump_sb_i),
@@ -485,7 +500,21 @@ module hsw_sb_manager
       .barrier_pad_o      (barrier_pad_o),
       .release_valid_i    (release_q_valid),
       .release_sb_i       (release_head),
+      .release_rebuild_i  (release_rebuild),
       .release_pop_o      (release_pop),
+      .seq_cur_i          (seq_cur_i),
+      .raise_rd_valid_o   (raise_rd_valid),
+      .raise_rd_ready_i   (raise_rd_ready),
+      .raise_sb_o         (raise_sb),
+      .raise_count_i      (raise_count),
+      .raise_wr_valid_o   (raise_wr_valid),
+      .raise_wr_ready_i   (raise_wr_ready),
+      .erase_rec_valid_o  (erase_rec_valid_o),
+      .erase_rec_ready_i  (erase_rec_ready_i),
+      .erase_rec_o        (erase_rec_o),
+      .cap_valid_i        (cap_valid_i),
+      .cap_seq_i          (cap_seq_i),
+      .record_flush_o     (record_flush_o),
       .rdq_valid_o        (rdq_valid_o),
       .rdq_sb_o           (rdq_sb_o),
       .rdq_rsp_valid_i    (rdq_rsp_valid_i),
@@ -621,6 +650,12 @@ module hsw_sb_manager
       .grant_sb_i        (grant_sb_q),
       .grant_count_o     (grant_count_q),
       .grant_count_busy_o(grant_count_busy),
+      .raise_rd_valid_i  (raise_rd_valid),
+      .raise_rd_ready_o  (raise_rd_ready),
+      .raise_sb_i        (raise_sb),
+      .raise_count_o     (raise_count),
+      .raise_wr_valid_i  (raise_wr_valid),
+      .raise_wr_ready_o  (raise_wr_ready),
       .done_valid_i      (done_valid),
       .done_ready_o      (done_ready),
       .done_sb_i         (done_sb),

@@ -1,9 +1,11 @@
 // Erase counts and returns to the free pool
 //
-// A finished erase job reads its superblock's erase count, adds one for a victim or a release (format starts from
-// zero), and goes back to the pool once the state table takes its free write. Anchor superblocks are written back as
-// reserved and stay out of the pool, and so does a superblock whose erase left it no good block, written as retired.
-// A grant reads its count from the same RAM and goes first.
+// The erase barrier raises a superblock's erase count before its erase is issued, when it journals the erase, and a
+// rebuild loads a superblock for erase with its raised count. A finished erase job therefore reads its count and
+// keeps it (format starts from zero), and goes back to the pool once the state table takes its free write. Anchor
+// superblocks are written back as reserved and stay out of the pool, and so does a superblock whose erase left it no
+// good block, written as retired. A grant reads its count from the same RAM and goes first, then a finished job,
+// then the barrier.
 module hsw_sb_return
   import hsw_pkg::*;
 (
@@ -15,6 +17,14 @@ module hsw_sb_return
     input  sb_id_t       grant_sb_i,
     output erase_count_t grant_count_o,
     output logic         grant_count_busy_o,
+
+    // Count raised by the erase barrier: read, then written one higher
+    input  logic         raise_rd_valid_i,
+    output logic         raise_rd_ready_o,
+    input  sb_id_t       raise_sb_i,
+    output erase_count_t raise_count_o,
+    input  logic         raise_wr_valid_i,
+    output logic         raise_wr_ready_o,
 
     // Finished erase jobs
     input  logic   done_valid_i,
@@ -86,12 +96,33 @@ module hsw_sb_return
   erase_count_t return_count_q;
   logic         done_take;
   logic         return_fire;
+  logic         raise_rd_q;
+  erase_count_t raise_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raise_rd_q <= 1'b0;
+    end else begin
+      raise_rd_q <= raise_rd_valid_i && raise_rd_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (raise_rd_q) raise_count_q <= (count_rdata == '1) ? count_rdata : count_rdata + 1'b1;
+  end
 
   // The grant reads its erase count first; the DRAM row read it waits for takes longer
   assign done_ready_o = !return_read_q && !return_valid_q && !grant_count_pend_q;
   assign done_take = done_valid_i && done_ready_o;
-  assign count_rd = grant_count_pend_q || done_take;
-  assign count_rd_sb = grant_count_pend_q ? grant_sb_i : done_sb_i;
+  assign raise_rd_ready_o = !grant_count_pend_q && !done_take;
+  assign count_rd = grant_count_pend_q || done_take || raise_rd_valid_i;
+  assign count_rd_sb = grant_count_pend_q ? grant_sb_i : done_take ? done_sb_i : raise_sb_i;
+
+  // The raised count is held from the second cycle after the read until the next raise read
+  assign raise_count_o = raise_count_q;
+
+  // A raise is written in a cycle with no return write and no load
+  assign raise_wr_ready_o = !return_valid_q && !load_valid_i;
   assign free_req_o = return_valid_q && pool_ready_i;
   assign free_sb_o = return_sb_q;
   assign return_fire = free_ack_i;
@@ -101,10 +132,10 @@ module hsw_sb_return
                              (load_valid_i && load_free_i);
   assign pool_push_sb_o = load_valid_i ? load_sb_i : return_sb_q;
   assign pool_push_count_o = load_valid_i ? load_count_i : return_count_q;
-  assign count_wr = return_fire || load_valid_i;
+  assign count_wr = return_fire || load_valid_i || (raise_wr_valid_i && raise_wr_ready_o);
   assign count_wr_o = count_wr;
-  assign count_sb_o = load_valid_i ? load_sb_i : return_sb_q;
-  assign count_o = load_valid_i ? load_count_i : return_count_q;
+  assign count_sb_o = load_valid_i ? load_sb_i : return_valid_q ? return_sb_q : raise_sb_i;
+  assign count_o = load_valid_i ? load_count_i : return_valid_q ? return_count_q : raise_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,11 +178,7 @@ module hsw_sb_return
     if (return_read_q) begin
       return_sb_q   <= return_read_sb_q;
       return_dead_q <= return_read_dead_q;
-      if (!return_read_victim_q) begin
-        return_count_q <= '0;
-      end else begin
-        return_count_q <= (count_rdata == '1) ? count_rdata : count_rdata + 1'b1;
-      end
+      return_count_q <= return_read_victim_q ? count_rdata : '0;
     end
   end
 
@@ -165,5 +192,6 @@ module hsw_sb_return
   // Checks
   `HSW_ASSERT(LoadNotWithReturn, load_valid_i |-> !return_fire)
   `HSW_ASSERT(FreeAckRequested, free_ack_i |-> free_req_o)
+  `HSW_ASSERT(RaiseNotWithReturn, raise_wr_valid_i && raise_wr_ready_o |-> !return_fire && !load_valid_i)
 
 endmodule

@@ -47,6 +47,7 @@ module hsw_sb_table
     input  sb_id_t release_sb_i,
     output logic   release_valid_o,
     output sb_id_t release_sb_o,
+    output logic   release_rebuild_o,
     input  logic   release_pop_i,
 
     // Dump
@@ -144,8 +145,9 @@ module hsw_sb_table
     if (release_q_push) pend_sb_q[pend_slot] <= release_q_in;
   end
 
+  // A rebuild erase is marked, because rebuild has already raised its count and it needs no journal record
   hsw_fifo #(
-      .Width(SbIdWidth),
+      .Width(SbIdWidth + 1),
       .Depth(ReleaseDepth)
   ) u_release_fifo (
       .clk_i       (clk_i),
@@ -153,10 +155,10 @@ module hsw_sb_table
       .clear_i     (1'b0),
       .push_valid_i(release_q_push),
       .push_ready_o(release_q_ready),
-      .push_data_i (release_q_in),
+      .push_data_i ({load_take && load_erase, release_q_in}),
       .pop_valid_o (release_valid_o),
       .pop_ready_i (release_pop_i),
-      .pop_data_o  (release_sb_o),
+      .pop_data_o  ({release_rebuild_o, release_sb_o}),
       .count_o     (release_count)
   );
 

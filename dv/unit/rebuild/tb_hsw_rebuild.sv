@@ -878,6 +878,8 @@ module tb_hsw_rebuild;
   } set_t;
   set_t expect_sets[$];
   logic [63:0] expect_max_seq;
+  // Erase counts of the journal's erase records above C, the highest one per superblock
+  int unsigned expect_erased[int];
 
   // Records of a journal unit above C, one SET per LBA
   task automatic expect_journal(flash_unit_t funit);
@@ -891,6 +893,9 @@ module tb_hsw_rebuild;
           expect_sets.push_back('{seq: w[191:128], lba: w[63:32] + 32'(i), ppa: 32'hFFFF_FFFF});
       end else if (w[7:0] == JrnlUncorr) begin
         expect_sets.push_back('{seq: w[191:128], lba: w[63:32], ppa: 32'hFFFF_FFFE});
+      end else if (w[7:0] == JrnlErase) begin
+        if (!expect_erased.exists(int'(w[63:32])) || expect_erased[int'(w[63:32])] < w[95:64])
+          expect_erased[int'(w[63:32])] = w[95:64];
       end
     end
   endtask
@@ -1060,7 +1065,9 @@ module tb_hsw_rebuild;
     int closes;
     int free_count;
     int erase_count;
+    int from_record;
     bad = 0;
+    from_record = 0;
     closes = 0;
     free_count = 0;
     erase_count = 0;
@@ -1094,16 +1101,23 @@ module tb_hsw_rebuild;
           if (closes >= closes_seen.size() || closes_seen[closes] != want_close) bad++;
           closes++;
         end
-      end else if (dirty) begin
-        want.state = SbClosed;
-        want_place = SbLoadErase;
-        erase_count++;
       end else begin
-        // Free with page 0 erased: the table's erase count plus one, since an erase since the checkpoint is unseen
-        want.state = SbFree;
-        want.erase_count = 16'(sb * 3 + 1);
-        want_place = SbLoadFree;
-        free_count++;
+        // Never opened since its last erase: the count of its newest erase record above C, else the table's
+        if (expect_erased.exists(sb)) begin
+          want.erase_count = 16'(expect_erased[sb]);
+          from_record++;
+        end
+        if (dirty) begin
+          // queued for erase with the count that erase gives it
+          want.state = SbClosed;
+          want.erase_count = want.erase_count + 16'd1;
+          want_place = SbLoadErase;
+          erase_count++;
+        end else begin
+          want.state = SbFree;
+          want_place = SbLoadFree;
+          free_count++;
+        end
       end
       if (placed_seen[sb].entry != want || placed_seen[sb].place != want_place) begin
         if (bad < 5) $display("load of superblock %0d: %p %s, expected %p %s", sb, placed_seen[sb].entry,
@@ -1113,6 +1127,7 @@ module tb_hsw_rebuild;
     end
     if (closes_seen.size() != closes) fail($sformatf("%0d close events, expected %0d", closes_seen.size(), closes));
     if (bad != 0) fail($sformatf("%0d placements wrong", bad));
+    if (from_record == 0) fail("no superblock placed without a header took its count from an erase record");
     if (anchor_taken.sb != 1'b1 || anchor_taken.next_page != 11'd2 || anchor_taken.generation != NewestGeneration ||
         anchor_taken.c != CheckpointC)
       fail($sformatf("anchor handed on as %p", anchor_taken));
@@ -1222,19 +1237,23 @@ module tb_hsw_rebuild;
     funit.words[2] = {224'h0, 16'd11, 16'd10};
     funit.words[5] = {224'h0, 12'd0, 12'd32, 6'd1, 2'd2};
     if (with_record) flash[record_ppa] = funit;
-    // Journal units after the checkpoint: trims and uncorrectable marks between the data records, one record at or
-    // below C, and a retirement record that replay leaves alone
+    // Journal units after the checkpoint: trims and uncorrectable marks between the data records, records at or
+    // below C that replay leaves alone, and erase records (two of superblock 60, one of superblock 12 with a header)
     begin
       logic [255:0] records[$];
       records.push_back(journal_record(JrnlTrim, 300, 4, CheckpointC - 64'd5));
       records.push_back(journal_record(JrnlRetire, 21, 8 * 4 + 2, CheckpointC - 64'd4));
+      records.push_back(journal_record(JrnlErase, 61, 700, CheckpointC - 64'd3));
       records.push_back(journal_record(JrnlTrim, 100, 10, CheckpointC + 64'h13));
       records.push_back(journal_record(JrnlUncorr, 7, 0, CheckpointC + 64'h523));
       records.push_back(journal_record(JrnlRetire, 20, 1, CheckpointC + 64'h527));
+      records.push_back(journal_record(JrnlErase, 60, 500, CheckpointC + 64'h528));
       put_journal_records(4, records);
       records.delete();
       records.push_back(journal_record(JrnlTrim, 200, 3, CheckpointC + 64'h1103));
       records.push_back(journal_record(JrnlUncorr, 9, 0, CheckpointC + 64'h1203));
+      records.push_back(journal_record(JrnlErase, 60, 501, CheckpointC + 64'h1204));
+      records.push_back(journal_record(JrnlErase, 12, 600, CheckpointC + 64'h1205));
       put_journal_records(5, records);
     end
     pad_die_page();
