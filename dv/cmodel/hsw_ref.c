@@ -1155,6 +1155,14 @@ static void wa_journal_wait(void) {
   if (wa.journal_records || wa.journal_unprogrammed) wa_journal_hand(1);
 }
 
+/* Every erase of a victim or a released superblock first has its erase record programmed: the record joins the open
+   unit (it takes no sequence number), and the erase waits on the journal like a flush */
+static void wa_erase(uint32_t sb) {
+  if (wa.journal_on && ++wa.journal_records == 128) wa_journal_hand(wa.journal_unprogrammed + 1 >= wa.journal_places);
+  wa_journal_wait();
+  wa_release(sb);
+}
+
 static int wa_victim_target(int32_t victim) {
   return (wa.sb[victim].stream == WA_HOST || !wa.cold_en) ? WA_GC : WA_COLD;
 }
@@ -1191,7 +1199,7 @@ static void wa_checkpoint(int trigger) {
   wa.count[WA_N_ANCHOR]++;
 
   for (uint32_t i = 0; i < n; i++) {
-    wa_release(release[i]);
+    wa_erase(release[i]);
     wa.sys_closed--;
   }
   free(release);
@@ -1368,8 +1376,7 @@ static void wa_start_victim(void) {
 
 /* The erase barrier waits on the journal and on the data streams' partly filled die-pages */
 static void wa_finish_victim(void) {
-  wa_journal_wait();
-  wa_release((uint32_t)wa.victim);
+  wa_erase((uint32_t)wa.victim);
   wa.victim = -1;
   wa.credit = 0.0;
   wa_gc_state();
