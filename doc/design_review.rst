@@ -240,10 +240,12 @@ unchanged and the README lists the case among the known issues.
    * - D10
      - A superblock erased after the checkpoint and free at the cut comes back with the checkpoint's older erase count
      - low
-     - rebuild loads a free superblock with the table image's erase count plus one, so a count can be one too high.
-       It is still too low after two or more erases since the checkpoint (README, Power loss)
-     - ``rebuild_unit`` (the load of every free superblock), ``power_erase_counts``. ``power_erase_counts_exact``
-       checks the exact counts after two erases since the checkpoint
+     - every erase of a victim or a released superblock is journaled with its new count, and the erase waits until
+       that record is programmed. Rebuild folds the counts of erase records above ``C`` into the loaded table image,
+       and a superblock with a header takes the header's count. A superblock torn at the cut is loaded for erase one
+       higher, without a record, so repeated cuts that tear it again can leave it ahead of its dies
+     - ``rebuild_unit`` (erase records above and at ``C``, the load of every free superblock),
+       ``power_erase_counts``, ``power_erase_counts_exact`` (exact counts after two erases since the checkpoint)
    * - D11
      - The order of erases during format is not specified. If the anchors are erased last, a cut during format lets
        rebuild load the old map over erased blocks
@@ -374,10 +376,10 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
      - A free superblock's erase count is loaded one above the table image at every rebuild, so it grows with each
        power cycle without any erase
      - low
-     - open. Proposed: load the image's count unchanged when the image already shows the superblock free, and add
-       one only when it showed it in use or erasing
-     - ``review_erase_count_rebuilds`` fails: after the second and third cut every free superblock reads 2 and 3
-       against 0 erases since format
+     - fault of the design, fixed with D10. A free superblock is loaded with the folded image's count unchanged,
+       since every erase since the checkpoint has an erase record on flash
+     - ``review_erase_count_rebuilds`` (every free superblock equal to its dies after each of three cuts, which read
+       2 and 3 against 0 before the fix)
    * - RB13
      - A scanned unit reads UNCORRECTABLE with a spare that is not torn
      - none

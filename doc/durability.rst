@@ -261,11 +261,11 @@ A journal record is one word:
    * - bits
      - field
    * - 7:0
-     - type: 0 empty, 1 trim, 2 uncorrectable, 3 retirement
+     - type: 0 empty, 1 trim, 2 uncorrectable, 3 retirement, 4 erase
    * - 63:32
-     - a: trim start LBA, uncorrectable LBA, or retired superblock
+     - a: trim start LBA, uncorrectable LBA, or retired or erased superblock
    * - 95:64
-     - b: trim count, or ``{die, plane}`` of a retirement
+     - b: trim count, ``{die, plane}`` of a retirement, or the erase count that an erase gives its superblock
    * - 127:96
      - c: page at which a retired plane was dropped
    * - 191:128
@@ -326,6 +326,24 @@ written and before the superblock goes back to the free pool, so their sequence 
 superblock's next life. The allocator's records go first when both wait. An erase failure during format needs no
 record, because format's checkpoint copies the bad-block table.
 
+Every erase of a finished victim or of a superblock released by a checkpoint is journaled before it is issued. When
+the superblock reaches the head of the erase barrier, the superblock manager raises its erase count by one in the
+superblock table and hands the journal an erase record with the raised count. The record takes the sequence one
+above the last assigned, like a retirement, and goes after the other records of the same cycle. The barrier then
+waits until the record is programmed, which it sees when the cap is not valid or lies above the record's sequence,
+and asks for an early unit meanwhile. Only then does it read the bad-block row and start the erase. A victim also
+waits for ``all_durable`` as before. The records of later erases can share the sequence, which only makes the wait
+longer. Format's erases need no record, and rebuild's own erases get none either (see `Merge, recount and
+placement`_).
+
+Because of this order, the count of every superblock that may have been erased since the checkpoint is on flash
+at a cut: in the table image, in an erase record above ``C``, or in the header of its next life, which carries the
+count the grant read. For example, a superblock at count 7 in the image that was erased, used, collected and erased
+again before the cut left records with counts 8 and 9, and rebuild loads it with 9. A record programmed before a
+cut whose erase was not issued leaves the superblock with its header, and the header's count wins. The cost is one
+journal unit with ``flush`` for every erase that finds no other record waiting, which is a system die-page of 16
+units with its pads on the test geometries.
+
 The durability cap is the sequence of the oldest record not yet programmed, taken from the oldest unprogrammed unit
 with records, else the FIFO head, else the record arriving in that cycle. The cap is therefore valid in the cycle the
 record's sequence is assigned, which is one cycle before ``seq_cur`` shows it. The write allocator keeps both
@@ -348,6 +366,9 @@ records, one cycle after its completion arrives.
    * - ``retire_valid``, ``retire_ready``, ``retire``
      - failure handling to journal
      - a plane of a superblock was retired after a failed program at a page
+   * - ``erase_rec_valid``, ``erase_rec_ready``, ``erase_rec``
+     - superblock manager to journal
+     - a superblock will be erased, with its raised erase count (``erase_rec_t``)
    * - ``jrnl_room``
      - journal to map engine
      - a trim may start and an uncorrectable CAS may be admitted
@@ -614,11 +635,12 @@ decides the superblock's next step:
    * - ``SbLoadFree``
      - the superblock is written as free and joins the pool with the entry's erase count, so it must already be erased
    * - ``SbLoadErase``
-     - the superblock is written as closed and queued for erase, then returns to the pool with its erase count plus
-       one
+     - the superblock is written as closed and queued for erase, then returns to the pool with the entry's erase
+       count, which rebuild has already raised
 
-A release, from the checkpoint or from rebuild, reads the superblock's bad-block row, erases its good blocks and
-returns it to the pool with its erase count plus one, and it pulses ``sb_freed_o`` like a finished victim. It must be
+A release from the checkpoint has its count raised and journaled in the erase barrier (see `Journal`_). A release,
+from the checkpoint or from rebuild, then reads the superblock's bad-block row, erases its good blocks and returns it
+to the pool with its count, and it pulses ``sb_freed_o`` like a finished victim. It must be
 closed, so rebuild loads a system superblock as closed with stream system and a close sequence no higher than the
 highest sequence it found, and the next checkpoint releases it. Rebuild must not load the anchor superblocks for
 erase. A superblock with valid data goes to the victim selector through the count events, not through these ports.
@@ -999,6 +1021,12 @@ readable copies of a unit (the same serial and spare sequence) come one after th
 Picking a unit takes 32 cycles, one slot a cycle, against 128 record reads for the unit. ``make test TESTS=review_journal_retry`` fails a
 journal die-page on plane 0 and checks that every LBA trimmed and then written reads its write after the cut.
 
+An erase record above ``C`` goes to the fold in the same way. The fold writes its count into bytes 2 and 3 of the
+superblock's word of the loaded superblock-table image (at ``CKPT_BASE``), with the strobes of those bytes and no
+read. Records come in sequence order, so the last count of a superblock stays, and placement reads the folded
+image. An erase record at or below ``C`` is already in the image, because the manager raises the count in the
+cycle the record takes its sequence, before the checkpoint takes ``C`` and dumps the table.
+
 A retirement record above ``C`` (a program failure, or an erase failure with drop page 0) names a plane that the
 checkpoint's copy of the bad-block table may still show as good. The journal reader offers it to the merge at its
 own sequence like a trim, and when the merge takes it, it goes to the bad-block fold (``hsw_rebuild_retire``) instead
@@ -1054,18 +1082,19 @@ ERASED on some die. It loads the superblock table through the load port:
      - closed, as above
      - keep (the next checkpoint releases it)
    * - no header, page 0 not erased (a torn erase or program)
-     - closed
+     - closed, with the folded image's erase count plus one
      - erase
    * - no header, page 0 erased
-     - free, with the table image's erase count plus one
+     - free, with the folded image's erase count
      - free
 
-A superblock placed as free may have been erased after the table image was copied, and that erase is seen nowhere
-else. We therefore load it one count higher than the image, so its count is at most one above the dies' true count
-(a count of 65,535 stays there). It is below the true count only when the superblock was erased twice or more after
-the copy and is free at the cut, because nothing on flash records the erases between. For example, a superblock at
-count 7 in the image that was erased, used, collected and erased again before the cut is loaded with 8 against the
-dies' 9.
+After a rebuild, every superblock that was not torn at the cut has exactly the erase count that its dies have seen
+since format. ``make test TESTS=power_erase_counts_exact`` checks this with superblocks erased twice since the
+checkpoint, and ``make test TESTS=review_erase_count_rebuilds`` over three cuts with no erase between. A torn
+superblock is loaded for erase with the count that erase will give it, and this erase is not journaled. The rebuild's
+checkpoint copies the count, but a cut before that erase completes leaves the superblock torn again, and the next
+rebuild adds one more. Its count can therefore run ahead of the dies by one for every such cut. A count of 65,535
+stays there.
 
 A close event that arrives while ``recount_i`` is high, for a superblock without an open counter, reads its recounted
 count from the counter RAM and sends it on as a closing count event, so the victim selector holds every data

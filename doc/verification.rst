@@ -382,9 +382,7 @@ exceptions, before each round's checkpoint starts.
      - D10: after a checkpoint, writes over a hot range half a superblock wide make GC erase the same few
        superblocks until at least two of them are free and were erased twice or more since the checkpoint, then a
        flush and a cut with no die busy. Every erase count in the table image of the rebuild's checkpoint, and
-       ERASE_COUNT, must equal the erases the dies counted since format. This is the exact rule the review asks for.
-       The durability chapter still allows such a superblock to come back low (Rebuild, placement), and a superblock
-       not erased since the checkpoint one high, so the test is a known failure until rebuild recovers those erases
+       ERASE_COUNT, must equal the erases the dies counted since format (Rebuild, placement)
    * - ``power_format_anchor``
      - FORMAT written in the anchor step of a checkpoint that has just switched anchor superblocks, after the first
        anchor in the new one and after a drawn number of erases of the one it left, while one of those erases is
@@ -448,8 +446,8 @@ exceptions, before each round's checkpoint starts.
        old anchor left on flash, and the rebuild must load the new drive's anchor. The test fails if no old anchor is
        left, since the case did not arise then
    * - ``review_erase_count_rebuilds``
-     - RB12: three cuts with no erase between them. Every free superblock's count in the rebuild's table image is at
-       most one above the dies' count. A known failure
+     - RB12: three cuts with no erase between them. Every free superblock's count in the rebuild's table image
+       equals the dies' count
    * - ``review_journal_retry``
      - RB2: 2,600 LBAs each trimmed and then written while a journal die-page fails on its lowest plane, then a flush
        and a cut. Every LBA must read its write

@@ -130,8 +130,8 @@
     report_power();
   endtask
 
-  // Cuts with nothing erased between them. A free superblock's erase count in the rebuild's table image may be one
-  // above the dies' count (durability.rst, rebuild placement), never more.
+  // Cuts with nothing erased between them. A free superblock that was not torn at a cut must come back with exactly
+  // the dies' count (durability.rst, rebuild placement).
   task automatic test_review_erase_count_rebuilds();
     int unsigned base[int unsigned];
     longint unsigned started, start;
@@ -144,6 +144,7 @@
     for (int round = 1; round <= 3; round++) begin
       int unsigned checked = 0, above = 0, worst = 0;
       start = cycle;
+      u_flash.torn_blocks.delete();
       while (dies_busy() && cycle - start < 100000) @(negedge clk_i);
       power_cut($sformatf("round %0d, no erase since the last rebuild", round));
       start_rebuild(started);
@@ -152,17 +153,18 @@
         logic [AxiDataWidth-1:0] entry = dram_peek(CkptBase + 64'(b) * 32);
         int unsigned dies = dies_erase_count(b) - base[b];
         int unsigned imaged = entry[31:16];
-        if (sb_state_e'(entry[2:0]) != SbFree) continue;
+        if (sb_state_e'(entry[2:0]) != SbFree || u_flash.torn_blocks.exists(b)) continue;
         checked++;
-        if (imaged > dies + 1) begin
+        if (imaged != dies) begin
           above++;
-          if (imaged - dies > worst) worst = imaged - dies;
+          if (imaged > dies && imaged - dies > worst) worst = imaged - dies;
+          if (dies > imaged && dies - imaged > worst) worst = dies - imaged;
           if (above <= 3)
             tb_error($sformatf("review_erase_count_rebuilds: round %0d, free superblock %0d has erase count %0d in the table image, the dies erased it %0d times since format",
                                round, b, imaged, dies));
         end
       end
-      $display("review_erase_count_rebuilds: round %0d, %0d free superblocks compared, %0d more than one above the dies (worst %0d)",
+      $display("review_erase_count_rebuilds: round %0d, %0d free superblocks compared, %0d not equal to the dies (worst by %0d)",
                round, checked, above, worst);
       if (checked == 0) tb_error("review_erase_count_rebuilds: no free superblock to compare");
     end

@@ -153,10 +153,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Power loss and failures
 
-- `review_erase_count_rebuilds` and `power_erase_counts_exact` fail. Rebuild loads a free superblock with the
-  checkpoint table's erase count plus one, so every rebuild adds one to the count of a superblock that was not
-  erased, and a superblock erased twice or more since the checkpoint comes back low. No erase is recorded on flash
-  (review rows D10 and RB12).
+- Every erase of a victim or a released superblock waits for a journal unit with its erase record, which costs a
+  system die-page of pads whenever no other record shares the unit. A superblock whose page 0 was torn at a cut is
+  erased by rebuild without a record, so its count can run one ahead of its dies for every cut that tears it again
+  before that erase completes (review row D10).
 - `power_gc_uncorr` fails its second rebuild with info 2. The die model's drawn uncorrectable units also hit
   checkpoint part units, and checkpoint units have no redundancy, so one unreadable part unit leaves the drive
   without a usable checkpoint, as the durability chapter specifies. `power_gc_uncorr_data` draws the same faults on
