@@ -613,10 +613,11 @@ padded, and a checkpoint runs whole at the point where it is triggered. The mode
   when the build has ``HotColdEn``. Pads and system units take host credits as host writes do;
 * the footer of every superblock it closes, system superblocks included. That is ``F = ceil(T/256)`` footer units
   and the pads after unit ``F - 1`` in its plane;
-* a journal unit for every 128 trim records. A full unit goes with flush when it takes the ring's last place
-  (JOURNAL_UNITS, at most 32). When a flush, a FUA write, a victim's erase barrier or a checkpoint waits, the open
-  unit goes early with flush, or an empty unit does when the open one holds no record and an earlier unit still
-  waits in a part-filled system die-page;
+* a journal unit for every 128 trim and erase records. A full unit goes with flush when it takes the ring's last
+  place (JOURNAL_UNITS, at most 32). Every erase of a victim or of a superblock a checkpoint releases adds its erase
+  record and then waits like a flush. When a flush, a FUA write, an erase or a checkpoint waits, the open unit goes
+  early with flush, or an empty unit does when the open one holds no record and an earlier unit still waits in a
+  part-filled system die-page;
 * a checkpoint at format, every CKPT_INTERVAL host write units counted from the start of the last checkpoint (with
   CKPT_CTRL.PERIODIC set), on every CKPT_CTRL.REQUEST written after format, at the end of every rebuild, and
   whenever more than CKPT_SB + 1 closed system superblocks wait (at most one per command). Each writes the map table
@@ -662,10 +663,13 @@ system-stream pad does not tell a journal pad from a checkpoint pad, so the bloc
 write amplification is all programmed units over host writes, each side's own, and the test misses its target when
 the two differ by more than 5%.
 
-In the last run of ``make test TESTS=gc_steady`` the two differ by 1.0% (block 2.247, model 2.268), inside the
-target of 5%. Neither side wrote a checkpoint or a journal unit in the window, and the footers agree. The model
-relocates 573 units more, while its victims hold 20.7 fewer valid units at the pick on average (3.7% below the
-block's), and the block pads the host stream 150 times against the model's 6. The testbench's probe of the victim
+In the last run of ``make test TESTS=gc_steady`` the two differ by 1.0% (block 2.361, model 2.384), inside the
+target of 5%. Every erase now waits for a journal unit that holds its erase record, so both sides write about one
+journal unit and a padded system die-page for each victim (47 and 48 journal units, 733 and 720 system pads). The
+block also wrote one checkpoint in the window and the model none (the block's trigger was not traced), and the
+footers agree. The model relocates 756 units more, while its victims hold 23.8
+fewer valid units at the pick on average (4.1% below the block's), and the block pads the host stream 245 times
+against the model's 6. The testbench's probe of the victim
 selector found no pick of the block with a lower count still listed. The model, driven from a scratch C program on
 the same geometry with a ``rand()`` stream (not kept), also took the lowest count of its closed superblocks at each
 of its 107 picks. 15 of them came from a tracked minimum below the head. The same test with the model as it was before
@@ -679,62 +683,62 @@ units and 542.4 valid units at the pick, so on this stream the two rules move th
      - block
      - model
    * - host
-     - 20,010
+     - 20,011
      - 20,000
    * - GC (all relocations)
-     - 24,414
-     - 24,987
+     - 25,798
+     - 26,554
    * - of which cold stream
-     - 13,360
-     - 14,077
+     - 13,146
+     - 15,605
    * - pads, host stream
-     - 150
+     - 245
      - 6
    * - pads, GC stream
-     - 82
-     - 106
+     - 84
+     - 95
    * - pads, cold stream
-     - 96
-     - 86
+     - 54
+     - 75
    * - pads, system stream
-     - 0
-     - 0
+     - 733
+     - 720
    * - footer
-     - 180
-     - 180
+     - 188
+     - 188
    * - journal
-     - 0
-     - 0
+     - 47
+     - 48
    * - checkpoint map table
-     - 0
+     - 49
      - 0
    * - checkpoint superblock table
-     - 0
+     - 1
      - 0
    * - checkpoint bad-block table
-     - 0
+     - 1
      - 0
    * - checkpoint record
-     - 0
+     - 1
      - 0
    * - anchor
-     - 0
+     - 1
      - 0
    * - total
-     - 44,932
-     - 45,365
+     - 47,213
+     - 47,686
    * - write amplification
-     - 2.247
-     - 2.268
+     - 2.361
+     - 2.384
    * - victims in the window
-     - 49
      - 47
+     - 48
    * - mean valid units at pick
-     - 563.2
-     - 542.5
+     - 580.5
+     - 556.7
    * - mean free superblocks
-     - 4.64
-     - 4.30
+     - 4.81
+     - 4.35
 
 The same line of the test list with ``+cost_benefit=1``, run from a scratch list through ``make test`` and not kept
 in ``dv/tests.txt``, gave block 2.250 and model 2.263 (0.6% apart), 24,432 and 24,914 GC units, and 561.7 and 543.3

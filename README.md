@@ -112,7 +112,7 @@ so they do not show that the design closes at 450 MHz.
 | the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 6.25 cycles per command at a 0.42 hit rate, relocations in flight peak 105 and mean 77.6, AXI 0.36 read and 0.47 write beats per cycle | `map_throughput_gc_full` |
 | the same on 4 dies, where the dies are busy about two thirds of the window | 11.91 cycles per command at a 0.50 hit rate, relocations in flight peak 112 and mean 51.9: missed, listed (the flash bounds it there) | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back | 4.59 cycles per command at a 0.54 hit rate with 6 checkpoints completed in the window, and 4.58 while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.247, model 2.268, 1.0% apart, mean valid units at pick 563.2 against 542.5 | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.361, model 2.384, 1.0% apart, mean valid units at pick 580.5 against 556.7, with every erase waiting for its journaled record | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.871 of the mean (0.0272 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
 | the same at 7% | worst window 0.902 of the mean (0.0074 writes per cycle), free pool at 3 or more | `flat_7` |
 | the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.518 of the mean (0.0117 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
