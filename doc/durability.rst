@@ -635,8 +635,8 @@ decides the superblock's next step:
    * - ``SbLoadFree``
      - the superblock is written as free and joins the pool with the entry's erase count, so it must already be erased
    * - ``SbLoadErase``
-     - the superblock is written as closed and queued for erase, then returns to the pool with the entry's erase
-       count, which rebuild has already raised
+     - the superblock is written as closed with the entry's erase count plus one and queued for erase, then returns
+       to the pool with that count
 
 A release from the checkpoint has its count raised and journaled in the erase barrier (see `Journal`_). A release,
 from the checkpoint or from rebuild, then reads the superblock's bad-block row, erases its good blocks and returns it
@@ -1082,7 +1082,7 @@ ERASED on some die. It loads the superblock table through the load port:
      - closed, as above
      - keep (the next checkpoint releases it)
    * - no header, page 0 not erased (a torn erase or program)
-     - closed, with the folded image's erase count plus one
+     - closed, with the folded image's erase count
      - erase
    * - no header, page 0 erased
      - free, with the folded image's erase count
@@ -1091,7 +1091,8 @@ ERASED on some die. It loads the superblock table through the load port:
 After a rebuild, every superblock that was not torn at the cut has exactly the erase count that its dies have seen
 since format. ``make test TESTS=power_erase_counts_exact`` checks this with superblocks erased twice since the
 checkpoint, and ``make test TESTS=review_erase_count_rebuilds`` over three cuts with no erase between. A torn
-superblock is loaded for erase with the count that erase will give it, and this erase is not journaled. The rebuild's
+superblock is loaded for erase, and the superblock manager raises its count by one as it writes the entry, so the
+wear unit adds it at the loaded count and its erase moves it up one. This erase is not journaled. The rebuild's
 checkpoint copies the count, but a cut before that erase completes leaves the superblock torn again, and the next
 rebuild adds one more. Its count can therefore run ahead of the dies by one for every such cut. A count of 65,535
 stays there.

@@ -4,8 +4,8 @@
 // superblock into the superblock table. A superblock opened since its last erase is loaded closed; a data one also
 // gets a close event to the validity tracker, which answers with its recounted count to the victim selector. One
 // never opened is free if page 0 reads erased and is queued for erase otherwise. The merge has already written the
-// count of every journaled erase into the image, so a free superblock keeps the image's count and one queued for
-// erase is loaded one higher, the count its erase will give it.
+// count of every journaled erase into the image, so both take the image's count, and the superblock manager raises
+// it for the erase.
 module hsw_rebuild_place
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -117,9 +117,8 @@ module hsw_rebuild_place
             load_o.open_seq    <= link_rd_data_i.open_seq;
             load_o.close_seq   <= close_seq_i;
           end else if (dirty_i) begin
-            load_o.state       <= SbClosed;
-            load_o.erase_count <= (word_q[31:16] == '1) ? word_q[31:16] : word_q[31:16] + 1'b1;
-            load_place_o       <= SbLoadErase;
+            load_o.state <= SbClosed;
+            load_place_o <= SbLoadErase;
           end else begin
             load_o.state <= SbFree;
             load_place_o <= SbLoadFree;

@@ -663,6 +663,7 @@ module hsw_sb_manager
       .done_dead_i       (done_dead),
       .load_valid_i      (load_take),
       .load_free_i       (load_free),
+      .load_erase_i      (load_place_i == SbLoadErase),
       .load_sb_i         (load_i.sb),
       .load_count_i      (load_i.erase_count),
       .free_req_o        (free_state_req),

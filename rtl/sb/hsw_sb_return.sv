@@ -1,8 +1,8 @@
 // Erase counts and returns to the free pool
 //
 // The erase barrier raises a superblock's erase count before its erase is issued, when it journals the erase, and a
-// rebuild loads a superblock for erase with its raised count. A finished erase job therefore reads its count and
-// keeps it (format starts from zero), and goes back to the pool once the state table takes its free write. Anchor
+// rebuild load for erase raises it as it writes it. A finished erase job therefore reads its count and keeps it
+// (format starts from zero), and goes back to the pool once the state table takes its free write. Anchor
 // superblocks are written back as reserved and stay out of the pool, and so does a superblock whose erase left it no
 // good block, written as retired. A grant reads its count from the same RAM and goes first, then a finished job,
 // then the barrier.
@@ -36,6 +36,7 @@ module hsw_sb_return
     // Rebuild loads
     input logic         load_valid_i,
     input logic         load_free_i,
+    input logic         load_erase_i,
     input sb_id_t       load_sb_i,
     input erase_count_t load_count_i,
 
@@ -98,6 +99,10 @@ module hsw_sb_return
   logic         return_fire;
   logic         raise_rd_q;
   erase_count_t raise_count_q;
+  erase_count_t load_raised;
+
+  // The wear unit adds a superblock loaded for erase at its loaded count, and its erase moves it up one
+  assign load_raised = (load_erase_i && (load_count_i != '1)) ? load_count_i + 1'b1 : load_count_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,7 +140,7 @@ module hsw_sb_return
   assign count_wr = return_fire || load_valid_i || (raise_wr_valid_i && raise_wr_ready_o);
   assign count_wr_o = count_wr;
   assign count_sb_o = load_valid_i ? load_sb_i : return_valid_q ? return_sb_q : raise_sb_i;
-  assign count_o = load_valid_i ? load_count_i : return_valid_q ? return_count_q : raise_count_q;
+  assign count_o = load_valid_i ? load_raised : return_valid_q ? return_count_q : raise_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

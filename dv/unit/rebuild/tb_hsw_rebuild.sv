@@ -1108,9 +1108,8 @@ module tb_hsw_rebuild;
           from_record++;
         end
         if (dirty) begin
-          // queued for erase with the count that erase gives it
+          // queued for erase, and the superblock manager raises the count
           want.state = SbClosed;
-          want.erase_count = want.erase_count + 16'd1;
           want_place = SbLoadErase;
           erase_count++;
         end else begin
