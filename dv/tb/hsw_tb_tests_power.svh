@@ -1279,6 +1279,7 @@
     mix_t m;
     void'($value$plusargs("erase_min=%d", erase_min));
     bring_up();
+    if (wear_spread != 0) wear_registers(wear_spread, force_gap, 0);
     m = mix(geo_lba_count, 85, 15, 0, 0, 0, 1);
     for (int unsigned b = 2; b < geo_blocks; b++) base[b] = dies_erase_count(b);
     fill_all();

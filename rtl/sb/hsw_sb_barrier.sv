@@ -1,11 +1,12 @@
 // Erase barrier of finished victims
 //
-// A finished victim or a superblock released by a checkpoint first has its erase count raised and an erase record
-// with the new count handed to the journal, and it waits until that record is programmed, so rebuild always finds
-// the count of a superblock that may have been erased. A victim also waits until all_durable has reached the sequence
-// at which its count fell to zero, padding meanwhile, and until intake holds no read in it. Then it asks the manager
-// for its bad-block row read, which starts its erase. Rebuild raises the count of its own erases at the load, so
-// these go straight to the row read.
+// A record stage takes finished victims and superblocks released by a checkpoint in turn. It raises each one's erase
+// count, hands the journal an erase record with the new count and queues the superblock, so the records of a burst
+// of victims share journal units. The head of that queue waits until its record is programmed, so rebuild always
+// finds the count of a superblock that may have been erased. A victim also waits until all_durable has reached the
+// sequence at which its count fell to zero, padding meanwhile, and until intake holds no read in it. Then it asks the
+// manager for its bad-block row read, which starts its erase. Rebuild raises the count of its own erases at the load,
+// so these are queued without a record.
 module hsw_sb_barrier
   import hsw_pkg::*;
 (
@@ -53,13 +54,18 @@ module hsw_sb_barrier
   `include "hsw_assert.svh"
 
   localparam int unsigned VictimDepth = 16;
+  localparam int unsigned RecordedDepth = 16;
   localparam int unsigned RetryWait = 8;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [1:0] {
+    RecordIdle,
+    RecordRaise,
+    RecordRaiseWait,
+    RecordHand
+  } record_state_e;
+
+  typedef enum logic [2:0] {
     VictimIdle,
-    VictimRaise,
-    VictimRaiseWait,
-    VictimRecord,
     VictimBarrier,
     VictimQuery,
     VictimAnswer,
@@ -67,25 +73,39 @@ module hsw_sb_barrier
     VictimRead
   } victim_state_e;
 
+  typedef struct packed {
+    sb_id_t sb;
+    seq_t   seq;
+    seq_t   record_seq;
+    logic   releasing;
+    logic   recorded;
+  } recorded_t;
+
   victim_state_e                        state_q;
+  record_state_e                        record_state_q;
   logic                                 push_ready;
   logic                                 head_valid;
   sb_seq_evt_t                          head;
   logic                                 pop;
-  logic                                 releasing_q;
+  logic                                 record_releasing_q;
   logic                                 durable_hi_gt_q;
   logic                                 durable_hi_eq_q;
   logic                                 durable_lo_ge_q;
   logic                                 durable_q;
   logic          [                 1:0] barrier_wait_q;
   logic          [$clog2(RetryWait)-1:0] backoff_q;
-  seq_t                                 record_seq_q;
   logic                                 cap_hi_gt_q;
   logic                                 cap_hi_eq_q;
   logic                                 cap_lo_gt_q;
   logic                                 cap_none_q;
   logic                                 recorded_q;
   logic                                 record_fire;
+  logic                                 queue_push;
+  logic                                 queue_ready;
+  recorded_t                            queue_in;
+  logic                                 work_valid;
+  recorded_t                            work;
+  sb_id_t                               record_sb;
   logic          [                 1:0] answer_wait_q;
 
   hsw_fifo #(
@@ -104,6 +124,77 @@ module hsw_sb_barrier
       .count_o     ()
   );
 
+  // ---------------------------------------------------------------------------
+  // Record stage: victims first, then releases. A rebuild erase goes to the queue at once.
+  logic rebuild_direct;
+
+  assign rebuild_direct = (record_state_q == RecordIdle) && !head_valid && release_valid_i && release_rebuild_i;
+  assign record_sb = record_releasing_q ? release_sb_i : head.sb;
+  assign raise_sb_o = record_sb;
+  assign raise_rd_valid_o = record_state_q == RecordRaise;
+  assign erase_rec_valid_o = (record_state_q == RecordHand) && raise_wr_ready_i && queue_ready;
+  assign erase_rec_o = '{sb: record_sb, count: raise_count_i};
+  assign record_fire = erase_rec_valid_o && erase_rec_ready_i;
+  assign raise_wr_valid_o = record_fire;
+
+  // The journal places the record one above the last sequence taken, as we do here
+  always_comb begin
+    queue_in = '{
+        sb: record_sb,
+        seq: head.seq,
+        record_seq: seq_cur_i + 1'b1,
+        releasing: record_releasing_q,
+        recorded: 1'b1
+    };
+    if (rebuild_direct) queue_in = '{sb: release_sb_i, seq: '0, record_seq: '0, releasing: 1'b1, recorded: 1'b0};
+  end
+
+  assign queue_push = record_fire || (rebuild_direct && queue_ready);
+  assign pop = record_fire && !record_releasing_q;
+  assign release_pop_o = (record_fire && record_releasing_q) || (rebuild_direct && queue_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_state_q     <= RecordIdle;
+      record_releasing_q <= 1'b0;
+    end else begin
+      unique case (record_state_q)
+        RecordIdle: begin
+          if (head_valid) begin
+            record_state_q     <= RecordRaise;
+            record_releasing_q <= 1'b0;
+          end else if (release_valid_i && !release_rebuild_i) begin
+            record_state_q     <= RecordRaise;
+            record_releasing_q <= 1'b1;
+          end
+        end
+        RecordRaise: if (raise_rd_ready_i) record_state_q <= RecordRaiseWait;
+        RecordRaiseWait: record_state_q <= RecordHand;
+        RecordHand: if (record_fire) record_state_q <= RecordIdle;
+        default: record_state_q <= RecordIdle;
+      endcase
+    end
+  end
+
+  hsw_fifo #(
+      .Width($bits(recorded_t)),
+      .Depth(RecordedDepth)
+  ) u_recorded (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(queue_push),
+      .push_ready_o(queue_ready),
+      .push_data_i (queue_in),
+      .pop_valid_o (work_valid),
+      .pop_ready_i (read_fire_i),
+      .pop_data_o  (work),
+      .count_o     ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Durability of the queue head
+
   // 64-bit compare in two stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,9 +203,9 @@ module hsw_sb_barrier
       durable_lo_ge_q <= 1'b0;
       durable_q       <= 1'b0;
     end else begin
-      durable_hi_gt_q <= all_durable_i[SeqWidth-1:32] > head.seq[SeqWidth-1:32];
-      durable_hi_eq_q <= all_durable_i[SeqWidth-1:32] == head.seq[SeqWidth-1:32];
-      durable_lo_ge_q <= all_durable_i[31:0] >= head.seq[31:0];
+      durable_hi_gt_q <= all_durable_i[SeqWidth-1:32] > work.seq[SeqWidth-1:32];
+      durable_hi_eq_q <= all_durable_i[SeqWidth-1:32] == work.seq[SeqWidth-1:32];
+      durable_lo_ge_q <= all_durable_i[31:0] >= work.seq[31:0];
       durable_q       <= durable_hi_gt_q || (durable_hi_eq_q && durable_lo_ge_q);
     end
   end
@@ -129,34 +220,20 @@ module hsw_sb_barrier
       cap_none_q  <= 1'b0;
       recorded_q  <= 1'b0;
     end else begin
-      cap_hi_gt_q <= cap_seq_i[SeqWidth-1:32] > record_seq_q[SeqWidth-1:32];
-      cap_hi_eq_q <= cap_seq_i[SeqWidth-1:32] == record_seq_q[SeqWidth-1:32];
-      cap_lo_gt_q <= cap_seq_i[31:0] > record_seq_q[31:0];
+      cap_hi_gt_q <= cap_seq_i[SeqWidth-1:32] > work.record_seq[SeqWidth-1:32];
+      cap_hi_eq_q <= cap_seq_i[SeqWidth-1:32] == work.record_seq[SeqWidth-1:32];
+      cap_lo_gt_q <= cap_seq_i[31:0] > work.record_seq[31:0];
       cap_none_q  <= !cap_valid_i;
       recorded_q  <= cap_none_q || cap_hi_gt_q || (cap_hi_eq_q && cap_lo_gt_q);
     end
   end
 
-  // The journal places the record one above the last sequence taken, as we do here
-  assign raise_sb_o = read_sb_o;
-  assign raise_rd_valid_o = state_q == VictimRaise;
-  assign erase_rec_valid_o = (state_q == VictimRecord) && raise_wr_ready_i;
-  assign erase_rec_o = '{sb: read_sb_o, count: raise_count_i};
-  assign record_fire = erase_rec_valid_o && erase_rec_ready_i;
-  assign raise_wr_valid_o = record_fire;
-
-  always_ff @(posedge clk_i) begin
-    if (record_fire) record_seq_q <= seq_cur_i + 1'b1;
-  end
-
   assign read_want_o = state_q == VictimRead;
-  assign read_sb_o = releasing_q ? release_sb_i : head.sb;
-  assign pop = read_fire_i && !releasing_q;
-  assign release_pop_o = read_fire_i && releasing_q;
+  assign read_sb_o = work.sb;
   assign rdq_valid_o = state_q == VictimQuery;
-  assign rdq_sb_o = head.sb;
-  assign barrier_pad_o = (state_q == VictimBarrier) && !releasing_q && !durable_q;
-  assign record_flush_o = (state_q == VictimBarrier) && !recorded_q;
+  assign rdq_sb_o = work.sb;
+  assign barrier_pad_o = (state_q == VictimBarrier) && !work.releasing && !durable_q;
+  assign record_flush_o = (state_q == VictimBarrier) && work.recorded && !recorded_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,32 +241,20 @@ module hsw_sb_barrier
       barrier_wait_q <= '0;
       backoff_q      <= '0;
       answer_wait_q  <= '0;
-      releasing_q    <= 1'b0;
     end else begin
       unique case (state_q)
         VictimIdle: begin
-          if (head_valid) begin
-            state_q     <= VictimRaise;
-            releasing_q <= 1'b0;
-          end else if (release_valid_i) begin
-            state_q     <= release_rebuild_i ? VictimRead : VictimRaise;
-            releasing_q <= 1'b1;
-          end
-        end
-        VictimRaise: if (raise_rd_ready_i) state_q <= VictimRaiseWait;
-        VictimRaiseWait: state_q <= VictimRecord;
-        VictimRecord: begin
-          if (record_fire) begin
+          if (work_valid) begin
             state_q        <= VictimBarrier;
             barrier_wait_q <= '0;
           end
         end
         VictimBarrier: begin
-          // The compare results trail the head and the record by two cycles
+          // The compare results trail the head by two cycles
           if (barrier_wait_q != 2'd2) begin
             barrier_wait_q <= barrier_wait_q + 1'b1;
-          end else if (recorded_q && (releasing_q || durable_q)) begin
-            state_q <= releasing_q ? VictimRead : VictimQuery;
+          end else if ((recorded_q || !work.recorded) && (work.releasing || durable_q)) begin
+            state_q <= work.releasing ? VictimRead : VictimQuery;
           end
         end
         VictimQuery: begin
@@ -219,9 +284,11 @@ module hsw_sb_barrier
 
   // Checks
   `HSW_ASSERT(VictimQueueNoOverflow, victim_done_valid_i |-> push_ready)
+  `HSW_ASSERT(RecordedQueueNoOverflow, queue_push |-> queue_ready)
   `HSW_ASSERT(QueryAnsweredInTwo, state_q == VictimAnswer |-> answer_wait_q < 2'd2 || rdq_rsp_valid_i)
   `HSW_ASSERT(QueryAnswerExpected, rdq_rsp_valid_i |-> state_q == VictimAnswer)
   `HSW_ASSERT(ReadFireWanted, read_fire_i |-> read_want_o)
-  `HSW_ASSERT(WorkHeadKept, state_q != VictimIdle |-> (releasing_q ? release_valid_i : head_valid))
+  `HSW_ASSERT(RecordHeadKept, record_state_q != RecordIdle |-> (record_releasing_q ? release_valid_i : head_valid))
+  `HSW_ASSERT(WorkHeadKept, state_q != VictimIdle |-> work_valid)
 
 endmodule

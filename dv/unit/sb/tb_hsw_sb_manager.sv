@@ -20,6 +20,12 @@ module tb_hsw_sb_manager;
   retire_rec_t erase_retire;
   logic [BlockWidth+DieWidth+1:0] journal_want[$];
   int journal_records;
+  logic erase_rec_valid;
+  logic erase_rec_ready;
+  erase_rec_t erase_rec;
+  logic cap_valid;
+  seq_t cap_seq;
+  logic record_flush;
   logic sb_grant_valid;
   sb_grant_t sb_grant;
   logic sb_open_valid;
@@ -139,6 +145,12 @@ module tb_hsw_sb_manager;
       .erase_retire_valid_o(erase_retire_valid),
       .erase_retire_ready_i(erase_retire_ready),
       .erase_retire_o     (erase_retire),
+      .erase_rec_valid_o  (erase_rec_valid),
+      .erase_rec_ready_i  (erase_rec_ready),
+      .erase_rec_o        (erase_rec),
+      .cap_valid_i        (cap_valid),
+      .cap_seq_i          (cap_seq),
+      .record_flush_o     (record_flush),
       .exc_valid_o        (exc_valid),
       .exc_o              (exc),
       .erase_evt_valid_o  (),
@@ -169,6 +181,10 @@ module tb_hsw_sb_manager;
   bad_mask_t snapshot[Blocks];
   st_e state[Blocks];
   int erase_count[Blocks];
+  // The count is raised by the erase record, or by a load for erase, before the erase
+  bit raised[Blocks];
+  bit record_done[Blocks];
+  int erase_records;
   int erases_left[Blocks];
   bit erased_die[Blocks][64];
   bit erase_ok[Blocks];
@@ -321,9 +337,13 @@ module tb_hsw_sb_manager;
     free_time[sb] = cycle;
     model_free++;
     if (!formatting) begin
-      erase_count[sb]++;
+      if (!raised[sb]) begin
+        $error("superblock %0d returned without an erase record or a load for erase", sb);
+        errors++;
+      end
       victims_freed++;
     end
+    raised[sb] = 1'b0;
   endtask
 
   always @(posedge clk) begin
@@ -343,6 +363,10 @@ module tb_hsw_sb_manager;
         end else begin
           if (!formatting && !erase_ok[sb]) begin
             $error("erase of superblock %0d before its barrier and read query", sb);
+            errors++;
+          end
+          if (!formatting && !record_done[sb]) begin
+            $error("erase of superblock %0d before its erase record was programmed", sb);
             errors++;
           end
           if (erase.plane_mask != ~snapshot[sb][die*4+:4] || erase.plane_mask == '0) begin
@@ -424,6 +448,55 @@ module tb_hsw_sb_manager;
       end
     end
     erase_retire_ready <= ($urandom_range(0, 2) != 0);
+  end
+
+  // Journal of erase records: records are programmed in order, each a drawn delay after the one before, and the cap
+  // is the sequence of the oldest one not yet programmed. A record names a finished victim or a released superblock
+  // with one more than its count.
+  typedef struct {
+    int   sb;
+    seq_t seq;
+  } record_t;
+  record_t records_q[$];
+  int record_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cap_valid <= 1'b0;
+      records_q.delete();
+      record_wait = $urandom_range(5, 200);
+    end else begin
+      if (records_q.size() != 0) begin
+        if (record_wait == 0) begin
+          if (records_q[0].sb < Blocks) record_done[records_q[0].sb] = 1'b1;
+          void'(records_q.pop_front());
+          record_wait = $urandom_range(5, 200);
+        end else begin
+          record_wait--;
+        end
+      end
+      if (erase_rec_valid && erase_rec_ready) begin
+        int sb;
+        sb = int'(erase_rec.sb);
+        erase_records++;
+        if (sb >= Blocks || !(state[sb] inside {StVictimDone, StErasing}) || raised[sb]) begin
+          $error("erase record of %0d, which is neither a finished victim nor a release", sb);
+          errors++;
+        end else begin
+          if (int'(erase_rec.count) != erase_count[sb] + 1) begin
+            $error("erase record of %0d carries count %0d, expected %0d", sb, erase_rec.count, erase_count[sb] + 1);
+            errors++;
+          end
+          erase_count[sb]++;
+          raised[sb] = 1'b1;
+          record_done[sb] = 1'b0;
+        end
+        records_q.push_back('{sb: sb, seq: seq_cur + 1'b1});
+      end
+      cap_valid <= records_q.size() != 0;
+      if (records_q.size() != 0) cap_seq <= records_q[0].seq;
+    end
+    erase_rec_ready <= ($urandom_range(0, 2) != 0);
   end
 
   // ---------------------------------------------------------------------------
@@ -687,6 +760,8 @@ module tb_hsw_sb_manager;
     for (int sb = 0; sb < Blocks; sb++) begin
       state[sb] = StGranted;
       erase_count[sb] = 0;
+      raised[sb] = 1'b0;
+      record_done[sb] = 1'b0;
       erases_left[sb] = good_dies(sb);
       erase_started[sb] = 1'b0;
     end
@@ -851,6 +926,8 @@ module tb_hsw_sb_manager;
       e.open_seq = seq_t'($urandom_range(1, 1000));
       e.close_seq = e.open_seq + 10;
       erase_count[sb] = int'(e.erase_count);
+      raised[sb] = 1'b0;
+      record_done[sb] = 1'b0;
       model_stream[sb] = e.stream;
       model_open[sb] = e.open_seq;
       model_close[sb] = e.close_seq;
@@ -873,6 +950,10 @@ module tb_hsw_sb_manager;
         erases_left[sb] = good_dies(sb);
         state[sb] = StErasing;
         releases++;
+        // rebuild's own erase needs no record, and the load raises the count
+        erase_count[sb]++;
+        raised[sb] = 1'b1;
+        record_done[sb] = 1'b1;
       end
       load_valid <= 1'b1;
       load <= e;
@@ -1029,15 +1110,16 @@ module tb_hsw_sb_manager;
       errors++;
     end
     if (fails == 0 || rdq_busy_answers == 0 || pad_cycles == 0 || reserve_grants == 0 ||
-        headroom_grants == 0 || dumps_checked < 3 || releases == 0) begin
+        headroom_grants == 0 || dumps_checked < 3 || releases == 0 || erase_records == 0) begin
       $error(
-          "a case was never reached: fails %0d busy answers %0d pad cycles %0d reserve grants %0d headroom grants %0d",
-          fails, rdq_busy_answers, pad_cycles, reserve_grants, headroom_grants);
+          "a case was never reached: fails %0d busy answers %0d pad cycles %0d reserve grants %0d headroom grants %0d erase records %0d",
+          fails, rdq_busy_answers, pad_cycles, reserve_grants, headroom_grants, erase_records);
       errors++;
     end
     $display(
-        "grants %0d, returns %0d, format erases %0d, fails %0d, journal records %0d, busy answers %0d, reserve grants %0d, headroom grants %0d",
-        grants, returns, format_erases, fails, journal_records, rdq_busy_answers, reserve_grants, headroom_grants);
+        "grants %0d, returns %0d, format erases %0d, fails %0d, journal records %0d, erase records %0d, busy answers %0d, reserve grants %0d, headroom grants %0d",
+        grants, returns, format_erases, fails, journal_records, erase_records, rdq_busy_answers, reserve_grants,
+        headroom_grants);
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d errors", errors);
     $finish;
