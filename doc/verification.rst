@@ -364,8 +364,9 @@ exceptions, before each round's checkpoint starts.
      - D10: GC erases before and after a checkpoint, a cut with no die busy. Each erase count in the table image of
        the rebuild's checkpoint, and ERASE_COUNT, lie between the dies' count and one above it
    * - ``power_erase_counts_worn``
-     - D10 on a worn drive: GC with wear leveling goes on until every superblock has been erased 66 times, so every
-       count lies above the wear histogram's window from zero, then the same checks after the rebuild
+     - D10 on a worn drive: GC with wear leveling (WEAR_SPREAD 2, FORCE_GAP 1) goes on until every superblock has
+       been erased 66 times, so every count lies above the wear histogram's window from zero, then the same checks
+       after the rebuild
    * - ``power_format_cut_mid``
      - D11: a drive with data is formatted again after a reset, and the power fails once data blocks are being
        erased. Rebuild must fail with info 1, and the drive is formatted again
@@ -614,8 +615,8 @@ padded, and a checkpoint runs whole at the point where it is triggered. The mode
 * the footer of every superblock it closes, system superblocks included. That is ``F = ceil(T/256)`` footer units
   and the pads after unit ``F - 1`` in its plane;
 * a journal unit for every 128 trim and erase records. A full unit goes with flush when it takes the ring's last
-  place (JOURNAL_UNITS, at most 32). Every erase of a victim or of a superblock a checkpoint releases adds its erase
-  record and then waits like a flush. When a flush, a FUA write, an erase or a checkpoint waits, the open unit goes
+  place (JOURNAL_UNITS, at most 32). Every erase of a victim adds its erase record and then waits like a flush, and the
+  superblocks a checkpoint releases add their records together and wait once. When a flush, a FUA write, an erase or a checkpoint waits, the open unit goes
   early with flush, or an empty unit does when the open one holds no record and an earlier unit still waits in a
   part-filled system die-page;
 * a checkpoint at format, every CKPT_INTERVAL host write units counted from the start of the last checkpoint (with

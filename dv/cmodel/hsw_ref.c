@@ -1156,9 +1156,14 @@ static void wa_journal_wait(void) {
 }
 
 /* Every erase of a victim or a released superblock first has its erase record programmed: the record joins the open
-   unit (it takes no sequence number), and the erase waits on the journal like a flush */
-static void wa_erase(uint32_t sb) {
+   unit (it takes no sequence number), and the erase waits on the journal like a flush. The releases of one checkpoint
+   put their records in together and wait once. */
+static void wa_erase_record(void) {
   if (wa.journal_on && ++wa.journal_records == 128) wa_journal_hand(wa.journal_unprogrammed + 1 >= wa.journal_places);
+}
+
+static void wa_erase(uint32_t sb) {
+  wa_erase_record();
   wa_journal_wait();
   wa_release(sb);
 }
@@ -1198,8 +1203,10 @@ static void wa_checkpoint(int trigger) {
   wa_sys_unit(1, WA_N_CKPT_RECORD, WA_N_PAD_CKPT);
   wa.count[WA_N_ANCHOR]++;
 
+  for (uint32_t i = 0; i < n; i++) wa_erase_record();
+  if (n) wa_journal_wait();
   for (uint32_t i = 0; i < n; i++) {
-    wa_erase(release[i]);
+    wa_release(release[i]);
     wa.sys_closed--;
   }
   free(release);
