@@ -326,15 +326,16 @@ written and before the superblock goes back to the free pool, so their sequence 
 superblock's next life. The allocator's records go first when both wait. An erase failure during format needs no
 record, because format's checkpoint copies the bad-block table.
 
-Every erase of a finished victim or of a superblock released by a checkpoint is journaled before it is issued. When
-the superblock reaches the head of the erase barrier, the superblock manager raises its erase count by one in the
-superblock table and hands the journal an erase record with the raised count. The record takes the sequence one
-above the last assigned, like a retirement, and goes after the other records of the same cycle. The barrier then
-waits until the record is programmed, which it sees when the cap is not valid or lies above the record's sequence,
-and asks for an early unit meanwhile. Only then does it read the bad-block row and start the erase. A victim also
-waits for ``all_durable`` as before. The records of later erases can share the sequence, which only makes the wait
-longer. Format's erases need no record, and rebuild's own erases get none either (see `Merge, recount and
-placement`_).
+Every erase of a finished victim or of a superblock released by a checkpoint is journaled before it is issued. A
+record stage at the entry of the erase barrier takes finished victims first and then releases, one at a time. For
+each it raises the erase count by one in the superblock table, hands the journal an erase record with the raised
+count and puts the superblock in a 16-entry queue. The record takes the sequence one above the last assigned, like a
+retirement, and goes after the other records of the same cycle. The head of the queue waits until its record is
+programmed, which it sees when the cap is not valid or lies above the record's sequence, and asks for an early unit
+meanwhile. Only then does it read the bad-block row and start the erase. A victim also waits for ``all_durable`` as
+before. Records of a burst of victims therefore share journal units, and records that share a sequence only make
+the wait longer. Format's erases need no record, and rebuild's own erases get none either (see `Merge, recount and
+placement`_). They join the queue without one.
 
 Because of this order, the count of every superblock that may have been erased since the checkpoint is on flash
 at a cut: in the table image, in an erase record above ``C``, or in the header of its next life, which carries the

@@ -664,14 +664,14 @@ system-stream pad does not tell a journal pad from a checkpoint pad, so the bloc
 write amplification is all programmed units over host writes, each side's own, and the test misses its target when
 the two differ by more than 5%.
 
-In the last run of ``make test TESTS=gc_steady`` the two differ by 1.0% (block 2.361, model 2.384), inside the
+In the last run of ``make test TESTS=gc_steady`` the two differ by 1.5% (block 2.348, model 2.384), inside the
 target of 5%. Every erase now waits for a journal unit that holds its erase record, so both sides write about one
 journal unit and a padded system die-page for each victim (47 and 48 journal units, 733 and 720 system pads). The
 block also wrote one checkpoint in the window and the model none (the block's trigger was not traced), and the
-footers agree. The model relocates 756 units more, while its victims hold 23.8
-fewer valid units at the pick on average (4.1% below the block's), and the block pads the host stream 245 times
-against the model's 6. The testbench's probe of the victim
-selector found no pick of the block with a lower count still listed. The model, driven from a scratch C program on
+footers differ by 4 units. The model relocates 988 units more, while its victims hold 23.1 fewer valid units at the
+pick on average (4.0% below the block's), and the block pads the host stream 195 times against the model's 6. The testbench's probe of the victim
+selector found 1 of the block's 48 picks with a lower count still listed, 0.2 units above it on average over all
+picks. The model, driven from a scratch C program on
 the same geometry with a ``rand()`` stream (not kept), also took the lowest count of its closed superblocks at each
 of its 107 picks. 15 of them came from a tracked minimum below the head. The same test with the model as it was before
 the tracked minimum and the free pool order (a scratch copy, same design and seed) gave the model 2.271, 25,020 GC
@@ -684,28 +684,28 @@ units and 542.4 valid units at the pick, so on this stream the two rules move th
      - block
      - model
    * - host
-     - 20,011
+     - 20,013
      - 20,000
    * - GC (all relocations)
-     - 25,798
+     - 25,566
      - 26,554
    * - of which cold stream
-     - 13,146
+     - 13,519
      - 15,605
    * - pads, host stream
-     - 245
+     - 195
      - 6
    * - pads, GC stream
-     - 84
+     - 97
      - 95
    * - pads, cold stream
-     - 54
+     - 81
      - 75
    * - pads, system stream
      - 733
      - 720
    * - footer
-     - 188
+     - 184
      - 188
    * - journal
      - 47
@@ -726,19 +726,19 @@ units and 542.4 valid units at the pick, so on this stream the two rules move th
      - 1
      - 0
    * - total
-     - 47,213
+     - 46,969
      - 47,686
    * - write amplification
-     - 2.361
+     - 2.348
      - 2.384
    * - victims in the window
-     - 47
+     - 48
      - 48
    * - mean valid units at pick
-     - 580.5
+     - 579.8
      - 556.7
    * - mean free superblocks
-     - 4.81
+     - 4.83
      - 4.35
 
 The same line of the test list with ``+cost_benefit=1``, run from a scratch list through ``make test`` and not kept

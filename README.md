@@ -102,7 +102,7 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in one `.ci/run`
 of the whole suite on the merged design (207 passed, 4 failed, 8 listed). Of the four, the two runs of
 `fail_overwrite_trim` in the builds without the cold stream stopped on a hang that was then fixed in the allocator
-and rerun with the failure tests, and `ckpt_release_queued` and `power_erase_counts_worn` are now listed. The timing figures come from the synthesized netlist at the slow
+and rerun with the failure tests, and `ckpt_release_queued` is now listed. `power_erase_counts_worn`, listed after that run, passes since erases are journaled. The timing figures come from the synthesized netlist at the slow
 corner (`doc/synthesis.rst`), which was last made before this round's changes. Nothing has been placed and routed,
 so they do not show that the design closes at 450 MHz.
 
@@ -112,7 +112,7 @@ so they do not show that the design closes at 450 MHz.
 | the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 6.25 cycles per command at a 0.42 hit rate, relocations in flight peak 105 and mean 77.6, AXI 0.36 read and 0.47 write beats per cycle | `map_throughput_gc_full` |
 | the same on 4 dies, where the dies are busy about two thirds of the window | 11.91 cycles per command at a 0.50 hit rate, relocations in flight peak 112 and mean 51.9: missed, listed (the flash bounds it there) | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back | 4.59 cycles per command at a 0.54 hit rate with 6 checkpoints completed in the window, and 4.58 while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.361, model 2.384, 1.0% apart, mean valid units at pick 580.5 against 556.7, with every erase waiting for its journaled record | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.348, model 2.384, 1.5% apart, mean valid units at pick 579.8 against 556.7, with every erase waiting for its journaled record | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.871 of the mean (0.0272 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
 | the same at 7% | worst window 0.902 of the mean (0.0074 writes per cycle), free pool at 3 or more | `flat_7` |
 | the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.518 of the mean (0.0117 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
@@ -157,6 +157,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   system die-page of pads whenever no other record shares the unit. A superblock whose page 0 was torn at a cut is
   erased by rebuild without a record, so its count can run one ahead of its dies for every cut that tears it again
   before that erase completes (review row D10).
+- The erase barrier holds 16 finished victims and 16 recorded superblocks. More than 32 victims finishing within
+  one journal program, for example empty superblocks picked in a row after a very large trim, would overflow it
+  (VictimQueueNoOverflow). No test makes such a burst. An erase record also needs room in the system stream, so a
+  system stream with no slot and a pool at the reserve would hold every erase (found by reasoning, no test).
 - `power_gc_uncorr` fails its second rebuild with info 2. The die model's drawn uncorrectable units also hit
   checkpoint part units, and checkpoint units have no redundancy, so one unreadable part unit leaves the drive
   without a usable checkpoint, as the durability chapter specifies. `power_gc_uncorr_data` draws the same faults on
@@ -206,20 +210,24 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Wear, pool and victim choice
 
-- `power_erase_counts_worn` fails on the cycle watchdog. It wears every superblock to 66 erases or more before its
-  cut, and on the design as it stands it had not reached the cut after 20,000,000 cycles. It passed before this
-  round's merges, and the run was not traced.
+- A drive that sees no trim, no erase and no checkpoint keeps the system stream's two superblocks from format at
+  their count for good, because nothing writes to that stream. `power_erase_counts_worn` used to stop on the cycle
+  watchdog for this reason: its test did not program the wear-leveling registers, so after format's checkpoint
+  nothing erased those two superblocks and the least count stayed at 0 (host traffic and GC went on, seen with a
+  temporary probe to 1,000,000 cycles). Every erase now journals a record, so the stream moves on, and the test
+  reaches its cut after about 1,975,000 cycles (178 s, against 744 s when it last passed).
 - `free_pool_wide` fails. Once the free superblocks' counts span more than 63, a push below the pool's base changes
   what every list stands for, and the least-worn order is lost. WEAR_SPREAD must be 61 or below, and the build
   without wear leveling has no bound on the span.
 - A system superblock at the lowest count that is not among the last four system grants (after a rebuild, or while
   the stream holds more than four) is reached only by the stall rule, so the spread can pass WEAR_SPREAD + 2 (review
-  row WV5, no test). `power_erase_counts_worn` ended with a spread of 17 on 16 blocks, which that test does not
-  check.
+  row WV5, no test). `power_erase_counts_worn` ended with ERASE_COUNT reading 66 to 74 on 16 blocks with
+  WEAR_SPREAD at 2, a spread that test does not check.
 - While a system superblock holds the lowest count, checkpoints are requested every round and can run back to back.
   Their cost was not measured.
 - Greedy takes the lower of the lowest bucket's head and its tracked minimum. A superblock with no count event since
-  the tracked entry was last cleared is not seen, so a pick can pass over a lower count. In `gc_steady` no pick did.
+  the tracked entry was last cleared is not seen, so a pick can pass over a lower count. In the last run of `gc_steady` 1 of 48 picks did, by 0.2 units on average
+  over all picks.
 - The free pool hands every stream its least worn superblock. Placing cold data on the most worn superblocks was
   built and measured, and it made the spread worse (`doc/architecture.rst`).
 - No test checks the urgent-mode gap between forced victims or the full-bucket rule with S a power of two.
