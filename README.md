@@ -102,8 +102,8 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in one `.ci/run`
 of the whole suite on the merged design (207 passed, 4 failed, 8 listed). Of the four, the two runs of
 `fail_overwrite_trim` in the builds without the cold stream stopped on a hang that was then fixed in the allocator
-and rerun with the failure tests, and `ckpt_release_queued` is now listed. `power_erase_counts_worn`, listed after that run, passes since erases are journaled. The rows of `gc_steady` and
-`flat_28` were measured again after that change, and the other simulation rows were not. The timing figures come from the synthesized netlist at the slow
+and rerun with the failure tests, and `ckpt_release_queued` is now listed. `power_erase_counts_worn`, listed after that run, passes since erases are journaled. The rows of `gc_steady`,
+`flat_28` and `flat_7` were measured again after that change, and the other simulation rows were not. The timing figures come from the synthesized netlist at the slow
 corner (`doc/synthesis.rst`), which was last made before this round's changes. Nothing has been placed and routed,
 so they do not show that the design closes at 450 MHz.
 
@@ -115,7 +115,7 @@ so they do not show that the design closes at 450 MHz.
 | the same without GC, with checkpoints running back to back | 4.59 cycles per command at a 0.54 hit rate with 6 checkpoints completed in the window, and 4.58 while the map clean swept | `map_throughput_ckpt` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.348, model 2.384, 1.5% apart, mean valid units at pick 579.8 against 556.7, with every erase waiting for its journaled record | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.859 of the mean (0.0217 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
-| the same at 7% | worst window 0.902 of the mean (0.0074 writes per cycle), free pool at 3 or more | `flat_7` |
+| the same at 7% | worst window 0.765 of the mean (0.0056 writes per cycle), free pool at 3 or more | `flat_7` |
 | the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.518 of the mean (0.0117 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,939 reads sent to dies, 68 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
@@ -160,7 +160,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   before that erase completes (review row D10).
 - Journaling every erase before it is issued costs host write rate. On its seed `flat_28` fell from 0.0266 to
   0.0217 writes per cycle (worst window 0.888 and 0.859 of the mean, both above the target), measured on the design
-  before and after the change. An erase that waited for its record only at its return to the pool would overlap the
+  before and after the change. `flat_7` now gives 0.0056 writes per cycle and a worst window of 0.765, close to the
+  target of 0.70, against 0.0074 and 0.902 in the earlier suite run (the design before the change was not run again
+  there). An erase that waited for its record only at its return to the pool would overlap the
   journal program with the erase, but a cut in between would leave that superblock one count low.
 - The erase barrier holds 16 finished victims and 16 recorded superblocks. More than 32 victims finishing within
   one journal program, for example empty superblocks picked in a row after a very large trim, would overflow it
