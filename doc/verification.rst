@@ -364,8 +364,9 @@ exceptions, before each round's checkpoint starts.
      - D10: GC erases before and after a checkpoint, a cut with no die busy. Each erase count in the table image of
        the rebuild's checkpoint, and ERASE_COUNT, lie between the dies' count and one above it
    * - ``power_erase_counts_worn``
-     - D10 on a worn drive: GC with wear leveling goes on until every superblock has been erased 66 times, so every
-       count lies above the wear histogram's window from zero, then the same checks after the rebuild
+     - D10 on a worn drive: GC with wear leveling (WEAR_SPREAD 2, FORCE_GAP 1) goes on until every superblock has
+       been erased 66 times, so every count lies above the wear histogram's window from zero, then the same checks
+       after the rebuild
    * - ``power_format_cut_mid``
      - D11: a drive with data is formatted again after a reset, and the power fails once data blocks are being
        erased. Rebuild must fail with info 1, and the drive is formatted again
@@ -382,9 +383,7 @@ exceptions, before each round's checkpoint starts.
      - D10: after a checkpoint, writes over a hot range half a superblock wide make GC erase the same few
        superblocks until at least two of them are free and were erased twice or more since the checkpoint, then a
        flush and a cut with no die busy. Every erase count in the table image of the rebuild's checkpoint, and
-       ERASE_COUNT, must equal the erases the dies counted since format. This is the exact rule the review asks for.
-       The durability chapter still allows such a superblock to come back low (Rebuild, placement), and a superblock
-       not erased since the checkpoint one high, so the test is a known failure until rebuild recovers those erases
+       ERASE_COUNT, must equal the erases the dies counted since format (Rebuild, placement)
    * - ``power_format_anchor``
      - FORMAT written in the anchor step of a checkpoint that has just switched anchor superblocks, after the first
        anchor in the new one and after a drawn number of erases of the one it left, while one of those erases is
@@ -448,8 +447,8 @@ exceptions, before each round's checkpoint starts.
        old anchor left on flash, and the rebuild must load the new drive's anchor. The test fails if no old anchor is
        left, since the case did not arise then
    * - ``review_erase_count_rebuilds``
-     - RB12: three cuts with no erase between them. Every free superblock's count in the rebuild's table image is at
-       most one above the dies' count. A known failure
+     - RB12: three cuts with no erase between them. Every free superblock's count in the rebuild's table image
+       equals the dies' count
    * - ``review_journal_retry``
      - RB2: 2,600 LBAs each trimmed and then written while a journal die-page fails on its lowest plane, then a flush
        and a cut. Every LBA must read its write
@@ -641,10 +640,11 @@ padded, and a checkpoint runs whole at the point where it is triggered. The mode
   when the build has ``HotColdEn``. Pads and system units take host credits as host writes do;
 * the footer of every superblock it closes, system superblocks included. That is ``F = ceil(T/256)`` footer units
   and the pads after unit ``F - 1`` in its plane;
-* a journal unit for every 128 trim records. A full unit goes with flush when it takes the ring's last place
-  (JOURNAL_UNITS, at most 32). When a flush, a FUA write, a victim's erase barrier or a checkpoint waits, the open
-  unit goes early with flush, or an empty unit does when the open one holds no record and an earlier unit still
-  waits in a part-filled system die-page;
+* a journal unit for every 128 trim and erase records. A full unit goes with flush when it takes the ring's last
+  place (JOURNAL_UNITS, at most 32). Every erase of a victim adds its erase record and then waits like a flush, and the
+  superblocks a checkpoint releases add their records together and wait once. When a flush, a FUA write, an erase or a checkpoint waits, the open unit goes
+  early with flush, or an empty unit does when the open one holds no record and an earlier unit still waits in a
+  part-filled system die-page;
 * a checkpoint at format, every CKPT_INTERVAL host write units counted from the start of the last checkpoint (with
   CKPT_CTRL.PERIODIC set), on every CKPT_CTRL.REQUEST written after format, at the end of every rebuild, and
   whenever more than CKPT_SB + 1 closed system superblocks wait (at most one per command). Each writes the map table
@@ -690,11 +690,14 @@ system-stream pad does not tell a journal pad from a checkpoint pad, so the bloc
 write amplification is all programmed units over host writes, each side's own, and the test misses its target when
 the two differ by more than 5%.
 
-In the last run of ``make test TESTS=gc_steady`` the two differ by 1.0% (block 2.247, model 2.268), inside the
-target of 5%. Neither side wrote a checkpoint or a journal unit in the window, and the footers agree. The model
-relocates 573 units more, while its victims hold 20.7 fewer valid units at the pick on average (3.7% below the
-block's), and the block pads the host stream 150 times against the model's 6. The testbench's probe of the victim
-selector found no pick of the block with a lower count still listed. The model, driven from a scratch C program on
+In the last run of ``make test TESTS=gc_steady`` the two differ by 1.5% (block 2.348, model 2.384), inside the
+target of 5%. Every erase now waits for a journal unit that holds its erase record, so both sides write about one
+journal unit and a padded system die-page for each victim (47 and 48 journal units, 733 and 720 system pads). The
+block also wrote one checkpoint in the window and the model none (the block's trigger was not traced), and the
+footers differ by 4 units. The model relocates 988 units more, while its victims hold 23.1 fewer valid units at the
+pick on average (4.0% below the block's), and the block pads the host stream 195 times against the model's 6. The testbench's probe of the victim
+selector found 1 of the block's 48 picks with a lower count still listed, 0.2 units above it on average over all
+picks. The model, driven from a scratch C program on
 the same geometry with a ``rand()`` stream (not kept), also took the lowest count of its closed superblocks at each
 of its 107 picks. 15 of them came from a tracked minimum below the head. The same test with the model as it was before
 the tracked minimum and the free pool order (a scratch copy, same design and seed) gave the model 2.271, 25,020 GC
@@ -707,62 +710,62 @@ units and 542.4 valid units at the pick, so on this stream the two rules move th
      - block
      - model
    * - host
-     - 20,010
+     - 20,013
      - 20,000
    * - GC (all relocations)
-     - 24,414
-     - 24,987
+     - 25,566
+     - 26,554
    * - of which cold stream
-     - 13,360
-     - 14,077
+     - 13,519
+     - 15,605
    * - pads, host stream
-     - 150
+     - 195
      - 6
    * - pads, GC stream
-     - 82
-     - 106
+     - 97
+     - 95
    * - pads, cold stream
-     - 96
-     - 86
+     - 81
+     - 75
    * - pads, system stream
-     - 0
-     - 0
+     - 733
+     - 720
    * - footer
-     - 180
-     - 180
+     - 184
+     - 188
    * - journal
-     - 0
-     - 0
+     - 47
+     - 48
    * - checkpoint map table
-     - 0
+     - 49
      - 0
    * - checkpoint superblock table
-     - 0
+     - 1
      - 0
    * - checkpoint bad-block table
-     - 0
+     - 1
      - 0
    * - checkpoint record
-     - 0
+     - 1
      - 0
    * - anchor
-     - 0
+     - 1
      - 0
    * - total
-     - 44,932
-     - 45,365
+     - 46,969
+     - 47,686
    * - write amplification
-     - 2.247
-     - 2.268
+     - 2.348
+     - 2.384
    * - victims in the window
-     - 49
-     - 47
+     - 48
+     - 48
    * - mean valid units at pick
-     - 563.2
-     - 542.5
+     - 579.8
+     - 556.7
    * - mean free superblocks
-     - 4.64
-     - 4.30
+     - 4.83
+     - 4.35
 
 The same line of the test list with ``+cost_benefit=1``, run from a scratch list through ``make test`` and not kept
 in ``dv/tests.txt``, gave block 2.250 and model 2.263 (0.6% apart), 24,432 and 24,914 GC units, and 561.7 and 543.3
