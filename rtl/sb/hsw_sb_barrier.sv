@@ -34,14 +34,12 @@ module hsw_sb_barrier
   `include "hsw_assert.svh"
 
   localparam int unsigned VictimDepth = 16;
-  localparam int unsigned RetryWait = 8;
 
   typedef enum logic [2:0] {
     VictimIdle,
     VictimBarrier,
     VictimQuery,
     VictimAnswer,
-    VictimBackoff,
     VictimRead
   } victim_state_e;
 
@@ -56,7 +54,6 @@ module hsw_sb_barrier
   logic                                 durable_lo_ge_q;
   logic                                 durable_q;
   logic          [                 1:0] barrier_wait_q;
-  logic          [$clog2(RetryWait)-1:0] backoff_q;
   logic          [                 1:0] answer_wait_q;
 
   hsw_fifo #(
@@ -102,7 +99,6 @@ module hsw_sb_barrier
     if (!rst_ni) begin
       state_q        <= VictimIdle;
       barrier_wait_q <= '0;
-      backoff_q      <= '0;
       answer_wait_q  <= '0;
       releasing_q    <= 1'b0;
     end else begin
@@ -131,18 +127,7 @@ module hsw_sb_barrier
         end
         VictimAnswer: begin
           answer_wait_q <= answer_wait_q + 1'b1;
-          if (rdq_rsp_valid_i) begin
-            if (rdq_busy_i) begin
-              state_q   <= VictimBackoff;
-              backoff_q <= '0;
-            end else begin
-              state_q <= VictimRead;
-            end
-          end
-        end
-        VictimBackoff: begin
-          backoff_q <= backoff_q + 1'b1;
-          if (backoff_q == $clog2(RetryWait)'(RetryWait - 1)) state_q <= VictimQuery;
+          if (rdq_rsp_valid_i) state_q <= rdq_busy_i ? VictimQuery : VictimRead;
         end
         VictimRead: if (read_fire_i) state_q <= VictimIdle;
         default: state_q <= VictimIdle;
