@@ -256,10 +256,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   by any top-level test: the free pool's order, tracked minimums within one bucket, refresh and wear asking in one
   forced slot, a superblock at the lowest count leaving use, rebuilt counts from 1,000 up, a tracker line written
   back twice before its first B, and legal FORMATs at the bounds of the geometry. Mutants m09 (the intake's round
-  robin) and m91 (the statistics' high-word latch) are waived, because no port shows them within a test. Mutant m20
-  (the erase barrier's retry wait) was killed only by the removed superblock manager bench and survives every
-  top-level test it was run against (`random_mix`, `gc_buffer_hit`, `gc_overwrite_race`, `read_latency_gc`,
-  `urgent_reads`, `one_die_buffered`), so `make mutants` fails on it until a test kills it.
+  robin) and m91 (the statistics' high-word latch) are waived, because no port shows them within a test. No top-level
+  test gets a busy answer from the erase barrier's read query (none came in `random_mix`, `gc_buffer_hit`,
+  `gc_overwrite_race`, `read_latency_gc`, `urgent_reads`, `one_die_buffered`, `erase_fail` or `erase_waits_read`),
+  so the barrier's repeated query runs in no test.
 - Of the progress properties, the credit gate and the end of metering when GC is idle are proved unbounded. The
   meter's bound on landings is a bounded proof of 38 cycles, and counted from the pick and the charge as seen at the
   ports it fails by one landing or more (`meter_landings_from_ports`, listed in `formal/known_failures.txt`). The
@@ -284,8 +284,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), and m09 and
-  m91 are waived (see above). Rows m51 to m53 and m71 to m73 were chosen by hand, beside the drawn rows of their units. m19 and m43 left
-  the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
+  m91 are waived (see above). Rows m51 to m53 and m71 to m73 were chosen by hand, beside the drawn rows of their units. m19, m20 and m43
+  left the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
   format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
   design before the allocator's hang fix, and afterwards only the allocator and register rows were run again, and
   then the rows of the units whose benches were removed, against their top-level tests.
