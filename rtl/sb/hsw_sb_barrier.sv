@@ -55,7 +55,6 @@ module hsw_sb_barrier
 
   localparam int unsigned VictimDepth = 16;
   localparam int unsigned RecordedDepth = 16;
-  localparam int unsigned RetryWait = 8;
 
   typedef enum logic [1:0] {
     RecordIdle,
@@ -69,7 +68,6 @@ module hsw_sb_barrier
     VictimBarrier,
     VictimQuery,
     VictimAnswer,
-    VictimBackoff,
     VictimRead
   } victim_state_e;
 
@@ -93,7 +91,6 @@ module hsw_sb_barrier
   logic                                 durable_lo_ge_q;
   logic                                 durable_q;
   logic          [                 1:0] barrier_wait_q;
-  logic          [$clog2(RetryWait)-1:0] backoff_q;
   logic                                 cap_hi_gt_q;
   logic                                 cap_hi_eq_q;
   logic                                 cap_lo_gt_q;
@@ -239,7 +236,6 @@ module hsw_sb_barrier
     if (!rst_ni) begin
       state_q        <= VictimIdle;
       barrier_wait_q <= '0;
-      backoff_q      <= '0;
       answer_wait_q  <= '0;
     end else begin
       unique case (state_q)
@@ -263,18 +259,7 @@ module hsw_sb_barrier
         end
         VictimAnswer: begin
           answer_wait_q <= answer_wait_q + 1'b1;
-          if (rdq_rsp_valid_i) begin
-            if (rdq_busy_i) begin
-              state_q   <= VictimBackoff;
-              backoff_q <= '0;
-            end else begin
-              state_q <= VictimRead;
-            end
-          end
-        end
-        VictimBackoff: begin
-          backoff_q <= backoff_q + 1'b1;
-          if (backoff_q == $clog2(RetryWait)'(RetryWait - 1)) state_q <= VictimQuery;
+          if (rdq_rsp_valid_i) state_q <= rdq_busy_i ? VictimQuery : VictimRead;
         end
         VictimRead: if (read_fire_i) state_q <= VictimIdle;
         default: state_q <= VictimIdle;
