@@ -111,7 +111,8 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
        map entry onto another LBA's data
      - high
      - journal record ``{lba, seq, uncorrectable}`` counted in the all-streams watermark and replayed as a SET
-     - journal record and replay built; ``power_gc_uncorr`` (a known failure)
+     - journal record and replay built; ``power_gc_uncorr``, ``power_gc_uncorr_ckpt_first``,
+       ``power_gc_uncorr_ckpt_second``
    * - R18
      - ``C_end`` is noted before the map pages are programmed, a later eviction writes a newer unprogrammed PPA into
        the checkpoint

@@ -382,10 +382,12 @@ checkpoint started before that would program an anchor into a page that may hold
    traffic continues.
 3. The superblock table is written to its image in DRAM (``CKPT_BASE``).
 4. The map table (``ceil(LBA_COUNT * 4 / 4096)`` units from ``MAP_BASE``), the superblock table image and the
-   bad-block table (from ``BBT_BASE``) are handed to the system stream. A unit that fails is handed again.
+   bad-block table (from ``BBT_BASE``) are handed to the system stream twice, as two copies (see `Checkpoint copies`_).
+   A unit that fails is handed again.
 5. When the last of them has been programmed, ``C_end`` is the last sequence number assigned.
 6. The checkpoint waits until ``all_durable`` reaches ``C_end``, asking for pads meanwhile.
-7. The checkpoint record (part 3, one unit) is handed to the system stream with ``flush`` and programmed.
+7. The checkpoint record (part 3, one unit) is handed to the system stream with ``flush`` and programmed, and then
+   its second copy in the same way.
 8. The anchor record is programmed in the next page of the current anchor superblock. The checkpoint is complete when
    that program completes. LAST_C and ANCHOR_GEN are updated.
 9. System superblocks closed at or before ``C`` are released: they are erased and go back to the free pool.
@@ -442,14 +444,41 @@ The checkpoint stages in DRAM under CKPT_BASE:
      - anchor unit
 
 We hand units with up to 32 in flight, each under its own tag, and a unit that completes with ``ok`` low is handed
-again under the same tag ahead of new units. A unit goes with ``flush`` when nothing else is left to hand after it
-(the last bad-block unit, the record, or the last retry), so no unit waits in a part-filled die-page. ``C_end`` is
+again under the same tag ahead of new units. A unit goes with ``flush`` when nothing else of its copy is left to hand
+after it (the last bad-block unit of a copy, a record copy, or the last retry), so no unit waits in a part-filled
+die-page. ``C_end`` is
 taken when the last completion of step 4 arrives. The superblock list of the record names each superblock once, and
 its order can differ from the order of use where completions cross a superblock boundary. A superblock is listed
 when one of its map-table, superblock-table or bad-block units completes with ``ok`` high, so the record's own
 superblock is listed whenever it also holds such a unit. The record's unit alone does not list its superblock,
 because the anchor points at the record directly. A unit whose program failed does not list the superblock it was
 sent to, and its retry lists the superblock it lands in.
+
+Checkpoint copies
+~~~~~~~~~~~~~~~~~
+
+Every checkpoint unit is programmed twice, so a single unit that reads back UNCORRECTABLE never costs the drive its
+map. The parts go out as two full copies, map table, superblock table and bad-block table in that order, then all of
+them again, and the record goes out twice after them. Both copies of a unit carry the same spare and the same data,
+so rebuild need not tell them apart. The second copy of the parts is handed only once every unit of the first has
+completed with ``ok`` high, and the second record copy only once the first has. The die-page that holds the last unit
+of a copy is padded and programmed before the next copy starts, so the two copies of a unit never share a die-page.
+Because consecutive die-pages of the system stream change channel first, they also sit on different dies whenever
+more than one die is in use. For example, with 6 map units and one unit of each table, copy 0 takes units 0 to 7 of
+one die-page and copy 1 the first 8 units of the next one, on the next die.
+
+The anchor names both record copies (`Anchor`_), and rebuild reads the second when the first does not read OK or
+fails its checks. For the parts it takes whichever copy reads OK (see `How rebuild reads the flash`_). A checkpoint
+therefore costs ``2 x (ceil(LBA_COUNT / 1024) + 2 x ceil(GEO_BLOCKS / 128) + 1)`` unit programs plus the pads of
+four flushed die-pages. The reference model counts the same units for write amplification.
+
+Journal units and anchors have no second copy in this release. A journal unit that reads UNCORRECTABLE gives rebuild
+no records (see `Merge, recount and placement`_), so a trim, an uncorrectable mark or a retirement in it that is newer
+than ``C`` is lost. A trimmed LBA can then read its older data after the rebuild, and a plane retired after ``C`` is
+read as good. An unreadable newest anchor makes rebuild load the anchor before it, if that one is still on flash.
+Its checkpoint and the journal units after its ``C`` may already have been released by the newest checkpoint, so
+rebuild fails with info 1 or 2, or loads a map that misses the records of those journal units. Both are listed as
+known issues in the README.
 
 Step 9 releases what the table dump of step 3 showed as a system superblock in state closed with a close sequence at
 or below ``C``. The candidates wait in a 64-entry queue, and any beyond 64 are found again by the next checkpoint.
@@ -496,8 +525,8 @@ Superblocks 0 and 1 are the anchor superblocks. Format erases them before any ot
 the free pool. An anchor record is one unit programmed on the first die in placement order whose block has a good
 plane, in its first good plane, unit 0, in the next page of the current anchor superblock. Pages are counted per
 superblock, so every attempt, whether it succeeds or fails, takes the next page whatever die and plane it lands on.
-Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the checkpoint record (95:64), ``C``
-(191:128), ``C_end`` (255:192). The generation counts up by one with every anchor, and a format does not start it
+Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the first checkpoint record copy
+(95:64), PPA of the second copy (127:96), ``C`` (191:128), ``C_end`` (255:192). The generation counts up by one with every anchor, and a format does not start it
 again. Format's first anchor takes the generation one above the highest one known when the format began: ANCHOR_GEN
 (the last anchor written, or the one rebuild loaded), or the highest generation that a failed rebuild read in its
 step 1. The format sequencer keeps that value through the datapath reset. After a reset with neither, the first
@@ -731,7 +760,8 @@ scheduler's system-op port:
 1. Read every page of both anchor superblocks and keep the valid anchor with the highest generation. None found is
    a rebuild failure (info 1).
 2. Read the checkpoint record and load its parts into DRAM (map table to MAP_BASE, superblock table image, bad-block
-   table to BBT_BASE). A wrong magic, a missing or unreadable part is a rebuild failure (info 2).
+   table to BBT_BASE). Both record copies unreadable or wrong, or a part unit with neither copy read OK, is a rebuild
+   failure (info 2).
 3. Read the header from page 0 of every block of every superblock.
 4. A superblock is replayed when its header's open sequence is at or above ``C``, or when the checkpoint's table
    shows it open, or closed with a close sequence above ``C``. The superblocks of each stream are ordered by walking
@@ -816,9 +846,10 @@ other anchor superblock.
 A torn anchor unit marks no plane bad. A cut program and a failed one read back alike, so rebuild cannot tell the
 two apart, and it leaves both planes good (see `Anchor`_).
 
-Step 2 reads the checkpoint record into DRAM and checks that it reads OK with a CHECKPOINT spare of part 3 and
-sequence ``C``, that its magic is right, and that its ``C``, generation and LBA_COUNT equal the anchor's and the
-register's, with at most 48 superblocks listed. The parts are then found by walking every page of the listed system
+Step 2 reads the first checkpoint record copy into DRAM and checks that it reads OK with a CHECKPOINT spare of part 3
+and sequence ``C``, that its magic is right, and that its ``C``, generation and LBA_COUNT equal the anchor's and the
+register's, with at most 48 superblocks listed. When any of this fails, the second copy is read into the same place
+and checked the same way. The parts are then found by walking every page of the listed system
 superblocks with spare-only reads. In each die-page rebuild takes the first run of consecutive units of one part
 with sequence ``C``, the anchor's generation bits and consecutive indices, reads the run into DRAM with one op (part base + 4096 x first index),
 and reads the rest of the die-page again from the unit after the run. A die-page of journal and checkpoint units
@@ -829,6 +860,12 @@ die 1 is left out of page 2 there, and a run of units 0 to 11 in page 2 is follo
 that returns only erased units, yet page 3 of die 1 can still hold part units. The parts go to MAP_BASE (map
 table), CKPT_BASE (superblock table image) and BBT_BASE (bad-block table).
 
+Both copies of a part unit are read to the same DRAM place. A run holds only units whose spare-only read returned
+OK, so a copy that reads UNCORRECTABLE is never read into DRAM and cannot overwrite the data of the other copy. This
+relies on the data read giving the same result as the spare-only read just before it. A copy whose spare-only read is
+OK but whose data read then fails would leave its bytes in DRAM over a good copy read earlier, with the presence byte
+already set. The die model never does this, so the case is found by reasoning and not tested.
+
 The generation bits keep out the parts of a later checkpoint with the same ``C``. For example, checkpoint 7 completes
 while a large trim walks, and checkpoint 8 starts before the trim ends, so both have ``C`` one below the trim's
 sequence. Checkpoint 8 programs map unit 0 into a superblock that checkpoint 7 lists, and power is cut before its
@@ -838,8 +875,9 @@ TESTS=review_ckpt_same_c``).
 Rebuild keeps one presence byte per part index (``hsw_rebuild_presence``), map units first, then the superblock
 table units, then the bad-block units. The bytes are zeroed before the walk starts, and every unit that a data read
 returns OK with the checkpoint's spare (part, ``C`` and generation bits) sets its own byte to 1. After the walk all
-bytes are read back, and a single zero byte fails the rebuild with info 2. A unit read twice sets the same byte twice, so a copy left by a failed
-program can never stand in for a missing unit. For example, with 10 map units, 2 superblock-table units and 2
+bytes are read back, and a single zero byte fails the rebuild with info 2. Both copies of a unit set the same byte,
+so one readable copy is enough, and a unit whose copies are both unreadable leaves its byte at zero however many
+other units were read. A copy left by a failed program reads back torn and sets nothing. For example, with 10 map units, 2 superblock-table units and 2
 bad-block units (256 superblocks), bad-block unit 1 has byte 10 + 2 + 1 = 13. While the presence writes queue up,
 rebuild holds the scheduler's beats back as it does for the images.
 
@@ -1105,7 +1143,7 @@ Failure information
    * - 1
      - no anchor unit reads OK with an ANCHOR spare, or the best one has a wrong magic or generation
    * - 2
-     - the checkpoint record is unreadable or wrong, or a part unit that it lists was not read OK
+     - neither checkpoint record copy reads OK and passes its checks, or neither copy of a part unit was read OK
 
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~

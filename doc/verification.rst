@@ -307,9 +307,12 @@ exceptions, before each round's checkpoint starts.
    * - ``power_seq_high``
      - SEQ_INIT 2,048 below 2\ :sup:`32`, traffic across it, a cut, and the sequence after rebuild
    * - ``power_gc_uncorr``
-     - GC meets injected uncorrectable units, their victims are erased and reused, then cuts. The die model draws the
-       uncorrectable units among every unit type, checkpoint part units included, and an unreadable part unit is a
-       rebuild failure with info 2 by the durability chapter, so the test is a known failure
+     - GC meets injected uncorrectable units, their victims are erased and reused, then cuts, on three seeds. The die
+       model draws the uncorrectable units among every unit type, and the test prints how many checkpoint, journal,
+       anchor, footer and pad units were drawn
+   * - ``power_gc_uncorr_ckpt_first``, ``power_gc_uncorr_ckpt_second``
+     - the faults of ``power_gc_uncorr_data``, and the die model makes the first (or the second) programmed copy of
+       every checkpoint unit and record uncorrectable, so every rebuild must load the other copy
    * - ``power_gc_uncorr_data``
      - the same faults with ``+uncorr_data_only``, which keeps the drawn uncorrectable units to data units, on three
        seeds
@@ -358,8 +361,8 @@ exceptions, before each round's checkpoint starts.
      - D8: checkpoints until a record lands in a superblock that holds map-table units of its own checkpoint, every
        record list checked, then a cut
    * - ``power_ckpt_duplicate``
-     - D9: after a cut, one map-table unit of the last checkpoint reads back twice and another reads UNCORRECTABLE.
-       Rebuild must fail with info 2, and the drive is formatted again
+     - D9: after a cut, one map-table unit of the last checkpoint reads back once more at a pad and both copies of
+       another read UNCORRECTABLE. Rebuild must fail with info 2, and the drive is formatted again
    * - ``power_erase_counts``
      - D10: GC erases before and after a checkpoint, a cut with no die busy. Each erase count in the table image of
        the rebuild's checkpoint, and ERASE_COUNT, lie between the dies' count and one above it
@@ -664,10 +667,10 @@ system-stream pad does not tell a journal pad from a checkpoint pad, so the bloc
 write amplification is all programmed units over host writes, each side's own, and the test misses its target when
 the two differ by more than 5%.
 
-In the last run of ``make test TESTS=gc_steady`` the two differ by 1.0% (block 2.247, model 2.268), inside the
+In the last run of ``make test TESTS=gc_steady`` the two differ by 0.3% (block 2.275, model 2.268), inside the
 target of 5%. Neither side wrote a checkpoint or a journal unit in the window, and the footers agree. The model
-relocates 573 units more, while its victims hold 20.7 fewer valid units at the pick on average (3.7% below the
-block's), and the block pads the host stream 150 times against the model's 6. The testbench's probe of the victim
+relocates 204 units more, while its victims hold 20.0 fewer valid units at the pick on average (3.6% below the
+block's), and the block pads the host stream 234 times against the model's 6. The testbench's probe of the victim
 selector found no pick of the block with a lower count still listed. The model, driven from a scratch C program on
 the same geometry with a ``rand()`` stream (not kept), also took the lowest count of its closed superblocks at each
 of its 107 picks. 15 of them came from a tracked minimum below the head. The same test with the model as it was before
@@ -681,22 +684,22 @@ units and 542.4 valid units at the pick, so on this stream the two rules move th
      - block
      - model
    * - host
-     - 20,010
+     - 20,022
      - 20,000
    * - GC (all relocations)
-     - 24,414
+     - 24,783
      - 24,987
    * - of which cold stream
-     - 13,360
+     - 13,150
      - 14,077
    * - pads, host stream
-     - 150
+     - 234
      - 6
    * - pads, GC stream
-     - 82
+     - 127
      - 106
    * - pads, cold stream
-     - 96
+     - 146
      - 86
    * - pads, system stream
      - 0
@@ -723,19 +726,19 @@ units and 542.4 valid units at the pick, so on this stream the two rules move th
      - 0
      - 0
    * - total
-     - 44,932
+     - 45,492
      - 45,365
    * - write amplification
-     - 2.247
+     - 2.275
      - 2.268
    * - victims in the window
-     - 49
+     - 48
      - 47
    * - mean valid units at pick
-     - 563.2
+     - 562.5
      - 542.5
    * - mean free superblocks
-     - 4.64
+     - 4.63
      - 4.30
 
 The same line of the test list with ``+cost_benefit=1``, run from a scratch list through ``make test`` and not kept

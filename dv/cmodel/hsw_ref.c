@@ -1168,9 +1168,9 @@ static void wa_pad_idle(void) {
   }
 }
 
-/* Checkpoint: the map table, the superblock table image and the bad-block table (one unit per 128 superblocks each), the last
-   with flush, then the record with flush and the anchor. Up to 64 system superblocks closed at or before C are
-   released, the rest by the next checkpoint. */
+/* Checkpoint: two copies of the map table, the superblock table image and the bad-block table (one unit per 128
+   superblocks each), the last unit of each copy with flush, then two copies of the record, each with flush, and the
+   anchor. Up to 64 system superblocks closed at or before C are released, the rest by the next checkpoint. */
 static void wa_checkpoint(int trigger) {
   uint32_t *release = (uint32_t *)malloc(sizeof(uint32_t) * (wa.blocks ? wa.blocks : 1));
   uint32_t n = 0;
@@ -1181,12 +1181,15 @@ static void wa_checkpoint(int trigger) {
   wa_journal_wait();
 
   uint32_t map_units = (uint32_t)(((uint64_t)wa.lba_count * 4 + 4095) / 4096);
-  for (uint32_t i = 0; i < map_units; i++) wa_sys_unit(0, WA_N_CKPT_MAP, WA_N_PAD_CKPT);
   uint32_t table_units = (wa.blocks + 127) / 128;
-  for (uint32_t i = 0; i < table_units; i++) wa_sys_unit(0, WA_N_CKPT_SBT, WA_N_PAD_CKPT);
-  for (uint32_t i = 0; i < table_units; i++) wa_sys_unit(i + 1 == table_units, WA_N_CKPT_BBT, WA_N_PAD_CKPT);
+  for (int copy = 0; copy < 2; copy++) {
+    for (uint32_t i = 0; i < map_units; i++) wa_sys_unit(0, WA_N_CKPT_MAP, WA_N_PAD_CKPT);
+    for (uint32_t i = 0; i < table_units; i++) wa_sys_unit(0, WA_N_CKPT_SBT, WA_N_PAD_CKPT);
+    for (uint32_t i = 0; i < table_units; i++) wa_sys_unit(i + 1 == table_units, WA_N_CKPT_BBT, WA_N_PAD_CKPT);
+  }
 
   wa_pad_idle();
+  wa_sys_unit(1, WA_N_CKPT_RECORD, WA_N_PAD_CKPT);
   wa_sys_unit(1, WA_N_CKPT_RECORD, WA_N_PAD_CKPT);
   wa.count[WA_N_ANCHOR]++;
 

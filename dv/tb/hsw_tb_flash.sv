@@ -26,6 +26,10 @@ module hsw_tb_flash
   int unsigned uncorr_rate = 0;
   // +uncorr_data_only keeps the drawn UNCORRECTABLE units to data units, so no checkpoint or journal unit is lost
   bit uncorr_data_only = 0;
+  // +uncorr_ckpt_copy=1 (or 2) makes the first (or second) programmed copy of every checkpoint unit UNCORRECTABLE
+  int unsigned uncorr_ckpt_copy = 0;
+  bit ckpt_copy_seen[logic [98:0]];
+  longint unsigned ckpt_copies_lost = 0;
   int unsigned fail_seed = 1;
   // Program failures aimed at one kind of die-page (any, host, gc, pad, footer, sys), every fail_every-th of them
   // on one plane or, with fail_all_planes, on every plane of the op
@@ -172,6 +176,9 @@ module hsw_tb_flash
   longint unsigned bbt_first_at = 0;
   longint unsigned ckpt_bbt_at = 0;
   bit ckpt_part_blocks[int unsigned];
+  // part superblocks of the last checkpoint whose record copy was programmed, for the copy that follows it
+  bit ckpt_done_blocks[int unsigned];
+  logic [95:0] ckpt_done_key = '1;
   bit ckpt_map_blocks[int unsigned];
   longint unsigned records_checked = 0;
   longint unsigned records_bad = 0;
@@ -223,6 +230,7 @@ module hsw_tb_flash
     void'($value$plusargs("erase_fail_rate=%d", erase_fail_rate));
     void'($value$plusargs("uncorr_rate=%d", uncorr_rate));
     if ($test$plusargs("uncorr_data_only")) uncorr_data_only = 1;
+    void'($value$plusargs("uncorr_ckpt_copy=%d", uncorr_ckpt_copy));
     void'($value$plusargs("fail_seed=%d", fail_seed));
     void'($value$plusargs("fail_kind=%s", fail_kind));
     void'($value$plusargs("fail_every=%d", fail_every));
@@ -533,14 +541,21 @@ module hsw_tb_flash
                          ppa, sp.seq, last_seq));
   endfunction
 
-  // Anchor: magic, generation and C as in its spare, and a programmed checkpoint record of the same C and C_end
+  // Anchor: magic, generation and C as in its spare, and two programmed copies of a checkpoint record of the same
+  // C and C_end in different die-pages
   function automatic void check_anchor(int unsigned ppa, spare_t sp);
     logic [AxiDataWidth-1:0] word = prog_beats[beat_key(ppa, 0)];
-    logic [31:0] record = word[95:64];
     anchors_checked++;
     if (word[31:0] != 32'h4853_5741 || word[63:32] != sp.lba || word[191:128] != sp.seq || word[255:192] < word[191:128])
       tb_error($sformatf("flash: anchor at PPA 0x%h reads magic 0x%h generation %0d C 0x%h C_end 0x%h, its spare has generation %0d C 0x%h",
                          ppa, word[31:0], word[63:32], word[191:128], word[255:192], sp.lba, sp.seq));
+    if (word[95:68] == word[127:100])
+      tb_error($sformatf("flash: anchor at PPA 0x%h names record copies 0x%h and 0x%h in one die-page", ppa, word[95:64],
+                         word[127:96]));
+    for (int copy = 0; copy < 2; copy++) check_anchor_record(ppa, word, copy == 0 ? word[95:64] : word[127:96]);
+  endfunction
+
+  function automatic void check_anchor_record(int unsigned ppa, logic [AxiDataWidth-1:0] word, logic [31:0] record);
     if (!cell_spare.exists(record) || cell_spare[record].spare.stype != SpareCheckpoint ||
         cell_spare[record].spare.flags != 3'(CkptPartRecord) || !cell_dram.exists(record)) begin
       tb_error($sformatf("flash: anchor at PPA 0x%h points at PPA 0x%h, which holds no programmed checkpoint record", ppa,
@@ -556,15 +571,18 @@ module hsw_tb_flash
   endfunction
 
   // Checkpoint record: the superblocks listed in words 2 to 4 against those that took this checkpoint's part units
-  function automatic void check_record(int unsigned block, int unsigned ppa);
+  function automatic void check_record(int unsigned block, int unsigned ppa, spare_t sp);
     logic [AxiDataWidth-1:0] word1 = prog_beats[beat_key(ppa, 1)];
     int unsigned listed_count = word1[31:0];
     bit listed[int unsigned];
     string missing = "", extra = "";
     logic [AxiDataWidth-1:0] word0 = prog_beats[beat_key(ppa, 0)];
     int unsigned table_units = (int'(geo_blocks) + 127) / 128;
+    bit parts[int unsigned] = ckpt_part_blocks;
+    // the second copy of a record can come after the first has completed
+    if ({sp.lba, sp.seq} == ckpt_done_key) parts = ckpt_done_blocks;
     if (ckpt_map_blocks.exists(block)) note("record_with_map");
-    if (ckpt_part_blocks.exists(block)) note("record_with_parts");
+    if (parts.exists(block)) note("record_with_parts");
     // One superblock-table unit and one bad-block unit per 128 superblocks of the geometry (durability.rst)
     if (int'(word0[95:64]) != table_units || int'(word0[127:96]) != table_units)
       tb_error($sformatf("flash: checkpoint record at PPA 0x%h gives %0d superblock-table and %0d bad-block units, expected %0d each",
@@ -575,13 +593,13 @@ module hsw_tb_flash
       logic [AxiDataWidth-1:0] word = prog_beats[beat_key(ppa, 2 + k / 16)];
       listed[word[(k%16)*16+:16]] = 1;
     end
-    foreach (ckpt_part_blocks[b]) if (!listed.exists(b)) missing = {missing, $sformatf(" %0d", b)};
-    foreach (listed[b]) if (!ckpt_part_blocks.exists(b)) extra = {extra, $sformatf(" %0d", b)};
+    foreach (parts[b]) if (!listed.exists(b)) missing = {missing, $sformatf(" %0d", b)};
+    foreach (listed[b]) if (!parts.exists(b)) extra = {extra, $sformatf(" %0d", b)};
     if (listed_count > 48 || missing != "" || extra != "") begin
       records_bad++;
       tb_error($sformatf("flash: checkpoint record at PPA 0x%h (superblock %0d) lists %0d superblocks, leaves out%s%s and names%s, which hold no part unit of it",
                          ppa, block, listed_count, missing == "" ? " none" : missing,
-                         ckpt_part_blocks.exists(block) ? " (the record's own superblock holds part units)" : "",
+                         parts.exists(block) ? " (the record's own superblock holds part units)" : "",
                          extra == "" ? " none" : extra));
     end
   endfunction
@@ -841,7 +859,7 @@ module hsw_tb_flash
             for (int i = 0; i < int'(UnitBeats); i++) prog_beats[beat_key(ppa, i)] = dram_peek(a + 64'(i) * 32);
             prog_dram[ppa] = 1;
             if (sp.stype == SpareFooter && has_footer(h.block)) check_footer_unit(h.block, sp.lba, ppa, sp);
-            if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) check_record(h.block, ppa);
+            if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) check_record(h.block, ppa, sp);
           end
         endcase
         if (b.data_ref.kind != DataRefDram && (sp.stype == SpareFooter || sp.stype == SpareJournal ||
@@ -1164,6 +1182,10 @@ module hsw_tb_flash
           if (sp.flags == 3'(CkptPartMap)) ckpt_map_blocks[h.block] = 1;
         end
         if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) begin
+          if (ckpt_part_blocks.num() != 0) begin
+            ckpt_done_blocks = ckpt_part_blocks;
+            ckpt_done_key = {sp.lba, sp.seq};
+          end
           ckpt_part_blocks.delete();
           ckpt_map_blocks.delete();
           ckpt_bbt_at = bbt_first_at;
@@ -1184,8 +1206,18 @@ module hsw_tb_flash
               ref_trim_journaled(rec.a, rec.b);
             end
           end
+        if (uncorr_ckpt_copy != 0 && sp.stype == SpareCheckpoint) begin
+          logic [98:0] copy_key = {sp.flags, sp.lba, sp.seq};
+          int unsigned copy = ckpt_copy_seen.exists(copy_key) ? 2 : 1;
+          ckpt_copy_seen[copy_key] = 1;
+          if (copy == uncorr_ckpt_copy) begin
+            cell_uncorrectable[ppa] = 1;
+            ckpt_copies_lost++;
+          end
+        end
         if (uncorr_rate != 0 && (!uncorr_data_only || sp.stype == SpareData) &&
             fail_hash(fail_seed + 7, ppa, 0) % uncorr_rate == 0) begin
+          if (sp.stype != SpareData) note({"drawn_uncorrectable_", sp.stype.name()});
           cell_uncorrectable[ppa] = 1;
           if (sp.stype == SpareData) ref_uncorrectable(sp.lba);
         end

@@ -721,6 +721,12 @@
     end
     $display("power_gc_uncorr: %0d LBAs lost under GC reads, %0d of their units erased and programmed again, %0d erases",
              gc_uncorr_tag.num(), u_flash.uncorr_reused, st_erases);
+    $display("power_gc_uncorr: drawn UNCORRECTABLE on %0d checkpoint, %0d journal, %0d anchor, %0d footer and %0d pad units, %0d checkpoint unit copies made unreadable",
+             u_flash.event_count("drawn_uncorrectable_SpareCheckpoint"), u_flash.event_count("drawn_uncorrectable_SpareJournal"),
+             u_flash.event_count("drawn_uncorrectable_SpareAnchor"), u_flash.event_count("drawn_uncorrectable_SpareFooter"),
+             u_flash.event_count("drawn_uncorrectable_SparePad"), u_flash.ckpt_copies_lost);
+    if (u_flash.uncorr_ckpt_copy != 0 && u_flash.ckpt_copies_lost == 0)
+      tb_error("power_gc_uncorr: no checkpoint unit copy was made unreadable");
     if (gc_uncorr_tag.num() == 0) tb_error("power_gc_uncorr: GC met no uncorrectable unit");
     if (u_flash.uncorr_reused == 0) tb_error("power_gc_uncorr: no unit that GC read uncorrectable was programmed again");
     report_power();
@@ -1212,13 +1218,14 @@
     report_power();
   endtask
 
-  // After a cut, one map-table unit of the last checkpoint reads back twice (a pad of a listed superblock returns
-  // it) and another reads UNCORRECTABLE. The count of units still matches the record, and rebuild must fail with
-  // info 2.
+  // After a cut, one map-table unit of the last checkpoint reads back once more (a pad of a listed superblock
+  // returns it) and both copies of another read UNCORRECTABLE. The count of units still matches the record, and
+  // rebuild must fail with info 2.
   task automatic test_power_ckpt_duplicate();
     logic [31:0] lo, hi;
     longint unsigned c;
     int unsigned map_unit[int unsigned];
+    int unsigned map_copies[int unsigned][$];
     bit map_block[int unsigned];
     bit part_block[int unsigned];
     int unsigned first = '1, last = 0, pad = '1;
@@ -1237,6 +1244,7 @@
       part_block[ppa >> 20] = 1;
       if (sp.flags != 3'(CkptPartMap)) continue;
       map_unit[sp.lba] = ppa;
+      map_copies[sp.lba].push_back(ppa);
       map_block[ppa >> 20] = 1;
       if (sp.lba < first) first = sp.lba;
       if (sp.lba > last) last = sp.lba;
@@ -1250,10 +1258,13 @@
                          c, map_unit.num(), pad == '1 ? "no" : "a"));
       finish_test();
     end
+    if (map_copies[last].size() != 2)
+      tb_error($sformatf("power_ckpt_duplicate: map unit %0d of checkpoint C 0x%h has %0d copies on flash, expected 2",
+                         last, c, map_copies[last].size()));
     u_flash.read_alias[pad] = map_unit[first];
-    u_flash.read_uncorr[map_unit[last]] = 1;
-    $display("power_ckpt_duplicate: C 0x%h, map unit %0d (PPA 0x%h) also read at pad PPA 0x%h, map unit %0d (PPA 0x%h) reads UNCORRECTABLE",
-             c, first, map_unit[first], pad, last, map_unit[last]);
+    foreach (map_copies[last][k]) u_flash.read_uncorr[map_copies[last][k]] = 1;
+    $display("power_ckpt_duplicate: C 0x%h, map unit %0d (PPA 0x%h) also read at pad PPA 0x%h, both copies of map unit %0d (PPA 0x%h and 0x%h) read UNCORRECTABLE",
+             c, first, map_unit[first], pad, last, map_copies[last][0], map_copies[last][map_copies[last].size() - 1]);
     expect_rebuild_failure("rebuild with a duplicate and a missing map unit", 2);
     $display("power_ckpt_duplicate: %0d reads met the corrupted units", u_flash.event_count("forced_read"));
     u_flash.read_alias.delete();

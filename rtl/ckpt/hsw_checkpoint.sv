@@ -1,10 +1,10 @@
 // Checkpoint engine
 //
-// A checkpoint fixes C, has the map cache cleaned, copies the superblock table to its DRAM image and hands the map
-// table, the image and the bad-block table to the system stream. Once everything up to C_end is durable it programs
-// the checkpoint record and then an anchor record that points at it (hsw_ckpt_anchor), and finally releases the
-// system superblocks that closed at or before C. Host traffic keeps running throughout, and only one checkpoint runs
-// at a time.
+// A checkpoint fixes C, has the map cache cleaned, copies the superblock table to its DRAM image and hands two copies
+// of the map table, the image and the bad-block table to the system stream. Once everything up to C_end is durable
+// it programs two copies of the checkpoint record and then an anchor record that points at both (hsw_ckpt_anchor),
+// and finally releases the system superblocks that closed at or before C. Host traffic keeps running throughout, and
+// only one checkpoint runs at a time.
 module hsw_checkpoint
   import hsw_pkg::*;
 (
@@ -453,7 +453,7 @@ module hsw_checkpoint
   logic                                units_record;
   logic                                units_busy;
   logic                                units_done;
-  ppa_t                                record_ppa;
+  ppa_t          [1:0]                 record_ppa;
   logic          [SbCountOutWidth-1:0] sb_count;
   sb_id_t        [MaxSbs-1:0]          sb_list;
   logic          [CountWidth-1:0]      map_units;
@@ -551,7 +551,7 @@ module hsw_checkpoint
     endcase
     anchor_word = '0;
     if (word_index[6:0] == 7'd0) begin
-      anchor_word = {c_end_q, c_q, 32'b0, record_ppa, gen_next, AnchorMagic};
+      anchor_word = {c_end_q, c_q, record_ppa[1], record_ppa[0], gen_next, AnchorMagic};
     end
   end
 

@@ -1,8 +1,9 @@
 // Checkpoint units handed to the system stream
 //
-// A job walks its parts in order (map table, superblock table image, bad-block table, or the record alone) and
-// hands one unit per cycle while a tag is free. A unit that completes with ok low is handed again under its own tag,
-// ahead of new units. The last unit still to be handed goes with flush, so its die-page never waits for more units.
+// A job walks its parts in order (map table, superblock table image, bad-block table, or the record alone) twice,
+// once per copy, and hands one unit per cycle while a tag is free. The last unit of each copy goes with flush, and
+// the second copy starts only once every unit of the first has been programmed, so the two copies of a unit never
+// share a die-page. A unit that completes with ok low is handed again under its own tag, ahead of new units.
 // Completions name the superblocks used, which we list once each for the checkpoint record.
 module hsw_ckpt_units
   import hsw_pkg::*;
@@ -28,7 +29,7 @@ module hsw_ckpt_units
     input  logic           [31:0]             gen_i,
     output logic                              busy_o,
     output logic                              done_o,
-    output ppa_t                              record_ppa_o,
+    output ppa_t           [1:0]              record_ppa_o,
     output logic           [SbCountOutWidth-1:0] sb_count_o,
     output sb_id_t         [MaxSbs-1:0]       sb_list_o,
 
@@ -45,6 +46,7 @@ module hsw_ckpt_units
   localparam int unsigned UnitBytesLog2 = 12;
 
   typedef struct packed {
+    logic                  copy;
     ckpt_part_e            part;
     logic [CountWidth-1:0] index;
   } unit_t;
@@ -54,6 +56,9 @@ module hsw_ckpt_units
   // Walk of the parts
   logic                  active_q;
   logic                  new_left_q;
+  logic                  copy_q;
+  logic                  copy_wait_q;
+  logic                  drained;
   ckpt_part_e            part_q;
   logic [CountWidth-1:0] index_q;
   logic [CountWidth-1:0] part_units;
@@ -123,13 +128,13 @@ module hsw_ckpt_units
   logic [$clog2(ReqDepth):0] req_count;
 
   assign issue_retry = active_q && req_room && retry_valid;
-  assign issue_new   = active_q && req_room && !retry_valid && new_left_q && tag_free;
+  assign issue_new   = active_q && req_room && !retry_valid && new_left_q && tag_free && !copy_wait_q;
   assign retry_pop   = issue_retry;
-  assign issue_unit  = issue_retry ? table_q[retry_tag] : unit_t'{part: part_q, index: index_q};
+  assign issue_unit  = issue_retry ? table_q[retry_tag] : unit_t'{copy: copy_q, part: part_q, index: index_q};
   assign issue_tag   = issue_retry ? retry_tag : free_tag;
 
-  // Flush when nothing else is left to hand after this unit
-  assign issue_flush = issue_retry ? (!new_left_q && retry_count == (TagIdWidth + 1)'(1)) :
+  // Flush at the end of each copy, and when nothing else is left to hand after this unit
+  assign issue_flush = issue_retry ? ((!new_left_q || copy_wait_q) && retry_count == (TagIdWidth + 1)'(1)) :
                                      (part_last && (part_q == CkptPartBbt || part_q == CkptPartRecord));
 
   always_comb begin
@@ -173,30 +178,46 @@ module hsw_ckpt_units
       .count_o     (req_count)
   );
 
-  // Part walk
+  // Part walk, once per copy
+  ckpt_part_e first_part;
+
+  always_comb begin
+    if (record_i) begin
+      first_part = CkptPartRecord;
+    end else if (map_units_i == '0) begin
+      first_part = CkptPartSbt;
+    end else begin
+      first_part = CkptPartMap;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q   <= 1'b0;
       new_left_q <= 1'b0;
+      copy_q     <= 1'b0;
+      copy_wait_q <= 1'b0;
       part_q     <= CkptPartMap;
       index_q    <= '0;
     end else if (start_i) begin
       active_q   <= 1'b1;
       new_left_q <= 1'b1;
+      copy_q     <= 1'b0;
+      copy_wait_q <= 1'b0;
       index_q    <= '0;
-      if (record_i) begin
-        part_q <= CkptPartRecord;
-      end else if (map_units_i == '0) begin
-        part_q <= CkptPartSbt;
-      end else begin
-        part_q <= CkptPartMap;
-      end
+      part_q     <= first_part;
     end else begin
+      if (copy_wait_q && drained) copy_wait_q <= 1'b0;
       if (issue_new) begin
         if (!part_last) begin
           index_q <= index_q + 1'b1;
         end else if (part_q == CkptPartMap || part_q == CkptPartSbt) begin
           part_q  <= ckpt_part_e'(part_q + 1'b1);
+          index_q <= '0;
+        end else if (!copy_q) begin
+          copy_q      <= 1'b1;
+          copy_wait_q <= 1'b1;
+          part_q  <= first_part;
           index_q <= '0;
         end else begin
           new_left_q <= 1'b0;
@@ -228,7 +249,7 @@ module hsw_ckpt_units
   assign cpl_tag        = tag_id_t'(cpl_q.tag);
 
   logic unused_cpl;
-  assign unused_cpl = ^{cpl_q.client, cpl_q.tag, gen_i[31:CkptGenWidth]};
+  assign unused_cpl = ^{cpl_q.client, cpl_q.tag, gen_i[31:CkptGenWidth], issue_unit.copy};
   assign cpl_ok         = cpl_valid_q && cpl_q.ok;
   assign cpl_fail       = cpl_valid_q && !cpl_q.ok;
   assign retry_push     = cpl_fail;
@@ -249,7 +270,7 @@ module hsw_ckpt_units
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_new) table_q[free_tag] <= unit_t'{part: part_q, index: index_q};
+    if (issue_new) table_q[free_tag] <= unit_t'{copy: copy_q, part: part_q, index: index_q};
   end
 
   // Superblocks used, in completion order, each listed once
@@ -279,7 +300,7 @@ module hsw_ckpt_units
       end else if (sb_new && sb_count_q != SbCountOutWidth'(MaxSbs)) begin
         sb_count_q <= sb_count_q + 1'b1;
       end
-      if (cpl_ok && table_q[cpl_tag].part == CkptPartRecord) record_ppa_o <= cpl_q.ppa;
+      if (cpl_ok && table_q[cpl_tag].part == CkptPartRecord) record_ppa_o[table_q[cpl_tag].copy] <= cpl_q.ppa;
     end
   end
 
@@ -291,8 +312,8 @@ module hsw_ckpt_units
   assign sb_list_o  = sb_list_q;
 
   // Done once every unit is handed and programmed
-  assign done_o = active_q && !new_left_q && (req_count == '0) && (out_q == '0) && !retry_valid && !cpl_valid_q &&
-      !start_i;
+  assign drained = (req_count == '0) && (out_q == '0) && !retry_valid && !cpl_valid_q;
+  assign done_o  = active_q && !new_left_q && drained && !start_i;
   assign busy_o = active_q;
 
   // Checks

@@ -122,6 +122,7 @@ module hsw_rebuild_seq
   seq_t c_end_q;
   logic [31:0] generation_q;
   ppa_t record_ppa_q;
+  logic record_second_q;
   logic [3:0][31:0] part_units_q;
   ppa_fields_t best_at;
 
@@ -239,6 +240,8 @@ module hsw_rebuild_seq
 
   logic record_ok;
   ppa_fields_t record_fields;
+  ppa_fields_t second_fields;
+  logic record_retry;
 
   assign list_count    = word1_q[31:0];
   assign record_ok     = (word0_q[31:0] == RecordMagic) && (word0_q[191:128] == c_q) &&
@@ -246,6 +249,14 @@ module hsw_rebuild_seq
                          (word1_q[63:32] == generation_q) &&
                          (word1_q[95:64] == cfg_i.lba_count);
   assign record_fields = ppa_fields_t'(dram_r_i.data[95:64]);
+  assign second_fields = ppa_fields_t'(record_ppa_q);
+
+  // The anchor names both copies of the record, and the second is read when the first fails
+  assign record_retry = !record_second_q &&
+                        ((state_q == StRecordRead && direct_done_i && !(!beat_i.header && (beat_i.result == FopOk) &&
+                          (beat_i.spare.stype == SpareCheckpoint) && (beat_i.spare.flags == 3'(CkptPartRecord)) &&
+                          (beat_i.spare.seq == c_q))) ||
+                         (state_q == StRecordWords && rd_done && !record_ok));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,6 +280,7 @@ module hsw_rebuild_seq
       c_end_q         <= '0;
       generation_q    <= '0;
       record_ppa_q    <= '0;
+      record_second_q <= 1'b0;
       part_units_q    <= '0;
       done_q          <= 1'b0;
       failed_q        <= 1'b0;
@@ -352,7 +364,8 @@ module hsw_rebuild_seq
             if ((dram_r_i.data[31:0] == AnchorMagic) && (dram_r_i.data[63:32] == best_gen_i)) begin
               state_q      <= StRecordRead;
               generation_q <= dram_r_i.data[63:32];
-              record_ppa_q <= dram_r_i.data[95:64];
+              record_ppa_q    <= dram_r_i.data[127:96];
+              record_second_q <= 1'b0;
               c_q          <= dram_r_i.data[191:128];
               c_end_q      <= dram_r_i.data[255:192];
               direct_valid_q     <= 1'b1;
@@ -372,7 +385,18 @@ module hsw_rebuild_seq
         end
 
         StRecordRead: begin
-          if (direct_done_i) begin
+          if (record_retry) begin
+            record_second_q    <= 1'b1;
+            direct_valid_q     <= 1'b1;
+            direct_q           <= '0;
+            direct_q.opcode    <= FopRead;
+            direct_q.die       <= second_fields.die;
+            direct_q.block     <= second_fields.block;
+            direct_q.page      <= second_fields.page;
+            direct_q.unit_mask <= DiePageUnits'(1) << record_ppa_q[UnitIndexWidth-1:0];
+            direct_q.dram_base <= cfg_i.rebuild_base + (dram_addr_t'(ScratchRecord) << UnitShift);
+            direct_q.tag       <= TagDirect;
+          end else if (direct_done_i) begin
             if (!beat_i.header && (beat_i.result == FopOk) && (beat_i.spare.stype == SpareCheckpoint) &&
                 (beat_i.spare.flags == 3'(CkptPartRecord)) && (beat_i.spare.seq == c_q)) begin
               state_q        <= StRecordWords;
@@ -389,7 +413,19 @@ module hsw_rebuild_seq
 
         // Checkpoint units of C in the listed system superblocks, each read into its place
         StRecordWords: begin
-          if (rd_done && record_ok) begin
+          if (record_retry) begin
+            state_q            <= StRecordRead;
+            record_second_q    <= 1'b1;
+            direct_valid_q     <= 1'b1;
+            direct_q           <= '0;
+            direct_q.opcode    <= FopRead;
+            direct_q.die       <= second_fields.die;
+            direct_q.block     <= second_fields.block;
+            direct_q.page      <= second_fields.page;
+            direct_q.unit_mask <= DiePageUnits'(1) << record_ppa_q[UnitIndexWidth-1:0];
+            direct_q.dram_base <= cfg_i.rebuild_base + (dram_addr_t'(ScratchRecord) << UnitShift);
+            direct_q.tag       <= TagDirect;
+          end else if (rd_done && record_ok) begin
             state_q         <= StPartsClear;
             part_units_q[0] <= word0_q[63:32];
             part_units_q[1] <= word0_q[95:64];
@@ -585,10 +621,10 @@ module hsw_rebuild_seq
   assign dram_busy_o      = rd_busy_q || presence_busy;
 
   logic unused_seq;
-  assign unused_seq = ^{dram_r_i.id, dram_r_i.resp, record_ppa_q, direct_ok_q, beat_i.plane_result, beat_i.tag,
+  assign unused_seq = ^{dram_r_i.id, dram_r_i.resp, direct_ok_q, beat_i.plane_result, beat_i.tag,
                         beat_i.unit, beat_i.last, beat_i.die, beat_i.spare.lba, beat_i.spare.stream, beat_i.spare.aux,
                         word0_q[255:192], word1_q[255:128], window_words_q, best_at.plane, best_at.unit, record_fields.plane,
-                        record_fields.unit};
+                        record_fields.unit, second_fields.plane, second_fields.unit};
 
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)
   `HSW_ASSERT(PresenceApartFromWordReads, !(presence_busy && rd_busy_q))

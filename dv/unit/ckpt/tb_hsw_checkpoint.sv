@@ -353,6 +353,7 @@ module tb_hsw_checkpoint;
     logic [255:0] data[128];
     spare_t spare;
     ppa_t ppa;
+    ppa_t ppas[$];
     int ok_count;
   } stored_t;
   stored_t stored[4][int];
@@ -418,6 +419,7 @@ module tb_hsw_checkpoint;
                 stored[part][index].ok_count++;
                 stored[part][index].spare = b.spare;
                 stored[part][index].ppa = c.ppa;
+                stored[part][index].ppas.push_back(c.ppa);
                 for (int w = 0; w < 128; w++) stored[part][index].data[w] = mem_read(b.src + w * 32);
                 if (part != 3) ok_order_sb.push_back(c.ppa);
               end
@@ -781,8 +783,8 @@ module tb_hsw_checkpoint;
 
     map_units = (int'(cfg.lba_count) + 1023) / 1024;
     table_units = (int'(cfg.blocks_per_plane) + 127) / 128;
-    if (!stored[3].exists(0) || stored[3][0].ok_count != 1) begin
-      fail($sformatf("%s: record not programmed exactly once", what));
+    if (!stored[3].exists(0) || stored[3][0].ok_count != 2) begin
+      fail($sformatf("%s: record not programmed exactly twice", what));
       return;
     end
     c = stored[3][0].spare.seq;
@@ -802,10 +804,12 @@ module tb_hsw_checkpoint;
       if (stored[part].size() != n) fail($sformatf("%s: part %0d has %0d units, expected %0d", what, part, stored[part].size(), n));
       for (int i = 0; i < n; i++) begin
         longint base;
-        if (!stored[part].exists(i) || stored[part][i].ok_count != 1) begin
-          fail($sformatf("%s: unit %0d of part %0d not programmed exactly once", what, i, part));
+        if (!stored[part].exists(i) || stored[part][i].ok_count != 2) begin
+          fail($sformatf("%s: unit %0d of part %0d not programmed exactly twice", what, i, part));
           continue;
         end
+        if (stored[part][i].ppas[0][31:4] == stored[part][i].ppas[1][31:4])
+          fail($sformatf("%s: both copies of unit %0d of part %0d in one die-page", what, i, part));
         if (stored[part][i].spare.stype != SpareCheckpoint || stored[part][i].spare.stream != StreamSys ||
             stored[part][i].spare.seq != c || stored[part][i].spare.aux != '0)
           fail($sformatf("%s: spare of unit %0d of part %0d", what, i, part));
@@ -891,7 +895,10 @@ module tb_hsw_checkpoint;
     end else begin
       logic [255:0] a;
       a = anchor_word0[sb][page];
-      if (a[31:0] != 32'h4853_5741 || int'(a[63:32]) != expected_gen || a[95:64] != stored[3][0].ppa ||
+      if (a[31:0] != 32'h4853_5741 || int'(a[63:32]) != expected_gen ||
+          {a[127:96], a[95:64]} != {stored[3][0].ppas[1], stored[3][0].ppas[0]} &&
+          {a[95:64], a[127:96]} != {stored[3][0].ppas[1], stored[3][0].ppas[0]} ||
+          stored[3][0].ppas[0][31:4] == stored[3][0].ppas[1][31:4] ||
           a[191:128] != c || a[255:192] != c_end)
         fail($sformatf("%s: anchor word %h", what, a));
       if (anchor_spare[sb][page].stype != SpareAnchor || int'(anchor_spare[sb][page].lba) != expected_gen ||

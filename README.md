@@ -112,14 +112,14 @@ so they do not show that the design closes at 450 MHz.
 | the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 6.25 cycles per command at a 0.42 hit rate, relocations in flight peak 105 and mean 77.6, AXI 0.36 read and 0.47 write beats per cycle | `map_throughput_gc_full` |
 | the same on 4 dies, where the dies are busy about two thirds of the window | 11.91 cycles per command at a 0.50 hit rate, relocations in flight peak 112 and mean 51.9: missed, listed (the flash bounds it there) | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back | 4.59 cycles per command at a 0.54 hit rate with 6 checkpoints completed in the window, and 4.58 while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.247, model 2.268, 1.0% apart, mean valid units at pick 563.2 against 542.5 | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.275, model 2.268, 0.3% apart, mean valid units at pick 562.5 against 542.5 | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.871 of the mean (0.0272 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
 | the same at 7% | worst window 0.902 of the mean (0.0074 writes per cycle), free pool at 3 or more | `flat_7` |
 | the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.518 of the mean (0.0117 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,939 reads sent to dies, 68 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
-| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around and during anchor programs (twelve in a row), GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable data units, a superblock open across `C`, every header link, a superblock freed in the middle of a chain, factory-bad blocks, FORMAT during an anchor switch, a journal unit rewritten after a program failure, two checkpoints with one `C`, program and erase failures with cuts on 14 seeds, and up to 129 superblocks replayed with no checkpoint since format | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `retire_anchor_cuts`, `power_anchor_series`, `power_gc_buffers`, `power_random_gc`, `power_gc_uncorr_data`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_bad_blocks`, `retire_bad_cut`, `power_format_anchor_switch`, `review_journal_retry`, `review_ckpt_same_c`, `power_fail_soak`, `power_fail_soak_more`, `power_fail_soak_seeds`, `power_many_superblocks_large` |
+| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around and during anchor programs (twelve in a row), GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units of every type, one copy of every checkpoint unit unreadable, a superblock open across `C`, every header link, a superblock freed in the middle of a chain, factory-bad blocks, FORMAT during an anchor switch, a journal unit rewritten after a program failure, two checkpoints with one `C`, program and erase failures with cuts on 14 seeds, and up to 129 superblocks replayed with no checkpoint since format | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `retire_anchor_cuts`, `power_anchor_series`, `power_gc_buffers`, `power_random_gc`, `power_gc_uncorr`, `power_gc_uncorr_data`, `power_gc_uncorr_ckpt_first`, `power_gc_uncorr_ckpt_second`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_bad_blocks`, `retire_bad_cut`, `power_format_anchor_switch`, `review_journal_retry`, `review_ckpt_same_c`, `power_fail_soak`, `power_fail_soak_more`, `power_fail_soak_seeds`, `power_many_superblocks_large` |
 | rebuild time against superblocks replayed (2 channels of 2 dies, 4-page blocks, no checkpoint since format) | 76,093 cycles from START to the end of rebuild's checkpoint with 25 superblocks replayed, 163,598 with 67 (more than the 16 image areas four times over) and 284,492 with 129 | `power_many_superblocks_small`, `power_many_superblocks`, `power_many_superblocks_large` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size, before this round's changes: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
 | the same, timed | before this round's changes: worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
@@ -153,14 +153,18 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Power loss and failures
 
+- Journal units and anchor records are written once. One journal unit that reads back uncorrectable loses the trims,
+  uncorrectable marks and retirements in it that are newer than the loaded checkpoint, so a trimmed LBA can read its
+  older data after a rebuild. An unreadable newest anchor makes rebuild fall back to the one before it, which can
+  fail the rebuild or miss journal records that the newest checkpoint released. Checkpoint units and records have two
+  copies (`doc/durability.rst`, Checkpoint copies). Found by reading the rebuild steps, not by a test.
+- Rebuild reads a checkpoint part unit into DRAM only when its spare-only read returned OK, so an unreadable copy
+  never lands over a good one. A copy whose data read fails right after an OK spare-only read would still overwrite
+  the other copy's data with its presence byte set. The die model never does this, so it is not tested.
 - `review_erase_count_rebuilds` and `power_erase_counts_exact` fail. Rebuild loads a free superblock with the
   checkpoint table's erase count plus one, so every rebuild adds one to the count of a superblock that was not
   erased, and a superblock erased twice or more since the checkpoint comes back low. No erase is recorded on flash
   (review rows D10 and RB12).
-- `power_gc_uncorr` fails its second rebuild with info 2. The die model's drawn uncorrectable units also hit
-  checkpoint part units, and checkpoint units have no redundancy, so one unreadable part unit leaves the drive
-  without a usable checkpoint, as the durability chapter specifies. `power_gc_uncorr_data` draws the same faults on
-  data units only and passes on three seeds.
 - After power-on, firmware must start a rebuild before it formats a drive that may hold anchors. Format then numbers
   its anchors above every generation that rebuild saw. A format straight after reset starts from generation 1, and
   an old anchor left on a plane marked bad could then outrank the new drive's (review row FM2).
