@@ -483,9 +483,10 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
    * - FM14
      - A program or erase failure whose status arrives in step 2 loses its bad-block row
      - low
-     - open. The row write is held by the drain and dropped at step 3, so format erases the block again and retires
-       it only if that erase fails. "Formatting again" says so
-     - no test yet
+     - fixed. The drain lets the superblock manager's DRAM requests pass, and the datapath reset waits until no row
+       update is queued or in flight and no retirement waits at the manager. An anchor failure in step 2 still loses
+       its row, as after a power cut. "Formatting again" says so
+     - ``review_format_drain_fail``
    * - FM15
      - Whether statistics count the events of steps 1 and 2
      - none

@@ -735,9 +735,13 @@ Every BUF_RELEASE of a die-page programmed before step 3 leaves before step 3, a
 leaves after it. Write buffers whose die-page was not programmed get none, so firmware takes back every write buffer
 still held when FORMAT_BUSY falls, or flushes before it formats.
 
-A program or erase failure whose status arrives in step 2 can lose its bad-block row, because the row write is a
-new DRAM request that the drain holds and step 3 drops. Format then erases that block again, and retires it only if
-that erase fails too.
+A program or erase failure whose status arrives in step 2 still gets its bad-block row. The drain never holds the
+superblock manager's DRAM requests, and step 3 waits until every row update that the manager has queued, and every
+retirement that the write allocator has not yet handed to it, is written to DRAM. The format keeps the rows at
+BBT_BASE, so it leaves the failed plane out of its erases and the new drive never programs it. The manager's other
+requests pass in step 2 too, and are answered before step 3 like every request. An anchor program or erase of a running checkpoint
+that fails in step 2 writes its row through the checkpoint engine, which the drain holds, so that row is lost and the
+plane counts as good again, as after a power cut (``durability.rst``, Anchor).
 
 Map semantics
 -------------

@@ -445,6 +445,11 @@ exceptions, before each round's checkpoint starts.
    * - ``review_format_anchor``
      - FM2: a failed anchor program marks a plane that still holds older anchors, a second FORMAT, traffic, a flush
        and a cut. The rebuild must load the new drive's anchor
+   * - ``review_format_drain_fail``
+     - FM14: GC running on slow dies, a FORMAT, and the next program and erase that finish in the drain fail on their
+       lowest plane. After READY the bad-block row at BBT_BASE marks every failed plane, the die model saw no erase of
+       it since the failure, and the die model's check of programs and erases on failed blocks holds through a fill
+       and random traffic on the new drive
    * - ``review_format_after_failed_rebuild``
      - FM2 after a power cut: a failed anchor program, a cut, a rebuild that fails with info 2 (LBA_COUNT changed), a
        FORMAT with the failed plane marked bad, traffic, a flush and a cut. Format's first anchor must be above every

@@ -159,6 +159,8 @@ module hsw_ftl_top
   retire_rec_t   alloc_retire;
   logic          sbm_retire_ready;
   logic          retire_sbm_done_q;
+  logic          sbm_row_busy;
+  logic          format_row_pending;
   logic          retire_jrnl_done_q;
   logic          erase_retire_valid;
   logic          erase_retire_ready;
@@ -487,6 +489,7 @@ module hsw_ftl_top
     .hcopy_fire_i    (hcopy_valid_i && hcopy_ready_o),
     .release_pending_i(rel_valid),
     .hcpl_valid_i    (hcpl_valid_o),
+    .row_pending_i   (format_row_pending),
     .dram_req_valid_i(dram_req_valid),
     .dram_req_ready_o(dram_req_ready),
     .dram_req_valid_o(mux_req_valid),
@@ -763,6 +766,7 @@ module hsw_ftl_top
     .erase_retire_valid_o(erase_retire_valid),
     .erase_retire_ready_i(erase_retire_ready),
     .erase_retire_o     (erase_retire),
+    .row_busy_o         (sbm_row_busy),
     .stat_o             (stat_sbm),
     .exc_valid_o        (exc_valid[1]),
     .exc_o              (exc[1])
@@ -1249,6 +1253,9 @@ module hsw_ftl_top
       if (retire_ready) retire_jrnl_done_q <= 1'b1;
     end
   end
+
+  // A bad-block row still to be written holds the format's datapath reset, so a failure seen in the drain keeps its row
+  assign format_row_pending = sbm_row_busy || (alloc_retire_valid && !retire_sbm_done_q);
 
   // Erase failures journal their retirements too, behind the allocator's records
   logic alloc_retire_jrnl;

@@ -506,6 +506,139 @@
     report_power();
   endtask
 
+  // FM14: a program or erase failure whose status arrives while the format drains its ports keeps its bad-block row,
+  // so the format leaves that block out of its erases and the new drive never writes it
+  task automatic test_review_format_drain_fail();
+    logic [31:0] st;
+    longint unsigned start, format_cycle, drain_cycle, reset_cycle;
+    longint unsigned units_at_format[4];
+    longint unsigned units_now[4];
+    int unsigned erase_log0, prog_log0, erased_before[int unsigned];
+    logic [31:0] failures[$];
+    mix_t m;
+    bring_up();
+    m = mix(geo_lba_count, 70, 20, 5, 0, 0, 4);
+    fill_all();
+
+    // overwrite until GC runs, so programs and erases are on the dies when the drain starts
+    start = cycle;
+    do begin
+      random_traffic(200, geo_lba_count, 70, 20, 5, 0, 0, 4);
+      reg_read(RegStatus, st);
+      if (cycle - start > 3000000) begin
+        tb_error("review_format_drain_fail: GC did not start within 3,000,000 cycles");
+        finish_test();
+      end
+    end while (!st[2]);
+    // The FORMAT goes in while an erase of a data superblock has at least 4,000 cycles left, so that its status
+    // comes in the drain. No status may wait at the channels then, because the flash model counts units when the
+    // die finishes and the statistics from the FORMAT write count them when their status arrives.
+    start = cycle;
+    forever begin
+      bit erasing = 0;
+      int unsigned quiet = 0;
+      while (u_host.stim_q.size() < 48) push_one(m);
+      @(posedge clk_i);
+      for (int d = 0; d < NumDies; d++)
+        if (u_flash.main_op[d].active && u_flash.main_op[d].hdr.opcode == FopErase && u_flash.main_op[d].hdr.block >= 2 &&
+            u_flash.main_op[d].end_cycle >= cycle + 4000)
+          erasing = 1;
+      while (erasing && quiet < 8 && cycle - start <= 2000000) begin
+        bit pending = 0;
+        for (int c = 0; c < NumChannels; c++) if (u_flash.sts_q[c].size() != 0 || u_flash.sending[c]) pending = 1;
+        quiet = pending ? 0 : quiet + 1;
+        if (quiet < 8) @(posedge clk_i);
+      end
+      if (erasing && quiet == 8) break;
+      if (cycle - start > 2000000) begin
+        tb_error("review_format_drain_fail: no erase of a data superblock started within 2,000,000 cycles");
+        finish_test();
+      end
+    end
+
+    u_host.stim_q.delete();
+    units_at_format = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b1});
+    format_cycle = cycle;
+
+    // step 2: the next program and the next erase that finish on the dies fail on their lowest plane
+    while (!u_dut.u_format_ctrl.hold_q) begin
+      @(posedge clk_i);
+      if (cycle - format_cycle > 4 * longint'(watchdog_cycles)) begin
+        tb_error("review_format_drain_fail: the format never reached its drain");
+        finish_test();
+      end
+    end
+    drain_cycle = cycle;
+    erase_log0 = erase_fail_log.size();
+    prog_log0 = prog_fail_log.size();
+    u_flash.force_erase_fail = 1;
+    u_flash.force_fail_kind.push_back("any");
+    while (u_dut.core_rst_n) @(posedge clk_i);
+    reset_cycle = cycle;
+    u_flash.force_erase_fail = 0;
+    u_flash.force_fail_kind.delete();
+    for (int i = int'(erase_log0); i < erase_fail_log.size(); i++) failures.push_back(erase_fail_log[i]);
+    for (int i = int'(prog_log0); i < prog_fail_log.size(); i++) failures.push_back(prog_fail_log[i]);
+    foreach (failures[i]) begin
+      int unsigned key = block_key(failures[i][21:10], failures[i][27:22], failures[i][29:28]);
+      erased_before[key] = u_flash.erase_number.exists(key) ? u_flash.erase_number[key] : 0;
+    end
+    $display("review_format_drain_fail: FORMAT at cycle %0d, drain from %0d, datapath reset at %0d, %0d erase and %0d program failures in the drain",
+             format_cycle, drain_cycle, reset_cycle, erase_fail_log.size() - erase_log0,
+             prog_fail_log.size() - prog_log0);
+    if (erase_fail_log.size() == erase_log0 || prog_fail_log.size() == prog_log0)
+      tb_error("review_format_drain_fail: a program and an erase did not both fail in the drain, so the case did not arise");
+
+    while (u_host.outstanding.num() != 0 || u_host.copy_q.size() != 0 || u_host.copydone_q.size() != 0) @(posedge clk_i);
+    units_now = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    setup_models();
+    st_host_units = units_now[0] - units_at_format[0];
+    st_gc_units = units_now[1] - units_at_format[1];
+    st_pad_units = units_now[2] - units_at_format[2];
+    st_other_units = units_now[3] - units_at_format[3];
+    do begin
+      repeat (64) @(posedge clk_i);
+      reg_read(RegStatus, st);
+      if (cycle - format_cycle > 4 * longint'(watchdog_cycles) + 64'(geo_blocks) * 20000) begin
+        tb_error($sformatf("review_format_drain_fail: not ready %0d cycles after the FORMAT write, STATUS 0x%h",
+                           cycle - format_cycle, st));
+        finish_test();
+      end
+    end while (!st[0]);
+    formatted = 1;
+    foreach (host_buf[h])
+      if (is_write_handle(h)) begin
+        host_buf.delete(h);
+        host_released[h] = 1;
+      end
+    u_host.trims_unjournaled.delete();
+
+    // the row of every failed plane is marked at BBT_BASE and the format did not erase the block there
+    foreach (failures[i]) begin
+      int unsigned block = failures[i][21:10];
+      int unsigned die = failures[i][27:22];
+      int unsigned plane = failures[i][29:28];
+      int unsigned key = block_key(block, die, plane);
+      logic [AxiDataWidth-1:0] row = dram_peek(64'(BbtBase) + 64'(block) * 32);
+      int unsigned erased_now = u_flash.erase_number.exists(key) ? u_flash.erase_number[key] : 0;
+      $display("review_format_drain_fail: superblock %0d die %0d plane %0d failed in the drain, row bit %0d, erases %0d before the format and %0d after",
+               block, die, plane, row[die*4+plane], erased_before[key], erased_now);
+      if (!row[die*4+plane])
+        tb_error($sformatf("review_format_drain_fail: the bad-block row of superblock %0d does not mark die %0d plane %0d after the format",
+                           block, die, plane));
+      if (erased_now != erased_before[key])
+        tb_error($sformatf("review_format_drain_fail: the format erased superblock %0d on die %0d plane %0d, which failed in the drain",
+                           block, die, plane));
+    end
+
+    // the new drive writes around the retired planes
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b0, 1'b1});
+    fill_all();
+    random_traffic(num_cmds, geo_lba_count, 60, 30, 2, 3, 5, 4);
+    wait_idle("traffic after the format");
+  endtask
+
   task automatic run_review_triage_test(input string name);
     case (name)
       "review_format_buffered": test_review_format_buffered();
@@ -517,6 +650,7 @@
       "review_ckpt_same_c": test_review_ckpt_same_c();
       "review_footer_erase_fail": test_review_footer_erase_fail();
       "review_format_after_failed_rebuild": test_review_format_after_failed_rebuild();
+      "review_format_drain_fail": test_review_format_drain_fail();
       default: tb_error($sformatf("unknown review test %s", name));
     endcase
   endtask

@@ -1722,7 +1722,8 @@ module hsw_tb_top
         run_durability_test(test_name);
       "review_format_buffered", "review_format_anchor", "review_erase_count_rebuilds", "review_journal_retry",
       "review_footer_retired_plane", "review_rebuild_base", "review_ckpt_same_c",
-      "review_footer_erase_fail", "review_format_after_failed_rebuild": run_review_triage_test(test_name);
+      "review_footer_erase_fail", "review_format_after_failed_rebuild", "review_format_drain_fail":
+        run_review_triage_test(test_name);
       "regs_access": test_regs_access();
       "write_no_credit": test_write_no_credit();
       "status_after_reset": test_status_after_reset();

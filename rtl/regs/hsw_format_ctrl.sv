@@ -2,9 +2,9 @@
 //
 // A format must start from the state a reset leaves, even when the drive has run before. We let the host commands in
 // flight finish, then stop new DRAM requests and new flash operations at the ports and wait for every one already
-// issued to be answered. Once nothing is outstanding and every buffer release has left the completion port, we pulse
-// the datapath reset, which takes every unit except the register file and the command intake, and only then start
-// the format walks.
+// issued to be answered. Once nothing is outstanding, every buffer release has left the completion port and every
+// bad-block row of a failure seen meanwhile is in DRAM, we pulse the datapath reset, which takes every unit except the
+// register file and the command intake, and only then start the format walks.
 module hsw_format_ctrl
   import hsw_pkg::*;
 (
@@ -31,6 +31,9 @@ module hsw_format_ctrl
     // Buffer releases on their way out, from the allocator's queue to the completion port
     input logic release_pending_i,
     input logic hcpl_valid_i,
+
+    // Bad-block row updates queued or in flight in the superblock manager
+    input logic row_pending_i,
 
     // DRAM client requests, held at the multiplexer's inputs
     input  logic [DramClients-1:0] dram_req_valid_i,
@@ -185,11 +188,13 @@ module hsw_format_ctrl
 
   assign flash_idle = (flash_count_q == '0) && (fop_mid_q == '0) && (fop_req_valid_o == '0);
 
-  // DRAM requests: a request already shown keeps its place until taken
+  // DRAM requests: a request already shown keeps its place until taken. The superblock manager is never held,
+  // because a program or erase failure that reports during the drain must still write its bad-block row, which the
+  // format keeps. Its other requests end once the flash ports are held.
   logic [DramClients-1:0] dram_shown_q;
   logic [DramClients-1:0] dram_open;
 
-  assign dram_open        = ~{DramClients{hold_q}} | dram_shown_q;
+  assign dram_open        = ~{DramClients{hold_q}} | dram_shown_q | (DramClients'(1) << DramClientSbMgr);
   assign dram_req_valid_o = dram_req_valid_i & dram_open;
   assign dram_req_ready_o = dram_req_ready_i & dram_open;
 
@@ -209,7 +214,8 @@ module hsw_format_ctrl
   logic reset_hold;
 
   // Releases of die-pages programmed before the hold leave before the reset, so none of the old drive follows READY
-  assign ports_idle  = axi_idle && flash_idle && (dram_req_valid_o == '0) && !release_pending_i && !hcpl_valid_i;
+  assign ports_idle  = axi_idle && flash_idle && (dram_req_valid_o == '0) && !release_pending_i && !hcpl_valid_i &&
+                       !row_pending_i;
   assign reset_enter = (state_q == StPorts) && ports_idle_q && (timer_q == TimerWidth'(QuietCycles));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -49,6 +49,9 @@ module hsw_sb_bbt
     output axi_w_t dram_w_o,
     input  logic   dram_b_valid_i,
 
+    // A row update queued or on its way to DRAM
+    output logic busy_o,
+
     // Retirement exception, waiting while the lane is taken
     input  logic lane_busy_i,
     output logic exc_valid_o,
@@ -120,6 +123,7 @@ module hsw_sb_bbt
   assign read_want_o = state_q == FixRead;
   assign write_want_o = state_q == FixWrite;
   assign reads_blocked_o = (state_q == FixData) || (state_q == FixResp);
+  assign busy_o = head_valid || ((state_q != FixIdle) && (state_q != FixJournal));
   assign row_done = (state_q == FixResp) && dram_b_valid_i;
   assign to_journal = !fix_q.retire && journal_en_i;
   assign fix_done_o = !fix_q.retire && ((row_done && !to_journal) ||

@@ -82,6 +82,7 @@ module hsw_sb_manager
     output logic                               erase_retire_valid_o,
     input  logic                               erase_retire_ready_i,
     output retire_rec_t                        erase_retire_o,
+    output logic                               row_busy_o,
     output stat_inc_t                          stat_o,
     output logic                               exc_valid_o,
     output exc_t                               exc_o
@@ -604,6 +605,7 @@ module hsw_sb_manager
       .dram_w_ready_i     (dram_w_ready_i),
       .dram_w_o           (dram_w_o),
       .dram_b_valid_i     (dram_b_valid_i),
+      .busy_o             (row_busy_o),
       .lane_busy_i        (fail_valid),
       .exc_valid_o        (retired_exc_valid),
       .exc_o              (retired_exc)

@@ -139,6 +139,7 @@ module tb_hsw_sb_manager;
       .erase_retire_valid_o(erase_retire_valid),
       .erase_retire_ready_i(erase_retire_ready),
       .erase_retire_o     (erase_retire),
+      .row_busy_o         (),
       .exc_valid_o        (exc_valid),
       .exc_o              (exc),
       .erase_evt_valid_o  (),

@@ -198,8 +198,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   and while the journal has no room it waits, together with the bad-block row updates queued behind it. No test
   fills the journal while an erase fails.
 - A format waits for every host command, DRAM burst and flash operation in flight, so a front end that never sends
-  an owed copy-done holds it up without end. A bad-block row written during the format's drain is dropped by the
-  datapath reset, so that block is erased again by the format (review row FM14, no test).
+  an owed copy-done holds it up without end. An anchor program or erase of a running checkpoint that fails during
+  the format's drain loses its bad-block row, so the format erases that anchor block again (review row FM14).
 - The power-loss rule names the versions of writes accepted after the last completed flush. A write accepted before
   the flush arrived and acknowledged after it can also come back, and the reference model allows it.
 - A stream whose header links are corrupt can be ordered with its segments overlapping in sequence. The allocator
