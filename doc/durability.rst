@@ -478,7 +478,8 @@ than ``C`` is lost. A trimmed LBA can then read its older data after the rebuild
 read as good. An unreadable newest anchor makes rebuild load the anchor before it, if that one is still on flash.
 Its checkpoint and the journal units after its ``C`` may already have been released by the newest checkpoint, so
 rebuild fails with info 1 or 2, or loads a map that misses the records of those journal units. Both are listed as
-known issues in the README.
+known issues in the README, and ``make test TESTS=power_gc_uncorr_journal`` shows the journal case, where an LBA
+whose uncorrectable record was lost maps to a unit that GC has erased since.
 
 Step 9 releases what the table dump of step 3 showed as a system superblock in state closed with a close sequence at
 or below ``C``. The candidates wait in a 64-entry queue, and any beyond 64 are found again by the next checkpoint.

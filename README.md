@@ -157,7 +157,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   uncorrectable marks and retirements in it that are newer than the loaded checkpoint, so a trimmed LBA can read its
   older data after a rebuild. An unreadable newest anchor makes rebuild fall back to the one before it, which can
   fail the rebuild or miss journal records that the newest checkpoint released. Checkpoint units and records have two
-  copies (`doc/durability.rst`, Checkpoint copies). Found by reading the rebuild steps, not by a test.
+  copies (`doc/durability.rst`, Checkpoint copies). `power_gc_uncorr_journal` fails this way: an unreadable journal
+  unit holds GC's uncorrectable record of an LBA, and after the rebuild the LBA maps to a unit that GC has erased.
+  The anchor case was found by reading the rebuild steps, not by a test.
 - Rebuild reads a checkpoint part unit into DRAM only when its spare-only read returned OK, so an unreadable copy
   never lands over a good one. A copy whose data read fails right after an OK spare-only read would still overwrite
   the other copy's data with its presence byte set. The die model never does this, so it is not tested.
