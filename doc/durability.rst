@@ -459,8 +459,11 @@ Checkpoint copies
 
 Every checkpoint unit is programmed twice, so a single unit that reads back UNCORRECTABLE never costs the drive its
 map. The parts go out as two full copies, map table, superblock table and bad-block table in that order, then all of
-them again, and the record goes out twice after them. Both copies of a unit carry the same spare and the same data,
-so rebuild need not tell them apart. The second copy of the parts is handed only once every unit of the first has
+them again, and the record goes out twice after them. Both copies of a unit carry the same spare, so rebuild need not
+tell them apart. Their data can differ, because each copy is read from DRAM when its die-page is programmed. Either
+copy is valid. A map-table entry of either copy lies between ``C`` and ``C_end``, and a bad-block row can differ only
+in a plane retired after the checkpoint started, which the record lists (see below), so rebuild reads that plane in
+either case. The superblock-table image does not change between the copies. The second copy of the parts is handed only once every unit of the first has
 completed with ``ok`` high, and the second record copy only once the first has. The die-page that holds the last unit
 of a copy is padded and programmed before the next copy starts, so the two copies of a unit never share a die-page.
 Because consecutive die-pages of the system stream change channel first, they also sit on different dies whenever

@@ -174,6 +174,12 @@ module hsw_tb_flash
   int unsigned retire_unit[int unsigned];
   longint unsigned failures_forgotten = 0;
   longint unsigned bbt_first_at = 0;
+  // The two copies of the bad-block table are read from DRAM at different times, so a row written between them is in
+  // one copy only, and rebuild may load either. A plane that failed in that window and has no journaled retirement
+  // stays undecided over a cut until the testbench reads the row that rebuild loaded.
+  longint unsigned bbt_last_at = 0;
+  longint unsigned ckpt_bbt_last_at = 0;
+  bit bbt_undecided[int unsigned];
   longint unsigned ckpt_bbt_at = 0;
   bit ckpt_part_blocks[int unsigned];
   // part superblocks of the last checkpoint whose record copy was programmed, for the copy that follows it
@@ -870,6 +876,7 @@ module hsw_tb_flash
         if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartRecord)) note("ckpt_record_accept");
         if (sp.stype == SpareCheckpoint) note("ckpt_unit_accept");
         if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartBbt) && bbt_first_at == 0) bbt_first_at = cycle;
+        if (sp.stype == SpareCheckpoint && sp.flags == 3'(CkptPartBbt)) bbt_last_at = cycle;
         if (sp.stype == SpareJournal) note("journal_accept");
         if (sp.stype == SpareData && sp.seq > seq_max) seq_max = sp.seq;
         if (sp.stype == SpareAnchor && b.data_ref.kind == DataRefDram) check_anchor(ppa, sp);
@@ -1188,7 +1195,11 @@ module hsw_tb_flash
           end
           ckpt_part_blocks.delete();
           ckpt_map_blocks.delete();
-          ckpt_bbt_at = bbt_first_at;
+          // the second record copy follows the first with no bad-block unit between them
+          if (bbt_first_at != 0) begin
+            ckpt_bbt_at = bbt_first_at;
+            ckpt_bbt_last_at = bbt_last_at;
+          end
           bbt_first_at = 0;
         end
         cell_spare[ppa] = op.units[k];
@@ -1408,6 +1419,29 @@ module hsw_tb_flash
     end
   endfunction
 
+  // Undecided planes after rebuild has loaded the bad-block table: a plane its row marks stays retired, any other is
+  // good again as after any failure that no checkpoint copied
+  function automatic void resolve_bbt(longint unsigned bbt_base);
+    foreach (bbt_undecided[key]) begin
+      int unsigned block = key >> 8;
+      int unsigned die = (key >> 2) & 32'h3F;
+      int unsigned plane = key & 32'h3;
+      logic [AxiDataWidth-1:0] row = dram_peek(bbt_base + 64'(block) * 32);
+      if (row[die*4+plane]) begin
+        note("bbt_undecided_kept");
+      end else begin
+        retired.delete(key);
+        erase_bad.delete(key);
+        prog_bad.delete(key);
+        fail_always[key] = 1;
+        failures_forgotten++;
+        note("bbt_undecided_forgotten");
+      end
+    end
+    bbt_undecided.delete();
+    layout_forget();
+  endfunction
+
   // Per-cycle behaviour
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1426,7 +1460,9 @@ module hsw_tb_flash
         bit journaled;
         journaled = retire_unit.exists(key) && cell_spare.exists(retire_unit[key]) &&
                     cell_spare[retire_unit[key]].spare.stype == SpareJournal;
-        if (plane_fail_at[key] >= ckpt_bbt_at && !journaled) begin
+        if (plane_fail_at[key] >= ckpt_bbt_at && plane_fail_at[key] <= ckpt_bbt_last_at && !journaled) begin
+          bbt_undecided[key] = 1;
+        end else if (plane_fail_at[key] >= ckpt_bbt_at && !journaled) begin
           retired.delete(key);
           erase_bad.delete(key);
           prog_bad.delete(key);

@@ -1756,4 +1756,9 @@ module hsw_tb_top
   // Cases taken over from unit benches
   `include "hsw_tb_tests_units.svh"
 
+  // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
+  always @(posedge clk_i)
+    if (rst_ni && u_dut.u_rebuild.u_seq.state_q == hsw_rebuild_pkg::StHeaderWalk && u_flash.bbt_undecided.num() != 0)
+      u_flash.resolve_bbt(64'(BbtBase));
+
 endmodule
