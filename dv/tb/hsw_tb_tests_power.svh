@@ -327,7 +327,9 @@
   task automatic readback_after_cut(input string when);
     longint unsigned programs0 = st_programs;
     longint unsigned erases0 = st_erases;
+    longint unsigned landed0, landed1;
     int unsigned missing, differ = 0;
+    read_stat(StatRelocLanded, landed0);
     u_host.readback_mode = 1;
     ref_readback_reset();
     u_host.lba_ppa.delete();
@@ -359,8 +361,13 @@
     $display("%s: %0d LBAs read from flash, %0d buffer hits, %0d against the map table differ", when,
              u_host.readback_flash, u_host.readback_hits, differ);
 
-    // valid counters against the superblocks of the reads that the model accepted
-    if (u_host.readback_hits != 0) begin
+    // valid counters against the superblocks of the reads that the model accepted. A relocation commits to the map
+    // before its program completes, so one that landed during the read-back moves counts with no program seen.
+    read_stat(StatRelocLanded, landed1);
+    if (landed1 != landed0) begin
+      $display("%s: valid counters not compared with the model's reads, %0d relocations landed meanwhile", when,
+               landed1 - landed0);
+    end else if (u_host.readback_hits != 0) begin
       $display("%s: valid counters not compared with the model's reads, %0d reads were buffer hits", when,
                u_host.readback_hits);
     end else begin
