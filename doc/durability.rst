@@ -454,36 +454,6 @@ superblock is listed whenever it also holds such a unit. The record's unit alone
 because the anchor points at the record directly. A unit whose program failed does not list the superblock it was
 sent to, and its retry lists the superblock it lands in.
 
-Checkpoint copies
-~~~~~~~~~~~~~~~~~
-
-Every checkpoint unit is programmed twice, so a single unit that reads back UNCORRECTABLE never costs the drive its
-map. The parts go out as two full copies, map table, superblock table and bad-block table in that order, then all of
-them again, and the record goes out twice after them. Both copies of a unit carry the same spare, so rebuild need not
-tell them apart. Their data can differ, because each copy is read from DRAM when its die-page is programmed. Either
-copy is valid. A map-table entry of either copy lies between ``C`` and ``C_end``, and a bad-block row can differ only
-in a plane retired after the checkpoint started, which the record lists (see below), so rebuild reads that plane in
-either case. The superblock-table image does not change between the copies. The second copy of the parts is handed only once every unit of the first has
-completed with ``ok`` high, and the second record copy only once the first has. The die-page that holds the last unit
-of a copy is padded and programmed before the next copy starts, so the two copies of a unit never share a die-page.
-Because consecutive die-pages of the system stream change channel first, they also sit on different dies whenever
-more than one die is in use. For example, with 6 map units and one unit of each table, copy 0 takes units 0 to 7 of
-one die-page and copy 1 the first 8 units of the next one, on the next die.
-
-The anchor names both record copies (`Anchor`_), and rebuild reads the second when the first does not read OK or
-fails its checks. For the parts it takes whichever copy reads OK (see `How rebuild reads the flash`_). A checkpoint
-therefore costs ``2 x (ceil(LBA_COUNT / 1024) + 2 x ceil(GEO_BLOCKS / 128) + 1)`` unit programs plus the pads of
-four flushed die-pages. The reference model counts the same units for write amplification.
-
-Journal units and anchors have no second copy in this release. A journal unit that reads UNCORRECTABLE gives rebuild
-no records (see `Merge, recount and placement`_), so a trim, an uncorrectable mark or a retirement in it that is newer
-than ``C`` is lost. A trimmed LBA can then read its older data after the rebuild, and a plane retired after ``C`` is
-read as good. An unreadable newest anchor makes rebuild load the anchor before it, if that one is still on flash.
-Its checkpoint and the journal units after its ``C`` may already have been released by the newest checkpoint, so
-rebuild fails with info 1 or 2, or loads a map that misses the records of those journal units. Both are listed as
-known issues in the README, and ``make test TESTS=power_gc_uncorr_journal`` shows the journal case, where an LBA
-whose uncorrectable record was lost maps to a unit that GC has erased since.
-
 Step 9 releases what the table dump of step 3 showed as a system superblock in state closed with a close sequence at
 or below ``C``. The candidates wait in a 64-entry queue, and any beyond 64 are found again by the next checkpoint.
 A released superblock is erased without the victim barrier, because it holds no host data and the new anchor
@@ -522,6 +492,38 @@ that the journal takes from the checkpoint's start until the record is written. 
 does not write its record and starts over at step 1 with a new ``C``. Retirements are rare, so this costs little,
 and a retirement that comes later is not in the copied table at all.
 
+Checkpoint copies
+~~~~~~~~~~~~~~~~~
+
+Every checkpoint unit is programmed twice, so a single unit that reads back UNCORRECTABLE never costs the drive its
+map. The parts go out as two full copies, map table, superblock table and bad-block table in that order, then all of
+them again, and the record goes out twice after them. Both copies of a unit carry the same spare, so rebuild need not
+tell them apart. Their data can differ, because each copy is read from DRAM when its die-page is programmed. Either
+copy is valid. A map-table entry of either copy lies between ``C`` and ``C_end``, and a bad-block row can differ only
+in a plane retired after the checkpoint started, which the record lists, so rebuild reads that plane in either case.
+The superblock-table image does not change between the copies.
+
+The second copy of the parts is handed only once every unit of the first has completed with ``ok`` high, and the
+second record copy only once the first has. The die-page that holds the last unit of a copy is padded and programmed
+before the next copy starts, so the two copies of a unit never share a die-page. Because consecutive die-pages of the
+system stream change channel first, they also sit on different dies whenever more than one die is in use. For
+example, with 6 map units and one unit of each table, copy 0 fills 8 units of a die-page, which is then padded, and
+copy 1 starts in the next die-page, on the next die.
+
+The anchor names both record copies (`Anchor`_), and rebuild reads the second when the first does not read OK or
+fails its checks. For the parts it takes whichever copy reads OK (see `How rebuild reads the flash`_). A checkpoint
+therefore costs ``2 x (ceil(LBA_COUNT / 1024) + 2 x ceil(GEO_BLOCKS / 128) + 1)`` unit programs plus the pads of
+four flushed die-pages. The reference model counts the same units for write amplification.
+
+Journal units and anchors have no second copy in this release. A journal unit that reads UNCORRECTABLE gives rebuild
+no records (see `Merge, recount and placement`_), so a trim, an uncorrectable mark or a retirement in it that is newer
+than ``C`` is lost. A trimmed LBA can then read its older data after the rebuild, and a plane retired after ``C`` is
+read as good. An unreadable newest anchor makes rebuild load the anchor before it, if that one is still on flash.
+Its checkpoint and the journal units after its ``C`` may already have been released by the newest checkpoint, so
+rebuild fails with info 1 or 2, or loads a map that misses the records of those journal units. Both are listed as
+known issues in the README, and ``make test TESTS=power_gc_uncorr_journal`` shows the journal case, where an LBA
+whose uncorrectable record was lost maps to a unit that GC has erased since.
+
 Anchor
 ------
 
@@ -530,8 +532,8 @@ the free pool. An anchor record is one unit programmed on the first die in place
 plane, in its first good plane, unit 0, in the next page of the current anchor superblock. Pages are counted per
 superblock, so every attempt, whether it succeeds or fails, takes the next page whatever die and plane it lands on.
 Anchor unit word 0: magic ``0x4853_5741`` (31:0), generation (63:32), PPA of the first checkpoint record copy
-(95:64), PPA of the second copy (127:96), ``C`` (191:128), ``C_end`` (255:192). The generation counts up by one with every anchor, and a format does not start it
-again. Format's first anchor takes the generation one above the highest one known when the format began: ANCHOR_GEN
+(95:64), PPA of the second copy (127:96), ``C`` (191:128), ``C_end`` (255:192). The generation counts up by one
+with every anchor, and a format does not start it again. Format's first anchor takes the generation one above the highest one known when the format began: ANCHOR_GEN
 (the last anchor written, or the one rebuild loaded), or the highest generation that a failed rebuild read in its
 step 1. The format sequencer keeps that value through the datapath reset. After a reset with neither, the first
 format starts at 1.
@@ -881,8 +883,8 @@ table units, then the bad-block units. The bytes are zeroed before the walk star
 returns OK with the checkpoint's spare (part, ``C`` and generation bits) sets its own byte to 1. After the walk all
 bytes are read back, and a single zero byte fails the rebuild with info 2. Both copies of a unit set the same byte,
 so one readable copy is enough, and a unit whose copies are both unreadable leaves its byte at zero however many
-other units were read. A copy left by a failed program reads back torn and sets nothing. For example, with 10 map units, 2 superblock-table units and 2
-bad-block units (256 superblocks), bad-block unit 1 has byte 10 + 2 + 1 = 13. While the presence writes queue up,
+other units were read. A copy left by a failed program reads back torn and sets nothing. For example, with 10 map
+units, 2 superblock-table units and 2 bad-block units (256 superblocks), bad-block unit 1 has byte 10 + 2 + 1 = 13. While the presence writes queue up,
 rebuild holds the scheduler's beats back as it does for the images.
 
 Step 3 reads page 0, all 16 units, of every superblock on every die in use. The header is taken from any plane whose
