@@ -521,8 +521,8 @@ than ``C`` is lost. A trimmed LBA can then read its older data after the rebuild
 read as good. An unreadable newest anchor makes rebuild load the anchor before it, if that one is still on flash.
 Its checkpoint and the journal units after its ``C`` may already have been released by the newest checkpoint, so
 rebuild fails with info 1 or 2, or loads a map that misses the records of those journal units. Both are listed as
-known issues in the README, and ``make test TESTS=power_gc_uncorr_journal`` shows the journal case, where an LBA
-whose uncorrectable record was lost maps to a unit that GC has erased since.
+known issues in the README, and ``make test TESTS=power_gc_uncorr_journal`` shows the journal case, in which LBAs
+read versions older than the last flush after a cut.
 
 Anchor
 ------

@@ -307,12 +307,12 @@ exceptions, before each round's checkpoint starts.
    * - ``power_seq_high``
      - SEQ_INIT 2,048 below 2\ :sup:`32`, traffic across it, a cut, and the sequence after rebuild
    * - ``power_gc_uncorr``
-     - GC meets injected uncorrectable units, their victims are erased and reused, then cuts, on two seeds. The die
+     - GC meets injected uncorrectable units, their victims are erased and reused, then cuts, on three seeds. The die
        model draws the uncorrectable units among every unit type, and the test prints how many checkpoint, journal,
        anchor, footer and pad units were drawn
    * - ``power_gc_uncorr_journal``
-     - the same on seed 104, where a drawn unit is a journal unit with GC's uncorrectable record of an LBA. Journal
-       units have no second copy, so it is a known failure
+     - the faults of ``power_gc_uncorr_data``, and the die model makes every journal unit that holds a record
+       uncorrectable. Journal units have no second copy, so it is a known failure
    * - ``power_gc_uncorr_ckpt_first``, ``power_gc_uncorr_ckpt_second``
      - the faults of ``power_gc_uncorr_data``, and the die model makes the first (or the second) programmed copy of
        every checkpoint unit and record uncorrectable, so every rebuild must load the other copy

@@ -29,6 +29,9 @@ module hsw_tb_flash
   // +uncorr_ckpt_copy=1 (or 2) makes the first (or second) programmed copy of every checkpoint unit UNCORRECTABLE
   int unsigned uncorr_ckpt_copy = 0;
   bit ckpt_copy_seen[logic [98:0]];
+  // +uncorr_journal makes every journal unit that holds a record UNCORRECTABLE
+  bit uncorr_journal = 0;
+  longint unsigned journal_units_lost = 0;
   longint unsigned ckpt_copies_lost = 0;
   int unsigned fail_seed = 1;
   // Program failures aimed at one kind of die-page (any, host, gc, pad, footer, sys), every fail_every-th of them
@@ -237,6 +240,7 @@ module hsw_tb_flash
     void'($value$plusargs("uncorr_rate=%d", uncorr_rate));
     if ($test$plusargs("uncorr_data_only")) uncorr_data_only = 1;
     void'($value$plusargs("uncorr_ckpt_copy=%d", uncorr_ckpt_copy));
+    if ($test$plusargs("uncorr_journal")) uncorr_journal = 1;
     void'($value$plusargs("fail_seed=%d", fail_seed));
     void'($value$plusargs("fail_kind=%s", fail_kind));
     void'($value$plusargs("fail_every=%d", fail_every));
@@ -1217,6 +1221,10 @@ module hsw_tb_flash
               ref_trim_journaled(rec.a, rec.b);
             end
           end
+        if (uncorr_journal && sp.stype == SpareJournal && sp.seq != 0) begin
+          cell_uncorrectable[ppa] = 1;
+          journal_units_lost++;
+        end
         if (uncorr_ckpt_copy != 0 && sp.stype == SpareCheckpoint) begin
           logic [98:0] copy_key = {sp.flags, sp.lba, sp.seq};
           int unsigned copy = ckpt_copy_seen.exists(copy_key) ? 2 : 1;

@@ -732,6 +732,8 @@
              u_flash.event_count("drawn_uncorrectable_SpareCheckpoint"), u_flash.event_count("drawn_uncorrectable_SpareJournal"),
              u_flash.event_count("drawn_uncorrectable_SpareAnchor"), u_flash.event_count("drawn_uncorrectable_SpareFooter"),
              u_flash.event_count("drawn_uncorrectable_SparePad"), u_flash.ckpt_copies_lost);
+    if (u_flash.uncorr_journal)
+      $display("power_gc_uncorr: %0d journal units with records made unreadable", u_flash.journal_units_lost);
     if (u_flash.uncorr_ckpt_copy != 0 && u_flash.ckpt_copies_lost == 0)
       tb_error("power_gc_uncorr: no checkpoint unit copy was made unreadable");
     if (gc_uncorr_tag.num() == 0) tb_error("power_gc_uncorr: GC met no uncorrectable unit");

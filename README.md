@@ -34,9 +34,10 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 - Journal of trims and GC uncorrectable marks in a DRAM ring, programmed into the system stream when a unit fills or
   a flush, the erase barrier or a checkpoint waits.
 - Checkpoints (periodic, on request, after format and after rebuild, and when the system stream holds too many
-  closed superblocks) that clean the map cache and program the map table and the superblock and bad-block tables of
-  the configured geometry, with the record and an anchor in two reserved superblocks programmed once everything they
-  name is durable.
+  closed superblocks) that clean the map cache and program two copies of the map table and the superblock and
+  bad-block tables of the configured geometry in different die-pages, with two copies of the record and an anchor in
+  two reserved superblocks programmed once everything they name is durable, so one unreadable checkpoint unit costs
+  nothing.
 - Power-on rebuild that finds the newest anchor, loads the checkpoint, reads every superblock header on all dies at
   once, orders each stream by its previous-superblock links (in segments where GC has erased a linked superblock),
   and replays any number of superblocks written since the checkpoint through four reused DRAM image areas per
@@ -157,8 +158,10 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   uncorrectable marks and retirements in it that are newer than the loaded checkpoint, so a trimmed LBA can read its
   older data after a rebuild. An unreadable newest anchor makes rebuild fall back to the one before it, which can
   fail the rebuild or miss journal records that the newest checkpoint released. Checkpoint units and records have two
-  copies (`doc/durability.rst`, Checkpoint copies). `power_gc_uncorr_journal` fails this way: an unreadable journal
-  unit holds GC's uncorrectable record of an LBA, and after the rebuild the LBA maps to a unit that GC has erased.
+  copies (`doc/durability.rst`, Checkpoint copies). `power_gc_uncorr_journal` fails this way: with every journal unit
+  that holds a record unreadable, LBAs read versions older than the last flush after the first cut. One run of
+  `power_gc_uncorr` (seed 104) lost GC's uncorrectable record of an LBA the same way, and the LBA then mapped to a
+  unit that GC had erased.
   The anchor case was found by reading the rebuild steps, not by a test.
 - Rebuild reads a checkpoint part unit into DRAM only when its spare-only read returned OK, so an unreadable copy
   never lands over a good one. A copy whose data read fails right after an OK spare-only read would still overwrite
