@@ -111,7 +111,8 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
        map entry onto another LBA's data
      - high
      - journal record ``{lba, seq, uncorrectable}`` counted in the all-streams watermark and replayed as a SET
-     - journal record and replay built; ``power_gc_uncorr`` (a known failure)
+     - journal record and replay built; ``power_gc_uncorr``, ``power_gc_uncorr_ckpt_first``,
+       ``power_gc_uncorr_ckpt_second``
    * - R18
      - ``C_end`` is noted before the map pages are programmed, a later eviction writes a newer unprogrammed PPA into
        the checkpoint
@@ -479,9 +480,10 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
    * - FM14
      - A program or erase failure whose status arrives in step 2 loses its bad-block row
      - low
-     - open. The row write is held by the drain and dropped at step 3, so format erases the block again and retires
-       it only if that erase fails. "Formatting again" says so
-     - no test yet
+     - fixed. The drain lets the superblock manager's DRAM requests pass, and the datapath reset waits until no row
+       update is queued or in flight and no retirement waits at the manager. An anchor failure in step 2 still loses
+       its row, as after a power cut. "Formatting again" says so
+     - ``review_format_drain_fail``
    * - FM15
      - Whether statistics count the events of steps 1 and 2
      - none

@@ -307,9 +307,15 @@ exceptions, before each round's checkpoint starts.
    * - ``power_seq_high``
      - SEQ_INIT 2,048 below 2\ :sup:`32`, traffic across it, a cut, and the sequence after rebuild
    * - ``power_gc_uncorr``
-     - GC meets injected uncorrectable units, their victims are erased and reused, then cuts. The die model draws the
-       uncorrectable units among every unit type, checkpoint part units included, and an unreadable part unit is a
-       rebuild failure with info 2 by the durability chapter, so the test is a known failure
+     - GC meets injected uncorrectable units, their victims are erased and reused, then cuts, on three seeds. The die
+       model draws the uncorrectable units among every unit type, and the test prints how many checkpoint, journal,
+       anchor, footer and pad units were drawn
+   * - ``power_gc_uncorr_journal``
+     - the faults of ``power_gc_uncorr_data``, and the die model makes every journal unit that holds a record
+       uncorrectable. Journal units have no second copy, so it is a known failure
+   * - ``power_gc_uncorr_ckpt_first``, ``power_gc_uncorr_ckpt_second``
+     - the faults of ``power_gc_uncorr_data``, and the die model makes the first (or the second) programmed copy of
+       every checkpoint unit and record uncorrectable, so every rebuild must load the other copy
    * - ``power_gc_uncorr_data``
      - the same faults with ``+uncorr_data_only``, which keeps the drawn uncorrectable units to data units, on three
        seeds
@@ -358,8 +364,8 @@ exceptions, before each round's checkpoint starts.
      - D8: checkpoints until a record lands in a superblock that holds map-table units of its own checkpoint, every
        record list checked, then a cut
    * - ``power_ckpt_duplicate``
-     - D9: after a cut, one map-table unit of the last checkpoint reads back twice and another reads UNCORRECTABLE.
-       Rebuild must fail with info 2, and the drive is formatted again
+     - D9: after a cut, one map-table unit of the last checkpoint reads back once more at a pad and both copies of
+       another read UNCORRECTABLE. Rebuild must fail with info 2, and the drive is formatted again
    * - ``power_erase_counts``
      - D10: GC erases before and after a checkpoint, a cut with no die busy. Each erase count in the table image of
        the rebuild's checkpoint, and ERASE_COUNT, lie between the dies' count and one above it
@@ -441,6 +447,11 @@ exceptions, before each round's checkpoint starts.
    * - ``review_format_anchor``
      - FM2: a failed anchor program marks a plane that still holds older anchors, a second FORMAT, traffic, a flush
        and a cut. The rebuild must load the new drive's anchor
+   * - ``review_format_drain_fail``
+     - FM14: GC running on slow dies, a FORMAT, and the next program and erase that finish in the drain fail on their
+       lowest plane. After READY the bad-block row at BBT_BASE marks every failed plane, the die model saw no erase of
+       it since the failure, and the die model's check of programs and erases on failed blocks holds through a fill
+       and random traffic on the new drive
    * - ``review_format_after_failed_rebuild``
      - FM2 after a power cut: a failed anchor program, a cut, a rebuild that fails with info 2 (LBA_COUNT changed), a
        FORMAT with the failed plane marked bad, traffic, a flush and a cut. Format's first anchor must be above every

@@ -1777,7 +1777,8 @@ module hsw_tb_top
         run_durability_test(test_name);
       "review_format_buffered", "review_format_anchor", "review_erase_count_rebuilds", "review_journal_retry",
       "review_footer_retired_plane", "review_rebuild_base", "review_ckpt_same_c",
-      "review_footer_erase_fail", "review_format_after_failed_rebuild": run_review_triage_test(test_name);
+      "review_footer_erase_fail", "review_format_after_failed_rebuild", "review_format_drain_fail":
+        run_review_triage_test(test_name);
       "regs_access": test_regs_access();
       "write_no_credit": test_write_no_credit();
       "status_after_reset": test_status_after_reset();
@@ -1811,5 +1812,10 @@ module hsw_tb_top
   // Cases taken over from unit benches
   `include "hsw_tb_tests_units.svh"
   `include "hsw_tb_tests_victim.svh"
+
+  // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
+  always @(posedge clk_i)
+    if (rst_ni && u_dut.u_rebuild.u_seq.state_q == hsw_rebuild_pkg::StHeaderWalk && u_flash.bbt_undecided.num() != 0)
+      u_flash.resolve_bbt(64'(BbtBase));
 
 endmodule

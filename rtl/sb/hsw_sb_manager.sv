@@ -89,6 +89,7 @@ module hsw_sb_manager
     input  logic                               cap_valid_i,
     input  seq_t                               cap_seq_i,
     output logic                               record_flush_o,
+    output logic                               row_busy_o,
     output stat_inc_t                          stat_o,
     output logic                               exc_valid_o,
     output exc_t                               exc_o
@@ -633,6 +634,7 @@ module hsw_sb_manager
       .dram_w_ready_i     (dram_w_ready_i),
       .dram_w_o           (dram_w_o),
       .dram_b_valid_i     (dram_b_valid_i),
+      .busy_o             (row_busy_o),
       .lane_busy_i        (fail_valid),
       .exc_valid_o        (retired_exc_valid),
       .exc_o              (retired_exc)

@@ -34,9 +34,10 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 - Journal of trims and GC uncorrectable marks in a DRAM ring, programmed into the system stream when a unit fills or
   a flush, the erase barrier or a checkpoint waits.
 - Checkpoints (periodic, on request, after format and after rebuild, and when the system stream holds too many
-  closed superblocks) that clean the map cache and program the map table and the superblock and bad-block tables of
-  the configured geometry, with the record and an anchor in two reserved superblocks programmed once everything they
-  name is durable.
+  closed superblocks) that clean the map cache and program two copies of the map table and the superblock and
+  bad-block tables of the configured geometry in different die-pages, with two copies of the record and an anchor in
+  two reserved superblocks programmed once everything they name is durable, so one unreadable checkpoint unit costs
+  nothing.
 - Power-on rebuild that finds the newest anchor, loads the checkpoint, reads every superblock header on all dies at
   once, orders each stream by its previous-superblock links (in segments where GC has erased a linked superblock),
   and replays any number of superblocks written since the checkpoint through four reused DRAM image areas per
@@ -120,7 +121,7 @@ so they do not show that the design closes at 450 MHz.
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,939 reads sent to dies, 68 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
-| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around and during anchor programs (twelve in a row), GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable data units, a superblock open across `C`, every header link, a superblock freed in the middle of a chain, factory-bad blocks, FORMAT during an anchor switch, a journal unit rewritten after a program failure, two checkpoints with one `C`, program and erase failures with cuts on 14 seeds, and up to 129 superblocks replayed with no checkpoint since format | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `retire_anchor_cuts`, `power_anchor_series`, `power_gc_buffers`, `power_random_gc`, `power_gc_uncorr_data`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_bad_blocks`, `retire_bad_cut`, `power_format_anchor_switch`, `review_journal_retry`, `review_ckpt_same_c`, `power_fail_soak`, `power_fail_soak_more`, `power_fail_soak_seeds`, `power_many_superblocks_large` |
+| after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around and during anchor programs (twelve in a row), GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units of every type, one copy of every checkpoint unit unreadable, a superblock open across `C`, every header link, a superblock freed in the middle of a chain, factory-bad blocks, FORMAT during an anchor switch, a journal unit rewritten after a program failure, two checkpoints with one `C`, program and erase failures with cuts on 14 seeds, and up to 129 superblocks replayed with no checkpoint since format | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `retire_anchor_cuts`, `power_anchor_series`, `power_gc_buffers`, `power_random_gc`, `power_gc_uncorr`, `power_gc_uncorr_data`, `power_gc_uncorr_ckpt_first`, `power_gc_uncorr_ckpt_second`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_bad_blocks`, `retire_bad_cut`, `power_format_anchor_switch`, `review_journal_retry`, `review_ckpt_same_c`, `power_fail_soak`, `power_fail_soak_more`, `power_fail_soak_seeds`, `power_many_superblocks_large` |
 | rebuild time against superblocks replayed (2 channels of 2 dies, 4-page blocks, no checkpoint since format) | 76,093 cycles from START to the end of rebuild's checkpoint with 25 superblocks replayed, 163,598 with 67 (more than the 16 image areas four times over) and 284,492 with 129 | `power_many_superblocks_small`, `power_many_superblocks`, `power_many_superblocks_large` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size, before this round's changes: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
 | the same, timed | before this round's changes: worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
@@ -168,10 +169,18 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   one journal program, for example empty superblocks picked in a row after a very large trim, would overflow it
   (VictimQueueNoOverflow). No test makes such a burst. An erase record also needs room in the system stream, so a
   system stream with no slot and a pool at the reserve would hold every erase (found by reasoning, no test).
-- `power_gc_uncorr` fails its second rebuild with info 2. The die model's drawn uncorrectable units also hit
-  checkpoint part units, and checkpoint units have no redundancy, so one unreadable part unit leaves the drive
-  without a usable checkpoint, as the durability chapter specifies. `power_gc_uncorr_data` draws the same faults on
-  data units only and passes on three seeds.
+- Journal units and anchor records are written once. One journal unit that reads back uncorrectable loses the trims,
+  uncorrectable marks and retirements in it that are newer than the loaded checkpoint, so a trimmed LBA can read its
+  older data after a rebuild. An unreadable newest anchor makes rebuild fall back to the one before it, which can
+  fail the rebuild or miss journal records that the newest checkpoint released. Checkpoint units and records have two
+  copies (`doc/durability.rst`, Checkpoint copies). `power_gc_uncorr_journal` fails this way: with every journal unit
+  that holds a record unreadable, LBAs read versions older than the last flush after the first cut. One run of
+  `power_gc_uncorr` (seed 104) lost GC's uncorrectable record of an LBA the same way, and the LBA then mapped to a
+  unit that GC had erased.
+  The anchor case was found by reading the rebuild steps, not by a test.
+- Rebuild reads a checkpoint part unit into DRAM only when its spare-only read returned OK, so an unreadable copy
+  never lands over a good one. A copy whose data read fails right after an OK spare-only read would still overwrite
+  the other copy's data with its presence byte set. The die model never does this, so it is not tested.
 - After power-on, firmware must start a rebuild before it formats a drive that may hold anchors. Format then numbers
   its anchors above every generation that rebuild saw. A format straight after reset starts from generation 1, and
   an old anchor left on a plane marked bad could then outrank the new drive's (review row FM2).
@@ -205,8 +214,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   and while the journal has no room it waits, together with the bad-block row updates queued behind it. No test
   fills the journal while an erase fails.
 - A format waits for every host command, DRAM burst and flash operation in flight, so a front end that never sends
-  an owed copy-done holds it up without end. A bad-block row written during the format's drain is dropped by the
-  datapath reset, so that block is erased again by the format (review row FM14, no test).
+  an owed copy-done holds it up without end. An anchor program or erase of a running checkpoint that fails during
+  the format's drain loses its bad-block row, so the format erases that anchor block again (review row FM14).
 - The power-loss rule names the versions of writes accepted after the last completed flush. A write accepted before
   the flush arrived and acknowledged after it can also come back, and the reference model allows it.
 - A stream whose header links are corrupt can be ordered with its segments overlapping in sequence. The allocator
