@@ -63,12 +63,13 @@ COVERAGE_BIN := $(COVERAGE_DIR)/obj/hsw_tb_top
 # C++ compile jobs, and simulations at a time
 COVERAGE_JOBS ?= 3
 COVERAGE_RUNS ?= 2
+# Named tests only, in the build as well as in the runs
 COVERAGE_TESTS ?=
 # The probes only read internal signals, so one build carries all three for the tests that need them
 COVERAGE_DEFINES := HSW_TB_WA_PROBE HSW_TB_MAP_PROBE HSW_TB_COUNTERS
 # Loops of more than 1,000 statements stay loops. Unrolled, the flash model's channel and die loops copied its
 # per-packet functions into one C++ function of about 500,000 lines, which gcc could not optimize in reasonable time.
-# Per-cycle code is built at -O2 and code that runs once at -O0.
+# Per-cycle code is built at -O2, and code that runs once, the test processes among it, at -O0.
 COVERAGE_VERILATOR_OPT := --unroll-stmts 1000
 COVERAGE_CXX_FAST ?= -O2
 COVERAGE_CXX_SLOW ?= -O0
@@ -84,25 +85,26 @@ coverage-build: $(COVERAGE_BIN)
 # when it changes, and the model is rebuilt only then.
 coverage-split:
 	@mkdir -p $(COVERAGE_DIR)
-	$(PYTHON) dv/coverage/split_tests.py $(addprefix --define ,$(COVERAGE_DEFINES)) --out $(COVERAGE_DIR)/dv/tb
+	$(PYTHON) dv/coverage/split_tests.py $(addprefix --define ,$(COVERAGE_DEFINES)) --out $(COVERAGE_DIR)/dv/tb \
+	  $(COVERAGE_TESTS)
 
 $(COVERAGE_SPLIT): coverage-split ;
 
-$(COVERAGE_BIN): $(COVERAGE_DEPS) $(COVERAGE_SPLIT)
-	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal --coverage-line --coverage-user \
+$(COVERAGE_BIN): $(COVERAGE_DEPS) $(COVERAGE_SPLIT) dv/coverage/slow_tests.py
+	$(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal --coverage-line --coverage-user \
 	  $(COVERAGE_VERILATOR_OPT) $(addprefix +define+,$(COVERAGE_DEFINES)) \
 	  --top-module hsw_tb_top $(addprefix +incdir+,$(INCDIRS)) +incdir+dv/tb \
 	  lint/verilator.vlt lint/benches.vlt dv/coverage/coverage.vlt \
 	  -f $(FILELIST) -f $(COVERAGE_DIR)/dv/tb/hsw_tb.f dv/tb/hsw_tb_cover.sv \
-	  dv/cmodel/hsw_ref.c -j $(COVERAGE_JOBS) --Mdir $(COVERAGE_DIR)/obj -o hsw_tb_top \
-	  -MAKEFLAGS OPT_FAST=$(COVERAGE_CXX_FAST) -MAKEFLAGS OPT_SLOW=$(COVERAGE_CXX_SLOW) \
-	  -MAKEFLAGS OPT_GLOBAL=$(COVERAGE_CXX_FAST) 2>&1 | tee $(COVERAGE_DIR)/build.log
+	  dv/cmodel/hsw_ref.c --Mdir $(COVERAGE_DIR)/obj -o hsw_tb_top 2>&1 | tee $(COVERAGE_DIR)/build.log
 	@if grep -q '^%Warning' $(COVERAGE_DIR)/build.log; then \
-	  echo "coverage-build: Verilator -Wall warnings in $(COVERAGE_DIR)/build.log"; rm -f $@; exit 1; fi
+	  echo "coverage-build: Verilator -Wall warnings in $(COVERAGE_DIR)/build.log"; exit 1; fi
+	$(PYTHON) dv/coverage/slow_tests.py --obj $(COVERAGE_DIR)/obj --prefix Vhsw_tb_top
+	$(MAKE) -C $(COVERAGE_DIR)/obj -f Vhsw_tb_top.mk -j $(COVERAGE_JOBS) OPT_FAST=$(COVERAGE_CXX_FAST) \
+	  OPT_SLOW=$(COVERAGE_CXX_SLOW) OPT_GLOBAL=$(COVERAGE_CXX_FAST) 2>&1 | tee -a $(COVERAGE_DIR)/build.log
 
-# Every run must pass, apart from the known failures of dv/known_failures.txt, whose data stays out of the merge. The
-# report fails below 90% of lines or branches, on an exclusion without a reason or that matches nothing, and on a
-# cover point of the test plan that was never hit.
+# Every run must pass. The report fails below 90% of lines or branches, on an exclusion without a reason or that
+# matches nothing, and on a cover point of the test plan that was never hit.
 coverage: $(COVERAGE_BIN)
 	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated
 	status=0; \

@@ -73,6 +73,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--define", action="append", default=[], help="a define of the coverage build")
     parser.add_argument("--out", required=True)
+    parser.add_argument("names", nargs="*", help="build only these tests")
     options = parser.parse_args()
 
     top_path = os.path.join(ROOT, "dv", "tb", "hsw_tb_top.sv")
@@ -86,6 +87,11 @@ def main():
     try:
         tests = run_tests.parse_list(os.path.join(ROOT, "dv", "tests.txt"))
         runs, _ = coverage_run.select(tests, options.define)
+        if options.names:
+            unknown = set(options.names) - {test["name"] for test, _ in runs}
+            if unknown:
+                raise ValueError(f"not in the coverage build's list: {' '.join(sorted(unknown))}")
+            runs = [(test, seed) for test, seed in runs if test["name"] in options.names]
         if text.count(CASE_OPEN) != 1 or text.count(CASE_CLOSE) < 1:
             raise ValueError("the test dispatch of hsw_tb_top.sv is not where it was expected")
         start = text.index(CASE_OPEN)
