@@ -845,11 +845,16 @@ Coverage
 
 Line and branch coverage of the RTL is measured by Verilator, because the simulator counts neither. ``make
 coverage`` builds the top-level testbench in Verilator (``build/coverage``) with the cover points of
-``dv/tb/hsw_tb_cover.sv`` bound into it, runs the tests named in ``dv/coverage/tests.txt`` on their fixed seeds, one
-data file per run, merges the files and prints a table per unit. The tests keep the plusargs and seeds of
-``dv/tests.txt``, and every run must pass. The design starts from random values drawn from the seed, as in the
-simulator, but Verilator draws the testbench's random numbers in its own way, so a test sees other traffic than it
-does in ``make test``. The testbench itself is not measured (``dv/coverage/coverage.vlt``).
+``dv/tb/hsw_tb_cover.sv`` bound into it and runs every top-level test of ``dv/tests.txt`` that this build can run,
+with the plusargs and seeds of the list, two runs at a time. It then merges the data files of the runs and prints a
+table per unit. Every run must pass. ``dv/coverage/run.py`` prints each test it leaves out and the reason. These are
+the tests of the four reduced builds and of the build with the RAM macro models, whose parameters or sources differ,
+and the known failures of ``dv/known_failures.txt``, whose data would stay out of the merge anyway. The three probe
+defines (``HSW_TB_WA_PROBE``, ``HSW_TB_MAP_PROBE`` and ``HSW_TB_COUNTERS``) are compiled in together, because the
+probes only read internal signals, so the tests that need one of them run in the same build. Verilator draws the
+testbench's random numbers in its own way, so a test sees other traffic than it does in ``make test``. The testbench
+itself is not measured (``dv/coverage/coverage.vlt``). ``make coverage COVERAGE_TESTS="smoke random_mix"`` builds
+and runs the named tests only.
 
 We count a source line as covered when any instance of its module ran it. Branches are the arms of every ``if``,
 ``?:`` and ``case``, as Verilator marks them, again merged over instances. The target is 90% of the lines and 90% of
@@ -858,15 +863,23 @@ the branches of the whole design, on the default build. Lines that no test can r
 file), and the report fails on a rule without a reason or one that matches nothing. It also fails when a cover
 point of the test plan was never hit.
 
-Two things differ from the simulator runs. Verilator inlines every task that a process calls, so the main process
-of the testbench top, which dispatches every test, became one C++ coroutine of about 1.5 million lines, and the C++
-compilers ran out of memory on it (gcc at -O0 past 5 GB, clang 14 at 6 GB, on a machine shared with other jobs).
-``dv/coverage/split_tests.py`` therefore writes a copy of ``hsw_tb_top.sv`` into ``build/coverage/tb`` in which
-each listed test runs in an initial block of its own, started by the main process after reset, and the build
-compiles that copy at -O0. The runs also start from zeros (``+verilator+rand+reset+0``) rather than random values,
-because Verilator sees no reset edge at time zero. From random values the first clock edge ran with the datapath
-reset released and the assertions on, and ``OneFirstPerCycle`` of ``hsw_alloc_sb_events`` fired there. ``build/coverage/missed_lines.txt`` lists every missed line, and
-``build/coverage/annotated`` holds the sources with their counts.
+Verilator inlines every task and function that a process calls, and the build is arranged around that. The main
+process of the testbench top dispatches every test, so it became one C++ coroutine of about 1.5 million lines, which
+the C++ compilers ran out of memory on. ``dv/coverage/split_tests.py`` therefore writes a copy of ``hsw_tb_top.sv``
+into ``build/coverage/dv/tb`` in which each test runs in an initial block of its own, started by the main process
+after reset. The flash model's clocked process had the same problem. It walks the 8 channels and 64 dies in loops,
+and Verilator unrolled them with the per-packet functions copied into every iteration, which made one C++ function
+of about 520,000 lines. gcc could only build that at -O0, and the model then ran at about 900 cycles a second. The
+build now leaves loops of more than 1,000 statements rolled (``--unroll-stmts 1000``) and compiles the per-cycle code
+at -O2 and the code that runs once, the test processes among it, at -O0. The runs start from zeros (``+verilator+rand+reset+0``) rather than random values, because Verilator sees no
+reset edge at time zero. From random values the first clock edge ran with the datapath reset released and the
+assertions on, and ``OneFirstPerCycle`` of ``hsw_alloc_sb_events`` fired there. ``build/coverage/missed_lines.txt``
+lists every missed line, and ``build/coverage/annotated`` holds the sources with their counts.
+
+The same Verilator run lints the testbench with ``-Wall`` and the waivers of ``lint/verilator.vlt`` and
+``lint/benches.vlt``, and the build fails on any warning. The copy of the testbench top sits under a ``dv/`` folder
+so that the bench waivers apply to it as they do to the original. ``make lint-tb`` runs the same lint on its own,
+and slang on the testbench with the cover points.
 
 The cover points watch the ports and the top-level signals of the block, and a few states of the die model at a
 power cut.
@@ -922,15 +935,20 @@ power cut.
 Results
 ~~~~~~~
 
-``make coverage`` has not been run whole. On a machine shared with other jobs the build took 21 minutes (12 in
-Verilator, 9 in the C++ compiler with four jobs), and ``smoke`` alone ran 15 minutes (227 s of CPU for 62,000
-cycles at -O0), so the full list would take hours on the two runs at a time we had. The table gives the two runs
-that finished, ``smoke`` on seed 1 and ``random_mix`` on seed 5, merged and reported by the same scripts (``dv/coverage/run.py``,
-``verilator_coverage`` and ``dv/coverage/report.py``). The RTL has changed since that build, so the figures are a first
-look only. No exclusion rules were applied, since no run covers enough of the design yet to tell unreachable lines from untested
-ones. Both totals are below the target of 90%.
+``make coverage`` has not been run whole. With the 107 tests of the whole list in one build, Verilator's own stage
+had not finished after 24 minutes (600 s of CPU on a machine shared with other jobs) and was stopped. Its time grows
+faster than the number of tests: the same stage in lint mode took 57 s of CPU for the first 10 tests of the list and
+167 s for the first 30. Why is not known yet. The figures below come from the steps of ``make coverage``, run one
+by one as the target now runs them, with ``COVERAGE_TESTS`` naming 28 tests chosen to reach every unit: ``smoke``, ``random_mix``, ``trim_large``,
+``flush_fua``, ``regs_access``, ``stats_exceptions``, ``dram_error``, ``program_fail_stripe``, ``erase_fail``,
+``uncorrectable_read``, ``fail_system``, ``fail_pad``, ``fail_footer``, ``fail_one_die``, ``power_format_cut``,
+``power_sb_across_c``, ``power_fail_footer``, ``power_rebuild_cut``, ``power_trim_ckpt``, ``rebuild_start_ready``,
+``format_twice``, ``refresh``, ``journal_serials``, ``ckpt_traffic``, ``urgent_reads``, ``trim_urgent``,
+``gc_overwrite_race`` and ``review_format_buffered``. Its Verilator stage took about 2 minutes, the C++ compiler 16
+minutes with three jobs (19 minutes of CPU), and the 30 runs 15 minutes two at a time, all on the shared machine.
+Every run passed. No exclusion rule was applied.
 
-.. list-table:: ``smoke`` (seed 1) and ``random_mix`` (seed 5) on the coverage build
+.. list-table:: 28 tests (30 runs) on the coverage build (``make coverage`` steps with ``COVERAGE_TESTS``)
    :header-rows: 1
 
    * - unit
@@ -939,15 +957,15 @@ ones. Both totals are below the target of 90%.
      - branches
      - branch %
    * - alloc
-     - 916
+     - 935
+     - 98.2
+     - 435
      - 95.4
-     - 418
-     - 87.6
    * - ckpt
-     - 480
-     - 87.7
-     - 295
-     - 79.7
+     - 501
+     - 96.0
+     - 306
+     - 90.8
    * - common
      - 259
      - 75.7
@@ -955,76 +973,86 @@ ones. Both totals are below the target of 90%.
      - 75.9
    * - gc
      - 259
-     - 94.2
+     - 97.3
      - 136
-     - 88.2
+     - 94.1
    * - intake
      - 433
      - 100.0
      - 187
-     - 98.4
+     - 99.5
    * - journal
      - 208
-     - 96.6
+     - 100.0
      - 85
-     - 94.1
+     - 98.8
    * - map
      - 782
-     - 94.4
+     - 99.4
      - 321
-     - 86.3
+     - 97.8
    * - rebuild
-     - 1,456
-     - 45.3
-     - 753
-     - 29.0
-   * - regs
-     - 356
-     - 88.2
-     - 199
-     - 78.4
-   * - sb
+     - 1,628
+     - 96.8
      - 818
-     - 82.9
-     - 430
-     - 70.7
+     - 93.2
+   * - regs
+     - 366
+     - 99.2
+     - 206
+     - 98.5
+   * - sb
+     - 876
+     - 91.4
+     - 464
+     - 87.3
    * - sched
      - 527
-     - 97.9
+     - 99.6
      - 206
-     - 95.6
+     - 99.5
    * - top
      - 37
-     - 86.5
+     - 100.0
      - 29
-     - 58.6
+     - 93.1
    * - valid
-     - 525
+     - 530
      - 96.6
-     - 230
-     - 91.7
+     - 232
+     - 94.8
    * - wear
-     - 94
-     - 90.4
-     - 58
-     - 81.0
+     - 135
+     - 91.1
+     - 77
+     - 81.8
    * - wm
      - 316
-     - 94.0
+     - 99.1
      - 150
-     - 86.0
+     - 94.7
    * - total
-     - 7,466
-     - 83.0
-     - 3,630
-     - 72.8
+     - 7,792
+     - 96.4
+     - 3,785
+     - 93.3
 
-Most missed lines lie in rebuild (797 of its 1,456 lines, in ``hsw_rebuild_seq``, ``_order``, ``_stream``,
-``_footer`` and ``_image``), which only the power-cut tests reach, then in the superblock manager and the common
-modules. Seven cover points were hit (``ReadHostBuffer``, ``ReadGcBuffer``, ``RelocLostToWrite``,
-``RelocLostToTrim``, ``ReadSuspendsErase``, ``UrgentEntered`` and ``CommandInvalid``). The power-cut, failure and
-DRAM-error tests of the list were not run on this build, so which lines the whole list leaves uncovered is not known
-yet.
+Both totals are above the target of 90%. The superblock manager's branches (87.3%), the wear leveler's (81.8%) and
+the common modules are below it, and the files with the most missed lines are the victim selector (50) and the two
+RAM wrappers (63 together). The target still fails, because 10 of the 45 cover points of the test plan were not hit:
+``ApbFirstCycle``, ``CutDuringCheckpoint``, ``CutDuringFooter``, ``EraseWaitsRead``, ``ExceptionReadRebuildFail``,
+``ExceptionReadReserveUsed``, ``RebuildFailed``, ``ReplaceDiscarded``, ``SequenceCrosses32`` and ``WearVictim``.
+Whether the tests outside the 28 hit them was not measured. ``EraseWaitsRead`` is the case that ``erase_waits_read``
+is after, and that test is a known failure, which the coverage runs leave out.
+
+The speed of the Verilator model was measured on a build of ``smoke`` alone, with ``perf`` on the model and
+the sizes of its generated C++. Before the change, 520,000 of the model's 615,000 lines of C++ were one function, mostly the
+flash model's clocked process, and ``smoke`` (about 55,000 cycles) took 59 s of CPU at -O0. ``perf`` then spread the time over the
+design's clocked and combinational functions, none above about 4%, the assertion sampling among them, so no single
+testbench construct dominated. With the long loops left rolled the model has 141,000 lines, its largest function
+63,000, the C++ took 19 minutes of CPU at -O2 with three jobs, and ``smoke`` ran in 13 s of CPU, about 4,300 cycles a
+second. The test processes, which the first build compiled at -O2 along with the per-cycle code, are now compiled at
+-O0 (``dv/coverage/slow_tests.py``).
 
 Formal proofs
 -------------

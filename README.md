@@ -83,7 +83,7 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build, the four reduced builds and every unit bench, and slang on the top-level testbench |
-| `make lint-tb` | Verilator `-Wall` on the top-level testbench, outside CI |
+| `make lint-tb` | Verilator `-Wall` on the top-level testbench as the coverage build takes it, and slang on the testbench with the cover points (outside CI; on the whole test list it runs longer than 24 minutes) |
 | `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator on fixed seeds, the reduced builds included, longest first by `dv/test_times.tsv`; ends with `N passed, N failed` |
 | `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
@@ -92,8 +92,7 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
 | `make sta` | slow-corner timing of the `make synth` netlist without wires and after a rough placement, worst path per unit (outside CI; fails while a path misses) |
-| `make verilator-smoke` | Verilator build of the top-level testbench running `smoke` (outside CI; the C++ build is long) |
-| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from Verilator running the tests of `dv/coverage/tests.txt` (outside CI; `doc/verification.rst`, Coverage) |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from Verilator running every default-build top-level test of `dv/tests.txt`, two at a time; `COVERAGE_TESTS="..."` builds and runs named tests only (outside CI; `doc/verification.rst`, Coverage) |
 
 `make test TESTS="smoke gc_steady"` runs only the named tests.
 
@@ -238,13 +237,18 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   guards against still trips the StateChangeLegal assertion of the superblock table in every test.
 - `status_after_reset` fails: STATUS reads 0x10 (THROTTLE set) from 13 cycles after reset until format, where the
   power-on sequence of `doc/interface.rst` says STATUS is 0.
-- `make coverage` is outside CI and has not been run whole. Its Verilator build took about 20 minutes at -O0 and one
-  run of `smoke` 15, and a build at -O1 had compiled 17 of 63 C++ files after 47 minutes on the loaded machine, so it
-  was stopped. Only `smoke` and `random_mix` have been measured: 83.0% of the RTL's lines and 72.8% of its branches
-  against the 90% target, with 7 of the test plan's cover points hit, before this round's changes.
-- Verilator's lint of the top-level testbench (`make lint-tb`) is outside CI. It ran past 45 minutes, and this
-  round's attempts stopped at their limits of 15, 24 and 40 minutes with no output, so its result on the testbench
-  as it stands is not known. slang lints the testbench in `make lint`.
+- `make coverage` is outside CI and has not been run whole. With all 107 default-build top-level tests in one
+  Verilator build, Verilator's own stage had not finished after 24 minutes and was stopped, and its time grows faster
+  than the number of tests (57 s of CPU for 10 tests, 167 s for 30, in lint mode). The steps of the target run with
+  `COVERAGE_TESTS` naming 28 tests gave 96.4% of the RTL's lines and 93.3% of its branches against the 90% target,
+  but 10 of the test plan's 45 cover points were not hit, so the target fails. That build took about 18 minutes and
+  its 30 runs 15 minutes two at a time on the shared machine, so coverage is not in `.ci/run`. The tests of the
+  reduced builds and of `smoke_macros` (other parameters or sources) and the known failures are left out of the
+  coverage runs, and the unit benches are not run under Verilator.
+- Verilator's `-Wall` lint of the top-level testbench is outside `make lint`. It runs in the coverage build and in
+  `make lint-tb`, on the coverage build's copy of the testbench top, and was clean for the 28 tests above. With the
+  whole list it is as slow as the coverage build's Verilator stage, far over the five minutes `make lint` allows.
+  Verilator lints only the coverage build's define set, and slang lints every define set.
 - The `pnr` target, equivalence checking of netlists and gate-level simulation do not exist. `make synth` and `make
   sta` were not run on this round's changes, which add untimed logic: the free pool's rotate and 64-to-1 push mux,
   the per-bucket minimum compares, the walker's die pick across 64 dies and the rebuild's new replay and share
