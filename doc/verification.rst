@@ -946,7 +946,9 @@ by one as the target now runs them, with ``COVERAGE_TESTS`` naming 28 tests chos
 ``format_twice``, ``refresh``, ``journal_serials``, ``ckpt_traffic``, ``urgent_reads``, ``trim_urgent``,
 ``gc_overwrite_race`` and ``review_format_buffered``. Its Verilator stage took about 2 minutes, the C++ compiler 16
 minutes with three jobs (19 minutes of CPU), and the 30 runs 15 minutes two at a time, all on the shared machine.
-Every run passed. No exclusion rule was applied.
+Every run passed. No exclusion rule was applied. The target itself, run as ``make coverage COVERAGE_TESTS=smoke``,
+built, ran both seeds, merged and reported in 7 minutes, and failed as it should (77.1% of lines, 64.3% of
+branches and 43 cover points not hit).
 
 .. list-table:: 28 tests (30 runs) on the coverage build (``make coverage`` steps with ``COVERAGE_TESTS``)
    :header-rows: 1
