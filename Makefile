@@ -218,15 +218,19 @@ sta: $(SYNTH_NETLIST)
 # Place and route, one unit at a time as its own top, through the stock OpenROAD flow from syn/pnr/config.mk and
 # the one SDC; outside CI. Each unit is synthesized, placed, routed and finished, its routed netlist is proved equal
 # to its RTL, and syn/pnr/pnr_table.py gathers the reports. The target fails if any unit misses.
-PNR_UNITS := hsw_regs hsw_sb_manager hsw_victim_select hsw_gc_engine hsw_wm_ctrl hsw_axi_mux hsw_format
+PNR_UNITS := hsw_flash_sched hsw_write_alloc hsw_rebuild hsw_sb_manager hsw_regs hsw_victim_select hsw_gc_engine \
+  hsw_wm_ctrl hsw_axi_mux hsw_format
 UNIT ?= $(PNR_UNITS)
 PNR_DIR := $(abspath $(BUILD)/pnr)
 PNR_CORES ?= 3
 # A flow run past this many seconds is stopped and the unit counts as missed
 PNR_TIMEOUT ?= 2400
 
-# Units past 40,000 cells run at reduced sizes, set here as package localparams
-PNR_SIZES_hsw_flash_sched :=
+# Units past 40,000 cells run on 2 channels of 2 dies, set as package localparams of a copy of the package
+PNR_REDUCED := NumChannels=2 DiesPerChannel=2 ChannelWidth=1 DieInChannelWidth=1 DieWidth=2
+PNR_SIZES_hsw_flash_sched := $(PNR_REDUCED)
+PNR_SIZES_hsw_write_alloc := $(PNR_REDUCED)
+PNR_SIZES_hsw_rebuild := $(PNR_REDUCED)
 
 .PHONY: pnr pnr-unit
 pnr:

@@ -28,4 +28,7 @@ export PLACE_DENSITY ?= 0.55
 export GPL_TIMING_DRIVEN = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 export TNS_END_PERCENT = 100
+
+# Unit summary at the end of the final report
 export POST_FINAL_REPORT_TCL = $(PNR_REPORT_TCL)
+

@@ -59,7 +59,10 @@ def main():
             drc = count_drc(os.path.join(base.format("reports"), "5_route_drc.rpt"))
         except Missing as error:
             print(f"pnr_table: {unit}: {error}", file=sys.stderr)
-            rows.append([unit] + ["-"] * 10 + ["not run"] * 1 + ["incomplete"])
+            # A flow that stopped in detailed route still leaves the router's markers
+            drc_report = os.path.join(base.format("reports"), "5_route_drc.rpt")
+            drc = str(count_drc(drc_report)) if os.path.exists(drc_report) else "-"
+            rows.append([unit] + ["-"] * 8 + [drc, "-", "not run", "incomplete"])
             failed = True
             continue
         equivalence = read_equivalence(os.path.join(folder, "equiv", "status"))
