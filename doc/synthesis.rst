@@ -4,17 +4,17 @@ Synthesis and timing
 The whole design, the journal, checkpoint, rebuild and footer logic included, is synthesized at the slow corner of
 ASAP7 (RVT cells, SS libraries) with the RAM wrappers built from the platform's fakeram and fakeregfile macros
 (``HSW_ASAP7_MACROS``), and the netlist is then timed by the layout tool's timing engine. The clock is 2,222 ps
-(450 MHz). Nothing has been placed and routed yet, so every figure here comes from a netlist and at most a rough
-placement.
+(450 MHz). The whole design is too large for the layout flow, so units are placed and routed one at a time, each as
+its own top (`Place and route by unit`_). All other figures come from a netlist and at most a rough placement.
 
 Constraints
 -----------
 
 ``syn/hsw_ftl.sdc`` holds one clock on ``clk_i`` with a period of 2,222 ps. Every input and output other than the
 clock and reset has a maximum delay of a fifth of the period (444.4 ps) and a minimum delay of 20 ps outside the
-block. The reset is released synchronously outside the block, so ``rst_ni`` has a maximum input delay only and is
-timed as recovery. There are no false paths or multicycle paths. The libraries, LEF files and cell choices are in
-``syn/asap7.mk``.
+block. The reset is released synchronously outside the block, so ``rst_ni`` is timed as recovery and removal, with
+the same maximum and minimum delays as the other inputs. There are no false paths or multicycle paths. The
+libraries, LEF files and cell choices are in ``syn/asap7.mk``.
 
 Flow
 ----
@@ -36,6 +36,10 @@ Flow
      - timing of the ``make synth`` netlist in three views (below), with the worst path into each unit
        (``syn/sta.tcl``); it fails while any setup path misses
      - ``sta/summary.txt``, ``sta/units_*.txt``, ``sta/unit_paths_*.rpt``, ``sta/worst_paths_*.rpt``
+   * - ``make pnr``
+     - synthesis, place and route and an equivalence proof of each unit of ``PNR_UNITS`` (or ``UNIT=...``) on its
+       own, with a table of the results (`Place and route by unit`_); it fails while any unit misses
+     - ``pnr/table.txt``, ``pnr/UNIT/``
 
 The timing script charges a path to the unit of its endpoint. Units are the first level of the flat register and
 macro names (``u_map.u_cache.s3_op_q`` belongs to ``u_map``). Cells that synthesis named by number belong to no unit,
@@ -464,6 +468,132 @@ The map request path from the intake (-957.9 ps in the run before this one) does
 paths in this run, as the placement moves between runs; its window compares are now registered (above). The paths
 of the write allocator, superblock manager, checkpoint, journal, rebuild, system-op arbiter, format control,
 registers, validity tracker and wear leveling are not changed here.
+
+Place and route by unit
+-----------------------
+
+The full design is about 1.2 million cells with 1,013 RAM macros, far more than the layout flow can take, so
+``make pnr`` takes the units one at a time. Each unit is synthesized as its own top with the same libraries, cell
+choices and SDC as ``make synth``, so its ports get the delays of every other port (444.4 ps maximum and 20 ps
+minimum). The netlist then goes through the stock OpenROAD-flow-scripts for ASAP7 from ``syn/pnr/config.mk``:
+floorplan and macro placement, timing-driven global placement with repair, clock tree synthesis, global and detailed
+route, and the final report. Both corners are timed and repaired (``CORNERS = WC BC``, SS at 0.63 V and 100 C, FF at
+0.77 V and 25 C), and the RAM macros come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The die is sized
+for 40% utilization and placed at a density of 0.55 for every unit. A hook at the end of the final report
+(``syn/pnr/unit_report.tcl``) writes cells, registers, macros, area, nets left without wires and the worst setup and hold slack at each corner, with the parasitics that the
+final report extracts from the routed layout. ``syn/pnr/pnr_table.py`` reads that file and the router's DRC report of every unit into
+``pnr/table.txt``, and fails on a missing report.
+
+A unit meets when every net is routed, the router leaves no DRC marker, setup and hold slack are positive at both
+corners, and the routed netlist (``6_final.v``) is proved equal to the unit's RTL. The proof compares the netlist
+with a reference written from the same RTL and sizes, with the synthesis stages as hints. A flow run is stopped after
+40 minutes (``PNR_TIMEOUT``) and the unit then counts as missed.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+A unit past 40,000 cells runs on 2 channels of 2 dies instead of 8 of 8. ``PNR_REDUCED`` in the Makefile sets the
+package's ``NumChannels``, ``DiesPerChannel``, ``ChannelWidth``, ``DieInChannelWidth`` and ``DieWidth``, and
+``syn/pnr/sizes.py`` writes a copy of ``hsw_pkg`` with these values into the unit's build folder, which synthesis and
+the reference of the proof then read. All other sizes stay as shipped. The reduced builds are not simulated, and a path that grows with the channel count (such as the
+scheduler's status lanes over eight channels) is shorter there than in the full design.
+
+Results
+~~~~~~~
+
+Each row below was measured by ``make pnr`` one unit at a time (``UNIT=...``), at the settings of
+``syn/pnr/config.mk`` as committed. Slack is the worst of any path at that corner, in picoseconds, and cells count
+every placed cell but fill and tap cells. A run of the default unit list as a whole has not been made. The registers
+and the watermark controller meet, and every unit with RAM macros misses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - cells (synthesis, placed)
+     - registers
+     - RAM macros
+     - setup WC, hold WC, setup BC, hold BC
+     - DRC markers
+     - routed
+     - equivalence
+     - result
+   * - ``hsw_regs``
+     - full size
+     - 22,672, 29,419
+     - 4,451
+     - 0
+     - +203.4, +63.0, +841.8, +26.8
+     - 0
+     - yes
+     - proved
+     - met
+   * - ``hsw_wm_ctrl``
+     - full size
+     - 5,619, 6,732
+     - 824
+     - 0
+     - +58.2, +33.0, +930.2, +16.3
+     - 0
+     - yes
+     - proved
+     - met
+   * - ``hsw_gc_engine``
+     - full size
+     - 31,582, not reported
+     - 8,247
+     - 10
+     - not reported (+44.2 worst setup after global route)
+     - 1,113
+     - every net has wires, with markers
+     - not run
+     - missed: the markers stop extraction in the final report
+   * - ``hsw_flash_sched``
+     - 2 channels of 2 dies
+     - 61,968, not reported
+     - 15,973
+     - 8
+     - not reported (+182.0 worst setup after global route)
+     - 397
+     - no
+     - not run
+     - missed: the router stops with markers left
+   * - ``hsw_rebuild``
+     - 2 channels of 2 dies
+     - 97,404, not reported
+     - 22,481
+     - 103
+     - not reported (-9.5 worst setup after global route, ``rst_ni`` to ``u_place.load_o[113]``)
+     - 6,536 after 25 minutes
+     - no
+     - not run
+     - missed: stopped in detailed route to leave the machine to other units
+   * - ``hsw_sb_manager``
+     - full size
+     - 32,660, not reported
+     - 7,294
+     - 224
+     - not reported (-17.3 worst setup and -333.4 worst hold after clock tree synthesis)
+     - not reached
+     - no
+     - not run
+     - missed: stopped in global route's timing repair after 17 minutes, at -306 setup
+
+Three things stand out. First, every unit with RAM macros leaves markers, and nearly all of them are on M4 beside
+the power nets (855 of 898 in the scheduler's second try, 1,051 of 1,113 in the GC engine, 798 of those naming VDD or
+VSS). We think the router's wires meet the macros' own M4 power pins across the 2 um halo (``MACRO_PLACE_HALO``),
+but this has not been tried with a wider halo. Second, the clock tree does not balance registers against the
+macros' clock pins. In the superblock manager it reached the macros at 420 ps and the registers at up to 815 ps (374
+ps of skew). Paths from a macro into a register then missed hold by up to 741 ps (9,766 endpoints before repair),
+the hold buffers cost setup, and hold repair found the rows packed (1,950 fixes wanted where the rows had no room). The rebuild unit showed the same, 333 ps. Third, a second
+try of the scheduler at 30% utilization and a density of 0.45 left more markers (898) than the first (397), so the
+committed settings keep 40% and 0.55.
+
+The write allocator, victim selector, map update engine, intake, validity tracker, checkpoint, journal, wear
+leveling, refresh, format control, AXI mux, format fill and the two arbiters were not placed and routed. The write allocator is 135,727 cells with 2 channels of 2 dies, and the map update engine
+(about 115,000 cells) and the intake (about 92,000) do not shrink with the channel count, so they need further
+reduced sizes that ``PNR_REDUCED`` does not give yet.
 
 Registers and RAMs
 ------------------
