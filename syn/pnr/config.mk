@@ -32,3 +32,11 @@ export TNS_END_PERCENT = 100
 # Unit summary at the end of the final report
 export POST_FINAL_REPORT_TCL = $(PNR_REPORT_TCL)
 
+
+# Units with more pins than a die at 40% has room for get a larger die
+ifeq ($(PNR_TOP),hsw_axi_mux)
+export CORE_UTILIZATION = 4
+endif
+ifeq ($(PNR_TOP),hsw_format)
+export CORE_UTILIZATION = 15
+endif
