@@ -248,6 +248,26 @@ among it the checkpoint, journal, rebuild, wear leveling, refresh and format con
      - 1,231
      - 236
      - 0
+   * - ``hsw_axi_mux``
+     - full size, 4% utilization
+     - 8,246, 17,644
+     - 1,304
+     - 0
+     - +822.5, +80.0, +1,114.8, +33.6
+     - 0
+     - yes
+     - proved
+     - met
+   * - ``hsw_format``
+     - full size, 15% utilization
+     - 1,483, 1,891
+     - 234
+     - 0
+     - +488.5, +12.8, +1,270.3, +10.4
+     - 0
+     - yes
+     - proved
+     - met
    * - ``hsw_gc_engine``
      - 31,483
      - 8,247
@@ -479,7 +499,8 @@ minimum). The netlist then goes through the stock OpenROAD-flow-scripts for ASAP
 floorplan and macro placement, timing-driven global placement with repair, clock tree synthesis, global and detailed
 route, and the final report. Both corners are timed and repaired (``CORNERS = WC BC``, SS at 0.63 V and 100 C, FF at
 0.77 V and 25 C), and the RAM macros come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The die is sized
-for 40% utilization and placed at a density of 0.55 for every unit. A hook at the end of the final report
+for 40% utilization and placed at a density of 0.55. The AXI mux and the format fill have more pins than such a
+die can take, so they get 4% and 15% utilization, which the pin count sets. A hook at the end of the final report
 (``syn/pnr/unit_report.tcl``) writes cells, registers, macros, area, nets left without wires and the worst setup and hold slack at each corner, with the parasitics that the
 final report extracts from the routed layout. ``syn/pnr/pnr_table.py`` reads that file and the router's DRC report of every unit into
 ``pnr/table.txt``, and fails on a missing report.
@@ -503,8 +524,8 @@ Results
 
 Each row below was measured by ``make pnr`` one unit at a time (``UNIT=...``), at the settings of
 ``syn/pnr/config.mk`` as committed. Slack is the worst of any path at that corner, in picoseconds, and cells count
-every placed cell but fill and tap cells. A run of the default unit list as a whole has not been made. The registers
-and the watermark controller meet, and every unit with RAM macros misses.
+every placed cell but fill and tap cells. A run of the default unit list as a whole has not been made. The four
+units without RAM macros meet, and every unit with RAM macros misses.
 
 .. list-table::
    :header-rows: 1
@@ -591,7 +612,7 @@ try of the scheduler at 30% utilization and a density of 0.45 left more markers 
 committed settings keep 40% and 0.55.
 
 The write allocator, victim selector, map update engine, intake, validity tracker, checkpoint, journal, wear
-leveling, refresh, format control, AXI mux, format fill and the two arbiters were not placed and routed. The write allocator is 135,727 cells with 2 channels of 2 dies, and the map update engine
+leveling, refresh, format control, and the two arbiters were not placed and routed. The write allocator is 135,727 cells with 2 channels of 2 dies, and the map update engine
 (about 115,000 cells) and the intake (about 92,000) do not shrink with the channel count, so they need further
 reduced sizes that ``PNR_REDUCED`` does not give yet.
 

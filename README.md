@@ -123,7 +123,7 @@ routed, one at a time (`make pnr`), so the figures do not show that the design c
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around and during anchor programs (twelve in a row), GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable data units, a superblock open across `C`, every header link, a superblock freed in the middle of a chain, factory-bad blocks, FORMAT during an anchor switch, a journal unit rewritten after a program failure, two checkpoints with one `C`, program and erase failures with cuts on 14 seeds, and up to 129 superblocks replayed with no checkpoint since format | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `retire_anchor_cuts`, `power_anchor_series`, `power_gc_buffers`, `power_random_gc`, `power_gc_uncorr_data`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_bad_blocks`, `retire_bad_cut`, `power_format_anchor_switch`, `review_journal_retry`, `review_ckpt_same_c`, `power_fail_soak`, `power_fail_soak_more`, `power_fail_soak_seeds`, `power_many_superblocks_large` |
 | rebuild time against superblocks replayed (2 channels of 2 dies, 4-page blocks, no checkpoint since format) | 76,093 cycles from START to the end of rebuild's checkpoint with 25 superblocks replayed, 163,598 with 67 (more than the 16 image areas four times over) and 284,492 with 129 | `power_many_superblocks_small`, `power_many_superblocks`, `power_many_superblocks_large` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size, before this round's changes: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
-| every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL, unit by unit | the registers (`hsw_regs`) and the watermark controller (`hsw_wm_ctrl`), at full size, met. The flash scheduler (2 channels of 2 dies), GC engine, rebuild (2 channels of 2 dies) and superblock manager missed, and the other units were not run: listed (`doc/synthesis.rst`) | `make pnr` |
+| every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL, unit by unit | the registers (`hsw_regs`), watermark controller (`hsw_wm_ctrl`), AXI mux (`hsw_axi_mux`) and format fill (`hsw_format`), at full size, met. The flash scheduler (2 channels of 2 dies), GC engine, rebuild (2 channels of 2 dies) and superblock manager missed, and the other units were not run: listed (`doc/synthesis.rst`) | `make pnr` |
 | the same, timed | before this round's changes: worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
 
 In `gc_steady` both sides count host, GC, pad, footer, journal, checkpoint and anchor units, and the C model follows
@@ -235,19 +235,20 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Layout
 
-- `make pnr` places and routes one unit at a time as its own top, at full size below 40,000 cells and on 2 channels
-  of 2 dies above (`PNR_REDUCED`). Of the units run, only the registers and the watermark controller meet. The reduced builds are not simulated.
+- `make pnr` places and routes one unit at a time as its own top, at full size below 40,000 cells and on 2 channels of
+  2 dies above (`PNR_REDUCED`). Of the units run, the four without RAM macros (registers, watermark controller, AXI
+  mux and format fill) meet. The reduced builds are not simulated.
 - Every unit with RAM macros that was run misses. The GC engine (1,113 markers) and the flash scheduler on 2 channels
   of 2 dies (397 markers at 40% utilization, 898 at 30%) leave router DRC markers, nearly all on M4 beside the power
   nets near the macros. A wider macro halo has not been tried.
 - The clock tree reaches the RAM macros' clock pins 333 ps (rebuild) to 374 ps (superblock manager) before the
   registers, so paths from the macros into registers miss hold by up to 741 ps before repair, and the hold buffers
   cost setup. The superblock manager was at -333 ps of hold slack after clock tree synthesis and at -306 ps of setup
-  in global route's repair when it was stopped there after 17 minutes. The rebuild on 2 channels of 2 dies was at -9.5 ps after
-  global route and was stopped in detailed route with 6,536 markers, to leave time for other units.
+  in global route's repair when it was stopped there after 17 minutes. The rebuild on 2 channels of 2 dies was at -9.5
+  ps after global route and was stopped in detailed route with 6,536 markers, to leave time for other units.
 - The write allocator (135,727 cells on 2 channels of 2 dies), victim selector, map update engine, intake, validity
-  tracker, checkpoint, journal, wear leveling, refresh, format control, AXI mux, format fill and the two arbiters
-  have not been placed and routed. The map update engine and the intake do not shrink with the channel count and need other reduced sizes.
+  tracker, checkpoint, journal, wear leveling, refresh, format control and the two arbiters have not been placed and
+  routed. The map update engine and the intake do not shrink with the channel count and need other reduced sizes.
 
 ### Verification and closure
 
