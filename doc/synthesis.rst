@@ -248,26 +248,6 @@ among it the checkpoint, journal, rebuild, wear leveling, refresh and format con
      - 1,231
      - 236
      - 0
-   * - ``hsw_axi_mux``
-     - full size, 4% utilization
-     - 8,246, 17,644
-     - 1,304
-     - 0
-     - +822.5, +80.0, +1,114.8, +33.6
-     - 0
-     - yes
-     - proved
-     - met
-   * - ``hsw_format``
-     - full size, 15% utilization
-     - 1,483, 1,891
-     - 234
-     - 0
-     - +488.5, +12.8, +1,270.3, +10.4
-     - 0
-     - yes
-     - proved
-     - met
    * - ``hsw_gc_engine``
      - 31,483
      - 8,247
@@ -556,6 +536,26 @@ units without RAM macros meet, and every unit with RAM macros misses.
      - 824
      - 0
      - +58.2, +33.0, +930.2, +16.3
+     - 0
+     - yes
+     - proved
+     - met
+   * - ``hsw_axi_mux``
+     - full size, 4% utilization
+     - 8,246, 17,644
+     - 1,304
+     - 0
+     - +822.5, +80.0, +1,114.8, +33.6
+     - 0
+     - yes
+     - proved
+     - met
+   * - ``hsw_format``
+     - full size, 15% utilization
+     - 1,483, 1,891
+     - 234
+     - 0
+     - +488.5, +12.8, +1,270.3, +10.4
      - 0
      - yes
      - proved
