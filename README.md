@@ -236,7 +236,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 ### Layout
 
 - `make pnr` places and routes one unit at a time as its own top, at full size below 40,000 cells and on 2 channels of
-  2 dies above (`PNR_REDUCED`). Of the units run, the four without RAM macros (registers, watermark controller, AXI
+  2 dies above (`PNR_REDUCED`: the flash scheduler, write allocator and rebuild). Of the units run, the four without RAM macros (registers, watermark controller, AXI
   mux and format fill) meet. The reduced builds are not simulated.
 - Every unit with RAM macros that was run misses. The GC engine (1,113 markers) and the flash scheduler on 2 channels
   of 2 dies (397 markers at 40% utilization, 898 at 30%) leave router DRC markers, nearly all on M4 beside the power
