@@ -502,7 +502,8 @@ scheduler's status lanes over eight channels) is shorter there than in the full 
 Results
 ~~~~~~~
 
-Each row below was measured by ``make pnr`` one unit at a time (``UNIT=...``), at the settings of
+Each row below comes from the step that ``make pnr`` runs for each unit (``make pnr-unit PNR_UNIT=...``), run one
+unit at a time with ``syn/pnr/pnr_table.py`` read over the results afterwards, at the settings of
 ``syn/pnr/config.mk`` as committed. Slack is the worst of any path at that corner, in picoseconds, and cells count
 every placed cell but fill and tap cells. A run of the default unit list as a whole has not been made. The four
 units without RAM macros meet, and every unit with RAM macros misses.
