@@ -36,6 +36,12 @@ Flow
      - timing of the ``make synth`` netlist in three views (below), with the worst path into each unit
        (``syn/sta.tcl``); it fails while any setup path misses
      - ``sta/summary.txt``, ``sta/units_*.txt``, ``sta/unit_paths_*.rpt``, ``sta/worst_paths_*.rpt``
+   * - ``make netlist-smoke``
+     - the top-level test ``smoke`` on the ``make synth`` netlist, from a random two-state start (below)
+     - ``netlist_sim/smoke/sim.log``
+   * - ``make netlist-x``
+     - the same test from X, failing on any control output that is X or Z after reset
+     - ``netlist_sim/x/sim.log``
 
 The timing script charges a path to the unit of its endpoint. Units are the first level of the flat register and
 macro names (``u_map.u_cache.s3_op_q`` belongs to ``u_map``). Cells that synthesis named by number belong to no unit,
@@ -58,6 +64,9 @@ The netlist is timed in three views.
 A path that fails the buffered view is a real logic-depth problem. A path that fails only the placed view by a few
 hundred picoseconds may close with timing-driven placement and repair, and is a candidate for pipelining if it keeps
 failing after layout.
+
+``make synth`` takes ``SYNTH_BUILD`` to synthesize one of the reduced builds (``no_hot_cold``, ``no_wear_level``,
+``no_refresh``, ``minimal``) into ``synth_<build>/``, and ``SYN_THREADS`` for the number of threads.
 
 Both targets are heavy. On a quiet machine ``make synth`` took 6 minutes with 5.0 GB resident, and on a loaded one
 20 minutes. ``make sta`` took 11.5 minutes with a peak of 6.5 GB resident (about 9 GB of address space), most of it in
@@ -532,3 +541,70 @@ every read carries an assertion that the index names one of the three sources. T
 They are now 64 rows deep, writes touch only the first 48, and synthesis removes the other rows as constants (the
 register count did not change). Every read by id carries an assertion that the id is below 48. The lint's case list found one write in ``hsw_fifo`` whose index could pass the end of the two-entry output
 buffer, which is now one bit wide with an assertion on the slot.
+
+Gate-level simulation
+---------------------
+
+``make netlist-smoke`` and ``make netlist-x`` run the top-level testbench's ``smoke`` test on the netlist of
+``make synth``, with the platform's functional cell models (the RVT files and ``empty.v`` of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``), the RAM macro models of ``rtl/common/macros`` and no timing. The
+TT cell models are used with an SS netlist, which is fine because only the function matters here. The testbench
+reads nothing but the ports in this build (``verification.rst``, Gate-level simulation). ``SYNTH_BUILD`` picks the
+netlist, and the testbench then gets that build's parameters. Both targets are outside CI, because each takes far
+longer than a few minutes.
+
+We first ran the full-size default netlist. The simulator spent about 25 minutes and 12 GB before the test printed
+its first line, and ``smoke`` had not finished when we stopped it at 30 minutes (13.1 GB at the peak). The design
+has no size parameter, since the geometry is fixed in ``hsw_pkg``, so the smallest netlist the same script can make
+is the ``minimal`` build, without the hot/cold split, wear leveling and refresh. It has 7% fewer cells. The runs below
+were made on a machine shared with other jobs (load average about 30 on 8 cores), so the times are long.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - netlist
+     - result
+     - time
+     - peak memory
+   * - ``make synth SYN_THREADS=4``
+     - default, 1,292,272 cells (251,798 registers)
+     - estimate meets 2,222 ps with 43 ps to spare
+     - 12 min 14 s
+     - 5.1 GB
+   * - ``make synth SYNTH_BUILD=minimal SYN_THREADS=4``
+     - minimal, 1,198,204 cells (239,918 registers)
+     - estimate meets 2,222 ps with 55 ps to spare
+     - 9 min 49 s
+     - 4.9 GB
+   * - ``make netlist-smoke``
+     - default
+     - stopped at 30 minutes, test not finished
+     - 30 min 51 s
+     - 13.1 GB
+   * - ``make netlist-x SYNTH_BUILD=minimal SIM_THREADS=4``
+     - minimal
+     - fails: ``axi_arvalid_o`` is X from 10,375 cycles after reset, and no port moves for 100,000 cycles after
+       that
+     - 7 min 48 s
+     - 3.2 GB
+   * - ``make netlist-smoke SYNTH_BUILD=minimal SIM_THREADS=4``
+     - minimal
+     - stopped: the test's first line came after about 22 minutes, and format (9,507 cycles in the X run) had not
+       finished about 18 minutes later
+     - 40 min 38 s
+     - 12.4 GB
+
+The random two-state start is what makes ``netlist-smoke`` slow. From X the ``minimal`` netlist ran about 110,000
+cycles in under five minutes, and with the two-state start it did not reach 9,507 cycles in 18. So no run of
+``smoke`` on a netlist has passed yet.
+
+The X run formats the drive without fault (9,507 cycles) and keeps every output known until the first host writes
+reach the validity tracker. Then the first commit record carries an X ``old_ppa``, so the tracker's ``pop_count_q``
+and ``phase_set_q`` go X when it pops, the bitmap stage's key and match follow, the bitmap fill queue's count goes X,
+and from there the DRAM read request and ``axi_arvalid_o``. We traced the X by hand through a dump of the cycles
+before it. The ``old_ppa`` comes from the map cache (``u_map.u_cache.u_exec.s6_old_q`` from ``s5_line_q``), whose
+line was already X from the data RAM macros, and whose ``s3_hit_q`` and write-buffer valid (``wbuf_valid_q``) were
+X before the dumped window. The same test from X passes on the RTL, with and without the RAM macro models, so either
+the map cache reads RAM contents that were never written and the RTL hides it by treating an X condition as false,
+or the gates spread an X that the RTL logic would mask. Which of the two it is has not been found yet.

@@ -1157,12 +1157,52 @@ of 600 s and 2,400 s on the loaded machine with no checker firing before they we
 A copy of the credit checker that counted one credit too many fired ``OutstandingWithinLimit`` in ``smoke``, which
 shows the binding reaches the unit inside the top level.
 
+Gate-level simulation
+---------------------
+
+The netlist of ``make synth`` runs in the simulator under the same top-level testbench (``make netlist-smoke`` and
+``make netlist-x``). It is read with the platform's functional cell models and the RAM macro models of
+``rtl/common/macros``, with specify paths and timing checks off, so the run is zero-delay. The flat netlist keeps no
+internal nets, so the testbench is built with ``HSW_TB_NO_PROBES`` and checks only what it sees at the ports: the
+reference model, the die model's checks and the final read-back. The tests that need a probe (the failure tests, the
+flat-throughput test and ``power_many_superblocks``) stop with an error in that build rather than pass unchecked.
+``HSW_TB_NETLIST`` instantiates the block without parameters, so the testbench is given the parameters of the build
+that was synthesized.
+
+``netlist-smoke`` starts every register and RAM word from a random two-state value, as ``make test`` does.
+``netlist-x`` starts everything from X and runs the test with ``+known_outputs`` and ``+reset_check``. From the
+first rising edge after ``rst_ni`` is released, ``+known_outputs`` fails the test on an X or Z on any output below.
+The test also fails if no cycle after reset was checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outputs
+     - must be known
+   * - ``hcmd_ready_o``, ``hcmd_wr_credit_o``, ``hcpl_valid_o``, ``hcopy_ready_o``
+     - every cycle
+   * - ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_arvalid_o``, ``axi_bready_o``, ``axi_rready_o``
+     - every cycle
+   * - ``fop_req_valid_o``, ``fop_sts_ready_o`` (all eight channels)
+     - every cycle
+   * - ``pready_o``, ``irq_o``
+     - every cycle
+   * - ``pslverr_o``, and ``prdata_o`` on a read
+     - in an access phase with ``pready_o`` high
+   * - ``hcpl_o``, ``axi_aw_o``, ``axi_w_o``, ``axi_ar_o``, ``fop_req_o[c]``
+     - while the matching valid is high
+
+A scratch run of ``smoke`` on the RTL that forced ``axi_rready`` to X for two cycles failed on it, and the same
+test from X on the RTL passes (56,285 cycles checked). The runs of the netlist and their results are in
+``synthesis.rst`` (Gate-level simulation).
+
 Not covered yet
 ---------------
 
 * Reads after a rebuild that hit a GC buffer are left out of the comparison with the map table, because no PPA is
   seen for them.
-* SymbiYosys proofs and gate-level simulation, which are not in the flow yet.
+* Gate-level simulation with the testbench's internal probes, which the flat netlist does not keep, and with
+  timing.
 * Reads answered BUFFER_HIT are left out of the end-of-test uniqueness check, because no PPA is seen for them.
 * After a cut the reference model judges every LBA on its own. It does not check that a trim comes back whole or
   not at all, nor that the versions that come back are those of a prefix of the command stream.

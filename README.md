@@ -92,6 +92,8 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
 | `make sta` | slow-corner timing of the `make synth` netlist without wires and after a rough placement, worst path per unit (outside CI; fails while a path misses) |
+| `make netlist-smoke` | `smoke` on the synthesized netlist with the platform's cell models and a random two-state start, port checks only (outside CI; `doc/synthesis.rst`, Gate-level simulation) |
+| `make netlist-x` | the same from X, failing on any control output that is X or Z after reset (outside CI) |
 | `make verilator-smoke` | Verilator build of the top-level testbench running `smoke` (outside CI; the C++ build is long) |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from Verilator running the tests of `dv/coverage/tests.txt` (outside CI; `doc/verification.rst`, Coverage) |
 
@@ -245,10 +247,19 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - Verilator's lint of the top-level testbench (`make lint-tb`) is outside CI. It ran past 45 minutes, and this
   round's attempts stopped at their limits of 15, 24 and 40 minutes with no output, so its result on the testbench
   as it stands is not known. slang lints the testbench in `make lint`.
-- The `pnr` target, equivalence checking of netlists and gate-level simulation do not exist. `make synth` and `make
-  sta` were not run on this round's changes, which add untimed logic: the free pool's rotate and 64-to-1 push mux,
-  the per-bucket minimum compares, the walker's die pick across 64 dies and the rebuild's new replay and share
-  modules.
+- `make netlist-x` fails on the `minimal` netlist: started from X, `axi_arvalid_o` turns X 10,375 cycles after
+  reset, when the first host writes reach the validity tracker with an X `old_ppa` from the map cache, and the block
+  then hangs. The same test from X passes on the RTL. Whether the RTL reads RAM contents that were never written or
+  the gates are pessimistic is not known yet (`doc/synthesis.rst`, Gate-level simulation).
+- No netlist has passed `smoke` yet. `make netlist-smoke` was stopped on the full-size default netlist after 30
+  minutes and on the `minimal` netlist after 40, both before the end of format, because the random two-state start
+  slows the simulator far below the run from X. The design has no size parameter to make a smaller netlist of the
+  default build, so the `minimal` build (7% fewer cells) is the reduced netlist.
+- The `pnr` target and equivalence checking of netlists do not exist. `make sta` was not run on this round's
+  changes, which add untimed logic: the free pool's rotate and 64-to-1 push mux, the per-bucket minimum compares,
+  the walker's die pick across 64 dies and the rebuild's new replay and share modules. `make synth` ran once on
+  them for the gate-level runs (1,292,272 cells, estimated by synthesis to meet 2,222 ps with 43 ps to spare), and
+  the figures of `doc/synthesis.rst`, Results by unit, are still those of the design before.
 - Five unit benches that the requirements would not keep (common, map_smoke, intake, journal, regs) stay, each for
   cases the ports cannot show or no top-level test makes yet, and mutants m09 and m91 have no top-level kill
   (`doc/verification.rst`). The validity tracker, superblock manager, victim selector and wear benches were not
