@@ -94,6 +94,8 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
 | `make sta` | slow-corner timing of the `make synth` netlist without wires and after a rough placement, worst path per unit (outside CI; fails while a path misses) |
 | `make pnr` | each unit of `PNR_UNITS` (or `UNIT=...`) synthesized, placed and routed on its own through the stock OpenROAD flow at both ASAP7 corners, and its routed netlist proved equal to its RTL (outside CI; `doc/synthesis.rst`, Place and route by unit; fails while a unit misses) |
+| `make netlist-smoke` | `smoke` on the synthesized netlist with the platform's cell models and a random two-state start, port checks only (outside CI; `doc/synthesis.rst`, Gate-level simulation) |
+| `make netlist-x` | the same from X, failing on any control output that is X or Z after reset (outside CI) |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from Verilator running every default-build top-level test of `dv/tests.txt`, two at a time; `COVERAGE_TESTS="..."` builds and runs named tests only (outside CI; `doc/verification.rst`, Coverage) |
 
 `make test TESTS="smoke gc_steady"` runs only the named tests.
@@ -291,10 +293,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   `make lint-tb`, on the coverage build's copy of the testbench top, and was clean for the 28 tests above. With the
   whole list it is as slow as the coverage build's Verilator stage, far over the five minutes `make lint` allows.
   Verilator lints only the coverage build's define set, and slang lints every define set.
-- The `pnr` target, equivalence checking of netlists and gate-level simulation do not exist. `make synth` and `make
-  sta` were not run on this round's changes, which add untimed logic: the free pool's rotate and 64-to-1 push mux,
-  the per-bucket minimum compares, the walker's die pick across 64 dies and the rebuild's new replay and share
-  modules.
 - The benches of the common blocks, `map_smoke`, the command intake, the journal, the register file, the
   superblock manager and victim selector, the validity tracker and wear leveling were removed, and
   `doc/verification.rst` gives the top-level test of each of their cases. Some cases the ports can show are not made
@@ -305,6 +303,20 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   test gets a busy answer from the erase barrier's read query (none came in `random_mix`, `gc_buffer_hit`,
   `gc_overwrite_race`, `read_latency_gc`, `urgent_reads`, `one_die_buffered`, `erase_fail` or `erase_waits_read`),
   so the barrier's repeated query runs in no test.
+- `make netlist-x` fails on the `minimal` netlist: started from X, `axi_arvalid_o` turns X 10,375 cycles after
+  reset, when the first host writes reach the validity tracker with an X `old_ppa` from the map cache, and the block
+  then hangs. The same test from X passes on the RTL. Whether the RTL reads RAM contents that were never written or
+  the gates are pessimistic is not known yet (`doc/synthesis.rst`, Gate-level simulation).
+- `make sta` was not run on the last two rounds' changes, which add untimed logic: the free pool's rotate and 64-to-1
+  push mux, the per-bucket minimum compares, the walker's die pick across 64 dies, the rebuild's replay and share
+  modules, the erase barrier's record stage and the checkpoint copies. `make synth` ran once on the design before the
+  erase records and checkpoint copies, for the gate-level runs (1,292,272 cells, estimated by synthesis to meet
+  2,222 ps with 43 ps to spare), and the figures of `doc/synthesis.rst`, Results by unit, are still those of an
+  older design.
+- No netlist has passed `smoke` yet. `make netlist-smoke` was stopped on the full-size default netlist after 30
+  minutes and on the `minimal` netlist after 40, both before the end of format, because the random two-state start
+  slows the simulator far below the run from X. The design has no size parameter to make a smaller netlist of the
+  default build, so the `minimal` build (7% fewer cells) is the reduced netlist.
 - Of the progress properties, the credit gate and the end of metering when GC is idle are proved unbounded. The
   meter's bound on landings, `(S + 2) x c + 6` counted from the pick and the charge at the ports, is proved
   unbounded only at S = 16, and only with the assumption that fewer than c + 2S + 128 relocations land after a pick,
