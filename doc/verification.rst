@@ -8,6 +8,11 @@ in the simulator with the design started from a random two-state value, and ``ma
 testbench also runs in Verilator, which measures line and branch coverage (`Coverage`_). The runner starts the longest tests
 first, by the run times of ``dv/test_times.tsv``, which ``dv/run_tests.py --record-times`` writes.
 
+Each test compiles the design again, because the simulator compiles and runs in one call and keeps no image that
+a later run could load (``tools/README.rst``). The cost is small: elaborating the design
+with the testbench took 0.7 s where ``smoke`` took 5 s in all, so compiling once would save about 0.7 s a test,
+about 2 minutes of the suite's 3.6 hours of simulation in ``dv/test_times.tsv``.
+
 Top-level testbench
 -------------------
 
