@@ -1238,8 +1238,14 @@ module hsw_ftl_top
 
   // Retirement of a failed plane goes to the superblock manager (bad-block row) and to the journal. Each side takes
   // the record once, and the allocator moves on when both have it.
+  // Once the format holds the ports, retirements skip the journal. Its ring writes and programs are held until the
+  // datapath reset, so a full journal would otherwise hold the row that the reset waits for, and the format keeps
+  // the row in DRAM anyway.
+  logic format_hold;
 
-  assign alloc_retire_ready = (retire_sbm_done_q || sbm_retire_ready) && (retire_jrnl_done_q || retire_ready);
+  assign format_hold        = format_ctrl_busy && !format_drain;
+  assign alloc_retire_ready = (retire_sbm_done_q || sbm_retire_ready) &&
+                              (retire_jrnl_done_q || retire_ready || format_hold);
 
   always_ff @(posedge clk_i or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -1261,9 +1267,9 @@ module hsw_ftl_top
   logic alloc_retire_jrnl;
 
   assign alloc_retire_jrnl  = alloc_retire_valid && !retire_jrnl_done_q;
-  assign retire_valid       = alloc_retire_jrnl || erase_retire_valid;
+  assign retire_valid       = (alloc_retire_jrnl || erase_retire_valid) && !format_hold;
   assign retire             = alloc_retire_jrnl ? alloc_retire : erase_retire;
-  assign erase_retire_ready = retire_ready && !alloc_retire_jrnl;
+  assign erase_retire_ready = (retire_ready && !alloc_retire_jrnl) || format_hold;
 
   // A checkpoint waiting on durability asks for a flush
   assign jrnl_ckpt_req  = ckpt_pad;
