@@ -722,3 +722,134 @@ the design is unchanged and the case stands among the known issues.
        victim was a refresh victim
      - ``victim_select`` (refresh and wear asking in eight forced slots in a row, where wear took none before the
        fix)
+
+Checkpoint copies and erase records review
+------------------------------------------
+
+The rows E1 to E15 come from a review of the changed durability chapter, by a reviewer who got only the requirements,
+``durability.rst``, ``interface.rst`` and the changes to both. The changes covered the two copies of every checkpoint
+unit, the journaled erase records and the rows that the format's drain keeps. Where the fix column says "open", the
+design is unchanged and the case stands among the known issues. Rows E2, E5 to E7, E9 to E11 and the first half of
+E14 concern the erase records and are fixed with the erase-count change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 6 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix or the reason for none
+     - covered by
+   * - E1
+     - Copy 1 of map unit 5 has a good spare and bad data. Its spare-only read returns OK, so it joins a run, and its
+       data read lands in DRAM over copy 0, which had already read OK and set presence byte 5. Rebuild succeeds with
+       1,024 wrong entries
+     - high
+     - fault of the design, partly fixed. A spare-only read now reports the spare's code alone, as the interface
+       states. A data read that returns UNCORRECTABLE with the checkpoint's spare writes 0 to the unit's presence
+       byte, so this case now fails the rebuild with info 2 instead of loading bad entries. That is still a lost map
+       while copy 0 was good, and when the two copies' DRAM writes and statuses come in opposite orders on two
+       channels a bad unit can still stand with its byte set. Reading each run into scratch and copying only the
+       good units is open
+     - ``power_gc_uncorr_ckpt_data`` (fails, known failure). Before the byte was cleared it failed on valid-bitmap
+       assertions and footer checks after the first rebuild, and after it the rebuild fails with info 2
+   * - E2
+     - Program failures take the pool down to the reserve, the system stream's pre-open is refused there, and an
+       erase record waits for a journal unit that never gets a slot, so no superblock is ever erased again
+     - high
+     - fault of the design, fixed with the erase-count change: the system stream takes the reserve while an erase
+       record waits
+     - see the erase-count fix
+   * - E3
+     - FORMAT with a full journal FIFO. A failure that reports in the drain waits to hand its retirement records to
+       the journal, whose ring writes are held, so the row never reaches DRAM and step 3 never starts
+     - high
+     - fault of the design, fixed. The journal's ring writes are not held in the command drain, only once the ports
+       are held. From then on a retirement of the allocator or of an erase failure no longer waits for the journal,
+       and its record is dropped, since the held journal could not program it before the reset anyway. Without the
+       fix the allocator stopped after handing the first plane of a multi-plane failure to the manager, and an erase
+       failure kept the manager busy, which held the reset for good. The interface now states the rule
+     - no test makes a full journal FIFO inside the hold. ``review_format_drain_fail``, ``format_in_flight`` and
+       ``smoke`` pass with the change
+   * - E4
+     - An anchor, or a journal unit above ``C``, whose spare reads OK but whose data does not. Rebuild loads the
+       older anchor, or drops the unit's trims, marks, retirements and erase records, and reports success
+     - high
+     - fault of the design, open. Journal units and anchors still have one copy, and rebuild does not fail on
+       such a unit. The chapter now states the anchor rule and no longer says that one unit never costs the map
+     - ``power_gc_uncorr_journal`` (fails, known failure). No test for the anchor case
+   * - E5
+     - An erase that finished on some dies, or failed on one plane, before the cut leaves page 0 with the old
+       header, and placement loads the header's count, one below the dies
+     - medium
+     - see the erase-count fix
+     - see the erase-count fix
+   * - E6
+     - Two erase records of one superblock with equal sequences fold in either order, and the lower count can win
+     - medium
+     - fault of the design, fixed with the erase-count change: the fold keeps the larger count
+     - see the erase-count fix
+   * - E7
+     - Each erase with no other record costs a padded die-page, 16 units charged to host credits, which raises write
+       amplification by 6.7% at S = 240
+     - medium
+     - fixed with the erase-count change: records are taken ahead of the barrier wait, so a burst of victims shares
+       journal units, and the releases of one checkpoint share their wait
+     - see the erase-count fix
+   * - E8
+     - Two copies at full geometry fill about 6 superblocks, so with CKPT_SB at 3 (or its reset value 1) every
+       checkpoint at once requests the next, and the urgent room is 3 superblocks short
+     - medium
+     - fault of the document, fixed for the value. The interface now gives CKPT_SB as the superblocks of both
+       copies plus the pads, with the full-geometry value 6. Counting only the closed system superblocks that the
+       next checkpoint could release is open
+     - no test at full geometry
+   * - E9
+     - Placement reads a superblock's image word before that superblock's erase-fold write is answered, and loads
+       the older count
+     - medium
+     - fixed with the erase-count change: the chapter states that the fold ends only after its last write is
+       answered
+     - see the erase-count fix
+   * - E10
+     - The barrier sees the cap late, takes the record as programmed and starts the erase before the unit is
+       programmed
+     - medium
+     - fixed with the erase-count change: the chapter states the cap wait
+     - see the erase-count fix
+   * - E11
+     - A rebuild erase through the release port is not counted
+     - medium
+     - fixed with the erase-count change: the superblock manager raises the count of a superblock that rebuild loads
+       for erase
+     - see the erase-count fix
+   * - E12
+     - The two copies of a unit share a die, one page apart in the same block, when the die-pages between their
+       starts are a multiple of the dies in use. One block failure then fails the rebuild
+     - low
+     - fault of the document, and of the design for the placement. The false claim is gone, and the chapter gives
+       when the copies share a die. Padding until copy 1 starts on another die is open
+     - no test
+   * - E13
+     - The chapter said both copies carry the same data, while copy 1 is read from DRAM later and can differ
+     - low
+     - fault of the document, fixed. The copies are two fuzzy snapshots within ``C`` to ``C_end``. The record is
+       written once and both record copies are programmed from it, and a retirement after the record is in neither
+       copy and does not restart the checkpoint
+     - ``power_gc_uncorr_ckpt_first``, ``power_gc_uncorr_ckpt_second`` (each rebuild loads one copy only)
+   * - E14
+     - A step 9 release is said to be erased without the barrier and also journaled in it. Format step 2 says the
+       block issues no new DRAM request, while the manager's requests pass
+     - low
+     - fault of the document. The release order is fixed with the erase-count change. Format step 2 now excepts the
+       superblock manager's requests
+     - see the erase-count fix for the first half. No test for the second, which changes no design
+   * - E15
+     - The checkpoint cycle counts, the REBUILD_CYCLES tables and the ``journal_storm_wide`` room figure were
+       measured before the copies were doubled
+     - low
+     - fault of the document, fixed by marking them. Each such figure now says that it was taken before checkpoint
+       units were written twice. Only the REBUILD_CYCLES of ``power_trim_ckpt`` was measured again (111,314 against
+       108,473)
+     - ``power_trim_ckpt``

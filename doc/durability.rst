@@ -288,7 +288,8 @@ The journal (``hsw_journal``) receives each record in the cycle its sequence num
 of the ring is at ``JOURNAL_BASE + 4096 k``, and the ring wraps after JOURNAL_UNITS units. We track up to 32 units
 from the moment they are opened until they are programmed, so the ring uses at most 32 places whatever
 JOURNAL_UNITS says. Thirty-two places cover two system die-pages, which keeps a trim storm of one record every other
-cycle from waiting on programs (``make test TESTS=journal_storm_wide``, where room was low in 1 of 60,000 cycles). A unit is handed to the system stream only after every write of its words has been
+cycle from waiting on programs (``make test TESTS=journal_storm_wide``, where room was low in 1 of 60,000 cycles, measured before checkpoint units
+were written twice). A unit is handed to the system stream only after every write of its words has been
 answered, and a place is reused only after the unit in it has been programmed.
 
 A unit that goes out before it is full is filled up with empty (all-zero) words, so the words after its last
@@ -403,7 +404,8 @@ The record gives both counts, and rebuild loads exactly the units the record
 names without comparing them with GEO_BLOCKS. For example, a drive of 24 superblocks writes one unit of each table,
 and a drive of 4,096 writes 32 of each. On the 24 superblocks of ``make test TESTS=power_sb_across_c`` the requested
 checkpoint took 3,087 cycles from the engine's busy to idle, against 9,274 when both tables were written whole.
-Format's checkpoint went from 7,990 to 2,578 cycles and rebuild's from 9,835 to 4,362.
+Format's checkpoint went from 7,990 to 2,578 cycles and rebuild's from 9,835 to 4,362. These figures were taken
+before every checkpoint unit was written twice (see `Checkpoint copies`_) and were not measured again.
 
 Nothing bounds how many superblocks are written between two checkpoints. Rebuild replays any number of them with a
 fixed amount of DRAM, because it reuses each image area as soon as the merge has read it (see `Rebuild`_), so the
@@ -495,34 +497,47 @@ and a retirement that comes later is not in the copied table at all.
 Checkpoint copies
 ~~~~~~~~~~~~~~~~~
 
-Every checkpoint unit is programmed twice, so a single unit that reads back UNCORRECTABLE never costs the drive its
-map. The parts go out as two full copies, map table, superblock table and bad-block table in that order, then all of
-them again, and the record goes out twice after them. Both copies of a unit carry the same spare, so rebuild need not
-tell them apart. Their data can differ, because each copy is read from DRAM when its die-page is programmed. Either
-copy is valid. A map-table entry of either copy lies between ``C`` and ``C_end``, and a bad-block row can differ only
-in a plane retired after the checkpoint started, which the record lists, so rebuild reads that plane in either case.
-The superblock-table image does not change between the copies.
+Every checkpoint unit is programmed twice, so a checkpoint unit that reads back UNCORRECTABLE in its spare and its
+data no longer fails the rebuild. The parts go out as two full copies, map table, superblock table and bad-block table
+in that order, then all of them again, and the record goes out twice after them. Both copies of a unit carry the same
+spare, so rebuild need not tell them apart. Their data can differ, because each copy is read from DRAM when its
+die-page is programmed, while host writes go on. The copies are two fuzzy snapshots, and a map-table entry of either
+lies between ``C`` and ``C_end``. A bad-block row can differ only in a plane retired after the checkpoint started,
+which the record lists, so rebuild reads that plane in either case. The superblock-table image does not change between
+the copies. A model or checker must therefore never compare the two copies with each other.
 
 The second copy of the parts is handed only once every unit of the first has completed with ``ok`` high, and the
 second record copy only once the first has. The die-page that holds the last unit of a copy is padded and programmed
-before the next copy starts, so the two copies of a unit never share a die-page. Because consecutive die-pages of the
-system stream change channel first, they also sit on different dies whenever more than one die is in use. For
-example, with 6 map units and one unit of each table, copy 0 fills 8 units of a die-page, which is then padded, and
-copy 1 starts in the next die-page, on the next die.
+before the next copy starts, so the two copies of a unit never share a die-page. The record is written to DRAM once,
+after both copies of the parts, and both record copies are programmed from that one image. Retirements that the
+journal takes after the record is written are in neither record copy and in neither bad-block copy, so they reach
+the row through the journal, and they do not restart the checkpoint.
+
+Consecutive die-pages of the system stream change channel first, so the copies of a unit usually sit on different
+dies. They share a die when the die-pages from the start of copy 0 to the start of copy 1 are a multiple of the dies
+in use, for example 4 die-pages of parts (64 units) on 4 dies, or 1 die-page of parts followed by 3 journal die-pages.
+Both copies then sit in one block of one die, and a failure of that block loses both. Rebuild then fails with info 2.
+For example, with 6 map units and one unit of each table on 2 dies, copy 0 fills 8 units of a die-page, which is then
+padded, and copy 1 starts in the next die-page, on the other die.
 
 The anchor names both record copies (`Anchor`_), and rebuild reads the second when the first does not read OK or
 fails its checks. For the parts it takes whichever copy reads OK (see `How rebuild reads the flash`_). A checkpoint
 therefore costs ``2 x (ceil(LBA_COUNT / 1024) + 2 x ceil(GEO_BLOCKS / 128) + 1)`` unit programs plus the pads of
-four flushed die-pages. The reference model counts the same units for write amplification.
+four flushed die-pages. The reference model counts the same units for write amplification. CKPT_SB must cover
+these programs, as the watermark section of ``interface.rst`` gives.
 
 Journal units and anchors have no second copy in this release. A journal unit that reads UNCORRECTABLE gives rebuild
 no records (see `Merge, recount and placement`_), so a trim, an uncorrectable mark or a retirement in it that is newer
 than ``C`` is lost. A trimmed LBA can then read its older data after the rebuild, and a plane retired after ``C`` is
-read as good. An unreadable newest anchor makes rebuild load the anchor before it, if that one is still on flash.
-Its checkpoint and the journal units after its ``C`` may already have been released by the newest checkpoint, so
-rebuild fails with info 1 or 2, or loads a map that misses the records of those journal units. Both are listed as
-known issues in the README, and ``make test TESTS=power_gc_uncorr_journal`` shows the journal case, in which LBAs
-read versions older than the last flush after a cut.
+read as good. Rebuild does not detect this case and reports success.
+
+For anchors the rule is this: rebuild loads the anchor with the highest generation whose unit reads OK with an ANCHOR
+spare. An anchor whose spare reads ANCHOR with a higher generation but whose data does not read OK is passed over
+without a failure, and the anchor before it is loaded if it is still on flash. Its checkpoint and the journal units
+after its ``C`` may already have been released by the newest checkpoint, so rebuild fails with info 1 or 2, or loads
+a map that misses the records of those journal units. Both cases are listed as known issues in the README, and ``make
+test TESTS=power_gc_uncorr_journal`` shows the journal case, in which LBAs read versions older than the last flush
+after a cut.
 
 Anchor
 ------
@@ -867,10 +882,17 @@ that returns only erased units, yet page 3 of die 1 can still hold part units. T
 table), CKPT_BASE (superblock table image) and BBT_BASE (bad-block table).
 
 Both copies of a part unit are read to the same DRAM place. A run holds only units whose spare-only read returned
-OK, so a copy that reads UNCORRECTABLE is never read into DRAM and cannot overwrite the data of the other copy. This
-relies on the data read giving the same result as the spare-only read just before it. A copy whose spare-only read is
-OK but whose data read then fails would leave its bytes in DRAM over a good copy read earlier, with the presence byte
-already set. The die model never does this, so the case is found by reasoning and not tested.
+OK, so a copy whose spare reads UNCORRECTABLE is never read into DRAM. A spare-only read reports the result of the
+spare's own code and does not decode the data (``interface.rst``, Flash-operation ports), so a copy can read OK there
+and UNCORRECTABLE in the data read. Its data then lands in DRAM before its status, over whatever the other copy left
+there. Rebuild does not keep such a copy out. It clears the unit's presence byte instead, so the rebuild fails with
+info 2 rather than load a map with the bad unit in it. For example, map unit 5 reads OK from copy 0, and copy 1 then
+reads UNCORRECTABLE in its data read. Byte 5 goes back to 0, and the rebuild fails although copy 0 was good (``make
+test TESTS=power_gc_uncorr_ckpt_data``, a known failure). When the bad copy's status comes first and the good copy's
+last, the good copy's data and byte stand and the rebuild succeeds. The byte follows the order of the status beats,
+while the data follows the order of the DRAM writes, and the two can differ across channels. A bad copy whose DRAM
+write lands after the good copy's, but whose status comes before it, still leaves a wrong unit with its byte set.
+Reading each run into scratch and copying only the units that read OK closes both cases, and is not built.
 
 The generation bits keep out the parts of a later checkpoint with the same ``C``. For example, checkpoint 7 completes
 while a large trim walks, and checkpoint 8 starts before the trim ends, so both have ``C`` one below the trim's
@@ -881,7 +903,8 @@ TESTS=review_ckpt_same_c``).
 Rebuild keeps one presence byte per part index (``hsw_rebuild_presence``), map units first, then the superblock
 table units, then the bad-block units. The bytes are zeroed before the walk starts, and every unit that a data read
 returns OK with the checkpoint's spare (part, ``C`` and generation bits) sets its own byte to 1. After the walk all
-bytes are read back, and a single zero byte fails the rebuild with info 2. Both copies of a unit set the same byte,
+bytes are read back, and a single zero byte fails the rebuild with info 2. A data read that returns UNCORRECTABLE with
+the checkpoint's spare writes 0 to the unit's byte (see above). Both copies of a unit set the same byte,
 so one readable copy is enough, and a unit whose copies are both unreadable leaves its byte at zero however many
 other units were read. A copy left by a failed program reads back torn and sets nothing. For example, with 10 map
 units, 2 superblock-table units and 2 bad-block units (256 superblocks), bad-block unit 1 has byte 10 + 2 + 1 = 13. While the presence writes queue up,
@@ -1169,7 +1192,8 @@ the sequence loaded and the checkpoint started, against its own model. The valid
 (``make test TESTS=valid_tracker_mixed``) checks the recount's counts and bitmaps in its phase 4.
 
 At the top level REBUILD_CYCLES is printed by every power-cut test (the line ``power: N cuts, REBUILD_CYCLES per
-rebuild: ...``). On 2 channels of 2 dies with 4 pages per block, with the footer reads beside the scans, ``make test
+rebuild: ...``). The figures below were taken before checkpoint units were written twice, which adds the reads of the
+second copy to step 2. Only ``power_trim_ckpt`` was run again, and it now gives 111,314 cycles against 108,473. On 2 channels of 2 dies with 4 pages per block, with the footer reads beside the scans, ``make test
 TESTS=power_trim_ckpt`` (96 superblocks) gave 108,473 cycles and ``make test TESTS=power_skew_footer`` (48
 superblocks) 47,545 to 47,739. With the footer reads before the scans they gave 108,760 and 47,308 to 47,796. The gain
 is small there because footers and scans together take only about 2,300 cycles of a rebuild in these tests. Most of

@@ -251,7 +251,9 @@ goes nowhere. A READ unit with a DRAM ``data_ref`` must be written to DRAM befor
 
 A status is a header beat (``fop_sts_hdr_t``: op_id, result, one result per plane) followed, for READ only, by one
 beat per requested unit in the same order, with the unit's result (OK, UNCORRECTABLE or ERASED) and its stored spare.
-The spare area has its own code, so a unit whose data is UNCORRECTABLE still returns its spare. The block may hold
+The spare area has its own code, so a unit whose data is UNCORRECTABLE still returns its spare. A unit read with the
+pad pattern reports the result of the spare's code alone, because its data is not decoded, so it can read OK there
+and UNCORRECTABLE when its data is read. The block may hold
 ``fop_sts_ready_o`` low.
 
 The block keeps at most one operation outstanding per die, from the request's acceptance to its status. The only
@@ -702,7 +704,7 @@ runs in step 1 like the others. STATUS.FORMAT_BUSY stays high through these step
    points still take new superblocks, so a write accepted just before the FORMAT still gets one. A checkpoint that has
    just programmed its first anchor in the other anchor superblock also finishes erasing the superblock it left
    (``durability.rst``, Power loss).
-2. The block issues no new DRAM request and no new flash operation, and waits until every AXI burst has its last R
+2. The block issues no new flash operation and no new DRAM request except the superblock manager's (see below), and waits until every AXI burst has its last R
    beat or its B response and every flash operation its status. An AXI or flash request already shown keeps its
    valid until it is taken, and every burst granted before the hold is sent whole, its AW and all its W beats (which
    may go ahead of the AW). A flash request already started is sent to its last beat. A suspended erase needs nothing
@@ -737,7 +739,9 @@ still held when FORMAT_BUSY falls, or flushes before it formats.
 
 A program or erase failure whose status arrives in step 2 still gets its bad-block row. The drain never holds the
 superblock manager's DRAM requests, and step 3 waits until every row update that the manager has queued, and every
-retirement that the write allocator has not yet handed to it, is written to DRAM. The format keeps the rows at
+retirement that the write allocator has not yet handed to it, is written to DRAM. Neither waits on the journal once
+the ports are held. From then on a retirement goes only to the manager, and its journal record is dropped, because
+the journal's ring writes are held and the reset clears the journal anyway. The format keeps the rows at
 BBT_BASE, so it leaves the failed plane out of its erases and the new drive never programs it. The manager's other
 requests pass in step 2 too, and are answered before step 3 like every request. An anchor program or erase of a running checkpoint
 that fails in step 2 writes its row through the checkpoint engine, which the drain holds, so that row is lost and the
@@ -861,8 +865,11 @@ For example, with S = 1,008 (*k* = 5) bucket 18 holds counts 576 to 607. If it i
 600) and B, whose last event brought it to 590 after the tracked minimum was cleared, greedy picks B. A superblock at
 585 whose last event came before the clear is not seen until its next event.
 
-Closed system-stream superblocks go back to the pool only through a checkpoint. When more than ``CKPT_SB + 1`` of
-them wait, the watermark controller requests a checkpoint, as a write of CKPT_CTRL.REQUEST would, and requests the
+Closed system-stream superblocks go back to the pool only through a checkpoint. CKPT_SB is the number of system
+superblocks that one checkpoint fills. Both copies count, so it is ``ceil((2 x (ceil(LBA_COUNT / 1024) + 2 x
+ceil(GEO_BLOCKS / 128)) + 64) / S)``, where 64 stands for the pads of the four flushed die-pages. For example, the
+full geometry at 28% OP (S = 1,044,480, about 3.0 M map units) needs 6, and a smaller value makes checkpoints run back
+to back. When more than ``CKPT_SB + 1`` of them wait, the watermark controller requests a checkpoint, as a write of CKPT_CTRL.REQUEST would, and requests the
 next one only after that checkpoint has run. This bounds the space the journal takes when CKPT_INTERVAL is 0 or long.
 
 While GC runs and has work, in urgent mode as well, host write credits are metered. A victim with valid count

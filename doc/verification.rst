@@ -316,6 +316,10 @@ exceptions, before each round's checkpoint starts.
    * - ``power_gc_uncorr_ckpt_first``, ``power_gc_uncorr_ckpt_second``
      - the faults of ``power_gc_uncorr_data``, and the die model makes the first (or the second) programmed copy of
        every checkpoint unit and record uncorrectable, so every rebuild must load the other copy
+   * - ``power_gc_uncorr_ckpt_data``
+     - the faults of ``power_gc_uncorr_data``, and the die model makes the data of the second copy of every
+       checkpoint unit uncorrectable while its spare-only reads still return OK. It is a known failure, because
+       rebuild then fails with info 2 where it should load the first copy
    * - ``power_gc_uncorr_data``
      - the same faults with ``+uncorr_data_only``, which keeps the drawn uncorrectable units to data units, on three
        seeds

@@ -28,6 +28,9 @@ module hsw_tb_flash
   bit uncorr_data_only = 0;
   // +uncorr_ckpt_copy=1 (or 2) makes the first (or second) programmed copy of every checkpoint unit UNCORRECTABLE
   int unsigned uncorr_ckpt_copy = 0;
+  // +uncorr_ckpt_data=1 (or 2) does the same to the data of that copy only, so its spare-only reads still return OK
+  int unsigned uncorr_ckpt_data = 0;
+  bit data_uncorrectable[int unsigned];
   bit ckpt_copy_seen[logic [98:0]];
   // +uncorr_journal makes every journal unit that holds a record UNCORRECTABLE
   bit uncorr_journal = 0;
@@ -240,6 +243,7 @@ module hsw_tb_flash
     void'($value$plusargs("uncorr_rate=%d", uncorr_rate));
     if ($test$plusargs("uncorr_data_only")) uncorr_data_only = 1;
     void'($value$plusargs("uncorr_ckpt_copy=%d", uncorr_ckpt_copy));
+    void'($value$plusargs("uncorr_ckpt_data=%d", uncorr_ckpt_data));
     if ($test$plusargs("uncorr_journal")) uncorr_journal = 1;
     void'($value$plusargs("fail_seed=%d", fail_seed));
     void'($value$plusargs("fail_kind=%s", fail_kind));
@@ -972,6 +976,7 @@ module hsw_tb_flash
               cell_spare.delete(ppa);
               cell_tag.delete(ppa);
               cell_uncorrectable.delete(ppa);
+              data_uncorrectable.delete(ppa);
               drop_unit_data(ppa, 0);
               if (uncorr_unit.exists(ppa)) uncorr_erased[ppa] = 1;
             end
@@ -1225,12 +1230,16 @@ module hsw_tb_flash
           cell_uncorrectable[ppa] = 1;
           journal_units_lost++;
         end
-        if (uncorr_ckpt_copy != 0 && sp.stype == SpareCheckpoint) begin
+        if ((uncorr_ckpt_copy != 0 || uncorr_ckpt_data != 0) && sp.stype == SpareCheckpoint) begin
           logic [98:0] copy_key = {sp.flags, sp.lba, sp.seq};
           int unsigned copy = ckpt_copy_seen.exists(copy_key) ? 2 : 1;
           ckpt_copy_seen[copy_key] = 1;
           if (copy == uncorr_ckpt_copy) begin
             cell_uncorrectable[ppa] = 1;
+            ckpt_copies_lost++;
+          end
+          if (copy == uncorr_ckpt_data) begin
+            data_uncorrectable[ppa] = 1;
             ckpt_copies_lost++;
           end
         end
@@ -1312,13 +1321,15 @@ module hsw_tb_flash
         fop_sts_unit_t su;
         data_ref_t dref = op.units[k].data_ref;
         int unsigned hd = 32'(dref.addr);
+        bit data_bad = data_uncorrectable.exists(ppa) && (dref.kind != DataRefPad);
         su.spare = '1;
         if (read_alias.exists(addressed) || read_uncorr.exists(addressed)) note("forced_read");
-        if (dref.kind == DataRefDram) unit_to_dram(ppa, 64'(dref.addr), read_uncorr.exists(addressed));
+        if (data_bad) note("data_uncorrectable_read");
+        if (dref.kind == DataRefDram) unit_to_dram(ppa, 64'(dref.addr), read_uncorr.exists(addressed) || data_bad);
         if (!cell_spare.exists(ppa)) begin
           su.result = FopErased;
           if (plane_res[u/4] == FopOk) plane_res[u/4] = FopErased;
-        end else if (cell_uncorrectable.exists(ppa) || read_uncorr.exists(addressed)) begin
+        end else if (cell_uncorrectable.exists(ppa) || read_uncorr.exists(addressed) || data_bad) begin
           su.result = FopUncorrectable;
           if (dref.kind == DataRefGc && cell_spare[ppa].spare.stype == SpareData) begin
             gc_uncorr_tag[cell_spare[ppa].spare.lba] = cell_tag[ppa];

@@ -77,26 +77,36 @@ module hsw_rebuild_presence
   assign part_first[3] = '0;
 
   // ---------------------------------------------------------------------------
-  // Marks: one byte write per unit read OK
+  // Marks: one byte write per unit read, 1 when it read OK and 0 when it did not
+  //
+  // A copy whose spare-only read was OK but whose data read failed has already left its bytes over the unit's place in
+  // DRAM, which may hold the other copy. Its mark clears the byte, so the load fails rather than keep those bytes.
+
+  typedef struct packed {
+    logic                 ok;
+    logic [ByteWidth-1:0] index;
+  } mark_t;
 
   logic mark_unit;
   logic [1:0] mark_part;
-  logic [ByteWidth-1:0] mark_byte;
+  mark_t mark_new;
   logic mark_valid;
   logic mark_pop;
-  logic [ByteWidth-1:0] mark_head;
+  mark_t mark_head;
   logic [$clog2(MarkDepth):0] mark_count;
 
   assign mark_part = beat_i.spare.flags[1:0];
   assign mark_unit = (state_q == PrMark) && beat_valid_i && !beat_i.header && (beat_i.tag == TagData) &&
-                     (beat_i.result == FopOk) && (beat_i.spare.stype == SpareCheckpoint) &&
+                     ((beat_i.result == FopOk) || (beat_i.result == FopUncorrectable)) &&
+                     (beat_i.spare.stype == SpareCheckpoint) &&
                      (beat_i.spare.seq == c_i) && (beat_i.spare.flags <= 3'(CkptPartBbt)) &&
                      (beat_i.spare.lba[LbaWidth-1:CkptIndexWidth] == generation_i[CkptGenWidth-1:0]) &&
                      (32'(beat_i.spare.lba[CkptIndexWidth-1:0]) < part_units[mark_part]);
-  assign mark_byte = part_first[mark_part] + ByteWidth'(beat_i.spare.lba[CkptIndexWidth-1:0]);
+  assign mark_new.ok    = beat_i.result == FopOk;
+  assign mark_new.index = part_first[mark_part] + ByteWidth'(beat_i.spare.lba[CkptIndexWidth-1:0]);
 
   hsw_fifo #(
-      .Width(ByteWidth),
+      .Width($bits(mark_t)),
       .Depth(MarkDepth)
   ) u_marks (
       .clk_i       (clk_i),
@@ -104,7 +114,7 @@ module hsw_rebuild_presence
       .clear_i     (1'b0),
       .push_valid_i(mark_unit),
       .push_ready_o(),
-      .push_data_i (mark_byte),
+      .push_data_i (mark_new),
       .pop_valid_o (mark_valid),
       .pop_ready_i (mark_pop),
       .pop_data_o  (mark_head),
@@ -118,6 +128,7 @@ module hsw_rebuild_presence
 
   typedef struct packed {
     logic       zero;
+    logic       ok;
     logic [4:0] lane;
   } wdata_t;
 
@@ -141,7 +152,7 @@ module hsw_rebuild_presence
     dram_req_o       = '0;
     dram_req_o.write = state_q != PrCheck;
     if (state_q == PrMark) begin
-      dram_req_o.addr = base_i + dram_addr_t'({mark_head[ByteWidth-1:5], 5'd0});
+      dram_req_o.addr = base_i + dram_addr_t'({mark_head.index[ByteWidth-1:5], 5'd0});
     end else begin
       dram_req_o.addr = base_i + (dram_addr_t'(sent_q) << 5);
       dram_req_o.len  = 8'(Burst - 1);
@@ -150,7 +161,8 @@ module hsw_rebuild_presence
 
   assign req_fire      = dram_req_valid_o && dram_req_ready_i;
   assign w_push.zero   = state_q == PrZero;
-  assign w_push.lane   = mark_head[4:0];
+  assign w_push.ok     = mark_head.ok;
+  assign w_push.lane   = mark_head.index[4:0];
 
   hsw_fifo #(
       .Width($bits(wdata_t)),
@@ -175,7 +187,7 @@ module hsw_rebuild_presence
       dram_w_o.strb = '1;
       dram_w_o.last = w_beat_q == 4'(Burst - 1);
     end else begin
-      for (int b = 0; b < AxiStrbWidth; b++) dram_w_o.data[8*b+:8] = 8'h01;
+      for (int b = 0; b < AxiStrbWidth; b++) dram_w_o.data[8*b+:8] = {7'd0, w_head.ok};
       dram_w_o.strb = AxiStrbWidth'(1) << w_head.lane;
       dram_w_o.last = 1'b1;
     end
@@ -257,7 +269,7 @@ module hsw_rebuild_presence
 
   logic unused_presence;
   assign unused_presence = ^{generation_i[31:CkptGenWidth], dram_r_i.id, dram_r_i.resp, dram_r_i.last, beat_i.plane_result, beat_i.unit,
-                             beat_i.die, beat_i.last, beat_i.spare.stream, beat_i.spare.aux, mark_head[ByteWidth-1:5]};
+                             beat_i.die, beat_i.last, beat_i.spare.stream, beat_i.spare.aux, mark_head.index[ByteWidth-1:5]};
 
   `HSW_ASSERT(MarksOnlyWhileMarking, mark_unit |-> (state_q == PrMark))
   `HSW_ASSERT(MarkPartNotRecord, mark_unit |-> (mark_part != 2'(CkptPartRecord)))

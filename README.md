@@ -163,9 +163,14 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   `power_gc_uncorr` (seed 104) lost GC's uncorrectable record of an LBA the same way, and the LBA then mapped to a
   unit that GC had erased.
   The anchor case was found by reading the rebuild steps, not by a test.
-- Rebuild reads a checkpoint part unit into DRAM only when its spare-only read returned OK, so an unreadable copy
-  never lands over a good one. A copy whose data read fails right after an OK spare-only read would still overwrite
-  the other copy's data with its presence byte set. The die model never does this, so it is not tested.
+- A checkpoint copy whose spare reads OK but whose data does not still lands in DRAM over the other copy. Rebuild
+  then clears the unit's presence byte and fails with info 2, although the other copy was good.
+  `power_gc_uncorr_ckpt_data` fails this way. When the two copies' DRAM writes and statuses come in opposite
+  orders on two channels, the bad unit can still stand with its byte set, which no test makes. Reading each run
+  into scratch and copying only the good units is not built (`doc/durability.rst`, How rebuild reads the flash).
+- The two copies of a checkpoint unit share a die, one page apart in the same block, when the die-pages from the
+  start of copy 0 to the start of copy 1 are a multiple of the dies in use. A failure of that block then fails the
+  rebuild. Found by reasoning, no test.
 - `review_erase_count_rebuilds` and `power_erase_counts_exact` fail. Rebuild loads a free superblock with the
   checkpoint table's erase count plus one, so every rebuild adds one to the count of a superblock that was not
   erased, and a superblock erased twice or more since the checkpoint comes back low. No erase is recorded on flash
