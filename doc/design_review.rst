@@ -730,7 +730,7 @@ The rows E1 to E15 come from a review of the changed durability chapter, by a re
 ``durability.rst``, ``interface.rst`` and the changes to both. The changes covered the two copies of every checkpoint
 unit, the journaled erase records and the rows that the format's drain keeps. Where the fix column says "open", the
 design is unchanged and the case stands among the known issues. Rows E2, E5 to E7, E9 to E11 and the first half of
-E14 concern the erase records and are fixed with the erase-count change.
+E14 concern the erase records and are answered with the erase-count change.
 
 .. list-table::
    :header-rows: 1
