@@ -17,7 +17,9 @@ Streams and units
 
 There are four write streams: host, GC, cold (built with ``HotColdEn``) and system. The system stream carries journal
 units, checkpoint units and their pads. Like the others it owns an open superblock and pre-opens the next, its die-pages
-are programmed in placement order, and its superblocks come from the free pool above the reserve.
+are programmed in placement order, and its superblocks come from the free pool above the reserve. While an erase
+record waits for the journal or for its unit to be programmed, the system stream may also take the reserve (see
+`Journal`_).
 
 The journal and the checkpoint engine hand the write allocator one 4 KiB unit at a time on its system-unit port
 (``sys_unit_req_t``): the unit's DRAM address and the spare to store. The allocator binds the unit to the next system
@@ -344,6 +346,14 @@ again before the cut left records with counts 8 and 9, and rebuild loads it with
 cut whose erase was not issued leaves the superblock with its header, and the header's count wins. The cost is one
 journal unit with ``flush`` for every erase that finds no other record waiting, which is a system die-page of 16
 units with its pads on the test geometries.
+
+Every erase now needs a slot on the system stream, and only an erase gives the pool a superblock back. So the
+superblock manager lets the system stream take a superblock from the reserve while the record stage offers an
+erase record or the queue head waits for its record to be programmed. Otherwise a pool at the reserve with a full
+system superblock would hold the erase for good, and every flush and checkpoint with it. Each superblock taken this
+way is paid back by the erase it lets through. The pool can still run dry if program failures have used the whole
+reserve, which is the limit the reserve already sets. ``make test TESTS=sb_manager`` holds an erase record
+unprogrammed with the pool at the reserve and checks that a GC request is refused and a system request is taken.
 
 The durability cap is the sequence of the oldest record not yet programmed, taken from the oldest unprogrammed unit
 with records, else the FIFO head, else the record arriving in that cycle. The cap is therefore valid in the cycle the

@@ -660,7 +660,8 @@ pages above the failed page, as ``durability.rst`` describes, and no later progr
 block. The block is left out every time the superblock is granted again. Program failures of pads, footers and
 system units retire their planes the same way. A failed system unit is reported to its issuer, which writes it again.
 A stream with units still to re-place may take superblocks from the reserve, and so may the system stream while a
-checkpoint runs before READY (``durability.rst``, Checkpoints). Any other request is refused there.
+checkpoint runs before READY (``durability.rst``, Checkpoints) or while an erase record waits to be programmed
+(``durability.rst``, Journal). Any other request is refused there.
 
 Power-on sequence
 -----------------

@@ -390,14 +390,19 @@ module hsw_sb_manager
   // write point that GC relocates into (GC and cold), so GC can always open the superblock it needs to finish its
   // victims and give superblocks back. GC and cold requests are granted while the pool is above the reserve.
   // Requests are taken only in a cycle with valid and ready; a requester may withdraw a request that was not taken.
+  // The system stream may also take the reserve while an erase record waits for the journal or the barrier head waits
+  // for its record to be programmed. Without it a pool at the reserve would hold that erase for good, and only the
+  // erase can give the pool a superblock back.
   logic [FreeCountWidth:0] host_floor;
   logic                    above_reserve;
   logic                    above_host_floor;
+  logic                    record_waits;
 
   assign host_floor = {1'b0, cfg_i.wm_reserve} + (FreeCountWidth + 1)'(GcHeadroom);
   assign above_reserve = free_count > cfg_i.wm_reserve;
   assign above_host_floor = {1'b0, free_count} > host_floor;
-  assign grant_allowed = sb_req_failure_i ? (free_count != '0) :
+  assign record_waits = (record_flush_o || erase_rec_valid_o) && (sb_req_stream_i == StreamSys);
+  assign grant_allowed = (sb_req_failure_i || record_waits) ? (free_count != '0) :
       (sb_req_stream_i == StreamHost) ? above_host_floor : above_reserve;
   assign sb_req_ready_o = (grant_state_q == GrantIdle) && !format_q && pool_pop_ready && grant_allowed &&
       !open_pend_q;
@@ -743,7 +748,7 @@ module hsw_sb_manager
   `HSW_ASSERT(ResponseHasTag, dram_r_valid_i |-> tag_valid)
   `HSW_ASSERT(RowBufferNoOverflow, row_push |-> row_push_ready)
   `HSW_ASSERT(TagQueueNoOverflow, tag_push |-> tag_push_ready)
-  `HSW_ASSERT(ReserveKept, grant_take && !sb_req_failure_i |-> free_count > cfg_i.wm_reserve)
+  `HSW_ASSERT(ReserveKept, grant_take && !sb_req_failure_i && !record_waits |-> free_count > cfg_i.wm_reserve)
   `HSW_ASSERT(
       HostHeadroomKept,
       grant_take && !sb_req_failure_i && (sb_req_stream_i == StreamHost) |-> above_host_floor)

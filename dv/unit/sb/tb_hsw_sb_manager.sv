@@ -185,6 +185,7 @@ module tb_hsw_sb_manager;
   bit raised[Blocks];
   bit record_done[Blocks];
   int erase_records;
+  int reserve_record_grants;
   int erases_left[Blocks];
   bit erased_die[Blocks][64];
   bit erase_ok[Blocks];
@@ -459,6 +460,7 @@ module tb_hsw_sb_manager;
   } record_t;
   record_t records_q[$];
   int record_wait;
+  bit journal_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -466,7 +468,7 @@ module tb_hsw_sb_manager;
       records_q.delete();
       record_wait = $urandom_range(5, 200);
     end else begin
-      if (records_q.size() != 0) begin
+      if (records_q.size() != 0 && !journal_hold) begin
         if (record_wait == 0) begin
           if (records_q[0].sb < Blocks) record_done[records_q[0].sb] = 1'b1;
           void'(records_q.pop_front());
@@ -527,7 +529,8 @@ module tb_hsw_sb_manager;
   bit grant_wait;
 
   always @(posedge clk) begin
-    if (rst_n && sb_req_valid && !sb_req_failure && int'(free_count) <= int'(cfg.wm_reserve) && sb_req_ready) begin
+    if (rst_n && sb_req_valid && !sb_req_failure && int'(free_count) <= int'(cfg.wm_reserve) && sb_req_ready &&
+        !(sb_req_stream == StreamSys && record_flush)) begin
       $error("normal request taken with %0d free and reserve %0d", free_count, cfg.wm_reserve);
       errors++;
     end
@@ -890,6 +893,90 @@ module tb_hsw_sb_manager;
   endtask
 
   // Grant superblocks that stop once closed, dump, then release them all
+  task automatic take_one(stream_e stream, output int sb);
+    sb_req_valid <= 1'b1;
+    sb_req_stream <= stream;
+    sb_req_failure <= 1'b0;
+    @(negedge clk);
+    while (!sb_req_ready) @(negedge clk);
+    @(posedge clk);
+    sb_req_valid <= 1'b0;
+    while (open_q.size() == 0) @(posedge clk);
+    sb = open_q.pop_front();
+  endtask
+
+  task automatic run_life(int sb);
+    lifecycles_running++;
+    fork
+      automatic int life_sb = sb;
+      begin
+        lifecycle(life_sb);
+        lifecycles_running--;
+      end
+    join_none
+  endtask
+
+  // Pool at the reserve with an erase record that is not programmed
+  task automatic reserve_record();
+    int sb;
+    int victim;
+    int n;
+    stop_at_close = 1'b1;
+    while (int'(free_count) > int'(cfg.wm_reserve) + 1) begin
+      take_one(StreamGc, sb);
+      run_life(sb);
+    end
+    while (lifecycles_running != 0) @(posedge clk);
+    stop_at_close = 1'b0;
+    journal_hold = 1'b1;
+    take_one(StreamGc, sb);
+    victim = sb;
+    run_life(sb);
+    n = 0;
+    while (!record_flush && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (!record_flush || int'(free_count) > int'(cfg.wm_reserve)) begin
+      $error("no erase record waits at the reserve: flush %0b, %0d free", record_flush, free_count);
+      errors++;
+    end
+
+    // GC is still refused, the system stream is not
+    sb_req_valid <= 1'b1;
+    sb_req_stream <= StreamGc;
+    sb_req_failure <= 1'b0;
+    @(negedge clk);
+    if (sb_req_ready) begin
+      $error("GC request at the reserve was ready");
+      errors++;
+    end
+    @(posedge clk);
+    sb_req_valid <= 1'b0;
+    sb_req_stream <= StreamSys;
+    @(negedge clk);
+    if (!sb_req_ready) begin
+      $error("system request at the reserve was refused while an erase record waited");
+      errors++;
+    end else begin
+      reserve_record_grants++;
+    end
+    @(posedge clk);
+    // The system superblock stays closed until it is released
+    while (lifecycles_running != 0) @(posedge clk);
+    stop_at_close = 1'b1;
+    take_one(StreamSys, sb);
+    run_life(sb);
+    journal_hold = 1'b0;
+    while (lifecycles_running != 0) @(posedge clk);
+    n = 0;
+    while (state[victim] != StFree && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    close_and_release(0);
+  endtask
+
   task automatic close_and_release(int requests);
     stop_at_close = 1'b1;
     traffic(requests);
@@ -1013,6 +1100,8 @@ module tb_hsw_sb_manager;
     grants = 0;
     rdq_busy_answers = 0;
     reserve_grants = 0;
+    reserve_record_grants = 0;
+    journal_hold = 1'b0;
     headroom_grants = 0;
     pad_cycles = 0;
     format_erases = 0;
@@ -1083,6 +1172,8 @@ module tb_hsw_sb_manager;
     drain();
     hold_cycles = 0;
 
+    reserve_record();
+
     // Reset in mid-traffic, format again, more traffic
     traffic(8);
     do_reset();
@@ -1107,6 +1198,10 @@ module tb_hsw_sb_manager;
     repeat (10) @(posedge clk);
     if (journal_want.size() != 0) begin
       $error("%0d planes of failed erases were never journaled", journal_want.size());
+      errors++;
+    end
+    if (reserve_record_grants == 0) begin
+      $error("the system stream never took the reserve for an erase record");
       errors++;
     end
     if (fails == 0 || rdq_busy_answers == 0 || pad_cycles == 0 || reserve_grants == 0 ||
