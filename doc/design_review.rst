@@ -722,3 +722,41 @@ the design is unchanged and the case stands among the known issues.
        victim was a refresh victim
      - ``victim_select`` (refresh and wear asking in eight forced slots in a row, where wear took none before the
        fix)
+
+Review of the checkpoint copies and erase records
+-------------------------------------------------
+
+The rows below come from a review of the durability chapter after the checkpoint copies and the erase records were
+added, by a reviewer who got only the requirements, ``durability.rst`` and ``interface.rst`` with their changes.
+This section holds the rows of the erase records. Where the fix column says "open", the design is unchanged and the
+case stands among the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 6 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix or the reason for none
+     - covered by
+   * - E2
+     - Every erase needs a system-stream slot for its record, and the system stream was refused at the reserve. With
+       the pool at the reserve and the system superblock full, the record was never programmed, so no erase gave a
+       superblock back and every flush and checkpoint hung
+     - high
+     - fault of the design, fixed. The superblock manager grants the system stream from the reserve while the record
+       stage offers an erase record or the barrier head waits for its record. Each such grant is paid back by the
+       erase. Program failures that use up the whole reserve can still empty the pool
+     - ``sb_manager`` (pool at the reserve, record held unprogrammed: a GC request is refused and a system request
+       taken, which the bench saw refused before the fix). No top-level test drives the pool to the reserve with an
+       erase pending
+   * - E6
+     - On an idle drive every erase record takes ``L + 1``. A system superblock released by one checkpoint (count 8)
+       and, after reuse, by the next (count 9) leaves two records of one sequence in two system superblocks. Units
+       of equal sequence fold in no defined order, so the image could end at 8 against the dies' 9
+     - medium
+     - fault of the design, fixed. The erase fold reads the image word and writes the larger count, so the order
+       no longer matters
+     - ``rebuild_unit`` (a record with a lower count folded after a higher one of the same superblock, which failed
+       before the fix)

@@ -1032,11 +1032,15 @@ readable copies of a unit (the same serial and spare sequence) come one after th
 Picking a unit takes 32 cycles, one slot a cycle, against 128 record reads for the unit. ``make test TESTS=review_journal_retry`` fails a
 journal die-page on plane 0 and checks that every LBA trimmed and then written reads its write after the cut.
 
-An erase record above ``C`` goes to the fold in the same way. The fold writes its count into bytes 2 and 3 of the
-superblock's word of the loaded superblock-table image (at ``CKPT_BASE``), with the strobes of those bytes and no
-read. Records come in sequence order, so the last count of a superblock stays, and placement reads the folded
-image. An erase record at or below ``C`` is already in the image, because the manager raises the count in the
-cycle the record takes its sequence, before the checkpoint takes ``C`` and dumps the table.
+An erase record above ``C`` goes to the same fold. The fold reads the superblock's word of the loaded
+superblock-table image (at ``CKPT_BASE``) and writes the larger of the image's count and the record's into bytes 2
+and 3, with the strobes of those bytes. Records of one sequence can reach it in either order, because neither the
+journal reader nor the segment pass orders units of equal sequence. On an idle drive every erase record takes
+``L + 1``, so a system superblock released by one checkpoint, reused and released by the next leaves records 8 and
+9 at one sequence. A count only rises between formats, so the larger count is the newer one, and both orders fold
+to 9. Placement reads the folded image. An erase record at or below ``C`` is already in the image, because the
+manager raises the count in the cycle the record takes its sequence, before the checkpoint takes ``C`` and dumps the
+table.
 
 A retirement record above ``C`` (a program failure, or an erase failure with drop page 0) names a plane that the
 checkpoint's copy of the bad-block table may still show as good. The journal reader offers it to the merge at its

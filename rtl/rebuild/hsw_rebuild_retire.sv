@@ -3,8 +3,9 @@
 // A retirement record newer than the checkpoint names a plane whose bad bit the checkpoint's copy of the table may
 // lack. We set that bit in the row at BBT_BASE with a read, modify and write of the row's word, one record at a
 // time, and wait for each write to be answered before the next read, so two records of one superblock never race.
-// An erase record carries the superblock's new erase count, which we write into its word of the loaded superblock
-// table image with the strobes of the count field alone. Records come in sequence order, so the last count wins.
+// An erase record carries the superblock's new erase count. We read its word of the loaded superblock table image
+// and write back the larger of the two counts with the strobes of the count field alone. Two records can share a
+// sequence and reach us in either order, and counts only rise, so the larger one is the newer.
 module hsw_rebuild_retire
   import hsw_pkg::*;
   import hsw_rebuild_pkg::*;
@@ -87,9 +88,13 @@ module hsw_rebuild_retire
       .count_o     ()
   );
 
-  logic my_beat;
+  logic         my_beat;
+  erase_count_t image_count;
+  erase_count_t larger_count;
 
-  assign my_beat  = dram_r_valid_i && (dram_r_i.id[DramLocalIdWidth-1:0] == ReadId);
+  assign my_beat      = dram_r_valid_i && (dram_r_i.id[DramLocalIdWidth-1:0] == ReadId);
+  assign image_count  = dram_r_i.data[8*CountByte+:$bits(erase_count_t)];
+  assign larger_count = (image_count > head.count) ? image_count : head.count;
   assign head_pop = (state_q == RtAck) && dram_b_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -99,21 +104,20 @@ module hsw_rebuild_retire
     end else begin
       unique case (state_q)
         RtIdle: begin
-          if (head_valid && head.erase) begin
-            row_q   <= AxiDataWidth'(head.count) << (8 * CountByte);
-            state_q <= RtWrite;
-          end else if (head_valid) begin
-            state_q <= RtRead;
-          end
+          if (head_valid) state_q <= RtRead;
         end
 
         RtRead: if (dram_req_ready_i) state_q <= RtWait;
 
         RtWait: begin
           if (my_beat) begin
-            row_q              <= dram_r_i.data;
-            row_q[head.plane]  <= 1'b1;
-            state_q            <= RtWrite;
+            if (head.erase) begin
+              row_q <= AxiDataWidth'(larger_count) << (8 * CountByte);
+            end else begin
+              row_q             <= dram_r_i.data;
+              row_q[head.plane] <= 1'b1;
+            end
+            state_q <= RtWrite;
           end
         end
 

@@ -1237,7 +1237,7 @@ module tb_hsw_rebuild;
     funit.words[5] = {224'h0, 12'd0, 12'd32, 6'd1, 2'd2};
     if (with_record) flash[record_ppa] = funit;
     // Journal units after the checkpoint: trims and uncorrectable marks between the data records, records at or
-    // below C that replay leaves alone, and erase records (two of superblock 60, one of superblock 12 with a header)
+    // below C that replay leaves alone, and erase records (three of superblock 60, one of superblock 12 with a header)
     begin
       logic [255:0] records[$];
       records.push_back(journal_record(JrnlTrim, 300, 4, CheckpointC - 64'd5));
@@ -1253,6 +1253,8 @@ module tb_hsw_rebuild;
       records.push_back(journal_record(JrnlUncorr, 9, 0, CheckpointC + 64'h1203));
       records.push_back(journal_record(JrnlErase, 60, 501, CheckpointC + 64'h1204));
       records.push_back(journal_record(JrnlErase, 12, 600, CheckpointC + 64'h1205));
+      // A lower count folded after a higher one, as two records of one sequence can arrive, must not win
+      records.push_back(journal_record(JrnlErase, 60, 499, CheckpointC + 64'h1206));
       put_journal_records(5, records);
     end
     pad_die_page();
