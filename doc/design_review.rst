@@ -760,3 +760,53 @@ case stands among the known issues.
        no longer matters
      - ``rebuild_unit`` (a record with a lower count folded after a higher one of the same superblock, which failed
        before the fix)
+   * - E5
+     - An erase record is programmed but the erase does not finish on every good plane before a cut (one die erased,
+       another's erase still queued, or an erase failure that leaves the old page 0 readable before a checkpoint
+       copies the retirement). The surviving header wins, so the superblock loads one count below the erased dies
+     - medium
+     - open. Placement would have to flag a superblock whose page 0 reads erased on a plane that its row shows good,
+       and take the larger of the header's and the folded count for it. The case stands among the known issues
+     - no test
+   * - E7
+     - Every erase that finds no other record costs a journal unit with ``flush``, a system die-page of one unit and
+       15 pads on the test geometries, which is charged to host credits and write amplification
+     - medium
+     - open. A record handed at the victim pick rides in an ordinary unit only if other records fill that unit
+       before the victim finishes. The journal sends a partly filled unit out only when a flush, the erase barrier
+       or a checkpoint waits, so on a drive whose journal holds nothing else (``gc_steady`` has no trims) the barrier
+       would still force an early unit and a padded die-page for each erase. Holding erases until their records fill
+       a unit costs free superblocks that the small test pools do not have. The C model writes the same die-pages,
+       and ``gc_steady`` stays within 5% of it. The ``flat_28`` and ``flat_7`` rates are among the known issues
+     - ``gc_steady`` (figures in ``verification.rst``)
+   * - E9
+     - Nothing stated that the erase fold finishes before placement reads the image, so placement could read a word
+       whose fold write was still unanswered on another AXI ID
+     - medium
+     - fault of the document only. Both record types go through ``hsw_rebuild_retire``, which answers idle only when
+       its queue is empty and its last write has its response, and the merge ends step 6 only then. The chapter now
+       says so
+     - ``rebuild_unit`` (erase records folded before placement)
+   * - E10
+     - The barrier's view of the cap had no stated latency, so a copy that lags the handshake could show no cap and
+       let the erase start before its record was programmed
+     - medium
+     - fault of the document only. The barrier takes the journal's own cap, which covers a record from the cycle it
+       is taken, and decides on a compare of the cap from at least two cycles after the handshake. The chapter now
+       gives this wait
+     - ``sb_manager`` (no erase before its record is programmed, with a journal model that programs records late)
+   * - E11
+     - The ports table said rebuild uses the release port to have superblocks erased, and a release keeps its
+       count, so a rebuild built that way would load every torn superblock one count low
+     - medium
+     - fault of the document only. The RTL already erases rebuild's superblocks only through ``SbLoadErase``, which
+       raises the count at the load, and only the checkpoint drives the release port. The chapter now says so
+     - ``power_fail_soak``, ``review_erase_count_rebuilds``
+   * - E14
+     - The chapter said a released superblock is erased without the victim barrier, while the erase records put it
+       in the barrier, and it did not say whether releases queue behind victims
+     - low
+     - fault of the document only. A release skips the ``all_durable`` and read waits but passes the record stage
+       and shares the 16-entry queue with victims in the order taken, so it can wait behind a victim. The chapter
+       now says so. The part of this row on format step 2 concerns a paragraph that this branch does not carry
+     - no test

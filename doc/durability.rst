@@ -334,7 +334,11 @@ each it raises the erase count by one in the superblock table, hands the journal
 count and puts the superblock in a 16-entry queue. The record takes the sequence one above the last assigned, like a
 retirement, and goes after the other records of the same cycle. The head of the queue waits until its record is
 programmed, which it sees when the cap is not valid or lies above the record's sequence, and asks for an early unit
-meanwhile. Only then does it read the bad-block row and start the erase. A victim also waits for ``all_durable`` as
+meanwhile. Only then does it read the bad-block row and start the erase. The barrier takes the cap straight from the
+journal, not from the write allocator's copy, which lags by three cycles. The journal's cap covers a record from the
+cycle it takes it. A superblock reaches the queue head at least one cycle after that handshake, and the head compares
+the cap in two registered stages and decides only in its third cycle there, so the cap it judges by is from at least
+two cycles after the handshake and already covers its record. A victim also waits for ``all_durable`` as
 before. Records of a burst of victims therefore share journal units, and records that share a sequence only make
 the wait longer. Format's erases need no record, and rebuild's own erases get none either (see `Merge, recount and
 placement`_). They join the queue without one.
@@ -343,9 +347,13 @@ Because of this order, the count of every superblock that may have been erased s
 at a cut: in the table image, in an erase record above ``C``, or in the header of its next life, which carries the
 count the grant read. For example, a superblock at count 7 in the image that was erased, used, collected and erased
 again before the cut left records with counts 8 and 9, and rebuild loads it with 9. A record programmed before a
-cut whose erase was not issued leaves the superblock with its header, and the header's count wins. The cost is one
-journal unit with ``flush`` for every erase that finds no other record waiting, which is a system die-page of 16
-units with its pads on the test geometries.
+cut whose erase was not issued leaves the superblock with its header, and the header's count wins. The header also
+wins when the cut comes after some dies were erased while another still holds page 0, or after an erase failure
+that left the old page 0 readable before a checkpoint copied the retirement. Such a superblock loads one count below
+its erased dies. Placement does not detect this case, which the README lists among the known issues.
+
+The cost is one journal unit with ``flush`` for every erase that finds no other record waiting, which is a system
+die-page of 16 units with its pads on the test geometries.
 
 Every erase now needs a slot on the system stream, and only an erase gives the pool a superblock back. So the
 superblock manager lets the system stream take a superblock from the reserve while the record stage offers an
@@ -485,8 +493,10 @@ sent to, and its retry lists the superblock it lands in.
 
 Step 9 releases what the table dump of step 3 showed as a system superblock in state closed with a close sequence at
 or below ``C``. The candidates wait in a 64-entry queue, and any beyond 64 are found again by the next checkpoint.
-A released superblock is erased without the victim barrier, because it holds no host data and the new anchor
-already points past it.
+A released superblock does not wait for ``all_durable`` or for host reads, because it holds no host data and the
+new anchor already points past it. It still passes the erase barrier's record stage and queue, so its erase record
+is programmed before its erase (see `Journal`_). Releases share the 16-entry queue with finished victims in the order
+the record stage took them, so a release can wait behind a victim whose ``all_durable`` wait has not ended.
 
 Superblock table image entry (one word per superblock, 128 words per unit):
 
@@ -610,7 +620,8 @@ The superblock manager keeps, for every superblock, its state, stream, erase cou
 sequence. The open sequence is the last sequence number assigned when the grant is issued, and it travels in the
 grant (``sb_grant_t.open_seq``) together with the erase count, so the header the allocator writes and the table
 agree. The close sequence comes from the close event. The checkpoint reads the table through the dump port, and
-rebuild writes it through the load port and uses the release port to have superblocks erased.
+rebuild writes it through the load port, which also has superblocks erased (``SbLoadErase``). Only the checkpoint
+drives the release port.
 
 .. list-table::
    :header-rows: 1
@@ -649,11 +660,12 @@ decides the superblock's next step:
      - the superblock is written as closed with the entry's erase count plus one and queued for erase, then returns
        to the pool with that count
 
-A release from the checkpoint has its count raised and journaled in the erase barrier (see `Journal`_). A release,
-from the checkpoint or from rebuild, then reads the superblock's bad-block row, erases its good blocks and returns it
-to the pool with its count, and it pulses ``sb_freed_o`` like a finished victim. It must be
-closed, so rebuild loads a system superblock as closed with stream system and a close sequence no higher than the
-highest sequence it found, and the next checkpoint releases it. Rebuild must not load the anchor superblocks for
+A release has its count raised and journaled in the erase barrier (see `Journal`_). It then reads the
+superblock's bad-block row, erases its good blocks and returns it to the pool with its count, and it pulses
+``sb_freed_o`` like a finished victim. A released superblock must be closed, so rebuild loads a system superblock
+as closed with stream system and a close sequence no higher than the highest sequence it found, and the next
+checkpoint releases it. Rebuild erases only through ``SbLoadErase``, which raises the count at the load and then
+goes the same way without a record. Rebuild must not load the anchor superblocks for
 erase. A superblock with valid data goes to the victim selector through the count events, not through these ports.
 
 Bitmap write-back
@@ -1046,9 +1058,11 @@ A retirement record above ``C`` (a program failure, or an erase failure with dro
 checkpoint's copy of the bad-block table may still show as good. The journal reader offers it to the merge at its
 own sequence like a trim, and when the merge takes it, it goes to the bad-block fold (``hsw_rebuild_retire``) instead
 of the map engine. The fold sets bit ``4 * die + plane`` in the superblock's row at BBT_BASE with a read and a write
-of the row's word. It takes one record at a time and waits for each write to be answered, so two records of one
-superblock never race, and it queues up to 8 records before the merge waits for it. Step 6 ends only after the last
-write has been answered, so placement and rebuild's own checkpoint see the folded table.
+of the row's word. It takes one record at a time, retirements and erase records alike, and waits for each write to
+be answered, so two records of one superblock never race, and it queues up to 8 records before the merge waits for
+it. Step 6 ends only after the fold is empty and its last write, of a row or of an erase count, has been answered.
+Placement and rebuild's own checkpoint therefore read the folded tables, and a placement read of a superblock's
+image word never meets an unanswered fold write of it on another AXI ID.
 
 The scans read their rows while the merge runs, and a scan must still read a plane retired after ``C``, so the
 record has to wait for its place in the merge. Its plane's pages below the failure hold records between ``C`` and

@@ -166,8 +166,15 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   journal program with the erase, but a cut in between would leave that superblock one count low.
 - The erase barrier holds 16 finished victims and 16 recorded superblocks. More than 32 victims finishing within
   one journal program, for example empty superblocks picked in a row after a very large trim, would overflow it
-  (VictimQueueNoOverflow). No test makes such a burst. An erase record also needs room in the system stream, so a
-  system stream with no slot and a pool at the reserve would hold every erase (found by reasoning, no test).
+  (VictimQueueNoOverflow). No test makes such a burst. An erase record also needs room in the system stream, which
+  may take the reserve while a record waits. Program failures that use up the whole reserve can still leave the
+  pool empty with an erase held (found by reasoning, no test). No top-level test drives the pool to the reserve
+  with an erase pending, only the `sb_manager` bench.
+- A superblock whose erase record is programmed but whose erase did not complete on every good plane before a cut
+  (one die erased and another's erase still queued, or an erase failure that left the old page 0 readable before a
+  checkpoint copied the retirement) is loaded with the count of the surviving header, one below the erased dies
+  (review row E5, found by reasoning, no test). Placement would need to flag page 0 reading erased on a plane that
+  the row shows good.
 - `power_gc_uncorr` fails its second rebuild with info 2. The die model's drawn uncorrectable units also hit
   checkpoint part units, and checkpoint units have no redundancy, so one unreadable part unit leaves the drive
   without a usable checkpoint, as the durability chapter specifies. `power_gc_uncorr_data` draws the same faults on
