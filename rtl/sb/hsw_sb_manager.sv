@@ -392,16 +392,23 @@ module hsw_sb_manager
   // Requests are taken only in a cycle with valid and ready; a requester may withdraw a request that was not taken.
   // The system stream may also take the reserve while an erase record waits for the journal or the barrier head waits
   // for its record to be programmed. Without it a pool at the reserve would hold that erase for good, and only the
-  // erase can give the pool a superblock back.
+  // erase can give the pool a superblock back. The record offer is taken a cycle late, because it depends on the
+  // table's write port, which a grant uses.
   logic [FreeCountWidth:0] host_floor;
   logic                    above_reserve;
   logic                    above_host_floor;
+  logic                    record_held_q;
   logic                    record_waits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) record_held_q <= 1'b0;
+    else record_held_q <= erase_rec_valid_o && !erase_rec_ready_i;
+  end
 
   assign host_floor = {1'b0, cfg_i.wm_reserve} + (FreeCountWidth + 1)'(GcHeadroom);
   assign above_reserve = free_count > cfg_i.wm_reserve;
   assign above_host_floor = {1'b0, free_count} > host_floor;
-  assign record_waits = (record_flush_o || erase_rec_valid_o) && (sb_req_stream_i == StreamSys);
+  assign record_waits = (record_flush_o || record_held_q) && (sb_req_stream_i == StreamSys);
   assign grant_allowed = (sb_req_failure_i || record_waits) ? (free_count != '0) :
       (sb_req_stream_i == StreamHost) ? above_host_floor : above_reserve;
   assign sb_req_ready_o = (grant_state_q == GrantIdle) && !format_q && pool_pop_ready && grant_allowed &&
