@@ -727,7 +727,7 @@ The rows E1 to E15 come from a review of the changed durability chapter, by a re
 ``durability.rst``, ``interface.rst`` and the changes to both. The changes covered the two copies of every checkpoint
 unit, the journaled erase records and the rows that the format's drain keeps. Where the fix column says "open", the
 design is unchanged and the case stands among the known issues. Rows E2, E5 to E7, E9 to E11 and the first half of
-E14 concern the erase records and are answered with the erase-count change.
+E14 concern the erase records.
 
 .. list-table::
    :header-rows: 1
@@ -752,12 +752,16 @@ E14 concern the erase records and are answered with the erase-count change.
      - ``power_gc_uncorr_ckpt_data`` (fails, known failure). Before the byte was cleared it failed on valid-bitmap
        assertions and footer checks after the first rebuild, and after it the rebuild fails with info 2
    * - E2
-     - Program failures take the pool down to the reserve, the system stream's pre-open is refused there, and an
-       erase record waits for a journal unit that never gets a slot, so no superblock is ever erased again
+     - Every erase needs a system-stream slot for its record, and the system stream was refused at the reserve. With
+       the pool at the reserve and the system superblock full, the record was never programmed, so no erase gave a
+       superblock back and every flush and checkpoint hung
      - high
-     - fault of the design, fixed with the erase-count change: the system stream takes the reserve while an erase
-       record waits
-     - see the erase-count fix
+     - fault of the design, fixed. The superblock manager grants the system stream from the reserve while the record
+       stage offers an erase record or the barrier head waits for its record. Each such grant is paid back by the
+       erase. Program failures that use up the whole reserve can still empty the pool
+     - ``sb_manager`` (pool at the reserve, record held unprogrammed: a GC request is refused and a system request
+       taken, which the bench saw refused before the fix). No top-level test drives the pool to the reserve with an
+       erase pending
    * - E3
      - FORMAT with a full journal FIFO. A failure that reports in the drain waits to hand its retirement records to
        the journal, whose ring writes are held, so the row never reaches DRAM and step 3 never starts
@@ -777,23 +781,33 @@ E14 concern the erase records and are answered with the erase-count change.
        such a unit. The chapter now states the anchor rule and no longer says that one unit never costs the map
      - ``power_gc_uncorr_journal`` (fails, known failure). No test for the anchor case
    * - E5
-     - An erase that finished on some dies, or failed on one plane, before the cut leaves page 0 with the old
-       header, and placement loads the header's count, one below the dies
+     - An erase record is programmed but the erase does not finish on every good plane before a cut (one die erased,
+       another's erase still queued, or an erase failure that leaves the old page 0 readable before a checkpoint
+       copies the retirement). The surviving header wins, so the superblock loads one count below the erased dies
      - medium
-     - see the erase-count fix
-     - see the erase-count fix
+     - open. Placement would have to flag a superblock whose page 0 reads erased on a plane that its row shows good,
+       and take the larger of the header's and the folded count for it. The case stands among the known issues
+     - no test
    * - E6
-     - Two erase records of one superblock with equal sequences fold in either order, and the lower count can win
+     - On an idle drive every erase record takes ``L + 1``. A system superblock released by one checkpoint (count 8)
+       and, after reuse, by the next (count 9) leaves two records of one sequence in two system superblocks. Units
+       of equal sequence fold in no defined order, so the image could end at 8 against the dies' 9
      - medium
-     - fault of the design, fixed with the erase-count change: the fold keeps the larger count
-     - see the erase-count fix
+     - fault of the design, fixed. The erase fold reads the image word and writes the larger count, so the order
+       no longer matters
+     - ``rebuild_unit`` (a record with a lower count folded after a higher one of the same superblock, which failed
+       before the fix)
    * - E7
-     - Each erase with no other record costs a padded die-page, 16 units charged to host credits, which raises write
-       amplification by 6.7% at S = 240
+     - Every erase that finds no other record costs a journal unit with ``flush``, a system die-page of one unit and
+       15 pads on the test geometries, which is charged to host credits and write amplification
      - medium
-     - fixed with the erase-count change: records are taken ahead of the barrier wait, so a burst of victims shares
-       journal units, and the releases of one checkpoint share their wait
-     - see the erase-count fix
+     - open. A record handed at the victim pick rides in an ordinary unit only if other records fill that unit
+       before the victim finishes. The journal sends a partly filled unit out only when a flush, the erase barrier
+       or a checkpoint waits, so on a drive whose journal holds nothing else (``gc_steady`` has no trims) the barrier
+       would still force an early unit and a padded die-page for each erase. Holding erases until their records fill
+       a unit costs free superblocks that the small test pools do not have. The C model writes the same die-pages,
+       and ``gc_steady`` stays within 5% of it. The ``flat_28`` and ``flat_7`` rates are among the known issues
+     - ``gc_steady`` (figures in ``verification.rst``)
    * - E8
      - Two copies at full geometry fill about 6 superblocks, so with CKPT_SB at 3 (or its reset value 1) every
        checkpoint at once requests the next, and the urgent room is 3 superblocks short
@@ -803,24 +817,28 @@ E14 concern the erase records and are answered with the erase-count change.
        next checkpoint could release is open
      - no test at full geometry
    * - E9
-     - Placement reads a superblock's image word before that superblock's erase-fold write is answered, and loads
-       the older count
+     - Nothing stated that the erase fold finishes before placement reads the image, so placement could read a word
+       whose fold write was still unanswered on another AXI ID
      - medium
-     - fixed with the erase-count change: the chapter states that the fold ends only after its last write is
-       answered
-     - see the erase-count fix
+     - fault of the document only. Both record types go through ``hsw_rebuild_retire``, which answers idle only when
+       its queue is empty and its last write has its response, and the merge ends step 6 only then. The chapter now
+       says so
+     - ``rebuild_unit`` (erase records folded before placement)
    * - E10
-     - The barrier sees the cap late, takes the record as programmed and starts the erase before the unit is
-       programmed
+     - The barrier's view of the cap had no stated latency, so a copy that lags the handshake could show no cap and
+       let the erase start before its record was programmed
      - medium
-     - fixed with the erase-count change: the chapter states the cap wait
-     - see the erase-count fix
+     - fault of the document only. The barrier takes the journal's own cap, which covers a record from the cycle it
+       is taken, and decides on a compare of the cap from at least two cycles after the handshake. The chapter now
+       gives this wait
+     - ``sb_manager`` (no erase before its record is programmed, with a journal model that programs records late)
    * - E11
-     - A rebuild erase through the release port is not counted
+     - The ports table said rebuild uses the release port to have superblocks erased, and a release keeps its
+       count, so a rebuild built that way would load every torn superblock one count low
      - medium
-     - fixed with the erase-count change: the superblock manager raises the count of a superblock that rebuild loads
-       for erase
-     - see the erase-count fix
+     - fault of the document only. The RTL already erases rebuild's superblocks only through ``SbLoadErase``, which
+       raises the count at the load, and only the checkpoint drives the release port. The chapter now says so
+     - ``power_fail_soak``, ``review_erase_count_rebuilds``
    * - E12
      - The two copies of a unit share a die, one page apart in the same block, when the die-pages between their
        starts are a multiple of the dies in use. One block failure then fails the rebuild
@@ -836,12 +854,14 @@ E14 concern the erase records and are answered with the erase-count change.
        copy and does not restart the checkpoint
      - ``power_gc_uncorr_ckpt_first``, ``power_gc_uncorr_ckpt_second`` (each rebuild loads one copy only)
    * - E14
-     - A step 9 release is said to be erased without the barrier and also journaled in it. Format step 2 says the
-       block issues no new DRAM request, while the manager's requests pass
+     - The chapter said a released superblock is erased without the victim barrier, while the erase records put it
+       in the barrier, and it did not say whether releases queue behind victims
      - low
-     - fault of the document. The release order is fixed with the erase-count change. Format step 2 now excepts the
-       superblock manager's requests
-     - see the erase-count fix for the first half. No test for the second, which changes no design
+     - fault of the document only. A release skips the ``all_durable`` and read waits but passes the record stage
+       and shares the 16-entry queue with victims in the order taken, so it can wait behind a victim. The chapter
+       now says so. Format step 2 said the block issues no new DRAM request while the manager's requests pass, and
+       it now excepts the superblock manager's requests
+     - no test
    * - E15
      - The checkpoint cycle counts, the REBUILD_CYCLES tables and the ``journal_storm_wide`` room figure were
        measured before the copies were doubled
