@@ -17,9 +17,9 @@ Streams and units
 
 There are four write streams: host, GC, cold (built with ``HotColdEn``) and system. The system stream carries journal
 units, checkpoint units and their pads. Like the others it owns an open superblock and pre-opens the next, its die-pages
-are programmed in placement order, and its superblocks come from the free pool above the reserve. While an erase
-record waits for the journal or for its unit to be programmed, the system stream may also take the reserve (see
-`Journal`_).
+are programmed in placement order, and like the host stream it is granted a superblock only while the pool keeps
+the reserve plus GC's two write points free. While an erase record waits for the journal, or for its unit to be
+programmed ahead of an erase that needs nothing else, the system stream may also take the reserve (see `Journal`_).
 
 The journal and the checkpoint engine hand the write allocator one 4 KiB unit at a time on its system-unit port
 (``sys_unit_req_t``): the unit's DRAM address and the spare to store. The allocator binds the unit to the next system
@@ -360,7 +360,12 @@ Every erase now needs a slot on the system stream, and only an erase gives the p
 superblock manager lets the system stream take a superblock from the reserve while the record stage offers an
 erase record or the queue head waits for its record to be programmed. Otherwise a pool at the reserve with a full
 system superblock would hold the erase for good, and every flush and checkpoint with it. Each superblock taken this
-way is paid back by the erase it lets through. The pool can still run dry if program failures have used the whole
+way is paid back by the erase it lets through. A victim at the head must therefore have passed its ``all_durable``
+wait before the system stream may take the reserve for its record. Otherwise a program failure of GC or cold could
+find the pool empty, hold ``all_durable`` while its units wait to be re-placed, and so hold the very erase that would
+refill the pool. Outside this case the system stream is refused at the same level as the host stream, because its
+pre-opened superblock would otherwise take the headroom that GC needs to finish a victim. ``make test
+TESTS=fail_gc_program`` hung in both ways before these two rules (seen with a temporary probe). The pool can still run dry if program failures have used the whole
 reserve, which is the limit the reserve already sets. ``make test TESTS=sb_manager`` holds an erase record
 unprogrammed with the pool at the reserve and checks that a GC request is refused and a system request is taken.
 

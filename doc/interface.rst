@@ -664,7 +664,8 @@ block. The block is left out every time the superblock is granted again. Program
 system units retire their planes the same way. A failed system unit is reported to its issuer, which writes it again.
 A stream with units still to re-place may take superblocks from the reserve, and so may the system stream while a
 checkpoint runs before READY (``durability.rst``, Checkpoints) or while an erase record waits to be programmed
-(``durability.rst``, Journal). Any other request is refused there.
+(``durability.rst``, Journal). Any other request is refused there. Outside these cases the system stream, like the
+host stream, is refused unless the pool holds more than the reserve plus two.
 
 Power-on sequence
 -----------------

@@ -38,6 +38,7 @@ module hsw_sb_barrier
     input  logic         cap_valid_i,
     input  seq_t         cap_seq_i,
     output logic         record_flush_o,
+    output logic         record_only_o,
 
     // Read query to intake
     output logic   rdq_valid_o,
@@ -231,6 +232,7 @@ module hsw_sb_barrier
   assign rdq_sb_o = work.sb;
   assign barrier_pad_o = (state_q == VictimBarrier) && !work.releasing && !durable_q;
   assign record_flush_o = (state_q == VictimBarrier) && work.recorded && !recorded_q;
+  assign record_only_o = record_flush_o && (barrier_wait_q == 2'd2) && (work.releasing || durable_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

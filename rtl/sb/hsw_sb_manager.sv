@@ -387,18 +387,20 @@ module hsw_sb_manager
   logic                    grant_rsp;
 
   // Headroom: the last WM_RESERVE free superblocks go only to failure handling (retirement and re-placement). The
-  // host stream is granted only while the pool also keeps GcHeadroom superblocks above the reserve, one for each
-  // write point that GC relocates into (GC and cold), so GC can always open the superblock it needs to finish its
-  // victims and give superblocks back. GC and cold requests are granted while the pool is above the reserve.
+  // host and system streams are granted only while the pool also keeps GcHeadroom superblocks above the reserve, one
+  // for each write point that GC relocates into (GC and cold), so GC can always open the superblock it needs to finish
+  // its victims and give superblocks back. GC and cold requests are granted while the pool is above the reserve.
   // Requests are taken only in a cycle with valid and ready; a requester may withdraw a request that was not taken.
   // The system stream may also take the reserve while an erase record waits for the journal or the barrier head waits
   // for its record to be programmed. Without it a pool at the reserve would hold that erase for good, and only the
   // erase can give the pool a superblock back. The record offer is taken a cycle late, because it depends on the
-  // table's write port, which a grant uses.
+  // table's write port, which a grant uses. A head victim must already be durable, because a program failure that
+  // finds the pool empty holds all_durable, and the erase that would refill the pool would then wait for it.
   logic [FreeCountWidth:0] host_floor;
   logic                    above_reserve;
   logic                    above_host_floor;
   logic                    record_held_q;
+  logic                    record_only;
   logic                    record_waits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -409,9 +411,9 @@ module hsw_sb_manager
   assign host_floor = {1'b0, cfg_i.wm_reserve} + (FreeCountWidth + 1)'(GcHeadroom);
   assign above_reserve = free_count > cfg_i.wm_reserve;
   assign above_host_floor = {1'b0, free_count} > host_floor;
-  assign record_waits = (record_flush_o || record_held_q) && (sb_req_stream_i == StreamSys);
+  assign record_waits = (record_only || record_held_q) && (sb_req_stream_i == StreamSys);
   assign grant_allowed = (sb_req_failure_i || record_waits) ? (free_count != '0) :
-      (sb_req_stream_i == StreamHost) ? above_host_floor : above_reserve;
+      ((sb_req_stream_i == StreamHost) || (sb_req_stream_i == StreamSys)) ? above_host_floor : above_reserve;
   assign sb_req_ready_o = (grant_state_q == GrantIdle) && !format_q && pool_pop_ready && grant_allowed &&
       !open_pend_q;
   assign grant_take = sb_req_valid_i && sb_req_ready_o;
@@ -528,6 +530,7 @@ module hsw_sb_manager
       .cap_valid_i        (cap_valid_i),
       .cap_seq_i          (cap_seq_i),
       .record_flush_o     (record_flush_o),
+      .record_only_o      (record_only),
       .rdq_valid_o        (rdq_valid_o),
       .rdq_sb_o           (rdq_sb_o),
       .rdq_rsp_valid_i    (rdq_rsp_valid_i),
@@ -760,7 +763,8 @@ module hsw_sb_manager
   `HSW_ASSERT(ReserveKept, grant_take && !sb_req_failure_i && !record_waits |-> free_count > cfg_i.wm_reserve)
   `HSW_ASSERT(
       HostHeadroomKept,
-      grant_take && !sb_req_failure_i && (sb_req_stream_i == StreamHost) |-> above_host_floor)
+      grant_take && !sb_req_failure_i && !record_waits && (sb_req_stream_i != StreamGc) &&
+          (sb_req_stream_i != StreamCold) |-> above_host_floor)
   `HSW_ASSERT(GrantCountReady, grant_rsp |-> !grant_count_busy)
   `HSW_ASSERT(AnchorOnlyAtFormat, return_fire && return_anchor |-> format_q)
   `HSW_ASSERT_HANDSHAKE(DramRequestHandshake, dram_req_valid_o, dram_req_ready_i, dram_req_o)
