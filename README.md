@@ -270,6 +270,14 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   ordinary victim, so host writes wait in urgent mode until trims lower a count. The urgent watermarks are not capped
   like the start and stop watermarks, so a drive whose data leaves less than half the write points' free space runs
   GC in urgent mode without end.
+- The system stream may take the reserve for an erase record that the record stage offers while the journal is not
+  ready, before anyone knows whether that victim is durable. A GC or cold program failure that then finds the pool
+  empty would hold `all_durable` and, with it, the erase that refills the pool. `fail_gc_program` hung this way
+  through the queue head, which the superblock manager now checks. The offer path was judged only by reading the
+  code, and no test reaches it.
+- A head victim whose `all_durable` wait is capped by an older unprogrammed journal record does not let the system
+  stream take the reserve. If the system stream then needs a superblock with the pool at or below the host floor,
+  nothing frees one. This was judged by reading the code only, and no test reaches it.
 
 ### Layout
 
