@@ -142,10 +142,13 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 - With GC running on 4 dies (`map_throughput_gc`) the block takes 11.9 cycles per command, because the dies are
   busy about two thirds of the window there and bound the rate. The requirement's figure is measured on the
-  specification's 8 channels of 8 dies (`map_throughput_gc_full`), where it is met at 6.25 cycles per command, on one
-  seed. A run of that test on the validity tracker change alone gave 7.11 cycles at a hit rate of 0.38 and failed
-  the hit-rate band of 0.40 to 0.60 that the test plan set before it ran, because GC CASes make more than half of
-  the lookups and mostly miss. The band counts all lookups, as statistics 5 and 6 do.
+  specification's 8 channels of 8 dies (`map_throughput_gc_full`), which now fails: the block takes 6.75 cycles per
+  command, inside the target, but the map cache hit rate is 0.38, outside the band of 0.40 to 0.60 that the test
+  plan set before it ran, so the run does not measure at the stated hit rate. GC CASes make more than half of the
+  lookups and mostly miss, and the band counts all lookups, as statistics 5 and 6 do. The same seed gave 6.25 cycles
+  at 0.42 before a testbench change that only added a clocked check process, which shows that the testbench's
+  stimulus depends on the order in which processes run within a time step (the bench models use blocking
+  assignments in clocked processes, `lint/benches.vlt`).
 - Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.518 of the run's mean against 0.70.
   The slow windows come right after the widening, where checkpoint and pad charges to the host bunch up while the
   pool holds only 4 to 8 free superblocks. A controller that computed its watermarks against the over-provisioning
@@ -298,9 +301,6 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Verification and closure
 
-- `ckpt_release_queued` no longer produces its case: checkpoints now dump only the superblock table of the
-  configured geometry, so the dump window is short and met no queued release in its run. The double release it
-  guards against still trips the StateChangeLegal assertion of the superblock table in every test.
 - `make coverage` is outside CI and has not been run whole. With all 107 default-build top-level tests in one
   Verilator build, Verilator's own stage had not finished after 24 minutes and was stopped, and its time grows faster
   than the number of tests (57 s of CPU for 10 tests, 167 s for 30, in lint mode). The steps of the target run with
