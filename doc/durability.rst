@@ -219,6 +219,9 @@ has completed and every staging write has been acknowledged. Their units take th
 (``data_ref`` DRAM). The superblock closes when the footer program completes, and its close sequence is the last
 sequence number assigned when the footer was released for programming, which is after its last data unit took its
 sequence. If a footer die-page fails, the superblock still closes, and rebuild reads it page by page.
+Only a die-page with a failed plane waits for room in the re-placement buffer before its entries are written. A
+die-page whose planes all programmed is written without that wait, because the buffer drains only into new slots of
+the stream, and those can wait for this die-page to be footed.
 
 Staging has one 16 MiB area for each write stream and superblock context, which is enough for the largest superblock
 (2\ :sup:`20` entries). A write point holds up to four superblocks at a time (open, pre-opened, and two waiting for

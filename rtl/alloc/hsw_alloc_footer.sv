@@ -215,7 +215,11 @@ module hsw_alloc_footer
   assign lost_fit = 32'(lost_units) < 32'(room_units_i);
   assign defer = (state_q == FtrUnits) && (rank_q == '0) && ((ok_q & planes_q) != planes_q) && (pad_rank_q != '0) &&
                  (stream_q != 2'(StreamSys)) && !lost_fit && !cpl_valid_i;
-  assign unit_step = (state_q == FtrUnits) && room && lost_room_i && !release_wait && !defer &&
+  // A die-page with every plane programmed loses no unit, so it does not wait for room in the re-placement buffer.
+  // That buffer drains only into slots, and slots can wait for this die-page to be footed.
+  logic lost_wait;
+  assign lost_wait = !lost_room_i && ((ok_q & planes_q) != planes_q);
+  assign unit_step = (state_q == FtrUnits) && room && !lost_wait && !release_wait && !defer &&
                      !(needs_read && stg_busy_i[channel]);
   assign zero_step = (state_q == FtrZero) && room;
   assign step = unit_step || zero_step;
