@@ -759,9 +759,9 @@ E14 concern the erase records.
      - fault of the design, fixed. The superblock manager grants the system stream from the reserve while the record
        stage offers an erase record or the barrier head waits for its record. Each such grant is paid back by the
        erase. Program failures that use up the whole reserve can still empty the pool
-     - ``sb_manager`` (pool at the reserve, record held unprogrammed: a GC request is refused and a system request
-       taken, which the bench saw refused before the fix). No top-level test drives the pool to the reserve with an
-       erase pending
+     - no test. The superblock manager's bench made the case (pool at the reserve, record held unprogrammed: a GC
+       request refused and a system request taken, refused before the fix), and that bench was removed in the same
+       round. No top-level test drives the pool to the reserve with an erase pending
    * - E3
      - FORMAT with a full journal FIFO. A failure that reports in the drain waits to hand its retirement records to
        the journal, whose ring writes are held, so the row never reaches DRAM and step 3 never starts
@@ -831,7 +831,8 @@ E14 concern the erase records.
      - fault of the document only. The barrier takes the journal's own cap, which covers a record from the cycle it
        is taken, and decides on a compare of the cap from at least two cycles after the handshake. The chapter now
        gives this wait
-     - ``sb_manager`` (no erase before its record is programmed, with a journal model that programs records late)
+     - no test now. The superblock manager's bench checked that no erase starts before its record is programmed,
+       with a journal model that programmed records late, and was removed in the same round
    * - E11
      - The ports table said rebuild uses the release port to have superblocks erased, and a release keeps its
        count, so a rebuild built that way would load every torn superblock one count low

@@ -369,8 +369,8 @@ find the pool empty, hold ``all_durable`` while its units wait to be re-placed, 
 refill the pool. Outside this case the system stream is refused at the same level as the host stream, because its
 pre-opened superblock would otherwise take the headroom that GC needs to finish a victim. ``make test
 TESTS=fail_gc_program`` hung in both ways before these two rules (seen with a temporary probe). The pool can still run dry if program failures have used the whole
-reserve, which is the limit the reserve already sets. ``make test TESTS=sb_manager`` holds an erase record
-unprogrammed with the pool at the reserve and checks that a GC request is refused and a system request is taken.
+reserve, which is the limit the reserve already sets. No test holds an erase record unprogrammed with the pool at
+the reserve now that the superblock manager's bench, which did, is removed.
 
 The durability cap is the sequence of the oldest record not yet programmed, taken from the oldest unprogrammed unit
 with records, else the FIFO head, else the record arriving in that cycle. The cap is therefore valid in the cycle the

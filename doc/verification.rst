@@ -280,13 +280,6 @@ Top-level tests
    * - ``power_fail_soak``, ``power_fail_soak_more``
      - random traffic with program and erase failures from the seed and two cuts at drawn cycles, on eight seeds in
        two lines of four, with the read-latency monitor and every other checker on
-
-Every ``fail_*`` test matches the exceptions of code 2 and 3 one for one with the failed programs and erases seen at
-the dies, checks counters 23 (planes retired after a program failure), 24 and 25 against the dies' own record, fails
-on an exception-queue overflow, and checks that every re-placement CAS was answered. The failure tests with power
-cuts run the same match over the failures since the last reset, once per run before a cut or at the end, because the
-counters and the exception queue start over at a cut. ``power_fail_system`` only matches its program-failure
-exceptions, before each round's checkpoint starts.
    * - ``counts_vs_map``
      - valid counters against the read-back map
    * - ``power_random_gc``
@@ -544,6 +537,13 @@ exceptions, before each round's checkpoint starts.
      - the same tests on each reduced build (``no_hot_cold``, ``no_wear_level``, ``no_refresh``, ``minimal``), passed
        to the testbench as parameters by the runner's ``build=`` field. ``wear_level`` and ``refresh`` need the
        feature they test and are not run on the builds without it
+
+Every ``fail_*`` test matches the exceptions of code 2 and 3 one for one with the failed programs and erases seen at
+the dies, checks counters 23 (planes retired after a program failure), 24 and 25 against the dies' own record, fails
+on an exception-queue overflow, and checks that every re-placement CAS was answered. The failure tests with power
+cuts run the same match over the failures since the last reset, once per run before a cut or at the end, because the
+counters and the exception queue start over at a cut. ``power_fail_system`` only matches its program-failure
+exceptions, before each round's checkpoint starts.
 
 Over-provisioning drop
 ----------------------

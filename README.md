@@ -176,7 +176,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   (VictimQueueNoOverflow). No test makes such a burst. An erase record also needs room in the system stream, which
   may take the reserve while a record waits. Program failures that use up the whole reserve can still leave the
   pool empty with an erase held (found by reasoning, no test). No top-level test drives the pool to the reserve
-  with an erase pending, only the `sb_manager` bench.
+  with an erase pending, and the superblock manager's bench, which did and which checked that no erase starts
+  before its record is programmed, was removed in the same round.
 - A superblock whose erase record is programmed but whose erase did not complete on every good plane before a cut
   (one die erased and another's erase still queued, or an erase failure that left the old page 0 readable before a
   checkpoint copied the retirement) is loaded with the count of the surviving header, one below the erased dies
@@ -241,6 +242,13 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - With one anchor superblock left, each switch erases the block that holds the only valid anchor, and a cut before
   the next anchor program leaves none (rebuild failure info 1). Anchor failures raise no exception 2 or 3 and are
   not counted in statistics 24 and 25. Superblock loss is tested only in the checkpoint unit bench.
+
+- The footer writer waits for room in the re-placement buffer only at the start of a die-page with a failed plane.
+  A die-page with a failed plane can still wait for room partway through its walk, and a loop like the one that hung
+  `fail_die_block` (a fully programmed die-page left unfooted behind the buffer, so the stream had no slot for the
+  re-placements that would drain it) may still form there (found by reasoning, no test).
+- A part-filled journal unit holding retirement records holds the durability cap until something asks the journal
+  for a flush. In `fail_die_block` nothing did for about 100,000 cycles (seen with a temporary probe).
 
 ### Wear, pool and victim choice
 
