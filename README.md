@@ -274,9 +274,9 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 - The free pool hands every stream its least worn superblock. Placing cold data on the most worn superblocks was
   built and measured, and it made the spread worse (`doc/architecture.rst`).
 - No test checks the urgent-mode gap between forced victims or the full-bucket rule with S a power of two.
-- `erase_waits_read` fails on its time limit. Since the credit meter counts a victim as free only once its
-  relocations have finished, the run takes about 3.0M cycles, and without the limit no host read of a victim is
-  still in flight when GC has read it, so the race is not produced.
+- `erase_waits_read` fails. Since the credit meter counts a victim as free only once its relocations have finished,
+  no host read of a victim is still in flight when GC has read it (0 of 352 erases in the last run, which ended in
+  151 s at cycle 3,065,981), so the race the test is after is not produced.
 - The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
   ordinary victim, so host writes wait in urgent mode until trims lower a count. The urgent watermarks are not capped
   like the start and stop watermarks, so a drive whose data leaves less than half the write points' free space runs
