@@ -710,12 +710,13 @@ system-stream pad does not tell a journal pad from a checkpoint pad, so the bloc
 write amplification is all programmed units over host writes, each side's own, and the test misses its target when
 the two differ by more than 5%.
 
-In the last run of ``make test TESTS=gc_steady`` the two differ by 1.5% (block 2.348, model 2.384), inside the
-target of 5%. Every erase now waits for a journal unit that holds its erase record, so both sides write about one
-journal unit and a padded system die-page for each victim (47 and 48 journal units, 733 and 720 system pads). The
-block also wrote one checkpoint in the window and the model none (the block's trigger was not traced), and the
-footers differ by 4 units. The model relocates 988 units more, while its victims hold 23.1 fewer valid units at the
-pick on average (4.0% below the block's), and the block pads the host stream 195 times against the model's 6. The testbench's probe of the victim
+In the last run of ``make test TESTS=gc_steady`` (the final ``.ci/run`` of this round) the two differ by 3.4% (block
+2.368, model 2.291), inside the target of 5%. Every erase waits for a journal unit that holds its erase record, so both
+sides write about one journal unit and a padded system die-page for each victim (47 and 45 journal units, 761 and
+731 system pads), and each wrote one checkpoint with both copies of its units in the window. The block relocates
+1,167 units more, while the model's victims hold 25.8 fewer valid units at the pick on average (4.4% below the
+block's), and the block pads the host stream 212 times against the model's 6. The figures of the probe below are
+from the run before. The testbench's probe of the victim
 selector found 1 of the block's 48 picks with a lower count still listed, 0.2 units above it on average over all
 picks. The model, driven from a scratch C program on
 the same geometry with a ``rand()`` stream (not kept), also took the lowest count of its closed superblocks at each
@@ -730,62 +731,62 @@ units and 542.4 valid units at the pick, so on this stream the two rules move th
      - block
      - model
    * - host
-     - 20,013
+     - 19,996
      - 20,000
    * - GC (all relocations)
-     - 25,566
-     - 26,554
+     - 25,781
+     - 24,614
    * - of which cold stream
-     - 13,519
-     - 15,605
+     - 14,880
+     - 13,507
    * - pads, host stream
-     - 195
+     - 212
      - 6
    * - pads, GC stream
-     - 97
-     - 95
+     - 139
+     - 93
    * - pads, cold stream
-     - 81
-     - 75
+     - 128
+     - 46
    * - pads, system stream
-     - 733
-     - 720
+     - 761
+     - 731
    * - footer
-     - 184
      - 188
+     - 180
    * - journal
      - 47
-     - 48
+     - 45
    * - checkpoint map table
-     - 49
-     - 0
+     - 98
+     - 98
    * - checkpoint superblock table
-     - 1
-     - 0
+     - 2
+     - 2
    * - checkpoint bad-block table
-     - 1
-     - 0
+     - 2
+     - 2
    * - checkpoint record
-     - 1
-     - 0
+     - 2
+     - 2
    * - anchor
      - 1
-     - 0
+     - 1
    * - total
-     - 46,969
-     - 47,686
+     - 47,357
+     - 45,820
    * - write amplification
-     - 2.348
-     - 2.384
+     - 2.368
+     - 2.291
    * - victims in the window
      - 48
      - 48
    * - mean valid units at pick
-     - 579.8
-     - 556.7
+     - 581.6
+     - 555.8
    * - mean free superblocks
-     - 4.83
-     - 4.35
+     - 4.95
+     - 4.48
 
 The same line of the test list with ``+cost_benefit=1``, run from a scratch list through ``make test`` and not kept
 in ``dv/tests.txt``, gave block 2.250 and model 2.263 (0.6% apart), 24,432 and 24,914 GC units, and 561.7 and 543.3

@@ -113,25 +113,25 @@ routed, one at a time (`make pnr`), so the figures do not show that the design c
 | target (requirements) | measured | test |
 |---|---|---|
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.34 cycles per command at a 0.54 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.22 read and 0.20 write beats per cycle | `map_throughput` |
-| the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 6.25 cycles per command at a 0.42 hit rate, relocations in flight peak 105 and mean 77.6, AXI 0.36 read and 0.47 write beats per cycle | `map_throughput_gc_full` |
+| the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 6.75 cycles per command, but at a 0.38 hit rate, outside the test plan's band of 0.40 to 0.60: listed (6.25 at 0.42 before a testbench change that only reordered processes) | `map_throughput_gc_full` |
 | the same on 4 dies, where the dies are busy about two thirds of the window | 11.91 cycles per command at a 0.50 hit rate, relocations in flight peak 112 and mean 51.9: missed, listed (the flash bounds it there) | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back | 4.59 cycles per command at a 0.54 hit rate with 6 checkpoints completed in the window, and 4.58 while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.348, model 2.384, 1.5% apart, mean valid units at pick 579.8 against 556.7, with every erase waiting for its journaled record | `gc_steady` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.368, model 2.291, 3.4% apart, mean valid units at pick 581.6 against 555.8, with every erase waiting for its journaled record | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.859 of the mean (0.0217 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
-| the same at 7% | worst window 0.765 of the mean (0.0056 writes per cycle), free pool at 3 or more | `flat_7` |
-| the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.518 of the mean (0.0117 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
-| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,939 reads sent to dies, 68 behind one) | `read_latency_gc` |
+| the same at 7% | worst window 0.776 of the mean (0.0055 writes per cycle), free pool at 3 or more | `flat_7` |
+| the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.476 of the mean (0.0088 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
+| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,927 reads sent to dies, 90 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around and during anchor programs (twelve in a row), GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units of every type, one copy of every checkpoint unit unreadable, a superblock open across `C`, every header link, a superblock freed in the middle of a chain, factory-bad blocks, FORMAT during an anchor switch, a journal unit rewritten after a program failure, two checkpoints with one `C`, program and erase failures with cuts on 14 seeds, and up to 129 superblocks replayed with no checkpoint since format | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `retire_anchor_cuts`, `power_anchor_series`, `power_gc_buffers`, `power_random_gc`, `power_gc_uncorr`, `power_gc_uncorr_data`, `power_gc_uncorr_ckpt_first`, `power_gc_uncorr_ckpt_second`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_bad_blocks`, `retire_bad_cut`, `power_format_anchor_switch`, `review_journal_retry`, `review_ckpt_same_c`, `power_fail_soak`, `power_fail_soak_more`, `power_fail_soak_seeds`, `power_many_superblocks_large` |
-| rebuild time against superblocks replayed (2 channels of 2 dies, 4-page blocks, no checkpoint since format) | 76,093 cycles from START to the end of rebuild's checkpoint with 25 superblocks replayed, 163,598 with 67 (more than the 16 image areas four times over) and 284,492 with 129 | `power_many_superblocks_small`, `power_many_superblocks`, `power_many_superblocks_large` |
+| rebuild time against superblocks replayed (2 channels of 2 dies, 4-page blocks, no checkpoint since format) | 76,093 cycles from START to the end of rebuild's checkpoint with 25 superblocks replayed, 164,333 with 67 (more than the 16 image areas four times over) and 285,330 with 129 | `power_many_superblocks_small`, `power_many_superblocks`, `power_many_superblocks_large` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size, before this round's changes: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
 | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL, unit by unit | the registers (`hsw_regs`), watermark controller (`hsw_wm_ctrl`), AXI mux (`hsw_axi_mux`) and format fill (`hsw_format`), at full size, met. The flash scheduler (2 channels of 2 dies), GC engine, rebuild (2 channels of 2 dies) and superblock manager missed, and the other units were not run: listed (`doc/synthesis.rst`) | `make pnr` |
 | the same, timed | before this round's changes: worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
 
 In `gc_steady` both sides count host, GC, pad, footer, journal, checkpoint and anchor units, and the C model follows
 the specification's victim rule (tracked bucket minimum), free-pool order and checkpoint triggers
-(`doc/verification.rst`, Write-amplification model). No checkpoint fell in that test's window on either side.
+(`doc/verification.rst`, Write-amplification model). Each side wrote one checkpoint, both copies of every unit, in that test's window.
 
 ## Known issues
 
@@ -149,7 +149,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   at 0.42 before a testbench change that only added a clocked check process, which shows that the testbench's
   stimulus depends on the order in which processes run within a time step (the bench models use blocking
   assignments in clocked processes, `lint/benches.vlt`).
-- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.518 of the run's mean against 0.70.
+- Through the drop from 28% to 7% (`flat_28_to_7`) the worst window is 0.476 of the run's mean against 0.70 (0.518 before this round's erase records
+  and checkpoint copies).
   The slow windows come right after the widening, where checkpoint and pad charges to the host bunch up while the
   pool holds only 4 to 8 free superblocks. A controller that computed its watermarks against the over-provisioning
   that LBA_COUNT leaves, held the space of unwritten LBAs free, scaled the proportional term by what the victim
