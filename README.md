@@ -112,12 +112,12 @@ routed, one at a time (`make pnr`), so the figures do not show that the design c
 
 | target (requirements) | measured | test |
 |---|---|---|
-| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.34 cycles per command at a 0.54 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.22 read and 0.20 write beats per cycle | `map_throughput` |
+| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.38 cycles per command at a 0.55 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.21 read and 0.19 write beats per cycle | `map_throughput` |
 | the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 6.75 cycles per command, but at a 0.38 hit rate, outside the test plan's band of 0.40 to 0.60: listed (6.25 at 0.42 before a testbench change that only reordered processes) | `map_throughput_gc_full` |
-| the same on 4 dies, where the dies are busy about two thirds of the window | 11.91 cycles per command at a 0.50 hit rate, relocations in flight peak 112 and mean 51.9: missed, listed (the flash bounds it there) | `map_throughput_gc` |
-| the same without GC, with checkpoints running back to back | 4.59 cycles per command at a 0.54 hit rate with 6 checkpoints completed in the window, and 4.58 while the map clean swept | `map_throughput_ckpt` |
+| the same on 4 dies, where the dies are busy about two thirds of the window | 12.17 cycles per command at a 0.50 hit rate, relocations in flight peak 105 and mean 49.7: missed, listed (the flash bounds it there) | `map_throughput_gc` |
+| the same without GC, with checkpoints running back to back | 4.81 cycles per command at a 0.55 hit rate with 4 checkpoints completed in the window, and 4.35 while the map clean swept | `map_throughput_ckpt` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.368, model 2.291, 3.4% apart, mean valid units at pick 581.6 against 555.8, with every erase waiting for its journaled record | `gc_steady` |
-| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.859 of the mean (0.0217 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
+| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.811 of the mean (0.0200 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
 | the same at 7% | worst window 0.776 of the mean (0.0055 writes per cycle), free pool at 3 or more | `flat_7` |
 | the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.476 of the mean (0.0088 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,927 reads sent to dies, 90 behind one) | `read_latency_gc` |
@@ -140,7 +140,7 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
 
 ### Targets missed
 
-- With GC running on 4 dies (`map_throughput_gc`) the block takes 11.9 cycles per command, because the dies are
+- With GC running on 4 dies (`map_throughput_gc`) the block takes 12.2 cycles per command, because the dies are
   busy about two thirds of the window there and bound the rate. The requirement's figure is measured on the
   specification's 8 channels of 8 dies (`map_throughput_gc_full`), which now fails: the block takes 6.75 cycles per
   command, inside the target, but the map cache hit rate is 0.38, outside the band of 0.40 to 0.60 that the test
