@@ -749,8 +749,9 @@ E14 concern the erase records.
        while copy 0 was good, and when the two copies' DRAM writes and statuses come in opposite orders on two
        channels a bad unit can still stand with its byte set. Reading each run into scratch and copying only the
        good units is open
-     - ``power_gc_uncorr_ckpt_data`` (fails, known failure). Before the byte was cleared it failed on valid-bitmap
-       assertions and footer checks after the first rebuild, and after it the rebuild fails with info 2
+     - ``power_gc_uncorr_ckpt_data``. Before the byte was cleared it failed on valid-bitmap assertions and footer
+       checks after the first rebuild, and after it the rebuild failed with info 2. It passes on the merged design,
+       which was not traced
    * - E2
      - Every erase needs a system-stream slot for its record, and the system stream was refused at the reserve. With
        the pool at the reserve and the system superblock full, the record was never programmed, so no erase gave a

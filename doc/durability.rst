@@ -941,7 +941,8 @@ and UNCORRECTABLE in the data read. Its data then lands in DRAM before its statu
 there. Rebuild does not keep such a copy out. It clears the unit's presence byte instead, so the rebuild fails with
 info 2 rather than load a map with the bad unit in it. For example, map unit 5 reads OK from copy 0, and copy 1 then
 reads UNCORRECTABLE in its data read. Byte 5 goes back to 0, and the rebuild fails although copy 0 was good (``make
-test TESTS=power_gc_uncorr_ckpt_data``, a known failure). When the bad copy's status comes first and the good copy's
+test TESTS=power_gc_uncorr_ckpt_data`` failed this way before the last merges, and passes on the merged design,
+which was not traced). When the bad copy's status comes first and the good copy's
 last, the good copy's data and byte stand and the rebuild succeeds. The byte follows the order of the status beats,
 while the data follows the order of the DRAM writes, and the two can differ across channels. A bad copy whose DRAM
 write lands after the good copy's, but whose status comes before it, still leaves a wrong unit with its byte set.

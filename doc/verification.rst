@@ -316,8 +316,8 @@ Top-level tests
        every checkpoint unit and record uncorrectable, so every rebuild must load the other copy
    * - ``power_gc_uncorr_ckpt_data``
      - the faults of ``power_gc_uncorr_data``, and the die model makes the data of the second copy of every
-       checkpoint unit uncorrectable while its spare-only reads still return OK. It is a known failure, because
-       rebuild then fails with info 2 where it should load the first copy
+       checkpoint unit uncorrectable while its spare-only reads still return OK. Rebuild must load the first copy. It
+       failed with info 2 before the last merges and passes on the merged design (not traced)
    * - ``power_gc_uncorr_data``
      - the same faults with ``+uncorr_data_only``, which keeps the drawn uncorrectable units to data units, on three
        seeds

@@ -195,7 +195,8 @@ Each line is a missing feature, a missed target, a failing test (kept in the sui
   The anchor case was found by reading the rebuild steps, not by a test.
 - A checkpoint copy whose spare reads OK but whose data does not still lands in DRAM over the other copy. Rebuild
   then clears the unit's presence byte and fails with info 2, although the other copy was good.
-  `power_gc_uncorr_ckpt_data` fails this way. When the two copies' DRAM writes and statuses come in opposite
+  `power_gc_uncorr_ckpt_data` failed this way before the last merges and passes on the merged design, which was
+  not traced, so the case may simply not arise on its seed now. When the two copies' DRAM writes and statuses come in opposite
   orders on two channels, the bad unit can still stand with its byte set, which no test makes. Reading each run
   into scratch and copying only the good units is not built (`doc/durability.rst`, How rebuild reads the flash).
 - The two copies of a checkpoint unit share a die, one page apart in the same block, when the die-pages from the
