@@ -102,11 +102,9 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 
 ## Measured results
 
-The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in one `.ci/run`
-of the whole suite on the merged design (207 passed, 4 failed, 8 listed). Of the four, the two runs of
-`fail_overwrite_trim` in the builds without the cold stream stopped on a hang that was then fixed in the allocator
-and rerun with the failure tests, and `ckpt_release_queued` is now listed. `power_erase_counts_worn`, listed after that run, passes since erases are journaled. The rows of `gc_steady`,
-`flat_28` and `flat_7` were measured again after that change, and the other simulation rows were not. The timing figures come from the synthesized netlist at the slow
+The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in the last
+`.ci/run` of the whole suite on a clean clone of the merged design (199 passed, 0 failed, 6 listed, one of which,
+`power_gc_uncorr_ckpt_data`, passed and is no longer listed). The timing figures come from the synthesized netlist at the slow
 corner (`doc/synthesis.rst`), which was last made before this round's changes. Only some units have been placed and
 routed, one at a time (`make pnr`), so the figures do not show that the design closes at 450 MHz.
 
