@@ -856,8 +856,8 @@ scheduler's system-op port:
 A rebuild failure raises the rebuild-failure exception with its info, sets REBUILD_STATUS.FAILED, and leaves the block
 not ready. Firmware must then format.
 
-REBUILD_CTRL.START checks the geometry and JOURNAL_UNITS as CTRL.FORMAT does and raises the configuration exception
-when they are illegal. A START written while STATUS.READY is 1 is ignored like one written during a format or a
+REBUILD_CTRL.START checks the geometry, the GC buffer pool and JOURNAL_UNITS as CTRL.FORMAT does, and raises the
+configuration exception when they are illegal. A START written while STATUS.READY is 1 is ignored like one written during a format or a
 checkpoint, and REBUILD_STATUS keeps its value.
 REBUILD_STATUS.BUSY is set from START until the rebuild unit reports done or failed. DONE and FAILED with its info
 hold until the next START or FORMAT, and REBUILD_CYCLES holds the count of the last rebuild. READY rises when a

@@ -155,8 +155,9 @@ CMD_DONE and a BUF_RELEASE are waiting, they alternate.
      - LBA out of range, or a WRITE without a credit
 
 A BUF_RELEASE hands a write buffer back to the front end after the die-page holding its data has been programmed.
-Its tag is 0 and its status OK. There is exactly one BUF_RELEASE for every handle of a completed WRITE. The front end
-must not reuse a write buffer before its release.
+Its tag is 0 and its status OK. There is exactly one BUF_RELEASE for every handle of a WRITE that completed OK. A
+WRITE that completes INVALID gets no BUF_RELEASE, and its buffer is the front end's again at that CMD_DONE. The front
+end must not reuse a write buffer before its release.
 
 Copy-done port
 --------------
@@ -213,6 +214,7 @@ because rebuild reads the anchor superblocks only on the planes it leaves good. 
 fails, and outside format it also journals a retirement record for each failed plane, so rebuild knows the block is
 bad in the superblock's later lives. A superblock whose erase leaves it no good block on the channels and dies in use
 is marked retired in the superblock table and never goes back to the free pool.
+An erase that fails during format raises exception 3, counts in statistic 25 and gets its row, like any other.
 
 Flash-operation ports
 ---------------------
@@ -249,6 +251,107 @@ For READ a unit beat gives the destination in ``data_ref``. For PROGRAM it gives
 moves the data. A READ unit whose ``data_ref`` is the pad pattern returns only its spare in the status, and its data
 goes nowhere. A READ unit with a DRAM ``data_ref`` must be written to DRAM before its status beat is sent. The spare of a programmed unit carries ``{type, stream, flags, aux, lba, seq}`` (``spare_t``).
 
+The beats are packed as below, bit 0 the least significant. ``last`` is bit 170 of a request beat and bit 131 of a
+status beat, and a header sits in the low bits of ``data`` with the bits above it 0.
+
+.. list-table:: Request header (``fop_hdr_t``, 60 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - values
+   * - 59:51
+     - op_id
+     - 0 to 383 (see below)
+   * - 50:49
+     - opcode
+     - READ 0, PROGRAM 1, ERASE 2
+   * - 48:43
+     - die
+     - ``{die_in_channel, channel}``
+   * - 42:39
+     - plane_mask
+     - bit *p* for plane *p*
+   * - 38:27
+     - block
+     -
+   * - 26:17
+     - page
+     -
+   * - 16:1
+     - unit_mask
+     - bit *i* for unit index *i*
+   * - 0
+     - suspend_ok
+     - 1 on a READ that may suspend an ERASE
+
+.. list-table:: Request unit beat (``fop_unit_t``, 170 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - values
+   * - 169:168
+     - data_ref kind
+     - host buffer 0, GC buffer 1, DRAM 2, pad pattern 3
+   * - 167:128
+     - data_ref address
+     - the buffer handle in the low 32 bits (host, GC), the DRAM byte address (DRAM), or 0 (pad)
+   * - 127:0
+     - spare
+     - ``spare_t``, below
+
+.. list-table:: Spare (``spare_t``, 128 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - values
+   * - 127:125
+     - type
+     - DATA 0, PAD 1, FOOTER 2, JOURNAL 3, CHECKPOINT 4, ANCHOR 5, TORN 7
+   * - 124:123
+     - stream
+     - host 0, GC 1, cold 2, system 3
+   * - 122:120
+     - flags
+     - ``durability.rst``, Spares
+   * - 119:96
+     - aux
+     - ``durability.rst``, Spares
+   * - 95:64
+     - lba
+     -
+   * - 63:0
+     - seq
+     -
+
+.. list-table:: Status header (``fop_sts_hdr_t``, 24 bits) and status unit beat (``fop_sts_unit_t``, 131 bits)
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - header
+     - 23:15
+     - op_id
+   * - header
+     - 14:12
+     - result
+   * - header
+     - 3p + 2 : 3p
+     - result of plane *p*
+   * - unit
+     - 130:128
+     - result
+   * - unit
+     - 127:0
+     - stored spare
+
+A result is OK 0, PROGRAM_FAIL 1, ERASE_FAIL 2, UNCORRECTABLE 3 or ERASED 4. A program fails on every plane whose
+result is not OK when the header's result is not OK either. An erase fails only on a plane whose result is
+ERASE_FAIL, so a channel controller that reports a failed erase with any other code loses the failure.
+
 A status is a header beat (``fop_sts_hdr_t``: op_id, result, one result per plane) followed, for READ only, by one
 beat per requested unit in the same order, with the unit's result (OK, UNCORRECTABLE or ERASED) and its stored spare.
 The spare area has its own code, so a unit whose data is UNCORRECTABLE still returns its spare. A unit read with the
@@ -256,7 +359,8 @@ pad pattern reports the result of the spare's code alone, because its data is no
 and UNCORRECTABLE when its data is read. The block may hold
 ``fop_sts_ready_o`` low.
 
-The block keeps at most one operation outstanding per die, from the request's acceptance to its status. The only
+The block keeps at most one operation outstanding per die, from the request's acceptance to the last beat of its
+status. The only
 exception is a READ with ``suspend_ok`` set, which may be sent to a die whose outstanding operation is an ERASE. The
 channel controller then suspends the erase and resumes it by itself after the read, so the erase still ends with
 its one status and the block never sends a resume. Statuses of different dies on one channel may return in any order, tied
@@ -540,7 +644,7 @@ be written while the block is enabled. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF
    * - i
      - counts
    * - 0, 1, 2, 3
-     - host writes, host reads, trims, flushes completed
+     - host writes, host reads, trims, flushes accepted
    * - 4
      - reads answered BUFFER_HIT
    * - 5, 6
@@ -550,7 +654,7 @@ be written while the block is enabled. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF
    * - 9, 10, 11
      - host, GC and pad units programmed
    * - 12, 13
-     - superblock erases (format included), victims picked
+     - superblock erases, format's erases of every superblock included, and victims picked
    * - 14
      - uncorrectable host reads
    * - 15
@@ -570,11 +674,19 @@ be written while the block is enabled. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF
    * - 28 to 31
      - reserved, read 0
 
-Host writes, reads, trims and flushes are counted when the command is accepted. Units programmed are counted when
-their program completes, on the planes that took it and reported no failure. The stripe builder counts cold-stream units with the GC units, so counter 16 stays 0. The
-system stream and footers are not counted, so counters 17 and 18 are tied to 0. Victims by reason add
-up to counter 13. The throttle counter counts cycles in which the block is ready, the front end holds no write credit
-and none is granted.
+Host writes, reads, trims and flushes are counted when the command is accepted. Counter 4 counts a read answered
+BUFFER_HIT when the staging lookup that follows the map's answer finds the unit. Units programmed are counted when
+their program completes, on the planes that took it and reported no failure. A unit is counted 6 cycles after the
+block takes its program's status, or later when statuses of several channels arrive together, so units of a program
+whose status came in the last cycles before a FORMAT write can count after the restart. The stripe builder counts
+cold-stream units with the GC units, so counter 16 stays 0. Counter 11 counts the pads of the die-pages of every
+stream, the system stream included, and not those of footer die-pages. The units of the system stream and of footers
+are not counted otherwise, so counters 17 and 18 are tied to 0. Victims by reason add up to counter 13. Counter 12
+does not count the checkpoint engine's erases of the anchor superblocks after format.
+
+The throttle counter counts cycles in which READY and ENABLE are both 1 and the front end holds no write credit. A
+credit is held from the cycle of its ``hcmd_wr_credit_o`` pulse through the cycle in which the WRITE that spends it is
+accepted, so a cycle with a credit pulse is never counted.
 
 Each counter is 64 bits wide and counts from reset or from the last FORMAT write. A read of the low word latches the
 high word of the same cycle, so software reads low then high and gets one coherent value even when a carry passes
@@ -702,9 +814,10 @@ FORMAT write, and the host command port's ready falls with it. A command taken i
 runs in step 1 like the others. STATUS.FORMAT_BUSY stays high through these steps:
 
 1. The commands already accepted run to completion and leave their CMD_DONE as usual. A READ answered BUFFER_HIT
-   counts as running until its copy-done arrives. The rest of the block runs as usual meanwhile. GC picks victims and
-   relocates, the journal and a running checkpoint go on, wear leveling and refresh may force victims, and the write
-   points still take new superblocks, so a write accepted just before the FORMAT still gets one. A checkpoint that has
+   counts as running until its copy-done arrives. The rest of the block runs as usual meanwhile. GC finishes the
+   victims it holds and picks only forced ones (wear leveling and refresh may force victims), the journal and a
+   running checkpoint go on, and the write points still take new superblocks, so a write accepted just before the
+   FORMAT still gets one. A checkpoint that has
    just programmed its first anchor in the other anchor superblock also finishes erasing the superblock it left
    (``durability.rst``, Power loss).
 2. The block issues no new flash operation and no new DRAM request except the superblock manager's (see below), and waits until every AXI burst has its last R
@@ -806,7 +919,12 @@ The watermark controller keeps two figures in Q0.16. Effective over-provisioning
 SHIFT``, capped at 0xFFFF, where *V* is the number of valid units, so it rises with trims and falls as the host
 writes new LBAs. The victim valid ratio *v* is a weighted average of each victim's ratio ``u = floor(c x 65536 / S)``
 (capped at 0xFFFF), where *c* is the victim's valid count at its pick and *S* the data units of a superblock from the
-geometry. At each pick it becomes ``v + ((u - v) >>> EWMA_SHIFT)``. *v* is 0 after format.
+geometry. At each pick it becomes ``v + ((u - v) >>> EWMA_SHIFT)``.
+
+The watermark controller runs only while READY and CTRL.ENABLE are both 1. After reset and after every format,
+WM_STATE and the watermarks in use read 0 until its first recompute, and GC picks no ordinary victim until then.
+Whenever READY or ENABLE falls, *v* restarts from 0 and GC stops picking ordinary victims, while the last watermarks
+stay readable.
 
 The watermarks, in free superblocks, are recomputed from these at each pick and at least every 1,024 cycles. With
 ``G = max(GC_ROOM, 2)``:
