@@ -110,6 +110,9 @@ module hsw_tb_host
   tag_t no_credit_tag;
   bit no_credit_done;
   cpl_status_e no_credit_status;
+  // Copy-dones owed across a reset, whose tags are already back in the pool
+  bit owed_copy[int unsigned];
+  longint unsigned owed_copies_sent;
   logic prev_cmd_valid, prev_cmd_ready, prev_copy_valid, prev_copy_ready;
   host_cmd_t prev_cmd;
   tag_t prev_copy_tag;
@@ -154,6 +157,12 @@ module hsw_tb_host
     no_credit_done = 0;
   endfunction
 
+  // Copy-done of a read that completed before a reset, sent once rst_ni is released
+  function automatic void send_owed_copy_done(tag_t t);
+    owed_copy[t] = 1;
+    copydone_q.push_back(t);
+  endfunction
+
   function automatic int unsigned busy_count();
     return stim_q.size() + outstanding.num() + copy_q.size() + copydone_q.size() + (hcmd_valid_o ? 1 : 0);
   endfunction
@@ -191,6 +200,7 @@ module hsw_tb_host
     gc_buf.delete();
     trims_unjournaled.delete();
     flush_trims.delete();
+    owed_copy.delete();
   endfunction
 
   function automatic void check(int result);
@@ -503,8 +513,13 @@ module hsw_tb_host
       if (hcopy_valid_o && hcopy_ready_i) begin
         tag_t done_tag;
         done_tag = copydone_q.pop_front();
-        unpin_gc(done_tag);
-        free_tags.push_back(done_tag);
+        if (owed_copy.exists(done_tag)) begin
+          owed_copy.delete(done_tag);
+          owed_copies_sent++;
+        end else begin
+          unpin_gc(done_tag);
+          free_tags.push_back(done_tag);
+        end
         progress();
       end
       if (copydone_q.size() > 0) begin
