@@ -490,7 +490,7 @@ module hsw_ftl_top
     .hcpl_fire_i     (hcpl_valid_o && hcpl_ready_i),
     .hcpl_kind_i     (hcpl_o.kind),
     .hcpl_status_i   (hcpl_o.status),
-    .hcopy_fire_i    (hcopy_valid_i && hcopy_ready_o),
+    .copy_retire_i   (unpin_valid),
     .release_pending_i(rel_valid),
     .hcpl_valid_i    (hcpl_valid_o),
     .row_pending_i   (format_row_pending),

@@ -150,8 +150,8 @@ module hsw_cmd_intake
   // Acceptance
 
   // A command lands in a register at the port and enters the table a cycle later. The port is far from most of
-  // the 64 entries, so the table never takes it straight from the port. The credit check and the flush's
-  // sequence are taken at the port. A command taken in the cycle that READY falls still enters the table, since
+  // the 64 entries, so the table never takes it straight from the port. The credit check, the flush's
+  // sequence and the host statistics are taken at the port. A command taken in the cycle that READY falls still enters the table, since
   // the format drain counts it from the port handshake and waits for its completion.
   logic      port_take;
   logic      cmd_valid_q;
@@ -626,10 +626,10 @@ module hsw_cmd_intake
       exc_o       <= '0;
     end else begin
       stat_o <= '0;
-      stat_o[StatHostWrites] <= StatIncWidth'(accept && (cmd_q.opcode == HostWrite));
-      stat_o[StatHostReads] <= StatIncWidth'(accept && (cmd_q.opcode == HostRead));
-      stat_o[StatHostTrims] <= StatIncWidth'(accept && (cmd_q.opcode == HostTrim));
-      stat_o[StatHostFlushes] <= StatIncWidth'(accept && (cmd_q.opcode == HostFlush));
+      stat_o[StatHostWrites] <= StatIncWidth'(port_take && (hcmd_i.opcode == HostWrite));
+      stat_o[StatHostReads] <= StatIncWidth'(port_take && (hcmd_i.opcode == HostRead));
+      stat_o[StatHostTrims] <= StatIncWidth'(port_take && (hcmd_i.opcode == HostTrim));
+      stat_o[StatHostFlushes] <= StatIncWidth'(port_take && (hcmd_i.opcode == HostFlush));
       stat_o[StatBufferHits] <= StatIncWidth'(lk_hit);
       stat_o[StatUncorrectable] <= StatIncWidth'(rsp_uncorrectable) + StatIncWidth'(hrd_bad);
       stat_o[StatThrottleCycles] <= StatIncWidth'(throttle);
@@ -656,7 +656,8 @@ module hsw_cmd_intake
   `HSW_ASSERT(LookupRspForLookup, lookup_rsp_valid_i |-> state_q[lk_idx] == StLookup)
   `HSW_ASSERT(HrdCplForSentRead, hrd_cpl_valid_i |-> state_q[hrd_idx] == StHrdSent)
   `HSW_ASSERT(TrimDoneForTrim, trim_done_valid_i |-> state_q[trim_done_cmd_i] == StTrimWait)
-  `HSW_ASSERT(CopyDoneMatchesOne, copy_match_valid_q |-> $onehot(copy_match_q))
+  // A copy-done owed from before a reset matches no entry and is dropped
+  `HSW_ASSERT(CopyDoneMatchesAtMostOne, copy_match_valid_q |-> $onehot0(copy_match_q))
   `HSW_ASSERT(ExchangeLanded, rsp_write |-> map_rsp_i.landed)
   `HSW_ASSERT_KNOWN(HcmdValidKnown, hcmd_valid_i)
   `HSW_ASSERT_KNOWN(MapRspValidKnown, map_rsp_valid_i)

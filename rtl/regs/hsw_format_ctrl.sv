@@ -21,12 +21,12 @@ module hsw_format_ctrl
     output logic core_rst_no,
     output logic format_start_o,
 
-    // Host ports, to see the command table empty
+    // Host ports and copy-dones retired by the intake, to see the command table empty
     input logic        hcmd_accept_i,
     input logic        hcpl_fire_i,
     input cpl_kind_e   hcpl_kind_i,
     input cpl_status_e hcpl_status_i,
-    input logic        hcopy_fire_i,
+    input logic        copy_retire_i,
 
     // Buffer releases on their way out, from the allocator's queue to the completion port
     input logic release_pending_i,
@@ -90,7 +90,9 @@ module hsw_format_ctrl
   logic core_rst_nq;
   logic start_q;
 
-  // Host commands in the table: accepted and not yet retired. A BUFFER_HIT read stays until its copy-done.
+  // Host commands in the table: accepted and not yet retired. A BUFFER_HIT read stays until the intake matches its
+  // copy-done. We take the retirement from the intake rather than the copy-done port, because a copy-done owed from
+  // before a reset matches nothing and is dropped there.
   logic [HostCountWidth-1:0] host_count_q;
   logic host_retire;
 
@@ -101,7 +103,7 @@ module hsw_format_ctrl
       host_count_q <= '0;
     end else begin
       host_count_q <= host_count_q + HostCountWidth'(hcmd_accept_i) - HostCountWidth'(host_retire) -
-                      HostCountWidth'(hcopy_fire_i);
+                      HostCountWidth'(copy_retire_i);
     end
   end
 
@@ -325,7 +327,7 @@ module hsw_format_ctrl
   `HSW_ASSERT(ResetOnlyWhenQuiet, !core_rst_nq && state_q == StReset |-> axi_idle && flash_idle)
   `HSW_ASSERT(QuietAtReset, reset_enter |-> ports_idle)
   `HSW_ASSERT(HostCountNoUnderflow,
-              32'(host_count_q) + 32'(hcmd_accept_i) >= 32'(host_retire) + 32'(hcopy_fire_i))
+              32'(host_count_q) + 32'(hcmd_accept_i) >= 32'(host_retire) + 32'(copy_retire_i))
   `HSW_ASSERT(NoResponseInDatapathReset, !core_ready |-> !axi_bvalid_i && !axi_rvalid_i)
   `HSW_ASSERT(AxiWriteNoUnderflow, axi_bvalid_i && axi_bready_o |-> axi_write_count_q != '0)
   `HSW_ASSERT(AxiReadNoUnderflow, axi_rvalid_i && axi_rready_o && axi_rlast_i |-> axi_read_count_q != '0)
