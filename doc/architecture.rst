@@ -357,9 +357,9 @@ A second format has to start from a clean slate, and nearly every unit holds sta
 to clear by hand: write points with open and pre-opened superblocks, staging, footer staging, re-placement buffers,
 slot reservations in the map engine, the watermark controller's average and meter, the victim lists and more. Rather
 than give each unit a format clear, ``hsw_format_ctrl`` resets them. On a FORMAT it first waits until the command
-table is empty (counted at the host ports), then holds new DRAM requests at the inputs of the AXI multiplexer and new
-flash operations between requests at the channel ports, and waits until every AXI burst and every flash operation has
-been answered and the ports have been quiet for 15 cycles. Only then does it pull the datapath reset low for three
+table is empty (commands taken at the port, less those that the intake has retired), then holds new DRAM requests at
+the inputs of the AXI multiplexer and new flash operations between requests at the channel ports, and waits until
+every AXI burst and every flash operation has been answered and the ports have been quiet for 15 cycles. Only then does it pull the datapath reset low for three
 cycles and start the format walks. Nothing is in flight outside the block at that point, so the reset can lose no
 response, and the datapath comes out of it exactly as after power-on.
 

@@ -178,7 +178,8 @@ For every CMD_DONE with status BUFFER_HIT the front end sends exactly one copy-d
 finished copying the named buffer. The buffer stays pinned until then. No BUF_RELEASE of that host handle leaves, and
 no GC buffer is refilled, before the copy-done arrives. A tag answered BUFFER_HIT is not reused until its copy-done
 has been sent. GC buffers are recycled inside the block, so without this handshake a slow copy could read another
-LBA's data.
+LBA's data. A copy-done whose tag names no READ waiting for one, such as a copy-done owed from before a reset, is
+taken and changes nothing.
 
 AXI4 master
 -----------
