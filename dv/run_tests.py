@@ -22,6 +22,9 @@ BUILDS = {
     "minimal": ["-GHotColdEn=0", "-GWearLevelEn=0", "-GRefreshEn=0"],
 }
 ERROR_LINE = re.compile(r"^\s*(%?error|%?fatal)\b|\bFAIL\b", re.IGNORECASE)
+# A testbench's closing line with its error count ("FAIL: smoke with 2 errors", or a bench's $fatal with
+# "FAIL: 2 errors"). A run cut short at the error limit ("FAIL: stopping after 20 errors") does not close this way.
+CLOSING_LINE = re.compile(r"^(%?fatal:?\s+(\S+:\d+:\s+)?)?FAIL\b(?!: stopping after).*\b\d+ errors$", re.IGNORECASE)
 TIMES = os.path.join(ROOT, "dv", "test_times.tsv")
 
 
@@ -67,17 +70,53 @@ def parse_list(path):
 
 
 def parse_known(path):
+    """Entries of the known-failure list by test name, each with the message its failure must show."""
     known = {}
     if not os.path.exists(path):
         return known
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            name, _, reason = line.partition("|")
-            known[name.strip()] = reason.strip()
+            fields = [field.strip() for field in line.split("|", 2)]
+            where = f"{os.path.relpath(path, ROOT)}:{number}"
+            if len(fields) < 3 or not all(fields):
+                raise ValueError(f"{where}: expected 'name | message | reason'")
+            name, message, reason = fields
+            if name in known:
+                raise ValueError(f"{where}: {name} is listed twice")
+            pattern = None
+            if len(message) > 2 and message.startswith("/") and message.endswith("/"):
+                try:
+                    pattern = re.compile(message[1:-1])
+                except re.error as error:
+                    raise ValueError(f"{where}: bad regular expression {message}: {error}")
+            known[name] = {"message": message, "pattern": pattern, "reason": reason, "origin": where}
     return known
+
+
+def shows_message(entry, line):
+    if entry["pattern"] is not None:
+        return entry["pattern"].search(line) is not None
+    return entry["message"] in line
+
+
+def known_verdict(entry, seeds):
+    """Whether every failing seed failed on the entry's message alone, and otherwise the first thing seen instead."""
+    for seed in seeds:
+        if seed["ok"]:
+            continue
+        if not seed["ended"]:
+            return False, f"seed {seed['seed']}: {seed['why']}"
+        others = [line for line in seed["errors"] if not shows_message(entry, line)]
+        if others:
+            return False, f"seed {seed['seed']}: {others[0]}"
+        if not seed["errors"]:
+            return False, f"seed {seed['seed']}: {seed['why']}, no error line"
+        if not seed["closed"]:
+            return False, f"seed {seed['seed']}: no closing FAIL line with the error count"
+    return True, ""
 
 
 def read_times(path):
@@ -111,7 +150,8 @@ def run_one(test, out_dir, sim_cmd, sim_args, default_timeout):
     if missing:
         with open(log_path, "w") as log:
             log.write(f"missing files: {' '.join(missing)}\n")
-        return name, False, f"missing {' '.join(missing)}", 0.0
+        return name, False, f"missing {' '.join(missing)}", 0.0, [
+            {"seed": "-", "ok": False, "why": "missing files", "ended": False, "errors": [], "closed": False}]
 
     c_files = [f for f in test["files"] if f.endswith((".c", ".cc", ".cpp"))]
     with open(flist_path, "w") as flist:
@@ -121,7 +161,7 @@ def run_one(test, out_dir, sim_cmd, sim_args, default_timeout):
             elif f not in c_files:
                 flist.write(f"{f}\n")
 
-    verdicts = []
+    seeds = []
     with open(log_path, "w") as log:
         for seed in test["seeds"]:
             args = sim_args.format(flist=flist_path, cfiles=" ".join(c_files), top=test["top"], seed=seed,
@@ -129,28 +169,37 @@ def run_one(test, out_dir, sim_cmd, sim_args, default_timeout):
             command = shlex.split(sim_cmd) + shlex.split(args)
             log.write(f"### seed {seed}: {' '.join(command)}\n")
             log.flush()
+            result = {"seed": seed, "ok": False, "why": "", "ended": False, "errors": [], "closed": False}
             try:
-                result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                        timeout=timeout, text=True, errors="replace")
-                output = result.stdout
+                run = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                     timeout=timeout, text=True, errors="replace")
+                output = run.stdout
                 log.write(output)
-                if result.returncode != 0:
-                    verdicts.append(f"seed {seed}: exit {result.returncode}")
+                lines = [line.strip() for line in output.splitlines()]
+                result["ended"] = True
+                result["closed"] = any(CLOSING_LINE.search(line) for line in lines)
+                result["errors"] = [line for line in lines if ERROR_LINE.search(line) and not CLOSING_LINE.search(line)]
+                if run.returncode != 0:
+                    result["why"] = f"exit {run.returncode}"
                 elif not re.search(r"^PASS\b", output, re.MULTILINE):
-                    verdicts.append(f"seed {seed}: no PASS line")
-                elif any(ERROR_LINE.search(line) for line in output.splitlines()):
-                    verdicts.append(f"seed {seed}: error line in log")
+                    result["why"] = "no PASS line"
+                elif result["errors"] or result["closed"]:
+                    result["why"] = "error line in log"
+                else:
+                    result["ok"] = True
             except subprocess.TimeoutExpired as expired:
                 partial = expired.stdout or ""
                 if isinstance(partial, bytes):
                     partial = partial.decode(errors="replace")
                 log.write(partial)
                 log.write(f"\n### time limit of {timeout} s reached\n")
-                verdicts.append(f"seed {seed}: time limit {timeout} s")
+                result["why"] = f"time limit {timeout} s"
             except OSError as error:
                 log.write(f"### could not start the simulator: {error}\n")
-                verdicts.append(f"seed {seed}: simulator did not start")
-    return name, not verdicts, "; ".join(verdicts), time.time() - started
+                result["why"] = "simulator did not start"
+            seeds.append(result)
+    why = "; ".join(f"seed {r['seed']}: {r['why']}" for r in seeds if not r["ok"])
+    return name, all(r["ok"] for r in seeds), why, time.time() - started, seeds
 
 
 def main():
@@ -166,15 +215,19 @@ def main():
                         help=f"write every test's run time to {os.path.relpath(TIMES, ROOT)}")
     options = parser.parse_args()
 
-    lists = [os.path.join(ROOT, "dv", "tests.txt")] + sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*",
-                                                                                     "tests.txt")))
-    if options.tests:
-        lists = [os.path.abspath(path) for path in options.tests]
+    standard = [os.path.join(ROOT, "dv", "tests.txt")] + sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*",
+                                                                                        "tests.txt")))
+    lists = [os.path.abspath(path) for path in options.tests] if options.tests else standard
     tests = []
+    listed_names = set()
     try:
         for path in lists:
             if os.path.exists(path):
                 tests += parse_list(path)
+        for path in standard:
+            if os.path.exists(path):
+                listed_names |= {t["name"] for t in parse_list(path)}
+        known = parse_known(os.path.join(ROOT, "dv", "known_failures.txt"))
     except ValueError as error:
         print(error)
         print("0 passed, 1 failed")
@@ -199,7 +252,6 @@ def main():
         print(f"0 passed, {len(tests) or 1} failed")
         return 1
 
-    known = parse_known(os.path.join(ROOT, "dv", "known_failures.txt"))
     os.makedirs(options.out, exist_ok=True)
 
     # Longest first, so that no long test starts last. A test with no recorded time counts as the longest.
@@ -210,10 +262,16 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         futures = [pool.submit(run_one, t, options.out, sim_cmd, sim_args, options.timeout) for t in tests]
         for future in concurrent.futures.as_completed(futures):
-            name, passed, why, seconds = future.result()
-            state = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
+            name, passed, why, seconds, seeds = future.result()
+            is_known = False
+            if not passed and name in known:
+                entry = known[name]
+                is_known, seen = known_verdict(entry, seeds)
+                if not is_known:
+                    why += f"; listed failure expected \"{entry['message']}\", seen \"{seen}\""
+            state = "PASS" if passed else ("KNOWN" if is_known else "FAIL")
             print(f"{state:6} {name:28} {seconds:7.1f} s  {why}", flush=True)
-            results.append((name, passed, why))
+            results.append((name, state, why))
             seconds_by_test[name] = seconds
     with open(os.path.join(options.out, "times.tsv"), "w") as handle:
         for name, seconds in sorted(seconds_by_test.items(), key=lambda item: -item[1]):
@@ -221,20 +279,23 @@ def main():
     if options.record_times:
         write_times(TIMES, {**times, **seconds_by_test})
 
-    passed = sorted(n for n, ok, _ in results if ok)
-    known_failed = sorted(n for n, ok, _ in results if not ok and n in known)
-    failed = sorted(n for n, ok, _ in results if not ok and n not in known)
+    passed = sorted(n for n, state, _ in results if state == "PASS")
+    known_failed = sorted(n for n, state, _ in results if state == "KNOWN")
+    failed = sorted(n for n, state, _ in results if state == "FAIL")
     fixed = sorted(n for n in passed if n in known)
+    unmatched = sorted(n for n in known if n not in listed_names)
 
     print()
     for name in known_failed:
-        print(f"known failure: {name} ({known[name]})")
+        print(f"known failure: {name} ({known[name]['reason']})")
     for name in fixed:
         print(f"listed as a known failure but passes now, remove it from dv/known_failures.txt: {name}")
+    for name in unmatched:
+        print(f"listed as a known failure but in no test list: {name} ({known[name]['origin']})")
     for name in failed:
         print(f"failed: {name} (log {os.path.relpath(os.path.join(options.out, name + '.log'), ROOT)})")
-    print(f"{len(passed)} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    print(f"{len(passed)} passed, {len(failed) + len(unmatched)} failed")
+    return 1 if failed or unmatched else 0
 
 
 if __name__ == "__main__":

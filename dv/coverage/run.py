@@ -92,11 +92,11 @@ def main():
     try:
         tests = run_tests.parse_list(os.path.join(ROOT, "dv", "tests.txt"))
         runs, skipped = select(tests, options.define)
+        known = run_tests.parse_known(os.path.join(ROOT, "dv", "known_failures.txt"))
     except ValueError as error:
         print(f"coverage: {error}")
         return 1
     # A known failure's data would stay out of the merge, so it is not run
-    known = run_tests.parse_known(os.path.join(ROOT, "dv", "known_failures.txt"))
     skipped += sorted({(test["name"], "a known failure (dv/known_failures.txt)") for test, _ in runs
                        if test["name"] in known})
     runs = [(test, seed) for test, seed in runs if test["name"] not in known]
