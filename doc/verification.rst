@@ -203,6 +203,10 @@ Top-level tests
      - the map-throughput target with GC running, on the default geometry of 2 channels of 2 dies
    * - ``map_throughput_gc_full``
      - the map-throughput target with GC in steady state on 8 channels of 8 dies (`Mapping throughput with GC`_)
+   * - ``wide_traffic``
+     - writes, overwrites, reads, trims, flushes and FUA writes with GC on 8 channels of 8 dies (16 blocks of 4
+       pages), with the end-of-test checks. Each superblock's valid counter must also equal the number of LBAs read
+       back from it, and every die must have taken host reads, host programs and GC programs
    * - ``ckpt_request_not_ready``
      - CKPT_CTRL.REQUEST before the first format and right after REBUILD_CTRL.START starts no checkpoint, then the
        rebuild is checked as after any cut
@@ -926,7 +930,7 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
    * - regs
      - one legal FORMAT at each bound of every geometry field, and one step past each bound
      - the steps past the bounds in ``regs_access``. Of the legal bounds only 8 channels of 8 dies run
-       (``map_throughput_gc_full``): 4,096 blocks a plane or 2,047 pages a block need DRAM tables and format times
+       (``map_throughput_gc_full``, ``wide_traffic``): 4,096 blocks a plane or 2,047 pages a block need DRAM tables and format times
        far past a test's length, so they are open
    * - regs
      - the high word of a statistic latched by the read of its low word, and the carry into it

@@ -200,6 +200,10 @@ module hsw_tb_flash
   int unsigned force_erase_fail = 0;
   // Programs sent to each block, for tests that wait until a superblock is used again
   longint unsigned block_programs[int unsigned];
+  // Host reads and programs holding host data that each die took, for tests that must reach every die
+  longint unsigned die_host_reads[NumDies];
+  longint unsigned die_host_programs[NumDies];
+  longint unsigned die_gc_programs[NumDies];
 
   // Named events for directed power cuts, and the highest data sequence number programmed
   longint unsigned events[string];
@@ -824,6 +828,7 @@ module hsw_tb_flash
 
     if (h.opcode == FopProgram) begin
       bit gc_prog = 0;
+      bit host_prog = 0;
       bit footer_op = 0;
       bit data_op = 0;
       st_programs++;
@@ -908,10 +913,13 @@ module hsw_tb_flash
         end
         op.tags[k] = tag;
         if (sp.stype == SpareData && (sp.stream == StreamGc || sp.stream == StreamCold)) gc_prog = 1;
+        if (b.data_ref.kind == DataRefHost) host_prog = 1;
       end
       check_header_slices(h, op);
       if (h.page == 0 && op.nunits != 0) block_stream[h.block] = op.units[0].spare.stream;
+      if (host_prog) die_host_programs[h.die]++;
       if (gc_prog) begin
+        die_gc_programs[h.die]++;
         gc_start[h.die].push_back(cycle);
         if (gc_start[h.die].size() > 64) void'(gc_start[h.die].pop_front());
       end
@@ -990,7 +998,10 @@ module hsw_tb_flash
 
     if (h.opcode == FopRead) begin
       st_reads++;
-      if (is_host_read(h)) monitor_host_read(op);
+      if (is_host_read(h)) begin
+        die_host_reads[h.die]++;
+        monitor_host_read(op);
+      end
     end
   endfunction
 
