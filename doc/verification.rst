@@ -8,6 +8,15 @@ in the simulator with the design started from a random two-state value, and ``ma
 testbench also runs in Verilator, which measures line and branch coverage (`Coverage`_). The runner starts the longest tests
 first, by the run times of ``dv/test_times.tsv``, which ``dv/run_tests.py --record-times`` writes.
 
+A seed passes when the simulator exits 0 with a PASS line and no error line. A failing test stays in the suite as a
+line of ``dv/known_failures.txt`` in the form ``name | message | reason``, where the message is an exact substring
+of a log line or a Python regular expression between slashes. The runner reports such a test as KNOWN, which does
+not fail the run, only when the log of every failing seed ends with the testbench's closing FAIL line and every error
+line in it shows the message. Any other error line (a watchdog, an assertion or another check), a time limit or a
+run stopped at the error limit is a FAIL, and its line gives the expected message and what was seen instead. An
+entry that names no test of the lists also fails the run. A listed test that passes is reported as passing, with a
+note to remove its line.
+
 Each test compiles the design again, because the simulator compiles and runs in one call and keeps no image that
 a later run could load (``tools/README.rst``). The cost is small: elaborating the design
 with the testbench took 0.7 s where ``smoke`` took 5 s in all, so compiling once would save about 0.7 s a test,
@@ -901,8 +910,8 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
    * - intake
      - the erase barrier's answer two cycles after its query, and no read in flight missed
      - the timing is internal. No erase of a block with a host read in flight is checked by the die model in every
-       test, and ``gc_buffer_hit`` and ``erase_waits_read`` aim at it. ``erase_waits_read`` is a known failure on its
-       time limit and does not produce the race
+       test, and ``gc_buffer_hit`` and ``erase_waits_read`` aim at it. ``erase_waits_read`` is a known failure, because
+       it does not produce the race
    * - journal
      - records in arrival order, serials, the ring place of each unit, full units and flushes
      - ``journal_serials``, ``journal_flush_empty_unit``, ``trim_large``, ``random_mix`` (mutants m31, m32, m34)

@@ -134,7 +134,8 @@ the specification's victim rule (tracked bucket minimum), free-pool order and ch
 ## Known issues
 
 Each line is a missing feature, a missed target, a failing test (kept in the suite and listed in
-`dv/known_failures.txt`, so it does not fail `make test`) or a weakness found on the way, with its reason.
+`dv/known_failures.txt` with the message it fails on, so that this failure alone does not fail `make test`) or a
+weakness found on the way, with its reason.
 
 ### Targets missed
 
