@@ -1786,6 +1786,7 @@ module hsw_tb_top
       "journal_flush_empty_unit": test_journal_flush_empty_unit();
       "victim_choice", "refresh_series", "rebuild_start_ckpt": run_moved_test(test_name);
       "copy_done_stray_after_reset", "stats_accept_table_full": run_port_counts_test(test_name);
+      "wide_traffic": test_wide_traffic();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1814,6 +1815,8 @@ module hsw_tb_top
   `include "hsw_tb_tests_units.svh"
   `include "hsw_tb_tests_victim.svh"
   `include "hsw_tb_tests_port_counts.svh"
+
+  `include "hsw_tb_tests_wide.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
