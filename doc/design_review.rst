@@ -497,9 +497,10 @@ on the rebuild of this tree, whose journal reader, chain order and placement are
    * - FM17
      - Registers changed during a format, and a FORMAT with an illegal configuration while one runs
      - low
-     - document fault. The configuration is checked at the FORMAT write, the registers must not change while
-       FORMAT_BUSY is set, and an ignored FORMAT raises nothing. The power-on sequence now says so
-     - ``format_journal_units`` (a refused FORMAT). No test writes registers during a format
+     - document fault. The configuration is checked at the FORMAT write, the drive runs on a copy of the settings
+       taken there, so a register written during a format takes effect at the next FORMAT or START, and an ignored
+       FORMAT raises nothing and leaves CTRL as it was. The power-on sequence now says so
+     - ``format_journal_units`` (a refused FORMAT), ``settings_latch_geometry`` (a FORMAT written during a format)
 
 Validity tracker review
 -----------------------

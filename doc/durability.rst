@@ -312,7 +312,9 @@ The hand-over rules are these:
   holding the earlier unit is programmed.
 * A unit whose program fails (``ok`` low) is handed again with ``flush``, from the same place and with the same
   spare. Completions may come in any order.
-* The serial number counts from 0 after format and after every reset. Rebuild orders units by their spare
+* The serial number and the ring place count from 0 after format, after every reset and at an accepted
+  REBUILD_CTRL.START. The journal opens its first unit straight after a reset, before firmware has programmed
+  JOURNAL_UNITS, so START restarts the ring as format does. Rebuild orders units by their spare
   sequence, not by serial.
 
 A retried unit lands behind the units that were bound after it, and those can hold newer records. On a 4-plane
@@ -412,9 +414,9 @@ records, one cycle after its completion arrives.
 
 JOURNAL_UNITS resets to 32, and FORMAT and REBUILD_CTRL.START refuse 0 with the configuration error, so trims and
 uncorrectable marks are always journaled. A ring of fewer than 32 units works, but under a trim storm the records then
-wait for programs. The journal itself still treats 0 as off (records dropped, room always reported, no cap), which
-the block reaches only if firmware clears the register after format, against the rule that settings stay unchanged
-while the block is enabled.
+wait for programs. The journal itself still treats 0 as off (records dropped, room always reported, no cap), but it
+never sees 0, because it reads the copy of JOURNAL_UNITS taken at an accepted FORMAT or START (``interface.rst``,
+Power-on sequence).
 
 Checkpoints
 -----------

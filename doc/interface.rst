@@ -531,8 +531,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - bits [63:32] latched by the last read of STAT_i_LO
 
 WEAR_SPREAD reads 0 and ignores writes in a build without ``WearLevelEn``, and REFRESH_READS does the same without
-``RefreshEn``. ERASE_COUNT reads 0 without ``WearLevelEn``. Unlike the other settings, WEAR_CTRL and REFRESH_READS may
-be written while the block is enabled. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF are reserved and answer PSLVERR.
+``RefreshEn``. ERASE_COUNT reads 0 without ``WearLevelEn``. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF are reserved and answer PSLVERR.
 
 .. list-table:: Statistics counters
    :header-rows: 1
@@ -687,17 +686,25 @@ anchor that a failed rebuild read), so no such anchor outranks them (``durabilit
 ANCHOR_GEN is 0, so firmware that formats a drive which may hold anchors starts a rebuild first, and formats after
 it ends, whether it succeeds or fails. A drive that was never formatted holds no anchors and needs no rebuild.
 
-The configuration is checked at the FORMAT write, and format reads the registers again while it runs. So the
-geometry, LBA_COUNT, the DRAM bases, the GC buffer pool, the watermarks and the durability settings must not change
-while FORMAT_BUSY is set, nor while the block is enabled. A FORMAT write while a format or a rebuild runs is ignored
-and raises no exception, whatever the configuration. Any other FORMAT write with an illegal configuration raises a
-configuration error and changes nothing.
+The configuration is checked at the FORMAT write, and the drive runs on a copy of its settings taken at that write:
+the geometry, LBA_COUNT, MAP_BASE, BITMAP_BASE, BBT_BASE, the GC buffer pool, WM_START, WM_URGENT, WM_RESERVE,
+FOOTER_BASE, JOURNAL_BASE, CKPT_BASE, REBUILD_BASE, JOURNAL_UNITS and SEQ_INIT. An accepted REBUILD_CTRL.START takes
+the same copy. Firmware may write these registers at any time, enabled or not, and reads return what it wrote, but a
+value written after the FORMAT or START takes effect only at the next accepted FORMAT or START. For example, firmware
+can program the next format's geometry on a formatted drive with CTRL.ENABLE at 0 while GC and checkpoints still run
+on the old one. The drive that a FORMAT replaces drains on its old copy (see `Formatting again`_). The other writable
+registers take effect at once: CTRL.ENABLE and COST_BENEFIT, CKPT_CTRL, CKPT_INTERVAL, WM_RAW_UNITS to WM_METER,
+WEAR_CTRL and REFRESH_READS.
+
+A FORMAT write while a format or a rebuild runs is ignored and raises no exception, whatever the configuration. Any
+other FORMAT write with an illegal configuration raises a configuration error. A refused or ignored FORMAT write
+changes nothing, CTRL.ENABLE and COST_BENEFIT included.
 
 Formatting again
 ~~~~~~~~~~~~~~~~
 
-Firmware may format again without a reset, at any time, even with host commands in flight. The FORMAT write is a
-write of CTRL, so it also sets ENABLE from its data. READY falls in the cycle after the APB access phase of the
+Firmware may format again without a reset, at any time, even with host commands in flight. An accepted FORMAT write
+is a write of CTRL, so it also sets ENABLE from its data. READY falls in the cycle after the APB access phase of the
 FORMAT write, and the host command port's ready falls with it. A command taken in that access phase is accepted and
 runs in step 1 like the others. STATUS.FORMAT_BUSY stays high through these steps:
 

@@ -441,6 +441,7 @@ module hsw_ftl_top
     .format_start_o   (format_request),
     .format_busy_i    (format_ctrl_busy | format_fill_busy | format_valid_busy | format_sb_busy |
                        format_ckpt_busy),
+    .datapath_rst_ni  (core_rst_n),
     .ready_o          (block_ready),
     .gc_active_i      (gc_run | gc_busy),
     .gc_urgent_i      (gc_urgent),
@@ -1284,11 +1285,13 @@ module hsw_ftl_top
   // A checkpoint waiting on durability asks for a flush
   assign jrnl_ckpt_req  = ckpt_pad;
 
+  // The journal opens its first unit straight after reset, on the reset JOURNAL_UNITS, so START restarts its ring as
+  // a format does
   hsw_journal u_journal (
     .clk_i           (clk_i),
     .rst_ni          (core_rst_n),
     .cfg_i           (cfg),
-    .format_i        (format_start),
+    .format_i        (format_start || rebuild_start),
     .seq_cur_i       (seq_cur),
     .trim_rec_valid_i(trim_rec_valid),
     .trim_rec_i      (trim_rec),

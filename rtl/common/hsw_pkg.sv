@@ -603,6 +603,31 @@ package hsw_pkg;
     seq_t                      seq_init;
   } cfg_t;
 
+  // The part of cfg_t that the datapath takes at an accepted FORMAT or REBUILD_CTRL.START and keeps until the next
+  typedef struct packed {
+    logic [3:0]                channels;
+    logic [3:0]                dies_per_channel;
+    logic [BlockWidth:0]       blocks_per_plane;
+    logic [PageWidth:0]        pages_per_block;
+    logic [LbaWidth-1:0]       lba_count;
+    dram_addr_t                map_base;
+    dram_addr_t                bitmap_base;
+    dram_addr_t                bbt_base;
+    handle_t                   gc_buf_base;
+    logic [8:0]                gc_buf_count;
+    logic [FreeCountWidth-1:0] wm_start_on;
+    logic [FreeCountWidth-1:0] wm_start_off;
+    logic [FreeCountWidth-1:0] wm_urgent_on;
+    logic [FreeCountWidth-1:0] wm_urgent_off;
+    logic [FreeCountWidth-1:0] wm_reserve;
+    dram_addr_t                footer_base;
+    dram_addr_t                journal_base;
+    dram_addr_t                ckpt_base;
+    dram_addr_t                rebuild_base;
+    logic [CountWidth-1:0]     journal_units;
+    seq_t                      seq_init;
+  } drive_cfg_t;
+
   // ---------------------------------------------------------------------------
   // Durability: headers, system stream, journal, checkpoints and rebuild
 

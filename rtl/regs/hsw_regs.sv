@@ -1,8 +1,10 @@
 // APB4 register file, exception queue and statistics. Every transfer completes in its access phase with no wait
 // states. Unaligned and unmapped addresses answer PSLVERR and read 0. A CTRL write with FORMAT set starts format when
-// the geometry is legal and raises ExcConfig when it is not. REBUILD_CTRL.START starts rebuild under the same check,
-// and READY rises after a format or a rebuild has finished with its checkpoint. The exception queue and the
-// statistics counters sit in their own modules.
+// the geometry is legal and raises ExcConfig when it is not, and a refused or ignored one leaves CTRL as it was.
+// REBUILD_CTRL.START starts rebuild under the same check, and READY rises after a format or a rebuild has finished
+// with its checkpoint. The datapath runs on a copy of the drive's settings taken at the accepted FORMAT or START, so
+// a later write reaches it only with the next one. The exception queue and the statistics counters sit in their own
+// modules.
 module hsw_regs
   import hsw_pkg::*;
 #(
@@ -29,6 +31,7 @@ module hsw_regs
     input  erase_range_t                   erase_range_i,
     output logic                           format_start_o,
     input  logic                           format_busy_i,
+    input  logic                           datapath_rst_ni,
     output logic                           ready_o,
     input  logic                           gc_active_i,
     input  logic                           gc_urgent_i,
@@ -266,14 +269,14 @@ module hsw_regs
     end
   end
 
-  assign cfg_o.footer_base   = {footer_base_hi_q[7:0], footer_base_lo_q};
-  assign cfg_o.journal_base  = {journal_base_hi_q[7:0], journal_base_lo_q};
-  assign cfg_o.ckpt_base     = {ckpt_base_hi_q[7:0], ckpt_base_lo_q};
-  assign cfg_o.rebuild_base  = {rebuild_base_hi_q[7:0], rebuild_base_lo_q};
-  assign cfg_o.journal_units = journal_units_q;
-  assign cfg_o.ckpt_interval = ckpt_interval_q;
-  assign cfg_o.ckpt_periodic = ckpt_ctrl_q[1];
-  assign cfg_o.seq_init      = {seq_init_hi_q, seq_init_lo_q};
+  drive_cfg_t written;
+
+  assign written.footer_base   = {footer_base_hi_q[7:0], footer_base_lo_q};
+  assign written.journal_base  = {journal_base_hi_q[7:0], journal_base_lo_q};
+  assign written.ckpt_base     = {ckpt_base_hi_q[7:0], ckpt_base_lo_q};
+  assign written.rebuild_base  = {rebuild_base_hi_q[7:0], rebuild_base_lo_q};
+  assign written.journal_units = journal_units_q;
+  assign written.seq_init      = {seq_init_hi_q, seq_init_lo_q};
 
   // Format and rebuild refuse a journal of no units, which would leave trims not durable. Format also refuses a first
   // sequence at or above 2^63, so the 64-bit sequence cannot wrap to 0, which stands for none.
@@ -282,6 +285,26 @@ module hsw_regs
 
   assign journal_legal  = journal_units_q != '0;
   assign seq_init_legal = !seq_init_hi_q[31];
+
+  // Format control
+  logic format_write;
+  logic format_go;
+  logic geometry_legal;
+  logic format_start_q;
+  logic format_busy_q;
+  logic format_seen_q;
+  logic ready_q;
+  logic config_error;
+  logic format_legal;
+  logic start_legal;
+
+  // FORMAT is ignored while a format or a rebuild runs, and START also while a checkpoint runs or the block is ready
+  logic start_write;
+  logic block_busy;
+  logic rebuild_run_q;
+
+  assign format_write = wr && (paddr_i == AddrCtrl) && pstrb_i[0] && pwdata_i[1];
+  assign format_go    = format_write && !block_busy && format_legal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,7 +326,7 @@ module hsw_regs
       wm_reserve_q     <= WmReserveReset;
     end else if (wr) begin
       unique case (paddr_i)
-        AddrCtrl: ctrl_q <= merge(ctrl_q, pwdata_i, pstrb_i, CtrlMask);
+        AddrCtrl: if (!format_write || format_go) ctrl_q <= merge(ctrl_q, pwdata_i, pstrb_i, CtrlMask);
         AddrGeoChDie: geo_ch_die_q <= merge(geo_ch_die_q, pwdata_i, pstrb_i, GeoChDieMask);
         AddrGeoBlocks: geo_blocks_q <= merge(geo_blocks_q, pwdata_i, pstrb_i, GeoBlocksMask);
         AddrGeoPages: geo_pages_q <= merge(geo_pages_q, pwdata_i, pstrb_i, GeoPagesMask);
@@ -367,37 +390,89 @@ module hsw_regs
   assign wm_cfg_o.ewma_shift  = wm_meter_q[27:24];
   assign wm_cfg_o.kp_shift    = wm_meter_q[31:28];
 
-  // Configuration out
+  // Settings as written
+  assign written.channels         = geo_ch_die_q[3:0];
+  assign written.dies_per_channel = geo_ch_die_q[7:4];
+  assign written.blocks_per_plane = geo_blocks_q[BlockWidth:0];
+  assign written.pages_per_block  = geo_pages_q[PageWidth:0];
+  assign written.lba_count        = lba_count_q;
+  assign written.map_base         = {map_base_hi_q[7:0], map_base_lo_q};
+  assign written.bitmap_base      = {bitmap_base_hi_q[7:0], bitmap_base_lo_q};
+  assign written.bbt_base         = {bbt_base_hi_q[7:0], bbt_base_lo_q};
+  assign written.gc_buf_base      = gc_buf_base_q;
+  assign written.gc_buf_count     = gc_buf_count_q[8:0];
+  assign written.wm_start_on      = wm_start_q[FreeCountWidth-1:0];
+  assign written.wm_start_off     = wm_start_q[16+:FreeCountWidth];
+  assign written.wm_urgent_on     = wm_urgent_q[FreeCountWidth-1:0];
+  assign written.wm_urgent_off    = wm_urgent_q[16+:FreeCountWidth];
+  assign written.wm_reserve       = wm_reserve_q[FreeCountWidth-1:0];
+
+  // Settings the datapath runs on. A FORMAT takes its copy at the write, but the drive it replaces drains on the old
+  // one, so the copy is installed while the format holds the datapath in reset. START takes its copy at once, since
+  // the datapath is idle then.
+  localparam drive_cfg_t DriveCfgReset = '{
+      channels: GeoChDieReset[3:0],
+      dies_per_channel: GeoChDieReset[7:4],
+      blocks_per_plane: GeoBlocksReset[BlockWidth:0],
+      pages_per_block: GeoPagesReset[PageWidth:0],
+      gc_buf_count: GcBufCountReset[8:0],
+      wm_start_on: WmStartReset[FreeCountWidth-1:0],
+      wm_start_off: WmStartReset[16+:FreeCountWidth],
+      wm_urgent_on: WmUrgentReset[FreeCountWidth-1:0],
+      wm_urgent_off: WmUrgentReset[16+:FreeCountWidth],
+      wm_reserve: WmReserveReset[FreeCountWidth-1:0],
+      journal_units: JournalUnitsReset,
+      default: '0
+  };
+
+  drive_cfg_t format_cfg_q;
+  drive_cfg_t drive_cfg_q;
+  logic rebuild_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      format_cfg_q <= DriveCfgReset;
+    end else if (format_go) begin
+      format_cfg_q <= written;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drive_cfg_q <= DriveCfgReset;
+    end else if (rebuild_go) begin
+      drive_cfg_q <= written;
+    end else if (!datapath_rst_ni) begin
+      drive_cfg_q <= format_cfg_q;
+    end
+  end
+
+  // Configuration out. ENABLE, COST_BENEFIT and the periodic checkpoint act at once.
   assign cfg_o.enable              = ctrl_q[0];
-  assign cfg_o.channels            = geo_ch_die_q[3:0];
-  assign cfg_o.dies_per_channel    = geo_ch_die_q[7:4];
-  assign cfg_o.blocks_per_plane    = geo_blocks_q[BlockWidth:0];
-  assign cfg_o.pages_per_block     = geo_pages_q[PageWidth:0];
-  assign cfg_o.lba_count           = lba_count_q;
-  assign cfg_o.map_base            = {map_base_hi_q[7:0], map_base_lo_q};
-  assign cfg_o.bitmap_base         = {bitmap_base_hi_q[7:0], bitmap_base_lo_q};
-  assign cfg_o.bbt_base            = {bbt_base_hi_q[7:0], bbt_base_lo_q};
-  assign cfg_o.gc_buf_base         = gc_buf_base_q;
-  assign cfg_o.gc_buf_count        = gc_buf_count_q[8:0];
-  assign cfg_o.wm_start_on         = wm_start_q[FreeCountWidth-1:0];
-  assign cfg_o.wm_start_off        = wm_start_q[16+:FreeCountWidth];
-  assign cfg_o.wm_urgent_on        = wm_urgent_q[FreeCountWidth-1:0];
-  assign cfg_o.wm_urgent_off       = wm_urgent_q[16+:FreeCountWidth];
-  assign cfg_o.wm_reserve          = wm_reserve_q[FreeCountWidth-1:0];
+  assign cfg_o.channels            = drive_cfg_q.channels;
+  assign cfg_o.dies_per_channel    = drive_cfg_q.dies_per_channel;
+  assign cfg_o.blocks_per_plane    = drive_cfg_q.blocks_per_plane;
+  assign cfg_o.pages_per_block     = drive_cfg_q.pages_per_block;
+  assign cfg_o.lba_count           = drive_cfg_q.lba_count;
+  assign cfg_o.map_base            = drive_cfg_q.map_base;
+  assign cfg_o.bitmap_base         = drive_cfg_q.bitmap_base;
+  assign cfg_o.bbt_base            = drive_cfg_q.bbt_base;
+  assign cfg_o.gc_buf_base         = drive_cfg_q.gc_buf_base;
+  assign cfg_o.gc_buf_count        = drive_cfg_q.gc_buf_count;
+  assign cfg_o.wm_start_on         = drive_cfg_q.wm_start_on;
+  assign cfg_o.wm_start_off        = drive_cfg_q.wm_start_off;
+  assign cfg_o.wm_urgent_on        = drive_cfg_q.wm_urgent_on;
+  assign cfg_o.wm_urgent_off       = drive_cfg_q.wm_urgent_off;
+  assign cfg_o.wm_reserve          = drive_cfg_q.wm_reserve;
   assign cfg_o.victim_cost_benefit = ctrl_q[4];
-
-  // Format control
-  logic format_write;
-  logic geometry_legal;
-  logic format_start_q;
-  logic format_busy_q;
-  logic format_seen_q;
-  logic ready_q;
-  logic config_error;
-  logic format_legal;
-  logic start_legal;
-
-  assign format_write = wr && (paddr_i == AddrCtrl) && pstrb_i[0] && pwdata_i[1];
+  assign cfg_o.footer_base         = drive_cfg_q.footer_base;
+  assign cfg_o.journal_base        = drive_cfg_q.journal_base;
+  assign cfg_o.ckpt_base           = drive_cfg_q.ckpt_base;
+  assign cfg_o.rebuild_base        = drive_cfg_q.rebuild_base;
+  assign cfg_o.journal_units       = drive_cfg_q.journal_units;
+  assign cfg_o.ckpt_interval       = ckpt_interval_q;
+  assign cfg_o.ckpt_periodic       = ckpt_ctrl_q[1];
+  assign cfg_o.seq_init            = drive_cfg_q.seq_init;
 
   assign geometry_legal = (geo_ch_die_q[3:0] >= 4'd1) && (geo_ch_die_q[3:0] <= 4'd8) &&
                           (geo_ch_die_q[7:4] >= 4'd1) && (geo_ch_die_q[7:4] <= 4'd8) &&
@@ -407,11 +482,6 @@ module hsw_regs
   assign format_legal = geometry_legal && journal_legal && seq_init_legal;
   // Rebuild reads whole 4 KiB units into its scratch, and an AXI burst must not cross a 4 KiB boundary
   assign start_legal  = geometry_legal && journal_legal && (rebuild_base_lo_q[11:0] == '0);
-
-  // FORMAT is ignored while a format or a rebuild runs, and START also while a checkpoint runs or the block is ready
-  logic start_write;
-  logic block_busy;
-  logic rebuild_run_q;
 
   assign start_write = wr && (paddr_i == AddrRebuildCtrl) && pstrb_i[0] && pwdata_i[0];
   assign block_busy = format_busy_q || rebuild_run_q;
@@ -427,7 +497,7 @@ module hsw_regs
     end else begin
       format_start_q <= 1'b0;
       if (rebuild_done_i && rebuild_run_q) ready_q <= 1'b1;
-      if (format_write && !block_busy && format_legal) begin
+      if (format_go) begin
         format_start_q <= 1'b1;
         format_busy_q  <= 1'b1;
         format_seen_q  <= 1'b0;
@@ -454,7 +524,6 @@ module hsw_regs
   logic        rebuild_failed_q;
   logic [3:0]  rebuild_info_q;
   logic [31:0] rebuild_cycles_q;
-  logic        rebuild_go;
 
   assign rebuild_go = start_write && !format_write && !block_busy && !ckpt_busy_i && !ready_q && start_legal;
 
