@@ -1,10 +1,8 @@
 // APB4 register file, exception queue and statistics. Every transfer completes in its access phase with no wait
-// states. Unaligned and unmapped addresses answer PSLVERR and read 0. A CTRL write with FORMAT set starts format when
-// the geometry is legal and raises ExcConfig when it is not, and a refused or ignored one leaves CTRL as it was.
-// REBUILD_CTRL.START starts rebuild under the same check, and READY rises after a format or a rebuild has finished
-// with its checkpoint. The datapath runs on a copy of the drive's settings taken at the accepted FORMAT or START, so
-// a later write reaches it only with the next one. The exception queue and the statistics counters sit in their own
-// modules.
+// states. Unaligned and unmapped addresses answer PSLVERR and read 0. FORMAT and REBUILD_CTRL.START raise ExcConfig
+// on an illegal setting, and a FORMAT refused or ignored leaves CTRL as it was. An accepted one copies the drive's
+// settings, which the datapath runs on until the next, and READY rises once it has finished with its checkpoint. The
+// exception queue and the statistics counters sit in their own modules.
 module hsw_regs
   import hsw_pkg::*;
 #(
@@ -270,7 +268,6 @@ module hsw_regs
   end
 
   drive_cfg_t written;
-
   assign written.footer_base   = {footer_base_hi_q[7:0], footer_base_lo_q};
   assign written.journal_base  = {journal_base_hi_q[7:0], journal_base_lo_q};
   assign written.ckpt_base     = {ckpt_base_hi_q[7:0], ckpt_base_lo_q};
@@ -407,73 +404,6 @@ module hsw_regs
   assign written.wm_urgent_off    = wm_urgent_q[16+:FreeCountWidth];
   assign written.wm_reserve       = wm_reserve_q[FreeCountWidth-1:0];
 
-  // Settings the datapath runs on. A FORMAT takes its copy at the write, but the drive it replaces drains on the old
-  // one, so the copy is installed while the format holds the datapath in reset. START takes its copy at once, since
-  // the datapath is idle then.
-  localparam drive_cfg_t DriveCfgReset = '{
-      channels: GeoChDieReset[3:0],
-      dies_per_channel: GeoChDieReset[7:4],
-      blocks_per_plane: GeoBlocksReset[BlockWidth:0],
-      pages_per_block: GeoPagesReset[PageWidth:0],
-      gc_buf_count: GcBufCountReset[8:0],
-      wm_start_on: WmStartReset[FreeCountWidth-1:0],
-      wm_start_off: WmStartReset[16+:FreeCountWidth],
-      wm_urgent_on: WmUrgentReset[FreeCountWidth-1:0],
-      wm_urgent_off: WmUrgentReset[16+:FreeCountWidth],
-      wm_reserve: WmReserveReset[FreeCountWidth-1:0],
-      journal_units: JournalUnitsReset,
-      default: '0
-  };
-
-  drive_cfg_t format_cfg_q;
-  drive_cfg_t drive_cfg_q;
-  logic rebuild_go;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      format_cfg_q <= DriveCfgReset;
-    end else if (format_go) begin
-      format_cfg_q <= written;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drive_cfg_q <= DriveCfgReset;
-    end else if (rebuild_go) begin
-      drive_cfg_q <= written;
-    end else if (!datapath_rst_ni) begin
-      drive_cfg_q <= format_cfg_q;
-    end
-  end
-
-  // Configuration out. ENABLE, COST_BENEFIT and the periodic checkpoint act at once.
-  assign cfg_o.enable              = ctrl_q[0];
-  assign cfg_o.channels            = drive_cfg_q.channels;
-  assign cfg_o.dies_per_channel    = drive_cfg_q.dies_per_channel;
-  assign cfg_o.blocks_per_plane    = drive_cfg_q.blocks_per_plane;
-  assign cfg_o.pages_per_block     = drive_cfg_q.pages_per_block;
-  assign cfg_o.lba_count           = drive_cfg_q.lba_count;
-  assign cfg_o.map_base            = drive_cfg_q.map_base;
-  assign cfg_o.bitmap_base         = drive_cfg_q.bitmap_base;
-  assign cfg_o.bbt_base            = drive_cfg_q.bbt_base;
-  assign cfg_o.gc_buf_base         = drive_cfg_q.gc_buf_base;
-  assign cfg_o.gc_buf_count        = drive_cfg_q.gc_buf_count;
-  assign cfg_o.wm_start_on         = drive_cfg_q.wm_start_on;
-  assign cfg_o.wm_start_off        = drive_cfg_q.wm_start_off;
-  assign cfg_o.wm_urgent_on        = drive_cfg_q.wm_urgent_on;
-  assign cfg_o.wm_urgent_off       = drive_cfg_q.wm_urgent_off;
-  assign cfg_o.wm_reserve          = drive_cfg_q.wm_reserve;
-  assign cfg_o.victim_cost_benefit = ctrl_q[4];
-  assign cfg_o.footer_base         = drive_cfg_q.footer_base;
-  assign cfg_o.journal_base        = drive_cfg_q.journal_base;
-  assign cfg_o.ckpt_base           = drive_cfg_q.ckpt_base;
-  assign cfg_o.rebuild_base        = drive_cfg_q.rebuild_base;
-  assign cfg_o.journal_units       = drive_cfg_q.journal_units;
-  assign cfg_o.ckpt_interval       = ckpt_interval_q;
-  assign cfg_o.ckpt_periodic       = ckpt_ctrl_q[1];
-  assign cfg_o.seq_init            = drive_cfg_q.seq_init;
-
   assign geometry_legal = (geo_ch_die_q[3:0] >= 4'd1) && (geo_ch_die_q[3:0] <= 4'd8) &&
                           (geo_ch_die_q[7:4] >= 4'd1) && (geo_ch_die_q[7:4] <= 4'd8) &&
                           (geo_blocks_q[12:0] >= 13'd2) && (geo_blocks_q[12:0] <= 13'd4096) &&
@@ -524,6 +454,7 @@ module hsw_regs
   logic        rebuild_failed_q;
   logic [3:0]  rebuild_info_q;
   logic [31:0] rebuild_cycles_q;
+  logic        rebuild_go;
 
   assign rebuild_go = start_write && !format_write && !block_busy && !ckpt_busy_i && !ready_q && start_legal;
 
@@ -561,6 +492,72 @@ module hsw_regs
 
   assign ckpt_request_o  = ckpt_request_q;
   assign rebuild_start_o = rebuild_start_q;
+
+  // Settings the datapath runs on. A FORMAT takes its copy at the write, but the drive it replaces drains on the old
+  // one, so the copy is installed while the format holds the datapath in reset. START takes its copy at once, since
+  // the datapath is idle then.
+  localparam drive_cfg_t DriveCfgReset = '{
+      channels: GeoChDieReset[3:0],
+      dies_per_channel: GeoChDieReset[7:4],
+      blocks_per_plane: GeoBlocksReset[BlockWidth:0],
+      pages_per_block: GeoPagesReset[PageWidth:0],
+      gc_buf_count: GcBufCountReset[8:0],
+      wm_start_on: WmStartReset[FreeCountWidth-1:0],
+      wm_start_off: WmStartReset[16+:FreeCountWidth],
+      wm_urgent_on: WmUrgentReset[FreeCountWidth-1:0],
+      wm_urgent_off: WmUrgentReset[16+:FreeCountWidth],
+      wm_reserve: WmReserveReset[FreeCountWidth-1:0],
+      journal_units: JournalUnitsReset,
+      default: '0
+  };
+
+  drive_cfg_t format_cfg_q;
+  drive_cfg_t drive_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      format_cfg_q <= DriveCfgReset;
+    end else if (format_go) begin
+      format_cfg_q <= written;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drive_cfg_q <= DriveCfgReset;
+    end else if (rebuild_go) begin
+      drive_cfg_q <= written;
+    end else if (!datapath_rst_ni) begin
+      drive_cfg_q <= format_cfg_q;
+    end
+  end
+
+  // Configuration out. ENABLE, COST_BENEFIT and the periodic checkpoint act at once.
+  assign cfg_o.enable              = ctrl_q[0];
+  assign cfg_o.channels            = drive_cfg_q.channels;
+  assign cfg_o.dies_per_channel    = drive_cfg_q.dies_per_channel;
+  assign cfg_o.blocks_per_plane    = drive_cfg_q.blocks_per_plane;
+  assign cfg_o.pages_per_block     = drive_cfg_q.pages_per_block;
+  assign cfg_o.lba_count           = drive_cfg_q.lba_count;
+  assign cfg_o.map_base            = drive_cfg_q.map_base;
+  assign cfg_o.bitmap_base         = drive_cfg_q.bitmap_base;
+  assign cfg_o.bbt_base            = drive_cfg_q.bbt_base;
+  assign cfg_o.gc_buf_base         = drive_cfg_q.gc_buf_base;
+  assign cfg_o.gc_buf_count        = drive_cfg_q.gc_buf_count;
+  assign cfg_o.wm_start_on         = drive_cfg_q.wm_start_on;
+  assign cfg_o.wm_start_off        = drive_cfg_q.wm_start_off;
+  assign cfg_o.wm_urgent_on        = drive_cfg_q.wm_urgent_on;
+  assign cfg_o.wm_urgent_off       = drive_cfg_q.wm_urgent_off;
+  assign cfg_o.wm_reserve          = drive_cfg_q.wm_reserve;
+  assign cfg_o.victim_cost_benefit = ctrl_q[4];
+  assign cfg_o.footer_base         = drive_cfg_q.footer_base;
+  assign cfg_o.journal_base        = drive_cfg_q.journal_base;
+  assign cfg_o.ckpt_base           = drive_cfg_q.ckpt_base;
+  assign cfg_o.rebuild_base        = drive_cfg_q.rebuild_base;
+  assign cfg_o.journal_units       = drive_cfg_q.journal_units;
+  assign cfg_o.ckpt_interval       = ckpt_interval_q;
+  assign cfg_o.ckpt_periodic       = ckpt_ctrl_q[1];
+  assign cfg_o.seq_init            = drive_cfg_q.seq_init;
 
   // Wear leveling and refresh settings. Fields of options left out of the build read 0 and ignore writes.
   localparam logic [ApbAddrWidth-1:0] AddrWearCtrl = 12'h0E0;
@@ -724,6 +721,8 @@ module hsw_regs
   `HSW_ASSERT(FormatStartBusy, format_start_q |-> format_busy_q)
   `HSW_ASSERT(ReadyNotDuringFormat, format_busy_q |-> !ready_q)
   `HSW_ASSERT(ReadyNotDuringRebuild, rebuild_run_q |-> !ready_q)
+  `HSW_ASSERT(RefusedFormatKeepsCtrl, format_write && !format_go |=> $stable(ctrl_q))
+  `HSW_ASSERT(SettingsKeptWhileRunning, datapath_rst_ni && !rebuild_go |=> $stable(drive_cfg_q))
   `HSW_ASSERT(RebuildResultExpected, rebuild_done_i || rebuild_fail_i |-> rebuild_run_q)
   `HSW_ASSERT_KNOWN(RebuildResultKnown, {rebuild_done_i, rebuild_fail_i})
   `HSW_ASSERT_KNOWN(ExcValidKnown, exc_valid_i)
