@@ -531,7 +531,8 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - bits [63:32] latched by the last read of STAT_i_LO
 
 WEAR_SPREAD reads 0 and ignores writes in a build without ``WearLevelEn``, and REFRESH_READS does the same without
-``RefreshEn``. ERASE_COUNT reads 0 without ``WearLevelEn``. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF are reserved and answer PSLVERR.
+``RefreshEn``. ERASE_COUNT reads 0 without ``WearLevelEn``. Offsets 0x0EC to 0x0FC and 0x200 to 0x2FF are reserved
+and answer PSLVERR.
 
 .. list-table:: Statistics counters
    :header-rows: 1
@@ -721,8 +722,8 @@ runs in step 1 like the others. STATUS.FORMAT_BUSY stays high through these step
    from the block, because the channel controller resumes it. The block also waits until every BUF_RELEASE of a
    die-page programmed so far has left the completion port.
 3. Every unit except the register file (with the exception queue and the statistics counters) and the command intake
-   is reset, as at power-on. Whatever GC, the journal or a checkpoint was doing is dropped, a checkpoint started in
-   step 1 included.
+   is reset, as at power-on, and the settings copied at the FORMAT write take effect. Whatever GC, the journal or a
+   checkpoint was doing is dropped, a checkpoint started in step 1 included.
 4. Format runs as in step 4 of the power-on sequence.
 
 The second format therefore starts from the same state as a first format after reset. Every LBA reads UNMAPPED, the
