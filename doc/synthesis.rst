@@ -581,10 +581,10 @@ units without RAM macros meet, and every unit with RAM macros misses.
      - result
    * - ``hsw_regs``
      - full size
-     - 22,672, 29,419
-     - 4,451
+     - 24,248, 31,690
+     - 5,542
      - 0
-     - +203.4, +63.0, +841.8, +26.8
+     - +248.1, +83.5, +852.6, +29.4
      - 0
      - yes
      - proved
