@@ -1787,6 +1787,8 @@ module hsw_tb_top
       "victim_choice", "refresh_series", "rebuild_start_ckpt": run_moved_test(test_name);
       "copy_done_stray_after_reset", "stats_accept_table_full": run_port_counts_test(test_name);
       "wide_traffic": test_wide_traffic();
+      "settings_latch_geometry": test_settings_latch_geometry();
+      "journal_one_unit_rebuild": test_journal_one_unit_rebuild();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1817,6 +1819,10 @@ module hsw_tb_top
   `include "hsw_tb_tests_port_counts.svh"
 
   `include "hsw_tb_tests_wide.svh"
+
+  // ---------------------------------------------------------------------------
+  // Settings and the journal ring
+  `include "hsw_tb_tests_settings.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
