@@ -195,6 +195,9 @@ module hsw_ftl_top
   handle_t     rel_handle;
   logic        pad_req;
   logic        barrier_pad;
+  logic        pad_gc;
+  logic        pad_cold;
+  logic        [$clog2(DiePageUnits)+1:0] gc_open_units;
   seq_t        host_durable;
   seq_t        all_durable;
 
@@ -898,6 +901,9 @@ module hsw_ftl_top
     .map_rsp_i          (gc_map_rsp),
     .gcbuf_free_valid_i (gcbuf_free_valid),
     .gcbuf_free_handle_i(gcbuf_free_handle),
+    .open_units_i       (gc_open_units),
+    .pad_gc_o           (pad_gc),
+    .pad_cold_o         (pad_cold),
     .cnt_evt_valid_i    (cnt_evt_valid),
     .cnt_evt_i          (cnt_evt),
     .victim_done_valid_o(victim_done_valid),
@@ -974,6 +980,9 @@ module hsw_ftl_top
     .pad_req_i          (pad_req),
     .barrier_pad_i      (barrier_pad),
     .ckpt_pad_i         (ckpt_pad),
+    .pad_gc_i           (pad_gc),
+    .pad_cold_i         (pad_cold),
+    .gc_open_units_o    (gc_open_units),
     .cap_valid_i        (jrnl_cap_valid),
     .cap_seq_i          (jrnl_cap_seq),
     .host_durable_o     (host_durable),

@@ -18,6 +18,7 @@ module hsw_reloc_proof
     input map_rsp_t       map_rsp_i,
     input logic           gcbuf_free_valid_i,
     input handle_t        gcbuf_free_handle_i,
+    input logic [$clog2(DiePageUnits)+1:0] open_units_i,
     input logic           cnt_evt_valid_i,
     input sb_count_evt_t  cnt_evt_i
 );
@@ -72,6 +73,8 @@ module hsw_reloc_proof
   stat_inc_t stat;
   logic exc_valid;
   exc_t exc;
+  logic pad_gc;
+  logic pad_cold;
 
   hsw_gc_engine u_gc (
       .clk_i              (clk_i),
@@ -99,6 +102,9 @@ module hsw_reloc_proof
       .map_rsp_i          (map_rsp_i),
       .gcbuf_free_valid_i (gcbuf_free_valid_i),
       .gcbuf_free_handle_i(gcbuf_free_handle_i),
+      .open_units_i       (open_units_i),
+      .pad_gc_o           (pad_gc),
+      .pad_cold_o         (pad_cold),
       .cnt_evt_valid_i    (cnt_evt_valid_i),
       .cnt_evt_i          (cnt_evt_i),
       .victim_done_valid_o(victim_done_valid),

@@ -32,6 +32,7 @@ module hsw_alloc_stream
     input  logic                      pad_now_i,
     input  logic                      quiet_pad_i,
     output logic                      slot_hold_o,
+    output rank_t                     open_units_o,
     input  logic                      slot_busy_i,
     input  logic                      commit_valid_i,
     input  ppa_fields_t               commit_ppa_i,
@@ -222,6 +223,8 @@ module hsw_alloc_stream
       .pad_local_o       (pad_local),
       .pad_rank_o        (pad_rank)
   );
+
+  assign open_units_o = pad_rank;
 
   hsw_alloc_sb_track u_track (
       .clk_i             (clk_i),

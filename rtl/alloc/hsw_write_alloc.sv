@@ -95,6 +95,9 @@ module hsw_write_alloc
     input  logic pad_req_i,
     input  logic barrier_pad_i,
     input  logic ckpt_pad_i,
+    input  logic pad_gc_i,
+    input  logic pad_cold_i,
+    output logic [RankWidth:0] gc_open_units_o,
     input  logic cap_valid_i,
     input  seq_t cap_seq_i,
     output seq_t host_durable_o,
@@ -138,6 +141,7 @@ module hsw_write_alloc
   logic          [WriteStreams-1:0]                                  slot_pop;
   logic          [WriteStreams-1:0]                                  slot_hold;
   logic          [WriteStreams-1:0]                                  slot_busy;
+  rank_t         [WriteStreams-1:0]                                  open_units;
   logic          [WriteStreams-1:0]                                  stream_commit;
   logic          [WriteStreams-1:0]                                  issue_valid;
   local_t        [WriteStreams-1:0]                                  issue_local;
@@ -319,6 +323,10 @@ module hsw_write_alloc
   assign slot_hold_o[StreamSys]  = 1'b0;
   assign slot_busy[StreamSys]    = 1'b0;
 
+  // Units bound in the partly filled GC-side die-pages, which hold GC buffers until they are programmed
+  assign gc_open_units_o = (RankWidth + 1)'(open_units[StreamGc]) +
+                           (HotColdEn ? (RankWidth + 1)'(open_units[StreamCold]) : '0);
+
   // ---------------------------------------------------------------------------------------------------------------
   // Write streams
   ppa_fields_t sys_bind_fields;
@@ -343,10 +351,11 @@ module hsw_write_alloc
 
     assign stream_enable[s] = (s == StreamSys) ? sys_active : StreamBuilt[s];
     assign install_here = install_valid && (install_stream == 2'(s));
-    // Flush and FUA pad the host stream at once, a system unit with flush its own stream, and a replacement that may
-    // sit in a partly filled die-page its stream
+    // Flush and FUA pad the host stream at once, a system unit with flush its own stream, a replacement that may
+    // sit in a partly filled die-page its stream, and the GC engine its GC or cold stream when the pool is stuck
     assign pad_now = ((s == StreamHost) && pad_req_i) || ((s == StreamSys) && sys_flush) ||
-                     ((s != StreamSys) && rpl_pad[s]);
+                     ((s != StreamSys) && rpl_pad[s]) || ((s == StreamGc) && pad_gc_i) ||
+                     ((s == StreamCold) && pad_cold_i);
 
     if (s == StreamSys) begin : g_sys_bind
       assign stream_commit[s] = sys_bind;
@@ -390,6 +399,7 @@ module hsw_write_alloc
         .pad_now_i         (pad_now),
         .quiet_pad_i       (barrier_pad_i || ckpt_pad_i),
         .slot_hold_o       (slot_hold[s]),
+        .open_units_o      (open_units[s]),
         .slot_busy_i       (slot_busy[s]),
         .commit_valid_i    (stream_commit[s]),
         .commit_ppa_i      (bank_commit_ppa),
@@ -678,7 +688,8 @@ module hsw_write_alloc
                            cfg_i.victim_cost_benefit, cfg_i.journal_base, cfg_i.ckpt_base, cfg_i.rebuild_base,
                            cfg_i.journal_units, cfg_i.ckpt_interval, cfg_i.ckpt_periodic, cfg_i.seq_init,
                            slot_busy_i[StreamSys], slot_pop_i[StreamSys], commit_i.old_ppa, commit_i.fua,
-                           first_open[StreamSys], first_valid[StreamSys], first_evt[StreamSys]};
+                           first_open[StreamSys], first_valid[StreamSys], first_evt[StreamSys],
+                           open_units[StreamHost], open_units[StreamCold], open_units[StreamSys]};
 
   // ---------------------------------------------------------------------------------------------------------------
   // Checks

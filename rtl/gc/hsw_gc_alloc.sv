@@ -1,15 +1,18 @@
 // GC read allocation
 //
 // Each die-page group from the scanner takes a read id, and each of its valid units a GC buffer and a relocation
-// slot, one unit per cycle. Once every unit has both, the die-page read goes out. The read table and the unit RAM
-// keep, by read id, what the returning beats need: the victim slot, the source address and each unit's buffer and
-// relocation slot.
+// slot, one unit per cycle. Once every unit has both, the die-page read goes out. When the pool runs dry and the
+// buffers that will come back cannot cover the rest of the group, because landed relocations hold the others in
+// partly filled die-pages, the units taken so far are read at once under a fresh read id and the group goes on. The
+// read table and the unit RAM keep, by read id, what the returning beats need: the victim slot, the source address
+// and each unit's buffer and relocation slot.
 module hsw_gc_alloc
   import hsw_pkg::*;
 (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic   [                               8:0] gc_buf_count_i,
+    input  logic   [          $clog2(DiePageUnits)+1:0] open_units_i,
     input  sb_id_t [                               1:0] slot_sb_i,
     // Die-page groups from the scanner
     input  logic                                        group_valid_i,
@@ -29,6 +32,7 @@ module hsw_gc_alloc
     output logic                                        alloc_slot_o,
     output logic   [                  RelocIdWidth-1:0] reloc_next_o,
     output logic   [                 GcBufIdxWidth-1:0] buf_next_o,
+    output logic                                        buf_wait_o,
     // Unit lookup by returning beat, data one cycle later
     input  logic                                        beat_valid_i,
     input  logic   [                 GcReadIdWidth-1:0] beat_id_i,
@@ -148,8 +152,13 @@ module hsw_gc_alloc
   gc_id_t alloc_gc_id_q;
   die_t alloc_die_q;
   logic [PageWidth-1:0] alloc_page_q;
-  logic [DiePageUnits-1:0] alloc_mask_q;
   logic [DiePageUnits-1:0] alloc_left_q;
+  logic [DiePageUnits-1:0] alloc_taken_q;
+  logic [UnitIdxWidth:0] alloc_taken_count_q;
+  logic [UnitIdxWidth:0] alloc_rest_q;
+  logic split_needed_q;
+  logic alloc_split;
+  logic read_issue;
   logic [DiePageUnits-1:0][GcBufIdxWidth-1:0] alloc_buf_q;
   logic [UnitIdxWidth-1:0] alloc_unit;
   logic alloc_start;
@@ -166,10 +175,34 @@ module hsw_gc_alloc
     end
   end
 
+  logic [UnitIdxWidth:0] group_units;
+
+  always_comb begin
+    group_units = '0;
+    for (int u = 0; u < DiePageUnits; u++) begin
+      group_units = group_units + (UnitIdxWidth + 1)'(group_mask_i[u]);
+    end
+  end
+
   assign group_ready_o = !alloc_active_q && (group_marker_i || gc_id_available);
   assign alloc_start = group_valid_i && group_ready_o && !group_marker_i;
   assign alloc_unit_fire = alloc_active_q && (alloc_left_q != '0) && buf_available && reloc_available;
   assign alloc_issue = alloc_active_q && (alloc_left_q == '0) && (!gcr_valid_q || gcr_ready_i);
+
+  // Split read. The units of the group not yet read, beside the open die-pages' buffers, exceed the pool. A slot
+  // shortage never splits, because every relocation slot in use comes back once its CAS is answered.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_needed_q <= 1'b0;
+    end else begin
+      split_needed_q <= (GcBufIdxWidth + 1)'(alloc_rest_q) + (GcBufIdxWidth + 1)'(open_units_i) >
+          (GcBufIdxWidth + 1)'(gc_buf_count_i);
+    end
+  end
+
+  assign alloc_split = alloc_active_q && (alloc_left_q != '0) && (alloc_taken_q != '0) && !buf_available &&
+      split_needed_q && gc_id_available && (!gcr_valid_q || gcr_ready_i);
+  assign read_issue = alloc_issue || alloc_split;
   assign buf_pop = alloc_unit_fire && buf_pop_valid;
   assign reloc_pop = alloc_unit_fire && reloc_pop_valid;
 
@@ -177,19 +210,31 @@ module hsw_gc_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_active_q <= 1'b0;
-      alloc_left_q   <= '0;
-      buf_fresh_q    <= '0;
-      reloc_fresh_q  <= '0;
+      alloc_active_q      <= 1'b0;
+      alloc_left_q        <= '0;
+      alloc_taken_q       <= '0;
+      alloc_taken_count_q <= '0;
+      alloc_rest_q        <= '0;
+      buf_fresh_q         <= '0;
+      reloc_fresh_q       <= '0;
     end else begin
       if (alloc_start) begin
-        alloc_active_q <= 1'b1;
-        alloc_left_q   <= group_mask_i;
+        alloc_active_q      <= 1'b1;
+        alloc_left_q        <= group_mask_i;
+        alloc_taken_q       <= '0;
+        alloc_taken_count_q <= '0;
+        alloc_rest_q        <= group_units;
       end else if (alloc_issue) begin
         alloc_active_q <= 1'b0;
+      end else if (alloc_split) begin
+        alloc_taken_q       <= '0;
+        alloc_taken_count_q <= '0;
+        alloc_rest_q        <= alloc_rest_q - alloc_taken_count_q;
       end
       if (alloc_unit_fire) begin
-        alloc_left_q[alloc_unit] <= 1'b0;
+        alloc_left_q[alloc_unit]  <= 1'b0;
+        alloc_taken_q[alloc_unit] <= 1'b1;
+        alloc_taken_count_q       <= alloc_taken_count_q + 1'b1;
         if (!buf_pop_valid) buf_fresh_q <= buf_fresh_q + 1'b1;
         if (!reloc_pop_valid) reloc_fresh_q <= reloc_fresh_q + 1'b1;
       end
@@ -202,7 +247,6 @@ module hsw_gc_alloc
       alloc_gc_id_q <= gc_id_free;
       alloc_die_q <= group_die_i;
       alloc_page_q <= group_page_i;
-      alloc_mask_q <= group_mask_i;
       read_info_q[gc_id_free] <= '{
           slot: group_slot_i,
           die: group_die_i,
@@ -210,14 +254,24 @@ module hsw_gc_alloc
           sb: slot_sb_i[group_slot_i]
       };
     end
+    if (alloc_split) begin
+      alloc_gc_id_q <= gc_id_free;
+      read_info_q[gc_id_free] <= '{
+          slot: alloc_slot_q,
+          die: alloc_die_q,
+          page: alloc_page_q,
+          sb: slot_sb_i[alloc_slot_q]
+      };
+    end
     if (alloc_unit_fire) alloc_buf_q[alloc_unit] <= buf_next;
   end
 
   assign unit_fire_o  = alloc_unit_fire;
-  assign issue_o      = alloc_issue;
+  assign issue_o      = read_issue;
   assign alloc_slot_o = alloc_slot_q;
   assign reloc_next_o = reloc_next;
   assign buf_next_o   = buf_next;
+  assign buf_wait_o   = alloc_active_q && (alloc_left_q != '0) && (alloc_taken_q == '0) && !buf_available;
 
   // Per-unit buffer and relocation slot, by read id and unit
   unit_entry_t unit_rdata;
@@ -253,7 +307,7 @@ module hsw_gc_alloc
       gc_id_busy_q <= '0;
     end else begin
       if (release_valid_i) gc_id_busy_q[release_id_i] <= 1'b0;
-      if (alloc_start) gc_id_busy_q[gc_id_free] <= 1'b1;
+      if (alloc_start || alloc_split) gc_id_busy_q[gc_id_free] <= 1'b1;
     end
   end
 
@@ -261,7 +315,7 @@ module hsw_gc_alloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gcr_valid_q <= 1'b0;
-    end else if (alloc_issue) begin
+    end else if (read_issue) begin
       gcr_valid_q <= 1'b1;
     end else if (gcr_ready_i) begin
       gcr_valid_q <= 1'b0;
@@ -269,11 +323,11 @@ module hsw_gc_alloc
   end
 
   always_ff @(posedge clk_i) begin
-    if (alloc_issue) begin
+    if (read_issue) begin
       gcr_q.die       <= alloc_die_q;
       gcr_q.block     <= slot_sb_i[alloc_slot_q];
       gcr_q.page      <= alloc_page_q;
-      gcr_q.unit_mask <= alloc_mask_q;
+      gcr_q.unit_mask <= alloc_taken_q;
       gcr_q.buf_idx   <= alloc_buf_q;
       gcr_q.gc_id     <= alloc_gc_id_q;
     end
@@ -290,6 +344,9 @@ module hsw_gc_alloc
   `HSW_ASSERT(RelocPoolNoOverflow, reloc_push_i |-> reloc_push_ready)
   `HSW_ASSERT(BeatForBusyRead, beat_valid_i |-> gc_id_busy_q[beat_id_i])
   `HSW_ASSERT(ReleaseOfBusyRead, release_valid_i |-> gc_id_busy_q[release_id_i])
+  `HSW_ASSERT(RestCoversGroup, alloc_active_q |->
+      alloc_rest_q == (UnitIdxWidth + 1)'($countones(alloc_left_q) + $countones(alloc_taken_q)))
+  `HSW_ASSERT(TakenCount, alloc_taken_count_q == (UnitIdxWidth + 1)'($countones(alloc_taken_q)))
   `HSW_ASSERT_HANDSHAKE(GcReadHandshake, gcr_valid_o, gcr_ready_i, gcr_o)
 
 endmodule

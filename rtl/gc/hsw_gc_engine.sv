@@ -4,7 +4,9 @@
 // with valid units gets a read into GC buffers, and every returned data unit becomes a CAS to the map. A unit holds
 // a relocation slot from its buffer allocation until its CAS is answered, so at most 128 relocations are in flight
 // and the queues behind the read and map ports can never overflow. A victim is done once its reads and CASes are
-// all answered and its valid count has reached zero.
+// all answered and its valid count has reached zero. Landed relocations keep their buffers in the partly filled GC
+// and cold die-pages, so once those hold the whole pool and nothing is in flight, we ask the write allocator to pad
+// the die-page of the stream that the waiting group does not go to.
 module hsw_gc_engine
   import hsw_pkg::*;
 #(
@@ -40,6 +42,10 @@ module hsw_gc_engine
     // Buffers back from the write allocator
     input  logic                                 gcbuf_free_valid_i,
     input  handle_t                              gcbuf_free_handle_i,
+    // Units bound in partly filled GC and cold die-pages, and pad requests for them
+    input  logic          [$clog2(DiePageUnits)+1:0] open_units_i,
+    output logic                                 pad_gc_o,
+    output logic                                 pad_cold_o,
     // Valid counts
     input  logic                                 cnt_evt_valid_i,
     input  sb_count_evt_t                        cnt_evt_i,
@@ -277,11 +283,13 @@ module hsw_gc_engine
   buf_idx_t buf_push_idx_q;
   logic reloc_push;
   reloc_id_t reloc_push_id;
+  logic buf_wait;
 
   hsw_gc_alloc u_alloc (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .gc_buf_count_i (cfg_i.gc_buf_count),
+      .open_units_i   (open_units_i),
       .slot_sb_i      (vs_sb_q),
       .group_valid_i  (group_valid),
       .group_ready_o  (group_ready),
@@ -298,6 +306,7 @@ module hsw_gc_engine
       .alloc_slot_o   (alloc_slot),
       .reloc_next_o   (reloc_next),
       .buf_next_o     (buf_next),
+      .buf_wait_o     (buf_wait),
       .beat_valid_i   (gcr_beat_valid_i),
       .beat_id_i      (gcr_beat_i.gc_id),
       .beat_unit_i    (gcr_beat_i.unit),
@@ -542,6 +551,32 @@ module hsw_gc_engine
   end
 
   assign scan_done_set = (group_valid && group_ready && group_marker) ? (2'b01 << group_slot) : '0;
+
+  // ---------------------------------------------------------------------------
+  // Pad requests. The die-page of the waiting group's own stream holds fewer units than the pool, so with the whole
+  // pool in open die-pages the other stream holds some of it, and padding that one is enough.
+  logic alloc_cold;
+  logic pool_stuck;
+  logic pad_gc_q;
+  logic pad_cold_q;
+
+  assign alloc_cold = HotColdEn && (vs_stream_q[alloc_slot] == StreamGc || vs_stream_q[alloc_slot] == StreamCold ||
+      vs_wear_q[alloc_slot]);
+  assign pool_stuck = buf_wait && (vs_relocs_q == '0) &&
+      ((GcBufIdxWidth + 1)'(open_units_i) >= (GcBufIdxWidth + 1)'(cfg_i.gc_buf_count));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_gc_q   <= 1'b0;
+      pad_cold_q <= 1'b0;
+    end else begin
+      pad_gc_q   <= pool_stuck && (alloc_cold || !HotColdEn);
+      pad_cold_q <= pool_stuck && !alloc_cold && HotColdEn;
+    end
+  end
+
+  assign pad_gc_o   = pad_gc_q;
+  assign pad_cold_o = pad_cold_q;
 
   // ---------------------------------------------------------------------------
   // Statistics, landed pulse and exceptions
