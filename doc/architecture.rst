@@ -209,6 +209,20 @@ the LBA of every unit in its spare. The engine then issues a CAS that moves the 
 still points at the old unit. A landed relocation keeps its buffer until its program completes, and a discarded one
 frees it at once. An uncorrectable unit is set to the uncorrectable map value by a CAS that takes no slot.
 
+A small pool needs care, because landed relocations keep their buffers in the partly filled GC and cold die-pages
+(up to 15 each), and these are programmed only once more relocations fill them. The read allocator takes a buffer
+and a relocation slot per unit, one unit a cycle. When the pool runs dry and the units of the die-page not yet read,
+added to the units bound in those open die-pages, exceed GC_BUF_COUNT, the buffers still to come back cannot cover
+the die-page. The allocator then reads the units it holds at once under a fresh read id and carries on with the rest
+of the die-page. A shortage of relocation slots never splits a read, since every slot in use comes back once its CAS
+is answered. This leaves one deadlock: the open die-pages of both streams hold the whole pool and no relocation is in
+flight. The die-page of the stream that the waiting die-page goes to holds at most 15 units, fewer than the pool, so
+the other stream's die-page holds some buffers, and the engine asks the write allocator to pad that one. A pool of
+46 buffers or more (16 + 2 x 15) never splits a read or pads. Take a pool of 16 with 9 units in the cold die-page and
+7 in the GC die-page, and a host-stream victim whose next die-page has 12 valid units. GC waits with no buffer, so
+the cold die-page is padded and its 9 buffers come back after the program. The 12 units are then read as 9, which
+fill the GC die-page, and 3 once that die-page is programmed.
+
 A victim is finished when its valid count is zero and nothing of it is in flight. The superblock manager then waits
 until the all-streams durability watermark reaches the sequence number at which the count fell to zero, so that a
 power cut can never replay a map entry into an erased block. It pads partly filled die-pages meanwhile. It also waits

@@ -900,6 +900,14 @@ A superblock freed by GC is erased only after every map change that emptied it i
 programmed and the host writes and trims that overwrote its data are programmed), and after every host read that holds
 one of its addresses has completed. The block pads partly filled die-pages while a victim waits on this barrier.
 
+GC takes a GC buffer and a relocation slot for each valid unit of a die-page and reads the die-page's valid units
+in one GC read. A landed relocation keeps its buffer until its die-page is programmed. When the pool runs short, that
+is, the units of a die-page not yet read and the units bound in the partly filled GC and cold die-pages together
+exceed GC_BUF_COUNT, GC may read one die-page in several reads, each with its own subset of the units. When the
+partly filled GC and cold die-pages hold every buffer of the pool and no relocation is in flight, the block pads the
+one of the stream that the waiting die-page does not go to. GC thus keeps running with every pool size from 16 to
+511 and every geometry, as long as the front end sends its copy-dones.
+
 The free pool never hands its last WM_RESERVE superblocks to host or GC writes. Falling below the reserve raises an
 exception.
 
