@@ -1,8 +1,8 @@
   // ---------------------------------------------------------------------------
   // Small GC buffer pools under steady overwrite
 
-  // A sequential fill, then random writes and reads over every LBA while GC runs, with as few GC buffers as the
-  // pool register allows. Completions and copy-dones are taken at once, so only the block can stop GC here.
+  // A sequential fill, then random writes and reads over every LBA while GC runs, on a pool at or near the
+  // smallest that GC_BUF_COUNT allows. Completions and copy-dones are taken at once, so only the block can stop GC.
   task automatic test_gc_pool();
     longint unsigned landed, discarded, victims;
     bring_up();
