@@ -1789,6 +1789,7 @@ module hsw_tb_top
       "wide_traffic": test_wide_traffic();
       "settings_latch_geometry": test_settings_latch_geometry();
       "journal_one_unit_rebuild": test_journal_one_unit_rebuild();
+      "gc_pool": test_gc_pool();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1823,6 +1824,7 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Settings and the journal ring
   `include "hsw_tb_tests_settings.svh"
+  `include "hsw_tb_tests_gc_pool.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
