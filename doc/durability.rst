@@ -547,8 +547,8 @@ and a retirement that comes later is not in the copied table at all.
 Checkpoint copies
 ~~~~~~~~~~~~~~~~~
 
-Every checkpoint unit is programmed twice, so a checkpoint unit that reads back UNCORRECTABLE in its spare and its
-data no longer fails the rebuild. The parts go out as two full copies, map table, superblock table and bad-block table
+Every checkpoint unit is programmed twice, so a copy of a checkpoint unit that reads back UNCORRECTABLE, in its data
+alone or in its spare as well, does not fail the rebuild. The parts go out as two full copies, map table, superblock table and bad-block table
 in that order, then all of them again, and the record goes out twice after them. Both copies of a unit carry the same
 spare, so rebuild need not tell them apart. Their data can differ, because each copy is read from DRAM when its
 die-page is programmed, while host writes go on. The copies are two fuzzy snapshots, and a map-table entry of either
@@ -925,28 +925,31 @@ and sequence ``C``, that its magic is right, and that its ``C``, generation and 
 register's, with at most 48 superblocks listed. When any of this fails, the second copy is read into the same place
 and checked the same way. The parts are then found by walking every page of the listed system
 superblocks with spare-only reads. In each die-page rebuild takes the first run of consecutive units of one part
-with sequence ``C``, the anchor's generation bits and consecutive indices, reads the run into DRAM with one op (part base + 4096 x first index),
-and reads the rest of the die-page again from the unit after the run. A die-page of journal and checkpoint units
-mixed costs a read per run. Such a second read never ends the walk on its die, even when every unit it covers reads
+with sequence ``C``, the anchor's generation bits and consecutive indices, reads the run with one op into its die's
+slot of rebuild scratch (see `Rebuild scratch`_), and reads the rest of the die-page again from the unit after the
+run. A die-page of journal and checkpoint units mixed costs a read per run. Such a second read never ends the walk on its die, even when every unit it covers reads
 erased, because the first read already found the page programmed. That happens after a program failure, when the
 units after the run sit on a plane that was left out of this page. For example, a plane that fails at page 1 of
 die 1 is left out of page 2 there, and a run of units 0 to 11 in page 2 is followed by a read of units 12 to 15
 that returns only erased units, yet page 3 of die 1 can still hold part units. The parts go to MAP_BASE (map
-table), CKPT_BASE (superblock table image) and BBT_BASE (bad-block table).
+table), CKPT_BASE (superblock table image) and BBT_BASE (bad-block table), unit *i* of a part at its base + 4096 *i*.
 
-Both copies of a part unit are read to the same DRAM place. A run holds only units whose spare-only read returned
-OK, so a copy whose spare reads UNCORRECTABLE is never read into DRAM. A spare-only read reports the result of the
-spare's own code and does not decode the data (``interface.rst``, Flash-operation ports), so a copy can read OK there
-and UNCORRECTABLE in the data read. Its data then lands in DRAM before its status, over whatever the other copy left
-there. Rebuild does not keep such a copy out. It clears the unit's presence byte instead, so the rebuild fails with
-info 2 rather than load a map with the bad unit in it. For example, map unit 5 reads OK from copy 0, and copy 1 then
-reads UNCORRECTABLE in its data read. Byte 5 goes back to 0, and the rebuild fails although copy 0 was good (``make
-test TESTS=power_gc_uncorr_ckpt_data`` failed this way before the last merges, and passes on the merged design,
-which was not traced). When the bad copy's status comes first and the good copy's
-last, the good copy's data and byte stand and the rebuild succeeds. The byte follows the order of the status beats,
-while the data follows the order of the DRAM writes, and the two can differ across channels. A bad copy whose DRAM
-write lands after the good copy's, but whose status comes before it, still leaves a wrong unit with its byte set.
-Reading each run into scratch and copying only the units that read OK closes both cases, and is not built.
+A spare-only read reports the result of the spare's own code and does not decode the data (``interface.rst``,
+Flash-operation ports), so a copy can pass the walk and still read UNCORRECTABLE in its data read. The data read
+therefore never writes a part in place. Its units land in the die's slot, and only a unit whose data read returns OK
+with the checkpoint's spare (part, ``C`` and generation bits) is copied from the slot to its place, in 512-byte
+bursts through a 2 KiB buffer. A copy whose data does not read OK stays in the slot, so its place holds what the
+other copy wrote, or nothing yet, whichever order the two copies' statuses and DRAM writes come in. When both copies
+read OK, both are copied, one unit after the other, and the place ends up holding the whole of one of them. For
+example, map unit 5 reads OK from copy 0 on die 1 and UNCORRECTABLE from copy 1 on die 2. Copy 0 goes from die 1's
+slot to MAP_BASE + 20,480, and copy 1 is left in die 2's slot. ``make test TESTS="power_gc_uncorr_ckpt_data
+power_gc_uncorr_ckpt_data_first"`` make the data of the second or the first copy of every part unit unreadable while
+their spares read OK. They do not choose the order in which the two copies' statuses arrive, so both orders rest on
+these seeds and on the reasoning above.
+
+A die's slot holds one data read. The die's next data read waits until every unit of the one before has been read
+back out of the slot, so a copy never reads a slot that a later read has overwritten. The copies run while the dies
+read on, and each copied unit costs 128 word reads and 128 word writes of DRAM on top of its flash read.
 
 The generation bits keep out the parts of a later checkpoint with the same ``C``. For example, checkpoint 7 completes
 while a large trim walks, and checkpoint 8 starts before the trim ends, so both have ``C`` one below the trim's
@@ -955,14 +958,13 @@ anchor. Rebuild loads anchor 7 and skips that unit, whose generation bits are 8 
 TESTS=review_ckpt_same_c``).
 
 Rebuild keeps one presence byte per part index (``hsw_rebuild_presence``), map units first, then the superblock
-table units, then the bad-block units. The bytes are zeroed before the walk starts, and every unit that a data read
-returns OK with the checkpoint's spare (part, ``C`` and generation bits) sets its own byte to 1. After the walk all
-bytes are read back, and a single zero byte fails the rebuild with info 2. A data read that returns UNCORRECTABLE with
-the checkpoint's spare writes 0 to the unit's byte (see above). Both copies of a unit set the same byte,
-so one readable copy is enough, and a unit whose copies are both unreadable leaves its byte at zero however many
-other units were read. A copy left by a failed program reads back torn and sets nothing. For example, with 10 map
-units, 2 superblock-table units and 2 bad-block units (256 superblocks), bad-block unit 1 has byte 10 + 2 + 1 = 13. While the presence writes queue up,
-rebuild holds the scheduler's beats back as it does for the images.
+table units, then the bad-block units. The bytes are zeroed before the walk starts, and every unit copied into place
+sets its own byte to 1 once the copy's writes have been issued. After the walk, and after the last copy and byte write
+have been answered, all bytes are read back, and a single zero byte fails the rebuild with info 2. Both copies of a
+unit set the same byte, so one readable copy is enough, and a unit whose copies are both unreadable leaves its byte at
+zero however many other units were read. A copy left by a failed program reads back torn and sets nothing. For
+example, with 10 map units, 2 superblock-table units and 2 bad-block units (256 superblocks), bad-block unit 1 has
+byte 10 + 2 + 1 = 13. While the copies queue up, rebuild holds the scheduler's beats back as it does for the images.
 
 Step 3 reads page 0, all 16 units, of every superblock on every die in use. The header is taken from any plane whose
 four units all read OK with a spare that is not torn or an anchor. It goes into the link RAM, one entry per
@@ -1222,9 +1224,10 @@ Rebuild scratch
 ~~~~~~~~~~~~~~~
 
 The anchor unit is read to REBUILD_BASE, the checkpoint record to REBUILD_BASE + 4096 and the journal units to 32
-slots of 4 KiB from REBUILD_BASE + 8192 (up to REBUILD_BASE + 139,264). The presence bytes of the checkpoint parts
-start at REBUILD_BASE + 8 MiB (up to 4 MiB and 64 bytes for the largest LBA_COUNT). The 16 image areas follow from
-REBUILD_BASE + 16 MiB.
+slots of 4 KiB from REBUILD_BASE + 8192 (up to REBUILD_BASE + 139,264). Runs of checkpoint part units are read to one
+slot of 64 KiB per die, die *d* at REBUILD_BASE + 4 MiB + 65,536 *d* (up to REBUILD_BASE + 8 MiB). The presence
+bytes of the checkpoint parts start at REBUILD_BASE + 8 MiB (up to 4 MiB and 64 bytes for the largest LBA_COUNT).
+The 16 image areas follow from REBUILD_BASE + 16 MiB.
 
 Rebuild system-op tags are 0 (walker spare-only read), 1 (walker data read), 2 (a single unit read by the step
 itself), 3 (a journal unit read by the merge) and 4 (a footer read).

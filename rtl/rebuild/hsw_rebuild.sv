@@ -138,6 +138,7 @@ module hsw_rebuild
   dram_req_t place_req;
   logic dirty_rd;
   logic parts_beat_ready;
+  logic [NumDies-1:0] slot_busy;
 
   // ---------------------------------------------------------------------------
   // Incoming beats, registered once
@@ -202,6 +203,7 @@ module hsw_rebuild
       .page_limit_i(walk_pages),
       .unit_mask_i (walk_mask),
       .plane_mask_i((step == StImage) ? image_planes : '1),
+      .data_hold_i (slot_busy),
       .finished_o  (walk_finished),
       .row_need_o  (row_need),
       .row_sb_o    (row_sb),
@@ -236,12 +238,6 @@ module hsw_rebuild
   seq_t ckpt_c_end;
   logic [31:0] generation;
   logic [3:0][31:0] part_units;
-  dram_addr_t [3:0] part_base;
-
-  assign part_base[0] = cfg_i.map_base;
-  assign part_base[1] = cfg_i.ckpt_base;
-  assign part_base[2] = cfg_i.bbt_base;
-  assign part_base[3] = '0;
 
   // ---------------------------------------------------------------------------
   // Page verdicts, anchor candidates and headers
@@ -275,7 +271,7 @@ module hsw_rebuild
       .c_i             (ckpt_c),
       .generation_i    (generation),
       .part_units_i    (part_units),
-      .part_base_i     (part_base),
+      .slot_base_i     (cfg_i.rebuild_base + (dram_addr_t'(1) << RunSlotsShift)),
       .live_o          (live_next),
       .verdict_stop_o  (scan_stop),
       .verdict_data_o  (verdict_data),
@@ -594,6 +590,7 @@ module hsw_rebuild
       .beat_i          (beat_q),
       .beat_valid_i    (beat_valid_q),
       .beat_ready_o    (parts_beat_ready),
+      .slot_busy_o     (slot_busy),
       .dram_busy_o     (seq_dram_busy),
       .dram_req_valid_o(seq_req_valid),
       .dram_req_ready_i(dram_req_ready_i),

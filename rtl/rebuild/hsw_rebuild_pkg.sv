@@ -41,6 +41,10 @@ package hsw_rebuild_pkg;
   localparam int unsigned ScratchAnchor = 0;
   localparam int unsigned ScratchRecord = 1;
   localparam int unsigned ScratchJournal = 2;
+  // Part runs land in a 64 KiB slot of their die from REBUILD_BASE + 4 MiB, and only the units that read OK are
+  // copied to their place
+  localparam int unsigned RunSlotsShift = 22;
+  localparam int unsigned RunSlotShift = 16;
   // One presence byte per checkpoint part unit, from REBUILD_BASE + 8 MiB
   localparam int unsigned PresenceShift = 23;
 

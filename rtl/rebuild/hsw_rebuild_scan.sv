@@ -29,7 +29,7 @@ module hsw_rebuild_scan
     input seq_t                  c_i,
     input logic [31:0]           generation_i,
     input logic [3:0][31:0]      part_units_i,
-    input dram_addr_t [3:0]      part_base_i,
+    input dram_addr_t            slot_base_i,
 
     // Verdict for the walker
     output logic                      live_o,
@@ -56,8 +56,6 @@ module hsw_rebuild_scan
 
   `include "hsw_assert.svh"
 
-  localparam int unsigned UnitShift = 12;
-
   typedef enum logic [1:0] {
     RunNone,
     RunOpen,
@@ -70,7 +68,6 @@ module hsw_rebuild_scan
   logic [NumChannels-1:0] live_q;
   run_e [NumChannels-1:0] run_q;
   logic [NumChannels-1:0][1:0] run_part_q;
-  logic [NumChannels-1:0][31:0] run_first_q;
   logic [NumChannels-1:0][31:0] run_next_q;
   logic [NumChannels-1:0][DiePageUnits-1:0] run_mask_q;
   logic [NumChannels-1:0][UnitIndexWidth:0] run_resume_q;
@@ -82,7 +79,6 @@ module hsw_rebuild_scan
   logic live_next;
   run_e run_next;
   logic [1:0] part_next;
-  logic [31:0] first_next;
   logic [31:0] index_next;
   logic [DiePageUnits-1:0] mask_next;
   logic [UnitIndexWidth:0] resume_next;
@@ -99,7 +95,6 @@ module hsw_rebuild_scan
     live_next   = live_q[beat_channel_i];
     run_next    = run_q[beat_channel_i];
     part_next   = run_part_q[beat_channel_i];
-    first_next  = run_first_q[beat_channel_i];
     index_next  = run_next_q[beat_channel_i];
     mask_next   = run_mask_q[beat_channel_i];
     resume_next = run_resume_q[beat_channel_i];
@@ -112,7 +107,6 @@ module hsw_rebuild_scan
             if (ckpt_unit) begin
               run_next   = RunOpen;
               part_next  = unit_part;
-              first_next = unit_index;
               index_next = unit_index + 1'b1;
               mask_next  = DiePageUnits'(1) << beat_i.unit;
             end
@@ -137,7 +131,7 @@ module hsw_rebuild_scan
   assign live_o         = live_next;
   assign verdict_data_o = parts_i && (run_next != RunNone);
   assign verdict_mask_o = mask_next;
-  assign verdict_base_o = part_base_i[part_next] + (dram_addr_t'(first_next) << UnitShift);
+  assign verdict_base_o = slot_base_i + dram_addr_t'({beat_i.die, RunSlotShift'(0)});
   assign verdict_resume_o = (run_next == RunClosed) ? resume_next : (UnitIndexWidth + 1)'(DiePageUnits);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -145,7 +139,6 @@ module hsw_rebuild_scan
       live_q       <= '0;
       run_q        <= {NumChannels{RunNone}};
       run_part_q   <= '0;
-      run_first_q  <= '0;
       run_next_q   <= '0;
       run_mask_q   <= '0;
       run_resume_q <= '0;
@@ -157,7 +150,6 @@ module hsw_rebuild_scan
         live_q[beat_channel_i]       <= live_next;
         run_q[beat_channel_i]        <= run_next;
         run_part_q[beat_channel_i]   <= part_next;
-        run_first_q[beat_channel_i]  <= first_next;
         run_next_q[beat_channel_i]   <= index_next;
         run_mask_q[beat_channel_i]   <= mask_next;
         run_resume_q[beat_channel_i] <= resume_next;

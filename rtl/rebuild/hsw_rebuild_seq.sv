@@ -1,8 +1,8 @@
 // Rebuild step sequencer
 //
 // We run the rebuild steps in order and own everything that only the steps themselves touch: the two single-unit
-// reads that find the anchor and the checkpoint record, the DRAM reads of their words, the presence check of the
-// checkpoint parts, the walker settings of each walk, and the status. The units that do the work report done, and we
+// reads that find the anchor and the checkpoint record, the DRAM reads of their words, the load and presence check
+// of the checkpoint parts, the walker settings of each walk, and the status. The units that do the work report done, and we
 // start the next step.
 module hsw_rebuild_seq
   import hsw_pkg::*;
@@ -62,6 +62,7 @@ module hsw_rebuild_seq
     input  sysop_beat_t beat_i,
     input  logic        beat_valid_i,
     output logic        beat_ready_o,
+    output logic [NumDies-1:0] slot_busy_o,
 
     // Word reads from DRAM
     output logic       dram_busy_o,
@@ -584,9 +585,11 @@ module hsw_rebuild_seq
       .clear_i         (state_q == StPartsClear),
       .check_i         (state_q == StPartsCheck),
       .part_units_i    (part_units_q[2:0]),
+      .part_base_i     ({cfg_i.bbt_base, cfg_i.ckpt_base, cfg_i.map_base}),
       .c_i             (c_q),
       .generation_i    (generation_q),
       .base_i          (cfg_i.rebuild_base + (dram_addr_t'(1) << PresenceShift)),
+      .slot_base_i     (cfg_i.rebuild_base + (dram_addr_t'(1) << RunSlotsShift)),
       .ready_o         (presence_ready),
       .done_o          (presence_done),
       .ok_o            (presence_ok),
@@ -594,6 +597,7 @@ module hsw_rebuild_seq
       .beat_valid_i    (beat_valid_i),
       .beat_i          (beat_i),
       .beat_ready_o    (beat_ready_o),
+      .slot_busy_o     (slot_busy_o),
       .dram_req_valid_o(presence_req_valid),
       .dram_req_ready_i(dram_req_ready_i && !row_show_o),
       .dram_req_o      (presence_req),

@@ -21,6 +21,7 @@ module hsw_rebuild_walk
     input logic         [PageWidth:0]            page_limit_i,
     input logic         [DiePageUnits-1:0]       unit_mask_i,
     input logic         [NumDies-1:0][NumPlanes-1:0] plane_mask_i,
+    input logic         [NumDies-1:0]            data_hold_i,
     output logic                                 finished_o,
 
     // Bad-block row of the superblock the dies are at
@@ -165,7 +166,9 @@ module hsw_rebuild_walk
   die_t pick_die;
   logic pick;
 
-  assign eligible = active_q & ~inflight_q & at_row & ~empty & {NumDies{row_loaded_q}};
+  // A data read waits while its die's scratch slot still holds units of the read before
+  assign eligible = active_q & ~inflight_q & at_row & ~empty & ~(data_pend_q & data_hold_i) &
+                    {NumDies{row_loaded_q}};
 
   always_comb begin
     die_t candidate;
