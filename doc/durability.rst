@@ -949,7 +949,9 @@ these seeds and on the reasoning above.
 
 A die's slot holds one data read. The die's next data read waits until every unit of the one before has been read
 back out of the slot, so a copy never reads a slot that a later read has overwritten. The copies run while the dies
-read on, and each copied unit costs 128 word reads and 128 word writes of DRAM on top of its flash read.
+read on, and each copied unit costs 128 word reads and 128 word writes of DRAM on top of its flash read. The buffer
+holds four bursts, so with a DRAM read latency of *L* cycles the copies move at most 64 words every *L* cycles, about
+300 cycles a unit at *L* = 150.
 
 The generation bits keep out the parts of a later checkpoint with the same ``C``. For example, checkpoint 7 completes
 while a large trim walks, and checkpoint 8 starts before the trim ends, so both have ``C`` one below the trim's
