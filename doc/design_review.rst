@@ -743,15 +743,12 @@ E14 concern the erase records.
        data read lands in DRAM over copy 0, which had already read OK and set presence byte 5. Rebuild succeeds with
        1,024 wrong entries
      - high
-     - fault of the design, partly fixed. A spare-only read now reports the spare's code alone, as the interface
-       states. A data read that returns UNCORRECTABLE with the checkpoint's spare writes 0 to the unit's presence
-       byte, so this case now fails the rebuild with info 2 instead of loading bad entries. That is still a lost map
-       while copy 0 was good, and when the two copies' DRAM writes and statuses come in opposite orders on two
-       channels a bad unit can still stand with its byte set. Reading each run into scratch and copying only the
-       good units is open
-     - ``power_gc_uncorr_ckpt_data``. Before the byte was cleared it failed on valid-bitmap assertions and footer
-       checks after the first rebuild, and after it the rebuild failed with info 2. It passes on the merged design,
-       which was not traced
+     - fault of the design, fixed. A spare-only read reports the spare's code alone, as the interface states. Each
+       run is read into its die's slot of rebuild scratch, and only a unit whose data read returns OK is copied to
+       its place and sets its presence byte, so copy 1 never reaches MAP_BASE in either order of the two copies'
+       statuses and DRAM writes
+     - ``power_gc_uncorr_ckpt_data``, ``power_gc_uncorr_ckpt_data_first``, ``power_gc_uncorr_ckpt_data_second``
+       and ``power_gc_uncorr_ckpt_data_minimal``
    * - E2
      - Every erase needs a system-stream slot for its record, and the system stream was refused at the reserve. With
        the pool at the reserve and the system superblock full, the record was never programmed, so no erase gave a

@@ -314,10 +314,11 @@ Top-level tests
    * - ``power_gc_uncorr_ckpt_first``, ``power_gc_uncorr_ckpt_second``
      - the faults of ``power_gc_uncorr_data``, and the die model makes the first (or the second) programmed copy of
        every checkpoint unit and record uncorrectable, so every rebuild must load the other copy
-   * - ``power_gc_uncorr_ckpt_data``
+   * - ``power_gc_uncorr_ckpt_data``, ``power_gc_uncorr_ckpt_data_second``, ``power_gc_uncorr_ckpt_data_minimal``
      - the faults of ``power_gc_uncorr_data``, and the die model makes the data of the second copy of every
-       checkpoint unit uncorrectable while its spare-only reads still return OK. Rebuild must load the first copy. It
-       failed with info 2 before the last merges and passes on the merged design (not traced)
+       checkpoint unit uncorrectable while its spare-only reads still return OK. Rebuild must load the first copy
+   * - ``power_gc_uncorr_ckpt_data_first``
+     - the same with the data of the first copy uncorrectable, so rebuild must load the second
    * - ``power_gc_uncorr_data``
      - the same faults with ``+uncorr_data_only``, which keeps the drawn uncorrectable units to data units, on three
        seeds
