@@ -36,8 +36,8 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 - Checkpoints (periodic, on request, after format and after rebuild, and when the system stream holds too many
   closed superblocks) that clean the map cache and program two copies of the map table and the superblock and
   bad-block tables of the configured geometry in different die-pages, with two copies of the record and an anchor in
-  two reserved superblocks programmed once everything they name is durable, so one unreadable checkpoint unit costs
-  nothing.
+  two reserved superblocks programmed once everything they name is durable. Rebuild reads the parts into scratch and
+  copies into place only units whose data reads OK, so one unreadable copy of a checkpoint unit costs nothing.
 - Power-on rebuild that finds the newest anchor, loads the checkpoint, reads every superblock header on all dies at
   once, orders each stream by its previous-superblock links (in segments where GC has erased a linked superblock),
   and replays any number of superblocks written since the checkpoint through four reused DRAM image areas per
