@@ -938,7 +938,7 @@ A spare-only read reports the result of the spare's own code and does not decode
 Flash-operation ports), so a copy can pass the walk and still read UNCORRECTABLE in its data read. The data read
 therefore never writes a part in place. Its units land in the die's slot, and only a unit whose data read returns OK
 with the checkpoint's spare (part, ``C`` and generation bits) is copied from the slot to its place, in 512-byte
-bursts through a 2 KiB buffer. A copy whose data does not read OK stays in the slot, so its place holds what the
+bursts through a 4 KiB buffer. A copy whose data does not read OK stays in the slot, so its place holds what the
 other copy wrote, or nothing yet, whichever order the two copies' statuses and DRAM writes come in. When both copies
 read OK, both are copied, one unit after the other, and the place ends up holding the whole of one of them. For
 example, map unit 5 reads OK from copy 0 on die 1 and UNCORRECTABLE from copy 1 on die 2. Copy 0 goes from die 1's
@@ -950,8 +950,9 @@ these seeds and on the reasoning above.
 A die's slot holds one data read. The die's next data read waits until every unit of the one before has been read
 back out of the slot, so a copy never reads a slot that a later read has overwritten. The copies run while the dies
 read on, and each copied unit costs 128 word reads and 128 word writes of DRAM on top of its flash read. The buffer
-holds four bursts, so with a DRAM read latency of *L* cycles the copies move at most 64 words every *L* cycles, about
-300 cycles a unit at *L* = 150.
+holds eight bursts, so with a DRAM read latency of *L* cycles the copies move at most 128 words every *L* cycles. In
+``make test TESTS=power_many_superblocks_large`` (*L* = 150, 36 part units, so 72 units copied) the copies made the
+rebuild 13,772 cycles longer, about 190 cycles a unit.
 
 The generation bits keep out the parts of a later checkpoint with the same ``C``. For example, checkpoint 7 completes
 while a large trim walks, and checkpoint 8 starts before the trim ends, so both have ``C`` one below the trim's
@@ -1267,8 +1268,9 @@ loss).
 
 At the top level REBUILD_CYCLES is printed by every power-cut test (the line ``power: N cuts, REBUILD_CYCLES per
 rebuild: ...``). The figures below were taken before checkpoint units were written twice, which adds the reads of the
-second copy to step 2. Only ``power_trim_ckpt`` was run again, and it now gives 111,314 cycles against 108,473. On 2 channels of 2 dies with 4 pages per block, with the footer reads beside the scans, ``make test
-TESTS=power_trim_ckpt`` (96 superblocks) gave 108,473 cycles and ``make test TESTS=power_skew_footer`` (48
+second copy to step 2. Only ``power_trim_ckpt`` was run again, and it gave 111,314 cycles against 108,473, and
+117,958 once part units were copied into place through scratch. On 2 channels of 2 dies with 4 pages per block, with
+the footer reads beside the scans, ``make test TESTS=power_trim_ckpt`` (96 superblocks) gave 108,473 cycles and ``make test TESTS=power_skew_footer`` (48
 superblocks) 47,545 to 47,739. With the footer reads before the scans they gave 108,760 and 47,308 to 47,796. The gain
 is small there because footers and scans together take only about 2,300 cycles of a rebuild in these tests. Most of
 the time goes to the merge, the recount and the placement (about 41,000, 20,000 and 15,000 cycles in
@@ -1291,17 +1293,18 @@ On 2 channels of 2 dies with 4 pages per block, sequential writes and no checkpo
    * - ``power_many_superblocks_small``
      - 48
      - 25
-     - 78,397
+     - 80,378
    * - ``power_many_superblocks``
      - 96
      - 67
-     - 163,292
+     - 171,875
    * - ``power_many_superblocks_large``
      - 160
      - 129
-     - 280,192
+     - 299,102
 
-That is about 2,000 cycles per superblock of 256 units on top of about 28,000. In the unit testbench the whole
+That is about 2,100 cycles per superblock of 256 units on top of about 28,000. The figures include the copies of the
+checkpoint part units, whose number grows with the geometry too (10, 20 and 36 units, each copied twice). In the unit testbench the whole
 rebuild went from about 51,400 to 42,000 cycles when the merge started beside the footer reads and scans.
 
 Reading only good planes costs the dies a wait at the start of every superblock of a walk. ``make test

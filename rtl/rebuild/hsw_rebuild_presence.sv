@@ -58,7 +58,7 @@ module hsw_rebuild_presence
   localparam int unsigned ChunkShift = 9;
   localparam int unsigned Chunks = (1 << UnitShift) >> ChunkShift;
   localparam int unsigned ChunkWidth = $clog2(Chunks);
-  localparam int unsigned BufferDepth = 64;
+  localparam int unsigned BufferDepth = 128;
   localparam int unsigned BufferCountWidth = $clog2(BufferDepth) + 1;
 
   typedef enum logic [2:0] {
