@@ -442,6 +442,11 @@ Top-level tests
    * - ``stats_throttle``
      - statistic 15 read back to back through bursts of 1 to 256 writes, against the testbench's count by the rule of
        ``interface.rst``, with every read interval that disagrees traced cycle by cycle
+   * - ``format_refused_keeps_ctrl``
+     - on a formatted drive with one LBA written, CTRL = 0, GEO_PAGES = 3 and CTRL = FORMAT and ENABLE. One
+       configuration error, CTRL still 0, READY set and FORMAT_BUSY clear, statistics 0 to 3 not restarted, and a READ
+       offered for 2,000 cycles is not taken and no credit is granted. GEO_PAGES is written back, the drive enabled,
+       and its data must read back
    * - ``review_format_buffered``, ``review_format_release``
      - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
        ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows

@@ -1,0 +1,143 @@
+  // ---------------------------------------------------------------------------
+  // Register file, statistics and an idle small drive, checked at the ports
+
+  // Host commands accepted at the command port by opcode, and their counts where the statistics last restarted
+  longint unsigned port_taken[4] = '{default: 0};
+  longint unsigned stats_base[4] = '{default: 0};
+
+  always @(posedge clk_i)
+    if (rst_ni && hcmd_valid && hcmd_ready) port_taken[hcmd.opcode] <= port_taken[hcmd.opcode] + 1;
+
+  function automatic longint unsigned port_taken_total();
+    return port_taken[0] + port_taken[1] + port_taken[2] + port_taken[3];
+  endfunction
+
+  function automatic void stats_restart();
+    stats_base = port_taken;
+  endfunction
+
+  function automatic logic [31:0] ctrl_word(input bit format, input bit enable);
+    return {27'h0, 1'(cost_benefit), 2'b00, format, enable};
+  endfunction
+
+  // Statistics 0 to 3 against the testbench's own count of commands accepted since the restart
+  task automatic check_host_stats(input string when);
+    host_op_e ops[4] = '{HostWrite, HostRead, HostTrim, HostFlush};
+    string names[4] = '{"host writes", "host reads", "trims", "flushes"};
+    for (int i = 0; i < 4; i++) begin
+      longint unsigned value;
+      longint unsigned expected = port_taken[ops[i]] - stats_base[ops[i]];
+      read_stat(i, value);
+      if (value != expected)
+        tb_error($sformatf("%s: statistic %0d (%s) reads %0d, the testbench counted %0d accepted at the port", when, i,
+                           names[i], value, expected));
+    end
+  endtask
+
+  task automatic wait_ready(input string what);
+    logic [31:0] st;
+    longint unsigned start = cycle;
+    do begin
+      repeat (64) @(posedge clk_i);
+      reg_read(RegStatus, st);
+      if (cycle - start > 4 * watchdog_cycles + 64'(geo_blocks) * 20000) begin
+        tb_error($sformatf("%s: not ready after %0d cycles, STATUS 0x%h", what, cycle - start, st));
+        finish_test();
+      end
+    end while (!st[0]);
+    $display("%s: ready after %0d cycles", what, cycle - start);
+  endtask
+
+  // Pop the exception queue and compare it with the configuration errors expected, waiting a while for the first
+  task automatic expect_exceptions(input string when, input int unsigned config_errors);
+    logic [31:0] st, data;
+    int unsigned found = 0;
+    int unsigned waited = 0;
+    int unsigned limit = 64;
+    do begin
+      wait_cycles(16);
+      waited += 16;
+      reg_read(RegExcStatus, st);
+    end while (st[7:0] < config_errors && waited < 4000);
+    for (int unsigned n = 0; n < limit; n++) begin
+      reg_read(RegExcStatus, st);
+      if (st[7:0] == 0) break;
+      reg_read(RegExcData, data);
+      reg_write(RegExcPop, 32'h1);
+      if (data == {4'(ExcConfig), 28'h0}) found++;
+      else tb_error($sformatf("%s: unexpected exception 0x%h", when, data));
+    end
+    if (found != config_errors)
+      tb_error($sformatf("%s: %0d configuration errors raised, expected %0d", when, found, config_errors));
+  endtask
+
+  // With CTRL.ENABLE 0 a READ is offered, and the port must stay closed and grant no write credit
+  task automatic expect_port_closed(input string when, input int unsigned cycles);
+    longint unsigned credits0 = u_host.credit_pulses;
+    longint unsigned taken0 = port_taken_total();
+    int unsigned ready_cycles = 0;
+    if (u_host.stim_q.size() == 0 && !u_host.hcmd_valid_o) u_host.push_read(0);
+    repeat (cycles) begin
+      @(posedge clk_i);
+      if (hcmd_ready) ready_cycles++;
+    end
+    if (ready_cycles != 0 || port_taken_total() != taken0 || u_host.credit_pulses != credits0)
+      tb_error($sformatf("%s: with CTRL.ENABLE 0 the command port was ready in %0d of %0d cycles, took %0d commands and granted %0d write credits",
+                         when, ready_cycles, cycles, port_taken_total() - taken0, u_host.credit_pulses - credits0));
+  endtask
+
+  task automatic expect_ctrl(input string when, input logic [31:0] value);
+    logic [31:0] rd;
+    reg_read(RegCtrl, rd);
+    if ((rd & 32'h1F) != value)
+      tb_error($sformatf("%s: CTRL reads 0x%h, expected 0x%h", when, rd & 32'h1F, value));
+  endtask
+
+  task automatic wait_releases(input string what);
+    longint unsigned start = cycle;
+    while (u_host.unreleased() != 0 && cycle - start < 200000) @(posedge clk_i);
+    if (u_host.unreleased() != 0)
+      tb_error($sformatf("%s: %0d write buffers never released", what, u_host.unreleased()));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A FORMAT with ENABLE set, refused for 3 pages a block on a formatted drive, must raise one configuration error
+  // and change nothing: CTRL keeps 0, no format starts, the statistics go on and the port stays closed. The drive
+  // is then enabled with its geometry written back, and its data must read back.
+  task automatic test_format_refused_keeps_ctrl();
+    logic [31:0] st;
+    bring_up();
+    u_host.push_write(0);
+    u_host.push_flush();
+    wait_idle("one write");
+    check_host_stats("before the refused FORMAT");
+
+    reg_write(RegCtrl, ctrl_word(0, 0));
+    reg_write(RegGeoPages, 32'd3);
+    reg_write(RegCtrl, ctrl_word(1, 1));
+    expect_exceptions("refused FORMAT", 1);
+    expect_ctrl("refused FORMAT", ctrl_word(0, 0));
+    reg_read(RegStatus, st);
+    if (!st[0] || st[1]) tb_error($sformatf("refused FORMAT: STATUS reads 0x%h, READY low or FORMAT_BUSY set", st));
+    expect_port_closed("refused FORMAT", 2000);
+    reg_read(RegStatus, st);
+    if (!st[0] || st[1]) tb_error($sformatf("refused FORMAT: STATUS reads 0x%h, READY low or FORMAT_BUSY set", st));
+    check_host_stats("after the refused FORMAT");
+
+    reg_write(RegGeoPages, geo_pages);
+    reg_write(RegCtrl, ctrl_word(0, 1));
+    expect_ctrl("enabled again", ctrl_word(0, 1));
+    for (int i = 1; i < 64; i++) u_host.push_write(i);
+    u_host.push_read(0);
+    u_host.push_flush();
+    for (int i = 0; i < 64; i++) u_host.push_read(i);
+    wait_idle("traffic after the refused FORMAT");
+    check_host_stats("after the traffic");
+  endtask
+
+  task automatic run_config_test(input string name);
+    case (name)
+      "format_refused_keeps_ctrl": test_format_refused_keeps_ctrl();
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+  endtask
