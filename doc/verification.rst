@@ -447,6 +447,10 @@ Top-level tests
        configuration error, CTRL still 0, READY set and FORMAT_BUSY clear, statistics 0 to 3 not restarted, and a READ
        offered for 2,000 cycles is not taken and no credit is granted. GEO_PAGES is written back, the drive enabled,
        and its data must read back
+   * - ``format_ignored_keeps_ctrl``
+     - a FORMAT with ENABLE 0 and, while it runs, one with ENABLE 1. After a flush and a cut, a FORMAT with ENABLE 1
+       written while the rebuild runs. Neither may raise an exception or set CTRL.ENABLE, and once the block is ready
+       a READ offered for 2,000 cycles is not taken and no credit is granted. Both drives are then read back
    * - ``review_format_buffered``, ``review_format_release``
      - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
        ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows

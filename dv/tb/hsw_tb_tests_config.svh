@@ -135,9 +135,75 @@
     check_host_stats("after the traffic");
   endtask
 
+  // A FORMAT write with ENABLE set while a format runs, and again while a rebuild runs, is ignored: no exception,
+  // CTRL keeps ENABLE 0, and the port stays closed once the block is ready
+  task automatic test_format_ignored_keeps_ctrl();
+    logic [31:0] st;
+    longint unsigned started, programs0;
+    bit done;
+    bring_up();
+    for (int i = 0; i < 64; i++) u_host.push_write(i);
+    u_host.push_flush();
+    wait_idle("first drive");
+    wait_releases("first drive");
+
+    // a FORMAT with ENABLE 0, then one with ENABLE 1 while it runs
+    reg_write(RegCtrl, ctrl_word(0, 0));
+    wait_cycles(100);
+    setup_models();
+    reg_write(RegCtrl, ctrl_word(1, 0));
+    stats_restart();
+    reg_read(RegStatus, st);
+    if (!st[1]) tb_error($sformatf("format_ignored_keeps_ctrl: STATUS reads 0x%h after the FORMAT write, no format running", st));
+    reg_write(RegCtrl, ctrl_word(1, 1));
+    reg_read(RegStatus, st);
+    if (!st[1]) tb_error($sformatf("format_ignored_keeps_ctrl: the format ended before the second FORMAT write was checked (STATUS 0x%h)", st));
+    expect_ctrl("FORMAT written during a format", ctrl_word(0, 0));
+    wait_ready("format");
+    formatted = 1;
+    expect_ctrl("format done", ctrl_word(0, 0));
+    expect_exceptions("FORMAT written during a format", 0);
+    expect_port_closed("format done", 2000);
+    check_host_stats("format done");
+    reg_write(RegCtrl, ctrl_word(0, 1));
+    for (int i = 0; i < 64; i++) u_host.push_write(100 + i);
+    u_host.push_flush();
+    wait_idle("second drive");
+
+    // a rebuild after a cut, with a FORMAT with ENABLE 1 written while it runs
+    power_cut("rebuild with a FORMAT written during it");
+    stats_restart();
+    start_rebuild(started);
+    do begin
+      reg_read(RegRebuildStatus, st);
+    end while (!st[0] && !st[1] && !st[2] && cycle - started < 10000);
+    if (!st[0]) tb_error($sformatf("format_ignored_keeps_ctrl: REBUILD_STATUS reads 0x%h, no rebuild running", st));
+    reg_write(RegCtrl, ctrl_word(1, 1));
+    reg_read(RegRebuildStatus, st);
+    if (!st[0]) tb_error($sformatf("format_ignored_keeps_ctrl: the rebuild ended before the FORMAT write was checked (REBUILD_STATUS 0x%h)", st));
+    expect_ctrl("FORMAT written during a rebuild", ctrl_word(0, 0));
+    wait_rebuild(started, done);
+    check_map_table("rebuild done");
+    programs0 = st_programs;
+    expect_ctrl("rebuild done", ctrl_word(0, 0));
+    reg_read(RegStatus, st);
+    if (!st[0] || st[1]) tb_error($sformatf("rebuild done: STATUS reads 0x%h, READY low or FORMAT_BUSY set", st));
+    expect_exceptions("FORMAT written during a rebuild", 0);
+    expect_port_closed("rebuild done", 2000);
+    // GC may relocate while the port is held closed, and the map table in DRAM then lags the moves
+    if (st_programs != programs0) begin
+      $display("rebuild done: %0d programs ran while the port was held closed, so the read-back is not compared with the map table",
+               st_programs - programs0);
+      map_snap_valid = 0;
+    end
+    reg_write(RegCtrl, ctrl_word(0, 1));
+    readback_after_cut("rebuild done");
+  endtask
+
   task automatic run_config_test(input string name);
     case (name)
       "format_refused_keeps_ctrl": test_format_refused_keeps_ctrl();
+      "format_ignored_keeps_ctrl": test_format_ignored_keeps_ctrl();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
