@@ -451,6 +451,11 @@ Top-level tests
      - a FORMAT with ENABLE 0 and, while it runs, one with ENABLE 1. After a flush and a cut, a FORMAT with ENABLE 1
        written while the rebuild runs. Neither may raise an exception or set CTRL.ENABLE, and once the block is ready
        a READ offered for 2,000 cycles is not taken and no credit is granted. Both drives are then read back
+   * - ``settings_while_disabled``, ``settings_while_disabled_no_hot_cold``
+     - after format, CTRL.ENABLE set and cleared at once, then GEO_PAGES written 300 times alternately 8 and 4, with
+       gaps of 0 to 3 cycles drawn from the seed, while the write points open their first superblocks. With the
+       formatted value written back and the drive enabled, 600 writes and their reads must pass with no exception, on
+       six seeds of each build
    * - ``review_format_buffered``, ``review_format_release``
      - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
        ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows

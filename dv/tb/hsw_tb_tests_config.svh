@@ -200,10 +200,44 @@
     readback_after_cut("rebuild done");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Settings written on a formatted drive while it is disabled: GEO_PAGES 300 times between 8 and 4, just after an
+  // enable, while the write points open their first superblocks. The drive runs on with the geometry it was formatted
+  // with, whenever such a write takes effect.
+  task automatic test_settings_while_disabled();
+    setup_models();
+    configure();
+    reg_write(RegCtrl, ctrl_word(1, 0));
+    wait_ready("format");
+    formatted = 1;
+    reg_write(RegCtrl, ctrl_word(0, 1));
+    reg_write(RegCtrl, ctrl_word(0, 0));
+    // a gap of 0 to 3 cycles drawn before each write, so the seeds meet the superblock opens at different steps
+    for (int i = 0; i < 300; i++) begin
+      repeat ($urandom_range(3)) @(negedge clk_i);
+      reg_write(RegGeoPages, (i % 2 == 0) ? 32'd8 : 32'd4);
+    end
+    reg_write(RegGeoPages, geo_pages);
+    reg_expect(RegGeoPages, 32'h7FF, geo_pages);
+    reg_write(RegCtrl, ctrl_word(0, 1));
+    for (int unsigned l = 0; l < 600; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    u_host.push_flush();
+    for (int unsigned l = 0; l < 600; l++) begin
+      u_host.push_read(l);
+      feed(64);
+    end
+    wait_idle("600 writes and reads");
+    expect_exceptions("settings_while_disabled", 0);
+  endtask
+
   task automatic run_config_test(input string name);
     case (name)
       "format_refused_keeps_ctrl": test_format_refused_keeps_ctrl();
       "format_ignored_keeps_ctrl": test_format_ignored_keeps_ctrl();
+      "settings_while_disabled": test_settings_while_disabled();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
