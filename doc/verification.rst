@@ -456,6 +456,11 @@ Top-level tests
        gaps of 0 to 3 cycles drawn from the seed, while the write points open their first superblocks. With the
        formatted value written back and the drive enabled, 600 writes and their reads must pass with no exception, on
        six seeds of each build
+   * - ``stats_count_at_accept``
+     - with completions held, 70 READs are offered and the port takes 65 (the test fails if it takes 64 or fewer).
+       Statistics 0 to 3 must equal the testbench's count of handshakes at once, after CTRL.ENABLE is cleared and
+       after the completions are released. The table is then filled again and FORMAT written, and the statistics must
+       read 0 through the drain and the format
    * - ``review_format_buffered``, ``review_format_release``
      - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
        ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows

@@ -233,11 +233,104 @@
     expect_exceptions("settings_while_disabled", 0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Statistics 0 to 3 count a command at the port's handshake. With completions held the table fills and one more
+  // READ waits at the port, and the statistics must count it at once. A command of the old drive accepted before a
+  // FORMAT write must not be counted after the restart.
+
+  // Offer READs with completions held until the port has taken none for 2,000 cycles
+  task automatic fill_with_reads(input string when, input int unsigned offered, output int unsigned taken);
+    longint unsigned taken0 = port_taken_total();
+    longint unsigned seen = taken0;
+    longint unsigned since = cycle;
+    u_host.cpl_hold = 1;
+    wait_cycles(4);
+    for (int unsigned i = 0; i < offered; i++) u_host.push_read(i);
+    while (cycle - since < 2000) begin
+      @(posedge clk_i);
+      if (port_taken_total() != seen) begin
+        seen = port_taken_total();
+        since = cycle;
+      end
+    end
+    taken = int'(seen - taken0);
+    $display("%s: %0d of %0d READs taken at the port with completions held, %0d open", when, taken, offered,
+             u_host.outstanding.num());
+    if (taken <= CmdSlots)
+      tb_error($sformatf("%s: the port took %0d READs with completions held, so no command waited outside the %0d entries of the table",
+                         when, taken, CmdSlots));
+  endtask
+
+  task automatic wait_open_done(input string what);
+    longint unsigned start = cycle;
+    while (u_host.outstanding.num() != 0 || u_host.copy_q.size() != 0 || u_host.copydone_q.size() != 0) begin
+      @(posedge clk_i);
+      if (cycle - start > 4 * longint'(watchdog_cycles)) begin
+        tb_error($sformatf("%s: %0d host commands still open", what, u_host.outstanding.num()));
+        finish_test();
+      end
+    end
+  endtask
+
+  task automatic test_stats_count_at_accept();
+    int unsigned taken;
+    longint unsigned units_at_format[4];
+    longint unsigned units_now[4];
+    bring_up();
+    for (int unsigned l = 0; l < 128; l++) u_host.push_write(l);
+    u_host.push_flush();
+    wait_idle("writes");
+    wait_releases("writes");
+    check_host_stats("after the writes");
+
+    fill_with_reads("table full", 70, taken);
+    check_host_stats("table full");
+    reg_write(RegCtrl, ctrl_word(0, 0));
+    check_host_stats("ENABLE cleared");
+    u_host.cpl_hold = 0;
+    wait_open_done("completions released");
+    check_host_stats("completions released");
+    reg_write(RegCtrl, ctrl_word(0, 1));
+    wait_idle("READs left at the port");
+    check_host_stats("enabled again");
+
+    // a FORMAT written with the table full and a READ at the port
+    fill_with_reads("table full before the FORMAT", 70, taken);
+    check_host_stats("table full before the FORMAT");
+    u_host.stim_q.delete();
+    units_at_format = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    taken = int'(port_taken_total());
+    reg_write(RegCtrl, ctrl_word(1, 0));
+    if (port_taken_total() != taken)
+      tb_error("stats_count_at_accept: a command was taken during the FORMAT write, so its count is not defined");
+    stats_restart();
+    check_host_stats("FORMAT written");
+    u_host.cpl_hold = 0;
+    wait_open_done("old drive's commands");
+    check_host_stats("old drive's commands completed");
+    units_now = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    setup_models();
+    st_host_units = units_now[0] - units_at_format[0];
+    st_gc_units = units_now[1] - units_at_format[1];
+    st_pad_units = units_now[2] - units_at_format[2];
+    st_other_units = units_now[3] - units_at_format[3];
+    wait_ready("format");
+    formatted = 1;
+    check_host_stats("format done");
+    reg_write(RegCtrl, ctrl_word(0, 1));
+    for (int unsigned l = 0; l < 64; l++) u_host.push_write(l);
+    u_host.push_flush();
+    for (int unsigned l = 0; l < 64; l++) u_host.push_read(l);
+    wait_idle("second drive");
+    check_host_stats("second drive");
+  endtask
+
   task automatic run_config_test(input string name);
     case (name)
       "format_refused_keeps_ctrl": test_format_refused_keeps_ctrl();
       "format_ignored_keeps_ctrl": test_format_ignored_keeps_ctrl();
       "settings_while_disabled": test_settings_while_disabled();
+      "stats_count_at_accept": test_stats_count_at_accept();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
