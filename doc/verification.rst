@@ -461,6 +461,13 @@ Top-level tests
        Statistics 0 to 3 must equal the testbench's count of handshakes at once, after CTRL.ENABLE is cleared and
        after the completions are released. The table is then filled again and FORMAT written, and the statistics must
        read 0 through the drain and the format
+   * - ``urgent_idle_exit_small``, ``urgent_idle_exit_small_no_hot_cold``
+     - one die of 24 blocks of 4 pages, WM_START, WM_URGENT, WM_SPAN, WM_GAIN and the shifts of WM_METER at their
+       reset values, CKPT_SB by its rule, WM_RESERVE 2 and LBA_COUNT at 28%. The first 60% of the LBAs are written,
+       then 100 overwrites among them and a flush, and the host goes idle. Within the dies' time to relocate and erase
+       every data superblock four times (154,880 cycles), GC must leave urgent mode, and then no program or erase may
+       follow for 100,000 cycles. FREE_COUNT, polled over APB and by its lowest value since format, must stay at or
+       above WM_RESERVE, with no exception. Four seeds of each build
    * - ``review_format_buffered``, ``review_format_release``
      - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
        ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows

@@ -325,12 +325,132 @@
     check_host_stats("second drive");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // An idle small drive within the capacity rule must leave urgent GC. One die of 24 blocks of 4 pages (S = 48) with
+  // the watermark policy at its reset values, CKPT_SB from its rule and WM_RESERVE 2. The first 60% of the LBAs are
+  // written with 100 overwrites among them and a flush, and the host then sends nothing.
+  //
+  // The specification gives no time for this, so we allow the dies' time to relocate and erase every data
+  // superblock four times over. Within it GC must leave urgent mode, and then no program or erase may reach the dies
+  // for 100,000 cycles. FREE_COUNT is polled throughout, and neither it nor its lowest value since format may fall
+  // below WM_RESERVE.
+  bit idle_poll_stop = 0;
+  bit idle_poll_running = 0;
+  logic [31:0] idle_status = '0;
+  longint unsigned idle_urgent_at = 0;
+  int unsigned idle_free_min = '1;
+  longint unsigned idle_polls = 0;
+
+  task automatic poll_idle_drive();
+    logic [31:0] st, fc;
+    idle_poll_running = 1;
+    while (!idle_poll_stop) begin
+      reg_read(RegStatus, st);
+      reg_read(RegFreeCount, fc);
+      idle_status = st;
+      idle_polls++;
+      if (st[3]) idle_urgent_at = cycle;
+      if (fc[12:0] < idle_free_min) idle_free_min = fc[12:0];
+    end
+    idle_poll_running = 0;
+  endtask
+
+  task automatic test_urgent_idle_exit_small();
+    logic [31:0] fc, ex;
+    int unsigned unit_total, superblock_units, written;
+    longint unsigned idle_start, exit_bound, quiet, last_write, writes_seen, programs0, erases0, reads0;
+    bit settled = 0;
+
+    // WM_SPAN, WM_GAIN and the shifts of WM_METER at their reset values, CKPT_SB by its rule
+    wm_span = 32'h1212_1002;
+    wm_start_gain = 0;
+    wm_stop_gain = 4;
+    wm_ewma_shift = 3;
+    wm_kp_shift = 3;
+    setup_models();
+    unit_total = geo_channels * geo_dies_per_channel * NumPlanes * 4 * geo_pages;
+    superblock_units = unit_total - ((unit_total + 255) / 256 + 15) / 16 * 16;
+    wm_ckpt_sb = (2 * ((geo_lba_count + 1023) / 1024 + 2 * ((geo_blocks + 127) / 128)) + 64 + superblock_units - 1) /
+                 superblock_units;
+    configure();
+    format_and_enable();
+    $display("urgent_idle_exit_small: S %0d, CKPT_SB %0d, LBA_COUNT %0d", superblock_units, wm_ckpt_sb,
+             geo_lba_count);
+
+    written = geo_lba_count * 60 / 100;
+    for (int unsigned l = 0; l < written; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    for (int i = 0; i < 100; i++) begin
+      u_host.push_write($urandom_range(written - 1));
+      feed(64);
+    end
+    u_host.push_flush();
+    wait_idle("writes and flush");
+    wm_show("host idle");
+
+    exit_bound = 4 * 64'(geo_blocks - 2) *
+                 (64'(geo_pages) * (u_flash.t_read + u_flash.t_prog) + u_flash.t_erase + 2 * u_flash.t_prog);
+    quiet = 100000;
+    idle_start = cycle;
+    last_write = cycle;
+    writes_seen = st_programs + st_erases;
+    programs0 = st_programs;
+    erases0 = st_erases;
+    reads0 = st_reads;
+    idle_poll_stop = 0;
+    idle_urgent_at = cycle;
+    idle_free_min = '1;
+    fork
+      poll_idle_drive();
+    join_none
+    while (cycle - idle_start < exit_bound + quiet) begin
+      @(posedge clk_i);
+      if (st_programs + st_erases != writes_seen) begin
+        writes_seen = st_programs + st_erases;
+        last_write = cycle;
+      end
+      if (cycle - last_write >= quiet && cycle - idle_urgent_at >= quiet) begin
+        settled = 1;
+        break;
+      end
+    end
+    idle_poll_stop = 1;
+    while (idle_poll_running) @(posedge clk_i);
+    reg_read(RegFreeCount, fc);
+    reg_read(RegExcStatus, ex);
+    wm_show("idle end");
+    $display("urgent_idle_exit_small: %0d idle cycles (bound %0d), %0d programs, %0d erases and %0d reads at the dies, last program or erase at cycle %0d, urgent last seen at cycle %0d, STATUS 0x%h, free count polled %0d times, lowest %0d",
+             cycle - idle_start, exit_bound + quiet, st_programs - programs0, st_erases - erases0, st_reads - reads0,
+             last_write, idle_urgent_at, idle_status, idle_polls, idle_free_min);
+    if (!settled)
+      tb_error($sformatf("urgent_idle_exit_small: GC did not settle within %0d idle cycles: urgent last seen at cycle %0d, last program or erase at cycle %0d, STATUS 0x%h",
+                         exit_bound + quiet, idle_urgent_at, last_write, idle_status));
+    if (idle_free_min < wm_reserve || fc[28:16] < wm_reserve)
+      tb_error($sformatf("urgent_idle_exit_small: free count fell below the reserve of %0d (lowest polled %0d, lowest since format %0d)",
+                         wm_reserve, idle_free_min, fc[28:16]));
+    if (ex[7:0] != 0) begin
+      logic [31:0] data;
+      int unsigned codes[int unsigned];
+      string list = "";
+      for (int unsigned n = 0; n < ex[7:0]; n++) begin
+        reg_read(RegExcData, data);
+        reg_write(RegExcPop, 32'h1);
+        codes[data[31:28]] = codes.exists(data[31:28]) ? codes[data[31:28]] + 1 : 1;
+      end
+      foreach (codes[c]) list = {list, $sformatf(" code %0d x%0d", c, codes[c])};
+      tb_error($sformatf("urgent_idle_exit_small: %0d exceptions queued with no failure injected:%s", ex[7:0], list));
+    end
+  endtask
+
   task automatic run_config_test(input string name);
     case (name)
       "format_refused_keeps_ctrl": test_format_refused_keeps_ctrl();
       "format_ignored_keeps_ctrl": test_format_ignored_keeps_ctrl();
       "settings_while_disabled": test_settings_while_disabled();
       "stats_count_at_accept": test_stats_count_at_accept();
+      "urgent_idle_exit_small": test_urgent_idle_exit_small();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -1785,7 +1785,8 @@ module hsw_tb_top
       "journal_serials": test_journal_serials();
       "journal_flush_empty_unit": test_journal_flush_empty_unit();
       "victim_choice", "refresh_series", "rebuild_start_ckpt": run_moved_test(test_name);
-      "format_refused_keeps_ctrl", "format_ignored_keeps_ctrl", "settings_while_disabled", "stats_count_at_accept":
+      "format_refused_keeps_ctrl", "format_ignored_keeps_ctrl", "settings_while_disabled", "stats_count_at_accept",
+      "urgent_idle_exit_small":
         run_config_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
