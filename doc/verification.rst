@@ -456,6 +456,32 @@ Top-level tests
    * - ``stats_throttle``
      - statistic 15 read back to back through bursts of 1 to 256 writes, against the testbench's count by the rule of
        ``interface.rst``, with every read interval that disagrees traced cycle by cycle
+   * - ``format_refused_keeps_ctrl``
+     - on a formatted drive with one LBA written, CTRL = 0, GEO_PAGES = 3 and CTRL = FORMAT and ENABLE. One
+       configuration error, CTRL still 0, READY set and FORMAT_BUSY clear, statistics 0 to 3 not restarted, and a READ
+       offered for 2,000 cycles is not taken and no credit is granted. GEO_PAGES is written back, the drive enabled,
+       and its data must read back
+   * - ``format_ignored_keeps_ctrl``
+     - a FORMAT with ENABLE 0 and, while it runs, one with ENABLE 1. After a flush and a cut, a FORMAT with ENABLE 1
+       written while the rebuild runs. Neither may raise an exception or set CTRL.ENABLE, and once the block is ready
+       a READ offered for 2,000 cycles is not taken and no credit is granted. Both drives are then read back
+   * - ``settings_while_disabled``, ``settings_while_disabled_no_hot_cold``
+     - after format, CTRL.ENABLE set and cleared at once, then GEO_PAGES written 300 times alternately 8 and 4, with
+       gaps of 0 to 3 cycles drawn from the seed, while the write points open their first superblocks. With the
+       formatted value written back and the drive enabled, 600 writes and their reads must pass with no exception, on
+       six seeds of each build
+   * - ``stats_count_at_accept``
+     - with completions held, 70 READs are offered and the port takes 65 (the test fails if it takes 64 or fewer).
+       Statistics 0 to 3 must equal the testbench's count of handshakes at once, after CTRL.ENABLE is cleared and
+       after the completions are released. The table is then filled again and FORMAT written, and the statistics must
+       read 0 through the drain and the format
+   * - ``urgent_idle_exit_small``, ``urgent_idle_exit_small_no_hot_cold``
+     - one die of 24 blocks of 4 pages, WM_START, WM_URGENT, WM_SPAN, WM_GAIN and the shifts of WM_METER at their
+       reset values, CKPT_SB by its rule, WM_RESERVE 2 and LBA_COUNT at 28%. The first 60% of the LBAs are written,
+       then 100 overwrites among them and a flush, and the host goes idle. Within the dies' time to relocate and erase
+       every data superblock four times (154,880 cycles), GC must leave urgent mode, and then no program or erase may
+       follow for 100,000 cycles. FREE_COUNT, polled over APB and by its lowest value since format, must stay at or
+       above WM_RESERVE, with no exception. Four seeds of each build
    * - ``review_format_buffered``, ``review_format_release``
      - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
        ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows

@@ -1790,6 +1790,9 @@ module hsw_tb_top
       "settings_latch_geometry": test_settings_latch_geometry();
       "journal_one_unit_rebuild": test_journal_one_unit_rebuild();
       "gc_pool": test_gc_pool();
+      "format_refused_keeps_ctrl", "format_ignored_keeps_ctrl", "settings_while_disabled", "stats_count_at_accept",
+      "urgent_idle_exit_small":
+        run_config_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1825,6 +1828,10 @@ module hsw_tb_top
   // Settings and the journal ring
   `include "hsw_tb_tests_settings.svh"
   `include "hsw_tb_tests_gc_pool.svh"
+
+  // ---------------------------------------------------------------------------
+  // Register file, statistics and urgent GC on an idle small drive
+  `include "hsw_tb_tests_config.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
