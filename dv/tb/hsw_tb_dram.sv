@@ -87,7 +87,16 @@ module hsw_tb_dram
     return h[20] ? 2'b11 : 2'b10;
   endfunction
 
+  // Area check (+dram_regions): every beat written with a strobe set must land in a DRAM area that the
+  // specification gives the block, at the register values that firmware last wrote. The top passes each APB write
+  // here, and a reset brings the registers back to their reset values.
+  bit region_check = 0;
+  logic [31:0] reg_shadow[int unsigned];
+  longint unsigned region_bursts[string];
+  longint unsigned region_misses = 0;
+
   initial begin
+    if ($test$plusargs("dram_regions")) region_check = 1;
     void'($value$plusargs("dram_err_rate=%d", err_rate));
     void'($value$plusargs("dram_err_seed=%d", err_seed));
     void'($value$plusargs("dram_latency=%d", latency));
@@ -134,6 +143,82 @@ module hsw_tb_dram
       tb_error($sformatf("axi %s: burst at 0x%h len %0d crosses a 4 KiB boundary", chan, a, ax.len));
   endfunction
 
+  function automatic void reg_written(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value = reg_value(addr);
+    for (int k = 0; k < 4; k++) if (strb[k]) value[k*8+:8] = data[k*8+:8];
+    reg_shadow[addr] = value;
+  endfunction
+
+  function automatic logic [31:0] reg_value(logic [11:0] addr);
+    if (reg_shadow.exists(addr)) return reg_shadow[addr];
+    case (addr)
+      12'h014: return 32'h1000;
+      12'h018: return 32'h400;
+      12'h0B0: return 32'd32;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic longint unsigned reg_base(logic [11:0] lo);
+    logic [31:0] hi = reg_value(lo + 12'h4);
+    return {24'h0, hi[7:0], reg_value(lo)};
+  endfunction
+
+  function automatic bit in_area(longint unsigned a, longint unsigned base, longint unsigned size);
+    return a >= base && a - base < size;
+  endfunction
+
+  // Journal ring places beyond 32 are never used, whatever JOURNAL_UNITS says
+  function automatic longint unsigned journal_places();
+    logic [31:0] units = reg_value(12'h0B0);
+    return units < 32 ? units : 32;
+  endfunction
+
+  // Area of a written address: map table, bitmaps, bad-block table, footer staging, journal ring, checkpoint staging
+  // and rebuild scratch, sized by the geometry, LBA_COUNT and JOURNAL_UNITS in use
+  function automatic string region_of(longint unsigned a);
+    longint unsigned blocks = reg_value(12'h014) & 32'h1FFF;
+    longint unsigned pages = reg_value(12'h018) & 32'h7FF;
+    longint unsigned lbas = reg_value(12'h01C);
+    longint unsigned table_units = (blocks + 127) / 128;
+    longint unsigned bitmap = reg_base(12'h028);
+    longint unsigned ckpt = reg_base(12'h0A8);
+    longint unsigned rebuild = reg_base(12'h070);
+    if (in_area(a, reg_base(12'h020), 4096 * ((lbas + 1023) / 1024))) return "map table";
+    if (in_area(a, bitmap, blocks * 64'h2_0000) && (a - bitmap) % 64'h2_0000 < pages * 128) return "validity bitmap";
+    if (in_area(a, reg_base(12'h030), 4096 * table_units)) return "bad-block table";
+    if (in_area(a, reg_base(12'h098), 64'h1000_0000)) return "footer staging";
+    if (in_area(a, reg_base(12'h0A0), 4096 * journal_places())) return "journal ring";
+    if (in_area(a, ckpt, 4096 * table_units) || in_area(a, ckpt + 64'h2_0000, 64'h2000)) return "checkpoint staging";
+    if (in_area(a, rebuild, 64'h2_2000) || in_area(a, rebuild + 64'h80_0000, 64'h40_0040) ||
+        in_area(a, rebuild + 64'h100_0000, 64'h1000_0000))
+      return "rebuild scratch";
+    return "";
+  endfunction
+
+  function automatic void check_regions(burst_t b, const ref wbeat_t beats[$]);
+    string first = "";
+    foreach (beats[i]) begin
+      string r;
+      if (beats[i].strb == '0) continue;
+      r = region_of(beats[i].addr);
+      if (r == "") begin
+        longint unsigned journal = reg_base(12'h0A0);
+        string note = "";
+        region_misses++;
+        if (in_area(beats[i].addr, journal, 64'h2_0000))
+          note = $sformatf(", %0d KiB past JOURNAL_BASE 0x%h, whose ring holds %0d units", (beats[i].addr - journal) / 1024,
+                           journal, journal_places());
+        if (region_misses <= 5)
+          tb_error($sformatf("dram: write beat at 0x%h (AXI ID 0x%h, burst at 0x%h of %0d beats) lies outside every DRAM area of the block%s",
+                             beats[i].addr, b.id, b.addr, b.beats, note));
+        return;
+      end
+      if (first == "") first = r;
+    end
+    if (first != "") region_bursts[first] = (region_bursts.exists(first) ? region_bursts[first] : 0) + 1;
+  endfunction
+
   // Oldest entry of each ID is eligible once its latency has passed
   function automatic int pick_eligible(input burst_t q[$]);
     int candidates[$];
@@ -173,6 +258,7 @@ module hsw_tb_dram
       prev_wvalid = 0;
       prev_arvalid = 0;
       cycles_out_of_reset = 0;
+      reg_shadow.delete();
     end else begin
       cycles_out_of_reset++;
 
@@ -219,6 +305,8 @@ module hsw_tb_dram
       // Match complete write bursts with their AW
       while (aw_q.size() > 0 && w_q.size() >= aw_q[0].beats) begin
         burst_t b;
+        wbeat_t burst_beats[$];
+        burst_beats.delete();
         b = aw_q.pop_front();
         for (int i = 0; i < int'(b.beats); i++) begin
           wbeat_t wb;
@@ -229,7 +317,9 @@ module hsw_tb_dram
             tb_error($sformatf("axi W: wlast on beat %0d of a %0d-beat burst at 0x%h", i, b.beats, b.addr));
           wb.addr = b.addr + 64'(i) * 32;
           wr_data.push_back(wb);
+          if (region_check) burst_beats.push_back(wb);
         end
+        if (region_check) check_regions(b, burst_beats);
         b.ready_cycle = cycle + latency;
         wr_pend.push_back(b);
       end

@@ -368,6 +368,7 @@ module hsw_tb_top
     end
     rdata = apb_rdata;
     err = apb_err;
+    if (write && !err) u_dram.reg_written(addr, wdata, strb);
     psel = 1'b0;
     penable = 1'b0;
     apb_busy = 0;
@@ -591,6 +592,11 @@ module hsw_tb_top
              st_host_hits, st_gc_hits, rdlat_reads, rdlat_max);
     $display("dram: reads %0d, writes %0d, read bursts waiting peak %0d", u_dram.reads_done, u_dram.writes_done,
              u_dram.reads_in_flight_max);
+    if (u_dram.region_check) begin
+      string list = "";
+      foreach (u_dram.region_bursts[r]) list = {list, $sformatf(", %s %0d", r, u_dram.region_bursts[r])};
+      $display("dram: write bursts by area%s; %0d outside every area", list, u_dram.region_misses);
+    end
     $display("durability: %0d footer units, %0d page-0 headers, %0d journal units with %0d records and %0d anchors checked at the dies",
              u_flash.footers_checked, u_flash.headers_checked, u_flash.journals_checked, u_flash.journal_records,
              u_flash.anchors_checked);
