@@ -500,6 +500,11 @@ Top-level tests
    * - ``journal_flush_empty_unit``
      - 128 trims fill one journal unit, which goes out without flush, and a FLUSH then finds no record to send. The
        dies must take exactly two journal units: serial 0 with 128 records and serial 1 with none
+   * - ``journal_ring_one_unit``, ``journal_ring_two_units``
+     - JOURNAL_UNITS 1 (or 2): 400 writes, five rounds of a trim of two units and a flush, a cut, a rebuild with
+       every register written again, and five more rounds. The DRAM model's area check (``+dram_regions``) fails on
+       any write of the block outside the areas of ``interface.rst`` and ``durability.rst``, the journal ring of
+       JOURNAL_UNITS places included
    * - ``write_no_credit``
      - the completion port is held until the front end has spent every credit on open writes, then one more WRITE is
        sent without a credit. It must complete INVALID once the port is released, and the final read-back shows that

@@ -1791,6 +1791,7 @@ module hsw_tb_top
       "journal_serials": test_journal_serials();
       "journal_flush_empty_unit": test_journal_flush_empty_unit();
       "victim_choice", "refresh_series", "rebuild_start_ckpt": run_moved_test(test_name);
+      "journal_ring": test_journal_ring();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1818,6 +1819,7 @@ module hsw_tb_top
   // Cases taken over from unit benches
   `include "hsw_tb_tests_units.svh"
   `include "hsw_tb_tests_victim.svh"
+  `include "hsw_tb_tests_restart.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
