@@ -51,6 +51,14 @@ module hsw_tb_host
   int unsigned copy_delay_gc = 0;
   int unsigned cpl_burst = 0;
   bit write_bypass = 0;
+  // Set by the test sequences: every buffer-hit copy takes exactly copy_time cycles, and with copy_owed the
+  // copy-dones of hits still being copied at a reset are sent 1 to 40 cycles after its release
+  int unsigned copy_time = 0;
+  bit copy_owed = 0;
+  tag_t owed_q[$];
+  int unsigned owed_wait;
+  bit owed_on_port;
+  longint unsigned owed_sent;
 
   stim_t stim_q[$];
   cmd_t outstanding[int unsigned];
@@ -155,7 +163,8 @@ module hsw_tb_host
   endfunction
 
   function automatic int unsigned busy_count();
-    return stim_q.size() + outstanding.num() + copy_q.size() + copydone_q.size() + (hcmd_valid_o ? 1 : 0);
+    return stim_q.size() + outstanding.num() + copy_q.size() + copydone_q.size() + owed_q.size() +
+           (hcmd_valid_o ? 1 : 0);
   endfunction
 
   function automatic int unsigned unreleased();
@@ -263,6 +272,7 @@ module hsw_tb_host
             if (pin_trace) $display("[%0d] GC buffer 0x%h pinned by LBA 0x%h, copy due at %0d", cycle, c.buf_handle,
                                     cmd.lba, due);
           end
+          if (copy_time != 0) due = cycle + copy_time;
           copy_q.push_back('{tag: c.tag, id: cmd.id, lba: cmd.lba, handle: c.buf_handle, due: due});
           if (readback_mode) readback_hits++;
         end
@@ -370,7 +380,20 @@ module hsw_tb_host
       hcopy_tag_o <= '0;
       prev_cmd_valid = 0;
       prev_copy_valid = 0;
+      // copies cut short by the reset still end in their copy-done, and their tags stay out of use until then
+      if (copy_owed && copy_q.size() + copydone_q.size() != 0) begin
+        foreach (copy_q[i]) owed_q.push_back(copy_q[i].tag);
+        foreach (copydone_q[i]) owed_q.push_back(copydone_q[i]);
+        owed_wait = 1 + $urandom_range(39);
+      end
+      owed_on_port = 0;
       clear_state();
+      foreach (owed_q[i])
+        for (int k = 0; k < free_tags.size(); k++)
+          if (free_tags[k] == owed_q[i]) begin
+            free_tags.delete(k);
+            break;
+          end
     end else begin
       // handshake rules on our own outputs are checked against the block's ready
       if (hcmd_wr_credit_i) begin
@@ -500,14 +523,27 @@ module hsw_tb_host
       end
 
       // copy-done
-      if (hcopy_valid_o && hcopy_ready_i) begin
+      if (hcopy_valid_o && hcopy_ready_i && owed_on_port) begin
+        tag_t done_tag;
+        done_tag = owed_q.pop_front();
+        owed_sent++;
+        $display("[%0d] host: copy-done of tag %0d, owed from before the reset, taken", cycle, done_tag);
+        free_tags.push_back(done_tag);
+        progress();
+      end else if (hcopy_valid_o && hcopy_ready_i) begin
         tag_t done_tag;
         done_tag = copydone_q.pop_front();
         unpin_gc(done_tag);
         free_tags.push_back(done_tag);
         progress();
       end
-      if (copydone_q.size() > 0) begin
+      owed_on_port = 0;
+      if (owed_wait > 0) owed_wait--;
+      if (owed_q.size() > 0 && owed_wait == 0) begin
+        hcopy_valid_o <= 1'b1;
+        hcopy_tag_o <= owed_q[0];
+        owed_on_port = 1;
+      end else if (copydone_q.size() > 0) begin
         hcopy_valid_o <= 1'b1;
         hcopy_tag_o <= copydone_q[0];
       end else begin

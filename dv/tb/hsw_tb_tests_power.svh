@@ -244,9 +244,9 @@
   // ---------------------------------------------------------------------------
   // Power cut and rebuild
 
-  // Reset with the DRAM contents lost (kept for a plain reset). The dies tear what is running on them at the
-  // reset edge, and the front end drops every command still open.
-  task automatic power_cut(input string why, input bit keep_dram = 0);
+  // Reset with the DRAM contents lost (kept for a plain reset), held low for a drawn time or for hold cycles. The dies
+  // tear what is running on them at the reset edge, and the front end drops every command still open.
+  task automatic power_cut(input string why, input bit keep_dram = 0, input int unsigned hold = 0);
     int unsigned open_cmds = u_host.outstanding.num();
     int unsigned choices;
     @(negedge clk_i);
@@ -256,7 +256,8 @@
     cut_count++;
     $display("[%0d] %s %0d (%s): %0d host commands dropped, %0d LBAs may read more than one version",
              cycle, keep_dram ? "reset" : "power cut", cut_count, why, open_cmds, choices);
-    repeat (5 + $urandom_range(20)) @(posedge clk_i);
+    if (hold != 0) repeat (hold) @(posedge clk_i);
+    else repeat (5 + $urandom_range(20)) @(posedge clk_i);
     @(negedge clk_i);
     rst_ni = 1'b1;
     last_progress = cycle;
