@@ -505,6 +505,13 @@ Top-level tests
        every register written again, and five more rounds. The DRAM model's area check (``+dram_regions``) fails on
        any write of the block outside the areas of ``interface.rst`` and ``durability.rst``, the journal ring of
        JOURNAL_UNITS places included
+   * - ``copy_done_across_reset``, ``copy_done_across_reset_four``
+     - 400 writes and a flush, then pairs of a write and a read of one LBA until one (or four) reads complete
+       BUFFER_HIT while the front end takes 3,000 cycles to copy. ``rst_ni`` is pulsed for 4 cycles with DRAM and
+       flash kept, and the front end sends the owed copy-dones 1 to 40 cycles after the release. After the rebuild
+       and its read-back, 300 random commands and 8 reads are in flight when a FORMAT with ENABLE is written. Every
+       command open at the FORMAT must complete within 50,000 cycles, READY must return, and writes and reads on the
+       new drive and the final read-back follow
    * - ``write_no_credit``
      - the completion port is held until the front end has spent every credit on open writes, then one more WRITE is
        sent without a credit. It must complete INVALID once the port is released, and the final read-back shows that

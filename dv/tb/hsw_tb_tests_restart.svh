@@ -37,3 +37,119 @@
     if (ring1 == ring0) tb_error("journal_ring: no journal write in the ring after the rebuild");
     report_power();
   endtask
+
+  // Copy-dones owed across a reset (+copies_owed, 1 unless given). Pairs of a write and a read of one LBA run until
+  // that many reads completed BUFFER_HIT while the front end takes 3,000 cycles to copy, and rst_ni is pulsed for 4
+  // cycles with DRAM and flash kept. The front end sends the owed copy-dones after the release, as the copy-done
+  // port asks of it with no exception for a reset. After the rebuild, random traffic and eight reads are in flight
+  // when a FORMAT with ENABLE is written, and every command accepted must complete before the format does.
+  task automatic test_copy_done_across_reset();
+    int unsigned owed = 1;
+    int unsigned pairs = 0, open_cmds, taken_back = 0;
+    longint unsigned start, format_cycle;
+    longint unsigned units_at_format[4];
+    longint unsigned units_now[4];
+    logic [31:0] st;
+    void'($value$plusargs("copies_owed=%d", owed));
+    bring_up();
+    for (int unsigned l = 0; l < 400; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    flush_and_wait();
+    wait_idle("400 writes and a flush");
+
+    u_host.copy_time = 3000;
+    u_host.copy_owed = 1;
+    start = cycle;
+    while (u_host.copy_q.size() + u_host.copydone_q.size() < owed) begin
+      int unsigned l = 400 + pairs;
+      pairs++;
+      u_host.push_write(l);
+      u_host.push_read(l);
+      while (u_host.stim_q.size() != 0 || u_host.outstanding.num() != 0 || u_host.hcmd_valid_o) @(posedge clk_i);
+      if (pairs > 200 || cycle - start > 200000) begin
+        tb_error($sformatf("copy_done_across_reset: %0d copies running after %0d pairs, %0d needed", u_host.copy_q.size(),
+                           pairs, owed));
+        finish_test();
+      end
+    end
+    $display("copy_done_across_reset: %0d copies running after %0d write and read pairs", u_host.copy_q.size(), pairs);
+    u_host.copy_time = 0;
+    power_cut($sformatf("%0d copy-dones owed", u_host.copy_q.size() + u_host.copydone_q.size()), 1, 4);
+
+    // the owed copy-dones leave 1 to 40 cycles after the release
+    start = cycle;
+    while (u_host.owed_q.size() != 0) begin
+      @(posedge clk_i);
+      if (cycle - start > 2000) begin
+        tb_error($sformatf("copy_done_across_reset: %0d copy-dones owed from before the reset not taken in 2,000 cycles",
+                           u_host.owed_q.size()));
+        finish_test();
+      end
+    end
+    if (u_host.owed_sent != owed)
+      tb_error($sformatf("copy_done_across_reset: %0d owed copy-dones sent, %0d expected", u_host.owed_sent, owed));
+    u_host.copy_owed = 0;
+    rebuild_and_check("rebuild after a reset with copy-dones owed");
+
+    // random traffic, eight reads, and a FORMAT with ENABLE while they are in flight
+    random_traffic(300, geo_lba_count, 45, 40, 5, 5, 5, 8);
+    for (int i = 0; i < 8; i++) u_host.push_read($urandom_range(geo_lba_count - 1));
+    while (u_host.stim_q.size() != 0) @(posedge clk_i);
+    reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b1});
+    format_cycle = cycle;
+    open_cmds = u_host.outstanding.num();
+    units_at_format = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    $display("copy_done_across_reset: FORMAT written at cycle %0d with %0d host commands open", format_cycle, open_cmds);
+    if (open_cmds == 0) tb_error("copy_done_across_reset: no host command was in flight at the FORMAT write");
+
+    // every command accepted completes against the old drive, its copies included
+    while (u_host.outstanding.num() != 0 || u_host.copy_q.size() != 0 || u_host.copydone_q.size() != 0) begin
+      @(posedge clk_i);
+      if (cycle - format_cycle > 50000) begin
+        reg_read(RegStatus, st);
+        tb_error($sformatf("copy_done_across_reset: %0d of the %0d host commands open at the FORMAT write got no CMD_DONE in 50,000 cycles, STATUS 0x%h",
+                           u_host.outstanding.num(), open_cmds, st));
+        finish_test();
+      end
+    end
+    $display("copy_done_across_reset: the %0d open commands completed %0d cycles after the FORMAT write", open_cmds,
+             cycle - format_cycle);
+    units_now = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+    setup_models();
+    st_host_units = units_now[0] - units_at_format[0];
+    st_gc_units = units_now[1] - units_at_format[1];
+    st_pad_units = units_now[2] - units_at_format[2];
+    st_other_units = units_now[3] - units_at_format[3];
+    do begin
+      repeat (64) @(posedge clk_i);
+      reg_read(RegStatus, st);
+      if (cycle - format_cycle > 4 * longint'(watchdog_cycles) + 64'(geo_blocks) * 20000) begin
+        tb_error($sformatf("copy_done_across_reset: not ready %0d cycles after the FORMAT write, STATUS 0x%h",
+                           cycle - format_cycle, st));
+        finish_test();
+      end
+    end while (!st[0]);
+    $display("copy_done_across_reset: ready %0d cycles after the FORMAT write", cycle - format_cycle);
+    if (st[1]) tb_error($sformatf("copy_done_across_reset: STATUS reads 0x%h, FORMAT_BUSY still set with READY", st));
+    formatted = 1;
+
+    // firmware takes back the write buffers whose release never left, and the new drive takes traffic
+    foreach (host_buf[h])
+      if (is_write_handle(h) && !(u_host.hcmd_valid_o && u_host.cur.op == HostWrite && u_host.cur.handle == h)) begin
+        host_buf.delete(h);
+        host_released[h] = 1;
+        taken_back++;
+      end
+    u_host.trims_unjournaled.delete();
+    $display("copy_done_across_reset: %0d write buffers taken back without a release", taken_back);
+    for (int i = 0; i < 64; i++) begin
+      int unsigned l = $urandom_range(geo_lba_count - 1);
+      u_host.push_write(l);
+      u_host.push_read(l);
+      u_host.push_read($urandom_range(geo_lba_count - 1));
+    end
+    wait_idle("writes and reads after the format");
+    report_power();
+  endtask

@@ -1792,6 +1792,7 @@ module hsw_tb_top
       "journal_flush_empty_unit": test_journal_flush_empty_unit();
       "victim_choice", "refresh_series", "rebuild_start_ckpt": run_moved_test(test_name);
       "journal_ring": test_journal_ring();
+      "copy_done_across_reset": test_copy_done_across_reset();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
