@@ -32,6 +32,18 @@ module hsw_tb_flash
   int unsigned uncorr_ckpt_data = 0;
   bit data_uncorrectable[int unsigned];
   bit ckpt_copy_seen[logic [98:0]];
+  // One copy of one part unit, chosen by spoil_ckpt_copy: +ckpt_bad_part=map, sbt or bbt names the part, and every
+  // data read of the bad copy (+ckpt_bad_delay=N) or of the good one (+ckpt_good_delay=N) finishes N cycles late, its
+  // DRAM data and its status with it. The finish and status cycles of both copies' data reads are kept.
+  string ckpt_bad_part = "";
+  int unsigned ckpt_bad_delay = 0;
+  int unsigned ckpt_good_delay = 0;
+  int unsigned read_delay[int unsigned];
+  int unsigned ckpt_bad_ppa = 0;
+  int unsigned ckpt_good_ppa = 0;
+  bit ckpt_watch[int unsigned];
+  longint unsigned ckpt_read_at[int unsigned];
+  longint unsigned ckpt_sts_at[int unsigned];
   // +uncorr_journal makes every journal unit that holds a record UNCORRECTABLE
   bit uncorr_journal = 0;
   longint unsigned journal_units_lost = 0;
@@ -82,6 +94,8 @@ module hsw_tb_flash
     fop_result_e                          result;
     int unsigned                          nbeats;
     fop_sts_beat_t [MaxBeats-1:0]         beats;
+    bit                                   watched;
+    int unsigned                          watched_ppa;
   } sts_pkt_t;
 
   typedef struct {
@@ -244,6 +258,9 @@ module hsw_tb_flash
     if ($test$plusargs("uncorr_data_only")) uncorr_data_only = 1;
     void'($value$plusargs("uncorr_ckpt_copy=%d", uncorr_ckpt_copy));
     void'($value$plusargs("uncorr_ckpt_data=%d", uncorr_ckpt_data));
+    void'($value$plusargs("ckpt_bad_part=%s", ckpt_bad_part));
+    void'($value$plusargs("ckpt_bad_delay=%d", ckpt_bad_delay));
+    void'($value$plusargs("ckpt_good_delay=%d", ckpt_good_delay));
     if ($test$plusargs("uncorr_journal")) uncorr_journal = 1;
     void'($value$plusargs("fail_seed=%d", fail_seed));
     void'($value$plusargs("fail_kind=%s", fail_kind));
@@ -991,7 +1008,69 @@ module hsw_tb_flash
     if (h.opcode == FopRead) begin
       st_reads++;
       if (is_host_read(h)) monitor_host_read(op);
+      if (read_delay.num() != 0)
+        for (int k = 0; k < op.nunits; k++) begin
+          int unsigned u = unit_index(h.unit_mask, k);
+          int unsigned ppa = make_ppa(h.block, h.page, h.die, u / 4, u % 4);
+          if (op.units[k].data_ref.kind == DataRefDram && read_delay.exists(ppa)) begin
+            op.end_cycle += read_delay[ppa];
+            note("ckpt_read_delayed");
+          end
+        end
     end
+  endfunction
+
+  // Spoils one copy of a part unit of the checkpoint with this C and these generation bits, as +ckpt_bad_part
+  // names, chosen at random among the units with two readable copies on flash. Returns 0 when there is none.
+  function automatic bit spoil_ckpt_copy(input logic [63:0] c, input logic [9:0] gen_bits, output int unsigned index);
+    int unsigned copies[int unsigned][$];
+    int unsigned pairs[$];
+    int part;
+    case (ckpt_bad_part)
+      "map": part = CkptPartMap;
+      "sbt": part = CkptPartSbt;
+      "bbt": part = CkptPartBbt;
+      default: begin
+        tb_error($sformatf("flash: +ckpt_bad_part=%s names no part (map, sbt or bbt)", ckpt_bad_part));
+        return 0;
+      end
+    endcase
+    foreach (cell_spare[ppa]) begin
+      spare_t sp = cell_spare[ppa].spare;
+      if (sp.stype != SpareCheckpoint || sp.seq != c || sp.flags != 3'(part) || sp.lba[31:22] != gen_bits ||
+          cell_uncorrectable.exists(ppa) || data_uncorrectable.exists(ppa))
+        continue;
+      copies[sp.lba[21:0]].push_back(ppa);
+    end
+    foreach (copies[i]) if (copies[i].size() == 2) pairs.push_back(i);
+    if (pairs.size() == 0) return 0;
+    index = pairs[$urandom_range(pairs.size() - 1)];
+    if ($urandom_range(1) == 0) begin
+      ckpt_bad_ppa = copies[index][0];
+      ckpt_good_ppa = copies[index][1];
+    end else begin
+      ckpt_bad_ppa = copies[index][1];
+      ckpt_good_ppa = copies[index][0];
+    end
+    data_uncorrectable[ckpt_bad_ppa] = 1;
+    ckpt_watch[ckpt_bad_ppa] = 1;
+    ckpt_watch[ckpt_good_ppa] = 1;
+    if (ckpt_bad_delay != 0) read_delay[ckpt_bad_ppa] = ckpt_bad_delay;
+    if (ckpt_good_delay != 0) read_delay[ckpt_good_ppa] = ckpt_good_delay;
+    return 1;
+  endfunction
+
+  // Data reads of the two copies in the order the delay asks for: the bad copy's DRAM data and status first when
+  // the good copy waits, last when the bad one does
+  function automatic void check_ckpt_order(string what, const ref longint unsigned at[int unsigned]);
+    bit bad_first;
+    if (!at.exists(ckpt_bad_ppa) || !at.exists(ckpt_good_ppa)) return;
+    bad_first = at[ckpt_bad_ppa] < at[ckpt_good_ppa];
+    $display("[%0d] flash: %s of the bad checkpoint copy at cycle %0d, of the good one at cycle %0d", cycle, what,
+             at[ckpt_bad_ppa], at[ckpt_good_ppa]);
+    if ((ckpt_good_delay != 0 && !bad_first) || (ckpt_bad_delay != 0 && bad_first))
+      tb_error($sformatf("flash: %s of the bad checkpoint copy came %s the good one's, against the order that +ckpt_%s_delay asks for",
+                         what, bad_first ? "before" : "after", ckpt_good_delay != 0 ? "good" : "bad"));
   endfunction
 
   // Count GC programs that started on the die since the host read was accepted
@@ -1089,6 +1168,8 @@ module hsw_tb_flash
     pkt.n_other = 0;
     pkt.nbeats = 1;
     pkt.beats = '0;
+    pkt.watched = 0;
+    pkt.watched_ppa = 0;
     plane_res = '0;
 
     if (h.opcode == FopProgram) begin
@@ -1327,6 +1408,14 @@ module hsw_tb_flash
         su.spare = '1;
         if (read_alias.exists(addressed) || read_uncorr.exists(addressed)) note("forced_read");
         if (data_bad) note("data_uncorrectable_read");
+        if (dref.kind == DataRefDram && ckpt_watch.exists(addressed)) begin
+          ckpt_read_at[addressed] = cycle;
+          pkt.watched = 1;
+          pkt.watched_ppa = addressed;
+          $display("[%0d] flash: data read of the %s checkpoint copy at PPA 0x%h into DRAM 0x%h", cycle,
+                   addressed == ckpt_bad_ppa ? "bad" : "good", addressed, dref.addr);
+          check_ckpt_order("DRAM data", ckpt_read_at);
+        end
         if (dref.kind == DataRefDram) unit_to_dram(ppa, 64'(dref.addr), read_uncorr.exists(addressed) || data_bad);
         if (!cell_spare.exists(ppa)) begin
           su.result = FopErased;
@@ -1566,6 +1655,10 @@ module hsw_tb_flash
               host_reads_at_die[cur_sts[c].block]--;
             if (cur_sts[c].host_read) host_read_done_at[cur_sts[c].block] = cycle;
             if (cur_sts[c].is_prog) program_reported(cur_sts[c]);
+            if (cur_sts[c].watched) begin
+              ckpt_sts_at[cur_sts[c].watched_ppa] = cycle;
+              check_ckpt_order("status", ckpt_sts_at);
+            end
             if (outstanding[d] > 0) outstanding[d]--;
             if (cur_sts[c].is_erase || outstanding[d] == 0) outstanding_erase[d] = 0;
             progress();
