@@ -512,6 +512,13 @@ Top-level tests
        and its read-back, 300 random commands and 8 reads are in flight when a FORMAT with ENABLE is written. Every
        command open at the FORMAT must complete within 50,000 cycles, READY must return, and writes and reads on the
        new drive and the final read-back follow
+   * - ``rebuild_ckpt_copy_bad_data_*``
+     - 1,200 random commands over 1,500 LBAs, a flush, a requested checkpoint, 200 more commands, a flush and a quiet
+       drive, then a cut. The die model makes one copy of a map-table (``map``), superblock-table (``sbt``) or
+       bad-block (``bbt``) unit of the newest anchor's checkpoint UNCORRECTABLE in its data only, and holds back the
+       data read of the good copy (``bad_first``) or of the bad one (``bad_last``) by 5,000 cycles, its DRAM data and
+       status with it, and fails if the reads then come in the other order. Rebuild must complete, and every LBA must
+       read as the power-loss rule allows
    * - ``write_no_credit``
      - the completion port is held until the front end has spent every credit on open writes, then one more WRITE is
        sent without a credit. It must complete INVALID once the port is released, and the final read-back shows that

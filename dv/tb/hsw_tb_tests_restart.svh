@@ -153,3 +153,60 @@
     wait_idle("writes and reads after the format");
     report_power();
   endtask
+
+  // One copy of one part unit of the newest checkpoint reads UNCORRECTABLE in its data while its spare reads OK and
+  // the other copy is good. The die model picks the unit by +ckpt_bad_part and forces the order of the two copies'
+  // data reads with +ckpt_bad_delay or +ckpt_good_delay. Rebuild must load the good copy, and every LBA must read as
+  // the power-loss rule allows.
+  task automatic test_rebuild_ckpt_copy_bad_data();
+    int unsigned span = 1500;
+    int unsigned index, count, generation;
+    bit busy;
+    longint unsigned last_c;
+    int unsigned anchor_gen;
+    logic [63:0] anchor_c;
+    bring_up();
+    if (geo_lba_count < span) begin
+      tb_error($sformatf("rebuild_ckpt_copy_bad_data: %0d LBAs, fewer than the %0d the traffic spans", geo_lba_count, span));
+      finish_test();
+    end
+    random_traffic(1200, span, 55, 30, 5, 5, 5, 16);
+    flush_and_wait();
+    wait_ckpt_done("rebuild_ckpt_copy_bad_data");
+    random_traffic(200, span, 55, 30, 5, 5, 5, 16);
+    flush_and_wait();
+    wait_idle("traffic after the checkpoint");
+
+    // quiet: no checkpoint running and the dies idle, then the newest readable anchor on flash names the checkpoint
+    do begin
+      wait_cycles(256);
+      read_ckpt(count, busy, last_c, generation);
+    end while (busy || dies_busy());
+    power_cut("after a checkpoint, 200 commands and a flush");
+    anchor_gen = 0;
+    foreach (u_flash.cell_spare[ppa]) begin
+      spare_t sp = u_flash.cell_spare[ppa].spare;
+      if (sp.stype == SpareAnchor && !u_flash.cell_uncorrectable.exists(ppa) && sp.lba > anchor_gen) begin
+        anchor_gen = sp.lba;
+        anchor_c = sp.seq;
+      end
+    end
+    $display("rebuild_ckpt_copy_bad_data: newest anchor on flash has generation %0d and C 0x%h, LAST_C 0x%h and ANCHOR_GEN %0d before the cut",
+             anchor_gen, anchor_c, last_c, generation);
+    if (!u_flash.spoil_ckpt_copy(anchor_c, anchor_gen[9:0], index)) begin
+      tb_error($sformatf("rebuild_ckpt_copy_bad_data: no %s unit of the checkpoint with C 0x%h and generation %0d has two copies on flash",
+                         u_flash.ckpt_bad_part, anchor_c, anchor_gen));
+      finish_test();
+    end
+    $display("rebuild_ckpt_copy_bad_data: %s unit %0d of the checkpoint with C 0x%h (generation %0d) reads UNCORRECTABLE in its data at PPA 0x%h, its other copy at PPA 0x%h is good; data reads of the %s copy finish %0d cycles late",
+             u_flash.ckpt_bad_part, index, anchor_c, anchor_gen, u_flash.ckpt_bad_ppa, u_flash.ckpt_good_ppa,
+             u_flash.ckpt_bad_delay != 0 ? "bad" : "good",
+             u_flash.ckpt_bad_delay != 0 ? u_flash.ckpt_bad_delay : u_flash.ckpt_good_delay);
+    rebuild_and_check("rebuild with one checkpoint copy unreadable in its data");
+    if (!u_flash.ckpt_read_at.exists(u_flash.ckpt_bad_ppa) || !u_flash.ckpt_read_at.exists(u_flash.ckpt_good_ppa))
+      $display("rebuild_ckpt_copy_bad_data: rebuild read the data of the %s copy only, so no order arose",
+               u_flash.ckpt_read_at.exists(u_flash.ckpt_bad_ppa) ? "bad" : "good");
+    $display("rebuild_ckpt_copy_bad_data: %0d delayed reads of the two copies, %0d data reads met the bad copy",
+             u_flash.event_count("ckpt_read_delayed"), u_flash.event_count("data_uncorrectable_read"));
+    report_power();
+  endtask

@@ -1793,6 +1793,7 @@ module hsw_tb_top
       "victim_choice", "refresh_series", "rebuild_start_ckpt": run_moved_test(test_name);
       "journal_ring": test_journal_ring();
       "copy_done_across_reset": test_copy_done_across_reset();
+      "rebuild_ckpt_copy_bad_data": test_rebuild_ckpt_copy_bad_data();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
