@@ -32,9 +32,9 @@
     trim_flush_rounds(5, 400, "after the rebuild");
     ring0 = ring1;
     ring1 = u_dram.region_bursts.exists("journal ring") ? u_dram.region_bursts["journal ring"] : 0;
-    $display("journal_ring: %0d journal write bursts in the ring after the rebuild, %0d writes outside every area",
+    $display("journal_ring: %0d journal write bursts in the ring since the cut, %0d writes outside every area",
              ring1 - ring0, u_dram.region_misses);
-    if (ring1 == ring0) tb_error("journal_ring: no journal write in the ring after the rebuild");
+    if (ring1 == ring0) tb_error("journal_ring: no journal write in the ring since the cut");
     report_power();
   endtask
 
