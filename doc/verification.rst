@@ -509,9 +509,10 @@ Top-level tests
      - 400 writes and a flush, then pairs of a write and a read of one LBA until one (or four) reads complete
        BUFFER_HIT while the front end takes 3,000 cycles to copy. ``rst_ni`` is pulsed for 4 cycles with DRAM and
        flash kept, and the front end sends the owed copy-dones 1 to 40 cycles after the release. After the rebuild
-       and its read-back, 300 random commands and 8 reads are in flight when a FORMAT with ENABLE is written. Every
-       command open at the FORMAT must complete within 50,000 cycles, READY must return, and writes and reads on the
-       new drive and the final read-back follow
+       and its read-back, 300 random commands and 8 reads of written LBAs are in flight when a FORMAT with ENABLE is
+       written, with copies still taking 3,000 cycles. Every command open at the FORMAT must complete within 50,000
+       cycles and READY must return. Writes and reads on the new drive follow, every write buffer must be released
+       within 50,000 cycles of a flush, and the final read-back ends the test
    * - ``rebuild_ckpt_copy_bad_data_*``
      - 1,200 random commands over 1,500 LBAs, a flush, a requested checkpoint, 200 more commands, a flush and a quiet
        drive, then a cut. The die model makes one copy of a map-table (``map``), superblock-table (``sbt``) or

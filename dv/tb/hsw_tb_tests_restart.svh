@@ -75,27 +75,18 @@
       end
     end
     $display("copy_done_across_reset: %0d copies running after %0d write and read pairs", u_host.copy_q.size(), pairs);
-    u_host.copy_time = 0;
     power_cut($sformatf("%0d copy-dones owed", u_host.copy_q.size() + u_host.copydone_q.size()), 1, 4);
 
-    // the owed copy-dones leave 1 to 40 cycles after the release
-    start = cycle;
-    while (u_host.owed_q.size() != 0) begin
-      @(posedge clk_i);
-      if (cycle - start > 2000) begin
-        tb_error($sformatf("copy_done_across_reset: %0d copy-dones owed from before the reset not taken in 2,000 cycles",
-                           u_host.owed_q.size()));
-        finish_test();
-      end
-    end
-    if (u_host.owed_sent != owed)
-      tb_error($sformatf("copy_done_across_reset: %0d owed copy-dones sent, %0d expected", u_host.owed_sent, owed));
-    u_host.copy_owed = 0;
+    // the owed copy-dones are offered from 1 to 40 cycles after the release, and the port may take them any time
     rebuild_and_check("rebuild after a reset with copy-dones owed");
+    u_host.copy_owed = 0;
+    if (u_host.owed_q.size() != 0 || u_host.owed_sent != owed)
+      tb_error($sformatf("copy_done_across_reset: %0d of the %0d copy-dones owed from before the reset taken by the end of the read-back",
+                         u_host.owed_sent, owed));
 
     // random traffic, eight reads, and a FORMAT with ENABLE while they are in flight
     random_traffic(300, geo_lba_count, 45, 40, 5, 5, 5, 8);
-    for (int i = 0; i < 8; i++) u_host.push_read($urandom_range(geo_lba_count - 1));
+    for (int i = 0; i < 8; i++) u_host.push_read($urandom_range(399));
     while (u_host.stim_q.size() != 0) @(posedge clk_i);
     reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b1});
     format_cycle = cycle;
@@ -116,6 +107,7 @@
     end
     $display("copy_done_across_reset: the %0d open commands completed %0d cycles after the FORMAT write", open_cmds,
              cycle - format_cycle);
+    u_host.copy_time = 0;
     units_now = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
     setup_models();
     st_host_units = units_now[0] - units_at_format[0];
@@ -151,6 +143,12 @@
       u_host.push_read($urandom_range(geo_lba_count - 1));
     end
     wait_idle("writes and reads after the format");
+    flush_and_wait();
+    start = cycle;
+    while (u_host.unreleased() != 0 && cycle - start < 50000) @(posedge clk_i);
+    if (u_host.unreleased() != 0)
+      tb_error($sformatf("copy_done_across_reset: %0d write buffers of the new drive not released 50,000 cycles after a flush",
+                         u_host.unreleased()));
     report_power();
   endtask
 
