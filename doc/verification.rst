@@ -540,6 +540,26 @@ Top-level tests
    * - ``journal_flush_empty_unit``
      - 128 trims fill one journal unit, which goes out without flush, and a FLUSH then finds no record to send. The
        dies must take exactly two journal units: serial 0 with 128 records and serial 1 with none
+   * - ``journal_ring_one_unit``, ``journal_ring_two_units``
+     - JOURNAL_UNITS 1 (or 2): 400 writes, five rounds of a trim of two units and a flush, a cut, a rebuild with
+       every register written again, and five more rounds. The DRAM model's area check (``+dram_regions``) fails on
+       any write of the block outside the areas of ``interface.rst`` and ``durability.rst``, the journal ring of
+       JOURNAL_UNITS places included
+   * - ``copy_done_across_reset``, ``copy_done_across_reset_four``
+     - 400 writes and a flush, then pairs of a write and a read of one LBA until one (or four) reads complete
+       BUFFER_HIT while the front end takes 3,000 cycles to copy. ``rst_ni`` is pulsed for 4 cycles with DRAM and
+       flash kept, and the front end sends the owed copy-dones 1 to 40 cycles after the release. After the rebuild
+       and its read-back, 300 random commands and 8 reads of written LBAs are in flight when a FORMAT with ENABLE is
+       written, with copies still taking 3,000 cycles. Every command open at the FORMAT must complete within 50,000
+       cycles and READY must return. Writes and reads on the new drive follow, every write buffer must be released
+       within 50,000 cycles of a flush, and the final read-back ends the test
+   * - ``rebuild_ckpt_copy_bad_data_*``
+     - 1,200 random commands over 1,500 LBAs, a flush, a requested checkpoint, 200 more commands, a flush and a quiet
+       drive, then a cut. The die model makes one copy of a map-table (``map``), superblock-table (``sbt``) or
+       bad-block (``bbt``) unit of the newest anchor's checkpoint UNCORRECTABLE in its data only, and holds back the
+       data read of the good copy (``bad_first``) or of the bad one (``bad_last``) by 5,000 cycles, its DRAM data and
+       status with it, and fails if the reads then come in the other order. Rebuild must complete, and every LBA must
+       read as the power-loss rule allows
    * - ``write_no_credit``
      - the completion port is held until the front end has spent every credit on open writes, then one more WRITE is
        sent without a credit. It must complete INVALID once the port is released, and the final read-back shows that
