@@ -34,7 +34,7 @@
     end
   endtask
 
-  task automatic wait_ready(input string what);
+  task automatic await_ready(input string what);
     logic [31:0] st;
     longint unsigned start = cycle;
     do begin
@@ -72,7 +72,7 @@
   endtask
 
   // With CTRL.ENABLE 0 a READ is offered, and the port must stay closed and grant no write credit
-  task automatic expect_port_closed(input string when, input int unsigned cycles);
+  task automatic expect_port_held_closed(input string when, input int unsigned cycles);
     longint unsigned credits0 = u_host.credit_pulses;
     longint unsigned taken0 = port_taken_total();
     int unsigned ready_cycles = 0;
@@ -119,7 +119,7 @@
     expect_ctrl("refused FORMAT", ctrl_word(0, 0));
     reg_read(RegStatus, st);
     if (!st[0] || st[1]) tb_error($sformatf("refused FORMAT: STATUS reads 0x%h, READY low or FORMAT_BUSY set", st));
-    expect_port_closed("refused FORMAT", 2000);
+    expect_port_held_closed("refused FORMAT", 2000);
     reg_read(RegStatus, st);
     if (!st[0] || st[1]) tb_error($sformatf("refused FORMAT: STATUS reads 0x%h, READY low or FORMAT_BUSY set", st));
     check_host_stats("after the refused FORMAT");
@@ -159,11 +159,11 @@
     reg_read(RegStatus, st);
     if (!st[1]) tb_error($sformatf("format_ignored_keeps_ctrl: the format ended before the second FORMAT write was checked (STATUS 0x%h)", st));
     expect_ctrl("FORMAT written during a format", ctrl_word(0, 0));
-    wait_ready("format");
+    await_ready("format");
     formatted = 1;
     expect_ctrl("format done", ctrl_word(0, 0));
     expect_exceptions("FORMAT written during a format", 0);
-    expect_port_closed("format done", 2000);
+    expect_port_held_closed("format done", 2000);
     check_host_stats("format done");
     reg_write(RegCtrl, ctrl_word(0, 1));
     for (int i = 0; i < 64; i++) u_host.push_write(100 + i);
@@ -189,7 +189,7 @@
     reg_read(RegStatus, st);
     if (!st[0] || st[1]) tb_error($sformatf("rebuild done: STATUS reads 0x%h, READY low or FORMAT_BUSY set", st));
     expect_exceptions("FORMAT written during a rebuild", 0);
-    expect_port_closed("rebuild done", 2000);
+    expect_port_held_closed("rebuild done", 2000);
     // GC may relocate while the port is held closed, and the map table in DRAM then lags the moves
     if (st_programs != programs0) begin
       $display("rebuild done: %0d programs ran while the port was held closed, so the read-back is not compared with the map table",
@@ -208,7 +208,7 @@
     setup_models();
     configure();
     reg_write(RegCtrl, ctrl_word(1, 0));
-    wait_ready("format");
+    await_ready("format");
     formatted = 1;
     reg_write(RegCtrl, ctrl_word(0, 1));
     reg_write(RegCtrl, ctrl_word(0, 0));
@@ -314,7 +314,7 @@
     st_gc_units = units_now[1] - units_at_format[1];
     st_pad_units = units_now[2] - units_at_format[2];
     st_other_units = units_now[3] - units_at_format[3];
-    wait_ready("format");
+    await_ready("format");
     formatted = 1;
     check_host_stats("format done");
     reg_write(RegCtrl, ctrl_word(0, 1));
