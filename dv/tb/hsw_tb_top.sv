@@ -1785,6 +1785,7 @@ module hsw_tb_top
       "journal_serials": test_journal_serials();
       "journal_flush_empty_unit": test_journal_flush_empty_unit();
       "victim_choice", "refresh_series", "rebuild_start_ckpt": run_moved_test(test_name);
+      "urgent_idle_exit": test_urgent_idle_exit();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1812,6 +1813,7 @@ module hsw_tb_top
   // Cases taken over from unit benches
   `include "hsw_tb_tests_units.svh"
   `include "hsw_tb_tests_victim.svh"
+  `include "hsw_tb_tests_urgent.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
