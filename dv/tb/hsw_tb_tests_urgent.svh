@@ -19,6 +19,7 @@
     logic [31:0] free;
     int unsigned settle_limit = 400000;
     int unsigned quiet_length = 100000;
+    int unsigned drain_gap = 20000;
 
     setup_models();
     sb_units = wa_sb_capacity(2);
@@ -55,13 +56,20 @@
     else if (st[2]) tb_error($sformatf("urgent_idle_exit: GC still active %0d cycles after the host went idle", settle_limit));
     else if (st[4]) tb_error("urgent_idle_exit: host writes still throttled with GC idle");
 
-    // no flash operation and no pick over a long quiet stretch
+    // the last victim's pads, erase record and erase may still follow, and then the ports must stay quiet
+    since = cycle;
+    while (cycle - last_gc_op < drain_gap && cycle - since < settle_limit) wait_cycles(256);
+    $display("urgent_idle_exit: last flash operation %0d cycles after GC settled", longint'(last_gc_op) - longint'(since));
     quiet_from = cycle;
     programs0 = st_programs;
     erases0 = st_erases;
     reads0 = st_reads;
-    wait_cycles(quiet_length);
-    reg_read(RegStatus, st);
+    // STATUS is read now and then, which also keeps the port watchdog fed
+    while (cycle - quiet_from < quiet_length) begin
+      wait_cycles(4096);
+      reg_read(RegStatus, st);
+      if (st[2] || st[3]) break;
+    end
     read_stat(StatVictims, victims1);
     $display("urgent_idle_exit: over %0d quiet cycles %0d programs, %0d erases, %0d reads, %0d victims, STATUS 0x%h",
              cycle - quiet_from, st_programs - programs0, st_erases - erases0, st_reads - reads0, victims1 - victims0, st);
