@@ -1053,6 +1053,8 @@ module hsw_ftl_top
     .victim_done_i (victim_done_valid),
     .sb_freed_i    (sb_freed),
     .gc_busy_i     (gc_busy),
+    .host_sb_req_i (sb_req_valid && (sb_req_stream == StreamHost)),
+    .trim_done_i   (trim_done_valid),
     .sys_units_i   (stat_alloc[StatPadUnitsProg] + StatIncWidth'(sys_cpl_valid)),
     .sys_close_i   (sb_close_valid && (sb_close.stream == StreamSys)),
     .sys_release_i (sb_release_valid && sb_release_ready),

@@ -3,8 +3,9 @@
 // We track effective over-provisioning and a weighted victim valid ratio, and recompute the start, stop and urgent
 // watermarks from them (hsw_wm_calc). GC runs from the start on threshold until the stop threshold. Below the start
 // on threshold, and in urgent mode, host writes need credits from the meter (hsw_wm_meter) while GC has victims.
-// Outside urgent mode a victim that frees almost nothing pauses GC until the host has used a superblock, so GC
-// never grinds on full victims toward a threshold it cannot reach.
+// A victim that frees less than the pads and records programmed since the previous pick, or outside urgent mode
+// almost nothing, pauses GC until the host asks for a superblock or a trim completes, so GC never grinds on victims
+// that cost more than they give toward a threshold it cannot reach.
 module hsw_wm_ctrl
   import hsw_pkg::*;
 (
@@ -21,6 +22,8 @@ module hsw_wm_ctrl
     input  logic                                 victim_done_i,
     input  logic                                 sb_freed_i,
     input  logic                                 gc_busy_i,
+    input  logic                                 host_sb_req_i,
+    input  logic                                 trim_done_i,
     input  logic           [   StatIncWidth-1:0] sys_units_i,
     input  logic                                 sys_close_i,
     input  logic                                 sys_release_i,
@@ -90,16 +93,36 @@ module hsw_wm_ctrl
 
   assign status_o = status;
 
+  // Pads and system units programmed since the last pick. On an idle drive they are what a relocation costs, since
+  // the erase barrier pads the GC write points' die-pages and the journal die-page of the erase record.
+  localparam int unsigned CostWidth = SbCountWidth;
+  logic [CostWidth-1:0] cost_q;
+  logic [CostWidth:0] cost_sum;
+
+  assign cost_sum = {1'b0, cost_q} + (CostWidth + 1)'(sys_units_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cost_q <= '0;
+    end else if (!ready_i || pick_valid_i) begin
+      cost_q <= '0;
+    end else begin
+      cost_q <= cost_sum[CostWidth] ? '1 : cost_sum[CostWidth-1:0];
+    end
+  end
+
   // Hysteresis and the futile-victim stop
   logic gc_run_q;
   logic gc_urgent_q;
   logic below_reserve_q;
   logic below_reserve;
+  sb_count_t pick_frees;
   logic futile_pick;
 
   assign below_reserve = ready_i && (free_count_i < cfg_i.wm_reserve);
-  assign futile_pick = pick_valid_i &&
-      ({1'b0, pick_i.count} + {1'b0, sb_units_q >> FutileShift} >= {1'b0, sb_units_q});
+  assign pick_frees = (pick_i.count < sb_units_q) ? sb_units_q - pick_i.count : '0;
+  assign futile_pick = pick_valid_i && ((pick_frees < cost_q) ||
+      (!gc_urgent_q && (pick_frees <= (sb_units_q >> FutileShift))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,27 +149,24 @@ module hsw_wm_ctrl
     end
   end
 
-  // A futile pick holds GC until the host has taken a superblock from the pool, so at most one full victim is
-  // relocated for each superblock the host fills
+  // A futile pick holds GC, urgent mode included, until the host asks for a superblock, so at most one such victim
+  // is relocated for each superblock the host takes. A completed trim also ends the hold, since it may have left a
+  // victim worth taking that a host only trimming and flushing would otherwise wait for. GC's own superblocks and
+  // the system stream's must not end it, or an idle drive would relocate futile victims into them for ever.
   logic futile_q;
-  logic [FreeCountWidth-1:0] futile_free_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      futile_q      <= 1'b0;
-      futile_free_q <= '0;
-    end else if (!ready_i || gc_urgent_q) begin
+      futile_q <= 1'b0;
+    end else if (!ready_i || host_sb_req_i || trim_done_i) begin
       futile_q <= 1'b0;
     end else if (futile_pick) begin
-      futile_q      <= 1'b1;
-      futile_free_q <= free_count_i;
-    end else if (free_count_i < futile_free_q) begin
-      futile_q <= 1'b0;
+      futile_q <= 1'b1;
     end
   end
 
-  assign gc_run_o    = ready_i && ((gc_run_q && !futile_q) || gc_urgent_q);
-  assign gc_urgent_o = ready_i && gc_urgent_q;
+  assign gc_run_o    = ready_i && (gc_run_q || gc_urgent_q) && !futile_q;
+  assign gc_urgent_o = ready_i && gc_urgent_q && !futile_q;
 
   // Writes are metered while GC runs and has work, so the pool neither drains nor climbs to the stop threshold
   // in steady state. Credits come only from victims, so we stop metering after IdleLimit cycles without one in
@@ -167,7 +187,7 @@ module hsw_wm_ctrl
   end
 
   assign gc_idle_long = idle_q == IdleWidth'(IdleLimit);
-  assign meter = ready_i && !gc_idle_long && (gc_urgent_q || (gc_run_q && !futile_q));
+  assign meter = ready_i && !gc_idle_long && !futile_q && (gc_urgent_q || gc_run_q);
   assign wr_allow_o = ready_i && !meter;
 
   // Victims whose relocations have all finished and that wait for the erase barrier and the erase. They are as good

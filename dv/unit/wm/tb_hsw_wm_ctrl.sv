@@ -18,6 +18,8 @@ module tb_hsw_wm_ctrl;
   logic victim_done;
   logic sb_freed;
   logic gc_busy;
+  logic host_sb_req;
+  logic trim_done;
   logic [StatIncWidth-1:0] sys_units;
   logic sys_close;
   logic sys_release;
@@ -45,6 +47,8 @@ module tb_hsw_wm_ctrl;
       .victim_done_i (victim_done),
       .sb_freed_i    (sb_freed),
       .gc_busy_i     (gc_busy),
+      .host_sb_req_i (host_sb_req),
+      .trim_done_i   (trim_done),
       .sys_units_i   (sys_units),
       .sys_close_i   (sys_close),
       .sys_release_i (sys_release),
@@ -160,6 +164,13 @@ module tb_hsw_wm_ctrl;
     repeat (n) @(negedge clk);
   endtask
 
+  // The host asks for a superblock, which ends a futile victim's hold
+  task automatic host_request();
+    host_sb_req = 1'b1;
+    step();
+    host_sb_req = 1'b0;
+  endtask
+
   task automatic do_pick(longint unsigned count);
     pick_valid = 1'b1;
     pick.count = sb_count_t'(count);
@@ -262,6 +273,8 @@ module tb_hsw_wm_ctrl;
   // Hysteresis of gc_run and gc_urgent over a random walk of the free count
   task automatic phase_hysteresis(int cycles_to_run);
     bit run_m, urgent_m;
+    // a full victim of the recompute phase may still hold GC
+    host_request();
     free_count = 13'(m_start_off + 1);
     step(2);
     run_m = free_count < m_start_on;
@@ -292,13 +305,16 @@ module tb_hsw_wm_ctrl;
   // charges. The free count stays fixed during the victim.
   task automatic phase_meter(int victims);
     longint signed carry = 0;
+    // charges since the previous pick, which a victim must free more than to keep GC running
+    longint unsigned cost = 0;
     // the setpoint must not move with the victims' ratio during the phase
     wm_cfg.stop_gain = '0;
+    host_request();
     step(1024 + Settle);
     model_watermarks();
     check_status("meter setup");
     for (int n = 0; n < victims; n++) begin
-      longint unsigned count = $urandom_range(1, m_units - (m_units >> 5) - 1);
+      longint unsigned count = $urandom_range(1, m_units - lmax(m_units >> 5, cost) - 1);
       longint signed error, expected, bonus, charges, earned, half, at_half, net;
       longint unsigned kp = m_units >> wm_cfg.kp_shift;
       longint start_credits;
@@ -321,10 +337,12 @@ module tb_hsw_wm_ctrl;
       model_fold(count);
       // charges land after the proportional term and before the first relocation, so the debt is paid first
       step(6);
+      cost = 0;
       repeat ($urandom_range(3)) begin
-        int units = $urandom_range(20);
+        int units = $urandom_range(lmin(20, m_units / 8));
         sys_units = 5'(units);
         charges += units;
+        cost += units;
         net = (net - units < -longint'(m_units)) ? -longint'(m_units) : net - units;
         step();
       end
@@ -357,7 +375,8 @@ module tb_hsw_wm_ctrl;
     end
   endtask
 
-  // A nearly full victim past the start watermark pauses GC until the free count falls
+  // A nearly full victim past the start watermark pauses GC until the host asks for a superblock, and in urgent
+  // mode so does a victim that frees less than the pads and records since the previous pick
   task automatic phase_futile();
     // without the stop term the watermarks do not move with the full victim's ratio
     wm_cfg.stop_gain = '0;
@@ -378,10 +397,44 @@ module tb_hsw_wm_ctrl;
     step(Settle);
     model_watermarks();
     check_status("futile pick");
-    if (gc_run) fail("futile: GC resumed before the free count fell");
+    // a superblock that GC itself takes does not end the hold
     free_count = free_count - 1'b1;
     step(3);
-    if (!gc_run) fail("futile: GC did not resume once the host took a superblock");
+    if (gc_run) fail("futile: GC resumed without a host request");
+    host_request();
+    step(2);
+    if (!gc_run) fail("futile: GC did not resume once the host asked for a superblock");
+
+    // in urgent mode a victim is futile only when it frees less than the pads and records since the last pick
+    free_count = 13'(m_urgent_on - 1);
+    step(3);
+    if (!gc_urgent || !gc_run || wr_allow) fail("futile: not urgent and metered below urgent_on");
+    do_pick(m_units - (m_units >> 6));
+    model_fold(m_units - (m_units >> 6));
+    step(3);
+    if (!gc_urgent || !gc_run) fail("futile: a victim that costs nothing held urgent GC");
+    // the ratio folds in both picks only if the second comes after the first one's recompute
+    step(Settle);
+    sys_units = 5'(lmin((m_units >> 6) + 1, 31));
+    step();
+    sys_units = '0;
+    do_pick(m_units - (m_units >> 6));
+    model_fold(m_units - (m_units >> 6));
+    step(3);
+    if ((m_units >> 6) < 31) begin
+      if (gc_urgent || gc_run || !wr_allow) fail("futile: a victim that costs more than it frees kept urgent GC");
+      free_count = free_count - 1'b1;
+      step(3);
+      if (gc_urgent || gc_run) fail("futile: urgent GC resumed without a host request");
+      trim_done = 1'b1;
+      step();
+      trim_done = 1'b0;
+      step(2);
+      if (!gc_urgent || !gc_run) fail("futile: urgent GC did not resume once a trim completed");
+    end
+    step(Settle);
+    model_watermarks();
+    check_status("futile in urgent mode");
     checks++;
   endtask
 
@@ -472,6 +525,8 @@ module tb_hsw_wm_ctrl;
     sb_freed = 1'b0;
     victim_done = 1'b0;
     gc_busy = 1'b1;
+    host_sb_req = 1'b0;
+    trim_done = 1'b0;
     sys_units = '0;
     sys_close = 1'b0;
     sys_release = 1'b0;
