@@ -213,6 +213,7 @@ module hsw_ftl_top
   logic        wr_credit;
   logic        gc_run;
   logic        gc_urgent;
+  logic        host_throttled;
 
   // In-flight read query for the erase barrier
   logic        rdq_valid;
@@ -585,6 +586,7 @@ module hsw_ftl_top
     .pad_req_o        (pad_req),
     .wr_allow_i       (wr_allow),
     .wr_credit_i      (wr_credit),
+    .throttled_o      (host_throttled),
     .rdq_valid_i      (rdq_valid),
     .rdq_sb_i         (rdq_sb),
     .rdq_rsp_valid_o  (rdq_rsp_valid),
@@ -1053,7 +1055,8 @@ module hsw_ftl_top
     .victim_done_i (victim_done_valid),
     .sb_freed_i    (sb_freed),
     .gc_busy_i     (gc_busy),
-    .host_sb_req_i (sb_req_valid && (sb_req_stream == StreamHost)),
+    .host_write_i  (hcmd_valid_i && hcmd_ready_o && (hcmd_i.opcode == HostWrite)),
+    .host_throttled_i(host_throttled),
     .trim_done_i   (trim_done_valid),
     .sys_units_i   (stat_alloc[StatPadUnitsProg] + StatIncWidth'(sys_cpl_valid)),
     .sys_close_i   (sb_close_valid && (sb_close.stream == StreamSys)),

@@ -72,6 +72,7 @@ module hsw_cmd_intake
     output logic pad_req_o,
     input  logic wr_allow_i,
     input  logic wr_credit_i,
+    output logic throttled_o,
 
     // In-flight read query
     input  logic   rdq_valid_i,
@@ -213,6 +214,8 @@ module hsw_cmd_intake
       .credit_o        (hcmd_wr_credit_o),
       .throttle_o      (throttle)
   );
+
+  assign throttled_o = throttle;
 
   // ---------------------------------------------------------------------------
   // Insertion pipeline

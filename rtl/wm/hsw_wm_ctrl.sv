@@ -3,9 +3,10 @@
 // We track effective over-provisioning and a weighted victim valid ratio, and recompute the start, stop and urgent
 // watermarks from them (hsw_wm_calc). GC runs from the start on threshold until the stop threshold. Below the start
 // on threshold, and in urgent mode, host writes need credits from the meter (hsw_wm_meter) while GC has victims.
-// A victim that frees less than the pads and records programmed since the previous pick, or outside urgent mode
-// almost nothing, pauses GC until the host asks for a superblock or a trim completes, so GC never grinds on victims
-// that cost more than they give toward a threshold it cannot reach.
+// Outside urgent mode a victim that frees almost nothing pauses GC until the host has used a superblock, so GC
+// never grinds on full victims toward a threshold it cannot reach. On a drive without host writes since the previous
+// pick, such a victim, or one that frees less than the pads and records programmed meanwhile, pauses GC in urgent
+// mode too, until the host writes or a trim completes.
 module hsw_wm_ctrl
   import hsw_pkg::*;
 (
@@ -22,7 +23,8 @@ module hsw_wm_ctrl
     input  logic                                 victim_done_i,
     input  logic                                 sb_freed_i,
     input  logic                                 gc_busy_i,
-    input  logic                                 host_sb_req_i,
+    input  logic                                 host_write_i,
+    input  logic                                 host_throttled_i,
     input  logic                                 trim_done_i,
     input  logic           [   StatIncWidth-1:0] sys_units_i,
     input  logic                                 sys_close_i,
@@ -93,21 +95,40 @@ module hsw_wm_ctrl
 
   assign status_o = status;
 
-  // Pads and system units programmed since the last pick. On an idle drive they are what a relocation costs, since
-  // the erase barrier pads the GC write points' die-pages and the journal die-page of the erase record.
+  // Pads and system units programmed since the pick before the last one, and whether the host stayed quiet since the
+  // last pick (no write, and never without a credit, since a host without one may be waiting for it). On an idle
+  // drive those units are what a relocation costs, because the erase barrier pads the GC write points' die-pages and
+  // the journal die-page of the erase record. The pads of a victim come after the next pick when the GC engine takes
+  // two victims at once, so we count two pick intervals. Under host writes GC must go on whatever its victims cost,
+  // or the pool drains.
   localparam int unsigned CostWidth = SbCountWidth;
   logic [CostWidth-1:0] cost_q;
+  logic [CostWidth-1:0] cost_prev_q;
   logic [CostWidth:0] cost_sum;
+  logic [CostWidth:0] cost_two;
+  logic [CostWidth-1:0] cost;
+  logic quiet_q;
 
   assign cost_sum = {1'b0, cost_q} + (CostWidth + 1)'(sys_units_i);
+  assign cost_two = {1'b0, cost_q} + {1'b0, cost_prev_q};
+  assign cost = cost_two[CostWidth] ? '1 : cost_two[CostWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cost_q <= '0;
-    end else if (!ready_i || pick_valid_i) begin
-      cost_q <= '0;
+      cost_q      <= '0;
+      cost_prev_q <= '0;
+      quiet_q     <= 1'b1;
+    end else if (!ready_i) begin
+      cost_q      <= '0;
+      cost_prev_q <= '0;
+      quiet_q     <= 1'b1;
+    end else if (pick_valid_i) begin
+      cost_q      <= '0;
+      cost_prev_q <= cost_q;
+      quiet_q     <= 1'b1;
     end else begin
       cost_q <= cost_sum[CostWidth] ? '1 : cost_sum[CostWidth-1:0];
+      if (host_write_i || host_throttled_i) quiet_q <= 1'b0;
     end
   end
 
@@ -121,8 +142,8 @@ module hsw_wm_ctrl
 
   assign below_reserve = ready_i && (free_count_i < cfg_i.wm_reserve);
   assign pick_frees = (pick_i.count < sb_units_q) ? sb_units_q - pick_i.count : '0;
-  assign futile_pick = pick_valid_i && ((pick_frees < cost_q) ||
-      (!gc_urgent_q && (pick_frees <= (sb_units_q >> FutileShift))));
+  assign futile_pick = pick_valid_i && (((!gc_urgent_q || quiet_q) && (pick_frees <= (sb_units_q >> FutileShift))) ||
+      (quiet_q && (pick_frees < cost)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,24 +170,36 @@ module hsw_wm_ctrl
     end
   end
 
-  // A futile pick holds GC, urgent mode included, until the host asks for a superblock, so at most one such victim
-  // is relocated for each superblock the host takes. A completed trim also ends the hold, since it may have left a
-  // victim worth taking that a host only trimming and flushing would otherwise wait for. GC's own superblocks and
-  // the system stream's must not end it, or an idle drive would relocate futile victims into them for ever.
+  // Under host writes a futile pick holds GC outside urgent mode until the free count falls below its value at the
+  // pick, so at most one full victim is relocated for each superblock the host fills. A quiet pick holds GC in both
+  // modes until the host writes or a trim completes, which may have left a victim worth taking. There the free
+  // count must not end the hold, because GC's own write points take superblocks, and an idle drive would relocate
+  // futile victims into them for ever.
   logic futile_q;
+  logic futile_quiet_q;
+  logic [FreeCountWidth-1:0] futile_free_q;
+  logic quiet_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      futile_q <= 1'b0;
-    end else if (!ready_i || host_sb_req_i || trim_done_i) begin
+      futile_q       <= 1'b0;
+      futile_quiet_q <= 1'b0;
+      futile_free_q  <= '0;
+    end else if (!ready_i) begin
       futile_q <= 1'b0;
     end else if (futile_pick) begin
-      futile_q <= 1'b1;
+      futile_q       <= 1'b1;
+      futile_quiet_q <= quiet_q;
+      futile_free_q  <= free_count_i;
+    end else if (futile_quiet_q ? (host_write_i || trim_done_i) :
+                 (gc_urgent_q || (free_count_i < futile_free_q))) begin
+      futile_q <= 1'b0;
     end
   end
 
-  assign gc_run_o    = ready_i && (gc_run_q || gc_urgent_q) && !futile_q;
-  assign gc_urgent_o = ready_i && gc_urgent_q && !futile_q;
+  assign quiet_hold  = futile_q && futile_quiet_q;
+  assign gc_run_o    = ready_i && ((gc_run_q && !futile_q) || (gc_urgent_q && !quiet_hold));
+  assign gc_urgent_o = ready_i && gc_urgent_q && !quiet_hold;
 
   // Writes are metered while GC runs and has work, so the pool neither drains nor climbs to the stop threshold
   // in steady state. Credits come only from victims, so we stop metering after IdleLimit cycles without one in
@@ -187,7 +220,7 @@ module hsw_wm_ctrl
   end
 
   assign gc_idle_long = idle_q == IdleWidth'(IdleLimit);
-  assign meter = ready_i && !gc_idle_long && !futile_q && (gc_urgent_q || gc_run_q);
+  assign meter = ready_i && !gc_idle_long && ((gc_urgent_q && !quiet_hold) || (gc_run_q && !futile_q));
   assign wr_allow_o = ready_i && !meter;
 
   // Victims whose relocations have all finished and that wait for the erase barrier and the erase. They are as good

@@ -18,7 +18,8 @@ module tb_hsw_wm_ctrl;
   logic victim_done;
   logic sb_freed;
   logic gc_busy;
-  logic host_sb_req;
+  logic host_write;
+  logic host_throttled;
   logic trim_done;
   logic [StatIncWidth-1:0] sys_units;
   logic sys_close;
@@ -47,7 +48,8 @@ module tb_hsw_wm_ctrl;
       .victim_done_i (victim_done),
       .sb_freed_i    (sb_freed),
       .gc_busy_i     (gc_busy),
-      .host_sb_req_i (host_sb_req),
+      .host_write_i  (host_write),
+      .host_throttled_i(host_throttled),
       .trim_done_i   (trim_done),
       .sys_units_i   (sys_units),
       .sys_close_i   (sys_close),
@@ -164,11 +166,11 @@ module tb_hsw_wm_ctrl;
     repeat (n) @(negedge clk);
   endtask
 
-  // The host asks for a superblock, which ends a futile victim's hold
-  task automatic host_request();
-    host_sb_req = 1'b1;
+  // A host write, which ends a hold that a pick without host writes before it started
+  task automatic host_write_pulse();
+    host_write = 1'b1;
     step();
-    host_sb_req = 1'b0;
+    host_write = 1'b0;
   endtask
 
   task automatic do_pick(longint unsigned count);
@@ -274,7 +276,7 @@ module tb_hsw_wm_ctrl;
   task automatic phase_hysteresis(int cycles_to_run);
     bit run_m, urgent_m;
     // a full victim of the recompute phase may still hold GC
-    host_request();
+    host_write_pulse();
     free_count = 13'(m_start_off + 1);
     step(2);
     run_m = free_count < m_start_on;
@@ -305,16 +307,17 @@ module tb_hsw_wm_ctrl;
   // charges. The free count stays fixed during the victim.
   task automatic phase_meter(int victims);
     longint signed carry = 0;
-    // charges since the previous pick, which a victim must free more than to keep GC running
+    // charges over the last two pick intervals, which a victim must free at least to keep GC running
     longint unsigned cost = 0;
+    longint unsigned cost_prev = 0;
     // the setpoint must not move with the victims' ratio during the phase
     wm_cfg.stop_gain = '0;
-    host_request();
+    host_write_pulse();
     step(1024 + Settle);
     model_watermarks();
     check_status("meter setup");
     for (int n = 0; n < victims; n++) begin
-      longint unsigned count = $urandom_range(1, m_units - lmax(m_units >> 5, cost) - 1);
+      longint unsigned count = $urandom_range(1, m_units - lmax(m_units >> 5, cost + cost_prev) - 1);
       longint signed error, expected, bonus, charges, earned, half, at_half, net;
       longint unsigned kp = m_units >> wm_cfg.kp_shift;
       longint start_credits;
@@ -337,6 +340,7 @@ module tb_hsw_wm_ctrl;
       model_fold(count);
       // charges land after the proportional term and before the first relocation, so the debt is paid first
       step(6);
+      cost_prev = cost;
       cost = 0;
       repeat ($urandom_range(3)) begin
         int units = $urandom_range(lmin(20, m_units / 8));
@@ -375,9 +379,12 @@ module tb_hsw_wm_ctrl;
     end
   endtask
 
-  // A nearly full victim past the start watermark pauses GC until the host asks for a superblock, and in urgent
-  // mode so does a victim that frees less than the pads and records since the previous pick
+  // A nearly full victim pauses GC outside urgent mode, until the free count falls under host writes and until the
+  // host writes or a trim completes after a quiet pick. After a quiet pick, a victim that frees less than the pads
+  // and records programmed since the previous pick pauses urgent GC as well.
   task automatic phase_futile();
+    longint unsigned frees;
+    longint unsigned charged;
     // without the stop term the watermarks do not move with the full victim's ratio
     wm_cfg.stop_gain = '0;
     step(2 * Settle + 1100);
@@ -397,40 +404,80 @@ module tb_hsw_wm_ctrl;
     step(Settle);
     model_watermarks();
     check_status("futile pick");
-    // a superblock that GC itself takes does not end the hold
+    // without host writes since the previous pick, a superblock that GC itself takes does not end the hold
     free_count = free_count - 1'b1;
     step(3);
-    if (gc_run) fail("futile: GC resumed without a host request");
-    host_request();
+    if (gc_run) fail("futile: GC resumed without a host write after a quiet pick");
+    host_write_pulse();
     step(2);
-    if (!gc_run) fail("futile: GC did not resume once the host asked for a superblock");
+    if (!gc_run) fail("futile: GC did not resume once the host wrote");
 
-    // in urgent mode a victim is futile only when it frees less than the pads and records since the last pick
+    // under host writes the hold ends once the free count falls
+    step(Settle);
+    free_count = 13'(m_start_on);
+    step(3);
+    host_write_pulse();
+    do_pick(m_units - (m_units >> 6));
+    model_fold(m_units - (m_units >> 6));
+    step(2);
+    if (gc_run) fail("futile: GC still running after a full victim under host writes");
+    step(Settle);
+    if (gc_run) fail("futile: GC resumed before the free count fell");
+    free_count = free_count - 1'b1;
+    step(3);
+    if (!gc_run) fail("futile: GC did not resume once the host took a superblock");
+
+    // in urgent mode and without host writes, a victim that frees less than the pads and records is futile
     free_count = 13'(m_urgent_on - 1);
     step(3);
     if (!gc_urgent || !gc_run || wr_allow) fail("futile: not urgent and metered below urgent_on");
-    do_pick(m_units - (m_units >> 6));
-    model_fold(m_units - (m_units >> 6));
+    do_pick(m_units / 2);
+    model_fold(m_units / 2);
     step(3);
-    if (!gc_urgent || !gc_run) fail("futile: a victim that costs nothing held urgent GC");
+    if (!gc_urgent || !gc_run) fail("futile: a victim that frees more than it costs held urgent GC");
     // the ratio folds in both picks only if the second comes after the first one's recompute
     step(Settle);
-    sys_units = 5'(lmin((m_units >> 6) + 1, 31));
-    step();
-    sys_units = '0;
-    do_pick(m_units - (m_units >> 6));
-    model_fold(m_units - (m_units >> 6));
-    step(3);
-    if ((m_units >> 6) < 31) begin
-      if (gc_urgent || gc_run || !wr_allow) fail("futile: a victim that costs more than it frees kept urgent GC");
-      free_count = free_count - 1'b1;
-      step(3);
-      if (gc_urgent || gc_run) fail("futile: urgent GC resumed without a host request");
-      trim_done = 1'b1;
+    frees = (m_units >> 5) + 1;
+    charged = 0;
+    while (charged <= frees) begin
+      sys_units = 5'(lmin(31, frees + 1 - charged));
+      charged += lmin(31, frees + 1 - charged);
       step();
-      trim_done = 1'b0;
-      step(2);
-      if (!gc_urgent || !gc_run) fail("futile: urgent GC did not resume once a trim completed");
+    end
+    sys_units = '0;
+    do_pick(m_units - frees);
+    model_fold(m_units - frees);
+    step(3);
+    if (gc_urgent || gc_run || !wr_allow) fail("futile: a victim that costs more than it frees kept urgent GC");
+    free_count = free_count - 1'b1;
+    step(3);
+    if (gc_urgent || gc_run) fail("futile: urgent GC resumed without a host write or trim");
+    trim_done = 1'b1;
+    step();
+    trim_done = 1'b0;
+    step(2);
+    if (!gc_urgent || !gc_run) fail("futile: urgent GC did not resume once a trim completed");
+    // after a host write, or with the host out of credits, the costs do not hold urgent GC
+    for (int variant = 0; variant < 2; variant++) begin
+      step(Settle);
+      charged = 0;
+      while (charged <= frees) begin
+        sys_units = 5'(lmin(31, frees + 1 - charged));
+        charged += lmin(31, frees + 1 - charged);
+        step();
+      end
+      sys_units = '0;
+      if (variant == 0) host_write = 1'b1;
+      else host_throttled = 1'b1;
+      step();
+      host_write = 1'b0;
+      host_throttled = 1'b0;
+      do_pick(m_units - frees);
+      model_fold(m_units - frees);
+      step(3);
+      if (!gc_urgent || !gc_run)
+        fail($sformatf("futile: a victim that costs more than it frees held urgent GC with the host %s",
+                       variant == 0 ? "writing" : "out of credits"));
     end
     step(Settle);
     model_watermarks();
@@ -525,7 +572,8 @@ module tb_hsw_wm_ctrl;
     sb_freed = 1'b0;
     victim_done = 1'b0;
     gc_busy = 1'b1;
-    host_sb_req = 1'b0;
+    host_write = 1'b0;
+    host_throttled = 1'b0;
     trim_done = 1'b0;
     sys_units = '0;
     sys_close = 1'b0;
