@@ -483,7 +483,7 @@ a large trim, for instance) keeps more free superblocks ready for bursts. The st
 term that shrinks as victims get fuller, because each full victim frees little and a long run toward a high stop
 threshold costs write amplification. Both are capped at half of the free space that the write points leave
 (``reach``), which is what keeps them reachable for any setting: if the data grows until the cap falls below the
-floor, GC runs whenever it has a victim worth taking and the host is metered, but neither stalls. The urgent watermark never drops below the
+floor, GC runs continuously and the host is metered, but neither stalls. The urgent watermark never drops below the
 reserve plus the GC write points, the system stream and one checkpoint.
 
 While GC runs, writes are metered. Each victim pays ``(1 - u) x S`` credits as its relocations land, so one
@@ -516,14 +516,15 @@ full victims without end (``urgent_reads``). So the controller counts closed sys
 system stream less releases) and requests a checkpoint once more than ``CKPT_SB + 1`` wait. The margin keeps a
 checkpoint's own superblocks, which close after its ``C``, from asking for the next one.
 
-Two rules replace the firmware rules of the previous release. A victim that frees under 1/32 of a superblock, or
-fewer units than the pads and system units programmed since the previous pick, pauses GC until the host asks for a
-superblock or a trim completes. The first test applies outside urgent mode only, so GC cannot grind on full victims
-toward a stop threshold it cannot reach. The second applies in urgent mode too, because on an idle drive every
-victim pays a padded GC die-page and the padded journal die-page of its erase record. On one die of 4 pages (S = 48)
-that is about 30 units, and urgent GC that took such victims ran without end and drove the pool below the reserve
-(``urgent_idle_exit``). A superblock taken by GC or the system stream does not end the pause, because those victims
-would then feed it. And since the urgent and start watermarks always stay above the host floor of the
+Two rules replace the firmware rules of the previous release. A victim that frees under 1/32 of a superblock pauses GC
+outside urgent mode until the host has taken a superblock, so GC cannot grind on full victims toward a stop threshold
+it cannot reach. Without host writes, a victim that frees less than the pads and records programmed over the last two
+picks pauses GC in urgent mode too, until the host writes or a trim completes. On an idle drive every victim pays a
+padded GC die-page and the padded journal die-page of its erase record, about 30 units on one die of 4 pages (S = 48),
+and urgent GC that took such victims ran without end and drove the pool below the reserve (``urgent_idle_exit``).
+Under host writes the cost test is left out, because the GC write points also pad there while GC waits for credits,
+and holding GC let the host drain the pool (``flat_7``). A host without a write credit does not count as quiet, since
+it may be waiting for one. And since the urgent and start watermarks always stay above the host floor of the
 superblock manager (the reserve plus the GC write points), GC always runs before the host is refused a superblock.
 
 Storage

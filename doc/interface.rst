@@ -843,16 +843,17 @@ values in use read back from WM_START_CUR and WM_URGENT_CUR. For example, with 1
 (0x47AE), SB_TOTAL = 1,000 and the reset policy, spare is 280, hold 7 and reach 136. With WM_RESERVE 2, room is 6,
 urgent is 7 and 8, start_on is 10 and start_off with *v* = 0.7 is 13.
 
-GC runs from below start_on until the free count reaches start_off, and in urgent mode, which starts below
-urgent_on and ends at urgent_off. A pick is futile when the victim frees fewer units (``S - c``) than the pad,
-journal and checkpoint units programmed since the previous pick, and, outside urgent mode, also when it frees 1/32 of
-a superblock or less (``c + (S >> 5) >= S``). A futile pick stops GC, in urgent mode too, until the host asks for a
-superblock or a trim completes, so at most one such victim is relocated for each superblock the host takes. While
-stopped, STATUS.GC_URGENT reads 0, GC takes no ordinary victim and host writes are not metered. Superblocks taken by
-GC's write points or the system stream do not end the stop. On an idle drive the units since the previous pick are
-what a relocation costs, since the erase barrier pads the GC write points' die-pages and the journal die-page of the
-erase record. For example, on one die of 4 pages (S = 48) they come to about 30 units, so on an idle drive a victim
-with more than 18 valid units that follows such a relocation is futile.
+GC runs from below start_on until the free count reaches start_off, and in urgent mode, which starts below urgent_on
+and ends at urgent_off. Outside urgent mode a victim that frees 1/32 of a superblock or less (``c + (S >> 5) >= S``)
+stops GC until the free count falls below its value at that pick, so at most one such victim is relocated for each
+superblock the host takes. A pick is quiet when no host write was accepted, and the front end held a write credit in
+every cycle, since the previous pick. A quiet pick whose victim frees 1/32 of a superblock or less, or fewer units
+(``S - c``) than the pad, journal and checkpoint units programmed since the pick before the previous one, stops GC in
+urgent mode too, until the host writes or a trim completes. The free count does not end this stop, because GC's own
+write points take superblocks. While it lasts, STATUS.GC_URGENT reads 0, GC takes no ordinary victim and host writes
+are not metered. On an idle drive those units are what a relocation costs, since the erase barrier pads the GC write
+points' die-pages and the journal die-page of the erase record. For example, on one die of 4 pages (S = 48) a
+relocation pads about 30 units there, so a victim with more than 18 valid units is futile.
 
 The victim selector keeps closed superblocks in 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with
 ``k = max(0, ceil(log2(S)) - 5)``. A bucket lists its superblocks in the order they entered it, and its head is the
