@@ -530,9 +530,15 @@ full victims without end (``urgent_reads``). So the controller counts closed sys
 system stream less releases) and requests a checkpoint once more than ``CKPT_SB + 1`` wait. The margin keeps a
 checkpoint's own superblocks, which close after its ``C``, from asking for the next one.
 
-Two rules replace the firmware rules of the previous release. A victim that frees under 1/32 of a superblock pauses
-GC outside urgent mode until the host has taken a superblock, so GC cannot grind on full victims toward a stop
-threshold it cannot reach. And since the urgent and start watermarks always stay above the host floor of the
+Two rules replace the firmware rules of the previous release. A victim that frees under 1/32 of a superblock pauses GC
+outside urgent mode until the host has taken a superblock, so GC cannot grind on full victims toward a stop threshold
+it cannot reach. Without host writes, a victim that frees less than the pads and records programmed over the last two
+picks pauses GC in urgent mode too, until the host writes or a trim completes. On an idle drive every victim pays a
+padded GC die-page and the padded journal die-page of its erase record, about 30 units on one die of 4 pages (S = 48),
+and urgent GC that took such victims ran without end and drove the pool below the reserve (``urgent_idle_exit``).
+Under host writes the cost test is left out, because the GC write points also pad there while GC waits for credits,
+and holding GC let the host drain the pool (``flat_7``). A host without a write credit does not count as quiet, since
+it may be waiting for one. And since the urgent and start watermarks always stay above the host floor of the
 superblock manager (the reserve plus the GC write points), GC always runs before the host is refused a superblock.
 
 Storage

@@ -1802,6 +1802,7 @@ module hsw_tb_top
       "journal_ring": test_journal_ring();
       "copy_done_across_reset": test_copy_done_across_reset();
       "rebuild_ckpt_copy_bad_data": test_rebuild_ckpt_copy_bad_data();
+      "urgent_idle_exit": test_urgent_idle_exit();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1842,6 +1843,7 @@ module hsw_tb_top
   // Register file, statistics and urgent GC on an idle small drive
   `include "hsw_tb_tests_config.svh"
   `include "hsw_tb_tests_restart.svh"
+  `include "hsw_tb_tests_urgent.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
