@@ -870,3 +870,99 @@ E14 concern the erase records.
        units were written twice. Only the REBUILD_CYCLES of ``power_trim_ckpt`` was measured again (111,314 against
        108,473)
      - ``power_trim_ckpt``
+
+Settings, GC pool, checkpoint copy and copy-done review
+-------------------------------------------------------
+
+The rows RC1 to RC13 come from a review of four later changes, by a reviewer who got only the requirements and
+``interface.rst``, ``durability.rst`` and ``architecture.rst``: the settings copied at FORMAT or START, the GC pool
+of 16 handles, rebuild's scratch slots for checkpoint part units, and the format drain's count of matched
+copy-dones. Every case was worked from the documents and none was run by the reviewer. Where the fix column says
+"open", the design is unchanged and the case stands among the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 6 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix or the reason for none
+     - covered by
+   * - RC1
+     - GEO_BLOCKS may be 2 or 3 on one die of 4 pages. FORMAT is accepted, and its checkpoint cannot get two system
+       superblocks, so FORMAT_BUSY stays high until reset
+     - high
+     - open. The smallest legal geometry must be defined and refused below it
+     - no test
+   * - RC2
+     - Firmware writes a new BBT_BASE for the next format. A plane that fails during the drain gets its row at the
+       old base, and the new format erases and uses it
+     - medium
+     - open
+     - no test
+   * - RC3
+     - The checkpoint record stores no geometry, so a START whose geometry differs from the format's can rebuild a
+       wrong map and report success
+     - medium
+     - open
+     - no test
+   * - RC4
+     - "A refused FORMAT changes nothing" meets the statistics, REBUILD_STATUS and the FREE_COUNT low mark, which
+       the documents tie to "the last FORMAT write"
+     - low
+     - open in the documents. The design restarts them only at an accepted FORMAT
+     - ``format_refused_keeps_ctrl``
+   * - RC5
+     - The settings copy before the first FORMAT or START is not stated, the values in use cannot be read back,
+       and the alignments of FOOTER_BASE and MAP_BASE are not checked at FORMAT
+     - low
+     - open
+     - no test
+   * - RC6
+     - WM_RAW_UNITS, WM_RAW_RECIP, SB_TOTAL and CKPT_SB, which derive from the geometry, act at once, so writing
+       them ahead for the next format changes the running drive's watermarks
+     - medium
+     - open. They are run-time settings by design, which the Power-on sequence says
+     - no test
+   * - RC7
+     - With the pool dry and the allocator holding part of a group, cold relocations that land afterwards could
+       make a split possible that a test made only when the pool ran dry would miss
+     - medium
+     - not seen in the runs. Whether the split condition is re-tested every cycle was not checked against the
+       design
+     - ``gc_pool_small``, ``gc_pool_20``, ``gc_pool_small_no_hot_cold``
+   * - RC8
+     - Whether each split GC read counts as one read for read-disturb refresh is not stated
+     - low
+     - open in the documents
+     - no test
+   * - RC9
+     - Read literally, a die's next part-unit read waits until its slot is read out, and a copy with unreadable
+       data is never read out, so that die's walk would stop
+     - medium
+     - the rebuild goes on past a bad copy in every run with one, so the fault is in the wording
+     - ``rebuild_ckpt_copy_bad_data_*``, ``power_gc_uncorr_ckpt_data_first``, ``power_gc_uncorr_ckpt_data_second``
+   * - RC10
+     - "The place ends up holding the whole of one copy" needs the two copies' writes to one place to land in order,
+       and the documents give no wait between them
+     - low
+     - open in the documents
+     - ``rebuild_ckpt_copy_bad_data_*`` (both orders of the two copies' statuses)
+   * - RC11
+     - The journal unit address REBUILD_BASE + 8 KiB contradicts the 32 slots given elsewhere
+     - low
+     - open in the documents
+     - no test
+   * - RC12
+     - No document says when ``hcopy_ready_o`` may be low. If it fell with READY, the format drain would never get
+       its copy-dones
+     - low
+     - open in the documents. The drain runs with copy-dones taken in every format test with a BUFFER_HIT open
+     - ``review_format_buffered``, ``copy_done_across_reset_four``
+   * - RC13
+     - Whether a command taken in the cycle of a FORMAT write counts before or after the statistics restart, and
+       whether commands that complete INVALID count in statistics 0 to 3, is not stated
+     - low
+     - open in the documents
+     - ``stats_count_at_accept``

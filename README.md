@@ -58,7 +58,8 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
   recomputes the start, stop and urgent watermarks with hysteresis against the over-provisioning that LBA_COUNT
   leaves, meters host credits per victim with a proportional term on the free count, pays back the superblocks a
   checkpoint releases, and keeps pacing the host at the metered rate for a bounded time after GC pauses.
-- APB register file, 32 64-bit statistics read coherently, exception queue with a count of dropped entries and
+- APB register file whose geometry, DRAM bases, GC pool, watermarks and durability settings reach the datapath only
+  at an accepted FORMAT or REBUILD_CTRL.START, 32 64-bit statistics read coherently, exception queue with a count of dropped entries and
   interrupt, DRAM error responses reported as exceptions, and a C register header (`include/hsw_regs.h`).
 - Format at any time, also without a reset: the block lets the commands in flight finish (and an anchor switch
   erase the superblock it left), drains its DRAM and flash ports and its buffer releases, resets everything but the
@@ -192,12 +193,6 @@ weakness found on the way, with its reason.
   `power_gc_uncorr` (seed 104) lost GC's uncorrectable record of an LBA the same way, and the LBA then mapped to a
   unit that GC had erased.
   The anchor case was found by reading the rebuild steps, not by a test.
-- A checkpoint copy whose spare reads OK but whose data does not still lands in DRAM over the other copy. Rebuild
-  then clears the unit's presence byte and fails with info 2, although the other copy was good.
-  `power_gc_uncorr_ckpt_data` failed this way before the last merges and passes on the merged design, which was
-  not traced, so the case may simply not arise on its seed now. When the two copies' DRAM writes and statuses come in opposite
-  orders on two channels, the bad unit can still stand with its byte set, which no test makes. Reading each run
-  into scratch and copying only the good units is not built (`doc/durability.rst`, How rebuild reads the flash).
 - The two copies of a checkpoint unit share a die, one page apart in the same block, when the die-pages from the
   start of copy 0 to the start of copy 1 are a multiple of the dies in use. A failure of that block then fails the
   rebuild. Found by reasoning, no test.
@@ -280,8 +275,13 @@ weakness found on the way, with its reason.
   151 s at cycle 3,065,981), so the race the test is after is not produced.
 - The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
   ordinary victim, so host writes wait in urgent mode until trims lower a count. The urgent watermarks are not capped
-  like the start and stop watermarks, so a drive whose data leaves less than half the write points' free space runs
-  GC in urgent mode without end.
+  like the start and stop watermarks. An idle drive whose data leaves too little free space stops GC on a futile
+  quiet pick below urgent_on, and urgent mode comes back when the host writes again. On seed 4 of
+  `urgent_idle_exit` and `urgent_idle_exit_small` (listed) GC stops, but the erase records of the last victims picked
+  in urgent mode take the free pool to 1, below WM_RESERVE 2, with no failure injected.
+- The review of the settings copy, the GC pool of 16, rebuild's scratch slots and the copy-done count left rows RC1
+  to RC13 open (`doc/design_review.rst`). RC1 is a hang: a geometry of one die with 2 or 3 blocks is accepted and its
+  format never ends. RC2, RC3 and RC6 concern settings written for a later format or rebuild, none with a test.
 - The system stream may take the reserve for an erase record that the record stage offers while the journal is not
   ready, before anyone knows whether that victim is durable. A GC or cold program failure that then finds the pool
   empty would hold `all_durable` and, with it, the erase that refills the pool. `fail_gc_program` hung this way
