@@ -79,7 +79,7 @@ def parse_known(path):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            fields = [field.strip() for field in line.split("|", 2)]
+            fields = [field.strip() for field in re.split(r"\s\|\s", line, maxsplit=2)]
             where = f"{os.path.relpath(path, ROOT)}:{number}"
             if len(fields) < 3 or not all(fields):
                 raise ValueError(f"{where}: expected 'name | message | reason'")
