@@ -104,8 +104,10 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 ## Measured results
 
 The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in the last
-`.ci/run` of the whole suite on a clean clone of the merged design (199 passed, 0 failed, 6 listed, one of which,
-`power_gc_uncorr_ckpt_data`, passed and is no longer listed). The timing figures come from the synthesized netlist at the slow
+`.ci/run` of the whole suite on a clean clone of the merged design (229 passed, 2 failed, 6 listed; the two that
+failed, `power_gc_uncorr_journal` and `urgent_idle_exit_small`, failed on their listed causes but with lines that the
+list did not yet name, and both were then run again and counted as listed). The rebuild-time row predates rebuild's
+scratch copy of checkpoint part units, which adds about 5%. The timing figures come from the synthesized netlist at the slow
 corner (`doc/synthesis.rst`), which was last made before this round's changes. Only some units have been placed and
 routed, one at a time (`make pnr`), so the figures do not show that the design closes at 450 MHz.
 
