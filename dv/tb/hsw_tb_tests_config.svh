@@ -355,40 +355,12 @@
     idle_poll_running = 0;
   endtask
 
-  task automatic test_urgent_idle_exit_small();
+  // Idle drive: within a bound GC must leave urgent mode and the dies go quiet, and the free count and its lowest
+  // value since format must stay at or above WM_RESERVE with no exception queued
+  task automatic check_idle_settles(input string name);
     logic [31:0] fc, ex;
-    int unsigned unit_total, superblock_units, written;
     longint unsigned idle_start, exit_bound, quiet, last_write, writes_seen, programs0, erases0, reads0;
     bit settled = 0;
-
-    // WM_SPAN, WM_GAIN and the shifts of WM_METER at their reset values, CKPT_SB by its rule
-    wm_span = 32'h1212_1002;
-    wm_start_gain = 0;
-    wm_stop_gain = 4;
-    wm_ewma_shift = 3;
-    wm_kp_shift = 3;
-    setup_models();
-    unit_total = geo_channels * geo_dies_per_channel * NumPlanes * 4 * geo_pages;
-    superblock_units = unit_total - ((unit_total + 255) / 256 + 15) / 16 * 16;
-    wm_ckpt_sb = (2 * ((geo_lba_count + 1023) / 1024 + 2 * ((geo_blocks + 127) / 128)) + 64 + superblock_units - 1) /
-                 superblock_units;
-    configure();
-    format_and_enable();
-    $display("urgent_idle_exit_small: S %0d, CKPT_SB %0d, LBA_COUNT %0d", superblock_units, wm_ckpt_sb,
-             geo_lba_count);
-
-    written = geo_lba_count * 60 / 100;
-    for (int unsigned l = 0; l < written; l++) begin
-      u_host.push_write(l);
-      feed(64);
-    end
-    for (int i = 0; i < 100; i++) begin
-      u_host.push_write($urandom_range(written - 1));
-      feed(64);
-    end
-    u_host.push_flush();
-    wait_idle("writes and flush");
-    wm_show("host idle");
 
     exit_bound = 4 * 64'(geo_blocks - 2) *
                  (64'(geo_pages) * (u_flash.t_read + u_flash.t_prog) + u_flash.t_erase + 2 * u_flash.t_prog);
@@ -421,15 +393,15 @@
     reg_read(RegFreeCount, fc);
     reg_read(RegExcStatus, ex);
     wm_show("idle end");
-    $display("urgent_idle_exit_small: %0d idle cycles (bound %0d), %0d programs, %0d erases and %0d reads at the dies, last program or erase at cycle %0d, urgent last seen at cycle %0d, STATUS 0x%h, free count polled %0d times, lowest %0d",
-             cycle - idle_start, exit_bound + quiet, st_programs - programs0, st_erases - erases0, st_reads - reads0,
-             last_write, idle_urgent_at, idle_status, idle_polls, idle_free_min);
+    $display("%s: %0d idle cycles (bound %0d), %0d programs, %0d erases and %0d reads at the dies, last program or erase at cycle %0d, urgent last seen at cycle %0d, STATUS 0x%h, free count polled %0d times, lowest %0d",
+             name, cycle - idle_start, exit_bound + quiet, st_programs - programs0, st_erases - erases0,
+             st_reads - reads0, last_write, idle_urgent_at, idle_status, idle_polls, idle_free_min);
     if (!settled)
-      tb_error($sformatf("urgent_idle_exit_small: GC did not settle within %0d idle cycles: urgent last seen at cycle %0d, last program or erase at cycle %0d, STATUS 0x%h",
-                         exit_bound + quiet, idle_urgent_at, last_write, idle_status));
+      tb_error($sformatf("%s: GC did not settle within %0d idle cycles: urgent last seen at cycle %0d, last program or erase at cycle %0d, STATUS 0x%h",
+                         name, exit_bound + quiet, idle_urgent_at, last_write, idle_status));
     if (idle_free_min < wm_reserve || fc[28:16] < wm_reserve)
-      tb_error($sformatf("urgent_idle_exit_small: free count fell below the reserve of %0d (lowest polled %0d, lowest since format %0d)",
-                         wm_reserve, idle_free_min, fc[28:16]));
+      tb_error($sformatf("%s: free count fell below the reserve of %0d (lowest polled %0d, lowest since format %0d)",
+                         name, wm_reserve, idle_free_min, fc[28:16]));
     if (ex[7:0] != 0) begin
       logic [31:0] data;
       int unsigned codes[int unsigned];
@@ -440,8 +412,149 @@
         codes[data[31:28]] = codes.exists(data[31:28]) ? codes[data[31:28]] + 1 : 1;
       end
       foreach (codes[c]) list = {list, $sformatf(" code %0d x%0d", c, codes[c])};
-      tb_error($sformatf("urgent_idle_exit_small: %0d exceptions queued with no failure injected:%s", ex[7:0], list));
+      tb_error($sformatf("%s: %0d exceptions queued with no failure injected:%s", name, ex[7:0], list));
     end
+  endtask
+
+  // WM_SPAN, WM_GAIN and the shifts of WM_METER at their reset values, CKPT_SB by its rule
+  function automatic void reset_policy_settings();
+    int unsigned unit_total, superblock_units;
+    wm_span = 32'h1212_1002;
+    wm_start_gain = 0;
+    wm_stop_gain = 4;
+    wm_ewma_shift = 3;
+    wm_kp_shift = 3;
+    setup_models();
+    unit_total = geo_channels * geo_dies_per_channel * NumPlanes * 4 * geo_pages;
+    superblock_units = unit_total - ((unit_total + 255) / 256 + 15) / 16 * 16;
+    wm_ckpt_sb = (2 * ((geo_lba_count + 1023) / 1024 + 2 * ((geo_blocks + 127) / 128)) + 64 + superblock_units - 1) /
+                 superblock_units;
+    $display("policy: S %0d, CKPT_SB %0d, LBA_COUNT %0d", superblock_units, wm_ckpt_sb, geo_lba_count);
+  endfunction
+
+  task automatic test_urgent_idle_exit_small();
+    int unsigned written;
+
+    reset_policy_settings();
+    configure();
+    format_and_enable();
+
+    written = geo_lba_count * 60 / 100;
+    for (int unsigned l = 0; l < written; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    for (int i = 0; i < 100; i++) begin
+      u_host.push_write($urandom_range(written - 1));
+      feed(64);
+    end
+    u_host.push_flush();
+    wait_idle("writes and flush");
+    wm_show("host idle");
+    check_idle_settles("urgent_idle_exit_small");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // The smallest geometry that FORMAT and REBUILD_CTRL.START accept. The superblocks that can hold data (all but
+  // the anchor superblocks 0 and 1, and 4,095 where the geometry has it) must outnumber 2W + WM_RESERVE + 3, which
+  // gives the blocks per plane below on a geometry without superblock 4,095.
+  function automatic int unsigned smallest_legal_blocks();
+    return 2 + 2 * (HotColdEn ? 4 : 3) + wm_reserve + 3 + 1;
+  endfunction
+
+  // A refused FORMAT or START raises exactly one configuration error and starts nothing. A FORMAT that was taken
+  // instead is followed until it ends, to tell a slow format from one that never ends.
+  task automatic expect_refused(input string when, input logic [31:0] ctrl_before);
+    logic [31:0] st, rebuild;
+    longint unsigned start = cycle;
+    expect_exceptions(when, 1);
+    expect_ctrl(when, ctrl_before);
+    reg_read(RegStatus, st);
+    reg_read(RegRebuildStatus, rebuild);
+    if (st[1:0] != 2'b00 || rebuild[0]) begin
+      tb_error($sformatf("%s: STATUS reads 0x%h and REBUILD_STATUS 0x%h, READY, FORMAT_BUSY or the rebuild's run bit set",
+                         when, st, rebuild));
+      while ((st[1] || rebuild[0]) && cycle - start < 4 * watchdog_cycles + 64'(geo_blocks) * 20000) begin
+        wait_cycles(1024);
+        reg_read(RegStatus, st);
+        reg_read(RegRebuildStatus, rebuild);
+      end
+      tb_error($sformatf("%s: STATUS reads 0x%h and REBUILD_STATUS 0x%h %0d cycles after the write", when, st,
+                         rebuild, cycle - start));
+      finish_test();
+    end
+    $display("%s: refused with one configuration error, STATUS 0x%h, REBUILD_STATUS 0x%h", when, st, rebuild);
+  endtask
+
+  // One die: FORMAT on 2 and 3 blocks per plane and on the largest number the rule refuses, START on that number,
+  // and FORMAT on the smallest legal number with WM_RESERVE one higher, each refused with CTRL left as it was. The
+  // drive is then formatted on the smallest legal geometry and carries writes and reads.
+  task automatic test_format_geometry_too_small();
+    int unsigned smallest = smallest_legal_blocks();
+    int unsigned refused[3] = '{2, 3, smallest - 1};
+    logic [31:0] st, free;
+
+    geo_blocks = smallest;
+    setup_models();
+    configure();
+    $display("format_geometry_too_small: %0d blocks per plane is the smallest legal with WM_RESERVE %0d", smallest,
+             wm_reserve);
+    foreach (refused[i]) begin
+      bit enabled = i % 2 == 1;
+      reg_write(RegCtrl, ctrl_word(0, enabled));
+      reg_write(RegGeoBlocks, refused[i]);
+      reg_write(RegCtrl, ctrl_word(1, !enabled));
+      expect_refused($sformatf("FORMAT on %0d blocks", refused[i]), ctrl_word(0, enabled));
+    end
+
+    reg_write(RegCtrl, ctrl_word(0, 0));
+    reg_write(RegRebuildCtrl, 32'h1);
+    expect_refused($sformatf("START on %0d blocks", smallest - 1), ctrl_word(0, 0));
+
+    reg_write(RegGeoBlocks, smallest);
+    reg_write(RegWmReserve, wm_reserve + 1);
+    reg_write(RegCtrl, ctrl_word(1, 1));
+    expect_refused($sformatf("FORMAT on %0d blocks with WM_RESERVE %0d", smallest, wm_reserve + 1), ctrl_word(0, 0));
+    reg_write(RegWmReserve, wm_reserve);
+    expect_port_held_closed("refused FORMATs", 200);
+
+    format_and_enable();
+    reg_read(RegStatus, st);
+    reg_read(RegFreeCount, free);
+    $display("format_geometry_too_small: formatted on %0d blocks, STATUS 0x%h, %0d free superblocks", smallest, st,
+             free[12:0]);
+    for (int unsigned l = 0; l < geo_lba_count; l += 3) begin
+      u_host.push_write(l);
+      feed(32);
+    end
+    u_host.push_flush();
+    for (int unsigned l = 0; l < geo_lba_count; l++) u_host.push_read(l);
+    wait_idle("writes and reads on the smallest geometry");
+    expect_exceptions("writes and reads on the smallest geometry", 0);
+  endtask
+
+  // The smallest legal geometry on one die with its LBA_COUNT at 28% OP: every LBA written, then overwritten at
+  // random twice over, a flush, and no host command after that. GC must settle, and the final read-back compares
+  // every LBA with the model.
+  task automatic test_format_geometry_smallest();
+    geo_blocks = smallest_legal_blocks();
+    reset_policy_settings();
+    configure();
+    format_and_enable();
+    $display("format_geometry_smallest: %0d blocks per plane, WM_RESERVE %0d", geo_blocks, wm_reserve);
+
+    for (int unsigned l = 0; l < geo_lba_count; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    for (int unsigned i = 0; i < 2 * geo_lba_count; i++) begin
+      u_host.push_write($urandom_range(geo_lba_count - 1));
+      feed(64);
+    end
+    u_host.push_flush();
+    wait_idle("writes and flush");
+    wm_show("host idle");
+    check_idle_settles("format_geometry_smallest");
   endtask
 
   task automatic run_config_test(input string name);
@@ -451,6 +564,8 @@
       "settings_while_disabled": test_settings_while_disabled();
       "stats_count_at_accept": test_stats_count_at_accept();
       "urgent_idle_exit_small": test_urgent_idle_exit_small();
+      "format_geometry_too_small": test_format_geometry_too_small();
+      "format_geometry_smallest": test_format_geometry_smallest();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

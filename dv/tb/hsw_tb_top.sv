@@ -1797,7 +1797,7 @@ module hsw_tb_top
       "journal_one_unit_rebuild": test_journal_one_unit_rebuild();
       "gc_pool": test_gc_pool();
       "format_refused_keeps_ctrl", "format_ignored_keeps_ctrl", "settings_while_disabled", "stats_count_at_accept",
-      "urgent_idle_exit_small":
+      "urgent_idle_exit_small", "format_geometry_too_small", "format_geometry_smallest":
         run_config_test(test_name);
       "journal_ring": test_journal_ring();
       "copy_done_across_reset": test_copy_done_across_reset();

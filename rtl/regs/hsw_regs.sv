@@ -404,11 +404,29 @@ module hsw_regs
   assign written.wm_urgent_off    = wm_urgent_q[16+:FreeCountWidth];
   assign written.wm_reserve       = wm_reserve_q[FreeCountWidth-1:0];
 
+  // Smallest drive: the superblocks that can hold data must outnumber the reserve and those held back for the
+  // anchors, the write points, the format checkpoint and GC. The flag is registered, which is safe because a write
+  // of GEO_BLOCKS or WM_RESERVE is at least two cycles ahead of the access phase of the next FORMAT or START.
+  localparam int unsigned WritePoints = HotColdEn ? 4 : 3;
+  localparam int unsigned HeldBlocks = 2 + 2 * WritePoints + 1 + 2;
+
+  logic [13:0] blocks_held;
+  logic [13:0] blocks_usable;
+  logic        blocks_enough_q;
+
+  assign blocks_held   = {1'b0, wm_reserve_q[12:0]} + 14'(HeldBlocks);
+  assign blocks_usable = {1'b0, geo_blocks_q[12:0]} - 14'(geo_blocks_q[12:0] == 13'd4096);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) blocks_enough_q <= 1'b0;
+    else blocks_enough_q <= blocks_usable > blocks_held;
+  end
+
   assign geometry_legal = (geo_ch_die_q[3:0] >= 4'd1) && (geo_ch_die_q[3:0] <= 4'd8) &&
                           (geo_ch_die_q[7:4] >= 4'd1) && (geo_ch_die_q[7:4] <= 4'd8) &&
                           (geo_blocks_q[12:0] >= 13'd2) && (geo_blocks_q[12:0] <= 13'd4096) &&
                           (geo_pages_q[10:0] >= 11'd4) && (geo_pages_q[10:0] <= 11'd1024) &&
-                          (gc_buf_count_q[8:0] >= 9'd16);
+                          (gc_buf_count_q[8:0] >= 9'd16) && blocks_enough_q;
   assign format_legal = geometry_legal && journal_legal && seq_init_legal;
   // Rebuild reads whole 4 KiB units into its scratch, and an AXI burst must not cross a 4 KiB boundary
   assign start_legal  = geometry_legal && journal_legal && (rebuild_base_lo_q[11:0] == '0);
@@ -722,6 +740,7 @@ module hsw_regs
   `HSW_ASSERT(ReadyNotDuringFormat, format_busy_q |-> !ready_q)
   `HSW_ASSERT(ReadyNotDuringRebuild, rebuild_run_q |-> !ready_q)
   `HSW_ASSERT(RefusedFormatKeepsCtrl, format_write && !format_go |=> $stable(ctrl_q))
+  `HSW_ASSERT(BlocksCheckCurrent, format_write || start_write |-> blocks_enough_q == (blocks_usable > blocks_held))
   `HSW_ASSERT(SettingsKeptWhileRunning, datapath_rst_ni && !rebuild_go |=> $stable(drive_cfg_q))
   `HSW_ASSERT(RebuildResultExpected, rebuild_done_i || rebuild_fail_i |-> rebuild_run_q)
   `HSW_ASSERT_KNOWN(RebuildResultKnown, {rebuild_done_i, rebuild_fail_i})
