@@ -893,8 +893,10 @@ copy-dones. Every case was worked from the documents and none was run by the rev
      - GEO_BLOCKS may be 2 or 3 on one die of 4 pages. FORMAT is accepted, and its checkpoint cannot get two system
        superblocks, so FORMAT_BUSY stays high until reset
      - high
-     - open. The smallest legal geometry must be defined and refused below it
-     - no test
+     - fixed. FORMAT and REBUILD_CTRL.START refuse a geometry whose superblocks that can hold data number
+       ``2W + WM_RESERVE + 3`` or fewer (``interface.rst``, Power-on sequence), so a drive with WM_RESERVE 2
+       needs 16 blocks per plane
+     - ``format_geometry_too_small``, ``format_geometry_too_small_no_hot_cold``
    * - RC2
      - Firmware writes a new BBT_BASE for the next format. A plane that fails during the drain gets its row at the
        old base, and the new format erases and uses it

@@ -415,7 +415,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - GEO_BLOCKS
      - RW
      - 0x1000
-     - [12:0] blocks per plane (2 to 4,096)
+     - [12:0] blocks per plane (2 to 4,096, and above the smallest drive of `Power-on sequence`_)
    * - 0x018
      - GEO_PAGES
      - RW
@@ -717,7 +717,9 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
    * - 1
      - configuration error
      - 0. FORMAT or REBUILD_CTRL.START was written with an illegal geometry or GC pool or with JOURNAL_UNITS 0,
-       FORMAT with SEQ_INIT at or above 2^63, or START with REBUILD_BASE not 4 KiB aligned, and nothing started
+       FORMAT with SEQ_INIT at or above 2^63, or START with REBUILD_BASE not 4 KiB aligned, and nothing started.
+       A geometry is also illegal when its superblocks that can hold data number ``2W + WM_RESERVE + 3`` or fewer
+       (see `Power-on sequence`_)
    * - 2
      - program failure
      - ``{die, block, page}``
@@ -792,6 +794,24 @@ Power-on sequence
    1, and writes a first checkpoint. STATUS.FORMAT_BUSY is high meanwhile. An illegal configuration raises a
    configuration error instead.
 5. When STATUS.READY is 1, set CTRL.ENABLE. The host command port becomes ready and write credits start.
+
+A drive must also have enough superblocks to run. Besides the anchor superblocks 0 and 1, and superblock 4,095
+where the geometry has it, some superblocks can never hold host data. These are the open and pre-opened superblock
+of each of the *W* write points (4 with ``HotColdEn`` and 3 without), the WM_RESERVE superblocks of the reserve, the
+two that host and system grants leave above the reserve for GC, and one closed superblock of the system stream,
+because the first checkpoint and the journal units after it fill the system stream's open superblock and at most one
+more. At least one superblock must be left for host data, so FORMAT and REBUILD_CTRL.START raise a configuration
+error unless the superblocks that can hold data (GEO_BLOCKS less 2, or less 3 at 4,096 blocks) number more than
+``2W + WM_RESERVE + 3``. For example, with WM_RESERVE 2 a drive needs 16 blocks per plane, or 14 without
+``HotColdEn``, whatever its channels, dies and pages. The check compares the written registers only, so bad blocks and LBA_COUNT play no part in it.
+
+The first checkpoint fills CKPT_SB superblocks (see `Garbage collection and throttle`_). With LBA_COUNT within the
+capacity, CKPT_SB is at most 2 at this limit, except on one die of 4 to 7 pages with more than 896 blocks per plane,
+which reaches the limit only with a WM_RESERVE of 883 or more. There the limit is one superblock short. Note also
+that the limit only lets the format finish and the host write. On one die of 4 pages (S = 48), where each checkpoint
+fills two superblocks, a drive at the limit gets a capacity from the rule of `Capacity and over-provisioning`_ that
+GC cannot serve at 28% OP, because the system stream and the headroom above the reserve take most of its spare
+superblocks.
 
 Because the anchor superblocks are erased first, a cut during format normally leaves no valid anchor, and rebuild
 then fails with info 1. A block that the bad-block rows mark bad is not erased, though, and it keeps the anchors it

@@ -281,9 +281,19 @@ weakness found on the way, with its reason.
   quiet pick below urgent_on, and urgent mode comes back when the host writes again. On seed 4 of
   `urgent_idle_exit` and `urgent_idle_exit_small` (listed) GC stops, but the erase records of the last victims picked
   in urgent mode take the free pool to 1, below WM_RESERVE 2, with no failure injected.
-- The review of the settings copy, the GC pool of 16, rebuild's scratch slots and the copy-done count left rows RC1
-  to RC13 open (`doc/design_review.rst`). RC1 is a hang: a geometry of one die with 2 or 3 blocks is accepted and its
-  format never ends. RC2, RC3 and RC6 concern settings written for a later format or rebuild, none with a test.
+- The review of the settings copy, the GC pool of 16, rebuild's scratch slots and the copy-done count left rows RC2
+  to RC13 open (`doc/design_review.rst`). RC2, RC3 and RC6 concern settings written for a later format or rebuild,
+  none with a test.
+- `format_geometry_smallest` and `format_geometry_smallest_no_hot_cold` fail (listed). On the smallest geometry that
+  FORMAT accepts on one die of 4 pages with WM_RESERVE 2 (16 blocks per plane, 14 without the cold stream), the
+  capacity rule's LBA_COUNT at 28% OP is 138 on both builds, and the first pass of writes stops after 144 host
+  units on every seed: the free pool reaches 0, GC stays urgent and no host write completes for 400,000
+  cycles. The same writes on 18, 20, 22, 26 and 32 blocks (one seed each, not kept as tests) also ended in a hang
+  or took the pool below the reserve. The limit that FORMAT checks counts what must be held for the drive to start,
+  and on superblocks of 48 units the system stream and the headroom above the reserve take more than the capacity
+  rule leaves spare.
+- Where one die of 4 to 7 pages reaches the smallest-geometry limit only through a WM_RESERVE of 883 or more, the
+  first checkpoint fills three superblocks and the limit is one short. No test covers it.
 - The system stream may take the reserve for an erase record that the record stage offers while the journal is not
   ready, before anyone knows whether that victim is durable. A GC or cold program failure that then finds the pool
   empty would hold `all_durable` and, with it, the erase that refills the pool. `fail_gc_program` hung this way
