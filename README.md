@@ -385,7 +385,7 @@ weakness found on the way, with its reason.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), and m09 and
-  m91 are waived (see above). Rows m51 to m53, m71 and m73 were chosen by hand, beside the drawn rows of their units. m19, m20, m43
+  m91 are waived (see above). Rows m51 to m53, m71, m73 and m116 (the smallest-geometry check) were chosen by hand, beside the drawn rows of their units. m19, m20, m43
   and m72 left the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
   format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
   design before the allocator's hang fix, and afterwards only the allocator and register rows were run again, and
