@@ -799,8 +799,9 @@ A drive must also have enough superblocks to run. Besides the anchor superblocks
 where the geometry has it, some superblocks can never hold host data. These are the open and pre-opened superblock
 of each of the *W* write points (4 with ``HotColdEn`` and 3 without), the WM_RESERVE superblocks of the reserve, the
 two that host and system grants leave above the reserve for GC, and one closed superblock of the system stream,
-because the first checkpoint and the journal units after it fill the system stream's open superblock and at most one
-more. At least one superblock must be left for host data, so FORMAT and REBUILD_CTRL.START raise a configuration
+because the first checkpoint fills the system stream's open superblock and at most one more. The journal
+superblocks that later wait for a checkpoint are not counted here, since the urgent watermarks' room covers them. At
+least one superblock must be left for host data, so FORMAT and REBUILD_CTRL.START raise a configuration
 error unless the superblocks that can hold data (GEO_BLOCKS less 2, or less 3 at 4,096 blocks) number more than
 ``2W + WM_RESERVE + 3``. For example, with WM_RESERVE 2 a drive needs 16 blocks per plane, or 14 without
 ``HotColdEn``, whatever its channels, dies and pages. The check compares the written registers only, so bad blocks and LBA_COUNT play no part in it.
