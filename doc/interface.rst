@@ -804,7 +804,8 @@ superblocks that later wait for a checkpoint are not counted here, since the urg
 least one superblock must be left for host data, so FORMAT and REBUILD_CTRL.START raise a configuration
 error unless the superblocks that can hold data (GEO_BLOCKS less 2, or less 3 at 4,096 blocks) number more than
 ``2W + WM_RESERVE + 3``. For example, with WM_RESERVE 2 a drive needs 16 blocks per plane, or 14 without
-``HotColdEn``, whatever its channels, dies and pages. The check compares the written registers only, so bad blocks and LBA_COUNT play no part in it.
+``HotColdEn``, whatever its channels, dies and pages. The check compares the written registers only, so bad
+blocks and LBA_COUNT play no part in it.
 
 The first checkpoint fills CKPT_SB superblocks (see `Garbage collection and throttle`_). With LBA_COUNT within the
 capacity, CKPT_SB is at most 2 at this limit, except on one die of 4 to 7 pages with more than 896 blocks per plane,
