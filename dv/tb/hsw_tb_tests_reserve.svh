@@ -29,9 +29,10 @@
   int unsigned soak_exc_fails[$];
   bit soak_exc_overflow = 0;
   int unsigned soak_exc_dropped = 0;
-  longint unsigned soak_progress_limit = 200000;
+  longint unsigned soak_progress_limit = 100000;
   bit soak_injected = 0;
   bit soak_below_reported = 0;
+  bit soak_order_reported = 0;
   bit soak_code_reported[int unsigned];
 
   function automatic int unsigned soak_failures();
@@ -90,6 +91,11 @@
       if (!soak_phase_min.exists(soak_phase) || fc[12:0] < soak_phase_min[soak_phase])
         soak_phase_min[soak_phase] = fc[12:0];
       soak_lowest = fc[28:16];
+      if (fc[28:16] > fc[12:0] && !soak_order_reported) begin
+        tb_error($sformatf("reserve_soak: FREE_COUNT reads %0d free superblocks with a lowest value since format of %0d",
+                           fc[12:0], fc[28:16]));
+        soak_order_reported = 1;
+      end
       if (fc[12:0] < wm_reserve) soak_below_polls++;
       if (!soak_injected && !soak_below_reported && (fc[12:0] < wm_reserve || fc[28:16] < wm_reserve)) begin
         tb_error($sformatf("reserve_soak: free count fell below WM_RESERVE %0d with no failure injected: polled %0d, lowest %0d since format, in the %s phase with urgent mode %0b",
@@ -105,9 +111,10 @@
         done_seen = u_host.done_count.sum();
         done_at = cycle;
       end else if (cycle - done_at > soak_progress_limit) begin
-        tb_error($sformatf("reserve_soak: no host command completed for %0d cycles with %0d open and %0d queued (STATUS 0x%h, free %0d, lowest %0d since format, %0d write credits held, %s phase)",
+        tb_error($sformatf("reserve_soak: no host command completed for %0d cycles with %0d open and %0d queued (STATUS 0x%h, free %0d, lowest %0d since format, %0d write credits held, %s phase, %0d plane failures injected)",
                            cycle - done_at, u_host.outstanding.num(), u_host.stim_q.size(), st, fc[12:0],
-                           fc[28:16], u_host.credits, soak_phase));
+                           fc[28:16], u_host.credits, soak_phase, soak_failures()));
+        foreach (soak_exc[k]) $display("reserve_soak: exception 0x%h popped at cycle %0d", soak_exc[k], soak_exc_at[k]);
         hung = 1;
       end
     end
