@@ -1803,6 +1803,7 @@ module hsw_tb_top
       "copy_done_across_reset": test_copy_done_across_reset();
       "rebuild_ckpt_copy_bad_data": test_rebuild_ckpt_copy_bad_data();
       "urgent_idle_exit": test_urgent_idle_exit();
+      "idle_settle": test_idle_settle();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1844,6 +1845,7 @@ module hsw_tb_top
   `include "hsw_tb_tests_config.svh"
   `include "hsw_tb_tests_restart.svh"
   `include "hsw_tb_tests_urgent.svh"
+  `include "hsw_tb_tests_idle.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
