@@ -9,13 +9,15 @@
   longint unsigned settle_urgent_at = 0;
   int unsigned settle_free_min = '1;
   longint unsigned settle_polls = 0;
-  bit settle_reserve_flagged = 0;
+  int unsigned settle_lowest = '1;
 
-  // STATUS and FREE_COUNT, read back to back while the test runs
+  // STATUS and FREE_COUNT every 16 cycles while the test runs. A dip of the free count between two polls still
+  // shows in the lowest value since format.
   task automatic settle_poll();
     logic [31:0] st, fc;
     settle_poll_running = 1;
     while (!settle_poll_stop) begin
+      wait_cycles(16);
       reg_read(RegStatus, st);
       reg_read(RegFreeCount, fc);
       settle_status = st;
@@ -85,16 +87,17 @@
       tb_error($sformatf("idle_settle: %s: %0d exceptions queued with no failure injected:%s", phase, popped, list));
   endtask
 
+  // Each phase is checked on its own polls and on any new low of the lowest value since format
   task automatic settle_reserve(input string phase);
     logic [31:0] fc;
     reg_read(RegFreeCount, fc);
     $display("idle_settle: %s: free %0d, lowest polled %0d, lowest since format %0d, reserve %0d", phase, fc[12:0],
              settle_free_min, fc[28:16], wm_reserve);
-    if ((settle_free_min < wm_reserve || fc[28:16] < wm_reserve) && !settle_reserve_flagged) begin
-      settle_reserve_flagged = 1;
+    if (settle_free_min < wm_reserve || (fc[28:16] < wm_reserve && fc[28:16] < settle_lowest))
       tb_error($sformatf("idle_settle: %s: free count fell below WM_RESERVE %0d (lowest polled %0d, lowest since format %0d)",
                          phase, wm_reserve, settle_free_min, fc[28:16]));
-    end
+    settle_lowest = fc[28:16];
+    settle_free_min = '1;
   endtask
 
   // GC must leave urgent mode and stop within the bound, and then the dies must see no program or erase and STATUS
@@ -144,7 +147,7 @@
   endtask
 
   task automatic test_idle_settle();
-    int unsigned sb_units, spec_count, written, burst;
+    int unsigned sb_units, written, burst;
     int unsigned fill_pct = 60;
     int unsigned overwrites = 100;
     int unsigned trims = 8;
@@ -163,8 +166,7 @@
     wm_ewma_shift = 3;
     wm_kp_shift = 3;
 
-    spec_count = settle_lba_count(sb_units);
-    if (geo_lba_count == 0) geo_lba_count = spec_count;
+    geo_lba_count = settle_lba_count(sb_units);
     setup_models();
     if (geo_lba_count != 32'(capacity_units(wa_raw_units()) * (100 - op_pct) / 100))
       tb_error($sformatf("idle_settle: LBA_COUNT %0d by the capacity rule, the testbench helper gives %0d", geo_lba_count,
@@ -204,6 +206,8 @@
     u_host.push_flush();
     wait_idle("idle_settle: fill");
     wm_show("idle_settle: host idle");
+    settle_reserve("fill");
+    settle_exceptions("fill");
 
     // time to relocate and erase every data superblock four times over, with the pads of a GC die-page and of the
     // journal die-page of each erase record; the dies of a superblock work in parallel
@@ -234,6 +238,7 @@
       finish_test();
     end
     $display("idle_settle: second burst of %0d writes done in %0d cycles", burst, cycle - start);
+    settle_reserve("second burst");
     settle_phase("second idle", bound);
     settle_reserve("second idle");
     settle_exceptions("second idle");
