@@ -233,8 +233,13 @@
     u_host.push_flush();
     while (u_host.busy_count() != 0 && cycle - start < bound) @(posedge clk_i);
     if (u_host.busy_count() != 0) begin
-      tb_error($sformatf("idle_settle: second burst: %0d of %0d writes and a flush still open after %0d cycles",
-                         u_host.busy_count(), burst, bound));
+      logic [31:0] st, fc;
+      longint unsigned victims;
+      reg_read(RegStatus, st);
+      reg_read(RegFreeCount, fc);
+      read_stat(StatVictims, victims);
+      tb_error($sformatf("idle_settle: second burst: %0d of %0d commands still open after %0d cycles, STATUS 0x%h, free %0d, %0d victims since format",
+                         u_host.busy_count(), burst + 1, bound, st, fc[12:0], victims));
       finish_test();
     end
     $display("idle_settle: second burst of %0d writes done in %0d cycles", burst, cycle - start);
