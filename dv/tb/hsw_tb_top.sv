@@ -1804,6 +1804,7 @@ module hsw_tb_top
       "rebuild_ckpt_copy_bad_data": test_rebuild_ckpt_copy_bad_data();
       "urgent_idle_exit": test_urgent_idle_exit();
       "reserve_soak": test_reserve_soak();
+      "idle_settle": test_idle_settle();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1845,6 +1846,7 @@ module hsw_tb_top
   `include "hsw_tb_tests_config.svh"
   `include "hsw_tb_tests_restart.svh"
   `include "hsw_tb_tests_urgent.svh"
+  `include "hsw_tb_tests_idle.svh"
 
   // ---------------------------------------------------------------------------
   // Reserve soak under urgent GC pressure
