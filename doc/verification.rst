@@ -419,14 +419,15 @@ Top-level tests
      - eight factory-bad planes from ``+bad_blocks``, steady overwrite with GC, flushes and FUA, three cuts at drawn
        cycles, each rebuild checked for the exact map. The die model fails a test on any operation on a factory-bad
        block. The test first hands the die model's header check a read of one such block and expects exactly that
-       check to fire, and it fails if no superblock with a factory-bad plane was in use at the first cut. A known
-       failure, because rebuild's anchor and header walks read factory-bad blocks
+       check to fire, and it fails if no superblock with a factory-bad plane was in use at the first cut. It passes on
+       seed 77, where 4 of the 7 factory-bad planes outside the anchors were in superblocks with a header at the first
+       cut and all three rebuilds gave the exact map
    * - ``power_anchor_series``
      - twelve cuts, each with an anchor program on its die, with traffic and a requested checkpoint before each, so
        the anchor pages run out and the anchor superblocks switch on the way. Every rebuild is checked for the exact
        map, and after each one the bad-block rows of superblocks 0 and 1 in DRAM may mark no plane that is neither
-       factory-bad nor one whose program or erase the dies reported as failed. A known failure, because rebuild
-       marks the plane of every torn anchor unit bad
+       factory-bad nor one whose program or erase the dies reported as failed. It passes on seed 78, with 6 anchor
+       superblock switches in the 12 cuts and no anchor plane marked bad without a reported failure
    * - ``power_fail_soak_seeds``
      - ``power_fail_soak`` on six more seeds (201 to 206), beside the eight of ``power_fail_soak`` and
        ``power_fail_soak_more``. The failures come from ``+fail_seed`` and are the same on every seed, while the
@@ -974,7 +975,7 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
    * - regs
      - the register map, reset values, read-only and reserved offsets, PSLVERR, the exception queue's depth,
        overflow and dropped count
-     - ``regs_access``, ``status_after_reset`` (a known failure)
+     - ``regs_access``, ``status_after_reset``
    * - regs
      - statistics against their sources, and every counter from 0 again at FORMAT
      - ``stats_exceptions``, ``dram_error``, ``format_twice``, ``stats_throttle``
@@ -1060,8 +1061,8 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
        count
    * - wear
      - a rebuild that loads counts from 1,000 up (review row WV1)
-     - ``power_erase_counts_worn`` wears to 66 and is a known failure on the cycle watchdog. Counts from 1,000 up
-       are not reached
+     - ``power_erase_counts_worn`` wears every superblock to 66 erases or more and passes (ERASE_COUNT 67 to 82 at
+       its cut on seed 70). Counts from 1,000 up are not reached
    * - wear
      - a checkpoint asked for while a held superblock keeps the lowest count, and the pause after a new maximum
      - not checked at the ports. ``wear_level`` and ``wear_level_static`` run with it, and only the spread is

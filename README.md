@@ -106,8 +106,8 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in the last
 `.ci/run` of the whole suite on a clean clone of the merged design (229 passed, 2 failed, 6 listed; the two that
 failed, `power_gc_uncorr_journal` and `urgent_idle_exit_small`, failed on their listed causes but with lines that the
-list did not yet name, and both were then run again and counted as listed). The rebuild-time row predates rebuild's
-scratch copy of checkpoint part units, which adds about 5%. The timing figures come from the synthesized netlist at the slow
+list did not yet name, and both were then run again and counted as listed). The rebuild-time row was measured
+later, by `make test` of its three tests alone on the design with rebuild's scratch copy of checkpoint part units. The timing figures come from the synthesized netlist at the slow
 corner (`doc/synthesis.rst`), which was last made before this round's changes. Only some units have been placed and
 routed, one at a time (`make pnr`), so the figures do not show that the design closes at 450 MHz.
 
@@ -125,7 +125,7 @@ routed, one at a time (`make pnr`), so the figures do not show that the design c
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around and during anchor programs (twelve in a row), GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units of every type, one copy of every checkpoint unit unreadable, a superblock open across `C`, every header link, a superblock freed in the middle of a chain, factory-bad blocks, FORMAT during an anchor switch, a journal unit rewritten after a program failure, two checkpoints with one `C`, program and erase failures with cuts on 14 seeds, and up to 129 superblocks replayed with no checkpoint since format | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `retire_anchor_cuts`, `power_anchor_series`, `power_gc_buffers`, `power_random_gc`, `power_gc_uncorr`, `power_gc_uncorr_data`, `power_gc_uncorr_ckpt_first`, `power_gc_uncorr_ckpt_second`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_bad_blocks`, `retire_bad_cut`, `power_format_anchor_switch`, `review_journal_retry`, `review_ckpt_same_c`, `power_fail_soak`, `power_fail_soak_more`, `power_fail_soak_seeds`, `power_many_superblocks_large` |
-| rebuild time against superblocks replayed (2 channels of 2 dies, 4-page blocks, no checkpoint since format) | 76,093 cycles from START to the end of rebuild's checkpoint with 25 superblocks replayed, 164,333 with 67 (more than the 16 image areas four times over) and 285,330 with 129 | `power_many_superblocks_small`, `power_many_superblocks`, `power_many_superblocks_large` |
+| rebuild time against superblocks replayed (2 channels of 2 dies, 4-page blocks, no checkpoint since format) | 80,378 cycles from START to the end of rebuild's checkpoint with 25 superblocks replayed, 171,875 with 67 (more than the 16 image areas four times over) and 299,102 with 129 | `power_many_superblocks_small`, `power_many_superblocks`, `power_many_superblocks_large` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size, before this round's changes: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
 | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL, unit by unit | the registers (`hsw_regs`), watermark controller (`hsw_wm_ctrl`), AXI mux (`hsw_axi_mux`) and format fill (`hsw_format`), at full size, met. The flash scheduler (2 channels of 2 dies), GC engine, rebuild (2 channels of 2 dies) and superblock manager missed, and the other units were not run: listed (`doc/synthesis.rst`) | `make pnr` |
 | the same, timed | before this round's changes: worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
@@ -255,14 +255,14 @@ weakness found on the way, with its reason.
   watchdog for this reason: its test did not program the wear-leveling registers, so after format's checkpoint
   nothing erased those two superblocks and the least count stayed at 0 (host traffic and GC went on, seen with a
   temporary probe to 1,000,000 cycles). Every erase now journals a record, so the stream moves on, and the test
-  reaches its cut after about 1,975,000 cycles (178 s, against 744 s when it last passed).
+  passes with its cut at cycle 2,167,109 (seed 70).
 - The free pool keeps its least-worn order only while the free superblocks' counts span 63 or less. Past that, a
   push below the pool's base changes what every list stands for. `doc/interface.rst` leaves the order free there,
   WEAR_SPREAD must be 61 or below, and the build without wear leveling has no bound on the span. No test checks the
   pool's order grant by grant since its unit bench was removed.
 - A system superblock at the lowest count that is not among the last four system grants (after a rebuild, or while
   the stream holds more than four) is reached only by the stall rule, so the spread can pass WEAR_SPREAD + 2 (review
-  row WV5, no test). `power_erase_counts_worn` ended with ERASE_COUNT reading 66 to 74 on 16 blocks with
+  row WV5, no test). `power_erase_counts_worn` ended with ERASE_COUNT reading 67 to 82 on 16 blocks with
   WEAR_SPREAD at 2, a spread that test does not check.
 - While a system superblock holds the lowest count, checkpoints are requested every round and can run back to back.
   Their cost was not measured.
@@ -273,8 +273,9 @@ weakness found on the way, with its reason.
   built and measured, and it made the spread worse (`doc/architecture.rst`).
 - No test checks the urgent-mode gap between forced victims or the full-bucket rule with S a power of two.
 - `erase_waits_read` fails. Since the credit meter counts a victim as free only once its relocations have finished,
-  no host read of a victim is still in flight when GC has read it (0 of 352 erases in the last run, which ended in
-  151 s at cycle 3,065,981), so the race the test is after is not produced.
+  no host read of a victim is still in flight when GC has read it (0 of 352 erases in the last run, which ended at
+  cycle 3,065,981 with 445 host reads having reached a die in a block under GC), so the race the test is after is
+  not produced.
 - The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
   ordinary victim, so host writes wait in urgent mode until trims lower a count. The urgent watermarks are not capped
   like the start and stop watermarks. An idle drive whose data leaves too little free space stops GC on a futile
