@@ -45,7 +45,7 @@ module hsw_meter_sva
 
   assign starve_window = ready_i && !wr_allow_o && victim_seen_q && (victim_count_q != '0) &&
       (wide_t'(victim_count_q) < sb_units);
-  assign landing_bound = (sb_units + wide_t'(2)) * wide_t'(victim_count_q) + wide_t'(2 + PortSlack);
+  assign landing_bound = (sb_units + wide_t'(2)) * wide_t'(victim_count_q) + wide_t'(2) + wide_t'(PortSlack);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -148,7 +148,11 @@
     end
 
     // Overwrites spread over the other full superblocks until GC reads a victim
-    foreach (middle[k]) u_flash.current_lbas(middle[k], spread[middle[k]]);
+    foreach (middle[k]) begin
+      u_flash.current_lbas(middle[k], lbas);
+      spread[middle[k]] = lbas;
+      lbas.delete();
+    end
     while (victim_new.size() == 0 && rounds < round_limit) begin
       foreach (middle[k]) begin
         u_host.push_write(spread[middle[k]][rounds]);
