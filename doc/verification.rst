@@ -1135,7 +1135,11 @@ lists every missed line, and ``build/coverage/annotated`` holds the sources with
 The same Verilator run lints the testbench with ``-Wall`` and the waivers of ``lint/verilator.vlt`` and
 ``lint/benches.vlt``, and the build fails on any warning. The copy of the testbench top sits under a ``dv/`` folder
 so that the bench waivers apply to it as they do to the original. ``make lint-tb`` runs the same lint on its own,
-and slang on the testbench with the cover points.
+and slang on the testbench with the cover points. On the whole list its Verilator stage was stopped after 40
+minutes with nothing printed, so the target has not passed. We ran the same lint on copies of the testbench top that
+start 25 or 26 tests each, in five parts that together start all 126 tests of the coverage build. Each part took 7
+to 14 minutes and printed no warning, and slang on the testbench was clean. A warning that only two tests'
+processes in one build can raise would not be seen that way.
 
 The cover points watch the ports and the top-level signals of the block, and a few states of the die model at a
 power cut.

@@ -85,7 +85,7 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build, the four reduced builds and every unit bench, and slang on the top-level testbench |
-| `make lint-tb` | Verilator `-Wall` on the top-level testbench as the coverage build takes it, and slang on the testbench with the cover points (outside CI; on the whole test list it runs longer than 24 minutes) |
+| `make lint-tb` | Verilator `-Wall` on the top-level testbench as the coverage build takes it, and slang on the testbench with the cover points (outside CI; on the whole test list Verilator had not finished after 40 minutes) |
 | `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator on fixed seeds, the reduced builds included, longest first by `dv/test_times.tsv`; ends with `N passed, N failed` |
 | `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
@@ -322,9 +322,11 @@ weakness found on the way, with its reason.
   reduced builds and of `smoke_macros` (other parameters or sources) and the known failures are left out of the
   coverage runs, and the unit benches are not run under Verilator.
 - Verilator's `-Wall` lint of the top-level testbench is outside `make lint`. It runs in the coverage build and in
-  `make lint-tb`, on the coverage build's copy of the testbench top, and was clean for the 28 tests above. With the
-  whole list it is as slow as the coverage build's Verilator stage, far over the five minutes `make lint` allows.
-  Verilator lints only the coverage build's define set, and slang lints every define set.
+  `make lint-tb`, on the coverage build's copy of the testbench top. On the whole list `make lint-tb` was stopped
+  after 40 minutes with Verilator still running, so it has not passed. The same lint run in five parts of 25 or 26
+  tests, which together start all 126 tests of the coverage build, printed no warning (7 to 14 minutes a part), but
+  a warning that needs two tests' processes in one build would not show that way. Verilator lints only the coverage
+  build's define set, and slang lints every define set.
 - The benches of the common blocks, `map_smoke`, the command intake, the journal, the register file, the
   superblock manager and victim selector, the validity tracker and wear leveling were removed, and
   `doc/verification.rst` gives the top-level test of each of their cases. Some cases the ports can show are not made
