@@ -817,6 +817,7 @@ static struct {
   uint64_t valid_total;
   uint32_t ratio;
   uint32_t start_on_cur, start_off_cur;
+  uint32_t urgent_on_cur, urgent_off_cur;
   int futile;
   uint32_t futile_free;
   uint64_t stat_picks, stat_pick_valid, stat_free_sum, stat_writes;
@@ -1248,6 +1249,8 @@ static void wa_watermarks(void) {
   uint32_t stop_raw = umax((wa.start_floor >> 16) & 0x1FFF,
                            start_raw + umax(stop_min, 1) + (uint32_t)(((uint64_t)(0xFFFF - wa.ratio) * stop_gain) >> 16));
   uint32_t off = umin(stop_raw, umax(reach, urgent_off + 2));
+  wa.urgent_on_cur = urgent_on;
+  wa.urgent_off_cur = urgent_off;
   wa.start_off_cur = off;
   wa.start_on_cur = umin(start_raw, off - 1);
 }
@@ -1280,6 +1283,7 @@ double wa_mean_free(void) { return wa.stat_writes ? (double)wa.stat_free_sum / w
 
 uint32_t wa_start_on(void) { return wa.start_on_cur; }
 uint32_t wa_start_off(void) { return wa.start_off_cur; }
+uint32_t wa_urgent_cur(void) { return (wa.urgent_off_cur << 16) | wa.urgent_on_cur; }
 
 void wa_victim_policy(int cost_benefit) { wa.cost_benefit = cost_benefit; }
 

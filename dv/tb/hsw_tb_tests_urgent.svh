@@ -82,3 +82,134 @@
     if (free[12:0] < wm_reserve || free[28:16] < wm_reserve)
       tb_error($sformatf("urgent_idle_exit: the free pool fell to %0d, below WM_RESERVE %0d", free[28:16], wm_reserve));
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Urgent mode under host writes on a small drive whose data leaves little free space
+
+  // The drive of urgent_idle_exit_small takes the first 60% of its LBAs in order and then random overwrites among
+  // them, one every +pace cycles. Once GC has packed the data, STATUS.GC_URGENT must be low at the end of the settling
+  // writes and stay low for the measured ones. WM_URGENT_CUR must match the reference model on the idle drive.
+  import "DPI-C" function int unsigned wa_urgent_cur();
+
+  bit traffic_poll_stop = 0;
+  bit traffic_poll_running = 0;
+  longint unsigned traffic_urgent_polls = 0;
+  longint unsigned traffic_polls = 0;
+  longint unsigned traffic_urgent_last = 0;
+  int unsigned traffic_free_min = '1;
+
+  task automatic poll_urgent_traffic();
+    logic [31:0] st, fc;
+    traffic_poll_running = 1;
+    while (!traffic_poll_stop) begin
+      reg_read(RegStatus, st);
+      reg_read(RegFreeCount, fc);
+      traffic_polls++;
+      if (st[3]) begin
+        traffic_urgent_polls++;
+        traffic_urgent_last = cycle;
+      end
+      if (fc[12:0] < traffic_free_min) traffic_free_min = fc[12:0];
+    end
+    traffic_poll_running = 0;
+  endtask
+
+  task automatic stop_urgent_poll();
+    traffic_poll_stop = 1;
+    while (traffic_poll_running) @(posedge clk_i);
+    traffic_poll_stop = 0;
+  endtask
+
+  task automatic urgent_against_model(input string what);
+    logic [31:0] urgent;
+    int unsigned expected;
+    // one full recompute after the last valid-count change
+    wait_cycles(2500);
+    reg_read(RegWmUrgentCur, urgent);
+    expected = wa_urgent_cur();
+    $display("%s: WM_URGENT_CUR %0d/%0d, model %0d/%0d", what, urgent[12:0], urgent[28:16], expected[12:0],
+             expected[28:16]);
+    if ((urgent & 32'h1FFF_1FFF) != expected)
+      tb_error($sformatf("%s: WM_URGENT_CUR 0x%h differs from the model's 0x%h", what, urgent & 32'h1FFF_1FFF,
+                         expected));
+  endtask
+
+  task automatic test_urgent_traffic_exit();
+    int unsigned unit_total, superblock_units, written;
+    int unsigned pace = 200;
+    int unsigned settle_writes;
+    longint unsigned start, settle_urgent, settle_polls, measured_start, measured_cycles, done0;
+    logic [31:0] st;
+
+    // WM_SPAN, WM_GAIN and the shifts of WM_METER at their reset values, CKPT_SB by its rule
+    void'($value$plusargs("pace=%d", pace));
+    wm_span = 32'h1212_1002;
+    wm_start_gain = 0;
+    wm_stop_gain = 4;
+    wm_ewma_shift = 3;
+    wm_kp_shift = 3;
+    setup_models();
+    unit_total = geo_channels * geo_dies_per_channel * NumPlanes * 4 * geo_pages;
+    superblock_units = unit_total - ((unit_total + 255) / 256 + 15) / 16 * 16;
+    wm_ckpt_sb = (2 * ((geo_lba_count + 1023) / 1024 + 2 * ((geo_blocks + 127) / 128)) + 64 + superblock_units - 1) /
+                 superblock_units;
+    configure();
+    format_and_enable();
+    written = geo_lba_count * 60 / 100;
+    settle_writes = 4 * written;
+    $display("urgent_traffic_exit: S %0d, CKPT_SB %0d, LBA_COUNT %0d, %0d written, one overwrite per %0d cycles",
+             superblock_units, wm_ckpt_sb, geo_lba_count, written, pace);
+
+    // fill
+    for (int unsigned l = 0; l < written; l++) begin
+      u_host.push_write(l);
+      feed(64);
+    end
+    u_host.push_flush();
+    wait_idle("fill");
+    wm_show("fill");
+    urgent_against_model("fill");
+
+    // settling overwrites
+    fork
+      poll_urgent_traffic();
+    join_none
+    start = cycle;
+    for (int unsigned i = 0; i < settle_writes; i++) begin
+      u_host.push_write($urandom_range(written - 1));
+      wait_cycles(pace);
+      feed(8);
+    end
+    wait_idle("settling writes");
+    reg_read(RegStatus, st);
+    settle_urgent = traffic_urgent_polls;
+    settle_polls = traffic_polls;
+    wm_show("settled");
+    $display("urgent_traffic_exit: %0d settling writes in %0d cycles, urgent in %0d of %0d polls, last at cycle %0d, STATUS 0x%h, free minimum %0d",
+             settle_writes, cycle - start, settle_urgent, settle_polls, traffic_urgent_last, st, traffic_free_min);
+    if (st[3]) tb_error("urgent_traffic_exit: still in urgent mode after the settling writes");
+
+    // measured overwrites
+    measured_start = cycle;
+    done0 = u_host.done_count[1];
+    for (int unsigned i = 0; i < num_cmds; i++) begin
+      u_host.push_write($urandom_range(written - 1));
+      wait_cycles(pace);
+      feed(8);
+    end
+    wait_idle("measured writes");
+    measured_cycles = cycle - measured_start;
+    stop_urgent_poll();
+    wm_show("measured writes");
+    $display("urgent_traffic_exit: %0d measured writes completed in %0d cycles (%0.1f cycles each, paced at %0d), urgent in %0d of %0d polls, free minimum %0d",
+             u_host.done_count[1] - done0, measured_cycles, real'(measured_cycles) / real'(num_cmds), pace,
+             traffic_urgent_polls - settle_urgent, traffic_polls - settle_polls, traffic_free_min);
+    if (traffic_polls == settle_polls) tb_error("urgent_traffic_exit: STATUS was not polled during the measured writes");
+    if (traffic_urgent_polls != settle_urgent)
+      tb_error($sformatf("urgent_traffic_exit: urgent mode came back during the measured writes, last seen at cycle %0d",
+                         traffic_urgent_last));
+    if (u_host.done_count[1] - done0 != num_cmds)
+      tb_error($sformatf("urgent_traffic_exit: %0d of %0d measured writes completed", u_host.done_count[1] - done0,
+                         num_cmds));
+    urgent_against_model("measured writes");
+  endtask

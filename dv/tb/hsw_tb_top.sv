@@ -1803,6 +1803,7 @@ module hsw_tb_top
       "copy_done_across_reset": test_copy_done_across_reset();
       "rebuild_ckpt_copy_bad_data": test_rebuild_ckpt_copy_bad_data();
       "urgent_idle_exit": test_urgent_idle_exit();
+      "urgent_traffic_exit": test_urgent_traffic_exit();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
