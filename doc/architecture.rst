@@ -488,8 +488,8 @@ hysteresis flags. The formulas and register fields are in ``interface.rst``.
 Effective OP comes from the validity tracker's running total of valid units, which every commit record moves by at
 most one, and from the raw capacity. Firmware programs the reciprocal of the raw capacity as a mantissa and a shift,
 so the controller needs a multiply and no divide. We do all of the arithmetic with one serial shift-add multiplier
-and one serial restoring divider (for a victim's ratio ``c / S``), since the inputs change slowly and a recompute of
-about a hundred cycles is far shorter than a victim. A pick first folds the victim's ratio into the average, then the
+and one serial restoring divider (for a victim's ratio ``c / S`` and the superblock counts of the urgent cap), since
+the inputs change slowly and a recompute of about 150 cycles is far shorter than a victim. A pick first folds the victim's ratio into the average, then the
 four products run one after another and the new watermarks are published together.
 
 The start watermark sits a span above urgent that grows with effective OP, so a drive with more free space (after
@@ -497,8 +497,11 @@ a large trim, for instance) keeps more free superblocks ready for bursts. The st
 term that shrinks as victims get fuller, because each full victim frees little and a long run toward a high stop
 threshold costs write amplification. Both are capped at half of the free space that the write points leave
 (``reach``), which is what keeps them reachable for any setting: if the data grows until the cap falls below the
-floor, GC runs continuously and the host is metered, but neither stalls. The urgent watermark never drops below the
-reserve plus the GC write points, the system stream and one checkpoint.
+floor, GC runs continuously and the host is metered, but neither stalls. The urgent watermarks keep room above the
+reserve for the GC write points, the system stream and one checkpoint, but are capped at the free superblocks that
+the data leaves once packed, beside the write points and ``CKPT_SB + 1`` closed system superblocks. Without the cap a
+small drive never reached urgent_off and stayed in urgent mode while the host wrote. The cap never goes below the
+reserve plus two.
 
 While GC runs, writes are metered. Each victim pays ``(1 - u) x S`` credits as its relocations land, so one
 superblock freed is matched by the host writes it absorbs and the free count holds still. A proportional term at each
@@ -538,8 +541,8 @@ padded GC die-page and the padded journal die-page of its erase record, about 30
 and urgent GC that took such victims ran without end and drove the pool below the reserve (``urgent_idle_exit``).
 Under host writes the cost test is left out, because the GC write points also pad there while GC waits for credits,
 and holding GC let the host drain the pool (``flat_7``). A host without a write credit does not count as quiet, since
-it may be waiting for one. And since the urgent and start watermarks always stay above the host floor of the
-superblock manager (the reserve plus the GC write points), GC always runs before the host is refused a superblock.
+it may be waiting for one. And since the start watermarks always stay above the host floor of the superblock manager
+(the reserve plus the GC write points), GC always runs before the host is refused a superblock.
 
 Storage
 -------

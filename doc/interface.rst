@@ -75,8 +75,8 @@ capacity as the data units of every superblock less those of the superblocks tha
 With *S* the data units of a superblock without bad planes and *W* the number of write points (4 with ``HotColdEn``,
 3 without), the capacity is the sum of the data units of the superblocks with data capacity, less
 ``(2W + WM_RESERVE) x S``. An over-provisioning of *OP* percent means ``LBA_COUNT = floor(capacity x (100 - OP) /
-100)``. The over-provisioned part holds the free pool down to its watermarks, the invalid units in closed
-superblocks and the closed system-stream superblocks that wait for the next checkpoint.
+100)``. The over-provisioned part holds the invalid units in closed superblocks, the closed system-stream superblocks
+that wait for the next checkpoint and the free superblocks above the reserve.
 
 For example, 2 channels of 2 dies with 48 blocks of 4 pages give superblocks of 256 units, of which one die-page of
 16 is the footer, so *S* is 240. Superblocks 2 to 47 hold 11,040 data units. With ``HotColdEn`` and WM_RESERVE at
@@ -84,6 +84,14 @@ For example, 2 channels of 2 dies with 48 blocks of 4 pages give superblocks of 
 held-back superblocks are a fraction of a percent of the drive, but on the small geometries of the tests they are a
 quarter of it. A drive whose LBA_COUNT passes the capacity can fill every closed superblock with valid data, and GC
 then finds no victim that frees space.
+
+The rule counts neither the system stream nor the urgent watermarks. With *M* the capacity in superblocks and the
+data at LBA_COUNT, GC can pack the data so that at least ``WM_RESERVE + floor(M x OP / 100) - CKPT_SB - 1``
+superblocks are free, whatever the system stream holds. The urgent watermarks are capped at what the data leaves (see
+`Garbage collection and throttle`_), but urgent_off never falls below WM_RESERVE + 2. So a drive whose
+over-provisioned part is smaller than ``CKPT_SB + 3`` superblocks may stay in urgent mode while the host writes. For
+example, one die of 24 blocks of 4 pages with WM_RESERVE 2 has M = 12, and at 28% OP (414 LBAs, CKPT_SB 2) packed data
+leaves as few as 2 free superblocks.
 
 Host command port
 -----------------
@@ -936,7 +944,8 @@ Whenever READY or ENABLE falls, *v* restarts from 0 and GC stops picking ordinar
 stay readable.
 
 The watermarks, in free superblocks, are recomputed from these at each pick and at least every 1,024 cycles. With
-``G = max(GC_ROOM, 2)``:
+``G = max(GC_ROOM, 2)``, *W* the number of write points (4 with ``HotColdEn``, 3 without) and *P* the lowest valid
+count of the victim selector's full bucket, ``min(31, S >> k) << k`` with *k* as below:
 
 .. list-table::
    :header-rows: 1
@@ -945,10 +954,20 @@ The watermarks, in free superblocks, are recomputed from these at each pick and 
      - computation
    * - room
      - ``WM_RESERVE + G + SYS_ROOM + CKPT_SB``
-   * - urgent_on
+   * - urgent_on_raw
      - ``max(WM_URGENT.on, room + 1)``
+   * - urgent_off_raw
+     - ``max(WM_URGENT.off, urgent_on_raw + max(URGENT_HYST, 1))``
+   * - total
+     - ``floor(R / S)``
+   * - packed
+     - ``floor(V / P)``
+   * - limit
+     - ``max(WM_RESERVE + 2, total - packed - 2W - CKPT_SB - 1)``, the difference taken as 0 when negative
+   * - urgent_on
+     - ``min(urgent_on_raw, limit - 1)``
    * - urgent_off
-     - ``max(WM_URGENT.off, urgent_on + max(URGENT_HYST, 1))``
+     - ``min(urgent_off_raw, limit)``
    * - span
      - ``min(START_MAX, max(1, START_MIN + ((op x START_GAIN) >> 16)))``
    * - reach
@@ -963,12 +982,24 @@ The watermarks, in free superblocks, are recomputed from these at each pick and 
    * - start_on
      - ``min(start_raw, start_off - 1)``
 
-Every value saturates at 8,191. WM_START and WM_URGENT are floors, and the reach term caps the start watermarks at
-half of the free space that the write points leave, so a stop threshold never asks GC for more than the data
-allows. Urgent always leaves room above the reserve for GC's write points, the system stream and one checkpoint. The
-values in use read back from WM_START_CUR and WM_URGENT_CUR. For example, with 1,000 superblocks at op = 0.28
-(0x47AE), SB_TOTAL = 1,000 and the reset policy, spare is 280, hold 7 and reach 136. With WM_RESERVE 2, room is 6,
-urgent is 7 and 8, start_on is 10 and start_off with *v* = 0.7 is 13.
+Every value saturates at 8,191, total and packed included. WM_START and WM_URGENT are floors. The reach term caps the
+start watermarks at half of the free space that the write points leave, so a stop threshold never asks GC for more
+than the data allows. The limit term caps the urgent watermarks at the free superblocks that the data leaves once GC
+has packed it. Packed data fills *packed* superblocks at most, because GC can take every closed superblock with fewer
+than *P* valid units. The write points hold 2W superblocks and the system stream up to CKPT_SB + 1 closed ones before
+a checkpoint is requested, so once GC has packed the data at least ``total - packed - 2W - CKPT_SB - 1`` superblocks
+are free. Where the limit does not bind, urgent leaves room above the reserve for GC's write points, the system stream
+and one checkpoint. The values in use read back from WM_START_CUR and WM_URGENT_CUR. Note that the limit counts
+neither the invalid units that GC needs to work with while the host writes nor the pads and erase records of each
+relocation. On small superblocks those cost more than a nearly full victim frees, so GC under host writes may never
+pack the data and the drive can stay in urgent mode (one die of 4 pages, S = 48, for example).
+
+For example, take 1,000 superblocks of S = P = 240 units (R = 240,000) with 172,800 valid units, so op = 0.28
+(0x47AE), SB_TOTAL = 1,000, the reset policy, CKPT_SB 1 and the cold stream. Spare is 280, hold 7 and reach 136. With
+WM_RESERVE 2, room is 6 and urgent_on_raw and urgent_off_raw are 7 and 8. Total is 1,000 and packed 720, so limit is
+270 and urgent stays at 7 and 8. Start_on is 10 and start_off with *v* = 0.7 is 13. On one die of 24 blocks of 4 pages
+(S = P = 48, R = 1,056) with 248 valid units, CKPT_SB 2 and WM_RESERVE 2, room is 7, total 22 and packed 5. The limit
+of ``22 - 5 - 8 - 3 = 6`` lowers urgent from 8 and 9 to 5 and 6.
 
 GC runs from below start_on until the free count reaches start_off, and in urgent mode, which starts below urgent_on
 and ends at urgent_off. Outside urgent mode a victim that frees 1/32 of a superblock or less (``c + (S >> 5) >= S``)

@@ -1051,7 +1051,7 @@ module hsw_ftl_top
   // pile up, since only a checkpoint releases them.
   assign ckpt_request = ckpt_request_reg || ckpt_request_space;
 
-  hsw_wm_ctrl u_wm (
+  hsw_wm_ctrl #(.HotColdEn(HotColdEn)) u_wm (
     .clk_i         (clk_i),
     .rst_ni        (core_rst_n),
     .cfg_i         (cfg),

@@ -88,7 +88,8 @@
 
   // The drive of urgent_idle_exit_small takes the first 60% of its LBAs in order and then random overwrites among
   // them, one every +pace cycles. Once GC has packed the data, STATUS.GC_URGENT must be low at the end of the settling
-  // writes and stay low for the measured ones. WM_URGENT_CUR must match the reference model on the idle drive.
+  // writes and stay low for the measured ones, and FREE_COUNT, polled throughout, must not fall below WM_RESERVE.
+  // WM_URGENT_CUR must match the reference model on the idle drive.
   import "DPI-C" function int unsigned wa_urgent_cur();
 
   bit traffic_poll_stop = 0;
@@ -157,6 +158,7 @@
     format_and_enable();
     written = geo_lba_count * 60 / 100;
     settle_writes = 4 * written;
+    void'($value$plusargs("settle_writes=%d", settle_writes));
     $display("urgent_traffic_exit: S %0d, CKPT_SB %0d, LBA_COUNT %0d, %0d written, one overwrite per %0d cycles",
              superblock_units, wm_ckpt_sb, geo_lba_count, written, pace);
 
@@ -208,6 +210,9 @@
     if (traffic_urgent_polls != settle_urgent)
       tb_error($sformatf("urgent_traffic_exit: urgent mode came back during the measured writes, last seen at cycle %0d",
                          traffic_urgent_last));
+    if (traffic_free_min < wm_reserve)
+      tb_error($sformatf("urgent_traffic_exit: the free count fell to %0d, below the reserve of %0d", traffic_free_min,
+                         wm_reserve));
     if (u_host.done_count[1] - done0 != num_cmds)
       tb_error($sformatf("urgent_traffic_exit: %0d of %0d measured writes completed", u_host.done_count[1] - done0,
                          num_cmds));

@@ -1,11 +1,14 @@
 // Effective over-provisioning, victim valid ratio and the watermarks computed from them
 //
-// One serial multiplier and one serial divider do all the arithmetic, so a full recompute takes about a hundred
-// cycles. A pick first turns the victim's valid count into its ratio u and folds it into the weighted ratio v, then
-// the watermarks are recomputed. Between picks we recompute every RecomputePeriod cycles so that trims and host
-// writes reach the watermarks even while GC is idle. The published values change only in the last step.
+// One serial multiplier and one serial divider do all the arithmetic, so a full recompute takes about 150 cycles.
+// A pick first turns the victim's valid count into its ratio u and folds it into the weighted ratio v, then the
+// watermarks are recomputed. Between picks we recompute every RecomputePeriod cycles so that trims and host writes
+// reach the watermarks even while GC is idle. The published values change only in the last step.
 module hsw_wm_calc
   import hsw_pkg::*;
+#(
+    parameter bit HotColdEn = 1'b1
+)
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -33,6 +36,11 @@ module hsw_wm_calc
   localparam int unsigned RatioOne = 1 << WmQ16;
   // GC needs a superblock for its own write point and one for the cold stream before it can free anything
   localparam int unsigned GcRoomMin = 2;
+  // Open and pre-opened superblocks of the host, GC, cold and system write points
+  localparam int unsigned WritePointHold = HotColdEn ? 8 : 6;
+  // Quotients in superblocks, with the numerator's low bits shifted into the remainder one a step
+  localparam int unsigned QuotWidth = FreeCountWidth;
+  localparam int unsigned ShiftWidth = 5;
 
   typedef enum logic [3:0] {
     CalcIdle,
@@ -43,8 +51,11 @@ module hsw_wm_calc
     CalcMulStart,
     CalcMulSpare,
     CalcMulStop,
+    CalcDivTotal,
+    CalcDivPacked,
     CalcRoom,
     CalcStart,
+    CalcCap,
     CalcClamp,
     CalcPublish
   } calc_state_e;
@@ -61,6 +72,18 @@ module hsw_wm_calc
 
   function automatic logic [FreeCountWidth-1:0] to_count(wide_t value);
     return (value > wide_t'((1 << FreeCountWidth) - 1)) ? '1 : FreeCountWidth'(value);
+  endfunction
+
+  // Bucket shift of the victim selector, ceil(log2(S)) - 5 and at least 0
+  function automatic logic [ShiftWidth-1:0] bucket_shift(sb_count_t units);
+    sb_count_t below;
+    logic [ShiftWidth-1:0] width;
+    below = units - 1'b1;
+    width = '0;
+    for (int i = 0; i < SbCountWidth; i++) begin
+      if (below[i]) width = ShiftWidth'(i + 1);
+    end
+    return (width > ShiftWidth'(5)) ? width - ShiftWidth'(5) : '0;
   endfunction
 
   calc_state_e state_q;
@@ -82,16 +105,42 @@ module hsw_wm_calc
   assign mul_last = step_q == StepWidth'(MulBWidth - 1);
   assign mul_next = mul_b_q[0] ? mul_acc_q + mul_a_q : mul_acc_q;
 
-  // Restoring divider for u = count / S in Q0.16
+  // Lowest valid count of the selector's full bucket, which GC never takes as an ordinary victim
+  logic [ShiftWidth-1:0] full_shift_q;
+  sb_count_t full_units_q;
+  sb_count_t full_top;
+
+  assign full_top = ((sb_units_i >> full_shift_q) > sb_count_t'(31)) ? sb_count_t'(31) : sb_units_i >> full_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_shift_q <= '0;
+      full_units_q <= '0;
+    end else begin
+      full_shift_q <= bucket_shift(sb_units_i);
+      full_units_q <= full_top << full_shift_q;
+    end
+  end
+
+  // Restoring divider, for u = count / S in Q0.16 and for raw and valid units in superblocks. Step 0 sets the top
+  // quotient bit, each later step shifts in the next numerator bit.
   logic [RemWidth-1:0] div_rem_q;
   logic [WmQ16:0] div_quot_q;
+  logic [QuotWidth-1:0] div_num_q;
   logic [RemWidth-1:0] div_rem_next;
+  sb_count_t div_divisor;
   logic div_fits;
   logic div_last;
+  logic count_last;
+  logic [QuotWidth-1:0] count_quot;
 
-  assign div_rem_next = (step_q == '0) ? div_rem_q : {div_rem_q[RemWidth-2:0], 1'b0};
-  assign div_fits = div_rem_next >= RemWidth'(sb_units_i);
+  assign div_rem_next = (step_q == '0) ? div_rem_q : {div_rem_q[RemWidth-2:0], div_num_q[QuotWidth-1]};
+  assign div_divisor = (state_q == CalcDivPacked) ? full_units_q : sb_units_i;
+  assign div_fits = div_rem_next >= RemWidth'(div_divisor);
   assign div_last = step_q == StepWidth'(WmQ16);
+  assign count_last = step_q == StepWidth'(QuotWidth);
+  // A quotient of 2^QuotWidth or more saturates
+  assign count_quot = div_quot_q[QuotWidth-1] ? '1 : {div_quot_q[QuotWidth-2:0], div_fits};
 
   // Values of one recompute
   logic [WmQ16-1:0] ratio_now;
@@ -106,6 +155,10 @@ module hsw_wm_calc
   wide_t start_on_raw_q;
   wide_t stop_raw_q;
   wide_t reach_q;
+  wide_t total_q;
+  wide_t packed_q;
+  wide_t held_q;
+  wide_t limit_q;
   wide_t span;
   wide_t hold;
   wide_t start_off_clamped;
@@ -170,6 +223,7 @@ module hsw_wm_calc
       mul_acc_q  <= '0;
       div_rem_q  <= '0;
       div_quot_q <= '0;
+      div_num_q  <= '0;
       op_q       <= '0;
       start_term_q   <= '0;
       spare_q        <= '0;
@@ -180,6 +234,10 @@ module hsw_wm_calc
       start_on_raw_q <= '0;
       stop_raw_q     <= '0;
       reach_q        <= '0;
+      total_q        <= '0;
+      packed_q       <= '0;
+      held_q         <= '0;
+      limit_q        <= '0;
     end else if (!ready_i) begin
       state_q <= CalcIdle;
       step_q  <= '0;
@@ -201,6 +259,7 @@ module hsw_wm_calc
             state_q    <= CalcDivide;
             div_rem_q  <= RemWidth'(pick_count_q);
             div_quot_q <= '0;
+            div_num_q  <= '0;
           end else if (start_calc) begin
             state_q   <= CalcMulOp;
             mul_a_q   <= MulPWidth'(free_units);
@@ -261,7 +320,37 @@ module hsw_wm_calc
         CalcMulStop: begin
           if (mul_last) begin
             stop_term_q <= wide_t'(mul_next >> WmQ16);
-            state_q     <= CalcRoom;
+            state_q     <= CalcDivTotal;
+            step_q      <= '0;
+            div_rem_q   <= RemWidth'(wm_cfg_i.raw_units >> QuotWidth);
+            div_num_q   <= wm_cfg_i.raw_units[QuotWidth-1:0];
+            div_quot_q  <= '0;
+          end
+        end
+
+        // Superblocks of raw capacity, floor(R / S)
+        CalcDivTotal: begin
+          div_rem_q  <= div_fits ? div_rem_next - RemWidth'(div_divisor) : div_rem_next;
+          div_quot_q <= {div_quot_q[WmQ16-1:0], div_fits};
+          if (step_q != '0) div_num_q <= div_num_q << 1;
+          if (count_last) begin
+            total_q    <= wide_t'(count_quot);
+            state_q    <= CalcDivPacked;
+            step_q     <= '0;
+            div_rem_q  <= RemWidth'(valid_total_i >> QuotWidth);
+            div_num_q  <= valid_total_i[QuotWidth-1:0];
+            div_quot_q <= '0;
+          end
+        end
+
+        // Superblocks that the valid units fill once GC has packed them, floor(V / full-bucket count)
+        CalcDivPacked: begin
+          div_rem_q  <= div_fits ? div_rem_next - RemWidth'(div_divisor) : div_rem_next;
+          div_quot_q <= {div_quot_q[WmQ16-1:0], div_fits};
+          if (step_q != '0) div_num_q <= div_num_q << 1;
+          if (count_last) begin
+            packed_q <= wide_t'(count_quot);
+            state_q  <= CalcRoom;
           end
         end
 
@@ -271,15 +360,26 @@ module hsw_wm_calc
                     max_wide(wide_t'(wm_cfg_i.gc_room), wide_t'(GcRoomMin)) +
                     wide_t'(wm_cfg_i.sys_room) + wide_t'(wm_cfg_i.ckpt_sb);
           reach_q <= (spare_q > hold) ? (spare_q - hold) >> 1 : '0;
+          held_q  <= packed_q + wide_t'(WritePointHold + 1) + wide_t'(wm_cfg_i.ckpt_sb);
           state_q <= CalcStart;
         end
 
+        // The cap is what the packed data leaves beside the write points and CKPT_SB + 1 closed system
+        // superblocks, and never below the reserve plus two
         CalcStart: begin
           urgent_on_q  <= max_wide(wide_t'(cfg_i.wm_urgent_on), room_q + wide_t'(1));
           urgent_off_q <= max_wide(wide_t'(cfg_i.wm_urgent_off),
                                    max_wide(wide_t'(cfg_i.wm_urgent_on), room_q + wide_t'(1)) +
                                    max_wide(wide_t'(wm_cfg_i.urgent_hyst), wide_t'(1)));
-          state_q <= CalcClamp;
+          limit_q <= max_wide(wide_t'(cfg_i.wm_reserve) + wide_t'(2),
+                              (total_q > held_q) ? total_q - held_q : '0);
+          state_q <= CalcCap;
+        end
+
+        CalcCap: begin
+          urgent_on_q  <= min_wide(urgent_on_q, limit_q - wide_t'(1));
+          urgent_off_q <= min_wide(urgent_off_q, limit_q);
+          state_q      <= CalcClamp;
         end
 
         CalcClamp: begin
@@ -333,7 +433,7 @@ module hsw_wm_calc
   `HSW_ASSERT(UrgentHysteresis, status_valid_q |-> status_q.urgent_off > status_q.urgent_on)
   `HSW_ASSERT(StartAboveUrgent, status_valid_q |-> status_q.start_on > status_q.urgent_off)
   `HSW_ASSERT(StopAboveStart, status_valid_q |-> status_q.start_off > status_q.start_on)
-  `HSW_ASSERT(UrgentKeepsRoom, status_valid_q |-> status_q.urgent_on > cfg_i.wm_reserve + FreeCountWidth'(GcRoomMin))
+  `HSW_ASSERT(UrgentAboveReserve, status_valid_q |-> status_q.urgent_on > cfg_i.wm_reserve)
   `HSW_ASSERT(StepInRange, state_q == CalcDivide |-> step_q <= StepWidth'(WmQ16))
   `HSW_ASSERT_KNOWN(StatusValidKnown, status_valid_o)
 

@@ -9,6 +9,9 @@
 // mode too, until the host writes or a trim completes.
 module hsw_wm_ctrl
   import hsw_pkg::*;
+#(
+    parameter bit HotColdEn = 1'b1
+)
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -79,7 +82,9 @@ module hsw_wm_ctrl
   wm_status_t status;
   logic status_valid;
 
-  hsw_wm_calc u_calc (
+  hsw_wm_calc #(
+      .HotColdEn(HotColdEn)
+  ) u_calc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cfg_i         (cfg_i),

@@ -114,6 +114,12 @@ module tb_hsw_wm_ctrl;
     return (die_pages - (die_pages + 255) / 256) * 16;
   endfunction
 
+  // Lowest count of the victim selector's full bucket, min(31, S >> k) << k with k = max(0, ceil(log2(S)) - 5)
+  function automatic longint unsigned model_full_units();
+    int unsigned k = $clog2(m_units) > 5 ? $clog2(m_units) - 5 : 0;
+    return lmin(31, m_units >> k) << k;
+  endfunction
+
   // u in Q0.16 with a full victim just below one, then v += (u - v) >> shift rounded toward minus infinity
   function automatic void model_fold(longint unsigned count);
     longint unsigned u = (count * 65536) / m_units;
@@ -126,12 +132,19 @@ module tb_hsw_wm_ctrl;
   function automatic void model_watermarks();
     longint unsigned free_units = (wm_cfg.raw_units > valid_total) ? wm_cfg.raw_units - valid_total : 0;
     longint unsigned product = free_units * wm_cfg.raw_recip;
-    longint unsigned room, span, spare, hold, reach, start_raw, stop_raw, gc_room;
+    longint unsigned room, span, spare, hold, reach, start_raw, stop_raw, gc_room, total, packed_sbs, held, limit;
     m_op = lmin(65535, product >> wm_cfg.raw_shift);
     gc_room = lmax(wm_cfg.gc_room, 2);
     room = cfg.wm_reserve + gc_room + wm_cfg.sys_room + wm_cfg.ckpt_sb;
     m_urgent_on = lmax(cfg.wm_urgent_on, room + 1);
     m_urgent_off = lmax(cfg.wm_urgent_off, m_urgent_on + lmax(wm_cfg.urgent_hyst, 1));
+    // capped by what the packed data leaves beside the write points of the default build and the system stream
+    total = lmin(8191, wm_cfg.raw_units / m_units);
+    packed_sbs = lmin(8191, valid_total / model_full_units());
+    held = packed_sbs + 8 + wm_cfg.ckpt_sb + 1;
+    limit = lmax(cfg.wm_reserve + 2, total > held ? total - held : 0);
+    m_urgent_on = lmin(m_urgent_on, limit - 1);
+    m_urgent_off = lmin(m_urgent_off, limit);
     span = lmin(wm_cfg.start_max, lmax(1, wm_cfg.start_min + ((m_op * wm_cfg.start_gain) >> 16)));
     spare = (m_op * wm_cfg.sb_total) >> 16;
     hold = 2 + 2 * gc_room + wm_cfg.sys_room;
@@ -553,6 +566,45 @@ module tb_hsw_wm_ctrl;
     checks++;
   endtask
 
+  // The two worked examples of the urgent cap in the interface specification: a large drive where it does not bind
+  // (urgent 7 and 8) and one die of 24 blocks of 4 pages where it lowers urgent to 5 and 6
+  task automatic doc_example(int unsigned pages, int unsigned superblocks, longint unsigned valid, int unsigned ckpt,
+                             int unsigned urgent_on, int unsigned urgent_off);
+    longint unsigned raw;
+    int shift;
+    ready = 1'b0;
+    step();
+    cfg = '0;
+    cfg.channels = 4'd1;
+    cfg.dies_per_channel = 4'd1;
+    cfg.pages_per_block = 11'(pages);
+    cfg.wm_reserve = 13'd2;
+    m_units = model_units();
+    raw = m_units * superblocks;
+    shift = $clog2(raw) + 7;
+    wm_cfg = '0;
+    wm_cfg.raw_units = 32'(raw);
+    wm_cfg.raw_shift = 6'(shift);
+    wm_cfg.raw_recip = 24'(((64'd1 << (16 + shift)) + raw / 2) / raw);
+    wm_cfg.start_min = 8'd2;
+    wm_cfg.start_max = 8'h10;
+    wm_cfg.stop_min = 4'd2;
+    wm_cfg.urgent_hyst = 4'd1;
+    wm_cfg.gc_room = 4'd2;
+    wm_cfg.sys_room = 4'd1;
+    wm_cfg.stop_gain = 16'd4;
+    wm_cfg.sb_total = 13'(superblocks);
+    wm_cfg.ckpt_sb = 5'(ckpt);
+    wm_cfg.ewma_shift = 4'd3;
+    wm_cfg.kp_shift = 4'd3;
+    valid_total = ValidTotalWidth'(valid);
+    restart();
+    if (status.urgent_on != 13'(urgent_on) || status.urgent_off != 13'(urgent_off))
+      fail($sformatf("example of %0d superblocks: urgent %0d/%0d, specification %0d/%0d", superblocks,
+                     status.urgent_on, status.urgent_off, urgent_on, urgent_off));
+    checks++;
+  endtask
+
   initial begin
     static int seed = 1;
     static int rounds = 4;
@@ -587,6 +639,9 @@ module tb_hsw_wm_ctrl;
     rst_n = 1'b1;
 
     for (int r = 0; r < rounds; r++) begin
+      // WM_RESERVE and WM_URGENT belong to the settings copy, which changes only while the block is not ready
+      ready = 1'b0;
+      step();
       random_config();
       restart();
       phase_half_victim();
@@ -597,6 +652,8 @@ module tb_hsw_wm_ctrl;
       phase_reserve();
       phase_checkpoint();
     end
+    doc_example(16, 1000, 172800, 1, 7, 8);
+    doc_example(4, 22, 248, 2, 5, 6);
 
     if (errors == 0) $display("PASS: tb_hsw_wm_ctrl, %0d checks", checks);
     else $display("FAIL: tb_hsw_wm_ctrl, %0d errors", errors);

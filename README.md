@@ -276,11 +276,12 @@ weakness found on the way, with its reason.
   no host read of a victim is still in flight when GC has read it (0 of 352 erases in the last run, which ended in
   151 s at cycle 3,065,981), so the race the test is after is not produced.
 - The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
-  ordinary victim, so host writes wait in urgent mode until trims lower a count. The urgent watermarks are not capped
-  like the start and stop watermarks. An idle drive whose data leaves too little free space stops GC on a futile
-  quiet pick below urgent_on, and urgent mode comes back when the host writes again. On seed 4 of
-  `urgent_idle_exit` and `urgent_idle_exit_small` (listed) GC stops, but the erase records of the last victims picked
-  in urgent mode take the free pool to 1, below WM_RESERVE 2, with no failure injected.
+  ordinary victim, so host writes wait in urgent mode until trims lower a count. The urgent watermarks are capped at
+  what the packed data leaves, but never below WM_RESERVE + 2, and the capacity rule counts neither the system stream
+  nor that floor, so a drive whose over-provisioned part is under CKPT_SB + 3 superblocks may stay in urgent mode.
+  Under host writes the cap is not enough on small superblocks: `urgent_traffic_exit_small` and its `_no_hot_cold`
+  twin (listed) stay in urgent mode on one die of 4 pages with the data at 60% of LBA_COUNT, because each
+  relocation's pads and erase record cost more than its victim frees, and the free count reaches 0, below the reserve.
 - The review of the settings copy, the GC pool of 16, rebuild's scratch slots and the copy-done count left rows RC1
   to RC13 open (`doc/design_review.rst`). RC1 is a hang: a geometry of one die with 2 or 3 blocks is accepted and its
   format never ends. RC2, RC3 and RC6 concern settings written for a later format or rebuild, none with a test.
