@@ -38,7 +38,7 @@ module hsw_wm_calc
   localparam int unsigned GcRoomMin = 2;
   // Open and pre-opened superblocks of the host, GC, cold and system write points
   localparam int unsigned WritePointHold = HotColdEn ? 8 : 6;
-  // Quotients in superblocks, with the numerator's low bits shifted into the remainder one a step
+  // Quotients in superblocks, the numerator's low bits shifted into the remainder one per step
   localparam int unsigned QuotWidth = FreeCountWidth;
   localparam int unsigned ShiftWidth = 5;
 
