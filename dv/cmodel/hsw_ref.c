@@ -817,6 +817,7 @@ static struct {
   uint64_t valid_total;
   uint32_t ratio;
   uint32_t start_on_cur, start_off_cur;
+  uint32_t urgent_on_cur, urgent_off_cur;
   int futile;
   uint32_t futile_free;
   uint64_t stat_picks, stat_pick_valid, stat_free_sum, stat_writes;
@@ -1240,6 +1241,18 @@ static void wa_watermarks(void) {
   uint32_t room = wa.reserve + umax(gc_room, 2) + sys_room + ckpt;
   uint32_t urgent_on = umax(wa.urgent_floor & 0x1FFF, room + 1);
   uint32_t urgent_off = umax((wa.urgent_floor >> 16) & 0x1FFF, urgent_on + umax(urgent_hyst, 1));
+  /* cap: superblocks of raw capacity less those the valid units fill once packed to the full bucket's lowest
+     count, the open and pre-opened superblocks of every write point and CKPT_SB + 1 closed system superblocks,
+     with urgent_on kept above the host floor of the reserve plus two */
+  uint32_t full_units = wa.full_bucket << wa.bucket_shift;
+  uint64_t total = wa.sb_units ? wa.raw_units / wa.sb_units : 0x1FFF;
+  uint64_t packed = full_units ? wa.valid_total / full_units : 0x1FFF;
+  if (total > 0x1FFF) total = 0x1FFF;
+  if (packed > 0x1FFF) packed = 0x1FFF;
+  uint64_t held = packed + 2 * (wa.cold_en ? 4 : 3) + ckpt + 1;
+  uint32_t limit = umax(wa.reserve + 4, total > held ? (uint32_t)(total - held) : 0);
+  urgent_on = umin(urgent_on, limit - 1);
+  urgent_off = umin(urgent_off, limit);
   uint32_t span = umin(start_max, umax(1, start_min + (uint32_t)((op * start_gain) >> 16)));
   uint32_t spare = (uint32_t)((op * sb_total) >> 16);
   uint32_t hold = 2 + 2 * umax(gc_room, 2) + sys_room;
@@ -1248,6 +1261,8 @@ static void wa_watermarks(void) {
   uint32_t stop_raw = umax((wa.start_floor >> 16) & 0x1FFF,
                            start_raw + umax(stop_min, 1) + (uint32_t)(((uint64_t)(0xFFFF - wa.ratio) * stop_gain) >> 16));
   uint32_t off = umin(stop_raw, umax(reach, urgent_off + 2));
+  wa.urgent_on_cur = urgent_on;
+  wa.urgent_off_cur = urgent_off;
   wa.start_off_cur = off;
   wa.start_on_cur = umin(start_raw, off - 1);
 }
@@ -1280,6 +1295,7 @@ double wa_mean_free(void) { return wa.stat_writes ? (double)wa.stat_free_sum / w
 
 uint32_t wa_start_on(void) { return wa.start_on_cur; }
 uint32_t wa_start_off(void) { return wa.start_off_cur; }
+uint32_t wa_urgent_cur(void) { return (wa.urgent_off_cur << 16) | wa.urgent_on_cur; }
 
 void wa_victim_policy(int cost_benefit) { wa.cost_benefit = cost_benefit; }
 

@@ -1805,6 +1805,7 @@ module hsw_tb_top
       "urgent_idle_exit": test_urgent_idle_exit();
       "reserve_soak": test_reserve_soak();
       "idle_settle": test_idle_settle();
+      "urgent_traffic_exit": test_urgent_traffic_exit();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
