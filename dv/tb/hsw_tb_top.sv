@@ -419,12 +419,21 @@ module hsw_tb_top
   endfunction
 
   // Capacity by the rule of the interface specification: the data units of every superblock less the open and
-  // pre-opened superblocks of each write point and the reserve, at the size of a superblock without bad planes
+  // pre-opened superblocks of each write point, the reserve, the two above it and CKPT_SB + 1 closed system
+  // superblocks, at the size of a superblock without bad planes
   function automatic longint unsigned capacity_units(input longint unsigned raw);
     int unsigned total = geo_channels * geo_dies_per_channel * NumPlanes * 4 * geo_pages;
     int unsigned footer = ((total + 255) / 256 + 15) / 16 * 16;
-    longint unsigned held = 64'(2 * (HotColdEn ? 4 : 3) + wm_reserve) * (total - footer);
+    longint unsigned sb_units = total - footer;
+    longint unsigned held = 64'(2 * (HotColdEn ? 4 : 3) + wm_reserve + 2) * sb_units;
+    longint unsigned lbas;
+    longint unsigned ckpt_sb;
     if (geo_blocks == 4096) raw -= wa_sb_capacity(4095);
+
+    // CKPT_SB at the capacity without its own term, which bounds it from above
+    lbas = (raw > held) ? raw - held : 0;
+    ckpt_sb = (2 * ((lbas + 1023) / 1024 + 2 * ((geo_blocks + 127) / 128)) + 64 + sb_units - 1) / sb_units;
+    held += (ckpt_sb + 1) * sb_units;
     return (raw > held) ? raw - held : 0;
   endfunction
 
