@@ -65,25 +65,39 @@ Capacity and over-provisioning
 
 Firmware sets the number of LBAs the drive exports (LBA_COUNT). The block does not check it against the geometry, but
 GC can only free space if the host data fits in the superblocks that can hold it, with room to spare. We define the
-capacity as the data units of every superblock less those of the superblocks that never hold host data:
+capacity as the data units of every superblock less those of the superblocks that never hold host data or that the
+block keeps from it:
 
 - superblocks 0 and 1 (anchor records) and superblock 4,095 where the geometry has it,
 - the open and the pre-opened superblock of every write point, that is host, GC, cold (with ``HotColdEn``) and the
   system stream,
-- the WM_RESERVE superblocks of the reserve.
+- the WM_RESERVE superblocks of the reserve,
+- the headroom of two superblocks above the reserve, because the host and the system stream are granted a new
+  superblock only while the pool holds more than WM_RESERVE + 2,
+- CKPT_SB + 1 closed system-stream superblocks, because they go back to the pool only through a checkpoint and that
+  many may wait before the watermark controller requests one.
 
 With *S* the data units of a superblock without bad planes and *W* the number of write points (4 with ``HotColdEn``,
 3 without), the capacity is the sum of the data units of the superblocks with data capacity, less
-``(2W + WM_RESERVE) x S``. An over-provisioning of *OP* percent means ``LBA_COUNT = floor(capacity x (100 - OP) /
-100)``. The over-provisioned part holds the free pool down to its watermarks, the invalid units in closed
-superblocks and the closed system-stream superblocks that wait for the next checkpoint.
+``(2W + WM_RESERVE + 2 + CKPT_SB + 1) x S``. CKPT_SB is taken from its rule in `Garbage collection and throttle`_
+with LBA_COUNT set to the capacity without the ``CKPT_SB + 1`` term. No LBA_COUNT within the capacity is larger, and
+CKPT_SB grows with LBA_COUNT, so this is an upper bound. An over-provisioning of *OP* percent means ``LBA_COUNT =
+floor(capacity x (100 - OP) / 100)``. The over-provisioned part holds the free pool down to its watermarks and the
+invalid units in closed superblocks.
 
 For example, 2 channels of 2 dies with 48 blocks of 4 pages give superblocks of 256 units, of which one die-page of
 16 is the footer, so *S* is 240. Superblocks 2 to 47 hold 11,040 data units. With ``HotColdEn`` and WM_RESERVE at
-1, nine superblocks are held back and the capacity is 8,880 units, so 28% OP exports 6,393 LBAs. At full size the
-held-back superblocks are a fraction of a percent of the drive, but on the small geometries of the tests they are a
-quarter of it. A drive whose LBA_COUNT passes the capacity can fill every closed superblock with valid data, and GC
-then finds no victim that frees space.
+1, the write points, the reserve and the headroom take 11 superblocks, which leaves 8,400 units. For that LBA_COUNT
+CKPT_SB is ``ceil((2 x (9 + 2 x 1) + 64) / 240) = 1``, so 13 superblocks are held back in all. The capacity is 7,920
+units, and 28% OP exports 5,702 LBAs. At full size the held-back superblocks are a fraction of a percent of the
+drive, but on the small geometries of the tests they are more than a quarter of it. A drive whose LBA_COUNT passes
+the capacity can fill every closed superblock with valid data, and GC then finds no victim that frees space.
+
+A geometry can have no capacity at a given WM_RESERVE, and then every LBA_COUNT passes it. No over-provisioning makes
+such a drive safe to fill, so the host must keep the data it writes well below what the free pool can spare. For
+example, 2 channels of 2 dies with 16 blocks of 16 pages have 14 superblocks with data capacity, and with
+``HotColdEn`` and WM_RESERVE at 2 all 14 are held back. At WM_RESERVE 1 the same geometry has a capacity of one
+superblock.
 
 Host command port
 -----------------

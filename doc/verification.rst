@@ -30,7 +30,11 @@ controllers with their dies. The C reference model (``dv/cmodel/``) runs over DP
 
 * The firmware model programs a scaled geometry (typically 2 channels of 2 dies, 16 to 96 blocks, 4 to 64 pages),
   preloads the bad-block rows, formats and enables the block. It sets LBA_COUNT from the test's over-provisioning
-  (``+op``, 28% unless given) by the capacity rule of ``interface.rst``, unless a test names the count itself. In the failure, statistics and DRAM-error tests it also
+  (``+op``, 28% unless given) by the capacity rule of ``interface.rst``, unless a test names the count itself.
+  On 2 channels of 2 dies with 16 blocks and WM_RESERVE 2 the rule gives no capacity, so the tests there, none of
+  which is about capacity, name the count of 28% with only the write points and the reserve held back (2,903 LBAs
+  with 16 pages, 1,428 with 8 and 691 with 4). These drives export more LBAs than the rule allows, and none of the
+  tests fills them. In the failure, statistics and DRAM-error tests it also
   runs an interrupt handler beside the test, which pops the exception queue whenever ``irq_o`` is high and reads
   EXC_STATUS before every pop, because a pop clears the overflow bit. The handler and a test's own drain take turns,
   so their status, data and pop accesses never interleave.
@@ -610,21 +614,21 @@ Over-provisioning drop
 
 The requirement asks for flat throughput through a run-time drop from 28% to 7% over-provisioning. In
 ``flat_28_to_7`` the drive has the geometry of ``flat_7`` (2 dies, 256 blocks of 8 pages, WM_RESERVE 1) and exports
-the 7% LBA count of the capacity rule from format on, 54,684 LBAs. The host first uses only the 42,336 LBAs of the
+the 7% LBA count of the capacity rule from format on, 53,791 LBAs. The host first uses only the 41,644 LBAs of the
 28% count and later starts writing the others, as a host does that grows its data set into a drive it has not
 filled. The run has five phases:
 
-1. Preconditioning, not measured. The 42,336 LBAs are written once in order, then 20,000 uniform random overwrites
+1. Preconditioning, not measured. The 41,644 LBAs are written once in order, then 20,000 uniform random overwrites
    go to them, as in ``flat_7``. The testbench then waits until every write has completed.
 2. Steady state at 28%: 8,192 random overwrites of the same LBAs.
-3. Widening: the 12,348 new LBAs are written in order, and each is followed by one random overwrite of one of
-   the LBAs written so far. One write in two adds an LBA, so this phase takes 24,696 writes and the effective OP falls
+3. Widening: the 12,147 new LBAs are written in order, and each is followed by one random overwrite of one of
+   the LBAs written so far. One write in two adds an LBA, so this phase takes 24,294 writes and the effective OP falls
    evenly from 28% to 7% while the random overwrite of steady state goes on.
-4. Settling: 20,000 random overwrites of all 54,684 LBAs, the preconditioning count of ``flat_7``, after which the
+4. Settling: 20,000 random overwrites of all 53,791 LBAs, the preconditioning count of ``flat_7``, after which the
    7% state counts as settled.
 5. Steady state at 7%: 8,192 random overwrites of all LBAs.
 
-Phases 2 to 5 are one measured run of 61,080 writes with no pause between phases. Every window of 1,024 consecutive
+Phases 2 to 5 are one measured run of 60,678 writes with no pause between phases. Every window of 1,024 consecutive
 completed writes in it, those over the widening and the settling included, must reach 0.70 of the mean rate of the
 whole run, and the free count must stay above WM_RESERVE throughout. The counts are those of ``flat_7`` and the
 rate of one new LBA in two writes, and they were set before the run was measured. For each block of 1,024 writes
@@ -648,7 +652,7 @@ path. Blocks and pages are scaled down instead, which changes the number of supe
    * - condition
      - setting
    * - geometry
-     - 8 channels x 8 dies x 4 planes, 32 blocks of 4 pages, 28% over-provisioning (61,689 LBAs)
+     - 8 channels x 8 dies x 4 planes, 32 blocks of 4 pages, 28% over-provisioning (49,939 LBAs)
    * - die timings
      - read 30, program 150, erase 300 cycles
    * - DRAM
@@ -656,7 +660,7 @@ path. Blocks and pages are scaled down instead, which changes the number of supe
    * - host
      - at most 64 commands in flight, no issue gap, 10% completion stall
    * - map hit rate
-     - about 50%: half the commands go to 2,048 hot LBAs, half anywhere, over an LBA space about four times the
+     - about 50%: half the commands go to 2,048 hot LBAs, half anywhere, over an LBA space about three times the
        map cache's reach of 16,384 LBAs. The test fails as a condition unmet outside 0.40 to 0.60
    * - GC
      - steady state: every LBA written once and then 40,000 random overwrites before the window, watermarks as in

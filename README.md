@@ -386,7 +386,9 @@ weakness found on the way, with its reason.
   superblock waiting in the release queue now reads as erasing in the table dumps. `ckpt_release_queued` checks
   that none is dumped as closed or released twice, but it does not go on to the reuse for data that destroyed data.
 - The tests take their LBA count from the capacity rule of `doc/interface.rst`, which leaves out the anchors, the
-  open and pre-opened superblocks of every write point and the reserve before the over-provisioning applies.
+  open and pre-opened superblocks of every write point, the reserve, the two superblocks above it and CKPT_SB + 1
+  closed system superblocks before the over-provisioning applies. Tests on geometries where it gives no capacity
+  name a larger count of their own and do not fill the drive.
 - The credit meter charges pads and journal and checkpoint units to the host, but not footer units (under 1/256 of
   the data), and the superblocks a checkpoint releases come back with no credit.
 - A die-page is not sent to the scheduler while the previous page of its die and block is still being programmed,
