@@ -536,8 +536,14 @@
   // The smallest legal geometry on one die with its LBA_COUNT at 28% OP: every LBA written, then overwritten at
   // random twice over, a flush, and no host command after that. GC must settle, and the final read-back compares
   // every LBA with the model.
+  // The smallest geometry that FORMAT accepts may have no capacity by the rule, and then no LBA_COUNT is safe to fill,
+  // so we take the smallest one above it that has some
   task automatic test_format_geometry_smallest();
+    int unsigned total, sb_units;
     geo_blocks = smallest_legal_blocks();
+    total = geo_channels * geo_dies_per_channel * NumPlanes * 4 * geo_pages;
+    sb_units = total - ((total + 255) / 256 + 15) / 16 * 16;
+    while (capacity_units(64'(geo_blocks - 2) * sb_units) == 0) geo_blocks++;
     reset_policy_settings();
     configure();
     format_and_enable();
