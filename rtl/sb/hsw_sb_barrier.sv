@@ -38,7 +38,7 @@ module hsw_sb_barrier
     input  logic         cap_valid_i,
     input  seq_t         cap_seq_i,
     output logic         record_flush_o,
-    output logic         record_only_o,
+    output logic         record_wait_o,
 
     // Read query to intake
     output logic   rdq_valid_o,
@@ -232,7 +232,9 @@ module hsw_sb_barrier
   assign rdq_sb_o = work.sb;
   assign barrier_pad_o = (state_q == VictimBarrier) && !work.releasing && !durable_q;
   assign record_flush_o = (state_q == VictimBarrier) && work.recorded && !recorded_q;
-  assign record_only_o = record_flush_o && (barrier_wait_q == 2'd2) && (work.releasing || durable_q);
+  // The head's record has not been programmed yet. A victim that is not durable counts too, because the oldest
+  // unprogrammed journal record can be what holds all_durable.
+  assign record_wait_o = record_flush_o && (barrier_wait_q == 2'd2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -2,8 +2,8 @@
 //
 // The manager owns the superblock table, the free pool and the bad-block table in DRAM. Format reads every
 // superblock's bad-block row, erases its good blocks and fills the pool. A grant pops the pool and returns the row
-// read from DRAM as the bad mask. The reserve goes only to failure requests, and host-stream grants also leave
-// GcHeadroom superblocks above it for the GC and cold write points. A finished victim waits for all_durable to reach
+// read from DRAM as the bad mask. The reserve goes only to failure handling, and above it we keep headroom for the
+// system stream's erase records and for the GC and cold write points. A finished victim waits for all_durable to reach
 // its barrier seq and for intake to hold no read in it, is erased and goes back to the pool. Erase failures set their
 // bit in the DRAM row. Format keeps the anchor superblocks 0 and 1 out of the pool. The durability ports dump the
 // table for a checkpoint, load it for rebuild, and take system superblocks back through the erase path.
@@ -102,7 +102,9 @@ module hsw_sb_manager
   localparam int unsigned RowDepth = 4;
   localparam int unsigned TagDepth = 8;
   localparam int unsigned RowBytesLog2 = 5;
-  // Free superblocks above the reserve that host grants leave for the GC and cold write points
+  // Pool headroom above the reserve: one superblock for an erase record, then one for each of the GC and cold
+  // write points
+  localparam int unsigned SysHeadroom = 1;
   localparam int unsigned GcHeadroom = 2;
   localparam int unsigned ReleaseDepth = 4;
 
@@ -386,34 +388,54 @@ module hsw_sb_manager
   logic                    grant_allowed;
   logic                    grant_rsp;
 
-  // Headroom: the last WM_RESERVE free superblocks go only to failure handling (retirement and re-placement). The
-  // host and system streams are granted only while the pool also keeps GcHeadroom superblocks above the reserve, one
-  // for each write point that GC relocates into (GC and cold), so GC can always open the superblock it needs to finish
-  // its victims and give superblocks back. GC and cold requests are granted while the pool is above the reserve.
-  // Requests are taken only in a cycle with valid and ready; a requester may withdraw a request that was not taken.
-  // The system stream may also take the reserve while an erase record waits for the journal or the barrier head waits
-  // for its record to be programmed. Without it a pool at the reserve would hold that erase for good, and only the
-  // erase can give the pool a superblock back. The record offer is taken a cycle late, because it depends on the
-  // table's write port, which a grant uses. A head victim must already be durable, because a program failure that
-  // finds the pool empty holds all_durable, and the erase that would refill the pool would then wait for it.
-  logic [FreeCountWidth:0] host_floor;
-  logic                    above_reserve;
-  logic                    above_host_floor;
-  logic                    record_held_q;
-  logic                    record_only;
-  logic                    record_waits;
+  // A request is taken only while the pool holds more than its level. Failure handling (re-placement, the retirement
+  // record of an erase failure waiting for the journal, and the checkpoint before READY) may empty the pool. The
+  // system stream goes down to the reserve while an erase record waits, GC and cold down to the reserve plus
+  // SysHeadroom, and the host and the system stream otherwise GcHeadroom further up.
+  //
+  // Every erase needs its record programmed, and only an erase refills the pool, so GC must never take the record's
+  // superblock. Only a waiting record takes the pool down to the reserve, and the erase behind it pays the superblock
+  // back. A running checkpoint moves on through these superblocks too, since the journal and the checkpoint take the
+  // stream in turn. The record offer is taken a cycle late, because it depends on the table's write port, which a
+  // grant uses.
+  logic [FreeCountWidth+1:0] gc_floor;
+  logic [FreeCountWidth+1:0] host_floor;
+  logic                      above_reserve;
+  logic                      above_gc_floor;
+  logic                      above_host_floor;
+  logic                      record_held_q;
+  logic                      retire_held_q;
+  logic                      record_wait;
+  logic                      record_waits;
+  logic                      retire_waits;
+  logic                      failure_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) record_held_q <= 1'b0;
-    else record_held_q <= erase_rec_valid_o && !erase_rec_ready_i;
+    if (!rst_ni) begin
+      record_held_q <= 1'b0;
+      retire_held_q <= 1'b0;
+    end else begin
+      record_held_q <= erase_rec_valid_o && !erase_rec_ready_i;
+      retire_held_q <= erase_retire_valid_o && !erase_retire_ready_i;
+    end
   end
 
-  assign host_floor = {1'b0, cfg_i.wm_reserve} + (FreeCountWidth + 1)'(GcHeadroom);
+  assign gc_floor = (FreeCountWidth + 2)'(cfg_i.wm_reserve) + (FreeCountWidth + 2)'(SysHeadroom);
+  assign host_floor = gc_floor + (FreeCountWidth + 2)'(GcHeadroom);
   assign above_reserve = free_count > cfg_i.wm_reserve;
-  assign above_host_floor = {1'b0, free_count} > host_floor;
-  assign record_waits = (record_only || record_held_q) && (sb_req_stream_i == StreamSys);
-  assign grant_allowed = (sb_req_failure_i || record_waits) ? (free_count != '0) :
-      ((sb_req_stream_i == StreamHost) || (sb_req_stream_i == StreamSys)) ? above_host_floor : above_reserve;
+  assign above_gc_floor = (FreeCountWidth + 2)'(free_count) > gc_floor;
+  assign above_host_floor = (FreeCountWidth + 2)'(free_count) > host_floor;
+  assign record_waits = (record_wait || record_held_q) && (sb_req_stream_i == StreamSys);
+  assign retire_waits = retire_held_q && (sb_req_stream_i == StreamSys);
+  assign failure_grant = sb_req_failure_i || retire_waits;
+
+  always_comb begin
+    if (failure_grant) grant_allowed = free_count != '0;
+    else if (record_waits) grant_allowed = above_reserve;
+    else if ((sb_req_stream_i == StreamGc) || (sb_req_stream_i == StreamCold)) grant_allowed = above_gc_floor;
+    else grant_allowed = above_host_floor;
+  end
+
   assign sb_req_ready_o = (grant_state_q == GrantIdle) && !format_q && pool_pop_ready && grant_allowed &&
       !open_pend_q;
   assign grant_take = sb_req_valid_i && sb_req_ready_o;
@@ -530,7 +552,7 @@ module hsw_sb_manager
       .cap_valid_i        (cap_valid_i),
       .cap_seq_i          (cap_seq_i),
       .record_flush_o     (record_flush_o),
-      .record_only_o      (record_only),
+      .record_wait_o      (record_wait),
       .rdq_valid_o        (rdq_valid_o),
       .rdq_sb_o           (rdq_sb_o),
       .rdq_rsp_valid_i    (rdq_rsp_valid_i),
@@ -760,10 +782,11 @@ module hsw_sb_manager
   `HSW_ASSERT(ResponseHasTag, dram_r_valid_i |-> tag_valid)
   `HSW_ASSERT(RowBufferNoOverflow, row_push |-> row_push_ready)
   `HSW_ASSERT(TagQueueNoOverflow, tag_push |-> tag_push_ready)
-  `HSW_ASSERT(ReserveKept, grant_take && !sb_req_failure_i && !record_waits |-> free_count > cfg_i.wm_reserve)
+  `HSW_ASSERT(ReserveKept, grant_take && !failure_grant |-> free_count > cfg_i.wm_reserve)
+  `HSW_ASSERT(RecordHeadroomKept, grant_take && !failure_grant && !record_waits |-> above_gc_floor)
   `HSW_ASSERT(
       HostHeadroomKept,
-      grant_take && !sb_req_failure_i && !record_waits && (sb_req_stream_i != StreamGc) &&
+      grant_take && !failure_grant && !record_waits && (sb_req_stream_i != StreamGc) &&
           (sb_req_stream_i != StreamCold) |-> above_host_floor)
   `HSW_ASSERT(GrantCountReady, grant_rsp |-> !grant_count_busy)
   `HSW_ASSERT(AnchorOnlyAtFormat, return_fire && return_anchor |-> format_q)
