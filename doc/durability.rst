@@ -16,10 +16,9 @@ Streams and units
 -----------------
 
 There are four write streams: host, GC, cold (built with ``HotColdEn``) and system. The system stream carries journal
-units, checkpoint units and their pads. Like the others it owns an open superblock and pre-opens the next, its die-pages
-are programmed in placement order, and like the host stream it is granted a superblock only while the pool keeps
-the reserve plus GC's two write points free. While an erase record waits for the journal, or for its unit to be
-programmed ahead of an erase that needs nothing else, the system stream may also take the reserve (see `Journal`_).
+units, checkpoint units and their pads. Like the others it owns an open superblock and pre-opens the next, and its
+die-pages are programmed in placement order. It is granted a superblock at the host stream's level, and at a lower
+one while an erase record waits (see `Journal`_).
 
 The journal and the checkpoint engine hand the write allocator one 4 KiB unit at a time on its system-unit port
 (``sys_unit_req_t``): the unit's DRAM address and the spare to store. The allocator binds the unit to the next system
@@ -361,18 +360,16 @@ its erased dies. Placement does not detect this case, which the README lists amo
 The cost is one journal unit with ``flush`` for every erase that finds no other record waiting, which is a system
 die-page of 16 units with its pads on the test geometries.
 
-Every erase now needs a slot on the system stream, and only an erase gives the pool a superblock back. So the
-superblock manager lets the system stream take a superblock from the reserve while the record stage offers an
-erase record or the queue head waits for its record to be programmed. Otherwise a pool at the reserve with a full
-system superblock would hold the erase for good, and every flush and checkpoint with it. Each superblock taken this
-way is paid back by the erase it lets through. A victim at the head must therefore have passed its ``all_durable``
-wait before the system stream may take the reserve for its record. Otherwise a program failure of GC or cold could
-find the pool empty, hold ``all_durable`` while its units wait to be re-placed, and so hold the very erase that would
-refill the pool. Outside this case the system stream is refused at the same level as the host stream, because its
-pre-opened superblock would otherwise take the headroom that GC needs to finish a victim. ``make test
-TESTS=fail_gc_program`` hung in both ways before these two rules (seen with a temporary probe). The pool can still run dry if program failures have used the whole
-reserve, which is the limit the reserve already sets. No test holds an erase record unprogrammed with the pool at
-the reserve now that the superblock manager's bench, which did, is removed.
+Every erase needs a slot on the system stream, and only an erase gives the pool a superblock back. So while the
+record stage offers an erase record that the journal cannot take yet, or the queue head waits for its record to be
+programmed, the superblock manager grants the system stream a superblock down to the reserve, below the level at
+which GC and cold are refused (``interface.rst``, Garbage collection and throttle). A victim at the head that is not yet durable counts too, because the oldest unprogrammed
+journal record can be what holds its ``all_durable`` wait. Only these grants take the pool down to WM_RESERVE, and
+each is paid back by the erase behind the record, so the record always finds room and the reserve stays whole for
+program and erase failures. The system stream is otherwise refused at the host stream's level, because its
+pre-opened superblock would take the headroom that GC needs to finish a victim. ``make test
+TESTS=urgent_idle_exit_small`` takes the pool down to WM_RESERVE this way on seed 4, twice (seen with a temporary
+probe).
 
 The durability cap is the sequence of the oldest record not yet programmed, taken from the oldest unprogrammed unit
 with records, else the FIFO head, else the record arriving in that cycle. The cap is therefore valid in the cycle the

@@ -775,10 +775,8 @@ per failed plane, and exception 9 follows once the row is written. The plane is 
 pages above the failed page, as ``durability.rst`` describes, and no later program or erase goes to the failed
 block. The block is left out every time the superblock is granted again. Program failures of pads, footers and
 system units retire their planes the same way. A failed system unit is reported to its issuer, which writes it again.
-A stream with units still to re-place may take superblocks from the reserve, and so may the system stream while a
-checkpoint runs before READY (``durability.rst``, Checkpoints) or while an erase record waits to be programmed
-(``durability.rst``, Journal). Any other request is refused there. Outside these cases the system stream, like the
-host stream, is refused unless the pool holds more than the reserve plus two.
+A stream with units still to re-place may take superblocks from the reserve, down to an empty pool (see the grant
+levels under `Garbage collection and throttle`_).
 
 Power-on sequence
 -----------------
@@ -1019,7 +1017,7 @@ limited to -8 to 7. A negative term takes at most ``floor((S - c) / 2)``, half o
 checkpoint) are taken from the credits as host cost. Footer units are not, since they are under 1/256 of the data. The credits owed may fall to -S, which the next releases
 pay first, and may rise to 2S. Metering stops when GC stops, and when GC has had no victim for 1,024 cycles, in urgent
 mode too, because the host must be able to fill and close its open superblock before GC has a victim again. The
-superblock manager still refuses the host a new superblock unless the pool holds more than the reserve plus two. Reads, trims and flushes are never throttled.
+superblock manager still refuses the host a new superblock at its grant level (see below). Reads, trims and flushes are never throttled.
 
 While metering, every landed relocation of a victim with ``c < S`` brings the next credit closer, so after
 ``(S + 2) x c + 6`` landings without a pick, a charge or a credit the meter has paid at least one credit. Landings are
@@ -1042,8 +1040,33 @@ partly filled GC and cold die-pages hold every buffer of the pool and no relocat
 one of the stream that the waiting die-page does not go to. GC thus keeps running with every pool size from 16 to
 511 and every geometry, as long as the front end sends its copy-dones.
 
-The free pool never hands its last WM_RESERVE superblocks to host or GC writes. Falling below the reserve raises an
-exception.
+The superblock manager grants a superblock only while the free pool holds more than the level of the request, so a
+grant never takes the pool below that level. Only failure handling may use the reserve, and a free count below
+WM_RESERVE raises exception 5.
+
+.. list-table:: Superblock grant levels
+   :header-rows: 1
+
+   * - request
+     - granted while the free count is above
+   * - a stream with units still to re-place, the system stream while the retirement record of an erase failure
+       waits for the journal, and the system stream before READY (the checkpoint of a format or a rebuild)
+     - 0
+   * - the system stream while an erase record waits for the journal or for its unit to be programmed
+     - WM_RESERVE
+   * - the GC and cold write points
+     - WM_RESERVE + 1
+   * - the host stream, and the system stream otherwise
+     - WM_RESERVE + 3
+
+Every erase needs its record programmed in the system stream (``durability.rst``, Journal), and only an erase gives
+the pool a superblock back. So we keep the one superblock above the reserve for the record. Only a waiting record
+takes the pool down to WM_RESERVE, and the erase behind it pays that superblock back, so a record always finds room
+and GC's victims always get through the erase barrier. A checkpoint that runs while the pool is this low moves on
+through these superblocks as well, because the journal and the checkpoint take turns on the system stream. The two
+superblocks above that are kept for the GC and cold write points, so GC can open the superblock it needs to finish
+its victims. For example, with WM_RESERVE 2 the host is refused a superblock at 5 free superblocks, GC and cold at
+3, and an erase record at 2.
 
 Wear leveling and refresh
 -------------------------

@@ -177,10 +177,9 @@ weakness found on the way, with its reason.
 - The erase barrier holds 16 finished victims and 16 recorded superblocks. More than 32 victims finishing within
   one journal program, for example empty superblocks picked in a row after a very large trim, would overflow it
   (VictimQueueNoOverflow). No test makes such a burst. An erase record also needs room in the system stream, which
-  may take the reserve while a record waits. Program failures that use up the whole reserve can still leave the
-  pool empty with an erase held (found by reasoning, no test). No top-level test drives the pool to the reserve
-  with an erase pending, and the superblock manager's bench, which did and which checked that no erase starts
-  before its record is programmed, was removed in the same round.
+  may take the pool down to the reserve while a record waits, and the erase behind the record pays it back. That
+  this always frees the erase was found by reasoning. `urgent_idle_exit_small` reaches the reserve this way, but no
+  test checks, as the superblock manager's removed bench did, that no erase starts before its record is programmed.
 - A superblock whose erase record is programmed but whose erase did not complete on every good plane before a cut
   (one die erased and another's erase still queued, or an erase failure that left the old page 0 readable before a
   checkpoint copied the retirement) is loaded with the count of the surviving header, one below the erased dies
@@ -278,20 +277,15 @@ weakness found on the way, with its reason.
 - The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
   ordinary victim, so host writes wait in urgent mode until trims lower a count. The urgent watermarks are not capped
   like the start and stop watermarks. An idle drive whose data leaves too little free space stops GC on a futile
-  quiet pick below urgent_on, and urgent mode comes back when the host writes again. On seed 4 of
-  `urgent_idle_exit` and `urgent_idle_exit_small` (listed) GC stops, but the erase records of the last victims picked
-  in urgent mode take the free pool to 1, below WM_RESERVE 2, with no failure injected.
+  quiet pick below urgent_on, and urgent mode comes back when the host writes again.
 - The review of the settings copy, the GC pool of 16, rebuild's scratch slots and the copy-done count left rows RC1
   to RC13 open (`doc/design_review.rst`). RC1 is a hang: a geometry of one die with 2 or 3 blocks is accepted and its
   format never ends. RC2, RC3 and RC6 concern settings written for a later format or rebuild, none with a test.
-- The system stream may take the reserve for an erase record that the record stage offers while the journal is not
-  ready, before anyone knows whether that victim is durable. A GC or cold program failure that then finds the pool
-  empty would hold `all_durable` and, with it, the erase that refills the pool. `fail_gc_program` hung this way
-  through the queue head, which the superblock manager now checks. The offer path was judged only by reading the
-  code, and no test reaches it.
-- A head victim whose `all_durable` wait is capped by an older unprogrammed journal record does not let the system
-  stream take the reserve. If the system stream then needs a superblock with the pool at or below the host floor,
-  nothing frees one. This was judged by reading the code only, and no test reaches it.
+- Only failure handling takes the free pool below WM_RESERVE. Program failures that use up the whole reserve can
+  still leave the pool empty with an erase held, which is the limit the reserve sets. The retirement record of a
+  program failure that waits for the journal does not let the system stream take the reserve, as an erase failure's
+  does. If the journal then has no room and no erase record is offered, the system stream waits at the host
+  stream's level until the pool rises (found by reasoning, no test).
 
 ### Layout
 
