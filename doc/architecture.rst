@@ -393,9 +393,9 @@ Placement, scheduling and failures
 Each write point owns one open superblock and pre-opens the next, so a superblock boundary never stalls the map.
 Superblock requests from the GC and cold write points go ahead of the host's, and a refused request is withdrawn so
 it never blocks another stream. The superblock manager grants a host superblock only while the free pool is above the
-reserve plus three (one for an erase record and one for each of the GC and cold write points), and a GC or cold
+reserve plus two (one for an erase record and one that the GC and cold write points share), and a GC or cold
 superblock while it is above the reserve plus one. Firmware must therefore keep the GC start threshold above the
-reserve plus three. A
+reserve plus two. A
 die-page is issued as a multi-plane program once its 16 units are bound, and its staging entry stays until the program
 completes. Flush and FUA pad the host stream's partly filled die-page at once. The erase barrier pads a stream only after 512
 cycles without a commit on it, because steady traffic fills die-pages by itself and padding every stream for every
@@ -540,7 +540,7 @@ and urgent GC that took such victims ran without end and drove the pool below th
 Under host writes the cost test is left out, because the GC write points also pad there while GC waits for credits,
 and holding GC let the host drain the pool (``flat_7``). A host without a write credit does not count as quiet, since
 it may be waiting for one. And since the urgent and start watermarks always stay above the host floor of the
-superblock manager (the reserve plus an erase record and the GC write points), GC always runs before the host is refused a superblock.
+superblock manager (the reserve plus an erase record and the GC write points' superblock), GC always runs before the host is refused a superblock.
 
 Storage
 -------

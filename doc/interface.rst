@@ -1057,16 +1057,17 @@ WM_RESERVE raises exception 5.
    * - the GC and cold write points
      - WM_RESERVE + 1
    * - the host stream, and the system stream otherwise
-     - WM_RESERVE + 3
+     - WM_RESERVE + 2
 
 Every erase needs its record programmed in the system stream (``durability.rst``, Journal), and only an erase gives
 the pool a superblock back. So we keep the one superblock above the reserve for the record. Only a waiting record
 takes the pool down to WM_RESERVE, and the erase behind it pays that superblock back, so a record always finds room
 and GC's victims always get through the erase barrier. A checkpoint that runs while the pool is this low moves on
-through these superblocks as well, because the journal and the checkpoint take turns on the system stream. The two
-superblocks above that are kept for the GC and cold write points, so GC can open the superblock it needs to finish
-its victims. For example, with WM_RESERVE 2 the host is refused a superblock at 5 free superblocks, GC and cold at
-3, and an erase record at 2.
+through these superblocks as well, because the journal and the checkpoint take turns on the system stream. The
+superblock above that is kept for the GC and cold write points. Each victim is relocated into one of them, so the
+write point that gets it finishes its victim, and that erase gives the other one a superblock. Because urgent_on is
+at least ``WM_RESERVE + 3``, GC is in urgent mode before the host is refused a superblock. For example, with
+WM_RESERVE 2 the host is refused a superblock at 4 free superblocks, GC and cold at 3, and an erase record at 2.
 
 Wear leveling and refresh
 -------------------------

@@ -102,10 +102,9 @@ module hsw_sb_manager
   localparam int unsigned RowDepth = 4;
   localparam int unsigned TagDepth = 8;
   localparam int unsigned RowBytesLog2 = 5;
-  // Pool headroom above the reserve: one superblock for an erase record, then one for each of the GC and cold
-  // write points
+  // Pool headroom above the reserve, one superblock for an erase record and one above it for GC and cold
   localparam int unsigned SysHeadroom = 1;
-  localparam int unsigned GcHeadroom = 2;
+  localparam int unsigned GcHeadroom = 1;
   localparam int unsigned ReleaseDepth = 4;
 
 
@@ -396,8 +395,10 @@ module hsw_sb_manager
   // Every erase needs its record programmed, and only an erase refills the pool, so GC must never take the record's
   // superblock. Only a waiting record takes the pool down to the reserve, and the erase behind it pays the superblock
   // back. A running checkpoint moves on through these superblocks too, since the journal and the checkpoint take the
-  // stream in turn. The record offer is taken a cycle late, because it depends on the table's write port, which a
-  // grant uses.
+  // stream in turn. GC and cold share one superblock of headroom. Each victim goes to one of them, so the one granted
+  // finishes its victim, and its erase brings the other one a superblock. The host floor must stay below urgent_on,
+  // whose least value is the reserve plus three, so the host keeps to the reserve plus two. The record offer is taken
+  // a cycle late, because it depends on the table's write port, which a grant uses.
   logic [FreeCountWidth+1:0] gc_floor;
   logic [FreeCountWidth+1:0] host_floor;
   logic                      above_reserve;
