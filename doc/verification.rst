@@ -1070,9 +1070,9 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
 Mutants and models
 ------------------
 
-``dv/mutants/mutants.tsv`` holds 89 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
-first draw, most of the rest in later draws that the table's comment lines name with their seeds, and m51 to m53, m71
-and m73 chosen by hand), and ``make mutants`` runs each in a copy of the RTL against its test. Rows m19, m20, m43 and
+``dv/mutants/mutants.tsv`` holds 90 deliberate test bugs drawn across the units by ``dv/mutants/draw.py`` (30 in the
+first draw, most of the rest in later draws that the table's comment lines name with their seeds, and m51 to m53, m71,
+m73 and m116 chosen by hand), and ``make mutants`` runs each in a copy of the RTL against its test. Rows m19, m20, m43 and
 m72 left the table when their lines went, with the pool's wait while its base climbs, the erase barrier's retry wait,
 the wear histogram's wrapped bins and rebuild's part-unit reads into scratch. Every unit of ``draw.py`` has drawn rows, and each holds at least its share of
 30 by lines of logic. The wear unit's three rows all sat in the refresh counter, so draw 17 added two in wear leveling

@@ -286,6 +286,10 @@ weakness found on the way, with its reason.
   program failure that waits for the journal does not let the system stream take the reserve, as an erase failure's
   does. If the journal then has no room and no erase record is offered, the system stream waits at the host
   stream's level until the pool rises (found by reasoning, no test).
+- GC and cold share one superblock of headroom above the erase record's. The write point that gets it finishes its
+  victim and that erase frees a superblock for the other, which holds only while one superblock holds a victim's
+  units. A wear or refresh victim with every unit valid, relocated into a superblock with bad planes, can need a
+  second one, and the pool could then stay at the GC floor (found by reasoning, no test).
 
 ### Layout
 
@@ -369,7 +373,7 @@ weakness found on the way, with its reason.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), and m09 and
-  m91 are waived (see above). Rows m51 to m53, m71 and m73 were chosen by hand, beside the drawn rows of their units. m19, m20, m43
+  m91 are waived (see above). Rows m51 to m53, m71, m73 and m116 were chosen by hand, beside the drawn rows of their units, and m116 (GC let into the erase record's headroom) is killed only by the superblock manager's RecordHeadroomKept assertion, since `urgent_idle_exit_small` passes its own checks with it. m19, m20, m43
   and m72 left the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
   format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
   design before the allocator's hang fix, and afterwards only the allocator and register rows were run again, and
