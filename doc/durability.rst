@@ -360,16 +360,16 @@ its erased dies. Placement does not detect this case, which the README lists amo
 The cost is one journal unit with ``flush`` for every erase that finds no other record waiting, which is a system
 die-page of 16 units with its pads on the test geometries.
 
-Every erase needs a slot on the system stream, and only an erase gives the pool a superblock back. So while the
-record stage offers an erase record that the journal cannot take yet, or the queue head waits for its record to be
-programmed, the superblock manager grants the system stream a superblock down to the reserve, below the level at
-which GC and cold are refused (``interface.rst``, Garbage collection and throttle). A victim at the head that is not yet durable counts too, because the oldest unprogrammed
-journal record can be what holds its ``all_durable`` wait. Only these grants take the pool down to WM_RESERVE, and
-each is paid back by the erase behind the record, so the record always finds room and the reserve stays whole for
-program and erase failures. The system stream is otherwise refused at the host stream's level, because its
-pre-opened superblock would take the headroom that GC needs to finish a victim. ``make test
-TESTS=urgent_idle_exit_small`` takes the pool down to WM_RESERVE this way on seed 4, twice (seen with a temporary
-probe).
+Every erase needs a slot on the system stream, and only an erase gives the pool a superblock back. So while the record
+stage offers an erase record that the journal cannot take yet, or the queue head waits for its record to be
+programmed, the superblock manager grants the system stream a superblock down to the reserve, below the level at which
+GC and cold are refused (``interface.rst``, Garbage collection and throttle). A victim at the head that is not yet
+durable counts too, because the oldest unprogrammed journal record can be what holds its ``all_durable`` wait. Only
+these grants take the pool down to WM_RESERVE, and each is paid back by the erase behind the record, so the record
+always finds room and the reserve stays whole for program and erase failures. The system stream is otherwise refused
+at the host stream's level, because its pre-opened superblock would take the headroom that GC needs to finish a
+victim. ``make test TESTS=urgent_idle_exit_small`` takes the pool down to WM_RESERVE this way on seed 4, twice (seen
+with a temporary probe).
 
 The durability cap is the sequence of the oldest record not yet programmed, taken from the oldest unprogrammed unit
 with records, else the FIFO head, else the record arriving in that cycle. The cap is therefore valid in the cycle the
