@@ -177,10 +177,9 @@ weakness found on the way, with its reason.
 - The erase barrier holds 16 finished victims and 16 recorded superblocks. More than 32 victims finishing within
   one journal program, for example empty superblocks picked in a row after a very large trim, would overflow it
   (VictimQueueNoOverflow). No test makes such a burst. An erase record also needs room in the system stream, which
-  may take the reserve while a record waits. Program failures that use up the whole reserve can still leave the
-  pool empty with an erase held (found by reasoning, no test). No top-level test drives the pool to the reserve
-  with an erase pending, and the superblock manager's bench, which did and which checked that no erase starts
-  before its record is programmed, was removed in the same round.
+  may take the pool down to the reserve while a record waits, and the erase behind the record pays it back. That
+  this always frees the erase was found by reasoning. `urgent_idle_exit_small` reaches the reserve this way, but no
+  test checks, as the superblock manager's removed bench did, that no erase starts before its record is programmed.
 - A superblock whose erase record is programmed but whose erase did not complete on every good plane before a cut
   (one die erased and another's erase still queued, or an erase failure that left the old page 0 readable before a
   checkpoint copied the retirement) is loaded with the count of the surviving header, one below the erased dies
@@ -296,14 +295,6 @@ weakness found on the way, with its reason.
   rule leaves spare.
 - Where one die of 4 to 7 pages reaches the smallest-geometry limit only through a WM_RESERVE of 883 or more, the
   first checkpoint fills three superblocks and the limit is one short. No test covers it.
-- The system stream may take the reserve for an erase record that the record stage offers while the journal is not
-  ready, before anyone knows whether that victim is durable. A GC or cold program failure that then finds the pool
-  empty would hold `all_durable` and, with it, the erase that refills the pool. `fail_gc_program` hung this way
-  through the queue head, which the superblock manager now checks. The offer path was judged only by reading the
-  code, and no test reaches it.
-- A head victim whose `all_durable` wait is capped by an older unprogrammed journal record does not let the system
-  stream take the reserve. If the system stream then needs a superblock with the pool at or below the host floor,
-  nothing frees one. This was judged by reading the code only, and no test reaches it.
 - The reserve soak (`reserve_soak_*`, all listed but `reserve_soak_prog_fail_four_dies_no_hot_cold`) drives small
   drives into urgent mode again and again with large trims, checkpoint requests and idle gaps. With no failure
   injected, urgent bursts take the free pool below WM_RESERVE and raise exception 5 on one die and on 2 channels of 2
@@ -311,6 +302,15 @@ weakness found on the way, with its reason.
   mode with no credit or no victim, and at 7% one die cannot be filled once within the capacity rule. Large trims in
   urgent mode overflow the victim selector's event queue (EventQueueNoOverflow), and FREE_COUNT can read its lowest
   value since format one above the free count.
+- Only failure handling takes the free pool below WM_RESERVE. Program failures that use up the whole reserve can
+  still leave the pool empty with an erase held, which is the limit the reserve sets. The retirement record of a
+  program failure that waits for the journal does not let the system stream take the reserve, as an erase failure's
+  does. If the journal then has no room and no erase record is offered, the system stream waits at the host
+  stream's level until the pool rises (found by reasoning, no test).
+- GC and cold share one superblock of headroom above the erase record's. The write point that gets it finishes its
+  victim and that erase frees a superblock for the other, which holds only while one superblock holds a victim's
+  units. A wear or refresh victim with every unit valid, relocated into a superblock with bad planes, can need a
+  second one, and the pool could then stay at the GC floor (found by reasoning, no test).
 
 ### Layout
 
@@ -396,7 +396,7 @@ weakness found on the way, with its reason.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), and m09 and
-  m91 are waived (see above). Rows m51 to m53, m71, m73 and m116 (the smallest-geometry check) were chosen by hand, beside the drawn rows of their units. m19, m20, m43
+  m91 are waived (see above). Rows m51 to m53, m71, m73, m116 (the smallest-geometry check), m117 (the urgent cap) and m118 were chosen by hand, beside the drawn rows of their units, and m118 (GC let into the erase record's headroom) is killed only by the superblock manager's RecordHeadroomKept assertion, since `urgent_idle_exit_small` passes its own checks with it. m19, m20, m43
   and m72 left the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
   format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
   design before the allocator's hang fix, and afterwards only the allocator and register rows were run again, and
