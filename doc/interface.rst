@@ -470,7 +470,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - FREE_COUNT
      - RO
      - 0
-     - [12:0] free superblocks, [28:16] lowest value since format
+     - [12:0] free superblocks, [28:16] lowest value since format, at most [12:0] in every read
    * - 0x050, 0x054
      - SEQ_LO, _HI
      - RO

@@ -728,5 +728,6 @@ module hsw_regs
   `HSW_ASSERT_KNOWN(ExcValidKnown, exc_valid_i)
   `HSW_ASSERT_KNOWN(ApbControlKnown, {psel_i, psel_i && penable_i})
   `HSW_ASSERT(ApbStableAddress, psel_i && !penable_i |=> $stable(paddr_i) && $stable(pwrite_i))
+  `HSW_ASSERT(FreeMinNotAboveCount, free_min_i <= free_count_i)
 
 endmodule

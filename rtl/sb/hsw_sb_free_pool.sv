@@ -108,14 +108,18 @@ module hsw_sb_free_pool
   assign push = push_valid_i && push_ready_o;
   assign count_o = count_q;
 
-  // Low-water mark
+  // Low-water mark. It takes the next count at the same edge as the count register, because a mark taken from the
+  // register itself lags by a cycle and reads one above the count right after a pop.
+  logic [FreeCountWidth-1:0] count_d;
   logic [FreeCountWidth-1:0] min_q;
+
+  assign count_d = clear_i ? '0 : count_q + FreeCountWidth'(push) - FreeCountWidth'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       min_q <= '0;
-    end else if (min_restart_i || (count_q < min_q)) begin
-      min_q <= count_q;
+    end else if (min_restart_i || (count_d < min_q)) begin
+      min_q <= count_d;
     end
   end
 
@@ -177,7 +181,7 @@ module hsw_sb_free_pool
           nonempty_q[push_list] <= 1'b1;
         end
       end
-      count_q <= count_q + FreeCountWidth'(push) - FreeCountWidth'(pop);
+      count_q <= count_d;
     end
   end
 
@@ -188,6 +192,7 @@ module hsw_sb_free_pool
   `HSW_ASSERT(NoPushAndPop, !(push && pop))
   `HSW_ASSERT(CountMatchesLists, (count_q == '0) == (nonempty_q == '0))
   `HSW_ASSERT(CountInRange, count_q <= FreeCountWidth'(NumSuperblocks))
+  `HSW_ASSERT(MinNotAboveCount, min_q <= count_q)
   `HSW_ASSERT(BaseBelowLists, settle_q == '0 && !wait_q && (nonempty_q != '0) |-> least_q == base_q[ListWidth-1:0] ||
                                   base_climb)
   `HSW_ASSERT_KNOWN(PushValidKnown, push_valid_i)
