@@ -244,6 +244,7 @@ module hsw_ftl_top
   // Valid counts and victims
   logic        cnt_evt_valid;
   sb_count_evt_t cnt_evt;
+  logic        cnt_evt_room;
   logic        bm_req_valid;
   logic        bm_req_ready;
   sb_id_t      bm_req_sb;
@@ -687,6 +688,7 @@ module hsw_ftl_top
     .sb_close_i       (valid_close),
     .cnt_evt_valid_o  (cnt_evt_valid),
     .cnt_evt_o        (cnt_evt),
+    .cnt_evt_room_i   (cnt_evt_room),
     .valid_total_o    (valid_total),
     .bm_req_valid_i   (bm_req_valid),
     .bm_req_ready_o   (bm_req_ready),
@@ -860,6 +862,7 @@ module hsw_ftl_top
     .seq_cur_i      (seq_cur),
     .cnt_evt_valid_i(victim_evt_valid),
     .cnt_evt_i      (cnt_evt),
+    .cnt_evt_room_o (cnt_evt_room),
     .gc_run_i       (gc_run),
     .gc_urgent_i    (gc_urgent),
     .force_valid_i  (force_valid),

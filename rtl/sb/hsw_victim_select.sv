@@ -16,6 +16,7 @@ module hsw_victim_select
     input  seq_t          seq_cur_i,
     input  logic          cnt_evt_valid_i,
     input  sb_count_evt_t cnt_evt_i,
+    output logic          cnt_evt_room_o,
     input  logic          gc_run_i,
     input  logic          gc_urgent_i,
     input  logic          force_valid_i,
@@ -38,6 +39,10 @@ module hsw_victim_select
   localparam int unsigned Candidates = 4;
   localparam int unsigned CandWidth = $clog2(Candidates);
   localparam int unsigned EventDepth = 64;
+  // The tracker's events reach the queue four cycles after it sequences their record or close, and it sees the
+  // room flag a cycle late, so six places are kept free when the flag falls
+  localparam int unsigned EventLatency = 4;
+  localparam int unsigned EventSlack = EventLatency + 2;
   // Two multiplies of three stages each, then the compare register
   localparam int unsigned ScoreLatency = 7;
 
@@ -267,6 +272,24 @@ module hsw_victim_select
       .pop_data_o  (ev_head),
       .count_o     (ev_count)
   );
+
+  // Room for the tracker. It holds its records and closes while the flag is low, and we count the events that still
+  // arrive in a run of low cycles to check the latency above.
+  logic room_q;
+  logic [$clog2(EventSlack):0] late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b1;
+      late_q <= '0;
+    end else begin
+      room_q <= 32'(ev_count) <= EventDepth - EventSlack;
+      if (room_q) late_q <= '0;
+      else if (cnt_evt_valid_i) late_q <= late_q + 1'b1;
+    end
+  end
+
+  assign cnt_evt_room_o = room_q;
 
   list_state_e list_state_q;
   list_op_e list_op_q;
@@ -724,6 +747,7 @@ module hsw_victim_select
   // ---------------------------------------------------------------------------
   // Checks
   `HSW_ASSERT(EventQueueNoOverflow, cnt_evt_valid_i |-> ev_push_ready)
+  `HSW_ASSERT(EventsAfterRoomBounded, cnt_evt_valid_i && !room_q |-> 32'(late_q) < EventLatency)
   `HSW_ASSERT(VictimSbStable, victim_valid_o && !victim_ready_i |=> victim_valid_o && $stable
                               ({victim_o.sb, victim_o.stream}))
   `HSW_ASSERT(ListOpOnlyWhenIdle, list_start |-> list_state_q == ListIdle)

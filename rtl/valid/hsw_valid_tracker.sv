@@ -33,6 +33,7 @@ module hsw_valid_tracker
     // Count changes of closed superblocks
     output logic          cnt_evt_valid_o,
     output sb_count_evt_t cnt_evt_o,
+    input  logic          cnt_evt_room_i,
 
     // Valid units over all superblocks
     output logic [ValidTotalWidth-1:0] valid_total_o,
@@ -239,9 +240,10 @@ module hsw_valid_tracker
   assign need_clear = !is_reserved(rec_head.old_ppa);
   assign need_set = !is_reserved(rec_head.new_ppa) && (rec_head.kind != CommitUnmap);
 
-  assign do_close = seq_enable && close_due;
+  // Records and closes wait while the victim selector's event queue is short of room, and chunk reads go on
+  assign do_close = seq_enable && cnt_evt_room_i && close_due;
   assign chunk_pop = seq_enable && !close_due && chunk_due && op_slot_free;
-  assign rec_go = seq_enable && !close_due && !chunk_due && rec_valid && op_slot_free;
+  assign rec_go = seq_enable && cnt_evt_room_i && !close_due && !chunk_due && rec_valid && op_slot_free;
   assign rec_load_clear = rec_go && !phase_set_q && need_clear;
   assign rec_load_set = rec_go && !rec_load_clear && need_set;
   assign rec_pop = rec_go && !(rec_load_clear && need_set);
