@@ -292,13 +292,12 @@ weakness found on the way, with its reason.
 - A head victim whose `all_durable` wait is capped by an older unprogrammed journal record does not let the system
   stream take the reserve. If the system stream then needs a superblock with the pool at or below the host floor,
   nothing frees one. This was judged by reading the code only, and no test reaches it.
-- The reserve soak (`reserve_soak_*`, all listed but `reserve_soak_prog_fail_four_dies_no_hot_cold`) drives small
-  drives into urgent mode again and again with large trims, checkpoint requests and idle gaps. With no failure
-  injected, urgent bursts take the free pool below WM_RESERVE and raise exception 5 on one die and on 2 channels of 2
-  dies at 7%. On one die, host writes then stop completing, with GC idle and the pool at the host floor or in urgent
-  mode with no credit or no victim, and at 7% one die cannot be filled once within the capacity rule. Large trims in
-  urgent mode overflow the victim selector's event queue (EventQueueNoOverflow), and FREE_COUNT can read its lowest
-  value since format one above the free count.
+- The reserve soak (`reserve_soak_*`, all listed but `reserve_soak_eight_pages`, `reserve_soak_four_dies`,
+  `reserve_soak_four_dies_reserve3` and `reserve_soak_prog_fail_four_dies_no_hot_cold`) drives small drives into
+  urgent mode again and again with large trims, checkpoint requests and idle gaps. With no failure injected, urgent
+  bursts take the free pool below WM_RESERVE and raise exception 5 on one die and on 2 channels of 2 dies at 7%. On
+  one die, host writes then stop completing, with GC idle and the pool at the host floor or in urgent mode with no
+  credit or no victim, and at 7% one die cannot be filled once within the capacity rule.
 
 ### Layout
 
