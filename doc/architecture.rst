@@ -666,9 +666,10 @@ selector's room flag is registered, so at most five events arrive after the flag
 (assertions ``EventQueueNoOverflow`` and ``EventsAfterRoomBounded``). The tracker can send an event every cycle, as
 it does through a large trim, while an event that moves a superblock to another bucket takes the selector five
 cycles and no event leaves the queue while a pick runs. Large trims in urgent mode, where both happen at once,
-overflowed the queue before this hold was added (``reserve_soak_four_dies_op7_no_hot_cold``). The selector drains its
-queue without waiting on any other unit, so the hold only delays credits for a bounded time and cannot close a loop
-back to the map engine. Chunk reads are not held.
+overflowed the queue before this hold was added (``reserve_soak_four_dies_op7_no_hot_cold``), and
+``reserve_soak_event_queue_no_hot_cold`` fills it to the hold level and overflows it without the hold. The selector
+drains its queue without waiting on any other unit, so the hold only delays credits for a bounded time and cannot
+close a loop back to the map engine. Chunk reads are not held.
 
 Rebuild uses the same queue for its recount. Its count pass clears the counters with the tracker's format walk,
 zeroes the used bitmap rows in DRAM, and then reads the map table and sends one write record per mapped LBA, with the

@@ -293,8 +293,9 @@ weakness found on the way, with its reason.
   stream take the reserve. If the system stream then needs a superblock with the pool at or below the host floor,
   nothing frees one. This was judged by reading the code only, and no test reaches it.
 - The reserve soak (`reserve_soak_*`, all listed but `reserve_soak_eight_pages`, `reserve_soak_four_dies`,
-  `reserve_soak_four_dies_reserve3` and `reserve_soak_prog_fail_four_dies_no_hot_cold`) drives small drives into
-  urgent mode again and again with large trims, checkpoint requests and idle gaps. With no failure injected, urgent
+  `reserve_soak_four_dies_reserve3`, `reserve_soak_event_queue_no_hot_cold` and
+  `reserve_soak_prog_fail_four_dies_no_hot_cold`) drives small drives into urgent mode again and again with large
+  trims, checkpoint requests and idle gaps. With no failure injected, urgent
   bursts take the free pool below WM_RESERVE and raise exception 5 on one die and on 2 channels of 2 dies at 7%. On
   one die, host writes then stop completing, with GC idle and the pool at the host floor or in urgent mode with no
   credit or no victim, and at 7% one die cannot be filled once within the capacity rule.
@@ -381,7 +382,7 @@ weakness found on the way, with its reason.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), and m09 and
-  m91 are waived (see above). Rows m51 to m53, m71 and m73 were chosen by hand, beside the drawn rows of their units. m19, m20, m43
+  m91 are waived (see above). Rows m51 to m53, m71, m73, m116 and m117 were chosen by hand, beside the drawn rows of their units. m19, m20, m43
   and m72 left the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
   format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
   design before the allocator's hang fix, and afterwards only the allocator and register rows were run again, and
