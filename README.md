@@ -295,10 +295,13 @@ weakness found on the way, with its reason.
 - The reserve soak (`reserve_soak_*`, all listed but `reserve_soak_eight_pages`, `reserve_soak_four_dies`,
   `reserve_soak_four_dies_reserve3`, `reserve_soak_event_queue_no_hot_cold` and
   `reserve_soak_prog_fail_four_dies_no_hot_cold`) drives small drives into urgent mode again and again with large
-  trims, checkpoint requests and idle gaps. With no failure injected, urgent
-  bursts take the free pool below WM_RESERVE and raise exception 5 on one die and on 2 channels of 2 dies at 7%. On
-  one die, host writes then stop completing, with GC idle and the pool at the host floor or in urgent mode with no
-  credit or no victim, and at 7% one die cannot be filled once within the capacity rule.
+  trims, checkpoint requests and idle gaps. With no failure injected, urgent bursts take the free pool below
+  WM_RESERVE and raise exception 5 on one die and on 2 channels of 2 dies at 7%. On one die, host writes then stop
+  completing, with GC idle and the pool at the host floor or in urgent mode with no credit or no victim, and at 7% one
+  die cannot be filled once within the capacity rule. Seeds outside the list show the same faults on rows that pass:
+  the pool falls to 0 on 2 channels of 2 dies at 28% (seed 40 of `reserve_soak_four_dies`), and on 2 channels of 2
+  dies at 7% 56 writes open and 33 queued wait in urgent mode with no write credit (seeds 21, 22 and 26 to 28 of
+  `reserve_soak_four_dies_op7_no_hot_cold`).
 
 ### Layout
 
