@@ -295,13 +295,16 @@ weakness found on the way, with its reason.
   rule leaves spare.
 - Where one die of 4 to 7 pages reaches the smallest-geometry limit only through a WM_RESERVE of 883 or more, the
   first checkpoint fills three superblocks and the limit is one short. No test covers it.
-- The reserve soak (`reserve_soak_*`, all listed but `reserve_soak_prog_fail_four_dies_no_hot_cold`) drives small
-  drives into urgent mode again and again with large trims, checkpoint requests and idle gaps. With no failure
-  injected, urgent bursts take the free pool below WM_RESERVE and raise exception 5 on one die and on 2 channels of 2
-  dies at 7%. On one die, host writes then stop completing, with GC idle and the pool at the host floor or in urgent
-  mode with no credit or no victim, and at 7% one die cannot be filled once within the capacity rule. Large trims in
-  urgent mode overflow the victim selector's event queue (EventQueueNoOverflow), and FREE_COUNT can read its lowest
-  value since format one above the free count.
+- The reserve soak (`reserve_soak_*`, all listed but `reserve_soak_eight_pages`, `reserve_soak_four_dies`,
+  `reserve_soak_four_dies_reserve3`, `reserve_soak_event_queue_no_hot_cold` and
+  `reserve_soak_prog_fail_four_dies_no_hot_cold`) drives small drives into urgent mode again and again with large
+  trims, checkpoint requests and idle gaps. With no failure injected, urgent bursts take the free pool below
+  WM_RESERVE and raise exception 5 on one die and on 2 channels of 2 dies at 7%. On one die, host writes then stop
+  completing, with GC idle and the pool at the host floor or in urgent mode with no credit or no victim, and at 7% one
+  die cannot be filled once within the capacity rule. Seeds outside the list show the same faults on rows that pass:
+  the pool falls to 0 on 2 channels of 2 dies at 28% (seed 40 of `reserve_soak_four_dies`), and on 2 channels of 2
+  dies at 7% 56 writes open and 33 queued wait in urgent mode with no write credit (seeds 21, 22 and 26 to 28 of
+  `reserve_soak_four_dies_op7_no_hot_cold`).
 - Only failure handling takes the free pool below WM_RESERVE. Program failures that use up the whole reserve can
   still leave the pool empty with an erase held, which is the limit the reserve sets. The retirement record of a
   program failure that waits for the journal does not let the system stream take the reserve, as an erase failure's
@@ -396,7 +399,7 @@ weakness found on the way, with its reason.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), and m09 and
-  m91 are waived (see above). Rows m51 to m53, m71, m73, m116 (the smallest-geometry check), m117 (the urgent cap) and m118 were chosen by hand, beside the drawn rows of their units, and m118 (GC let into the erase record's headroom) is killed only by the superblock manager's RecordHeadroomKept assertion, since `urgent_idle_exit_small` passes its own checks with it. m19, m20, m43
+  m91 are waived (see above). Rows m51 to m53, m71, m73, m116 (the smallest-geometry check), m117 (the urgent cap), m118, m119 (the validity tracker's hold on the victim selector's event queue) and m120 (the free pool's low-water mark) were chosen by hand, beside the drawn rows of their units, and m118 (GC let into the erase record's headroom) is killed only by the superblock manager's RecordHeadroomKept assertion, since `urgent_idle_exit_small` passes its own checks with it. m19, m20, m43
   and m72 left the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
   format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
   design before the allocator's hang fix, and afterwards only the allocator and register rows were run again, and
