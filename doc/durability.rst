@@ -368,7 +368,7 @@ durable counts too, because the oldest unprogrammed journal record can be what h
 these grants take the pool down to WM_RESERVE, and each is paid back by the erase behind the record, so the record
 always finds room and the reserve stays whole for program and erase failures. The system stream is otherwise refused
 at the host stream's level, because its pre-opened superblock would take the headroom that GC needs to finish a
-victim. ``make test TESTS=urgent_idle_exit_small`` takes the pool down to WM_RESERVE this way on seed 4, twice (seen
+victim. ``make test TESTS=urgent_idle_exit_small`` takes the pool down to WM_RESERVE this way on seed 4, once (seen
 with a temporary probe).
 
 The durability cap is the sequence of the oldest record not yet programmed, taken from the oldest unprogrammed unit
