@@ -285,7 +285,9 @@ weakness found on the way, with its reason.
   still leave the pool empty with an erase held, which is the limit the reserve sets. The retirement record of a
   program failure that waits for the journal does not let the system stream take the reserve, as an erase failure's
   does. If the journal then has no room and no erase record is offered, the system stream waits at the host
-  stream's level until the pool rises (found by reasoning, no test).
+  stream's level until the pool rises (found by reasoning, no test). In `erase_fail` the system stream never asked
+  for a superblock while an erase failure's record waited, so no test reaches that grant (seen with a temporary
+  probe).
 - GC and cold share one superblock of headroom above the erase record's. The write point that gets it finishes its
   victim and that erase frees a superblock for the other, which holds only while one superblock holds a victim's
   units. A wear or refresh victim with every unit valid, relocated into a superblock with bad planes, can need a
