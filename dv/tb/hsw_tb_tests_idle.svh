@@ -29,14 +29,18 @@
     settle_poll_running = 0;
   endtask
 
-  // LBA_COUNT by the capacity rule, with no bad planes
+  // LBA_COUNT by the capacity rule, with no bad planes. CKPT_SB is taken at the capacity without its own term.
   function automatic int unsigned settle_lba_count(output int unsigned sb_units);
     int unsigned total = geo_channels * geo_dies_per_channel * NumPlanes * 4 * geo_pages;
     int unsigned footer = ((total + 255) / 256 + 15) / 16 * 16;
     int unsigned data_sbs = geo_blocks - 2 - ((geo_blocks == 4096) ? 1 : 0);
-    int unsigned held = 2 * (HotColdEn ? 4 : 3) + wm_reserve;
+    int unsigned held = 2 * (HotColdEn ? 4 : 3) + wm_reserve + 2;
+    longint unsigned bound, ckpt_sb;
     longint unsigned capacity;
     sb_units = total - footer;
+    bound = (data_sbs > held) ? 64'(data_sbs - held) * sb_units : 0;
+    ckpt_sb = (2 * ((bound + 1023) / 1024 + 2 * ((geo_blocks + 127) / 128)) + 64 + sb_units - 1) / sb_units;
+    held += 32'(ckpt_sb) + 1;
     capacity = (data_sbs > held) ? 64'(data_sbs - held) * sb_units : 0;
     return 32'(capacity * (100 - op_pct) / 100);
   endfunction
@@ -185,6 +189,10 @@
     fork
       settle_poll();
     join_none
+
+    if (geo_lba_count == 0)
+      $display("idle_settle: the geometry has no capacity by the rule at WM_RESERVE %0d, so every write completes INVALID and the idle phases check an empty drive",
+               wm_reserve);
 
     // fill in order, overwrite with a few trims among the overwrites, flush
     written = geo_lba_count * fill_pct / 100;
