@@ -1035,7 +1035,13 @@ urgent mode too, until the host writes or a trim completes. The free count does 
 write points take superblocks. While it lasts, STATUS.GC_URGENT reads 0, GC takes no ordinary victim and host writes
 are not metered. On an idle drive those units are what a relocation costs, since the erase barrier pads the GC write
 points' die-pages and the journal die-page of the erase record. For example, on one die of 4 pages (S = 48) a
-relocation pads about 30 units there, so a victim with more than 18 valid units is futile.
+relocation pads about 30 units there, so a victim with more than 18 valid units is futile. Neither stop holds while
+the host or system stream waits for a superblock because the pool is at its floor (no more than WM_RESERVE + 2 free).
+Accepted host writes then wait for a superblock that only relocation can free, and the free count cannot fall, so GC
+takes victims, futile ones included. A refusal ends a stop that is in force, no pick made within 256 cycles of a
+refusal starts one, and a pick is not quiet if a refusal came since the previous pick. The 256-cycle window spans the
+grants of other streams, during which the write allocator does not ask again. A drive whose data fills every closed
+superblock may then relocate futile victims for as long as the host waits, which the capacity rule allows.
 
 The victim selector keeps closed superblocks in 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with
 ``k = max(0, ceil(log2(S)) - 5)``. A bucket lists its superblocks in the order they entered it, and its head is the

@@ -240,6 +240,7 @@ module hsw_ftl_top
   logic        [FreeCountWidth-1:0] free_count;
   logic        [FreeCountWidth-1:0] free_min;
   logic        sb_freed;
+  logic        pool_refused;
 
   // Valid counts and victims
   logic        cnt_evt_valid;
@@ -745,6 +746,7 @@ module hsw_ftl_top
     .free_count_o       (free_count),
     .free_min_o         (free_min),
     .sb_freed_o         (sb_freed),
+    .pool_refused_o     (pool_refused),
     .erase_evt_valid_o  (erase_evt_valid),
     .erase_evt_o        (erase_evt),
     .erase_dead_o       (erase_dead),
@@ -1064,6 +1066,7 @@ module hsw_ftl_top
     .reloc_landed_i(reloc_landed),
     .victim_done_i (victim_done_valid),
     .sb_freed_i    (sb_freed),
+    .pool_refused_i(pool_refused),
     .gc_busy_i     (gc_busy),
     .host_write_i  (hcmd_valid_i && hcmd_ready_o && (hcmd_i.opcode == HostWrite)),
     .host_throttled_i(host_throttled),

@@ -49,6 +49,7 @@ module hsw_sb_manager
     output logic          [FreeCountWidth-1:0] free_count_o,
     output logic          [FreeCountWidth-1:0] free_min_o,
     output logic                               sb_freed_o,
+    output logic                               pool_refused_o,
     output logic                               erase_evt_valid_o,
     output erase_evt_t                         erase_evt_o,
     output logic                               erase_dead_o,
@@ -417,6 +418,13 @@ module hsw_sb_manager
   assign sb_req_ready_o = (grant_state_q == GrantIdle) && !format_q && pool_pop_ready && grant_allowed &&
       !open_pend_q;
   assign grant_take = sb_req_valid_i && sb_req_ready_o;
+
+  // Host or system request turned away by the pool floor alone
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pool_refused_o <= 1'b0;
+    else pool_refused_o <= sb_req_valid_i && !grant_allowed &&
+        ((sb_req_stream_i == StreamHost) || (sb_req_stream_i == StreamSys));
+  end
   assign pool_pop = grant_take;
   assign open_set = grant_take;
   assign grant_rsp = dram_r_valid_i && tag_head.kind == ReadGrant;

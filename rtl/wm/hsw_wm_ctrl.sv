@@ -6,7 +6,8 @@
 // Outside urgent mode a victim that frees almost nothing pauses GC until the host has used a superblock, so GC
 // never grinds on full victims toward a threshold it cannot reach. On a drive without host writes since the previous
 // pick, such a victim, or one that frees less than the pads and records programmed meanwhile, pauses GC in urgent
-// mode too, until the host writes or a trim completes.
+// mode too, until the host writes or a trim completes. Neither pause holds while the host or system stream waits for
+// a superblock at the pool floor, because only GC can give one back then.
 module hsw_wm_ctrl
   import hsw_pkg::*;
 #(
@@ -25,6 +26,7 @@ module hsw_wm_ctrl
     input  logic                                 reloc_landed_i,
     input  logic                                 victim_done_i,
     input  logic                                 sb_freed_i,
+    input  logic                                 pool_refused_i,
     input  logic                                 gc_busy_i,
     input  logic                                 host_write_i,
     input  logic                                 host_throttled_i,
@@ -78,6 +80,28 @@ module hsw_wm_ctrl
     end
   end
 
+  // Host or system stream at the pool floor. The write allocator drops a refused request and raises it again a few
+  // cycles later, but asks for nothing while another stream's grant is read and installed (about 110 cycles on one
+  // die), so we keep the state for StarveLimit cycles after the last refusal.
+  localparam int unsigned StarveLimit = 255;
+  localparam int unsigned StarveWidth = $clog2(StarveLimit + 1);
+  logic [StarveWidth-1:0] starve_q;
+  logic starved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_q <= '0;
+    end else if (!ready_i) begin
+      starve_q <= '0;
+    end else if (pool_refused_i) begin
+      starve_q <= StarveWidth'(StarveLimit);
+    end else if (starve_q != '0) begin
+      starve_q <= starve_q - 1'b1;
+    end
+  end
+
+  assign starved = ready_i && (pool_refused_i || (starve_q != '0));
+
   // Watermarks
   wm_status_t status;
   logic status_valid;
@@ -101,11 +125,11 @@ module hsw_wm_ctrl
   assign status_o = status;
 
   // Pads and system units programmed since the pick before the last one, and whether the host stayed quiet since the
-  // last pick (no write, and never without a credit, since a host without one may be waiting for it). On an idle
-  // drive those units are what a relocation costs, because the erase barrier pads the GC write points' die-pages and
-  // the journal die-page of the erase record. The pads of a victim come after the next pick when the GC engine takes
-  // two victims at once, so we count two pick intervals. Under host writes GC must go on whatever its victims cost,
-  // or the pool drains.
+  // last pick (no write, never without a credit, since a host without one may be waiting for it, and never refused a
+  // superblock, since its accepted writes wait for one). On an idle drive those units are what a relocation costs,
+  // because the erase barrier pads the GC write points' die-pages and the journal die-page of the erase record. The
+  // pads of a victim come after the next pick when the GC engine takes two victims at once, so we count two pick
+  // intervals. Under host writes GC must go on whatever its victims cost, or the pool drains.
   localparam int unsigned CostWidth = SbCountWidth;
   logic [CostWidth-1:0] cost_q;
   logic [CostWidth-1:0] cost_prev_q;
@@ -133,7 +157,7 @@ module hsw_wm_ctrl
       quiet_q     <= 1'b1;
     end else begin
       cost_q <= cost_sum[CostWidth] ? '1 : cost_sum[CostWidth-1:0];
-      if (host_write_i || host_throttled_i) quiet_q <= 1'b0;
+      if (host_write_i || host_throttled_i || starved) quiet_q <= 1'b0;
     end
   end
 
@@ -147,8 +171,8 @@ module hsw_wm_ctrl
 
   assign below_reserve = ready_i && (free_count_i < cfg_i.wm_reserve);
   assign pick_frees = (pick_i.count < sb_units_q) ? sb_units_q - pick_i.count : '0;
-  assign futile_pick = pick_valid_i && (((!gc_urgent_q || quiet_q) && (pick_frees <= (sb_units_q >> FutileShift))) ||
-      (quiet_q && (pick_frees < cost)));
+  assign futile_pick = pick_valid_i && !starved &&
+      (((!gc_urgent_q || quiet_q) && (pick_frees <= (sb_units_q >> FutileShift))) || (quiet_q && (pick_frees < cost)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,7 +203,8 @@ module hsw_wm_ctrl
   // pick, so at most one full victim is relocated for each superblock the host fills. A quiet pick holds GC in both
   // modes until the host writes or a trim completes, which may have left a victim worth taking. There the free
   // count must not end the hold, because GC's own write points take superblocks, and an idle drive would relocate
-  // futile victims into them for ever.
+  // futile victims into them for ever. A refusal at the pool floor ends either hold and stops a new one, because the
+  // host's accepted writes then wait for a superblock that only relocation can free, and the free count cannot fall.
   logic futile_q;
   logic futile_quiet_q;
   logic [FreeCountWidth-1:0] futile_free_q;
@@ -196,8 +221,8 @@ module hsw_wm_ctrl
       futile_q       <= 1'b1;
       futile_quiet_q <= quiet_q;
       futile_free_q  <= free_count_i;
-    end else if (futile_quiet_q ? (host_write_i || trim_done_i) :
-                 (gc_urgent_q || (free_count_i < futile_free_q))) begin
+    end else if (starved || (futile_quiet_q ? (host_write_i || trim_done_i) :
+                             (gc_urgent_q || (free_count_i < futile_free_q)))) begin
       futile_q <= 1'b0;
     end
   end
@@ -320,6 +345,7 @@ module hsw_wm_ctrl
   `HSW_ASSERT(NoCreditBeforeReady, !ready_i |-> !wr_credit_o && !gc_run_o && !gc_urgent_o)
   `HSW_ASSERT(UrgentRunsGc, gc_urgent_o |-> gc_run_o)
   `HSW_ASSERT(UrgentMeters, gc_urgent_o && !gc_idle_long |-> !wr_allow_o)
+  `HSW_ASSERT(NoHoldAtPoolFloor, pool_refused_i |=> !futile_q)
   `HSW_ASSERT_KNOWN(CreditKnown, wr_credit_o)
   `HSW_ASSERT_KNOWN(ExcValidKnown, exc_valid_o)
   `HSW_ASSERT_KNOWN(CkptRequestKnown, ckpt_request_o)

@@ -17,6 +17,7 @@ module tb_hsw_wm_ctrl;
   logic reloc_landed;
   logic victim_done;
   logic sb_freed;
+  logic pool_refused;
   logic gc_busy;
   logic host_write;
   logic host_throttled;
@@ -47,6 +48,7 @@ module tb_hsw_wm_ctrl;
       .reloc_landed_i(reloc_landed),
       .victim_done_i (victim_done),
       .sb_freed_i    (sb_freed),
+      .pool_refused_i(pool_refused),
       .gc_busy_i     (gc_busy),
       .host_write_i  (host_write),
       .host_throttled_i(host_throttled),
@@ -498,6 +500,72 @@ module tb_hsw_wm_ctrl;
     checks++;
   endtask
 
+  // The superblock manager refuses a host or system request at the pool floor
+  task automatic refuse_pulse();
+    pool_refused = 1'b1;
+    step();
+    pool_refused = 1'b0;
+  endtask
+
+  // A refusal at the pool floor ends both holds and keeps a new one from starting, and the next pick is not quiet
+  task automatic phase_floor();
+    longint unsigned full;
+    full = m_units - (m_units >> 6);
+
+    // quiet hold in urgent mode
+    step(Settle);
+    model_watermarks();
+    free_count = 13'(m_urgent_on - 1);
+    step(3);
+    do_pick(full);
+    model_fold(full);
+    step(3);
+    if (gc_urgent || gc_run) fail("floor: a quiet full victim did not hold urgent GC");
+    step(Settle);
+    if (gc_urgent || gc_run) fail("floor: urgent GC resumed without a host write, trim or refusal");
+    refuse_pulse();
+    step(2);
+    if (!gc_urgent || !gc_run) fail("floor: urgent GC stayed held after a refusal at the pool floor");
+
+    // a full victim picked while the refusals go on holds nothing
+    step(Settle);
+    refuse_pulse();
+    step(2);
+    do_pick(full);
+    model_fold(full);
+    step(3);
+    if (!gc_urgent || !gc_run) fail("floor: a full victim picked at the pool floor held urgent GC");
+
+    // once the refusals stop, the pick after them is not quiet, so urgent GC goes on
+    step(Settle);
+    do_pick(full);
+    model_fold(full);
+    step(3);
+    if (!gc_urgent || !gc_run) fail("floor: the pick after a refusal counted as quiet");
+
+    // hold under host writes outside urgent mode
+    step(Settle);
+    model_watermarks();
+    free_count = 13'(m_start_on);
+    step(3);
+    if (gc_urgent || !gc_run) fail("floor: GC not running outside urgent mode between the start thresholds");
+    host_write_pulse();
+    do_pick(full);
+    model_fold(full);
+    step(3);
+    if (gc_run) fail("floor: a full victim under host writes did not hold GC");
+    step(Settle);
+    if (gc_run) fail("floor: GC resumed before the free count fell or a refusal");
+    refuse_pulse();
+    step(2);
+    if (!gc_run) fail("floor: GC stayed held under host writes after a refusal at the pool floor");
+
+    step(Settle);
+    model_watermarks();
+    check_status("floor");
+    checks++;
+  endtask
+
   // Reserve exception on each fall below the reserve
   task automatic phase_reserve();
     int seen0 = exc_seen;
@@ -622,6 +690,7 @@ module tb_hsw_wm_ctrl;
     pick = '0;
     reloc_landed = 1'b0;
     sb_freed = 1'b0;
+    pool_refused = 1'b0;
     victim_done = 1'b0;
     gc_busy = 1'b1;
     host_write = 1'b0;
@@ -649,6 +718,7 @@ module tb_hsw_wm_ctrl;
       phase_hysteresis(3000);
       phase_meter(6);
       phase_futile();
+      phase_floor();
       phase_reserve();
       phase_checkpoint();
     end
