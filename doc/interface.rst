@@ -1042,7 +1042,9 @@ Accepted host writes then wait for a superblock that only relocation can free, a
 takes victims, futile ones included. A refusal ends a stop that is in force, no pick made within 256 cycles of a
 refusal starts one, and a pick is not quiet if a refusal came since the previous pick. The 256-cycle window spans the
 grants of other streams, during which the write allocator does not ask again. A drive whose data fills every closed
-superblock may then relocate futile victims for as long as the host waits, which the capacity rule allows.
+superblock may then relocate futile victims for as long as the host waits, which the capacity rule allows. Note that a
+write point asks for its next superblock before the open one is full, and that request counts too, so a drive that
+idles at the floor while the host write point waits for its next superblock never stops GC after a futile victim.
 
 The victim selector keeps closed superblocks in 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with
 ``k = max(0, ceil(log2(S)) - 5)``. A bucket lists its superblocks in the order they entered it, and its head is the
