@@ -1021,13 +1021,14 @@ than the data allows. The limit term caps the urgent watermarks at the free supe
 has packed it. Packed data fills *packed* superblocks at most, because GC can take every closed superblock with fewer
 than *P* valid units. The write points hold 2W superblocks and the system stream up to CKPT_SB + 1 closed ones before
 a checkpoint is requested, so once GC has packed the data at least ``total - packed - 2W - CKPT_SB - 1`` superblocks
-are free. The limit never puts urgent_on at or below the host floor of the superblock manager (WM_RESERVE + 2),
-because at that floor only urgent mode overrides the pause after a futile victim, and GC would wait for host writes
-that wait for GC. Where the limit does not bind, urgent leaves room above the reserve for GC's write points, the
-system stream and one checkpoint. The values in use read back from WM_START_CUR and WM_URGENT_CUR. Note that the limit
-counts neither the invalid units that GC needs to work with while the host writes nor the pads and erase records of
-each relocation. On small superblocks those cost more than a nearly full victim frees, so GC under host writes may
-never pack the data and the drive can stay in urgent mode (one die of 4 pages, S = 48, for example).
+are free. The limit never puts urgent_on at or below the host floor of the superblock manager (WM_RESERVE + 2). With
+the floor of the limit at WM_RESERVE + 2, one die of 4 pages (``reserve_soak_one_die``) filled every closed superblock
+while the host waited at the pool floor, and urgent GC was left without a victim. Where the limit does not bind,
+urgent leaves room above the reserve for GC's write points, the system stream and one checkpoint. The values in use
+read back from WM_START_CUR and WM_URGENT_CUR. Note that the limit counts neither the invalid units that GC needs to
+work with while the host writes nor the pads and erase records of each relocation. On small superblocks those cost
+more than a nearly full victim frees, so GC under host writes may never pack the data and the drive can stay in urgent
+mode (one die of 4 pages, S = 48, for example).
 
 For example, take 1,000 superblocks of S = P = 240 units (R = 240,000) with 172,800 valid units, so op = 0.28
 (0x47AE), SB_TOTAL = 1,000, the reset policy, CKPT_SB 1 and the cold stream. Spare is 280, hold 7 and reach 136. With
@@ -1046,7 +1047,15 @@ urgent mode too, until the host writes or a trim completes. The free count does 
 write points take superblocks. While it lasts, STATUS.GC_URGENT reads 0, GC takes no ordinary victim and host writes
 are not metered. On an idle drive those units are what a relocation costs, since the erase barrier pads the GC write
 points' die-pages and the journal die-page of the erase record. For example, on one die of 4 pages (S = 48) a
-relocation pads about 30 units there, so a victim with more than 18 valid units is futile.
+relocation pads about 30 units there, so a victim with more than 18 valid units is futile. Neither stop holds while
+the host or system stream waits for a superblock because the pool is at its floor (no more than WM_RESERVE + 2 free).
+Accepted host writes then wait for a superblock that only relocation can free, and the free count cannot fall, so GC
+takes victims, futile ones included. A refusal ends a stop that is in force, no pick made within 256 cycles of a
+refusal starts one, and a pick is not quiet if a refusal came since the previous pick. The 256-cycle window spans the
+grants of other streams, during which the write allocator does not ask again. A drive whose data fills every closed
+superblock may then relocate futile victims for as long as the host waits, which the capacity rule allows. Note that a
+write point asks for its next superblock before the open one is full, and that request counts too, so a drive that
+idles at the floor while the host write point waits for its next superblock never stops GC after a futile victim.
 
 The victim selector keeps closed superblocks in 32 buckets by valid count, *c* in bucket ``min(31, c >> k)`` with
 ``k = max(0, ceil(log2(S)) - 5)``. A bucket lists its superblocks in the order they entered it, and its head is the

@@ -1243,7 +1243,7 @@ static void wa_watermarks(void) {
   uint32_t urgent_off = umax((wa.urgent_floor >> 16) & 0x1FFF, urgent_on + umax(urgent_hyst, 1));
   /* cap: superblocks of raw capacity less those the valid units fill once packed to the full bucket's lowest
      count, the open and pre-opened superblocks of every write point and CKPT_SB + 1 closed system superblocks,
-     with urgent_on kept above the host floor of the reserve plus two */
+     and never below the reserve plus four */
   uint32_t full_units = wa.full_bucket << wa.bucket_shift;
   uint64_t total = wa.sb_units ? wa.raw_units / wa.sb_units : 0x1FFF;
   uint64_t packed = full_units ? wa.valid_total / full_units : 0x1FFF;

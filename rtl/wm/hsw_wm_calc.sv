@@ -365,9 +365,9 @@ module hsw_wm_calc
         end
 
         // The cap is what the packed data leaves beside the write points and CKPT_SB + 1 closed system
-        // superblocks. It keeps urgent_on above the host floor of the superblock manager, because at that floor
-        // only urgent mode overrides the pause after a futile victim, and GC would otherwise wait for host writes
-        // that wait for GC.
+        // superblocks, and never below the reserve plus four. With the floor at the reserve plus two, one die of
+        // 4 pages filled every closed superblock while the host waited at the pool floor, and urgent GC was left
+        // without a victim.
         CalcStart: begin
           urgent_on_q  <= max_wide(wide_t'(cfg_i.wm_urgent_on), room_q + wide_t'(1));
           urgent_off_q <= max_wide(wide_t'(cfg_i.wm_urgent_off),
