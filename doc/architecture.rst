@@ -501,10 +501,9 @@ threshold costs write amplification. Both are capped at half of the free space t
 floor, GC runs continuously and the host is metered, but neither stalls. The urgent watermarks keep room above the
 reserve for the GC write points, the system stream and one checkpoint, but are capped at the free superblocks that
 the data leaves once packed, beside the write points and ``CKPT_SB + 1`` closed system superblocks. Without the cap a
-small drive never reached urgent_off and stayed in urgent mode while the host wrote. The cap keeps urgent_on above
-the host floor of the superblock manager (the reserve plus two). A cap at the reserve plus two let one die of 4 pages
-fill every closed superblock while the host waited at that floor, and urgent GC then had no victim
-(``reserve_soak_one_die``).
+small drive never reached urgent_off and stayed in urgent mode while the host wrote. The cap never goes below the
+reserve plus two. It may put urgent_on at the host floor of the superblock manager, because a host or system request
+refused there also ends the pause after a futile victim.
 
 While GC runs, writes are metered. Each victim pays ``(1 - u) x S`` credits as its relocations land, so one
 superblock freed is matched by the host writes it absorbs and the free count holds still. A proportional term at each

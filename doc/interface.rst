@@ -102,9 +102,10 @@ superblock.
 With *M* the capacity in superblocks and the data at LBA_COUNT, GC can pack the data so that at least
 ``WM_RESERVE + 2 + floor(M x OP / 100)`` superblocks are free, once no more than CKPT_SB + 1 closed system-stream
 superblocks wait. The urgent watermarks are capped at what the packed data leaves (see `Garbage collection and
-throttle`_), but urgent_off never falls below WM_RESERVE + 4. So a drive with ``floor(M x OP / 100)`` below 2 may
-stay in urgent mode while the host writes. For example, one die of 24 blocks of 4 pages with WM_RESERVE 2 has
-CKPT_SB 2 and M = 7, and at 28% OP (241 LBAs) its data fills 6 superblocks, which leaves 5 free.
+throttle`_) and never fall below WM_RESERVE + 1 and WM_RESERVE + 2, so packed data lets urgent mode end. GC cannot
+always pack the data, though, because a superblock in the bucket of a full superblock is never an ordinary victim.
+For example, one die of 24 blocks of 4 pages with WM_RESERVE 2 has CKPT_SB 2 and M = 7, and at 28% OP (241 LBAs) its
+data fills 6 superblocks, which leaves 5 free.
 
 Host command port
 -----------------
@@ -996,7 +997,7 @@ count of the victim selector's full bucket, ``min(31, S >> k) << k`` with *k* as
    * - packed
      - ``floor(V / P)``
    * - limit
-     - ``max(WM_RESERVE + 4, total - packed - 2W - CKPT_SB - 1)``, the difference taken as 0 when negative
+     - ``max(WM_RESERVE + 2, total - packed - 2W - CKPT_SB - 1)``, the difference taken as 0 when negative
    * - urgent_on
      - ``min(urgent_on_raw, limit - 1)``
    * - urgent_off
@@ -1021,14 +1022,12 @@ than the data allows. The limit term caps the urgent watermarks at the free supe
 has packed it. Packed data fills *packed* superblocks at most, because GC can take every closed superblock with fewer
 than *P* valid units. The write points hold 2W superblocks and the system stream up to CKPT_SB + 1 closed ones before
 a checkpoint is requested, so once GC has packed the data at least ``total - packed - 2W - CKPT_SB - 1`` superblocks
-are free. The limit never puts urgent_on at or below the host floor of the superblock manager (WM_RESERVE + 2). With
-the floor of the limit at WM_RESERVE + 2, one die of 4 pages (``reserve_soak_one_die``) filled every closed superblock
-while the host waited at the pool floor, and urgent GC was left without a victim. Where the limit does not bind,
-urgent leaves room above the reserve for GC's write points, the system stream and one checkpoint. The values in use
-read back from WM_START_CUR and WM_URGENT_CUR. Note that the limit counts neither the invalid units that GC needs to
-work with while the host writes nor the pads and erase records of each relocation. On small superblocks those cost
-more than a nearly full victim frees, so GC under host writes may never pack the data and the drive can stay in urgent
-mode (one die of 4 pages, S = 48, for example).
+are free. The limit keeps urgent_on above the reserve. Where the limit does not bind, urgent leaves room above the
+reserve for GC's write points, the system stream and one checkpoint. The values in use read back from WM_START_CUR and
+WM_URGENT_CUR. Note that the limit counts neither the invalid units that GC needs to work with while the host writes
+nor the pads and erase records of each relocation. On small superblocks those cost more than a nearly full victim
+frees, so GC under host writes may never pack the data and the drive can stay in urgent mode (one die of 4 pages,
+S = 48, for example).
 
 For example, take 1,000 superblocks of S = P = 240 units (R = 240,000) with 172,800 valid units, so op = 0.28
 (0x47AE), SB_TOTAL = 1,000, the reset policy, CKPT_SB 1 and the cold stream. Spare is 280, hold 7 and reach 136. With

@@ -1243,14 +1243,14 @@ static void wa_watermarks(void) {
   uint32_t urgent_off = umax((wa.urgent_floor >> 16) & 0x1FFF, urgent_on + umax(urgent_hyst, 1));
   /* cap: superblocks of raw capacity less those the valid units fill once packed to the full bucket's lowest
      count, the open and pre-opened superblocks of every write point and CKPT_SB + 1 closed system superblocks,
-     and never below the reserve plus four */
+     and never below the reserve plus two */
   uint32_t full_units = wa.full_bucket << wa.bucket_shift;
   uint64_t total = wa.sb_units ? wa.raw_units / wa.sb_units : 0x1FFF;
   uint64_t packed = full_units ? wa.valid_total / full_units : 0x1FFF;
   if (total > 0x1FFF) total = 0x1FFF;
   if (packed > 0x1FFF) packed = 0x1FFF;
   uint64_t held = packed + 2 * (wa.cold_en ? 4 : 3) + ckpt + 1;
-  uint32_t limit = umax(wa.reserve + 4, total > held ? (uint32_t)(total - held) : 0);
+  uint32_t limit = umax(wa.reserve + 2, total > held ? (uint32_t)(total - held) : 0);
   urgent_on = umin(urgent_on, limit - 1);
   urgent_off = umin(urgent_off, limit);
   uint32_t span = umin(start_max, umax(1, start_min + (uint32_t)((op * start_gain) >> 16)));

@@ -365,15 +365,13 @@ module hsw_wm_calc
         end
 
         // The cap is what the packed data leaves beside the write points and CKPT_SB + 1 closed system
-        // superblocks, and never below the reserve plus four. With the floor at the reserve plus two, one die of
-        // 4 pages filled every closed superblock while the host waited at the pool floor, and urgent GC was left
-        // without a victim.
+        // superblocks, and never below the reserve plus two, so urgent_on stays above the reserve
         CalcStart: begin
           urgent_on_q  <= max_wide(wide_t'(cfg_i.wm_urgent_on), room_q + wide_t'(1));
           urgent_off_q <= max_wide(wide_t'(cfg_i.wm_urgent_off),
                                    max_wide(wide_t'(cfg_i.wm_urgent_on), room_q + wide_t'(1)) +
                                    max_wide(wide_t'(wm_cfg_i.urgent_hyst), wide_t'(1)));
-          limit_q <= max_wide(wide_t'(cfg_i.wm_reserve) + wide_t'(GcRoomMin + 2),
+          limit_q <= max_wide(wide_t'(cfg_i.wm_reserve) + wide_t'(2),
                               (total_q > held_q) ? total_q - held_q : '0);
           state_q <= CalcCap;
         end
@@ -435,7 +433,7 @@ module hsw_wm_calc
   `HSW_ASSERT(UrgentHysteresis, status_valid_q |-> status_q.urgent_off > status_q.urgent_on)
   `HSW_ASSERT(StartAboveUrgent, status_valid_q |-> status_q.start_on > status_q.urgent_off)
   `HSW_ASSERT(StopAboveStart, status_valid_q |-> status_q.start_off > status_q.start_on)
-  `HSW_ASSERT(UrgentKeepsRoom, status_valid_q |-> status_q.urgent_on > cfg_i.wm_reserve + FreeCountWidth'(GcRoomMin))
+  `HSW_ASSERT(UrgentAboveReserve, status_valid_q |-> status_q.urgent_on > cfg_i.wm_reserve)
   `HSW_ASSERT(StepInRange, state_q == CalcDivide |-> step_q <= StepWidth'(WmQ16))
   `HSW_ASSERT_KNOWN(StatusValidKnown, status_valid_o)
 

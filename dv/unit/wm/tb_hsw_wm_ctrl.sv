@@ -144,7 +144,7 @@ module tb_hsw_wm_ctrl;
     total = lmin(8191, wm_cfg.raw_units / m_units);
     packed_sbs = lmin(8191, valid_total / model_full_units());
     held = packed_sbs + 8 + wm_cfg.ckpt_sb + 1;
-    limit = lmax(cfg.wm_reserve + 4, total > held ? total - held : 0);
+    limit = lmax(cfg.wm_reserve + 2, total > held ? total - held : 0);
     m_urgent_on = lmin(m_urgent_on, limit - 1);
     m_urgent_off = lmin(m_urgent_off, limit);
     span = lmin(wm_cfg.start_max, lmax(1, wm_cfg.start_min + ((m_op * wm_cfg.start_gain) >> 16)));

@@ -277,8 +277,8 @@ weakness found on the way, with its reason.
   not produced.
 - The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
   ordinary victim, so host writes wait in urgent mode until trims lower a count. The urgent watermarks are capped at
-  what the packed data leaves, but never below WM_RESERVE + 4, and the capacity rule counts neither the system stream
-  nor that floor, so a drive whose over-provisioned part is under CKPT_SB + 5 superblocks may stay in urgent mode.
+  what the packed data leaves, but never below WM_RESERVE + 2, and the capacity rule counts neither the system stream
+  nor that floor, so a drive whose over-provisioned part is under CKPT_SB + 3 superblocks may stay in urgent mode.
   Under host writes the cap is not enough on small superblocks: `urgent_traffic_exit_small` and its `_no_hot_cold`
   twin (listed) stay in urgent mode on one die of 4 pages with the data at 60% of LBA_COUNT, because each
   relocation's pads and erase record cost more than its victim frees, and the free count reaches 0, below the reserve.
