@@ -581,20 +581,20 @@ units without RAM macros meet, and every unit with RAM macros misses.
      - result
    * - ``hsw_regs``
      - full size
-     - 24,248, 31,690
-     - 5,542
+     - 25,086, 32,474
+     - 5,543
      - 0
-     - +248.1, +83.5, +852.6, +29.4
+     - +153.0, +77.6, +807.7, +37.0
      - 0
      - yes
      - proved
      - met
    * - ``hsw_wm_ctrl``
      - full size
-     - 5,619, 6,732
-     - 824
+     - 6,502, 7,881
+     - 969
      - 0
-     - +58.2, +33.0, +930.2, +16.3
+     - +30.0, +40.2, +927.7, +17.2
      - 0
      - yes
      - proved
