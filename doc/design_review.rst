@@ -84,7 +84,7 @@ row, or says that it does not exist yet. Test names refer to ``dv/tests.txt`` an
      - The journal and checkpoints take superblocks from the pool, and at the reserve no erase can pass its barrier
      - high
      - system stream counted in the watermarks, urgent leaves room for the GC write point and one checkpoint
-     - system stream built and held as ``WM_SPAN.SYS_ROOM``; ``trim_urgent``. Small pools still stall (``urgent_reads``, ``uncorrectable_read`` are known failures)
+     - system stream built and held as ``WM_SPAN.SYS_ROOM``. The superblock manager keeps one superblock above the reserve that only a waiting erase record may take, GC and cold stop one above it and the host and the system stream two above it, so only failure handling takes the reserve. ``trim_urgent``, ``urgent_idle_exit``, ``urgent_idle_exit_small`` and the ``reserve_soak_*`` lines pass
    * - R13
      - Random bitmap clears miss a blocking bitmap cache, the record queue fills and commit stalls past the hit
        latency

@@ -487,6 +487,31 @@ Top-level tests
        every data superblock four times (154,880 cycles), GC must leave urgent mode, and then no program or erase may
        follow for 100,000 cycles. FREE_COUNT, polled over APB and by its lowest value since format, must stay at or
        above WM_RESERVE, with no exception. Four seeds of each build
+   * - ``idle_settle_*`` (50 lines)
+     - an idle drive within the capacity rule on 1 to 4 dies of 16 to 48 blocks of 4 or 8 pages (and one of 2 channels
+       of 2 dies with 64 blocks of 16 pages), WM_RESERVE 1 to 3, 7%, 28% and 50% OP, 60% or 95% of LBA_COUNT written,
+       greedy and cost-benefit victims, wear leveling with FORCE_GAP 4 and 0, both builds. After the fill, 100
+       overwrites with 8 trims and a flush, GC_URGENT and GC_ACTIVE must read 0 within the dies' time to relocate
+       every data superblock four times and stay 0 for 100,000 quiet cycles, FREE_COUNT must stay at or above
+       WM_RESERVE with no exception, every LBA must read back as the model has it, and a second burst must complete
+       and settle again. LBA_COUNT comes from the specification's formula and is checked against the testbench's
+   * - ``reserve_soak_*`` (12 lines)
+     - one die of 24 blocks of 4 pages, one die of 32 blocks of 8 pages and 2 channels of 2 dies of 24 blocks, 7% and
+       28% OP, WM_RESERVE 1 to 3, both builds: every LBA written, then rounds of full-rate random writes with FUA
+       writes, flushes and reads, a large trim at the first urgent status of a round on a coin flip, checkpoint
+       requests at random and idle gaps of up to 40,000 cycles. With no failure injected the free count, polled and
+       by its lowest value since format, must stay at or above WM_RESERVE with no exception, and some command must
+       complete in every 100,000 cycles. Two lines inject program failures and check only that exception 5 follows a
+       failure and that no data is lost. One line fills the victim selector's event queue to its hold level
+   * - ``urgent_traffic_exit_small``, ``urgent_traffic_exit_small_no_hot_cold``
+     - one die of 24 blocks of 4 pages with 60% of LBA_COUNT written, then random overwrites paced at one per 200
+       cycles. Once GC has packed the data, STATUS.GC_URGENT must fall and stay 0 through the measured writes, with
+       WM_URGENT_CUR equal to the model's capped watermarks and the free count at or above WM_RESERVE
+   * - ``format_geometry_too_small``, ``format_geometry_smallest`` (and ``_no_hot_cold`` lines)
+     - FORMAT on 2 and 3 blocks and on the largest refused number, START on it, and FORMAT on 16 blocks with
+       WM_RESERVE 3 must each raise one configuration error, start nothing and keep CTRL. The smallest legal geometry
+       with a capacity by the rule (one die of 4 pages) is then formatted, every LBA at 28% written, overwritten twice
+       over at random and flushed, and the idle drive must settle as in ``urgent_idle_exit_small``
    * - ``review_format_buffered``, ``review_format_release``
      - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
        ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows
