@@ -591,10 +591,10 @@ units without RAM macros meet, and every unit with RAM macros misses.
      - met
    * - ``hsw_wm_ctrl``
      - full size
-     - 6,502, 7,881
+     - 6,488, 7,827
      - 969
      - 0
-     - +30.0, +40.2, +927.7, +17.2
+     - +47.1, +41.5, +934.0, +17.7
      - 0
      - yes
      - proved
