@@ -103,36 +103,36 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 
 ## Measured results
 
-The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in the last
-`.ci/run` of the whole suite on a clean clone of the merged design (229 passed, 2 failed, 6 listed; the two that
-failed, `power_gc_uncorr_journal` and `urgent_idle_exit_small`, failed on their listed causes but with lines that the
-list did not yet name, and both were then run again and counted as listed). The rebuild-time row was measured
-later, by `make test` of its three tests alone on the design with rebuild's scratch copy of checkpoint part units. The timing figures come from the synthesized netlist at the slow
-corner (`doc/synthesis.rst`), which was last made before this round's changes. Only some units have been placed and
-routed, one at a time (`make pnr`), so the figures do not show that the design closes at 450 MHz.
+The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in a run of the
+whole suite on the merged design, before its last commits (which change only the known-failure list and documents):
+291 passed, 7 failed, 6 listed. The seven were new `idle_settle` lines, now listed. The timing figures come from the
+synthesized netlist at the slow corner (`doc/synthesis.rst`), which was last made before this round's changes, except
+the place-and-route rows of the registers and the watermark controller, which were run on this round's design. Only
+some units have been placed and routed, one at a time (`make pnr`), so the figures do not show that the design
+closes at 450 MHz.
 
 | target (requirements) | measured | test |
 |---|---|---|
-| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.38 cycles per command at a 0.55 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.21 read and 0.19 write beats per cycle | `map_throughput` |
-| the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 6.75 cycles per command, but at a 0.38 hit rate, outside the test plan's band of 0.40 to 0.60: listed (6.25 at 0.42 before a testbench change that only reordered processes) | `map_throughput_gc_full` |
-| the same on 4 dies, where the dies are busy about two thirds of the window | 12.17 cycles per command at a 0.50 hit rate, relocations in flight peak 105 and mean 49.7: missed, listed (the flash bounds it there) | `map_throughput_gc` |
-| the same without GC, with checkpoints running back to back | 4.81 cycles per command at a 0.55 hit rate with 4 checkpoints completed in the window, and 4.35 while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.368, model 2.291, 3.4% apart, mean valid units at pick 581.6 against 555.8, with every erase waiting for its journaled record | `gc_steady` |
-| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.811 of the mean (0.0200 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
-| the same at 7% | worst window 0.776 of the mean (0.0055 writes per cycle), free pool at 3 or more | `flat_7` |
-| the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.476 of the mean (0.0088 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
-| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,927 reads sent to dies, 90 behind one) | `read_latency_gc` |
+| map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.43 cycles per command at a 0.56 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.21 read and 0.19 write beats per cycle | `map_throughput` |
+| the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 5.16 cycles per command at a 0.46 hit rate, relocations in flight peak 115 and mean 81.0 | `map_throughput_gc_full` |
+| the same on 4 dies, where the dies are busy about two thirds of the window | 8.68 cycles per command at a 0.59 hit rate, relocations in flight peak 128 and mean 34.6, dies busy 0.71 of the window: missed, listed (the flash bounds it there) | `map_throughput_gc` |
+| the same without GC, with checkpoints running back to back | 4.82 cycles per command at a 0.55 hit rate with 5 checkpoints completed in the window, and 4.63 while the map clean swept | `map_throughput_ckpt` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.104, model 2.005, 4.9% apart, mean valid units at pick 517.0 against 465.8, with every erase waiting for its journaled record | `gc_steady` |
+| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.760 of the mean (0.0214 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
+| the same at 7% | worst window 0.809 of the mean (0.0072 writes per cycle), free pool at 3 or more | `flat_7` |
+| the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.510 of the mean (0.0110 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
+| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,938 reads sent to dies, 25 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around and during anchor programs (twelve in a row), GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units of every type, one copy of every checkpoint unit unreadable, a superblock open across `C`, every header link, a superblock freed in the middle of a chain, factory-bad blocks, FORMAT during an anchor switch, a journal unit rewritten after a program failure, two checkpoints with one `C`, program and erase failures with cuts on 14 seeds, and up to 129 superblocks replayed with no checkpoint since format | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `retire_anchor_cuts`, `power_anchor_series`, `power_gc_buffers`, `power_random_gc`, `power_gc_uncorr`, `power_gc_uncorr_data`, `power_gc_uncorr_ckpt_first`, `power_gc_uncorr_ckpt_second`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_bad_blocks`, `retire_bad_cut`, `power_format_anchor_switch`, `review_journal_retry`, `review_ckpt_same_c`, `power_fail_soak`, `power_fail_soak_more`, `power_fail_soak_seeds`, `power_many_superblocks_large` |
-| rebuild time against superblocks replayed (2 channels of 2 dies, 4-page blocks, no checkpoint since format) | 80,378 cycles from START to the end of rebuild's checkpoint with 25 superblocks replayed, 171,875 with 67 (more than the 16 image areas four times over) and 299,102 with 129 | `power_many_superblocks_small`, `power_many_superblocks`, `power_many_superblocks_large` |
+| rebuild time against superblocks replayed (2 channels of 2 dies, 4-page blocks, no checkpoint since format) | 78,986 cycles from START to the end of rebuild's checkpoint with 25 superblocks replayed, 170,881 with 67 (more than the 16 image areas four times over) and 297,766 with 129 | `power_many_superblocks_small`, `power_many_superblocks`, `power_many_superblocks_large` |
 | one clock near 450 MHz (2,222 ps) in ASAP7 | full size, before this round's changes: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
 | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL, unit by unit | the registers (`hsw_regs`), watermark controller (`hsw_wm_ctrl`), AXI mux (`hsw_axi_mux`) and format fill (`hsw_format`), at full size, met. The flash scheduler (2 channels of 2 dies), GC engine, rebuild (2 channels of 2 dies) and superblock manager missed, and the other units were not run: listed (`doc/synthesis.rst`) | `make pnr` |
 | the same, timed | before this round's changes: worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
 
 In `gc_steady` both sides count host, GC, pad, footer, journal, checkpoint and anchor units, and the C model follows
 the specification's victim rule (tracked bucket minimum), free-pool order and checkpoint triggers
-(`doc/verification.rst`, Write-amplification model). Each side wrote one checkpoint, both copies of every unit, in that test's window.
+(`doc/verification.rst`, Write-amplification model). Neither side wrote a checkpoint in that test's window in the last run.
 
 ## Known issues
 
@@ -276,35 +276,28 @@ weakness found on the way, with its reason.
   cycle 3,065,981 with 445 host reads having reached a die in a block under GC), so the race the test is after is
   not produced.
 - The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
-  ordinary victim, so host writes wait in urgent mode until trims lower a count. The urgent watermarks are capped at
-  what the packed data leaves, but never below WM_RESERVE + 2, and the capacity rule counts neither the system stream
-  nor that floor, so a drive whose over-provisioned part is under CKPT_SB + 3 superblocks may stay in urgent mode.
-  Under host writes the cap is not enough on small superblocks: `urgent_traffic_exit_small` and its `_no_hot_cold`
-  twin (listed) stay in urgent mode on one die of 4 pages with the data at 60% of LBA_COUNT, because each
-  relocation's pads and erase record cost more than its victim frees, and the free count reaches 0, below the reserve.
+  ordinary victim, so host writes wait in urgent mode until trims lower a count. The capacity rule counts the
+  headroom above the reserve and CKPT_SB + 1 closed system superblocks, and the urgent watermarks are capped at what
+  packed data leaves (never below WM_RESERVE + 1 and + 2), but GC cannot always pack the data, since a superblock in
+  the bucket of a full superblock is never an ordinary victim, and the start watermarks, floored at urgent_off + 2,
+  have no such cap. Seven `idle_settle` lines within the capacity rule (listed) end with GC_ACTIVE or GC_URGENT still
+  1 and the ports quiet: one die of 16 blocks without the cold stream (4 and 8 pages, 60% and 95% fill), 1 and 2
+  channels of 2 dies with 16 blocks without the cold stream, and one die of 24 blocks with 95% of the LBAs written
+  on both builds. The free pool stays at or above the reserve in all of them. Under host writes the cap is not
+  enough on small superblocks: `urgent_traffic_exit_small` and its `_no_hot_cold` twin (listed) stay in urgent mode
+  in 85% to 99% of the polls on one die of 4 pages, because each relocation's pads and erase record cost about a
+  third of a superblock there.
+- The 20 testbench lines on 2 channels of 2 dies with 16 blocks and WM_RESERVE 2 (`smoke` and others) run on a
+  geometry that has no capacity by the rule, with an explicit LBA_COUNT, and do not fill the drive. Four
+  `victim_choice_*` lines and `power_gc_uncorr_journal` keep their earlier LBA_COUNT, which is within the capacity.
 - The review of the settings copy, the GC pool of 16, rebuild's scratch slots and the copy-done count left rows RC2
   to RC13 open (`doc/design_review.rst`). RC2, RC3 and RC6 concern settings written for a later format or rebuild,
   none with a test.
-- `format_geometry_smallest` and `format_geometry_smallest_no_hot_cold` fail (listed). On the smallest geometry that
-  FORMAT accepts on one die of 4 pages with WM_RESERVE 2 (16 blocks per plane, 14 without the cold stream), the
-  capacity rule's LBA_COUNT at 28% OP is 138 on both builds, and the first pass of writes stops after 144 host
-  units on every seed: the free pool reaches 0, GC stays urgent and no host write completes for 400,000
-  cycles. The same writes on 18, 20, 22, 26 and 32 blocks (one seed each, not kept as tests) also ended in a hang
-  or took the pool below the reserve. The limit that FORMAT checks counts what must be held for the drive to start,
-  and on superblocks of 48 units the system stream and the headroom above the reserve take more than the capacity
-  rule leaves spare.
 - Where one die of 4 to 7 pages reaches the smallest-geometry limit only through a WM_RESERVE of 883 or more, the
   first checkpoint fills three superblocks and the limit is one short. No test covers it.
-- The reserve soak (`reserve_soak_*`, all listed but `reserve_soak_eight_pages`, `reserve_soak_four_dies`,
-  `reserve_soak_four_dies_reserve3`, `reserve_soak_event_queue_no_hot_cold` and
-  `reserve_soak_prog_fail_four_dies_no_hot_cold`) drives small drives into urgent mode again and again with large
-  trims, checkpoint requests and idle gaps. With no failure injected, urgent bursts take the free pool below
-  WM_RESERVE and raise exception 5 on one die and on 2 channels of 2 dies at 7%. On one die, host writes then stop
-  completing, with GC idle and the pool at the host floor or in urgent mode with no credit or no victim, and at 7% one
-  die cannot be filled once within the capacity rule. Seeds outside the list show the same faults on rows that pass:
-  the pool falls to 0 on 2 channels of 2 dies at 28% (seed 40 of `reserve_soak_four_dies`), and on 2 channels of 2
-  dies at 7% 56 writes open and 33 queued wait in urgent mode with no write credit (seeds 21, 22 and 26 to 28 of
-  `reserve_soak_four_dies_op7_no_hot_cold`).
+- The reserve soak (`reserve_soak_*`) passes on its 12 lines, and on extra seeds of three of them (40 to 42, 21, 22
+  and 26 to 28, 23 to 25) that failed before the reserve rule changed. Its two lines with program failures only check
+  that exception 5 follows a failure.
 - Only failure handling takes the free pool below WM_RESERVE. Program failures that use up the whole reserve can
   still leave the pool empty with an erase held, which is the limit the reserve sets. The retirement record of a
   program failure that waits for the journal does not let the system stream take the reserve, as an erase failure's
