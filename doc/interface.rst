@@ -711,9 +711,9 @@ The throttle counter counts cycles in which READY and ENABLE are both 1 and the 
 credit is held from the cycle of its ``hcmd_wr_credit_o`` pulse through the cycle in which the WRITE that spends it is
 accepted, so a cycle with a credit pulse is never counted.
 
-Each counter is 64 bits wide and counts from reset or from the last FORMAT write. A read of the low word latches the
-high word of the same cycle, so software reads low then high and gets one coherent value even when a carry passes
-between the two reads.
+Each counter is 64 bits wide and counts from reset or from the last FORMAT write. A command accepted in the access
+phase of the FORMAT write counts before the restart. A read of the low word latches the high word of the same cycle,
+so software reads low then high and gets one coherent value even when a carry passes between the two reads.
 
 The exception queue holds 16 entries. Exceptions that fire in the same cycle enter in a fixed order. When the queue
 is full a new exception is dropped, unless a pop in the same cycle makes room. Each dropped exception sets the
@@ -1016,18 +1016,18 @@ count of the victim selector's full bucket, ``min(31, S >> k) << k`` with *k* as
    * - start_on
      - ``min(start_raw, start_off - 1)``
 
-Every value saturates at 8,191, total and packed included. WM_START and WM_URGENT are floors. The reach term caps the
-start watermarks at half of the free space that the write points leave, so a stop threshold never asks GC for more
-than the data allows. The limit term caps the urgent watermarks at the free superblocks that the data leaves once GC
-has packed it. Packed data fills *packed* superblocks at most, because GC can take every closed superblock with fewer
-than *P* valid units. The write points hold 2W superblocks and the system stream up to CKPT_SB + 1 closed ones before
-a checkpoint is requested, so once GC has packed the data at least ``total - packed - 2W - CKPT_SB - 1`` superblocks
-are free. The limit keeps urgent_on above the reserve. Where the limit does not bind, urgent leaves room above the
-reserve for GC's write points, the system stream and one checkpoint. The values in use read back from WM_START_CUR and
-WM_URGENT_CUR. Note that the limit counts neither the invalid units that GC needs to work with while the host writes
-nor the pads and erase records of each relocation. On small superblocks those cost more than a nearly full victim
-frees, so GC under host writes may never pack the data and the drive can stay in urgent mode (one die of 4 pages,
-S = 48, for example).
+Every value saturates at 8,191, total and packed included. WM_START and WM_URGENT are floors of the raw values. The
+reach term caps the start watermarks at half of the free space that the write points leave, so a stop threshold never
+asks GC for more than the data allows. The limit term caps the urgent watermarks at the free superblocks that the data
+leaves once GC has packed it. Packed data fills *packed* superblocks at most, because GC can take every closed
+superblock with fewer than *P* valid units. The write points hold 2W superblocks and the system stream up to CKPT_SB +
+1 closed ones before a checkpoint is requested, so once GC has packed the data at least ``total - packed - 2W -
+CKPT_SB - 1`` superblocks are free. The limit keeps urgent_on above the reserve. Where the limit does not bind, urgent
+leaves room above the reserve for GC's write points, the system stream and one checkpoint. The values in use read back
+from WM_START_CUR and WM_URGENT_CUR. Note that the limit counts neither the invalid units that GC needs to work with
+while the host writes nor the pads and erase records of each relocation. On small superblocks those cost more than a
+nearly full victim frees, so GC under host writes may never pack the data and the drive can stay in urgent mode (one
+die of 4 pages, S = 48, for example).
 
 For example, take 1,000 superblocks of S = P = 240 units (R = 240,000) with 172,800 valid units, so op = 0.28
 (0x47AE), SB_TOTAL = 1,000, the reset policy, CKPT_SB 1 and the cold stream. Spare is 280, hold 7 and reach 136. With
@@ -1141,8 +1141,9 @@ takes the pool down to WM_RESERVE, and the erase behind it pays that superblock 
 and GC's victims always get through the erase barrier. A checkpoint that runs while the pool is this low moves on
 through these superblocks as well, because the journal and the checkpoint take turns on the system stream. The
 superblock above that is kept for the GC and cold write points. Each victim is relocated into one of them, so the
-write point that gets it finishes its victim, and that erase gives the other one a superblock. Because urgent_on is
-at least ``WM_RESERVE + 3``, GC is in urgent mode before the host is refused a superblock. For example, with
+write point that gets it finishes its victim, and that erase gives the other one a superblock. Where the limit
+does not bind, urgent_on is at least ``WM_RESERVE + 3``, so GC is in urgent mode before the host is refused a
+superblock. For example, with
 WM_RESERVE 2 the host is refused a superblock at 4 free superblocks, GC and cold at 3, and an erase record at 2.
 
 Wear leveling and refresh
