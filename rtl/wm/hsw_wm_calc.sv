@@ -252,6 +252,13 @@ module hsw_wm_calc
         mul_b_q   <= mul_b_q >> 1;
       end
 
+      // Divider step of the superblock counts; the state's own lines below reload it at the end
+      if (state_q == CalcDivTotal || state_q == CalcDivPacked) begin
+        div_rem_q  <= div_fits ? div_rem_next - RemWidth'(div_divisor) : div_rem_next;
+        div_quot_q <= {div_quot_q[WmQ16-1:0], div_fits};
+        if (step_q != '0) div_num_q <= div_num_q << 1;
+      end
+
       unique case (state_q)
         CalcIdle: begin
           step_q <= '0;
@@ -330,9 +337,6 @@ module hsw_wm_calc
 
         // Superblocks of raw capacity, floor(R / S)
         CalcDivTotal: begin
-          div_rem_q  <= div_fits ? div_rem_next - RemWidth'(div_divisor) : div_rem_next;
-          div_quot_q <= {div_quot_q[WmQ16-1:0], div_fits};
-          if (step_q != '0) div_num_q <= div_num_q << 1;
           if (count_last) begin
             total_q    <= wide_t'(count_quot);
             state_q    <= CalcDivPacked;
@@ -345,9 +349,6 @@ module hsw_wm_calc
 
         // Superblocks that the valid units fill once GC has packed them, floor(V / full-bucket count)
         CalcDivPacked: begin
-          div_rem_q  <= div_fits ? div_rem_next - RemWidth'(div_divisor) : div_rem_next;
-          div_quot_q <= {div_quot_q[WmQ16-1:0], div_fits};
-          if (step_q != '0) div_num_q <= div_num_q << 1;
           if (count_last) begin
             packed_q <= wide_t'(count_quot);
             state_q  <= CalcRoom;
