@@ -37,7 +37,8 @@ module hsw_tb_top
   localparam logic [31:0] IdValue = 32'h4853_5701;
   localparam longint unsigned MapBase = 64'h00_0000_0000;
   localparam longint unsigned BitmapBase = 64'h00_0100_0000;
-  localparam longint unsigned BbtBase = 64'h00_0300_0000;
+  // the bitmap area below it holds 1,792 superblocks of 128 KiB
+  localparam longint unsigned BbtBase = 64'h00_0F00_0000;
 
   // Clock and reset
   logic clk_i = 1'b0;
