@@ -1816,6 +1816,7 @@ module hsw_tb_top
       "reserve_soak": test_reserve_soak();
       "idle_settle": test_idle_settle();
       "urgent_traffic_exit": test_urgent_traffic_exit();
+      "geo_bound": test_geo_bound();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1862,6 +1863,10 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Reserve soak under urgent GC pressure
   `include "hsw_tb_tests_reserve.svh"
+
+  // ---------------------------------------------------------------------------
+  // FORMAT at the bounds of the geometry registers
+  `include "hsw_tb_tests_geometry.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
