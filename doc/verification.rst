@@ -512,6 +512,20 @@ Top-level tests
        WM_RESERVE 3 must each raise one configuration error, start nothing and keep CTRL. The smallest legal geometry
        with a capacity by the rule (one die of 4 pages) is then formatted, every LBA at 28% written, overwritten twice
        over at random and flushed, and the idle drive must settle as in ``urgent_idle_exit_small``
+   * - ``geo_bound_*`` (22 lines)
+     - FORMAT at the bounds of the geometry registers, on both builds: one die of 24 blocks of 4 pages, the smallest
+       blocks per plane (2W + WM_RESERVE + 6) of one die of 4 pages at WM_RESERVE 0, 1, 2 and 200, the largest
+       WM_RESERVE that one die of 24 blocks and 2 channels of 2 dies of 16 blocks accept, 897 blocks with WM_RESERVE
+       883 (885 without the cold stream), where CKPT_SB is 3, and 8 channels of 8 dies at the smallest blocks for
+       WM_RESERVE 1. Each neighbour outside a bound (one block fewer and 4,097 blocks, WM_RESERVE one higher, 3 and
+       1,025 pages, 0 and 9 channels or dies) must raise one configuration error at FORMAT and at START and start
+       nothing. The format must end within 4 x GEO_BLOCKS x (tERASE + tPROG) + 100,000 cycles with no exception. Every
+       LBA (28% by the capacity rule, or half a superblock where the rule gives none) is written, overwritten by half,
+       flushed and read back against the model, and a requested checkpoint must complete. The idle drive must then
+       reach GC_ACTIVE and GC_URGENT 0 within the dies' time to relocate and erase every superblock not free four
+       times, and keep them 0 with no flash operation or AXI burst for 100,000 cycles, with the free count at or
+       above WM_RESERVE. A flushed burst, a power cut and a rebuild follow. Four ``_one_superblock`` lines write a
+       whole superblock of LBAs at the smallest geometry of WM_RESERVE 2 and of the CKPT_SB 3 case
    * - ``review_format_buffered``, ``review_format_release``
      - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
        ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows
