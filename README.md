@@ -294,7 +294,18 @@ weakness found on the way, with its reason.
   to RC13 open (`doc/design_review.rst`). RC2, RC3 and RC6 concern settings written for a later format or rebuild,
   none with a test.
 - Where one die of 4 to 7 pages reaches the smallest-geometry limit only through a WM_RESERVE of 883 or more, the
-  first checkpoint fills three superblocks and the limit is one short. No test covers it.
+  first checkpoint fills three superblocks and the limit is one short. On one die of 897 blocks of 4 pages at
+  WM_RESERVE 883 (885 without the cold stream), where CKPT_SB is 3, `geo_bound_ckpt3` formats in 370,989 cycles
+  and its 24 LBAs are written, checkpointed, cut and rebuilt. With 48 LBAs, one superblock
+  (`geo_bound_ckpt3_one_superblock` and its twin, listed), a requested checkpoint stays busy for 800,000 cycles with
+  the free count at WM_RESERVE + 1 or + 2, and a flushed burst after it hangs. By the CKPT_SB rule with fewer than
+  1,025 LBAs, 5, 6 and 7 pages reach CKPT_SB 3 only above 1,920, 2,944 and 3,968 blocks, which the testbench's
+  bitmap area of 1,792 superblocks does not hold, so only 4 pages are run.
+- Fourteen `geo_bound` lines (listed) end with GC_ACTIVE or GC_URGENT still 1 on an idle drive with quiet ports: one
+  die of 4 pages at the smallest blocks for WM_RESERVE 0, 1, 2 and 200, one die of 24 blocks at its largest
+  WM_RESERVE, the CKPT_SB 3 case, and the smallest geometry at WM_RESERVE 2 with 48 LBAs, on both builds. In each
+  the free count sits below start_on (or urgent_off) with no ordinary victim. Every other check of these lines
+  passes. The rule that GC with no victim for 1,024 cycles and no ordinary victim stops would clear both bits.
 - The reserve soak (`reserve_soak_*`) passes on its 12 lines, and on extra seeds of three of them (40 to 42, 21, 22
   and 26 to 28, 23 to 25) that failed before the reserve rule changed. Its two lines with program failures only check
   that exception 5 follows a failure.
@@ -347,8 +358,8 @@ weakness found on the way, with its reason.
   superblock manager and victim selector, the validity tracker and wear leveling were removed, and
   `doc/verification.rst` gives the top-level test of each of their cases. Some cases the ports can show are not made
   by any top-level test: the free pool's order, tracked minimums within one bucket, refresh and wear asking in one
-  forced slot, a superblock at the lowest count leaving use, rebuilt counts from 1,000 up, a tracker line written
-  back twice before its first B, and legal FORMATs at the bounds of the geometry. Mutants m09 (the intake's round
+  forced slot, a superblock at the lowest count leaving use, rebuilt counts from 1,000 up, and a tracker line
+  written back twice before its first B. Mutants m09 (the intake's round
   robin) and m91 (the statistics' high-word latch) are waived, because no port shows them within a test. No top-level
   test gets a busy answer from the erase barrier's read query (none came in `random_mix`, `gc_buffer_hit`,
   `gc_overwrite_race`, `read_latency_gc`, `urgent_reads`, `one_die_buffered`, `erase_fail` or `erase_waits_read`),
