@@ -37,7 +37,8 @@ module hsw_tb_top
   localparam logic [31:0] IdValue = 32'h4853_5701;
   localparam longint unsigned MapBase = 64'h00_0000_0000;
   localparam longint unsigned BitmapBase = 64'h00_0100_0000;
-  localparam longint unsigned BbtBase = 64'h00_0300_0000;
+  // the bitmap area below it holds 1,792 superblocks of 128 KiB
+  localparam longint unsigned BbtBase = 64'h00_0F00_0000;
 
   // Clock and reset
   logic clk_i = 1'b0;
@@ -1815,6 +1816,7 @@ module hsw_tb_top
       "reserve_soak": test_reserve_soak();
       "idle_settle": test_idle_settle();
       "urgent_traffic_exit": test_urgent_traffic_exit();
+      "geo_bound": test_geo_bound();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1861,6 +1863,10 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Reserve soak under urgent GC pressure
   `include "hsw_tb_tests_reserve.svh"
+
+  // ---------------------------------------------------------------------------
+  // FORMAT at the bounds of the geometry registers
+  `include "hsw_tb_tests_geometry.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
