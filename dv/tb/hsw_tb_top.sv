@@ -1815,6 +1815,9 @@ module hsw_tb_top
       "reserve_soak": test_reserve_soak();
       "idle_settle": test_idle_settle();
       "urgent_traffic_exit": test_urgent_traffic_exit();
+      "later_bbt_drain_fail", "later_rebuild_geometry", "later_idle_before_format", "later_format_base_align",
+      "later_wm_run_time", "later_refresh_split_reads", "later_journal_slots":
+        run_later_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1861,6 +1864,10 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Reserve soak under urgent GC pressure
   `include "hsw_tb_tests_reserve.svh"
+
+  // ---------------------------------------------------------------------------
+  // Settings written for a later format or rebuild
+  `include "hsw_tb_tests_later.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
