@@ -11,6 +11,7 @@
   int unsigned later_beat[NumChannels];
 
   int unsigned later_reads[int unsigned];
+  int unsigned later_host_reads[int unsigned];
   bit later_gc_read[int unsigned];
   int unsigned later_gc_diepage[longint unsigned];
   int unsigned later_life[int unsigned];
@@ -36,6 +37,7 @@
   function automatic void later_request(fop_hdr_t h);
     if (h.opcode == FopErase) begin
       later_reads[h.block] = 0;
+      later_host_reads[h.block] = 0;
       later_gc_read.delete(h.block);
       later_life[h.block] = (later_life.exists(h.block) ? later_life[h.block] : 0) + 1;
       if (h.block == later_target && later_target_cross_at != 0 && later_target_erase_at == 0)
@@ -56,15 +58,20 @@
       end
 
       // interface.rst, Wear leveling and refresh: the read that brings the count to REFRESH_READS forces a refresh
-      // victim, and a request for a superblock that is already a victim is dropped
-      if (later_refresh_level != 0 && later_reads[h.block] == later_refresh_level) begin
-        if (is_host && !later_gc_read.exists(h.block)) begin
+      // victim, and a request for a superblock that is already a victim is dropped. The block counts a read when it
+      // sends it, and a host read can wait in its die's queue while a GC read of the same superblock goes out on an
+      // idle die, so the order seen here is not the block's. We count a crossing in each life of a superblock in
+      // which host reads alone reach the threshold, and one where GC reads are needed to reach it as a victim's.
+      if (is_host) begin
+        later_host_reads[h.block] = (later_host_reads.exists(h.block) ? later_host_reads[h.block] : 0) + 1;
+        if (later_refresh_level != 0 && later_host_reads[h.block] == later_refresh_level) begin
           later_host_crossings++;
           if (h.block == later_target) later_target_cross_at = cycle;
-        end else begin
-          later_gc_crossings++;
         end
       end
+      if (later_refresh_level != 0 && later_reads[h.block] == later_refresh_level &&
+          (!later_host_reads.exists(h.block) || later_host_reads[h.block] < later_refresh_level))
+        later_gc_crossings++;
       if (is_gc) later_gc_read[h.block] = 1;
     end
   endfunction
@@ -698,12 +705,19 @@
       feed(8);
     end
     wait_idle("reads of one superblock");
+    $display("later_refresh_split_reads: superblock %0d has taken %0d reads at the dies, threshold crossed at cycle %0d",
+             later_target, later_reads.exists(later_target) ? later_reads[later_target] : 0, later_target_cross_at);
+
+    // the refresh victim's relocation and erase, with the statistic polled meanwhile
     start = cycle;
-    while (later_target_erase_at == 0 && cycle - start < 400000) @(posedge clk_i);
+    while (later_target_erase_at == 0 && cycle - start < 400000) begin
+      wait_cycles(2000);
+      read_stat(StatVictimRefresh, refresh_victims);
+    end
     wait_gc_idle(gc_idle);
     read_stat(StatVictimRefresh, refresh_victims);
     read_stat(StatRelocLanded, landed);
-    $display("later_refresh_split_reads: %0d superblocks brought to the threshold by a host read, %0d by GC reads of victims, %0d refresh victims; target crossed at %0d and erased at %0d, %0d of its die-pages read by GC in more than one read; %0d split die-pages in all, %0d relocations landed",
+    $display("later_refresh_split_reads: %0d superblocks brought to the threshold by host reads alone, %0d where GC reads of a victim were needed or came first at the dies, %0d refresh victims; target crossed at %0d and erased at %0d, %0d of its die-pages read by GC in more than one read; %0d split die-pages in all, %0d relocations landed",
              later_host_crossings, later_gc_crossings, refresh_victims, later_target_cross_at, later_target_erase_at,
              later_split_in_target, later_split_reads, landed);
     if (later_split_reads == 0)
