@@ -901,14 +901,16 @@ copy-dones. Every case was worked from the documents and none was run by the rev
      - Firmware writes a new BBT_BASE for the next format. A plane that fails during the drain gets its row at the
        old base, and the new format erases and uses it
      - medium
-     - open
-     - no test
+     - open. The test saw the rows of an erase and a program failure written at the old base only, and the format
+       erased both blocks again
+     - ``later_bbt_drain_fail`` (a known failure)
    * - RC3
      - The checkpoint record stores no geometry, so a START whose geometry differs from the format's can rebuild a
        wrong map and report success
      - medium
-     - open
-     - no test
+     - open. The test saw START accepted with GEO_BLOCKS 24 on a drive formatted with 48, and with one channel on a
+       drive of two, and both rebuilds report DONE with flushed LBAs lost (713 and 2,128 of 4,608)
+     - ``later_rebuild_geometry_blocks``, ``later_rebuild_geometry_channels`` (known failures)
    * - RC4
      - "A refused FORMAT changes nothing" meets the statistics, REBUILD_STATUS and the FREE_COUNT low mark, which
        the documents tie to "the last FORMAT write"
@@ -919,14 +921,18 @@ copy-dones. Every case was worked from the documents and none was run by the rev
      - The settings copy before the first FORMAT or START is not stated, the values in use cannot be read back,
        and the alignments of FOOTER_BASE and MAP_BASE are not checked at FORMAT
      - low
-     - open
-     - no test
+     - open. The test saw the block idle before the first FORMAT with every setting written, and a FORMAT with
+       MAP_BASE off 64 bytes or FOOTER_BASE off 4 KiB taken with no configuration error, after which units are
+       programmed from unaligned DRAM addresses and a map burst crosses 4 KiB
+     - ``later_idle_before_format``, ``later_format_base_align`` (a known failure)
    * - RC6
      - WM_RAW_UNITS, WM_RAW_RECIP, SB_TOTAL and CKPT_SB, which derive from the geometry, act at once, so writing
        them ahead for the next format changes the running drive's watermarks
      - medium
-     - open. They are run-time settings by design, which the Power-on sequence says
-     - no test
+     - open. They are run-time settings by design, which the Power-on sequence says. The test saw the values for a
+       drive of twice the blocks move the running drive's urgent watermarks from 4/5 to 7/8 and its start watermarks
+       from 7/12 to 10/15 within 2,100 cycles
+     - ``later_wm_run_time``
    * - RC7
      - With the pool dry and the allocator holding part of a group, cold relocations that land afterwards could
        make a split possible that a test made only when the pool ran dry would miss
@@ -937,8 +943,10 @@ copy-dones. Every case was worked from the documents and none was run by the rev
    * - RC8
      - Whether each split GC read counts as one read for read-disturb refresh is not stated
      - low
-     - open in the documents
-     - no test
+     - open in the documents. The test saw one refresh victim for one superblock brought to REFRESH_READS by host
+       reads, with split GC reads running. Every GC read goes to a victim, whose request is dropped and whose erase
+       clears its count, so how a split read counts is not seen at the ports
+     - ``later_refresh_split_reads``
    * - RC9
      - Read literally, a die's next part-unit read waits until its slot is read out, and a copy with unreadable
        data is never read out, so that die's walk would stop
@@ -954,8 +962,9 @@ copy-dones. Every case was worked from the documents and none was run by the rev
    * - RC11
      - The journal unit address REBUILD_BASE + 8 KiB contradicts the 32 slots given elsewhere
      - low
-     - open in the documents
-     - no test
+     - open in the documents. The test saw 11 journal units of one rebuild read into 11 separate 4 KiB slots from
+       REBUILD_BASE + 8 KiB, as the Rebuild scratch section gives
+     - ``later_journal_slots``
    * - RC12
      - No document says when ``hcopy_ready_o`` may be low. If it fell with READY, the format drain would never get
        its copy-dones

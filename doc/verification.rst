@@ -512,6 +512,35 @@ Top-level tests
        WM_RESERVE 3 must each raise one configuration error, start nothing and keep CTRL. The smallest legal geometry
        with a capacity by the rule (one die of 4 pages) is then formatted, every LBA at 28% written, overwritten twice
        over at random and flushed, and the idle drive must settle as in ``urgent_idle_exit_small``
+   * - ``later_bbt_drain_fail``
+     - RC2: GC running on slow dies, the bad-block rows copied to a new base and BBT_BASE written, then a FORMAT, and
+       the next program and erase that finish in the drain fail. After READY the row at the new base must mark each
+       failed plane and the dies must have seen no erase of it. A known failure
+   * - ``later_rebuild_geometry_blocks``, ``later_rebuild_geometry_channels``
+     - RC3: every LBA written and flushed, a cut, and START with GEO_BLOCKS 24 instead of 48, or with one channel
+       instead of two. The documents do not say what must happen, so the test takes a refused START, a failed
+       rebuild or an exact read-back, and fails on DONE with LBAs that read other than the model allows. Known failures
+   * - ``later_idle_before_format``
+     - RC5: every setting written and a checkpoint requested after reset, with no FORMAT. For 20,000 cycles no AXI or
+       flash request, STATUS 0, no exception and a closed command port. The FORMAT then takes the MAP_BASE written
+       last, and after a checkpoint 512 map entries at that base name units of their own LBAs
+   * - ``later_format_base_align``
+     - RC5: FORMAT with MAP_BASE 32 bytes off 64 and with FOOTER_BASE 2 KiB off 4 KiB. The documents do not list
+       either as a configuration error, so the test takes one configuration error, or a drive that keeps to the AXI
+       and flash-port rules and reads its data back. A known failure
+   * - ``later_wm_run_time``
+     - RC6: half the LBAs written, then WM_RAW_UNITS, WM_RAW_RECIP, SB_TOTAL and CKPT_SB written for a drive of twice
+       the blocks. Before, after and with the values restored, WM_STATE and the watermarks in use must equal the
+       watermark table of ``interface.rst`` computed by the testbench (checked first on the specification's worked
+       example), and they must change with the values written
+   * - ``later_refresh_split_reads``
+     - RC8: 16 GC buffers, so GC splits die-page reads under steady overwrite, then REFRESH_READS + 40 host reads of
+       the fullest closed superblock. The superblock must be forced out and erased, and the refresh victims must equal
+       the superblock lives whose host reads reached REFRESH_READS. The test fails if no read was split
+   * - ``later_journal_slots``
+     - RC11: 12 trims each followed by a flush, then a cut. Every journal unit that the rebuild reads must land on a
+       4 KiB slot from REBUILD_BASE + 8 KiB to + 136 KiB, each unit in a slot of its own when there are 32 or fewer,
+       and no other unit may be read into the slots
    * - ``review_format_buffered``, ``review_format_release``
      - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
        ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows
