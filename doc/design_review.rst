@@ -962,9 +962,9 @@ copy-dones. Every case was worked from the documents and none was run by the rev
    * - RC11
      - The journal unit address REBUILD_BASE + 8 KiB contradicts the 32 slots given elsewhere
      - low
-     - open in the documents. The test saw 11 journal units of one rebuild read into 11 separate 4 KiB slots from
-       REBUILD_BASE + 8 KiB, as the Rebuild scratch section gives
-     - ``later_journal_slots``
+     - open in the documents. The tests saw 11 journal units of one rebuild read into 11 separate 4 KiB slots from
+       REBUILD_BASE + 8 KiB, and 47 units into exactly the 32 slots, as the Rebuild scratch section gives
+     - ``later_journal_slots``, ``later_journal_slots_wide``
    * - RC12
      - No document says when ``hcopy_ready_o`` may be low. If it fell with READY, the format drain would never get
        its copy-dones

@@ -537,10 +537,10 @@ Top-level tests
      - RC8: 16 GC buffers, so GC splits die-page reads under steady overwrite, then REFRESH_READS + 40 host reads of
        the fullest closed superblock. The superblock must be forced out and erased, and the refresh victims must equal
        the superblock lives whose host reads reached REFRESH_READS. The test fails if no read was split
-   * - ``later_journal_slots``
-     - RC11: 12 trims each followed by a flush, then a cut. Every journal unit that the rebuild reads must land on a
-       4 KiB slot from REBUILD_BASE + 8 KiB to + 136 KiB, each unit in a slot of its own when there are 32 or fewer,
-       and no other unit may be read into the slots
+   * - ``later_journal_slots``, ``later_journal_slots_wide``
+     - RC11: 12 (48) trims each followed by a flush, then a cut. Every journal unit that the rebuild reads must land
+       on a 4 KiB slot from REBUILD_BASE + 8 KiB to + 136 KiB, each unit in a slot of its own when there are 32 or
+       fewer and all 32 slots used when there are more, and no other unit may be read into the slots
    * - ``review_format_buffered``, ``review_format_release``
      - FM1, FM4, FM13: 40 writes buffered and a port that takes a command in every cycle when FORMAT is written with
        ENABLE set. The open commands complete, READY returns, the buffered LBAs read UNMAPPED, and no release follows

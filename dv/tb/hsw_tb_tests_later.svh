@@ -742,11 +742,14 @@
   // RC11. durability.rst gives the journal reader one place at REBUILD_BASE + 8 KiB in one section and 32 slots of
   // 4 KiB from there in another. The slots are the rule we check: every journal unit that rebuild reads lands on a
   // 4 KiB slot inside REBUILD_BASE + 8 KiB to + 136 KiB, and since the reader reads up to 32 units ahead, the units
-  // of one rebuild, when there are 32 or fewer, each take a slot of their own. No other unit is read into the slots.
+  // of one rebuild, when there are 32 or fewer, each take a slot of their own. With more than 32 the reader fills
+  // every slot before it replays one. No other unit is read into the slots. Each round (+rounds) is a trim and a
+  // flush, which sends out a journal unit of its own.
   task automatic test_later_journal_slots();
     int unsigned rounds = 12;
     int unsigned distinct, outside = 0;
     bit slot_used[longint unsigned];
+    void'($value$plusargs("rounds=%d", rounds));
     bring_up();
     for (int unsigned l = 0; l < 256; l++) begin
       u_host.push_write(l);
@@ -754,7 +757,7 @@
     end
     wait_idle("writes");
     for (int unsigned i = 0; i < rounds; i++) begin
-      u_host.push_trim(i * 16, 3);
+      u_host.push_trim((i * 16) % (geo_lba_count - 3), 3);
       u_host.push_flush();
       wait_idle("trim and flush");
     end
@@ -783,6 +786,9 @@
                          later_journal_dests.size()));
     else if (later_journal_dests.size() <= 32 && distinct != later_journal_dests.size())
       tb_error($sformatf("later_journal_slots: %0d journal units of one rebuild share %0d places, where each takes a slot of its own",
+                         later_journal_dests.size(), distinct));
+    else if (later_journal_dests.size() > 32 && distinct != 32)
+      tb_error($sformatf("later_journal_slots: %0d journal units of one rebuild went to %0d places, where the reader fills all 32 slots",
                          later_journal_dests.size(), distinct));
     if (later_scratch_strays != 0)
       tb_error($sformatf("later_journal_slots: %0d units other than journal units were read into the journal slots",
