@@ -604,7 +604,7 @@ are ignored. ``irq_o`` is high while the exception queue is not empty.
      - FOOTER_BASE_LO, _HI
      - RW
      - 0
-     - DRAM base of footer staging, 40 bits
+     - DRAM base of footer staging, 40 bits, 4 KiB aligned
    * - 0x0A0, 0x0A4
      - JOURNAL_BASE_LO, _HI
      - RW
@@ -738,8 +738,9 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
      - info
    * - 1
      - configuration error
-     - 0. FORMAT or REBUILD_CTRL.START was written with an illegal geometry or GC pool or with JOURNAL_UNITS 0,
-       FORMAT with SEQ_INIT at or above 2^63, or START with REBUILD_BASE not 4 KiB aligned, and nothing started.
+     - 0. FORMAT or REBUILD_CTRL.START was written with an illegal geometry or GC pool, with JOURNAL_UNITS 0, with
+       MAP_BASE not 64-byte aligned or with FOOTER_BASE not 4 KiB aligned, FORMAT with SEQ_INIT at or above 2^63, or
+       START with REBUILD_BASE not 4 KiB aligned, and nothing started.
        A geometry is also illegal when its superblocks that can hold data number ``2W + WM_RESERVE + 3`` or fewer
        (see `Power-on sequence`_)
    * - 2

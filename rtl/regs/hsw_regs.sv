@@ -292,6 +292,7 @@ module hsw_regs
   logic format_seen_q;
   logic ready_q;
   logic config_error;
+  logic bases_legal;
   logic format_legal;
   logic start_legal;
 
@@ -427,9 +428,11 @@ module hsw_regs
                           (geo_blocks_q[12:0] >= 13'd2) && (geo_blocks_q[12:0] <= 13'd4096) &&
                           (geo_pages_q[10:0] >= 11'd4) && (geo_pages_q[10:0] <= 11'd1024) &&
                           (gc_buf_count_q[8:0] >= 9'd16) && blocks_enough_q;
-  assign format_legal = geometry_legal && journal_legal && seq_init_legal;
+  // Map bursts and footer staging units must not cross a 4 KiB boundary either
+  assign bases_legal  = (map_base_lo_q[5:0] == '0) && (footer_base_lo_q[11:0] == '0);
+  assign format_legal = geometry_legal && journal_legal && seq_init_legal && bases_legal;
   // Rebuild reads whole 4 KiB units into its scratch, and an AXI burst must not cross a 4 KiB boundary
-  assign start_legal  = geometry_legal && journal_legal && (rebuild_base_lo_q[11:0] == '0);
+  assign start_legal  = geometry_legal && journal_legal && bases_legal && (rebuild_base_lo_q[11:0] == '0);
 
   assign start_write = wr && (paddr_i == AddrRebuildCtrl) && pstrb_i[0] && pwdata_i[0];
   assign block_busy = format_busy_q || rebuild_run_q;
