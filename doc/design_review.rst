@@ -921,15 +921,17 @@ copy-dones. Every case was worked from the documents and none was run by the rev
      - The settings copy before the first FORMAT or START is not stated, the values in use cannot be read back,
        and the alignments of FOOTER_BASE and MAP_BASE are not checked at FORMAT
      - low
-     - open. The test saw the block idle before the first FORMAT with every setting written, and a FORMAT with
-       MAP_BASE off 64 bytes or FOOTER_BASE off 4 KiB taken with no configuration error, after which units are
-       programmed from unaligned DRAM addresses and a map burst crosses 4 KiB
-     - ``later_idle_before_format``, ``later_format_base_align`` (a known failure)
+     - alignments fixed: FORMAT and START refuse MAP_BASE off 64 bytes and FOOTER_BASE off 4 KiB with a
+       configuration error (before, both were taken, units were programmed from unaligned DRAM addresses and a map
+       burst crossed 4 KiB). The test saw the block idle before the first FORMAT with every setting written. The
+       copy before the first FORMAT and the read-back of the values in use stay open in the documents
+     - ``later_idle_before_format``, ``later_format_base_align``
    * - RC6
      - WM_RAW_UNITS, WM_RAW_RECIP, SB_TOTAL and CKPT_SB, which derive from the geometry, act at once, so writing
        them ahead for the next format changes the running drive's watermarks
      - medium
-     - open. They are run-time settings by design, which the Power-on sequence says. The test saw the values for a
+     - documented: the Power-on sequence now says that values written ahead change the running drive's watermarks
+       at once. They are run-time settings by design. The test saw the values for a
        drive of twice the blocks move the running drive's urgent watermarks from 4/5 to 7/8 and its start watermarks
        from 7/12 to 10/15 within 2,100 cycles
      - ``later_wm_run_time``
@@ -943,7 +945,8 @@ copy-dones. Every case was worked from the documents and none was run by the rev
    * - RC8
      - Whether each split GC read counts as one read for read-disturb refresh is not stated
      - low
-     - open in the documents. The test saw one refresh victim for one superblock brought to REFRESH_READS by host
+     - documented: each part of a split GC read counts as one read (Wear leveling and refresh). The test saw one
+       refresh victim for one superblock brought to REFRESH_READS by host
        reads, with split GC reads running. Every GC read goes to a victim, whose request is dropped and whose erase
        clears its count, so how a split read counts is not seen at the ports
      - ``later_refresh_split_reads``
@@ -962,7 +965,8 @@ copy-dones. Every case was worked from the documents and none was run by the rev
    * - RC11
      - The journal unit address REBUILD_BASE + 8 KiB contradicts the 32 slots given elsewhere
      - low
-     - open in the documents. The tests saw 11 journal units of one rebuild read into 11 separate 4 KiB slots from
+     - documented: the merge section now names the 32 slots from REBUILD_BASE + 8 KiB. The tests saw 11 journal
+       units of one rebuild read into 11 separate 4 KiB slots from
        REBUILD_BASE + 8 KiB, and 47 units into exactly the 32 slots, as the Rebuild scratch section gives
      - ``later_journal_slots``, ``later_journal_slots_wide``
    * - RC12

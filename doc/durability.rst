@@ -1111,10 +1111,10 @@ first, reads each image in 8-word bursts on its own DRAM ID (stream + 1), and gi
 iterator that steps unit, good plane, die and page in placement order. The good planes are those of the loaded
 bad-block word for an image read from a footer, and every plane of the dies in use for a scanned one. It keeps entries
 with bit 0 set, spare type DATA and a sequence above ``C``. The system stream's reader keeps JOURNAL entries above
-``C`` instead and hands each unit to the journal reader (``hsw_rebuild_journal``), which reads the unit into
-REBUILD_BASE + 8 KiB with a system op (tag 3), then its 128 records from DRAM. A trim record above ``C`` becomes a SET
-to unmapped for every LBA of its range, and an uncorrectable record a SET to the uncorrectable value, all at the
-record's sequence. A journal unit that does not read OK gives no records.
+``C`` instead and hands each unit to the journal reader (``hsw_rebuild_journal``), which reads the unit into one of 32
+slots of 4 KiB from REBUILD_BASE + 8 KiB with a system op (tag 3), then its 128 records from DRAM. A trim record above
+``C`` becomes a SET to unmapped for every LBA of its range, and an uncorrectable record a SET to the uncorrectable
+value, all at the record's sequence. A journal unit that does not read OK gives no records.
 
 The merge needs each source in sequence order, but a journal unit that was programmed again after a failure sits
 behind up to 31 newer units (see `Journal`_). The journal reader therefore reads up to 32 units ahead, each into a

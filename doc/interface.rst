@@ -851,7 +851,8 @@ value written after the FORMAT or START takes effect only at the next accepted F
 can program the next format's geometry on a formatted drive with CTRL.ENABLE at 0 while GC and checkpoints still run
 on the old one. The drive that a FORMAT replaces drains on its old copy (see `Formatting again`_). The other writable
 registers take effect at once: CTRL.ENABLE and COST_BENEFIT, CKPT_CTRL, CKPT_INTERVAL, WM_RAW_UNITS to WM_METER,
-WEAR_CTRL and REFRESH_READS.
+WEAR_CTRL and REFRESH_READS. Values of WM_RAW_UNITS to WM_METER written ahead for the next format therefore change
+the running drive's watermarks at once.
 
 A FORMAT write while a format or a rebuild runs is ignored and raises no exception, whatever the configuration. Any
 other FORMAT write with an illegal configuration raises a configuration error. A refused or ignored FORMAT write
@@ -1207,10 +1208,10 @@ the second rule above reaches it. The ``wear_level``, ``wear_level_nogap`` and `
 ``make test`` check this limit.
 
 Read-disturb refresh (``RefreshEn``) counts the read operations sent to each superblock, host reads and GC reads
-alike, one per die read. An erase clears the count. The read that brings a superblock's count to REFRESH_READS forces
-it as a refresh victim. While it is not erased, a read that brings the count above REFRESH_READS to a multiple of
-1,024 asks again. Counts saturate at 2^24 - 1. A request for a superblock that is open or already a victim is
-dropped.
+alike, one per die read, so a GC read that the buffer pool splits into parts counts once per part. An erase clears the
+count. The read that brings a superblock's count to REFRESH_READS forces it as a refresh victim. While it is not
+erased, a read that brings the count above REFRESH_READS to a multiple of 1,024 asks again. Counts saturate at 2^24 -
+1. A request for a superblock that is open or already a victim is dropped.
 
 The read counts are kept on chip only. After a power cut or a reset they restart at 0 and build up again from the
 reads that follow, so a superblock that was read often before the cut can be refreshed up to REFRESH_READS reads
