@@ -10,6 +10,7 @@ module hsw_meter_sva
     input sb_count_t pick_count_i,
     input logic      reloc_landed_i,
     input logic      gc_busy_i,
+    input logic      ordinary_avail_i,
     input logic [StatIncWidth-1:0] sys_units_i,
     input logic      gc_run_o,
     input logic      gc_urgent_o,
@@ -101,6 +102,8 @@ module hsw_meter_sva
   // Properties
   `HSW_ASSERT(MeterPaysWithinLandings, landings_q <= landing_bound)
   `HSW_ASSERT(MeteringEndsWhenGcIdle, ready_i && gc_idle_q == IdleWidth'(GcIdleLimit) |-> wr_allow_o)
+  `HSW_ASSERT(GcStopsWhenDry, ready_i && gc_idle_q == IdleWidth'(GcIdleLimit) && !ordinary_avail_i |->
+              !gc_run_o && !gc_urgent_o)
   `HSW_ASSERT(NothingBeforeReady, !ready_i |-> !wr_credit_o && !gc_run_o && !gc_urgent_o)
 
 endmodule

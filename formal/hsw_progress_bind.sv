@@ -20,6 +20,7 @@ bind hsw_wm_ctrl hsw_meter_sva u_meter_sva (
     .pick_count_i  (pick_i.count),
     .reloc_landed_i(reloc_landed_i),
     .gc_busy_i     (gc_busy_i),
+    .ordinary_avail_i(ordinary_avail_i),
     .sys_units_i   (sys_units_i),
     .gc_run_o      (gc_run_o),
     .gc_urgent_o   (gc_urgent_o),

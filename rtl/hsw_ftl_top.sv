@@ -216,6 +216,8 @@ module hsw_ftl_top
   logic        wr_credit;
   logic        gc_run;
   logic        gc_urgent;
+  logic        urgent_mode;
+  logic        ordinary_avail;
   logic        host_throttled;
 
   // In-flight read query for the erase barrier
@@ -866,7 +868,7 @@ module hsw_ftl_top
     .cnt_evt_i      (cnt_evt),
     .cnt_evt_room_o (cnt_evt_room),
     .gc_run_i       (gc_run),
-    .gc_urgent_i    (gc_urgent),
+    .gc_urgent_i    (urgent_mode),
     .force_valid_i  (force_valid),
     .force_ready_o  (force_ready),
     .force_sb_i     (force_sb),
@@ -877,6 +879,7 @@ module hsw_ftl_top
     .victim_reason_o(victim_reason),
     .pick_valid_o   (pick_valid),
     .pick_o         (pick),
+    .ordinary_avail_o(ordinary_avail),
     .stat_o         (stat_victim)
   );
 
@@ -1071,6 +1074,7 @@ module hsw_ftl_top
     .sb_freed_i    (sb_freed),
     .pool_refused_i(pool_refused),
     .gc_busy_i     (gc_busy),
+    .ordinary_avail_i(ordinary_avail),
     .host_write_i  (hcmd_valid_i && hcmd_ready_o && (hcmd_i.opcode == HostWrite)),
     .host_throttled_i(host_throttled),
     .trim_done_i   (trim_done_valid),
@@ -1081,6 +1085,7 @@ module hsw_ftl_top
     .ckpt_request_o(ckpt_request_space),
     .gc_run_o      (gc_run),
     .gc_urgent_o   (gc_urgent),
+    .urgent_mode_o (urgent_mode),
     .wr_allow_o    (wr_allow),
     .wr_credit_o   (wr_credit),
     .status_o      (wm_status),

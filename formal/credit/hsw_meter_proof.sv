@@ -13,6 +13,7 @@ module hsw_meter_proof
     input logic                       victim_done_i,
     input logic                       sb_freed_i,
     input logic                       gc_busy_i,
+    input logic                       ordinary_avail_i,
     input logic                       host_write_i,
     input logic                       host_throttled_i,
     input logic                       trim_done_i,
@@ -46,6 +47,7 @@ module hsw_meter_proof
   // watermarks it could publish.
   logic gc_run;
   logic gc_urgent;
+  logic urgent_mode;
   logic wr_allow;
   logic wr_credit;
   logic ckpt_request;
@@ -67,6 +69,7 @@ module hsw_meter_proof
       .victim_done_i (victim_done_i),
       .sb_freed_i    (sb_freed_i),
       .gc_busy_i     (gc_busy_i),
+      .ordinary_avail_i(ordinary_avail_i),
       .host_write_i  (host_write_i),
       .host_throttled_i(host_throttled_i),
       .trim_done_i   (trim_done_i),
@@ -77,6 +80,7 @@ module hsw_meter_proof
       .ckpt_request_o(ckpt_request),
       .gc_run_o      (gc_run),
       .gc_urgent_o   (gc_urgent),
+      .urgent_mode_o (urgent_mode),
       .wr_allow_o    (wr_allow),
       .wr_credit_o   (wr_credit),
       .status_o      (status),
@@ -383,8 +387,12 @@ module hsw_meter_proof
       // Progress: metering ends once GC has had no victim for 1,024 cycles
       MeteringEndsWhenGcIdle : assert (!(ready_i && gc_idle_q == IdleWidth'(GcIdleLimit)) || wr_allow);
 
+      // GC with neither a victim for 1,024 cycles nor an ordinary victim left reads as stopped
+      GcStopsWhenDry : assert (!(ready_i && gc_idle_q == IdleWidth'(GcIdleLimit) && !ordinary_avail_i) ||
+                               (!gc_run && !gc_urgent));
+
       // Only a ready block meters, pays or runs GC
-      NothingBeforeReady : assert (ready_i || (!wr_credit && !gc_run && !gc_urgent));
+      NothingBeforeReady : assert (ready_i || (!wr_credit && !gc_run && !gc_urgent && !urgent_mode));
 
       // Reach: writes metered for a victim that frees space, and landings in that window without a credit
       CoverMetered : cover (starve_window && reloc_landed_i);

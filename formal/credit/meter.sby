@@ -38,10 +38,10 @@ hierarchy -top hsw_meter_proof
 cutpoint w:u_wm.u_calc.status_o w:u_wm.u_calc.status_valid_o
 prep -top hsw_meter_proof
 idle: chformal -remove c:MeterPaysWithinLandings
-landings: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
-landings_from_ports: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
-landings_induction: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
-landings_from_ports_induction: chformal -remove c:MeteringEndsWhenGcIdle c:NothingBeforeReady
+landings: chformal -remove c:MeteringEndsWhenGcIdle c:GcStopsWhenDry c:NothingBeforeReady
+landings_from_ports: chformal -remove c:MeteringEndsWhenGcIdle c:GcStopsWhenDry c:NothingBeforeReady
+landings_induction: chformal -remove c:MeteringEndsWhenGcIdle c:GcStopsWhenDry c:NothingBeforeReady
+landings_from_ports_induction: chformal -remove c:MeteringEndsWhenGcIdle c:GcStopsWhenDry c:NothingBeforeReady
 idle: chformal -cover -remove
 landings: chformal -cover -remove
 landings_from_ports: chformal -cover -remove

@@ -29,6 +29,7 @@ module hsw_victim_select
     output victim_reason_e victim_reason_o,
     output logic          pick_valid_o,
     output victim_t       pick_o,
+    output logic          ordinary_avail_o,
     output stat_inc_t     stat_o
 );
 
@@ -428,6 +429,7 @@ module hsw_victim_select
   logic [ForceGapWidth-1:0] normal_since_force_q;
   logic [ForceGapWidth-1:0] gap_needed;
   logic gap_open;
+  logic ordinary_avail;
   logic ordinary_ready;
   logic last_refresh_q;
   logic refresh_take;
@@ -438,7 +440,8 @@ module hsw_victim_select
   assign cost_benefit = cfg_i.victim_cost_benefit;
   assign gap_needed   = (gc_urgent_i && (wear_cfg_i.force_gap == '0)) ? ForceGapWidth'(1) : wear_cfg_i.force_gap;
   assign gap_open     = normal_since_force_q >= gap_needed;
-  assign ordinary_ready = gc_run_i && ((bucket_nonempty & useful_q) != '0);
+  assign ordinary_avail = (bucket_nonempty & useful_q) != '0;
+  assign ordinary_ready = gc_run_i && ordinary_avail;
   assign wear_take    = wear_force_i && close_nonempty && gap_open && (!force_valid_i || last_refresh_q);
   assign refresh_take = force_valid_i && (gap_open || !ordinary_ready) && !wear_take;
   assign force_take   = refresh_take || wear_take;
@@ -472,9 +475,10 @@ module hsw_victim_select
   assign pick_o = out_q;
 
   assign pick_want = victim_ready_i && !out_valid_q && !init_q && !format_i &&
-      ((gc_run_i && ((bucket_nonempty & useful_q) != '0)) || force_take);
+      (ordinary_ready || force_take);
   assign pick_start = pick_want && (pick_state_q == PickIdle) && (list_state_q == ListIdle) && !dec_valid_q;
   assign force_ready_o = pick_start && refresh_take;
+  assign ordinary_avail_o = ordinary_avail;
   assign victim_reason_o = pick_reason_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -7,7 +7,8 @@
 // never grinds on full victims toward a threshold it cannot reach. On a drive without host writes since the previous
 // pick, such a victim, or one that frees less than the pads and records programmed meanwhile, pauses GC in urgent
 // mode too, until the host writes or a trim completes. Neither pause holds while the host or system stream waits for
-// a superblock at the pool floor, because only GC can give one back then.
+// a superblock at the pool floor, because only GC can give one back then. GC that has had no victim for a while and
+// has no ordinary victim left stops altogether, until a superblock's count drops it below the selector's full bucket.
 module hsw_wm_ctrl
   import hsw_pkg::*;
 #(
@@ -28,6 +29,7 @@ module hsw_wm_ctrl
     input  logic                                 sb_freed_i,
     input  logic                                 pool_refused_i,
     input  logic                                 gc_busy_i,
+    input  logic                                 ordinary_avail_i,
     input  logic                                 host_write_i,
     input  logic                                 host_throttled_i,
     input  logic                                 trim_done_i,
@@ -38,6 +40,7 @@ module hsw_wm_ctrl
     output logic                                 ckpt_request_o,
     output logic                                 gc_run_o,
     output logic                                 gc_urgent_o,
+    output logic                                 urgent_mode_o,
     output logic                                 wr_allow_o,
     output logic                                 wr_credit_o,
     output wm_status_t                           status_o,
@@ -227,17 +230,11 @@ module hsw_wm_ctrl
     end
   end
 
-  assign quiet_hold  = futile_q && futile_quiet_q;
-  assign gc_run_o    = ready_i && ((gc_run_q && !futile_q) || (gc_urgent_q && !quiet_hold));
-  assign gc_urgent_o = ready_i && gc_urgent_q && !quiet_hold;
+  assign quiet_hold = futile_q && futile_quiet_q;
 
-  // Writes are metered while GC runs and has work, so the pool neither drains nor climbs to the stop threshold
-  // in steady state. Credits come only from victims, so we stop metering after IdleLimit cycles without one in
-  // urgent mode too. Otherwise a pool with no closed victim waits for the host to close a superblock while the
-  // host waits for credits. The superblock manager's host floor still keeps the reserve and GC's headroom.
+  // Cycles without a pick while the GC engine is idle
   logic [IdleWidth-1:0] idle_q;
   logic gc_idle_long;
-  logic meter;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,6 +247,28 @@ module hsw_wm_ctrl
   end
 
   assign gc_idle_long = idle_q == IdleWidth'(IdleLimit);
+
+  // Dry stop. When every closed superblock sits in the selector's full bucket, no ordinary victim can come until a
+  // count falls, whatever the watermarks ask, so GC that has been idle for IdleLimit cycles reads as stopped. An
+  // ordinary victim ends the stop at once. Forced victims do not wait for gc_run, and their pick restarts the count.
+  logic dry;
+  logic urgent_mode;
+
+  assign dry           = gc_idle_long && !ordinary_avail_i;
+  assign urgent_mode   = ready_i && gc_urgent_q && !quiet_hold;
+  assign gc_run_o      = ready_i && !dry && ((gc_run_q && !futile_q) || (gc_urgent_q && !quiet_hold));
+  assign gc_urgent_o   = urgent_mode && !dry;
+
+  // The selector spaces forced victims by urgent mode as it stands without the dry stop, so that a dry drive in
+  // urgent mode still needs an ordinary victim between two forced ones
+  assign urgent_mode_o = urgent_mode;
+
+  // Writes are metered while GC runs and has work, so the pool neither drains nor climbs to the stop threshold
+  // in steady state. Credits come only from victims, so we stop metering after IdleLimit cycles without one in
+  // urgent mode too. Otherwise a pool with no closed victim waits for the host to close a superblock while the
+  // host waits for credits. The superblock manager's host floor still keeps the reserve and GC's headroom.
+  logic meter;
+
   assign meter = ready_i && !gc_idle_long && ((gc_urgent_q && !quiet_hold) || (gc_run_q && !futile_q));
   assign wr_allow_o = ready_i && !meter;
 
@@ -346,6 +365,8 @@ module hsw_wm_ctrl
   `HSW_ASSERT(UrgentRunsGc, gc_urgent_o |-> gc_run_o)
   `HSW_ASSERT(UrgentMeters, gc_urgent_o && !gc_idle_long |-> !wr_allow_o)
   `HSW_ASSERT(NoHoldAtPoolFloor, pool_refused_i |=> !futile_q)
+  `HSW_ASSERT(NoGcWhenDry, gc_idle_long && !ordinary_avail_i |-> !gc_run_o && !gc_urgent_o)
+  `HSW_ASSERT(VictimEndsDry, ordinary_avail_i |-> gc_urgent_o == urgent_mode_o)
   `HSW_ASSERT_KNOWN(CreditKnown, wr_credit_o)
   `HSW_ASSERT_KNOWN(ExcValidKnown, exc_valid_o)
   `HSW_ASSERT_KNOWN(CkptRequestKnown, ckpt_request_o)

@@ -4,6 +4,8 @@ module tb_hsw_wm_ctrl;
 
   localparam int MaxCycles = 3000000;
   localparam int Settle = 400;
+  // Cycles without a pick and with the engine idle after which GC may stop
+  localparam int GcIdleLimit = 1024;
 
   logic clk;
   logic rst_n;
@@ -19,6 +21,7 @@ module tb_hsw_wm_ctrl;
   logic sb_freed;
   logic pool_refused;
   logic gc_busy;
+  logic ordinary_avail;
   logic host_write;
   logic host_throttled;
   logic trim_done;
@@ -29,6 +32,7 @@ module tb_hsw_wm_ctrl;
   logic ckpt_request;
   logic gc_run;
   logic gc_urgent;
+  logic urgent_mode;
   logic wr_allow;
   logic wr_credit;
   wm_status_t status;
@@ -50,6 +54,7 @@ module tb_hsw_wm_ctrl;
       .sb_freed_i    (sb_freed),
       .pool_refused_i(pool_refused),
       .gc_busy_i     (gc_busy),
+      .ordinary_avail_i(ordinary_avail),
       .host_write_i  (host_write),
       .host_throttled_i(host_throttled),
       .trim_done_i   (trim_done),
@@ -60,6 +65,7 @@ module tb_hsw_wm_ctrl;
       .ckpt_request_o(ckpt_request),
       .gc_run_o      (gc_run),
       .gc_urgent_o   (gc_urgent),
+      .urgent_mode_o (urgent_mode),
       .wr_allow_o    (wr_allow),
       .wr_credit_o   (wr_credit),
       .status_o      (status),
@@ -316,6 +322,82 @@ module tb_hsw_wm_ctrl;
         fail($sformatf("wr_allow %0b at free %0d, model metering %0b", wr_allow, free_count, urgent_m || run_m));
       if (wr_credit && wr_allow) fail("credit while writes are not metered");
     end
+  endtask
+
+  // GC stops once the engine has been idle with no pick for 1,024 cycles while the selector has no ordinary victim,
+  // and reads as running again as soon as an ordinary victim comes or anything is picked. The engine is idle for most
+  // of the phase, and short busy spells, picks and changes of the selector's flag come at random.
+  task automatic phase_dry(int cycles_to_run);
+    bit run_m, urgent_m, dry_m, was_dry;
+    int idle_m = 0;
+    int busy_left = 0;
+    int masked = 0;
+    int ended_by_victim = 0;
+    int ended_by_pick = 0;
+    int ended_by_busy = 0;
+    model_watermarks();
+    check_status("dry setup");
+    // end a quiet hold left by the earlier phases, then start from both thresholds clear
+    host_write_pulse();
+    free_count = 13'(m_start_off + 1);
+    step(2);
+    gc_busy = 1'b0;
+    ordinary_avail = 1'b1;
+    run_m = 0;
+    urgent_m = 0;
+    dry_m = 0;
+    for (int i = 0; i < cycles_to_run; i++) begin
+      longint unsigned top = m_start_off + 3;
+      int move = $urandom_range(2) - 1;
+      if (move < 0 && free_count > 0) free_count = free_count - 1'b1;
+      else if (move > 0 && free_count < 13'(top)) free_count = free_count + 1'b1;
+      if (busy_left > 0) busy_left--;
+      else if ($urandom_range(2999) == 0) busy_left = $urandom_range(40, 1);
+      gc_busy = busy_left > 0;
+      // only victims that free half a superblock or more, so that no futile hold starts
+      pick_valid = $urandom_range(3999) == 0;
+      if (pick_valid) pick.count = sb_count_t'($urandom_range(m_units / 2));
+      if ($urandom_range(1499) == 0) ordinary_avail = !ordinary_avail;
+      @(posedge clk);
+      if (free_count < m_start_on) run_m = 1;
+      else if (free_count >= m_start_off) run_m = 0;
+      if (free_count < m_urgent_on) urgent_m = 1;
+      else if (free_count >= m_urgent_off) urgent_m = 0;
+      if (gc_busy || pick_valid) idle_m = 0;
+      else if (idle_m < GcIdleLimit) idle_m++;
+      was_dry = dry_m;
+      dry_m = idle_m == GcIdleLimit && !ordinary_avail;
+      if (pick_valid) model_fold(pick.count);
+      @(negedge clk);
+      pick_valid = 1'b0;
+      if (dry_m && (run_m || urgent_m)) masked++;
+      if (was_dry && !dry_m) begin
+        if (ordinary_avail) ended_by_victim++;
+        else if (idle_m == 0 && gc_busy) ended_by_busy++;
+        else ended_by_pick++;
+      end
+      if (gc_run !== (!dry_m && (run_m || urgent_m)))
+        fail($sformatf("dry: gc_run %0b at free %0d, idle %0d, ordinary victim %0b, model %0b", gc_run, free_count,
+                       idle_m, ordinary_avail, !dry_m && (run_m || urgent_m)));
+      if (gc_urgent !== (!dry_m && urgent_m))
+        fail($sformatf("dry: gc_urgent %0b at free %0d, idle %0d, ordinary victim %0b, model %0b", gc_urgent,
+                       free_count, idle_m, ordinary_avail, !dry_m && urgent_m));
+      if (urgent_mode !== urgent_m)
+        fail($sformatf("dry: urgent mode %0b at free %0d, model %0b", urgent_mode, free_count, urgent_m));
+      if (wr_allow !== !(idle_m < GcIdleLimit && (run_m || urgent_m)))
+        fail($sformatf("dry: wr_allow %0b at free %0d, idle %0d, model metering %0b", wr_allow, free_count, idle_m,
+                       idle_m < GcIdleLimit && (run_m || urgent_m)));
+    end
+    $display("dry: %0d cycles with GC stopped by the rule, stops ended by a victim %0d, by a pick %0d, by the engine %0d",
+             masked, ended_by_victim, ended_by_pick, ended_by_busy);
+    if (masked == 0 || ended_by_victim == 0 || ended_by_pick + ended_by_busy == 0)
+      fail("dry: the phase did not reach a stop and both ways out of it");
+    gc_busy = 1'b1;
+    ordinary_avail = 1'b1;
+    step(Settle);
+    model_watermarks();
+    check_status("dry");
+    checks++;
   endtask
 
   // One victim while metered: S - c credits in proportion to its landings, plus the proportional term, less the
@@ -693,6 +775,7 @@ module tb_hsw_wm_ctrl;
     pool_refused = 1'b0;
     victim_done = 1'b0;
     gc_busy = 1'b1;
+    ordinary_avail = 1'b1;
     host_write = 1'b0;
     host_throttled = 1'b0;
     trim_done = 1'b0;
@@ -721,6 +804,7 @@ module tb_hsw_wm_ctrl;
       phase_floor();
       phase_reserve();
       phase_checkpoint();
+      phase_dry(40000);
     end
     doc_example(16, 1000, 172800, 1, 7, 8);
     doc_example(4, 22, 248, 2, 5, 6);
