@@ -1037,7 +1037,10 @@ WM_RESERVE 2, room is 6 and urgent_on_raw and urgent_off_raw are 7 and 8. Total 
 of ``22 - 5 - 8 - 3 = 6`` lowers urgent from 8 and 9 to 5 and 6.
 
 GC runs from below start_on until the free count reaches start_off, and in urgent mode, which starts below urgent_on
-and ends at urgent_off. Outside urgent mode a victim that frees 1/32 of a superblock or less (``c + (S >> 5) >= S``)
+and ends at urgent_off. GC that has had no victim for 1,024 cycles and has no ordinary victim (every closed superblock
+is in the victim selector's full bucket, see below) stops whatever the watermarks say. STATUS.GC_ACTIVE, GC_URGENT and
+THROTTLE then read 0 until a superblock enters a lower bucket, or until a wear or refresh victim is picked, which
+starts the 1,024 cycles again. Outside urgent mode a victim that frees 1/32 of a superblock or less (``c + (S >> 5) >= S``)
 stops GC until the free count falls below its value at that pick, so at most one such victim is relocated for each
 superblock the host takes. A pick is quiet when no host write was accepted, and the front end held a write credit in
 every cycle, since the previous pick. A quiet pick whose victim frees 1/32 of a superblock or less, or fewer units
@@ -1153,7 +1156,8 @@ like any other victim. After a forced victim, FORCE_GAP ordinary victims outside
 in urgent mode, must be picked before the next forced one. This bounds the forced share of GC work to
 ``1 / (FORCE_GAP + 1)`` of the victims, and to one half in urgent mode with FORCE_GAP at 0. With FORCE_GAP at 0 there
 is no bound outside urgent mode. For example, with FORCE_GAP at 4 the victims run F O O O O F in both modes, and with
-FORCE_GAP at 0 they run F O F in urgent mode. A forced victim may be picked while GC is otherwise idle.
+FORCE_GAP at 0 they run F O F in urgent mode. Urgent mode counts here while GC is stopped for want of an ordinary
+victim too, although STATUS.GC_URGENT then reads 0. A forced victim may be picked while GC is otherwise idle.
 
 A refresh victim does not wait for the gap while no ordinary victim can be picked, that is while GC does not run or
 every closed superblock is in the bucket of a full superblock. Such refresh victims are outside the bound above. A

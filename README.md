@@ -104,12 +104,13 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 ## Measured results
 
 The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in a run of the
-whole suite on the merged design, before its last commits (which change only the known-failure list and documents):
-291 passed, 7 failed, 6 listed. The seven were new `idle_settle` lines, now listed. The timing figures come from the
-synthesized netlist at the slow corner (`doc/synthesis.rst`), which was last made before this round's changes, except
-the place-and-route rows of the registers and the watermark controller, which were run on this round's design. Only
-some units have been placed and routed, one at a time (`make pnr`), so the figures do not show that the design
-closes at 450 MHz.
+whole suite on the merged design: 291 passed, 7 failed, 6 listed. The seven were new `idle_settle` lines. Later
+commits changed the known-failure list and documents, and stopped GC when it has no ordinary victim, after which the
+seven pass. Only the tests of that change were run again on it. The timing figures come from the synthesized netlist
+at the slow corner (`doc/synthesis.rst`), which was last made before this round's changes, except the
+place-and-route rows of the registers and the watermark controller, which were run on this round's design before the
+watermark controller gained that stop. Only some units have been placed and routed, one at a time (`make pnr`), so
+the figures do not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
 |---|---|---|
@@ -276,14 +277,15 @@ weakness found on the way, with its reason.
   cycle 3,065,981 with 445 host reads having reached a die in a block under GC), so the race the test is after is
   not produced.
 - The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
-  ordinary victim, so host writes wait in urgent mode until trims lower a count. The capacity rule counts the
-  headroom above the reserve and CKPT_SB + 1 closed system superblocks, and the urgent watermarks are capped at what
-  packed data leaves (never below WM_RESERVE + 1 and + 2), but GC cannot always pack the data, since a superblock in
-  the bucket of a full superblock is never an ordinary victim, and the start watermarks, floored at urgent_off + 2,
-  have no such cap. Seven `idle_settle` lines within the capacity rule (listed) end with GC_ACTIVE or GC_URGENT still
-  1 and the ports quiet: one die of 16 blocks without the cold stream (4 and 8 pages, 60% and 95% fill), 1 and 2
-  channels of 2 dies with 16 blocks without the cold stream, and one die of 24 blocks with 95% of the LBAs written
-  on both builds. The free pool stays at or above the reserve in all of them. Under host writes the cap is not
+  ordinary victim, so host writes wait until trims lower a count. The capacity rule counts the headroom above the
+  reserve and CKPT_SB + 1 closed system superblocks, and the urgent watermarks are capped at what packed data leaves
+  (never below WM_RESERVE + 1 and + 2), but GC cannot always pack the data, since a superblock in the bucket of a full
+  superblock is never an ordinary victim, and the start watermarks, floored at urgent_off + 2, have no such cap. An
+  idle drive on the smallest geometries therefore stays below start_on, or below urgent_off once urgent mode began,
+  and GC stops there because it has no ordinary victim. One die of 16 blocks of 4 pages without the cold stream, for
+  example, idles at 4 free superblocks against urgent watermarks 4 and 5 with STATUS showing neither GC_ACTIVE nor
+  GC_URGENT. Host writes that wait for a superblock on a drive without an ordinary victim meet the same stop, so
+  STATUS does not show urgent mode while they wait (found by reasoning, not tested). Under host writes the cap is not
   enough on small superblocks: `urgent_traffic_exit_small` and its `_no_hot_cold` twin (listed) stay in urgent mode
   in 85% to 99% of the polls on one die of 4 pages, because each relocation's pads and erase record cost about a
   third of a superblock there.
