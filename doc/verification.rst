@@ -1376,7 +1376,8 @@ design keeps the assumptions.
      - k-induction, depth 4 (unbounded)
    * - ``meter_idle``
      - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
-     - metering ends once GC has had no victim for 1,024 cycles; nothing is metered, paid or run before ready
+     - metering ends once GC has had no victim for 1,024 cycles, and GC reads as stopped then if the selector has
+       no ordinary victim; nothing is metered, paid or run before ready
      - k-induction, depth 4 (unbounded)
    * - ``meter_landings``
      - ``hsw_wm_ctrl`` with ``hsw_wm_meter``
