@@ -288,7 +288,10 @@ weakness found on the way, with its reason.
   STATUS does not show urgent mode while they wait (found by reasoning, not tested). Under host writes the cap is not
   enough on small superblocks: `urgent_traffic_exit_small` and its `_no_hot_cold` twin (listed) stay in urgent mode
   in 85% to 99% of the polls on one die of 4 pages, because each relocation's pads and erase record cost about a
-  third of a superblock there.
+  third of a superblock there. Since GC stops when it has no ordinary victim, STATUS.GC_URGENT at 0 no longer shows
+  that a drive has left urgent mode. Seed 2 of `urgent_traffic_exit_small` now passes its check at the end of the
+  settling writes only through the stop (free 5 against urgent watermarks 7 and 8, with the same cycle counts as
+  before the stop), and the idle checks of `urgent_idle_exit` and `idle_settle` read STATUS alone as well.
 - The 20 testbench lines on 2 channels of 2 dies with 16 blocks and WM_RESERVE 2 (`smoke` and others) run on a
   geometry that has no capacity by the rule, with an explicit LBA_COUNT, and do not fill the drive. Four
   `victim_choice_*` lines and `power_gc_uncorr_journal` keep their earlier LBA_COUNT, which is within the capacity.
