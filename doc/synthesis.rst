@@ -591,10 +591,10 @@ units without RAM macros meet, and every unit with RAM macros misses.
      - met
    * - ``hsw_wm_ctrl``
      - full size
-     - 6,488, 7,827
+     - 6,545, 7,925
      - 969
      - 0
-     - +47.1, +41.5, +934.0, +17.7
+     - +46.9, +46.6, +930.1, +20.2
      - 0
      - yes
      - proved

@@ -108,8 +108,8 @@ whole suite on the merged design: 291 passed, 7 failed, 6 listed. The seven were
 commits changed the known-failure list and documents, and stopped GC when it has no ordinary victim, after which the
 seven pass. Only the tests of that change were run again on it. The timing figures come from the synthesized netlist
 at the slow corner (`doc/synthesis.rst`), which was last made before this round's changes, except the
-place-and-route rows of the registers and the watermark controller, which were run on this round's design before the
-watermark controller gained that stop. Only some units have been placed and routed, one at a time (`make pnr`), so
+place-and-route rows of the registers and the watermark controller, which were run on this round's design (the
+watermark controller's with that stop). Only some units have been placed and routed, one at a time (`make pnr`), so
 the figures do not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
