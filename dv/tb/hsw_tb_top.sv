@@ -1815,6 +1815,9 @@ module hsw_tb_top
       "reserve_soak": test_reserve_soak();
       "idle_settle": test_idle_settle();
       "urgent_traffic_exit": test_urgent_traffic_exit();
+      "dry_stop_trim_resume": test_dry_stop_trim_resume();
+      "dry_stop_host_writes": test_dry_stop_host_writes();
+      "dry_stop_wear": test_dry_stop_wear();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1861,6 +1864,10 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Reserve soak under urgent GC pressure
   `include "hsw_tb_tests_reserve.svh"
+
+  // ---------------------------------------------------------------------------
+  // GC with nothing to collect
+  `include "hsw_tb_tests_dry.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
