@@ -303,11 +303,12 @@
                          phase, fc[12:0], start[12:0]));
   endtask
 
-  // After a trim or overwrite that leaves one superblock with `expected` valid units, GC must pick it within the
-  // bound: one pick, of that count, and the superblock erased
-  task automatic dry_expect_victim(input string phase, input longint unsigned start, input int unsigned block,
-                                   input int unsigned expected, input longint unsigned victims0,
-                                   input longint unsigned ordinary0);
+  // After a trim or overwrite that takes one superblock out of the full bucket, GC must pick it within the bound and
+  // erase it. Its count events come one LBA at a time, so the pick (the first one since pick_from) may see any count
+  // from the final one, low, to S - 1. With exact set, no other victim may follow.
+  task automatic dry_expect_victim(input string phase, input longint unsigned pick_from, input longint unsigned start,
+                                   input int unsigned block, input int unsigned low, input bit exact,
+                                   input longint unsigned victims0, input longint unsigned ordinary0);
     longint unsigned victims, ordinary, limit;
     int pick;
     limit = 1024 + 2 * dry_victim_cycles() + 1024;
@@ -318,20 +319,20 @@
     while (cycle - start < limit) @(posedge clk_i);
     read_stat(StatVictims, victims);
     read_stat(cost_benefit ? StatVictimCostBen : StatVictimGreedy, ordinary);
-    pick = dry_first_pick(start);
-    $display("dry_stop: %s: %0d victims (%0d by %s) within %0d cycles, first pick of count %0d, superblock %0d erased %0b, expected one of count %0d",
+    pick = dry_first_pick(pick_from);
+    $display("dry_stop: %s: %0d victims (%0d by %s) within %0d cycles, first pick of count %0d, superblock %0d erased %0b, expected a count of %0d to %0d",
              phase, victims - victims0, ordinary - ordinary0, cost_benefit ? "cost-benefit" : "greedy", limit, pick,
-             block, u_flash.block_stream.exists(block) && !dry_footer.exists(block), expected);
+             block, !dry_footer.exists(block), low, dry_sb_units - 1);
     if (victims == victims0)
       tb_error($sformatf("dry_stop: %s: GC took no victim within %0d cycles although superblock %0d left the full bucket with free below start_on",
                          phase, limit, block));
-    else if (victims - victims0 != 1 || ordinary - ordinary0 != 1)
+    else if (exact && (victims - victims0 != 1 || ordinary - ordinary0 != 1))
       tb_error($sformatf("dry_stop: %s: %0d victims (%0d ordinary) where exactly one superblock was below the full bucket",
                          phase, victims - victims0, ordinary - ordinary0));
 `ifndef HSW_TB_NO_PROBES
-    if (victims != victims0 && pick != int'(expected))
-      tb_error($sformatf("dry_stop: %s: the first pick counts %0d valid units, superblock %0d holds %0d", phase, pick,
-                         block, expected));
+    if (victims != victims0 && (pick < int'(low) || pick >= int'(dry_sb_units)))
+      tb_error($sformatf("dry_stop: %s: the first pick counts %0d valid units, superblock %0d went from %0d to %0d",
+                         phase, pick, block, dry_sb_units, low));
 `else
     $display("dry_stop: %s: count at the pick not checked, built without probes", phase);
 `endif
@@ -370,7 +371,7 @@
   // Whole superblocks written in order leave GC nothing to collect. GC must stop, start again when a trim takes
   // half of the first superblock out of the full bucket with the free count below start_on, and stop once more.
   task automatic test_dry_stop_trim_resume();
-    longint unsigned start, victims0, ordinary0;
+    longint unsigned start, pick_from, victims0, ordinary0;
     int first_block;
     int unsigned half, left;
     bit below;
@@ -393,6 +394,7 @@
     read_stat(StatVictims, victims0);
     read_stat(cost_benefit ? StatVictimCostBen : StatVictimGreedy, ordinary0);
     half = dry_sb_units / 2;
+    pick_from = cycle;
     u_host.push_trim(0, half);
     wait_idle("dry_stop: trim");
     start = cycle;
@@ -403,7 +405,7 @@
       left = lbas.size();
       $display("dry_stop: trim of LBAs 0 to %0d leaves superblock %0d with %0d current LBAs", half - 1, first_block,
                left);
-      dry_expect_victim("trim", start, first_block, left, victims0, ordinary0);
+      dry_expect_victim("trim", pick_from, start, first_block, left, 1, victims0, ordinary0);
     end
     dry_expect_dry("after the victim", 1);
     dry_expect_stop("after the victim", start, 1024 + 2 * dry_victim_cycles());
@@ -415,9 +417,10 @@
 
   // ---------------------------------------------------------------------------
   // Host writes on a stopped drive: new LBAs are taken unmetered and read back, then overwrites of half the first
-  // superblock give GC a victim, which it must take while the reserve holds, and GC stops again
+  // superblock give GC a victim, which it must take while the reserve holds. Relocated units and pads can close a
+  // GC superblock below full, so GC may go on with more victims.
   task automatic test_dry_stop_host_writes();
-    longint unsigned start, victims0, ordinary0, throttled0, throttled1, wait_start;
+    longint unsigned start, pick_from, victims0, ordinary0, throttled0, throttled1, wait_start;
     int first_block;
     int unsigned fresh, half, left, burst, sent;
     bit below;
@@ -472,6 +475,7 @@
     read_stat(StatVictims, victims0);
     read_stat(cost_benefit ? StatVictimCostBen : StatVictimGreedy, ordinary0);
     half = dry_sb_units / 2;
+    pick_from = cycle;
     for (int unsigned l = 0; l < half; l++) u_host.push_write(l);
     u_host.push_flush();
     wait_idle("dry_stop: overwrites");
@@ -483,9 +487,8 @@
       left = lbas.size();
       $display("dry_stop: overwrites of LBAs 0 to %0d leave superblock %0d with %0d current LBAs", half - 1,
                first_block, left);
-      dry_expect_victim("overwrites", start, first_block, left, victims0, ordinary0);
+      dry_expect_victim("overwrites", pick_from, start, first_block, left, 0, victims0, ordinary0);
     end
-    dry_expect_stop("after the victim", start, 1024 + 2 * dry_victim_cycles());
 
     dry_read_back("end");
     dry_finish("end");
