@@ -129,15 +129,27 @@
     join_none
   endtask
 
-  // Whole superblocks of LBAs in order from LBA 0, no overwrite, then a flush
+  // Wait until every write buffer is released, that is every die-page written so far is programmed. A flush would
+  // pad a die-page that staging has not filled yet on a drive of several dies, and the padded superblock would
+  // close below full.
+  task automatic dry_wait_programmed(input string what);
+    longint unsigned t0 = cycle;
+    wait_idle(what);
+    while (u_host.unreleased() != 0 && cycle - t0 < 200000) @(posedge clk_i);
+    if (u_host.unreleased() != 0)
+      tb_error($sformatf("dry_stop: %s: %0d write buffers not released after 200000 cycles", what,
+                         u_host.unreleased()));
+    wait_cycles(4 * u_flash.t_prog);
+  endtask
+
+  // Whole superblocks of LBAs in order from LBA 0, no overwrite and no flush
   task automatic dry_fill(input int unsigned superblocks);
     dry_written = superblocks * dry_sb_units;
     for (int unsigned l = 0; l < dry_written; l++) begin
       u_host.push_write(l);
       feed(64);
     end
-    u_host.push_flush();
-    wait_idle("dry_stop: fill");
+    dry_wait_programmed("dry_stop: fill");
     wm_show("dry_stop: fill");
   endtask
 
@@ -199,9 +211,7 @@
       end
       dry_written += dry_sb_units;
       added++;
-      u_host.push_flush();
-      wait_idle("dry_stop: new superblock");
-      wait_cycles(4 * u_flash.t_prog);
+      dry_wait_programmed("dry_stop: new superblock");
       reg_read(RegFreeCount, fc);
     end
     $display("dry_stop: %0d superblocks of new LBAs written, %0d LBAs in all, free %0d, %0d at the last pick", added,
@@ -291,11 +301,23 @@
                          victims1 - victims0, dry_quiet_cycles));
   endtask
 
-  // The trim or overwrite that follows must find GC asked to run by the start watermark
+  // The trim or overwrite that follows must find GC asked to run by the start watermark. While the free count is
+  // not below start_on and LBA_COUNT has room, one more superblock of new LBAs is written.
   task automatic dry_expect_below_start(input string phase, output bit below);
     logic [31:0] start, fc;
     reg_read(RegWmStartCur, start);
     reg_read(RegFreeCount, fc);
+    while (fc[12:0] >= start[12:0] && dry_written + dry_sb_units <= geo_lba_count) begin
+      for (int unsigned l = 0; l < dry_sb_units; l++) begin
+        u_host.push_write(dry_written + l);
+        feed(64);
+      end
+      dry_written += dry_sb_units;
+      dry_wait_programmed("dry_stop: new superblock before the trim");
+      wait_cycles(2048);
+      reg_read(RegWmStartCur, start);
+      reg_read(RegFreeCount, fc);
+    end
     below = fc[12:0] < start[12:0];
     $display("dry_stop: %s: free %0d, start_on %0d, start_off %0d", phase, fc[12:0], start[12:0], start[28:16]);
     if (!below)
