@@ -507,6 +507,26 @@ Top-level tests
      - one die of 24 blocks of 4 pages with 60% of LBA_COUNT written, then random overwrites paced at one per 200
        cycles. Once GC has packed the data, STATUS.GC_URGENT must fall and stay 0 through the measured writes, with
        WM_URGENT_CUR equal to the model's capped watermarks and the free count at or above WM_RESERVE
+   * - ``dry_stop_trim_resume_*`` (4 lines)
+     - one die of 24 blocks of 4 pages at 28% OP and one channel of 2 dies at 10%, WM_RESERVE 2, both builds, two
+       seeds. LBAs are written in order in whole superblocks without a flush, and full superblocks are forced out by
+       refresh until GC's write points hold their superblocks and the free count is below start_on, with one more
+       superblock of new LBAs after the last pick. Every closed data superblock is then full by the model. Within
+       the last GC work, 1,024 cycles and 256 more, STATUS must read GC_ACTIVE, GC_URGENT and THROTTLE 0 and no flash
+       or AXI request may follow for 60,000 cycles. A trim of the first half of the first superblock must then give
+       exactly one ordinary victim, picked at a count between the trimmed one and S - 1 and erased, after which GC
+       stops again in the same bound. Every LBA is read back
+   * - ``dry_stop_host_writes_*`` (4 lines)
+     - the same drives, with room left for new LBAs. Once GC has stopped, the rest of LBA_COUNT is written in bursts
+       of up to 32, each sent with all 56 credits back, and STATUS must read GC_ACTIVE, GC_URGENT and THROTTLE 0 in
+       every poll, with no throttle cycle counted. Overwrites of the first half of the first superblock must then give
+       GC a victim from that superblock, and FREE_COUNT, polled and by its lowest value since format, must stay at or
+       above WM_RESERVE. Every LBA is read back
+   * - ``dry_stop_wear_*`` (4 lines)
+     - the same drives filled with whole superblocks. With WEAR_SPREAD 61 checkpoint requests cycle the free pool
+       until the dies have seen an erase-count spread of 3, GC must stop as above, and WEAR_SPREAD 1 with FORCE_GAP 0
+       must then force a wear victim, the oldest closed superblock, full at its pick and relocated to the cold stream
+       where it exists. ERASE_COUNT must match the dies' counts and every LBA is read back
    * - ``format_geometry_too_small``, ``format_geometry_smallest`` (and ``_no_hot_cold`` lines)
      - FORMAT on 2 and 3 blocks and on the largest refused number, START on it, and FORMAT on 16 blocks with
        WM_RESERVE 3 must each raise one configuration error, start nothing and keep CTRL. The smallest legal geometry
