@@ -1820,6 +1820,9 @@ module hsw_tb_top
       "later_bbt_drain_fail", "later_rebuild_geometry", "later_idle_before_format", "later_format_base_align",
       "later_wm_run_time", "later_refresh_split_reads", "later_journal_slots":
         run_later_test(test_name);
+      "dry_stop_trim_resume": test_dry_stop_trim_resume();
+      "dry_stop_host_writes": test_dry_stop_host_writes();
+      "dry_stop_wear": test_dry_stop_wear();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1874,6 +1877,10 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Settings written for a later format or rebuild
   `include "hsw_tb_tests_later.svh"
+
+  // ---------------------------------------------------------------------------
+  // GC with nothing to collect
+  `include "hsw_tb_tests_dry.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
