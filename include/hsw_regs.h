@@ -136,6 +136,7 @@
 /* Rebuild failure info, in REBUILD_STATUS and the exception */
 #define HSW_REBUILD_FAIL_NO_ANCHOR      1u
 #define HSW_REBUILD_FAIL_CHECKPOINT     2u
+#define HSW_REBUILD_FAIL_GEOMETRY       3u
 
 /* CKPT_INTERVAL, JOURNAL_UNITS and the 64-bit SEQ_INIT take every bit. FORMAT and REBUILD_CTRL.START refuse
    JOURNAL_UNITS 0, and FORMAT refuses SEQ_INIT_HI with bit 31 set. */

@@ -541,7 +541,10 @@ module hsw_checkpoint
     end
     unique case (word_index[6:0])
       7'd0: record_word = {c_end_q, c_q, 32'(table_units), 32'(table_units), map_units, RecordMagic};
-      7'd1: record_word = {128'b0, 32'(window_count_q), cfg_i.lba_count, gen_next, 32'(sb_count)};
+      7'd1: begin
+        record_word = {32'(cfg_i.pages_per_block), 32'(cfg_i.blocks_per_plane), 32'(cfg_i.dies_per_channel),
+                       32'(cfg_i.channels), 32'(window_count_q), cfg_i.lba_count, gen_next, 32'(sb_count)};
+      end
       7'd2: record_word = list_words[0];
       7'd3: record_word = list_words[1];
       7'd4: record_word = list_words[2];

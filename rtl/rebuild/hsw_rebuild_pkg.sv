@@ -36,6 +36,7 @@ package hsw_rebuild_pkg;
   // Failure info
   localparam logic [3:0] InfoNoAnchor = 4'd1;
   localparam logic [3:0] InfoCheckpoint = 4'd2;
+  localparam logic [3:0] InfoGeometry = 4'd3;
 
   // Scratch units under REBUILD_BASE
   localparam int unsigned ScratchAnchor = 0;

@@ -249,6 +249,15 @@ module hsw_rebuild_seq
                          (list_count <= ListMax) && (window_count <= WindowMax) &&
                          (word1_q[63:32] == generation_q) &&
                          (word1_q[95:64] == cfg_i.lba_count);
+
+  // The drive's geometry as its checkpoint record gives it. Any other one would place the footers, headers and
+  // replayed units on other blocks and pages, so we fail before the parts reach DRAM.
+  logic geometry_ok;
+
+  assign geometry_ok   = (word1_q[159:128] == 32'(cfg_i.channels)) &&
+                         (word1_q[191:160] == 32'(cfg_i.dies_per_channel)) &&
+                         (word1_q[223:192] == 32'(cfg_i.blocks_per_plane)) &&
+                         (word1_q[255:224] == 32'(cfg_i.pages_per_block));
   assign record_fields = ppa_fields_t'(dram_r_i.data[95:64]);
   assign second_fields = ppa_fields_t'(record_ppa_q);
 
@@ -426,11 +435,14 @@ module hsw_rebuild_seq
             direct_q.unit_mask <= DiePageUnits'(1) << record_ppa_q[UnitIndexWidth-1:0];
             direct_q.dram_base <= cfg_i.rebuild_base + (dram_addr_t'(ScratchRecord) << UnitShift);
             direct_q.tag       <= TagDirect;
-          end else if (rd_done && record_ok) begin
+          end else if (rd_done && record_ok && geometry_ok) begin
             state_q         <= StPartsClear;
             part_units_q[0] <= word0_q[63:32];
             part_units_q[1] <= word0_q[95:64];
             part_units_q[2] <= word0_q[127:96];
+          end else if (rd_done && record_ok) begin
+            state_q <= StFail;
+            info_q  <= InfoGeometry;
           end else if (rd_done) begin
             state_q <= StFail;
             info_q  <= InfoCheckpoint;
@@ -627,7 +639,7 @@ module hsw_rebuild_seq
   logic unused_seq;
   assign unused_seq = ^{dram_r_i.id, dram_r_i.resp, direct_ok_q, beat_i.plane_result, beat_i.tag,
                         beat_i.unit, beat_i.last, beat_i.die, beat_i.spare.lba, beat_i.spare.stream, beat_i.spare.aux,
-                        word0_q[255:192], word1_q[255:128], window_words_q, best_at.plane, best_at.unit, record_fields.plane,
+                        word0_q[255:192], window_words_q, best_at.plane, best_at.unit, record_fields.plane,
                         record_fields.unit, second_fields.plane, second_fields.unit};
 
   `HSW_ASSERT(OneDramReadAtATime, rd_req_valid_q |-> rd_busy_q)

@@ -848,6 +848,10 @@ module tb_hsw_checkpoint;
     want_list.sort();
     if (int'(w1[31:0]) != want_list.size() || int'(w1[63:32]) != expected_gen || w1[95:64] != cfg.lba_count)
       fail($sformatf("%s: record word 1 %h, expected %0d superblocks, generation %0d", what, w1, want_list.size(), expected_gen));
+    if (w1[159:128] != 32'(cfg.channels) || w1[191:160] != 32'(cfg.dies_per_channel) ||
+        w1[223:192] != 32'(cfg.blocks_per_plane) || w1[255:224] != 32'(cfg.pages_per_block))
+      fail($sformatf("%s: record geometry %h, expected %0d channels of %0d dies, %0d blocks of %0d pages", what,
+                     w1[255:128], cfg.channels, cfg.dies_per_channel, cfg.blocks_per_plane, cfg.pages_per_block));
     foreach (stored[p, i])
       if (int'(stored[p][i].spare.lba[31:22]) != expected_gen % 1024)
         fail($sformatf("%s: unit %0d of part %0d carries generation bits %0d, expected %0d", what, i, p,

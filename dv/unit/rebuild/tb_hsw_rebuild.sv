@@ -710,6 +710,7 @@ module tb_hsw_rebuild;
   int b_due[$];
   logic [DramLocalIdWidth-1:0] b_id[$];
   int writes_seen;
+  int table_writes;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -743,6 +744,7 @@ module tb_hsw_rebuild;
           for (int b = 0; b < 32; b++) if (dram_w.strb[b]) word[b*8+:8] = dram_w.data[b*8+:8];
           dram[addr] = word;
           writes_seen++;
+          if (addr >= MapBase && addr < RebuildBase) table_writes++;
           if ((write_beat == int'(write_q[0].len)) != dram_w.last) fail("write burst length and last differ");
           if (dram_w.last) begin
             write_beat = 0;
@@ -1232,7 +1234,8 @@ module tb_hsw_rebuild;
     record_ppa = next_sys_ppa();
     funit = make_cell(SpareCheckpoint, StreamSys, 3, part_lba(0, NewestGeneration), CheckpointC);
     funit.words[0] = {CheckpointCEnd, CheckpointC, 32'(BbtUnits), 32'(SbtUnits), 32'(MapUnits), RecordMagic};
-    funit.words[1] = {128'h0, 32'd1, 32'(LbaCount), 32'(NewestGeneration), 32'd2};
+    funit.words[1] = {32'(Pages), 32'(Blocks), 32'(DiesPerChannelUsed), 32'(Channels), 32'd1, 32'(LbaCount),
+                      32'(NewestGeneration), 32'd2};
     funit.words[2] = {224'h0, 16'd11, 16'd10};
     funit.words[5] = {224'h0, 12'd0, 12'd32, 6'd1, 2'd2};
     if (with_record) flash[record_ppa] = funit;
@@ -1350,6 +1353,7 @@ module tb_hsw_rebuild;
     ops_seen = 0;
     spare_only_seen = 0;
     max_busy_dies = 0;
+    table_writes = 0;
     @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
@@ -1383,6 +1387,12 @@ module tb_hsw_rebuild;
     if (busy) fail($sformatf("%s: still busy after its end", name));
     $display("%s: %s after %0d cycles, %0d system ops (%0d spare only), %0d dies busy at most", name,
              was_done ? "done" : $sformatf("failed with info %0d", info), cycles, ops_seen, spare_only_seen, max_busy_dies);
+  endtask
+
+  task automatic check_untouched(string name);
+    if (table_writes != 0) fail($sformatf("%s: %0d writes to the map or checkpoint tables", name, table_writes));
+    if (sets_seen.size() != 0) fail($sformatf("%s: %0d map sets", name, sets_seen.size()));
+    if (placed_seen.size() != 0) fail($sformatf("%s: %0d superblocks placed", name, placed_seen.size()));
   endtask
 
   task automatic check_loaded();
@@ -1514,6 +1524,24 @@ module tb_hsw_rebuild;
         flash[ppa].spare.lba = part_lba(16, NewestGeneration);
     end
     run_rebuild("duplicate part unit", 0, InfoCheckpoint);
+
+    // Each geometry field of the record off by one from the registers, then the registers off from the record.
+    // Nothing may reach the tables in DRAM, the map or the superblock manager.
+    for (int field = 0; field < 4; field++) begin
+      build_drive(1);
+      flash[record_ppa].words[1][128+32*field+:32] += 32'd1;
+      run_rebuild($sformatf("record geometry field %0d", field), 0, InfoGeometry);
+      check_untouched($sformatf("record geometry field %0d", field));
+    end
+    build_drive(1);
+    cfg.blocks_per_plane = 13'(Blocks - 8);
+    run_rebuild("fewer blocks configured", 0, InfoGeometry);
+    check_untouched("fewer blocks configured");
+    cfg.blocks_per_plane = 13'(Blocks);
+    cfg.channels = 4'(Channels - 1);
+    run_rebuild("fewer channels configured", 0, InfoGeometry);
+    check_untouched("fewer channels configured");
+    cfg.channels = 4'(Channels);
 
     // A failed anchor program two pages above the newest anchor, on another die and plane, with an erased page
     // between: the next anchor page is the one above it
