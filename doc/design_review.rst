@@ -908,9 +908,10 @@ copy-dones. Every case was worked from the documents and none was run by the rev
      - The checkpoint record stores no geometry, so a START whose geometry differs from the format's can rebuild a
        wrong map and report success
      - medium
-     - open. The test saw START accepted with GEO_BLOCKS 24 on a drive formatted with 48, and with one channel on a
-       drive of two, and both rebuilds report DONE with flushed LBAs lost (713 and 2,128 of 4,608)
-     - ``later_rebuild_geometry_blocks``, ``later_rebuild_geometry_channels`` (known failures)
+     - fixed. The record keeps the channels, dies per channel, blocks per plane and pages per block, and rebuild
+       fails with info 3 when they differ from the registers, before it loads any part. Before, both rebuilds
+       reported DONE with flushed LBAs lost (713 and 2,128 of 4,608)
+     - ``later_rebuild_geometry_blocks``, ``later_rebuild_geometry_channels``, ``rebuild_unit``
    * - RC4
      - "A refused FORMAT changes nothing" meets the statistics, REBUILD_STATUS and the FREE_COUNT low mark, which
        the documents tie to "the last FORMAT write"

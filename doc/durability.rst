@@ -530,7 +530,9 @@ Superblock table image entry (one word per superblock, 128 words per unit):
 
 Checkpoint record, word 0: magic ``0x4853_5743`` (bits 31:0), map units (63:32), superblock-table units (95:64),
 bad-block units (127:96), ``C`` (191:128), ``C_end`` (255:192). Word 1: number *n* of system superblocks listed (31:0,
-at most 48), generation (63:32), LBA_COUNT (95:64), number *m* of planes retired after ``C`` (127:96, at most 16).
+at most 48), generation (63:32), LBA_COUNT (95:64), number *m* of planes retired after ``C`` (127:96, at most 16),
+and the geometry the drive runs on: channels (159:128), dies per channel (191:160), blocks per plane (223:192) and
+pages per block (255:224).
 Words 2 to 4: the *n* system superblocks that hold a part unit of this checkpoint (map table, superblock table or
 bad-block table), the record's own superblock included when it holds one, 16 bits each, in the order their first
 units completed. Words 5 and 6: the *m* planes, eight to a word in 32-bit fields, each with the superblock in bits
@@ -922,7 +924,12 @@ two apart, and it leaves both planes good (see `Anchor`_).
 Step 2 reads the first checkpoint record copy into DRAM and checks that it reads OK with a CHECKPOINT spare of part 3
 and sequence ``C``, that its magic is right, and that its ``C``, generation and LBA_COUNT equal the anchor's and the
 register's, with at most 48 superblocks listed. When any of this fails, the second copy is read into the same place
-and checked the same way. The parts are then found by walking every page of the listed system
+and checked the same way. A copy that passes these checks must also give the channels, dies per channel, blocks per
+plane and pages per block that START took, or the rebuild fails with info 3 before any part unit is read. The
+second copy is not read then, because it holds the same geometry. Every later step finds its units through the
+geometry, so a drive formatted on 48 blocks per plane and started with GEO_BLOCKS 24 reported DONE without the check
+and lost 713 of its 4,608 flushed LBAs (``make test TESTS=later_rebuild_geometry_blocks``).
+The parts are then found by walking every page of the listed system
 superblocks with spare-only reads. In each die-page rebuild takes the first run of consecutive units of one part
 with sequence ``C``, the anchor's generation bits and consecutive indices, reads the run with one op into its die's
 slot of rebuild scratch (see `Rebuild scratch`_), and reads the rest of the die-page again from the unit after the
@@ -1246,6 +1253,8 @@ Failure information
      - no anchor unit reads OK with an ANCHOR spare, or the best one has a wrong magic or generation
    * - 2
      - neither checkpoint record copy reads OK and passes its checks, or neither copy of a part unit was read OK
+   * - 3
+     - the checkpoint record's geometry differs from GEO_CH_DIE, GEO_BLOCKS or GEO_PAGES
 
 Status of this release
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1261,7 +1270,8 @@ segments among them), which images came from a footer (one closed superblock wit
 footer was torn), every image word as it stands when the scan reports the image built, the area each superblock
 took in its stream's ring (the GC stream replays 7 superblocks through its 4 areas and the cold stream 5), the SETs (data and journal records) in sequence order, the clean after the last
 SET, the recount records and zeroed bitmap rows, every superblock's placement and close event, the anchor handed on,
-the sequence loaded and the checkpoint started, against its own model. At the top level the power-cut tests compare the
+the sequence loaded and the checkpoint started, against its own model. With the record's geometry or the registers'
+changed it expects info 3 and no write to the tables in DRAM, no SET and no placement. At the top level the power-cut tests compare the
 valid counters left by the recount with the bitmap popcounts at the end of each rebuild (``verification.rst``, Power
 loss).
 

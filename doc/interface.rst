@@ -758,7 +758,8 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
      - the free count when it fell below WM_RESERVE
    * - 6
      - rebuild failure
-     - the failure info of REBUILD_STATUS (1 no valid anchor, 2 both copies of the checkpoint record, or of one part unit, missing or unreadable)
+     - the failure info of REBUILD_STATUS (1 no valid anchor, 2 both copies of the checkpoint record, or of one part unit, missing or unreadable,
+       3 the geometry differs from the one the drive was formatted with)
    * - 7
      - uncorrectable unit met by GC
      - low 28 bits of its LBA

@@ -532,8 +532,8 @@ Top-level tests
        failed plane and the dies must have seen no erase of it. A known failure
    * - ``later_rebuild_geometry_blocks``, ``later_rebuild_geometry_channels``
      - RC3: every LBA written and flushed, a cut, and START with GEO_BLOCKS 24 instead of 48, or with one channel
-       instead of two. The documents do not say what must happen, so the test takes a refused START, a failed
-       rebuild or an exact read-back, and fails on DONE with LBAs that read other than the model allows. Known failures
+       instead of two. The test takes a refused START, a failed rebuild or an exact read-back, and fails on DONE with
+       LBAs that read other than the model allows. Both rebuilds fail with info 3
    * - ``later_idle_before_format``
      - RC5: every setting written and a checkpoint requested after reset, with no FORMAT. For 20,000 cycles no AXI or
        flash request, STATUS 0, no exception and a closed command port. The FORMAT then takes the MAP_BASE written
