@@ -1815,6 +1815,7 @@ module hsw_tb_top
       "reserve_soak": test_reserve_soak();
       "idle_settle": test_idle_settle();
       "urgent_traffic_exit": test_urgent_traffic_exit();
+      "headroom_full_victim", "headroom_retire_journal", "headroom_reserve_limit": run_headroom_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1861,6 +1862,10 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Reserve soak under urgent GC pressure
   `include "hsw_tb_tests_reserve.svh"
+
+  // ---------------------------------------------------------------------------
+  // Headroom above the reserve: full forced victims, retirement records at the host floor, the reserve's limit
+  `include "hsw_tb_tests_headroom.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
