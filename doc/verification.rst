@@ -503,6 +503,33 @@ Top-level tests
        by its lowest value since format, must stay at or above WM_RESERVE with no exception, and some command must
        complete in every 100,000 cycles. Two lines inject program failures and check only that exception 5 follows a
        failure and that no data is lost. One line fills the victim selector's event queue to its hold level
+   * - ``headroom_full_victim_*`` (4 lines)
+     - one die of 32 blocks of 4 or 8 pages and 2 channels of one die, 28% and 7% OP, WM_RESERVE 2, the default
+       build, with half the data superblocks (70% on two dies) given one or two factory-bad planes. Every LBA is
+       written, then rounds of full-rate overwrites of half the LBAs while the other half is read, with
+       REFRESH_READS 24, WEAR_SPREAD 2 and FORCE_GAP 0 forcing out full superblocks. The free count, sampled every
+       cycle at ``free_count``, must stay at or above WM_RESERVE with no exception, some command must complete in
+       every 200,000 cycles and every LBA must read back. Picks are taken at ``pick_valid`` and each victim's units
+       are followed to the GC and cold programs that take them. The test fails unless a full victim held more units
+       than a superblock with bad planes that it opened
+   * - ``headroom_retire_journal``, ``headroom_retire_journal_ring16``
+     - one die of 32 blocks of 4 pages, 28% OP, WM_RESERVE 2, CKPT_INTERVAL 0, JOURNAL_UNITS 1 and 16. Every LBA is
+       written and a tenth trimmed, then the rest is overwritten at full rate, with a burst of 300 single-LBA trims
+       of the trimmed LBAs whenever the free count is at the host floor (WM_RESERVE + 2, up to 12 bursts). While the
+       pool is at that floor and the trims not yet in a programmed journal unit fill the ring's places and 12
+       FIFO entries, the next host program fails on one plane (up to 8). Every retirement record must reach a
+       journal unit on flash with the drop page two above the failed page, the failure exceptions and counters must
+       match the dies, some command must complete in every 200,000 cycles and every LBA must read back
+   * - ``headroom_journal_floor``, ``headroom_journal_floor_ring16``, ``headroom_journal_floor_no_trims``
+     - the same traffic with no failure injected, the last line without the trim bursts: the free count at or above
+       WM_RESERVE, no exception, commands completing and the read-back
+   * - ``headroom_reserve_limit``
+     - one die of 32 blocks of 4 pages, 28% OP, WM_RESERVE 1: every LBA written, then full-rate overwrites in which
+       three host programs in a row fail whenever the free count is at WM_RESERVE + 1 or below (up to 40).
+       Exception 5 must come once per fall of ``free_count`` below WM_RESERVE and name the count it fell to, and
+       FREE_COUNT's lowest value must equal the lowest count sampled. A drive that stops completing commands with
+       the pool below WM_RESERVE has reached the limit the reserve sets, which is reported. Any other stall fails,
+       and without a stall the failures are matched and every LBA read back
    * - ``urgent_traffic_exit_small``, ``urgent_traffic_exit_small_no_hot_cold``
      - one die of 24 blocks of 4 pages with 60% of LBA_COUNT written, then random overwrites paced at one per 200
        cycles. Once GC has packed the data, STATUS.GC_URGENT must fall and stay 0 through the measured writes, with

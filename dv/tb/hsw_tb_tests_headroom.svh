@@ -416,7 +416,7 @@
   // ---------------------------------------------------------------------------
   // Program failures of host data sent while the pool is at the host floor and trims of unmapped LBAs keep the
   // journal past its room. Each retirement record must reach a journal unit on flash and every command complete.
-  task automatic test_headroom_retire_journal();
+  task automatic test_headroom_retire_journal(input bit inject = 1);
     int unsigned trim_span;
     int unsigned trim_burst = 300;
     int unsigned max_bursts = 12;
@@ -425,6 +425,7 @@
     longint unsigned lat_max = 0, lat_both_max = 0, pending_max = 0;
 
     void'($value$plusargs("hr_max_forced=%d", hr_max_forced));
+    if (!inject) hr_max_forced = 0;
     void'($value$plusargs("hr_trim_burst=%d", trim_burst));
     void'($value$plusargs("hr_max_bursts=%d", max_bursts));
     void'($value$plusargs("progress_limit=%d", hr_progress_limit));
@@ -512,14 +513,28 @@
     $display("headroom_retire_journal: %0d plane program failures (%0d forced), %0d at or below the host floor, %0d with the journal full, %0d with both; retirement records on flash after at most %0d cycles, %0d cycles for those with both",
              hr_fail_at.size(), hr_forced, at_floor, at_full, at_both, lat_max, lat_both_max);
     hr_pool_report("headroom_retire_journal");
-    fail_check("headroom_retire_journal", 0);
+    if (inject) begin
+      fail_check("headroom_retire_journal", 0);
+    end else begin
+      drain_exceptions(fail_seen, fail_overflow);
+      exc_handler_on = 0;
+      foreach (fail_seen[k])
+        tb_error($sformatf("headroom_journal_floor: exception 0x%h with no failure injected", fail_seen[k]));
+      if (hr_free_min < wm_reserve)
+        tb_error($sformatf("headroom_journal_floor: the free count fell to %0d, below WM_RESERVE %0d, with no failure injected",
+                           hr_free_min, wm_reserve));
+    end
 
     if (!hr_stalled) begin
       final_checks();
       skip_final = 1;
     end
-    if (at_both == 0)
+    if (inject && at_both == 0)
       tb_error("headroom_retire_journal: conditions unmet, no program failed with the pool at the host floor and the journal full");
+    if (!inject && max_bursts != 0 && hr_floor_full_cycles == 0)
+      tb_error("headroom_journal_floor: conditions unmet, the journal was never full with the pool at the host floor");
+    if (!inject && max_bursts == 0 && hr_host_floor_cycles == 0)
+      tb_error("headroom_journal_floor: conditions unmet, the free count never reached the host floor");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -619,7 +634,8 @@
 `endif
     case (name)
       "headroom_full_victim": test_headroom_full_victim();
-      "headroom_retire_journal": test_headroom_retire_journal();
+      "headroom_retire_journal": test_headroom_retire_journal(1);
+      "headroom_journal_floor": test_headroom_retire_journal(0);
       "headroom_reserve_limit": test_headroom_reserve_limit();
       default: tb_error($sformatf("unknown headroom test %s", name));
     endcase

@@ -1815,7 +1815,8 @@ module hsw_tb_top
       "reserve_soak": test_reserve_soak();
       "idle_settle": test_idle_settle();
       "urgent_traffic_exit": test_urgent_traffic_exit();
-      "headroom_full_victim", "headroom_retire_journal", "headroom_reserve_limit": run_headroom_test(test_name);
+      "headroom_full_victim", "headroom_retire_journal", "headroom_journal_floor", "headroom_reserve_limit":
+        run_headroom_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
