@@ -525,11 +525,11 @@ Top-level tests
        WM_RESERVE, no exception, commands completing and the read-back
    * - ``headroom_reserve_limit``
      - one die of 32 blocks of 4 pages, 28% OP, WM_RESERVE 1: every LBA written, then full-rate overwrites in which
-       three host programs in a row fail whenever the free count is at WM_RESERVE + 1 or below (up to 40).
+       three host programs in a row fail whenever the free count is at the host floor (WM_RESERVE + 2) or below (up to 40).
        Exception 5 must come once per fall of ``free_count`` below WM_RESERVE and name the count it fell to, and
-       FREE_COUNT's lowest value must equal the lowest count sampled. A drive that stops completing commands with
-       the pool below WM_RESERVE has reached the limit the reserve sets, which is reported. Any other stall fails,
-       and without a stall the failures are matched and every LBA read back
+       FREE_COUNT's lowest value must equal the lowest count sampled. A drive that stops completing commands after
+       the pool has fallen below WM_RESERVE has reached the limit the reserve sets, which is reported. Any other
+       stall fails, and without a stall the failures are matched and every LBA read back
    * - ``urgent_traffic_exit_small``, ``urgent_traffic_exit_small_no_hot_cold``
      - one die of 24 blocks of 4 pages with 60% of LBA_COUNT written, then random overwrites paced at one per 200
        cycles. Once GC has packed the data, STATUS.GC_URGENT must fall and stay 0 through the measured writes, with

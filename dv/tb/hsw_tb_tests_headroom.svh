@@ -540,7 +540,8 @@
   // ---------------------------------------------------------------------------
   // Program failures in bursts at the floor until the reserve is used up. Exception 5 must come once per fall below
   // WM_RESERVE and name the count the pool fell to, and FREE_COUNT's lowest value must be the lowest count seen. A
-  // stall with the pool below WM_RESERVE is the limit the reserve sets and is reported, any other stall fails.
+  // stall after the pool has fallen below WM_RESERVE is the limit the reserve sets and is reported, any other stall
+  // fails.
   task automatic test_headroom_reserve_limit();
     int unsigned max_forced = 24;
     int unsigned burst = 3;
@@ -569,7 +570,7 @@
     for (int i = 0; i < int'(num_cmds) && !hr_stalled; i++) begin
       u_host.push_write($urandom_range(geo_lba_count - 1));
       if ($urandom_range(9) == 0) u_host.push_read($urandom_range(geo_lba_count - 1));
-      if (int'(u_dut.free_count) <= wm_reserve + 1 && forced < max_forced && u_flash.force_fail_kind.size() == 0) begin
+      if (int'(u_dut.free_count) <= wm_reserve + 2 && forced < max_forced && u_flash.force_fail_kind.size() == 0) begin
         for (int k = 0; k < int'(burst) && forced < max_forced; k++) begin
           u_flash.force_fail_kind.push_back("host");
           forced++;
