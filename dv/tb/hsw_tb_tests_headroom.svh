@@ -417,6 +417,7 @@
   // Program failures of host data sent while the pool is at the host floor and trims of unmapped LBAs keep the
   // journal past its room. Each retirement record must reach a journal unit on flash and every command complete.
   task automatic test_headroom_retire_journal(input bit inject = 1);
+    string name = inject ? "headroom_retire_journal" : "headroom_journal_floor";
     int unsigned trim_span;
     int unsigned trim_burst = 300;
     int unsigned max_bursts = 12;
@@ -442,8 +443,8 @@
       hr_feed(64);
     end
     u_host.push_trim(0, trim_span);
-    hr_wait_idle("headroom_retire_journal fill");
-    wm_show("headroom_retire_journal fill");
+    hr_wait_idle({name, " fill"});
+    wm_show({name, " fill"});
 
     hr_phase = "storm";
     fork
@@ -470,15 +471,15 @@
     hr_force_stop = 1;
     hr_phase = "drain";
     u_host.push_flush();
-    hr_wait_idle("headroom_retire_journal storm");
+    hr_wait_idle({name, " storm"});
     u_flash.force_fail_kind.delete();
     wait_cycles(5000);
     u_host.push_flush();
-    hr_wait_idle("headroom_retire_journal flush");
+    hr_wait_idle({name, " flush"});
     hr_stop_poll();
     hr_on = 0;
     u_host.write_bypass = 0;
-    wm_show("headroom_retire_journal end");
+    wm_show({name, " end"});
 
     // each retirement on flash, with the drop page two above the failed page
     foreach (hr_fail_at[i]) begin
@@ -507,12 +508,12 @@
       if (floor && full && hr_retire_sent_at[key] - hr_fail_at[i] > lat_both_max)
         lat_both_max = hr_retire_sent_at[key] - hr_fail_at[i];
     end
-    $display("headroom_retire_journal: %0d trims accepted, %0d trim records sent in %0d journal programs, at most %0d trim records waiting (full at %0d), %0d trim bursts, %0d cycles with the pool at the host floor and the journal full",
-             hr_trims_accepted, hr_trim_records, hr_journal_programs, pending_max, hr_journal_full_level(), bursts,
+    $display("%s: %0d trims accepted, %0d trim records sent in %0d journal programs, at most %0d trim records waiting (full at %0d), %0d trim bursts, %0d cycles with the pool at the host floor and the journal full",
+             name, hr_trims_accepted, hr_trim_records, hr_journal_programs, pending_max, hr_journal_full_level(), bursts,
              hr_floor_full_cycles);
-    $display("headroom_retire_journal: %0d plane program failures (%0d forced), %0d at or below the host floor, %0d with the journal full, %0d with both; retirement records on flash after at most %0d cycles, %0d cycles for those with both",
-             hr_fail_at.size(), hr_forced, at_floor, at_full, at_both, lat_max, lat_both_max);
-    hr_pool_report("headroom_retire_journal");
+    $display("%s: %0d plane program failures (%0d forced), %0d at or below the host floor, %0d with the journal full, %0d with both; retirement records on flash after at most %0d cycles, %0d cycles for those with both",
+             name, hr_fail_at.size(), hr_forced, at_floor, at_full, at_both, lat_max, lat_both_max);
+    hr_pool_report(name);
     if (inject) begin
       fail_check("headroom_retire_journal", 0);
     end else begin
