@@ -422,6 +422,7 @@
     int unsigned trim_burst = 300;
     int unsigned max_bursts = 12;
     int unsigned bursts = 0;
+    int unsigned settle = 0;
     int unsigned at_floor = 0, at_full = 0, at_both = 0, missing = 0, wrong_page = 0;
     longint unsigned lat_max = 0, lat_both_max = 0, pending_max = 0;
 
@@ -429,6 +430,7 @@
     if (!inject) hr_max_forced = 0;
     void'($value$plusargs("hr_trim_burst=%d", trim_burst));
     void'($value$plusargs("hr_max_bursts=%d", max_bursts));
+    void'($value$plusargs("hr_settle=%d", settle));
     void'($value$plusargs("progress_limit=%d", hr_progress_limit));
     hr_bring_up();
     trim_span = geo_lba_count / 10;
@@ -527,6 +529,12 @@
     end
 
     if (!hr_stalled) begin
+      // an idle drive shows nothing at its ports, so the wait polls STATUS to keep the port watchdog fed
+      for (int unsigned c = 0; c < settle; c += 1000) begin
+        logic [31:0] st;
+        wait_cycles(1000);
+        reg_read(RegStatus, st);
+      end
       final_checks();
       skip_final = 1;
     end
