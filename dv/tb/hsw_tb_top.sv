@@ -1823,6 +1823,8 @@ module hsw_tb_top
       "dry_stop_trim_resume": test_dry_stop_trim_resume();
       "dry_stop_host_writes": test_dry_stop_host_writes();
       "dry_stop_wear": test_dry_stop_wear();
+      "headroom_full_victim", "headroom_retire_journal", "headroom_journal_floor", "headroom_reserve_limit":
+        run_headroom_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1881,6 +1883,10 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // GC with nothing to collect
   `include "hsw_tb_tests_dry.svh"
+
+  // ---------------------------------------------------------------------------
+  // Headroom above the reserve: full forced victims, retirement records at the host floor, the reserve's limit
+  `include "hsw_tb_tests_headroom.svh"
 
   // Rebuild has loaded the checkpoint's bad-block table once its header walk starts
   always @(posedge clk_i)
