@@ -304,25 +304,32 @@ weakness found on the way, with its reason.
   the free count at WM_RESERVE + 1 or + 2, and a flushed burst after it hangs. By the CKPT_SB rule with fewer than
   1,025 LBAs, 5, 6 and 7 pages reach CKPT_SB 3 only above 1,920, 2,944 and 3,968 blocks, which the testbench's
   bitmap area of 1,792 superblocks does not hold, so only 4 pages are run.
-- Fourteen `geo_bound` lines (listed) end with GC_ACTIVE or GC_URGENT still 1 on an idle drive with quiet ports: one
-  die of 4 pages at the smallest blocks for WM_RESERVE 0, 1, 2 and 200, one die of 24 blocks at its largest
-  WM_RESERVE, the CKPT_SB 3 case, and the smallest geometry at WM_RESERVE 2 with 48 LBAs, on both builds. In each
-  the free count sits below start_on (or urgent_off) with no ordinary victim. Every other check of these lines
-  passes. The rule that GC with no victim for 1,024 cycles and no ordinary victim stops would clear both bits.
 - The reserve soak (`reserve_soak_*`) passes on its 12 lines, and on extra seeds of three of them (40 to 42, 21, 22
   and 26 to 28, 23 to 25) that failed before the reserve rule changed. Its two lines with program failures only check
   that exception 5 follows a failure.
 - Only failure handling takes the free pool below WM_RESERVE. Program failures that use up the whole reserve can
-  still leave the pool empty with an erase held, which is the limit the reserve sets. The retirement record of a
-  program failure that waits for the journal does not let the system stream take the reserve, as an erase failure's
-  does. If the journal then has no room and no erase record is offered, the system stream waits at the host
-  stream's level until the pool rises (found by reasoning, no test). In `erase_fail` the system stream never asked
-  for a superblock while an erase failure's record waited, so no test reaches that grant (seen with a temporary
-  probe).
+  still leave the pool empty with an erase held, which is the limit the reserve sets: `headroom_reserve_limit` (one
+  die, WM_RESERVE 1) takes the pool to 0 on all four seeds, each fall with its exception 5, and the block then stops
+  granting write credits with 33 writes queued. The retirement record of a program failure that waits for the journal
+  does not let the system stream take the reserve, as an erase failure's does. `headroom_retire_journal` and its
+  `_ring16` line (listed) inject program failures with the pool at the host floor and the journal full, and stop
+  with every command open, but their controls without a failure stop too (next item), so the two causes are not
+  told apart. In `erase_fail` the system stream never asked for a superblock while an erase failure's record waited,
+  so no test reaches that grant.
+- A storm of single-LBA trims at the host floor stops the block with no failure injected (`headroom_journal_floor`
+  and its `_ring16` line, listed): on one die of 32 blocks of 4 pages at 28% OP with CKPT_INTERVAL 0, bursts of 300
+  trims of already trimmed LBAs whenever the free count is 4 or less leave 56 to 65 commands open and no flash
+  operation for 200,000 cycles, at a free count of 2 or 3 with STATUS 0x1D.
+- On `headroom_journal_floor_no_trims` (listed) the valid counters of two superblocks differ from their DRAM bitmaps
+  by one die-page at the end-of-test check with GC idle, although the counters add up to the mapped LBAs and every
+  LBA reads back. After a further 300,000 cycles they agree, so bitmap write-back lags far longer than the 64 quiet
+  cycles `doc/durability.rst` gives.
 - GC and cold share one superblock of headroom above the erase record's. The write point that gets it finishes its
   victim and that erase frees a superblock for the other, which holds only while one superblock holds a victim's
-  units. A wear or refresh victim with every unit valid, relocated into a superblock with bad planes, can need a
-  second one, and the pool could then stay at the GC floor (found by reasoning, no test).
+  units. `headroom_full_victim` relocates full wear and refresh victims into superblocks with bad planes (up to 37
+  per seed, several outgrowing the superblock they opened) and passes at 28% OP on one and two dies and on 8 pages,
+  but at 7% OP (`headroom_full_victim_op7`, listed) seeds 9 and 10 stop with 56 commands open at a free count of 2
+  or 3, where the same bad planes without forced victims never stopped.
 
 ### Layout
 
