@@ -50,3 +50,28 @@ bind hsw_gc_engine hsw_reloc_sva u_reloc_sva (
     .reloc_landed_o     (reloc_landed_o),
     .discard_count_o    (stat_o[hsw_pkg::StatRelocDiscarded])
 );
+
+bind hsw_victim_select hsw_event_queue_sva u_event_queue_sva (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .format_i       (format_i),
+    .cnt_evt_valid_i(cnt_evt_valid_i),
+    .cnt_evt_room_o (cnt_evt_room_o)
+);
+
+bind hsw_sb_manager hsw_grant_sva u_grant_sva (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .wm_reserve_i        (cfg_i.wm_reserve),
+    .format_i            (format_i),
+    .sb_req_valid_i      (sb_req_valid_i),
+    .sb_req_ready_o      (sb_req_ready_o),
+    .sb_req_stream_i     (sb_req_stream_i),
+    .sb_req_failure_i    (sb_req_failure_i),
+    .record_wait_i       (record_wait),
+    .erase_rec_valid_o   (erase_rec_valid_o),
+    .erase_rec_ready_i   (erase_rec_ready_i),
+    .erase_retire_valid_o(erase_retire_valid_o),
+    .erase_retire_ready_i(erase_retire_ready_i),
+    .free_count_o        (free_count_o)
+);

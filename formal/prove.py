@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the SymbiYosys tasks of formal/proofs.txt and fail unless every one ends in PASS."""
+"""Run the SymbiYosys tasks of formal/proofs.txt and fail unless every one ends as its kind expects."""
 
 import argparse
 import concurrent.futures
@@ -54,10 +54,15 @@ def run(row, sby, out, timeout):
     out.mkdir(parents=True, exist_ok=True)
     (out / f"{row['name']}.log").write_text(log)
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", log)
+    # A reach task states what the unit must be able to do as an assertion that the bounded search has to break
+    # (sby's expect fail), so only a trace passes it
+    wanted = "FAIL" if row["kind"].startswith("reach") else "PASS"
     if code is None:
         status = "TIMEOUT"
-    elif done and done[-1][0] == "PASS" and code == 0:
+    elif done and done[-1] == (wanted, "0") and code == 0:
         status = "PASS"
+    elif done and wanted == "FAIL" and done[-1][0] == "PASS":
+        status = "UNREACHED"
     elif done:
         status = done[-1][0]
     else:
