@@ -665,13 +665,13 @@ takes the record off its queue. An op that takes a credit and leaves no record r
 That covers a discarded CAS and an UNMAP that finds its entry already unmapped. A credit is therefore held while the
 op waits in the map cache (about 165 cycles on a miss) and then while its record waits in the tracker.
 
-The sequencer also holds records and closes while the victim selector's 64-place event queue has fewer than six
-free places. A record or close sends at most one count event, four cycles after it leaves its queue, and the
-selector's room flag is registered, so at most five events arrive after the flag was computed and no event is lost
-(assertions ``EventQueueNoOverflow`` and ``EventsAfterRoomBounded``). The tracker can send an event every cycle, as
-it does through a large trim, while an event that moves a superblock to another bucket takes the selector five
-cycles and no event leaves the queue while a pick runs. Large trims in urgent mode, where both happen at once,
-overflowed the queue before this hold was added (``reserve_soak_four_dies_op7_no_hot_cold``), and
+The sequencer also holds records and closes while the victim selector's 64-place event queue has fewer than six free
+places. A record or close sends at most one count event, four cycles after it leaves its queue, and the selector's
+room flag is registered, so at most five events arrive after the flag was computed and no event is lost (assertions
+``EventQueueNoOverflow`` and ``EventsAfterRoomBounded``, proved in ``event_queue_induction``). The tracker can send
+an event every cycle, as it does through a large trim, while an event that moves a superblock to another bucket takes
+the selector five cycles and no event leaves the queue while a pick runs. Large trims in urgent mode, where both
+happen at once, overflowed the queue before this hold was added (``reserve_soak_four_dies_op7_no_hot_cold``), and
 ``reserve_soak_event_queue_no_hot_cold`` fills it to the hold level and overflows it without the hold. The selector
 drains its queue without waiting on any other unit, so the hold only delays credits for a bounded time and cannot
 close a loop back to the map engine. Chunk reads are not held.

@@ -1349,18 +1349,23 @@ Formal proofs
 -------------
 
 The two progress properties of the requirements are checked in SymbiYosys on small harnesses under ``formal/``, one
-around the units whose ports carry each property, partly by unbounded proofs and partly by bounded ones. A harness
+around the units whose ports carry each property, partly by unbounded proofs and partly by bounded ones. Two more
+harnesses prove bounds that the RTL asserts and the other checks rely on: the count events that reach the victim
+selector's queue after its room flag falls, and the free pool levels of the superblock manager's grants. A harness
 instantiates the unit as it is, leaves every other port free apart from the assumptions listed below, and counts
-events at the unit's ports only, so the properties do not depend on how the unit is split inside. ``make formal``
-runs every task of ``formal/proofs.txt`` through ``formal/prove.py`` and fails on any result other than a pass, so a
-failed, undecided or timed-out proof fails the target (1,200 s a task). CI runs it beside lint and elaboration. It
-runs four tasks at a time (``FORMAL_JOBS``), and the twelve tasks passed in 290 s of wall time on a machine with a
-load average near 36, most of it in ``relocation_progress`` (278 s), ``relocation_cas`` (245 s) and
-``meter_landings_from_ports_induction`` (185 s) (``make formal``). The time varies with the load. In an earlier run
-beside two simulations ``relocation_cas`` took 536 s. The same properties, with each proof's assumptions turned
-into assertions, are bound into every design that holds the units (``formal/hsw_progress_bind.sv``, listed in
-``dv/tb/hsw_tb.f``), so every top-level test also checks them in the simulator and shows whether the rest of the
-design keeps the assumptions.
+events at the unit's ports only, so the properties do not depend on how the unit is split inside. The event queue and
+grant harnesses are the exception, since the asserted bounds are about the units' own registers, and they cut
+internal signals free and name those registers. ``make formal`` runs every task of ``formal/proofs.txt`` through
+``formal/prove.py`` and fails on any result other than a pass, so a failed, undecided or timed-out proof fails the
+target (1,200 s a task). CI runs it beside lint and elaboration. It runs four tasks at a time (``FORMAL_JOBS``), and
+the twelve tasks passed in 290 s of wall time on a machine with a load average near 36, most of it in
+``relocation_progress`` (278 s), ``relocation_cas`` (245 s) and ``meter_landings_from_ports_induction`` (185 s)
+(``make formal``). The time varies with the load. In an earlier run beside two simulations ``relocation_cas`` took
+536 s. The five tasks of the event queue and the grant levels, run on their own, passed in 45 s of wall time with a
+load near 25, the longest being ``event_queue_reach`` (45 s) and ``grant_covers`` (39 s), and the two closed by
+induction took 4 s and 14 s. The same properties, with each proof's assumptions turned into assertions, are bound
+into every design that holds the units (``formal/hsw_progress_bind.sv``, listed in ``dv/tb/hsw_tb.f``), so every
+top-level test also checks them in the simulator and shows whether the rest of the design keeps the assumptions.
 
 .. list-table::
    :header-rows: 1
@@ -1406,6 +1411,21 @@ design keeps the assumptions.
      - ``hsw_gc_engine``
      - each CAS names its unit's address as the expected one
      - bounded, depth 14
+   * - ``event_queue_induction``
+     - ``hsw_valid_tracker`` with ``hsw_victim_select``
+     - at most 4 count events reach the selector in a run of cycles with its room flag low
+       (``EventsAfterRoomBounded``), and the 64-place queue never overflows (``EventQueueNoOverflow``)
+     - k-induction, depth 4 (unbounded)
+   * - ``event_queue``
+     - ``hsw_valid_tracker`` with ``hsw_victim_select``
+     - the same properties from reset
+     - bounded, depth 80
+   * - ``grant_levels``
+     - ``hsw_sb_manager``
+     - a grant that is not for failure handling is taken only while the pool holds more than ``WM_RESERVE``
+       (``ReserveKept``), one more unless an erase record waits (``RecordHeadroomKept``), and two more for the host
+       and the system stream (``HostHeadroomKept``); the pool count after such a grant is at least its level
+     - k-induction, depth 8 (unbounded)
 
 Host credits never starve while GC frees space, as the three credit proofs put together: the meter pays a credit
 within ``(S + 2) x c + 6`` landings of the pick or the charge (unbounded at *S* = 16), the gate
@@ -1414,15 +1434,20 @@ has no victim to pace it.
 Every relocation completes or is discarded, as the chain of the relocation proofs from the read's beat to the CAS,
 its answer and the report, within their depths.
 
-Three more tasks (``meter_covers``, ``meter_covers_from_ports``, ``relocation_covers``) show that the bounded
-proofs reach what they are meant to check, because a bounded proof whose assumptions never let the unit work passes
-without checking anything. The GC engine makes its first CAS 13 cycles after reset, its first landed and discarded
-reports 16 cycles after reset and takes a buffer again 17 cycles after reset. ``relocation_progress`` and
-``relocation_cas`` run to depth 17, which holds both reports but not the reuse of a buffer. At depth 18
-``relocation_progress`` passed once in 371 s and once ran past 600 s on the loaded machine. The check of the expected
-address stays at depth 14 (the first CAS only) in ``relocation_cas_ppa``, because at depth 17 it had checked cycle 15
-but not cycle 16 after ten minutes on the loaded machine, where the other CAS checks passed depth 17 in under three
-minutes each. The simulator checks that address in every CAS of every top-level test.
+Five more tasks (``meter_covers``, ``meter_covers_from_ports``, ``relocation_covers``, ``event_queue_reach`` and
+``grant_covers``) show that the proofs reach what they are meant to check, because a proof whose assumptions never let
+the unit work passes without checking anything. The GC engine makes its first CAS 13 cycles after reset, its first
+landed and discarded reports 16 cycles after reset and takes a buffer again 17 cycles after reset.
+``relocation_progress`` and ``relocation_cas`` run to depth 17, which holds both reports but not the reuse of a
+buffer. At depth 18 ``relocation_progress`` passed once in 371 s and once ran past 600 s on the loaded machine. The
+check of the expected address stays at depth 14 (the first CAS only) in ``relocation_cas_ppa``, because at depth 17 it
+had checked cycle 15 but not cycle 16 after ten minutes on the loaded machine, where the other CAS checks passed depth
+17 in under three minutes each. The simulator checks that address in every CAS of every top-level test.
+
+``event_queue_reach`` is a bounded run with its case written as an assertion that the run must break (sby's
+``expect fail``), and ``formal/prove.py`` passes a row of the kind ``reach`` only when the run finds that trace. A
+cover of the same case with the SMT engine had found nothing at step 70 after 10 minutes on a machine with a load
+near 46, where ``abc bmc3`` finds the trace in seconds.
 
 The bound at the ports is four landings longer than the meter's own. A charge can leave the balance at the debt
 limit, and the pick's proportional term reaches the balance 4 cycles after the pick (a charge 1 cycle after it is
@@ -1442,6 +1467,37 @@ which the value the margin holds bounds, and they count the early landings at th
 proof fail rather than pass. Without them ``abc pdr`` did not close the gate's proof in five minutes, nor the idle
 proof in the two minutes it ran.
 
+Event queue and grant levels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The validity tracker sequences a record or a close only while the victim selector's room flag is high, and each one
+sends at most one count event four cycles later, through the counter stages C0, C1 and C2 and the output register.
+The flag is registered from the queue count and falls once the count passes 58, so at most four events are still on
+their way when it falls, and the queue holds at most 60 in that cycle. For example, with 59 events queued and one
+more arriving, the flag falls in the next cycle with 60 queued, and the four in flight fill the queue to exactly 64.
+``event_queue_reach`` finds this case 70 cycles after reset, so the bounded run goes to depth 80.
+
+The harness joins the tracker and the selector as ``hsw_ftl_top`` wires them, with the filter that keeps the closes
+of system superblocks out of the queue. The tracker's record, close and chunk queue heads, the bitmap cache's
+``op_ready`` and the counter RAM's read data are cut, so they are free in every cycle, and the selector's pop is free.
+The proof therefore holds for any mix of records, closes and chunk reads and for any drain rate. The induction needs
+five lemmas: while the flag is low the late events and those in flight add up to at most four, the queue and the
+events in flight fit in 64 places, a high flag means at most 59 queued, the selector's own count of late events
+equals ours, and the queue's count is the sum of its RAM count, pending read and output buffer.
+
+The grant levels are a comparison in the cycle of the grant, so ``grant_levels`` closes by induction on the whole
+superblock manager with every input free. The harness derives the kind of each grant from the ports (the failure
+flag, and a retirement or erase record refused in the cycle before) and from the erase barrier's record wait, and a
+lemma checks that this matches the manager's own ``failure_grant`` and ``record_waits``. It also follows the pool
+count into the next cycle, because the pop of the grant is what moves the pool toward the reserve. ``grant_covers``
+reaches a grant at each level with the pool one above it, and a failure grant of the last superblock, within 8
+cycles of reset. It fills the pool through the rebuild's load port.
+
+A copy of the tracker that sequences records without the room flag (mutant m119) failed ``event_queue`` at step 67
+on ``LemmaLateInFlight``, and with the lemmas taken out the selector's ``EventQueueNoOverflow`` failed at step 70. A
+copy of the manager that lets GC down to the reserve (mutant m118) failed ``grant_levels`` at step 6 on
+``RecordHeadroomKept``. These copies are not kept.
+
 Geometry and assumptions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1460,6 +1516,11 @@ below.
   while the block is ready counts. ``meter_landings`` restarts its count when a pick's proportional term or a charge
   reaches the balance, and ``meter_landings_from_ports`` when the pick or the charge is seen at the ports. The two
   induction tasks count the same way and also assume fewer than ``c + 2S + 128`` landings after a pick.
+* ``event_queue``, ``event_queue_induction`` and ``event_queue_reach``: no count event reaches the selector in the
+  cycle in which a format starts (``EnvNoEventAtFormat``), because the selector empties its queue in that cycle and
+  takes no event. The selector's format and the tracker's (a format or the rebuild's clear) are otherwise free.
+* ``grant_levels`` and ``grant_covers``: nothing beyond the reset at the start. The configuration is free in every
+  cycle, and the pool count after a grant is compared with the reserve of the grant's cycle.
 * ``relocation_progress``, ``relocation_cas`` and ``relocation_cas_ppa``: one channel of one or two dies, two to four pages per block, one
   to three GC buffers counted from handle 0. The package is read with 8 relocation slots and 4 read ids instead of
   128 and 32. The bitmap port answers each request once, in order, the dies return one beat per unit of each read
@@ -1489,6 +1550,13 @@ What the proofs leave out
   slots and 32 read ids are not in the proof.
 * The victim-done report and the erase barrier are not proved. Neither is the time from a victim's pick to its
   first read, which depends on the bitmap port.
+* The event proof cuts the tracker's input queues, so it says nothing about their stamps and order, which the
+  tracker's own assertions and bench check. Nor does it show progress: a selector that stops popping keeps the flag
+  low and holds the tracker's records for as long as it stops.
+* ``grant_levels`` shows that no grant passes its level and that the pool count follows the pop. It does not show
+  that the pool stays above the reserve, since failure handling may still empty it, and the flat-throughput runs
+  measure that. That the pool count equals the superblocks in its lists is asserted (``CountMatchesLists``) but not
+  proved.
 * A copy of the meter that releases no credit in a cycle with a landing failed ``meter_landings`` at cycle 35, and a
   copy of the controller with an idle limit of 1,025 failed ``meter_idle`` (both before the meter registered its
   charge). These copies are not kept.
@@ -1510,6 +1578,10 @@ at the ports with the bound of ``(S + 2) x c + 6``, ``smoke``, ``random_mix``, `
 ``gc_steady``, ``flat_28``, ``trim_large``, ``trim_urgent``, ``urgent_reads``, ``gc_overwrite_race``,
 ``write_no_credit`` and ``fail_overwrite_trim_minimal`` passed with it bound. ``smoke``, ``random_mix``, ``flat_7``
 and ``gc_steady`` passed again once it also checked ``EnvLandingsAfterPick``.
+
+``hsw_event_queue_sva`` checks the event proof's assumption and counts the late events at the selector's ports, and
+``hsw_grant_sva`` checks the pool level after each grant at the manager's ports. ``smoke``, ``format_twice``,
+``reserve_soak_one_die``, ``reserve_soak_event_queue_no_hot_cold`` and ``trim_urgent`` passed with both bound.
 
 Gate-level simulation
 ---------------------

@@ -73,7 +73,7 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 | `include/` | the C register header |
 | `doc/` | `interface.rst` (ports, registers, behaviour at the ports), `durability.rst` (on-flash formats, journal, checkpoints, rebuild), `architecture.rst`, `design_review.rst`, `protocol_models.rst`, `verification.rst`, `synthesis.rst` |
 | `dv/` | top-level testbench (`tb/`), C reference model (`cmodel/`), unit benches (`unit/`), protocol models (`model/`), mutants (`mutants/`), test runner |
-| `formal/` | SymbiYosys harnesses of the progress properties with their task list and runner, and the same properties as assertions bound into the testbench |
+| `formal/` | SymbiYosys harnesses of the progress properties and of the event queue and grant level bounds, with their task list and runner, and the same properties as assertions bound into the testbench |
 | `lint/` | Verilator waivers for the design and for the benches, each with its reason, and the bench lint script |
 | `syn/` | timing constraints, the ASAP7 library settings, the timing script and the per-unit cell count |
 | `tools/` | the team tool settings and their notes (see `tools/README.rst`) |
@@ -89,7 +89,7 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 | `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator on fixed seeds, the reduced builds included, longest first by `dv/test_times.tsv`; ends with `N passed, N failed` |
 | `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
-| `make formal` | the SymbiYosys proofs of the progress properties listed in `formal/proofs.txt` (`doc/verification.rst`) |
+| `make formal` | the SymbiYosys proofs of the progress properties, the victim selector's event queue bound and the superblock manager's grant levels, listed in `formal/proofs.txt` (`doc/verification.rst`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and the equivalence proofs |
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
@@ -375,6 +375,12 @@ weakness found on the way, with its reason.
   because deeper it did not finish in ten minutes. A report that never comes would show only past these depths, and
   induction did not close the proofs in the minutes it ran. The same properties run as assertions in every
   top-level test.
+- The bound on count events after the victim selector's room flag falls (`EventsAfterRoomBounded`, with
+  `EventQueueNoOverflow`) is proved unbounded, but on a harness that cuts the validity tracker's input queues, bitmap
+  cache and counter RAM reads, and it assumes that no event reaches the selector in the cycle a format starts, which
+  the testbench checks. The superblock manager's grant levels (`ReserveKept`, `RecordHeadroomKept`) are proved
+  unbounded on the whole unit, but they only show that no grant passes its level. That the pool count equals the
+  superblocks in its lists is asserted, not proved.
 - The bitmap cache pipeline has no protocol model. Its ordering is covered by the tracker bench and its assertions,
   and the tracker's margin at one host command per 8 cycles is estimated, not measured.
 - The write-amplification model does not write the pads a stream gets after 512 idle cycles, so the block's
