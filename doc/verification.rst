@@ -1581,7 +1581,10 @@ and ``gc_steady`` passed again once it also checked ``EnvLandingsAfterPick``.
 
 ``hsw_event_queue_sva`` checks the event proof's assumption and counts the late events at the selector's ports, and
 ``hsw_grant_sva`` checks the pool level after each grant at the manager's ports. ``smoke``, ``format_twice``,
-``reserve_soak_one_die``, ``reserve_soak_event_queue_no_hot_cold`` and ``trim_urgent`` passed with both bound.
+``reserve_soak_one_die``, ``reserve_soak_event_queue_no_hot_cold`` and ``trim_urgent`` passed with both bound. A
+copy of the grant checker with every level raised by 4,096 fired in ``smoke``, and a copy of the event checker that
+allowed no late event fired in ``reserve_soak_event_queue_no_hot_cold``, which shows that both bindings reach their
+units and that the soak lowers the room flag with events still on their way.
 
 Gate-level simulation
 ---------------------

@@ -26,8 +26,6 @@ cutpoint w:u_valid.rec_valid w:u_valid.rec_head w:u_valid.close_valid w:u_valid.
 cutpoint w:u_valid.op_ready w:u_valid.ram_count w:u_valid.ram_stream
 cutpoint w:u_victim.ev_pop
 prep -top hsw_events_proof
-bounded: chformal -cover -remove
-induction: chformal -cover -remove
 reach: chformal -remove c:EventQueueNoOverflow c:EventsAfterRoomBounded c:EventsAfterRoomFall c:LemmaLateInFlight c:LemmaLateCount c:LemmaQueueRoom c:LemmaFlagLevel c:LemmaQueueCount
 
 [files]

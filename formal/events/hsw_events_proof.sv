@@ -175,18 +175,15 @@ module hsw_events_proof
     end
   end
 
-  // Reach. The solver finds the first cover only after many minutes at this depth, so the reach task instead states
-  // that the queue never fills with four late events and expects the bounded search to break it.
+  // Reach. The SMT solver had not found a cover of this case after ten minutes, so the reach task states that the
+  // queue never fills with four late events and expects the bounded search to break that.
+`ifdef REACH
   always_ff @(posedge clk_i) begin
     if (!first_q && rst_ni) begin
-`ifdef REACH
       QueueFullAfterLateEvents : assert (!(queued == tally_t'(EventDepth) &&
                                            late_events_q == tally_t'(EventLatency)));
-`else
-      QueueFull : cover (queued == tally_t'(EventDepth));
-      FourLateEvents : cover (!cnt_evt_room && late_events_q == tally_t'(EventLatency));
-`endif
     end
   end
+`endif
 
 endmodule
