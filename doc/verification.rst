@@ -1361,11 +1361,11 @@ target (1,200 s a task). CI runs it beside lint and elaboration. It runs four ta
 the twelve tasks passed in 290 s of wall time on a machine with a load average near 36, most of it in
 ``relocation_progress`` (278 s), ``relocation_cas`` (245 s) and ``meter_landings_from_ports_induction`` (185 s)
 (``make formal``). The time varies with the load. In an earlier run beside two simulations ``relocation_cas`` took
-536 s. The five tasks of the event queue and the grant levels, run on their own, passed in 45 s of wall time with a
-load near 25, the longest being ``event_queue_reach`` (45 s) and ``grant_covers`` (39 s), and the two closed by
-induction took 4 s and 14 s. The same properties, with each proof's assumptions turned into assertions, are bound
-into every design that holds the units (``formal/hsw_progress_bind.sv``, listed in ``dv/tb/hsw_tb.f``), so every
-top-level test also checks them in the simulator and shows whether the rest of the design keeps the assumptions.
+536 s. Once the event queue and grant level tasks were added, the seventeen tasks passed in 76 s of wall time, three
+at a time with a load near 18, and the five new ones took from 1 s (``event_queue_induction``) to 29 s
+(``event_queue_reach``). The same properties, with each proof's assumptions turned into assertions, are bound into
+every design that holds the units (``formal/hsw_progress_bind.sv``, listed in ``dv/tb/hsw_tb.f``), so every top-level
+test also checks them in the simulator and shows whether the rest of the design keeps the assumptions.
 
 .. list-table::
    :header-rows: 1
@@ -1581,7 +1581,8 @@ and ``gc_steady`` passed again once it also checked ``EnvLandingsAfterPick``.
 
 ``hsw_event_queue_sva`` checks the event proof's assumption and counts the late events at the selector's ports, and
 ``hsw_grant_sva`` checks the pool level after each grant at the manager's ports. ``smoke``, ``format_twice``,
-``reserve_soak_one_die``, ``reserve_soak_event_queue_no_hot_cold`` and ``trim_urgent`` passed with both bound. A
+``reserve_soak_one_die``, ``reserve_soak_event_queue_no_hot_cold``, ``trim_urgent``, ``format_in_flight``,
+``power_format_cut``, ``review_format_after_failed_rebuild`` and ``review_format_buffered`` passed with both bound. A
 copy of the grant checker with every level raised by 4,096 fired in ``smoke``, and a copy of the event checker that
 allowed no late event fired in ``reserve_soak_event_queue_no_hot_cold``, which shows that both bindings reach their
 units and that the soak lowers the room flag with events still on their way.
