@@ -1424,7 +1424,8 @@ test also checks them in the simulator and shows whether the rest of the design 
      - ``hsw_sb_manager``
      - a grant that is not for failure handling is taken only while the pool holds more than ``WM_RESERVE``
        (``ReserveKept``), one more unless an erase record waits (``RecordHeadroomKept``), and two more for the host
-       and the system stream (``HostHeadroomKept``); the pool count after such a grant is at least its level
+       and the system stream (``HostHeadroomKept``); the pool count after such a grant is at least its level, and
+       apart from a format it falls only by one after a grant
      - k-induction, depth 8 (unbounded)
 
 Host credits never starve while GC frees space, as the three credit proofs put together: the meter pays a credit
@@ -1489,14 +1490,18 @@ The grant levels are a comparison in the cycle of the grant, so ``grant_levels``
 superblock manager with every input free. The harness derives the kind of each grant from the ports (the failure
 flag, and a retirement or erase record refused in the cycle before) and from the erase barrier's record wait, and a
 lemma checks that this matches the manager's own ``failure_grant`` and ``record_waits``. It also follows the pool
-count into the next cycle, because the pop of the grant is what moves the pool toward the reserve. ``grant_covers``
-reaches a grant at each level with the pool one above it, and a failure grant of the last superblock, within 8
-cycles of reset. It fills the pool through the rebuild's load port.
+count into the next cycle, because the pop of the grant is what moves the pool toward the reserve. Apart from a
+format, the count falls by one after each grant and otherwise stays or rises by one, counted modulo its 13 bits,
+which hold all 4,096 superblocks (the pool asserts ``CountInRange``). ``grant_covers`` reaches a grant at each level
+with the pool one above it, and a failure grant of the last superblock, within 8 cycles of reset. It fills the pool
+through the rebuild's load port.
 
-A copy of the tracker that sequences records without the room flag (mutant m119) failed ``event_queue`` at step 67
-on ``LemmaLateInFlight``, and with the lemmas taken out the selector's ``EventQueueNoOverflow`` failed at step 70. A
+A copy of the tracker that sequences records without the room flag (mutant m119) failed ``event_queue`` at step 67 on
+``LemmaLateInFlight``, and with the lemmas taken out the selector's ``EventQueueNoOverflow`` failed at step 70. A
 copy of the manager that lets GC down to the reserve (mutant m118) failed ``grant_levels`` at step 6 on
-``RecordHeadroomKept``. These copies are not kept.
+``RecordHeadroomKept``, and a copy of the free pool that counts one more pop in the cycle after each pop left
+``grant_levels`` undecided on ``PoolFallsOnlyByGrant``, whose induction step failed while the base case of 8 cycles
+found no trace. These copies are not kept.
 
 Geometry and assumptions
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1580,12 +1585,12 @@ at the ports with the bound of ``(S + 2) x c + 6``, ``smoke``, ``random_mix``, `
 and ``gc_steady`` passed again once it also checked ``EnvLandingsAfterPick``.
 
 ``hsw_event_queue_sva`` checks the event proof's assumption and counts the late events at the selector's ports, and
-``hsw_grant_sva`` checks the pool level after each grant at the manager's ports. ``smoke``, ``format_twice``,
-``reserve_soak_one_die``, ``reserve_soak_event_queue_no_hot_cold``, ``trim_urgent``, ``format_in_flight``,
-``power_format_cut``, ``review_format_after_failed_rebuild`` and ``review_format_buffered`` passed with both bound. A
-copy of the grant checker with every level raised by 4,096 fired in ``smoke``, and a copy of the event checker that
-allowed no late event fired in ``reserve_soak_event_queue_no_hot_cold``, which shows that both bindings reach their
-units and that the soak lowers the room flag with events still on their way.
+``hsw_grant_sva`` checks the pool level after each grant and the count's steps at the manager's ports. ``smoke``,
+``format_twice``, ``reserve_soak_one_die``, ``reserve_soak_event_queue_no_hot_cold``, ``trim_urgent``,
+``format_in_flight``, ``power_format_cut``, ``review_format_after_failed_rebuild`` and ``review_format_buffered``
+passed with both bound. A copy of the grant checker with every level raised by 4,096 fired in ``smoke``, and a copy
+of the event checker that allowed no late event fired in ``reserve_soak_event_queue_no_hot_cold``, which shows that
+both bindings reach their units and that the soak lowers the room flag with events still on their way.
 
 Gate-level simulation
 ---------------------

@@ -1,4 +1,4 @@
-// Free pool level after each grant at the ports of hsw_sb_manager, as in the grant proof
+// Free pool level and count after each grant at the ports of hsw_sb_manager, as in the grant proof
 module hsw_grant_sva
   import hsw_pkg::*;
 (
@@ -35,6 +35,9 @@ module hsw_grant_sva
   level_t floor_now;
   logic checked_q;
   level_t floor_q;
+  logic grant_q;
+  logic format_q;
+  logic [FreeCountWidth-1:0] free_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,15 +64,24 @@ module hsw_grant_sva
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      checked_q <= 1'b0;
-      floor_q   <= '0;
+      checked_q    <= 1'b0;
+      floor_q      <= '0;
+      grant_q      <= 1'b0;
+      format_q     <= 1'b0;
+      free_count_q <= '0;
     end else begin
-      checked_q <= grant && !failure && !format_i;
-      floor_q   <= floor_now;
+      checked_q    <= grant && !failure && !format_i;
+      floor_q      <= floor_now;
+      grant_q      <= grant;
+      format_q     <= format_i;
+      free_count_q <= free_count_o;
     end
   end
 
-  // Property
+  // Properties
   `HSW_ASSERT(PoolKeepsLevel, checked_q |-> level_t'(free_count_o) >= floor_q)
+  `HSW_ASSERT(PoolFallsOnlyByGrant, !format_q |-> (grant_q ? free_count_o == free_count_q - 1'b1 :
+                                                   (free_count_o == free_count_q ||
+                                                    free_count_o == free_count_q + 1'b1)))
 
 endmodule

@@ -186,13 +186,23 @@ module hsw_grant_proof
   end
 
   // A format in the grant's cycle empties the pool, so that grant is not followed
+  logic                      grant_q;
+  logic                      format_q;
+  logic [FreeCountWidth-1:0] free_count_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       checked_q <= 1'b0;
       floor_q   <= '0;
+      grant_q      <= 1'b0;
+      format_q     <= 1'b0;
+      free_count_q <= '0;
     end else begin
       checked_q <= grant && !failure && !format_i;
       floor_q   <= floor_now;
+      grant_q      <= grant;
+      format_q     <= format_i;
+      free_count_q <= free_count;
     end
   end
 
@@ -203,8 +213,11 @@ module hsw_grant_proof
       RecordHeadroomKept : assert (!(grant && !failure && !record) || count > reserve + level_t'(1));
       HostHeadroomKept : assert (!(grant && !failure && !record && !gc_or_cold) || count > reserve + level_t'(2));
 
-      // The pool after the grant holds at least its level
+      // The pool after the grant holds at least its level. Apart from a format, its count goes down by one after
+      // each grant and otherwise stays or goes up by one (modulo its width, which holds every superblock).
       PoolKeepsLevel : assert (!checked_q || count >= floor_q);
+      PoolFallsOnlyByGrant : assert (format_q || (grant_q ? free_count == free_count_q - 1'b1 :
+                                                  (free_count == free_count_q || free_count == free_count_q + 1'b1)));
 
       // Lemma: our view of the two waits is the unit's own
       LemmaWaits : assert (failure == u_sbm.failure_grant && record == u_sbm.record_waits);

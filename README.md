@@ -379,8 +379,8 @@ weakness found on the way, with its reason.
   `EventQueueNoOverflow`) is proved unbounded, but on a harness that cuts the validity tracker's input queues, bitmap
   cache and counter RAM reads, and it assumes that no event reaches the selector in the cycle a format starts, which
   the testbench checks. The superblock manager's grant levels (`ReserveKept`, `RecordHeadroomKept`) are proved
-  unbounded on the whole unit, but they only show that no grant passes its level. That the pool count equals the
-  superblocks in its lists is asserted, not proved.
+  unbounded on the whole unit, with the pool count falling only by a grant's pop or a format, but they only show
+  that no grant passes its level. That the pool count equals the superblocks in its lists is asserted, not proved.
 - The bitmap cache pipeline has no protocol model. Its ordering is covered by the tracker bench and its assertions,
   and the tracker's margin at one host command per 8 cycles is estimated, not measured.
 - The write-amplification model does not write the pads a stream gets after 512 idle cycles, so the block's
