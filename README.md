@@ -73,7 +73,7 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 | `include/` | the C register header |
 | `doc/` | `interface.rst` (ports, registers, behaviour at the ports), `durability.rst` (on-flash formats, journal, checkpoints, rebuild), `architecture.rst`, `design_review.rst`, `protocol_models.rst`, `verification.rst`, `synthesis.rst` |
 | `dv/` | top-level testbench (`tb/`), C reference model (`cmodel/`), unit benches (`unit/`), protocol models (`model/`), mutants (`mutants/`), test runner |
-| `formal/` | SymbiYosys harnesses of the progress properties with their task list and runner, and the same properties as assertions bound into the testbench |
+| `formal/` | SymbiYosys harnesses of the progress properties and of the event queue and grant level bounds, with their task list and runner, and the same properties as assertions bound into the testbench |
 | `lint/` | Verilator waivers for the design and for the benches, each with its reason, and the bench lint script |
 | `syn/` | timing constraints, the ASAP7 library settings, the timing script and the per-unit cell count |
 | `tools/` | the team tool settings and their notes (see `tools/README.rst`) |
@@ -89,7 +89,7 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 | `make elab` | the synthesis tool reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test in the simulator on fixed seeds, the reduced builds included, longest first by `dv/test_times.tsv`; ends with `N passed, N failed` |
 | `make model` | the Murphi map-protocol models (outside CI; needs the Debian package rumur) |
-| `make formal` | the SymbiYosys proofs of the progress properties listed in `formal/proofs.txt` (`doc/verification.rst`) |
+| `make formal` | the SymbiYosys proofs of the progress properties, the victim selector's event queue bound and the superblock manager's grant levels, listed in `formal/proofs.txt` (`doc/verification.rst`) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and the equivalence proofs |
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
@@ -396,6 +396,12 @@ weakness found on the way, with its reason.
   because deeper it did not finish in ten minutes. A report that never comes would show only past these depths, and
   induction did not close the proofs in the minutes it ran. The same properties run as assertions in every
   top-level test.
+- The bound on count events after the victim selector's room flag falls (`EventsAfterRoomBounded`, with
+  `EventQueueNoOverflow`) is proved unbounded, but on a harness that cuts the validity tracker's input queues, bitmap
+  cache and counter RAM reads, and it assumes that no event reaches the selector in the cycle a format starts, which
+  the testbench checks. The superblock manager's grant levels (`ReserveKept`, `RecordHeadroomKept`) are proved
+  unbounded on the whole unit, with the pool count falling only by a grant's pop or a format, but they only show
+  that no grant passes its level. That the pool count equals the superblocks in its lists is asserted, not proved.
 - The bitmap cache pipeline has no protocol model. Its ordering is covered by the tracker bench and its assertions,
   and the tracker's margin at one host command per 8 cycles is estimated, not measured.
 - The write-amplification model does not write the pads a stream gets after 512 idle cycles, so the block's
@@ -415,7 +421,7 @@ weakness found on the way, with its reason.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), and m09 and
-  m91 are waived (see above). Rows m51 to m53, m71, m73, m116 (the smallest-geometry check), m117 (the urgent cap), m118, m119 (the validity tracker's hold on the victim selector's event queue), m120 (the free pool's low-water mark), m121 (the release of the futile-victim holds at the pool floor) and m122 (GC's stop when it has no ordinary victim) were chosen by hand, beside the drawn rows of their units, and m118 (GC let into the erase record's headroom) is killed only by the superblock manager's RecordHeadroomKept assertion (in `reserve_soak_one_die`), since the testbench's own checks pass with it. In the last CI run m114 survived `wear_level` and `format_twice`, and m118 and m119 survived their tests, once the capacity rule changed the LBA counts; m114 is now also run against `wear_level_nogap`, m118 against `reserve_soak_one_die`, and `reserve_soak_event_queue_no_hot_cold` gained seed 21, which kill them (each run alone). m19, m20, m43
+  m91 are waived (see above). Rows m51 to m53, m71, m73, m116 (the smallest-geometry check), m117 (the urgent cap), m118, m119 (the validity tracker's hold on the victim selector's event queue), m120 (the free pool's low-water mark), m121 (the release of the futile-victim holds at the pool floor) and m122 (GC's stop when it has no ordinary victim) were chosen by hand, beside the drawn rows of their units, and m118 (GC let into the erase record's headroom) is killed only by the superblock manager's RecordHeadroomKept assertion (in `reserve_soak_one_die`), since the testbench's own checks pass with it. A copy with m118 also fails the `grant_levels` proof, and one with m119 fails `event_queue` (`doc/verification.rst`). In the last CI run m114 survived `wear_level` and `format_twice`, and m118 and m119 survived their tests, once the capacity rule changed the LBA counts; m114 is now also run against `wear_level_nogap`, m118 against `reserve_soak_one_die`, and `reserve_soak_event_queue_no_hot_cold` gained seed 21, which kill them (each run alone). m19, m20, m43
   and m72 left the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
   format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
   design before the allocator's hang fix, and afterwards only the allocator and register rows were run again, and
