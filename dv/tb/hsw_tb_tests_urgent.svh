@@ -206,6 +206,9 @@
     $display("urgent_traffic_exit: %0d measured writes completed in %0d cycles (%0.1f cycles each, paced at %0d), urgent in %0d of %0d polls, free minimum %0d",
              u_host.done_count[1] - done0, measured_cycles, real'(measured_cycles) / real'(num_cmds), pace,
              traffic_urgent_polls - settle_urgent, traffic_polls - settle_polls, traffic_free_min);
+    $display("urgent_traffic_exit: pad units host %0d, GC %0d, cold %0d, system %0d, footer %0d, journal units %0d, erases %0d",
+             st_pad_stream[StreamHost], st_pad_stream[StreamGc], st_pad_stream[StreamCold], st_pad_stream[StreamSys],
+             st_footer_pad_units, st_journal_units, st_erases);
     if (traffic_polls == settle_polls) tb_error("urgent_traffic_exit: STATUS was not polled during the measured writes");
     if (traffic_urgent_polls != settle_urgent)
       tb_error($sformatf("urgent_traffic_exit: urgent mode came back during the measured writes, last seen at cycle %0d",
