@@ -4,9 +4,10 @@
 // count, hands the journal an erase record with the new count and queues the superblock, so the records of a burst
 // of victims share journal units. The head of that queue waits until its record is programmed, so rebuild always
 // finds the count of a superblock that may have been erased. A victim also waits until all_durable has reached the
-// sequence at which its count fell to zero, padding meanwhile, and until intake holds no read in it. Then it asks the
-// manager for its bad-block row read, which starts its erase. Rebuild raises the count of its own erases at the load,
-// so these are queued without a record.
+// sequence at which its count fell to zero, padding meanwhile, and until intake holds no read in it. It asks the
+// journal for an early unit only once it is durable, so the records of victims that finish meanwhile share that
+// unit. Then it asks the manager for its bad-block row read, which starts its erase. Rebuild raises the count of its
+// own erases at the load, so these are queued without a record.
 module hsw_sb_barrier
   import hsw_pkg::*;
 (
@@ -97,6 +98,10 @@ module hsw_sb_barrier
   logic                                 cap_lo_gt_q;
   logic                                 cap_none_q;
   logic                                 recorded_q;
+  logic                                 hold_hi_lt_q;
+  logic                                 hold_hi_eq_q;
+  logic                                 hold_lo_le_q;
+  logic                                 journal_holds_q;
   logic                                 record_fire;
   logic                                 queue_push;
   logic                                 queue_ready;
@@ -226,15 +231,39 @@ module hsw_sb_barrier
     end
   end
 
+  // The journal holds all_durable below the head while its oldest unprogrammed record is at or below the head's seq
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_hi_lt_q    <= 1'b0;
+      hold_hi_eq_q    <= 1'b0;
+      hold_lo_le_q    <= 1'b0;
+      journal_holds_q <= 1'b0;
+    end else begin
+      hold_hi_lt_q    <= cap_seq_i[SeqWidth-1:32] < work.seq[SeqWidth-1:32];
+      hold_hi_eq_q    <= cap_seq_i[SeqWidth-1:32] == work.seq[SeqWidth-1:32];
+      hold_lo_le_q    <= cap_seq_i[31:0] <= work.seq[31:0];
+      journal_holds_q <= !cap_none_q && (hold_hi_lt_q || (hold_hi_eq_q && hold_lo_le_q));
+    end
+  end
+
   assign read_want_o = state_q == VictimRead;
   assign read_sb_o = work.sb;
   assign rdq_valid_o = state_q == VictimQuery;
   assign rdq_sb_o = work.sb;
   assign barrier_pad_o = (state_q == VictimBarrier) && !work.releasing && !durable_q;
-  assign record_flush_o = (state_q == VictimBarrier) && work.recorded && !recorded_q;
+
+  // Early journal unit. Before the head is durable its record cannot help, so it asks only while a journal record
+  // holds its all_durable. Victims that finish meanwhile put their records in the same unit.
+  logic record_unprogrammed;
+  logic durable_wait;
+
+  assign record_unprogrammed = (state_q == VictimBarrier) && (barrier_wait_q == 2'd2) && work.recorded && !recorded_q;
+  assign durable_wait = (state_q == VictimBarrier) && (barrier_wait_q == 2'd2) && !work.releasing && !durable_q;
+  assign record_flush_o = (record_unprogrammed && !durable_wait) || (durable_wait && journal_holds_q);
+
   // The head's record has not been programmed yet. A victim that is not durable counts too, because the oldest
   // unprogrammed journal record can be what holds all_durable.
-  assign record_wait_o = record_flush_o && (barrier_wait_q == 2'd2);
+  assign record_wait_o = record_unprogrammed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,5 +308,8 @@ module hsw_sb_barrier
   `HSW_ASSERT(ReadFireWanted, read_fire_i |-> read_want_o)
   `HSW_ASSERT(RecordHeadKept, record_state_q != RecordIdle |-> (record_releasing_q ? release_valid_i : head_valid))
   `HSW_ASSERT(WorkHeadKept, state_q != VictimIdle |-> work_valid)
+  // A head held back by an unprogrammed journal record must ask for the unit, or it would wait for ever
+  `HSW_ASSERT(JournalHoldAsked,
+              durable_wait && $past(cap_valid_i, 2) && ($past(cap_seq_i, 2) <= work.seq) |-> record_flush_o)
 
 endmodule
