@@ -338,15 +338,19 @@ record stage at the entry of the erase barrier takes finished victims first and 
 each it raises the erase count by one in the superblock table, hands the journal an erase record with the raised
 count and puts the superblock in a 16-entry queue. The record takes the sequence one above the last assigned, like a
 retirement, and goes after the other records of the same cycle. The head of the queue waits until its record is
-programmed, which it sees when the cap is not valid or lies above the record's sequence, and asks for an early unit
-meanwhile. Only then does it read the bad-block row and start the erase. The barrier takes the cap straight from the
-journal, not from the write allocator's copy, which lags by three cycles. The journal's cap covers a record from the
-cycle it takes it. A superblock reaches the queue head at least one cycle after that handshake, and the head compares
-the cap in two registered stages and decides only in its third cycle there, so the cap it judges by is from at least
-two cycles after the handshake and already covers its record. A victim also waits for ``all_durable`` as
-before. Records of a burst of victims therefore share journal units, and records that share a sequence only make
-the wait longer. Format's erases need no record, and rebuild's own erases get none either (see `Merge, recount and
-placement`_). They join the queue without one.
+programmed, which it sees when the cap is not valid or lies above the record's sequence. Only then does it read the
+bad-block row and start the erase. The barrier takes the cap straight from the journal, not from the write
+allocator's copy, which lags by three cycles. The journal's cap covers a record from the cycle it takes it. A
+superblock reaches the queue head at least one cycle after that handshake, and the head compares the cap in two
+registered stages and decides only in its third cycle there, so the cap it judges by is from at least two cycles
+after the handshake and already covers its record. A victim also waits for ``all_durable`` as before, and records
+that share a sequence only make the wait longer. Format's erases need no record, and rebuild's own erases get none
+either (see `Merge, recount and placement`_). They join the queue without one.
+
+The head asks the journal for an early unit (``barrier_req``) only once it is durable, because its record cannot
+help before then, and the records of the victims that finish meanwhile join the same unit. A head that is not
+durable asks only while the cap lies at or below its own sequence, because a journal record then holds its
+``all_durable``. An assertion checks that such a head asks.
 
 Because of this order, the count of every superblock that may have been erased since the checkpoint is on flash
 at a cut: in the table image, in an erase record above ``C``, or in the header of its next life, which carries the
@@ -357,8 +361,9 @@ wins when the cut comes after some dies were erased while another still holds pa
 that left the old page 0 readable before a checkpoint copied the retirement. Such a superblock loads one count below
 its erased dies. Placement does not detect this case, which the README lists among the known issues.
 
-The cost is one journal unit with ``flush`` for every erase that finds no other record waiting, which is a system
-die-page of 16 units with its pads on the test geometries.
+The cost is one journal unit with ``flush`` for each group of erase records that goes out together, which is a
+system die-page of 16 units with its pads on the test geometries. ``make test TESTS=urgent_traffic_exit_small``
+(seed 1) programs 225 journal units for 432 erases.
 
 Every erase needs a slot on the system stream, and only an erase gives the pool a superblock back. So while the record
 stage offers an erase record that the journal cannot take yet, or the queue head waits for its record to be

@@ -987,8 +987,8 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
    * - intake
      - the erase barrier's answer two cycles after its query, and no read in flight missed
      - the timing is internal. No erase of a block with a host read in flight is checked by the die model in every
-       test, and ``gc_buffer_hit`` and ``erase_waits_read`` aim at it. ``erase_waits_read`` is a known failure, because
-       it does not produce the race
+       test, and ``gc_buffer_hit`` and ``erase_waits_read`` aim at it. ``erase_waits_read`` produces the race for 1 of
+       284 victims
    * - journal
      - records in arrival order, serials, the ring place of each unit, full units and flushes
      - ``journal_serials``, ``journal_flush_empty_unit``, ``trim_large``, ``random_mix`` (mutants m31, m32, m34)
@@ -1334,7 +1334,7 @@ RAM wrappers (63 together). The target still fails, because 10 of the 45 cover p
 ``ApbFirstCycle``, ``CutDuringCheckpoint``, ``CutDuringFooter``, ``EraseWaitsRead``, ``ExceptionReadRebuildFail``,
 ``ExceptionReadReserveUsed``, ``RebuildFailed``, ``ReplaceDiscarded``, ``SequenceCrosses32`` and ``WearVictim``.
 Whether the tests outside the 28 hit them was not measured. ``EraseWaitsRead`` is the case that ``erase_waits_read``
-is after, and that test is a known failure, which the coverage runs leave out.
+is after, and that test was a known failure when the coverage was measured, so the coverage runs left it out.
 
 The speed of the Verilator model was measured on a build of ``smoke`` alone, with ``perf`` on the model and
 the sizes of its generated C++. Before the change, 520,000 of the model's 615,000 lines of C++ were one function, mostly the

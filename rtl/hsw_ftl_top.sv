@@ -1325,7 +1325,7 @@ module hsw_ftl_top
     .erase_rec_i     (erase_rec),
     .room_o          (jrnl_room),
     .flush_req_i     (pad_req),
-    .barrier_req_i   (barrier_pad || erase_rec_flush),
+    .barrier_req_i   (erase_rec_flush),
     .ckpt_req_i      (jrnl_ckpt_req),
     .sys_req_valid_o (jrnl_sys_valid),
     .sys_req_ready_i (jrnl_sys_ready),

@@ -117,11 +117,11 @@ closes at 450 MHz.
 | the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 5.16 cycles per command at a 0.46 hit rate, relocations in flight peak 115 and mean 81.0 | `map_throughput_gc_full` |
 | the same on 4 dies, where the dies are busy about two thirds of the window | 8.68 cycles per command at a 0.59 hit rate, relocations in flight peak 128 and mean 34.6, dies busy 0.71 of the window: missed, listed (the flash bounds it there) | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back | 4.82 cycles per command at a 0.55 hit rate with 5 checkpoints completed in the window, and 4.63 while the map clean swept | `map_throughput_ckpt` |
-| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.104, model 2.005, 4.9% apart, mean valid units at pick 517.0 against 465.8, with every erase waiting for its journaled record | `gc_steady` |
-| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.760 of the mean (0.0214 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
-| the same at 7% | worst window 0.809 of the mean (0.0072 writes per cycle), free pool at 3 or more | `flat_7` |
+| write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.099, model 2.005, 4.7% apart, mean valid units at pick 513.6 against 465.8, with every erase waiting for its journaled record | `gc_steady` |
+| flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.769 of the mean (0.0235 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
+| the same at 7% | worst window 0.783 of the mean (0.0072 writes per cycle), free pool at 3 or more | `flat_7` |
 | the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.510 of the mean (0.0110 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
-| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,938 reads sent to dies, 25 behind one) | `read_latency_gc` |
+| no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,940 reads sent to dies, 46 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around and during anchor programs (twelve in a row), GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units of every type, one copy of every checkpoint unit unreadable, a superblock open across `C`, every header link, a superblock freed in the middle of a chain, factory-bad blocks, FORMAT during an anchor switch, a journal unit rewritten after a program failure, two checkpoints with one `C`, program and erase failures with cuts on 14 seeds, and up to 129 superblocks replayed with no checkpoint since format | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `retire_anchor_cuts`, `power_anchor_series`, `power_gc_buffers`, `power_random_gc`, `power_gc_uncorr`, `power_gc_uncorr_data`, `power_gc_uncorr_ckpt_first`, `power_gc_uncorr_ckpt_second`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_bad_blocks`, `retire_bad_cut`, `power_format_anchor_switch`, `review_journal_retry`, `review_ckpt_same_c`, `power_fail_soak`, `power_fail_soak_more`, `power_fail_soak_seeds`, `power_many_superblocks_large` |
@@ -173,7 +173,8 @@ weakness found on the way, with its reason.
   before and after the change. `flat_7` now gives 0.0056 writes per cycle and a worst window of 0.765, close to the
   target of 0.70, against 0.0074 and 0.902 in the earlier suite run (the design before the change was not run again
   there). An erase that waited for its record only at its return to the pool would overlap the
-  journal program with the erase, but a cut in between would leave that superblock one count low.
+  journal program with the erase, but a cut in between would leave that superblock one count low. Since the erase
+  barrier asks for the journal unit only once its victim is durable, `flat_28` gives 0.0235 writes per cycle.
 - The erase barrier holds 16 finished victims and 16 recorded superblocks. More than 32 victims finishing within
   one journal program, for example empty superblocks picked in a row after a very large trim, would overflow it
   (VictimQueueNoOverflow). No test makes such a burst. An erase record also needs room in the system stream, which
@@ -271,10 +272,10 @@ weakness found on the way, with its reason.
 - The free pool hands every stream its least worn superblock. Placing cold data on the most worn superblocks was
   built and measured, and it made the spread worse (`doc/architecture.rst`).
 - No test checks the urgent-mode gap between forced victims or the full-bucket rule with S a power of two.
-- `erase_waits_read` fails. Since the credit meter counts a victim as free only once its relocations have finished,
-  no host read of a victim is still in flight when GC has read it (0 of 352 erases in the last run, which ended at
-  cycle 3,065,981 with 445 host reads having reached a die in a block under GC), so the race the test is after is
-  not produced.
+- `erase_waits_read` produces the race it is after only barely. Since the credit meter counts a victim as free only
+  once its relocations have finished, a host read of a victim is rarely still in flight when GC has read it: 1 of 284
+  victims in the last run, whose erase came 107,540 cycles after that read, with 314 host reads having reached a die
+  in a block under GC.
 - The block does not check LBA_COUNT against the geometry. A drive whose data fills every closed superblock has no
   ordinary victim, so host writes wait in urgent mode until trims lower a count. The capacity rule counts the
   headroom above the reserve and CKPT_SB + 1 closed system superblocks, and the urgent watermarks are capped at what
@@ -285,8 +286,8 @@ weakness found on the way, with its reason.
   channels of 2 dies with 16 blocks without the cold stream, and one die of 24 blocks with 95% of the LBAs written
   on both builds. The free pool stays at or above the reserve in all of them. Under host writes the cap is not
   enough on small superblocks: `urgent_traffic_exit_small` and its `_no_hot_cold` twin (listed) stay in urgent mode
-  in 85% to 99% of the polls on one die of 4 pages, because each relocation's pads and erase record cost about a
-  third of a superblock there.
+  in 80% to 94% of the polls on one die of 4 pages. Erase records share journal units, but each relocation's pads
+  and journal units still cost about 0.28 of a superblock there, against victims about 0.85 valid.
 - The 20 testbench lines on 2 channels of 2 dies with 16 blocks and WM_RESERVE 2 (`smoke` and others) run on a
   geometry that has no capacity by the rule, with an explicit LBA_COUNT, and do not fill the drive. Four
   `victim_choice_*` lines and `power_gc_uncorr_journal` keep their earlier LBA_COUNT, which is within the capacity.
