@@ -498,11 +498,12 @@ Top-level tests
    * - ``reserve_soak_*`` (12 lines)
      - one die of 24 blocks of 4 pages, one die of 32 blocks of 8 pages and 2 channels of 2 dies of 24 blocks, 7% and
        28% OP, WM_RESERVE 1 to 3, both builds: every LBA written, then rounds of full-rate random writes with FUA
-       writes, flushes and reads, a large trim at the first urgent status of a round on a coin flip, checkpoint
-       requests at random and idle gaps of up to 40,000 cycles. With no failure injected the free count, polled and
-       by its lowest value since format, must stay at or above WM_RESERVE with no exception, and some command must
-       complete in every 100,000 cycles. Two lines inject program failures and check only that exception 5 follows a
-       failure and that no data is lost. One line fills the victim selector's event queue to its hold level
+       writes, flushes and reads, a large trim at the first urgent status of a round on a coin flip (always in the first
+       round that sees urgent mode), checkpoint requests at random and idle gaps of up to 40,000 cycles. With no failure
+       injected the free count, polled and by its lowest value since format, must stay at or above WM_RESERVE with no
+       exception, and some command must complete in every 100,000 cycles. Two lines inject program failures and check
+       only that exception 5 follows a failure and that no data is lost. One line fills the victim selector's event
+       queue to its hold level
    * - ``urgent_traffic_exit_small``, ``urgent_traffic_exit_small_no_hot_cold``
      - one die of 24 blocks of 4 pages with 60% of LBA_COUNT written, then random overwrites paced at one per 200
        cycles. Once GC has packed the data, STATUS.GC_URGENT must fall and stay 0 through the measured writes, with

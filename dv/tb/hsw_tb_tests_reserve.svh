@@ -210,8 +210,9 @@
         end
         if (soak_urgent) urgent_seen = 1;
 
-        // one large trim per burst, at the first sign of urgent mode or not at all
-        if (soak_urgent && !trimmed && $urandom_range(1) == 0) begin
+        // one large trim per burst, at the first sign of urgent mode or not at all. The first burst that sees urgent
+        // mode always trims, so a run with few urgent bursts still sends one, and the coin is drawn as before.
+        if (soak_urgent && !trimmed && ($urandom_range(1) == 0 || trims == 0)) begin
           int unsigned count = geo_lba_count / 8 + $urandom_range(geo_lba_count * 3 / 8);
           int unsigned first = $urandom_range(geo_lba_count - count);
           u_host.push_trim(first, count);
