@@ -498,11 +498,12 @@ Top-level tests
    * - ``reserve_soak_*`` (12 lines)
      - one die of 24 blocks of 4 pages, one die of 32 blocks of 8 pages and 2 channels of 2 dies of 24 blocks, 7% and
        28% OP, WM_RESERVE 1 to 3, both builds: every LBA written, then rounds of full-rate random writes with FUA
-       writes, flushes and reads, a large trim at the first urgent status of a round on a coin flip, checkpoint
-       requests at random and idle gaps of up to 40,000 cycles. With no failure injected the free count, polled and
-       by its lowest value since format, must stay at or above WM_RESERVE with no exception, and some command must
-       complete in every 100,000 cycles. Two lines inject program failures and check only that exception 5 follows a
-       failure and that no data is lost. One line fills the victim selector's event queue to its hold level
+       writes, flushes and reads, a large trim at the first urgent status of a round on a coin flip (always in the first
+       round that sees urgent mode), checkpoint requests at random and idle gaps of up to 40,000 cycles. With no failure
+       injected the free count, polled and by its lowest value since format, must stay at or above WM_RESERVE with no
+       exception, and some command must complete in every 100,000 cycles. Two lines inject program failures and check
+       only that exception 5 follows a failure and that no data is lost. One line fills the victim selector's event
+       queue to its hold level
    * - ``headroom_full_victim_*`` (4 lines)
      - one die of 32 blocks of 4 or 8 pages and 2 channels of one die, 28% and 7% OP, WM_RESERVE 2, the default
        build, with half the data superblocks (70% on two dies) given one or two factory-bad planes. Every LBA is
@@ -1077,8 +1078,8 @@ faults of these units name top-level tests in the mutant table (`Mutants and mod
    * - intake
      - the erase barrier's answer two cycles after its query, and no read in flight missed
      - the timing is internal. No erase of a block with a host read in flight is checked by the die model in every
-       test, and ``gc_buffer_hit`` and ``erase_waits_read`` aim at it. ``erase_waits_read`` is a known failure, because
-       it does not produce the race
+       test, and ``gc_buffer_hit`` and ``erase_waits_read`` aim at it. ``erase_waits_read`` produces the race for 1 of
+       284 victims
    * - journal
      - records in arrival order, serials, the ring place of each unit, full units and flushes
      - ``journal_serials``, ``journal_flush_empty_unit``, ``trim_large``, ``random_mix`` (mutants m31, m32, m34)
@@ -1424,7 +1425,7 @@ RAM wrappers (63 together). The target still fails, because 10 of the 45 cover p
 ``ApbFirstCycle``, ``CutDuringCheckpoint``, ``CutDuringFooter``, ``EraseWaitsRead``, ``ExceptionReadRebuildFail``,
 ``ExceptionReadReserveUsed``, ``RebuildFailed``, ``ReplaceDiscarded``, ``SequenceCrosses32`` and ``WearVictim``.
 Whether the tests outside the 28 hit them was not measured. ``EraseWaitsRead`` is the case that ``erase_waits_read``
-is after, and that test is a known failure, which the coverage runs leave out.
+is after, and that test was a known failure when the coverage was measured, so the coverage runs left it out.
 
 The speed of the Verilator model was measured on a build of ``smoke`` alone, with ``perf`` on the model and
 the sizes of its generated C++. Before the change, 520,000 of the model's 615,000 lines of C++ were one function, mostly the
