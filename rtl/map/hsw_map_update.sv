@@ -226,6 +226,7 @@ module hsw_map_update
 
   logic credit_ok;
   logic barrier;
+  logic gc_barrier;
   logic [NumStreams-1:0] slot_ok;
   logic [Requesters-1:0] eligible;
   logic [Requesters-1:0] grant;
@@ -236,6 +237,11 @@ module hsw_map_update
 
   assign credit_ok = credit_q != '0;
   assign barrier   = pending_valid;
+
+  // A trim that waits for journal room lets GC changes by. The journal drains only through the system stream,
+  // which gets a superblock at the pool floor only for an erase record, and only a finished victim brings one. The
+  // trim still takes its sequence above them, because it starts only once they have all committed.
+  assign gc_barrier = pending_valid && jrnl_room_i;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_slot_ok
     assign slot_ok[s] = !slot_hold_i[s] &&
@@ -253,7 +259,7 @@ module hsw_map_update
                               (host_changes && slot_ok[StreamHost] && credit_ok && !barrier));
   assign eligible[ReqGc] = gc_req_valid_i &&
                            (gc_req_i.op == MapRead ||
-                            (gc_changes && credit_ok && !barrier && gc_unc_ok &&
+                            (gc_changes && credit_ok && !gc_barrier && gc_unc_ok &&
                              (!gc_uses_slot || slot_ok[gc_req_i.stream])));
   assign eligible[ReqTrim] = walk_valid && credit_ok;
   assign eligible[ReqSet] = set_req_valid_i;
@@ -605,6 +611,9 @@ module hsw_map_update
   `HSW_ASSERT_HANDSHAKE(TrimReqHandshake, trim_req_valid_i, trim_req_ready_o, trim_req_i)
   `HSW_ASSERT_HANDSHAKE(SetReqHandshake, set_req_valid_i, set_req_ready_o, set_req_i)
   `HSW_ASSERT_HANDSHAKE(CleanReqHandshake, clean_req_valid_i, clean_req_ready_o, clean_req_i)
+  `HSW_ASSERT(HostBehindTrim, grant[ReqHost] && host_changes |-> !pending_valid)
+  `HSW_ASSERT(GcPassesTrimWithoutRoom, grant[ReqGc] && gc_changes && pending_valid |-> !jrnl_room_i)
+  `HSW_ASSERT(TrimStartsQuiet, trim_start |-> inflight_q == '0 && !take_change)
   `HSW_ASSERT(UncWithinLimit, 32'(unc_inflight_q) <= UncInflightMax)
   `HSW_ASSERT(OldestIsRunning, trim_oldest_valid_o == (win_running != '0))
   `HSW_ASSERT(SeqLoadWhenQuiet, seq_load_valid_i |-> !seq_take && inflight_q == '0)
