@@ -327,13 +327,14 @@ wait in the FIFO. At most two uncorrectable CAS ops are in flight. A retirement 
 own and is given one above the last assigned, so it sorts behind every change made before it.
 
 A trim waiting for its start holds back every later host map change, but GC's relocations pass it while the journal
-has no room. The journal drains only through the system stream, and with the pool at the host floor the system
-stream gets a superblock only for an erase record, which only a finished victim brings. If the relocations waited
-behind the trim, GC could not finish its victim and the pool would never move. The trim still starts only once every
-change in flight has committed, so its sequence lies above every relocation that passed it. A relocation inside the
-waiting trim's range is discarded as before. For example, with JOURNAL_UNITS 1 and the pool at 3 free superblocks
-(WM_RESERVE 2), a storm of single-LBA trims keeps 12 records in the FIFO while the one journal unit waits for a system
-superblock, and GC lands the relocations of its two victims meanwhile (``make test TESTS=headroom_journal_floor``).
+has no room. The journal drains only through the system stream, and with the pool at the host floor the system stream
+gets a superblock only for an erase record, which only a finished victim brings. If the relocations waited behind the
+trim, GC could not finish its victim and the pool would never move. The trim still starts only once every change in
+flight has committed, so its sequence lies above every relocation that passed it. A relocation inside the waiting
+trim's range is discarded as before. For example, with JOURNAL_UNITS 1 and the pool at 3 free superblocks (WM_RESERVE
+2), a storm of single-LBA trims can keep 12 records in the FIFO while the one journal unit waits for a system
+superblock. GC's relocations still land, and the erase record of the victim they finish lets the system stream take a
+superblock (``make test TESTS=headroom_journal_floor`` runs this storm).
 
 Retirement records come from two places. A program failure retires its plane at the drop page *D* (see `Footers`_).
 An erase failure outside format retires each failed plane with field c set to 0, which marks the block bad for every

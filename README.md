@@ -319,6 +319,17 @@ weakness found on the way, with its reason.
   stream's level until the pool rises (found by reasoning, no test). In `erase_fail` the system stream never asked
   for a superblock while an erase failure's record waited, so no test reaches that grant (seen with a temporary
   probe).
+- A trim that waits for journal room holds back host map changes, and GC's relocations pass it only while the journal
+  has no room (`doc/durability.rst`, Journal). A relocation of an LBA inside the waiting trim's range is still
+  discarded, so a victim holding such an LBA finishes only once the trim has walked it. If the journal then waits for
+  a system superblock at the host floor, with no other victim to bring an erase record, the block stops (found by
+  reasoning, no test). The trims of `headroom_journal_floor` cover LBAs that are already unmapped and do not reach
+  this case.
+- The system stream may take the pool down to WM_RESERVE for one waiting erase record, and the erase behind it pays
+  the superblock back. That superblock can be filled before the record's unit gets a slot, by padded journal units
+  ahead of the record and by a running checkpoint's units, and the pool then stays at WM_RESERVE with the record
+  unprogrammed. Seed 3 of `headroom_journal_floor_ring16` (listed) stops this way, seen with a temporary probe. Its
+  seeds 1 and 4 and `headroom_retire_journal_ring16` stop at the same free count and were not probed.
 - GC and cold share one superblock of headroom above the erase record's. The write point that gets it finishes its
   victim and that erase frees a superblock for the other, which holds only while one superblock holds a victim's
   units. A wear or refresh victim with every unit valid, relocated into a superblock with bad planes, can need a
