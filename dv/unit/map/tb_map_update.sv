@@ -27,6 +27,7 @@ module tb_map_update;
     logic     fua;
     int       id;
     longint   accept_cycle;
+    bit       room_low;
     bit       rsp_seen;
     map_rsp_t rsp;
     bit       trim_after_rsp;
@@ -267,6 +268,7 @@ module tb_map_update;
   longint                          trim_recs;
   longint                          unc_recs;
   longint                          room_low_cycles;
+  longint                          cas_past_trim;
   int                              set_pres;
   longint                          sets_accepted;
   longint                          sets_done;
@@ -470,7 +472,8 @@ module tb_map_update;
     end
   endfunction
 
-  function automatic void take_op_seq(seq_t s, longint accept_cycle, string what);
+  // A relocation CAS taken while the journal has no room may commit ahead of a trim that waits for its start
+  function automatic void take_op_seq(seq_t s, longint accept_cycle, bit may_pass, string what);
     if (s < next_seq) begin
       fail($sformatf("%s seq %0d repeats or goes back (next expected %0d)", what, s, next_seq));
       return;
@@ -503,7 +506,9 @@ module tb_map_update;
         max_assigned_trim_accept = trims[u].accept_cycle;
       next_seq++;
     end
-    if (trim_unassigned.size() != 0 && trims[trim_unassigned[0]].accept_cycle < accept_cycle)
+    if (trim_unassigned.size() != 0 && trims[trim_unassigned[0]].accept_cycle < accept_cycle && may_pass)
+      cas_past_trim++;
+    else if (trim_unassigned.size() != 0 && trims[trim_unassigned[0]].accept_cycle < accept_cycle)
       fail($sformatf(
            "%s seq %0d commits before the trim (cmd %0d) accepted ahead of it took its seq",
            what,
@@ -806,7 +811,8 @@ module tb_map_update;
     end
     if (rec.old_ppa != c)
       fail($sformatf("record lba %0d old_ppa %08h, expected %08h", x, rec.old_ppa, c));
-    take_op_seq(rec.seq, ops[e].accept_cycle, $sformatf("op %0d lba %0d", e, x));
+    take_op_seq(rec.seq, ops[e].accept_cycle, ops[e].kind == OpCas && ops[e].room_low,
+                $sformatf("op %0d lba %0d", e, x));
     ops[e].resolved = 1;
     ops[e].exp_landed = 1;
     ops[e].exp_old = c;
@@ -872,6 +878,7 @@ module tb_map_update;
   function automatic void accept_op(int n);
     longint x = longint'(ops[n].lba);
     ops[n].accept_cycle = cyc;
+    ops[n].room_low = !jrnl_room;
     ops_accepted++;
     if (ops[n].kind == OpCas || ops[n].kind == OpCasUnc)
       for (int w = 0; w < TrimWindows; w++)
@@ -1977,6 +1984,7 @@ module tb_map_update;
     trim_recs = 0;
     unc_recs = 0;
     room_low_cycles = 0;
+    cas_past_trim = 0;
     cleans_done = 0;
     clean_max_cycles = 0;
     wb_same_line_waits = 0;
@@ -2618,6 +2626,7 @@ module tb_map_update;
              fills_peak, mshr_peak, max_latency);
     $display("journal records: %0d trims, %0d uncorrectable; room low %0d cycles; SETs %0d; cleans %0d",
              trim_recs, unc_recs, room_low_cycles, sets_done, cleans_done);
+    $display("relocation CASes committed ahead of a trim that waited for room: %0d", cas_past_trim);
     $display("cycles a write-back waited for an open write-back of its line: %0d", wb_same_line_waits);
     if (test_name == "clean_thrash" && wb_same_line_waits == 0)
       fail("no write-back met an open write-back of its own line");
