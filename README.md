@@ -310,20 +310,28 @@ weakness found on the way, with its reason.
 - Only failure handling takes the free pool below WM_RESERVE. Program failures that use up the whole reserve can
   still leave the pool empty with an erase held, which is the limit the reserve sets: `headroom_reserve_limit` (one
   die, WM_RESERVE 1) takes the pool to 0 on all four seeds, each fall with its exception 5, and the block then stops
-  granting write credits with 33 writes queued. The retirement record of a program failure that waits for the journal
-  does not let the system stream take the reserve, as an erase failure's does. `headroom_retire_journal` and its
-  `_ring16` line (listed) inject program failures with the pool at the host floor and the journal full, and stop
-  with every command open, but their controls without a failure stop too (next item), so the two causes are not
-  told apart. In `erase_fail` the system stream never asked for a superblock while an erase failure's record waited,
-  so no test reaches that grant.
-- A storm of single-LBA trims at the host floor stops the block with no failure injected (`headroom_journal_floor`
-  and its `_ring16` line, listed): on one die of 32 blocks of 4 pages at 28% OP with CKPT_INTERVAL 0, bursts of 300
-  trims of already trimmed LBAs whenever the free count is 4 or less leave 56 to 65 commands open and no flash
-  operation for 200,000 cycles, at a free count of 2 or 3 with STATUS 0x1D.
+  granting write credits with 33 writes queued. The retirement record of a program failure that waits for the
+  journal does not let the system stream take the reserve, as an erase failure's does. `headroom_retire_journal` and
+  its `_ring16` line (listed) inject program failures with the pool at the host floor and the journal full. Seed 2
+  of the first passes. Its seeds 1 and 3 and the `_ring16` line stop with commands open, and the `_ring16` control
+  without a failure stops too (see the erase record's superblock below), so the causes are not told apart. In
+  `erase_fail` the system stream never asked for a superblock while an erase failure's record waited, so no test
+  reaches that grant.
 - On `headroom_journal_floor_no_trims` (listed) the valid counters of two superblocks differ from their DRAM bitmaps
   by one die-page at the end-of-test check with GC idle, although the counters add up to the mapped LBAs and every
   LBA reads back. After a further 300,000 cycles they agree, so bitmap write-back lags far longer than the 64 quiet
   cycles `doc/durability.rst` gives.
+- A trim that waits for journal room holds back host map changes, and GC's relocations pass it only while the journal
+  has no room (`doc/durability.rst`, Journal). A relocation of an LBA inside the waiting trim's range is still
+  discarded, so a victim holding such an LBA finishes only once the trim has walked it. If the journal then waits for
+  a system superblock at the host floor, with no other victim to bring an erase record, the block stops (found by
+  reasoning, no test). The trims of `headroom_journal_floor` cover LBAs that are already unmapped and do not reach
+  this case.
+- The system stream may take the pool down to WM_RESERVE for one waiting erase record, and the erase behind it pays
+  the superblock back. That superblock can be filled before the record's unit gets a slot, by padded journal units
+  ahead of the record and by a running checkpoint's units, and the pool then stays at WM_RESERVE with the record
+  unprogrammed. Seed 3 of `headroom_journal_floor_ring16` (listed) stops this way, seen with a temporary probe. Its
+  seeds 1 and 4 and `headroom_retire_journal_ring16` stop at the same free count and were not probed.
 - GC and cold share one superblock of headroom above the erase record's. The write point that gets it finishes its
   victim and that erase frees a superblock for the other, which holds only while one superblock holds a victim's
   units. `headroom_full_victim` relocates full wear and refresh victims into superblocks with bad planes (up to 37
