@@ -104,24 +104,23 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 ## Measured results
 
 The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in a run of the
-whole suite on the merged design: 291 passed, 7 failed, 6 listed. The seven were new `idle_settle` lines. Later
-commits changed the known-failure list and documents, and stopped GC when it has no ordinary victim, after which the
-seven pass. Only the tests of that change were run again on it. The timing figures come from the synthesized netlist
-at the slow corner (`doc/synthesis.rst`), which was last made before this round's changes, except the
-place-and-route rows of the registers and the watermark controller, which were run on this round's design (the
-watermark controller's with that stop). Only some units have been placed and routed, one at a time (`make pnr`), so
-the figures do not show that the design closes at 450 MHz.
+whole suite on the merged design: 345 passed, 1 failed, 11 listed. The failure was a listed line whose probe no longer
+reaches its case, and three listed lines passed; the known-failure list now gives all four as they ran. The timing
+figures come from the synthesized netlist at the slow corner (`doc/synthesis.rst`), which was last made before the
+last two rounds' changes, except the place-and-route rows of the registers and the watermark controller, which were
+run on those rounds' designs. Only some units have been placed and routed, one at a time (`make pnr`), so the figures
+do not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
 |---|---|---|
 | map path accepts one host command per 8 cycles or fewer (150-cycle DRAM, about 50% map hits, AXI backpressure, 64 commands) | without GC: 4.43 cycles per command at a 0.56 hit rate, MSHR peak 47, 32 fills outstanding, AXI 0.21 read and 0.19 write beats per cycle | `map_throughput` |
-| the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 5.16 cycles per command at a 0.46 hit rate, relocations in flight peak 115 and mean 81.0 | `map_throughput_gc_full` |
-| the same on 4 dies, where the dies are busy about two thirds of the window | 8.68 cycles per command at a 0.59 hit rate, relocations in flight peak 128 and mean 34.6, dies busy 0.71 of the window: missed, listed (the flash bounds it there) | `map_throughput_gc` |
+| the same, with GC running and up to 128 relocations in flight, on the specification's 8 channels of 8 dies | 5.17 cycles per command at a 0.46 hit rate, relocations in flight peak 110 and mean 81.2 | `map_throughput_gc_full` |
+| the same on 4 dies, where the dies are busy about two thirds of the window | 8.71 cycles per command at a 0.59 hit rate, relocations in flight peak 128 and mean 32.3, dies busy 0.70 of the window: missed, listed (the flash bounds it there) | `map_throughput_gc` |
 | the same without GC, with checkpoints running back to back | 4.82 cycles per command at a 0.55 hit rate with 5 checkpoints completed in the window, and 4.63 while the map clean swept | `map_throughput_ckpt` |
 | write amplification within 5% of the C model (28% over-provisioning, 80 blocks of 64 pages), every programmed unit on both sides | block 2.099, model 2.005, 4.7% apart, mean valid units at pick 513.6 against 465.8, with every erase waiting for its journaled record | `gc_steady` |
 | flat throughput over every window of 1,024 commands at 28%, free pool above the reserve | worst window 0.769 of the mean (0.0235 writes per cycle), free pool at 3 or more with the reserve at 1 | `flat_28` |
 | the same at 7% | worst window 0.783 of the mean (0.0072 writes per cycle), free pool at 3 or more | `flat_7` |
-| the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.510 of the mean (0.0110 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
+| the same through a drop from 28% to 7% (the run the test plan defines) | worst window 0.505 of the mean (0.0111 writes per cycle), free pool at 3 or more: missed, listed | `flat_28_to_7` |
 | no read waits behind more than one GC program on its die | at most 1, counted from command acceptance (3,940 reads sent to dies, 46 behind one) | `read_latency_gc` |
 | map cache hit in 12 cycles or fewer | 6 cycles for reads, 9 for writes, held by an assertion in every test | `map_unit_read_hit` |
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
@@ -144,7 +143,7 @@ weakness found on the way, with its reason.
 ### Targets missed
 
 - With GC running on 4 dies (`map_throughput_gc`) the block takes more than 8 cycles per command (Measured
-  results), because the dies are busy about 0.71 of the window there and bound the rate. The requirement's figure is
+  results), because the dies are busy about 0.70 of the window there and bound the rate. The requirement's figure is
   measured on the specification's 8 channels of 8 dies (`map_throughput_gc_full`), which meets it. The testbench's
   stimulus depends on the order in which processes run within a time step (the bench models use blocking
   assignments in clocked processes, `lint/benches.vlt`), so a testbench change that only adds a clocked process can
@@ -165,13 +164,10 @@ weakness found on the way, with its reason.
   system die-page of pads whenever no other record shares the unit. A superblock whose page 0 was torn at a cut is
   erased by rebuild without a record, so its count can run one ahead of its dies for every cut that tears it again
   before that erase completes (review row D10).
-- Journaling every erase before it is issued costs host write rate. On its seed `flat_28` fell from 0.0266 to
-  0.0217 writes per cycle (worst window 0.888 and 0.859 of the mean, both above the target), measured on the design
-  before and after the change. `flat_7` now gives 0.0056 writes per cycle and a worst window of 0.765, close to the
-  target of 0.70, against 0.0074 and 0.902 in the earlier suite run (the design before the change was not run again
-  there). An erase that waited for its record only at its return to the pool would overlap the
-  journal program with the erase, but a cut in between would leave that superblock one count low. Since the erase
-  barrier asks for the journal unit only once its victim is durable, `flat_28` gives 0.0235 writes per cycle.
+- Journaling every erase before it is issued costs host write rate (Measured results give the figures with it). An
+  erase that waited for its record only at its return to the pool would overlap the journal program with the erase,
+  but a cut in between would leave that superblock one count low. Since the erase barrier asks for the journal unit
+  only once its victim is durable, `flat_28` gives 0.0235 writes per cycle.
 - The erase barrier holds 16 finished victims and 16 recorded superblocks. More than 32 victims finishing within
   one journal program, for example empty superblocks picked in a row after a very large trim, would overflow it
   (VictimQueueNoOverflow). No test makes such a burst. An erase record also needs room in the system stream, which
@@ -311,16 +307,11 @@ weakness found on the way, with its reason.
   still leave the pool empty with an erase held, which is the limit the reserve sets: `headroom_reserve_limit` (one
   die, WM_RESERVE 1) takes the pool to 0 on all four seeds, each fall with its exception 5, and the block then stops
   granting write credits with 33 writes queued. The retirement record of a program failure that waits for the
-  journal does not let the system stream take the reserve, as an erase failure's does. `headroom_retire_journal` and
-  its `_ring16` line (listed) inject program failures with the pool at the host floor and the journal full. Seed 2
-  of the first passes. Its seeds 1 and 3 and the `_ring16` line stop with commands open, and the `_ring16` control
-  without a failure stops too (see the erase record's superblock below), so the causes are not told apart. In
-  `erase_fail` the system stream never asked for a superblock while an erase failure's record waited, so no test
-  reaches that grant.
-- On `headroom_journal_floor_no_trims` (listed) the valid counters of two superblocks differ from their DRAM bitmaps
-  by one die-page at the end-of-test check with GC idle, although the counters add up to the mapped LBAs and every
-  LBA reads back. After a further 300,000 cycles they agree, so bitmap write-back lags far longer than the 64 quiet
-  cycles `doc/durability.rst` gives.
+  journal does not let the system stream take the reserve, as an erase failure's does. `headroom_retire_journal`
+  injects 8 program failures with the pool at the host floor and the journal full and passes, every record reaching
+  flash, but its `_ring16` line (listed) never finds the journal full at the host floor, so it does not reach its
+  case. In `erase_fail` the system stream never asked for a superblock while an erase failure's record waited, so no
+  test reaches that grant.
 - A trim that waits for journal room holds back host map changes, and GC's relocations pass it only while the journal
   has no room (`doc/durability.rst`, Journal). A relocation of an LBA inside the waiting trim's range is still
   discarded, so a victim holding such an LBA finishes only once the trim has walked it. If the journal then waits for
@@ -330,14 +321,14 @@ weakness found on the way, with its reason.
 - The system stream may take the pool down to WM_RESERVE for one waiting erase record, and the erase behind it pays
   the superblock back. That superblock can be filled before the record's unit gets a slot, by padded journal units
   ahead of the record and by a running checkpoint's units, and the pool then stays at WM_RESERVE with the record
-  unprogrammed. Seed 3 of `headroom_journal_floor_ring16` (listed) stops this way, seen with a temporary probe. Its
-  seeds 1 and 4 and `headroom_retire_journal_ring16` stop at the same free count and were not probed.
+  unprogrammed. A temporary probe saw this stop on `headroom_journal_floor_ring16` before erase records shared
+  journal units. On the design now its four seeds never find the journal full at the host floor and the line
+  (listed) does not reach its case, so no test produces the stop.
 - GC and cold share one superblock of headroom above the erase record's. The write point that gets it finishes its
   victim and that erase frees a superblock for the other, which holds only while one superblock holds a victim's
-  units. `headroom_full_victim` relocates full wear and refresh victims into superblocks with bad planes (up to 37
-  per seed, several outgrowing the superblock they opened) and passes at 28% OP on one and two dies and on 8 pages,
-  but at 7% OP (`headroom_full_victim_op7`, listed) seeds 9 and 10 stop with 56 commands open at a free count of 2
-  or 3, where the same bad planes without forced victims never stopped.
+  units. `headroom_full_victim` relocates full wear and refresh victims into superblocks with bad planes at 28% and
+  7% OP, on one and two dies and on 8 pages (at 7%, 38 full victims on one seed, 18 of them into a superblock with
+  bad planes and 6 holding more units than one) and passes, so the case is reached but has not stopped the block.
 
 ### Layout
 
