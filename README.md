@@ -420,7 +420,7 @@ weakness found on the way, with its reason.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), and m09 and
-  m91 are waived (see above). Rows m51 to m53, m71, m73, m116 (the smallest-geometry check), m117 (the urgent cap), m118, m119 (the validity tracker's hold on the victim selector's event queue), m120 (the free pool's low-water mark), m121 (the release of the futile-victim holds at the pool floor) and m122 (GC's stop when it has no ordinary victim) were chosen by hand, beside the drawn rows of their units, and m118 (GC let into the erase record's headroom) is killed only by the superblock manager's RecordHeadroomKept assertion (in `reserve_soak_one_die`), since the testbench's own checks pass with it. A copy with m118 also fails the `grant_levels` proof, and one with m119 fails `event_queue` (`doc/verification.rst`). In the last CI run m114 survived `wear_level` and `format_twice`, and m118 and m119 survived their tests, once the capacity rule changed the LBA counts; m114 is now also run against `wear_level_nogap`, m118 against `reserve_soak_one_die`, and `reserve_soak_event_queue_no_hot_cold` gained seed 21, which kill them (each run alone). m19, m20, m43
+  m91 are waived (see above). Rows m51 to m53, m71, m73, m116 (the smallest-geometry check), m117 (the urgent cap), m118, m119 (the validity tracker's hold on the victim selector's event queue), m120 (the free pool's low-water mark), m121 (the release of the futile-victim holds at the pool floor) and m122 (GC's stop when it has no ordinary victim) were chosen by hand, beside the drawn rows of their units, and m118 (GC let into the erase record's headroom) is killed only by the superblock manager's RecordHeadroomKept assertion (in `reserve_soak_one_die`), since the testbench's own checks pass with it. A copy with m118 also fails the `grant_levels` proof, and one with m119 fails `event_queue` (`doc/verification.rst`). m114 is run against `wear_level_nogap` as well as `wear_level` and `format_twice`, m118 against `reserve_soak_one_die`, and m119 against `reserve_soak_event_queue_no_hot_cold`, whose seed 37 fills the victim selector's event queue past its hold level on the design where erase records share journal units (seeds 20 and 21 no longer did, and m119 survived them in a CI run). m19, m20, m43
   and m72 left the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
   format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
   design before the allocator's hang fix, and afterwards only the allocator and register rows were run again, and
