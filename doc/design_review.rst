@@ -894,8 +894,8 @@ copy-dones. Every case was worked from the documents and none was run by the rev
        superblocks, so FORMAT_BUSY stays high until reset
      - high
      - fixed. FORMAT and REBUILD_CTRL.START refuse a geometry whose superblocks that can hold data number
-       ``2W + WM_RESERVE + 3`` or fewer (``interface.rst``, Power-on sequence), so a drive with WM_RESERVE 2
-       needs 16 blocks per plane
+       ``2W + WM_RESERVE + 2 + max(CKPT_SB - 1, 1)`` or fewer (``interface.rst``, Power-on sequence), so a drive
+       with WM_RESERVE 2 and CKPT_SB 2 or less needs 16 blocks per plane
      - ``format_geometry_too_small``, ``format_geometry_too_small_no_hot_cold``
    * - RC2
      - Firmware writes a new BBT_BASE for the next format. A plane that fails during the drain gets its row at the

@@ -406,16 +406,20 @@ module hsw_regs
   assign written.wm_reserve       = wm_reserve_q[FreeCountWidth-1:0];
 
   // Smallest drive: the superblocks that can hold data must outnumber the reserve and those held back for the
-  // anchors, the write points, the format checkpoint and GC. The flag is registered, which is safe because a write
-  // of GEO_BLOCKS or WM_RESERVE is at least two cycles ahead of the access phase of the next FORMAT or START.
+  // anchors, the write points, GC and the closed superblocks of the first checkpoint. That checkpoint fills the
+  // system stream's open superblock and CKPT_SB - 1 more, of which the last stays open, and we keep at least one
+  // closed. The flag is registered, which is safe because a write of GEO_BLOCKS, WM_RESERVE or WM_METER is at least
+  // two cycles ahead of the access phase of the next FORMAT or START.
   localparam int unsigned WritePoints = HotColdEn ? 4 : 3;
-  localparam int unsigned HeldBlocks = 2 + 2 * WritePoints + 1 + 2;
+  localparam int unsigned HeldBlocks = 2 + 2 * WritePoints + 2;
 
+  logic [4:0]  ckpt_closed;
   logic [13:0] blocks_held;
   logic [13:0] blocks_usable;
   logic        blocks_enough_q;
 
-  assign blocks_held   = {1'b0, wm_reserve_q[12:0]} + 14'(HeldBlocks);
+  assign ckpt_closed   = (wm_meter_q[20:16] > 5'd2) ? wm_meter_q[20:16] - 5'd1 : 5'd1;
+  assign blocks_held   = {1'b0, wm_reserve_q[12:0]} + 14'(HeldBlocks) + 14'(ckpt_closed);
   assign blocks_usable = {1'b0, geo_blocks_q[12:0]} - 14'(geo_blocks_q[12:0] == 13'd4096);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
