@@ -564,7 +564,7 @@ Top-level tests
      - FORMAT at the bounds of the geometry registers, on both builds: one die of 24 blocks of 4 pages, the smallest
        blocks per plane (2W + WM_RESERVE + 6) of one die of 4 pages at WM_RESERVE 0, 1, 2 and 200, the largest
        WM_RESERVE that one die of 24 blocks and 2 channels of 2 dies of 16 blocks accept, 897 blocks with WM_RESERVE
-       883 (885 without the cold stream), where CKPT_SB is 3, and 8 channels of 8 dies at the smallest blocks for
+       882 (884 without the cold stream), where CKPT_SB is 3, and 8 channels of 8 dies at the smallest blocks for
        WM_RESERVE 1. Each neighbour outside a bound (one block fewer and 4,097 blocks, WM_RESERVE one higher, 3 and
        1,025 pages, 0 and 9 channels or dies) must raise one configuration error at FORMAT and at START and start
        nothing. The format must end within 4 x GEO_BLOCKS x (tERASE + tPROG) + 100,000 cycles with no exception. Every

@@ -456,8 +456,9 @@
 
   // ---------------------------------------------------------------------------
   // The smallest geometry that FORMAT and REBUILD_CTRL.START accept. The superblocks that can hold data (all but
-  // the anchor superblocks 0 and 1, and 4,095 where the geometry has it) must outnumber 2W + WM_RESERVE + 3, which
-  // gives the blocks per plane below on a geometry without superblock 4,095.
+  // the anchor superblocks 0 and 1, and 4,095 where the geometry has it) must outnumber 2W + WM_RESERVE + 3 while
+  // CKPT_SB is 2 or less, as in these tests, which gives the blocks per plane below on a geometry without
+  // superblock 4,095.
   function automatic int unsigned smallest_legal_blocks();
     return 2 + 2 * (HotColdEn ? 4 : 3) + wm_reserve + 3 + 1;
   endfunction

@@ -22,6 +22,21 @@
     return (2 * ((lbas + 1023) / 1024 + 2 * ((blocks + 127) / 128)) + 64 + sb_units - 1) / sb_units;
   endfunction
 
+  // Superblocks held back from host data besides the anchors and the reserve: the write points, the two above the
+  // reserve and the closed ones of the first checkpoint, max(CKPT_SB - 1, 1). FORMAT is legal when the superblocks
+  // that can hold data outnumber these and the reserve.
+  function automatic int unsigned geo_held(input int unsigned ckpt_sb);
+    return 2 * geo_writers() + 2 + ((ckpt_sb > 2) ? ckpt_sb - 1 : 1);
+  endfunction
+
+  // LBA_COUNT as the test takes it: the line's own, 28% of the capacity, or half a superblock where there is none
+  function automatic int unsigned geo_test_lbas(input int unsigned given);
+    int unsigned sb_units = geo_superblock_units();
+    longint unsigned capacity = capacity_units(64'(geo_data_superblocks(geo_blocks)) * sb_units);
+    if (given != 0) return given;
+    return (capacity == 0) ? sb_units / 2 : 32'(capacity * (100 - op_pct) / 100);
+  endfunction
+
   // One illegal value in one register: FORMAT with ENABLE set and then REBUILD_CTRL.START must each raise one
   // configuration error and start nothing, with CTRL left at 0. The legal value is written back afterwards.
   task automatic geo_refuse(input string what, input logic [11:0] addr, input logic [31:0] bad,
@@ -143,38 +158,48 @@
   endtask
 
   // The geometry comes from the plusargs. +geo_smallest takes the smallest blocks per plane that the rule accepts at
-  // WM_RESERVE (2W + WM_RESERVE + 6), and +geo_reserve_max the largest WM_RESERVE that it accepts at the blocks given.
-  // The +geo_refuse_* options name the neighbours that must be refused first. LBA_COUNT follows the capacity rule,
-  // and where the rule gives none it is half a superblock, which the limit's one superblock of host data holds.
+  // WM_RESERVE (2W + WM_RESERVE + 6 while CKPT_SB is 2 or less), and +geo_reserve_max the largest WM_RESERVE that it
+  // accepts at the blocks given. CKPT_SB follows its rule, which depends on the blocks and LBA_COUNT, and LBA_COUNT on
+  // the reserve, so we repeat until the three agree. The +geo_refuse_* options name the neighbours that must be
+  // refused first. LBA_COUNT follows the capacity rule, and where the rule gives none it is half a superblock, which
+  // the limit's one superblock of host data holds.
   task automatic test_geo_bound();
     int unsigned writers = geo_writers();
-    int unsigned sb_units, data_sbs, ckpt_expect, burst;
+    int unsigned sb_units, data_sbs, ckpt_expect, burst, lbas;
+    int unsigned ckpt_guess = 0;
+    int unsigned ckpt_rule = 0;
+    int unsigned rounds = 0;
     longint unsigned capacity, bound, per_sb;
     logic [31:0] fc;
     bit smallest = $test$plusargs("geo_smallest");
     bit reserve_max = $test$plusargs("geo_reserve_max");
 
-    if (smallest) geo_blocks = 2 * writers + wm_reserve + 6;
-    if (reserve_max) wm_reserve = geo_blocks - 2 * writers - 6;
+    sb_units = geo_superblock_units();
+    do begin
+      ckpt_guess = ckpt_rule;
+      if (smallest) geo_blocks = 2 + geo_held(ckpt_guess) + wm_reserve + 1;
+      if (reserve_max) wm_reserve = geo_data_superblocks(geo_blocks) - geo_held(ckpt_guess) - 1;
+      lbas = geo_test_lbas(geo_lba_count);
+      ckpt_rule = geo_ckpt_sb(lbas, geo_blocks, sb_units);
+      rounds++;
+    end while (ckpt_rule != ckpt_guess && rounds < 8);
     data_sbs = geo_data_superblocks(geo_blocks);
-    if (data_sbs <= 2 * writers + wm_reserve + 3) begin
-      tb_error($sformatf("geo_bound: conditions unmet, %0d data superblocks do not exceed 2W + WM_RESERVE + 3 = %0d",
-                         data_sbs, 2 * writers + wm_reserve + 3));
+    capacity = capacity_units(64'(data_sbs) * sb_units);
+    geo_lba_count = lbas;
+    reset_policy_settings();
+    if (data_sbs <= geo_held(wm_ckpt_sb) + wm_reserve) begin
+      tb_error($sformatf("geo_bound: conditions unmet, %0d data superblocks do not exceed %0d held back and WM_RESERVE %0d (CKPT_SB %0d)",
+                         data_sbs, geo_held(wm_ckpt_sb), wm_reserve, wm_ckpt_sb));
       finish_test();
     end
-    sb_units = geo_superblock_units();
-    capacity = capacity_units(64'(data_sbs) * sb_units);
-    if (geo_lba_count == 0)
-      geo_lba_count = (capacity == 0) ? sb_units / 2 : 32'(capacity * (100 - op_pct) / 100);
-    reset_policy_settings();
     $display("geo_bound: %0d x %0d dies, %0d blocks, %0d pages, W %0d, WM_RESERVE %0d, S %0d, %0d data superblocks against a limit of %0d, capacity %0d units, LBA_COUNT %0d, CKPT_SB %0d",
              geo_channels, geo_dies_per_channel, geo_blocks, geo_pages, writers, wm_reserve, sb_units, data_sbs,
-             2 * writers + wm_reserve + 3, capacity, geo_lba_count, wm_ckpt_sb);
+             geo_held(wm_ckpt_sb) + wm_reserve, capacity, geo_lba_count, wm_ckpt_sb);
 
-    // One die of 4 pages has S = 64 - 16 = 48. At the smallest legal 897 blocks per plane WM_RESERVE is 897 - 2W - 6,
-    // 883 with W = 4 and 885 with W = 3, and 896 blocks are refused. CKPT_SB is then
+    // One die of 4 pages has S = 64 - 16 = 48. With 24 or 48 LBAs, 897 blocks per plane give CKPT_SB
     // ceil((2 x (ceil(24 / 1024) + 2 x ceil(897 / 128)) + 64) / 48) = ceil(98 / 48) = 3, where 896 blocks give
-    // ceil(94 / 48) = 2, so the first checkpoint may fill three superblocks against the limit's two.
+    // ceil(94 / 48) = 2. The first checkpoint then leaves two closed superblocks, so the largest WM_RESERVE at 897
+    // blocks is 897 - 2 - 2W - 2 - 2 - 1, that is 882 with W = 4 and 884 with W = 3.
     if ($value$plusargs("geo_ckpt_sb=%d", ckpt_expect) && wm_ckpt_sb != ckpt_expect) begin
       tb_error($sformatf("geo_bound: conditions unmet, CKPT_SB is %0d by the rule, the line names %0d", wm_ckpt_sb,
                          ckpt_expect));
