@@ -817,29 +817,28 @@ Power-on sequence
    configuration error instead.
 5. When STATUS.READY is 1, set CTRL.ENABLE. The host command port becomes ready and write credits start.
 
-A drive must also have enough superblocks to run. Besides the anchor superblocks 0 and 1, and superblock 4,095
-where the geometry has it, some superblocks can never hold host data. These are the open and pre-opened superblock
-of each of the *W* write points (4 with ``HotColdEn`` and 3 without), the WM_RESERVE superblocks of the reserve, the
-two that host and system grants leave above the reserve for GC, and the closed superblocks of the first checkpoint.
-That checkpoint fills CKPT_SB superblocks (see `Garbage collection and throttle`_), the system stream's open one
-and ``CKPT_SB - 1`` more, and the last of them stays open. It therefore leaves ``CKPT_SB - 1`` closed superblocks,
-and we count at least one. The journal superblocks that later wait for a checkpoint are not counted here, since the
-urgent watermarks' room covers them. At least one superblock must be left for host data, so FORMAT and
-REBUILD_CTRL.START raise a configuration error unless the superblocks that can hold data (GEO_BLOCKS less 2, or less
-3 at 4,096 blocks) number more than ``2W + WM_RESERVE + 2 + max(CKPT_SB - 1, 1)``. The check compares the written
-registers only (GEO_BLOCKS, WM_RESERVE and the CKPT_SB field of WM_METER), so bad blocks play no part in it, and
-LBA_COUNT enters it only through the CKPT_SB that firmware derives from it. Firmware must therefore write CKPT_SB by
-its rule before the FORMAT or START. A smaller value lets the check accept a geometry on which the first checkpoint
-leaves more closed superblocks than it counts.
+A drive must also have enough superblocks to run. Besides the anchor superblocks 0 and 1, and superblock 4,095 where
+the geometry has it, some superblocks can never hold host data. These are the open and pre-opened superblock of each
+of the *W* write points (4 with ``HotColdEn`` and 3 without), the WM_RESERVE superblocks of the reserve, the two that
+host and system grants leave above the reserve for GC, and the closed superblocks of the first checkpoint. That
+checkpoint fills CKPT_SB superblocks (see `Garbage collection and throttle`_), the system stream's open one and
+``CKPT_SB - 1`` more, and the last of them stays open. It therefore leaves ``CKPT_SB - 1`` closed superblocks, and we
+count at least one. The journal superblocks that later wait for a checkpoint are not counted here, so the limit lets
+the format finish and the host write, but it does not keep a drive at the limit running under sustained overwrite. At
+least one superblock must be left for host data, so FORMAT and REBUILD_CTRL.START raise a configuration error unless
+the superblocks that can hold data (GEO_BLOCKS less 2, or less 3 at 4,096 blocks) number more than
+``2W + WM_RESERVE + 2 + max(CKPT_SB - 1, 1)``. The check compares the written registers only (GEO_BLOCKS, WM_RESERVE
+and the CKPT_SB field of WM_METER), so bad blocks play no part in it, and LBA_COUNT enters it only through the CKPT_SB
+that firmware derives from it. Firmware must therefore write CKPT_SB by its rule before the FORMAT or START. A smaller
+value lets the check accept a geometry on which the first checkpoint leaves more closed superblocks than it counts.
 
 For example, with WM_RESERVE 2 and CKPT_SB 2 or less a drive needs 16 blocks per plane, or 14 without ``HotColdEn``,
 whatever its channels, dies and pages. With LBA_COUNT within the capacity, CKPT_SB is at most 2 at this limit, except
 on one die of 4 to 7 pages with more than 896 blocks per plane. One die of 897 blocks of 4 pages (S = 48) with up to
 1,024 LBAs has CKPT_SB ``ceil((2 x (1 + 2 x 8) + 64) / 48) = 3``, so it takes a WM_RESERVE of 882 at most, or 884
-without ``HotColdEn``. Note also that the limit only lets the format finish and the host write. On one die of 4 pages
-(S = 48), where each checkpoint fills two superblocks, a drive at the limit gets a capacity from the rule of
-`Capacity and over-provisioning`_ that GC cannot serve at 28% OP, because the system stream and the headroom above the
-reserve take most of its spare superblocks.
+without ``HotColdEn``. On one die of 4 pages (S = 48), where each checkpoint fills two superblocks, a drive at the
+limit gets a capacity from the rule of `Capacity and over-provisioning`_ that GC cannot serve at 28% OP, because the
+system stream and the headroom above the reserve take most of its spare superblocks.
 
 Because the anchor superblocks are erased first, a cut during format normally leaves no valid anchor, and rebuild
 then fails with info 1. A block that the bad-block rows mark bad is not erased, though, and it keeps the anchors it

@@ -560,7 +560,7 @@ Top-level tests
        WM_RESERVE 3 must each raise one configuration error, start nothing and keep CTRL. The smallest legal geometry
        with a capacity by the rule (one die of 4 pages) is then formatted, every LBA at 28% written, overwritten twice
        over at random and flushed, and the idle drive must settle as in ``urgent_idle_exit_small``
-   * - ``geo_bound_*`` (22 lines)
+   * - ``geo_bound_*`` (24 lines)
      - FORMAT at the bounds of the geometry registers, on both builds: one die of 24 blocks of 4 pages, the smallest
        blocks per plane (2W + WM_RESERVE + 6) of one die of 4 pages at WM_RESERVE 0, 1, 2 and 200, the largest
        WM_RESERVE that one die of 24 blocks and 2 channels of 2 dies of 16 blocks accept, 897 blocks with WM_RESERVE
@@ -573,7 +573,8 @@ Top-level tests
        reach GC_ACTIVE and GC_URGENT 0 within the dies' time to relocate and erase every superblock not free four
        times, and keep them 0 with no flash operation or AXI burst for 100,000 cycles, with the free count at or
        above WM_RESERVE. A flushed burst, a power cut and a rebuild follow. Four ``_one_superblock`` lines write a
-       whole superblock of LBAs at the smallest geometry of WM_RESERVE 2 and of the CKPT_SB 3 case
+       whole superblock of LBAs at the smallest geometry of WM_RESERVE 2 and of the CKPT_SB 3 case, and two
+       ``_long_burst`` lines make the burst 400 writes at the smallest geometry of WM_RESERVE 2 (known failures)
    * - ``later_bbt_drain_fail``
      - RC2: GC running on slow dies, the bad-block rows copied to a new base and BBT_BASE written, then a FORMAT, and
        the next program and erase that finish in the drain fail. After READY the row at the new base must mark each

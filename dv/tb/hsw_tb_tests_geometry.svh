@@ -162,7 +162,7 @@
   // accepts at the blocks given. CKPT_SB follows its rule, which depends on the blocks and LBA_COUNT, and LBA_COUNT on
   // the reserve, so we repeat until the three agree. The +geo_refuse_* options name the neighbours that must be
   // refused first. LBA_COUNT follows the capacity rule, and where the rule gives none it is half a superblock, which
-  // the limit's one superblock of host data holds.
+  // the limit's one superblock of host data holds. +geo_burst sets the writes of the burst after the idle phase.
   task automatic test_geo_bound();
     int unsigned writers = geo_writers();
     int unsigned sb_units, data_sbs, ckpt_expect, burst, lbas;
@@ -262,6 +262,7 @@
 
     // a second burst after the idle phase, flushed, then a cut and a rebuild
     burst = (geo_lba_count / 4 > 16) ? geo_lba_count / 4 : 16;
+    void'($value$plusargs("geo_burst=%d", burst));
     for (int unsigned i = 0; i < burst; i++) begin
       u_host.push_write($urandom_range(geo_lba_count - 1));
       feed(64);

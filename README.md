@@ -292,14 +292,20 @@ weakness found on the way, with its reason.
   (listed). A bad-block row written in a format's drain goes to the old BBT_BASE when firmware has moved it, and the
   format erases that block again (`later_bbt_drain_fail`, RC2). WM_RAW_UNITS, WM_RAW_RECIP and WM_METER written ahead for the next format
   change the running drive's watermarks at once, as documented (`later_wm_run_time`, RC6).
-- Where one die of 4 to 7 pages reaches the smallest-geometry limit only through a WM_RESERVE of 883 or more, the
-  first checkpoint fills three superblocks and the limit is one short. On one die of 897 blocks of 4 pages at
-  WM_RESERVE 883 (885 without the cold stream), where CKPT_SB is 3, `geo_bound_ckpt3` formats in 370,989 cycles
-  and its 24 LBAs are written, checkpointed, cut and rebuilt. With 48 LBAs, one superblock
-  (`geo_bound_ckpt3_one_superblock` and its twin, listed), a requested checkpoint stays busy for 800,000 cycles with
-  the free count at WM_RESERVE + 1 or + 2, and a flushed burst after it hangs. By the CKPT_SB rule with fewer than
-  1,025 LBAs, 5, 6 and 7 pages reach CKPT_SB 3 only above 1,920, 2,944 and 3,968 blocks, which the testbench's
-  bitmap area of 1,792 superblocks does not hold, so only 4 pages are run.
+- The smallest-geometry check counts the closed superblocks of the first checkpoint from CKPT_SB as firmware wrote
+  it. A CKPT_SB below its rule lets FORMAT accept a geometry whose first checkpoint leaves more closed superblocks
+  than the check counts, and no test runs such a drive. One die of 897 blocks of 4 pages, where CKPT_SB is 3, takes
+  a WM_RESERVE of 882 at most (884 without the cold stream). There `geo_bound_ckpt3` (24 LBAs) and
+  `geo_bound_ckpt3_one_superblock` (48 LBAs, one superblock) and their twins format in 370,989 cycles (`make test`),
+  and their LBAs are written, checkpointed, cut and rebuilt. Their flushed second burst of 16 writes completes in
+  312 to 479 cycles. A burst of 400 overwrites in its place hangs, though, on the smallest geometry of WM_RESERVE 2
+  with 24 LBAs (`geo_bound_blocks_reserve2_long_burst` and its twin, listed). The host stream then holds no
+  superblock and the free count sits at its level, GC has no closed superblock to take because the host data sits in
+  the superblocks of the GC and cold write points, and the system stream requests no checkpoint because no more than
+  CKPT_SB + 1 of its superblocks are closed. Runs outside the test list saw the same with 48 LBAs and at 897 blocks
+  with WM_RESERVE 882 (884 without the cold stream). By the CKPT_SB rule with fewer than 1,025 LBAs, 5, 6 and 7
+  pages reach CKPT_SB 3 only above 1,920, 2,944 and 3,968 blocks, which the testbench's bitmap area of 1,792
+  superblocks does not hold, so only 4 pages are run.
 - The reserve soak (`reserve_soak_*`) passes on its 12 lines, and on extra seeds of three of them (40 to 42, 21, 22
   and 26 to 28, 23 to 25) that failed before the reserve rule changed. Its two lines with program failures only check
   that exception 5 follows a failure.
