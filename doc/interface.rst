@@ -233,10 +233,12 @@ DRAM holds three tables at bases given by registers.
      - 256 bits per superblock, bit ``die * 4 + plane`` set when that block is bad
 
 Firmware writes the bad-block table of its factory-bad blocks before format, and again before REBUILD_CTRL.START,
-because rebuild reads the anchor superblocks only on the planes it leaves good. The block writes it when an erase
-fails, and outside format it also journals a retirement record for each failed plane, so rebuild knows the block is
-bad in the superblock's later lives. A superblock whose erase leaves it no good block on the channels and dies in use
-is marked retired in the superblock table and never goes back to the free pool.
+because rebuild reads the anchor superblocks only on the planes it leaves good. The block sets a row's bit when an
+erase or a program on that plane fails (see `Program failures`_), and outside format it also journals a retirement
+record for each failed plane, so rebuild knows the block is bad in the superblock's later lives. While a FORMAT that
+moves BBT_BASE drains, the rows the block writes go to both bases (see `Formatting again`_). A superblock whose
+erase leaves it no good block on the channels and dies in use is marked retired in the superblock table and never
+goes back to the free pool.
 An erase that fails during format raises exception 3, counts in statistic 25 and gets its row, like any other.
 
 Flash-operation ports
@@ -769,8 +771,9 @@ EXC_STATUS reads 16 entries, 4 dropped and overflow set, and counter 25 reads 20
    * - 9
      - plane retired
      - ``{4'b0, planes[3:0], die[5:0], 2'b0, block[11:0]}``, one plane per exception, once its bad-block row is
-       written after a program failure. The row write can finish after the last host command that the failure
-       touched has completed, so the exception may come that late
+       written after a program failure (at both bases while a FORMAT that moves BBT_BASE drains). The row write can
+       finish after the last host command that the failure touched has completed, so the exception may come that
+       late
    * - 10
      - superblock with no good block
      - the superblock, once per loss. Raised by the checkpoint engine when an anchor superblock has no good plane
@@ -916,6 +919,26 @@ BBT_BASE, so it leaves the failed plane out of its erases and the new drive neve
 requests pass in step 2 too, and are answered before step 3 like every request. An anchor program or erase of a running checkpoint
 that fails in step 2 writes its row through the checkpoint engine, which the drain holds, so that row is lost and the
 plane counts as good again, as after a power cut (``durability.rst``, Anchor).
+
+Firmware can also give the new drive a bad-block table at another base, by copying the rows there and writing
+BBT_BASE before the FORMAT. The old drive drains on its own copy of the settings, so steps 1 and 2 read and write
+its rows at the old base. When the FORMAT's BBT_BASE differs from the one in use, the manager follows each row
+update with a second read-modify-write that sets the same plane bits in the row at the FORMAT's base. This applies
+to every row update whose write at the old base gets its B response at the AXI port in the cycle before the FORMAT
+write's access phase or later, so it includes an update that was queued, or had its read or write on the way, when
+the FORMAT was accepted. It is skipped for a superblock at or above the FORMAT's GEO_BLOCKS, whose row lies outside
+the new table. Both writes finish before step 3, and the second keeps whatever firmware wrote in that row, so a
+plane that fails in a superblock whose row firmware has already copied is added to the copy. The exception 9 of such
+a plane follows the second write. For example, with the table moved from 0x0F00_0000 to 0x0310_0000, an erase of
+superblock 15 that fails on die 1 plane 0 during the drain sets bit 4 of the row at 0x0F00_01E0 and then of the row
+at 0x0310_01E0, and the format leaves that plane out.
+
+A row update answered earlier is at the old base only, so firmware that copies the rows while the drive runs can
+miss one written after it read that row. Once FORMAT_BUSY falls, firmware compares the two rows of every superblock
+that an exception 3 or 9 of the old drive names. A plane marked only at the old base may have been erased by the
+format and put in the pool, so firmware marks it at the new base and formats again. Anchor rows are not written at
+the new base either. The checkpoint engine writes them at the old base only, so with the table moved an anchor plane
+that fails in step 1 also counts as good in the new drive's table, and the format erases it again.
 
 Map semantics
 -------------

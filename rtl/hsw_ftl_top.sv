@@ -72,6 +72,7 @@ module hsw_ftl_top
 
   // Configuration and control
   cfg_t        cfg;
+  bbt_next_t   bbt_next;
   logic        format_start;
   logic        format_request;
   logic        format_ctrl_busy;
@@ -444,6 +445,7 @@ module hsw_ftl_top
     .prdata_o         (prdata_o),
     .pslverr_o        (pslverr_o),
     .cfg_o            (cfg),
+    .bbt_next_o       (bbt_next),
     .wear_cfg_o       (wear_cfg),
     .erase_range_i    ('{max: erase_count_max, min: erase_count_min}),
     .format_start_o   (format_request),
@@ -718,6 +720,7 @@ module hsw_ftl_top
     .clk_i              (clk_i),
     .rst_ni             (core_rst_n),
     .cfg_i              (cfg),
+    .bbt_next_i         (bbt_next),
     .format_i           (format_start),
     .format_busy_o      (format_sb_busy),
     .sb_req_valid_i     (sb_req_valid),

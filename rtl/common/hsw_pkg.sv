@@ -628,6 +628,13 @@ package hsw_pkg;
     seq_t                      seq_init;
   } drive_cfg_t;
 
+  // Bad-block table of an accepted FORMAT, while the drive it replaces drains and writes rows
+  typedef struct packed {
+    logic                valid;
+    dram_addr_t          base;
+    logic [BlockWidth:0] blocks;
+  } bbt_next_t;
+
   // ---------------------------------------------------------------------------
   // Durability: headers, system stream, journal, checkpoints and rebuild
 

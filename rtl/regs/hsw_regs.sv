@@ -25,6 +25,7 @@ module hsw_regs
     output logic                      pslverr_o,
 
     output cfg_t                           cfg_o,
+    output bbt_next_t                      bbt_next_o,
     output wear_cfg_t                      wear_cfg_o,
     input  erase_range_t                   erase_range_i,
     output logic                           format_start_o,
@@ -553,6 +554,22 @@ module hsw_regs
     end
   end
 
+  // Set while an accepted FORMAT that moves the bad-block table waits for the old drive to drain. Rows written
+  // meanwhile go to the new table as well, because firmware copied the rows before those failures.
+  logic bbt_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bbt_next_q <= 1'b0;
+    end else if (format_go) begin
+      bbt_next_q <= written.bbt_base != drive_cfg_q.bbt_base;
+    end else if (!datapath_rst_ni) begin
+      bbt_next_q <= 1'b0;
+    end
+  end
+
+  assign bbt_next_o = '{valid: bbt_next_q, base: format_cfg_q.bbt_base, blocks: format_cfg_q.blocks_per_plane};
+
   // Configuration out. ENABLE, COST_BENEFIT and the periodic checkpoint act at once.
   assign cfg_o.enable              = ctrl_q[0];
   assign cfg_o.channels            = drive_cfg_q.channels;
@@ -745,6 +762,7 @@ module hsw_regs
   `HSW_ASSERT(RefusedFormatKeepsCtrl, format_write && !format_go |=> $stable(ctrl_q))
   `HSW_ASSERT(BlocksCheckCurrent, format_write || start_write |-> blocks_enough_q == (blocks_usable > blocks_held))
   `HSW_ASSERT(SettingsKeptWhileRunning, datapath_rst_ni && !rebuild_go |=> $stable(drive_cfg_q))
+  `HSW_ASSERT(BbtNextOnlyInFormat, bbt_next_q |-> format_busy_q)
   `HSW_ASSERT(RebuildResultExpected, rebuild_done_i || rebuild_fail_i |-> rebuild_run_q)
   `HSW_ASSERT_KNOWN(RebuildResultKnown, {rebuild_done_i, rebuild_fail_i})
   `HSW_ASSERT_KNOWN(ExcValidKnown, exc_valid_i)

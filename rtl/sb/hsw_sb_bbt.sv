@@ -2,10 +2,11 @@
 //
 // Erase failures and planes retired after a program failure queue here, and each sets its planes in the
 // superblock's 32-byte row in DRAM by one read-modify-write at a time through the manager's request register. Half
-// the queue stays free for erase failures, which cannot wait. A retired plane raises its exception once its row has
-// been written. An erase failure outside format then hands one retirement record per failed plane (drop page 0) to
-// the journal before its erase job may go on, so the record takes its sequence before the superblock can be granted
-// again.
+// the queue stays free for erase failures, which cannot wait. While a FORMAT that moves the table drains, a second
+// read-modify-write sets the same planes in the row at the format's base. A retired plane raises its exception once
+// its rows have been written. An erase failure outside format then hands one retirement record per failed plane (drop
+// page 0) to the journal before its erase job may go on, so the record takes its sequence before the superblock can
+// be granted again.
 module hsw_sb_bbt
   import hsw_pkg::*;
 #(
@@ -44,10 +45,15 @@ module hsw_sb_bbt
     input  logic   write_fire_i,
     output logic   reads_blocked_o,
     input  logic   write_request_out_i,
+    output logic   row_next_o,
     output logic   dram_w_valid_o,
     input  logic   dram_w_ready_i,
     output axi_w_t dram_w_o,
     input  logic   dram_b_valid_i,
+
+    // Table of an accepted FORMAT, while the drive it replaces drains
+    input logic                next_valid_i,
+    input logic [BlockWidth:0] next_blocks_i,
 
     // A row update queued or on its way to DRAM
     output logic busy_o,
@@ -77,6 +83,7 @@ module hsw_sb_bbt
     FixWrite,
     FixData,
     FixResp,
+    FixNext,
     FixJournal
   } fix_state_e;
 
@@ -92,6 +99,8 @@ module hsw_sb_bbt
   logic       [       NumPlanes-1:0] jrnl_left_q;
   logic       [      PlaneWidth-1:0] jrnl_plane;
   logic                              jrnl_last;
+  logic                              next_q;
+  logic                              next_want;
   logic                              row_done;
   logic                              to_journal;
 
@@ -124,7 +133,9 @@ module hsw_sb_bbt
   assign write_want_o = state_q == FixWrite;
   assign reads_blocked_o = (state_q == FixData) || (state_q == FixResp);
   assign busy_o = head_valid || ((state_q != FixIdle) && (state_q != FixJournal));
-  assign row_done = (state_q == FixResp) && dram_b_valid_i;
+  assign row_next_o = next_q;
+  assign next_want = !next_q && next_valid_i && ({1'b0, fix_q.sb} < next_blocks_i);
+  assign row_done = (state_q == FixNext) && !next_want;
   assign to_journal = !fix_q.retire && journal_en_i;
   assign fix_done_o = !fix_q.retire && ((row_done && !to_journal) ||
                                         ((state_q == FixJournal) && jrnl_ready_i && jrnl_last));
@@ -151,6 +162,7 @@ module hsw_sb_bbt
       state_q     <= FixIdle;
       fix_q       <= '0;
       row_q       <= '0;
+      next_q      <= 1'b0;
       jrnl_left_q <= '0;
     end else begin
       unique case (state_q)
@@ -169,8 +181,16 @@ module hsw_sb_bbt
         end
         FixWrite: if (write_fire_i) state_q <= FixData;
         FixData:  if (dram_w_valid_o && dram_w_ready_i) state_q <= FixResp;
-        FixResp: begin
-          if (dram_b_valid_i) begin
+        FixResp: if (dram_b_valid_i) state_q <= FixNext;
+
+        // We look for a moved table a cycle after the running row is answered, so an answer that comes in the
+        // cycle of the FORMAT write still counts as in flight
+        FixNext: begin
+          if (next_want) begin
+            next_q  <= 1'b1;
+            state_q <= FixRead;
+          end else begin
+            next_q      <= 1'b0;
             state_q     <= to_journal ? FixJournal : FixIdle;
             jrnl_left_q <= fix_q.planes;
           end
@@ -191,7 +211,7 @@ module hsw_sb_bbt
   logic pend_q;
   exc_t exc_q;
 
-  assign retired_done = (state_q == FixResp) && dram_b_valid_i && fix_q.retire;
+  assign retired_done = row_done && fix_q.retire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,6 +235,7 @@ module hsw_sb_bbt
   `HSW_ASSERT(FailQueueNoOverflow, erase_fail_valid_i |-> push_ready)
   `HSW_ASSERT(RetiredExceptionTaken, retired_done |-> !pend_q)
   `HSW_ASSERT(WriteResponseExpected, dram_b_valid_i |-> state_q == FixResp)
+  `HSW_ASSERT(NextOnlyWhileDraining, next_q |-> next_valid_i)
   `HSW_ASSERT(ReadWanted, read_fire_i |-> read_want_o)
   `HSW_ASSERT(WriteWanted, write_fire_i |-> write_want_o)
   `HSW_ASSERT(JournalHasPlane, jrnl_valid_o |-> jrnl_left_q != '0)

@@ -13,6 +13,7 @@ module hsw_sb_manager
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  cfg_t                               cfg_i,
+    input  bbt_next_t                          bbt_next_i,
     input  logic                               format_i,
     output logic                               format_busy_o,
     // Grants
@@ -245,6 +246,7 @@ module hsw_sb_manager
 
   // Request sources
   sb_id_t fix_sb;
+  logic fix_next;
   logic fix_read_want;
   logic fix_write_want;
   logic fix_blocking;
@@ -279,8 +281,10 @@ module hsw_sb_manager
   assign row_read_fire = victim_read_fire || format_read_fire;
 
   sb_id_t request_sb;
+  dram_addr_t request_base;
 
   assign request_sb = fix_write_fire ? fix_sb : tag_in.sb;
+  assign request_base = ((fix_write_fire || fix_read_fire) && fix_next) ? bbt_next_i.base : cfg_i.bbt_base;
   assign tag_push   = fix_read_fire || grant_read_fire || victim_read_fire || format_read_fire;
 
   always_comb begin
@@ -301,7 +305,7 @@ module hsw_sb_manager
     end else if (fix_write_fire || tag_push) begin
       req_valid_q <= 1'b1;
       req_q.write <= fix_write_fire;
-      req_q.addr  <= cfg_i.bbt_base + dram_addr_t'({request_sb, {RowBytesLog2{1'b0}}});
+      req_q.addr  <= request_base + dram_addr_t'({request_sb, {RowBytesLog2{1'b0}}});
       req_q.len   <= '0;
       req_q.id    <= '0;
     end else if (dram_req_ready_i) begin
@@ -676,10 +680,13 @@ module hsw_sb_manager
       .write_fire_i       (fix_write_fire),
       .reads_blocked_o    (fix_blocking),
       .write_request_out_i(req_valid_q && req_q.write),
+      .row_next_o         (fix_next),
       .dram_w_valid_o     (dram_w_valid_o),
       .dram_w_ready_i     (dram_w_ready_i),
       .dram_w_o           (dram_w_o),
       .dram_b_valid_i     (dram_b_valid_i),
+      .next_valid_i       (bbt_next_i.valid),
+      .next_blocks_i      (bbt_next_i.blocks),
       .busy_o             (row_busy_o),
       .lane_busy_i        (fail_valid),
       .exc_valid_o        (retired_exc_valid),
