@@ -574,10 +574,12 @@ Top-level tests
        times, and keep them 0 with no flash operation or AXI burst for 100,000 cycles, with the free count at or
        above WM_RESERVE. A flushed burst, a power cut and a rebuild follow. Four ``_one_superblock`` lines write a
        whole superblock of LBAs at the smallest geometry of WM_RESERVE 2 and of the CKPT_SB 3 case
-   * - ``later_bbt_drain_fail``
+   * - ``later_bbt_drain_fail``, ``later_bbt_drain_fail_in_flight``
      - RC2: GC running on slow dies, the bad-block rows copied to a new base and BBT_BASE written, then a FORMAT, and
        the next program and erase that finish in the drain fail. After READY the row at the new base must mark each
-       failed plane and the dies must have seen no erase of it. A known failure
+       failed plane and the dies must have seen no erase of it. The ``_in_flight`` line fails an erase before the
+       FORMAT instead, and copies the rows and writes the FORMAT while that row's write to the old base is
+       unanswered. Its copy also marks one more plane of the same die, which must stay marked and unerased
    * - ``later_rebuild_geometry_blocks``, ``later_rebuild_geometry_channels``
      - RC3: every LBA written and flushed, a cut, and START with GEO_BLOCKS 24 instead of 48, or with one channel
        instead of two. The test takes a refused START, a failed rebuild or an exact read-back, and fails on DONE with

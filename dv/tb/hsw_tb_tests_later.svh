@@ -119,36 +119,11 @@
   end
 
   // ---------------------------------------------------------------------------
-  // RC2. Firmware moves the bad-block table for the next format, copying the rows to a new base and writing
-  // BBT_BASE before the FORMAT. A program and an erase then fail while the old drive drains. The documents say that
-  // the format leaves such a plane out of its erases and that the new drive never programs it (interface.rst,
-  // Formatting again), so its row must reach the table that the new drive uses.
-  task automatic test_later_bbt_drain_fail();
-    logic [31:0] st;
-    longint unsigned start, format_cycle, reset_cycle;
-    longint unsigned units_at_format[4];
-    longint unsigned units_now[4];
-    int unsigned erase_log0, prog_log0, erased_before[int unsigned];
-    logic [31:0] failures[$];
-    bit erased_again = 0;
-    mix_t m;
-    bring_up();
-    m = mix(geo_lba_count, 70, 20, 5, 0, 0, 4);
-    fill_all();
-
-    // overwrite until GC runs
-    start = cycle;
-    do begin
-      random_traffic(200, geo_lba_count, 70, 20, 5, 0, 0, 4);
-      reg_read(RegStatus, st);
-      if (cycle - start > 3000000) begin
-        tb_error("later_bbt_drain_fail: GC did not start within 3,000,000 cycles");
-        finish_test();
-      end
-    end while (!st[2]);
-
-    // FORMAT while an erase of a data superblock has 4,000 cycles left and no status waits at the channels
-    start = cycle;
+  // FORMAT while an erase of a data superblock has 4,000 cycles left and no status waits at the channels, with
+  // today's rows copied to the next format's base
+  task automatic later_bbt_drain_format(input mix_t m, output longint unsigned units_at_format[4],
+                                        output longint unsigned format_cycle);
+    longint unsigned start = cycle;
     forever begin
       bit erasing = 0;
       int unsigned quiet = 0;
@@ -172,7 +147,6 @@
     end
     u_host.stim_q.delete();
 
-    // next format's table: today's rows at a new base
     for (int unsigned sb = 0; sb < geo_blocks; sb++)
       u_dram.poke(LaterBbtBase + 64'(sb) * 32, dram_peek(BbtBase + 64'(sb) * 32));
     reg_write(RegBbtBaseLo, LaterBbtBase[31:0]);
@@ -180,9 +154,13 @@
     units_at_format = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
     reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b1});
     format_cycle = cycle;
+  endtask
 
-    // the next program and the next erase that finish on the dies while the ports are held fail on their lowest
-    // plane (the hold and the datapath reset are taken from the testbench's probes of the format sequencer)
+  // The next program and the next erase that finish on the dies while the ports are held fail on their lowest
+  // plane (the hold and the datapath reset are taken from the testbench's probes of the format sequencer)
+  task automatic later_bbt_drain_inject(input longint unsigned format_cycle, ref logic [31:0] failures[$],
+                                        output longint unsigned reset_cycle);
+    int unsigned erase_log0, prog_log0;
     while (!u_dut.u_format_ctrl.hold_q) begin
       @(posedge clk_i);
       if (cycle - format_cycle > 4 * longint'(watchdog_cycles)) begin
@@ -200,15 +178,137 @@
     u_flash.force_fail_kind.delete();
     for (int i = int'(erase_log0); i < erase_fail_log.size(); i++) failures.push_back(erase_fail_log[i]);
     for (int i = int'(prog_log0); i < prog_fail_log.size(); i++) failures.push_back(prog_fail_log[i]);
-    foreach (failures[i]) begin
-      int unsigned key = block_key(failures[i][21:10], failures[i][27:22], failures[i][29:28]);
-      erased_before[key] = u_flash.erase_number.exists(key) ? u_flash.erase_number[key] : 0;
-    end
     $display("later_bbt_drain_fail: FORMAT at cycle %0d with BBT_BASE moved to 0x%h, datapath reset at %0d, %0d erase and %0d program failures in the drain",
              format_cycle, LaterBbtBase, reset_cycle, erase_fail_log.size() - erase_log0,
              prog_fail_log.size() - prog_log0);
     if (erase_fail_log.size() == erase_log0 || prog_fail_log.size() == prog_log0)
       tb_error("later_bbt_drain_fail: a program and an erase did not both fail in the drain, so the case did not arise");
+  endtask
+
+  // The next erase of a data superblock fails on its lowest plane. Once the manager has sent that row's write to the
+  // old base and DRAM has not answered it, firmware copies the rows to the next format's base, where it also marks
+  // the first other plane of that die which the row leaves good. BBT_BASE is written ahead, which is allowed at any
+  // time and leaves the running drive alone.
+  task automatic bbt_row_in_flight(input mix_t m, ref logic [31:0] failures[$], output int unsigned extra_block,
+                                   output int unsigned extra_die, output int extra_plane);
+    longint unsigned start;
+    int unsigned erase_log0 = erase_fail_log.size();
+    int unsigned block, die, plane;
+    logic [AxiDataWidth-1:0] row;
+    reg_write(RegBbtBaseLo, LaterBbtBase[31:0]);
+    reg_write(RegBbtBaseHi, 32'(LaterBbtBase[39:32]));
+    u_flash.force_erase_fail = 1;
+    start = cycle;
+    while (erase_fail_log.size() == erase_log0) begin
+      while (u_host.stim_q.size() < 48) push_one(m);
+      @(posedge clk_i);
+      if (cycle - start > 2000000) begin
+        tb_error("later_bbt_drain_fail: no erase of a data superblock finished within 2,000,000 cycles");
+        finish_test();
+      end
+    end
+    failures.push_back(erase_fail_log[erase_log0]);
+    block = erase_fail_log[erase_log0][21:10];
+    die = erase_fail_log[erase_log0][27:22];
+    plane = erase_fail_log[erase_log0][29:28];
+    while (!(u_dut.u_sbm.u_bbt.reads_blocked_o && !u_dut.u_sbm.u_bbt.row_next_o &&
+             u_dut.u_sbm.u_bbt.row_sb_o == sb_id_t'(block))) begin
+      while (u_host.stim_q.size() < 48) push_one(m);
+      @(posedge clk_i);
+      if (cycle - start > 2000000) begin
+        tb_error($sformatf("later_bbt_drain_fail: the row of superblock %0d was never written", block));
+        finish_test();
+      end
+    end
+    u_host.stim_q.delete();
+
+    for (int unsigned sb = 0; sb < geo_blocks; sb++)
+      u_dram.poke(LaterBbtBase + 64'(sb) * 32, dram_peek(BbtBase + 64'(sb) * 32));
+    row = dram_peek(LaterBbtBase + 64'(block) * 32);
+    extra_block = block;
+    extra_die = die;
+    extra_plane = -1;
+    for (int p = NumPlanes - 1; p >= 0; p--) if (p != int'(plane) && !row[die * 4 + p]) extra_plane = p;
+    if (extra_plane >= 0) begin
+      row[die * 4 + extra_plane] = 1'b1;
+      u_dram.poke(LaterBbtBase + 64'(block) * 32, row);
+    end
+    $display("later_bbt_drain_fail: erase of superblock %0d failed on die %0d plane %0d, rows copied with its write on the way, plane %0d marked by firmware",
+             block, die, plane, extra_plane);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RC2. Firmware moves the bad-block table for the next format, copying the rows to a new base and writing
+  // BBT_BASE before the FORMAT. A program and an erase then fail while the old drive drains. The documents say that
+  // the format leaves such a plane out of its erases and that the new drive never programs it (interface.rst,
+  // Formatting again), so its row must reach the table that the new drive uses.
+  //
+  // With +bbt_in_flight the erase fails before the FORMAT instead, and firmware copies the rows and writes the
+  // FORMAT while that row's write is on its way to the old table, so the copy misses it. Firmware also marks one
+  // more plane of that superblock in the new table, which the block must keep.
+  task automatic test_later_bbt_drain_fail();
+    logic [31:0] st;
+    longint unsigned start, format_cycle, reset_cycle;
+    longint unsigned units_at_format[4];
+    longint unsigned units_now[4];
+    int unsigned erased_before[int unsigned];
+    logic [31:0] failures[$];
+    bit erased_again = 0;
+    bit in_flight = $test$plusargs("bbt_in_flight");
+    string when = in_flight ? "before the FORMAT" : "in the drain";
+    int extra_plane = -1;
+    int unsigned extra_block, extra_die;
+    mix_t m;
+    bring_up();
+    m = mix(geo_lba_count, 70, 20, 5, 0, 0, 4);
+    fill_all();
+
+    // overwrite until GC runs
+    start = cycle;
+    do begin
+      random_traffic(200, geo_lba_count, 70, 20, 5, 0, 0, 4);
+      reg_read(RegStatus, st);
+      if (cycle - start > 3000000) begin
+        tb_error("later_bbt_drain_fail: GC did not start within 3,000,000 cycles");
+        finish_test();
+      end
+    end while (!st[2]);
+
+    if (in_flight) begin
+      bbt_row_in_flight(m, failures, extra_block, extra_die, extra_plane);
+      units_at_format = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
+      reg_write(RegCtrl, {27'h0, 1'(cost_benefit), 2'b00, 1'b1, 1'b1});
+      format_cycle = cycle;
+      if (!(u_dut.u_sbm.u_bbt.reads_blocked_o && !u_dut.u_sbm.u_bbt.row_next_o))
+        tb_error("later_bbt_drain_fail: the row write at the old base was answered before the FORMAT write, so the case did not arise");
+      while (u_dut.core_rst_n) begin
+        @(posedge clk_i);
+        if (cycle - format_cycle > 4 * longint'(watchdog_cycles)) begin
+          tb_error("later_bbt_drain_fail: the format never reset the datapath");
+          finish_test();
+        end
+      end
+      reset_cycle = cycle;
+      $display("later_bbt_drain_fail: FORMAT at cycle %0d with BBT_BASE moved to 0x%h while the row of an erase failure was on its way, datapath reset at %0d",
+               format_cycle, LaterBbtBase, reset_cycle);
+
+      // the new drive treats firmware's extra plane as factory-bad, so the dies now do too
+      if (extra_plane >= 0) begin
+        bad_block[block_key(extra_block, extra_die, extra_plane)] = 1;
+        u_flash.layout_forget();
+      end
+    end else begin
+      later_bbt_drain_format(m, units_at_format, format_cycle);
+      later_bbt_drain_inject(format_cycle, failures, reset_cycle);
+    end
+    foreach (failures[i]) begin
+      int unsigned key = block_key(failures[i][21:10], failures[i][27:22], failures[i][29:28]);
+      erased_before[key] = u_flash.erase_number.exists(key) ? u_flash.erase_number[key] : 0;
+    end
+    if (extra_plane >= 0) begin
+      int unsigned key = block_key(extra_block, extra_die, extra_plane);
+      erased_before[key] = u_flash.erase_number.exists(key) ? u_flash.erase_number[key] : 0;
+    end
 
     while (u_host.outstanding.num() != 0 || u_host.copy_q.size() != 0 || u_host.copydone_q.size() != 0) @(posedge clk_i);
     units_now = '{st_host_units, st_gc_units, st_pad_units, st_other_units};
@@ -243,16 +343,29 @@
       logic [AxiDataWidth-1:0] row_new = dram_peek(LaterBbtBase + 64'(block) * 32);
       logic [AxiDataWidth-1:0] row_old = dram_peek(BbtBase + 64'(block) * 32);
       int unsigned erased_now = u_flash.erase_number.exists(key) ? u_flash.erase_number[key] : 0;
-      $display("later_bbt_drain_fail: superblock %0d die %0d plane %0d failed in the drain, row bit %0d at the old base and %0d at the new, erases %0d before the format and %0d after",
-               block, die, plane, row_old[die*4+plane], row_new[die*4+plane], erased_before[key], erased_now);
+      $display("later_bbt_drain_fail: superblock %0d die %0d plane %0d failed %s, row bit %0d at the old base and %0d at the new, erases %0d before the format and %0d after",
+               block, die, plane, when, row_old[die*4+plane], row_new[die*4+plane], erased_before[key], erased_now);
       if (!row_new[die*4+plane])
-        tb_error($sformatf("later_bbt_drain_fail: the row of superblock %0d at the new BBT_BASE does not mark die %0d plane %0d, which failed in the drain",
-                           block, die, plane));
+        tb_error($sformatf("later_bbt_drain_fail: the row of superblock %0d at the new BBT_BASE does not mark die %0d plane %0d, which failed %s",
+                           block, die, plane, when));
       if (erased_now != erased_before[key]) begin
         erased_again = 1;
-        tb_error($sformatf("later_bbt_drain_fail: the format erased superblock %0d on die %0d plane %0d, which failed in the drain",
-                           block, die, plane));
+        tb_error($sformatf("later_bbt_drain_fail: the format erased superblock %0d on die %0d plane %0d, which failed %s",
+                           block, die, plane, when));
       end
+    end
+
+    // the plane that firmware marked in the new table only
+    if (extra_plane >= 0) begin
+      int unsigned key = block_key(extra_block, extra_die, extra_plane);
+      logic [AxiDataWidth-1:0] row_new = dram_peek(LaterBbtBase + 64'(extra_block) * 32);
+      int unsigned erased_now = u_flash.erase_number.exists(key) ? u_flash.erase_number[key] : 0;
+      if (!row_new[extra_die*4+extra_plane])
+        tb_error($sformatf("later_bbt_drain_fail: the row of superblock %0d at the new BBT_BASE lost die %0d plane %0d, which firmware marked there",
+                           extra_block, extra_die, extra_plane));
+      if (erased_now != erased_before[key])
+        tb_error($sformatf("later_bbt_drain_fail: the format erased superblock %0d on die %0d plane %0d, which firmware marked bad in the new table",
+                           extra_block, extra_die, extra_plane));
     end
 
     // A failed plane that the format erased is in the new drive's pool, and every later use of it repeats the case,
