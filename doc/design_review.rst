@@ -901,9 +901,13 @@ copy-dones. Every case was worked from the documents and none was run by the rev
      - Firmware writes a new BBT_BASE for the next format. A plane that fails during the drain gets its row at the
        old base, and the new format erases and uses it
      - medium
-     - open. The test saw the rows of an erase and a program failure written at the old base only, and the format
-       erased both blocks again
-     - ``later_bbt_drain_fail`` (a known failure)
+     - fixed. While a FORMAT whose BBT_BASE differs from the one in use drains, the manager sets each row it
+       writes at the old base in the row at the new base too, by a second read-modify-write that keeps firmware's
+       bits, for every update answered from the cycle before the FORMAT write on (``interface.rst``, Formatting
+       again). Both tests saw the failed planes marked at both bases and not erased by the format. Before, the rows
+       were written at the old base only and the format erased both blocks again. Anchor rows, which the checkpoint
+       engine writes, still go to the old base only
+     - ``later_bbt_drain_fail``, ``later_bbt_drain_fail_in_flight``
    * - RC3
      - The checkpoint record stores no geometry, so a START whose geometry differs from the format's can rebuild a
        wrong map and report success

@@ -288,9 +288,10 @@ weakness found on the way, with its reason.
   geometry that has no capacity by the rule, with an explicit LBA_COUNT, and do not fill the drive. Four
   `victim_choice_*` lines and `power_gc_uncorr_journal` keep their earlier LBA_COUNT, which is within the capacity.
 - The review of the settings copy, the GC pool of 16, rebuild's scratch slots and the copy-done count left rows RC2
-  to RC13 (`doc/design_review.rst`), whose fix column gives the state of each. One of them fails its test
-  (listed). A bad-block row written in a format's drain goes to the old BBT_BASE when firmware has moved it, and the
-  format erases that block again (`later_bbt_drain_fail`, RC2). WM_RAW_UNITS, WM_RAW_RECIP and WM_METER written ahead for the next format
+  to RC13 (`doc/design_review.rst`), whose fix column gives the state of each. With BBT_BASE moved for the next
+  format, the rows that the superblock manager writes in the drain reach both tables (RC2), but an anchor row that
+  the checkpoint engine writes in the drain reaches only the old one, so the format erases that anchor plane again
+  (found by reasoning, not tested). WM_RAW_UNITS, WM_RAW_RECIP and WM_METER written ahead for the next format
   change the running drive's watermarks at once, as documented (`later_wm_run_time`, RC6).
 - Where one die of 4 to 7 pages reaches the smallest-geometry limit only through a WM_RESERVE of 883 or more, the
   first checkpoint fills three superblocks and the limit is one short. On one die of 897 blocks of 4 pages at
