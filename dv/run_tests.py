@@ -21,7 +21,9 @@ BUILDS = {
     "no_refresh": ["-GRefreshEn=0"],
     "minimal": ["-GHotColdEn=0", "-GWearLevelEn=0", "-GRefreshEn=0"],
 }
-ERROR_LINE = re.compile(r"^\s*(%?error|%?fatal)\b|\bFAIL\b", re.IGNORECASE)
+# Error and fatal lines of the testbench, of assertions and of the simulator. The simulator puts a file and line, or
+# its own name, before a run-time fault that does not stop the run, such as a failed $cast.
+ERROR_LINE = re.compile(r"^(\S+:\s*)?(\d+:\s*)?%?(error|fatal)\b|\bFAIL\b", re.IGNORECASE)
 # A testbench's closing line with its error count ("FAIL: smoke with 2 errors", or a bench's $fatal with
 # "FAIL: 2 errors"). A run cut short at the error limit ("FAIL: stopping after 20 errors") does not close this way.
 CLOSING_LINE = re.compile(r"^(%?fatal:?\s+(\S+:\d+:\s+)?)?FAIL\b(?!: stopping after).*\b\d+ errors$", re.IGNORECASE)
