@@ -1827,7 +1827,8 @@ module hsw_tb_top
         run_headroom_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
-    if (!skip_final && error_count == 0) final_checks();
+    // the end checks run after an earlier error too, so that a listed failure cannot hide a data error behind it
+    if (!skip_final) final_checks();
     // a missed target fails the test once the data checks have run
     if (target_missed != "") tb_error(target_missed);
     finish_test();
