@@ -300,7 +300,9 @@ weakness found on the way, with its reason.
   `geo_bound_ckpt3_one_superblock` (48 LBAs, one superblock) and their twins format in 370,989 cycles (`make test`),
   and their LBAs are written, checkpointed, cut and rebuilt. Their flushed second burst of 16 writes completes in
   312 to 479 cycles. A burst of 400 overwrites in its place hangs, though, on the smallest geometry of WM_RESERVE 2
-  with 24 LBAs (`geo_bound_blocks_reserve2_long_burst` and its twin, listed). The host stream then holds no
+  with 24 LBAs (`geo_bound_blocks_reserve2_long_burst` and its twin, listed). That drive has no capacity by the rule
+  of `doc/interface.rst` (Capacity and over-provisioning), which makes no LBA_COUNT safe to fill, but the block then
+  stops with host commands open rather than refusing anything. The host stream then holds no
   superblock and the free count sits at its level, GC has no closed superblock to take because the host data sits in
   the superblocks of the GC and cold write points, and the system stream requests no checkpoint because no more than
   CKPT_SB + 1 of its superblocks are closed. Runs outside the test list saw the same with 48 LBAs and at 897 blocks
