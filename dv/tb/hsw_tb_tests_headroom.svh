@@ -13,6 +13,7 @@
   longint unsigned hr_fall_at[$];
   longint unsigned hr_progress_limit = 200000;
   string hr_phase = "fill";
+  string hr_name = "headroom";
 
   // Victim picks: superblock, valid count, data units at its open, bad planes, free count, current LBAs
   typedef struct {
@@ -200,8 +201,8 @@
     exc_dropped = 0;
     exc_handler_on = 1;
     hr_journal_units = journal_units;
-    $display("headroom: S %0d, CKPT_SB %0d, LBA_COUNT %0d, WM_RESERVE %0d, CKPT_INTERVAL %0d, JOURNAL_UNITS %0d, %0d bad planes",
-             superblock_units, wm_ckpt_sb, geo_lba_count, wm_reserve, ckpt_interval, journal_units, bad_block.num());
+    $display("%s: S %0d, CKPT_SB %0d, LBA_COUNT %0d, WM_RESERVE %0d, CKPT_INTERVAL %0d, JOURNAL_UNITS %0d, %0d bad planes",
+             hr_name, superblock_units, wm_ckpt_sb, geo_lba_count, wm_reserve, ckpt_interval, journal_units, bad_block.num());
   endtask
 
   // Host commands must keep completing. The port watchdog cannot see a stall while the test polls over APB.
@@ -224,8 +225,8 @@
       hr_polls++;
       if (fc[12:0] < hr_poll_free_min) hr_poll_free_min = fc[12:0];
       if (fc[28:16] > fc[12:0])
-        tb_error($sformatf("headroom: FREE_COUNT reads %0d free with a lowest value since format of %0d", fc[12:0],
-                           fc[28:16]));
+        tb_error($sformatf("%s: FREE_COUNT reads %0d free with a lowest value since format of %0d", hr_name,
+                           fc[12:0], fc[28:16]));
       if (u_host.busy_count() == 0 || u_host.done_count.sum() != done_seen) begin
         done_seen = u_host.done_count.sum();
         done_at = cycle;
@@ -234,10 +235,11 @@
                                cycle - done_at, u_host.outstanding.num(), u_host.stim_q.size(), st, fc[12:0],
                                fc[28:16], u_host.credits, hr_phase, prog_fail_log.size(), hr_trims_accepted,
                                hr_trim_records);
-        if (hr_stall_is_error) tb_error({"headroom: ", msg});
-        else $display("[%0d] headroom: %s", cycle, msg);
-        foreach (hr_last_op_at[k]) $display("headroom: last %s sent to the dies %0d cycles before", k, cycle - hr_last_op_at[k]);
-        wm_show("headroom: at the stall");
+        if (hr_stall_is_error) tb_error({hr_name, ": ", msg});
+        else $display("[%0d] %s: %s", cycle, hr_name, msg);
+        foreach (hr_last_op_at[k])
+          $display("%s: last %s sent to the dies %0d cycles before", hr_name, k, cycle - hr_last_op_at[k]);
+        wm_show({hr_name, ": at the stall"});
         hr_stalled = 1;
       end
     end
