@@ -88,9 +88,9 @@ reserves that slot and a place in the validity tracker's record queue, so a comm
 publishes up to 63 precomputed slots per stream and the engine pops one at each commit, so within a stream both
 placement order and sequence order are commit order.
 
-A CAS lands only if the map still points at the expected PPA and its LBA is outside the unwalked part of every active
-trim. A discarded CAS returns its reservations and leaves no record, and every op answers its issuer. A trim takes one
-sequence number when its walk starts, because replay treats the whole trim as one record.
+A CAS lands only if the map still points at the expected PPA and its LBA is outside the unwalked part of every trim
+that has started its walk. A discarded CAS returns its reservations and leaves no record, and every op answers its
+issuer. A trim takes one sequence number when its walk starts, because replay treats the whole trim as one record.
 
 Each commit emits a record ``{kind, lba, old_ppa, new_ppa, seq, stream, handle}``. The validity tracker clears the old
 unit's bit and sets the new one. The write allocator writes the handle into the slot's staging entry in the commit

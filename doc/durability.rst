@@ -331,10 +331,15 @@ has no room. The journal drains only through the system stream, and with the poo
 gets a superblock only for an erase record, which only a finished victim brings. If the relocations waited behind the
 trim, GC could not finish its victim and the pool would never move. The trim still starts only once every change in
 flight has committed, so its sequence lies above every relocation that passed it. A relocation inside the waiting
-trim's range is discarded as before. For example, with JOURNAL_UNITS 1 and the pool at 3 free superblocks (WM_RESERVE
-2), a storm of single-LBA trims can keep 12 records in the FIFO while the one journal unit waits for a system
-superblock. GC's relocations still land, and the erase record of the victim they finish lets the system stream take a
-superblock (``make test TESTS=headroom_journal_floor`` runs this storm).
+trim's range lands like any other. Its commit record clears the victim's unit under a sequence below the trim's, and
+the walk later unmaps the new unit under the trim's sequence, so replay in sequence order still ends with the LBA
+unmapped (see `Rebuild`_, step 6). The victim's erase waits for ``all_durable`` to pass the relocation's sequence, as
+for every relocation, so the old unit is never erased while the newest durable state of the LBA points at it. Only a
+trim that has started discards a relocation, and only inside the part of its range that it has not walked yet,
+because there the relocation would take a sequence above the trim's. For example, with JOURNAL_UNITS 1 and the pool
+at 3 free superblocks (WM_RESERVE 2), a storm of single-LBA trims can keep 12 records in the FIFO while the one
+journal unit waits for a system superblock. GC's relocations still land, and the erase record of the victim they
+finish lets the system stream take a superblock (``make test TESTS=headroom_journal_floor`` runs this storm).
 
 Retirement records come from two places. A program failure retires its plane at the drop page *D* (see `Footers`_).
 An erase failure outside format retires each failed plane with field c set to 0, which marks the block bad for every

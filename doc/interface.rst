@@ -948,7 +948,9 @@ its whole range. The sequence number never wraps.
        or may not be durable when it completes
    * - host WRITE or TRIM during a relocation of that LBA
      - the host wins. The relocation is discarded by its conditional update (the map no longer points at the old
-       place, or the LBA is inside the trim's unwalked range) and its GC buffer is reused
+       place, or the LBA is inside the unwalked range of a trim that has started) and its GC buffer is reused. A
+       relocation that meets a trim still waiting for its start lands, and the trim then unmaps its new place
+       (``durability.rst``, Journal)
    * - BUFFER_HIT and BUF_RELEASE of one handle
      - the BUFFER_HIT leaves first and the release waits for its copy-done
    * - erase of a superblock and a host read that holds one of its addresses

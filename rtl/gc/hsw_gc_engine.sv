@@ -641,8 +641,8 @@ module hsw_gc_engine
   // ---------------------------------------------------------------------------
   // Checks
 `ifndef SYNTHESIS
-  // A CAS discarded while the map still points into the victim lost to an unwalked trim window. That unit is
-  // invalidated only when the trim walk reaches it, which has no bound here, so such a victim is not timed.
+  // A CAS discarded while the map still points into the victim lost to a running trim's unwalked range. That unit
+  // is invalidated only when the walk reaches it, which has no bound here, so such a victim is not timed.
   logic [VictimSlots-1:0][$clog2(CountWaitBound):0] count_wait_q;
   logic [VictimSlots-1:0] trim_wait_q;
   logic rsp_slot;

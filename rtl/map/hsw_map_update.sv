@@ -210,12 +210,13 @@ module hsw_map_update
   assign trim_accept = trim_req_valid_i && trim_req_ready_o;
   assign trim_start = pending_valid && inflight_q == '0 && jrnl_room_i;
 
-  // A CAS inside a window that is not yet walked is discarded
+  // A CAS inside the unwalked part of a running trim is discarded, because it would take a sequence above the
+  // trim's. A trim that waits for its start does not discard, and its walk later unmaps the unit that landed.
   logic gc_in_window;
   always_comb begin
     gc_in_window = 1'b0;
     for (int i = 0; i < TrimWindows; i++) begin
-      if (trim_win_o[i].active && gc_req_i.lba >= win_cursor_q[i] && gc_req_i.lba <= win_last_q[i]) begin
+      if (win_walking[i] && gc_req_i.lba >= win_cursor_q[i] && gc_req_i.lba <= win_last_q[i]) begin
         gc_in_window = 1'b1;
       end
     end
@@ -618,5 +619,19 @@ module hsw_map_update
   `HSW_ASSERT(OldestIsRunning, trim_oldest_valid_o == (win_running != '0))
   `HSW_ASSERT(SeqLoadWhenQuiet, seq_load_valid_i |-> !seq_take && inflight_q == '0)
   `HSW_ASSERT(SetCountNoWrap, !(set_inflight_q == '1 && grant[ReqSet]))
+
+`ifndef SYNTHESIS
+  // Only a running trim discards a CAS, never one that waits for journal room
+  logic gc_in_running;
+  always_comb begin
+    gc_in_running = 1'b0;
+    for (int i = 0; i < TrimWindows; i++) begin
+      gc_in_running |= win_running[i] && trim_win_o[i].active && gc_req_i.lba >= trim_win_o[i].cursor &&
+                       gc_req_i.lba <= trim_win_o[i].last;
+    end
+  end
+
+  `HSW_ASSERT(CasDiscardedOnlyByRunningTrim, grant[ReqGc] && cache_op.trim_hit |-> gc_in_running)
+`endif
 
 endmodule

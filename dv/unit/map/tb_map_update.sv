@@ -269,6 +269,8 @@ module tb_map_update;
   longint                          unc_recs;
   longint                          room_low_cycles;
   longint                          cas_past_trim;
+  longint                          cas_past_trim_lba;
+  bit                              room_hold_low;
   int                              set_pres;
   longint                          sets_accepted;
   longint                          sets_done;
@@ -553,6 +555,12 @@ module tb_map_update;
     if (chain[x].size() == 0) chain.delete(x);
   endfunction
 
+  function automatic void chain_remove(longint x, int k);
+    chain[x].delete(k);
+    chained--;
+    if (chain[x].size() == 0) chain.delete(x);
+  endfunction
+
   function automatic bit trim_after(longint x, int n);
     bit seen = 0;
     if (!chain.exists(x)) return 0;
@@ -679,6 +687,8 @@ module tb_map_update;
   function automatic void process_record(commit_rec_t rec);
     longint x = longint'(rec.lba);
     int e;
+    int base = 0;
+    int passed[$];
     ppa_t c;
     records++;
     trace(x, $sformatf(
@@ -693,22 +703,29 @@ module tb_map_update;
           )
           ));
     advance(x);
+    // A relocation lands ahead of the trims on its LBA that still wait for their start
+    if (rec.kind == CommitReloc && chain.exists(x))
+      while (base < chain[x].size() && chain[x][base] < 0 && !trims[-chain[x][base]-1].seq_known) begin
+        passed.push_back(-chain[x][base] - 1);
+        base++;
+      end
     forever begin
-      if (!chain.exists(x) || chain[x].size() == 0) begin
+      if (!chain.exists(x) || chain[x].size() <= base) begin
         fail($sformatf("commit record kind %0d lba %0d with no op waiting on that LBA", rec.kind, x
              ));
         return;
       end
-      e = chain[x][0];
+      e = chain[x][base];
       if (e >= 0 && (ops[e].kind == OpCas || ops[e].kind == OpCasUnc) &&
           !(rec.kind == CommitReloc && rec.handle == ops[e].handle)) begin
-        // A later op committed first, so this CAS must have been discarded by a trim window
-        if (!trim_after(x, e))
+        // A later op committed first, so this CAS must have been discarded by a trim window, or behind a waiting
+        // trim by its own stale expect
+        if (!trim_after(x, e) && !(base > 0 && ops[e].expect_ppa != get_cur(x)))
           fail($sformatf(
                "record kind %0d lba %0d overtakes CAS op %0d that should land", rec.kind, x, e));
-        chain_pop(x);
+        chain_remove(x, base);
         resolve_discard(e, get_cur(x), x);
-        advance(x);
+        if (base == 0) advance(x);
         continue;
       end
       break;
@@ -813,6 +830,16 @@ module tb_map_update;
       fail($sformatf("record lba %0d old_ppa %08h, expected %08h", x, rec.old_ppa, c));
     take_op_seq(rec.seq, ops[e].accept_cycle, ops[e].kind == OpCas && ops[e].room_low,
                 $sformatf("op %0d lba %0d", e, x));
+    if (base > 0) begin
+      if (ops[e].kind != OpCas || !ops[e].room_low)
+        fail($sformatf("op %0d lba %0d (kind %0d) landed ahead of a waiting trim on its LBA with journal room",
+                       e, x, ops[e].kind));
+      foreach (passed[i])
+      if (trims[passed[i]].seq_known && trims[passed[i]].seq <= rec.seq)
+        fail($sformatf("trim cmd %0d took seq %0d, not above relocation seq %0d that passed it on lba %0d",
+                       trims[passed[i]].cmd, trims[passed[i]].seq, rec.seq, x));
+      cas_past_trim_lba++;
+    end
     ops[e].resolved = 1;
     ops[e].exp_landed = 1;
     ops[e].exp_old = c;
@@ -822,7 +849,7 @@ module tb_map_update;
     set_cur(x, rec.new_ppa);
     if (ops[e].rsp_seen) check_rsp(e);
     retire_op(e);
-    chain_pop(x);
+    chain_remove(x, base);
     advance(x);
   endfunction
 
@@ -1239,7 +1266,9 @@ module tb_map_update;
   endfunction
 
   function automatic void drive_room();
-    if (room_pct <= 0) begin
+    if (room_hold_low) begin
+      jrnl_room <= 1'b0;
+    end else if (room_pct <= 0) begin
       jrnl_room <= 1'b1;
     end else if (jrnl_room) begin
       if (rnd(2000) < room_pct) jrnl_room <= 1'b0;
@@ -1893,6 +1922,33 @@ module tb_map_update;
     end
   endtask
 
+  // Relocations inside a trim that waits for journal room land, and its walk then unmaps the units they landed on
+  task automatic cas_past_waiting_trim(int rounds);
+    for (int i = 0; i < rounds; i++) begin
+      longint first = lba_base + 300000 + i * 8192;
+      int count = 256;
+      longint records_before;
+      while (trims_out != 0) @(negedge clk);
+      for (longint x = first; x < first + count; x++)
+      preload_entry(x, 32'h8400_0000 | ppa_t'(x - first));
+      room_hold_low = 1;
+      wait_cycles(2);
+      records_before = trim_recs;
+      dir_trim.push_back('{kind: OpRead, lba: lba_t'(first), expect_ppa: 0, stream: StreamHost,
+                         count: count, wait_host: 0, tag: 0});
+      while (dir_trim.size() != 0 || trim_pres >= 0) @(negedge clk);
+      for (int k = 0; k < 16; k++) begin
+        longint x = first + k * 13;
+        dir_gc.push_back(dir_op(OpCas, x, 32'h8400_0000 | ppa_t'(x - first), (k % 2 == 0) ? StreamGc : StreamCold,
+                                0, 7));
+      end
+      while (dir_gc.size() != 0 || gc_pres >= 0 || gc_out != 0) @(negedge clk);
+      if (trim_recs != records_before) fail("the waiting trim started while the journal had no room");
+      room_hold_low = 0;
+      while (trims_out != 0) @(negedge clk);
+    end
+  endtask
+
   function automatic directed_t dir_op(tb_op_e kind, longint x, ppa_t expect_ppa, stream_e stream,
                                        int wait_host, int tag);
     return
@@ -1985,6 +2041,8 @@ module tb_map_update;
     unc_recs = 0;
     room_low_cycles = 0;
     cas_past_trim = 0;
+    cas_past_trim_lba = 0;
+    room_hold_low = 0;
     cleans_done = 0;
     clean_max_cycles = 0;
     wb_same_line_waits = 0;
@@ -2391,7 +2449,13 @@ module tb_map_update;
       "cas": begin
         cas_race(40);
         cas_into_trim(3);
+        cas_past_waiting_trim(3);
         drain();
+        if (!tag_landed.exists(7) || tag_landed[7] != 48 || tag_discarded.exists(7))
+          fail($sformatf(
+               "CAS into a trim waiting for room: %0d landed of 48", tag_landed.exists(7) ? tag_landed[7] : 0));
+        if (cas_past_trim_lba < 48)
+          fail($sformatf("only %0d relocations landed ahead of a waiting trim on their LBA", cas_past_trim_lba));
         if (!tag_discarded.exists(1) || tag_discarded[1] != 40 || tag_landed.exists(1))
           fail($sformatf(
                "overwrite-before-CAS: %0d discarded of 40",
@@ -2626,7 +2690,10 @@ module tb_map_update;
              fills_peak, mshr_peak, max_latency);
     $display("journal records: %0d trims, %0d uncorrectable; room low %0d cycles; SETs %0d; cleans %0d",
              trim_recs, unc_recs, room_low_cycles, sets_done, cleans_done);
-    $display("relocation CASes committed ahead of a trim that waited for room: %0d", cas_past_trim);
+    $display("relocation CASes committed ahead of a trim that waited for room: %0d, %0d of them inside its range",
+             cas_past_trim, cas_past_trim_lba);
+    if (test_name == "journal_room" && cas_past_trim_lba == 0)
+      fail("no relocation landed inside the range of a trim that waited for room");
     $display("cycles a write-back waited for an open write-back of its line: %0d", wb_same_line_waits);
     if (test_name == "clean_thrash" && wb_same_line_waits == 0)
       fail("no write-back met an open write-back of its own line");

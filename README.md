@@ -312,12 +312,11 @@ weakness found on the way, with its reason.
   flash, but its `_ring16` line (listed) never finds the journal full at the host floor, so it does not reach its
   case. In `erase_fail` the system stream never asked for a superblock while an erase failure's record waited, so no
   test reaches that grant.
-- A trim that waits for journal room holds back host map changes, and GC's relocations pass it only while the journal
-  has no room (`doc/durability.rst`, Journal). A relocation of an LBA inside the waiting trim's range is still
-  discarded, so a victim holding such an LBA finishes only once the trim has walked it. If the journal then waits for
-  a system superblock at the host floor, with no other victim to bring an erase record, the block stops (found by
-  reasoning, no test). The trims of `headroom_journal_floor` cover LBAs that are already unmapped and do not reach
-  this case.
+- GC's relocations pass a trim that waits for journal room and land, inside its range too (`doc/durability.rst`,
+  Journal), but an uncorrectable GC CAS waits for room because it writes a journal record. It waits at the head of
+  GC's map port, so the relocations queued behind it wait as well. If the journal then waits for a system superblock
+  with the pool at the host floor and no finished victim to bring an erase record, the block stops (found by
+  reasoning, no test).
 - The system stream may take the pool down to WM_RESERVE for one waiting erase record, and the erase behind it pays
   the superblock back. That superblock can be filled before the record's unit gets a slot, by padded journal units
   ahead of the record and by a running checkpoint's units, and the pool then stays at WM_RESERVE with the record
