@@ -1743,3 +1743,7 @@ Not covered yet
   was never programmed. Only its flags are checked.
 * The lowest free count after a rebuild, because FREE_COUNT keeps its minimum since format and a rebuild refills the
   pool from zero.
+* A GC relocation landing inside the range of a trim that waits for journal room is made only in the map bench
+  (``map_unit_cas`` and ``map_unit_journal_room``). No top-level test makes one: a temporary probe saw none in
+  ``headroom_journal_floor``, ``headroom_retire_journal``, ``trim_urgent``, ``trim_large``, ``power_fail_system``,
+  ``power_fail_soak``, ``power_random_gc``, ``reserve_soak_one_die`` and ``reserve_soak_event_queue_no_hot_cold``.
