@@ -1825,6 +1825,7 @@ module hsw_tb_top
       "dry_stop_wear": test_dry_stop_wear();
       "headroom_full_victim", "headroom_retire_journal", "headroom_journal_floor", "headroom_reserve_limit":
         run_headroom_test(test_name);
+      "recfill": run_recfill_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     if (!skip_final && error_count == 0) final_checks();
@@ -1892,5 +1893,9 @@ module hsw_tb_top
   always @(posedge clk_i)
     if (rst_ni && u_dut.u_rebuild.u_seq.state_q == hsw_rebuild_pkg::StHeaderWalk && u_flash.bbt_undecided.num() != 0)
       u_flash.resolve_bbt(64'(BbtBase));
+
+  // ---------------------------------------------------------------------------
+  // Erase records behind padded journal units and a checkpoint at the host floor
+  `include "hsw_tb_tests_recfill.svh"
 
 endmodule
