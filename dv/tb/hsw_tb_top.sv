@@ -1826,6 +1826,7 @@ module hsw_tb_top
       "headroom_full_victim", "headroom_retire_journal", "headroom_journal_floor", "headroom_reserve_limit":
         run_headroom_test(test_name);
       "trimwait": run_trimwait_test(test_name);
+      "recfill": run_recfill_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     // the end checks run after an earlier error too, so that a listed failure cannot hide a data error behind it
@@ -1898,5 +1899,9 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // A trim waiting for journal room at the host floor over the victim's LBAs
   `include "hsw_tb_tests_trimwait.svh"
+
+  // ---------------------------------------------------------------------------
+  // Erase records behind padded journal units and a checkpoint at the host floor
+  `include "hsw_tb_tests_recfill.svh"
 
 endmodule
