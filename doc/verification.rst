@@ -531,6 +531,24 @@ Top-level tests
        FREE_COUNT's lowest value must equal the lowest count sampled. A drive that stops completing commands after
        the pool has fallen below WM_RESERVE has reached the limit the reserve sets, which is reported. Any other
        stall fails, and without a stall the failures are matched and every LBA read back
+   * - ``trimwait``, ``trimwait_op7`` and their ``_no_hot_cold`` twins
+     - one die of 32 blocks of 4 pages, 28% and 7% OP, WM_RESERVE 2, JOURNAL_UNITS 1. Every LBA is written and a
+       tenth trimmed, then writes hold the pool at the host floor while single-LBA trims of the trimmed LBAs fill the
+       journal. When the journal reports no room, no other trim is open, GC's last victim still counts valid units
+       and no erase is due, a trim of one LBA of that victim's highest page is sent (up to 200 attempts). The case is
+       reached when such a trim waits 2,000 cycles at the host floor with no journal room; otherwise the test fails
+       with "conditions unmet". Some command must complete in every 200,000 cycles, the free count must stay at or
+       above WM_RESERVE with no exception, and every LBA must read back
+   * - ``recfill_ring1``, ``_ring4``, ``_ring16``, ``_interval_ring4`` and their ``_no_hot_cold`` twins
+     - one die of 24 blocks of 4 pages (32 on the interval lines), 28% OP, WM_RESERVE 2, JOURNAL_UNITS 1, 4 and 16.
+       Every LBA is written and then overwritten at full rate; at the host floor two single-LBA trims of unmapped
+       LBAs and a flush go every 300 cycles, and a checkpoint is requested while a victim is in flight (CKPT_INTERVAL
+       48 on the interval lines). Erase records are followed from the DRAM writes into the journal ring to the
+       completion of the program that carries them, and no erase may be sent before its record's program has
+       completed. The case is reached when the pool is at the host floor with an erase record waiting in the ring,
+       a checkpoint busy and a flush open with trim records not yet on flash. Some command must complete in every
+       200,000 cycles, the free count must stay at or above WM_RESERVE with no exception, and every LBA must read
+       back
    * - ``urgent_traffic_exit_small``, ``urgent_traffic_exit_small_no_hot_cold``
      - one die of 24 blocks of 4 pages with 60% of LBA_COUNT written, then random overwrites paced at one per 200
        cycles. Once GC has packed the data, STATUS.GC_URGENT must fall and stay 0 through the measured writes, with
@@ -1746,7 +1764,9 @@ Not covered yet
   was never programmed. Only its flags are checked.
 * The lowest free count after a rebuild, because FREE_COUNT keeps its minimum since format and a rebuild refills the
   pool from zero.
-* A GC relocation landing inside the range of a trim that waits for journal room is made only in the map bench
-  (``map_unit_cas`` and ``map_unit_journal_room``). No top-level test makes one: a temporary probe saw none in
+* A GC relocation landing inside the range of a trim that waits for journal room is made in the map bench
+  (``map_unit_cas`` and ``map_unit_journal_room``). ``trimwait`` sends trims over its victim's LBAs while the journal
+  has no room, but whether its relocations land inside a waiting trim's range was not counted. A temporary probe saw
+  none in
   ``headroom_journal_floor``, ``headroom_retire_journal``, ``trim_urgent``, ``trim_large``, ``power_fail_system``,
   ``power_fail_soak``, ``power_random_gc``, ``reserve_soak_one_die`` and ``reserve_soak_event_queue_no_hot_cold``.
