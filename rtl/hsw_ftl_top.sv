@@ -310,6 +310,7 @@ module hsw_ftl_top
   logic        ckpt_unit_valid;
   logic        ckpt_unit_ready;
   sys_unit_req_t ckpt_unit;
+  logic          ckpt_unit_hold;
   logic        journal_unit_valid;
   logic        journal_unit_ready;
   sys_unit_req_t journal_unit;
@@ -791,6 +792,7 @@ module hsw_ftl_top
     .cap_valid_i        (jrnl_cap_valid),
     .cap_seq_i          (jrnl_cap_seq),
     .record_flush_o     (erase_rec_flush),
+    .ckpt_hold_o        (ckpt_unit_hold),
     .row_busy_o         (sbm_row_busy),
     .stat_o             (stat_sbm),
     .exc_valid_o        (exc_valid[1]),
@@ -1236,6 +1238,7 @@ module hsw_ftl_top
     .ckpt_valid_i   (ckpt_unit_valid),
     .ckpt_ready_o   (ckpt_unit_ready),
     .ckpt_req_i     (ckpt_unit),
+    .ckpt_hold_i    (ckpt_unit_hold),
     .sys_valid_o    (sys_req_valid),
     .sys_ready_i    (sys_req_ready),
     .sys_req_o      (sys_req)

@@ -135,6 +135,7 @@ module hsw_grant_proof
       .cap_valid_i         (cap_valid_i),
       .cap_seq_i           (cap_seq_i),
       .record_flush_o      (),
+      .ckpt_hold_o         (),
       .row_busy_o          (),
       .stat_o              (),
       .exc_valid_o         (),

@@ -40,6 +40,7 @@ module hsw_sb_barrier
     input  seq_t         cap_seq_i,
     output logic         record_flush_o,
     output logic         record_wait_o,
+    output logic         record_pending_o,
 
     // Read query to intake
     output logic   rdq_valid_o,
@@ -264,6 +265,13 @@ module hsw_sb_barrier
   // The head's record has not been programmed yet. A victim that is not durable counts too, because the oldest
   // unprogrammed journal record can be what holds all_durable.
   assign record_wait_o = record_unprogrammed;
+
+  // The same wait as seen by the checkpoint hold, which must not lapse while the record stage hands a record over and
+  // the head moves into its compare. It covers the offer, the head before its compare has settled, and the head whose
+  // record is not programmed.
+  assign record_pending_o = erase_rec_valid_o ||
+      (work_valid && work.recorded &&
+       ((state_q == VictimIdle) || ((state_q == VictimBarrier) && ((barrier_wait_q != 2'd2) || !recorded_q))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

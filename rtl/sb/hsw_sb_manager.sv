@@ -91,6 +91,7 @@ module hsw_sb_manager
     input  logic                               cap_valid_i,
     input  seq_t                               cap_seq_i,
     output logic                               record_flush_o,
+    output logic                               ckpt_hold_o,
     output logic                               row_busy_o,
     output stat_inc_t                          stat_o,
     output logic                               exc_valid_o,
@@ -412,6 +413,7 @@ module hsw_sb_manager
   logic                      record_held_q;
   logic                      retire_held_q;
   logic                      record_wait;
+  logic                      record_pending;
   logic                      record_waits;
   logic                      retire_waits;
   logic                      failure_grant;
@@ -440,6 +442,16 @@ module hsw_sb_manager
     else if (record_waits) grant_allowed = above_reserve;
     else if ((sb_req_stream_i == StreamGc) || (sb_req_stream_i == StreamCold)) grant_allowed = above_gc_floor;
     else grant_allowed = above_host_floor;
+  end
+
+  // Checkpoint hold at the floor. On a small drive the superblock that a record takes down to the reserve holds only
+  // a few system die-pages (three on one die of 4 pages), and a checkpoint's flushed units can fill it before the
+  // journal unit with the record gets a slot. So while a record waits and the pool is at GC's floor or below, we keep
+  // checkpoint units off the system stream. The hold is registered, which is safe because a grant's slots come
+  // many cycles after the grant.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ckpt_hold_o <= 1'b0;
+    else ckpt_hold_o <= (record_pending || record_held_q) && !above_gc_floor;
   end
 
   assign sb_req_ready_o = (grant_state_q == GrantIdle) && !format_q && pool_pop_ready && grant_allowed &&
@@ -566,6 +578,7 @@ module hsw_sb_manager
       .cap_seq_i          (cap_seq_i),
       .record_flush_o     (record_flush_o),
       .record_wait_o      (record_wait),
+      .record_pending_o   (record_pending),
       .rdq_valid_o        (rdq_valid_o),
       .rdq_sb_o           (rdq_sb_o),
       .rdq_rsp_valid_i    (rdq_rsp_valid_i),
@@ -800,6 +813,8 @@ module hsw_sb_manager
   `HSW_ASSERT(TagQueueNoOverflow, tag_push |-> tag_push_ready)
   `HSW_ASSERT(ReserveKept, grant_take && !failure_grant |-> free_count > cfg_i.wm_reserve)
   `HSW_ASSERT(RecordHeadroomKept, grant_take && !failure_grant && !record_waits |-> above_gc_floor)
+  `HSW_ASSERT(RecordFloorHoldsCheckpoint,
+              grant_take && !failure_grant && record_waits && !above_gc_floor |=> ckpt_hold_o)
   `HSW_ASSERT(
       HostHeadroomKept,
       grant_take && !failure_grant && !record_waits && (sb_req_stream_i != StreamGc) &&
