@@ -373,7 +373,7 @@ its erased dies. Placement does not detect this case, which the README lists amo
 
 The cost is one journal unit with ``flush`` for each group of erase records that goes out together, which is a
 system die-page of 16 units with its pads on the test geometries. ``make test TESTS=urgent_traffic_exit_small``
-(seed 1) programs 225 journal units for 432 erases.
+(seed 1) programs 237 journal units for 440 erases.
 
 Every erase needs a slot on the system stream, and only an erase gives the pool a superblock back. So while the record
 stage offers an erase record that the journal cannot take yet, or the queue head waits for its record to be
@@ -381,7 +381,9 @@ programmed, the superblock manager grants the system stream a superblock down to
 GC and cold are refused (``interface.rst``, Garbage collection and throttle). A victim at the head that is not yet
 durable counts too, because the oldest unprogrammed journal record can be what holds its ``all_durable`` wait. Only
 these grants take the pool down to WM_RESERVE, and each is paid back by the erase behind the record, so the record
-always finds room and the reserve stays whole for program and erase failures. The system stream is otherwise refused
+always finds room and the reserve stays whole for program and erase failures. For the same reason the checkpoint
+engine's units are held back from the system stream while a record waits with the pool at WM_RESERVE + 1 or below, so
+the superblock taken for the record carries journal units first. The system stream is otherwise refused
 at the host stream's level, because its pre-opened superblock would take the headroom that GC needs to finish a
 victim. ``make test TESTS=urgent_idle_exit_small`` takes the pool down to WM_RESERVE this way on seed 4, once (seen
 with a temporary probe).

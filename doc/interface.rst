@@ -1170,12 +1170,16 @@ WM_RESERVE raises exception 5.
 Every erase needs its record programmed in the system stream (``durability.rst``, Journal), and only an erase gives
 the pool a superblock back. So we keep the one superblock above the reserve for the record. Only a waiting record
 takes the pool down to WM_RESERVE, and the erase behind it pays that superblock back, so a record always finds room
-and GC's victims always get through the erase barrier. A checkpoint that runs while the pool is this low moves on
-through these superblocks as well, because the journal and the checkpoint take turns on the system stream. The
-superblock above that is kept for the GC and cold write points. Each victim is relocated into one of them, so the
-write point that gets it finishes its victim, and that erase gives the other one a superblock. Where the limit
-does not bind, urgent_on is at least ``WM_RESERVE + 3``, so GC is in urgent mode before the host is refused a
-superblock. For example, with
+and GC's victims always get through the erase barrier. The journal and the checkpoint engine take turns on the
+system stream, and a checkpoint's flushed units could fill the superblock taken for the record before the record's
+journal unit gets a slot. So while an erase record waits and the free count is at WM_RESERVE + 1 or below, the
+checkpoint engine gets no system-stream slot. A record waits while the erase barrier offers it to the journal, and
+while it belongs to the head of the erase queue and the journal's cap does not lie above it. For example, on one die
+of 4 pages the system stream's superblock holds three die-pages, which a checkpoint's two flushed record copies and
+one journal unit ahead of the record would fill. The superblock above that is kept for the GC and cold write points.
+Each victim is relocated into one of them, so the write point that gets it finishes its victim, and that erase gives
+the other one a superblock. Where the limit does not bind, urgent_on is at least ``WM_RESERVE + 3``, so GC is in
+urgent mode before the host is refused a superblock. For example, with
 WM_RESERVE 2 the host is refused a superblock at 4 free superblocks, GC and cold at 3, and an erase record at 2.
 
 Wear leveling and refresh

@@ -400,8 +400,8 @@ module hsw_sb_manager
   //
   // Every erase needs its record programmed, and only an erase refills the pool, so GC must never take the record's
   // superblock. Only a waiting record takes the pool down to the reserve, and the erase behind it pays the superblock
-  // back. A running checkpoint moves on through these superblocks too, since the journal and the checkpoint take the
-  // stream in turn. GC and cold share one superblock of headroom. Each victim goes to one of them, so the one granted
+  // back. A running checkpoint gets no system slot meanwhile (see the hold below), so it cannot fill the record's
+  // superblock. GC and cold share one superblock of headroom. Each victim goes to one of them, so the one granted
   // finishes its victim, and its erase brings the other one a superblock. The host floor must stay below urgent_on,
   // whose least value is the reserve plus three, so the host keeps to the reserve plus two. The record offer is taken
   // a cycle late, because it depends on the table's write port, which a grant uses.

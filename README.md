@@ -325,19 +325,23 @@ weakness found on the way, with its reason.
   has no room (`doc/durability.rst`, Journal). A relocation of an LBA inside the waiting trim's range is still
   discarded, so a victim holding such an LBA finishes only once the trim has walked it. If the journal then waits for
   a system superblock at the host floor, with no other victim to bring an erase record, the block stops (found by
-  reasoning, no test). The trims of `headroom_journal_floor` cover LBAs that are already unmapped and do not reach
-  this case.
-- The system stream may take the pool down to WM_RESERVE for one waiting erase record, and the erase behind it pays
-  the superblock back. That superblock can be filled before the record's unit gets a slot, by padded journal units
-  ahead of the record and by a running checkpoint's units, and the pool then stays at WM_RESERVE with the record
-  unprogrammed. A temporary probe saw this stop on `headroom_journal_floor_ring16` before erase records shared
-  journal units. On the design now its four seeds never find the journal full at the host floor and the line
-  (listed) does not reach its case, so no test produces the stop.
+  reasoning). The trims of `headroom_journal_floor` cover LBAs that are already unmapped and do not reach this case,
+  and `trimwait` and `trimwait_no_hot_cold` (listed) never hold a trim of a victim's LBA for 2,000 cycles. On
+  `trimwait_op7` seed 5 and `trimwait_op7_no_hot_cold` seed 8 (listed) the trim under test does wait when the drive
+  stops, but the drive stops at WM_RESERVE + 1 in the state of the next bullet.
 - GC and cold share one superblock of headroom above the erase record's. The write point that gets it finishes its
-  victim and that erase frees a superblock for the other, which holds only while one superblock holds a victim's
-  units. `headroom_full_victim` relocates full wear and refresh victims into superblocks with bad planes at 28% and
-  7% OP, on one and two dies and on 8 pages (at 7%, 38 full victims on one seed, 18 of them into a superblock with
-  bad planes and 6 holding more units than one) and passes, so the case is reached but has not stopped the block.
+  victim and that erase frees a superblock for the other, which holds only while one superblock holds the units of
+  the victims in flight. `headroom_full_victim` relocates full wear and refresh victims into superblocks with bad
+  planes at 28% and 7% OP, on one and two dies and on 8 pages, and passes on most seeds, but two victims picked a few
+  cycles apart can exceed it. The drive then stops at WM_RESERVE + 1 with both victims part-relocated and GC or cold
+  refused a superblock: `headroom_full_victim_op7` seed 9 (cold refused), and the four seeds of `trimwait_op7` and
+  `trimwait_op7_no_hot_cold` (GC refused on seed 8, the others not probed), all listed.
+- The system stream takes the pool down to WM_RESERVE only for a waiting erase record, and the erase behind it pays
+  the superblock back. While the record waits at WM_RESERVE + 1 or below the checkpoint engine gets no system-stream
+  slot, so the checkpoint's flushed units cannot fill that superblock ahead of the record (`doc/interface.rst`,
+  Garbage collection and throttle). The journal units ahead of the record can still fill it on a drive whose system
+  superblock holds fewer die-pages than those units take, which is at most two with one journal place and three with
+  32 (found by reasoning, no test).
 
 ### Layout
 
