@@ -758,9 +758,9 @@ E14 concern the erase records.
      - fault of the design, fixed. The superblock manager grants the system stream from the reserve while the record
        stage offers an erase record or the barrier head waits for its record. Each such grant is paid back by the
        erase. Program failures that use up the whole reserve can still empty the pool
-     - no test. The superblock manager's bench made the case (pool at the reserve, record held unprogrammed: a GC
-       request refused and a system request taken, refused before the fix), and that bench was removed in the same
-       round. No top-level test drives the pool to the reserve with an erase pending
+     - ``trimwait_op7`` (listed for a later stop at WM_RESERVE + 1), which takes the pool to the reserve for a
+       waiting record many times on seed 5 (seen with a temporary probe). The superblock manager's bench that made
+       the case (a GC request refused and a system request taken with the record held) was removed
    * - E3
      - FORMAT with a full journal FIFO. A failure that reports in the drain waits to hand its retirement records to
        the journal, whose ring writes are held, so the row never reaches DRAM and step 3 never starts
