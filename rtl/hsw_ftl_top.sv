@@ -380,6 +380,7 @@ module hsw_ftl_top
   sys_unit_cpl_t sys_cpl;
   logic          jrnl_cap_valid;
   seq_t          jrnl_cap_seq;
+  logic          jrnl_cap_own_seq;
   logic          ckpt_pad;
   logic          victim_evt_valid;
 
@@ -790,6 +791,7 @@ module hsw_ftl_top
     .erase_rec_o        (erase_rec),
     .cap_valid_i        (jrnl_cap_valid),
     .cap_seq_i          (jrnl_cap_seq),
+    .cap_own_seq_i      (jrnl_cap_own_seq),
     .record_flush_o     (erase_rec_flush),
     .row_busy_o         (sbm_row_busy),
     .stat_o             (stat_sbm),
@@ -1342,6 +1344,7 @@ module hsw_ftl_top
     .sys_cpl_i       (jrnl_cpl),
     .cap_valid_o     (jrnl_cap_valid),
     .cap_seq_o       (jrnl_cap_seq),
+    .cap_own_seq_o   (jrnl_cap_own_seq),
     .dram_req_valid_o(dram_req_valid[DramClientJournal]),
     .dram_req_ready_i(dram_req_ready[DramClientJournal]),
     .dram_req_o      (dram_req[DramClientJournal]),

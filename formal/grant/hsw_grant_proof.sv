@@ -43,7 +43,8 @@ module hsw_grant_proof
     input logic          erase_retire_ready_i,
     input logic          erase_rec_ready_i,
     input logic          cap_valid_i,
-    input seq_t          cap_seq_i
+    input seq_t          cap_seq_i,
+    input logic          cap_own_seq_i
 );
 
   localparam int unsigned LevelWidth = FreeCountWidth + 2;
@@ -134,6 +135,7 @@ module hsw_grant_proof
       .erase_rec_o         (),
       .cap_valid_i         (cap_valid_i),
       .cap_seq_i           (cap_seq_i),
+      .cap_own_seq_i       (cap_own_seq_i),
       .record_flush_o      (),
       .row_busy_o          (),
       .stat_o              (),

@@ -42,6 +42,7 @@ module hsw_journal
     // Durability cap
     output logic cap_valid_o,
     output seq_t cap_seq_o,
+    output logic cap_own_seq_o,
 
     // DRAM client port
     output logic      dram_req_valid_o,
@@ -107,6 +108,12 @@ module hsw_journal
   } wr_state_e;
 
   typedef logic [EntryWidth-1:0] entry_t;
+
+  // Trims and uncorrectable marks take a sequence of their own. Retirements and erases borrow the next one, which no
+  // owner has taken yet, so they always go ahead of every record that owns the same sequence.
+  function automatic logic own_seq(stored_type_e rtype);
+    return rtype inside {StoredTrim, StoredUncorr};
+  endfunction
 
   logic journal_on;
   assign journal_on = cfg_i.journal_units != '0;
@@ -191,6 +198,7 @@ module hsw_journal
   seq_t ent_first_q[Entries];
   seq_t ent_last_q[Entries];
   logic [Entries-1:0] ent_has_q;
+  logic [Entries-1:0] ent_first_own_q;
   logic [Entries-1:0] ent_early_q;
   logic [Entries-1:0] ent_flush_q;
   logic [WordWidth-1:0] ent_words_q[Entries];
@@ -451,6 +459,7 @@ module hsw_journal
       for (int i = 0; i < Entries; i++) begin
         ent_state_q[i]  <= EntFree;
         ent_first_q[i]  <= '0;
+        ent_first_own_q[i] <= 1'b0;
         ent_last_q[i]   <= '0;
         ent_words_q[i]  <= '0;
         ent_pend_q[i]   <= '0;
@@ -493,7 +502,10 @@ module hsw_journal
 
       // Records leave the FIFO in their W beats
       if (rec_pop) begin
-        if (!ent_has_q[wr_entry_q]) ent_first_q[wr_entry_q] <= rec_head.seq;
+        if (!ent_has_q[wr_entry_q]) begin
+          ent_first_q[wr_entry_q]     <= rec_head.seq;
+          ent_first_own_q[wr_entry_q] <= own_seq(rec_head.rtype);
+        end
         ent_last_q[wr_entry_q] <= rec_head.seq;
       end
 
@@ -556,24 +568,29 @@ module hsw_journal
   end
 
   // ---------------------------------------------------------------------------
-  // Durability cap: the first unprogrammed unit with records, else the FIFO head, else the record arriving now
+  // Durability cap: the first unprogrammed unit with records, else the FIFO head, else the record arriving now. A cap
+  // on a record that owns its sequence tells the erase barrier that borrowed records of that sequence are programmed.
 
   always_comb begin
-    cap_valid_o = 1'b0;
-    cap_seq_o   = '0;
+    cap_valid_o   = 1'b0;
+    cap_seq_o     = '0;
+    cap_own_seq_o = 1'b0;
     for (int k = Entries - 1; k >= 0; k--) begin
       if (age_live[k] && ent_has_q[age_idx[k]] && ent_state_q[age_idx[k]] != EntDone) begin
-        cap_valid_o = 1'b1;
-        cap_seq_o   = ent_first_q[age_idx[k]];
+        cap_valid_o   = 1'b1;
+        cap_seq_o     = ent_first_q[age_idx[k]];
+        cap_own_seq_o = ent_first_own_q[age_idx[k]];
       end
     end
     if (!cap_valid_o && rec_valid) begin
-      cap_valid_o = 1'b1;
-      cap_seq_o   = rec_head.seq;
+      cap_valid_o   = 1'b1;
+      cap_seq_o     = rec_head.seq;
+      cap_own_seq_o = own_seq(rec_head.rtype);
     end
     if (!cap_valid_o && push) begin
-      cap_valid_o = 1'b1;
-      cap_seq_o   = push_data.seq;
+      cap_valid_o   = 1'b1;
+      cap_seq_o     = push_data.seq;
+      cap_own_seq_o = own_seq(push_data.rtype);
     end
   end
 
@@ -596,5 +613,26 @@ module hsw_journal
   `HSW_ASSERT_KNOWN(SysReqValidKnown, sys_req_valid_o)
   `HSW_ASSERT_KNOWN(CapValidKnown, cap_valid_o)
   `HSW_ASSERT_KNOWN(RoomKnown, room_o)
+
+`ifndef SYNTHESIS
+  // Last sequence pushed by a record that owns it
+  logic owned_pushed_q;
+  seq_t owned_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_pushed_q <= 1'b0;
+      owned_last_q   <= '0;
+    end else if (format_i) begin
+      owned_pushed_q <= 1'b0;
+    end else if (push && own_seq(push_data.rtype)) begin
+      owned_pushed_q <= 1'b1;
+      owned_last_q   <= push_data.seq;
+    end
+  end
+
+  `HSW_ASSERT(BorrowedAheadOfOwner,
+              push && !own_seq(push_data.rtype) |-> !owned_pushed_q || push_data.seq > owned_last_q)
+`endif
 
 endmodule

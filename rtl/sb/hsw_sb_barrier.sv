@@ -38,6 +38,7 @@ module hsw_sb_barrier
     output erase_rec_t   erase_rec_o,
     input  logic         cap_valid_i,
     input  seq_t         cap_seq_i,
+    input  logic         cap_own_seq_i,
     output logic         record_flush_o,
     output logic         record_wait_o,
 
@@ -96,6 +97,8 @@ module hsw_sb_barrier
   logic                                 cap_hi_gt_q;
   logic                                 cap_hi_eq_q;
   logic                                 cap_lo_gt_q;
+  logic                                 cap_lo_eq_q;
+  logic                                 cap_own_q;
   logic                                 cap_none_q;
   logic                                 recorded_q;
   logic                                 hold_hi_lt_q;
@@ -213,21 +216,26 @@ module hsw_sb_barrier
     end
   end
 
-  // The record is programmed once the journal's oldest unprogrammed record lies above it. Records taken later can
-  // share its sequence, which only makes the wait longer.
+  // The record is programmed once the journal's oldest unprogrammed record lies above it. A trim or uncorrectable
+  // record of the same sequence lies above it too, because the journal takes it only after our record. Without that
+  // tie-break such a record in a unit with no system slot would hold the erase that pays back the slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_hi_gt_q <= 1'b0;
       cap_hi_eq_q <= 1'b0;
       cap_lo_gt_q <= 1'b0;
+      cap_lo_eq_q <= 1'b0;
+      cap_own_q   <= 1'b0;
       cap_none_q  <= 1'b0;
       recorded_q  <= 1'b0;
     end else begin
       cap_hi_gt_q <= cap_seq_i[SeqWidth-1:32] > work.record_seq[SeqWidth-1:32];
       cap_hi_eq_q <= cap_seq_i[SeqWidth-1:32] == work.record_seq[SeqWidth-1:32];
       cap_lo_gt_q <= cap_seq_i[31:0] > work.record_seq[31:0];
+      cap_lo_eq_q <= cap_seq_i[31:0] == work.record_seq[31:0];
+      cap_own_q   <= cap_own_seq_i;
       cap_none_q  <= !cap_valid_i;
-      recorded_q  <= cap_none_q || cap_hi_gt_q || (cap_hi_eq_q && cap_lo_gt_q);
+      recorded_q  <= cap_none_q || cap_hi_gt_q || (cap_hi_eq_q && (cap_lo_gt_q || (cap_lo_eq_q && cap_own_q)));
     end
   end
 
