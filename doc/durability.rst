@@ -353,14 +353,27 @@ record stage at the entry of the erase barrier takes finished victims first and 
 each it raises the erase count by one in the superblock table, hands the journal an erase record with the raised
 count and puts the superblock in a 16-entry queue. The record takes the sequence one above the last assigned, like a
 retirement, and goes after the other records of the same cycle. The head of the queue waits until its record is
-programmed, which it sees when the cap is not valid or lies above the record's sequence. Only then does it read the
-bad-block row and start the erase. The barrier takes the cap straight from the journal, not from the write
+programmed, which it sees when the cap is not valid, lies above the record's sequence, or equals it on a trim or an
+uncorrectable record. Only then does it read the bad-block row and start the erase. The barrier takes the cap straight from the journal, not from the write
 allocator's copy, which lags by three cycles. The journal's cap covers a record from the cycle it takes it. A
 superblock reaches the queue head at least one cycle after that handshake, and the head compares the cap in two
 registered stages and decides only in its third cycle there, so the cap it judges by is from at least two cycles
-after the handshake and already covers its record. A victim also waits for ``all_durable`` as before, and records
-that share a sequence only make the wait longer. Format's erases need no record, and rebuild's own erases get none
-either (see `Merge, recount and placement`_). They join the queue without one.
+after the handshake and already covers its record. A victim also waits for ``all_durable`` as before. Format's
+erases need no record, and rebuild's own erases get none either (see `Merge, recount and placement`_). They join the
+queue without one.
+
+Erase and retirement records borrow a sequence that nobody has taken yet, while a trim or an uncorrectable mark owns
+the sequence it takes. The journal takes an owner's record in the cycle its sequence is assigned and never in the same
+cycle as an erase record, so every borrowed record of a sequence enters the journal ahead of its owner's, and a cap on
+the owner means the borrowed records are programmed. The journal reports with the cap whether its record owns its
+sequence, and an assertion in the journal checks the order. The head therefore does not wait for a trim record that
+shares its sequence. For example, a single-LBA trim that takes sequence 0x132c right after an erase record did can sit
+in a journal unit with no system slot while the pool is at WM_RESERVE, and the erase must not wait for it, because it
+is the erase that pays the slot back. Rebuild needs nothing more. The erase record only raises its superblock's count,
+and the trim only unmaps LBAs, none of which points into the erased superblock, because its valid count reached zero
+before the record was made. Replay in either order gives the same result, and a cut that loses the trim record loses
+no acknowledged state, because ``host_durable`` stays below the trim's sequence until its unit is programmed. Other
+erase and retirement records of the same sequence still hold the head until the cap lies above it.
 
 The head asks the journal for an early unit (``barrier_req``) only once it is durable, because its record cannot
 help before then, and the records of the victims that finish meanwhile join the same unit. A head that is not

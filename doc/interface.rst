@@ -1180,6 +1180,10 @@ does not bind, urgent_on is at least ``WM_RESERVE + 3``, so GC is in urgent mode
 superblock. For example, with
 WM_RESERVE 2 the host is refused a superblock at 4 free superblocks, GC and cold at 3, and an erase record at 2.
 
+An erase waits for its own record, not for a trim or uncorrectable record that takes the same sequence after it. Such
+a trim can land in a journal unit that gets no slot while the pool is at WM_RESERVE, and only the erase gives that slot
+back.
+
 Wear leveling and refresh
 -------------------------
 
