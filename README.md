@@ -331,7 +331,10 @@ weakness found on the way, with its reason.
   ahead of the record and by a running checkpoint's units, and the pool then stays at WM_RESERVE with the record
   unprogrammed. A temporary probe saw this stop on `headroom_journal_floor_ring16` before erase records shared
   journal units. On the design now its four seeds never find the journal full at the host floor and the line
-  (listed) does not reach its case, so no test produces the stop.
+  (listed) does not reach its case. The `recfill` lines produce the stop on 7 of 16 seeds (`recfill_ring1`,
+  `recfill_ring4`, `recfill_ring16` and `recfill_ring1_no_hot_cold`, listed), where the superblock taken at WM_RESERVE
+  holds a padded journal unit without erase records and checkpoint units. A trim record that takes an erase record's
+  sequence after it does not hold that erase.
 - GC and cold share one superblock of headroom above the erase record's. The write point that gets it finishes its
   victim and that erase frees a superblock for the other, which holds only while one superblock holds a victim's
   units. `headroom_full_victim` relocates full wear and refresh victims into superblocks with bad planes at 28% and
