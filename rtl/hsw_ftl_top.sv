@@ -381,6 +381,7 @@ module hsw_ftl_top
   sys_unit_cpl_t sys_cpl;
   logic          jrnl_cap_valid;
   seq_t          jrnl_cap_seq;
+  logic          jrnl_cap_own_seq;
   logic          ckpt_pad;
   logic          victim_evt_valid;
 
@@ -791,6 +792,7 @@ module hsw_ftl_top
     .erase_rec_o        (erase_rec),
     .cap_valid_i        (jrnl_cap_valid),
     .cap_seq_i          (jrnl_cap_seq),
+    .cap_own_seq_i      (jrnl_cap_own_seq),
     .record_flush_o     (erase_rec_flush),
     .ckpt_hold_o        (ckpt_unit_hold),
     .row_busy_o         (sbm_row_busy),
@@ -1345,6 +1347,7 @@ module hsw_ftl_top
     .sys_cpl_i       (jrnl_cpl),
     .cap_valid_o     (jrnl_cap_valid),
     .cap_seq_o       (jrnl_cap_seq),
+    .cap_own_seq_o   (jrnl_cap_own_seq),
     .dram_req_valid_o(dram_req_valid[DramClientJournal]),
     .dram_req_ready_i(dram_req_ready[DramClientJournal]),
     .dram_req_o      (dram_req[DramClientJournal]),
