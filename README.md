@@ -335,7 +335,14 @@ weakness found on the way, with its reason.
   planes at 28% and 7% OP, on one and two dies and on 8 pages, and passes on most seeds, but two victims picked a few
   cycles apart can exceed it. The drive then stops at WM_RESERVE + 1 with both victims part-relocated and GC or cold
   refused a superblock: `headroom_full_victim_op7` seed 9 (cold refused), and the four seeds of `trimwait_op7` and
-  `trimwait_op7_no_hot_cold` (GC refused on seed 8, the others not probed), all listed.
+  `trimwait_op7_no_hot_cold` (GC refused on seed 8, the others not probed), all listed. Holding GC to one victim
+  at the pool floor does not close this on its own, because a victim is relocated only into its own stream's write
+  point. One cold victim can wait part-relocated for a cold superblock at WM_RESERVE + 1 while the superblock of
+  headroom is held elsewhere, with the host, cold and system streams all refused and no erase to come. A probe saw
+  that state in trial builds that held GC to one victim at the pool floor, on `headroom_full_victim` seed 2 and
+  `headroom_retire_journal` seed 2 (18 and 5 relocations of the one victim waiting). The shipped design passes both
+  lines. With the floor taken as WM_RESERVE + 1, `trimwait_op7` seed 4 still stopped at 3 free with two victims in
+  flight (31 and 40 relocations waiting and no superblock request pending), which was not probed further.
 - The system stream takes the pool down to WM_RESERVE only for a waiting erase record, and the erase behind it pays
   the superblock back. While the record waits at WM_RESERVE + 1 or below the checkpoint engine gets no system-stream
   slot, so the checkpoint's flushed units cannot fill that superblock ahead of the record (`doc/interface.rst`,
