@@ -566,8 +566,9 @@ module hsw_tb_top
     // valid counters against the DRAM bitmaps in every test where GC ran, once GC is quiet
     read_stat(StatVictims, stat);
     if (stat != 0 || st_gc_units != 0) begin
-      // GC often settles during the long read-back, so look again before giving up on the comparison
-      if (!gc_idle) wait_gc_idle(gc_idle, 0);
+      // GC may settle or start again during the long read-back, so look again right before the comparison; the
+      // tail of wait_gc_idle also outlasts the validity tracker's quiet time and its bitmap write-backs
+      wait_gc_idle(gc_idle, 0);
       if (gc_idle) begin
         int unsigned no_map[int unsigned];
         check_valid_counts("end of test", 0, no_map);
