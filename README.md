@@ -331,24 +331,24 @@ weakness found on the way, with its reason.
   bullet.
 - GC and cold share one superblock of headroom above the erase record's. The write point that gets it finishes its
   victim and that erase frees a superblock for the other, which holds only while one superblock holds the units of
-  the victims in flight. `headroom_full_victim` relocates full wear and refresh victims into superblocks with bad
-  planes at 28% and 7% OP, on one and two dies and on 8 pages, and passes on most seeds, but two victims picked a few
-  cycles apart can exceed it. The drive then stops at WM_RESERVE + 1 with both victims part-relocated and GC or cold
-  refused a superblock: `headroom_full_victim_op7` seed 9 (cold refused), and the four seeds of `trimwait_op7` and
-  `trimwait_op7_no_hot_cold` (GC refused on seed 8, the others not probed), all listed. Holding GC to one victim
-  at the pool floor does not close this on its own, because a victim is relocated only into its own stream's write
-  point. One cold victim can wait part-relocated for a cold superblock at WM_RESERVE + 1 while the superblock of
-  headroom is held elsewhere, with the host, cold and system streams all refused and no erase to come. A probe saw
-  that state in trial builds that held GC to one victim at the pool floor, on `headroom_full_victim` seed 2 and
-  `headroom_retire_journal` seed 2 (18 and 5 relocations of the one victim waiting). The shipped design passes both
-  lines. With the floor taken as WM_RESERVE + 1, `trimwait_op7` seed 4 still stopped at 3 free with two victims in
-  flight (31 and 40 relocations waiting and no superblock request pending), which was not probed further.
+  the victims in flight. GC holds up to two victims and relocates each only into its own stream's write point, so
+  two victims picked a few cycles apart can exceed it, and the drive then stops at WM_RESERVE + 1 with the victims
+  part-relocated and GC or cold refused a superblock. This stop is listed on `headroom_full_victim_op7` seed 9 (cold
+  refused; its other seeds and the other `headroom_full_victim` lines pass), on the four seeds of `trimwait_op7` and
+  `trimwait_op7_no_hot_cold`, on both seeds of `recfill_ring1`, `recfill_ring4` and `recfill_ring16` and on seed 1
+  of `recfill_ring4_no_hot_cold` and `recfill_ring16_no_hot_cold`. Holding GC to one victim at the pool floor does
+  not close it alone: builds that did so (not shipped) stopped with one cold victim waiting part-relocated for a cold
+  superblock while the headroom superblock was held elsewhere (`headroom_full_victim` and `headroom_retire_journal`
+  seed 2, which the shipped design passes). A mend also needs a refused relocation to go to the other GC-side write
+  point.
 - The system stream takes the pool down to WM_RESERVE only for a waiting erase record, and the erase behind it pays
   the superblock back. While the record waits at WM_RESERVE + 1 or below the checkpoint engine gets no system-stream
   slot, so the checkpoint's flushed units cannot fill that superblock ahead of the record (`doc/interface.rst`,
   Garbage collection and throttle). The journal units ahead of the record can still fill it on a drive whose system
   superblock holds fewer die-pages than those units take, which is at most two with one journal place and three with
-  32 (found by reasoning, no test).
+  32 (found by reasoning, no test). The `recfill` lines reach the record's wait at the host floor with a checkpoint
+  running on all their seeds and no longer stop at WM_RESERVE; `recfill_interval_ring4`, its twin and
+  `recfill_ring1_no_hot_cold` pass, and the others stop at WM_RESERVE + 1 as the previous bullet says.
 
 ### Layout
 
