@@ -346,8 +346,8 @@ weakness found on the way, with its reason.
   slot, so the checkpoint's flushed units cannot fill that superblock ahead of the record (`doc/interface.rst`,
   Garbage collection and throttle). The journal units ahead of the record can still fill it on a drive whose system
   superblock holds fewer die-pages than those units take, which is at most two with one journal place and three with
-  32 (found by reasoning, no test). The `recfill` lines reach the record's wait at the host floor with a checkpoint
-  running on all their seeds and no longer stop at WM_RESERVE; `recfill_interval_ring4`, its twin and
+  32 (found by reasoning, no test). The `recfill` lines, which drive that wait at the host floor with a checkpoint
+  running, no longer stop at WM_RESERVE; `recfill_interval_ring4`, its twin and
   `recfill_ring1_no_hot_cold` pass, and the others stop at WM_RESERVE + 1 as the previous bullet says.
 
 ### Layout
