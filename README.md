@@ -104,11 +104,12 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 ## Measured results
 
 The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in a run of the
-whole suite on the merged design: 345 passed, 1 failed, 11 listed. The failure was a listed line whose probe no longer
-reaches its case, and three listed lines passed; the known-failure list now gives all four as they ran. The timing
-figures come from the synthesized netlist at the slow corner (`doc/synthesis.rst`), which was last made before the
-last two rounds' changes, except the place-and-route rows of the registers and the watermark controller, which were
-run on those rounds' designs. Only some units have been placed and routed, one at a time (`make pnr`), so the figures
+whole suite on this design, as `.ci/run` runs it: 351 passed, 0 failed, 21 listed. The timing figures come from the
+synthesized netlist at the slow corner (`doc/synthesis.rst`), which was last made before the last three rounds'
+changes, except the place-and-route rows of the registers and the watermark controller, which were run on the two
+rounds' designs before this one. The registers have changed since (the smallest-geometry check reads CKPT_SB, and a
+flag marks a format's drain for bad-block rows), and their place and route was not run again. Only some units have
+been placed and routed, one at a time (`make pnr`), so the figures
 do not show that the design closes at 450 MHz.
 
 | target (requirements) | measured | test |
