@@ -19,6 +19,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
