@@ -250,11 +250,14 @@ netlist-x: $(NETLIST_FILES)
 # ---------------------------------------------------------------------------
 # Place and route, one unit at a time as its own top, through the stock OpenROAD flow from syn/pnr/config.mk and
 # the one SDC; outside CI. Each unit is synthesized, placed, routed and finished, its routed netlist is proved equal
-# to its RTL, and syn/pnr/pnr_table.py gathers the reports. The target fails if any unit misses.
-PNR_UNITS := hsw_flash_sched hsw_write_alloc hsw_rebuild hsw_sb_manager hsw_regs hsw_victim_select hsw_gc_engine \
-  hsw_wm_ctrl hsw_axi_mux hsw_format
+# to its RTL, and syn/pnr/pnr_table.py gathers the reports. PNR_JOBS units run side by side, each on PNR_CORES
+# threads, and each unit's own output goes to pnr/UNIT.log. The target fails if any unit misses.
+PNR_UNITS := hsw_regs hsw_format_ctrl hsw_format hsw_cmd_intake hsw_map_update hsw_valid_tracker hsw_sb_manager \
+  hsw_victim_select hsw_gc_engine hsw_write_alloc hsw_flash_sched hsw_wm_ctrl hsw_axi_mux hsw_checkpoint \
+  hsw_sysop_arb hsw_sys_arb hsw_journal hsw_rebuild hsw_wear hsw_refresh
 UNIT ?= $(PNR_UNITS)
 PNR_DIR := $(abspath $(BUILD)/pnr)
+PNR_JOBS ?= 3
 PNR_CORES ?= 3
 # A flow run past this many seconds is stopped and the unit counts as missed
 PNR_TIMEOUT ?= 2400
@@ -269,11 +272,15 @@ PNR_SIZES_hsw_rebuild := $(PNR_REDUCED)
 pnr:
 	@mkdir -p $(PNR_DIR)
 	status=0; \
-	for unit in $(UNIT); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit BUILD=$(BUILD) || status=1; \
-	done; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-one-,$(UNIT)) BUILD=$(BUILD) || status=1; \
 	$(PYTHON) syn/pnr/pnr_table.py $(addprefix $(PNR_DIR)/,$(UNIT)) | tee $(PNR_DIR)/table.txt || status=1; \
 	exit $$status
+
+pnr-one-%:
+	@echo "pnr: $* started"
+	@$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$* BUILD=$(BUILD) SYN_THREADS=$(PNR_CORES) > $(PNR_DIR)/$*.log 2>&1 \
+	  && echo "pnr: $* finished" || { echo "pnr: $* failed, see $(PNR_DIR)/$*.log"; exit 1; }
+
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
 PNR_RESULTS = $(PNR_UNIT_DIR)/flow/results/asap7/$(PNR_UNIT)/base
 PNR_FLOW_VARS = PNR_TOP=$(PNR_UNIT) WORK_HOME=$(PNR_UNIT_DIR)/flow NUM_CORES=$(PNR_CORES) \
