@@ -252,9 +252,10 @@ netlist-x: $(NETLIST_FILES)
 # the one SDC; outside CI. Each unit is synthesized, placed, routed and finished, its routed netlist is proved equal
 # to its RTL, and syn/pnr/pnr_table.py gathers the reports. PNR_JOBS units run side by side, each on PNR_CORES
 # threads, and each unit's own output goes to pnr/UNIT.log. The target fails if any unit misses.
-PNR_UNITS := hsw_regs hsw_format_ctrl hsw_format hsw_cmd_intake hsw_map_update hsw_valid_tracker hsw_sb_manager \
-  hsw_victim_select hsw_gc_engine hsw_write_alloc hsw_flash_sched hsw_wm_ctrl hsw_axi_mux hsw_checkpoint \
-  hsw_sysop_arb hsw_sys_arb hsw_journal hsw_rebuild hsw_wear hsw_refresh
+# The largest units come first, so that the small ones fill in at the end
+PNR_UNITS := hsw_write_alloc hsw_rebuild hsw_map_update hsw_flash_sched hsw_cmd_intake hsw_valid_tracker \
+  hsw_victim_select hsw_sb_manager hsw_journal hsw_gc_engine hsw_checkpoint hsw_regs hsw_axi_mux hsw_wm_ctrl \
+  hsw_wear hsw_refresh hsw_format hsw_format_ctrl hsw_sysop_arb hsw_sys_arb
 UNIT ?= $(PNR_UNITS)
 PNR_DIR := $(abspath $(BUILD)/pnr)
 PNR_JOBS ?= 3

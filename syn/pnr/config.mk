@@ -41,3 +41,12 @@ endif
 ifeq ($(PNR_TOP),hsw_format)
 export CORE_UTILIZATION = 15
 endif
+ifeq ($(PNR_TOP),hsw_format_ctrl)
+export CORE_UTILIZATION = 1.5
+endif
+ifeq ($(PNR_TOP),hsw_sysop_arb)
+export CORE_UTILIZATION = 5
+endif
+ifeq ($(PNR_TOP),hsw_sys_arb)
+export CORE_UTILIZATION = 12
+endif
