@@ -33,12 +33,15 @@ rm -rf "$out"
 mkdir -p "$out/in"
 cp "$(realpath "$netlist")" "$out/in/net.v"
 cp -r "$(realpath "$stages")" "$out/in/stages"
-gatesyn ref --top "$top" -o "$out/in/ref.v" --findings "$out/in/findings.txt" "$@" > "$out/ref.log" 2>&1
 
+# The reference takes the libraries too, so that RAM macros are cells compared at their pins
 lib_list=
+lib_args=()
 for lib in "${libs[@]}"; do
   lib_list+="${lib_list:+, }'$(realpath "$lib")'"
+  lib_args+=(--lib "$(realpath "$lib")")
 done
+gatesyn ref --top "$top" "${lib_args[@]}" -o "$out/in/ref.v" --findings "$out/in/findings.txt" "$@" > "$out/ref.log" 2>&1
 cat > "$out/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
