@@ -41,3 +41,9 @@ endif
 ifeq ($(PNR_TOP),hsw_format)
 export CORE_UTILIZATION = 15
 endif
+
+# Hold is repaired on global-route parasitics, and the routed wires left a macro write pin 0.3 ps short at BC,
+# so the repair keeps 5 ps in hand (10 ps packed the rows and cost 39 ps of setup)
+ifeq ($(PNR_TOP),hsw_map_update)
+export HOLD_SLACK_MARGIN = 5
+endif
