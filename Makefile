@@ -302,3 +302,4 @@ pnr-unit:
 	  || { echo "pnr: the flow of $(PNR_UNIT) failed or ran out of time, see $(PNR_UNIT_DIR)/flow.log"; exit 1; }
 	$(call EQUIV_NETLIST,$(PNR_UNIT),$(PNR_RESULTS)/6_final.v,$(PNR_UNIT_DIR)/synth/stages,$(PNR_UNIT_DIR)/equiv,\
 	  $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),-DSYNTHESIS -DHSW_ASAP7_MACROS -f $(PNR_UNIT_DIR)/synth/files.f)
+	$(PYTHON) syn/pnr/pnr_table.py $(PNR_UNIT_DIR)
