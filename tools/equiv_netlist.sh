@@ -33,7 +33,11 @@ rm -rf "$out"
 mkdir -p "$out/in"
 cp "$(realpath "$netlist")" "$out/in/net.v"
 cp -r "$(realpath "$stages")" "$out/in/stages"
-gatesyn ref --top "$top" -o "$out/in/ref.v" --findings "$out/in/findings.txt" "$@" > "$out/ref.log" 2>&1
+ref_libs=()
+for lib in "${libs[@]}"; do
+  ref_libs+=(--lib "$(realpath "$lib")")
+done
+gatesyn ref --top "$top" "${ref_libs[@]}" -o "$out/in/ref.v" --findings "$out/in/findings.txt" "$@" > "$out/ref.log" 2>&1
 
 lib_list=
 for lib in "${libs[@]}"; do
