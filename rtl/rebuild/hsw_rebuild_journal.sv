@@ -64,6 +64,8 @@ module hsw_rebuild_journal
   localparam int unsigned Window = 32;
   localparam int unsigned WindowWidth = $clog2(Window);
   localparam int unsigned UnitShift = 12;
+  localparam int unsigned ZeroHighWidth = 64;
+  localparam int unsigned KeptWidth = $bits(jrnl_rec_t) - ZeroHighWidth;
 
   typedef enum logic [2:0] {
     JrIdle,
@@ -96,6 +98,7 @@ module hsw_rebuild_journal
   logic word_valid;
   logic word_pop;
   jrnl_rec_t record;
+  logic [KeptWidth-1:0] record_kept;
   logic [$clog2(2 * Burst):0] word_count;
   logic take;
   logic applies;
@@ -106,8 +109,9 @@ module hsw_rebuild_journal
   assign my_word = dram_r_valid_i && (state_q == JrRecords) &&
                    (dram_r_i.id[DramLocalIdWidth-1:0] == DramLocalIdWidth'(NumStreams + 1));
 
+  // The zero top of a record is never read, so the FIFO leaves it out and spares a RAM macro column
   hsw_fifo #(
-      .Width(AxiDataWidth),
+      .Width(KeptWidth),
       .Depth(2 * Burst)
   ) u_words (
       .clk_i       (clk_i),
@@ -115,12 +119,14 @@ module hsw_rebuild_journal
       .clear_i     (start_i),
       .push_valid_i(my_word),
       .push_ready_o(),
-      .push_data_i (dram_r_i.data),
+      .push_data_i (dram_r_i.data[KeptWidth-1:0]),
       .pop_valid_o (word_valid),
       .pop_ready_i (word_pop),
-      .pop_data_o  (record),
+      .pop_data_o  (record_kept),
       .count_o     (word_count)
   );
+
+  assign record = jrnl_rec_t'({ZeroHighWidth'(0), record_kept});
 
   assign ask      = (state_q == JrRecords) && !repeat_unit && (asked_q < (RecordWidth + 1)'(Records)) &&
                     (word_count == '0) && (in_flight_q == '0);
