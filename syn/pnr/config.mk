@@ -41,3 +41,9 @@ endif
 ifeq ($(PNR_TOP),hsw_format)
 export CORE_UTILIZATION = 15
 endif
+
+# The unbounded clock tree of these units reached some 550 ps at the registers, and every input and the reset needed
+# about as much hold padding, which then sat on setup paths. A skew bound keeps the tree near 380 ps.
+ifneq ($(filter $(PNR_TOP),hsw_write_alloc hsw_rebuild),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
+endif
