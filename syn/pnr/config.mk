@@ -47,3 +47,9 @@ endif
 ifneq ($(filter $(PNR_TOP),hsw_write_alloc hsw_rebuild),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
 endif
+
+# At the default density the rebuild's clock tree found no room beside some registers among its RAM macros (a slew of
+# 270 ps at a register, 400 to 490 ps of latency), and hold repair ran out of buffers. A lower density leaves room.
+ifeq ($(PNR_TOP),hsw_rebuild)
+export PLACE_DENSITY = 0.45
+endif
