@@ -56,3 +56,15 @@ endif
 ifeq ($(PNR_TOP),hsw_map_update)
 export HOLD_SLACK_MARGIN = 5
 endif
+
+# The unbounded clock tree of these units reached some 550 ps at the registers, and every input and the reset needed
+# about as much hold padding, which then sat on setup paths. A skew bound keeps the tree near 380 ps.
+ifneq ($(filter $(PNR_TOP),hsw_write_alloc hsw_rebuild),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
+endif
+
+# At the default density the rebuild's clock tree found no room beside some registers among its RAM macros (a slew of
+# 270 ps at a register, 400 to 490 ps of latency), and hold repair ran out of buffers. A lower density leaves room.
+ifeq ($(PNR_TOP),hsw_rebuild)
+export PLACE_DENSITY = 0.45
+endif
