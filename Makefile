@@ -259,7 +259,7 @@ PNR_UNITS := hsw_write_alloc hsw_rebuild hsw_map_update hsw_flash_sched hsw_cmd_
 UNIT ?= $(PNR_UNITS)
 PNR_DIR := $(abspath $(BUILD)/pnr)
 PNR_JOBS ?= 3
-PNR_CORES ?= 3
+PNR_CORES ?= 2
 # A flow run past this many seconds is stopped and the unit counts as missed
 PNR_TIMEOUT ?= 2400
 
