@@ -78,7 +78,7 @@ module hsw_sb_barrier
   typedef struct packed {
     sb_id_t sb;
     seq_t   seq;
-    seq_t   record_seq;
+    seq_t   taken_seq;
     logic   releasing;
     logic   recorded;
   } recorded_t;
@@ -112,6 +112,7 @@ module hsw_sb_barrier
   recorded_t                            queue_in;
   logic                                 work_valid;
   recorded_t                            work;
+  seq_t                                 record_seq;
   sb_id_t                               record_sb;
   logic          [                 1:0] answer_wait_q;
 
@@ -144,16 +145,17 @@ module hsw_sb_barrier
   assign record_fire = erase_rec_valid_o && erase_rec_ready_i;
   assign raise_wr_valid_o = record_fire;
 
-  // The journal places the record one above the last sequence taken, as we do here
+  // The journal places the record one above the last sequence taken. We queue the sequence taken as it comes in and
+  // add the one at the head of the queue, which keeps the increment off the path from the port.
   always_comb begin
     queue_in = '{
         sb: record_sb,
         seq: head.seq,
-        record_seq: seq_cur_i + 1'b1,
+        taken_seq: seq_cur_i,
         releasing: record_releasing_q,
         recorded: 1'b1
     };
-    if (rebuild_direct) queue_in = '{sb: release_sb_i, seq: '0, record_seq: '0, releasing: 1'b1, recorded: 1'b0};
+    if (rebuild_direct) queue_in = '{sb: release_sb_i, seq: '0, taken_seq: '0, releasing: 1'b1, recorded: 1'b0};
   end
 
   assign queue_push = record_fire || (rebuild_direct && queue_ready);
@@ -199,6 +201,8 @@ module hsw_sb_barrier
       .count_o     ()
   );
 
+  assign record_seq = work.taken_seq + 1'b1;
+
   // ---------------------------------------------------------------------------
   // Durability of the queue head
 
@@ -230,10 +234,10 @@ module hsw_sb_barrier
       cap_none_q  <= 1'b0;
       recorded_q  <= 1'b0;
     end else begin
-      cap_hi_gt_q <= cap_seq_i[SeqWidth-1:32] > work.record_seq[SeqWidth-1:32];
-      cap_hi_eq_q <= cap_seq_i[SeqWidth-1:32] == work.record_seq[SeqWidth-1:32];
-      cap_lo_gt_q <= cap_seq_i[31:0] > work.record_seq[31:0];
-      cap_lo_eq_q <= cap_seq_i[31:0] == work.record_seq[31:0];
+      cap_hi_gt_q <= cap_seq_i[SeqWidth-1:32] > record_seq[SeqWidth-1:32];
+      cap_hi_eq_q <= cap_seq_i[SeqWidth-1:32] == record_seq[SeqWidth-1:32];
+      cap_lo_gt_q <= cap_seq_i[31:0] > record_seq[31:0];
+      cap_lo_eq_q <= cap_seq_i[31:0] == record_seq[31:0];
       cap_own_q   <= cap_own_seq_i;
       cap_none_q  <= !cap_valid_i;
       recorded_q  <= cap_none_q || cap_hi_gt_q || (cap_hi_eq_q && (cap_lo_gt_q || (cap_lo_eq_q && cap_own_q)));

@@ -259,6 +259,11 @@ module hsw_sb_manager
 
   logic erasing_pend_q;
   logic victim_read_want;
+  logic fix_write_pick;
+  logic fix_read_pick;
+  logic grant_read_pick;
+  logic victim_read_pick;
+  logic format_read_pick;
   logic fix_write_fire;
   logic fix_read_fire;
   logic grant_read_fire;
@@ -267,35 +272,43 @@ module hsw_sb_manager
 
   // Reads wait while a bad-block row write is on its way, so a later read of that row sees the update
   assign reads_blocked = fix_blocking || !tag_push_ready;
-  assign fix_write_fire = req_free && fix_write_want;
-  assign fix_read_fire = req_free && !fix_write_fire && !reads_blocked && fix_read_want;
-  assign grant_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire &&
-      (grant_state_q == GrantRead);
-  assign victim_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire && !grant_read_fire &&
-      victim_read_want && row_credit && !erasing_pend_q;
   // Format erases the anchor superblocks first and waits for them, so a cut during format leaves no valid anchor
   // beside erased data blocks
   logic format_anchor_wait;
 
   assign format_anchor_wait = (format_sb_q == sb_id_t'(2)) && !format_all_idle;
-  assign format_read_fire = req_free && !fix_write_fire && !reads_blocked && !fix_read_fire &&
-      !grant_read_fire && !victim_read_fire && format_q && !format_reads_done_q && row_credit && !format_anchor_wait;
+
+  // The picks leave out req_free, and the address and tag below are built from them. The DRAM port's ready then
+  // only gates the load of the request register and no longer runs through the address adder.
+  assign fix_write_pick = fix_write_want;
+  assign fix_read_pick = !fix_write_pick && !reads_blocked && fix_read_want;
+  assign grant_read_pick = !fix_write_pick && !reads_blocked && !fix_read_pick && (grant_state_q == GrantRead);
+  assign victim_read_pick = !fix_write_pick && !reads_blocked && !fix_read_pick && !grant_read_pick &&
+      victim_read_want && row_credit && !erasing_pend_q;
+  assign format_read_pick = !fix_write_pick && !reads_blocked && !fix_read_pick && !grant_read_pick &&
+      !victim_read_pick && format_q && !format_reads_done_q && row_credit && !format_anchor_wait;
+
+  assign fix_write_fire = req_free && fix_write_pick;
+  assign fix_read_fire = req_free && fix_read_pick;
+  assign grant_read_fire = req_free && grant_read_pick;
+  assign victim_read_fire = req_free && victim_read_pick;
+  assign format_read_fire = req_free && format_read_pick;
   assign row_read_fire = victim_read_fire || format_read_fire;
 
   sb_id_t request_sb;
   dram_addr_t request_base;
 
-  assign request_sb = fix_write_fire ? fix_sb : tag_in.sb;
-  assign request_base = ((fix_write_fire || fix_read_fire) && fix_next) ? bbt_next_i.base : cfg_i.bbt_base;
+  assign request_sb = fix_write_pick ? fix_sb : tag_in.sb;
+  assign request_base = ((fix_write_pick || fix_read_pick) && fix_next) ? bbt_next_i.base : cfg_i.bbt_base;
   assign tag_push   = fix_read_fire || grant_read_fire || victim_read_fire || format_read_fire;
 
   always_comb begin
     tag_in = '{kind: ReadFormat, sb: format_sb_q};
-    if (fix_read_fire) begin
+    if (fix_read_pick) begin
       tag_in = '{kind: ReadFix, sb: fix_sb};
-    end else if (grant_read_fire) begin
+    end else if (grant_read_pick) begin
       tag_in = '{kind: ReadGrant, sb: grant_sb_q};
-    end else if (victim_read_fire) begin
+    end else if (victim_read_pick) begin
       tag_in = '{kind: ReadVictim, sb: erase_head_sb};
     end
   end
@@ -306,7 +319,7 @@ module hsw_sb_manager
       req_q       <= '0;
     end else if (fix_write_fire || tag_push) begin
       req_valid_q <= 1'b1;
-      req_q.write <= fix_write_fire;
+      req_q.write <= fix_write_pick;
       req_q.addr  <= request_base + dram_addr_t'({request_sb, {RowBytesLog2{1'b0}}});
       req_q.len   <= '0;
       req_q.id    <= '0;
