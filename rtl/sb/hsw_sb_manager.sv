@@ -295,11 +295,34 @@ module hsw_sb_manager
   assign format_read_fire = req_free && format_read_pick;
   assign row_read_fire = victim_read_fire || format_read_fire;
 
-  sb_id_t request_sb;
-  dram_addr_t request_base;
+  // Each source's row address is summed on its own, and the picks only choose among the sums, so the pick logic
+  // does not sit in front of the adder
+  function automatic dram_addr_t row_addr(dram_addr_t base, sb_id_t sb);
+    return base + dram_addr_t'({sb, {RowBytesLog2{1'b0}}});
+  endfunction
 
-  assign request_sb = fix_write_pick ? fix_sb : tag_in.sb;
-  assign request_base = ((fix_write_pick || fix_read_pick) && fix_next) ? bbt_next_i.base : cfg_i.bbt_base;
+  dram_addr_t fix_row_addr;
+  dram_addr_t grant_row_addr;
+  dram_addr_t victim_row_addr;
+  dram_addr_t format_row_addr;
+  dram_addr_t request_addr;
+
+  assign fix_row_addr = row_addr(fix_next ? bbt_next_i.base : cfg_i.bbt_base, fix_sb);
+  assign grant_row_addr = row_addr(cfg_i.bbt_base, grant_sb_q);
+  assign victim_row_addr = row_addr(cfg_i.bbt_base, erase_head_sb);
+  assign format_row_addr = row_addr(cfg_i.bbt_base, format_sb_q);
+
+  always_comb begin
+    request_addr = format_row_addr;
+    if (fix_write_pick || fix_read_pick) begin
+      request_addr = fix_row_addr;
+    end else if (grant_read_pick) begin
+      request_addr = grant_row_addr;
+    end else if (victim_read_pick) begin
+      request_addr = victim_row_addr;
+    end
+  end
+
   assign tag_push   = fix_read_fire || grant_read_fire || victim_read_fire || format_read_fire;
 
   always_comb begin
@@ -320,7 +343,7 @@ module hsw_sb_manager
     end else if (fix_write_fire || tag_push) begin
       req_valid_q <= 1'b1;
       req_q.write <= fix_write_pick;
-      req_q.addr  <= request_base + dram_addr_t'({request_sb, {RowBytesLog2{1'b0}}});
+      req_q.addr  <= request_addr;
       req_q.len   <= '0;
       req_q.id    <= '0;
     end else if (dram_req_ready_i) begin
