@@ -68,3 +68,11 @@ endif
 ifeq ($(PNR_TOP),hsw_rebuild)
 export PLACE_DENSITY = 0.45
 endif
+
+# Units that are mostly RAM macros: the clock port sits at the middle of an edge and the tree's skew is bounded.
+# Every path from an input port into a register is padded with hold buffers as long as the tree's latency, and
+# these buffers then sit on the long paths from the same ports.
+ifneq ($(filter $(PNR_TOP),hsw_sb_manager hsw_victim_select),)
+export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))clock_pin.tcl
+export CTS_ARGS = -max_skew 60
+endif
