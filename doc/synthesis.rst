@@ -230,6 +230,10 @@ path runs in the wear leveling's histogram (``g_wear.u_wear.min_q`` to ``bins_q`
 clock tree synthesis. The written view misses by about 445,000 ps in both runs, which only shows that some net of
 the raw netlist drives far more loads than one cell can.
 
+``make synth`` on the design as it stands now, after the changes of the later rounds, gives 1,314,252 cells, 257,559 of
+them registers, and 1,007 RAM macros, and meets the clock by synthesis's estimate with 31 ps to spare. Its latest path
+runs in the rebuild's walk (``u_rebuild.u_walk.row_index_q`` to ``req_o``). ``make sta`` was not run on that netlist.
+
 ``make synth-units`` ran once on the same design and once more on the design as it stands now, which adds the
 later work of the other units (the splits of the rebuild and the superblock manager, and the failure and checkpoint
 work). Keeping the twelve unit modules apart, the first run gave 1,234,771 cells in all, of them 243,032 registers
@@ -530,150 +534,269 @@ registers, validity tracker and wear leveling are not changed here.
 Place and route by unit
 -----------------------
 
-The full design is about 1.2 million cells with 1,013 RAM macros, far more than the layout flow can take, so
-``make pnr`` takes the units one at a time. Each unit is synthesized as its own top with the same libraries, cell
-choices and SDC as ``make synth``, so its ports get the delays of every other port (444.4 ps maximum and 20 ps
-minimum). The netlist then goes through the stock OpenROAD-flow-scripts for ASAP7 from ``syn/pnr/config.mk``:
-floorplan and macro placement, timing-driven global placement with repair, clock tree synthesis, global and detailed
-route, and the final report. Both corners are timed and repaired (``CORNERS = WC BC``, SS at 0.63 V and 100 C, FF at
-0.77 V and 25 C), and the RAM macros come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The die is sized
-for 40% utilization and placed at a density of 0.55. The AXI mux and the format fill have more pins than such a
-die can take, so they get 4% and 15% utilization, which the pin count sets. A hook at the end of the final report
-(``syn/pnr/unit_report.tcl``) writes cells, registers, macros, area, nets left without wires and the worst setup and hold slack at each corner, with the parasitics that the
-final report extracts from the routed layout. ``syn/pnr/pnr_table.py`` reads that file and the router's DRC report of every unit into
-``pnr/table.txt``, and fails on a missing report.
+The full design is about 1.3 million cells with 1,007 RAM macros, far more than the layout flow can take, so
+``make pnr`` lays out the twenty units of the top level one at a time, each as its own top. Each unit is synthesized
+with the same libraries, cell choices and SDC as ``make synth``, so its ports get the delays of every other port
+(444.4 ps maximum and 20 ps minimum). The netlist then goes through the stock OpenROAD-flow-scripts for ASAP7 from
+``syn/pnr/config.mk``: floorplan and macro placement, timing-driven global placement with repair, clock tree
+synthesis, global and detailed route, and the final report. Both corners are timed and repaired (``CORNERS = WC
+BC``, SS at 0.63 V and 100 C, FF at 0.77 V and 25 C), and the RAM macros come in through ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS``. A hook at the end of the final report (``syn/pnr/unit_report.tcl``) writes cells, registers,
+macros, area, nets left without wires and the worst setup and hold slack at each corner, with the parasitics that the
+final report extracts from the routed layout. ``syn/pnr/pnr_table.py`` reads that file, the router's DRC report and
+the proof's status of every unit into ``pnr/table.txt``, and fails on a missing report.
 
-A unit meets when every net is routed, the router leaves no DRC marker, setup and hold slack are positive at both
-corners, and the routed netlist (``6_final.v``) is proved equal to the unit's RTL. The proof compares the netlist
-with a reference written from the same RTL and sizes, with the synthesis stages as hints. A flow run is stopped after
-40 minutes (``PNR_TIMEOUT``) and the unit then counts as missed.
+A unit meets when every net is routed, the router leaves no DRC marker, setup and hold slack are not negative at
+either corner, and the routed netlist (``6_final.v``) is proved equal to the unit's RTL. The proof compares the
+netlist with a reference written from the same RTL, sizes and libraries, with the synthesis stages as hints, and the
+RAM macros are compared at their pins. ``make pnr-unit`` fails when its unit misses, and ``make pnr`` when any unit
+does. A flow run is stopped after 40 minutes (``PNR_TIMEOUT``) and the unit then counts as missed.
+
+``make pnr`` runs three units at a time (``PNR_JOBS``) on two threads each (``PNR_CORES``), largest first, and
+writes each unit's output to ``pnr/UNIT.log``. The whole list took 30 minutes on 8 cores and left 31 GB of results
+in ``build/pnr``. The largest flow, the write allocator's, peaked at 2.9 GB resident in a separate run.
+
+Floorplan and flow settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The die is sized for 40% utilization and placed at a density of 0.55, with a 2 um halo around the RAM macros. The
+settings below differ by unit, and each has its reason beside it in ``syn/pnr/config.mk``.
+
+* RAM macro pins. The fakeram and fakeregfile macros have every signal pin on M4 in one column at an edge, 24 nm
+  from the ends of the macro's own M4 supply stripes. Left alone, the router drops onto such a pin from M5 or M3,
+  and the via's landing with its minimum-area patch runs into the stripe, which leaves shorts and spacing markers
+  that no later pass can move. ``syn/pnr/macro_pins.tcl`` (run after the power grid) blocks V3 and V4 over the pin
+  column of every macro, so each pin is entered along M4 from outside.
+* Pin-limited units. The AXI mux, the format fill, the format control and the two arbiters have more ports than a
+  die at 40% can take, so their utilization (4%, 15%, 1.5%, 5% and 12%) is set by the pin count.
+* Clock tree of macro-heavy units. An input port is timed from the ideal clock with 20 ps of minimum delay, so every
+  path from an input into a register needs hold buffers as long as the clock tree's latency at that register, and
+  these buffers then sit on the setup paths of the same endpoints. Left unbounded, the tree spent skew on timing and
+  reached 540 to 830 ps at the latest registers in these units. The write allocator, rebuild, superblock manager and victim
+  selector bound the skew to 60 ps, which keeps the tree between 350 and 515 ps, and the last two, which are mostly RAM
+  macros, also place the clock port at the middle of an edge (``syn/pnr/clock_pin.tcl``).
+* The rebuild is placed at a density of 0.45, because at 0.55 its clock tree and hold buffers found no room beside
+  some registers among the macros.
+* The map update engine's hold repair keeps 5 ps in hand (``HOLD_SLACK_MARGIN``), because hold is repaired on
+  global-route parasitics and the routed wires took a few picoseconds off a macro write pin at BC.
 
 Reduced sizes
 ~~~~~~~~~~~~~
 
-A unit past 40,000 cells runs on 2 channels of 2 dies instead of 8 of 8. ``PNR_REDUCED`` in the Makefile sets the
-package's ``NumChannels``, ``DiesPerChannel``, ``ChannelWidth``, ``DieInChannelWidth`` and ``DieWidth``, and
-``syn/pnr/sizes.py`` writes a copy of ``hsw_pkg`` with these values into the unit's build folder, which synthesis and
-the reference of the proof then read. All other sizes stay as shipped. The reduced builds are not simulated, and a path that grows with the channel count (such as the
-scheduler's status lanes over eight channels) is shorter there than in the full design.
+The flash scheduler, write allocator and rebuild grow with the channel count and are far past 40,000 cells at full
+size (about 217,000 and 444,000 cells for the first two in the last ``make synth-units`` count), so they run on 2 channels of 2 dies instead of 8 of 8.
+``PNR_REDUCED`` in the Makefile sets the package's ``NumChannels``, ``DiesPerChannel``, ``ChannelWidth``,
+``DieInChannelWidth`` and ``DieWidth``, and ``syn/pnr/sizes.py`` writes a copy of ``hsw_pkg`` with these values into
+the unit's build folder, which synthesis and the reference of the proof then read. All other sizes stay as shipped.
+The reduced builds are not simulated, and a path that grows with the channel count (such as the scheduler's status
+lanes over eight channels) is shorter there than in the full design. Every other unit runs at full size, among them
+the intake, map update engine, validity tracker, superblock manager and journal, which are past 40,000 cells
+too.
 
 Results
 ~~~~~~~
 
-Each row below comes from the step that ``make pnr`` runs for each unit (``make pnr-unit PNR_UNIT=...``), run one
-unit at a time with ``syn/pnr/pnr_table.py`` read over the results afterwards, at the settings of
-``syn/pnr/config.mk`` as committed. Slack is the worst of any path at that corner, in picoseconds, and cells count
-every placed cell but fill and tap cells. A run of the default unit list as a whole has not been made. The four
-units without RAM macros meet, and every unit with RAM macros misses.
+The rows below come from one run of ``make pnr`` from a clean checkout of the committed design and settings. Slack
+is the worst of any path at that corner, in picoseconds, and cells count every placed cell but fill and tap cells
+(hold buffers included, so the count is well above synthesis's in units with many macros).
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - build
-     - cells (synthesis, placed)
+     - cells
      - registers
      - RAM macros
      - setup WC, hold WC, setup BC, hold BC
      - DRC markers
-     - routed
      - equivalence
      - result
-   * - ``hsw_regs``
+   * - ``hsw_write_alloc``
+     - 2 channels of 2 dies
+     - 179,131
+     - 32,536
+     - 48
+     - +169.1, +51.3, +820.8, +3.1
+     - 0
+     - proved
+     - met
+   * - ``hsw_rebuild``
+     - 2 channels of 2 dies
+     - 158,119
+     - 24,654
+     - 107
+     - +37.0, +66.4, +715.8, +11.8
+     - 0
+     - proved
+     - met
+   * - ``hsw_map_update``
      - full size
-     - 25,086, 32,474
-     - 5,543
+     - 147,933
+     - 22,597
+     - 26
+     - +26.7, +50.5, +823.8, +1.1
      - 0
-     - +153.0, +77.6, +807.7, +37.0
-     - 0
-     - yes
      - proved
      - met
-   * - ``hsw_wm_ctrl``
+   * - ``hsw_flash_sched``
+     - 2 channels of 2 dies
+     - 80,903
+     - 15,981
+     - 8
+     - +195.1, +62.2, +1,081.4, +12.7
+     - 0
+     - proved
+     - met
+   * - ``hsw_cmd_intake``
      - full size
-     - 6,545, 7,925
-     - 969
+     - 108,422
+     - 20,272
      - 0
-     - +46.9, +46.6, +930.1, +20.2
+     - +237.4, +61.4, +1,062.1, +27.8
      - 0
-     - yes
      - proved
      - met
-   * - ``hsw_axi_mux``
-     - full size, 4% utilization
-     - 8,246, 17,644
-     - 1,304
+   * - ``hsw_valid_tracker``
+     - full size
+     - 84,333
+     - 12,624
+     - 87
+     - +128.9, +64.5, +989.2, +9.5
      - 0
-     - +822.5, +80.0, +1,114.8, +33.6
-     - 0
-     - yes
      - proved
      - met
-   * - ``hsw_format``
-     - full size, 15% utilization
-     - 1,483, 1,891
-     - 234
+   * - ``hsw_victim_select``
+     - full size
+     - 67,075
+     - 5,197
+     - 226
+     - +23.6, +50.9, +777.1, +13.1
      - 0
-     - +488.5, +12.8, +1,270.3, +10.4
+     - proved
+     - met
+   * - ``hsw_sb_manager``
+     - full size
+     - 96,563
+     - 9,839
+     - 224
+     - +32.2, +64.2, +815.6, +9.5
      - 0
-     - yes
+     - proved
+     - met
+   * - ``hsw_journal``
+     - full size
+     - 50,413
+     - 7,390
+     - 0
+     - +41.8, +76.7, +721.3, +34.7
+     - 0
      - proved
      - met
    * - ``hsw_gc_engine``
      - full size
-     - 31,582, not reported
-     - 8,247
+     - 42,980
+     - 8,270
      - 10
-     - not reported (+44.2 worst setup after global route)
-     - 1,113
-     - every net has wires, with markers
-     - not run
-     - missed: the markers stop extraction in the final report
-   * - ``hsw_flash_sched``
-     - 2 channels of 2 dies
-     - 61,968, not reported
-     - 15,973
-     - 8
-     - not reported (+182.0 worst setup after global route)
-     - 397
-     - no
-     - not run
-     - missed: the router stops with markers left
-   * - ``hsw_rebuild``
-     - 2 channels of 2 dies
-     - 97,404, not reported
-     - 22,481
-     - 103
-     - not reported (-9.5 worst setup after global route, ``rst_ni`` to ``u_place.load_o[113]``)
-     - 6,536 after 25 minutes
-     - no
-     - not run
-     - missed: stopped in detailed route to leave the machine to other units
-   * - ``hsw_sb_manager``
+     - +3.6, +74.5, +919.7, +21.3
+     - 0
+     - proved
+     - met
+   * - ``hsw_checkpoint``
      - full size
-     - 32,660, not reported
-     - 7,294
-     - 224
-     - not reported (-17.3 worst setup and -333.4 worst hold after clock tree synthesis)
-     - not reached
-     - no
-     - not run
-     - missed: stopped in global route's timing repair after 17 minutes, at -306 setup
+     - 33,768
+     - 5,640
+     - 0
+     - +50.9, +55.1, +852.8, +21.2
+     - 0
+     - proved
+     - met
+   * - ``hsw_regs``
+     - full size
+     - 32,637
+     - 5,508
+     - 0
+     - +53.1, +78.2, +791.1, +26.0
+     - 0
+     - proved
+     - met
+   * - ``hsw_axi_mux``
+     - full size, 4% utilization
+     - 17,644
+     - 1,304
+     - 0
+     - +822.5, +80.0, +1,114.8, +33.6
+     - 0
+     - proved
+     - met
+   * - ``hsw_wm_ctrl``
+     - full size
+     - 7,954
+     - 969
+     - 0
+     - +55.7, +42.9, +933.1, +18.7
+     - 0
+     - proved
+     - met
+   * - ``hsw_wear``
+     - full size
+     - 7,493
+     - 1,050
+     - 0
+     - +367.6, +73.0, +1,319.5, +25.5
+     - 0
+     - proved
+     - met
+   * - ``hsw_refresh``
+     - full size
+     - 8,993
+     - 832
+     - 32
+     - +281.9, +78.9, +1,200.8, +13.5
+     - 0
+     - proved
+     - met
+   * - ``hsw_format``
+     - full size, 15% utilization
+     - 1,891
+     - 234
+     - 0
+     - +488.5, +12.8, +1,270.3, +10.4
+     - 0
+     - proved
+     - met
+   * - ``hsw_format_ctrl``
+     - full size, 1.5% utilization
+     - 948
+     - 104
+     - 0
+     - +735.4, +23.7, +1,278.1, +19.0
+     - 0
+     - proved
+     - met
+   * - ``hsw_sysop_arb``
+     - full size, 5% utilization
+     - 941
+     - 1
+     - 0
+     - +1,057.7, +10.2, +1,196.0, +12.4
+     - 0
+     - proved
+     - met
+   * - ``hsw_sys_arb``
+     - full size, 12% utilization
+     - 750
+     - 3
+     - 0
+     - +1,020.2, +24.3, +1,177.1, +20.5
+     - 0
+     - proved
+     - met
 
-Three things stand out. First, every unit with RAM macros leaves markers, and nearly all of them are on M4 beside
-the power nets (855 of 898 in the scheduler's second try, 1,051 of 1,113 in the GC engine, 798 of those naming VDD or
-VSS). We think the router's wires meet the macros' own M4 power pins across the 2 um halo (``MACRO_PLACE_HALO``),
-but this has not been tried with a wider halo. Second, the clock tree does not balance registers against the
-macros' clock pins. In the superblock manager it reached the macros at 420 ps and the registers at up to 815 ps (374
-ps of skew). Paths from a macro into a register then missed hold by up to 741 ps (9,766 endpoints before repair),
-the hold buffers cost setup, and hold repair found the rows packed (1,950 fixes wanted where the rows had no room). The rebuild unit showed the same, 333 ps. Third, a second
-try of the scheduler at 30% utilization and a density of 0.45 left more markers (898) than the first (397), so the
-committed settings keep 40% and 0.55.
-
-The write allocator, victim selector, map update engine, intake, validity tracker, checkpoint, journal, wear
-leveling, refresh, format control, and the two arbiters were not placed and routed. The write allocator is 135,727 cells with 2 channels of 2 dies, and the map update engine
-(about 115,000 cells) and the intake (about 92,000) do not shrink with the channel count, so they need further
-reduced sizes that ``PNR_REDUCED`` does not give yet.
+Every unit meets. The thinnest margins are the map update engine's hold at BC (+1.1 ps), the write allocator's hold
+at BC (+3.1 ps) and the GC engine's setup at WC (+3.6 ps). In the superblock manager and the victim selector most
+placed cells are hold buffers on input paths (synthesis gives 40,790 and 29,337 cells), as the clock tree
+setting above explains.
 
 Registers and RAMs
 ------------------

@@ -94,7 +94,7 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 | `make synth` | slow-corner synthesis of the full-size design with the ASAP7 RAM macros (outside CI; constraints in `syn/`) |
 | `make synth-units` | the same synthesis with each unit kept as a module, and cells, registers and macros per unit (outside CI) |
 | `make sta` | slow-corner timing of the `make synth` netlist without wires and after a rough placement, worst path per unit (outside CI; fails while a path misses) |
-| `make pnr` | each unit of `PNR_UNITS` (or `UNIT=...`) synthesized, placed and routed on its own through the stock OpenROAD flow at both ASAP7 corners, and its routed netlist proved equal to its RTL (outside CI; `doc/synthesis.rst`, Place and route by unit; fails while a unit misses) |
+| `make pnr` | each of the twenty units of the top level (`PNR_UNITS`, or `UNIT=...`) synthesized, placed and routed on its own through the stock OpenROAD flow at both ASAP7 corners, and its routed netlist proved equal to its RTL; three units at a time on two threads each, about 30 minutes on 8 cores and 31 GB of disk (outside CI; `doc/synthesis.rst`, Place and route by unit; fails while a unit misses) |
 | `make netlist-smoke` | `smoke` on the synthesized netlist with the platform's cell models and a random two-state start, port checks only (outside CI; `doc/synthesis.rst`, Gate-level simulation) |
 | `make netlist-x` | the same from X, failing on any control output that is X or Z after reset (outside CI) |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from Verilator running every default-build top-level test of `dv/tests.txt`, two at a time; `COVERAGE_TESTS="..."` builds and runs named tests only (outside CI; `doc/verification.rst`, Coverage) |
@@ -104,13 +104,10 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 ## Measured results
 
 The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in a run of the
-whole suite on this design, as `.ci/run` runs it: 351 passed, 0 failed, 21 listed. The timing figures come from the
-synthesized netlist at the slow corner (`doc/synthesis.rst`), which was last made before the last three rounds'
-changes, except the place-and-route rows of the registers and the watermark controller, which were run on the two
-rounds' designs before this one. The registers have changed since (the smallest-geometry check reads CKPT_SB, and a
-flag marks a format's drain for bad-block rows), and their place and route was not run again. Only some units have
-been placed and routed, one at a time (`make pnr`), so the figures
-do not show that the design closes at 450 MHz.
+whole suite on this design, as `.ci/run` runs it. The synthesis and place-and-route rows come from one run each of
+`make synth` and `make pnr` on this design. Every unit was placed and routed on its own, three of them on 2 channels
+of 2 dies, so the figures show that each unit closes at 450 MHz against the SDC's port delays, not that the block
+does as a whole. The `make sta` row is older (`doc/synthesis.rst`).
 
 | target (requirements) | measured | test |
 |---|---|---|
@@ -127,9 +124,9 @@ do not show that the design closes at 450 MHz.
 | at least 32 line fills outstanding | 32, with 48 MSHRs in use | `map_unit_fill_stress` |
 | after a flush, a power cut at any point rebuilds the exact map | passes for a cut right after format, a trim spanning a checkpoint, cuts before, during and after a footer program, FUA writes on skewed dies, a cut during rebuild, sequences above 2^32, a reset in mid-traffic, cuts around and during anchor programs (twelve in a row), GC buffers in flight, cuts at drawn cycles under steady GC, GC meeting uncorrectable units of every type, one copy of every checkpoint unit unreadable, a superblock open across `C`, every header link, a superblock freed in the middle of a chain, factory-bad blocks, FORMAT during an anchor switch, a journal unit rewritten after a program failure, two checkpoints with one `C`, program and erase failures with cuts on 14 seeds, and up to 129 superblocks replayed with no checkpoint since format | `power_format_cut`, `power_trim_ckpt`, `power_footer_gap`, `power_skew_footer`, `power_skew_fua`, `power_rebuild_cut`, `power_seq_high`, `reset_rebuild_exact`, `power_anchor_before`, `power_anchor_after`, `retire_anchor_cuts`, `power_anchor_series`, `power_gc_buffers`, `power_random_gc`, `power_gc_uncorr`, `power_gc_uncorr_data`, `power_gc_uncorr_ckpt_first`, `power_gc_uncorr_ckpt_second`, `power_sb_across_c`, `power_header_links`, `power_chain_gap`, `power_bad_blocks`, `retire_bad_cut`, `power_format_anchor_switch`, `review_journal_retry`, `review_ckpt_same_c`, `power_fail_soak`, `power_fail_soak_more`, `power_fail_soak_seeds`, `power_many_superblocks_large` |
 | rebuild time against superblocks replayed (2 channels of 2 dies, 4-page blocks, no checkpoint since format) | 78,986 cycles from START to the end of rebuild's checkpoint with 25 superblocks replayed, 170,881 with 67 (more than the 16 image areas four times over) and 297,766 with 129 | `power_many_superblocks_small`, `power_many_superblocks`, `power_many_superblocks_large` |
-| one clock near 450 MHz (2,222 ps) in ASAP7 | full size, before this round's changes: 1,227,986 cells including 1,013 RAM macros (241,111 registers), estimated by synthesis to meet 2,222 ps with 40 ps to spare | `make synth` |
-| every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL, unit by unit | the registers (`hsw_regs`), watermark controller (`hsw_wm_ctrl`), AXI mux (`hsw_axi_mux`) and format fill (`hsw_format`), at full size, met. The flash scheduler (2 channels of 2 dies), GC engine, rebuild (2 channels of 2 dies) and superblock manager missed, and the other units were not run: listed (`doc/synthesis.rst`) | `make pnr` |
-| the same, timed | before this round's changes: worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
+| one clock near 450 MHz (2,222 ps) in ASAP7 | full size: 1,314,252 cells including 1,007 RAM macros (257,559 registers), estimated by synthesis to meet 2,222 ps with 31 ps to spare | `make synth` |
+| every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL, unit by unit | all twenty units met, the flash scheduler, write allocator and rebuild on 2 channels of 2 dies and the others at full size: 0 markers, worst setup slack +3.6 ps (GC engine, slow corner) and worst hold slack +1.1 ps (map update engine, fast corner), every routed netlist proved (`doc/synthesis.rst`, Place and route by unit) | `make pnr` |
+| the same, timed | on the design of several rounds ago: worst setup slack +230.9 ps with fanout buffers and no wires; after a rough placement -1,800.3 ps with 16 of 20 units missing (`doc/synthesis.rst`) | `make sta` |
 
 In `gc_steady` both sides count host, GC, pad, footer, journal, checkpoint and anchor units, and the C model follows
 the specification's victim rule (tracked bucket minimum), free-pool order and checkpoint triggers
@@ -353,20 +350,21 @@ weakness found on the way, with its reason.
 
 ### Layout
 
-- `make pnr` places and routes one unit at a time as its own top, at full size below 40,000 cells and on 2 channels of
-  2 dies above (`PNR_REDUCED`: the flash scheduler, write allocator and rebuild). Of the units run, the four without RAM macros (registers, watermark controller, AXI
-  mux and format fill) meet. The reduced builds are not simulated.
-- Every unit with RAM macros that was run misses. The GC engine (1,113 markers) and the flash scheduler on 2 channels
-  of 2 dies (397 markers at 40% utilization, 898 at 30%) leave router DRC markers, nearly all on M4 beside the power
-  nets near the macros. A wider macro halo has not been tried.
-- The clock tree reaches the RAM macros' clock pins 333 ps (rebuild) to 374 ps (superblock manager) before the
-  registers, so paths from the macros into registers miss hold by up to 741 ps before repair, and the hold buffers
-  cost setup. The superblock manager was at -333 ps of hold slack after clock tree synthesis and at -306 ps of setup
-  in global route's repair when it was stopped there after 17 minutes. The rebuild on 2 channels of 2 dies was at -9.5
-  ps after global route and was stopped in detailed route with 6,536 markers, to leave time for other units.
-- The write allocator (135,727 cells on 2 channels of 2 dies), victim selector, map update engine, intake, validity
-  tracker, checkpoint, journal, wear leveling, refresh, format control and the two arbiters have not been placed and
-  routed. The map update engine and the intake do not shrink with the channel count and need other reduced sizes.
+- `make pnr` lays out each of the twenty units on its own, never the block as a whole, which at about 1.3 million
+  cells and 1,007 RAM macros is beyond the flow. Paths between units are timed only against the SDC's port delays
+  (444.4 ps maximum, 20 ps minimum), and each unit's clock tree starts at its own port.
+- The flash scheduler, write allocator and rebuild are laid out on 2 channels of 2 dies (`PNR_REDUCED`). These
+  builds are not simulated, and paths that grow with the channel count are shorter there than at full size.
+- Some margins are thin: the map update engine's hold at the fast corner (+1.1 ps, with the hold repair keeping 5 ps
+  in hand), the write allocator's hold at the fast corner (+3.1 ps) and the GC engine's setup at the slow corner
+  (+3.6 ps). A small change in one of these units can tip it.
+- Input ports are timed from the ideal clock, so every path from an input into a register carries hold buffers as
+  long as the unit's clock tree (about 450 ps in the superblock manager and the victim selector). Most placed cells
+  of those two units are such buffers (96,563 and 67,075 placed against 40,790 and 29,337 synthesized).
+- The hook that keeps vias off the RAM macros' pin columns (`syn/pnr/macro_pins.tcl`) relies on the platform's
+  fakeram and fakeregfile macros having all their signal pins in one M4 column at an edge. Another macro would need
+  it checked.
+- `make sta` was not run again on the current netlist.
 
 ### Verification and closure
 
