@@ -75,7 +75,7 @@ replays. Firmware configures it over APB and handles the exceptions it raises.
 | `dv/` | top-level testbench (`tb/`), C reference model (`cmodel/`), unit benches (`unit/`), protocol models (`model/`), mutants (`mutants/`), test runner |
 | `formal/` | SymbiYosys harnesses of the progress properties and of the event queue and grant level bounds, with their task list and runner, and the same properties as assertions bound into the testbench |
 | `lint/` | Verilator waivers for the design and for the benches, each with its reason, and the bench lint script |
-| `syn/` | timing constraints, the ASAP7 library settings, the timing script and the per-unit cell count |
+| `syn/` | timing constraints, the ASAP7 library settings, the timing script, the per-unit cell count, and the layout flow's settings, hooks and results table (`syn/pnr/`) |
 | `tools/` | the team tool settings and their notes (see `tools/README.rst`) |
 
 ## Running
