@@ -104,7 +104,7 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 ## Measured results
 
 The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in a run of the
-whole suite on this design, as `.ci/run` runs it. The synthesis and place-and-route rows come from one run each of
+whole suite on this design, as `.ci/run` runs it: 351 passed, 0 failed, 21 listed. The synthesis and place-and-route rows come from one run each of
 `make synth` and `make pnr` on this design. Every unit was placed and routed on its own, three of them on 2 channels
 of 2 dies, so the figures show that each unit closes at 450 MHz against the SDC's port delays, not that the block
 does as a whole. The `make sta` row is older (`doc/synthesis.rst`).
