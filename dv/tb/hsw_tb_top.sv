@@ -419,9 +419,14 @@ module hsw_tb_top
     end
   endfunction
 
+  // Closed system-stream superblocks that the capacity rule holds back
+  function automatic longint unsigned sys_held_sbs(input longint unsigned ckpt_sb);
+    return ckpt_sb + 1;
+  endfunction
+
   // Capacity by the rule of the interface specification: the data units of every superblock less the open and
-  // pre-opened superblocks of each write point, the reserve, the two above it and CKPT_SB + 1 closed system
-  // superblocks, at the size of a superblock without bad planes
+  // pre-opened superblocks of each write point, the reserve, the two above it and the closed system superblocks
+  // held back, at the size of a superblock without bad planes
   function automatic longint unsigned capacity_units(input longint unsigned raw);
     int unsigned total = geo_channels * geo_dies_per_channel * NumPlanes * 4 * geo_pages;
     int unsigned footer = ((total + 255) / 256 + 15) / 16 * 16;
@@ -434,7 +439,7 @@ module hsw_tb_top
     // CKPT_SB at the capacity without its own term, which bounds it from above
     lbas = (raw > held) ? raw - held : 0;
     ckpt_sb = (2 * ((lbas + 1023) / 1024 + 2 * ((geo_blocks + 127) / 128)) + 64 + sb_units - 1) / sb_units;
-    held += (ckpt_sb + 1) * sb_units;
+    held += sys_held_sbs(ckpt_sb) * sb_units;
     return (raw > held) ? raw - held : 0;
   endfunction
 
