@@ -654,7 +654,7 @@ duplicated bit update stops the simulation instead of showing up later as a wron
 The DRAM bitmap trails the cache. Counters equal the popcounts of the DRAM bitmap once every record has left the
 queue and the dirty lines have been written back, either by the sweep after 64 quiet cycles or by a clean
 (``durability.rst``). The testbench compares them at the end of every test in which GC ran, after the read-back,
-which sends no records.
+which sends no records, and once GC has stayed idle for a settle time (``verification.rst``).
 
 Record credits
 ~~~~~~~~~~~~~~

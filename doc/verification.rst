@@ -77,8 +77,12 @@ The checkers enforce the rules of the requirements.
 * Valid counters equal the valid units seen at read-back (``counts_vs_map``, through the observability points that
   ``interface.rst`` names, since the counters are not visible at the ports).
 * Valid counters equal the popcounts of the bitmaps in DRAM, read by the documented layout, at the end of every test
-  in which GC ran, once GC is idle. When GC is still busy after the final flush, the testbench looks again after the
-  read-back, and only then skips the comparison with a line in the log.
+  in which GC ran, once GC is idle. GC can take a new victim on an idle drive whose pool is low, and the DRAM bitmaps
+  trail the counters until the tracker's write-backs are answered, so after the read-back STATUS.GC_ACTIVE must read
+  0 at every poll, 64 cycles apart, for 4 tPROG + 4 tREAD + 2,000 cycles before the comparison. A poll that reads
+  GC_ACTIVE set counts as idle only when no flash operation other than a host read has started for 20 (tPROG +
+  tERASE) + 20,000 cycles. When GC has not stayed idle that long within 150,000 cycles, the comparison is skipped with
+  a line in the log.
 * Footers are checked as they are programmed. Every footer entry must equal the spare of its slot, entries past the
   last slot must be zero, the footer's close sequence must not be below a data sequence of its superblock, and a
   footer die-page may start only when every data die-page of the superblock has returned its status, failed ones

@@ -571,14 +571,12 @@ module hsw_tb_top
     // valid counters against the DRAM bitmaps in every test where GC ran, once GC is quiet
     read_stat(StatVictims, stat);
     if (stat != 0 || st_gc_units != 0) begin
-      // GC may settle or start again during the long read-back, so look again right before the comparison; the
-      // tail of wait_gc_idle also outlasts the validity tracker's quiet time and its bitmap write-backs
-      wait_gc_idle(gc_idle, 0);
+      wait_gc_settled(gc_idle);
       if (gc_idle) begin
         int unsigned no_map[int unsigned];
         check_valid_counts("end of test", 0, no_map);
       end else begin
-        $display("end of test: valid counters not compared with the DRAM bitmaps, GC still relocating");
+        $display("end of test: valid counters not compared with the DRAM bitmaps, GC did not stay idle for the settle time within 150000 cycles");
       end
     end
 
@@ -1310,6 +1308,23 @@ module hsw_tb_top
     if (!idle && required)
       tb_error("GC still relocating 150000 cycles after the host traffic ended, so the map cannot be read back");
     wait_cycles(4 * u_flash.t_prog + 4 * u_flash.t_read + 2000);
+  endtask
+
+  // GC can take a new victim at any time while the pool is low, for example when its own write point closes, and the
+  // DRAM bitmaps trail the counters until the tracker has been quiet for 64 cycles and its write-backs are answered.
+  // So GC must look idle, as in wait_gc_idle, at every poll 64 cycles apart for the settle time before we compare.
+  task automatic wait_gc_settled(output bit settled);
+    logic [31:0] st;
+    longint unsigned quiet = 20 * longint'(u_flash.t_prog + u_flash.t_erase) + 20000;
+    longint unsigned settle = 4 * u_flash.t_prog + 4 * u_flash.t_read + 2000;
+    longint unsigned start = cycle;
+    longint unsigned idle_since = cycle;
+    do begin
+      wait_cycles(64);
+      reg_read(RegStatus, st);
+      if (st[2] && cycle - last_gc_op < quiet) idle_since = cycle;
+    end while (cycle - idle_since < settle && cycle - start < 150000);
+    settled = cycle - idle_since >= settle;
   endtask
 
   task automatic fill_all();
