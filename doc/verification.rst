@@ -1774,3 +1774,8 @@ Not covered yet
   none in
   ``headroom_journal_floor``, ``headroom_retire_journal``, ``trim_urgent``, ``trim_large``, ``power_fail_system``,
   ``power_fail_soak``, ``power_random_gc``, ``reserve_soak_one_die`` and ``reserve_soak_event_queue_no_hot_cold``.
+* Whether GC takes futile victims on an idle drive only while a write point waits for a superblock at the floor, as
+  ``interface.rst`` allows. A temporary probe in ``sysbound_op7_requests_minimal`` (seed 2) saw GC take ten victims in
+  a row after the read-back, with no host command open and the free count between 2 and 4. Each was a superblock of
+  the GC stream that had just closed with 34 of its 48 units valid, more than the 18 that make a victim futile on
+  that geometry. No test checks that a write point was waiting meanwhile.
