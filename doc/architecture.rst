@@ -420,15 +420,22 @@ read back and no read holds the staging entry, that entry keeps answering lookup
 never falls between the two. Only then do the captured units issue their CAS (``map[lba] == failed_ppa``) with their
 own handles on the map engine's GC port, with the top id bit set to steer the answer back. The buffer holds 32 units
 because a whole die-page (16 units) waits in it before any of its CAS can go. A CAS that lands binds a fresh slot of
-the same stream and commits like a relocation, so the buffer is released when the new die-page has been programmed.
+the same stream and commits like a relocation, so the buffer is released when the new die-page has been programmed
+and no read that the re-placement buffer answered still holds it.
 A failed die-page whose failed planes hold more units than the buffer has room for goes back to the end of the
 footer writer's queue before its walk starts. We count the room for the failed planes only (four units a plane, at
 most the units the die-page holds), never for a whole die-page. Asking for a whole die-page hung the host stream in
 the build without the cold stream: the units already buffered waited for host slots, and the next host slot needed
 the staging entry of the very die-page that kept being deferred.
 A discarded CAS (the host wrote or trimmed the LBA meanwhile) gives the buffer back once no read holds it. Until its
-CAS is answered, a lookup of the failed PPA that its staging entry no longer answers hits in the re-placement buffer.
-Such a hit carries a system-stream stage id that names the entry, and its unpin goes back to that entry.
+CAS is answered, and in the cycle after, a lookup of the failed PPA that its staging entry no longer answers hits in
+the re-placement buffer. Such a hit carries a system-stream stage id that names the entry, and its unpin goes back to
+that entry. The extra cycle is there for a read that took the failed PPA from the map just before the CAS. The map
+engine answers its ops in order, one a cycle, and a read's lookup reaches the buffer two cycles after its map answer,
+so such a read looks the PPA up at the latest one cycle after the CAS answer (the LookupWithinLinger assertion checks
+that no later lookup comes). After a landed CAS the buffer belongs to the new slot's staging entry. The release engine
+treats that entry as pinned while the re-placement entry still has pins or is in its extra cycle, and the entry goes
+back to the release engine's queue once they are over, because a release refused meanwhile is not tried again.
 
 While a failure is being handled, both durability watermarks are held. They move on once every failed die-page has
 been read back, every CAS has been answered, each landed replacement is programmed (its stream's lowest open sequence

@@ -786,9 +786,11 @@ A program that fails on one or more planes raises exception 2 with the die, bloc
 units on the failed planes are not lost. Their buffers stay held, and the block writes each of them again into a fresh
 slot of the same stream with a compare-and-swap on its map entry. The same happens to the units bound on those planes
 in the next page of the same die, which is programmed without the failed planes. A READ of such a unit completes HIT
-from its buffer until the new slot is programmed. A FLUSH, or a FUA write, completes only once every unit written
-before it is programmed, replacements included. While a failed host-stream program still has units to re-place or
-replacements not yet programmed, HOST_DURABLE does not advance, so flushes take longer but never complete early.
+from its buffer until the new slot is programmed. This includes a READ that took the unit's old location from the map
+before the compare-and-swap, whether the compare-and-swap then landed or was discarded. A FLUSH, or a FUA write,
+completes only once every unit written before it is programmed, replacements included. While a failed host-stream
+program still has units to re-place or replacements not yet programmed, HOST_DURABLE does not advance, so flushes
+take longer but never complete early.
 The all-streams watermark waits in the same way for a failure in any stream. A failure in the GC or cold stream
 does not hold HOST_DURABLE, because the unit it was relocating stays readable in its victim, which is not erased
 before the all-streams watermark passes.

@@ -166,6 +166,10 @@ module hsw_alloc_completion
   logic                   drop_ready;
   logic                   drop_host;
   handle_t                drop_handle;
+  logic                   rpl_rel_held;
+  logic                   rel_retry_valid;
+  logic                   rel_retry_ready;
+  stage_id_t              rel_retry_id;
 
   // Staged payload and program beats, one RAM per channel
   logic        [PayloadAddrWidth-1:0] commit_payload_addr;
@@ -429,6 +433,11 @@ module hsw_alloc_completion
       .pin_valid_i    (rpl_pin),
       .unpin_valid_i  (unpin_valid_i && (stream_of(unpin_stage_id_i) == 2'(StreamSys))),
       .unpin_idx_i    ($clog2(ReplaceDepth)'(local_of(unpin_stage_id_i))),
+      .rel_query_id_i (rel_query_id_o),
+      .rel_held_o     (rpl_rel_held),
+      .rel_retry_valid_o(rel_retry_valid),
+      .rel_retry_ready_i(rel_retry_ready),
+      .rel_retry_id_o (rel_retry_id),
       .drop_valid_o   (drop_valid),
       .drop_ready_i   (drop_ready),
       .drop_host_o    (drop_host),
@@ -444,7 +453,9 @@ module hsw_alloc_completion
   // The system stream re-places nothing
   assign rpl_pad_o[StreamSys]     = 1'b0;
   assign rpl_waiting_o[StreamSys] = 1'b0;
-  assign unpin_push = unpin_release_i != '0;
+  // A re-placement's retry takes the unpin queue in a cycle without an unpin
+  assign rel_retry_ready = !unpin_valid_i;
+  assign unpin_push = (unpin_release_i != '0) || rel_retry_valid;
 
   hsw_alloc_release u_release (
       .clk_i              (clk_i),
@@ -454,11 +465,11 @@ module hsw_alloc_completion
       .cpl_id_i           (cpl_i.stage_id),
       .cpl_lost_i         (cpl_lost_o),
       .unpin_push_i       (unpin_push),
-      .unpin_id_i         (unpin_stage_id_i),
+      .unpin_id_i         (unpin_valid_i ? unpin_stage_id_i : rel_retry_id),
       .query_id_o         (rel_query_id_o),
       .query_programmed_i (rel_programmed_i[rel_stream]),
       .query_released_i   (rel_released_i[rel_stream]),
-      .query_pinned_i     (rel_pinned_i[rel_stream]),
+      .query_pinned_i     (rel_pinned_i[rel_stream] || rpl_rel_held),
       .query_planes_i     (rel_planes_i[rel_stream]),
       .query_pad_rank_i   (rel_pad_rank_i[rel_stream]),
       .drop_valid_i       (drop_valid),
@@ -492,6 +503,8 @@ module hsw_alloc_completion
 
   // Checks
   `HSW_ASSERT(FailOnCompletion, fail_valid_o |-> $past(cpl_valid_i))
+  `HSW_ASSERT(ReleaseNotHeld, rel_done_o |-> !rpl_rel_held)
+  `HSW_ASSERT(UnpinOrRetry, !((unpin_release_i != '0) && rel_retry_valid && rel_retry_ready))
   `HSW_ASSERT_KNOWN(CplValidKnown, cpl_valid_i)
 
 endmodule

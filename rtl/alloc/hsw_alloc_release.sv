@@ -1,11 +1,11 @@
 // Buffer release after program completion
 //
-// Completed die-pages and die-pages whose last pin was just dropped queue here. We take one at a time, check that it
-// is programmed and unpinned, then read its handles from the handle RAM one per cycle, in the cycles the lookup
-// does not use that port. Host handles go to intake through a queue; GC and cold handles go straight back to the GC
-// engine. Handles on a failed plane are read but kept, because their units are placed again. The entry is marked
-// released with its last read. We also keep, per staging entry, the planes its last completion lost and whether its
-// release has been done since, for the footer writer.
+// Completed die-pages, die-pages whose last pin was just dropped, and die-pages that reads of a re-placed unit held
+// queue here. We take one at a time, check that it is programmed and unpinned, then read its handles from the handle
+// RAM one per cycle, in the cycles the lookup does not use that port. Host handles go to intake through a queue; GC
+// and cold handles go straight back to the GC engine. Handles on a failed plane are read but kept, because their
+// units are placed again. The entry is marked released with its last read. We also keep, per staging entry, the
+// planes its last completion lost and whether its release has been done since, for the footer writer.
 module hsw_alloc_release
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;

@@ -2,10 +2,11 @@
 //
 // The footer writer hands us every data unit of a failed plane as it reads the die-page back. We keep the unit here
 // and send a CAS (map[lba] == failed PPA) with its own handle through the map engine, which binds a fresh slot of the
-// same stream and commits it like a relocation. Reads of a unit that is still waiting are answered from here. While
-// a failure is open the all-streams watermark is held, and the host watermark too if the failure is in the host
-// stream. They go on only once every replacement is programmed, or for a discarded CAS once the all-streams
-// watermark has passed the write or trim that superseded the unit.
+// same stream and commits it like a relocation. Reads of a unit are answered from here until its CAS is answered and
+// for Linger cycles after, and a landed unit keeps its new slot's buffer from being released while a read it answered
+// still holds it. While a failure is open the all-streams watermark is held, and the host watermark too if the
+// failure is in the host stream. They go on only once every replacement is programmed, or for a discarded CAS once
+// the all-streams watermark has passed the write or trim that superseded the unit.
 module hsw_alloc_replace
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -49,6 +50,13 @@ module hsw_alloc_replace
     input  logic                           unpin_valid_i,
     input  logic    [$clog2(ReplaceDepth)-1:0] unpin_idx_i,
 
+    // Release engine: its candidate may be held by reads of a landed unit, and is queued again when they are done
+    input  stage_id_t rel_query_id_i,
+    output logic      rel_held_o,
+    output logic      rel_retry_valid_o,
+    input  logic      rel_retry_ready_i,
+    output stage_id_t rel_retry_id_o,
+
     // Buffers of discarded units, back to intake or the GC engine
     output logic    drop_valid_o,
     input  logic    drop_ready_i,
@@ -75,6 +83,11 @@ module hsw_alloc_replace
   localparam int unsigned PendingWidth = 8;
   // Cycles after a CAS answer before its new slot is trusted to show in the stream's open sequence
   localparam int unsigned Settle = 8;
+  // Cycles an answered entry keeps answering lookups. The map engine answers its ops in order, one a cycle, and a
+  // read's lookup compares here two cycles after its map answer, so a read that took the failed PPA before the CAS
+  // compares at most one cycle after the CAS answer.
+  localparam int unsigned Linger = 1;
+  localparam int unsigned LingerWidth = $clog2(Linger + 1);
   localparam logic [MapReqIdWidth-1:0] IdTag = MapReqIdWidth'(1) << (MapReqIdWidth - 1);
 
   logic       [       Depth-1:0] valid_q;
@@ -82,8 +95,18 @@ module hsw_alloc_replace
   logic       [       Depth-1:0] drop_q;
   logic       [       Depth-1:0] source_live_q;
   logic       [       Depth-1:0][PinWidth-1:0] pins_q;
+  logic       [       Depth-1:0][LingerWidth-1:0] linger_q;
+  logic       [       Depth-1:0] hold_q;
+  stage_id_t  [       Depth-1:0] hold_id_q;
   lost_unit_t [       Depth-1:0] unit_q;
   logic       [DataStreams-1:0][PendingWidth-1:0] pending_q;
+
+  // Entries in use: waiting, lingering after their answer, read or holding their new slot's release
+  logic [Depth-1:0] busy;
+
+  for (genvar i = 0; i < Depth; i++) begin : g_busy
+    assign busy[i] = valid_q[i] || (pins_q[i] != '0) || (linger_q[i] != '0) || hold_q[i];
+  end
 
   // Free entry for a capture and next entry to issue
   logic                [IdxWidth-1:0] free_idx;
@@ -97,13 +120,13 @@ module hsw_alloc_replace
     issue_any = 1'b0;
     used      = '0;
     for (int i = Depth - 1; i >= 0; i--) begin
-      if (!valid_q[i] && (pins_q[i] == '0)) free_idx = IdxWidth'(i);
+      if (!busy[i]) free_idx = IdxWidth'(i);
       if (valid_q[i] && !issued_q[i] && !drop_q[i] && !source_live_q[i]) begin
         issue_idx = IdxWidth'(i);
         issue_any = 1'b1;
       end
     end
-    for (int i = 0; i < Depth; i++) used = used + ($bits(used))'(valid_q[i] || (pins_q[i] != '0));
+    for (int i = 0; i < Depth; i++) used = used + ($bits(used))'(busy[i]);
   end
 
   assign lost_room_o = 32'(used) + RoomMargin < Depth;
@@ -140,8 +163,8 @@ module hsw_alloc_replace
   end
 
   // Discarded units wait here until their buffer is taken back. A reader still copying from the buffer holds it,
-  // so a discarded unit waits for its pins. The pick is registered for timing: a dropped entry gets no new pins, so
-  // the registered pick stays free until it is taken, which clears its drop flag.
+  // so a discarded unit waits for its linger and its pins. The pick is registered for timing: a dropped entry gets no
+  // new pins once its linger is over, so the registered pick stays free until it is taken, which clears its drop flag.
   logic [IdxWidth-1:0] drop_pick;
   logic                drop_pick_any;
   logic [IdxWidth-1:0] drop_idx_q;
@@ -152,7 +175,7 @@ module hsw_alloc_replace
     drop_pick     = '0;
     drop_pick_any = 1'b0;
     for (int i = Depth - 1; i >= 0; i--) begin
-      if (drop_q[i] && (pins_q[i] == '0)) begin
+      if (drop_q[i] && (pins_q[i] == '0) && (linger_q[i] == '0)) begin
         drop_pick     = IdxWidth'(i);
         drop_pick_any = 1'b1;
       end
@@ -174,9 +197,53 @@ module hsw_alloc_replace
   assign drop_handle_o = unit_q[drop_idx_q].handle;
   assign drop_take     = drop_valid_o && drop_ready_i;
 
+  // A landed unit's buffer belongs to its new slot's staging entry, whose release we refuse while a read that we
+  // answered still copies from it. Once the linger and the pins are over, the entry goes back to the release engine's
+  // queue, since a check refused meanwhile is not tried again by itself. The pick is registered like the drop pick
+  // and held while it waits for the queue.
+  logic [IdxWidth-1:0] retry_pick;
+  logic                retry_pick_any;
+  logic [IdxWidth-1:0] retry_idx_q;
+  logic                retry_pick_q;
+  logic                retry_take;
+
+  always_comb begin
+    retry_pick     = '0;
+    retry_pick_any = 1'b0;
+    for (int i = Depth - 1; i >= 0; i--) begin
+      if (hold_q[i] && (pins_q[i] == '0) && (linger_q[i] == '0)) begin
+        retry_pick     = IdxWidth'(i);
+        retry_pick_any = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_pick_q <= 1'b0;
+      retry_idx_q  <= '0;
+    end else if (!(rel_retry_valid_o && !rel_retry_ready_i)) begin
+      retry_pick_q <= retry_pick_any && !retry_take;
+      retry_idx_q  <= retry_pick;
+    end
+  end
+
+  assign rel_retry_valid_o = retry_pick_q && hold_q[retry_idx_q];
+  assign rel_retry_id_o    = hold_id_q[retry_idx_q];
+  assign retry_take        = rel_retry_valid_o && rel_retry_ready_i;
+
+  always_comb begin
+    rel_held_o = 1'b0;
+    for (int i = 0; i < Depth; i++) begin
+      if (hold_q[i] && (hold_id_q[i] == rel_query_id_i)) rel_held_o = 1'b1;
+    end
+  end
+
   // Entries
   logic [IdxWidth-1:0] rsp_idx;
+  stage_id_t           rsp_new_id;
   assign rsp_idx = IdxWidth'(rsp_i.id);
+  assign rsp_new_id = stage_id_of(local_of_ppa(ppa_fields_t'(rsp_i.new_ppa)), unit_q[rsp_idx].stream);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,8 +251,14 @@ module hsw_alloc_replace
       issued_q  <= '0;
       drop_q    <= '0;
       source_live_q <= '0;
+      linger_q  <= '0;
+      hold_q    <= '0;
       pending_q <= '0;
     end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if (linger_q[i] != '0) linger_q[i] <= linger_q[i] - LingerWidth'(1);
+      end
+      if (retry_take) hold_q[retry_idx_q] <= 1'b0;
       for (int i = 0; i < Depth; i++) begin
         if ((source_clear_a_i && (unit_q[i].source == source_a_i)) ||
             (source_clear_b_i && (unit_q[i].source == source_b_i)))
@@ -199,6 +272,8 @@ module hsw_alloc_replace
         valid_q[rsp_idx]  <= !rsp_i.landed;
         issued_q[rsp_idx] <= 1'b0;
         drop_q[rsp_idx]   <= !rsp_i.landed;
+        linger_q[rsp_idx] <= LingerWidth'(Linger);
+        hold_q[rsp_idx]   <= rsp_i.landed;
       end
       if (req_load) issued_q[issue_idx] <= 1'b1;
       // The last unit of a die-page arrives in the cycle its entry may already clear
@@ -216,15 +291,22 @@ module hsw_alloc_replace
 
   always_ff @(posedge clk_i) begin
     if (lost_valid_i) unit_q[free_idx] <= lost_i;
+    if (rsp_valid_i) hold_id_q[rsp_idx] <= rsp_new_id;
   end
 
-  // Lookup, one cycle: the hit is taken only while the map still points at the failed PPA
+  // Lookup, one cycle, of the entries still waiting for their answer or lingering after it
+  logic [Depth-1:0] answering;
+
+  for (genvar i = 0; i < Depth; i++) begin : g_answering
+    assign answering[i] = (valid_q[i] && !drop_q[i]) || (linger_q[i] != '0);
+  end
+
   always_comb begin
     lookup_hit_o    = 1'b0;
     lookup_handle_o = '0;
     lookup_idx_o    = '0;
     for (int i = 0; i < Depth; i++) begin
-      if (lookup_valid_i && valid_q[i] && !drop_q[i] && (unit_q[i].ppa == lookup_ppa_i)) begin
+      if (lookup_valid_i && answering[i] && (unit_q[i].ppa == lookup_ppa_i)) begin
         lookup_hit_o    = 1'b1;
         lookup_handle_o = unit_q[i].handle;
         lookup_idx_o    = IdxWidth'(i);
@@ -317,12 +399,15 @@ module hsw_alloc_replace
   end
 
   logic unused_rsp;
-  assign unused_rsp = ^{rsp_i.old_ppa, rsp_i.new_ppa, rsp_i.id[MapReqIdWidth-2:IdxWidth]};
+  assign unused_rsp = ^{rsp_i.old_ppa, rsp_i.id[MapReqIdWidth-2:IdxWidth]};
 
   // Checks
-  `HSW_ASSERT(CaptureRoom, lost_valid_i |-> !valid_q[free_idx] && (pins_q[free_idx] == '0))
+  `HSW_ASSERT(CaptureRoom, lost_valid_i |-> !busy[free_idx])
   `HSW_ASSERT(PinHit, pin_valid_i |-> lookup_hit_o)
-  `HSW_ASSERT(DropUnpinned, drop_valid_o |-> pins_q[drop_idx_q] == '0)
+  `HSW_ASSERT(DropUnpinned, drop_valid_o |-> (pins_q[drop_idx_q] == '0) && (linger_q[drop_idx_q] == '0))
+  `HSW_ASSERT(RetryUnpinned, rel_retry_valid_o |-> (pins_q[retry_idx_q] == '0) && (linger_q[retry_idx_q] == '0))
+  `HSW_ASSERT(HoldNotDropped, (hold_q & (valid_q | drop_q)) == '0)
+  `HSW_ASSERT(HoldDataStream, rsp_valid_i && rsp_i.landed |-> unit_q[rsp_idx].stream < 2'(DataStreams))
   `HSW_ASSERT(UnpinHeld, unpin_valid_i |-> pins_q[unpin_idx_i] != '0)
   `HSW_ASSERT(AnswerIssued, rsp_valid_i |-> valid_q[rsp_idx] && issued_q[rsp_idx] && !drop_q[rsp_idx] &&
                                             (rsp_i.id[MapReqIdWidth-1] == 1'b1))
@@ -332,5 +417,34 @@ module hsw_alloc_replace
   `HSW_ASSERT(HostHoldInAll, hold_host_o |-> hold_all_o)
   `HSW_ASSERT(LostDataStream, lost_valid_i |-> lost_i.stream < 2'(DataStreams))
   `HSW_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
+  `HSW_ASSERT_HANDSHAKE(RetryHandshake, rel_retry_valid_o, rel_retry_ready_i, rel_retry_id_o)
+
+`ifndef SYNTHESIS
+  // Entries whose answer and linger are over. The map never gives a read their failed PPA again, because a landed
+  // CAS moved the LBA, a discarded one found a newer write or a running trim that holds later reads, and the failed
+  // plane is retired. A lookup of such a PPA would go on to read the failed location, so the check reports it here.
+  logic [Depth-1:0] spent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spent_q <= '0;
+    end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if ((linger_q[i] == LingerWidth'(1)) && !(rsp_valid_i && (rsp_idx == IdxWidth'(i)))) spent_q[i] <= 1'b1;
+      end
+      if (lost_valid_i) spent_q[free_idx] <= 1'b0;
+    end
+  end
+
+  logic spent_hit;
+  always_comb begin
+    spent_hit = 1'b0;
+    for (int i = 0; i < Depth; i++) begin
+      if (spent_q[i] && (linger_q[i] == '0) && (unit_q[i].ppa == lookup_ppa_i)) spent_hit = 1'b1;
+    end
+  end
+
+  `HSW_ASSERT(LookupWithinLinger, lookup_valid_i |-> !spent_hit)
+`endif
 
 endmodule
