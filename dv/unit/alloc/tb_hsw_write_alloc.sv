@@ -5,7 +5,9 @@
 // buffer releases), the journal (system units, durability cap) and DRAM (footer staging). Its own placement model
 // computes every superblock's data and footer die-pages and checks each popped slot, each programmed beat with its
 // header slice, each staging write, each footer unit against the staged entries, each lookup answer, each released
-// handle, each system-unit completion, the close order and the durability watermarks.
+// handle, each system-unit completion, the close order and the durability watermarks. A re-placement CAS is answered
+// as discarded, or with land_pct as landed in a slot of its stream, and a read of a re-placed unit is sent only up to
+// the cycle of its answer, as the map engine would.
 module tb_hsw_write_alloc #(
     parameter bit HotColdEn = 1'b1
 );
@@ -198,6 +200,9 @@ module tb_hsw_write_alloc #(
   int max_busy = 40;
   int sys_pct = 0;
   int jrnl_pct = 0;
+  int land_pct = 0;
+  int linger_pct = 0;
+  int rpl_hold_max = 80;
   int seed = 0;
   longint footer_base = 64'h0040_0000_00;
 
@@ -240,8 +245,10 @@ module tb_hsw_write_alloc #(
   } dp_t;
 
   typedef struct {
-    int     stream;
-    longint due;
+    int       stream;
+    longint   due;
+    bit       rpl;
+    map_req_t req;
   } op_t;
 
   typedef struct {
@@ -287,11 +294,20 @@ module tb_hsw_write_alloc #(
     int     ppa;
     bit     replaced;
     int     stage_id;
+    int     handle;
   } unpin_t;
 
   map_req_t rpl_wait_q[$];
   longint   rpl_due_q[$];
   int       rpl_seen = 0;
+  map_req_t land_q[$];
+  longint   rpl_answered[int];
+  int       rpl_pins[int];
+  unpin_t   rpl_unpin_q[$];
+  int       force_ppa;
+  longint   landed_seen;
+  longint   linger_hits;
+  longint   held_programs;
 
   slot_t   slots             [int];
   dp_t     dps               [int];
@@ -424,14 +440,21 @@ module tb_hsw_write_alloc #(
 
   // A hit answered from the re-placement buffer names the system stream, and only a unit of a failed plane may have it
   function automatic bit replaced_hit(lookup_t l, logic [StageIdWidth-1:0] id);
+    // Lookup kinds: 0 must miss, 1 must hit in staging, 2 either, 3 a unit of a failed plane before its CAS answer,
+    // which must hit with its handle in staging or in the re-placement buffer
     return (((int'(id) >> 4) & 3) == StreamSys) && dps.exists(l.key) && dps[l.key].failed[(l.ppa >> 2) & 3] &&
            (l.kind != 1);
   endfunction
 
-  task automatic fail(string msg);
+  task automatic report_error(string msg);
     errors++;
     $error("[%0d] %s", cycle, msg);
     if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  // A watermark that no longer moves ends the run at once, since every later cycle would report it again
+  task automatic stop_run();
+    $fatal(1, $sformatf("FAIL tb_hsw_write_alloc with %0d errors", errors));
   endtask
 
   function automatic logic [SpareAuxWidth-1:0] header_slice_of(int sb, int unit);
@@ -534,7 +557,7 @@ module tb_hsw_write_alloc #(
           for (int c = 0; c < channels; c++) begin
             int key = make_ppa(sb, pg, d * 8 + c, 0, 0) >>> 4;
             if ((position_of(pg, d * 8 + c) >= from) && dps.exists(key)) begin
-              if (dps[key].issued || (dps[key].bound != 0)) fail($sformatf("replan of die-page %h already in use", key));
+              if (dps[key].issued || (dps[key].bound != 0)) report_error($sformatf("replan of die-page %h already in use", key));
               if (dps[key].footer) removed_footer++;
               else removed_data++;
               dps.delete(key);
@@ -559,7 +582,7 @@ module tb_hsw_write_alloc #(
           if (position_of(pg, die) < from) begin
             // Kept as planned; a data die-page that no longer fits is the late-drop case, which the bench leaves out
             if (!dps.exists(key) || (dps[key].footer != in_footer))
-              fail($sformatf("replan of superblock %0d moves the footer behind die-page %h", sb, key));
+              report_error($sformatf("replan of superblock %0d moves the footer behind die-page %h", sb, key));
             if (in_footer) fplaced += n;
             else placed += n;
             continue;
@@ -614,7 +637,7 @@ module tb_hsw_write_alloc #(
       sb_area[sb]     = -1;
     end else begin
       if ((insert_at < 0) && (new_keys.size() != 0))
-        fail($sformatf("replan of superblock %0d adds data die-pages it did not have", sb));
+        report_error($sformatf("replan of superblock %0d adds data die-pages it did not have", sb));
       foreach (new_keys[i]) expq[stream].insert(insert_at + i, new_keys[i]);
       sb_dps_left[sb] += count - removed_data;
       sb_dp_count[sb] += count - removed_data;
@@ -638,6 +661,11 @@ module tb_hsw_write_alloc #(
     sb_failed.delete();
     sb_data_failed.delete();
     rpl_stream_q.delete();
+    land_q.delete();
+    rpl_answered.delete();
+    rpl_pins.delete();
+    rpl_unpin_q.delete();
+    force_ppa = -1;
     unit_pins.delete();
     skip_keys.delete();
     for (int k = 0; k < 4; k++) lost_open[k] = 0;
@@ -718,25 +746,35 @@ module tb_hsw_write_alloc #(
     dram_b_valid = 1'b0;
     rpl_rsp_valid = 1'b0;
 
-    // Re-placement CAS: a unit of a failed plane, answered as discarded
+    // Re-placement CAS: a unit of a failed plane, answered as discarded or, once a slot is reserved, as landed
+    force_ppa = -1;
     rpl_req_ready = ($urandom_range(0, 3) != 0);
     if (rpl_req_valid && rpl_req_ready) begin
       int ppa = int'(rpl_req.expect_ppa);
       rpl_seen++;
       if (!slots.exists(ppa) || !dps[ppa >>> 4].failed[(ppa >> 2) & 3])
-        fail($sformatf("re-placement CAS for PPA %h, which is not on a failed plane", ppa));
+        report_error($sformatf("re-placement CAS for PPA %h, which is not on a failed plane", ppa));
       else if (int'(rpl_req.handle) != slots[ppa].handle)
-        fail($sformatf("re-placement CAS for PPA %h carries handle %h", ppa, rpl_req.handle));
-      rpl_wait_q.push_back(rpl_req);
-      rpl_stream_q.push_back(int'(rpl_req.stream));
-      rpl_due_q.push_back(cycle + 2 + $urandom_range(0, 40));
+        report_error($sformatf("re-placement CAS for PPA %h carries handle %h", ppa, rpl_req.handle));
+      if ((land_pct != 0) && ($urandom_range(0, 99) < land_pct)) begin
+        land_q.push_back(rpl_req);
+      end else begin
+        rpl_wait_q.push_back(rpl_req);
+        rpl_stream_q.push_back(int'(rpl_req.stream));
+        rpl_due_q.push_back(cycle + 2 + $urandom_range(0, 40));
+      end
     end
     if (rpl_due_q.size() && rpl_due_q[0] <= cycle) begin
+      map_req_t q = rpl_wait_q.pop_front();
       void'(rpl_due_q.pop_front());
       rpl_rsp_valid = 1'b1;
       rpl_rsp = '0;
-      rpl_rsp.id = rpl_wait_q.pop_front().id;
+      rpl_rsp.id = q.id;
+      rpl_rsp.old_ppa = q.expect_ppa;
+      rpl_rsp.new_ppa = q.expect_ppa;
       lost_open[rpl_stream_q.pop_front()]--;
+      rpl_answered[int'(q.expect_ppa)] = cycle;
+      if ((linger_pct != 0) && ($urandom_range(0, 99) < linger_pct)) force_ppa = int'(q.expect_ppa);
     end
 
     // Statistics lanes
@@ -752,46 +790,46 @@ module tb_hsw_write_alloc #(
       if (unprog_host.first(first)) host_bound = first - 1;
       if (unprog_all.first(first)) all_bound = first - 1;
       if (longint'(host_durable) > host_bound)
-        fail($sformatf("host_durable %0d above model bound %0d", host_durable, host_bound));
+        report_error($sformatf("host_durable %0d above model bound %0d", host_durable, host_bound));
       if (longint'(all_durable) > all_bound)
-        fail($sformatf("all_durable %0d above model bound %0d", all_durable, all_bound));
-      if (host_durable < last_host_durable) fail("host_durable went back");
-      if (all_durable < last_all_durable) fail("all_durable went back");
+        report_error($sformatf("all_durable %0d above model bound %0d", all_durable, all_bound));
+      if (host_durable < last_host_durable) report_error("host_durable went back");
+      if (all_durable < last_all_durable) report_error("all_durable went back");
       last_host_durable = host_durable;
       last_all_durable  = all_durable;
     end
     if (!HotColdEn && (slot_count[StreamCold] != '0))
-      fail("cold slots published without the cold stream");
-    if (slot_count[StreamSys] != '0) fail("system slots published");
+      report_error("cold slots published without the cold stream");
+    if (slot_count[StreamSys] != '0) report_error("system slots published");
     if (sb_req_valid && sb_req_failure && ((sb_req_stream == StreamSys) || (lost_open[int'(sb_req_stream)] == 0)))
-      fail($sformatf("failure request of stream %0d with nothing to re-place", sb_req_stream));
+      report_error($sformatf("failure request of stream %0d with nothing to re-place", sb_req_stream));
 
     // Exceptions
     if (exc_valid) begin
-      if (exc_expect.size() == 0) fail("unexpected exception");
+      if (exc_expect.size() == 0) report_error("unexpected exception");
       else begin
         int info = exc_expect.pop_front();
         if ((exc.code != ExcProgramFail) || (int'(exc.info) != info))
-          fail($sformatf("exception %0d/%h, expected program fail %h", exc.code, exc.info, info));
+          report_error($sformatf("exception %0d/%h, expected program fail %h", exc.code, exc.info, info));
       end
     end
 
     // Lookup answers; the hit flag never shows without an answer
-    if (lookup_rsp.hit && !lookup_rsp_valid) fail("lookup hit flag without an answer");
+    if (lookup_rsp.hit && !lookup_rsp_valid) report_error("lookup hit flag without an answer");
     if (lookup_q.size() && (lookup_q[0].due == cycle)) begin
       lookup_t l = lookup_q.pop_front();
-      if (!lookup_rsp_valid) fail("lookup answer missing");
+      if (!lookup_rsp_valid) report_error("lookup answer missing");
       else if (lookup_rsp.hit && replaced_hit(l, lookup_rsp.stage_id)) begin
         if (int'(lookup_rsp.buf_handle) != l.handle)
-          fail($sformatf("lookup of %h in the re-placement buffer: handle %h, expected %h", l.ppa,
+          report_error($sformatf("lookup of %h in the re-placement buffer: handle %h, expected %h", l.ppa,
                          lookup_rsp.buf_handle, l.handle));
       end else if (l.kind == 0 && lookup_rsp.hit)
-        fail($sformatf("lookup of %h hit, expected miss", l.ppa));
-      else if (l.kind == 1 && !lookup_rsp.hit)
-        fail($sformatf("lookup of %h missed, expected hit", l.ppa));
+        report_error($sformatf("lookup of %h hit, expected miss", l.ppa));
+      else if (((l.kind == 1) || (l.kind == 3)) && !lookup_rsp.hit)
+        report_error($sformatf("lookup of %h missed, expected hit", l.ppa));
       else if (lookup_rsp.hit && ((int'(lookup_rsp.buf_handle) != l.handle) ||
                                       (int'(lookup_rsp.stage_id) != l.stage_id)))
-        fail($sformatf(
+        report_error($sformatf(
              "lookup of %h: handle %h id %h, expected %h id %h",
              l.ppa,
              lookup_rsp.buf_handle,
@@ -804,38 +842,44 @@ module tb_hsw_write_alloc #(
         lookups_hit++;
         u.replaced = replaced_hit(l, lookup_rsp.stage_id);
         u.stage_id = int'(lookup_rsp.stage_id);
+        u.handle = l.handle;
+        u.ppa = l.ppa;
+        u.key = l.key;
         if (!u.replaced) begin
           dps[l.key].pins++;
           unit_pins[l.ppa] = unit_pins.exists(l.ppa) ? unit_pins[l.ppa] + 1 : 1;
+          u.due = cycle + 1 + $urandom_range(0, 80);
+          unpin_q.push_back(u);
+        end else begin
+          rpl_pins[l.handle] = rpl_pins.exists(l.handle) ? rpl_pins[l.handle] + 1 : 1;
+          if (rpl_answered.exists(l.ppa) && (rpl_answered[l.ppa] == cycle - 2)) linger_hits++;
+          u.due = cycle + 1 + $urandom_range(0, rpl_hold_max);
+          rpl_unpin_q.push_back(u);
         end
-        u.ppa = l.ppa;
-        u.due = cycle + 1 + $urandom_range(0, 80);
-        u.key = l.key;
-        unpin_q.push_back(u);
       end
-    end else if (lookup_rsp_valid) fail("unexpected lookup answer");
+    end else if (lookup_rsp_valid) report_error("unexpected lookup answer");
 
     // Superblock events
     if (sb_first_valid) begin
       int sb = int'(sb_first.sb);
       if (!sb_first_seq.exists(sb))
-        fail($sformatf("first event for superblock %0d without commits", sb));
+        report_error($sformatf("first event for superblock %0d without commits", sb));
       else if (sb_first_seen.exists(sb))
-        fail($sformatf("second first event for superblock %0d", sb));
+        report_error($sformatf("second first event for superblock %0d", sb));
       else if (longint'(sb_first.seq) != sb_first_seq[sb])
-        fail($sformatf(
+        report_error($sformatf(
              "superblock %0d first seq %0d, expected %0d", sb, sb_first.seq, sb_first_seq[sb]));
       sb_first_seen[sb] = 1;
     end
     if (sb_close_valid) begin
       int sb = int'(sb_close.sb);
       closes_seen++;
-      if (!sb_dps_left.exists(sb)) fail($sformatf("close of unknown superblock %0d", sb));
+      if (!sb_dps_left.exists(sb)) report_error($sformatf("close of unknown superblock %0d", sb));
       else if ((sb_dps_left[sb] != 0) || (sb_ftr_left[sb] != 0))
-        fail($sformatf(
+        report_error($sformatf(
              "close of superblock %0d with %0d data and %0d footer die-pages unprogrammed", sb,
              sb_dps_left[sb], sb_ftr_left[sb]));
-      else if (sb_closed.exists(sb)) fail($sformatf("second close of superblock %0d", sb));
+      else if (sb_closed.exists(sb)) report_error($sformatf("second close of superblock %0d", sb));
       // A footer that lost every plane to a failure was never sent, so its close sequence was never seen
       else if (!sb_close_seen.exists(sb) && (int'(sb_close.stream) == sb_stream[sb]) &&
                ((sb_stream[sb] == StreamSys) || (longint'(sb_close.seq) >= sb_max_seq[sb])) &&
@@ -843,7 +887,7 @@ module tb_hsw_write_alloc #(
         sb_close_seen[sb] = longint'(sb_close.seq);
       else if (!sb_close_seen.exists(sb) || (longint'(sb_close.seq) != sb_close_seen[sb]) ||
                (int'(sb_close.stream) != sb_stream[sb]))
-        fail($sformatf(
+        report_error($sformatf(
              "close of %0d: seq %0d stream %0d, expected the footer's seq %0d and stream %0d",
              sb,
              sb_close.seq,
@@ -867,10 +911,10 @@ module tb_hsw_write_alloc #(
           if (!sb_close_seen.exists(d.sb)) begin
             sb_close_seen[d.sb] = longint'(got.spare.seq);
             if ((d.stream != StreamSys) && (sb_close_seen[d.sb] < sb_max_seq[d.sb]))
-              fail($sformatf("superblock %0d close seq %0d below its last data seq %0d", d.sb,
+              report_error($sformatf("superblock %0d close seq %0d below its last data seq %0d", d.sb,
                              sb_close_seen[d.sb], sb_max_seq[d.sb]));
             if (sb_close_seen[d.sb] > seq_counter)
-              fail($sformatf("superblock %0d close seq %0d not yet assigned", d.sb, sb_close_seen[d.sb]));
+              report_error($sformatf("superblock %0d close seq %0d not yet assigned", d.sb, sb_close_seen[d.sb]));
           end
           exp.data_ref.kind = DataRefDram;
           exp.data_ref.addr = dram_addr_t'(area_addr(sb_area[d.sb]) + (longint'(k) << 12));
@@ -901,12 +945,12 @@ module tb_hsw_write_alloc #(
         end
         // Page 0 carries the header: open sequence taken at install, previous superblock, erase count
         if (d.page == 0) begin
-          if (!sb_open_seen.exists(d.sb)) fail($sformatf("superblock %0d programmed before its install", d.sb));
+          if (!sb_open_seen.exists(d.sb)) report_error($sformatf("superblock %0d programmed before its install", d.sb));
           else exp.spare.aux = header_slice_of(d.sb, beat_unit[c] % 4);
           headers_seen++;
         end
         if (got !== exp)
-          fail($sformatf(
+          report_error($sformatf(
                "beat ch%0d unit %0d of die-page %h: got %h expected %h",
                c,
                beat_unit[c],
@@ -922,18 +966,18 @@ module tb_hsw_write_alloc #(
     prog_ready = ($urandom_range(0, 99) < prog_ready_pct);
     if (prog_valid && prog_ready) begin
       int key = make_ppa(int'(prog.block), int'(prog.page), int'(prog.die), 0, 0) >>> 4;
-      if (!dps.exists(key)) fail($sformatf("program of unplanned die-page %h", key));
+      if (!dps.exists(key)) report_error($sformatf("program of unplanned die-page %h", key));
       else begin
         dp_t d = dps[key];
         int n = 4 * popcount4(d.planes);
         bit [15:0] umask = '0;
         for (int p = 0; p < 4; p++) if (d.planes[p] && !d.drop[p]) umask[p*4+:4] = 4'hF;
-        if (d.issued) fail($sformatf("die-page %h programmed twice", key));
+        if (d.issued) report_error($sformatf("die-page %h programmed twice", key));
         if (d.footer) check_footer_ready(d.sb, key);
         // A superblock whose data or pad program failed gets no footer. A footer die-page that fails itself can
         // meet a later one already on its way.
         if (d.footer && sb_data_failed.exists(d.sb))
-          fail($sformatf("footer die-page %h of superblock %0d programmed after a failure in it", key, d.sb));
+          report_error($sformatf("footer die-page %h of superblock %0d programmed after a failure in it", key, d.sb));
         // A partly bound head die-page may only be programmed after a pad
         if (!d.footer && !d.final_ && (d.bound != n)) begin
           if ((d.bound != 0) && expq[d.stream].size() && (expq[d.stream][0] == key) &&
@@ -942,20 +986,20 @@ module tb_hsw_write_alloc #(
             void'(expq[d.stream].pop_front());
             exp_rank[d.stream] = 0;
           end else begin
-            fail($sformatf("die-page %h programmed while still filling", key));
+            report_error($sformatf("die-page %h programmed while still filling", key));
           end
         end
         if (d.recs != d.bound)
-          fail($sformatf("die-page %h programmed before its records arrived", key));
+          report_error($sformatf("die-page %h programmed before its records arrived", key));
         if ((prog.plane_mask != (d.planes & ~d.drop)) || (prog.unit_mask != umask) || (int'(prog.stream) != d.stream) ||
             (int'(prog.stage_id) != stage_of(
                 d.die, d.page, d.stream
             )))
-          fail($sformatf("program fields of %h wrong", key));
+          report_error($sformatf("program fields of %h wrong", key));
         begin
           int pk = (d.die << 12) | d.sb;
           if (last_page.exists(pk) && (last_page[pk] >= d.page))
-            fail($sformatf(
+            report_error($sformatf(
                  "die %0d block %0d page %0d after page %0d", d.die, d.sb, d.page, last_page[pk]));
           last_page[pk] = d.page;
         end
@@ -1023,7 +1067,7 @@ module tb_hsw_write_alloc #(
       int key = skip_keys.pop_front();
       if (!dps.exists(key) || dps[key].issued ||
           (((dps[key].planes & ~dps[key].drop) != '0) && !(dps[key].footer && sb_failed.exists(dps[key].sb))))
-        fail($sformatf("die-page %h completed without a program", key));
+        report_error($sformatf("die-page %h completed without a program", key));
       else if (dps[key].footer && ((dps[key].planes & ~dps[key].drop) != '0)) begin
         dps[key].issued = 1;
         footer_skips++;
@@ -1053,18 +1097,20 @@ module tb_hsw_write_alloc #(
       int h = (k == 0) ? int'(rel_handle) : int'(gcbuf_free_handle);
       if (valid) begin
         releases_seen++;
-        if (!handle_ppa.exists(h)) fail($sformatf("release of unknown handle %h", h));
-        else if (handle_released.exists(h)) fail($sformatf("handle %h released twice", h));
+        if (!handle_ppa.exists(h)) report_error($sformatf("release of unknown handle %h", h));
+        else if (handle_released.exists(h)) report_error($sformatf("handle %h released twice", h));
         else begin
           int  key = handle_ppa[h] >>> 4;
           dp_t d = dps[key];
-          if (!d.programmed) fail($sformatf("handle %h released before its program", h));
+          if (!d.programmed) report_error($sformatf("handle %h released before its program", h));
           // A read of a failed unit may hold the entry while the release engine hands back the other units
           if (unit_pins.exists(handle_ppa[h]) && (unit_pins[handle_ppa[h]] != 0))
-            fail($sformatf("handle %h released while pinned", h));
-          if ((d.pins != 0) && (d.failed == '0)) fail($sformatf("handle %h released while its die-page is pinned", h));
+            report_error($sformatf("handle %h released while pinned", h));
+          if ((d.pins != 0) && (d.failed == '0)) report_error($sformatf("handle %h released while its die-page is pinned", h));
+          if (rpl_pins.exists(h) && (rpl_pins[h] != 0))
+            report_error($sformatf("handle %h released while a read of its re-placed unit holds it", h));
           if ((k == 0) != (d.stream == 0))
-            fail($sformatf("handle %h released on the wrong port", h));
+            report_error($sformatf("handle %h released on the wrong port", h));
           handle_released[h] = 1;
           if (!d.released_seen) begin
             dps[key].released_seen  = 1;
@@ -1075,7 +1121,7 @@ module tb_hsw_write_alloc #(
       end
     end
 
-    // Unpins
+    // Unpins; those of re-placement hits wait in a queue of their own and take cycles without another
     if (unpin_q.size() && (unpin_q[0].due <= cycle)) begin
       unpin_t u = unpin_q.pop_front();
       dp_t d = dps[u.key];
@@ -1085,13 +1131,24 @@ module tb_hsw_write_alloc #(
         dps[u.key].pins--;
         unit_pins[u.ppa]--;
       end
+    end else begin
+      foreach (rpl_unpin_q[i]) begin
+        if (rpl_unpin_q[i].due <= cycle) begin
+          unpin_t u = rpl_unpin_q[i];
+          rpl_unpin_q.delete(i);
+          unpin_valid = 1'b1;
+          unpin_stage_id = StageIdWidth'(u.stage_id);
+          rpl_pins[u.handle]--;
+          break;
+        end
+      end
     end
 
     // Superblock manager
     sb_req_ready = ($urandom_range(0, 3) != 0);
     if (sb_req_valid && sb_req_ready) begin
       if ((int'(sb_req_stream) >= Streams) && !((sb_req_stream == StreamSys) && (sys_binds != 0 || sys_pending)))
-        fail($sformatf("superblock request for stream %0d, which is not built or not used", sb_req_stream));
+        report_error($sformatf("superblock request for stream %0d, which is not built or not used", sb_req_stream));
       req_q.push_back(int'(sb_req_stream));
     end
     if (grant_wait > 0) grant_wait--;
@@ -1125,11 +1182,15 @@ module tb_hsw_write_alloc #(
 
     // Flush and barrier episodes
     if (flush_active && (longint'(host_durable) >= flush_seq)) flush_active = 0;
-    if (flush_active && (cycle - flush_start > 20000))
-      fail($sformatf("flush to %0d stuck", flush_seq));
+    if (flush_active && (cycle - flush_start > 20000)) begin
+      report_error($sformatf("flush to %0d stuck, %0d units wait for re-placement", flush_seq, lost_open.sum()));
+      stop_run();
+    end
     if (barrier_active && (longint'(all_durable) >= barrier_seq)) barrier_active = 0;
-    if (barrier_active && (cycle - barrier_start > 20000))
-      fail($sformatf("barrier to %0d stuck", barrier_seq));
+    if (barrier_active && (cycle - barrier_start > 20000)) begin
+      report_error($sformatf("barrier to %0d stuck, %0d units wait for re-placement", barrier_seq, lost_open.sum()));
+      stop_run();
+    end
     if (traffic && !flush_active && ($urandom_range(0, 999) < flush_pct)) begin
       flush_active = 1;
       flush_seq = seq_counter;
@@ -1141,8 +1202,10 @@ module tb_hsw_write_alloc #(
       barrier_start = cycle;
     end
     if (ckpt_active && (longint'(all_durable) >= ckpt_seq)) ckpt_active = 0;
-    if (ckpt_active && (cycle - ckpt_start > 20000))
-      fail($sformatf("checkpoint pad to %0d stuck", ckpt_seq));
+    if (ckpt_active && (cycle - ckpt_start > 20000)) begin
+      report_error($sformatf("checkpoint pad to %0d stuck, %0d units wait for re-placement", ckpt_seq, lost_open.sum()));
+      stop_run();
+    end
     if (traffic && !ckpt_active && ($urandom_range(0, 2999) < flush_pct)) begin
       ckpt_active = 1;
       ckpt_seq = seq_counter;
@@ -1156,17 +1219,17 @@ module tb_hsw_write_alloc #(
     if (sys_cpl_valid) begin
       int ppa = int'(sys_cpl.ppa);
       if (!slots.exists(ppa) || (slots[ppa].stream != StreamSys))
-        fail($sformatf("system completion for PPA %h, which holds no system unit", ppa));
+        report_error($sformatf("system completion for PPA %h, which holds no system unit", ppa));
       else begin
         slot_t sl = slots[ppa];
         dp_t d = dps[ppa>>>4];
-        if (!d.programmed) fail($sformatf("system completion for PPA %h before its program completed", ppa));
-        if (sl.cpl_seen) fail($sformatf("second system completion for PPA %h", ppa));
+        if (!d.programmed) report_error($sformatf("system completion for PPA %h before its program completed", ppa));
+        if (sl.cpl_seen) report_error($sformatf("second system completion for PPA %h", ppa));
         if ((sys_cpl.client != sl.client) || (int'(sys_cpl.tag) != sl.tag))
-          fail($sformatf("system completion for PPA %h: client %0d tag %0d, expected %0d %0d", ppa,
+          report_error($sformatf("system completion for PPA %h: client %0d tag %0d, expected %0d %0d", ppa,
                          sys_cpl.client, sys_cpl.tag, sl.client, sl.tag));
         if (sys_cpl.ok != !d.failed[(ppa>>2)&3])
-          fail($sformatf("system completion for PPA %h: ok %0d, plane failed %0d", ppa, sys_cpl.ok,
+          report_error($sformatf("system completion for PPA %h: ok %0d, plane failed %0d", ppa, sys_cpl.ok,
                          d.failed[(ppa>>2)&3]));
         slots[ppa].cpl_seen = 1;
         sys_cpls++;
@@ -1183,14 +1246,14 @@ module tb_hsw_write_alloc #(
         int area = int'(rel >>> 24);
         if (!dram_req.write || (dram_req.len != 8'd1) || (dram_req.addr[5:0] != '0) || (rel < 0) ||
             (area >= 16) || (int'(dram_req.id) != area))
-          fail($sformatf("footer staging request addr %h len %0d id %0d write %0d", dram_req.addr, dram_req.len,
+          report_error($sformatf("footer staging request addr %h len %0d id %0d write %0d", dram_req.addr, dram_req.len,
                          dram_req.id, dram_req.write));
         aw_q.push_back('{addr: longint'(dram_req.addr), id: int'(dram_req.id), beats: 0});
       end
       if (dram_w_valid && dram_w_ready) begin
         longint a = aw_q[0].addr + 32 * aw_q[0].beats;
         if ((dram_w.strb != '1) || (dram_w.last != (aw_q[0].beats == 1)))
-          fail($sformatf("footer staging beat %0d: strb %h last %0d", aw_q[0].beats, dram_w.strb, dram_w.last));
+          report_error($sformatf("footer staging beat %0d: strb %h last %0d", aw_q[0].beats, dram_w.strb, dram_w.last));
         mem[a] = dram_w.data;
         mem_acked[a] = 0;
         aw_q[0].beats++;
@@ -1214,7 +1277,8 @@ module tb_hsw_write_alloc #(
 
     // Commits: the oldest reserved op once its time has come
     popped = 0;
-    if (op_q.size() && (op_q[0].due <= cycle)) begin
+    // A landing answers in its commit cycle, so it waits while a discarded answer takes that port
+    if (op_q.size() && (op_q[0].due <= cycle) && !(op_q[0].rpl && rpl_rsp_valid)) begin
       op_t o = op_q.pop_front();
       int s = o.stream;
       int ppa = int'(slot_ppa[s]);
@@ -1223,7 +1287,7 @@ module tb_hsw_write_alloc #(
       slot_t sl;
       popped = 1;
       // Check the slot against the placement model, allowing a padded tail
-      if (expq[s].size() == 0) fail($sformatf("stream %0d popped %h with no planned slot", s, ppa));
+      if (expq[s].size() == 0) report_error($sformatf("stream %0d popped %h with no planned slot", s, ppa));
       else begin
         dp_t d = dps[expq[s][0]];
         int  exp_ppa = (expq[s][0] << 4) | raw_of_rank(d.planes, exp_rank[s]);
@@ -1236,7 +1300,7 @@ module tb_hsw_write_alloc #(
             exp_ppa = (expq[s][0] << 4) | raw_of_rank(d.planes, 0);
           end
         end
-        if (ppa != exp_ppa) fail($sformatf("stream %0d popped %h, expected %h", s, ppa, exp_ppa));
+        if (ppa != exp_ppa) report_error($sformatf("stream %0d popped %h, expected %h", s, ppa, exp_ppa));
         else begin
           exp_rank[s]++;
           dps[key].bound++;
@@ -1252,8 +1316,15 @@ module tb_hsw_write_alloc #(
       seq_counter++;
       sl.stream = s;
       sl.seq = seq_counter;
-      sl.handle = ((s + 1) << 28) | (next_handle & 32'h0fff_ffff);
-      sl.lba = $urandom();
+      // A landing keeps the buffer and LBA of the unit it re-places
+      if (o.rpl) begin
+        sl.handle = int'(o.req.handle);
+        sl.lba = int'(o.req.lba);
+      end else begin
+        sl.handle = ((s + 1) << 28) | (next_handle & 32'h0fff_ffff);
+        sl.lba = $urandom();
+        next_handle++;
+      end
       sl.rec_cycle = cycle + lag;
       sl.stype = SpareData;
       sl.sflags = 0;
@@ -1261,7 +1332,6 @@ module tb_hsw_write_alloc #(
       sl.client = SysClientJournal;
       sl.tag = 0;
       sl.cpl_seen = 0;
-      next_handle++;
       slots[ppa] = sl;
       handle_ppa[sl.handle] = ppa;
       unprog_all[sl.seq] = 1;
@@ -1272,15 +1342,28 @@ module tb_hsw_write_alloc #(
         sb_max_seq[sb] = sl.seq;
       end
       r.due = cycle + lag;
-      r.rec.kind = (s == 0) ? CommitWrite : CommitReloc;
+      r.rec.kind = ((s == 0) && !o.rpl) ? CommitWrite : CommitReloc;
       r.rec.lba = lba_t'(sl.lba);
-      r.rec.old_ppa = PpaUnmapped;
+      r.rec.old_ppa = o.rpl ? o.req.expect_ppa : PpaUnmapped;
       r.rec.new_ppa = ppa_t'(ppa);
       r.rec.seq = seq_t'(sl.seq);
       r.rec.stream = stream_e'(s);
       r.rec.handle = handle_t'(sl.handle);
       r.rec.fua = 1'b0;
       rec_q.push_back(r);
+      if (o.rpl) begin
+        rpl_rsp_valid = 1'b1;
+        rpl_rsp = '0;
+        rpl_rsp.id = o.req.id;
+        rpl_rsp.landed = 1'b1;
+        rpl_rsp.old_ppa = o.req.expect_ppa;
+        rpl_rsp.new_ppa = ppa_t'(ppa);
+        rpl_rsp.seq = seq_t'(sl.seq);
+        lost_open[s]--;
+        landed_seen++;
+        rpl_answered[int'(o.req.expect_ppa)] = cycle;
+        if ((linger_pct != 0) && ($urandom_range(0, 99) < linger_pct)) force_ppa = int'(o.req.expect_ppa);
+      end
       recent.push_back(ppa);
       if (recent.size() > 512) void'(recent.pop_front());
     end else if (traffic && ($urandom_range(0, 99) < 3)) begin
@@ -1327,7 +1410,21 @@ module tb_hsw_write_alloc #(
       end
     end
 
-    // New reservations, never past the published count or while held
+    // New reservations, never past the published count or while held, a landing first
+    if (land_q.size()) begin
+      int s = int'(land_q[0].stream);
+      int room = int'(slot_count[s]) - ((popped && slot_pop[s]) ? 1 : 0);
+      if (!slot_hold[s] && (pending[s] < room)) begin
+        op_t o;
+        o.stream = s;
+        o.due = cycle + 1 + $urandom_range(0, 6);
+        if (op_q.size() && (op_q[$].due > o.due)) o.due = op_q[$].due;
+        o.rpl = 1;
+        o.req = land_q.pop_front();
+        pending[s]++;
+        op_q.push_back(o);
+      end
+    end
     if (traffic && ($urandom_range(0, 99) < op_pct)) begin
       int s = $urandom_range(0, Streams - 1);
       int room = int'(slot_count[s]) - ((popped && slot_pop[s]) ? 1 : 0);
@@ -1336,18 +1433,21 @@ module tb_hsw_write_alloc #(
         o.stream = s;
         o.due = cycle + 1 + $urandom_range(0, 6);
         if (op_q.size() && (op_q[$].due > o.due)) o.due = op_q[$].due;
+        o.rpl = 0;
+        o.req = '0;
         pending[s]++;
         op_q.push_back(o);
       end
     end
     for (int s = 0; s < 3; s++) slot_busy[s] = pending[s] != 0;
 
-    // Lookups: just committed, recent, or never written
-    if ((cycle > 20) && ($urandom_range(0, 99) < lookup_pct) && (recent.size() > 0)) begin
+    // Lookups: just committed, recent, or never written, or a re-placed unit in the cycle of its answer
+    if ((force_ppa >= 0) || ((cycle > 20) && ($urandom_range(0, 99) < lookup_pct) && (recent.size() > 0))) begin
       lookup_t l;
-      int pick = $urandom_range(0, 9);
+      int pick = (force_ppa >= 0) ? 0 : $urandom_range(0, 9);
       int ppa;
-      if (pick < 3) ppa = recent[$];
+      if (force_ppa >= 0) ppa = force_ppa;
+      else if (pick < 3) ppa = recent[$];
       else if (pick < 7) ppa = recent[$urandom_range(0, recent.size()-1)];
       else if (pick < 8) ppa = int'(slot_ppa[$urandom_range(0, Streams-1)]);
       else
@@ -1365,6 +1465,8 @@ module tb_hsw_write_alloc #(
             $urandom_range(
                 0, 3)
         );
+      // The map never gives a read the failed PPA of a unit whose CAS was answered in an earlier cycle
+      if (rpl_answered.exists(ppa) && (rpl_answered[ppa] < cycle)) ppa = make_ppa(4095, 0, 0, 0, 0);
       l.ppa = ppa;
       l.due = cycle + 2;
       l.key = ppa >>> 4;
@@ -1378,7 +1480,10 @@ module tb_hsw_write_alloc #(
         if (!d.programmed) begin
           l.kind = 1;
           lookups_must_hit++;
-        end else if (d.failed[(ppa >> 2) & 3]) l.kind = 2;
+        end else if (d.failed[(ppa >> 2) & 3]) begin
+          l.kind = 3;
+          lookups_must_hit++;
+        end
         else if (d.released_seen) l.kind = 0;
         else l.kind = 2;
       end else if (slots.exists(ppa)) begin
@@ -1408,7 +1513,7 @@ module tb_hsw_write_alloc #(
       sys_req.flush = ($urandom_range(0, 9) == 0);
     end
     sys_req_valid = sys_pending;
-    if (sys_pending && (cycle - sys_start > 20000)) fail("system unit not taken for 20000 cycles");
+    if (sys_pending && (cycle - sys_start > 20000)) report_error("system unit not taken for 20000 cycles");
 
     // The system port's ready depends on this cycle's inputs
     #1;
@@ -1423,7 +1528,7 @@ module tb_hsw_write_alloc #(
     int s = StreamSys;
     int key = ppa >>> 4;
     slot_t sl;
-    if (expq[s].size() == 0) fail($sformatf("system unit bound to %h with no planned slot", ppa));
+    if (expq[s].size() == 0) report_error($sformatf("system unit bound to %h with no planned slot", ppa));
     else begin
       dp_t d = dps[expq[s][0]];
       int exp_ppa = (expq[s][0] << 4) | raw_of_rank(d.planes, exp_rank[s]);
@@ -1436,7 +1541,7 @@ module tb_hsw_write_alloc #(
           exp_ppa = (expq[s][0] << 4) | raw_of_rank(d.planes, 0);
         end
       end
-      if (ppa != exp_ppa) fail($sformatf("system unit bound to %h, expected %h", ppa, exp_ppa));
+      if (ppa != exp_ppa) report_error($sformatf("system unit bound to %h, expected %h", ppa, exp_ppa));
       else begin
         exp_rank[s]++;
         dps[key].bound++;
@@ -1472,6 +1577,7 @@ module tb_hsw_write_alloc #(
         int raw = raw_of_rank(d.planes, r);
         if (d.stream != StreamSys) begin
           slot_t sl = slots[(key<<4)|raw];
+          if (rpl_pins.exists(sl.handle) && (rpl_pins[sl.handle] != 0)) held_programs++;
           unprog_all.delete(sl.seq);
           if (sl.stream == 0) unprog_host.delete(sl.seq);
           if ((failed | d.drop) & (4'b1 << (raw / 4))) lost_data++;
@@ -1497,7 +1603,7 @@ module tb_hsw_write_alloc #(
     if (failed != '0) begin
       int next_key = make_ppa(d.sb, d.page + 1, d.die, 0, 0) >>> 4;
       if ((d.page + 1 < pages) && dps.exists(next_key)) begin
-        if (dps[next_key].issued) fail($sformatf("die-page %h issued before the failure of %h was known", next_key, key));
+        if (dps[next_key].issued) report_error($sformatf("die-page %h issued before the failure of %h was known", next_key, key));
         dps[next_key].drop |= failed & dps[next_key].planes;
       end
       if (d.page + 2 < pages) begin
@@ -1529,7 +1635,7 @@ module tb_hsw_write_alloc #(
             (d.base + 4 * stage_jobs[i].burst == j))
           pick = i;
       end
-      if (pick < 0) fail($sformatf("staging burst at %h (area %0d, entry %0d) matches no completed die-page", b.addr,
+      if (pick < 0) report_error($sformatf("staging burst at %h (area %0d, entry %0d) matches no completed die-page", b.addr,
                                    area, j));
       else begin
         int key = stage_jobs[pick].key;
@@ -1537,7 +1643,7 @@ module tb_hsw_write_alloc #(
         if (sb_area[d.sb] < 0) sb_area[d.sb] = area;
         for (int i = 0; i < 4; i++) begin
           if (e[i] !== exp_entry(d.sb, j + i))
-            fail($sformatf("footer entry %0d of superblock %0d: %h, expected %h", j + i, d.sb, e[i],
+            report_error($sformatf("footer entry %0d of superblock %0d: %h, expected %h", j + i, d.sb, e[i],
                            exp_entry(d.sb, j + i)));
         end
         stage_jobs[pick].burst++;
@@ -1549,23 +1655,23 @@ module tb_hsw_write_alloc #(
   // A footer program needs every data die-page completed and every entry of its footer units staged and acknowledged
   task automatic check_footer_ready(int sb, int key);
     if (sb_dps_left[sb] != 0) begin
-      fail($sformatf("footer die-page %h of superblock %0d programmed with %0d data die-pages open", key, sb,
+      report_error($sformatf("footer die-page %h of superblock %0d programmed with %0d data die-pages open", key, sb,
                      sb_dps_left[sb]));
       return;
     end
     if (sb_area[sb] < 0) begin
-      fail($sformatf("footer die-page %h of superblock %0d programmed with nothing staged", key, sb));
+      report_error($sformatf("footer die-page %h of superblock %0d programmed with nothing staged", key, sb));
       return;
     end
     if (sb_close_seen.exists(sb)) return;
     for (int j = 0; j < 256 * sb_footer[sb]; j += 2) begin
       longint a = area_addr(sb_area[sb]) + 16 * j;
       if (!mem.exists(a) || !mem_acked[a]) begin
-        fail($sformatf("footer die-page %h: entry %0d of superblock %0d not staged or not acknowledged", key, j, sb));
+        report_error($sformatf("footer die-page %h: entry %0d of superblock %0d not staged or not acknowledged", key, j, sb));
         return;
       end
       if (mem[a] !== {exp_entry(sb, j + 1), exp_entry(sb, j)}) begin
-        fail($sformatf("footer die-page %h: entries %0d and %0d of superblock %0d staged as %h, expected %h", key, j,
+        report_error($sformatf("footer die-page %h: entries %0d and %0d of superblock %0d staged as %h, expected %h", key, j,
                        j + 1, sb, mem[a], {exp_entry(sb, j + 1), exp_entry(sb, j)}));
         return;
       end
@@ -1581,7 +1687,7 @@ module tb_hsw_write_alloc #(
     #2;
     if (!rst_n && reset_seen && (lookup_rsp_valid || lookup_rsp.hit || prog_valid || rel_valid || gcbuf_free_valid ||
                    sys_cpl_valid || dram_req_valid || dram_w_valid || rpl_req_valid || sb_req_valid))
-      fail($sformatf("an output is active during reset: %b", {lookup_rsp_valid, lookup_rsp.hit, prog_valid, rel_valid, gcbuf_free_valid, sys_cpl_valid, dram_req_valid, dram_w_valid, rpl_req_valid, sb_req_valid}));
+      report_error($sformatf("an output is active during reset: %b", {lookup_rsp_valid, lookup_rsp.hit, prog_valid, rel_valid, gcbuf_free_valid, sys_cpl_valid, dram_req_valid, dram_w_valid, rpl_req_valid, sb_req_valid}));
   end
 
   // Quiet pads: the erase barrier and the checkpoint pad a stream's head die-page only after 512 cycles without a
@@ -1618,7 +1724,7 @@ module tb_hsw_write_alloc #(
       if (rst_n && !hold_q && dut.g_stream[gs].u_stream.u_gen.slot_hold_o && !self_q) begin
         quiet_pads++;
         if (idle_q < QuietCycles - 2)
-          fail($sformatf("stream %0d padded for the barrier or a checkpoint after %0d quiet cycles", gs, idle_q));
+          report_error($sformatf("stream %0d padded for the barrier or a checkpoint after %0d quiet cycles", gs, idle_q));
       end
       hold_q = dut.g_stream[gs].u_stream.u_gen.slot_hold_o;
       self_q = dut.g_stream[gs].pad_now;
@@ -1680,6 +1786,9 @@ module tb_hsw_write_alloc #(
     void'($value$plusargs("max_busy=%d", max_busy));
     void'($value$plusargs("sys_pct=%d", sys_pct));
     void'($value$plusargs("jrnl_pct=%d", jrnl_pct));
+    void'($value$plusargs("land_pct=%d", land_pct));
+    void'($value$plusargs("linger_pct=%d", linger_pct));
+    void'($value$plusargs("rpl_hold_max=%d", rpl_hold_max));
     cfg = '0;
     cfg.channels = 4'(channels);
     cfg.dies_per_channel = 4'(dies);
@@ -1730,6 +1839,9 @@ module tb_hsw_write_alloc #(
     dram_b = '0;
     footers_seen = 0;
     drops_seen = 0;
+    landed_seen = 0;
+    linger_hits = 0;
+    held_programs = 0;
     skips_seen = 0;
     footer_skips = 0;
     staging_bursts = 0;
@@ -1770,7 +1882,7 @@ module tb_hsw_write_alloc #(
             (aw_q.size() == 0) && (b_list.size() == 0) && closes_done())
           break;
         if (cycle - start > 50000) begin
-          fail($sformatf(
+          report_error($sformatf(
                "drain stuck: host_durable %0d all_durable %0d seq %0d unprog %0d",
                host_durable,
                all_durable,
@@ -1789,7 +1901,7 @@ module tb_hsw_write_alloc #(
     final_checks();
     if (errors == 0)
       $display(
-          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d, footer beats %0d, staging bursts %0d with %0d zero fills, header beats %0d, system units %0d, plane drops %0d, die-pages never sent %0d, footer die-pages left out %0d, quiet pads %0d)",
+          "PASS tb_hsw_write_alloc (lookup hits %0d, must-hit %0d, pad beats %0d, closes %0d, footer beats %0d, staging bursts %0d with %0d zero fills, header beats %0d, system units %0d, plane drops %0d, die-pages never sent %0d, footer die-pages left out %0d, quiet pads %0d, landed %0d, linger hits %0d, held programs %0d)",
           lookups_hit,
           lookups_must_hit,
           pads_seen,
@@ -1802,7 +1914,10 @@ module tb_hsw_write_alloc #(
           drops_seen,
           skips_seen,
           footer_skips,
-          quiet_pads
+          quiet_pads,
+          landed_seen,
+          linger_hits,
+          held_programs
       );
     else $fatal(1, "FAIL tb_hsw_write_alloc with %0d errors", errors);
     $finish;
@@ -1827,25 +1942,29 @@ module tb_hsw_write_alloc #(
 
   task automatic final_checks();
     if (dut_host_units != model_host_units)
-      fail($sformatf("host units programmed %0d, expected %0d", dut_host_units, model_host_units));
+      report_error($sformatf("host units programmed %0d, expected %0d", dut_host_units, model_host_units));
     if (dut_gc_units != model_gc_units)
-      fail($sformatf("GC units programmed %0d, expected %0d", dut_gc_units, model_gc_units));
+      report_error($sformatf("GC units programmed %0d, expected %0d", dut_gc_units, model_gc_units));
     if (dut_pad_units != model_pad_units)
-      fail($sformatf("pad units programmed %0d, expected %0d", dut_pad_units, model_pad_units));
-    if (exc_expect.size() != 0) fail("program-fail exceptions missing");
-    if ((fail_pct != 0) && (drops_seen == 0)) fail("no plane was dropped from an open superblock");
-    if ((fail_pct != 0) && (footer_skips == 0)) fail("no footer was left out after a failure");
-    if (sys_cpls != sys_binds) fail($sformatf("%0d system units bound, %0d completed", sys_binds, sys_cpls));
+      report_error($sformatf("pad units programmed %0d, expected %0d", dut_pad_units, model_pad_units));
+    if (exc_expect.size() != 0) report_error("program-fail exceptions missing");
+    if ((fail_pct != 0) && (drops_seen == 0)) report_error("no plane was dropped from an open superblock");
+    if ((fail_pct != 0) && (footer_skips == 0)) report_error("no footer was left out after a failure");
+    if ((land_pct != 0) && (landed_seen == 0)) report_error("no re-placement landed");
+    if ((linger_pct != 0) && (linger_hits == 0)) report_error("no read of a re-placed unit was answered after its CAS answer");
+    if ((land_pct != 0) && (linger_pct != 0) && (held_programs == 0))
+      report_error("no replacement was programmed while a read of its old location held the buffer");
+    if (sys_cpls != sys_binds) report_error($sformatf("%0d system units bound, %0d completed", sys_binds, sys_cpls));
     foreach (sb_first_seq[sb]) begin
-      if (!sb_first_seen.exists(sb)) fail($sformatf("no first event for superblock %0d", sb));
+      if (!sb_first_seen.exists(sb)) report_error($sformatf("no first event for superblock %0d", sb));
     end
     foreach (sb_dps_left[sb]) begin
       if ((sb_dps_left[sb] == 0) && !sb_closed.exists(sb)) begin
-        fail($sformatf("superblock %0d: data die-pages programmed but not closed", sb));
+        report_error($sformatf("superblock %0d: data die-pages programmed but not closed", sb));
       end
     end
     foreach (dps[key]) begin
-      if (dps[key].pins != 0) fail($sformatf("die-page %h still pinned in the model", key));
+      if (dps[key].pins != 0) report_error($sformatf("die-page %h still pinned in the model", key));
     end
   endtask
 

@@ -215,7 +215,9 @@ weakness found on the way, with its reason.
   room for the whole die-page was seen to hang (`fail_overwrite_trim_no_hot_cold`, now passing), and no test shows
   the narrower case.
 - HOST_DURABLE is held while a host-stream program failure is handled, and the all-streams watermark while any
-  program failure is handled. This is safe but slows flushes in that time.
+  program failure is handled. This is safe but slows flushes in that time. Failures that overlap keep the hold up
+  without a break: in the allocator bench with 3% of programs failing and system units (`alloc_sys_units` with one more
+  random draw at each re-placement answer) the all-streams watermark stayed held for over 20,000 cycles.
 - A superblock in which a program fails gets no footer, and a superblock opened after an erase failure that no
   checkpoint has copied is scanned rather than read from its footer, which takes longer.
 - The superblock of a failed erase goes back to the pool only once the journal has taken its retirement records,
@@ -235,7 +237,13 @@ weakness found on the way, with its reason.
 - The footer writer waits for room in the re-placement buffer only at the start of a die-page with a failed plane.
   A die-page with a failed plane can still wait for room partway through its walk, and a loop like the one that hung
   `fail_die_block` (a fully programmed die-page left unfooted behind the buffer, so the stream had no slot for the
-  re-placements that would drain it) may still form there (found by reasoning, no test).
+  re-placements that would drain it) forms there in the allocator bench's `alloc_replace_land` (listed in
+  `dv/known_failures.txt`), with many failures at once and most re-placements landing. No top-level test shows it.
+- The footer writer walks failed die-pages in completion order, and each walk waits until the release engine is done
+  with its die-page. A read that holds the die-page's buffers, also one of a re-placed unit that landed in it, keeps
+  every later failed die-page of every stream waiting, and the watermarks with them. In `alloc_replace_land`, where
+  such reads hold their buffers for up to 3,000 cycles, the all-streams watermark had not reached a barrier's
+  sequence after 20,000 cycles, the bench's limit.
 - A part-filled journal unit holding retirement records holds the durability cap until something asks the journal
   for a flush. In `fail_die_block` nothing did for about 100,000 cycles (seen with a temporary probe).
 
@@ -439,7 +447,7 @@ weakness found on the way, with its reason.
 - The message model of the map protocol is searched to a depth of 20 rules without liveness, and the models were
   written alongside the RTL rather than before it.
 - Mutants: m17, m21, m44 and m45 survive their tests and are proved equivalent (`dv/mutants/equiv/`), and m09 and
-  m91 are waived (see above). Rows m51 to m53, m71, m73, m116 (the smallest-geometry check), m117 (the urgent cap), m118, m119 (the validity tracker's hold on the victim selector's event queue), m120 (the free pool's low-water mark), m121 (the release of the futile-victim holds at the pool floor) and m122 (GC's stop when it has no ordinary victim) were chosen by hand, beside the drawn rows of their units, and m118 (GC let into the erase record's headroom) is killed only by the superblock manager's RecordHeadroomKept assertion (in `reserve_soak_one_die`), since the testbench's own checks pass with it. A copy with m118 also fails the `grant_levels` proof, and one with m119 fails `event_queue` (`doc/verification.rst`). m114 is run against `wear_level_nogap` as well as `wear_level` and `format_twice`, m118 against `reserve_soak_one_die`, and m119 against `reserve_soak_event_queue_no_hot_cold`, whose seed 37 fills the victim selector's event queue past its hold level on the design where erase records share journal units (seeds 20 and 21 no longer did, and m119 survived them in a CI run). m19, m20, m43
+  m91 are waived (see above). Rows m51 to m53, m71, m73, m116 (the smallest-geometry check), m117 (the urgent cap), m118, m119 (the validity tracker's hold on the victim selector's event queue), m120 (the free pool's low-water mark), m121 (the release of the futile-victim holds at the pool floor), m122 (GC's stop when it has no ordinary victim), m123 (the re-placement entry's linger after its CAS answer) and m124 (the release engine's check of a landed re-placement's new staging entry) were chosen by hand, beside the drawn rows of their units, and m118 (GC let into the erase record's headroom) is killed only by the superblock manager's RecordHeadroomKept assertion (in `reserve_soak_one_die`), since the testbench's own checks pass with it. A copy with m118 also fails the `grant_levels` proof, and one with m119 fails `event_queue` (`doc/verification.rst`). m114 is run against `wear_level_nogap` as well as `wear_level` and `format_twice`, m118 against `reserve_soak_one_die`, and m119 against `reserve_soak_event_queue_no_hot_cold`, whose seed 37 fills the victim selector's event queue past its hold level on the design where erase records share journal units (seeds 20 and 21 no longer did, and m119 survived them in a CI run). m19, m20, m43
   and m72 left the table when their lines went. m94 (the format drain's count of flash operations) survived `smoke` once the
   format waited for an anchor switch, and `format_in_flight` now kills it. The last full mutant run was of the merged
   design before the allocator's hang fix, and afterwards only the allocator and register rows were run again, and
