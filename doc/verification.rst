@@ -549,6 +549,24 @@ Top-level tests
        a checkpoint busy and a flush open with trim records not yet on flash. Some command must complete in every
        200,000 cycles, the free count must stay at or above WM_RESERVE with no exception, and every LBA must read
        back
+   * - ``rplread_landing``, ``rplread_discard``, ``rplread_held``
+     - 2 channels of 2 dies, 32 blocks of 8 pages, 28% OP, WM_RESERVE 2. Each round writes 128 fresh LBAs with the
+       program of one of them made to fail, and keeps READs going, one every 2 cycles and one per LBA every 32
+       cycles at most, to the LBAs not yet programmed, first those on the failed plane and those not yet sent to a
+       die. Between them go READs of units already programmed. The round ends once every unit of the burst is
+       programmed, which must happen within 100,000 cycles. Every READ is checked against the reference model, so a
+       re-placed unit must read BUFFER_HIT or OK with its data. In ``rplread_discard`` each LBA of the failed plane
+       gets a WRITE or a TRIM behind two READs of it once the die reports the failure, and the READs sent before it
+       must return the older data. In ``rplread_held`` the copies of hits on those LBAs in the 1,000 cycles after
+       the failure are held 6,000 cycles, and the block must not release a buffer before its copy-done. The
+       re-placement CAS answers are taken from the allocator's map port for coverage. A line fails unless some CAS
+       has READs of its LBA accepted within 64 cycles before and after it (``rplread_landing``), some CAS is
+       discarded and some READ is still open when the WRITE or TRIM of its LBA is accepted (``rplread_discard``),
+       or some held hit comes before its unit's CAS (``rplread_held``)
+   * - ``rplread_random_window_seed``
+     - the same drive with random writes, reads, trims, 5% FLUSH and 5% FUA over LBAs 0 to 1,499, 40 commands
+       outstanding, three READs in five of the last 128 LBAs written, and 8% of the programs other than anchors
+       failing on their lowest plane, 14 at most. The program failures are matched as in every ``fail_*`` test
    * - ``urgent_traffic_exit_small``, ``urgent_traffic_exit_small_no_hot_cold``
      - one die of 24 blocks of 4 pages with 60% of LBA_COUNT written, then random overwrites paced at one per 200
        cycles. Once GC has packed the data, STATUS.GC_URGENT must fall and stay 0 through the measured writes, with

@@ -56,6 +56,8 @@ module hsw_tb_host
   int unsigned copy_time = 0;
   bit copy_owed = 0;
   tag_t owed_q[$];
+  // Set by the test sequences: the next buffer-hit copy of each listed LBA takes the listed number of cycles
+  int unsigned copy_hold_next[int unsigned];
   int unsigned owed_wait;
   bit owed_on_port;
   longint unsigned owed_sent;
@@ -283,6 +285,10 @@ module hsw_tb_host
                                     cmd.lba, due);
           end
           if (copy_time != 0) due = cycle + copy_time;
+          if (copy_hold_next.exists(cmd.lba)) begin
+            due = cycle + copy_hold_next[cmd.lba];
+            copy_hold_next.delete(cmd.lba);
+          end
           copy_q.push_back('{tag: c.tag, id: cmd.id, lba: cmd.lba, handle: c.buf_handle, due: due});
           if (readback_mode) readback_hits++;
         end

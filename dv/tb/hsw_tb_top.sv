@@ -1833,6 +1833,7 @@ module hsw_tb_top
         run_headroom_test(test_name);
       "trimwait": run_trimwait_test(test_name);
       "recfill": run_recfill_test(test_name);
+      "rplread_landing", "rplread_discard", "rplread_held", "rplread_random": run_rplread_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     // the end checks run after an earlier error too, so that a listed failure cannot hide a data error behind it
@@ -1909,5 +1910,9 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Erase records behind padded journal units and a checkpoint at the host floor
   `include "hsw_tb_tests_recfill.svh"
+
+  // ---------------------------------------------------------------------------
+  // READs of units re-placed after a program failure
+  `include "hsw_tb_tests_rplread.svh"
 
 endmodule
