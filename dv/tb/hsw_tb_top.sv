@@ -1849,6 +1849,7 @@ module hsw_tb_top
       "trimwait": run_trimwait_test(test_name);
       "recfill": run_recfill_test(test_name);
       "sysbound": run_sysbound_test(test_name);
+      "rplread_landing", "rplread_discard", "rplread_held", "rplread_random": run_rplread_test(test_name);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     // the end checks run after an earlier error too, so that a listed failure cannot hide a data error behind it
@@ -1929,5 +1930,9 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Closed system superblocks under frequent flushes at 7% OP
   `include "hsw_tb_tests_sysbound.svh"
+
+  // ---------------------------------------------------------------------------
+  // READs of units re-placed after a program failure
+  `include "hsw_tb_tests_rplread.svh"
 
 endmodule
