@@ -625,6 +625,7 @@ module hsw_tb_top
       $display("known outputs: checked for %0d cycles after reset", known_cycles);
       if (known_cycles == 0) tb_error("known outputs: no cycle after reset was checked");
     end
+    sysmon_finish();
     report();
     if (error_count == 0) $display("PASS: %s", test_name);
     else $display("FAIL: %s with %0d errors", test_name, error_count);
@@ -1909,5 +1910,9 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Erase records behind padded journal units and a checkpoint at the host floor
   `include "hsw_tb_tests_recfill.svh"
+
+  // ---------------------------------------------------------------------------
+  // Closed system-stream superblocks against the capacity rule
+  `include "hsw_tb_sysmon.svh"
 
 endmodule
