@@ -1834,6 +1834,7 @@ module hsw_tb_top
         run_headroom_test(test_name);
       "trimwait": run_trimwait_test(test_name);
       "recfill": run_recfill_test(test_name);
+      "flushstorm": test_flushstorm();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     // the end checks run after an earlier error too, so that a listed failure cannot hide a data error behind it
@@ -1914,5 +1915,9 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // Closed system-stream superblocks against the capacity rule
   `include "hsw_tb_sysmon.svh"
+
+  // ---------------------------------------------------------------------------
+  // Flush storms at the host floor with checkpoint requests
+  `include "hsw_tb_tests_flushstorm.svh"
 
 endmodule
