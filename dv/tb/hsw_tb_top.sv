@@ -623,6 +623,7 @@ module hsw_tb_top
       $display("known outputs: checked for %0d cycles after reset", known_cycles);
       if (known_cycles == 0) tb_error("known outputs: no cycle after reset was checked");
     end
+    sysmon_finish();
     report();
     if (error_count == 0) $display("PASS: %s", test_name);
     else $display("FAIL: %s with %0d errors", test_name, error_count);
@@ -1850,6 +1851,7 @@ module hsw_tb_top
       "recfill": run_recfill_test(test_name);
       "sysbound": run_sysbound_test(test_name);
       "rplread_landing", "rplread_discard", "rplread_held", "rplread_random": run_rplread_test(test_name);
+      "flushstorm": test_flushstorm();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     // the end checks run after an earlier error too, so that a listed failure cannot hide a data error behind it
@@ -1934,5 +1936,13 @@ module hsw_tb_top
   // ---------------------------------------------------------------------------
   // READs of units re-placed after a program failure
   `include "hsw_tb_tests_rplread.svh"
+
+  // ---------------------------------------------------------------------------
+  // Closed system-stream superblocks against the capacity rule
+  `include "hsw_tb_sysmon.svh"
+
+  // ---------------------------------------------------------------------------
+  // Flush storms at the host floor with checkpoint requests
+  `include "hsw_tb_tests_flushstorm.svh"
 
 endmodule
