@@ -347,6 +347,18 @@ weakness found on the way, with its reason.
   superblock while the headroom superblock was held elsewhere (`headroom_full_victim` and `headroom_retire_journal`
   seed 2, which the shipped design passes). A mend also needs a refused relocation to go to the other GC-side write
   point.
+- Closed system-stream superblocks are not bounded, so a drive within the capacity rule can stop for good under
+  frequent flushes. The watermark controller asks for a checkpoint only once more than CKPT_SB + 1 of them wait, one
+  more than the rule holds back, and while the checkpoint runs the journal die-pages of FLUSHes (one unit and 15
+  pads each), the erase records and the checkpoint's own units close more, of which the checkpoint frees none. On one
+  die of 24 blocks of 4 pages (CKPT_SB 2) the flash ports show 10 to 12 closed against the 3 held back, after which
+  the system stream is refused a superblock at WM_RESERVE + 2 while the checkpoint still runs, GC has no victim
+  because every closed data superblock is full, and no command completes (`sysbound_op7` and its two twins, all
+  seeds). The testbench's monitor of the bound (`+sys_bound_check`) fires on every flush-storm line, at 7% and at 28%
+  OP (the `flushstorm_*` lines, listed), and some of their seeds stop the same way or at WM_RESERVE + 1 in the state
+  of the bullet above. In runs outside the list with writes alone the count reached 8. A mend must enforce a bound in the design (the
+  journal's share of the system stream while a checkpoint is due or running, and a way for the checkpoint to finish
+  at the floor) and hold back that bound in the capacity rule and the watermarks' limit term. It is not done yet.
 - The system stream takes the pool down to WM_RESERVE only for a waiting erase record, and the erase behind it pays
   the superblock back. While the record waits at WM_RESERVE + 1 or below the checkpoint engine gets no system-stream
   slot, so the checkpoint's flushed units cannot fill that superblock ahead of the record (`doc/interface.rst`,
