@@ -571,6 +571,25 @@ Top-level tests
      - the same drive with random writes, reads, trims, 5% FLUSH and 5% FUA over LBAs 0 to 1,499, 40 commands
        outstanding, three READs in five of the last 128 LBAs written, and 8% of the programs other than anchors
        failing on their lowest plane, 14 at most. The program failures are matched as in every ``fail_*`` test
+   * - ``sysbound_op7``, ``sysbound_op7_requests``, ``sysbound_op7_requests_minimal``
+     - one die of 24 blocks of 4 pages, WM_RESERVE 2, WM_START 0x000C0008, WM_URGENT 0x00060004, 128 GC buffers,
+       JOURNAL_UNITS 1, CKPT_INTERVAL 0 and 7% OP by the capacity rule. Every LBA is written once, LBAs 0 to 30 are
+       trimmed, and random writes of the others follow at full rate with 32 commands outstanding. Whenever
+       FREE_COUNT reads 4 or less (read every 64 cycles) two one-LBA trims of unmapped LBAs and a FLUSH are queued,
+       one group per 300 cycles at most and while fewer than two of its FLUSHes are open. The ``_requests`` lines
+       also write CKPT_CTRL.REQUEST every 2,000 cycles at the floor while GC is active. Some command must complete
+       in every 200,000 cycles, and the peak of closed system-stream superblocks seen at the flash ports is printed
+   * - ``flushstorm_op7_ring1`` to ``flushstorm_op28_ring16_minimal`` (12 lines)
+     - one die of 24 blocks of 4 pages, WM_RESERVE 2, 128 GC buffers, CKPT_INTERVAL 0, at 7% and 28% OP, with
+       JOURNAL_UNITS 1, 4 and 16, on the default and the minimal builds: random writes with frequent FLUSHes and
+       trims of unmapped LBAs, and CKPT_CTRL.REQUEST every 2,000 cycles at the floor while GC is active. Commands
+       must keep completing, and the monitor below must not fire
+   * - ``smoke_sys_bound`` and any line with ``+sys_bound_check``
+     - a monitor of the flash ports counts closed system-stream superblocks (a superblock whose programs carry the
+       system stream in their spare, closed once its last data die-page is programmed and released by an erase of
+       one of its blocks, anchors 0 and 1 and superblock 4,095 left out) and fails the test once the count passes
+       the closed system-stream superblocks that the capacity rule holds back. The count restarts at a reset and at
+       FORMAT
    * - ``urgent_traffic_exit_small``, ``urgent_traffic_exit_small_no_hot_cold``
      - one die of 24 blocks of 4 pages with 60% of LBA_COUNT written, then random overwrites paced at one per 200
        cycles. Once GC has packed the data, STATUS.GC_URGENT must fall and stay 0 through the measured writes, with
