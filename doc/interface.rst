@@ -796,7 +796,9 @@ does not hold HOST_DURABLE, because the unit it was relocating stays readable in
 before the all-streams watermark passes.
 
 If the host writes or trims the LBA before its replacement lands, the CAS is discarded and the buffer is released to
-the front end. A flush then waits for the newer write or trim instead. Statistics 7 and 8 (relocations landed and
+the front end. The unit's data will never be read again, so a flush then waits for the newer write or trim instead.
+A FUA write whose re-placement was discarded this way completes once that newer write is programmed, or the newer
+trim's journal record is, and every earlier host write is programmed. Statistics 7 and 8 (relocations landed and
 discarded) count re-placements too. A superblock in which any program fails while it is open gets no footer. Its
 footer die-pages are never sent to the dies, so they read ERASED, and rebuild scans the superblock instead
 (``durability.rst``, Footers).
@@ -951,7 +953,7 @@ Map semantics
 Commands to one LBA take effect in the order they were accepted at the command port. A READ returns the data of the
 latest WRITE to its LBA accepted before it, or UNMAPPED if a TRIM covering it came later than that write. A write is
 acknowledged (CMD_DONE OK) once its map update has committed. A FUA write is acknowledged once its data and every
-earlier host write are programmed.
+earlier host write are programmed (for a FUA write whose re-placement was discarded, see `Program failures`_).
 
 Every map change takes a 64-bit sequence number when it commits. A TRIM takes one sequence number when it starts, for
 its whole range. The sequence number never wraps.
