@@ -68,6 +68,10 @@ The checkers enforce the rules of the requirements.
   LBA programmed, or a newer trim over it journaled (the case of a failed unit whose re-placement was discarded,
   which ``interface.rst`` lets the flush complete on). The die model tells the reference model when a journal unit
   holding a trim record is programmed.
+* A FUA write completes with its own unit not programmed only if a host-stream program has failed since it was
+  accepted and a write of its LBA accepted after it is programmed, or a trim over it accepted after it is journaled
+  (its re-placement was discarded). Its unit must then never be programmed, because that would show that the
+  re-placement landed.
 * A write buffer is released only after its unit is programmed, or, for a unit whose program failed, once its LBA has
   been written or trimmed again (the discarded re-placement of ``interface.rst``).
 * No host read waits behind more than one GC program on its die, counted from the read's acceptance at the command
@@ -567,7 +571,7 @@ Top-level tests
        has READs of its LBA accepted within 64 cycles before and after it (``rplread_landing``), some CAS is
        discarded and some READ is still open when the WRITE or TRIM of its LBA is accepted (``rplread_discard``),
        or some held hit comes before its unit's CAS (``rplread_held``)
-   * - ``rplread_random_window_seed``
+   * - ``rplread_random``
      - the same drive with random writes, reads, trims, 5% FLUSH and 5% FUA over LBAs 0 to 1,499, 40 commands
        outstanding, three READs in five of the last 128 LBAs written, and 8% of the programs other than anchors
        failing on their lowest plane, 14 at most. The program failures are matched as in every ``fail_*`` test

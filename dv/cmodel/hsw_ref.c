@@ -121,6 +121,7 @@ typedef struct {
   uint64_t *snapshot;
   size_t snapshot_count;
   uint64_t event;
+  uint64_t host_fails;
   uint8_t cut_check;
 } cmd_t;
 
@@ -152,6 +153,10 @@ static hmap_t g_unprogrammed;
 static hmap_t g_readback;
 /* write tag -> order at its send */
 static hmap_t g_write_order;
+/* FUA writes completed on a newer write or trim while their own unit was not programmed: tag -> lba */
+static hmap_t g_fua_superseded;
+/* failed programs of host-stream die-pages */
+static uint64_t g_host_fails;
 
 /* Trims in range whose journal record is not programmed yet, in arrival order, and per LBA the order of the newest
    trim over it whose record is */
@@ -201,10 +206,12 @@ void ref_reset(uint32_t lba_count) {
   g_unjournaled_n = 0;
   g_order = 0;
   g_trims = 0;
+  g_host_fails = 0;
   hmap_clear(&g_copies);
   hmap_clear(&g_unprogrammed);
   hmap_clear(&g_readback);
   hmap_clear(&g_write_order);
+  hmap_clear(&g_fua_superseded);
   hist_reset_all();
   g_msg[0] = 0;
 }
@@ -252,6 +259,7 @@ void ref_cmd_send(uint32_t id, int op, int fua, uint32_t lba, uint32_t count, ui
   c->tag = tag;
   c->order = ++g_order;
   c->event = ++g_events;
+  c->host_fails = g_host_fails;
   hist_sent(c);
 
   switch (op) {
@@ -327,6 +335,26 @@ static int check_durable(const cmd_t *c, const char *what) {
   return 0;
 }
 
+/* A FUA write completes once its unit is programmed. The one exception is a unit whose program failed and whose
+   re-placement was discarded for a WRITE or TRIM of the LBA accepted after it. The FUA may then complete once that
+   newer write is programmed, or the trim journaled. Its unit must then never be programmed, which
+   ref_unit_programmed checks, because a re-placement that landed is programmed after all. */
+static int check_fua(const cmd_t *c) {
+  if (!tag_ever_programmed(c->tag)) {
+    int newer = g_programmed_order[c->lba] > c->order || g_journaled_order[c->lba] > c->order;
+    if (!newer)
+      return fail("FUA write of LBA 0x%x (tag 0x%016llx) completed before its unit was programmed, and no later "
+                  "write or trim of the LBA is programmed", c->lba, (unsigned long long)c->tag);
+    if (g_host_fails == c->host_fails)
+      return fail("FUA write of LBA 0x%x (tag 0x%016llx) completed before its unit was programmed, and no host-stream "
+                  "program failed since it was accepted", c->lba, (unsigned long long)c->tag);
+    if (check_durable(c, "FUA write")) return 1;
+    hmap_put(&g_fua_superseded, c->tag, c->lba);
+    return 0;
+  }
+  return check_durable(c, "FUA write");
+}
+
 int ref_cmd_done(uint32_t id, int status) {
   cmd_t *c = cmd_of(id);
   if (!c) return fail("completion for command %u that is not outstanding", id);
@@ -368,13 +396,7 @@ int ref_cmd_done(uint32_t id, int status) {
         g_acked[c->lba].order = c->order;
       }
       if (!tag_ever_programmed(c->tag)) hmap_put(&g_unprogrammed, c->tag, c->lba);
-      if (c->fua) {
-        if (!tag_ever_programmed(c->tag))
-          err = fail("FUA write of LBA 0x%x (tag 0x%016llx) completed before its unit was programmed", c->lba,
-                     (unsigned long long)c->tag);
-        else
-          err = check_durable(c, "FUA write");
-      }
+      if (c->fua) err = check_fua(c);
       break;
 
     case REF_OP_TRIM:
@@ -444,6 +466,7 @@ int ref_read_data(uint32_t id, uint64_t tag) {
 int ref_buf_release(uint64_t tag) {
   uint32_t lba = (uint32_t)(tag >> 32);
   if (tag_ever_programmed(tag)) return 0;
+  hmap_del(&g_fua_superseded, tag);
   if (lba < g_lba_count && !(g_sent[lba].mapped && g_sent[lba].tag == tag)) return 0;
   return fail("buffer of write tag 0x%016llx released before its unit was programmed, and LBA 0x%x was not written "
               "or trimmed since", (unsigned long long)tag, lba);
@@ -468,17 +491,25 @@ void ref_uncorrectable(uint32_t lba) {
   if (lba < g_lba_count) g_uncorrectable[lba] = 1;
 }
 
-void ref_unit_programmed(uint64_t tag, uint32_t lba, uint32_t ppa) {
-  (void)ppa;
+int ref_unit_programmed(uint64_t tag, uint32_t lba, uint32_t ppa) {
   uint64_t v = 0;
   uint64_t order = 0;
+  int err = 0;
+  if (hmap_get(&g_fua_superseded, tag, NULL)) {
+    err = fail("unit of FUA write tag 0x%016llx (LBA 0x%x) programmed at PPA 0x%08x after the FUA completed, which it "
+               "could only do if the unit's re-placement had been discarded", (unsigned long long)tag, lba, ppa);
+    hmap_del(&g_fua_superseded, tag);
+  }
   if (lba < g_lba_count && hmap_get(&g_write_order, tag, &order) && order > g_programmed_order[lba])
     g_programmed_order[lba] = order;
   hmap_get(&g_copies, tag, &v);
   v = ((v & 0xffffffffULL) + 1) | (1ULL << 32);
   hmap_put(&g_copies, tag, v);
   hmap_del(&g_unprogrammed, tag);
+  return err;
 }
+
+void ref_host_program_failed(void) { g_host_fails++; }
 
 /* An erase may destroy a copy of current data only when another programmed copy exists */
 int ref_unit_erased(uint64_t tag, uint32_t lba, uint32_t ppa) {

@@ -30,7 +30,8 @@ int ref_buf_release(uint64_t tag);
 const char *ref_message(void);
 
 /* Flash contents as seen at the flash-op ports */
-void ref_unit_programmed(uint64_t tag, uint32_t lba, uint32_t ppa);
+int ref_unit_programmed(uint64_t tag, uint32_t lba, uint32_t ppa);
+void ref_host_program_failed(void);
 int ref_unit_erased(uint64_t tag, uint32_t lba, uint32_t ppa);
 int ref_tag_programmed(uint64_t tag);
 void ref_uncorrectable(uint32_t lba);

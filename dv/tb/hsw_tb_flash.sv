@@ -1351,7 +1351,7 @@ module hsw_tb_flash
         end
         case (sp.stype)
           SpareData: begin
-            ref_unit_programmed(op.tags[k], sp.lba, ppa);
+            if (ref_unit_programmed(op.tags[k], sp.lba, ppa) != 0) tb_error(ref_message());
             if (sp.stream == StreamHost) pkt.n_host++;
             else pkt.n_gc++;
             if (sp.stream == StreamCold) pkt.n_cold++;
@@ -1375,7 +1375,14 @@ module hsw_tb_flash
       end
     end
 
-    if (h.opcode == FopProgram && overall == FopProgramFail) prog_fail_ops.push_back({6'(h.die), 12'(h.block), 10'(h.page)});
+    if (h.opcode == FopProgram && overall == FopProgramFail) begin
+      bit host_page = block_stream.exists(h.block) && block_stream[h.block] == StreamHost;
+      prog_fail_ops.push_back({6'(h.die), 12'(h.block), 10'(h.page)});
+      for (int k = 0; k < op.nunits; k++)
+        if (op.units[k].spare.stype inside {SpareData, SparePad} && op.units[k].spare.stream == StreamHost)
+          host_page = 1;
+      if (host_page) ref_host_program_failed();
+    end
 
     if (h.opcode == FopErase) begin
       int forced_plane = -1;

@@ -13,8 +13,9 @@ package hsw_tb_pkg;
   import "DPI-C" function int ref_read_expect_mapped(input int unsigned id);
   import "DPI-C" function int ref_buf_release(input longint unsigned tag);
   import "DPI-C" function string ref_message();
-  import "DPI-C" function void ref_unit_programmed(input longint unsigned tag, input int unsigned lba,
-                                                   input int unsigned ppa);
+  import "DPI-C" function int ref_unit_programmed(input longint unsigned tag, input int unsigned lba,
+                                                  input int unsigned ppa);
+  import "DPI-C" function void ref_host_program_failed();
   import "DPI-C" function int ref_unit_erased(input longint unsigned tag, input int unsigned lba,
                                               input int unsigned ppa);
   import "DPI-C" function int ref_tag_programmed(input longint unsigned tag);

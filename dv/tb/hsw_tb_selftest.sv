@@ -383,6 +383,68 @@ module hsw_tb_selftest;
     if (ref_cmd_done(16, 1) != 0) tb_error($sformatf("selftest: UNMAPPED refused for an unflushed LBA: %s", ref_message()));
     if (ref_cut_finish() != 62) tb_error("selftest: the read-back count after a cut is wrong");
 
+    // FUA rule: a FUA write whose re-placement was discarded completes on the newer write or trim of its LBA
+    ref_reset(64);
+    ref_cmd_send(20, 1, 0, 7, 1, {32'd7, 32'd1});
+    void'(ref_cmd_done(20, 0));
+    void'(ref_unit_programmed({32'd7, 32'd1}, 7, 100));
+    ref_cmd_send(21, 1, 1, 7, 1, {32'd7, 32'd2});
+    ref_host_program_failed();
+    ref_cmd_send(22, 1, 0, 7, 1, {32'd7, 32'd3});
+    void'(ref_cmd_done(22, 0));
+    void'(ref_unit_programmed({32'd7, 32'd3}, 7, 101));
+    if (ref_cmd_done(21, 0) != 0)
+      tb_error($sformatf("selftest: FUA superseded by a programmed write refused: %s", ref_message()));
+    if (ref_buf_release({32'd7, 32'd2}) != 0)
+      tb_error($sformatf("selftest: release of a discarded re-placement refused: %s", ref_message()));
+    ref_cmd_send(23, 1, 1, 8, 1, {32'd8, 32'd1});
+    ref_host_program_failed();
+    ref_cmd_send(24, 2, 0, 8, 1, '0);
+    u_flash.ref_trim_journaled(8, 1);
+    if (ref_cmd_done(23, 0) != 0)
+      tb_error($sformatf("selftest: FUA superseded by a journaled trim refused: %s", ref_message()));
+
+    // each of these FUA completions must be refused
+    ref_reset(64);
+    ref_cmd_send(30, 1, 1, 9, 1, {32'd9, 32'd1});
+    ref_host_program_failed();
+    ref_cmd_send(31, 1, 0, 9, 1, {32'd9, 32'd2});
+    void'(ref_cmd_done(31, 0));
+    if (ref_cmd_done(30, 0) == 0) tb_error("selftest: FUA completed with the newer write not programmed");
+    ref_reset(64);
+    ref_cmd_send(32, 1, 1, 10, 1, {32'd10, 32'd1});
+    ref_cmd_send(33, 1, 0, 10, 1, {32'd10, 32'd2});
+    void'(ref_unit_programmed({32'd10, 32'd2}, 10, 102));
+    if (ref_cmd_done(32, 0) == 0) tb_error("selftest: FUA completed early with no program failure");
+    ref_reset(64);
+    ref_cmd_send(34, 1, 0, 11, 1, {32'd11, 32'd1});
+    ref_cmd_send(35, 1, 1, 11, 1, {32'd11, 32'd2});
+    ref_host_program_failed();
+    void'(ref_unit_programmed({32'd11, 32'd1}, 11, 103));
+    if (ref_cmd_done(35, 0) == 0) tb_error("selftest: FUA completed on a write accepted before it");
+    ref_reset(64);
+    ref_cmd_send(36, 1, 1, 12, 1, {32'd12, 32'd1});
+    ref_host_program_failed();
+    ref_cmd_send(37, 1, 0, 12, 1, {32'd12, 32'd2});
+    void'(ref_unit_programmed({32'd12, 32'd2}, 12, 104));
+    if (ref_cmd_done(36, 0) != 0)
+      tb_error($sformatf("selftest: FUA superseded by a programmed write refused: %s", ref_message()));
+    if (ref_unit_programmed({32'd12, 32'd1}, 12, 105) == 0)
+      tb_error("selftest: FUA unit programmed after an early completion");
+    ref_reset(64);
+    ref_cmd_send(38, 1, 0, 13, 1, {32'd13, 32'd1});
+    void'(ref_cmd_done(38, 0));
+    ref_cmd_send(39, 1, 1, 14, 1, {32'd14, 32'd1});
+    ref_host_program_failed();
+    ref_cmd_send(40, 1, 0, 14, 1, {32'd14, 32'd2});
+    void'(ref_unit_programmed({32'd14, 32'd2}, 14, 106));
+    if (ref_cmd_done(39, 0) == 0) tb_error("selftest: FUA completed early with an earlier write not programmed");
+    ref_reset(64);
+    ref_cmd_send(41, 1, 1, 15, 1, {32'd15, 32'd1});
+    ref_host_program_failed();
+    ref_cmd_send(42, 2, 0, 15, 1, '0);
+    if (ref_cmd_done(41, 0) == 0) tb_error("selftest: FUA completed on a trim not yet journaled");
+
     if (error_count == 0) $display("PASS: selftest");
     else $display("FAIL: selftest");
     $finish;
