@@ -169,6 +169,7 @@ module hsw_alloc_completion
   logic                   rpl_rel_held;
   logic                   rel_retry_valid;
   logic                   rel_retry_ready;
+  logic                   rel_retry_take;
   stage_id_t              rel_retry_id;
 
   // Staged payload and program beats, one RAM per channel
@@ -382,6 +383,7 @@ module hsw_alloc_completion
   // Release
   logic [1:0] rel_stream;
   logic       unpin_push;
+  stage_id_t  unpin_push_id;
 
   // Footer and system die-pages hold no buffers, so the footer writer releases them
   assign rel_stream = stream_of(rel_query_id_o);
@@ -453,9 +455,12 @@ module hsw_alloc_completion
   // The system stream re-places nothing
   assign rpl_pad_o[StreamSys]     = 1'b0;
   assign rpl_waiting_o[StreamSys] = 1'b0;
-  // A re-placement's retry takes the unpin queue in a cycle without an unpin
+  // A re-placement's retry takes the unpin queue in a cycle without an unpin. It pushes only when taken, because
+  // the unpin id of a cycle that releases nothing may name a re-placement entry.
   assign rel_retry_ready = !unpin_valid_i;
-  assign unpin_push = (unpin_release_i != '0) || rel_retry_valid;
+  assign rel_retry_take = rel_retry_valid && rel_retry_ready;
+  assign unpin_push = (unpin_release_i != '0) || rel_retry_take;
+  assign unpin_push_id = unpin_valid_i ? unpin_stage_id_i : rel_retry_id;
 
   hsw_alloc_release u_release (
       .clk_i              (clk_i),
@@ -465,7 +470,7 @@ module hsw_alloc_completion
       .cpl_id_i           (cpl_i.stage_id),
       .cpl_lost_i         (cpl_lost_o),
       .unpin_push_i       (unpin_push),
-      .unpin_id_i         (unpin_valid_i ? unpin_stage_id_i : rel_retry_id),
+      .unpin_id_i         (unpin_push_id),
       .query_id_o         (rel_query_id_o),
       .query_programmed_i (rel_programmed_i[rel_stream]),
       .query_released_i   (rel_released_i[rel_stream]),
@@ -504,7 +509,8 @@ module hsw_alloc_completion
   // Checks
   `HSW_ASSERT(FailOnCompletion, fail_valid_o |-> $past(cpl_valid_i))
   `HSW_ASSERT(ReleaseNotHeld, rel_done_o |-> !rpl_rel_held)
-  `HSW_ASSERT(UnpinOrRetry, !((unpin_release_i != '0) && rel_retry_valid && rel_retry_ready))
+  `HSW_ASSERT(UnpinOrRetry, !((unpin_release_i != '0) && rel_retry_take))
+  `HSW_ASSERT(UnpinPushData, unpin_push |-> stream_of(unpin_push_id) < 2'(DataStreams))
   `HSW_ASSERT_KNOWN(CplValidKnown, cpl_valid_i)
 
 endmodule
