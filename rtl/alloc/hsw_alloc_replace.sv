@@ -337,6 +337,26 @@ module hsw_alloc_replace
 
   assign rsp_stream = unit_q[rsp_idx].stream;
 
+  // The durability state takes each answer a cycle late, so the entry select on the answer's id does not sit in
+  // front of the sequence compares. The late answer holds both watermarks in the cycle between.
+  logic       answer_valid_q;
+  logic       answer_landed_q;
+  seq_t       answer_seq_q;
+  logic [1:0] answer_stream_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) answer_valid_q <= 1'b0;
+    else answer_valid_q <= rsp_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_i) begin
+      answer_landed_q <= rsp_i.landed;
+      answer_seq_q    <= rsp_i.seq;
+      answer_stream_q <= rsp_stream;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       need_valid_q     <= '0;
@@ -346,22 +366,22 @@ module hsw_alloc_replace
       need_all_q       <= '0;
       settle_q         <= '0;
     end else begin
-      if (rsp_valid_i) settle_q <= ($bits(settle_q))'(Settle);
+      if (answer_valid_q) settle_q <= ($bits(settle_q))'(Settle);
       else if (settle_q != '0) settle_q <= settle_q - 1'b1;
 
       for (int s = 0; s < DataStreams; s++) begin
-        if (rsp_valid_i && rsp_i.landed && (rsp_stream == 2'(s))) begin
+        if (answer_valid_q && answer_landed_q && (answer_stream_q == 2'(s))) begin
           need_valid_q[s] <= 1'b1;
-          if (!need_valid_q[s] || (rsp_i.seq > need_seq_q[s])) need_seq_q[s] <= rsp_i.seq;
+          if (!need_valid_q[s] || (answer_seq_q > need_seq_q[s])) need_seq_q[s] <= answer_seq_q;
         end else if ((settle_q == '0) && need_valid_q[s] && (first_open_i[s] > need_seq_q[s])) begin
           need_valid_q[s] <= 1'b0;
         end
       end
 
       // The superseding write or trim committed before the CAS was discarded, so the current sequence covers it
-      if (rsp_valid_i && !rsp_i.landed) begin
+      if (answer_valid_q && !answer_landed_q) begin
         need_all_valid_q <= 1'b1;
-        if (rsp_stream == 2'(StreamHost)) need_host_valid_q <= 1'b1;
+        if (answer_stream_q == 2'(StreamHost)) need_host_valid_q <= 1'b1;
         if (!need_all_valid_q || (seq_cur_i > need_all_q)) need_all_q <= seq_cur_i;
       end else if ((settle_q == '0) && need_all_valid_q && (all_candidate_i >= need_all_q)) begin
         need_all_valid_q  <= 1'b0;
@@ -382,9 +402,9 @@ module hsw_alloc_replace
   end
 
   assign hold_all_o = (pending_q != '0) || (valid_q != '0) || (need_valid_q != '0) || need_all_valid_q ||
-                      (settle_q != '0);
+                      (settle_q != '0) || answer_valid_q;
   assign hold_host_o = (pending_q[StreamHost] != '0) || host_units || need_valid_q[StreamHost] ||
-                       need_host_valid_q || (settle_q != '0);
+                       need_host_valid_q || (settle_q != '0) || answer_valid_q;
 
   // Pad the streams whose replacement may sit in a partly filled die-page
   for (genvar s = 0; s < DataStreams; s++) begin : g_pad
