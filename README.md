@@ -244,6 +244,13 @@ weakness found on the way, with its reason.
   every later failed die-page of every stream waiting, and the watermarks with them. In `alloc_replace_land`, where
   such reads hold their buffers for up to 3,000 cycles, the all-streams watermark had not reached a barrier's
   sequence after 20,000 cycles, the bench's limit.
+- READs of a unit on a failed plane that come every few cycles keep its staging entry pinned, and the failed
+  die-page goes to the re-placement buffer only once no read pins it, so its re-placements and every flush behind
+  them wait for as long as the READs go on. With `rplread_landing` seed 1 at `+rpl_rounds=6 +rpl_lba_gap=0
+  +rpl_read_gap=4 +rpl_filler=0` (outside the list) the next-page units of a failure at cycle 17,943 were never
+  sent to a die and the flush was still open 100,000 cycles later. The listed `rplread_*` lines send at most one
+  READ of an LBA every 32 cycles. A mend would answer lookups of a captured unit from the re-placement buffer, so
+  the staging pins only drain. It is not done yet, and no test line shows the stop.
 - A part-filled journal unit holding retirement records holds the durability cap until something asks the journal
   for a flush. In `fail_die_block` nothing did for about 100,000 cycles (seen with a temporary probe).
 
