@@ -412,30 +412,35 @@ flushes. Among table operations a host program goes first, then an erase, then G
 ahead of GC work because a finished victim that waits for its erase frees nothing, and under steady GC an erase at the
 back of the line waited about 15,000 cycles.
 
-A program failure is reported as an exception, and the data units of the failed planes are placed again. The footer
-writer reads the failed die-page back as it does for every data die-page, once the release engine has handed back
-the buffers of the planes that did not fail, and gives each data unit of a failed plane (LBA, sequence, buffer
-handle, failed PPA and its staging entry) to the re-placement buffer of 32 entries. Until the whole die-page has been
-read back and no read holds the staging entry, that entry keeps answering lookups for its failed planes, so a read
-never falls between the two. Only then do the captured units issue their CAS (``map[lba] == failed_ppa``) with their
-own handles on the map engine's GC port, with the top id bit set to steer the answer back. The buffer holds 32 units
-because a whole die-page (16 units) waits in it before any of its CAS can go. A CAS that lands binds a fresh slot of
-the same stream and commits like a relocation, so the buffer is released when the new die-page has been programmed
-and no read that the re-placement buffer answered still holds it.
+A program failure is reported as an exception, and the data units of the failed planes are placed again. From the
+completion on, the failed die-page's staging entry answers lookups only for its failed planes, and the units of the
+other planes are read from the die. The footer writer reads the failed die-page back as it does for every data
+die-page and gives each data unit of a failed plane (LBA, sequence, buffer handle, failed PPA and its staging entry)
+to the re-placement buffer of 32 entries. From the cycle after its capture a unit is answered by the re-placement
+buffer, ahead of the staging entry, so a read never falls between the two and reads that come later no longer pin the
+staging entry. Once the whole die-page has been read back and the staging entry's last pin is gone, its hold ends.
+Only then do the captured units issue their CAS (``map[lba] == failed_ppa``) with their own handles on the map
+engine's GC port, with the top id bit set to steer the answer back. Reads of the units therefore cannot hold their
+re-placement back for longer than the copies already under way take, however often they come. The buffer holds 32
+units because a whole die-page (16 units) waits in it before any of its CAS can go. A CAS that lands binds a fresh
+slot of the same stream and commits like a relocation, so the buffer is released when the new die-page has been
+programmed and no read that the re-placement buffer answered still holds it. If that new die-page fails in turn, the
+footer writer reads it back only once those reads are done, because a unit captured a second time could be discarded
+and its buffer given back under them.
 A failed die-page whose failed planes hold more units than the buffer has room for goes back to the end of the
 footer writer's queue before its walk starts. We count the room for the failed planes only (four units a plane, at
 most the units the die-page holds), never for a whole die-page. Asking for a whole die-page hung the host stream in
 the build without the cold stream: the units already buffered waited for host slots, and the next host slot needed
 the staging entry of the very die-page that kept being deferred.
 A discarded CAS (the host wrote or trimmed the LBA meanwhile) gives the buffer back once no read holds it. Until its
-CAS is answered, and in the cycle after, a lookup of the failed PPA that its staging entry no longer answers hits in
-the re-placement buffer. Such a hit carries a system-stream stage id that names the entry, and its unpin goes back to
-that entry. The extra cycle is there for a read that took the failed PPA from the map just before the CAS. The map
-engine answers its ops in order, one a cycle, and a read's lookup reaches the buffer two cycles after its map answer,
-so such a read looks the PPA up at the latest one cycle after the CAS answer (the LookupWithinLinger assertion checks
-that no later lookup comes). After a landed CAS the buffer belongs to the new slot's staging entry. The release engine
-treats that entry as pinned while the re-placement entry still has pins or is in its extra cycle, and the entry goes
-back to the release engine's queue once they are over, because a release refused meanwhile is not tried again.
+CAS is answered, and in the cycle after, a lookup of the failed PPA hits in the re-placement buffer. Such a hit
+carries a system-stream stage id that names the entry, and its unpin goes back to that entry. The extra cycle is there
+for a read that took the failed PPA from the map just before the CAS. The map engine answers its ops in order, one a
+cycle, and a read's lookup reaches the buffer two cycles after its map answer, so such a read looks the PPA up at the
+latest one cycle after the CAS answer (the LookupWithinLinger assertion checks that no later lookup comes). After a
+landed CAS the buffer belongs to the new slot's staging entry. The release engine treats that entry as pinned while
+the re-placement entry still has pins or is in its extra cycle, and the entry goes back to the release engine's queue
+once they are over, because a release refused meanwhile is not tried again.
 
 While a failure is being handled, both durability watermarks are held. They move on once every failed die-page has
 been read back, every CAS has been answered, each landed replacement is programmed (its stream's lowest open sequence

@@ -161,12 +161,12 @@ module hsw_alloc_completion
   logic                   lost_valid;
   lost_unit_t             lost_unit;
   logic                   walked_fail;
-  logic                   ftr_released;
   logic                   drop_valid;
   logic                   drop_ready;
   logic                   drop_host;
   handle_t                drop_handle;
   logic                   rpl_rel_held;
+  logic                   rpl_walk_held;
   logic                   rel_retry_valid;
   logic                   rel_retry_ready;
   logic                   rel_retry_take;
@@ -298,7 +298,7 @@ module hsw_alloc_completion
       .query_page_i    (ftr_page_i[ftr_stream]),
       .query_planes_i  (ftr_planes_i[ftr_stream]),
       .query_pad_rank_i(ftr_pad_rank_i[ftr_stream]),
-      .query_released_i(ftr_released),
+      .query_held_i    (rpl_walk_held),
       .zero_pending_i  (zero_pending_i),
       .zero_from_i     (zero_from_i),
       .zero_units_i    (footer_units_i),
@@ -440,6 +440,8 @@ module hsw_alloc_completion
       .rel_retry_valid_o(rel_retry_valid),
       .rel_retry_ready_i(rel_retry_ready),
       .rel_retry_id_o (rel_retry_id),
+      .walk_id_i      (ftr_query_id_o),
+      .walk_held_o    (rpl_walk_held),
       .drop_valid_o   (drop_valid),
       .drop_ready_i   (drop_ready),
       .drop_host_o    (drop_host),
@@ -488,8 +490,6 @@ module hsw_alloc_completion
       .releasing_o        (releasing),
       .releasing_id_o     (releasing_id),
       .releasing_lost_o   (releasing_lost),
-      .ftr_id_i           (ftr_query_id_o),
-      .ftr_released_o     (ftr_released),
       .lookup_busy_i      (lookup_q),
       .lookup_local_i     (lookup_local_o),
       .rd_req_o           (rel_rd_req),

@@ -30,7 +30,7 @@ module hsw_alloc_footer
     input  logic      [PageWidth-1:0] query_page_i,
     input  logic      [NumPlanes-1:0] query_planes_i,
     input  rank_t                     query_pad_rank_i,
-    input  logic                      query_released_i,
+    input  logic                      query_held_i,
 
     // Zero fills asked for by the contexts
     input  logic          [WriteStreams-1:0][SbContexts-1:0] zero_pending_i,
@@ -188,11 +188,6 @@ module hsw_alloc_footer
   // Leave room for the word and request that the entry in the next stage may still push
   assign room = (word_count < ($bits(word_count))'(WordDepth - 2)) &&
                 (req_count < ($bits(req_count))'(ReqDepth - 1));
-  // The units of a failed plane are read back only once the release engine is done with the die-page, because a
-  // read may still hold a pin on the staging entry and a discarded unit's buffer is freed from the re-placement buffer
-  logic release_wait;
-  assign release_wait = ((ok_q & planes_q) != planes_q) && (pad_rank_q != '0) && (stream_q != 2'(StreamSys)) &&
-                        !query_released_i;
   assign defer_entry = '{id: id_q, ok: ok_q};
 
   // Units the failed planes can hold, capped at the die-page's own. Asking room for a whole die-page instead can hang
@@ -219,7 +214,13 @@ module hsw_alloc_footer
   // That buffer drains only into slots, and slots can wait for this die-page to be footed.
   logic lost_wait;
   assign lost_wait = !lost_room_i && ((ok_q & planes_q) != planes_q);
-  assign unit_step = (state_q == FtrUnits) && room && !lost_wait && !release_wait && !defer &&
+  // A failed die-page may hold units that an earlier re-placement landed here, and reads that re-placement answered
+  // may still copy from their buffers. We read its units back only once those reads are done, because a unit captured
+  // again could be discarded and its buffer freed under them.
+  logic held_wait;
+  assign held_wait = ((ok_q & planes_q) != planes_q) && (pad_rank_q != '0) && (stream_q != 2'(StreamSys)) &&
+                     query_held_i;
+  assign unit_step = (state_q == FtrUnits) && room && !lost_wait && !held_wait && !defer &&
                      !(needs_read && stg_busy_i[channel]);
   assign zero_step = (state_q == FtrZero) && room;
   assign step = unit_step || zero_step;

@@ -2,8 +2,9 @@
 //
 // A read's PPA is registered, compared against the one staging entry per data stream that its die and page index
 // can name, and the handles of all three candidates are read in the same cycle. The answer leaves one cycle later.
-// A unit of a failed plane is still found in its staging entry until the re-placement buffer holds it, and there
-// after. The release engine shares the handle RAMs' read port in cycles without a lookup.
+// A unit of a failed plane is found in its staging entry until the re-placement buffer holds it, and there after,
+// because the buffer's answer comes first. The release engine shares the handle RAMs' read port in cycles without a
+// lookup.
 module hsw_alloc_lookup
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -65,6 +66,7 @@ module hsw_alloc_lookup
   ppa_fields_t                   fields;
   local_t                        local_index;
   logic        [DataStreams-1:0] hit;
+  logic        [DataStreams-1:0] staged;
   logic                          hit_any;
   logic        [            1:0] hit_stream;
   logic                          rsp_valid_q;
@@ -123,18 +125,20 @@ module hsw_alloc_lookup
 
   assign rel_rd_data_o = handle_rdata;
 
-  // Compare
+  // Compare. A unit that the re-placement buffer holds is answered from there, so that reads stop pinning its
+  // staging entry, whose hold would otherwise keep the unit's CAS from being sent for as long as reads come.
   always_comb begin
     for (int s = 0; s < DataStreams; s++) begin
-      hit[s] = (lookup_live_i[s] || lookup_held_i[s][fields.plane]) && (lookup_block_i[s] == fields.block) &&
-               (lookup_page_i[s] == fields.page) && lookup_planes_i[s][fields.plane] &&
-               (unit_rank(lookup_planes_i[s], fields.plane, fields.unit) < lookup_bound_i[s]) &&
-               !(releasing_i && (releasing_id_i == stage_id_of(local_index, 2'(s))) &&
-                 !releasing_lost_i[fields.plane]);
+      staged[s] = (lookup_live_i[s] || lookup_held_i[s][fields.plane]) && (lookup_block_i[s] == fields.block) &&
+                  (lookup_page_i[s] == fields.page) && lookup_planes_i[s][fields.plane] &&
+                  (unit_rank(lookup_planes_i[s], fields.plane, fields.unit) < lookup_bound_i[s]) &&
+                  !(releasing_i && (releasing_id_i == stage_id_of(local_index, 2'(s))) &&
+                    !releasing_lost_i[fields.plane]);
+      hit[s] = staged[s] && !rpl_hit_i;
     end
     hit_stream = '0;
     for (int s = DataStreams - 1; s >= 0; s--) begin
-      if (hit[s]) hit_stream = 2'(s);
+      if (staged[s]) hit_stream = 2'(s);
     end
   end
 
@@ -144,7 +148,7 @@ module hsw_alloc_lookup
     assign pin_o[s] = lookup_q && hit_any && (hit_stream == 2'(s));
   end
 
-  assign rpl_pin_o = lookup_q && !hit_any && rpl_hit_i;
+  assign rpl_pin_o = lookup_q && rpl_hit_i;
 
   // Answer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,7 +190,10 @@ module hsw_alloc_lookup
                         lookup_page_i[StreamSys], lookup_planes_i[StreamSys], lookup_bound_i[StreamSys]};
 
   // Checks
-  `HSW_ASSERT(LookupOneHit, lookup_q |-> $onehot0(hit))
+  `HSW_ASSERT(LookupOneHit, lookup_q |-> $onehot0(staged))
+  // A unit found in both places names one buffer
+  `HSW_ASSERT(BufferHitSameHandle,
+              $past(lookup_q && rpl_hit_i && (staged != '0)) |-> rsp_rpl_handle_q == handle_rdata)
   `HSW_ASSERT(ReleaseReadsFree, rel_rd_req_i |-> !lookup_q)
   `HSW_ASSERT(HandleWriteData, commit_write_i |-> wr_stream < 2'(DataStreams))
   `HSW_ASSERT(ReleaseReadData, rel_rd_req_i |-> stream_of(rel_rd_addr_i[HandleAddrWidth-1-:StageIdWidth]) <

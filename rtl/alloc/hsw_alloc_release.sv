@@ -4,8 +4,8 @@
 // queue here. We take one at a time, check that it is programmed and unpinned, then read its handles from the handle
 // RAM one per cycle, in the cycles the lookup does not use that port. Host handles go to intake through a queue; GC
 // and cold handles go straight back to the GC engine. Handles on a failed plane are read but kept, because their
-// units are placed again. The entry is marked released with its last read. We also keep, per staging entry, the
-// planes its last completion lost and whether its release has been done since, for the footer writer.
+// units are placed again, and the planes each completion lost are kept per staging entry for this. The entry is
+// marked released with its last read.
 module hsw_alloc_release
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -35,10 +35,6 @@ module hsw_alloc_release
     output logic                      releasing_o,
     output stage_id_t                 releasing_id_o,
     output logic      [NumPlanes-1:0] releasing_lost_o,
-
-    // Release done since the last completion, for the footer writer's die-page
-    input  stage_id_t                 ftr_id_i,
-    output logic                      ftr_released_o,
 
     // Lookup in its RAM-read stage
     input logic   lookup_busy_i,
@@ -160,20 +156,6 @@ module hsw_alloc_release
   end
 
   assign query_lost = lost_bypass_q ? lost_bypass_data_q : lost_ram;
-
-  // Released since the last completion
-  logic [(1 << StageIdWidth)-1:0] seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seen_q <= '0;
-    end else begin
-      if (cpl_valid_i) seen_q[cpl_id_i] <= 1'b0;
-      if (done_valid_o) seen_q[done_id_o] <= 1'b1;
-    end
-  end
-
-  assign ftr_released_o = seen_q[ftr_id_i];
 
   // Queue choice, alternating while both hold candidates
   logic take_unpin;

@@ -2,11 +2,13 @@
 //
 // The footer writer hands us every data unit of a failed plane as it reads the die-page back. We keep the unit here
 // and send a CAS (map[lba] == failed PPA) with its own handle through the map engine, which binds a fresh slot of the
-// same stream and commits it like a relocation. Reads of a unit are answered from here until its CAS is answered and
-// for Linger cycles after, and a landed unit keeps its new slot's buffer from being released while a read it answered
-// still holds it. While a failure is open the all-streams watermark is held, and the host watermark too if the
-// failure is in the host stream. They go on only once every replacement is programmed, or for a discarded CAS once
-// the all-streams watermark has passed the write or trim that superseded the unit.
+// same stream and commits it like a relocation. Reads of a unit are answered from here, ahead of its staging entry,
+// from the cycle after its capture until its CAS is answered and for Linger cycles after. The CAS waits until the
+// staging entry's hold has ended, so no read that the staging entry answered still copies from the buffer, and a
+// landed unit keeps its new slot's buffer from being released while a read it answered still holds it. While a
+// failure is open the all-streams watermark is held, and the host watermark too if the failure is in the host stream.
+// They go on only once every replacement is programmed, or for a discarded CAS once the all-streams watermark has
+// passed the write or trim that superseded the unit.
 module hsw_alloc_replace
   import hsw_pkg::*;
   import hsw_alloc_pkg::*;
@@ -56,6 +58,10 @@ module hsw_alloc_replace
     output logic      rel_retry_valid_o,
     input  logic      rel_retry_ready_i,
     output stage_id_t rel_retry_id_o,
+
+    // Footer writer: its die-page may be held the same way
+    input  stage_id_t walk_id_i,
+    output logic      walk_held_o,
 
     // Buffers of discarded units, back to intake or the GC engine
     output logic    drop_valid_o,
@@ -233,9 +239,11 @@ module hsw_alloc_replace
   assign retry_take        = rel_retry_valid_o && rel_retry_ready_i;
 
   always_comb begin
-    rel_held_o = 1'b0;
+    rel_held_o  = 1'b0;
+    walk_held_o = 1'b0;
     for (int i = 0; i < Depth; i++) begin
       if (hold_q[i] && (hold_id_q[i] == rel_query_id_i)) rel_held_o = 1'b1;
+      if (hold_q[i] && (hold_id_q[i] == walk_id_i)) walk_held_o = 1'b1;
     end
   end
 
@@ -445,6 +453,17 @@ module hsw_alloc_replace
   end
 
   `HSW_ASSERT(LookupWithinLinger, lookup_valid_i |-> !spent_hit)
+
+  // A unit is captured again only once the reads answered by its earlier re-placement are done
+  logic capture_held;
+  always_comb begin
+    capture_held = 1'b0;
+    for (int i = 0; i < Depth; i++) begin
+      if (hold_q[i] && (hold_id_q[i] == lost_i.source)) capture_held = 1'b1;
+    end
+  end
+
+  `HSW_ASSERT(CaptureNotHeld, lost_valid_i |-> !capture_held)
 `endif
 
 endmodule

@@ -142,6 +142,7 @@ module hsw_alloc_stream_bank
   logic      [LocalEntries-1:0]                  footed_q;
   logic      [LocalEntries-1:0]                  footer_q;
   logic      [LocalEntries-1:0]                  hold_q;
+  logic      [LocalEntries-1:0]                  lost_q;
   logic      [LocalEntries-1:0][  NumPlanes-1:0] held_planes_q;
   ctx_t      [LocalEntries-1:0]                  ctx_q;
   sb_units_t [LocalEntries-1:0]                  base_q;
@@ -253,8 +254,10 @@ module hsw_alloc_stream_bank
   assign rel_planes_o = planes_q[rel_local_i];
   assign rel_pad_rank_o = pad_rank_q[rel_local_i];
 
-  // Lookup fields
-  assign lookup_live_o = alloc_q[lookup_local_i] && !released_q[lookup_local_i];
+  // Lookup fields. A die-page that lost planes stops answering at its completion, except for the units still held
+  // on those planes. Its other units are read from the die, and once the re-placement buffer holds the rest no read
+  // pins the entry again.
+  assign lookup_live_o = alloc_q[lookup_local_i] && !released_q[lookup_local_i] && !lost_q[lookup_local_i];
   assign lookup_held_o = hold_q[lookup_local_i] ? held_planes_q[lookup_local_i] : '0;
   assign lookup_block_o = block_q[lookup_local_i];
   assign lookup_page_o = {page_hi_q[lookup_local_i], lookup_local_i[0]};
@@ -314,6 +317,7 @@ module hsw_alloc_stream_bank
       footed_q     <= '0;
       footer_q     <= '0;
       hold_q       <= '0;
+      lost_q       <= '0;
       bound_q      <= '0;
       pad_rank_q   <= '0;
       pins_q       <= '0;
@@ -327,6 +331,7 @@ module hsw_alloc_stream_bank
         queued_q[query_local_i]     <= 1'b0;
         footed_q[query_local_i]     <= 1'b0;
         hold_q[query_local_i]       <= 1'b0;
+        lost_q[query_local_i]       <= 1'b0;
         footer_q[query_local_i]     <= alloc_footer_i;
         bound_q[query_local_i]      <= '0;
         pad_rank_q[query_local_i]   <= alloc_pad_rank_i;
@@ -345,6 +350,7 @@ module hsw_alloc_stream_bank
         programmed_q[cpl_local_i] <= 1'b1;
         queued_q[cpl_local_i]     <= 1'b1;
         hold_q[cpl_local_i]       <= cpl_hold_i;
+        lost_q[cpl_local_i]       <= cpl_lost_i != '0;
       end
       if (hold_footed_clear_o) hold_q[footed_local_i] <= 1'b0;
       if (hold_unpin_clear_o) hold_q[unpin_local_i] <= 1'b0;
@@ -497,6 +503,10 @@ module hsw_alloc_stream_bank
       cpl_valid_i |-> alloc_q[cpl_local_i] && issued_q[cpl_local_i] && !programmed_q[cpl_local_i])
   `HSW_ASSERT(CompleteNotQueued, cpl_valid_i |-> !queued_q[cpl_local_i])
   `HSW_ASSERT(PinLive, pin_valid_i |-> alloc_q[pin_local_i] && (!released_q[pin_local_i] || hold_q[pin_local_i]))
+  // Once a die-page that lost planes is footed, its units are answered by the re-placement buffer or the die, so its
+  // pins only drain and its hold ends
+  `HSW_ASSERT(PinLostUnfooted, pin_valid_i && lost_q[pin_local_i] |-> hold_q[pin_local_i] && !footed_q[pin_local_i])
+  `HSW_ASSERT(HoldLost, (hold_q & ~lost_q) == '0)
   `HSW_ASSERT(HoldNotFree, alloc_valid_i |-> !hold_q[query_local_i])
   `HSW_ASSERT(PinNoOverflow, pin_up |-> pins_q[pin_local_i] != '1)
   `HSW_ASSERT(UnpinHeld, pin_down |-> pins_q[unpin_local_i] != '0)

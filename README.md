@@ -239,11 +239,16 @@ weakness found on the way, with its reason.
   `fail_die_block` (a fully programmed die-page left unfooted behind the buffer, so the stream had no slot for the
   re-placements that would drain it) forms there in the allocator bench's `alloc_replace_land` (listed in
   `dv/known_failures.txt`), with many failures at once and most re-placements landing. No top-level test shows it.
-- The footer writer walks failed die-pages in completion order, and each walk waits until the release engine is done
-  with its die-page. A read that holds the die-page's buffers, also one of a re-placed unit that landed in it, keeps
-  every later failed die-page of every stream waiting, and the watermarks with them. In `alloc_replace_land`, where
-  such reads hold their buffers for up to 3,000 cycles, the all-streams watermark had not reached a barrier's
-  sequence after 20,000 cycles, the bench's limit.
+- The footer writer walks failed die-pages in completion order. The walk of a failed die-page into which an earlier
+  re-placement landed waits until the reads that this re-placement answered are done, so a front end that holds such
+  a copy keeps every later failed die-page of every stream waiting, and the watermarks with them. In
+  `alloc_replace_land`, where such reads hold their buffers for up to 3,000 cycles, the all-streams watermark had not
+  reached a barrier's sequence after 20,000 cycles, the bench's limit, with the re-placement buffer full and the
+  footer writer partway through a failed die-page.
+- A FUA write whose unit sits on a failed plane and is superseded by a later WRITE of its LBA before the unit's
+  re-placement lands completes once the later WRITE is programmed, and its own data is never programmed. The
+  interface acknowledges a FUA write only once its data is programmed, so this case breaks that rule, although the LBA
+  reads back the later version. `rplread_random_window_seed` shows it on seed 39 (listed in `dv/known_failures.txt`).
 - A part-filled journal unit holding retirement records holds the durability cap until something asks the journal
   for a flush. In `fail_die_block` nothing did for about 100,000 cycles (seen with a temporary probe).
 
