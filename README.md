@@ -104,8 +104,10 @@ The test command is `make test`. CI runs `make lint elab formal test mutants` th
 ## Measured results
 
 The simulation figures were measured by `make test` on scaled geometries (one to sixty-four dies) in a run of the
-whole suite on this design, as `.ci/run` runs it: 351 passed, 0 failed, 21 listed. The synthesis and place-and-route rows come from one run each of
-`make synth` and `make pnr` on this design. Every unit was placed and routed on its own, three of them on 2 channels
+whole suite on the design before the re-placement changes of the write allocator, as `.ci/run` runs it: 351 passed,
+0 failed, 21 listed. The synthesis and place-and-route rows come from one run each of `make synth` and `make pnr` on
+that design (commit 4fa1b48). The write allocator has changed since, and neither target has been run on it again
+(Known issues, Layout). Every unit was placed and routed on its own, three of them on 2 channels
 of 2 dies, so the figures show that each unit closes at 450 MHz against the SDC's port delays, not that the block
 does as a whole. The `make sta` row is older (`doc/synthesis.rst`).
 
@@ -386,6 +388,14 @@ weakness found on the way, with its reason.
   fakeram and fakeregfile macros having all their signal pins in one M4 column at an edge. Another macro would need
   it checked.
 - `make sta` was not run again on the current netlist.
+- The write allocator's re-placement buffer, release engine, lookup and footer writer changed after the last
+  `make synth` and `make pnr`, so their rows describe the design before (commit 4fa1b48). One `make pnr
+  UNIT=hsw_write_alloc` on an intermediate version of the change missed setup at the slow corner by 70.4 ps (hold
+  +56.1 and +10.9 ps, setup at the fast corner +712.3 ps, 0 markers, proved equal), on the path from the
+  re-placement answer port through the 32-way entry select into the durability state's sequence compares, behind
+  about 340 ps of hold buffers on the input. That state now takes the answer a cycle late. The design as it stands
+  has not been synthesized or laid out: a second run, started while the whole test suite was running, did not reach
+  the router within the flow's 40-minute limit and was stopped.
 
 ### Verification and closure
 
