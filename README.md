@@ -247,6 +247,11 @@ weakness found on the way, with its reason.
   `alloc_replace_land`, where such reads hold their buffers for up to 3,000 cycles, the all-streams watermark had not
   reached a barrier's sequence after 20,000 cycles, the bench's limit, with the re-placement buffer full and the
   footer writer partway through a failed die-page.
+- `headroom_reserve_limit` seed 4 (listed) stops at WM_RESERVE + 1 with 17 plane program failures handled, 56
+  commands open and STATUS 0x1D, before failure handling has taken the pool into the reserve. With the write
+  allocator of the design before the re-placement read-window change the same seed reaches the reserve limit as the
+  test expects. The state matches the GC and cold headroom stop under Wear, pool and victim choice, but the cause has
+  not been traced.
 - A part-filled journal unit holding retirement records holds the durability cap until something asks the journal
   for a flush. In `fail_die_block` nothing did for about 100,000 cycles (seen with a temporary probe).
 
